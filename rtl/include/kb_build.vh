@@ -1,0 +1,16 @@
+// included inside a module body after its SYMS_PER_CLK parameter
+localparam integer S = SYMS_PER_CLK;
+localparam integer LOG2_S = (S == 128) ? 7 : (S == 64) ? 6 : (S == 32) ? 5 : (S == 16) ? 4 : 3;
+localparam integer SPC = 2 * S;
+localparam integer NFFT = 4 * S;
+localparam integer LOG2_NFFT = LOG2_S + 2;
+localparam integer NHALF = 2 * S;
+localparam integer LOG2_NHALF = LOG2_S + 1;
+localparam integer LLR_PER_WORD = 12 * S;
+
+// widest dispersion in ps/nm that the overlap keeps at the largest span
+localparam integer CD_MAX_PSNM = (S == 32) ? 12000 : 5000;
+
+// phase per bin squared and ps/nm, in 2^-40 turn, at 1550 nm and 192 MHz bins
+localparam integer CD_PHASE_W = 40;
+localparam integer CD_BETA = 162411;

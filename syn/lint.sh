@@ -1,0 +1,27 @@
+#!/usr/bin/env bash
+# verilator -Wall and slang on one build of kb_rx
+set -u
+syms=$1
+out=$2/s$syms
+mkdir -p "$out"
+list=rtl/kb_rx.f
+fail=0
+
+if ! verilator --lint-only -Wall -Irtl/include -f "$list" --top-module kb_rx \
+  -GSYMS_PER_CLK="$syms" syn/lint_waivers.vlt >"$out/verilator.log" 2>&1; then
+  cat "$out/verilator.log"
+  fail=1
+fi
+
+if ! slang --std 1364-2005 -Irtl/include -f "$list" --top kb_rx -GSYMS_PER_CLK="$syms" \
+  >"$out/slang.log" 2>&1; then
+  cat "$out/slang.log"
+  fail=1
+fi
+
+if [ $fail -eq 0 ]; then
+  echo "lint s$syms: PASS"
+else
+  echo "lint s$syms: FAIL"
+fi
+exit $fail
