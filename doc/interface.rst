@@ -183,3 +183,767 @@ Each superframe's payload starts a new word, flagged by ``llr_sof``. The last
 word of a superframe's payload is padded with zero LLRs. ``llr_valid`` is
 high for one clock per word and never high outside tracking. The decoder must
 accept a word on every clock on which ``llr_valid`` is high.
+
+Registers
+---------
+
+The register file sits in the ``pclk`` domain behind an APB4 completer with
+a 12-bit byte address and 32-bit data. Every access completes without wait
+states (``pready`` is tied high). A write takes effect at the ``pclk`` edge
+that ends its access phase, and a read returns the state during the access
+phase, so a read that follows a write sees the written value. ``pstrb`` is
+honoured on writes: a byte lane whose strobe is low keeps its old contents,
+and range checks apply to the merged value. ``pprot`` is ignored. Bits that
+belong to no field read as 0 and ignore writes.
+
+``pslverr`` is asserted in the access phase, and the register file is left
+unchanged, in these cases:
+
+- an address that is not in the map below, including one with ``paddr[1:0]``
+  not zero (reads return 0),
+- a write to a read-only register (ID, BUILD, STATUS and the MON registers),
+  whatever the strobes,
+- a write whose merged value puts any field outside its range,
+- a write of CTRL with COMMIT set while ``STATUS.COMMIT_BUSY`` is set. The
+  whole write is then discarded, including ENABLE, RESTART and MON_CLEAR.
+
+Access types are RO (read-only), RW, W1C (write 1 to clear) and WO (write
+only, reads 0). Registers from 0x100 to 0x154 are shadowed: they are staging
+registers that software writes and reads back, and the core uses them only
+after a commit, as described under Configuration commit.
+
+Control and status
+^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Offset
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - ID
+     - 0x000
+     - ID
+     - 31:0
+     - RO
+     - 0x4B420100
+     - Identification
+   * - BUILD
+     - 0x004
+     - SYMS
+     - 7:0
+     - RO
+     - S
+     - Symbols per clock (32 or 128)
+   * -
+     -
+     - LOG2_NFFT
+     - 11:8
+     - RO
+     - 7 or 9
+     - Base-2 logarithm of the overlap-save block length
+   * -
+     -
+     - CD_MAX
+     - 31:16
+     - RO
+     - 12000 or 5000
+     - Largest dispersion magnitude in ps/nm that CD accepts
+   * - CTRL
+     - 0x008
+     - ENABLE
+     - 0
+     - RW
+     - 0
+     - Acquisition enable
+   * -
+     -
+     - RESTART
+     - 1
+     - WO
+     - 0
+     - Writing 1 restarts acquisition from the first step
+   * -
+     -
+     - COMMIT
+     - 2
+     - WO
+     - 0
+     - Writing 1 commits the staging registers
+   * -
+     -
+     - MON_CLEAR
+     - 3
+     - WO
+     - 0
+     - Writing 1 clears the monitor counters
+   * - STATUS
+     - 0x00C
+     - COMMIT_BUSY
+     - 0
+     - RO
+     - 0
+     - A committed set is on its way to the core or waiting for promotion
+   * -
+     -
+     - TRACKING
+     - 1
+     - RO
+     - 0
+     - The sequencer is in tracking
+   * -
+     -
+     - CFG_VALID
+     - 2
+     - RO
+     - 0
+     - The core holds a configuration received since its last reset
+   * -
+     -
+     - SEQ
+     - 7:4
+     - RO
+     - 0
+     - Sequencer state (see Acquisition sequence)
+   * -
+     -
+     - CD_NEG
+     - 8
+     - RO
+     - 0
+     - The negative of CD_PSNM is in use
+   * -
+     -
+     - TR_LOCK, EA_CONV, FS_LOCK, FR_LOCK, CPR_LOCK
+     - 9 to 13
+     - RO
+     - 0
+     - Lock and convergence flags of the units
+   * -
+     -
+     - FS_SWAP, FS_CONJ_X, FS_CONJ_Y
+     - 14 to 16
+     - RO
+     - 0
+     - Polarization swap and conjugation found by the frame synchronizer
+   * -
+     -
+     - EA_MODE
+     - 21:20
+     - RO
+     - 0
+     - Equalizer error source (0 hold, 1 CMA, 2 RDE, 3 DD)
+   * - IRQ_STATUS
+     - 0x010
+     - CAUSE
+     - 9:0
+     - W1C
+     - 0
+     - Sticky cause bits (see Interrupt)
+   * - IRQ_ENABLE
+     - 0x014
+     - CAUSE
+     - 9:0
+     - RW
+     - 0
+     - Interrupt enable per cause bit
+
+COMMIT_BUSY and CFG_VALID are live. The other STATUS bits and all MON
+registers come from the latest status snapshot (see Status snapshots).
+
+Shadowed configuration
+^^^^^^^^^^^^^^^^^^^^^^
+
+Every field below is RW and shadowed. Ranges are inclusive, and a field
+without a range takes every value of its width. Shift fields give a loop gain
+as 2^-value, so a larger value is a smaller gain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Offset
+     - Field
+     - Bits
+     - Reset
+     - Range
+   * - MODE
+     - 0x100
+     - FORMAT
+     - 1:0
+     - 0
+     - 0 to 2 (QPSK, 16QAM, 64QAM)
+   * -
+     -
+     - TRACK_RDE
+     - 4
+     - 0
+     - 0 tracks in DD, 1 in RDE
+   * - CD
+     - 0x104
+     - CD_PSNM
+     - 17:0
+     - 0
+     - Signed, -CD_MAX to +CD_MAX
+   * - FRAME
+     - 0x108
+     - PILOT_K
+     - 8:0
+     - 32
+     - 16 to 256
+   * -
+     -
+     - SF_WORDS
+     - 23:12
+     - 128
+     - 64 to 4095
+   * - TRAIN
+     - 0x10C
+     - TRAIN_WORDS
+     - 6:0
+     - 4
+     - 2 to 64
+   * -
+     -
+     - FS_MISS
+     - 11:8
+     - 3
+     - 1 to 15
+   * -
+     -
+     - FS_HITS
+     - 15:12
+     - 2
+     - 2 to 15
+   * -
+     -
+     - FS_THRESH
+     - 23:16
+     - 128
+     - 16 to 255
+   * - IC_SKEW_INT
+     - 0x110
+     - SKEW_INT lane i
+     - 4i+3:4i
+     - 0
+     - 0 to 15 samples
+   * - IC_SKEW_FRAC
+     - 0x114
+     - SKEW_FRAC lane i
+     - 8i+7:8i
+     - 0
+     - 0 to 255 (1/256 sample)
+   * - IC_GAIN
+     - 0x118
+     - DC_SHIFT
+     - 3:0
+     - 10
+     - 4 to 15
+   * -
+     -
+     - AGC_SHIFT
+     - 11:8
+     - 10
+     - 4 to 15
+   * -
+     -
+     - GS_SHIFT
+     - 19:16
+     - 10
+     - 4 to 15
+   * - TR_GAIN
+     - 0x11C
+     - TR_KP
+     - 4:0
+     - 2
+     - 2 to 24
+   * -
+     -
+     - TR_KI
+     - 12:8
+     - 24
+     - 2 to 24
+   * -
+     -
+     - SYN_KP
+     - 20:16
+     - 2
+     - 2 to 24
+   * -
+     -
+     - SYN_KI
+     - 28:24
+     - 3
+     - 2 to 24
+   * - EQ
+     - 0x120
+     - EQ_TAPS
+     - 5:0
+     - 16
+     - 8 to 32
+   * -
+     -
+     - MU
+     - 12:8
+     - 10
+     - 7 to 24
+   * -
+     -
+     - NU
+     - 20:16
+     - 0
+     - 0 (rate term off), or 7 to 24
+   * -
+     -
+     - MU_DD
+     - 28:24
+     - 10
+     - 7 to 24
+   * - EQ_CONS
+     - 0x124
+     - CONS_PERIOD
+     - 7:0
+     - 16
+     - 1 to 255 blocks
+   * -
+     -
+     - SING_COUNT
+     - 15:8
+     - 4
+     - 1 to 255
+   * -
+     -
+     - CMA_CONV
+     - 31:16
+     - 8192
+     -
+   * - FR
+     - 0x128
+     - FINE_KP
+     - 4:0
+     - 4
+     - 3 to 24
+   * -
+     -
+     - FINE_KI
+     - 12:8
+     - 8
+     - 6 to 24
+   * -
+     -
+     - COARSE_AVG
+     - 19:16
+     - 1
+     - 1 to 15 superframes
+   * -
+     -
+     - LONG_LAG
+     - 27:20
+     - 16
+     - 2 to 128 symbols
+   * - CPR
+     - 0x12C
+     - ANGLES
+     - 5:0
+     - 16
+     - 8 to 32
+   * -
+     -
+     - BPS_WIN
+     - 13:8
+     - 16
+     - 4 to 32
+   * -
+     -
+     - SLIP_M
+     - 19:16
+     - 4
+     - 1 to 8 pilots
+   * - LOSS
+     - 0x130
+     - PHERR_BOUND
+     - 15:0
+     - 4096
+     -
+   * -
+     -
+     - PHERR_COUNT
+     - 23:16
+     - 16
+     - 1 to 255
+   * - TONE
+     - 0x134
+     - TONE_MIN
+     - 15:0
+     - 256
+     -
+   * - SETTLE
+     - 0x138
+     - CD_SETTLE
+     - 15:0
+     - 8
+     - 1 to 65535
+   * -
+     -
+     - SWITCH_SETTLE
+     - 31:16
+     - 4
+     - 1 to 65535
+   * - TIMEOUT0
+     - 0x140
+     - TO_CD, TO_TIMING
+     - 15:0, 31:16
+     - 1024
+     - 1 to 65535
+   * - TIMEOUT1
+     - 0x144
+     - TO_CMA, TO_FRAME
+     - 15:0, 31:16
+     - 1024
+     - 1 to 65535
+   * - TIMEOUT2
+     - 0x148
+     - TO_FREQ, TO_PHASE
+     - 15:0, 31:16
+     - 1024
+     - 1 to 65535
+   * - TIMEOUT3
+     - 0x14C
+     - TO_SWITCH
+     - 15:0
+     - 1024
+     - 1 to 65535
+   * - FFT_SCALE0
+     - 0x150
+     - FFT_FWD
+     - 8:0
+     - 0x0AA
+     -
+   * -
+     -
+     - FFT_INV
+     - 24:16
+     - 0x055
+     -
+   * - FFT_SCALE1
+     - 0x154
+     - FFT_ERR
+     - 8:0
+     - 0x055
+     -
+   * -
+     -
+     - FFT_CONS
+     - 24:16
+     - 0x0AA
+     -
+
+Skew lanes are numbered 0 to 3 for XI, XQ, YI and YQ. The timeouts and
+settle times count in units of 64 core clocks. The meaning of each field is
+given in the chapter of the unit that uses it. Software must keep
+TRAIN_WORDS below SF_WORDS, which is not checked. Address 0x13C is not
+mapped.
+
+Monitors
+^^^^^^^^
+
+The MON registers are read-only and come from the status snapshot. Signed
+values are sign-extended to 32 bits. The counters count in the core, stop at
+all ones, and are cleared by writing CTRL.MON_CLEAR or by a core reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Offset
+     - Bits
+     - Description
+   * - MON_CD
+     - 0x200
+     - 31:0
+     - Dispersion in use in ps/nm, signed, with the sign chosen by the dispersion step
+   * - MON_TONE
+     - 0x204
+     - 15:0
+     - Timing tone magnitude ``tr_tone``
+   * - MON_SYNTH
+     - 0x208
+     - 31:0
+     - Sampling-clock control word, signed
+   * - MON_FARROW
+     - 0x20C
+     - 31:0
+     - Farrow delay of timing recovery, signed
+   * - MON_FO
+     - 0x210
+     - 31:0
+     - Frequency word of frequency recovery, signed
+   * - MON_SNR
+     - 0x214
+     - 15:0
+     - Pilot SNR estimate of the demapper
+   * - MON_DGD
+     - 0x218
+     - 31:0
+     - DGD from the equalizer taps. Not yet provided by the adaptation, reads 0
+   * - MON_PILOT_ERR
+     - 0x21C
+     - 31:0
+     - Pilot bit errors counted by the demapper
+   * - MON_PILOT_CNT
+     - 0x220
+     - 31:0
+     - Pilot bits checked by the demapper
+   * - MON_SLIPS
+     - 0x224
+     - 31:0
+     - Corrected cycle slips
+   * - MON_SAT
+     - 0x228
+     - 31:0
+     - Core clocks with a saturation in any unit (conditioner, dispersion, Farrow, equalizer, adaptation)
+   * - MON_ACQ
+     - 0x22C
+     - 15:0
+     - Entries into tracking
+   * -
+     -
+     - 31:16
+     - Restarts of the sequence (timeout, loss, underrun or CTRL.RESTART)
+
+MON_PILOT_ERR and MON_PILOT_CNT stop together when either would pass all
+ones, so their ratio remains the pre-FEC bit error ratio of the pilots.
+
+Configuration commit
+--------------------
+
+The configuration passes through four sets of registers: staging (written
+by APB), committed (``pclk`` domain), shadow and active (core). Writing
+CTRL.COMMIT copies every staging register into the committed set at the
+write edge and sets COMMIT_BUSY. The committed set is then sent to the
+core's shadow set over a handshake, and the core promotes shadow to active:
+
+- while ``fs_lock`` is high, at the first all-training clock word of a
+  superframe (``fs_train_word``) that comes at least one clock after the set
+  has reached the shadow,
+- while ``fs_lock`` is low, on the clock after the set has reached the
+  shadow.
+
+Units upstream of the frame synchronizer use the new values from the clock
+after promotion. The core toggles ``ctl_epoch`` on the same edge, and the
+units downstream switch with the first word whose epoch tag has changed.
+The whole set is promoted at once, never a part of it. After promotion the
+acknowledgment returns to the register side, COMMIT_BUSY clears and the
+COMMIT cause is raised on the same ``pclk`` edge. A promotion that waits for
+a training word therefore keeps COMMIT_BUSY set for up to one superframe.
+
+The control bits CTRL.ENABLE, CTRL.RESTART, CTRL.MON_CLEAR, IRQ_ENABLE and
+IRQ_STATUS are not shadowed and act at once: ENABLE reaches the core through
+a two-flop synchronizer, and RESTART and MON_CLEAR as pulses a few clocks
+after the write.
+
+Acquisition sequence
+--------------------
+
+Acquisition runs while CTRL.ENABLE is set and the core holds a
+configuration. The sequencer states, read in STATUS.SEQ, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SEQ
+     - State
+     - Leaves when
+   * - 0
+     - Idle, CTRL.ENABLE low
+     - ENABLE is set
+   * - 1
+     - Waiting for the configuration after a core reset
+     - The re-sent committed set has been promoted
+   * - 2, 3
+     - Dispersion, programmed sign then its negative
+     - The larger tone of the two trials reaches TONE_MIN
+   * - 4
+     - Timing
+     - ``tr_lock``
+   * - 5
+     - CMA
+     - ``ea_conv``
+   * - 6
+     - Frame
+     - ``fs_lock``
+   * - 7
+     - Frequency
+     - ``fr_lock``
+   * - 8
+     - Phase
+     - ``cpr_lock``
+   * - 9
+     - Switch to RDE or DD
+     - SWITCH_SETTLE has passed with ``fs_lock`` and ``cpr_lock`` high
+   * - 10
+     - Tracking
+     - A loss of lock
+
+Each dispersion trial samples ``tr_tone`` in the first clock in which
+``cd_ready`` is high and has been high for the CD_SETTLE x 64 clocks before
+it. The switch step waits SWITCH_SETTLE x 64 clocks from its first clock. The sign with the larger tone is kept (the
+programmed sign on a tie), and the CD_NEG cause is raised when the negative
+wins. When neither tone reaches TONE_MIN the two trials repeat. Every step
+from dispersion to switch has its own timeout, and the two dispersion trials
+count as one step. A step that has not completed in the TO x 64 clocks from
+its first clock times out in the next clock, so it lasts TO x 64 + 1 clocks.
+A timeout raises the TIMEOUT cause and restarts from the first dispersion
+trial. When a step completes in the clock in which its timeout expires,
+it completes and no timeout is raised. Entering tracking raises the LOCK cause, and LLR words are
+sent only in tracking.
+
+In tracking, any of these restarts the sequence and raises the LOSS cause:
+
+- ``fs_lock`` low,
+- PHERR_COUNT pilot phase errors above PHERR_BOUND, each within the longest
+  pilot spacing (``floor(PILOT_K/S) + TRAIN_WORDS + 1`` clocks) of the one before,
+- SING_COUNT singular-equalizer events, each within 65,536 clocks of the one
+  before,
+- the timing tone below TONE_MIN,
+- an input underrun.
+
+An input underrun in any other running state also restarts the sequence.
+Every underrun raises the UNDERRUN cause. CTRL.RESTART restarts the
+sequence without a cause.
+
+Interrupt
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Raised when
+   * - 0
+     - LOCK
+     - The sequencer enters tracking
+   * - 1
+     - LOSS
+     - Tracking is lost
+   * - 2
+     - TIMEOUT
+     - An acquisition step times out
+   * - 3
+     - UNDERRUN
+     - The ADC missed a word
+   * - 4
+     - COMMIT
+     - A committed set has been promoted in the core
+   * - 5
+     - SLIP
+     - Carrier recovery corrected a cycle slip
+   * - 6
+     - SINGULAR
+     - The adaptation found a singular equalizer and re-seeded it
+   * - 7
+     - FARROW_SAT
+     - The Farrow delay saturated
+   * - 8
+     - SAT
+     - An arithmetic saturation in the conditioner, dispersion, equalizer or adaptation
+   * - 9
+     - CD_NEG
+     - The dispersion step chose the negative of CD_PSNM
+
+Events from the core cross to the register side as pulses, and several
+events of one cause that arrive within one handshake round trip set the bit
+once. Cause bits are sticky until written with 1 to IRQ_STATUS. ``irq`` is
+``|(IRQ_STATUS & IRQ_ENABLE)`` registered in ``pclk``, so it follows a
+change of either register one ``pclk`` cycle later.
+
+Status snapshots
+----------------
+
+The core samples the STATUS flags and monitors into one snapshot and sends
+it to the register side over its own handshake. A new snapshot starts as
+soon as the previous one has been acknowledged, which is about every four
+cycles of each clock, so a read returns values at most about eight cycles
+of each clock old.
+All fields of a register read come from the same snapshot, and so do all
+registers read between two snapshots.
+
+Resets
+------
+
+``rst_n`` resets the core and ``presetn`` the register side. ``rst_n`` is
+asserted asynchronously and released through a synchronizer. ``presetn`` is
+asserted asynchronously and must be released synchronously to ``pclk``, as
+for any APB completer, and the register side serves an access from the
+first ``pclk`` cycle after the release. At power-up both resets must be
+asserted together for at least one cycle of each clock.
+Each crossing (configuration, status snapshots, events and control pulses)
+is reset as one unit whenever either reset is asserted, and it leaves reset
+when both have been released. A crossing reset aborts a transfer in flight
+and never produces a transfer, an event or a partly captured set.
+
+A core reset alone:
+
+- resets every unit, the sequencer, the monitors and the active set (to the
+  reset values of the table),
+- discards ADC words presented during the reset,
+- clears CFG_VALID and aborts a commit in flight, which is sent again,
+- leaves the staging and committed sets, CTRL, IRQ_STATUS, IRQ_ENABLE and
+  the last snapshot on the register side as they were, and sets no cause
+  bit.
+
+When the core leaves reset the register side sends the committed set again
+without a write from software (COMMIT_BUSY is set meanwhile) and the core
+promotes it at once, since the frame is not locked. The sequencer waits in
+state 1 until then. A commit written during the core reset is accepted and
+sent when the core leaves reset.
+
+A register-side reset alone:
+
+- returns the staging and committed registers, IRQ_STATUS, IRQ_ENABLE and
+  the snapshot copies to their reset values,
+- aborts a commit in flight unless the core has already promoted it, so the
+  core holds either its previous active set or the whole committed set,
+- leaves the core running on its active set, with its sequencer state and
+  monitors, and sends no configuration to it.
+
+CTRL.ENABLE is cleared only while both resets are asserted together, so a
+reset of either domain alone leaves acquisition enabled. The first
+snapshot after a reset of either domain arrives within one round trip of
+the handshake.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - Commit and a frame boundary
+     - The set is promoted at the first ``fs_train_word`` at least one clock after it reaches the shadow set, otherwise one superframe later
+   * - Commit while COMMIT_BUSY is set
+     - Refused with ``pslverr``, the committed set, the transfer and CTRL are unchanged
+   * - Write of a staging register while a set is in flight or being promoted
+     - The write changes staging only and is used by the next commit
+   * - W1C write and a new event of the same cause in one ``pclk`` cycle
+     - The bit stays set
+   * - CTRL.RESTART and a timeout or loss in the same core clock
+     - One restart, and the TIMEOUT or LOSS cause is raised
+   * - Step completion and its timeout in the same core clock
+     - The step completes, no timeout
+   * - An underrun and a timeout in the same core clock
+     - One restart, and both UNDERRUN and TIMEOUT are raised
+   * - CTRL.MON_CLEAR and a counted event in the same core clock
+     - The counter is cleared and the event is not counted
+   * - Commit and a core reset
+     - The set is sent again after the core reset
+   * - Commit and a register-side reset
+     - The set is promoted whole or not at all
+   * - Two events of one cause within one round trip
+     - The cause bit is set once

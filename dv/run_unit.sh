@@ -8,11 +8,11 @@ dir=dv/unit/$name
 mkdir -p "$out"
 log=$out/run.log
 verdict=FAIL
-{
+(
   if [ -f "$dir/gen.py" ]; then
     python3 "$dir/gen.py" "$out" || exit 1
   fi
-  verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary --timing --assert -j "${VERILATOR_JOBS:-0}" -Wno-fatal -Wno-lint -Wno-style \
     --x-initial unique --x-assign unique -Irtl/include \
     -f "$dir/files.f" --top-module "tb_$name" -Mdir "$out/obj" -o "tb_$name" \
     -CFLAGS -O1 >"$out/build.log" 2>&1 || { cat "$out/build.log"; exit 1; }
@@ -20,7 +20,7 @@ verdict=FAIL
   if [ -f "$dir/check.py" ]; then
     python3 "$dir/check.py" "$out" || exit 1
   fi
-} >"$log" 2>&1
+) >"$log" 2>&1
 rc=$?
 if [ $rc -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL\|%Error\|Assertion failed" "$log"; then
   verdict=PASS

@@ -1,3 +1,5 @@
+// every including module uses a subset of these names
+/* verilator lint_off UNUSEDPARAM */
 // register byte offsets
 localparam [11:0] REG_ID = 12'h000;
 localparam [11:0] REG_BUILD = 12'h004;
@@ -20,6 +22,7 @@ localparam [11:0] REG_FR = 12'h128;
 localparam [11:0] REG_CPR = 12'h12C;
 localparam [11:0] REG_LOSS = 12'h130;
 localparam [11:0] REG_TONE = 12'h134;
+localparam [11:0] REG_SETTLE = 12'h138;
 localparam [11:0] REG_TIMEOUT0 = 12'h140;
 localparam [11:0] REG_TIMEOUT1 = 12'h144;
 localparam [11:0] REG_TIMEOUT2 = 12'h148;
@@ -40,17 +43,33 @@ localparam [11:0] REG_MON_SLIPS = 12'h224;
 localparam [11:0] REG_MON_SAT = 12'h228;
 localparam [11:0] REG_MON_ACQ = 12'h22C;
 
+// shadowed registers occupy consecutive words from here
+localparam [11:0] REG_CFG_BASE = 12'h100;
+localparam integer CFG_REGS = 22;
+localparam [11:0] REG_MON_BASE = 12'h200;
+localparam integer MON_REGS = 12;
+
 // identification
 localparam [31:0] KB_ID_VALUE = 32'h4B42_0100;
+
+// BUILD
+localparam integer BUILD_SYMS_LSB = 0;
+localparam integer BUILD_SYMS_W = 8;
+localparam integer BUILD_LOG2_NFFT_LSB = 8;
+localparam integer BUILD_LOG2_NFFT_W = 4;
+localparam integer BUILD_CD_MAX_LSB = 16;
+localparam integer BUILD_CD_MAX_W = 16;
 
 // CTRL
 localparam integer CTRL_ENABLE = 0;
 localparam integer CTRL_RESTART = 1;
 localparam integer CTRL_COMMIT = 2;
+localparam integer CTRL_MON_CLEAR = 3;
 
 // STATUS
 localparam integer STATUS_COMMIT_BUSY = 0;
 localparam integer STATUS_TRACKING = 1;
+localparam integer STATUS_CFG_VALID = 2;
 localparam integer STATUS_SEQ_LSB = 4;
 localparam integer STATUS_SEQ_W = 4;
 localparam integer STATUS_CD_NEG = 8;
@@ -72,10 +91,13 @@ localparam integer F_FORMAT_RST = 0;
 localparam integer F_FORMAT_MIN = 0;
 localparam integer F_FORMAT_MAX = 2;
 localparam integer F_TRACK_RDE_LSB = 4;
+localparam integer F_TRACK_RDE_W = 1;
+localparam integer F_TRACK_RDE_RST = 0;
 
 localparam integer F_CD_PSNM_LSB = 0;
 localparam integer F_CD_PSNM_W = 18;
 localparam integer F_CD_PSNM_RST = 0;
+// signed, limited to plus or minus CD_MAX_PSNM of the build
 
 localparam integer F_PILOT_K_LSB = 0;
 localparam integer F_PILOT_K_W = 9;
@@ -109,8 +131,11 @@ localparam integer F_FS_THRESH_RST = 128;
 localparam integer F_FS_THRESH_MIN = 16;
 localparam integer F_FS_THRESH_MAX = 255;
 
+// one field per lane, lane order XI, XQ, YI, YQ
 localparam integer F_SKEW_INT_W = 4;
+localparam integer F_SKEW_INT_RST = 0;
 localparam integer F_SKEW_FRAC_W = 8;
+localparam integer F_SKEW_FRAC_RST = 0;
 
 localparam integer F_DC_SHIFT_LSB = 0;
 localparam integer F_AGC_SHIFT_LSB = 8;
@@ -125,10 +150,10 @@ localparam integer F_TR_KI_LSB = 8;
 localparam integer F_SYN_KP_LSB = 16;
 localparam integer F_SYN_KI_LSB = 24;
 localparam integer F_TR_SHIFT_W = 5;
-localparam integer F_TR_KP_RST = 6;
-localparam integer F_TR_KI_RST = 12;
-localparam integer F_SYN_KP_RST = 8;
-localparam integer F_SYN_KI_RST = 16;
+localparam integer F_TR_KP_RST = 2;
+localparam integer F_TR_KI_RST = 24;
+localparam integer F_SYN_KP_RST = 2;
+localparam integer F_SYN_KI_RST = 3;
 localparam integer F_TR_SHIFT_MIN = 2;
 localparam integer F_TR_SHIFT_MAX = 24;
 
@@ -144,8 +169,10 @@ localparam integer F_EQ_SHIFT_W = 5;
 localparam integer F_MU_RST = 10;
 localparam integer F_NU_RST = 0;
 localparam integer F_MU_DD_RST = 10;
-localparam integer F_EQ_SHIFT_MIN = 4;
+localparam integer F_EQ_SHIFT_MIN = 7;
 localparam integer F_EQ_SHIFT_MAX = 24;
+// NU also takes 0, which turns the rate term off
+localparam integer F_NU_OFF = 0;
 
 localparam integer F_CONS_PERIOD_LSB = 0;
 localparam integer F_CONS_PERIOD_W = 8;
@@ -160,6 +187,8 @@ localparam integer F_SING_COUNT_MAX = 255;
 localparam integer F_CMA_CONV_LSB = 16;
 localparam integer F_CMA_CONV_W = 16;
 localparam integer F_CMA_CONV_RST = 8192;
+localparam integer F_CMA_CONV_MIN = 0;
+localparam integer F_CMA_CONV_MAX = 65535;
 
 localparam integer F_FINE_KP_LSB = 0;
 localparam integer F_FINE_KI_LSB = 8;
@@ -167,6 +196,8 @@ localparam integer F_FR_SHIFT_W = 5;
 localparam integer F_FINE_KP_RST = 4;
 localparam integer F_FINE_KI_RST = 8;
 localparam integer F_FR_SHIFT_MIN = 1;
+localparam integer F_FINE_KP_MIN = 3;
+localparam integer F_FINE_KI_MIN = 6;
 localparam integer F_FR_SHIFT_MAX = 24;
 localparam integer F_COARSE_AVG_LSB = 16;
 localparam integer F_COARSE_AVG_W = 4;
@@ -198,6 +229,8 @@ localparam integer F_SLIP_M_MAX = 8;
 localparam integer F_PHERR_BOUND_LSB = 0;
 localparam integer F_PHERR_BOUND_W = 16;
 localparam integer F_PHERR_BOUND_RST = 4096;
+localparam integer F_PHERR_BOUND_MIN = 0;
+localparam integer F_PHERR_BOUND_MAX = 65535;
 localparam integer F_PHERR_COUNT_LSB = 16;
 localparam integer F_PHERR_COUNT_W = 8;
 localparam integer F_PHERR_COUNT_RST = 16;
@@ -207,9 +240,29 @@ localparam integer F_PHERR_COUNT_MAX = 255;
 localparam integer F_TONE_MIN_LSB = 0;
 localparam integer F_TONE_MIN_W = 16;
 localparam integer F_TONE_MIN_RST = 256;
+localparam integer F_TONE_MIN_MIN = 0;
+localparam integer F_TONE_MIN_MAX = 65535;
 
+localparam integer F_CD_SETTLE_LSB = 0;
+localparam integer F_SWITCH_SETTLE_LSB = 16;
+localparam integer F_SETTLE_W = 16;
+localparam integer F_CD_SETTLE_RST = 8;
+localparam integer F_SWITCH_SETTLE_RST = 4;
+localparam integer F_SETTLE_MIN = 1;
+localparam integer F_SETTLE_MAX = 65535;
+
+// one timeout per acquisition step, in units of 2^TIMEOUT_UNIT_LOG2 clocks
+localparam integer F_TO_CD_LSB = 0;
+localparam integer F_TO_TIMING_LSB = 16;
+localparam integer F_TO_CMA_LSB = 0;
+localparam integer F_TO_FRAME_LSB = 16;
+localparam integer F_TO_FREQ_LSB = 0;
+localparam integer F_TO_PHASE_LSB = 16;
+localparam integer F_TO_SWITCH_LSB = 0;
 localparam integer F_TIMEOUT_W = 16;
 localparam integer F_TIMEOUT_RST = 1024;
+localparam integer F_TIMEOUT_MIN = 1;
+localparam integer F_TIMEOUT_MAX = 65535;
 localparam integer TIMEOUT_UNIT_LOG2 = 6;
 
 localparam integer F_FFT_SCALE_W = 9;
@@ -217,7 +270,64 @@ localparam integer F_FFT_FWD_LSB = 0;
 localparam integer F_FFT_INV_LSB = 16;
 localparam integer F_FFT_ERR_LSB = 0;
 localparam integer F_FFT_CONS_LSB = 16;
-localparam integer F_FFT_FWD_RST = 9'h0AA;
-localparam integer F_FFT_INV_RST = 9'h055;
-localparam integer F_FFT_ERR_RST = 9'h055;
-localparam integer F_FFT_CONS_RST = 9'h0AA;
+localparam integer F_FFT_FWD_RST = 'h0AA;
+localparam integer F_FFT_INV_RST = 'h055;
+localparam integer F_FFT_ERR_RST = 'h055;
+localparam integer F_FFT_CONS_RST = 'h0AA;
+
+// MON_ACQ
+localparam integer MON_ACQ_DONE_LSB = 0;
+localparam integer MON_ACQ_RESTART_LSB = 16;
+localparam integer MON_ACQ_W = 16;
+
+// reset values and implemented bits of the shadowed registers
+localparam [31:0] REG_MODE_RESET = (F_FORMAT_RST << F_FORMAT_LSB) | (F_TRACK_RDE_RST << F_TRACK_RDE_LSB);
+localparam [31:0] REG_MODE_MASK = 32'h0000_0013;
+localparam [31:0] REG_CD_RESET = F_CD_PSNM_RST << F_CD_PSNM_LSB;
+localparam [31:0] REG_CD_MASK = 32'h0003_FFFF;
+localparam [31:0] REG_FRAME_RESET = (F_PILOT_K_RST << F_PILOT_K_LSB) | (F_SF_WORDS_RST << F_SF_WORDS_LSB);
+localparam [31:0] REG_FRAME_MASK = 32'h00FF_F1FF;
+localparam [31:0] REG_TRAIN_RESET = (F_TRAIN_WORDS_RST << F_TRAIN_WORDS_LSB) |
+    (F_FS_MISS_RST << F_FS_MISS_LSB) | (F_FS_HITS_RST << F_FS_HITS_LSB) |
+    (F_FS_THRESH_RST << F_FS_THRESH_LSB);
+localparam [31:0] REG_TRAIN_MASK = 32'h00FF_FF7F;
+localparam [31:0] REG_IC_SKEW_INT_RESET = 32'h0000_0000;
+localparam [31:0] REG_IC_SKEW_INT_MASK = 32'h0000_FFFF;
+localparam [31:0] REG_IC_SKEW_FRAC_RESET = 32'h0000_0000;
+localparam [31:0] REG_IC_SKEW_FRAC_MASK = 32'hFFFF_FFFF;
+localparam [31:0] REG_IC_GAIN_RESET = (F_IC_SHIFT_RST << F_DC_SHIFT_LSB) |
+    (F_IC_SHIFT_RST << F_AGC_SHIFT_LSB) | (F_IC_SHIFT_RST << F_GS_SHIFT_LSB);
+localparam [31:0] REG_IC_GAIN_MASK = 32'h000F_0F0F;
+localparam [31:0] REG_TR_GAIN_RESET = (F_TR_KP_RST << F_TR_KP_LSB) | (F_TR_KI_RST << F_TR_KI_LSB) |
+    (F_SYN_KP_RST << F_SYN_KP_LSB) | (F_SYN_KI_RST << F_SYN_KI_LSB);
+localparam [31:0] REG_TR_GAIN_MASK = 32'h1F1F_1F1F;
+localparam [31:0] REG_EQ_RESET = (F_EQ_TAPS_RST << F_EQ_TAPS_LSB) | (F_MU_RST << F_MU_LSB) |
+    (F_NU_RST << F_NU_LSB) | (F_MU_DD_RST << F_MU_DD_LSB);
+localparam [31:0] REG_EQ_MASK = 32'h1F1F_1F3F;
+localparam [31:0] REG_EQ_CONS_RESET = (F_CONS_PERIOD_RST << F_CONS_PERIOD_LSB) |
+    (F_SING_COUNT_RST << F_SING_COUNT_LSB) | (F_CMA_CONV_RST << F_CMA_CONV_LSB);
+localparam [31:0] REG_EQ_CONS_MASK = 32'hFFFF_FFFF;
+localparam [31:0] REG_FR_RESET = (F_FINE_KP_RST << F_FINE_KP_LSB) | (F_FINE_KI_RST << F_FINE_KI_LSB) |
+    (F_COARSE_AVG_RST << F_COARSE_AVG_LSB) | (F_LONG_LAG_RST << F_LONG_LAG_LSB);
+localparam [31:0] REG_FR_MASK = 32'h0FFF_1F1F;
+localparam [31:0] REG_CPR_RESET = (F_ANGLES_RST << F_ANGLES_LSB) | (F_BPS_WIN_RST << F_BPS_WIN_LSB) |
+    (F_SLIP_M_RST << F_SLIP_M_LSB);
+localparam [31:0] REG_CPR_MASK = 32'h000F_3F3F;
+localparam [31:0] REG_LOSS_RESET = (F_PHERR_BOUND_RST << F_PHERR_BOUND_LSB) |
+    (F_PHERR_COUNT_RST << F_PHERR_COUNT_LSB);
+localparam [31:0] REG_LOSS_MASK = 32'h00FF_FFFF;
+localparam [31:0] REG_TONE_RESET = F_TONE_MIN_RST << F_TONE_MIN_LSB;
+localparam [31:0] REG_TONE_MASK = 32'h0000_FFFF;
+localparam [31:0] REG_SETTLE_RESET = (F_CD_SETTLE_RST << F_CD_SETTLE_LSB) |
+    (F_SWITCH_SETTLE_RST << F_SWITCH_SETTLE_LSB);
+localparam [31:0] REG_SETTLE_MASK = 32'hFFFF_FFFF;
+localparam [31:0] REG_TIMEOUT_RESET = (F_TIMEOUT_RST << 0) | (F_TIMEOUT_RST << F_TIMEOUT_W);
+localparam [31:0] REG_TIMEOUT_MASK = 32'hFFFF_FFFF;
+localparam [31:0] REG_TIMEOUT3_RESET = F_TIMEOUT_RST << F_TO_SWITCH_LSB;
+localparam [31:0] REG_TIMEOUT3_MASK = 32'h0000_FFFF;
+localparam [31:0] REG_FFT_SCALE0_RESET = (F_FFT_FWD_RST << F_FFT_FWD_LSB) |
+    (F_FFT_INV_RST << F_FFT_INV_LSB);
+localparam [31:0] REG_FFT_SCALE1_RESET = (F_FFT_ERR_RST << F_FFT_ERR_LSB) |
+    (F_FFT_CONS_RST << F_FFT_CONS_LSB);
+localparam [31:0] REG_FFT_SCALE_MASK = 32'h01FF_01FF;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,336 @@
+Control and monitor unit
+========================
+
+``kb_ctl`` holds the APB4 register file in the ``pclk`` domain and the
+configuration, acquisition sequencer and monitors in the core domain. The
+two halves meet only through the common crossing blocks described in the
+common blocks chapter. The register map, the commit rules and the reset
+behaviour seen by software are specified in the interface chapter. This
+chapter describes how they are built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Clock
+     - Contents
+   * - ``kb_ctl``
+     - both
+     - Reset synchronizers, crossings, slicing of the active set into ``cfg_*`` ports
+   * - ``kb_ctl_regs``
+     - ``pclk``
+     - APB decode, staging and committed sets, range checks, CTRL, cause bits, interrupt, snapshot copies
+   * - ``kb_ctl_cfg``
+     - ``clk``
+     - Shadow-to-active promotion, ``ctl_epoch``, configuration-loaded flag
+   * - ``kb_ctl_seq``
+     - ``clk``
+     - Acquisition sequencer, step timers, tracking loss detectors, sequencer events
+   * - ``kb_ctl_mon``
+     - ``clk``
+     - Monitor counters and the status snapshot
+
+Resets
+------
+
+``core_rst_n`` is ``rst_n`` through ``kb_rst_sync`` and resets every unit
+and the core half of ``kb_ctl``. The register half uses ``presetn``
+directly, because an APB completer must serve the first access after its
+reset and ``presetn`` is released synchronously to ``pclk``. CTRL.ENABLE has
+its own reset, ``presetn | core_rst_pclk_n``, where ``core_rst_pclk_n`` is
+``rst_n`` synchronized into ``pclk``. It is therefore cleared only while both
+domains are in reset.
+
+Register file
+-------------
+
+The shadowed registers are kept as two arrays of 22 words, staging and
+committed, indexed by ``paddr[7:2]`` in the 0x100 page. Each word has a
+constant mask of implemented bits (``REG_*_MASK`` in the register include
+file). A write merges ``pwdata`` with the old word under ``pstrb``, applies
+the mask and checks every field of the result. A failed check asserts
+``pslverr`` in the access phase and leaves the word unchanged. The
+dispersion field is checked as an 18-bit signed value against the build's
+``CD_MAX_PSNM``. ``prdata`` and ``pslverr`` are combinational from the
+address and the register state during the access phase.
+
+A commit copies all of staging into committed at the write edge and sets
+``commit_pend_q``. A transfer of the committed set starts when the crossing
+is idle and linked and either a commit is pending or the core reports no
+configuration (CFG_VALID low). The second condition is the re-send after a
+core reset. ``xfer_commit_q`` records which kind of transfer is in flight,
+so that only a commit clears ``commit_pend_q`` and raises the COMMIT cause
+when it completes. COMMIT_BUSY is ``commit_pend_q`` or the crossing busy.
+
+The configuration-loaded flag reaches ``pclk`` through a two-flop
+synchronizer, and the configuration crossing acknowledges through three
+flops. CFG_VALID is therefore high before the completion of a re-send is
+seen, and a second re-send never starts.
+
+Configuration path
+------------------
+
+The shadow set is the destination register of the configuration crossing.
+``kb_ctl_cfg`` sets its pending flag on the crossing's ``dst_valid`` and
+clears it on a promotion or when the crossing link drops. The promotion is
+``pend & link & (fs_train_word | ~fs_lock)``. On the promotion edge the
+active set loads the shadow, ``ctl_epoch`` toggles and the loaded flag is
+set, and the promotion is also the acknowledgment of the crossing. Only one
+set is in flight at a time, so the shadow cannot change while a set is
+pending.
+
+.. list-table:: Configuration latencies as built
+   :header-rows: 1
+
+   * - Step
+     - Clocks
+   * - Commit write edge to request toggle
+     - 1 ``pclk``
+   * - Request toggle to ``dst_valid`` (shadow loaded two clocks earlier)
+     - 4 to 5 ``clk``
+   * - ``dst_valid`` to promotion while unlocked
+     - 1 ``clk`` (active set and epoch change on the edge after)
+   * - Promotion to COMMIT_BUSY low and COMMIT cause set
+     - 5 to 6 ``pclk``
+   * - COMMIT cause to ``irq``
+     - 1 ``pclk``
+
+While locked, the promotion waits for the first ``fs_train_word`` that comes
+at least one clock after ``dst_valid``. The frame synchronizer must raise
+``fs_train_word`` for exactly the clock whose word is the first all-training
+word, and it sees ``ctl_epoch`` change on the next clock.
+
+Acquisition sequencer
+---------------------
+
+The sequencer is one state register with the ``SEQ_*`` encodings. The
+``seq_*`` outputs are decoded from it, so they change on the edge that
+changes the state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``seq_run``
+     - ``seq_cd_neg``
+     - ``tr_en``
+     - ``ea_mode``
+     - ``fs_en``
+     - ``fr_en``
+     - ``cpr_en``
+     - ``dm_en``
+   * - IDLE, WAIT_CFG
+     - 0
+     - 0
+     - 0
+     - HOLD
+     - 0
+     - 0
+     - 0
+     - 0
+   * - CD_POS
+     - 1
+     - 0
+     - 0
+     - HOLD
+     - 0
+     - 0
+     - 0
+     - 0
+   * - CD_NEG
+     - 1
+     - 1
+     - 0
+     - HOLD
+     - 0
+     - 0
+     - 0
+     - 0
+   * - TIMING
+     - 1
+     - chosen
+     - 1
+     - HOLD
+     - 0
+     - 0
+     - 0
+     - 0
+   * - CMA
+     - 1
+     - chosen
+     - 1
+     - CMA
+     - 0
+     - 0
+     - 0
+     - 0
+   * - FRAME
+     - 1
+     - chosen
+     - 1
+     - CMA
+     - 1
+     - 0
+     - 0
+     - 0
+   * - FREQ
+     - 1
+     - chosen
+     - 1
+     - CMA
+     - 1
+     - 1
+     - 0
+     - 0
+   * - PHASE
+     - 1
+     - chosen
+     - 1
+     - CMA
+     - 1
+     - 1
+     - 1
+     - 0
+   * - SWITCH
+     - 1
+     - chosen
+     - 1
+     - RDE or DD
+     - 1
+     - 1
+     - 1
+     - 0
+   * - TRACK
+     - 1
+     - chosen
+     - 1
+     - RDE or DD
+     - 1
+     - 1
+     - 1
+     - 1
+
+``seq_ea_seed`` is high in the first clock of CMA. The RDE or DD choice
+follows the active TRACK_RDE at every clock, so a commit that changes it in
+tracking switches the error source on promotion.
+
+A 22-bit step timer counts clocks from the first clock of a step and is
+compared, in units of 64 clocks, with the step's timeout field. The two
+dispersion trials share one timer. A second 22-bit counter measures the
+settle times. In a dispersion trial it counts clocks with ``cd_ready`` high
+and restarts when ``cd_ready`` is low, and in the switch step it counts
+every clock. The first trial stores ``tr_tone``, and the second compares the
+current ``tr_tone`` with it.
+
+The units must follow these rules for the sequencer to work:
+
+- ``cd_ready`` is low from the clock after a change of ``seq_cd_neg`` or
+  ``cfg_cd_psnm`` until the coefficients for the new value are in use, and
+  this happens within CD_SETTLE x 64 clocks.
+- ``tr_tone`` is valid while ``seq_tr_en`` is low, because the dispersion
+  trials run before the timing loop.
+- ``cpr_pherr_high``, ``ea_singular``, ``cpr_slip`` and ``ic_underrun`` are
+  single-clock pulses, at most one per clock.
+
+In tracking, the pilot phase error detector counts ``cpr_pherr_high``
+pulses. A pulse more than ``(PILOT_K >> log2 S) + TRAIN_WORDS + 1`` clocks
+after the previous one starts the count again at one. The singularity
+detector works the same way with a window of 65,536 clocks. Both counters
+are cleared outside tracking. The loss of the tone compares ``tr_tone`` with
+TONE_MIN in every clock of tracking.
+
+The sequencer events (lock, loss, timeout, underrun, negative dispersion
+and restart) are registered, so each is high in the clock after the
+decision. They feed the event crossing and the MON_ACQ counters.
+
+Monitors
+--------
+
+The pilot counters add ``dm_pilot_errs`` and ``dm_pilot_bits`` every clock
+into 32-bit registers through one 33-bit add each, and stop together when
+either sum carries out. MON_SLIPS counts clocks with ``cpr_slip``, MON_SAT
+counts clocks in which any of ``ic_sat``, ``cd_sat``, ``tr_farrow_sat``,
+``eq_sat`` and ``ea_sat`` is high, and the two 16-bit halves of MON_ACQ
+count sequencer lock and restart events. These counters stop at all ones.
+MON_CLEAR clears all of them in the clock in which its pulse arrives, and
+an event in that clock is not counted.
+
+The snapshot is the STATUS image and the twelve MON words, 416 bits. The
+snapshot crossing starts a new transfer whenever it is idle, and
+``kb_ctl_regs`` copies a delivered snapshot into its own registers on the
+clock after delivery. The MON_CD word is ``cfg_cd_psnm`` negated when
+``seq_cd_neg`` is high. MON_DGD is constant zero until the adaptation
+provides a DGD estimate.
+
+Events and controls
+-------------------
+
+.. list-table:: Crossings in kb_ctl
+   :header-rows: 1
+
+   * - Crossing
+     - Block
+     - Direction
+     - Width
+     - Latency
+   * - Configuration
+     - ``kb_bundle_cdc``, request 2 and acknowledgment 3 flops
+     - ``pclk`` to ``clk``
+     - 704
+     - as above
+   * - Status snapshot
+     - ``kb_bundle_cdc``
+     - ``clk`` to ``pclk``
+     - 416
+     - 4 to 5 ``pclk`` from the sample
+   * - Events
+     - ``kb_pulse_cdc``
+     - ``clk`` to ``pclk``
+     - 10
+     - 2 ``clk`` and 4 to 5 ``pclk`` to the cause bit
+   * - RESTART and MON_CLEAR
+     - ``kb_pulse_cdc``
+     - ``pclk`` to ``clk``
+     - 2
+     - 2 ``pclk`` and 4 to 5 ``clk``
+   * - ENABLE
+     - ``kb_bit_sync``
+     - ``pclk`` to ``clk``
+     - 1
+     - 2 to 3 ``clk``
+   * - Configuration loaded
+     - ``kb_bit_sync``
+     - ``clk`` to ``pclk``
+     - 1
+     - 2 to 3 ``pclk``
+
+The event vector uses the ``CAUSE_*`` bit positions. The COMMIT bit is
+raised on the register side and is always zero in the crossing.
+
+Register fields used
+--------------------
+
+Besides the ``cfg_*`` ports, ``kb_ctl`` itself uses TONE_MIN, CD_SETTLE,
+SWITCH_SETTLE, the seven timeouts, PHERR_COUNT, SING_COUNT, PILOT_K,
+TRAIN_WORDS, TRACK_RDE and CD_PSNM. FFT_CONS is stored and committed but
+has no port on ``kb_ctl`` yet.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``ctl``
+     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, every loss, timeouts, restarts meeting timeouts, underruns, RDE tracking), the monitors, resets of each domain alone in mid-traffic and during transfers after one and two commits, an access right after each reset, and a commit during a core reset. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
+   * - ``regmap``
+     - Every localparam of the register include file against the C header, and the reset value and implemented bits of every shadowed register read over APB against the C header.
+
+The testbench models the register file, the promotion rule and the
+sequencer from the interface chapter. It takes the arrival of a set at the
+shadow and the crossing link from the design, because the crossing is
+verified on its own. The bound checkers check the APB protocol, the
+crossing handshakes, the promotion rule and the ordering of the sequencer
+enables. The saturation of the 32-bit monitor counters is not simulated.

@@ -1,0 +1,1547 @@
+module tb_ctl;
+
+  localparam int S = 32;
+  localparam int LOG2_S = 5;
+  localparam int CD_MAX = 12000;
+  localparam int NREG = 22;
+  localparam int NCAUSE = 10;
+  localparam int UNIT = 64;
+
+  // sequencer states
+  localparam int ST_IDLE = 0;
+  localparam int ST_WAIT = 1;
+  localparam int ST_CD_POS = 2;
+  localparam int ST_CD_NEG = 3;
+  localparam int ST_TIMING = 4;
+  localparam int ST_CMA = 5;
+  localparam int ST_FRAME = 6;
+  localparam int ST_FREQ = 7;
+  localparam int ST_PHASE = 8;
+  localparam int ST_SWITCH = 9;
+  localparam int ST_TRACK = 10;
+
+  // cause bits
+  localparam int C_LOCK = 0;
+  localparam int C_LOSS = 1;
+  localparam int C_TIMEOUT = 2;
+  localparam int C_UNDERRUN = 3;
+  localparam int C_COMMIT = 4;
+  localparam int C_SLIP = 5;
+  localparam int C_SINGULAR = 6;
+  localparam int C_FARROW_SAT = 7;
+  localparam int C_SAT = 8;
+  localparam int C_CD_NEG = 9;
+
+  // register words
+  localparam int R_MODE = 0;
+  localparam int R_CD = 1;
+  localparam int R_FRAME = 2;
+  localparam int R_TRAIN = 3;
+  localparam int R_SKEW_INT = 4;
+  localparam int R_SKEW_FRAC = 5;
+  localparam int R_IC_GAIN = 6;
+  localparam int R_TR_GAIN = 7;
+  localparam int R_EQ = 8;
+  localparam int R_EQ_CONS = 9;
+  localparam int R_FR = 10;
+  localparam int R_CPR = 11;
+  localparam int R_LOSS = 12;
+  localparam int R_TONE = 13;
+  localparam int R_SETTLE = 14;
+  localparam int R_TO0 = 16;
+  localparam int R_TO1 = 17;
+  localparam int R_TO2 = 18;
+  localparam int R_TO3 = 19;
+  localparam int R_FFT0 = 20;
+  localparam int R_FFT1 = 21;
+
+  localparam logic [11:0] A_ID = 12'h000;
+  localparam logic [11:0] A_BUILD = 12'h004;
+  localparam logic [11:0] A_CTRL = 12'h008;
+  localparam logic [11:0] A_STATUS = 12'h00C;
+  localparam logic [11:0] A_IRQ_STATUS = 12'h010;
+  localparam logic [11:0] A_IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] A_MON = 12'h200;
+
+  // clocks in ps
+  int clk_half = 1302;
+  int pclk_half = 5000;
+  logic clk = 0;
+  logic pclk = 0;
+  initial forever #(clk_half) clk = ~clk;
+  initial forever #(pclk_half) pclk = ~pclk;
+
+  logic rst_n = 1;
+  logic presetn = 1;
+
+  logic psel = 0;
+  logic penable = 0;
+  logic pwrite = 0;
+  logic [11:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+  logic irq;
+
+  logic core_rst_n;
+  logic ctl_epoch;
+  logic [1:0] cfg_format;
+  logic signed [17:0] cfg_cd_psnm;
+  logic [8:0] cfg_pilot_k;
+  logic [11:0] cfg_sf_words;
+  logic [6:0] cfg_train_words;
+  logic [3:0] cfg_fs_miss;
+  logic [3:0] cfg_fs_hits;
+  logic [7:0] cfg_fs_thresh;
+  logic [15:0] cfg_skew_int;
+  logic [31:0] cfg_skew_frac;
+  logic [3:0] cfg_dc_shift;
+  logic [3:0] cfg_agc_shift;
+  logic [3:0] cfg_gs_shift;
+  logic [4:0] cfg_tr_kp;
+  logic [4:0] cfg_tr_ki;
+  logic [4:0] cfg_syn_kp;
+  logic [4:0] cfg_syn_ki;
+  logic [5:0] cfg_eq_taps;
+  logic [4:0] cfg_mu;
+  logic [4:0] cfg_nu;
+  logic [4:0] cfg_mu_dd;
+  logic [7:0] cfg_cons_period;
+  logic [15:0] cfg_cma_conv;
+  logic [4:0] cfg_fine_kp;
+  logic [4:0] cfg_fine_ki;
+  logic [3:0] cfg_coarse_avg;
+  logic [7:0] cfg_long_lag;
+  logic [5:0] cfg_angles;
+  logic [5:0] cfg_bps_win;
+  logic [3:0] cfg_slip_m;
+  logic [15:0] cfg_pherr_bound;
+  logic [15:0] cfg_tone_min;
+  logic [8:0] cfg_fft_fwd;
+  logic [8:0] cfg_fft_inv;
+  logic [8:0] cfg_fft_err;
+
+  logic seq_run;
+  logic seq_cd_neg;
+  logic seq_tr_en;
+  logic [1:0] seq_ea_mode;
+  logic seq_ea_seed;
+  logic seq_fs_en;
+  logic seq_fr_en;
+  logic seq_cpr_en;
+  logic seq_dm_en;
+
+  logic ic_underrun = 0;
+  logic ic_sat = 0;
+  logic cd_ready = 0;
+  logic cd_sat = 0;
+  logic [15:0] tr_tone = '0;
+  logic tr_lock = 0;
+  logic tr_farrow_sat = 0;
+  logic signed [15:0] tr_farrow_mu = '0;
+  logic [23:0] synth_word = '0;
+  logic eq_sat = 0;
+  logic ea_conv = 0;
+  logic ea_singular = 0;
+  logic ea_sat = 0;
+  logic fs_lock = 0;
+  logic fs_train_word = 0;
+  logic fs_swap = 0;
+  logic fs_conj_x = 0;
+  logic fs_conj_y = 0;
+  logic fr_lock = 0;
+  logic signed [31:0] fr_freq = '0;
+  logic cpr_lock = 0;
+  logic cpr_slip = 0;
+  logic cpr_pherr_high = 0;
+  logic [15:0] dm_snr = '0;
+  logic [7:0] dm_pilot_bits = '0;
+  logic [7:0] dm_pilot_errs = '0;
+
+  kb_ctl #(
+      .SYMS_PER_CLK(S)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pclk(pclk),
+      .presetn(presetn),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .pready(pready),
+      .prdata(prdata),
+      .pslverr(pslverr),
+      .irq(irq),
+      .core_rst_n(core_rst_n),
+      .ctl_epoch(ctl_epoch),
+      .cfg_format(cfg_format),
+      .cfg_cd_psnm(cfg_cd_psnm),
+      .cfg_pilot_k(cfg_pilot_k),
+      .cfg_sf_words(cfg_sf_words),
+      .cfg_train_words(cfg_train_words),
+      .cfg_fs_miss(cfg_fs_miss),
+      .cfg_fs_hits(cfg_fs_hits),
+      .cfg_fs_thresh(cfg_fs_thresh),
+      .cfg_skew_int(cfg_skew_int),
+      .cfg_skew_frac(cfg_skew_frac),
+      .cfg_dc_shift(cfg_dc_shift),
+      .cfg_agc_shift(cfg_agc_shift),
+      .cfg_gs_shift(cfg_gs_shift),
+      .cfg_tr_kp(cfg_tr_kp),
+      .cfg_tr_ki(cfg_tr_ki),
+      .cfg_syn_kp(cfg_syn_kp),
+      .cfg_syn_ki(cfg_syn_ki),
+      .cfg_eq_taps(cfg_eq_taps),
+      .cfg_mu(cfg_mu),
+      .cfg_nu(cfg_nu),
+      .cfg_mu_dd(cfg_mu_dd),
+      .cfg_cons_period(cfg_cons_period),
+      .cfg_cma_conv(cfg_cma_conv),
+      .cfg_fine_kp(cfg_fine_kp),
+      .cfg_fine_ki(cfg_fine_ki),
+      .cfg_coarse_avg(cfg_coarse_avg),
+      .cfg_long_lag(cfg_long_lag),
+      .cfg_angles(cfg_angles),
+      .cfg_bps_win(cfg_bps_win),
+      .cfg_slip_m(cfg_slip_m),
+      .cfg_pherr_bound(cfg_pherr_bound),
+      .cfg_tone_min(cfg_tone_min),
+      .cfg_fft_fwd(cfg_fft_fwd),
+      .cfg_fft_inv(cfg_fft_inv),
+      .cfg_fft_err(cfg_fft_err),
+      .seq_run(seq_run),
+      .seq_cd_neg(seq_cd_neg),
+      .seq_tr_en(seq_tr_en),
+      .seq_ea_mode(seq_ea_mode),
+      .seq_ea_seed(seq_ea_seed),
+      .seq_fs_en(seq_fs_en),
+      .seq_fr_en(seq_fr_en),
+      .seq_cpr_en(seq_cpr_en),
+      .seq_dm_en(seq_dm_en),
+      .ic_underrun(ic_underrun),
+      .ic_sat(ic_sat),
+      .cd_ready(cd_ready),
+      .cd_sat(cd_sat),
+      .tr_tone(tr_tone),
+      .tr_lock(tr_lock),
+      .tr_farrow_sat(tr_farrow_sat),
+      .tr_farrow_mu(tr_farrow_mu),
+      .tr_synth_word(synth_word),
+      .eq_sat(eq_sat),
+      .ea_conv(ea_conv),
+      .ea_singular(ea_singular),
+      .ea_sat(ea_sat),
+      .fs_lock(fs_lock),
+      .fs_train_word(fs_train_word),
+      .fs_swap(fs_swap),
+      .fs_conj_x(fs_conj_x),
+      .fs_conj_y(fs_conj_y),
+      .fr_lock(fr_lock),
+      .fr_freq(fr_freq),
+      .cpr_lock(cpr_lock),
+      .cpr_slip(cpr_slip),
+      .cpr_pherr_high(cpr_pherr_high),
+      .dm_snr(dm_snr),
+      .dm_pilot_bits(dm_pilot_bits),
+      .dm_pilot_errs(dm_pilot_errs)
+  );
+
+  int errors = 0;
+  int checks = 0;
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors < 30) $display("error at %0t: %s", $time, what);
+  endtask
+
+  task automatic expect_eq(input string what, input logic [31:0] got, input logic [31:0] want);
+    checks++;
+    if (got != want) fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, got, want));
+  endtask
+
+  // field table of the register map, typed from the specification
+  typedef struct {
+    int word;
+    int lsb;
+    int width;
+    int min;
+    int max;
+    int rst;
+    bit is_signed;
+    bit zero_ok;
+  } field_t;
+
+  field_t fields[$];
+
+  function automatic void add(int word, int lsb, int width, int min, int max, int rst,
+                              bit is_signed = 0, bit zero_ok = 0);
+    field_t f;
+    f.word = word;
+    f.lsb = lsb;
+    f.width = width;
+    f.min = min;
+    f.max = max;
+    f.rst = rst;
+    f.is_signed = is_signed;
+    f.zero_ok = zero_ok;
+    fields.push_back(f);
+  endfunction
+
+  function automatic void build_fields();
+    add(R_MODE, 0, 2, 0, 2, 0);
+    add(R_MODE, 4, 1, 0, 1, 0);
+    add(R_CD, 0, 18, -CD_MAX, CD_MAX, 0, 1);
+    add(R_FRAME, 0, 9, 16, 256, 32);
+    add(R_FRAME, 12, 12, 64, 4095, 128);
+    add(R_TRAIN, 0, 7, 2, 64, 4);
+    add(R_TRAIN, 8, 4, 1, 15, 3);
+    add(R_TRAIN, 12, 4, 2, 15, 2);
+    add(R_TRAIN, 16, 8, 16, 255, 128);
+    for (int i = 0; i < 4; i++) add(R_SKEW_INT, 4 * i, 4, 0, 15, 0);
+    for (int i = 0; i < 4; i++) add(R_SKEW_FRAC, 8 * i, 8, 0, 255, 0);
+    add(R_IC_GAIN, 0, 4, 4, 15, 10);
+    add(R_IC_GAIN, 8, 4, 4, 15, 10);
+    add(R_IC_GAIN, 16, 4, 4, 15, 10);
+    add(R_TR_GAIN, 0, 5, 2, 24, 2);
+    add(R_TR_GAIN, 8, 5, 2, 24, 24);
+    add(R_TR_GAIN, 16, 5, 2, 24, 2);
+    add(R_TR_GAIN, 24, 5, 2, 24, 3);
+    add(R_EQ, 0, 6, 8, 32, 16);
+    add(R_EQ, 8, 5, 7, 24, 10);
+    add(R_EQ, 16, 5, 7, 24, 0, 0, 1);
+    add(R_EQ, 24, 5, 7, 24, 10);
+    add(R_EQ_CONS, 0, 8, 1, 255, 16);
+    add(R_EQ_CONS, 8, 8, 1, 255, 4);
+    add(R_EQ_CONS, 16, 16, 0, 65535, 8192);
+    add(R_FR, 0, 5, 3, 24, 4);
+    add(R_FR, 8, 5, 6, 24, 8);
+    add(R_FR, 16, 4, 1, 15, 1);
+    add(R_FR, 20, 8, 2, 128, 16);
+    add(R_CPR, 0, 6, 8, 32, 16);
+    add(R_CPR, 8, 6, 4, 32, 16);
+    add(R_CPR, 16, 4, 1, 8, 4);
+    add(R_LOSS, 0, 16, 0, 65535, 4096);
+    add(R_LOSS, 16, 8, 1, 255, 16);
+    add(R_TONE, 0, 16, 0, 65535, 256);
+    add(R_SETTLE, 0, 16, 1, 65535, 8);
+    add(R_SETTLE, 16, 16, 1, 65535, 4);
+    for (int r = R_TO0; r <= R_TO2; r++) begin
+      add(r, 0, 16, 1, 65535, 1024);
+      add(r, 16, 16, 1, 65535, 1024);
+    end
+    add(R_TO3, 0, 16, 1, 65535, 1024);
+    add(R_FFT0, 0, 9, 0, 511, 'h0AA);
+    add(R_FFT0, 16, 9, 0, 511, 'h055);
+    add(R_FFT1, 0, 9, 0, 511, 'h055);
+    add(R_FFT1, 16, 9, 0, 511, 'h0AA);
+  endfunction
+
+  // a run-time bound keeps the compiler from unrolling every register loop
+  int nreg = NREG;
+  logic [31:0] reg_mask[NREG];
+  logic [31:0] reg_reset[NREG];
+
+  function automatic logic [31:0] field_bits(field_t f);
+    return ((32'd1 << f.width) - 32'd1) << f.lsb;
+  endfunction
+
+  function automatic int field_value(field_t f, logic [31:0] word);
+    logic [31:0] raw;
+    raw = (word >> f.lsb) & ((32'd1 << f.width) - 32'd1);
+    if (f.is_signed && raw[f.width-1]) return int'(raw) - (1 << f.width);
+    return int'(raw);
+  endfunction
+
+  function automatic bit field_ok(field_t f, logic [31:0] word);
+    int v;
+    v = field_value(f, word);
+    return (v >= f.min && v <= f.max) || (f.zero_ok && v == 0);
+  endfunction
+
+  function automatic bit word_ok(int word, logic [31:0] value);
+    foreach (fields[i]) if (fields[i].word == word && !field_ok(fields[i], value)) return 0;
+    return 1;
+  endfunction
+
+  function automatic logic [31:0] put_field(field_t f, logic [31:0] word, int v);
+    logic [31:0] bits;
+    bits = field_bits(f);
+    return (word & ~bits) | ((32'(v) << f.lsb) & bits);
+  endfunction
+
+  function automatic int field_get(int word, int lsb, logic [31:0] set[NREG]);
+    foreach (fields[i]) if (fields[i].word == word && fields[i].lsb == lsb) return field_value(fields[i], set[word]);
+    return -1;
+  endfunction
+
+  function automatic logic [31:0] random_word(int word);
+    logic [31:0] value;
+    value = reg_reset[word];
+    foreach (fields[i]) begin
+      if (fields[i].word == word) begin
+        int v;
+        case ($urandom_range(0, 5))
+          0: v = fields[i].min;
+          1: v = fields[i].max;
+          default: v = fields[i].min + int'($urandom_range(0, fields[i].max - fields[i].min));
+        endcase
+        if (fields[i].zero_ok && $urandom_range(0, 3) == 0) v = 0;
+        value = put_field(fields[i], value, v);
+      end
+    end
+    return value;
+  endfunction
+
+  // register-side model
+  logic [31:0] m_stage[NREG];
+  logic [31:0] m_commit[NREG];
+  logic [31:0] m_alt[NREG];
+  bit m_alt_ok = 0;
+  bit m_enable = 0;
+  logic [NCAUSE-1:0] m_irq_en = '0;
+  logic [NCAUSE-1:0] m_irq_status = '0;
+  int m_commits_accepted = 0;
+
+  function automatic bit is_cfg(logic [11:0] addr);
+    int idx;
+    idx = int'(addr[7:2]);
+    return addr[11:8] == 4'h1 && idx < NREG && reg_mask[idx] != 0;
+  endfunction
+
+  function automatic bit is_mapped(logic [11:0] addr);
+    if (addr[1:0] != 2'b00) return 0;
+    if (addr[11:8] == 4'h0) return addr[7:0] <= 8'h14;
+    if (addr[11:8] == 4'h1) return is_cfg(addr);
+    if (addr[11:8] == 4'h2) return addr[7:0] <= 8'h2C;
+    return 0;
+  endfunction
+
+  function automatic bit is_ro(logic [11:0] addr);
+    return addr == A_ID || addr == A_BUILD || addr == A_STATUS || addr[11:8] == 4'h2;
+  endfunction
+
+  // one process drives every access, so the access code exists once
+  bit req_pending = 0;
+  logic [9:0] irq_status_at_access;
+  bit req_wr;
+  logic [11:0] req_addr;
+  logic [31:0] req_wdata;
+  logic [3:0] req_strb;
+  logic [31:0] rsp_rdata;
+  bit rsp_err;
+
+  task automatic apb(input bit wr, input logic [11:0] addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    wait (!req_pending);
+    req_wr = wr;
+    req_addr = addr;
+    req_wdata = wdata;
+    req_strb = strb;
+    req_pending = 1;
+    wait (!req_pending);
+    rdata = rsp_rdata;
+    err = rsp_err;
+  endtask
+
+  initial begin
+    forever begin
+      wait (req_pending);
+      apb_access(req_wr, req_addr, req_wdata, req_strb, rsp_rdata, rsp_err);
+      req_pending = 0;
+    end
+  end
+
+  // APB access with the model update at the access edge
+  task automatic apb_access(input bit wr, input logic [11:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    logic [31:0] bm;
+    bit busy;
+    bit want_err;
+    @(negedge pclk);
+    psel = 1;
+    penable = 0;
+    pwrite = wr;
+    paddr = addr;
+    pwdata = wr ? wdata : 32'($urandom());
+    pstrb = wr ? strb : 4'b0000;
+    @(negedge pclk);
+    penable = 1;
+    @(posedge pclk);
+    rdata = prdata;
+    err = pslverr;
+    busy = dut.u_regs.commit_busy;
+    irq_status_at_access = m_irq_status;
+    bm = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    want_err = !is_mapped(addr) || (wr && is_ro(addr));
+    if (!want_err && wr) begin
+      if (addr == A_CTRL) begin
+        if ((wdata & bm & 32'h4) != 0 && busy) want_err = 1;
+        else begin
+          if (strb[0]) m_enable = wdata[0];
+          if ((wdata & bm & 32'h4) != 0) begin
+            m_commit = m_stage;
+            m_commits_accepted++;
+          end
+        end
+      end else if (addr == A_IRQ_ENABLE) begin
+        m_irq_en <= NCAUSE'(((m_irq_en & ~bm) | (wdata & bm)));
+      end else if (is_cfg(addr)) begin
+        int idx;
+        logic [31:0] merged;
+        idx = int'(addr[7:2]);
+        merged = ((m_stage[idx] & ~bm) | (wdata & bm)) & reg_mask[idx];
+        if (!word_ok(idx, merged)) want_err = 1;
+        else m_stage[idx] = merged;
+      end
+    end
+    if (err !== want_err) fail($sformatf("pslverr %0b for %s 0x%03h, expected %0b", err, wr ? "write" : "read", addr, want_err));
+    if (!wr && want_err && rdata !== 32'h0) fail($sformatf("read of unmapped 0x%03h returned 0x%08h", addr, rdata));
+    checks++;
+    @(negedge pclk);
+    psel = 0;
+    penable = 0;
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    bit err;
+    apb(1, addr, data, strb, rdata, err);
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] data);
+    bit err;
+    apb(0, addr, 32'h0, 4'h0, data, err);
+  endtask
+
+  function automatic logic [11:0] cfg_addr(int idx);
+    return 12'h100 + 12'(4 * idx);
+  endfunction
+
+  // expected read value of a register the model knows exactly
+  function automatic bit model_read(logic [11:0] addr, output logic [31:0] value);
+    value = 32'h0;
+    if (addr == A_ID) value = 32'h4B42_0100;
+    else if (addr == A_BUILD) value = (32'(CD_MAX) << 16) | (32'd7 << 8) | 32'(S);
+    else if (addr == A_CTRL) value = {31'd0, m_enable};
+    else if (addr == A_IRQ_ENABLE) value = 32'(m_irq_en);
+    else if (is_cfg(addr)) value = m_stage[int'(addr[7:2])];
+    else return 0;
+    return 1;
+  endfunction
+
+  task automatic check_read(input logic [11:0] addr);
+    logic [31:0] got;
+    logic [31:0] want;
+    rd(addr, got);
+    if (model_read(addr, want)) expect_eq($sformatf("read 0x%03h", addr), got, want);
+  endtask
+
+  // cause bits follow the events that reach the register side
+  always @(posedge pclk) begin
+    if (!presetn) begin
+      m_irq_status <= '0;
+    end else begin
+      logic [NCAUSE-1:0] set;
+      logic [NCAUSE-1:0] clr;
+      set = dut.reg_cause;
+      if (dut.u_regs.reg_cfg_done && dut.u_regs.xfer_commit_q) set[C_COMMIT] = 1;
+      clr = '0;
+      if (psel && penable && pwrite && paddr == A_IRQ_STATUS)
+        clr = NCAUSE'(pwdata & {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}});
+      m_irq_status <= (m_irq_status & ~clr) | set;
+    end
+  end
+
+  // irq is the registered OR of enabled causes
+  logic irq_expect = 0;
+  always @(posedge pclk) begin
+    if (presetn) begin
+      if (irq !== irq_expect) fail("irq differs from the enabled cause bits");
+      irq_expect <= |(m_irq_status & m_irq_en);
+    end else begin
+      irq_expect <= 0;
+    end
+  end
+
+  task automatic check_irq_status();
+    logic [31:0] got;
+    rd(A_IRQ_STATUS, got);
+    expect_eq("IRQ_STATUS", got, 32'(irq_status_at_access));
+  endtask
+
+  // core-side model: active set, promotion, sequencer
+  logic [31:0] e_active[NREG];
+  bit e_loaded = 0;
+  bit e_pend = 0;
+  bit e_epoch = 0;
+  int promotions = 0;
+  int promote_cycle_hits = 0;
+
+  int ms = ST_IDLE;
+  int mt = 0;
+  int msc = 0;
+  int m_tone_pos = 0;
+  bit m_cd_neg = 0;
+  bit m_seed = 0;
+  int m_pherr_cnt = 0;
+  int m_pherr_gap = 0;
+  int m_sing_cnt = 0;
+  int m_sing_gap = 0;
+  bit mev_lock, mev_loss, mev_timeout, mev_underrun, mev_cd_neg, mev_restart;
+  int m_acq_done = 0;
+  int m_acq_restart = 0;
+  int restart_timeout_hits = 0;
+  int resets_in_transfer = 0;
+  longint m_pilot_err = 0;
+  longint m_pilot_bits = 0;
+  longint m_slips = 0;
+  longint m_sat = 0;
+
+  function automatic int step_timeout(int st);
+    case (st)
+      ST_CD_POS, ST_CD_NEG: return field_get(R_TO0, 0, e_active);
+      ST_TIMING: return field_get(R_TO0, 16, e_active);
+      ST_CMA: return field_get(R_TO1, 0, e_active);
+      ST_FRAME: return field_get(R_TO1, 16, e_active);
+      ST_FREQ: return field_get(R_TO2, 0, e_active);
+      ST_PHASE: return field_get(R_TO2, 16, e_active);
+      ST_SWITCH: return field_get(R_TO3, 0, e_active);
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic bit model_cd_neg();
+    if (ms == ST_CD_NEG) return 1;
+    if (ms == ST_CD_POS) return 0;
+    return m_cd_neg;
+  endfunction
+
+  task automatic compare_outputs();
+    int mode;
+    mode = (ms >= ST_SWITCH) ? (field_get(R_MODE, 4, e_active) ? 2 : 3) : (ms >= ST_CMA) ? 1 : 0;
+    checks++;
+    if (seq_run !== (ms >= ST_CD_POS)) fail($sformatf("seq_run %b in state %0d", seq_run, ms));
+    if (seq_cd_neg !== model_cd_neg()) fail($sformatf("seq_cd_neg %b in state %0d", seq_cd_neg, ms));
+    if (seq_tr_en !== (ms >= ST_TIMING)) fail($sformatf("seq_tr_en in state %0d", ms));
+    if (seq_ea_mode !== 2'(mode)) fail($sformatf("seq_ea_mode %0d in state %0d", seq_ea_mode, ms));
+    if (seq_ea_seed !== m_seed) fail($sformatf("seq_ea_seed %b in state %0d", seq_ea_seed, ms));
+    if (seq_fs_en !== (ms >= ST_FRAME)) fail($sformatf("seq_fs_en in state %0d", ms));
+    if (seq_fr_en !== (ms >= ST_FREQ)) fail($sformatf("seq_fr_en in state %0d", ms));
+    if (seq_cpr_en !== (ms >= ST_PHASE)) fail($sformatf("seq_cpr_en in state %0d", ms));
+    if (seq_dm_en !== (ms == ST_TRACK)) fail($sformatf("seq_dm_en in state %0d", ms));
+    if (dut.u_seq.seq_ev_lock !== mev_lock || dut.u_seq.seq_ev_loss !== mev_loss ||
+        dut.u_seq.seq_ev_timeout !== mev_timeout || dut.u_seq.seq_ev_underrun !== mev_underrun ||
+        dut.u_seq.seq_ev_cd_neg !== mev_cd_neg || dut.u_seq.seq_ev_restart !== mev_restart)
+      fail($sformatf("sequencer events differ in state %0d", ms));
+    if (dut.core_loaded !== e_loaded) fail("configuration-loaded flag differs");
+  endtask
+
+  task automatic compare_active();
+    checks++;
+    if (cfg_format !== 2'(field_get(R_MODE, 0, e_active))) fail("cfg_format");
+    if (cfg_cd_psnm !== 18'(field_get(R_CD, 0, e_active))) fail("cfg_cd_psnm");
+    if (cfg_pilot_k !== 9'(field_get(R_FRAME, 0, e_active))) fail("cfg_pilot_k");
+    if (cfg_sf_words !== 12'(field_get(R_FRAME, 12, e_active))) fail("cfg_sf_words");
+    if (cfg_train_words !== 7'(field_get(R_TRAIN, 0, e_active))) fail("cfg_train_words");
+    if (cfg_fs_miss !== 4'(field_get(R_TRAIN, 8, e_active))) fail("cfg_fs_miss");
+    if (cfg_fs_hits !== 4'(field_get(R_TRAIN, 12, e_active))) fail("cfg_fs_hits");
+    if (cfg_fs_thresh !== 8'(field_get(R_TRAIN, 16, e_active))) fail("cfg_fs_thresh");
+    if (cfg_skew_int !== e_active[R_SKEW_INT][15:0]) fail("cfg_skew_int");
+    if (cfg_skew_frac !== e_active[R_SKEW_FRAC]) fail("cfg_skew_frac");
+    if (cfg_dc_shift !== 4'(field_get(R_IC_GAIN, 0, e_active))) fail("cfg_dc_shift");
+    if (cfg_agc_shift !== 4'(field_get(R_IC_GAIN, 8, e_active))) fail("cfg_agc_shift");
+    if (cfg_gs_shift !== 4'(field_get(R_IC_GAIN, 16, e_active))) fail("cfg_gs_shift");
+    if (cfg_tr_kp !== 5'(field_get(R_TR_GAIN, 0, e_active))) fail("cfg_tr_kp");
+    if (cfg_tr_ki !== 5'(field_get(R_TR_GAIN, 8, e_active))) fail("cfg_tr_ki");
+    if (cfg_syn_kp !== 5'(field_get(R_TR_GAIN, 16, e_active))) fail("cfg_syn_kp");
+    if (cfg_syn_ki !== 5'(field_get(R_TR_GAIN, 24, e_active))) fail("cfg_syn_ki");
+    if (cfg_eq_taps !== 6'(field_get(R_EQ, 0, e_active))) fail("cfg_eq_taps");
+    if (cfg_mu !== 5'(field_get(R_EQ, 8, e_active))) fail("cfg_mu");
+    if (cfg_nu !== 5'(field_get(R_EQ, 16, e_active))) fail("cfg_nu");
+    if (cfg_mu_dd !== 5'(field_get(R_EQ, 24, e_active))) fail("cfg_mu_dd");
+    if (cfg_cons_period !== 8'(field_get(R_EQ_CONS, 0, e_active))) fail("cfg_cons_period");
+    if (cfg_cma_conv !== 16'(field_get(R_EQ_CONS, 16, e_active))) fail("cfg_cma_conv");
+    if (cfg_fine_kp !== 5'(field_get(R_FR, 0, e_active))) fail("cfg_fine_kp");
+    if (cfg_fine_ki !== 5'(field_get(R_FR, 8, e_active))) fail("cfg_fine_ki");
+    if (cfg_coarse_avg !== 4'(field_get(R_FR, 16, e_active))) fail("cfg_coarse_avg");
+    if (cfg_long_lag !== 8'(field_get(R_FR, 20, e_active))) fail("cfg_long_lag");
+    if (cfg_angles !== 6'(field_get(R_CPR, 0, e_active))) fail("cfg_angles");
+    if (cfg_bps_win !== 6'(field_get(R_CPR, 8, e_active))) fail("cfg_bps_win");
+    if (cfg_slip_m !== 4'(field_get(R_CPR, 16, e_active))) fail("cfg_slip_m");
+    if (cfg_pherr_bound !== 16'(field_get(R_LOSS, 0, e_active))) fail("cfg_pherr_bound");
+    if (cfg_tone_min !== 16'(field_get(R_TONE, 0, e_active))) fail("cfg_tone_min");
+    if (cfg_fft_fwd !== 9'(field_get(R_FFT0, 0, e_active))) fail("cfg_fft_fwd");
+    if (cfg_fft_inv !== 9'(field_get(R_FFT0, 16, e_active))) fail("cfg_fft_inv");
+    if (cfg_fft_err !== 9'(field_get(R_FFT1, 0, e_active))) fail("cfg_fft_err");
+  endtask
+
+  bit m_active_changed;
+
+  // one step of the sequencer model, from the values before the clock edge
+  task automatic step_sequencer(input bit en, input bit rq);
+    int nxt;
+    bit restart;
+    bit timeout;
+    bit running;
+    bit tracking;
+    bit in_cd;
+    bit settle_done;
+    bit done;
+    bit loss;
+    bit decided;
+    bit neg_better;
+    int best;
+    int settle_target;
+    int tone_min;
+    int pilot_gap;
+    int pherr_next;
+    int sing_next;
+    bit pherr_loss;
+    bit sing_loss;
+
+    running = ms >= ST_CD_POS;
+    tracking = ms == ST_TRACK;
+    in_cd = ms == ST_CD_POS || ms == ST_CD_NEG;
+    tone_min = field_get(R_TONE, 0, e_active);
+    settle_target = (in_cd ? field_get(R_SETTLE, 0, e_active) : field_get(R_SETTLE, 16, e_active)) * UNIT;
+    settle_done = (msc == settle_target) && (!in_cd || cd_ready);
+    neg_better = int'(tr_tone) > m_tone_pos;
+    best = neg_better ? int'(tr_tone) : m_tone_pos;
+    decided = ms == ST_CD_NEG && settle_done && best >= tone_min;
+    timeout = running && !tracking && mt == step_timeout(ms) * UNIT;
+
+    pilot_gap = (field_get(R_FRAME, 0, e_active) >> LOG2_S) + field_get(R_TRAIN, 0, e_active) + 1;
+    pherr_next = (m_pherr_cnt != 0 && m_pherr_gap <= pilot_gap) ? ((m_pherr_cnt < 255) ? m_pherr_cnt + 1 : 255) : 1;
+    sing_next = (m_sing_cnt != 0 && m_sing_gap <= 65536) ? ((m_sing_cnt < 255) ? m_sing_cnt + 1 : 255) : 1;
+    pherr_loss = cpr_pherr_high && pherr_next >= field_get(R_LOSS, 16, e_active);
+    sing_loss = ea_singular && sing_next >= field_get(R_EQ_CONS, 8, e_active);
+    loss = tracking && (!fs_lock || pherr_loss || sing_loss || int'(tr_tone) < tone_min || ic_underrun);
+
+    case (ms)
+      ST_CD_POS, ST_CD_NEG: done = settle_done;
+      ST_TIMING: done = tr_lock;
+      ST_CMA: done = ea_conv;
+      ST_FRAME: done = fs_lock;
+      ST_FREQ: done = fr_lock;
+      ST_PHASE: done = cpr_lock;
+      ST_SWITCH: done = settle_done && fs_lock && cpr_lock;
+      default: done = 0;
+    endcase
+
+    nxt = ms;
+    restart = 0;
+    mev_timeout = 0;
+    if (!en) nxt = ST_IDLE;
+    else if (!e_loaded) nxt = ST_WAIT;
+    else if (!running) nxt = ST_CD_POS;
+    else if (ic_underrun || rq || loss) begin
+      nxt = ST_CD_POS;
+      restart = 1;
+      mev_timeout = timeout && !done;
+    end else if (done) begin
+      case (ms)
+        ST_CD_POS: nxt = ST_CD_NEG;
+        ST_CD_NEG: nxt = decided ? ST_TIMING : ST_CD_POS;
+        ST_TRACK: nxt = ST_TRACK;
+        default: nxt = ms + 1;
+      endcase
+    end else if (timeout) begin
+      nxt = ST_CD_POS;
+      restart = 1;
+      mev_timeout = 1;
+    end
+    if (rq && timeout && running && en && e_loaded) restart_timeout_hits++;
+
+    mev_lock = ms == ST_SWITCH && nxt == ST_TRACK;
+    mev_loss = en && e_loaded && loss;
+    mev_timeout = en && e_loaded && mev_timeout;
+    mev_underrun = en && e_loaded && running && ic_underrun;
+    mev_cd_neg = ms == ST_CD_NEG && nxt == ST_TIMING && neg_better;
+    mev_restart = en && e_loaded && restart;
+    if (mev_lock) m_acq_done++;
+    if (mev_restart) m_acq_restart++;
+
+    m_seed = nxt == ST_CMA && ms != ST_CMA;
+    if (restart || !running || (nxt != ms && !(nxt == ST_CD_NEG || (nxt == ST_CD_POS && ms == ST_CD_NEG)))) mt = 0;
+    else if (!tracking) mt++;
+    if (nxt != ms || restart || (in_cd && !cd_ready)) msc = 0;
+    else if (!settle_done) msc++;
+    if (ms == ST_CD_POS && settle_done) m_tone_pos = int'(tr_tone);
+    if (nxt == ST_IDLE || nxt == ST_WAIT || restart) m_cd_neg = 0;
+    else if (decided) m_cd_neg = neg_better;
+
+    if (!tracking) begin
+      m_pherr_cnt = 0;
+      m_pherr_gap = 0;
+      m_sing_cnt = 0;
+      m_sing_gap = 0;
+    end else begin
+      if (cpr_pherr_high) begin
+        m_pherr_cnt = pherr_next;
+        m_pherr_gap = 1;
+      end else if (m_pherr_gap < 511) m_pherr_gap++;
+      if (ea_singular) begin
+        m_sing_cnt = sing_next;
+        m_sing_gap = 1;
+      end else if (m_sing_gap < 131071) m_sing_gap++;
+    end
+    ms = nxt;
+  endtask
+
+  // pilot and event counters as the monitors define them
+  task automatic step_monitors(input bit clear);
+    if (clear) begin
+      m_pilot_err = 0;
+      m_pilot_bits = 0;
+      m_slips = 0;
+      m_sat = 0;
+      m_acq_done = 0;
+      m_acq_restart = 0;
+    end else begin
+      if (m_pilot_err + dm_pilot_errs <= 64'hFFFF_FFFF && m_pilot_bits + dm_pilot_bits <= 64'hFFFF_FFFF) begin
+        m_pilot_err += dm_pilot_errs;
+        m_pilot_bits += dm_pilot_bits;
+      end
+      if (cpr_slip) m_slips++;
+      if (ic_sat || cd_sat || tr_farrow_sat || eq_sat || ea_sat) m_sat++;
+    end
+  endtask
+
+  // the set a promotion may carry
+  function automatic bit set_matches(logic [31:0] a[NREG], logic [31:0] b[NREG]);
+    for (int i = 0; i < nreg; i++) if (a[i] !== b[i]) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit shadow_matches(logic [31:0] a[NREG], logic [NREG*32-1:0] b);
+    for (int i = 0; i < nreg; i++) if (a[i] !== b[32*i+:32]) return 0;
+    return 1;
+  endfunction
+
+  bit model_armed = 0;
+  int core_cycle = 0;
+  int arrival_cycle = -1;
+  int promote_cycle = -1;
+  bit promote_expected;
+  bit force_train_on_arrival = 0;
+  int train_on_arrival_hits = 0;
+
+  always @(posedge clk) begin
+    core_cycle++;
+    if (!core_rst_n || !model_armed) begin
+      e_active = reg_reset;
+      e_loaded = 0;
+      e_pend = 0;
+      e_epoch = ctl_epoch;
+      ms = ST_IDLE;
+      mt = 0;
+      msc = 0;
+      m_cd_neg = 0;
+      m_seed = 0;
+      m_tone_pos = 0;
+      {mev_lock, mev_loss, mev_timeout, mev_underrun, mev_cd_neg, mev_restart} = '0;
+      m_pilot_err = 0;
+      m_pilot_bits = 0;
+      m_slips = 0;
+      m_sat = 0;
+      m_acq_done = 0;
+      m_acq_restart = 0;
+    end else begin
+      compare_outputs();
+      if (ctl_epoch !== e_epoch) fail("ctl_epoch differs from the model");
+      compare_active();
+      step_sequencer(dut.core_enable, dut.core_restart);
+      step_monitors(dut.core_mon_clear);
+
+      // promotion
+      promote_expected = e_pend && dut.core_cfg_link && (fs_train_word || !fs_lock);
+      if (e_pend && !dut.core_cfg_link) e_pend = 0;
+      if (promote_expected) begin
+        if (shadow_matches(m_commit, dut.core_shadow)) e_active = m_commit;
+        else if (m_alt_ok && shadow_matches(m_alt, dut.core_shadow)) e_active = m_alt;
+        else fail("promoted set is neither the committed set nor the one in flight");
+        e_loaded = 1;
+        e_pend = 0;
+        e_epoch = !e_epoch;
+        promotions++;
+        promote_cycle = core_cycle;
+      end
+      if (dut.core_shadow_valid && dut.core_cfg_link) begin
+        e_pend = 1;
+        arrival_cycle = core_cycle;
+        if (fs_train_word && fs_lock) train_on_arrival_hits++;
+      end
+    end
+  end
+
+  // units driven by the testbench
+  bit units_auto = 0;
+  int lock_delay = 40;
+  int tone_pos_value = 300;
+  int tone_neg_value = 100;
+  int train_period = 37;
+  bit hold_tr_lock = 0;
+  bit hold_fs_lock = 0;
+  int cd_quiet = 0;
+  int tr_count = 0;
+  int ea_count = 0;
+  int fs_count = 0;
+  int fr_count = 0;
+  int cpr_count = 0;
+  int train_count = 0;
+  bit last_cd_neg = 0;
+  bit last_run = 0;
+  int pulse_rate = 0;
+  bit pilot_traffic = 0;
+  int pherr_rate = 0;
+  int sing_rate = 0;
+  int underrun_rate = 0;
+  bit train_force = 0;
+
+  always @(negedge clk) begin
+    if (units_auto) begin
+      cd_quiet = (seq_cd_neg != last_cd_neg || seq_run != last_run) ? 0 : cd_quiet + 1;
+      last_cd_neg = seq_cd_neg;
+      last_run = seq_run;
+      cd_ready <= seq_run && cd_quiet > 12;
+      tr_tone <= 16'(seq_cd_neg ? tone_neg_value : tone_pos_value);
+      tr_count = seq_tr_en ? tr_count + 1 : 0;
+      ea_count = (seq_ea_mode != 0) ? ea_count + 1 : 0;
+      fs_count = seq_fs_en ? fs_count + 1 : 0;
+      fr_count = seq_fr_en ? fr_count + 1 : 0;
+      cpr_count = seq_cpr_en ? cpr_count + 1 : 0;
+      tr_lock <= !hold_tr_lock && tr_count > lock_delay;
+      ea_conv <= ea_count > lock_delay;
+      fs_lock <= !hold_fs_lock && fs_count > lock_delay;
+      fr_lock <= fr_count > lock_delay;
+      cpr_lock <= cpr_count > lock_delay;
+    end
+    train_count = (train_count + 1) % train_period;
+    fs_train_word <= train_force || (fs_lock && train_count == 0);
+    cpr_slip <= pulse_rate != 0 && $urandom_range(0, pulse_rate) == 0;
+    ic_sat <= pulse_rate != 0 && $urandom_range(0, 4 * pulse_rate) == 0;
+    cd_sat <= pulse_rate != 0 && $urandom_range(0, 4 * pulse_rate) == 0;
+    eq_sat <= pulse_rate != 0 && $urandom_range(0, 4 * pulse_rate) == 0;
+    ea_sat <= pulse_rate != 0 && $urandom_range(0, 4 * pulse_rate) == 0;
+    tr_farrow_sat <= pulse_rate != 0 && $urandom_range(0, 4 * pulse_rate) == 0;
+    cpr_pherr_high <= pherr_rate != 0 && $urandom_range(0, pherr_rate) == 0;
+    ea_singular <= sing_rate != 0 && $urandom_range(0, sing_rate) == 0;
+    ic_underrun <= underrun_rate != 0 && $urandom_range(0, underrun_rate) == 0;
+    dm_pilot_bits <= pilot_traffic ? 8'($urandom_range(0, 128)) : 8'd0;
+    dm_pilot_errs <= pilot_traffic ? 8'($urandom_range(0, 6)) : 8'd0;
+  end
+
+  // a training word in the very cycle a set reaches the shadow
+  always @(negedge clk) begin
+    if (force_train_on_arrival && dut.core_shadow_valid) begin
+      fs_train_word <= 1;
+    end
+  end
+
+  task automatic clocks(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic pclocks(input int n);
+    repeat (n) @(posedge pclk);
+  endtask
+
+  task automatic wait_not_busy();
+    logic [31:0] st;
+    int guard;
+    guard = 0;
+    do begin
+      rd(A_STATUS, st);
+      guard++;
+    end while (st[0] && guard < 5000);
+    if (st[0]) fail("COMMIT_BUSY never cleared");
+  endtask
+
+  task automatic commit();
+    logic [31:0] rdata;
+    bit err;
+    apb(1, A_CTRL, {29'd0, 1'b1, 1'b0, m_enable}, 4'h1, rdata, err);
+  endtask
+
+  task automatic program_set(input logic [31:0] set[NREG]);
+    for (int i = 0; i < nreg; i++) if (reg_mask[i] != 0) wr(cfg_addr(i), set[i]);
+  endtask
+
+  task automatic random_set(output logic [31:0] set[NREG]);
+    for (int i = 0; i < nreg; i++) set[i] = (reg_mask[i] != 0) ? random_word(i) : 32'h0;
+  endtask
+
+  // a set that lets the sequencer move quickly
+  task automatic fast_set(output logic [31:0] set[NREG]);
+    random_set(set);
+    set[R_TONE] = 32'd200;
+    set[R_SETTLE] = {16'd1, 16'd1};
+    set[R_TO0] = {16'd4, 16'd4};
+    set[R_TO1] = {16'd4, 16'd4};
+    set[R_TO2] = {16'd4, 16'd4};
+    set[R_TO3] = 32'd4;
+    set[R_LOSS] = {8'd0, 8'd3, 16'd100};
+    set[R_EQ_CONS] = {16'd100, 8'd2, 8'd16};
+  endtask
+
+  task automatic power_on();
+    // both resets fall together with an edge, as on silicon
+    #1;
+    rst_n = 0;
+    presetn = 0;
+    model_armed = 0;
+    psel = 0;
+    penable = 0;
+    units_auto = 0;
+    {tr_lock, ea_conv, fs_lock, fr_lock, cpr_lock, cd_ready} = '0;
+    for (int i = 0; i < nreg; i++) begin
+      m_stage[i] = reg_reset[i];
+      m_commit[i] = reg_reset[i];
+    end
+    m_enable = 0;
+    m_irq_en = '0;
+    m_alt_ok = 0;
+    clocks(10);
+    pclocks(4);
+    @(negedge clk);
+    rst_n = 1;
+    @(negedge pclk);
+    presetn = 1;
+    model_armed = 1;
+  endtask
+
+  // read every register against its reset value
+  task automatic test_reset_values();
+    logic [31:0] v;
+    check_read(A_ID);
+    check_read(A_BUILD);
+    check_read(A_CTRL);
+    check_read(A_IRQ_ENABLE);
+    check_irq_status();
+    for (int i = 0; i < nreg; i++) if (reg_mask[i] != 0) begin
+      rd(cfg_addr(i), v);
+      expect_eq($sformatf("reset of word %0d", i), v, reg_reset[i]);
+    end
+    clocks(200);
+    rd(A_MON + 12'h18, v);
+    expect_eq("MON_DGD", v, 0);
+  endtask
+
+  // access types, unmapped addresses and read-only writes
+  task automatic test_access_types();
+    logic [31:0] v;
+    bit err;
+    logic [11:0] addr;
+    for (int n = 0; n < 300; n++) begin
+      addr = 12'($urandom());
+      if (n % 3 == 0) addr[11:8] = 4'($urandom_range(0, 2));
+      if (n % 5 == 0) addr[1:0] = 2'b00;
+      if ($urandom_range(0, 1)) apb(0, addr, 0, 0, v, err);
+      else if (!is_cfg(addr) && addr != A_CTRL) apb(1, addr, $urandom(), 4'($urandom()), v, err);
+    end
+    foreach (reg_mask[i]) if (reg_mask[i] == 0) begin
+      apb(1, cfg_addr(i), 32'hFFFF_FFFF, 4'hF, v, err);
+      apb(0, cfg_addr(i), 0, 0, v, err);
+    end
+    apb(1, A_ID, 32'h1234, 4'hF, v, err);
+    apb(1, A_STATUS, 32'h0, 4'h0, v, err);
+    apb(1, A_MON + 12'h1C, 32'h5, 4'hF, v, err);
+    // write-only bits read as zero
+    wr(A_CTRL, 32'hA, 4'h1);
+    check_read(A_CTRL);
+    wr(A_CTRL, 32'h0, 4'h1);
+    wr(A_IRQ_ENABLE, 32'h3FF);
+    check_read(A_IRQ_ENABLE);
+    wr(A_IRQ_ENABLE, 32'h0, 4'h2);
+    check_read(A_IRQ_ENABLE);
+  endtask
+
+  // every field at and beyond its range ends, and random words
+  task automatic test_ranges();
+    logic [31:0] v;
+    bit err;
+    foreach (fields[i]) begin
+      field_t f;
+      int w;
+      f = fields[i];
+      w = f.word;
+      for (int k = 0; k < 4; k++) begin
+        int value;
+        logic [31:0] word;
+        value = (k == 0) ? f.min - 1 : (k == 1) ? f.min : (k == 2) ? f.max : f.max + 1;
+        if (!f.is_signed && (value < 0 || value >= (1 << f.width))) continue;
+        word = put_field(f, m_stage[w], value);
+        apb(1, cfg_addr(w), word, 4'hF, v, err);
+        check_read(cfg_addr(w));
+      end
+    end
+    for (int n = 0; n < 400; n++) begin
+      int w;
+      w = $urandom_range(0, NREG - 1);
+      if (reg_mask[w] == 0) continue;
+      apb(1, cfg_addr(w), ($urandom_range(0, 1) ? random_word(w) : $urandom()), 4'hF, v, err);
+      if (n % 4 == 0) check_read(cfg_addr(w));
+    end
+  endtask
+
+  // byte strobes merge with the old value before the range check
+  task automatic test_strobes();
+    logic [31:0] v;
+    bit err;
+    for (int n = 0; n < 300; n++) begin
+      int w;
+      w = $urandom_range(0, NREG - 1);
+      if (reg_mask[w] == 0) continue;
+      apb(1, cfg_addr(w), random_word(w), 4'($urandom()), v, err);
+      check_read(cfg_addr(w));
+    end
+    wr(A_IRQ_ENABLE, 32'h2AA, 4'h1);
+    check_read(A_IRQ_ENABLE);
+    wr(A_IRQ_ENABLE, 32'h0, 4'h0);
+    check_read(A_IRQ_ENABLE);
+  endtask
+
+  // commit while unlocked and while locked, and a commit in flight
+  task automatic test_commit();
+    logic [31:0] set[NREG];
+    logic [31:0] v;
+    bit err;
+    int count_before;
+    for (int n = 0; n < 6; n++) begin
+      random_set(set);
+      program_set(set);
+      count_before = promotions;
+      commit();
+      // a second commit right behind the first is refused
+      apb(1, A_CTRL, 32'h4, 4'h1, v, err);
+      if (!err) fail("second commit in flight was accepted");
+      wait_not_busy();
+      clocks(4);
+      expect_eq("promotions per commit", promotions - count_before, 1);
+      check_irq_status();
+      wr(A_IRQ_STATUS, 32'h3FF);
+    end
+
+    // promotion waits for a training word while locked
+    fs_lock = 1;
+    train_period = 53;
+    for (int n = 0; n < 6; n++) begin
+      random_set(set);
+      program_set(set);
+      count_before = promotions;
+      commit();
+      wait_not_busy();
+      clocks(4);
+      expect_eq("promotions per locked commit", promotions - count_before, 1);
+    end
+
+    // a training word in the arrival cycle does not promote
+    force_train_on_arrival = 1;
+    train_period = 97;
+    for (int n = 0; n < 4; n++) begin
+      random_set(set);
+      program_set(set);
+      commit();
+      wait_not_busy();
+    end
+    force_train_on_arrival = 0;
+    if (train_on_arrival_hits == 0) fail("no training word met an arrival");
+    fs_lock = 0;
+
+    // staging writes during a promotion change staging only
+    fs_lock = 1;
+    train_period = 400;
+    random_set(set);
+    program_set(set);
+    commit();
+    for (int i = 0; i < nreg; i++) if (reg_mask[i] != 0) wr(cfg_addr(i), random_word(i));
+    wait_not_busy();
+    for (int i = 0; i < nreg; i++) if (reg_mask[i] != 0) check_read(cfg_addr(i));
+    fs_lock = 0;
+    train_period = 37;
+  endtask
+
+  // W1C and a new event in the same cycle
+  task automatic test_w1c();
+    int meets;
+    int guard;
+    meets = 0;
+    guard = 0;
+    wr(A_IRQ_ENABLE, 32'h3FF);
+    pulse_rate = 3;
+    while (meets < 5 && guard < 3000) begin
+      logic [31:0] v;
+      bit err;
+      fork
+        apb(1, A_IRQ_STATUS, 32'h3FF, 4'($urandom_range(1, 3)), v, err);
+        begin
+          @(negedge pclk);
+          @(negedge pclk);
+          @(posedge pclk);
+          if (dut.reg_cause != 0) meets++;
+        end
+      join
+      guard++;
+    end
+    pulse_rate = 0;
+    clocks(200);
+    check_irq_status();
+    if (meets < 5) fail("W1C never met an event");
+    wr(A_IRQ_STATUS, 32'h3FF);
+    check_irq_status();
+  endtask
+
+  task automatic wait_state(input int st, input int limit);
+    int n;
+    n = 0;
+    while (ms != st && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (ms != st)
+      fail($sformatf("state %0d not reached, in %0d (cd_ready %b tone %0d settle %0d timer %0d en %b)", st, ms,
+                     cd_ready, tr_tone, msc, mt, dut.core_enable));
+  endtask
+
+  task automatic read_cause_and_clear(output logic [31:0] v);
+    rd(A_IRQ_STATUS, v);
+    expect_eq("IRQ_STATUS", v, 32'(irq_status_at_access));
+    wr(A_IRQ_STATUS, v);
+  endtask
+
+  // acquisition, losses, timeouts and restarts with the unit locks from the testbench
+  task automatic test_sequencer();
+    logic [31:0] set[NREG];
+    logic [31:0] v;
+    int hits_before;
+    fast_set(set);
+    program_set(set);
+    commit();
+    wait_not_busy();
+    wr(A_IRQ_STATUS, 32'h3FF);
+    units_auto = 1;
+    tone_pos_value = 150;
+    tone_neg_value = 400;
+    wr(A_CTRL, 32'h1, 4'h1);
+    wait_state(ST_TRACK, 20000);
+    clocks(100);
+    read_cause_and_clear(v);
+    if (!v[C_LOCK] || !v[C_CD_NEG]) fail("LOCK and CD_NEG not raised on the way to tracking");
+    rd(A_STATUS, v);
+    if (!v[1] || v[7:4] != 4'(ST_TRACK)) fail("STATUS does not show tracking");
+
+    // pilot phase errors
+    pherr_rate = 3;
+    wait_state(ST_CD_POS, 20000);
+    pherr_rate = 0;
+    wait_state(ST_TRACK, 20000);
+
+    // repeated singularity
+    sing_rate = 20;
+    wait_state(ST_CD_POS, 20000);
+    sing_rate = 0;
+    wait_state(ST_TRACK, 20000);
+
+    // loss of the tone picks the positive sign next time
+    tone_neg_value = 100;
+    tone_pos_value = 250;
+    wait_state(ST_CD_POS, 20000);
+    wait_state(ST_TRACK, 20000);
+
+    // loss of frame
+    hold_fs_lock = 1;
+    wait_state(ST_CD_POS, 20000);
+    clocks(5000);
+    hold_fs_lock = 0;
+    wait_state(ST_TRACK, 40000);
+
+    // underruns in tracking and during acquisition
+    underrun_rate = 3000;
+    clocks(30000);
+    underrun_rate = 0;
+    wait_state(ST_TRACK, 40000);
+    clocks(100);
+    read_cause_and_clear(v);
+    if (!v[C_LOSS] || !v[C_UNDERRUN] || !v[C_TIMEOUT]) fail("LOSS, UNDERRUN and TIMEOUT not all raised");
+
+    // timeouts, and restarts that meet them
+    hold_tr_lock = 1;
+    set[R_TO0] = {16'd1, 16'd4};
+    program_set(set);
+    commit();
+    wait_not_busy();
+    hits_before = restart_timeout_hits;
+    for (int n = 0; n < 300 && restart_timeout_hits < hits_before + 3; n++) begin
+      clocks($urandom_range(150, 450));
+      wr(A_CTRL, 32'h3, 4'h1);
+    end
+    if (restart_timeout_hits == hits_before) fail("no restart met a timeout");
+    hold_tr_lock = 0;
+    wait_state(ST_TRACK, 40000);
+
+    // RDE tracking mode follows the active set
+    set[R_MODE] = 32'h10;
+    program_set(set);
+    commit();
+    wait_not_busy();
+    clocks(50);
+
+    // disable
+    wr(A_CTRL, 32'h0, 4'h1);
+    wait_state(ST_IDLE, 100);
+    clocks(100);
+    check_irq_status();
+    wr(A_IRQ_STATUS, 32'h3FF);
+  endtask
+
+  // monitor registers against the model and the static inputs
+  task automatic test_monitors();
+    logic [31:0] v;
+    int cd;
+    wr(A_CTRL, 32'h1, 4'h1);
+    wait_state(ST_TRACK, 40000);
+    wr(A_CTRL, 32'h9, 4'h1);
+    clocks(50);
+    pilot_traffic = 1;
+    pulse_rate = 7;
+    tr_farrow_mu = -16'sd1234;
+    synth_word = 24'hF12345;
+    fr_freq = -32'sd987654;
+    dm_snr = 16'h3456;
+    fs_swap = 1;
+    fs_conj_y = 1;
+    clocks(3000);
+    pilot_traffic = 0;
+    pulse_rate = 0;
+    clocks(400);
+    rd(A_MON + 12'h00, v);
+    cd = field_get(R_CD, 0, e_active);
+    expect_eq("MON_CD", v, 32'(m_cd_neg ? -cd : cd));
+    rd(A_MON + 12'h04, v);
+    expect_eq("MON_TONE", v, 32'(tr_tone));
+    rd(A_MON + 12'h08, v);
+    expect_eq("MON_SYNTH", v, 32'hFFF1_2345);
+    rd(A_MON + 12'h0C, v);
+    expect_eq("MON_FARROW", v, 32'(-1234));
+    rd(A_MON + 12'h10, v);
+    expect_eq("MON_FO", v, 32'(-987654));
+    rd(A_MON + 12'h14, v);
+    expect_eq("MON_SNR", v, 32'h3456);
+    rd(A_MON + 12'h18, v);
+    expect_eq("MON_DGD", v, 0);
+    rd(A_MON + 12'h1C, v);
+    expect_eq("MON_PILOT_ERR", v, m_pilot_err);
+    rd(A_MON + 12'h20, v);
+    expect_eq("MON_PILOT_CNT", v, m_pilot_bits);
+    rd(A_MON + 12'h24, v);
+    expect_eq("MON_SLIPS", v, m_slips);
+    rd(A_MON + 12'h28, v);
+    expect_eq("MON_SAT", v, m_sat);
+    rd(A_MON + 12'h2C, v);
+    expect_eq("MON_ACQ", v, {16'(m_acq_restart), 16'(m_acq_done)});
+    rd(A_STATUS, v);
+    expect_eq("STATUS flags", v & 32'h0031_C000, 32'h0001_4000 | (32'(seq_ea_mode) << 20));
+    read_cause_and_clear(v);
+    if (!v[C_SLIP] || !v[C_SAT] || !v[C_FARROW_SAT]) fail("SLIP, SAT and FARROW_SAT not raised");
+    fs_swap = 0;
+    fs_conj_y = 0;
+  endtask
+
+  // resets of one domain alone, in mid-traffic and during transfers
+  task automatic test_resets();
+    logic [31:0] set[NREG];
+    logic [31:0] v;
+    logic [31:0] before_active[NREG];
+    int before_state;
+    bit err;
+    fast_set(set);
+    program_set(set);
+    commit();
+    wait_not_busy();
+    wr(A_CTRL, 32'h1, 4'h1);
+    wr(A_IRQ_ENABLE, 32'h3FF);
+    wait_state(ST_TRACK, 40000);
+    clocks(200);
+    wr(A_IRQ_STATUS, 32'h3FF);
+
+    for (int n = 0; n < 8; n++) begin
+      int commits_before;
+      commits_before = n % 3;
+      // one or two commits ahead of the reset, the last one possibly in flight
+      for (int c = 0; c < commits_before; c++) begin
+        set[R_SKEW_FRAC] = $urandom();
+        set[R_FFT0] = random_word(R_FFT0);
+        program_set(set);
+        commit();
+        if (c + 1 < commits_before) wait_not_busy();
+      end
+      pclocks($urandom_range(0, 6));
+      if (dut.u_regs.commit_busy) resets_in_transfer++;
+
+      if (n % 2 == 0) begin
+        // register side alone: the core keeps its set and state
+        before_active = e_active;
+        before_state = ms;
+        m_alt = m_commit;
+        m_alt_ok = 1;
+        @(negedge pclk);
+        presetn = 0;
+        #($urandom_range(1000, 80000));
+        // the setup phase of a write starts with the release, its access phase is the first cycle after it
+        @(negedge pclk);
+        presetn = 1;
+        psel = 1;
+        penable = 0;
+        pwrite = 1;
+        paddr = cfg_addr(R_SKEW_FRAC);
+        pwdata = 32'h1234_5678;
+        pstrb = 4'hF;
+        @(negedge pclk);
+        penable = 1;
+        @(posedge pclk);
+        if (pslverr) fail("first write after a register reset refused");
+        @(negedge pclk);
+        psel = 0;
+        penable = 0;
+        for (int i = 0; i < nreg; i++) begin
+          m_stage[i] = reg_reset[i];
+          m_commit[i] = reg_reset[i];
+        end
+        m_stage[R_SKEW_FRAC] = 32'h1234_5678;
+        m_irq_en = '0;
+        check_read(cfg_addr(R_SKEW_FRAC));
+        check_read(A_CTRL);
+        if (!m_enable) fail("ENABLE lost by a register-side reset");
+        clocks(300);
+        if (!set_matches(e_active, before_active) && !set_matches(e_active, m_alt))
+          fail("active set changed by a register-side reset");
+        if (before_state == ST_TRACK && ms != ST_TRACK) fail("register-side reset stopped tracking");
+        check_irq_status();
+        expect_eq("no cause from a register-side reset", m_irq_status, 0);
+        for (int i = 0; i < nreg; i++) if (reg_mask[i] != 0 && i != R_SKEW_FRAC) check_read(cfg_addr(i));
+        m_alt_ok = 0;
+        // bring the committed set back to the test set
+        program_set(set);
+        commit();
+        wait_not_busy();
+        wr(A_IRQ_ENABLE, 32'h3FF);
+      end else begin
+        // core alone: the committed set comes back and acquisition restarts
+        logic [31:0] status_before;
+        rd(A_IRQ_STATUS, status_before);
+        @(negedge clk);
+        rst_n = 0;
+        #($urandom_range(1000, 80000));
+        if (seq_run || cfg_tone_min !== 16'd256) fail("core reset does not clear the sequencer and active set");
+        @(negedge clk);
+        rst_n = 1;
+        // the first access after the reset is served, and a commit right after it goes through
+        rd(A_IRQ_STATUS, v);
+        if (n % 4 == 1) begin
+          set[R_SKEW_FRAC] = $urandom();
+          wr(cfg_addr(R_SKEW_FRAC), set[R_SKEW_FRAC]);
+          commit();
+        end
+        expect_eq("no cause from a core reset", v, status_before);
+        wait_not_busy();
+        clocks(20);
+        if (!set_matches(e_active, m_commit)) fail("committed set not re-sent after a core reset");
+        wait_state(ST_TRACK, 40000);
+        clocks(200);
+        rd(A_IRQ_STATUS, v);
+        if ((v & ~status_before & 32'h0E) != 0) fail($sformatf("loss, timeout or underrun after a core reset: 0x%0h", v));
+        wr(A_IRQ_STATUS, 32'h3FF);
+      end
+      wait_not_busy();
+    end
+
+    // a commit written while the core is in reset goes when it leaves
+    @(negedge clk);
+    rst_n = 0;
+    set[R_SKEW_FRAC] = 32'hCAFE_F00D;
+    program_set(set);
+    commit();
+    clocks(100);
+    @(negedge clk);
+    rst_n = 1;
+    wait_not_busy();
+    clocks(20);
+    expect_eq("commit during core reset", e_active[R_SKEW_FRAC], 32'hCAFE_F00D);
+    wait_state(ST_TRACK, 40000);
+  endtask
+
+  // random register traffic mixed with commits, events and both resets
+  task automatic test_random_mix();
+    logic [31:0] v;
+    bit err;
+    pulse_rate = 20;
+    for (int n = 0; n < 400; n++) begin
+      int w;
+      w = $urandom_range(0, NREG - 1);
+      case ($urandom_range(0, 9))
+        0: commit();
+        1: apb(0, A_STATUS, 0, 0, v, err);
+        2: check_irq_status();
+        3: wr(A_IRQ_STATUS, $urandom());
+        default: if (reg_mask[w] != 0) apb(1, cfg_addr(w), random_word(w), 4'($urandom()), v, err);
+      endcase
+    end
+    pulse_rate = 0;
+    wait_not_busy();
+    clocks(300);
+    check_irq_status();
+  endtask
+
+  task automatic run_all();
+    power_on();
+    test_reset_values();
+    test_access_types();
+    test_ranges();
+    test_strobes();
+    test_commit();
+    test_w1c();
+    test_sequencer();
+    test_monitors();
+    test_resets();
+    test_random_mix();
+    units_auto = 0;
+  endtask
+
+  initial begin
+    void'($urandom(5));
+    build_fields();
+    for (int i = 0; i < nreg; i++) begin
+      reg_mask[i] = 0;
+      reg_reset[i] = 0;
+    end
+    foreach (fields[i]) begin
+      reg_mask[fields[i].word] |= field_bits(fields[i]);
+      reg_reset[fields[i].word] = put_field(fields[i], reg_reset[fields[i].word], fields[i].rst);
+    end
+
+    // pclk 100 MHz against clk 384 MHz, then pclk faster than clk
+    for (int ratio = 0; ratio < 2; ratio++) begin
+      if (ratio == 1) begin
+        pclk_half = 2000;
+        clk_half = 3333;
+      end
+      run_all();
+      $display("ratio %0d done at %0t: %0d checks, %0d errors", ratio, $time, checks, errors);
+    end
+
+    if (resets_in_transfer < 4) fail("too few resets met a transfer in flight");
+    if (errors == 0)
+      $display("PASS ctl: %0d checks, %0d promotions, %0d resets during a transfer, %0d restarts meeting a timeout",
+               checks, promotions, resets_in_transfer, restart_timeout_hits);
+    else $display("FAIL ctl: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/common/kb_ram_1r1w_model.v
+rtl/common/kb_ram_1r1w.v
+dv/unit/ram/tb_ram.sv

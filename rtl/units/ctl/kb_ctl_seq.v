@@ -1,0 +1,292 @@
+module kb_ctl_seq #(
+    parameter integer SYMS_PER_CLK = 32
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire seq_enable,
+    input wire seq_cfg_loaded,
+    input wire seq_restart_req,
+
+    input wire        cfg_track_rde,
+    input wire [15:0] cfg_tone_min,
+    input wire [15:0] cfg_cd_settle,
+    input wire [15:0] cfg_switch_settle,
+    input wire [15:0] cfg_to_cd,
+    input wire [15:0] cfg_to_timing,
+    input wire [15:0] cfg_to_cma,
+    input wire [15:0] cfg_to_frame,
+    input wire [15:0] cfg_to_freq,
+    input wire [15:0] cfg_to_phase,
+    input wire [15:0] cfg_to_switch,
+    input wire [ 7:0] cfg_pherr_count,
+    input wire [ 7:0] cfg_sing_count,
+    input wire [ 8:0] cfg_pilot_k,
+    input wire [ 6:0] cfg_train_words,
+
+    input wire        cd_ready,
+    input wire [15:0] tr_tone,
+    input wire        tr_lock,
+    input wire        ea_conv,
+    input wire        ea_singular,
+    input wire        fs_lock,
+    input wire        fr_lock,
+    input wire        cpr_lock,
+    input wire        cpr_pherr_high,
+    input wire        ic_underrun,
+
+    output wire [3:0] seq_state,
+    output wire       seq_run,
+    output wire       seq_cd_neg,
+    output wire       seq_tr_en,
+    output wire [1:0] seq_ea_mode,
+    output wire       seq_ea_seed,
+    output wire       seq_fs_en,
+    output wire       seq_fr_en,
+    output wire       seq_cpr_en,
+    output wire       seq_dm_en,
+
+    output reg seq_ev_lock,
+    output reg seq_ev_loss,
+    output reg seq_ev_timeout,
+    output reg seq_ev_underrun,
+    output reg seq_ev_cd_neg,
+    output reg seq_ev_restart
+);
+
+  // shared definitions, of which each module uses a few
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kb_build.vh"
+  `include "kb_enums.vh"
+  `include "kb_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer TIMER_W = 16 + TIMEOUT_UNIT_LOG2;
+  localparam integer GAP_W = 9;
+  localparam integer SING_GAP_W = 17;
+  localparam [SING_GAP_W-1:0] SING_WINDOW = 17'h10000;
+
+  reg [3:0] state_q;
+  reg [3:0] state_next;
+  reg [TIMER_W-1:0] step_timer_q;
+  reg [TIMER_W-1:0] settle_q;
+  reg [15:0] tone_pos_q;
+  reg cd_neg_q;
+  reg seed_q;
+  reg [7:0] pherr_cnt_q;
+  reg [GAP_W-1:0] pherr_gap_q;
+  reg [7:0] sing_cnt_q;
+  reg [SING_GAP_W-1:0] sing_gap_q;
+
+  wire running;
+  wire in_cd;
+  wire tracking;
+  reg [15:0] step_timeout;
+  wire step_expired;
+  wire [15:0] settle_target;
+  wire settle_done;
+  wire neg_better;
+  wire [15:0] tone_best;
+  wire cd_decided;
+  wire [GAP_W-1:0] pilot_words;
+  wire [GAP_W-1:0] pilot_gap;
+  wire [7:0] pherr_cnt_next;
+  wire [7:0] sing_cnt_next;
+  wire pherr_loss;
+  wire sing_loss;
+  wire tone_loss;
+  wire loss;
+  reg step_done;
+  reg restart;
+  reg ev_timeout;
+
+  assign running = (state_q >= SEQ_CD_POS);
+  assign in_cd = (state_q == SEQ_CD_POS) || (state_q == SEQ_CD_NEG);
+  assign tracking = (state_q == SEQ_TRACK);
+
+  // step timeout
+  always @(*) begin
+    case (state_q)
+      SEQ_CD_POS, SEQ_CD_NEG: step_timeout = cfg_to_cd;
+      SEQ_TIMING: step_timeout = cfg_to_timing;
+      SEQ_CMA: step_timeout = cfg_to_cma;
+      SEQ_FRAME: step_timeout = cfg_to_frame;
+      SEQ_FREQ: step_timeout = cfg_to_freq;
+      SEQ_PHASE: step_timeout = cfg_to_phase;
+      SEQ_SWITCH: step_timeout = cfg_to_switch;
+      default: step_timeout = 16'hFFFF;
+    endcase
+  end
+
+  assign step_expired = running && !tracking &&
+      (step_timer_q[TIMER_W-1:TIMEOUT_UNIT_LOG2] == step_timeout);
+
+  // settle counts cd_ready clocks in a dispersion trial and all clocks in the switch
+  assign settle_target = in_cd ? cfg_cd_settle : cfg_switch_settle;
+  assign settle_done = (settle_q[TIMER_W-1:TIMEOUT_UNIT_LOG2] == settle_target) && (!in_cd || cd_ready);
+
+  // dispersion sign, the programmed sign wins a tie
+  assign neg_better = (tr_tone > tone_pos_q);
+  assign tone_best = neg_better ? tr_tone : tone_pos_q;
+  assign cd_decided = (state_q == SEQ_CD_NEG) && settle_done && (tone_best >= cfg_tone_min);
+
+  // tracking loss detectors
+  assign pilot_words = cfg_pilot_k >> LOG2_S;
+  assign pilot_gap = pilot_words + {2'b00, cfg_train_words} + 9'd1;
+  assign pherr_cnt_next = ((pherr_cnt_q != 8'd0) && (pherr_gap_q <= pilot_gap)) ?
+      ((pherr_cnt_q == 8'hFF) ? pherr_cnt_q : pherr_cnt_q + 8'd1) : 8'd1;
+  assign sing_cnt_next = ((sing_cnt_q != 8'd0) && (sing_gap_q <= SING_WINDOW)) ?
+      ((sing_cnt_q == 8'hFF) ? sing_cnt_q : sing_cnt_q + 8'd1) : 8'd1;
+  assign pherr_loss = cpr_pherr_high && (pherr_cnt_next >= cfg_pherr_count);
+  assign sing_loss = ea_singular && (sing_cnt_next >= cfg_sing_count);
+  assign tone_loss = (tr_tone < cfg_tone_min);
+  assign loss = tracking && (!fs_lock || pherr_loss || sing_loss || tone_loss || ic_underrun);
+
+  // step completion
+  always @(*) begin
+    case (state_q)
+      SEQ_CD_POS: step_done = settle_done;
+      SEQ_CD_NEG: step_done = settle_done;
+      SEQ_TIMING: step_done = tr_lock;
+      SEQ_CMA: step_done = ea_conv;
+      SEQ_FRAME: step_done = fs_lock;
+      SEQ_FREQ: step_done = fr_lock;
+      SEQ_PHASE: step_done = cpr_lock;
+      SEQ_SWITCH: step_done = settle_done && fs_lock && cpr_lock;
+      default: step_done = 1'b0;
+    endcase
+  end
+
+  // next state
+  always @(*) begin
+    state_next = state_q;
+    restart = 1'b0;
+    ev_timeout = 1'b0;
+    if (!seq_enable) begin
+      state_next = SEQ_IDLE;
+    end else if (!seq_cfg_loaded) begin
+      state_next = SEQ_WAIT_CFG;
+    end else if (!running) begin
+      state_next = SEQ_CD_POS;
+    end else if (ic_underrun || seq_restart_req || loss) begin
+      state_next = SEQ_CD_POS;
+      restart = 1'b1;
+      ev_timeout = step_expired && !step_done;
+    end else if (step_done) begin
+      case (state_q)
+        SEQ_CD_POS: state_next = SEQ_CD_NEG;
+        SEQ_CD_NEG: state_next = cd_decided ? SEQ_TIMING : SEQ_CD_POS;
+        SEQ_TIMING: state_next = SEQ_CMA;
+        SEQ_CMA: state_next = SEQ_FRAME;
+        SEQ_FRAME: state_next = SEQ_FREQ;
+        SEQ_FREQ: state_next = SEQ_PHASE;
+        SEQ_PHASE: state_next = SEQ_SWITCH;
+        SEQ_SWITCH: state_next = SEQ_TRACK;
+        default: state_next = state_q;
+      endcase
+    end else if (step_expired) begin
+      state_next = SEQ_CD_POS;
+      restart = 1'b1;
+      ev_timeout = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SEQ_IDLE;
+      step_timer_q <= {TIMER_W{1'b0}};
+      settle_q <= {TIMER_W{1'b0}};
+      tone_pos_q <= 16'd0;
+      cd_neg_q <= 1'b0;
+      seed_q <= 1'b0;
+    end else begin
+      state_q <= state_next;
+      seed_q  <= (state_next == SEQ_CMA) && (state_q != SEQ_CMA);
+
+      // the two dispersion trials form one step with one timer
+      if (restart || !running || (state_next != state_q &&
+          !(state_next == SEQ_CD_NEG || (state_next == SEQ_CD_POS && state_q == SEQ_CD_NEG)))) begin
+        step_timer_q <= {TIMER_W{1'b0}};
+      end else if (!tracking) begin
+        step_timer_q <= step_timer_q + 1'b1;
+      end
+
+      if (state_next != state_q || restart || (in_cd && !cd_ready)) begin
+        settle_q <= {TIMER_W{1'b0}};
+      end else if (!settle_done) begin
+        settle_q <= settle_q + 1'b1;
+      end
+
+      if (state_q == SEQ_CD_POS && settle_done) begin
+        tone_pos_q <= tr_tone;
+      end
+
+      if (state_next == SEQ_IDLE || state_next == SEQ_WAIT_CFG || restart) begin
+        cd_neg_q <= 1'b0;
+      end else if (cd_decided) begin
+        cd_neg_q <= neg_better;
+      end
+    end
+  end
+
+  // loss counters run in tracking only
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pherr_cnt_q <= 8'd0;
+      pherr_gap_q <= {GAP_W{1'b0}};
+      sing_cnt_q  <= 8'd0;
+      sing_gap_q  <= {SING_GAP_W{1'b0}};
+    end else if (!tracking) begin
+      pherr_cnt_q <= 8'd0;
+      pherr_gap_q <= {GAP_W{1'b0}};
+      sing_cnt_q  <= 8'd0;
+      sing_gap_q  <= {SING_GAP_W{1'b0}};
+    end else begin
+      if (cpr_pherr_high) begin
+        pherr_cnt_q <= pherr_cnt_next;
+        pherr_gap_q <= {{(GAP_W - 1) {1'b0}}, 1'b1};
+      end else if (pherr_gap_q != {GAP_W{1'b1}}) begin
+        pherr_gap_q <= pherr_gap_q + 1'b1;
+      end
+      if (ea_singular) begin
+        sing_cnt_q <= sing_cnt_next;
+        sing_gap_q <= {{(SING_GAP_W - 1) {1'b0}}, 1'b1};
+      end else if (sing_gap_q != {SING_GAP_W{1'b1}}) begin
+        sing_gap_q <= sing_gap_q + 1'b1;
+      end
+    end
+  end
+
+  // events
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_ev_lock <= 1'b0;
+      seq_ev_loss <= 1'b0;
+      seq_ev_timeout <= 1'b0;
+      seq_ev_underrun <= 1'b0;
+      seq_ev_cd_neg <= 1'b0;
+      seq_ev_restart <= 1'b0;
+    end else begin
+      seq_ev_lock <= (state_q == SEQ_SWITCH) && (state_next == SEQ_TRACK);
+      seq_ev_loss <= seq_enable && seq_cfg_loaded && loss;
+      seq_ev_timeout <= seq_enable && seq_cfg_loaded && ev_timeout;
+      seq_ev_underrun <= seq_enable && seq_cfg_loaded && running && ic_underrun;
+      seq_ev_cd_neg <= (state_next == SEQ_TIMING) && (state_q == SEQ_CD_NEG) && neg_better;
+      seq_ev_restart <= seq_enable && seq_cfg_loaded && restart;
+    end
+  end
+
+  // outputs
+  assign seq_state = state_q;
+  assign seq_run = running;
+  assign seq_cd_neg = (state_q == SEQ_CD_NEG) ? 1'b1 : (state_q == SEQ_CD_POS) ? 1'b0 : cd_neg_q;
+  assign seq_tr_en = (state_q >= SEQ_TIMING);
+  assign seq_ea_mode = (state_q >= SEQ_SWITCH) ? (cfg_track_rde ? EA_MODE_RDE : EA_MODE_DD) :
+      (state_q >= SEQ_CMA) ? EA_MODE_CMA : EA_MODE_HOLD;
+  assign seq_ea_seed = seed_q;
+  assign seq_fs_en = (state_q >= SEQ_FRAME);
+  assign seq_fr_en = (state_q >= SEQ_FREQ);
+  assign seq_cpr_en = (state_q >= SEQ_PHASE);
+  assign seq_dm_en = tracking;
+
+endmodule
