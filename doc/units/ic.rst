@@ -1,0 +1,273 @@
+Input conditioner
+=================
+
+``kb_ic`` takes the four ADC lanes at 2S samples per clock and delivers two
+complex streams, X and Y, at a normalized power. Each lane is first delayed
+by its own integer and fractional skew, so that every cross-lane operation
+sees time-aligned samples. A DC removal loop then runs per lane, an AGC loop
+per polarization scales the field to unit power, and a Gram-Schmidt loop per
+polarization removes I/Q phase imbalance and equalizes the I and Q powers.
+All estimates are first-order loops updated once per clock from block sums,
+and none of them divides.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Module
+     - Contents
+   * - ``rtl/units/ic/kb_ic.v``
+     - ``kb_ic``
+     - Unit top, input capture, underrun detection, valid pipeline
+   * - ``rtl/units/ic/kb_ic_deskew.v``
+     - ``kb_ic_deskew``
+     - Integer and fractional delay of one lane
+   * - ``rtl/units/ic/kb_ic_lagrange.v``
+     - ``kb_ic_lagrange``
+     - Cubic Lagrange weights from a fractional delay, also used by the timing interpolator
+   * - ``rtl/units/ic/kb_ic_dc.v``
+     - ``kb_ic_dc``
+     - DC removal loop of one lane
+   * - ``rtl/units/ic/kb_ic_pol.v``
+     - ``kb_ic_pol``
+     - AGC and Gram-Schmidt loops of one polarization
+   * - ``rtl/units/ic/kb_ic_sum.v``
+     - ``kb_ic_sum``
+     - Pipelined adder tree, four inputs per stage, also used by the timing detector
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``run``
+     - in
+     - 1
+     - From the sequencer (``seq_run``). Words are taken only while it is high
+   * - ``cfg_skew_int``
+     - in
+     - 16
+     - Integer delay, 4 bits per lane: XI [3:0], XQ [7:4], YI [11:8], YQ [15:12]
+   * - ``cfg_skew_frac``
+     - in
+     - 32
+     - Fractional delay in 1/256 sample, 8 bits per lane in the same order
+   * - ``cfg_dc_shift``, ``cfg_agc_shift``, ``cfg_gs_shift``
+     - in
+     - 4 each
+     - Loop gains as 2^-shift
+   * - ``adc_valid``, ``adc_xi``, ``adc_xq``, ``adc_yi``, ``adc_yq``
+     - in
+     - 1, 4 x 2S x 8
+     - ADC word, two's complement, oldest sample in the low byte
+   * - ``ic_valid``, ``ic_x``, ``ic_y``
+     - out
+     - 1, 2 x 2S x 24
+     - Conditioned samples, {im, re} with SAMP_W = 12 bits and SAMP_FRAC = 9 fraction bits
+   * - ``ic_underrun``
+     - out
+     - 1
+     - One-clock pulse for every missing ADC word
+   * - ``ic_sat``
+     - out
+     - 1
+     - One-clock pulse when any rounding stage of the unit saturated
+
+Input capture and underrun
+--------------------------
+
+A word is taken on a clock where ``adc_valid`` and ``run`` are both high.
+Words presented while ``run`` is low or while ``rst_n`` is asserted are
+discarded. The unit arms on the first word taken after ``run`` rises. While
+armed and running, every clock without ``adc_valid`` is an input underrun.
+``ic_underrun`` pulses one clock later, and no output word is produced for
+that clock, so the output has a gap where the input had one. The data path
+never stalls. ``run`` low disarms the unit, clears every word in flight and
+holds all loops in their reset state.
+
+A reset (``rst_n``) clears the valid pipeline, the underrun state and all
+loop estimates, and words presented during it are discarded. The first word
+presented on the clock after the reset ends is taken if ``run`` is high.
+
+Deskew
+------
+
+Lane l is delayed by ``d = int + 1 + frac/256`` samples, where ``int`` and
+``frac`` are its fields in ``cfg_skew_int`` and ``cfg_skew_frac``. The
+constant sample is the same on every lane. Output sample n of the lane is
+
+``y(n) = sum over i = 0..3 of c_i * x(n - int - i)``
+
+with the cubic Lagrange weights for nodes at delays 0 to 3 evaluated at
+``1 + mu``. The history comes from the previous valid word, which is enough
+for the largest reach of 18 samples. The weights are computed in integers
+from ``mu`` with ``M`` fraction bits (``M`` = 8 here, 14 in the timing
+interpolator), where ``>>`` is an arithmetic shift right:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Value
+   * - ``m2``
+     - ``(mu * mu) >> M``
+   * - ``m6``
+     - ``(mu * 10923) >> 16``
+   * - ``m36``
+     - ``(m2 * m6) >> M``
+   * - ``c_0``
+     - ``(m2 >> 1) - m36 - 2 * m6``
+   * - ``c_1``
+     - ``3 * m36 - m2 - (mu >> 1) + 2^M``
+   * - ``c_2``
+     - ``(m2 >> 1) + mu - 3 * m36``
+   * - ``c_3``
+     - ``m36 - m6``
+
+Each weight is then shifted left by ``14 - M`` to a 16-bit value with 14
+fraction bits. A fraction of zero gives ``c_1 = 1`` and a pure integer delay.
+The weighted sum is rounded half up by 10 bits and saturated to 13 bits with
+4 fraction bits of an ADC step. The weights follow a static configuration
+three clocks after it changes.
+
+DC removal
+----------
+
+Each lane keeps an estimate ``dc`` of 29 bits with 20 fraction bits. The
+output is ``v(n) = y(n) - dc[28:16]``, 14 bits with 4 fraction bits. Every
+valid word adds the mean of its 2S outputs times ``2^-cfg_dc_shift``:
+
+``dc += (sum(v) << 16) >>> (log2(2S) + cfg_dc_shift)``
+
+The estimate saturates at its range. Its reset value is zero.
+
+AGC and Gram-Schmidt
+--------------------
+
+Each polarization has three state variables: the AGC gain ``g`` (18 bits
+unsigned, 16 fraction bits, reset 1/32), the Q gain ``q`` (18 bits signed, 15
+fraction bits, reset 1.0, held between 0.25 and 4) and the orthogonalization
+coefficient ``k`` (18 bits signed, 15 fraction bits, reset 0, held within
+plus or minus 1). The data path is
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Operation
+   * - 1
+     - ``a_i = rs(v_i * g, 8, 16)``, ``a_q = rs(v_q * g, 8, 16)``, 12 fraction bits
+   * - 2
+     - products ``q * a_q`` and ``k * a_i``
+   * - 3
+     - ``out_i = rs(a_i, 3, 12)``, ``out_q = rs(q * a_q - k * a_i, 18, 12)``
+
+where ``rs(x, s, w)`` rounds half up by ``s`` bits and saturates to ``w``
+bits. ``out_i`` is the real part and ``out_q`` the imaginary part of the
+output sample. The loops measure the outputs. With ``P = 2^18`` for unit
+complex power and sums over the 2S samples of a word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - Error, saturated to 22 bits
+     - Update
+   * - AGC
+     - ``e_p = (2S * P - sum(out_i^2 + out_q^2)) >>> log2(2S)``
+     - ``g += (g * e_p) >>> (19 + cfg_agc_shift)``
+   * - I/Q power
+     - ``e_b = sum(out_i^2 - out_q^2) >>> log2(2S)``
+     - ``q += (q * e_b) >>> (18 + cfg_gs_shift)``
+   * - Orthogonality
+     - ``e_c = sum(out_i * out_q) >>> log2(2S)``
+     - ``k += e_c >>> (2 + cfg_gs_shift)``
+
+At convergence the mean output power is one, the I and Q powers are equal
+and uncorrelated, and I keeps its direction. The specified correction range
+is 10 degrees of I/Q phase error and 3 dB of I/Q gain error, which is what
+the tests cover. The coefficient limits leave room well beyond it. The gain ``g`` is held between
+16 LSB and its maximum, so ADC levels from about 0.5 to 128 LSB rms per
+dimension are covered.
+
+Latency and loop analysis
+-------------------------
+
+From ``adc_valid`` to ``ic_valid`` the latency is 8 clocks at both builds:
+the input register, 3 clocks of deskew, 1 of DC removal and 3 of AGC and
+Gram-Schmidt.
+
+Each loop is linear near its operating point with a loop gain of exactly
+``2^-shift`` per clock. The AGC update is scaled by ``g`` because the
+output power moves by twice the relative gain step, and the I/Q power update
+is scaled by ``q`` for the same reason. A first-order loop with gain ``K``
+and delay ``D`` has its crossover at ``K`` rad per clock and a phase margin of
+``90 degrees - K D rad``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - Delay, small build
+     - Delay, large build
+     - Phase margin at shift 4
+   * - DC
+     - 5
+     - 6
+     - 72 degrees
+   * - AGC
+     - 10
+     - 11
+     - 54 degrees
+   * - I/Q power and orthogonality
+     - 9
+     - 10
+     - 58 degrees
+
+The shift fields therefore range from ``F_IC_SHIFT_MIN = 4`` to
+``F_IC_SHIFT_MAX = 15`` with a reset value of 10, as in the register map.
+The three loops of a polarization interact only weakly, and the ``ic_cond``
+test runs all of them together at shift 4.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Fields used
+   * - ``IC_SKEW_INT`` (0x110)
+     - Integer delay per lane, 0 to 15 samples
+   * - ``IC_SKEW_FRAC`` (0x114)
+     - Fractional delay per lane, 0 to 255/256 sample
+   * - ``IC_GAIN`` (0x118)
+     - ``DC_SHIFT`` [3:0], ``AGC_SHIFT`` [11:8], ``GS_SHIFT`` [19:16]
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Result
+   * - ``ic_deskew``
+     - Deskew output of every lane bit-exact against the integer model above, at integer delays 0 and 15, fractions 0, 1/256, 1/2 and 255/256, full-scale input and configuration changes
+     - Passes
+   * - ``ic_cond``
+     - All loops at shift 4 with 10 degrees and 3 dB of I/Q imbalance (opposite signs on X and Y), DC offsets up to 6 LSB, lane skews at the range ends. After 1,500 words the output must match the ideal field within 3 % EVM, with DC below 0.01, power within 3 %, I/Q correlation below 0.01 and I/Q power balance within 3 %
+     - Passes, EVM 1.6 % (X) and 2.1 % (Y)
+   * - ``ic_ctrl``
+     - Words before ``run`` and during reset discarded, no underrun before the first word, one underrun pulse per missing clock and a matching output gap, run dropped with words in flight, reset in mid-traffic with a word on the first clock after it, loop states back at their reset values
+     - Passes
+
+The checker ``kb_ic_chk`` is bound to ``kb_ic`` in these tests. It asserts
+that every output word was taken while running, that underrun pulses follow
+exactly the missing words, and that the AGC gains never reach zero.

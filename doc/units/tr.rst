@@ -1,0 +1,350 @@
+Timing recovery
+===============
+
+``kb_tr`` holds the sampling phase of both polarizations. A Farrow
+interpolator applies one fractional delay to the conditioned samples of X
+and Y before the block former. A Godard detector on the
+dispersion-compensated spectrum measures the timing phase in a way that
+depends on neither DGD nor SOP. The detector error is integrated into the
+interpolator delay, and a second loop drives the synthesizer word from that
+delay, so the synthesizer absorbs a sustained clock offset and the delay
+returns to its centre.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Module
+     - Contents
+   * - ``rtl/units/tr/kb_tr.v``
+     - ``kb_tr``
+     - Unit top
+   * - ``rtl/units/tr/kb_tr_farrow.v``
+     - ``kb_tr_farrow``
+     - Interpolator bank, 4 x 2S cubic interpolators sharing one set of weights
+   * - ``rtl/units/tr/kb_tr_detector.v``
+     - ``kb_tr_detector``
+     - Tone matrix, determinant and normalized error
+   * - ``rtl/units/tr/kb_tr_loop.v``
+     - ``kb_tr_loop``
+     - Tone average, both loop filters, synthesizer word, lock
+
+The unit also uses ``kb_ic_lagrange`` and ``kb_ic_sum`` from the input
+conditioner and ``kb_cmul`` and ``kb_round_sat`` from the common blocks.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``seq_tr_en``
+     - in
+     - 1
+     - Loop enable from the sequencer
+   * - ``cfg_tr_kp``, ``cfg_tr_ki``, ``cfg_syn_kp``, ``cfg_syn_ki``
+     - in
+     - 5 each
+     - Loop gains as 2^-shift
+   * - ``cfg_tone_min``
+     - in
+     - 16
+     - Lowest ``tr_tone`` accepted for lock
+   * - ``ic_valid``, ``ic_x``, ``ic_y``
+     - in
+     - 1, 2 x 2S x 24
+     - Conditioned samples
+   * - ``tr_valid``, ``tr_x``, ``tr_y``
+     - out
+     - 1, 2 x 2S x 24
+     - Interpolated samples, same format
+   * - ``cd_valid``, ``cd_x``, ``cd_y``
+     - in
+     - 1, 2 x N x 32
+     - Compensated spectrum from ``kb_cd``
+   * - ``tr_tone``
+     - out
+     - 16
+     - Averaged tone magnitude, scaling below
+   * - ``tr_lock``
+     - out
+     - 1
+     - Timing lock
+   * - ``tr_farrow_mu``
+     - out
+     - 16
+     - Interpolator delay, signed, 2^-14 sample per LSB, held within plus or minus 16384
+   * - ``tr_farrow_sat``
+     - out
+     - 1
+     - One-clock pulse when the delay reached a limit or the interpolator or detector saturated
+   * - ``synth_word``, ``synth_valid``
+     - out
+     - 24, 1
+     - Synthesizer word, 2^-32 relative frequency per LSB, and its update strobe
+
+Interpolator
+------------
+
+The interpolator delays both polarizations by ``2 + tau`` samples, where
+``tau`` is ``tr_farrow_mu / 16384``. The constant two samples keep the
+interpolation nodes inside the current and the previous valid word. With
+``d = tr_farrow_mu + 32768``, the integer part ``p = d >> 14`` is 1, 2 or 3
+and ``mu = d & 16383``. Output sample n of each component is
+
+``y(n) = rs(sum over i = 0..3 of c_i * x(n - p + 1 - i), 14, 12)``
+
+with the cubic Lagrange weights ``c_i`` of the input conditioner chapter at
+``M = 14``. The delay register and the data word presented on the same
+clock meet at the output, 5 clocks later. A gap in ``ic_valid`` gives a
+gap in ``tr_valid`` and does not disturb the history. The delay input is
+only valid within plus or minus 16384, which the loop guarantees.
+
+Detector
+--------
+
+Bin k of ``cd_x`` is X(k), and bins k >= N/2 are the negative frequencies.
+For each of the pairs XX, XY, YX and YY the detector forms
+
+``T_ab = sat18( sum over k = 0..N/2-1 of rs(A(k) conj(B(k + N/2)), 8, 24) )``
+
+over every k, so the tone is found wherever a carrier offset of up to plus
+or minus 2.5 GHz moves it (13 bins at the small build). The products use
+``kb_cmul`` with the conjugate formed on 17 bits, and the sums are a
+three-stage adder tree (four at the large build). The determinant is
+
+``det = rs(T_xx T_yy, 4, 32) - rs(T_xy T_yx, 4, 32)``
+
+on 33 bits. Its magnitude does not depend on DGD or SOP, and its angle is
+``-2 pi tau_s`` where ``tau_s`` is the delay of the sampled signal in
+samples. A half-symbol ambiguity remains, which the T/2-spaced equalizer
+absorbs.
+
+Tone and error
+--------------
+
+Each block gives ``m = max(|Re det|, |Im det|) + (min >> 2) + (min >> 3)``.
+The tone average ``A`` follows ``m`` with a time constant of 16 blocks
+(``acc += m - (acc >> 4)``, ``A = acc >> 4``), and
+
+``tr_tone = min(65535, A >> 4)``
+
+is valid whether or not the loop is enabled, for the dispersion sign trial,
+the blind scan and loss-of-tone detection. At unit input power, roll-off
+0.1 and the default forward-transform scaling, ``tr_tone`` is between about
+12,000 and 18,000, and it falls to near zero when the tone is lost.
+
+The error is the imaginary part of the determinant normalized by the
+position ``L`` of the leading one of ``A``:
+
+``e = sat16( Im(det) >>> max(L - 14, 0) )``
+
+so that ``e = -2^14 g sin(2 pi tau_s)`` near lock with ``g`` between 1 and
+2, depending on where ``A`` lies within its octave. The loop analysis takes
+both ends of ``g``.
+
+Loop filters
+------------
+
+The inner loop integrates the error into the delay. ``t`` has 23 bits with
+21 fraction bits and saturates at plus or minus one sample:
+
+``t += e >>> cfg_tr_kp``
+
+``tr_farrow_mu = sat(t + (e >>> cfg_tr_ki)) >>> 7``
+
+The second term is a proportional path. The inner loop is first order and
+needs no damping, so the default ``cfg_tr_ki`` of 24 leaves the path below
+one LSB of the delay. ``tr_farrow_sat`` pulses when either sum reaches the
+limit.
+
+The outer loop is a PI filter on the delay. ``w_i`` has 40 bits with 16
+fraction bits and saturates at its range:
+
+``w_i += (t << 16) >>> (cfg_syn_ki + 12)``
+
+``w = sat24( (t >>> (cfg_syn_kp + 2)) + (w_i >>> 16) )``
+
+``w`` is copied to ``synth_word`` every 16 clocks with a ``synth_valid``
+pulse. A positive word raises the sampling rate, which shortens the signal
+delay, so a delay held below its centre by a fast clock drives the word
+negative. While ``seq_tr_en`` is low, ``t``, ``w_i`` and ``synth_word`` are
+zero and ``tr_lock`` is low. A word that was not zero when the loop was
+disabled is cleared with one ``synth_valid`` pulse.
+
+A reset (``rst_n``) clears the valid pipelines, both loops, the tone
+average and the lock, and ``synth_word`` returns to zero without a
+``synth_valid`` pulse.
+
+Lock
+----
+
+A detector block qualifies when all of these hold:
+
+- ``tr_tone >= cfg_tone_min``
+- the error averaged over 64 blocks is within plus or minus 4096, which is 0.02 to 0.04 sample
+- the real part of the determinant averaged over 64 blocks exceeds ``A / 2``, so the determinant is coherent rather than turning through cycle slips
+- the delay did not reach a limit on the previous block
+
+``tr_lock`` rises after 1,024 consecutive qualifying blocks (2.7 us) and
+falls on the first block that does not qualify.
+
+Loop delay as built
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Small build
+     - Large build
+   * - Delay register to ``tr_valid`` (interpolator)
+     - 5
+     - 5
+   * - ``tr_valid`` to ``cd_valid`` (block former, forward transform, dispersion multiply)
+     - 15
+     - 19
+   * - ``cd_valid`` to error (products 2, adder tree, determinant 2, normalization 1)
+     - 8
+     - 9
+   * - Error to delay register
+     - 1
+     - 1
+   * - Timing loop
+     - 29
+     - 34
+
+The ``tr_valid`` to ``cd_valid`` row is the ``kb_cd`` latency. The
+conditioner adds 8 more clocks between the ADC and the interpolator, which
+the outer loop sees.
+
+Loop analysis
+-------------
+
+With ``e`` linear in the timing phase, the inner loop is an integrator with
+gain ``K_i = 2 pi g 2^(-7 - cfg_tr_kp)`` per clock and delay ``D``. The
+outer loop sees the delay through the inner loop, then the synthesizer lag
+(time constant 64 clocks), then the clock phase, which moves by
+``2^-26 w`` samples per clock. Its proportional crossover is
+``2^(-7 - cfg_syn_kp)`` rad per clock and its natural frequency is
+``2^((-17 - cfg_syn_ki) / 2)``, so the damping is
+``2^(0.5 + cfg_syn_ki / 2 - cfg_syn_kp)``. The margins below come from the
+open-loop responses of this linear model with the delays above, and the
+joint closed loop (both loops, synthesizer lag and delays) has every pole
+inside the unit circle at the largest gains.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Inner crossover (rad/clock)
+     - Inner phase margin
+     - Outer crossover (rad/clock)
+     - Outer phase margin
+   * - Largest gains, all shifts 2, g = 1
+     - 0.012
+     - 70 degrees
+     - 0.0021
+     - 47 degrees
+   * - Largest gains, all shifts 2, g = 2
+     - 0.025
+     - 50 degrees (43 at the large build)
+     - 0.0021
+     - 52 degrees
+   * - Defaults, g = 1
+     - 0.012
+     - 70 degrees
+     - 0.0020
+     - 59 degrees
+   * - Defaults, g = 2
+     - 0.025
+     - 50 degrees (43 at the large build)
+     - 0.0020
+     - 64 degrees
+
+The 16-clock update of ``synth_word`` costs about one degree of outer
+margin. All four shift fields therefore range from ``F_TR_SHIFT_MIN = 2``
+to ``F_TR_SHIFT_MAX = 24``, and the defaults are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Default
+   * - ``TR_KP``
+     - 2
+   * - ``TR_KI``
+     - 24
+   * - ``SYN_KP``
+     - 2
+   * - ``SYN_KI``
+     - 3
+
+The outer loop must stay slower than the inner loop. Software must keep
+``cfg_syn_kp >= cfg_tr_kp - 4`` and, for a damping of at least 0.7,
+``cfg_syn_ki >= 2 cfg_syn_kp - 2``. Settings outside these rules are
+accepted by the register file but are not covered by the analysis.
+
+Pull-in
+-------
+
+While the synthesizer has not yet caught up, the inner loop follows a clock
+offset without slipping up to ``g 2^(-7 - cfg_tr_kp) / 64``, which is 30 to
+61 ppm at the defaults. Beyond that the interpolator slips cycles, but the mean
+pull of the slipping loop drives the delay towards the correct limit and the
+outer integrator then moves the synthesizer. A nonlinear simulation of the
+loop (sinusoidal detector with block noise, delay saturation, the 64-clock
+synthesizer lag, the 16-clock word update and the delays above) acquires
+every trial up to plus or minus 120 ppm within 18,000 clocks at the
+defaults, and fails from 140 ppm, where the beat period approaches the loop
+delay. The pull-in range is therefore plus or minus 120 ppm with the
+testbench synthesizer model. The synthesizer word itself spans plus or minus
+1953 ppm.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Fields used
+   * - ``TR_GAIN`` (0x11C)
+     - ``TR_KP`` [4:0], ``TR_KI`` [12:8], ``SYN_KP`` [20:16], ``SYN_KI`` [28:24]
+   * - ``TONE`` (0x134)
+     - ``TONE_MIN`` [15:0]
+
+``tr_tone``, ``synth_word`` and ``tr_farrow_mu`` are also read through the
+monitor registers of the control unit.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Result
+   * - ``tr_farrow``
+     - Interpolator output bit-exact against the integer model at delays -16384, -12000, -8192, -1, 0, 1, 4097, 8192, 16383 and 16384, a new random delay on every clock, an input gap, and saturation on a full-scale step
+     - Passes
+   * - ``tr_det``
+     - Detector open loop: determinant and error bit-exact against the integer model for 54 cases of 12 blocks (random QPSK, roll-off 0.1, DGD 0, T/2 and 1.5 T, random SOP each, 16 timing phases, and +2.5 GHz carrier offset at T/2 and 1.5 T). On the RTL output the mean determinant angle must lie within 0.08 turn of the timing phase, the error sign must oppose the phase between 0.1 and 0.4 sample, and the tone magnitude at every DGD and offset must lie within a factor 1.5 of the value without DGD
+     - Passes, magnitudes 0.83 to 0.97 of the value without DGD
+   * - ``tr_loop``
+     - Closed loop at the default gains: the testbench turns stored spectra by the timing phase that a 64-clock synthesizer lag, the clock offset and the interpolator delay produce, with the loop delays above. Clock offsets of 20 ppm at DGD 0, T/2 and 1.5 T, 100 ppm at DGD 0 and T/2 and -100 ppm at 1.5 T, each with its own SOP and after a reset in mid-traffic. Over the last 4,000 of 24,000 clocks the word must be within 1 % of the offset, the mean absolute delay below 0.05 sample, and ``tr_lock`` high throughout. A silent input at the end must take ``tr_tone`` below ``cfg_tone_min`` and drop ``tr_lock`` within 200 clocks
+     - Passes. Lock after about 1,650 clocks at 20 ppm and 8,100 to 9,000 clocks at 100 ppm, with a mean absolute delay below 0.002 sample. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 84 clocks after the input falls silent
+
+The ``tr_loop`` test replaces the interpolator, block former, transform and
+dispersion multiply by a model that turns stored spectra, so the detector,
+the loop filters and the synthesizer word run closed loop but the data path
+of the interpolator is checked only by ``tr_farrow``. The stored spectra
+repeat every 64 blocks and carry no noise. The checker ``kb_tr_chk`` is bound
+to ``kb_tr`` in ``tr_loop``. It asserts the interpolator latency, the delay
+range, a zero word with no lock while the loop is off, and that the word
+changes only with its strobe.

@@ -1,0 +1,41 @@
+import sys
+import numpy as np
+
+ANGLE_LIMIT = 0.08
+MAG_RATIO = 1.5
+
+
+def main(out):
+    rtl = np.loadtxt(f"{out}/rtl.txt")
+    cases = np.loadtxt(f"{out}/cases.txt")
+    det = rtl[:, 0] + 1j * rtl[:, 1]
+    err = rtl[:, 2]
+    keys = sorted(set(map(tuple, cases)), key=lambda c: (c[2], c[0], c[1]))
+    fail = False
+    mags = {}
+    print("dgd    tau     fo      angle   error    |det|")
+    for key in keys:
+        sel = np.all(cases == key, axis=1)
+        dgd, tau, fo = key
+        mean = det[sel].mean()
+        angle = np.angle(mean) / (2 * np.pi)
+        miss = (angle + tau + 0.5) % 1.0 - 0.5
+        e = err[sel].mean()
+        ok = abs(miss) < ANGLE_LIMIT or abs(tau) == 0.5
+        if 0.1 <= abs(tau) <= 0.4:
+            ok &= np.sign(e) == -np.sign(tau)
+        mags.setdefault((dgd, fo), []).append(np.abs(det[sel]).mean())
+        fail |= not ok
+        print(f"{dgd:4.1f} {tau:+7.4f} {fo:6.3f} {angle:+7.3f} {e:+8.0f} {np.abs(det[sel]).mean():9.0f} {'ok' if ok else 'FAIL'}")
+    ref = np.mean(mags[(0.0, 0.0)])
+    for key, m in mags.items():
+        ratio = np.mean(m) / ref
+        ok = 1 / MAG_RATIO < ratio < MAG_RATIO
+        fail |= not ok
+        print(f"tone magnitude at dgd {key[0]} fo {key[1]:.3f}: {ratio:.3f} of the dgd 0 value {'ok' if ok else 'FAIL'}")
+    print("FAIL tr_det check" if fail else "PASS tr_det check")
+    sys.exit(1 if fail else 0)
+
+
+if __name__ == "__main__":
+    main(sys.argv[1])

@@ -1,0 +1,5 @@
+rtl/common/kb_round_sat.v
+rtl/common/kb_cmul.v
+rtl/units/ic/kb_ic_sum.v
+rtl/units/tr/kb_tr_detector.v
+dv/unit/tr_det/tb_tr_det.sv

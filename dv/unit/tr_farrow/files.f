@@ -1,0 +1,4 @@
+rtl/common/kb_round_sat.v
+rtl/units/ic/kb_ic_lagrange.v
+rtl/units/tr/kb_tr_farrow.v
+dv/unit/tr_farrow/tb_tr_farrow.sv

@@ -1,0 +1,63 @@
+import sys
+import numpy as np
+
+S = 32
+N = 4 * S
+BLOCKS = 64
+ROLLOFF = 0.1
+# sampling-clock offset in ppm and dgd in samples (T/2 is one sample)
+SCENARIOS = [(20, 0.0), (20, 1.0), (20, 3.0), (100, 0.0), (100, 1.0), (-100, 3.0)]
+
+
+def rrc_spectrum(length):
+    f = np.abs(np.fft.fftfreq(length) * 2.0)
+    h = np.zeros(length)
+    h[f <= (1 - ROLLOFF) / 2] = 1.0
+    edge = (f > (1 - ROLLOFF) / 2) & (f <= (1 + ROLLOFF) / 2)
+    h[edge] = np.sqrt(0.5 * (1 + np.cos(np.pi / ROLLOFF * (f[edge] - (1 - ROLLOFF) / 2))))
+    return h
+
+
+def random_sop(rng):
+    a = rng.normal(size=4)
+    a /= np.linalg.norm(a)
+    return np.array([[a[0] + 1j * a[1], a[2] + 1j * a[3]], [-a[2] + 1j * a[3], a[0] - 1j * a[1]]])
+
+
+def waveform(rng, nsym, dgd, sop):
+    length = 2 * nsym
+    f = np.fft.fftfreq(length)
+    h = rrc_spectrum(length)
+    spectra = []
+    for _ in range(2):
+        u = np.zeros(length, dtype=complex)
+        u[::2] = (rng.choice([-1, 1], nsym) + 1j * rng.choice([-1, 1], nsym)) / np.sqrt(2)
+        spectra.append(np.fft.fft(u) * h)
+    x = spectra[0] * np.exp(-1j * np.pi * f * dgd)
+    y = spectra[1] * np.exp(1j * np.pi * f * dgd)
+    x, y = sop[0, 0] * x + sop[0, 1] * y, sop[1, 0] * x + sop[1, 1] * y
+    x = np.fft.ifft(x)
+    y = np.fft.ifft(y)
+    p = np.sqrt(np.mean(np.abs(x) ** 2 + np.abs(y) ** 2) / 2)
+    return x / p, y / p
+
+
+def main(out):
+    rng = np.random.default_rng(8)
+    with open(f"{out}/scenarios.txt", "w") as f:
+        f.write(f"{len(SCENARIOS)} {BLOCKS}\n")
+        for ppm, dgd in SCENARIOS:
+            f.write(f"{ppm} {dgd}\n")
+    with open(f"{out}/spectra.txt", "w") as f:
+        for ppm, dgd in SCENARIOS:
+            x, y = waveform(rng, 32 * (BLOCKS + 2), dgd, random_sop(rng))
+            for b in range(BLOCKS):
+                start = 64 * b
+                for sig in (x, y):
+                    # same scale as the forward transform at its default stage scaling
+                    spec = np.fft.fft(np.round(sig[start:start + N] * 512)) / 16
+                    f.write(" ".join(f"{v.real:.2f} {v.imag:.2f}" for v in spec) + "\n")
+
+
+if __name__ == "__main__":
+    main(sys.argv[1])

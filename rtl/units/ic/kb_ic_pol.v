@@ -1,0 +1,317 @@
+module kb_ic_pol #(
+    parameter integer SYMS_PER_CLK = 32,
+    parameter integer DC_W = 14,
+    parameter integer OUT_W = 12
+) (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              run,
+    input  wire                              in_valid,
+    input  wire [   DC_W*2*SYMS_PER_CLK-1:0] in_i,
+    input  wire [   DC_W*2*SYMS_PER_CLK-1:0] in_q,
+    input  wire [                       3:0] agc_shift,
+    input  wire [                       3:0] gs_shift,
+    output wire [2*OUT_W*2*SYMS_PER_CLK-1:0] out_data,
+    output reg                               sat
+);
+
+  `include "kb_build.vh"
+  `include "kb_widths.vh"
+
+  localparam integer IN_FRAC = 4;
+  localparam integer GAIN_W = 18;
+  localparam integer GAIN_FRAC = 16;
+  localparam integer AGC_W = 16;
+  localparam integer AGC_FRAC = 12;
+  localparam integer GS_W = 18;
+  localparam integer GS_FRAC = 15;
+  localparam integer SQ_W = 2 * SAMP_W;
+  localparam integer SUM_W = SQ_W + 8;
+  localparam integer ERR_W = 22;
+  localparam integer POW_FRAC = 2 * SAMP_FRAC;
+  localparam integer LEVELS = (SPC >= 256) ? 4 : (SPC >= 64) ? 3 : (SPC >= 16) ? 2 : 1;
+  localparam integer AGC_PROD_W = DC_W + GAIN_W + 1;
+  localparam integer GS_PROD_W = AGC_W + GS_W;
+  localparam integer AGC_SHIFT = IN_FRAC + GAIN_FRAC - AGC_FRAC;
+  localparam integer OUT_SHIFT = AGC_FRAC + GS_FRAC - SAMP_FRAC;
+  localparam signed [AGC_PROD_W-1:0] AGC_HALF = {{(AGC_PROD_W - 1) {1'b0}}, 1'b1} <<< (AGC_SHIFT - 1);
+  localparam signed [GS_PROD_W:0] OUT_HALF = {{GS_PROD_W{1'b0}}, 1'b1} <<< (OUT_SHIFT - 1);
+
+  localparam [GAIN_W-1:0] GAIN_RST = 18'd2048;
+  localparam [GAIN_W-1:0] GAIN_MIN = 18'd16;
+  localparam [GAIN_W-1:0] GAIN_MAX = {GAIN_W{1'b1}};
+  localparam signed [GS_W-1:0] GQ_RST = 18'sd32768;
+  localparam signed [GS_W-1:0] GQ_MIN = 18'sd8192;
+  localparam signed [GS_W-1:0] GQ_MAX = 18'sd131071;
+  localparam signed [GS_W-1:0] K_MAX = 18'sd32768;
+  localparam signed [GS_W-1:0] K_MIN = -18'sd32768;
+  localparam signed [SUM_W:0] POW_TARGET = {
+    {(SUM_W - POW_FRAC - LOG2_S - 1) {1'b0}}, 1'b1, {(POW_FRAC + LOG2_S + 1) {1'b0}}
+  };
+  localparam signed [SUM_W:0] ERR_MAX = {{(SUM_W - ERR_W + 2) {1'b0}}, {(ERR_W - 1) {1'b1}}};
+  localparam signed [SUM_W:0] ERR_MIN = {{(SUM_W - ERR_W + 2) {1'b1}}, {(ERR_W - 1) {1'b0}}};
+
+  reg [GAIN_W-1:0] pol_gain;
+  reg signed [GS_W-1:0] pol_gq;
+  reg signed [GS_W-1:0] pol_k;
+
+  reg [SPC-1:0] pol_s1_sat;
+  reg [SPC-1:0] pol_s3_sat;
+  reg [AGC_W*SPC-1:0] pol_s1_i;
+  reg [AGC_W*SPC-1:0] pol_s1_q;
+  reg [AGC_W*SPC-1:0] pol_s2_i;
+  reg [GS_PROD_W*SPC-1:0] pol_s2_gq;
+  reg [GS_PROD_W*SPC-1:0] pol_s2_k;
+  reg [SAMP_W*SPC-1:0] pol_s3_i;
+  reg [SAMP_W*SPC-1:0] pol_s3_q;
+  reg [SQ_W*SPC-1:0] pol_s4_ii;
+  reg [SQ_W*SPC-1:0] pol_s4_qq;
+  reg [SQ_W*SPC-1:0] pol_s4_iq;
+
+  wire signed [GAIN_W:0] pol_gain_signed = {1'b0, pol_gain};
+
+  genvar sample;
+  generate
+    for (sample = 0; sample < SPC; sample = sample + 1) begin : g_sample
+      // agc gain, with the rounding half added in the multiplier
+      wire signed [DC_W-1:0] pol_in_i = in_i[sample*DC_W+:DC_W];
+      wire signed [DC_W-1:0] pol_in_q = in_q[sample*DC_W+:DC_W];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [AGC_PROD_W-1:0] pol_prod_i = pol_in_i * pol_gain_signed + AGC_HALF;
+      wire signed [AGC_PROD_W-1:0] pol_prod_q = pol_in_q * pol_gain_signed + AGC_HALF;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [AGC_W-1:0] pol_agc_i;
+      wire [AGC_W-1:0] pol_agc_q;
+      wire pol_agc_sat_i;
+      wire pol_agc_sat_q;
+
+      kb_round_sat #(
+          .IN_W (AGC_PROD_W - AGC_SHIFT),
+          .OUT_W(AGC_W),
+          .SHIFT(0)
+      ) u_agc_i (
+          .din (pol_prod_i[AGC_PROD_W-1:AGC_SHIFT]),
+          .dout(pol_agc_i),
+          .sat (pol_agc_sat_i)
+      );
+
+      kb_round_sat #(
+          .IN_W (AGC_PROD_W - AGC_SHIFT),
+          .OUT_W(AGC_W),
+          .SHIFT(0)
+      ) u_agc_q (
+          .din (pol_prod_q[AGC_PROD_W-1:AGC_SHIFT]),
+          .dout(pol_agc_q),
+          .sat (pol_agc_sat_q)
+      );
+
+      always @(posedge clk) begin
+        pol_s1_i[sample*AGC_W+:AGC_W] <= pol_agc_i;
+        pol_s1_q[sample*AGC_W+:AGC_W] <= pol_agc_q;
+        pol_s1_sat[sample] <= pol_agc_sat_i | pol_agc_sat_q;
+      end
+
+      // gram-schmidt products
+      wire signed [AGC_W-1:0] pol_a_i = pol_s1_i[sample*AGC_W+:AGC_W];
+      wire signed [AGC_W-1:0] pol_a_q = pol_s1_q[sample*AGC_W+:AGC_W];
+      wire signed [GS_PROD_W-1:0] pol_gq_prod = pol_a_q * pol_gq;
+      wire signed [GS_PROD_W-1:0] pol_k_prod = pol_a_i * pol_k;
+
+      always @(posedge clk) begin
+        pol_s2_i[sample*AGC_W+:AGC_W] <= pol_a_i;
+        pol_s2_gq[sample*GS_PROD_W+:GS_PROD_W] <= pol_gq_prod;
+        pol_s2_k[sample*GS_PROD_W+:GS_PROD_W] <= pol_k_prod;
+      end
+
+      // outputs at SAMP_FRAC
+      wire signed [GS_PROD_W-1:0] pol_gq_term = pol_s2_gq[sample*GS_PROD_W+:GS_PROD_W];
+      wire signed [GS_PROD_W-1:0] pol_k_term = pol_s2_k[sample*GS_PROD_W+:GS_PROD_W];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [GS_PROD_W:0] pol_q_sum = pol_gq_term - pol_k_term + OUT_HALF;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [SAMP_W-1:0] pol_out_i;
+      wire [SAMP_W-1:0] pol_out_q;
+      wire pol_out_sat_i;
+      wire pol_out_sat_q;
+
+      kb_round_sat #(
+          .IN_W (AGC_W),
+          .OUT_W(SAMP_W),
+          .SHIFT(AGC_FRAC - SAMP_FRAC)
+      ) u_out_i (
+          .din (pol_s2_i[sample*AGC_W+:AGC_W]),
+          .dout(pol_out_i),
+          .sat (pol_out_sat_i)
+      );
+
+      kb_round_sat #(
+          .IN_W (GS_PROD_W + 1 - OUT_SHIFT),
+          .OUT_W(SAMP_W),
+          .SHIFT(0)
+      ) u_out_q (
+          .din (pol_q_sum[GS_PROD_W:OUT_SHIFT]),
+          .dout(pol_out_q),
+          .sat (pol_out_sat_q)
+      );
+
+      always @(posedge clk) begin
+        pol_s3_i[sample*SAMP_W+:SAMP_W] <= pol_out_i;
+        pol_s3_q[sample*SAMP_W+:SAMP_W] <= pol_out_q;
+        pol_s3_sat[sample] <= pol_out_sat_i | pol_out_sat_q;
+      end
+
+      assign out_data[2*SAMP_W*sample+:SAMP_W] = pol_s3_i[sample*SAMP_W+:SAMP_W];
+      assign out_data[2*SAMP_W*sample+SAMP_W+:SAMP_W] = pol_s3_q[sample*SAMP_W+:SAMP_W];
+
+      // power and correlation terms
+      wire signed [SAMP_W-1:0] pol_o_i = pol_s3_i[sample*SAMP_W+:SAMP_W];
+      wire signed [SAMP_W-1:0] pol_o_q = pol_s3_q[sample*SAMP_W+:SAMP_W];
+      wire signed [  SQ_W-1:0] pol_sq_ii = pol_o_i * pol_o_i;
+      wire signed [  SQ_W-1:0] pol_sq_qq = pol_o_q * pol_o_q;
+      wire signed [  SQ_W-1:0] pol_sq_iq = pol_o_i * pol_o_q;
+
+      always @(posedge clk) begin
+        pol_s4_ii[sample*SQ_W+:SQ_W] <= pol_sq_ii;
+        pol_s4_qq[sample*SQ_W+:SQ_W] <= pol_sq_qq;
+        pol_s4_iq[sample*SQ_W+:SQ_W] <= pol_sq_iq;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    sat <= (|pol_s1_sat) | (|pol_s3_sat);
+  end
+
+  // block sums
+  wire signed [SUM_W-1:0] pol_sum_ii;
+  wire signed [SUM_W-1:0] pol_sum_qq;
+  wire signed [SUM_W-1:0] pol_sum_iq;
+
+  kb_ic_sum #(
+      .COUNT(SPC),
+      .IN_W (SQ_W),
+      .OUT_W(SUM_W)
+  ) u_sum_ii (
+      .clk (clk),
+      .din (pol_s4_ii),
+      .dout(pol_sum_ii)
+  );
+
+  kb_ic_sum #(
+      .COUNT(SPC),
+      .IN_W (SQ_W),
+      .OUT_W(SUM_W)
+  ) u_sum_qq (
+      .clk (clk),
+      .din (pol_s4_qq),
+      .dout(pol_sum_qq)
+  );
+
+  kb_ic_sum #(
+      .COUNT(SPC),
+      .IN_W (SQ_W),
+      .OUT_W(SUM_W)
+  ) u_sum_iq (
+      .clk (clk),
+      .din (pol_s4_iq),
+      .dout(pol_sum_iq)
+  );
+
+  // valid of the sums, then of the means and of the products
+  localparam integer VALID_D = LEVELS + 6;
+  localparam integer GAIN_SHAMT = POW_FRAC + 1;
+  localparam integer GQ_SHAMT = POW_FRAC;
+  localparam integer K_SHAMT = 2;
+  reg [VALID_D-1:0] pol_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pol_valid <= {VALID_D{1'b0}};
+    end else begin
+      pol_valid <= {pol_valid[VALID_D-2:0], in_valid & run};
+    end
+  end
+
+  wire pol_prod_valid = pol_valid[LEVELS+5];
+
+  // means relative to the target, in 2^-18 of unit power
+  wire signed [SUM_W:0] pol_err_pow = POW_TARGET - pol_sum_ii - pol_sum_qq;
+  wire signed [SUM_W:0] pol_err_bal = pol_sum_ii - pol_sum_qq;
+  wire signed [SUM_W:0] pol_err_cor = {pol_sum_iq[SUM_W-1], pol_sum_iq};
+  wire signed [SUM_W:0] pol_mean_pow = pol_err_pow >>> (LOG2_S + 1);
+  wire signed [SUM_W:0] pol_mean_bal = pol_err_bal >>> (LOG2_S + 1);
+  wire signed [SUM_W:0] pol_mean_cor = pol_err_cor >>> (LOG2_S + 1);
+
+  reg signed [ERR_W-1:0] pol_u1_pow;
+  reg signed [ERR_W-1:0] pol_u1_bal;
+  reg signed [ERR_W-1:0] pol_u1_cor;
+
+  always @(posedge clk) begin
+    pol_u1_pow <= (pol_mean_pow > ERR_MAX) ? ERR_MAX[ERR_W-1:0] : (pol_mean_pow < ERR_MIN) ? ERR_MIN[ERR_W-1:0] : pol_mean_pow[ERR_W-1:0];
+    pol_u1_bal <= (pol_mean_bal > ERR_MAX) ? ERR_MAX[ERR_W-1:0] : (pol_mean_bal < ERR_MIN) ? ERR_MIN[ERR_W-1:0] : pol_mean_bal[ERR_W-1:0];
+    pol_u1_cor <= (pol_mean_cor > ERR_MAX) ? ERR_MAX[ERR_W-1:0] : (pol_mean_cor < ERR_MIN) ? ERR_MIN[ERR_W-1:0] : pol_mean_cor[ERR_W-1:0];
+  end
+
+  // relative steps scaled by the present gains
+  localparam integer UPD_W = GAIN_W + 1 + ERR_W;
+  reg signed [UPD_W-1:0] pol_u2_gain;
+  reg signed [UPD_W-1:0] pol_u2_gq;
+  reg signed [ERR_W-1:0] pol_u2_cor;
+
+  always @(posedge clk) begin
+    pol_u2_gain <= pol_gain_signed * pol_u1_pow;
+    pol_u2_gq   <= pol_gq * pol_u1_bal;
+    pol_u2_cor  <= pol_u1_cor;
+  end
+
+  wire [31:0] pol_gain_shamt = GAIN_SHAMT + {28'd0, agc_shift};
+  wire [31:0] pol_gq_shamt = GQ_SHAMT + {28'd0, gs_shift};
+  wire [31:0] pol_k_shamt = K_SHAMT + {28'd0, gs_shift};
+  wire signed [UPD_W-1:0] pol_step_gain = pol_u2_gain >>> pol_gain_shamt;
+  wire signed [UPD_W-1:0] pol_step_gq = pol_u2_gq >>> pol_gq_shamt;
+  wire signed [ERR_W-1:0] pol_step_k = pol_u2_cor >>> pol_k_shamt;
+  wire signed [UPD_W:0] pol_next_gain = {{(UPD_W - GAIN_W) {1'b0}}, pol_gain} + {pol_step_gain[UPD_W-1], pol_step_gain};
+  wire signed [UPD_W:0] pol_next_gq = {{(UPD_W + 1 - GS_W) {pol_gq[GS_W-1]}}, pol_gq} + {pol_step_gq[UPD_W-1], pol_step_gq};
+  wire signed [ERR_W:0] pol_next_k = {{(ERR_W + 1 - GS_W) {pol_k[GS_W-1]}}, pol_k} + {pol_step_k[ERR_W-1], pol_step_k};
+  localparam signed [UPD_W:0] GAIN_MAX_W = {{(UPD_W + 1 - GAIN_W) {1'b0}}, GAIN_MAX};
+  localparam signed [UPD_W:0] GAIN_MIN_W = {{(UPD_W + 1 - GAIN_W) {1'b0}}, GAIN_MIN};
+  localparam signed [UPD_W:0] GQ_MAX_W = {{(UPD_W + 1 - GS_W) {1'b0}}, GQ_MAX};
+  localparam signed [UPD_W:0] GQ_MIN_W = {{(UPD_W + 1 - GS_W) {1'b0}}, GQ_MIN};
+  localparam signed [ERR_W:0] K_MAX_W = {{(ERR_W + 1 - GS_W) {1'b0}}, K_MAX};
+  localparam signed [ERR_W:0] K_MIN_W = {{(ERR_W + 1 - GS_W) {1'b1}}, K_MIN};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pol_gain <= GAIN_RST;
+      pol_gq <= GQ_RST;
+      pol_k <= {GS_W{1'b0}};
+    end else if (!run) begin
+      pol_gain <= GAIN_RST;
+      pol_gq <= GQ_RST;
+      pol_k <= {GS_W{1'b0}};
+    end else if (pol_prod_valid) begin
+      if (pol_next_gain > GAIN_MAX_W) begin
+        pol_gain <= GAIN_MAX;
+      end else if (pol_next_gain < GAIN_MIN_W) begin
+        pol_gain <= GAIN_MIN;
+      end else begin
+        pol_gain <= pol_next_gain[GAIN_W-1:0];
+      end
+      if (pol_next_gq > GQ_MAX_W) begin
+        pol_gq <= GQ_MAX;
+      end else if (pol_next_gq < GQ_MIN_W) begin
+        pol_gq <= GQ_MIN;
+      end else begin
+        pol_gq <= pol_next_gq[GS_W-1:0];
+      end
+      if (pol_next_k > K_MAX_W) begin
+        pol_k <= K_MAX;
+      end else if (pol_next_k < K_MIN_W) begin
+        pol_k <= K_MIN;
+      end else begin
+        pol_k <= pol_next_k[GS_W-1:0];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,233 @@
+module kb_tr_loop #(
+    parameter integer DET_W = 33,
+    parameter integer ERR_W = 16,
+    parameter integer MU_WIDTH = 16,
+    parameter integer SYNTH_WIDTH = 24
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          enable,
+    input  wire        [            4:0] cfg_tr_kp,
+    input  wire        [            4:0] cfg_tr_ki,
+    input  wire        [            4:0] cfg_syn_kp,
+    input  wire        [            4:0] cfg_syn_ki,
+    input  wire        [           15:0] cfg_tone_min,
+    input  wire                          det_valid,
+    input  wire signed [      DET_W-1:0] det_re,
+    input  wire signed [      DET_W-1:0] det_im,
+    input  wire signed [      ERR_W-1:0] det_err,
+    output reg         [            5:0] norm_shift,
+    output reg         [           15:0] tone,
+    output reg                           lock,
+    output reg signed  [   MU_WIDTH-1:0] farrow_mu,
+    output reg                           farrow_sat,
+    output reg signed  [SYNTH_WIDTH-1:0] synth_word,
+    output reg                           synth_valid
+);
+
+  localparam integer MAG_W = DET_W;
+  localparam integer AVG_SHIFT = 4;
+  localparam integer TONE_SHIFT = 4;
+  localparam integer TONE_ACC_W = MAG_W + AVG_SHIFT + 1;
+  localparam integer ERR_NORM = ERR_W - 2;
+  localparam [5:0] ERR_NORM_BIT = ERR_NORM[5:0];
+  localparam integer TAU_FRAC = 21;
+  localparam integer TAU_W = TAU_FRAC + 2;
+  localparam integer SUM_W = TAU_W + 2;
+  localparam integer WI_FRAC = 16;
+  localparam integer WI_W = SYNTH_WIDTH + WI_FRAC;
+  localparam integer WI_STEP_W = TAU_W + WI_FRAC;
+  localparam integer SYN_P_SHIFT = 2;
+  localparam integer SYN_I_SHIFT = 12;
+  localparam integer LPF_SHIFT = 6;
+  localparam integer LPF_W = ERR_W + LPF_SHIFT + 1;
+  localparam integer LOCK_CNT_W = 10;
+  localparam integer PERIOD_W = 4;
+
+  localparam signed [SUM_W-1:0] TAU_MAX = {4'b0001, {TAU_FRAC{1'b0}}};
+  localparam signed [SUM_W-1:0] TAU_MIN = {4'b1111, {TAU_FRAC{1'b0}}};
+  localparam signed [WI_W:0] WI_MAX = {2'b00, {(WI_W - 1) {1'b1}}};
+  localparam signed [WI_W:0] WI_MIN = {2'b11, {(WI_W - 1) {1'b0}}};
+  localparam signed [SYNTH_WIDTH:0] SYN_MAX = {2'b00, {(SYNTH_WIDTH - 1) {1'b1}}};
+  localparam signed [SYNTH_WIDTH:0] SYN_MIN = {2'b11, {(SYNTH_WIDTH - 1) {1'b0}}};
+  localparam signed [LPF_W-1:0] LOCK_ERR = {
+    {(LPF_W - ERR_W + 2) {1'b0}}, 1'b1, {(ERR_W - 3) {1'b0}}
+  };
+  localparam [LOCK_CNT_W-1:0] LOCK_FULL = {LOCK_CNT_W{1'b1}};
+
+  // tone magnitude as max plus 3/8 of min
+  wire [MAG_W-1:0] loop_abs_re = det_re[DET_W-1] ? (~det_re + 1'b1) : det_re;
+  wire [MAG_W-1:0] loop_abs_im = det_im[DET_W-1] ? (~det_im + 1'b1) : det_im;
+  wire loop_re_larger = loop_abs_re > loop_abs_im;
+  wire [MAG_W-1:0] loop_max = loop_re_larger ? loop_abs_re : loop_abs_im;
+  wire [MAG_W-1:0] loop_min = loop_re_larger ? loop_abs_im : loop_abs_re;
+
+  reg [MAG_W-1:0] loop_mag;
+  reg loop_mag_valid;
+
+  always @(posedge clk) begin
+    loop_mag <= loop_max + (loop_min >> 2) + (loop_min >> 3);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_mag_valid <= 1'b0;
+    end else begin
+      loop_mag_valid <= det_valid;
+    end
+  end
+
+  // tone average over about 16 blocks, kept while the loop is off
+  reg  [TONE_ACC_W-1:0] loop_tone_acc;
+  wire [TONE_ACC_W-1:0] loop_tone_avg = loop_tone_acc >> AVG_SHIFT;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_tone_acc <= {TONE_ACC_W{1'b0}};
+    end else if (loop_mag_valid) begin
+      loop_tone_acc <= loop_tone_acc - loop_tone_avg + {{(TONE_ACC_W - MAG_W) {1'b0}}, loop_mag};
+    end
+  end
+
+  wire [TONE_ACC_W-1:0] loop_tone_scaled = loop_tone_avg >> TONE_SHIFT;
+
+  // leading one of the average sets the error scale
+  reg [5:0] loop_lead;
+  integer bit_index;
+
+  always @(*) begin
+    loop_lead = 6'd0;
+    for (bit_index = 0; bit_index < TONE_ACC_W - AVG_SHIFT; bit_index = bit_index + 1) begin
+      if (loop_tone_avg[bit_index]) begin
+        loop_lead = bit_index[5:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tone <= 16'd0;
+      norm_shift <= 6'd0;
+    end else begin
+      tone <= (|loop_tone_scaled[TONE_ACC_W-1:16]) ? 16'hFFFF : loop_tone_scaled[15:0];
+      norm_shift <= (loop_lead > ERR_NORM_BIT) ? (loop_lead - ERR_NORM_BIT) : 6'd0;
+    end
+  end
+
+  // inner loop, error integrated into the farrow delay
+  reg signed [TAU_W-1:0] loop_tau;
+  wire signed [SUM_W-1:0] loop_err_wide = {{(SUM_W - ERR_W) {det_err[ERR_W-1]}}, det_err};
+  wire signed [SUM_W-1:0] loop_step_int = loop_err_wide >>> cfg_tr_kp;
+  wire signed [SUM_W-1:0] loop_step_prop = loop_err_wide >>> cfg_tr_ki;
+  wire signed [SUM_W-1:0] loop_tau_wide = {{(SUM_W - TAU_W) {loop_tau[TAU_W-1]}}, loop_tau};
+  wire signed [SUM_W-1:0] loop_tau_next = loop_tau_wide + loop_step_int;
+  wire signed [SUM_W-1:0] loop_out_next = loop_tau_wide + loop_step_int + loop_step_prop;
+  wire loop_tau_high = loop_tau_next > TAU_MAX;
+  wire loop_tau_low = loop_tau_next < TAU_MIN;
+  wire loop_out_high = loop_out_next > TAU_MAX;
+  wire loop_out_low = loop_out_next < TAU_MIN;
+  // the sign and the bits below the farrow resolution are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SUM_W-1:0] loop_out_clamped = loop_out_high ? TAU_MAX : loop_out_low ? TAU_MIN : loop_out_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_tau   <= {TAU_W{1'b0}};
+      farrow_mu  <= {MU_WIDTH{1'b0}};
+      farrow_sat <= 1'b0;
+    end else if (!enable) begin
+      loop_tau   <= {TAU_W{1'b0}};
+      farrow_mu  <= {MU_WIDTH{1'b0}};
+      farrow_sat <= 1'b0;
+    end else if (det_valid) begin
+      loop_tau <= loop_tau_high ? TAU_MAX[TAU_W-1:0] : loop_tau_low ? TAU_MIN[TAU_W-1:0] : loop_tau_next[TAU_W-1:0];
+      farrow_mu <= loop_out_clamped[TAU_FRAC-MU_WIDTH+2+:MU_WIDTH];
+      farrow_sat <= loop_tau_high | loop_tau_low | loop_out_high | loop_out_low;
+    end else begin
+      farrow_sat <= 1'b0;
+    end
+  end
+
+  // outer loop, proportional and integral on the farrow delay
+  reg signed [WI_W-1:0] loop_wi;
+  wire [4:0] loop_syn_p_shamt = cfg_syn_kp + SYN_P_SHIFT[4:0];
+  wire [5:0] loop_syn_i_shamt = {1'b0, cfg_syn_ki} + SYN_I_SHIFT[5:0];
+  wire signed [WI_STEP_W-1:0] loop_wi_base = {loop_tau, {WI_FRAC{1'b0}}};
+  wire signed [WI_STEP_W-1:0] loop_wi_step = loop_wi_base >>> loop_syn_i_shamt;
+  wire signed [WI_W:0] loop_wi_next = {loop_wi[WI_W-1], loop_wi} + {{(WI_W + 1 - WI_STEP_W) {loop_wi_step[WI_STEP_W-1]}}, loop_wi_step};
+  wire signed [TAU_W-1:0] loop_wp = loop_tau >>> loop_syn_p_shamt;
+  wire signed [SYNTH_WIDTH-1:0] loop_wi_int = loop_wi[WI_W-1:WI_FRAC];
+  wire signed [SYNTH_WIDTH:0] loop_w_sum = {loop_wi_int[SYNTH_WIDTH-1], loop_wi_int}
+      + {{(SYNTH_WIDTH + 1 - TAU_W) {loop_wp[TAU_W-1]}}, loop_wp};
+  wire signed [SYNTH_WIDTH-1:0] loop_w_sat = (loop_w_sum > SYN_MAX) ? SYN_MAX[SYNTH_WIDTH-1:0]
+      : (loop_w_sum < SYN_MIN) ? SYN_MIN[SYNTH_WIDTH-1:0] : loop_w_sum[SYNTH_WIDTH-1:0];
+
+  reg signed [SYNTH_WIDTH-1:0] loop_w;
+  reg [PERIOD_W-1:0] loop_period;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_wi <= {WI_W{1'b0}};
+      loop_w <= {SYNTH_WIDTH{1'b0}};
+      loop_period <= {PERIOD_W{1'b0}};
+      synth_word <= {SYNTH_WIDTH{1'b0}};
+      synth_valid <= 1'b0;
+    end else if (!enable) begin
+      loop_wi <= {WI_W{1'b0}};
+      loop_w <= {SYNTH_WIDTH{1'b0}};
+      loop_period <= {PERIOD_W{1'b0}};
+      synth_word <= {SYNTH_WIDTH{1'b0}};
+      synth_valid <= |synth_word;
+    end else begin
+      if (det_valid) begin
+        loop_wi <= (loop_wi_next > WI_MAX) ? WI_MAX[WI_W-1:0] : (loop_wi_next < WI_MIN) ? WI_MIN[WI_W-1:0] : loop_wi_next[WI_W-1:0];
+      end
+      loop_w <= loop_w_sat;
+      loop_period <= loop_period + 1'b1;
+      synth_valid <= &loop_period;
+      if (&loop_period) begin
+        synth_word <= loop_w;
+      end
+    end
+  end
+
+  // lock from the tone, the smoothed error and the coherence of the determinant
+  localparam integer COH_W = DET_W + LPF_SHIFT + 2;
+  reg signed [COH_W-1:0] loop_coh;
+  wire signed [COH_W-1:0] loop_coh_in = {{(COH_W - DET_W) {det_re[DET_W-1]}}, det_re};
+  wire signed [COH_W-1:0] loop_coh_mean = loop_coh >>> LPF_SHIFT;
+  wire signed [COH_W-1:0] loop_coh_half = {{(COH_W - TONE_ACC_W) {1'b0}}, loop_tone_avg >> 1};
+  reg signed [LPF_W-1:0] loop_lpf;
+  reg [LOCK_CNT_W-1:0] loop_lock_count;
+  wire signed [LPF_W-1:0] loop_lpf_err = {{(LPF_W - ERR_W) {det_err[ERR_W-1]}}, det_err};
+  wire signed [LPF_W-1:0] loop_lpf_mean = loop_lpf >>> LPF_SHIFT;
+  wire signed [LPF_W-1:0] loop_lpf_abs = loop_lpf_mean[LPF_W-1] ? -loop_lpf_mean : loop_lpf_mean;
+  wire loop_in_lock = (tone >= cfg_tone_min) && (loop_lpf_abs < LOCK_ERR) && (loop_coh_mean > loop_coh_half) && !farrow_sat;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_lpf <= {LPF_W{1'b0}};
+      loop_coh <= {COH_W{1'b0}};
+      loop_lock_count <= {LOCK_CNT_W{1'b0}};
+      lock <= 1'b0;
+    end else if (!enable) begin
+      loop_lpf <= {LPF_W{1'b0}};
+      loop_coh <= {COH_W{1'b0}};
+      loop_lock_count <= {LOCK_CNT_W{1'b0}};
+      lock <= 1'b0;
+    end else if (det_valid) begin
+      loop_lpf <= loop_lpf - loop_lpf_mean + loop_lpf_err;
+      loop_coh <= loop_coh - loop_coh_mean + loop_coh_in;
+      if (!loop_in_lock) begin
+        loop_lock_count <= {LOCK_CNT_W{1'b0}};
+        lock <= 1'b0;
+      end else if (loop_lock_count != LOCK_FULL) begin
+        loop_lock_count <= loop_lock_count + 1'b1;
+      end else begin
+        lock <= 1'b1;
+      end
+    end
+  end
+
+endmodule
