@@ -1,0 +1,440 @@
+Equalizer adaptation unit
+=========================
+
+``kb_ea`` adapts the frequency-domain coefficients W(k) that the MIMO
+equalizer ``kb_eq`` applies to the dispersion-compensated spectrum. For every
+block it computes an error for each equalizer output symbol, transforms the
+error block of each polarization, correlates the error spectrum with the
+equalizer input spectrum of the same block and adds the result to W. The
+unit runs at one block per clock and never stalls.
+
+The CMA, RDE and DD error sources are built. The periodic constraint pass,
+tap centering and singularity detection are not built yet, so W is adapted
+unconstrained, ``cfg_eq_taps`` is not used and ``ea_singular`` is held low.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``kb_ea``
+     - Mode register, block numbering, error source selection, saturation summary
+   * - ``kb_ea_err``
+     - CMA and RDE error of one symbol, instantiated 2S times
+   * - ``kb_ea_dd``
+     - Decision-directed error, with the equalizer outputs held until their decisions return
+   * - ``kb_ea_etx``
+     - Error blocks, the two N/2-point forward transforms and the queue of block numbers inside them
+   * - ``kb_ea_xdly``
+     - Input-spectrum delay, narrowed to 8 bits and held in ``kb_ram_1r1w``
+   * - ``kb_ea_grad``
+     - Gradient, 4N complex products on ``kb_cmul``
+   * - ``kb_ea_coef``
+     - W and V register files, update, seeding, generation count
+   * - ``kb_ea_pow``
+     - Smoothed error power and ``ea_conv``
+
+Ports
+-----
+
+Widths use S for ``SYMS_PER_CLK`` and N = 4S.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Core clock and active-low asynchronous reset
+   * - ``cfg_format``
+     - in
+     - 2
+     - Modulation format, selects the CMA radius and the RDE rings
+   * - ``cfg_eq_taps``
+     - in
+     - 6
+     - Equalizer span, not used until the constraint pass is built
+   * - ``cfg_mu``, ``cfg_nu``
+     - in
+     - 5
+     - Step size 2^-cfg_mu and rate gain 2^-cfg_nu (0 turns the rate term off)
+   * - ``cfg_cma_conv``
+     - in
+     - 16
+     - Convergence threshold on the smoothed error power, in units of 2^-16
+   * - ``cfg_fft_err``
+     - in
+     - 9
+     - Scale bits of the error transforms, the low log2(N/2) bits are used
+   * - ``seq_ea_mode``
+     - in
+     - 2
+     - ``EA_MODE_HOLD``, ``EA_MODE_CMA``, ``EA_MODE_RDE`` or ``EA_MODE_DD``
+   * - ``seq_ea_seed``
+     - in
+     - 1
+     - One-clock request to seed W and V
+   * - ``cd_valid``, ``cd_x``, ``cd_y``
+     - in
+     - 1, N x 32
+     - Equalizer input spectrum, the same words that ``kb_eq`` receives
+   * - ``eq_valid``, ``eq_x``, ``eq_y``
+     - in
+     - 1, S x 24
+     - Equalizer output symbols
+   * - ``fs_dd_valid``, ``fs_dd_x``, ``fs_dd_y``
+     - in
+     - 1, S x 24
+     - Decisions in equalizer output order with the carrier phase put back
+   * - ``ea_w``
+     - out
+     - 4N x 32
+     - Coefficients in the common set and bin order, 13 fraction bits, straight from flops
+   * - ``ea_conv``
+     - out
+     - 1
+     - Smoothed error power below ``cfg_cma_conv``
+   * - ``ea_singular``
+     - out
+     - 1
+     - Always 0 in this version
+   * - ``ea_sat``
+     - out
+     - 1
+     - One-clock pulse when any width reduction in the unit saturated
+
+Register fields
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Range
+     - Reset
+     - Use
+   * - ``MODE.FORMAT``
+     - 0 to 2
+     - 0
+     - CMA radius and RDE rings
+   * - ``EQ.MU``
+     - 7 to 24
+     - 10
+     - Step size 2^-MU
+   * - ``EQ.NU``
+     - 0, or MU + 6 to 24
+     - 0
+     - Rate gain 2^-NU, 0 for plain LMS
+   * - ``EQ_CONS.CMA_CONV``
+     - 0 to 65535
+     - 8192
+     - ``ea_conv`` threshold, 8192 is a mean \|e\|^2 of 0.125
+   * - ``FFT_SCALE1.ERR``
+     - any
+     - 0x055
+     - Error transform scaling, three halvings at N/2 = 64 and four at 256
+
+The lower limit of ``EQ.MU`` and the rule for ``EQ.NU`` follow from the loop
+analysis below. The unit itself accepts any value. A value of ``cfg_mu``
+below 6 acts as 6.
+
+Error computation
+-----------------
+
+Every equalizer output word gives one error per symbol and polarization.
+The error is formed with the sign of the descent direction, which is the
+negative of the usual y (\|y\|^2 - R) and y - d, so the update adds the
+gradient and the loop descends. For CMA and RDE the error is
+
+   e = y (R - \|y\|^2)
+
+and for DD it is e = d - y, where d is the decision. R is the CMA radius of
+the format in CMA mode and in hold, and the squared radius of the nearest
+ring in RDE mode.
+
+The blind error takes four clocks and is exact integer arithmetic on the
+12-bit symbol with 9 fraction bits.
+
+#. Both components are squared exactly (18 fraction bits).
+#. A coarse level L = floor(re^2 / 2^12) + floor(im^2 / 2^12), with 6
+   fraction bits, selects the ring. The difference
+   m = floor((R + 2^7 - re^2 - im^2) / 2^8) is kept in 16 bits with 10
+   fraction bits. It cannot wrap because \|y\|^2 is below 32.
+#. ``kb_cmul`` forms y m, rounds half up by 8 bits and saturates to 16 bits,
+   which leaves the error with 11 fraction bits.
+
+The radii are held in units of 2^-18. A ring is chosen when L is at least
+its threshold, checked from the outermost ring inward. QPSK uses the CMA
+radius in both modes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - CMA R (2^-18)
+     - RDE rings, R (2^-18) at L threshold
+   * - QPSK
+     - 262144
+     - 262144
+   * - 16QAM
+     - 346030
+     - 471859 at 90, 262144 at 38, 52429 below
+   * - 64QAM
+     - 362008
+     - 611669 at 131, 461873 at 101, 362008 at 82, 312076 at 64, 212212 at 46,
+       162280 at 34, 112347 at 21, 62415 at 9, 12483 below
+
+The DD error is (d - y) shifted left by 2, which is exact in 16 bits with
+11 fraction bits. The decisions of the k-th ``fs_dd_valid`` word belong to
+the k-th equalizer output word after reset. The unit holds 64 equalizer
+words in a RAM for this, so a decision word must return within 63 clocks,
+and every equalizer word must get exactly one decision word, in order. The
+DD error reaches the error transform two clocks after ``fs_dd_valid``.
+
+The mode register samples ``seq_ea_mode`` once per clock. When the source
+changes between the blind path and DD, the blocks of the old source still in
+flight are dropped.
+
+Error transform and gradient
+----------------------------
+
+Each polarization's S errors are placed in the middle of an N/2-point block,
+[S/2 zeros, S errors, S/2 zeros], and transformed forward by ``kb_fft`` with
+the scale bits of ``cfg_fft_err``. The N-bin error spectrum E(k) is the
+N/2-point result repeated twice.
+
+The gradient for set (a, b) and bin k is
+
+   G_ab(k) = E_a(k mod N/2) conj(X_b(k))
+
+where X_b is the equalizer input spectrum of the same block. Each of the 4N
+products is a ``kb_cmul`` of the 16-bit error bin and the 9-bit conjugated
+delayed bin, without shift, saturated to 24 bits. G therefore has 15
+fraction bits.
+
+Every block carries its number (six bits, counted on ``cd_valid`` and on
+``eq_valid``) through the error path. A 32-entry queue holds the numbers of
+the blocks inside the error transforms, and the head of the queue addresses
+the input-spectrum RAM one clock before the block leaves the transform. The
+gradient therefore always meets the spectrum of its own block, whatever the
+transform latency and whichever error source is active.
+
+Input-spectrum delay
+--------------------
+
+Each input bin is narrowed from 16 bits with 10 fraction bits to 8 bits
+with 4 fraction bits (round half up, saturate) and written to a 64-word
+``kb_ram_1r1w`` on every ``cd_valid``. At unit input power the in-band bins
+have an rms magnitude of about 1.9, so 8 bits leave about 35 dB of signal to
+quantization noise and clip only beyond four times the rms. The
+stored spectrum only scales the gradient, whose noise is averaged over
+about 2^MU blocks, so this loss is far below the error-driven gradient
+noise. The CMA test converges to the same cost as the floating-point
+model with this width.
+
+Coefficient update
+------------------
+
+W and V hold one 24-bit word (WST_W) per real or imaginary part of every
+set and bin, with 21 fraction bits. On every gradient block, unless the
+mode is hold or a seed hold is running,
+
+   W <- sat(W + round(G 2^-MU) + V)
+
+   V <- sat(V + round(G 2^-NU))
+
+where both use the old V and round half up. Because G has 15 fraction bits,
+the shifts applied are MU - 6 and NU - 6. The rounding bit is the bit below
+the shifted gradient and enters the adder as a carry. While ``cfg_nu`` is 0,
+V is cleared on every clock.
+
+W is stored half an ``ea_w`` LSB (2^-14) above its value, so ``ea_w`` is
+simply the top 16 bits of each word and is already rounded half up and
+saturated. ``ea_w`` therefore comes straight from the W flops and the
+update takes effect at the butterfly on the clock after the gradient.
+
+Seeding
+-------
+
+Out of reset and on every ``seq_ea_seed``, W is set to the centre-tap
+identity (W_xx = W_yy = 1 in every bin, the other sets 0) and V to 0. A
+seed also advances a 4-bit generation count, which reset clears, and
+blocks updates for the following 63 clocks. That hold is longer than the
+loop delay at both builds, so no gradient computed with the old W reaches
+the fresh seed. A seed restarts the convergence filter, and ``ea_conv`` is
+low on the clock after it.
+
+Convergence flag
+----------------
+
+The error that enters the error transform (CMA in hold and CMA mode, RDE or
+DD otherwise) is rounded to 12 bits with 8 fraction bits and squared. The
+mean of \|e\|^2 over the 2S symbols of the block, in units of 2^-16, is
+smoothed by P <- P + (p - P) 2^-6. P starts at 1.0 out of reset and after a
+seed. ``ea_conv`` is high while P is below ``cfg_cma_conv``. With the reset
+threshold of 0.125 it rises after 437 of the 2,400 blocks of the CMA test.
+The CMA error power of a noiseless 16QAM or 64QAM signal is 0.22 or 0.32,
+so the threshold must be raised for those formats in CMA mode.
+
+Saturation
+----------
+
+``ea_sat`` is the OR of the saturation of the blind error, the error
+transforms, the input-spectrum narrowing, the gradient products and the W
+and V adders, registered once.
+
+Latency and loop delay
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Clocks, S = 32
+     - Clocks, S = 128
+   * - ``kb_eq`` (butterfly, fold, N/2 inverse transform, output)
+     - 15
+     - 19
+   * - Blind error
+     - 4
+     - 4
+   * - Error transform
+     - 10
+     - 14
+   * - Gradient
+     - 2
+     - 2
+   * - W register
+     - 1
+     - 1
+   * - Loop delay
+     - 32
+     - 40
+
+The loop delay is counted from the clock on which a block meets W at the
+butterfly to the first block that meets the W updated by its gradient. The
+adaptation share is the sum of the last four rows (17 and 21 clocks). The
+seeding test measures the delay at the small build and checks it against
+the equalizer latency it measures plus 17. With DD the error starts when
+the decision returns, so the DD loop delay is the equalizer latency plus
+the decision return time plus 15.
+
+Loop analysis
+-------------
+
+Near convergence the update of each coefficient direction behaves as
+w(n+1) = w(n) - g w(n-D) with D the loop delay in blocks and g = mu lambda.
+For the unit's scaling at unit input power per polarization (the level at
+which the identity gives unit output power with the reset scale fields),
+the floating-point model of the loop gives 1.25 < lambda < 2.5 for CMA,
+from a stable run at mu = 2^-6 and a divergent one at mu = 2^-5 with
+D = 36 and 40. The loop is stable for g < 2 sin(pi / (2 (2D + 1))), which
+is 0.048 at D = 32 and 0.039 at D = 40.
+
+At MU = 7 the gain is at most 0.0195, half the limit at D = 40, which leaves
+6 dB of gain margin at the large build and 7.9 dB at the small build.
+MU = 6 is close to the limit at D = 40 and rings in the model, so the
+smallest allowed MU is 7 (``F_EQ_SHIFT_MIN`` = 7). In DD mode the delay
+grows by the decision return time. The first-order limit at the 46-clock DD
+budget is 0.034, and the DD test runs at MU = 7 with a DD loop delay of
+about 54 clocks and converges as the model does.
+
+With the rate term the loop is of second order. A root search of
+(z - 1)^2 z^D + g(z - 1) + lambda nu = 0 for lambda from 0.1 to 2.5 at
+D = 32 and 40 finds every root inside the unit circle for every NU from
+MU + 6 to 24 and MU from 7 to 18. NU must therefore be 0 or at least
+MU + 6.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Kind
+     - Size, S = 32
+     - Size, S = 128
+   * - W
+     - Flops, 8N words of 24 bits
+     - 24,576 bits
+     - 98,304 bits
+   * - V
+     - Flops, 8N words of 24 bits
+     - 24,576 bits
+     - 98,304 bits
+   * - Input-spectrum delay
+     - ``kb_ram_1r1w``, 64 words of 4N x 8 bits
+     - 64 x 4,096 bits
+     - 64 x 16,384 bits
+   * - Equalizer outputs for DD
+     - ``kb_ram_1r1w``, 64 words of 4S x 12 bits
+     - 64 x 1,536 bits
+     - 64 x 6,144 bits
+   * - Block number queue
+     - Flops, 32 x 6 bits
+     - 192 bits
+     - 192 bits
+
+W and V are read and written in full on every clock, so they are flops.
+
+Verification
+------------
+
+The eq and ea tests run ``kb_eq`` and ``kb_ea`` together on equalizer input
+spectra from the test's ``gen.py``: RRC-shaped QPSK or 16QAM (roll-off 0.1, two
+samples per symbol, unit power) through a random SOP and a DGD of two
+symbols, a quarter of the reset span, cut into overlap-save blocks and
+transformed with the reset forward scaling. Each ``gen.py`` also runs a
+floating-point model of the loop on the same blocks, and the testbench prints
+the model figures beside the measured ones. All tests run at the small build
+with MU = 7 and NU = 0 unless stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Result
+   * - ``ea_err``
+     - Blind error of every format in CMA and RDE mode against a bit-exact
+       model, on 3,600 noisy constellation points, random words and corner words,
+       including saturated errors
+     - Pass, no mismatch
+   * - ``ea_cma``
+     - Mean CMA cost (\|y\|^2 - 1)^2 over the last 256 of 2,400 blocks below
+       0.02, output power within 5% of 1, ``ea_conv`` low for the first 64
+       blocks and high at the end
+     - Pass, cost 0.0008 (model 0.0008), power 0.994
+   * - ``ea_dd``
+     - 2,000 blocks of CMA, then DD with decisions returned 24 clocks after
+       each equalizer word. From the switch on, the decision phase is held at
+       the last CMA phase plus 0.2 rad, which CMA cannot follow. Decision MSE
+       over the last 256 blocks below 0.01, phase left of the step below
+       0.05 rad on both polarizations, power within 5% of 1, ``ea_conv`` high
+     - Pass, MSE 0.00064 (model 0.00064), phase left 0.013 and 0.014 rad
+       (model 0.013)
+   * - ``ea_rde``
+     - 16QAM, 2,000 blocks of CMA and 1,000 of RDE. Mean (\|y\|^2 - r^2)^2
+       to the nearest ring r over the last 256 blocks below 0.01, power
+       within 5% of 1, ``ea_conv`` high at the end. The model leaves 0.036
+       after the CMA part, which RDE must bring down
+     - Pass, 0.0017 (model 0.0017) from 0.035 at the end of CMA
+   * - ``ea_ctl``
+     - Loop delay out of reset and after a reset in mid-traffic with traffic on
+       the first clock after it, W frozen in hold, seeding in hold and while
+       adapting (identity, generation count, exactly 63 clocks without update),
+       the rate term set and cleared, status outputs low in reset
+     - Pass, loop delay 32 clocks (equalizer 15)
+
+The checker ``kb_ea_checker`` is bound to every ``kb_ea`` in these tests and
+asserts that the block number queue never overflows or underflows, that W is
+the identity in reset and for 64 clocks after a seed, that W is stable in
+hold and that ``ea_singular`` stays low.

@@ -1,0 +1,81 @@
+module kb_ea_checker #(
+    parameter integer SYMS_PER_CLK = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic seed,
+    input logic freeze,
+    input logic [4*4*SYMS_PER_CLK*2*16-1:0] taps,
+    input logic singular,
+    input logic queue_push,
+    input logic queue_pop
+);
+
+  `include "kb_build.vh"
+  `include "kb_widths.vh"
+
+  localparam integer W_BUS_W = 4 * NFFT * 2 * WM_W;
+  localparam integer QUEUE_DEPTH = 32;
+  localparam integer SEED_HOLD = 63;
+
+  function automatic bit is_identity(input logic [W_BUS_W-1:0] w);
+    for (int c = 0; c < 4; c++) begin
+      for (int k = 0; k < NFFT; k++) begin
+        logic [WM_W-1:0] one;
+        one = (c == 0 || c == 3) ? WM_W'(1 << WM_FRAC) : '0;
+        if (w[((c*NFFT)+k)*2*WM_W+WM_W+:WM_W] != 0) return 0;
+        if (w[((c*NFFT)+k)*2*WM_W+:WM_W] != one) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // blocks inside the error transform
+  integer occupancy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) occupancy <= 0;
+    else occupancy <= occupancy + (queue_push ? 1 : 0) - (queue_pop ? 1 : 0);
+  end
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy < QUEUE_DEPTH - 1);
+
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> occupancy > 0);
+
+  bit identity;
+
+  assign identity = is_identity(taps);
+
+  a_seed_identity :
+  assert property (@(posedge clk) disable iff (!rst_n) seed |=> identity [* SEED_HOLD + 1]);
+
+  a_hold_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) freeze && !seed |=> $stable(taps));
+
+  // the flops see a reset that is low from time zero only at the first edge
+  int reset_clocks = 0;
+
+  always @(posedge clk) reset_clocks <= rst_n ? 0 : reset_clocks + 1;
+
+  a_reset_identity :
+  assert property (@(posedge clk) !rst_n && reset_clocks > 0 |-> identity);
+
+  a_no_singular :
+  assert property (@(posedge clk) !singular);
+
+endmodule
+
+bind kb_ea kb_ea_checker #(
+    .SYMS_PER_CLK(SYMS_PER_CLK)
+) u_ea_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .seed(seq_ea_seed),
+    .freeze(ea_freeze),
+    .taps(ea_w),
+    .singular(ea_singular),
+    .queue_push(u_etx.in_valid),
+    .queue_pop(u_etx.out_valid)
+);

@@ -1,0 +1,28 @@
+#!/usr/bin/env python3
+"""Stimulus for the seeding, hold and reset test, from the CMA test's channel."""
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'ea_cma'))
+import gen as cma  # noqa: E402
+
+BLOCKS = 1600
+SEED = 5
+
+
+def main():
+    out = sys.argv[1]
+    os.makedirs(out, exist_ok=True)
+    cma.BLOCKS = BLOCKS
+    rng = cma.np.random.default_rng(SEED)
+    spec = cma.blocks(cma.channel(rng, BLOCKS * cma.S + 4 * cma.S))
+    with open(os.path.join(out, 'spec_x.hex'), 'w') as fx, open(os.path.join(out, 'spec_y.hex'), 'w') as fy:
+        for blk in spec:
+            fx.write(cma.hexwords(blk[0]) + '\n')
+            fy.write(cma.hexwords(blk[1]) + '\n')
+    with open(os.path.join(out, 'blocks.txt'), 'w') as f:
+        f.write('%d\n' % BLOCKS)
+
+
+if __name__ == '__main__':
+    main()

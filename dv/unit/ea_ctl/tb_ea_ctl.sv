@@ -1,0 +1,238 @@
+module tb_ea_ctl;
+
+  parameter integer SYMS_PER_CLK = 32;
+  `include "kb_build.vh"
+  `include "kb_widths.vh"
+  `include "kb_enums.vh"
+
+  localparam integer SPEC_BUS_W = NFFT * 2 * FFT_W;
+  localparam integer SYM_BUS_W = S * 2 * SYM_W;
+  localparam integer W_BUS_W = 4 * NFFT * 2 * WM_W;
+  localparam integer MAX_BLOCKS = 4096;
+  // adaptation share of the loop: error 4, error transform, gradient 2, store 1
+  localparam integer EA_LATENCY = 4 + (LOG2_NHALF + 2 * ((LOG2_NHALF - 1) / 2)) + 2 + 1;
+  localparam integer SEED_HOLD = 63;
+  localparam integer ONE = 1 << WM_FRAC;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  reg cd_valid = 1'b0;
+  reg [SPEC_BUS_W-1:0] cd_x = '0;
+  reg [SPEC_BUS_W-1:0] cd_y = '0;
+  reg [4:0] cfg_mu = 5'd7;
+  reg [4:0] cfg_nu = 5'd0;
+  reg [1:0] seq_ea_mode = EA_MODE_CMA;
+  reg seq_ea_seed = 1'b0;
+  wire [W_BUS_W-1:0] ea_w;
+  wire eq_valid;
+  wire [SYM_BUS_W-1:0] eq_x;
+  wire [SYM_BUS_W-1:0] eq_y;
+  wire eq_sat;
+  wire ea_conv;
+  wire ea_singular;
+  wire ea_sat;
+
+  always #1 clk = ~clk;
+
+  kb_eq #(
+      .SYMS_PER_CLK(SYMS_PER_CLK)
+  ) u_eq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_fft_inv(9'h055),
+      .cd_valid(cd_valid),
+      .cd_x(cd_x),
+      .cd_y(cd_y),
+      .ea_w(ea_w),
+      .eq_valid(eq_valid),
+      .eq_x(eq_x),
+      .eq_y(eq_y),
+      .eq_sat(eq_sat)
+  );
+
+  kb_ea #(
+      .SYMS_PER_CLK(SYMS_PER_CLK)
+  ) u_ea (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_format(FMT_QPSK),
+      .cfg_eq_taps(6'd16),
+      .cfg_mu(cfg_mu),
+      .cfg_mu_dd(cfg_mu),
+      .cfg_nu(cfg_nu),
+      .cfg_cma_conv(16'd8192),
+      .cfg_cons_period(8'd16),
+      .cfg_fft_err(9'h055),
+      .seq_ea_mode(seq_ea_mode),
+      .seq_ea_seed(seq_ea_seed),
+      .cd_valid(cd_valid),
+      .cd_x(cd_x),
+      .cd_y(cd_y),
+      .eq_valid(eq_valid),
+      .eq_x(eq_x),
+      .eq_y(eq_y),
+      .fs_dd_valid(1'b0),
+      .fs_dd_x('0),
+      .fs_dd_y('0),
+      .ea_w(ea_w),
+      .ea_conv(ea_conv),
+      .ea_singular(ea_singular),
+      .ea_sat(ea_sat)
+  );
+
+  reg [SPEC_BUS_W-1:0] spec_x[0:MAX_BLOCKS-1];
+  reg [SPEC_BUS_W-1:0] spec_y[0:MAX_BLOCKS-1];
+  integer blocks;
+  integer next_block = 0;
+  integer errors = 0;
+  integer cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic bit is_identity(input logic [W_BUS_W-1:0] w);
+    for (int c = 0; c < 4; c++) begin
+      for (int k = 0; k < NFFT; k++) begin
+        logic signed [WM_W-1:0] re;
+        logic signed [WM_W-1:0] im;
+        re = w[((c*NFFT)+k)*2*WM_W+:WM_W];
+        im = w[((c*NFFT)+k)*2*WM_W+WM_W+:WM_W];
+        if (im != 0) return 0;
+        if (re != ((c == 0 || c == 3) ? ONE : 0)) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function automatic bit rate_zero();
+    for (int i = 0; i < 8 * NFFT; i++) begin
+      if (u_ea.u_coef.ea_coef_v[i] != 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic fail(input string what);
+    $display("error at cycle %0d: %s", cycle, what);
+    errors++;
+  endtask
+
+  // one clock of traffic, inputs change and outputs are checked at the falling edge
+  task automatic step();
+    cd_valid <= 1'b1;
+    cd_x <= spec_x[next_block];
+    cd_y <= spec_y[next_block];
+    next_block = (next_block + 1) % blocks;
+    @(negedge clk);
+  endtask
+
+  // clocks from the first block until the taps first move, and the equalizer's own latency
+  task automatic measure_delay(output integer delay, output integer eq_latency);
+    integer start;
+    start = cycle;
+    eq_latency = -1;
+    delay = -1;
+    for (int n = 0; n < 200 && delay < 0; n++) begin
+      step();
+      if (eq_latency < 0 && eq_valid) eq_latency = cycle - start;
+      if (!is_identity(ea_w)) delay = cycle - start;
+    end
+  endtask
+
+  // after a seed the taps hold for SEED_HOLD clocks and then move on the next update
+  task automatic check_seed(input string where);
+    logic [3:0] gen_before;
+    integer moved;
+    gen_before = u_ea.ea_generation;
+    seq_ea_seed <= 1'b1;
+    step();
+    seq_ea_seed <= 1'b0;
+    if (!is_identity(ea_w)) fail({where, ": taps not seeded"});
+    if (u_ea.ea_generation != gen_before + 4'd1) fail({where, ": generation did not advance"});
+    if (!rate_zero()) fail({where, ": rate term not cleared"});
+    step();
+    if (ea_conv) fail({where, ": ea_conv high after the seed"});
+    moved = -1;
+    for (int n = 2; n <= SEED_HOLD + 8 && moved < 0; n++) begin
+      step();
+      if (!is_identity(ea_w)) moved = n;
+    end
+    $display("%s: generation %0d, taps moved %0d clocks after the seed", where, u_ea.ea_generation,
+             moved);
+    if (moved != SEED_HOLD + 1) fail({where, ": update not held for exactly the seed hold"});
+  endtask
+
+  initial begin
+    string dir;
+    integer fd;
+    integer delay;
+    integer eq_latency;
+    logic [W_BUS_W-1:0] frozen;
+
+    if (!$value$plusargs("vecdir=%s", dir)) $fatal(1, "no +vecdir");
+    fd = $fopen({dir, "/blocks.txt"}, "r");
+    if ($fscanf(fd, "%d", blocks) != 1) $fatal(1, "bad blocks.txt");
+    $fclose(fd);
+    $readmemh({dir, "/spec_x.hex"}, spec_x, 0, blocks - 1);
+    $readmemh({dir, "/spec_y.hex"}, spec_y, 0, blocks - 1);
+
+    // out of reset, traffic from the first clock
+    repeat (3) @(negedge clk);
+    if (!is_identity(ea_w)) fail("taps not identity in reset");
+    rst_n <= 1'b1;
+    measure_delay(delay, eq_latency);
+    $display("loop delay %0d clocks (equalizer %0d, adaptation %0d)", delay, eq_latency,
+             EA_LATENCY);
+    if (delay != eq_latency + EA_LATENCY) fail("loop delay");
+    if (u_ea.ea_generation != 0) fail("generation not zero after reset");
+    repeat (400) step();
+
+    // hold freezes the taps while traffic runs
+    seq_ea_mode <= EA_MODE_HOLD;
+    step();
+    step();
+    frozen = ea_w;
+    for (int n = 0; n < 200; n++) begin
+      step();
+      if (ea_w !== frozen) begin
+        fail("taps moved in hold");
+        break;
+      end
+    end
+
+    // seed in hold, then adapt again
+    seq_ea_mode <= EA_MODE_CMA;
+    check_seed("seed in hold");
+    repeat (200 + $urandom_range(0, 40)) step();
+
+    // seed while adapting, with the rate term running
+    cfg_nu <= 5'd16;
+    repeat (100) step();
+    if (rate_zero()) fail("rate term still zero with nu set");
+    check_seed("seed in CMA");
+    repeat (100) step();
+    cfg_nu <= 5'd0;
+    step();
+    step();
+    if (!rate_zero()) fail("rate term not cleared with nu at zero");
+
+    // reset in mid-traffic, traffic continues through it
+    repeat ($urandom_range(10, 60)) step();
+    rst_n <= 1'b0;
+    step();
+    if (!is_identity(ea_w)) fail("taps not identity in reset");
+    if (u_ea.ea_generation != 0) fail("generation not cleared by reset");
+    if (ea_conv || ea_sat || ea_singular) fail("status high in reset");
+    step();
+    step();
+    rst_n <= 1'b1;
+    measure_delay(delay, eq_latency);
+    $display("loop delay after reset %0d clocks", delay);
+    if (delay != eq_latency + EA_LATENCY) fail("loop delay after reset");
+    repeat (300) step();
+    if (ea_singular) fail("ea_singular high");
+
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

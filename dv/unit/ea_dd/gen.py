@@ -1,0 +1,91 @@
+#!/usr/bin/env python3
+"""Stimulus and model for the decision-directed test, from the CMA test's channel."""
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'ea_cma'))
+import gen as cma  # noqa: E402
+
+BLOCKS = 3000
+CMA_BLOCKS = 2000
+SEED = 3
+DD_RETURN = 24            # clocks from an equalizer word to its decision word
+MU_SHIFT = 7
+PHASE_STEP = 0.2          # rad added to the decision phase at the switch, CMA alone cannot follow it
+
+
+def block_phase(y):
+    return np.angle(-np.sum(y ** 4, axis=1, keepdims=True)) / 4
+
+
+def slicer(y, theta):
+    # QPSK decision with the carrier phase put back, as carrier recovery returns it
+    z = y * np.exp(-1j * theta)
+    d = (np.sign(z.real) + 1j * np.sign(z.imag)) / np.sqrt(2)
+    return d * np.exp(1j * theta)
+
+
+def wrap_quarter(a):
+    return (a + np.pi / 4) % (np.pi / 2) - np.pi / 4
+
+
+def model(spec, mu, delay_cma, delay_dd):
+    n_fft = cma.N
+    nh = cma.NH
+    s = cma.S
+    w = np.zeros((2, 2, n_fft), complex)
+    w[0, 0] = 1
+    w[1, 1] = 1
+    pending = {}
+    mse = np.empty(len(spec))
+    offset = np.zeros((len(spec), 2))
+    reference = None
+    for n, blk in enumerate(spec):
+        x = blk / 2 ** cma.FFT_FRAC
+        y_spec = np.einsum('abk,bk->ak', w, x)
+        fold = y_spec[:, :nh] + y_spec[:, nh:]
+        y = (np.fft.ifft(fold, axis=1) * nh / 2 ** (cma.INV_HALVINGS + 1))[:, s // 2:s // 2 + s]
+        theta = block_phase(y)
+        if n == CMA_BLOCKS - 1:
+            reference = theta + PHASE_STEP
+        d = slicer(y, theta if reference is None else reference)
+        mse[n] = np.mean(np.abs(y - d) ** 2)
+        if reference is not None:
+            offset[n] = wrap_quarter(theta - reference)[:, 0]
+        if n < CMA_BLOCKS:
+            err, due = y * (1 - np.abs(y) ** 2), n + delay_cma
+        else:
+            err, due = d - y, n + delay_dd
+        eb = np.zeros((2, nh), complex)
+        eb[:, s // 2:s // 2 + s] = err
+        e_spec = np.fft.fft(eb, axis=1) / 2 ** cma.ERR_HALVINGS
+        e_spec = np.concatenate([e_spec, e_spec], axis=1)
+        pending.setdefault(due, []).append(e_spec[:, None, :] * np.conj(x)[None, :, :])
+        for g in pending.pop(n, []):
+            w = w + mu * g
+    return mse, offset
+
+
+def main():
+    out = sys.argv[1]
+    os.makedirs(out, exist_ok=True)
+    cma.BLOCKS = BLOCKS
+    rng = np.random.default_rng(SEED)
+    spec = cma.blocks(cma.channel(rng, BLOCKS * cma.S + 4 * cma.S))
+    with open(os.path.join(out, 'spec_x.hex'), 'w') as fx, open(os.path.join(out, 'spec_y.hex'), 'w') as fy:
+        for blk in spec:
+            fx.write(cma.hexwords(blk[0]) + '\n')
+            fy.write(cma.hexwords(blk[1]) + '\n')
+    mse, offset = model(spec, 2.0 ** -MU_SHIFT, cma.LOOP_DELAY, cma.LOOP_DELAY + DD_RETURN - 2)
+    first, last = np.mean(mse[CMA_BLOCKS - 256:CMA_BLOCKS]), np.mean(mse[-256:])
+    residual = np.mean(offset[-256:], axis=0)
+    with open(os.path.join(out, 'model.txt'), 'w') as f:
+        f.write('%d %d %d %d %.6f %.6f %.6f\n' % (BLOCKS, CMA_BLOCKS, MU_SHIFT, DD_RETURN, first, last, PHASE_STEP))
+    print('model decision MSE: end of CMA %.5f, end of DD %.5f, phase left %.4f %.4f rad'
+          % (first, last, residual[0], residual[1]))
+
+
+if __name__ == '__main__':
+    main()

@@ -1,0 +1,148 @@
+module kb_ea_pow (
+    clk,
+    rst_n,
+    restart,
+    cfg_cma_conv,
+    in_valid,
+    in_x,
+    in_y,
+    conv
+);
+
+  parameter integer SYMS_PER_CLK = 32;
+  parameter integer ERR_W = 16;
+  parameter integer ERR_FRAC = 11;
+
+  `include "kb_build.vh"
+  `include "kb_regs.vh"
+
+  localparam integer LANE_BUS_W = S * 2 * ERR_W;
+  localparam integer NUM_SYM = 2 * S;
+  localparam integer LEVELS = LOG2_S + 1;
+  localparam integer POW_W = 12;
+  localparam integer POW_FRAC = 8;
+  localparam integer SQ_W = 2 * POW_W;
+  localparam integer TREE_W = SQ_W + LEVELS;
+  localparam integer MEAN_W = SQ_W;
+  localparam integer SMOOTH = 6;
+  localparam integer ACC_W = MEAN_W + SMOOTH;
+  localparam integer LATENCY = LEVELS + 2;
+
+  // the filter restarts at 1.0, above every threshold the field can hold
+  localparam [ACC_W-1:0] ACC_START = {{(ACC_W - 1) {1'b0}}, 1'b1} << (2 * POW_FRAC + SMOOTH);
+
+  input wire clk;
+  input wire rst_n;
+  input wire restart;
+  input wire [F_CMA_CONV_W-1:0] cfg_cma_conv;
+  input wire in_valid;
+  input wire [LANE_BUS_W-1:0] in_x;
+  input wire [LANE_BUS_W-1:0] in_y;
+  output reg conv;
+
+  wire [2*LANE_BUS_W-1:0] ea_pow_lanes = {in_y, in_x};
+  reg [LATENCY-1:0] ea_pow_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ea_pow_valid <= {LATENCY{1'b0}};
+    end else begin
+      ea_pow_valid <= {ea_pow_valid[LATENCY-2:0], in_valid};
+    end
+  end
+
+  // |e|^2 per symbol with 2*POW_FRAC fraction bits
+  reg [2*NUM_SYM*SQ_W-1:0] ea_pow_sq_s1;
+  reg [  NUM_SYM*SQ_W-1:0] ea_pow_mag_s2;
+
+  genvar j;
+  generate
+    for (j = 0; j < NUM_SYM; j = j + 1) begin : g_sym
+      wire signed [POW_W-1:0] e_re;
+      wire signed [POW_W-1:0] e_im;
+      wire [SQ_W-1:0] sq_re;
+      wire [SQ_W-1:0] sq_im;
+      // saturation of this copy is of no interest, the error itself is checked upstream
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire sat_re;
+      wire sat_im;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      kb_round_sat #(
+          .IN_W (ERR_W),
+          .OUT_W(POW_W),
+          .SHIFT(ERR_FRAC - POW_FRAC)
+      ) u_round_re (
+          .din (ea_pow_lanes[2*ERR_W*j+:ERR_W]),
+          .dout(e_re),
+          .sat (sat_re)
+      );
+
+      kb_round_sat #(
+          .IN_W (ERR_W),
+          .OUT_W(POW_W),
+          .SHIFT(ERR_FRAC - POW_FRAC)
+      ) u_round_im (
+          .din (ea_pow_lanes[2*ERR_W*j+ERR_W+:ERR_W]),
+          .dout(e_im),
+          .sat (sat_im)
+      );
+
+      assign sq_re = e_re * e_re;
+      assign sq_im = e_im * e_im;
+
+      always @(posedge clk) begin
+        ea_pow_sq_s1[SQ_W*(2*j)+:SQ_W] <= sq_re;
+        ea_pow_sq_s1[SQ_W*(2*j+1)+:SQ_W] <= sq_im;
+        ea_pow_mag_s2[SQ_W*j+:SQ_W] <= ea_pow_sq_s1[SQ_W*(2*j)+:SQ_W] + ea_pow_sq_s1[SQ_W*(2*j+1)+:SQ_W];
+      end
+    end
+  endgenerate
+
+  // adder tree, one level per clock
+  wire [TREE_W*NUM_SYM-1:0] ea_pow_tree[0:LEVELS];
+
+  genvar lvl;
+  generate
+    for (j = 0; j < NUM_SYM; j = j + 1) begin : g_leaf
+      assign ea_pow_tree[0][TREE_W*j+:TREE_W] = {{LEVELS{1'b0}}, ea_pow_mag_s2[SQ_W*j+:SQ_W]};
+    end
+
+    for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin : g_level
+      localparam integer COUNT = NUM_SYM >> (lvl + 1);
+      reg [TREE_W*COUNT-1:0] sum_q;
+
+      for (j = 0; j < COUNT; j = j + 1) begin : g_node
+        always @(posedge clk) begin
+          sum_q[TREE_W*j+:TREE_W] <= ea_pow_tree[lvl][TREE_W*(2*j)+:TREE_W] +
+              ea_pow_tree[lvl][TREE_W*(2*j+1)+:TREE_W];
+        end
+      end
+
+      assign ea_pow_tree[lvl+1][TREE_W*COUNT-1:0] = sum_q;
+      if (COUNT < NUM_SYM) begin : g_pad
+        assign ea_pow_tree[lvl+1][TREE_W*NUM_SYM-1:TREE_W*COUNT] = {(TREE_W * (NUM_SYM - COUNT)) {1'b0}};
+      end
+    end
+  endgenerate
+
+  // block mean and first-order smoothing over 2^SMOOTH blocks
+  wire [MEAN_W-1:0] ea_pow_mean = ea_pow_tree[LEVELS][TREE_W-1:LEVELS];
+  reg  [ ACC_W-1:0] ea_pow_acc;
+  wire [MEAN_W-1:0] ea_pow_level = ea_pow_acc[ACC_W-1:SMOOTH];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ea_pow_acc <= ACC_START;
+      conv <= 1'b0;
+    end else begin
+      if (restart) begin
+        ea_pow_acc <= ACC_START;
+      end else if (ea_pow_valid[LATENCY-1]) begin
+        ea_pow_acc <= ea_pow_acc + {{SMOOTH{1'b0}}, ea_pow_mean} - {{SMOOTH{1'b0}}, ea_pow_level};
+      end
+      conv <= ~restart & (ea_pow_level < {{(MEAN_W - F_CMA_CONV_W) {1'b0}}, cfg_cma_conv});
+    end
+  end
+
+endmodule
