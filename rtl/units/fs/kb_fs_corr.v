@@ -1,0 +1,508 @@
+module kb_fs_corr #(
+    parameter integer SYMS_PER_CLK = 32,
+    parameter integer CORR_LEN = 32,
+    parameter integer TAG_WORD_W = 12,
+    parameter integer LANE_W = 5,
+    parameter integer METRIC_W = 27
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [7:0] cfg_fs_thresh,
+    input wire in_valid,
+    input wire [TAG_WORD_W-1:0] in_word,
+    input wire [SYMS_PER_CLK*2*12-1:0] in_data,
+    output reg out_valid,
+    output reg [TAG_WORD_W-1:0] out_word,
+    output reg [4*SYMS_PER_CLK-1:0] out_hits,
+    output reg out_any,
+    output reg [LANE_W-1:0] out_lane,
+    output reg [1:0] out_hyp,
+    output reg [METRIC_W-1:0] out_metric
+);
+
+  // shared definitions, each module uses a few
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kb_build.vh"
+  `include "kb_widths.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer D_W = 10;
+  localparam integer D_SHIFT = 2 * SYM_FRAC - 6;
+  localparam integer GROUP = 8;
+  localparam integer NGROUP = CORR_LEN / GROUP;
+  localparam integer GSUM_W = D_W + 3;
+  localparam integer SUM_W = GSUM_W + 2;
+  localparam integer CM_W = SUM_W - 2;
+  localparam integer PWR_W = 2 * SYM_W;
+  localparam integer PSUM_W = PWR_W + LOG2_S + 1;
+  localparam integer PNORM_W = 10;
+  localparam integer PNORM_SHIFT = LOG2_S + 2 * SYM_FRAC - 7;
+  localparam integer THR_W = 8 + PNORM_W;
+  localparam integer NPOW1 = S / 4;
+  localparam integer NPOW2 = S / 16;
+
+  // training symbol quadrant, 0 to 3 counter-clockwise from 45 degrees
+  function [1:0] train_quadrant;
+    input [3:0] tap;
+    input integer n;
+    reg [14:0] lfsr;
+    reg bit_i;
+    reg bit_q;
+    integer k;
+    begin
+      lfsr  = 15'h7fff;
+      bit_i = 1'b0;
+      bit_q = 1'b0;
+      for (k = 0; k <= 2 * n + 1; k = k + 1) begin
+        if (k == 2 * n) bit_i = lfsr[14];
+        if (k == 2 * n + 1) bit_q = lfsr[14];
+        lfsr = {lfsr[13:0], lfsr[14] ^ lfsr[tap]};
+      end
+      train_quadrant = bit_q ? (bit_i ? 2'd2 : 2'd3) : (bit_i ? 2'd1 : 2'd0);
+    end
+  endfunction
+
+  // differential training t(m) t*(m-1) as a power of j
+  function [1:0] diff_code;
+    input [3:0] tap;
+    input integer m;
+    begin
+      diff_code = train_quadrant(tap, m) - train_quadrant(tap, m - 1);
+    end
+  endfunction
+
+  genvar i;
+  integer k;
+
+  // input word and the symbol before it
+  reg [SYM_W-1:0] corr_last_re;
+  reg [SYM_W-1:0] corr_last_im;
+  reg [1:0] corr_valid_pipe;
+  reg [TAG_WORD_W-1:0] corr_word_s1;
+  reg [TAG_WORD_W-1:0] corr_word_s2;
+
+  always @(posedge clk) begin
+    if (in_valid) begin
+      corr_last_re <= in_data[2*SYM_W*(S-1)+:SYM_W];
+      corr_last_im <= in_data[2*SYM_W*(S-1)+SYM_W+:SYM_W];
+    end
+    corr_word_s1 <= in_word;
+    corr_word_s2 <= corr_word_s1;
+  end
+
+  // differential products and symbol power
+  wire [S*2*D_W-1:0] corr_d_s2;
+  reg  [S*PWR_W-1:0] corr_pwr_s2;
+
+  generate
+    for (i = 0; i < S; i = i + 1) begin : g_diff
+      wire signed [SYM_W-1:0] cur_re = in_data[2*SYM_W*i+:SYM_W];
+      wire signed [SYM_W-1:0] cur_im = in_data[2*SYM_W*i+SYM_W+:SYM_W];
+      wire signed [SYM_W-1:0] old_re;
+      wire signed [SYM_W-1:0] old_im;
+      wire [D_W-1:0] d_re;
+      wire [D_W-1:0] d_im;
+      reg signed [2*SYM_W-1:0] sq_re_s1;
+      reg signed [2*SYM_W-1:0] sq_im_s1;
+      // the saturation flag is not needed for detection
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire d_sat;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      if (i == 0) begin : g_first
+        assign old_re = corr_last_re;
+        assign old_im = corr_last_im;
+      end else begin : g_rest
+        assign old_re = in_data[2*SYM_W*(i-1)+:SYM_W];
+        assign old_im = in_data[2*SYM_W*(i-1)+SYM_W+:SYM_W];
+      end
+
+      kb_cmul #(
+          .A_W  (SYM_W),
+          .B_W  (SYM_W + 1),
+          .P_W  (D_W),
+          .SHIFT(D_SHIFT)
+      ) u_diff (
+          .clk (clk),
+          .a_re(cur_re),
+          .a_im(cur_im),
+          .b_re({old_re[SYM_W-1], old_re}),
+          .b_im(-{old_im[SYM_W-1], old_im}),
+          .p_re(d_re),
+          .p_im(d_im),
+          .sat (d_sat)
+      );
+
+      assign corr_d_s2[2*D_W*i+:2*D_W] = {d_im, d_re};
+
+      always @(posedge clk) begin
+        sq_re_s1 <= cur_re * cur_re;
+        sq_im_s1 <= cur_im * cur_im;
+        corr_pwr_s2[PWR_W*i+:PWR_W] <= sq_re_s1 + sq_im_s1;
+      end
+    end
+  endgenerate
+
+  // valid pipeline, a result needs the word after its own
+  reg corr_have_prev;
+  reg [TAG_WORD_W-1:0] corr_word_prev;
+  reg [S*2*D_W-1:0] corr_d_prev;
+  reg [9:0] corr_valid_late;
+  reg [2:0] corr_pow_valid;
+  wire corr_valid_s2 = corr_valid_pipe[1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_valid_pipe <= 2'd0;
+      corr_have_prev  <= 1'b0;
+      corr_valid_late <= 10'd0;
+      corr_pow_valid  <= 3'd0;
+    end else begin
+      corr_pow_valid  <= {corr_pow_valid[1:0], corr_valid_s2};
+      corr_valid_pipe <= {corr_valid_pipe[0], in_valid};
+      if (corr_valid_s2) corr_have_prev <= 1'b1;
+      corr_valid_late <= {corr_valid_late[8:0], corr_valid_s2 & corr_have_prev};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (corr_valid_s2) begin
+      corr_d_prev <= corr_d_s2;
+      corr_word_prev <= corr_word_s2;
+    end
+  end
+
+  wire [ 2*S*2*D_W-1:0] corr_window = {corr_d_s2, corr_d_prev};
+
+  // word count of each result
+  reg  [TAG_WORD_W-1:0] corr_word_s3;
+  reg  [TAG_WORD_W-1:0] corr_word_s4;
+  reg  [TAG_WORD_W-1:0] corr_word_s5;
+  reg  [TAG_WORD_W-1:0] corr_word_s6;
+  reg  [TAG_WORD_W-1:0] corr_word_s7;
+  reg  [TAG_WORD_W-1:0] corr_word_s8;
+  reg  [TAG_WORD_W-1:0] corr_word_s9;
+
+  always @(posedge clk) begin
+    corr_word_s3 <= corr_word_prev;
+    corr_word_s4 <= corr_word_s3;
+    corr_word_s5 <= corr_word_s4;
+    corr_word_s6 <= corr_word_s5;
+    corr_word_s7 <= corr_word_s6;
+    corr_word_s8 <= corr_word_s7;
+    corr_word_s9 <= corr_word_s8;
+  end
+
+  // differential training codes, two bits per product
+  function [2*CORR_LEN-1:0] diff_codes;
+    input [3:0] tap;
+    integer m;
+    begin
+      diff_codes = {2 * CORR_LEN{1'b0}};
+      for (m = 1; m <= CORR_LEN; m = m + 1) diff_codes[2*(m-1)+:2] = diff_code(tap, m);
+    end
+  endfunction
+
+  localparam [2*CORR_LEN-1:0] CODES_X = diff_codes(13);
+  localparam [2*CORR_LEN-1:0] CODES_Y = diff_codes(3);
+  localparam integer NSUM = 2 * S;
+  localparam integer GROUP_ROW_W = NGROUP * 4 * GSUM_W;
+  localparam integer NCHUNK = 8;
+
+  // group sums per position and training, real and imaginary groups apart
+  wire [NSUM*GROUP_ROW_W-1:0] corr_group;
+  reg  [NSUM*GROUP_ROW_W-1:0] corr_group_s3;
+  genvar gn;
+
+  // eight blocks of positions keep each loop short for the elaboration tools
+  generate
+    for (gn = 0; gn < NCHUNK; gn = gn + 1) begin : g_chunk
+      reg [(NSUM/NCHUNK)*GROUP_ROW_W-1:0] rows;
+      reg signed [GSUM_W-1:0] tree_a_re[0:GROUP-1];
+      reg signed [GSUM_W-1:0] tree_a_im[0:GROUP-1];
+      reg signed [GSUM_W-1:0] tree_b_re[0:GROUP-1];
+      reg signed [GSUM_W-1:0] tree_b_im[0:GROUP-1];
+      reg signed [GSUM_W-1:0] ext_re;
+      reg signed [GSUM_W-1:0] ext_im;
+      reg [1:0] code;
+      integer pos;
+      integer row;
+      integer gt;
+      integer m;
+      integer half;
+
+      always @* begin
+        for (row = 0; row < NSUM / NCHUNK; row = row + 1) begin
+          pos = gn * (NSUM / NCHUNK) + row;
+          for (gt = 0; gt < NGROUP; gt = gt + 1) begin
+            for (m = 0; m < GROUP; m = m + 1) begin
+              code = (pos % 2 == 0) ? CODES_X[2*(gt*GROUP+m)+:2] : CODES_Y[2*(gt*GROUP+m)+:2];
+              ext_re = {
+                {(GSUM_W - D_W) {corr_window[2*D_W*(pos/2+gt*GROUP+m+1)+D_W-1]}},
+                corr_window[2*D_W*(pos/2+gt*GROUP+m+1)+:D_W]
+              };
+              ext_im = {
+                {(GSUM_W - D_W) {corr_window[2*D_W*(pos/2+gt*GROUP+m+1)+2*D_W-1]}},
+                corr_window[2*D_W*(pos/2+gt*GROUP+m+1)+D_W+:D_W]
+              };
+              tree_a_re[m] = (code == 2'd0) ? ext_re : (code == 2'd2) ? -ext_re : {GSUM_W{1'b0}};
+              tree_a_im[m] = (code == 2'd0) ? ext_im : (code == 2'd2) ? -ext_im : {GSUM_W{1'b0}};
+              tree_b_re[m] = (code == 2'd1) ? ext_re : (code == 2'd3) ? -ext_re : {GSUM_W{1'b0}};
+              tree_b_im[m] = (code == 2'd1) ? ext_im : (code == 2'd3) ? -ext_im : {GSUM_W{1'b0}};
+            end
+            // balanced adder trees
+            for (half = GROUP / 2; half >= 1; half = half / 2) begin
+              for (m = 0; m < half; m = m + 1) begin
+                tree_a_re[m] = tree_a_re[2*m] + tree_a_re[2*m+1];
+                tree_a_im[m] = tree_a_im[2*m] + tree_a_im[2*m+1];
+                tree_b_re[m] = tree_b_re[2*m] + tree_b_re[2*m+1];
+                tree_b_im[m] = tree_b_im[2*m] + tree_b_im[2*m+1];
+              end
+            end
+            rows[GROUP_ROW_W*row+4*GSUM_W*gt+:4*GSUM_W] = {
+              tree_b_im[0], tree_b_re[0], tree_a_im[0], tree_a_re[0]
+            };
+          end
+        end
+      end
+
+      assign corr_group[(NSUM/NCHUNK)*GROUP_ROW_W*gn+:(NSUM/NCHUNK)*GROUP_ROW_W] = rows;
+    end
+  endgenerate
+
+  integer n;
+  integer t;
+  integer m;
+  integer half;
+
+  always @(posedge clk) corr_group_s3 <= corr_group;
+
+  // totals, then the plain and conjugate hypotheses
+  reg [NSUM*4*(SUM_W+1)-1:0] corr_hyp;
+  // the three lowest bits of each sum are below the metric resolution
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [NSUM*4*(SUM_W+1)-1:0] corr_hyp_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [SUM_W-1:0] a_re;
+  reg signed [SUM_W-1:0] a_im;
+  reg signed [SUM_W-1:0] b_re;
+  reg signed [SUM_W-1:0] b_im;
+  reg signed [GSUM_W-1:0] part;
+
+  always @* begin
+    for (n = 0; n < NSUM; n = n + 1) begin
+      a_re = {SUM_W{1'b0}};
+      a_im = {SUM_W{1'b0}};
+      b_re = {SUM_W{1'b0}};
+      b_im = {SUM_W{1'b0}};
+      for (t = 0; t < NGROUP; t = t + 1) begin
+        part = corr_group_s3[GROUP_ROW_W*n+4*GSUM_W*t+:GSUM_W];
+        a_re = a_re + {{(SUM_W - GSUM_W) {part[GSUM_W-1]}}, part};
+        part = corr_group_s3[GROUP_ROW_W*n+4*GSUM_W*t+GSUM_W+:GSUM_W];
+        a_im = a_im + {{(SUM_W - GSUM_W) {part[GSUM_W-1]}}, part};
+        part = corr_group_s3[GROUP_ROW_W*n+4*GSUM_W*t+2*GSUM_W+:GSUM_W];
+        b_re = b_re + {{(SUM_W - GSUM_W) {part[GSUM_W-1]}}, part};
+        part = corr_group_s3[GROUP_ROW_W*n+4*GSUM_W*t+3*GSUM_W+:GSUM_W];
+        b_im = b_im + {{(SUM_W - GSUM_W) {part[GSUM_W-1]}}, part};
+      end
+      corr_hyp[4*(SUM_W+1)*n+:4*(SUM_W+1)] = {
+        {a_im[SUM_W-1], a_im} + {b_re[SUM_W-1], b_re},
+        {a_re[SUM_W-1], a_re} - {b_im[SUM_W-1], b_im},
+        {a_im[SUM_W-1], a_im} - {b_re[SUM_W-1], b_re},
+        {a_re[SUM_W-1], a_re} + {b_im[SUM_W-1], b_im}
+      };
+    end
+  end
+
+  always @(posedge clk) corr_hyp_s4 <= corr_hyp;
+
+  // scaled by 1/8 so that an ideal peak is 256, then squared. The sums
+  // stay below 2^15, so dropping three bits needs no saturation.
+  reg [NSUM*4*CM_W-1:0] corr_scaled;
+  reg [NSUM*4*CM_W-1:0] corr_c_s5;
+  reg [NSUM*4*2*CM_W-1:0] corr_sq;
+  reg [NSUM*4*2*CM_W-1:0] corr_sq_s6;
+  reg [4*S*METRIC_W-1:0] corr_metric_s7;
+  reg signed [CM_W-1:0] comp;
+
+  always @* begin
+    for (n = 0; n < 4 * NSUM; n = n + 1) begin
+      corr_scaled[CM_W*n+:CM_W] = corr_hyp_s4[(SUM_W+1)*n+3+:CM_W];
+    end
+  end
+
+  always @* begin
+    for (n = 0; n < 4 * NSUM; n = n + 1) begin
+      comp = corr_c_s5[CM_W*n+:CM_W];
+      corr_sq[2*CM_W*n+:2*CM_W] = comp * comp;
+    end
+  end
+
+  always @(posedge clk) begin
+    corr_c_s5  <= corr_scaled;
+    corr_sq_s6 <= corr_sq;
+    for (n = 0; n < 2 * NSUM; n = n + 1) begin
+      corr_metric_s7[METRIC_W*n+:METRIC_W] <= corr_sq_s6[4*CM_W*n+:2*CM_W] + corr_sq_s6[4*CM_W*n+2*CM_W+:2*CM_W];
+    end
+  end
+
+  // window power over the two words, summed in three steps
+  reg [PSUM_W-1:0] corr_pow1_s3[0:NPOW1-1];
+  reg [PSUM_W-1:0] corr_pow2_s4[0:NPOW2-1];
+  reg [PSUM_W-1:0] corr_pow_sum;
+  reg [PSUM_W-1:0] corr_pow_s5;
+  reg [PSUM_W-1:0] corr_pow_prev;
+  wire [PSUM_W:0] corr_pow_pair = ({1'b0, corr_pow_s5} + {1'b0, corr_pow_prev}) >> PNORM_SHIFT;
+  reg [PNORM_W-1:0] corr_pnorm_s6;
+  reg [THR_W-1:0] corr_thr_s7;
+  // the low bits of the squared threshold are below the metric resolution
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [2*THR_W-1:0] corr_thr_sq_s8;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [METRIC_W-1:0] corr_thr_s8 = {
+    {(METRIC_W + 16 - 2 * THR_W) {1'b0}}, corr_thr_sq_s8[2*THR_W-1:16]
+  };
+
+  reg [PSUM_W-1:0] corr_pow_tree[0:NPOW2-1];
+
+  always @* begin
+    for (m = 0; m < NPOW2; m = m + 1) corr_pow_tree[m] = corr_pow2_s4[m];
+    for (half = NPOW2 / 2; half >= 1; half = half / 2) begin
+      for (m = 0; m < half; m = m + 1) corr_pow_tree[m] = corr_pow_tree[2*m] + corr_pow_tree[2*m+1];
+    end
+    corr_pow_sum = corr_pow_tree[0];
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < NPOW1; k = k + 1) begin
+      corr_pow1_s3[k] <= {{(PSUM_W - PWR_W) {1'b0}}, corr_pwr_s2[PWR_W*4*k+:PWR_W]}
+          + {{(PSUM_W - PWR_W) {1'b0}}, corr_pwr_s2[PWR_W*(4*k+1)+:PWR_W]}
+          + {{(PSUM_W - PWR_W) {1'b0}}, corr_pwr_s2[PWR_W*(4*k+2)+:PWR_W]}
+          + {{(PSUM_W - PWR_W) {1'b0}}, corr_pwr_s2[PWR_W*(4*k+3)+:PWR_W]};
+    end
+    for (k = 0; k < NPOW2; k = k + 1) begin
+      corr_pow2_s4[k] <= corr_pow1_s3[4*k] + corr_pow1_s3[4*k+1] + corr_pow1_s3[4*k+2]
+          + corr_pow1_s3[4*k+3];
+    end
+    corr_pow_s5 <= corr_pow_sum;
+    if (corr_pow_valid[2]) corr_pow_prev <= corr_pow_s5;
+    corr_pnorm_s6 <= (|corr_pow_pair[PSUM_W:PNORM_W]) ? {PNORM_W{1'b1}} : corr_pow_pair[PNORM_W-1:0];
+    corr_thr_s7 <= cfg_fs_thresh * corr_pnorm_s6;
+    corr_thr_sq_s8 <= corr_thr_s7 * corr_thr_s7;
+  end
+
+  // hits against the threshold
+  reg [4*S*METRIC_W-1:0] corr_metric_s8;
+  reg [4*S-1:0] corr_hit_s9;
+  reg [4*S*METRIC_W-1:0] corr_metric_s9;
+
+  always @(posedge clk) begin
+    corr_metric_s8 <= corr_metric_s7;
+    corr_metric_s9 <= corr_metric_s8;
+    for (k = 0; k < 4 * S; k = k + 1) begin
+      corr_hit_s9[k] <= corr_metric_s8[METRIC_W*k+:METRIC_W] > corr_thr_s8;
+    end
+  end
+
+  // strongest hit of the word, reduced as a tree of four-way stages
+  localparam integer ENTRY_W = METRIC_W + LANE_W + 2;
+  localparam integer N11 = S / 4;
+  localparam integer N12 = S / 16;
+  reg [ENTRY_W-1:0] lane_cand[0:3];
+  reg [ENTRY_W-1:0] final_tree[1:2*N12-1];
+  reg [ENTRY_W-1:0] left10;
+  reg [ENTRY_W-1:0] right10;
+  reg [ENTRY_W-1:0] left11;
+  reg [ENTRY_W-1:0] right11;
+  reg [ENTRY_W-1:0] left12;
+  reg [ENTRY_W-1:0] right12;
+  reg [S*ENTRY_W-1:0] corr_lane_best;
+  reg [S*ENTRY_W-1:0] corr_lane_best_s10;
+  reg [N11*ENTRY_W-1:0] corr_best4;
+  reg [N11*ENTRY_W-1:0] corr_best4_s11;
+  reg [N12*ENTRY_W-1:0] corr_best16;
+  reg [N12*ENTRY_W-1:0] corr_best16_s12;
+  reg [ENTRY_W-1:0] corr_best;
+  reg [METRIC_W-1:0] corr_value;
+  reg [4*S-1:0] corr_hit_s10;
+  reg [4*S-1:0] corr_hit_s11;
+  reg [4*S-1:0] corr_hit_s12;
+  reg [TAG_WORD_W-1:0] corr_word_s10;
+  reg [TAG_WORD_W-1:0] corr_word_s11;
+  reg [TAG_WORD_W-1:0] corr_word_s12;
+  integer j;
+
+  // an entry is {lane, hypothesis, metric}, a tie keeps the lower index. The
+  // function is automatic because several processes call it.
+  function automatic [ENTRY_W-1:0] stronger;
+    input [ENTRY_W-1:0] first;
+    input [ENTRY_W-1:0] second;
+    begin
+      stronger = (second[METRIC_W-1:0] > first[METRIC_W-1:0]) ? second : first;
+    end
+  endfunction
+
+  always @* begin
+    for (k = 0; k < S; k = k + 1) begin
+      for (j = 0; j < 4; j = j + 1) begin
+        corr_value = corr_hit_s9[4*k+j] ? corr_metric_s9[METRIC_W*(4*k+j)+:METRIC_W] : {METRIC_W{1'b0}};
+        lane_cand[j] = {k[LANE_W-1:0], j[1:0], corr_value};
+      end
+      left10 = stronger(lane_cand[0], lane_cand[1]);
+      right10 = stronger(lane_cand[2], lane_cand[3]);
+      corr_lane_best[ENTRY_W*k+:ENTRY_W] = stronger(left10, right10);
+    end
+  end
+
+  always @* begin
+    for (k = 0; k < N11; k = k + 1) begin
+      left11 = stronger(corr_lane_best_s10[ENTRY_W*(4*k)+:ENTRY_W],
+                        corr_lane_best_s10[ENTRY_W*(4*k+1)+:ENTRY_W]);
+      right11 = stronger(corr_lane_best_s10[ENTRY_W*(4*k+2)+:ENTRY_W],
+                         corr_lane_best_s10[ENTRY_W*(4*k+3)+:ENTRY_W]);
+      corr_best4[ENTRY_W*k+:ENTRY_W] = stronger(left11, right11);
+    end
+  end
+
+  always @* begin
+    for (k = 0; k < N12; k = k + 1) begin
+      left12 = stronger(corr_best4_s11[ENTRY_W*(4*k)+:ENTRY_W],
+                        corr_best4_s11[ENTRY_W*(4*k+1)+:ENTRY_W]);
+      right12 = stronger(corr_best4_s11[ENTRY_W*(4*k+2)+:ENTRY_W],
+                         corr_best4_s11[ENTRY_W*(4*k+3)+:ENTRY_W]);
+      corr_best16[ENTRY_W*k+:ENTRY_W] = stronger(left12, right12);
+    end
+  end
+
+  always @* begin
+    // heap order, node k holds the stronger of nodes 2k and 2k+1
+    for (k = 0; k < N12; k = k + 1) final_tree[N12+k] = corr_best16_s12[ENTRY_W*k+:ENTRY_W];
+    for (k = N12 - 1; k >= 1; k = k - 1)
+    final_tree[k] = stronger(final_tree[2*k], final_tree[2*k+1]);
+    corr_best = final_tree[1];
+  end
+
+  always @(posedge clk) begin
+    corr_lane_best_s10 <= corr_lane_best;
+    corr_hit_s10 <= corr_hit_s9;
+    corr_word_s10 <= corr_word_s9;
+    corr_best4_s11 <= corr_best4;
+    corr_hit_s11 <= corr_hit_s10;
+    corr_word_s11 <= corr_word_s10;
+    corr_best16_s12 <= corr_best16;
+    corr_hit_s12 <= corr_hit_s11;
+    corr_word_s12 <= corr_word_s11;
+    out_any <= |corr_hit_s12;
+    out_metric <= corr_best[METRIC_W-1:0];
+    out_hyp <= corr_best[METRIC_W+:2];
+    out_lane <= corr_best[METRIC_W+2+:LANE_W];
+    out_hits <= corr_hit_s12;
+    out_word <= corr_word_s12;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_valid <= 1'b0;
+    else out_valid <= corr_valid_late[9];
+  end
+
+endmodule
