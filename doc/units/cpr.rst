@@ -1,0 +1,320 @@
+Carrier phase recovery
+======================
+
+``kb_cpr`` removes the residual carrier phase from both polarizations. Each
+polarization has its own blind phase search, because the rows of a
+CMA-converged equalizer carry independent phases. The search finds one phase
+per symbol inside a quarter turn, the unwrap turns these into a continuous
+phase across lanes and clock words, and the pilots fix the absolute quadrant.
+A slip of the unwrap is detected from the mean pilot error and corrected from
+the unwrap step that caused it, out of a slip buffer that delays the output.
+The decision tap for the equalizer is taken from the search result, ahead of
+the anchoring and the buffer.
+
+The unit has three parts. The search front end stalls with ``fr_valid``. The
+derotation, anchoring and slip buffer run on every clock and carry a valid
+bit. The configuration travels with the data as described below.
+
+Ports
+-----
+
+The ports are those of ``u_cpr`` in ``kb_rx``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``seq_cpr_en``
+     - in
+     - Enable from the sequencer. Low holds the unwrap carry, the anchor, the
+       slip queue and the lock detector in reset. Symbols still pass,
+       derotated by the search angle only, and ``cpr_lock`` is low.
+   * - ``cfg_format``, ``cfg_angles``, ``cfg_bps_win``, ``cfg_slip_m``,
+       ``cfg_pherr_bound``
+     - in
+     - Latched on the first valid word after reset and on every valid word
+       whose ``fr_epoch`` differs from the last one latched, then carried
+       with that word through the pipeline
+   * - ``fr_valid`` to ``fr_ref_y``
+     - in
+     - Frequency-corrected words, lane 0 holding the first symbol of a
+       superframe
+   * - ``fr_nco_x``, ``fr_nco_y``
+     - in
+     - Phase removed by the NCO, ``fr_x = fs_x * exp(-j 2 pi fr_nco_x / 2^16)``
+   * - ``cpr_valid``, ``cpr_sof``, ``cpr_epoch``, ``cpr_tag``, ``cpr_ref_x``,
+       ``cpr_ref_y``
+     - out
+     - Input fields delayed to match ``cpr_x`` and ``cpr_y``
+   * - ``cpr_x``, ``cpr_y``
+     - out
+     - Phase-corrected symbols, 12 bits per part with 9 fraction bits
+   * - ``cpr_dd_valid``, ``cpr_dd_x``, ``cpr_dd_y``
+     - out
+     - Decision per symbol with the total carrier phase put back, in input
+       lane order, same format as ``fr_x``
+   * - ``cpr_lock``
+     - out
+     - Both polarizations anchored and their last lock block within bound
+   * - ``cpr_slip``
+     - out
+     - One-clock pulse for each declared slip
+   * - ``cpr_pherr_high``
+     - out
+     - One-clock pulse for each clock word holding a pilot whose phase error
+       exceeds ``cfg_pherr_bound``
+
+Register fields
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Range
+     - Use
+   * - ``MODE.FORMAT``
+     - 0 to 2
+     - Slicer of the search and of the decision tap
+   * - ``CPR.ANGLES`` (B)
+     - 8 to 32
+     - Number of test angles
+   * - ``CPR.BPS_WIN`` (W)
+     - 4 to 32
+     - Symbols in the score window
+   * - ``CPR.SLIP_M`` (M)
+     - 1 to 8
+     - Known symbols in the slip decision
+   * - ``LOSS.PHERR_BOUND``
+     - 0 to 65535
+     - Phase error bound in units of 2^-16 turn
+
+Blind phase search
+------------------
+
+Test angle b of B is ``phi_b = n_b * pi / (4B)`` with ``n_b = 2b - B`` for b
+from 0 to B-1, so the angles span a quarter turn from -pi/4. The hardware has
+32 angle slots. Slot 0 holds -pi/4, slot 16 holds angle 0 and is used only
+for even B, and slots 16+p and 16-p hold plus and minus ``m_p * pi / (4B)``
+with ``m_p = 2p`` for even B and ``m_p = 2p - 1`` for odd B. Pair p is used
+when ``p <= (B - 1) / 2`` in integer division. The two members of a pair
+share the four products of the symbol with the cosine and sine of ``m_p``.
+
+The search works at 6 fraction bits. The arithmetic is as follows, where
+rounding means adding half an LSB and shifting right arithmetically:
+
+#. The input part r (12 bits, 9 fraction bits) becomes ``(r + 4) >> 3``,
+   10 bits wide.
+#. The pair coefficients are ``round(128 cos(m_p pi / 4B))`` and
+   ``round(128 sin(m_p pi / 4B))``. Slot 0 uses 91 for both. The candidate
+   ``a + jb`` rotated by ``-phi`` is ``(a c + b s) + j (b c - a s)`` for the
+   positive member and ``(a c - b s) + j (b c + a s)`` for the negative one,
+   ``((a - b) + j (a + b)) * 91`` for slot 0 and ``a + jb`` for slot 16. Each
+   part is rounded by 7 bits to 10 bits, which never overflows.
+#. Each part is sliced on its magnitude. Training and pilot symbols are
+   always sliced on the QPSK level, whatever the format. Otherwise a QPSK
+   training symbol lies exactly on a 16QAM point at the wrong angle and the
+   search locks 26.6 degrees off.
+#. The distance to the level is clipped at 31, and the score of the
+   candidate is the sum of the two squared distances (11 bits).
+#. Scores are summed over the window from ``n - L`` to ``n + R`` with
+   ``L = floor(W/2)`` and ``R = W - L - 1``. The sums are kept modulo 2^16
+   as differences of a running total, which is exact because a window sum
+   is below 61,504.
+#. The winner is the slot with the smallest sum. Unused slots are excluded,
+   and a tie goes to the lower slot, which is the more negative angle.
+
+.. list-table:: Slicer levels in units of 2^-6
+   :header-rows: 1
+
+   * - Format
+     - Levels
+     - A magnitude up to this value takes the inner level
+   * - QPSK, and training and pilots in every format
+     - 45
+     -
+   * - 16QAM
+     - 20, 61
+     - 40
+   * - 64QAM
+     - 10, 30, 49, 69
+     - 20, 39, 59
+
+The window reaches up to 15 symbols into the next word and 17 into the
+previous one, so a word leaves the search only when the next valid word
+arrives. With ``fr_valid`` high on every clock this costs one clock. When
+``fr_valid`` pauses, the last 15 words stay in the search until it resumes.
+
+Unwrap
+------
+
+The winning slot gives ``n`` for each symbol. Between a symbol and the one
+before it (the previous word's last lane for lane 0), the step ``d`` of ``n``
+gives a quadrant jump of -1 when ``d >= B``, +1 when ``d < -B`` and 0
+otherwise. The quadrant q of a lane is the carry plus the prefix sum of the
+jumps up to that lane, modulo 4, and the carry of the next word is the
+quadrant of lane S-1. The prefix sum is a parallel scan over the lanes.
+
+The first word after reset or after ``seq_cpr_en`` rises only primes the
+carry, because its windows reach into words that were never seen. Its
+quadrants are 0 and its jumps are not recorded.
+
+Derotation
+----------
+
+The symbol is multiplied by ``cos(phi) - j sin(phi)`` of the winning slot
+in ``kb_cmul``, with coefficients of 12 bits and 10 fraction bits
+(``round(1024 cos)``, ``round(1024 sin)``), a shift of 10 and a 12-bit
+result. It is then turned by ``(-j)^q``. The negation in that turn
+saturates -2048 to 2047. This gives the symbol before anchoring. The output
+is that symbol turned by ``(-j)^A``, where A is the anchor quadrant that
+applies at its position (see below).
+
+Decision tap
+------------
+
+The derotated symbol before the quadrant turn is sliced per part, and
+training and pilots again on the QPSK level. The decision is rotated back in
+``kb_cordic`` (rotation mode, 12 bits) by the phase
+``round(8192 n / B) + fr_nco`` in units of 2^-16 turn, modulo a full turn.
+The quadrant is left out because a decision on a square grid turned by a
+quarter turn and turned back by the same quarter turn is unchanged.
+
+.. list-table:: Decision levels in units of 2^-9
+   :header-rows: 1
+
+   * - Format
+     - Levels
+     - A magnitude below this value takes the inner level
+   * - QPSK, training and pilots
+     - 362
+     -
+   * - 16QAM
+     - 162, 486
+     - 324
+   * - 64QAM
+     - 79, 237, 395, 553
+     - 158, 316, 474
+
+Pilot anchoring and slip detection
+----------------------------------
+
+The known symbols are the pilots and every 16th training symbol (lane 0 and
+lane 16 of a training word). Since the pilot spacing K is at least 16, this
+keeps the known symbols at most K apart across the boundaries between
+training and payload, and each group of 16 lanes holds at most one of them.
+For each known symbol the design forms the exact product
+``w = z * conj(p) * sqrt(2)`` of the symbol before anchoring and the known
+value, and turns it by ``(-j)^A`` with the current anchor quadrant A.
+
+The quadrant of a vector ``(x, y)`` is 0 when ``x >= |y|``, else 1 when
+``y > 0`` and ``y >= |x|``, else 3 when ``y < 0`` and ``|y| >= |x|``, and
+otherwise 2. A history holds the last nine known symbols of each
+polarization with their quadrant and position. Each clock the sum of the
+last M values of w is formed, and once at least M known symbols have entered
+since the last decision, its quadrant k is the decision. A nonzero k is an
+event: A advances by k, the history is emptied, and the known symbols of the
+two words that are in flight at that moment are dropped. One noisy pilot
+therefore cannot declare a slip, and at the QPSK BER 1e-2 point with M = 4
+the mean stays inside 45 degrees.
+
+The first decision after ``seq_cpr_en`` rises sets the initial quadrant and
+is not counted. Every later event is a slip and gives one ``cpr_slip``
+pulse. Slips of both polarizations on the same clock give one pulse.
+
+Slip correction
+---------------
+
+An event with k = 1 comes from an unwrap step of -1, and one with k = 3
+from a step of +1. The correction starts at the oldest known symbol among
+the last M whose own quadrant is k. If the unwrap took a step of the
+matching sign between the known symbol before it and that symbol itself,
+the correction starts at the latest such step. Otherwise, and for k = 2, it
+starts at that known symbol. If no known symbol in the window has quadrant
+k, it starts at the newest one.
+
+The symbols before anchoring pass through a slip buffer of
+``D = 2048/S + 8`` words in ``kb_ram_1r1w``. This covers eight pilot
+intervals of 256 symbols and the detection pipeline. Each event enters a
+queue of eight entries per polarization with its start position and k. At
+the buffer output the head entry is applied to the word that holds its start
+position, from that lane on, and to every later word. At most one entry is
+applied per word, so an entry whose start falls in a word that already
+applied one takes effect from the next word. A full queue adds a new k to
+its newest entry. Bound assertions in ``kb_cpr_slip_checker`` check that no
+entry reaches the output after its start has left the buffer and that the
+queue never has to fold entries.
+
+Lock and phase error
+--------------------
+
+The angle of each anchored w is measured with ``kb_cordic`` (vectoring mode,
+14 bits, 16-bit angle). ``cpr_pherr_high`` pulses on a clock when any pilot
+of either polarization in that word has an angle magnitude above
+``cfg_pherr_bound``. Pilots can arrive faster than one per clock, so the
+pulse marks words, and with K of at least S it marks each pilot. For lock,
+each polarization sums the angle magnitudes of its known symbols in blocks
+of at least 16 and compares the sum with the block count times the bound at
+the end of every block.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Small build (S = 32)
+     - Large build (S = 128)
+   * - ``fr_valid`` to ``cpr_dd_valid``
+     - 28 clocks, measured
+     - 29 clocks, from the stage count
+   * - ``fr_valid`` to ``cpr_valid``
+     - 91 clocks, measured
+     - 44 clocks, from the stage count
+   * - Search front end, stalled by ``fr_valid``
+     - 14 words
+     - 15 words
+   * - Slip buffer
+     - 72 clocks
+     - 24 clocks
+
+The front end holds one prefix register stage for every three levels of the
+lane scan, which is the one difference between the builds. The only loops
+are the unwrap carry (one word), the window running total (one word) and the
+anchor decision, which is made two clocks after its known symbols enter the
+history and turns the known symbols of the following word.
+
+Verification
+------------
+
+The tests compare every output word bit for bit with a NumPy model of the
+arithmetic above, after a reset in mid-traffic. They also compare the
+decision tap with a floating-point rotation and check the corrected symbols
+against the transmitted ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Result
+   * - ``cpr_bps``
+     - QPSK with B = 32 and W = 16, QPSK with B = 8 and W = 32, 16QAM with
+       QPSK training and B = 24, 64QAM with B = 31 and W = 32, each with a
+       phase ramp and phase noise, and pauses in ``fr_valid`` in two of them
+     - Pass. Every word matches, the decision tap is within 0.65 LSB, and at
+       most 0.02% of the symbols are off by more than 45 degrees.
+   * - ``cpr_slip``
+     - 95,520 symbols per polarization of QPSK at Es/N0 7.3 dB with no phase
+       noise and W = 32, a 48 degree phase jump in the payload, and the same
+       jump two symbols after the last pilot of a superframe
+     - Pass. No slip in the long run. Each jump gives one slip, corrected
+       from the unwrap step that caused it. The second is found from the
+       next training.
+
+With W = 16 at Es/N0 7.3 dB the search itself slips about once in 15,000
+symbols. Each such slip is detected and corrected, but W = 32 is the better
+setting at that SNR.

@@ -1,0 +1,188 @@
+Demapper
+========
+
+``kb_dm`` turns the phase-corrected symbols into max-log LLRs and packs the
+payload LLRs for the decoder. Each dimension of a Gray-mapped square
+constellation is demapped on its own. The LLRs are scaled by the inverse of
+the noise power, which is estimated from the pilots and turned into a gain by
+a table, so no divider is needed. Training and pilot symbols are dropped and
+the payload is packed densely, in symbol order and X before Y, into words of
+12S LLRs.
+
+The data path runs on every clock. The noise estimate is the only loop.
+
+Ports
+-----
+
+The ports are those of ``u_dm`` in ``kb_rx``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``seq_dm_en``
+     - in
+     - Enable from the sequencer. The packer starts at the next superframe
+       start after it rises, and drops the partial superframe when it falls.
+   * - ``cfg_format``
+     - in
+     - Latched on the first valid word after reset and on every valid word
+       whose ``cpr_epoch`` differs from the last one latched
+   * - ``cpr_valid`` to ``cpr_ref_y``
+     - in
+     - Words from carrier phase recovery
+   * - ``llr_valid``, ``llr_sof``, ``llr_data``
+     - out
+     - LLR bus as specified in the interface chapter
+   * - ``dm_snr``
+     - out
+     - Noise estimate N, the mean of ``|y - p|^2`` over pilots relative to
+       unit symbol power, unsigned with 16 fraction bits. Es/N0 is
+       ``65536 / dm_snr``.
+   * - ``dm_pilot_bits``
+     - out
+     - Pilot bits in the word two clocks earlier, four per pilot lane (two
+       per polarization)
+   * - ``dm_pilot_errs``
+     - out
+     - Hard-decision errors among those bits
+
+Register fields
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Range
+     - Use
+   * - ``MODE.FORMAT``
+     - 0 to 2
+     - Levels, bits per dimension and packing
+
+LLR arithmetic
+--------------
+
+The LLR of a bit is positive for 0 and counts in units of 1/4 nat. For a
+received part y (12 bits, 9 fraction bits) the arithmetic is as follows,
+where rounding means adding half an LSB and shifting right arithmetically
+and saturating means clipping to the range of the result:
+
+#. The part is scaled to level units, in which the levels are the odd
+   integers: ``T = round(y * K >> 11)``, 14 bits with 8 fraction bits.
+   K is 1448, 3238 or 6636 for QPSK, 16QAM and 64QAM, which is 1/a with 10
+   fraction bits for the level spacing a of 1/sqrt(2), 1/sqrt(10) and
+   1/sqrt(42).
+#. The region is ``i = (T + 256 L) >> 9``, clipped to 0 to L-1, where L is 2,
+   4 or 8 levels per dimension. Region i holds level ``2i - L + 1``.
+#. The product ``u = T * G`` is formed with the gain G (below), which is
+   ``a^2 / N`` with 8 fraction bits.
+#. For bit j of the dimension, ``V = s * u + o * 512 * G`` with the slope s
+   and offset o of the table below, and the LLR is ``V`` rounded by 12 bits
+   and saturated to 8 bits.
+
+For region i, let l0 be the nearest level whose bit j is 0 and l1 the
+nearest level whose bit j is 1. Then ``s = (l0 - l1) / 2`` and
+``o = (l1^2 - l0^2) / 8``, which makes ``4 (s t + 2 o)`` the max-log metric
+in units of ``a^2`` for a part t in level units. The table lists (s, o) per
+region from the most negative level upwards.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format, bit
+     - Regions 0 to L-1
+   * - QPSK, bit 0
+     - (1, 0) (1, 0)
+   * - 16QAM, bit 0
+     - (2, 1) (1, 0) (1, 0) (2, -1)
+   * - 16QAM, bit 1
+     - (-1, -1) (-1, -1) (1, -1) (1, -1)
+   * - 64QAM, bit 0
+     - (4, 6) (3, 3) (2, 1) (1, 0) (1, 0) (2, -1) (3, -3) (4, -6)
+   * - 64QAM, bit 1
+     - (-2, -5) (-1, -2) (-1, -2) (-2, -3) (2, -3) (1, -2) (1, -2) (2, -5)
+   * - 64QAM, bit 2
+     - (-1, -3) (-1, -3) (1, 1) (1, 1) (-1, 1) (-1, 1) (1, -3) (1, -3)
+
+Against a floating-point max-log demapper at the same noise power the result
+differs by at most 1.5 LSB, mostly from the gain table.
+
+Noise estimate and gain
+-----------------------
+
+In each group of 16 lanes the first pilot of each polarization is used. Its
+squared error ``e = (y_re - p_re)^2 + (y_im - p_im)^2``, with the pilot at
+plus or minus 362, is rounded by 2 bits to 16 fraction bits and clipped at
+65535. Per word the errors are summed and counted. Two consecutive words are
+added and update the 24-bit accumulator A, which holds N with 8 more
+fraction bits:
+
+``A = max(0, A + (((sum << 8) - count * A) >> 8))``
+
+with an arithmetic shift. For each pilot this is the average
+``N += (e - N) / 256``. The update
+takes two clocks and runs every second clock, on the words of the two clocks
+before. A resets to 4,194,304 (N = 0.25). ``dm_snr`` is ``A >> 8``. The
+estimate runs whenever words arrive, whatever ``seq_dm_en``.
+
+The gain follows from N in three clocks. With N at least 1, let p be the
+position of its leading one and m the five bits below it. Then
+
+``G = min(65535, round(A2 * R[m] >> (7 + p)))``
+
+with ``R[m] = round(2^21 / (65 + 2m))``, the reciprocal at the middle of the
+mantissa bin with 15 fraction bits, and A2 equal to 32768, 6554 or 1560,
+which is ``a^2`` with 16 fraction bits. All three gains are formed every
+clock and each word takes the one of its own format. A word uses the gain
+derived from the ``dm_snr`` value of the clock before it entered ``kb_dm``.
+
+Packing
+-------
+
+The payload symbols of a word are moved to the front in lane order. Symbol
+j then takes LLRs ``4mj`` to ``4mj + 4m - 1``, with m bits per dimension, in
+the order of the interface chapter (X I bits, X Q bits, Y I bits, Y Q bits).
+The new LLRs follow those held from earlier words, and when 12S or more are
+held the first 12S leave as a word. A word of input brings at most 12S new
+LLRs and fewer than 12S are held, so at most one word leaves per clock and
+the holding register is one word wide.
+
+The first word of a superframe (``cpr_sof``) is training and brings no LLRs.
+On that word the packer flushes what it holds from the previous superframe
+as a word padded with zero LLRs. The first word of each superframe's payload
+carries ``llr_sof``, including a flushed word that is also the first. The
+packer only runs between superframe starts seen with ``seq_dm_en`` high, so
+when the enable rises it waits for the next ``cpr_sof`` and when it falls the
+held LLRs are dropped without a flush.
+
+Bound assertions in ``kb_dm_pack_checker`` check that the fill stays below a
+word, that a flush and a full word never meet on one clock, that a flush
+word brings no payload, that ``llr_sof`` comes only with ``llr_valid`` and
+that nothing leaves after the enable has been low for three clocks.
+
+Latency
+-------
+
+A word's last LLRs leave ``llr_data`` 8 clocks after its ``cpr_valid``, when
+they complete a word. A flush leaves 8 clocks after the next ``cpr_sof``.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Result
+   * - ``dm_pack``
+     - 768 words in QPSK, 16QAM and 64QAM with K of 16, 37, 100 and 256,
+       format changes on the epoch tag, idle clocks, the enable rising and
+       falling inside superframes, and a reset in mid-traffic. Every LLR
+       word, the padding and ``llr_sof`` are compared with the NumPy model,
+       and ``dm_snr``, ``dm_pilot_bits`` and ``dm_pilot_errs`` on every
+       clock.
+     - Pass, 346 words bit-exact, no assertion fired

@@ -1,0 +1,6 @@
+module tb_cpr_slip;
+  cpr_bench #(
+      .S(32),
+      .CASES(3)
+  ) bench ();
+endmodule

@@ -1,0 +1,68 @@
+#!/usr/bin/env python3
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from dm_model import BITS, GRAY, LEVELS, gain_of, symbol_llrs  # noqa: E402
+
+NORM = {0: np.sqrt(2.0), 1: np.sqrt(10.0), 2: np.sqrt(42.0)}
+
+
+def maxlog_error(rng):
+    """Largest gap, in LSB, between the fixed-point LLRs and a floating max-log demapper."""
+    worst = 0.0
+    for fmt in (0, 1, 2):
+        levels = np.array(sorted(GRAY[fmt].values())) / NORM[fmt]
+        labels = {v / NORM[fmt]: k for k, v in GRAY[fmt].items()}
+        for noise in (3000, 12000, 700):
+            gain = gain_of(noise, fmt)
+            n0 = (1 << 24) / NORM[fmt] ** 2 / gain / 256 / 256
+            for _ in range(300):
+                y = rng.uniform(-1.3, 1.3)
+                code = int(np.clip(np.round(y * 512), -2048, 2047))
+                got = symbol_llrs(code, 0, fmt, gain)[: BITS[fmt]]
+                yq = code / 512
+                for b in range(BITS[fmt]):
+                    d = {0: [], 1: []}
+                    for lv in levels:
+                        d[(labels[lv] >> (BITS[fmt] - 1 - b)) & 1].append((yq - lv) ** 2)
+                    want = 4 * (min(d[1]) - min(d[0])) / n0
+                    if abs(want) < 120:
+                        worst = max(worst, abs(got[b] - want))
+    return worst
+
+
+def main():
+    out = Path(sys.argv[1])
+    model = np.load(out / "model.npz")
+    rows = [list(map(int, l.split())) for l in (out / "monitor.txt").read_text().split("\n") if l]
+    mon = np.array(rows)
+    n = len(model["bits"])
+    errors = 0
+
+    # pilot counts appear two clocks after their word
+    if not np.array_equal(mon[2:n + 2, 1], model["bits"]) or not np.array_equal(mon[2:n + 2, 2], model["errs"]):
+        print("pilot counts differ")
+        errors += 1
+
+    # the noise estimate, clock by clock
+    noise = model["noise"][: len(mon)]
+    if not np.array_equal(mon[:, 0], noise):
+        bad = np.nonzero(mon[:, 0] != noise)[0]
+        print(f"dm_snr differs from clock {bad[0]}: {mon[bad[0], 0]} against {noise[bad[0]]}")
+        errors += 1
+    print(f"final dm_snr {mon[-1, 0]}, pilot bit errors {model['errs'].sum()} of {model['bits'].sum()}")
+
+    # the model's arithmetic against a floating-point max-log demapper
+    worst = maxlog_error(np.random.default_rng(3))
+    print(f"fixed-point LLR against floating max-log: worst {worst:.2f} LSB")
+    if worst > 2.0:
+        errors += 1
+    print("PASS" if errors == 0 else "FAIL")
+    return 0 if errors == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,173 @@
+import numpy as np
+
+TAG_PAYLOAD, TAG_PILOT, TAG_TRAIN = 0, 1, 2
+FMT_QPSK, FMT_QAM16, FMT_QAM64 = 0, 1, 2
+BITS = {FMT_QPSK: 1, FMT_QAM16: 2, FMT_QAM64: 3}
+LEVELS = {FMT_QPSK: 2, FMT_QAM16: 4, FMT_QAM64: 8}
+KINV = {FMT_QPSK: 1448, FMT_QAM16: 3238, FMT_QAM64: 6636}
+A2 = {FMT_QPSK: 32768, FMT_QAM16: 6554, FMT_QAM64: 1560}
+GRAY = {
+    FMT_QPSK: {0: 1, 1: -1},
+    FMT_QAM16: {0b00: 3, 0b01: 1, 0b11: -1, 0b10: -3},
+    FMT_QAM64: {0b000: 7, 0b001: 5, 0b011: 3, 0b010: 1, 0b110: -1, 0b111: -3, 0b101: -5, 0b100: -7},
+}
+ACC_RESET = 4194304
+SMOOTH = 8
+
+
+def recip(m):
+    return int(np.floor(2.0 ** 21 / (65 + 2 * m) + 0.5))
+
+
+def coefficients(fmt):
+    """(slope, offset) per region and bit, from the Gray map and the max-log metric."""
+    levels = LEVELS[fmt]
+    m = BITS[fmt]
+    label = {v: k for k, v in GRAY[fmt].items()}
+    table = {}
+    for region in range(levels):
+        lev = 2 * region - levels + 1
+        for b in range(m):
+            bit = (label[lev] >> (m - 1 - b)) & 1
+            other = [v for v, k in label.items() if ((k >> (m - 1 - b)) & 1) != bit]
+            near = min(other, key=lambda v: (abs(v - lev), v))
+            l0, l1 = (lev, near) if bit == 0 else (near, lev)
+            table[(region, b)] = ((l0 - l1) // 2, (l1 * l1 - l0 * l0) // 8)
+    return table
+
+
+COEF = {f: coefficients(f) for f in (FMT_QPSK, FMT_QAM16, FMT_QAM64)}
+
+
+def round_sat(x, shift, width):
+    v = (int(x) + (1 << (shift - 1))) >> shift if shift else int(x)
+    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, v))
+
+
+def gain_of(noise, fmt):
+    n = max(noise, 1)
+    e = n.bit_length() - 1
+    norm = (n << (15 - e)) & 0xFFFF
+    mant = (norm >> 10) & 0x1F
+    prod = A2[fmt] * recip(mant)
+    half = prod >> (6 + e)
+    return min((half + 1) >> 1, 65535)
+
+
+def symbol_llrs(re, im, fmt, gain):
+    """LLRs of one polarization's symbol, I bits then Q bits."""
+    out = []
+    levels = LEVELS[fmt]
+    for y in (re, im):
+        t = round_sat(y * KINV[fmt], 11, 14)
+        region = min(max((t + levels * 256) >> 9, 0), levels - 1)
+        u = t * gain
+        for b in range(BITS[fmt]):
+            slope, offset = COEF[fmt][(region, b)]
+            metric = slope * u + offset * (gain << 9)
+            out.append(round_sat(metric, 12, 8))
+    return out
+
+
+class Stream:
+    """Per-clock inputs: valid, sof, fmt, x/y (lanes complex ints), tag, ref_x, ref_y, en."""
+
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.rows = []
+
+    def add(self, **row):
+        self.rows.append(row)
+
+
+def simulate(stream):
+    lanes = stream.lanes
+    rows = stream.rows
+    clocks = len(rows) + 20
+    groups = lanes // 16
+
+    # pilot statistics, per input entry c
+    e2_sum = np.zeros(clocks + 8, dtype=np.int64)
+    e2_cnt = np.zeros(clocks + 8, dtype=np.int64)
+    bits = []
+    errs = []
+    for c, r in enumerate(rows):
+        s_sum = 0
+        s_cnt = 0
+        nb = 0
+        ne = 0
+        if r["valid"]:
+            for g in range(groups):
+                for i in range(16 * g, 16 * g + 16):
+                    if r["tag"][i] == TAG_PILOT:
+                        for sym, ref in ((r["x"][i], r["ref_x"][i]), (r["y"][i], r["ref_y"][i])):
+                            pr = -362 if ref & 1 else 362
+                            pi = -362 if ref & 2 else 362
+                            sq = (int(sym.real) - pr) ** 2 + (int(sym.imag) - pi) ** 2
+                            s_sum += min((sq + 2) >> 2, 65535)
+                            s_cnt += 1
+                        break
+            for i in range(lanes):
+                if r["tag"][i] == TAG_PILOT:
+                    nb += 4
+                    for sym, ref in ((r["x"][i], r["ref_x"][i]), (r["y"][i], r["ref_y"][i])):
+                        ne += int((sym.real < 0) != bool(ref & 1)) + int((sym.imag < 0) != bool(ref & 2))
+        e2_sum[c + 3] = s_sum
+        e2_cnt[c + 3] = s_cnt
+        bits.append(nb)
+        errs.append(ne)
+
+    # smoothing, clock t: s2 holds entry t-3
+    acc = ACC_RESET
+    noise = np.zeros(clocks + 8, dtype=np.int64)
+    pair_s = pair_c = 0
+    u1 = None
+    for t in range(clocks + 8):
+        noise[t] = acc >> 8
+        if t % 2 == 0:
+            if u1 is not None and t >= 2:
+                s, prod = u1
+                delta = ((s << 8) - prod) >> SMOOTH
+                acc = max(acc + delta, 0)
+            pair_s, pair_c = e2_sum[t], e2_cnt[t]
+        else:
+            u1 = (pair_s + e2_sum[t], (pair_c + e2_cnt[t]) * acc)
+
+    # soft bits per entry, gain of clock c+2 from the noise of clock c-1
+    packed = []
+    fill = []
+    armed = False
+    first = False
+    hold = []
+    for c, r in enumerate(rows):
+        if not r["valid"]:
+            continue
+        fmt = r["fmt"]
+        g = gain_of(int(noise[c - 1]) if c >= 1 else ACC_RESET >> 8, fmt)
+        en = rows[c + 6]["en"] if c + 6 < len(rows) else rows[-1]["en"]
+        llrs = []
+        if r["sof"]:
+            pass
+        for i in range(lanes):
+            if r["tag"][i] == TAG_PAYLOAD:
+                llrs += symbol_llrs(int(r["x"][i].real), int(r["x"][i].imag), fmt, g)
+                llrs += symbol_llrs(int(r["y"][i].real), int(r["y"][i].imag), fmt, g)
+        if not en:
+            armed = False
+            hold = []
+            continue
+        if r["sof"]:
+            if armed and hold:
+                packed.append((first, hold + [0] * (12 * lanes - len(hold))))
+                first = False
+            armed = True
+            first = True
+            hold = []
+            continue
+        if armed:
+            hold = hold + llrs
+            if len(hold) >= 12 * lanes:
+                packed.append((first, hold[: 12 * lanes]))
+                first = False
+                hold = hold[12 * lanes:]
+    return dict(words=packed, noise=noise, bits=bits, errs=errs)

@@ -1,0 +1,243 @@
+module kb_cpr_score #(
+    parameter integer LANES   = 32,
+    parameter integer SYM_W   = 12,
+    parameter integer BPS_C_W = 9,
+    parameter integer ROT_W   = 10,
+    parameter integer SCORE_W = 11
+) (
+    input wire clk,
+    input wire advance,
+    input wire [LANES*2*SYM_W-1:0] sym,
+    input wire [LANES-1:0] known,
+    input wire [1:0] format,
+    input wire [15*BPS_C_W-1:0] bps_cos,
+    input wire [15*BPS_C_W-1:0] bps_sin,
+    output wire [LANES*32*SCORE_W-1:0] score
+);
+
+  `include "kb_enums.vh"
+
+  localparam integer PROD_W = ROT_W + BPS_C_W;
+  localparam integer SUM_W = PROD_W + 1;
+  localparam integer BPS_C_FRAC = BPS_C_W - 2;
+  localparam integer IN_SHIFT = SYM_W - ROT_W + 1;
+  localparam integer DIST_W = 5;
+  localparam integer MAG_W = ROT_W;
+  localparam integer PAIRS = LANES * 15;
+  localparam integer CELLS = LANES * 32;
+
+  // cos(pi/4) in the same scaling as the table
+  localparam signed [BPS_C_W-1:0] COS_EIGHTH = 91;
+
+  // slicer levels and thresholds in units of 2^-6
+  localparam [MAG_W-1:0] LEVEL_QPSK = 45;
+  localparam [MAG_W-1:0] LEVEL_16_IN = 20;
+  localparam [MAG_W-1:0] LEVEL_16_OUT = 61;
+  localparam [MAG_W-1:0] EDGE_16 = 40;
+  localparam [MAG_W-1:0] LEVEL_64_1 = 10;
+  localparam [MAG_W-1:0] LEVEL_64_3 = 30;
+  localparam [MAG_W-1:0] LEVEL_64_5 = 49;
+  localparam [MAG_W-1:0] LEVEL_64_7 = 69;
+  localparam [MAG_W-1:0] EDGE_64_2 = 20;
+  localparam [MAG_W-1:0] EDGE_64_4 = 39;
+  localparam [MAG_W-1:0] EDGE_64_6 = 59;
+  localparam [MAG_W-1:0] DIST_MAX = 31;
+
+  // the search works at 2^-6 with one spare integer bit, so that no rounding
+  // step here can overflow and none needs to saturate
+  /* verilator lint_off UNUSEDSIGNAL */
+  function signed [ROT_W-1:0] round_in;
+    input signed [SYM_W-1:0] value;
+    reg signed [SYM_W:0] sum;
+    begin
+      sum = {value[SYM_W-1], value} + (1 << (IN_SHIFT - 1));
+      round_in = sum[SYM_W:IN_SHIFT];
+    end
+  endfunction
+
+  function signed [ROT_W-1:0] round_cand;
+    input signed [SUM_W-1:0] value;
+    reg signed [SUM_W-1:0] sum;
+    begin
+      sum = value + (1 << (BPS_C_FRAC - 1));
+      round_cand = sum[BPS_C_FRAC+ROT_W-1:BPS_C_FRAC];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // distance to the nearest level, clipped
+  function [DIST_W-1:0] distance;
+    input [ROT_W-1:0] value;
+    input is_known;
+    input [1:0] fmt;
+    reg [MAG_W-1:0] mag;
+    reg [MAG_W-1:0] level;
+    reg [MAG_W-1:0] gap;
+    begin
+      mag = value[ROT_W-1] ? (~value + 1'b1) : value;
+      if (is_known || fmt == FMT_QPSK) level = LEVEL_QPSK;
+      else if (fmt == FMT_QAM16) level = (mag <= EDGE_16) ? LEVEL_16_IN : LEVEL_16_OUT;
+      else if (mag <= EDGE_64_2) level = LEVEL_64_1;
+      else if (mag <= EDGE_64_4) level = LEVEL_64_3;
+      else if (mag <= EDGE_64_6) level = LEVEL_64_5;
+      else level = LEVEL_64_7;
+      gap = (mag >= level) ? (mag - level) : (level - mag);
+      distance = (gap > DIST_MAX) ? DIST_MAX[DIST_W-1:0] : gap[DIST_W-1:0];
+    end
+  endfunction
+
+  // products shared by each pair of angles
+  reg [PAIRS*PROD_W-1:0] score_s2_ac;
+  reg [PAIRS*PROD_W-1:0] score_s2_bs;
+  reg [PAIRS*PROD_W-1:0] score_s2_bc;
+  reg [PAIRS*PROD_W-1:0] score_s2_as;
+  reg [LANES*SUM_W-1:0] score_s2_diag_re;
+  reg [LANES*SUM_W-1:0] score_s2_diag_im;
+  reg [LANES*ROT_W-1:0] score_s2_a;
+  reg [LANES*ROT_W-1:0] score_s2_b;
+  reg [LANES-1:0] score_s2_known;
+  reg [1:0] score_s2_format;
+  integer n;
+  reg signed [ROT_W-1:0] a;
+  reg signed [ROT_W-1:0] b;
+  reg signed [BPS_C_W-1:0] c;
+  reg signed [BPS_C_W-1:0] s;
+  reg signed [ROT_W:0] diff;
+  reg signed [ROT_W:0] total;
+
+  reg [PAIRS*PROD_W-1:0] score_ac;
+  reg [PAIRS*PROD_W-1:0] score_bs;
+  reg [PAIRS*PROD_W-1:0] score_bc;
+  reg [PAIRS*PROD_W-1:0] score_as;
+  reg [LANES*SUM_W-1:0] score_diag_re;
+  reg [LANES*SUM_W-1:0] score_diag_im;
+  reg [LANES*ROT_W-1:0] score_a;
+  reg [LANES*ROT_W-1:0] score_b;
+
+  always @(*) begin
+    for (n = 0; n < LANES; n = n + 1) begin
+      a = round_in(sym[n*2*SYM_W+:SYM_W]);
+      b = round_in(sym[n*2*SYM_W+SYM_W+:SYM_W]);
+      diff = {a[ROT_W-1], a} - {b[ROT_W-1], b};
+      total = {a[ROT_W-1], a} + {b[ROT_W-1], b};
+      score_diag_re[n*SUM_W+:SUM_W] = diff * COS_EIGHTH;
+      score_diag_im[n*SUM_W+:SUM_W] = total * COS_EIGHTH;
+      score_a[n*ROT_W+:ROT_W] = a;
+      score_b[n*ROT_W+:ROT_W] = b;
+    end
+    for (n = 0; n < PAIRS; n = n + 1) begin
+      a = score_a[(n/15)*ROT_W+:ROT_W];
+      b = score_b[(n/15)*ROT_W+:ROT_W];
+      c = bps_cos[(n%15)*BPS_C_W+:BPS_C_W];
+      s = bps_sin[(n%15)*BPS_C_W+:BPS_C_W];
+      score_ac[n*PROD_W+:PROD_W] = a * c;
+      score_bs[n*PROD_W+:PROD_W] = b * s;
+      score_bc[n*PROD_W+:PROD_W] = b * c;
+      score_as[n*PROD_W+:PROD_W] = a * s;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      score_s2_ac <= score_ac;
+      score_s2_bs <= score_bs;
+      score_s2_bc <= score_bc;
+      score_s2_as <= score_as;
+      score_s2_diag_re <= score_diag_re;
+      score_s2_diag_im <= score_diag_im;
+      score_s2_a <= score_a;
+      score_s2_b <= score_b;
+      score_s2_known <= known;
+      score_s2_format <= format;
+    end
+  end
+
+  // candidates, slot h of lane l at cell 32*l+h, slots from -pi/4 upwards
+  reg [CELLS*ROT_W-1:0] score_s3_re;
+  reg [CELLS*ROT_W-1:0] score_s3_im;
+  reg [LANES-1:0] score_s3_known;
+  reg [1:0] score_s3_format;
+  integer h;
+  integer p;
+  integer lane;
+  reg signed [PROD_W-1:0] ac;
+  reg signed [PROD_W-1:0] bs;
+  reg signed [PROD_W-1:0] bc;
+  reg signed [PROD_W-1:0] as;
+  reg signed [SUM_W-1:0] cand_re;
+  reg signed [SUM_W-1:0] cand_im;
+
+  reg [CELLS*ROT_W-1:0] score_cand_re;
+  reg [CELLS*ROT_W-1:0] score_cand_im;
+
+  always @(*) begin
+    for (n = 0; n < CELLS; n = n + 1) begin
+      lane = n / 32;
+      h = n % 32;
+      p = (h < 16) ? 16 - h : h - 16;
+      ac = score_s2_ac[((lane*15)+((p+14)%15))*PROD_W+:PROD_W];
+      bs = score_s2_bs[((lane*15)+((p+14)%15))*PROD_W+:PROD_W];
+      bc = score_s2_bc[((lane*15)+((p+14)%15))*PROD_W+:PROD_W];
+      as = score_s2_as[((lane*15)+((p+14)%15))*PROD_W+:PROD_W];
+      if (h == 0) begin
+        cand_re = score_s2_diag_re[lane*SUM_W+:SUM_W];
+        cand_im = score_s2_diag_im[lane*SUM_W+:SUM_W];
+      end else if (h == 16) begin
+        cand_re = {{(SUM_W - ROT_W) {score_s2_a[lane*ROT_W+ROT_W-1]}}, score_s2_a[lane*ROT_W+:ROT_W]} <<<
+              BPS_C_FRAC;
+        cand_im = {{(SUM_W - ROT_W) {score_s2_b[lane*ROT_W+ROT_W-1]}}, score_s2_b[lane*ROT_W+:ROT_W]} <<<
+              BPS_C_FRAC;
+      end else if (h > 16) begin
+        cand_re = {ac[PROD_W-1], ac} + {bs[PROD_W-1], bs};
+        cand_im = {bc[PROD_W-1], bc} - {as[PROD_W-1], as};
+      end else begin
+        cand_re = {ac[PROD_W-1], ac} - {bs[PROD_W-1], bs};
+        cand_im = {bc[PROD_W-1], bc} + {as[PROD_W-1], as};
+      end
+      score_cand_re[n*ROT_W+:ROT_W] = round_cand(cand_re);
+      score_cand_im[n*ROT_W+:ROT_W] = round_cand(cand_im);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      score_s3_re <= score_cand_re;
+      score_s3_im <= score_cand_im;
+      score_s3_known <= score_s2_known;
+      score_s3_format <= score_s2_format;
+    end
+  end
+
+  // clipped distances, then the squared distance
+  reg [CELLS*DIST_W-1:0] score_s4_dre;
+  reg [CELLS*DIST_W-1:0] score_s4_dim;
+  reg [CELLS*SCORE_W-1:0] score_s5;
+  reg [CELLS*DIST_W-1:0] score_dre;
+  reg [CELLS*DIST_W-1:0] score_dim;
+  reg [CELLS*SCORE_W-1:0] score_square;
+  reg [2*DIST_W-1:0] sq_re;
+  reg [2*DIST_W-1:0] sq_im;
+
+  always @(*) begin
+    for (n = 0; n < CELLS; n = n + 1) begin
+      score_dre[n*DIST_W+:DIST_W] =
+          distance(score_s3_re[n*ROT_W+:ROT_W], score_s3_known[n/32], score_s3_format);
+      score_dim[n*DIST_W+:DIST_W] =
+          distance(score_s3_im[n*ROT_W+:ROT_W], score_s3_known[n/32], score_s3_format);
+      sq_re = score_s4_dre[n*DIST_W+:DIST_W] * score_s4_dre[n*DIST_W+:DIST_W];
+      sq_im = score_s4_dim[n*DIST_W+:DIST_W] * score_s4_dim[n*DIST_W+:DIST_W];
+      score_square[n*SCORE_W+:SCORE_W] = {1'b0, sq_re} + {1'b0, sq_im};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      score_s4_dre <= score_dre;
+      score_s4_dim <= score_dim;
+      score_s5 <= score_square;
+    end
+  end
+
+  assign score = score_s5;
+
+endmodule

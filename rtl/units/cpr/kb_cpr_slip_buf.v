@@ -1,0 +1,213 @@
+module kb_cpr_slip_buf #(
+    parameter integer LANES = 32,
+    parameter integer LOG2_LANES = 5,
+    parameter integer SYM_W = 12,
+    parameter integer POS_W = 16,
+    parameter integer SIDE_W = 6
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire enable,
+    input wire in_valid,
+    input wire in_sof,
+    input wire in_epoch,
+    input wire [POS_W-LOG2_LANES-1:0] in_word,
+    input wire [LANES*2*SYM_W-1:0] in_x,
+    input wire [LANES*2*SYM_W-1:0] in_y,
+    input wire [LANES*SIDE_W-1:0] in_side,
+    input wire event_x_valid,
+    input wire [POS_W-1:0] event_x_start,
+    input wire [1:0] event_x_quadrant,
+    input wire event_y_valid,
+    input wire [POS_W-1:0] event_y_start,
+    input wire [1:0] event_y_quadrant,
+    output reg out_valid,
+    output reg out_sof,
+    output reg out_epoch,
+    output reg [LANES*2*SYM_W-1:0] out_x,
+    output reg [LANES*2*SYM_W-1:0] out_y,
+    output reg [LANES*SIDE_W-1:0] out_side
+);
+
+  localparam integer WORD_W = POS_W - LOG2_LANES;
+  localparam integer SYMS_W = LANES * 2 * SYM_W;
+
+  // long enough for eight pilot intervals of 256 symbols and the detection pipeline
+  localparam integer DELAY = 2048 / LANES + 8;
+  localparam integer AW = (DELAY <= 32) ? 5 : (DELAY <= 64) ? 6 : (DELAY <= 128) ? 7 : 8;
+  localparam integer DW = 2 * SYMS_W + LANES * SIDE_W + WORD_W + 3;
+  localparam integer FIFO_DEPTH = 8;
+  localparam integer FIFO_AW = 3;
+
+  // delay line
+  reg [AW-1:0] slip_wr_addr;
+  reg [AW:0] slip_fill;
+  wire slip_full = slip_fill[AW] | (slip_fill >= DELAY[AW:0]);
+  wire [AW-1:0] slip_rd_addr = slip_wr_addr - DELAY[AW-1:0] + 1'b1;
+  wire [DW-1:0] slip_rd_data;
+  reg slip_rd_ok;
+
+  kb_ram_1r1w #(
+      .AW(AW),
+      .DW(DW)
+  ) u_ram (
+      .clk(clk),
+      .we(1'b1),
+      .waddr(slip_wr_addr),
+      .wdata({in_word, in_side, in_y, in_x, in_epoch, in_sof, in_valid}),
+      .re(1'b1),
+      .raddr(slip_rd_addr),
+      .rdata(slip_rd_data)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_wr_addr <= {AW{1'b0}};
+      slip_fill <= {(AW + 1) {1'b0}};
+      slip_rd_ok <= 1'b0;
+    end else begin
+      slip_wr_addr <= slip_wr_addr + 1'b1;
+      if (!slip_full) begin
+        slip_fill <= slip_fill + 1'b1;
+      end
+      slip_rd_ok <= slip_full | (slip_fill == DELAY[AW:0] - 1'b1);
+    end
+  end
+
+  wire slip_rd_valid = slip_rd_ok & slip_rd_data[0];
+  wire slip_rd_sof = slip_rd_data[1];
+  wire slip_rd_epoch = slip_rd_data[2];
+  wire [SYMS_W-1:0] slip_rd_x = slip_rd_data[3+:SYMS_W];
+  wire [SYMS_W-1:0] slip_rd_y = slip_rd_data[3+SYMS_W+:SYMS_W];
+  wire [LANES*SIDE_W-1:0] slip_rd_side = slip_rd_data[3+2*SYMS_W+:LANES*SIDE_W];
+  wire [WORD_W-1:0] slip_rd_word = slip_rd_data[3+2*SYMS_W+LANES*SIDE_W+:WORD_W];
+
+  // pending corrections per polarization, oldest first
+  wire [2*LANES-1:0] slip_quadrant_x;
+  wire [2*LANES-1:0] slip_quadrant_y;
+
+  genvar p;
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_pol
+      wire push = (p == 0) ? event_x_valid : event_y_valid;
+      wire [POS_W-1:0] start = (p == 0) ? event_x_start : event_y_start;
+      wire [1:0] turn = (p == 0) ? event_x_quadrant : event_y_quadrant;
+      reg [POS_W-1:0] fifo_start[0:FIFO_DEPTH-1];
+      reg [1:0] fifo_turn[0:FIFO_DEPTH-1];
+      reg [FIFO_AW:0] fifo_count;
+      reg [FIFO_AW-1:0] fifo_rd;
+      reg [FIFO_AW-1:0] fifo_wr;
+      reg [1:0] applied;
+
+      wire fifo_any = fifo_count != {(FIFO_AW + 1) {1'b0}};
+      wire fifo_is_full = fifo_count[FIFO_AW];
+      wire [WORD_W-1:0] head_word = fifo_start[fifo_rd][POS_W-1:LOG2_LANES];
+      wire [LOG2_LANES-1:0] head_lane = fifo_start[fifo_rd][LOG2_LANES-1:0];
+      wire [WORD_W-1:0] ahead = head_word - slip_rd_word;
+      wire same_word = ahead == {WORD_W{1'b0}};
+      wire passed = ahead[WORD_W-1];
+      wire hit = slip_rd_valid & fifo_any & (same_word | passed);
+      wire pop = hit;
+      wire [FIFO_AW-1:0] last = fifo_wr - 1'b1;
+
+      genvar i;
+      for (i = 0; i < LANES; i = i + 1) begin : g_lane
+        wire from_here = hit & (passed | (i >= head_lane));
+        wire [1:0] total = applied + (from_here ? fifo_turn[fifo_rd] : 2'd0);
+        if (p == 0) begin : g_x
+          assign slip_quadrant_x[2*i+:2] = total;
+        end else begin : g_y
+          assign slip_quadrant_y[2*i+:2] = total;
+        end
+      end
+
+      // a full queue folds the new turn into its newest entry
+      always @(posedge clk) begin
+        if (push && !(fifo_is_full && !pop)) begin
+          fifo_start[fifo_wr] <= start;
+          fifo_turn[fifo_wr]  <= turn;
+        end else if (push) begin
+          fifo_turn[last] <= fifo_turn[last] + turn;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fifo_count <= {(FIFO_AW + 1) {1'b0}};
+          fifo_rd <= {FIFO_AW{1'b0}};
+          fifo_wr <= {FIFO_AW{1'b0}};
+          applied <= 2'd0;
+        end else if (!enable) begin
+          fifo_count <= {(FIFO_AW + 1) {1'b0}};
+          fifo_rd <= {FIFO_AW{1'b0}};
+          fifo_wr <= {FIFO_AW{1'b0}};
+          applied <= 2'd0;
+        end else begin
+          if (pop) begin
+            fifo_rd <= fifo_rd + 1'b1;
+            applied <= applied + fifo_turn[fifo_rd];
+          end
+          if (push && !(fifo_is_full && !pop)) begin
+            fifo_wr <= fifo_wr + 1'b1;
+          end
+          if ((push && !(fifo_is_full && !pop)) && !pop) begin
+            fifo_count <= fifo_count + 1'b1;
+          end else if (!(push && !(fifo_is_full && !pop)) && pop) begin
+            fifo_count <= fifo_count - 1'b1;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // quarter-turn rotation by (-j)^q, saturating the one value that has no negative
+  function [2*SYM_W-1:0] turn_back;
+    input [2*SYM_W-1:0] value;
+    input [1:0] q;
+    reg [SYM_W-1:0] re;
+    reg [SYM_W-1:0] im;
+    reg [SYM_W-1:0] neg_re;
+    reg [SYM_W-1:0] neg_im;
+    begin
+      re = value[SYM_W-1:0];
+      im = value[2*SYM_W-1:SYM_W];
+      neg_re = (re == {1'b1, {(SYM_W - 1) {1'b0}}}) ? {1'b0, {(SYM_W - 1) {1'b1}}} : -re;
+      neg_im = (im == {1'b1, {(SYM_W - 1) {1'b0}}}) ? {1'b0, {(SYM_W - 1) {1'b1}}} : -im;
+      case (q)
+        2'd0: turn_back = {im, re};
+        2'd1: turn_back = {neg_re, im};
+        2'd2: turn_back = {neg_im, neg_re};
+        default: turn_back = {re, neg_im};
+      endcase
+    end
+  endfunction
+
+  genvar j;
+  generate
+    for (j = 0; j < LANES; j = j + 1) begin : g_out
+      always @(posedge clk) begin
+        out_x[j*2*SYM_W+:2*SYM_W] <= turn_back(
+            slip_rd_x[j*2*SYM_W+:2*SYM_W], slip_quadrant_x[2*j+:2]
+        );
+        out_y[j*2*SYM_W+:2*SYM_W] <= turn_back(
+            slip_rd_y[j*2*SYM_W+:2*SYM_W], slip_quadrant_y[2*j+:2]
+        );
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    out_side  <= slip_rd_side;
+    out_sof   <= slip_rd_sof;
+    out_epoch <= slip_rd_epoch;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= slip_rd_valid;
+    end
+  end
+
+endmodule

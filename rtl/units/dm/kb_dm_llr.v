@@ -1,0 +1,238 @@
+module kb_dm_llr #(
+    parameter integer LANES  = 32,
+    parameter integer SYM_W  = 12,
+    parameter integer LLR_W  = 8,
+    parameter integer GAIN_W = 16
+) (
+    input wire clk,
+    input wire [LANES*2*SYM_W-1:0] in_x,
+    input wire [LANES*2*SYM_W-1:0] in_y,
+    input wire [1:0] in_format,
+    input wire [3*GAIN_W-1:0] gain,
+    output reg [LANES*12*LLR_W-1:0] llr
+);
+
+  `include "kb_enums.vh"
+
+  localparam integer DIMS = LANES * 4;
+  localparam integer T_W = 14;
+  localparam integer KINV_W = 14;
+  localparam integer T_SHIFT = 11;
+  localparam integer U_W = T_W + GAIN_W + 1;
+  localparam integer V_W = U_W + 5;
+  localparam integer LLR_SHIFT = 12;
+
+  // 1/a per format, 10 fraction bits
+  localparam [KINV_W-1:0] KINV_QPSK = 1448;
+  localparam [KINV_W-1:0] KINV_16 = 3238;
+  localparam [KINV_W-1:0] KINV_64 = 6636;
+
+  // dimension d of lane l: 0 x re, 1 x im, 2 y re, 3 y im
+  wire [DIMS*T_W-1:0] llr_t;
+  reg [1:0] llr_s2_format;
+  reg [DIMS*T_W-1:0] llr_s2_t;
+  reg [KINV_W-1:0] llr_kinv;
+  reg [DIMS*(SYM_W+KINV_W+1)-1:0] llr_product;
+  reg signed [SYM_W-1:0] value;
+  integer n;
+
+  always @(*) begin
+    case (in_format)
+      FMT_QPSK:  llr_kinv = KINV_QPSK;
+      FMT_QAM16: llr_kinv = KINV_16;
+      default:   llr_kinv = KINV_64;
+    endcase
+    for (n = 0; n < DIMS; n = n + 1) begin
+      if (n % 4 < 2) value = in_x[(n/4)*2*SYM_W+(n%2)*SYM_W+:SYM_W];
+      else value = in_y[(n/4)*2*SYM_W+(n%2)*SYM_W+:SYM_W];
+      llr_product[n*(SYM_W+KINV_W+1)+:SYM_W+KINV_W+1] = value * $signed({1'b0, llr_kinv});
+    end
+  end
+
+  genvar k;
+  generate
+    for (k = 0; k < DIMS; k = k + 1) begin : g_level
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire sat;
+      /* verilator lint_on UNUSEDSIGNAL */
+      kb_round_sat #(
+          .IN_W (SYM_W + KINV_W + 1),
+          .OUT_W(T_W),
+          .SHIFT(T_SHIFT)
+      ) u_round (
+          .din (llr_product[k*(SYM_W+KINV_W+1)+:SYM_W+KINV_W+1]),
+          .dout(llr_t[k*T_W+:T_W]),
+          .sat (sat)
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    llr_s2_t <= llr_t;
+    llr_s2_format <= in_format;
+  end
+
+  // region and the product with the gain
+  reg [DIMS*U_W-1:0] llr_u;
+  reg [DIMS*3-1:0] llr_region;
+  reg [DIMS*U_W-1:0] llr_s3_u;
+  reg [DIMS*3-1:0] llr_s3_region;
+  reg [1:0] llr_s3_format;
+  reg [GAIN_W-1:0] llr_s3_gain;
+  reg [GAIN_W-1:0] llr_gain;
+  reg signed [T_W-1:0] t;
+  reg signed [T_W+1:0] shifted;
+
+  always @(*) begin
+    llr_gain = gain[llr_s2_format*GAIN_W+:GAIN_W];
+    for (n = 0; n < DIMS; n = n + 1) begin
+      t = llr_s2_t[n*T_W+:T_W];
+      llr_u[n*U_W+:U_W] = t * $signed({1'b0, llr_gain});
+      case (llr_s2_format)
+        FMT_QPSK:  shifted = ($signed({t[T_W-1], t[T_W-1], t}) + 16'sd512) >>> 9;
+        FMT_QAM16: shifted = ($signed({t[T_W-1], t[T_W-1], t}) + 16'sd1024) >>> 9;
+        default:   shifted = ($signed({t[T_W-1], t[T_W-1], t}) + 16'sd2048) >>> 9;
+      endcase
+      if (shifted < 0) llr_region[n*3+:3] = 3'd0;
+      else if (llr_s2_format == FMT_QPSK && shifted > 1) llr_region[n*3+:3] = 3'd1;
+      else if (llr_s2_format == FMT_QAM16 && shifted > 3) llr_region[n*3+:3] = 3'd3;
+      else if (shifted > 7) llr_region[n*3+:3] = 3'd7;
+      else llr_region[n*3+:3] = shifted[2:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    llr_s3_u <= llr_u;
+    llr_s3_region <= llr_region;
+    llr_s3_format <= llr_s2_format;
+    llr_s3_gain <= llr_gain;
+  end
+
+  // slope and offset of each bit's max-log metric, per format, region and bit
+  function [7:0] coef;
+    input [1:0] fmt;
+    input [2:0] region;
+    input [1:0] bit_index;
+    reg signed [3:0] slope;
+    reg signed [3:0] offset;
+    begin
+      slope  = 4'sd0;
+      offset = 4'sd0;
+      case (fmt)
+        FMT_QPSK: begin
+          slope = 4'sd1;
+        end
+        FMT_QAM16: begin
+          case ({
+            region[1:0], bit_index[0]
+          })
+            3'b000:  {slope, offset} = {4'sd2, 4'sd1};
+            3'b001:  {slope, offset} = {-4'sd1, -4'sd1};
+            3'b010:  {slope, offset} = {4'sd1, 4'sd0};
+            3'b011:  {slope, offset} = {-4'sd1, -4'sd1};
+            3'b100:  {slope, offset} = {4'sd1, 4'sd0};
+            3'b101:  {slope, offset} = {4'sd1, -4'sd1};
+            3'b110:  {slope, offset} = {4'sd2, -4'sd1};
+            default: {slope, offset} = {4'sd1, -4'sd1};
+          endcase
+        end
+        default: begin
+          case ({
+            region, bit_index
+          })
+            5'b000_00: {slope, offset} = {4'sd4, 4'sd6};
+            5'b000_01: {slope, offset} = {-4'sd2, -4'sd5};
+            5'b000_10: {slope, offset} = {-4'sd1, -4'sd3};
+            5'b001_00: {slope, offset} = {4'sd3, 4'sd3};
+            5'b001_01: {slope, offset} = {-4'sd1, -4'sd2};
+            5'b001_10: {slope, offset} = {-4'sd1, -4'sd3};
+            5'b010_00: {slope, offset} = {4'sd2, 4'sd1};
+            5'b010_01: {slope, offset} = {-4'sd1, -4'sd2};
+            5'b010_10: {slope, offset} = {4'sd1, 4'sd1};
+            5'b011_00: {slope, offset} = {4'sd1, 4'sd0};
+            5'b011_01: {slope, offset} = {-4'sd2, -4'sd3};
+            5'b011_10: {slope, offset} = {4'sd1, 4'sd1};
+            5'b100_00: {slope, offset} = {4'sd1, 4'sd0};
+            5'b100_01: {slope, offset} = {4'sd2, -4'sd3};
+            5'b100_10: {slope, offset} = {-4'sd1, 4'sd1};
+            5'b101_00: {slope, offset} = {4'sd2, -4'sd1};
+            5'b101_01: {slope, offset} = {4'sd1, -4'sd2};
+            5'b101_10: {slope, offset} = {-4'sd1, 4'sd1};
+            5'b110_00: {slope, offset} = {4'sd3, -4'sd3};
+            5'b110_01: {slope, offset} = {4'sd1, -4'sd2};
+            5'b110_10: {slope, offset} = {4'sd1, -4'sd3};
+            5'b111_00: {slope, offset} = {4'sd4, -4'sd6};
+            5'b111_01: {slope, offset} = {4'sd2, -4'sd5};
+            default:   {slope, offset} = {4'sd1, -4'sd3};
+          endcase
+        end
+      endcase
+      coef = {offset, slope};
+    end
+  endfunction
+
+  // llr = (slope * u + offset * 512 * gain) / 2^12, rounded and saturated
+  // metric 3*d+b is bit b of dimension d, and the format places it
+  reg [DIMS*3*V_W-1:0] llr_all;
+  reg [LANES*12*V_W-1:0] llr_metric;
+  reg [LANES*12-1:0] llr_used;
+  reg [7:0] pair;
+  reg signed [3:0] slope;
+  reg signed [3:0] offset;
+  integer lane;
+  integer pos;
+  /* verilator lint_off UNUSEDSIGNAL */
+  integer bit_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    for (n = 0; n < DIMS * 3; n = n + 1) begin
+      bit_index = n % 3;
+      pair = coef(llr_s3_format, llr_s3_region[(n/3)*3+:3], bit_index[1:0]);
+      slope = pair[3:0];
+      offset = pair[7:4];
+      llr_all[n*V_W+:V_W] = slope * $signed(llr_s3_u[(n/3)*U_W+:U_W]) +
+          offset * $signed({1'b0, llr_s3_gain, 9'd0});
+    end
+    for (n = 0; n < LANES * 12; n = n + 1) begin
+      lane = n / 12;
+      pos  = n % 12;
+      case (llr_s3_format)
+        FMT_QPSK: begin
+          llr_metric[n*V_W+:V_W] = llr_all[(lane*12+(pos%4)*3)*V_W+:V_W];
+          llr_used[n] = pos < 4;
+        end
+        FMT_QAM16: begin
+          llr_metric[n*V_W+:V_W] = llr_all[(lane*12+(pos/2)%4*3+pos%2)*V_W+:V_W];
+          llr_used[n] = pos < 8;
+        end
+        default: begin
+          llr_metric[n*V_W+:V_W] = llr_all[(lane*12+pos)*V_W+:V_W];
+          llr_used[n] = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  generate
+    for (k = 0; k < LANES * 12; k = k + 1) begin : g_llr
+      wire [LLR_W-1:0] rounded;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire sat;
+      /* verilator lint_on UNUSEDSIGNAL */
+      kb_round_sat #(
+          .IN_W (V_W),
+          .OUT_W(LLR_W),
+          .SHIFT(LLR_SHIFT)
+      ) u_round (
+          .din (llr_metric[k*V_W+:V_W]),
+          .dout(rounded),
+          .sat (sat)
+      );
+      always @(posedge clk) begin
+        llr[k*LLR_W+:LLR_W] <= llr_used[k] ? rounded : {LLR_W{1'b0}};
+      end
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,217 @@
+module kb_dm_pack #(
+    parameter integer LANES = 32,
+    parameter integer LLR_W = 8
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire enable,
+    input wire in_valid,
+    input wire in_sof,
+    input wire [1:0] in_format,
+    input wire [LANES-1:0] in_payload,
+    input wire [LANES*12*LLR_W-1:0] in_llr,
+    output reg llr_valid,
+    output reg llr_sof,
+    output reg [LANES*12*LLR_W-1:0] llr_data
+);
+
+  `include "kb_enums.vh"
+
+  localparam integer DROPS = LANES / 16;
+  localparam integer SYM_LLR_W = 12 * LLR_W;
+  localparam integer UNIT_W = 4 * LLR_W;
+  localparam integer UNITS = 3 * LANES;
+  localparam integer WORD_W = UNITS * UNIT_W;
+  localparam integer COUNT_W = 9;
+  localparam integer RANK_W = 8;
+
+  // payload symbols to the front, in order
+  reg [LANES*SYM_LLR_W-1:0] pack_compact;
+  reg [RANK_W-1:0] pack_rank[0:LANES];
+  integer i;
+  integer j;
+  integer d;
+
+  always @(*) begin
+    pack_rank[0] = {RANK_W{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      pack_rank[i+1] = pack_rank[i] + {{(RANK_W - 1) {1'b0}}, in_payload[i]};
+    end
+    for (j = 0; j < LANES; j = j + 1) begin
+      pack_compact[j*SYM_LLR_W+:SYM_LLR_W] = {SYM_LLR_W{1'b0}};
+      for (d = 0; d <= DROPS; d = d + 1) begin
+        if (j + d < LANES) begin
+          if (in_payload[j+d] && pack_rank[j+d] == j[RANK_W-1:0]) begin
+            pack_compact[j*SYM_LLR_W+:SYM_LLR_W] = in_llr[(j+d)*SYM_LLR_W+:SYM_LLR_W];
+          end
+        end
+      end
+    end
+  end
+
+  reg pack_p1_valid;
+  reg pack_p1_sof;
+  reg [1:0] pack_p1_format;
+  reg [RANK_W-1:0] pack_p1_symbols;
+  reg [LANES*SYM_LLR_W-1:0] pack_p1_llr;
+
+  always @(posedge clk) begin
+    pack_p1_sof <= in_sof;
+    pack_p1_format <= in_format;
+    pack_p1_symbols <= pack_rank[LANES];
+    pack_p1_llr <= pack_compact;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_p1_valid <= 1'b0;
+    end else begin
+      pack_p1_valid <= in_valid;
+    end
+  end
+
+  // dense layout: symbol j of m bits per dimension takes units m*j to m*j+m-1
+  reg [WORD_W-1:0] pack_dense;
+  reg [WORD_W-1:0] pack_dense_qpsk;
+  reg [WORD_W-1:0] pack_dense_16;
+  reg [WORD_W-1:0] pack_dense_64;
+
+  always @(*) begin
+    for (i = 0; i < UNITS; i = i + 1) begin
+      pack_dense_qpsk[i*UNIT_W+:UNIT_W] = (i < LANES) ? pack_p1_llr[(i%LANES)*SYM_LLR_W+:UNIT_W] :
+          {UNIT_W{1'b0}};
+      pack_dense_16[i*UNIT_W+:UNIT_W] = (i < 2 * LANES) ?
+          pack_p1_llr[((i/2)%LANES)*SYM_LLR_W+(i%2)*UNIT_W+:UNIT_W] : {UNIT_W{1'b0}};
+      pack_dense_64[i*UNIT_W+:UNIT_W] = pack_p1_llr[(i/3)*SYM_LLR_W+(i%3)*UNIT_W+:UNIT_W];
+    end
+    case (pack_p1_format)
+      FMT_QPSK:  pack_dense = pack_dense_qpsk;
+      FMT_QAM16: pack_dense = pack_dense_16;
+      default:   pack_dense = pack_dense_64;
+    endcase
+  end
+
+  reg pack_p2_valid;
+  reg pack_p2_sof;
+  reg [COUNT_W-1:0] pack_p2_units;
+  reg [WORD_W-1:0] pack_p2_dense;
+
+  always @(posedge clk) begin
+    pack_p2_sof <= pack_p1_sof;
+    pack_p2_units <= {{(COUNT_W - RANK_W) {1'b0}}, pack_p1_symbols} * ((pack_p1_format == FMT_QPSK) ? 9'd1 :
+        (pack_p1_format == FMT_QAM16) ? 9'd2 : 9'd3);
+    pack_p2_dense <= pack_dense;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_p2_valid <= 1'b0;
+    end else begin
+      pack_p2_valid <= pack_p1_valid;
+    end
+  end
+
+  // fill level in units of four LLRs, and what the merge stage does next
+  reg pack_armed;
+  reg [COUNT_W-1:0] pack_fill;
+  wire [COUNT_W:0] pack_total = {1'b0, pack_fill} + {1'b0, pack_p2_units};
+  wire pack_full = pack_total >= UNITS[COUNT_W:0];
+  wire pack_word = pack_p2_valid & enable;
+  wire pack_start = pack_word & pack_p2_sof;
+  wire pack_flush = pack_start & pack_armed & (pack_fill != {COUNT_W{1'b0}});
+  wire pack_add = pack_word & ~pack_p2_sof & pack_armed;
+  wire pack_emit = pack_add & pack_full;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_armed <= 1'b0;
+      pack_fill  <= {COUNT_W{1'b0}};
+    end else if (!enable) begin
+      pack_armed <= 1'b0;
+      pack_fill  <= {COUNT_W{1'b0}};
+    end else if (pack_start) begin
+      pack_armed <= 1'b1;
+      pack_fill  <= {COUNT_W{1'b0}};
+    end else if (pack_add) begin
+      pack_fill <= pack_emit ? (pack_total[COUNT_W-1:0] - UNITS[COUNT_W-1:0]) : pack_total[COUNT_W-1:0];
+    end
+  end
+
+  // place the new units after those already held
+  reg [2*WORD_W-1:0] pack_wide;
+
+  always @(*) begin
+    pack_wide[WORD_W-1:0] = pack_p2_dense;
+    for (i = 0; i < UNITS; i = i + 1) begin
+      pack_wide[WORD_W+i*UNIT_W+:UNIT_W] = {UNIT_W{1'b0}};
+    end
+  end
+
+  wire [2*WORD_W-1:0] pack_shifted = pack_wide << (pack_fill * UNIT_W);
+
+  reg [2*WORD_W-1:0] pack_p3_shifted;
+  reg pack_p3_flush;
+  reg pack_p3_add;
+  reg pack_p3_emit;
+  reg pack_p3_start;
+  reg pack_p3_clear;
+
+  always @(posedge clk) begin
+    pack_p3_shifted <= pack_shifted;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_p3_flush <= 1'b0;
+      pack_p3_add   <= 1'b0;
+      pack_p3_emit  <= 1'b0;
+      pack_p3_start <= 1'b0;
+      pack_p3_clear <= 1'b0;
+    end else begin
+      pack_p3_flush <= pack_flush;
+      pack_p3_add   <= pack_add;
+      pack_p3_emit  <= pack_emit;
+      pack_p3_start <= pack_start;
+      pack_p3_clear <= ~enable | (pack_start & ~pack_flush);
+    end
+  end
+
+  // merge, emit and keep the rest, which is zero above its fill level
+  reg [WORD_W-1:0] pack_hold;
+  reg pack_first;
+  wire [WORD_W-1:0] pack_merged = pack_hold | pack_p3_shifted[WORD_W-1:0];
+
+  always @(posedge clk) begin
+    if (pack_p3_clear || pack_p3_flush) begin
+      for (i = 0; i < UNITS; i = i + 1) begin
+        pack_hold[i*UNIT_W+:UNIT_W] <= {UNIT_W{1'b0}};
+      end
+    end else if (pack_p3_emit) begin
+      pack_hold <= pack_p3_shifted[2*WORD_W-1:WORD_W];
+    end else if (pack_p3_add) begin
+      pack_hold <= pack_merged;
+    end
+    if (pack_p3_flush) begin
+      llr_data <= pack_hold;
+    end else if (pack_p3_emit) begin
+      llr_data <= pack_merged;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_valid <= 1'b0;
+      llr_sof <= 1'b0;
+      pack_first <= 1'b0;
+    end else begin
+      llr_valid <= pack_p3_flush | pack_p3_emit;
+      llr_sof   <= (pack_p3_flush | pack_p3_emit) & pack_first;
+      if (pack_p3_start) begin
+        pack_first <= 1'b1;
+      end else if (pack_p3_emit) begin
+        pack_first <= 1'b0;
+      end
+    end
+  end
+
+endmodule
