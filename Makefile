@@ -38,7 +38,8 @@ unit:
 unit-tests:
 	@mkdir -p $(BUILD)/unit
 	@rm -f $(BUILD)/unit/results.txt
-	@for t in $(UNIT_TESTS); do bash dv/run_unit.sh $$t $(BUILD)/unit $(SEED) || true; done
+	@printf '%s\n' $(UNIT_TESTS) | VERILATOR_JOBS=2 xargs -P $(JOBS) -I{} \
+		sh -c 'bash dv/run_unit.sh {} $(BUILD)/unit $(SEED) || true'
 
 top-tests:
 	@$(MAKE) -C dv/tb BUILD=$(abspath $(BUILD))/top SYMS=32 run

@@ -1,3 +1,5 @@
+// every including module uses a subset of these names
+/* verilator lint_off UNUSEDPARAM */
 // included inside a module body after its SYMS_PER_CLK parameter
 localparam integer S = SYMS_PER_CLK;
 localparam integer LOG2_S = (S == 128) ? 7 : (S == 64) ? 6 : (S == 32) ? 5 : (S == 16) ? 4 : 3;
@@ -14,3 +16,4 @@ localparam integer CD_MAX_PSNM = (S == 32) ? 12000 : 5000;
 // phase per bin squared and ps/nm, in 2^-40 turn, at 1550 nm and 192 MHz bins
 localparam integer CD_PHASE_W = 40;
 localparam integer CD_BETA = 162411;
+/* verilator lint_on UNUSEDPARAM */

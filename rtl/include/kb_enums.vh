@@ -1,3 +1,5 @@
+// every including module uses a subset of these names
+/* verilator lint_off UNUSEDPARAM */
 // modulation formats
 localparam [1:0] FMT_QPSK = 2'd0;
 localparam [1:0] FMT_QAM16 = 2'd1;
@@ -39,3 +41,4 @@ localparam integer CAUSE_FARROW_SAT = 7;
 localparam integer CAUSE_SAT = 8;
 localparam integer CAUSE_CD_NEG = 9;
 localparam integer NUM_CAUSES = 10;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,3 +1,5 @@
+// every including module uses a subset of these names
+/* verilator lint_off UNUSEDPARAM */
 // sample and symbol words
 localparam integer ADC_W = 8;
 localparam integer SAMP_W = 12;
@@ -28,3 +30,4 @@ localparam integer APB_DW = 32;
 localparam integer EPOCH_W = 1;
 localparam integer TAG_W = 2;
 localparam integer REF_W = 2;
+/* verilator lint_on UNUSEDPARAM */

@@ -45,7 +45,6 @@ module kb_rx #(
   wire core_rst_n;
   wire ctl_epoch;
   wire [1:0] cfg_format;
-  wire cfg_track_rde;
   wire signed [17:0] cfg_cd_psnm;
   wire [8:0] cfg_pilot_k;
   wire [11:0] cfg_sf_words;
@@ -187,7 +186,6 @@ module kb_rx #(
       .core_rst_n(core_rst_n),
       .ctl_epoch(ctl_epoch),
       .cfg_format(cfg_format),
-      .cfg_track_rde(cfg_track_rde),
       .cfg_cd_psnm(cfg_cd_psnm),
       .cfg_pilot_k(cfg_pilot_k),
       .cfg_sf_words(cfg_sf_words),
@@ -352,8 +350,10 @@ module kb_rx #(
       .cfg_format(cfg_format),
       .cfg_eq_taps(cfg_eq_taps),
       .cfg_mu(cfg_mu),
+      .cfg_mu_dd(cfg_mu_dd),
       .cfg_nu(cfg_nu),
       .cfg_cma_conv(cfg_cma_conv),
+      .cfg_cons_period(cfg_cons_period),
       .cfg_fft_err(cfg_fft_err),
       .seq_ea_mode(seq_ea_mode),
       .seq_ea_seed(seq_ea_seed),

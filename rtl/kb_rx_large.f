@@ -1,0 +1,3 @@
+-Irtl/include
+-GSYMS_PER_CLK=128
+-f rtl/kb_rx.f
