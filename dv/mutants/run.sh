@@ -1,0 +1,38 @@
+#!/usr/bin/env bash
+# applies each mutant of the table to a copy of the tree and runs its test
+set -u
+table=dv/mutants/mutants.tsv
+out=${1:-build/mutants}
+mkdir -p "$out"
+: >"$out/results.txt"
+
+run_one() {
+  id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 out=$7
+  copy=$out/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv Makefile "$copy"/
+  if ! python3 dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new"; then
+    echo "$id NOT_APPLIED" >>"$out/results.txt"
+    return
+  fi
+  for one in ${test//,/ }; do
+    if ! (cd "$copy" && bash dv/run_unit.sh "$one" build/unit 1 >/dev/null 2>&1); then
+      echo "$id KILLED $one" >>"$out/results.txt"
+      rm -rf "$copy"
+      return
+    fi
+  done
+  echo "$id SURVIVED $test" >>"$out/results.txt"
+  rm -rf "$copy"
+}
+export -f run_one
+
+grep -v '^#' "$table" | while IFS=$'\t' read -r id kind file line old new test; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$out"
+done | xargs -0 -n 7 -P "$(nproc)" bash -c 'run_one "$@"' _
+
+sort "$out/results.txt"
+killed=$(grep -c KILLED "$out/results.txt")
+survived=$(grep -c SURVIVED "$out/results.txt")
+echo "mutants: $killed killed, $survived survived"
