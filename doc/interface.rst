@@ -555,7 +555,7 @@ as 2^-value, so a larger value is a smaller gain.
      -
      - BPS_WIN
      - 13:8
-     - 16
+     - 32
      - 4 to 32
    * -
      -

@@ -190,7 +190,9 @@ Accuracy
 
 The error is measured against ``numpy.fft`` with the same scaling, on
 every component of every bin, in output LSB. Blocks that are meant to
-saturate are left out. The bounds below are checked by the unit tests.
+saturate are left out. The bounds below are checked by the unit tests. They
+were set at about 1.3 times the first measured errors rather than derived
+from a rounding-noise analysis.
 
 .. list-table::
    :header-rows: 1

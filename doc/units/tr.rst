@@ -296,14 +296,11 @@ While the synthesizer has not yet caught up, the inner loop follows a clock
 offset without slipping up to ``g 2^(-7 - cfg_tr_kp) / 64``, which is 30 to
 61 ppm at the defaults. Beyond that the interpolator slips cycles, but the mean
 pull of the slipping loop drives the delay towards the correct limit and the
-outer integrator then moves the synthesizer. A nonlinear simulation of the
-loop (sinusoidal detector with block noise, delay saturation, the 64-clock
-synthesizer lag, the 16-clock word update and the delays above) acquires
-every trial up to plus or minus 120 ppm within 18,000 clocks at the
-defaults, and fails from 140 ppm, where the beat period approaches the loop
-delay. The pull-in range is therefore plus or minus 120 ppm with the
-testbench synthesizer model. The synthesizer word itself spans plus or minus
-1953 ppm.
+outer integrator then moves the synthesizer. The pull-in range stated for the
+testbench synthesizer model is plus or minus 100 ppm, the largest offset that
+the ``tr_loop`` unit test (``make unit T=tr_loop``) acquires. Larger offsets
+have not been simulated in the project. The synthesizer word itself spans
+plus or minus 1953 ppm.
 
 Registers
 ---------

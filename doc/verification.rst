@@ -1,0 +1,419 @@
+Verification
+============
+
+The receiver is verified at its ports by a C++ testbench built around the
+Verilator model of ``kb_rx``. The testbench and the reference models are
+written from the interface chapter, the register map and the unit chapters,
+without reference to the RTL. Where the two disagree, the specification
+decides which is fixed.
+
+Testbench
+---------
+
+The testbench drives both clock domains from one event loop in picoseconds.
+``clk`` has a period of 2,604 ps. ``pclk`` has a period of 9,973 ps by
+default, asynchronous to ``clk`` and starting 331 ps after it, and any other
+period can be given with ``+pclk_ps``. Inputs are driven just after the
+rising edge of their clock and outputs are sampled just before it. With
+``+trace=N`` a test logs STATUS, IRQ_STATUS and the timing, frequency and
+SNR monitors every N clocks while it waits for tracking.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - Source
+     - Behaviour
+   * - Transmitter
+     - ``dv/tb/channel.cpp``
+     - Random data bits, the superframe of the interface chapter with the
+       training and pilot LFSRs, Gray mapping, root-raised-cosine shaping
+       with roll-off 0.1 over 64 symbols at four samples per symbol. The
+       frame configuration can change at a chosen superframe.
+   * - Channel
+     - ``dv/tb/channel.cpp``
+     - Dispersion, DGD between two random SOPs, SOP rotation, laser phase
+       noise and frequency offset, applied in that order. Swapped
+       polarizations and a spectrally inverted front end are options.
+   * - ADC
+     - ``dv/tb/channel.cpp``
+     - Four lanes sampled by a 32-tap Kaiser-windowed sinc interpolator at
+       times set by the clock offset and the synthesizer, a delay per lane,
+       white Gaussian noise per lane, and rounding to 8 bits with clipping.
+   * - Synthesizer
+     - ``dv/tb/sim.cpp``
+     - Takes ``synth_word`` on ``synth_valid`` and follows it with a
+       first-order lag of 64 clocks.
+   * - APB requester
+     - ``dv/tb/sim.cpp``
+     - One APB4 transfer at a time in the ``pclk`` domain, with random
+       ``pprot`` in the register tests. A transfer that is not complete
+       after 64 ``pclk`` cycles is an error.
+   * - Decoder
+     - ``dv/tb/decoder.cpp``
+     - Collects the words of each superframe from ``llr_sof``, finds the
+       transmitted superframe by its bits, and counts bit errors, framing
+       errors, non-zero padding and per-lane errors.
+   * - Watchdog
+     - ``dv/tb/sim.cpp``
+     - A cycle limit per test, set from its acquisition and measurement
+       budget. Reaching it fails the test.
+
+The channel uses these conventions, which the unit chapters must match:
+
+- Dispersion multiplies the field by ``exp(+j*pi*lambda^2*D*f^2/c)`` at
+  1550 nm, so a positive ps/nm value is compensated by the programmed value
+  of the same sign.
+- The noise on each lane has variance ``1/(Es/N0)`` against a signal of
+  variance 0.5 per lane, which gives the stated Es/N0 in the band of the
+  symbols. The ADC gain puts the lane rms at 24 LSB.
+- A lane skew delays that lane. The testbench programs IC_SKEW_INT so that
+  the receiver delays each lane by the largest skew less its own.
+  Fractional skew is left at zero in every top-level run, because a
+  residual skew between I and Q is not something a 2x2 equalizer can
+  remove.
+- The clock offset makes the ADC sample faster than twice the symbol rate
+  by the stated ppm, so the timing loop must drive ``synth_word`` negative.
+
+The following checks are made on every clock of every top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Reference
+   * - ``llr_valid`` low while ``rst_n`` is low
+     - Interface chapter, LLR bus and resets
+   * - ``llr_sof`` only with ``llr_valid``
+     - Interface chapter, LLR bus
+   * - ``synth_word`` zero while ``rst_n`` is low, and changed only with ``synth_valid``
+     - Interface chapter, sampling-clock control word
+   * - Every APB transfer completes with no wait state
+     - Register file
+   * - No assertion fails and no ``$stop`` is reached
+     - Bound checkers
+
+Reference models
+----------------
+
+The transaction-level C++ model in ``dv/model`` holds the framing, both
+LFSRs, the Gray mapping, the max-log LLRs, the LLR packer and the register
+file with its field ranges. The double-precision NumPy and SciPy model in
+``dv/py/kbmodel.py`` implements the same framing and channel, and an ideal
+receiver with the algorithms of the design: dispersion compensation, a 2x2
+T/2 equalizer adapted by CMA and RDE and then decision-directed with the
+carrier phase put back, differential frame synchronization, frequency
+recovery from the training and the pilots, blind phase search with pilot
+anchoring over four pilots, and nearest-point decisions. A variant of that
+receiver adds a root-raised-cosine matched filter to the dispersion
+compensation, 64 test angles and a longer window, and serves as the check
+against theory.
+
+The models are checked by two runs of the ``run`` target. Both run in about
+a minute and a half in total.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Check
+     - Bound
+     - Measured
+   * - ``model_check``
+     - C++ superframes (all formats) against the NumPy framing and mapping
+     - exact
+     - exact
+   * - ``model_check``
+     - C++ packer against the NumPy packer, words and ``llr_sof``
+     - exact
+     - exact
+   * - ``model_check``
+     - Register model resets and implemented bits against the register map
+     - exact
+     - exact
+   * - ``model_check``
+     - Noiseless C++ ADC samples (4,000 ps/nm, 1.5 T DGD, 2 Mrad/s SOP
+       rotation, 1.1 GHz offset, 80 ppm clock offset, lane skew) against
+       the NumPy channel
+     - below -45 dB
+     - -68 dB
+   * - ``model_check``
+     - DP-QPSK through the noisy C++ channel at the BER 1e-2 point, NumPy
+       receiver, SNR penalty against theory
+     - -0.25 to 0.5 dB
+     - 0.11 dB
+   * - ``py_ber``
+     - Symbol-level AWGN for each format at BER 1e-2 and 1e-3
+     - 4 standard deviations
+     - within
+   * - ``py_ber``
+     - Whole NumPy chain with the matched filter at the BER 1e-2 point,
+       penalty for DP-QPSK, DP-16QAM, DP-64QAM
+     - 0.3, 0.6, 0.6 dB
+     - 0.04, 0.49, 0.43 dB
+   * - ``py_ber``
+     - Whole NumPy chain with the algorithms of the design, DP-QPSK
+     - 0.7 dB
+     - 0.14 dB
+
+``check_ber.py --long`` also runs the design's algorithms for DP-16QAM and
+DP-64QAM. Their penalties are the reference for the fixed-point accuracy
+target and are not yet reliable, because the blind equalizer of the model
+does not always converge on DP-64QAM in a record of ten superframes.
+
+Top-level tests
+---------------
+
+Each test runs from a random initial state (``--x-initial unique`` and
+``+verilator+rand+reset+2``) with seed 1, assertions on, and writes
+``<name> PASS`` or ``<name> FAIL`` to ``results.txt``. A test whose binary
+is missing, that crashes or that reaches its watchdog fails. Channel and
+register settings come from ``dv/tests/cases/<case>.case``. Every traffic
+case sets FR.FINE_KI to 6, the value that the frequency recovery chapter
+tests with, and leaves the other fields at their reset values. Bounds on the
+BER are the theoretical BER at the channel Es/N0 less a penalty.
+
+.. list-table:: Tests of the ``run`` target at the small build
+   :header-rows: 1
+   :widths: 12 40 26 22
+
+   * - Test
+     - Checks and stimulus
+     - Pass bound
+     - Covers
+   * - ``model_check``, ``py_ber``
+     - The model checks above
+     - As above
+     - Reference model
+   * - ``apb_reset``
+     - Every register after both resets, an access in the first ``pclk``
+       cycle after ``presetn`` and after ``rst_n`` end, STATUS idle, a
+       register reset alone returning staging and IRQ_ENABLE to defaults
+     - Exact values, no PSLVERR, no wait state
+     - Register map, resets
+   * - ``apb_rw``
+     - Random in-range writes with reserved bits set, every field at both
+       limits and one step outside, all 16 strobe patterns, writes to
+       read-only registers, unmapped and misaligned addresses
+     - Exact against the register model
+     - Register map, PSLVERR, PSTRB
+   * - ``apb_commit``
+     - Two back-to-back commits (the second with ENABLE), COMMIT_BUSY, the
+       COMMIT cause, CFG_VALID, a staging write during a commit, a commit
+       during a core reset
+     - Second commit refused and its whole CTRL write discarded, busy
+       clears within 400 reads, the commit in reset completes
+     - Commit, DR-5
+   * - ``apb_irq``
+     - IRQ_ENABLE, a cause behind its enable, W1C with zero data and with
+       byte 0 not strobed, ``irq`` as a level, a core reset alone
+     - Exact, ``irq`` within 4 ``pclk``, no cause from the reset
+     - W1C, interrupt, DR-5
+   * - ``apb_commit_fast``, ``apb_irq_fast``
+     - The two tests above with ``pclk`` at 1,999 ps, faster than ``clk``
+     - As above
+     - Clock ratio
+   * - ``acq_qpsk``
+     - Cold start in DP-QPSK at Es/N0 9 dB, 5,000 ps/nm, 2 T DGD (a
+       quarter of the 16-tap span), random SOP, 2.0 GHz offset, 20 ppm
+       clock offset, integer lane skew, then ten superframes of BER, and
+       the tracking status below
+     - Tracking within 500,000 symbols, BER at most 6.0e-3 (theory
+       2.4e-3, 1.0 dB), clean LLR framing, LOCK raised
+     - Target 2 (one trial), DR-1, DR-2, end-to-end BER
+   * - ``reset_core``
+     - ``rst_n`` alone for 16 clocks off the clock edge in mid-superframe,
+       an access in the first cycle after it, staging kept, no cause bit
+       set, re-acquisition without any register write, MON_ACQ cleared
+     - Tracking again within 500,000 symbols, at most 2 bit errors in 3
+       superframes at 14 dB
+     - Core reset, DR-5
+   * - ``reset_reg``
+     - ``presetn`` alone for 6 ``pclk`` in tracking, an access in the first
+       cycle after it, staging back to defaults, then the same set
+       re-committed
+     - No superframe lost or mis-decoded, tracking kept, no cause raised
+     - Register reset, DR-5
+   * - ``underrun``
+     - ``adc_valid`` low for one clock in tracking
+     - UNDERRUN and LOSS causes, ``irq``, one more restart in MON_ACQ,
+       tracking left within 512 clocks, no LLR word until tracking again,
+       re-acquisition
+     - Underrun
+   * - ``track_observe``
+     - DP-QPSK at 12 dB for eight superframes, monitors read and logged
+     - Per-lane bit errors within 5 standard deviations of the mean, mean
+       LLR magnitude of each superframe within 10 % of the average, no
+       superframe skipped, no SLIP, LOSS or TIMEOUT cause, MON_SLIPS zero,
+       MON_CLEAR clearing MON_PILOT_CNT without disturbing tracking
+     - Phase continuity, output power, slips
+
+Every test that reaches tracking also checks the status and monitors
+against the channel: every lock flag set, CD_NEG and both FS_CONJ flags
+equal to the inversion of the front end, EA_MODE at DD (or RDE where the
+case sets TRACK_RDE), MON_CD equal to the dispersion with the chosen sign,
+``synth_word`` and MON_SYNTH within 1 ppm of the word that cancels the clock
+offset, at least one entry into tracking in MON_ACQ, and the pilot error
+ratio MON_PILOT_ERR / MON_PILOT_CNT within the QPSK bound plus four
+standard deviations. The pilot Es/N0 estimate ``65536 / MON_SNR`` must lie
+between the channel Es/N0 plus 0.5 dB and the channel Es/N0 less the
+penalty and 1 dB. In DP-QPSK the mean LLR taken toward the sent bit must be
+within 10 % of the mean that the demapper chapter gives for the noise in
+MON_SNR, ``8/N`` quarter nats per unit of the received part, saturated to 8
+bits. It also checks that no LLR word came more than 528
+clocks before STATUS first showed tracking, which is the polling interval
+and the snapshot delay.
+
+The end-to-end BER bound of ``acq_qpsk`` is 1.0 dB, which holds the 0.2 dB
+fixed-point target, the 0.14 dB of the double-precision model, and the
+equalizer and phase noise of a receiver that has only just converged. The
+fixed-point target itself is measured by the ``awgn_*`` runs.
+
+.. list-table:: Corner runs, ``make -C dv/tb corners``
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - ``swap_invert``
+     - Swapped polarizations and an inverted front end at 10,000 ps/nm
+     - Swap and inversion, DR-3, DR-7
+   * - ``invert_nocd``
+     - Inverted front end with no dispersion
+     - DR-3
+   * - ``fo_edge``
+     - -2.5 GHz offset, 1.5 T DGD, -20 ppm clock offset
+     - Offset at the edge of the range, DR-2
+   * - ``sop_singular``
+     - SOP rotation at 1 Mrad/s with 1 T DGD
+     - Rotation through the singular point, DR-9
+   * - ``pilot_straddle``
+     - Pilot spacing 24 in a 96-word superframe, so pilots fall on every
+       lane and across block boundaries
+     - Pilot across the overlap-save boundary
+   * - ``format_change``
+     - DP-QPSK to DP-16QAM committed half way through a superframe, the
+       transmitter switching at the next one
+     - Format change with traffic
+   * - ``restart``
+     - CTRL.RESTART in tracking and again during re-acquisition
+     - DR-9
+
+Every corner run uses the BER bound and LLR framing checks of ``acq_qpsk``.
+
+.. list-table:: Long runs, ``make -C dv/tb long``
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - Test
+     - Measures
+     - Bound
+   * - ``acq_target``
+     - Twenty cold starts at 12,000 ps/nm, 2 T DGD, random SOP, an offset
+       drawn in plus or minus 2.5 GHz and 50 ppm clock offset
+     - Every trial tracking within 500,000 symbols (target 2)
+   * - ``acq_k16``, ``acq_k256``
+     - Twenty cold starts at the QPSK BER 1e-2 point with pilot spacing 16
+       and 256
+     - No trial locked on an alias (DR-4)
+   * - ``tracking_16qam``
+     - DP-16QAM at 16.54 dB over 4 million symbols with 1 Mrad/s SOP
+       rotation and 500 kHz linewidth, against the same link static
+     - Penalty at most 0.5 dB, no superframe above 10 % errors (target 3,
+       DR-6, DR-8)
+   * - ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
+     - AWGN only at the theoretical BER 1e-2 point, twenty superframes
+     - Penalty at most 0.4, 0.6 and 0.8 dB, the model penalty plus 0.2 dB
+       (target 1)
+
+``make -C dv/tb large`` builds the large build and runs ``large_qpsk``, a
+cold start in DP-QPSK at 12 dB with 2,000 ps/nm, 1 T DGD and 1 GHz offset,
+with the bounds of ``acq_qpsk``.
+
+Internal properties
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Seen at the ports
+     - Needs an internal probe for
+   * - Equalizer output power
+     - Mean LLR magnitude per superframe in ``track_observe``
+     - The normalized level itself
+   * - NCO and phase-search continuity
+     - Per-lane bit errors in ``track_observe``, which show a step of more
+       than about 20 degrees at a lane or block boundary
+     - Smaller steps, and the NCO phase of each lane
+   * - Pilot phase error
+     - No LOSS or SLIP cause, no burst of errors in a superframe
+     - The error against its bound
+
+Cover points
+------------
+
+The tests log, and the coverage run is to collect, these cover points:
+every sequencer state in STATUS, both values of STATUS.CD_NEG, FS_SWAP,
+FS_CONJ_X and FS_CONJ_Y, each of the ten cause bits raised, every shadowed
+field written at both limits and refused one step outside, every PSTRB
+pattern, each reset alone in tracking, an access in the first cycle after
+each reset, and DP-QPSK, DP-16QAM and DP-64QAM decoded at the top level.
+
+Checks that rest on assumptions
+-------------------------------
+
+The interface chapter does not state these behaviours, and the tests
+assume them until it does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Behaviour assumed
+     - Test
+   * - LLR output stops within 512 clocks of an underrun
+     - ``underrun``
+
+Status
+------
+
+The results below are from the small build with seed 1. The build of
+``kb_rx`` with Verilator takes four to eight minutes on a shared machine
+(the generated model is built at ``-O1`` and its one-time code at ``-O0``),
+and the default tests then take about two and a half minutes, so the
+``run`` target takes seven to eleven minutes rather than five. The model
+checks run beside the build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Seen
+   * - ``model_check``, ``py_ber``
+     - pass
+     - As in the model table
+   * - ``apb_reset``, ``apb_rw``, ``apb_commit``, ``apb_irq``, ``apb_commit_fast``, ``apb_irq_fast``
+     - pass
+     -
+   * - ``acq_qpsk``, ``reset_core``, ``reset_reg``, ``underrun``, ``track_observe``
+     - fail
+     - No tracking within 500,000 symbols, as described below.
+
+At 14 dB and below, timing never locks. ``synth_word`` settles near the
+value that cancels the clock offset (about -20,000 to -25,000 against the
+expected -21,475 at 5 ppm, and a mean within 0.1 ppm of -85,899 at 20 ppm
+with swings of about 3.5 ppm), but TR_LOCK stays low for 14,000 clocks and
+the sequencer stays in TIMING. The link of ``reset_core`` at 20 dB instead
+of 14 dB passes timing and
+reaches TRACK after 202,432 symbols with MON_FO at 175,008,748, which is
+0.5007 GHz if MON_FO counts 2^-32 turn per symbol. No LLR word then
+appears in the following 1,000 clocks, and the sequencer restarts with the
+LOSS cause. With no impairment at all at 20 dB, the sequencer reaches
+PHASE, SWITCH or TRACK and restarts with the SLIP and LOSS causes while
+MON_FO swings between about -310,000 and +480,000 on a channel with no
+frequency offset.
+
+The corner runs, the long runs and the large build have not been run,
+because each needs a receiver that acquires.

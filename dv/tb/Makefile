@@ -1,0 +1,139 @@
+ROOT := $(abspath ../..)
+BUILD ?= $(ROOT)/build/tb
+SYMS ?= 32
+SEED ?= 1
+PCLK_PS ?= 9973
+VERILATOR ?= verilator
+PYTHON ?= python3
+CXX ?= g++
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 900
+
+export TMPDIR := /tmp
+
+CASES := $(ROOT)/dv/tests/cases
+TB := $(ROOT)/dv/tb
+MODEL := $(ROOT)/dv/model
+GEN := $(BUILD)/gen
+OBJ := $(BUILD)/obj
+BIN := $(OBJ)/kb_rx_tb
+
+ifeq ($(SYMS),32)
+RTL_LIST := $(wildcard $(ROOT)/rtl/kb_rx_small.f)
+else
+RTL_LIST := $(wildcard $(ROOT)/rtl/kb_rx_large.f)
+endif
+RTL_SRC = $(if $(RTL_LIST),-f $(RTL_LIST),$(shell find $(ROOT)/rtl -name '*.v' | sort))
+
+TB_SRC := $(TB)/main.cpp $(TB)/tests.cpp $(TB)/bench.cpp $(TB)/sim.cpp $(TB)/channel.cpp \
+	$(TB)/decoder.cpp $(MODEL)/kb_model.cpp $(MODEL)/kb_regfile.cpp
+CXXFLAGS_TB := -std=c++17 -DKB_SYMS=$(SYMS) -I$(MODEL) -I$(TB) -I$(GEN)
+# build the one-time code of the large generated model without optimization
+VL_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# name:function:case[:pclk period in ps], case file in dv/tests/cases, empty for none
+TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_irq: \
+	apb_commit_fast:apb_commit::1999 apb_irq_fast:apb_irq::1999 \
+	acq_qpsk:acq_qpsk:acq_qpsk reset_core:reset_core:traffic reset_reg:reset_reg:traffic \
+	underrun:underrun:traffic track_observe:track_observe:observe
+CORNER_TESTS := swap_invert:acq_qpsk:swap_invert fo_edge:acq_qpsk:fo_edge \
+	sop_singular:acq_qpsk:sop_singular pilot_straddle:acq_qpsk:pilot_straddle \
+	format_change:format_change:format_change invert_nocd:acq_qpsk:invert_nocd restart:restart:traffic
+LONG_TESTS := acq_target:acq_trials:acq_target acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256 \
+	tracking_16qam:tracking:track_16qam \
+	awgn_qpsk:acq_qpsk:awgn_qpsk awgn_16qam:acq_qpsk:awgn_16qam awgn_64qam:acq_qpsk:awgn_64qam
+LARGE_TESTS := large_qpsk:acq_qpsk:large_qpsk
+
+LONG_ARGS ?= +trials=20
+
+.PHONY: run rerun corners long large model build run-list clean
+
+# the model checks need no design, so they run beside the Verilator build
+run:
+	@mkdir -p $(BUILD)
+	@rm -f $(BUILD)/results.txt
+	@$(MAKE) --no-print-directory model >$(BUILD)/model.out 2>&1 & pid=$$!; \
+	  $(MAKE) --no-print-directory build; wait $$pid; cat $(BUILD)/model.out
+	@cat $(BUILD)/model_results.txt >>$(BUILD)/results.txt 2>/dev/null || \
+	  printf "model_check FAIL\npy_ber FAIL\n" >>$(BUILD)/results.txt
+	@$(MAKE) --no-print-directory run-list LIST="$(TESTS)"
+
+# the default tests again on the last build, without the model checks
+rerun:
+	@rm -f $(BUILD)/results.txt
+	@$(MAKE) --no-print-directory run-list LIST="$(TESTS)"
+
+corners:
+	@$(MAKE) --no-print-directory build
+	@$(MAKE) --no-print-directory run-list LIST="$(CORNER_TESTS)"
+
+long:
+	@mkdir -p $(BUILD)
+	@$(PYTHON) $(ROOT)/dv/py/check_ber.py --long >$(BUILD)/py_ber_long.log 2>&1 && \
+	  grep -q "^PASS" $(BUILD)/py_ber_long.log && v=PASS || v=FAIL; \
+	  echo "py_ber_long $$v" >>$(BUILD)/results.txt; echo "model py_ber_long: $$v"
+	@$(MAKE) --no-print-directory build
+	@$(MAKE) --no-print-directory run-list LIST="$(LONG_TESTS)" EXTRA="$(LONG_ARGS)" TEST_TIMEOUT=36000
+
+large:
+	@$(MAKE) --no-print-directory build SYMS=128 BUILD=$(BUILD)/large
+	@$(MAKE) --no-print-directory run-list SYMS=128 BUILD=$(BUILD)/large LIST="$(LARGE_TESTS)" TEST_TIMEOUT=7200
+
+# a failed build leaves no binary, so every test that needs it fails
+build: $(GEN)/kb_params.h
+	@mkdir -p $(OBJ)
+	@rm -f $(BIN)
+	@cd $(ROOT) && $(VERILATOR) --cc --exe --build -j $(JOBS) --assert \
+		--x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
+		-Irtl/include $(RTL_SRC) --top-module kb_rx -GSYMS_PER_CLK=$(SYMS) \
+		-Mdir $(OBJ) -o kb_rx_tb -CFLAGS "$(CXXFLAGS_TB)" -MAKEFLAGS "$(VL_OPT)" $(TB_SRC) \
+		>$(BUILD)/build.log 2>&1 \
+		|| echo "kb_rx build failed, see $(BUILD)/build.log"
+
+run-list:
+	@mkdir -p $(BUILD)
+	@for spec in $(LIST); do \
+	  name=$${spec%%:*}; rest=$${spec#*:}; fn=$${rest%%:*}; rest=$${rest#*:}; \
+	  cs=$${rest%%:*}; pclk=$(PCLK_PS); case $$rest in *:*) pclk=$${rest#*:};; esac; \
+	  caseopt=; [ -n "$$cs" ] && caseopt=+case=$(CASES)/$$cs.case; \
+	  log=$(BUILD)/$$name.log; \
+	  if [ -x $(BIN) ]; then \
+	    timeout $(TEST_TIMEOUT) $(BIN) +test=$$fn $$caseopt +seed=$(SEED) +pclk_ps=$$pclk $(EXTRA) \
+	      +verilator+rand+reset+2 +verilator+seed+$(SEED) >$$log 2>&1; rc=$$?; \
+	  else echo "no kb_rx build" >$$log; rc=1; fi; \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS $$fn" $$log && ! grep -q "^FAIL\|%Error" $$log; \
+	  then v=PASS; else v=FAIL; fi; \
+	  echo "$$name $$v" >>$(BUILD)/results.txt; echo "top $$name: $$v"; \
+	done
+
+$(GEN)/kb_params.h: $(ROOT)/rtl/include/kb_regs.vh $(ROOT)/rtl/include/kb_enums.vh $(ROOT)/rtl/include/kb_widths.vh
+	@mkdir -p $(GEN)
+	@{ echo "#pragma once"; echo "namespace vh {"; \
+	  cat $^ | sed -E -e 's#^\s*//.*##' \
+	    -e 's/localparam (integer|\[[0-9:]+\]) /static const long /' \
+	    -e "s/[0-9]*'h([0-9A-Fa-f_]+)/0x\1/g" -e "s/[0-9]*'d([0-9]+)/\1/g" \
+	    -e ':a' -e 's/(0x[0-9A-Fa-f]*)_/\1/' -e 'ta'; \
+	  echo "}"; } >$@
+
+# model checks without the design: C++ model and channel against the NumPy model and theory
+$(BUILD)/kb_vectors: $(TB)/vectors.cpp $(TB)/channel.cpp $(MODEL)/kb_model.cpp $(MODEL)/kb_regfile.cpp \
+		$(GEN)/kb_params.h
+	@$(CXX) -O2 $(CXXFLAGS_TB) -o $@ $(filter %.cpp,$^)
+
+model:
+	@mkdir -p $(BUILD)
+	@rm -f $(BUILD)/model_results.txt
+	@for t in model_check py_ber; do \
+	  log=$(BUILD)/$$t.log; rc=1; \
+	  if [ $$t = model_check ]; then \
+	    { $(MAKE) --no-print-directory $(BUILD)/kb_vectors && $(BUILD)/kb_vectors $(BUILD)/vectors $(SYMS) && \
+	      $(PYTHON) $(ROOT)/dv/py/check_model.py $(BUILD)/vectors; } >$$log 2>&1; rc=$$?; \
+	  else \
+	    $(PYTHON) $(ROOT)/dv/py/check_ber.py >$$log 2>&1; rc=$$?; \
+	  fi; \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS" $$log && ! grep -q "^FAIL" $$log; then v=PASS; else v=FAIL; fi; \
+	  echo "$$t $$v" >>$(BUILD)/model_results.txt; echo "model $$t: $$v"; \
+	done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,738 @@
+#include <cmath>
+#include <cstdio>
+#include <random>
+
+#include "bench.h"
+
+namespace kb {
+
+using namespace vh;
+
+typedef std::function<int(int, char**, const Options&)> TestFn;
+
+static std::string hex(uint32_t v) {
+  char buf[16];
+  std::snprintf(buf, sizeof buf, "0x%08x", v);
+  return buf;
+}
+
+static std::string reg_text(uint32_t addr) {
+  char buf[16];
+  std::snprintf(buf, sizeof buf, "0x%03x", addr);
+  return buf;
+}
+
+static Setup case_for(const Options& opt) { return load_case(opt.case_file, KB_SYMS, opt.seed); }
+
+static void expect_read(Bench& b, uint32_t addr, uint32_t expected, const char* what) {
+  ApbResult r = b.sim.apb(false, addr);
+  if (r.slverr) b.sim.error(std::string(what) + ": PSLVERR on read of " + reg_text(addr));
+  if (r.wait_states) b.sim.error(std::string(what) + ": wait states on read of " + reg_text(addr));
+  if (r.rdata != expected)
+    b.sim.error(std::string(what) + ": " + reg_text(addr) + " read " + hex(r.rdata) + ", expected " + hex(expected));
+}
+
+static bool irq_within(Bench& b, bool level, int pclk_cycles) {
+  for (int i = 0; i < pclk_cycles; i++) {
+    if (bool(b.top_irq()) == level) return true;
+    b.sim.run_pclk(1);
+  }
+  return bool(b.top_irq()) == level;
+}
+
+static uint32_t wait_cause(Bench& b, int cause, int reads) {
+  uint32_t st = 0;
+  for (int i = 0; i < reads; i++) {
+    st = b.sim.read(REG_IRQ_STATUS);
+    if ((st >> cause) & 1) break;
+  }
+  return st;
+}
+
+// register file
+
+static int apb_reset(int argc, char** argv, const Options& opt) {
+  Bench b(argc, argv, opt, case_for(opt));
+  b.sim.set_adc(false);
+  b.sim.core_reset(true);
+  b.sim.reg_reset(true);
+  b.sim.run_clk(40);
+
+  // access in the first pclk cycle after each reset ends
+  b.sim.reg_reset(false);
+  expect_read(b, REG_ID, KB_ID_VALUE, "first cycle after presetn");
+  b.sim.run_clk(7);
+  b.sim.core_reset(false);
+  expect_read(b, REG_ID, KB_ID_VALUE, "first cycle after rst_n");
+  b.sim.run_clk(64);
+
+  for (const RegSpec& r : register_map()) {
+    if (r.kind == REG_MONITOR) continue;
+    ApbResult res = b.sim.apb(false, r.addr);
+    if (res.slverr) b.sim.error("PSLVERR on read of " + r.name);
+    if (res.wait_states) b.sim.error("wait states on read of " + r.name);
+    uint32_t expected = r.kind == REG_W1C ? 0 : b.regs.read(r.addr);
+    if (res.rdata != expected)
+      b.sim.error(r.name + " reset value " + hex(res.rdata) + ", expected " + hex(expected));
+  }
+  uint32_t st = b.sim.read(REG_STATUS);
+  if ((st >> STATUS_TRACKING) & 1) b.sim.error("STATUS.TRACKING set out of reset");
+  int seq = (st >> STATUS_SEQ_LSB) & ((1 << STATUS_SEQ_W) - 1);
+  if (seq != SEQ_IDLE) b.sim.error("sequencer not idle with CTRL.ENABLE low, STATUS " + hex(st));
+  if (b.top_irq()) b.sim.error("irq high out of reset");
+  if (b.sim.llr_words()) b.sim.error("llr words out of reset with acquisition disabled");
+
+  // register reset alone, with the core running
+  b.sim.write(REG_IRQ_ENABLE, 0x3);
+  b.sim.write(REG_MODE, 1);
+  b.sim.reg_reset(true);
+  b.sim.run_pclk(6);
+  b.sim.reg_reset(false);
+  expect_read(b, REG_MODE, F_FORMAT_RST, "first cycle after presetn, MODE");
+  expect_read(b, REG_IRQ_ENABLE, 0, "IRQ_ENABLE after presetn");
+  expect_read(b, REG_IRQ_STATUS, 0, "IRQ_STATUS after presetn");
+  return b.sim.finish(opt.test);
+}
+
+static int apb_rw(int argc, char** argv, const Options& opt) {
+  Bench b(argc, argv, opt, case_for(opt));
+  b.sim.set_adc(false);
+  b.power_on();
+  std::mt19937_64 rng(opt.seed);
+  const std::vector<FieldSpec>& fields = b.regs.fields();
+
+  auto random_word = [&](uint32_t addr) {
+    uint32_t v = 0;
+    for (const FieldSpec& f : fields) {
+      if (f.addr != addr) continue;
+      std::uniform_int_distribution<int64_t> d(f.min, f.max);
+      v |= (uint32_t(d(rng)) & ((1u << f.width) - 1)) << f.lsb;
+    }
+    return v;
+  };
+  auto check = [&](uint32_t addr, const char* what) {
+    ApbResult r = b.sim.apb(false, addr);
+    if (r.slverr || r.rdata != b.regs.read(addr))
+      b.sim.error(std::string(what) + ": " + reg_text(addr) + " read " + hex(r.rdata) + ", model " +
+                  hex(b.regs.read(addr)));
+  };
+  auto write = [&](uint32_t addr, uint32_t data, uint32_t strb, const char* what) {
+    bool expect = b.regs.write(addr, data, strb);
+    ApbResult r = b.sim.apb(true, addr, data, strb, uint32_t(rng() & 7));
+    if (r.slverr != expect)
+      b.sim.error(std::string(what) + ": write " + hex(data) + " strb " + std::to_string(strb) + " to " +
+                  reg_text(addr) + (expect ? " expected PSLVERR" : " gave PSLVERR"));
+    if (r.wait_states) b.sim.error(std::string(what) + ": wait states on write");
+  };
+
+  std::vector<uint32_t> shadow;
+  for (const RegSpec& r : register_map())
+    if (r.kind == REG_SHADOW) shadow.push_back(r.addr);
+
+  // in-range values, reserved bits set
+  for (int pass = 0; pass < 12; pass++)
+    for (uint32_t addr : shadow) {
+      uint32_t v = random_word(addr) | (~b.regs.field_mask(addr) & uint32_t(rng()));
+      write(addr, v, 0xf, "random in-range write");
+      check(addr, "read back");
+    }
+
+  // every field at its limits and one step outside
+  for (const FieldSpec& f : fields) {
+    uint32_t full = (1u << f.width) - 1;
+    int64_t lo_full = f.is_signed ? -(int64_t(1) << (f.width - 1)) : 0;
+    int64_t hi_full = f.is_signed ? (int64_t(1) << (f.width - 1)) - 1 : full;
+    std::vector<int64_t> values = {f.min, f.max};
+    if (f.name == "NU") values.push_back(F_NU_OFF);
+    if (f.min > lo_full) values.push_back(f.min - 1);
+    if (f.max < hi_full) values.push_back(f.max + 1);
+    if (f.max < hi_full) values.push_back(hi_full);
+    for (int64_t v : values) {
+      uint32_t base = b.regs.read(f.addr) & ~(full << f.lsb);
+      write(f.addr, base | ((uint32_t(v) & full) << f.lsb), 0xf, ("limit of " + f.name).c_str());
+      check(f.addr, ("after limit write of " + f.name).c_str());
+    }
+  }
+
+  // byte strobes
+  for (int pass = 0; pass < 4; pass++)
+    for (uint32_t addr : shadow)
+      for (uint32_t strb = 0; strb < 16; strb++) {
+        write(addr, random_word(addr), strb, "strobed write");
+        check(addr, "read back after strobed write");
+      }
+
+  // read-only and unmapped addresses
+  for (const RegSpec& reg : register_map()) {
+    if (reg.kind != REG_RO && reg.kind != REG_MONITOR) continue;
+    uint32_t before = b.sim.read(reg.addr);
+    ApbResult r = b.sim.apb(true, reg.addr, ~before, uint32_t(rng() & 15));
+    if (!r.slverr) b.sim.error("no PSLVERR on write to read-only " + reg_text(reg.addr));
+    if (reg.kind == REG_RO && b.sim.read(reg.addr) != before)
+      b.sim.error("write changed read-only " + reg_text(reg.addr));
+  }
+  const uint32_t unmapped[] = {0x018, 0x0fc, 0x13c, 0x158, 0x1fc, 0x230, 0xffc, 0x001, 0x102, 0x107, 0x20d};
+  for (uint32_t addr : unmapped) {
+    ApbResult w = b.sim.apb(true, addr, 0xffffffff);
+    ApbResult r = b.sim.apb(false, addr);
+    if (!w.slverr || !r.slverr) b.sim.error("no PSLVERR on access to unmapped " + reg_text(addr));
+    if (r.rdata != 0) b.sim.error("unmapped " + reg_text(addr) + " reads " + hex(r.rdata));
+  }
+  for (uint32_t addr : {0x101u, 0x122u, 0x153u}) {
+    uint32_t before = b.regs.read(addr & ~3u);
+    b.sim.apb(true, addr, 0);
+    if (b.sim.read(addr & ~3u) != before) b.sim.error("misaligned write to " + reg_text(addr) + " changed a register");
+  }
+  for (uint32_t addr : shadow) check(addr, "final read back");
+  return b.sim.finish(opt.test);
+}
+
+static int apb_commit(int argc, char** argv, const Options& opt) {
+  Bench b(argc, argv, opt, case_for(opt));
+  b.sim.set_adc(false);
+  b.power_on();
+
+  b.regs.write(REG_MODE, FMT_QAM16, 0xf);
+  b.sim.write(REG_MODE, FMT_QAM16);
+  b.regs.write(REG_FRAME, (64u << F_SF_WORDS_LSB) | 64u, 0xf);
+  b.sim.write(REG_FRAME, (64u << F_SF_WORDS_LSB) | 64u);
+
+  // back-to-back commits: the second finds the first in flight
+  ApbResult first = b.sim.apb(true, REG_CTRL, 1u << CTRL_COMMIT);
+  ApbResult second = b.sim.apb(true, REG_CTRL, (1u << CTRL_COMMIT) | (1u << CTRL_ENABLE));
+  ApbResult st = b.sim.apb(false, REG_STATUS);
+  if (first.slverr) b.sim.error("first commit refused");
+  if (!second.slverr) b.sim.error("commit while one is in flight not refused with PSLVERR");
+  if (b.sim.read(REG_CTRL) != 0) b.sim.error("refused CTRL write still set ENABLE");
+  if (!((st.rdata >> STATUS_COMMIT_BUSY) & 1))
+    b.sim.note("STATUS.COMMIT_BUSY already clear two transfers after the commit");
+
+  int reads = 0;
+  while ((b.sim.read(REG_STATUS) >> STATUS_COMMIT_BUSY) & 1) {
+    if (++reads > 400) {
+      b.sim.error("STATUS.COMMIT_BUSY never cleared");
+      break;
+    }
+  }
+  b.sim.note("commit round trip took " + std::to_string(reads) + " further STATUS reads");
+  uint32_t cause = wait_cause(b, CAUSE_COMMIT, 8);
+  if (!((cause >> CAUSE_COMMIT) & 1)) b.sim.error("COMMIT cause not set after the commit completed");
+  expect_read(b, REG_CTRL, 0, "CTRL after commit");
+  if (!((b.sim.read(REG_STATUS) >> STATUS_CFG_VALID) & 1)) b.sim.error("STATUS.CFG_VALID low after a commit");
+  expect_read(b, REG_MODE, FMT_QAM16, "staging after commit");
+
+  // a staging write during a commit is allowed and not part of it
+  b.sim.write(REG_IRQ_STATUS, 1u << CAUSE_COMMIT);
+  ApbResult c = b.sim.apb(true, REG_CTRL, 1u << CTRL_COMMIT);
+  ApbResult w = b.sim.apb(true, REG_MODE, FMT_QAM64);
+  if (c.slverr) b.sim.error("commit after completion refused");
+  if (w.slverr) b.sim.error("staging write during a commit refused");
+  b.regs.write(REG_MODE, FMT_QAM64, 0xf);
+  for (int i = 0; i < 400 && ((b.sim.read(REG_STATUS) >> STATUS_COMMIT_BUSY) & 1); i++) {
+  }
+  expect_read(b, REG_MODE, FMT_QAM64, "staging after a write during commit");
+  b.sim.write(REG_IRQ_STATUS, 1u << CAUSE_COMMIT);
+
+  // commit with the core in reset completes once the core is back
+  b.sim.core_reset(true);
+  b.sim.run_clk(8);
+  ApbResult in_reset = b.sim.apb(true, REG_CTRL, 1u << CTRL_COMMIT);
+  b.sim.run_clk(16);
+  b.sim.core_reset(false);
+  expect_read(b, REG_ID, KB_ID_VALUE, "first cycle after rst_n during commit");
+  bool cleared = false;
+  for (int i = 0; i < 400 && !cleared; i++) cleared = !((b.sim.read(REG_STATUS) >> STATUS_COMMIT_BUSY) & 1);
+  if (!cleared) b.sim.error("COMMIT_BUSY stuck after a core reset");
+  bool valid = false;
+  for (int i = 0; i < 100 && !valid; i++) valid = (b.sim.read(REG_STATUS) >> STATUS_CFG_VALID) & 1;
+  if (!valid) b.sim.error("STATUS.CFG_VALID not set again after a core reset");
+  if (in_reset.slverr) b.sim.error("commit during a core reset refused");
+  uint32_t irq = wait_cause(b, CAUSE_COMMIT, 40);
+  if (!((irq >> CAUSE_COMMIT) & 1)) b.sim.error("commit written during a core reset never completed");
+  return b.sim.finish(opt.test);
+}
+
+static int apb_irq(int argc, char** argv, const Options& opt) {
+  Bench b(argc, argv, opt, case_for(opt));
+  b.sim.set_adc(false);
+  b.power_on();
+  const uint32_t all = (1u << NUM_CAUSES) - 1;
+
+  expect_read(b, REG_IRQ_STATUS, 0, "IRQ_STATUS out of reset");
+  b.sim.write(REG_IRQ_ENABLE, 0xffffffff);
+  expect_read(b, REG_IRQ_ENABLE, all, "IRQ_ENABLE all ones");
+  b.sim.run_clk(200);
+  if (b.top_irq()) b.sim.error("irq high with no cause");
+
+  // commit cause behind its enable
+  b.sim.write(REG_IRQ_ENABLE, 0);
+  b.commit();
+  uint32_t st = wait_cause(b, CAUSE_COMMIT, 8);
+  if (st != (1u << CAUSE_COMMIT)) b.sim.error("IRQ_STATUS " + hex(st) + " after one commit");
+  b.sim.run_pclk(4);
+  if (b.top_irq()) b.sim.error("irq high with its cause disabled");
+  b.sim.write(REG_IRQ_ENABLE, 1u << CAUSE_COMMIT);
+  if (!irq_within(b, true, 4)) b.sim.error("irq not raised when the pending cause was enabled");
+
+  // write one to clear, with strobes and zeros that must not clear
+  b.sim.write(REG_IRQ_STATUS, 0);
+  b.sim.write(REG_IRQ_STATUS, all, 0xe);
+  expect_read(b, REG_IRQ_STATUS, 1u << CAUSE_COMMIT, "W1C with zero data or byte 0 not strobed");
+  if (!b.top_irq()) b.sim.error("irq dropped without a clear");
+  b.sim.write(REG_IRQ_STATUS, 1u << CAUSE_COMMIT);
+  expect_read(b, REG_IRQ_STATUS, 0, "after W1C");
+  if (!irq_within(b, false, 4)) b.sim.error("irq still high after the cause was cleared");
+
+  // enable off then on again
+  b.commit();
+  wait_cause(b, CAUSE_COMMIT, 8);
+  if (!irq_within(b, true, 4)) b.sim.error("irq not raised by an enabled cause");
+  b.sim.write(REG_IRQ_ENABLE, 0);
+  if (!irq_within(b, false, 4)) b.sim.error("irq high after its enable was cleared");
+  expect_read(b, REG_IRQ_STATUS, 1u << CAUSE_COMMIT, "cause kept while disabled");
+  b.sim.write(REG_IRQ_STATUS, all);
+  expect_read(b, REG_IRQ_STATUS, 0, "after clearing all");
+
+  // a reset alone creates no event
+  b.sim.write(REG_IRQ_ENABLE, all);
+  b.sim.core_reset(true);
+  b.sim.run_clk(20);
+  b.sim.core_reset(false);
+  b.sim.run_clk(400);
+  uint32_t after = b.sim.read(REG_IRQ_STATUS);
+  if (after) b.sim.error("core reset alone set IRQ_STATUS " + hex(after));
+  return b.sim.finish(opt.test);
+}
+
+// traffic
+
+static bool bring_up(Bench& b, const char* phase, int64_t* acq) {
+  b.power_on();
+  b.sim.write(REG_IRQ_ENABLE, (1u << NUM_CAUSES) - 1);
+  if (!b.program()) return false;
+  b.enable();
+  int64_t taken = 0;
+  if (!b.wait_tracking(b.setup.acq_symbols, &taken)) {
+    b.sim.error(std::string(phase) + ": no tracking within " + std::to_string(b.setup.acq_symbols) + " symbols");
+    return false;
+  }
+  b.sim.note(std::string(phase) + ": tracking after " + std::to_string(taken) + " symbols");
+  if (acq) *acq = taken;
+
+  // pilot counts from here on belong to tracking only
+  if ((b.sim.read(REG_MON_ACQ) & 0xffff) == 0) b.sim.error(std::string(phase) + ": MON_ACQ counts no entry into tracking");
+  b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
+
+  // status polling runs every 128 clocks behind a snapshot of a few cycles
+  if (b.sim.llr_words() && b.dec.first_word_cycle + 400 < b.sim.clk_cycles() - 128)
+    b.sim.error(std::string(phase) + ": llr words " + std::to_string(b.sim.clk_cycles() - b.dec.first_word_cycle) +
+                " clocks before tracking was seen");
+  return true;
+}
+
+static bool measure(Bench& b, const char* phase, int frames, bool check_ber) {
+  b.dec.clear_stats();
+  const int64_t budget = int64_t(frames + 3) * b.setup.frame.sf_symbols();
+  if (!b.wait_frames(frames, budget)) {
+    b.sim.error(std::string(phase) + ": fewer than " + std::to_string(frames) + " decoded superframes");
+    b.check_stream(phase, false);
+    return false;
+  }
+  return b.check_stream(phase, check_ber);
+}
+
+static void print_monitors(Bench& b) {
+  const std::pair<uint32_t, const char*> mons[] = {
+      {REG_MON_CD, "MON_CD"},       {REG_MON_TONE, "MON_TONE"},   {REG_MON_SYNTH, "MON_SYNTH"},
+      {REG_MON_FARROW, "MON_FARROW"}, {REG_MON_FO, "MON_FO"},       {REG_MON_SNR, "MON_SNR"},
+      {REG_MON_DGD, "MON_DGD"},     {REG_MON_PILOT_ERR, "MON_PILOT_ERR"}, {REG_MON_PILOT_CNT, "MON_PILOT_CNT"},
+      {REG_MON_SLIPS, "MON_SLIPS"}, {REG_MON_SAT, "MON_SAT"},     {REG_MON_ACQ, "MON_ACQ"},
+  };
+  for (auto& m : mons) b.sim.note(std::string(m.second) + " = " + hex(b.sim.read(m.first)));
+  b.sim.note("STATUS = " + hex(b.sim.read(REG_STATUS)) + ", IRQ_STATUS = " + hex(b.sim.read(REG_IRQ_STATUS)) +
+             ", synth_word = " + std::to_string(b.sim.synth_word()));
+}
+
+// what the status and monitors must show in tracking on a given channel
+static void check_tracking_status(Bench& b, const char* phase) {
+  const ChannelConfig& c = b.setup.channel;
+  const std::string p = std::string(phase) + ": ";
+  const uint32_t st = b.sim.read(REG_STATUS);
+  if (!((st >> STATUS_TRACKING) & 1)) b.sim.error(p + "STATUS.TRACKING low");
+  for (int bit : {STATUS_TR_LOCK, STATUS_EA_CONV, STATUS_FS_LOCK, STATUS_FR_LOCK, STATUS_CPR_LOCK})
+    if (!((st >> bit) & 1)) b.sim.error(p + "lock flag " + std::to_string(bit) + " low, STATUS " + hex(st));
+  const bool inverted = c.invert;
+  const bool cd_neg = (st >> STATUS_CD_NEG) & 1;
+  if (cd_neg != (inverted && std::lround(c.cd_psnm) != 0))
+    b.sim.error(p + "STATUS.CD_NEG " + std::to_string(cd_neg) + " for an " +
+                (inverted ? "inverted" : "upright") + " front end");
+  if (((st >> STATUS_FS_CONJ_X) & 1) != inverted || ((st >> STATUS_FS_CONJ_Y) & 1) != inverted)
+    b.sim.error(p + "FS_CONJ flags do not match the front end, STATUS " + hex(st));
+  const uint32_t mode = (st >> STATUS_EA_MODE_LSB) & 3;
+  const bool rde = b.setup.fields.count("TRACK_RDE") && b.setup.fields.at("TRACK_RDE");
+  if (mode != (rde ? uint32_t(EA_MODE_RDE) : uint32_t(EA_MODE_DD)))
+    b.sim.error(p + "STATUS.EA_MODE " + std::to_string(mode) + " in tracking");
+
+  const int32_t mon_cd = int32_t(b.sim.read(REG_MON_CD));
+  const long cd = std::lround(c.cd_psnm);
+  if (mon_cd != (cd_neg ? -cd : cd)) b.sim.error(p + "MON_CD " + std::to_string(mon_cd));
+
+  // the synthesizer must take out the whole clock offset
+  const double ppm = std::ldexp(1.0, 32) * 1e-6;
+  const double expected = -c.sco_ppm / (1 + c.sco_ppm * 1e-6) * ppm;
+  const int32_t word = b.sim.synth_word();
+  const int32_t mon_synth = int32_t(b.sim.read(REG_MON_SYNTH));
+  b.sim.note(p + "synth_word " + std::to_string(word) + ", expected " + std::to_string(std::lround(expected)));
+  if (std::fabs(word - expected) > ppm) b.sim.error(p + "synth_word more than 1 ppm from the clock offset");
+  if (std::abs(mon_synth - word) > ppm) b.sim.error(p + "MON_SYNTH " + std::to_string(mon_synth) + " far from synth_word");
+
+  // pilot errors counted by the demapper against QPSK theory
+  const double cnt = b.sim.read(REG_MON_PILOT_CNT);
+  const double err = b.sim.read(REG_MON_PILOT_ERR);
+  const double bound = theory_ber(FMT_QPSK, c.esn0_db - b.setup.penalty_db);
+  b.sim.note(p + "pilot errors " + std::to_string(long(err)) + " of " + std::to_string(long(cnt)));
+  if (cnt == 0) b.sim.error(p + "MON_PILOT_CNT is zero in tracking");
+
+  // pilot noise estimate against the channel, and the llr scale it sets
+  const uint32_t mon_snr = b.sim.read(REG_MON_SNR) & 0xffff;
+  const double est_db = mon_snr ? 10 * std::log10(65536.0 / mon_snr) : 99;
+  b.sim.note(p + "MON_SNR " + std::to_string(mon_snr) + ", Es/N0 estimate " + std::to_string(est_db) + " dB");
+  if (est_db > c.esn0_db + 0.5 || est_db < c.esn0_db - b.setup.penalty_db - 1.0)
+    b.sim.error(p + "pilot Es/N0 estimate outside the channel Es/N0 plus 0.5 dB and less " +
+                std::to_string(b.setup.penalty_db + 1.0) + " dB");
+  if (b.setup.frame.format == FMT_QPSK && b.dec.bits > 0 && mon_snr) {
+    const double measured = b.dec.signed_llr_sum / b.dec.bits;
+    const double expected = qpsk_llr_mean(mon_snr / 65536.0);
+    b.sim.note(p + "mean llr toward the sent bit " + std::to_string(measured) + ", model " + std::to_string(expected));
+    if (std::fabs(measured - expected) > 0.1 * expected) b.sim.error(p + "llr scale more than 10 % off the model");
+  }
+  if (err > bound * cnt + 4 * std::sqrt(bound * cnt) + 2) b.sim.error(p + "pilot error ratio above its bound");
+}
+
+static int acq_qpsk(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  if (bring_up(b, "cold start", nullptr)) {
+    measure(b, "tracking", s.frames, true);
+    print_monitors(b);
+    check_tracking_status(b, "tracking");
+    uint32_t irq = b.sim.read(REG_IRQ_STATUS);
+    if (!((irq >> CAUSE_LOCK) & 1)) b.sim.error("LOCK cause not set on reaching tracking");
+    if (irq & (1u << CAUSE_UNDERRUN)) b.sim.error("UNDERRUN cause set with the ADC running every clock");
+  }
+  return b.sim.finish(opt.test);
+}
+
+static int reset_core(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  b.sim.set_watchdog(3 * (s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+  if (!measure(b, "before reset", s.frames, true)) return b.sim.finish(opt.test);
+  b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+
+  // reset in mid-superframe, off the clock edge
+  b.sim.run_clk(37);
+  b.sim.step();
+  b.sim.core_reset(true);
+  b.sim.run_clk(16);
+  b.sim.core_reset(false);
+  expect_read(b, REG_ID, KB_ID_VALUE, "first cycle after rst_n");
+  b.sim.run_clk(200);
+  if (uint32_t cause = b.sim.read(REG_IRQ_STATUS)) b.sim.error("core reset alone set IRQ_STATUS " + hex(cause));
+  uint32_t st = b.sim.read(REG_STATUS);
+  if ((st >> STATUS_TRACKING) & 1) b.sim.note("STATUS still shows tracking just after the core reset");
+  for (const RegSpec& r : register_map())
+    if (r.kind == REG_SHADOW) expect_read(b, r.addr, b.regs.read(r.addr), "staging kept over core reset");
+
+  // the committed set comes back by itself
+  b.dec.forget_alignment();
+  b.last_seq = -1;
+  int64_t taken = 0;
+  if (!b.wait_tracking(s.acq_symbols, &taken)) {
+    b.sim.error("no re-acquisition after the core reset");
+    return b.sim.finish(opt.test);
+  }
+  b.sim.note("re-acquired after " + std::to_string(taken) + " symbols");
+  if ((b.sim.read(REG_MON_ACQ) & 0xffff) != 1) b.sim.error("MON_ACQ not cleared by the core reset");
+  b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
+  measure(b, "after core reset", s.frames, true);
+  check_tracking_status(b, "after core reset");
+  return b.sim.finish(opt.test);
+}
+
+static int reset_reg(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  b.sim.set_watchdog((s.acq_symbols + int64_t(3 * s.frames + 10) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+  if (!measure(b, "before reset", s.frames, true)) return b.sim.finish(opt.test);
+  b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+
+  b.dec.clear_stats();
+  const uint64_t words_before = b.sim.llr_words();
+  b.sim.run_pclk(3);
+  b.sim.reg_reset(true);
+  b.sim.run_pclk(6);
+  b.sim.reg_reset(false);
+  expect_read(b, REG_ID, KB_ID_VALUE, "first cycle after presetn");
+  b.regs.reset();
+  for (const RegSpec& r : register_map())
+    if (r.kind == REG_SHADOW) expect_read(b, r.addr, b.regs.read(r.addr), "staging default after presetn");
+  expect_read(b, REG_IRQ_STATUS, 0, "no event from the register reset");
+
+  // the core keeps tracking on its active set
+  if (!b.wait_frames(s.frames, int64_t(s.frames + 3) * s.frame.sf_symbols()))
+    b.sim.error("llr output stopped after the register reset");
+  if (!((b.sim.read(REG_STATUS) >> STATUS_TRACKING) & 1)) b.sim.error("tracking lost after the register reset");
+  if (b.sim.llr_words() == words_before) b.sim.error("no llr words after the register reset");
+  b.check_stream("over register reset", true);
+  for (size_t i = 1; i < b.dec.frames.size(); i++)
+    if (b.dec.frames[i].index != b.dec.frames[i - 1].index + 1) b.sim.error("superframe skipped over register reset");
+
+  // the register side works again: the same set re-committed leaves tracking alone
+  b.dec.clear_stats();
+  b.program();
+  if (!b.wait_frames(s.frames, int64_t(s.frames + 3) * s.frame.sf_symbols()))
+    b.sim.error("llr output stopped after re-commit");
+  b.check_stream("after re-commit", true);
+  if ((b.sim.read(REG_IRQ_STATUS) >> CAUSE_LOSS) & 1) b.sim.error("LOSS cause set after the register reset");
+  return b.sim.finish(opt.test);
+}
+
+static int underrun(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  b.sim.set_watchdog(2 * (s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+  if (!measure(b, "before underrun", s.frames, true)) return b.sim.finish(opt.test);
+  b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+  if (!irq_within(b, false, 4)) b.sim.error("irq high after clearing every cause");
+
+  b.sim.run_clk(50);
+  const uint64_t drop_cycle = b.sim.clk_cycles();
+  b.sim.drop_adc_words(1);
+  const uint32_t restarts = b.sim.read(REG_MON_ACQ) >> 16;
+  uint32_t irq = wait_cause(b, CAUSE_UNDERRUN, 64);
+  if (!((irq >> CAUSE_UNDERRUN) & 1)) b.sim.error("UNDERRUN cause not raised");
+  irq = wait_cause(b, CAUSE_LOSS, 8);
+  if (!((irq >> CAUSE_LOSS) & 1)) b.sim.error("LOSS cause not raised by an underrun in tracking");
+  if ((b.sim.read(REG_MON_ACQ) >> 16) != restarts + 1) b.sim.error("MON_ACQ restarts did not count the underrun");
+  if (!irq_within(b, true, 8)) b.sim.error("irq not raised by UNDERRUN");
+
+  // output stops, and restarts only in tracking
+  b.sim.run_clk(512);
+  const uint64_t last_old = b.sim.last_llr_cycle();
+  b.sim.note("last llr word " + std::to_string(int64_t(last_old) - int64_t(drop_cycle)) + " clocks after the drop");
+  uint32_t st = b.status();
+  if ((st >> STATUS_TRACKING) & 1) b.sim.error("still tracking 512 clocks after the underrun");
+  b.sim.write(REG_IRQ_STATUS, 1u << CAUSE_UNDERRUN);
+  b.sim.run_clk(64);
+  const uint64_t quiet_from = b.sim.clk_cycles();
+  const uint64_t words_at = b.sim.llr_words();
+  b.dec.forget_alignment();
+  int64_t taken = 0;
+  if (!b.wait_tracking(s.acq_symbols, &taken)) {
+    b.sim.error("no re-acquisition after the underrun");
+    return b.sim.finish(opt.test);
+  }
+  if (b.sim.llr_words() != words_at && b.dec.first_word_cycle < quiet_from)
+    b.sim.error("llr words while re-acquiring");
+  b.sim.note("re-acquired after " + std::to_string(taken) + " symbols");
+  b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
+  measure(b, "after underrun", s.frames, true);
+  check_tracking_status(b, "after underrun");
+  return b.sim.finish(opt.test);
+}
+
+static int track_observe(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+  if (!measure(b, "tracking", s.frames, true)) return b.sim.finish(opt.test);
+  print_monitors(b);
+  check_tracking_status(b, "tracking");
+  if (b.sim.read(REG_MON_SLIPS) != 0) b.sim.error("MON_SLIPS counts slips in a clean link");
+  const uint32_t before = b.sim.read(REG_MON_PILOT_CNT);
+  b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
+  b.sim.run_clk(40);
+  const uint32_t after = b.sim.read(REG_MON_PILOT_CNT);
+  if (after >= before || after > 1000) b.sim.error("MON_CLEAR did not clear MON_PILOT_CNT");
+  if (!((b.sim.read(REG_STATUS) >> STATUS_TRACKING) & 1)) b.sim.error("MON_CLEAR disturbed tracking");
+
+  // phase continuity across lanes and clock words: no lane may stand out
+  double total = 0;
+  int64_t total_bits = 0;
+  for (int l = 0; l < KB_SYMS; l++) {
+    total += b.dec.lane_errors[l];
+    total_bits += b.dec.lane_bits[l];
+  }
+  const double mean = total / KB_SYMS;
+  for (int l = 0; l < KB_SYMS; l++) {
+    double bound = mean + 5 * std::sqrt(mean + 1) + 2;
+    if (b.dec.lane_errors[l] > bound)
+      b.sim.error("lane " + std::to_string(l) + " has " + std::to_string(b.dec.lane_errors[l]) +
+                  " bit errors against a mean of " + std::to_string(mean));
+  }
+
+  // output power held: mean llr magnitude steady from superframe to superframe
+  double sum = 0;
+  for (auto& f : b.dec.frames) sum += f.mean_abs_llr;
+  const double avg = sum / b.dec.frames.size();
+  for (auto& f : b.dec.frames)
+    if (std::fabs(f.mean_abs_llr - avg) > 0.1 * avg)
+      b.sim.error("mean |llr| of superframe " + std::to_string(f.index) + " is " + std::to_string(f.mean_abs_llr) +
+                  " against an average of " + std::to_string(avg));
+  if (avg < 4) b.sim.error("mean |llr| " + std::to_string(avg) + " too small to carry soft information");
+
+  // no slip and no superframe lost
+  for (size_t i = 1; i < b.dec.frames.size(); i++)
+    if (b.dec.frames[i].index != b.dec.frames[i - 1].index + 1) b.sim.error("superframe skipped while tracking");
+  uint32_t irq = b.sim.read(REG_IRQ_STATUS);
+  if (irq & ((1u << CAUSE_SLIP) | (1u << CAUSE_LOSS) | (1u << CAUSE_TIMEOUT)))
+    b.sim.error("SLIP, LOSS or TIMEOUT cause in a clean tracking run, IRQ_STATUS " + hex(irq));
+  return b.sim.finish(opt.test);
+}
+
+static int format_change(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  b.sim.set_watchdog((s.acq_symbols + int64_t(2 * s.frames + 10) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+  if (!measure(b, "before change", s.frames, true)) return b.sim.finish(opt.test);
+
+  // commit half way through a superframe at the ADC, so the next training
+  // at the frame synchronizer is that of the following superframe
+  const int64_t sf_len = s.frame.sf_symbols();
+  while (true) {
+    int64_t m = b.ch.adc_symbol();
+    int64_t sf = b.tx.superframe_of(m);
+    int64_t start = m - (m % sf_len);
+    if (sf >= 0 && m - start > sf_len / 2 && m - start < sf_len / 2 + 4 * KB_SYMS) {
+      FrameConfig next = s.frame;
+      next.format = s.change_format;
+      b.tx.change_config(next, sf + 1);
+      break;
+    }
+    b.sim.run_clk(1);
+  }
+  b.setup.frame.format = s.change_format;
+  b.program();
+  b.dec.clear_stats();
+  if (!b.wait_frames(s.frames, int64_t(s.frames + 4) * sf_len)) b.sim.error("llr output stopped after the change");
+  b.check_stream("after format change", false);
+  for (size_t i = 1; i < b.dec.frames.size(); i++)
+    if (b.dec.frames[i].index != b.dec.frames[i - 1].index + 1) b.sim.error("superframe lost at the format change");
+  return b.sim.finish(opt.test);
+}
+
+static int restart(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  b.sim.set_watchdog(2 * (s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+  if (!measure(b, "before restart", s.frames, true)) return b.sim.finish(opt.test);
+
+  // restart while tracking, then again during the acquisition that follows
+  b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+  b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_RESTART));
+  b.sim.run_clk(200);
+  if ((b.status() >> STATUS_TRACKING) & 1) b.sim.error("still tracking 200 clocks after CTRL.RESTART");
+  if (b.sim.read(REG_IRQ_STATUS) & (1u << CAUSE_LOSS)) b.sim.error("CTRL.RESTART raised the LOSS cause");
+  b.sim.run_clk(3000);
+  b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_RESTART));
+  expect_read(b, REG_CTRL, 1u << CTRL_ENABLE, "CTRL after restart");
+  b.dec.forget_alignment();
+  int64_t taken = 0;
+  if (!b.wait_tracking(s.acq_symbols, &taken)) {
+    b.sim.error("no re-acquisition after CTRL.RESTART");
+    return b.sim.finish(opt.test);
+  }
+  b.sim.note("re-acquired after " + std::to_string(taken) + " symbols");
+  measure(b, "after restart", s.frames, true);
+  return b.sim.finish(opt.test);
+}
+
+// long runs
+
+static int acq_trials(int argc, char** argv, const Options& opt) {
+  int failures = 0;
+  int64_t worst = 0;
+  for (int t = 0; t < opt.trials; t++) {
+    Options o = opt;
+    o.seed = opt.seed + 1000 * t;
+    Setup s = load_case(opt.case_file, KB_SYMS, o.seed);
+    std::mt19937_64 rng(o.seed);
+    std::uniform_real_distribution<double> u(-1, 1);
+    s.channel.fo_hz = 2.5e9 * u(rng);
+    Bench b(argc, argv, o, s);
+    b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+    int64_t taken = 0;
+    bool ok = false;
+    try {
+      ok = bring_up(b, "trial", &taken) && measure(b, "trial tracking", s.frames, true);
+    } catch (const Watchdog&) {
+      ok = false;
+    }
+    std::printf("trial %d seed %llu fo %.3f GHz: %s, %lld symbols\n", t, (unsigned long long)o.seed,
+                s.channel.fo_hz * 1e-9, ok ? "acquired" : "FAILED", (long long)taken);
+    failures += !ok;
+    worst = std::max(worst, taken);
+  }
+  std::printf("worst acquisition %lld symbols, %d of %d trials failed\n", (long long)worst, failures, opt.trials);
+  std::printf("%s %s\n", failures ? "FAIL" : "PASS", opt.test.c_str());
+  return failures ? 1 : 0;
+}
+
+static int tracking(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  const int64_t symbols = opt.symbols ? opt.symbols : 4000000;
+  const int frames = int(symbols / s.frame.sf_symbols());
+  double eff[2] = {0, 0};
+  int64_t slips = 0;
+  for (int dynamic = 0; dynamic < 2; dynamic++) {
+    Setup run = s;
+    if (!dynamic) {
+      run.channel.sop_rate = 0;
+      run.channel.linewidth = 0;
+    }
+    run.frames = dynamic ? frames : std::max(8, frames / 8);
+    Bench b(argc, argv, opt, run);
+    b.sim.set_watchdog((run.acq_symbols + int64_t(run.frames + 6) * run.frame.sf_symbols()) / KB_SYMS + 20000);
+    if (!bring_up(b, dynamic ? "dynamic" : "static", nullptr) ||
+        !measure(b, dynamic ? "dynamic" : "static", run.frames, false)) {
+      std::printf("FAIL %s\n", opt.test.c_str());
+      return 1;
+    }
+    eff[dynamic] = theory_esn0_db(run.frame.format, std::max(b.dec.ber(), 1e-9));
+    if (dynamic) {
+      // an uncorrected slip leaves a run of superframes at a high error rate
+      for (auto& f : b.dec.frames)
+        if (double(f.errors) / f.bits > 0.1) slips++;
+      for (size_t i = 1; i < b.dec.frames.size(); i++)
+        if (b.dec.frames[i].index != b.dec.frames[i - 1].index + 1) slips++;
+    }
+    b.sim.finish(dynamic ? "dynamic run" : "static run");
+  }
+  const double penalty = eff[0] - eff[1];
+  std::printf("effective Es/N0 static %.2f dB, dynamic %.2f dB, penalty %.2f dB, bad superframes %lld\n", eff[0],
+              eff[1], penalty, (long long)slips);
+  bool ok = penalty <= 0.5 && slips == 0;
+  std::printf("%s %s\n", ok ? "PASS" : "FAIL", opt.test.c_str());
+  return ok ? 0 : 1;
+}
+
+const std::map<std::string, TestFn>& test_table() {
+  static const std::map<std::string, TestFn> table = {
+      {"apb_reset", apb_reset},       {"apb_rw", apb_rw},         {"apb_commit", apb_commit},
+      {"apb_irq", apb_irq},           {"acq_qpsk", acq_qpsk},     {"reset_core", reset_core},
+      {"reset_reg", reset_reg},       {"underrun", underrun},     {"track_observe", track_observe},
+      {"format_change", format_change}, {"acq_trials", acq_trials}, {"tracking", tracking},
+      {"restart", restart},
+  };
+  return table;
+}
+
+}  // namespace kb
