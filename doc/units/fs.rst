@@ -245,7 +245,9 @@ word on every clock it must also arrive exactly 15 clocks after it (a
 bound to the unit and checks that output and decisions only leave while
 locked, that the pulse leads a superframe start, that the start word is
 training, the decision path latency, and that the control outputs are never
-unknown.
+unknown. The testbench also checks that ``fs_lock`` does not rise before both
+streams have shown ``cfg_fs_hits`` consecutive trainings and the correlation
+window of the last one has entered.
 
 .. list-table::
    :header-rows: 1
@@ -283,6 +285,17 @@ unknown.
      - Y plain 17, X plain 2
      - K = 64, Es/N0 7.3 dB at the reset threshold of 128
      - pass
+   * - 7
+     - X plain 0, Y plain 0
+     - Training on lane 0 of the first word, which is driven with
+       ``eq_valid`` low while reset is held
+     - pass
+   * - 8
+     - X plain 10, Y plain 3
+     - Y training missing in the first superframe, so stream B locks one
+       superframe after stream A
+     - pass
 
 The test runs at the small build. A copy with S = 128 was run once by hand
-and passed all seven cases, but it is not part of the suite.
+and passed the seven cases the suite had then (0 to 6), but it is not part
+of the suite.

@@ -76,7 +76,7 @@ def make_case(rng, out, name, cfg):
             data = rng.integers(0, 4, sfs)
             seq = np.where(tag == TAG_PAYLOAD, data, ref)
             block = qpsk(seq)
-            if j in cfg.get("blank", ()):
+            if j in cfg["blank"] or (ref is ref_y and j in cfg["blank_y"]):
                 block[:train_words * S] = qpsk(rng.integers(0, 4, train_words * S))
             sym[j * sfs:(j + 1) * sfs] = block
         tx.append(sym)
@@ -129,9 +129,18 @@ def make_case(rng, out, name, cfg):
     late = max(cfg["rows"][0][2], cfg["rows"][1][2]) + cfg["start"]
     loss_lo = (late + cfg["loss_sf"] * sfs) // S if cfg["loss_sf"] else 0
     loss_hi = loss_lo + sf_words + 24 if cfg["loss_sf"] else 0
+    # no lock before both streams have shown cfg_fs_hits trainings in a row and the
+    # correlation window of the last one has entered
+    lock_lo = 0
+    for row in range(2):
+        src, _, delay = cfg["rows"][row]
+        good = [j not in cfg["blank"] and not (src == 1 and j in cfg["blank_y"]) for j in range(n_sf)]
+        first = next(j for j in range(n_sf) if all(good[j:j + cfg["hits"]]))
+        last = cfg["start"] + delay + (first + cfg["hits"] - 1) * sfs + 32
+        lock_lo = max(lock_lo, last // S + 1)
     params = [sf_words, train_words, pilot_k, words, n_sf, swap, conj_x, conj_y,
               cfg["hits"], cfg["miss"], cfg["thresh"], loss_lo, loss_hi, cfg["reset_word"],
-              cfg["enable"], cfg["gap"]]
+              cfg["enable"], cfg["gap"], lock_lo]
     with open(os.path.join(out, "%s_param.hex" % name), "w") as f:
         for p in params:
             f.write("%08x\n" % p)
@@ -143,7 +152,7 @@ def main():
     rng = np.random.default_rng(1234)
     base = dict(sf_words=64, train_words=2, pilot_k=16, superframes=9, words=9 * 64 + 40,
                 snr_db=20.0, fo=0.15, start=700, hits=2, miss=3, thresh=128, blank=(),
-                loss_sf=0, reset_word=0, enable=1, gap=0)
+                blank_y=(), loss_sf=0, reset_word=0, enable=1, gap=0)
     cases = [
         dict(base, rows=[(0, 0, 0), (1, 0, 5)]),
         dict(base, rows=[(1, 0, 29), (0, 1, 35)], pilot_k=256, fo=-0.2, train_words=3, gap=37),
@@ -153,6 +162,10 @@ def main():
         dict(base, rows=[(0, 1, 61), (1, 0, 70)], pilot_k=100, reset_word=200, hits=3),
         dict(base, rows=[(0, 0, 0), (1, 0, 0)], enable=0),
         dict(base, rows=[(1, 0, 17), (0, 0, 2)], snr_db=7.3, fo=-0.1, pilot_k=64),
+        # training on lane 0 of the first word, which is already on the bus during reset
+        dict(base, rows=[(0, 0, 0), (1, 0, 0)], start=0, words=9 * 64),
+        # the Y training is missing once, so stream B locks a superframe after stream A
+        dict(base, rows=[(0, 0, 10), (1, 0, 3)], blank_y=(0,)),
     ]
     for i, cfg in enumerate(cases):
         make_case(rng, out, "case%d" % i, cfg)

@@ -41,7 +41,7 @@ module tb_fs_sync;
   logic [23:0] exp0_mem[MAX_SYMS];
   logic [23:0] exp1_mem[MAX_SYMS];
   logic [7:0] tag_mem[4096 * S];
-  logic [31:0] param[16];
+  logic [31:0] param[17];
   logic [31:0] ncases[1];
   string vecdir;
   int errors = 0;
@@ -93,7 +93,7 @@ module tb_fs_sync;
   end
 
   // checker state per case
-  int synced, idx, checked, dd_checked, lock_cycle, lost_word, word_in;
+  int synced, idx, checked, dd_checked, lock_cycle, lost_word, word_in, first_lock_word;
   int sfs, train_words, n_sf, gap;
   logic last_epoch;
   logic epoch_seen;
@@ -189,6 +189,7 @@ module tb_fs_sync;
       dd_checked++;
     end
     if (rst_n && fs_lock && lock_cycle == 0) lock_cycle = cycle;
+    if (rst_n && fs_lock && first_lock_word < 0) first_lock_word = word_in;
     if (rst_n && !fs_lock && lock_cycle > 0 && lost_word == 0) begin
       lost_word = word_in;
       synced = 0;
@@ -224,9 +225,13 @@ module tb_fs_sync;
     checked = 0;
     dd_checked = 0;
     lock_cycle = 0;
+    first_lock_word = -1;
     lost_word = 0;
     epoch_seen = 0;
+    // the first word already sits on the bus, not yet valid, while reset is held
     eq_valid = 0;
+    eq_x = eq0_mem[0];
+    eq_y = eq1_mem[0];
     rst_n = 0;
     repeat (3) @(posedge clk);
     #0.2 rst_n = 1;
@@ -275,13 +280,18 @@ module tb_fs_sync;
                  param[12]);
         errors++;
       end
+      if (first_lock_word >= 0 && first_lock_word < param[16]) begin
+        $display("case %0d: locked after %0d words, before both streams could lock (%0d)", c,
+                 first_lock_word, param[16]);
+        errors++;
+      end
       if (param[11] == 0 && lost_word != 0) begin
         $display("case %0d: lock lost at word %0d", c, lost_word);
         errors++;
       end
     end
-    $display("case %0d: %0d words checked, %0d decision words, errors so far %0d", c, checked,
-             dd_checked, errors);
+    $display("case %0d: lock after %0d words (earliest %0d), %0d words checked, %0d decision words, errors so far %0d",
+             c, first_lock_word, param[16], checked, dd_checked, errors);
   endtask
 
   initial begin
