@@ -186,9 +186,20 @@ Lock
 A detector block qualifies when all of these hold:
 
 - ``tr_tone >= cfg_tone_min``
-- the error averaged over 64 blocks is within plus or minus 4096, which is 0.02 to 0.04 sample
-- the real part of the determinant averaged over 64 blocks exceeds ``A / 2``, so the determinant is coherent rather than turning through cycle slips
+- the error averaged over 256 blocks is within plus or minus 4096, which is 0.02 to 0.04 sample
+- the real part of the determinant averaged over 256 blocks exceeds ``A / 4``
 - the delay did not reach a limit on the previous block
+
+Both averages follow ``acc += x - (acc >> 8)`` and are cleared while
+``seq_tr_en`` is low. The third rule tells a coherent determinant from one
+that turns through cycle slips. Its threshold is a quarter of ``A`` because
+``A`` averages the magnitude of every block and so grows with the noise and
+the data pattern, while the coherent mean does not. In a floating-point
+model of the detector with the timing at its centre, the ratio of the
+coherent mean to ``A`` is about 0.9 without noise, 0.76 at an Es/N0 of
+14 dB, 0.56 at 9 dB and 0.43 at 7 dB. A determinant that turns slowly is
+caught by the error rule, and one that turns faster than the averages
+follow has a coherent mean near zero.
 
 ``tr_lock`` rises after 1,024 consecutive qualifying blocks (2.7 us) and
 falls on the first block that does not qualify.
@@ -335,13 +346,17 @@ Verification
      - Passes, magnitudes 0.83 to 0.97 of the value without DGD
    * - ``tr_loop``
      - Closed loop at the default gains: the testbench turns stored spectra by the timing phase that a 64-clock synthesizer lag, the clock offset and the interpolator delay produce, with the loop delays above. Clock offsets of 20 ppm at DGD 0, T/2 and 1.5 T, 100 ppm at DGD 0 and T/2 and -100 ppm at 1.5 T, each with its own SOP and after a reset in mid-traffic. Over the last 4,000 of 24,000 clocks the word must be within 1 % of the offset, the mean absolute delay below 0.05 sample, and ``tr_lock`` high throughout. A silent input at the end must take ``tr_tone`` below ``cfg_tone_min`` and drop ``tr_lock`` within 200 clocks
-     - Passes. Lock after about 1,650 clocks at 20 ppm and 8,100 to 9,000 clocks at 100 ppm, with a mean absolute delay below 0.002 sample. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 84 clocks after the input falls silent
+     - Passes. Lock after about 1,250 clocks at 20 ppm and 8,200 to 9,000 clocks at 100 ppm, with a mean absolute delay below 0.002 sample. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 84 clocks after the input falls silent
+   * - ``tr_noise``
+     - The closed loop of ``tr_loop`` with white noise added to the stored spectra after the timing turn: 20 ppm at DGD 2 T and an Es/N0 of 9 dB, 5 ppm at DGD T/2 and 14 dB, and -20 ppm at DGD T/2 and 7.3 dB. The checks of ``tr_loop`` apply, and no delay limit or saturation pulse may occur in the last 4,000 clocks
+     - Passes. Lock after 1,490 to 1,800 clocks, mean absolute delay below 0.016 sample, word within 40 LSB of the offset
 
 The ``tr_loop`` test replaces the interpolator, block former, transform and
 dispersion multiply by a model that turns stored spectra, so the detector,
 the loop filters and the synthesizer word run closed loop but the data path
 of the interpolator is checked only by ``tr_farrow``. The stored spectra
-repeat every 64 blocks and carry no noise. The checker ``kb_tr_chk`` is bound
-to ``kb_tr`` in ``tr_loop``. It asserts the interpolator latency, the delay
+repeat every 64 blocks and, in ``tr_loop``, carry no noise. The noise of
+``tr_noise`` repeats every 61 blocks. The checker ``kb_tr_chk`` is bound
+to ``kb_tr`` in ``tr_loop`` and ``tr_noise``. It asserts the interpolator latency, the delay
 range, a zero word with no lock while the loop is off, and that the word
 changes only with its strobe.

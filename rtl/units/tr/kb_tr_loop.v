@@ -39,7 +39,7 @@ module kb_tr_loop #(
   localparam integer WI_STEP_W = TAU_W + WI_FRAC;
   localparam integer SYN_P_SHIFT = 2;
   localparam integer SYN_I_SHIFT = 12;
-  localparam integer LPF_SHIFT = 6;
+  localparam integer LPF_SHIFT = 8;
   localparam integer LPF_W = ERR_W + LPF_SHIFT + 1;
   localparam integer LOCK_CNT_W = 10;
   localparam integer PERIOD_W = 4;
@@ -193,17 +193,22 @@ module kb_tr_loop #(
   end
 
   // lock from the tone, the smoothed error and the coherence of the determinant
+  // The coherent mean is held against a quarter of the tone average, not a half,
+  // because noise and data pattern inflate the tone average but not the mean.
   localparam integer COH_W = DET_W + LPF_SHIFT + 2;
+  localparam integer COH_REF_SHIFT = 2;
   reg signed [COH_W-1:0] loop_coh;
   wire signed [COH_W-1:0] loop_coh_in = {{(COH_W - DET_W) {det_re[DET_W-1]}}, det_re};
   wire signed [COH_W-1:0] loop_coh_mean = loop_coh >>> LPF_SHIFT;
-  wire signed [COH_W-1:0] loop_coh_half = {{(COH_W - TONE_ACC_W) {1'b0}}, loop_tone_avg >> 1};
+  wire signed [COH_W-1:0] loop_coh_ref = {
+    {(COH_W - TONE_ACC_W) {1'b0}}, loop_tone_avg >> COH_REF_SHIFT
+  };
   reg signed [LPF_W-1:0] loop_lpf;
   reg [LOCK_CNT_W-1:0] loop_lock_count;
   wire signed [LPF_W-1:0] loop_lpf_err = {{(LPF_W - ERR_W) {det_err[ERR_W-1]}}, det_err};
   wire signed [LPF_W-1:0] loop_lpf_mean = loop_lpf >>> LPF_SHIFT;
   wire signed [LPF_W-1:0] loop_lpf_abs = loop_lpf_mean[LPF_W-1] ? -loop_lpf_mean : loop_lpf_mean;
-  wire loop_in_lock = (tone >= cfg_tone_min) && (loop_lpf_abs < LOCK_ERR) && (loop_coh_mean > loop_coh_half) && !farrow_sat;
+  wire loop_in_lock = (tone >= cfg_tone_min) && (loop_lpf_abs < LOCK_ERR) && (loop_coh_mean > loop_coh_ref) && !farrow_sat;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
