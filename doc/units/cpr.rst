@@ -304,7 +304,9 @@ against the transmitted ones.
    * - ``cpr_bps``
      - QPSK with B = 32 and W = 16, QPSK with B = 8 and W = 32, 16QAM with
        QPSK training and B = 24, 64QAM with B = 31 and W = 32, each with a
-       phase ramp and phase noise, and pauses in ``fr_valid`` in two of them
+       phase ramp and phase noise, and pauses in ``fr_valid`` in two of them,
+       and QPSK at 12 dB with a phase error bound below the noise, where
+       ``cpr_lock`` must stay low
      - Pass. Every word matches, the decision tap is within 0.65 LSB, and at
        most 0.02% of the symbols are off by more than 45 degrees.
    * - ``cpr_slip``
@@ -315,6 +317,12 @@ against the transmitted ones.
        from the unwrap step that caused it. The second is found from the
        next training.
 
+Two bound checkers run in both tests. ``kb_cpr_lock_checker`` rebuilds the
+16-symbol lock blocks from the measured angles and checks that ``cpr_lock``
+changes only at the end of a block and follows the bound.
+``kb_cpr_slip_checker`` checks, among others, that every word entering the
+slip buffer carries the count of valid words since reset.
+
 With W = 16 at Es/N0 7.3 dB the search itself slips about once in 15,000
-symbols. Each such slip is detected and corrected, but W = 32 is the better
-setting at that SNR.
+symbols. Each such slip is detected and corrected, so the reset value of
+``CPR.BPS_WIN`` is 32, the better setting at that SNR.

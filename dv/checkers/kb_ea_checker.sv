@@ -8,7 +8,9 @@ module kb_ea_checker #(
     input logic [4*4*SYMS_PER_CLK*2*16-1:0] taps,
     input logic singular,
     input logic queue_push,
-    input logic queue_pop
+    input logic queue_pop,
+    input logic etx_sat,
+    input logic sat
 );
 
   `include "kb_build.vh"
@@ -62,6 +64,10 @@ module kb_ea_checker #(
   a_reset_identity :
   assert property (@(posedge clk) !rst_n && reset_clocks > 0 |-> identity);
 
+  // the transform flag is registered in kb_ea_etx and again into ea_sat
+  a_etx_sat_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) etx_sat |-> ##2 sat);
+
   a_no_singular :
   assert property (@(posedge clk) !singular);
 
@@ -77,5 +83,7 @@ bind kb_ea kb_ea_checker #(
     .taps(ea_w),
     .singular(ea_singular),
     .queue_push(u_etx.in_valid),
-    .queue_pop(u_etx.out_valid)
+    .queue_pop(u_etx.out_valid),
+    .etx_sat(u_etx.u_fft_x.sat | u_etx.u_fft_y.sat),
+    .sat(ea_sat)
 );

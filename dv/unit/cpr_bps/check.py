@@ -63,7 +63,12 @@ def check_case(cdir):
             errors += 1
     summary = (cdir / "summary.txt").read_text().split()
     print(f"{cdir.name}: decision tap worst {worst:.2f} LSB, slips {summary[2]}, lock {summary[5]}")
-    if int(summary[2]) != int(m["slips"].sum()) or int(summary[5]) != 1:
+    lock = int(m["lock"])
+    if int(summary[2]) != int(m["slips"].sum()) or int(summary[5]) != lock:
+        errors += 1
+    # a bound below the noise must keep the lock low throughout
+    if lock == 0 and int(summary[4]) != 0:
+        print(f"{cdir.name}: lock seen with every block out of bound")
         errors += 1
     return errors
 

@@ -10,17 +10,19 @@ from stimulus import channel, framing, pack, pack_complex, quantize, symbols  # 
 
 LANES = 32
 
-# format, angles, window, words, Es/N0 dB, phase ramp per symbol, phase noise step, pilot K, gaps
+# format, angles, window, words, Es/N0 dB, phase ramp per symbol, phase noise step, pilot K, gaps,
+# phase error bound, lock expected at the end
 CASES = [
-    (FMT_QPSK, 32, 16, 420, 12.0, 2.0e-3, 4.0e-3, 32, True),
-    (FMT_QPSK, 8, 32, 420, 12.0, -3.0e-3, 4.0e-3, 48, False),
-    (FMT_QAM16, 24, 20, 420, 20.0, 1.0e-3, 1.5e-3, 16, True),
-    (FMT_QAM64, 31, 32, 420, 26.0, 5.0e-4, 5.0e-4, 64, False),
+    (FMT_QPSK, 32, 16, 420, 12.0, 2.0e-3, 4.0e-3, 32, True, 4096, 1),
+    (FMT_QPSK, 8, 32, 420, 12.0, -3.0e-3, 4.0e-3, 48, False, 4096, 1),
+    (FMT_QAM16, 24, 20, 420, 20.0, 1.0e-3, 1.5e-3, 16, True, 4096, 1),
+    (FMT_QAM64, 31, 32, 420, 26.0, 5.0e-4, 5.0e-4, 64, False, 4096, 1),
+    (FMT_QPSK, 32, 16, 160, 12.0, 1.0e-3, 2.0e-3, 32, False, 512, 0),
 ]
 
 
 def write_case(out, index, case, rng):
-    fmt, angles, win, words, esn0, ramp, step, pilot_k, gaps = case
+    fmt, angles, win, words, esn0, ramp, step, pilot_k, gaps, bound, lock = case
     cdir = out / f"case{index}"
     cdir.mkdir(parents=True, exist_ok=True)
     tag, sof = framing(words, LANES, sf_words=64, train_words=2, pilot_k=pilot_k)
@@ -41,7 +43,7 @@ def write_case(out, index, case, rng):
     cfg = Config(LANES, fmt, angles, win, slip_m=4)
     res = run(cfg, xr, xi, yr, yi, tag, ref_x, ref_y)
 
-    (cdir / "cfg.txt").write_text(f"{words} {fmt} {angles} {win} 4 4096 1\n")
+    (cdir / "cfg.txt").write_text(f"{words} {fmt} {angles} {win} 4 {bound} 1\n")
     (cdir / "x.hex").write_text("\n".join(pack_complex(xr, xi, 12)) + "\n")
     (cdir / "y.hex").write_text("\n".join(pack_complex(yr, yi, 12)) + "\n")
     (cdir / "tag.hex").write_text("\n".join(pack(tag, 2)) + "\n")
@@ -55,7 +57,7 @@ def write_case(out, index, case, rng):
         r = res[pol]
         (cdir / f"{name}.hex").write_text("\n".join(pack_complex(r["out_re"], r["out_im"], 12)) + "\n")
     np.savez(cdir / "model.npz", tx_x=tx_x, tx_y=tx_y, theta_x=theta_x, theta_y=theta_y, tag=tag,
-             nco_x=nco_x, nco_y=nco_y, fmt=fmt,
+             nco_x=nco_x, nco_y=nco_y, fmt=fmt, lock=lock,
              rot_x=res[0]["rot_re"] + 1j * res[0]["rot_im"], rot_y=res[1]["rot_re"] + 1j * res[1]["rot_im"],
              phase_x=res[0]["phase"], phase_y=res[1]["phase"],
              out_x=res[0]["out_re"] + 1j * res[0]["out_im"], out_y=res[1]["out_re"] + 1j * res[1]["out_im"],
