@@ -4,6 +4,7 @@ SEED ?= 1
 VERILATOR ?= verilator
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
+MUTANT_JOBS ?= $(JOBS)
 
 export TMPDIR := /tmp
 
@@ -14,21 +15,39 @@ RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f)))))
 
-.PHONY: all lint elab test unit unit-tests top-tests clean help
+.PHONY: all ci lint elab elab-large test unit unit-tests top-tests mutants summary clean help
 
 all: lint elab test
 
+# the CI sequence: lint and elab beside the unit tests, then the top level, then the mutants,
+# with parallelism capped to stay inside 24 GB
+ci:
+	@mkdir -p $(BUILD)
+	@( ($(MAKE) --no-print-directory lint && $(MAKE) --no-print-directory elab) >$(BUILD)/ci_static.log 2>&1; \
+	  echo $$? >$(BUILD)/ci_static.rc ) & \
+	$(MAKE) --no-print-directory unit-tests JOBS=6; \
+	$(MAKE) --no-print-directory top-tests; \
+	wait; cat $(BUILD)/ci_static.log; \
+	$(MAKE) --no-print-directory mutants MUTANT_JOBS=6; mutants=$$?; \
+	static=$$(cat $(BUILD)/ci_static.rc); \
+	echo "lint and elab: $$([ "$$static" = 0 ] && echo PASS || echo FAIL)"; \
+	echo "mutants: $$([ $$mutants = 0 ] && echo PASS || echo FAIL)"; \
+	$(MAKE) --no-print-directory summary; tests=$$?; \
+	[ "$$static" = 0 ] && [ $$mutants = 0 ] && [ $$tests = 0 ]
+
 help:
-	@echo "targets: lint elab test unit T=<name> clean"
+	@echo "targets: lint elab elab-large test unit T=<name> mutants clean"
 
 # lint on both builds
 lint:
 	@bash syn/lint.sh 32 $(BUILD)/lint
 	@bash syn/lint.sh 128 $(BUILD)/lint
 
-# structural checks with yosys on both builds
+# structural checks with yosys; the large build takes too long for CI, so it has its own target
 elab:
 	@bash syn/elab.sh 32 $(BUILD)/elab
+
+elab-large:
 	@bash syn/elab.sh 128 $(BUILD)/elab
 
 # one unit test
@@ -45,7 +64,14 @@ top-tests:
 	@$(MAKE) -C dv/tb BUILD=$(abspath $(BUILD))/top SYMS=32 run
 
 test: unit-tests top-tests
+	@$(MAKE) --no-print-directory summary
+
+summary:
 	@$(PYTHON) dv/summary.py $(BUILD)/unit/results.txt $(BUILD)/top/results.txt dv/known_failures.txt
+
+# every row of dv/mutants/mutants.tsv against its unit tests
+mutants:
+	@MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)

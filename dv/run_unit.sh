@@ -15,16 +15,29 @@ verdict=FAIL
   verilator --binary --timing --assert -j "${VERILATOR_JOBS:-0}" -Wno-fatal -Wno-lint -Wno-style \
     --x-initial unique --x-assign unique -Irtl/include \
     -f "$dir/files.f" --top-module "tb_$name" -Mdir "$out/obj" -o "tb_$name" \
-    -CFLAGS -O1 >"$out/build.log" 2>&1 || { cat "$out/build.log"; exit 1; }
-  timeout 900 "$out/obj/tb_$name" +verilator+rand+reset+2 "+verilator+seed+$seed" "+vecdir=$out" || exit 1
+    -CFLAGS -O1 >"$out/build.log" 2>&1 || { cat "$out/build.log"; exit 2; }
+  timeout 900 "$out/obj/tb_$name" +verilator+rand+reset+2 "+verilator+seed+$seed" "+vecdir=$out"
+  sim=$?
+  [ $sim -eq 124 ] && exit 3
+  [ $sim -eq 0 ] || exit 1
   if [ -f "$dir/check.py" ]; then
     python3 "$dir/check.py" "$out" || exit 1
   fi
 ) >"$log" 2>&1
 rc=$?
+reason=""
 if [ $rc -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL\|%Error\|Assertion failed" "$log"; then
   verdict=PASS
+elif [ $rc -eq 2 ]; then
+  reason=build-error
+elif [ $rc -eq 3 ]; then
+  reason=wall-clock-timeout
 fi
-echo "$name $verdict" >>"$2/results.txt"
-echo "unit $name: $verdict"
-[ "$verdict" = PASS ]
+echo "$name $verdict $reason" >>"$2/results.txt"
+echo "unit $name: $verdict $reason"
+case "$verdict:$rc" in
+  PASS:*) exit 0 ;;
+  *:2) exit 2 ;;
+  *:3) exit 3 ;;
+  *) exit 1 ;;
+esac

@@ -16,12 +16,15 @@ run_one() {
     echo "$id NOT_APPLIED" >>"$out/results.txt"
     return
   fi
+  # a build error or a wall-clock timeout is no kill
   for one in ${test//,/ }; do
-    if ! (cd "$copy" && bash dv/run_unit.sh "$one" build/unit 1 >/dev/null 2>&1); then
-      echo "$id KILLED $one" >>"$out/results.txt"
-      rm -rf "$copy"
-      return
-    fi
+    (cd "$copy" && bash dv/run_unit.sh "$one" build/unit 1 >/dev/null 2>&1)
+    case $? in
+      0) ;;
+      2) echo "$id NOT_BUILT $one" >>"$out/results.txt"; rm -rf "$copy"; return ;;
+      3) echo "$id TIMED_OUT $one" >>"$out/results.txt"; rm -rf "$copy"; return ;;
+      *) echo "$id KILLED $one" >>"$out/results.txt"; rm -rf "$copy"; return ;;
+    esac
   done
   echo "$id SURVIVED $test" >>"$out/results.txt"
   rm -rf "$copy"
@@ -30,9 +33,7 @@ export -f run_one
 
 grep -v '^#' "$table" | while IFS=$'\t' read -r id kind file line old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$out"
-done | xargs -0 -n 7 -P "$(nproc)" bash -c 'run_one "$@"' _
+done | xargs -0 -n 7 -P "${MUTANT_JOBS:-$(nproc)}" bash -c 'run_one "$@"' _
 
 sort "$out/results.txt"
-killed=$(grep -c KILLED "$out/results.txt")
-survived=$(grep -c SURVIVED "$out/results.txt")
-echo "mutants: $killed killed, $survived survived"
+python3 dv/mutants/verdict.py "$table" "$out/results.txt"

@@ -1,0 +1,143 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, by reviewers who
+had only the requirements and the plan. Each finding below was worked as a
+concrete case and the plan carries its fix. A second reading of the plan
+added findings DR-11 to DR-15. The last column names the test or run that
+covers the finding, or says that it has not been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Small build at 10,000 ps/nm. Keeping the last S outputs of the folded
+       inverse transform uses wrapped input for the last six symbols of
+       every block, and an error block of S zeros then S errors sits on the
+       same wrong positions.
+     - high
+     - Keep the middle S outputs (symbols S/2 to 3S/2-1) and place the error
+       block as S/2 zeros, S errors, S/2 zeros.
+     - Unit test ``cdeq_path``: every output lane at 12,000 and 21,000 ps/nm against the model. The top-level run does not reach tracking yet
+   * - DR-2
+     - Summing ``X(k) X*(k+N/2)`` over all N bins keeps only the real part, so
+       there is no early-late information. The sum of the two polarizations'
+       tones vanishes at a DGD of 1.5 T for every SOP.
+     - high
+     - Sum over N/2 bins into a 2x2 tone matrix and drive the loop from its
+       determinant, whose magnitude depends on neither DGD nor SOP.
+     - Unit tests ``tr_det`` (open loop at DGD 0, T/2 and 1.5 T with random SOP) and ``tr_loop`` (closed loop with a plant model). Top-level acquisition not yet passing
+   * - DR-3
+     - A spectrally inverted front end delivers the conjugate field with
+       dispersion of the opposite sign. Programmed compensation doubles it
+       and the timing tone disappears.
+     - high
+     - The dispersion step tries the programmed value and its negative and
+       keeps the larger tone. The frame synchronizer's conjugate hypothesis
+       covers small dispersion.
+     - Unit tests ``cd_coef`` and ``cdeq_path`` (sign trial, -12,000 ps/nm) and ``ctl`` (sequencer keeps the larger tone). Top-level inverted-input runs not yet run
+   * - DR-4
+     - Small build, 64 training symbols, K = 256, QPSK at Es/N0 7.3 dB. The
+       lag-1 estimate has 78 MHz rms error against a pilot loop range of
+       24 MHz, so most acquisitions settle on an alias 48 MHz away.
+     - high
+     - A second training estimate at a longer lag after the coarse
+       correction, averaged over superframes where needed, with a stated
+       hand-over rule and minimum training length.
+     - Unit test ``fr_acq``: 66 QPSK trials at K = 16 and 256 up to the coarse range edge, no alias lock. 16QAM not yet run
+   * - DR-5
+     - After one commit both toggles are 1. A register-side reset alone
+       clears the request toggle, and the core copies the default set into
+       its active configuration while tracking.
+     - high
+     - Each crossing is reset as one unit, each side's reset is synchronized
+       into the other, a reset never produces a transfer or an event, and an
+       outstanding request is aborted.
+     - Unit tests ``cdc`` and ``ctl``, top-level ``apb_commit`` and ``apb_irq``. Top-level ``reset_core`` and ``reset_reg`` fail because the chain does not reach tracking
+   * - DR-6
+     - QPSK at the BER 1e-2 point misdecides a pilot about 2% of the time.
+       With K = 16 a slip decision from one pilot gives thousands of false
+       slips in 4 million symbols.
+     - high
+     - Declare a slip from the mean pilot phase error over M consecutive
+       pilots, with a slip buffer of M pilot intervals.
+     - Unit test ``cpr_slip``: no slip over 95,520 symbols at Es/N0 7.3 dB, injected slips corrected
+   * - DR-7
+     - Equalizer rows converged three symbols apart put the X training at
+       lane 5 and the Y training at lane 8, so tags and pilot checks are
+       wrong on one polarization.
+     - medium
+     - A lane rotator per polarization with a one-word carry, and its inverse
+       on the DD error path.
+     - Unit test ``fs_sync``: rows several symbols apart in both directions and across a clock word, and the DD inverse path
+   * - DR-8
+     - A 72-clock DD loop leaves about 0.11 rad of Jones error at 0.5 Mrad/s,
+       about 1.6 dB for 16QAM.
+     - high
+     - DD loop budget of 46 clocks at both builds with the DD error taken
+       ahead of pilot anchoring and the slip buffer. RDE is the fallback
+       tracking mode.
+     - Not met. The DD loop as built is about 79 clocks, worked out from the unit latencies (known issues). Unit test ``ea_dd`` runs the DD update with a 24-clock return
+   * - DR-9
+     - A constraint pass snapshots W, a restart seeds W ten blocks later, and
+       the pass adds a full-size difference to the fresh seed.
+     - medium
+     - A generation count on W discards stale passes. V is projected in the
+       same pass, and re-seeds and centring shifts apply to V too.
+     - Not yet run. The constraint pass is not built; ``ea_ctl`` checks the seed, the generation count and the hold after a seed
+   * - DR-10
+     - W alone is about 24 kbit at the small build, read and written in full
+       every clock, which no RAM macro can serve.
+     - medium
+     - The 4,096-bit rule applies to arrays accessed by address. W, V and the
+       snapshot are flop register files listed with their sizes.
+     - Not yet run. W and V are flop files (sizes in the adaptation chapter); no synthesis report yet
+   * - DR-11
+     - DP-16QAM with QPSK training. Sliced on the 16QAM grid, a training
+       point rotated by 26.6 degrees lands exactly on a 16QAM point, so the
+       phase search prefers a wrong angle through every training sequence
+       and can unwrap into a 90-degree slip.
+     - high
+     - Training and pilot symbols are sliced against their known QPSK values
+       in the phase search and in the DD error.
+     - Unit test ``cpr_bps``: 16QAM with QPSK training keeps the phase through training, and the DD tap slices training and pilots on the QPSK grid
+   * - DR-12
+     - If the Farrow delay follows the proportional path directly the loop
+       has no damping. If it integrates, a sampling-clock offset leaves the
+       delay offset for good, and at 20 ppm on the large build it saturates.
+     - high
+     - The detector error is integrated into the Farrow delay, and a second
+       PI filter on that delay drives the synthesizer word, which returns the
+       delay to its centre. Both loops are analysed together with the
+       synthesizer lag.
+     - Unit test ``tr_loop``: 20 and plus or minus 100 ppm, the synthesizer word settles and the mean delay returns below 0.002 sample
+   * - DR-13
+     - Y inverted at the transmitter, X normal, +1 GHz offset. After the
+       frame synchronizer conjugates Y, X carries +1 GHz and Y -1 GHz, and
+       one shared NCO phase cannot derotate both.
+     - high
+     - A polarization that the frame synchronizer conjugated gets negated
+       frequency estimates and the negated NCO phase.
+     - Unit test ``fr_acq``: X normal and Y conjugated at +1 GHz, and the reverse
+   * - DR-14
+     - K = 256, M = 4, 1,024 training symbols. A slip just after the last
+       pilot of a superframe is decided only after the training, by which
+       time the slipped payload has left the slip buffer.
+     - high
+     - Training symbols count as known pilots for slip detection, at a
+       spacing of at most K, so M pilot intervals always bound the decision
+       delay.
+     - Unit test ``cpr_slip``: a slip two symbols after the last pilot of a superframe is found at the next training and corrected
+   * - DR-15
+     - At +2.5 GHz frequency offset the timing tone bins of the small build
+       move by 13 bins, so a detector that sums only the band-edge bins sees
+       noise, and so do the blind scan and the dispersion sign trial.
+     - high
+     - The tone sums run over every k from 0 to N/2-1.
+     - Unit test ``tr_det``: tone and error sign at +2.5 GHz offset. Top-level ``fo_edge`` not yet run

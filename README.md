@@ -1,0 +1,126 @@
+# Kinabalu-DSP
+
+Kinabalu-DSP is the receive DSP of a dual-polarization coherent optical
+receiver for DP-QPSK, DP-16QAM and DP-64QAM. It takes four 8-bit ADC lanes
+at two samples per symbol and delivers max-log soft bits to the FEC decoder,
+with dispersion, polarization, timing, frequency and phase recovered on chip.
+The RTL is Verilog-2005 and covers two products from one source through the
+parameter `SYMS_PER_CLK`.
+
+```
+ ADC XI XQ YI YQ (8 bit, 2S samples per lane per clock)
+   |
+ kb_ic   deskew, DC removal, AGC, Gram-Schmidt
+ kb_tr   Farrow interpolator <----------- Godard detector, PI loops --> synth_word
+ kb_cd   block former, FFT (N), dispersion multiply --+ spectrum
+ kb_eq   2x2 butterfly W(k), fold, IFFT (N/2) <------ kb_ea  CMA, RDE, DD adaptation
+ kb_fs   frame sync, swap, conjugation, lane alignment
+ kb_fr   coarse and fine frequency, parallel NCO
+ kb_cpr  blind phase search, unwrap, pilots, slips
+ kb_dm   max-log LLRs, SNR scaling, packing --> llr_valid, llr_sof, llr_data
+   |
+ kb_ctl  APB4 registers, shadow sets, sequencer, monitors <--> APB4, irq (pclk domain)
+```
+
+## Features
+
+- Two builds: 32 symbols per clock (12.288 GBd) and 128 symbols per clock
+  (49.152 GBd) at 384 MHz, with 128- and 512-point overlap-save blocks.
+- Input conditioner with per-lane integer and fractional deskew, DC removal,
+  AGC and Gram-Schmidt I/Q correction.
+- Fully parallel radix-2^2 FFT at one block per clock with a scale bit per
+  stage, shared by dispersion compensation and the equalizer.
+- Dispersion compensation with CORDIC-generated coefficients and a sign trial
+  for spectrally inverted front ends.
+- Godard timing detector on a polarization-independent tone, Farrow
+  interpolator and a second loop that drives the sampling-clock synthesizer.
+- 2x2 frequency-domain MIMO equalizer adapted by CMA, RDE or DD LMS with an
+  optional rate term.
+- Frame synchronizer with swap, conjugation and per-polarization lane
+  alignment. Coarse, long-lag and pilot-aided frequency recovery with an exact
+  parallel NCO.
+- Blind phase search with 8 to 32 angles, parallel unwrap, pilot anchoring and
+  cycle-slip correction from a slip buffer.
+- Max-log demapper for all three formats, scaled by a pilot SNR estimate.
+- APB4 register file with shadow registers that switch on a frame boundary,
+  an acquisition sequencer with a timeout on every step, and monitors.
+
+## Builds and dispersion range
+
+| | Small build | Large build |
+|---|---|---|
+| `SYMS_PER_CLK` | 32 | 128 |
+| Overlap-save block | 128 | 512 |
+| Symbol rate at 384 MHz | 12.288 GBd | 49.152 GBd |
+| Dispersion range (programmable, 32-tap span) | ±12,000 ps/nm | ±5,000 ps/nm |
+
+The range follows from the overlap: the dispersion spread plus the equalizer
+span must fit in 2S samples, at 1550 nm and roll-off 0.1. The register limit
+is the 32-tap figure at every span.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, with `kb_rx.f` (sources) and `kb_rx_small.f`, `kb_rx_large.f` (per build) |
+| `rtl/include/` | Localparam include files: build sizes, widths, encodings, register map |
+| `sw/kb_regs.h` | Register header for software |
+| `dv/unit/` | Unit testbenches, one folder per test, with their NumPy models |
+| `dv/tb/`, `dv/model/`, `dv/py/` | Top-level C++ Verilator testbench, C++ reference model, NumPy model |
+| `dv/tests/cases/` | Test inputs written for this project |
+| `dv/checkers/` | SystemVerilog checkers bound from outside the RTL |
+| `dv/mutants/` | Mutant table and the scripts that draw and run it |
+| `doc/` | Specification in reStructuredText, starting at `doc/index.rst` |
+| `syn/` | Lint and elaboration scripts, flow configuration and SDC |
+
+## Running
+
+The test command is `make ci`. It runs `lint` and `elab` beside the unit
+tests, then the top-level tests, then the mutants, and fails if any of them
+fails. `.ci/run` installs what is missing (SciPy from PyPI, Debian packages
+for any missing tool) and calls it. The targets are:
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make elab` | Yosys (slang frontend) on the small build: no latch, loop, undriven or multiply driven net |
+| `make test` | Every unit test in `dv/unit` and the default top-level tests of `dv/tb` |
+| `make mutants` | The 30 rows of `dv/mutants/mutants.tsv` against their unit tests |
+| `make unit T=<name>` | One unit test |
+| `make elab-large` | The Yosys checks on the large build, outside CI |
+| `make -C dv/tb corners`, `long`, `large` | Top-level corner cases, long target runs, the large-build run, outside CI |
+
+A unit test or top-level test listed in `dv/known_failures.txt` still runs
+and is reported, but does not fail `make test`. Each is explained in
+`doc/known_issues.rst`.
+
+## Measured results
+
+Each figure names the target that measured it. All are at the small build
+unless stated.
+
+| Figure | Result | Measured by |
+|---|---|---|
+| FFT against `numpy.fft`, all stages halved, 64 to 512 points | at most 0.60 LSB rms and 2.66 LSB peak | `make unit T=fft`, `make unit T=fft_large` |
+| CORDIC rotation, 16-bit | at most 1.19 LSB | `make unit T=cordic` |
+| Conditioner output with 10 degrees and 3 dB of I/Q imbalance | EVM 1.6 % (X), 2.1 % (Y) | `make unit T=ic_cond` |
+| Dispersion and equalizer path at 12,000 ps/nm, W = identity, worst lane against the ideal | -31.8 dB | `make unit T=cdeq_path` |
+| CMA on a static channel, random SOP, DGD 2 T | cost 0.0008, output power 0.994 | `make unit T=ea_cma` |
+| Equalizer update loop delay, CMA and RDE | 32 clocks (budget 40) | `make unit T=ea_ctl` |
+| Timing acquisition with a plant model, 20 and plus or minus 100 ppm | lock in 1,250 to 9,000 clocks, mean delay below 0.002 sample | `make unit T=tr_loop` |
+| Timing acquisition with noisy spectra, 9 and 7.3 dB | lock in 1,490 to 1,800 clocks | `make unit T=tr_noise` |
+| Coarse-to-fine frequency hand-over, 66 QPSK trials at 7.3 dB up to the coarse range edge | no alias lock, residual at most 2.8e-4 turn per symbol | `make unit T=fr_acq` |
+| NCO lane phases over 3,000 clocks of random frequency words | bit-exact | `make unit T=fr_nco` |
+| Phase search, QPSK at 7.3 dB | no slip in 95,520 symbols, injected slips corrected | `make unit T=cpr_slip` |
+| LLRs and packing, three formats, K = 16 to 256 | bit-exact with the model | `make unit T=dm_pack` |
+| Register file, resets, commit and interrupt at the top level | pass | `make -C dv/tb run` (`apb_*`) |
+| Cold-start acquisition at the top level | fails, see known issues | `make -C dv/tb run` (`acq_qpsk`) |
+
+Loop delays that were summed from the unit latencies rather than measured:
+the timing loop is 29 clocks (budget 32), the fine frequency loop 16 clocks
+(budget 20) and the DD equalizer loop about 79 clocks (budget 46, missed).
+
+The three targets of the requirements (fixed-point accuracy, acquisition in
+500,000 symbols, tracking penalty and cycle slips) are not met yet, because
+the full chain does not reach tracking at the top level. See
+`doc/known_issues.rst`.
