@@ -22,16 +22,17 @@ Failing tests
        top level, far above the level that the timing chapter assumes, so the
        front-end scaling into the detector needs checking.
    * - ``reset_core``, ``reset_reg``, ``underrun``, ``track_observe``
-     - These start from a 14 dB link that now reaches tracking, but the
-       sequencer declares a loss about 100 to 150 clocks later from the pilot
-       phase error count. On a 20 dB link the pilot hard decisions are 24 %
-       wrong and ``MON_SNR`` reads 4.3 dB, and during the phase step
+     - These start from a 14 dB link that now reaches tracking, but 148 of
+       1,008 pilot bits are wrong and fewer than three superframes are
+       decoded. On a 20 dB link the sequencer declares a loss from the pilot
+       phase error count soon after tracking starts, the pilot hard decisions
+       are 24 % wrong and ``MON_SNR`` reads 4.3 dB, and during the phase step
        ``MON_SNR`` falls while ``TR_LOCK`` and ``EA_CONV`` toggle. The cause
        has not been found. The suspects are the alignment of the known
        values through the phase search, the DD error alignment after the
        switch, and a disturbance of timing or the equalizer during the phase
-       step. No LLR word is emitted before the loss, so the packer and decoder
-       path is not exercised at the top level.
+       step. The packer and decoder path is therefore barely exercised at the
+       top level.
 
 Missed targets
 --------------

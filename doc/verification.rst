@@ -401,19 +401,18 @@ checks run beside the build.
      - fail
      - No tracking within 500,000 symbols, as described below.
 
-At 14 dB and below, timing never locks. ``synth_word`` settles near the
-value that cancels the clock offset (about -20,000 to -25,000 against the
-expected -21,475 at 5 ppm, and a mean within 0.1 ppm of -85,899 at 20 ppm
-with swings of about 3.5 ppm), but TR_LOCK stays low for 14,000 clocks and
-the sequencer stays in TIMING. The link of ``reset_core`` at 20 dB instead
-of 14 dB passes timing and
-reaches TRACK after 202,432 symbols with MON_FO at 175,008,748, which is
-0.5007 GHz if MON_FO counts 2^-32 turn per symbol. No LLR word then
-appears in the following 1,000 clocks, and the sequencer restarts with the
-LOSS cause. With no impairment at all at 20 dB, the sequencer reaches
-PHASE, SWITCH or TRACK and restarts with the SLIP and LOSS causes while
-MON_FO swings between about -310,000 and +480,000 on a channel with no
-frequency offset.
+At 9 dB with a 20 ppm clock offset (``acq_qpsk``) timing does not lock:
+the error stays inside its window, but the coherence test of the timing
+lock fails in most blocks, and the sequencer stays in TIMING. On the 14 dB
+link of ``reset_core``, ``reset_reg``, ``underrun`` and ``track_observe``
+the sequencer passes every step and reaches TRACK, but the test sees fewer
+than three decoded superframes, with 148 of 1,008 pilot bits wrong. At
+20 dB the sequencer declares a loss from the pilot phase error count soon
+after TRACK, with about 24 % pilot bit errors and ``MON_SNR`` reading an
+Es/N0 of 4.3 dB. With
+no impairment at all at 20 dB the sequencer reaches PHASE, SWITCH or TRACK
+and restarts with the SLIP and LOSS causes, while ``MON_FO`` swings between
+about -310,000 and +480,000 on a channel with no frequency offset.
 
 The corner runs, the long runs and the large build have not been run,
 because each needs a receiver that acquires.
