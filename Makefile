@@ -15,7 +15,7 @@ RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f)))))
 
-.PHONY: all ci lint elab elab-large test unit unit-tests top-tests mutants summary clean help
+.PHONY: all ci synth pnr lint elab elab-large test unit unit-tests top-tests mutants summary clean help
 
 all: lint elab test
 
@@ -75,3 +75,21 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# layout flow, FLOW_HOME points at the OpenROAD flow
+SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(abspath $(BUILD))/syn NUM_CORES=4
+SYN_SLACK = run RUN_SCRIPT=$(CURDIR)/syn/slack.tcl
+PNR_BLOCKS ?= kb_ctl kb_cordic
+
+# full-size kb_rx, synthesized and timed
+synth:
+	$(SYN_FLOW) DESIGN=kb_rx SYMS=128 synth
+	$(SYN_FLOW) DESIGN=kb_rx SYMS=128 STAGE=1_synth $(SYN_SLACK)
+
+# each block to detailed route at the small build
+pnr:
+	@for block in $(PNR_BLOCKS); do \
+	  $(SYN_FLOW) DESIGN=$$block SYMS=32 && \
+	  $(SYN_FLOW) DESIGN=$$block SYMS=32 $(SYN_SLACK) || exit 1; \
+	done

@@ -86,5 +86,6 @@ Chapters
    units/cpr
    units/dm
    verification
+   physical
    design_review
    known_issues

@@ -71,7 +71,16 @@ Features not built yet
   so the host must raise it for those formats or the CMA step times out.
 - Coverage and formal targets. They join CI once every unit runs at the top
   level, which is not the case yet.
-- ``make synth`` and ``make pnr``. @PNR@
+- ``make synth`` and ``make pnr`` have not been run through. Synthesis and
+  timing after floorplan of ``kb_cmul``, ``kb_cordic``, ``kb_ctl`` and a
+  16-point ``kb_fft`` meet 2,604 ps at the slow corner with at least 560 ps
+  to spare (``doc/physical.rst``). The layouts of ``kb_ctl`` and
+  ``kb_cordic`` had not finished detailed route at the end of the session,
+  and the 64-point FFT synthesis ran out of memory on a shared machine.
+- ``kb_ram_1r1w`` instantiates only its behavioural model. Nothing maps the
+  arrays over 4,096 bits to the platform's memory macros yet, so the flow
+  would refuse ``kb_rx``, ``kb_ea`` and ``kb_cpr``.
+- The synthesized netlist has not been run from X in Icarus.
 
 Weaknesses
 ----------

@@ -1,20 +1,39 @@
-# one config for every block run through the flow; DESIGN and SYMS pick the block
-DESIGN ?= kb_rx
+# DESIGN picks the block, and SYMS, NPTS or VECTORING its size
+DESIGN ?= kb_ctl
 SYMS ?= 32
+NPTS ?= 64
+VECTORING ?= 0
 REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# top parameters and result folder name per block
+ifeq ($(DESIGN),kb_fft)
+  BLOCK_PARAMS = NPTS $(NPTS) W 16 INVERSE 0
+  BLOCK_SIZE = n$(NPTS)
+else ifeq ($(DESIGN),kb_cordic)
+  BLOCK_PARAMS = W 16 PW 16 VECTORING $(VECTORING)
+  BLOCK_SIZE = v$(VECTORING)
+else ifeq ($(DESIGN),kb_cmul)
+  BLOCK_PARAMS = A_W 16 B_W 16 P_W 16 SHIFT 15
+  BLOCK_SIZE = 16
+else
+  BLOCK_PARAMS = SYMS_PER_CLK $(SYMS)
+  BLOCK_SIZE = s$(SYMS)
+endif
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(DESIGN)
-export DESIGN_NICKNAME = $(DESIGN)_s$(SYMS)
-export VERILOG_FILES = $(shell grep -v '^\s*\#' $(REPO)/rtl/kb_rx.f | grep '\.v$$' | grep -v '_model\.v$$' | sed 's|^|$(REPO)/|')
+export DESIGN_NICKNAME = $(DESIGN)_$(BLOCK_SIZE)
+export WORK_HOME ?= $(REPO)/build/syn
+
+export VERILOG_FILES = $(shell grep -v '^\s*\#' $(REPO)/rtl/kb_rx.f | grep '\.v$$' | sed 's|^|$(REPO)/|')
 export VERILOG_INCLUDE_DIRS = $(REPO)/rtl/include
-export VERILOG_TOP_PARAMS = SYMS_PER_CLK $(SYMS)
+export VERILOG_TOP_PARAMS = $(BLOCK_PARAMS)
 export SDC_FILE = $(REPO)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
-export SYNTH_HIERARCHICAL = 1
 
+# both corners, slow one for setup and fast one for hold
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

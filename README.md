@@ -89,6 +89,13 @@ for any missing tool) and calls it. The targets are:
 | `make unit T=<name>` | One unit test |
 | `make elab-large` | The Yosys checks on the large build, outside CI |
 | `make -C dv/tb corners`, `long`, `large` | Top-level corner cases, long target runs, the large-build run, outside CI |
+| `make synth` | The full large build through synthesis and timing, outside CI |
+| `make pnr` | Layout of each block in `PNR_BLOCKS` at the small build, one config and SDC in `syn/`, outside CI |
+
+The whole receiver is far past 40,000 cells, so layouts run unit by unit at
+the small build, and the full large build is only synthesized and timed.
+Neither `make synth` nor `make pnr` has been run through yet; the partial
+runs made so far are in `doc/physical.rst`.
 
 A unit test or top-level test listed in `dv/known_failures.txt` still runs
 and is reported, but does not fail `make test`. Each is explained in
