@@ -82,7 +82,7 @@ including recovery, and hold includes removal. The floorplan figures are
 taken with ideal clocks and no wire load. The global route figures use
 propagated clocks and parasitics estimated from placement. The detailed
 route of ``kb_ctl`` and ``kb_cordic`` was started on a heavily loaded
-machine and stopped in its first iteration, with 906 and 1,955 violations
+machine and stopped in its first iteration, with 906 to 1,955 violations
 still open, so neither block has a signed-off layout yet.
 
 .. list-table::
