@@ -54,7 +54,7 @@ Missed targets
    * - Unit tests within 90 seconds of build and run
      - Missed by ``cdeq_path``, ``fft_large``, ``ea_cma``, ``ea_ctl``, ``ea_dd``, ``ea_rde``, ``cpr_bps`` and ``cpr_slip``, which take 2 to 4.5 minutes on a loaded 8-core machine, nearly all of it Verilator's C++ compile of the FFT engines and multipliers.
    * - CI within ten minutes
-     - Missed. ``make elab`` alone took 22 minutes under load, because the slang frontend spends most of it on the phase search and the adaptation unit. @CITIME@
+     - Missed. ``make elab`` alone took 22 minutes under load, because the slang frontend spends most of it on the phase search and the adaptation unit. A full ``make ci`` took 33 minutes on the 8-core machine, with lint and elab running beside the tests.
 
 Features not built yet
 ----------------------
