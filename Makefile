@@ -36,7 +36,7 @@ ci:
 	[ "$$static" = 0 ] && [ $$mutants = 0 ] && [ $$tests = 0 ]
 
 help:
-	@echo "targets: lint elab elab-large test unit T=<name> mutants clean"
+	@echo "targets: ci lint elab elab-large test unit T=<name> mutants synth pnr clean"
 
 # lint on both builds
 lint:
