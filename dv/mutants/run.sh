@@ -17,16 +17,18 @@ run_one() {
     return
   fi
   # a build error or a wall-clock timeout is no kill
+  verdict="SURVIVED $test"
   for one in ${test//,/ }; do
     (cd "$copy" && bash dv/run_unit.sh "$one" build/unit 1 >/dev/null 2>&1)
     case $? in
-      0) ;;
-      2) echo "$id NOT_BUILT $one" >>"$out/results.txt"; rm -rf "$copy"; return ;;
-      3) echo "$id TIMED_OUT $one" >>"$out/results.txt"; rm -rf "$copy"; return ;;
-      *) echo "$id KILLED $one" >>"$out/results.txt"; rm -rf "$copy"; return ;;
+      0) continue ;;
+      2) verdict="NOT_BUILT $one" ;;
+      3) verdict="TIMED_OUT $one" ;;
+      *) verdict="KILLED $one" ;;
     esac
+    break
   done
-  echo "$id SURVIVED $test" >>"$out/results.txt"
+  echo "$id $verdict" >>"$out/results.txt"
   rm -rf "$copy"
 }
 export -f run_one
