@@ -110,7 +110,7 @@ Detector
 Bin k of ``cd_x`` is X(k), and bins k >= N/2 are the negative frequencies.
 For each of the pairs XX, XY, YX and YY the detector forms
 
-``T_ab = sat18( sum over k = 0..N/2-1 of rs(A(k) conj(B(k + N/2)), 8, 24) )``
+``T_ab = sat18( sum over k = 0..N/2-1 of rs(A(k) conj(B(k + N/2)), 12, 24) )``
 
 over every k, so the tone is found wherever a carrier offset of up to plus
 or minus 2.5 GHz moves it (13 bins at the small build). The products use
@@ -136,7 +136,11 @@ The tone average ``A`` follows ``m`` with a time constant of 16 blocks
 is valid whether or not the loop is enabled, for the dispersion sign trial,
 the blind scan and loss-of-tone detection. At unit input power, roll-off
 0.1 and the default forward-transform scaling, ``tr_tone`` is between about
-12,000 and 18,000, and it falls to near zero when the tone is lost.
+12,000 and 18,000, and it falls to near zero when the tone is lost. The
+12-bit product shift is set for the bins of ``kb_cd``, which carry 10
+fraction bits at 2^-3 of the DFT (dispersion unit chapter, Forward
+transform). A shift of 8 leaves the tone terms 16 times too large, so they
+saturate and ``tr_tone`` reads 65535.
 
 The error is the imaginary part of the determinant normalized by the
 position ``L`` of the leading one of ``A``:
@@ -342,11 +346,11 @@ Verification
      - Interpolator output bit-exact against the integer model at delays -16384, -12000, -8192, -1, 0, 1, 4097, 8192, 16383 and 16384, a new random delay on every clock, an input gap, and saturation on a full-scale step
      - Passes
    * - ``tr_det``
-     - Detector open loop: determinant and error bit-exact against the integer model for 54 cases of 12 blocks (random QPSK, roll-off 0.1, DGD 0, T/2 and 1.5 T, random SOP each, 16 timing phases, and +2.5 GHz carrier offset at T/2 and 1.5 T). On the RTL output the mean determinant angle must lie within 0.08 turn of the timing phase, the error sign must oppose the phase between 0.1 and 0.4 sample, and the tone magnitude at every DGD and offset must lie within a factor 1.5 of the value without DGD
-     - Passes, magnitudes 0.83 to 0.97 of the value without DGD
+     - Detector open loop: determinant and error bit-exact against the integer model for 54 cases of 12 blocks (random QPSK, roll-off 0.1, DGD 0, T/2 and 1.5 T, random SOP each, 16 timing phases, and +2.5 GHz carrier offset at T/2 and 1.5 T). On the RTL output the mean determinant angle must lie within 0.08 turn of the timing phase, the error sign must oppose the phase between 0.1 and 0.4 sample, the tone magnitude at every DGD and offset must lie within a factor 1.5 of the value without DGD, and the tone level at DGD 0 must lie between 12,000 and 18,000. The stimulus has the scale of ``kb_cd`` at the default forward scaling
+     - Passes, magnitudes 0.83 to 0.97 of the value without DGD, tone level 16,612
    * - ``tr_loop``
      - Closed loop at the default gains: the testbench turns stored spectra by the timing phase that a 64-clock synthesizer lag, the clock offset and the interpolator delay produce, with the loop delays above. Clock offsets of 20 ppm at DGD 0, T/2 and 1.5 T, 100 ppm at DGD 0 and T/2 and -100 ppm at 1.5 T, each with its own SOP and after a reset in mid-traffic. Over the last 4,000 of 24,000 clocks the word must be within 1 % of the offset, the mean absolute delay below 0.05 sample, and ``tr_lock`` high throughout. A silent input at the end must take ``tr_tone`` below ``cfg_tone_min`` and drop ``tr_lock`` within 200 clocks
-     - Passes. Lock after about 1,250 clocks at 20 ppm and 8,200 to 9,000 clocks at 100 ppm, with a mean absolute delay below 0.002 sample. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 84 clocks after the input falls silent
+     - Passes. Lock after about 1,250 clocks at 20 ppm and 8,800 to 9,600 clocks at 100 ppm, with a mean absolute delay below 0.002 sample. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 84 clocks after the input falls silent
    * - ``tr_noise``
      - The closed loop of ``tr_loop`` with white noise added to the stored spectra after the timing turn: 20 ppm at DGD 2 T and an Es/N0 of 9 dB, 5 ppm at DGD T/2 and 14 dB, and -20 ppm at DGD T/2 and 7.3 dB. The checks of ``tr_loop`` apply, and no delay limit or saturation pulse may occur in the last 4,000 clocks
      - Passes. Lock after 1,490 to 1,800 clocks, mean absolute delay below 0.016 sample, word within 40 LSB of the offset

@@ -3,6 +3,9 @@ import numpy as np
 
 ANGLE_LIMIT = 0.08
 MAG_RATIO = 1.5
+# tr_tone range at unit input power, roll-off 0.1 and the default forward scaling
+TONE_LOW = 12000
+TONE_HIGH = 18000
 
 
 def main(out):
@@ -28,6 +31,15 @@ def main(out):
         fail |= not ok
         print(f"{dgd:4.1f} {tau:+7.4f} {fo:6.3f} {angle:+7.3f} {e:+8.0f} {np.abs(det[sel]).mean():9.0f} {'ok' if ok else 'FAIL'}")
     ref = np.mean(mags[(0.0, 0.0)])
+
+    # tone level as kb_tr_loop forms it, max plus 3/8 of min, over 16
+    sel = np.all(cases[:, [0, 2]] == 0.0, axis=1)
+    hi = np.maximum(np.abs(rtl[sel, 0]), np.abs(rtl[sel, 1]))
+    lo = np.minimum(np.abs(rtl[sel, 0]), np.abs(rtl[sel, 1]))
+    tone = np.mean(hi + np.floor(lo / 4) + np.floor(lo / 8)) / 16
+    ok = TONE_LOW <= tone <= TONE_HIGH
+    fail |= not ok
+    print(f"tone level at dgd 0: {tone:.0f}, range {TONE_LOW} to {TONE_HIGH} {'ok' if ok else 'FAIL'}")
     for key, m in mags.items():
         ratio = np.mean(m) / ref
         ok = 1 / MAG_RATIO < ratio < MAG_RATIO

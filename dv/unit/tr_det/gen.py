@@ -49,9 +49,9 @@ def waveform(rng, nsym, tau, dgd, sop, fo):
 
 
 def to_spectrum(block):
-    # 12-bit samples at unit power, transform scaled down by 16
-    s = np.round(block * 512)
-    spec = np.fft.fft(s) / 16
+    # bins as kb_cd delivers them: 12-bit samples at unit power with one spare bit, 3 of 7 stages halved
+    s = np.round(block * 512) * 2
+    spec = np.fft.fft(s) / 8
     return np.clip(np.round(spec.real), -32768, 32767).astype(np.int64) + 1j * np.clip(np.round(spec.imag), -32768, 32767).astype(np.int64)
 
 
@@ -76,7 +76,7 @@ def detector(sx, sy):
         ai = np.array([int(v) for v in lo.imag], dtype=object)
         br = np.array([int(v) for v in hi.real], dtype=object)
         bi = -np.array([int(v) for v in hi.imag], dtype=object)
-        pr, pi = cmul(ar, ai, br, bi, 8, 24)
+        pr, pi = cmul(ar, ai, br, bi, 12, 24)
         tones[pair] = (round_sat([sum(pr)], 0, 18)[0], round_sat([sum(pi)], 0, 18)[0])
     mr, mi = cmul(tones["xx"][0], tones["xx"][1], tones["yy"][0], tones["yy"][1], 4, 32)
     cr, ci = cmul(tones["xy"][0], tones["xy"][1], tones["yx"][0], tones["yx"][1], 4, 32)

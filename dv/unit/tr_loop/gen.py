@@ -54,8 +54,8 @@ def main(out):
             for b in range(BLOCKS):
                 start = 64 * b
                 for sig in (x, y):
-                    # same scale as the forward transform at its default stage scaling
-                    spec = np.fft.fft(np.round(sig[start:start + N] * 512)) / 16
+                    # the scale of kb_cd at the default forward scaling
+                    spec = np.fft.fft(np.round(sig[start:start + N] * 512) * 2) / 8
                     f.write(" ".join(f"{v.real:.2f} {v.imag:.2f}" for v in spec) + "\n")
 
 

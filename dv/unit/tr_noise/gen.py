@@ -24,10 +24,10 @@ def main(out):
             for b in range(BLOCKS):
                 start = 64 * b
                 for sig in (x, y):
-                    spec = np.fft.fft(np.round(sig[start:start + N] * 512)) / 16
+                    spec = np.fft.fft(np.round(sig[start:start + N] * 512) * 2) / 8
                     f.write(" ".join(f"{v.real:.2f} {v.imag:.2f}" for v in spec) + "\n")
             # white noise at two samples per symbol, unit signal power per polarization
-            sigma = np.sqrt(N / (2 * 10 ** (snr / 10)) / 2) * 512 / 16
+            sigma = np.sqrt(N / (2 * 10 ** (snr / 10)) / 2) * 1024 / 8
             for b in range(NOISE_BLOCKS):
                 for _ in range(2):
                     spec = sigma * (rng.normal(size=N) + 1j * rng.normal(size=N))

@@ -20,7 +20,9 @@ module kb_tr_detector #(
   `include "kb_build.vh"
 
   localparam integer PROD_W = 24;
-  localparam integer PROD_SHIFT = 8;
+  // kb_cd bins carry 10 fraction bits at 2^-3 of the DFT. A shift of 12 keeps the tone sums of
+  // unit-power input inside 18 bits.
+  localparam integer PROD_SHIFT = 12;
   localparam integer SUM_W = PROD_W + 8;
   localparam integer TONE_W = 18;
   localparam integer DPROD_W = DET_W - 1;
