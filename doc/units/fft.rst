@@ -37,6 +37,10 @@ Ports and parameters
    * - ``INVERSE``
      - integer
      - 1 for the inverse transform
+   * - ``KEEP_FIRST``, ``KEEP_COUNT``
+     - integer
+     - Outputs ``KEEP_FIRST`` to ``KEEP_FIRST + KEEP_COUNT - 1`` whose last
+       stage is counted in ``sat`` (default all outputs)
    * - ``clk``, ``rst_n``
      - 1
      - Clock and active-low asynchronous reset of the valid pipeline
@@ -128,7 +132,10 @@ Saturation
 ^^^^^^^^^^
 
 A block sets ``sat`` when any butterfly output saturated, a ``-j`` negation
-saturated, or ``kb_cmul`` flagged a product. The flag is carried with the
+saturated, or ``kb_cmul`` flagged a product. In the last butterfly stage only
+the outputs named by ``KEEP_FIRST`` and ``KEEP_COUNT`` count. A user that
+leaves the other outputs unconnected then leaves their last adders without a
+load, and synthesis removes them. The flag is carried with the
 block to the output. Halving every stage (``scale`` all ones) keeps every
 butterfly in range. Only the twiddle products can then saturate, which needs
 a point with both parts near full scale.

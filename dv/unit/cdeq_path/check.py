@@ -62,6 +62,17 @@ def lane_error_db(out, ref):
     return 10 * np.log10(np.maximum(err, 1e-30) / np.mean(abs(ref) ** 2))
 
 
+def join_shift(out, ideal):
+    """Symbol shift that best aligns the output stream with the ideal stream, blocks joined in order."""
+    a = out.reshape(2, -1)
+    b = ideal.reshape(2, -1)
+    err = {}
+    for shift in range(-2, 3):
+        lo, hi = 2, a.shape[1] - 2
+        err[shift] = np.mean(abs(a[:, lo:hi] - b[:, lo + shift:hi + shift]) ** 2)
+    return min(err, key=err.get)
+
+
 def main():
     vec = sys.argv[1]
     ref = np.load(os.path.join(vec, "ref.npz"))
@@ -84,6 +95,11 @@ def main():
                 ok = False
                 continue
             out, ideal, model = out[:, first_new:], ideal[:, first_new:], model[:, first_new:]
+        # kept outputs of consecutive blocks must join without a gap or an overlap
+        shift = join_shift(out, ideal)
+        if shift != 0:
+            print("FAIL %s: output stream best aligned %+d symbols from the ideal" % (name, shift))
+            ok = False
         e_ideal = lane_error_db(out, ideal)
         e_model = lane_error_db(out, model)
         power = np.mean(abs(out) ** 2)

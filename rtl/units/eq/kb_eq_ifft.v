@@ -35,7 +35,7 @@ module kb_eq_ifft (
   wire [2*S-1:0] eq_out_sat;
   wire [SYM_BUS_W-1:0] eq_out_data;
 
-  // only the middle S outputs are used and synthesis prunes the rest
+  // only the middle S outputs are used and synthesis prunes the rest, saturation included
   /* verilator lint_off UNUSEDSIGNAL */
   wire [HALF_BUS_W-1:0] eq_inv_data;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -43,7 +43,9 @@ module kb_eq_ifft (
   kb_fft #(
       .NPTS(NHALF),
       .W(FFT_W),
-      .INVERSE(1)
+      .INVERSE(1),
+      .KEEP_FIRST(FIRST_KEPT),
+      .KEEP_COUNT(S)
   ) u_fft (
       .clk(clk),
       .rst_n(rst_n),

@@ -1,7 +1,9 @@
 module kb_fft #(
-    parameter integer NPTS    = 128,
-    parameter integer W       = 16,
-    parameter integer INVERSE = 0
+    parameter integer NPTS       = 128,
+    parameter integer W          = 16,
+    parameter integer INVERSE    = 0,
+    parameter integer KEEP_FIRST = 0,
+    parameter integer KEEP_COUNT = NPTS
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -30,6 +32,22 @@ module kb_fft #(
       end
     end
   endfunction
+
+  // Saturation of the last stage is reported for the kept outputs only. The adders of the other
+  // outputs then drive nothing and synthesis removes them.
+  function [NPTS-1:0] keep_mask;
+    input integer first;
+    input integer count;
+    integer k;
+    begin
+      keep_mask = {NPTS{1'b0}};
+      for (k = 0; k < NPTS; k = k + 1) begin
+        if (bit_reverse(k) >= first && bit_reverse(k) < first + count) keep_mask[k] = 1'b1;
+      end
+    end
+  endfunction
+
+  localparam [NPTS-1:0] LAST_MASK = keep_mask(KEEP_FIRST, KEEP_COUNT);
 
   // the inverse swaps re and im at both ports, which equals conjugation without a negate
   wire [NPTS*2*W-1:0] fft_in_data;
@@ -77,9 +95,10 @@ module kb_fft #(
       end
 
       kb_fft_butterfly #(
-          .NPTS (NPTS),
-          .W    (W),
-          .STAGE(s)
+          .NPTS    (NPTS),
+          .W       (W),
+          .STAGE   (s),
+          .SAT_MASK((s == LOG2_NPTS - 1) ? LAST_MASK : {NPTS{1'b1}})
       ) u_butterfly (
           .clk     (clk),
           .scale   (stage_scale),

@@ -1,7 +1,8 @@
 module kb_fft_butterfly #(
-    parameter integer NPTS  = 64,
-    parameter integer W     = 16,
-    parameter integer STAGE = 0
+    parameter integer            NPTS     = 64,
+    parameter integer            W        = 16,
+    parameter integer            STAGE    = 0,
+    parameter         [NPTS-1:0] SAT_MASK = {NPTS{1'b1}}
 ) (
     input  wire                clk,
     input  wire                scale,
@@ -90,6 +91,11 @@ module kb_fft_butterfly #(
       integer pair;
       integer top;
       integer bottom;
+      integer top_point;
+      // only the bits that index a point are used
+      /* verilator lint_off UNUSEDSIGNAL */
+      integer bottom_point;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       if (SPLIT) begin : g_split
         // upper points in the low half of the group vector, their partners above them
@@ -115,6 +121,13 @@ module kb_fft_butterfly #(
             scale,
             (STAGE % 2 == 1) && (((g * GROUP + pair) / HALF) % 2 == 1)
           );
+
+          // flags of points outside the mask are dropped
+          top_point = SPLIT ? ((g * GROUP) / HALF) * SPAN + (g * GROUP) % HALF + pair : 2 * GROUP * g + top;
+          bottom_point = SPLIT ? top_point + HALF : 2 * GROUP * g + bottom;
+          group_sat[4*pair+:4] = group_sat[4*pair+:4] & {
+            {2{SAT_MASK[top_point]}}, {2{SAT_MASK[bottom_point]}}
+          };
         end
       end
 
