@@ -18,9 +18,11 @@ Failing tests
      - Cold start at Es/N0 9 dB with a 20 ppm clock offset. The timing lock
        test (the averaged real part of the tone determinant against a quarter
        of the tone average) still fails in most blocks at 9 dB, so the
-       sequencer stays in the timing step. The tone also reads 65535 at the
-       top level, far above the level that the timing chapter assumes, so the
-       front-end scaling into the detector needs checking.
+       sequencer stays in the timing step. The tone read 65535 because the
+       detector products were sized for bins four times smaller than
+       ``kb_cd`` delivers, so the tone sums saturated. The product shift is
+       now 12 and the timing unit tests use the scale of ``kb_cd``, but the
+       top-level test has not been rerun since that change.
    * - ``reset_core``, ``reset_reg``, ``underrun``, ``track_observe``
      - These start from a 14 dB link that now reaches tracking, but 148 of
        1,008 pilot bits are wrong and fewer than three superframes are

@@ -84,8 +84,10 @@ here, after the full sum, so the butterfly output itself is never clipped.
 returns N/2 times the inverse DFT of Z, scaled by the set stages, which is
 the even samples of the filtered block. Outputs S/2 to 3S/2 - 1 are kept and
 lane p is output S/2 + p. The other outputs are left unconnected for
-synthesis to remove. Each kept component is rounded half up by 2 bits and
-saturated to 12 bits.
+synthesis to remove. The transform is instantiated with ``KEEP_FIRST`` = S/2
+and ``KEEP_COUNT`` = S, so its ``sat`` counts the last stage of the kept
+outputs only and the last adders of the dropped outputs have no load. Each
+kept component is rounded half up by 2 bits and saturated to 12 bits.
 
 Scaling
 -------

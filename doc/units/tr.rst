@@ -237,6 +237,17 @@ The ``tr_valid`` to ``cd_valid`` row is the ``kb_cd`` latency. The
 conditioner adds 8 more clocks between the ADC and the interpolator, which
 the outer loop sees.
 
+The budget of the timing loop is 32 clocks. The small build is within it
+with 3 clocks to spare. The large build exceeds it by 2 clocks because its
+transforms are deeper, and its margins below are computed at its own
+34 clocks. The figures in the table are summed from the unit latencies. A
+top-level measurement (a one-clock step of the delay register against the
+detector error of an otherwise identical run) has not been completed for
+this revision. With the largest inner gain (``cfg_tr_kp`` = 2, g = 2) the
+inner crossover is 0.0245 rad per clock, so the phase margin is 90 degrees
+less 0.0245 D rad, which is 49 degrees at 29 clocks, 45 degrees at the
+32-clock budget and 42 degrees at 34 clocks.
+
 Loop analysis
 -------------
 
