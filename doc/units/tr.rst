@@ -246,7 +246,9 @@ detector error of an otherwise identical run) has not been completed for
 this revision. With the largest inner gain (``cfg_tr_kp`` = 2, g = 2) the
 inner crossover is 0.0245 rad per clock, so the phase margin is 90 degrees
 less 0.0245 D rad, which is 49 degrees at 29 clocks, 45 degrees at the
-32-clock budget and 42 degrees at 34 clocks.
+32-clock budget and 42 degrees at 34 clocks. The ``tr_loop`` test runs one
+scenario with every shift at 2 and the plant delay lengthened by 3 clocks
+to the budget, and the loop settles there (Verification below).
 
 Loop analysis
 -------------
@@ -360,8 +362,8 @@ Verification
      - Detector open loop: determinant and error bit-exact against the integer model for 54 cases of 12 blocks (random QPSK, roll-off 0.1, DGD 0, T/2 and 1.5 T, random SOP each, 16 timing phases, and +2.5 GHz carrier offset at T/2 and 1.5 T). On the RTL output the mean determinant angle must lie within 0.08 turn of the timing phase, the error sign must oppose the phase between 0.1 and 0.4 sample, the tone magnitude at every DGD and offset must lie within a factor 1.5 of the value without DGD, and the tone level at DGD 0 must lie between 12,000 and 18,000. The stimulus has the scale of ``kb_cd`` at the default forward scaling
      - Passes, magnitudes 0.83 to 0.97 of the value without DGD, tone level 16,612
    * - ``tr_loop``
-     - Closed loop at the default gains: the testbench turns stored spectra by the timing phase that a 64-clock synthesizer lag, the clock offset and the interpolator delay produce, with the loop delays above. Clock offsets of 20 ppm at DGD 0, T/2 and 1.5 T, 100 ppm at DGD 0 and T/2 and -100 ppm at 1.5 T, each with its own SOP and after a reset in mid-traffic. Over the last 4,000 of 24,000 clocks the word must be within 1 % of the offset, the mean absolute delay below 0.05 sample, and ``tr_lock`` high throughout. A silent input at the end must take ``tr_tone`` below ``cfg_tone_min`` and drop ``tr_lock`` within 200 clocks
-     - Passes. Lock after about 1,250 clocks at 20 ppm and 8,800 to 9,600 clocks at 100 ppm, with a mean absolute delay below 0.002 sample. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 84 clocks after the input falls silent
+     - Closed loop at the default gains: the testbench turns stored spectra by the timing phase that a 64-clock synthesizer lag, the clock offset and the interpolator delay produce, with the loop delays above. Clock offsets of 20 ppm at DGD 0, T/2 and 1.5 T, 100 ppm at DGD 0 and T/2 and -100 ppm at 1.5 T, each with its own SOP and after a reset in mid-traffic, and 20 ppm at DGD T/2 with all four shifts at 2 and the plant delay 3 clocks longer, which is the 32-clock budget. Over the last 4,000 of 24,000 clocks the word must be within 1 % of the offset, the mean absolute delay below 0.05 sample, and ``tr_lock`` high throughout. A silent input at the end must take ``tr_tone`` below ``cfg_tone_min`` and drop ``tr_lock`` within 200 clocks
+     - Passes. Lock after about 1,250 clocks at 20 ppm and 8,800 to 9,600 clocks at 100 ppm, with a mean absolute delay below 0.002 sample. At the largest gains and the budget delay, lock after 1,684 clocks, a mean absolute delay of 0.0019 sample and the word within 2 LSB of the offset. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 84 clocks after the input falls silent
    * - ``tr_noise``
      - The closed loop of ``tr_loop`` with white noise added to the stored spectra after the timing turn: 20 ppm at DGD 2 T and an Es/N0 of 9 dB, 5 ppm at DGD T/2 and 14 dB, and -20 ppm at DGD T/2 and 7.3 dB. The checks of ``tr_loop`` apply, and no delay limit or saturation pulse may occur in the last 4,000 clocks
      - Passes. Lock after 1,490 to 1,800 clocks, mean absolute delay below 0.016 sample, word within 40 LSB of the offset

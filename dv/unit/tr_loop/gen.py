@@ -5,8 +5,10 @@ S = 32
 N = 4 * S
 BLOCKS = 64
 ROLLOFF = 0.1
-# sampling-clock offset in ppm and dgd in samples (T/2 is one sample)
-SCENARIOS = [(20, 0.0), (20, 1.0), (20, 3.0), (100, 0.0), (100, 1.0), (-100, 3.0)]
+# sampling-clock offset in ppm, dgd in samples (T/2 is one sample), gain set (0 defaults, 1 all
+# shifts 2) and clocks added to the plant delay
+SCENARIOS = [(20, 0.0, 0, 0), (20, 1.0, 0, 0), (20, 3.0, 0, 0), (100, 0.0, 0, 0), (100, 1.0, 0, 0),
+             (-100, 3.0, 0, 0), (20, 1.0, 1, 3)]
 
 
 def rrc_spectrum(length):
@@ -46,10 +48,10 @@ def main(out):
     rng = np.random.default_rng(8)
     with open(f"{out}/scenarios.txt", "w") as f:
         f.write(f"{len(SCENARIOS)} {BLOCKS}\n")
-        for ppm, dgd in SCENARIOS:
-            f.write(f"{ppm} {dgd}\n")
+        for ppm, dgd, gains, extra in SCENARIOS:
+            f.write(f"{ppm} {dgd} {gains} {extra}\n")
     with open(f"{out}/spectra.txt", "w") as f:
-        for ppm, dgd in SCENARIOS:
+        for ppm, dgd, _, _ in SCENARIOS:
             x, y = waveform(rng, 32 * (BLOCKS + 2), dgd, random_sop(rng))
             for b in range(BLOCKS):
                 start = 64 * b

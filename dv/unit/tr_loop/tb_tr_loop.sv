@@ -17,11 +17,11 @@ module tb_tr_loop;
   localparam int OFF_CLOCKS = 200;
   localparam real LAG = 64.0;
 
-  // loop gains: the register defaults
-  localparam logic [4:0] TR_KP = 5'd2;
-  localparam logic [4:0] TR_KI = 5'd24;
-  localparam logic [4:0] SYN_KP = 5'd2;
-  localparam logic [4:0] SYN_KI = 5'd3;
+  // loop gains: the register defaults, or every shift at its minimum of 2
+  logic [4:0] tr_kp = 5'd2;
+  logic [4:0] tr_ki = 5'd24;
+  logic [4:0] syn_kp = 5'd2;
+  logic [4:0] syn_ki = 5'd3;
   localparam logic [15:0] TONE_MIN = 16'd256;
 
   logic clk = 0;
@@ -48,10 +48,10 @@ module tb_tr_loop;
       .clk(clk),
       .rst_n(rst_n),
       .seq_tr_en(seq_tr_en),
-      .cfg_tr_kp(TR_KP),
-      .cfg_tr_ki(TR_KI),
-      .cfg_syn_kp(SYN_KP),
-      .cfg_syn_ki(SYN_KI),
+      .cfg_tr_kp(tr_kp),
+      .cfg_tr_ki(tr_ki),
+      .cfg_syn_kp(syn_kp),
+      .cfg_syn_ki(syn_ki),
       .cfg_tone_min(TONE_MIN),
       .ic_valid(ic_valid),
       .ic_x(ic_x),
@@ -74,6 +74,9 @@ module tb_tr_loop;
   real base_im [MAXS] [MAXB][2][N];
   int  scen_ppm[MAXS];
   real scen_dgd[MAXS];
+  int  scen_gains[MAXS];
+  int  scen_extra[MAXS];
+  int  extra = 0;
   int nscen, nblocks;
   int errors = 0;
   string vecdir;
@@ -104,7 +107,8 @@ module tb_tr_loop;
       phase = phase + SPC * (eps + freq * 2.0 ** -32);
       phase_hist[cycle%HIST] = phase;
       mu_hist[cycle%HIST] = tr_farrow_mu;
-      psi = phase_hist[(cycle-CLOCK_DELAY+HIST)%HIST] + real'(mu_hist[(cycle-FARROW_DELAY+HIST)%HIST]) / 16384.0;
+      psi = phase_hist[(cycle-CLOCK_DELAY-extra+HIST)%HIST]
+          + real'(mu_hist[(cycle-FARROW_DELAY-extra+HIST)%HIST]) / 16384.0;
       b = cycle % nblocks;
       // bin k of frequency f_k turns by -2 pi f_k psi
       step_re = $cos(-2.0 * 3.14159265358979 * psi / N);
@@ -144,7 +148,8 @@ module tb_tr_loop;
     fd = $fopen({vecdir, "/scenarios.txt"}, "r");
     void'($fscanf(fd, "%d %d", nscen, nblocks));
     if (nscen > MAXS || nblocks > MAXB) $fatal(1, "too many scenarios or blocks");
-    for (int s = 0; s < nscen; s++) void'($fscanf(fd, "%d %f", scen_ppm[s], scen_dgd[s]));
+    for (int s = 0; s < nscen; s++)
+    void'($fscanf(fd, "%d %f %d %d", scen_ppm[s], scen_dgd[s], scen_gains[s], scen_extra[s]));
     $fclose(fd);
     fd = $fopen({vecdir, "/spectra.txt"}, "r");
     for (int s = 0; s < nscen; s++)
@@ -164,6 +169,11 @@ module tb_tr_loop;
       seq_tr_en <= 0;
       repeat (3) @(posedge clk);
       rst_n <= 1;
+      tr_kp = 5'd2;
+      tr_ki = scen_gains[scen] ? 5'd2 : 5'd24;
+      syn_kp = 5'd2;
+      syn_ki = scen_gains[scen] ? 5'd2 : 5'd3;
+      extra = scen_extra[scen];
       eps   = scen_ppm[scen] * 1.0e-6;
       freq  = 0.0;
       phase = 0.37;
@@ -212,8 +222,8 @@ module tb_tr_loop;
       mu_sum /= MEASURE * 16384.0;
       mu_abs /= MEASURE * 16384.0;
       $display(
-          "scenario %0d: %0d ppm dgd %.1f samples: synth %.0f (target %.0f), farrow mean %.4f |%.4f| samples, tone %0d, lock from clock %0d, locked %0d of %0d, %0d delay limit pulses",
-          scen, scen_ppm[scen], scen_dgd[scen], w_sum, target, mu_sum, mu_abs, tr_tone, lock_at,
+          "scenario %0d: %0d ppm dgd %.1f samples shifts %0d %0d %0d %0d plant delay +%0d: synth %.0f (target %.0f), farrow mean %.4f |%.4f| samples, tone %0d, lock from clock %0d, locked %0d of %0d, %0d delay limit pulses",
+          scen, scen_ppm[scen], scen_dgd[scen], tr_kp, tr_ki, syn_kp, syn_ki, extra, w_sum, target, mu_sum, mu_abs, tr_tone, lock_at,
           lock_clocks, MEASURE, sat_pulses);
       if ((w_sum - target) > 0.01 * (target < 0 ? -target : target) + 1000.0 || (target - w_sum) > 0.01 * (target < 0 ? -target : target) + 1000.0)
         fail("synthesizer word did not settle on the clock offset");
