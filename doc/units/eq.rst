@@ -89,6 +89,25 @@ and ``KEEP_COUNT`` = S, so its ``sat`` counts the last stage of the kept
 outputs only and the last adders of the dropped outputs have no load. Each
 kept component is rounded half up by 2 bits and saturated to 12 bits.
 
+The saving was measured on one ``kb_eq_ifft`` at the small build with
+``yosys -p "read_slang -Irtl/include -GSYMS_PER_CLK=32 <files> --top
+kb_eq_ifft; synth -top kb_eq_ifft -noabc -flatten; stat"``, where the files
+are ``kb_eq_ifft``, the three ``kb_fft`` files, ``kb_cmul`` and
+``kb_round_sat``. The same run on the whole ``kb_eq`` exceeded a 10 GB memory
+limit and was not completed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Saturation flag of the inverse transform
+     - Cells of one ``kb_eq_ifft``
+   * - OR over all N/2 outputs
+     - 439,534
+   * - OR over the kept S outputs
+     - 433,934
+
+``kb_eq`` holds two of these, so the change removes about 11,200 cells.
+
 Scaling
 -------
 
