@@ -21,8 +21,12 @@ Failing tests
        sequencer stays in the timing step. The tone read 65535 because the
        detector products were sized for bins four times smaller than
        ``kb_cd`` delivers, so the tone sums saturated. The product shift is
-       now 12 and the timing unit tests use the scale of ``kb_cd``, but the
-       top-level test has not been rerun since that change.
+       now 12 and the timing unit tests use the scale of ``kb_cd``. With it
+       the tone reads 15,000 to 19,000 at the top level, but at 9 dB the
+       sequencer still stays in the timing step, with the delay near -0.08
+       sample and the word about 10,000 LSB beyond the clock offset. On a
+       30 dB link without impairments timing locks within 1,000 clocks and
+       the sequencer reaches the switch step, then restarts acquisition.
    * - ``reset_core``, ``reset_reg``, ``underrun``, ``track_observe``
      - These start from a 14 dB link that now reaches tracking, but 148 of
        1,008 pilot bits are wrong and fewer than three superframes are
