@@ -112,8 +112,12 @@ module kb_rx #(
   wire fr_lock;
   wire signed [NCO_W-1:0] fr_freq;
   wire cpr_lock;
-  wire cpr_slip;
-  wire cpr_pherr_high;
+  wire cpr_slip_x;
+  wire cpr_slip_y;
+  wire [4:0] cpr_pherr_num;
+  // kb_ctl takes the combined flags until its ports follow
+  wire cpr_slip = cpr_slip_x | cpr_slip_y;
+  wire cpr_pherr_high = cpr_pherr_num != 5'd0;
   wire [15:0] dm_snr;
   wire [7:0] dm_pilot_bits;
   wire [7:0] dm_pilot_errs;
@@ -476,8 +480,9 @@ module kb_rx #(
       .cpr_dd_x(cpr_dd_x),
       .cpr_dd_y(cpr_dd_y),
       .cpr_lock(cpr_lock),
-      .cpr_slip(cpr_slip),
-      .cpr_pherr_high(cpr_pherr_high)
+      .cpr_slip_x(cpr_slip_x),
+      .cpr_slip_y(cpr_slip_y),
+      .cpr_pherr_num(cpr_pherr_num)
   );
 
   kb_dm #(

@@ -31,8 +31,9 @@ module kb_cpr #(
     output wire [SYMS_PER_CLK*2*12-1:0] cpr_dd_x,
     output wire [SYMS_PER_CLK*2*12-1:0] cpr_dd_y,
     output wire cpr_lock,
-    output wire cpr_slip,
-    output wire cpr_pherr_high
+    output wire cpr_slip_x,
+    output wire cpr_slip_y,
+    output wire [4:0] cpr_pherr_num
 );
 
   `include "kb_build.vh"
@@ -574,10 +575,8 @@ module kb_cpr #(
   wire cpr_event_y_valid;
   wire [POS_W-1:0] cpr_event_y_start;
   wire [1:0] cpr_event_y_quadrant;
-  wire cpr_slip_x;
-  wire cpr_slip_y;
-  wire cpr_pherr_x;
-  wire cpr_pherr_y;
+  wire [3:0] cpr_pherr_x;
+  wire [3:0] cpr_pherr_y;
   wire cpr_locked_x;
   wire cpr_locked_y;
   wire cpr_anchored_x;
@@ -598,7 +597,7 @@ module kb_cpr #(
       wire [POS_W-1:0] event_start;
       wire [1:0] event_quadrant;
       wire slip;
-      wire pherr;
+      wire [3:0] pherr;
       wire locked;
       wire anchored;
 
@@ -640,7 +639,7 @@ module kb_cpr #(
           .event_start(event_start),
           .event_quadrant(event_quadrant),
           .slip(slip),
-          .pherr_high(pherr),
+          .pherr_num(pherr),
           .locked(locked),
           .anchored(anchored)
       );
@@ -665,8 +664,7 @@ module kb_cpr #(
     end
   endgenerate
 
-  assign cpr_slip = cpr_slip_x | cpr_slip_y;
-  assign cpr_pherr_high = cpr_pherr_x | cpr_pherr_y;
+  assign cpr_pherr_num = {1'b0, cpr_pherr_x} + {1'b0, cpr_pherr_y};
   assign cpr_lock = seq_cpr_en & cpr_locked_x & cpr_locked_y & cpr_anchored_x & cpr_anchored_y;
 
   // slip buffer and output

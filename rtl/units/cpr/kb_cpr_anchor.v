@@ -25,7 +25,7 @@ module kb_cpr_anchor #(
     output reg [POS_W-1:0] event_start,
     output reg [1:0] event_quadrant,
     output reg slip,
-    output reg pherr_high,
+    output reg [3:0] pherr_num,
     output reg locked,
     output reg anchored
 );
@@ -428,13 +428,13 @@ module kb_cpr_anchor #(
   // error magnitudes, bound check and lock blocks
   reg [PH_W:0] anchor_abs_sum;
   reg [COUNT_W:0] anchor_abs_count;
-  reg anchor_over;
+  reg [3:0] anchor_over;
   integer a;
 
   always @(*) begin
     anchor_abs_sum = {(PH_W + 1) {1'b0}};
     anchor_abs_count = {(COUNT_W + 1) {1'b0}};
-    anchor_over = 1'b0;
+    anchor_over = 4'd0;
     for (a = 0; a < GROUPS; a = a + 1) begin
       if (anchor_err_known[a]) begin
         anchor_abs_sum = anchor_abs_sum + (anchor_err_angle[a][PH_W-1] ? {1'b0, -anchor_err_angle[a]} :
@@ -442,7 +442,7 @@ module kb_cpr_anchor #(
         anchor_abs_count = anchor_abs_count + 1'b1;
         if (anchor_err_pilot[a] && (anchor_err_angle[a][PH_W-1] ? -anchor_err_angle[a] : anchor_err_angle[a]) >
             anchor_m3_bound) begin
-          anchor_over = 1'b1;
+          anchor_over = anchor_over + 4'd1;
         end
       end
     end
@@ -465,15 +465,15 @@ module kb_cpr_anchor #(
       anchor_block_count <= {(COUNT_W + 2) {1'b0}};
       anchor_block_done <= 1'b0;
       locked <= 1'b0;
-      pherr_high <= 1'b0;
+      pherr_num <= 4'd0;
     end else if (!enable) begin
       anchor_lock_sum <= {LOCK_SUM_W{1'b0}};
       anchor_lock_count <= {(COUNT_W + 2) {1'b0}};
       anchor_block_done <= 1'b0;
       locked <= 1'b0;
-      pherr_high <= 1'b0;
+      pherr_num <= 4'd0;
     end else begin
-      pherr_high <= anchor_over;
+      pherr_num <= anchor_over;
       anchor_block_done <= anchor_count_next >= LOCK_PILOTS[COUNT_W+1:0];
       if (anchor_count_next >= LOCK_PILOTS[COUNT_W+1:0]) begin
         anchor_block_sum <= anchor_lock_next;
