@@ -92,9 +92,10 @@ Weaknesses
 - The large-build top-level run (``make -C dv/tb large``) and the large-build
   unit tests have not been run, apart from hand runs of the frame
   synchronizer, frequency recovery and coefficient tests.
-- ``cpr_pherr_high`` pulses once per clock word that holds a pilot over the
-  bound, not once per pilot, and slips on X and Y in the same clock give one
-  ``cpr_slip`` pulse, so ``MON_SLIPS`` can undercount.
+- Until ``kb_ctl`` takes ``cpr_slip_x``, ``cpr_slip_y`` and
+  ``cpr_pherr_num``, ``kb_rx`` combines them into one slip flag and one
+  phase error flag per clock, so ``MON_SLIPS`` and the phase error count of
+  the sequencer can undercount.
 - Software rules that the register file does not enforce: ``SYN_KP`` at
   least ``TR_KP - 4``, ``SYN_KI`` at least ``2*SYN_KP - 2``, and ``NU`` either
   0 or at least ``MU + 6``. The loop analyses assume them.

@@ -58,13 +58,14 @@ The ports are those of ``u_cpr`` in ``kb_rx``.
    * - ``cpr_lock``
      - out
      - Both polarizations anchored and their last lock block within bound
-   * - ``cpr_slip``
+   * - ``cpr_slip_x``, ``cpr_slip_y``
      - out
-     - One-clock pulse for each declared slip
-   * - ``cpr_pherr_high``
+     - One-clock pulse for each slip declared and corrected on that
+       polarization. Both can pulse on the same clock.
+   * - ``cpr_pherr_num[4:0]``
      - out
-     - One-clock pulse for each clock word holding a pilot whose phase error
-       exceeds ``cfg_pherr_bound``
+     - Number of pilots of both polarizations in the clock word whose phase
+       error exceeds ``cfg_pherr_bound``
 
 Register fields
 ---------------
@@ -221,8 +222,9 @@ therefore cannot declare a slip, and at the QPSK BER 1e-2 point with M = 4
 the mean stays inside 45 degrees.
 
 The first decision after ``seq_cpr_en`` rises sets the initial quadrant and
-is not counted. Every later event is a slip and gives one ``cpr_slip``
-pulse. Slips of both polarizations on the same clock give one pulse.
+is not counted. Every later event is a slip and gives one pulse on
+``cpr_slip_x`` or ``cpr_slip_y``. Slips of both polarizations on the same
+clock pulse both.
 
 Slip correction
 ---------------
@@ -251,10 +253,11 @@ Lock and phase error
 --------------------
 
 The angle of each anchored w is measured with ``kb_cordic`` (vectoring mode,
-14 bits, 16-bit angle). ``cpr_pherr_high`` pulses on a clock when any pilot
-of either polarization in that word has an angle magnitude above
-``cfg_pherr_bound``. Pilots can arrive faster than one per clock, so the
-pulse marks words, and with K of at least S it marks each pilot. For lock,
+14 bits, 16-bit angle). ``cpr_pherr_num`` gives, for each word, the number
+of pilots of both polarizations whose angle magnitude is above
+``cfg_pherr_bound``. Known training symbols are not counted, and neither
+are the pilots dropped at an anchor event. With K = 16 a word holds up to
+S/16 pilots per polarization, so the count reaches S/8. For lock,
 each polarization sums the angle magnitudes of its known symbols in blocks
 of at least 16 and compares the sum with the block count times the bound at
 the end of every block.
@@ -309,6 +312,19 @@ against the transmitted ones.
        ``cpr_lock`` must stay low
      - Pass. Every word matches, the decision tap is within 0.65 LSB, and at
        most 0.02% of the symbols are off by more than 45 degrees.
+   * - ``cpr_bps``, format switch
+     - QPSK to 16QAM at Es/N0 20 dB on the first training word of a
+       superframe, with the epoch switching on that word and the new
+       ``cfg_format`` presented 40 words earlier, and pauses in ``fr_valid``
+     - Added with the per-word format in the model. Every word must match
+       the model, which takes the format of each word from its epoch, and
+       the 16 words around the switch may carry at most 2 symbol errors per
+       polarization. Not yet run.
+   * - ``cpr_bps``, pilot count
+     - Cases without pauses: the per-word ``cpr_pherr_num`` against the
+       model angles of every pilot, at a bound of 4096 and of 512
+     - Words with a pilot within 24 LSB of the bound are not compared. Not
+       yet run.
    * - ``cpr_slip``
      - 95,520 symbols per polarization of QPSK at Es/N0 7.3 dB with no phase
        noise and W = 32, a 48 degree phase jump in the payload, and the same
@@ -316,6 +332,11 @@ against the transmitted ones.
      - Pass. No slip in the long run. Each jump gives one slip, corrected
        from the unwrap step that caused it. The second is found from the
        next training.
+   * - ``cpr_slip``, per polarization
+     - The payload jump on X alone, on Y alone, and on identical X and Y
+       streams
+     - Exactly one ``cpr_slip_x`` pulse, one ``cpr_slip_y`` pulse, and one
+       clock with both, each corrected from its unwrap step. Not yet run.
 
 Two bound checkers run in both tests. ``kb_cpr_lock_checker`` rebuilds the
 16-symbol lock blocks from the measured angles and checks that ``cpr_lock``

@@ -20,7 +20,8 @@ module cpr_bench #(
   logic [SYM_BUS-1:0] fr_x, fr_y;
   logic [S*2-1:0] fr_tag, fr_ref_x, fr_ref_y;
   logic [S*16-1:0] fr_nco_x, fr_nco_y;
-  wire cpr_valid, cpr_sof, cpr_epoch, cpr_dd_valid, cpr_lock, cpr_slip, cpr_pherr_high;
+  wire cpr_valid, cpr_sof, cpr_epoch, cpr_dd_valid, cpr_lock, cpr_slip_x, cpr_slip_y;
+  wire [4:0] cpr_pherr_num;
   wire [SYM_BUS-1:0] cpr_x, cpr_y, cpr_dd_x, cpr_dd_y;
   wire [S*2-1:0] cpr_tag, cpr_ref_x, cpr_ref_y;
 
@@ -59,19 +60,21 @@ module cpr_bench #(
       .cpr_dd_x(cpr_dd_x),
       .cpr_dd_y(cpr_dd_y),
       .cpr_lock(cpr_lock),
-      .cpr_slip(cpr_slip),
-      .cpr_pherr_high(cpr_pherr_high)
+      .cpr_slip_x(cpr_slip_x),
+      .cpr_slip_y(cpr_slip_y),
+      .cpr_pherr_num(cpr_pherr_num)
   );
 
   logic [SYM_BUS-1:0] in_x[MAXW], in_y[MAXW], exp_x[MAXW], exp_y[MAXW];
   logic [S*2-1:0] in_tag[MAXW], in_ref_x[MAXW], in_ref_y[MAXW];
   logic [S*16-1:0] in_nco_x[MAXW], in_nco_y[MAXW];
   logic [7:0] in_gap[MAXW];
+  logic [3:0] in_ctl[MAXW];
   logic [0:0] in_sof[MAXW];
 
   int words, fmt, angles, win, slip_m, bound, check_from;
-  int out_count, errors, slips, pherrs, lock_seen, dd_count, first_valid_clock, clock;
-  int dd_fd, out_fd;
+  int out_count, errors, slips, slips_x, slips_y, slips_both, pherrs, lock_seen, dd_count, first_valid_clock, clock;
+  int dd_fd, out_fd, pherr_fd;
   bit checking;
   string dir, cdir;
 
@@ -102,8 +105,12 @@ module cpr_bench #(
     end
     if (checking && dut.cpr_event_x_valid) $fdisplay(out_fd, "event x %0d %0d", dut.cpr_event_x_start, dut.cpr_event_x_quadrant);
     if (checking && dut.cpr_event_y_valid) $fdisplay(out_fd, "event y %0d %0d", dut.cpr_event_y_start, dut.cpr_event_y_quadrant);
-    if (checking && cpr_slip) slips++;
-    if (checking && cpr_pherr_high) pherrs++;
+    if (checking) slips += int'(cpr_slip_x) + int'(cpr_slip_y);
+    if (checking && cpr_slip_x) slips_x++;
+    if (checking && cpr_slip_y) slips_y++;
+    if (checking && cpr_slip_x && cpr_slip_y) slips_both++;
+    if (checking) pherrs += int'(cpr_pherr_num);
+    if (checking && cpr_pherr_num != 0) $fdisplay(pherr_fd, "%0d %0d", clock - first_valid_clock, cpr_pherr_num);
     if (checking && cpr_lock) lock_seen = 1;
   end
 
@@ -117,6 +124,8 @@ module cpr_bench #(
     fr_nco_x <= in_nco_x[w];
     fr_nco_y <= in_nco_y[w];
     fr_sof <= in_sof[w][0];
+    fr_epoch <= in_ctl[w][2];
+    cfg_format <= in_ctl[w][1:0];
     @(posedge clk);
   endtask
 
@@ -142,6 +151,7 @@ module cpr_bench #(
     $readmemh({cdir, "/ncoy.hex"}, in_nco_y);
     $readmemh({cdir, "/sof.hex"}, in_sof);
     $readmemh({cdir, "/gap.hex"}, in_gap);
+    $readmemh({cdir, "/ctl.hex"}, in_ctl);
     $readmemh({cdir, "/expx.hex"}, exp_x);
     $readmemh({cdir, "/expy.hex"}, exp_y);
     cfg_format = fmt[1:0];
@@ -161,9 +171,13 @@ module cpr_bench #(
 
     dd_fd = $fopen({cdir, "/dd_out.hex"}, "w");
     out_fd = $fopen({cdir, "/cpr_out.hex"}, "w");
+    pherr_fd = $fopen({cdir, "/pherr.txt"}, "w");
     out_count = 0;
     dd_count = 0;
     slips = 0;
+    slips_x = 0;
+    slips_y = 0;
+    slips_both = 0;
     pherrs = 0;
     lock_seen = 0;
     checking = 1;
@@ -177,9 +191,10 @@ module cpr_bench #(
     checking = 0;
     $fclose(dd_fd);
     $fclose(out_fd);
+    $fclose(pherr_fd);
     fd = $fopen({cdir, "/summary.txt"}, "w");
-    $fdisplay(fd, "%0d %0d %0d %0d %0d %0d %0d", out_count, dd_count, slips, pherrs, lock_seen, lock_end,
-              errors);
+    $fdisplay(fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", out_count, dd_count, slips, pherrs, lock_seen,
+              lock_end, errors, slips_x, slips_y, slips_both);
     $fclose(fd);
     // the last words stay in the stalled search until more input arrives
     if (out_count != words - HELD) begin

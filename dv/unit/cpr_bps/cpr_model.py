@@ -68,13 +68,10 @@ def tables(b):
 
 
 def distance(v, known, fmt):
+    """fmt is one format or one per row of v."""
     mag = np.abs(v)
-    if fmt == FMT_QPSK:
-        level = np.full_like(mag, 45)
-    elif fmt == FMT_QAM16:
-        level = np.where(mag <= 40, 20, 61)
-    else:
-        level = np.where(mag <= 20, 10, np.where(mag <= 39, 30, np.where(mag <= 59, 49, 69)))
+    level64 = np.where(mag <= 20, 10, np.where(mag <= 39, 30, np.where(mag <= 59, 49, 69)))
+    level = np.where(fmt == FMT_QPSK, 45, np.where(fmt == FMT_QAM16, np.where(mag <= 40, 20, 61), level64))
     level = np.where(known, 45, level)
     return np.minimum(np.abs(mag - level), 31)
 
@@ -151,7 +148,9 @@ def run(cfg, x_re, x_im, y_re, y_im, tag, ref_x, ref_y, enable_words=None):
     flat_known = known.reshape(-1)
     result = {}
     for pol, (re, im, refs) in enumerate(((x_re, x_im, ref_x), (y_re, y_im, ref_y))):
-        sc = scores((re.reshape(-1), im.reshape(-1)), tag.reshape(-1) != TAG_PAYLOAD, cfg.fmt, b)
+        # a format per word follows the epoch of the data
+        fmt = cfg.fmt if np.isscalar(cfg.fmt) else np.repeat(np.asarray(cfg.fmt), lanes)[:, None]
+        sc = scores((re.reshape(-1), im.reshape(-1)), tag.reshape(-1) != TAG_PAYLOAD, fmt, b)
         cum = np.cumsum(sc, axis=0) & 0xFFFF
         total = sc.shape[0]
         idx = np.arange(total)

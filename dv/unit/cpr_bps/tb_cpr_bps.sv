@@ -1,6 +1,6 @@
 module tb_cpr_bps;
   cpr_bench #(
       .S(32),
-      .CASES(5)
+      .CASES(6)
   ) bench ();
 endmodule

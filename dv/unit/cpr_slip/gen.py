@@ -13,17 +13,23 @@ SF_WORDS = 64
 TRAIN_WORDS = 2
 
 
-def make(rng, words, esn0, pilot_k, jump_at=None, jump=0.0):
+def make(rng, words, esn0, pilot_k, jump_at=None, jump=0.0, pols=(0,), same=False):
     tag, sof = framing(words, LANES, sf_words=SF_WORDS, train_words=TRAIN_WORDS, pilot_k=pilot_k)
     tx_x, ref_x = symbols(rng, FMT_QPSK, tag)
     tx_y, ref_y = symbols(rng, FMT_QPSK, tag)
     n = tx_x.size
-    theta = np.full(n, 0.2)
+    theta = [np.full(n, 0.2), np.full(n, 0.2)]
     if jump_at is not None:
-        theta[jump_at:] += jump
+        for pol in pols:
+            theta[pol][jump_at:] += jump
     sigma = np.sqrt(10 ** (-esn0 / 10) / 2)
-    rx_x = tx_x.reshape(-1) * np.exp(1j * theta) + sigma * (rng.normal(size=n) + 1j * rng.normal(size=n))
-    rx_y = tx_y.reshape(-1) * np.exp(1j * 0.2) + sigma * (rng.normal(size=n) + 1j * rng.normal(size=n))
+    noise_x = sigma * (rng.normal(size=n) + 1j * rng.normal(size=n))
+    noise_y = sigma * (rng.normal(size=n) + 1j * rng.normal(size=n))
+    # identical polarizations make both declare a slip on the same clock
+    if same:
+        tx_y, ref_y, noise_y = tx_x, ref_x, noise_x
+    rx_x = tx_x.reshape(-1) * np.exp(1j * theta[0]) + noise_x
+    rx_y = tx_y.reshape(-1) * np.exp(1j * theta[1]) + noise_y
     rx_x = rx_x.reshape(tx_x.shape)
     rx_y = rx_y.reshape(tx_y.shape)
     rx_x[0] = 0
@@ -49,13 +55,14 @@ def write(out, index, d, res, extra):
     (cdir / "ncoy.hex").write_text("\n".join(pack(zeros, 16)) + "\n")
     (cdir / "sof.hex").write_text("\n".join(format(int(v), "x") for v in d["sof"]) + "\n")
     (cdir / "gap.hex").write_text("\n".join("0" for _ in range(words)) + "\n")
+    (cdir / "ctl.hex").write_text("\n".join(format(FMT_QPSK, "x") for _ in range(words)) + "\n")
     for pol, name in ((0, "expx"), (1, "expy")):
         r = res[pol]
         (cdir / f"{name}.hex").write_text("\n".join(pack_complex(r["out_re"], r["out_im"], 12)) + "\n")
     np.savez(cdir / "model.npz", tx_x=d["tx_x"], tx_y=d["tx_y"], tag=d["tag"],
              out_x=res[0]["out_re"] + 1j * res[0]["out_im"], out_y=res[1]["out_re"] + 1j * res[1]["out_im"],
              events_x=np.array(res[0]["events"]).reshape(-1, 2), events_y=np.array(res[1]["events"]).reshape(-1, 2),
-             slips=np.array([res[0]["slips"], res[1]["slips"]]), q_x=res[0]["q"], **extra)
+             slips=np.array([res[0]["slips"], res[1]["slips"]]), q_x=res[0]["q"], q_y=res[1]["q"], **extra)
 
 
 def main():
@@ -85,6 +92,7 @@ def main():
         if chosen:
             break
     angle, offset, jump_at, d, res = chosen
+    chosen_payload = (angle, offset, jump_at)
     write(out, 1, d, res, dict(jump_at=jump_at, angle=angle))
 
     # the same kind of slip just after the last pilot of a superframe, so that
@@ -108,6 +116,18 @@ def main():
             break
     angle, jump_at, d, res = chosen
     write(out, 2, d, res, dict(jump_at=jump_at, angle=angle, last_pilot=last_pilot))
+
+    # the case 1 slip moved to Y by swapping the streams, then on both
+    # polarizations in the same clock
+    angle, offset, jump_at = chosen_payload
+    for index, pols, same in ((3, (0,), False), (4, (0, 1), True)):
+        d = make(np.random.default_rng(400 + offset), 80, 12.0, 32, jump_at, np.deg2rad(angle), pols, same)
+        if index == 3:
+            d["xr"], d["xi"], d["yr"], d["yi"] = d["yr"], d["yi"], d["xr"], d["xi"]
+            d["tx_x"], d["tx_y"] = d["tx_y"], d["tx_x"]
+            d["ref_x"], d["ref_y"] = d["ref_y"], d["ref_x"]
+        res = run(cfg, d["xr"], d["xi"], d["yr"], d["yi"], d["tag"], d["ref_x"], d["ref_y"])
+        write(out, index, d, res, dict(jump_at=jump_at, angle=angle, slip_pol=1 if index == 3 else 2))
 
 
 if __name__ == "__main__":
