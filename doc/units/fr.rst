@@ -56,6 +56,45 @@ The ports are those of ``u_fr`` in ``kb_rx``.
      - out
      - Frequency word f, signed, 2^-32 turn per symbol
 
+Frequency word and estimate units
+---------------------------------
+
+``fr_freq`` is the offset in units of 2^-32 turn per symbol. At the symbol
+rate R (12.288 GBd on the small build, 49.152 GBd on the large build) the
+offset in hertz is ``fr_freq * R / 2^32``. A positive word is a received
+field that turns as ``exp(+j 2 pi f t)``. When the frame synchronizer
+conjugated both polarizations (spectral inversion), the word carries the
+negated offset of the line signal. When it conjugated one polarization
+only, the word carries the offset of the plain polarization.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Unit
+     - Small build
+     - Large build
+   * - ``fr_freq``, one LSB
+     - 2^-32 turn per symbol
+     - 2.861 Hz
+     - 11.44 Hz
+   * - Coarse estimate theta (L = 1), one LSB
+     - 2^-24 turn per symbol
+     - 732.4 Hz
+     - 2.930 kHz
+   * - Long-lag estimate theta at lag L, one LSB
+     - 2^-24 / L turn per symbol
+     - 732.4 / L Hz
+     - 2.930 / L kHz
+   * - Coarse range, plus or minus
+     - 0.5 turn per symbol
+     - 6.144 GHz
+     - 24.576 GHz
+
+The coarse estimate enters the word as ``theta * 2^8`` and the long-lag
+estimate as ``theta * round(2^16 / L) / 2^8``. The word wraps at plus or
+minus half a turn per symbol, so an offset beyond the coarse range aliases.
+
 Parallel NCO
 ------------
 
@@ -337,7 +376,10 @@ Es/N0 = 7.33 dB, two training words and 64-word superframes. Each trial
 passes when ``fr_lock`` is set and ``fr_freq`` is within ``1/(4K)`` turn of
 the offset at the end of 16 superframes. An alias lock would be ``1/K`` away.
 The testbench also checks every derotated lane against an exact rotation by
-``fr_nco_x`` or ``fr_nco_y``, and the delay of the side information.
+``fr_nco_x`` or ``fr_nco_y``, and the delay of the side information. On
+every word it checks that the phase step between neighbouring lanes is the
+same on all lanes and across the boundary from the previous word, within
+the 1 LSB of truncation to 16 bits.
 ``kb_fr_checker`` is bound to the unit and checks the 9-clock latency of
 ``fr_valid`` and ``fr_sof``, the reset state while disabled, and that
 ``fr_lock`` is only set in the tracking state.
@@ -371,10 +413,13 @@ The testbench also checks every derotated lane against an exact rotation by
    * - 60
      - K = 256 and 16 alternately, offsets uniform in plus or minus 0.48
      - 60 pass, no alias
+   * - 20
+     - The same with 16QAM payload at Es/N0 = 13.9 dB
+     - Not yet run
 
 Over the 65 enabled trials the largest final error was 2.8e-4 turn per
 symbol at K = 256 and 2.3e-4 at K = 16. Lock came 683 to 983 words after
-the start at K = 256, and 172 to 234 words at K = 16. Only QPSK was run.
+the start at K = 256, and 172 to 234 words at K = 16.
 
 Both tests run at the small build. Copies with S = 128 (``fr_nco`` in full,
 ``fr_acq`` with 16 trials) were run once by hand and passed, but they are

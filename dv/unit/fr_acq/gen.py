@@ -12,8 +12,9 @@ SF_WORDS = 64
 TRAIN_WORDS = 2
 SF_LEN = SF_WORDS * S
 TAG_PAYLOAD, TAG_PILOT, TAG_TRAIN = 0, 1, 2
-# Es/N0 of QPSK at a bit error ratio of 1e-2
+# Es/N0 at a bit error ratio of 1e-2
 SNR_QPSK_DB = 7.33
+SNR_QAM16_DB = 13.9
 
 
 def lfsr_bits(tap, count):
@@ -47,6 +48,11 @@ def qpsk(ref):
     return ((1 - 2 * (ref & 1)) + 1j * (1 - 2 * (ref >> 1))) / np.sqrt(2)
 
 
+def qam16(rng, count):
+    levels = np.array([-3, -1, 1, 3])
+    return (levels[rng.integers(0, 4, count)] + 1j * levels[rng.integers(0, 4, count)]) / np.sqrt(10)
+
+
 def quantize(z):
     lim = 2 ** (SYM_W - 1) - 1
     re = np.clip(np.round(z.real * 2 ** SYM_FRAC), -lim, lim).astype(np.int64)
@@ -78,7 +84,10 @@ def make_trial(rng, out, index, trial):
         seq = np.where(tag[pos] == TAG_PAYLOAD, data, ref[pos])
         sign = -1 if trial["conj"][pol] and not all(trial["conj"]) else 1
         phase0 = rng.uniform(0, 2 * np.pi)
-        sym = qpsk(seq) * np.exp(1j * (sign * 2 * np.pi * trial["fo"] * n + phase0))
+        sym = qpsk(seq)
+        if trial["qam16"]:
+            sym = np.where(tag[pos] == TAG_PAYLOAD, qam16(rng, len(n)), sym)
+        sym = sym * np.exp(1j * (sign * 2 * np.pi * trial["fo"] * n + phase0))
         sym = sym + sigma * (rng.standard_normal(len(n)) + 1j * rng.standard_normal(len(n)))
         streams.append(quantize(sym))
     write_words(os.path.join(out, "trial%d_x.hex" % index), streams[0])
@@ -102,7 +111,7 @@ def main():
     rng = np.random.default_rng(2024)
     base = dict(pilot_k=256, superframes=16, first_word=20, snr_db=SNR_QPSK_DB, fo=0.0, kp=4,
                 ki=6, avg=1, lag=16, conj=(0, 0), enable=1, reset_word=0,
-                epoch_word=0, new_ki=0)
+                epoch_word=0, new_ki=0, qam16=False)
     trials = [
         dict(base, fo=0.45),
         dict(base, fo=-0.45, pilot_k=16),
@@ -114,6 +123,10 @@ def main():
     # repeated acquisitions at both spacings with random offsets up to the coarse range edge
     for k in range(60):
         trials.append(dict(base, fo=float(rng.uniform(-0.48, 0.48)),
+                           pilot_k=256 if k % 2 == 0 else 16, first_word=int(rng.integers(0, 64))))
+    # the same at the 16QAM point, where only the SNR differs for the known symbols
+    for k in range(20):
+        trials.append(dict(base, fo=float(rng.uniform(-0.48, 0.48)), snr_db=SNR_QAM16_DB, qam16=True,
                            pilot_k=256 if k % 2 == 0 else 16, first_word=int(rng.integers(0, 64))))
     for i, trial in enumerate(trials):
         make_trial(rng, out, i, trial)

@@ -40,6 +40,8 @@ module tb_fr_acq;
   int derot_checked = 0;
   int derot_worst = 0;
   int cycle = 0;
+  int steps_checked = 0;
+  int step_faults = 0;
 
   // input history for the derotation check
   localparam int HIST = 32;
@@ -79,6 +81,47 @@ module tb_fr_acq;
     end
     derot_checked++;
   endtask
+
+  // the phase step between neighbours is the same inside a word and across
+  // the boundary to the next word, on every lane, within the truncation
+  logic [S*16-1:0] last_nco[2];
+  logic last_ok = 0;
+
+  function automatic int signed phase_step(input logic [15:0] a, input logic [15:0] b);
+    logic signed [15:0] d;
+    d = a - b;
+    return d;
+  endfunction
+
+  task automatic check_steps(input int pol, input logic [S*16-1:0] nco);
+    int signed first_step, step, carry_step;
+    first_step = phase_step(nco[16+:16], nco[0+:16]);
+    for (int i = 1; i < S; i++) begin
+      step = phase_step(nco[16*i+:16], nco[16*(i-1)+:16]);
+      if (step - first_step > 1 || first_step - step > 1) step_faults++;
+    end
+    if (last_ok) begin
+      carry_step = phase_step(nco[0+:16], last_nco[pol][16*(S-1)+:16]);
+      step = phase_step(last_nco[pol][16*(S-1)+:16], last_nco[pol][16*(S-2)+:16]);
+      if (carry_step - step > 1 || step - carry_step > 1) begin
+        if (step_faults < 5) $display("phase step %0d across a word boundary after %0d", carry_step, step);
+        step_faults++;
+      end
+    end
+    steps_checked++;
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_ok <= 0;
+    else if (!seq_fr_en) last_ok <= 0;
+    else if (fr_valid) begin
+      check_steps(0, fr_nco_x);
+      check_steps(1, fr_nco_y);
+      last_nco[0] <= fr_nco_x;
+      last_nco[1] <= fr_nco_y;
+      last_ok <= 1;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && fr_valid) begin
@@ -184,6 +227,9 @@ module tb_fr_acq;
     for (int n = 0; n < ntrials[0]; n++) run_trial(n);
     $display("derotation: %0d words checked, worst error %0d LSB", derot_checked, derot_worst);
     if (derot_worst > 2) errors++;
+    $display("phase continuity: %0d words checked on every lane and word boundary, %0d faults",
+             steps_checked, step_faults);
+    if (step_faults != 0 || steps_checked == 0) errors++;
     if (errors == 0) $display("PASS fr_acq");
     else $display("FAIL fr_acq: %0d errors", errors);
     $finish;
