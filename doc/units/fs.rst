@@ -137,8 +137,15 @@ and a lane. Each tracker works as follows:
    hypothesis is checked, a hit clears the miss count, and
    ``cfg_fs_miss`` consecutive misses drop the lock and restart the search.
 
-The word counter follows ``cfg_sf_words`` at once, so a change of the
-superframe length while locked costs a new acquisition.
+The word counter follows ``cfg_sf_words`` at once. A change of
+``FRAME.SF_WORDS`` while locked is therefore not tracked, and this is the
+specified behaviour, because the register side cannot know the superframe
+on which the transmitter changes its length. The trackers miss the training
+at the old position, drop the lock after ``cfg_fs_miss`` consecutive misses,
+and the sequencer re-acquires from its frame step. Until the lock drops the
+tags and known values follow the old position, so the LLR words of that
+interval carry wrong framing and must be discarded by the host. This was
+not run as a test.
 
 The unit locks when both trackers are locked, the two streams matched
 different trainings and their aligned start words (below) are equal or

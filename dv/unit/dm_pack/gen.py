@@ -20,6 +20,7 @@ PLAN = [
 ]
 SF_WORDS = 64
 TRAIN_WORDS = 2
+FORMAT_LEAD = 30
 
 
 def pack(values, width):
@@ -36,6 +37,7 @@ def main():
     rng = np.random.default_rng(7)
     stream = Stream(LANES)
     lines = {k: [] for k in ("x", "y", "tag", "refx", "refy", "ctl")}
+    ctl = []
     epoch = 0
     fmt_prev = None
     clock = 0
@@ -79,8 +81,13 @@ def main():
             lines["tag"].append(pack(tag, 2))
             lines["refx"].append(pack(refs[0], 2))
             lines["refy"].append(pack(refs[1], 2))
-            lines["ctl"].append(format(valid | sof << 1 | epoch << 2 | fmt << 3 | en << 5, "x"))
+            ctl.append((valid | sof << 1 | epoch << 2 | en << 5, fmt))
             clock += 1
+    # the register side switches cfg_format well ahead of the word that
+    # carries the new epoch, so words in flight must keep the format of theirs
+    for c, (bits, fmt) in enumerate(ctl):
+        shown = ctl[min(c + FORMAT_LEAD, len(ctl) - 1)][1]
+        lines["ctl"].append(format(bits | shown << 3, "x"))
     result = simulate(stream)
     for k, v in lines.items():
         (out / f"{k}.hex").write_text("\n".join(v) + "\n")
