@@ -335,8 +335,8 @@ against the transmitted ones.
    * - ``cpr_slip``, per polarization
      - The payload jump on X alone, on Y alone, and on identical X and Y
        streams
-     - Exactly one ``cpr_slip_x`` pulse, one ``cpr_slip_y`` pulse, and one
-       clock with both, each corrected from its unwrap step. Not yet run.
+     - Pass. Exactly one ``cpr_slip_x`` pulse, one ``cpr_slip_y`` pulse, and
+       one clock with both, each corrected from the symbol after the jump.
 
 Two bound checkers run in both tests. ``kb_cpr_lock_checker`` rebuilds the
 16-symbol lock blocks from the measured angles and checks that ``cpr_lock``
