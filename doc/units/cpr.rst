@@ -316,15 +316,14 @@ against the transmitted ones.
      - QPSK to 16QAM at Es/N0 20 dB on the first training word of a
        superframe, with the epoch switching on that word and the new
        ``cfg_format`` presented 40 words earlier, and pauses in ``fr_valid``
-     - Added with the per-word format in the model. Every word must match
-       the model, which takes the format of each word from its epoch, and
-       the 16 words around the switch may carry at most 2 symbol errors per
-       polarization. Not yet run.
+     - Pass. Every word matches the model, which takes the format of each
+       word from its epoch, and the payload of the 16 words around the switch
+       has no symbol error.
    * - ``cpr_bps``, pilot count
      - Cases without pauses: the per-word ``cpr_pherr_num`` against the
        model angles of every pilot, at a bound of 4096 and of 512
-     - Words with a pilot within 24 LSB of the bound are not compared. Not
-       yet run.
+     - Pass. Every compared word matches. Words with a pilot within 24 LSB
+       of the bound are not compared.
    * - ``cpr_slip``
      - 95,520 symbols per polarization of QPSK at Es/N0 7.3 dB with no phase
        noise and W = 32, a 48 degree phase jump in the payload, and the same

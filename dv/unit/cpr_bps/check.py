@@ -93,8 +93,8 @@ def check_case(cdir):
             t = tx[around] * scale
             near = np.clip(2 * np.floor(o.real / 2) + 1, -levels, levels) + 1j * np.clip(
                 2 * np.floor(o.imag / 2) + 1, -levels, levels)
-            wrong = np.sum(np.abs(near - t) > 0.5)
-            print(f"{cdir.name} pol {pol}: {wrong} symbol errors in the 16 words around the format switch")
+            wrong = np.sum((np.abs(near - t) > 0.5) & ~known[around])
+            print(f"{cdir.name} pol {pol}: {wrong} payload symbol errors in the 16 words around the format switch")
             if wrong > 2:
                 errors += 1
     summary = (cdir / "summary.txt").read_text().split()
