@@ -180,7 +180,9 @@ Verification
      - Result
    * - ``dm_pack``
      - 768 words in QPSK, 16QAM and 64QAM with K of 16, 37, 100 and 256,
-       format changes on the epoch tag, idle clocks, the enable rising and
+       format changes on the epoch tag with the new ``cfg_format``
+       presented 30 clocks ahead of the word that carries its epoch, idle
+       clocks, the enable rising and
        falling inside superframes, and a reset in mid-traffic. Every LLR
        word, the padding and ``llr_sof`` are compared with the NumPy model,
        and ``dm_snr``, ``dm_pilot_bits`` and ``dm_pilot_errs`` on every
