@@ -296,7 +296,10 @@ Verification
 The tests compare every output word bit for bit with a NumPy model of the
 arithmetic above, after a reset in mid-traffic. They also compare the
 decision tap with a floating-point rotation and check the corrected symbols
-against the transmitted ones.
+against the transmitted ones. ``cpr_bps`` checks that the search phase with
+its unwrapped quadrant moves by less than an eighth of a turn between every
+pair of neighbouring symbols, on every lane boundary and every word
+boundary. The largest step seen was 1/32 turn, one test angle at B = 8.
 
 .. list-table::
    :header-rows: 1

@@ -73,6 +73,18 @@ def check_case(cdir):
         print(f"{cdir.name}: decision tap off by {worst:.1f} LSB")
         errors += 1
 
+    # the search phase with its unwrapped quadrant moves by less than an
+    # eighth of a turn between neighbours, across lanes and across words
+    for pol in "xy":
+        phi = (m[f"phase_{pol}"].astype(float) / 65536 + m[f"q_{pol}"] / 4.0)[2:]
+        step = np.diff(phi.reshape(-1))
+        step = np.abs(step - np.round(step))
+        lane0 = step.reshape(-1)[phi.shape[1] - 1::phi.shape[1]]
+        print(f"{cdir.name} pol {pol}: largest phase step {step.max():.4f} turn, "
+              f"{lane0.max():.4f} across word boundaries")
+        if step.max() >= 0.125:
+            errors += 1
+
     # the corrected output against the transmitted symbols, payload only
     for pol, (out, tx) in enumerate(((m["out_x"], m["tx_x"]), (m["out_y"], m["tx_y"]))):
         rows = slice(2, len(lines) - 1)

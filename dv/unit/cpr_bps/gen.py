@@ -78,7 +78,7 @@ def write_case(out, index, case, rng, switch=False):
     np.savez(cdir / "model.npz", tx_x=tx_x, tx_y=tx_y, theta_x=theta_x, theta_y=theta_y, tag=tag,
              nco_x=nco_x, nco_y=nco_y, fmt=word_fmt, lock=lock, switch=SWITCH_WORD if switch else -1,
              rot_x=res[0]["rot_re"] + 1j * res[0]["rot_im"], rot_y=res[1]["rot_re"] + 1j * res[1]["rot_im"],
-             phase_x=res[0]["phase"], phase_y=res[1]["phase"],
+             phase_x=res[0]["phase"], phase_y=res[1]["phase"], q_x=res[0]["q"], q_y=res[1]["q"],
              out_x=res[0]["out_re"] + 1j * res[0]["out_im"], out_y=res[1]["out_re"] + 1j * res[1]["out_im"],
              slips=np.array([res[0]["slips"], res[1]["slips"]]),
              events=np.array([len(res[0]["events"]), len(res[1]["events"])]))
