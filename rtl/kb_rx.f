@@ -14,6 +14,7 @@ rtl/units/ctl/kb_ctl.v
 rtl/units/ctl/kb_ctl_cfg.v
 rtl/units/ctl/kb_ctl_mon.v
 rtl/units/ctl/kb_ctl_regs.v
+rtl/units/ctl/kb_ctl_scan.v
 rtl/units/ctl/kb_ctl_seq.v
 rtl/units/ic/kb_ic.v
 rtl/units/ic/kb_ic_dc.v

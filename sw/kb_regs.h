@@ -32,6 +32,7 @@
 #define KB_REG_TIMEOUT3 0x0000014Cu
 #define KB_REG_FFT_SCALE0 0x00000150u
 #define KB_REG_FFT_SCALE1 0x00000154u
+#define KB_REG_EQ_ADAPT 0x00000158u
 
 #define KB_REG_MON_CD 0x00000200u
 #define KB_REG_MON_TONE 0x00000204u
@@ -45,12 +46,14 @@
 #define KB_REG_MON_SLIPS 0x00000224u
 #define KB_REG_MON_SAT 0x00000228u
 #define KB_REG_MON_ACQ 0x0000022Cu
+#define KB_REG_MON_SLIPS_X 0x00000230u
+#define KB_REG_MON_SLIPS_Y 0x00000234u
 
 /* shadowed registers occupy consecutive words from here */
 #define KB_REG_CFG_BASE 0x00000100u
-#define KB_CFG_REGS 22
+#define KB_CFG_REGS 23
 #define KB_REG_MON_BASE 0x00000200u
-#define KB_MON_REGS 12
+#define KB_MON_REGS 14
 
 /* identification */
 #define KB_KB_ID_VALUE 0x4B420100u
@@ -84,6 +87,7 @@
 #define KB_STATUS_FS_SWAP 14
 #define KB_STATUS_FS_CONJ_X 15
 #define KB_STATUS_FS_CONJ_Y 16
+#define KB_STATUS_CENTER_FAULT 17
 #define KB_STATUS_EA_MODE_LSB 20
 #define KB_STATUS_EA_MODE_W 2
 
@@ -100,6 +104,7 @@
 #define KB_F_CD_PSNM_LSB 0
 #define KB_F_CD_PSNM_W 18
 #define KB_F_CD_PSNM_RST 0
+#define KB_F_CD_SCAN_LSB 31
 /* signed, limited to plus or minus CD_MAX_PSNM of the build */
 
 #define KB_F_PILOT_K_LSB 0
@@ -278,6 +283,25 @@
 #define KB_F_FFT_ERR_RST 85
 #define KB_F_FFT_CONS_RST 170
 
+#define KB_F_SING_THRESH_LSB 0
+#define KB_F_SING_THRESH_W 8
+#define KB_F_SING_THRESH_RST 32
+#define KB_F_SING_THRESH_MIN 1
+#define KB_F_SING_THRESH_MAX 255
+#define KB_F_CENTER_WIN_LSB 8
+#define KB_F_CENTER_WIN_W 6
+#define KB_F_CENTER_WIN_RST 4
+#define KB_F_CENTER_WIN_MIN 1
+#define KB_F_CENTER_WIN_MAX 16
+
+/* rules across fields, checked on the staged set at a commit */
+#define KB_RULE_SYN_KP_BELOW_TR_KP 4
+#define KB_RULE_SYN_KI_OFFSET 2
+#define KB_RULE_NU_ABOVE_MU 6
+
+/* MON_FO in kHz is fr_freq * KB_MON_FO_SCALE >> (25 - log2 of symbols per clock) */
+#define KB_MON_FO_SCALE 3000
+
 /* MON_ACQ */
 #define KB_MON_ACQ_DONE_LSB 0
 #define KB_MON_ACQ_RESTART_LSB 16
@@ -287,7 +311,7 @@
 #define KB_REG_MODE_RESET 0x00000000u
 #define KB_REG_MODE_MASK 0x00000013u
 #define KB_REG_CD_RESET 0x00000000u
-#define KB_REG_CD_MASK 0x0003FFFFu
+#define KB_REG_CD_MASK 0x8003FFFFu
 #define KB_REG_FRAME_RESET 0x00080020u
 #define KB_REG_FRAME_MASK 0x00FFF1FFu
 #define KB_REG_TRAIN_RESET 0x00802304u
@@ -321,6 +345,8 @@
 #define KB_REG_FFT_SCALE0_RESET 0x005500AAu
 #define KB_REG_FFT_SCALE1_RESET 0x00AA0055u
 #define KB_REG_FFT_SCALE_MASK 0x01FF01FFu
+#define KB_REG_EQ_ADAPT_RESET 0x00000420u
+#define KB_REG_EQ_ADAPT_MASK 0x00003FFFu
 
 
 /* field access */

@@ -32,9 +32,15 @@ module kb_apb_chk (
   a_read_strobes_low :
   assert property (@(posedge pclk) disable iff (!presetn) (psel && !pwrite) |-> (pstrb == 4'b0000));
 
-  // completer rules
-  a_no_wait_states :
-  assert property (@(posedge pclk) disable iff (!presetn) access |-> pready);
+  a_held_while_waiting :
+  assert property (@(posedge pclk) disable iff (!presetn) (access && !pready) |=> access);
+
+  // completer rules, with a wait state only in the first cycle after reset
+  a_not_ready_in_reset :
+  assert property (@(posedge pclk) !presetn |-> !pready);
+
+  a_ready_after_reset :
+  assert property (@(posedge pclk) disable iff (!presetn) $past(presetn) |-> pready);
 
   a_error_in_access_only :
   assert property (@(posedge pclk) disable iff (!presetn) pslverr |-> access);

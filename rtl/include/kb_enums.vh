@@ -40,5 +40,6 @@ localparam integer CAUSE_SINGULAR = 6;
 localparam integer CAUSE_FARROW_SAT = 7;
 localparam integer CAUSE_SAT = 8;
 localparam integer CAUSE_CD_NEG = 9;
-localparam integer NUM_CAUSES = 10;
+localparam integer CAUSE_CENTER = 10;
+localparam integer NUM_CAUSES = 11;
 /* verilator lint_on UNUSEDPARAM */

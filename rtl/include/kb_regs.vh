@@ -29,6 +29,7 @@ localparam [11:0] REG_TIMEOUT2 = 12'h148;
 localparam [11:0] REG_TIMEOUT3 = 12'h14C;
 localparam [11:0] REG_FFT_SCALE0 = 12'h150;
 localparam [11:0] REG_FFT_SCALE1 = 12'h154;
+localparam [11:0] REG_EQ_ADAPT = 12'h158;
 
 localparam [11:0] REG_MON_CD = 12'h200;
 localparam [11:0] REG_MON_TONE = 12'h204;
@@ -42,12 +43,14 @@ localparam [11:0] REG_MON_PILOT_CNT = 12'h220;
 localparam [11:0] REG_MON_SLIPS = 12'h224;
 localparam [11:0] REG_MON_SAT = 12'h228;
 localparam [11:0] REG_MON_ACQ = 12'h22C;
+localparam [11:0] REG_MON_SLIPS_X = 12'h230;
+localparam [11:0] REG_MON_SLIPS_Y = 12'h234;
 
 // shadowed registers occupy consecutive words from here
 localparam [11:0] REG_CFG_BASE = 12'h100;
-localparam integer CFG_REGS = 22;
+localparam integer CFG_REGS = 23;
 localparam [11:0] REG_MON_BASE = 12'h200;
-localparam integer MON_REGS = 12;
+localparam integer MON_REGS = 14;
 
 // identification
 localparam [31:0] KB_ID_VALUE = 32'h4B42_0100;
@@ -81,6 +84,7 @@ localparam integer STATUS_CPR_LOCK = 13;
 localparam integer STATUS_FS_SWAP = 14;
 localparam integer STATUS_FS_CONJ_X = 15;
 localparam integer STATUS_FS_CONJ_Y = 16;
+localparam integer STATUS_CENTER_FAULT = 17;
 localparam integer STATUS_EA_MODE_LSB = 20;
 localparam integer STATUS_EA_MODE_W = 2;
 
@@ -98,6 +102,7 @@ localparam integer F_CD_PSNM_LSB = 0;
 localparam integer F_CD_PSNM_W = 18;
 localparam integer F_CD_PSNM_RST = 0;
 // signed, limited to plus or minus CD_MAX_PSNM of the build
+localparam integer F_CD_SCAN_LSB = 31;
 
 localparam integer F_PILOT_K_LSB = 0;
 localparam integer F_PILOT_K_W = 9;
@@ -275,6 +280,25 @@ localparam integer F_FFT_INV_RST = 'h055;
 localparam integer F_FFT_ERR_RST = 'h055;
 localparam integer F_FFT_CONS_RST = 'h0AA;
 
+localparam integer F_SING_THRESH_LSB = 0;
+localparam integer F_SING_THRESH_W = 8;
+localparam integer F_SING_THRESH_RST = 32;
+localparam integer F_SING_THRESH_MIN = 1;
+localparam integer F_SING_THRESH_MAX = 255;
+localparam integer F_CENTER_WIN_LSB = 8;
+localparam integer F_CENTER_WIN_W = 6;
+localparam integer F_CENTER_WIN_RST = 4;
+localparam integer F_CENTER_WIN_MIN = 1;
+localparam integer F_CENTER_WIN_MAX = 16;
+
+// rules across fields, checked on the staged set at a commit
+localparam integer RULE_SYN_KP_BELOW_TR_KP = 4;
+localparam integer RULE_SYN_KI_OFFSET = 2;
+localparam integer RULE_NU_ABOVE_MU = 6;
+
+// MON_FO is fr_freq * MON_FO_SCALE >> MON_FO_SHIFT in kHz, with the symbol rate S * 384 MHz
+localparam integer MON_FO_SCALE = 3000;
+
 // MON_ACQ
 localparam integer MON_ACQ_DONE_LSB = 0;
 localparam integer MON_ACQ_RESTART_LSB = 16;
@@ -284,7 +308,7 @@ localparam integer MON_ACQ_W = 16;
 localparam [31:0] REG_MODE_RESET = (F_FORMAT_RST << F_FORMAT_LSB) | (F_TRACK_RDE_RST << F_TRACK_RDE_LSB);
 localparam [31:0] REG_MODE_MASK = 32'h0000_0013;
 localparam [31:0] REG_CD_RESET = F_CD_PSNM_RST << F_CD_PSNM_LSB;
-localparam [31:0] REG_CD_MASK = 32'h0003_FFFF;
+localparam [31:0] REG_CD_MASK = 32'h8003_FFFF;
 localparam [31:0] REG_FRAME_RESET = (F_PILOT_K_RST << F_PILOT_K_LSB) | (F_SF_WORDS_RST << F_SF_WORDS_LSB);
 localparam [31:0] REG_FRAME_MASK = 32'h00FF_F1FF;
 localparam [31:0] REG_TRAIN_RESET = (F_TRAIN_WORDS_RST << F_TRAIN_WORDS_LSB) |
@@ -330,4 +354,7 @@ localparam [31:0] REG_FFT_SCALE0_RESET = (F_FFT_FWD_RST << F_FFT_FWD_LSB) |
 localparam [31:0] REG_FFT_SCALE1_RESET = (F_FFT_ERR_RST << F_FFT_ERR_LSB) |
     (F_FFT_CONS_RST << F_FFT_CONS_LSB);
 localparam [31:0] REG_FFT_SCALE_MASK = 32'h01FF_01FF;
+localparam [31:0] REG_EQ_ADAPT_RESET = (F_SING_THRESH_RST << F_SING_THRESH_LSB) |
+    (F_CENTER_WIN_RST << F_CENTER_WIN_LSB);
+localparam [31:0] REG_EQ_ADAPT_MASK = 32'h0000_3FFF;
 /* verilator lint_on UNUSEDPARAM */

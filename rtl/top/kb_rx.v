@@ -45,7 +45,7 @@ module kb_rx #(
   wire core_rst_n;
   wire ctl_epoch;
   wire [1:0] cfg_format;
-  wire signed [17:0] cfg_cd_psnm;
+  wire signed [17:0] seq_cd_psnm;
   wire [8:0] cfg_pilot_k;
   wire [11:0] cfg_sf_words;
   wire [6:0] cfg_train_words;
@@ -79,6 +79,8 @@ module kb_rx #(
   wire [8:0] cfg_fft_fwd;
   wire [8:0] cfg_fft_inv;
   wire [8:0] cfg_fft_err;
+  wire [7:0] cfg_sing_thresh;
+  wire [5:0] cfg_center_win;
 
   // sequencer controls
   wire seq_run;
@@ -103,6 +105,8 @@ module kb_rx #(
   wire eq_sat;
   wire ea_conv;
   wire ea_singular;
+  wire ea_center_fault;
+  wire [15:0] ea_dgd;
   wire ea_sat;
   wire fs_lock;
   wire fs_train_word;
@@ -114,6 +118,9 @@ module kb_rx #(
   wire cpr_lock;
   wire cpr_slip;
   wire cpr_pherr_high;
+  wire cpr_slip_x;
+  wire cpr_slip_y;
+  wire [4:0] cpr_pherr_num;
   wire [15:0] dm_snr;
   wire [7:0] dm_pilot_bits;
   wire [7:0] dm_pilot_errs;
@@ -186,7 +193,6 @@ module kb_rx #(
       .core_rst_n(core_rst_n),
       .ctl_epoch(ctl_epoch),
       .cfg_format(cfg_format),
-      .cfg_cd_psnm(cfg_cd_psnm),
       .cfg_pilot_k(cfg_pilot_k),
       .cfg_sf_words(cfg_sf_words),
       .cfg_train_words(cfg_train_words),
@@ -220,8 +226,11 @@ module kb_rx #(
       .cfg_fft_fwd(cfg_fft_fwd),
       .cfg_fft_inv(cfg_fft_inv),
       .cfg_fft_err(cfg_fft_err),
+      .cfg_sing_thresh(cfg_sing_thresh),
+      .cfg_center_win(cfg_center_win),
       .seq_run(seq_run),
       .seq_cd_neg(seq_cd_neg),
+      .seq_cd_psnm(seq_cd_psnm),
       .seq_tr_en(seq_tr_en),
       .seq_ea_mode(seq_ea_mode),
       .seq_ea_seed(seq_ea_seed),
@@ -241,6 +250,8 @@ module kb_rx #(
       .eq_sat(eq_sat),
       .ea_conv(ea_conv),
       .ea_singular(ea_singular),
+      .ea_center_fault(ea_center_fault),
+      .ea_dgd(ea_dgd),
       .ea_sat(ea_sat),
       .fs_lock(fs_lock),
       .fs_train_word(fs_train_word),
@@ -250,8 +261,9 @@ module kb_rx #(
       .fr_lock(fr_lock),
       .fr_freq(fr_freq),
       .cpr_lock(cpr_lock),
-      .cpr_slip(cpr_slip),
-      .cpr_pherr_high(cpr_pherr_high),
+      .cpr_slip_x(cpr_slip_x),
+      .cpr_slip_y(cpr_slip_y),
+      .cpr_pherr_num(cpr_pherr_num),
       .dm_snr(dm_snr),
       .dm_pilot_bits(dm_pilot_bits),
       .dm_pilot_errs(dm_pilot_errs)
@@ -313,7 +325,7 @@ module kb_rx #(
   ) u_cd (
       .clk(clk),
       .rst_n(core_rst_n),
-      .cfg_cd_psnm(cfg_cd_psnm),
+      .cfg_cd_psnm(seq_cd_psnm),
       .cfg_fft_fwd(cfg_fft_fwd),
       .seq_cd_neg(seq_cd_neg),
       .tr_valid(tr_valid),

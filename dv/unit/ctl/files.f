@@ -3,6 +3,7 @@ rtl/common/kb_bit_sync.v
 rtl/common/kb_bundle_cdc.v
 rtl/common/kb_pulse_cdc.v
 rtl/units/ctl/kb_ctl_regs.v
+rtl/units/ctl/kb_ctl_scan.v
 rtl/units/ctl/kb_ctl_cfg.v
 rtl/units/ctl/kb_ctl_seq.v
 rtl/units/ctl/kb_ctl_mon.v

@@ -3,8 +3,8 @@ module tb_ctl;
   localparam int S = 32;
   localparam int LOG2_S = 5;
   localparam int CD_MAX = 12000;
-  localparam int NREG = 22;
-  localparam int NCAUSE = 10;
+  localparam int NREG = 23;
+  localparam int NCAUSE = 11;
   localparam int UNIT = 64;
 
   // sequencer states
@@ -31,6 +31,7 @@ module tb_ctl;
   localparam int C_FARROW_SAT = 7;
   localparam int C_SAT = 8;
   localparam int C_CD_NEG = 9;
+  localparam int C_CENTER = 10;
 
   // register words
   localparam int R_MODE = 0;
@@ -54,6 +55,7 @@ module tb_ctl;
   localparam int R_TO3 = 19;
   localparam int R_FFT0 = 20;
   localparam int R_FFT1 = 21;
+  localparam int R_EQ_ADAPT = 22;
 
   localparam logic [11:0] A_ID = 12'h000;
   localparam logic [11:0] A_BUILD = 12'h004;
@@ -89,7 +91,7 @@ module tb_ctl;
   logic core_rst_n;
   logic ctl_epoch;
   logic [1:0] cfg_format;
-  logic signed [17:0] cfg_cd_psnm;
+  logic signed [17:0] seq_cd_psnm;
   logic [8:0] cfg_pilot_k;
   logic [11:0] cfg_sf_words;
   logic [6:0] cfg_train_words;
@@ -123,6 +125,8 @@ module tb_ctl;
   logic [8:0] cfg_fft_fwd;
   logic [8:0] cfg_fft_inv;
   logic [8:0] cfg_fft_err;
+  logic [7:0] cfg_sing_thresh;
+  logic [5:0] cfg_center_win;
 
   logic seq_run;
   logic seq_cd_neg;
@@ -146,6 +150,8 @@ module tb_ctl;
   logic eq_sat = 0;
   logic ea_conv = 0;
   logic ea_singular = 0;
+  logic ea_center_fault = 0;
+  logic [15:0] ea_dgd = '0;
   logic ea_sat = 0;
   logic fs_lock = 0;
   logic fs_train_word = 0;
@@ -155,8 +161,9 @@ module tb_ctl;
   logic fr_lock = 0;
   logic signed [31:0] fr_freq = '0;
   logic cpr_lock = 0;
-  logic cpr_slip = 0;
-  logic cpr_pherr_high = 0;
+  logic cpr_slip_x = 0;
+  logic cpr_slip_y = 0;
+  logic [4:0] cpr_pherr_num = '0;
   logic [15:0] dm_snr = '0;
   logic [7:0] dm_pilot_bits = '0;
   logic [7:0] dm_pilot_errs = '0;
@@ -182,7 +189,6 @@ module tb_ctl;
       .core_rst_n(core_rst_n),
       .ctl_epoch(ctl_epoch),
       .cfg_format(cfg_format),
-      .cfg_cd_psnm(cfg_cd_psnm),
       .cfg_pilot_k(cfg_pilot_k),
       .cfg_sf_words(cfg_sf_words),
       .cfg_train_words(cfg_train_words),
@@ -216,8 +222,11 @@ module tb_ctl;
       .cfg_fft_fwd(cfg_fft_fwd),
       .cfg_fft_inv(cfg_fft_inv),
       .cfg_fft_err(cfg_fft_err),
+      .cfg_sing_thresh(cfg_sing_thresh),
+      .cfg_center_win(cfg_center_win),
       .seq_run(seq_run),
       .seq_cd_neg(seq_cd_neg),
+      .seq_cd_psnm(seq_cd_psnm),
       .seq_tr_en(seq_tr_en),
       .seq_ea_mode(seq_ea_mode),
       .seq_ea_seed(seq_ea_seed),
@@ -237,6 +246,8 @@ module tb_ctl;
       .eq_sat(eq_sat),
       .ea_conv(ea_conv),
       .ea_singular(ea_singular),
+      .ea_center_fault(ea_center_fault),
+      .ea_dgd(ea_dgd),
       .ea_sat(ea_sat),
       .fs_lock(fs_lock),
       .fs_train_word(fs_train_word),
@@ -246,8 +257,9 @@ module tb_ctl;
       .fr_lock(fr_lock),
       .fr_freq(fr_freq),
       .cpr_lock(cpr_lock),
-      .cpr_slip(cpr_slip),
-      .cpr_pherr_high(cpr_pherr_high),
+      .cpr_slip_x(cpr_slip_x),
+      .cpr_slip_y(cpr_slip_y),
+      .cpr_pherr_num(cpr_pherr_num),
       .dm_snr(dm_snr),
       .dm_pilot_bits(dm_pilot_bits),
       .dm_pilot_errs(dm_pilot_errs)
@@ -298,6 +310,7 @@ module tb_ctl;
     add(R_MODE, 0, 2, 0, 2, 0);
     add(R_MODE, 4, 1, 0, 1, 0);
     add(R_CD, 0, 18, -CD_MAX, CD_MAX, 0, 1);
+    add(R_CD, 31, 1, 0, 1, 0);
     add(R_FRAME, 0, 9, 16, 256, 32);
     add(R_FRAME, 12, 12, 64, 4095, 128);
     add(R_TRAIN, 0, 7, 2, 64, 4);
@@ -341,6 +354,8 @@ module tb_ctl;
     add(R_FFT0, 16, 9, 0, 511, 'h055);
     add(R_FFT1, 0, 9, 0, 511, 'h055);
     add(R_FFT1, 16, 9, 0, 511, 'h0AA);
+    add(R_EQ_ADAPT, 0, 8, 1, 255, 32);
+    add(R_EQ_ADAPT, 8, 6, 1, 16, 4);
   endfunction
 
   // a run-time bound keeps the compiler from unrolling every register loop
@@ -384,6 +399,7 @@ module tb_ctl;
   function automatic logic [31:0] random_word(int word);
     logic [31:0] value;
     value = reg_reset[word];
+    if (word == R_CD) return 32'(18'($urandom_range(0, 2 * CD_MAX)) - 18'(CD_MAX)) & 32'h0003_FFFF;
     foreach (fields[i]) begin
       if (fields[i].word == word) begin
         int v;
@@ -397,6 +413,38 @@ module tb_ctl;
       end
     end
     return value;
+  endfunction
+
+  // loop rules across fields, checked at a commit
+  function automatic bit rules_ok(logic [31:0] set[NREG]);
+    int tr_kp;
+    int syn_kp;
+    int syn_ki;
+    int mu;
+    int nu;
+    tr_kp = field_get(R_TR_GAIN, 0, set);
+    syn_kp = field_get(R_TR_GAIN, 16, set);
+    syn_ki = field_get(R_TR_GAIN, 24, set);
+    mu = field_get(R_EQ, 8, set);
+    nu = field_get(R_EQ, 16, set);
+    return syn_kp >= tr_kp - 4 && syn_ki >= 2 * syn_kp - 2 && (nu == 0 || nu >= mu + 6);
+  endfunction
+
+  // redraw the gains of a random set until the rules hold
+  function automatic void fix_rules(ref logic [31:0] set[NREG]);
+    int tr_kp;
+    int syn_kp;
+    int syn_ki;
+    int mu;
+    int nu;
+    if (rules_ok(set)) return;
+    tr_kp = $urandom_range(2, 17);
+    syn_kp = $urandom_range((tr_kp - 4 < 2) ? 2 : tr_kp - 4, 13);
+    syn_ki = $urandom_range(2 * syn_kp - 2 < 2 ? 2 : 2 * syn_kp - 2, 24);
+    set[R_TR_GAIN] = (32'(syn_ki) << 24) | (32'(syn_kp) << 16) | (set[R_TR_GAIN] & 32'h0000_1F00) | 32'(tr_kp);
+    mu = $urandom_range(7, 18);
+    nu = $urandom_range(0, 1) ? 0 : $urandom_range(mu + 6, 24);
+    set[R_EQ] = (set[R_EQ] & 32'h1F00_003F) | (32'(nu) << 16) | (32'(mu) << 8);
   endfunction
 
   // register-side model
@@ -419,7 +467,7 @@ module tb_ctl;
     if (addr[1:0] != 2'b00) return 0;
     if (addr[11:8] == 4'h0) return addr[7:0] <= 8'h14;
     if (addr[11:8] == 4'h1) return is_cfg(addr);
-    if (addr[11:8] == 4'h2) return addr[7:0] <= 8'h2C;
+    if (addr[11:8] == 4'h2) return addr[7:0] <= 8'h34;
     return 0;
   endfunction
 
@@ -428,8 +476,9 @@ module tb_ctl;
   endfunction
 
   // one process drives every access, so the access code exists once
+  int wait_states = 0;
   bit req_pending = 0;
-  logic [9:0] irq_status_at_access;
+  logic [NCAUSE-1:0] irq_status_at_access;
   bit req_wr;
   logic [11:0] req_addr;
   logic [31:0] req_wdata;
@@ -474,6 +523,10 @@ module tb_ctl;
     @(negedge pclk);
     penable = 1;
     @(posedge pclk);
+    while (!pready) begin
+      wait_states++;
+      @(posedge pclk);
+    end
     rdata = prdata;
     err = pslverr;
     busy = dut.u_regs.commit_busy;
@@ -482,7 +535,7 @@ module tb_ctl;
     want_err = !is_mapped(addr) || (wr && is_ro(addr));
     if (!want_err && wr) begin
       if (addr == A_CTRL) begin
-        if ((wdata & bm & 32'h4) != 0 && busy) want_err = 1;
+        if ((wdata & bm & 32'h4) != 0 && (busy || !rules_ok(m_stage))) want_err = 1;
         else begin
           if (strb[0]) m_enable = wdata[0];
           if ((wdata & bm & 32'h4) != 0) begin
@@ -594,14 +647,23 @@ module tb_ctl;
   int m_pherr_gap = 0;
   int m_sing_cnt = 0;
   int m_sing_gap = 0;
-  bit mev_lock, mev_loss, mev_timeout, mev_underrun, mev_cd_neg, mev_restart;
+  bit mev_lock, mev_loss, mev_timeout, mev_underrun, mev_cd_neg, mev_restart, mev_center;
+  bit m_scan_mode = 0;
+  int m_scan_best = 0;
+  bit m_center_fault = 0;
+  int scan_failures = 0;
+  int scans_done = 0;
   int m_acq_done = 0;
   int m_acq_restart = 0;
   int restart_timeout_hits = 0;
   int resets_in_transfer = 0;
+  int release_accesses[4] = '{0, 0, 0, 0};
+  int power_ons = 0;
   longint m_pilot_err = 0;
   longint m_pilot_bits = 0;
   longint m_slips = 0;
+  longint m_slips_x = 0;
+  longint m_slips_y = 0;
   longint m_sat = 0;
 
   function automatic int step_timeout(int st);
@@ -629,6 +691,12 @@ module tb_ctl;
     checks++;
     if (seq_run !== (ms >= ST_CD_POS)) fail($sformatf("seq_run %b in state %0d", seq_run, ms));
     if (seq_cd_neg !== model_cd_neg()) fail($sformatf("seq_cd_neg %b in state %0d", seq_cd_neg, ms));
+    if (ms < ST_CD_POS || !m_scan_mode) begin
+      if (seq_cd_psnm !== 18'(field_get(R_CD, 0, e_active))) fail($sformatf("seq_cd_psnm in state %0d", ms));
+    end else if (ms != ST_CD_POS) begin
+      if (seq_cd_psnm !== 18'(m_scan_best)) fail($sformatf("seq_cd_psnm after a scan in state %0d", ms));
+    end
+    if (dut.u_seq.seq_center_fault !== m_center_fault) fail("centre fault status differs");
     if (seq_tr_en !== (ms >= ST_TIMING)) fail($sformatf("seq_tr_en in state %0d", ms));
     if (seq_ea_mode !== 2'(mode)) fail($sformatf("seq_ea_mode %0d in state %0d", seq_ea_mode, ms));
     if (seq_ea_seed !== m_seed) fail($sformatf("seq_ea_seed %b in state %0d", seq_ea_seed, ms));
@@ -638,7 +706,8 @@ module tb_ctl;
     if (seq_dm_en !== (ms == ST_TRACK)) fail($sformatf("seq_dm_en in state %0d", ms));
     if (dut.u_seq.seq_ev_lock !== mev_lock || dut.u_seq.seq_ev_loss !== mev_loss ||
         dut.u_seq.seq_ev_timeout !== mev_timeout || dut.u_seq.seq_ev_underrun !== mev_underrun ||
-        dut.u_seq.seq_ev_cd_neg !== mev_cd_neg || dut.u_seq.seq_ev_restart !== mev_restart)
+        dut.u_seq.seq_ev_cd_neg !== mev_cd_neg || dut.u_seq.seq_ev_restart !== mev_restart ||
+        dut.u_seq.seq_ev_center !== mev_center)
       fail($sformatf("sequencer events differ in state %0d", ms));
     if (dut.core_loaded !== e_loaded) fail("configuration-loaded flag differs");
   endtask
@@ -646,7 +715,7 @@ module tb_ctl;
   task automatic compare_active();
     checks++;
     if (cfg_format !== 2'(field_get(R_MODE, 0, e_active))) fail("cfg_format");
-    if (cfg_cd_psnm !== 18'(field_get(R_CD, 0, e_active))) fail("cfg_cd_psnm");
+    if (dut.cfg_cd_psnm !== 18'(field_get(R_CD, 0, e_active))) fail("cfg_cd_psnm");
     if (cfg_pilot_k !== 9'(field_get(R_FRAME, 0, e_active))) fail("cfg_pilot_k");
     if (cfg_sf_words !== 12'(field_get(R_FRAME, 12, e_active))) fail("cfg_sf_words");
     if (cfg_train_words !== 7'(field_get(R_TRAIN, 0, e_active))) fail("cfg_train_words");
@@ -680,6 +749,8 @@ module tb_ctl;
     if (cfg_fft_fwd !== 9'(field_get(R_FFT0, 0, e_active))) fail("cfg_fft_fwd");
     if (cfg_fft_inv !== 9'(field_get(R_FFT0, 16, e_active))) fail("cfg_fft_inv");
     if (cfg_fft_err !== 9'(field_get(R_FFT1, 0, e_active))) fail("cfg_fft_err");
+    if (cfg_sing_thresh !== 8'(field_get(R_EQ_ADAPT, 0, e_active))) fail("cfg_sing_thresh");
+    if (cfg_center_win !== 6'(field_get(R_EQ_ADAPT, 8, e_active))) fail("cfg_center_win");
   endtask
 
   bit m_active_changed;
@@ -705,6 +776,10 @@ module tb_ctl;
     int sing_next;
     bit pherr_loss;
     bit sing_loss;
+    bit scan_done;
+    bit scan_next;
+    bit scan_failed;
+    int pherr_base;
 
     running = ms >= ST_CD_POS;
     tracking = ms == ST_TRACK;
@@ -718,14 +793,22 @@ module tb_ctl;
     timeout = running && !tracking && mt == step_timeout(ms) * UNIT;
 
     pilot_gap = (field_get(R_FRAME, 0, e_active) >> LOG2_S) + field_get(R_TRAIN, 0, e_active) + 1;
-    pherr_next = (m_pherr_cnt != 0 && m_pherr_gap <= pilot_gap) ? ((m_pherr_cnt < 255) ? m_pherr_cnt + 1 : 255) : 1;
+    pherr_base = (m_pherr_cnt != 0 && m_pherr_gap <= pilot_gap) ? m_pherr_cnt : 0;
+    pherr_next = (pherr_base + int'(cpr_pherr_num) > 255) ? 255 : pherr_base + int'(cpr_pherr_num);
     sing_next = (m_sing_cnt != 0 && m_sing_gap <= 65536) ? ((m_sing_cnt < 255) ? m_sing_cnt + 1 : 255) : 1;
-    pherr_loss = cpr_pherr_high && pherr_next >= field_get(R_LOSS, 16, e_active);
+    pherr_loss = cpr_pherr_num != 0 && pherr_next >= field_get(R_LOSS, 16, e_active);
     sing_loss = ea_singular && sing_next >= field_get(R_EQ_CONS, 8, e_active);
-    loss = tracking && (!fs_lock || pherr_loss || sing_loss || int'(tr_tone) < tone_min || ic_underrun);
+    loss = tracking && (!fs_lock || pherr_loss || sing_loss || int'(tr_tone) < tone_min || ic_underrun ||
+                        ea_center_fault);
+
+    // the scan itself has its own test, so its progress is taken from the design here
+    scan_done = ms == ST_CD_POS && m_scan_mode && dut.u_seq.scan_done;
+    scan_next = ms == ST_CD_POS && m_scan_mode && dut.u_seq.scan_next;
+    scan_failed = scan_done && int'(dut.u_seq.scan_best_tone) < tone_min;
 
     case (ms)
-      ST_CD_POS, ST_CD_NEG: done = settle_done;
+      ST_CD_POS: done = m_scan_mode ? scan_done : settle_done;
+      ST_CD_NEG: done = settle_done;
       ST_TIMING: done = tr_lock;
       ST_CMA: done = ea_conv;
       ST_FRAME: done = fs_lock;
@@ -741,13 +824,18 @@ module tb_ctl;
     if (!en) nxt = ST_IDLE;
     else if (!e_loaded) nxt = ST_WAIT;
     else if (!running) nxt = ST_CD_POS;
-    else if (ic_underrun || rq || loss) begin
+    else if (ic_underrun || rq || loss || ea_center_fault) begin
       nxt = ST_CD_POS;
       restart = 1;
       mev_timeout = timeout && !done;
+    end else if (scan_failed) begin
+      nxt = ST_CD_POS;
+      restart = 1;
+      mev_timeout = 1;
+      scan_failures++;
     end else if (done) begin
       case (ms)
-        ST_CD_POS: nxt = ST_CD_NEG;
+        ST_CD_POS: nxt = m_scan_mode ? ST_TIMING : ST_CD_NEG;
         ST_CD_NEG: nxt = decided ? ST_TIMING : ST_CD_POS;
         ST_TRACK: nxt = ST_TRACK;
         default: nxt = ms + 1;
@@ -765,17 +853,25 @@ module tb_ctl;
     mev_underrun = en && e_loaded && running && ic_underrun;
     mev_cd_neg = ms == ST_CD_NEG && nxt == ST_TIMING && neg_better;
     mev_restart = en && e_loaded && restart;
+    mev_center = en && e_loaded && running && ea_center_fault;
+    if (running && ea_center_fault) m_center_fault = 1;
+    else if (mev_lock) m_center_fault = 0;
+    if (scan_done && !scan_failed && nxt == ST_TIMING) begin
+      m_scan_best = int'(dut.u_seq.scan_best_psnm);
+      scans_done++;
+    end
     if (mev_lock) m_acq_done++;
     if (mev_restart) m_acq_restart++;
 
     m_seed = nxt == ST_CMA && ms != ST_CMA;
-    if (restart || !running || (nxt != ms && !(nxt == ST_CD_NEG || (nxt == ST_CD_POS && ms == ST_CD_NEG)))) mt = 0;
+    if (restart || !running || scan_next || (nxt != ms && !(nxt == ST_CD_NEG || (nxt == ST_CD_POS && ms == ST_CD_NEG)))) mt = 0;
     else if (!tracking) mt++;
     if (nxt != ms || restart || (in_cd && !cd_ready)) msc = 0;
     else if (!settle_done) msc++;
     if (ms == ST_CD_POS && settle_done) m_tone_pos = int'(tr_tone);
     if (nxt == ST_IDLE || nxt == ST_WAIT || restart) m_cd_neg = 0;
-    else if (decided) m_cd_neg = neg_better;
+    else if (decided && !m_scan_mode) m_cd_neg = neg_better;
+    if (nxt == ST_CD_POS && (ms != ST_CD_POS || restart)) m_scan_mode = field_get(R_CD, 31, e_active);
 
     if (!tracking) begin
       m_pherr_cnt = 0;
@@ -783,7 +879,7 @@ module tb_ctl;
       m_sing_cnt = 0;
       m_sing_gap = 0;
     end else begin
-      if (cpr_pherr_high) begin
+      if (cpr_pherr_num != 0) begin
         m_pherr_cnt = pherr_next;
         m_pherr_gap = 1;
       end else if (m_pherr_gap < 511) m_pherr_gap++;
@@ -801,6 +897,8 @@ module tb_ctl;
       m_pilot_err = 0;
       m_pilot_bits = 0;
       m_slips = 0;
+      m_slips_x = 0;
+      m_slips_y = 0;
       m_sat = 0;
       m_acq_done = 0;
       m_acq_restart = 0;
@@ -809,7 +907,9 @@ module tb_ctl;
         m_pilot_err += dm_pilot_errs;
         m_pilot_bits += dm_pilot_bits;
       end
-      if (cpr_slip) m_slips++;
+      m_slips += int'(cpr_slip_x) + int'(cpr_slip_y);
+      if (cpr_slip_x) m_slips_x++;
+      if (cpr_slip_y) m_slips_y++;
       if (ic_sat || cd_sat || tr_farrow_sat || eq_sat || ea_sat) m_sat++;
     end
   endtask
@@ -846,10 +946,14 @@ module tb_ctl;
       m_cd_neg = 0;
       m_seed = 0;
       m_tone_pos = 0;
-      {mev_lock, mev_loss, mev_timeout, mev_underrun, mev_cd_neg, mev_restart} = '0;
+      {mev_lock, mev_loss, mev_timeout, mev_underrun, mev_cd_neg, mev_restart, mev_center} = '0;
+      m_scan_mode = 0;
+      m_center_fault = 0;
       m_pilot_err = 0;
       m_pilot_bits = 0;
       m_slips = 0;
+      m_slips_x = 0;
+      m_slips_y = 0;
       m_sat = 0;
       m_acq_done = 0;
       m_acq_restart = 0;
@@ -903,15 +1007,39 @@ module tb_ctl;
   int pherr_rate = 0;
   int sing_rate = 0;
   int underrun_rate = 0;
+  int center_rate = 0;
+  bit center_force = 0;
+  int pherr_force = 0;
+  bit hold_cd_ready = 0;
+  bit scan_tone = 0;
+  int cd_true = 0;
+  logic signed [17:0] last_psnm = '0;
+
+  // timing tone against residual dispersion d in ps/nm, for roll-off 0.2 at 12.288 GBd,
+  // with the band-edge product a half sine across the roll-off band
+  function automatic logic [15:0] tone_model(int d);
+    real u;
+    real g;
+    u = real'(d) * 1.21e-3 * 0.2;
+    if ((1.0 - 4.0 * u * u) < 1e-6 && (1.0 - 4.0 * u * u) > -1e-6) g = 0.785398 * 0.785398;
+    else begin
+      g = $cos(3.14159265 * u) / (1.0 - 4.0 * u * u);
+      g = g * g;
+    end
+    return 16'($rtoi(15000.0 * g));
+  endfunction
   bit train_force = 0;
+  int dgd_value = 0;
 
   always @(negedge clk) begin
     if (units_auto) begin
-      cd_quiet = (seq_cd_neg != last_cd_neg || seq_run != last_run) ? 0 : cd_quiet + 1;
+      cd_quiet = (seq_cd_neg != last_cd_neg || seq_run != last_run || seq_cd_psnm != last_psnm) ? 0 : cd_quiet + 1;
       last_cd_neg = seq_cd_neg;
       last_run = seq_run;
-      cd_ready <= seq_run && cd_quiet > 12;
-      tr_tone <= 16'(seq_cd_neg ? tone_neg_value : tone_pos_value);
+      last_psnm = seq_cd_psnm;
+      cd_ready <= seq_run && !hold_cd_ready && cd_quiet > 12;
+      if (scan_tone) tr_tone <= tone_model(int'(seq_cd_psnm) - cd_true);
+      else tr_tone <= 16'(seq_cd_neg ? tone_neg_value : tone_pos_value);
       tr_count = seq_tr_en ? tr_count + 1 : 0;
       ea_count = (seq_ea_mode != 0) ? ea_count + 1 : 0;
       fs_count = seq_fs_en ? fs_count + 1 : 0;
@@ -925,13 +1053,17 @@ module tb_ctl;
     end
     train_count = (train_count + 1) % train_period;
     fs_train_word <= train_force || (fs_lock && train_count == 0);
-    cpr_slip <= pulse_rate != 0 && $urandom_range(0, pulse_rate) == 0;
+    cpr_slip_x <= pulse_rate != 0 && $urandom_range(0, pulse_rate) == 0;
+    cpr_slip_y <= pulse_rate != 0 && $urandom_range(0, pulse_rate) == 0;
     ic_sat <= pulse_rate != 0 && $urandom_range(0, 4 * pulse_rate) == 0;
     cd_sat <= pulse_rate != 0 && $urandom_range(0, 4 * pulse_rate) == 0;
     eq_sat <= pulse_rate != 0 && $urandom_range(0, 4 * pulse_rate) == 0;
     ea_sat <= pulse_rate != 0 && $urandom_range(0, 4 * pulse_rate) == 0;
     tr_farrow_sat <= pulse_rate != 0 && $urandom_range(0, 4 * pulse_rate) == 0;
-    cpr_pherr_high <= pherr_rate != 0 && $urandom_range(0, pherr_rate) == 0;
+    if (pherr_force != 0) cpr_pherr_num <= 5'(pherr_force);
+    else cpr_pherr_num <= (pherr_rate != 0 && $urandom_range(0, pherr_rate) == 0) ? 5'($urandom_range(1, 3)) : 5'd0;
+    ea_center_fault <= center_force || (center_rate != 0 && $urandom_range(0, center_rate) == 0);
+    ea_dgd <= 16'(dgd_value);
     ea_singular <= sing_rate != 0 && $urandom_range(0, sing_rate) == 0;
     ic_underrun <= underrun_rate != 0 && $urandom_range(0, underrun_rate) == 0;
     dm_pilot_bits <= pilot_traffic ? 8'($urandom_range(0, 128)) : 8'd0;
@@ -976,6 +1108,7 @@ module tb_ctl;
 
   task automatic random_set(output logic [31:0] set[NREG]);
     for (int i = 0; i < nreg; i++) set[i] = (reg_mask[i] != 0) ? random_word(i) : 32'h0;
+    fix_rules(set);
   endtask
 
   // a set that lets the sequencer move quickly
@@ -1012,8 +1145,10 @@ module tb_ctl;
     pclocks(4);
     @(negedge clk);
     rst_n = 1;
-    @(negedge pclk);
-    presetn = 1;
+    // both resets end under a write whose access phase is the first cycle after the release
+    write_over_release(power_ons % 3);
+    m_stage[R_SKEW_FRAC] = 32'h1234_5678;
+    power_ons++;
     model_armed = 1;
   endtask
 
@@ -1027,7 +1162,7 @@ module tb_ctl;
     check_irq_status();
     for (int i = 0; i < nreg; i++) if (reg_mask[i] != 0) begin
       rd(cfg_addr(i), v);
-      expect_eq($sformatf("reset of word %0d", i), v, reg_reset[i]);
+      expect_eq($sformatf("reset of word %0d", i), v, (i == R_SKEW_FRAC) ? 32'h1234_5678 : reg_reset[i]);
     end
     clocks(200);
     rd(A_MON + 12'h18, v);
@@ -1315,6 +1450,7 @@ module tb_ctl;
     synth_word = 24'hF12345;
     fr_freq = -32'sd987654;
     dm_snr = 16'h3456;
+    dgd_value = 16'hA5C3;
     fs_swap = 1;
     fs_conj_y = 1;
     clocks(3000);
@@ -1331,11 +1467,19 @@ module tb_ctl;
     rd(A_MON + 12'h0C, v);
     expect_eq("MON_FARROW", v, 32'(-1234));
     rd(A_MON + 12'h10, v);
-    expect_eq("MON_FO", v, 32'(-987654));
+    expect_eq("MON_FO", v, 32'((longint'(fr_freq) * 3000) >>> 20));
+    fr_freq = 32'sh7FFF_FFFF;
+    clocks(50);
+    rd(A_MON + 12'h10, v);
+    expect_eq("MON_FO at the top of the range", v, 32'(6143999));
+    fr_freq = -32'sh8000_0000;
+    clocks(50);
+    rd(A_MON + 12'h10, v);
+    expect_eq("MON_FO at the bottom of the range", v, 32'(-6144000));
     rd(A_MON + 12'h14, v);
     expect_eq("MON_SNR", v, 32'h3456);
     rd(A_MON + 12'h18, v);
-    expect_eq("MON_DGD", v, 0);
+    expect_eq("MON_DGD", v, 32'hA5C3);
     rd(A_MON + 12'h1C, v);
     expect_eq("MON_PILOT_ERR", v, m_pilot_err);
     rd(A_MON + 12'h20, v);
@@ -1346,12 +1490,18 @@ module tb_ctl;
     expect_eq("MON_SAT", v, m_sat);
     rd(A_MON + 12'h2C, v);
     expect_eq("MON_ACQ", v, {16'(m_acq_restart), 16'(m_acq_done)});
+    rd(A_MON + 12'h30, v);
+    expect_eq("MON_SLIPS_X", v, m_slips_x);
+    rd(A_MON + 12'h34, v);
+    expect_eq("MON_SLIPS_Y", v, m_slips_y);
+    if (m_slips <= m_slips_x || m_slips <= m_slips_y) fail("no slips on both polarizations");
     rd(A_STATUS, v);
     expect_eq("STATUS flags", v & 32'h0031_C000, 32'h0001_4000 | (32'(seq_ea_mode) << 20));
     read_cause_and_clear(v);
     if (!v[C_SLIP] || !v[C_SAT] || !v[C_FARROW_SAT]) fail("SLIP, SAT and FARROW_SAT not raised");
     fs_swap = 0;
     fs_conj_y = 0;
+    dgd_value = 0;
   endtask
 
   // resets of one domain alone, in mid-traffic and during transfers
@@ -1360,6 +1510,7 @@ module tb_ctl;
     logic [31:0] v;
     logic [31:0] before_active[NREG];
     int before_state;
+    int before_waits;
     bit err;
     fast_set(set);
     program_set(set);
@@ -1394,22 +1545,7 @@ module tb_ctl;
         @(negedge pclk);
         presetn = 0;
         #($urandom_range(1000, 80000));
-        // the setup phase of a write starts with the release, its access phase is the first cycle after it
-        @(negedge pclk);
-        presetn = 1;
-        psel = 1;
-        penable = 0;
-        pwrite = 1;
-        paddr = cfg_addr(R_SKEW_FRAC);
-        pwdata = 32'h1234_5678;
-        pstrb = 4'hF;
-        @(negedge pclk);
-        penable = 1;
-        @(posedge pclk);
-        if (pslverr) fail("first write after a register reset refused");
-        @(negedge pclk);
-        psel = 0;
-        penable = 0;
+        write_over_release((n / 2) % 3);
         for (int i = 0; i < nreg; i++) begin
           m_stage[i] = reg_reset[i];
           m_commit[i] = reg_reset[i];
@@ -1440,10 +1576,9 @@ module tb_ctl;
         rst_n = 0;
         #($urandom_range(1000, 80000));
         if (seq_run || cfg_tone_min !== 16'd256) fail("core reset does not clear the sequencer and active set");
-        @(negedge clk);
-        rst_n = 1;
-        // the first access after the reset is served, and a commit right after it goes through
-        rd(A_IRQ_STATUS, v);
+        // the first access after the reset is served at once, and a commit right after it goes through
+        read_at_core_release(status_before);
+        v = status_before;
         if (n % 4 == 1) begin
           set[R_SKEW_FRAC] = $urandom();
           wr(cfg_addr(R_SKEW_FRAC), set[R_SKEW_FRAC]);
@@ -1466,8 +1601,10 @@ module tb_ctl;
     @(negedge clk);
     rst_n = 0;
     set[R_SKEW_FRAC] = 32'hCAFE_F00D;
+    before_waits = wait_states;
     program_set(set);
     commit();
+    if (wait_states != before_waits) fail("wait states during a core reset");
     clocks(100);
     @(negedge clk);
     rst_n = 1;
@@ -1499,6 +1636,307 @@ module tb_ctl;
     check_irq_status();
   endtask
 
+  // each loop rule one step past its edge is refused, at the edge accepted
+  task automatic test_rules();
+    logic [31:0] set[NREG];
+    logic [31:0] v;
+    bit err;
+    int count_before;
+    int refusals;
+    refusals = 0;
+    random_set(set);
+    program_set(set);
+    commit();
+    wait_not_busy();
+    for (int n = 0; n < 24; n++) begin
+      int rule;
+      bit broken;
+      int tr_kp;
+      int syn_kp;
+      int syn_ki;
+      int mu;
+      int nu;
+      rule = n % 4;
+      broken = (n / 4) % 2 == 0;
+      tr_kp = field_get(R_TR_GAIN, 0, m_stage);
+      syn_kp = field_get(R_TR_GAIN, 16, m_stage);
+      syn_ki = field_get(R_TR_GAIN, 24, m_stage);
+      mu = field_get(R_EQ, 8, m_stage);
+      nu = 0;
+      case (rule)
+        0: begin
+          tr_kp = $urandom_range(7, 17);
+          syn_kp = tr_kp - 4 - int'(broken);
+          syn_ki = 24;
+        end
+        1: begin
+          syn_kp = $urandom_range(3, 13);
+          tr_kp = syn_kp;
+          syn_ki = 2 * syn_kp - 2 - int'(broken);
+        end
+        2: begin
+          tr_kp = 2;
+          syn_kp = 2;
+          syn_ki = 3;
+          mu = $urandom_range(7, 18);
+          nu = mu + 6 - int'(broken);
+        end
+        default: begin
+          // NU at 0 turns the rate term off and passes with any MU, a value below 7 fails its range
+          tr_kp = 2;
+          syn_kp = 2;
+          syn_ki = 3;
+          mu = $urandom_range(7, 24);
+          nu = broken ? 24 : 0;
+          if (broken && mu <= 18) nu = mu + 5;
+        end
+      endcase
+      wr(cfg_addr(R_TR_GAIN), (32'(syn_ki) << 24) | (32'(syn_kp) << 16) | (32'(field_get(R_TR_GAIN, 8, m_stage)) << 8) |
+                              32'(tr_kp));
+      wr(cfg_addr(R_EQ), (m_stage[R_EQ] & 32'h1F00_003F) | (32'(nu) << 16) | (32'(mu) << 8));
+      count_before = promotions;
+      // the refused write must not change ENABLE either
+      apb(1, A_CTRL, {29'd0, 1'b1, 1'b0, !m_enable}, 4'h1, v, err);
+      if (err != !rules_ok(m_stage)) fail($sformatf("rule %0d: pslverr %0b", rule, err));
+      if (err) begin
+        refusals++;
+        rd(A_STATUS, v);
+        if (v[0]) fail("COMMIT_BUSY set by a refused commit");
+        clocks(200);
+        expect_eq("promotions after a refused commit", promotions - count_before, 0);
+      end else begin
+        wait_not_busy();
+        clocks(4);
+        expect_eq("promotions after an accepted commit", promotions - count_before, 1);
+      end
+      check_read(A_CTRL);
+    end
+    if (refusals < 9) fail("too few refused commits");
+    wr(A_CTRL, 32'h0, 4'h1);
+    wr(A_IRQ_STATUS, 32'h7FF);
+  endtask
+
+  // an APB write of SKEW_FRAC around the release of presetn: variant 0 starts its setup phase with the
+  // release, 1 has its access phase in the first cycle after it, 2 starts in reset and spans the release
+  task automatic write_over_release(input int variant);
+    int waits;
+    int want_waits;
+    @(negedge pclk);
+    psel = 1;
+    penable = 0;
+    pwrite = 1;
+    paddr = cfg_addr(R_SKEW_FRAC);
+    pwdata = 32'h1234_5678;
+    pstrb = 4'hF;
+    if (variant == 0) begin
+      presetn = 1;
+      @(negedge pclk);
+      penable = 1;
+      want_waits = 0;
+    end else if (variant == 1) begin
+      @(negedge pclk);
+      presetn = 1;
+      penable = 1;
+      want_waits = 1;
+    end else begin
+      @(negedge pclk);
+      penable = 1;
+      repeat ($urandom_range(1, 4)) begin
+        @(posedge pclk);
+        if (pready) fail("pready high while presetn is asserted");
+      end
+      @(negedge pclk);
+      presetn = 1;
+      want_waits = 1;
+    end
+    waits = 0;
+    @(posedge pclk);
+    while (!pready && waits < 10) begin
+      waits++;
+      @(posedge pclk);
+    end
+    if (pslverr) fail("write over the end of a register reset refused");
+    if (waits != want_waits) fail($sformatf("write over a register reset release (variant %0d): %0d wait states", variant, waits));
+    @(negedge pclk);
+    psel = 0;
+    penable = 0;
+    release_accesses[variant]++;
+  endtask
+
+  // a read of IRQ_STATUS whose access phase is the first pclk cycle after rst_n rises
+  task automatic read_at_core_release(input logic [31:0] want);
+    @(negedge pclk);
+    psel = 1;
+    penable = 0;
+    pwrite = 0;
+    paddr = A_IRQ_STATUS;
+    pstrb = 4'h0;
+    if (pready !== 1'b1) fail("pready low during a core reset");
+    @(negedge pclk);
+    rst_n = 1;
+    penable = 1;
+    @(posedge pclk);
+    if (pready !== 1'b1 || pslverr) fail("read in the first cycle after a core reset not completed at once");
+    expect_eq("read in the first cycle after a core reset", prdata, want);
+    @(negedge pclk);
+    psel = 0;
+    penable = 0;
+    release_accesses[3]++;
+  endtask
+
+  // centre faults and per-pilot phase errors in tracking and during acquisition
+  task automatic test_center_pherr();
+    logic [31:0] set[NREG];
+    logic [31:0] v;
+    fast_set(set);
+    program_set(set);
+    commit();
+    wait_not_busy();
+    wr(A_CTRL, 32'h1, 4'h1);
+    wait_state(ST_TRACK, 40000);
+    clocks(100);
+    wr(A_IRQ_STATUS, 32'h7FF);
+
+    // one word with two pilots over the bound stays below a count of three, a word with three does not
+    @(posedge clk);
+    pherr_force = 2;
+    @(posedge clk);
+    pherr_force = 0;
+    clocks(20);
+    if (ms != ST_TRACK) fail("two pilot errors against a count of three lost tracking");
+    clocks(600);
+    @(posedge clk);
+    pherr_force = 3;
+    @(posedge clk);
+    pherr_force = 0;
+    clocks(5);
+    if (ms == ST_TRACK) fail("three pilot errors in one word kept tracking");
+    wait_state(ST_TRACK, 40000);
+    clocks(100);
+    read_cause_and_clear(v);
+    if (!v[C_LOSS]) fail("LOSS not raised by pilot errors");
+
+    // a centre fault in tracking is a loss, and its status bit stays until the next lock
+    @(posedge clk);
+    center_force = 1;
+    hold_tr_lock = 1;
+    @(posedge clk);
+    center_force = 0;
+    clocks(5);
+    if (ms == ST_TRACK) fail("centre fault kept tracking");
+    clocks(200);
+    rd(A_STATUS, v);
+    if (!v[17]) fail("STATUS.CENTER_FAULT not set");
+    hold_tr_lock = 0;
+    clocks(100);
+    read_cause_and_clear(v);
+    if (!v[C_LOSS] || !v[C_CENTER]) fail("LOSS and CENTER not raised by a centre fault in tracking");
+    wait_state(ST_TRACK, 40000);
+    clocks(100);
+    rd(A_STATUS, v);
+    if (v[17]) fail("STATUS.CENTER_FAULT not cleared by the next lock");
+
+    // and restarts acquisition without a loss
+    wr(A_CTRL, 32'h3, 4'h1);
+    wait_state(ST_FREQ, 40000);
+    @(posedge clk);
+    center_force = 1;
+    @(posedge clk);
+    center_force = 0;
+    clocks(5);
+    if (ms >= ST_FREQ) fail("centre fault during acquisition did not restart");
+    clocks(100);
+    read_cause_and_clear(v);
+    if (v[C_LOSS] || !v[C_CENTER]) fail("a centre fault during acquisition raised LOSS or no CENTER");
+    wait_state(ST_TRACK, 40000);
+
+    // random faults and pilot errors against the model
+    center_rate = 3000;
+    pherr_rate = 40;
+    clocks(30000);
+    center_rate = 0;
+    pherr_rate = 0;
+    wait_state(ST_TRACK, 40000);
+    clocks(100);
+    wr(A_IRQ_STATUS, 32'h7FF);
+  endtask
+
+  // blind dispersion scan with a tone model, its failure, and a candidate that times out
+  task automatic test_scan();
+    logic [31:0] set[NREG];
+    logic [31:0] v;
+    int count_at_start;
+    fast_set(set);
+    set[R_TONE] = 32'd2000;
+    wr(A_CTRL, 32'h0, 4'h1);
+    scan_tone = 1;
+    for (int n = 0; n < 5; n++) begin
+      case (n)
+        0: cd_true = CD_MAX;
+        1: cd_true = -CD_MAX;
+        2: cd_true = 0;
+        default: cd_true = $urandom_range(0, 2 * CD_MAX) - CD_MAX;
+      endcase
+      set[R_CD] = 32'h8000_0000 | (32'($urandom_range(0, 2 * CD_MAX) - CD_MAX) & 32'h0003_FFFF);
+      program_set(set);
+      commit();
+      wait_not_busy();
+      wr(A_IRQ_STATUS, 32'h7FF);
+      count_at_start = scans_done;
+      wr(A_CTRL, 32'h1, 4'h1);
+      wait_state(ST_TIMING, 40000);
+      wait_state(ST_TRACK, 40000);
+      if (scans_done != count_at_start + 1) fail("scan did not complete once");
+      if (m_scan_best > cd_true + 128 || m_scan_best < cd_true - 128)
+        fail($sformatf("scan chose %0d ps/nm for %0d ps/nm", m_scan_best, cd_true));
+      clocks(100);
+      rd(A_MON + 12'h00, v);
+      expect_eq("MON_CD after a scan", v, 32'(m_scan_best));
+      rd(A_STATUS, v);
+      if (v[8]) fail("STATUS.CD_NEG set after a scan");
+      read_cause_and_clear(v);
+      if (v[C_CD_NEG] || v[C_TIMEOUT]) fail($sformatf("CD_NEG or TIMEOUT raised by a successful scan: 0x%0h", v));
+      wr(A_CTRL, 32'h0, 4'h1);
+    end
+
+    // the best tone below TONE_MIN fails like a timeout
+    count_at_start = scan_failures;
+    set[R_TONE] = 32'd60000;
+    program_set(set);
+    commit();
+    wait_not_busy();
+    wr(A_CTRL, 32'h1, 4'h1);
+    while (scan_failures < count_at_start + 2) clocks(100);
+    clocks(100);
+    read_cause_and_clear(v);
+    if (!v[C_TIMEOUT]) fail("TIMEOUT not raised by a failed scan");
+
+    // a candidate whose cd_ready never comes times out on its own
+    set[R_TONE] = 32'd2000;
+    program_set(set);
+    commit();
+    wait_not_busy();
+    wr(A_CTRL, 32'h3, 4'h1);
+    wait_state(ST_CD_POS, 100);
+    clocks(1500);
+    hold_cd_ready = 1;
+    clocks(600);
+    hold_cd_ready = 0;
+    wait_state(ST_TRACK, 40000);
+    clocks(100);
+    read_cause_and_clear(v);
+    if (!v[C_TIMEOUT]) fail("TIMEOUT not raised by a stalled candidate");
+
+    set[R_CD] = 32'h0;
+    set[R_TONE] = 32'd200;
+    program_set(set);
+    commit();
+    wait_not_busy();
+    scan_tone = 0;
+    wr(A_CTRL, 32'h3, 4'h1);
+    wait_state(ST_TRACK, 40000);
+  endtask
+
   task automatic run_all();
     power_on();
     test_reset_values();
@@ -1507,7 +1945,10 @@ module tb_ctl;
     test_strobes();
     test_commit();
     test_w1c();
+    test_rules();
     test_sequencer();
+    test_center_pherr();
+    test_scan();
     test_monitors();
     test_resets();
     test_random_mix();
@@ -1537,9 +1978,11 @@ module tb_ctl;
     end
 
     if (resets_in_transfer < 4) fail("too few resets met a transfer in flight");
+    foreach (release_accesses[i]) if (release_accesses[i] == 0) fail($sformatf("no access of kind %0d at a reset release", i));
     if (errors == 0)
-      $display("PASS ctl: %0d checks, %0d promotions, %0d resets during a transfer, %0d restarts meeting a timeout",
-               checks, promotions, resets_in_transfer, restart_timeout_hits);
+      $display("PASS ctl: %0d checks, %0d promotions, %0d resets during a transfer, %0d restarts meeting a timeout, %0d scans, %0d failed scans, %0d accesses at a reset release",
+               checks, promotions, resets_in_transfer, restart_timeout_hits, scans_done, scan_failures,
+               release_accesses.sum());
     else $display("FAIL ctl: %0d errors", errors);
     $finish;
   end

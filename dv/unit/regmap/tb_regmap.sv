@@ -42,7 +42,6 @@ module tb_regmap;
       .core_rst_n(),
       .ctl_epoch(),
       .cfg_format(),
-      .cfg_cd_psnm(),
       .cfg_pilot_k(),
       .cfg_sf_words(),
       .cfg_train_words(),
@@ -76,8 +75,11 @@ module tb_regmap;
       .cfg_fft_fwd(),
       .cfg_fft_inv(),
       .cfg_fft_err(),
+      .cfg_sing_thresh(),
+      .cfg_center_win(),
       .seq_run(),
       .seq_cd_neg(),
+      .seq_cd_psnm(),
       .seq_tr_en(),
       .seq_ea_mode(),
       .seq_ea_seed(),
@@ -97,6 +99,8 @@ module tb_regmap;
       .eq_sat(1'b0),
       .ea_conv(1'b0),
       .ea_singular(1'b0),
+      .ea_center_fault(1'b0),
+      .ea_dgd(16'd0),
       .ea_sat(1'b0),
       .fs_lock(1'b0),
       .fs_train_word(1'b0),
@@ -106,8 +110,9 @@ module tb_regmap;
       .fr_lock(1'b0),
       .fr_freq(32'd0),
       .cpr_lock(1'b0),
-      .cpr_slip(1'b0),
-      .cpr_pherr_high(1'b0),
+      .cpr_slip_x(1'b0),
+      .cpr_slip_y(1'b0),
+      .cpr_pherr_num(5'd0),
       .dm_snr(16'd0),
       .dm_pilot_bits(8'd0),
       .dm_pilot_errs(8'd0)
@@ -125,6 +130,7 @@ module tb_regmap;
     @(negedge pclk);
     penable = 1;
     @(posedge pclk);
+    while (!pready) @(posedge pclk);
     rdata = prdata;
     err = pslverr;
     @(negedge pclk);
@@ -173,7 +179,7 @@ module tb_regmap;
     end
     $fclose(fd);
 
-    if (errors == 0 && checked == 21) $display("PASS regmap: %0d registers match the C header", checked);
+    if (errors == 0 && checked == 22) $display("PASS regmap: %0d registers match the C header", checked);
     else $display("FAIL regmap: %0d errors, %0d registers checked", errors, checked);
     $finish;
   end

@@ -21,7 +21,6 @@ module kb_ctl #(
     output wire core_rst_n,
     output wire ctl_epoch,
     output wire [1:0] cfg_format,
-    output wire signed [17:0] cfg_cd_psnm,
     output wire [8:0] cfg_pilot_k,
     output wire [11:0] cfg_sf_words,
     output wire [6:0] cfg_train_words,
@@ -55,16 +54,19 @@ module kb_ctl #(
     output wire [8:0] cfg_fft_fwd,
     output wire [8:0] cfg_fft_inv,
     output wire [8:0] cfg_fft_err,
+    output wire [7:0] cfg_sing_thresh,
+    output wire [5:0] cfg_center_win,
 
-    output wire       seq_run,
-    output wire       seq_cd_neg,
-    output wire       seq_tr_en,
-    output wire [1:0] seq_ea_mode,
-    output wire       seq_ea_seed,
-    output wire       seq_fs_en,
-    output wire       seq_fr_en,
-    output wire       seq_cpr_en,
-    output wire       seq_dm_en,
+    output wire               seq_run,
+    output wire               seq_cd_neg,
+    output wire signed [17:0] seq_cd_psnm,
+    output wire               seq_tr_en,
+    output wire        [ 1:0] seq_ea_mode,
+    output wire               seq_ea_seed,
+    output wire               seq_fs_en,
+    output wire               seq_fr_en,
+    output wire               seq_cpr_en,
+    output wire               seq_dm_en,
 
     input wire               ic_underrun,
     input wire               ic_sat,
@@ -78,6 +80,8 @@ module kb_ctl #(
     input wire               eq_sat,
     input wire               ea_conv,
     input wire               ea_singular,
+    input wire               ea_center_fault,
+    input wire        [15:0] ea_dgd,
     input wire               ea_sat,
     input wire               fs_lock,
     input wire               fs_train_word,
@@ -87,8 +91,9 @@ module kb_ctl #(
     input wire               fr_lock,
     input wire signed [31:0] fr_freq,
     input wire               cpr_lock,
-    input wire               cpr_slip,
-    input wire               cpr_pherr_high,
+    input wire               cpr_slip_x,
+    input wire               cpr_slip_y,
+    input wire        [ 4:0] cpr_pherr_num,
     input wire        [15:0] dm_snr,
     input wire        [ 7:0] dm_pilot_bits,
     input wire        [ 7:0] dm_pilot_errs
@@ -128,8 +133,10 @@ module kb_ctl #(
   localparam integer W_TIMEOUT3 = 19;
   localparam integer W_FFT_SCALE0 = 20;
   localparam integer W_FFT_SCALE1 = 21;
+  localparam integer W_EQ_ADAPT = 22;
 
   localparam [CFG_W-1:0] CFG_MASK = {
+    REG_EQ_ADAPT_MASK,
     REG_FFT_SCALE_MASK,
     REG_FFT_SCALE_MASK,
     REG_TIMEOUT3_MASK,
@@ -155,6 +162,7 @@ module kb_ctl #(
   };
 
   localparam [CFG_W-1:0] CFG_RESET = {
+    REG_EQ_ADAPT_RESET,
     REG_FFT_SCALE1_RESET,
     REG_FFT_SCALE0_RESET,
     REG_TIMEOUT3_RESET,
@@ -223,6 +231,9 @@ module kb_ctl #(
   wire seq_ev_underrun;
   wire seq_ev_cd_neg;
   wire seq_ev_restart;
+  wire seq_ev_center;
+  wire seq_center_fault;
+  wire signed [17:0] cfg_cd_psnm;
 
   // pprot carries no meaning for this register file
   assign unused_pprot = pprot;
@@ -418,6 +429,8 @@ module kb_ctl #(
   assign cfg_fft_fwd = core_active[W_FFT_SCALE0*WORD_W+F_FFT_FWD_LSB+:F_FFT_SCALE_W];
   assign cfg_fft_inv = core_active[W_FFT_SCALE0*WORD_W+F_FFT_INV_LSB+:F_FFT_SCALE_W];
   assign cfg_fft_err = core_active[W_FFT_SCALE1*WORD_W+F_FFT_ERR_LSB+:F_FFT_SCALE_W];
+  assign cfg_sing_thresh = core_active[W_EQ_ADAPT*WORD_W+F_SING_THRESH_LSB+:F_SING_THRESH_W];
+  assign cfg_center_win = core_active[W_EQ_ADAPT*WORD_W+F_CENTER_WIN_LSB+:F_CENTER_WIN_W];
 
   // acquisition sequencer
   kb_ctl_seq #(
@@ -429,6 +442,8 @@ module kb_ctl #(
       .seq_cfg_loaded(core_loaded),
       .seq_restart_req(core_restart),
       .cfg_track_rde(cfg_track_rde),
+      .cfg_cd_scan(core_active[W_CD*WORD_W+F_CD_SCAN_LSB]),
+      .cfg_cd_psnm(cfg_cd_psnm),
       .cfg_tone_min(cfg_tone_min),
       .cfg_cd_settle(core_active[W_SETTLE*WORD_W+F_CD_SETTLE_LSB+:F_SETTLE_W]),
       .cfg_switch_settle(core_active[W_SETTLE*WORD_W+F_SWITCH_SETTLE_LSB+:F_SETTLE_W]),
@@ -448,14 +463,17 @@ module kb_ctl #(
       .tr_lock(tr_lock),
       .ea_conv(ea_conv),
       .ea_singular(ea_singular),
+      .ea_center_fault(ea_center_fault),
       .fs_lock(fs_lock),
       .fr_lock(fr_lock),
       .cpr_lock(cpr_lock),
-      .cpr_pherr_high(cpr_pherr_high),
+      .cpr_pherr_num(cpr_pherr_num),
       .ic_underrun(ic_underrun),
       .seq_state(seq_state),
       .seq_run(seq_run),
       .seq_cd_neg(seq_cd_neg),
+      .seq_cd_psnm(seq_cd_psnm),
+      .seq_center_fault(seq_center_fault),
       .seq_tr_en(seq_tr_en),
       .seq_ea_mode(seq_ea_mode),
       .seq_ea_seed(seq_ea_seed),
@@ -468,7 +486,8 @@ module kb_ctl #(
       .seq_ev_timeout(seq_ev_timeout),
       .seq_ev_underrun(seq_ev_underrun),
       .seq_ev_cd_neg(seq_ev_cd_neg),
-      .seq_ev_restart(seq_ev_restart)
+      .seq_ev_restart(seq_ev_restart),
+      .seq_ev_center(seq_ev_center)
   );
 
   // monitors and snapshot
@@ -484,7 +503,8 @@ module kb_ctl #(
       .seq_ea_mode(seq_ea_mode),
       .seq_ev_lock(seq_ev_lock),
       .seq_ev_restart(seq_ev_restart),
-      .cfg_cd_psnm(cfg_cd_psnm),
+      .seq_cd_psnm(seq_cd_psnm),
+      .seq_center_fault(seq_center_fault),
       .ic_sat(ic_sat),
       .cd_sat(cd_sat),
       .tr_tone(tr_tone),
@@ -495,6 +515,7 @@ module kb_ctl #(
       .eq_sat(eq_sat),
       .ea_conv(ea_conv),
       .ea_sat(ea_sat),
+      .ea_dgd(ea_dgd),
       .fs_lock(fs_lock),
       .fs_swap(fs_swap),
       .fs_conj_x(fs_conj_x),
@@ -502,7 +523,8 @@ module kb_ctl #(
       .fr_lock(fr_lock),
       .fr_freq(fr_freq),
       .cpr_lock(cpr_lock),
-      .cpr_slip(cpr_slip),
+      .cpr_slip_x(cpr_slip_x),
+      .cpr_slip_y(cpr_slip_y),
       .dm_snr(dm_snr),
       .dm_pilot_bits(dm_pilot_bits),
       .dm_pilot_errs(dm_pilot_errs),
@@ -511,11 +533,12 @@ module kb_ctl #(
 
   // cause events
   assign core_cause = {
+    seq_ev_center,
     seq_ev_cd_neg,
     ic_sat | cd_sat | eq_sat | ea_sat,
     tr_farrow_sat,
     ea_singular,
-    cpr_slip,
+    cpr_slip_x | cpr_slip_y,
     1'b0,
     seq_ev_underrun,
     seq_ev_timeout,

@@ -2,7 +2,7 @@ module kb_ctl_regs #(
     parameter integer SYMS_PER_CLK = 32,
     parameter integer CFG_W = 704,
     parameter integer SNAP_W = 416,
-    parameter integer CAUSE_W = 10,
+    parameter integer CAUSE_W = 11,
     parameter [CFG_W-1:0] CFG_MASK = {CFG_W{1'b1}},
     parameter [CFG_W-1:0] CFG_RESET = {CFG_W{1'b0}}
 ) (
@@ -61,6 +61,10 @@ module kb_ctl_regs #(
   localparam [5:0] IDX_STATUS = REG_STATUS[7:2];
   localparam [5:0] IDX_IRQ_STATUS = REG_IRQ_STATUS[7:2];
   localparam [5:0] IDX_IRQ_ENABLE = REG_IRQ_ENABLE[7:2];
+  localparam [4:0] IDX_CD = REG_CD[6:2];
+  localparam [4:0] IDX_TR_GAIN = REG_TR_GAIN[6:2];
+  localparam [4:0] IDX_EQ = REG_EQ[6:2];
+  localparam [4:0] IDX_EQ_ADAPT = REG_EQ_ADAPT[6:2];
 
   reg [WORD_W-1:0] stage_q[0:CFG_REGS-1];
   reg [WORD_W-1:0] commit_q[0:CFG_REGS-1];
@@ -73,6 +77,7 @@ module kb_ctl_regs #(
   reg [NUM_CAUSES-1:0] irq_status_q;
   reg [NUM_CAUSES-1:0] irq_enable_q;
   reg irq_q;
+  reg ready_q;
 
   wire access;
   wire wr_access;
@@ -89,6 +94,12 @@ module kb_ctl_regs #(
   wire commit_req;
   wire commit_busy;
   wire commit_refused;
+  wire [4:0] stage_tr_kp;
+  wire [4:0] stage_syn_kp;
+  wire [4:0] stage_syn_ki;
+  wire [4:0] stage_mu;
+  wire [4:0] stage_nu;
+  wire stage_rules_ok;
   reg mapped;
   reg writable;
   reg [WORD_W-1:0] read_data;
@@ -115,7 +126,7 @@ module kb_ctl_regs #(
       psnm = {{(32 - F_CD_PSNM_W) {value[F_CD_PSNM_W-1]}}, value[F_CD_PSNM_W-1:0]};
       case (idx)
         5'd0: cfg_value_ok = field_in(value, F_FORMAT_LSB, F_FORMAT_W, F_FORMAT_MIN, F_FORMAT_MAX);
-        5'd1: cfg_value_ok = (psnm >= -CD_MAX_PSNM) && (psnm <= CD_MAX_PSNM);
+        IDX_CD: cfg_value_ok = (psnm >= -CD_MAX_PSNM) && (psnm <= CD_MAX_PSNM);
         5'd2:
         cfg_value_ok = field_in(value, F_PILOT_K_LSB, F_PILOT_K_W, F_PILOT_K_MIN, F_PILOT_K_MAX) &&
             field_in(value, F_SF_WORDS_LSB, F_SF_WORDS_W, F_SF_WORDS_MIN, F_SF_WORDS_MAX);
@@ -164,14 +175,27 @@ module kb_ctl_regs #(
             field_in(value, F_TIMEOUT_W, F_TIMEOUT_W, F_TIMEOUT_MIN, F_TIMEOUT_MAX);
         5'd19:
         cfg_value_ok = field_in(value, F_TO_SWITCH_LSB, F_TIMEOUT_W, F_TIMEOUT_MIN, F_TIMEOUT_MAX);
+        IDX_EQ_ADAPT:
+        cfg_value_ok = field_in(value, F_SING_THRESH_LSB, F_SING_THRESH_W, F_SING_THRESH_MIN,
+                                F_SING_THRESH_MAX) &&
+            field_in(value, F_CENTER_WIN_LSB, F_CENTER_WIN_W, F_CENTER_WIN_MIN, F_CENTER_WIN_MAX);
         default: cfg_value_ok = 1'b1;
       endcase
     end
   endfunction
 
+  // no transfer completes in reset, nor in the first cycle after it
+  always @(posedge pclk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
   // address decode
-  assign pready = 1'b1;
-  assign access = psel & penable;
+  assign pready = ready_q;
+  assign access = psel & penable & ready_q;
   assign wr_access = access & pwrite;
   assign group = paddr[11:8];
   assign index = paddr[7:2];
@@ -246,12 +270,23 @@ module kb_ctl_regs #(
     end
   end
 
-  // CTRL write with a commit that meets one in flight is refused whole
+  // loop stability rules across fields of the staged set
+  assign stage_tr_kp = stage_q[IDX_TR_GAIN][F_TR_KP_LSB+:F_TR_SHIFT_W];
+  assign stage_syn_kp = stage_q[IDX_TR_GAIN][F_SYN_KP_LSB+:F_TR_SHIFT_W];
+  assign stage_syn_ki = stage_q[IDX_TR_GAIN][F_SYN_KI_LSB+:F_TR_SHIFT_W];
+  assign stage_mu = stage_q[IDX_EQ][F_MU_LSB+:F_EQ_SHIFT_W];
+  assign stage_nu = stage_q[IDX_EQ][F_NU_LSB+:F_EQ_SHIFT_W];
+  assign stage_rules_ok = ({27'd0, stage_syn_kp} + RULE_SYN_KP_BELOW_TR_KP >= {27'd0, stage_tr_kp}) &&
+      ({27'd0, stage_syn_ki} + RULE_SYN_KI_OFFSET >= {26'd0, stage_syn_kp, 1'b0}) &&
+      (({27'd0, stage_nu} == F_NU_OFF) ||
+       ({27'd0, stage_nu} >= {27'd0, stage_mu} + RULE_NU_ABOVE_MU));
+
+  // CTRL write with a commit that meets one in flight or breaks a rule is refused whole
   assign ctrl_new = pwdata & byte_mask;
   assign commit_busy = commit_pend_q | reg_cfg_busy;
   assign wr_ctrl = wr_access && mapped && (group == GROUP_CTRL) && (index == IDX_CTRL);
   assign commit_req = wr_ctrl & ctrl_new[CTRL_COMMIT];
-  assign commit_refused = commit_req & commit_busy;
+  assign commit_refused = commit_req & (commit_busy | ~stage_rules_ok);
 
   always @(*) begin
     prdata  = {WORD_W{1'b0}};

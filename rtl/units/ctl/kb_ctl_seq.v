@@ -8,50 +8,56 @@ module kb_ctl_seq #(
     input wire seq_cfg_loaded,
     input wire seq_restart_req,
 
-    input wire        cfg_track_rde,
-    input wire [15:0] cfg_tone_min,
-    input wire [15:0] cfg_cd_settle,
-    input wire [15:0] cfg_switch_settle,
-    input wire [15:0] cfg_to_cd,
-    input wire [15:0] cfg_to_timing,
-    input wire [15:0] cfg_to_cma,
-    input wire [15:0] cfg_to_frame,
-    input wire [15:0] cfg_to_freq,
-    input wire [15:0] cfg_to_phase,
-    input wire [15:0] cfg_to_switch,
-    input wire [ 7:0] cfg_pherr_count,
-    input wire [ 7:0] cfg_sing_count,
-    input wire [ 8:0] cfg_pilot_k,
-    input wire [ 6:0] cfg_train_words,
+    input wire               cfg_track_rde,
+    input wire               cfg_cd_scan,
+    input wire signed [17:0] cfg_cd_psnm,
+    input wire        [15:0] cfg_tone_min,
+    input wire        [15:0] cfg_cd_settle,
+    input wire        [15:0] cfg_switch_settle,
+    input wire        [15:0] cfg_to_cd,
+    input wire        [15:0] cfg_to_timing,
+    input wire        [15:0] cfg_to_cma,
+    input wire        [15:0] cfg_to_frame,
+    input wire        [15:0] cfg_to_freq,
+    input wire        [15:0] cfg_to_phase,
+    input wire        [15:0] cfg_to_switch,
+    input wire        [ 7:0] cfg_pherr_count,
+    input wire        [ 7:0] cfg_sing_count,
+    input wire        [ 8:0] cfg_pilot_k,
+    input wire        [ 6:0] cfg_train_words,
 
     input wire        cd_ready,
     input wire [15:0] tr_tone,
     input wire        tr_lock,
     input wire        ea_conv,
     input wire        ea_singular,
+    input wire        ea_center_fault,
     input wire        fs_lock,
     input wire        fr_lock,
     input wire        cpr_lock,
-    input wire        cpr_pherr_high,
+    input wire [ 4:0] cpr_pherr_num,
     input wire        ic_underrun,
 
-    output wire [3:0] seq_state,
-    output wire       seq_run,
-    output wire       seq_cd_neg,
-    output wire       seq_tr_en,
-    output wire [1:0] seq_ea_mode,
-    output wire       seq_ea_seed,
-    output wire       seq_fs_en,
-    output wire       seq_fr_en,
-    output wire       seq_cpr_en,
-    output wire       seq_dm_en,
+    output wire        [ 3:0] seq_state,
+    output wire               seq_run,
+    output wire               seq_cd_neg,
+    output wire signed [17:0] seq_cd_psnm,
+    output wire               seq_center_fault,
+    output wire               seq_tr_en,
+    output wire        [ 1:0] seq_ea_mode,
+    output wire               seq_ea_seed,
+    output wire               seq_fs_en,
+    output wire               seq_fr_en,
+    output wire               seq_cpr_en,
+    output wire               seq_dm_en,
 
     output reg seq_ev_lock,
     output reg seq_ev_loss,
     output reg seq_ev_timeout,
     output reg seq_ev_underrun,
     output reg seq_ev_cd_neg,
-    output reg seq_ev_restart
+    output reg seq_ev_restart,
+    output reg seq_ev_center
 );
 
   // shared definitions, of which each module uses a few
@@ -77,6 +83,8 @@ module kb_ctl_seq #(
   reg [GAP_W-1:0] pherr_gap_q;
   reg [7:0] sing_cnt_q;
   reg [SING_GAP_W-1:0] sing_gap_q;
+  reg scan_mode_q;
+  reg center_fault_q;
 
   wire running;
   wire in_cd;
@@ -90,12 +98,23 @@ module kb_ctl_seq #(
   wire cd_decided;
   wire [GAP_W-1:0] pilot_words;
   wire [GAP_W-1:0] pilot_gap;
+  wire pherr_any;
+  wire [7:0] pherr_base;
+  wire [8:0] pherr_sum;
   wire [7:0] pherr_cnt_next;
   wire [7:0] sing_cnt_next;
   wire pherr_loss;
   wire sing_loss;
   wire tone_loss;
   wire loss;
+  wire scan_run;
+  wire scan_next;
+  wire scan_done;
+  wire signed [17:0] scan_psnm;
+  wire signed [17:0] scan_best_psnm;
+  wire [15:0] scan_best_tone;
+  wire scan_decided;
+  wire step_entry;
   reg step_done;
   reg restart;
   reg ev_timeout;
@@ -133,19 +152,42 @@ module kb_ctl_seq #(
   // tracking loss detectors
   assign pilot_words = cfg_pilot_k >> LOG2_S;
   assign pilot_gap = pilot_words + {2'b00, cfg_train_words} + 9'd1;
-  assign pherr_cnt_next = ((pherr_cnt_q != 8'd0) && (pherr_gap_q <= pilot_gap)) ?
-      ((pherr_cnt_q == 8'hFF) ? pherr_cnt_q : pherr_cnt_q + 8'd1) : 8'd1;
+  assign pherr_any = (cpr_pherr_num != 5'd0);
+  assign pherr_base = ((pherr_cnt_q != 8'd0) && (pherr_gap_q <= pilot_gap)) ? pherr_cnt_q : 8'd0;
+  assign pherr_sum = {1'b0, pherr_base} + {4'd0, cpr_pherr_num};
+  assign pherr_cnt_next = pherr_sum[8] ? 8'hFF : pherr_sum[7:0];
   assign sing_cnt_next = ((sing_cnt_q != 8'd0) && (sing_gap_q <= SING_WINDOW)) ?
       ((sing_cnt_q == 8'hFF) ? sing_cnt_q : sing_cnt_q + 8'd1) : 8'd1;
-  assign pherr_loss = cpr_pherr_high && (pherr_cnt_next >= cfg_pherr_count);
+  assign pherr_loss = pherr_any && (pherr_cnt_next >= cfg_pherr_count);
   assign sing_loss = ea_singular && (sing_cnt_next >= cfg_sing_count);
   assign tone_loss = (tr_tone < cfg_tone_min);
-  assign loss = tracking && (!fs_lock || pherr_loss || sing_loss || tone_loss || ic_underrun);
+  assign loss = tracking &&
+      (!fs_lock || pherr_loss || sing_loss || tone_loss || ic_underrun || ea_center_fault);
+
+  // blind dispersion scan, which replaces both sign trials
+  assign scan_run = (state_q == SEQ_CD_POS) && scan_mode_q && (state_next == SEQ_CD_POS) && !restart;
+  assign scan_decided = scan_done && (scan_best_tone >= cfg_tone_min);
+
+  kb_ctl_scan #(
+      .SYMS_PER_CLK(SYMS_PER_CLK)
+  ) u_scan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .scan_run(scan_run),
+      .cfg_cd_settle(cfg_cd_settle),
+      .cd_ready(cd_ready),
+      .tr_tone(tr_tone),
+      .scan_psnm(scan_psnm),
+      .scan_next(scan_next),
+      .scan_done(scan_done),
+      .scan_best_psnm(scan_best_psnm),
+      .scan_best_tone(scan_best_tone)
+  );
 
   // step completion
   always @(*) begin
     case (state_q)
-      SEQ_CD_POS: step_done = settle_done;
+      SEQ_CD_POS: step_done = scan_mode_q ? scan_done : settle_done;
       SEQ_CD_NEG: step_done = settle_done;
       SEQ_TIMING: step_done = tr_lock;
       SEQ_CMA: step_done = ea_conv;
@@ -168,13 +210,18 @@ module kb_ctl_seq #(
       state_next = SEQ_WAIT_CFG;
     end else if (!running) begin
       state_next = SEQ_CD_POS;
-    end else if (ic_underrun || seq_restart_req || loss) begin
+    end else if (ic_underrun || seq_restart_req || loss || ea_center_fault) begin
       state_next = SEQ_CD_POS;
       restart = 1'b1;
       ev_timeout = step_expired && !step_done;
+    end else if (step_done && (state_q == SEQ_CD_POS) && scan_mode_q && !scan_decided) begin
+      // a scan that finds no tone fails like a timeout
+      state_next = SEQ_CD_POS;
+      restart = 1'b1;
+      ev_timeout = 1'b1;
     end else if (step_done) begin
       case (state_q)
-        SEQ_CD_POS: state_next = SEQ_CD_NEG;
+        SEQ_CD_POS: state_next = scan_mode_q ? SEQ_TIMING : SEQ_CD_NEG;
         SEQ_CD_NEG: state_next = cd_decided ? SEQ_TIMING : SEQ_CD_POS;
         SEQ_TIMING: state_next = SEQ_CMA;
         SEQ_CMA: state_next = SEQ_FRAME;
@@ -199,12 +246,14 @@ module kb_ctl_seq #(
       tone_pos_q <= 16'd0;
       cd_neg_q <= 1'b0;
       seed_q <= 1'b0;
+      scan_mode_q <= 1'b0;
+      center_fault_q <= 1'b0;
     end else begin
       state_q <= state_next;
       seed_q  <= (state_next == SEQ_CMA) && (state_q != SEQ_CMA);
 
-      // the two dispersion trials form one step with one timer
-      if (restart || !running || (state_next != state_q &&
+      // the two dispersion trials form one step with one timer, a scan restarts it per candidate
+      if (restart || !running || scan_next || (state_next != state_q &&
           !(state_next == SEQ_CD_NEG || (state_next == SEQ_CD_POS && state_q == SEQ_CD_NEG)))) begin
         step_timer_q <= {TIMER_W{1'b0}};
       end else if (!tracking) begin
@@ -226,8 +275,21 @@ module kb_ctl_seq #(
       end else if (cd_decided) begin
         cd_neg_q <= neg_better;
       end
+
+      if (step_entry) begin
+        scan_mode_q <= cfg_cd_scan;
+      end
+
+      if (running && ea_center_fault) begin
+        center_fault_q <= 1'b1;
+      end else if ((state_q == SEQ_SWITCH) && (state_next == SEQ_TRACK)) begin
+        center_fault_q <= 1'b0;
+      end
     end
   end
+
+  // the mode of the dispersion step is fixed at its entry
+  assign step_entry = (state_next == SEQ_CD_POS) && (state_q != SEQ_CD_POS || restart);
 
   // loss counters run in tracking only
   always @(posedge clk or negedge rst_n) begin
@@ -242,7 +304,7 @@ module kb_ctl_seq #(
       sing_cnt_q  <= 8'd0;
       sing_gap_q  <= {SING_GAP_W{1'b0}};
     end else begin
-      if (cpr_pherr_high) begin
+      if (pherr_any) begin
         pherr_cnt_q <= pherr_cnt_next;
         pherr_gap_q <= {{(GAP_W - 1) {1'b0}}, 1'b1};
       end else if (pherr_gap_q != {GAP_W{1'b1}}) begin
@@ -266,6 +328,7 @@ module kb_ctl_seq #(
       seq_ev_underrun <= 1'b0;
       seq_ev_cd_neg <= 1'b0;
       seq_ev_restart <= 1'b0;
+      seq_ev_center <= 1'b0;
     end else begin
       seq_ev_lock <= (state_q == SEQ_SWITCH) && (state_next == SEQ_TRACK);
       seq_ev_loss <= seq_enable && seq_cfg_loaded && loss;
@@ -273,6 +336,7 @@ module kb_ctl_seq #(
       seq_ev_underrun <= seq_enable && seq_cfg_loaded && running && ic_underrun;
       seq_ev_cd_neg <= (state_next == SEQ_TIMING) && (state_q == SEQ_CD_NEG) && neg_better;
       seq_ev_restart <= seq_enable && seq_cfg_loaded && restart;
+      seq_ev_center <= seq_enable && seq_cfg_loaded && running && ea_center_fault;
     end
   end
 
@@ -280,6 +344,9 @@ module kb_ctl_seq #(
   assign seq_state = state_q;
   assign seq_run = running;
   assign seq_cd_neg = (state_q == SEQ_CD_NEG) ? 1'b1 : (state_q == SEQ_CD_POS) ? 1'b0 : cd_neg_q;
+  assign seq_cd_psnm = (!running || !scan_mode_q) ? cfg_cd_psnm :
+      (state_q == SEQ_CD_POS) ? scan_psnm : scan_best_psnm;
+  assign seq_center_fault = center_fault_q;
   assign seq_tr_en = (state_q >= SEQ_TIMING);
   assign seq_ea_mode = (state_q >= SEQ_SWITCH) ? (cfg_track_rde ? EA_MODE_RDE : EA_MODE_DD) :
       (state_q >= SEQ_CMA) ? EA_MODE_CMA : EA_MODE_HOLD;
