@@ -1,0 +1,251 @@
+module scan_bench #(
+    parameter int S = 32,
+    parameter int CD_MAX = 12000,
+    parameter int READY_MIN = 146,
+    parameter int READY_MAX = 158,
+    parameter real RATE_SQUARED = 1.0
+) (
+    input logic clk,
+    output bit done,
+    output int errors
+);
+
+  // candidate grid of the control chapter
+  localparam int COARSE = (S == 32) ? 2048 : 128;
+  localparam int FINE = COARSE / 8;
+  localparam int SIDE = (CD_MAX + COARSE - 1) / COARSE;
+  localparam int CANDIDATES = 2 * SIDE + 1 + 17;
+
+  logic rst_n = 0;
+  logic scan_run = 0;
+  logic [15:0] cfg_cd_settle = 16'd1;
+  logic cd_ready = 0;
+  logic [15:0] tr_tone;
+  logic signed [17:0] scan_psnm;
+  logic scan_next;
+  logic scan_done;
+  logic signed [17:0] scan_best_psnm;
+  logic [15:0] scan_best_tone;
+
+  kb_ctl_scan #(
+      .SYMS_PER_CLK(S)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .scan_run(scan_run),
+      .cfg_cd_settle(cfg_cd_settle),
+      .cd_ready(cd_ready),
+      .tr_tone(tr_tone),
+      .scan_psnm(scan_psnm),
+      .scan_next(scan_next),
+      .scan_done(scan_done),
+      .scan_best_psnm(scan_best_psnm),
+      .scan_best_tone(scan_best_tone)
+  );
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors < 20) $display("S = %0d, error at %0t: %s", S, $time, what);
+  endtask
+
+  // dispersion unit: the value in use is the candidate during the scan and the programmed value
+  // outside it, cd_ready falls on the clock after a change and rises ready_clocks after the change
+  int programmed = 0;
+  int cd_true = 0;
+  real noise = 0.0;
+  int ready_fixed = 0;
+  logic signed [17:0] psnm_in;
+  logic signed [17:0] psnm_seen = '0;
+  int remain = 0;
+  int since_ready = 0;
+  int ready_clocks = READY_MIN;
+
+  assign psnm_in = scan_run ? scan_psnm : 18'(programmed);
+
+  always @(posedge clk) begin
+    psnm_seen <= psnm_in;
+    if (psnm_in != psnm_seen) begin
+      ready_clocks = (ready_fixed != 0) ? ready_fixed : $urandom_range(READY_MIN, READY_MAX);
+      cd_ready <= 0;
+      remain <= ready_clocks - 1;
+    end else if (remain > 1) begin
+      remain <= remain - 1;
+    end else if (remain == 1) begin
+      remain <= 0;
+      cd_ready <= 1;
+    end
+    since_ready <= cd_ready ? since_ready + 1 : 0;
+  end
+
+  // tone against residual dispersion, a half-sine band-edge product at roll-off 0.2; the average
+  // is garbage while cd_ready is low and for 32 clocks after it rises
+  function automatic int tone_of(int d);
+    real u;
+    real g;
+    u = real'(d) * 1.21e-3 * 0.2 * RATE_SQUARED;
+    if ((1.0 - 4.0 * u * u) < 1e-6 && (1.0 - 4.0 * u * u) > -1e-6) g = 0.785398 * 0.785398;
+    else begin
+      g = $cos(3.14159265 * u) / (1.0 - 4.0 * u * u);
+      g = g * g;
+    end
+    g = g * (1.0 + noise * (real'($urandom_range(0, 2000)) / 1000.0 - 1.0));
+    return $rtoi(15000.0 * g);
+  endfunction
+
+  always @(negedge clk) begin
+    if (cd_ready && since_ready >= 32) tr_tone <= 16'(tone_of(int'(psnm_seen) - cd_true));
+    else tr_tone <= 16'($urandom_range(0, 65535));
+  end
+
+  // reference model of the candidate search, stepped on the values before each edge
+  int cands[$];
+  int pass = 0;
+  int index = 0;
+  int high_run = 0;
+  int best_psnm = 0;
+  int best_tone = 0;
+  bit ended = 0;
+  bit expect_done = 0;
+  int run_clocks = 0;
+  int scans = 0;
+
+  function automatic int limit(int value, int bound);
+    if (value > bound) return bound;
+    if (value < -bound) return -bound;
+    return value;
+  endfunction
+
+  function automatic void model_start();
+    cands.delete();
+    for (int k = -SIDE; k <= SIDE; k++) cands.push_back(limit(k * COARSE, CD_MAX));
+    pass = 0;
+    index = 0;
+    high_run = 0;
+    ended = 0;
+    expect_done = 0;
+    run_clocks = 0;
+  endfunction
+
+  function automatic void model_fine();
+    int center;
+    center = limit(best_psnm, CD_MAX - 8 * FINE);
+    cands.delete();
+    for (int j = -8; j <= 8; j++) cands.push_back(center + j * FINE);
+    pass = 1;
+    index = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || !scan_run) begin
+      model_start();
+      if (rst_n && scan_done) fail("scan_done outside a scan");
+    end else begin
+      run_clocks++;
+      if (scan_done !== expect_done) fail($sformatf("scan_done %b, expected %b", scan_done, expect_done));
+      if (expect_done) begin
+        if (scan_best_psnm !== 18'(best_psnm) || scan_best_tone !== 16'(best_tone))
+          fail($sformatf("best %0d (tone %0d), expected %0d (tone %0d)", scan_best_psnm, scan_best_tone,
+                         best_psnm, best_tone));
+        expect_done = 0;
+        scans++;
+      end
+      if (scan_psnm !== 18'(cands[index]))
+        fail($sformatf("candidate %0d of pass %0d is %0d, expected %0d", index, pass, scan_psnm, cands[index]));
+      if (!ended && cd_ready && high_run == 64 * int'(cfg_cd_settle)) begin
+        bit last;
+        last = index == cands.size() - 1;
+        if (scan_next !== !(last && pass == 1)) fail("scan_next missing at a sample");
+        if (index == 0 || int'(tr_tone) > best_tone) begin
+          best_tone = int'(tr_tone);
+          best_psnm = cands[index];
+        end
+        high_run = 0;
+        if (!last) index++;
+        else if (pass == 0) model_fine();
+        else begin
+          ended = 1;
+          expect_done = 1;
+        end
+      end else begin
+        if (scan_next !== 1'b0) fail("scan_next without a sample");
+        high_run = cd_ready ? high_run + 1 : 0;
+      end
+    end
+  end
+
+  task automatic clocks(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // one scan from start to done, with its duration and accuracy
+  task automatic one_scan(input int settle, input int truth, input real noise_level, input int bound,
+                          input int want_clocks);
+    int scans_before;
+    scans_before = scans;
+    @(negedge clk);
+    cfg_cd_settle = 16'(settle);
+    cd_true = truth;
+    noise = noise_level;
+    programmed = $urandom_range(0, 2 * CD_MAX) - CD_MAX;
+    if (programmed == -CD_MAX) programmed = 0;
+    clocks(READY_MAX + 40);
+    @(negedge clk);
+    scan_run = 1;
+    while (!scan_done) @(posedge clk);
+    @(negedge clk);
+    scan_run = 0;
+    if (scans != scans_before + 1) fail("scan not completed against the model");
+    if (scan_best_psnm > truth + bound || scan_best_psnm < truth - bound)
+      fail($sformatf("scan chose %0d ps/nm for %0d ps/nm", scan_best_psnm, truth));
+    if (want_clocks != 0 && run_clocks != want_clocks)
+      fail($sformatf("scan took %0d clocks, expected %0d", run_clocks, want_clocks));
+  endtask
+
+  initial begin
+    int truth;
+    int duration;
+    int stop_at;
+    clocks(3);
+    @(negedge clk);
+    rst_n = 1;
+    clocks(5);
+
+    // duration at CD_SETTLE = 8 and the fastest coefficient update
+    ready_fixed = READY_MIN;
+    duration = CANDIDATES * (READY_MIN + 64 * 8 + 1) + 1;
+    one_scan(8, $urandom_range(0, 2 * CD_MAX) - CD_MAX, 0.0, FINE, duration);
+    $display("S = %0d: %0d candidates, %0d clocks at CD_SETTLE = 8 with cd_ready %0d clocks after each change", S,
+             CANDIDATES, run_clocks, READY_MIN);
+    ready_fixed = 0;
+
+    // range ends, zero and random values, with and without noise on the tone
+    for (int n = 0; n < 12; n++) begin
+      case (n)
+        0: truth = CD_MAX;
+        1: truth = -CD_MAX;
+        2: truth = 0;
+        3: truth = CD_MAX - 8 * FINE - FINE / 2;
+        default: truth = $urandom_range(0, 2 * CD_MAX) - CD_MAX;
+      endcase
+      if (n < 6) one_scan($urandom_range(1, 3), truth, 0.0, FINE, 0);
+      else one_scan($urandom_range(1, 3), truth, 0.003, 3 * FINE, 0);
+    end
+
+    // a scan dropped part way starts again from the first candidate
+    for (int n = 0; n < 4; n++) begin
+      @(negedge clk);
+      cfg_cd_settle = 16'd1;
+      scan_run = 1;
+      stop_at = $urandom_range(1, CANDIDATES * (READY_MAX + 66));
+      clocks(stop_at);
+      @(negedge clk);
+      scan_run = 0;
+      clocks($urandom_range(1, 3));
+      one_scan(1, $urandom_range(0, 2 * CD_MAX) - CD_MAX, 0.0, FINE, 0);
+    end
+
+    $display("S = %0d: %0d scans, %0d errors", S, scans, errors);
+    done = 1;
+  end
+
+endmodule
