@@ -82,7 +82,7 @@ Ports
      - out
      -
      - register
-     - APB4 completer signals
+     - APB4 completer signals, ``pready`` low in reset (see Registers)
    * - ``irq``
      - out
      - 1
@@ -188,10 +188,16 @@ Registers
 ---------
 
 The register file sits in the ``pclk`` domain behind an APB4 completer with
-a 12-bit byte address and 32-bit data. Every access completes without wait
-states (``pready`` is tied high). A write takes effect at the ``pclk`` edge
-that ends its access phase, and a read returns the state during the access
-phase, so a read that follows a write sees the written value. ``pstrb`` is
+a 12-bit byte address and 32-bit data. ``pready`` is low while ``presetn``
+is asserted and in the first ``pclk`` cycle after its release, and high at
+every other time. No transfer therefore completes while the register side
+is in reset. An access whose access phase falls in reset or in that first
+cycle is extended by wait states and completes normally in the first cycle
+in which ``pready`` is high, with the register file out of reset. Every
+other access completes without wait states. A reset of the core alone does
+not affect ``pready``. A write takes effect at the ``pclk`` edge that ends
+its access phase, and a read returns the state during the last cycle of the
+access phase, so a read that follows a write sees the written value. ``pstrb`` is
 honoured on writes: a byte lane whose strobe is low keeps its old contents,
 and range checks apply to the merged value. ``pprot`` is ignored. Bits that
 belong to no field read as 0 and ignore writes.
@@ -204,11 +210,34 @@ unchanged, in these cases:
 - a write to a read-only register (ID, BUILD, STATUS and the MON registers),
   whatever the strobes,
 - a write whose merged value puts any field outside its range,
-- a write of CTRL with COMMIT set while ``STATUS.COMMIT_BUSY`` is set. The
-  whole write is then discarded, including ENABLE, RESTART and MON_CLEAR.
+- a write of CTRL with COMMIT set while ``STATUS.COMMIT_BUSY`` is set,
+- a write of CTRL with COMMIT set while the staging registers break one of
+  the loop rules below.
+
+A refused CTRL write is discarded whole, including ENABLE, RESTART and
+MON_CLEAR, and the committed set stays as it was.
+
+The loop analyses hold only for gain sets that keep these rules, which are
+checked on the staging registers when COMMIT is written:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Meaning
+   * - SYN_KP >= TR_KP - 4
+     - Synthesizer proportional gain at most 16 times the Farrow gain
+   * - SYN_KI >= 2 x SYN_KP - 2
+     - Synthesizer integral gain at most 4 times the square of its proportional gain
+   * - NU = 0, or NU >= MU + 6
+     - Rate term off, or its step at most 1/64 of the tap step
+
+Each field is a shift, so the rules compare exponents. A staging write that
+breaks a rule is accepted, because the rules span several registers that
+software writes one at a time. Only the commit is refused.
 
 Access types are RO (read-only), RW, W1C (write 1 to clear) and WO (write
-only, reads 0). Registers from 0x100 to 0x154 are shadowed: they are staging
+only, reads 0). Registers from 0x100 to 0x158 are shadowed: they are staging
 registers that software writes and reads back, and the core uses them only
 after a commit, as described under Configuration commit.
 
@@ -315,7 +344,7 @@ Control and status
      - 8
      - RO
      - 0
-     - The negative of CD_PSNM is in use
+     - The negative of CD_PSNM is in use (always 0 after a scan)
    * -
      -
      - TR_LOCK, EA_CONV, FS_LOCK, FR_LOCK, CPR_LOCK
@@ -332,6 +361,13 @@ Control and status
      - Polarization swap and conjugation found by the frame synchronizer
    * -
      -
+     - CENTER_FAULT
+     - 17
+     - RO
+     - 0
+     - A tap-centre fault has restarted acquisition, cleared on the next entry into tracking
+   * -
+     -
      - EA_MODE
      - 21:20
      - RO
@@ -340,14 +376,14 @@ Control and status
    * - IRQ_STATUS
      - 0x010
      - CAUSE
-     - 9:0
+     - 10:0
      - W1C
      - 0
      - Sticky cause bits (see Interrupt)
    * - IRQ_ENABLE
      - 0x014
      - CAUSE
-     - 9:0
+     - 10:0
      - RW
      - 0
      - Interrupt enable per cause bit
@@ -389,6 +425,12 @@ as 2^-value, so a larger value is a smaller gain.
      - 17:0
      - 0
      - Signed, -CD_MAX to +CD_MAX
+   * -
+     -
+     - SCAN
+     - 31
+     - 0
+     - 0 uses CD_PSNM, 1 runs the blind dispersion scan
    * - FRAME
      - 0x108
      - PILOT_K
@@ -641,6 +683,18 @@ as 2^-value, so a larger value is a smaller gain.
      - 24:16
      - 0x0AA
      -
+   * - EQ_ADAPT
+     - 0x158
+     - SING_THRESH
+     - 7:0
+     - 32
+     - 1 to 255
+   * -
+     -
+     - CENTER_WIN
+     - 13:8
+     - 4
+     - 1 to 16
 
 Skew lanes are numbered 0 to 3 for XI, XQ, YI and YQ. The timeouts and
 settle times count in units of 64 core clocks. The meaning of each field is
@@ -651,9 +705,13 @@ mapped.
 Monitors
 ^^^^^^^^
 
-The MON registers are read-only and come from the status snapshot. Signed
+The MON registers are read-only and come from the status snapshot, so each
+is refreshed about every eight ``pclk`` cycles (see Status snapshots). Signed
 values are sign-extended to 32 bits. The counters count in the core, stop at
-all ones, and are cleared by writing CTRL.MON_CLEAR or by a core reset.
+all ones, and are cleared by writing CTRL.MON_CLEAR or by a core reset. After a
+register-side reset every MON register reads 0 until the first snapshot
+arrives. Rates and frequencies below use the symbol rate
+R_s = S x 384 MHz (12.288 GBd and 49.152 GBd).
 
 .. list-table::
    :header-rows: 1
@@ -661,62 +719,111 @@ all ones, and are cleared by writing CTRL.MON_CLEAR or by a core reset.
    * - Register
      - Offset
      - Bits
+     - Unit
+     - Range
      - Description
    * - MON_CD
      - 0x200
      - 31:0
-     - Dispersion in use in ps/nm, signed, with the sign chosen by the dispersion step
+     - ps/nm, signed
+     - -CD_MAX to +CD_MAX
+     - Dispersion in use: the scan result after a blind scan, otherwise CD_PSNM with the sign chosen by the dispersion step. During the dispersion step it follows the trial or candidate being measured
    * - MON_TONE
      - 0x204
      - 15:0
-     - Timing tone magnitude ``tr_tone``
+     - as ``tr_tone``
+     - 0 to 65535
+     - Timing tone magnitude
    * - MON_SYNTH
      - 0x208
      - 31:0
-     - Sampling-clock control word, signed
+     - 2^-32 of the sampling rate, signed
+     - -2^23 to 2^23 - 1
+     - Sampling-clock control word
    * - MON_FARROW
      - 0x20C
      - 31:0
-     - Farrow delay of timing recovery, signed
+     - 2^-14 sample, signed
+     - -16384 to 16384
+     - Farrow delay of timing recovery
    * - MON_FO
      - 0x210
      - 31:0
-     - Frequency word of frequency recovery, signed
+     - kHz, signed
+     - -R_s/2 to R_s/2
+     - Carrier frequency offset removed by frequency recovery, positive for a signal that turns counter-clockwise before derotation
    * - MON_SNR
      - 0x214
      - 15:0
-     - Pilot SNR estimate of the demapper
+     - 2^-16 of the symbol power
+     - 0 to 65535
+     - Pilot noise estimate N of the demapper, so Es/N0 is 65536 / MON_SNR
    * - MON_DGD
      - 0x218
-     - 31:0
-     - DGD from the equalizer taps. Not yet provided by the adaptation, reads 0
+     - 15:0
+     - T/256
+     - 0 to 65535
+     - DGD estimated from the equalizer taps
    * - MON_PILOT_ERR
      - 0x21C
      - 31:0
-     - Pilot bit errors counted by the demapper
+     - bits
+     - counter
+     - Pilot bit errors
    * - MON_PILOT_CNT
      - 0x220
      - 31:0
-     - Pilot bits checked by the demapper
+     - bits
+     - counter
+     - Pilot bits checked
    * - MON_SLIPS
      - 0x224
      - 31:0
-     - Corrected cycle slips
+     - slips
+     - counter
+     - Corrected cycle slips of both polarizations
    * - MON_SAT
      - 0x228
      - 31:0
+     - clocks
+     - counter
      - Core clocks with a saturation in any unit (conditioner, dispersion, Farrow, equalizer, adaptation)
    * - MON_ACQ
      - 0x22C
      - 15:0
+     - events
+     - counter
      - Entries into tracking
    * -
      -
      - 31:16
-     - Restarts of the sequence (timeout, loss, underrun or CTRL.RESTART)
+     - events
+     - counter
+     - Restarts of the sequence (timeout, loss, failed scan, centre fault, underrun or CTRL.RESTART)
+   * - MON_SLIPS_X
+     - 0x230
+     - 31:0
+     - slips
+     - counter
+     - Corrected cycle slips of the X polarization
+   * - MON_SLIPS_Y
+     - 0x234
+     - 31:0
+     - slips
+     - counter
+     - Corrected cycle slips of the Y polarization
 
-MON_PILOT_ERR and MON_PILOT_CNT stop together when either would pass all
-ones, so their ratio remains the pre-FEC bit error ratio of the pilots.
+Every reset value is 0. MON_FO is ``floor(f x 3000 / 2^(25 - log2 S))``
+for the frequency word f of frequency recovery, which already holds the
+coarse estimate, so one unit of f is R_s / 2^32 and the result has a
+resolution of 1 kHz. MON_DGD follows the adaptation, which updates it on
+every constraint pass, and MON_SNR follows the demapper estimate.
+
+MON_PILOT_ERR and MON_PILOT_CNT add the demapper's counts of every clock and
+stop together when either would pass all ones, so their ratio remains the
+pre-FEC bit error ratio of the pilots. The three slip counters count every
+slip, so a clock with a slip on both polarizations adds 2 to MON_SLIPS and
+1 to each of MON_SLIPS_X and MON_SLIPS_Y.
 
 Configuration commit
 --------------------
@@ -765,8 +872,8 @@ configuration. The sequencer states, read in STATUS.SEQ, are:
      - Waiting for the configuration after a core reset
      - The re-sent committed set has been promoted
    * - 2, 3
-     - Dispersion, programmed sign then its negative
-     - The larger tone of the two trials reaches TONE_MIN
+     - Dispersion, programmed sign then its negative, or the blind scan in state 2 alone
+     - The larger tone of the two trials, or the best tone of the scan, reaches TONE_MIN
    * - 4
      - Timing
      - ``tr_lock``
@@ -802,19 +909,93 @@ trial. When a step completes in the clock in which its timeout expires,
 it completes and no timeout is raised. Entering tracking raises the LOCK cause, and LLR words are
 sent only in tracking.
 
+CD.SCAN is sampled in the first clock of the dispersion step, and a commit
+that changes it during the step takes effect when the step is next entered.
+With SCAN set the step is a blind scan, described below, and state 3 is not
+used.
+
 In tracking, any of these restarts the sequence and raises the LOSS cause:
 
 - ``fs_lock`` low,
-- PHERR_COUNT pilot phase errors above PHERR_BOUND, each within the longest
-  pilot spacing (``floor(PILOT_K/S) + TRAIN_WORDS + 1`` clocks) of the one before,
+- PHERR_COUNT pilots with a phase error above PHERR_BOUND, counted per pilot
+  over both polarizations, each within the longest pilot spacing
+  (``floor(PILOT_K/S) + TRAIN_WORDS + 1`` clocks) of the one before, so
+  that several pilots of one clock word count one each,
 - SING_COUNT singular-equalizer events, each within 65,536 clocks of the one
   before,
 - the timing tone below TONE_MIN,
+- a tap-centre fault (the equalizer centroid outside CENTER_WIN while frame
+  locked),
 - an input underrun.
 
-An input underrun in any other running state also restarts the sequence.
-Every underrun raises the UNDERRUN cause. CTRL.RESTART restarts the
-sequence without a cause.
+A tap-centre fault in any other running state also restarts the sequence,
+without LOSS. Every tap-centre fault in a running state raises the CENTER
+cause and sets STATUS.CENTER_FAULT, which clears when the sequencer next
+enters tracking. An input underrun in any other running state also restarts
+the sequence. Every underrun raises the UNDERRUN cause. CTRL.RESTART
+restarts the sequence without a cause.
+
+Blind dispersion scan
+^^^^^^^^^^^^^^^^^^^^^
+
+The scan looks for the dispersion value that gives the largest timing tone.
+It drives a series of candidates onto the dispersion unit in place of
+CD_PSNM, with the sign fixed to positive, and measures ``tr_tone`` for each
+one with the settle rule of the sign trials. The coarse pass covers the
+whole range of the build in steps of C ps/nm. The fine pass then measures 17
+candidates in steps of F ps/nm around the best coarse candidate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - C
+     - F
+     - Coarse candidates
+     - Candidates in all
+   * - Small
+     - 2048
+     - 256
+     - 13
+     - 30
+   * - Large
+     - 128
+     - 16
+     - 81
+     - 98
+
+Coarse candidate k is ``k x C`` for k from ``-ceil(CD_MAX/C)`` to
+``ceil(CD_MAX/C)``, limited to plus or minus CD_MAX, measured in that order.
+Fine candidate j is ``c + j x F`` for j from -8 to 8, where c is the best
+coarse candidate limited to plus or minus ``CD_MAX - 8F``, so that every
+fine candidate lies inside the range. The best candidate of a pass is the
+first one with the largest tone.
+
+The tone of each candidate is sampled in the first clock in which
+``cd_ready`` is high and has been high for the CD_SETTLE x 64 clocks before
+it, counting from the first clock of the candidate. The next candidate is
+presented in the clock after the sample, so candidate i takes
+``R_i + 64 x CD_SETTLE + 1`` clocks, where R_i is the number of clocks from
+its first clock to the first clock of ``cd_ready`` high (0 when the value
+did not change). The clock after the last sample ends the step. When the
+best fine tone reaches TONE_MIN, that candidate becomes the dispersion in
+use and the sequence goes on to timing. Otherwise the scan has failed, which
+counts as a timeout of the step: the TIMEOUT cause is raised and the
+sequence restarts.
+
+The step timer restarts with every candidate, so TO_CD limits each candidate
+rather than the whole scan. With the dispersion unit of this design (R_i of
+146 to 158 clocks at the small build and 530 to 542 at the large build) and
+the default CD_SETTLE of 8, a scan takes 19,771 clocks (51.5 us) at the
+small build and 102,215 clocks (266 us) at the large build when every R_i is
+at its minimum (``make unit T=ctl_scan``). The default TO_CD of 1024 leaves
+every candidate a wide margin.
+
+The scan result is held as the dispersion in use until the sequence next
+restarts. A commit that changes CD_PSNM after a scan therefore has no effect
+until then. STATUS.CD_NEG stays 0 and the CD_NEG cause is not raised in scan
+mode.
+
 
 Interrupt
 ---------
@@ -842,7 +1023,7 @@ Interrupt
      - A committed set has been promoted in the core
    * - 5
      - SLIP
-     - Carrier recovery corrected a cycle slip
+     - Carrier recovery corrected a cycle slip on either polarization
    * - 6
      - SINGULAR
      - The adaptation found a singular equalizer and re-seeded it
@@ -855,6 +1036,9 @@ Interrupt
    * - 9
      - CD_NEG
      - The dispersion step chose the negative of CD_PSNM
+   * - 10
+     - CENTER
+     - The adaptation found the tap centroid outside CENTER_WIN while frame locked, and acquisition restarted
 
 Events from the core cross to the register side as pulses, and several
 events of one cause that arrive within one handshake round trip set the bit
@@ -879,9 +1063,12 @@ Resets
 ``rst_n`` resets the core and ``presetn`` the register side. ``rst_n`` is
 asserted asynchronously and released through a synchronizer. ``presetn`` is
 asserted asynchronously and must be released synchronously to ``pclk``, as
-for any APB completer, and the register side serves an access from the
-first ``pclk`` cycle after the release. At power-up both resets must be
-asserted together for at least one cycle of each clock.
+for any APB completer. ``pready`` is low in the register-side reset and in
+the first ``pclk`` cycle after its release, so an access whose access phase
+starts in reset or in that cycle completes in the second cycle after the
+release, and an access whose setup phase is the first cycle completes
+without a wait state. At power-up both resets must be asserted together for
+at least one cycle of each clock.
 Each crossing (configuration, status snapshots, events and control pulses)
 is reset as one unit whenever either reset is asserted, and it leaves reset
 when both have been released. A crossing reset aborts a transfer in flight
@@ -895,7 +1082,15 @@ A core reset alone:
 - clears CFG_VALID and aborts a commit in flight, which is sent again,
 - leaves the staging and committed sets, CTRL, IRQ_STATUS, IRQ_ENABLE and
   the last snapshot on the register side as they were, and sets no cause
-  bit.
+  bit,
+- leaves the APB port serving every access without wait states, during the
+  reset and from the first ``pclk`` cycle after it.
+
+CTRL.RESTART and CTRL.MON_CLEAR reach the core over a crossing that is down
+during a core reset and for a few cycles of each clock after it. One that is
+written in that time can be dropped. The sequencer and the monitors leave
+reset in the state that the pulse would have given them, so either outcome
+is correct.
 
 When the core leaves reset the register side sends the committed set again
 without a write from software (COMMIT_BUSY is set meanwhile) and the core
@@ -947,3 +1142,23 @@ Concurrent requests
      - The set is promoted whole or not at all
    * - Two events of one cause within one round trip
      - The cause bit is set once
+   * - Commit while COMMIT_BUSY is set and the staging set breaks a loop rule
+     - Refused with ``pslverr`` as for either reason alone
+   * - Commit and a staging write that repairs a broken rule, in consecutive transfers
+     - The rule is checked on the staging set at the commit, so the order of the two transfers decides
+   * - An APB access and the assertion or release of ``presetn``
+     - ``pready`` stays low until the second cycle after the release, and the access then completes on the reset register file
+   * - An APB access and a core reset
+     - The access completes without wait states, as outside the reset
+   * - A tap-centre fault and another loss or restart in the same core clock
+     - One restart, with CENTER raised beside the other causes
+   * - Step completion and a tap-centre fault in the same core clock
+     - The sequence restarts, the step does not complete
+   * - Slips on both polarizations in the same core clock
+     - MON_SLIPS counts 2, MON_SLIPS_X and MON_SLIPS_Y count 1 each, SLIP is set once
+   * - A commit that changes CD.SCAN during the dispersion step
+     - The step runs on in the mode it started with, and the new SCAN applies at the next entry to the step
+   * - A commit that changes CD_PSNM during a scan
+     - The scan is unaffected
+   * - A commit that changes CD_PSNM in tracking after a scan
+     - The scan result stays in use until the next restart

@@ -25,7 +25,10 @@ chapter describes how they are built.
      - Shadow-to-active promotion, ``ctl_epoch``, configuration-loaded flag
    * - ``kb_ctl_seq``
      - ``clk``
-     - Acquisition sequencer, step timers, tracking loss detectors, sequencer events
+     - Acquisition sequencer, step timers, tracking loss detectors, sequencer events, dispersion value in use
+   * - ``kb_ctl_scan``
+     - ``clk``
+     - Candidate search of the blind dispersion scan
    * - ``kb_ctl_mon``
      - ``clk``
      - Monitor counters and the status snapshot
@@ -35,8 +38,11 @@ Resets
 
 ``core_rst_n`` is ``rst_n`` through ``kb_rst_sync`` and resets every unit
 and the core half of ``kb_ctl``. The register half uses ``presetn``
-directly, because an APB completer must serve the first access after its
-reset and ``presetn`` is released synchronously to ``pclk``. CTRL.ENABLE has
+directly, because ``presetn`` is released synchronously to ``pclk``.
+``pready`` comes from its own flop, which is cleared by ``presetn`` and set
+on the first ``pclk`` edge after the release. The APB access term is gated
+with it, so no register changes on an access that has not completed, and
+``pready`` has no combinational path from ``presetn``. CTRL.ENABLE has
 its own reset, ``presetn | core_rst_pclk_n``, where ``core_rst_pclk_n`` is
 ``rst_n`` synchronized into ``pclk``. It is therefore cleared only while both
 domains are in reset.
@@ -44,7 +50,7 @@ domains are in reset.
 Register file
 -------------
 
-The shadowed registers are kept as two arrays of 22 words, staging and
+The shadowed registers are kept as two arrays of 23 words, staging and
 committed, indexed by ``paddr[7:2]`` in the 0x100 page. Each word has a
 constant mask of implemented bits (``REG_*_MASK`` in the register include
 file). A write merges ``pwdata`` with the old word under ``pstrb``, applies
@@ -53,6 +59,11 @@ the mask and checks every field of the result. A failed check asserts
 dispersion field is checked as an 18-bit signed value against the build's
 ``CD_MAX_PSNM``. ``prdata`` and ``pslverr`` are combinational from the
 address and the register state during the access phase.
+
+The loop rules are three 32-bit compares on the TR_GAIN and EQ words of
+staging. Their result refuses a commit in the same way as COMMIT_BUSY.
+Because they read staging rather than the write data, a CTRL write never
+has a rule path through ``pwdata``.
 
 A commit copies all of staging into committed at the write edge and sets
 ``commit_pend_q``. A transfer of the committed set starts when the crossing
@@ -225,42 +236,88 @@ current ``tr_tone`` with it.
 The units must follow these rules for the sequencer to work:
 
 - ``cd_ready`` is low from the clock after a change of ``seq_cd_neg`` or
-  ``cfg_cd_psnm`` until the coefficients for the new value are in use, and
-  this happens within CD_SETTLE x 64 clocks.
+  ``seq_cd_psnm`` until the coefficients for the new value are in use, and
+  the tone has settled within CD_SETTLE x 64 clocks of ``cd_ready`` rising.
 - ``tr_tone`` is valid while ``seq_tr_en`` is low, because the dispersion
-  trials run before the timing loop.
-- ``cpr_pherr_high``, ``ea_singular``, ``cpr_slip`` and ``ic_underrun`` are
-  single-clock pulses, at most one per clock.
+  trials and the scan run before the timing loop.
+- ``ea_singular``, ``ea_center_fault``, ``cpr_slip_x``, ``cpr_slip_y`` and
+  ``ic_underrun`` are single-clock pulses, at most one each per clock.
 
-In tracking, the pilot phase error detector counts ``cpr_pherr_high``
-pulses. A pulse more than ``(PILOT_K >> log2 S) + TRAIN_WORDS + 1`` clocks
-after the previous one starts the count again at one. The singularity
+In tracking, the pilot phase error detector adds ``cpr_pherr_num`` to its
+count, saturating at 255. A nonzero value more than
+``(PILOT_K >> log2 S) + TRAIN_WORDS + 1`` clocks after the previous one
+starts the count again from that value. The singularity
 detector works the same way with a window of 65,536 clocks. Both counters
 are cleared outside tracking. The loss of the tone compares ``tr_tone`` with
 TONE_MIN in every clock of tracking.
 
-The sequencer events (lock, loss, timeout, underrun, negative dispersion
-and restart) are registered, so each is high in the clock after the
+``ea_center_fault`` restarts the sequence in any running state and counts
+as a loss in tracking. ``center_fault_q`` is set by it and cleared on the
+edge that enters tracking, and drives STATUS.CENTER_FAULT.
+
+``seq_cd_psnm`` is CD_PSNM outside the dispersion step and after a trial,
+the scan candidate during a scan, and the scan result after a scan.
+``scan_mode_q`` holds CD.SCAN from the first clock of the step, so a commit
+in the middle of the step cannot change its mode. The mux is decoded from
+registers only.
+
+The sequencer events (lock, loss, timeout, underrun, negative dispersion,
+tap-centre fault and restart) are registered, so each is high in the clock after the
 decision. They feed the event crossing and the MON_ACQ counters.
+
+Blind dispersion scan
+---------------------
+
+The Godard tone is the correlation of the spectrum with itself shifted by
+the symbol rate, which is nonzero only across the roll-off band. A residual
+dispersion D turns the phase of that product linearly across the band, by
+``2 pi D lambda^2 beta R_s^2 / c`` from one edge to the other at 1550 nm and
+roll-off beta. With the product shaped as a half sine across the band, the
+tone magnitude falls as ``|cos(pi u) / (1 - 4u^2)|`` with
+``u = D lambda^2 beta R_s^2 / c``, whose first null is at u = 1.5, and the
+``tr_tone`` determinant falls as its square. At the largest roll-off of 0.2,
+u = 1 is 4,130 ps/nm at the small build and 258 ps/nm at the large build.
+The coarse steps of 2,048 and 128 ps/nm keep the nearest candidate within
+u = 0.25 of the peak, where the determinant is still 0.89 of its peak and
+far above the first side lobe (0.005), so the peak can never fall between
+two candidates. The fine step is one eighth of the coarse step, and the fine
+pass spans one coarse step on each side of the best coarse candidate.
+
+``kb_ctl_scan`` holds the candidate in 19 bits and registers it limited to
+plus or minus CD_MAX_PSNM as ``scan_psnm``. The candidate arithmetic is
+written in 32 bits with the upper bits unused, so synthesis keeps 19-bit
+adders. A counter runs through the candidates of a pass, and a settle
+counter counts clocks with ``cd_ready`` high since the candidate was
+presented. The sample clock updates the best value and tone (the first
+candidate of each pass loads them unconditionally) and presents the next
+candidate. ``scan_next`` marks that clock and restarts the step timer in
+``kb_ctl_seq``. ``scan_done`` is registered, so the sequencer compares the
+best tone with TONE_MIN one clock after the last sample. While ``scan_run``
+is low the search holds its first candidate, and the best value is kept for
+use after the step.
 
 Monitors
 --------
 
 The pilot counters add ``dm_pilot_errs`` and ``dm_pilot_bits`` every clock
 into 32-bit registers through one 33-bit add each, and stop together when
-either sum carries out. MON_SLIPS counts clocks with ``cpr_slip``, MON_SAT
+either sum carries out. MON_SLIPS adds ``cpr_slip_x + cpr_slip_y`` in one
+add, and MON_SLIPS_X and MON_SLIPS_Y count their own pulses. MON_SAT
 counts clocks in which any of ``ic_sat``, ``cd_sat``, ``tr_farrow_sat``,
 ``eq_sat`` and ``ea_sat`` is high, and the two 16-bit halves of MON_ACQ
 count sequencer lock and restart events. These counters stop at all ones.
 MON_CLEAR clears all of them in the clock in which its pulse arrives, and
 an event in that clock is not counted.
 
-The snapshot is the STATUS image and the twelve MON words, 416 bits. The
+The snapshot is the STATUS image and the fourteen MON words, 480 bits. The
 snapshot crossing starts a new transfer whenever it is idle, and
 ``kb_ctl_regs`` copies a delivered snapshot into its own registers on the
-clock after delivery. The MON_CD word is ``cfg_cd_psnm`` negated when
-``seq_cd_neg`` is high. MON_DGD is constant zero until the adaptation
-provides a DGD estimate.
+clock after delivery. The MON_CD word is ``seq_cd_psnm`` negated when
+``seq_cd_neg`` is high, and MON_DGD is ``ea_dgd``. MON_FO multiplies
+``fr_freq`` by 3000 as ``(f << 11) + (f << 10) - (f << 6) - (f << 3)`` on
+44 bits over two register stages, and shifts the product right by
+``25 - log2 S``, because one unit of ``fr_freq`` is
+``3000 x 2^(log2 S - 25)`` kHz at a symbol rate of S x 384 MHz.
 
 Events and controls
 -------------------
@@ -276,17 +333,17 @@ Events and controls
    * - Configuration
      - ``kb_bundle_cdc``, request 2 and acknowledgment 3 flops
      - ``pclk`` to ``clk``
-     - 704
+     - 736
      - as above
    * - Status snapshot
      - ``kb_bundle_cdc``
      - ``clk`` to ``pclk``
-     - 416
+     - 480
      - 4 to 5 ``pclk`` from the sample
    * - Events
      - ``kb_pulse_cdc``
      - ``clk`` to ``pclk``
-     - 10
+     - 11
      - 2 ``clk`` and 4 to 5 ``pclk`` to the cause bit
    * - RESTART and MON_CLEAR
      - ``kb_pulse_cdc``
@@ -312,7 +369,9 @@ Register fields used
 
 Besides the ``cfg_*`` ports, ``kb_ctl`` itself uses TONE_MIN, CD_SETTLE,
 SWITCH_SETTLE, the seven timeouts, PHERR_COUNT, SING_COUNT, PILOT_K,
-TRAIN_WORDS, TRACK_RDE and CD_PSNM. FFT_CONS is stored and committed but
+TRAIN_WORDS, TRACK_RDE, CD_PSNM and SCAN. CD_PSNM leaves only through
+``seq_cd_psnm``. SING_THRESH and CENTER_WIN are stored and delivered as
+``cfg_sing_thresh`` and ``cfg_center_win`` without use in ``kb_ctl``. FFT_CONS is stored and committed but
 has no port on ``kb_ctl`` yet.
 
 Verification
@@ -324,13 +383,21 @@ Verification
    * - Test
      - Checks
    * - ``ctl``
-     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, every loss, timeouts, restarts meeting timeouts, underruns, RDE tracking), the monitors, resets of each domain alone in mid-traffic and during transfers after one and two commits, an access right after each reset, and a commit during a core reset. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
+     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, each loop rule one step past its edge and at it (with ENABLE unchanged by a refused write), commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, every loss, pilot errors counted per pilot, tap-centre faults in tracking and during acquisition, timeouts, restarts meeting timeouts, underruns, RDE tracking), blind scans against a tone model at both range ends, zero and random values, a failed scan and a stalled candidate, the monitors (MON_FO at both ends of its range), resets of each domain alone in mid-traffic and during transfers after one and two commits, APB writes that start with the release of ``presetn``, have their access phase in the first cycle after it or span it, a read in the first ``pclk`` cycle after a core reset and after both resets, and a commit during a core reset without wait states. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
+   * - ``ctl_scan``
+     - ``kb_ctl_scan`` at both builds against a clock-by-clock model of the candidate grid and the sample rule, with a dispersion-unit model that drops ``cd_ready`` for 146 to 158 (small) or 530 to 542 (large) clocks after each change and a tone that is garbage while not ready and for 32 clocks after. Range ends, zero and random dispersion, with and without 0.3% tone noise, scans dropped part way, and the scan duration at CD_SETTLE = 8. The chosen value must be within one fine step of the true value without noise and three with it.
    * - ``regmap``
      - Every localparam of the register include file against the C header, and the reset value and implemented bits of every shadowed register read over APB against the C header.
 
-The testbench models the register file, the promotion rule and the
-sequencer from the interface chapter. It takes the arrival of a set at the
-shadow and the crossing link from the design, because the crossing is
-verified on its own. The bound checkers check the APB protocol, the
-crossing handshakes, the promotion rule and the ordering of the sequencer
-enables. The saturation of the 32-bit monitor counters is not simulated.
+The three tests pass (``make unit T=ctl``, ``make unit T=ctl_scan`` and
+``make unit T=regmap``). The ``ctl`` testbench models the register file,
+the promotion rule and the sequencer from the interface chapter. It takes
+the arrival of a set at the shadow and the crossing link from the design,
+because the crossing is verified on its own, and for the same reason it
+takes the end of a scan, its best value and tone and the candidate steps
+from the design, because ``ctl_scan`` verifies them. The bound checkers
+check the APB protocol (including ``pready`` low in reset and high from the
+second cycle after it), the crossing handshakes, the promotion rule and the
+ordering of the sequencer enables. The saturation of the 32-bit monitor
+counters is not simulated, and the tone model of the scan tests is the
+half-sine model above, not the timing recovery unit.
