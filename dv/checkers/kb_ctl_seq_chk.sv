@@ -1,4 +1,6 @@
-module kb_ctl_seq_chk (
+module kb_ctl_seq_chk #(
+    parameter int CD_MAX = 12000
+) (
     input logic clk,
     input logic rst_n,
     input logic seq_enable,
@@ -10,7 +12,14 @@ module kb_ctl_seq_chk (
     input logic seq_cpr_en,
     input logic seq_dm_en,
     input logic [1:0] seq_ea_mode,
-    input logic seq_ea_seed
+    input logic seq_ea_seed,
+    input logic seq_cd_neg,
+    input logic signed [17:0] seq_cd_psnm,
+    input logic scan_mode,
+    input logic scan_done,
+    input logic scan_next,
+    input logic ea_center_fault,
+    input logic seq_center_fault
 );
 
   // enables of earlier steps stay on in later steps
@@ -36,9 +45,30 @@ module kb_ctl_seq_chk (
   a_seed_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) seq_ea_seed |=> !seq_ea_seed);
 
+  // the scan covers both signs itself and stays inside the range of the build
+  a_scan_positive :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_mode |-> !seq_cd_neg);
+
+  a_cd_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (seq_cd_psnm >= -CD_MAX) && (seq_cd_psnm <= CD_MAX));
+
+  a_scan_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_done |=> !scan_done);
+
+  a_scan_done_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(scan_done && scan_next));
+
+  // a centre fault while running always restarts and shows in STATUS
+  a_center_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (seq_run && seq_enable && seq_cfg_loaded && ea_center_fault) |=> (!seq_tr_en && seq_center_fault));
+
 endmodule
 
-bind kb_ctl_seq kb_ctl_seq_chk u_seq_chk (
+bind kb_ctl_seq kb_ctl_seq_chk #(
+    .CD_MAX(CD_MAX_PSNM)
+) u_seq_chk (
     .clk(clk),
     .rst_n(rst_n),
     .seq_enable(seq_enable),
@@ -50,5 +80,12 @@ bind kb_ctl_seq kb_ctl_seq_chk u_seq_chk (
     .seq_cpr_en(seq_cpr_en),
     .seq_dm_en(seq_dm_en),
     .seq_ea_mode(seq_ea_mode),
-    .seq_ea_seed(seq_ea_seed)
+    .seq_ea_seed(seq_ea_seed),
+    .seq_cd_neg(seq_cd_neg),
+    .seq_cd_psnm(seq_cd_psnm),
+    .scan_mode(scan_mode_q),
+    .scan_done(scan_done),
+    .scan_next(scan_next),
+    .ea_center_fault(ea_center_fault),
+    .seq_center_fault(seq_center_fault)
 );
