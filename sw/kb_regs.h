@@ -91,6 +91,44 @@
 #define KB_STATUS_EA_MODE_LSB 20
 #define KB_STATUS_EA_MODE_W 2
 
+/* STATUS.SEQ values */
+#define KB_SEQ_IDLE 0
+#define KB_SEQ_WAIT_CFG 1
+#define KB_SEQ_CD_POS 2
+#define KB_SEQ_CD_NEG 3
+#define KB_SEQ_TIMING 4
+#define KB_SEQ_CMA 5
+#define KB_SEQ_FRAME 6
+#define KB_SEQ_FREQ 7
+#define KB_SEQ_PHASE 8
+#define KB_SEQ_SWITCH 9
+#define KB_SEQ_TRACK 10
+
+/* STATUS.EA_MODE values */
+#define KB_EA_MODE_HOLD 0
+#define KB_EA_MODE_CMA 1
+#define KB_EA_MODE_RDE 2
+#define KB_EA_MODE_DD 3
+
+/* MODE.FORMAT values */
+#define KB_FMT_QPSK 0
+#define KB_FMT_QAM16 1
+#define KB_FMT_QAM64 2
+
+/* IRQ_STATUS and IRQ_ENABLE bits */
+#define KB_CAUSE_LOCK 0
+#define KB_CAUSE_LOSS 1
+#define KB_CAUSE_TIMEOUT 2
+#define KB_CAUSE_UNDERRUN 3
+#define KB_CAUSE_COMMIT 4
+#define KB_CAUSE_SLIP 5
+#define KB_CAUSE_SINGULAR 6
+#define KB_CAUSE_FARROW_SAT 7
+#define KB_CAUSE_SAT 8
+#define KB_CAUSE_CD_NEG 9
+#define KB_CAUSE_CENTER 10
+#define KB_NUM_CAUSES 11
+
 /* shadowed fields: offset, lsb, width, reset, min, max */
 #define KB_F_FORMAT_LSB 0
 #define KB_F_FORMAT_W 2

@@ -387,7 +387,7 @@ Verification
    * - ``ctl_scan``
      - ``kb_ctl_scan`` at both builds against a clock-by-clock model of the candidate grid and the sample rule, with a dispersion-unit model that drops ``cd_ready`` for 146 to 158 (small) or 530 to 542 (large) clocks after each change and a tone that is garbage while not ready and for 32 clocks after. Range ends, zero and random dispersion, with and without 0.3% tone noise, scans dropped part way, and the scan duration at CD_SETTLE = 8. The chosen value must be within one fine step of the true value without noise and three with it.
    * - ``regmap``
-     - Every localparam of the register include file against the C header, and the reset value and implemented bits of every shadowed register read over APB against the C header.
+     - Every localparam of the register include file, and the sequencer states, equalizer modes, formats and cause bits of the enumeration include file, against the C header, and the reset value and implemented bits of every shadowed register read over APB against the C header.
 
 The three tests pass (``make unit T=ctl``, ``make unit T=ctl_scan`` and
 ``make unit T=regmap``). The ``ctl`` testbench models the register file,

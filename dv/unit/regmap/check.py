@@ -23,6 +23,10 @@ def parse_vh(text):
 
 out = pathlib.Path(sys.argv[1])
 rtl = parse_vh(pathlib.Path("rtl/include/kb_regs.vh").read_text())
+# the encodings that software sees in STATUS, MODE and the cause bits, not the internal symbol tags
+enums = parse_vh(pathlib.Path("rtl/include/kb_enums.vh").read_text())
+rtl.update({name: value for name, value in enums.items()
+            if name.startswith(("SEQ_", "EA_MODE_", "FMT_", "CAUSE_")) or name == "NUM_CAUSES"})
 c_values = {}
 for row in (out / "c_macros.txt").read_text().split("\n"):
     if row.strip():
