@@ -657,7 +657,7 @@ module tb_ctl;
   int m_acq_restart = 0;
   int restart_timeout_hits = 0;
   int resets_in_transfer = 0;
-  int release_accesses[4] = '{0, 0, 0, 0};
+  int release_accesses[5] = '{0, 0, 0, 0, 0};
   int power_ons = 0;
   longint m_pilot_err = 0;
   longint m_pilot_bits = 0;
@@ -1542,10 +1542,14 @@ module tb_ctl;
         before_state = ms;
         m_alt = m_commit;
         m_alt_ok = 1;
-        @(negedge pclk);
-        presetn = 0;
-        #($urandom_range(1000, 80000));
-        write_over_release((n / 2) % 3);
+        if ((n / 2) % 4 == 3) begin
+          write_over_release(3);
+        end else begin
+          @(negedge pclk);
+          presetn = 0;
+          #($urandom_range(1000, 80000));
+          write_over_release((n / 2) % 4);
+        end
         for (int i = 0; i < nreg; i++) begin
           m_stage[i] = reg_reset[i];
           m_commit[i] = reg_reset[i];
@@ -1717,7 +1721,8 @@ module tb_ctl;
   endtask
 
   // an APB write of SKEW_FRAC around the release of presetn: variant 0 starts its setup phase with the
-  // release, 1 has its access phase in the first cycle after it, 2 starts in reset and spans the release
+  // release, 1 has its access phase in the first cycle after it, 2 starts in reset and spans the release,
+  // and 3 starts before the reset, which asserts in its access phase
   task automatic write_over_release(input int variant);
     int waits;
     int want_waits;
@@ -1741,6 +1746,10 @@ module tb_ctl;
     end else begin
       @(negedge pclk);
       penable = 1;
+      if (variant == 3) begin
+        #1;
+        presetn = 0;
+      end
       repeat ($urandom_range(1, 4)) begin
         @(posedge pclk);
         if (pready) fail("pready high while presetn is asserted");
@@ -1781,7 +1790,7 @@ module tb_ctl;
     @(negedge pclk);
     psel = 0;
     penable = 0;
-    release_accesses[3]++;
+    release_accesses[4]++;
   endtask
 
   // centre faults and per-pilot phase errors in tracking and during acquisition
