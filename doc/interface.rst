@@ -919,8 +919,8 @@ In tracking, any of these restarts the sequence and raises the LOSS cause:
 - ``fs_lock`` low,
 - PHERR_COUNT pilots with a phase error above PHERR_BOUND, counted per pilot
   over both polarizations, each within the longest pilot spacing
-  (``floor(PILOT_K/S) + TRAIN_WORDS + 1`` clocks) of the one before, so
-  that several pilots of one clock word count one each,
+  (``floor(PILOT_K/S) + TRAIN_WORDS + 1`` clocks) of the one before. The
+  pilots of one clock word count one each,
 - SING_COUNT singular-equalizer events, each within 65,536 clocks of the one
   before,
 - the timing tone below TONE_MIN,
@@ -979,23 +979,17 @@ presented in the clock after the sample, so candidate i takes
 its first clock to the first clock of ``cd_ready`` high (0 when the value
 did not change). The clock after the last sample ends the step. When the
 best fine tone reaches TONE_MIN, that candidate becomes the dispersion in
-use and the sequence goes on to timing. Otherwise the scan has failed, which
-counts as a timeout of the step: the TIMEOUT cause is raised and the
+use and the sequence goes on to timing. Otherwise the scan has failed and
+is handled as a timeout of the step. The TIMEOUT cause is raised and the
 sequence restarts.
 
 The step timer restarts with every candidate, so TO_CD limits each candidate
-rather than the whole scan. With the dispersion unit of this design (R_i of
-146 to 158 clocks at the small build and 530 to 542 at the large build) and
-the default CD_SETTLE of 8, a scan takes 19,771 clocks (51.5 us) at the
-small build and 102,215 clocks (266 us) at the large build when every R_i is
-at its minimum (``make unit T=ctl_scan``). The default TO_CD of 1024 leaves
-every candidate a wide margin.
+rather than the whole scan. The control and monitor chapter gives the
+duration of a scan at each build.
 
-The scan result is held as the dispersion in use until the sequence next
-restarts. A commit that changes CD_PSNM after a scan therefore has no effect
-until then. STATUS.CD_NEG stays 0 and the CD_NEG cause is not raised in scan
-mode.
-
+The scan result stays in use until the sequence restarts or ENABLE is
+cleared, and a commit that changes CD_PSNM after a scan has no effect until
+then. STATUS.CD_NEG stays 0 and the CD_NEG cause is not raised in scan mode.
 
 Interrupt
 ---------

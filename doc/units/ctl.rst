@@ -296,6 +296,35 @@ best tone with TONE_MIN one clock after the last sample. While ``scan_run``
 is low the search holds its first candidate, and the best value is kept for
 use after the step.
 
+Each candidate takes ``R_i + 64 x CD_SETTLE + 1`` clocks as the interface
+chapter defines them. ``kb_cd`` raises ``cd_ready`` 146 to 158 clocks after a
+change at the small build and 530 to 542 at the large build, so a scan
+takes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Candidates
+     - Clocks at CD_SETTLE = 8, fastest ``cd_ready``
+     - Time at 384 MHz
+     - Clocks at CD_SETTLE = 8, slowest ``cd_ready``
+   * - Small
+     - 30
+     - 19,771
+     - 51.5 us
+     - 20,131
+   * - Large
+     - 98
+     - 102,215
+     - 266 us
+     - 103,391
+
+The fastest figures are measured by ``make unit T=ctl_scan``, and the
+slowest follow from the same formula. The longest candidate takes
+``542 + 64 x CD_SETTLE + 1`` clocks, so the default TO_CD of 1024 (65,536
+clocks) covers every candidate up to CD_SETTLE = 1015.
+
 Monitors
 --------
 
