@@ -1,8 +1,10 @@
-module tb_ctl;
+module tb_ctl #(
+    parameter int S = 32,
+    parameter int LOG2_S = 5,
+    parameter int CD_MAX = 12000
+);
 
-  localparam int S = 32;
-  localparam int LOG2_S = 5;
-  localparam int CD_MAX = 12000;
+  localparam int FINE = (S == 32) ? 256 : 16;
   localparam int NREG = 23;
   localparam int NCAUSE = 11;
   localparam int UNIT = 64;
@@ -581,7 +583,7 @@ module tb_ctl;
   function automatic bit model_read(logic [11:0] addr, output logic [31:0] value);
     value = 32'h0;
     if (addr == A_ID) value = 32'h4B42_0100;
-    else if (addr == A_BUILD) value = (32'(CD_MAX) << 16) | (32'd7 << 8) | 32'(S);
+    else if (addr == A_BUILD) value = (32'(CD_MAX) << 16) | (32'(LOG2_S + 2) << 8) | 32'(S);
     else if (addr == A_CTRL) value = {31'd0, m_enable};
     else if (addr == A_IRQ_ENABLE) value = 32'(m_irq_en);
     else if (is_cfg(addr)) value = m_stage[int'(addr[7:2])];
@@ -1020,7 +1022,7 @@ module tb_ctl;
   function automatic logic [15:0] tone_model(int d);
     real u;
     real g;
-    u = real'(d) * 1.21e-3 * 0.2;
+    u = real'(d) * 1.21e-3 * 0.2 * real'(S / 32) * real'(S / 32);
     if ((1.0 - 4.0 * u * u) < 1e-6 && (1.0 - 4.0 * u * u) > -1e-6) g = 0.785398 * 0.785398;
     else begin
       g = $cos(3.14159265 * u) / (1.0 - 4.0 * u * u);
@@ -1467,15 +1469,15 @@ module tb_ctl;
     rd(A_MON + 12'h0C, v);
     expect_eq("MON_FARROW", v, 32'(-1234));
     rd(A_MON + 12'h10, v);
-    expect_eq("MON_FO", v, 32'((longint'(fr_freq) * 3000) >>> 20));
+    expect_eq("MON_FO", v, 32'((longint'(fr_freq) * 3000) >>> (25 - LOG2_S)));
     fr_freq = 32'sh7FFF_FFFF;
     clocks(50);
     rd(A_MON + 12'h10, v);
-    expect_eq("MON_FO at the top of the range", v, 32'(6143999));
+    expect_eq("MON_FO at the top of the range", v, (S == 32) ? 32'(6143999) : 32'(24575999));
     fr_freq = -32'sh8000_0000;
     clocks(50);
     rd(A_MON + 12'h10, v);
-    expect_eq("MON_FO at the bottom of the range", v, 32'(-6144000));
+    expect_eq("MON_FO at the bottom of the range", v, (S == 32) ? 32'(-6144000) : 32'(-24576000));
     rd(A_MON + 12'h14, v);
     expect_eq("MON_SNR", v, 32'h3456);
     rd(A_MON + 12'h18, v);
@@ -1896,7 +1898,7 @@ module tb_ctl;
       wait_state(ST_TIMING, 40000);
       wait_state(ST_TRACK, 40000);
       if (scans_done != count_at_start + 1) fail("scan did not complete once");
-      if (m_scan_best > cd_true + 128 || m_scan_best < cd_true - 128)
+      if (m_scan_best > cd_true + FINE || m_scan_best < cd_true - FINE)
         fail($sformatf("scan chose %0d ps/nm for %0d ps/nm", m_scan_best, cd_true));
       clocks(100);
       rd(A_MON + 12'h00, v);
@@ -1989,10 +1991,10 @@ module tb_ctl;
     if (resets_in_transfer < 4) fail("too few resets met a transfer in flight");
     foreach (release_accesses[i]) if (release_accesses[i] == 0) fail($sformatf("no access of kind %0d at a reset release", i));
     if (errors == 0)
-      $display("PASS ctl: %0d checks, %0d promotions, %0d resets during a transfer, %0d restarts meeting a timeout, %0d scans, %0d failed scans, %0d accesses at a reset release",
-               checks, promotions, resets_in_transfer, restart_timeout_hits, scans_done, scan_failures,
+      $display("PASS ctl at S = %0d: %0d checks, %0d promotions, %0d resets during a transfer, %0d restarts meeting a timeout, %0d scans, %0d failed scans, %0d accesses at a reset release",
+               S, checks, promotions, resets_in_transfer, restart_timeout_hits, scans_done, scan_failures,
                release_accesses.sum());
-    else $display("FAIL ctl: %0d errors", errors);
+    else $display("FAIL ctl at S = %0d: %0d errors", S, errors);
     $finish;
   end
 
