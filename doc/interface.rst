@@ -977,7 +977,9 @@ it, counting from the first clock of the candidate. The next candidate is
 presented in the clock after the sample, so candidate i takes
 ``R_i + 64 x CD_SETTLE + 1`` clocks, where R_i is the number of clocks from
 its first clock to the first clock of ``cd_ready`` high (0 when the value
-did not change). The clock after the last sample ends the step. When the
+did not change). One further clock lies between the last coarse sample and
+the first fine candidate, and the clock after the last fine sample ends the
+step. A scan therefore lasts the sum over its candidates plus 2 clocks. When the
 best fine tone reaches TONE_MIN, that candidate becomes the dispersion in
 use and the sequence goes on to timing. Otherwise the scan has failed and
 is handled as a timeout of the step. The TIMEOUT cause is raised and the

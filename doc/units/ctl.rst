@@ -290,14 +290,17 @@ adders. A counter runs through the candidates of a pass, and a settle
 counter counts clocks with ``cd_ready`` high since the candidate was
 presented. The sample clock updates the best value and tone (the first
 candidate of each pass loads them unconditionally) and presents the next
-candidate. ``scan_next`` marks that clock and restarts the step timer in
-``kb_ctl_seq``. ``scan_done`` is registered, so the sequencer compares the
+candidate. After the last coarse sample one clock (``turn_q``) centres the
+fine pass on the registered best value, so that the tone compare, the
+limit of the centre and the first fine candidate are not one path.
+``scan_next`` marks each sample that presents a candidate and the turn
+clock, and restarts the step timer in ``kb_ctl_seq``. ``scan_done`` is registered, so the sequencer compares the
 best tone with TONE_MIN one clock after the last sample. While ``scan_run``
 is low the search holds its first candidate, and the best value is kept for
 use after the step.
 
 Each candidate takes ``R_i + 64 x CD_SETTLE + 1`` clocks as the interface
-chapter defines them. ``kb_cd`` raises ``cd_ready`` 146 to 158 clocks after a
+chapter defines them, and a scan takes 2 clocks more than its candidates. ``kb_cd`` raises ``cd_ready`` 146 to 158 clocks after a
 change at the small build and 530 to 542 at the large build, so a scan
 takes:
 
@@ -311,14 +314,14 @@ takes:
      - Clocks at CD_SETTLE = 8, slowest ``cd_ready``
    * - Small
      - 30
-     - 19,771
+     - 19,772
      - 51.5 us
-     - 20,131
+     - 20,132
    * - Large
      - 98
-     - 102,215
+     - 102,216
      - 266 us
-     - 103,391
+     - 103,392
 
 The fastest figures are measured by ``make unit T=ctl_scan``, and the
 slowest follow from the same formula. The longest candidate takes

@@ -105,6 +105,7 @@ module scan_bench #(
   int best_psnm = 0;
   int best_tone = 0;
   bit ended = 0;
+  bit turning = 0;
   bit expect_done = 0;
   int run_clocks = 0;
   int scans = 0;
@@ -122,6 +123,7 @@ module scan_bench #(
     index = 0;
     high_run = 0;
     ended = 0;
+    turning = 0;
     expect_done = 0;
     run_clocks = 0;
   endfunction
@@ -151,17 +153,23 @@ module scan_bench #(
       end
       if (scan_psnm !== 18'(cands[index]))
         fail($sformatf("candidate %0d of pass %0d is %0d, expected %0d", index, pass, scan_psnm, cands[index]));
-      if (!ended && cd_ready && high_run == 64 * int'(cfg_cd_settle)) begin
+      if (turning) begin
+        // one clock between the passes, which counts as a step of the timer
+        if (scan_next !== 1'b1) fail("scan_next missing between the passes");
+        model_fine();
+        turning = 0;
+        high_run = 0;
+      end else if (!ended && cd_ready && high_run == 64 * int'(cfg_cd_settle)) begin
         bit last;
         last = index == cands.size() - 1;
-        if (scan_next !== !(last && pass == 1)) fail("scan_next missing at a sample");
+        if (scan_next !== !last) fail("scan_next wrong at a sample");
         if (index == 0 || int'(tr_tone) > best_tone) begin
           best_tone = int'(tr_tone);
           best_psnm = cands[index];
         end
         high_run = 0;
         if (!last) index++;
-        else if (pass == 0) model_fine();
+        else if (pass == 0) turning = 1;
         else begin
           ended = 1;
           expect_done = 1;
@@ -212,7 +220,7 @@ module scan_bench #(
 
     // duration at CD_SETTLE = 8 and the fastest coefficient update
     ready_fixed = READY_MIN;
-    duration = CANDIDATES * (READY_MIN + 64 * 8 + 1) + 1;
+    duration = CANDIDATES * (READY_MIN + 64 * 8 + 1) + 2;
     one_scan(8, $urandom_range(0, 2 * CD_MAX) - CD_MAX, 0.0, FINE, duration);
     $display("S = %0d: %0d candidates, %0d clocks at CD_SETTLE = 8 with cd_ready %0d clocks after each change", S,
              CANDIDATES, run_clocks, READY_MIN);

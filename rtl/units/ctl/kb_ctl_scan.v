@@ -41,20 +41,20 @@ module kb_ctl_scan #(
   reg [CAND_W-1:0] cand_q;
   reg [COUNT_W-1:0] count_q;
   reg fine_q;
+  reg turn_q;
   reg ended_q;
   reg [SETTLE_W-1:0] settle_q;
 
   wire sample;
   wire take;
   wire last;
-  wire signed [PSNM_W-1:0] best_next;
   wire signed [31:0] best_wide;
   wire signed [31:0] cand_wide;
+  wire signed [31:0] next_wide;
   wire [CAND_W-1:0] first_cand;
   wire signed [PSNM_W-1:0] first_psnm;
+  wire [CAND_W-1:0] fine_first;
   reg signed [31:0] center;
-  reg signed [31:0] next_wide;
-  wire [CAND_W-1:0] cand_next;
 
   // candidates are worked in 32 bits and kept in 19, the adders trim to the kept width
   /* verilator lint_off UNUSEDSIGNAL */
@@ -82,18 +82,20 @@ module kb_ctl_scan #(
   assign first_cand = narrow(COARSE_FIRST);
   assign first_psnm = clamp(COARSE_FIRST);
   assign cand_wide = {{(32 - CAND_W) {cand_q[CAND_W-1]}}, cand_q};
+  assign next_wide = cand_wide + (fine_q ? (1 << LOG2_FINE) : (1 << LOG2_COARSE));
 
   // tone sample at the end of the settle time
-  assign sample = scan_run && !ended_q && cd_ready &&
+  assign sample = scan_run && !ended_q && !turn_q && cd_ready &&
       (settle_q[SETTLE_W-1:TIMEOUT_UNIT_LOG2] == cfg_cd_settle);
   assign take = (count_q == {COUNT_W{1'b0}}) || (tr_tone > scan_best_tone);
-  assign best_next = take ? scan_psnm : scan_best_psnm;
-  assign best_wide = {{(32 - PSNM_W) {best_next[PSNM_W-1]}}, best_next};
   assign last = fine_q ? ({{(32 - COUNT_W) {1'b0}}, count_q} == FINE_LAST) :
       ({{(32 - COUNT_W) {1'b0}}, count_q} == COARSE_LAST);
-  assign scan_next = sample && !(last && fine_q);
+  assign scan_next = (sample && !last) || turn_q;
 
-  // fine pass stays inside the range, so no candidate repeats
+  // the fine pass is placed one clock after the coarse pass from the registered best, which keeps
+  // the tone compare and the centring out of one path, and it stays inside the range
+  assign best_wide = {{(32 - PSNM_W) {scan_best_psnm[PSNM_W-1]}}, scan_best_psnm};
+
   always @(*) begin
     if (best_wide > CENTER_MAX) begin
       center = CENTER_MAX;
@@ -102,16 +104,9 @@ module kb_ctl_scan #(
     end else begin
       center = best_wide;
     end
-    if (last) begin
-      next_wide = center - FINE_OFFSET;
-    end else if (fine_q) begin
-      next_wide = cand_wide + (1 << LOG2_FINE);
-    end else begin
-      next_wide = cand_wide + (1 << LOG2_COARSE);
-    end
   end
 
-  assign cand_next = narrow(next_wide);
+  assign fine_first = narrow(center - FINE_OFFSET);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,6 +114,7 @@ module kb_ctl_scan #(
       scan_psnm <= first_psnm;
       count_q <= {COUNT_W{1'b0}};
       fine_q <= 1'b0;
+      turn_q <= 1'b0;
       ended_q <= 1'b0;
       settle_q <= {SETTLE_W{1'b0}};
       scan_done <= 1'b0;
@@ -132,27 +128,35 @@ module kb_ctl_scan #(
         scan_psnm <= first_psnm;
         count_q <= {COUNT_W{1'b0}};
         fine_q <= 1'b0;
+        turn_q <= 1'b0;
         ended_q <= 1'b0;
+      end else if (turn_q) begin
+        cand_q <= fine_first;
+        scan_psnm <= fine_first[PSNM_W-1:0];
+        count_q <= {COUNT_W{1'b0}};
+        fine_q <= 1'b1;
+        turn_q <= 1'b0;
       end else if (sample) begin
         if (last && fine_q) begin
           ended_q <= 1'b1;
+        end else if (last) begin
+          turn_q <= 1'b1;
         end else begin
-          cand_q <= cand_next;
+          cand_q <= narrow(next_wide);
           scan_psnm <= clamp(next_wide);
-          count_q <= last ? {COUNT_W{1'b0}} : count_q + 1'b1;
-          fine_q <= fine_q | last;
+          count_q <= count_q + 1'b1;
         end
       end
 
-      if (!scan_run || sample || !cd_ready) begin
+      if (!scan_run || sample || turn_q || !cd_ready) begin
         settle_q <= {SETTLE_W{1'b0}};
       end else if (!ended_q) begin
         settle_q <= settle_q + 1'b1;
       end
 
       if (sample && take) begin
-        scan_best_psnm <= best_next;
-        scan_best_tone <= take ? tr_tone : scan_best_tone;
+        scan_best_psnm <= scan_psnm;
+        scan_best_tone <= tr_tone;
       end
     end
   end
