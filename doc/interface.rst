@@ -202,7 +202,7 @@ honoured on writes: a byte lane whose strobe is low keeps its old contents,
 and range checks apply to the merged value. ``pprot`` is ignored. Bits that
 belong to no field read as 0 and ignore writes.
 
-``pslverr`` is asserted in the access phase, and the register file is left
+``pslverr`` is asserted with ``pready`` at the end of the access phase, and the register file is left
 unchanged, in these cases:
 
 - an address that is not in the map below, including one with ``paddr[1:0]``
@@ -1059,11 +1059,9 @@ Resets
 ``rst_n`` resets the core and ``presetn`` the register side. ``rst_n`` is
 asserted asynchronously and released through a synchronizer. ``presetn`` is
 asserted asynchronously and must be released synchronously to ``pclk``, as
-for any APB completer. ``pready`` is low in the register-side reset and in
-the first ``pclk`` cycle after its release, so an access whose access phase
-starts in reset or in that cycle completes in the second cycle after the
-release, and an access whose setup phase is the first cycle completes
-without a wait state. At power-up both resets must be asserted together for
+for any APB completer. The APB port holds off accesses during a
+register-side reset and in the first cycle after it, as given under
+Registers. At power-up both resets must be asserted together for
 at least one cycle of each clock.
 Each crossing (configuration, status snapshots, events and control pulses)
 is reset as one unit whenever either reset is asserted, and it leaves reset
