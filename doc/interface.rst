@@ -197,13 +197,13 @@ in which ``pready`` is high, with the register file out of reset. Every
 other access completes without wait states. A reset of the core alone does
 not affect ``pready``. A write takes effect at the ``pclk`` edge that ends
 its access phase, and a read returns the state during the last cycle of the
-access phase, so a read that follows a write sees the written value. ``pstrb`` is
-honoured on writes: a byte lane whose strobe is low keeps its old contents,
-and range checks apply to the merged value. ``pprot`` is ignored. Bits that
+access phase, so a read that follows a write sees the written value.
+``pstrb`` is honoured on writes: a byte lane whose strobe is low keeps its
+old contents, and range checks apply to the merged value. ``pprot`` is ignored. Bits that
 belong to no field read as 0 and ignore writes.
 
-``pslverr`` is asserted with ``pready`` at the end of the access phase, and the register file is left
-unchanged, in these cases:
+``pslverr`` is asserted with ``pready`` at the end of the access phase, and
+the register file is left unchanged, in these cases:
 
 - an address that is not in the map below, including one with ``paddr[1:0]``
   not zero (reads return 0),
