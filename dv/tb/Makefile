@@ -25,8 +25,14 @@ RTL_LIST := $(wildcard $(ROOT)/rtl/kb_rx_large.f)
 endif
 RTL_SRC = $(if $(RTL_LIST),-f $(RTL_LIST),$(shell find $(ROOT)/rtl -name '*.v' | sort))
 
+# unit comparison, the back-end stub only until the back-end comparison exists
+COMPARE_BACK := $(or $(wildcard $(TB)/compare_back.cpp),$(TB)/compare_back_stub.cpp)
+COMPARE_SRC := $(wildcard $(TB)/compare_front.cpp $(MODEL)/rx_front.cpp) $(COMPARE_BACK) \
+	$(wildcard $(MODEL)/rx_back.cpp)
+PROBE_SV := $(wildcard $(ROOT)/dv/checkers/kb_rx_probe_front.sv $(ROOT)/dv/checkers/kb_rx_probe_back.sv)
+
 TB_SRC := $(TB)/main.cpp $(TB)/tests.cpp $(TB)/bench.cpp $(TB)/sim.cpp $(TB)/channel.cpp \
-	$(TB)/decoder.cpp $(MODEL)/kb_model.cpp $(MODEL)/kb_regfile.cpp
+	$(TB)/decoder.cpp $(MODEL)/kb_model.cpp $(MODEL)/kb_regfile.cpp $(COMPARE_SRC)
 CXXFLAGS_TB := -std=c++17 -DKB_SYMS=$(SYMS) -I$(MODEL) -I$(TB) -I$(GEN)
 # build the one-time code of the large generated model without optimization
 VL_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
@@ -55,7 +61,7 @@ run:
 	@$(MAKE) --no-print-directory model >$(BUILD)/model.out 2>&1 & pid=$$!; \
 	  $(MAKE) --no-print-directory build; wait $$pid; cat $(BUILD)/model.out
 	@cat $(BUILD)/model_results.txt >>$(BUILD)/results.txt 2>/dev/null || \
-	  printf "model_check FAIL\npy_ber FAIL\n" >>$(BUILD)/results.txt
+	  printf "model_check FAIL\nfront_check FAIL\npy_ber FAIL\n" >>$(BUILD)/results.txt
 	@$(MAKE) --no-print-directory run-list LIST="$(TESTS)"
 
 # the default tests again on the last build, without the model checks
@@ -85,7 +91,7 @@ build: $(GEN)/kb_params.h
 	@rm -f $(BIN)
 	@cd $(ROOT) && $(VERILATOR) --cc --exe --build -j $(JOBS) --assert \
 		--x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-		-Irtl/include $(RTL_SRC) --top-module kb_rx -GSYMS_PER_CLK=$(SYMS) \
+		-Irtl/include $(RTL_SRC) $(PROBE_SV) --top-module kb_rx -GSYMS_PER_CLK=$(SYMS) \
 		-Mdir $(OBJ) -o kb_rx_tb -CFLAGS "$(CXXFLAGS_TB)" -MAKEFLAGS "$(VL_OPT)" $(TB_SRC) \
 		>$(BUILD)/build.log 2>&1 \
 		|| echo "kb_rx build failed, see $(BUILD)/build.log"
@@ -120,14 +126,21 @@ $(BUILD)/kb_vectors: $(TB)/vectors.cpp $(TB)/channel.cpp $(MODEL)/kb_model.cpp $
 		$(GEN)/kb_params.h
 	@$(CXX) -O2 $(CXXFLAGS_TB) -o $@ $(filter %.cpp,$^)
 
+# front-end unit models against the NumPy and SciPy reference
+$(BUILD)/front_vectors: $(MODEL)/front_vectors.cpp $(MODEL)/rx_front.cpp $(MODEL)/rx_front.h
+	@$(CXX) -O2 -std=c++17 -I$(MODEL) -o $@ $(filter %.cpp,$^)
+
 model:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/model_results.txt
-	@for t in model_check py_ber; do \
+	@for t in model_check front_check py_ber; do \
 	  log=$(BUILD)/$$t.log; rc=1; \
 	  if [ $$t = model_check ]; then \
 	    { $(MAKE) --no-print-directory $(BUILD)/kb_vectors && $(BUILD)/kb_vectors $(BUILD)/vectors $(SYMS) && \
 	      $(PYTHON) $(ROOT)/dv/py/check_model.py $(BUILD)/vectors; } >$$log 2>&1; rc=$$?; \
+	  elif [ $$t = front_check ]; then \
+	    { $(MAKE) --no-print-directory $(BUILD)/front_vectors && $(BUILD)/front_vectors $(BUILD)/front.vec $(SYMS) && \
+	      $(PYTHON) $(ROOT)/dv/py/check_front.py $(BUILD)/front.vec $(SYMS); } >$$log 2>&1; rc=$$?; \
 	  else \
 	    $(PYTHON) $(ROOT)/dv/py/check_ber.py >$$log 2>&1; rc=$$?; \
 	  fi; \

@@ -16,6 +16,10 @@ Sim::Sim(int argc, char** argv, uint64_t pclk_period_ps) : ctx_(new VerilatedCon
   next_clk_ = clk_half_;
   next_pclk_ = pclk_half_ + 331;
   for (auto& b : lane_buf_) b.assign(2 * KB_SYMS, 0);
+  if (std::string(ctx_->commandArgsPlusMatch("compare")) == "+compare") {
+    add_front_compares(compares_, KB_SYMS);
+    add_back_compares(compares_, KB_SYMS);
+  }
   llr_buf_.assign(12 * KB_SYMS, 0);
 
   top_->clk = 0;
@@ -61,6 +65,10 @@ void Sim::note(const std::string& what) {
 
 int Sim::finish(const std::string& name) {
   if (ctx_->gotError()) error("simulator reported an error or an assertion failed");
+  for (auto& unit : compares_) {
+    std::printf("compare %s\n", unit->summary().c_str());
+    if (unit->mismatches()) error(std::string("unit comparison failed for ") + unit->unit());
+  }
   std::fflush(stdout);
   if (errors_.empty()) {
     std::printf("PASS %s\n", name.c_str());
@@ -113,6 +121,8 @@ void Sim::step() {
   top_->eval();
   if (ctx_->gotFinish()) error("$finish or $stop reached in the design");
 
+  if (clk_rising)
+    for (auto& unit : compares_) unit->sample(top_, clk_cycles_);
   if (clk_rising) clk_rise();
   if (pclk_rising) pclk_rise();
   top_->eval();

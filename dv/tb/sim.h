@@ -8,6 +8,7 @@
 
 #include "Vkb_rx.h"
 #include "channel.h"
+#include "compare.h"
 #include "decoder.h"
 #include "kb_params.h"
 #include "verilated.h"
@@ -108,6 +109,8 @@ class Sim {
   int apb_phase_ = 0;
   bool apb_done_ = false;
   ApbResult apb_result_;
+
+  CompareList compares_;
 
   std::vector<std::string> errors_;
 };

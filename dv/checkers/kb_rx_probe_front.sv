@@ -1,0 +1,128 @@
+module kb_rx_probe_front #(
+    parameter integer SYMS_PER_CLK = 32
+) (
+    input logic clk,
+    input logic core_rst_n /*verilator public_flat_rd*/,
+
+    // active configuration
+    input logic [1:0] cfg_format /*verilator public_flat_rd*/,
+    input logic signed [17:0] cfg_cd_psnm /*verilator public_flat_rd*/,
+    input logic [15:0] cfg_skew_int /*verilator public_flat_rd*/,
+    input logic [31:0] cfg_skew_frac /*verilator public_flat_rd*/,
+    input logic [3:0] cfg_dc_shift /*verilator public_flat_rd*/,
+    input logic [3:0] cfg_agc_shift /*verilator public_flat_rd*/,
+    input logic [3:0] cfg_gs_shift /*verilator public_flat_rd*/,
+    input logic [4:0] cfg_tr_kp /*verilator public_flat_rd*/,
+    input logic [4:0] cfg_tr_ki /*verilator public_flat_rd*/,
+    input logic [4:0] cfg_syn_kp /*verilator public_flat_rd*/,
+    input logic [4:0] cfg_syn_ki /*verilator public_flat_rd*/,
+    input logic [15:0] cfg_tone_min /*verilator public_flat_rd*/,
+    input logic [5:0] cfg_eq_taps /*verilator public_flat_rd*/,
+    input logic [4:0] cfg_mu /*verilator public_flat_rd*/,
+    input logic [4:0] cfg_nu /*verilator public_flat_rd*/,
+    input logic [15:0] cfg_cma_conv /*verilator public_flat_rd*/,
+    input logic [8:0] cfg_fft_fwd /*verilator public_flat_rd*/,
+    input logic [8:0] cfg_fft_inv /*verilator public_flat_rd*/,
+    input logic [8:0] cfg_fft_err /*verilator public_flat_rd*/,
+
+    // sequencer controls
+    input logic seq_run /*verilator public_flat_rd*/,
+    input logic seq_cd_neg /*verilator public_flat_rd*/,
+    input logic seq_tr_en /*verilator public_flat_rd*/,
+    input logic [1:0] seq_ea_mode /*verilator public_flat_rd*/,
+    input logic seq_ea_seed /*verilator public_flat_rd*/,
+
+    // input conditioner
+    input logic ic_valid /*verilator public_flat_rd*/,
+    input logic [4*SYMS_PER_CLK*12-1:0] ic_x /*verilator public_flat_rd*/,
+    input logic [4*SYMS_PER_CLK*12-1:0] ic_y /*verilator public_flat_rd*/,
+    input logic ic_sat /*verilator public_flat_rd*/,
+
+    // timing recovery
+    input logic tr_valid /*verilator public_flat_rd*/,
+    input logic [4*SYMS_PER_CLK*12-1:0] tr_x /*verilator public_flat_rd*/,
+    input logic [4*SYMS_PER_CLK*12-1:0] tr_y /*verilator public_flat_rd*/,
+    input logic [15:0] tr_tone /*verilator public_flat_rd*/,
+    input logic tr_lock /*verilator public_flat_rd*/,
+    input logic tr_farrow_sat /*verilator public_flat_rd*/,
+    input logic signed [15:0] tr_farrow_mu /*verilator public_flat_rd*/,
+
+    // dispersion
+    input logic cd_valid /*verilator public_flat_rd*/,
+    input logic [8*SYMS_PER_CLK*16-1:0] cd_x /*verilator public_flat_rd*/,
+    input logic [8*SYMS_PER_CLK*16-1:0] cd_y /*verilator public_flat_rd*/,
+    input logic cd_ready /*verilator public_flat_rd*/,
+    input logic cd_sat /*verilator public_flat_rd*/,
+
+    // equalizer and adaptation
+    input logic [32*SYMS_PER_CLK*16-1:0] ea_w /*verilator public_flat_rd*/,
+    input logic eq_valid /*verilator public_flat_rd*/,
+    input logic [2*SYMS_PER_CLK*12-1:0] eq_x /*verilator public_flat_rd*/,
+    input logic [2*SYMS_PER_CLK*12-1:0] eq_y /*verilator public_flat_rd*/,
+    input logic eq_sat /*verilator public_flat_rd*/,
+    input logic fs_dd_valid /*verilator public_flat_rd*/,
+    input logic [2*SYMS_PER_CLK*12-1:0] fs_dd_x /*verilator public_flat_rd*/,
+    input logic [2*SYMS_PER_CLK*12-1:0] fs_dd_y /*verilator public_flat_rd*/,
+    input logic ea_conv /*verilator public_flat_rd*/,
+    input logic ea_singular /*verilator public_flat_rd*/,
+    input logic ea_sat /*verilator public_flat_rd*/
+);
+endmodule
+
+bind kb_rx kb_rx_probe_front #(
+    .SYMS_PER_CLK(SYMS_PER_CLK)
+) u_probe_front (
+    .clk(clk),
+    .core_rst_n(core_rst_n),
+    .cfg_format(cfg_format),
+    .cfg_cd_psnm(cfg_cd_psnm),
+    .cfg_skew_int(cfg_skew_int),
+    .cfg_skew_frac(cfg_skew_frac),
+    .cfg_dc_shift(cfg_dc_shift),
+    .cfg_agc_shift(cfg_agc_shift),
+    .cfg_gs_shift(cfg_gs_shift),
+    .cfg_tr_kp(cfg_tr_kp),
+    .cfg_tr_ki(cfg_tr_ki),
+    .cfg_syn_kp(cfg_syn_kp),
+    .cfg_syn_ki(cfg_syn_ki),
+    .cfg_tone_min(cfg_tone_min),
+    .cfg_eq_taps(cfg_eq_taps),
+    .cfg_mu(cfg_mu),
+    .cfg_nu(cfg_nu),
+    .cfg_cma_conv(cfg_cma_conv),
+    .cfg_fft_fwd(cfg_fft_fwd),
+    .cfg_fft_inv(cfg_fft_inv),
+    .cfg_fft_err(cfg_fft_err),
+    .seq_run(seq_run),
+    .seq_cd_neg(seq_cd_neg),
+    .seq_tr_en(seq_tr_en),
+    .seq_ea_mode(seq_ea_mode),
+    .seq_ea_seed(seq_ea_seed),
+    .ic_valid(ic_valid),
+    .ic_x(ic_x),
+    .ic_y(ic_y),
+    .ic_sat(ic_sat),
+    .tr_valid(tr_valid),
+    .tr_x(tr_x),
+    .tr_y(tr_y),
+    .tr_tone(tr_tone),
+    .tr_lock(tr_lock),
+    .tr_farrow_sat(tr_farrow_sat),
+    .tr_farrow_mu(tr_farrow_mu),
+    .cd_valid(cd_valid),
+    .cd_x(cd_x),
+    .cd_y(cd_y),
+    .cd_ready(cd_ready),
+    .cd_sat(cd_sat),
+    .ea_w(ea_w),
+    .eq_valid(eq_valid),
+    .eq_x(eq_x),
+    .eq_y(eq_y),
+    .eq_sat(eq_sat),
+    .fs_dd_valid(fs_dd_valid),
+    .fs_dd_x(fs_dd_x),
+    .fs_dd_y(fs_dd_y),
+    .ea_conv(ea_conv),
+    .ea_singular(ea_singular),
+    .ea_sat(ea_sat)
+);
