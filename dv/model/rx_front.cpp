@@ -1,0 +1,542 @@
+#include "rx_front.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdlib>
+
+namespace kb {
+namespace front {
+
+static const double kPi = 3.14159265358979323846;
+static const int64_t kCdBeta = 162411;
+
+static int log2_int(int value) {
+  int bits = 0;
+  while ((1 << bits) < value) bits++;
+  return bits;
+}
+
+int64_t saturate(int64_t value, int width, bool* sat) {
+  const int64_t high = (int64_t(1) << (width - 1)) - 1;
+  const int64_t low = -(int64_t(1) << (width - 1));
+  if (value > high || value < low) {
+    if (sat) *sat = true;
+    return value > high ? high : low;
+  }
+  return value;
+}
+
+int64_t round_sat(int64_t value, int shift, int width, bool* sat) {
+  int64_t rounded = shift ? (value + (int64_t(1) << (shift - 1))) >> shift : value;
+  return saturate(rounded, width, sat);
+}
+
+Cint cmul(const Cint& a, const Cint& b, int shift, int width, bool* sat) {
+  Cint p;
+  p.re = round_sat(a.re * b.re - a.im * b.im, shift, width, sat);
+  p.im = round_sat(a.re * b.im + a.im * b.re, shift, width, sat);
+  return p;
+}
+
+void lagrange_weights(int64_t mu, int frac_bits, int64_t weights[4]) {
+  const int64_t one = int64_t(1) << frac_bits;
+  const int64_t m2 = (mu * mu) >> frac_bits;
+  const int64_t m6 = (mu * 10923) >> 16;
+  const int64_t m36 = (m2 * m6) >> frac_bits;
+  weights[0] = (m2 >> 1) - m36 - 2 * m6;
+  weights[1] = 3 * m36 - m2 - (mu >> 1) + one;
+  weights[2] = (m2 >> 1) + mu - 3 * m36;
+  weights[3] = m36 - m6;
+  for (int i = 0; i < 4; i++) weights[i] *= int64_t(1) << (14 - frac_bits);
+}
+
+BlockFft::BlockFft(int points, bool inverse) : points_(points), stages_(log2_int(points)), inverse_(inverse) {
+  bit_reverse_.resize(points_);
+  for (int k = 0; k < points_; k++) {
+    int r = 0;
+    for (int b = 0; b < stages_; b++)
+      if (k >> b & 1) r |= 1 << (stages_ - 1 - b);
+    bit_reverse_[k] = r;
+  }
+
+  // twiddle exponents after every odd stage whose span is 8 points or more
+  twiddles_.resize(stages_);
+  exponents_.resize(stages_);
+  for (int s = 1; s < stages_; s += 2) {
+    const int span = points_ >> (s - 1);
+    if (span < 8) continue;
+    twiddles_[s].resize(points_);
+    exponents_[s].resize(points_);
+    for (int p = 0; p < points_; p++) {
+      const int q = p % span;
+      const int h = q / (span / 2);
+      const int t = (q % (span / 2)) / (span / 4);
+      const int u = q % (span / 4);
+      const int e = u * (h + 2 * t);
+      exponents_[s][p] = e == 0 ? 0 : (e == span / 4 ? -1 : e);
+      const double angle = 2 * kPi * double(e) * double(1 << (s - 1)) / points_;
+      twiddles_[s][p].re = int64_t(std::floor(std::cos(angle) * 32768.0 + 0.5));
+      twiddles_[s][p].im = int64_t(std::floor(-std::sin(angle) * 32768.0 + 0.5));
+    }
+  }
+}
+
+void BlockFft::run(const Cvec& in, unsigned scale, Cvec& out, bool* sat) const {
+  Cvec data(in);
+  if (inverse_)
+    for (auto& v : data) std::swap(v.re, v.im);
+
+  for (int s = 0; s < stages_; s++) {
+    const int span = points_ >> s;
+    const int half = span / 2;
+    const bool halve = scale >> s & 1;
+    auto finish = [&](int64_t v) { return halve ? (v + 1) >> 1 : saturate(v, 16, sat); };
+    for (int j = 0; j < points_ / 2; j++) {
+      const int group = j / half;
+      const int t = group * span + j % half;
+      const int b = t + half;
+      Cint v = data[b];
+      if ((s & 1) && (group & 1)) v = Cint{data[b].im, -data[b].re};
+      const Cint top = data[t];
+      data[t] = Cint{finish(top.re + v.re), finish(top.im + v.im)};
+      data[b] = Cint{finish(top.re - v.re), finish(top.im - v.im)};
+    }
+
+    if (exponents_[s].empty()) continue;
+    for (int p = 0; p < points_; p++) {
+      const int e = exponents_[s][p];
+      if (e == 0) continue;
+      if (e < 0) {
+        data[p] = Cint{data[p].im, saturate(-data[p].re, 16, sat)};
+        continue;
+      }
+      data[p] = cmul(data[p], twiddles_[s][p], 15, 16, sat);
+    }
+  }
+
+  out.resize(points_);
+  for (int k = 0; k < points_; k++) {
+    out[k] = data[bit_reverse_[k]];
+    if (inverse_) std::swap(out[k].re, out[k].im);
+  }
+}
+
+void BlockFft::reference(const Dvec& in, unsigned scale, Dvec& out) const {
+  Dvec data(points_);
+  for (int n = 0; n < points_; n++)
+    data[bit_reverse_[n]] = inverse_ ? std::complex<double>(in[n].imag(), in[n].real()) : in[n];
+
+  // iterative radix-2 on bit-reversed input
+  for (int len = 2; len <= points_; len <<= 1) {
+    const std::complex<double> step = std::polar(1.0, -2 * kPi / len);
+    for (int start = 0; start < points_; start += len) {
+      std::complex<double> w = 1;
+      for (int i = 0; i < len / 2; i++) {
+        const std::complex<double> a = data[start + i];
+        const std::complex<double> b = data[start + i + len / 2] * w;
+        data[start + i] = a + b;
+        data[start + i + len / 2] = a - b;
+        w *= step;
+      }
+    }
+  }
+
+  int halvings = 0;
+  for (int s = 0; s < stages_; s++) halvings += scale >> s & 1;
+  const double gain = std::ldexp(1.0, -halvings);
+  out.resize(points_);
+  for (int k = 0; k < points_; k++) {
+    const std::complex<double> v = data[k] * gain;
+    out[k] = inverse_ ? std::complex<double>(v.imag(), v.real()) : v;
+  }
+}
+
+Conditioner::Conditioner(int syms) : syms_(syms), log2_samples_(log2_int(2 * syms)) { reset(); }
+
+void Conditioner::reset() {
+  const int dc_delay = syms_ == 32 ? 5 : 6;
+  const int agc_delay = syms_ == 32 ? 10 : 11;
+  for (int lane = 0; lane < 4; lane++) {
+    history_[lane].assign(2 * syms_, 0);
+    dc_[lane] = 0;
+    dc_updates_[lane].assign(dc_delay - 1, 0);
+  }
+  for (int pol = 0; pol < 2; pol++) {
+    pol_[pol] = Polarization();
+    pol_updates_[pol].assign(agc_delay - 1, Polarization{0, 0, 0});
+  }
+}
+
+void Conditioner::deskew(const Config& config, int lane, const int8_t* samples, std::vector<int64_t>& out) {
+  const int samples_per_word = 2 * syms_;
+  const int delay = (config.skew_int >> (4 * lane)) & 15;
+  const int frac = (config.skew_frac >> (8 * lane)) & 255;
+  int64_t weights[4];
+  lagrange_weights(frac, 8, weights);
+
+  std::vector<int64_t>& history = history_[lane];
+  out.resize(samples_per_word);
+  for (int n = 0; n < samples_per_word; n++) {
+    int64_t sum = 0;
+    for (int i = 0; i < 4; i++) {
+      const int index = n - delay - i;
+      const int64_t x = index >= 0 ? samples[index] : history[samples_per_word + index];
+      sum += weights[i] * x;
+    }
+    out[n] = round_sat(sum, 10, 13);
+  }
+  for (int n = 0; n < samples_per_word; n++) history[n] = samples[n];
+}
+
+void Conditioner::polarization(const Config& config, int pol, const std::vector<int64_t>& vi,
+                               const std::vector<int64_t>& vq, Cvec& out) {
+  const int samples_per_word = 2 * syms_;
+  Polarization& state = pol_[pol];
+  out.resize(samples_per_word);
+  int64_t power = 0;
+  int64_t balance = 0;
+  int64_t cross = 0;
+  for (int n = 0; n < samples_per_word; n++) {
+    const int64_t ai = round_sat(vi[n] * state.gain, 8, 16);
+    const int64_t aq = round_sat(vq[n] * state.gain, 8, 16);
+    const int64_t oi = round_sat(ai, 3, 12);
+    const int64_t oq = round_sat(state.q_gain * aq - state.ortho * ai, 18, 12);
+    out[n] = Cint{oi, oq};
+    power += oi * oi + oq * oq;
+    balance += oi * oi - oq * oq;
+    cross += oi * oq;
+  }
+
+  // loop errors and updates
+  const int64_t unit = int64_t(samples_per_word) << 18;
+  const int64_t error_power = saturate((unit - power) >> log2_samples_, 22);
+  const int64_t error_balance = saturate(balance >> log2_samples_, 22);
+  const int64_t error_cross = saturate(cross >> log2_samples_, 22);
+  Polarization step;
+  step.gain = (state.gain * error_power) >> (19 + config.agc_shift);
+  step.q_gain = (state.q_gain * error_balance) >> (18 + config.gs_shift);
+  step.ortho = error_cross >> (2 + config.gs_shift);
+
+  // the i/q loops close one word sooner than the agc
+  pol_updates_[pol].push_back(step);
+  const Polarization gain_step = pol_updates_[pol].front();
+  const Polarization iq_step = pol_updates_[pol][1];
+  pol_updates_[pol].erase(pol_updates_[pol].begin());
+  state.gain = std::min<int64_t>(std::max<int64_t>(state.gain + gain_step.gain, 16), (1 << 18) - 1);
+  state.q_gain = std::min<int64_t>(std::max<int64_t>(state.q_gain + iq_step.q_gain, 8192), 131071);
+  state.ortho = std::min<int64_t>(std::max<int64_t>(state.ortho + iq_step.ortho, -32768), 32768);
+}
+
+void Conditioner::word(const Config& config, const int8_t* const lanes[4], Cvec& x, Cvec& y) {
+  const int samples_per_word = 2 * syms_;
+  std::vector<int64_t> v[4];
+  for (int lane = 0; lane < 4; lane++) {
+    std::vector<int64_t> skewed;
+    deskew(config, lane, lanes[lane], skewed);
+
+    // dc removal
+    v[lane].resize(samples_per_word);
+    int64_t sum = 0;
+    for (int n = 0; n < samples_per_word; n++) {
+      v[lane][n] = saturate(skewed[n] - (dc_[lane] >> 16), 14);
+      sum += v[lane][n];
+    }
+    dc_updates_[lane].push_back((sum * 65536) >> (log2_samples_ + config.dc_shift));
+    dc_[lane] = saturate(dc_[lane] + dc_updates_[lane].front(), 29);
+    dc_updates_[lane].erase(dc_updates_[lane].begin());
+  }
+  polarization(config, 0, v[0], v[1], x);
+  polarization(config, 1, v[2], v[3], y);
+}
+
+Interpolator::Interpolator(int syms) : samples_(2 * syms) { reset(); }
+
+void Interpolator::reset() {
+  for (auto& h : history_) h.assign(2 * samples_, 0);
+}
+
+void Interpolator::component(const int64_t weights[4], int p, const std::vector<int64_t>& history, int64_t* out,
+                             bool* sat) {
+  for (int n = 0; n < samples_; n++) {
+    int64_t sum = 0;
+    for (int i = 0; i < 4; i++) sum += weights[i] * history[samples_ + n - p + 1 - i];
+    out[n] = round_sat(sum, 14, 12, sat);
+  }
+}
+
+void Interpolator::word(int64_t farrow_mu, const Cvec& x, const Cvec& y, Cvec& out_x, Cvec& out_y, bool* sat) {
+  const int64_t d = farrow_mu + 32768;
+  const int p = int(d >> 14);
+  int64_t weights[4];
+  lagrange_weights(d & 16383, 14, weights);
+
+  for (int n = 0; n < samples_; n++) {
+    history_[0][samples_ + n] = x[n].re;
+    history_[1][samples_ + n] = x[n].im;
+    history_[2][samples_ + n] = y[n].re;
+    history_[3][samples_ + n] = y[n].im;
+  }
+  std::vector<int64_t> result[4];
+  for (int c = 0; c < 4; c++) {
+    result[c].resize(samples_);
+    component(weights, p, history_[c], result[c].data(), sat);
+  }
+  out_x.resize(samples_);
+  out_y.resize(samples_);
+  for (int n = 0; n < samples_; n++) {
+    out_x[n] = Cint{result[0][n], result[1][n]};
+    out_y[n] = Cint{result[2][n], result[3][n]};
+  }
+  for (auto& h : history_) std::copy(h.begin() + samples_, h.end(), h.begin());
+}
+
+TimingLoop::TimingLoop(int syms) : bins_(4 * syms) {}
+
+void TimingLoop::reset() {
+  acc_ = 0;
+  t_ = 0;
+  proportional_ = 0;
+}
+
+TimingLoop::Detector TimingLoop::detect(const Cvec& x, const Cvec& y) const {
+  Detector result;
+  const Cvec* spectra[2] = {&x, &y};
+  for (int pair = 0; pair < 4; pair++) {
+    const Cvec& a = *spectra[pair >> 1];
+    const Cvec& b = *spectra[pair & 1];
+    Cint sum;
+    for (int k = 0; k < bins_ / 2; k++) {
+      const Cint conj{b[k + bins_ / 2].re, -b[k + bins_ / 2].im};
+      const Cint p = cmul(a[k], conj, 8, 24);
+      sum.re += p.re;
+      sum.im += p.im;
+    }
+    result.tone[pair] = Cint{saturate(sum.re, 18), saturate(sum.im, 18)};
+  }
+
+  // determinant of the tone matrix
+  const Cint* t = result.tone;
+  const Cint main = Cint{round_sat(t[0].re * t[3].re - t[0].im * t[3].im, 4, 32),
+                         round_sat(t[0].re * t[3].im + t[0].im * t[3].re, 4, 32)};
+  const Cint cross = Cint{round_sat(t[1].re * t[2].re - t[1].im * t[2].im, 4, 32),
+                          round_sat(t[1].re * t[2].im + t[1].im * t[2].re, 4, 32)};
+  result.det = Cint{main.re - cross.re, main.im - cross.im};
+  const int64_t hi = std::max(std::llabs(result.det.re), std::llabs(result.det.im));
+  const int64_t lo = std::min(std::llabs(result.det.re), std::llabs(result.det.im));
+  result.magnitude = hi + (lo >> 2) + (lo >> 3);
+  return result;
+}
+
+int64_t TimingLoop::block(const Config& config, const Cvec& x, const Cvec& y) {
+  Detector d = detect(x, y);
+  acc_ += d.magnitude - (acc_ >> 4);
+  const int64_t average = acc_ >> 4;
+  int lead = 0;
+  while (lead < 62 && (average >> (lead + 1)) != 0) lead++;
+  const int64_t error = saturate(d.det.im >> std::max(lead - 14, 0), 16);
+  if (!config.enable) {
+    disable();
+    return error;
+  }
+  const int64_t limit = int64_t(1) << 21;
+  t_ = std::min(std::max(t_ + (error >> config.kp), -limit), limit);
+  proportional_ = error >> config.ki;
+  return error;
+}
+
+void TimingLoop::disable() {
+  t_ = 0;
+  proportional_ = 0;
+}
+
+int64_t TimingLoop::tone() const { return std::min<int64_t>(65535, (acc_ >> 4) >> 4); }
+
+int64_t TimingLoop::farrow_mu() const {
+  const int64_t limit = int64_t(1) << 21;
+  return std::min(std::max(t_ + proportional_, -limit), limit) >> 7;
+}
+
+Dispersion::Dispersion(int syms) : points_(4 * syms), fft_(4 * syms, false) {
+  reset();
+  set_coefficients(0, false);
+}
+
+void Dispersion::reset() {
+  primed_ = false;
+  for (int p = 0; p < 2; p++) {
+    last_[p].assign(points_ / 2, Cint());
+    block_[p].assign(points_, Cint());
+  }
+}
+
+void Dispersion::set_coefficients(int64_t psnm, bool negate) {
+  const int64_t d_eff = negate ? -psnm : psnm;
+  const int64_t turn = int64_t(1) << 40;
+  coef_.resize(points_);
+  exact_.resize(points_);
+  for (int k = 0; k < points_; k++) {
+    const int64_t ks = k < points_ / 2 ? k : k - points_;
+    int64_t phase = (d_eff * kCdBeta * ks * ks) % turn;
+    if (phase < 0) phase += turn;
+    const int64_t z = (-((phase + (int64_t(1) << 21)) >> 22)) & ((1 << 18) - 1);
+    const double angle = 2 * kPi * double(z) / double(1 << 18);
+    coef_[k].re = int64_t(std::floor(16384.0 * std::cos(angle) + 0.5));
+    coef_[k].im = int64_t(std::floor(16384.0 * std::sin(angle) + 0.5));
+    exact_[k] = std::polar(16384.0, -2 * kPi * double(phase) / double(turn));
+  }
+}
+
+bool Dispersion::word(unsigned scale, const Cvec& x, const Cvec& y, Cvec& spectrum_x, Cvec& spectrum_y, bool* sat) {
+  const Cvec* in[2] = {&x, &y};
+  Cvec* out[2] = {&spectrum_x, &spectrum_y};
+  const bool produce = primed_;
+  primed_ = true;
+  const int half = points_ / 2;
+  for (int p = 0; p < 2; p++) {
+    for (int n = 0; n < half; n++) {
+      block_[p][n] = Cint{last_[p][n].re * 2, last_[p][n].im * 2};
+      block_[p][half + n] = Cint{(*in[p])[n].re * 2, (*in[p])[n].im * 2};
+    }
+    last_[p] = *in[p];
+    if (produce) fft_.run(block_[p], scale, *out[p], sat);
+  }
+  return produce;
+}
+
+void Dispersion::reference(unsigned scale, Dvec& spectrum_x, Dvec& spectrum_y) const {
+  Dvec* out[2] = {&spectrum_x, &spectrum_y};
+  for (int p = 0; p < 2; p++) {
+    Dvec in(points_);
+    for (int n = 0; n < points_; n++) in[n] = std::complex<double>(double(block_[p][n].re), double(block_[p][n].im));
+    fft_.reference(in, scale, *out[p]);
+  }
+}
+
+void Dispersion::multiply(const Cvec& spectrum, Cvec& out, bool* sat) const {
+  out.resize(points_);
+  for (int k = 0; k < points_; k++) out[k] = cmul(spectrum[k], coef_[k], 14, 16, sat);
+}
+
+Butterfly::Butterfly(int syms) : syms_(syms), points_(4 * syms), ifft_(2 * syms, true) {}
+
+void Butterfly::block(unsigned scale, const Cvec& x, const Cvec& y, const Cvec& w, Cvec& out_x, Cvec& out_y,
+                      bool* sat) const {
+  const Cvec* in[2] = {&x, &y};
+  Cvec* out[2] = {&out_x, &out_y};
+  const int half = points_ / 2;
+  for (int a = 0; a < 2; a++) {
+    Cvec folded(half);
+    for (int k = 0; k < half; k++) {
+      int64_t re = 0;
+      int64_t im = 0;
+      for (int b = 0; b < 2; b++)
+        for (int image = 0; image < 2; image++) {
+          const int bin = k + image * half;
+          const Cint p = cmul(w[(2 * a + b) * points_ + bin], (*in[b])[bin], 12, 21);
+          re += p.re;
+          im += p.im;
+        }
+      folded[k] = Cint{round_sat(re, 1, 16, sat), round_sat(im, 1, 16, sat)};
+    }
+    Cvec time;
+    ifft_.run(folded, scale, time, sat);
+    out[a]->resize(syms_);
+    for (int lane = 0; lane < syms_; lane++) {
+      const Cint& v = time[syms_ / 2 + lane];
+      (*out[a])[lane] = Cint{round_sat(v.re, 2, 12, sat), round_sat(v.im, 2, 12, sat)};
+    }
+  }
+}
+
+Adaptation::Adaptation(int syms) : syms_(syms), points_(4 * syms), fft_(2 * syms, false) { seed(); }
+
+void Adaptation::seed() {
+  w_.assign(8 * points_, 128);
+  v_.assign(8 * points_, 0);
+  for (int k = 0; k < points_; k++) {
+    w_[2 * (0 * points_ + k)] = (int64_t(1) << 21) + 128;
+    w_[2 * (3 * points_ + k)] = (int64_t(1) << 21) + 128;
+  }
+}
+
+Cint Adaptation::blind_error(const Cint& y, unsigned format, bool rde, bool* sat) {
+  static const int64_t cma_radius[3] = {262144, 346030, 362008};
+  static const int64_t rings16[3][2] = {{90, 471859}, {38, 262144}, {0, 52429}};
+  static const int64_t rings64[9][2] = {{131, 611669}, {101, 461873}, {82, 362008}, {64, 312076}, {46, 212212},
+                                        {34, 162280},  {21, 112347},  {9, 62415},   {0, 12483}};
+  const int64_t re2 = y.re * y.re;
+  const int64_t im2 = y.im * y.im;
+  const int64_t level = (re2 >> 12) + (im2 >> 12);
+  int64_t radius = cma_radius[format > 2 ? 0 : format];
+  if (rde && format == 1) {
+    for (auto& ring : rings16)
+      if (level >= ring[0]) {
+        radius = ring[1];
+        break;
+      }
+  } else if (rde && format == 2) {
+    for (auto& ring : rings64)
+      if (level >= ring[0]) {
+        radius = ring[1];
+        break;
+      }
+  }
+  const int64_t m = (radius + 128 - re2 - im2) >> 8;
+  return cmul(y, Cint{m, 0}, 8, 16, sat);
+}
+
+Cint Adaptation::dd_error(const Cint& y, const Cint& d) { return Cint{(d.re - y.re) * 4, (d.im - y.im) * 4}; }
+
+void Adaptation::update(const Config& config, const Cvec& error_x, const Cvec& error_y, const Cvec& spec_x,
+                        const Cvec& spec_y, bool* sat) {
+  const int half = points_ / 2;
+  const Cvec* errors[2] = {&error_x, &error_y};
+  const Cvec* spectra[2] = {&spec_x, &spec_y};
+  Cvec error_spectrum[2];
+  Cvec narrow[2];
+  for (int p = 0; p < 2; p++) {
+    Cvec block(half);
+    for (int lane = 0; lane < syms_; lane++) block[syms_ / 2 + lane] = (*errors[p])[lane];
+    fft_.run(block, config.fft_scale, error_spectrum[p], sat);
+    narrow[p].resize(points_);
+    for (int k = 0; k < points_; k++)
+      narrow[p][k] = Cint{round_sat((*spectra[p])[k].re, 6, 8, sat), -round_sat((*spectra[p])[k].im, 6, 8, sat)};
+  }
+
+  const int shift = int(std::max(config.mu, 6u)) - 6;
+  const int rate_shift = int(std::max(config.nu, 6u)) - 6;
+  const int64_t limit = int64_t(1) << 23;
+  for (int a = 0; a < 2; a++)
+    for (int b = 0; b < 2; b++)
+      for (int k = 0; k < points_; k++) {
+        const Cint g = cmul(error_spectrum[a][k % half], narrow[b][k], 0, 24, sat);
+        const int index = 2 * ((2 * a + b) * points_ + k);
+        const int64_t parts[2] = {g.re, g.im};
+        for (int c = 0; c < 2; c++) {
+          const int64_t step = shift ? (parts[c] + (int64_t(1) << (shift - 1))) >> shift : parts[c];
+          const int64_t old_v = config.nu ? v_[index + c] : 0;
+          w_[index + c] = std::min(std::max(w_[index + c] + step + old_v, -limit), limit - 1);
+          if (config.nu) {
+            const int64_t rate = rate_shift ? (parts[c] + (int64_t(1) << (rate_shift - 1))) >> rate_shift : parts[c];
+            v_[index + c] = std::min(std::max(old_v + rate, -limit), limit - 1);
+          } else {
+            v_[index + c] = 0;
+          }
+        }
+      }
+}
+
+void Adaptation::coefficients(Cvec& w) const {
+  w.resize(4 * points_);
+  for (int i = 0; i < 4 * points_; i++) w[i] = Cint{w_[2 * i] >> 8, w_[2 * i + 1] >> 8};
+}
+
+void Adaptation::load(const Cvec& w) {
+  for (int i = 0; i < 4 * points_; i++) {
+    w_[2 * i] = w[i].re * 256 + 128;
+    w_[2 * i + 1] = w[i].im * 256 + 128;
+  }
+}
+
+}  // namespace front
+}  // namespace kb

@@ -1,0 +1,194 @@
+#pragma once
+
+#include <complex>
+#include <cstdint>
+#include <vector>
+
+namespace kb {
+namespace front {
+
+struct Cint {
+  int64_t re = 0;
+  int64_t im = 0;
+};
+
+using Cvec = std::vector<Cint>;
+using Dvec = std::vector<std::complex<double>>;
+
+int64_t round_sat(int64_t value, int shift, int width, bool* sat = nullptr);
+int64_t saturate(int64_t value, int width, bool* sat = nullptr);
+Cint cmul(const Cint& a, const Cint& b, int shift, int width, bool* sat = nullptr);
+
+// cubic lagrange weights with 14 fraction bits, mu has frac_bits bits
+void lagrange_weights(int64_t mu, int frac_bits, int64_t weights[4]);
+
+// block transform of kb_fft, bit-exact, and its double-precision reference
+class BlockFft {
+ public:
+  BlockFft(int points, bool inverse);
+  int points() const { return points_; }
+  void run(const Cvec& in, unsigned scale, Cvec& out, bool* sat = nullptr) const;
+  void reference(const Dvec& in, unsigned scale, Dvec& out) const;
+
+ private:
+  int points_;
+  int stages_;
+  bool inverse_;
+  std::vector<int> bit_reverse_;
+  std::vector<std::vector<Cint>> twiddles_;
+  std::vector<std::vector<int>> exponents_;
+};
+
+// deskew, dc removal, agc and gram-schmidt of both polarizations
+class Conditioner {
+ public:
+  struct Config {
+    unsigned skew_int = 0;
+    unsigned skew_frac = 0;
+    unsigned dc_shift = 10;
+    unsigned agc_shift = 10;
+    unsigned gs_shift = 10;
+  };
+
+  explicit Conditioner(int syms);
+  void reset();
+  // lanes xi, xq, yi, yq of 2S samples each, outputs x and y of 2S samples
+  void word(const Config& config, const int8_t* const lanes[4], Cvec& x, Cvec& y);
+
+ private:
+  struct Polarization {
+    int64_t gain = 2048;
+    int64_t q_gain = 32768;
+    int64_t ortho = 0;
+  };
+
+  void deskew(const Config& config, int lane, const int8_t* samples, std::vector<int64_t>& out);
+  void polarization(const Config& config, int pol, const std::vector<int64_t>& vi, const std::vector<int64_t>& vq,
+                    Cvec& out);
+
+  int syms_;
+  int log2_samples_;
+  std::vector<int64_t> history_[4];
+  int64_t dc_[4] = {0, 0, 0, 0};
+  Polarization pol_[2];
+  std::vector<int64_t> dc_updates_[4];
+  std::vector<Polarization> pol_updates_[2];
+};
+
+// farrow interpolator of the timing unit
+class Interpolator {
+ public:
+  explicit Interpolator(int syms);
+  void reset();
+  void word(int64_t farrow_mu, const Cvec& x, const Cvec& y, Cvec& out_x, Cvec& out_y, bool* sat);
+
+ private:
+  void component(const int64_t weights[4], int p, const std::vector<int64_t>& history, int64_t* out, bool* sat);
+  int samples_;
+  std::vector<int64_t> history_[4];
+};
+
+// godard tone matrix, determinant, tone average, error and both loop filters
+class TimingLoop {
+ public:
+  struct Config {
+    bool enable = false;
+    unsigned kp = 2;
+    unsigned ki = 24;
+    unsigned syn_kp = 2;
+    unsigned syn_ki = 3;
+  };
+  struct Detector {
+    Cint tone[4];
+    Cint det;
+    int64_t magnitude = 0;
+    int64_t error = 0;
+  };
+
+  explicit TimingLoop(int syms);
+  void reset();
+  Detector detect(const Cvec& x, const Cvec& y) const;
+  // one detector block, returns the error
+  int64_t block(const Config& config, const Cvec& x, const Cvec& y);
+  void disable();
+  int64_t tone() const;
+  int64_t farrow_mu() const;
+  int64_t integrator() const { return t_; }
+  void set_integrator(int64_t t) { t_ = t; }
+
+ private:
+  int bins_;
+  int64_t acc_ = 0;
+  int64_t t_ = 0;
+  int64_t proportional_ = 0;
+};
+
+// overlap-save block former, forward transform and dispersion multiply
+class Dispersion {
+ public:
+  explicit Dispersion(int syms);
+  void reset();
+  void set_coefficients(int64_t psnm, bool negate);
+  // block former and transforms, false for the first word, which only fills the former
+  bool word(unsigned scale, const Cvec& x, const Cvec& y, Cvec& spectrum_x, Cvec& spectrum_y, bool* sat);
+  // the last block through a double-precision transform, without the multiply
+  void reference(unsigned scale, Dvec& spectrum_x, Dvec& spectrum_y) const;
+  void multiply(const Cvec& spectrum, Cvec& out, bool* sat) const;
+  const Cvec& coefficients() const { return coef_; }
+  const Dvec& exact_coefficients() const { return exact_; }
+
+ private:
+  int points_;
+  BlockFft fft_;
+  bool primed_ = false;
+  Cvec last_[2];
+  Cvec block_[2];
+  Cvec coef_;
+  Dvec exact_;
+};
+
+// 2x2 butterfly, fold and middle-S inverse transform
+class Butterfly {
+ public:
+  explicit Butterfly(int syms);
+  // w holds sets xx, xy, yx, yy of N bins each
+  void block(unsigned scale, const Cvec& x, const Cvec& y, const Cvec& w, Cvec& out_x, Cvec& out_y, bool* sat) const;
+
+ private:
+  int syms_;
+  int points_;
+  BlockFft ifft_;
+};
+
+// cma, rde and dd error, block gradient and w, v update
+class Adaptation {
+ public:
+  struct Config {
+    unsigned format = 0;
+    unsigned mu = 10;
+    unsigned nu = 0;
+    unsigned fft_scale = 0x055;
+  };
+
+  explicit Adaptation(int syms);
+  void seed();
+  static Cint blind_error(const Cint& y, unsigned format, bool rde, bool* sat = nullptr);
+  static Cint dd_error(const Cint& y, const Cint& d);
+  // error blocks of both polarizations against the input spectra of the same block
+  void update(const Config& config, const Cvec& error_x, const Cvec& error_y, const Cvec& spec_x,
+              const Cvec& spec_y, bool* sat);
+  // the top 16 bits of every w word, sets xx, xy, yx, yy
+  void coefficients(Cvec& w) const;
+  // restart from observed coefficients, the unseen low bits at the middle of their range
+  void load(const Cvec& w);
+
+ private:
+  int syms_;
+  int points_;
+  BlockFft fft_;
+  std::vector<int64_t> w_;
+  std::vector<int64_t> v_;
+};
+
+}  // namespace front
+}  // namespace kb
