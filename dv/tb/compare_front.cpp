@@ -1,0 +1,783 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <string>
+
+#include "Vkb_rx.h"
+#include "Vkb_rx___024root.h"
+#include "compare.h"
+#include "rx_front.h"
+
+#define PROBE(top, name) ((top)->rootp->kb_rx__DOT__u_probe_front__DOT__##name)
+
+namespace kb {
+
+using front::Cint;
+using front::Cvec;
+using front::Dvec;
+
+namespace {
+
+const int kMessageLimit = 8;
+
+template <class Wide>
+int64_t field(const Wide& wide, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width;) {
+    const int word = (lsb + bit) / 32;
+    const int offset = (lsb + bit) % 32;
+    const int take = std::min(32 - offset, width - bit);
+    const uint64_t chunk = (uint64_t(wide[word]) >> offset) & ((uint64_t(1) << take) - 1);
+    value |= chunk << bit;
+    bit += take;
+  }
+  const uint64_t sign = uint64_t(1) << (width - 1);
+  return int64_t(value ^ sign) - int64_t(sign);
+}
+
+// count elements of width 2 x part, {im, re}
+template <class Wide>
+void unpack(const Wide& wide, int count, int part, Cvec& out) {
+  out.resize(count);
+  for (int i = 0; i < count; i++) out[i] = Cint{field(wide, 2 * part * i, part), field(wide, 2 * part * i + part, part)};
+}
+
+class Compare : public UnitCompare {
+ public:
+  explicit Compare(const char* name) : name_(name) {}
+  const char* unit() const override { return name_.c_str(); }
+  int64_t checked() const override { return checked_; }
+  int64_t mismatches() const override { return mismatches_; }
+  std::string summary() const override {
+    char text[256];
+    std::snprintf(text, sizeof text, "%s: %lld checked, %lld mismatches%s", name_.c_str(), (long long)checked_,
+                  (long long)mismatches_, detail().c_str());
+    return text;
+  }
+
+ protected:
+  virtual std::string detail() const { return ""; }
+
+  void mismatch(uint64_t cycle, int64_t word, const char* what, int lane, int64_t rtl, int64_t model) {
+    if (mismatches_++ < kMessageLimit)
+      std::printf("compare mismatch %s clk %llu word %lld %s lane %d rtl %lld model %lld\n", name_.c_str(),
+                  (unsigned long long)cycle, (long long)word, what, lane, (long long)rtl, (long long)model);
+  }
+
+  void failure(uint64_t cycle, const std::string& what) {
+    if (mismatches_++ < kMessageLimit)
+      std::printf("compare mismatch %s clk %llu: %s\n", name_.c_str(), (unsigned long long)cycle, what.c_str());
+  }
+
+  // one compared lane of complex words, returns false on a mismatch
+  bool lanes(uint64_t cycle, int64_t word, const char* bus, const Cvec& rtl, const Cvec& model, int64_t tolerance) {
+    bool good = true;
+    for (size_t lane = 0; lane < rtl.size(); lane++) {
+      checked_++;
+      const int64_t dre = std::llabs(rtl[lane].re - model[lane].re);
+      const int64_t dim = std::llabs(rtl[lane].im - model[lane].im);
+      worst_ = std::max(worst_, std::max(dre, dim));
+      if (dre > tolerance || dim > tolerance) {
+        const std::string what = std::string(bus) + (dre > tolerance ? ".re" : ".im");
+        mismatch(cycle, word, what.c_str(), int(lane), dre > tolerance ? rtl[lane].re : rtl[lane].im,
+                 dre > tolerance ? model[lane].re : model[lane].im);
+        good = false;
+      }
+    }
+    return good;
+  }
+
+  std::string name_;
+  int64_t checked_ = 0;
+  int64_t mismatches_ = 0;
+  int64_t worst_ = 0;
+};
+
+struct Pending {
+  uint64_t cycle;
+  int64_t word;
+  Cvec x;
+  Cvec y;
+};
+
+class IcCompare : public Compare {
+ public:
+  explicit IcCompare(int syms) : Compare("ic"), syms_(syms), model_(syms) {}
+
+  void sample(Vkb_rx* top, uint64_t cycle) override {
+    // the adc ports still hold the word taken on this edge, the wires are one edge newer
+    const bool take = run_ && top->adc_valid;
+    const bool in_reset = !PROBE(top, core_rst_n);
+    if (in_reset || !PROBE(top, seq_run)) {
+      model_.reset();
+      pending_.clear();
+    }
+    if (!in_reset && PROBE(top, ic_valid)) output(top, cycle);
+    if (take && !in_reset) {
+      std::vector<int8_t> lanes[4];
+      for (auto& lane : lanes) lane.resize(2 * syms_);
+      for (int n = 0; n < 2 * syms_; n++) {
+        lanes[0][n] = int8_t(field(top->adc_xi, 8 * n, 8));
+        lanes[1][n] = int8_t(field(top->adc_xq, 8 * n, 8));
+        lanes[2][n] = int8_t(field(top->adc_yi, 8 * n, 8));
+        lanes[3][n] = int8_t(field(top->adc_yq, 8 * n, 8));
+      }
+      const int8_t* lane_ptr[4] = {lanes[0].data(), lanes[1].data(), lanes[2].data(), lanes[3].data()};
+      Pending p{cycle, words_in_++, {}, {}};
+      model_.word(config_, lane_ptr, p.x, p.y);
+      pending_.push_back(std::move(p));
+    }
+    run_ = PROBE(top, seq_run) && !in_reset;
+    config_.skew_int = PROBE(top, cfg_skew_int);
+    config_.skew_frac = PROBE(top, cfg_skew_frac);
+    config_.dc_shift = PROBE(top, cfg_dc_shift);
+    config_.agc_shift = PROBE(top, cfg_agc_shift);
+    config_.gs_shift = PROBE(top, cfg_gs_shift);
+  }
+
+ protected:
+  std::string detail() const override {
+    char text[96];
+    std::snprintf(text, sizeof text, ", worst %lld LSB, bound %d LSB", (long long)worst_, kTolerance);
+    return text;
+  }
+
+ private:
+  static const int kTolerance = 3;
+
+  void output(Vkb_rx* top, uint64_t cycle) {
+    if (pending_.empty()) {
+      failure(cycle, "ic_valid without a word taken");
+      return;
+    }
+    Pending p = std::move(pending_.front());
+    pending_.pop_front();
+    if (cycle - p.cycle != 7) failure(cycle, "latency " + std::to_string(cycle - p.cycle) + " clocks");
+    Cvec x, y;
+    unpack(PROBE(top, ic_x), 2 * syms_, 12, x);
+    unpack(PROBE(top, ic_y), 2 * syms_, 12, y);
+    lanes(cycle, p.word, "ic_x", x, p.x, kTolerance);
+    lanes(cycle, p.word, "ic_y", y, p.y, kTolerance);
+  }
+
+  int syms_;
+  front::Conditioner model_;
+  front::Conditioner::Config config_;
+  bool run_ = false;
+  int64_t words_in_ = 0;
+  std::deque<Pending> pending_;
+};
+
+class TrCompare : public Compare {
+ public:
+  explicit TrCompare(int syms) : Compare("tr"), syms_(syms), farrow_(syms), loop_(syms) {}
+
+  void sample(Vkb_rx* top, uint64_t cycle) override {
+    if (!PROBE(top, core_rst_n)) {
+      farrow_.reset();
+      loop_.reset();
+      pending_.clear();
+      history_.clear();
+      return;
+    }
+
+    // interpolator, bit-exact against the observed delay
+    if (PROBE(top, tr_valid)) {
+      Cvec x, y;
+      unpack(PROBE(top, tr_x), 2 * syms_, 12, x);
+      unpack(PROBE(top, tr_y), 2 * syms_, 12, y);
+      if (pending_.empty()) {
+        failure(cycle, "tr_valid without an input word");
+      } else {
+        Pending p = std::move(pending_.front());
+        pending_.pop_front();
+        if (cycle - p.cycle != kFarrowLatency)
+          failure(cycle, "interpolator latency " + std::to_string(cycle - p.cycle) + " clocks");
+        lanes(cycle, p.word, "tr_x", x, p.x, 0);
+        lanes(cycle, p.word, "tr_y", y, p.y, 0);
+      }
+    }
+    if (PROBE(top, ic_valid)) {
+      Cvec x, y;
+      unpack(PROBE(top, ic_x), 2 * syms_, 12, x);
+      unpack(PROBE(top, ic_y), 2 * syms_, 12, y);
+      Pending p{cycle, words_in_++, {}, {}};
+      bool sat = false;
+      farrow_.word(int16_t(PROBE(top, tr_farrow_mu)), x, y, p.x, p.y, &sat);
+      pending_.push_back(std::move(p));
+    }
+
+    // detector and inner loop, open loop on the observed spectra
+    front::TimingLoop::Config config;
+    config.enable = PROBE(top, seq_tr_en);
+    config.kp = PROBE(top, cfg_tr_kp);
+    config.ki = PROBE(top, cfg_tr_ki);
+    if (PROBE(top, cd_valid)) {
+      Cvec x, y;
+      unpack(PROBE(top, cd_x), 4 * syms_, 16, x);
+      unpack(PROBE(top, cd_y), 4 * syms_, 16, y);
+      loop_.block(config, x, y);
+      blocks_++;
+    } else if (!config.enable) {
+      loop_.disable();
+    }
+    history_.push_back(State{cycle, loop_.tone(), loop_.farrow_mu()});
+    if (history_.size() > 16) history_.pop_front();
+
+    // tone and delay must match a model state a few clocks older
+    const int64_t tone = PROBE(top, tr_tone);
+    const int64_t mu = int16_t(PROBE(top, tr_farrow_mu));
+    if (blocks_ > 16 && history_.size() == 16) {
+      bool tone_seen = false;
+      bool mu_seen = false;
+      for (const State& s : history_) {
+        const int64_t age = int64_t(cycle - s.cycle);
+        if (age >= kDetectorLatency - kWindow && age <= kDetectorLatency + kWindow) {
+          tone_seen |= std::llabs(s.tone - tone) <= 1;
+          mu_seen |= std::llabs(s.mu - mu) <= 1;
+        }
+      }
+      checked_ += 2;
+      if (!tone_seen) mismatch(cycle, blocks_, "tr_tone", 0, tone, model_value(cycle, true));
+      if (!mu_seen) {
+        mismatch(cycle, blocks_, "tr_farrow_mu", 0, mu, model_value(cycle, false));
+        loop_.set_integrator(mu * 128);
+        for (State& s : history_) s.mu = mu;
+      }
+    }
+  }
+
+ private:
+  struct State {
+    uint64_t cycle;
+    int64_t tone;
+    int64_t mu;
+  };
+  static const uint64_t kFarrowLatency = 5;
+  static const int kDetectorLatency = 9;
+  static const int kWindow = 2;
+
+  int64_t model_value(uint64_t cycle, bool tone) const {
+    for (const State& s : history_)
+      if (int64_t(cycle - s.cycle) == kDetectorLatency) return tone ? s.tone : s.mu;
+    return -1;
+  }
+
+  int syms_;
+  front::Interpolator farrow_;
+  front::TimingLoop loop_;
+  int64_t words_in_ = 0;
+  int64_t blocks_ = 0;
+  std::deque<Pending> pending_;
+  std::deque<State> history_;
+};
+
+// forward transform bound of the block fft chapter, rms and largest error per scaling
+struct FftBound {
+  double rms;
+  double max;
+};
+
+FftBound fft_bound(int points, unsigned scale) {
+  const int stages = points == 128 ? 7 : points == 512 ? 9 : points == 256 ? 8 : 6;
+  const unsigned used = scale & ((1u << stages) - 1);
+  const unsigned all = (1u << stages) - 1;
+  const double none_rms[4] = {1.5, 2.0, 3.0, 4.0};
+  const double none_max[4] = {6, 10, 14, 20};
+  const double alt_rms[4] = {1.25, 1.5, 2.0, 2.0};
+  const double alt_max[4] = {6, 8, 12, 16};
+  const int row = points == 64 ? 0 : points == 128 ? 1 : points == 256 ? 2 : 3;
+  if (used == all) return {1.0, 4};
+  if (used == (0x155u & all) || used == (0x0aau & all)) return {alt_rms[row], alt_max[row]};
+  return {none_rms[row], none_max[row]};
+}
+
+class CdCompare : public Compare {
+ public:
+  explicit CdCompare(int syms) : Compare("cd"), syms_(syms), model_(syms), live_(syms), previous_(syms) {}
+
+  void sample(Vkb_rx* top, uint64_t cycle) override {
+    if (!PROBE(top, core_rst_n)) {
+      model_.reset();
+      pending_.clear();
+      have_bank_ = false;
+      ready_ = false;
+      return;
+    }
+
+    // the live bank follows each rise of cd_ready
+    const bool ready = PROBE(top, cd_ready);
+    if (ready && !ready_) {
+      previous_ = live_;
+      live_.set_coefficients(int32_t(PROBE(top, cfg_cd_psnm) << 14) >> 14, PROBE(top, seq_cd_neg));
+      switched_ = cycle;
+      have_previous_ = have_bank_;
+      have_bank_ = true;
+    }
+    ready_ = ready;
+
+    if (PROBE(top, cd_valid)) output(top, cycle);
+    while (!pending_.empty() && cycle - pending_.front().cycle >= kLatency) {
+      if (have_bank_ && cycle - switched_ > kLatency + 2) failure(cycle, "block lost");
+      pending_.pop_front();
+    }
+
+    if (PROBE(top, tr_valid)) {
+      Cvec x, y;
+      unpack(PROBE(top, tr_x), 2 * syms_, 12, x);
+      unpack(PROBE(top, tr_y), 2 * syms_, 12, y);
+      Block b;
+      b.cycle = cycle;
+      b.word = words_in_++;
+      b.scale = PROBE(top, cfg_fft_fwd);
+      b.sat = false;
+      if (model_.word(b.scale, x, y, b.spectrum[0], b.spectrum[1], &b.sat)) {
+        model_.reference(b.scale, b.reference[0], b.reference[1]);
+        pending_.push_back(std::move(b));
+      }
+    }
+  }
+
+  std::string fft_summary() const {
+    char text[320];
+    std::snprintf(text, sizeof text,
+                  "fft: %lld blocks against double precision, rms %.3f LSB, worst excess %.2f LSB, %lld "
+                  "blocks over the bound%s%s",
+                  (long long)fft_blocks_, fft_count_ ? std::sqrt(fft_square_ / fft_count_) : 0.0, fft_max_,
+                  (long long)fft_failures_, fft_failures_ ? ", first at " : "", fft_first_.c_str());
+    return text;
+  }
+  int64_t fft_blocks() const { return fft_blocks_; }
+  int64_t fft_failures() const { return fft_failures_; }
+
+ protected:
+  std::string detail() const override {
+    char text[96];
+    std::snprintf(text, sizeof text, ", worst %lld LSB, bound %lld LSB plus the coefficient error", (long long)worst_,
+                  (long long)kTolerance);
+    return text;
+  }
+
+ private:
+  static const uint64_t kLatency = 15;
+  static const int64_t kTolerance = 1;
+  struct Block {
+    uint64_t cycle;
+    int64_t word;
+    unsigned scale;
+    bool sat;
+    Cvec spectrum[2];
+    Dvec reference[2];
+  };
+
+  // the rtl coefficient may be 2 LSB from the exact value, which the model rounds differently
+  int64_t tolerance(const Cint& spectrum) const {
+    const double magnitude = std::sqrt(double(spectrum.re * spectrum.re + spectrum.im * spectrum.im));
+    return kTolerance + int64_t(std::ceil(magnitude * 2 * std::sqrt(2.0) / 16384));
+  }
+
+  bool match(const Cvec* rtl[2], const Block& b, const front::Dispersion& bank, bool report, uint64_t cycle) {
+    bool good = true;
+    for (int pol = 0; pol < 2; pol++) {
+      Cvec model;
+      bank.multiply(b.spectrum[pol], model, nullptr);
+      for (int k = 0; k < 4 * syms_; k++) {
+        const int64_t limit = tolerance(b.spectrum[pol][k]);
+        const int64_t dre = std::llabs((*rtl[pol])[k].re - model[k].re);
+        const int64_t dim = std::llabs((*rtl[pol])[k].im - model[k].im);
+        if (dre <= limit && dim <= limit) {
+          if (report) worst_ = std::max(worst_, std::max(dre, dim));
+          continue;
+        }
+        good = false;
+        if (!report) return false;
+        mismatch(cycle, b.word, pol ? (dre > limit ? "cd_y.re" : "cd_y.im") : (dre > limit ? "cd_x.re" : "cd_x.im"),
+                 k, dre > limit ? (*rtl[pol])[k].re : (*rtl[pol])[k].im, dre > limit ? model[k].re : model[k].im);
+      }
+    }
+    return good;
+  }
+
+  void output(Vkb_rx* top, uint64_t cycle) {
+    Cvec x, y;
+    unpack(PROBE(top, cd_x), 4 * syms_, 16, x);
+    unpack(PROBE(top, cd_y), 4 * syms_, 16, y);
+    if (pending_.empty()) {
+      failure(cycle, "cd_valid without an input block");
+      return;
+    }
+    Block b = std::move(pending_.front());
+    pending_.pop_front();
+    if (cycle - b.cycle != kLatency) failure(cycle, "latency " + std::to_string(cycle - b.cycle) + " clocks");
+    if (!have_bank_) {
+      failure(cycle, "cd_valid before cd_ready rose");
+      return;
+    }
+
+    // the block is multiplied by one bank, the previous one only next to a switch
+    const Cvec* rtl[2] = {&x, &y};
+    const front::Dispersion* bank = &live_;
+    checked_ += 8 * syms_;
+    if (!match(rtl, b, live_, false, cycle)) {
+      if (have_previous_ && cycle - switched_ <= 4 && match(rtl, b, previous_, false, cycle))
+        bank = &previous_;
+      else
+        match(rtl, b, live_, true, cycle);
+    } else {
+      match(rtl, b, live_, true, cycle);
+    }
+
+    // forward transform against double precision, unsaturated blocks only
+    if (PROBE(top, cd_sat) || b.sat) return;
+    const FftBound bound = fft_bound(4 * syms_, b.scale);
+    const Dvec& exact = bank->exact_coefficients();
+    double square = 0;
+    double worst = 0;
+    int worst_bin = 0;
+    for (int pol = 0; pol < 2; pol++)
+      for (int k = 0; k < 4 * syms_; k++) {
+        const std::complex<double> ideal = b.reference[pol][k] * exact[k] / 16384.0;
+        const double dre = std::abs(double((*rtl[pol])[k].re) - ideal.real());
+        const double dim = std::abs(double((*rtl[pol])[k].im) - ideal.imag());
+        // coefficient rounding of 2 LSB and the product rounding come on top of the transform
+        const double allowance = 0.5 + std::abs(ideal) * 2 * std::sqrt(2.0) / 16384;
+        const double excess = std::max(dre, dim) - allowance;
+        square += (dre * dre + dim * dim) / 2;
+        if (excess > worst) {
+          worst = excess;
+          worst_bin = pol * 4 * syms_ + k;
+        }
+      }
+    const double rms = std::sqrt(square / (8 * syms_));
+    fft_square_ += square;
+    fft_count_ += 8 * syms_;
+    fft_max_ = std::max(fft_max_, worst);
+    fft_blocks_++;
+    if (worst > bound.max || rms > bound.rms + 0.5) {
+      if (fft_failures_++ == 0) {
+        char text[160];
+        std::snprintf(text, sizeof text, "clk %llu word %lld bin %d excess %.2f LSB, block rms %.2f LSB",
+                      (unsigned long long)cycle, (long long)b.word, worst_bin, worst, rms);
+        fft_first_ = text;
+      }
+    }
+  }
+
+  int syms_;
+  front::Dispersion model_;
+  front::Dispersion live_;
+  front::Dispersion previous_;
+  bool have_bank_ = false;
+  bool have_previous_ = false;
+  bool ready_ = false;
+  uint64_t switched_ = 0;
+  int64_t words_in_ = 0;
+  std::deque<Block> pending_;
+  double fft_square_ = 0;
+  double fft_count_ = 0;
+  double fft_max_ = 0;
+  int64_t fft_blocks_ = 0;
+  int64_t fft_failures_ = 0;
+  std::string fft_first_;
+};
+
+// the transform bound is reported as its own comparison, fed by the dispersion comparison
+class FftCompare : public UnitCompare {
+ public:
+  explicit FftCompare(const CdCompare* source) : source_(source) {}
+  const char* unit() const override { return "fft"; }
+  void sample(Vkb_rx*, uint64_t) override {}
+  int64_t checked() const override { return source_->fft_blocks(); }
+  int64_t mismatches() const override { return source_->fft_failures(); }
+  std::string summary() const override { return source_->fft_summary(); }
+
+ private:
+  const CdCompare* source_;
+};
+
+class EqCompare : public Compare {
+ public:
+  explicit EqCompare(int syms) : Compare("eq"), syms_(syms), model_(syms) {}
+
+  void sample(Vkb_rx* top, uint64_t cycle) override {
+    if (!PROBE(top, core_rst_n)) {
+      pending_.clear();
+      return;
+    }
+    if (PROBE(top, eq_valid)) output(top, cycle);
+    if (PROBE(top, cd_valid)) {
+      Cvec x, y, w;
+      unpack(PROBE(top, cd_x), 4 * syms_, 16, x);
+      unpack(PROBE(top, cd_y), 4 * syms_, 16, y);
+      unpack(PROBE(top, ea_w), 16 * syms_, 16, w);
+      Pending p{cycle, words_in_++, {}, {}};
+      bool sat = false;
+      model_.block(PROBE(top, cfg_fft_inv), x, y, w, p.x, p.y, &sat);
+      pending_.push_back(std::move(p));
+    }
+  }
+
+  std::string power_summary() const {
+    char text[200];
+    std::snprintf(text, sizeof text, "eq power: %lld windows of %d words, mean power %.3f to %.3f, bound %.2f to %.2f",
+                  (long long)windows_, kWindow, low_, high_, kPowerLow, kPowerHigh);
+    return text;
+  }
+  int64_t power_windows() const { return windows_; }
+  int64_t power_failures() const { return power_failures_; }
+
+ private:
+  static const uint64_t kLatency = 15;
+  static const int kWindow = 256;
+  static constexpr double kPowerLow = 0.9;
+  static constexpr double kPowerHigh = 1.1;
+
+  void output(Vkb_rx* top, uint64_t cycle) {
+    Cvec x, y;
+    unpack(PROBE(top, eq_x), syms_, 12, x);
+    unpack(PROBE(top, eq_y), syms_, 12, y);
+    if (pending_.empty()) {
+      failure(cycle, "eq_valid without an input block");
+      return;
+    }
+    Pending p = std::move(pending_.front());
+    pending_.pop_front();
+    if (cycle - p.cycle != kLatency) failure(cycle, "latency " + std::to_string(cycle - p.cycle) + " clocks");
+    lanes(cycle, p.word, "eq_x", x, p.x, 0);
+    lanes(cycle, p.word, "eq_y", y, p.y, 0);
+
+    // output power at the normalized level once the blind loop has converged
+    if (!PROBE(top, ea_conv)) {
+      count_ = 0;
+      power_[0] = power_[1] = 0;
+      return;
+    }
+    const Cvec* pols[2] = {&x, &y};
+    for (int pol = 0; pol < 2; pol++)
+      for (const Cint& v : *pols[pol]) power_[pol] += double(v.re * v.re + v.im * v.im) / (512.0 * 512.0);
+    if (++count_ < kWindow) return;
+    for (int pol = 0; pol < 2; pol++) {
+      const double mean = power_[pol] / (kWindow * syms_);
+      if (windows_ == 0 && pol == 0) low_ = high_ = mean;
+      low_ = std::min(low_, mean);
+      high_ = std::max(high_, mean);
+      if ((mean < kPowerLow || mean > kPowerHigh) && power_failures_++ < kMessageLimit)
+        std::printf("compare mismatch eq power clk %llu pol %s mean power %.3f over %d words\n",
+                    (unsigned long long)cycle, pol ? "y" : "x", mean, kWindow);
+      power_[pol] = 0;
+    }
+    windows_++;
+    count_ = 0;
+  }
+
+  int syms_;
+  front::Butterfly model_;
+  int64_t words_in_ = 0;
+  std::deque<Pending> pending_;
+  double power_[2] = {0, 0};
+  int count_ = 0;
+  int64_t windows_ = 0;
+  int64_t power_failures_ = 0;
+  double low_ = 0;
+  double high_ = 0;
+};
+
+class PowerCompare : public UnitCompare {
+ public:
+  explicit PowerCompare(const EqCompare* source) : source_(source) {}
+  const char* unit() const override { return "eq power"; }
+  void sample(Vkb_rx*, uint64_t) override {}
+  int64_t checked() const override { return source_->power_windows(); }
+  int64_t mismatches() const override { return source_->power_failures(); }
+  std::string summary() const override { return source_->power_summary(); }
+
+ private:
+  const EqCompare* source_;
+};
+
+class EaCompare : public Compare {
+ public:
+  explicit EaCompare(int syms) : Compare("ea"), syms_(syms), model_(syms) {}
+
+  void sample(Vkb_rx* top, uint64_t cycle) override {
+    if (!PROBE(top, core_rst_n)) {
+      model_.seed();
+      spectra_.clear();
+      decisions_.clear();
+      updates_.clear();
+      hold_until_ = cycle + kSeedHold;
+      mode_ = 0;
+      return;
+    }
+
+    // scheduled gradients reach w on their own clock
+    while (!updates_.empty() && updates_.front().cycle <= cycle) {
+      const Update& u = updates_.front();
+      if (u.cycle > hold_until_ && mode_ != kModeHold) {
+        bool sat = false;
+        model_.update(config_, u.error[0], u.error[1], u.spectrum[0], u.spectrum[1], &sat);
+      }
+      updates_.pop_front();
+    }
+
+    Cvec w;
+    unpack(PROBE(top, ea_w), 16 * syms_, 16, w);
+    if (resync_at_ && cycle >= resync_at_) {
+      model_.load(w);
+      resync_at_ = 0;
+    } else if (!resync_at_) {
+      compare_w(cycle, w);
+    }
+
+    // a seed, or a change between the blind and dd sources, restarts the comparison
+    const unsigned mode = PROBE(top, seq_ea_mode);
+    if (PROBE(top, seq_ea_seed)) {
+      model_.seed();
+      updates_.clear();
+      hold_until_ = cycle + kSeedHold;
+    }
+    if ((mode == kModeDd) != (mode_ == kModeDd) || (mode == kModeHold) != (mode_ == kModeHold)) {
+      updates_.clear();
+      resync_at_ = cycle + kResync;
+    }
+    mode_ = mode;
+    config_.format = PROBE(top, cfg_format);
+    config_.mu = PROBE(top, cfg_mu);
+    config_.nu = PROBE(top, cfg_nu);
+    config_.fft_scale = PROBE(top, cfg_fft_err);
+
+    if (PROBE(top, cd_valid)) {
+      spectra_.emplace_back();
+      unpack(PROBE(top, cd_x), 4 * syms_, 16, spectra_.back().first);
+      unpack(PROBE(top, cd_y), 4 * syms_, 16, spectra_.back().second);
+    }
+    if (PROBE(top, fs_dd_valid)) decision(top, cycle);
+    if (PROBE(top, eq_valid)) symbols(top, cycle);
+  }
+
+ protected:
+  std::string detail() const override {
+    char text[96];
+    std::snprintf(text, sizeof text, ", worst %lld LSB, bound 1 LSB of ea_w", (long long)worst_);
+    return text;
+  }
+
+ private:
+  static const unsigned kModeHold = 0;
+  static const unsigned kModeRde = 2;
+  static const unsigned kModeDd = 3;
+  static const uint64_t kBlindDelay = 17;
+  static const uint64_t kDdDelay = 15;
+  static const uint64_t kSeedHold = 63;
+  static const uint64_t kResync = 24;
+
+  struct Update {
+    uint64_t cycle;
+    Cvec error[2];
+    Cvec spectrum[2];
+  };
+  struct Word {
+    Cvec symbols[2];
+    Cvec spectrum[2];
+  };
+
+  void compare_w(uint64_t cycle, const Cvec& w) {
+    Cvec model;
+    model_.coefficients(model);
+    static const char* sets[4] = {"w_xx", "w_xy", "w_yx", "w_yy"};
+    bool reload = false;
+    for (int i = 0; i < 16 * syms_; i++) {
+      checked_++;
+      const int64_t dre = std::llabs(w[i].re - model[i].re);
+      const int64_t dim = std::llabs(w[i].im - model[i].im);
+      worst_ = std::max(worst_, std::max(dre, dim));
+      if (dre > 1 || dim > 1) {
+        const std::string what = std::string(sets[i / (4 * syms_)]) + (dre > 1 ? ".re" : ".im");
+        mismatch(cycle, blocks_, what.c_str(), i % (4 * syms_), dre > 1 ? w[i].re : w[i].im,
+                 dre > 1 ? model[i].re : model[i].im);
+        reload = true;
+      }
+    }
+    if (reload) model_.load(w);
+  }
+
+  void symbols(Vkb_rx* top, uint64_t cycle) {
+    blocks_++;
+    Word word;
+    unpack(PROBE(top, eq_x), syms_, 12, word.symbols[0]);
+    unpack(PROBE(top, eq_y), syms_, 12, word.symbols[1]);
+    if (spectra_.empty()) {
+      failure(cycle, "equalizer word without an input spectrum");
+      return;
+    }
+    word.spectrum[0] = std::move(spectra_.front().first);
+    word.spectrum[1] = std::move(spectra_.front().second);
+    spectra_.pop_front();
+
+    if (mode_ != kModeDd) {
+      Update u;
+      u.cycle = cycle + kBlindDelay;
+      for (int pol = 0; pol < 2; pol++) {
+        u.error[pol].resize(syms_);
+        for (int lane = 0; lane < syms_; lane++)
+          u.error[pol][lane] =
+              front::Adaptation::blind_error(word.symbols[pol][lane], config_.format, mode_ == kModeRde);
+        u.spectrum[pol] = word.spectrum[pol];
+      }
+      updates_.push_back(std::move(u));
+    }
+    decisions_.push_back(std::move(word));
+    if (decisions_.size() > 64) decisions_.pop_front();
+  }
+
+  void decision(Vkb_rx* top, uint64_t cycle) {
+    Cvec d[2];
+    unpack(PROBE(top, fs_dd_x), syms_, 12, d[0]);
+    unpack(PROBE(top, fs_dd_y), syms_, 12, d[1]);
+    if (decisions_.empty()) {
+      failure(cycle, "fs_dd_valid without an equalizer word");
+      return;
+    }
+    Word word = std::move(decisions_.front());
+    decisions_.pop_front();
+    if (mode_ != kModeDd) return;
+    Update u;
+    u.cycle = cycle + kDdDelay;
+    for (int pol = 0; pol < 2; pol++) {
+      u.error[pol].resize(syms_);
+      for (int lane = 0; lane < syms_; lane++)
+        u.error[pol][lane] = front::Adaptation::dd_error(word.symbols[pol][lane], d[pol][lane]);
+      u.spectrum[pol] = word.spectrum[pol];
+    }
+    updates_.push_back(std::move(u));
+  }
+
+  int syms_;
+  front::Adaptation model_;
+  front::Adaptation::Config config_;
+  unsigned mode_ = 0;
+  uint64_t hold_until_ = 0;
+  uint64_t resync_at_ = 0;
+  int64_t blocks_ = 0;
+  std::deque<std::pair<Cvec, Cvec>> spectra_;
+  std::deque<Word> decisions_;
+  std::deque<Update> updates_;
+};
+
+}  // namespace
+
+void add_front_compares(CompareList& list, int syms) {
+  list.emplace_back(new IcCompare(syms));
+  list.emplace_back(new TrCompare(syms));
+  CdCompare* cd = new CdCompare(syms);
+  list.emplace_back(cd);
+  list.emplace_back(new FftCompare(cd));
+  EqCompare* eq = new EqCompare(syms);
+  list.emplace_back(eq);
+  list.emplace_back(new PowerCompare(eq));
+  list.emplace_back(new EaCompare(syms));
+}
+
+}  // namespace kb
