@@ -294,6 +294,7 @@ TimingLoop::TimingLoop(int syms) : bins_(4 * syms) {}
 
 void TimingLoop::reset() {
   acc_ = 0;
+  for (auto& a : averages_) a = 0;
   t_ = 0;
   proportional_ = 0;
 }
@@ -327,21 +328,25 @@ TimingLoop::Detector TimingLoop::detect(const Cvec& x, const Cvec& y) const {
   return result;
 }
 
-int64_t TimingLoop::block(const Config& config, const Cvec& x, const Cvec& y) {
+int64_t TimingLoop::error(const Cvec& x, const Cvec& y) {
   Detector d = detect(x, y);
   acc_ += d.magnitude - (acc_ >> 4);
-  const int64_t average = acc_ >> 4;
+  for (int i = kNormDelay; i > 0; i--) averages_[i] = averages_[i - 1];
+  averages_[0] = acc_ >> 4;
+  const int64_t average = averages_[kNormDelay];
   int lead = 0;
   while (lead < 62 && (average >> (lead + 1)) != 0) lead++;
-  const int64_t error = saturate(d.det.im >> std::max(lead - 14, 0), 16);
+  return saturate(d.det.im >> std::max(lead - 14, 0), 16);
+}
+
+void TimingLoop::step(const Config& config, int64_t error) {
   if (!config.enable) {
     disable();
-    return error;
+    return;
   }
   const int64_t limit = int64_t(1) << 21;
   t_ = std::min(std::max(t_ + (error >> config.kp), -limit), limit);
   proportional_ = error >> config.ki;
-  return error;
 }
 
 void TimingLoop::disable() {

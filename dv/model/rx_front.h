@@ -108,17 +108,24 @@ class TimingLoop {
   explicit TimingLoop(int syms);
   void reset();
   Detector detect(const Cvec& x, const Cvec& y) const;
-  // one detector block, returns the error
-  int64_t block(const Config& config, const Cvec& x, const Cvec& y);
+  // one detector block into the tone average, returns the normalized error
+  int64_t error(const Cvec& x, const Cvec& y);
+  // one error into the inner loop, which holds its integrator at zero while disabled
+  void step(const Config& config, int64_t error);
   void disable();
   int64_t tone() const;
+  int64_t average() const { return acc_ >> 4; }
   int64_t farrow_mu() const;
   int64_t integrator() const { return t_; }
   void set_integrator(int64_t t) { t_ = t; }
 
  private:
+  // the error of a block is normalized by the tone average of four blocks earlier
+  static const int kNormDelay = 4;
+
   int bins_;
   int64_t acc_ = 0;
+  int64_t averages_[kNormDelay + 1] = {0, 0, 0, 0, 0};
   int64_t t_ = 0;
   int64_t proportional_ = 0;
 };

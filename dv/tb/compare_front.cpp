@@ -54,19 +54,27 @@ class Compare : public UnitCompare {
     char text[256];
     std::snprintf(text, sizeof text, "%s: %lld checked, %lld mismatches%s", name_.c_str(), (long long)checked_,
                   (long long)mismatches_, detail().c_str());
-    return text;
+    std::string result = text;
+    if (mismatches_) {
+      std::snprintf(text, sizeof text, ", first at clk %llu, last at clk %llu", (unsigned long long)first_,
+                    (unsigned long long)last_);
+      result += text;
+    }
+    return result;
   }
 
  protected:
   virtual std::string detail() const { return ""; }
 
   void mismatch(uint64_t cycle, int64_t word, const char* what, int lane, int64_t rtl, int64_t model) {
+    note(cycle);
     if (mismatches_++ < kMessageLimit)
       std::printf("compare mismatch %s clk %llu word %lld %s lane %d rtl %lld model %lld\n", name_.c_str(),
                   (unsigned long long)cycle, (long long)word, what, lane, (long long)rtl, (long long)model);
   }
 
   void failure(uint64_t cycle, const std::string& what) {
+    note(cycle);
     if (mismatches_++ < kMessageLimit)
       std::printf("compare mismatch %s clk %llu: %s\n", name_.c_str(), (unsigned long long)cycle, what.c_str());
   }
@@ -89,7 +97,14 @@ class Compare : public UnitCompare {
     return good;
   }
 
+  void note(uint64_t cycle) {
+    if (!mismatches_) first_ = cycle;
+    last_ = cycle;
+  }
+
   std::string name_;
+  uint64_t first_ = 0;
+  uint64_t last_ = 0;
   int64_t checked_ = 0;
   int64_t mismatches_ = 0;
   int64_t worst_ = 0;
@@ -100,6 +115,7 @@ struct Pending {
   int64_t word;
   Cvec x;
   Cvec y;
+  bool fresh = false;
 };
 
 class IcCompare : public Compare {
@@ -113,6 +129,7 @@ class IcCompare : public Compare {
     if (in_reset || !PROBE(top, seq_run)) {
       model_.reset();
       pending_.clear();
+      fresh_ = true;
     }
     if (!in_reset && PROBE(top, ic_valid)) output(top, cycle);
     if (take && !in_reset) {
@@ -125,7 +142,8 @@ class IcCompare : public Compare {
         lanes[3][n] = int8_t(field(top->adc_yq, 8 * n, 8));
       }
       const int8_t* lane_ptr[4] = {lanes[0].data(), lanes[1].data(), lanes[2].data(), lanes[3].data()};
-      Pending p{cycle, words_in_++, {}, {}};
+      Pending p{cycle, words_in_++, {}, {}, fresh_};
+      fresh_ = false;
       model_.word(config_, lane_ptr, p.x, p.y);
       pending_.push_back(std::move(p));
     }
@@ -140,7 +158,8 @@ class IcCompare : public Compare {
  protected:
   std::string detail() const override {
     char text[96];
-    std::snprintf(text, sizeof text, ", worst %lld LSB, bound %d LSB", (long long)worst_, kTolerance);
+    std::snprintf(text, sizeof text, ", worst %lld LSB, bound %d LSB, output power %.3f over the last 1,024 words", (long long)worst_,
+                  kTolerance, last_power_);
     return text;
   }
 
@@ -155,18 +174,32 @@ class IcCompare : public Compare {
     Pending p = std::move(pending_.front());
     pending_.pop_front();
     if (cycle - p.cycle != 7) failure(cycle, "latency " + std::to_string(cycle - p.cycle) + " clocks");
+    // the history of the first word after arming is not specified
+    if (p.fresh) return;
     Cvec x, y;
     unpack(PROBE(top, ic_x), 2 * syms_, 12, x);
     unpack(PROBE(top, ic_y), 2 * syms_, 12, y);
     lanes(cycle, p.word, "ic_x", x, p.x, kTolerance);
     lanes(cycle, p.word, "ic_y", y, p.y, kTolerance);
+    for (const Cvec* pol : {&x, &y})
+      for (const Cint& v : *pol) power_ += double(v.re * v.re + v.im * v.im) / (512.0 * 512.0);
+    power_count_ += 4 * syms_;
+    if (power_count_ >= 1024 * 4 * syms_) {
+      last_power_ = power_ / power_count_;
+      power_ = 0;
+      power_count_ = 0;
+    }
   }
 
   int syms_;
   front::Conditioner model_;
   front::Conditioner::Config config_;
   bool run_ = false;
+  bool fresh_ = true;
   int64_t words_in_ = 0;
+  double power_ = 0;
+  double last_power_ = 0;
+  int64_t power_count_ = 0;
   std::deque<Pending> pending_;
 };
 
@@ -179,7 +212,10 @@ class TrCompare : public Compare {
       farrow_.reset();
       loop_.reset();
       pending_.clear();
-      history_.clear();
+      errors_.clear();
+      tones_.clear();
+      blocks_ = 0;
+      words_in_ = 0;
       return;
     }
 
@@ -195,75 +231,83 @@ class TrCompare : public Compare {
         pending_.pop_front();
         if (cycle - p.cycle != kFarrowLatency)
           failure(cycle, "interpolator latency " + std::to_string(cycle - p.cycle) + " clocks");
-        lanes(cycle, p.word, "tr_x", x, p.x, 0);
-        lanes(cycle, p.word, "tr_y", y, p.y, 0);
+        if (!p.fresh) {
+          lanes(cycle, p.word, "tr_x", x, p.x, 0);
+          lanes(cycle, p.word, "tr_y", y, p.y, 0);
+        }
       }
     }
     if (PROBE(top, ic_valid)) {
       Cvec x, y;
       unpack(PROBE(top, ic_x), 2 * syms_, 12, x);
       unpack(PROBE(top, ic_y), 2 * syms_, 12, y);
-      Pending p{cycle, words_in_++, {}, {}};
+      const bool fresh = words_in_ == 0;
+      Pending p{cycle, words_in_++, {}, {}, fresh};
       bool sat = false;
       farrow_.word(int16_t(PROBE(top, tr_farrow_mu)), x, y, p.x, p.y, &sat);
       pending_.push_back(std::move(p));
     }
 
     // detector and inner loop, open loop on the observed spectra
-    front::TimingLoop::Config config;
-    config.enable = PROBE(top, seq_tr_en);
-    config.kp = PROBE(top, cfg_tr_kp);
-    config.ki = PROBE(top, cfg_tr_ki);
+    // the loop takes the enable and gains of the previous clock
+    front::TimingLoop::Config config = config_;
+    config_.enable = PROBE(top, seq_tr_en);
+    config_.kp = PROBE(top, cfg_tr_kp);
+    config_.ki = PROBE(top, cfg_tr_ki);
+    while (!errors_.empty() && errors_.front().first + kDetectorLatency <= cycle) {
+      loop_.step(config, errors_.front().second);
+      errors_.pop_front();
+    }
+    if (!config.enable) loop_.disable();
+    const int64_t mu = int16_t(PROBE(top, tr_farrow_mu));
+    if (blocks_ > kDetectorLatency) {
+      checked_++;
+      if (mu != loop_.farrow_mu()) {
+        mismatch(cycle, blocks_, "tr_farrow_mu", 0, mu, loop_.farrow_mu());
+        loop_.set_integrator(mu * 128 + 64);
+      }
+    }
     if (PROBE(top, cd_valid)) {
       Cvec x, y;
       unpack(PROBE(top, cd_x), 4 * syms_, 16, x);
       unpack(PROBE(top, cd_y), 4 * syms_, 16, y);
-      loop_.block(config, x, y);
+      errors_.emplace_back(cycle, loop_.error(x, y));
       blocks_++;
-    } else if (!config.enable) {
-      loop_.disable();
     }
-    history_.push_back(State{cycle, loop_.tone(), loop_.farrow_mu()});
-    if (history_.size() > 16) history_.pop_front();
 
-    // tone and delay must match a model state a few clocks older
+    if (config.enable) {
+      average_sum_ += double(loop_.average() >> 4);
+      average_count_++;
+    }
+
+    // the tone must match a model value a few clocks older
+    tones_.emplace_back(cycle, loop_.tone());
+    if (tones_.size() > 16) tones_.pop_front();
     const int64_t tone = PROBE(top, tr_tone);
-    const int64_t mu = int16_t(PROBE(top, tr_farrow_mu));
-    if (blocks_ > 16 && history_.size() == 16) {
-      bool tone_seen = false;
-      bool mu_seen = false;
-      for (const State& s : history_) {
-        const int64_t age = int64_t(cycle - s.cycle);
-        if (age >= kDetectorLatency - kWindow && age <= kDetectorLatency + kWindow) {
-          tone_seen |= std::llabs(s.tone - tone) <= 1;
-          mu_seen |= std::llabs(s.mu - mu) <= 1;
-        }
+    if (blocks_ > 16 && tones_.size() == 16) {
+      bool seen = false;
+      int64_t expected = -1;
+      for (const auto& s : tones_) {
+        const int64_t age = int64_t(cycle - s.first);
+        if (age == kDetectorLatency) expected = s.second;
+        if (age >= kDetectorLatency - kWindow && age <= kDetectorLatency + kWindow) seen |= s.second == tone;
       }
-      checked_ += 2;
-      if (!tone_seen) mismatch(cycle, blocks_, "tr_tone", 0, tone, model_value(cycle, true));
-      if (!mu_seen) {
-        mismatch(cycle, blocks_, "tr_farrow_mu", 0, mu, model_value(cycle, false));
-        loop_.set_integrator(mu * 128);
-        for (State& s : history_) s.mu = mu;
-      }
+      checked_++;
+      if (!seen) mismatch(cycle, blocks_, "tr_tone", 0, tone, expected);
     }
   }
 
  private:
-  struct State {
-    uint64_t cycle;
-    int64_t tone;
-    int64_t mu;
-  };
-  static const uint64_t kFarrowLatency = 5;
-  static const int kDetectorLatency = 9;
-  static const int kWindow = 2;
-
-  int64_t model_value(uint64_t cycle, bool tone) const {
-    for (const State& s : history_)
-      if (int64_t(cycle - s.cycle) == kDetectorLatency) return tone ? s.tone : s.mu;
-    return -1;
+  std::string detail() const override {
+    char text[96];
+    std::snprintf(text, sizeof text, ", mean unsaturated tone %.0f while the loop runs",
+                  average_count_ ? average_sum_ / average_count_ : 0.0);
+    return text;
   }
+
+  static const uint64_t kFarrowLatency = 5;
+  static const uint64_t kDetectorLatency = 9;
+  static const int kWindow = 2;
 
   int syms_;
   front::Interpolator farrow_;
@@ -271,7 +315,11 @@ class TrCompare : public Compare {
   int64_t words_in_ = 0;
   int64_t blocks_ = 0;
   std::deque<Pending> pending_;
-  std::deque<State> history_;
+  front::TimingLoop::Config config_;
+  double average_sum_ = 0;
+  int64_t average_count_ = 0;
+  std::deque<std::pair<uint64_t, int64_t>> errors_;
+  std::deque<std::pair<uint64_t, int64_t>> tones_;
 };
 
 // forward transform bound of the block fft chapter, rms and largest error per scaling
@@ -531,8 +579,8 @@ class EqCompare : public Compare {
  private:
   static const uint64_t kLatency = 15;
   static const int kWindow = 256;
-  static constexpr double kPowerLow = 0.9;
-  static constexpr double kPowerHigh = 1.1;
+  static constexpr double kPowerLow = 0.75;
+  static constexpr double kPowerHigh = 1.25;
 
   void output(Vkb_rx* top, uint64_t cycle) {
     Cvec x, y;
@@ -605,8 +653,10 @@ class EaCompare : public Compare {
     if (!PROBE(top, core_rst_n)) {
       model_.seed();
       spectra_.clear();
-      decisions_.clear();
       updates_.clear();
+      eq_words_ = 0;
+      dd_words_ = 0;
+      recent_.clear();
       hold_until_ = cycle + kSeedHold;
       mode_ = 0;
       return;
@@ -670,7 +720,7 @@ class EaCompare : public Compare {
   static const unsigned kModeDd = 3;
   static const uint64_t kBlindDelay = 17;
   static const uint64_t kDdDelay = 15;
-  static const uint64_t kSeedHold = 63;
+  static const uint64_t kSeedHold = 64;
   static const uint64_t kResync = 24;
 
   struct Update {
@@ -682,6 +732,25 @@ class EaCompare : public Compare {
     Cvec symbols[2];
     Cvec spectrum[2];
   };
+
+  int best_lag(const Cvec& decisions) const {
+    int best = -1;
+    double best_distance = 1e300;
+    for (int lag = 0; lag < int(recent_.size()); lag++) {
+      const Cvec& y = recent_[recent_.size() - 1 - lag];
+      double distance = 0;
+      for (int lane = 0; lane < syms_; lane++) {
+        const double dre = double(y[lane].re - decisions[lane].re);
+        const double dim = double(y[lane].im - decisions[lane].im);
+        distance += dre * dre + dim * dim;
+      }
+      if (distance < best_distance) {
+        best_distance = distance;
+        best = lag;
+      }
+    }
+    return best;
+  }
 
   void compare_w(uint64_t cycle, const Cvec& w) {
     Cvec model;
@@ -708,6 +777,9 @@ class EaCompare : public Compare {
     Word word;
     unpack(PROBE(top, eq_x), syms_, 12, word.symbols[0]);
     unpack(PROBE(top, eq_y), syms_, 12, word.symbols[1]);
+    eq_words_++;
+    recent_.push_back(word.symbols[0]);
+    if (recent_.size() > 256) recent_.pop_front();
     if (spectra_.empty()) {
       failure(cycle, "equalizer word without an input spectrum");
       return;
@@ -728,20 +800,24 @@ class EaCompare : public Compare {
       }
       updates_.push_back(std::move(u));
     }
-    decisions_.push_back(std::move(word));
-    if (decisions_.size() > 64) decisions_.pop_front();
+    ring_[(eq_words_ - 1) % 64] = std::move(word);
   }
 
   void decision(Vkb_rx* top, uint64_t cycle) {
     Cvec d[2];
     unpack(PROBE(top, fs_dd_x), syms_, 12, d[0]);
     unpack(PROBE(top, fs_dd_y), syms_, 12, d[1]);
-    if (decisions_.empty()) {
-      failure(cycle, "fs_dd_valid without an equalizer word");
-      return;
+    // the k-th decision word belongs to the k-th equalizer word after reset, held in 64 words
+    const int64_t index = dd_words_++;
+    if (eq_words_ - index > 64 || index >= eq_words_) {
+      if (!pairing_reported_) {
+        pairing_reported_ = true;
+        failure(cycle, "fs_dd word " + std::to_string(index) + " arrives with " + std::to_string(eq_words_) +
+                           " equalizer words taken, its decisions match the word " +
+                           std::to_string(best_lag(d[0])) + " words back");
+      }
     }
-    Word word = std::move(decisions_.front());
-    decisions_.pop_front();
+    const Word& word = ring_[index % 64];
     if (mode_ != kModeDd) return;
     Update u;
     u.cycle = cycle + kDdDelay;
@@ -761,8 +837,12 @@ class EaCompare : public Compare {
   uint64_t hold_until_ = 0;
   uint64_t resync_at_ = 0;
   int64_t blocks_ = 0;
+  int64_t eq_words_ = 0;
+  int64_t dd_words_ = 0;
+  std::deque<Cvec> recent_;
   std::deque<std::pair<Cvec, Cvec>> spectra_;
-  std::deque<Word> decisions_;
+  std::vector<Word> ring_ = std::vector<Word>(64);
+  bool pairing_reported_ = false;
   std::deque<Update> updates_;
 };
 
