@@ -1,0 +1,1038 @@
+#include <array>
+#include <cmath>
+#include <complex>
+#include <cstdio>
+#include <deque>
+#include <string>
+
+#include "Vkb_rx.h"
+#include "Vkb_rx___024root.h"
+#include "compare.h"
+#include "rx_back.h"
+
+#define PROBE(top, name) ((top)->rootp->kb_rx__DOT__u_probe_back__DOT__##name)
+
+namespace kb {
+
+namespace {
+
+const double kPi = 3.141592653589793;
+
+// words that a lock flag may lead or lag the model by
+const int kLockWords = 32;
+const int kDerotateLsb = 2;
+const int kDecisionLsb = 3;
+const int kPrintLimit = 12;
+const int kFrameLog = 40;
+// words after seq_cpr_en rises before the first anchor decision must have been applied
+const int kAnchorWords = 16;
+
+template <class T>
+uint64_t field(const T& value, int lo, int width) {
+  return (uint64_t(value) >> lo) & ((uint64_t(1) << width) - 1);
+}
+
+template <std::size_t N>
+uint64_t field(const VlWide<N>& value, int lo, int width) {
+  uint64_t out = 0;
+  for (int b = 0; b < width; b++) out |= uint64_t((value[(lo + b) / 32] >> ((lo + b) % 32)) & 1) << b;
+  return out;
+}
+
+int signed_field(uint64_t value, int width) { return int(int64_t(value << (64 - width)) >> (64 - width)); }
+
+template <class T>
+void read_symbols(const T& bus, int syms, std::vector<IQ>& out) {
+  out.resize(syms);
+  for (int i = 0; i < syms; i++) {
+    out[i].re = signed_field(field(bus, 24 * i, 12), 12);
+    out[i].im = signed_field(field(bus, 24 * i + 12, 12), 12);
+  }
+}
+
+template <class T>
+void read_lanes(const T& bus, int syms, int width, std::vector<uint8_t>& out) {
+  out.resize(syms);
+  for (int i = 0; i < syms; i++) out[i] = uint8_t(field(bus, width * i, width));
+}
+
+template <class T>
+void read_phases(const T& bus, int syms, std::vector<uint16_t>& out) {
+  out.resize(syms);
+  for (int i = 0; i < syms; i++) out[i] = uint16_t(field(bus, 16 * i, 16));
+}
+
+// every boundary signal of one clock, read once and shared by the units
+struct Snapshot {
+  uint64_t cycle = ~uint64_t(0);
+  bool rst_n = false;
+  int format = 0;
+  FsConfig fs_config;
+  FrConfig fr_config;
+  CprConfig cpr_config;
+  bool fs_en = false, fr_en = false, cpr_en = false, dm_en = false;
+  bool eq_valid = false;
+  std::vector<IQ> eq_x, eq_y;
+  BackWord fs, fr, cpr, dd;
+  bool fs_lock = false, swap = false, conj_x = false, conj_y = false;
+  bool fr_lock = false, cpr_lock = false;
+  int32_t fr_freq = 0;
+  uint32_t dm_snr = 0;
+  int pilot_bits = 0, pilot_errs = 0;
+  bool llr_valid = false, llr_sof = false;
+  std::vector<int> llr;
+};
+
+Snapshot g_snapshot;
+
+const Snapshot& snapshot(Vkb_rx* top, uint64_t cycle, int syms) {
+  Snapshot& s = g_snapshot;
+  if (s.cycle == cycle) return s;
+  s.cycle = cycle;
+  s.rst_n = PROBE(top, core_rst_n);
+  s.format = PROBE(top, cfg_format);
+  s.fs_config.pilot_k = PROBE(top, cfg_pilot_k);
+  s.fs_config.sf_words = PROBE(top, cfg_sf_words);
+  s.fs_config.train_words = PROBE(top, cfg_train_words);
+  s.fs_config.fs_miss = PROBE(top, cfg_fs_miss);
+  s.fs_config.fs_hits = PROBE(top, cfg_fs_hits);
+  s.fs_config.fs_thresh = PROBE(top, cfg_fs_thresh);
+  s.fr_config.fine_kp = PROBE(top, cfg_fine_kp);
+  s.fr_config.fine_ki = PROBE(top, cfg_fine_ki);
+  s.fr_config.coarse_avg = PROBE(top, cfg_coarse_avg);
+  s.fr_config.long_lag = PROBE(top, cfg_long_lag);
+  s.cpr_config.format = s.format;
+  s.cpr_config.angles = PROBE(top, cfg_angles);
+  s.cpr_config.bps_win = PROBE(top, cfg_bps_win);
+  s.cpr_config.slip_m = PROBE(top, cfg_slip_m);
+  s.cpr_config.pherr_bound = PROBE(top, cfg_pherr_bound);
+  s.fs_en = PROBE(top, seq_fs_en);
+  s.fr_en = PROBE(top, seq_fr_en);
+  s.cpr_en = PROBE(top, seq_cpr_en);
+  s.dm_en = PROBE(top, seq_dm_en);
+
+  s.eq_valid = PROBE(top, eq_valid);
+  if (s.eq_valid) {
+    read_symbols(PROBE(top, eq_x), syms, s.eq_x);
+    read_symbols(PROBE(top, eq_y), syms, s.eq_y);
+  }
+
+  s.fs.valid = PROBE(top, fs_valid);
+  if (s.fs.valid) {
+    s.fs.sof = PROBE(top, fs_sof);
+    s.fs.epoch = PROBE(top, fs_epoch);
+    read_symbols(PROBE(top, fs_x), syms, s.fs.x);
+    read_symbols(PROBE(top, fs_y), syms, s.fs.y);
+    read_lanes(PROBE(top, fs_tag), syms, 2, s.fs.tag);
+    read_lanes(PROBE(top, fs_ref_x), syms, 2, s.fs.ref_x);
+    read_lanes(PROBE(top, fs_ref_y), syms, 2, s.fs.ref_y);
+  }
+  s.fs_lock = PROBE(top, fs_lock);
+  s.swap = PROBE(top, fs_swap);
+  s.conj_x = PROBE(top, fs_conj_x);
+  s.conj_y = PROBE(top, fs_conj_y);
+
+  s.fr.valid = PROBE(top, fr_valid);
+  if (s.fr.valid) {
+    s.fr.sof = PROBE(top, fr_sof);
+    s.fr.epoch = PROBE(top, fr_epoch);
+    read_symbols(PROBE(top, fr_x), syms, s.fr.x);
+    read_symbols(PROBE(top, fr_y), syms, s.fr.y);
+    read_lanes(PROBE(top, fr_tag), syms, 2, s.fr.tag);
+    read_lanes(PROBE(top, fr_ref_x), syms, 2, s.fr.ref_x);
+    read_lanes(PROBE(top, fr_ref_y), syms, 2, s.fr.ref_y);
+    read_phases(PROBE(top, fr_nco_x), syms, s.fr.nco_x);
+    read_phases(PROBE(top, fr_nco_y), syms, s.fr.nco_y);
+  }
+  s.fr_lock = PROBE(top, fr_lock);
+  s.fr_freq = int32_t(PROBE(top, fr_freq));
+
+  s.cpr.valid = PROBE(top, cpr_valid);
+  if (s.cpr.valid) {
+    s.cpr.sof = PROBE(top, cpr_sof);
+    s.cpr.epoch = PROBE(top, cpr_epoch);
+    read_symbols(PROBE(top, cpr_x), syms, s.cpr.x);
+    read_symbols(PROBE(top, cpr_y), syms, s.cpr.y);
+    read_lanes(PROBE(top, cpr_tag), syms, 2, s.cpr.tag);
+    read_lanes(PROBE(top, cpr_ref_x), syms, 2, s.cpr.ref_x);
+    read_lanes(PROBE(top, cpr_ref_y), syms, 2, s.cpr.ref_y);
+  }
+  s.cpr_lock = PROBE(top, cpr_lock);
+  s.dd.valid = PROBE(top, cpr_dd_valid);
+  if (s.dd.valid) {
+    read_symbols(PROBE(top, cpr_dd_x), syms, s.dd.x);
+    read_symbols(PROBE(top, cpr_dd_y), syms, s.dd.y);
+  }
+
+  s.dm_snr = PROBE(top, dm_snr);
+  s.pilot_bits = PROBE(top, dm_pilot_bits);
+  s.pilot_errs = PROBE(top, dm_pilot_errs);
+  s.llr_valid = PROBE(top, llr_valid);
+  s.llr_sof = PROBE(top, llr_sof);
+  if (s.llr_valid) {
+    s.llr.resize(12 * syms);
+    for (int i = 0; i < 12 * syms; i++) s.llr[i] = signed_field(field(PROBE(top, llr_data), 8 * i, 8), 8);
+  }
+  return s;
+}
+
+std::string iq_text(IQ v) { return "(" + std::to_string(v.re) + "," + std::to_string(v.im) + ")"; }
+
+class BackCompare : public UnitCompare {
+ public:
+  BackCompare(const char* name, int syms) : name_(name), syms_(syms) {}
+  const char* unit() const override { return name_; }
+  int64_t checked() const override { return checked_; }
+  int64_t mismatches() const override { return mismatches_; }
+
+ protected:
+  void mismatch(uint64_t cycle, int64_t word, int lane, const std::string& what, const std::string& expected,
+                const std::string& seen) {
+    if (mismatches_++ < kPrintLimit)
+      std::printf("compare %s mismatch clk %llu word %lld lane %d: %s, model %s, design %s\n", name_,
+                  (unsigned long long)cycle, (long long)word, lane, what.c_str(), expected.c_str(), seen.c_str());
+  }
+  void note(uint64_t cycle, const std::string& what) {
+    if (notes_++ < kPrintLimit) std::printf("compare %s clk %llu: %s\n", name_, (unsigned long long)cycle, what.c_str());
+  }
+
+  const char* name_;
+  int syms_;
+  int64_t checked_ = 0;
+  int64_t mismatches_ = 0;
+  int notes_ = 0;
+};
+
+bool same_side(const BackWord& a, const BackWord& b) {
+  return a.sof == b.sof && a.tag == b.tag && a.ref_x == b.ref_x && a.ref_y == b.ref_y;
+}
+
+// frame synchronizer
+
+class FsCompare : public BackCompare {
+ public:
+  explicit FsCompare(int syms) : BackCompare("fs", syms), model_(syms) {}
+
+  void sample(Vkb_rx* top, uint64_t cycle) override {
+    const Snapshot& s = snapshot(top, cycle, syms_);
+    log_flags(s, cycle);
+    if (!s.rst_n || !s.fs_en) {
+      model_.reset();
+      queue_.clear();
+      synced_ = false;
+      differ_ = 0;
+      return;
+    }
+    if (s.eq_valid) {
+      model_.configure(s.fs_config);
+      BackWord out;
+      if (model_.step(s.eq_x, s.eq_y, out)) {
+        queue_.push_back(out);
+        if (queue_.size() > 64) queue_.pop_front();
+      }
+      in_words_++;
+      moments(s, cycle);
+      check_lock(s, cycle);
+    }
+    if (s.fs.valid) check_word(s, cycle);
+  }
+
+  std::string summary() const override {
+    char text[200];
+    std::snprintf(text, sizeof text, "fs: %lld words compared, %lld mismatches, %d lock edges in the model, %d in the design",
+                  (long long)checked_, (long long)mismatches_, model_edges_, design_edges_);
+    return text;
+  }
+
+ private:
+  // signal-to-noise ratio of the equalizer output from its second and fourth
+  // moments, which holds for a constant-modulus signal such as QPSK
+  void moments(const Snapshot& s, uint64_t cycle) {
+    for (int i = 0; i < syms_; i++)
+      for (const IQ& v : {s.eq_x[i], s.eq_y[i]}) {
+        const double p = (double(v.re) * v.re + double(v.im) * v.im) / (512.0 * 512.0);
+        m2_ += p;
+        m4_ += p * p;
+        count_++;
+      }
+    if (in_words_ % std::max(1, s.fs_config.sf_words)) return;
+    const double m2 = m2_ / count_, m4 = m4_ / count_;
+    const double signal = std::sqrt(std::max(0.0, 2 * m2 * m2 - m4));
+    if (s.format == FMT_QPSK && moment_lines_++ < kFrameLog)
+      std::printf("compare fs clk %llu: equalizer output power %.3f, Es/N0 %.1f dB from the moments\n",
+                  (unsigned long long)cycle, m2, 10 * std::log10(signal / std::max(1e-9, m2 - signal)));
+    m2_ = m4_ = 0;
+    count_ = 0;
+  }
+
+  // enables and lock flags of the back end, logged on every change
+  void log_flags(const Snapshot& s, uint64_t cycle) {
+    const int flags = s.rst_n | s.fs_en << 1 | s.fr_en << 2 | s.cpr_en << 3 | s.dm_en << 4 | s.fs_lock << 5 |
+                      s.fr_lock << 6 | s.cpr_lock << 7;
+    if (flags == flags_was_) return;
+    flags_was_ = flags;
+    if (flag_lines_++ >= 4 * kFrameLog) return;
+    std::printf("compare flags clk %llu: rst_n %d enables fs %d fr %d cpr %d dm %d, locks fs %d fr %d cpr %d\n",
+                (unsigned long long)cycle, s.rst_n, s.fs_en, s.fr_en, s.cpr_en, s.dm_en, s.fs_lock, s.fr_lock,
+                s.cpr_lock);
+  }
+
+  void check_lock(const Snapshot& s, uint64_t cycle) {
+    const bool model_lock = model_.locked();
+    if (model_lock != model_was_) model_edges_++;
+    if (s.fs_lock != design_was_) design_edges_++;
+    if (model_lock && s.fs_lock && !(model_was_ && design_was_)) {
+      if (model_.swap() != s.swap || model_.conj(0) != s.conj_x || model_.conj(1) != s.conj_y) {
+        char e[64], d[64];
+        std::snprintf(e, sizeof e, "swap %d conj %d %d", model_.swap(), model_.conj(0), model_.conj(1));
+        std::snprintf(d, sizeof d, "swap %d conj %d %d", s.swap, s.conj_x, s.conj_y);
+        mismatch(cycle, in_words_, -1, "lock settings", e, d);
+      }
+      char text[120];
+      std::snprintf(text, sizeof text, "lock taken, model delays %d and %d symbols", model_.delay(0), model_.delay(1));
+      note(cycle, text);
+    }
+    model_was_ = model_lock;
+    design_was_ = s.fs_lock;
+    differ_ = model_lock == s.fs_lock ? 0 : differ_ + 1;
+    if (differ_ == kLockWords)
+      mismatch(cycle, in_words_, -1, "fs_lock disagrees for " + std::to_string(kLockWords) + " words",
+               std::to_string(model_lock), std::to_string(s.fs_lock));
+  }
+
+  void check_word(const Snapshot& s, uint64_t cycle) {
+    if (!synced_) {
+      while (!queue_.empty() && (queue_.front().x != s.fs.x || queue_.front().y != s.fs.y)) queue_.pop_front();
+      if (queue_.empty()) {
+        if (!unmatched_reported_)
+          mismatch(cycle, out_words_, -1, "no model word matches the first fs word", "-", iq_text(s.fs.x[0]));
+        unmatched_reported_ = true;
+        return;
+      }
+      synced_ = true;
+    }
+    out_words_++;
+    if (queue_.empty()) {
+      mismatch(cycle, out_words_, -1, "fs_valid without a model word", "none", "word");
+      synced_ = false;
+      return;
+    }
+    BackWord expected = queue_.front();
+    queue_.pop_front();
+    checked_++;
+    if (expected.sof != s.fs.sof) {
+      mismatch(cycle, out_words_, -1, "fs_sof", std::to_string(expected.sof), std::to_string(s.fs.sof));
+      return;
+    }
+    for (int i = 0; i < syms_; i++) {
+      std::string what;
+      std::string e, d;
+      if (expected.x[i] != s.fs.x[i] || expected.y[i] != s.fs.y[i]) {
+        what = "symbol x,y";
+        e = iq_text(expected.x[i]) + iq_text(expected.y[i]);
+        d = iq_text(s.fs.x[i]) + iq_text(s.fs.y[i]);
+      } else if (expected.tag[i] != s.fs.tag[i]) {
+        what = "tag";
+        e = std::to_string(expected.tag[i]);
+        d = std::to_string(s.fs.tag[i]);
+      } else if (expected.ref_x[i] != s.fs.ref_x[i] || expected.ref_y[i] != s.fs.ref_y[i]) {
+        what = "known value x,y";
+        e = std::to_string(expected.ref_x[i]) + "," + std::to_string(expected.ref_y[i]);
+        d = std::to_string(s.fs.ref_x[i]) + "," + std::to_string(s.fs.ref_y[i]);
+      }
+      if (!what.empty()) {
+        mismatch(cycle, out_words_, i, what, e, d);
+        return;
+      }
+    }
+  }
+
+  FrameSync model_;
+  std::deque<BackWord> queue_;
+  bool synced_ = false;
+  bool unmatched_reported_ = false;
+  bool model_was_ = false;
+  bool design_was_ = false;
+  int differ_ = 0;
+  int flags_was_ = -1;
+  double m2_ = 0, m4_ = 0;
+  int64_t count_ = 0;
+  int moment_lines_ = 0;
+  int flag_lines_ = 0;
+  int model_edges_ = 0;
+  int design_edges_ = 0;
+  int64_t in_words_ = 0;
+  int64_t out_words_ = 0;
+};
+
+// frequency recovery
+
+class FrCompare : public BackCompare {
+ public:
+  explicit FrCompare(int syms) : BackCompare("fr", syms) {
+    for (int d = 0; d < kCandidates; d++) candidates_.push_back(Candidate{Nco(syms), true, 0});
+    history_.resize(kHistory);
+  }
+
+  void sample(Vkb_rx* top, uint64_t cycle) override {
+    const Snapshot& s = snapshot(top, cycle, syms_);
+    Past& now = history_[cycle % kHistory];
+    now.fs = s.fs;
+    now.conj_x = s.conj_x;
+    now.conj_y = s.conj_y;
+    now.freq = s.fr_freq;
+    now.enable = s.fr_en && s.rst_n;
+    if (!s.rst_n) {
+      restart();
+      return;
+    }
+    check_step(s, cycle);
+    if (!s.fr.valid || cycle < kHistory) return;
+    words_++;
+
+    // side information and derotation against the fs word 9 clocks before
+    const Past& in = history_[(cycle - 9) % kHistory];
+    if (!in.fs.valid || !same_side(in.fs, s.fr)) {
+      mismatch(cycle, words_, -1, "side information 9 clocks after fs", in.fs.valid ? "fs word" : "no fs word",
+               "fr word");
+    } else {
+      check_derotation(s, in, cycle);
+    }
+    check_continuity(s, cycle);
+    check_nco(s, cycle);
+    check_lock(s, cycle);
+    accumulate_training(s);
+    checked_++;
+  }
+
+  std::string summary() const override {
+    const int delay = found_delay_;
+    char text[400];
+    std::snprintf(text, sizeof text,
+                  "fr: %lld words, %lld mismatches, nco matches with fr_freq taken %d clocks before fr_valid, largest "
+                  "derotation error %d LSB, mean pilot pair angle %.2f degrees, %lld fr_freq steps of which %lld "
+                  "training estimates",
+                  (long long)checked_, (long long)mismatches_, delay, worst_derotation_,
+                  std::arg(average_) * 180 / kPi, (long long)steps_, (long long)estimate_steps_);
+    return text;
+  }
+
+ private:
+  static const int kCandidates = 28;
+  static const int kHistory = 32;
+  struct Candidate {
+    Nco nco;
+    bool alive;
+    int64_t matched;
+  };
+  struct Past {
+    BackWord fs;
+    bool conj_x = false, conj_y = false;
+    int32_t freq = 0;
+    bool enable = false;
+  };
+
+  void restart() {
+    for (auto& c : candidates_) {
+      c.nco.reset();
+      c.alive = true;
+      c.matched = 0;
+    }
+    nco_reported_ = false;
+    have_last_ = false;
+  }
+
+  void check_derotation(const Snapshot& s, const Past& in, uint64_t cycle) {
+    for (int pol = 0; pol < 2; pol++)
+      for (int i = 0; i < syms_; i++) {
+        const IQ v = pol ? in.fs.y[i] : in.fs.x[i];
+        const uint16_t ph = pol ? s.fr.nco_y[i] : s.fr.nco_x[i];
+        const std::complex<double> r =
+            std::complex<double>(v.re, v.im) * std::polar(1.0, -2 * kPi * ph / 65536.0);
+        const IQ expected{saturate(std::lround(r.real()), 12), saturate(std::lround(r.imag()), 12)};
+        const IQ seen = pol ? s.fr.y[i] : s.fr.x[i];
+        const int error = std::max(std::abs(expected.re - seen.re), std::abs(expected.im - seen.im));
+        worst_derotation_ = std::max(worst_derotation_, error);
+        if (error > kDerotateLsb) {
+          mismatch(cycle, words_, i, std::string("derotation of ") + (pol ? "y" : "x"), iq_text(expected),
+                   iq_text(seen));
+          return;
+        }
+      }
+  }
+
+  // the lane phases of a word differ by floor(f / 2^16) or one more, and lane 0
+  // follows the last lane of the word before with the step of that word
+  void check_continuity(const Snapshot& s, uint64_t cycle) {
+    const bool opposite = s.conj_x != s.conj_y;
+    const std::vector<uint16_t>& ph = (opposite && s.conj_x) ? s.fr.nco_y : s.fr.nco_x;
+    int low = 1 << 20, high = -(1 << 20);
+    for (int i = 1; i < syms_; i++) {
+      const int step = int16_t(uint16_t(ph[i] - ph[i - 1]));
+      low = std::min(low, step);
+      high = std::max(high, step);
+    }
+    const bool steady = high - low <= 1 || (high - low == 65535);
+    if (!steady) mismatch(cycle, words_, -1, "nco phase step inside a word", "steps within 1", std::to_string(high - low));
+    if (have_last_) {
+      const int step = int16_t(uint16_t(ph[0] - last_phase_));
+      if (step < last_low_ - 1 || step > last_high_ + 1)
+        mismatch(cycle, words_, 0, "nco phase step at the word boundary", std::to_string(last_low_),
+                 std::to_string(step));
+    }
+    last_phase_ = ph[syms_ - 1];
+    last_low_ = low;
+    last_high_ = high;
+    have_last_ = s.fr_en;
+  }
+
+  void check_nco(const Snapshot& s, uint64_t cycle) {
+    // words in flight pass unrotated once the enable falls
+    disabled_ = s.fr_en ? 0 : disabled_ + 1;
+    if (!s.fr_en) {
+      restart();
+      for (int i = 0; i < syms_ && disabled_ > 9; i++)
+        if (s.fr.nco_x[i] || s.fr.nco_y[i]) {
+          mismatch(cycle, words_, i, "nco phase while seq_fr_en is low", "0,0",
+                   std::to_string(s.fr.nco_x[i]) + "," + std::to_string(s.fr.nco_y[i]));
+          break;
+        }
+      return;
+    }
+    if (nco_reported_) return;
+    const bool opposite = s.conj_x != s.conj_y;
+    std::vector<uint32_t> phase;
+    int alive = 0;
+    for (int d = 0; d < kCandidates; d++) {
+      Candidate& c = candidates_[d];
+      if (!c.alive) continue;
+      const Past& then = history_[(cycle - d) % kHistory];
+      if (!then.enable) c.nco.reset();
+      c.nco.step(then.enable ? then.freq : 0, phase);
+      for (int i = 0; i < syms_ && c.alive; i++) {
+        uint16_t x = uint16_t(phase[i] >> 16), y = x;
+        if (opposite && s.conj_x) x = uint16_t(-x);
+        if (opposite && s.conj_y) y = uint16_t(-y);
+        if (x != s.fr.nco_x[i] || y != s.fr.nco_y[i]) {
+          c.alive = false;
+          if (c.matched >= best_matched_) {
+            best_matched_ = c.matched;
+            best_text_ = std::to_string(x) + "," + std::to_string(y) + " on lane " + std::to_string(i);
+            best_seen_ = std::to_string(s.fr.nco_x[i]) + "," + std::to_string(s.fr.nco_y[i]);
+          }
+        }
+      }
+      if (c.alive) {
+        c.matched++;
+        alive++;
+      }
+    }
+    if (alive && alive < kCandidates / 2)
+      for (int d = kCandidates - 1; d >= 0; d--)
+        if (candidates_[d].alive) found_delay_ = d;
+    if (!alive) {
+      mismatch(cycle, words_, -1, "nco phase, no alignment of fr_freq matches", best_text_, best_seen_);
+      nco_reported_ = true;
+    }
+  }
+
+  void check_lock(const Snapshot& s, uint64_t cycle) {
+    const bool opposite = s.conj_x != s.conj_y;
+    std::complex<double> pairs;
+    bool any = false;
+    for (int pol = 0; pol < 2; pol++)
+      for (int i = 0; i < syms_; i++) {
+        if (s.fr.tag[i] == TAG_TRAIN) have_pilot_[pol] = false;
+        if (s.fr.tag[i] != TAG_PILOT) continue;
+        const IQ v = pol ? s.fr.y[i] : s.fr.x[i];
+        const uint8_t ref = pol ? s.fr.ref_y[i] : s.fr.ref_x[i];
+        std::complex<double> z = std::complex<double>(v.re, v.im) *
+                                 std::complex<double>((ref & 1) ? -1 : 1, (ref & 2) ? 1 : -1);
+        if (opposite && (pol ? s.conj_y : s.conj_x)) z = std::conj(z);
+        if (have_pilot_[pol]) {
+          pairs += z * std::conj(last_pilot_[pol]);
+          any = true;
+        }
+        last_pilot_[pol] = z;
+        have_pilot_[pol] = true;
+      }
+    if (!any) return;
+    average_ += (pairs - average_) / 16.0;
+    const bool open = std::abs(average_.imag()) * 2 > average_.real();
+    unlocked_words_ = (s.fr_lock && open) ? unlocked_words_ + 1 : 0;
+    if (unlocked_words_ == 4 * kLockWords)
+      mismatch(cycle, words_, -1, "fr_lock high while the pilot pairs are more than 26.6 degrees apart",
+               "0", "1");
+  }
+
+  // training estimates of the superframes seen, lag 1 and the long lag, from
+  // the derotated words that the estimator itself sees
+  void accumulate_training(const Snapshot& s) {
+    const bool opposite = s.conj_x != s.conj_y;
+    const int lag = std::max(1, s.fr_config.long_lag);
+    if (s.fr.sof) {
+      for (int pol = 0; pol < 2; pol++) train_z_[pol].clear();
+      current_[0] = current_[1] = 0;
+      in_training_ = true;
+    }
+    bool any = false;
+    for (int pol = 0; pol < 2; pol++)
+      for (int i = 0; i < syms_; i++) {
+        if (s.fr.tag[i] != TAG_TRAIN) continue;
+        any = true;
+        const IQ v = pol ? s.fr.y[i] : s.fr.x[i];
+        const uint8_t ref = pol ? s.fr.ref_y[i] : s.fr.ref_x[i];
+        std::complex<double> z = std::complex<double>(v.re, v.im) *
+                                 std::complex<double>((ref & 1) ? -1 : 1, (ref & 2) ? 1 : -1);
+        if (opposite && (pol ? s.conj_y : s.conj_x)) z = std::conj(z);
+        std::vector<std::complex<double>>& h = train_z_[pol];
+        h.push_back(z);
+        const size_t n = h.size();
+        if (n > 1) current_[0] += h[n - 1] * std::conj(h[n - 2]);
+        if (int(n) > lag) current_[1] += h[n - 1] * std::conj(h[n - 1 - lag]);
+      }
+    if (in_training_ && !any) {
+      in_training_ = false;
+      estimates_.push_front({current_[0], current_[1]});
+      if (estimates_.size() > 15) estimates_.pop_back();
+    }
+  }
+
+  // every step of fr_freq is either a training estimate of the recent
+  // superframes or a pilot loop update below 2^22
+  void check_step(const Snapshot& s, uint64_t cycle) {
+    const int64_t step = int64_t(int32_t(uint32_t(s.fr_freq) - uint32_t(freq_was_)));
+    freq_was_ = s.fr_freq;
+    if (!step || !s.fr_en) return;
+    steps_++;
+    if (std::llabs(step) < (int64_t(1) << 22)) return;
+    const int average = std::max(1, s.fr_config.coarse_avg);
+    const int lag = std::max(1, s.fr_config.long_lag);
+    std::string text;
+    for (int skip = 0; skip < 3; skip++) {
+      std::complex<double> sum[2];
+      if (int(estimates_.size()) < skip + average) break;
+      for (int k = skip; k < skip + average; k++) {
+        sum[0] += estimates_[k][0];
+        sum[1] += estimates_[k][1];
+      }
+      const double coarse = std::arg(sum[0]) / (2 * kPi) * 4294967296.0;
+      const double fine = std::arg(sum[1]) / (2 * kPi) / lag * 4294967296.0;
+      if (std::fabs(step - coarse) < kEstimateTolerance || std::fabs(step - fine) < kEstimateTolerance / lag) {
+        estimate_steps_++;
+        return;
+      }
+      if (skip == 0) text = std::to_string(std::llround(coarse)) + " or " + std::to_string(std::llround(fine));
+    }
+    mismatch(cycle, words_, -1, "fr_freq step matches neither training estimate", text.empty() ? "none" : text,
+             std::to_string(step));
+  }
+
+  // 2e-4 turn per symbol in units of 2^-32
+  static constexpr double kEstimateTolerance = 858993.0;
+  std::vector<std::complex<double>> train_z_[2];
+  std::complex<double> current_[2];
+  bool in_training_ = false;
+  std::deque<std::array<std::complex<double>, 2>> estimates_;
+  int32_t freq_was_ = 0;
+  int64_t steps_ = 0, estimate_steps_ = 0;
+
+  std::vector<Candidate> candidates_;
+  std::vector<Past> history_;
+  int64_t words_ = 0;
+  int64_t best_matched_ = -1;
+  std::string best_text_ = "-", best_seen_ = "-";
+  bool nco_reported_ = false;
+  int disabled_ = 0;
+  int found_delay_ = -1;
+  int worst_derotation_ = 0;
+  bool have_last_ = false;
+  uint16_t last_phase_ = 0;
+  int last_low_ = 0, last_high_ = 0;
+  std::complex<double> last_pilot_[2];
+  bool have_pilot_[2] = {false, false};
+  std::complex<double> average_;
+  int unlocked_words_ = 0;
+};
+
+// carrier phase recovery
+
+struct CprEntry {
+  BackWord word;
+  int64_t enabled_words = 0;
+  std::vector<CprSymbol> symbols[2];
+};
+
+class CprCompare : public BackCompare {
+ public:
+  explicit CprCompare(int syms) : BackCompare("cpr", syms), model_(syms) {}
+
+  void sample(Vkb_rx* top, uint64_t cycle) override {
+    const Snapshot& s = snapshot(top, cycle, syms_);
+    if (!s.rst_n) {
+      model_.reset();
+      queue_.clear();
+      dd_queue_.clear();
+      synced_ = dd_synced_ = false;
+      return;
+    }
+    if (s.cpr_en && !enable_was_) model_.prime();
+    enable_was_ = s.cpr_en;
+
+    if (s.fr.valid) {
+      model_.configure(s.cpr_config);
+      CprEntry entry;
+      enabled_words_ = s.cpr_en ? enabled_words_ + 1 : 0;
+      entry.enabled_words = enabled_words_;
+      if (model_.step(s.fr, entry.word, entry.symbols)) {
+        queue_.push_back(entry);
+        dd_queue_.push_back(entry);
+        if (queue_.size() > 256) queue_.pop_front();
+        if (dd_queue_.size() > 256) dd_queue_.pop_front();
+      }
+    }
+    if (s.cpr.valid) check_output(s, cycle);
+    if (s.dd.valid) check_decisions(s, cycle);
+  }
+
+  std::string summary() const override {
+    char text[320];
+    std::snprintf(text, sizeof text,
+                  "cpr: %lld words, %lld mismatches, %lld decision words, %lld pilots, %lld above the bound, %lld pilot "
+                  "groups beyond 45 degrees, %lld quadrant changes of the design against the unwrap",
+                  (long long)checked_, (long long)mismatches_, (long long)dd_words_, (long long)pilots_,
+                  (long long)above_bound_, (long long)slipped_groups_, (long long)quadrant_changes_);
+    return text;
+  }
+
+ private:
+  // quarter turn k that takes the model symbol onto the design symbol, or -1
+  static int turn_of(IQ model, IQ design) {
+    for (int k = 0; k < 4; k++)
+      if (quarter_turn(model, k) == design) return k;
+    return -1;
+  }
+
+  bool word_matches(const CprEntry& e, const BackWord& w) const {
+    for (int i = 0; i < syms_; i++)
+      if (turn_of(e.symbols[0][i].pre_turn, w.x[i]) < 0 || turn_of(e.symbols[1][i].pre_turn, w.y[i]) < 0)
+        return false;
+    return true;
+  }
+
+  void check_output(const Snapshot& s, uint64_t cycle) {
+    words_++;
+    if (!synced_) {
+      size_t k = 0;
+      while (k < queue_.size() && !word_matches(queue_[k], s.cpr)) k++;
+      if (k == queue_.size()) {
+        if (!unmatched_reported_ && s.cpr_en)
+          mismatch(cycle, words_, -1, "no model word matches cpr_x up to a quarter turn", "-", iq_text(s.cpr.x[0]));
+        unmatched_reported_ = s.cpr_en;
+        return;
+      }
+      queue_.erase(queue_.begin(), queue_.begin() + k);
+      synced_ = true;
+    }
+    if (queue_.empty()) {
+      mismatch(cycle, words_, -1, "cpr_valid without a model word", "none", "word");
+      synced_ = false;
+      return;
+    }
+    CprEntry e = queue_.front();
+    queue_.pop_front();
+    checked_++;
+    if (!same_side(e.word, s.cpr)) {
+      mismatch(cycle, words_, -1, "side information", "fr word", "cpr word");
+      synced_ = false;
+      return;
+    }
+    for (int pol = 0; pol < 2; pol++)
+      for (int i = 0; i < syms_; i++) {
+        const IQ seen = pol ? s.cpr.y[i] : s.cpr.x[i];
+        const CprSymbol& m = e.symbols[pol][i];
+        const int k = turn_of(m.pre_turn, seen);
+        if (k < 0) {
+          mismatch(cycle, words_, i, std::string("symbol ") + (pol ? "y" : "x") + " up to a quarter turn",
+                   iq_text(m.pre_turn), iq_text(seen));
+          return;
+        }
+        settled_ = e.enabled_words > kAnchorWords && s.cpr_en;
+        const int offset = (k - m.quadrant) & 3;
+        if (e.enabled_words > 1 && offset != last_offset_[pol] && quadrant_changes_++ < kPrintLimit) {
+          char text[160];
+          std::snprintf(text, sizeof text, "design quadrant against the unwrap goes from %d to %d on %s, unwrap quadrant %d, n %d",
+                        last_offset_[pol], offset, pol ? "y" : "x", m.quadrant, m.n);
+          std::printf("compare cpr clk %llu word %lld lane %d: %s\n", (unsigned long long)cycle, (long long)words_, i, text);
+        }
+        last_offset_[pol] = offset;
+      }
+    check_pilots(s, cycle);
+  }
+
+  void check_pilots(const Snapshot& s, uint64_t cycle) {
+    if (s.cpr.sof && frame_pilots_) {
+      if (frames_logged_++ < kFrameLog) {
+        char text[160];
+        std::snprintf(text, sizeof text,
+                      "superframe of %d pilots, %d beyond 45 degrees, mean error %.1f degrees on x and %.1f on y, lock %d",
+                      frame_pilots_, frame_wrong_, frame_angle_[0] / frame_pilots_ * 360 / kPi,
+                      frame_angle_[1] / frame_pilots_ * 360 / kPi, s.cpr_lock);
+        std::printf("compare cpr clk %llu: %s\n", (unsigned long long)cycle, text);
+      }
+      frame_pilots_ = frame_wrong_ = 0;
+      frame_angle_[0] = frame_angle_[1] = 0;
+    }
+    const int group = std::max(1, s.cpr_config.slip_m);
+    for (int pol = 0; pol < 2; pol++)
+      for (int i = 0; i < syms_; i++) {
+        if (s.cpr.tag[i] != TAG_PILOT) continue;
+        const IQ v = pol ? s.cpr.y[i] : s.cpr.x[i];
+        const uint8_t ref = pol ? s.cpr.ref_y[i] : s.cpr.ref_x[i];
+        const double angle = known_angle(v, ref);
+        pilots_++;
+        frame_pilots_++;
+        frame_wrong_ += std::fabs(angle) > kPi / 4;
+        frame_angle_[pol] += std::fabs(angle);
+        if (std::fabs(angle) * 32768 / kPi > s.cpr_config.pherr_bound) above_bound_++;
+        group_sum_[pol] += std::polar(1.0, angle);
+        if (++group_count_[pol] < group) continue;
+        const double mean = std::arg(group_sum_[pol]);
+        if (settled_ && std::fabs(mean) > kPi / 4) {
+          slipped_groups_++;
+          char e[40], d[40];
+          std::snprintf(e, sizeof e, "within 45.0");
+          std::snprintf(d, sizeof d, "%.1f", mean * 180 / kPi);
+          mismatch(cycle, words_, i, std::string("mean pilot phase error ") + (pol ? "y" : "x") + " in degrees", e, d);
+        }
+        group_sum_[pol] = 0;
+        group_count_[pol] = 0;
+      }
+  }
+
+  void check_decisions(const Snapshot& s, uint64_t cycle) {
+    dd_words_++;
+    auto expected_of = [&](const CprEntry& e, int pol, int i) {
+      const CprSymbol& m = e.symbols[pol][i];
+      const bool known = e.word.tag[i] != TAG_PAYLOAD;
+      const IQ d = model_.decision(m.pre_turn, known);
+      const int angles = std::max(1, s.cpr_config.angles);
+      const int theta = int(std::lround(8192.0 * m.n / angles)) + (pol ? e.word.nco_y[i] : e.word.nco_x[i]);
+      const std::complex<double> r = std::complex<double>(d.re, d.im) * std::polar(1.0, 2 * kPi * (theta & 65535) / 65536.0);
+      return IQ{int(std::lround(r.real())), int(std::lround(r.imag()))};
+    };
+    auto close = [&](const CprEntry& e, int pol, int i, const IQ& seen) {
+      const IQ x = expected_of(e, pol, i);
+      return std::abs(x.re - seen.re) <= kDecisionLsb && std::abs(x.im - seen.im) <= kDecisionLsb;
+    };
+    if (!dd_synced_) {
+      size_t k = 0;
+      for (; k < dd_queue_.size(); k++) {
+        bool all = true;
+        for (int i = 0; i < syms_ && all; i++) all = close(dd_queue_[k], 0, i, s.dd.x[i]) && close(dd_queue_[k], 1, i, s.dd.y[i]);
+        if (all) break;
+      }
+      if (k == dd_queue_.size()) {
+        if (synced_ && ++dd_unmatched_ == 512)
+          mismatch(cycle, dd_words_, -1, "no model word matches cpr_dd within " + std::to_string(kDecisionLsb) + " LSB",
+                   "-", iq_text(s.dd.x[0]));
+        return;
+      }
+      dd_queue_.erase(dd_queue_.begin(), dd_queue_.begin() + k);
+      dd_synced_ = true;
+    }
+    if (dd_queue_.empty()) {
+      dd_synced_ = false;
+      return;
+    }
+    CprEntry e = dd_queue_.front();
+    dd_queue_.pop_front();
+    checked_++;
+    for (int pol = 0; pol < 2; pol++)
+      for (int i = 0; i < syms_; i++) {
+        const IQ seen = pol ? s.dd.y[i] : s.dd.x[i];
+        if (!close(e, pol, i, seen)) {
+          mismatch(cycle, dd_words_, i, std::string("decision ") + (pol ? "y" : "x"), iq_text(expected_of(e, pol, i)),
+                   iq_text(seen));
+          return;
+        }
+      }
+  }
+
+  CarrierPhase model_;
+  std::deque<CprEntry> queue_;
+  std::deque<CprEntry> dd_queue_;
+  bool synced_ = false, dd_synced_ = false;
+  bool unmatched_reported_ = false;
+  int dd_unmatched_ = 0;
+  int64_t enabled_words_ = 0;
+  bool settled_ = false;
+  int frame_pilots_ = 0, frame_wrong_ = 0, frames_logged_ = 0;
+  double frame_angle_[2] = {0, 0};
+  bool enable_was_ = false;
+  int64_t words_ = 0, dd_words_ = 0;
+  int64_t pilots_ = 0, above_bound_ = 0, slipped_groups_ = 0, quadrant_changes_ = 0;
+  int last_offset_[2] = {0, 0};
+  std::complex<double> group_sum_[2];
+  int group_count_[2] = {0, 0};
+};
+
+// demapper
+
+class DmCompare : public BackCompare {
+ public:
+  explicit DmCompare(int syms) : BackCompare("dm", syms), noise_(syms) {
+    for (int d = 0; d < kSnrDelays; d++) models_.push_back(Instance{Demapper(syms), {}, true});
+    snr_.assign(kSnrDelays + 1, 0);
+    past_.resize(4);
+  }
+
+  void sample(Vkb_rx* top, uint64_t cycle) override {
+    const Snapshot& s = snapshot(top, cycle, syms_);
+    for (int d = kSnrDelays; d > 0; d--) snr_[d] = snr_[d - 1];
+    snr_[0] = s.dm_snr;
+    past_[cycle % 4] = s.cpr;
+    if (!s.rst_n) {
+      for (auto& m : models_) {
+        m.demapper.reset();
+        m.expected.clear();
+        m.alive = true;
+      }
+      have_format_ = false;
+      for (auto& w : past_) w.valid = false;
+      return;
+    }
+
+    if (s.cpr.valid) {
+      if (!have_format_ || s.cpr.epoch != epoch_) format_ = s.format;
+      have_format_ = true;
+      epoch_ = s.cpr.epoch;
+      for (int d = 0; d < kSnrDelays; d++) {
+        Instance& m = models_[d];
+        m.demapper.configure(DmConfig{format_});
+        m.demapper.step(s.cpr, s.dm_en, snr_[d], m.expected);
+        if (m.expected.size() > 32) {
+          if (d == 1) mismatch(cycle, llr_words_, -1, "llr word expected but none left", "word", "none");
+          m.expected.clear();
+        }
+      }
+      noise_.noise_update(s.cpr);
+    }
+    if (s.llr_valid) check_word(s, cycle);
+    check_pilots(s, cycle);
+    check_noise(s, cycle);
+  }
+
+  std::string summary() const override {
+    std::string delays;
+    for (int d = 0; d < kSnrDelays; d++)
+      if (models_[d].alive) delays += std::to_string(d) + " ";
+    char text[260];
+    std::snprintf(text, sizeof text,
+                  "dm: %lld llr words, %lld mismatches, llrs match with dm_snr taken %sclocks before the word, pilot "
+                  "bits %lld with %lld errors (%.2f %%)",
+                  (long long)checked_, (long long)mismatches_, delays.empty() ? "at no delay, " : delays.c_str(),
+                  (long long)pilot_bits_, (long long)pilot_errs_,
+                  pilot_bits_ ? 100.0 * pilot_errs_ / pilot_bits_ : 0.0);
+    return text;
+  }
+
+ private:
+  static const int kSnrDelays = 3;
+  struct Instance {
+    Demapper demapper;
+    std::vector<LlrWord> expected;
+    bool alive;
+  };
+
+  void check_word(const Snapshot& s, uint64_t cycle) {
+    llr_words_++;
+    checked_++;
+    int matching = 0;
+    std::string first_text, first_seen;
+    int first_lane = -1;
+    for (int d = 0; d < kSnrDelays; d++) {
+      Instance& m = models_[d];
+      if (m.expected.empty()) {
+        m.alive = false;
+        if (d == 1) first_text = "no word", first_seen = "word";
+        continue;
+      }
+      LlrWord w = m.expected.front();
+      m.expected.erase(m.expected.begin());
+      bool same = w.sof == s.llr_sof;
+      int lane = same ? -1 : 0;
+      for (int i = 0; i < 12 * syms_ && same; i++)
+        if (w.llr[i] != s.llr[i]) {
+          same = false;
+          lane = i;
+        }
+      if (same) {
+        if (m.alive) matching++;
+      } else {
+        m.alive = false;
+        if (d == 1) {
+          first_lane = lane;
+          first_text = lane < 0 ? "sof " + std::to_string(w.sof) : std::to_string(w.llr[lane]);
+          first_seen = lane < 0 ? "sof " + std::to_string(s.llr_sof) : std::to_string(s.llr[lane]);
+        }
+      }
+    }
+    if (!matching) {
+      mismatch(cycle, llr_words_, first_lane, "llr word (lane is the llr index)", first_text, first_seen);
+      for (auto& m : models_) m.alive = true;
+    }
+  }
+
+  void check_pilots(const Snapshot& s, uint64_t cycle) {
+    int bits = 0, errors = 0;
+    Demapper::pilot_bits(past_[(cycle + 2) % 4], bits, errors);
+    if (bits != s.pilot_bits || errors != s.pilot_errs) {
+      mismatch(cycle, llr_words_, -1, "pilot bits and errors two clocks after the word",
+               std::to_string(bits) + "," + std::to_string(errors),
+               std::to_string(s.pilot_bits) + "," + std::to_string(s.pilot_errs));
+    }
+    pilot_bits_ += s.pilot_bits;
+    pilot_errs_ += s.pilot_errs;
+    frame_bits_ += s.pilot_bits;
+    frame_errs_ += s.pilot_errs;
+    if (s.cpr.valid && s.cpr.sof) {
+      if (frame_bits_ && frame_lines_++ < kFrameLog)
+        std::printf("compare dm clk %llu: superframe of %d pilot bits, %d wrong, dm_snr %u (Es/N0 %.1f dB)\n",
+                    (unsigned long long)cycle, frame_bits_, frame_errs_, s.dm_snr,
+                    10 * std::log10(65536.0 / std::max(1u, s.dm_snr)));
+      frame_bits_ = frame_errs_ = 0;
+    }
+  }
+
+  void check_noise(const Snapshot& s, uint64_t cycle) {
+    if (!s.cpr.valid) return;
+    if (++noise_words_ % 1024) return;
+    const double model = noise_.noise();
+    if (std::fabs(model - s.dm_snr) > std::max(16.0, 0.05 * model))
+      mismatch(cycle, llr_words_, -1, "dm_snr", std::to_string(noise_.noise()), std::to_string(s.dm_snr));
+  }
+
+  std::vector<Instance> models_;
+  Demapper noise_;
+  std::vector<uint32_t> snr_;
+  std::vector<BackWord> past_;
+  bool have_format_ = false;
+  int format_ = 0;
+  int epoch_ = 0;
+  int64_t llr_words_ = 0;
+  int64_t pilot_bits_ = 0, pilot_errs_ = 0;
+  int64_t noise_words_ = 0;
+  int frame_bits_ = 0, frame_errs_ = 0, frame_lines_ = 0;
+};
+
+}  // namespace
+
+void add_back_compares(CompareList& list, int syms) {
+  list.emplace_back(new FsCompare(syms));
+  list.emplace_back(new FrCompare(syms));
+  list.emplace_back(new CprCompare(syms));
+  list.emplace_back(new DmCompare(syms));
+}
+
+}  // namespace kb
