@@ -351,6 +351,135 @@ Internal properties
      - No LOSS or SLIP cause, no burst of errors in a superframe
      - The error against its bound
 
+Back-end unit comparison
+------------------------
+
+The back-end units (``kb_fs``, ``kb_fr``, ``kb_cpr`` and ``kb_dm``) each have a
+transaction-level model in ``dv/model/rx_back.cpp``, configured by the unit's
+register fields and called once per clock word at the unit boundary. The
+NCO, the phase search with its unwrap and derotation, the demapper and the
+packer are bit-exact. The correlator, the training estimates, the pilot loop
+and the anchor are in double precision.
+
+``kb_rx_probe_back`` is bound into ``kb_rx`` and makes the boundary wires of
+the four units readable from the testbench. With ``+compare`` every unit's
+model is fed the inputs and the active configuration that the probe sees, and
+its outputs are compared with the design's, open loop. A mismatch message
+names the unit, the clock, the word, the lane and both values, and any
+mismatch fails the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Unit
+     - Compared
+     - Rule
+   * - fs
+     - Every output word (symbols, tags, known values, ``fs_sof``) from the
+       first ``fs_valid`` word, and swap and conjugation when the lock is taken
+     - Exact. ``fs_lock`` must follow the model's lock within 32 valid words.
+   * - fs
+     - ``fs_train_word``
+     - High exactly two clocks before each ``fs_sof`` word while locked
+   * - fr
+     - ``fr_nco_x`` and ``fr_nco_y``
+     - Exact against an NCO fed with ``fr_freq`` 8 clocks earlier. The
+       alignment is searched from 0 to 27 clocks, and 8 is the one found.
+   * - fr
+     - Lane phases of every word
+     - Each lane step is ``floor(f / 2^16)`` or one more, and lane 0 follows
+       the last lane of the previous word by the step of that word.
+   * - fr
+     - ``fr_x``, ``fr_y`` and the side information
+     - Within 2 LSB of the ``fs`` word 9 clocks earlier rotated exactly by the
+       reported phase. Tags, known values and ``fr_sof`` are exact.
+   * - fr
+     - Every step of ``fr_freq`` of 2^22 or more
+     - Within 2e-4 turn per symbol (divided by L for the long lag) of the
+       lag-1 or lag-L estimate that the model forms from the derotated
+       training of the last ``cfg_coarse_avg`` superframes
+   * - fr
+     - ``fr_lock``
+     - Not high for more than 128 words while the averaged pilot pair angle
+       is above 26.6 degrees
+   * - cpr
+     - ``cpr_x``, ``cpr_y`` and the side information
+     - Exact up to a quarter turn against the search, unwrap and derotation
+       model. Side information exact.
+   * - cpr
+     - ``cpr_dd_x``, ``cpr_dd_y``
+     - Within 3 LSB of the model decision turned back by the search angle and
+       the NCO phase, which is agreement of every decision
+   * - cpr
+     - Pilot phase error of the output
+     - The mean of every ``cfg_slip_m`` pilots of a polarization within 45
+       degrees, for words that entered at least 16 words after
+       ``seq_cpr_en`` rose
+   * - dm
+     - ``llr_data`` and ``llr_sof``
+     - Exact against the demapper and packer fed with ``dm_snr`` of the clock
+       before the word
+   * - dm
+     - ``dm_pilot_bits``, ``dm_pilot_errs``
+     - Exact against the word two clocks earlier
+   * - dm
+     - ``dm_snr``
+     - Within 5 % or 16 LSB of the model estimate, every 1,024 words
+
+The comparison does not yet check the decision return path (``fs_dd_x``), the pilot loop update bit by bit, ``cpr_lock``, the slip
+pulses or the slip correction. The probe leaves out the slip and phase error
+outputs of ``kb_cpr`` because their names are being changed.
+
+The unit chapters leave the following open, and the comparison assumes:
+
+- Lane i of a symbol bus is ``[24i +: 24]`` as ``{im, re}``, a tag or known
+  value is ``[2i +: 2]`` and an NCO phase ``[16i +: 16]``. The exact match of
+  every word confirms this.
+- Conjugation in ``kb_fs`` saturates an imaginary part of -2048 to 2047.
+- ``fr_nco_x`` follows ``fr_freq`` by the 8 clocks of the loop delay
+  (offsets, lane phases, phasor and derotation).
+- A part of 0 counts as positive in ``dm_pilot_errs``.
+- The demapper gain is 65535 when N is 0, and a flush with nothing held
+  gives no word.
+
+The models are also chained behind an ideal front end (the transmitted
+symbols at one sample per symbol with AWGN, an offset of 0.01 turn per
+symbol and phase noise of 5.1e-5 rad^2 per symbol) and checked against a
+double-precision NumPy receiver on the same symbols (frequency from the
+training, 64-angle search, anchoring on four pilots) and against theory.
+``python3 dv/py/check_back.py`` runs 40 superframes of 64 words per format
+with 32 test angles and a 32-symbol window, in about 20 seconds. The model
+must be within 0.2 dB of the NumPy receiver, the fixed-point target.
+
+.. list-table:: Back-end chain at the theoretical BER 1e-2 point, seed 1
+   :header-rows: 1
+
+   * - Format
+     - Es/N0 (dB)
+     - Model BER
+     - Model gap to theory (dB)
+     - NumPy BER
+     - NumPy gap (dB)
+   * - DP-QPSK
+     - 7.33
+     - 1.15e-2
+     - 0.19
+     - 1.09e-2
+     - 0.12
+   * - DP-16QAM
+     - 13.90
+     - 1.13e-2
+     - 0.19
+     - 1.12e-2
+     - 0.18
+   * - DP-64QAM
+     - 19.74
+     - 1.19e-2
+     - 0.30
+     - 1.16e-2
+     - 0.25
+
 Cover points
 ------------
 

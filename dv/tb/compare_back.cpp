@@ -74,6 +74,7 @@ struct Snapshot {
   bool eq_valid = false;
   std::vector<IQ> eq_x, eq_y;
   BackWord fs, fr, cpr, dd;
+  bool train_word = false;
   bool fs_lock = false, swap = false, conj_x = false, conj_y = false;
   bool fr_lock = false, cpr_lock = false;
   int32_t fr_freq = 0;
@@ -128,6 +129,7 @@ const Snapshot& snapshot(Vkb_rx* top, uint64_t cycle, int syms) {
     read_lanes(PROBE(top, fs_ref_y), syms, 2, s.fs.ref_y);
   }
   s.fs_lock = PROBE(top, fs_lock);
+  s.train_word = PROBE(top, fs_train_word);
   s.swap = PROBE(top, fs_swap);
   s.conj_x = PROBE(top, fs_conj_x);
   s.conj_y = PROBE(top, fs_conj_y);
@@ -235,6 +237,7 @@ class FsCompare : public BackCompare {
       check_lock(s, cycle);
     }
     if (s.fs.valid) check_word(s, cycle);
+    check_train_word(s, cycle);
   }
 
   std::string summary() const override {
@@ -300,6 +303,17 @@ class FsCompare : public BackCompare {
                std::to_string(model_lock), std::to_string(s.fs_lock));
   }
 
+  // the pulse leads the first word of a superframe by two clocks
+  void check_train_word(const Snapshot& s, uint64_t cycle) {
+    const bool start = s.fs.valid && s.fs.sof;
+    if (pulse_[cycle % 2] != start && pulse_valid_ >= 2) {
+      mismatch(cycle, out_words_, -1, "fs_train_word two clocks before fs_sof", std::to_string(start),
+               std::to_string(pulse_[cycle % 2]));
+    }
+    pulse_[cycle % 2] = s.train_word;
+    pulse_valid_ = s.fs_lock ? pulse_valid_ + 1 : 0;
+  }
+
   void check_word(const Snapshot& s, uint64_t cycle) {
     if (!synced_) {
       while (!queue_.empty() && (queue_.front().x != s.fs.x || queue_.front().y != s.fs.y)) queue_.pop_front();
@@ -355,6 +369,8 @@ class FsCompare : public BackCompare {
   bool design_was_ = false;
   int differ_ = 0;
   int flags_was_ = -1;
+  bool pulse_[2] = {false, false};
+  int pulse_valid_ = 0;
   double m2_ = 0, m4_ = 0;
   int64_t count_ = 0;
   int moment_lines_ = 0;
