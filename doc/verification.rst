@@ -365,8 +365,8 @@ and the anchor are in double precision.
 the four units readable from the testbench. With ``+compare`` every unit's
 model is fed the inputs and the active configuration that the probe sees, and
 its outputs are compared with the design's, open loop. A mismatch message
-names the unit, the clock, the word, the lane and both values, and any
-mismatch fails the test.
+names the unit, the clock, the word, the lane and both values. Any mismatch
+fails the test, and so does a unit that saw no word to compare.
 
 .. list-table::
    :header-rows: 1

@@ -185,7 +185,8 @@ class BackCompare : public UnitCompare {
   BackCompare(const char* name, int syms) : name_(name), syms_(syms) {}
   const char* unit() const override { return name_; }
   int64_t checked() const override { return checked_; }
-  int64_t mismatches() const override { return mismatches_; }
+  // a unit that never saw a word has not been checked, so it fails
+  int64_t mismatches() const override { return mismatches_ + (checked_ == 0); }
 
  protected:
   void mismatch(uint64_t cycle, int64_t word, int lane, const std::string& what, const std::string& expected,
