@@ -443,6 +443,41 @@ The unit chapters leave the following open, and the comparison assumes:
 - The demapper gain is 65535 when N is 0, and a flush with nothing held
   gives no word.
 
+.. list-table:: Comparison on the 14 dB link of ``reset_core`` (seed 1, small build), up to the first loss
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Unit
+     - Words compared
+     - Result
+   * - fs
+     - 882
+     - Every word, tag and known value exact. The lock, swap and conjugation
+       agree. The equalizer output reaches ``kb_fs`` at Es/N0 9.0 to 9.8 dB
+       by its moments, against 14 dB in the channel, and its power falls
+       from 0.83 to 0.44 in the three superframes after the DD switch.
+   * - fr
+     - 885
+     - NCO phases exact and continuous, derotation within 1 LSB. The first
+       coarse step of ``fr_freq`` is 149,707,008 where the lag-1 estimate of
+       the training is 169,240,624 (the offset is 174,762,667). The lag-16
+       step then agrees with the model, and the pilot loop holds ``fr_freq``
+       within 0.1 % of the offset with a mean pilot pair angle below 2.5
+       degrees per superframe.
+   * - cpr
+     - 1,740 and 870 decision words
+     - Every symbol exact up to a quarter turn, every decision agrees, and
+       no group of four pilots is off by more than 45 degrees. ``cpr_lock``
+       falls at clock 6,621 although the known-symbol blocks that leave the
+       slip buffer about 72 clocks later have mean errors of 11 to 19
+       degrees, within the bound of 22.5 degrees.
+   * - dm
+     - 83 LLR words
+     - Every LLR word exact. Of 3,368 pilot bits 558 are wrong. The two
+       superframes before the phase anchor applied hold 407 of them, the
+       next four superframes 1, 1, 4 and 3 in 496 each, and the rest come
+       after the sequencer restarts at clock 6,634.
+
 The models are also chained behind an ideal front end (the transmitted
 symbols at one sample per symbol with AWGN, an offset of 0.01 turn per
 symbol and phase noise of 5.1e-5 rad^2 per symbol) and checked against a

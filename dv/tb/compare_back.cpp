@@ -573,7 +573,14 @@ class FrCompare : public BackCompare {
         last_pilot_[pol] = z;
         have_pilot_[pol] = true;
       }
+    if (s.fr.sof && std::abs(frame_pairs_) > 0) {
+      if (frame_lines_++ < kFrameLog)
+        std::printf("compare fr clk %llu: superframe pilot pair angle %.2f degrees, fr_freq %d, fr_lock %d\n",
+                    (unsigned long long)cycle, std::arg(frame_pairs_) * 180 / kPi, s.fr_freq, s.fr_lock);
+      frame_pairs_ = 0;
+    }
     if (!any) return;
+    frame_pairs_ += pairs;
     average_ += (pairs - average_) / 16.0;
     const bool open = std::abs(average_.imag()) * 2 > average_.real();
     unlocked_words_ = (s.fr_lock && open) ? unlocked_words_ + 1 : 0;
@@ -669,6 +676,8 @@ class FrCompare : public BackCompare {
   std::complex<double> last_pilot_[2];
   bool have_pilot_[2] = {false, false};
   std::complex<double> average_;
+  std::complex<double> frame_pairs_;
+  int frame_lines_ = 0;
   int unlocked_words_ = 0;
 };
 
