@@ -400,6 +400,11 @@ fails the test, and so does a unit that saw no word to compare.
        lag-1 or lag-L estimate that the model forms from the derotated
        training of the last ``cfg_coarse_avg`` superframes
    * - fr
+     - Every step of ``fr_freq`` below 2^22
+     - Exact against the next pilot loop update whose step is not zero,
+       formed from the pilot pairs of the ``fr_x`` and ``fr_y`` words. The
+       loop starts on one of the last 16 updates before its first step.
+   * - fr
      - ``fr_lock``
      - Not high for more than 128 words while the averaged pilot pair angle
        is above 26.6 degrees
@@ -427,8 +432,8 @@ fails the test, and so does a unit that saw no word to compare.
      - ``dm_snr``
      - Within 5 % or 16 LSB of the model estimate, every 1,024 words
 
-The comparison does not yet check the decision return path (``fs_dd_x``), the pilot loop update bit by bit, ``cpr_lock``, the slip
-pulses or the slip correction. The probe leaves out the slip and phase error
+The comparison does not yet check the decision return path (``fs_dd_x``),
+``fr_lock`` exactly, ``cpr_lock``, the slip pulses or the slip correction. The probe leaves out the slip and phase error
 outputs of ``kb_cpr`` because their names are being changed.
 
 The unit chapters leave the following open, and the comparison assumes:
@@ -461,7 +466,8 @@ The unit chapters leave the following open, and the comparison assumes:
      - NCO phases exact and continuous, derotation within 1 LSB. The first
        coarse step of ``fr_freq`` is 149,707,008 where the lag-1 estimate of
        the training is 169,240,624 (the offset is 174,762,667). The lag-16
-       step then agrees with the model, and the pilot loop holds ``fr_freq``
+       step then agrees with the model, all 684 pilot loop updates are
+       exact, and the loop holds ``fr_freq``
        within 0.1 % of the offset with a mean pilot pair angle below 2.5
        degrees per superframe.
    * - cpr

@@ -419,6 +419,7 @@ class FrCompare : public BackCompare {
     check_nco(s, cycle);
     check_lock(s, cycle);
     accumulate_training(s);
+    loop_word(s);
     checked_++;
   }
 
@@ -428,9 +429,10 @@ class FrCompare : public BackCompare {
     std::snprintf(text, sizeof text,
                   "fr: %lld words, %lld mismatches, nco matches with fr_freq taken %d clocks before fr_valid, largest "
                   "derotation error %d LSB, mean pilot pair angle %.2f degrees, %lld fr_freq steps of which %lld "
-                  "training estimates",
+                  "training estimates and %lld pilot loop updates",
                   (long long)checked_, (long long)mismatches_, delay, worst_derotation_,
-                  std::arg(average_) * 180 / kPi, (long long)steps_, (long long)estimate_steps_);
+                  std::arg(average_) * 180 / kPi, (long long)steps_, (long long)estimate_steps_,
+                  (long long)loop_steps_);
     return text;
   }
 
@@ -629,7 +631,12 @@ class FrCompare : public BackCompare {
     freq_was_ = s.fr_freq;
     if (!step || !s.fr_en) return;
     steps_++;
-    if (std::llabs(step) < (int64_t(1) << 22)) return;
+    if (std::llabs(step) < (int64_t(1) << 22)) {
+      check_loop_step(s, cycle, step);
+      return;
+    }
+    proportional_ = 0;
+    loop_started_ = false;
     const int average = std::max(1, s.fr_config.coarse_avg);
     const int lag = std::max(1, s.fr_config.long_lag);
     std::string text;
@@ -651,6 +658,70 @@ class FrCompare : public BackCompare {
     mismatch(cycle, words_, -1, "fr_freq step matches neither training estimate", text.empty() ? "none" : text,
              std::to_string(step));
   }
+
+  // pilot pairs of a word, exact, summed into the loop error
+  void loop_word(const Snapshot& s) {
+    const bool opposite = s.conj_x != s.conj_y;
+    int64_t err = 0;
+    bool any = false;
+    for (int pol = 0; pol < 2; pol++)
+      for (int i = 0; i < syms_; i++) {
+        if (s.fr.tag[i] == TAG_TRAIN) loop_have_[pol] = false;
+        if (s.fr.tag[i] != TAG_PILOT) continue;
+        const IQ v = pol ? s.fr.y[i] : s.fr.x[i];
+        const uint8_t ref = pol ? s.fr.ref_y[i] : s.fr.ref_x[i];
+        const int a = (ref & 1) ? -1 : 1;
+        const int b = (ref & 2) ? -1 : 1;
+        const IQ z{a * v.re + b * v.im, a * v.im - b * v.re};
+        if (loop_have_[pol]) {
+          int64_t pair = round_shift(int64_t(z.im) * loop_prev_[pol].re - int64_t(z.re) * loop_prev_[pol].im, 4);
+          err += (opposite && (pol ? s.conj_y : s.conj_x)) ? -pair : pair;
+          any = true;
+        }
+        loop_prev_[pol] = z;
+        loop_have_[pol] = true;
+      }
+    if (any) updates_.push_back(err);
+    if (updates_.size() > 64) updates_.pop_front();
+  }
+
+  // a small step of fr_freq is the next pilot loop update whose step is not zero
+  void check_loop_step(const Snapshot& s, uint64_t cycle, int64_t step) {
+    const int kp = s.fr_config.fine_kp, ki = s.fr_config.fine_ki;
+    auto predicted = [&](int64_t err, int64_t previous) {
+      return ((err * 256) >> ki) + ((err * 256) >> kp) - previous;
+    };
+    // the loop starts on one of the latest updates, because the first pilots
+    // after the estimate reach it in flight
+    const size_t first = loop_started_ ? 0 : (updates_.size() > 16 ? updates_.size() - 16 : 0);
+    const size_t last = loop_started_ ? std::min<size_t>(1, updates_.size()) : updates_.size();
+    for (size_t skip = first; skip < last; skip++) {
+      int64_t previous = proportional_;
+      for (size_t k = skip; k < updates_.size(); k++) {
+        const int64_t value = predicted(updates_[k], previous);
+        previous = (updates_[k] * 256) >> kp;
+        if (!value) continue;
+        if (value != step) break;
+        proportional_ = previous;
+        updates_.erase(updates_.begin(), updates_.begin() + k + 1);
+        loop_started_ = true;
+        loop_steps_++;
+        return;
+      }
+    }
+    const std::string expected =
+        updates_.empty() ? "no update" : std::to_string(predicted(updates_.front(), proportional_));
+    mismatch(cycle, words_, -1, "pilot loop step of fr_freq", expected, std::to_string(step));
+    updates_.clear();
+    loop_started_ = false;
+  }
+
+  std::deque<int64_t> updates_;
+  IQ loop_prev_[2];
+  bool loop_have_[2] = {false, false};
+  int64_t proportional_ = 0;
+  bool loop_started_ = false;
+  int64_t loop_steps_ = 0;
 
   // 2e-4 turn per symbol in units of 2^-32
   static constexpr double kEstimateTolerance = 858993.0;
