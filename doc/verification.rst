@@ -351,6 +351,176 @@ Internal properties
      - No LOSS or SLIP cause, no burst of errors in a superframe
      - The error against its bound
 
+Back-end unit comparison
+------------------------
+
+The back-end units (``kb_fs``, ``kb_fr``, ``kb_cpr`` and ``kb_dm``) each have a
+transaction-level model in ``dv/model/rx_back.cpp``, configured by the unit's
+register fields and called once per clock word at the unit boundary. The
+NCO, the phase search with its unwrap and derotation, the demapper and the
+packer are bit-exact. The correlator, the training estimates, the pilot loop
+and the anchor are in double precision.
+
+``kb_rx_probe_back`` is bound into ``kb_rx`` and makes the boundary wires of
+the four units readable from the testbench. With ``+compare`` every unit's
+model is fed the inputs and the active configuration that the probe sees, and
+its outputs are compared with the design's, open loop. A mismatch message
+names the unit, the clock, the word, the lane and both values. Any mismatch
+fails the test, and so does a unit that saw no word to compare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Unit
+     - Compared
+     - Rule
+   * - fs
+     - Every output word (symbols, tags, known values, ``fs_sof``) from the
+       first ``fs_valid`` word, and swap and conjugation when the lock is taken
+     - Exact. ``fs_lock`` must follow the model's lock within 32 valid words.
+   * - fs
+     - ``fs_train_word``
+     - High exactly two clocks before each ``fs_sof`` word while locked
+   * - fr
+     - ``fr_nco_x`` and ``fr_nco_y``
+     - Exact against an NCO fed with ``fr_freq`` 8 clocks earlier. The
+       alignment is searched from 0 to 27 clocks, and 8 is the one found.
+   * - fr
+     - Lane phases of every word
+     - Each lane step is ``floor(f / 2^16)`` or one more, and lane 0 follows
+       the last lane of the previous word by the step of that word.
+   * - fr
+     - ``fr_x``, ``fr_y`` and the side information
+     - Within 2 LSB of the ``fs`` word 9 clocks earlier rotated exactly by the
+       reported phase. Tags, known values and ``fr_sof`` are exact.
+   * - fr
+     - Every step of ``fr_freq`` of 2^22 or more
+     - Within 2e-4 turn per symbol (divided by L for the long lag) of the
+       lag-1 or lag-L estimate that the model forms from the derotated
+       training of the last ``cfg_coarse_avg`` superframes
+   * - fr
+     - Every step of ``fr_freq`` below 2^22
+     - Exact against the next pilot loop update whose step is not zero,
+       formed from the pilot pairs of the ``fr_x`` and ``fr_y`` words. The
+       loop starts on one of the last 16 updates before its first step.
+   * - fr
+     - ``fr_lock``
+     - Not high for more than 128 words while the averaged pilot pair angle
+       is above 26.6 degrees
+   * - cpr
+     - ``cpr_x``, ``cpr_y`` and the side information
+     - Exact up to a quarter turn against the search, unwrap and derotation
+       model. Side information exact.
+   * - cpr
+     - ``cpr_dd_x``, ``cpr_dd_y``
+     - Within 3 LSB of the model decision turned back by the search angle and
+       the NCO phase, which is agreement of every decision
+   * - cpr
+     - Pilot phase error of the output
+     - The mean of every ``cfg_slip_m`` pilots of a polarization within 45
+       degrees, for words that entered at least 16 words after
+       ``seq_cpr_en`` rose
+   * - dm
+     - ``llr_data`` and ``llr_sof``
+     - Exact against the demapper and packer fed with ``dm_snr`` of the clock
+       before the word
+   * - dm
+     - ``dm_pilot_bits``, ``dm_pilot_errs``
+     - Exact against the word two clocks earlier
+   * - dm
+     - ``dm_snr``
+     - Within 5 % or 16 LSB of the model estimate, every 1,024 words
+
+The comparison does not yet check the decision return path (``fs_dd_x``),
+``fr_lock`` exactly, ``cpr_lock``, the slip pulses or the slip correction. The probe leaves out the slip and phase error
+outputs of ``kb_cpr`` because their names are being changed.
+
+The unit chapters leave the following open, and the comparison assumes:
+
+- Lane i of a symbol bus is ``[24i +: 24]`` as ``{im, re}``, a tag or known
+  value is ``[2i +: 2]`` and an NCO phase ``[16i +: 16]``. The exact match of
+  every word confirms this.
+- Conjugation in ``kb_fs`` saturates an imaginary part of -2048 to 2047.
+- ``fr_nco_x`` follows ``fr_freq`` by the 8 clocks of the loop delay
+  (offsets, lane phases, phasor and derotation).
+- A part of 0 counts as positive in ``dm_pilot_errs``.
+- The demapper gain is 65535 when N is 0, and a flush with nothing held
+  gives no word.
+
+.. list-table:: Comparison on the 14 dB link of ``reset_core`` (seed 1, small build), up to the first loss
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Unit
+     - Words compared
+     - Result
+   * - fs
+     - 882
+     - Every word, tag and known value exact. The lock, swap and conjugation
+       agree. The equalizer output reaches ``kb_fs`` at Es/N0 9.0 to 9.8 dB
+       by its moments, against 14 dB in the channel, and its power falls
+       from 0.83 to 0.44 in the three superframes after the DD switch.
+   * - fr
+     - 885
+     - NCO phases exact and continuous, derotation within 1 LSB. The first
+       coarse step of ``fr_freq`` is 149,707,008 where the lag-1 estimate of
+       the training is 169,240,624 (the offset is 174,762,667). The lag-16
+       step then agrees with the model, all 684 pilot loop updates are
+       exact, and the loop holds ``fr_freq``
+       within 0.1 % of the offset with a mean pilot pair angle below 2.5
+       degrees per superframe.
+   * - cpr
+     - 1,740 and 870 decision words
+     - Every symbol exact up to a quarter turn, every decision agrees, and
+       no group of four pilots is off by more than 45 degrees. ``cpr_lock``
+       falls at clock 6,621 although the known-symbol blocks that leave the
+       slip buffer about 72 clocks later have mean errors of 11 to 19
+       degrees, within the bound of 22.5 degrees.
+   * - dm
+     - 83 LLR words
+     - Every LLR word exact. Of 3,368 pilot bits 558 are wrong. The two
+       superframes before the phase anchor applied hold 407 of them, the
+       next four superframes 1, 1, 4 and 3 in 496 each, and the rest come
+       after the sequencer restarts at clock 6,634.
+
+The models are also chained behind an ideal front end (the transmitted
+symbols at one sample per symbol with AWGN, an offset of 0.01 turn per
+symbol and phase noise of 5.1e-5 rad^2 per symbol) and checked against a
+double-precision NumPy receiver on the same symbols (frequency from the
+training, 64-angle search, anchoring on four pilots) and against theory.
+``python3 dv/py/check_back.py`` runs 40 superframes of 64 words per format
+with 32 test angles and a 32-symbol window, in about 20 seconds. The model
+must be within 0.2 dB of the NumPy receiver, the fixed-point target.
+
+.. list-table:: Back-end chain at the theoretical BER 1e-2 point, seed 1
+   :header-rows: 1
+
+   * - Format
+     - Es/N0 (dB)
+     - Model BER
+     - Model gap to theory (dB)
+     - NumPy BER
+     - NumPy gap (dB)
+   * - DP-QPSK
+     - 7.33
+     - 1.15e-2
+     - 0.19
+     - 1.09e-2
+     - 0.12
+   * - DP-16QAM
+     - 13.90
+     - 1.13e-2
+     - 0.19
+     - 1.12e-2
+     - 0.18
+   * - DP-64QAM
+     - 19.74
+     - 1.19e-2
+     - 0.30
+     - 1.16e-2
+     - 0.25
+
 Cover points
 ------------
 
