@@ -35,6 +35,7 @@ std::vector<RegSpec> register_map() {
       {REG_TIMEOUT3, "TIMEOUT3", REG_SHADOW},
       {REG_FFT_SCALE0, "FFT_SCALE0", REG_SHADOW},
       {REG_FFT_SCALE1, "FFT_SCALE1", REG_SHADOW},
+      {EQ_ADAPT_ADDR, "EQ_ADAPT", REG_SHADOW},
   };
   const uint32_t monitors[] = {REG_MON_CD,        REG_MON_TONE,      REG_MON_SYNTH, REG_MON_FARROW,
                                REG_MON_FO,        REG_MON_SNR,       REG_MON_DGD,   REG_MON_PILOT_ERR,
@@ -94,6 +95,9 @@ std::vector<FieldSpec> shadow_fields(int syms) {
       {"FFT_INV", REG_FFT_SCALE0, F_FFT_INV_LSB, F_FFT_SCALE_W, F_FFT_INV_RST, 0, 511, false},
       {"FFT_ERR", REG_FFT_SCALE1, F_FFT_ERR_LSB, F_FFT_SCALE_W, F_FFT_ERR_RST, 0, 511, false},
       {"FFT_CONS", REG_FFT_SCALE1, F_FFT_CONS_LSB, F_FFT_SCALE_W, F_FFT_CONS_RST, 0, 511, false},
+      {"SCAN", REG_CD, CD_SCAN_BIT, 1, 0, 0, 1, false},
+      {"SING_THRESH", EQ_ADAPT_ADDR, 0, 8, 32, 1, 255, false},
+      {"CENTER_WIN", EQ_ADAPT_ADDR, 8, 6, 4, 1, 16, false},
   };
   const char* lanes[4] = {"XI", "XQ", "YI", "YQ"};
   for (int i = 0; i < 4; i++) {
@@ -155,6 +159,23 @@ bool RegFile::in_range(uint32_t addr, uint32_t value) const {
     if (v < f.min || v > f.max) return false;
   }
   return true;
+}
+
+int64_t RegFile::field(const std::string& name) const {
+  for (const FieldSpec& f : fields_) {
+    if (f.name != name) continue;
+    int64_t v = (read(f.addr) >> f.lsb) & ((1u << f.width) - 1);
+    if (f.is_signed && (v >> (f.width - 1))) v -= int64_t(1) << f.width;
+    return v;
+  }
+  return -1;
+}
+
+bool RegFile::commit_allowed() const {
+  const int64_t nu = field("NU");
+  if (field("SYN_KP") < field("TR_KP") - 4) return false;
+  if (field("SYN_KI") < 2 * field("SYN_KP") - 2) return false;
+  return nu == F_NU_OFF || nu >= field("MU") + 6;
 }
 
 bool RegFile::known(uint32_t addr) const {

@@ -18,6 +18,10 @@ struct FieldSpec {
   bool is_signed;
 };
 
+// registers added to the map after the first register include
+const uint32_t EQ_ADAPT_ADDR = 0x158;
+const int CD_SCAN_BIT = 31;
+
 enum RegKind { REG_RO, REG_RW_CTRL, REG_W1C, REG_RW_ENABLE, REG_SHADOW, REG_MONITOR };
 
 struct RegSpec {
@@ -43,6 +47,9 @@ class RegFile {
   const std::vector<FieldSpec>& fields() const { return fields_; }
   uint32_t field_mask(uint32_t addr) const;
   bool in_range(uint32_t addr, uint32_t value) const;
+  int64_t field(const std::string& name) const;
+  // the loop-gain rules that a commit of the staging set must meet
+  bool commit_allowed() const;
   uint32_t irq_enable_mask() const;
 
   int syms;

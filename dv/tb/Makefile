@@ -34,15 +34,27 @@ VL_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # name:function:case[:pclk period in ps], case file in dv/tests/cases, empty for none
 TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_irq: \
 	apb_commit_fast:apb_commit::1999 apb_irq_fast:apb_irq::1999 \
+	reg_rules:reg_rules: reg_fields:reg_fields: reset_ports:reset_ports:traffic reset_dr5:reset_dr5: \
 	acq_qpsk:acq_qpsk:acq_qpsk reset_core:reset_core:traffic reset_reg:reset_reg:traffic \
-	underrun:underrun:traffic track_observe:track_observe:observe
-CORNER_TESTS := swap_invert:acq_qpsk:swap_invert fo_edge:acq_qpsk:fo_edge \
-	sop_singular:acq_qpsk:sop_singular pilot_straddle:acq_qpsk:pilot_straddle \
-	format_change:format_change:format_change invert_nocd:acq_qpsk:invert_nocd restart:restart:traffic
-LONG_TESTS := acq_target:acq_trials:acq_target acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256 \
+	underrun:underrun:traffic track_observe:track_observe:observe \
+	ladder_a:ladder:ladder_a ladder_b:ladder:ladder_b
+CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladder:ladder_e \
+	ladder_f:ladder:ladder_f ladder_a_16qam:ladder:ladder_a_16qam ladder_a_64qam:ladder:ladder_a_64qam \
+	ladder_c_16qam:ladder:ladder_c_16qam ladder_c_64qam:ladder:ladder_c_64qam \
+	reset_core_acq:reset_core_acq:traffic reset_core_track:reset_core_track:traffic \
+	reset_reg_acq:reset_reg_acq:traffic reset_reg_track:reset_reg_track:traffic \
+	reset_both_acq:reset_both_acq:traffic reset_both_track:reset_both_track:traffic \
+	swap_invert:acq_qpsk:swap_invert swap_xy:ladder:swap_xy invert_both:ladder:invert_both \
+	invert_y:ladder:invert_y invert_nocd:acq_qpsk:invert_nocd \
+	fo_edge:acq_qpsk:fo_edge fo_edge_pos:ladder:fo_edge_pos sop_singular:sop_track:sop_singular \
+	pilot_straddle:ladder:pilot_straddle format_change:format_change:format_change restart:restart:traffic \
+	mon_fo:mon_fo:mon_fo mon_snr:mon_snr:mon_snr mon_ber:mon_ber:mon_ber mon_dgd:mon_dgd:mon_dgd \
+	mon_slips:mon_slips:mon_slips cd_scan:cd_scan:cd_scan cd_scan_invert:cd_scan:cd_scan_invert
+LONG_TESTS := ladder_g:ladder:ladder_g ladder_g_16qam:ladder:ladder_g_16qam ladder_g_64qam:ladder:ladder_g_64qam \
+	acq_target:acq_target:acq_target acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256 \
 	tracking_16qam:tracking:track_16qam \
 	awgn_qpsk:acq_qpsk:awgn_qpsk awgn_16qam:acq_qpsk:awgn_16qam awgn_64qam:acq_qpsk:awgn_64qam
-LARGE_TESTS := large_qpsk:acq_qpsk:large_qpsk
+LARGE_TESTS := large_qpsk:ladder:large_qpsk large_qpsk_cd:ladder:large_qpsk_cd
 
 LONG_ARGS ?= +trials=20
 

@@ -52,6 +52,10 @@ Setup load_case(const std::string& path, int syms, uint64_t seed) {
     else if (key == "random_sop") ls >> c.random_sop;
     else if (key == "swap_xy") ls >> c.swap_xy;
     else if (key == "invert") ls >> c.invert;
+    else if (key == "invert_y") ls >> c.invert_y;
+    else if (key == "iq_gain_db") ls >> c.iq_gain_db[0] >> c.iq_gain_db[1];
+    else if (key == "iq_phase_deg") ls >> c.iq_phase_deg[0] >> c.iq_phase_deg[1];
+    else if (key == "cd_unknown") ls >> s.cd_unknown;
     else if (key == "skew_int") ls >> c.skew_int[0] >> c.skew_int[1] >> c.skew_int[2] >> c.skew_int[3];
     else if (key == "skew_frac") ls >> c.skew_frac[0] >> c.skew_frac[1] >> c.skew_frac[2] >> c.skew_frac[3];
     else if (key == "sf_words") ls >> s.frame.sf_words;
@@ -66,6 +70,12 @@ Setup load_case(const std::string& path, int syms, uint64_t seed) {
       int64_t v;
       ls >> name >> v;
       s.fields[name] = v;
+    } else if (key == "sweep") {
+      ls >> s.sweep;
+      double v;
+      while (ls >> v) s.sweep_values.push_back(v);
+      if (s.sweep_values.empty()) throw std::runtime_error("sweep without values in " + path);
+      ls.clear();
     } else {
       throw std::runtime_error("unknown case key " + key);
     }
@@ -128,7 +138,8 @@ bool Bench::program(bool commit_and_wait) {
   values["SF_WORDS"] = setup.frame.sf_words;
   values["TRAIN_WORDS"] = setup.frame.train_words;
   values["PILOT_K"] = setup.frame.pilot_k;
-  values["CD_PSNM"] = std::lround(setup.channel.cd_psnm);
+  values["CD_PSNM"] = setup.cd_unknown ? 0 : std::lround(setup.channel.cd_psnm);
+  values["SCAN"] = setup.cd_unknown;
   int skew_max = 0;
   for (int l = 0; l < 4; l++) skew_max = std::max(skew_max, setup.channel.skew_int[l]);
   const char* lanes[4] = {"XI", "XQ", "YI", "YQ"};

@@ -4,6 +4,7 @@
 #include <functional>
 #include <map>
 #include <string>
+#include <vector>
 
 #include "channel.h"
 #include "decoder.h"
@@ -31,6 +32,9 @@ struct Setup {
   double penalty_db = 1.0;
   int64_t max_errors = -1;
   int change_format = -1;
+  bool cd_unknown = false;
+  std::string sweep;
+  std::vector<double> sweep_values;
 };
 
 Setup load_case(const std::string& path, int syms, uint64_t seed);

@@ -127,6 +127,14 @@ Channel::Channel(const ChannelConfig& ch, Transmitter& tx) : ch_(ch), tx_(tx), r
   }
   for (int p = 0; p < 2; p++) ola_in_[p].assign(nfft_, 0);
 
+  // receiver i/q imbalance: q' = g (q cos(phi) + i sin(phi))
+  for (int p = 0; p < 2; p++) {
+    const double g = std::pow(10.0, ch_.iq_gain_db[p] / 20);
+    const double phi = ch_.iq_phase_deg[p] * M_PI / 180;
+    iq_direct_[p] = g * std::cos(phi);
+    iq_cross_[p] = g * std::sin(phi);
+  }
+
   // adc
   double snr = std::pow(10.0, ch_.esn0_db / 10);
   noise_sigma_ = std::sqrt(1.0 / snr);
@@ -218,11 +226,29 @@ void Channel::produce_block() {
     if (ch_.linewidth > 0) phase_ += pn(rng_);
     if (phase_ > M_PI) phase_ -= 2 * M_PI;
     if (phase_ < -M_PI) phase_ += 2 * M_PI;
+    auto slip = slips_.find(n);
+    if (slip != slips_.end()) {
+      for (int p = 0; p < 2; p++)
+        if ((slip->second >> p) & 1) {
+          slip_phase_[p] += M_PI / 2;
+          slip_count_[p]++;
+        }
+      slips_.erase(slip);
+    }
     cplx rot = std::polar(1.0, phase_);
-    out_[0].push_back(x0 * rot);
-    out_[1].push_back(x1 * rot);
+    cplx field[2] = {x0 * rot * std::polar(1.0, slip_phase_[0]), x1 * rot * std::polar(1.0, slip_phase_[1])};
+    for (int p = 0; p < 2; p++) {
+      const double q = iq_direct_[p] * field[p].imag() + iq_cross_[p] * field[p].real();
+      out_[p].push_back(cplx(field[p].real(), q));
+    }
   }
   out_end_ += nnew;
+}
+
+void Channel::inject_slip(int mask) {
+  // samples up to out_end_ are already in the interpolator history
+  const int64_t at = std::max<int64_t>(out_end_, int64_t(t_adc_) + 2 * interp_half_);
+  slips_[at] |= mask & 3;
 }
 
 cplx Channel::filtered(int pol, int64_t n) {
@@ -242,7 +268,7 @@ double Channel::lane_value(int lane, double t) {
   const double* v = reinterpret_cast<const double*>(&out_[pol][first - out_base_]) + (lane & 1);
   double acc = 0;
   for (int i = 0; i < 2 * interp_half_; i++) acc += taps[i] * v[2 * i];
-  if ((lane & 1) && ch_.invert) acc = -acc;
+  if ((lane & 1) && (ch_.invert || (lane == 3 && ch_.invert_y))) acc = -acc;
   return acc;
 }
 

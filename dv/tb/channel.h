@@ -25,8 +25,11 @@ struct ChannelConfig {
   int skew_int[4] = {0, 0, 0, 0};      // lane delay in ADC samples, xi xq yi yq
   double skew_frac[4] = {0, 0, 0, 0};  // extra lane delay, ADC samples
   double adc_rms = 24;                 // per lane, LSB
+  double iq_gain_db[2] = {0, 0};     // q against i, per polarization
+  double iq_phase_deg[2] = {0, 0};   // q axis tilt toward i, per polarization
   bool swap_xy = false;
   bool invert = false;
+  bool invert_y = false;  // y alone spectrally inverted
   uint64_t seed = 1;
 };
 
@@ -59,6 +62,11 @@ class Channel {
   Channel(const ChannelConfig& ch, Transmitter& tx);
   const ChannelConfig& config() const { return ch_; }
   void set_sop_rate(double rate) { ch_.sop_rate = rate; }
+
+  // quarter-turn phase step on the polarizations in mask (bit 0 X, bit 1 Y),
+  // both at the same sample when both bits are set
+  void inject_slip(int mask);
+  int64_t slips_injected(int pol) const { return slip_count_[pol]; }
 
   // one ADC word of 2*S samples per lane, taken with the synthesizer word
   // that the lagged synthesizer model currently produces
@@ -104,6 +112,11 @@ class Channel {
 
   double sop_axis_[3] = {1, 0, 0};
   double phase_ = 0;
+  double slip_phase_[2] = {0, 0};
+  std::map<int64_t, int> slips_;
+  int64_t slip_count_[2] = {0, 0};
+  double iq_cross_[2] = {0, 0};
+  double iq_direct_[2] = {1, 1};
   double noise_sigma_ = 0;
   double gain_ = 1;
 

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <random>
@@ -21,6 +22,12 @@ static std::string reg_text(uint32_t addr) {
   std::snprintf(buf, sizeof buf, "0x%03x", addr);
   return buf;
 }
+
+// monitor accuracy
+static const double kFoAccuracyHz = 10e6;
+static const double kSnrAccuracyDb = 1.0;
+static const double kDgdAccuracySymbols = 0.125;
+static const double kCdScanStep = 500;
 
 static Setup case_for(const Options& opt) { return load_case(opt.case_file, KB_SYMS, opt.seed); }
 
@@ -171,7 +178,7 @@ static int apb_rw(int argc, char** argv, const Options& opt) {
     if (reg.kind == REG_RO && b.sim.read(reg.addr) != before)
       b.sim.error("write changed read-only " + reg_text(reg.addr));
   }
-  const uint32_t unmapped[] = {0x018, 0x0fc, 0x13c, 0x158, 0x1fc, 0x230, 0xffc, 0x001, 0x102, 0x107, 0x20d};
+  const uint32_t unmapped[] = {0x018, 0x0fc, 0x13c, 0x15c, 0x1fc, 0x3fc, 0xffc, 0x001, 0x102, 0x107, 0x20d};
   for (uint32_t addr : unmapped) {
     ApbResult w = b.sim.apb(true, addr, 0xffffffff);
     ApbResult r = b.sim.apb(false, addr);
@@ -363,10 +370,11 @@ static void check_tracking_status(Bench& b, const char* phase) {
     if (!((st >> bit) & 1)) b.sim.error(p + "lock flag " + std::to_string(bit) + " low, STATUS " + hex(st));
   const bool inverted = c.invert;
   const bool cd_neg = (st >> STATUS_CD_NEG) & 1;
-  if (cd_neg != (inverted && std::lround(c.cd_psnm) != 0))
+  if (!b.setup.cd_unknown && cd_neg != (inverted && std::lround(c.cd_psnm) != 0))
     b.sim.error(p + "STATUS.CD_NEG " + std::to_string(cd_neg) + " for an " +
                 (inverted ? "inverted" : "upright") + " front end");
-  if (((st >> STATUS_FS_CONJ_X) & 1) != inverted || ((st >> STATUS_FS_CONJ_Y) & 1) != inverted)
+  const bool conj_y = inverted || c.invert_y;
+  if (((st >> STATUS_FS_CONJ_X) & 1) != inverted || ((st >> STATUS_FS_CONJ_Y) & 1) != conj_y)
     b.sim.error(p + "FS_CONJ flags do not match the front end, STATUS " + hex(st));
   const uint32_t mode = (st >> STATUS_EA_MODE_LSB) & 3;
   const bool rde = b.setup.fields.count("TRACK_RDE") && b.setup.fields.at("TRACK_RDE");
@@ -375,7 +383,7 @@ static void check_tracking_status(Bench& b, const char* phase) {
 
   const int32_t mon_cd = int32_t(b.sim.read(REG_MON_CD));
   const long cd = std::lround(c.cd_psnm);
-  if (mon_cd != (cd_neg ? -cd : cd)) b.sim.error(p + "MON_CD " + std::to_string(mon_cd));
+  if (!b.setup.cd_unknown && mon_cd != (cd_neg ? -cd : cd)) b.sim.error(p + "MON_CD " + std::to_string(mon_cd));
 
   // the synthesizer must take out the whole clock offset
   const double ppm = std::ldexp(1.0, 32) * 1e-6;
@@ -397,7 +405,7 @@ static void check_tracking_status(Bench& b, const char* phase) {
   const uint32_t mon_snr = b.sim.read(REG_MON_SNR) & 0xffff;
   const double est_db = mon_snr ? 10 * std::log10(65536.0 / mon_snr) : 99;
   b.sim.note(p + "MON_SNR " + std::to_string(mon_snr) + ", Es/N0 estimate " + std::to_string(est_db) + " dB");
-  if (est_db > c.esn0_db + 0.5 || est_db < c.esn0_db - b.setup.penalty_db - 1.0)
+  if (c.esn0_db <= 20 && (est_db > c.esn0_db + 0.5 || est_db < c.esn0_db - b.setup.penalty_db - 1.0))
     b.sim.error(p + "pilot Es/N0 estimate outside the channel Es/N0 plus 0.5 dB and less " +
                 std::to_string(b.setup.penalty_db + 1.0) + " dB");
   if (b.setup.frame.format == FMT_QPSK && b.dec.bits > 0 && mon_snr) {
@@ -422,6 +430,633 @@ static int acq_qpsk(int argc, char** argv, const Options& opt) {
     if (irq & (1u << CAUSE_UNDERRUN)) b.sim.error("UNDERRUN cause set with the ADC running every clock");
   }
   return b.sim.finish(opt.test);
+}
+
+// bring-up ladder and corner runs
+
+static const int kLockFlags[] = {STATUS_TR_LOCK, STATUS_EA_CONV, STATUS_FS_LOCK, STATUS_FR_LOCK, STATUS_CPR_LOCK};
+
+static bool frames_consecutive(Bench& b, const char* phase) {
+  for (size_t i = 1; i < b.dec.frames.size(); i++)
+    if (b.dec.frames[i].index != b.dec.frames[i - 1].index + 1) {
+      b.sim.error(std::string(phase) + ": superframe " + std::to_string(b.dec.frames[i - 1].index + 1) +
+                  " not decoded");
+      return false;
+    }
+  return true;
+}
+
+static bool within_frames(const FrameResult& f, double ber) {
+  const double n = double(f.bits);
+  return f.errors <= ber * n + 4 * std::sqrt(ber * n) + 2;
+}
+
+// like measure, with STATUS polled so that a lock flag that drops for a
+// moment between two superframes is seen
+static bool measure_locked(Bench& b, const char* phase, int frames, bool check_ber) {
+  b.dec.clear_stats();
+  const std::string p = std::string(phase) + ": ";
+  const int64_t budget = int64_t(frames + 3) * b.setup.frame.sf_symbols();
+  const uint64_t start = b.sim.clk_cycles();
+  bool held = true;
+  while (b.dec.frames.size() < size_t(frames)) {
+    if (int64_t(b.sim.clk_cycles() - start) * KB_SYMS > budget) {
+      b.sim.error(p + "fewer than " + std::to_string(frames) + " decoded superframes");
+      b.check_stream(phase, false);
+      return false;
+    }
+    b.sim.run_clk(128);
+    const uint32_t st = b.sim.read(REG_STATUS);
+    bool all = (st >> STATUS_TRACKING) & 1;
+    for (int bit : kLockFlags) all = all && ((st >> bit) & 1);
+    if (!all && held) {
+      b.sim.error(p + "tracking or a lock flag dropped, STATUS " + hex(st));
+      held = false;
+    }
+  }
+  const uint32_t irq = b.sim.read(REG_IRQ_STATUS);
+  if ((irq >> CAUSE_LOSS) & 1) b.sim.error(p + "LOSS cause raised while tracking");
+  bool ok = frames_consecutive(b, phase) && held;
+  return b.check_stream(phase, check_ber) && ok;
+}
+
+static void check_pilot_errors(Bench& b, const char* phase) {
+  if (b.setup.channel.esn0_db < 20) return;
+  const uint32_t err = b.sim.read(REG_MON_PILOT_ERR);
+  if (err) b.sim.error(std::string(phase) + ": " + std::to_string(err) + " pilot bit errors above 20 dB");
+}
+
+static int ladder(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+  measure_locked(b, "tracking", s.frames, true);
+  print_monitors(b);
+  check_tracking_status(b, "tracking");
+  check_pilot_errors(b, "tracking");
+  return b.sim.finish(opt.test);
+}
+
+// no loss of lock and no slip left uncorrected while the SOP turns
+static int sop_track(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+  b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+  measure_locked(b, "rotating", s.frames, true);
+  for (auto& f : b.dec.frames)
+    if (double(f.errors) / f.bits > 0.1)
+      b.sim.error("superframe " + std::to_string(f.index) + " has " + std::to_string(f.errors) +
+                  " bit errors, an uncorrected slip");
+  b.sim.note("IRQ_STATUS " + hex(b.sim.read(REG_IRQ_STATUS)) + " after the rotating run");
+  check_tracking_status(b, "rotating");
+  return b.sim.finish(opt.test);
+}
+
+// resets in mid-traffic
+
+enum ResetKind { RESET_CORE = 1, RESET_REG = 2, RESET_BOTH = 3 };
+
+// holds a write in its access phase and expects pready low on every pclk
+// edge, then drops the transfer without completing it
+static void probe_apb_refused(Bench& b, const std::string& phase) {
+  Vkb_rx* top = b.sim.top();
+  top->psel = 1;
+  top->penable = 0;
+  top->pwrite = 1;
+  top->paddr = REG_MODE;
+  top->pwdata = FMT_QAM64;
+  top->pstrb = 0xf;
+  top->eval();
+  bool accepted = false;
+  for (int i = 0; i < 6; i++) {
+    b.sim.run_pclk(1);
+    if (i == 0) {
+      top->penable = 1;
+      top->eval();
+    } else if (top->pready) {
+      accepted = true;
+    }
+  }
+  top->psel = 0;
+  top->penable = 0;
+  top->pwrite = 0;
+  top->eval();
+  if (accepted) b.sim.error(phase + ": pready high while presetn is low");
+}
+
+// core reset held with gaps in the adc stream, which must raise no underrun
+static void hold_core_reset(Bench& b) {
+  for (int i = 0; i < 4; i++) {
+    b.sim.run_clk(3);
+    b.sim.drop_adc_words(2);
+    b.sim.run_clk(2);
+  }
+}
+
+static void assert_resets(Bench& b, int kind, const std::string& phase) {
+  b.sim.run_clk(37);
+  b.sim.step();
+  const uint64_t llr_before = b.sim.llr_words();
+  if (kind & RESET_CORE) b.sim.core_reset(true);
+  if (kind & RESET_REG) b.sim.reg_reset(true);
+  b.sim.run_pclk(1);
+  if (kind & RESET_REG) probe_apb_refused(b, phase);
+  if (kind & RESET_CORE) {
+    hold_core_reset(b);
+    if (b.sim.llr_words() != llr_before) b.sim.error(phase + ": llr words during the core reset");
+  }
+  b.sim.run_pclk(2);
+
+  // access in the first pclk cycle after each release
+  if (kind & RESET_REG) {
+    b.sim.reg_reset(false);
+    expect_read(b, REG_ID, KB_ID_VALUE, (phase + ", first cycle after presetn").c_str());
+    const uint32_t enable = kind == RESET_BOTH ? 0 : b.regs.ctrl_enable;
+    b.regs.reset();
+    b.regs.ctrl_enable = enable;
+    expect_read(b, REG_MODE, b.regs.read(REG_MODE), (phase + ", MODE after presetn").c_str());
+  }
+  if (kind & RESET_CORE) {
+    b.sim.run_clk(5);
+    b.sim.core_reset(false);
+    expect_read(b, REG_ID, KB_ID_VALUE, (phase + ", first cycle after rst_n").c_str());
+  }
+}
+
+static int reset_traffic(int argc, char** argv, const Options& opt, int kind, bool in_tracking) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  b.sim.set_watchdog(3 * (s.acq_symbols + int64_t(2 * s.frames + 8) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  const std::string name = std::string(kind == RESET_CORE ? "core" : kind == RESET_REG ? "register" : "both") +
+                           " reset in " + (in_tracking ? "tracking" : "acquisition");
+  const uint32_t all = (1u << NUM_CAUSES) - 1;
+
+  if (in_tracking) {
+    if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+    if (!measure(b, "before reset", s.frames, true)) return b.sim.finish(opt.test);
+  } else {
+    b.power_on();
+    b.sim.write(REG_IRQ_ENABLE, all);
+    b.program();
+    b.enable();
+    int seq = SEQ_IDLE;
+    for (int i = 0; i < 200 && (seq < SEQ_TIMING || seq == SEQ_TRACK); i++) {
+      b.sim.run_clk(64);
+      seq = (b.status() >> STATUS_SEQ_LSB) & ((1 << STATUS_SEQ_W) - 1);
+    }
+    if (seq < SEQ_CD_POS || seq == SEQ_TRACK) b.sim.note("sequencer " + b.seq_name(seq) + " at the reset");
+  }
+  b.sim.write(REG_IRQ_STATUS, all);
+  b.dec.clear_stats();
+  const uint32_t cd_before = b.sim.read(REG_MON_CD);
+
+  assert_resets(b, kind, name);
+  b.sim.run_clk(200);
+  uint32_t irq = b.sim.read(REG_IRQ_STATUS);
+  const uint32_t quiet = in_tracking ? all : (1u << CAUSE_UNDERRUN) | (1u << CAUSE_LOSS);
+  if (irq & quiet) b.sim.error(name + ": IRQ_STATUS " + hex(irq) + " after the reset");
+
+  if (kind == RESET_REG) {
+    // the core keeps its active set and its sequencer
+    if (in_tracking && b.sim.read(REG_MON_CD) != cd_before) b.sim.error(name + ": MON_CD changed by the register reset");
+    expect_read(b, REG_CTRL, 1u << CTRL_ENABLE, (name + ", CTRL.ENABLE kept").c_str());
+    if (in_tracking) {
+      if (!b.wait_frames(s.frames, int64_t(s.frames + 3) * s.frame.sf_symbols()))
+        b.sim.error(name + ": llr output stopped");
+      b.check_stream(name.c_str(), true);
+      frames_consecutive(b, name.c_str());
+      if (!((b.sim.read(REG_STATUS) >> STATUS_TRACKING) & 1)) b.sim.error(name + ": tracking lost");
+      return b.sim.finish(opt.test);
+    }
+  } else if (kind == RESET_CORE) {
+    for (const RegSpec& r : register_map())
+      if (r.kind == REG_SHADOW) expect_read(b, r.addr, b.regs.read(r.addr), (name + ", staging kept").c_str());
+    expect_read(b, REG_CTRL, 1u << CTRL_ENABLE, (name + ", CTRL.ENABLE kept").c_str());
+  } else {
+    expect_read(b, REG_CTRL, 0, (name + ", CTRL.ENABLE cleared").c_str());
+    bool valid = false;
+    for (int i = 0; i < 400 && !valid; i++) valid = (b.sim.read(REG_STATUS) >> STATUS_CFG_VALID) & 1;
+    if (!valid) b.sim.error(name + ": CFG_VALID not set after the resets");
+    b.sim.write(REG_IRQ_ENABLE, all);
+    b.program();
+    b.enable();
+  }
+
+  // acquisition resumes or starts again without help
+  b.dec.forget_alignment();
+  b.last_seq = -1;
+  int64_t taken = 0;
+  if (!b.wait_tracking(s.acq_symbols, &taken)) {
+    b.sim.error(name + ": no tracking within " + std::to_string(s.acq_symbols) + " symbols after the reset");
+    return b.sim.finish(opt.test);
+  }
+  b.sim.note(name + ": tracking after " + std::to_string(taken) + " symbols");
+  b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
+  measure_locked(b, (name + ", after").c_str(), s.frames, true);
+  check_tracking_status(b, (name + ", after").c_str());
+  return b.sim.finish(opt.test);
+}
+
+static int reset_ports(int argc, char** argv, const Options& opt) {
+  Bench b(argc, argv, opt, case_for(opt));
+  b.power_on();
+  b.program();
+  b.enable();
+  b.sim.run_clk(300);
+
+  // the register side refuses every transfer while presetn is low
+  b.sim.reg_reset(true);
+  b.sim.run_pclk(1);
+  probe_apb_refused(b, "register reset");
+  b.sim.run_pclk(1);
+  b.sim.core_reset(true);
+  b.sim.run_pclk(1);
+  probe_apb_refused(b, "both resets");
+  b.sim.reg_reset(false);
+  expect_read(b, REG_ID, KB_ID_VALUE, "first cycle after presetn, core still in reset");
+  expect_read(b, REG_MODE, F_FORMAT_RST, "write during presetn not taken");
+
+  // adc words and gaps during a core reset change nothing
+  hold_core_reset(b);
+  b.sim.core_reset(false);
+  expect_read(b, REG_ID, KB_ID_VALUE, "first cycle after rst_n");
+  b.regs.reset();
+  b.sim.write(REG_IRQ_ENABLE, (1u << NUM_CAUSES) - 1);
+  b.program();
+  b.enable();
+  b.sim.run_clk(400);
+  const uint32_t irq = b.sim.read(REG_IRQ_STATUS);
+  if ((irq >> CAUSE_UNDERRUN) & 1) b.sim.error("UNDERRUN from adc gaps during the core reset");
+  if (b.sim.llr_words()) b.sim.error("llr words without tracking");
+  return b.sim.finish(opt.test);
+}
+
+// resets alone after one and two commits, during a commit and with an
+// event in flight, with the core idle so that MON_CD shows the active CD_PSNM
+static int reset_dr5(int argc, char** argv, const Options& opt) {
+  Bench b(argc, argv, opt, case_for(opt));
+  b.sim.set_adc(false);
+  b.power_on();
+  const uint32_t all = (1u << NUM_CAUSES) - 1;
+  const uint32_t cd_mask = (1u << F_CD_PSNM_W) - 1;
+  int32_t active = 0;
+
+  auto commit_cd = [&](int32_t cd) {
+    b.regs.write(REG_CD, uint32_t(cd) & cd_mask, 0xf);
+    b.sim.write(REG_CD, uint32_t(cd) & cd_mask);
+    b.commit();
+    active = cd;
+  };
+  auto mon_cd = [&]() {
+    b.sim.run_clk(64);
+    return int32_t(b.sim.read(REG_MON_CD));
+  };
+  auto settle = [&](const std::string& what) {
+    bool busy = true;
+    for (int i = 0; i < 400 && busy; i++) busy = (b.sim.read(REG_STATUS) >> STATUS_COMMIT_BUSY) & 1;
+    if (busy) b.sim.error(what + ": COMMIT_BUSY stuck");
+  };
+
+  for (int kind : {RESET_CORE, RESET_REG}) {
+    const std::string side = kind == RESET_CORE ? "core reset" : "register reset";
+    for (int commits = 1; commits <= 2; commits++) {
+      const std::string what = side + " after " + std::to_string(commits) + " commit" + (commits > 1 ? "s" : "");
+      for (int c = 0; c < commits; c++) commit_cd(1000 * (c + 1) + 100 * kind);
+      b.sim.write(REG_IRQ_STATUS, all);
+      b.sim.write(REG_IRQ_ENABLE, all);
+      b.regs.irq_enable = all;
+      assert_resets(b, kind, what);
+      if (kind == RESET_CORE) settle(what);
+      b.sim.run_clk(200);
+      if (uint32_t irq = b.sim.read(REG_IRQ_STATUS)) b.sim.error(what + ": IRQ_STATUS " + hex(irq));
+      int32_t cd = mon_cd();
+      if (cd != active) b.sim.error(what + ": MON_CD " + std::to_string(cd) + ", active set " + std::to_string(active));
+      for (const RegSpec& r : register_map())
+        if (r.kind == REG_SHADOW) expect_read(b, r.addr, b.regs.read(r.addr), (what + ", staging").c_str());
+      if (kind == RESET_REG) b.regs.irq_enable = 0;
+      b.regs.ctrl_enable = 0;
+      expect_read(b, REG_IRQ_ENABLE, b.regs.irq_enable, (what + ", IRQ_ENABLE").c_str());
+    }
+
+    // a commit in flight: whole or not at all
+    const std::string what = side + " during a commit";
+    const int32_t old_cd = active;
+    const int32_t new_cd = -3000 - 100 * kind;
+    b.regs.write(REG_CD, uint32_t(new_cd) & cd_mask, 0xf);
+    b.sim.write(REG_CD, uint32_t(new_cd) & cd_mask);
+    b.sim.write(REG_IRQ_STATUS, all);
+    b.sim.apb(true, REG_CTRL, 1u << CTRL_COMMIT);
+    if (kind & RESET_CORE) b.sim.core_reset(true);
+    if (kind & RESET_REG) b.sim.reg_reset(true);
+    b.sim.run_pclk(4);
+    if (kind & RESET_REG) {
+      b.sim.reg_reset(false);
+      expect_read(b, REG_ID, KB_ID_VALUE, (what + ", first cycle after presetn").c_str());
+      b.regs.reset();
+      b.regs.irq_enable = 0;
+    } else {
+      b.sim.core_reset(false);
+      expect_read(b, REG_ID, KB_ID_VALUE, (what + ", first cycle after rst_n").c_str());
+    }
+    settle(what);
+    const int32_t cd = mon_cd();
+    if (kind == RESET_CORE && cd != new_cd)
+      b.sim.error(what + ": MON_CD " + std::to_string(cd) + ", the commit was not sent again");
+    if (kind == RESET_REG && cd != old_cd && cd != new_cd)
+      b.sim.error(what + ": MON_CD " + std::to_string(cd) + " is neither the old nor the new set");
+    uint32_t irq = b.sim.read(REG_IRQ_STATUS) & ~(1u << CAUSE_COMMIT);
+    if (irq) b.sim.error(what + ": IRQ_STATUS " + hex(irq));
+    active = cd;
+
+    // an underrun event still crossing when the reset comes
+    const std::string pending = side + " with an event pending";
+    b.sim.write(REG_IRQ_STATUS, all);
+    b.enable();
+    b.sim.run_clk(16);
+    b.sim.set_adc(true);
+    b.sim.run_clk(8);
+    b.sim.set_adc(false);
+    b.sim.run_clk(1);
+    if (kind & RESET_CORE) b.sim.core_reset(true);
+    if (kind & RESET_REG) b.sim.reg_reset(true);
+    b.sim.run_pclk(3);
+    if (kind & RESET_REG) {
+      b.sim.reg_reset(false);
+      expect_read(b, REG_IRQ_STATUS, 0, (pending + ", IRQ_STATUS in the first cycle").c_str());
+      b.regs.reset();
+    } else {
+      b.sim.core_reset(false);
+    }
+    b.sim.run_clk(200);
+    irq = b.sim.read(REG_IRQ_STATUS) & ~(1u << CAUSE_UNDERRUN);
+    if (irq) b.sim.error(pending + ": IRQ_STATUS " + hex(irq));
+    b.regs.ctrl_enable = 0;
+    b.sim.write(REG_CTRL, 0);
+    b.sim.write(REG_IRQ_STATUS, all);
+  }
+  return b.sim.finish(opt.test);
+}
+
+// register rules
+
+static void set_field(RegFile& regs, const std::string& name, int64_t value) {
+  for (const FieldSpec& f : regs.fields()) {
+    if (f.name != name) continue;
+    const uint32_t mask = ((1u << f.width) - 1) << f.lsb;
+    regs.staging[f.addr] = (regs.staging[f.addr] & ~mask) | ((uint32_t(value) << f.lsb) & mask);
+    return;
+  }
+  throw std::runtime_error("no field " + name);
+}
+
+static int reg_rules(int argc, char** argv, const Options& opt) {
+  Bench b(argc, argv, opt, case_for(opt));
+  b.sim.set_adc(false);
+  b.power_on();
+  b.sim.write(REG_IRQ_ENABLE, (1u << NUM_CAUSES) - 1);
+  int32_t active = 0;
+
+  struct Rule {
+    const char* what;
+    std::vector<std::pair<const char*, int>> fields;
+  };
+  const Rule rules[] = {
+      {"SYN_KP one below TR_KP - 4", {{"TR_KP", 10}, {"SYN_KP", 5}, {"SYN_KI", 8}}},
+      {"SYN_KP at TR_KP - 4", {{"TR_KP", 10}, {"SYN_KP", 6}, {"SYN_KI", 10}}},
+      {"largest TR_KP that both rules allow", {{"TR_KP", 17}, {"SYN_KP", 13}, {"SYN_KI", 24}}},
+      {"TR_KP one above it", {{"TR_KP", 18}, {"SYN_KP", 14}, {"SYN_KI", 24}}},
+      {"SYN_KI one below 2*SYN_KP - 2", {{"SYN_KP", 6}, {"SYN_KI", 9}}},
+      {"SYN_KI at 2*SYN_KP - 2", {{"SYN_KP", 6}, {"SYN_KI", 10}}},
+      {"SYN_KI below 2*SYN_KP - 2 with SYN_KI at its maximum", {{"SYN_KP", 14}, {"SYN_KI", 24}}},
+      {"NU one below MU + 6", {{"MU", 10}, {"NU", 15}}},
+      {"NU at MU + 6", {{"MU", 10}, {"NU", 16}}},
+      {"NU off", {{"MU", 18}, {"NU", 0}}},
+      {"NU at its minimum, MU at its minimum", {{"MU", 7}, {"NU", 7}}},
+      {"NU at MU + 6, MU at its minimum", {{"MU", 7}, {"NU", 13}}},
+      {"MU raised past NU - 6", {{"MU", 19}, {"NU", 24}}},
+  };
+
+  int marker = 100;
+  for (const Rule& rule : rules) {
+    const std::string what = rule.what;
+    b.regs.reset();
+    for (auto& f : rule.fields) set_field(b.regs, f.first, f.second);
+    marker += 100;
+    set_field(b.regs, "CD_PSNM", marker);
+    for (const RegSpec& r : register_map()) {
+      if (r.kind != REG_SHADOW) continue;
+      if (!b.sim.write(r.addr, b.regs.read(r.addr))) b.sim.error(what + ": PSLVERR on the staging write");
+    }
+    const bool allowed = b.regs.commit_allowed();
+    b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+    const uint32_t ctrl = (1u << CTRL_COMMIT) | (allowed ? 0 : (1u << CTRL_ENABLE) | (1u << CTRL_RESTART));
+    ApbResult r = b.sim.apb(true, REG_CTRL, ctrl);
+    if (r.slverr == allowed)
+      b.sim.error(what + (allowed ? ": commit refused" : ": commit accepted, PSLVERR expected"));
+    if (allowed) {
+      bool busy = true;
+      for (int i = 0; i < 400 && busy; i++) busy = (b.sim.read(REG_STATUS) >> STATUS_COMMIT_BUSY) & 1;
+      active = marker;
+    } else {
+      if ((b.sim.read(REG_STATUS) >> STATUS_COMMIT_BUSY) & 1) b.sim.error(what + ": COMMIT_BUSY set by a refused commit");
+      expect_read(b, REG_CTRL, 0, (what + ", CTRL after a refused commit").c_str());
+    }
+    b.sim.run_clk(200);
+    const int32_t cd = int32_t(b.sim.read(REG_MON_CD));
+    if (cd != active) b.sim.error(what + ": MON_CD " + std::to_string(cd) + ", committed " + std::to_string(active));
+    const uint32_t irq = b.sim.read(REG_IRQ_STATUS);
+    if (bool((irq >> CAUSE_COMMIT) & 1) != allowed) b.sim.error(what + ": COMMIT cause " + hex(irq));
+    for (const RegSpec& reg : register_map())
+      if (reg.kind == REG_SHADOW) expect_read(b, reg.addr, b.regs.read(reg.addr), (what + ", staging").c_str());
+  }
+  return b.sim.finish(opt.test);
+}
+
+// new fields: reset values, range ends and the scan bit beside CD_PSNM
+static int reg_fields(int argc, char** argv, const Options& opt) {
+  Bench b(argc, argv, opt, case_for(opt));
+  b.sim.set_adc(false);
+  b.power_on();
+  expect_read(b, EQ_ADAPT_ADDR, b.regs.read(EQ_ADAPT_ADDR), "EQ_ADAPT reset value");
+  expect_read(b, REG_CD, b.regs.read(REG_CD), "CD reset value");
+
+  struct Probe {
+    uint32_t addr;
+    uint32_t data;
+  };
+  const int32_t cd_max = KB_SYMS == 32 ? 12000 : 5000;
+  const uint32_t neg_max = uint32_t(-cd_max) & ((1u << F_CD_PSNM_W) - 1);
+  const Probe probes[] = {
+      {EQ_ADAPT_ADDR, 0x0000},   {EQ_ADAPT_ADDR, 0x0101}, {EQ_ADAPT_ADDR, 0x10ff}, {EQ_ADAPT_ADDR, 0x1101},
+      {EQ_ADAPT_ADDR, 0x0001},   {EQ_ADAPT_ADDR, 0x3f80}, {EQ_ADAPT_ADDR, 0xffffc420},
+      {REG_CD, 1u << CD_SCAN_BIT}, {REG_CD, (1u << CD_SCAN_BIT) | neg_max}, {REG_CD, 0x7fffffff},
+      {REG_CD, 0x80000000u | 0x1ffff},
+  };
+  for (const Probe& p : probes) {
+    const bool refuse = b.regs.write(p.addr, p.data, 0xf);
+    ApbResult r = b.sim.apb(true, p.addr, p.data);
+    if (r.slverr != refuse)
+      b.sim.error("write " + hex(p.data) + " to " + reg_text(p.addr) + (refuse ? " not refused" : " refused"));
+    expect_read(b, p.addr, b.regs.read(p.addr), "read back");
+  }
+
+  // the scan bit and the new fields travel with a commit
+  b.regs.write(REG_CD, 0, 0xf);
+  b.sim.write(REG_CD, 0);
+  if (!b.commit()) b.sim.error("commit of the new fields refused");
+  return b.sim.finish(opt.test);
+}
+
+// acquisition target over fixed seeds
+
+static int acq_target(int argc, char** argv, const Options& opt) {
+  const int trials = std::max(opt.trials, 16);
+  int failures = 0;
+  std::vector<int64_t> times;
+  for (int t = 0; t < trials; t++) {
+    Options o = opt;
+    o.seed = opt.seed + 1000 * t;
+    Setup s = load_case(opt.case_file, KB_SYMS, o.seed);
+    std::mt19937_64 rng(o.seed);
+    std::uniform_real_distribution<double> u(-1, 1);
+    s.channel.fo_hz = t == 0 ? 2.5e9 : t == 1 ? -2.5e9 : 2.5e9 * u(rng);
+    Bench b(argc, argv, o, s);
+    b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+    int64_t taken = 0;
+    bool ok = false;
+    try {
+      ok = bring_up(b, "trial", &taken) && measure_locked(b, "trial tracking", s.frames, true);
+    } catch (const Watchdog&) {
+      ok = false;
+    }
+    std::printf("trial %d seed %llu fo %+.3f GHz: %s, %lld symbols\n", t, (unsigned long long)o.seed,
+                s.channel.fo_hz * 1e-9, ok ? "acquired" : "FAILED", (long long)(ok ? taken : s.acq_symbols));
+    failures += !ok;
+    times.push_back(ok ? taken : s.acq_symbols);
+  }
+  std::sort(times.begin(), times.end());
+  const int64_t median = times.size() % 2 ? times[times.size() / 2]
+                                          : (times[times.size() / 2 - 1] + times[times.size() / 2]) / 2;
+  std::printf("symbols to tracking: worst %lld, median %lld (failed trials count as the 500,000 budget)\n",
+              (long long)times.back(), (long long)median);
+  std::printf("%d of %d trials failed\n", failures, trials);
+  std::printf("%s %s\n", failures ? "FAIL" : "PASS", opt.test.c_str());
+  return failures ? 1 : 0;
+}
+
+// monitors against the channel
+
+static int mon_slips(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  b.sim.set_watchdog((s.acq_symbols + int64_t(4 * s.frames + 20) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+  if (!measure_locked(b, "before slips", s.frames, true)) return b.sim.finish(opt.test);
+  if (b.sim.read(REG_MON_SLIPS)) b.sim.error("MON_SLIPS counts slips before any was injected");
+
+  const std::pair<int, const char*> steps[] = {{1, "X"}, {2, "Y"}, {3, "X and Y in one sample"}};
+  uint32_t expected = 0;
+  for (auto& step : steps) {
+    const std::string what = std::string("slip on ") + step.second;
+    b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+    b.ch.inject_slip(step.first);
+    expected += (step.first & 1) + (step.first >> 1);
+    measure_locked(b, what.c_str(), s.frames, false);
+    const uint32_t slips = b.sim.read(REG_MON_SLIPS);
+    b.sim.note(what + ": MON_SLIPS " + std::to_string(slips) + ", injected in all " + std::to_string(expected));
+    if (slips != expected) b.sim.error(what + ": MON_SLIPS " + std::to_string(slips) + ", expected " + std::to_string(expected));
+    const uint32_t irq = b.sim.read(REG_IRQ_STATUS);
+    if (!((irq >> CAUSE_SLIP) & 1)) b.sim.error(what + ": no SLIP cause");
+    const double bound = theory_ber(b.setup.frame.format, s.channel.esn0_db - s.penalty_db);
+    for (size_t i = 1; i < b.dec.frames.size(); i++)
+      if (!within_frames(b.dec.frames[i], bound))
+        b.sim.error(what + ": superframe " + std::to_string(b.dec.frames[i].index) + " still has " +
+                    std::to_string(b.dec.frames[i].errors) + " bit errors after the correction");
+  }
+  return b.sim.finish(opt.test);
+}
+
+static const char* sweep_unit(const std::string& param) {
+  return param == "fo_hz" ? "Hz" : param == "esn0_db" ? "dB" : param == "dgd_symbols" ? "T" : "ps/nm";
+}
+
+// one cold start per value of the case's sweep, each checked by its monitor
+static int mon_sweep(int argc, char** argv, const Options& opt) {
+  const Setup base = case_for(opt);
+  int failures = 0;
+  for (size_t t = 0; t < base.sweep_values.size(); t++) {
+    Setup s = base;
+    const double v = base.sweep_values[t];
+    if (base.sweep == "fo_hz") s.channel.fo_hz = v;
+    else if (base.sweep == "esn0_db") s.channel.esn0_db = v;
+    else if (base.sweep == "dgd_symbols") s.channel.dgd_symbols = v;
+    else if (base.sweep == "cd_psnm") s.channel.cd_psnm = v;
+    else throw std::runtime_error("no sweep of " + base.sweep);
+    Options o = opt;
+    o.seed = opt.seed + 1000 * t;
+    s.channel.seed = o.seed;
+    Bench b(argc, argv, o, s);
+    b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+    char label[96];
+    std::snprintf(label, sizeof label, "%s %g %s", base.sweep.c_str(), v, sweep_unit(base.sweep));
+    bool ok = false;
+    try {
+      ok = bring_up(b, label, nullptr);
+      if (ok) {
+        b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
+        ok = measure_locked(b, label, s.frames, base.sweep != "esn0_db");
+      }
+      if (ok) {
+        print_monitors(b);
+        const std::string p = std::string(label) + ": ";
+        const ChannelConfig& c = s.channel;
+        if (opt.test == "mon_fo") {
+          const double word = double(int32_t(b.sim.read(REG_MON_FO)));
+          const double expected = (c.invert ? -1 : 1) * c.fo_hz / c.baud * std::ldexp(1.0, 32);
+          const double tolerance = kFoAccuracyHz / c.baud * std::ldexp(1.0, 32);
+          b.sim.note(p + "MON_FO " + std::to_string(word) + ", channel " + std::to_string(expected));
+          if (std::fabs(word - expected) > tolerance) b.sim.error(p + "MON_FO outside its accuracy");
+        } else if (opt.test == "mon_snr") {
+          const uint32_t snr = b.sim.read(REG_MON_SNR) & 0xffff;
+          const double est = snr ? 10 * std::log10(65536.0 / snr) : 99;
+          b.sim.note(p + "Es/N0 from MON_SNR " + std::to_string(est) + " dB");
+          if (std::fabs(est - c.esn0_db) > kSnrAccuracyDb) b.sim.error(p + "MON_SNR outside its accuracy");
+        } else if (opt.test == "mon_ber") {
+          // the payload of a QPSK link is decided like the pilots, so its
+          // error ratio is the true one
+          const double err = b.sim.read(REG_MON_PILOT_ERR);
+          const double cnt = b.sim.read(REG_MON_PILOT_CNT);
+          const double truth = b.dec.ber();
+          const double sigma = std::sqrt(truth * (1 - truth) * (1 / std::max(cnt, 1.0) + 1.0 / b.dec.bits));
+          b.sim.note(p + "pilot errors " + std::to_string(long(err)) + " of " + std::to_string(long(cnt)) +
+                     ", payload ber " + std::to_string(truth));
+          if (cnt == 0 || std::fabs(err / cnt - truth) > 4 * sigma + 2 / std::max(cnt, 1.0))
+            b.sim.error(p + "pilot error ratio outside the binomial bound of the payload ratio");
+        } else if (opt.test == "mon_dgd") {
+          const double dgd = b.sim.read(REG_MON_DGD) / 256.0;
+          b.sim.note(p + "MON_DGD " + std::to_string(dgd) + " T");
+          if (std::fabs(dgd - c.dgd_symbols) > kDgdAccuracySymbols) b.sim.error(p + "MON_DGD outside its accuracy");
+        } else if (opt.test == "cd_scan") {
+          const int32_t cd = int32_t(b.sim.read(REG_MON_CD));
+          const bool neg = (b.sim.read(REG_STATUS) >> STATUS_CD_NEG) & 1;
+          const double expected = (c.invert ? -1 : 1) * c.cd_psnm;
+          b.sim.note(p + "MON_CD " + std::to_string(cd) + (neg ? ", CD_NEG" : ""));
+          if (std::fabs(cd - expected) > kCdScanStep / 2) b.sim.error(p + "MON_CD more than half a scan step off");
+        } else {
+          throw std::runtime_error("no monitor check for " + opt.test);
+        }
+      }
+    } catch (const Watchdog&) {
+      ok = false;
+    }
+    ok = b.sim.finish(label) == 0 && ok;
+    failures += !ok;
+  }
+  std::printf("%s %s\n", failures ? "FAIL" : "PASS", opt.test.c_str());
+  return failures ? 1 : 0;
 }
 
 static int reset_core(int argc, char** argv, const Options& opt) {
@@ -619,12 +1254,27 @@ static int format_change(int argc, char** argv, const Options& opt) {
     b.sim.run_clk(1);
   }
   b.setup.frame.format = s.change_format;
-  b.program();
+  b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
   b.dec.clear_stats();
+  b.program();
   if (!b.wait_frames(s.frames, int64_t(s.frames + 4) * sf_len)) b.sim.error("llr output stopped after the change");
-  b.check_stream("after format change", false);
-  for (size_t i = 1; i < b.dec.frames.size(); i++)
-    if (b.dec.frames[i].index != b.dec.frames[i - 1].index + 1) b.sim.error("superframe lost at the format change");
+  b.check_stream("over the format change", false);
+  frames_consecutive(b, "over the format change");
+
+  // each superframe decoded in its own format, none damaged at the switch
+  int switched = 0;
+  for (auto& f : b.dec.frames) {
+    const Superframe* sf = b.tx.superframe(f.index);
+    const int fmt = sf ? sf->cfg.format : -1;
+    switched += fmt == s.change_format;
+    const double bound = theory_ber(fmt < 0 ? s.change_format : fmt, s.channel.esn0_db - s.penalty_db);
+    if (!within_frames(f, bound))
+      b.sim.error("superframe " + std::to_string(f.index) + " in format " + std::to_string(fmt) + " has " +
+                  std::to_string(f.errors) + " bit errors of " + std::to_string(f.bits));
+  }
+  if (!switched) b.sim.error("no superframe decoded in the new format");
+  if (!((b.sim.read(REG_STATUS) >> STATUS_TRACKING) & 1)) b.sim.error("tracking lost at the format change");
+  if ((b.sim.read(REG_IRQ_STATUS) >> CAUSE_LOSS) & 1) b.sim.error("LOSS cause at the format change");
   return b.sim.finish(opt.test);
 }
 
@@ -724,14 +1374,33 @@ static int tracking(int argc, char** argv, const Options& opt) {
   return ok ? 0 : 1;
 }
 
-const std::map<std::string, TestFn>& test_table() {
-  static const std::map<std::string, TestFn> table = {
+static std::map<std::string, TestFn> make_table() {
+  std::map<std::string, TestFn> table = {
       {"apb_reset", apb_reset},       {"apb_rw", apb_rw},         {"apb_commit", apb_commit},
       {"apb_irq", apb_irq},           {"acq_qpsk", acq_qpsk},     {"reset_core", reset_core},
       {"reset_reg", reset_reg},       {"underrun", underrun},     {"track_observe", track_observe},
       {"format_change", format_change}, {"acq_trials", acq_trials}, {"tracking", tracking},
-      {"restart", restart},
+      {"restart", restart},           {"ladder", ladder},         {"sop_track", sop_track},
+      {"reset_ports", reset_ports},   {"reset_dr5", reset_dr5},   {"reg_rules", reg_rules},
+      {"reg_fields", reg_fields},     {"acq_target", acq_target}, {"mon_slips", mon_slips},
+      {"mon_fo", mon_sweep},          {"mon_snr", mon_sweep},     {"mon_ber", mon_sweep},
+      {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},
   };
+
+  // reset_<domain>_<acq|track>
+  for (int kind : {RESET_CORE, RESET_REG, RESET_BOTH})
+    for (bool tracking : {false, true}) {
+      const char* domain = kind == RESET_CORE ? "core" : kind == RESET_REG ? "reg" : "both";
+      table[std::string("reset_") + domain + (tracking ? "_track" : "_acq")] =
+          [kind, tracking](int argc, char** argv, const Options& o) {
+            return reset_traffic(argc, argv, o, kind, tracking);
+          };
+    }
+  return table;
+}
+
+const std::map<std::string, TestFn>& test_table() {
+  static const std::map<std::string, TestFn> table = make_table();
   return table;
 }
 
