@@ -33,8 +33,10 @@ SNR monitors every N clocks while it waits for tracking.
    * - Channel
      - ``dv/tb/channel.cpp``
      - Dispersion, DGD between two random SOPs, SOP rotation, laser phase
-       noise and frequency offset, applied in that order. Swapped
-       polarizations and a spectrally inverted front end are options.
+       noise and frequency offset, applied in that order, then quarter-turn
+       phase steps on either polarization at a chosen time and receiver I/Q
+       imbalance per polarization. Swapped polarizations and a spectrally
+       inverted front end (both polarizations or Y alone) are options.
    * - ADC
      - ``dv/tb/channel.cpp``
      - Four lanes sampled by a 32-tap Kaiser-windowed sinc interpolator at
@@ -72,6 +74,11 @@ The channel uses these conventions, which the unit chapters must match:
   Fractional skew is left at zero in every top-level run, because a
   residual skew between I and Q is not something a 2x2 equalizer can
   remove.
+- I/Q imbalance of gain g and angle phi replaces the quadrature part q of a
+  polarization by ``g*(q*cos(phi) + i*sin(phi))``, with i the in-phase part.
+- A slip is a step of +pi/2 in the phase of one polarization, or of both in
+  the same sample, placed at the first sample that the channel has not yet
+  produced.
 - The clock offset makes the ADC sample faster than twice the symbol rate
   by the stated ppm, so the timing loop must drive ``synth_word`` negative.
 
@@ -170,8 +177,10 @@ Each test runs from a random initial state (``--x-initial unique`` and
 is missing, that crashes or that reaches its watchdog fails. Channel and
 register settings come from ``dv/tests/cases/<case>.case``. Every traffic
 case sets FR.FINE_KI to 6, the value that the frequency recovery chapter
-tests with, and leaves the other fields at their reset values. Bounds on the
-BER are the theoretical BER at the channel Es/N0 less a penalty.
+tests with. DP-16QAM and DP-64QAM cases also raise EQ_CONS.CMA_CONV above
+the CMA error floor of their format. Other fields keep their reset values.
+Bounds on the BER are the theoretical BER at the channel Es/N0 less a
+penalty, 1.0 dB unless stated.
 
 .. list-table:: Tests of the ``run`` target at the small build
    :header-rows: 1
@@ -213,20 +222,50 @@ BER are the theoretical BER at the channel Es/N0 less a penalty.
      - The two tests above with ``pclk`` at 1,999 ps, faster than ``clk``
      - As above
      - Clock ratio
+   * - ``reg_rules``
+     - Thirteen staging sets on both sides of each loop-gain rule
+       (``SYN_KP >= TR_KP - 4``, ``SYN_KI >= 2*SYN_KP - 2``, NU 0 or at least
+       ``MU + 6``), each with its own CD_PSNM, committed with the core idle.
+       A refused commit is written together with ENABLE and RESTART
+     - Refusal with PSLVERR exactly where the register model breaks a rule,
+       no COMMIT_BUSY or COMMIT cause, CTRL unchanged, MON_CD still at the
+       last accepted set, staging as written
+     - Commit rules
+   * - ``reg_fields``
+     - EQ_ADAPT and CD after reset, SING_THRESH and CENTER_WIN at 0, 1 and
+       their maxima and one step above, reserved bits set, CD.SCAN with
+       CD_PSNM at both range ends and beyond, then a commit
+     - Exact against the register model
+     - New fields
+   * - ``reset_ports``
+     - A write held in its access phase while ``presetn`` is low, alone
+       and with ``rst_n``, then ADC words with gaps of two clocks during a
+       core reset
+     - ``pready`` low on every ``pclk`` edge in reset, the held write not
+       taken, no UNDERRUN cause and no LLR word afterwards
+     - Resets at the ports
+   * - ``reset_dr5``
+     - With the core idle, each reset alone after one and after two
+       commits, during a commit in flight, and one clock after an underrun
+       event
+     - MON_CD equal to the active set (the last commit, the re-sent set
+       after a core reset, the old or the new set for a register reset
+       during a commit), staging and IRQ_ENABLE as the interface chapter
+       gives them, no cause bit from a reset
+     - DR-5
    * - ``acq_qpsk``
      - Cold start in DP-QPSK at Es/N0 9 dB, 5,000 ps/nm, 2 T DGD (a
        quarter of the 16-tap span), random SOP, 2.0 GHz offset, 20 ppm
        clock offset, integer lane skew, then ten superframes of BER, and
        the tracking status below
      - Tracking within 500,000 symbols, BER at most 6.0e-3 (theory
-       2.4e-3, 1.0 dB), clean LLR framing, LOCK raised
+       2.4e-3), clean LLR framing, LOCK raised
      - Target 2 (one trial), DR-1, DR-2, end-to-end BER
    * - ``reset_core``
      - ``rst_n`` alone for 16 clocks off the clock edge in mid-superframe,
        an access in the first cycle after it, staging kept, no cause bit
        set, re-acquisition without any register write, MON_ACQ cleared
-     - Tracking again within 500,000 symbols, at most 2 bit errors in 3
-       superframes at 14 dB
+     - Tracking again within 500,000 symbols, BER bound at 14 dB
      - Core reset, DR-5
    * - ``reset_reg``
      - ``presetn`` alone for 6 ``pclk`` in tracking, an access in the first
@@ -247,60 +286,213 @@ BER are the theoretical BER at the channel Es/N0 less a penalty.
        superframe skipped, no SLIP, LOSS or TIMEOUT cause, MON_SLIPS zero,
        MON_CLEAR clearing MON_PILOT_CNT without disturbing tracking
      - Phase continuity, output power, slips
+   * - ``ladder_a``, ``ladder_b``
+     - The first two rungs of the bring-up ladder below
+     - As below
+     - Bring-up
 
 Every test that reaches tracking also checks the status and monitors
-against the channel: every lock flag set, CD_NEG and both FS_CONJ flags
-equal to the inversion of the front end, EA_MODE at DD (or RDE where the
-case sets TRACK_RDE), MON_CD equal to the dispersion with the chosen sign,
-``synth_word`` and MON_SYNTH within 1 ppm of the word that cancels the clock
-offset, at least one entry into tracking in MON_ACQ, and the pilot error
-ratio MON_PILOT_ERR / MON_PILOT_CNT within the QPSK bound plus four
-standard deviations. The pilot Es/N0 estimate ``65536 / MON_SNR`` must lie
-between the channel Es/N0 plus 0.5 dB and the channel Es/N0 less the
-penalty and 1 dB. In DP-QPSK the mean LLR taken toward the sent bit must be
-within 10 % of the mean that the demapper chapter gives for the noise in
-MON_SNR, ``8/N`` quarter nats per unit of the received part, saturated to 8
-bits. It also checks that no LLR word came more than 528
-clocks before STATUS first showed tracking, which is the polling interval
-and the snapshot delay.
+against the channel: every lock flag set, CD_NEG equal to the inversion of
+the front end, FS_CONJ_X and FS_CONJ_Y equal to the inversion of each
+polarization, EA_MODE at DD (or RDE where the case sets TRACK_RDE), MON_CD
+equal to the dispersion with the chosen sign (where the dispersion was
+programmed), ``synth_word`` and MON_SYNTH within 1 ppm of the word that
+cancels the clock offset, at least one entry into tracking in MON_ACQ, and
+the pilot error ratio MON_PILOT_ERR / MON_PILOT_CNT within the QPSK bound
+plus four standard deviations. Up to 20 dB the pilot Es/N0 estimate
+``65536 / MON_SNR`` must lie between the channel Es/N0 plus 0.5 dB and the
+channel Es/N0 less the penalty and 1 dB. In DP-QPSK the mean LLR taken
+toward the sent bit must be within 10 % of the mean that the demapper
+chapter gives for the noise in MON_SNR, ``8/N`` quarter nats per unit of
+the received part, saturated to 8 bits. It also checks that no LLR word
+came more than 528 clocks before STATUS first showed tracking, which is the
+polling interval and the snapshot delay.
 
-The end-to-end BER bound of ``acq_qpsk`` is 1.0 dB, which holds the 0.2 dB
-fixed-point target, the 0.14 dB of the double-precision model, and the
-equalizer and phase noise of a receiver that has only just converged. The
-fixed-point target itself is measured by the ``awgn_*`` runs.
+The end-to-end BER bound of 1.0 dB holds the 0.2 dB fixed-point target,
+the 0.14 dB of the double-precision model, and the equalizer and phase
+noise of a receiver that has only just converged. The fixed-point target
+itself is measured by the ``awgn_*`` runs.
 
-.. list-table:: Corner runs, ``make -C dv/tb corners``
+Bring-up ladder
+^^^^^^^^^^^^^^^
+
+Each rung adds one impairment to the rung before it and runs the ``ladder``
+test. The test must reach tracking within 500,000 symbols, and then decode
+every superframe of its measurement with STATUS read every 128 clocks. In
+that time TRACKING and every lock flag must stay set, no superframe may be
+missing, the LOSS cause must stay clear and the BER must be within its
+bound. Above 20 dB MON_PILOT_ERR must stay at zero. The tracking status
+checks above apply at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 44 16 30
+
+   * - Rung
+     - Channel
+     - Formats
+     - List
+   * - a
+     - Es/N0 30 dB, no dispersion, identity SOP, no DGD, no frequency or
+       clock offset, no skew
+     - QPSK, 16QAM, 64QAM
+     - ``run`` (QPSK), corners
+   * - b
+     - a with 5,000 ps/nm
+     - QPSK
+     - ``run``
+   * - c
+     - b with a random SOP and 2 T DGD, a quarter of the 16-tap span
+     - QPSK, 16QAM, 64QAM
+     - corners
+   * - d
+     - c with a 20 ppm clock offset
+     - QPSK
+     - corners
+   * - e
+     - d with a 2 GHz frequency offset
+     - QPSK
+     - corners
+   * - f
+     - e with integer lane skew (0, 1, 2 and 1 samples) and receiver I/Q
+       imbalance (0.5 dB and 3 degrees on X, -0.4 dB and -2 degrees on Y)
+     - QPSK
+     - corners
+   * - g
+     - f at 9 dB, the channel of the acquisition target
+     - QPSK, 16QAM, 64QAM
+     - long
+
+The cases are ``ladder_<rung>`` for QPSK and ``ladder_<rung>_16qam`` and
+``ladder_<rung>_64qam`` for the other formats.
+
+Resets in mid-traffic
+^^^^^^^^^^^^^^^^^^^^^
+
+The six ``reset_<domain>_<phase>`` corner runs apply ``rst_n`` alone
+(``core``), ``presetn`` alone (``reg``) or both, off the clock edge, on the
+14 dB link of ``traffic``. The reset comes either in acquisition, once the
+sequencer has passed the dispersion step, or in tracking after three
+decoded superframes. While ``presetn`` is low a write is held in its access
+phase and ``pready`` must stay low. While ``rst_n`` is low the ADC words
+come with gaps, no LLR word may appear and ``synth_word`` must be zero. The
+first APB access is made in the first ``pclk`` cycle after each release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Reset
+     - Expected afterwards
+   * - ``rst_n`` alone
+     - Staging and CTRL.ENABLE kept, no cause bit, re-acquisition without
+       any register write, then three superframes with held locks
+   * - ``presetn`` alone
+     - Staging back to defaults, CTRL.ENABLE kept, no cause bit. In
+       tracking, MON_CD unchanged and no superframe lost or mis-decoded. In
+       acquisition, tracking reached on the active set
+   * - Both
+     - CTRL.ENABLE cleared and CFG_VALID set again, then programmed,
+       enabled and re-acquired
+
+Corner runs
+^^^^^^^^^^^
+
+``make -C dv/tb corners`` runs the ladder rungs and resets above and these
+cases. The ``ladder`` runs use the checks of the bring-up ladder, and the
+others the BER bound and LLR framing checks of ``acq_qpsk``.
+
+.. list-table::
    :header-rows: 1
    :widths: 16 50 34
 
    * - Test
-     - Stimulus
+     - Stimulus and checks
      - Covers
    * - ``swap_invert``
      - Swapped polarizations and an inverted front end at 10,000 ps/nm
      - Swap and inversion, DR-3, DR-7
+   * - ``swap_xy``
+     - Swapped polarizations only, 5,000 ps/nm (``ladder``)
+     - Swap
+   * - ``invert_both``
+     - Both polarizations inverted, 5,000 ps/nm, random SOP (``ladder``)
+     - Inversion, DR-3
+   * - ``invert_y``
+     - Y alone inverted, with identity SOP and no dispersion or DGD, because
+       a 2x2 equalizer cannot undo a conjugation of one mixed polarization
+       (``ladder``, FS_CONJ_X low and FS_CONJ_Y high)
+     - Inversion of one polarization
    * - ``invert_nocd``
      - Inverted front end with no dispersion
      - DR-3
-   * - ``fo_edge``
-     - -2.5 GHz offset, 1.5 T DGD, -20 ppm clock offset
+   * - ``fo_edge``, ``fo_edge_pos``
+     - -2.5 GHz and +2.5 GHz offset, 1.5 T DGD, clock offset
      - Offset at the edge of the range, DR-2
    * - ``sop_singular``
-     - SOP rotation at 1 Mrad/s with 1 T DGD
-     - Rotation through the singular point, DR-9
+     - SOP rotation at 1 Mrad/s with 1 T DGD for eight superframes
+       (``sop_track``)
+     - Held locks, no LOSS cause, no superframe above 10 % bit errors (no
+       uncorrected slip), DR-9
    * - ``pilot_straddle``
      - Pilot spacing 24 in a 96-word superframe, so pilots fall on every
-       lane and across block boundaries
-     - Pilot across the overlap-save boundary
+       lane and across overlap-save block boundaries (``ladder``)
+     - Pilot across the block boundary
    * - ``format_change``
-     - DP-QPSK to DP-16QAM committed half way through a superframe, the
-       transmitter switching at the next one
-     - Format change with traffic
+     - DP-QPSK to DP-16QAM committed half way through a superframe at 20 dB,
+       the transmitter switching at the next one
+     - Every superframe over the switch decoded in its own format with bit
+       errors within the bound of that format plus four standard
+       deviations, none missing, tracking kept, no LOSS cause
    * - ``restart``
      - CTRL.RESTART in tracking and again during re-acquisition
      - DR-9
 
-Every corner run uses the BER bound and LLR framing checks of ``acq_qpsk``.
+Monitor accuracy
+^^^^^^^^^^^^^^^^
+
+These corner runs make one cold start per value of the swept channel
+parameter, each with a new seed, and compare a monitor with the channel
+after the measurement. The accuracy of each monitor is listed under Checks
+that rest on assumptions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Test
+     - Sweep
+     - Check
+   * - ``mon_fo``
+     - -2.5, -1.25, 0, +1.25 and +2.5 GHz at 15 dB
+     - MON_FO against ``fo / baud * 2^32``, negated behind an inverted front end
+   * - ``mon_snr``
+     - Es/N0 8, 11, 14, 17 and 20 dB
+     - ``10 log10(65536 / MON_SNR)`` against the channel Es/N0
+   * - ``mon_ber``
+     - Es/N0 8 and 10 dB, DP-QPSK, eight superframes
+     - MON_PILOT_ERR / MON_PILOT_CNT against the payload BER of the same
+       interval within four binomial standard deviations of both counts,
+       because QPSK payload symbols are decided like the pilots
+   * - ``mon_dgd``
+     - DGD 0, 1 and 2 T (0, 1/8 and 1/4 of the 16-tap span)
+     - MON_DGD / 256 against the DGD in symbols
+   * - ``mon_slips``
+     - A quarter-turn phase step on X, then on Y, then on both in the same
+       sample, at 20 dB with identity SOP and no DGD
+     - MON_SLIPS equal to the number of steps injected per polarization
+       (1, 2, 4), SLIP cause raised each time, locks held, superframes
+       after each step within the BER bound
+   * - ``cd_scan``
+     - CD.SCAN set and CD_PSNM 0, channel at +12,000, -12,000, +7,300,
+       -2,600 and 0 ps/nm
+     - Tracking reached, MON_CD within half a scan step of the channel
+   * - ``cd_scan_invert``
+     - As ``cd_scan`` behind an inverted front end, +9,000 and -4,400 ps/nm
+     - MON_CD within half a scan step of the negated channel value
+
+Long runs and the large build
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 .. list-table:: Long runs, ``make -C dv/tb long``
    :header-rows: 1
@@ -309,10 +501,17 @@ Every corner run uses the BER bound and LLR framing checks of ``acq_qpsk``.
    * - Test
      - Measures
      - Bound
+   * - ``ladder_g``, ``ladder_g_16qam``, ``ladder_g_64qam``
+     - Rung g of the bring-up ladder
+     - As the ladder
    * - ``acq_target``
-     - Twenty cold starts at 12,000 ps/nm, 2 T DGD, random SOP, an offset
-       drawn in plus or minus 2.5 GHz and 50 ppm clock offset
-     - Every trial tracking within 500,000 symbols (target 2)
+     - Cold starts at 12,000 ps/nm, 2 T DGD, random SOP, 50 ppm clock offset
+       and a frequency offset of +2.5 GHz (first trial), -2.5 GHz (second)
+       and drawn in plus or minus 2.5 GHz (the rest), on fixed seeds, at
+       least 16 and as many as ``+trials`` gives (20 in the ``long`` target).
+       The log ends with the worst and median symbol counts to tracking
+     - Every trial tracking within 500,000 symbols with held locks and the
+       BER bound (target 2)
    * - ``acq_k16``, ``acq_k256``
      - Twenty cold starts at the QPSK BER 1e-2 point with pilot spacing 16
        and 256
@@ -327,9 +526,10 @@ Every corner run uses the BER bound and LLR framing checks of ``acq_qpsk``.
      - Penalty at most 0.4, 0.6 and 0.8 dB, the model penalty plus 0.2 dB
        (target 1)
 
-``make -C dv/tb large`` builds the large build and runs ``large_qpsk``, a
-cold start in DP-QPSK at 12 dB with 2,000 ps/nm, 1 T DGD and 1 GHz offset,
-with the bounds of ``acq_qpsk``.
+``make -C dv/tb large`` builds the large build and runs ``large_qpsk`` and
+``large_qpsk_cd``, cold starts in DP-QPSK at 20 dB with 1 T DGD, 1 GHz
+offset and 10 ppm clock offset, without dispersion and at 5,000 ps/nm. Both
+use the checks of the bring-up ladder, so no pilot error is allowed.
 
 Internal properties
 -------------------
@@ -358,8 +558,10 @@ The tests log, and the coverage run is to collect, these cover points:
 every sequencer state in STATUS, both values of STATUS.CD_NEG, FS_SWAP,
 FS_CONJ_X and FS_CONJ_Y, each of the ten cause bits raised, every shadowed
 field written at both limits and refused one step outside, every PSTRB
-pattern, each reset alone in tracking, an access in the first cycle after
-each reset, and DP-QPSK, DP-16QAM and DP-64QAM decoded at the top level.
+pattern, each loop-gain rule refusing a commit, each reset alone and both
+together in acquisition and in tracking, an access in the first cycle after
+each reset, a slip on X, on Y and on both in one clock, and DP-QPSK,
+DP-16QAM and DP-64QAM decoded at the top level.
 
 Checks that rest on assumptions
 -------------------------------
@@ -369,11 +571,35 @@ assume them until it does.
 
 .. list-table::
    :header-rows: 1
+   :widths: 60 40
 
    * - Behaviour assumed
      - Test
    * - LLR output stops within 512 clocks of an underrun
      - ``underrun``
+   * - ``pready`` is low while ``presetn`` is low, so no transfer is accepted
+     - ``reset_ports``, ``reset_<domain>_<phase>``
+   * - A commit that breaks a loop-gain rule is refused with ``pslverr`` on
+       the CTRL write, and the whole write is discarded as for a commit
+       while COMMIT_BUSY is set
+     - ``reg_rules``
+   * - With CTRL.ENABLE low, MON_CD shows CD_PSNM of the active set
+     - ``reg_rules``, ``reset_dr5``
+   * - MON_FO within 10 MHz of the channel offset in tracking
+     - ``mon_fo``
+   * - MON_SNR within 1 dB of the channel Es/N0 from 8 to 20 dB
+     - ``mon_snr``
+   * - MON_DGD within 1/8 symbol of the channel DGD
+     - ``mon_dgd``
+   * - MON_SLIPS counts a slip on X and one on Y in the same clock as two
+     - ``mon_slips``
+   * - The blind scan step is 500 ps/nm, so MON_CD is within 250 ps/nm of
+       the channel
+     - ``cd_scan``, ``cd_scan_invert``
+
+Whether a commit aborted by a core reset and sent again raises the COMMIT
+cause is not stated, so ``reset_dr5`` ignores that bit after a core reset
+during a commit.
 
 Status
 ------
