@@ -364,7 +364,10 @@ checks above apply at the end.
      - long
 
 The cases are ``ladder_<rung>`` for QPSK and ``ladder_<rung>_16qam`` and
-``ladder_<rung>_64qam`` for the other formats.
+``ladder_<rung>_64qam`` for the other formats. Every ladder case passes
+``+compare`` to the simulator through its ``plusarg`` line, which turns on
+the unit comparisons. A plusarg that no part of the testbench reads is
+ignored.
 
 Resets in mid-traffic
 ^^^^^^^^^^^^^^^^^^^^^

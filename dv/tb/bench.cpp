@@ -70,6 +70,10 @@ Setup load_case(const std::string& path, int syms, uint64_t seed) {
       int64_t v;
       ls >> name >> v;
       s.fields[name] = v;
+    } else if (key == "plusarg") {
+      std::string v;
+      ls >> v;
+      s.plusargs.push_back(v);
     } else if (key == "sweep") {
       ls >> s.sweep;
       double v;

@@ -35,6 +35,7 @@ struct Setup {
   bool cd_unknown = false;
   std::string sweep;
   std::vector<double> sweep_values;
+  std::vector<std::string> plusargs;
 };
 
 Setup load_case(const std::string& path, int syms, uint64_t seed);

@@ -6,6 +6,7 @@
 #include <map>
 #include <random>
 #include <string>
+#include <vector>
 
 #include "bench.h"
 
@@ -35,7 +36,13 @@ int main(int argc, char** argv) {
     return 2;
   }
   try {
-    return it->second(argc, argv, opt);
+    // plusargs named by the case file go to the simulator as if given on the command line
+    std::vector<char*> args(argv, argv + argc);
+    std::vector<std::string> extra;
+    if (!opt.case_file.empty()) extra = load_case(opt.case_file, KB_SYMS, opt.seed).plusargs;
+    for (std::string& e : extra) args.push_back(&e[0]);
+    args.push_back(nullptr);
+    return it->second(int(args.size()) - 1, args.data(), opt);
   } catch (const Watchdog&) {
     std::printf("FAIL %s: watchdog\n", opt.test.c_str());
     return 1;
