@@ -159,7 +159,9 @@ bool Bench::program(bool commit_and_wait) {
     words[f.addr] |= (uint32_t(values[f.name]) & mask) << f.lsb;
   }
   bool ok = true;
+  // registers that already hold their word are not written
   for (auto& kv : words) {
+    if (regs.read(kv.first) == kv.second) continue;
     bool expect_err = regs.write(kv.first, kv.second, 0xf);
     if (expect_err) throw std::runtime_error("case file sets a field out of its range");
     if (!sim.write(kv.first, kv.second)) {
