@@ -453,8 +453,8 @@ static bool within_frames(const FrameResult& f, double ber) {
 
 // like measure, with STATUS polled so that a lock flag that drops for a
 // moment between two superframes is seen
-static bool measure_locked(Bench& b, const char* phase, int frames, bool check_ber) {
-  b.dec.clear_stats();
+static bool measure_locked(Bench& b, const char* phase, int frames, bool check_ber, bool from_lock = false) {
+  if (!from_lock) b.dec.clear_stats();
   const std::string p = std::string(phase) + ": ";
   const int64_t budget = int64_t(frames + 3) * b.setup.frame.sf_symbols();
   const uint64_t start = b.sim.clk_cycles();
@@ -491,7 +491,9 @@ static int ladder(int argc, char** argv, const Options& opt) {
   Bench b(argc, argv, opt, s);
   b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
   if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
-  measure_locked(b, "tracking", s.frames, true);
+
+  // every superframe since the first llr word counts
+  measure_locked(b, "tracking", s.frames, true, true);
   print_monitors(b);
   check_tracking_status(b, "tracking");
   check_pilot_errors(b, "tracking");
