@@ -318,8 +318,9 @@ Bring-up ladder
 
 Each rung adds one impairment to the rung before it and runs the ``ladder``
 test. The test must reach tracking within 500,000 symbols, and then decode
-every superframe of its measurement with STATUS read every 128 clocks. In
-that time TRACKING and every lock flag must stay set, no superframe may be
+every superframe from the first LLR word on, with STATUS read every 128
+clocks, until the case's number of superframes has been decoded. In that
+time TRACKING and every lock flag must stay set, no superframe may be
 missing, the LOSS cause must stay clear and the BER must be within its
 bound. Above 20 dB MON_PILOT_ERR must stay at zero. The tracking status
 checks above apply at the end.

@@ -39,7 +39,8 @@ std::vector<RegSpec> register_map() {
   };
   const uint32_t monitors[] = {REG_MON_CD,        REG_MON_TONE,      REG_MON_SYNTH, REG_MON_FARROW,
                                REG_MON_FO,        REG_MON_SNR,       REG_MON_DGD,   REG_MON_PILOT_ERR,
-                               REG_MON_PILOT_CNT, REG_MON_SLIPS,     REG_MON_SAT,   REG_MON_ACQ};
+                               REG_MON_PILOT_CNT, REG_MON_SLIPS,     REG_MON_SAT,   REG_MON_ACQ,
+                               MON_SLIPS_X_ADDR,  MON_SLIPS_Y_ADDR};
   for (uint32_t a : monitors) r.push_back({a, "MON", REG_MONITOR});
   return r;
 }

@@ -21,6 +21,8 @@ struct FieldSpec {
 // registers added to the map after the first register include
 const uint32_t EQ_ADAPT_ADDR = 0x158;
 const int CD_SCAN_BIT = 31;
+const uint32_t MON_SLIPS_X_ADDR = 0x230;
+const uint32_t MON_SLIPS_Y_ADDR = 0x234;
 
 enum RegKind { REG_RO, REG_RW_CTRL, REG_W1C, REG_RW_ENABLE, REG_SHADOW, REG_MONITOR };
 

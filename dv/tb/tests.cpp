@@ -27,7 +27,9 @@ static std::string reg_text(uint32_t addr) {
 static const double kFoAccuracyHz = 10e6;
 static const double kSnrAccuracyDb = 1.0;
 static const double kDgdAccuracySymbols = 0.125;
-static const double kCdScanStep = 500;
+
+// fine step of the blind scan
+static const double kCdScanStep = KB_SYMS == 32 ? 256 : 16;
 
 static Setup case_for(const Options& opt) { return load_case(opt.case_file, KB_SYMS, opt.seed); }
 
@@ -370,6 +372,7 @@ static void check_tracking_status(Bench& b, const char* phase) {
     if (!((st >> bit) & 1)) b.sim.error(p + "lock flag " + std::to_string(bit) + " low, STATUS " + hex(st));
   const bool inverted = c.invert;
   const bool cd_neg = (st >> STATUS_CD_NEG) & 1;
+  if (b.setup.cd_unknown && cd_neg) b.sim.error(p + "STATUS.CD_NEG set after a blind scan");
   if (!b.setup.cd_unknown && cd_neg != (inverted && std::lround(c.cd_psnm) != 0))
     b.sim.error(p + "STATUS.CD_NEG " + std::to_string(cd_neg) + " for an " +
                 (inverted ? "inverted" : "upright") + " front end");
@@ -664,28 +667,62 @@ static int reset_traffic(int argc, char** argv, const Options& opt, int kind, bo
 
 static int reset_ports(int argc, char** argv, const Options& opt) {
   Bench b(argc, argv, opt, case_for(opt));
+  Vkb_rx* top = b.sim.top();
   b.power_on();
   b.program();
   b.enable();
   b.sim.run_clk(300);
 
-  // the register side refuses every transfer while presetn is low
+  // a write whose access phase spans presetn and its release
   b.sim.reg_reset(true);
   b.sim.run_pclk(1);
-  probe_apb_refused(b, "register reset");
+  top->psel = 1;
+  top->penable = 0;
+  top->pwrite = 1;
+  top->paddr = REG_MODE;
+  top->pwdata = FMT_QAM64;
+  top->pstrb = 0xf;
+  top->eval();
   b.sim.run_pclk(1);
+  top->penable = 1;
+  top->eval();
+  for (int i = 0; i < 4; i++) {
+    b.sim.run_pclk(1);
+    if (top->pready) b.sim.error("pready high while presetn is low");
+  }
+  b.sim.reg_reset(false);
+  if (top->pready) b.sim.error("pready high in the first pclk cycle after presetn");
+  b.sim.run_pclk(1);
+  if (!top->pready) b.sim.error("pready low in the second pclk cycle after presetn");
+  if (top->pslverr) b.sim.error("PSLVERR on the write that spans the register reset");
+  b.sim.run_pclk(1);
+  top->psel = 0;
+  top->penable = 0;
+  top->pwrite = 0;
+  top->eval();
+  b.regs.reset();
+  b.regs.ctrl_enable = 1;
+  b.regs.write(REG_MODE, FMT_QAM64, 0xf);
+  expect_read(b, REG_MODE, FMT_QAM64, "write completed on the reset register file");
+  expect_read(b, REG_CTRL, 1u << CTRL_ENABLE, "CTRL.ENABLE kept over the register reset");
+
+  // both resets, then presetn released first with the core still down
+  b.sim.reg_reset(true);
   b.sim.core_reset(true);
   b.sim.run_pclk(1);
   probe_apb_refused(b, "both resets");
   b.sim.reg_reset(false);
   expect_read(b, REG_ID, KB_ID_VALUE, "first cycle after presetn, core still in reset");
-  expect_read(b, REG_MODE, F_FORMAT_RST, "write during presetn not taken");
+  b.regs.reset();
+  expect_read(b, REG_MODE, b.regs.read(REG_MODE), "staging after both resets");
 
-  // adc words and gaps during a core reset change nothing
+  // the port serves accesses without wait states while the core alone is in reset
   hold_core_reset(b);
+  expect_read(b, REG_ID, KB_ID_VALUE, "during the core reset");
   b.sim.core_reset(false);
   expect_read(b, REG_ID, KB_ID_VALUE, "first cycle after rst_n");
-  b.regs.reset();
+
+  // adc words and gaps during the core reset change nothing
   b.sim.write(REG_IRQ_ENABLE, (1u << NUM_CAUSES) - 1);
   b.program();
   b.enable();
@@ -693,6 +730,44 @@ static int reset_ports(int argc, char** argv, const Options& opt) {
   const uint32_t irq = b.sim.read(REG_IRQ_STATUS);
   if ((irq >> CAUSE_UNDERRUN) & 1) b.sim.error("UNDERRUN from adc gaps during the core reset");
   if (b.sim.llr_words()) b.sim.error("llr words without tracking");
+  return b.sim.finish(opt.test);
+}
+
+// counters after reset, read-only access and the snapshot after a register reset
+static int reg_monitors(int argc, char** argv, const Options& opt) {
+  Bench b(argc, argv, opt, case_for(opt));
+  b.sim.set_adc(false);
+  b.power_on();
+  b.sim.run_clk(64);
+  const uint32_t zero_after_reset[] = {REG_MON_CD,    REG_MON_SYNTH, REG_MON_FO,    REG_MON_PILOT_ERR,
+                                       REG_MON_PILOT_CNT, REG_MON_SLIPS, REG_MON_SAT, REG_MON_ACQ,
+                                       MON_SLIPS_X_ADDR,  MON_SLIPS_Y_ADDR};
+  for (uint32_t addr : zero_after_reset) expect_read(b, addr, 0, "monitor with the core idle after reset");
+  for (uint32_t addr : {REG_MON_DGD, REG_MON_SNR, REG_MON_TONE}) {
+    const uint32_t v = b.sim.read(addr);
+    if (v >> 16) b.sim.error(reg_text(addr) + " has bits above 15 set, " + hex(v));
+  }
+  for (const RegSpec& r : register_map()) {
+    if (r.kind != REG_MONITOR) continue;
+    const uint32_t before = b.sim.read(r.addr);
+    ApbResult w = b.sim.apb(true, r.addr, ~before);
+    if (!w.slverr) b.sim.error("no PSLVERR on a write to monitor " + reg_text(r.addr));
+  }
+
+  // a register reset alone clears the copies until the next snapshot
+  b.regs.write(REG_CD, 1500, 0xf);
+  b.sim.write(REG_CD, 1500);
+  b.commit();
+  b.sim.run_clk(64);
+  expect_read(b, REG_MON_CD, 1500, "MON_CD of the committed set");
+  b.sim.reg_reset(true);
+  b.sim.run_pclk(2);
+  b.sim.reg_reset(false);
+  b.regs.reset();
+  uint32_t cd = b.sim.read(REG_MON_CD);
+  if (cd != 0 && cd != 1500) b.sim.error("MON_CD " + hex(cd) + " after a register reset");
+  for (int i = 0; i < 16 && cd != 1500; i++) cd = b.sim.read(REG_MON_CD);
+  if (cd != 1500) b.sim.error("no snapshot 16 reads after a register reset, MON_CD " + hex(cd));
   return b.sim.finish(opt.test);
 }
 
@@ -960,16 +1035,21 @@ static int mon_slips(int argc, char** argv, const Options& opt) {
   if (b.sim.read(REG_MON_SLIPS)) b.sim.error("MON_SLIPS counts slips before any was injected");
 
   const std::pair<int, const char*> steps[] = {{1, "X"}, {2, "Y"}, {3, "X and Y in one sample"}};
-  uint32_t expected = 0;
+  uint32_t expected[2] = {0, 0};
   for (auto& step : steps) {
     const std::string what = std::string("slip on ") + step.second;
     b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
     b.ch.inject_slip(step.first);
-    expected += (step.first & 1) + (step.first >> 1);
+    expected[0] += step.first & 1;
+    expected[1] += step.first >> 1;
     measure_locked(b, what.c_str(), s.frames, false);
-    const uint32_t slips = b.sim.read(REG_MON_SLIPS);
-    b.sim.note(what + ": MON_SLIPS " + std::to_string(slips) + ", injected in all " + std::to_string(expected));
-    if (slips != expected) b.sim.error(what + ": MON_SLIPS " + std::to_string(slips) + ", expected " + std::to_string(expected));
+    const uint32_t counts[3] = {b.sim.read(REG_MON_SLIPS), b.sim.read(MON_SLIPS_X_ADDR), b.sim.read(MON_SLIPS_Y_ADDR)};
+    const uint32_t wanted[3] = {expected[0] + expected[1], expected[0], expected[1]};
+    const char* names[3] = {"MON_SLIPS", "MON_SLIPS_X", "MON_SLIPS_Y"};
+    for (int i = 0; i < 3; i++) {
+      b.sim.note(what + ": " + names[i] + " " + std::to_string(counts[i]) + ", expected " + std::to_string(wanted[i]));
+      if (counts[i] != wanted[i]) b.sim.error(what + ": " + names[i] + " " + std::to_string(counts[i]));
+    }
     const uint32_t irq = b.sim.read(REG_IRQ_STATUS);
     if (!((irq >> CAUSE_SLIP) & 1)) b.sim.error(what + ": no SLIP cause");
     const double bound = theory_ber(b.setup.frame.format, s.channel.esn0_db - s.penalty_db);
@@ -1016,11 +1096,10 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
         const std::string p = std::string(label) + ": ";
         const ChannelConfig& c = s.channel;
         if (opt.test == "mon_fo") {
-          const double word = double(int32_t(b.sim.read(REG_MON_FO)));
-          const double expected = (c.invert ? -1 : 1) * c.fo_hz / c.baud * std::ldexp(1.0, 32);
-          const double tolerance = kFoAccuracyHz / c.baud * std::ldexp(1.0, 32);
-          b.sim.note(p + "MON_FO " + std::to_string(word) + ", channel " + std::to_string(expected));
-          if (std::fabs(word - expected) > tolerance) b.sim.error(p + "MON_FO outside its accuracy");
+          const double khz = double(int32_t(b.sim.read(REG_MON_FO)));
+          const double expected = (c.invert ? -1 : 1) * c.fo_hz * 1e-3;
+          b.sim.note(p + "MON_FO " + std::to_string(khz) + " kHz, channel " + std::to_string(expected) + " kHz");
+          if (std::fabs(khz - expected) > kFoAccuracyHz * 1e-3) b.sim.error(p + "MON_FO outside its accuracy");
         } else if (opt.test == "mon_snr") {
           const uint32_t snr = b.sim.read(REG_MON_SNR) & 0xffff;
           const double est = snr ? 10 * std::log10(65536.0 / snr) : 99;
@@ -1038,7 +1117,7 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
           if (cnt == 0 || std::fabs(err / cnt - truth) > 4 * sigma + 2 / std::max(cnt, 1.0))
             b.sim.error(p + "pilot error ratio outside the binomial bound of the payload ratio");
         } else if (opt.test == "mon_dgd") {
-          const double dgd = b.sim.read(REG_MON_DGD) / 256.0;
+          const double dgd = (b.sim.read(REG_MON_DGD) & 0xffff) / 256.0;
           b.sim.note(p + "MON_DGD " + std::to_string(dgd) + " T");
           if (std::fabs(dgd - c.dgd_symbols) > kDgdAccuracySymbols) b.sim.error(p + "MON_DGD outside its accuracy");
         } else if (opt.test == "cd_scan") {
@@ -1383,7 +1462,7 @@ static std::map<std::string, TestFn> make_table() {
       {"reset_reg", reset_reg},       {"underrun", underrun},     {"track_observe", track_observe},
       {"format_change", format_change}, {"acq_trials", acq_trials}, {"tracking", tracking},
       {"restart", restart},           {"ladder", ladder},         {"sop_track", sop_track},
-      {"reset_ports", reset_ports},   {"reset_dr5", reset_dr5},   {"reg_rules", reg_rules},
+      {"reset_ports", reset_ports},   {"reset_dr5", reset_dr5},   {"reg_monitors", reg_monitors},   {"reg_rules", reg_rules},
       {"reg_fields", reg_fields},     {"acq_target", acq_target}, {"mon_slips", mon_slips},
       {"mon_fo", mon_sweep},          {"mon_snr", mon_sweep},     {"mon_ber", mon_sweep},
       {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},
