@@ -226,7 +226,8 @@ penalty, 1.0 dB unless stated.
      - Thirteen staging sets on both sides of each loop-gain rule
        (``SYN_KP >= TR_KP - 4``, ``SYN_KI >= 2*SYN_KP - 2``, NU 0 or at least
        ``MU + 6``), each with its own CD_PSNM, committed with the core idle.
-       A refused commit is written together with ENABLE and RESTART
+       A refused commit is written together with ENABLE and RESTART. The
+       largest committable TR_KP (17) and the one above it are among them
      - Refusal with PSLVERR exactly where the register model breaks a rule,
        no COMMIT_BUSY or COMMIT cause, CTRL unchanged, MON_CD still at the
        last accepted set, staging as written
@@ -237,12 +238,22 @@ penalty, 1.0 dB unless stated.
        CD_PSNM at both range ends and beyond, then a commit
      - Exact against the register model
      - New fields
+   * - ``reg_monitors``
+     - Every MON register with the core idle after both resets, a write to
+       each, MON_CD of a committed set over a register reset alone
+     - Counters, MON_CD, MON_SYNTH and MON_FO at 0, bits 31:16 of MON_DGD,
+       MON_SNR and MON_TONE clear, PSLVERR on every write, MON_CD 0 or the
+       committed value in the first read after the reset and the committed
+       value within 16 reads
+     - Monitor registers
    * - ``reset_ports``
-     - A write held in its access phase while ``presetn`` is low, alone
-       and with ``rst_n``, then ADC words with gaps of two clocks during a
-       core reset
-     - ``pready`` low on every ``pclk`` edge in reset, the held write not
-       taken, no UNDERRUN cause and no LLR word afterwards
+     - A write to MODE whose access phase spans ``presetn`` and its release,
+       both resets with ``presetn`` released first, reads during a core
+       reset alone, and ADC words with gaps of two clocks during it
+     - ``pready`` low in reset and in the first cycle after the release,
+       high in the second, the write completed on the reset register file,
+       CTRL.ENABLE kept, no wait state while only the core is in reset, no
+       UNDERRUN cause and no LLR word afterwards
      - Resets at the ports
    * - ``reset_dr5``
      - With the core idle, each reset alone after one and after two
@@ -378,7 +389,8 @@ The six ``reset_<domain>_<phase>`` corner runs apply ``rst_n`` alone
 14 dB link of ``traffic``. The reset comes either in acquisition, once the
 sequencer has passed the dispersion step, or in tracking after three
 decoded superframes. While ``presetn`` is low a write is held in its access
-phase and ``pready`` must stay low. While ``rst_n`` is low the ADC words
+phase and ``pready`` must stay low, and the transfer is then dropped
+before the release. While ``rst_n`` is low the ADC words
 come with gaps, no LLR word may appear and ``synth_word`` must be zero. The
 first APB access is made in the first ``pclk`` cycle after each release.
 
@@ -469,7 +481,8 @@ that rest on assumptions.
      - Check
    * - ``mon_fo``
      - -2.5, -1.25, 0, +1.25 and +2.5 GHz at 15 dB
-     - MON_FO against ``fo / baud * 2^32``, negated behind an inverted front end
+     - MON_FO in kHz against the channel offset, negated behind an
+       inverted front end
    * - ``mon_snr``
      - Es/N0 8, 11, 14, 17 and 20 dB
      - ``10 log10(65536 / MON_SNR)`` against the channel Es/N0
@@ -484,13 +497,16 @@ that rest on assumptions.
    * - ``mon_slips``
      - A quarter-turn phase step on X, then on Y, then on both in the same
        sample, at 20 dB with identity SOP and no DGD
-     - MON_SLIPS equal to the number of steps injected per polarization
-       (1, 2, 4), SLIP cause raised each time, locks held, superframes
-       after each step within the BER bound
+     - MON_SLIPS_X, MON_SLIPS_Y and MON_SLIPS equal to the steps injected
+       on X, on Y and on both (1, 1 and 2 for the step on both), SLIP
+       cause raised each time, locks held, superframes after each step
+       within the BER bound
    * - ``cd_scan``
      - CD.SCAN set and CD_PSNM 0, channel at +12,000, -12,000, +7,300,
-       -2,600 and 0 ps/nm
-     - Tracking reached, MON_CD within half a scan step of the channel
+       -2,600 and 0 ps/nm, with 1,200,000 symbols to reach tracking because
+       the scan alone takes about 20,000 clocks
+     - Tracking reached, CD_NEG low, MON_CD within half a fine scan step
+       (128 ps/nm at the small build) of the channel
    * - ``cd_scan_invert``
      - As ``cd_scan`` behind an inverted front end, +9,000 and -4,400 ps/nm
      - MON_CD within half a scan step of the negated channel value
@@ -581,29 +597,20 @@ assume them until it does.
      - Test
    * - LLR output stops within 512 clocks of an underrun
      - ``underrun``
-   * - ``pready`` is low while ``presetn`` is low, so no transfer is accepted
-     - ``reset_ports``, ``reset_<domain>_<phase>``
-   * - A commit that breaks a loop-gain rule is refused with ``pslverr`` on
-       the CTRL write, and the whole write is discarded as for a commit
-       while COMMIT_BUSY is set
-     - ``reg_rules``
    * - With CTRL.ENABLE low, MON_CD shows CD_PSNM of the active set
-     - ``reg_rules``, ``reset_dr5``
+     - ``reg_rules``, ``reset_dr5``, ``reg_monitors``
    * - MON_FO within 10 MHz of the channel offset in tracking
      - ``mon_fo``
    * - MON_SNR within 1 dB of the channel Es/N0 from 8 to 20 dB
      - ``mon_snr``
    * - MON_DGD within 1/8 symbol of the channel DGD
      - ``mon_dgd``
-   * - MON_SLIPS counts a slip on X and one on Y in the same clock as two
-     - ``mon_slips``
-   * - The blind scan step is 500 ps/nm, so MON_CD is within 250 ps/nm of
-       the channel
-     - ``cd_scan``, ``cd_scan_invert``
 
-Whether a commit aborted by a core reset and sent again raises the COMMIT
-cause is not stated, so ``reset_dr5`` ignores that bit after a core reset
-during a commit.
+The chapter gives the units and resolution of MON_FO, MON_SNR and MON_DGD
+but no accuracy against the channel, so the three bounds above are the
+testbench's own. Whether a commit aborted by a core reset and sent again
+raises the COMMIT cause is not stated either, so ``reset_dr5`` ignores that
+bit after a core reset during a commit.
 
 Status
 ------
