@@ -18,7 +18,7 @@ struct FieldSpec {
   bool is_signed;
 };
 
-// registers added to the map after the first register include
+// scan, tap centring and per-polarization slip registers
 const uint32_t EQ_ADAPT_ADDR = 0x158;
 const int CD_SCAN_BIT = 31;
 const uint32_t MON_SLIPS_X_ADDR = 0x230;
