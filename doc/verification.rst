@@ -615,41 +615,59 @@ bit after a core reset during a commit.
 Status
 ------
 
-The results below are from the small build with seed 1. The build of
-``kb_rx`` with Verilator takes four to eight minutes on a shared machine
-(the generated model is built at ``-O1`` and its one-time code at ``-O0``),
-and the default tests then take about two and a half minutes, so the
-``run`` target takes seven to eleven minutes rather than five. The model
-checks run beside the build.
+The results below are from the small build with seed 1, before the
+register file with EQ_ADAPT, CD.SCAN, the loop rules, ``pready`` low in
+reset and the per-polarization slip monitors was merged. The build of
+``kb_rx`` with Verilator takes eight to nine minutes on a shared machine
+(the generated model is built at ``-O1`` and its one-time code at ``-O0``).
+The top-level share of the ``run`` target took 2 minutes 26 seconds for its
+17 tests, and the 32 corner runs took 8 minutes with two at a time.
 
 .. list-table::
    :header-rows: 1
+   :widths: 36 10 54
 
    * - Test
      - Result
      - Seen
-   * - ``model_check``, ``py_ber``
+   * - ``py_ber``
      - pass
      - As in the model table
-   * - ``apb_reset``, ``apb_rw``, ``apb_commit``, ``apb_irq``, ``apb_commit_fast``, ``apb_irq_fast``
+   * - ``apb_commit``, ``apb_irq``, ``apb_commit_fast``, ``apb_irq_fast``
      - pass
      -
-   * - ``acq_qpsk``, ``reset_core``, ``reset_reg``, ``underrun``, ``track_observe``
+   * - ``model_check``, ``apb_reset``, ``apb_rw``, ``reg_fields``,
+       ``reg_monitors``
      - fail
-     - No tracking within 500,000 symbols, as described below.
+     - EQ_ADAPT, CD.SCAN, MON_SLIPS_X and MON_SLIPS_Y are not in the
+       register file that was run. Reads of 0x158 give PSLVERR and CD bit 31
+       reads 0. The model checks stop on the CD mask and the count of
+       shadowed registers in the register include.
+   * - ``reg_rules``
+     - fail
+     - Every commit that breaks a loop rule is accepted. The checks on
+       MON_CD, COMMIT_BUSY and the COMMIT cause behave as written for the
+       accepted sets.
+   * - ``reset_ports``, ``reset_dr5``
+     - fail
+     - ``pready`` is high while ``presetn`` is low. Apart from that and the
+       EQ_ADAPT reads, every DR-5 case of ``reset_dr5`` gives the expected
+       MON_CD, staging and cause bits.
+   * - ``acq_qpsk``, ``reset_core``, ``reset_reg``, ``underrun``,
+       ``track_observe``, every ``ladder_*`` run, the six
+       ``reset_<domain>_<phase>`` runs, every corner run, every monitor
+       run and ``acq_target``
+     - fail
+     - No tracking within 500,000 symbols, or tracking lost again before
+       the measured superframes were decoded, as described below.
 
-At 9 dB with a 20 ppm clock offset (``acq_qpsk``) timing does not lock:
-the error stays inside its window, but the coherence test of the timing
-lock fails in most blocks, and the sequencer stays in TIMING. On the 14 dB
-link of ``reset_core``, ``reset_reg``, ``underrun`` and ``track_observe``
-the sequencer passes every step and reaches TRACK, but the test sees fewer
-than three decoded superframes, with 148 of 1,008 pilot bits wrong. At
-20 dB the sequencer declares a loss from the pilot phase error count soon
-after TRACK, with about 24 % pilot bit errors and ``MON_SNR`` reading an
-Es/N0 of 4.3 dB. With
-no impairment at all at 20 dB the sequencer reaches PHASE, SWITCH or TRACK
-and restarts with the SLIP and LOSS causes, while ``MON_FO`` swings between
-about -310,000 and +480,000 on a channel with no frequency offset.
-
-The corner runs, the long runs and the large build have not been run,
-because each needs a receiver that acquires.
+Rung a of the ladder (30 dB, no impairment) passes every step up to SWITCH
+and then restarts from the dispersion step, three times in 500,000 symbols.
+Rung b reaches TRACK and loses it within a superframe, with STATUS showing
+every lock flag low. On the 14 dB link of ``traffic`` the reset runs in
+acquisition reach TRACK after the reset, and EA_CONV drops in tracking
+(STATUS 0x00303AA6). ``pilot_straddle`` reaches TRACK and loses TR_LOCK
+and EA_CONV with the BER above its bound. ``format_change`` decodes fewer
+than four superframes before the change. In ``acq_target`` none of the 16
+trials reaches tracking, so the worst and median counts both read the
+budget of 500,000 symbols. The large build has not been built or run.
