@@ -662,11 +662,11 @@ The top-level share of the ``run`` target took 2 minutes 26 seconds for its
        the measured superframes were decoded, as described below.
 
 Rung a of the ladder (30 dB, no impairment) passes every step up to SWITCH
-and then restarts from the dispersion step, three times in 500,000 symbols.
-Rung b reaches TRACK and loses it within a superframe, with STATUS showing
-every lock flag low. On the 14 dB link of ``traffic`` the reset runs in
-acquisition reach TRACK after the reset, and EA_CONV drops in tracking
-(STATUS 0x00303AA6). ``pilot_straddle`` reaches TRACK and loses TR_LOCK
+and then restarts from the dispersion step, twice in 500,000 symbols.
+Rung b reaches TRACK and loses it within a superframe. On the 14 dB link of
+``traffic`` the reset runs in acquisition reach TRACK after the reset and
+then lose a lock flag (EA_CONV in ``reset_core_acq``, STATUS 0x00303AA6)
+or tracking itself. ``pilot_straddle`` reaches TRACK and loses TR_LOCK
 and EA_CONV with the BER above its bound. ``format_change`` decodes fewer
 than four superframes before the change. In ``acq_target`` none of the 16
 trials reaches tracking, so the worst and median counts both read the
