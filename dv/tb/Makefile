@@ -34,7 +34,8 @@ VL_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # name:function:case[:pclk period in ps], case file in dv/tests/cases, empty for none
 TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_irq: \
 	apb_commit_fast:apb_commit::1999 apb_irq_fast:apb_irq::1999 \
-	reg_rules:reg_rules: reg_fields:reg_fields: reg_monitors:reg_monitors: reset_ports:reset_ports:traffic reset_dr5:reset_dr5: \
+	reg_rules:reg_rules: reg_fields:reg_fields: reg_monitors:reg_monitors: \
+	reset_ports:reset_ports:traffic reset_dr5:reset_dr5: \
 	acq_qpsk:acq_qpsk:acq_qpsk reset_core:reset_core:traffic reset_reg:reset_reg:traffic \
 	underrun:underrun:traffic track_observe:track_observe:observe \
 	ladder_a:ladder:ladder_a ladder_b:ladder:ladder_b
