@@ -33,8 +33,10 @@ SNR monitors every N clocks while it waits for tracking.
    * - Channel
      - ``dv/tb/channel.cpp``
      - Dispersion, DGD between two random SOPs, SOP rotation, laser phase
-       noise and frequency offset, applied in that order. Swapped
-       polarizations and a spectrally inverted front end are options.
+       noise and frequency offset, applied in that order, then quarter-turn
+       phase steps on either polarization at a chosen time and receiver I/Q
+       imbalance per polarization. Swapped polarizations and a spectrally
+       inverted front end (both polarizations or Y alone) are options.
    * - ADC
      - ``dv/tb/channel.cpp``
      - Four lanes sampled by a 32-tap Kaiser-windowed sinc interpolator at
@@ -72,6 +74,11 @@ The channel uses these conventions, which the unit chapters must match:
   Fractional skew is left at zero in every top-level run, because a
   residual skew between I and Q is not something a 2x2 equalizer can
   remove.
+- I/Q imbalance of gain g and angle phi replaces the quadrature part q of a
+  polarization by ``g*(q*cos(phi) + i*sin(phi))``, with i the in-phase part.
+- A slip is a step of +pi/2 in the phase of one polarization, or of both in
+  the same sample, placed at the first sample that the channel has not yet
+  produced.
 - The clock offset makes the ADC sample faster than twice the symbol rate
   by the stated ppm, so the timing loop must drive ``synth_word`` negative.
 
@@ -170,8 +177,10 @@ Each test runs from a random initial state (``--x-initial unique`` and
 is missing, that crashes or that reaches its watchdog fails. Channel and
 register settings come from ``dv/tests/cases/<case>.case``. Every traffic
 case sets FR.FINE_KI to 6, the value that the frequency recovery chapter
-tests with, and leaves the other fields at their reset values. Bounds on the
-BER are the theoretical BER at the channel Es/N0 less a penalty.
+tests with. DP-16QAM and DP-64QAM cases also raise EQ_CONS.CMA_CONV above
+the CMA error floor of their format. Other fields keep their reset values.
+Bounds on the BER are the theoretical BER at the channel Es/N0 less a
+penalty, 1.0 dB unless stated.
 
 .. list-table:: Tests of the ``run`` target at the small build
    :header-rows: 1
@@ -213,20 +222,61 @@ BER are the theoretical BER at the channel Es/N0 less a penalty.
      - The two tests above with ``pclk`` at 1,999 ps, faster than ``clk``
      - As above
      - Clock ratio
+   * - ``reg_rules``
+     - Thirteen staging sets on both sides of each loop-gain rule
+       (``SYN_KP >= TR_KP - 4``, ``SYN_KI >= 2*SYN_KP - 2``, NU 0 or at least
+       ``MU + 6``), each with its own CD_PSNM, committed with the core idle.
+       A refused commit is written together with ENABLE and RESTART. The
+       largest committable TR_KP (17) and the one above it are among them
+     - Refusal with PSLVERR exactly where the register model breaks a rule,
+       no COMMIT_BUSY or COMMIT cause, CTRL unchanged, MON_CD still at the
+       last accepted set, staging as written
+     - Commit rules
+   * - ``reg_fields``
+     - EQ_ADAPT and CD after reset, SING_THRESH and CENTER_WIN at 0, 1 and
+       their maxima and one step above, reserved bits set, CD.SCAN with
+       CD_PSNM at both range ends and beyond, then a commit
+     - Exact against the register model
+     - New fields
+   * - ``reg_monitors``
+     - Every MON register with the core idle after both resets, a write to
+       each, MON_CD of a committed set over a register reset alone
+     - Counters, MON_CD, MON_SYNTH and MON_FO at 0, bits 31:16 of MON_DGD,
+       MON_SNR and MON_TONE clear, PSLVERR on every write, MON_CD 0 or the
+       committed value in the first read after the reset and the committed
+       value within 16 reads
+     - Monitor registers
+   * - ``reset_ports``
+     - A write to MODE whose access phase spans ``presetn`` and its release,
+       both resets with ``presetn`` released first, reads during a core
+       reset alone, and ADC words with gaps of two clocks during it
+     - ``pready`` low in reset and in the first cycle after the release,
+       high in the second, the write completed on the reset register file,
+       CTRL.ENABLE kept, no wait state while only the core is in reset, no
+       UNDERRUN cause and no LLR word afterwards
+     - Resets at the ports
+   * - ``reset_dr5``
+     - With the core idle, each reset alone after one and after two
+       commits, during a commit in flight, and one clock after an underrun
+       event
+     - MON_CD equal to the active set (the last commit, the re-sent set
+       after a core reset, the old or the new set for a register reset
+       during a commit), staging and IRQ_ENABLE as the interface chapter
+       gives them, no cause bit from a reset
+     - DR-5
    * - ``acq_qpsk``
      - Cold start in DP-QPSK at Es/N0 9 dB, 5,000 ps/nm, 2 T DGD (a
        quarter of the 16-tap span), random SOP, 2.0 GHz offset, 20 ppm
        clock offset, integer lane skew, then ten superframes of BER, and
        the tracking status below
      - Tracking within 500,000 symbols, BER at most 6.0e-3 (theory
-       2.4e-3, 1.0 dB), clean LLR framing, LOCK raised
+       2.4e-3), clean LLR framing, LOCK raised
      - Target 2 (one trial), DR-1, DR-2, end-to-end BER
    * - ``reset_core``
      - ``rst_n`` alone for 16 clocks off the clock edge in mid-superframe,
        an access in the first cycle after it, staging kept, no cause bit
        set, re-acquisition without any register write, MON_ACQ cleared
-     - Tracking again within 500,000 symbols, at most 2 bit errors in 3
-       superframes at 14 dB
+     - Tracking again within 500,000 symbols, BER bound at 14 dB
      - Core reset, DR-5
    * - ``reset_reg``
      - ``presetn`` alone for 6 ``pclk`` in tracking, an access in the first
@@ -247,60 +297,222 @@ BER are the theoretical BER at the channel Es/N0 less a penalty.
        superframe skipped, no SLIP, LOSS or TIMEOUT cause, MON_SLIPS zero,
        MON_CLEAR clearing MON_PILOT_CNT without disturbing tracking
      - Phase continuity, output power, slips
+   * - ``ladder_a``, ``ladder_b``
+     - The first two rungs of the bring-up ladder below
+     - As below
+     - Bring-up
 
 Every test that reaches tracking also checks the status and monitors
-against the channel: every lock flag set, CD_NEG and both FS_CONJ flags
-equal to the inversion of the front end, EA_MODE at DD (or RDE where the
-case sets TRACK_RDE), MON_CD equal to the dispersion with the chosen sign,
-``synth_word`` and MON_SYNTH within 1 ppm of the word that cancels the clock
-offset, at least one entry into tracking in MON_ACQ, and the pilot error
-ratio MON_PILOT_ERR / MON_PILOT_CNT within the QPSK bound plus four
-standard deviations. The pilot Es/N0 estimate ``65536 / MON_SNR`` must lie
-between the channel Es/N0 plus 0.5 dB and the channel Es/N0 less the
-penalty and 1 dB. In DP-QPSK the mean LLR taken toward the sent bit must be
-within 10 % of the mean that the demapper chapter gives for the noise in
-MON_SNR, ``8/N`` quarter nats per unit of the received part, saturated to 8
-bits. It also checks that no LLR word came more than 528
-clocks before STATUS first showed tracking, which is the polling interval
-and the snapshot delay.
+against the channel: every lock flag set, CD_NEG equal to the inversion of
+the front end, FS_CONJ_X and FS_CONJ_Y equal to the inversion of each
+polarization, EA_MODE at DD (or RDE where the case sets TRACK_RDE), MON_CD
+equal to the dispersion with the chosen sign (where the dispersion was
+programmed), ``synth_word`` and MON_SYNTH within 1 ppm of the word that
+cancels the clock offset, at least one entry into tracking in MON_ACQ, and
+the pilot error ratio MON_PILOT_ERR / MON_PILOT_CNT within the QPSK bound
+plus four standard deviations. Up to 20 dB the pilot Es/N0 estimate
+``65536 / MON_SNR`` must lie between the channel Es/N0 plus 0.5 dB and the
+channel Es/N0 less the penalty and 1 dB. In DP-QPSK the mean LLR taken
+toward the sent bit must be within 10 % of the mean that the demapper
+chapter gives for the noise in MON_SNR, ``8/N`` quarter nats per unit of
+the received part, saturated to 8 bits. It also checks that no LLR word
+came more than 528 clocks before STATUS first showed tracking, which is the
+polling interval and the snapshot delay.
 
-The end-to-end BER bound of ``acq_qpsk`` is 1.0 dB, which holds the 0.2 dB
-fixed-point target, the 0.14 dB of the double-precision model, and the
-equalizer and phase noise of a receiver that has only just converged. The
-fixed-point target itself is measured by the ``awgn_*`` runs.
+The end-to-end BER bound of 1.0 dB holds the 0.2 dB fixed-point target,
+the 0.14 dB of the double-precision model, and the equalizer and phase
+noise of a receiver that has only just converged. The fixed-point target
+itself is measured by the ``awgn_*`` runs.
 
-.. list-table:: Corner runs, ``make -C dv/tb corners``
+Bring-up ladder
+^^^^^^^^^^^^^^^
+
+Each rung adds one impairment to the rung before it and runs the ``ladder``
+test. The test must reach tracking within 500,000 symbols, and then decode
+every superframe from the first LLR word on, with STATUS read every 128
+clocks, until the case's number of superframes has been decoded. In that
+time TRACKING and every lock flag must stay set, no superframe may be
+missing, the LOSS cause must stay clear and the BER must be within its
+bound. Above 20 dB MON_PILOT_ERR must stay at zero. The tracking status
+checks above apply at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 44 16 30
+
+   * - Rung
+     - Channel
+     - Formats
+     - List
+   * - a
+     - Es/N0 30 dB, no dispersion, identity SOP, no DGD, no frequency or
+       clock offset, no skew
+     - QPSK, 16QAM, 64QAM
+     - ``run`` (QPSK), corners
+   * - b
+     - a with 5,000 ps/nm
+     - QPSK
+     - ``run``
+   * - c
+     - b with a random SOP and 2 T DGD, a quarter of the 16-tap span
+     - QPSK, 16QAM, 64QAM
+     - corners
+   * - d
+     - c with a 20 ppm clock offset
+     - QPSK
+     - corners
+   * - e
+     - d with a 2 GHz frequency offset
+     - QPSK
+     - corners
+   * - f
+     - e with integer lane skew (0, 1, 2 and 1 samples) and receiver I/Q
+       imbalance (0.5 dB and 3 degrees on X, -0.4 dB and -2 degrees on Y)
+     - QPSK
+     - corners
+   * - g
+     - f at 9 dB, the channel of the acquisition target
+     - QPSK, 16QAM, 64QAM
+     - long
+
+The cases are ``ladder_<rung>`` for QPSK and ``ladder_<rung>_16qam`` and
+``ladder_<rung>_64qam`` for the other formats. Every ladder case passes
+``+compare`` to the simulator through its ``plusarg`` line, which turns on
+the unit comparisons. A plusarg that no part of the testbench reads is
+ignored.
+
+Resets in mid-traffic
+^^^^^^^^^^^^^^^^^^^^^
+
+The six ``reset_<domain>_<phase>`` corner runs apply ``rst_n`` alone
+(``core``), ``presetn`` alone (``reg``) or both, off the clock edge, on the
+14 dB link of ``traffic``. The reset comes either in acquisition, once the
+sequencer has passed the dispersion step, or in tracking after three
+decoded superframes. While ``presetn`` is low a write is held in its access
+phase and ``pready`` must stay low, and the transfer is then dropped
+before the release. While ``rst_n`` is low the ADC words
+come with gaps, no LLR word may appear and ``synth_word`` must be zero. The
+first APB access is made in the first ``pclk`` cycle after each release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Reset
+     - Expected afterwards
+   * - ``rst_n`` alone
+     - Staging and CTRL.ENABLE kept, no cause bit, re-acquisition without
+       any register write, then three superframes with held locks
+   * - ``presetn`` alone
+     - Staging back to defaults, CTRL.ENABLE kept, no cause bit. In
+       tracking, MON_CD unchanged and no superframe lost or mis-decoded. In
+       acquisition, tracking reached on the active set
+   * - Both
+     - CTRL.ENABLE cleared and CFG_VALID set again, then programmed,
+       enabled and re-acquired
+
+Corner runs
+^^^^^^^^^^^
+
+``make -C dv/tb corners`` runs the ladder rungs and resets above and these
+cases. The ``ladder`` runs use the checks of the bring-up ladder, and the
+others the BER bound and LLR framing checks of ``acq_qpsk``.
+
+.. list-table::
    :header-rows: 1
    :widths: 16 50 34
 
    * - Test
-     - Stimulus
+     - Stimulus and checks
      - Covers
    * - ``swap_invert``
      - Swapped polarizations and an inverted front end at 10,000 ps/nm
      - Swap and inversion, DR-3, DR-7
+   * - ``swap_xy``
+     - Swapped polarizations only, 5,000 ps/nm (``ladder``)
+     - Swap
+   * - ``invert_both``
+     - Both polarizations inverted, 5,000 ps/nm, random SOP (``ladder``)
+     - Inversion, DR-3
+   * - ``invert_y``
+     - Y alone inverted, with identity SOP and no dispersion or DGD, because
+       a 2x2 equalizer cannot undo a conjugation of one mixed polarization
+       (``ladder``, FS_CONJ_X low and FS_CONJ_Y high)
+     - Inversion of one polarization
    * - ``invert_nocd``
      - Inverted front end with no dispersion
      - DR-3
-   * - ``fo_edge``
-     - -2.5 GHz offset, 1.5 T DGD, -20 ppm clock offset
+   * - ``fo_edge``, ``fo_edge_pos``
+     - -2.5 GHz and +2.5 GHz offset, 1.5 T DGD, clock offset
      - Offset at the edge of the range, DR-2
    * - ``sop_singular``
-     - SOP rotation at 1 Mrad/s with 1 T DGD
-     - Rotation through the singular point, DR-9
+     - SOP rotation at 1 Mrad/s with 1 T DGD for eight superframes
+       (``sop_track``)
+     - Held locks, no LOSS cause, no superframe above 10 % bit errors (no
+       uncorrected slip), DR-9
    * - ``pilot_straddle``
      - Pilot spacing 24 in a 96-word superframe, so pilots fall on every
-       lane and across block boundaries
-     - Pilot across the overlap-save boundary
+       lane and across overlap-save block boundaries (``ladder``)
+     - Pilot across the block boundary
    * - ``format_change``
-     - DP-QPSK to DP-16QAM committed half way through a superframe, the
-       transmitter switching at the next one
-     - Format change with traffic
+     - DP-QPSK to DP-16QAM committed half way through a superframe at 20 dB,
+       the transmitter switching at the next one
+     - Every superframe over the switch decoded in its own format with bit
+       errors within the bound of that format plus four standard
+       deviations, none missing, tracking kept, no LOSS cause
    * - ``restart``
      - CTRL.RESTART in tracking and again during re-acquisition
      - DR-9
 
-Every corner run uses the BER bound and LLR framing checks of ``acq_qpsk``.
+Monitor accuracy
+^^^^^^^^^^^^^^^^
+
+These corner runs make one cold start per value of the swept channel
+parameter, each with a new seed, and compare a monitor with the channel
+after the measurement. The accuracy of each monitor is listed under Checks
+that rest on assumptions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Test
+     - Sweep
+     - Check
+   * - ``mon_fo``
+     - -2.5, -1.25, 0, +1.25 and +2.5 GHz at 15 dB
+     - MON_FO in kHz against the channel offset, negated behind an
+       inverted front end
+   * - ``mon_snr``
+     - Es/N0 8, 11, 14, 17 and 20 dB
+     - ``10 log10(65536 / MON_SNR)`` against the channel Es/N0
+   * - ``mon_ber``
+     - Es/N0 8 and 10 dB, DP-QPSK, eight superframes
+     - MON_PILOT_ERR / MON_PILOT_CNT against the payload BER of the same
+       interval within four binomial standard deviations of both counts,
+       because QPSK payload symbols are decided like the pilots
+   * - ``mon_dgd``
+     - DGD 0, 1 and 2 T (0, 1/8 and 1/4 of the 16-tap span)
+     - MON_DGD / 256 against the DGD in symbols
+   * - ``mon_slips``
+     - A quarter-turn phase step on X, then on Y, then on both in the same
+       sample, at 20 dB with identity SOP and no DGD
+     - MON_SLIPS_X, MON_SLIPS_Y and MON_SLIPS equal to the steps injected
+       on X, on Y and on both (1, 1 and 2 for the step on both), SLIP
+       cause raised each time, locks held, superframes after each step
+       within the BER bound
+   * - ``cd_scan``
+     - CD.SCAN set and CD_PSNM 0, channel at +12,000, -12,000, +7,300,
+       -2,600 and 0 ps/nm, with 1,200,000 symbols to reach tracking because
+       the scan alone takes about 20,000 clocks
+     - Tracking reached, CD_NEG low, MON_CD within half a fine scan step
+       (128 ps/nm at the small build) of the channel
+   * - ``cd_scan_invert``
+     - As ``cd_scan`` behind an inverted front end, +9,000 and -4,400 ps/nm
+     - MON_CD within half a scan step of the negated channel value
+
+Long runs and the large build
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 .. list-table:: Long runs, ``make -C dv/tb long``
    :header-rows: 1
@@ -309,10 +521,17 @@ Every corner run uses the BER bound and LLR framing checks of ``acq_qpsk``.
    * - Test
      - Measures
      - Bound
+   * - ``ladder_g``, ``ladder_g_16qam``, ``ladder_g_64qam``
+     - Rung g of the bring-up ladder
+     - As the ladder
    * - ``acq_target``
-     - Twenty cold starts at 12,000 ps/nm, 2 T DGD, random SOP, an offset
-       drawn in plus or minus 2.5 GHz and 50 ppm clock offset
-     - Every trial tracking within 500,000 symbols (target 2)
+     - Cold starts at 12,000 ps/nm, 2 T DGD, random SOP, 50 ppm clock offset
+       and a frequency offset of +2.5 GHz (first trial), -2.5 GHz (second)
+       and drawn in plus or minus 2.5 GHz (the rest), on fixed seeds, at
+       least 16 and as many as ``+trials`` gives (20 in the ``long`` target).
+       The log ends with the worst and median symbol counts to tracking
+     - Every trial tracking within 500,000 symbols with held locks and the
+       BER bound (target 2)
    * - ``acq_k16``, ``acq_k256``
      - Twenty cold starts at the QPSK BER 1e-2 point with pilot spacing 16
        and 256
@@ -327,9 +546,10 @@ Every corner run uses the BER bound and LLR framing checks of ``acq_qpsk``.
      - Penalty at most 0.4, 0.6 and 0.8 dB, the model penalty plus 0.2 dB
        (target 1)
 
-``make -C dv/tb large`` builds the large build and runs ``large_qpsk``, a
-cold start in DP-QPSK at 12 dB with 2,000 ps/nm, 1 T DGD and 1 GHz offset,
-with the bounds of ``acq_qpsk``.
+``make -C dv/tb large`` builds the large build and runs ``large_qpsk`` and
+``large_qpsk_cd``, cold starts in DP-QPSK at 20 dB with 1 T DGD, 1 GHz
+offset and 10 ppm clock offset, without dispersion and at 5,000 ps/nm. Both
+use the checks of the bring-up ladder, so no pilot error is allowed.
 
 Internal properties
 -------------------
@@ -351,6 +571,176 @@ Internal properties
      - No LOSS or SLIP cause, no burst of errors in a superframe
      - The error against its bound
 
+Back-end unit comparison
+------------------------
+
+The back-end units (``kb_fs``, ``kb_fr``, ``kb_cpr`` and ``kb_dm``) each have a
+transaction-level model in ``dv/model/rx_back.cpp``, configured by the unit's
+register fields and called once per clock word at the unit boundary. The
+NCO, the phase search with its unwrap and derotation, the demapper and the
+packer are bit-exact. The correlator, the training estimates, the pilot loop
+and the anchor are in double precision.
+
+``kb_rx_probe_back`` is bound into ``kb_rx`` and makes the boundary wires of
+the four units readable from the testbench. With ``+compare`` every unit's
+model is fed the inputs and the active configuration that the probe sees, and
+its outputs are compared with the design's, open loop. A mismatch message
+names the unit, the clock, the word, the lane and both values. Any mismatch
+fails the test, and so does a unit that saw no word to compare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Unit
+     - Compared
+     - Rule
+   * - fs
+     - Every output word (symbols, tags, known values, ``fs_sof``) from the
+       first ``fs_valid`` word, and swap and conjugation when the lock is taken
+     - Exact. ``fs_lock`` must follow the model's lock within 32 valid words.
+   * - fs
+     - ``fs_train_word``
+     - High exactly two clocks before each ``fs_sof`` word while locked
+   * - fr
+     - ``fr_nco_x`` and ``fr_nco_y``
+     - Exact against an NCO fed with ``fr_freq`` 8 clocks earlier. The
+       alignment is searched from 0 to 27 clocks, and 8 is the one found.
+   * - fr
+     - Lane phases of every word
+     - Each lane step is ``floor(f / 2^16)`` or one more, and lane 0 follows
+       the last lane of the previous word by the step of that word.
+   * - fr
+     - ``fr_x``, ``fr_y`` and the side information
+     - Within 2 LSB of the ``fs`` word 9 clocks earlier rotated exactly by the
+       reported phase. Tags, known values and ``fr_sof`` are exact.
+   * - fr
+     - Every step of ``fr_freq`` of 2^22 or more
+     - Within 2e-4 turn per symbol (divided by L for the long lag) of the
+       lag-1 or lag-L estimate that the model forms from the derotated
+       training of the last ``cfg_coarse_avg`` superframes
+   * - fr
+     - Every step of ``fr_freq`` below 2^22
+     - Exact against the next pilot loop update whose step is not zero,
+       formed from the pilot pairs of the ``fr_x`` and ``fr_y`` words. The
+       loop starts on one of the last 16 updates before its first step.
+   * - fr
+     - ``fr_lock``
+     - Not high for more than 128 words while the averaged pilot pair angle
+       is above 26.6 degrees
+   * - cpr
+     - ``cpr_x``, ``cpr_y`` and the side information
+     - Exact up to a quarter turn against the search, unwrap and derotation
+       model. Side information exact.
+   * - cpr
+     - ``cpr_dd_x``, ``cpr_dd_y``
+     - Within 3 LSB of the model decision turned back by the search angle and
+       the NCO phase, which is agreement of every decision
+   * - cpr
+     - Pilot phase error of the output
+     - The mean of every ``cfg_slip_m`` pilots of a polarization within 45
+       degrees, for words that entered at least 16 words after
+       ``seq_cpr_en`` rose
+   * - dm
+     - ``llr_data`` and ``llr_sof``
+     - Exact against the demapper and packer fed with ``dm_snr`` of the clock
+       before the word
+   * - dm
+     - ``dm_pilot_bits``, ``dm_pilot_errs``
+     - Exact against the word two clocks earlier
+   * - dm
+     - ``dm_snr``
+     - Within 5 % or 16 LSB of the model estimate, every 1,024 words
+
+The comparison does not yet check the decision return path (``fs_dd_x``),
+``fr_lock`` exactly, ``cpr_lock``, the slip pulses or the slip correction. The probe leaves out the slip and phase error
+outputs of ``kb_cpr`` because their names are being changed.
+
+The unit chapters leave the following open, and the comparison assumes:
+
+- Lane i of a symbol bus is ``[24i +: 24]`` as ``{im, re}``, a tag or known
+  value is ``[2i +: 2]`` and an NCO phase ``[16i +: 16]``. The exact match of
+  every word confirms this.
+- Conjugation in ``kb_fs`` saturates an imaginary part of -2048 to 2047.
+- ``fr_nco_x`` follows ``fr_freq`` by the 8 clocks of the loop delay
+  (offsets, lane phases, phasor and derotation).
+- A part of 0 counts as positive in ``dm_pilot_errs``.
+- The demapper gain is 65535 when N is 0, and a flush with nothing held
+  gives no word.
+
+.. list-table:: Comparison on the 14 dB link of ``reset_core`` (seed 1, small build), up to the first loss
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Unit
+     - Words compared
+     - Result
+   * - fs
+     - 882
+     - Every word, tag and known value exact. The lock, swap and conjugation
+       agree. The equalizer output reaches ``kb_fs`` at Es/N0 9.0 to 9.8 dB
+       by its moments, against 14 dB in the channel, and its power falls
+       from 0.83 to 0.44 in the three superframes after the DD switch.
+   * - fr
+     - 885
+     - NCO phases exact and continuous, derotation within 1 LSB. The first
+       coarse step of ``fr_freq`` is 149,707,008 where the lag-1 estimate of
+       the training is 169,240,624 (the offset is 174,762,667). The lag-16
+       step then agrees with the model, all 684 pilot loop updates are
+       exact, and the loop holds ``fr_freq``
+       within 0.1 % of the offset with a mean pilot pair angle below 2.5
+       degrees per superframe.
+   * - cpr
+     - 1,740 and 870 decision words
+     - Every symbol exact up to a quarter turn, every decision agrees, and
+       no group of four pilots is off by more than 45 degrees. ``cpr_lock``
+       falls at clock 6,621 although the known-symbol blocks that leave the
+       slip buffer about 72 clocks later have mean errors of 11 to 19
+       degrees, within the bound of 22.5 degrees.
+   * - dm
+     - 83 LLR words
+     - Every LLR word exact. Of 3,368 pilot bits 558 are wrong. The two
+       superframes before the phase anchor applied hold 407 of them, the
+       next four superframes 1, 1, 4 and 3 in 496 each, and the rest come
+       after the sequencer restarts at clock 6,634.
+
+The models are also chained behind an ideal front end (the transmitted
+symbols at one sample per symbol with AWGN, an offset of 0.01 turn per
+symbol and phase noise of 5.1e-5 rad^2 per symbol) and checked against a
+double-precision NumPy receiver on the same symbols (frequency from the
+training, 64-angle search, anchoring on four pilots) and against theory.
+``python3 dv/py/check_back.py`` runs 40 superframes of 64 words per format
+with 32 test angles and a 32-symbol window, in about 20 seconds. The model
+must be within 0.2 dB of the NumPy receiver, the fixed-point target.
+
+.. list-table:: Back-end chain at the theoretical BER 1e-2 point, seed 1
+   :header-rows: 1
+
+   * - Format
+     - Es/N0 (dB)
+     - Model BER
+     - Model gap to theory (dB)
+     - NumPy BER
+     - NumPy gap (dB)
+   * - DP-QPSK
+     - 7.33
+     - 1.15e-2
+     - 0.19
+     - 1.09e-2
+     - 0.12
+   * - DP-16QAM
+     - 13.90
+     - 1.13e-2
+     - 0.19
+     - 1.12e-2
+     - 0.18
+   * - DP-64QAM
+     - 19.74
+     - 1.19e-2
+     - 0.30
+     - 1.16e-2
+     - 0.25
+
 Cover points
 ------------
 
@@ -358,8 +748,10 @@ The tests log, and the coverage run is to collect, these cover points:
 every sequencer state in STATUS, both values of STATUS.CD_NEG, FS_SWAP,
 FS_CONJ_X and FS_CONJ_Y, each of the ten cause bits raised, every shadowed
 field written at both limits and refused one step outside, every PSTRB
-pattern, each reset alone in tracking, an access in the first cycle after
-each reset, and DP-QPSK, DP-16QAM and DP-64QAM decoded at the top level.
+pattern, each loop-gain rule refusing a commit, each reset alone and both
+together in acquisition and in tracking, an access in the first cycle after
+each reset, a slip on X, on Y and on both in one clock, and DP-QPSK,
+DP-16QAM and DP-64QAM decoded at the top level.
 
 Checks that rest on assumptions
 -------------------------------
@@ -369,50 +761,83 @@ assume them until it does.
 
 .. list-table::
    :header-rows: 1
+   :widths: 60 40
 
    * - Behaviour assumed
      - Test
    * - LLR output stops within 512 clocks of an underrun
      - ``underrun``
+   * - With CTRL.ENABLE low, MON_CD shows CD_PSNM of the active set
+     - ``reg_rules``, ``reset_dr5``, ``reg_monitors``
+   * - MON_FO within 10 MHz of the channel offset in tracking
+     - ``mon_fo``
+   * - MON_SNR within 1 dB of the channel Es/N0 from 8 to 20 dB
+     - ``mon_snr``
+   * - MON_DGD within 1/8 symbol of the channel DGD
+     - ``mon_dgd``
+
+The chapter gives the units and resolution of MON_FO, MON_SNR and MON_DGD
+but no accuracy against the channel, so the three bounds above are the
+testbench's own. Whether a commit aborted by a core reset and sent again
+raises the COMMIT cause is not stated either, so ``reset_dr5`` ignores that
+bit after a core reset during a commit.
 
 Status
 ------
 
-The results below are from the small build with seed 1. The build of
-``kb_rx`` with Verilator takes four to eight minutes on a shared machine
-(the generated model is built at ``-O1`` and its one-time code at ``-O0``),
-and the default tests then take about two and a half minutes, so the
-``run`` target takes seven to eleven minutes rather than five. The model
-checks run beside the build.
+The results below are from the small build with seed 1, before the
+register file with EQ_ADAPT, CD.SCAN, the loop rules, ``pready`` low in
+reset and the per-polarization slip monitors was merged. The build of
+``kb_rx`` with Verilator takes eight to nine minutes on a shared machine
+(the generated model is built at ``-O1`` and its one-time code at ``-O0``).
+The top-level share of the ``run`` target took 2 minutes 26 seconds for its
+17 tests, and the 32 corner runs took 8 minutes with two at a time.
 
 .. list-table::
    :header-rows: 1
+   :widths: 36 10 54
 
    * - Test
      - Result
      - Seen
-   * - ``model_check``, ``py_ber``
+   * - ``py_ber``
      - pass
      - As in the model table
-   * - ``apb_reset``, ``apb_rw``, ``apb_commit``, ``apb_irq``, ``apb_commit_fast``, ``apb_irq_fast``
+   * - ``apb_commit``, ``apb_irq``, ``apb_commit_fast``, ``apb_irq_fast``
      - pass
      -
-   * - ``acq_qpsk``, ``reset_core``, ``reset_reg``, ``underrun``, ``track_observe``
+   * - ``model_check``, ``apb_reset``, ``apb_rw``, ``reg_fields``,
+       ``reg_monitors``
      - fail
-     - No tracking within 500,000 symbols, as described below.
+     - EQ_ADAPT, CD.SCAN, MON_SLIPS_X and MON_SLIPS_Y are not in the
+       register file that was run. Reads of 0x158 give PSLVERR and CD bit 31
+       reads 0. The model checks stop on the CD mask and the count of
+       shadowed registers in the register include.
+   * - ``reg_rules``
+     - fail
+     - Every commit that breaks a loop rule is accepted. The checks on
+       MON_CD, COMMIT_BUSY and the COMMIT cause behave as written for the
+       accepted sets.
+   * - ``reset_ports``, ``reset_dr5``
+     - fail
+     - ``pready`` is high while ``presetn`` is low. Apart from that and the
+       EQ_ADAPT reads, every DR-5 case of ``reset_dr5`` gives the expected
+       MON_CD, staging and cause bits.
+   * - ``acq_qpsk``, ``reset_core``, ``reset_reg``, ``underrun``,
+       ``track_observe``, every ``ladder_*`` run, the six
+       ``reset_<domain>_<phase>`` runs, every corner run, every monitor
+       run and ``acq_target``
+     - fail
+     - No tracking within 500,000 symbols, or tracking lost again before
+       the measured superframes were decoded, as described below.
 
-At 9 dB with a 20 ppm clock offset (``acq_qpsk``) timing does not lock:
-the error stays inside its window, but the coherence test of the timing
-lock fails in most blocks, and the sequencer stays in TIMING. On the 14 dB
-link of ``reset_core``, ``reset_reg``, ``underrun`` and ``track_observe``
-the sequencer passes every step and reaches TRACK, but the test sees fewer
-than three decoded superframes, with 148 of 1,008 pilot bits wrong. At
-20 dB the sequencer declares a loss from the pilot phase error count soon
-after TRACK, with about 24 % pilot bit errors and ``MON_SNR`` reading an
-Es/N0 of 4.3 dB. With
-no impairment at all at 20 dB the sequencer reaches PHASE, SWITCH or TRACK
-and restarts with the SLIP and LOSS causes, while ``MON_FO`` swings between
-about -310,000 and +480,000 on a channel with no frequency offset.
-
-The corner runs, the long runs and the large build have not been run,
-because each needs a receiver that acquires.
+Rung a of the ladder (30 dB, no impairment) passes every step up to SWITCH
+and then restarts from the dispersion step, twice in 500,000 symbols.
+Rung b reaches TRACK and loses it within a superframe. On the 14 dB link of
+``traffic`` the reset runs in acquisition reach TRACK after the reset and
+then lose a lock flag (EA_CONV in ``reset_core_acq``, STATUS 0x00303AA6)
+or tracking itself. ``pilot_straddle`` reaches TRACK and loses TR_LOCK
+and EA_CONV with the BER above its bound. ``format_change`` decodes fewer
+than four superframes before the change. In ``acq_target`` none of the 16
+trials reaches tracking, so the worst and median counts both read the
+budget of 500,000 symbols. The large build has not been built or run.
