@@ -841,3 +841,9 @@ and EA_CONV with the BER above its bound. ``format_change`` decodes fewer
 than four superframes before the change. In ``acq_target`` none of the 16
 trials reaches tracking, so the worst and median counts both read the
 budget of 500,000 symbols. The large build has not been built or run.
+
+These runs were made before the unit comparison hook was merged, so the
+``+compare`` of the ladder cases was ignored in them. The tests have not
+been run again since that merge, because the rebuild did not finish on the
+loaded machine.
+
