@@ -75,7 +75,7 @@ bind kb_rx kb_rx_probe_front #(
     .clk(clk),
     .core_rst_n(core_rst_n),
     .cfg_format(cfg_format),
-    .cfg_cd_psnm(cfg_cd_psnm),
+    .cfg_cd_psnm(seq_cd_psnm),
     .cfg_skew_int(cfg_skew_int),
     .cfg_skew_frac(cfg_skew_frac),
     .cfg_dc_shift(cfg_dc_shift),
