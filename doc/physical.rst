@@ -14,6 +14,64 @@ The full receiver is far past 40,000 cells at either build, so layouts are
 run unit by unit at the small build. The full-size design (``kb_rx`` with
 ``SYMS_PER_CLK`` = 128) is only synthesized and timed.
 
+Memories
+--------
+
+Every RAM is instantiated through ``kb_ram_1r1w``, which has one write port
+and one read port on ``clk`` and returns the read word one clock after
+``re``. An array of up to 4,096 bits is built from flops by the behavioural
+model ``kb_ram_1r1w_model``. A larger array is tiled from the platform's
+register file macros, chosen by depth: ``fakeregfile_32x46`` up to 32 words,
+``fakeregfile_64x64`` at 64 words and ``fakeregfile_128x64`` at 128 words.
+Deeper arrays are split into rows of 128 words, and the row address is
+registered with the read to select the output word. Unused macro columns are
+written with zeros. The write mask is tied high, because every write covers
+the whole word.
+
+The register file is used rather than the one-port ``fakeram``, because all
+three buffers write and read in the same clock. A one-port macro would need
+two banks in ping-pong and twice the area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Depth
+     - Width, small build
+     - Width, large build
+     - Ports
+     - Macros, small build
+     - Macros, large build
+   * - ``kb_ea`` ``u_xdly.u_ram`` (spectrum delay)
+     - 64
+     - 4,096
+     - 16,384
+     - 1R1W
+     - 64 x ``fakeregfile_64x64``
+     - 256 x ``fakeregfile_64x64``
+   * - ``kb_ea`` ``u_dd.u_ram`` (equalizer output delay)
+     - 64
+     - 1,536
+     - 6,144
+     - 1R1W
+     - 24 x ``fakeregfile_64x64``
+     - 96 x ``fakeregfile_64x64``
+   * - ``kb_cpr`` ``u_slip_buf.u_ram`` (slip buffer)
+     - 128 (small), 32 (large)
+     - 1,742
+     - 6,924
+     - 1R1W
+     - 28 x ``fakeregfile_128x64``
+     - 151 x ``fakeregfile_32x46``
+
+The simulation models of the three macros are in ``rtl/common`` under the
+macro names and are listed in ``rtl/macros.f``. Every simulation and the
+lint and elaboration checks read that list. The layout flow does not, and
+takes the macros from their LEF and Liberty views (``ADDITIONAL_LEFS`` and
+``ADDITIONAL_LIBS`` in ``syn/config.mk``). A model writes on ``wclk`` when
+``wen_in`` is high and reads on ``rclk`` when ``ren_in`` is high. A read of
+the word being written returns the old word, as the behavioural model does.
+
 Constraints
 -----------
 

@@ -1,3 +1,4 @@
 -Irtl/include
 -GSYMS_PER_CLK=32
 -f rtl/kb_rx.f
+-f rtl/macros.f

@@ -7,13 +7,13 @@ mkdir -p "$out"
 list=rtl/kb_rx.f
 fail=0
 
-if ! verilator --lint-only -Wall -Irtl/include -f "$list" --top-module kb_rx \
+if ! verilator --lint-only -Wall -Irtl/include -f "$list" -f rtl/macros.f --top-module kb_rx \
   -GSYMS_PER_CLK="$syms" syn/lint_waivers.vlt >"$out/verilator.log" 2>&1; then
   cat "$out/verilator.log"
   fail=1
 fi
 
-if ! slang --std 1364-2005 -Irtl/include -f "$list" --top kb_rx -GSYMS_PER_CLK="$syms" \
+if ! slang --std 1364-2005 -Irtl/include -f "$list" -f rtl/macros.f --top kb_rx -GSYMS_PER_CLK="$syms" \
   >"$out/slang.log" 2>&1; then
   cat "$out/slang.log"
   fail=1

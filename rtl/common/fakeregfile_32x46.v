@@ -1,0 +1,28 @@
+module fakeregfile_32x46 (
+    input  wire        rclk,
+    input  wire        wclk,
+    input  wire        wen_in,
+    input  wire        ren_in,
+    input  wire [ 4:0] waddr_in,
+    input  wire [ 4:0] raddr_in,
+    input  wire [45:0] wdata_in,
+    input  wire [45:0] wmask_in,
+    output reg  [45:0] rdata_out
+);
+
+  reg [45:0] words[0:31];
+
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      words[waddr_in] <= (words[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // a read of the word being written returns the old word
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= words[raddr_in];
+    end
+  end
+
+endmodule
