@@ -14,6 +14,11 @@ VFLAGS_TB := --binary --timing --assert -j 0 -O1 -Wno-fatal -Wno-lint -Wno-style
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f)))))
+# longest first: last build time where known, else source size
+UNIT_ORDER := $(shell for t in $(UNIT_TESTS); do \
+	if [ -f $(BUILD)/unit/$$t/seconds ]; then size=$$(( $$(cat $(BUILD)/unit/$$t/seconds) * 1000000 )); \
+	else size=$$(grep -hv '^[-+]' dv/unit/$$t/files.f | xargs cat | wc -c); fi; \
+	echo "$$size $$t"; done | sort -rn | cut -d' ' -f2)
 
 .PHONY: all ci synth pnr lint elab elab-large test unit unit-tests top-tests mutants summary clean help
 
@@ -52,13 +57,16 @@ elab-large:
 
 # one unit test
 unit:
-	@bash dv/run_unit.sh $(T) $(BUILD)/unit $(SEED)
+	+@bash dv/run_unit.sh $(T) $(BUILD)/unit $(SEED)
 
+# every unit test, sharing the make job slots with the C++ compiles
 unit-tests:
 	@mkdir -p $(BUILD)/unit
 	@rm -f $(BUILD)/unit/results.txt
-	@printf '%s\n' $(UNIT_TESTS) | VERILATOR_JOBS=2 xargs -P $(JOBS) -I{} \
-		sh -c 'bash dv/run_unit.sh {} $(BUILD)/unit $(SEED) || true'
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix unit-,$(UNIT_ORDER))
+
+unit-%:
+	+@bash dv/run_unit.sh $* $(BUILD)/unit $(SEED) || true
 
 top-tests:
 	@$(MAKE) -C dv/tb BUILD=$(abspath $(BUILD))/top SYMS=32 run
@@ -78,14 +86,19 @@ clean:
 
 # layout flow, FLOW_HOME points at the OpenROAD flow
 SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	WORK_HOME=$(abspath $(BUILD))/syn NUM_CORES=4
+	WORK_HOME=$(abspath $(BUILD))/syn NUM_CORES=$(SYN_CORES)
+SYN_CORES ?= 2
 SYN_SLACK = run RUN_SCRIPT=$(CURDIR)/syn/slack.tcl
+SYNTH_UNITS ?= kb_cpr kb_ea kb_eq kb_cd kb_fs kb_fr kb_ic kb_tr kb_dm kb_ctl
 PNR_BLOCKS ?= kb_ctl kb_cordic
 
-# full-size kb_rx, synthesized and timed
+# each unit of the large build synthesized and timed on its own, since the whole
+# receiver does not fit one run
 synth:
-	$(SYN_FLOW) DESIGN=kb_rx SYMS=128 synth
-	$(SYN_FLOW) DESIGN=kb_rx SYMS=128 STAGE=1_synth $(SYN_SLACK)
+	@fail=0; for unit in $(SYNTH_UNITS); do \
+	  $(SYN_FLOW) DESIGN=$$unit SYMS=128 synth && \
+	  $(SYN_FLOW) DESIGN=$$unit SYMS=128 STAGE=1_synth $(SYN_SLACK) || fail=1; \
+	done; exit $$fail
 
 # each block to detailed route at the small build
 pnr:
