@@ -11,8 +11,9 @@ shift of 15. Results, logs and reports go to ``build/syn`` and are never
 committed.
 
 The full receiver is far past 40,000 cells at either build, so layouts are
-run unit by unit at the small build. The full-size design (``kb_rx`` with
-``SYMS_PER_CLK`` = 128) is only synthesized and timed.
+run block by block at the small build. The full-size design (``SYMS_PER_CLK``
+= 128) is synthesized and timed unit by unit, one flow run per unit of
+``kb_rx``.
 
 Memories
 --------
@@ -99,8 +100,9 @@ two domains meet only in the synchronizers and handshake crossings of the
 common library. The reset ports are not excluded. ``rst_n`` and ``presetn``
 carry the same port delays as the data ports of their domain, so recovery
 and removal are checked at every flop that they reach. Before placement the
-reset nets are not yet buffered, and the synthesis netlist is judged on its
-data pins only.
+reset nets are not yet buffered, so ``syn/slack.tcl`` turns the recovery and
+removal checks off before placement and judges the netlist on its data pins
+only.
 
 Running the flow
 ----------------
@@ -114,12 +116,15 @@ scripts.
    * - Target
      - Action
    * - ``make synth``
-     - Synthesizes ``kb_rx`` at the large build and reports the worst setup
-       and hold slack at both corners
+     - Synthesizes each unit in ``SYNTH_UNITS`` (every unit of ``kb_rx`` by
+       default) at the large build and reports the worst slack at both
+       corners after synthesis, with data pins only
    * - ``make pnr``
      - Takes each block in ``PNR_BLOCKS`` (``kb_ctl`` and ``kb_cordic`` by
        default) through detailed route at the small build, then reports the
        worst slack at both corners on the extracted layout
+
+Each flow run uses ``SYN_CORES`` threads (2 by default).
 
 One block can be run by hand, for example::
 

@@ -11,6 +11,12 @@ if {[file exists $spef]} {
   estimate_parasitics -placement
 }
 
+# Reset nets are buffered only during placement, so before it the recovery
+# and removal checks are turned off and only data pins are timed.
+if {[regexp {^[123]_} $stage]} {
+  set ::sta_recovery_removal_checks_enabled 0
+}
+
 # clocks stay ideal until the clock tree is built
 if {[regexp {^[456]_} $stage]} {
   set_propagated_clock [all_clocks]

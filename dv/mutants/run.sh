@@ -3,6 +3,8 @@
 set -u
 table=dv/mutants/mutants.tsv
 out=${1:-build/mutants}
+# each test compile gets two jobs, since several mutants build at once
+export VERILATOR_JOBS=${VERILATOR_JOBS:-2}
 mkdir -p "$out"
 : >"$out/results.txt"
 

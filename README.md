@@ -62,7 +62,7 @@ is the 32-tap figure at every span.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, with `kb_rx.f` (sources) and `kb_rx_small.f`, `kb_rx_large.f` (per build) |
+| `rtl/` | RTL, with `kb_rx.f` (sources), `kb_rx_small.f`, `kb_rx_large.f` (per build) and `macros.f` (simulation models of the memory macros) |
 | `rtl/include/` | Localparam include files: build sizes, widths, encodings, register map |
 | `sw/kb_regs.h` | Register header for software |
 | `dv/unit/` | Unit testbenches, one folder per test, with their NumPy models |
@@ -89,13 +89,15 @@ for any missing tool) and calls it. The targets are:
 | `make unit T=<name>` | One unit test |
 | `make elab-large` | The Yosys checks on the large build, outside CI |
 | `make -C dv/tb corners`, `long`, `large` | Top-level corner cases, long target runs, the large-build run, outside CI |
-| `make synth` | The full large build through synthesis and timing, outside CI |
+| `make synth` | Each unit of the large build through synthesis and timing, outside CI |
 | `make pnr` | Layout of each block in `PNR_BLOCKS` at the small build, one config and SDC in `syn/`, outside CI |
 
-The whole receiver is far past 40,000 cells, so layouts run unit by unit at
-the small build, and the full large build is only synthesized and timed.
-Neither `make synth` nor `make pnr` has been run through yet; the partial
-runs made so far are in `doc/physical.rst`.
+The whole receiver is far past 40,000 cells. Layouts therefore run block by
+block at the small build, and `make synth` takes the large build through
+synthesis one unit at a time. Arrays over 4,096 bits are mapped by
+`kb_ram_1r1w` to the ASAP7 register file macros, whose simulation models are
+listed in `rtl/macros.f`. The results, and the runs that have not finished,
+are in `doc/physical.rst`.
 
 A unit test or top-level test listed in `dv/known_failures.txt` still runs
 and is reported, but does not fail `make test`. Each is explained in
