@@ -294,6 +294,11 @@ TimingLoop::TimingLoop(int syms) : bins_(4 * syms) {}
 
 void TimingLoop::reset() {
   acc_ = 0;
+  error_acc_ = 0;
+  coherent_acc_ = 0;
+  run_ = 0;
+  limited_ = false;
+  was_limited_ = false;
   for (auto& a : averages_) a = 0;
   t_ = 0;
   proportional_ = 0;
@@ -334,6 +339,7 @@ int64_t TimingLoop::error(const Cvec& x, const Cvec& y) {
   for (int i = kNormDelay; i > 0; i--) averages_[i] = averages_[i - 1];
   averages_[0] = acc_ >> 4;
   const int64_t average = averages_[kNormDelay];
+  last_real_ = d.det.re;
   int lead = 0;
   while (lead < 62 && (average >> (lead + 1)) != 0) lead++;
   return saturate(d.det.im >> std::max(lead - 14, 0), 16);
@@ -347,6 +353,23 @@ void TimingLoop::step(const Config& config, int64_t error) {
   const int64_t limit = int64_t(1) << 21;
   t_ = std::min(std::max(t_ + (error >> config.kp), -limit), limit);
   proportional_ = error >> config.ki;
+  limited_ = std::llabs(t_) == limit || std::llabs(t_ + proportional_) >= limit;
+}
+
+void TimingLoop::qualify(bool enable, int64_t tone_min, int64_t error) {
+  if (!enable) {
+    error_acc_ = 0;
+    coherent_acc_ = 0;
+    run_ = 0;
+    was_limited_ = false;
+    return;
+  }
+  error_acc_ += error - (error_acc_ >> 8);
+  coherent_acc_ += last_real_ - (coherent_acc_ >> 8);
+  const bool good = tone() >= tone_min && std::llabs(error_average()) <= 4096 &&
+                    coherent_average() > (acc_ >> 4) / 4 && !was_limited_;
+  was_limited_ = limited_;
+  run_ = good ? std::min<int64_t>(run_ + 1, 1 << 20) : 0;
 }
 
 void TimingLoop::disable() {

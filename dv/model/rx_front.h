@@ -110,6 +110,13 @@ class TimingLoop {
   Detector detect(const Cvec& x, const Cvec& y) const;
   // one detector block into the tone average, returns the normalized error
   int64_t error(const Cvec& x, const Cvec& y);
+  // lock rules on one block, with the tone minimum and the loop enable of that block
+  void qualify(bool enable, int64_t tone_min, int64_t error);
+  bool lock() const { return run_ >= 1024; }
+  int64_t error_average() const { return error_acc_ >> 8; }
+  int64_t coherent_average() const { return coherent_acc_ >> 8; }
+  int64_t last_real() const { return last_real_; }
+  bool limited() const { return limited_; }
   // one error into the inner loop, which holds its integrator at zero while disabled
   void step(const Config& config, int64_t error);
   void disable();
@@ -128,6 +135,12 @@ class TimingLoop {
   int64_t averages_[kNormDelay + 1] = {0, 0, 0, 0, 0};
   int64_t t_ = 0;
   int64_t proportional_ = 0;
+  int64_t error_acc_ = 0;
+  int64_t coherent_acc_ = 0;
+  int64_t last_real_ = 0;
+  int64_t run_ = 0;
+  bool limited_ = false;
+  bool was_limited_ = false;
 };
 
 // overlap-save block former, forward transform and dispersion multiply

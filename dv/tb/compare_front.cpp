@@ -216,6 +216,8 @@ class TrCompare : public Compare {
       tones_.clear();
       blocks_ = 0;
       words_in_ = 0;
+      model_lock_ = false;
+      rtl_lock_ = false;
       return;
     }
 
@@ -271,14 +273,40 @@ class TrCompare : public Compare {
       Cvec x, y;
       unpack(PROBE(top, cd_x), 4 * syms_, 16, x);
       unpack(PROBE(top, cd_y), 4 * syms_, 16, y);
-      errors_.emplace_back(cycle, loop_.error(x, y));
+      const int64_t error = loop_.error(x, y);
+      loop_.qualify(PROBE(top, seq_tr_en), PROBE(top, cfg_tone_min), error);
+      errors_.emplace_back(cycle, error);
       blocks_++;
+      if (PROBE(top, seq_tr_en)) {
+        enabled_blocks_++;
+        const double average = double(loop_.average());
+        coherent_ratio_ += average > 0 ? double(loop_.coherent_average()) / average : 0;
+        error_inside_ += std::llabs(loop_.error_average()) <= 4096;
+        coherent_above_ += loop_.coherent_average() > loop_.average() / 4;
+      }
     }
 
     if (config.enable) {
       average_sum_ += double(loop_.average() >> 4);
       average_count_++;
     }
+
+    // lock within a few clocks of the model
+    const bool lock = PROBE(top, tr_lock);
+    if (loop_.lock() != model_lock_) {
+      model_lock_ = loop_.lock();
+      lock_changed_ = cycle;
+    }
+    if (lock != rtl_lock_) {
+      rtl_lock_ = lock;
+      lock_checked_++;
+    }
+    if (lock != model_lock_ && cycle - lock_changed_ > kLockWindow && blocks_ > kLockWindow) {
+      checked_++;
+      mismatch(cycle, blocks_, "tr_lock", 0, lock, model_lock_);
+      lock_changed_ = cycle;
+    }
+    model_locked_clocks_ += model_lock_;
 
     // the tone must match a model value a few clocks older
     tones_.emplace_back(cycle, loop_.tone());
@@ -299,15 +327,21 @@ class TrCompare : public Compare {
 
  private:
   std::string detail() const override {
-    char text[96];
-    std::snprintf(text, sizeof text, ", mean unsaturated tone %.0f while the loop runs",
-                  average_count_ ? average_sum_ / average_count_ : 0.0);
+    char text[320];
+    const double blocks = enabled_blocks_ ? double(enabled_blocks_) : 1.0;
+    std::snprintf(text, sizeof text,
+                  ", mean unsaturated tone %.0f while the loop runs, lock rules met in %.1f %% (error) and %.1f %% "
+                  "(coherence) of %lld blocks, mean coherent ratio %.2f, model locked %lld clocks",
+                  average_count_ ? average_sum_ / average_count_ : 0.0, 100 * error_inside_ / blocks,
+                  100 * coherent_above_ / blocks, (long long)enabled_blocks_, coherent_ratio_ / blocks,
+                  (long long)model_locked_clocks_);
     return text;
   }
 
   static const uint64_t kFarrowLatency = 5;
   static const uint64_t kDetectorLatency = 9;
   static const int kWindow = 2;
+  static const uint64_t kLockWindow = 16;
 
   int syms_;
   front::Interpolator farrow_;
@@ -318,6 +352,15 @@ class TrCompare : public Compare {
   front::TimingLoop::Config config_;
   double average_sum_ = 0;
   int64_t average_count_ = 0;
+  bool model_lock_ = false;
+  bool rtl_lock_ = false;
+  uint64_t lock_changed_ = 0;
+  int64_t lock_checked_ = 0;
+  int64_t model_locked_clocks_ = 0;
+  int64_t enabled_blocks_ = 0;
+  double coherent_ratio_ = 0;
+  double error_inside_ = 0;
+  double coherent_above_ = 0;
   std::deque<std::pair<uint64_t, int64_t>> errors_;
   std::deque<std::pair<uint64_t, int64_t>> tones_;
 };
