@@ -351,6 +351,163 @@ Internal properties
      - No LOSS or SLIP cause, no burst of errors in a superframe
      - The error against its bound
 
+Unit comparison
+---------------
+
+With ``+compare`` the testbench checks the front-end units at their
+boundaries inside ``kb_rx``. The checker ``kb_rx_probe_front`` is bound into
+``kb_rx`` and exposes the boundary wires and the active configuration. On
+every rising edge of ``clk`` the models in ``dv/model/rx_front.cpp`` take the
+words and fields that the RTL took, and their outputs are compared with the
+RTL outputs. Every unit is compared open loop: where a loop closes through
+other units, the model takes the loop input that the RTL observed, so one
+faulty unit does not make the units after it disagree. A mismatch prints the
+unit, the clock, the word, the lane and both values, and the test fails. The
+back-end comparison is called from the same hook.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 16 26 18
+
+   * - Unit
+     - Model input, as observed
+     - Compared
+     - Model and tolerance
+     - Delay used
+   * - ``ic``
+     - ADC word taken with ``seq_run``, IC fields
+     - ``ic_x``, ``ic_y``
+     - Integer model of the chapter with its own loops, 3 LSB per component
+     - 8 clocks from ``adc_valid``
+   * - ``tr``
+     - ``ic_x``, ``ic_y``, ``tr_farrow_mu`` of the same clock
+     - ``tr_x``, ``tr_y``
+     - Bit-exact
+     - 5 clocks
+   * - ``tr``
+     - ``cd_x``, ``cd_y``, ``seq_tr_en``, TR_KP, TR_KI
+     - ``tr_farrow_mu``
+     - Bit-exact
+     - Error applied 9 clocks after ``cd_valid``
+   * - ``tr``
+     - As above, TONE_MIN
+     - ``tr_tone``, ``tr_lock``
+     - Exact value within 2 clocks, lock within 16 clocks
+     -
+   * - ``cd``
+     - ``tr_x``, ``tr_y``, FFT_FWD, the bank live since the last rise of ``cd_ready``
+     - ``cd_x``, ``cd_y``
+     - Bit-exact transform and multiply, coefficient from the rounded CORDIC angle, 1 LSB plus ``|X| 2 sqrt(2) / 16384``
+     - 15 clocks
+   * - ``fft``
+     - The same blocks through a double-precision DFT and the exact coefficient
+     - ``cd_x``, ``cd_y``
+     - Accuracy bound of the block FFT chapter for the scaling in use, plus 0.5 LSB and ``|X| 2 sqrt(2) / 16384`` for the coefficient, rms bound plus 0.5 LSB per block
+     - 15 clocks
+   * - ``eq``
+     - ``cd_x``, ``cd_y``, ``ea_w`` of the same clock, FFT_INV
+     - ``eq_x``, ``eq_y``
+     - Bit-exact
+     - 15 clocks
+   * - ``eq power``
+     - ``eq_x``, ``eq_y`` while ``ea_conv`` is high
+     - Mean power per polarization over 256 words
+     - 0.75 to 1.25
+     -
+   * - ``ea``
+     - ``eq_x``, ``eq_y``, the spectrum of the same block, ``fs_dd`` words, ``seq_ea_mode``, ``seq_ea_seed``, EQ and FFT_ERR fields
+     - ``ea_w``
+     - 24-bit W and V words of the chapter, top 16 bits within 1 LSB
+     - Blind gradient 17 clocks after ``eq_valid``, DD gradient 15 clocks after ``fs_dd_valid``
+
+The output power bound covers the CMA fixed point of DP-QPSK down to an
+Es/N0 of 8 dB (0.80) and decision-directed operation up to 20 dB. After a
+change between hold, the blind errors and DD, the ``ea`` model restarts from
+``ea_w`` 24 clocks later, because the blocks dropped in flight depend on the
+pipeline position. The ``ea`` comparison also checks that every ``fs_dd``
+word has its equalizer word still held, which is the pairing rule of the
+adaptation chapter.
+
+The models are checked against NumPy and SciPy by ``front_check`` in the
+``model`` target (``dv/model/front_vectors.cpp`` and
+``dv/py/check_front.py``). The block transform meets the accuracy table of
+the block FFT chapter at both sizes of each build, the dispersion
+coefficients are within 0.63 LSB of the exact phase, the interpolator is
+within 0.57 LSB of cubic Lagrange interpolation, and the butterfly, the blind
+errors and a W update agree with double precision within 1 LSB. The
+conditioner reaches 2.0 % EVM after 1,500 words at shift 4.
+
+A ``+compare`` run of ``reset_core`` takes about 11 s against 7 s without it.
+
+Mutants seen by the comparison
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each mutant was applied to a copy of the RTL outside the repository and
+``reset_core`` was run with ``+compare``. The ``tr``, ``cd``, ``eq`` and
+``fft`` rows were drawn for this check with the filters and operators of
+``draw.sh`` from the data lines of one unit, and they are not rows of the
+mutant table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Mutant
+     - Result
+   * - ``ic``
+     - M11 (``kb_ic.v`` line 67)
+     - MUTANT_M11
+   * - ``ea``
+     - M27 (``kb_ea_etx.v`` line 84)
+     - Not run, the build did not finish in the session
+   * - ``tr``
+     - ``kb_tr_loop.v`` line 170
+     - Not run
+   * - ``cd``
+     - ``kb_cd_coef.v`` line 131
+     - Not run
+   * - ``eq``
+     - ``kb_eq_fold.v`` line 70
+     - Not run
+   * - ``fft``
+     - ``kb_fft_butterfly.v`` line 126
+     - Not run
+
+Results on the current design
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Small build, seed 1, ``+compare``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Comparison
+     - ``reset_core`` (14 dB)
+     - ``acq_qpsk`` (9 dB)
+   * - ``ic``, ``cd``, ``eq``
+     - No mismatch, ``ic`` within 2 LSB
+     - No mismatch, ``ic`` within 2 LSB
+   * - ``fft``
+     - 7,174 blocks within the bound, rms 0.99 LSB
+     - 15,651 blocks within the bound, rms 0.98 LSB
+   * - ``tr``
+     - Interpolator, delay and tone exact. ``tr_lock`` rises up to 200 clocks before the model
+     - Interpolator, delay and tone exact. Neither lock rises
+   * - ``ea``
+     - W exact in CMA and DD. The first ``fs_dd`` word arrives after 5,450 equalizer words, and its decisions belong to the word 48 words back
+     - W exact, no DD phase reached
+   * - ``eq power``
+     - 0.80 to 0.82 in CMA, 0.35 after the DD switch
+     - No window, ``ea_conv`` never high
+
+The conditioner output power settles at 0.78 rather than 1.0 at the reset
+AGC_SHIFT of 10, in the model as in the RTL. The AGC update
+``(g * e_p) >>> (19 + cfg_agc_shift)`` is below one LSB of ``g`` for
+most words, and the arithmetic shift rounds every such step down. The
+unsaturated tone average of the detector is about 3.4 million, so
+``tr_tone`` stays at 65,535 in both runs and cannot tell the two dispersion
+signs apart or show a loss of tone.
+
 Cover points
 ------------
 
@@ -374,6 +531,28 @@ assume them until it does.
      - Test
    * - LLR output stops within 512 clocks of an underrun
      - ``underrun``
+   * - The deskew and interpolator history of the first word after reset or
+       after ``run`` rises is left unchecked
+     - Unit comparison, ``ic`` and ``tr``
+   * - The timing error of a block is normalized by the tone average as it
+       stood four blocks earlier
+     - Unit comparison, ``tr``
+   * - The inner timing loop applies an error when ``seq_tr_en`` was high on
+       the clock before the update, whatever the enable when its block arrived
+     - Unit comparison, ``tr``
+   * - A seed blocks the gradients that reach W up to 64 clocks after the
+       ``seq_ea_seed`` clock
+     - Unit comparison, ``ea``
+   * - The k-th ``fs_dd`` word is paired with the equalizer word held in
+       entry k mod 64, which is the k-th word only while at most 64 words are
+       outstanding
+     - Unit comparison, ``ea``
+   * - The conditioner loops close 5, 10 and 9 words after the word they
+       measure, as in the loop delay table
+     - Unit comparison, ``ic`` (within its tolerance)
+   * - ``kb_cd`` takes ``cfg_cd_psnm``. The probe must follow when the scan
+       value ``seq_cd_psnm`` is wired to ``kb_cd``
+     - Unit comparison, ``cd``
 
 Status
 ------
