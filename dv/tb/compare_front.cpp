@@ -217,7 +217,6 @@ class TrCompare : public Compare {
       blocks_ = 0;
       words_in_ = 0;
       model_lock_ = false;
-      rtl_lock_ = false;
       return;
     }
 
@@ -262,7 +261,7 @@ class TrCompare : public Compare {
     }
     if (!config.enable) loop_.disable();
     const int64_t mu = int16_t(PROBE(top, tr_farrow_mu));
-    if (blocks_ > kDetectorLatency) {
+    if (blocks_ > int64_t(kDetectorLatency)) {
       checked_++;
       if (mu != loop_.farrow_mu()) {
         mismatch(cycle, blocks_, "tr_farrow_mu", 0, mu, loop_.farrow_mu());
@@ -297,11 +296,7 @@ class TrCompare : public Compare {
       model_lock_ = loop_.lock();
       lock_changed_ = cycle;
     }
-    if (lock != rtl_lock_) {
-      rtl_lock_ = lock;
-      lock_checked_++;
-    }
-    if (lock != model_lock_ && cycle - lock_changed_ > kLockWindow && blocks_ > kLockWindow) {
+    if (lock != model_lock_ && cycle - lock_changed_ > kLockWindow && blocks_ > int64_t(kLockWindow)) {
       checked_++;
       mismatch(cycle, blocks_, "tr_lock", 0, lock, model_lock_);
       lock_changed_ = cycle;
@@ -317,8 +312,9 @@ class TrCompare : public Compare {
       int64_t expected = -1;
       for (const auto& s : tones_) {
         const int64_t age = int64_t(cycle - s.first);
-        if (age == kDetectorLatency) expected = s.second;
-        if (age >= kDetectorLatency - kWindow && age <= kDetectorLatency + kWindow) seen |= s.second == tone;
+        if (age == int64_t(kDetectorLatency)) expected = s.second;
+        if (age >= int64_t(kDetectorLatency) - kWindow && age <= int64_t(kDetectorLatency) + kWindow)
+          seen |= s.second == tone;
       }
       checked_++;
       if (!seen) mismatch(cycle, blocks_, "tr_tone", 0, tone, expected);
@@ -353,9 +349,7 @@ class TrCompare : public Compare {
   double average_sum_ = 0;
   int64_t average_count_ = 0;
   bool model_lock_ = false;
-  bool rtl_lock_ = false;
   uint64_t lock_changed_ = 0;
-  int64_t lock_checked_ = 0;
   int64_t model_locked_clocks_ = 0;
   int64_t enabled_blocks_ = 0;
   double coherent_ratio_ = 0;
