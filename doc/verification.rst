@@ -456,7 +456,7 @@ mutant table.
      - Result
    * - ``ic``
      - M11 (``kb_ic.v`` line 67)
-     - MUTANT_M11
+     - Named by ``ic`` at clock 306 (a word one clock early, then every word), no other unit beyond the unmutated run
    * - ``ea``
      - M27 (``kb_ea_etx.v`` line 84)
      - Not run, the build did not finish in the session
