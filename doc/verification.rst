@@ -491,8 +491,8 @@ Small build, seed 1, ``+compare``.
      - 7,174 blocks within the bound, rms 0.99 LSB
      - 15,651 blocks within the bound, rms 0.98 LSB
    * - ``tr``
-     - Interpolator, delay and tone exact. ``tr_lock`` rises up to 200 clocks before the model
-     - Interpolator, delay and tone exact. Neither lock rises
+     - Interpolator, delay and tone exact. ``tr_lock`` rises up to 200 clocks before the model. The coherence rule holds in 86 % of blocks, mean coherent ratio 0.39
+     - Interpolator, delay and tone exact. Neither lock rises. The coherence rule holds in 10.5 % of blocks, mean coherent ratio 0.16
    * - ``ea``
      - W exact in CMA and DD. The first ``fs_dd`` word arrives after 5,450 equalizer words, and its decisions belong to the word 48 words back
      - W exact, no DD phase reached
@@ -500,8 +500,12 @@ Small build, seed 1, ``+compare``.
      - 0.80 to 0.82 in CMA, 0.35 after the DD switch
      - No window, ``ea_conv`` never high
 
-The conditioner output power settles at 0.78 rather than 1.0 at the reset
-AGC_SHIFT of 10, in the model as in the RTL. The AGC update
+The coherent ratio is the 256-block mean of the real part of the
+determinant over the tone average. The timing chapter gives 0.76 at 14 dB
+and 0.56 at 9 dB for a floating-point detector, and the lock needs 0.25.
+
+The conditioner output power settles at 0.78 (0.73 in ``acq_qpsk``) rather
+than 1.0 at the reset AGC_SHIFT of 10, in the model as in the RTL. The AGC update
 ``(g * e_p) >>> (19 + cfg_agc_shift)`` is below one LSB of ``g`` for
 most words, and the arithmetic shift rounds every such step down. The
 unsaturated tone average of the detector is about 3.4 million, so
