@@ -1,7 +1,0 @@
-#include "compare.h"
-
-namespace kb {
-
-void add_back_compares(CompareList&, int) {}
-
-}  // namespace kb
