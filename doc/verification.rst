@@ -484,6 +484,38 @@ The unit chapters leave the following open, and the comparison assumes:
        next four superframes 1, 1, 4 and 3 in 496 each, and the rest come
        after the sequencer restarts at clock 6,634.
 
+To show that the comparison fails, one row of the mutant table per unit is
+to be applied to a copy of the RTL outside the repository and run with
+``reset_core`` on ``traffic.case`` and ``+compare``. The rows chosen are
+below. None has been run yet, because the build of the mutated copy did not
+finish on the shared machine.
+
+.. list-table:: Mutants chosen for the back-end comparison
+   :header-rows: 1
+   :widths: 10 10 50 30
+
+   * - Unit
+     - Mutant
+     - Fault
+     - Result
+   * - fs
+     - M17
+     - Pilot lane positions subtract the lane index
+     - Not run
+   * - fr
+     - M05
+     - Training mask of the estimator inverted
+     - Not run
+   * - cpr
+     - M22
+     - QPSK decision level taken for the payload of 16QAM and 64QAM, and the
+       other level set for QPSK payload
+     - Not run
+   * - dm
+     - M20
+     - Pilot error count decremented
+     - Not run
+
 The models are also chained behind an ideal front end (the transmitted
 symbols at one sample per symbol with AWGN, an offset of 0.01 turn per
 symbol and phase noise of 5.1e-5 rad^2 per symbol) and checked against a
