@@ -25,10 +25,8 @@ RTL_LIST := $(wildcard $(ROOT)/rtl/kb_rx_large.f)
 endif
 RTL_SRC = $(if $(RTL_LIST),-f $(RTL_LIST),$(shell find $(ROOT)/rtl -name '*.v' | sort))
 
-# unit comparison, the back-end stub only until the back-end comparison exists
-COMPARE_BACK := $(or $(wildcard $(TB)/compare_back.cpp),$(TB)/compare_back_stub.cpp)
-COMPARE_SRC := $(wildcard $(TB)/compare_front.cpp $(MODEL)/rx_front.cpp) $(COMPARE_BACK) \
-	$(wildcard $(MODEL)/rx_back.cpp)
+# unit comparison
+COMPARE_SRC := $(wildcard $(TB)/compare_front.cpp $(MODEL)/rx_front.cpp $(TB)/compare_back.cpp $(MODEL)/rx_back.cpp)
 PROBE_SV := $(wildcard $(ROOT)/dv/checkers/kb_rx_probe_front.sv $(ROOT)/dv/checkers/kb_rx_probe_back.sv)
 
 TB_SRC := $(TB)/main.cpp $(TB)/tests.cpp $(TB)/bench.cpp $(TB)/sim.cpp $(TB)/channel.cpp \

@@ -216,6 +216,7 @@ class TrCompare : public Compare {
       tones_.clear();
       blocks_ = 0;
       words_in_ = 0;
+      model_lock_ = false;
       return;
     }
 
@@ -260,7 +261,7 @@ class TrCompare : public Compare {
     }
     if (!config.enable) loop_.disable();
     const int64_t mu = int16_t(PROBE(top, tr_farrow_mu));
-    if (blocks_ > kDetectorLatency) {
+    if (blocks_ > int64_t(kDetectorLatency)) {
       checked_++;
       if (mu != loop_.farrow_mu()) {
         mismatch(cycle, blocks_, "tr_farrow_mu", 0, mu, loop_.farrow_mu());
@@ -271,14 +272,36 @@ class TrCompare : public Compare {
       Cvec x, y;
       unpack(PROBE(top, cd_x), 4 * syms_, 16, x);
       unpack(PROBE(top, cd_y), 4 * syms_, 16, y);
-      errors_.emplace_back(cycle, loop_.error(x, y));
+      const int64_t error = loop_.error(x, y);
+      loop_.qualify(PROBE(top, seq_tr_en), PROBE(top, cfg_tone_min), error);
+      errors_.emplace_back(cycle, error);
       blocks_++;
+      if (PROBE(top, seq_tr_en)) {
+        enabled_blocks_++;
+        const double average = double(loop_.average());
+        coherent_ratio_ += average > 0 ? double(loop_.coherent_average()) / average : 0;
+        error_inside_ += std::llabs(loop_.error_average()) <= 4096;
+        coherent_above_ += loop_.coherent_average() > loop_.average() / 4;
+      }
     }
 
     if (config.enable) {
       average_sum_ += double(loop_.average() >> 4);
       average_count_++;
     }
+
+    // lock within a few clocks of the model
+    const bool lock = PROBE(top, tr_lock);
+    if (loop_.lock() != model_lock_) {
+      model_lock_ = loop_.lock();
+      lock_changed_ = cycle;
+    }
+    if (lock != model_lock_ && cycle - lock_changed_ > kLockWindow && blocks_ > int64_t(kLockWindow)) {
+      checked_++;
+      mismatch(cycle, blocks_, "tr_lock", 0, lock, model_lock_);
+      lock_changed_ = cycle;
+    }
+    model_locked_clocks_ += model_lock_;
 
     // the tone must match a model value a few clocks older
     tones_.emplace_back(cycle, loop_.tone());
@@ -289,8 +312,9 @@ class TrCompare : public Compare {
       int64_t expected = -1;
       for (const auto& s : tones_) {
         const int64_t age = int64_t(cycle - s.first);
-        if (age == kDetectorLatency) expected = s.second;
-        if (age >= kDetectorLatency - kWindow && age <= kDetectorLatency + kWindow) seen |= s.second == tone;
+        if (age == int64_t(kDetectorLatency)) expected = s.second;
+        if (age >= int64_t(kDetectorLatency) - kWindow && age <= int64_t(kDetectorLatency) + kWindow)
+          seen |= s.second == tone;
       }
       checked_++;
       if (!seen) mismatch(cycle, blocks_, "tr_tone", 0, tone, expected);
@@ -299,15 +323,21 @@ class TrCompare : public Compare {
 
  private:
   std::string detail() const override {
-    char text[96];
-    std::snprintf(text, sizeof text, ", mean unsaturated tone %.0f while the loop runs",
-                  average_count_ ? average_sum_ / average_count_ : 0.0);
+    char text[320];
+    const double blocks = enabled_blocks_ ? double(enabled_blocks_) : 1.0;
+    std::snprintf(text, sizeof text,
+                  ", mean unsaturated tone %.0f while the loop runs, lock rules met in %.1f %% (error) and %.1f %% "
+                  "(coherence) of %lld blocks, mean coherent ratio %.2f, model locked %lld clocks",
+                  average_count_ ? average_sum_ / average_count_ : 0.0, 100 * error_inside_ / blocks,
+                  100 * coherent_above_ / blocks, (long long)enabled_blocks_, coherent_ratio_ / blocks,
+                  (long long)model_locked_clocks_);
     return text;
   }
 
   static const uint64_t kFarrowLatency = 5;
   static const uint64_t kDetectorLatency = 9;
   static const int kWindow = 2;
+  static const uint64_t kLockWindow = 16;
 
   int syms_;
   front::Interpolator farrow_;
@@ -318,6 +348,13 @@ class TrCompare : public Compare {
   front::TimingLoop::Config config_;
   double average_sum_ = 0;
   int64_t average_count_ = 0;
+  bool model_lock_ = false;
+  uint64_t lock_changed_ = 0;
+  int64_t model_locked_clocks_ = 0;
+  int64_t enabled_blocks_ = 0;
+  double coherent_ratio_ = 0;
+  double error_inside_ = 0;
+  double coherent_above_ = 0;
   std::deque<std::pair<uint64_t, int64_t>> errors_;
   std::deque<std::pair<uint64_t, int64_t>> tones_;
 };
