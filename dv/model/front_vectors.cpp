@@ -105,8 +105,8 @@ int main(int argc, char** argv) {
   {
     TimingLoop loop(syms);
     for (int block = 0; block < 4; block++) {
-      const Cvec x = gaussian(rng, points, 400, 16);
-      const Cvec y = gaussian(rng, points, 400, 16);
+      const Cvec x = gaussian(rng, points, 1500, 16);
+      const Cvec y = gaussian(rng, points, 1500, 16);
       TimingLoop::Detector d = loop.detect(x, y);
       put("det_x_" + std::to_string(block), x);
       put("det_y_" + std::to_string(block), y);

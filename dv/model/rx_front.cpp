@@ -313,7 +313,7 @@ TimingLoop::Detector TimingLoop::detect(const Cvec& x, const Cvec& y) const {
     Cint sum;
     for (int k = 0; k < bins_ / 2; k++) {
       const Cint conj{b[k + bins_ / 2].re, -b[k + bins_ / 2].im};
-      const Cint p = cmul(a[k], conj, 8, 24);
+      const Cint p = cmul(a[k], conj, 12, 24);
       sum.re += p.re;
       sum.im += p.im;
     }

@@ -133,7 +133,7 @@ def check_detector(v, syms):
         tone = []
         for pair in range(4):
             a, b = spectra[pair >> 1], spectra[pair & 1]
-            tone.append(np.sum(a[: points // 2] * np.conj(b[points // 2 :])) / 256)
+            tone.append(np.sum(a[: points // 2] * np.conj(b[points // 2 :])) / 4096)
         det = (tone[0] * tone[3] - tone[1] * tone[2]) / 16
         worst = max(worst, abs(v[f"det_det_{block}"][0] - det) / abs(det))
     check("determinant relative error", worst, 1e-2, "")
