@@ -696,7 +696,8 @@ mutant table.
 Results on the current design
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Small build, seed 1, ``+compare``.
+Small build, seed 1, ``+compare``, design with the 8-bit detector product
+shift.
 
 .. list-table::
    :header-rows: 1
@@ -727,10 +728,11 @@ and 0.56 at 9 dB for a floating-point detector, and the lock needs 0.25.
 The conditioner output power settles at 0.78 (0.73 in ``acq_qpsk``) rather
 than 1.0 at the reset AGC_SHIFT of 10, in the model as in the RTL. The AGC update
 ``(g * e_p) >>> (19 + cfg_agc_shift)`` is below one LSB of ``g`` for
-most words, and the arithmetic shift rounds every such step down. The
-unsaturated tone average of the detector is about 3.4 million, so
-``tr_tone`` stays at 65,535 in both runs and cannot tell the two dispersion
-signs apart or show a loss of tone.
+most words, and the arithmetic shift rounds every such step down.
+
+These runs were made before the detector product shift was raised from 8 to
+12 bits. With the shift of 8 the unsaturated tone average was about 3.4
+million, so ``tr_tone`` stayed at 65,535.
 
 Back-end unit comparison
 ------------------------
