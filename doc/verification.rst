@@ -734,6 +734,13 @@ These runs were made before the detector product shift was raised from 8 to
 12 bits. With the shift of 8 the unsaturated tone average was about 3.4
 million, so ``tr_tone`` stayed at 65,535.
 
+With the 12-bit shift, ``reset_core`` no longer reaches tracking. The
+``ic``, ``cd``, ``eq`` and ``fft`` comparisons still agree, the tone
+average is 12,795, and ``tr_farrow_mu`` and ``tr_tone`` match exactly. The
+first ``fs_dd`` word again arrives with its decisions 48 words behind,
+after 7,536 equalizer words, and ``ea_w`` departs from the model at clock
+8,107 in DD mode. That departure has not been traced.
+
 Back-end unit comparison
 ------------------------
 
