@@ -34,12 +34,16 @@ rtl/units/eq/kb_eq_bfly.v
 rtl/units/eq/kb_eq_fold.v
 rtl/units/eq/kb_eq_ifft.v
 rtl/units/ea/kb_ea.v
+rtl/units/ea/kb_ea_center.v
 rtl/units/ea/kb_ea_coef.v
+rtl/units/ea/kb_ea_cons.v
 rtl/units/ea/kb_ea_dd.v
+rtl/units/ea/kb_ea_dgd.v
 rtl/units/ea/kb_ea_err.v
 rtl/units/ea/kb_ea_etx.v
 rtl/units/ea/kb_ea_grad.v
 rtl/units/ea/kb_ea_pow.v
+rtl/units/ea/kb_ea_sing.v
 rtl/units/ea/kb_ea_xdly.v
 rtl/units/fs/kb_fs.v
 rtl/units/fs/kb_fs_corr.v

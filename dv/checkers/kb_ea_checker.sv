@@ -7,6 +7,7 @@ module kb_ea_checker #(
     input logic freeze,
     input logic [4*4*SYMS_PER_CLK*2*16-1:0] taps,
     input logic singular,
+    input logic [3:0] generation,
     input logic queue_push,
     input logic queue_pop,
     input logic etx_sat,
@@ -68,8 +69,17 @@ module kb_ea_checker #(
   a_etx_sat_reported :
   assert property (@(posedge clk) disable iff (!rst_n) etx_sat |-> ##2 sat);
 
-  a_no_singular :
-  assert property (@(posedge clk) !singular);
+  // a re-seed is a one-clock pulse, never in hold, and drops the passes in flight
+  a_singular_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) singular |=> !singular);
+
+  a_singular_not_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) singular |-> !freeze);
+
+  a_singular_generation :
+  assert property (@(posedge clk) disable iff (!rst_n) singular && !seed |=> generation == $past(
+      generation
+  ) + 1'b1);
 
 endmodule
 
@@ -82,6 +92,7 @@ bind kb_ea kb_ea_checker #(
     .freeze(ea_freeze),
     .taps(ea_w),
     .singular(ea_singular),
+    .generation(ea_generation),
     .queue_push(u_etx.in_valid),
     .queue_pop(u_etx.out_valid),
     .etx_sat(u_etx.u_fft_x.sat | u_etx.u_fft_y.sat),

@@ -103,6 +103,11 @@ module kb_rx #(
   wire eq_sat;
   wire ea_conv;
   wire ea_singular;
+  wire ea_center_fault;
+  wire [15:0] ea_dgd;
+  wire [8:0] cfg_fft_cons;
+  wire [7:0] cfg_sing_thresh;
+  wire [5:0] cfg_center_win;
   wire ea_sat;
   wire fs_lock;
   wire fs_train_word;
@@ -355,6 +360,9 @@ module kb_rx #(
       .cfg_cma_conv(cfg_cma_conv),
       .cfg_cons_period(cfg_cons_period),
       .cfg_fft_err(cfg_fft_err),
+      .cfg_fft_cons(cfg_fft_cons),
+      .cfg_sing_thresh(cfg_sing_thresh),
+      .cfg_center_win(cfg_center_win),
       .seq_ea_mode(seq_ea_mode),
       .seq_ea_seed(seq_ea_seed),
       .cd_valid(cd_valid),
@@ -366,9 +374,12 @@ module kb_rx #(
       .fs_dd_valid(fs_dd_valid),
       .fs_dd_x(fs_dd_x),
       .fs_dd_y(fs_dd_y),
+      .fs_lock(fs_lock),
       .ea_w(ea_w),
       .ea_conv(ea_conv),
       .ea_singular(ea_singular),
+      .ea_center_fault(ea_center_fault),
+      .ea_dgd(ea_dgd),
       .ea_sat(ea_sat)
   );
 

@@ -16,6 +16,8 @@ ERR_HALVINGS = 3          # reset value of the error scale field at N/2 = 64
 INV_HALVINGS = 3          # reset value of the inverse scale field at N/2 = 64
 BLOCKS = 2400
 SEED = 3
+SPAN = 16
+CONS_PERIOD = 16
 DGD_SYMBOLS = 2.0         # a quarter of the reset span of 16 taps at T/2
 ROLL_OFF = 0.1
 MU_SHIFT = 7
@@ -75,6 +77,16 @@ def blocks(x):
     return np.array(out)
 
 
+def constrain(w, n):
+    """Span constraint of the adaptation unit, every CONS_PERIOD blocks."""
+    if n % CONS_PERIOD:
+        return w
+    pos = np.arange(N)
+    pos = np.where(pos < N // 2, pos, pos - N)
+    inside = (pos >= -(SPAN // 2)) & (pos <= SPAN - SPAN // 2 - 1)
+    return np.fft.fft(np.fft.ifft(w, axis=2) * inside, axis=2)
+
+
 def model(spec, mu, delay):
     """Floating-point adaptation loop, returns the CMA cost per block."""
     w = np.zeros((2, 2, N), complex)
@@ -95,6 +107,7 @@ def model(spec, mu, delay):
         pending.append(e_spec[:, None, :] * np.conj(x)[None, :, :])
         if len(pending) > delay:
             w = w + mu * pending.pop(0)
+        w = constrain(w, n)
     return cost
 
 

@@ -65,6 +65,7 @@ def model(spec, mu, delay_cma, delay_dd):
         pending.setdefault(due, []).append(e_spec[:, None, :] * np.conj(x)[None, :, :])
         for g in pending.pop(n, []):
             w = w + mu * g
+        w = cma.constrain(w, n)
     return mse, offset
 
 

@@ -66,6 +66,9 @@ module tb_ea_dd;
       .cfg_cma_conv(16'd8192),
       .cfg_cons_period(8'd16),
       .cfg_fft_err(9'h055),
+      .cfg_fft_cons(9'h0AA),
+      .cfg_sing_thresh(8'd32),
+      .cfg_center_win(6'd16),
       .seq_ea_mode(seq_ea_mode),
       .seq_ea_seed(1'b0),
       .cd_valid(cd_valid),
@@ -77,9 +80,12 @@ module tb_ea_dd;
       .fs_dd_valid(fs_dd_valid),
       .fs_dd_x(fs_dd_x),
       .fs_dd_y(fs_dd_y),
+      .fs_lock(1'b1),
       .ea_w(ea_w),
       .ea_conv(ea_conv),
       .ea_singular(ea_singular),
+      .ea_center_fault(),
+      .ea_dgd(),
       .ea_sat(ea_sat)
   );
 

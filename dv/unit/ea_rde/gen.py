@@ -52,6 +52,7 @@ def model(spec, mu, delay):
         pending.append(e_spec[:, None, :] * np.conj(x)[None, :, :])
         if len(pending) > delay:
             w = w + mu * pending.pop(0)
+        w = cma.constrain(w, n)
     return ring_cost, power
 
 

@@ -60,6 +60,9 @@ module tb_ea_rde;
       .cfg_cma_conv(16'd8192),
       .cfg_cons_period(8'd16),
       .cfg_fft_err(9'h055),
+      .cfg_fft_cons(9'h0AA),
+      .cfg_sing_thresh(8'd32),
+      .cfg_center_win(6'd16),
       .seq_ea_mode(seq_ea_mode),
       .seq_ea_seed(1'b0),
       .cd_valid(cd_valid),
@@ -71,9 +74,12 @@ module tb_ea_rde;
       .fs_dd_valid(1'b0),
       .fs_dd_x('0),
       .fs_dd_y('0),
+      .fs_lock(1'b1),
       .ea_w(ea_w),
       .ea_conv(ea_conv),
       .ea_singular(ea_singular),
+      .ea_center_fault(),
+      .ea_dgd(),
       .ea_sat(ea_sat)
   );
 
@@ -113,6 +119,8 @@ module tb_ea_rde;
     if (rst_n && ea_sat) sat_count++;
   end
 
+  bit conv_cma = 0;
+
   initial begin
     string dir;
     integer fd;
@@ -139,7 +147,10 @@ module tb_ea_rde;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
     for (int n = 0; n < blocks; n++) begin
-      if (n == cma_blocks) seq_ea_mode <= EA_MODE_RDE;
+      if (n == cma_blocks) begin
+        conv_cma = ea_conv;
+        seq_ea_mode <= EA_MODE_RDE;
+      end
       cd_valid <= 1'b1;
       cd_x <= spec_x[n];
       cd_y <= spec_y[n];
@@ -164,6 +175,7 @@ module tb_ea_rde;
     $display("output power at the end of RDE %.4f (1 +- %.2f), ea_conv %0b", p_last, POWER_TOL,
              ea_conv);
     $display("ea_sat pulses %0d", sat_count);
+    $display("ea_conv at the end of CMA with the reset threshold %0b", conv_cma);
 
     ok = 1;
     if (out_count != blocks) begin
@@ -173,6 +185,7 @@ module tb_ea_rde;
     if (!(c_last < COST_BOUND)) ok = 0;
     if (p_last < 1.0 - POWER_TOL || p_last > 1.0 + POWER_TOL) ok = 0;
     if (!ea_conv) ok = 0;
+    if (!conv_cma) ok = 0;
     if (ea_singular) ok = 0;
     if (ok) $display("PASS");
     else $display("FAIL");

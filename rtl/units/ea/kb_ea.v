@@ -9,6 +9,9 @@ module kb_ea (
     cfg_cma_conv,
     cfg_cons_period,
     cfg_fft_err,
+    cfg_fft_cons,
+    cfg_sing_thresh,
+    cfg_center_win,
     seq_ea_mode,
     seq_ea_seed,
     cd_valid,
@@ -20,9 +23,12 @@ module kb_ea (
     fs_dd_valid,
     fs_dd_x,
     fs_dd_y,
+    fs_lock,
     ea_w,
     ea_conv,
     ea_singular,
+    ea_center_fault,
+    ea_dgd,
     ea_sat
 );
 
@@ -53,6 +59,10 @@ module kb_ea (
   localparam integer HALF_BUS_W = NHALF * 2 * ERR_W;
   localparam integer XD_BUS_W = NFFT * 2 * XD_W;
   localparam integer GRAD_BUS_W = 4 * NFFT * 2 * GRAD_W;
+  localparam [F_CMA_CONV_W-1:0] CMA_FLOOR_QAM16 = 16'd14261;
+  localparam [F_CMA_CONV_W-1:0] CMA_FLOOR_QAM64 = 16'd20890;
+  localparam integer CONS_VEC_W = NFFT * 2 * FFT_W;
+  localparam integer NEAR_BUS_W = 32 * 2 * FFT_W;
 
   input wire clk;
   input wire rst_n;
@@ -64,6 +74,9 @@ module kb_ea (
   input wire [F_CMA_CONV_W-1:0] cfg_cma_conv;
   input wire [F_CONS_PERIOD_W-1:0] cfg_cons_period;
   input wire [F_FFT_SCALE_W-1:0] cfg_fft_err;
+  input wire [F_FFT_SCALE_W-1:0] cfg_fft_cons;
+  input wire [7:0] cfg_sing_thresh;
+  input wire [5:0] cfg_center_win;
   input wire [1:0] seq_ea_mode;
   input wire seq_ea_seed;
   input wire cd_valid;
@@ -75,19 +88,19 @@ module kb_ea (
   input wire fs_dd_valid;
   input wire [SYM_BUS_W-1:0] fs_dd_x;
   input wire [SYM_BUS_W-1:0] fs_dd_y;
+  input wire fs_lock;
   output wire [W_BUS_W-1:0] ea_w;
   output wire ea_conv;
   output wire ea_singular;
+  output wire ea_center_fault;
+  output wire [15:0] ea_dgd;
   output reg ea_sat;
 
-  // the span and period fields belong to the constraint pass, and only the low scale bits fit this transform size
+  // only the low scale bits fit the transform sizes
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [F_EQ_TAPS_W-1:0] ea_span = cfg_eq_taps;
-  wire [F_CONS_PERIOD_W-1:0] ea_cons_period = cfg_cons_period;
   wire [F_FFT_SCALE_W-1:0] ea_err_scale = cfg_fft_err;
+  wire [F_FFT_SCALE_W-1:0] ea_cons_scale = cfg_fft_cons;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign ea_singular = 1'b0;
 
   // error source
   reg [1:0] ea_mode;
@@ -265,11 +278,17 @@ module kb_ea (
       .sat(ea_grad_sat)
   );
 
-  // coefficient store, the generation count is for the constraint pass that is not built yet
-  // verilator lint_off UNUSEDSIGNAL
+  // coefficient store
+  wire ea_reseed;
   wire [GEN_W-1:0] ea_generation;
-  // verilator lint_on UNUSEDSIGNAL
   wire ea_coef_sat;
+  wire [2:0] ea_read_set;
+  wire [CONS_VEC_W-1:0] ea_read_data;
+  wire ea_apply_valid;
+  wire [2:0] ea_apply_set;
+  wire [4:0] ea_apply_shift;
+  wire [GEN_W-1:0] ea_apply_generation;
+  wire [CONS_VEC_W-1:0] ea_apply_data;
 
   kb_ea_coef #(
       .SYMS_PER_CLK(SYMS_PER_CLK),
@@ -284,14 +303,122 @@ module kb_ea (
       .cfg_nu(cfg_nu),
       .freeze(ea_freeze),
       .seed(seq_ea_seed),
+      .reseed(ea_reseed),
       .in_valid(ea_grad_valid),
       .grad(ea_grad),
+      .read_set(ea_read_set),
+      .read_data(ea_read_data),
+      .apply_valid(ea_apply_valid),
+      .apply_set(ea_apply_set),
+      .apply_shift(ea_apply_shift),
+      .apply_generation(ea_apply_generation),
+      .apply_data(ea_apply_data),
       .taps(ea_w),
       .generation(ea_generation),
       .sat(ea_coef_sat)
   );
 
-  // convergence
+  // span constraint pass
+  wire [1:0] ea_center_shift;
+  wire ea_taps_valid;
+  wire ea_taps_last;
+  wire [NEAR_BUS_W-1:0] ea_taps_near;
+  wire signed [5:0] ea_span_low;
+  wire signed [5:0] ea_span_high;
+  wire ea_pass_start;
+  wire ea_pass_shifted;
+  wire ea_cons_sat;
+
+  kb_ea_cons #(
+      .SYMS_PER_CLK(SYMS_PER_CLK),
+      .GEN_W(GEN_W)
+  ) u_cons (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_eq_taps(cfg_eq_taps),
+      .cfg_cons_period(cfg_cons_period),
+      .cfg_fft_cons(ea_cons_scale[LOG2_NFFT-1:0]),
+      .block(cd_valid),
+      .run(~ea_freeze),
+      .shift(ea_center_shift),
+      .generation(ea_generation),
+      .read_set(ea_read_set),
+      .read_data(ea_read_data),
+      .taps_valid(ea_taps_valid),
+      .taps_last(ea_taps_last),
+      .taps_near(ea_taps_near),
+      .span_low(ea_span_low),
+      .span_high(ea_span_high),
+      .apply_valid(ea_apply_valid),
+      .apply_set(ea_apply_set),
+      .apply_shift(ea_apply_shift),
+      .apply_generation(ea_apply_generation),
+      .apply_data(ea_apply_data),
+      .pass_start(ea_pass_start),
+      .pass_shifted(ea_pass_shifted),
+      .sat(ea_cons_sat)
+  );
+
+  // tap centroid, centring and DGD
+  wire ea_moments_valid;
+  wire [31:0] ea_energy;
+  wire signed [35:0] ea_weighted;
+  wire [39:0] ea_squared;
+
+  kb_ea_center u_center (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_center_win(cfg_center_win),
+      .fs_lock(fs_lock),
+      .pass_start(ea_pass_start),
+      .pass_shifted(ea_pass_shifted),
+      .stale(seq_ea_seed | ea_reseed),
+      .taps_valid(ea_taps_valid),
+      .taps_last(ea_taps_last),
+      .taps_near(ea_taps_near),
+      .span_low(ea_span_low),
+      .span_high(ea_span_high),
+      .shift(ea_center_shift),
+      .center_fault(ea_center_fault),
+      .moments_valid(ea_moments_valid),
+      .energy(ea_energy),
+      .weighted(ea_weighted),
+      .squared(ea_squared)
+  );
+
+  kb_ea_dgd u_dgd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .moments_valid(ea_moments_valid),
+      .energy(ea_energy),
+      .weighted(ea_weighted),
+      .squared(ea_squared),
+      .dgd(ea_dgd)
+  );
+
+  // singular solution, the Y row is rebuilt from the X row
+  wire ea_sing_found;
+
+  kb_ea_sing #(
+      .SYMS_PER_CLK(SYMS_PER_CLK)
+  ) u_sing (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_sing_thresh(cfg_sing_thresh),
+      .check(ea_pass_start),
+      .taps(ea_w),
+      .singular(ea_sing_found)
+  );
+
+  assign ea_reseed   = ea_sing_found & ~ea_freeze & ~seq_ea_seed;
+  assign ea_singular = ea_reseed;
+
+  // convergence, above the CMA error floor of a noiseless constellation
+  wire ea_blind_cma = ~ea_rde & ~ea_dd;
+  wire [F_CMA_CONV_W-1:0] ea_cma_floor = !ea_blind_cma ? {F_CMA_CONV_W{1'b0}} :
+      (cfg_format == FMT_QAM16) ? CMA_FLOOR_QAM16 : (cfg_format == FMT_QAM64) ? CMA_FLOOR_QAM64 :
+      {F_CMA_CONV_W{1'b0}};
+
   kb_ea_pow #(
       .SYMS_PER_CLK(SYMS_PER_CLK),
       .ERR_W(ERR_W),
@@ -301,6 +428,7 @@ module kb_ea (
       .rst_n(rst_n),
       .restart(seq_ea_seed),
       .cfg_cma_conv(cfg_cma_conv),
+      .floor(ea_cma_floor),
       .in_valid(ea_err_valid),
       .in_x(ea_err_x),
       .in_y(ea_err_y),
@@ -311,7 +439,7 @@ module kb_ea (
     if (!rst_n) begin
       ea_sat <= 1'b0;
     end else begin
-      ea_sat <= ea_err_sat | ea_etx_sat | ea_xd_sat | ea_grad_sat | ea_coef_sat;
+      ea_sat <= ea_err_sat | ea_etx_sat | ea_xd_sat | ea_grad_sat | ea_coef_sat | ea_cons_sat;
     end
   end
 

@@ -5,8 +5,16 @@ module kb_ea_coef (
     cfg_nu,
     freeze,
     seed,
+    reseed,
     in_valid,
     grad,
+    read_set,
+    read_data,
+    apply_valid,
+    apply_set,
+    apply_shift,
+    apply_generation,
+    apply_data,
     taps,
     generation,
     sat
@@ -26,7 +34,13 @@ module kb_ea_coef (
   localparam integer GRAD_BUS_W = NUM_WORDS * GRAD_W;
   localparam integer W_BUS_W = NUM_WORDS * WM_W;
   localparam integer WST_FRAC = WST_W - (WM_W - WM_FRAC);
-  localparam integer SUM_W = WST_W + 2;
+  localparam integer SUM_W = WST_W + 3;
+  localparam integer CW = FFT_W;
+  localparam integer SET_WORDS = NFFT * 2;
+  localparam integer VEC_W = SET_WORDS * CW;
+  localparam integer SHIFT_W = 5;
+  localparam integer DIFF_W = CW + 24;
+  localparam integer V_LOW = 4;
   localparam integer HOLD_W = 6;
   localparam [F_EQ_SHIFT_W-1:0] ALIGN = GRAD_ALIGN[F_EQ_SHIFT_W-1:0];
 
@@ -42,8 +56,16 @@ module kb_ea_coef (
   input wire [F_EQ_SHIFT_W-1:0] cfg_nu;
   input wire freeze;
   input wire seed;
+  input wire reseed;
   input wire in_valid;
   input wire [GRAD_BUS_W-1:0] grad;
+  input wire [2:0] read_set;
+  output reg [VEC_W-1:0] read_data;
+  input wire apply_valid;
+  input wire [2:0] apply_set;
+  input wire [SHIFT_W-1:0] apply_shift;
+  input wire [GEN_W-1:0] apply_generation;
+  input wire [VEC_W-1:0] apply_data;
   output wire [W_BUS_W-1:0] taps;
   output reg [GEN_W-1:0] generation;
   output reg sat;
@@ -73,6 +95,44 @@ module kb_ea_coef (
     end
   endfunction
 
+  // a difference beyond the store range only needs to saturate the sum
+  function [SUM_W-1:0] clamp;
+    input [DIFF_W-1:0] value;
+    begin
+      if (!value[DIFF_W-1] && (|value[DIFF_W-2:SUM_W-2])) begin
+        clamp = {2'b00, {(SUM_W - 2) {1'b1}}};
+      end else if (value[DIFF_W-1] && !(&value[DIFF_W-2:SUM_W-2])) begin
+        clamp = {2'b11, {(SUM_W - 2) {1'b0}}};
+      end else begin
+        clamp = value[SUM_W-1:0];
+      end
+    end
+  endfunction
+
+  function [WST_W-1:0] narrow;
+    input [WST_W:0] value;
+    begin
+      if (value[WST_W] != value[WST_W-1]) begin
+        narrow = value[WST_W] ? WST_MIN : WST_MAX;
+      end else begin
+        narrow = value[WST_W-1:0];
+      end
+    end
+  endfunction
+
+  function [CW-1:0] vwindow;
+    input [WST_W-1:0] value;
+    begin
+      if (value[WST_W-1] && !(&value[WST_W-2:CW+V_LOW-1])) begin
+        vwindow = {1'b1, {(CW - 1) {1'b0}}};
+      end else if (!value[WST_W-1] && (|value[WST_W-2:CW+V_LOW-1])) begin
+        vwindow = {1'b0, {(CW - 1) {1'b1}}};
+      end else begin
+        vwindow = value[CW+V_LOW-1:V_LOW];
+      end
+    end
+  endfunction
+
   // step shifts, taken from the register fields once
   reg [F_EQ_SHIFT_W-1:0] ea_coef_shift_mu;
   reg [F_EQ_SHIFT_W-1:0] ea_coef_shift_nu;
@@ -96,7 +156,7 @@ module kb_ea_coef (
     if (!rst_n) begin
       generation   <= {GEN_W{1'b0}};
       ea_coef_hold <= {HOLD_W{1'b0}};
-    end else if (seed) begin
+    end else if (seed || reseed) begin
       generation   <= generation + 1'b1;
       ea_coef_hold <= SEED_HOLD[HOLD_W-1:0];
     end else if (ea_coef_hold != 0) begin
@@ -105,6 +165,10 @@ module kb_ea_coef (
   end
 
   wire ea_coef_update = in_valid & ~freeze & (ea_coef_hold == 0);
+
+  // a constraint difference is dropped when a seed has made its pass stale
+  wire ea_coef_apply = apply_valid & ~freeze & ~seed & (ea_coef_hold == 0) &
+      (apply_generation == generation);
 
   // register files, one word per real or imaginary part in the order of the taps bus
   reg [WST_W-1:0] ea_coef_w[0:NUM_WORDS-1];
@@ -120,22 +184,52 @@ module kb_ea_coef (
   reg signed [GRAD_W:0] g_nu;
   reg signed [SUM_W-1:0] w_sum;
   reg signed [SUM_W-1:0] v_sum;
+  reg signed [DIFF_W-1:0] diff;
+  reg signed [SUM_W-1:0] w_diff;
+  reg signed [SUM_W-1:0] v_diff;
+  reg signed [SUM_W-1:0] w_step;
+  reg signed [SUM_W-1:0] v_step;
 
   always @(*) begin
     for (i = 0; i < NUM_WORDS; i = i + 1) begin
+      diff = $signed(apply_data[CW*(i%SET_WORDS)+:CW]) <<< apply_shift;
+      w_diff = (ea_coef_apply && apply_set == i / SET_WORDS) ? clamp(diff) : {SUM_W{1'b0}};
+      v_diff = (ea_coef_apply && apply_set == 4 + i / SET_WORDS) ? clamp(diff) : {SUM_W{1'b0}};
+
       // one extra bit below the shifted gradient gives the rounding carry
       g_mu = $signed({grad[GRAD_W*i+:GRAD_W], 1'b0}) >>> ea_coef_shift_mu;
       g_nu = $signed({grad[GRAD_W*i+:GRAD_W], 1'b0}) >>> ea_coef_shift_nu;
-      w_sum = $signed({{2{ea_coef_w[i][WST_W-1]}}, ea_coef_w[i]}) +
-          $signed({{(SUM_W - GRAD_W) {g_mu[GRAD_W]}}, g_mu[GRAD_W:1]}) + $signed(
-          {{2{ea_coef_v[i][WST_W-1]}}, ea_coef_v[i]}) + $signed({{(SUM_W - 1) {1'b0}}, g_mu[0]});
-      v_sum = $signed({{2{ea_coef_v[i][WST_W-1]}}, ea_coef_v[i]}) +
-          $signed({{(SUM_W - GRAD_W) {g_nu[GRAD_W]}}, g_nu[GRAD_W:1]}) +
+      w_step = $signed({{(SUM_W - GRAD_W) {g_mu[GRAD_W]}}, g_mu[GRAD_W:1]}) + $signed(
+          {{3{ea_coef_v[i][WST_W-1]}}, ea_coef_v[i]}) + $signed({{(SUM_W - 1) {1'b0}}, g_mu[0]});
+      v_step = $signed({{(SUM_W - GRAD_W) {g_nu[GRAD_W]}}, g_nu[GRAD_W:1]}) +
           $signed({{(SUM_W - 1) {1'b0}}, g_nu[0]});
+      if (!ea_coef_update) begin
+        w_step = {SUM_W{1'b0}};
+        v_step = {SUM_W{1'b0}};
+      end
+      w_sum = $signed({{3{ea_coef_w[i][WST_W-1]}}, ea_coef_w[i]}) + w_step + w_diff;
+      v_sum = $signed({{3{ea_coef_v[i][WST_W-1]}}, ea_coef_v[i]}) + v_step + v_diff;
       ea_coef_w_next[i] = clip(w_sum);
       ea_coef_v_next[i] = clip(v_sum);
       ea_coef_clip_w[i] = (ea_coef_w_next[i] != w_sum[WST_W-1:0]);
       ea_coef_clip_v[i] = (ea_coef_v_next[i] != v_sum[WST_W-1:0]);
+    end
+  end
+
+  // Y row from the X row, Wyx = -conj(Wxy) and Wyy = conj(Wxx), keeping the half-LSB offset
+  reg [WST_W-1:0] ea_coef_mirror[0:NUM_WORDS-1];
+  reg [WST_W:0] flipped;
+  integer h;
+
+  always @(*) begin
+    for (h = 0; h < NUM_WORDS; h = h + 1) begin
+      ea_coef_mirror[h] = ea_coef_w[h];
+    end
+    for (h = 0; h < SET_WORDS; h = h + 1) begin
+      flipped = {BIAS, 1'b0} - {ea_coef_w[SET_WORDS+h][WST_W-1], ea_coef_w[SET_WORDS+h]};
+      ea_coef_mirror[2*SET_WORDS+h] = h[0] ? ea_coef_w[SET_WORDS+h] : narrow(flipped);
+      flipped = {BIAS, 1'b0} - {ea_coef_w[h][WST_W-1], ea_coef_w[h]};
+      ea_coef_mirror[3*SET_WORDS+h] = h[0] ? narrow(flipped) : ea_coef_w[h];
     end
   end
 
@@ -151,15 +245,30 @@ module kb_ea_coef (
       for (r = 0; r < NUM_WORDS; r = r + 1) begin
         if (seed) begin
           ea_coef_w[r] <= start(r);
-        end else if (ea_coef_update) begin
+        end else if (reseed && r >= 2 * SET_WORDS) begin
+          ea_coef_w[r] <= ea_coef_mirror[r];
+        end else if (ea_coef_update || ea_coef_apply) begin
           ea_coef_w[r] <= ea_coef_w_next[r];
         end
 
-        if (seed || !ea_coef_rate_on) begin
+        if (seed || !ea_coef_rate_on || (reseed && r >= 2 * SET_WORDS)) begin
           ea_coef_v[r] <= {WST_W{1'b0}};
-        end else if (ea_coef_update) begin
+        end else if (ea_coef_update || ea_coef_apply) begin
           ea_coef_v[r] <= ea_coef_v_next[r];
         end
+      end
+    end
+  end
+
+  // one set for the constraint pass, V read 4 bits finer than W
+  integer q;
+
+  always @(*) begin
+    for (q = 0; q < SET_WORDS; q = q + 1) begin
+      if (!read_set[2]) begin
+        read_data[CW*q+:CW] = ea_coef_w[read_set[1:0]*SET_WORDS+q][WST_W-1-:CW];
+      end else begin
+        read_data[CW*q+:CW] = vwindow(ea_coef_v[read_set[1:0]*SET_WORDS+q]);
       end
     end
   end
@@ -175,7 +284,8 @@ module kb_ea_coef (
     if (!rst_n) begin
       sat <= 1'b0;
     end else begin
-      sat <= ea_coef_update & ((|ea_coef_clip_w) | (ea_coef_rate_on & (|ea_coef_clip_v)));
+      sat <= (ea_coef_update | ea_coef_apply) &
+          ((|ea_coef_clip_w) | (ea_coef_rate_on & (|ea_coef_clip_v)));
     end
   end
 

@@ -3,6 +3,7 @@ module kb_ea_pow (
     rst_n,
     restart,
     cfg_cma_conv,
+    floor,
     in_valid,
     in_x,
     in_y,
@@ -35,6 +36,7 @@ module kb_ea_pow (
   input wire rst_n;
   input wire restart;
   input wire [F_CMA_CONV_W-1:0] cfg_cma_conv;
+  input wire [F_CMA_CONV_W-1:0] floor;
   input wire in_valid;
   input wire [LANE_BUS_W-1:0] in_x;
   input wire [LANE_BUS_W-1:0] in_y;
@@ -128,8 +130,19 @@ module kb_ea_pow (
 
   // block mean and first-order smoothing over 2^SMOOTH blocks
   wire [MEAN_W-1:0] ea_pow_mean = ea_pow_tree[LEVELS][TREE_W-1:LEVELS];
-  reg  [ ACC_W-1:0] ea_pow_acc;
+  reg [ACC_W-1:0] ea_pow_acc;
   wire [MEAN_W-1:0] ea_pow_level = ea_pow_acc[ACC_W-1:SMOOTH];
+
+  // the threshold is counted from the error floor of the format
+  reg [F_CMA_CONV_W:0] ea_pow_thresh;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ea_pow_thresh <= {(F_CMA_CONV_W + 1) {1'b0}};
+    end else begin
+      ea_pow_thresh <= {1'b0, cfg_cma_conv} + {1'b0, floor};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,7 +154,7 @@ module kb_ea_pow (
       end else if (ea_pow_valid[LATENCY-1]) begin
         ea_pow_acc <= ea_pow_acc + {{SMOOTH{1'b0}}, ea_pow_mean} - {{SMOOTH{1'b0}}, ea_pow_level};
       end
-      conv <= ~restart & (ea_pow_level < {{(MEAN_W - F_CMA_CONV_W) {1'b0}}, cfg_cma_conv});
+      conv <= ~restart & (ea_pow_level < {{(MEAN_W - F_CMA_CONV_W - 1) {1'b0}}, ea_pow_thresh});
     end
   end
 

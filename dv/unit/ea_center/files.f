@@ -1,0 +1,10 @@
+rtl/common/kb_round_sat.v
+rtl/common/kb_cmul.v
+rtl/units/fft/kb_fft_butterfly.v
+rtl/units/fft/kb_fft_twiddle.v
+rtl/units/fft/kb_fft.v
+rtl/units/ea/kb_ea_coef.v
+rtl/units/ea/kb_ea_cons.v
+rtl/units/ea/kb_ea_center.v
+rtl/units/ea/kb_ea_dgd.v
+dv/unit/ea_center/tb_ea_center.sv

@@ -1,0 +1,205 @@
+module kb_ea_center (
+    clk,
+    rst_n,
+    cfg_center_win,
+    fs_lock,
+    pass_start,
+    pass_shifted,
+    stale,
+    taps_valid,
+    taps_last,
+    taps_near,
+    span_low,
+    span_high,
+    shift,
+    center_fault,
+    moments_valid,
+    energy,
+    weighted,
+    squared
+);
+
+  `include "kb_widths.vh"
+
+  localparam integer CW = FFT_W;
+  localparam integer NEAR = 32;
+  localparam integer GROUPS = 4;
+  localparam integer GROUP = NEAR / GROUPS;
+  localparam integer EN_W = 24;
+  localparam integer EN_DROP = 2 * CW + 1 - EN_W;
+  localparam integer E_W = 32;
+  localparam integer M1_W = 36;
+  localparam integer M2_W = 40;
+  localparam integer SPAN_W = 6;
+  localparam integer WIN_W = 6;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [WIN_W-1:0] cfg_center_win;
+  input wire fs_lock;
+  input wire pass_start;
+  input wire pass_shifted;
+  input wire stale;
+  input wire taps_valid;
+  input wire taps_last;
+  input wire [NEAR*2*CW-1:0] taps_near;
+  input wire [SPAN_W-1:0] span_low;
+  input wire [SPAN_W-1:0] span_high;
+  output reg [1:0] shift;
+  output reg center_fault;
+  output reg moments_valid;
+  output reg [E_W-1:0] energy;
+  output reg signed [M1_W-1:0] weighted;
+  output reg [M2_W-1:0] squared;
+
+  wire signed [SPAN_W-1:0] ea_center_low = span_low;
+  wire signed [SPAN_W-1:0] ea_center_high = span_high;
+
+  // tap energy inside the span
+  reg [EN_W-1:0] ea_center_tap_energy[0:NEAR-1];
+  reg ea_center_valid1;
+  reg ea_center_last1;
+  integer t;
+  reg signed [CW-1:0] tap_re;
+  reg signed [CW-1:0] tap_im;
+  reg [2*CW:0] power;
+
+  always @(posedge clk) begin
+    for (t = 0; t < NEAR; t = t + 1) begin
+      tap_re = taps_near[2*CW*t+:CW];
+      tap_im = taps_near[2*CW*t+CW+:CW];
+      power  = tap_re * tap_re + tap_im * tap_im;
+      if (t - NEAR / 2 >= ea_center_low && t - NEAR / 2 <= ea_center_high) begin
+        ea_center_tap_energy[t] <= power[2*CW:EN_DROP];
+      end else begin
+        ea_center_tap_energy[t] <= {EN_W{1'b0}};
+      end
+    end
+  end
+
+  // moments of each group of taps
+  reg [E_W-1:0] ea_center_group_e[0:GROUPS-1];
+  reg signed [M1_W-1:0] ea_center_group_m1[0:GROUPS-1];
+  reg [M2_W-1:0] ea_center_group_m2[0:GROUPS-1];
+  reg ea_center_valid2;
+  reg ea_center_last2;
+  integer g;
+  integer u;
+  integer position;
+  reg [8:0] square;
+  reg [E_W-1:0] sum_e;
+  reg signed [M1_W-1:0] sum_m1;
+  reg [M2_W-1:0] sum_m2;
+
+  always @(posedge clk) begin
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      sum_e  = {E_W{1'b0}};
+      sum_m1 = {M1_W{1'b0}};
+      sum_m2 = {M2_W{1'b0}};
+      for (u = 0; u < GROUP; u = u + 1) begin
+        position = g * GROUP + u - NEAR / 2;
+        sum_e = sum_e + ea_center_tap_energy[g*GROUP+u];
+        sum_m1 = sum_m1 + position * $signed({1'b0, ea_center_tap_energy[g*GROUP+u]});
+        square = position * position;
+        sum_m2 = sum_m2 + square * ea_center_tap_energy[g*GROUP+u];
+      end
+      ea_center_group_e[g]  <= sum_e;
+      ea_center_group_m1[g] <= sum_m1;
+      ea_center_group_m2[g] <= sum_m2;
+    end
+  end
+
+  // sums over the four W sets of the pass
+  reg ea_center_valid3;
+  reg ea_center_last3;
+  reg ea_center_stale;
+  reg [E_W-1:0] ea_center_e;
+  reg signed [M1_W-1:0] ea_center_m1;
+  reg [M2_W-1:0] ea_center_m2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ea_center_valid1 <= 1'b0;
+      ea_center_last1 <= 1'b0;
+      ea_center_valid2 <= 1'b0;
+      ea_center_last2 <= 1'b0;
+      ea_center_valid3 <= 1'b0;
+      ea_center_last3 <= 1'b0;
+      ea_center_stale <= 1'b0;
+      ea_center_e <= {E_W{1'b0}};
+      ea_center_m1 <= {M1_W{1'b0}};
+      ea_center_m2 <= {M2_W{1'b0}};
+    end else begin
+      ea_center_valid1 <= taps_valid;
+      ea_center_last1  <= taps_last;
+      ea_center_valid2 <= ea_center_valid1;
+      ea_center_last2  <= ea_center_last1;
+      ea_center_valid3 <= ea_center_valid2 & ea_center_last2;
+      ea_center_last3  <= ea_center_last2;
+
+      if (pass_start) begin
+        ea_center_stale <= 1'b0;
+      end else if (stale) begin
+        ea_center_stale <= 1'b1;
+      end
+
+      if (pass_start) begin
+        ea_center_e  <= {E_W{1'b0}};
+        ea_center_m1 <= {M1_W{1'b0}};
+        ea_center_m2 <= {M2_W{1'b0}};
+      end else if (ea_center_valid2) begin
+        ea_center_e <= ea_center_e + ea_center_group_e[0] + ea_center_group_e[1] +
+            ea_center_group_e[2] + ea_center_group_e[3];
+        ea_center_m1 <= ea_center_m1 + ea_center_group_m1[0] + ea_center_group_m1[1] +
+            ea_center_group_m1[2] + ea_center_group_m1[3];
+        ea_center_m2 <= ea_center_m2 + ea_center_group_m2[0] + ea_center_group_m2[1] +
+            ea_center_group_m2[2] + ea_center_group_m2[3];
+      end
+    end
+  end
+
+  // centring step and window check
+  wire [M1_W-1:0] ea_center_offset = ea_center_m1[M1_W-1] ? -ea_center_m1 : ea_center_m1;
+  wire [E_W+WIN_W-1:0] ea_center_limit = ea_center_e * cfg_center_win;
+  wire ea_center_use = ea_center_valid3 & ~ea_center_stale & ~stale;
+
+  // the middle of an even span is half a tap early, so the dead band is [-1.5, 0.5] taps
+  wire signed [M1_W+1:0] ea_center_twice = {ea_center_m1[M1_W-1], ea_center_m1, 1'b0};
+  wire signed [M1_W+1:0] ea_center_unit = {{(M1_W + 2 - E_W) {1'b0}}, ea_center_e};
+  wire ea_center_early = ea_center_twice > ea_center_unit;
+  wire ea_center_late = ea_center_twice < -(ea_center_unit + (ea_center_unit <<< 1));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift <= 2'b00;
+      center_fault <= 1'b0;
+      moments_valid <= 1'b0;
+      energy <= {E_W{1'b0}};
+      weighted <= {M1_W{1'b0}};
+      squared <= {M2_W{1'b0}};
+    end else begin
+      if (pass_start || stale) begin
+        shift <= 2'b00;
+      end else if (ea_center_use && !fs_lock && !pass_shifted) begin
+        if (ea_center_early) begin
+          shift <= 2'b01;
+        end else if (ea_center_late) begin
+          shift <= 2'b11;
+        end else begin
+          shift <= 2'b00;
+        end
+      end
+
+      center_fault <= ea_center_use & fs_lock &
+          ({{(E_W + WIN_W - M1_W) {1'b0}}, ea_center_offset} > ea_center_limit);
+
+      moments_valid <= ea_center_use & ~pass_shifted;
+      if (ea_center_use) begin
+        energy   <= ea_center_e;
+        weighted <= ea_center_m1;
+        squared  <= ea_center_m2;
+      end
+    end
+  end
+
+endmodule

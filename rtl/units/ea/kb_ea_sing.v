@@ -1,0 +1,156 @@
+module kb_ea_sing (
+    clk,
+    rst_n,
+    cfg_sing_thresh,
+    check,
+    taps,
+    singular
+);
+
+  parameter integer SYMS_PER_CLK = 32;
+
+  `include "kb_build.vh"
+  `include "kb_widths.vh"
+
+  localparam integer W_BUS_W = 4 * NFFT * 2 * WM_W;
+  localparam integer BINS = 8;
+  localparam integer BIN_STEP = NFFT / 32;
+  localparam integer PROD_W = 2 * WM_W + 1;
+  localparam integer KEEP_FRAC = 12;
+  localparam integer DROP = 2 * WM_FRAC - KEEP_FRAC;
+  localparam integer DET_W = PROD_W + 1 - DROP;
+  localparam integer SQ_W = 2 * DET_W;
+  localparam integer ACC_W = SQ_W + 3;
+  localparam integer CMP_W = ACC_W + 16;
+  localparam integer COUNT_W = 4;
+  localparam integer THRESH_W = 8;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [THRESH_W-1:0] cfg_sing_thresh;
+  input wire check;
+  input wire [W_BUS_W-1:0] taps;
+  output reg singular;
+
+  function integer bin_of;
+    input integer j;
+    begin
+      bin_of = ((j - BINS / 2) * BIN_STEP + NFFT) % NFFT;
+    end
+  endfunction
+
+  // eight bins around DC, one a clock
+  reg [COUNT_W-1:0] ea_sing_count;
+  reg ea_sing_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ea_sing_count <= {COUNT_W{1'b0}};
+      ea_sing_busy  <= 1'b0;
+    end else if (check && !ea_sing_busy) begin
+      ea_sing_count <= {COUNT_W{1'b0}};
+      ea_sing_busy  <= 1'b1;
+    end else if (ea_sing_busy) begin
+      ea_sing_count <= ea_sing_count + 1'b1;
+      ea_sing_busy  <= (ea_sing_count != BINS - 1);
+    end
+  end
+
+  reg signed [WM_W-1:0] xx_re;
+  reg signed [WM_W-1:0] xx_im;
+  reg signed [WM_W-1:0] xy_re;
+  reg signed [WM_W-1:0] xy_im;
+  reg signed [WM_W-1:0] yx_re;
+  reg signed [WM_W-1:0] yx_im;
+  reg signed [WM_W-1:0] yy_re;
+  reg signed [WM_W-1:0] yy_im;
+  reg ea_sing_valid1;
+  reg ea_sing_last1;
+  integer j;
+
+  always @(posedge clk) begin
+    for (j = 0; j < BINS; j = j + 1) begin
+      if (ea_sing_count == j) begin
+        xx_re <= taps[(0*NFFT+bin_of(j))*2*WM_W+:WM_W];
+        xx_im <= taps[(0*NFFT+bin_of(j))*2*WM_W+WM_W+:WM_W];
+        xy_re <= taps[(1*NFFT+bin_of(j))*2*WM_W+:WM_W];
+        xy_im <= taps[(1*NFFT+bin_of(j))*2*WM_W+WM_W+:WM_W];
+        yx_re <= taps[(2*NFFT+bin_of(j))*2*WM_W+:WM_W];
+        yx_im <= taps[(2*NFFT+bin_of(j))*2*WM_W+WM_W+:WM_W];
+        yy_re <= taps[(3*NFFT+bin_of(j))*2*WM_W+:WM_W];
+        yy_im <= taps[(3*NFFT+bin_of(j))*2*WM_W+WM_W+:WM_W];
+      end
+    end
+  end
+
+  // det W and half the squared norm, with 12 fraction bits
+  reg signed [PROD_W:0] ea_sing_det_re;
+  reg signed [PROD_W:0] ea_sing_det_im;
+  reg [PROD_W+1:0] ea_sing_norm;
+  reg ea_sing_valid2;
+  reg ea_sing_last2;
+
+  always @(posedge clk) begin
+    ea_sing_det_re <= xx_re * yy_re - xx_im * yy_im - xy_re * yx_re + xy_im * yx_im;
+    ea_sing_det_im <= xx_re * yy_im + xx_im * yy_re - xy_re * yx_im - xy_im * yx_re;
+    ea_sing_norm <= (xx_re * xx_re + xx_im * xx_im + xy_re * xy_re + xy_im * xy_im +
+                     yx_re * yx_re + yx_im * yx_im + yy_re * yy_re + yy_im * yy_im) >>> 1;
+  end
+
+  wire signed [DET_W-1:0] ea_sing_det_re_k = ea_sing_det_re[PROD_W:DROP];
+  wire signed [DET_W-1:0] ea_sing_det_im_k = ea_sing_det_im[PROD_W:DROP];
+  wire [DET_W-1:0] ea_sing_norm_k = ea_sing_norm[PROD_W:DROP];
+
+  // squared magnitudes
+  reg [SQ_W-1:0] ea_sing_det_sq;
+  reg [SQ_W-1:0] ea_sing_norm_sq;
+  reg ea_sing_valid3;
+  reg ea_sing_last3;
+
+  always @(posedge clk) begin
+    ea_sing_det_sq  <= ea_sing_det_re_k * ea_sing_det_re_k + ea_sing_det_im_k * ea_sing_det_im_k;
+    ea_sing_norm_sq <= ea_sing_norm_k * ea_sing_norm_k;
+  end
+
+  // sums over the bins and the decision, |det|^2 < (thresh/256)^2 (norm^2/2)^2
+  reg [ACC_W-1:0] ea_sing_det_acc;
+  reg [ACC_W-1:0] ea_sing_norm_acc;
+  reg ea_sing_done;
+
+  wire [CMP_W-1:0] ea_sing_left = {ea_sing_det_acc, 16'h0000};
+  wire [CMP_W-1:0] ea_sing_right = ea_sing_norm_acc * (cfg_sing_thresh * cfg_sing_thresh);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ea_sing_valid1 <= 1'b0;
+      ea_sing_last1 <= 1'b0;
+      ea_sing_valid2 <= 1'b0;
+      ea_sing_last2 <= 1'b0;
+      ea_sing_valid3 <= 1'b0;
+      ea_sing_last3 <= 1'b0;
+      ea_sing_done <= 1'b0;
+      ea_sing_det_acc <= {ACC_W{1'b0}};
+      ea_sing_norm_acc <= {ACC_W{1'b0}};
+      singular <= 1'b0;
+    end else begin
+      ea_sing_valid1 <= ea_sing_busy;
+      ea_sing_last1  <= ea_sing_busy & (ea_sing_count == BINS - 1);
+      ea_sing_valid2 <= ea_sing_valid1;
+      ea_sing_last2  <= ea_sing_last1;
+      ea_sing_valid3 <= ea_sing_valid2;
+      ea_sing_last3  <= ea_sing_last2;
+      ea_sing_done   <= ea_sing_last3;
+
+      if (check && !ea_sing_busy) begin
+        ea_sing_det_acc  <= {ACC_W{1'b0}};
+        ea_sing_norm_acc <= {ACC_W{1'b0}};
+      end else if (ea_sing_valid3) begin
+        ea_sing_det_acc  <= ea_sing_det_acc + ea_sing_det_sq;
+        ea_sing_norm_acc <= ea_sing_norm_acc + ea_sing_norm_sq;
+      end
+
+      singular <= ea_sing_done & (ea_sing_left < ea_sing_right);
+    end
+  end
+
+endmodule
