@@ -90,7 +90,7 @@ covers the finding, or says that it has not been run.
      - medium
      - A generation count on W discards stale passes. V is projected in the
        same pass, and re-seeds and centring shifts apply to V too.
-     - Not yet run. The constraint pass is not built; ``ea_ctl`` checks the seed, the generation count and the hold after a seed
+     - Unit test ``ea_cons``: a seed in the middle of a pass and one during its reads leave W and V exactly at the seed. Re-seeds and centring shifts apply to V too (``ea_center``, ``ea_sing``)
    * - DR-10
      - W alone is about 24 kbit at the small build, read and written in full
        every clock, which no RAM macro can serve.

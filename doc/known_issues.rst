@@ -59,16 +59,18 @@ Missed targets
 Features not built yet
 ----------------------
 
-- The equalizer's periodic span constraint, tap centering and singularity
-  detection with re-seeding. ``ea_singular`` is held low, so the sequencer's
-  repeated-singularity loss never fires, and ``MON_DGD`` reads 0.
+- ``kb_ctl`` does not yet deliver ``cfg_fft_cons``, ``cfg_sing_thresh`` and
+  ``cfg_center_win`` to ``kb_ea``, nor take ``ea_center_fault`` and
+  ``ea_dgd``. Until it does, those inputs of ``kb_ea`` are undriven at the
+  top level and ``MON_DGD`` reads 0.
+- The DGD estimate reads high when the principal states are not a whole
+  number of T/2 taps apart (1.08 symbols high at a DGD of 1.5 symbols in a
+  32-tap span).
+- The DD loop delay of the adaptation unit has not been measured, and the
+  stability of each mode at its largest step with the delay as built has
+  not been shown. RDE stays the tracking mode for 16QAM.
 - The blind dispersion scan. The dispersion step tries only the programmed
   value and its negative.
-- The ``FFT_SCALE1.CONS`` field and ``EQ_CONS.CONS_PERIOD`` are stored but
-  reach no logic, because they belong to the constraint pass.
-- The CMA convergence threshold ``EQ_CONS.CMA_CONV`` is one field for every
-  format. The CMA error floor of 16QAM and 64QAM is above its reset value,
-  so the host must raise it for those formats or the CMA step times out.
 - Coverage and formal targets. They join CI once every unit runs at the top
   level, which is not the case yet.
 - ``make synth`` and ``make pnr`` have not been run through. Synthesis and
@@ -142,5 +144,5 @@ tests added for them, 25 are killed. The other five are listed in
    * - M27
      - open
      - Error-transform saturation in the adaptation unit is no longer
-       reported. No adaptation test saturates that transform yet, so the new
-       assertion ``a_etx_sat_reported`` is never exercised.
+       reported. ``ea_ctl`` now saturates that transform and checks
+       ``ea_sat``, but the mutant has not been run against it.

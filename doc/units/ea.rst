@@ -8,9 +8,11 @@ error block of each polarization, correlates the error spectrum with the
 equalizer input spectrum of the same block and adds the result to W. The
 unit runs at one block per clock and never stalls.
 
-The CMA, RDE and DD error sources are built. The periodic constraint pass,
-tap centering and singularity detection are not built yet, so W is adapted
-unconstrained, ``cfg_eq_taps`` is not used and ``ea_singular`` is held low.
+Every CONS_PERIOD blocks a constraint pass takes W and V to the time
+domain, cuts them to the programmed span and, before frame lock, centres the
+taps. The same pass measures the tap centroid and the DGD, and a check of
+det W re-seeds the Y row when both outputs have converged to the same
+polarization.
 
 Structure
 ---------
@@ -33,7 +35,17 @@ Structure
    * - ``kb_ea_grad``
      - Gradient, 4N complex products on ``kb_cmul``
    * - ``kb_ea_coef``
-     - W and V register files, update, seeding, generation count
+     - W and V register files, update, seeding, Y-row re-seed, constraint
+       differences, generation count
+   * - ``kb_ea_cons``
+     - Constraint pass on one time-shared ``kb_fft``, span cut and centring
+       shift
+   * - ``kb_ea_center``
+     - Tap energy moments, centring decision, ``ea_center_fault``
+   * - ``kb_ea_dgd``
+     - DGD estimate from the moments, by serial division and square root
+   * - ``kb_ea_sing``
+     - det W against the norm over eight bins
    * - ``kb_ea_pow``
      - Smoothed error power and ``ea_conv``
 
@@ -60,7 +72,7 @@ Widths use S for ``SYMS_PER_CLK`` and N = 4S.
    * - ``cfg_eq_taps``
      - in
      - 6
-     - Equalizer span, not used until the constraint pass is built
+     - Equalizer span in T/2 taps, values below 8 act as 8 and above 32 as 32
    * - ``cfg_mu``, ``cfg_nu``
      - in
      - 5
@@ -73,6 +85,28 @@ Widths use S for ``SYMS_PER_CLK`` and N = 4S.
      - in
      - 9
      - Scale bits of the error transforms, the low log2(N/2) bits are used
+   * - ``cfg_fft_cons``
+     - in
+     - 9
+     - Scale bits of the time-to-frequency transform of the constraint pass,
+       the low log2(N) bits are used
+   * - ``cfg_cons_period``
+     - in
+     - 8
+     - Blocks between constraint passes, 0 stops the passes
+   * - ``cfg_sing_thresh``
+     - in
+     - 8
+     - Singularity threshold, \|det W\| relative to half the squared norm in
+       units of 1/256
+   * - ``cfg_center_win``
+     - in
+     - 6
+     - Half-width of the allowed centroid window in T/2 taps
+   * - ``fs_lock``
+     - in
+     - 1
+     - Frame lock, centring shifts are made only while it is low
    * - ``seq_ea_mode``
      - in
      - 2
@@ -104,7 +138,16 @@ Widths use S for ``SYMS_PER_CLK`` and N = 4S.
    * - ``ea_singular``
      - out
      - 1
-     - Always 0 in this version
+     - One-clock pulse per Y-row re-seed
+   * - ``ea_center_fault``
+     - out
+     - 1
+     - One-clock pulse per pass whose centroid lies outside the window while
+       ``fs_lock`` is high
+   * - ``ea_dgd``
+     - out
+     - 16
+     - DGD estimate in units of T/256, unsigned
    * - ``ea_sat``
      - out
      - 1
@@ -132,14 +175,38 @@ Register fields
      - 0, or MU + 6 to 24
      - 0
      - Rate gain 2^-NU, 0 for plain LMS
+   * - ``EQ.TAPS``
+     - 8 to 32
+     - 16
+     - Equalizer span in T/2 taps
+   * - ``EQ_CONS.CONS_PERIOD``
+     - 1 to 255
+     - 16
+     - Blocks between constraint passes
    * - ``EQ_CONS.CMA_CONV``
      - 0 to 65535
      - 8192
-     - ``ea_conv`` threshold, 8192 is a mean \|e\|^2 of 0.125
+     - ``ea_conv`` threshold above the CMA floor of the format, 8192 is a
+       mean \|e\|^2 of 0.125
+   * - ``EQ_ADAPT.SING_THRESH``
+     - 1 to 255
+     - 32
+     - A pass re-seeds the Y row when the rms of \|det W\| is below
+       SING_THRESH/256 of the rms of half the squared norm
+   * - ``EQ_ADAPT.CENTER_WIN``
+     - 1 to 16
+     - 4
+     - A centroid more than CENTER_WIN T/2 taps from tap 0 raises
+       ``ea_center_fault`` while frame-locked
    * - ``FFT_SCALE1.ERR``
      - any
      - 0x055
      - Error transform scaling, three halvings at N/2 = 64 and four at 256
+   * - ``FFT_SCALE1.CONS``
+     - any
+     - 0x0AA
+     - Halvings of the time-to-frequency constraint transform, three at
+       N = 128 and four at 512
 
 The lower limit of ``EQ.MU`` and the rule for ``EQ.NU`` follow from the loop
 analysis below. The unit itself accepts any value. A value of ``cfg_mu``
@@ -271,6 +338,100 @@ loop delay at both builds, so no gradient computed with the old W reaches
 the fresh seed. A seed restarts the convergence filter, and ``ea_conv`` is
 low on the clock after it.
 
+Span constraint
+---------------
+
+A pass starts when CONS_PERIOD blocks (counted on ``cd_valid``) have
+arrived since the previous pass started, no pass is running and the mode is
+not hold. A pass lasts 2L + 12 clocks, where L is the latency of an N-point
+``kb_fft`` (13 clocks at S = 32, 17 at S = 128). A period shorter than the
+pass therefore gives back-to-back passes. The span, the scale field and the
+generation count are sampled when the pass starts, so a span written while
+traffic runs takes effect at the next pass.
+
+One N-point ``kb_fft`` inside ``kb_ea`` serves the whole pass.
+
+#. On eight consecutive clocks the four W sets and then the four V sets are
+   read and taken to the time domain. The inverse is the forward engine with
+   the real and imaginary parts swapped at both ports, and every stage
+   halves, so the taps have the 13 fraction bits of ``ea_w``. W is read as
+   its top 16 bits. V is read 4 bits finer (bits 19 to 4, saturated).
+#. Tap n, taken from -N/2 to N/2 - 1, is kept when it lies in
+   [-floor(L/2), L - 1 - floor(L/2)] for the span L. The difference d(n)
+   between the kept (and shifted, see below) tap and the original tap goes
+   back through the same engine with the halvings of FFT_SCALE1.CONS.
+#. The resulting spectrum is shifted left by 8 + h bits for W and 4 + h
+   bits for V, where h is the number of halvings, and added to the live set
+   on one clock per set.
+
+Because only a difference is added, updates that reach W between the read
+of a set and its difference are kept. Every difference carries the
+generation count of its pass. A seed or a Y-row re-seed advances the count,
+and a difference whose count no longer matches is dropped. Differences are
+also dropped in hold and during the hold after a seed.
+
+With the reset scaling, a pass leaves every tap outside the span below
+2^-10 and changes no tap inside it by more than 2^-10. The V taps are held
+to 2^-14.
+
+Tap centring
+------------
+
+``kb_ea_center`` takes the 32 taps from -16 to 15 of the four W sets as
+they leave the inverse transform. With the tap energy e(n) = \|w(n)\|^2 summed
+over the four sets and masked to the span, it forms E = sum e(n),
+M1 = sum n e(n) and M2 = sum n^2 e(n). The centroid is M1/E.
+
+While ``fs_lock`` is low, a centroid above 0.5 taps makes the next pass
+move every tap of W and V one symbol (two taps) earlier, and a centroid
+below -1.5 taps moves them one symbol later. The dead band is centred on
+-0.5, the middle of an even span, so a shift never overshoots into the
+opposite decision. A pass that shifts does not measure for the next one,
+so shifts come at most every second pass. A seed or re-seed during a pass
+cancels its decision.
+
+While ``fs_lock`` is high no shift is made. A pass whose centroid is more
+than CENTER_WIN taps from 0 (\|M1\| > CENTER_WIN E) pulses
+``ea_center_fault``.
+
+DGD monitor
+-----------
+
+For a channel with DGD tau and any SOP, the sum of the tap energies of the
+four sets holds half the energy at each principal-state delay, so the
+standard deviation of the tap position is tau/2 in T/2 taps, which is tau
+in symbols. ``kb_ea_dgd`` divides M1 and M2 by E (restoring division,
+16 fraction bits), forms the variance M2/E - (M1/E)^2 and takes its square
+root bit by bit. The result is 256 times the standard deviation in taps,
+which is the DGD in T/256.
+
+The estimate takes 42 clocks and is updated on every pass that does not
+shift and starts while the estimator is idle. It is exact for principal
+states a whole number of taps apart. Between taps the interpolating tails
+of the taps add to the variance and the estimate reads high, by 276 T/256
+(1.08 symbols) for a DGD of 1.5 symbols in a 32-tap span. The fixed-point
+error against a floating-point model of the same estimator is below
+2 T/256.
+
+Singular solution
+-----------------
+
+At the start of every pass ``kb_ea_sing`` reads W at the eight bins
+(j - 4) N/32, j = 0 to 7, one bin a clock. It sums \|det W\|^2 and
+(\|W\|_F^2 / 2)^2 over the bins and declares W singular when
+
+   65536 sum \|det W\|^2 < SING_THRESH^2 sum (\|W\|_F^2 / 2)^2
+
+For a unitary W both sides of the ratio are equal, and when both outputs
+have converged to the same polarization det W is 0. The decision is made
+before the pass ends.
+
+A singular W is re-seeded unless a seed arrives on the same clock or the
+mode is hold. The Y row is rebuilt in every bin from the X row as
+W_yx = -conj(W_xy) and W_yy = conj(W_xx), the Y row of V is cleared, the
+generation count advances and updates are held for 63 clocks, as after a
+seed. ``ea_singular`` pulses once per re-seed.
+
 Convergence flag
 ----------------
 
@@ -278,10 +439,12 @@ The error that enters the error transform (CMA in hold and CMA mode, RDE or
 DD otherwise) is rounded to 12 bits with 8 fraction bits and squared. The
 mean of \|e\|^2 over the 2S symbols of the block, in units of 2^-16, is
 smoothed by P <- P + (p - P) 2^-6. P starts at 1.0 out of reset and after a
-seed. ``ea_conv`` is high while P is below ``cfg_cma_conv``. With the reset
-threshold of 0.125 it rises after 437 of the 2,400 blocks of the CMA test.
-The CMA error power of a noiseless 16QAM or 64QAM signal is 0.22 or 0.32,
-so the threshold must be raised for those formats in CMA mode.
+seed. ``ea_conv`` is high while P is below the threshold, which is
+``cfg_cma_conv`` plus the CMA error floor of the format while the blind
+error is CMA (in CMA mode and in hold). The floor is the mean CMA error
+power of the noiseless constellation, 0 for QPSK, 14261 (0.2176) for 16QAM
+and 20890 (0.3188) for 64QAM, in units of 2^-16. In RDE and DD mode the floor
+is 0. The reset threshold therefore serves every format.
 
 Saturation
 ----------
@@ -382,6 +545,11 @@ Memories
      - Flops, 32 x 6 bits
      - 192 bits
      - 192 bits
+   * - Constraint engine
+     - ``kb_fft`` of N points with 16-bit words, and one N-word difference
+       register
+     - 4,096 bits
+     - 16,384 bits
 
 W and V are read and written in full on every clock, so they are flops.
 
@@ -395,7 +563,11 @@ symbols, a quarter of the reset span, cut into overlap-save blocks and
 transformed with the reset forward scaling. Each ``gen.py`` also runs a
 floating-point model of the loop on the same blocks, and the testbench prints
 the model figures beside the measured ones. All tests run at the small build
-with MU = 7 and NU = 0 unless stated.
+with MU = 7 and NU = 0 unless stated, and with the constraint pass at span 16
+and CONS_PERIOD 16, which the floating-point models apply too. The ea_cons,
+ea_center and ea_sing tests run the store and the pass modules alone at
+S = 8 (N = 32) so that they build in under a minute, and check the dumped
+stores in the test's ``check.py``.
 
 .. list-table::
    :header-rows: 1
@@ -412,29 +584,70 @@ with MU = 7 and NU = 0 unless stated.
      - Mean CMA cost (\|y\|^2 - 1)^2 over the last 256 of 2,400 blocks below
        0.02, output power within 5% of 1, ``ea_conv`` low for the first 64
        blocks and high at the end
-     - Pass, cost 0.0008 (model 0.0008), power 0.994
+     - Pass, cost 0.0120 (model 0.0117), power 0.974. Without the span
+       constraint both give 0.0008, the rest is the truncated RRC response
    * - ``ea_dd``
      - 2,000 blocks of CMA, then DD with decisions returned 24 clocks after
        each equalizer word. From the switch on, the decision phase is held at
        the last CMA phase plus 0.2 rad, which CMA cannot follow. Decision MSE
        over the last 256 blocks below 0.01, phase left of the step below
        0.05 rad on both polarizations, power within 5% of 1, ``ea_conv`` high
-     - Pass, MSE 0.00064 (model 0.00064), phase left 0.013 and 0.014 rad
-       (model 0.013)
+     - Pass before the constraint pass was added, MSE 0.00064 (model
+       0.00064), phase left 0.013 and 0.014 rad (model 0.013). Not rerun
+       since
    * - ``ea_rde``
      - 16QAM, 2,000 blocks of CMA and 1,000 of RDE. Mean (\|y\|^2 - r^2)^2
        to the nearest ring r over the last 256 blocks below 0.01, power
        within 5% of 1, ``ea_conv`` high at the end. The model leaves 0.036
        after the CMA part, which RDE must bring down
-     - Pass, 0.0017 (model 0.0017) from 0.035 at the end of CMA
+     - Pass before the constraint pass was added, 0.0017 (model 0.0017) from
+       0.035 at the end of CMA. Not rerun since, and the new check that
+       ``ea_conv`` is high at the end of CMA at the reset threshold has not
+       run
    * - ``ea_ctl``
      - Loop delay out of reset and after a reset in mid-traffic with traffic on
        the first clock after it, W frozen in hold, seeding in hold and while
        adapting (identity, generation count, exactly 63 clocks without update),
-       the rate term set and cleared, status outputs low in reset
-     - Pass, loop delay 32 clocks (equalizer 15)
+       the rate term set and cleared, status outputs low in reset. With the
+       input doubled and no error-transform halvings, every saturation of
+       the error transform must appear on ``ea_sat``
+     - Pass, loop delay 32 clocks (equalizer 15). The saturation step has
+       not run yet
+   * - ``ea_cons``
+     - A pass on a W and V with taps across the whole block at span 16,
+       a pass at span 8 with a gradient block landing between the reads
+       and the differences, a seed in the middle of a pass and one during
+       the reads, and 19 back-to-back passes while the span changes to 12
+       and 20. Taps outside the span below 2^-10 (V 2^-14), taps inside
+       within 2^-10 of the numpy projection plus the kept update, W and V
+       exactly at the seed after a restart, no saturation
+     - Pass, largest tap outside 2.7e-4, largest error inside 4.7e-4
+   * - ``ea_center``
+     - Both rows delayed to the edge of span 16 with frame lock low must end
+       with a centroid in [-1.5, 0.5] taps and unchanged tap energy. DGD of
+       0, 2 and 4 symbols (0, 1/8 and 1/4 of span 32) and 1.5 symbols
+       against the model of the estimator within 8 T/256. Centroids of 0, 3
+       and 6 taps with lock high and CENTER_WIN 4 give a fault only at 6,
+       and no shift
+     - Pass, centroid 7 to -1 in 4 shifts, DGD 0, 512, 1024 (exact) and
+       660 (model 661.6, channel 384)
+   * - ``ea_sing``
+     - Unitary W, rows equal, W with ratio 0.2 and 0.08, and a zero Y row at
+       SING_THRESH 32. The model decides from the stored taps, and after a
+       re-seed the Y row of W must equal -conj(W_xy), conj(W_xx) bit for
+       bit with the Y row of V cleared and the X rows untouched
+     - Pass, re-seeds exactly for the three singular cases
 
 The checker ``kb_ea_checker`` is bound to every ``kb_ea`` in these tests and
 asserts that the block number queue never overflows or underflows, that W is
 the identity in reset and for 64 clocks after a seed, that W is stable in
-hold and that ``ea_singular`` stays low.
+hold, that error-transform saturation reaches ``ea_sat``, and that
+``ea_singular`` is a one-clock pulse, never in hold, that advances the
+generation count.
+
+Not run: a closed-loop test in which both outputs converge to the same
+polarization and are separated by the re-seed, the DD loop delay measured
+from the equalizer output word to the first W update that uses its error,
+and the stability of each mode at its largest MU, MU_DD and NU with the
+delay as built. The DD loop delay is still the sum of unit latencies given
+above. The top-level testbench was not run with the constraint pass.

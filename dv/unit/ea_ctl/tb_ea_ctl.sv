@@ -22,6 +22,8 @@ module tb_ea_ctl;
   reg [4:0] cfg_mu = 5'd7;
   reg [4:0] cfg_nu = 5'd0;
   reg [1:0] seq_ea_mode = EA_MODE_CMA;
+  reg [8:0] cfg_fft_err = 9'h055;
+  reg input_boost = 1'b0;
   reg seq_ea_seed = 1'b0;
   wire [W_BUS_W-1:0] ea_w;
   wire eq_valid;
@@ -62,7 +64,7 @@ module tb_ea_ctl;
       .cfg_nu(cfg_nu),
       .cfg_cma_conv(16'd8192),
       .cfg_cons_period(8'd16),
-      .cfg_fft_err(9'h055),
+      .cfg_fft_err(cfg_fft_err),
       .cfg_fft_cons(9'h0AA),
       .cfg_sing_thresh(8'd32),
       .cfg_center_win(6'd16),
@@ -121,11 +123,24 @@ module tb_ea_ctl;
     errors++;
   endtask
 
+  // every bin doubled and saturated, which drives the blind error far beyond its normal range
+  function automatic logic [SPEC_BUS_W-1:0] boost(input logic [SPEC_BUS_W-1:0] spec);
+    logic [SPEC_BUS_W-1:0] out;
+    for (int i = 0; i < 2 * NFFT; i++) begin
+      logic signed [FFT_W-1:0] v;
+      v = spec[FFT_W*i+:FFT_W];
+      if (v > 16383) out[FFT_W*i+:FFT_W] = 16'sh7fff;
+      else if (v < -16384) out[FFT_W*i+:FFT_W] = 16'sh8000;
+      else out[FFT_W*i+:FFT_W] = v <<< 1;
+    end
+    return out;
+  endfunction
+
   // one clock of traffic, inputs change and outputs are checked at the falling edge
   task automatic step();
     cd_valid <= 1'b1;
-    cd_x <= spec_x[next_block];
-    cd_y <= spec_y[next_block];
+    cd_x <= input_boost ? boost(spec_x[next_block]) : spec_x[next_block];
+    cd_y <= input_boost ? boost(spec_y[next_block]) : spec_y[next_block];
     next_block = (next_block + 1) % blocks;
     @(negedge clk);
   endtask
@@ -172,6 +187,8 @@ module tb_ea_ctl;
     integer delay;
     integer eq_latency;
     logic [W_BUS_W-1:0] frozen;
+    integer sat_pulses;
+    integer etx_pulses;
 
     if (!$value$plusargs("vecdir=%s", dir)) $fatal(1, "no +vecdir");
     fd = $fopen({dir, "/blocks.txt"}, "r");
@@ -219,6 +236,26 @@ module tb_ea_ctl;
     step();
     step();
     if (!rate_zero()) fail("rate term not cleared with nu at zero");
+
+    // error transform saturation must reach ea_sat, taps held meanwhile
+    seq_ea_mode <= EA_MODE_HOLD;
+    cfg_fft_err <= 9'h000;
+    input_boost <= 1'b1;
+    sat_pulses = 0;
+    etx_pulses = 0;
+    for (int n = 0; n < 160; n++) begin
+      if (n == 120) begin
+        input_boost <= 1'b0;
+        cfg_fft_err <= 9'h055;
+      end
+      step();
+      if (ea_sat) sat_pulses++;
+      if (u_ea.u_etx.u_fft_x.sat || u_ea.u_etx.u_fft_y.sat) etx_pulses++;
+    end
+    seq_ea_mode <= EA_MODE_CMA;
+    $display("error transform saturated on %0d clocks, ea_sat pulses %0d", etx_pulses, sat_pulses);
+    if (etx_pulses == 0) fail("error transform never saturated");
+    if (sat_pulses < etx_pulses) fail("error transform saturation not reported on ea_sat");
 
     // reset in mid-traffic, traffic continues through it
     repeat ($urandom_range(10, 60)) step();
