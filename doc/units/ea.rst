@@ -611,8 +611,8 @@ stores in the test's ``check.py``.
        the rate term set and cleared, status outputs low in reset. With the
        input doubled and no error-transform halvings, every saturation of
        the error transform must appear on ``ea_sat``
-     - Pass, loop delay 32 clocks (equalizer 15). The saturation step has
-       not run yet
+     - Pass, loop delay 32 clocks (equalizer 15), the transform saturated
+       on 101 clocks and ``ea_sat`` pulsed on 133
    * - ``ea_cons``
      - A pass on a W and V with taps across the whole block at span 16,
        a pass at span 8 with a gradient block landing between the reads

@@ -55,25 +55,40 @@ module kb_ea_center (
   wire signed [SPAN_W-1:0] ea_center_low = span_low;
   wire signed [SPAN_W-1:0] ea_center_high = span_high;
 
-  // tap energy inside the span
+  // tap energy inside the span, energy below 2^-17 is dropped
   reg [EN_W-1:0] ea_center_tap_energy[0:NEAR-1];
+  reg [EN_W-1:0] ea_center_tap_next[0:NEAR-1];
   reg ea_center_valid1;
   reg ea_center_last1;
   integer t;
   reg signed [CW-1:0] tap_re;
   reg signed [CW-1:0] tap_im;
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [2*CW:0] power;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [31:0] ea_center_low32 = {{(32 - SPAN_W) {ea_center_low[SPAN_W-1]}}, ea_center_low};
+  wire signed [31:0] ea_center_high32 = {
+    {(32 - SPAN_W) {ea_center_high[SPAN_W-1]}}, ea_center_high
+  };
 
-  always @(posedge clk) begin
+  always @(*) begin
     for (t = 0; t < NEAR; t = t + 1) begin
       tap_re = taps_near[2*CW*t+:CW];
       tap_im = taps_near[2*CW*t+CW+:CW];
       power  = tap_re * tap_re + tap_im * tap_im;
-      if (t - NEAR / 2 >= ea_center_low && t - NEAR / 2 <= ea_center_high) begin
-        ea_center_tap_energy[t] <= power[2*CW:EN_DROP];
+      if (t - NEAR / 2 >= ea_center_low32 && t - NEAR / 2 <= ea_center_high32) begin
+        ea_center_tap_next[t] = power[2*CW:EN_DROP];
       end else begin
-        ea_center_tap_energy[t] <= {EN_W{1'b0}};
+        ea_center_tap_next[t] = {EN_W{1'b0}};
       end
+    end
+  end
+
+  integer r;
+
+  always @(posedge clk) begin
+    for (r = 0; r < NEAR; r = r + 1) begin
+      ea_center_tap_energy[r] <= ea_center_tap_next[r];
     end
   end
 
@@ -81,37 +96,46 @@ module kb_ea_center (
   reg [E_W-1:0] ea_center_group_e[0:GROUPS-1];
   reg signed [M1_W-1:0] ea_center_group_m1[0:GROUPS-1];
   reg [M2_W-1:0] ea_center_group_m2[0:GROUPS-1];
+  reg [E_W-1:0] ea_center_sum_e[0:GROUPS-1];
+  reg signed [M1_W-1:0] ea_center_sum_m1[0:GROUPS-1];
+  reg [M2_W-1:0] ea_center_sum_m2[0:GROUPS-1];
   reg ea_center_valid2;
   reg ea_center_last2;
   integer g;
   integer u;
   integer position;
-  reg [8:0] square;
-  reg [E_W-1:0] sum_e;
-  reg signed [M1_W-1:0] sum_m1;
-  reg [M2_W-1:0] sum_m2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  integer square;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [EN_W-1:0] energy_tap;
+
+  always @(*) begin
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      ea_center_sum_e[g]  = {E_W{1'b0}};
+      ea_center_sum_m1[g] = {M1_W{1'b0}};
+      ea_center_sum_m2[g] = {M2_W{1'b0}};
+      for (u = 0; u < GROUP; u = u + 1) begin
+        position = g * GROUP + u - NEAR / 2;
+        square = position * position;
+        energy_tap = ea_center_tap_energy[g*GROUP+u];
+        ea_center_sum_e[g] = ea_center_sum_e[g] + {{(E_W - EN_W) {1'b0}}, energy_tap};
+        ea_center_sum_m1[g] = ea_center_sum_m1[g] +
+            $signed(position[M1_W-EN_W-2:0]) * $signed({1'b0, energy_tap});
+        ea_center_sum_m2[g] = ea_center_sum_m2[g] + square[8:0] * energy_tap;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     for (g = 0; g < GROUPS; g = g + 1) begin
-      sum_e  = {E_W{1'b0}};
-      sum_m1 = {M1_W{1'b0}};
-      sum_m2 = {M2_W{1'b0}};
-      for (u = 0; u < GROUP; u = u + 1) begin
-        position = g * GROUP + u - NEAR / 2;
-        sum_e = sum_e + ea_center_tap_energy[g*GROUP+u];
-        sum_m1 = sum_m1 + position * $signed({1'b0, ea_center_tap_energy[g*GROUP+u]});
-        square = position * position;
-        sum_m2 = sum_m2 + square * ea_center_tap_energy[g*GROUP+u];
-      end
-      ea_center_group_e[g]  <= sum_e;
-      ea_center_group_m1[g] <= sum_m1;
-      ea_center_group_m2[g] <= sum_m2;
+      ea_center_group_e[g]  <= ea_center_sum_e[g];
+      ea_center_group_m1[g] <= ea_center_sum_m1[g];
+      ea_center_group_m2[g] <= ea_center_sum_m2[g];
     end
   end
 
   // sums over the four W sets of the pass
   reg ea_center_valid3;
-  reg ea_center_last3;
   reg ea_center_stale;
   reg [E_W-1:0] ea_center_e;
   reg signed [M1_W-1:0] ea_center_m1;
@@ -124,7 +148,6 @@ module kb_ea_center (
       ea_center_valid2 <= 1'b0;
       ea_center_last2 <= 1'b0;
       ea_center_valid3 <= 1'b0;
-      ea_center_last3 <= 1'b0;
       ea_center_stale <= 1'b0;
       ea_center_e <= {E_W{1'b0}};
       ea_center_m1 <= {M1_W{1'b0}};
@@ -135,7 +158,6 @@ module kb_ea_center (
       ea_center_valid2 <= ea_center_valid1;
       ea_center_last2  <= ea_center_last1;
       ea_center_valid3 <= ea_center_valid2 & ea_center_last2;
-      ea_center_last3  <= ea_center_last2;
 
       if (pass_start) begin
         ea_center_stale <= 1'b0;

@@ -180,6 +180,9 @@ module kb_ea_coef (
 
   // W += mu*G + V and V += nu*G, rounded half up
   integer i;
+  /* verilator lint_off UNUSEDSIGNAL */
+  integer set_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg signed [GRAD_W:0] g_mu;
   reg signed [GRAD_W:0] g_nu;
   reg signed [SUM_W-1:0] w_sum;
@@ -192,9 +195,11 @@ module kb_ea_coef (
 
   always @(*) begin
     for (i = 0; i < NUM_WORDS; i = i + 1) begin
-      diff = $signed(apply_data[CW*(i%SET_WORDS)+:CW]) <<< apply_shift;
-      w_diff = (ea_coef_apply && apply_set == i / SET_WORDS) ? clamp(diff) : {SUM_W{1'b0}};
-      v_diff = (ea_coef_apply && apply_set == 4 + i / SET_WORDS) ? clamp(diff) : {SUM_W{1'b0}};
+      set_index = i / SET_WORDS;
+      diff = $signed({{(DIFF_W - CW) {apply_data[CW*(i%SET_WORDS)+CW-1]}},
+                      apply_data[CW*(i%SET_WORDS)+:CW]}) <<< apply_shift;
+      w_diff = (ea_coef_apply && apply_set == {1'b0, set_index[1:0]}) ? clamp(diff) : {SUM_W{1'b0}};
+      v_diff = (ea_coef_apply && apply_set == {1'b1, set_index[1:0]}) ? clamp(diff) : {SUM_W{1'b0}};
 
       // one extra bit below the shifted gradient gives the rounding carry
       g_mu = $signed({grad[GRAD_W*i+:GRAD_W], 1'b0}) >>> ea_coef_shift_mu;

@@ -45,6 +45,10 @@ module kb_ea_cons (
   localparam integer W_GAIN = WST_W - (WM_W - WM_FRAC) - WM_FRAC;
   localparam integer V_GAIN = W_GAIN - 4;
   localparam [LOG2_NFFT-1:0] ALL_HALVE = {LOG2_NFFT{1'b1}};
+  localparam integer LAST_STEP_I = PASS_LEN - 1;
+  localparam [STEP_W-1:0] LAST_STEP = LAST_STEP_I[STEP_W-1:0];
+  localparam [F_EQ_TAPS_W-1:0] SPAN_MIN = F_EQ_TAPS_MIN[F_EQ_TAPS_W-1:0];
+  localparam [F_EQ_TAPS_W-1:0] SPAN_MAX = F_EQ_TAPS_MAX[F_EQ_TAPS_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -89,13 +93,13 @@ module kb_ea_cons (
     end
   endfunction
 
-  function integer popcount;
+  function [SHIFT_W-1:0] popcount;
     input [LOG2_NFFT-1:0] bits;
     integer b;
     begin
-      popcount = 0;
+      popcount = {SHIFT_W{1'b0}};
       for (b = 0; b < LOG2_NFFT; b = b + 1) begin
-        popcount = popcount + bits[b];
+        popcount = popcount + {{(SHIFT_W - 1) {1'b0}}, bits[b]};
       end
     end
   endfunction
@@ -124,7 +128,7 @@ module kb_ea_cons (
         ea_cons_busy <= 1'b1;
         ea_cons_step <= {STEP_W{1'b0}};
       end else if (ea_cons_busy) begin
-        ea_cons_busy <= (ea_cons_step != PASS_LEN - 1);
+        ea_cons_busy <= (ea_cons_step != LAST_STEP);
         ea_cons_step <= ea_cons_step + 1'b1;
       end
     end
@@ -135,8 +139,8 @@ module kb_ea_cons (
   reg [LOG2_NFFT-1:0] ea_cons_scale;
   reg [1:0] ea_cons_shift;
 
-  wire [F_EQ_TAPS_W-1:0] ea_cons_span = (cfg_eq_taps < F_EQ_TAPS_MIN) ? F_EQ_TAPS_MIN[F_EQ_TAPS_W-1:0] :
-      (cfg_eq_taps > F_EQ_TAPS_MAX) ? F_EQ_TAPS_MAX[F_EQ_TAPS_W-1:0] : cfg_eq_taps;
+  wire [F_EQ_TAPS_W-1:0] ea_cons_span = (cfg_eq_taps < SPAN_MIN) ? SPAN_MIN :
+      (cfg_eq_taps > SPAN_MAX) ? SPAN_MAX : cfg_eq_taps;
   wire [SPAN_W-1:0] ea_cons_half = {1'b0, ea_cons_span[SPAN_W-1:1]};
 
   always @(posedge clk or negedge rst_n) begin
@@ -227,7 +231,11 @@ module kb_ea_cons (
       position = (n < NFFT / 2) ? n : n - NFFT;
       from = (ea_cons_shift == 2'b01) ? n + 2 : (ea_cons_shift == 2'b11) ? n - 2 : n;
       from = (from + NFFT) % NFFT;
-      if (position >= span_low && position <= span_high) begin
+      if (position >= $signed(
+              {{26{span_low[SPAN_W-1]}}, span_low}
+          ) && position <= $signed(
+              {{26{span_high[SPAN_W-1]}}, span_high}
+          )) begin
         keep_re = ea_cons_taps[2*CW*from+:CW];
         keep_im = ea_cons_taps[2*CW*from+CW+:CW];
       end else begin

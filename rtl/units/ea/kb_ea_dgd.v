@@ -45,7 +45,10 @@ module kb_ea_dgd (
   wire [M1_W-1:0] ea_dgd_offset = weighted[M1_W-1] ? -weighted : weighted;
   wire ea_dgd_take1 = (ea_dgd_rem1 >= ea_dgd_divisor);
   wire ea_dgd_take2 = (ea_dgd_rem2 >= ea_dgd_divisor);
+  // only the bits of the mean square that meet the variance are used
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [2*Q_W-1:0] ea_dgd_mean_sq = ea_dgd_mean * ea_dgd_mean;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [Q_W-1:0] ea_dgd_mean_term = ea_dgd_mean_sq[FRAC+:Q_W];
   wire [ROOT_W-1:0] ea_dgd_trial = ea_dgd_root | ({{(ROOT_W - 1) {1'b0}}, 1'b1} << ea_dgd_count);
   wire [2*ROOT_W-1:0] ea_dgd_trial_sq = ea_dgd_trial * ea_dgd_trial;

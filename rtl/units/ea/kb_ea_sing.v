@@ -24,6 +24,8 @@ module kb_ea_sing (
   localparam integer CMP_W = ACC_W + 16;
   localparam integer COUNT_W = 4;
   localparam integer THRESH_W = 8;
+  localparam integer LAST_BIN_I = BINS - 1;
+  localparam [COUNT_W-1:0] LAST_BIN = LAST_BIN_I[COUNT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -52,7 +54,7 @@ module kb_ea_sing (
       ea_sing_busy  <= 1'b1;
     end else if (ea_sing_busy) begin
       ea_sing_count <= ea_sing_count + 1'b1;
-      ea_sing_busy  <= (ea_sing_count != BINS - 1);
+      ea_sing_busy  <= (ea_sing_count != LAST_BIN);
     end
   end
 
@@ -70,7 +72,7 @@ module kb_ea_sing (
 
   always @(posedge clk) begin
     for (j = 0; j < BINS; j = j + 1) begin
-      if (ea_sing_count == j) begin
+      if (ea_sing_count == j[COUNT_W-1:0]) begin
         xx_re <= taps[(0*NFFT+bin_of(j))*2*WM_W+:WM_W];
         xx_im <= taps[(0*NFFT+bin_of(j))*2*WM_W+WM_W+:WM_W];
         xy_re <= taps[(1*NFFT+bin_of(j))*2*WM_W+:WM_W];
@@ -84,9 +86,12 @@ module kb_ea_sing (
   end
 
   // det W and half the squared norm, with 12 fraction bits
+  // bits below the kept fraction are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
   reg signed [PROD_W:0] ea_sing_det_re;
   reg signed [PROD_W:0] ea_sing_det_im;
   reg [PROD_W+1:0] ea_sing_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg ea_sing_valid2;
   reg ea_sing_last2;
 
@@ -134,7 +139,7 @@ module kb_ea_sing (
       singular <= 1'b0;
     end else begin
       ea_sing_valid1 <= ea_sing_busy;
-      ea_sing_last1  <= ea_sing_busy & (ea_sing_count == BINS - 1);
+      ea_sing_last1  <= ea_sing_busy & (ea_sing_count == LAST_BIN);
       ea_sing_valid2 <= ea_sing_valid1;
       ea_sing_last2  <= ea_sing_last1;
       ea_sing_valid3 <= ea_sing_valid2;
@@ -145,8 +150,8 @@ module kb_ea_sing (
         ea_sing_det_acc  <= {ACC_W{1'b0}};
         ea_sing_norm_acc <= {ACC_W{1'b0}};
       end else if (ea_sing_valid3) begin
-        ea_sing_det_acc  <= ea_sing_det_acc + ea_sing_det_sq;
-        ea_sing_norm_acc <= ea_sing_norm_acc + ea_sing_norm_sq;
+        ea_sing_det_acc  <= ea_sing_det_acc + {3'b000, ea_sing_det_sq};
+        ea_sing_norm_acc <= ea_sing_norm_acc + {3'b000, ea_sing_norm_sq};
       end
 
       singular <= ea_sing_done & (ea_sing_left < ea_sing_right);
