@@ -563,8 +563,11 @@ symbols, a quarter of the reset span, cut into overlap-save blocks and
 transformed with the reset forward scaling. Each ``gen.py`` also runs a
 floating-point model of the loop on the same blocks, and the testbench prints
 the model figures beside the measured ones. All tests run at the small build
-with MU = 7 and NU = 0 unless stated, and with the constraint pass at span 16
-and CONS_PERIOD 16, which the floating-point models apply too. The ea_cons,
+with MU = 7 and NU = 0 unless stated, and with the constraint pass at
+CONS_PERIOD 16, which the floating-point models apply too. The span is 16
+in ea_cma and ea_ctl and 32 in ea_dd and ea_rde. At span 16 the truncated
+response of this channel leaves an RDE ring cost of 0.026 in both the model
+and the RTL, above the bound of that test. The ea_cons,
 ea_center and ea_sing tests run the store and the pass modules alone at
 S = 8 (N = 32) so that they build in under a minute, and check the dumped
 stores in the test's ``check.py``.
@@ -592,18 +595,16 @@ stores in the test's ``check.py``.
        the last CMA phase plus 0.2 rad, which CMA cannot follow. Decision MSE
        over the last 256 blocks below 0.01, phase left of the step below
        0.05 rad on both polarizations, power within 5% of 1, ``ea_conv`` high
-     - Pass before the constraint pass was added, MSE 0.00064 (model
-       0.00064), phase left 0.013 and 0.014 rad (model 0.013). Not rerun
-       since
+     - Pass, MSE 0.00092 (model 0.00094), phase left 0.012 and 0.014 rad
+       (model 0.014)
    * - ``ea_rde``
      - 16QAM, 2,000 blocks of CMA and 1,000 of RDE. Mean (\|y\|^2 - r^2)^2
        to the nearest ring r over the last 256 blocks below 0.01, power
-       within 5% of 1, ``ea_conv`` high at the end. The model leaves 0.036
+       within 5% of 1, ``ea_conv`` high at the end of CMA with the reset
+       CMA_CONV and at the end. The model leaves 0.036
        after the CMA part, which RDE must bring down
-     - Pass before the constraint pass was added, 0.0017 (model 0.0017) from
-       0.035 at the end of CMA. Not rerun since, and the new check that
-       ``ea_conv`` is high at the end of CMA at the reset threshold has not
-       run
+     - Pass, 0.0028 (model 0.0023) from 0.034 at the end of CMA, ``ea_conv``
+       high at the end of CMA
    * - ``ea_ctl``
      - Loop delay out of reset and after a reset in mid-traffic with traffic on
        the first clock after it, W frozen in hold, seeding in hold and while

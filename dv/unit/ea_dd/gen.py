@@ -15,6 +15,9 @@ DD_RETURN = 24            # clocks from an equalizer word to its decision word
 MU_SHIFT = 7
 PHASE_STEP = 0.2          # rad added to the decision phase at the switch, CMA alone cannot follow it
 
+# the full span, as in the RDE test
+SPAN = 32
+
 
 def block_phase(y):
     return np.angle(-np.sum(y ** 4, axis=1, keepdims=True)) / 4
@@ -73,6 +76,7 @@ def main():
     out = sys.argv[1]
     os.makedirs(out, exist_ok=True)
     cma.BLOCKS = BLOCKS
+    cma.SPAN = SPAN
     rng = np.random.default_rng(SEED)
     spec = cma.blocks(cma.channel(rng, BLOCKS * cma.S + 4 * cma.S))
     with open(os.path.join(out, 'spec_x.hex'), 'w') as fx, open(os.path.join(out, 'spec_y.hex'), 'w') as fy:

@@ -15,6 +15,9 @@ MU_SHIFT = 7
 R2_CMA = 1.32
 RINGS = np.array([0.2, 1.0, 1.8])
 
+# span 16 truncates this channel's response and leaves a ring cost of 0.026
+SPAN = 32
+
 
 def qam16(rng, shape):
     levels = np.array([-3, -1, 1, 3])
@@ -60,6 +63,7 @@ def main():
     out = sys.argv[1]
     os.makedirs(out, exist_ok=True)
     cma.BLOCKS = BLOCKS
+    cma.SPAN = SPAN
     rng = np.random.default_rng(SEED)
     spec = cma.blocks(cma.channel(rng, BLOCKS * cma.S + 4 * cma.S, qam16))
     with open(os.path.join(out, 'spec_x.hex'), 'w') as fx, open(os.path.join(out, 'spec_y.hex'), 'w') as fy:

@@ -53,7 +53,7 @@ module tb_ea_rde;
       .clk(clk),
       .rst_n(rst_n),
       .cfg_format(FMT_QAM16),
-      .cfg_eq_taps(6'd16),
+      .cfg_eq_taps(6'd32),
       .cfg_mu(cfg_mu),
       .cfg_mu_dd(cfg_mu),
       .cfg_nu(5'd0),
