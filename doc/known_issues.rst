@@ -142,7 +142,8 @@ tests added for them, 25 are killed. The other five are listed in
      - Equivalent by argument (a zero constant of another width), but the eqy
        proof did not finish.
    * - M27
-     - open
+     - killed
      - Error-transform saturation in the adaptation unit is no longer
-       reported. ``ea_ctl`` now saturates that transform and checks
-       ``ea_sat``, but the mutant has not been run against it.
+       reported. ``ea_ctl`` now saturates that transform, and with the
+       mutant applied by hand it fails on ``a_etx_sat_reported``. The
+       mutant has not been rerun through ``make mutants``.
