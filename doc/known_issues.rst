@@ -18,9 +18,15 @@ Failing tests
      - Cold start at Es/N0 9 dB with a 20 ppm clock offset. The timing lock
        test (the averaged real part of the tone determinant against a quarter
        of the tone average) still fails in most blocks at 9 dB, so the
-       sequencer stays in the timing step. The tone also reads 65535 at the
-       top level, far above the level that the timing chapter assumes, so the
-       front-end scaling into the detector needs checking.
+       sequencer stays in the timing step. The tone read 65535 because the
+       detector products were sized for bins four times smaller than
+       ``kb_cd`` delivers, so the tone sums saturated. The product shift is
+       now 12 and the timing unit tests use the scale of ``kb_cd``. With it
+       the tone reads 15,000 to 19,000 at the top level, but at 9 dB the
+       sequencer still stays in the timing step, with the delay near -0.08
+       sample and the word about 10,000 LSB beyond the clock offset. On a
+       30 dB link without impairments timing locks within 1,000 clocks and
+       the sequencer reaches the switch step, then restarts acquisition.
    * - ``reset_core``, ``reset_reg``, ``underrun``, ``track_observe``
      - These start from a 14 dB link that now reaches tracking, but 148 of
        1,008 pilot bits are wrong and fewer than three superframes are
@@ -59,10 +65,9 @@ Missed targets
 Features not built yet
 ----------------------
 
-- ``kb_ctl`` does not yet deliver ``cfg_fft_cons``, ``cfg_sing_thresh`` and
-  ``cfg_center_win`` to ``kb_ea``, nor take ``ea_center_fault`` and
-  ``ea_dgd``. Until it does, those inputs of ``kb_ea`` are undriven at the
-  top level and ``MON_DGD`` reads 0.
+- ``kb_ctl`` does not deliver ``FFT_SCALE1.CONS`` to ``kb_ea``. The top
+  level ties ``cfg_fft_cons`` to the reset value 0x0AA, so a written value
+  has no effect.
 - The DGD estimate reads high when the principal states are not a whole
   number of T/2 taps apart (1.08 symbols high at a DGD of 1.5 symbols in a
   32-tap span).
@@ -94,9 +99,6 @@ Weaknesses
 - The large-build top-level run (``make -C dv/tb large``) and the large-build
   unit tests have not been run, apart from hand runs of the frame
   synchronizer, frequency recovery and coefficient tests.
-- ``cpr_pherr_high`` pulses once per clock word that holds a pilot over the
-  bound, not once per pilot, and slips on X and Y in the same clock give one
-  ``cpr_slip`` pulse, so ``MON_SLIPS`` can undercount.
 - Software rules that the register file does not enforce: ``SYN_KP`` at
   least ``TR_KP - 4``, ``SYN_KI`` at least ``2*SYN_KP - 2``, and ``NU`` either
   0 or at least ``MU + 6``. The loop analyses assume them.
