@@ -365,6 +365,10 @@ module kb_rx #(
       .cfg_cma_conv(cfg_cma_conv),
       .cfg_cons_period(cfg_cons_period),
       .cfg_fft_err(cfg_fft_err),
+      // the register file does not deliver FFT_SCALE1.CONS yet, so its reset value is used
+      .cfg_fft_cons(9'h0AA),
+      .cfg_sing_thresh(cfg_sing_thresh),
+      .cfg_center_win(cfg_center_win),
       .seq_ea_mode(seq_ea_mode),
       .seq_ea_seed(seq_ea_seed),
       .cd_valid(cd_valid),
@@ -376,9 +380,12 @@ module kb_rx #(
       .fs_dd_valid(fs_dd_valid),
       .fs_dd_x(fs_dd_x),
       .fs_dd_y(fs_dd_y),
+      .fs_lock(fs_lock),
       .ea_w(ea_w),
       .ea_conv(ea_conv),
       .ea_singular(ea_singular),
+      .ea_center_fault(ea_center_fault),
+      .ea_dgd(ea_dgd),
       .ea_sat(ea_sat)
   );
 

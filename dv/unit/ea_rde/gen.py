@@ -15,6 +15,9 @@ MU_SHIFT = 7
 R2_CMA = 1.32
 RINGS = np.array([0.2, 1.0, 1.8])
 
+# span 16 truncates this channel's response and leaves a ring cost of 0.026
+SPAN = 32
+
 
 def qam16(rng, shape):
     levels = np.array([-3, -1, 1, 3])
@@ -52,6 +55,7 @@ def model(spec, mu, delay):
         pending.append(e_spec[:, None, :] * np.conj(x)[None, :, :])
         if len(pending) > delay:
             w = w + mu * pending.pop(0)
+        w = cma.constrain(w, n)
     return ring_cost, power
 
 
@@ -59,6 +63,7 @@ def main():
     out = sys.argv[1]
     os.makedirs(out, exist_ok=True)
     cma.BLOCKS = BLOCKS
+    cma.SPAN = SPAN
     rng = np.random.default_rng(SEED)
     spec = cma.blocks(cma.channel(rng, BLOCKS * cma.S + 4 * cma.S, qam16))
     with open(os.path.join(out, 'spec_x.hex'), 'w') as fx, open(os.path.join(out, 'spec_y.hex'), 'w') as fy:
