@@ -704,37 +704,42 @@ The unit chapters leave the following open, and the comparison assumes:
        next four superframes 1, 1, 4 and 3 in 496 each, and the rest come
        after the sequencer restarts at clock 6,634.
 
-To show that the comparison fails, one row of the mutant table per unit is
-to be applied to a copy of the RTL outside the repository and run with
-``reset_core`` on ``traffic.case`` and ``+compare``. The rows chosen are
-below. None has been run yet, because the build of the mutated copy did not
-finish on the shared machine.
+To show that the comparison fails, rows of the mutant table were applied to
+a copy of the RTL outside the repository, and the copy was run with
+``reset_core`` on ``traffic.case`` and ``+compare``. M17, M05, M22 and M20
+were applied together to one copy. This is sound because every unit is
+compared open loop on its own observed inputs, so a fault in one unit cannot
+raise a mismatch in another.
 
-.. list-table:: Mutants chosen for the back-end comparison
+.. list-table:: Mutants against the back-end comparison, seed 1, small build
    :header-rows: 1
-   :widths: 10 10 50 30
+   :widths: 8 8 34 50
 
    * - Unit
      - Mutant
      - Fault
-     - Result
+     - First mismatch
    * - fs
      - M17
-     - Pilot lane positions subtract the lane index
-     - Not run
+     - Pilot lane position subtracts the lane index
+     - None in 8,042 words. With K = S = 32 every pilot is on lane 0, where
+       the fault has no effect, and no case with another K reaches frame
+       lock on today's design.
    * - fr
      - M05
      - Training mask of the estimator inverted
-     - Not run
+     - Clock 7,968, training estimate step 440,653,568 where the model gives
+       171,403,877. The lag-16 step fails as well.
    * - cpr
      - M22
-     - QPSK decision level taken for the payload of 16QAM and 64QAM, and the
-       other level set for QPSK payload
-     - Not run
+     - Decision tap takes the wrong level set for QPSK payload
+     - Clock 7,841, word 5, lane 1, decision x (473,196) from the model,
+       (285,481) from the design
    * - dm
      - M20
      - Pilot error count decremented
-     - Not run
+     - Clock 7,906, pilot bits and errors 4 and 2 from the model, 4 and 254
+       from the design
 
 The models are also chained behind an ideal front end (the transmitted
 symbols at one sample per symbol with AWGN, an offset of 0.01 turn per
