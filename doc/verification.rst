@@ -725,6 +725,12 @@ raise a mismatch in another.
      - None in 8,042 words. With K = S = 32 every pilot is on lane 0, where
        the fault has no effect, and no case with another K reaches frame
        lock on today's design.
+   * - fs
+     - M25
+     - Superframe pulse raised on every word after the lock is taken
+       (applied alone)
+     - Clock 7,690, ``fs_train_word`` high with no ``fs_sof`` two clocks
+       later
    * - fr
      - M05
      - Training mask of the estimator inverted
