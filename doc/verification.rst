@@ -727,7 +727,7 @@ raise a mismatch in another.
        lock on today's design.
    * - fs
      - M25
-     - Superframe pulse raised on every word after the lock is taken
+     - Superframe pulse condition formed with OR instead of AND
        (applied alone)
      - Clock 7,690, ``fs_train_word`` high with no ``fs_sof`` two clocks
        later
