@@ -79,6 +79,7 @@ module kb_rx #(
   wire [8:0] cfg_fft_fwd;
   wire [8:0] cfg_fft_inv;
   wire [8:0] cfg_fft_err;
+  wire [8:0] cfg_fft_cons;
   wire [7:0] cfg_sing_thresh;
   wire [5:0] cfg_center_win;
 
@@ -224,6 +225,7 @@ module kb_rx #(
       .cfg_fft_fwd(cfg_fft_fwd),
       .cfg_fft_inv(cfg_fft_inv),
       .cfg_fft_err(cfg_fft_err),
+      .cfg_fft_cons(cfg_fft_cons),
       .cfg_sing_thresh(cfg_sing_thresh),
       .cfg_center_win(cfg_center_win),
       .seq_run(seq_run),
@@ -365,8 +367,7 @@ module kb_rx #(
       .cfg_cma_conv(cfg_cma_conv),
       .cfg_cons_period(cfg_cons_period),
       .cfg_fft_err(cfg_fft_err),
-      // the register file does not deliver FFT_SCALE1.CONS yet, so its reset value is used
-      .cfg_fft_cons(9'h0AA),
+      .cfg_fft_cons(cfg_fft_cons),
       .cfg_sing_thresh(cfg_sing_thresh),
       .cfg_center_win(cfg_center_win),
       .seq_ea_mode(seq_ea_mode),

@@ -54,6 +54,7 @@ module kb_ctl #(
     output wire [8:0] cfg_fft_fwd,
     output wire [8:0] cfg_fft_inv,
     output wire [8:0] cfg_fft_err,
+    output wire [8:0] cfg_fft_cons,
     output wire [7:0] cfg_sing_thresh,
     output wire [5:0] cfg_center_win,
 
@@ -429,6 +430,7 @@ module kb_ctl #(
   assign cfg_fft_fwd = core_active[W_FFT_SCALE0*WORD_W+F_FFT_FWD_LSB+:F_FFT_SCALE_W];
   assign cfg_fft_inv = core_active[W_FFT_SCALE0*WORD_W+F_FFT_INV_LSB+:F_FFT_SCALE_W];
   assign cfg_fft_err = core_active[W_FFT_SCALE1*WORD_W+F_FFT_ERR_LSB+:F_FFT_SCALE_W];
+  assign cfg_fft_cons = core_active[W_FFT_SCALE1*WORD_W+F_FFT_CONS_LSB+:F_FFT_SCALE_W];
   assign cfg_sing_thresh = core_active[W_EQ_ADAPT*WORD_W+F_SING_THRESH_LSB+:F_SING_THRESH_W];
   assign cfg_center_win = core_active[W_EQ_ADAPT*WORD_W+F_CENTER_WIN_LSB+:F_CENTER_WIN_W];
 
