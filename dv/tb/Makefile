@@ -144,7 +144,7 @@ $(BUILD)/front_vectors: $(MODEL)/front_vectors.cpp $(MODEL)/rx_front.cpp $(MODEL
 model:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/model_results.txt
-	@for t in model_check front_check py_ber; do \
+	@for t in model_check front_check back_check py_ber; do \
 	  log=$(BUILD)/$$t.log; rc=1; \
 	  if [ $$t = model_check ]; then \
 	    { $(MAKE) --no-print-directory $(BUILD)/kb_vectors && $(BUILD)/kb_vectors $(BUILD)/vectors $(SYMS) && \
@@ -152,6 +152,8 @@ model:
 	  elif [ $$t = front_check ]; then \
 	    { $(MAKE) --no-print-directory $(BUILD)/front_vectors && $(BUILD)/front_vectors $(BUILD)/front.vec $(SYMS) && \
 	      $(PYTHON) $(ROOT)/dv/py/check_front.py $(BUILD)/front.vec $(SYMS); } >$$log 2>&1; rc=$$?; \
+	  elif [ $$t = back_check ]; then \
+	    $(PYTHON) $(ROOT)/dv/py/check_back.py --build $(BUILD)/py >$$log 2>&1; rc=$$?; \
 	  else \
 	    $(PYTHON) $(ROOT)/dv/py/check_ber.py >$$log 2>&1; rc=$$?; \
 	  fi; \
