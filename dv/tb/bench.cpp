@@ -176,9 +176,12 @@ bool Bench::program(bool commit_and_wait) {
 }
 
 bool Bench::commit() {
+  // after a core reset the register side re-sends the committed set on its own
+  for (int i = 0; i < 400 && ((sim.read(REG_STATUS) >> STATUS_COMMIT_BUSY) & 1); i++) {
+  }
   uint32_t ctrl = (regs.ctrl_enable << CTRL_ENABLE) | (1u << CTRL_COMMIT);
   if (!sim.write(REG_CTRL, ctrl)) {
-    sim.error("commit refused with PSLVERR while no commit was in flight");
+    sim.error("commit refused with PSLVERR while COMMIT_BUSY was clear");
     return false;
   }
   for (int i = 0; i < 400; i++) {
