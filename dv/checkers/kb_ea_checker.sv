@@ -20,13 +20,20 @@ module kb_ea_checker #(
   localparam integer QUEUE_DEPTH = 32;
   localparam integer SEED_HOLD = 63;
 
-  function automatic bit is_identity(input logic [W_BUS_W-1:0] w);
+  // the direct sets hold a half-sample delay, exp(-j pi k / N) with k signed
+  function automatic bit is_seed(input logic [W_BUS_W-1:0] w);
     for (int c = 0; c < 4; c++) begin
       for (int k = 0; k < NFFT; k++) begin
-        logic [WM_W-1:0] one;
-        one = (c == 0 || c == 3) ? WM_W'(1 << WM_FRAC) : '0;
-        if (w[((c*NFFT)+k)*2*WM_W+WM_W+:WM_W] != 0) return 0;
-        if (w[((c*NFFT)+k)*2*WM_W+:WM_W] != one) return 0;
+        int signed_bin;
+        real angle;
+        logic signed [WM_W-1:0] re;
+        logic signed [WM_W-1:0] im;
+        signed_bin = (k < NFFT / 2) ? k : k - NFFT;
+        angle = 3.141592653589793 * signed_bin / NFFT;
+        re = (c == 0 || c == 3) ? WM_W'($rtoi($floor($cos(angle) * (2.0 ** WM_FRAC) + 0.5))) : '0;
+        im = (c == 0 || c == 3) ? WM_W'($rtoi($floor(-$sin(angle) * (2.0 ** WM_FRAC) + 0.5))) : '0;
+        if (w[((c*NFFT)+k)*2*WM_W+:WM_W] != re) return 0;
+        if (w[((c*NFFT)+k)*2*WM_W+WM_W+:WM_W] != im) return 0;
       end
     end
     return 1;
@@ -46,12 +53,12 @@ module kb_ea_checker #(
   a_queue_order :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> occupancy > 0);
 
-  bit identity;
+  bit seeded;
 
-  assign identity = is_identity(taps);
+  assign seeded = is_seed(taps);
 
-  a_seed_identity :
-  assert property (@(posedge clk) disable iff (!rst_n) seed |=> identity [* SEED_HOLD + 1]);
+  a_seed_taps :
+  assert property (@(posedge clk) disable iff (!rst_n) seed |=> seeded [* SEED_HOLD + 1]);
 
   a_hold_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) freeze && !seed |=> $stable(taps));
@@ -61,8 +68,8 @@ module kb_ea_checker #(
 
   always @(posedge clk) reset_clocks <= rst_n ? 0 : reset_clocks + 1;
 
-  a_reset_identity :
-  assert property (@(posedge clk) !rst_n && reset_clocks > 0 |-> identity);
+  a_reset_taps :
+  assert property (@(posedge clk) !rst_n && reset_clocks > 0 |-> seeded);
 
   // the transform flag is registered in kb_ea_etx and again into ea_sat
   a_etx_sat_reported :

@@ -481,9 +481,17 @@ Adaptation::Adaptation(int syms) : syms_(syms), points_(4 * syms), fft_(2 * syms
 void Adaptation::seed() {
   w_.assign(8 * points_, 128);
   v_.assign(8 * points_, 0);
+  // direct sets start as a half-sample delay, exp(-j pi k / N) with k signed
+  const double pi = 3.141592653589793;
   for (int k = 0; k < points_; k++) {
-    w_[2 * (0 * points_ + k)] = (int64_t(1) << 21) + 128;
-    w_[2 * (3 * points_ + k)] = (int64_t(1) << 21) + 128;
+    const int signed_bin = k < points_ / 2 ? k : k - points_;
+    const double angle = pi * signed_bin / points_;
+    const int64_t re = int64_t(std::floor(std::cos(angle) * 8192.0 + 0.5));
+    const int64_t im = int64_t(std::floor(-std::sin(angle) * 8192.0 + 0.5));
+    for (int set : {0, 3}) {
+      w_[2 * (set * points_ + k)] = re * 256 + 128;
+      w_[2 * (set * points_ + k) + 1] = im * 256 + 128;
+    }
   }
 }
 

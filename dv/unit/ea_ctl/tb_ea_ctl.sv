@@ -89,15 +89,20 @@ module tb_ea_ctl;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  function automatic bit is_identity(input logic [W_BUS_W-1:0] w);
+  // the direct sets hold a half-sample delay, exp(-j pi k / N) with k signed
+  function automatic bit is_seed(input logic [W_BUS_W-1:0] w);
     for (int c = 0; c < 4; c++) begin
       for (int k = 0; k < NFFT; k++) begin
+        int signed_bin;
+        real angle;
         logic signed [WM_W-1:0] re;
         logic signed [WM_W-1:0] im;
-        re = w[((c*NFFT)+k)*2*WM_W+:WM_W];
-        im = w[((c*NFFT)+k)*2*WM_W+WM_W+:WM_W];
-        if (im != 0) return 0;
-        if (re != ((c == 0 || c == 3) ? ONE : 0)) return 0;
+        signed_bin = (k < NFFT / 2) ? k : k - NFFT;
+        angle = 3.141592653589793 * signed_bin / NFFT;
+        re = (c == 0 || c == 3) ? WM_W'($rtoi($floor($cos(angle) * ONE + 0.5))) : '0;
+        im = (c == 0 || c == 3) ? WM_W'($rtoi($floor(-$sin(angle) * ONE + 0.5))) : '0;
+        if (w[((c*NFFT)+k)*2*WM_W+:WM_W] != re) return 0;
+        if (w[((c*NFFT)+k)*2*WM_W+WM_W+:WM_W] != im) return 0;
       end
     end
     return 1;
@@ -133,7 +138,7 @@ module tb_ea_ctl;
     for (int n = 0; n < 200 && delay < 0; n++) begin
       step();
       if (eq_latency < 0 && eq_valid) eq_latency = cycle - start;
-      if (!is_identity(ea_w)) delay = cycle - start;
+      if (!is_seed(ea_w)) delay = cycle - start;
     end
   endtask
 
@@ -145,7 +150,7 @@ module tb_ea_ctl;
     seq_ea_seed <= 1'b1;
     step();
     seq_ea_seed <= 1'b0;
-    if (!is_identity(ea_w)) fail({where, ": taps not seeded"});
+    if (!is_seed(ea_w)) fail({where, ": taps not seeded"});
     if (u_ea.ea_generation != gen_before + 4'd1) fail({where, ": generation did not advance"});
     if (!rate_zero()) fail({where, ": rate term not cleared"});
     step();
@@ -153,7 +158,7 @@ module tb_ea_ctl;
     moved = -1;
     for (int n = 2; n <= SEED_HOLD + 8 && moved < 0; n++) begin
       step();
-      if (!is_identity(ea_w)) moved = n;
+      if (!is_seed(ea_w)) moved = n;
     end
     $display("%s: generation %0d, taps moved %0d clocks after the seed", where, u_ea.ea_generation,
              moved);
@@ -176,7 +181,7 @@ module tb_ea_ctl;
 
     // out of reset, traffic from the first clock
     repeat (3) @(negedge clk);
-    if (!is_identity(ea_w)) fail("taps not identity in reset");
+    if (!is_seed(ea_w)) fail("taps not seeded in reset");
     rst_n <= 1'b1;
     measure_delay(delay, eq_latency);
     $display("loop delay %0d clocks (equalizer %0d, adaptation %0d)", delay, eq_latency,
@@ -218,7 +223,7 @@ module tb_ea_ctl;
     repeat ($urandom_range(10, 60)) step();
     rst_n <= 1'b0;
     step();
-    if (!is_identity(ea_w)) fail("taps not identity in reset");
+    if (!is_seed(ea_w)) fail("taps not seeded in reset");
     if (u_ea.ea_generation != 0) fail("generation not cleared by reset");
     if (ea_conv || ea_sat || ea_singular) fail("status high in reset");
     step();

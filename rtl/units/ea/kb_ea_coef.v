@@ -25,14 +25,14 @@ module kb_ea_coef (
   localparam integer NUM_WORDS = 4 * NFFT * 2;
   localparam integer GRAD_BUS_W = NUM_WORDS * GRAD_W;
   localparam integer W_BUS_W = NUM_WORDS * WM_W;
-  localparam integer WST_FRAC = WST_W - (WM_W - WM_FRAC);
+  localparam integer SEED_SHIFT = WST_W - WM_W;
+  localparam real PI = 3.141592653589793;
   localparam integer SUM_W = WST_W + 2;
   localparam integer HOLD_W = 6;
   localparam [F_EQ_SHIFT_W-1:0] ALIGN = GRAD_ALIGN[F_EQ_SHIFT_W-1:0];
 
   // W is kept half an output LSB high, so its top WM_W bits are already rounded
   localparam [WST_W-1:0] BIAS = {{(WST_W - 1) {1'b0}}, 1'b1} << (WST_W - WM_W - 1);
-  localparam [WST_W-1:0] UNITY = ({{(WST_W - 1) {1'b0}}, 1'b1} << WST_FRAC) + BIAS;
   localparam [WST_W-1:0] WST_MAX = {1'b0, {(WST_W - 1) {1'b1}}};
   localparam [WST_W-1:0] WST_MIN = {1'b1, {(WST_W - 1) {1'b0}}};
 
@@ -48,18 +48,6 @@ module kb_ea_coef (
   output reg [GEN_W-1:0] generation;
   output reg sat;
 
-  // real parts of the xx and yy sets start at one
-  function [WST_W-1:0] start;
-    input integer index;
-    begin
-      if ((index < 2 * NFFT || index >= 6 * NFFT) && !index[0]) begin
-        start = UNITY;
-      end else begin
-        start = BIAS;
-      end
-    end
-  endfunction
-
   function [WST_W-1:0] clip;
     input [SUM_W-1:0] value;
     begin
@@ -72,6 +60,31 @@ module kb_ea_coef (
       end
     end
   endfunction
+
+  // the xx and yy sets start as a half-sample delay. the timing loop can settle with the symbol
+  // centres on either sample phase, and a centre-tap identity on the wrong phase is a saddle of the
+  // cma cost that the loop does not leave at the reset step size.
+  wire [NUM_WORDS*WST_W-1:0] ea_coef_seed;
+
+  genvar tap;
+  generate
+    for (tap = 0; tap < 4 * NFFT; tap = tap + 1) begin : g_seed
+      localparam integer SET = tap / NFFT;
+      localparam integer BIN = tap % NFFT;
+      localparam integer SIGNED_BIN = (BIN < NFFT / 2) ? BIN : BIN - NFFT;
+      localparam real ANGLE = PI * SIGNED_BIN / NFFT;
+      localparam integer SEED_RE = $rtoi($floor($cos(ANGLE) * (2.0 ** WM_FRAC) + 0.5));
+      localparam integer SEED_IM = $rtoi($floor(-$sin(ANGLE) * (2.0 ** WM_FRAC) + 0.5));
+      localparam [WST_W-1:0] WORD_RE = SEED_RE << SEED_SHIFT;
+      localparam [WST_W-1:0] WORD_IM = SEED_IM << SEED_SHIFT;
+
+      if (SET == 0 || SET == 3) begin : g_direct
+        assign ea_coef_seed[2*WST_W*tap+:2*WST_W] = {WORD_IM + BIAS, WORD_RE + BIAS};
+      end else begin : g_cross
+        assign ea_coef_seed[2*WST_W*tap+:2*WST_W] = {BIAS, BIAS};
+      end
+    end
+  endgenerate
 
   // step shifts, taken from the register fields once
   reg [F_EQ_SHIFT_W-1:0] ea_coef_shift_mu;
@@ -144,13 +157,13 @@ module kb_ea_coef (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (r = 0; r < NUM_WORDS; r = r + 1) begin
-        ea_coef_w[r] <= start(r);
+        ea_coef_w[r] <= ea_coef_seed[WST_W*r+:WST_W];
         ea_coef_v[r] <= {WST_W{1'b0}};
       end
     end else begin
       for (r = 0; r < NUM_WORDS; r = r + 1) begin
         if (seed) begin
-          ea_coef_w[r] <= start(r);
+          ea_coef_w[r] <= ea_coef_seed[WST_W*r+:WST_W];
         end else if (ea_coef_update) begin
           ea_coef_w[r] <= ea_coef_w_next[r];
         end
