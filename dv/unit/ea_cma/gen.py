@@ -33,7 +33,7 @@ def rrc(beta, sps, span):
                                         + (1 - 2 / np.pi) * np.cos(np.pi / (4 * beta)))
         else:
             h[i] = (np.sin(np.pi * tt * (1 - beta)) + 4 * beta * tt * np.cos(np.pi * tt * (1 + beta))) \
-                / (np.pi * tt * (1 - 4 * beta * tt * tt))
+                / (np.pi * tt * (1 - (4 * beta * tt) ** 2))
     return h / np.sqrt(np.sum(h ** 2))
 
 
@@ -75,11 +75,17 @@ def blocks(x):
     return np.array(out)
 
 
+def seed_taps(n_fft):
+    """Seed of the coefficient store, a half-sample delay in the direct sets."""
+    w = np.zeros((2, 2, n_fft), complex)
+    w[0, 0] = np.exp(-1j * np.pi * np.fft.fftfreq(n_fft))
+    w[1, 1] = w[0, 0]
+    return w
+
+
 def model(spec, mu, delay):
     """Floating-point adaptation loop, returns the CMA cost per block."""
-    w = np.zeros((2, 2, N), complex)
-    w[0, 0] = 1
-    w[1, 1] = 1
+    w = seed_taps(N)
     pending = []
     cost = np.empty(len(spec))
     for n, blk in enumerate(spec):

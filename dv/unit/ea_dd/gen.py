@@ -35,9 +35,7 @@ def model(spec, mu, delay_cma, delay_dd):
     n_fft = cma.N
     nh = cma.NH
     s = cma.S
-    w = np.zeros((2, 2, n_fft), complex)
-    w[0, 0] = 1
-    w[1, 1] = 1
+    w = cma.seed_taps(n_fft)
     pending = {}
     mse = np.empty(len(spec))
     offset = np.zeros((len(spec), 2))

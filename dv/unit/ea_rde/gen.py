@@ -29,9 +29,7 @@ def model(spec, mu, delay):
     n_fft = cma.N
     nh = cma.NH
     s = cma.S
-    w = np.zeros((2, 2, n_fft), complex)
-    w[0, 0] = 1
-    w[1, 1] = 1
+    w = cma.seed_taps(n_fft)
     pending = []
     ring_cost = np.empty(len(spec))
     power = np.empty(len(spec))
