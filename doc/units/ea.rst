@@ -263,9 +263,19 @@ update takes effect at the butterfly on the clock after the gradient.
 Seeding
 -------
 
-Out of reset and on every ``seq_ea_seed``, W is set to the centre-tap
-identity (W_xx = W_yy = 1 in every bin, the other sets 0) and V to 0. A
-seed also advances a 4-bit generation count, which reset clears, and
+Out of reset and on every ``seq_ea_seed``, the direct sets of W are set to a
+delay of half a sample, W_xx(k) = W_yy(k) = exp(-j pi k / N) with k signed
+(bins N/2 and above negative) and rounded half up to the 13 fraction bits of
+``ea_w``. The cross sets and V are set to 0.
+
+The seed is not the centre-tap identity because the timing loop can settle
+with the symbol centres on either sample phase. On the odd phase the
+identity takes every output midway between two symbols, which is a saddle
+point of the CMA cost, and at the reset step size the loop stays there for
+thousands of blocks. The half-sample seed lies a quarter symbol from the
+centres of either phase, so the loop moves to the nearer one.
+
+A seed also advances a 4-bit generation count, which reset clears, and
 blocks updates for the following 63 clocks. That hold is longer than the
 loop delay at both builds, so no gradient computed with the old W reaches
 the fresh seed. A seed restarts the convergence filter, and ``ea_conv`` is
@@ -279,7 +289,7 @@ DD otherwise) is rounded to 12 bits with 8 fraction bits and squared. The
 mean of \|e\|^2 over the 2S symbols of the block, in units of 2^-16, is
 smoothed by P <- P + (p - P) 2^-6. P starts at 1.0 out of reset and after a
 seed. ``ea_conv`` is high while P is below ``cfg_cma_conv``. With the reset
-threshold of 0.125 it rises after 437 of the 2,400 blocks of the CMA test.
+threshold of 0.125 it rises after 350 of the 2,400 blocks of the CMA test.
 The CMA error power of a noiseless 16QAM or 64QAM signal is 0.22 or 0.32,
 so the threshold must be raised for those formats in CMA mode.
 
@@ -412,29 +422,34 @@ with MU = 7 and NU = 0 unless stated.
      - Mean CMA cost (\|y\|^2 - 1)^2 over the last 256 of 2,400 blocks below
        0.02, output power within 5% of 1, ``ea_conv`` low for the first 64
        blocks and high at the end
-     - Pass, cost 0.0008 (model 0.0008), power 0.994
+     - Pass, cost 0.0001 (model 0.0001), power 1.000
+   * - ``ea_phase``
+     - Raised-cosine QPSK at 30 dB with the symbol centres on the odd samples,
+       identity SOP and no DGD, at MU = 10, the reset value. The same bounds
+       as ``ea_cma`` over the last 256 of 3,200 blocks
+     - Pass, cost 0.0047 (model 0.0047), power 0.987
    * - ``ea_dd``
      - 2,000 blocks of CMA, then DD with decisions returned 24 clocks after
        each equalizer word. From the switch on, the decision phase is held at
        the last CMA phase plus 0.2 rad, which CMA cannot follow. Decision MSE
        over the last 256 blocks below 0.01, phase left of the step below
        0.05 rad on both polarizations, power within 5% of 1, ``ea_conv`` high
-     - Pass, MSE 0.00064 (model 0.00064), phase left 0.013 and 0.014 rad
-       (model 0.013)
+     - Pass, MSE 0.00006 (model 0.00005), phase left 0.0005 and 0.0002 rad
+       (model 0.0000)
    * - ``ea_rde``
      - 16QAM, 2,000 blocks of CMA and 1,000 of RDE. Mean (\|y\|^2 - r^2)^2
        to the nearest ring r over the last 256 blocks below 0.01, power
-       within 5% of 1, ``ea_conv`` high at the end. The model leaves 0.036
+       within 5% of 1, ``ea_conv`` high at the end. The model leaves 0.014
        after the CMA part, which RDE must bring down
-     - Pass, 0.0017 (model 0.0017) from 0.035 at the end of CMA
+     - Pass, 0.00014 (model 0.00013) from 0.0138 at the end of CMA
    * - ``ea_ctl``
      - Loop delay out of reset and after a reset in mid-traffic with traffic on
        the first clock after it, W frozen in hold, seeding in hold and while
-       adapting (identity, generation count, exactly 63 clocks without update),
+       adapting (seed value, generation count, exactly 63 clocks without update),
        the rate term set and cleared, status outputs low in reset
      - Pass, loop delay 32 clocks (equalizer 15)
 
 The checker ``kb_ea_checker`` is bound to every ``kb_ea`` in these tests and
-asserts that the block number queue never overflows or underflows, that W is
-the identity in reset and for 64 clocks after a seed, that W is stable in
+asserts that the block number queue never overflows or underflows, that W
+holds the seed in reset and for 64 clocks after a seed, that W is stable in
 hold and that ``ea_singular`` stays low.
