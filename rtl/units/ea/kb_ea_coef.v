@@ -75,8 +75,8 @@ module kb_ea_coef (
       localparam real ANGLE = PI * SIGNED_BIN / NFFT;
       localparam integer SEED_RE = $rtoi($floor($cos(ANGLE) * (2.0 ** WM_FRAC) + 0.5));
       localparam integer SEED_IM = $rtoi($floor(-$sin(ANGLE) * (2.0 ** WM_FRAC) + 0.5));
-      localparam [WST_W-1:0] WORD_RE = SEED_RE << SEED_SHIFT;
-      localparam [WST_W-1:0] WORD_IM = SEED_IM << SEED_SHIFT;
+      localparam [WST_W-1:0] WORD_RE = {SEED_RE[WM_W-1:0], {SEED_SHIFT{1'b0}}};
+      localparam [WST_W-1:0] WORD_IM = {SEED_IM[WM_W-1:0], {SEED_SHIFT{1'b0}}};
 
       if (SET == 0 || SET == 3) begin : g_direct
         assign ea_coef_seed[2*WST_W*tap+:2*WST_W] = {WORD_IM + BIAS, WORD_RE + BIAS};
