@@ -24,7 +24,7 @@ covers the finding, or says that it has not been run.
      - high
      - Keep the middle S outputs (symbols S/2 to 3S/2-1) and place the error
        block as S/2 zeros, S errors, S/2 zeros.
-     - Unit test ``cdeq_path``: every output lane at 12,000 and 21,000 ps/nm against the model. The top-level run does not reach tracking yet
+     - Unit test ``cdeq_path``: every output lane at 12,000 and 21,000 ps/nm against the model, and consecutive blocks join with no gap or overlap. At the top level the ``cd`` and ``eq`` unit comparisons of every ``+compare`` run (``ladder_b`` at 5,000 ps/nm). ``ladder_b`` itself fails, because the chain does not hold tracking
    * - DR-2
      - Summing ``X(k) X*(k+N/2)`` over all N bins keeps only the real part, so
        there is no early-late information. The sum of the two polarizations'
@@ -32,7 +32,7 @@ covers the finding, or says that it has not been run.
      - high
      - Sum over N/2 bins into a 2x2 tone matrix and drive the loop from its
        determinant, whose magnitude depends on neither DGD nor SOP.
-     - Unit tests ``tr_det`` (open loop at DGD 0, T/2 and 1.5 T with random SOP) and ``tr_loop`` (closed loop with a plant model). Top-level acquisition not yet passing
+     - Unit tests ``tr_det`` (open loop at DGD 0, T/2 and 1.5 T with random SOP, and the tone level at the scale of ``kb_cd``) and ``tr_loop`` (closed loop with a plant model). Top-level ``ladder_c`` (random SOP, DGD of a quarter span), which fails because the chain does not hold tracking
    * - DR-3
      - A spectrally inverted front end delivers the conjugate field with
        dispersion of the opposite sign. Programmed compensation doubles it
@@ -41,7 +41,7 @@ covers the finding, or says that it has not been run.
      - The dispersion step tries the programmed value and its negative and
        keeps the larger tone. The frame synchronizer's conjugate hypothesis
        covers small dispersion.
-     - Unit tests ``cd_coef`` and ``cdeq_path`` (sign trial, -12,000 ps/nm) and ``ctl`` (sequencer keeps the larger tone). Top-level inverted-input runs not yet run
+     - Unit tests ``cd_coef`` and ``cdeq_path`` (sign trial, -12,000 ps/nm) and ``ctl`` (sequencer keeps the larger tone). Top-level ``swap_invert``, ``invert_both``, ``invert_y`` and ``invert_nocd``, which fail because the chain does not hold tracking
    * - DR-4
      - Small build, 64 training symbols, K = 256, QPSK at Es/N0 7.3 dB. The
        lag-1 estimate has 78 MHz rms error against a pilot loop range of
@@ -50,7 +50,7 @@ covers the finding, or says that it has not been run.
      - A second training estimate at a longer lag after the coarse
        correction, averaged over superframes where needed, with a stated
        hand-over rule and minimum training length.
-     - Unit test ``fr_acq``: 66 QPSK trials at K = 16 and 256 up to the coarse range edge, no alias lock. 16QAM not yet run
+     - Unit test ``fr_acq``: 66 QPSK and 20 16QAM trials at K = 16 and 256 up to the coarse range edge, no alias lock. Top-level ``acq_k16`` and ``acq_k256`` (``make -C dv/tb long``) not passing
    * - DR-5
      - After one commit both toggles are 1. A register-side reset alone
        clears the request toggle, and the core copies the default set into
@@ -59,7 +59,7 @@ covers the finding, or says that it has not been run.
      - Each crossing is reset as one unit, each side's reset is synchronized
        into the other, a reset never produces a transfer or an event, and an
        outstanding request is aborted.
-     - Unit tests ``cdc`` and ``ctl``, top-level ``apb_commit`` and ``apb_irq``. Top-level ``reset_core`` and ``reset_reg`` fail because the chain does not reach tracking
+     - Unit tests ``cdc`` and ``ctl``, top-level ``reset_dr5`` (both one-sided resets after one and two commits, during a transfer and with events pending), ``reset_ports``, ``apb_commit`` and ``apb_irq``. The resets in tracking (``reset_core_track`` and the others) fail because the chain does not hold tracking
    * - DR-6
      - QPSK at the BER 1e-2 point misdecides a pilot about 2% of the time.
        With K = 16 a slip decision from one pilot gives thousands of false
@@ -67,7 +67,7 @@ covers the finding, or says that it has not been run.
      - high
      - Declare a slip from the mean pilot phase error over M consecutive
        pilots, with a slip buffer of M pilot intervals.
-     - Unit test ``cpr_slip``: no slip over 95,520 symbols at Es/N0 7.3 dB, injected slips corrected
+     - Unit test ``cpr_slip``: no slip over 95,520 symbols at Es/N0 7.3 dB, injected slips corrected on X, on Y and on both in one clock. Top-level ``mon_slips`` fails because the chain does not hold tracking
    * - DR-7
      - Equalizer rows converged three symbols apart put the X training at
        lane 5 and the Y training at lane 8, so tags and pilot checks are
@@ -75,7 +75,7 @@ covers the finding, or says that it has not been run.
      - medium
      - A lane rotator per polarization with a one-word carry, and its inverse
        on the DD error path.
-     - Unit test ``fs_sync``: rows several symbols apart in both directions and across a clock word, and the DD inverse path
+     - Unit test ``fs_sync``: rows several symbols apart in both directions and across a clock word, and the DD inverse path. The ``fs`` unit comparison at the top level checks the lane alignment on every word
    * - DR-8
      - A 72-clock DD loop leaves about 0.11 rad of Jones error at 0.5 Mrad/s,
        about 1.6 dB for 16QAM.
@@ -83,7 +83,7 @@ covers the finding, or says that it has not been run.
      - DD loop budget of 46 clocks at both builds with the DD error taken
        ahead of pilot anchoring and the slip buffer. RDE is the fallback
        tracking mode.
-     - Not met. The DD loop as built is about 79 clocks, worked out from the unit latencies (known issues). Unit test ``ea_dd`` runs the DD update with a 24-clock return
+     - Not met. The DD loop as built is about 79 clocks, worked out from the unit latencies (known issues). Unit test ``ea_dd`` runs the DD update with a 24-clock return. Top-level ``tracking_16qam`` (``make -C dv/tb long``) not passing
    * - DR-9
      - A constraint pass snapshots W, a restart seeds W ten blocks later, and
        the pass adds a full-size difference to the fresh seed.
@@ -106,7 +106,7 @@ covers the finding, or says that it has not been run.
      - high
      - Training and pilot symbols are sliced against their known QPSK values
        in the phase search and in the DD error.
-     - Unit test ``cpr_bps``: 16QAM with QPSK training keeps the phase through training, and the DD tap slices training and pilots on the QPSK grid
+     - Unit test ``cpr_bps``: 16QAM with QPSK training keeps the phase through training, and the DD tap slices training and pilots on the QPSK grid. Top-level ``ladder_a_16qam``, which fails because the chain does not hold tracking
    * - DR-12
      - If the Farrow delay follows the proportional path directly the loop
        has no damping. If it integrates, a sampling-clock offset leaves the
@@ -116,7 +116,7 @@ covers the finding, or says that it has not been run.
        PI filter on that delay drives the synthesizer word, which returns the
        delay to its centre. Both loops are analysed together with the
        synthesizer lag.
-     - Unit test ``tr_loop``: 20 and plus or minus 100 ppm, the synthesizer word settles and the mean delay returns below 0.002 sample
+     - Unit test ``tr_loop``: 20 and plus or minus 100 ppm, the synthesizer word settles and the mean delay returns below 0.002 sample. Top-level ``ladder_d`` (20 ppm), which fails because the chain does not hold tracking
    * - DR-13
      - Y inverted at the transmitter, X normal, +1 GHz offset. After the
        frame synchronizer conjugates Y, X carries +1 GHz and Y -1 GHz, and
@@ -124,7 +124,7 @@ covers the finding, or says that it has not been run.
      - high
      - A polarization that the frame synchronizer conjugated gets negated
        frequency estimates and the negated NCO phase.
-     - Unit test ``fr_acq``: X normal and Y conjugated at +1 GHz, and the reverse
+     - Unit test ``fr_acq``: X normal and Y conjugated at +1 GHz, and the reverse. Top-level ``invert_y``, which fails because the chain does not hold tracking
    * - DR-14
      - K = 256, M = 4, 1,024 training symbols. A slip just after the last
        pilot of a superframe is decided only after the training, by which
@@ -133,11 +133,11 @@ covers the finding, or says that it has not been run.
      - Training symbols count as known pilots for slip detection, at a
        spacing of at most K, so M pilot intervals always bound the decision
        delay.
-     - Unit test ``cpr_slip``: a slip two symbols after the last pilot of a superframe is found at the next training and corrected
+     - Unit test ``cpr_slip``: a slip two symbols after the last pilot of a superframe is found at the next training and corrected. No top-level test injects a slip at that position
    * - DR-15
      - At +2.5 GHz frequency offset the timing tone bins of the small build
        move by 13 bins, so a detector that sums only the band-edge bins sees
        noise, and so do the blind scan and the dispersion sign trial.
      - high
      - The tone sums run over every k from 0 to N/2-1.
-     - Unit test ``tr_det``: tone and error sign at +2.5 GHz offset. Top-level ``fo_edge`` not yet run
+     - Unit test ``tr_det``: tone and error sign at +2.5 GHz offset. Top-level ``fo_edge`` and ``fo_edge_pos``, which fail because the chain does not hold tracking

@@ -4,7 +4,7 @@ set -u
 syms=$1
 out=$2/s$syms
 mkdir -p "$out"
-files=$(grep -v '^\s*#' rtl/kb_rx.f | grep '\.v$' | tr '\n' ' ')
+files=$(cat rtl/kb_rx.f rtl/macros.f | grep -v '^\s*#' | grep '\.v$' | tr '\n' ' ')
 
 yosys -q -l "$out/yosys.log" -p "
   read_slang --std 1364-2005 -Irtl/include -GSYMS_PER_CLK=$syms --top kb_rx $files

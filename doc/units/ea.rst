@@ -330,9 +330,19 @@ update takes effect at the butterfly on the clock after the gradient.
 Seeding
 -------
 
-Out of reset and on every ``seq_ea_seed``, W is set to the centre-tap
-identity (W_xx = W_yy = 1 in every bin, the other sets 0) and V to 0. A
-seed also advances a 4-bit generation count, which reset clears, and
+Out of reset and on every ``seq_ea_seed``, the direct sets of W are set to a
+delay of half a sample, W_xx(k) = W_yy(k) = exp(-j pi k / N) with k signed
+(bins N/2 and above negative) and rounded half up to the 13 fraction bits of
+``ea_w``. The cross sets and V are set to 0.
+
+The seed is not the centre-tap identity because the timing loop can settle
+with the symbol centres on either sample phase. On the odd phase the
+identity takes every output midway between two symbols, which is a saddle
+point of the CMA cost, and at the reset step size the loop stays there for
+thousands of blocks. The half-sample seed lies a quarter symbol from the
+centres of either phase, so the loop moves to the nearer one.
+
+A seed also advances a 4-bit generation count, which reset clears, and
 blocks updates for the following 63 clocks. That hold is longer than the
 loop delay at both builds, so no gradient computed with the old W reaches
 the fresh seed. A seed restarts the convergence filter, and ``ea_conv`` is
@@ -589,6 +599,11 @@ stores in the test's ``check.py``.
        blocks and high at the end
      - Pass, cost 0.0120 (model 0.0117), power 0.974. Without the span
        constraint both give 0.0008, the rest is the truncated RRC response
+   * - ``ea_phase``
+     - Raised-cosine QPSK at 30 dB with the symbol centres on the odd samples,
+       identity SOP and no DGD, at MU = 10, the reset value. The same bounds
+       as ``ea_cma`` over the last 256 of 3,200 blocks
+     - Pass, cost 0.0047 (model 0.0047), power 0.987
    * - ``ea_dd``
      - 2,000 blocks of CMA, then DD with decisions returned 24 clocks after
        each equalizer word. From the switch on, the decision phase is held at
@@ -608,7 +623,7 @@ stores in the test's ``check.py``.
    * - ``ea_ctl``
      - Loop delay out of reset and after a reset in mid-traffic with traffic on
        the first clock after it, W frozen in hold, seeding in hold and while
-       adapting (identity, generation count, exactly 63 clocks without update),
+       adapting (seed value, generation count, exactly 63 clocks without update),
        the rate term set and cleared, status outputs low in reset. With the
        input doubled and no error-transform halvings, every saturation of
        the error transform must appear on ``ea_sat``
@@ -641,7 +656,7 @@ stores in the test's ``check.py``.
 
 The checker ``kb_ea_checker`` is bound to every ``kb_ea`` in these tests and
 asserts that the block number queue never overflows or underflows, that W is
-the identity in reset and for 64 clocks after a seed, that W is stable in
+the seed in reset and for 64 clocks after a seed, that W is stable in
 hold, that error-transform saturation reaches ``ea_sat``, and that
 ``ea_singular`` is a one-clock pulse, never in hold, that advances the
 generation count.
