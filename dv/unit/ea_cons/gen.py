@@ -39,10 +39,12 @@ def main():
     out = sys.argv[1]
     os.makedirs(out, exist_ok=True)
     rng = np.random.default_rng(SEED)
-    identity = np.zeros((SETS, N), complex)
-    identity[0] = 1
-    identity[3] = 1
-    write(os.path.join(out, 'load_w.hex'), words(spread(rng, 0.02, 1) - identity))
+    # the store starts at its seed, a half-sample delay in the direct sets rounded to 13 bits
+    half = np.exp(-1j * np.pi * np.fft.fftfreq(N)) * 2 ** 13
+    seed = np.zeros((SETS, N), complex)
+    seed[0] = (np.round(half.real) + 1j * np.round(half.imag)) / 2 ** 13
+    seed[3] = seed[0]
+    write(os.path.join(out, 'load_w.hex'), words(spread(rng, 0.02, 1) - seed))
     write(os.path.join(out, 'load_v.hex'), words(spread(rng, 0.0005, 0) * 0.004))
     write(os.path.join(out, 'step.hex'), words(spread(rng, 0.001, 2) * 0.01))
 

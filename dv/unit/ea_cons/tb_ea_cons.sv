@@ -123,7 +123,7 @@ module tb_ea_cons;
     $fclose(fd);
   endtask
 
-  // W from identity plus one gradient, then V from a second one at a negligible step
+  // W from the seed plus one gradient, then V from a second one at a negligible step
   task automatic load();
     cfg_mu <= 5'd6;
     cfg_nu <= 5'd0;
@@ -163,7 +163,7 @@ module tb_ea_cons;
   function automatic bit is_seed();
     for (int i = 0; i < WORDS; i++) begin
       if (u_coef.ea_coef_v[i] != 0) return 0;
-      if (u_coef.ea_coef_w[i] != u_coef.start(i)) return 0;
+      if (u_coef.ea_coef_w[i] != u_coef.ea_coef_seed[WST_W*i+:WST_W]) return 0;
     end
     return 1;
   endfunction

@@ -15,8 +15,11 @@ rtl/units/ea/kb_ea_etx.v
 rtl/units/ea/kb_ea_xdly.v
 rtl/units/ea/kb_ea_grad.v
 rtl/units/ea/kb_ea_coef.v
+rtl/units/ea/kb_ea_cons.v
+rtl/units/ea/kb_ea_center.v
+rtl/units/ea/kb_ea_dgd.v
+rtl/units/ea/kb_ea_sing.v
 rtl/units/ea/kb_ea_pow.v
 rtl/units/ea/kb_ea.v
 dv/checkers/kb_ea_checker.sv
-dv/unit/ea_cma/tb_ea_cma.sv
 dv/unit/ea_phase/tb_ea_phase.sv

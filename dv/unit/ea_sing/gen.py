@@ -42,13 +42,15 @@ def main():
     out = sys.argv[1]
     os.makedirs(out, exist_ok=True)
     rng = np.random.default_rng(SEED)
-    identity = np.zeros((4, N), complex)
-    identity[0] = 1
-    identity[3] = 1
+    # the store starts at its seed, a half-sample delay in the direct sets rounded to 13 bits
+    half = np.exp(-1j * np.pi * np.fft.fftfreq(N)) * 2 ** 13
+    seed = np.zeros((4, N), complex)
+    seed[0] = (np.round(half.real) + 1j * np.round(half.imag)) / 2 ** 13
+    seed[3] = seed[0]
     with open(os.path.join(out, 'cases.txt'), 'w') as f:
         for name in CASES:
             f.write(name + '\n')
-            g = jones(rng, name) - identity
+            g = jones(rng, name) - seed
             with open(os.path.join(out, 'load_%s.hex' % name), 'w') as h:
                 for c in range(4):
                     for k in range(N):
