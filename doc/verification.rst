@@ -301,6 +301,11 @@ penalty, 1.0 dB unless stated.
      - The first two rungs of the bring-up ladder below
      - As below
      - Bring-up
+   * - ``track_rde``
+     - Rung (a) of the ladder with ``MODE.TRACK_RDE`` set, so the sequencer
+       switches to RDE instead of DD, without ``+compare``
+     - As for a ladder rung
+     - RDE tracking
 
 Every test that reaches tracking also checks the status and monitors
 against the channel: every lock flag set, CD_NEG equal to the inversion of

@@ -22,4 +22,5 @@ rtl/units/ea/kb_ea_sing.v
 rtl/units/ea/kb_ea_pow.v
 rtl/units/ea/kb_ea.v
 dv/checkers/kb_ea_checker.sv
+dv/unit/ea_cma/tb_ea_cma.sv
 dv/unit/ea_phase/tb_ea_phase.sv
