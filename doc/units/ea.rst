@@ -597,13 +597,14 @@ stores in the test's ``check.py``.
      - Mean CMA cost (\|y\|^2 - 1)^2 over the last 256 of 2,400 blocks below
        0.02, output power within 5% of 1, ``ea_conv`` low for the first 64
        blocks and high at the end
-     - Pass, cost 0.0120 (model 0.0117), power 0.974. Without the span
-       constraint both give 0.0008, the rest is the truncated RRC response
+     - Pass, cost 0.0013 (model 0.0016), with the half-sample seed and the
+       span constraint
    * - ``ea_phase``
      - Raised-cosine QPSK at 30 dB with the symbol centres on the odd samples,
        identity SOP and no DGD, at MU = 10, the reset value. The same bounds
        as ``ea_cma`` over the last 256 of 3,200 blocks
-     - Pass, cost 0.0047 (model 0.0047), power 0.987
+     - Pass, cost 0.0185 (model 0.0147), power 0.994, close to the 0.02
+       bound because the span constraint truncates the interpolating taps
    * - ``ea_dd``
      - 2,000 blocks of CMA, then DD with decisions returned 24 clocks after
        each equalizer word. From the switch on, the decision phase is held at

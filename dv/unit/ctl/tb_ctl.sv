@@ -270,6 +270,18 @@ module tb_ctl #(
   int errors = 0;
   int checks = 0;
 
+  // cycle watchdog, about ten times the length of a passing run
+  localparam int WATCHDOG_CYCLES = 5000000;
+  int watchdog_count = 0;
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (watchdog_count == WATCHDOG_CYCLES) begin
+      $display("FAIL ctl at S = %0d: watchdog, no end after %0d clk cycles", S, WATCHDOG_CYCLES);
+      $finish;
+    end
+  end
+
   task automatic fail(input string what);
     errors++;
     if (errors < 30) $display("error at %0t: %s", $time, what);

@@ -114,22 +114,28 @@ unless stated.
 | CORDIC rotation, 16-bit | at most 1.19 LSB | `make unit T=cordic` |
 | Conditioner output with 10 degrees and 3 dB of I/Q imbalance | EVM 1.6 % (X), 2.1 % (Y) | `make unit T=ic_cond` |
 | Dispersion and equalizer path at 12,000 ps/nm, W = identity, worst lane against the ideal | -31.8 dB | `make unit T=cdeq_path` |
-| CMA on a static channel, random SOP, DGD 2 T | cost 0.0008, output power 0.994 | `make unit T=ea_cma` |
+| CMA on a static channel, random SOP, DGD 2 T, span 16 | cost 0.0013 (model 0.0016) | `make unit T=ea_cma` |
+| CMA with the symbol centres on the odd samples, 30 dB, span 16 | cost 0.0185 (model 0.0147, bound 0.020), output power 0.994 | `make unit T=ea_phase` |
+| Span constraint pass against the model | taps outside the span at most 2.7e-4, inside within 3.9e-4 | `make unit T=ea_cons` |
 | Equalizer update loop delay, CMA and RDE | 32 clocks (budget 40) | `make unit T=ea_ctl` |
 | Timing acquisition with a plant model, 20 and plus or minus 100 ppm | lock in 1,250 to 9,000 clocks, mean delay below 0.002 sample | `make unit T=tr_loop` |
 | Timing acquisition with noisy spectra, 9 and 7.3 dB | lock in 1,490 to 1,800 clocks | `make unit T=tr_noise` |
-| Coarse-to-fine frequency hand-over, 66 QPSK trials at 7.3 dB up to the coarse range edge | no alias lock, residual at most 2.8e-4 turn per symbol | `make unit T=fr_acq` |
+| Coarse-to-fine frequency hand-over, 66 QPSK and 20 16QAM trials up to the coarse range edge | no alias lock | `make unit T=fr_acq` |
 | NCO lane phases over 3,000 clocks of random frequency words | bit-exact | `make unit T=fr_nco` |
-| Phase search, QPSK at 7.3 dB | no slip in 95,520 symbols, injected slips corrected | `make unit T=cpr_slip` |
+| Phase search, QPSK at 7.3 dB | no slip in 95,520 symbols, injected slips on X, Y and both corrected | `make unit T=cpr_slip` |
 | LLRs and packing, three formats, K = 16 to 256 | bit-exact with the model | `make unit T=dm_pack` |
-| Register file, resets, commit and interrupt at the top level | pass | `make -C dv/tb run` (`apb_*`) |
-| Cold-start acquisition at the top level | fails, see known issues | `make -C dv/tb run` (`acq_qpsk`) |
+| Blind dispersion scan duration, CD_SETTLE = 8 | 19,772 clocks (small), 102,216 clocks (large) | `make unit T=ctl_scan` |
+| Back-end model against theory at BER 1e-2 | 0.19 dB (QPSK), 0.19 dB (16QAM), 0.30 dB (64QAM) | `make -C dv/tb model` (`back_check`) |
+| Register file, resets, loop-gain refusals, commit and interrupt at the top level | pass | `make -C dv/tb run` (`apb_*`, `reg_*`, `reset_ports`, `reset_dr5`) |
+| Rung (a) at 30 dB with RDE tracking | tracking, 4 superframes with no bit error and no pilot error | `make -C dv/tb run` (`track_rde`) |
+| Cold-start acquisition and DD tracking at the top level | fail, see known issues | `make -C dv/tb run` (`acq_qpsk`, `ladder_a`) |
 
 Loop delays that were summed from the unit latencies rather than measured:
-the timing loop is 29 clocks (budget 32), the fine frequency loop 16 clocks
-(budget 20) and the DD equalizer loop about 79 clocks (budget 46, missed).
+the timing loop is 29 clocks at the small build and 34 at the large build
+(budget 32), the fine frequency loop 16 clocks (budget 20) and the DD
+equalizer loop about 79 clocks (budget 46, missed).
 
 The three targets of the requirements (fixed-point accuracy, acquisition in
 500,000 symbols, tracking penalty and cycle slips) are not met yet, because
-the full chain does not reach tracking at the top level. See
+the chain does not yet hold tracking in DD mode or acquire at 9 dB. See
 `doc/known_issues.rst`.
