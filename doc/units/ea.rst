@@ -603,8 +603,8 @@ stores in the test's ``check.py``.
      - Raised-cosine QPSK at 30 dB with the symbol centres on the odd samples,
        identity SOP and no DGD, at MU = 10, the reset value. The same bounds
        as ``ea_cma`` over the last 256 of 3,200 blocks
-     - Pass, cost 0.0185 (model 0.0147), power 0.994, close to the 0.02
-       bound because the span constraint truncates the interpolating taps
+     - Pass, cost 0.0185 (model 0.0147), power 0.994. The margin to the
+       0.02 bound is small
    * - ``ea_dd``
      - 2,000 blocks of CMA, then DD with decisions returned 24 clocks after
        each equalizer word. From the switch on, the decision phase is held at
