@@ -119,6 +119,8 @@ Weaknesses
 - On the 30 dB link of ``track_rde`` the pilot SNR estimate reads 17.4 dB,
   so the chain as a whole leaves about 12 dB of the channel's SNR unused at
   high SNR. The cause has not been looked for.
+- ``ea_phase`` passes with little margin: a CMA cost of 0.0185 against its
+  bound of 0.02.
 - ``dm_pilot_errs`` counts pilot errors before the phase anchor has been
   applied, so the pre-FEC BER monitor includes the acquisition.
 - The DGD estimate reads high when the principal states are not a whole
