@@ -75,14 +75,14 @@ module kb_ea_cons (
   output reg pass_shifted;
   output reg sat;
 
-  function [2*CW-1:0] swap;
+  function automatic [2*CW-1:0] swap;
     input [2*CW-1:0] word;
     begin
       swap = {word[CW-1:0], word[2*CW-1:CW]};
     end
   endfunction
 
-  function [CW-1:0] clip;
+  function automatic [CW-1:0] clip;
     input [CW:0] value;
     begin
       if (value[CW] != value[CW-1]) begin
@@ -93,7 +93,7 @@ module kb_ea_cons (
     end
   endfunction
 
-  function [SHIFT_W-1:0] popcount;
+  function automatic [SHIFT_W-1:0] popcount;
     input [LOG2_NFFT-1:0] bits;
     integer b;
     begin
