@@ -83,7 +83,7 @@ covers the finding, or says that it has not been run.
      - DD loop budget of 46 clocks at both builds with the DD error taken
        ahead of pilot anchoring and the slip buffer. RDE is the fallback
        tracking mode.
-     - Not met. The DD loop as built is about 79 clocks, worked out from the unit latencies (known issues). Unit test ``ea_dd`` runs the DD update with a 24-clock return. Top-level ``tracking_16qam`` (``make -C dv/tb long``) not passing
+     - Not met. The DD loop as built is about 79 clocks, worked out from the unit latencies (known issues). Unit test ``ea_dd`` runs the DD update with a 49-clock return. Top-level ``tracking_16qam`` (``make -C dv/tb long``) not passing
    * - DR-9
      - A constraint pass snapshots W, a restart seeds W ten blocks later, and
        the pass adds a full-size difference to the fresh seed.

@@ -258,12 +258,18 @@ radius in both modes.
      - 611669 at 131, 461873 at 101, 362008 at 82, 312076 at 64, 212212 at 46,
        162280 at 34, 112347 at 21, 62415 at 9, 12483 below
 
-The DD error is (d - y) shifted left by 2, which is exact in 16 bits with
-11 fraction bits. The decisions of the k-th ``fs_dd_valid`` word belong to
-the k-th equalizer output word after reset. The unit holds 64 equalizer
-words in a RAM for this, so a decision word must return within 63 clocks,
-and every equalizer word must get exactly one decision word, in order. The
-DD error reaches the error transform two clocks after ``fs_dd_valid``.
+The DD error is (d - y) shifted left by 2, which is exact in 16 bits with 11
+fraction bits. A ``fs_dd_valid`` word carries the decisions of the equalizer
+word that left the equalizer a fixed number of clocks earlier (the decision
+return). The return is 49 clocks at the small build and 50 clocks at the
+large build, the latter from the stage counts. The unit writes the equalizer
+word and its block number into a 128-word RAM on every clock and reads the
+entry written that many clocks before the decision word. The error is tagged
+with the stored block number, so the gradient meets the input spectrum of
+the same block. The return must be constant in clocks, and gaps in
+``eq_valid`` do not disturb the pairing. Equalizer words whose decisions
+never arrive, such as those before frame lock, are not used. The DD error
+reaches the error transform two clocks after ``fs_dd_valid``.
 
 The mode register samples ``seq_ea_mode`` once per clock. When the source
 changes between the blind path and DD, the blocks of the old source still in
@@ -297,7 +303,7 @@ Input-spectrum delay
 --------------------
 
 Each input bin is narrowed from 16 bits with 10 fraction bits to 8 bits
-with 4 fraction bits (round half up, saturate) and written to a 64-word
+with 4 fraction bits (round half up, saturate) and written to a 128-word
 ``kb_ram_1r1w`` on every ``cd_valid``. At unit input power the in-band bins
 have an rms magnitude of about 1.9, so 8 bits leave about 35 dB of signal to
 quantization noise and clip only beyond four times the rms. The
@@ -517,7 +523,7 @@ MU = 6 is close to the limit at D = 40 and rings in the model, so the
 smallest allowed MU is 7 (``F_EQ_SHIFT_MIN`` = 7). In DD mode the delay
 grows by the decision return time. The first-order limit at the 46-clock DD
 budget is 0.034, and the DD test runs at MU = 7 with a DD loop delay of
-about 54 clocks and converges as the model does.
+about 79 clocks and converges as the model does.
 
 With the rate term the loop is of second order. A root search of
 (z - 1)^2 z^D + g(z - 1) + lambda nu = 0 for lambda from 0.1 to 2.5 at
@@ -544,17 +550,17 @@ Memories
      - 24,576 bits
      - 98,304 bits
    * - Input-spectrum delay
-     - ``kb_ram_1r1w``, 64 words of 4N x 8 bits
-     - 64 x 4,096 bits
-     - 64 x 16,384 bits
+     - ``kb_ram_1r1w``, 128 words of 4N x 8 bits
+     - 128 x 4,096 bits
+     - 128 x 16,384 bits
    * - Equalizer outputs for DD
-     - ``kb_ram_1r1w``, 64 words of 4S x 12 bits
-     - 64 x 1,536 bits
-     - 64 x 6,144 bits
+     - ``kb_ram_1r1w``, 128 words of 4S x 12 + 7 bits
+     - 128 x 1,543 bits
+     - 128 x 6,151 bits
    * - Block number queue
-     - Flops, 32 x 6 bits
-     - 192 bits
-     - 192 bits
+     - Flops, 32 x 7 bits
+     - 224 bits
+     - 224 bits
    * - Constraint engine
      - ``kb_fft`` of N points with 16-bit words, and one N-word difference
        register
@@ -605,13 +611,13 @@ stores in the test's ``check.py``.
        as ``ea_cma`` over the last 256 of 3,200 blocks
      - Pass, cost 0.0047 (model 0.0047), power 0.987
    * - ``ea_dd``
-     - 2,000 blocks of CMA, then DD with decisions returned 24 clocks after
+     - 2,000 blocks of CMA, then DD with decisions returned 49 clocks after
        each equalizer word. From the switch on, the decision phase is held at
        the last CMA phase plus 0.2 rad, which CMA cannot follow. Decision MSE
        over the last 256 blocks below 0.01, phase left of the step below
        0.05 rad on both polarizations, power within 5% of 1, ``ea_conv`` high
-     - Pass, MSE 0.00092 (model 0.00094), phase left 0.012 and 0.014 rad
-       (model 0.014)
+     - Pass, MSE 0.00021 (model 0.00023), phase left 0.0032 and 0.0007 rad
+       (model 0.0000 and 0.0003)
    * - ``ea_rde``
      - 16QAM, 2,000 blocks of CMA and 1,000 of RDE. Mean (\|y\|^2 - r^2)^2
        to the nearest ring r over the last 256 blocks below 0.01, power

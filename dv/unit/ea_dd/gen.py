@@ -11,7 +11,7 @@ import gen as cma  # noqa: E402
 BLOCKS = 3000
 CMA_BLOCKS = 2000
 SEED = 3
-DD_RETURN = 24            # clocks from an equalizer word to its decision word
+DD_RETURN = 49            # clocks from an equalizer word to its decision word, as in the small build
 MU_SHIFT = 7
 PHASE_STEP = 0.2          # rad added to the decision phase at the switch, CMA alone cannot follow it
 

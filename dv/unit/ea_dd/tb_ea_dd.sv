@@ -94,7 +94,7 @@ module tb_ea_dd;
   real mse[0:MAX_BLOCKS-1];
   real power[0:MAX_BLOCKS-1];
   integer out_count = 0;
-  integer dd_return = 24;
+  integer dd_return = 49;
 
   // decision words on their way back, one slot per clock
   reg [MAX_RETURN-1:0] ret_valid = '0;

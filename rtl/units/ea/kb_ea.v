@@ -51,7 +51,8 @@ module kb_ea (
   localparam integer XD_FRAC = SAMP_FRAC + 1 - XD_SHIFT;
   localparam integer GRAD_W = 24;
   localparam integer GRAD_ALIGN = WST_W - (WM_W - WM_FRAC) - ERR_FRAC - XD_FRAC;
-  localparam integer TAG_AW = 6;
+  localparam integer TAG_AW = 7;
+  localparam integer DD_RETURN = (S == 128) ? 50 : 49;
   localparam integer GEN_W = 4;
   localparam integer SEED_HOLD = 63;
   localparam integer ERR_LATENCY = 4;
@@ -184,7 +185,8 @@ module kb_ea (
       .SYMS_PER_CLK(SYMS_PER_CLK),
       .ERR_W(ERR_W),
       .ERR_FRAC(ERR_FRAC),
-      .AW(TAG_AW)
+      .AW(TAG_AW),
+      .RETURN(DD_RETURN)
   ) u_dd (
       .clk(clk),
       .rst_n(rst_n),

@@ -16,7 +16,8 @@ module kb_ea_dd (
   parameter integer SYMS_PER_CLK = 32;
   parameter integer ERR_W = 16;
   parameter integer ERR_FRAC = 11;
-  parameter integer AW = 6;
+  parameter integer AW = 7;
+  parameter integer RETURN = 49;
 
   `include "kb_build.vh"
   `include "kb_widths.vh"
@@ -39,27 +40,27 @@ module kb_ea_dd (
   output reg [LANE_BUS_W-1:0] out_x;
   output reg [LANE_BUS_W-1:0] out_y;
 
-  // block counters, the k-th decision word belongs to the k-th equalizer word
+  // the return is constant in clocks, so the store advances every clock and
+  // keeps the block number of each word for the tag
   reg [AW-1:0] ea_dd_eq_count;
-  reg [AW-1:0] ea_dd_count;
+  reg [AW-1:0] ea_dd_clock;
+  wire [AW-1:0] ea_dd_addr = ea_dd_clock - RETURN[AW-1:0];
   reg ea_dd_valid_s1;
-  reg [AW-1:0] ea_dd_tag_s1;
   reg [2*SYM_BUS_W-1:0] ea_dd_dec_s1;
   wire [2*SYM_BUS_W-1:0] ea_dd_sym_s1;
+  wire [AW-1:0] ea_dd_tag_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ea_dd_eq_count <= {AW{1'b0}};
-      ea_dd_count <= {AW{1'b0}};
+      ea_dd_clock <= {AW{1'b0}};
       ea_dd_valid_s1 <= 1'b0;
       out_valid <= 1'b0;
     end else begin
       if (eq_valid) begin
         ea_dd_eq_count <= ea_dd_eq_count + 1'b1;
       end
-      if (dd_valid) begin
-        ea_dd_count <= ea_dd_count + 1'b1;
-      end
+      ea_dd_clock <= ea_dd_clock + 1'b1;
       ea_dd_valid_s1 <= dd_valid;
       out_valid <= ea_dd_valid_s1;
     end
@@ -68,19 +69,18 @@ module kb_ea_dd (
   // equalizer outputs waiting for their decisions
   kb_ram_1r1w #(
       .AW(AW),
-      .DW(2 * SYM_BUS_W)
+      .DW(AW + 2 * SYM_BUS_W)
   ) u_ram (
       .clk(clk),
-      .we(eq_valid),
-      .waddr(ea_dd_eq_count),
-      .wdata({eq_y, eq_x}),
+      .we(1'b1),
+      .waddr(ea_dd_clock),
+      .wdata({ea_dd_eq_count, eq_y, eq_x}),
       .re(dd_valid),
-      .raddr(ea_dd_count),
-      .rdata(ea_dd_sym_s1)
+      .raddr(ea_dd_addr),
+      .rdata({ea_dd_tag_s1, ea_dd_sym_s1})
   );
 
   always @(posedge clk) begin
-    ea_dd_tag_s1 <= ea_dd_count;
     ea_dd_dec_s1 <= {dd_y, dd_x};
     out_tag <= ea_dd_tag_s1;
   end
