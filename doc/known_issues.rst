@@ -26,24 +26,28 @@ Failing tests
        reach on real traffic. ``acq_target`` reaches tracking in none of its
        16 seeds, so its worst and median counts are both the 500,000-symbol
        budget (``make -C dv/tb long``).
-   * - ``ladder_a`` to ``ladder_f``, ``ladder_a_16qam``, ``ladder_a_64qam``, ``ladder_c_16qam``, ``ladder_c_64qam``, ``reset_core``, ``reset_reg``, ``underrun``, ``track_observe``, ``reset_core_acq``, ``reset_core_track``, ``reset_reg_acq``, ``reset_reg_track``, ``reset_both_acq``, ``reset_both_track``
-     - These need a link that holds tracking. On ``ladder_a`` (30 dB, no
-       impairment) CMA now converges, and frame, frequency and phase lock,
-       but after the switch to DD the equalizer output power decays
-       (0.85, 0.67, 0.52 per superframe) and tracking is lost. The DD error
-       pairs the k-th decision word with the k-th equalizer word counted
-       from reset, while decision words only start when the frame
-       synchronizer locks, so every error is formed against the wrong
-       equalizer word. The round trip is 49 clocks at the small build, and
-       the stored input spectrum is then needed 76 clocks after it was
-       written, beyond the 64 entries of the store. With ``MODE.TRACK_RDE``
-       set, the same rung reaches tracking and decodes four superframes with
-       no bit error and no pilot error (``track_rde``, ``make test``). The ladder cases also run with
-       ``+compare``, whose ``ea`` and ``fr`` comparisons fail (see below).
+   * - ``ladder_a``, ``ladder_b``
+     - Both rungs reach tracking in DD mode and decode every superframe with
+       no bit error and no pilot error (``ladder_a``: 5 superframes, 76,880
+       bits). They fail only on the ``ea`` and ``fr`` unit comparisons of
+       ``+compare`` (see below).
+   * - ``reset_core``, ``reset_reg``, ``underrun``
+     - The 14 dB link of ``traffic.case`` reaches tracking, but the BER
+       before the reset is 9.5e-4 against a bound of 4.0e-6 (theory 2.7e-7
+       with the 1 dB allowance), which is a penalty of about 4 dB. The same
+       chain reads 17.4 dB of pilot SNR on a 30 dB link. The cause of this
+       floor has not been found.
+   * - ``track_observe``
+     - DP-QPSK at 12 dB does not reach tracking within 500,000 symbols.
+   * - ``ladder_c`` to ``ladder_f``, ``ladder_a_16qam``, ``ladder_a_64qam``, ``ladder_c_16qam``, ``ladder_c_64qam``, ``reset_core_acq``, ``reset_core_track``, ``reset_reg_acq``, ``reset_reg_track``, ``reset_both_acq``, ``reset_both_track``
+     - Before the DD pairing fix these lost tracking after the switch to DD
+       (``make -C dv/tb corners``). They have not been run since the fix,
+       and they also run with ``+compare``, whose ``ea`` and ``fr``
+       comparisons fail.
    * - ``swap_invert``, ``swap_xy``, ``invert_both``, ``invert_y``, ``invert_nocd``, ``fo_edge``, ``fo_edge_pos``, ``sop_singular``, ``pilot_straddle``, ``format_change``, ``restart``, ``mon_fo``, ``mon_snr``, ``mon_ber``, ``mon_dgd``, ``mon_slips``, ``cd_scan``, ``cd_scan_invert``, ``tracking_16qam``, ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
      - Corner, monitor and long runs (``make -C dv/tb corners`` and
-       ``long``). They fail for the reason above, because none of them holds
-       tracking in DD mode.
+       ``long``). They failed before the DD pairing fix, for lack of tracking
+       in DD mode, and have not been run since.
    * - ``large_qpsk``, ``large_qpsk_cd``
      - Not run. The large-build top-level model (``make -C dv/tb large``)
        was not built in this round.
@@ -58,7 +62,8 @@ disagree:
 - ``ea`` from the first constraint pass on. The front-end model of the
   adaptation unit does not yet contain the constraint pass, centring and
   re-seed, so it diverges from the design as soon as a pass applies its
-  difference.
+  difference. Its DD pairing also still follows the former rule (the k-th
+  decision word with the k-th equalizer word), not the 49-clock return.
 - ``fr`` on the steps of ``fr_freq``, which the comparison cannot assign to
   a training estimate or a pilot loop update on ``ladder_a``. On the 14 dB
   link the first coarse step was 149,707,008 against a lag-1 estimate of
@@ -83,7 +88,7 @@ Missed targets
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
      - Not measured, for the same reason.
    * - DD equalizer loop within 46 clocks
-     - Missed. As built it is about 79 clocks at the small build, summed from the unit latencies, and the decision return alone is 49 clocks. It has not been shortened.
+     - Missed. As built it is about 79 clocks at the small build, summed from the unit latencies, and the decision return alone is 49 clocks (50 at the large build, from the latency tables, not measured). It has not been shortened. At MU_DD = 7 the loop gain (0.0195) is just under the first-order limit for that delay (about 0.0198).
    * - Timing loop within 32 clocks at the large build
      - The large build sums to 34 clocks. The phase margin at the largest gain is 42 degrees there, against 49 degrees at the 29 clocks of the small build.
    * - Unit tests within 90 seconds of build and run

@@ -128,7 +128,9 @@ unless stated.
 | Back-end model against theory at BER 1e-2 | 0.19 dB (QPSK), 0.19 dB (16QAM), 0.30 dB (64QAM) | `make -C dv/tb model` (`back_check`) |
 | Register file, resets, loop-gain refusals, commit and interrupt at the top level | pass | `make -C dv/tb run` (`apb_*`, `reg_*`, `reset_ports`, `reset_dr5`) |
 | Rung (a) at 30 dB with RDE tracking | tracking, 4 superframes with no bit error and no pilot error | `make -C dv/tb run` (`track_rde`) |
-| Cold-start acquisition and DD tracking at the top level | fail, see known issues | `make -C dv/tb run` (`acq_qpsk`, `ladder_a`) |
+| Rungs (a) and (b) at 30 dB with DD tracking | tracking, every superframe decoded with no bit error and no pilot error (the tests fail on two unit comparisons, see known issues) | `make -C dv/tb run` (`ladder_a`, `ladder_b`) |
+| 14 dB link with dispersion, DGD and offsets | tracking, BER 9.5e-4 against a bound of 4.0e-6 | `make -C dv/tb run` (`reset_core`) |
+| Cold-start acquisition at 9 dB | fails in the timing step, see known issues | `make -C dv/tb run` (`acq_qpsk`) |
 
 Loop delays that were summed from the unit latencies rather than measured:
 the timing loop is 29 clocks at the small build and 34 at the large build
@@ -137,5 +139,5 @@ equalizer loop about 79 clocks (budget 46, missed).
 
 The three targets of the requirements (fixed-point accuracy, acquisition in
 500,000 symbols, tracking penalty and cycle slips) are not met yet, because
-the chain does not yet hold tracking in DD mode or acquire at 9 dB. See
+the chain does not acquire at 9 dB and loses about 4 dB at 14 dB. See
 `doc/known_issues.rst`.
