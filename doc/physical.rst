@@ -44,19 +44,19 @@ two banks in ping-pong and twice the area.
      - Macros, small build
      - Macros, large build
    * - ``kb_ea`` ``u_xdly.u_ram`` (spectrum delay)
-     - 64
+     - 128
      - 4,096
      - 16,384
      - 1R1W
-     - 64 x ``fakeregfile_64x64``
-     - 256 x ``fakeregfile_64x64``
-   * - ``kb_ea`` ``u_dd.u_ram`` (equalizer output delay)
-     - 64
-     - 1,536
-     - 6,144
+     - 64 x ``fakeregfile_128x64``
+     - 256 x ``fakeregfile_128x64``
+   * - ``kb_ea`` ``u_dd.u_ram`` (equalizer output and block number delay)
+     - 128
+     - 1,543
+     - 6,151
      - 1R1W
-     - 24 x ``fakeregfile_64x64``
-     - 96 x ``fakeregfile_64x64``
+     - 25 x ``fakeregfile_128x64``
+     - 97 x ``fakeregfile_128x64``
    * - ``kb_cpr`` ``u_slip_buf.u_ram`` (slip buffer)
      - 128 (small), 32 (large)
      - 1,742
