@@ -16,16 +16,14 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``acq_qpsk``, ``ladder_g``, ``ladder_g_16qam``, ``ladder_g_64qam``, ``acq_target``, ``acq_k16``, ``acq_k256``
+   * - ``acq_qpsk``
      - Cold start at Es/N0 9 dB. The sequencer stays in the timing step. The
        detector and the lock rule match the timing model bit for bit, and the
        model of the rule does not lock either: its coherence test holds in
        10.5 % of the blocks, with a mean ratio of 0.16 where the timing
        chapter gives 0.56 (0.39 against 0.76 at 14 dB). The lock rule was set
        from floating-point figures that the fixed-point detector does not
-       reach on real traffic. ``acq_target`` reaches tracking in none of its
-       16 seeds, so its worst and median counts are both the 500,000-symbol
-       budget (``make -C dv/tb long``).
+       reach on real traffic.
    * - ``ladder_a``, ``ladder_b``
      - Both rungs reach tracking in DD mode and decode every superframe with
        no bit error and no pilot error (``ladder_a``: 5 superframes, 76,880
@@ -39,15 +37,32 @@ Failing tests
        floor has not been found.
    * - ``track_observe``
      - DP-QPSK at 12 dB does not reach tracking within 500,000 symbols.
-   * - ``ladder_c`` to ``ladder_f``, ``ladder_a_16qam``, ``ladder_a_64qam``, ``ladder_c_16qam``, ``ladder_c_64qam``, ``reset_core_acq``, ``reset_core_track``, ``reset_reg_acq``, ``reset_reg_track``, ``reset_both_acq``, ``reset_both_track``
-     - Before the DD pairing fix these lost tracking after the switch to DD
-       (``make -C dv/tb corners``). They have not been run since the fix,
-       and they also run with ``+compare``, whose ``ea`` and ``fr``
-       comparisons fail.
-   * - ``swap_invert``, ``swap_xy``, ``invert_both``, ``invert_y``, ``invert_nocd``, ``fo_edge``, ``fo_edge_pos``, ``sop_singular``, ``pilot_straddle``, ``format_change``, ``restart``, ``mon_fo``, ``mon_snr``, ``mon_ber``, ``mon_dgd``, ``mon_slips``, ``cd_scan``, ``cd_scan_invert``, ``tracking_16qam``, ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
-     - Corner, monitor and long runs (``make -C dv/tb corners`` and
-       ``long``). They failed before the DD pairing fix, for lack of tracking
-       in DD mode, and have not been run since.
+   * - ``ladder_c``, ``ladder_d``, ``ladder_e``, ``ladder_f``
+     - Each rung reaches tracking in DD mode and decodes four or five
+       superframes with at most one bit error (``make -C dv/tb corners``).
+       They fail on the LLR scale check (the mean LLR toward the sent bit is
+       more than 10 % off the model), on the ``tr`` unit comparison
+       (``ladder_d`` to ``ladder_f``), and ``ladder_c`` also on its BER bound
+       (one bit error in 61,504).
+   * - ``ladder_a_16qam``, ``ladder_a_64qam``, ``ladder_c_16qam``, ``ladder_c_64qam``
+     - In ``ladder_a_16qam`` and ``ladder_a_64qam`` tracking is reached and
+       then lost, with a BER of 6.5e-2 and 2.1e-1 at 30 dB. The rungs with
+       SOP and DGD fail as well. The cause has not been looked for.
+   * - ``reset_core_acq``, ``reset_core_track``, ``reset_reg_acq``, ``reset_reg_track``, ``reset_both_acq``, ``reset_both_track``, ``restart``, ``format_change``, ``mon_fo``, ``mon_ber``
+     - These start from the 14 dB link of ``traffic.case`` and stop on its
+       BER floor (above) before the reset, restart or change, or on too few
+       decoded superframes.
+   * - ``swap_xy``, ``invert_y``, ``invert_both``, ``swap_invert``, ``invert_nocd``, ``sop_singular``, ``pilot_straddle``, ``fo_edge``, ``fo_edge_pos``, ``mon_snr``, ``mon_dgd``, ``cd_scan``, ``cd_scan_invert``
+     - No tracking within the budget (swapped or inverted polarizations,
+       SOP rotation, 8 and 11 dB links), or lost before the measured
+       superframes. ``cd_scan`` and ``cd_scan_invert`` were not rerun after
+       the DD pairing fix.
+   * - ``ladder_g``, ``ladder_g_16qam``, ``ladder_g_64qam``, ``acq_target``, ``acq_k16``, ``acq_k256``, ``tracking_16qam``, ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
+     - Long runs (``make -C dv/tb long``). They failed before the DD pairing
+       fix and have not been run since. ``acq_target`` then reached tracking
+       in none of its 16 seeds, so its worst and median counts were both the
+       500,000-symbol budget. ``acq_qpsk``, on the 9 dB channel of
+       ``ladder_g``, still stops in the timing step.
    * - ``large_qpsk``, ``large_qpsk_cd``
      - Not run. The large-build top-level model (``make -C dv/tb large``)
        was not built in this round.
