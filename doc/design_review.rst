@@ -24,7 +24,7 @@ covers the finding, or says that it has not been run.
      - high
      - Keep the middle S outputs (symbols S/2 to 3S/2-1) and place the error
        block as S/2 zeros, S errors, S/2 zeros.
-     - Unit test ``cdeq_path``: every output lane at 12,000 and 21,000 ps/nm against the model, and consecutive blocks join with no gap or overlap. At the top level the ``cd`` and ``eq`` unit comparisons of every ``+compare`` run (``ladder_b`` at 5,000 ps/nm). ``ladder_b`` itself fails, because the chain does not hold tracking
+     - Unit test ``cdeq_path``: every output lane at 12,000 and 21,000 ps/nm against the model, and consecutive blocks join with no gap or overlap. At the top level the ``cd`` and ``eq`` unit comparisons of every ``+compare`` run (``ladder_b`` at 5,000 ps/nm). ``ladder_b`` reaches tracking and decodes with no bit error, and fails on the ``ea`` and ``fr`` comparisons
    * - DR-2
      - Summing ``X(k) X*(k+N/2)`` over all N bins keeps only the real part, so
        there is no early-late information. The sum of the two polarizations'
@@ -32,7 +32,7 @@ covers the finding, or says that it has not been run.
      - high
      - Sum over N/2 bins into a 2x2 tone matrix and drive the loop from its
        determinant, whose magnitude depends on neither DGD nor SOP.
-     - Unit tests ``tr_det`` (open loop at DGD 0, T/2 and 1.5 T with random SOP, and the tone level at the scale of ``kb_cd``) and ``tr_loop`` (closed loop with a plant model). Top-level ``ladder_c`` (random SOP, DGD of a quarter span), which fails because the chain does not hold tracking
+     - Unit tests ``tr_det`` (open loop at DGD 0, T/2 and 1.5 T with random SOP, and the tone level at the scale of ``kb_cd``) and ``tr_loop`` (closed loop with a plant model). Top-level ``ladder_c`` (random SOP, DGD of a quarter span), which reaches tracking and fails on its BER bound and the LLR scale check
    * - DR-3
      - A spectrally inverted front end delivers the conjugate field with
        dispersion of the opposite sign. Programmed compensation doubles it
@@ -116,7 +116,7 @@ covers the finding, or says that it has not been run.
        PI filter on that delay drives the synthesizer word, which returns the
        delay to its centre. Both loops are analysed together with the
        synthesizer lag.
-     - Unit test ``tr_loop``: 20 and plus or minus 100 ppm, the synthesizer word settles and the mean delay returns below 0.002 sample. Top-level ``ladder_d`` (20 ppm), which fails because the chain does not hold tracking
+     - Unit test ``tr_loop``: 20 and plus or minus 100 ppm, the synthesizer word settles and the mean delay returns below 0.002 sample. Top-level ``ladder_d`` (20 ppm), which reaches tracking with no bit error and fails on the LLR scale check and the ``tr`` comparison
    * - DR-13
      - Y inverted at the transmitter, X normal, +1 GHz offset. After the
        frame synchronizer conjugates Y, X carries +1 GHz and Y -1 GHz, and
