@@ -189,11 +189,14 @@ def check_gradient(v, syms):
         block[syms // 2 : syms // 2 + syms] = e
         spectra.append(np.tile(reference_fft(block, 0x055, 0), 2))
     stored = [np.floor(s.real / 64 + 0.5) + 1j * np.floor(s.imag / 64 + 0.5) for s in (v["grad_sx"], v["grad_sy"])]
+    # the direct sets start at a half-sample delay rounded to 13 fraction bits
+    delay = np.exp(-1j * np.pi * np.fft.fftfreq(points)) * 8192
+    seed = (np.floor(delay.real + 0.5) + 1j * np.floor(delay.imag + 0.5)) / 8192
     w = np.zeros((4, points), dtype=complex)
     for a in range(2):
         for b in range(2):
             gradient = spectra[a] * np.conj(stored[b]) / 2.0**15
-            w[2 * a + b] = (1.0 if a == b else 0.0) + gradient * 2.0**-8
+            w[2 * a + b] = (seed if a == b else 0.0) + gradient * 2.0**-8
     error = v["grad_w"] - w.reshape(-1) * 8192
     check("coefficient update", np.max(np.abs(np.concatenate([error.real, error.imag]))), 1.5)
 
