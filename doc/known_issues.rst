@@ -109,7 +109,7 @@ Missed targets
    * - Unit tests within 90 seconds of build and run
      - Missed by the adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines.
    * - CI within ten minutes for lint, elab and test
-     - Missed. ``make test`` takes about 12 minutes on the 8-core machine and ``make elab`` over 20, because slang spends most of its time on the phase search and the adaptation unit.
+     - Missed. ``make test`` takes about 13 minutes on the 8-core machine and ``make elab`` over 20, because slang spends most of its time on the phase search and the adaptation unit. The whole ``make ci``, with the mutants, took 28 minutes through ``.ci/run`` on a clean clone.
 
 Features not built yet
 ----------------------
@@ -175,8 +175,8 @@ Weaknesses
 Mutants
 -------
 
-The 30 rows of ``dv/mutants/mutants.tsv`` run in ``make mutants``. The
-survivors are listed in ``dv/mutants/dispositions.txt``:
+The 30 rows of ``dv/mutants/mutants.tsv`` run in ``make mutants``, and 26
+are killed. The four survivors are listed in ``dv/mutants/dispositions.txt``:
 
 .. list-table::
    :header-rows: 1
