@@ -175,18 +175,22 @@ bool Bench::program(bool commit_and_wait) {
   return ok;
 }
 
+bool Bench::commit_idle() {
+  for (int i = 0; i < 400; i++) {
+    if (!((sim.read(REG_STATUS) >> STATUS_COMMIT_BUSY) & 1)) return true;
+  }
+  return false;
+}
+
 bool Bench::commit() {
   // after a core reset the register side re-sends the committed set on its own
-  for (int i = 0; i < 400 && ((sim.read(REG_STATUS) >> STATUS_COMMIT_BUSY) & 1); i++) {
-  }
+  commit_idle();
   uint32_t ctrl = (regs.ctrl_enable << CTRL_ENABLE) | (1u << CTRL_COMMIT);
   if (!sim.write(REG_CTRL, ctrl)) {
     sim.error("commit refused with PSLVERR while COMMIT_BUSY was clear");
     return false;
   }
-  for (int i = 0; i < 400; i++) {
-    if (!((sim.read(REG_STATUS) >> STATUS_COMMIT_BUSY) & 1)) return true;
-  }
+  if (commit_idle()) return true;
   sim.error("STATUS.COMMIT_BUSY still set 400 reads after a commit");
   return false;
 }

@@ -47,6 +47,7 @@ class Bench {
   void power_on();
   bool program(bool commit_and_wait = true);
   bool commit();
+  bool commit_idle();
   bool enable();
   uint32_t status();
   bool wait_tracking(int64_t budget_symbols, int64_t* symbols_taken);
