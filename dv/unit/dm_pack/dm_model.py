@@ -108,7 +108,7 @@ def simulate(stream):
                             s_cnt += 1
                         break
             for i in range(lanes):
-                if r["tag"][i] == TAG_PILOT:
+                if r["en"] and r["tag"][i] == TAG_PILOT:
                     nb += 4
                     for sym, ref in ((r["x"][i], r["ref_x"][i]), (r["y"][i], r["ref_y"][i])):
                         ne += int((sym.real < 0) != bool(ref & 1)) + int((sym.imag < 0) != bool(ref & 2))

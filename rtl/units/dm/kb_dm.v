@@ -49,6 +49,10 @@ module kb_dm #(
 
   // input register
   reg dm_s1_valid;
+  // Pilot bits are counted only while the enable is high, which is in tracking.
+  // Before the phase anchor the symbols sit in an arbitrary quadrant, and their
+  // errors would enter the pre-FEC count.
+  reg dm_s1_count;
   reg dm_s1_sof;
   reg [1:0] dm_s1_format;
   reg [SYMS_W-1:0] dm_s1_x;
@@ -72,8 +76,10 @@ module kb_dm #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dm_s1_valid <= 1'b0;
+      dm_s1_count <= 1'b0;
     end else begin
       dm_s1_valid <= cpr_valid;
+      dm_s1_count <= seq_dm_en;
     end
   end
 
@@ -88,6 +94,7 @@ module kb_dm #(
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(dm_s1_valid),
+      .in_count(dm_s1_count),
       .in_x(dm_s1_x),
       .in_y(dm_s1_y),
       .in_tag(dm_s1_tag),

@@ -6,6 +6,7 @@ module kb_dm_snr #(
     input wire clk,
     input wire rst_n,
     input wire in_valid,
+    input wire in_count,
     input wire [LANES*2*SYM_W-1:0] in_x,
     input wire [LANES*2*SYM_W-1:0] in_y,
     input wire [LANES*2-1:0] in_tag,
@@ -65,7 +66,7 @@ module kb_dm_snr #(
       end
     end
     for (i = 0; i < LANES; i = i + 1) begin
-      if (in_valid && in_tag[i*2+:2] == TAG_PILOT) begin
+      if (in_valid && in_count && in_tag[i*2+:2] == TAG_PILOT) begin
         snr_bits = snr_bits + 8'd4;
         for (e = 0; e < 4; e = e + 1) begin
           comp = (e < 2) ? in_x[i*2*SYM_W+(e%2)*SYM_W+:SYM_W] : in_y[i*2*SYM_W+(e%2)*SYM_W+:SYM_W];
