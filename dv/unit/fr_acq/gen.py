@@ -70,6 +70,31 @@ def write_words(path, vals):
             f.write("%0*x\n" % (2 * SYM_W * S // 4, word))
 
 
+def lag1_sum(packed, ref, first, words):
+    """Lag-1 product sum over the training of the first whole superframe."""
+    mask = (1 << SYM_W) - 1
+    re = packed & mask
+    im = (packed >> SYM_W) & mask
+    re = np.where(re >> (SYM_W - 1), re - (1 << SYM_W), re)
+    im = np.where(im >> (SYM_W - 1), im - (1 << SYM_W), im)
+    start = ((SF_WORDS - first % SF_WORDS) % SF_WORDS) * S
+    if start + SF_LEN > words * S:
+        return None
+    train = TRAIN_WORDS * S
+    r = re[start:start + train] + 1j * im[start:start + train]
+    t = ref[:train]
+    z = r * ((1 - 2 * (t & 1)) - 1j * (1 - 2 * (t >> 1)))
+    return np.sum(z[1:] * np.conj(z[:-1]))
+
+
+def coarse_angle(sums, average):
+    """Expected first coarse angle in 2^-24 turn, or all ones when not checked."""
+    if average != 1 or any(v is None for v in sums):
+        return 0xffffffff
+    total = sums[0] + sums[1]
+    return int(round(np.angle(total) / (2 * np.pi) * 2 ** 24)) & 0xffffffff
+
+
 def make_trial(rng, out, index, trial):
     pilot_k = trial["pilot_k"]
     tag, ref_x, ref_y = frame_layout(pilot_k)
@@ -79,6 +104,7 @@ def make_trial(rng, out, index, trial):
     pos = n % SF_LEN
     sigma = np.sqrt(10 ** (-trial["snr_db"] / 10) / 2)
     streams = []
+    train = []
     for pol, ref in enumerate((ref_x, ref_y)):
         data = rng.integers(0, 4, len(n))
         seq = np.where(tag[pos] == TAG_PAYLOAD, data, ref[pos])
@@ -90,6 +116,8 @@ def make_trial(rng, out, index, trial):
         sym = sym * np.exp(1j * (sign * 2 * np.pi * trial["fo"] * n + phase0))
         sym = sym + sigma * (rng.standard_normal(len(n)) + 1j * rng.standard_normal(len(n)))
         streams.append(quantize(sym))
+        total = lag1_sum(streams[-1], ref, first, words)
+        train.append(np.conj(total) if total is not None and sign < 0 else total)
     write_words(os.path.join(out, "trial%d_x.hex" % index), streams[0])
     write_words(os.path.join(out, "trial%d_y.hex" % index), streams[1])
     with open(os.path.join(out, "trial%d_tag.hex" % index), "w") as f:
@@ -99,7 +127,7 @@ def make_trial(rng, out, index, trial):
     params = [words, first, pilot_k, trial["kp"], trial["ki"], trial["avg"], trial["lag"],
               trial["conj"][0], trial["conj"][1], fo_word & 0xffffffff, trial["enable"],
               trial["reset_word"], int(2 ** 32 / (4 * pilot_k)), trial["epoch_word"],
-              trial["new_ki"]]
+              trial["new_ki"], coarse_angle(train, trial["avg"]), trial["gap"]]
     with open(os.path.join(out, "trial%d_param.hex" % index), "w") as f:
         for p in params:
             f.write("%08x\n" % p)
@@ -111,7 +139,7 @@ def main():
     rng = np.random.default_rng(2024)
     base = dict(pilot_k=256, superframes=16, first_word=20, snr_db=SNR_QPSK_DB, fo=0.0, kp=4,
                 ki=6, avg=1, lag=16, conj=(0, 0), enable=1, reset_word=0,
-                epoch_word=0, new_ki=0, qam16=False)
+                epoch_word=0, new_ki=0, qam16=False, gap=0)
     trials = [
         dict(base, fo=0.45),
         dict(base, fo=-0.45, pilot_k=16),
@@ -128,6 +156,10 @@ def main():
     for k in range(20):
         trials.append(dict(base, fo=float(rng.uniform(-0.48, 0.48)), snr_db=SNR_QAM16_DB, qam16=True,
                            pilot_k=256 if k % 2 == 0 else 16, first_word=int(rng.integers(0, 64))))
+    # idle clocks between words, as the transform engine leaves them
+    for k in range(6):
+        trials.append(dict(base, fo=float(rng.uniform(-0.48, 0.48)), pilot_k=256 if k % 2 == 0 else 16,
+                           first_word=int(rng.integers(0, 64)), gap=2 + k % 3))
     for i, trial in enumerate(trials):
         make_trial(rng, out, i, trial)
     with open(os.path.join(out, "trials.hex"), "w") as f:

@@ -33,7 +33,7 @@ module tb_fr_acq;
   logic [WORD_W-1:0] x_mem[MAX_WORDS];
   logic [WORD_W-1:0] y_mem[MAX_WORDS];
   logic [7:0] tag_mem[SF_WORDS * S];
-  logic [31:0] param[15];
+  logic [31:0] param[17];
   logic [31:0] ntrials[1];
   string vecdir;
   int errors = 0;
@@ -136,6 +136,28 @@ module tb_fr_acq;
     end
   end
 
+  // the first lag-1 estimate of a trial against the NumPy sum over its training
+  localparam int COARSE_TOLERANCE = 512;
+  int coarse_seen = 0;
+  int coarse_checked = 0;
+  int coarse_worst = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_est.done && dut.fr_est_lag == 8'd1 && !coarse_seen && param[15] != 32'hffffffff) begin
+      logic signed [23:0] miss;
+      int distance;
+      miss = dut.u_est.angle - param[15][23:0];
+      distance = miss < 0 ? -int'(miss) : int'(miss);
+      if (distance > coarse_worst) coarse_worst = distance;
+      if (distance > COARSE_TOLERANCE) begin
+        $display("coarse angle %0d, expected %0d", $signed(dut.u_est.angle), $signed(param[15][23:0]));
+        errors++;
+      end
+      coarse_seen = 1;
+      coarse_checked++;
+    end
+  end
+
   task automatic run_trial(input int n);
     string name;
     int words, first, reset_word, lock_word, pos, epoch_word;
@@ -160,6 +182,7 @@ module tb_fr_acq;
     bound = real'(param[12]) / 4294967296.0;
     fs_valid = 0;
     rst_n = 0;
+    coarse_seen = 0;
     repeat (3) @(posedge clk);
     #0.2 rst_n = 1;
     lock_word = -1;
@@ -170,6 +193,13 @@ module tb_fr_acq;
         rst_n = 0;
         #0.3 rst_n = 1;
         lock_word = -1;
+      end
+      if (param[16] != 0 && w % param[16] == 1) begin
+        fs_valid = 0;
+        fs_x = '1;
+        fs_tag = {S{2'b10}};
+        @(posedge clk);
+        #0.2;
       end
       pos = (first + w) % SF_WORDS;
       fs_valid = 1;
@@ -225,6 +255,9 @@ module tb_fr_acq;
     if (!$value$plusargs("vecdir=%s", vecdir)) vecdir = ".";
     $readmemh({vecdir, "/trials.hex"}, ntrials);
     for (int n = 0; n < ntrials[0]; n++) run_trial(n);
+    $display("lag-1 estimate: %0d trials checked, worst error %0d in 2^-24 turn", coarse_checked,
+             coarse_worst);
+    if (coarse_checked == 0) errors++;
     $display("derotation: %0d words checked, worst error %0d LSB", derot_checked, derot_worst);
     if (derot_worst > 2) errors++;
     $display("phase continuity: %0d words checked on every lane and word boundary, %0d faults",
