@@ -44,7 +44,8 @@ The ports are those of ``u_dm`` in ``kb_rx``.
    * - ``dm_pilot_bits``
      - out
      - Pilot bits in the word two clocks earlier, four per pilot lane (two
-       per polarization)
+       per polarization), or 0 when ``seq_dm_en`` was low as that word
+       arrived
    * - ``dm_pilot_errs``
      - out
      - Hard-decision errors among those bits
@@ -128,6 +129,17 @@ takes two clocks and runs every second clock, on the words of the two clocks
 before. A resets to 4,194,304 (N = 0.25). ``dm_snr`` is ``A >> 8``. The
 estimate runs whenever words arrive, whatever ``seq_dm_en``.
 
+The pilot bit counts are gated by ``seq_dm_en``, which the sequencer raises
+only in tracking. Before the phase anchor is applied the symbols sit in an
+arbitrary quadrant, so the pre-FEC error ratio that the host reads from
+MON_PILOT_ERR and MON_PILOT_CNT would otherwise include the acquisition.
+
+Because the estimate also runs during acquisition, it enters tracking well
+above the noise of the link and then decays with the time constant of 256
+pilots. The LLRs of the first superframes in tracking are therefore scaled
+low. In ``ladder_c`` (``make -C dv/tb corners``) the estimate read 9.5 dB as
+tracking began and 14.2 dB five superframes later.
+
 The gain follows from N in three clocks. With N at least 1, let p be the
 position of its leading one and m the five bits below it. Then
 
@@ -186,5 +198,5 @@ Verification
        falling inside superframes, and a reset in mid-traffic. Every LLR
        word, the padding and ``llr_sof`` are compared with the NumPy model,
        and ``dm_snr``, ``dm_pilot_bits`` and ``dm_pilot_errs`` on every
-       clock.
+       clock, including the pilots that arrive with the enable low.
      - Pass, 346 words bit-exact, no assertion fired

@@ -375,6 +375,10 @@ lane phase of all 2,528 words matches the NumPy model bit for bit.
 Es/N0 = 7.33 dB, two training words and 64-word superframes. Each trial
 passes when ``fr_lock`` is set and ``fr_freq`` is within ``1/(4K)`` turn of
 the offset at the end of 16 superframes. An alias lock would be ``1/K`` away.
+The first lag-1 angle of each trial is compared with the angle of the
+NumPy sum of the same products over the training of the first whole
+superframe, in which lane 0 of a word pairs with lane S-1 of the word before.
+It must agree within 512 in units of 2^-24 turn (3.1e-5 turn per symbol).
 The testbench also checks every derotated lane against an exact rotation by
 ``fr_nco_x`` or ``fr_nco_y``, and the delay of the side information. On
 every word it checks that the phase step between neighbouring lanes is the
@@ -416,12 +420,18 @@ the 1 LSB of truncation to 16 bits.
    * - 20
      - The same with 16QAM payload at Es/N0 = 13.9 dB
      - 20 pass, no alias
+   * - 6
+     - Offsets uniform in plus or minus 0.48 with an idle clock after every
+       second, third or fourth word, during which the tags read training
+     - 6 pass, no alias
 
-Over the 65 enabled QPSK trials the largest final error was 2.8e-4 turn per
-symbol at K = 256 and 2.3e-4 at K = 16. The 16QAM trials ended within
-1.1e-4 and locked after 683 to 745 words at K = 256 and 185 to 234 words at
-K = 16. The phase continuity check passed on all 174,062 words. Lock came 683 to 983 words after
-the start at K = 256, and 172 to 234 words at K = 16.
+The lag-1 angle was checked in 90 trials (those with one superframe
+averaged and a whole superframe in the run), with a largest difference of
+275. Over the 71 enabled QPSK trials the largest final error was 2.6e-4 turn
+per symbol at K = 256 and 3.2e-4 at K = 16. The 16QAM trials ended within
+9.9e-5 and locked after 683 to 745 words at K = 256 and 185 to 234 words at
+K = 16. The phase continuity check passed on all 186,350 words. Lock came
+683 to 983 words after the start at K = 256, and 172 to 234 words at K = 16.
 
 Both tests run at the small build. Copies with S = 128 (``fr_nco`` in full,
 ``fr_acq`` with 16 trials) were run once by hand and passed, but they are
