@@ -134,7 +134,11 @@ only, ``z = r * (a - j b)`` with ``a`` and ``b`` the signs of the known
 value, which gives 13-bit values of magnitude ``sqrt(2) * 512``. The
 estimator keeps the last ``128/S + 2`` words of z and of the training flag,
 and forms ``z(n) z*(n-L)`` in ``kb_cmul`` (``SHIFT`` = 5, 18 bits) on every
-lane where both symbols are training. The products of both polarizations are
+lane where both symbols are training of the same superframe. The history
+advances only on valid words, so after a loss of frame lock, or after reset,
+it can hold training of an older superframe or nothing defined at all. The
+first word of each superframe therefore takes no partner from the history
+and clears its training flags as it enters. The products of both polarizations are
 summed per word and accumulated in 48 bits over the training of
 ``cfg_coarse_avg`` superframes, starting at a superframe start. The
 accumulated vector is shifted right until both parts fit in 14 bits, and the
@@ -379,6 +383,9 @@ The first lag-1 angle of each trial is compared with the angle of the
 NumPy sum of the same products over the training of the first whole
 superframe, in which lane 0 of a word pairs with lane S-1 of the word before.
 It must agree within 512 in units of 2^-24 turn (3.1e-5 turn per symbol).
+Four trials start their stream on a superframe start after three training
+words of large amplitude and a pause, as the frame synchronizer leaves the
+history after a loss of lock.
 The testbench also checks every derotated lane against an exact rotation by
 ``fr_nco_x`` or ``fr_nco_y``, and the delay of the side information. On
 every word it checks that the phase step between neighbouring lanes is the
@@ -424,14 +431,19 @@ the 1 LSB of truncation to 16 bits.
      - Offsets uniform in plus or minus 0.48 with an idle clock after every
        second, third or fourth word, during which the tags read training
      - 6 pass, no alias
+   * - 4
+     - K = 256 and 16 alternately, the stream starting on a superframe
+       start after stale training words and a pause
+     - 4 pass, no alias
 
-The lag-1 angle was checked in 90 trials (those with one superframe
+The lag-1 angle was checked in 94 trials (those with one superframe
 averaged and a whole superframe in the run), with a largest difference of
-275. Over the 71 enabled QPSK trials the largest final error was 2.6e-4 turn
-per symbol at K = 256 and 3.2e-4 at K = 16. The 16QAM trials ended within
-9.9e-5 and locked after 683 to 745 words at K = 256 and 185 to 234 words at
-K = 16. The phase continuity check passed on all 186,350 words. Lock came
-683 to 983 words after the start at K = 256, and 172 to 234 words at K = 16.
+321. Without the clearing of the history the four stale trials miss it by
+up to 119,091. Over the 75 enabled QPSK trials the largest final error was
+2.8e-4 turn per symbol at K = 256 and 2.9e-4 at K = 16. The 16QAM trials
+ended within 8.7e-5 and locked after 683 to 745 words at K = 256 and 185 to 234 words at
+K = 16. The phase continuity check passed on all 194,566 words. Lock came
+683 to 983 words after the start at K = 256, and 171 to 234 words at K = 16.
 
 Both tests run at the small build. Copies with S = 128 (``fr_nco`` in full,
 ``fr_acq`` with 16 trials) were run once by hand and passed, but they are

@@ -127,7 +127,7 @@ def make_trial(rng, out, index, trial):
     params = [words, first, pilot_k, trial["kp"], trial["ki"], trial["avg"], trial["lag"],
               trial["conj"][0], trial["conj"][1], fo_word & 0xffffffff, trial["enable"],
               trial["reset_word"], int(2 ** 32 / (4 * pilot_k)), trial["epoch_word"],
-              trial["new_ki"], coarse_angle(train, trial["avg"]), trial["gap"]]
+              trial["new_ki"], coarse_angle(train, trial["avg"]), trial["gap"], trial["stale"]]
     with open(os.path.join(out, "trial%d_param.hex" % index), "w") as f:
         for p in params:
             f.write("%08x\n" % p)
@@ -139,7 +139,7 @@ def main():
     rng = np.random.default_rng(2024)
     base = dict(pilot_k=256, superframes=16, first_word=20, snr_db=SNR_QPSK_DB, fo=0.0, kp=4,
                 ki=6, avg=1, lag=16, conj=(0, 0), enable=1, reset_word=0,
-                epoch_word=0, new_ki=0, qam16=False, gap=0)
+                epoch_word=0, new_ki=0, qam16=False, gap=0, stale=0)
     trials = [
         dict(base, fo=0.45),
         dict(base, fo=-0.45, pilot_k=16),
@@ -160,6 +160,10 @@ def main():
     for k in range(6):
         trials.append(dict(base, fo=float(rng.uniform(-0.48, 0.48)), pilot_k=256 if k % 2 == 0 else 16,
                            first_word=int(rng.integers(0, 64)), gap=2 + k % 3))
+    # the stream starts on a superframe after training words of an older one
+    for k in range(4):
+        trials.append(dict(base, fo=float(rng.uniform(-0.48, 0.48)), pilot_k=256 if k % 2 == 0 else 16,
+                           first_word=0, stale=1))
     for i, trial in enumerate(trials):
         make_trial(rng, out, i, trial)
     with open(os.path.join(out, "trials.hex"), "w") as f:

@@ -33,7 +33,7 @@ module tb_fr_acq;
   logic [WORD_W-1:0] x_mem[MAX_WORDS];
   logic [WORD_W-1:0] y_mem[MAX_WORDS];
   logic [7:0] tag_mem[SF_WORDS * S];
-  logic [31:0] param[17];
+  logic [31:0] param[18];
   logic [31:0] ntrials[1];
   string vecdir;
   int errors = 0;
@@ -186,6 +186,28 @@ module tb_fr_acq;
     repeat (3) @(posedge clk);
     #0.2 rst_n = 1;
     lock_word = -1;
+
+    // training words of an older superframe, then a pause before the first superframe start
+    if (param[17] != 0) begin
+      for (int w = 0; w < 3; w++) begin
+        @(posedge clk);
+        #0.2;
+        fs_valid = 1;
+        fs_sof = 0;
+        fs_epoch = 0;
+        for (int i = 0; i < S; i++) begin
+          fs_x[2*SYM_W*i+:2*SYM_W] = {12'sd1400, -12'sd1400};
+          fs_y[2*SYM_W*i+:2*SYM_W] = {-12'sd1400, 12'sd1400};
+        end
+        fs_tag = {S{2'b10}};
+        fs_ref_x = '0;
+        fs_ref_y = '0;
+      end
+      @(posedge clk);
+      #0.2 fs_valid = 0;
+      repeat (20) @(posedge clk);
+    end
+
     for (int w = 0; w < words; w++) begin
       @(posedge clk);
       #0.2;

@@ -54,11 +54,27 @@ module kb_fr_est #(
     est_amount_next = ((NBUF - 1) * S - {24'd0, lag}) * ELEM_W;
   end
 
-  // the lag changes only between measurements, so the shift amount is registered
-  always @(posedge clk) est_amount <= est_amount_next;
+  // the lag changes only between measurements, so the shift amount and the
+  // lanes whose partner lies in an earlier word are registered
+  reg [S-1:0] est_from_hist;
 
   always @(posedge clk) begin
-    if (in_valid) est_hist <= est_line[NBUF*WORD_W-1:WORD_W];
+    est_amount <= est_amount_next;
+    for (k = 0; k < S; k = k + 1) est_from_hist[k] <= k < lag;
+  end
+
+  // The first word of a superframe clears the training flags of the history
+  // and takes no partner from it. The history stops while fs_valid is low, and
+  // after a loss of frame lock it can still hold training of an older superframe.
+  reg [(NBUF-1)*WORD_W-1:0] est_keep;
+
+  always @* begin
+    est_keep = {((NBUF - 1) * WORD_W) {1'b1}};
+    for (k = 0; k < (NBUF - 2) * S; k = k + 1) est_keep[ELEM_W*k+4*Z_W] = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (in_valid) est_hist <= est_line[NBUF*WORD_W-1:WORD_W] & (in_sof ? est_keep : {((NBUF - 1) * WORD_W) {1'b1}});
   end
 
   // lag products z(n) z*(n-L) on lanes where both symbols are training
@@ -69,7 +85,7 @@ module kb_fr_est #(
 
   always @(posedge clk) begin
     for (k = 0; k < S; k = k + 1) begin
-      est_use_s1[k] <= in_train[k] & est_shifted[ELEM_W*k+4*Z_W];
+      est_use_s1[k] <= in_train[k] & est_shifted[ELEM_W*k+4*Z_W] & ~(in_sof & est_from_hist[k]);
     end
     est_use_s2 <= est_use_s1;
   end
