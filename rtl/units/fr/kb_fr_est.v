@@ -66,15 +66,20 @@ module kb_fr_est #(
   // The first word of a superframe clears the training flags of the history
   // and takes no partner from it. The history stops while fs_valid is low, and
   // after a loss of frame lock it can still hold training of an older superframe.
-  reg [(NBUF-1)*WORD_W-1:0] est_keep;
+  reg [(NBUF-1)*WORD_W-1:0] est_hist_next;
+  integer element;
 
   always @* begin
-    est_keep = {((NBUF - 1) * WORD_W) {1'b1}};
-    for (k = 0; k < (NBUF - 2) * S; k = k + 1) est_keep[ELEM_W*k+4*Z_W] = 1'b0;
+    est_hist_next = est_line[NBUF*WORD_W-1:WORD_W];
+    if (in_sof) begin
+      for (element = 0; element < (NBUF - 2) * S; element = element + 1) begin
+        est_hist_next[ELEM_W*element+4*Z_W] = 1'b0;
+      end
+    end
   end
 
   always @(posedge clk) begin
-    if (in_valid) est_hist <= est_line[NBUF*WORD_W-1:WORD_W] & (in_sof ? est_keep : {((NBUF - 1) * WORD_W) {1'b1}});
+    if (in_valid) est_hist <= est_hist_next;
   end
 
   // lag products z(n) z*(n-L) on lanes where both symbols are training
