@@ -250,7 +250,7 @@ class FsCompare : public BackCompare {
 
  private:
   // signal-to-noise ratio of the equalizer output from its second and fourth
-  // moments, which holds for a constant-modulus signal such as QPSK
+  // moments, with the kurtosis of the format and circular Gaussian noise
   void moments(const Snapshot& s, uint64_t cycle) {
     for (int i = 0; i < syms_; i++)
       for (const IQ& v : {s.eq_x[i], s.eq_y[i]}) {
@@ -261,8 +261,9 @@ class FsCompare : public BackCompare {
       }
     if (in_words_ % std::max(1, s.fs_config.sf_words)) return;
     const double m2 = m2_ / count_, m4 = m4_ / count_;
-    const double signal = std::sqrt(std::max(0.0, 2 * m2 * m2 - m4));
-    if (s.format == FMT_QPSK && moment_lines_++ < kFrameLog)
+    const double kurtosis = s.format == FMT_QAM16 ? 1.32 : s.format == FMT_QAM64 ? 435.0 / 315.0 : 1.0;
+    const double signal = std::sqrt(std::max(0.0, (2 * m2 * m2 - m4) / (2 - kurtosis)));
+    if (moment_lines_++ < kFrameLog)
       std::printf("compare fs clk %llu: equalizer output power %.3f, Es/N0 %.1f dB from the moments\n",
                   (unsigned long long)cycle, m2, 10 * std::log10(signal / std::max(1e-9, m2 - signal)));
     m2_ = m4_ = 0;
@@ -419,9 +420,12 @@ class FrCompare : public BackCompare {
     check_nco(s, cycle);
     check_lock(s, cycle);
     accumulate_training(s);
-    loop_word(s);
+    loop_word(s, cycle);
     checked_++;
   }
+
+  // a run in which no pilot loop update could be matched has not measured the loop
+  int64_t mismatches() const override { return mismatches_ + (checked_ == 0) + (loop_steps_ == 0); }
 
   std::string summary() const override {
     const int delay = found_delay_;
@@ -429,10 +433,10 @@ class FrCompare : public BackCompare {
     std::snprintf(text, sizeof text,
                   "fr: %lld words, %lld mismatches, nco matches with fr_freq taken %d clocks before fr_valid, largest "
                   "derotation error %d LSB, mean pilot pair angle %.2f degrees, %lld fr_freq steps of which %lld "
-                  "training estimates and %lld pilot loop updates",
+                  "training estimates and %lld pilot loop updates, fine loop delay %d to %d clocks",
                   (long long)checked_, (long long)mismatches_, delay, worst_derotation_,
                   std::arg(average_) * 180 / kPi, (long long)steps_, (long long)estimate_steps_,
-                  (long long)loop_steps_);
+                  (long long)loop_steps_, loop_steps_ ? loop_delay_low_ : -1, loop_delay_high_);
     return text;
   }
 
@@ -459,6 +463,7 @@ class FrCompare : public BackCompare {
     }
     nco_reported_ = false;
     have_last_ = false;
+    estimates_taken_ = 0;
   }
 
   void check_derotation(const Snapshot& s, const Past& in, uint64_t cycle) {
@@ -624,17 +629,20 @@ class FrCompare : public BackCompare {
     }
   }
 
-  // every step of fr_freq is either a training estimate of the recent
-  // superframes or a pilot loop update below 2^22
+  // the first two steps of fr_freq after the enable are the training
+  // estimates of the recent superframes, whatever their size, and every later
+  // step is a pilot loop update
   void check_step(const Snapshot& s, uint64_t cycle) {
     const int64_t step = int64_t(int32_t(uint32_t(s.fr_freq) - uint32_t(freq_was_)));
     freq_was_ = s.fr_freq;
+    if (!s.fr_en) estimates_taken_ = 0;
     if (!step || !s.fr_en) return;
     steps_++;
-    if (std::llabs(step) < (int64_t(1) << 22)) {
+    if (estimates_taken_ >= 2) {
       check_loop_step(s, cycle, step);
       return;
     }
+    estimates_taken_++;
     proportional_ = 0;
     loop_started_ = false;
     const int average = std::max(1, s.fr_config.coarse_avg);
@@ -660,7 +668,7 @@ class FrCompare : public BackCompare {
   }
 
   // pilot pairs of a word, exact, summed into the loop error
-  void loop_word(const Snapshot& s) {
+  void loop_word(const Snapshot& s, uint64_t cycle) {
     const bool opposite = s.conj_x != s.conj_y;
     int64_t err = 0;
     bool any = false;
@@ -681,7 +689,7 @@ class FrCompare : public BackCompare {
         loop_prev_[pol] = z;
         loop_have_[pol] = true;
       }
-    if (any) updates_.push_back(err);
+    if (any) updates_.push_back({err, cycle});
     if (updates_.size() > 64) updates_.pop_front();
   }
 
@@ -698,11 +706,12 @@ class FrCompare : public BackCompare {
     for (size_t skip = first; skip < last; skip++) {
       int64_t previous = proportional_;
       for (size_t k = skip; k < updates_.size(); k++) {
-        const int64_t value = predicted(updates_[k], previous);
-        previous = (updates_[k] * 256) >> kp;
+        const int64_t value = predicted(updates_[k].err, previous);
+        previous = (updates_[k].err * 256) >> kp;
         if (!value) continue;
         if (value != step) break;
         proportional_ = previous;
+        check_loop_delay(cycle, updates_[k].cycle);
         updates_.erase(updates_.begin(), updates_.begin() + k + 1);
         loop_started_ = true;
         loop_steps_++;
@@ -710,13 +719,34 @@ class FrCompare : public BackCompare {
       }
     }
     const std::string expected =
-        updates_.empty() ? "no update" : std::to_string(predicted(updates_.front(), proportional_));
+        updates_.empty() ? "no update" : std::to_string(predicted(updates_.front().err, proportional_));
     mismatch(cycle, words_, -1, "pilot loop step of fr_freq", expected, std::to_string(step));
     updates_.clear();
     loop_started_ = false;
   }
 
-  std::deque<int64_t> updates_;
+  // the loop delay is the nco delay to fr_valid plus the return from the
+  // word with the pilots to the step of fr_freq that they cause
+  void check_loop_delay(uint64_t cycle, uint64_t word_cycle) {
+    if (found_delay_ < 0) return;
+    const int delay = found_delay_ + int(cycle - word_cycle);
+    loop_delay_low_ = std::min(loop_delay_low_, delay);
+    loop_delay_high_ = std::max(loop_delay_high_, delay);
+    if (delay != kLoopDelay && !delay_reported_) {
+      mismatch(cycle, words_, -1, "fine loop delay in clocks", std::to_string(kLoopDelay), std::to_string(delay));
+      delay_reported_ = true;
+    }
+  }
+
+  struct Update {
+    int64_t err;
+    uint64_t cycle;
+  };
+  static const int kLoopDelay = 16;
+  std::deque<Update> updates_;
+  int loop_delay_low_ = 1 << 20;
+  int loop_delay_high_ = -1;
+  bool delay_reported_ = false;
   IQ loop_prev_[2];
   bool loop_have_[2] = {false, false};
   int64_t proportional_ = 0;
@@ -731,6 +761,7 @@ class FrCompare : public BackCompare {
   std::deque<std::array<std::complex<double>, 2>> estimates_;
   int32_t freq_was_ = 0;
   int64_t steps_ = 0, estimate_steps_ = 0;
+  int estimates_taken_ = 0;
 
   std::vector<Candidate> candidates_;
   std::vector<Past> history_;
@@ -989,6 +1020,7 @@ class DmCompare : public BackCompare {
     for (int d = kSnrDelays; d > 0; d--) snr_[d] = snr_[d - 1];
     snr_[0] = s.dm_snr;
     past_[cycle % 4] = s.cpr;
+    past_enable_[cycle % 4] = s.dm_en;
     if (!s.rst_n) {
       for (auto& m : models_) {
         m.demapper.reset();
@@ -1081,9 +1113,14 @@ class DmCompare : public BackCompare {
     }
   }
 
+  // pilots count only for words that arrive with seq_dm_en, but the
+  // superframe log shows every pilot
   void check_pilots(const Snapshot& s, uint64_t cycle) {
     int bits = 0, errors = 0;
     Demapper::pilot_bits(past_[(cycle + 2) % 4], bits, errors);
+    frame_bits_ += bits;
+    frame_errs_ += errors;
+    if (!past_enable_[(cycle + 2) % 4]) bits = errors = 0;
     if (bits != s.pilot_bits || errors != s.pilot_errs) {
       mismatch(cycle, llr_words_, -1, "pilot bits and errors two clocks after the word",
                std::to_string(bits) + "," + std::to_string(errors),
@@ -1091,8 +1128,6 @@ class DmCompare : public BackCompare {
     }
     pilot_bits_ += s.pilot_bits;
     pilot_errs_ += s.pilot_errs;
-    frame_bits_ += s.pilot_bits;
-    frame_errs_ += s.pilot_errs;
     if (s.cpr.valid && s.cpr.sof) {
       if (frame_bits_ && frame_lines_++ < kFrameLog)
         std::printf("compare dm clk %llu: superframe of %d pilot bits, %d wrong, dm_snr %u (Es/N0 %.1f dB)\n",
@@ -1114,6 +1149,7 @@ class DmCompare : public BackCompare {
   Demapper noise_;
   std::vector<uint32_t> snr_;
   std::vector<BackWord> past_;
+  bool past_enable_[4] = {false, false, false, false};
   bool have_format_ = false;
   int format_ = 0;
   int epoch_ = 0;
