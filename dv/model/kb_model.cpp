@@ -150,10 +150,12 @@ double theory_esn0_db(int format, double ber) {
   return 0.5 * (lo + hi);
 }
 
-double qpsk_llr_mean(double noise) {
-  // the llr is 8/n times the part in level units, which is 1 plus noise of variance n
-  const double mean = 8 / noise;
-  const double sigma = 8 / std::sqrt(noise);
+double qpsk_llr_mean(double noise) { return qpsk_llr_mean(noise, noise); }
+
+double qpsk_llr_mean(double noise, double applied) {
+  // the llr is 8/a times the part in level units, which is 1 plus noise of variance n
+  const double mean = 8 / applied;
+  const double sigma = 8 * std::sqrt(noise) / applied;
   double sum = 0, weight = 0;
   for (int i = -4000; i <= 4000; i++) {
     double x = mean + sigma * i / 500.0;

@@ -86,8 +86,10 @@ std::vector<LlrWord> pack_superframe(const FrameConfig& cfg,
                                      const std::vector<int>& llrs);
 
 // mean of a QPSK llr times the sign of its bit, at noise power n relative to
-// unit symbol power, for llrs in quarter nats saturated to 8 bits
+// unit symbol power, for llrs in quarter nats saturated to 8 bits, scaled for
+// the noise power given as applied (n itself where it is left out)
 double qpsk_llr_mean(double noise);
+double qpsk_llr_mean(double noise, double applied);
 
 // bit error rate of nearest-point decisions on Gray square qam in awgn
 double theory_ber(int format, double esn0_db);

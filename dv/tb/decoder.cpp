@@ -4,7 +4,7 @@
 
 namespace kb {
 
-void Decoder::word(uint64_t cycle, bool sof, const int8_t* llr) {
+void Decoder::word(uint64_t cycle, bool sof, const int8_t* llr, uint32_t noise) {
   const int per_word = 12 * syms_;
   if (words == 0) first_word_cycle = cycle;
   last_word_cycle = cycle;
@@ -15,6 +15,7 @@ void Decoder::word(uint64_t cycle, bool sof, const int8_t* llr) {
     in_frame_ = true;
     sof_cycle_ = cycle;
     record_.clear();
+    record_noise_.clear();
     record_words_ = 0;
   }
   if (!in_frame_) {
@@ -22,6 +23,7 @@ void Decoder::word(uint64_t cycle, bool sof, const int8_t* llr) {
     return;
   }
   record_.insert(record_.end(), llr, llr + per_word);
+  record_noise_.push_back(noise);
   record_words_++;
 }
 
@@ -37,6 +39,7 @@ void Decoder::close() {
 void Decoder::clear_stats() {
   bits = errors = zero_llrs = 0;
   signed_llr_sum = 0;
+  bits_at_noise.clear();
   framing_errors = pad_errors = unmatched = realigned = headless_words = 0;
   frames.clear();
   lane_bits.assign(syms_, 0);
@@ -66,6 +69,7 @@ int64_t Decoder::count_errors(const Superframe& sf, bool tally) {
     if (tally) {
       abs_sum += std::abs(v);
       signed_llr_sum += sf.bits[i] ? -v : v;
+      bits_at_noise[record_noise_[i / (12 * syms_)]]++;
       zero_llrs += v == 0;
       int lane = lane_of_time[i / per_time];
       lane_bits[lane]++;

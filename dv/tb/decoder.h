@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -22,7 +23,8 @@ class Decoder {
  public:
   Decoder(const Transmitter& tx, int syms) : tx_(tx), syms_(syms) {}
 
-  void word(uint64_t cycle, bool sof, const int8_t* llr);
+  // noise is the demapper estimate that scaled the word, as in dm_snr
+  void word(uint64_t cycle, bool sof, const int8_t* llr, uint32_t noise = 0);
   void close();
   void clear_stats();
   void forget_alignment() { locked_ = false; }
@@ -38,6 +40,8 @@ class Decoder {
   int64_t errors = 0;
   int64_t zero_llrs = 0;
   double signed_llr_sum = 0;
+  // payload bits counted against the noise estimate that scaled their llrs
+  std::map<uint32_t, int64_t> bits_at_noise;
   uint64_t first_word_cycle = 0;
   uint64_t last_word_cycle = 0;
   std::vector<int64_t> lane_bits;
@@ -58,6 +62,7 @@ class Decoder {
   int64_t last_index_ = -1;
   uint64_t sof_cycle_ = 0;
   std::vector<int8_t> record_;
+  std::vector<uint32_t> record_noise_;
   int record_words_ = 0;
 };
 

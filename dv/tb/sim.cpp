@@ -4,6 +4,8 @@
 #include <cstdio>
 #include <stdexcept>
 
+#include "Vkb_rx___024root.h"
+
 namespace kb {
 
 static const int kSynthLag = 64;
@@ -16,10 +18,9 @@ Sim::Sim(int argc, char** argv, uint64_t pclk_period_ps) : ctx_(new VerilatedCon
   next_clk_ = clk_half_;
   next_pclk_ = pclk_half_ + 331;
   for (auto& b : lane_buf_) b.assign(2 * KB_SYMS, 0);
-  if (std::string(ctx_->commandArgsPlusMatch("compare")) == "+compare") {
-    add_front_compares(compares_, KB_SYMS);
-    add_back_compares(compares_, KB_SYMS);
-  }
+  const std::string compare = ctx_->commandArgsPlusMatch("compare");
+  if (compare == "+compare") add_front_compares(compares_, KB_SYMS);
+  if (compare == "+compare" || compare == "+compare_back") add_back_compares(compares_, KB_SYMS);
   llr_buf_.assign(12 * KB_SYMS, 0);
 
   top_->clk = 0;
@@ -138,7 +139,7 @@ void Sim::clk_sample() {
     llr_words_++;
     last_llr_cycle_ = clk_cycles_;
     for (int i = 0; i < 12 * KB_SYMS; i++) llr_buf_[i] = int8_t((top_->llr_data[i / 4] >> (8 * (i % 4))) & 0xff);
-    if (dec_) dec_->word(clk_cycles_, top_->llr_sof, llr_buf_.data());
+    if (dec_) dec_->word(clk_cycles_, top_->llr_sof, llr_buf_.data(), top_->rootp->kb_rx__DOT__u_probe_back__DOT__dm_snr);
   }
 
   int32_t word = int32_t(top_->synth_word << 8) >> 8;

@@ -411,9 +411,17 @@ static void check_tracking_status(Bench& b, const char* phase) {
   if (c.esn0_db <= 20 && (est_db > c.esn0_db + 0.5 || est_db < c.esn0_db - b.setup.penalty_db - 1.0))
     b.sim.error(p + "pilot Es/N0 estimate outside the channel Es/N0 plus 0.5 dB and less " +
                 std::to_string(b.setup.penalty_db + 1.0) + " dB");
+  // each llr is taken at the estimate that scaled it, which is still falling
+  // from its acquisition value in the first superframes of tracking
   if (b.setup.frame.format == FMT_QPSK && b.dec.bits > 0 && mon_snr) {
     const double measured = b.dec.signed_llr_sum / b.dec.bits;
-    const double expected = qpsk_llr_mean(mon_snr / 65536.0);
+    double expected = 0;
+    int64_t counted = 0;
+    for (const auto& entry : b.dec.bits_at_noise) {
+      expected += entry.second * qpsk_llr_mean(mon_snr / 65536.0, std::max<uint32_t>(1, entry.first) / 65536.0);
+      counted += entry.second;
+    }
+    if (counted) expected /= counted;
     b.sim.note(p + "mean llr toward the sent bit " + std::to_string(measured) + ", model " + std::to_string(expected));
     if (std::fabs(measured - expected) > 0.1 * expected) b.sim.error(p + "llr scale more than 10 % off the model");
   }
