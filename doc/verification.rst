@@ -319,8 +319,11 @@ plus four standard deviations. Up to 20 dB the pilot Es/N0 estimate
 ``65536 / MON_SNR`` must lie between the channel Es/N0 plus 0.5 dB and the
 channel Es/N0 less the penalty and 1 dB. In DP-QPSK the mean LLR taken
 toward the sent bit must be within 10 % of the mean that the demapper
-chapter gives for the noise in MON_SNR, ``8/N`` quarter nats per unit of
-the received part, saturated to 8 bits. It also checks that no LLR word
+chapter gives, ``8/N`` quarter nats per unit of the received part,
+saturated to 8 bits. N in the scale is the ``dm_snr`` value at which each
+LLR word left the demapper, because the estimate is still falling from its
+acquisition value during the first superframes of tracking. The noise of
+the received part is taken from MON_SNR at the end of the run. It also checks that no LLR word
 came more than 528 clocks before STATUS first showed tracking, which is the
 polling interval and the snapshot delay.
 
@@ -384,7 +387,27 @@ The cases are ``ladder_<rung>`` for QPSK and ``ladder_<rung>_16qam`` and
 ``ladder_<rung>_64qam`` for the other formats. Every ladder case passes
 ``+compare`` to the simulator through its ``plusarg`` line, which turns on
 the unit comparisons. A plusarg that no part of the testbench reads is
-ignored.
+ignored. ``+compare_back`` turns on the back-end comparisons alone.
+
+Two more runs of the ``ladder`` test measure the fine frequency loop on a
+30 dB QPSK link with a 0.3 GHz offset, both with ``+compare_back``, so the
+back-end comparison checks the loop delay and every loop update:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Case
+     - Conditions
+     - Shows
+   * - ``fr_loop_delay``
+     - K = 32, reset loop gains except ``FINE_KI`` = 6, 1,000 ps/nm
+     - Loop delay of 16 clocks
+   * - ``fr_gain_max``
+     - K = 256, ``FINE_KP`` = 3 and ``FINE_KI`` = 6 (the largest gains the
+       fields allow), 5,000 ps/nm, six superframes
+     - Stability at the largest gains, where the loop analysis of the
+       frequency chapter has the least margin
 
 Resets in mid-traffic
 ^^^^^^^^^^^^^^^^^^^^^
@@ -790,15 +813,23 @@ fails the test, and so does a unit that saw no word to compare.
      - Within 2 LSB of the ``fs`` word 9 clocks earlier rotated exactly by the
        reported phase. Tags, known values and ``fr_sof`` are exact.
    * - fr
-     - Every step of ``fr_freq`` of 2^22 or more
+     - The first two steps of ``fr_freq`` after ``seq_fr_en`` rises
      - Within 2e-4 turn per symbol (divided by L for the long lag) of the
        lag-1 or lag-L estimate that the model forms from the derotated
-       training of the last ``cfg_coarse_avg`` superframes
+       training of the last ``cfg_coarse_avg`` superframes. The steps are
+       told apart by their order and not by their size, because at a small
+       offset an estimate is as small as a loop update.
    * - fr
-     - Every step of ``fr_freq`` below 2^22
+     - Every later step of ``fr_freq``
      - Exact against the next pilot loop update whose step is not zero,
        formed from the pilot pairs of the ``fr_x`` and ``fr_y`` words. The
-       loop starts on one of the last 16 updates before its first step.
+       loop starts on one of the last 16 updates before its first step. A
+       run with no matched update fails.
+   * - fr
+     - Fine loop delay
+     - The NCO alignment (8 clocks) plus the clocks from the ``fr_valid``
+       word that holds the pilot pairs to the step of ``fr_freq`` they
+       cause, which must be 16 for every matched update
    * - fr
      - ``fr_lock``
      - Not high for more than 128 words while the averaged pilot pair angle
@@ -822,7 +853,8 @@ fails the test, and so does a unit that saw no word to compare.
        before the word
    * - dm
      - ``dm_pilot_bits``, ``dm_pilot_errs``
-     - Exact against the word two clocks earlier
+     - Exact against the word two clocks earlier, or 0 where ``seq_dm_en``
+       was low with that word
    * - dm
      - ``dm_snr``
      - Within 5 % or 16 LSB of the model estimate, every 1,024 words
@@ -843,7 +875,7 @@ The unit chapters leave the following open, and the comparison assumes:
 - The demapper gain is 65535 when N is 0, and a flush with nothing held
   gives no word.
 
-.. list-table:: Comparison on the 14 dB link of ``reset_core`` (seed 1, small build), up to the first loss
+.. list-table:: Comparison on the 14 dB link of ``reset_core`` (seed 1, small build), up to the reset
    :header-rows: 1
    :widths: 10 20 70
 
@@ -851,33 +883,25 @@ The unit chapters leave the following open, and the comparison assumes:
      - Words compared
      - Result
    * - fs
-     - 882
+     - 1,113
      - Every word, tag and known value exact. The lock, swap and conjugation
-       agree. The equalizer output reaches ``kb_fs`` at Es/N0 9.0 to 9.8 dB
-       by its moments, against 14 dB in the channel, and its power falls
-       from 0.83 to 0.44 in the three superframes after the DD switch.
+       agree. The equalizer output reaches ``kb_fs`` at Es/N0 8.9 to 10.6 dB
+       by its moments, against 14 dB in the channel.
    * - fr
-     - 885
+     - 1,104
      - NCO phases exact and continuous, derotation within 1 LSB. The first
-       coarse step of ``fr_freq`` is 149,707,008 where the lag-1 estimate of
-       the training is 169,240,624 (the offset is 174,762,667). The lag-16
-       step then agrees with the model, all 684 pilot loop updates are
-       exact, and the loop holds ``fr_freq``
-       within 0.1 % of the offset with a mean pilot pair angle below 2.5
-       degrees per superframe.
+       coarse step of ``fr_freq`` is 176,198,400 against a lag-1 estimate of
+       176,217,007 from the model (the offset is 174,762,667). The lag-16
+       step agrees with the model, all 905 pilot loop updates are exact, and
+       the loop delay is 16 clocks for every one of them.
    * - cpr
-     - 1,740 and 870 decision words
+     - 2,089 and 1,076 decision words
      - Every symbol exact up to a quarter turn, every decision agrees, and
-       no group of four pilots is off by more than 45 degrees. ``cpr_lock``
-       falls at clock 6,621 although the known-symbol blocks that leave the
-       slip buffer about 72 clocks later have mean errors of 11 to 19
-       degrees, within the bound of 22.5 degrees.
+       no group of four pilots is off by more than 45 degrees.
    * - dm
-     - 83 LLR words
-     - Every LLR word exact. Of 3,368 pilot bits 558 are wrong. The two
-       superframes before the phase anchor applied hold 407 of them, the
-       next four superframes 1, 1, 4 and 3 in 496 each, and the rest come
-       after the sequencer restarts at clock 6,634.
+     - 156 LLR words
+     - Every LLR word exact. Of the 2,220 pilot bits counted in tracking 2
+       are wrong.
 
 To show that the comparison fails, rows of the mutant table were applied to
 a copy of the RTL outside the repository, and the copy was run with
@@ -1038,8 +1062,10 @@ test, ``reset_ports``, ``reset_dr5`` and ``track_rde`` pass.
      - Seen
    * - ``ladder_a``, ``ladder_b``
      - Tracking in DD mode, every superframe decoded with no bit error and
-       no pilot error. The test fails on the ``ea`` and ``fr`` unit
-       comparisons.
+       no pilot error. The test fails on the ``ea`` unit comparison alone,
+       which was run again after the fix of the frequency estimator.
+   * - ``fr_loop_delay``, ``fr_gain_max``
+     - Pass, run after the fix of the frequency estimator.
    * - ``reset_core``, ``reset_reg``, ``underrun``
      - Tracking on the 14 dB link, but a BER of 9.5e-4 before the reset,
        against a bound of 4.0e-6.
@@ -1048,7 +1074,17 @@ test, ``reset_ports``, ``reset_dr5`` and ``track_rde`` pass.
    * - ``acq_qpsk``
      - The sequencer stays in the timing step at 9 dB.
 
-The corner, long and large-build lists were run only before the DD
-pairing fix, when none of their tests held tracking. In ``acq_target`` none
+After the fix of the frequency estimator ``ladder_c`` to ``ladder_f`` and
+the 16QAM and 64QAM rungs a and c of the corner list were run again.
+``ladder_c`` to ``ladder_f`` hold tracking, decode with at most one bit
+error and meet the LLR scale check (5.2 to 7.4 % below the model), and fail on
+the ``ea``, ``tr`` and ``eq power`` comparisons, ``ladder_c`` also on one
+bit error in 61,504. In 16QAM and 64QAM the equalizer output reaches
+``kb_fs`` at 11 to 12 dB and 10 to 11 dB by its moments on the 30 dB link,
+below the 13.9 and 19.7 dB that the formats need for a BER of 1e-2, so the
+phase search slips and tracking is lost. The ``fs``, ``fr`` and ``dm``
+comparisons agree on these runs. The rest of the corner list and the long
+and large-build lists were run only before the DD pairing fix, when none of
+their tests held tracking. In ``acq_target`` none
 of the 16 trials reached tracking then, so the worst and median counts both
 read the budget of 500,000 symbols.

@@ -286,7 +286,11 @@ where ``f_int`` starts from the acquired word.
 The loop delay as built is 16 clocks from a change of ``fr_freq`` to the
 change it causes: 2 clocks to the NCO offsets, 1 to the lane phases, 3 for
 the phasor, 2 for the derotation, 1 for z, 2 to gather the pilots, 2 for the
-pair products, 1 for the sum and 2 for the PI.
+pair products, 1 for the sum and 2 for the PI. The top-level test
+``fr_loop_delay`` measures it from the ports of the unit (``make -C dv/tb
+run``). The NCO phases of ``fr_valid`` follow ``fr_freq`` by 8 clocks, and
+every one of the 972 loop updates of the run steps ``fr_freq`` 8 clocks
+after the word that holds its pilot pairs, 16 clocks in all.
 
 Loop analysis
 -------------
@@ -334,7 +338,11 @@ step response still settles are:
 
 The loop is therefore stable at every K and both builds for
 ``cfg_fine_kp`` >= 3 and ``cfg_fine_ki`` >= 6, and these are the lower
-limits of the two fields. The reset values (kp = 4, ki = 8) are stable, but
+limits of the two fields. The top-level test ``fr_gain_max`` runs the small
+build at these limits with K = 256, where the margin is least, on a 30 dB
+link with a 0.3 GHz offset. The loop locks, every one of its 247 updates
+matches the model, and over six superframes in tracking ``fr_freq`` stays
+within 0.5 % of the offset with no bit error. The reset values (kp = 4, ki = 8) are stable, but
 at K = 256 the integral path then removes only 2.5% of the residual per
 pilot. ki = 6 (10% per pilot at K = 256) is used in the tests.
 
