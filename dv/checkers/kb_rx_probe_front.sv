@@ -24,6 +24,10 @@ module kb_rx_probe_front #(
     input logic [8:0] cfg_fft_fwd /*verilator public_flat_rd*/,
     input logic [8:0] cfg_fft_inv /*verilator public_flat_rd*/,
     input logic [8:0] cfg_fft_err /*verilator public_flat_rd*/,
+    input logic [8:0] cfg_fft_cons /*verilator public_flat_rd*/,
+    input logic [7:0] cfg_cons_period /*verilator public_flat_rd*/,
+    input logic [7:0] cfg_sing_thresh /*verilator public_flat_rd*/,
+    input logic [5:0] cfg_center_win /*verilator public_flat_rd*/,
 
     // sequencer controls
     input logic seq_run /*verilator public_flat_rd*/,
@@ -63,8 +67,11 @@ module kb_rx_probe_front #(
     input logic fs_dd_valid /*verilator public_flat_rd*/,
     input logic [2*SYMS_PER_CLK*12-1:0] fs_dd_x /*verilator public_flat_rd*/,
     input logic [2*SYMS_PER_CLK*12-1:0] fs_dd_y /*verilator public_flat_rd*/,
+    input logic fs_lock /*verilator public_flat_rd*/,
     input logic ea_conv /*verilator public_flat_rd*/,
     input logic ea_singular /*verilator public_flat_rd*/,
+    input logic ea_center_fault /*verilator public_flat_rd*/,
+    input logic [15:0] ea_dgd /*verilator public_flat_rd*/,
     input logic ea_sat /*verilator public_flat_rd*/
 );
 endmodule
@@ -93,6 +100,10 @@ bind kb_rx kb_rx_probe_front #(
     .cfg_fft_fwd(cfg_fft_fwd),
     .cfg_fft_inv(cfg_fft_inv),
     .cfg_fft_err(cfg_fft_err),
+    .cfg_fft_cons(cfg_fft_cons),
+    .cfg_cons_period(cfg_cons_period),
+    .cfg_sing_thresh(cfg_sing_thresh),
+    .cfg_center_win(cfg_center_win),
     .seq_run(seq_run),
     .seq_cd_neg(seq_cd_neg),
     .seq_tr_en(seq_tr_en),
@@ -122,7 +133,10 @@ bind kb_rx kb_rx_probe_front #(
     .fs_dd_valid(fs_dd_valid),
     .fs_dd_x(fs_dd_x),
     .fs_dd_y(fs_dd_y),
+    .fs_lock(fs_lock),
     .ea_conv(ea_conv),
     .ea_singular(ea_singular),
+    .ea_center_fault(ea_center_fault),
+    .ea_dgd(ea_dgd),
     .ea_sat(ea_sat)
 );

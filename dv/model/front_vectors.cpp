@@ -1,5 +1,6 @@
 #include <cmath>
 #include <cstdio>
+#include <complex>
 #include <cstdlib>
 #include <random>
 #include <string>
@@ -159,6 +160,75 @@ int main(int argc, char** argv) {
     put("grad_sx", sx);
     put("grad_sy", sy);
     put("grad_w", w);
+  }
+
+  // constraint pass on coefficients with taps across the whole block, on its own generator
+  // so that the conditioner below sees the same input as before
+  std::mt19937 pass_rng(11);
+  {
+    const int cases[3][2] = {{16, 0}, {16, 1}, {8, -1}};
+    for (int c = 0; c < 3; c++) {
+      Adaptation ea(syms);
+      const Cvec w_in = gaussian(pass_rng, 4 * points, 4000, 16);
+      ea.load(w_in);
+      Cvec taps[4];
+      for (int set = 0; set < 4; set++) {
+        std::vector<int64_t> diff;
+        ea.read_taps(set, taps[set]);
+        ea.cut_difference(set, taps[set], cases[c][0], cases[c][1], 0x0aa, diff);
+        ea.add_difference(set, diff);
+      }
+      Cvec w_out, read;
+      ea.coefficients(w_out);
+      for (const Cvec& t : taps) read.insert(read.end(), t.begin(), t.end());
+      const Adaptation::Moments m = Adaptation::moments(taps, cases[c][0]);
+      const std::string tag = "cons_" + std::to_string(c);
+      put(tag + "_w_in", w_in);
+      put(tag + "_taps", read);
+      put(tag + "_w_out", w_out);
+      put_value(tag + "_span", cases[c][0]);
+      put_value(tag + "_shift", cases[c][1]);
+      put(tag + "_moments", Cvec{Cint{m.energy, m.first}, Cint{m.second, 0}});
+    }
+  }
+
+  // singularity decision and y-row re-seed
+  {
+    const double ratios[5] = {1.0, 0.0, 0.2, 0.08, -1.0};
+    for (int c = 0; c < 5; c++) {
+      std::normal_distribution<double> normal(0, 1);
+      std::mt19937& rng = pass_rng;
+      Cvec w(4 * points);
+      for (int k = 0; k < points; k++) {
+        // a unitary row pair scaled in its y row, rows equal at ratio 0, a zero y row at -1
+        const double angle = normal(rng);
+        const std::complex<double> a = std::polar(std::cos(0.6), angle);
+        const std::complex<double> b = std::polar(std::sin(0.6), normal(rng));
+        std::complex<double> row_y[2] = {-std::conj(b), std::conj(a)};
+        if (ratios[c] == 0.0) {
+          row_y[0] = a;
+          row_y[1] = b;
+        } else if (ratios[c] < 0) {
+          row_y[0] = row_y[1] = 0;
+        } else {
+          row_y[0] = ratios[c] * row_y[0] + std::sqrt(1 - ratios[c] * ratios[c]) * a;
+          row_y[1] = ratios[c] * row_y[1] + std::sqrt(1 - ratios[c] * ratios[c]) * b;
+        }
+        const std::complex<double> sets[4] = {a, b, row_y[0], row_y[1]};
+        for (int set = 0; set < 4; set++)
+          w[set * points + k] = Cint{std::lround(sets[set].real() * 8192), std::lround(sets[set].imag() * 8192)};
+      }
+      Adaptation ea(syms);
+      ea.load(w);
+      const bool singular = Adaptation::singular(w, points, 32);
+      if (singular) ea.reseed_y();
+      Cvec after;
+      ea.coefficients(after);
+      const std::string tag = "sing_" + std::to_string(c);
+      put(tag + "_w", w);
+      put_value(tag + "_singular", singular);
+      put(tag + "_after", after);
+    }
   }
 
   // conditioner on an impaired signal, long enough for the loops to settle

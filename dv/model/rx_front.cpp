@@ -476,7 +476,14 @@ void Butterfly::block(unsigned scale, const Cvec& x, const Cvec& y, const Cvec& 
   }
 }
 
-Adaptation::Adaptation(int syms) : syms_(syms), points_(4 * syms), fft_(2 * syms, false) { seed(); }
+Adaptation::Adaptation(int syms)
+    : syms_(syms),
+      points_(4 * syms),
+      fft_(2 * syms, false),
+      cons_forward_(4 * syms, false),
+      cons_inverse_(4 * syms, true) {
+  seed();
+}
 
 void Adaptation::seed() {
   w_.assign(8 * points_, 128);
@@ -571,6 +578,111 @@ void Adaptation::load(const Cvec& w) {
   for (int i = 0; i < 4 * points_; i++) {
     w_[2 * i] = w[i].re * 256 + 128;
     w_[2 * i + 1] = w[i].im * 256 + 128;
+  }
+}
+
+void Adaptation::read_taps(int set, const std::vector<int64_t>& store, Cvec& taps, bool* sat) const {
+  Cvec spectrum(points_);
+  const int base = 2 * (set % 4) * points_;
+  for (int k = 0; k < points_; k++) {
+    const int64_t re = store[base + 2 * k];
+    const int64_t im = store[base + 2 * k + 1];
+    spectrum[k] = set < 4 ? Cint{re >> 8, im >> 8} : Cint{saturate(re >> 4, 16, sat), saturate(im >> 4, 16, sat)};
+  }
+  inverse_taps(spectrum, taps, sat);
+}
+
+void Adaptation::inverse_taps(const Cvec& spectrum, Cvec& taps, bool* sat) const {
+  cons_inverse_.run(spectrum, (1u << log2_int(points_)) - 1, taps, sat);
+}
+
+void Adaptation::cut_difference(int set, const Cvec& taps, int span, int shift, unsigned scale,
+                                std::vector<int64_t>& diff, bool* sat) const {
+  const int low = -(span / 2);
+  const int high = span - 1 - span / 2;
+  Cvec delta(points_);
+  for (int n = 0; n < points_; n++) {
+    const int tap = n < points_ / 2 ? n : n - points_;
+    Cint kept;
+    if (tap >= low && tap <= high) kept = taps[(tap + 2 * shift + points_) % points_];
+    delta[n] = Cint{saturate(kept.re - taps[n].re, 16, sat), saturate(kept.im - taps[n].im, 16, sat)};
+  }
+
+  // every halving of the forward pass is given back by the shift
+  const unsigned used = scale & ((1u << log2_int(points_)) - 1);
+  int halvings = 0;
+  for (unsigned bits = used; bits; bits >>= 1) halvings += bits & 1;
+  const int left = (set < 4 ? 8 : 4) + halvings;
+  Cvec spectrum;
+  cons_forward_.run(delta, used, spectrum, sat);
+  diff.resize(2 * points_);
+  for (int k = 0; k < points_; k++) {
+    diff[2 * k] = spectrum[k].re * (int64_t(1) << left);
+    diff[2 * k + 1] = spectrum[k].im * (int64_t(1) << left);
+  }
+}
+
+void Adaptation::add_difference(int set, const std::vector<int64_t>& diff, bool* sat) {
+  std::vector<int64_t>& store = set < 4 ? w_ : v_;
+  const int base = 2 * (set % 4) * points_;
+  for (int i = 0; i < 2 * points_; i++) store[base + i] = saturate(store[base + i] + diff[i], 24, sat);
+}
+
+Adaptation::Moments Adaptation::moments(const Cvec taps[4], int span) {
+  const int points = int(taps[0].size());
+  const int low = -(span / 2);
+  const int high = span - 1 - span / 2;
+  Moments m;
+  for (int tap = -16; tap < 16; tap++) {
+    if (tap < low || tap > high) continue;
+    int64_t energy = 0;
+    for (int set = 0; set < 4; set++) {
+      const Cint& w = taps[set][(tap + points) % points];
+      energy += w.re * w.re + w.im * w.im;
+    }
+    m.energy += energy;
+    m.first += tap * energy;
+    m.second += int64_t(tap) * tap * energy;
+  }
+  return m;
+}
+
+bool Adaptation::singular(const Cvec& w, int points, unsigned threshold) {
+  __int128 det_sum = 0;
+  __int128 norm_sum = 0;
+  for (int j = 0; j < 8; j++) {
+    const int bin = ((j - 4) * points / 32 + points) % points;
+    const Cint& a = w[bin];
+    const Cint& b = w[points + bin];
+    const Cint& c = w[2 * points + bin];
+    const Cint& d = w[3 * points + bin];
+    const __int128 det_re = __int128(a.re) * d.re - __int128(a.im) * d.im - (__int128(b.re) * c.re - __int128(b.im) * c.im);
+    const __int128 det_im = __int128(a.re) * d.im + __int128(a.im) * d.re - (__int128(b.re) * c.im + __int128(b.im) * c.re);
+    det_sum += det_re * det_re + det_im * det_im;
+    __int128 norm = 0;
+    for (const Cint* v : {&a, &b, &c, &d}) norm += __int128(v->re) * v->re + __int128(v->im) * v->im;
+    norm_sum += norm * norm;
+  }
+
+  // (|w|^2 / 2)^2 is kept as |w|^4 / 4 to stay in integers
+  return 4 * 65536 * det_sum < __int128(threshold) * threshold * norm_sum;
+}
+
+void Adaptation::reseed_y() {
+  // the stored words sit half an ea_w lsb above their value, so negation goes around that offset
+  for (int k = 0; k < points_; k++) {
+    const int xx = 2 * k;
+    const int xy = 2 * (points_ + k);
+    const int yx = 2 * (2 * points_ + k);
+    const int yy = 2 * (3 * points_ + k);
+    w_[yx] = saturate(256 - w_[xy], 24);
+    w_[yx + 1] = w_[xy + 1];
+    w_[yy] = w_[xx];
+    w_[yy + 1] = saturate(256 - w_[xx + 1], 24);
+    for (int i = 0; i < 2; i++) {
+      v_[yx + i] = 0;
+      v_[yy + i] = 0;
+    }
   }
 }
 

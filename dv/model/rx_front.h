@@ -190,7 +190,14 @@ class Adaptation {
     unsigned fft_scale = 0x055;
   };
 
+  struct Moments {
+    int64_t energy = 0;
+    int64_t first = 0;
+    int64_t second = 0;
+  };
+
   explicit Adaptation(int syms);
+  int points() const { return points_; }
   void seed();
   static Cint blind_error(const Cint& y, unsigned format, bool rde, bool* sat = nullptr);
   static Cint dd_error(const Cint& y, const Cint& d);
@@ -201,11 +208,31 @@ class Adaptation {
   void coefficients(Cvec& w) const;
   // restart from observed coefficients, the unseen low bits at the middle of their range
   void load(const Cvec& w);
+  // one set of w (0 to 3) or v (4 to 7) read into the constraint transform and taken to taps,
+  // from the live store or from a copy of it
+  void read_taps(int set, Cvec& taps, bool* sat = nullptr) const { read_taps(set, set < 4 ? w_ : v_, taps, sat); }
+  void read_taps(int set, const std::vector<int64_t>& store, Cvec& taps, bool* sat = nullptr) const;
+  // taps of one set given as its 16-bit words, the form in which w leaves the unit
+  void inverse_taps(const Cvec& spectrum, Cvec& taps, bool* sat = nullptr) const;
+  const std::vector<int64_t>& w_words() const { return w_; }
+  const std::vector<int64_t>& v_words() const { return v_; }
+  // spectrum difference that cuts the taps to the span, after a shift of two taps per step
+  void cut_difference(int set, const Cvec& taps, int span, int shift, unsigned scale, std::vector<int64_t>& diff,
+                      bool* sat = nullptr) const;
+  void add_difference(int set, const std::vector<int64_t>& diff, bool* sat = nullptr);
+  // tap energy moments of the four w sets over taps -16 to 15, masked to the span
+  static Moments moments(const Cvec taps[4], int span);
+  // det w against half the squared norm over eight bins of the 16-bit coefficients
+  static bool singular(const Cvec& w, int points, unsigned threshold);
+  void reseed_y();
+  static int span(unsigned taps) { return taps < 8 ? 8 : taps > 32 ? 32 : int(taps); }
 
  private:
   int syms_;
   int points_;
   BlockFft fft_;
+  BlockFft cons_forward_;
+  BlockFft cons_inverse_;
   std::vector<int64_t> w_;
   std::vector<int64_t> v_;
 };

@@ -201,6 +201,56 @@ def check_gradient(v, syms):
     check("coefficient update", np.max(np.abs(np.concatenate([error.real, error.imag]))), 1.5)
 
 
+def check_constraint(v, syms):
+    points = 4 * syms
+    tap = np.where(np.arange(points) < points // 2, np.arange(points), np.arange(points) - points)
+    for case in range(3):
+        tag = f"cons_{case}"
+        span = int(v[tag + "_span"][0].real)
+        shift = int(v[tag + "_shift"][0].real)
+        w_in = v[tag + "_w_in"].reshape(4, points) / 8192
+        w_out = v[tag + "_w_out"].reshape(4, points) / 8192
+        taps = np.fft.ifft(w_in, axis=1)
+        read = v[tag + "_taps"].reshape(4, points) / 8192
+        check(f"constraint span {span} shift {shift} tap read", np.max(np.abs(read - taps)) * 8192, 4)
+
+        # taps moved by two per shift step, then cut to the span
+        inside = (tap >= -(span // 2)) & (tap <= span - 1 - span // 2)
+        wanted = np.where(inside[None, :], np.roll(taps, -2 * shift, axis=1), 0)
+        after = np.fft.ifft(w_out, axis=1)
+        check(f"constraint span {span} shift {shift} outside the span", np.max(np.abs(after[:, ~inside])) * 1024, 1)
+        check(f"constraint span {span} shift {shift} inside the span",
+              np.max(np.abs((after - wanted)[:, inside])) * 1024, 1)
+
+        energy = np.sum(np.abs(taps) ** 2, axis=0)
+        window = inside & (tap >= -16) & (tap < 16)
+        centroid = np.sum(tap[window] * energy[window]) / np.sum(energy[window])
+        moments = v[tag + "_moments"]
+        model = moments[0].imag / moments[0].real
+        check(f"constraint span {span} centroid", abs(model - centroid), 0.05, "taps")
+
+
+def check_singular(v, syms):
+    points = 4 * syms
+    bins = [(j - 4) * points // 32 % points for j in range(8)]
+    for case in range(5):
+        tag = f"sing_{case}"
+        w = v[tag + "_w"].reshape(4, points) / 8192
+        a, b, c, d = (w[s, bins] for s in range(4))
+        det = np.sum(np.abs(a * d - b * c) ** 2)
+        norm = np.sum(((np.abs(a) ** 2 + np.abs(b) ** 2 + np.abs(c) ** 2 + np.abs(d) ** 2) / 2) ** 2)
+        expected = np.sqrt(det / norm) < 32 / 256
+        model = bool(v[tag + "_singular"][0].real)
+        after = v[tag + "_after"].reshape(4, points)
+        rows = v[tag + "_w"].reshape(4, points)
+        if model:
+            error = max(np.max(np.abs(after[2] + np.conj(rows[1]))), np.max(np.abs(after[3] - np.conj(rows[0]))))
+        else:
+            error = np.max(np.abs(after - rows))
+        check(f"singular case {case} decision {model} against {expected}", 0 if model == expected else 1, 0, "")
+        check(f"singular case {case} y row after the decision", error, 0)
+
+
 def check_conditioner(v):
     # the deskew delays every lane by one sample at a zero skew
     out = v["ic_out_x"][1:] / 512
@@ -222,6 +272,8 @@ def main():
     check_butterfly(v, syms)
     check_blind_error(v)
     check_gradient(v, syms)
+    check_constraint(v, syms)
+    check_singular(v, syms)
     check_conditioner(v)
     if failures:
         print(f"FAIL front model: {len(failures)} checks over their bound")

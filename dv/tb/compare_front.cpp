@@ -51,7 +51,7 @@ class Compare : public UnitCompare {
   int64_t checked() const override { return checked_; }
   int64_t mismatches() const override { return mismatches_; }
   std::string summary() const override {
-    char text[256];
+    char text[640];
     std::snprintf(text, sizeof text, "%s: %lld checked, %lld mismatches%s", name_.c_str(), (long long)checked_,
                   (long long)mismatches_, detail().c_str());
     std::string result = text;
@@ -684,18 +684,27 @@ class PowerCompare : public UnitCompare {
 
 class EaCompare : public Compare {
  public:
-  explicit EaCompare(int syms) : Compare("ea"), syms_(syms), model_(syms) {}
+  explicit EaCompare(int syms)
+      : Compare("ea"),
+        syms_(syms),
+        points_(4 * syms),
+        fft_latency_(syms == 32 ? 13 : 17),
+        decision_return_(syms == 32 ? 49 : 50),
+        model_(syms) {}
 
   void sample(Vkb_rx* top, uint64_t cycle) override {
     if (!PROBE(top, core_rst_n)) {
       model_.seed();
       spectra_.clear();
       updates_.clear();
-      eq_words_ = 0;
-      dd_words_ = 0;
-      recent_.clear();
+      for (auto& entry : ring_) entry.cycle = 0;
       hold_until_ = cycle + kSeedHold;
       mode_ = 0;
+      pass_.running = false;
+      previous_ = Pass();
+      blocks_since_pass_ = 0;
+      pending_shift_ = 0;
+      generation_ = 0;
       return;
     }
 
@@ -711,6 +720,12 @@ class EaCompare : public Compare {
 
     Cvec w;
     unpack(PROBE(top, ea_w), 16 * syms_, 16, w);
+    Snapshot& shot = snapshots_[cycle % kSnapshots];
+    shot.w = w;
+    shot.v = model_.v_words();
+    if (pass_.running) pass_step(top, cycle);
+    add_differences(previous_, cycle, w);
+    if (pass_.running) add_differences(pass_, cycle, w);
     if (resync_at_ && cycle >= resync_at_) {
       model_.load(w);
       resync_at_ = 0;
@@ -724,6 +739,7 @@ class EaCompare : public Compare {
       model_.seed();
       updates_.clear();
       hold_until_ = cycle + kSeedHold;
+      generation_++;
     }
     if ((mode == kModeDd) != (mode_ == kModeDd) || (mode == kModeHold) != (mode_ == kModeHold)) {
       updates_.clear();
@@ -739,15 +755,25 @@ class EaCompare : public Compare {
       spectra_.emplace_back();
       unpack(PROBE(top, cd_x), 4 * syms_, 16, spectra_.back().first);
       unpack(PROBE(top, cd_y), 4 * syms_, 16, spectra_.back().second);
+      blocks_since_pass_++;
     }
+    const unsigned period = PROBE(top, cfg_cons_period);
+    if (!pass_.running && period && blocks_since_pass_ >= int64_t(period) && mode_ != kModeHold)
+      start_pass(top, cycle);
     if (PROBE(top, fs_dd_valid)) decision(top, cycle);
     if (PROBE(top, eq_valid)) symbols(top, cycle);
   }
 
  protected:
   std::string detail() const override {
-    char text[96];
-    std::snprintf(text, sizeof text, ", worst %lld LSB, bound 1 LSB of ea_w", (long long)worst_);
+    char text[480];
+    std::snprintf(text, sizeof text,
+                  ", worst %lld LSB, bound 1 LSB of ea_w, %lld constraint passes, w set 0 read %d clocks%s and its "
+                  "difference added %d clocks after the pass start, %lld centring shifts, %lld re-seeds (design "
+                  "%lld), %lld dd words paired",
+                  (long long)worst_, (long long)passes_, read_offset_, read_learned_ ? "" : " (not found)",
+                  add_offset_[0], (long long)shifts_, (long long)reseeds_,
+                  (long long)design_reseeds_, (long long)paired_);
     return text;
   }
 
@@ -759,6 +785,10 @@ class EaCompare : public Compare {
   static const uint64_t kDdDelay = 15;
   static const uint64_t kSeedHold = 64;
   static const uint64_t kResync = 24;
+  static const int kRing = 128;
+  static const int kSnapshots = 64;
+  // back-to-back passes start one clock after the stated pass length, as seen on the design
+  static const int kPassGap = 1;
 
   struct Update {
     uint64_t cycle;
@@ -766,27 +796,171 @@ class EaCompare : public Compare {
     Cvec spectrum[2];
   };
   struct Word {
+    uint64_t cycle = 0;
     Cvec symbols[2];
     Cvec spectrum[2];
   };
+  struct Snapshot {
+    Cvec w;
+    std::vector<int64_t> v;
+  };
+  struct Pass {
+    bool running = false;
+    uint64_t start = 0;
+    int span = 16;
+    unsigned scale = 0;
+    int shift = 0;
+    bool measure = false;
+    bool lock = false;
+    bool singular = false;
+    bool reseeded = false;
+    int decision = 0;
+    unsigned generation = 0;
+    Cvec taps[4];
+    std::vector<int64_t> diff[8];
+    bool added[8] = {};
+  };
 
-  int best_lag(const Cvec& decisions) const {
-    int best = -1;
-    double best_distance = 1e300;
-    for (int lag = 0; lag < int(recent_.size()); lag++) {
-      const Cvec& y = recent_[recent_.size() - 1 - lag];
-      double distance = 0;
-      for (int lane = 0; lane < syms_; lane++) {
-        const double dre = double(y[lane].re - decisions[lane].re);
-        const double dim = double(y[lane].im - decisions[lane].im);
-        distance += dre * dre + dim * dim;
-      }
-      if (distance < best_distance) {
-        best_distance = distance;
-        best = lag;
+  int pass_clocks() const { return 2 * fft_latency_ + 12; }
+
+  // span, scaling, shift and generation are fixed when the pass starts
+  void start_pass(Vkb_rx* top, uint64_t cycle) {
+    pass_ = Pass();
+    pass_.running = true;
+    pass_.start = cycle;
+    pass_.span = front::Adaptation::span(PROBE(top, cfg_eq_taps));
+    pass_.scale = PROBE(top, cfg_fft_cons);
+    pass_.lock = PROBE(top, fs_lock);
+    pass_.shift = pass_.lock ? 0 : pending_shift_;
+    pass_.measure = pass_.shift == 0;
+    pass_.generation = generation_;
+    pending_shift_ = 0;
+    blocks_since_pass_ = 0;
+    passes_++;
+    if (pass_.shift) shifts_++;
+
+    Cvec model;
+    model_.coefficients(model);
+    pass_.singular = front::Adaptation::singular(model, points_, PROBE(top, cfg_sing_thresh));
+  }
+
+  // w as the design showed it on a recent clock, so that the pass reads what the design read,
+  // and v, which the design does not show, from the model
+  void read_at(uint64_t cycle, int set, Cvec& taps) const {
+    const Snapshot& shot = snapshots_[cycle % kSnapshots];
+    if (set >= 4) {
+      model_.read_taps(set, shot.v, taps);
+      return;
+    }
+    const Cvec spectrum(shot.w.begin() + set * points_, shot.w.begin() + (set + 1) * points_);
+    model_.inverse_taps(spectrum, taps);
+  }
+
+  void pass_step(Vkb_rx* top, uint64_t cycle) {
+    const int clock = int(cycle - pass_.start);
+
+    // centring decision once the four w sets have been read
+    if (clock == read_offset_ + 3) {
+      for (int set = 0; set < 4; set++) read_at(pass_.start + read_offset_ + set, set, pass_.taps[set]);
+      if (pass_.measure && !PROBE(top, fs_lock)) {
+        const front::Adaptation::Moments m = front::Adaptation::moments(pass_.taps, pass_.span);
+        if (2 * m.first > m.energy) pass_.decision = 1;
+        else if (2 * m.first < -3 * m.energy) pass_.decision = -1;
       }
     }
-    return best;
+
+    // re-seed of the y row on the design's pulse, checked against the model decision
+    if (PROBE(top, ea_singular)) {
+      design_reseeds_++;
+      if (!pass_.singular) failure(cycle, "ea_singular pulsed for a pass whose det w the model finds regular");
+      if (!pass_.reseeded && mode_ != kModeHold) reseed(cycle);
+    }
+
+    if (clock >= pass_clocks() + kPassGap) {
+      if (pass_.singular && !pass_.reseeded && mode_ != kModeHold)
+        failure(cycle, "the model finds det w singular, but the pass ended without ea_singular");
+      if (pass_.generation == generation_) pending_shift_ = pass_.decision;
+      pass_.running = false;
+      previous_ = pass_;
+    }
+  }
+
+  void difference(Pass& pass, int set, int read) {
+    Cvec taps;
+    read_at(pass.start + read + set, set, taps);
+    model_.cut_difference(set, taps, pass.span, pass.shift, pass.scale, pass.diff[set]);
+  }
+
+  // the read clock is found once from the first w difference that only one read clock explains
+  bool learn_read(Pass& pass, const Cvec& w) {
+    int found = -1;
+    int count = 0;
+    for (int read = 0; read <= 16; read++) {
+      difference(pass, 0, read);
+      if (!shows(pass, 0, w, false)) continue;
+      found = found < 0 ? read : found;
+      count++;
+    }
+    if (count == 0 || count > 3) return false;
+    read_offset_ = found;
+    read_learned_ = true;
+    return true;
+  }
+
+  // each set's difference is added on its own clock, found on the first pass that shows it
+  void add_differences(Pass& pass, uint64_t cycle, const Cvec& w) {
+    if (!pass.start) return;
+    const int clock = int(cycle - pass.start);
+    const bool dropped = pass.generation != generation_ || mode_ == kModeHold || cycle <= hold_until_;
+    for (int set = 0; set < 8; set++) {
+      if (pass.added[set] || (set >= 4 && !config_.nu)) continue;
+      if (clock < read_offset_ + set + 1) continue;
+      int learned = add_offset_[std::min(set, 3)];
+      if (learned < 0 && add_offset_[0] >= 0) learned = add_offset_[0] + set;
+      if (set >= 4 && learned >= 0) learned += set - 3;
+      bool apply = false;
+      if (learned >= 0) {
+        apply = clock == learned;
+        if (apply && set == 0 && !read_learned_ && !dropped) learn_read(pass, w);
+        if (apply) difference(pass, set, read_offset_);
+      } else if (set < 4 && clock >= 2 * fft_latency_ - 2) {
+        difference(pass, set, read_offset_);
+        apply = shows(pass, set, w, true);
+        if (apply) add_offset_[set] = clock;
+      }
+      if (!apply && clock >= 2 * fft_latency_ + 24) {
+        difference(pass, set, read_offset_);
+        apply = true;
+      }
+      if (!apply) continue;
+      pass.added[set] = true;
+      if (!dropped) model_.add_difference(set, pass.diff[set]);
+    }
+  }
+
+  // true when the design's set matches the model with the pending difference, and, where asked,
+  // not without it
+  bool shows(const Pass& pass, int set, const Cvec& w, bool must_differ) {
+    Cvec before;
+    model_.coefficients(before);
+    bool differs = false;
+    bool matches = true;
+    for (int k = 0; k < points_; k++) {
+      const int i = set * points_ + k;
+      const int64_t re = (int64_t(before[i].re) * 256 + 128 + pass.diff[set][2 * k]) >> 8;
+      const int64_t im = (int64_t(before[i].im) * 256 + 128 + pass.diff[set][2 * k + 1]) >> 8;
+      differs |= std::llabs(w[i].re - before[i].re) > 1 || std::llabs(w[i].im - before[i].im) > 1;
+      matches &= std::llabs(w[i].re - re) <= 1 && std::llabs(w[i].im - im) <= 1;
+    }
+    return (differs || !must_differ) && matches;
+  }
+
+  void reseed(uint64_t cycle) {
+    model_.reseed_y();
+    pass_.reseeded = true;
+    generation_++;
+    hold_until_ = cycle + kSeedHold;
+    reseeds_++;
   }
 
   void compare_w(uint64_t cycle, const Cvec& w) {
@@ -812,11 +986,9 @@ class EaCompare : public Compare {
   void symbols(Vkb_rx* top, uint64_t cycle) {
     blocks_++;
     Word word;
+    word.cycle = cycle;
     unpack(PROBE(top, eq_x), syms_, 12, word.symbols[0]);
     unpack(PROBE(top, eq_y), syms_, 12, word.symbols[1]);
-    eq_words_++;
-    recent_.push_back(word.symbols[0]);
-    if (recent_.size() > 256) recent_.pop_front();
     if (spectra_.empty()) {
       failure(cycle, "equalizer word without an input spectrum");
       return;
@@ -837,24 +1009,24 @@ class EaCompare : public Compare {
       }
       updates_.push_back(std::move(u));
     }
-    ring_[(eq_words_ - 1) % 64] = std::move(word);
+    ring_[cycle % kRing] = std::move(word);
   }
 
+  // each decision word belongs to the equalizer word of the decision return time before it
   void decision(Vkb_rx* top, uint64_t cycle) {
     Cvec d[2];
     unpack(PROBE(top, fs_dd_x), syms_, 12, d[0]);
     unpack(PROBE(top, fs_dd_y), syms_, 12, d[1]);
-    // the k-th decision word belongs to the k-th equalizer word after reset, held in 64 words
-    const int64_t index = dd_words_++;
-    if (eq_words_ - index > 64 || index >= eq_words_) {
+    const uint64_t source = cycle >= uint64_t(decision_return_) ? cycle - decision_return_ : 0;
+    const Word& word = ring_[source % kRing];
+    if (!source || word.cycle != source) {
       if (!pairing_reported_) {
         pairing_reported_ = true;
-        failure(cycle, "fs_dd word " + std::to_string(index) + " arrives with " + std::to_string(eq_words_) +
-                           " equalizer words taken, its decisions match the word " +
-                           std::to_string(best_lag(d[0])) + " words back");
+        failure(cycle, "fs_dd word without an equalizer word " + std::to_string(decision_return_) + " clocks before");
       }
+      return;
     }
-    const Word& word = ring_[index % 64];
+    paired_++;
     if (mode_ != kModeDd) return;
     Update u;
     u.cycle = cycle + kDdDelay;
@@ -868,19 +1040,34 @@ class EaCompare : public Compare {
   }
 
   int syms_;
+  int points_;
+  int fft_latency_;
+  int decision_return_;
   front::Adaptation model_;
   front::Adaptation::Config config_;
   unsigned mode_ = 0;
   uint64_t hold_until_ = 0;
   uint64_t resync_at_ = 0;
   int64_t blocks_ = 0;
-  int64_t eq_words_ = 0;
-  int64_t dd_words_ = 0;
-  std::deque<Cvec> recent_;
   std::deque<std::pair<Cvec, Cvec>> spectra_;
-  std::vector<Word> ring_ = std::vector<Word>(64);
+  std::vector<Word> ring_ = std::vector<Word>(kRing);
   bool pairing_reported_ = false;
   std::deque<Update> updates_;
+
+  Pass pass_;
+  int64_t blocks_since_pass_ = 0;
+  int pending_shift_ = 0;
+  Pass previous_;
+  unsigned generation_ = 0;
+  int add_offset_[4] = {-1, -1, -1, -1};
+  int read_offset_ = 1;
+  bool read_learned_ = false;
+  std::vector<Snapshot> snapshots_ = std::vector<Snapshot>(kSnapshots);
+  int64_t passes_ = 0;
+  int64_t shifts_ = 0;
+  int64_t reseeds_ = 0;
+  int64_t design_reseeds_ = 0;
+  int64_t paired_ = 0;
 };
 
 }  // namespace
