@@ -468,6 +468,12 @@ others the BER bound and LLR framing checks of ``acq_qpsk``.
    * - ``restart``
      - CTRL.RESTART in tracking and again during re-acquisition
      - DR-9
+   * - ``span_8``, ``span_16``, ``span_32``
+     - EQ.TAPS 8, 16 and 32 against a DGD of 1, 2 and 4 T, a quarter of
+       each span, at 30 dB with a random SOP and 5,000 ps/nm, with
+       ``+compare`` (``span_dgd``). The ladder checks and MON_DGD within
+       1/8 symbol of the channel
+     - Equalizer span, DGD monitor
 
 Monitor accuracy
 ^^^^^^^^^^^^^^^^
@@ -499,6 +505,9 @@ that rest on assumptions.
    * - ``mon_dgd``
      - DGD 0, 1 and 2 T (0, 1/8 and 1/4 of the 16-tap span)
      - MON_DGD / 256 against the DGD in symbols
+   * - ``mon_synth``
+     - ADC clock offset -50, -20, 0, +20 and +50 ppm at 15 dB
+     - MON_SYNTH within 1 ppm of the word that cancels the clock offset
    * - ``mon_slips``
      - A quarter-turn phase step on X, then on Y, then on both in the same
        sample, at 20 dB with identity SOP and no DGD
@@ -546,6 +555,14 @@ Long runs and the large build
        rotation and 500 kHz linewidth, against the same link static
      - Penalty at most 0.5 dB, no superframe above 10 % errors (target 3,
        DR-6, DR-8)
+   * - ``tracking_16qam_dd``, ``tracking_16qam_rde``
+     - Target 3 in DD and in RDE tracking (``tracking_sweep``). The same
+       link, static and rotating, at Es/N0 12.9 to 15.9 dB in steps of
+       0.5 dB, with the rotating runs together 4 million symbols. The Es/N0
+       at BER 1e-2 of each curve comes from a line through log10 BER of the
+       two points on each side of it
+     - Penalty at most 0.5 dB, at least two points on each side of both
+       crossings, no superframe above 10 % errors or missing (target 3)
    * - ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
      - AWGN only at the theoretical BER 1e-2 point, twenty superframes
      - Penalty at most 0.4, 0.6 and 0.8 dB, the model penalty plus 0.2 dB
@@ -640,18 +657,29 @@ back-end comparison is called from the same hook.
      - 0.75 to 1.25
      -
    * - ``ea``
-     - ``eq_x``, ``eq_y``, the spectrum of the same block, ``fs_dd`` words, ``seq_ea_mode``, ``seq_ea_seed``, EQ and FFT_ERR fields
+     - ``eq_x``, ``eq_y``, the spectrum of the same block, ``fs_dd`` words, ``seq_ea_mode``, ``seq_ea_seed``, ``fs_lock``, ``ea_singular``, EQ, EQ_CONS, EQ_ADAPT, FFT_ERR and FFT_CONS fields, and ``ea_w`` as read by the constraint pass
      - ``ea_w``
-     - 24-bit W and V words of the chapter, top 16 bits within 1 LSB
-     - Blind gradient 17 clocks after ``eq_valid``, DD gradient 15 clocks after ``fs_dd_valid``
+     - 24-bit W and V words of the chapter with the constraint pass, tap centring and Y-row re-seed, top 16 bits within 1 LSB
+     - Blind gradient 17 clocks after ``eq_valid``, DD gradient 15 clocks after ``fs_dd_valid``, each decision paired with the equalizer word 49 clocks before it
 
 The output power bound covers the CMA fixed point of DP-QPSK down to an
 Es/N0 of 8 dB (0.80) and decision-directed operation up to 20 dB. After a
 change between hold, the blind errors and DD, the ``ea`` model restarts from
 ``ea_w`` 24 clocks later, because the blocks dropped in flight depend on the
 pipeline position. The ``ea`` comparison also checks that every ``fs_dd``
-word has its equalizer word still held, which is the pairing rule of the
-adaptation chapter.
+word has an equalizer word exactly one decision return before it, which is
+the pairing rule of the adaptation chapter.
+
+The constraint pass reads W from ``ea_w`` as the design showed it, so that
+the pass works on the words the design read, and V from the model. The
+chapter gives neither the clock on which a pass reads a set nor the clock on
+which its difference is added, so both are found on the first passes of a
+run. The read clock is the one of 0 to 16 clocks after the start that alone
+explains the first W difference, and the add clock is the first clock on
+which the design shows the difference. Both are printed in the summary. A
+re-seed of the model follows the ``ea_singular`` pulse, and a pulse for a W
+that the model finds regular, or a singular W without a pulse, is a
+mismatch.
 
 The models are checked against NumPy and SciPy by ``front_check`` in the
 ``model`` target (``dv/model/front_vectors.cpp`` and
@@ -659,7 +687,13 @@ The models are checked against NumPy and SciPy by ``front_check`` in the
 the block FFT chapter at both sizes of each build, the dispersion
 coefficients are within 0.63 LSB of the exact phase, the interpolator is
 within 0.57 LSB of cubic Lagrange interpolation, and the butterfly, the blind
-errors and a W update agree with double precision within 1 LSB. The
+errors and a W update agree with double precision within 1 LSB. Three
+constraint passes on W with taps across the whole block (span 16 unshifted
+and shifted one symbol earlier, span 8 shifted one symbol later) leave every
+tap outside the span below 2^-10 and every tap inside within 2^-10 of the
+shifted NumPy taps, with the centroid within 0.05 taps of NumPy. The
+singularity decision agrees with double precision on five matrices at
+SING_THRESH 32, and the re-seeded Y row is exact. The
 conditioner reaches 2.0 % EVM after 1,500 words at shift 4.
 
 A ``+compare`` run of ``reset_core`` takes about 11 s against 7 s without it.
@@ -997,10 +1031,19 @@ assume them until it does.
    * - A seed blocks the gradients that reach W up to 64 clocks after the
        ``seq_ea_seed`` clock
      - Unit comparison, ``ea``
-   * - The k-th ``fs_dd`` word is paired with the equalizer word held in
-       entry k mod 64, which is the k-th word only while at most 64 words are
-       outstanding
+   * - Back-to-back constraint passes start 2L + 13 clocks apart (39 at the
+       small build), one clock more than the pass length of the adaptation
+       chapter
      - Unit comparison, ``ea``
+   * - A pass may start on the clock of a seed and then carries the new
+       generation
+     - Unit comparison, ``ea``
+   * - The centring decision needs ``fs_lock`` low when the four W sets have
+       been read, and the shift it asks for is made only if ``fs_lock`` is
+       still low when the next pass starts
+     - Unit comparison, ``ea``
+   * - MON_DGD within 1/8 symbol of the channel DGD at spans 8 and 32
+     - ``span_8``, ``span_32``
    * - The conditioner loops close 5, 10 and 9 words after the word they
        measure, as in the loop delay table
      - Unit comparison, ``ic`` (within its tolerance)
@@ -1038,8 +1081,9 @@ test, ``reset_ports``, ``reset_dr5`` and ``track_rde`` pass.
      - Seen
    * - ``ladder_a``, ``ladder_b``
      - Tracking in DD mode, every superframe decoded with no bit error and
-       no pilot error. The test fails on the ``ea`` and ``fr`` unit
-       comparisons.
+       no pilot error. Every front-end comparison agrees, ``ea`` with 59
+       constraint passes and about 1,300 DD words. The test fails on the
+       ``fr`` comparison.
    * - ``reset_core``, ``reset_reg``, ``underrun``
      - Tracking on the 14 dB link, but a BER of 9.5e-4 before the reset,
        against a bound of 4.0e-6.

@@ -702,6 +702,8 @@ class EaCompare : public Compare {
       mode_ = 0;
       pass_.running = false;
       previous_ = Pass();
+      estimates_.clear();
+      last_dgd_ = 0;
       blocks_since_pass_ = 0;
       pending_shift_ = 0;
       generation_ = 0;
@@ -724,6 +726,7 @@ class EaCompare : public Compare {
     shot.w = w;
     shot.v = model_.v_words();
     if (pass_.running) pass_step(top, cycle);
+    check_dgd(top, cycle);
     add_differences(previous_, cycle, w);
     if (pass_.running) add_differences(pass_, cycle, w);
     if (resync_at_ && cycle >= resync_at_) {
@@ -770,10 +773,12 @@ class EaCompare : public Compare {
     std::snprintf(text, sizeof text,
                   ", worst %lld LSB, bound 1 LSB of ea_w, %lld constraint passes, w set 0 read %d clocks%s and its "
                   "difference added %d clocks after the pass start, %lld centring shifts, %lld re-seeds (design "
-                  "%lld), %lld dd words paired",
+                  "%lld), %lld dd words paired, %lld ea_dgd values within %.2f T/256 of the model, %lld centre "
+                  "faults",
                   (long long)worst_, (long long)passes_, read_offset_, read_learned_ ? "" : " (not found)",
                   add_offset_[0], (long long)shifts_, (long long)reseeds_,
-                  (long long)design_reseeds_, (long long)paired_);
+                  (long long)design_reseeds_, (long long)paired_, (long long)dgd_checks_, worst_dgd_,
+                  (long long)design_faults_);
     return text;
   }
 
@@ -789,6 +794,7 @@ class EaCompare : public Compare {
   static const int kSnapshots = 64;
   // back-to-back passes start one clock after the stated pass length, as seen on the design
   static const int kPassGap = 1;
+  static constexpr double kDgdTolerance = 2.0;
 
   struct Update {
     uint64_t cycle;
@@ -815,6 +821,7 @@ class EaCompare : public Compare {
     bool singular = false;
     bool reseeded = false;
     int decision = 0;
+    bool fault = false;
     unsigned generation = 0;
     Cvec taps[4];
     std::vector<int64_t> diff[8];
@@ -862,11 +869,24 @@ class EaCompare : public Compare {
     // centring decision once the four w sets have been read
     if (clock == read_offset_ + 3) {
       for (int set = 0; set < 4; set++) read_at(pass_.start + read_offset_ + set, set, pass_.taps[set]);
+      const front::Adaptation::Moments m = front::Adaptation::moments(pass_.taps, pass_.span);
       if (pass_.measure && !PROBE(top, fs_lock)) {
-        const front::Adaptation::Moments m = front::Adaptation::moments(pass_.taps, pass_.span);
         if (2 * m.first > m.energy) pass_.decision = 1;
         else if (2 * m.first < -3 * m.energy) pass_.decision = -1;
       }
+      pass_.fault = PROBE(top, fs_lock) && std::llabs(m.first) > int64_t(PROBE(top, cfg_center_win)) * m.energy;
+      if (m.energy > 0 && !pass_.shift) {
+        const double centroid = double(m.first) / m.energy;
+        const double spread = std::max(0.0, double(m.second) / m.energy - centroid * centroid);
+        estimates_.push_back(256 * std::sqrt(spread));
+        if (estimates_.size() > 4) estimates_.pop_front();
+      }
+    }
+
+    // centre fault pulses only for a locked pass whose centroid lies outside the window
+    if (PROBE(top, ea_center_fault)) {
+      design_faults_++;
+      if (!pass_.fault && !previous_.fault) failure(cycle, "ea_center_fault for a pass whose centroid is inside the window");
     }
 
     // re-seed of the y row on the design's pulse, checked against the model decision
@@ -883,6 +903,21 @@ class EaCompare : public Compare {
       pass_.running = false;
       previous_ = pass_;
     }
+  }
+
+  // every new dgd estimate lies within 2 T/256 of the floating-point estimate of a recent pass
+  void check_dgd(Vkb_rx* top, uint64_t cycle) {
+    const int64_t dgd = PROBE(top, ea_dgd);
+    if (dgd == last_dgd_) return;
+    last_dgd_ = dgd;
+    if (estimates_.empty()) return;
+    dgd_checks_++;
+    double nearest = estimates_.front();
+    for (double e : estimates_)
+      if (std::fabs(e - dgd) < std::fabs(nearest - dgd)) nearest = e;
+    worst_dgd_ = std::max(worst_dgd_, std::fabs(nearest - dgd));
+    if (std::fabs(nearest - dgd) > kDgdTolerance)
+      mismatch(cycle, blocks_, "ea_dgd", 0, dgd, std::llround(nearest));
   }
 
   void difference(Pass& pass, int set, int read) {
@@ -1068,6 +1103,11 @@ class EaCompare : public Compare {
   int64_t reseeds_ = 0;
   int64_t design_reseeds_ = 0;
   int64_t paired_ = 0;
+  int64_t last_dgd_ = 0;
+  int64_t dgd_checks_ = 0;
+  double worst_dgd_ = 0;
+  int64_t design_faults_ = 0;
+  std::deque<double> estimates_;
 };
 
 }  // namespace

@@ -1,5 +1,6 @@
 #include "sim.h"
 
+#include <cerrno>
 #include <cmath>
 #include <cstdio>
 #include <stdexcept>
@@ -9,6 +10,9 @@ namespace kb {
 static const int kSynthLag = 64;
 
 Sim::Sim(int argc, char** argv, uint64_t pclk_period_ps) : ctx_(new VerilatedContext) {
+  // Verilator reads errno after its strtoull without clearing it first, so an ERANGE left by the
+  // previous run's arithmetic would refuse +verilator+rand+reset+2 on the next context
+  errno = 0;
   ctx_->commandArgs(argc, argv);
   ctx_->fatalOnError(false);
   top_ = new Vkb_rx(ctx_.get());

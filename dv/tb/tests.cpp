@@ -503,6 +503,22 @@ static int ladder(int argc, char** argv, const Options& opt) {
   return b.sim.finish(opt.test);
 }
 
+// a ladder run at the case's equalizer span, with the DGD monitor against the channel
+static int span_dgd(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+  measure_locked(b, "tracking", s.frames, true, true);
+  print_monitors(b);
+  check_tracking_status(b, "tracking");
+  check_pilot_errors(b, "tracking");
+  const double dgd = (b.sim.read(REG_MON_DGD) & 0xffff) / 256.0;
+  b.sim.note("MON_DGD " + std::to_string(dgd) + " T, channel " + std::to_string(s.channel.dgd_symbols) + " T");
+  if (std::fabs(dgd - s.channel.dgd_symbols) > kDgdAccuracySymbols) b.sim.error("MON_DGD outside its accuracy");
+  return b.sim.finish(opt.test);
+}
+
 // no loss of lock and no slip left uncorrected while the SOP turns
 static int sop_track(int argc, char** argv, const Options& opt) {
   Setup s = case_for(opt);
@@ -1062,7 +1078,11 @@ static int mon_slips(int argc, char** argv, const Options& opt) {
 }
 
 static const char* sweep_unit(const std::string& param) {
-  return param == "fo_hz" ? "Hz" : param == "esn0_db" ? "dB" : param == "dgd_symbols" ? "T" : "ps/nm";
+  return param == "fo_hz"         ? "Hz"
+         : param == "esn0_db"     ? "dB"
+         : param == "dgd_symbols" ? "T"
+         : param == "sco_ppm"     ? "ppm"
+                                  : "ps/nm";
 }
 
 // one cold start per value of the case's sweep, each checked by its monitor
@@ -1076,6 +1096,7 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
     else if (base.sweep == "esn0_db") s.channel.esn0_db = v;
     else if (base.sweep == "dgd_symbols") s.channel.dgd_symbols = v;
     else if (base.sweep == "cd_psnm") s.channel.cd_psnm = v;
+    else if (base.sweep == "sco_ppm") s.channel.sco_ppm = v;
     else throw std::runtime_error("no sweep of " + base.sweep);
     Options o = opt;
     o.seed = opt.seed + 1000 * t;
@@ -1126,6 +1147,13 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
           const double expected = (c.invert ? -1 : 1) * c.cd_psnm;
           b.sim.note(p + "MON_CD " + std::to_string(cd) + (neg ? ", CD_NEG" : ""));
           if (std::fabs(cd - expected) > kCdScanStep / 2) b.sim.error(p + "MON_CD more than half a scan step off");
+        } else if (opt.test == "mon_synth") {
+          const double ppm = std::ldexp(1.0, 32) * 1e-6;
+          const double expected = -c.sco_ppm / (1 + c.sco_ppm * 1e-6) * ppm;
+          const int32_t synth = int32_t(b.sim.read(REG_MON_SYNTH));
+          b.sim.note(p + "MON_SYNTH " + std::to_string(synth) + ", word for the clock offset " +
+                     std::to_string(std::lround(expected)));
+          if (std::fabs(synth - expected) > ppm) b.sim.error(p + "MON_SYNTH more than 1 ppm from the clock offset");
         } else {
           throw std::runtime_error("no monitor check for " + opt.test);
         }
@@ -1455,6 +1483,93 @@ static int tracking(int argc, char** argv, const Options& opt) {
   return ok ? 0 : 1;
 }
 
+// snr at which log10 ber crosses the target, from a line through the two
+// nearest points on each side, or nan when a side has fewer than two
+static double crossing_db(std::vector<std::pair<double, double>> points, double target) {
+  std::sort(points.begin(), points.end());
+  std::vector<std::pair<double, double>> above, below;
+  for (auto& p : points) (p.second > target ? above : below).push_back(p);
+  if (above.size() < 2 || below.size() < 2) return std::nan("");
+  const std::pair<double, double> fit[4] = {above[above.size() - 2], above.back(), below[0], below[1]};
+  double sx = 0, sy = 0, sxx = 0, sxy = 0;
+  for (auto& p : fit) {
+    const double y = std::log10(std::max(p.second, 1e-9));
+    sx += p.first;
+    sy += y;
+    sxx += p.first * p.first;
+    sxy += p.first * y;
+  }
+  const double slope = (4 * sxy - sx * sy) / (4 * sxx - sx * sx);
+  const double offset = (sy - slope * sx) / 4;
+  return slope < 0 ? (std::log10(target) - offset) / slope : std::nan("");
+}
+
+// tracking target: the ber 1e-2 point of the rotating link against the same
+// link static, and no uncorrected slip over the rotating runs together
+static int tracking_sweep(int argc, char** argv, const Options& opt) {
+  const Setup base = case_for(opt);
+  if (base.sweep != "esn0_db" || base.sweep_values.size() < 4)
+    throw std::runtime_error("the tracking target needs a sweep of esn0_db with at least four points");
+  const int64_t symbols = opt.symbols ? opt.symbols : 4000000;
+  const int points = int(base.sweep_values.size());
+  const int sf = base.frame.sf_symbols();
+  const int dynamic_frames = int((symbols / points + sf - 1) / sf);
+  const int static_frames = std::max(base.frames, 8);
+  std::vector<std::pair<double, double>> curves[2];
+  int64_t rotating_symbols = 0;
+  int64_t slips = 0;
+  int failures = 0;
+  for (int t = 0; t < points; t++)
+    for (int dynamic = 0; dynamic < 2; dynamic++) {
+      Setup run = base;
+      run.channel.esn0_db = base.sweep_values[t];
+      if (!dynamic) {
+        run.channel.sop_rate = 0;
+        run.channel.linewidth = 0;
+      }
+      run.frames = dynamic ? dynamic_frames : static_frames;
+      Options o = opt;
+      o.seed = opt.seed + 1000 * t;
+      run.channel.seed = o.seed;
+      Bench b(argc, argv, o, run);
+      b.sim.set_watchdog((run.acq_symbols + int64_t(run.frames + 6) * sf) / KB_SYMS + 20000);
+      char label[64];
+      std::snprintf(label, sizeof label, "%s %.2f dB", dynamic ? "rotating" : "static", run.channel.esn0_db);
+      bool ok = false;
+      try {
+        ok = bring_up(b, label, nullptr) && measure(b, label, run.frames, false);
+      } catch (const Watchdog&) {
+        ok = false;
+      }
+      if (ok) {
+        curves[dynamic].emplace_back(run.channel.esn0_db, b.dec.ber());
+        if (dynamic) {
+          rotating_symbols += int64_t(b.dec.frames.size()) * sf;
+          for (auto& f : b.dec.frames)
+            if (double(f.errors) / f.bits > 0.1) slips++;
+          for (size_t i = 1; i < b.dec.frames.size(); i++)
+            if (b.dec.frames[i].index != b.dec.frames[i - 1].index + 1) slips++;
+        }
+        std::printf("%s: ber %.3e over %lld bits\n", label, b.dec.ber(), (long long)b.dec.bits);
+      }
+      ok = b.sim.finish(label) == 0 && ok;
+      failures += !ok;
+    }
+
+  const double target = 1e-2;
+  const double still = crossing_db(curves[0], target);
+  const double moving = crossing_db(curves[1], target);
+  const double penalty = moving - still;
+  std::printf("ber %.0e at %.2f dB static and %.2f dB rotating, penalty %.2f dB, bound 0.5 dB\n", target, still,
+              moving, penalty);
+  std::printf("rotating runs: %lld symbols, %lld superframes above 10 %% errors or missing\n",
+              (long long)rotating_symbols, (long long)slips);
+  if (std::isnan(penalty)) std::printf("fewer than two points on a side of the crossing\n");
+  const bool ok = !failures && !std::isnan(penalty) && penalty <= 0.5 && slips == 0 && rotating_symbols >= symbols;
+  std::printf("%s %s\n", ok ? "PASS" : "FAIL", opt.test.c_str());
+  return ok ? 0 : 1;
+}
+
 static std::map<std::string, TestFn> make_table() {
   std::map<std::string, TestFn> table = {
       {"apb_reset", apb_reset},       {"apb_rw", apb_rw},         {"apb_commit", apb_commit},
@@ -1465,7 +1580,8 @@ static std::map<std::string, TestFn> make_table() {
       {"reset_ports", reset_ports},   {"reset_dr5", reset_dr5},   {"reg_monitors", reg_monitors},   {"reg_rules", reg_rules},
       {"reg_fields", reg_fields},     {"acq_target", acq_target}, {"mon_slips", mon_slips},
       {"mon_fo", mon_sweep},          {"mon_snr", mon_sweep},     {"mon_ber", mon_sweep},
-      {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},
+      {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},     {"mon_synth", mon_sweep},
+      {"span_dgd", span_dgd},         {"tracking_sweep", tracking_sweep},
   };
 
   // reset_<domain>_<acq|track>
