@@ -950,9 +950,8 @@ class EaCompare : public Compare {
     for (int set = 0; set < 8; set++) {
       if (pass.added[set] || (set >= 4 && !config_.nu)) continue;
       if (clock < read_offset_ + set + 1) continue;
-      int learned = add_offset_[std::min(set, 3)];
+      int learned = set < 4 ? add_offset_[set] : -1;
       if (learned < 0 && add_offset_[0] >= 0) learned = add_offset_[0] + set;
-      if (set >= 4 && learned >= 0) learned += set - 3;
       bool apply = false;
       if (learned >= 0) {
         apply = clock == learned;
