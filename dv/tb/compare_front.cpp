@@ -936,7 +936,7 @@ class EaCompare : public Compare {
       found = found < 0 ? read : found;
       count++;
     }
-    if (count == 0 || count > 3) return false;
+    if (count != 1) return false;
     read_offset_ = found;
     read_learned_ = true;
     return true;
