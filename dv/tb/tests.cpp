@@ -1107,12 +1107,14 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
     std::snprintf(label, sizeof label, "%s %g %s", base.sweep.c_str(), v, sweep_unit(base.sweep));
     bool ok = false;
     try {
-      ok = bring_up(b, label, nullptr);
-      if (ok) {
+      const bool tracked = bring_up(b, label, nullptr);
+      if (tracked) {
         b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
         ok = measure_locked(b, label, s.frames, base.sweep != "esn0_db");
       }
-      if (ok) {
+
+      // the monitor is read whenever tracking was reached, so that a failed bound still shows it
+      if (tracked) {
         print_monitors(b);
         const std::string p = std::string(label) + ": ";
         const ChannelConfig& c = s.channel;
