@@ -1096,3 +1096,27 @@ The corner, long and large-build lists were run only before the DD
 pairing fix, when none of their tests held tracking. In ``acq_target`` none
 of the 16 trials reached tracking then, so the worst and median counts both
 read the budget of 500,000 symbols.
+
+The tests added with the constraint pass in the ``ea`` model were run once
+on the small build with seed 1 (``make -C dv/tb run-list``, with
+``TEST_TIMEOUT=3000`` for the long ones). All of them fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Seen
+   * - ``span_8``, ``span_16``, ``span_32``
+     - Tracking after about 200,000 symbols. ``ea`` agrees on every clock,
+       with one centring shift at spans 16 and 32, and ``ea_dgd`` is within
+       1.91 T/256 of the model estimator. The runs fail on the BER bound
+       (13 and 1 bit errors at spans 8 and 16), the equalizer output power
+       (0.70 to 0.73 in DD), the LLR scale and MON_DGD, which reads 1.19,
+       1.76 and 3.01 T for a channel DGD of 1, 2 and 4 T.
+   * - ``mon_synth``
+     - Tracking at -50, -20 and +20 ppm, with MON_SYNTH 1.45, 0.46 and
+       0.66 ppm from the word that cancels the offset. No tracking at 0 and
+       +50 ppm.
+   * - ``tracking_16qam_dd``, ``tracking_16qam_rde``
+     - No tracking at any of the seven points, static or rotating.
