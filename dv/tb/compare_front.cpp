@@ -726,6 +726,7 @@ class EaCompare : public Compare {
     shot.w = w;
     shot.v = model_.v_words();
     if (pass_.running) pass_step(top, cycle);
+    check_pulses(top, cycle);
     check_dgd(top, cycle);
     add_differences(previous_, cycle, w);
     if (pass_.running) add_differences(pass_, cycle, w);
@@ -762,7 +763,7 @@ class EaCompare : public Compare {
     }
     const unsigned period = PROBE(top, cfg_cons_period);
     if (!pass_.running && period && blocks_since_pass_ >= int64_t(period) && mode_ != kModeHold)
-      start_pass(top, cycle);
+      start_pass(top, cycle, w);
     if (PROBE(top, fs_dd_valid)) decision(top, cycle);
     if (PROBE(top, eq_valid)) symbols(top, cycle);
   }
@@ -831,7 +832,7 @@ class EaCompare : public Compare {
   int pass_clocks() const { return 2 * fft_latency_ + 12; }
 
   // span, scaling, shift and generation are fixed when the pass starts
-  void start_pass(Vkb_rx* top, uint64_t cycle) {
+  void start_pass(Vkb_rx* top, uint64_t cycle, const Cvec& w) {
     pass_ = Pass();
     pass_.running = true;
     pass_.start = cycle;
@@ -845,10 +846,7 @@ class EaCompare : public Compare {
     blocks_since_pass_ = 0;
     passes_++;
     if (pass_.shift) shifts_++;
-
-    Cvec model;
-    model_.coefficients(model);
-    pass_.singular = front::Adaptation::singular(model, points_, PROBE(top, cfg_sing_thresh));
+    pass_.singular = front::Adaptation::singular(w, points_, PROBE(top, cfg_sing_thresh));
   }
 
   // w as the design showed it on a recent clock, so that the pass reads what the design read,
@@ -883,25 +881,27 @@ class EaCompare : public Compare {
       }
     }
 
-    // centre fault pulses only for a locked pass whose centroid lies outside the window
-    if (PROBE(top, ea_center_fault)) {
-      design_faults_++;
-      if (!pass_.fault && !previous_.fault) failure(cycle, "ea_center_fault for a pass whose centroid is inside the window");
-    }
-
-    // re-seed of the y row on the design's pulse, checked against the model decision
-    if (PROBE(top, ea_singular)) {
-      design_reseeds_++;
-      if (!pass_.singular) failure(cycle, "ea_singular pulsed for a pass whose det w the model finds regular");
-      if (!pass_.reseeded && mode_ != kModeHold) reseed(cycle);
-    }
-
     if (clock >= pass_clocks() + kPassGap) {
       if (pass_.singular && !pass_.reseeded && mode_ != kModeHold)
         failure(cycle, "the model finds det w singular, but the pass ended without ea_singular");
       if (pass_.generation == generation_) pending_shift_ = pass_.decision;
       pass_.running = false;
       previous_ = pass_;
+    }
+  }
+
+  // pulses of the pass running or of the one before it
+  void check_pulses(Vkb_rx* top, uint64_t cycle) {
+    Pass& pass = pass_.running ? pass_ : previous_;
+    if (PROBE(top, ea_center_fault)) {
+      design_faults_++;
+      if (!pass_.fault && !previous_.fault)
+        failure(cycle, "ea_center_fault for a pass whose centroid is inside the window");
+    }
+    if (PROBE(top, ea_singular)) {
+      design_reseeds_++;
+      if (!pass.singular) failure(cycle, "ea_singular pulsed for a pass whose det w the model finds regular");
+      if (!pass.reseeded && mode_ != kModeHold) reseed(pass, cycle);
     }
   }
 
@@ -989,9 +989,9 @@ class EaCompare : public Compare {
     return (differs || !must_differ) && matches;
   }
 
-  void reseed(uint64_t cycle) {
+  void reseed(Pass& pass, uint64_t cycle) {
     model_.reseed_y();
-    pass_.reseeded = true;
+    pass.reseeded = true;
     generation_++;
     hold_until_ = cycle + kSeedHold;
     reseeds_++;
