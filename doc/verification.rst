@@ -306,6 +306,11 @@ penalty, 1.0 dB unless stated.
        switches to RDE instead of DD, without ``+compare``
      - As for a ladder rung
      - RDE tracking
+   * - ``gain_max``, ``rate_max``
+     - Rung (a) of the ladder with ``+compare`` at the largest adaptation
+       gains, EQ.MU and EQ.MU_DD at 7, and in ``rate_max`` also EQ.NU at 13
+     - As for a ladder rung
+     - Adaptation loop stability at its largest gains
 
 Every test that reaches tracking also checks the status and monitors
 against the channel: every lock flag set, CD_NEG equal to the inversion of
@@ -1120,3 +1125,10 @@ on the small build with seed 1 (``make -C dv/tb run-list``, with
        +50 ppm.
    * - ``tracking_16qam_dd``, ``tracking_16qam_rde``
      - No tracking at any of the seven points, static or rotating.
+   * - ``gain_max``
+     - No tracking, the sequencer stays in the phase step. ``ea`` agrees
+       on every clock over 343 passes.
+   * - ``rate_max``
+     - No tracking. From clock 5,462 the W bins 41 to 45, outside the
+       signal band, sit near full scale, and after a pass the design's word
+       is up to 73 LSB above the model there.
