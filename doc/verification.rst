@@ -698,7 +698,12 @@ and shifted one symbol earlier, span 8 shifted one symbol later) leave every
 tap outside the span below 2^-10 and every tap inside within 2^-10 of the
 shifted NumPy taps, with the centroid within 0.05 taps of NumPy. The
 singularity decision agrees with double precision on five matrices at
-SING_THRESH 32, and the re-seeded Y row is exact. The
+SING_THRESH 32, and the re-seeded Y row is exact. With ``SYMS=128`` the
+three passes change taps inside the span by 1.23 to 1.48 times 2^-10 at the
+reset FFT_SCALE1.CONS, above the bound of the adaptation chapter, so
+``front_check`` fails at the large build. The same error at a quarter of
+the input level shows that it is the rounding of the N-point difference
+transform. The
 conditioner reaches 2.0 % EVM after 1,500 words at shift 4.
 
 A ``+compare`` run of ``reset_core`` takes about 11 s against 7 s without it.
