@@ -163,7 +163,7 @@ int main(int argc, char** argv) {
   }
 
   // constraint pass on coefficients with taps across the whole block, on its own generator
-  // so that the conditioner below sees the same input as before
+  // so that the conditioner vectors below do not depend on it
   std::mt19937 pass_rng(11);
   {
     const int cases[3][2] = {{16, 0}, {16, 1}, {8, -1}};
