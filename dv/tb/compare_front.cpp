@@ -1094,7 +1094,7 @@ class EaCompare : public Compare {
   Pass previous_;
   unsigned generation_ = 0;
   int add_offset_[4] = {-1, -1, -1, -1};
-  int read_offset_ = 1;
+  int read_offset_ = 3;
   bool read_learned_ = false;
   std::vector<Snapshot> snapshots_ = std::vector<Snapshot>(kSnapshots);
   int64_t passes_ = 0;
