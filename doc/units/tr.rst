@@ -187,26 +187,90 @@ average and the lock, and ``synth_word`` returns to zero without a
 Lock
 ----
 
-A detector block qualifies when all of these hold:
+``tr_lock`` rises after 1,024 consecutive blocks that meet all of these:
 
 - ``tr_tone >= cfg_tone_min``
 - the error averaged over 256 blocks is within plus or minus 4096, which is 0.02 to 0.04 sample
-- the real part of the determinant averaged over 256 blocks exceeds ``A / 4``
+- the real part of the determinant averaged over 4096 blocks exceeds ``A / 16``
 - the delay did not reach a limit on the previous block
 
-Both averages follow ``acc += x - (acc >> 8)`` and are cleared while
-``seq_tr_en`` is low. The third rule tells a coherent determinant from one
-that turns through cycle slips. Its threshold is a quarter of ``A`` because
-``A`` averages the magnitude of every block and so grows with the noise and
-the data pattern, while the coherent mean does not. In a floating-point
-model of the detector with the timing at its centre, the ratio of the
-coherent mean to ``A`` is about 0.9 without noise, 0.76 at an Es/N0 of
-14 dB, 0.56 at 9 dB and 0.43 at 7 dB. A determinant that turns slowly is
-caught by the error rule, and one that turns faster than the averages
-follow has a coherent mean near zero.
+Once high, ``tr_lock`` falls on the first block in which ``tr_tone`` is
+below ``cfg_tone_min`` or the coherent mean is ``A / 32`` or less. Both
+averages follow ``acc += x - (acc >> n)``, with ``n`` of 8 for the error and
+12 for the determinant, and are cleared while ``seq_tr_en`` is low. The
+tests read the registers as they stand before the block is added.
 
-``tr_lock`` rises after 1,024 consecutive qualifying blocks (2.7 us) and
-falls on the first block that does not qualify.
+The coherence rule tells a determinant that the loop holds still from one
+that turns through cycle slips or carries no tone. ``A`` averages the
+magnitude of every block, which noise and the data pattern inflate, while
+the coherent mean holds only the tone. With the loop closed on channel
+traffic the ratio of the coherent mean to ``A`` is about 0.5 at an Es/N0 of
+14 dB and 0.12 at 9 dB, well below the 0.76 and 0.56 of a floating-point
+detector with the timing held at its centre. Without a tone the
+coherent mean over 4096 blocks stays within about 0.03 ``A`` of zero. The
+entry threshold therefore sits near the middle between noise and the 9 dB
+tone, and the lower hold threshold keeps lock through the dips of the
+coherent mean at 9 dB (about 0.05 ``A`` at their lowest).
+
+The lock rule is measured on a closed-loop model of the front end
+(``make -C dv/tb model``, check ``timing_lock``). The model runs the
+channel, the conditioner, the interpolator, the block former, the forward
+transform and dispersion multiply, the detector and both loops of the
+integer model, with the loop delay of the small build and the testbench
+synthesizer lag, from a cold start with the tone average settled. Each
+scenario runs 8 seeds of 32,768 blocks. A run is counted as tracking when
+the synthesizer word ends within 2 ppm of the clock offset (mean of the
+last 8,192 blocks) and as astray when it ends more than 10 ppm off or there
+is no signal. The missed-lock rate is the share of the last 8,192 blocks of
+a tracking run without lock, and the false-lock rate is the share of the
+blocks of an astray run with lock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Runs tracking
+     - Runs locked
+     - Blocks to lock, median and worst
+     - Missed lock
+     - False lock
+   * - 9 dB, 5,000 ps/nm, DGD 2 symbols, 2 GHz, 20 ppm
+     - 4 of 8
+     - 4 of 8
+     - 15,767 and 16,188
+     - 0
+     - 0 (4 runs astray)
+   * - 14 dB, 1,000 ps/nm, DGD 0.5 symbol, 0.5 GHz, 5 ppm
+     - 8 of 8
+     - 8 of 8
+     - 2,015 and 2,055
+     - 0
+     - 0
+   * - 7 dB, otherwise as at 9 dB
+     - 0 of 8
+     - 0 of 8
+     - none
+     - none
+     - 0 (8 runs astray)
+   * - 9 dB, 12,000 ps/nm, DGD 2 symbols, -2.5 GHz, 50 ppm
+     - 0 of 8
+     - 0 of 8
+     - none
+     - none
+     - 0 (6 runs astray)
+   * - Noise only
+     - 0 of 8
+     - 0 of 8
+     - none
+     - none
+     - 0 (8 runs)
+
+Every run that tracks is locked at the end and stays locked once locked,
+and no run that has gone astray or carries no signal locks. The check
+passes when the missed-lock rate is at most 1 % and no astray run locks.
+The lock time at 9 dB is set by the pull-in of the loop, which the next
+section describes, and not by the rule. Lock follows about 2,000 blocks
+after the synthesizer has settled.
 
 Loop delay as built
 -------------------
@@ -240,10 +304,13 @@ the outer loop sees.
 The budget of the timing loop is 32 clocks. The small build is within it
 with 3 clocks to spare. The large build exceeds it by 2 clocks because its
 transforms are deeper, and its margins below are computed at its own
-34 clocks. The figures in the table are summed from the unit latencies. A
-top-level measurement (a one-clock step of the delay register against the
-detector error of an otherwise identical run) has not been completed for
-this revision. With the largest inner gain (``cfg_tr_kp`` = 2, g = 2) the
+34 clocks. The figures in the table are summed from the unit latencies.
+The top-level test ``tr_delay`` measures the small build: two runs of
+``traffic.case`` differ in one ADC word, negated 600 clocks after the loop
+starts, and the loop delay is the time from the first interpolator input
+that differs to the first delay register that differs. It measures
+29 clocks, the sum in the table.
+With the largest inner gain (``cfg_tr_kp`` = 2, g = 2) the
 inner crossover is 0.0245 rad per clock, so the phase margin is 90 degrees
 less 0.0245 D rad, which is 49 degrees at 29 clocks, 45 degrees at the
 32-clock budget and 42 degrees at 34 clocks. The ``tr_loop`` test runs one
@@ -330,6 +397,18 @@ the ``tr_loop`` unit test (``make unit T=tr_loop``) acquires. Larger offsets
 have not been simulated in the project. The synthesizer word itself spans
 plus or minus 1953 ppm.
 
+These ranges hold at high SNR only. The error is normalized by ``A``, which
+noise inflates, so the detector gain falls with the coherent ratio of the
+lock rule, to about a seventh of its noise-free value at an Es/N0 of 9 dB.
+The inner loop then follows only a few ppm without slipping, and the mean
+pull of the slipping loop no longer outweighs the noise in the outer
+integrator. In the closed-loop model of the lock figures above, the
+synthesizer word settles at 9 dB and 20 ppm in 4 runs of 8 after 9,000 to
+16,000 blocks, and in the others it drifts 18 to 116 ppm away from the
+offset within 32,768 blocks. At 7 dB, and at 9 dB with 50 ppm and
+12,000 ps/nm, no run settles. Cold start at 9 dB is therefore limited by
+the pull-in of the timing loop.
+
 Registers
 ---------
 
@@ -363,10 +442,10 @@ Verification
      - Passes, magnitudes 0.83 to 0.97 of the value without DGD, tone level 16,612
    * - ``tr_loop``
      - Closed loop at the default gains: the testbench turns stored spectra by the timing phase that a 64-clock synthesizer lag, the clock offset and the interpolator delay produce, with the loop delays above. Clock offsets of 20 ppm at DGD 0, T/2 and 1.5 T, 100 ppm at DGD 0 and T/2 and -100 ppm at 1.5 T, each with its own SOP and after a reset in mid-traffic, and 20 ppm at DGD T/2 with all four shifts at 2 and the plant delay 3 clocks longer, which is the 32-clock budget. Over the last 4,000 of 24,000 clocks the word must be within 1 % of the offset, the mean absolute delay below 0.05 sample, and ``tr_lock`` high throughout. A silent input at the end must take ``tr_tone`` below ``cfg_tone_min`` and drop ``tr_lock`` within 200 clocks
-     - Passes. Lock after about 1,250 clocks at 20 ppm and 8,800 to 9,600 clocks at 100 ppm, with a mean absolute delay below 0.002 sample. At the largest gains and the budget delay, lock after 1,684 clocks, a mean absolute delay of 0.0019 sample and the word within 2 LSB of the offset. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 84 clocks after the input falls silent
+     - Passes. Lock after about 2,000 clocks at 20 ppm and 8,800 to 10,500 clocks at 100 ppm, with a mean absolute delay below 0.002 sample. At the largest gains and the budget delay, lock after 1,987 clocks, a mean absolute delay of 0.0019 sample and the word within 2 LSB of the offset. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 74 clocks after the input falls silent
    * - ``tr_noise``
      - The closed loop of ``tr_loop`` with white noise added to the stored spectra after the timing turn: 20 ppm at DGD 2 T and an Es/N0 of 9 dB, 5 ppm at DGD T/2 and 14 dB, and -20 ppm at DGD T/2 and 7.3 dB. The checks of ``tr_loop`` apply, and no delay limit or saturation pulse may occur in the last 4,000 clocks
-     - Passes. Lock after 1,490 to 1,800 clocks, mean absolute delay below 0.016 sample, word within 40 LSB of the offset
+     - Passes. Lock after 1,875 to 2,132 clocks, mean absolute delay below 0.016 sample, word within 40 LSB of the offset
 
 The ``tr_loop`` test replaces the interpolator, block former, transform and
 dispersion multiply by a model that turns stored spectra, so the detector,

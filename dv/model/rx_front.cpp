@@ -297,6 +297,7 @@ void TimingLoop::reset() {
   error_acc_ = 0;
   coherent_acc_ = 0;
   run_ = 0;
+  locked_ = false;
   limited_ = false;
   was_limited_ = false;
   for (auto& a : averages_) a = 0;
@@ -340,6 +341,7 @@ int64_t TimingLoop::error(const Cvec& x, const Cvec& y) {
   averages_[0] = acc_ >> 4;
   const int64_t average = averages_[kNormDelay];
   last_real_ = d.det.re;
+  last_imag_ = d.det.im;
   int lead = 0;
   while (lead < 62 && (average >> (lead + 1)) != 0) lead++;
   return saturate(d.det.im >> std::max(lead - 14, 0), 16);
@@ -361,15 +363,26 @@ void TimingLoop::qualify(bool enable, int64_t tone_min, int64_t error) {
     error_acc_ = 0;
     coherent_acc_ = 0;
     run_ = 0;
+    locked_ = false;
     was_limited_ = false;
     return;
   }
+  const bool tone_ok = tone() >= tone_min;
+  const bool enter = tone_ok && std::llabs(error_average()) <= 4096 && coherent_enter() && !was_limited_;
+  const bool hold = tone_ok && coherent_hold();
   error_acc_ += error - (error_acc_ >> 8);
-  coherent_acc_ += last_real_ - (coherent_acc_ >> 8);
-  const bool good = tone() >= tone_min && std::llabs(error_average()) <= 4096 &&
-                    coherent_average() > (acc_ >> 4) / 4 && !was_limited_;
+  coherent_acc_ += last_real_ - (coherent_acc_ >> kCoherentShift);
   was_limited_ = limited_;
-  run_ = good ? std::min<int64_t>(run_ + 1, 1 << 20) : 0;
+  if (locked_) {
+    if (!hold) {
+      locked_ = false;
+      run_ = 0;
+    }
+  } else if (!enter) {
+    run_ = 0;
+  } else if (++run_ >= 1024) {
+    locked_ = true;
+  }
 }
 
 void TimingLoop::disable() {

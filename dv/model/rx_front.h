@@ -112,10 +112,14 @@ class TimingLoop {
   int64_t error(const Cvec& x, const Cvec& y);
   // lock rules on one block, with the tone minimum and the loop enable of that block
   void qualify(bool enable, int64_t tone_min, int64_t error);
-  bool lock() const { return run_ >= 1024; }
+  bool lock() const { return locked_; }
   int64_t error_average() const { return error_acc_ >> 8; }
-  int64_t coherent_average() const { return coherent_acc_ >> 8; }
+  int64_t coherent_average() const { return coherent_acc_ >> kCoherentShift; }
+  // coherence tests of the lock rule against the tone average
+  bool coherent_enter() const { return coherent_average() > ((acc_ >> 4) >> 4); }
+  bool coherent_hold() const { return coherent_average() > ((acc_ >> 4) >> 5); }
   int64_t last_real() const { return last_real_; }
+  int64_t last_imag() const { return last_imag_; }
   bool limited() const { return limited_; }
   // one error into the inner loop, which holds its integrator at zero while disabled
   void step(const Config& config, int64_t error);
@@ -129,6 +133,7 @@ class TimingLoop {
  private:
   // the error of a block is normalized by the tone average of four blocks earlier
   static const int kNormDelay = 4;
+  static const int kCoherentShift = 12;
 
   int bins_;
   int64_t acc_ = 0;
@@ -138,7 +143,9 @@ class TimingLoop {
   int64_t error_acc_ = 0;
   int64_t coherent_acc_ = 0;
   int64_t last_real_ = 0;
+  int64_t last_imag_ = 0;
   int64_t run_ = 0;
+  bool locked_ = false;
   bool limited_ = false;
   bool was_limited_ = false;
 };

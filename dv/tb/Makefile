@@ -72,7 +72,7 @@ run:
 	@$(MAKE) --no-print-directory model >$(BUILD)/model.out 2>&1 & pid=$$!; \
 	  $(MAKE) --no-print-directory build; wait $$pid; cat $(BUILD)/model.out
 	@cat $(BUILD)/model_results.txt >>$(BUILD)/results.txt 2>/dev/null || \
-	  printf "model_check FAIL\nfront_check FAIL\npy_ber FAIL\n" >>$(BUILD)/results.txt
+	  printf "model_check FAIL\nfront_check FAIL\npy_ber FAIL\ntiming_lock FAIL\n" >>$(BUILD)/results.txt
 	@$(MAKE) --no-print-directory run-list LIST="$(TESTS)"
 
 # the default tests again on the last build, without the model checks
@@ -141,10 +141,15 @@ $(BUILD)/kb_vectors: $(TB)/vectors.cpp $(TB)/channel.cpp $(MODEL)/kb_model.cpp $
 $(BUILD)/front_vectors: $(MODEL)/front_vectors.cpp $(MODEL)/rx_front.cpp $(MODEL)/rx_front.h
 	@$(CXX) -O2 -std=c++17 -I$(MODEL) -o $@ $(filter %.cpp,$^)
 
+# lock rule of the timing loop on the closed-loop front-end model
+$(BUILD)/timing_lock: $(MODEL)/timing_lock.cpp $(MODEL)/rx_front.cpp $(MODEL)/rx_front.h $(TB)/channel.cpp \
+		$(MODEL)/kb_model.cpp
+	@$(CXX) -O2 -std=c++17 -I$(MODEL) -I$(TB) -o $@ $(filter %.cpp,$^)
+
 model:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/model_results.txt
-	@for t in model_check front_check back_check py_ber; do \
+	@for t in model_check front_check back_check py_ber timing_lock; do \
 	  log=$(BUILD)/$$t.log; rc=1; \
 	  if [ $$t = model_check ]; then \
 	    { $(MAKE) --no-print-directory $(BUILD)/kb_vectors && $(BUILD)/kb_vectors $(BUILD)/vectors $(SYMS) && \
@@ -152,6 +157,8 @@ model:
 	  elif [ $$t = front_check ]; then \
 	    { $(MAKE) --no-print-directory $(BUILD)/front_vectors && $(BUILD)/front_vectors $(BUILD)/front.vec $(SYMS) && \
 	      $(PYTHON) $(ROOT)/dv/py/check_front.py $(BUILD)/front.vec $(SYMS); } >$$log 2>&1; rc=$$?; \
+	  elif [ $$t = timing_lock ]; then \
+	    { $(MAKE) --no-print-directory $(BUILD)/timing_lock && $(BUILD)/timing_lock 8; } >$$log 2>&1; rc=$$?; \
 	  elif [ $$t = back_check ]; then \
 	    $(PYTHON) $(ROOT)/dv/py/check_back.py --build $(BUILD)/py >$$log 2>&1; rc=$$?; \
 	  else \

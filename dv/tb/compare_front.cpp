@@ -281,7 +281,7 @@ class TrCompare : public Compare {
         const double average = double(loop_.average());
         coherent_ratio_ += average > 0 ? double(loop_.coherent_average()) / average : 0;
         error_inside_ += std::llabs(loop_.error_average()) <= 4096;
-        coherent_above_ += loop_.coherent_average() > loop_.average() / 4;
+        coherent_above_ += loop_.coherent_enter();
       }
     }
 

@@ -51,7 +51,7 @@ module kb_tr_loop #(
   localparam signed [SYNTH_WIDTH:0] SYN_MAX = {2'b00, {(SYNTH_WIDTH - 1) {1'b1}}};
   localparam signed [SYNTH_WIDTH:0] SYN_MIN = {2'b11, {(SYNTH_WIDTH - 1) {1'b0}}};
   localparam signed [LPF_W-1:0] LOCK_ERR = {
-    {(LPF_W - ERR_W + 2) {1'b0}}, 1'b1, {(ERR_W - 3) {1'b0}}
+    {(LPF_W - ERR_W + 3) {1'b0}}, 1'b1, {(ERR_W - 4) {1'b0}}
   };
   localparam [LOCK_CNT_W-1:0] LOCK_FULL = {LOCK_CNT_W{1'b1}};
 
@@ -193,22 +193,29 @@ module kb_tr_loop #(
   end
 
   // lock from the tone, the smoothed error and the coherence of the determinant
-  // The coherent mean is held against a quarter of the tone average, not a half,
-  // because noise and data pattern inflate the tone average but not the mean.
-  localparam integer COH_W = DET_W + LPF_SHIFT + 2;
-  localparam integer COH_REF_SHIFT = 2;
+  // The coherent mean runs over 4096 blocks because at an Es/N0 of 9 dB it is only
+  // about a tenth of the tone average, and a shorter mean does not clear its own noise.
+  localparam integer COH_SHIFT = 12;
+  localparam integer COH_W = DET_W + COH_SHIFT + 2;
+  localparam integer COH_ENTER_SHIFT = 4;
+  localparam integer COH_HOLD_SHIFT = 5;
   reg signed [COH_W-1:0] loop_coh;
   wire signed [COH_W-1:0] loop_coh_in = {{(COH_W - DET_W) {det_re[DET_W-1]}}, det_re};
-  wire signed [COH_W-1:0] loop_coh_mean = loop_coh >>> LPF_SHIFT;
-  wire signed [COH_W-1:0] loop_coh_ref = {
-    {(COH_W - TONE_ACC_W) {1'b0}}, loop_tone_avg >> COH_REF_SHIFT
+  wire signed [COH_W-1:0] loop_coh_mean = loop_coh >>> COH_SHIFT;
+  wire signed [COH_W-1:0] loop_coh_enter = {
+    {(COH_W - TONE_ACC_W) {1'b0}}, loop_tone_avg >> COH_ENTER_SHIFT
+  };
+  wire signed [COH_W-1:0] loop_coh_hold = {
+    {(COH_W - TONE_ACC_W) {1'b0}}, loop_tone_avg >> COH_HOLD_SHIFT
   };
   reg signed [LPF_W-1:0] loop_lpf;
   reg [LOCK_CNT_W-1:0] loop_lock_count;
   wire signed [LPF_W-1:0] loop_lpf_err = {{(LPF_W - ERR_W) {det_err[ERR_W-1]}}, det_err};
   wire signed [LPF_W-1:0] loop_lpf_mean = loop_lpf >>> LPF_SHIFT;
   wire signed [LPF_W-1:0] loop_lpf_abs = loop_lpf_mean[LPF_W-1] ? -loop_lpf_mean : loop_lpf_mean;
-  wire loop_in_lock = (tone >= cfg_tone_min) && (loop_lpf_abs < LOCK_ERR) && (loop_coh_mean > loop_coh_ref) && !farrow_sat;
+  wire loop_tone_ok = (tone >= cfg_tone_min);
+  wire loop_enter = loop_tone_ok && (loop_lpf_abs <= LOCK_ERR) && (loop_coh_mean > loop_coh_enter) && !farrow_sat;
+  wire loop_hold = loop_tone_ok && (loop_coh_mean > loop_coh_hold);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,9 +231,15 @@ module kb_tr_loop #(
     end else if (det_valid) begin
       loop_lpf <= loop_lpf - loop_lpf_mean + loop_lpf_err;
       loop_coh <= loop_coh - loop_coh_mean + loop_coh_in;
-      if (!loop_in_lock) begin
+
+      // enter after a run of qualifying blocks, leave on a lost tone or a faded mean
+      if (lock) begin
+        if (!loop_hold) begin
+          loop_lock_count <= {LOCK_CNT_W{1'b0}};
+          lock <= 1'b0;
+        end
+      end else if (!loop_enter) begin
         loop_lock_count <= {LOCK_CNT_W{1'b0}};
-        lock <= 1'b0;
       end else if (loop_lock_count != LOCK_FULL) begin
         loop_lock_count <= loop_lock_count + 1'b1;
       end else begin

@@ -1,0 +1,186 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+#include <vector>
+
+#include "channel.h"
+#include "rx_front.h"
+
+using namespace kb;
+using namespace kb::front;
+
+namespace {
+
+const int kSyms = 32;
+const int kLoopDelay = 29;
+const int kSynthLag = 64;
+const int kSynthPeriod = 16;
+const unsigned kForwardScale = 0x0AA;
+const int64_t kToneMin = 256;
+const int kSettleBlocks = 2048;
+const int kFinalBlocks = 8192;
+const double kWordPerPpm = 4294.967296;
+
+struct Scenario {
+  const char* name;
+  double esn0_db;
+  double cd_psnm;
+  double dgd_symbols;
+  double fo_hz;
+  double sco_ppm;
+  bool signal;
+};
+
+struct Outcome {
+  int64_t lock_block = -1;
+  int64_t locked_blocks = 0;
+  int64_t final_locked = 0;
+  double final_offset_ppm = 0;
+};
+
+int64_t clamp(int64_t value, int64_t low, int64_t high) { return std::min(std::max(value, low), high); }
+
+// outer loop of kb_tr_loop on the integrator of the inner loop
+struct SynthLoop {
+  int64_t wi = 0;
+  int64_t word = 0;
+  int period = 0;
+
+  void block(const TimingLoop::Config& config, int64_t t) {
+    const int64_t wi_max = (int64_t(1) << 39) - 1;
+    const int64_t word_max = (int64_t(1) << 23) - 1;
+    wi = clamp(wi + ((t * 65536) >> (config.syn_ki + 12)), -wi_max - 1, wi_max);
+    const int64_t w = clamp((t >> (config.syn_kp + 2)) + (wi >> 16), -word_max - 1, word_max);
+    if (++period == kSynthPeriod) {
+      period = 0;
+      word = w;
+    }
+  }
+};
+
+// cold start with the timing loop enabled once the conditioner and the tone average have settled
+Outcome run(const Scenario& scenario, uint64_t seed, int blocks) {
+  FrameConfig frame;
+  frame.syms = kSyms;
+  ChannelConfig channel;
+  channel.baud = kSyms * 384e6;
+  channel.seed = seed;
+  channel.esn0_db = scenario.signal ? scenario.esn0_db : -40;
+  channel.cd_psnm = scenario.cd_psnm;
+  channel.dgd_symbols = scenario.dgd_symbols;
+  channel.fo_hz = scenario.fo_hz;
+  channel.sco_ppm = scenario.sco_ppm;
+  Transmitter tx(frame, seed);
+  Channel ch(channel, tx);
+
+  Conditioner conditioner(kSyms);
+  Interpolator farrow(kSyms);
+  Dispersion dispersion(kSyms);
+  dispersion.set_coefficients(std::lround(scenario.cd_psnm), false);
+  TimingLoop loop(kSyms);
+  TimingLoop::Config config;
+  SynthLoop synth;
+  Conditioner::Config ic;
+  std::vector<int64_t> errors;
+  double synth_lag = 0;
+  std::vector<int8_t> lane_data[4];
+  for (auto& l : lane_data) l.resize(2 * kSyms);
+  int8_t* lanes[4] = {lane_data[0].data(), lane_data[1].data(), lane_data[2].data(), lane_data[3].data()};
+  const double target = -scenario.sco_ppm / (1 + scenario.sco_ppm * 1e-6) * kWordPerPpm;
+
+  Outcome outcome;
+  for (int clock = 0; clock < kSettleBlocks + blocks; clock++) {
+    config.enable = clock >= kSettleBlocks;
+    synth_lag += (1 - std::exp(-1.0 / kSynthLag)) * (double(synth.word) - synth_lag);
+    ch.adc_word(kSyms, synth_lag, lanes);
+
+    Cvec x, y, ix, iy, sx, sy;
+    conditioner.word(ic, lanes, x, y);
+    farrow.word(loop.farrow_mu(), x, y, ix, iy, nullptr);
+    if (!dispersion.word(kForwardScale, ix, iy, sx, sy, nullptr)) continue;
+
+    // the error of a block reaches the delay register one loop delay later
+    const int64_t error = loop.error(sx, sy);
+    loop.qualify(config.enable, kToneMin, error);
+    errors.push_back(error);
+    const int64_t t = loop.integrator();
+    if (config.enable && errors.size() >= size_t(kLoopDelay)) {
+      loop.step(config, errors[errors.size() - kLoopDelay]);
+      synth.block(config, t);
+    } else {
+      loop.disable();
+      synth = SynthLoop();
+    }
+    if (!config.enable) continue;
+
+    const int64_t block = clock - kSettleBlocks;
+    if (loop.lock() && outcome.lock_block < 0) outcome.lock_block = block;
+    outcome.locked_blocks += loop.lock();
+    if (block >= blocks - kFinalBlocks) {
+      outcome.final_locked += loop.lock();
+      outcome.final_offset_ppm += (synth.word - target) / kWordPerPpm;
+    }
+  }
+  outcome.final_offset_ppm = std::fabs(outcome.final_offset_ppm) / kFinalBlocks;
+  return outcome;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  const int trials = argc > 1 ? std::atoi(argv[1]) : 16;
+  const int blocks = argc > 2 ? std::atoi(argv[2]) : 32768;
+
+  const Scenario scenarios[] = {
+      {"9 dB", 9, 5000, 2, 2.0e9, 20, true},           {"14 dB", 14, 1000, 0.5, 0.5e9, 5, true},
+      {"7 dB", 7, 5000, 2, 2.0e9, 20, true},           {"9 dB 50 ppm", 9, 12000, 2, -2.5e9, 50, true},
+      {"noise only", 0, 5000, 0, 0, 20, false},
+  };
+
+  std::printf("%-12s %9s %9s %13s %13s %13s %11s\n", "scenario", "converged", "locked", "median lock", "worst lock",
+              "missed lock", "false lock");
+  int failures = 0;
+  for (const Scenario& s : scenarios) {
+    int converged = 0;
+    int locked = 0;
+    int64_t missed = 0;
+    int64_t false_blocks = 0;
+    int false_trials = 0;
+    std::vector<int64_t> times;
+    int astray = 0;
+    for (int trial = 0; trial < trials; trial++) {
+      const Outcome o = run(s, 1 + 1000 * uint64_t(trial), blocks);
+      if (o.lock_block >= 0) {
+        locked++;
+        times.push_back(o.lock_block);
+      }
+
+      // a run tracks when the synthesizer ends within 2 ppm of the clock offset, and has
+      // gone astray when it ends more than 10 ppm off or there is no signal
+      if (s.signal && o.final_offset_ppm < 2) {
+        converged++;
+        missed += kFinalBlocks - o.final_locked;
+      } else if (!s.signal || o.final_offset_ppm > 10) {
+        astray++;
+        false_blocks += o.locked_blocks;
+        false_trials += o.locked_blocks > 0;
+      }
+      std::printf("  trial %d: lock at %lld, final offset %.2f ppm, final locked %lld\n", trial,
+                  (long long)o.lock_block, o.final_offset_ppm, (long long)o.final_locked);
+    }
+    std::sort(times.begin(), times.end());
+    const long long median = times.empty() ? -1 : times[times.size() / 2];
+    const long long worst = times.empty() ? -1 : times.back();
+    const double missed_rate = converged ? double(missed) / (double(converged) * kFinalBlocks) : 0;
+    const double false_rate = astray ? double(false_blocks) / (double(astray) * blocks) : 0;
+    std::printf("%-12s %6d/%-2d %6d/%-2d %13lld %13lld %13.4f %11.5f\n", s.name, converged, trials, locked, trials,
+                median, worst, missed_rate, false_rate);
+
+    // every converged loop is locked at the end, and no block is locked without tracking
+    if (missed_rate > 0.01 || false_trials) failures++;
+  }
+  std::printf("%s timing_lock\n", failures ? "FAIL" : "PASS");
+  return failures ? 1 : 0;
+}
