@@ -232,9 +232,11 @@ checked on the staging registers when COMMIT is written:
    * - NU = 0, or NU >= MU + 6
      - Rate term off, or its step at most 1/64 of the tap step
 
-Each field is a shift, so the rules compare exponents. A staging write that
-breaks a rule is accepted, because the rules span several registers that
-software writes one at a time. Only the commit is refused.
+Each field is a shift, so the rules compare exponents. The ranges of TR_KP
+and SYN_KP end where the rules end: with SYN_KI at most 24, the second rule
+allows SYN_KP up to 13, and the first rule then allows TR_KP up to 17. A
+staging write that breaks a rule is accepted, because the rules span several
+registers that software writes one at a time. Only the commit is refused.
 
 Access types are RO (read-only), RW, W1C (write 1 to clear) and WO (write
 only, reads 0). Registers from 0x100 to 0x158 are shadowed: they are staging
@@ -502,7 +504,7 @@ as 2^-value, so a larger value is a smaller gain.
      - TR_KP
      - 4:0
      - 2
-     - 2 to 24
+     - 2 to 17
    * -
      -
      - TR_KI
@@ -514,7 +516,7 @@ as 2^-value, so a larger value is a smaller gain.
      - SYN_KP
      - 20:16
      - 2
-     - 2 to 24
+     - 2 to 13
    * -
      -
      - SYN_KI

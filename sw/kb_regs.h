@@ -202,6 +202,8 @@
 #define KB_F_SYN_KI_RST 3
 #define KB_F_TR_SHIFT_MIN 2
 #define KB_F_TR_SHIFT_MAX 24
+#define KB_F_TR_KP_MAX 17
+#define KB_F_SYN_KP_MAX 13
 
 #define KB_F_EQ_TAPS_LSB 0
 #define KB_F_EQ_TAPS_W 6

@@ -362,8 +362,11 @@ inside the unit circle at the largest gains.
      - 64 degrees
 
 The 16-clock update of ``synth_word`` costs about one degree of outer
-margin. All four shift fields therefore range from ``F_TR_SHIFT_MIN = 2``
-to ``F_TR_SHIFT_MAX = 24``, and the defaults are:
+margin. All four shift fields therefore start at ``F_TR_SHIFT_MIN = 2``.
+``TR_KI`` and ``SYN_KI`` end at ``F_TR_SHIFT_MAX = 24``, and ``TR_KP`` and
+``SYN_KP`` end at 17 and 13 (``F_TR_KP_MAX`` and ``F_SYN_KP_MAX``), the
+largest values that the rules below leave a legal ``SYN_KI`` for. The
+defaults are:
 
 .. list-table::
    :header-rows: 1
@@ -381,8 +384,8 @@ to ``F_TR_SHIFT_MAX = 24``, and the defaults are:
 
 The outer loop must stay slower than the inner loop. Software must keep
 ``cfg_syn_kp >= cfg_tr_kp - 4`` and, for a damping of at least 0.7,
-``cfg_syn_ki >= 2 cfg_syn_kp - 2``. Settings outside these rules are
-accepted by the register file but are not covered by the analysis.
+``cfg_syn_ki >= 2 cfg_syn_kp - 2``. The register file refuses a commit
+that breaks either rule (interface chapter, Registers).
 
 Pull-in
 -------

@@ -161,6 +161,9 @@ localparam integer F_SYN_KP_RST = 2;
 localparam integer F_SYN_KI_RST = 3;
 localparam integer F_TR_SHIFT_MIN = 2;
 localparam integer F_TR_SHIFT_MAX = 24;
+// the loop rules leave no legal SYN_KI above these two
+localparam integer F_TR_KP_MAX = 17;
+localparam integer F_SYN_KP_MAX = 13;
 
 localparam integer F_EQ_TAPS_LSB = 0;
 localparam integer F_EQ_TAPS_W = 6;

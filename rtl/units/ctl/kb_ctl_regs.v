@@ -141,9 +141,9 @@ module kb_ctl_regs #(
             && field_in(value, F_AGC_SHIFT_LSB, F_IC_SHIFT_W, F_IC_SHIFT_MIN, F_IC_SHIFT_MAX) &&
             field_in(value, F_GS_SHIFT_LSB, F_IC_SHIFT_W, F_IC_SHIFT_MIN, F_IC_SHIFT_MAX);
         5'd7:
-        cfg_value_ok = field_in(value, F_TR_KP_LSB, F_TR_SHIFT_W, F_TR_SHIFT_MIN, F_TR_SHIFT_MAX) &&
+        cfg_value_ok = field_in(value, F_TR_KP_LSB, F_TR_SHIFT_W, F_TR_SHIFT_MIN, F_TR_KP_MAX) &&
             field_in(value, F_TR_KI_LSB, F_TR_SHIFT_W, F_TR_SHIFT_MIN, F_TR_SHIFT_MAX) &&
-            field_in(value, F_SYN_KP_LSB, F_TR_SHIFT_W, F_TR_SHIFT_MIN, F_TR_SHIFT_MAX) &&
+            field_in(value, F_SYN_KP_LSB, F_TR_SHIFT_W, F_TR_SHIFT_MIN, F_SYN_KP_MAX) &&
             field_in(value, F_SYN_KI_LSB, F_TR_SHIFT_W, F_TR_SHIFT_MIN, F_TR_SHIFT_MAX);
         5'd8:
         cfg_value_ok = field_in(value, F_EQ_TAPS_LSB, F_EQ_TAPS_W, F_EQ_TAPS_MIN, F_EQ_TAPS_MAX) &&
