@@ -309,13 +309,16 @@ The top-level test ``tr_delay`` measures the small build: two runs of
 ``traffic.case`` differ in one ADC word, negated 600 clocks after the loop
 starts, and the loop delay is the time from the first interpolator input
 that differs to the first delay register that differs. It measures
-29 clocks, the sum in the table.
+29 clocks, the sum in the table. The large build has not been measured.
+
 With the largest inner gain (``cfg_tr_kp`` = 2, g = 2) the
 inner crossover is 0.0245 rad per clock, so the phase margin is 90 degrees
 less 0.0245 D rad, which is 49 degrees at 29 clocks, 45 degrees at the
 32-clock budget and 42 degrees at 34 clocks. The ``tr_loop`` test runs one
 scenario with every shift at 2 and the plant delay lengthened by 3 clocks
-to the budget, and the loop settles there (Verification below).
+to the budget, and the loop settles there. At the top level,
+``tr_gain_max`` holds lock with every shift at 2 and the delay as built
+(Verification below).
 
 Loop analysis
 -------------
@@ -447,8 +450,17 @@ Verification
      - Closed loop at the default gains: the testbench turns stored spectra by the timing phase that a 64-clock synthesizer lag, the clock offset and the interpolator delay produce, with the loop delays above. Clock offsets of 20 ppm at DGD 0, T/2 and 1.5 T, 100 ppm at DGD 0 and T/2 and -100 ppm at 1.5 T, each with its own SOP and after a reset in mid-traffic, and 20 ppm at DGD T/2 with all four shifts at 2 and the plant delay 3 clocks longer, which is the 32-clock budget. Over the last 4,000 of 24,000 clocks the word must be within 1 % of the offset, the mean absolute delay below 0.05 sample, and ``tr_lock`` high throughout. A silent input at the end must take ``tr_tone`` below ``cfg_tone_min`` and drop ``tr_lock`` within 200 clocks
      - Passes. Lock after about 2,000 clocks at 20 ppm and 8,800 to 10,500 clocks at 100 ppm, with a mean absolute delay below 0.002 sample. At the largest gains and the budget delay, lock after 1,987 clocks, a mean absolute delay of 0.0019 sample and the word within 2 LSB of the offset. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 74 clocks after the input falls silent
    * - ``tr_noise``
-     - The closed loop of ``tr_loop`` with white noise added to the stored spectra after the timing turn: 20 ppm at DGD 2 T and an Es/N0 of 9 dB, 5 ppm at DGD T/2 and 14 dB, and -20 ppm at DGD T/2 and 7.3 dB. The checks of ``tr_loop`` apply, and no delay limit or saturation pulse may occur in the last 4,000 clocks
-     - Passes. Lock after 1,875 to 2,132 clocks, mean absolute delay below 0.016 sample, word within 40 LSB of the offset
+     - The closed loop of ``tr_loop`` with white noise added to the stored spectra after the timing turn: 20 ppm at DGD 2 T and an Es/N0 of 9 dB, 5 ppm at DGD T/2 and 14 dB, and -20 ppm at DGD T/2 and 7.3 dB. The checks of ``tr_loop`` apply, and no delay limit or saturation pulse may occur in the last 4,000 clocks. At the end the noise of the last scenario alone, scaled to unit power, runs for 24,000 clocks with the loop on, and ``tr_lock`` must stay low
+     - Passes. Lock after 1,875 to 2,132 clocks, mean absolute delay below 0.016 sample, word within 40 LSB of the offset. On noise alone ``tr_tone`` reads 18,327 and ``tr_lock`` stays low
+   * - ``timing_lock`` (``make -C dv/tb model``)
+     - The lock rule on the closed-loop front-end model (Lock above): every run that tracks is locked over its last 8,192 blocks to within 1 %, and no run that has gone astray or carries no signal locks
+     - Passes, figures in the Lock section
+   * - ``tr_delay`` (top level, ``traffic.case``)
+     - Timing loop delay from a negated ADC word in one of two otherwise identical runs, which must equal the 29 clocks of the latency table
+     - Passes, 29 clocks
+   * - ``tr_gain_max`` (top level, ``tr_gain_max.case``)
+     - All four shifts at 2, 20 dB, 50 ppm, with the sequencer held in its CMA step. From timing lock on, for 32,768 clocks, ``tr_lock`` must stay high with no delay limit or saturation pulse and ``seq_tr_en`` high, the mean absolute delay must stay below 0.05 sample, and ``synth_word`` must end within 1 ppm of the offset
+     - Passes. Lock 6,896 clocks after the enable, mean absolute delay 0.0147 sample, peak 0.097 sample, word 0.47 ppm from the offset
 
 The ``tr_loop`` test replaces the interpolator, block former, transform and
 dispersion multiply by a model that turns stored spectra, so the detector,
@@ -456,6 +468,9 @@ the loop filters and the synthesizer word run closed loop but the data path
 of the interpolator is checked only by ``tr_farrow``. The stored spectra
 repeat every 64 blocks and, in ``tr_loop``, carry no noise. The noise of
 ``tr_noise`` repeats every 61 blocks. The checker ``kb_tr_chk`` is bound
-to ``kb_tr`` in ``tr_loop`` and ``tr_noise``. It asserts the interpolator latency, the delay
+to ``kb_tr`` in ``tr_loop`` and ``tr_noise``. The noise of ``tr_noise``
+repeats every 61 blocks, so its coherent mean over 4096 blocks falls more
+slowly than that of fresh noise, which makes the noise-alone check harder
+to pass, not easier. It asserts the interpolator latency, the delay
 range, a zero word with no lock while the loop is off, and that the word
 changes only with its strobe.

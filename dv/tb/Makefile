@@ -42,7 +42,8 @@ TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_
 	reset_ports:reset_ports:traffic reset_dr5:reset_dr5: \
 	acq_qpsk:acq_qpsk:acq_qpsk reset_core:reset_core:traffic reset_reg:reset_reg:traffic \
 	underrun:underrun:traffic track_observe:track_observe:observe \
-	ladder_a:ladder:ladder_a ladder_b:ladder:ladder_b track_rde:ladder:track_rde
+	ladder_a:ladder:ladder_a ladder_b:ladder:ladder_b track_rde:ladder:track_rde \
+	tr_delay:tr_delay:traffic tr_gain_max:tr_gain_max:tr_gain_max
 CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladder:ladder_e \
 	ladder_f:ladder:ladder_f ladder_a_16qam:ladder:ladder_a_16qam ladder_a_64qam:ladder:ladder_a_64qam \
 	ladder_c_16qam:ladder:ladder_c_16qam ladder_c_64qam:ladder:ladder_c_64qam \

@@ -176,6 +176,9 @@ void Sim::drive_adc() {
   }
   int8_t* lanes[4] = {lane_buf_[0].data(), lane_buf_[1].data(), lane_buf_[2].data(), lane_buf_[3].data()};
   ch_->adc_word(KB_SYMS, synth_lag_, lanes);
+  if (int64_t(adc_words_) == invert_word_)
+    for (auto& lane : lane_buf_)
+      for (auto& v : lane) v = int8_t(v == -128 ? 127 : -v);
   adc_words_++;
   top_->adc_valid = 1;
   for (int k = 0; k < 2 * KB_SYMS / 4; k++) {

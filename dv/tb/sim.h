@@ -45,6 +45,8 @@ class Sim {
   void core_reset(bool asserted);
   void reg_reset(bool asserted);
   void drop_adc_words(int count) { drop_words_ = count; }
+  // negate every lane of one ADC word, counted from the first word sent
+  void invert_adc_word(int64_t index) { invert_word_ = index; }
   void set_adc(bool on) { adc_on_ = on; }
 
   ApbResult apb(bool write, uint32_t addr, uint32_t wdata = 0, uint32_t strb = 0xf, uint32_t prot = 0);
@@ -92,6 +94,7 @@ class Sim {
   Decoder* dec_ = nullptr;
   bool adc_on_ = true;
   int drop_words_ = 0;
+  int64_t invert_word_ = -1;
   uint64_t adc_words_ = 0;
   std::vector<int8_t> lane_buf_[4];
 

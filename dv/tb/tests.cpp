@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <random>
 
+#include "Vkb_rx___024root.h"
 #include "bench.h"
 
 namespace kb {
@@ -1455,6 +1456,147 @@ static int tracking(int argc, char** argv, const Options& opt) {
   return ok ? 0 : 1;
 }
 
+// timing loop delay and stability
+
+#define FRONT_PROBE(top, name) ((top)->rootp->kb_rx__DOT__u_probe_front__DOT__##name)
+
+static const int64_t kTimingLoopDelay = KB_SYMS == 32 ? 29 : 34;
+
+struct TimingTrace {
+  std::vector<uint64_t> words;
+  std::vector<int32_t> delay;
+  std::vector<uint64_t> adc_words;
+  int64_t enable_clock = -1;
+};
+
+static uint64_t ic_word_hash(Vkb_rx* top) {
+  const int count = (4 * KB_SYMS * 12 + 31) / 32;
+  uint64_t hash = 1469598103934665603ull;
+  for (int i = 0; i < count; i++) {
+    hash = (hash ^ FRONT_PROBE(top, ic_x)[i]) * 1099511628211ull;
+    hash = (hash ^ FRONT_PROBE(top, ic_y)[i]) * 1099511628211ull;
+  }
+  return hash | 1;
+}
+
+// every clock from the enable on, until the given number of clocks after the timing loop starts
+static TimingTrace timing_trace(Bench& b, int64_t clocks_after_enable) {
+  TimingTrace trace;
+  b.power_on();
+  if (!b.program()) b.sim.error("commit refused");
+  b.enable();
+  const int64_t limit = b.setup.acq_symbols / KB_SYMS;
+  for (int64_t clock = 0; clock < limit; clock++) {
+    b.sim.run_clk(1);
+    Vkb_rx* top = b.sim.top();
+    trace.words.push_back(FRONT_PROBE(top, ic_valid) ? ic_word_hash(top) : 0);
+    trace.delay.push_back(int16_t(FRONT_PROBE(top, tr_farrow_mu)));
+    trace.adc_words.push_back(b.sim.adc_words());
+    if (trace.enable_clock < 0 && FRONT_PROBE(top, seq_tr_en)) trace.enable_clock = clock;
+    if (trace.enable_clock >= 0 && clock >= trace.enable_clock + clocks_after_enable) break;
+  }
+  return trace;
+}
+
+// Two runs differ in one negated ADC word, sent while the loop runs. The loop delay is
+// the time from the first interpolator input that differs to the first delay register that does.
+static int tr_delay(int argc, char** argv, const Options& opt) {
+  const Setup s = case_for(opt);
+  const int64_t settle = 600;
+  const int64_t span = 200;
+  TimingTrace reference;
+  {
+    Bench b(argc, argv, opt, s);
+    reference = timing_trace(b, settle + span);
+  }
+  Bench b(argc, argv, opt, s);
+  if (reference.enable_clock < 0) {
+    b.sim.error("timing loop never enabled");
+    return b.sim.finish(opt.test);
+  }
+  const int64_t word = reference.adc_words[reference.enable_clock + settle];
+  b.sim.invert_adc_word(word);
+  const TimingTrace hit = timing_trace(b, settle + span);
+
+  int64_t first_word = -1;
+  int64_t first_delay = -1;
+  const size_t length = std::min(reference.words.size(), hit.words.size());
+  for (size_t c = 0; c < length; c++) {
+    if (first_word < 0 && reference.words[c] != hit.words[c]) first_word = int64_t(c);
+    if (first_delay < 0 && reference.delay[c] != hit.delay[c]) first_delay = int64_t(c);
+  }
+  if (hit.enable_clock != reference.enable_clock) b.sim.error("the two runs enable the loop on different clocks");
+  if (first_word < 0 || first_delay < 0) {
+    b.sim.error("the negated word changed " + std::string(first_word < 0 ? "no interpolator input" : "no delay"));
+    return b.sim.finish(opt.test);
+  }
+  const int64_t measured = first_delay - first_word;
+  b.sim.note("adc word " + std::to_string(word) + " negated, interpolator input differs on clock " +
+             std::to_string(first_word) + ", delay register on clock " + std::to_string(first_delay) +
+             ": timing loop delay " + std::to_string(measured) + " clocks, expected " +
+             std::to_string(kTimingLoopDelay));
+  if (measured != kTimingLoopDelay) b.sim.error("timing loop delay differs from the latency table");
+  return b.sim.finish(opt.test);
+}
+
+// the timing loop at its largest legal gains on a link that reaches timing lock
+static int tr_gain_max(int argc, char** argv, const Options& opt) {
+  const Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  const int64_t observe = 32768;
+  b.sim.set_watchdog(s.acq_symbols / KB_SYMS + observe + 20000);
+  b.power_on();
+  if (!b.program()) {
+    b.sim.error("commit refused");
+    return b.sim.finish(opt.test);
+  }
+  b.enable();
+  Vkb_rx* top = b.sim.top();
+  int64_t waited = 0;
+  while (!FRONT_PROBE(top, tr_lock) && waited < s.acq_symbols / KB_SYMS) {
+    b.sim.run_clk(16);
+    waited += 16;
+  }
+  if (!FRONT_PROBE(top, tr_lock)) {
+    b.sim.error("no timing lock within " + std::to_string(s.acq_symbols) + " symbols");
+    return b.sim.finish(opt.test);
+  }
+  b.sim.note("timing lock " + std::to_string(waited) + " clocks after the enable");
+
+  double sum = 0;
+  double sum_abs = 0;
+  int32_t peak = 0;
+  int64_t unlocked = 0;
+  int64_t limits = 0;
+  int64_t disabled = 0;
+  for (int64_t c = 0; c < observe; c++) {
+    b.sim.run_clk(1);
+    const int32_t delay = int16_t(FRONT_PROBE(top, tr_farrow_mu));
+    sum += delay;
+    sum_abs += std::abs(delay);
+    peak = std::max(peak, std::abs(delay));
+    unlocked += !FRONT_PROBE(top, tr_lock);
+    limits += FRONT_PROBE(top, tr_farrow_sat);
+    disabled += !FRONT_PROBE(top, seq_tr_en);
+  }
+  const double sample = 16384.0;
+  const double ppm = std::ldexp(1.0, 32) * 1e-6;
+  const double expected = -s.channel.sco_ppm / (1 + s.channel.sco_ppm * 1e-6) * ppm;
+  char text[256];
+  std::snprintf(text, sizeof text,
+                "over %lld clocks: mean delay %.4f, mean absolute %.4f, peak %.4f samples, synth_word %d "
+                "(offset %.0f), %lld clocks unlocked, %lld limit pulses",
+                (long long)observe, sum / observe / sample, sum_abs / observe / sample, peak / sample,
+                b.sim.synth_word(), expected, (long long)unlocked, (long long)limits);
+  b.sim.note(text);
+  if (disabled) b.sim.error("the sequencer turned the timing loop off while it was observed");
+  if (unlocked) b.sim.error("timing lock lost at the largest gains");
+  if (limits) b.sim.error("delay limit or saturation at the largest gains");
+  if (sum_abs / observe / sample > 0.05) b.sim.error("mean absolute delay above 0.05 sample");
+  if (std::fabs(b.sim.synth_word() - expected) > ppm) b.sim.error("synth_word more than 1 ppm from the clock offset");
+  return b.sim.finish(opt.test);
+}
+
 static std::map<std::string, TestFn> make_table() {
   std::map<std::string, TestFn> table = {
       {"apb_reset", apb_reset},       {"apb_rw", apb_rw},         {"apb_commit", apb_commit},
@@ -1466,6 +1608,7 @@ static std::map<std::string, TestFn> make_table() {
       {"reg_fields", reg_fields},     {"acq_target", acq_target}, {"mon_slips", mon_slips},
       {"mon_fo", mon_sweep},          {"mon_snr", mon_sweep},     {"mon_ber", mon_sweep},
       {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},
+      {"tr_delay", tr_delay},         {"tr_gain_max", tr_gain_max},
   };
 
   // reset_<domain>_<acq|track>

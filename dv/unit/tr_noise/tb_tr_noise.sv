@@ -92,6 +92,8 @@ module tb_tr_noise;
   int cycle = 0;
   bit plant_on = 0;
   bit silent = 0;
+  bit noise_alone = 0;
+  real noise_gain = 1.0;
   int sat_pulses = 0;
 
   task automatic fail(string what);
@@ -120,10 +122,10 @@ module tb_tr_noise;
         for (int k = half * N / 2; k < (half + 1) * N / 2; k++) begin
           for (int p = 0; p < 2; p++) begin
             real vr, vi;
-            vr = silent ? 0.0 : base_re[scen][b][p][k] * rot_re - base_im[scen][b][p][k] * rot_im
-                + noise_re[scen][n][p][k];
-            vi = silent ? 0.0 : base_re[scen][b][p][k] * rot_im + base_im[scen][b][p][k] * rot_re
-                + noise_im[scen][n][p][k];
+            vr = silent ? 0.0 : noise_alone ? noise_gain * noise_re[scen][n][p][k]
+                : base_re[scen][b][p][k] * rot_re - base_im[scen][b][p][k] * rot_im + noise_re[scen][n][p][k];
+            vi = silent ? 0.0 : noise_alone ? noise_gain * noise_im[scen][n][p][k]
+                : base_re[scen][b][p][k] * rot_im + base_im[scen][b][p][k] * rot_re + noise_im[scen][n][p][k];
             if (p == 0) begin
               cd_x[32*k+:16] <= 16'($rtoi(vr < 0 ? vr - 0.5 : vr + 0.5));
               cd_x[32*k+16+:16] <= 16'($rtoi(vi < 0 ? vi - 0.5 : vi + 0.5));
@@ -251,6 +253,31 @@ module tb_tr_noise;
       $display("loss of signal: tone %0d and lock %0d after 400 clocks, lost from clock %0d", tr_tone, tr_lock, lost_at);
       if (lost_at < 0 || lost_at > 200) fail("tone or lock not lost on a silent input");
     end
+    // noise alone at the unit power that the conditioner delivers: no lock
+    silent = 0;
+    noise_alone = 1;
+    noise_gain = $sqrt(10.0 ** (scen_snr[scen] / 10.0));
+    @(posedge clk);
+    rst_n <= 0;
+    seq_tr_en <= 0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1;
+    repeat (OFF_CLOCKS) @(posedge clk);
+    seq_tr_en <= 1;
+    begin
+      int lock_clocks, lock_at;
+      lock_clocks = 0;
+      lock_at = -1;
+      for (int c = 0; c < RUN_CLOCKS; c++) begin
+        @(posedge clk);
+        if (tr_lock) lock_clocks++;
+        if (tr_lock && lock_at < 0) lock_at = c;
+      end
+      $display("noise alone: tone %0d, locked %0d of %0d clocks, first lock at clock %0d", tr_tone, lock_clocks,
+               RUN_CLOCKS, lock_at);
+      if (lock_clocks != 0) fail("timing lock on noise alone");
+    end
+
     if (errors == 0) $display("PASS tr_noise: %0d scenarios settled", nscen);
     else $display("FAIL tr_noise: %0d errors", errors);
     $finish;
