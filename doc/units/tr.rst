@@ -206,17 +206,17 @@ magnitude of every block, which noise and the data pattern inflate, while
 the coherent mean holds only the tone. With the loop closed on channel
 traffic the ratio of the coherent mean to ``A`` is about 0.5 at an Es/N0 of
 14 dB and 0.12 at 9 dB, well below the 0.76 and 0.56 of a floating-point
-detector with the timing held at its centre. Without a tone the
-coherent mean over 4096 blocks stays within about 0.03 ``A`` of zero. The
-entry threshold therefore sits near the middle between noise and the 9 dB
-tone, and the lower hold threshold keeps lock through the dips of the
+detector with the timing held at its centre. Over 4096 blocks the coherent
+mean stays within about 0.03 ``A`` of zero on noise alone, and within
+0.05 ``A`` on a loop that has not pulled in. The entry threshold therefore
+sits between these and the 9 dB tone, and the lower hold threshold keeps lock through the dips of the
 coherent mean at 9 dB (about 0.05 ``A`` at their lowest).
 
 The lock rule is measured on a closed-loop model of the front end
 (``make -C dv/tb model``, check ``timing_lock``). The model runs the
 channel, the conditioner, the interpolator, the block former, the forward
-transform and dispersion multiply, the detector and both loops of the
-integer model, with the loop delay of the small build and the testbench
+transform and dispersion multiply, the detector and inner loop of the
+integer model and an integer copy of the outer loop, with the loop delay of the small build and the testbench
 synthesizer lag, from a cold start with the tone average settled. Each
 scenario runs 8 seeds of 32,768 blocks. A run is counted as tracking when
 the synthesizer word ends within 2 ppm of the clock offset (mean of the

@@ -336,9 +336,9 @@ module tb_ctl #(
     add(R_IC_GAIN, 0, 4, 4, 15, 10);
     add(R_IC_GAIN, 8, 4, 4, 15, 10);
     add(R_IC_GAIN, 16, 4, 4, 15, 10);
-    add(R_TR_GAIN, 0, 5, 2, 24, 2);
+    add(R_TR_GAIN, 0, 5, 2, 17, 2);
     add(R_TR_GAIN, 8, 5, 2, 24, 24);
-    add(R_TR_GAIN, 16, 5, 2, 24, 2);
+    add(R_TR_GAIN, 16, 5, 2, 13, 2);
     add(R_TR_GAIN, 24, 5, 2, 24, 3);
     add(R_EQ, 0, 6, 8, 32, 16);
     add(R_EQ, 8, 5, 7, 24, 10);
