@@ -415,6 +415,14 @@ offset within 32,768 blocks. At 7 dB, and at 9 dB with 50 ppm and
 12,000 ps/nm, no run settles. Cold start at 9 dB is therefore limited by
 the pull-in of the timing loop.
 
+The dispersion at the edge of the small build's range also defeats the
+detector, because the detector reads the compensated spectrum of the whole
+128-point block and not its valid half. With 12,000 ps/nm and no other
+impairment at an Es/N0 of 30 dB, none of 4 model runs of 12,288 blocks
+locks, and the synthesizer word of 3 of them ends 4 to 27 ppm from a zero
+clock offset. At 10,000 ps/nm, 3 of 4 runs lock after 7,220 to 11,657
+blocks, where 5,000 ps/nm locks after about 2,000.
+
 Registers
 ---------
 
