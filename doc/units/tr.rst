@@ -421,7 +421,7 @@ detector, because the detector reads the compensated spectrum of the whole
 impairment at an Es/N0 of 30 dB, none of 4 model runs of 12,288 blocks
 locks, and the synthesizer word of 3 of them ends 4 to 27 ppm from a zero
 clock offset. At 10,000 ps/nm, 3 of 4 runs lock after 7,220 to 11,657
-blocks, where 5,000 ps/nm locks after about 2,000.
+blocks, and at 8,000 ps/nm both of 2 runs lock after about 2,100.
 
 Registers
 ---------
