@@ -1053,7 +1053,10 @@ soon as the previous one has been acknowledged, which is about every four
 cycles of each clock, so a read returns values at most about eight cycles
 of each clock old.
 All fields of a register read come from the same snapshot, and so do all
-registers read between two snapshots.
+registers read between two snapshots. The interrupt causes take their own
+path, so a cause can be seen in IRQ_STATUS before the snapshot that shows
+the same event in STATUS or a monitor (MON_ACQ counts a restart about one
+snapshot after LOSS or UNDERRUN is set).
 
 Resets
 ------

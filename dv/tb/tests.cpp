@@ -1235,7 +1235,12 @@ static int underrun(int argc, char** argv, const Options& opt) {
   if (!((irq >> CAUSE_UNDERRUN) & 1)) b.sim.error("UNDERRUN cause not raised");
   irq = wait_cause(b, CAUSE_LOSS, 8);
   if (!((irq >> CAUSE_LOSS) & 1)) b.sim.error("LOSS cause not raised by an underrun in tracking");
-  if ((b.sim.read(REG_MON_ACQ) >> 16) != restarts + 1) b.sim.error("MON_ACQ restarts did not count the underrun");
+  // the count travels in the status snapshot, which can trail the cause by one snapshot
+  uint32_t restarts_after = restarts;
+  for (int i = 0; i < 8 && restarts_after == restarts; i++) restarts_after = b.sim.read(REG_MON_ACQ) >> 16;
+  if (restarts_after != restarts + 1)
+    b.sim.error("MON_ACQ restarts went from " + std::to_string(restarts) + " to " + std::to_string(restarts_after) +
+                " on the underrun");
   if (!irq_within(b, true, 8)) b.sim.error("irq not raised by UNDERRUN");
 
   // output stops, and restarts only in tracking
