@@ -1194,7 +1194,9 @@ static int reset_reg(int argc, char** argv, const Options& opt) {
   b.sim.run_pclk(6);
   b.sim.reg_reset(false);
   expect_read(b, REG_ID, KB_ID_VALUE, "first cycle after presetn");
+  // a register-side reset alone leaves CTRL.ENABLE set, so the re-commit below must keep it
   b.regs.reset();
+  b.regs.ctrl_enable = 1;
   for (const RegSpec& r : register_map())
     if (r.kind == REG_SHADOW) expect_read(b, r.addr, b.regs.read(r.addr), "staging default after presetn");
   expect_read(b, REG_IRQ_STATUS, 0, "no event from the register reset");
