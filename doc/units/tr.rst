@@ -415,14 +415,14 @@ offset within 32,768 blocks. At 7 dB, and at 9 dB with 50 ppm and
 12,000 ps/nm, no run settles. Cold start at 9 dB is therefore limited by
 the pull-in of the timing loop.
 
-The loop also fails at the edge of the small build's dispersion range.
-With 12,000 ps/nm and no other impairment at an Es/N0 of 30 dB, none of 4 model runs of 12,288 blocks
-locks, and the synthesizer word of 3 of them ends 4 to 27 ppm from a zero
-clock offset. At 10,000 ps/nm, 3 of 4 runs lock after 7,220 to 11,657
-blocks, and at 8,000 ps/nm both of 2 runs lock after about 2,100. The
-cause has not been isolated. The suspect is that the detector reads the
-compensated spectrum of the whole 128-point block, whose discarded half
-carries the wrapped dispersion.
+The loop also fails at the edge of the small build's dispersion range. With
+12,000 ps/nm and no other impairment at an Es/N0 of 30 dB, none of 4 model
+runs of 12,288 blocks locks, and the synthesizer word of 3 of them ends 4 to
+27 ppm from a zero clock offset. At 10,000 ps/nm, 3 of 4 runs lock after
+7,220 to 11,657 blocks, and at 8,000 ps/nm both of 2 runs lock after about
+2,100. The cause has not been isolated. The suspect is that the detector
+reads the compensated spectrum of the whole 128-point block, whose discarded
+half carries the wrapped dispersion.
 
 Registers
 ---------
