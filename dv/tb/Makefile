@@ -43,7 +43,8 @@ TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_
 	acq_qpsk:acq_qpsk:acq_qpsk reset_core:reset_core:traffic reset_reg:reset_reg:traffic \
 	underrun:underrun:traffic track_observe:track_observe:observe \
 	ladder_a:ladder:ladder_a ladder_b:ladder:ladder_b track_rde:ladder:track_rde \
-	gain_max:ladder:gain_max rate_max:ladder:rate_max
+	gain_max:ladder:gain_max rate_max:ladder:rate_max \
+	tr_delay:tr_delay:traffic tr_gain_max:tr_gain_max:tr_gain_max
 CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladder:ladder_e \
 	ladder_f:ladder:ladder_f ladder_a_16qam:ladder:ladder_a_16qam ladder_a_64qam:ladder:ladder_a_64qam \
 	ladder_c_16qam:ladder:ladder_c_16qam ladder_c_64qam:ladder:ladder_c_64qam \
@@ -75,7 +76,7 @@ run:
 	@$(MAKE) --no-print-directory model >$(BUILD)/model.out 2>&1 & pid=$$!; \
 	  $(MAKE) --no-print-directory build; wait $$pid; cat $(BUILD)/model.out
 	@cat $(BUILD)/model_results.txt >>$(BUILD)/results.txt 2>/dev/null || \
-	  printf "model_check FAIL\nfront_check FAIL\npy_ber FAIL\n" >>$(BUILD)/results.txt
+	  printf "model_check FAIL\nfront_check FAIL\npy_ber FAIL\ntiming_lock FAIL\n" >>$(BUILD)/results.txt
 	@$(MAKE) --no-print-directory run-list LIST="$(TESTS)"
 
 # the default tests again on the last build, without the model checks
@@ -144,10 +145,15 @@ $(BUILD)/kb_vectors: $(TB)/vectors.cpp $(TB)/channel.cpp $(MODEL)/kb_model.cpp $
 $(BUILD)/front_vectors: $(MODEL)/front_vectors.cpp $(MODEL)/rx_front.cpp $(MODEL)/rx_front.h
 	@$(CXX) -O2 -std=c++17 -I$(MODEL) -o $@ $(filter %.cpp,$^)
 
+# lock rule of the timing loop on the closed-loop front-end model
+$(BUILD)/timing_lock: $(MODEL)/timing_lock.cpp $(MODEL)/rx_front.cpp $(MODEL)/rx_front.h $(TB)/channel.cpp \
+		$(MODEL)/kb_model.cpp
+	@$(CXX) -O2 -std=c++17 -I$(MODEL) -I$(TB) -o $@ $(filter %.cpp,$^)
+
 model:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/model_results.txt
-	@for t in model_check front_check back_check py_ber; do \
+	@for t in model_check front_check back_check py_ber timing_lock; do \
 	  log=$(BUILD)/$$t.log; rc=1; \
 	  if [ $$t = model_check ]; then \
 	    { $(MAKE) --no-print-directory $(BUILD)/kb_vectors && $(BUILD)/kb_vectors $(BUILD)/vectors $(SYMS) && \
@@ -155,6 +161,8 @@ model:
 	  elif [ $$t = front_check ]; then \
 	    { $(MAKE) --no-print-directory $(BUILD)/front_vectors && $(BUILD)/front_vectors $(BUILD)/front.vec $(SYMS) && \
 	      $(PYTHON) $(ROOT)/dv/py/check_front.py $(BUILD)/front.vec $(SYMS); } >$$log 2>&1; rc=$$?; \
+	  elif [ $$t = timing_lock ]; then \
+	    { $(MAKE) --no-print-directory $(BUILD)/timing_lock && $(BUILD)/timing_lock 8; } >$$log 2>&1; rc=$$?; \
 	  elif [ $$t = back_check ]; then \
 	    $(PYTHON) $(ROOT)/dv/py/check_back.py --build $(BUILD)/py >$$log 2>&1; rc=$$?; \
 	  else \
