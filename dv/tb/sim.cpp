@@ -1,5 +1,6 @@
 #include "sim.h"
 
+#include <cerrno>
 #include <cmath>
 #include <cstdio>
 #include <stdexcept>
@@ -11,6 +12,9 @@ namespace kb {
 static const int kSynthLag = 64;
 
 Sim::Sim(int argc, char** argv, uint64_t pclk_period_ps) : ctx_(new VerilatedContext) {
+  // Verilator reads errno after its strtoull without clearing it first, so an ERANGE left by the
+  // previous run's arithmetic would refuse +verilator+rand+reset+2 on the next context
+  errno = 0;
   ctx_->commandArgs(argc, argv);
   ctx_->fatalOnError(false);
   top_ = new Vkb_rx(ctx_.get());
@@ -177,6 +181,9 @@ void Sim::drive_adc() {
   }
   int8_t* lanes[4] = {lane_buf_[0].data(), lane_buf_[1].data(), lane_buf_[2].data(), lane_buf_[3].data()};
   ch_->adc_word(KB_SYMS, synth_lag_, lanes);
+  if (int64_t(adc_words_) == invert_word_)
+    for (auto& lane : lane_buf_)
+      for (auto& v : lane) v = int8_t(v == -128 ? 127 : -v);
   adc_words_++;
   top_->adc_valid = 1;
   for (int k = 0; k < 2 * KB_SYMS / 4; k++) {

@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <random>
 
+#include "Vkb_rx___024root.h"
 #include "bench.h"
 
 namespace kb {
@@ -511,6 +512,22 @@ static int ladder(int argc, char** argv, const Options& opt) {
   return b.sim.finish(opt.test);
 }
 
+// a ladder run at the case's equalizer span, with the DGD monitor against the channel
+static int span_dgd(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+  measure_locked(b, "tracking", s.frames, true, true);
+  print_monitors(b);
+  check_tracking_status(b, "tracking");
+  check_pilot_errors(b, "tracking");
+  const double dgd = (b.sim.read(REG_MON_DGD) & 0xffff) / 256.0;
+  b.sim.note("MON_DGD " + std::to_string(dgd) + " T, channel " + std::to_string(s.channel.dgd_symbols) + " T");
+  if (std::fabs(dgd - s.channel.dgd_symbols) > kDgdAccuracySymbols) b.sim.error("MON_DGD outside its accuracy");
+  return b.sim.finish(opt.test);
+}
+
 // no loss of lock and no slip left uncorrected while the SOP turns
 static int sop_track(int argc, char** argv, const Options& opt) {
   Setup s = case_for(opt);
@@ -912,10 +929,10 @@ static int reg_rules(int argc, char** argv, const Options& opt) {
       {"SYN_KP one below TR_KP - 4", {{"TR_KP", 10}, {"SYN_KP", 5}, {"SYN_KI", 8}}},
       {"SYN_KP at TR_KP - 4", {{"TR_KP", 10}, {"SYN_KP", 6}, {"SYN_KI", 10}}},
       {"largest TR_KP that both rules allow", {{"TR_KP", 17}, {"SYN_KP", 13}, {"SYN_KI", 24}}},
-      {"TR_KP one above it", {{"TR_KP", 18}, {"SYN_KP", 14}, {"SYN_KI", 24}}},
+      {"TR_KP at its maximum, SYN_KP one below TR_KP - 4", {{"TR_KP", 17}, {"SYN_KP", 12}, {"SYN_KI", 22}}},
       {"SYN_KI one below 2*SYN_KP - 2", {{"SYN_KP", 6}, {"SYN_KI", 9}}},
       {"SYN_KI at 2*SYN_KP - 2", {{"SYN_KP", 6}, {"SYN_KI", 10}}},
-      {"SYN_KI below 2*SYN_KP - 2 with SYN_KI at its maximum", {{"SYN_KP", 14}, {"SYN_KI", 24}}},
+      {"SYN_KP at its maximum, SYN_KI one below 2*SYN_KP - 2", {{"SYN_KP", 13}, {"SYN_KI", 23}}},
       {"NU one below MU + 6", {{"MU", 10}, {"NU", 15}}},
       {"NU at MU + 6", {{"MU", 10}, {"NU", 16}}},
       {"NU off", {{"MU", 18}, {"NU", 0}}},
@@ -1070,7 +1087,11 @@ static int mon_slips(int argc, char** argv, const Options& opt) {
 }
 
 static const char* sweep_unit(const std::string& param) {
-  return param == "fo_hz" ? "Hz" : param == "esn0_db" ? "dB" : param == "dgd_symbols" ? "T" : "ps/nm";
+  return param == "fo_hz"         ? "Hz"
+         : param == "esn0_db"     ? "dB"
+         : param == "dgd_symbols" ? "T"
+         : param == "sco_ppm"     ? "ppm"
+                                  : "ps/nm";
 }
 
 // one cold start per value of the case's sweep, each checked by its monitor
@@ -1084,6 +1105,7 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
     else if (base.sweep == "esn0_db") s.channel.esn0_db = v;
     else if (base.sweep == "dgd_symbols") s.channel.dgd_symbols = v;
     else if (base.sweep == "cd_psnm") s.channel.cd_psnm = v;
+    else if (base.sweep == "sco_ppm") s.channel.sco_ppm = v;
     else throw std::runtime_error("no sweep of " + base.sweep);
     Options o = opt;
     o.seed = opt.seed + 1000 * t;
@@ -1094,12 +1116,14 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
     std::snprintf(label, sizeof label, "%s %g %s", base.sweep.c_str(), v, sweep_unit(base.sweep));
     bool ok = false;
     try {
-      ok = bring_up(b, label, nullptr);
-      if (ok) {
+      const bool tracked = bring_up(b, label, nullptr);
+      if (tracked) {
         b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
         ok = measure_locked(b, label, s.frames, base.sweep != "esn0_db");
       }
-      if (ok) {
+
+      // the monitor is read whenever tracking was reached, so that a failed bound still shows it
+      if (tracked) {
         print_monitors(b);
         const std::string p = std::string(label) + ": ";
         const ChannelConfig& c = s.channel;
@@ -1134,6 +1158,13 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
           const double expected = (c.invert ? -1 : 1) * c.cd_psnm;
           b.sim.note(p + "MON_CD " + std::to_string(cd) + (neg ? ", CD_NEG" : ""));
           if (std::fabs(cd - expected) > kCdScanStep / 2) b.sim.error(p + "MON_CD more than half a scan step off");
+        } else if (opt.test == "mon_synth") {
+          const double ppm = std::ldexp(1.0, 32) * 1e-6;
+          const double expected = -c.sco_ppm / (1 + c.sco_ppm * 1e-6) * ppm;
+          const int32_t synth = int32_t(b.sim.read(REG_MON_SYNTH));
+          b.sim.note(p + "MON_SYNTH " + std::to_string(synth) + ", word for the clock offset " +
+                     std::to_string(std::lround(expected)));
+          if (std::fabs(synth - expected) > ppm) b.sim.error(p + "MON_SYNTH more than 1 ppm from the clock offset");
         } else {
           throw std::runtime_error("no monitor check for " + opt.test);
         }
@@ -1201,7 +1232,9 @@ static int reset_reg(int argc, char** argv, const Options& opt) {
   b.sim.run_pclk(6);
   b.sim.reg_reset(false);
   expect_read(b, REG_ID, KB_ID_VALUE, "first cycle after presetn");
+  // a register-side reset alone leaves CTRL.ENABLE set, so the re-commit below must keep it
   b.regs.reset();
+  b.regs.ctrl_enable = 1;
   for (const RegSpec& r : register_map())
     if (r.kind == REG_SHADOW) expect_read(b, r.addr, b.regs.read(r.addr), "staging default after presetn");
   expect_read(b, REG_IRQ_STATUS, 0, "no event from the register reset");
@@ -1242,7 +1275,12 @@ static int underrun(int argc, char** argv, const Options& opt) {
   if (!((irq >> CAUSE_UNDERRUN) & 1)) b.sim.error("UNDERRUN cause not raised");
   irq = wait_cause(b, CAUSE_LOSS, 8);
   if (!((irq >> CAUSE_LOSS) & 1)) b.sim.error("LOSS cause not raised by an underrun in tracking");
-  if ((b.sim.read(REG_MON_ACQ) >> 16) != restarts + 1) b.sim.error("MON_ACQ restarts did not count the underrun");
+  // the count travels in the status snapshot, which can trail the cause by one snapshot
+  uint32_t restarts_after = restarts;
+  for (int i = 0; i < 8 && restarts_after == restarts; i++) restarts_after = b.sim.read(REG_MON_ACQ) >> 16;
+  if (restarts_after != restarts + 1)
+    b.sim.error("MON_ACQ restarts went from " + std::to_string(restarts) + " to " + std::to_string(restarts_after) +
+                " on the underrun");
   if (!irq_within(b, true, 8)) b.sim.error("irq not raised by UNDERRUN");
 
   // output stops, and restarts only in tracking
@@ -1463,6 +1501,234 @@ static int tracking(int argc, char** argv, const Options& opt) {
   return ok ? 0 : 1;
 }
 
+// snr at which log10 ber crosses the target, from a line through the two
+// nearest points on each side, or nan when a side has fewer than two
+static double crossing_db(std::vector<std::pair<double, double>> points, double target) {
+  std::sort(points.begin(), points.end());
+  std::vector<std::pair<double, double>> above, below;
+  for (auto& p : points) (p.second > target ? above : below).push_back(p);
+  if (above.size() < 2 || below.size() < 2) return std::nan("");
+  const std::pair<double, double> fit[4] = {above[above.size() - 2], above.back(), below[0], below[1]};
+  double sx = 0, sy = 0, sxx = 0, sxy = 0;
+  for (auto& p : fit) {
+    const double y = std::log10(std::max(p.second, 1e-9));
+    sx += p.first;
+    sy += y;
+    sxx += p.first * p.first;
+    sxy += p.first * y;
+  }
+  const double slope = (4 * sxy - sx * sy) / (4 * sxx - sx * sx);
+  const double offset = (sy - slope * sx) / 4;
+  return slope < 0 ? (std::log10(target) - offset) / slope : std::nan("");
+}
+
+// tracking target: the ber 1e-2 point of the rotating link against the same
+// link static, and no uncorrected slip over the rotating runs together
+static int tracking_sweep(int argc, char** argv, const Options& opt) {
+  const Setup base = case_for(opt);
+  if (base.sweep != "esn0_db" || base.sweep_values.size() < 4)
+    throw std::runtime_error("the tracking target needs a sweep of esn0_db with at least four points");
+  const int64_t symbols = opt.symbols ? opt.symbols : 4000000;
+  const int points = int(base.sweep_values.size());
+  const int sf = base.frame.sf_symbols();
+  const int dynamic_frames = int((symbols / points + sf - 1) / sf);
+  const int static_frames = std::max(base.frames, 8);
+  std::vector<std::pair<double, double>> curves[2];
+  int64_t rotating_symbols = 0;
+  int64_t slips = 0;
+  int failures = 0;
+  for (int t = 0; t < points; t++)
+    for (int dynamic = 0; dynamic < 2; dynamic++) {
+      Setup run = base;
+      run.channel.esn0_db = base.sweep_values[t];
+      if (!dynamic) {
+        run.channel.sop_rate = 0;
+        run.channel.linewidth = 0;
+      }
+      run.frames = dynamic ? dynamic_frames : static_frames;
+      Options o = opt;
+      o.seed = opt.seed + 1000 * t;
+      run.channel.seed = o.seed;
+      Bench b(argc, argv, o, run);
+      b.sim.set_watchdog((run.acq_symbols + int64_t(run.frames + 6) * sf) / KB_SYMS + 20000);
+      char label[64];
+      std::snprintf(label, sizeof label, "%s %.2f dB", dynamic ? "rotating" : "static", run.channel.esn0_db);
+      bool ok = false;
+      try {
+        ok = bring_up(b, label, nullptr) && measure(b, label, run.frames, false);
+      } catch (const Watchdog&) {
+        ok = false;
+      }
+      if (ok) {
+        curves[dynamic].emplace_back(run.channel.esn0_db, b.dec.ber());
+        if (dynamic) {
+          rotating_symbols += int64_t(b.dec.frames.size()) * sf;
+          for (auto& f : b.dec.frames)
+            if (double(f.errors) / f.bits > 0.1) slips++;
+          for (size_t i = 1; i < b.dec.frames.size(); i++)
+            if (b.dec.frames[i].index != b.dec.frames[i - 1].index + 1) slips++;
+        }
+        std::printf("%s: ber %.3e over %lld bits\n", label, b.dec.ber(), (long long)b.dec.bits);
+      }
+      ok = b.sim.finish(label) == 0 && ok;
+      failures += !ok;
+    }
+
+  const double target = 1e-2;
+  const double still = crossing_db(curves[0], target);
+  const double moving = crossing_db(curves[1], target);
+  const double penalty = moving - still;
+  std::printf("ber %.0e at %.2f dB static and %.2f dB rotating, penalty %.2f dB, bound 0.5 dB\n", target, still,
+              moving, penalty);
+  std::printf("rotating runs: %lld symbols, %lld superframes above 10 %% errors or missing\n",
+              (long long)rotating_symbols, (long long)slips);
+  if (std::isnan(penalty)) std::printf("fewer than two points on a side of the crossing\n");
+  const bool ok = !failures && !std::isnan(penalty) && penalty <= 0.5 && slips == 0 && rotating_symbols >= symbols;
+  std::printf("%s %s\n", ok ? "PASS" : "FAIL", opt.test.c_str());
+  return ok ? 0 : 1;
+}
+
+// timing loop delay and stability
+
+#define FRONT_PROBE(top, name) ((top)->rootp->kb_rx__DOT__u_probe_front__DOT__##name)
+
+static const int64_t kTimingLoopDelay = KB_SYMS == 32 ? 29 : 34;
+
+struct TimingTrace {
+  std::vector<uint64_t> words;
+  std::vector<int32_t> delay;
+  std::vector<uint64_t> adc_words;
+  int64_t enable_clock = -1;
+};
+
+static uint64_t ic_word_hash(Vkb_rx* top) {
+  const int count = (4 * KB_SYMS * 12 + 31) / 32;
+  uint64_t hash = 1469598103934665603ull;
+  for (int i = 0; i < count; i++) {
+    hash = (hash ^ FRONT_PROBE(top, ic_x)[i]) * 1099511628211ull;
+    hash = (hash ^ FRONT_PROBE(top, ic_y)[i]) * 1099511628211ull;
+  }
+  return hash | 1;
+}
+
+// every clock from the enable on, until the given number of clocks after the timing loop starts
+static TimingTrace timing_trace(Bench& b, int64_t clocks_after_enable) {
+  TimingTrace trace;
+  b.power_on();
+  if (!b.program()) b.sim.error("commit refused");
+  b.enable();
+  const int64_t limit = b.setup.acq_symbols / KB_SYMS;
+  for (int64_t clock = 0; clock < limit; clock++) {
+    b.sim.run_clk(1);
+    Vkb_rx* top = b.sim.top();
+    trace.words.push_back(FRONT_PROBE(top, ic_valid) ? ic_word_hash(top) : 0);
+    trace.delay.push_back(int16_t(FRONT_PROBE(top, tr_farrow_mu)));
+    trace.adc_words.push_back(b.sim.adc_words());
+    if (trace.enable_clock < 0 && FRONT_PROBE(top, seq_tr_en)) trace.enable_clock = clock;
+    if (trace.enable_clock >= 0 && clock >= trace.enable_clock + clocks_after_enable) break;
+  }
+  return trace;
+}
+
+// Two runs differ in one negated ADC word, sent while the loop runs. The loop delay is
+// the time from the first interpolator input that differs to the first delay register that does.
+static int tr_delay(int argc, char** argv, const Options& opt) {
+  const Setup s = case_for(opt);
+  const int64_t settle = 600;
+  const int64_t span = 200;
+  TimingTrace reference;
+  {
+    Bench b(argc, argv, opt, s);
+    reference = timing_trace(b, settle + span);
+  }
+  Bench b(argc, argv, opt, s);
+  if (reference.enable_clock < 0) {
+    b.sim.error("timing loop never enabled");
+    return b.sim.finish(opt.test);
+  }
+  const int64_t word = reference.adc_words[reference.enable_clock + settle];
+  b.sim.invert_adc_word(word);
+  const TimingTrace hit = timing_trace(b, settle + span);
+
+  int64_t first_word = -1;
+  int64_t first_delay = -1;
+  const size_t length = std::min(reference.words.size(), hit.words.size());
+  for (size_t c = 0; c < length; c++) {
+    if (first_word < 0 && reference.words[c] != hit.words[c]) first_word = int64_t(c);
+    if (first_delay < 0 && reference.delay[c] != hit.delay[c]) first_delay = int64_t(c);
+  }
+  if (hit.enable_clock != reference.enable_clock) b.sim.error("the two runs enable the loop on different clocks");
+  if (first_word < 0 || first_delay < 0) {
+    b.sim.error("the negated word changed " + std::string(first_word < 0 ? "no interpolator input" : "no delay"));
+    return b.sim.finish(opt.test);
+  }
+  const int64_t measured = first_delay - first_word;
+  b.sim.note("adc word " + std::to_string(word) + " negated, interpolator input differs on clock " +
+             std::to_string(first_word) + ", delay register on clock " + std::to_string(first_delay) +
+             ": timing loop delay " + std::to_string(measured) + " clocks, expected " +
+             std::to_string(kTimingLoopDelay));
+  if (measured != kTimingLoopDelay) b.sim.error("timing loop delay differs from the latency table");
+  return b.sim.finish(opt.test);
+}
+
+// the timing loop at its largest legal gains on a link that reaches timing lock
+static int tr_gain_max(int argc, char** argv, const Options& opt) {
+  const Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  const int64_t observe = 32768;
+  b.sim.set_watchdog(s.acq_symbols / KB_SYMS + observe + 20000);
+  b.power_on();
+  if (!b.program()) {
+    b.sim.error("commit refused");
+    return b.sim.finish(opt.test);
+  }
+  b.enable();
+  Vkb_rx* top = b.sim.top();
+  int64_t waited = 0;
+  while (!FRONT_PROBE(top, tr_lock) && waited < s.acq_symbols / KB_SYMS) {
+    b.sim.run_clk(16);
+    waited += 16;
+  }
+  if (!FRONT_PROBE(top, tr_lock)) {
+    b.sim.error("no timing lock within " + std::to_string(s.acq_symbols) + " symbols");
+    return b.sim.finish(opt.test);
+  }
+  b.sim.note("timing lock " + std::to_string(waited) + " clocks after the enable");
+
+  double sum = 0;
+  double sum_abs = 0;
+  int32_t peak = 0;
+  int64_t unlocked = 0;
+  int64_t limits = 0;
+  int64_t disabled = 0;
+  for (int64_t c = 0; c < observe; c++) {
+    b.sim.run_clk(1);
+    const int32_t delay = int16_t(FRONT_PROBE(top, tr_farrow_mu));
+    sum += delay;
+    sum_abs += std::abs(delay);
+    peak = std::max(peak, std::abs(delay));
+    unlocked += !FRONT_PROBE(top, tr_lock);
+    limits += FRONT_PROBE(top, tr_farrow_sat);
+    disabled += !FRONT_PROBE(top, seq_tr_en);
+  }
+  const double sample = 16384.0;
+  const double ppm = std::ldexp(1.0, 32) * 1e-6;
+  const double expected = -s.channel.sco_ppm / (1 + s.channel.sco_ppm * 1e-6) * ppm;
+  char text[256];
+  std::snprintf(text, sizeof text,
+                "over %lld clocks: mean delay %.4f, mean absolute %.4f, peak %.4f samples, synth_word %d "
+                "(offset %.0f), %lld clocks unlocked, %lld limit pulses",
+                (long long)observe, sum / observe / sample, sum_abs / observe / sample, peak / sample,
+                b.sim.synth_word(), expected, (long long)unlocked, (long long)limits);
+  b.sim.note(text);
+  if (disabled) b.sim.error("the sequencer turned the timing loop off while it was observed");
+  if (unlocked) b.sim.error("timing lock lost at the largest gains");
+  if (limits) b.sim.error("delay limit or saturation at the largest gains");
+  if (sum_abs / observe / sample > 0.05) b.sim.error("mean absolute delay above 0.05 sample");
+  if (std::fabs(b.sim.synth_word() - expected) > ppm) b.sim.error("synth_word more than 1 ppm from the clock offset");
+  return b.sim.finish(opt.test);
+}
+
 static std::map<std::string, TestFn> make_table() {
   std::map<std::string, TestFn> table = {
       {"apb_reset", apb_reset},       {"apb_rw", apb_rw},         {"apb_commit", apb_commit},
@@ -1473,7 +1739,9 @@ static std::map<std::string, TestFn> make_table() {
       {"reset_ports", reset_ports},   {"reset_dr5", reset_dr5},   {"reg_monitors", reg_monitors},   {"reg_rules", reg_rules},
       {"reg_fields", reg_fields},     {"acq_target", acq_target}, {"mon_slips", mon_slips},
       {"mon_fo", mon_sweep},          {"mon_snr", mon_sweep},     {"mon_ber", mon_sweep},
-      {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},
+      {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},     {"mon_synth", mon_sweep},
+      {"span_dgd", span_dgd},         {"tracking_sweep", tracking_sweep},
+      {"tr_delay", tr_delay},         {"tr_gain_max", tr_gain_max},
   };
 
   // reset_<domain>_<acq|track>
