@@ -1116,8 +1116,9 @@ test, ``reset_ports``, ``reset_dr5`` and ``track_rde`` pass.
    * - ``ladder_a``, ``ladder_b``
      - Tracking in DD mode, every superframe decoded with no bit error and
        no pilot error. Every front-end comparison agrees, ``ea`` with 59
-       constraint passes and about 1,300 DD words. Before the fix of the
-       frequency estimator the test failed on the ``fr`` comparison.
+       constraint passes and about 1,300 DD words. Both pass since the fix
+       of the frequency estimator, before which they failed on the ``fr``
+       comparison.
    * - ``fr_loop_delay``, ``fr_gain_max``
      - Pass, run after the fix of the frequency estimator.
    * - ``reset_core``, ``reset_reg``, ``underrun``
@@ -1130,14 +1131,16 @@ test, ``reset_ports``, ``reset_dr5`` and ``track_rde`` pass.
 
 After the fix of the frequency estimator ``ladder_c`` to ``ladder_f`` and
 the 16QAM and 64QAM rungs a and c of the corner list were run again.
-``ladder_c`` to ``ladder_f`` hold tracking, decode with at most one bit
-error and meet the LLR scale check (5.2 to 7.4 % below the model), and fail on
-the ``ea``, ``tr`` and ``eq power`` comparisons, ``ladder_c`` also on one
-bit error in 61,504. In 16QAM and 64QAM the equalizer output reaches
-``kb_fs`` at 11 to 12 dB and 10 to 11 dB by its moments on the 30 dB link,
-below the 13.9 and 19.7 dB that the formats need for a BER of 1e-2, so the
-phase search slips and tracking is lost. The ``fs``, ``fr`` and ``dm``
-comparisons agree on these runs. The rest of the corner list and the long
+``ladder_e`` and ``ladder_f`` pass. ``ladder_c`` and ``ladder_d`` hold
+tracking, decode with no bit error and meet the LLR scale check, and fail
+on the ``eq power`` comparison alone. The mean LLR of the four rungs is 5.7
+to 7.7 % below the model. In 16QAM and 64QAM the equalizer output reaches
+``kb_fs`` at 10 to 12 dB and 10.6 to 11.2 dB by its moments on the 30 dB
+link of rung a, below the 13.9 and 19.7 dB that the formats need for a BER
+of 1e-2, so the phase search slips (14 and 20 corrected slips) and tracking
+is lost or the BER is 8.2e-2 and 2.0e-1. The ``fs`` and ``fr`` comparisons
+agree on these runs, and the ``cpr`` comparison fails only on its rule that
+groups of pilots stay within 45 degrees. The rest of the corner list and the long
 and large-build lists were run only before the DD pairing fix, when none of
 their tests held tracking. In ``acq_target`` none
 of the 16 trials reached tracking then, so the worst and median counts both

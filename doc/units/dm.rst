@@ -137,8 +137,8 @@ MON_PILOT_ERR and MON_PILOT_CNT would otherwise include the acquisition.
 Because the estimate also runs during acquisition, it enters tracking well
 above the noise of the link and then decays with the time constant of 256
 pilots. The LLRs of the first superframes in tracking are therefore scaled
-low. In ``ladder_c`` (``make -C dv/tb corners``) the estimate read 9.5 dB as
-tracking began and 14.2 dB five superframes later.
+low. In ``ladder_c`` (``make -C dv/tb corners``) the estimate read 8.0 dB as
+tracking began and 14.4 dB six superframes later.
 
 The gain follows from N in three clocks. With N at least 1, let p be the
 position of its leading one and m the five bits below it. Then
