@@ -468,10 +468,11 @@ others the BER bound and LLR framing checks of ``acq_qpsk``.
      - Both polarizations inverted, 5,000 ps/nm, random SOP (``ladder``)
      - Inversion, DR-3
    * - ``invert_y``
-     - Y alone inverted, with identity SOP and no dispersion or DGD, because
-       a 2x2 equalizer cannot undo a conjugation of one mixed polarization
-       (``ladder``, FS_CONJ_X low and FS_CONJ_Y high)
-     - Inversion of one polarization
+     - Y alone inverted at the transmitter, ahead of the fiber and the
+       carrier offset as in DR-13, so that after the frame synchronizer
+       conjugates it Y carries the negated offset. Identity SOP and no
+       dispersion or DGD (``ladder``, FS_CONJ_X low and FS_CONJ_Y high)
+     - Inversion of one polarization, DR-13
    * - ``invert_nocd``
      - Inverted front end with no dispersion
      - DR-3

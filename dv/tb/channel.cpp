@@ -169,6 +169,8 @@ void Channel::produce_block() {
     while (tx_sym_base_ + int64_t(tx_syms_[0].size()) <= m_hi) {
       cplx s[2];
       tx_.symbol(tx_sym_base_ + int64_t(tx_syms_[0].size()), s);
+      // y inverted at the transmitter, ahead of the fiber and the carrier offset
+      if (ch_.invert_y) s[1] = std::conj(s[1]);
       tx_syms_[0].push_back(s[0]);
       tx_syms_[1].push_back(s[1]);
     }
@@ -268,7 +270,7 @@ double Channel::lane_value(int lane, double t) {
   const double* v = reinterpret_cast<const double*>(&out_[pol][first - out_base_]) + (lane & 1);
   double acc = 0;
   for (int i = 0; i < 2 * interp_half_; i++) acc += taps[i] * v[2 * i];
-  if ((lane & 1) && (ch_.invert || (lane == 3 && ch_.invert_y))) acc = -acc;
+  if ((lane & 1) && ch_.invert) acc = -acc;
   return acc;
 }
 

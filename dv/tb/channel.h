@@ -29,7 +29,7 @@ struct ChannelConfig {
   double iq_phase_deg[2] = {0, 0};   // q axis tilt toward i, per polarization
   bool swap_xy = false;
   bool invert = false;
-  bool invert_y = false;  // y alone spectrally inverted
+  bool invert_y = false;  // y alone spectrally inverted, at the transmitter
   uint64_t seed = 1;
 };
 
