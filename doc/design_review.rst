@@ -124,7 +124,7 @@ covers the finding, or says that it has not been run.
      - high
      - A polarization that the frame synchronizer conjugated gets negated
        frequency estimates and the negated NCO phase.
-     - Unit test ``fr_acq``: X normal and Y conjugated at +1 GHz, and the reverse. Top-level ``invert_y``, which fails because the chain does not hold tracking
+     - Unit test ``fr_acq``: X normal and Y conjugated at +1 GHz, and the reverse. Top-level ``invert_y``, which reaches tracking with ``fr_freq`` at the offset and fails on the BER floor of its 12 dB link
    * - DR-14
      - K = 256, M = 4, 1,024 training symbols. A slip just after the last
        pilot of a superframe is decided only after the training, by which
