@@ -114,7 +114,12 @@ The derotation phase of a lane is the top 16 bits of its NCO phase. When the
 frame synchronizer conjugated exactly one polarization, that polarization
 carries the opposite offset: its phase is negated, its phasor is conjugated
 and its estimates enter the sums conjugated. Both polarizations are then
-recovered by one NCO. ``fr_nco_x`` and ``fr_nco_y`` give the phase with this
+recovered by one NCO. This holds for a polarization inverted at the
+transmitter, ahead of the carrier offset. A polarization inverted alone at
+the receiver front end carries the same offset as the other one after the
+conjugation, and the pilot loop then settles at a frequency word of 0
+because the pair errors of the two polarizations cancel. That case is not
+supported. ``fr_nco_x`` and ``fr_nco_y`` give the phase with this
 sign.
 
 The phasor ``exp(-j 2 pi phi)`` for a 16-bit phase phi is formed in three
