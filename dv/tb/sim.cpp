@@ -20,6 +20,7 @@ Sim::Sim(int argc, char** argv, uint64_t pclk_period_ps) : ctx_(new VerilatedCon
     add_front_compares(compares_, KB_SYMS);
     add_back_compares(compares_, KB_SYMS);
   }
+  if (std::string(ctx_->commandArgsPlusMatch("snr_trace")) == "+snr_trace") start_snr_trace();
   llr_buf_.assign(12 * KB_SYMS, 0);
 
   top_->clk = 0;
@@ -69,6 +70,7 @@ int Sim::finish(const std::string& name) {
     std::printf("compare %s\n", unit->summary().c_str());
     if (unit->mismatches()) error(std::string("unit comparison failed for ") + unit->unit());
   }
+  if (snr_) snr_->report("since the last report");
   std::fflush(stdout);
   if (errors_.empty()) {
     std::printf("PASS %s\n", name.c_str());
@@ -123,6 +125,7 @@ void Sim::step() {
 
   if (clk_rising)
     for (auto& unit : compares_) unit->sample(top_, clk_cycles_);
+  if (clk_rising && snr_) snr_->sample(top_, clk_cycles_);
   if (clk_rising) clk_rise();
   if (pclk_rising) pclk_rise();
   top_->eval();

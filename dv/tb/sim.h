@@ -11,6 +11,7 @@
 #include "compare.h"
 #include "decoder.h"
 #include "kb_params.h"
+#include "snr_trace.h"
 #include "verilated.h"
 
 #ifndef KB_SYMS
@@ -68,6 +69,8 @@ class Sim {
   bool core_in_reset() const { return !core_rst_n_; }
 
   Vkb_rx* top() { return top_; }
+  SnrTrace* snr_trace() { return snr_.get(); }
+  void start_snr_trace() { if (!snr_) snr_.reset(new SnrTrace(KB_SYMS)); }
 
  private:
   void clk_rise();
@@ -111,6 +114,7 @@ class Sim {
   ApbResult apb_result_;
 
   CompareList compares_;
+  std::unique_ptr<SnrTrace> snr_;
 
   std::vector<std::string> errors_;
 };

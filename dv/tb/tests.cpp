@@ -1455,6 +1455,48 @@ static int tracking(int argc, char** argv, const Options& opt) {
   return ok ? 0 : 1;
 }
 
+// snr at every unit boundary in tracking, then with the adaptation held and
+// with smaller timing gains
+static int snr_floor(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  const int64_t span = opt.symbols ? opt.symbols : 131072;
+  b.sim.set_watchdog((s.acq_symbols + 10 * span) / KB_SYMS + 20000);
+  b.sim.start_snr_trace();
+  SnrTrace& trace = *b.sim.snr_trace();
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+
+  const std::map<std::string, int64_t> tracking = b.setup.fields;
+  auto phase = [&](const char* label, const std::map<std::string, int64_t>& changes) {
+    b.setup.fields = tracking;
+    for (auto& kv : changes) b.setup.fields[kv.first] = kv.second;
+    if (!changes.empty() && !b.program()) b.sim.error(std::string(label) + ": commit failed");
+
+    // the new set takes effect on a frame boundary
+    b.sim.run_clk(4 * b.setup.frame.sf_symbols() / KB_SYMS);
+    trace.report(std::string(label) + ", settling");
+    b.dec.clear_stats();
+    for (int step = 0; step < 8; step++) {
+      b.sim.run_clk(span / KB_SYMS / 8);
+      b.sim.note(std::string(label) + ": synth_word " + std::to_string(b.sim.synth_word()) + ", MON_FARROW " +
+                 std::to_string(int32_t(b.sim.read(REG_MON_FARROW))) + ", MON_TONE " +
+                 std::to_string(int32_t(b.sim.read(REG_MON_TONE))));
+    }
+    trace.report(label);
+    b.check_stream(label, false);
+  };
+
+  phase("tracking", {});
+  phase("adaptation held", {{"MU", F_EQ_SHIFT_MAX}, {"MU_DD", F_EQ_SHIFT_MAX}, {"NU", F_NU_OFF}});
+  phase("timing gains divided by 16", {{"TR_KP", F_TR_KP_RST + 4}, {"SYN_KP", F_SYN_KP_RST + 4},
+                                        {"SYN_KI", 2 * (F_SYN_KP_RST + 4) - 2}});
+  phase("constraint period at its maximum", {{"CONS_PERIOD", F_CONS_PERIOD_MAX}});
+  phase("equalizer span at its maximum", {{"EQ_TAPS", F_EQ_TAPS_MAX}});
+  phase("adaptation held, constraint period at its maximum",
+        {{"MU", F_EQ_SHIFT_MAX}, {"MU_DD", F_EQ_SHIFT_MAX}, {"NU", F_NU_OFF}, {"CONS_PERIOD", F_CONS_PERIOD_MAX}});
+  return b.sim.finish(opt.test);
+}
+
 static std::map<std::string, TestFn> make_table() {
   std::map<std::string, TestFn> table = {
       {"apb_reset", apb_reset},       {"apb_rw", apb_rw},         {"apb_commit", apb_commit},
@@ -1465,7 +1507,7 @@ static std::map<std::string, TestFn> make_table() {
       {"reset_ports", reset_ports},   {"reset_dr5", reset_dr5},   {"reg_monitors", reg_monitors},   {"reg_rules", reg_rules},
       {"reg_fields", reg_fields},     {"acq_target", acq_target}, {"mon_slips", mon_slips},
       {"mon_fo", mon_sweep},          {"mon_snr", mon_sweep},     {"mon_ber", mon_sweep},
-      {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},
+      {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},       {"snr_floor", snr_floor},
   };
 
   // reset_<domain>_<acq|track>
