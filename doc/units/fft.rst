@@ -99,9 +99,12 @@ For each j from 0 to NPTS/2 - 1 it combines point ``t = (j div (L/2)) * L +
 where ``v = in(b)``, except at odd s where ``j div (L/2)`` is odd, which is
 the folded factor of the previous stage, and there ``v = -j * in(b)``, that
 is ``(in(b).im, -in(b).re)``. The sums are formed at ``W + 1`` bits on each
-component. R halves with round half up, ``floor((v + 1) / 2)``, when scale
-bit s is set, and otherwise saturates to ``W`` bits. A halved result never
-saturates.
+component. R halves with round half to even when scale bit s is set, and
+otherwise saturates to ``W`` bits. A halved result never saturates. Round
+half up would add a quarter LSB to every halved output on average. The
+equalizer adaptation adds transform outputs into its coefficients on every
+constraint pass, where such a bias builds up without limit, so the halving
+rounds to even and its mean error is zero.
 
 Twiddle stages
 ^^^^^^^^^^^^^^
@@ -225,6 +228,11 @@ from a rounding-noise analysis.
      - 4.0, 20
      - 2.0, 16
 
+The mean error of one component over all blocks of one scaling must also
+stay within 0.1 LSB. Round half up gave a mean of about 0.4 LSB with every
+stage halved, and round half to even gives at most 0.043 LSB on the 64- and
+128-point engines of the ``fft`` test.
+
 The measured errors on the test stimulus are below.
 
 .. list-table::
@@ -236,25 +244,25 @@ The measured errors on the test stimulus are below.
      - Even stages halved
      - Odd stages halved
    * - 64 forward
-     - 0.56, 1.81
+     - 0.38, 1.42
      - 0.74, 2.99
-     - 0.78, 3.75
-     - 0.57, 2.13
+     - 0.65, 3.01
+     - 0.46, 1.99
    * - 64 inverse
-     - 0.60, 2.20
+     - 0.35, 1.59
      - 0.72, 3.38
-     - 0.76, 3.88
-     - 0.58, 2.83
+     - 0.62, 2.41
+     - 0.52, 2.10
    * - 128 forward
-     - 0.60, 2.45
+     - 0.36, 1.47
      - 1.13, 6.37
-     - 0.69, 4.50
-     - 0.81, 4.61
+     - 0.54, 2.42
+     - 0.75, 4.09
    * - 128 inverse
-     - 0.58, 2.35
+     - 0.35, 1.29
      - 1.09, 6.96
-     - 0.69, 4.63
-     - 0.85, 6.15
+     - 0.50, 2.59
+     - 0.70, 3.09
    * - 256 inverse
      - 0.57, 2.46
      - 1.54, 9.03

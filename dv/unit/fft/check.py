@@ -15,6 +15,11 @@ BOUNDS = {
     512: {"all": (1.0, 4.0), "none": (4.0, 20.0), "even": (2.0, 16.0), "odd": (2.0, 16.0)},
 }
 
+# Largest mean error of one component, in output LSB. The adaptation adds
+# transform outputs into its coefficients on every constraint pass, so a
+# rounding bias accumulates there without limit.
+MEAN_BOUND = 0.1
+
 
 def signed(values):
     return np.where(values >= 2 ** (W - 1), values - 2 ** W, values)
@@ -36,7 +41,8 @@ def main(out=None):
     out = Path(out or sys.argv[1])
     manifest = json.load(open(out / "fft_manifest.json"))
     ok = True
-    print(f"{'engine':12} {'scaling':8} {'blocks':>6} {'rms':>8} {'max':>8} {'rms bound':>10} {'max bound':>10}")
+    print(f"{'engine':12} {'scaling':8} {'blocks':>6} {'rms':>8} {'max':>8} {'mean':>8} {'rms bound':>10} "
+          f"{'max bound':>10}")
     for engine in manifest:
         npts = engine["npts"]
         expect = np.load(out / f"{engine['name']}_expect.npy")
@@ -56,10 +62,11 @@ def main(out=None):
             errors = np.concatenate(errors)
             rms = np.sqrt(np.mean(errors ** 2))
             worst = np.max(np.abs(errors))
-            passed = rms <= rms_bound and worst <= max_bound
+            mean = np.mean(errors)
+            passed = rms <= rms_bound and worst <= max_bound and abs(mean) <= MEAN_BOUND
             ok = ok and passed
             print(f"{engine['name']:12} {scaling:8} {len(errors) // (2 * npts):6d} {rms:8.3f} {worst:8.3f} "
-                  f"{rms_bound:10.2f} {max_bound:10.2f}{'' if passed else '  over bound'}")
+                  f"{mean:8.3f} {rms_bound:10.2f} {max_bound:10.2f}{'' if passed else '  over bound'}")
     print("PASS fft numbers" if ok else "FAIL fft numbers")
     return ok
 

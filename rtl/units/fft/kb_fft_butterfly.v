@@ -18,12 +18,12 @@ module kb_fft_butterfly #(
   localparam [W-1:0] MAX_VALUE = {1'b0, {(W - 1) {1'b1}}};
   localparam [W-1:0] MIN_VALUE = {1'b1, {(W - 1) {1'b0}}};
 
-  // halve with round half up, or saturate, and flag the saturation in the top bit
+  // halve with round half to even, or saturate, and flag the saturation in the top bit
   function automatic [W:0] reduce;
     input [W:0] value;
     input halve;
     begin
-      if (halve) reduce = {1'b0, value[W:1] + {{(W - 1) {1'b0}}, value[0]}};
+      if (halve) reduce = {1'b0, value[W:1] + {{(W - 1) {1'b0}}, value[0] & value[1]}};
       else if (value[W] != value[W-1]) reduce = {1'b1, value[W] ? MIN_VALUE : MAX_VALUE};
       else reduce = {1'b0, value[W-1:0]};
     end
