@@ -153,7 +153,8 @@ Each polarization has three state variables: the AGC gain ``g`` (18 bits
 unsigned, 16 fraction bits, reset 1/32), the Q gain ``q`` (18 bits signed, 15
 fraction bits, reset 1.0, held between 0.25 and 4) and the orthogonalization
 coefficient ``k`` (18 bits signed, 15 fraction bits, reset 0, held within
-plus or minus 1). The data path is
+plus or minus 1). Each is the top 18 bits of a 30-bit loop register, whose
+12 extra fraction bits take the updates. The data path is
 
 .. list-table::
    :header-rows: 1
@@ -180,13 +181,20 @@ complex power and sums over the 2S samples of a word:
      - Update
    * - AGC
      - ``e_p = (2S * P - sum(out_i^2 + out_q^2)) >>> log2(2S)``
-     - ``g += (g * e_p) >>> (19 + cfg_agc_shift)``
+     - ``G += (g * e_p) >>> (7 + cfg_agc_shift)``
    * - I/Q power
      - ``e_b = sum(out_i^2 - out_q^2) >>> log2(2S)``
-     - ``q += (q * e_b) >>> (18 + cfg_gs_shift)``
+     - ``Q += (q * e_b) >>> (6 + cfg_gs_shift)``
    * - Orthogonality
      - ``e_c = sum(out_i * out_q) >>> log2(2S)``
-     - ``k += e_c >>> (2 + cfg_gs_shift)``
+     - ``K += (e_c * 2^12) >>> (2 + cfg_gs_shift)``
+
+where G, Q and K are the loop registers and g, q and k their top 18 bits.
+The extra bits are needed because a typical gain is only about 2,000 LSB of
+``g``. Without them the smallest step of ``g`` is larger than the update at
+any power error below 100 %, and the floor of the shift turns the AGC into a
+ratchet that only lowers the gain, which left the output power near 0.75 and
+could not raise it for lane levels below about 20 LSB rms.
 
 At convergence the mean output power is one, the I and Q powers are equal
 and uncorrelated, and I keeps its direction. The specified correction range
@@ -264,6 +272,9 @@ Verification
    * - ``ic_cond``
      - All loops at shift 4 with 10 degrees and 3 dB of I/Q imbalance (opposite signs on X and Y), DC offsets up to 6 LSB, lane skews at the range ends. After 1,500 words the output must match the ideal field within 3 % EVM, with DC below 0.01, power within 3 %, I/Q correlation below 0.01 and I/Q power balance within 3 %
      - Passes, EVM 1.6 % (X) and 2.1 % (Y)
+   * - ``ic_agc``
+     - All loops at the reset shift of 10, Gaussian lanes at 24 LSB rms on X and 6 LSB rms on Y, no imbalance. Over words 8,000 to 12,000 the output power must be within 3 % of one and the I/Q power ratio within 3 % of one on each polarization
+     - Passes, power 1.000 (X) and 0.998 (Y), I/Q power ratio 1.002 and 0.998. The design without the extra loop bits gives power 0.735 and 0.064 and ratio 1.046 and 1.211
    * - ``ic_ctrl``
      - Words before ``run`` and during reset discarded, no underrun before the first word, one underrun pulse per missing clock and a matching output gap, run dropped with words in flight, reset in mid-traffic with a word on the first clock after it, loop states back at their reset values
      - Passes

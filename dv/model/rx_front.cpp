@@ -197,10 +197,11 @@ void Conditioner::polarization(const Config& config, int pol, const std::vector<
   int64_t balance = 0;
   int64_t cross = 0;
   for (int n = 0; n < samples_per_word; n++) {
-    const int64_t ai = round_sat(vi[n] * state.gain, 8, 16);
-    const int64_t aq = round_sat(vq[n] * state.gain, 8, 16);
+    const int64_t ai = round_sat(vi[n] * (state.gain >> kGainExtension), 8, 16);
+    const int64_t aq = round_sat(vq[n] * (state.gain >> kGainExtension), 8, 16);
     const int64_t oi = round_sat(ai, 3, 12);
-    const int64_t oq = round_sat(state.q_gain * aq - state.ortho * ai, 18, 12);
+    const int64_t oq =
+        round_sat((state.q_gain >> kGainExtension) * aq - (state.ortho >> kGainExtension) * ai, 18, 12);
     out[n] = Cint{oi, oq};
     power += oi * oi + oq * oq;
     balance += oi * oi - oq * oq;
@@ -213,18 +214,20 @@ void Conditioner::polarization(const Config& config, int pol, const std::vector<
   const int64_t error_balance = saturate(balance >> log2_samples_, 22);
   const int64_t error_cross = saturate(cross >> log2_samples_, 22);
   Polarization step;
-  step.gain = (state.gain * error_power) >> (19 + config.agc_shift);
-  step.q_gain = (state.q_gain * error_balance) >> (18 + config.gs_shift);
-  step.ortho = error_cross >> (2 + config.gs_shift);
+  step.gain = ((state.gain >> kGainExtension) * error_power) >> (19 - kGainExtension + config.agc_shift);
+  step.q_gain = ((state.q_gain >> kGainExtension) * error_balance) >> (18 - kGainExtension + config.gs_shift);
+  step.ortho = (error_cross << kGainExtension) >> (2 + config.gs_shift);
 
   // the i/q loops close one word sooner than the agc
   pol_updates_[pol].push_back(step);
   const Polarization gain_step = pol_updates_[pol].front();
   const Polarization iq_step = pol_updates_[pol][1];
   pol_updates_[pol].erase(pol_updates_[pol].begin());
-  state.gain = std::min<int64_t>(std::max<int64_t>(state.gain + gain_step.gain, 16), (1 << 18) - 1);
-  state.q_gain = std::min<int64_t>(std::max<int64_t>(state.q_gain + iq_step.q_gain, 8192), 131071);
-  state.ortho = std::min<int64_t>(std::max<int64_t>(state.ortho + iq_step.ortho, -32768), 32768);
+  state.gain = std::min<int64_t>(std::max<int64_t>(state.gain + gain_step.gain, int64_t(16) << kGainExtension),
+                                 (int64_t(1) << (18 + kGainExtension)) - 1);
+  const int64_t lsb = int64_t(1) << kGainExtension;
+  state.q_gain = std::min<int64_t>(std::max<int64_t>(state.q_gain + iq_step.q_gain, 8192 * lsb), 131072 * lsb - 1);
+  state.ortho = std::min<int64_t>(std::max<int64_t>(state.ortho + iq_step.ortho, -32768 * lsb), 32768 * lsb);
 }
 
 void Conditioner::word(const Config& config, const int8_t* const lanes[4], Cvec& x, Cvec& y) {

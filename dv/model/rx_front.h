@@ -56,9 +56,12 @@ class Conditioner {
   void word(const Config& config, const int8_t* const lanes[4], Cvec& x, Cvec& y);
 
  private:
+  // the loop states carry this many bits below their 18-bit multiplier words
+  static const int kGainExtension = 12;
+
   struct Polarization {
-    int64_t gain = 2048;
-    int64_t q_gain = 32768;
+    int64_t gain = int64_t(2048) << kGainExtension;
+    int64_t q_gain = int64_t(32768) << kGainExtension;
     int64_t ortho = 0;
   };
 

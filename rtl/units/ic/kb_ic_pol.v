@@ -21,6 +21,9 @@ module kb_ic_pol #(
   localparam integer IN_FRAC = 4;
   localparam integer GAIN_W = 18;
   localparam integer GAIN_FRAC = 16;
+  localparam integer GAIN_EXT = 12;
+  localparam integer GAIN_ACC_W = GAIN_W + GAIN_EXT;
+  localparam integer GS_ACC_W = GS_W + GAIN_EXT;
   localparam integer AGC_W = 16;
   localparam integer AGC_FRAC = 12;
   localparam integer GS_W = 18;
@@ -51,9 +54,12 @@ module kb_ic_pol #(
   localparam signed [SUM_W:0] ERR_MAX = {{(SUM_W - ERR_W + 2) {1'b0}}, {(ERR_W - 1) {1'b1}}};
   localparam signed [SUM_W:0] ERR_MIN = {{(SUM_W - ERR_W + 2) {1'b1}}, {(ERR_W - 1) {1'b0}}};
 
-  reg [GAIN_W-1:0] pol_gain;
-  reg signed [GS_W-1:0] pol_gq;
-  reg signed [GS_W-1:0] pol_k;
+  reg [GAIN_ACC_W-1:0] pol_gain_acc;
+  wire [GAIN_W-1:0] pol_gain = pol_gain_acc[GAIN_ACC_W-1:GAIN_EXT];
+  reg signed [GS_ACC_W-1:0] pol_gq_acc;
+  reg signed [GS_ACC_W-1:0] pol_k_acc;
+  wire signed [GS_W-1:0] pol_gq = pol_gq_acc[GS_ACC_W-1:GAIN_EXT];
+  wire signed [GS_W-1:0] pol_k = pol_k_acc[GS_ACC_W-1:GAIN_EXT];
 
   reg [SPC-1:0] pol_s1_sat;
   reg [SPC-1:0] pol_s3_sat;
@@ -219,9 +225,12 @@ module kb_ic_pol #(
 
   // valid of the sums, then of the means and of the products
   localparam integer VALID_D = LEVELS + 6;
-  localparam integer GAIN_SHAMT = POW_FRAC + 1;
-  localparam integer GQ_SHAMT = POW_FRAC;
+  // the three loop states keep GAIN_EXT bits below their multiplier words, so
+  // a step far below one LSB still counts and the floor of the shift adds no drift
+  localparam integer GAIN_SHAMT = POW_FRAC + 1 - GAIN_EXT;
+  localparam integer GQ_SHAMT = POW_FRAC - GAIN_EXT;
   localparam integer K_SHAMT = 2;
+  localparam integer K_STEP_W = ERR_W + GAIN_EXT;
   reg [VALID_D-1:0] pol_valid;
 
   always @(posedge clk or negedge rst_n) begin
@@ -269,47 +278,58 @@ module kb_ic_pol #(
   wire [31:0] pol_k_shamt = K_SHAMT + {28'd0, gs_shift};
   wire signed [UPD_W-1:0] pol_step_gain = pol_u2_gain >>> pol_gain_shamt;
   wire signed [UPD_W-1:0] pol_step_gq = pol_u2_gq >>> pol_gq_shamt;
-  wire signed [ERR_W-1:0] pol_step_k = pol_u2_cor >>> pol_k_shamt;
-  wire signed [UPD_W:0] pol_next_gain = {{(UPD_W - GAIN_W) {1'b0}}, pol_gain} + {pol_step_gain[UPD_W-1], pol_step_gain};
-  wire signed [UPD_W:0] pol_next_gq = {{(UPD_W + 1 - GS_W) {pol_gq[GS_W-1]}}, pol_gq} + {pol_step_gq[UPD_W-1], pol_step_gq};
-  wire signed [ERR_W:0] pol_next_k = {{(ERR_W + 1 - GS_W) {pol_k[GS_W-1]}}, pol_k} + {pol_step_k[ERR_W-1], pol_step_k};
-  localparam signed [UPD_W:0] GAIN_MAX_W = {{(UPD_W + 1 - GAIN_W) {1'b0}}, GAIN_MAX};
-  localparam signed [UPD_W:0] GAIN_MIN_W = {{(UPD_W + 1 - GAIN_W) {1'b0}}, GAIN_MIN};
-  localparam signed [UPD_W:0] GQ_MAX_W = {{(UPD_W + 1 - GS_W) {1'b0}}, GQ_MAX};
-  localparam signed [UPD_W:0] GQ_MIN_W = {{(UPD_W + 1 - GS_W) {1'b0}}, GQ_MIN};
-  localparam signed [ERR_W:0] K_MAX_W = {{(ERR_W + 1 - GS_W) {1'b0}}, K_MAX};
-  localparam signed [ERR_W:0] K_MIN_W = {{(ERR_W + 1 - GS_W) {1'b1}}, K_MIN};
+  wire signed [K_STEP_W-1:0] pol_step_k = $signed({pol_u2_cor, {GAIN_EXT{1'b0}}}) >>> pol_k_shamt;
+  wire signed [UPD_W:0] pol_next_gain = {{(UPD_W + 1 - GAIN_ACC_W) {1'b0}}, pol_gain_acc} +
+      {pol_step_gain[UPD_W-1], pol_step_gain};
+  wire signed [UPD_W:0] pol_next_gq = {{(UPD_W + 1 - GS_ACC_W) {pol_gq_acc[GS_ACC_W-1]}}, pol_gq_acc} +
+      {pol_step_gq[UPD_W-1], pol_step_gq};
+  wire signed [K_STEP_W:0] pol_next_k = {{(K_STEP_W + 1 - GS_ACC_W) {pol_k_acc[GS_ACC_W-1]}}, pol_k_acc} +
+      {pol_step_k[K_STEP_W-1], pol_step_k};
+  localparam [GAIN_ACC_W-1:0] GAIN_ACC_RST = {GAIN_RST, {GAIN_EXT{1'b0}}};
+  localparam [GAIN_ACC_W-1:0] GAIN_ACC_MIN = {GAIN_MIN, {GAIN_EXT{1'b0}}};
+  localparam [GAIN_ACC_W-1:0] GAIN_ACC_MAX = {GAIN_MAX, {GAIN_EXT{1'b1}}};
+  localparam signed [UPD_W:0] GAIN_MAX_W = {{(UPD_W + 1 - GAIN_ACC_W) {1'b0}}, GAIN_ACC_MAX};
+  localparam signed [UPD_W:0] GAIN_MIN_W = {{(UPD_W + 1 - GAIN_ACC_W) {1'b0}}, GAIN_ACC_MIN};
+  localparam signed [GS_ACC_W-1:0] GQ_ACC_RST = {GQ_RST, {GAIN_EXT{1'b0}}};
+  localparam signed [GS_ACC_W-1:0] GQ_ACC_MIN = {GQ_MIN, {GAIN_EXT{1'b0}}};
+  localparam signed [GS_ACC_W-1:0] GQ_ACC_MAX = {GQ_MAX, {GAIN_EXT{1'b1}}};
+  localparam signed [GS_ACC_W-1:0] K_ACC_MIN = {K_MIN, {GAIN_EXT{1'b0}}};
+  localparam signed [GS_ACC_W-1:0] K_ACC_MAX = {K_MAX, {GAIN_EXT{1'b0}}};
+  localparam signed [UPD_W:0] GQ_MAX_W = {{(UPD_W + 1 - GS_ACC_W) {1'b0}}, GQ_ACC_MAX};
+  localparam signed [UPD_W:0] GQ_MIN_W = {{(UPD_W + 1 - GS_ACC_W) {1'b0}}, GQ_ACC_MIN};
+  localparam signed [K_STEP_W:0] K_MAX_W = {{(K_STEP_W + 1 - GS_ACC_W) {1'b0}}, K_ACC_MAX};
+  localparam signed [K_STEP_W:0] K_MIN_W = {{(K_STEP_W + 1 - GS_ACC_W) {1'b1}}, K_ACC_MIN};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pol_gain <= GAIN_RST;
-      pol_gq <= GQ_RST;
-      pol_k <= {GS_W{1'b0}};
+      pol_gain_acc <= GAIN_ACC_RST;
+      pol_gq_acc <= GQ_ACC_RST;
+      pol_k_acc <= {GS_ACC_W{1'b0}};
     end else if (!run) begin
-      pol_gain <= GAIN_RST;
-      pol_gq <= GQ_RST;
-      pol_k <= {GS_W{1'b0}};
+      pol_gain_acc <= GAIN_ACC_RST;
+      pol_gq_acc <= GQ_ACC_RST;
+      pol_k_acc <= {GS_ACC_W{1'b0}};
     end else if (pol_prod_valid) begin
       if (pol_next_gain > GAIN_MAX_W) begin
-        pol_gain <= GAIN_MAX;
+        pol_gain_acc <= GAIN_ACC_MAX;
       end else if (pol_next_gain < GAIN_MIN_W) begin
-        pol_gain <= GAIN_MIN;
+        pol_gain_acc <= GAIN_ACC_MIN;
       end else begin
-        pol_gain <= pol_next_gain[GAIN_W-1:0];
+        pol_gain_acc <= pol_next_gain[GAIN_ACC_W-1:0];
       end
       if (pol_next_gq > GQ_MAX_W) begin
-        pol_gq <= GQ_MAX;
+        pol_gq_acc <= GQ_ACC_MAX;
       end else if (pol_next_gq < GQ_MIN_W) begin
-        pol_gq <= GQ_MIN;
+        pol_gq_acc <= GQ_ACC_MIN;
       end else begin
-        pol_gq <= pol_next_gq[GS_W-1:0];
+        pol_gq_acc <= pol_next_gq[GS_ACC_W-1:0];
       end
       if (pol_next_k > K_MAX_W) begin
-        pol_k <= K_MAX;
+        pol_k_acc <= K_ACC_MAX;
       end else if (pol_next_k < K_MIN_W) begin
-        pol_k <= K_MIN;
+        pol_k_acc <= K_ACC_MIN;
       end else begin
-        pol_k <= pol_next_k[GS_W-1:0];
+        pol_k_acc <= pol_next_k[GS_ACC_W-1:0];
       end
     end
   end
