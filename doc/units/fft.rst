@@ -230,8 +230,8 @@ from a rounding-noise analysis.
 
 The mean error of one component over all blocks of one scaling must also
 stay within 0.1 LSB. Round half up gave a mean of about 0.4 LSB with every
-stage halved, and round half to even gives at most 0.043 LSB on the 64- and
-128-point engines of the ``fft`` test.
+stage halved, and round half to even gives at most 0.057 LSB on the engines
+of the ``fft`` and ``fft_large`` tests.
 
 The measured errors on the test stimulus are below.
 
@@ -264,15 +264,15 @@ The measured errors on the test stimulus are below.
      - 0.50, 2.59
      - 0.70, 3.09
    * - 256 inverse
-     - 0.57, 2.46
+     - 0.33, 1.43
      - 1.54, 9.03
-     - 0.94, 8.44
-     - 0.72, 4.69
+     - 0.76, 3.78
+     - 0.61, 2.76
    * - 512 forward
-     - 0.56, 2.66
+     - 0.36, 1.74
      - 2.23, 12.67
-     - 0.79, 8.59
-     - 1.00, 11.02
+     - 0.60, 3.42
+     - 0.85, 4.49
 
 Verification
 ------------
