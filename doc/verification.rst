@@ -598,6 +598,84 @@ Internal properties
      - No LOSS or SLIP cause, no burst of errors in a superframe
      - The error against its bound
 
+SNR at the unit boundaries
+--------------------------
+
+With ``+snr_trace`` the testbench measures the signal to noise ratio of the
+symbol words at every boundary that the probes ``kb_rx_probe_front`` and
+``kb_rx_probe_back`` expose: ``eq_x``, ``fs_x``, ``fr_x`` and ``cpr_x`` and
+their Y streams, and the same equalizer block recomputed in double precision
+from the observed ``cd_x`` spectrum and ``ea_w`` coefficients. Words are
+split into blocks of 64 symbols per polarization. A fourth-power phase gives
+first decisions, one complex gain is fitted against the decisions, and the
+decisions are taken again through that gain. The SNR is the fitted signal
+power over the residual power. A second figure fits one gain over 4,096
+symbols, so a phase error left by the recovery counts as noise, and a third
+fits the training and pilot symbols against their known values. The
+two-sample streams ``ic_x`` and ``tr_x`` go through a root-raised-cosine
+matched filter of 32 symbols each side at eight delays per symbol, and the
+best delay is reported. That figure means something only on a link without
+dispersion, DGD or polarization rotation. The trace also gives the mean
+power at each boundary, the demapper pilot estimate and the movement of
+``ea_w`` between two reports.
+
+The ``snr_floor`` test reaches tracking, then runs a number of symbols
+(``+symbols``, 131,072 by default) in each of several phases, each after a
+commit and four superframes of settling: reset settings, adaptation held
+(MU and MU_DD at 24, NU off), TR_KP and SYN_KP four steps larger, CONS_PERIOD
+at 255, EQ_TAPS at 32, MU and MU_DD two steps larger, and combinations. It
+fails only on a stream or commit error, so it is a measurement and is not in
+the default list. ``snr_a`` is the first rung of the ladder without the unit
+comparison. The figures below are from ``kb_rx_tb +test=snr_floor
++case=dv/tests/cases/snr_a.case +seed=1 +snr_trace`` at the small build,
+before and after the rounding changes in the block transform and the input
+conditioner. They are block figures in dB for X and Y against a channel
+Es/N0 of 30 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Boundary and phase
+     - Before
+     - After
+   * - ``ic_x``, matched filter, tracking
+     - 26.3, 26.6
+     - 26.4, 26.9
+   * - ``tr_x``, matched filter, tracking
+     - 26.3, 26.6
+     - 26.4, 26.9
+   * - ``eq_x``, tracking
+     - 20.3, 20.4
+     - 21.5, 21.6
+   * - ``cpr_x``, tracking
+     - 20.0, 20.1
+     - 21.1, 21.2
+   * - ``eq_x``, adaptation held
+     - 15.6, 15.7
+     - 22.2, 22.4
+   * - ``eq_x``, timing gains divided by 16
+     - 19.2, 19.3
+     - 23.0, 23.2
+   * - ``eq_x``, CONS_PERIOD 255
+     - 22.7, 22.8
+     - 24.1, 24.2
+   * - ``eq_x``, EQ_TAPS 32
+     - not run
+     - 25.8, 26.3
+   * - ``eq_x``, MU and MU_DD 12
+     - not run
+     - 24.0, 24.3
+
+The double-precision equalizer agrees with ``eq_x`` within 0.01 dB in every
+phase, and the boundaries after ``eq_x`` lose at most 0.4 dB. Before the
+change the coefficients drifted while the adaptation was held, by one
+quarter LSB per halving stage of each constraint pass added to every bin.
+The conditioner output power was 0.95 in this run and falls further over a
+longer run. After the change the held coefficients move by less than
+-49 dB of their power, and the conditioner output power is 1.000. The
+remaining gap between ``eq_x`` and the matched filter lies in the
+adaptation, as the last four rows show.
+
 Front-end unit comparison
 -------------------------
 

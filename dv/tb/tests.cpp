@@ -1486,8 +1486,8 @@ static int tracking(int argc, char** argv, const Options& opt) {
 }
 
 // snr at every unit boundary in tracking, then with the adaptation held, with
-// smaller timing gains, and with the constraint period and the span at their
-// maxima
+// smaller timing gains, with the constraint period and the span at their
+// maxima, and with smaller step sizes
 static int snr_floor(int argc, char** argv, const Options& opt) {
   Setup s = case_for(opt);
   Bench b(argc, argv, opt, s);
@@ -1523,6 +1523,10 @@ static int snr_floor(int argc, char** argv, const Options& opt) {
                                         {"SYN_KI", 2 * (F_SYN_KP_RST + 4) - 2}});
   phase("constraint period at its maximum", {{"CONS_PERIOD", F_CONS_PERIOD_MAX}});
   phase("equalizer span at its maximum", {{"EQ_TAPS", F_EQ_TAPS_MAX}});
+  phase("step sizes divided by 4", {{"MU", F_MU_RST + 2}, {"MU_DD", F_MU_DD_RST + 2}});
+  phase("step sizes divided by 4, constraint period and span at their maxima",
+        {{"MU", F_MU_RST + 2}, {"MU_DD", F_MU_DD_RST + 2}, {"CONS_PERIOD", F_CONS_PERIOD_MAX},
+         {"EQ_TAPS", F_EQ_TAPS_MAX}});
   phase("adaptation held, constraint period at its maximum",
         {{"MU", F_EQ_SHIFT_MAX}, {"MU_DD", F_EQ_SHIFT_MAX}, {"NU", F_NU_OFF}, {"CONS_PERIOD", F_CONS_PERIOD_MAX}});
   return b.sim.finish(opt.test);
