@@ -666,7 +666,7 @@ Es/N0 of 30 dB.
      - not run
      - 24.0, 24.3
 
-The double-precision equalizer agrees with ``eq_x`` within 0.01 dB in every
+The double-precision equalizer agrees with ``eq_x`` within 0.03 dB in every
 phase, and the boundaries after ``eq_x`` lose at most 0.4 dB. Before the
 change the coefficients drifted while the adaptation was held, by one
 quarter LSB per halving stage of each constraint pass added to every bin.
