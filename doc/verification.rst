@@ -626,9 +626,9 @@ commit and four superframes of settling: reset settings, adaptation held
 at 255, EQ_TAPS at 32, MU and MU_DD two steps larger, and combinations. It
 fails only on a stream or commit error, so it is a measurement and is not in
 the default list. ``snr_a`` is the first rung of the ladder without the unit
-comparison. The figures below are from ``kb_rx_tb +test=snr_floor
-+case=dv/tests/cases/snr_a.case +seed=1 +snr_trace`` at the small build,
-before and after the rounding changes in the block transform and the input
+comparison. The figures below are from ``make -C dv/tb run-list
+LIST="snr_floor:snr_floor:snr_a"`` (seed 1) at the small build, before and
+after the rounding changes in the block transform and the input
 conditioner. They are block figures in dB for X and Y against a channel
 Es/N0 of 30 dB.
 
