@@ -1195,9 +1195,11 @@ test, ``reset_ports``, ``reset_dr5`` and ``track_rde`` pass.
    * - ``ladder_a``, ``ladder_b``
      - Tracking in DD mode, every superframe decoded with no bit error and
        no pilot error. Every front-end comparison agrees, ``ea`` with 59
-       constraint passes and about 1,300 DD words. Both pass since the fix
+       constraint passes and about 1,300 DD words. Both passed after the fix
        of the frequency estimator, before which they failed on the ``fr``
-       comparison.
+       comparison. After the merge of the unbiased transform rounding and
+       the AGC fraction bits ``ladder_b`` still passes, and ``ladder_a``
+       fails on one clock of ``tr_lock`` that leads the timing model.
    * - ``fr_loop_delay``, ``fr_gain_max``
      - Pass, run after the fix of the frequency estimator.
    * - ``reset_core``, ``reset_reg``, ``underrun``
@@ -1213,7 +1215,12 @@ the 16QAM and 64QAM rungs a and c of the corner list were run again.
 ``ladder_e`` and ``ladder_f`` pass. ``ladder_c`` and ``ladder_d`` hold
 tracking, decode with no bit error and meet the LLR scale check, and fail
 on the ``eq power`` comparison alone. The mean LLR of the four rungs is 5.7
-to 7.7 % below the model. In 16QAM and 64QAM the equalizer output reaches
+to 7.7 % below the model. After the merge of the unbiased transform
+rounding and the AGC fraction bits, ``ladder_c`` still fails on ``eq power``
+alone (mean LLR 4.1 % below the model), but ``ladder_d`` no longer reaches
+tracking. Its equalizer rows converge 12 and 15 symbols deep, and the
+pilots of X stay 64 to 76 degrees off on average while those of Y are
+within 11 degrees. The cause has not been found. In 16QAM and 64QAM the equalizer output reaches
 ``kb_fs`` at 10 to 12 dB and 10.6 to 11.2 dB by its moments on the 30 dB
 link of rung a, below the 13.9 and 19.7 dB that the formats need for a BER
 of 1e-2, so the phase search slips (14 and 20 corrected slips) and tracking
