@@ -77,7 +77,10 @@ struct Snapshot {
   bool train_word = false;
   bool fs_lock = false, swap = false, conj_x = false, conj_y = false;
   bool fr_lock = false, cpr_lock = false;
+  bool slip[2] = {false, false};
   int32_t fr_freq = 0;
+  bool ret_valid = false;
+  std::vector<IQ> ret_x, ret_y;
   uint32_t dm_snr = 0;
   int pilot_bits = 0, pilot_errs = 0;
   bool llr_valid = false, llr_sof = false;
@@ -165,6 +168,13 @@ const Snapshot& snapshot(Vkb_rx* top, uint64_t cycle, int syms) {
     read_symbols(PROBE(top, cpr_dd_x), syms, s.dd.x);
     read_symbols(PROBE(top, cpr_dd_y), syms, s.dd.y);
   }
+  s.slip[0] = PROBE(top, cpr_slip_x);
+  s.slip[1] = PROBE(top, cpr_slip_y);
+  s.ret_valid = PROBE(top, fs_dd_valid);
+  if (s.ret_valid) {
+    read_symbols(PROBE(top, fs_dd_x), syms, s.ret_x);
+    read_symbols(PROBE(top, fs_dd_y), syms, s.ret_y);
+  }
 
   s.dm_snr = PROBE(top, dm_snr);
   s.pilot_bits = PROBE(top, dm_pilot_bits);
@@ -239,16 +249,100 @@ class FsCompare : public BackCompare {
     }
     if (s.fs.valid) check_word(s, cycle);
     check_train_word(s, cycle);
+    check_return(s, cycle);
   }
 
   std::string summary() const override {
     char text[200];
-    std::snprintf(text, sizeof text, "fs: %lld words compared, %lld mismatches, %d lock edges in the model, %d in the design",
-                  (long long)checked_, (long long)mismatches_, model_edges_, design_edges_);
+    std::snprintf(text, sizeof text,
+                  "fs: %lld words compared, %lld mismatches, %d lock edges in the model, %d in the design, %lld "
+                  "decision return words exact",
+                  (long long)checked_, (long long)mismatches_, model_edges_, design_edges_, (long long)returned_);
     return text;
   }
 
  private:
+  // fs_dd is the cpr_dd word of 3 clocks before and the two valid words ahead
+  // of it, each output turned back by 2S - D symbols, conjugated and swapped.
+  // D is taken from the first returned word after a lock and then held.
+  void check_return(const Snapshot& s, uint64_t cycle) {
+    if (!s.rst_n || !s.fs_lock) {
+      decisions_.clear();
+      return_delay_[0] = return_delay_[1] = -1;
+      return_reported_ = false;
+      return;
+    }
+    if (s.dd.valid) {
+      decisions_.push_back(Decisions{cycle, s.dd.x, s.dd.y});
+      if (decisions_.size() > 8) decisions_.pop_front();
+    }
+    if (!s.ret_valid) return;
+    int current = -1;
+    for (int k = 0; k < int(decisions_.size()); k++)
+      if (decisions_[k].cycle + 3 == cycle) current = k;
+    if (current < 2) {
+      if (!return_reported_)
+        mismatch(cycle, out_words_, -1, "fs_dd_valid without cpr_dd words 3, and two more, clocks before", "words",
+                 "none");
+      return_reported_ = true;
+      return;
+    }
+    for (int side = 0; side < 2; side++) {
+      const int output = s.swap ? 1 - side : side;
+      const bool conj = output ? s.conj_y : s.conj_x;
+      std::vector<IQ> stream;
+      for (int k = current - 2; k <= current; k++) {
+        const std::vector<IQ>& w = output ? decisions_[k].y : decisions_[k].x;
+        stream.insert(stream.end(), w.begin(), w.end());
+      }
+      const std::vector<IQ>& seen = side ? s.ret_y : s.ret_x;
+      auto matches = [&](int delay, int& lane) {
+        for (lane = 0; lane < syms_; lane++) {
+          IQ v = stream[lane + delay];
+          if (conj) v.im = saturate(-int64_t(v.im), 12);
+          if (v != seen[lane]) return false;
+        }
+        return true;
+      };
+      int lane = 0;
+      if (return_delay_[side] < 0) {
+        const int preferred = model_.delay(output);
+        if (preferred >= 0 && preferred < 2 * syms_ && matches(preferred, lane)) {
+          return_delay_[side] = preferred;
+        } else {
+          for (int d = 0; d < 2 * syms_ && return_delay_[side] < 0; d++)
+            if (matches(d, lane)) return_delay_[side] = d;
+          if (return_delay_[side] < 0) {
+            if (!return_reported_)
+              mismatch(cycle, out_words_, -1, std::string("fs_dd_") + (side ? "y" : "x") +
+                                                 " against cpr_dd at every rotation", "a rotation", "none");
+            return_reported_ = true;
+            return;
+          }
+          note(cycle, std::string("fs_dd_") + (side ? "y" : "x") + " returned with D " +
+                          std::to_string(return_delay_[side]) + ", model D " + std::to_string(preferred));
+        }
+      }
+      if (!matches(return_delay_[side], lane)) {
+        IQ v = stream[lane + return_delay_[side]];
+        if (conj) v.im = saturate(-int64_t(v.im), 12);
+        mismatch(cycle, out_words_, lane, std::string("fs_dd_") + (side ? "y" : "x"), iq_text(v),
+                 iq_text(seen[lane]));
+        return;
+      }
+    }
+    returned_++;
+  }
+
+  struct Decisions {
+    uint64_t cycle;
+    std::vector<IQ> x, y;
+  };
+  std::deque<Decisions> decisions_;
+  int return_delay_[2] = {-1, -1};
+  bool return_reported_ = false;
+  int64_t returned_ = 0;
+
   // signal-to-noise ratio of the equalizer output from its second and fourth
   // moments, which holds for a constant-modulus signal such as QPSK
   void moments(const Snapshot& s, uint64_t cycle) {
@@ -418,7 +512,7 @@ class FrCompare : public BackCompare {
     check_continuity(s, cycle);
     check_nco(s, cycle);
     check_lock(s, cycle);
-    accumulate_training(s);
+    accumulate_training(s, cycle);
     loop_word(s);
     checked_++;
   }
@@ -459,6 +553,7 @@ class FrCompare : public BackCompare {
     }
     nco_reported_ = false;
     have_last_ = false;
+    stage_ = 0;
   }
 
   void check_derotation(const Snapshot& s, const Past& in, uint64_t cycle) {
@@ -581,25 +676,39 @@ class FrCompare : public BackCompare {
                     (unsigned long long)cycle, std::arg(frame_pairs_) * 180 / kPi, s.fr_freq, s.fr_lock);
       frame_pairs_ = 0;
     }
-    if (!any) return;
-    frame_pairs_ += pairs;
-    average_ += (pairs - average_) / 16.0;
-    const bool open = std::abs(average_.imag()) * 2 > average_.real();
-    unlocked_words_ = (s.fr_lock && open) ? unlocked_words_ + 1 : 0;
-    if (unlocked_words_ == 4 * kLockWords)
-      mismatch(cycle, words_, -1, "fr_lock high while the pilot pairs are more than 26.6 degrees apart",
-               "0", "1");
+    // lock model, run from the start of the pilot loop
+    if (stage_ < 2) {
+      tracking_average_ = 0;
+      pair_words_ = 0;
+      model_lock_ = false;
+    }
+    if (any) {
+      frame_pairs_ += pairs;
+      average_ += (pairs - average_) / 16.0;
+      if (stage_ == 2) {
+        tracking_average_ += (pairs - tracking_average_) / 16.0;
+        pair_words_++;
+        const double re = tracking_average_.real(), im = std::fabs(tracking_average_.imag());
+        if (pair_words_ >= 64 && im * 8 <= re) model_lock_ = true;
+        if (im * 2 > re) model_lock_ = false;
+      }
+    }
+    lock_differs_ = s.fr_lock != model_lock_ ? lock_differs_ + 1 : 0;
+    if (lock_differs_ == kLockWords)
+      mismatch(cycle, words_, -1, "fr_lock for " + std::to_string(kLockWords) + " words", std::to_string(model_lock_),
+               std::to_string(s.fr_lock));
   }
 
   // training estimates of the superframes seen, lag 1 and the long lag, from
   // the derotated words that the estimator itself sees
-  void accumulate_training(const Snapshot& s) {
+  void accumulate_training(const Snapshot& s, uint64_t cycle) {
     const bool opposite = s.conj_x != s.conj_y;
     const int lag = std::max(1, s.fr_config.long_lag);
     if (s.fr.sof) {
       for (int pol = 0; pol < 2; pol++) train_z_[pol].clear();
       current_[0] = current_[1] = 0;
       in_training_ = true;
+      train_start_ = cycle;
     }
     bool any = false;
     for (int pol = 0; pol < 2; pol++)
@@ -619,44 +728,58 @@ class FrCompare : public BackCompare {
       }
     if (in_training_ && !any) {
       in_training_ = false;
-      estimates_.push_front({current_[0], current_[1]});
+      estimates_.push_front(Estimate{{current_[0], current_[1]}, train_start_});
       if (estimates_.size() > 15) estimates_.pop_back();
     }
   }
 
-  // every step of fr_freq is either a training estimate of the recent
-  // superframes or a pilot loop update below 2^22
+  // the steps of fr_freq come in order after the enable: the lag-1 estimate,
+  // the long-lag estimate of a later superframe, then the pilot loop. The
+  // latency from the end of a training to its step is not specified, so an
+  // estimate may come from any of the last three averaging windows.
   void check_step(const Snapshot& s, uint64_t cycle) {
     const int64_t step = int64_t(int32_t(uint32_t(s.fr_freq) - uint32_t(freq_was_)));
     freq_was_ = s.fr_freq;
-    if (!step || !s.fr_en) return;
+    if (!s.fr_en || !s.rst_n) {
+      stage_ = 0;
+      return;
+    }
+    if (!step) return;
     steps_++;
-    if (std::llabs(step) < (int64_t(1) << 22)) {
+    if (stage_ == 2) {
       check_loop_step(s, cycle, step);
       return;
     }
+
+    const bool coarse = stage_ == 0;
+    stage_++;
     proportional_ = 0;
     loop_started_ = false;
     const int average = std::max(1, s.fr_config.coarse_avg);
-    const int lag = std::max(1, s.fr_config.long_lag);
+    const int lag = coarse ? 1 : std::max(1, s.fr_config.long_lag);
     std::string text;
     for (int skip = 0; skip < 3; skip++) {
-      std::complex<double> sum[2];
       if (int(estimates_.size()) < skip + average) break;
+      std::complex<double> sum;
+      bool after = true;
       for (int k = skip; k < skip + average; k++) {
-        sum[0] += estimates_[k][0];
-        sum[1] += estimates_[k][1];
+        sum += estimates_[k].sum[coarse ? 0 : 1];
+        after = after && estimates_[k].start > coarse_cycle_;
       }
-      const double coarse = std::arg(sum[0]) / (2 * kPi) * 4294967296.0;
-      const double fine = std::arg(sum[1]) / (2 * kPi) / lag * 4294967296.0;
-      if (std::fabs(step - coarse) < kEstimateTolerance || std::fabs(step - fine) < kEstimateTolerance / lag) {
+      if (!coarse && !after) break;
+      const double expected = std::arg(sum) / (2 * kPi) / lag * 4294967296.0;
+      if (std::fabs(step - expected) < kEstimateTolerance / lag) {
         estimate_steps_++;
+        if (coarse) coarse_cycle_ = cycle;
         return;
       }
-      if (skip == 0) text = std::to_string(std::llround(coarse)) + " or " + std::to_string(std::llround(fine));
+      if (skip == 0) text = std::to_string(std::llround(expected));
     }
-    mismatch(cycle, words_, -1, "fr_freq step matches neither training estimate", text.empty() ? "none" : text,
-             std::to_string(step));
+    if (coarse) coarse_cycle_ = cycle;
+    mismatch(cycle, words_, -1,
+             coarse ? "first fr_freq step against the lag-1 estimate"
+                    : "second fr_freq step against the long-lag estimate of a later superframe",
+             text.empty() ? "none" : text, std::to_string(step));
   }
 
   // pilot pairs of a word, exact, summed into the loop error
@@ -728,7 +851,13 @@ class FrCompare : public BackCompare {
   std::vector<std::complex<double>> train_z_[2];
   std::complex<double> current_[2];
   bool in_training_ = false;
-  std::deque<std::array<std::complex<double>, 2>> estimates_;
+  struct Estimate {
+    std::complex<double> sum[2];
+    uint64_t start;
+  };
+  std::deque<Estimate> estimates_;
+  uint64_t train_start_ = 0, coarse_cycle_ = 0;
+  int stage_ = 0;
   int32_t freq_was_ = 0;
   int64_t steps_ = 0, estimate_steps_ = 0;
 
@@ -749,7 +878,10 @@ class FrCompare : public BackCompare {
   std::complex<double> average_;
   std::complex<double> frame_pairs_;
   int frame_lines_ = 0;
-  int unlocked_words_ = 0;
+  std::complex<double> tracking_average_;
+  int64_t pair_words_ = 0;
+  bool model_lock_ = false;
+  int lock_differs_ = 0;
 };
 
 // carrier phase recovery
@@ -757,6 +889,10 @@ class FrCompare : public BackCompare {
 struct CprEntry {
   BackWord word;
   int64_t enabled_words = 0;
+  int64_t index = 0;
+  bool decided = false;
+  int anchor[2] = {0, 0};
+  int alternative[2] = {-1, -1};
   std::vector<CprSymbol> symbols[2];
 };
 
@@ -782,23 +918,35 @@ class CprCompare : public BackCompare {
       enabled_words_ = s.cpr_en ? enabled_words_ + 1 : 0;
       entry.enabled_words = enabled_words_;
       if (model_.step(s.fr, entry.word, entry.symbols)) {
+        entry.index = model_words_++;
         queue_.push_back(entry);
         dd_queue_.push_back(entry);
         if (queue_.size() > 256) queue_.pop_front();
         if (dd_queue_.size() > 256) dd_queue_.pop_front();
+        anchor_word(s, cycle, queue_.back());
+        check_lock(s, cycle);
       }
     }
+    for (int pol = 0; pol < 2; pol++)
+      if (s.slip[pol]) {
+        design_slips_[pol].push_back(model_words_);
+        design_slip_count_[pol]++;
+      }
+    check_slips(cycle);
     if (s.cpr.valid) check_output(s, cycle);
     if (s.dd.valid) check_decisions(s, cycle);
   }
 
   std::string summary() const override {
-    char text[320];
+    char text[480];
     std::snprintf(text, sizeof text,
                   "cpr: %lld words, %lld mismatches, %lld decision words, %lld pilots, %lld above the bound, %lld pilot "
-                  "groups beyond 45 degrees, %lld quadrant changes of the design against the unwrap",
+                  "groups beyond 45 degrees, %lld quadrant changes of the design against the unwrap, %lld anchor "
+                  "quadrants checked, slips x %lld y %lld in the model and x %lld y %lld pulsed, %lld paired",
                   (long long)checked_, (long long)mismatches_, (long long)dd_words_, (long long)pilots_,
-                  (long long)above_bound_, (long long)slipped_groups_, (long long)quadrant_changes_);
+                  (long long)above_bound_, (long long)slipped_groups_, (long long)quadrant_changes_,
+                  (long long)anchor_checks_, (long long)model_slip_count_[0], (long long)model_slip_count_[1],
+                  (long long)design_slip_count_[0], (long long)design_slip_count_[1], (long long)paired_slips_);
     return text;
   }
 
@@ -863,8 +1011,152 @@ class CprCompare : public BackCompare {
           std::printf("compare cpr clk %llu word %lld lane %d: %s\n", (unsigned long long)cycle, (long long)words_, i, text);
         }
         last_offset_[pol] = offset;
+        if (e.decided && s.cpr_en && offset != e.anchor[pol] && offset != e.alternative[pol]) {
+          mismatch(cycle, words_, i, std::string("anchor quadrant of ") + (pol ? "y" : "x"),
+                   std::to_string(e.anchor[pol]) +
+                       (e.alternative[pol] >= 0 ? " or " + std::to_string(e.alternative[pol]) : std::string()),
+                   std::to_string(offset));
+          return;
+        }
+        anchor_checks_ += e.decided && s.cpr_en;
       }
     check_pilots(s, cycle);
+  }
+
+  // anchor decisions, slips and lock blocks on the known symbols of each
+  // model word. The design decides once per clock on the last M known
+  // symbols, drops the known symbols of the two words in flight after an
+  // event and applies the correction from a start position that lies between
+  // the known symbol before the window and the event, so those words may
+  // carry either quadrant.
+  void anchor_word(const Snapshot& s, uint64_t cycle, CprEntry& e) {
+    if (e.enabled_words <= 1) {
+      for (int pol = 0; pol < 2; pol++) {
+        history_[pol].clear();
+        since_[pol] = 0;
+        anchor_[pol] = 0;
+        decided_[pol] = false;
+        drop_[pol] = 0;
+        block_sum_[pol] = 0;
+        block_count_[pol] = 0;
+        block_state_[pol] = -1;
+      }
+      if (e.enabled_words == 0) return;
+    }
+    const int group = std::max(1, s.cpr_config.slip_m);
+    for (int pol = 0; pol < 2; pol++) {
+      if (drop_[pol] > 0) {
+        drop_[pol]--;
+      } else {
+        for (int i = 0; i < syms_; i++) {
+          const bool known = e.word.tag[i] == TAG_PILOT || (e.word.tag[i] == TAG_TRAIN && i % 16 == 0);
+          if (!known) continue;
+          const IQ v = quarter_turn(e.symbols[pol][i].pre_anchor, anchor_[pol]);
+          const uint8_t ref = pol ? e.word.ref_y[i] : e.word.ref_x[i];
+          const std::complex<double> w = std::complex<double>(v.re, v.im) *
+                                         std::complex<double>((ref & 1) ? -1 : 1, (ref & 2) ? 1 : -1);
+          history_[pol].push_back(Known{w, e.index});
+          if (history_[pol].size() > 10) history_[pol].pop_front();
+          since_[pol]++;
+          block_sum_[pol] += std::fabs(std::arg(w)) * 32768 / kPi;
+          block_count_[pol]++;
+        }
+      }
+
+      if (block_count_[pol] >= 16) {
+        const double limit = double(block_count_[pol]) * s.cpr_config.pherr_bound;
+        const double margin = 0.02 * limit + 8.0 * block_count_[pol];
+        block_state_[pol] = std::fabs(block_sum_[pol] - limit) < margin ? 2 : block_sum_[pol] <= limit;
+        block_sum_[pol] = 0;
+        block_count_[pol] = 0;
+      }
+
+      if (since_[pol] >= group) {
+        const std::deque<Known>& h = history_[pol];
+        std::complex<double> sum;
+        for (int k = int(h.size()) - group; k < int(h.size()); k++) sum += h[k].w;
+        const int k = sum.real() >= std::fabs(sum.imag())                             ? 0
+                      : sum.imag() > 0 && sum.imag() >= std::fabs(sum.real())         ? 1
+                      : sum.imag() < 0 && -sum.imag() >= std::fabs(sum.real())        ? 3
+                                                                                      : 2;
+        since_[pol] = 0;
+        if (k) {
+          const int before = anchor_[pol];
+          anchor_[pol] = (anchor_[pol] + k) & 3;
+          const int first = int(h.size()) > group ? int(h.size()) - group - 1 : 0;
+          const int64_t start = h[first].word;
+          for (CprEntry& q : queue_)
+            if (q.index >= start && q.index < e.index) {
+              q.anchor[pol] = anchor_[pol];
+              q.alternative[pol] = before;
+            }
+          e.alternative[pol] = before;
+          history_[pol].clear();
+          drop_[pol] = 2;
+          if (decided_[pol]) {
+            model_slips_[pol].push_back(e.index);
+            model_slip_count_[pol]++;
+            note(cycle, std::string("model slip on ") + (pol ? "y" : "x") + " with k " + std::to_string(k) +
+                            " at model word " + std::to_string(e.index));
+          }
+        }
+        decided_[pol] = true;
+      }
+      e.anchor[pol] = anchor_[pol];
+    }
+    e.decided = decided_[0] && decided_[1];
+  }
+
+  // each slip pulse pairs with a model slip of its polarization within the
+  // stated number of words
+  void check_slips(uint64_t cycle) {
+    for (int pol = 0; pol < 2; pol++) {
+      std::deque<int64_t>& m = model_slips_[pol];
+      std::deque<int64_t>& d = design_slips_[pol];
+      const std::string name = pol ? "y" : "x";
+      while (!m.empty() && !d.empty()) {
+        if (std::llabs(d.front() - m.front()) <= kLockWords) {
+          paired_slips_++;
+          m.pop_front();
+          d.pop_front();
+        } else if (d.front() < m.front()) {
+          mismatch(cycle, words_, -1, "cpr_slip_" + name + " pulse at model word " + std::to_string(d.front()),
+                   "no slip", "pulse");
+          d.pop_front();
+        } else {
+          mismatch(cycle, words_, -1, "slip on " + name + " at model word " + std::to_string(m.front()), "pulse",
+                   "none");
+          m.pop_front();
+        }
+      }
+      if (!m.empty() && model_words_ - m.front() > 2 * kLockWords) {
+        mismatch(cycle, words_, -1, "slip on " + name + " at model word " + std::to_string(m.front()), "pulse", "none");
+        m.pop_front();
+      }
+      if (!d.empty() && model_words_ - d.front() > 2 * kLockWords) {
+        mismatch(cycle, words_, -1, "cpr_slip_" + name + " pulse at model word " + std::to_string(d.front()),
+                 "no slip", "pulse");
+        d.pop_front();
+      }
+    }
+  }
+
+  // both polarizations anchored and the last lock block of each within the
+  // bound. Blocks whose sum lies within 2 % of the limit may go either way.
+  void check_lock(const Snapshot& s, uint64_t cycle) {
+    if (!s.cpr_en) {
+      lock_differs_ = 0;
+      return;
+    }
+    bool either = false, expected = decided_[0] && decided_[1];
+    for (int pol = 0; pol < 2; pol++) {
+      if (block_state_[pol] == 2) either = true;
+      expected = expected && block_state_[pol] == 1;
+    }
+    lock_differs_ = (!either && s.cpr_lock != expected) ? lock_differs_ + 1 : 0;
+    if (lock_differs_ == kLockWords)
+      mismatch(cycle, words_, -1, "cpr_lock for " + std::to_string(kLockWords) + " words", std::to_string(expected),
+               std::to_string(s.cpr_lock));
   }
 
   void check_pilots(const Snapshot& s, uint64_t cycle) {
@@ -955,6 +1247,24 @@ class CprCompare : public BackCompare {
         }
       }
   }
+
+  struct Known {
+    std::complex<double> w;
+    int64_t word;
+  };
+  std::deque<Known> history_[2];
+  int since_[2] = {0, 0};
+  int anchor_[2] = {0, 0};
+  bool decided_[2] = {false, false};
+  int drop_[2] = {0, 0};
+  double block_sum_[2] = {0, 0};
+  int block_count_[2] = {0, 0};
+  int block_state_[2] = {-1, -1};
+  int lock_differs_ = 0;
+  int64_t model_words_ = 0;
+  std::deque<int64_t> model_slips_[2], design_slips_[2];
+  int64_t model_slip_count_[2] = {0, 0}, design_slip_count_[2] = {0, 0};
+  int64_t paired_slips_ = 0, anchor_checks_ = 0;
 
   CarrierPhase model_;
   std::deque<CprEntry> queue_;
