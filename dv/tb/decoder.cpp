@@ -1,5 +1,7 @@
 #include "decoder.h"
 
+#include <algorithm>
+#include <cmath>
 #include <cstdlib>
 
 namespace kb {
@@ -15,6 +17,7 @@ void Decoder::word(uint64_t cycle, bool sof, const int8_t* llr) {
     in_frame_ = true;
     sof_cycle_ = cycle;
     record_.clear();
+    record_noise_.clear();
     record_words_ = 0;
   }
   if (!in_frame_) {
@@ -22,6 +25,7 @@ void Decoder::word(uint64_t cycle, bool sof, const int8_t* llr) {
     return;
   }
   record_.insert(record_.end(), llr, llr + per_word);
+  record_noise_.push_back(noise);
   record_words_++;
 }
 
@@ -37,6 +41,7 @@ void Decoder::close() {
 void Decoder::clear_stats() {
   bits = errors = zero_llrs = 0;
   signed_llr_sum = 0;
+  noise_bits.clear();
   framing_errors = pad_errors = unmatched = realigned = headless_words = 0;
   frames.clear();
   lane_bits.assign(syms_, 0);
@@ -66,6 +71,7 @@ int64_t Decoder::count_errors(const Superframe& sf, bool tally) {
     if (tally) {
       abs_sum += std::abs(v);
       signed_llr_sum += sf.bits[i] ? -v : v;
+      noise_bits[record_noise_[i / (12 * syms_)]]++;
       zero_llrs += v == 0;
       int lane = lane_of_time[i / per_time];
       lane_bits[lane]++;
@@ -79,6 +85,27 @@ int64_t Decoder::count_errors(const Superframe& sf, bool tally) {
     frames.push_back({last_index_, sof_cycle_, int64_t(sf.bits.size()), errs, nbits ? abs_sum / nbits : 0});
   }
   return errs;
+}
+
+double Decoder::expected_llr_mean(double true_noise) const {
+  // the llr is 8 t / n for a part t in level units with noise variance
+  // true_noise, rounded and saturated to 8 bits
+  double total = 0;
+  int64_t count = 0;
+  for (const auto& [noise, n] : noise_bits) {
+    const double scale = 8 / (std::max<uint32_t>(1, noise) / 65536.0);
+    const double sigma = std::sqrt(true_noise);
+    double sum = 0, weight = 0;
+    for (int i = -4000; i <= 4000; i++) {
+      const double z = i / 500.0;
+      const double w = std::exp(-0.5 * z * z);
+      sum += w * std::min(127.0, std::max(-128.0, std::round(scale * (1 + sigma * z))));
+      weight += w;
+    }
+    total += n * sum / weight;
+    count += n;
+  }
+  return count ? total / count : 0;
 }
 
 void Decoder::evaluate() {

@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <string>
+#include <map>
 #include <vector>
 
 #include "channel.h"
@@ -38,6 +39,10 @@ class Decoder {
   int64_t errors = 0;
   int64_t zero_llrs = 0;
   double signed_llr_sum = 0;
+  // dm_snr of the current word, set before word()
+  uint32_t noise = 0;
+  // payload bits counted, by the dm_snr that scaled them
+  std::map<uint32_t, int64_t> noise_bits;
   uint64_t first_word_cycle = 0;
   uint64_t last_word_cycle = 0;
   std::vector<int64_t> lane_bits;
@@ -46,6 +51,9 @@ class Decoder {
   std::vector<std::string> notes;
 
   double ber() const { return bits ? double(errors) / bits : 1.0; }
+  // mean qpsk llr toward the sent bit over the counted bits, each scaled by
+  // its own dm_snr, for a received part with noise variance true_noise
+  double expected_llr_mean(double true_noise) const;
 
  private:
   void evaluate();
@@ -58,6 +66,7 @@ class Decoder {
   int64_t last_index_ = -1;
   uint64_t sof_cycle_ = 0;
   std::vector<int8_t> record_;
+  std::vector<uint32_t> record_noise_;
   int record_words_ = 0;
 };
 

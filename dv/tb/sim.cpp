@@ -1,5 +1,7 @@
 #include "sim.h"
 
+#include "Vkb_rx___024root.h"
+
 #include <cerrno>
 #include <cmath>
 #include <cstdio>
@@ -142,7 +144,10 @@ void Sim::clk_sample() {
     llr_words_++;
     last_llr_cycle_ = clk_cycles_;
     for (int i = 0; i < 12 * KB_SYMS; i++) llr_buf_[i] = int8_t((top_->llr_data[i / 4] >> (8 * (i % 4))) & 0xff);
-    if (dec_) dec_->word(clk_cycles_, top_->llr_sof, llr_buf_.data());
+    if (dec_) {
+      dec_->noise = top_->rootp->kb_rx__DOT__u_probe_back__DOT__dm_snr;
+      dec_->word(clk_cycles_, top_->llr_sof, llr_buf_.data());
+    }
   }
 
   int32_t word = int32_t(top_->synth_word << 8) >> 8;
