@@ -251,6 +251,14 @@ void Channel::inject_slip(int mask) {
   slips_[at] |= mask & 3;
 }
 
+bool Channel::inject_slip_at(int64_t m, int mask) {
+  // halfway between symbols m - 1 and m, behind the half-overlap delay of the response
+  const int64_t at = kSps * m - kSps / 2 + nover_ / 2;
+  if (at < out_end_) return false;
+  slips_[at] |= mask & 3;
+  return true;
+}
+
 cplx Channel::filtered(int pol, int64_t n) {
   while (n >= out_end_) produce_block();
   return out_[pol][n - out_base_];

@@ -412,8 +412,11 @@ static void check_tracking_status(Bench& b, const char* phase) {
     b.sim.error(p + "pilot Es/N0 estimate outside the channel Es/N0 plus 0.5 dB and less " +
                 std::to_string(b.setup.penalty_db + 1.0) + " dB");
   if (b.setup.frame.format == FMT_QPSK && b.dec.bits > 0 && mon_snr) {
+    // each word is scaled by its own dm_snr, which still falls for some
+    // superframes after tracking is entered, and the payload noise is taken
+    // as the last estimate
     const double measured = b.dec.signed_llr_sum / b.dec.bits;
-    const double expected = qpsk_llr_mean(mon_snr / 65536.0);
+    const double expected = b.dec.expected_llr_mean(mon_snr / 65536.0);
     b.sim.note(p + "mean llr toward the sent bit " + std::to_string(measured) + ", model " + std::to_string(expected));
     if (std::fabs(measured - expected) > 0.1 * expected) b.sim.error(p + "llr scale more than 10 % off the model");
   }
@@ -1077,6 +1080,58 @@ static int mon_slips(int argc, char** argv, const Options& opt) {
   return b.sim.finish(opt.test);
 }
 
+// a quarter-turn step on X two symbols after the last pilot of a superframe
+// is only seen at the next training, where it must be declared once and
+// corrected, so only the payload after that pilot may carry errors
+static int slip_last_pilot(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  b.sim.set_watchdog((s.acq_symbols + int64_t(2 * s.frames + 12) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+  if (!measure_locked(b, "before the slip", s.frames, true)) return b.sim.finish(opt.test);
+  if (b.sim.read(REG_MON_SLIPS)) b.sim.error("MON_SLIPS counts slips before any was injected");
+  b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+
+  const std::vector<uint8_t> tags = superframe_tags(s.frame);
+  int last_pilot = -1;
+  for (int i = 0; i < int(tags.size()); i++)
+    if (tags[i] == TAG_PILOT) last_pilot = i;
+  const int first = last_pilot + 2;
+  const int hit = int(tags.size()) - first;
+  int64_t index = b.tx.superframe_of(b.ch.adc_symbol()) + 2;
+  while (!b.ch.inject_slip_at(index * s.frame.sf_symbols() + first, 1)) index++;
+  b.sim.note("slip on X from symbol " + std::to_string(first) + " of superframe " + std::to_string(index) + ", " +
+             std::to_string(hit) + " payload symbols before the next training");
+
+  measure_locked(b, "after the slip", s.frames + 3, false);
+  const uint32_t counts[3] = {b.sim.read(REG_MON_SLIPS), b.sim.read(MON_SLIPS_X_ADDR), b.sim.read(MON_SLIPS_Y_ADDR)};
+  const uint32_t wanted[3] = {1, 1, 0};
+  const char* names[3] = {"MON_SLIPS", "MON_SLIPS_X", "MON_SLIPS_Y"};
+  for (int i = 0; i < 3; i++) {
+    b.sim.note(std::string(names[i]) + " " + std::to_string(counts[i]) + ", expected " + std::to_string(wanted[i]));
+    if (counts[i] != wanted[i]) b.sim.error(std::string(names[i]) + " " + std::to_string(counts[i]));
+  }
+  if (!((b.sim.read(REG_IRQ_STATUS) >> CAUSE_SLIP) & 1)) b.sim.error("no SLIP cause");
+
+  // a quarter turn of QPSK flips one bit of every symbol it reaches
+  const double bound = theory_ber(b.setup.frame.format, s.channel.esn0_db - s.penalty_db);
+  bool seen = false;
+  for (const FrameResult& f : b.dec.frames) {
+    b.sim.note("superframe " + std::to_string(f.index) + ": " + std::to_string(f.errors) + " bit errors");
+    if (f.index == index) {
+      seen = true;
+      if (f.errors > hit + 4 * std::sqrt(bound * f.bits) + 2)
+        b.sim.error("superframe " + std::to_string(f.index) + " has " + std::to_string(f.errors) +
+                    " bit errors, more than the " + std::to_string(hit) + " symbols after the last pilot");
+    } else if (f.index > index && !within_frames(f, bound)) {
+      b.sim.error("superframe " + std::to_string(f.index) + " has " + std::to_string(f.errors) +
+                  " bit errors after the correction");
+    }
+  }
+  if (!seen) b.sim.error("superframe " + std::to_string(index) + " with the slip was not decoded");
+  return b.sim.finish(opt.test);
+}
+
 static const char* sweep_unit(const std::string& param) {
   return param == "fo_hz"         ? "Hz"
          : param == "esn0_db"     ? "dB"
@@ -1581,6 +1636,7 @@ static std::map<std::string, TestFn> make_table() {
       {"restart", restart},           {"ladder", ladder},         {"sop_track", sop_track},
       {"reset_ports", reset_ports},   {"reset_dr5", reset_dr5},   {"reg_monitors", reg_monitors},   {"reg_rules", reg_rules},
       {"reg_fields", reg_fields},     {"acq_target", acq_target}, {"mon_slips", mon_slips},
+      {"slip_last_pilot", slip_last_pilot},
       {"mon_fo", mon_sweep},          {"mon_snr", mon_sweep},     {"mon_ber", mon_sweep},
       {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},     {"mon_synth", mon_sweep},
       {"span_dgd", span_dgd},         {"tracking_sweep", tracking_sweep},
