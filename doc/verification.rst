@@ -324,8 +324,12 @@ plus four standard deviations. Up to 20 dB the pilot Es/N0 estimate
 ``65536 / MON_SNR`` must lie between the channel Es/N0 plus 0.5 dB and the
 channel Es/N0 less the penalty and 1 dB. In DP-QPSK the mean LLR taken
 toward the sent bit must be within 10 % of the mean that the demapper
-chapter gives for the noise in MON_SNR, ``8/N`` quarter nats per unit of
-the received part, saturated to 8 bits. It also checks that no LLR word
+chapter gives, ``8/N`` quarter nats per unit of the received part,
+saturated to 8 bits. N is the ``dm_snr`` of the clock on which each LLR
+word leaves, and the payload noise is taken as the last MON_SNR. The noise
+estimate still falls for several superframes after tracking is entered
+(from 0.098 to 0.014 over five superframes in ``ladder_a``), so a single
+MON_SNR for the whole measurement would overstate the mean. It also checks that no LLR word
 came more than 528 clocks before STATUS first showed tracking, which is the
 polling interval and the snapshot delay.
 
@@ -479,6 +483,20 @@ others the BER bound and LLR framing checks of ``acq_qpsk``.
        ``+compare`` (``span_dgd``). The ladder checks and MON_DGD within
        1/8 symbol of the channel
      - Equalizer span, DGD monitor
+   * - ``ladder_k16``, ``ladder_k48``
+     - Rung b at pilot spacing 16 (two pilots per word, on lanes 0 and 16)
+       and 48 (pilots on lanes 0 and 16 in two words of three), with
+       ``+compare`` (``ladder``)
+     - Pilot tags, the pilot loop and the anchor off lane 0
+   * - ``slip_last_pilot``
+     - A quarter-turn step on X from the second symbol after the last pilot
+       of a superframe, at 20 dB with identity SOP, no dispersion and a
+       0.5 GHz offset, with ``+compare``. MON_SLIPS and MON_SLIPS_X must read
+       1 and MON_SLIPS_Y 0, the SLIP cause must be set, the slipped
+       superframe may carry at most one bit error per symbol after the step
+       (plus the BER allowance), and every later superframe must be within
+       the bound.
+     - DR-14
 
 Monitor accuracy
 ^^^^^^^^^^^^^^^^
@@ -834,19 +852,29 @@ fails the test, and so does a unit that saw no word to compare.
      - Within 2 LSB of the ``fs`` word 9 clocks earlier rotated exactly by the
        reported phase. Tags, known values and ``fr_sof`` are exact.
    * - fr
-     - Every step of ``fr_freq`` of 2^22 or more
-     - Within 2e-4 turn per symbol (divided by L for the long lag) of the
-       lag-1 or lag-L estimate that the model forms from the derotated
-       training of the last ``cfg_coarse_avg`` superframes
+     - The first two steps of ``fr_freq`` after ``seq_fr_en`` rises
+     - The first within 2e-4 turn per symbol of the lag-1 estimate, and the
+       second within 2e-4 / L of the lag-L estimate of a training that
+       started after the first step. The model forms both from the derotated
+       training of the last ``cfg_coarse_avg`` superframes and may take
+       either of the last three windows, because the frequency chapter gives
+       the order of the steps but not their latency.
    * - fr
-     - Every step of ``fr_freq`` below 2^22
+     - Every later step of ``fr_freq``
      - Exact against the next pilot loop update whose step is not zero,
        formed from the pilot pairs of the ``fr_x`` and ``fr_y`` words. The
        loop starts on one of the last 16 updates before its first step.
    * - fr
      - ``fr_lock``
-     - Not high for more than 128 words while the averaged pilot pair angle
-       is above 26.6 degrees
+     - Equal to the lock rule of the frequency chapter, run on the pilot
+       pairs from the second estimate on, except for at most 32 words in a
+       row
+   * - fs
+     - ``fs_dd_x``, ``fs_dd_y``
+     - Exact against the ``cpr_dd`` word 3 clocks earlier and the two valid
+       words before it, turned back by 2S - D symbols, conjugated and swapped
+       as the forward path. D is found on the first returned word after a
+       lock and held.
    * - cpr
      - ``cpr_x``, ``cpr_y`` and the side information
      - Exact up to a quarter turn against the search, unwrap and derotation
@@ -855,6 +883,21 @@ fails the test, and so does a unit that saw no word to compare.
      - ``cpr_dd_x``, ``cpr_dd_y``
      - Within 3 LSB of the model decision turned back by the search angle and
        the NCO phase, which is agreement of every decision
+   * - cpr
+     - Anchor quadrant of ``cpr_x``, ``cpr_y``
+     - Exact against an anchor model that decides once per word on the last
+       ``cfg_slip_m`` known symbols and drops the known symbols of the two
+       following words after an event. Words between the known symbol before
+       the decision window and the event may carry either quadrant.
+   * - cpr
+     - ``cpr_slip_x``, ``cpr_slip_y``
+     - Every pulse pairs with a slip of the anchor model on its own
+       polarization within 32 words, and every model slip with a pulse
+   * - cpr
+     - ``cpr_lock``
+     - Equal to both polarizations anchored with their last block of 16 or
+       more known symbols within the bound, except for at most 32 words in a
+       row. A block within 2 % of its limit may go either way.
    * - cpr
      - Pilot phase error of the output
      - The mean of every ``cfg_slip_m`` pilots of a polarization within 45
@@ -871,9 +914,7 @@ fails the test, and so does a unit that saw no word to compare.
      - ``dm_snr``
      - Within 5 % or 16 LSB of the model estimate, every 1,024 words
 
-The comparison does not yet check the decision return path (``fs_dd_x``),
-``fr_lock`` exactly, ``cpr_lock``, the slip pulses or the slip correction. The probe leaves out the slip and phase error
-outputs of ``kb_cpr`` because their names are being changed.
+The probe leaves out ``cpr_pherr_num``, which is not compared.
 
 The unit chapters leave the following open, and the comparison assumes:
 
@@ -883,6 +924,12 @@ The unit chapters leave the following open, and the comparison assumes:
 - Conjugation in ``kb_fs`` saturates an imaginary part of -2048 to 2047.
 - ``fr_nco_x`` follows ``fr_freq`` by the 8 clocks of the loop delay
   (offsets, lane phases, phasor and derotation).
+- The frequency chapter orders the estimate steps but gives no latency from
+  the end of a training to its step, so the comparison takes the order only.
+- The carrier phase chapter gives no latency from an anchor event to its
+  ``cpr_slip_x`` or ``cpr_slip_y`` pulse, and no rule for the lock blocks
+  around the known symbols dropped at an event. The comparison allows 32
+  words and leaves the dropped symbols out of the blocks.
 - A part of 0 counts as positive in ``dm_pilot_errs``.
 - The demapper gain is 65535 when N is 0, and a flush with nothing held
   gives no word.
@@ -922,6 +969,51 @@ The unit chapters leave the following open, and the comparison assumes:
        superframes before the phase anchor applied hold 407 of them, the
        next four superframes 1, 1, 4 and 3 in 496 each, and the rest come
        after the sequencer restarts at clock 6,634.
+
+.. list-table:: Back-end comparison on the ladder runs (seed 1, small build, ``make -C dv/tb run-list`` with the case's ``+compare``)
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Run
+     - Back-end result
+     - LLR mean toward the sent bit, measured and model
+   * - ``ladder_a``
+     - Pass. fs 1,439 words and 1,397 returned decision words exact. fr has
+       2 estimate steps and 1,216 loop updates exact. cpr checks 70,976
+       anchor quadrants, with no slip in the model or the design. dm 261
+       words exact. The lock flags agree.
+     - 123.6 and 124.5
+   * - ``ladder_b``
+     - The first ``fr_freq`` step is -744,192 at clock 3,746 where the lag-1
+       estimate gives -3,804,395. The long-lag step and 1,113 loop updates
+       are exact, and fs, cpr and dm agree as in ``ladder_a``.
+     - 120.0 and 121.9
+   * - ``ladder_c``
+     - The first ``fr_freq`` step is -33,408,768 at clock 5,666 against
+       -5,980,009. fs, cpr and dm agree. The front comparison reports an
+       equalizer output power of 0.72 on Y, and one bit error in 61,504
+       exceeds the BER bound.
+     - 96.1 and 103.7
+   * - ``ladder_k16``
+     - The first ``fr_freq`` step is 2,110,464 at clock 3,618 against
+       -4,372,228. Everything else agrees, with 1,333 fs words and 1,291
+       returned decision words exact.
+     - 127.5 and 127.0
+   * - ``ladder_k48``
+     - The first ``fr_freq`` step is 2,444,288 at clock 3,618 against
+       -4,171,538. Everything else agrees.
+     - 101.0 and 104.1
+   * - ``slip_last_pilot``
+     - The first ``fr_freq`` step is 168,699,136 at clock 3,490 against
+       171,550,239. One slip on X in the model and one ``cpr_slip_x`` pulse,
+       paired, and the anchor quadrant agrees across the correction. The
+       slipped superframe has 30 bit errors, one for each payload symbol
+       after the step, and the next two have none. The test's own checks
+       pass.
+     - Not checked (no tracking status)
+
+The remaining LLR difference in ``ladder_c`` follows the equalizer output
+power, because the model assumes a unit symbol power.
 
 To show that the comparison fails, rows of the mutant table were applied to
 a copy of the RTL outside the repository, and the copy was run with
