@@ -133,7 +133,7 @@ covers the finding, or says that it has not been run.
      - Training symbols count as known pilots for slip detection, at a
        spacing of at most K, so M pilot intervals always bound the decision
        delay.
-     - Unit test ``cpr_slip``: a slip two symbols after the last pilot of a superframe is found at the next training and corrected. Top-level ``slip_last_pilot`` injects the same slip through the channel at K = 32 and 128 training symbols
+     - Unit test ``cpr_slip``: a slip two symbols after the last pilot of a superframe is found at the next training and corrected. Top-level ``slip_last_pilot_k256`` injects the same slip through the channel at K = 256 with 1,024 training symbols (pass), and ``slip_last_pilot`` at K = 32
    * - DR-15
      - At +2.5 GHz frequency offset the timing tone bins of the small build
        move by 13 bins, so a detector that sums only the band-edge bins sees

@@ -488,14 +488,15 @@ others the BER bound and LLR framing checks of ``acq_qpsk``.
        and 48 (pilots on lanes 0 and 16 in two words of three), with
        ``+compare`` (``ladder``)
      - Pilot tags, the pilot loop and the anchor off lane 0
-   * - ``slip_last_pilot``
+   * - ``slip_last_pilot``, ``slip_last_pilot_k256``
      - A quarter-turn step on X from the second symbol after the last pilot
        of a superframe, at 20 dB with identity SOP, no dispersion and a
        0.5 GHz offset, with ``+compare``. MON_SLIPS and MON_SLIPS_X must read
        1 and MON_SLIPS_Y 0, the SLIP cause must be set, the slipped
        superframe may carry at most one bit error per symbol after the step
        (plus the BER allowance), and every later superframe must be within
-       the bound.
+       the bound. The second case uses K = 256 and 32 training words, the
+       case of the design review.
      - DR-14
 
 Monitor accuracy
@@ -1010,6 +1011,12 @@ The unit chapters leave the following open, and the comparison assumes:
        slipped superframe has 30 bit errors, one for each payload symbol
        after the step, and the next two have none. The test's own checks
        pass.
+     - Not checked (no tracking status)
+   * - ``slip_last_pilot_k256``
+     - Pass. Both estimate steps and 217 loop updates exact, one slip on X
+       paired with its pulse, 254 bit errors in the slipped superframe (one
+       for each payload symbol after the step) and none in the next two.
+       fs 2,700 words and 2,658 returned decision words exact.
      - Not checked (no tracking status)
 
 The remaining LLR difference in ``ladder_c`` follows the equalizer output
