@@ -262,9 +262,8 @@ class FsCompare : public BackCompare {
   }
 
  private:
-  // fs_dd is the cpr_dd word of 3 clocks before and the two valid words ahead
-  // of it, each output turned back by 2S - D symbols, conjugated and swapped.
-  // D is taken from the first returned word after a lock and then held.
+  // decision return path
+  // D is found on the first returned word after a lock and then held.
   void check_return(const Snapshot& s, uint64_t cycle) {
     if (!s.rst_n || !s.fs_lock) {
       decisions_.clear();
@@ -676,7 +675,7 @@ class FrCompare : public BackCompare {
                     (unsigned long long)cycle, std::arg(frame_pairs_) * 180 / kPi, s.fr_freq, s.fr_lock);
       frame_pairs_ = 0;
     }
-    // lock model, run from the start of the pilot loop
+    // fr_lock from the start of the pilot loop
     if (stage_ < 2) {
       tracking_average_ = 0;
       pair_words_ = 0;
@@ -733,10 +732,9 @@ class FrCompare : public BackCompare {
     }
   }
 
-  // the steps of fr_freq come in order after the enable: the lag-1 estimate,
-  // the long-lag estimate of a later superframe, then the pilot loop. The
-  // latency from the end of a training to its step is not specified, so an
-  // estimate may come from any of the last three averaging windows.
+  // estimate steps in order, then the pilot loop
+  // The latency from a training to its step is not known, so an estimate may
+  // come from any of the last three averaging windows.
   void check_step(const Snapshot& s, uint64_t cycle) {
     const int64_t step = int64_t(int32_t(uint32_t(s.fr_freq) - uint32_t(freq_was_)));
     freq_was_ = s.fr_freq;
@@ -1023,12 +1021,9 @@ class CprCompare : public BackCompare {
     check_pilots(s, cycle);
   }
 
-  // anchor decisions, slips and lock blocks on the known symbols of each
-  // model word. The design decides once per clock on the last M known
-  // symbols, drops the known symbols of the two words in flight after an
-  // event and applies the correction from a start position that lies between
-  // the known symbol before the window and the event, so those words may
-  // carry either quadrant.
+  // anchor model
+  // The correction start is not modelled, so the words from the known symbol
+  // before the decision window up to the event may carry either quadrant.
   void anchor_word(const Snapshot& s, uint64_t cycle, CprEntry& e) {
     if (e.enabled_words <= 1) {
       for (int pol = 0; pol < 2; pol++) {
@@ -1107,8 +1102,7 @@ class CprCompare : public BackCompare {
     e.decided = decided_[0] && decided_[1];
   }
 
-  // each slip pulse pairs with a model slip of its polarization within the
-  // stated number of words
+  // slip pulses against the model
   void check_slips(uint64_t cycle) {
     for (int pol = 0; pol < 2; pol++) {
       std::deque<int64_t>& m = model_slips_[pol];
@@ -1141,8 +1135,9 @@ class CprCompare : public BackCompare {
     }
   }
 
-  // both polarizations anchored and the last lock block of each within the
-  // bound. Blocks whose sum lies within 2 % of the limit may go either way.
+  // cpr_lock
+  // A block within 2 % of its limit may go either way, because the design
+  // measures the angles with a cordic.
   void check_lock(const Snapshot& s, uint64_t cycle) {
     if (!s.cpr_en) {
       lock_differs_ = 0;

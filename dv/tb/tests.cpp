@@ -1080,9 +1080,7 @@ static int mon_slips(int argc, char** argv, const Options& opt) {
   return b.sim.finish(opt.test);
 }
 
-// a quarter-turn step on X two symbols after the last pilot of a superframe
-// is only seen at the next training, where it must be declared once and
-// corrected, so only the payload after that pilot may carry errors
+// slip after the last pilot, found and corrected at the next training
 static int slip_last_pilot(int argc, char** argv, const Options& opt) {
   Setup s = case_for(opt);
   Bench b(argc, argv, opt, s);
