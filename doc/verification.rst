@@ -1040,9 +1040,10 @@ raise a mismatch in another.
    * - fs
      - M17
      - Pilot lane position subtracts the lane index
-     - None in 8,042 words. With K = S = 32 every pilot is on lane 0, where
-       the fault has no effect, and no case with another K reaches frame
-       lock on today's design.
+     - None in 8,042 words of ``reset_core``, where K = S = 32 puts every
+       pilot on lane 0 and the fault has no effect. Applied alone and run
+       with ``ladder_k16`` and ``ladder_k48``: clock 3,579 (and 3,580), word
+       5, lane 16, tag 1 (pilot) from the model and 0 from the design.
    * - fs
      - M25
      - Superframe pulse condition formed with OR instead of AND
