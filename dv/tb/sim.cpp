@@ -26,6 +26,7 @@ Sim::Sim(int argc, char** argv, uint64_t pclk_period_ps) : ctx_(new VerilatedCon
     add_front_compares(compares_, KB_SYMS);
     add_back_compares(compares_, KB_SYMS);
   }
+  if (std::string(ctx_->commandArgsPlusMatch("snr_trace")) == "+snr_trace") start_snr_trace();
   llr_buf_.assign(12 * KB_SYMS, 0);
 
   top_->clk = 0;
@@ -75,6 +76,7 @@ int Sim::finish(const std::string& name) {
     std::printf("compare %s\n", unit->summary().c_str());
     if (unit->mismatches()) error(std::string("unit comparison failed for ") + unit->unit());
   }
+  if (snr_) snr_->report("since the last report");
   std::fflush(stdout);
   if (errors_.empty()) {
     std::printf("PASS %s\n", name.c_str());
@@ -129,6 +131,7 @@ void Sim::step() {
 
   if (clk_rising)
     for (auto& unit : compares_) unit->sample(top_, clk_cycles_);
+  if (clk_rising && snr_) snr_->sample(top_, clk_cycles_);
   if (clk_rising) clk_rise();
   if (pclk_rising) pclk_rise();
   top_->eval();
@@ -185,6 +188,9 @@ void Sim::drive_adc() {
   }
   int8_t* lanes[4] = {lane_buf_[0].data(), lane_buf_[1].data(), lane_buf_[2].data(), lane_buf_[3].data()};
   ch_->adc_word(KB_SYMS, synth_lag_, lanes);
+  if (int64_t(adc_words_) == invert_word_)
+    for (auto& lane : lane_buf_)
+      for (auto& v : lane) v = int8_t(v == -128 ? 127 : -v);
   adc_words_++;
   top_->adc_valid = 1;
   for (int k = 0; k < 2 * KB_SYMS / 4; k++) {

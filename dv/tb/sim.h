@@ -11,6 +11,7 @@
 #include "compare.h"
 #include "decoder.h"
 #include "kb_params.h"
+#include "snr_trace.h"
 #include "verilated.h"
 
 #ifndef KB_SYMS
@@ -45,6 +46,8 @@ class Sim {
   void core_reset(bool asserted);
   void reg_reset(bool asserted);
   void drop_adc_words(int count) { drop_words_ = count; }
+  // negate every lane of one ADC word, counted from the first word sent
+  void invert_adc_word(int64_t index) { invert_word_ = index; }
   void set_adc(bool on) { adc_on_ = on; }
 
   ApbResult apb(bool write, uint32_t addr, uint32_t wdata = 0, uint32_t strb = 0xf, uint32_t prot = 0);
@@ -68,6 +71,8 @@ class Sim {
   bool core_in_reset() const { return !core_rst_n_; }
 
   Vkb_rx* top() { return top_; }
+  SnrTrace* snr_trace() { return snr_.get(); }
+  void start_snr_trace() { if (!snr_) snr_.reset(new SnrTrace(KB_SYMS)); }
 
  private:
   void clk_rise();
@@ -92,6 +97,7 @@ class Sim {
   Decoder* dec_ = nullptr;
   bool adc_on_ = true;
   int drop_words_ = 0;
+  int64_t invert_word_ = -1;
   uint64_t adc_words_ = 0;
   std::vector<int8_t> lane_buf_[4];
 
@@ -111,6 +117,7 @@ class Sim {
   ApbResult apb_result_;
 
   CompareList compares_;
+  std::unique_ptr<SnrTrace> snr_;
 
   std::vector<std::string> errors_;
 };
