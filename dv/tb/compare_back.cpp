@@ -26,6 +26,9 @@ const int kPrintLimit = 12;
 const int kFrameLog = 40;
 // words after seq_cpr_en rises before the first anchor decision must have been applied
 const int kAnchorWords = 16;
+// words after seq_cpr_en rises in which the anchor may still work on words
+// that entered the search before the enable
+const int kEnableWords = 32;
 
 template <class T>
 uint64_t field(const T& value, int lo, int width) {
@@ -926,7 +929,7 @@ class CprCompare : public BackCompare {
       }
     }
     for (int pol = 0; pol < 2; pol++)
-      if (s.slip[pol]) {
+      if (s.slip[pol] && enabled_words_ > kEnableWords + kAnchorWords) {
         design_slips_[pol].push_back(model_words_);
         design_slip_count_[pol]++;
       }
@@ -1009,14 +1012,15 @@ class CprCompare : public BackCompare {
           std::printf("compare cpr clk %llu word %lld lane %d: %s\n", (unsigned long long)cycle, (long long)words_, i, text);
         }
         last_offset_[pol] = offset;
-        if (e.decided && s.cpr_en && offset != e.anchor[pol] && offset != e.alternative[pol]) {
+        const bool anchored = e.decided && s.cpr_en && e.enabled_words > kEnableWords;
+        if (anchored && offset != e.anchor[pol] && offset != e.alternative[pol]) {
           mismatch(cycle, words_, i, std::string("anchor quadrant of ") + (pol ? "y" : "x"),
                    std::to_string(e.anchor[pol]) +
                        (e.alternative[pol] >= 0 ? " or " + std::to_string(e.alternative[pol]) : std::string()),
                    std::to_string(offset));
           return;
         }
-        anchor_checks_ += e.decided && s.cpr_en;
+        anchor_checks_ += anchored;
       }
     check_pilots(s, cycle);
   }
@@ -1088,7 +1092,7 @@ class CprCompare : public BackCompare {
           e.alternative[pol] = before;
           history_[pol].clear();
           drop_[pol] = 2;
-          if (decided_[pol]) {
+          if (decided_[pol] && e.enabled_words > kEnableWords) {
             model_slips_[pol].push_back(e.index);
             model_slip_count_[pol]++;
             note(cycle, std::string("model slip on ") + (pol ? "y" : "x") + " with k " + std::to_string(k) +
