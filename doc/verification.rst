@@ -1017,7 +1017,7 @@ The unit chapters leave the following open, and the comparison assumes:
   search front end when ``seq_cpr_en`` rises, whose unwrap carry was held in
   reset, feed the anchor. The design pulses ``cpr_slip_x`` or ``cpr_slip_y``
   about 13 clocks after the enable in some runs (``ladder_b`` and
-  ``ladder_f`` after the merge of the unbiased transform rounding), where a
+  ``ladder_f`` on seed 1), where a
   model that starts the anchor on the first word after the enable has no
   slip. The comparison leaves these words out.
 - A part of 0 counts as positive in ``dm_pilot_errs``.
