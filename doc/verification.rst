@@ -1060,56 +1060,65 @@ The unit chapters leave the following open, and the comparison assumes:
        next four superframes 1, 1, 4 and 3 in 496 each, and the rest come
        after the sequencer restarts at clock 6,634.
 
-.. list-table:: Back-end comparison on the ladder runs (seed 1, small build, ``make -C dv/tb run-list`` with the case's ``+compare``)
+.. list-table:: Back-end comparison on the ladder and slip runs (seed 1, small build, ``make -C dv/tb run-list`` with the case's ``+compare``)
    :header-rows: 1
-   :widths: 14 56 30
+   :widths: 16 56 28
 
    * - Run
      - Back-end result
      - LLR mean toward the sent bit, measured and model
    * - ``ladder_a``
-     - Pass. fs 1,439 words and 1,397 returned decision words exact. fr has
-       2 estimate steps and 1,216 loop updates exact. cpr checks 70,976
-       anchor quadrants, with no slip in the model or the design. dm 261
-       words exact. The lock flags agree.
-     - 123.6 and 124.5
+     - The first ``fr_freq`` step is 1,484,800 at clock 3,618 where the
+       lag-1 estimate gives -2,934,099. The long-lag step and 1,099 loop
+       updates are exact. fs 1,317 words and 1,275 returned decision words
+       exact, cpr 61,312 anchor quadrants and no slip on either side, dm 222
+       words exact, lock flags in agreement. The ``tr`` comparison fails once
+       on ``tr_lock``.
+     - 123.5 and 124.6
    * - ``ladder_b``
-     - The first ``fr_freq`` step is -744,192 at clock 3,746 where the lag-1
-       estimate gives -3,804,395. The long-lag step and 1,113 loop updates
-       are exact, and fs, cpr and dm agree as in ``ladder_a``.
-     - 120.0 and 121.9
+     - Pass. Both estimate steps and 1,125 loop updates exact, fs 1,343
+       words and 1,301 returned decision words exact, 62,976 anchor
+       quadrants, no slip, dm 230 words exact.
+     - 122.3 and 123.7
    * - ``ladder_c``
-     - The first ``fr_freq`` step is -33,408,768 at clock 5,666 against
-       -5,980,009. fs, cpr and dm agree. The front comparison reports an
-       equalizer output power of 0.72 on Y, and one bit error in 61,504
-       exceeds the BER bound.
-     - 96.1 and 103.7
+     - The first ``fr_freq`` step is -36,152,064 at clock 5,538 against
+       -5,889,067. fs, cpr and dm agree. The front comparison reports an
+       equalizer output power of 0.70 on Y.
+     - 111.3 and 115.9
+   * - ``ladder_f``
+     - The first ``fr_freq`` step is 712,537,600 at clock 6,050 against
+       695,757,733. fs, cpr and dm agree, with the same equalizer output
+       power report as ``ladder_c``.
+     - 112.0 and 116.5
    * - ``ladder_k16``
-     - The first ``fr_freq`` step is 2,110,464 at clock 3,618 against
-       -4,372,228. Everything else agrees, with 1,333 fs words and 1,291
+     - The first ``fr_freq`` step is -1,088,256 at clock 4,002 against
+       -3,150,132. Everything else agrees, with 1,351 fs words and 1,309
        returned decision words exact.
      - 127.5 and 127.0
    * - ``ladder_k48``
-     - The first ``fr_freq`` step is 2,444,288 at clock 3,618 against
-       -4,171,538. Everything else agrees.
-     - 101.0 and 104.1
+     - The first ``fr_freq`` step is -4,582,656 at clock 4,002 against
+       -3,071,545. Everything else agrees.
+     - 109.5 and 111.9
    * - ``slip_last_pilot``
-     - The first ``fr_freq`` step is 168,699,136 at clock 3,490 against
-       171,550,239. One slip on X in the model and one ``cpr_slip_x`` pulse,
-       paired, and the anchor quadrant agrees across the correction. The
-       slipped superframe has 30 bit errors, one for each payload symbol
+     - The first ``fr_freq`` step is 174,602,496 at clock 3,746 against
+       171,942,749. One slip on X in the model and one ``cpr_slip_x``
+       pulse, paired, and the anchor quadrant agrees across the correction.
+       The slipped superframe has 30 bit errors, one for each payload symbol
        after the step, and the next two have none. The test's own checks
        pass.
      - Not checked (no tracking status)
    * - ``slip_last_pilot_k256``
-     - Pass. Both estimate steps and 217 loop updates exact, one slip on X
-       paired with its pulse, 254 bit errors in the slipped superframe (one
-       for each payload symbol after the step) and none in the next two.
-       fs 2,700 words and 2,658 returned decision words exact.
+     - The first ``fr_freq`` step is 173,736,704 at clock 3,905 against
+       174,707,274, 2.3e-4 turn per symbol apart. The slip is paired as
+       above, the slipped superframe has 255 bit errors and the next two
+       none, and the test's own checks pass. Before the merge of the
+       current front end the same case passed in full.
      - Not checked (no tracking status)
 
-The remaining LLR difference in ``ladder_c`` follows the equalizer output
-power, because the model assumes a unit symbol power.
+``ladder_d`` no longer reaches tracking on this front end, and ``ladder_e``
+fails on the equalizer output power and the first ``fr_freq`` step. The
+remaining LLR differences follow the equalizer output power, because the
+model assumes a unit symbol power.
 
 To show that the comparison fails, rows of the mutant table were applied to
 a copy of the RTL outside the repository, and the copy was run with
