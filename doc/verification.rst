@@ -1111,11 +1111,11 @@ The unit chapters leave the following open, and the comparison assumes:
      - The first ``fr_freq`` step is 173,736,704 at clock 3,905 against
        174,707,274, 2.3e-4 turn per symbol apart. The slip is paired as
        above, the slipped superframe has 255 bit errors and the next two
-       none, and the test's own checks pass. Before the merge of the
-       current front end the same case passed in full.
+       none, and the test's own checks pass. On the previous front end the
+       same case passed in full, with both estimate steps exact.
      - Not checked (no tracking status)
 
-``ladder_d`` no longer reaches tracking on this front end, and ``ladder_e``
+``ladder_d`` does not reach tracking on this front end, and ``ladder_e``
 fails on the equalizer output power and the first ``fr_freq`` step. The
 remaining LLR differences follow the equalizer output power, because the
 model assumes a unit symbol power.
