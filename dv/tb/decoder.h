@@ -1,8 +1,8 @@
 #pragma once
 
 #include <cstdint>
-#include <map>
 #include <string>
+#include <map>
 #include <vector>
 
 #include "channel.h"
@@ -23,8 +23,7 @@ class Decoder {
  public:
   Decoder(const Transmitter& tx, int syms) : tx_(tx), syms_(syms) {}
 
-  // noise is the demapper estimate that scaled the word, as in dm_snr
-  void word(uint64_t cycle, bool sof, const int8_t* llr, uint32_t noise = 0);
+  void word(uint64_t cycle, bool sof, const int8_t* llr);
   void close();
   void clear_stats();
   void forget_alignment() { locked_ = false; }
@@ -40,8 +39,10 @@ class Decoder {
   int64_t errors = 0;
   int64_t zero_llrs = 0;
   double signed_llr_sum = 0;
-  // payload bits counted against the noise estimate that scaled their llrs
-  std::map<uint32_t, int64_t> bits_at_noise;
+  // dm_snr of the current word, set before word()
+  uint32_t noise = 0;
+  // payload bits counted, by the dm_snr that scaled them
+  std::map<uint32_t, int64_t> noise_bits;
   uint64_t first_word_cycle = 0;
   uint64_t last_word_cycle = 0;
   std::vector<int64_t> lane_bits;
@@ -50,6 +51,9 @@ class Decoder {
   std::vector<std::string> notes;
 
   double ber() const { return bits ? double(errors) / bits : 1.0; }
+  // mean qpsk llr toward the sent bit over the counted bits, each scaled by
+  // its own dm_snr, for a received part with noise variance true_noise
+  double expected_llr_mean(double true_noise) const;
 
  private:
   void evaluate();
