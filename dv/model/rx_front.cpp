@@ -301,6 +301,10 @@ void TimingLoop::reset() {
   limited_ = false;
   was_limited_ = false;
   for (auto& a : averages_) a = 0;
+  for (auto& w : window_)
+    for (auto& t : w) t = Cint();
+  for (auto& t : window_sum_) t = Cint();
+  window_next_ = 0;
   t_ = 0;
   proportional_ = 0;
 }
@@ -320,8 +324,11 @@ TimingLoop::Detector TimingLoop::detect(const Cvec& x, const Cvec& y) const {
     }
     result.tone[pair] = Cint{saturate(sum.re, 18), saturate(sum.im, 18)};
   }
+  determinant(result);
+  return result;
+}
 
-  // determinant of the tone matrix
+void TimingLoop::determinant(Detector& result) {
   const Cint* t = result.tone;
   const Cint main = Cint{round_sat(t[0].re * t[3].re - t[0].im * t[3].im, 4, 32),
                          round_sat(t[0].re * t[3].im + t[0].im * t[3].re, 4, 32)};
@@ -331,11 +338,23 @@ TimingLoop::Detector TimingLoop::detect(const Cvec& x, const Cvec& y) const {
   const int64_t hi = std::max(std::llabs(result.det.re), std::llabs(result.det.im));
   const int64_t lo = std::min(std::llabs(result.det.re), std::llabs(result.det.im));
   result.magnitude = hi + (lo >> 2) + (lo >> 3);
-  return result;
 }
 
 int64_t TimingLoop::error(const Cvec& x, const Cvec& y) {
-  Detector d = detect(x, y);
+  const Detector block = detect(x, y);
+
+  // running sum of the last kToneBlocks tone matrices, floored to their mean
+  Detector d;
+  for (int pair = 0; pair < 4; pair++) {
+    Cint& sum = window_sum_[pair];
+    Cint& oldest = window_[window_next_][pair];
+    sum.re += block.tone[pair].re - oldest.re;
+    sum.im += block.tone[pair].im - oldest.im;
+    oldest = block.tone[pair];
+    d.tone[pair] = Cint{sum.re >> kToneShift, sum.im >> kToneShift};
+  }
+  window_next_ = (window_next_ + 1) % kToneBlocks;
+  determinant(d);
   acc_ += d.magnitude - (acc_ >> 4);
   for (int i = kNormDelay; i > 0; i--) averages_[i] = averages_[i - 1];
   averages_[0] = acc_ >> 4;

@@ -108,6 +108,8 @@ class TimingLoop {
   explicit TimingLoop(int syms);
   void reset();
   Detector detect(const Cvec& x, const Cvec& y) const;
+  // determinant and magnitude of one tone matrix
+  static void determinant(Detector& d);
   // one detector block into the tone average, returns the normalized error
   int64_t error(const Cvec& x, const Cvec& y);
   // lock rules on one block, with the tone minimum and the loop enable of that block
@@ -134,9 +136,15 @@ class TimingLoop {
   // the error of a block is normalized by the tone average of four blocks earlier
   static const int kNormDelay = 4;
   static const int kCoherentShift = 12;
+  // the tone matrix is averaged over this many blocks before the determinant
+  static const int kToneBlocks = 8;
+  static const int kToneShift = 3;
 
   int bins_;
   int64_t acc_ = 0;
+  Cint window_[kToneBlocks][4];
+  Cint window_sum_[4];
+  int window_next_ = 0;
   int64_t averages_[kNormDelay + 1] = {0, 0, 0, 0, 0};
   int64_t t_ = 0;
   int64_t proportional_ = 0;

@@ -14,7 +14,7 @@ using namespace kb::front;
 namespace {
 
 const int kSyms = 32;
-const int kLoopDelay = 29;
+const int kLoopDelay = 30;
 const int kSynthLag = 64;
 const int kSynthPeriod = 16;
 const unsigned kForwardScale = 0x0AA;
@@ -38,6 +38,7 @@ struct Outcome {
   int64_t locked_blocks = 0;
   int64_t final_locked = 0;
   double final_offset_ppm = 0;
+  double coherent_ratio = 0;
 };
 
 int64_t clamp(int64_t value, int64_t low, int64_t high) { return std::min(std::max(value, low), high); }
@@ -124,6 +125,7 @@ Outcome run(const Scenario& scenario, uint64_t seed, int blocks) {
     }
   }
   outcome.final_offset_ppm = std::fabs(outcome.final_offset_ppm) / kFinalBlocks;
+  if (loop.average() > 0) outcome.coherent_ratio = double(loop.coherent_average()) / double(loop.average());
   return outcome;
 }
 
@@ -167,8 +169,8 @@ int main(int argc, char** argv) {
         false_blocks += o.locked_blocks;
         false_trials += o.locked_blocks > 0;
       }
-      std::printf("  trial %d: lock at %lld, final offset %.2f ppm, final locked %lld\n", trial,
-                  (long long)o.lock_block, o.final_offset_ppm, (long long)o.final_locked);
+      std::printf("  trial %d: lock at %lld, final offset %.2f ppm, final locked %lld, coherent ratio %.3f\n", trial,
+                  (long long)o.lock_block, o.final_offset_ppm, (long long)o.final_locked, o.coherent_ratio);
     }
     std::sort(times.begin(), times.end());
     const long long median = times.empty() ? -1 : times[times.size() / 2];

@@ -335,7 +335,7 @@ class TrCompare : public Compare {
   }
 
   static const uint64_t kFarrowLatency = 5;
-  static const uint64_t kDetectorLatency = 9;
+  static const uint64_t kDetectorLatency = 10;
   static const int kWindow = 2;
   static const uint64_t kLockWindow = 16;
 

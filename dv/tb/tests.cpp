@@ -1584,7 +1584,7 @@ static int tracking_sweep(int argc, char** argv, const Options& opt) {
 
 #define FRONT_PROBE(top, name) ((top)->rootp->kb_rx__DOT__u_probe_front__DOT__##name)
 
-static const int64_t kTimingLoopDelay = KB_SYMS == 32 ? 29 : 34;
+static const int64_t kTimingLoopDelay = KB_SYMS == 32 ? 30 : 35;
 
 struct TimingTrace {
   std::vector<uint64_t> words;

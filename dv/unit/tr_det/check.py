@@ -6,11 +6,17 @@ MAG_RATIO = 1.5
 # tr_tone range at unit input power, roll-off 0.1 and the default forward scaling
 TONE_LOW = 12000
 TONE_HIGH = 18000
+# blocks per case, of which the first ones still average the previous case
+BLOCKS = 16
+WINDOW = 8
 
 
 def main(out):
     rtl = np.loadtxt(f"{out}/rtl.txt")
     cases = np.loadtxt(f"{out}/cases.txt")
+    settled = (np.arange(len(rtl)) % BLOCKS) >= WINDOW - 1
+    rtl = rtl[settled]
+    cases = cases[settled]
     det = rtl[:, 0] + 1j * rtl[:, 1]
     err = rtl[:, 2]
     keys = sorted(set(map(tuple, cases)), key=lambda c: (c[2], c[0], c[1]))

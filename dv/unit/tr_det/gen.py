@@ -4,7 +4,9 @@ import numpy as np
 S = 32
 N = 4 * S
 HALF = N // 2
-BLOCKS = 12
+BLOCKS = 16
+# tone matrices averaged before the determinant
+WINDOW = 8
 PHASES = np.arange(-8, 8) / 16.0
 FO_PHASES = [-0.25, 0.0, 0.25]
 # 2.5 GHz at 24.576 GS/s
@@ -66,7 +68,7 @@ def cmul(ar, ai, br, bi, shift, width):
     return round_sat(ar * br - ai * bi, shift, width), round_sat(ar * bi + ai * br, shift, width)
 
 
-def detector(sx, sy):
+def detector(sx, sy, history):
     a = {"x": sx, "y": sy}
     tones = {}
     for pair in ("xx", "xy", "yx", "yy"):
@@ -78,6 +80,11 @@ def detector(sx, sy):
         bi = -np.array([int(v) for v in hi.imag], dtype=object)
         pr, pi = cmul(ar, ai, br, bi, 12, 24)
         tones[pair] = (round_sat([sum(pr)], 0, 18)[0], round_sat([sum(pi)], 0, 18)[0])
+    history.append(dict(tones))
+    del history[:-WINDOW]
+    for pair in tones:
+        # floor of the mean, the window being empty (zero) after reset
+        tones[pair] = tuple(sum(int(h[pair][part]) for h in history) // WINDOW for part in (0, 1))
     mr, mi = cmul(tones["xx"][0], tones["xx"][1], tones["yy"][0], tones["yy"][1], 4, 32)
     cr, ci = cmul(tones["xy"][0], tones["xy"][1], tones["yx"][0], tones["yx"][1], 4, 32)
     det_re = int(mr[0]) - int(cr[0])
@@ -99,6 +106,7 @@ def main(out):
     expect = open(f"{out}/expect.txt", "w")
     labels = open(f"{out}/cases.txt", "w")
     nblocks = 0
+    history = []
     for dgd, tau, fo in cases:
         sop = random_sop(rng)
         x, y = waveform(rng, 64 * (BLOCKS + 2), tau, dgd, sop, fo)
@@ -114,7 +122,7 @@ def main(out):
                     v |= (int(s[k].imag) & 0xFFFF) << (32 * k + 16)
                 words.append(f"{v:0{N * 8}x}")
             stim.write(" ".join(words) + "\n")
-            det_re, det_im, err = detector(sx, sy)
+            det_re, det_im, err = detector(sx, sy, history)
             expect.write(f"{det_re} {det_im} {err}\n")
             labels.write(f"{dgd} {tau} {fo}\n")
             nblocks += 1

@@ -28,7 +28,12 @@ module kb_tr_detector #(
   localparam integer DPROD_W = DET_W - 1;
   localparam integer DPROD_SHIFT = 4;
   localparam integer LEVELS = (NHALF >= 256) ? 4 : (NHALF >= 64) ? 3 : (NHALF >= 16) ? 2 : 1;
-  localparam integer LATENCY = 2 + LEVELS + 2 + 1;
+  localparam integer WINDOW = 8;
+  localparam integer WINDOW_SHIFT = 3;
+  localparam integer WSUM_W = TONE_W + WINDOW_SHIFT;
+  localparam integer LATENCY = 2 + LEVELS + 1 + 2 + 1;
+
+  reg [LATENCY-1:0] det_valid_pipe;
 
   // tone terms a(k) conj(b(k + N/2)), pairs xx, xy, yx, yy
   wire [4*NHALF*PROD_W-1:0] det_prod_re;
@@ -123,6 +128,62 @@ module kb_tr_detector #(
     end
   endgenerate
 
+  // tone matrix averaged over the last 8 blocks
+  // The running sums are reset with the window because a sum that starts apart from its
+  // window keeps the difference forever.
+  wire det_tone_valid = det_valid_pipe[LEVELS+1];
+  reg [8*TONE_W-1:0] det_window[0:WINDOW-1];
+  wire [8*TONE_W-1:0] det_tone_all;
+  wire [8*TONE_W-1:0] det_tone_avg;
+  integer slot;
+  genvar term;
+
+  generate
+    for (pair = 0; pair < 4; pair = pair + 1) begin : g_tone_all
+      assign det_tone_all[2*pair*TONE_W+:TONE_W] = det_tone_re[pair*TONE_W+:TONE_W];
+      assign det_tone_all[(2*pair+1)*TONE_W+:TONE_W] = det_tone_im[pair*TONE_W+:TONE_W];
+    end
+
+    for (term = 0; term < 8; term = term + 1) begin : g_window_sum
+      wire [TONE_W-1:0] det_newest_bits = det_tone_all[term*TONE_W+:TONE_W];
+      wire [TONE_W-1:0] det_oldest_bits = det_window[WINDOW-1][term*TONE_W+:TONE_W];
+      wire signed [WSUM_W-1:0] det_newest = {
+        {WINDOW_SHIFT{det_newest_bits[TONE_W-1]}}, det_newest_bits
+      };
+      wire signed [WSUM_W-1:0] det_oldest = {
+        {WINDOW_SHIFT{det_oldest_bits[TONE_W-1]}}, det_oldest_bits
+      };
+      reg signed [WSUM_W-1:0] det_sum_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          det_sum_q <= {WSUM_W{1'b0}};
+        end else if (det_tone_valid) begin
+          det_sum_q <= det_sum_q + det_newest - det_oldest;
+        end
+      end
+
+      // the low bits of the sum are dropped, which floors the mean
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [WSUM_W-1:0] det_sum_bits = det_sum_q;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign det_tone_avg[term*TONE_W+:TONE_W] = det_sum_bits[WSUM_W-1:WINDOW_SHIFT];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (slot = 0; slot < WINDOW; slot = slot + 1) begin
+        det_window[slot] <= {(8 * TONE_W) {1'b0}};
+      end
+    end else if (det_tone_valid) begin
+      det_window[0] <= det_tone_all;
+      for (slot = 1; slot < WINDOW; slot = slot + 1) begin
+        det_window[slot] <= det_window[slot-1];
+      end
+    end
+  end
+
   // determinant txx tyy - txy tyx
   wire [DPROD_W-1:0] det_main_re;
   wire [DPROD_W-1:0] det_main_im;
@@ -138,10 +199,10 @@ module kb_tr_detector #(
       .SHIFT(DPROD_SHIFT)
   ) u_main (
       .clk (clk),
-      .a_re(det_tone_re[0*TONE_W+:TONE_W]),
-      .a_im(det_tone_im[0*TONE_W+:TONE_W]),
-      .b_re(det_tone_re[3*TONE_W+:TONE_W]),
-      .b_im(det_tone_im[3*TONE_W+:TONE_W]),
+      .a_re(det_tone_avg[0*TONE_W+:TONE_W]),
+      .a_im(det_tone_avg[1*TONE_W+:TONE_W]),
+      .b_re(det_tone_avg[6*TONE_W+:TONE_W]),
+      .b_im(det_tone_avg[7*TONE_W+:TONE_W]),
       .p_re(det_main_re),
       .p_im(det_main_im),
       .sat (det_main_sat)
@@ -154,10 +215,10 @@ module kb_tr_detector #(
       .SHIFT(DPROD_SHIFT)
   ) u_cross (
       .clk (clk),
-      .a_re(det_tone_re[1*TONE_W+:TONE_W]),
-      .a_im(det_tone_im[1*TONE_W+:TONE_W]),
-      .b_re(det_tone_re[2*TONE_W+:TONE_W]),
-      .b_im(det_tone_im[2*TONE_W+:TONE_W]),
+      .a_re(det_tone_avg[2*TONE_W+:TONE_W]),
+      .a_im(det_tone_avg[3*TONE_W+:TONE_W]),
+      .b_re(det_tone_avg[4*TONE_W+:TONE_W]),
+      .b_im(det_tone_avg[5*TONE_W+:TONE_W]),
       .p_re(det_cross_re),
       .p_im(det_cross_im),
       .sat (det_cross_sat)
@@ -190,8 +251,6 @@ module kb_tr_detector #(
     det_err <= det_err_next;
   end
 
-  reg [LATENCY-1:0] det_valid_pipe;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_valid_pipe <= {LATENCY{1'b0}};
@@ -203,21 +262,24 @@ module kb_tr_detector #(
   assign det_valid = det_valid_pipe[LATENCY-1];
 
   // saturation anywhere in the block, reported with the result
-  reg [LEVELS+1:0] det_sat_pipe;
+  reg [LEVELS+2:0] det_sat_pipe;
   reg det_tone_sat_q;
   reg det_tone_sat_q2;
+  reg det_tone_sat_q3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      det_sat_pipe <= {(LEVELS + 2) {1'b0}};
+      det_sat_pipe <= {(LEVELS + 3) {1'b0}};
       det_tone_sat_q <= 1'b0;
       det_tone_sat_q2 <= 1'b0;
+      det_tone_sat_q3 <= 1'b0;
       sat <= 1'b0;
     end else begin
-      det_sat_pipe <= {det_sat_pipe[LEVELS:0], |det_prod_sat};
+      det_sat_pipe <= {det_sat_pipe[LEVELS+1:0], |det_prod_sat};
       det_tone_sat_q <= |det_tone_sat;
       det_tone_sat_q2 <= det_tone_sat_q;
-      sat <= det_valid_pipe[LATENCY-2] & (det_sat_pipe[LEVELS+1] | det_tone_sat_q2 | det_main_sat | det_cross_sat);
+      det_tone_sat_q3 <= det_tone_sat_q2;
+      sat <= det_valid_pipe[LATENCY-2] & (det_sat_pipe[LEVELS+2] | det_tone_sat_q3 | det_main_sat | det_cross_sat);
     end
   end
 
