@@ -919,6 +919,7 @@ used.
 In tracking, any of these restarts the sequence and raises the LOSS cause:
 
 - ``fs_lock`` low,
+- ``tr_lock`` low,
 - PHERR_COUNT pilots with a phase error above PHERR_BOUND, counted per pilot
   over both polarizations, each within the longest pilot spacing
   (``floor(PILOT_K/S) + TRAIN_WORDS + 1`` clocks) of the one before. The

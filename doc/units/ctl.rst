@@ -249,7 +249,8 @@ count, saturating at 255. A nonzero value more than
 starts the count again from that value. The singularity
 detector works the same way with a window of 65,536 clocks. Both counters
 are cleared outside tracking. The loss of the tone compares ``tr_tone`` with
-TONE_MIN in every clock of tracking.
+TONE_MIN in every clock of tracking, and ``tr_lock`` and ``fs_lock`` are
+tested in every clock as well.
 
 ``ea_center_fault`` restarts the sequence in any running state and counts
 as a loss in tracking. ``center_fault_q`` is set by it and cleared on the

@@ -812,8 +812,8 @@ module tb_ctl #(
     sing_next = (m_sing_cnt != 0 && m_sing_gap <= 65536) ? ((m_sing_cnt < 255) ? m_sing_cnt + 1 : 255) : 1;
     pherr_loss = cpr_pherr_num != 0 && pherr_next >= field_get(R_LOSS, 16, e_active);
     sing_loss = ea_singular && sing_next >= field_get(R_EQ_CONS, 8, e_active);
-    loss = tracking && (!fs_lock || pherr_loss || sing_loss || int'(tr_tone) < tone_min || ic_underrun ||
-                        ea_center_fault);
+    loss = tracking && (!fs_lock || !tr_lock || pherr_loss || sing_loss || int'(tr_tone) < tone_min ||
+                        ic_underrun || ea_center_fault);
 
     // the scan itself has its own test, so its progress is taken from the design here
     scan_done = ms == ST_CD_POS && m_scan_mode && dut.u_seq.scan_done;
@@ -1420,12 +1420,23 @@ module tb_ctl #(
     read_cause_and_clear(v);
     if (!v[C_LOSS] || !v[C_UNDERRUN] || !v[C_TIMEOUT]) fail("LOSS, UNDERRUN and TIMEOUT not all raised");
 
-    // timeouts, and restarts that meet them
+    // loss of timing lock
     hold_tr_lock = 1;
+    wait_state(ST_CD_POS, 200);
+    hold_tr_lock = 0;
+    clocks(100);
+    read_cause_and_clear(v);
+    if (!v[C_LOSS] || v[C_TIMEOUT]) fail("loss of timing lock in tracking did not raise LOSS alone");
+    wait_state(ST_TRACK, 40000);
+
+    // timeouts, and restarts that meet them
+    // Commit the short timeouts in tracking and only then drop timing lock, so that the
+    // timeout in use never changes under a running step timer.
     set[R_TO0] = {16'd1, 16'd4};
     program_set(set);
     commit();
     wait_not_busy();
+    hold_tr_lock = 1;
     hits_before = restart_timeout_hits;
     for (int n = 0; n < 300 && restart_timeout_hits < hits_before + 3; n++) begin
       clocks($urandom_range(150, 450));

@@ -162,7 +162,7 @@ module kb_ctl_seq #(
   assign sing_loss = ea_singular && (sing_cnt_next >= cfg_sing_count);
   assign tone_loss = (tr_tone < cfg_tone_min);
   assign loss = tracking &&
-      (!fs_lock || pherr_loss || sing_loss || tone_loss || ic_underrun || ea_center_fault);
+      (!fs_lock || !tr_lock || pherr_loss || sing_loss || tone_loss || ic_underrun || ea_center_fault);
 
   // blind dispersion scan, which replaces both sign trials
   assign scan_run = (state_q == SEQ_CD_POS) && scan_mode_q && (state_next == SEQ_CD_POS) && !restart;
