@@ -563,7 +563,7 @@ as 2^-value, so a larger value is a smaller gain.
      -
      - CMA_CONV
      - 31:16
-     - 8192
+     - 24576
      -
    * - FR
      - 0x128
