@@ -213,14 +213,11 @@ tests read the registers as they stand before the block is added.
 The coherence rule tells a determinant that the loop holds still from one
 that turns through cycle slips or carries no tone. ``A`` averages the
 magnitude of every block, which noise and the data pattern inflate, while
-the coherent mean holds only the tone. With the loop closed on channel
-traffic the ratio of the coherent mean to ``A`` is about 0.5 at an Es/N0 of
-14 dB and 0.12 at 9 dB, well below the 0.76 and 0.56 of a floating-point
-detector with the timing held at its centre. Over 4096 blocks the coherent
-mean stays within about 0.03 ``A`` of zero on noise alone, and within
-0.05 ``A`` on a loop that has not pulled in. The entry threshold therefore
-sits between these and the 9 dB tone, and the lower hold threshold keeps lock through the dips of the
-coherent mean at 9 dB (about 0.05 ``A`` at their lowest).
+the coherent mean holds only the tone. At the end of the model runs below,
+the ratio of the coherent mean to ``A`` is 0.36 to 0.75 at an Es/N0 of
+7 dB and 0.47 to 1.14 at 9 dB, and on noise alone it lies between -0.063
+and 0.044. The entry threshold of ``A / 16`` therefore sits just above the
+noise, and the hold threshold of ``A / 32`` well below the 7 dB tone.
 
 The lock rule is measured on a closed-loop model of the front end
 (``make -C dv/tb model``, check ``timing_lock``). The model runs the
@@ -247,27 +244,33 @@ blocks of an astray run with lock.
    * - 9 dB, 5,000 ps/nm, DGD 2 symbols, 2 GHz, 20 ppm
      - 8 of 8
      - 8 of 8
-     - 3,770 and 4,381
+     - 2,067 and 2,368
      - 0
      - none
    * - 14 dB, 1,000 ps/nm, DGD 0.5 symbol, 0.5 GHz, 5 ppm
      - 8 of 8
      - 8 of 8
-     - 1,855 and 1,936
+     - 1,718 and 2,002
      - 0
      - none
    * - 7 dB, otherwise as at 9 dB
      - 8 of 8
      - 8 of 8
-     - 5,941 and 8,731
+     - 3,353 and 4,527
      - 0
      - none
    * - 9 dB, 12,000 ps/nm, DGD 2 symbols, -2.5 GHz, 50 ppm
-     - 0 of 8
-     - 0 of 8
+     - 8 of 8
+     - 8 of 8
+     - 7,665 and 9,179
+     - 0
      - none
+   * - 30 dB, 12,000 ps/nm, no other impairment
+     - 8 of 8
+     - 8 of 8
+     - 1,329 and 1,442
+     - 0
      - none
-     - 0 (8 runs astray)
    * - Noise only
      - 0 of 8
      - 0 of 8
@@ -415,19 +418,11 @@ have not been simulated in the project. The synthesizer word itself spans
 plus or minus 1953 ppm.
 
 The error is normalized by ``A``. The window over the tone matrix keeps
-most of the noise out of ``A``, so the detector gain at an Es/N0 of 9 dB
-stays close to its noise-free value. In the closed-loop model of the lock
-figures above, every run at 9 dB and at 7 dB with 20 ppm settles and locks.
-At 9 dB with 50 ppm and 12,000 ps/nm no run settles.
-
-The loop also fails at the edge of the small build's dispersion range. With
-12,000 ps/nm and no other impairment at an Es/N0 of 30 dB, none of 4 model
-runs of 12,288 blocks locks, and the synthesizer word of 3 of them ends 4 to
-27 ppm from a zero clock offset. At 10,000 ps/nm, 3 of 4 runs lock after
-7,220 to 11,657 blocks, and at 8,000 ps/nm both of 2 runs lock after about
-2,100. The cause has not been isolated. The suspect is that the detector
-reads the compensated spectrum of the whole 128-point block, whose discarded
-half carries the wrapped dispersion.
+most of the noise out of ``A``, which would otherwise lower the detector
+gain at low SNR. In the closed-loop model of the lock
+figures above, every run settles and locks, including 7 dB with 20 ppm,
+9 dB with 50 ppm at 12,000 ps/nm, and 30 dB at 12,000 ps/nm, the edge of
+the small build's dispersion range.
 
 Registers
 ---------
@@ -471,10 +466,10 @@ Verification
      - Passes, figures in the Lock section
    * - ``tr_delay`` (top level, ``traffic.case``)
      - Timing loop delay from a negated ADC word in one of two otherwise identical runs, which must equal the 30 clocks of the latency table
-     - Not run with the window of the tone matrix
+     - Passes, 30 clocks
    * - ``tr_gain_max`` (top level, ``tr_gain_max.case``)
      - All four shifts at 2, 20 dB, 50 ppm, with the sequencer held in its CMA step. From timing lock on, for 32,768 clocks, ``tr_lock`` must stay high with no delay limit or saturation pulse and ``seq_tr_en`` high, the mean absolute delay must stay below 0.05 sample, and ``synth_word`` must end within 1 ppm of the offset
-     - Passes. Lock 6,896 clocks after the enable, mean absolute delay 0.0147 sample, peak 0.097 sample, word 0.47 ppm from the offset
+     - Passes. Lock 6,064 clocks after the enable, mean absolute delay 0.0130 sample, peak 0.050 sample, word 0.09 ppm from the offset
 
 The ``tr_loop`` test replaces the interpolator, block former, transform and
 dispersion multiply by a model that turns stored spectra, so the detector,

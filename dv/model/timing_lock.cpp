@@ -97,13 +97,15 @@ Outcome run(const Scenario& scenario, uint64_t seed, int blocks) {
     synth_lag += (1 - std::exp(-1.0 / kSynthLag)) * (double(synth.word) - synth_lag);
     ch.adc_word(kSyms, synth_lag, lanes);
 
-    Cvec x, y, ix, iy, sx, sy;
+    Cvec x, y, ix, iy, sx, sy, cx, cy;
     conditioner.word(ic, lanes, x, y);
     farrow.word(loop.farrow_mu(), x, y, ix, iy, nullptr);
     if (!dispersion.word(kForwardScale, ix, iy, sx, sy, nullptr)) continue;
+    dispersion.multiply(sx, cx, nullptr);
+    dispersion.multiply(sy, cy, nullptr);
 
     // the error of a block reaches the delay register one loop delay later
-    const int64_t error = loop.error(sx, sy);
+    const int64_t error = loop.error(cx, cy);
     loop.qualify(config.enable, kToneMin, error);
     errors.push_back(error);
     const int64_t t = loop.integrator();
@@ -138,7 +140,7 @@ int main(int argc, char** argv) {
   const Scenario scenarios[] = {
       {"9 dB", 9, 5000, 2, 2.0e9, 20, true},           {"14 dB", 14, 1000, 0.5, 0.5e9, 5, true},
       {"7 dB", 7, 5000, 2, 2.0e9, 20, true},           {"9 dB 50 ppm", 9, 12000, 2, -2.5e9, 50, true},
-      {"noise only", 0, 5000, 0, 0, 20, false},
+      {"30 dB 12000", 30, 12000, 0, 0, 0, true},       {"noise only", 0, 5000, 0, 0, 20, false},
   };
 
   std::printf("%-12s %9s %9s %13s %13s %13s %11s\n", "scenario", "converged", "locked", "median lock", "worst lock",
