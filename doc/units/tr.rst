@@ -120,11 +120,12 @@ three-stage adder tree (four at the large build).
 Each of the eight components of the tone matrix is then averaged over the
 current and the seven previous blocks. A running sum on 21 bits adds the
 newest term and subtracts the one that leaves an 8-deep window, and the mean
-is the sum shifted right by 3 (``M_ab = floor(sum / 8)``). The window and
-the sums are cleared by ``rst_n`` only, so after a reset the first seven
-blocks average against zeros. The tone is coherent from block to block
-while noise is not, so the average lowers the noise in ``M_ab`` by about
-8 and keeps the noise products out of the determinant
+is the sum shifted right by 3 (``M_ab = floor(sum / 8)``). The window
+advances on valid blocks only. The window and the sums are cleared by
+``rst_n`` only, so after a reset the first seven blocks average against
+zeros. The tone is coherent from block to block while noise is not, so the
+average lowers the noise power in ``M_ab`` by about a factor of 8 and keeps
+most of the noise products out of the determinant
 
 ``det = rs(M_xx M_yy, 4, 32) - rs(M_xy M_yx, 4, 32)``
 
