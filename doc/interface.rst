@@ -906,6 +906,8 @@ wins. When neither tone reaches TONE_MIN the two trials repeat. Every step
 from dispersion to switch has its own timeout, and the two dispersion trials
 count as one step. A step that has not completed in the TO x 64 clocks from
 its first clock times out in the next clock, so it lasts TO x 64 + 1 clocks.
+When a commit lowers the TO of the running step so that TO x 64 is at most
+the time already spent, the step times out in the next clock.
 A timeout raises the TIMEOUT cause and restarts from the first dispersion
 trial. When a step completes in the clock in which its timeout expires,
 it completes and no timeout is raised. Entering tracking raises the LOCK cause, and LLR words are

@@ -804,7 +804,7 @@ module tb_ctl #(
     neg_better = int'(tr_tone) > m_tone_pos;
     best = neg_better ? int'(tr_tone) : m_tone_pos;
     decided = ms == ST_CD_NEG && settle_done && best >= tone_min;
-    timeout = running && !tracking && mt == step_timeout(ms) * UNIT;
+    timeout = running && !tracking && mt >= step_timeout(ms) * UNIT;
 
     pilot_gap = (field_get(R_FRAME, 0, e_active) >> LOG2_S) + field_get(R_TRAIN, 0, e_active) + 1;
     pherr_base = (m_pherr_cnt != 0 && m_pherr_gap <= pilot_gap) ? m_pherr_cnt : 0;

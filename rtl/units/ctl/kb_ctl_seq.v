@@ -137,8 +137,9 @@ module kb_ctl_seq #(
     endcase
   end
 
+  // at or above, so that a commit that lowers the timeout below the time spent still ends the step
   assign step_expired = running && !tracking &&
-      (step_timer_q[TIMER_W-1:TIMEOUT_UNIT_LOG2] == step_timeout);
+      (step_timer_q[TIMER_W-1:TIMEOUT_UNIT_LOG2] >= step_timeout);
 
   // settle counts cd_ready clocks in a dispersion trial and all clocks in the switch
   assign settle_target = in_cd ? cfg_cd_settle : cfg_switch_settle;
