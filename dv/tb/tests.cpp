@@ -412,9 +412,17 @@ static void check_tracking_status(Bench& b, const char* phase) {
   if (c.esn0_db <= 20 && (est_db > c.esn0_db + 0.5 || est_db < c.esn0_db - b.setup.penalty_db - 1.0))
     b.sim.error(p + "pilot Es/N0 estimate outside the channel Es/N0 plus 0.5 dB and less " +
                 std::to_string(b.setup.penalty_db + 1.0) + " dB");
+  // each llr is taken at the estimate that scaled it, which is still falling
+  // from its acquisition value in the first superframes of tracking
   if (b.setup.frame.format == FMT_QPSK && b.dec.bits > 0 && mon_snr) {
     const double measured = b.dec.signed_llr_sum / b.dec.bits;
-    const double expected = qpsk_llr_mean(mon_snr / 65536.0);
+    double expected = 0;
+    int64_t counted = 0;
+    for (const auto& entry : b.dec.bits_at_noise) {
+      expected += entry.second * qpsk_llr_mean(mon_snr / 65536.0, std::max<uint32_t>(1, entry.first) / 65536.0);
+      counted += entry.second;
+    }
+    if (counted) expected /= counted;
     b.sim.note(p + "mean llr toward the sent bit " + std::to_string(measured) + ", model " + std::to_string(expected));
     if (std::fabs(measured - expected) > 0.1 * expected) b.sim.error(p + "llr scale more than 10 % off the model");
   }
@@ -1493,6 +1501,53 @@ static int tracking(int argc, char** argv, const Options& opt) {
   return ok ? 0 : 1;
 }
 
+// snr at every unit boundary in tracking, then with the adaptation held, with
+// smaller timing gains, with the constraint period and the span at their
+// maxima, and with smaller step sizes
+static int snr_floor(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  const int64_t span = opt.symbols ? opt.symbols : 131072;
+  b.sim.set_watchdog((s.acq_symbols + 10 * span) / KB_SYMS + 20000);
+  b.sim.start_snr_trace();
+  SnrTrace& trace = *b.sim.snr_trace();
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+
+  const std::map<std::string, int64_t> tracking = b.setup.fields;
+  auto phase = [&](const char* label, const std::map<std::string, int64_t>& changes) {
+    b.setup.fields = tracking;
+    for (auto& kv : changes) b.setup.fields[kv.first] = kv.second;
+    if (!changes.empty() && !b.program()) b.sim.error(std::string(label) + ": commit failed");
+
+    // the new set takes effect on a frame boundary
+    b.sim.run_clk(4 * b.setup.frame.sf_symbols() / KB_SYMS);
+    trace.report(std::string(label) + ", settling");
+    b.dec.clear_stats();
+    for (int step = 0; step < 8; step++) {
+      b.sim.run_clk(span / KB_SYMS / 8);
+      b.sim.note(std::string(label) + ": synth_word " + std::to_string(b.sim.synth_word()) + ", MON_FARROW " +
+                 std::to_string(int32_t(b.sim.read(REG_MON_FARROW))) + ", MON_TONE " +
+                 std::to_string(int32_t(b.sim.read(REG_MON_TONE))));
+    }
+    trace.report(label);
+    b.check_stream(label, false);
+  };
+
+  phase("tracking", {});
+  phase("adaptation held", {{"MU", F_EQ_SHIFT_MAX}, {"MU_DD", F_EQ_SHIFT_MAX}, {"NU", F_NU_OFF}});
+  phase("timing gains divided by 16", {{"TR_KP", F_TR_KP_RST + 4}, {"SYN_KP", F_SYN_KP_RST + 4},
+                                        {"SYN_KI", 2 * (F_SYN_KP_RST + 4) - 2}});
+  phase("constraint period at its maximum", {{"CONS_PERIOD", F_CONS_PERIOD_MAX}});
+  phase("equalizer span at its maximum", {{"EQ_TAPS", F_EQ_TAPS_MAX}});
+  phase("step sizes divided by 4", {{"MU", F_MU_RST + 2}, {"MU_DD", F_MU_DD_RST + 2}});
+  phase("step sizes divided by 4, constraint period and span at their maxima",
+        {{"MU", F_MU_RST + 2}, {"MU_DD", F_MU_DD_RST + 2}, {"CONS_PERIOD", F_CONS_PERIOD_MAX},
+         {"EQ_TAPS", F_EQ_TAPS_MAX}});
+  phase("adaptation held, constraint period at its maximum",
+        {{"MU", F_EQ_SHIFT_MAX}, {"MU_DD", F_EQ_SHIFT_MAX}, {"NU", F_NU_OFF}, {"CONS_PERIOD", F_CONS_PERIOD_MAX}});
+  return b.sim.finish(opt.test);
+}
+
 // snr at which log10 ber crosses the target, from a line through the two
 // nearest points on each side, or nan when a side has fewer than two
 static double crossing_db(std::vector<std::pair<double, double>> points, double target) {
@@ -1732,7 +1787,7 @@ static std::map<std::string, TestFn> make_table() {
       {"reg_fields", reg_fields},     {"acq_target", acq_target}, {"mon_slips", mon_slips},
       {"mon_fo", mon_sweep},          {"mon_snr", mon_sweep},     {"mon_ber", mon_sweep},
       {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},     {"mon_synth", mon_sweep},
-      {"span_dgd", span_dgd},         {"tracking_sweep", tracking_sweep},
+      {"span_dgd", span_dgd},         {"tracking_sweep", tracking_sweep}, {"snr_floor", snr_floor},
       {"tr_delay", tr_delay},         {"tr_gain_max", tr_gain_max},
   };
 
