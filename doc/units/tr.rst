@@ -215,9 +215,9 @@ The coherence rule tells a determinant that the loop holds still from one
 that turns through cycle slips or carries no tone. ``A`` averages the
 magnitude of every block, which noise and the data pattern inflate, while
 the coherent mean holds only the tone. At the end of the model runs below,
-the ratio of the coherent mean to ``A`` is 0.36 to 0.75 at an Es/N0 of
-7 dB and 0.47 to 1.14 at 9 dB, and on noise alone it lies between -0.063
-and 0.044. The entry threshold of ``A / 16`` therefore sits just above the
+the ratio of the coherent mean to ``A`` is 0.36 to 0.76 at an Es/N0 of
+7 dB and 0.47 to 1.14 at 9 dB, and on noise alone it lies between -0.058
+and 0.047. The entry threshold of ``A / 16`` therefore sits just above the
 noise, and the hold threshold of ``A / 32`` well below the 7 dB tone.
 
 The lock rule is measured on a closed-loop model of the front end
@@ -245,31 +245,31 @@ blocks of an astray run with lock.
    * - 9 dB, 5,000 ps/nm, DGD 2 symbols, 2 GHz, 20 ppm
      - 8 of 8
      - 8 of 8
-     - 2,067 and 2,368
+     - 2,067 and 2,226
      - 0
      - none
    * - 14 dB, 1,000 ps/nm, DGD 0.5 symbol, 0.5 GHz, 5 ppm
      - 8 of 8
      - 8 of 8
-     - 1,718 and 2,002
+     - 1,739 and 1,998
      - 0
      - none
    * - 7 dB, otherwise as at 9 dB
      - 8 of 8
      - 8 of 8
-     - 3,353 and 4,527
+     - 3,205 and 4,545
      - 0
      - none
    * - 9 dB, 12,000 ps/nm, DGD 2 symbols, -2.5 GHz, 50 ppm
      - 8 of 8
      - 8 of 8
-     - 7,665 and 9,179
+     - 7,793 and 9,290
      - 0
      - none
    * - 30 dB, 12,000 ps/nm, no other impairment
      - 8 of 8
      - 8 of 8
-     - 1,329 and 1,442
+     - 1,330 and 1,442
      - 0
      - none
    * - Noise only
