@@ -470,7 +470,7 @@ Verification
      - Passes, 30 clocks
    * - ``tr_gain_max`` (top level, ``tr_gain_max.case``)
      - All four shifts at 2, 20 dB, 50 ppm, with the sequencer held in its CMA step. From timing lock on, for 32,768 clocks, ``tr_lock`` must stay high with no delay limit or saturation pulse and ``seq_tr_en`` high, the mean absolute delay must stay below 0.05 sample, and ``synth_word`` must end within 1 ppm of the offset
-     - Passes. Lock 6,064 clocks after the enable, mean absolute delay 0.0130 sample, peak 0.050 sample, word 0.09 ppm from the offset
+     - Passes. Lock 5,248 clocks after the enable, mean absolute delay 0.0137 sample, peak 0.053 sample, word 0.54 ppm from the offset
 
 The ``tr_loop`` test replaces the interpolator, block former, transform and
 dispersion multiply by a model that turns stored spectra, so the detector,
