@@ -563,7 +563,7 @@ as 2^-value, so a larger value is a smaller gain.
      -
      - CMA_CONV
      - 31:16
-     - 8192
+     - 24576
      -
    * - FR
      - 0x128
@@ -906,6 +906,8 @@ wins. When neither tone reaches TONE_MIN the two trials repeat. Every step
 from dispersion to switch has its own timeout, and the two dispersion trials
 count as one step. A step that has not completed in the TO x 64 clocks from
 its first clock times out in the next clock, so it lasts TO x 64 + 1 clocks.
+When a commit lowers the TO of the running step so that TO x 64 is at most
+the time already spent, the step times out in the next clock.
 A timeout raises the TIMEOUT cause and restarts from the first dispersion
 trial. When a step completes in the clock in which its timeout expires,
 it completes and no timeout is raised. Entering tracking raises the LOCK cause, and LLR words are
@@ -919,6 +921,7 @@ used.
 In tracking, any of these restarts the sequence and raises the LOSS cause:
 
 - ``fs_lock`` low,
+- ``tr_lock`` low,
 - PHERR_COUNT pilots with a phase error above PHERR_BOUND, counted per pilot
   over both polarizations, each within the longest pilot spacing
   (``floor(PILOT_K/S) + TRAIN_WORDS + 1`` clocks) of the one before. The

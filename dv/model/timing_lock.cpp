@@ -14,7 +14,7 @@ using namespace kb::front;
 namespace {
 
 const int kSyms = 32;
-const int kLoopDelay = 29;
+const int kLoopDelay = 30;
 const int kSynthLag = 64;
 const int kSynthPeriod = 16;
 const unsigned kForwardScale = 0x0AA;
@@ -38,6 +38,7 @@ struct Outcome {
   int64_t locked_blocks = 0;
   int64_t final_locked = 0;
   double final_offset_ppm = 0;
+  double coherent_ratio = 0;
 };
 
 int64_t clamp(int64_t value, int64_t low, int64_t high) { return std::min(std::max(value, low), high); }
@@ -96,13 +97,15 @@ Outcome run(const Scenario& scenario, uint64_t seed, int blocks) {
     synth_lag += (1 - std::exp(-1.0 / kSynthLag)) * (double(synth.word) - synth_lag);
     ch.adc_word(kSyms, synth_lag, lanes);
 
-    Cvec x, y, ix, iy, sx, sy;
+    Cvec x, y, ix, iy, sx, sy, cx, cy;
     conditioner.word(ic, lanes, x, y);
     farrow.word(loop.farrow_mu(), x, y, ix, iy, nullptr);
     if (!dispersion.word(kForwardScale, ix, iy, sx, sy, nullptr)) continue;
+    dispersion.multiply(sx, cx, nullptr);
+    dispersion.multiply(sy, cy, nullptr);
 
     // the error of a block reaches the delay register one loop delay later
-    const int64_t error = loop.error(sx, sy);
+    const int64_t error = loop.error(cx, cy);
     loop.qualify(config.enable, kToneMin, error);
     errors.push_back(error);
     const int64_t t = loop.integrator();
@@ -124,6 +127,7 @@ Outcome run(const Scenario& scenario, uint64_t seed, int blocks) {
     }
   }
   outcome.final_offset_ppm = std::fabs(outcome.final_offset_ppm) / kFinalBlocks;
+  if (loop.average() > 0) outcome.coherent_ratio = double(loop.coherent_average()) / double(loop.average());
   return outcome;
 }
 
@@ -136,7 +140,7 @@ int main(int argc, char** argv) {
   const Scenario scenarios[] = {
       {"9 dB", 9, 5000, 2, 2.0e9, 20, true},           {"14 dB", 14, 1000, 0.5, 0.5e9, 5, true},
       {"7 dB", 7, 5000, 2, 2.0e9, 20, true},           {"9 dB 50 ppm", 9, 12000, 2, -2.5e9, 50, true},
-      {"noise only", 0, 5000, 0, 0, 20, false},
+      {"30 dB 12000", 30, 12000, 0, 0, 0, true},       {"noise only", 0, 5000, 0, 0, 20, false},
   };
 
   std::printf("%-12s %9s %9s %13s %13s %13s %11s\n", "scenario", "converged", "locked", "median lock", "worst lock",
@@ -167,8 +171,8 @@ int main(int argc, char** argv) {
         false_blocks += o.locked_blocks;
         false_trials += o.locked_blocks > 0;
       }
-      std::printf("  trial %d: lock at %lld, final offset %.2f ppm, final locked %lld\n", trial,
-                  (long long)o.lock_block, o.final_offset_ppm, (long long)o.final_locked);
+      std::printf("  trial %d: lock at %lld, final offset %.2f ppm, final locked %lld, coherent ratio %.3f\n", trial,
+                  (long long)o.lock_block, o.final_offset_ppm, (long long)o.final_locked, o.coherent_ratio);
     }
     std::sort(times.begin(), times.end());
     const long long median = times.empty() ? -1 : times[times.size() / 2];

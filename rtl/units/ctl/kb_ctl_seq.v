@@ -137,8 +137,9 @@ module kb_ctl_seq #(
     endcase
   end
 
+  // at or above, so that a commit that lowers the timeout below the time spent still ends the step
   assign step_expired = running && !tracking &&
-      (step_timer_q[TIMER_W-1:TIMEOUT_UNIT_LOG2] == step_timeout);
+      (step_timer_q[TIMER_W-1:TIMEOUT_UNIT_LOG2] >= step_timeout);
 
   // settle counts cd_ready clocks in a dispersion trial and all clocks in the switch
   assign settle_target = in_cd ? cfg_cd_settle : cfg_switch_settle;
@@ -162,7 +163,7 @@ module kb_ctl_seq #(
   assign sing_loss = ea_singular && (sing_cnt_next >= cfg_sing_count);
   assign tone_loss = (tr_tone < cfg_tone_min);
   assign loss = tracking &&
-      (!fs_lock || pherr_loss || sing_loss || tone_loss || ic_underrun || ea_center_fault);
+      (!fs_lock || !tr_lock || pherr_loss || sing_loss || tone_loss || ic_underrun || ea_center_fault);
 
   // blind dispersion scan, which replaces both sign trials
   assign scan_run = (state_q == SEQ_CD_POS) && scan_mode_q && (state_next == SEQ_CD_POS) && !restart;
