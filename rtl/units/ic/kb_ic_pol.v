@@ -23,10 +23,10 @@ module kb_ic_pol #(
   localparam integer GAIN_FRAC = 16;
   localparam integer GAIN_EXT = 12;
   localparam integer GAIN_ACC_W = GAIN_W + GAIN_EXT;
-  localparam integer GS_ACC_W = GS_W + GAIN_EXT;
   localparam integer AGC_W = 16;
   localparam integer AGC_FRAC = 12;
   localparam integer GS_W = 18;
+  localparam integer GS_ACC_W = GS_W + GAIN_EXT;
   localparam integer GS_FRAC = 15;
   localparam integer SQ_W = 2 * SAMP_W;
   localparam integer SUM_W = SQ_W + 8;
