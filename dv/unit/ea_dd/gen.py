@@ -13,6 +13,8 @@ CMA_BLOCKS = 2000
 SEED = 3
 DD_RETURN = 49            # clocks from an equalizer word to its decision word, as in the small build
 MU_SHIFT = 7
+MU_DD_SHIFT = 7
+MSE_BOUND = 0.01
 PHASE_STEP = 0.2          # rad added to the decision phase at the switch, CMA alone cannot follow it
 
 # the full span, as in the RDE test
@@ -34,7 +36,7 @@ def wrap_quarter(a):
     return (a + np.pi / 4) % (np.pi / 2) - np.pi / 4
 
 
-def model(spec, mu, delay_cma, delay_dd):
+def model(spec, mu, mu_dd, delay_cma, delay_dd):
     n_fft = cma.N
     nh = cma.NH
     s = cma.S
@@ -56,16 +58,16 @@ def model(spec, mu, delay_cma, delay_dd):
         if reference is not None:
             offset[n] = wrap_quarter(theta - reference)[:, 0]
         if n < CMA_BLOCKS:
-            err, due = y * (1 - np.abs(y) ** 2), n + delay_cma
+            err, due, step = y * (1 - np.abs(y) ** 2), n + delay_cma, mu
         else:
-            err, due = d - y, n + delay_dd
+            err, due, step = d - y, n + delay_dd, mu_dd
         eb = np.zeros((2, nh), complex)
         eb[:, s // 2:s // 2 + s] = err
         e_spec = np.fft.fft(eb, axis=1) / 2 ** cma.ERR_HALVINGS
         e_spec = np.concatenate([e_spec, e_spec], axis=1)
-        pending.setdefault(due, []).append(e_spec[:, None, :] * np.conj(x)[None, :, :])
+        pending.setdefault(due, []).append(step * e_spec[:, None, :] * np.conj(x)[None, :, :])
         for g in pending.pop(n, []):
-            w = w + mu * g
+            w = w + g
         w = cma.constrain(w, n)
     return mse, offset
 
@@ -81,11 +83,12 @@ def main():
         for blk in spec:
             fx.write(cma.hexwords(blk[0]) + '\n')
             fy.write(cma.hexwords(blk[1]) + '\n')
-    mse, offset = model(spec, 2.0 ** -MU_SHIFT, cma.LOOP_DELAY, cma.LOOP_DELAY + DD_RETURN - 2)
+    mse, offset = model(spec, 2.0 ** -MU_SHIFT, 2.0 ** -MU_DD_SHIFT, cma.LOOP_DELAY, cma.LOOP_DELAY + DD_RETURN - 4)
     first, last = np.mean(mse[CMA_BLOCKS - 256:CMA_BLOCKS]), np.mean(mse[-256:])
     residual = np.mean(offset[-256:], axis=0)
     with open(os.path.join(out, 'model.txt'), 'w') as f:
-        f.write('%d %d %d %d %.6f %.6f %.6f\n' % (BLOCKS, CMA_BLOCKS, MU_SHIFT, DD_RETURN, first, last, PHASE_STEP))
+        f.write('%d %d %d %d %d %.6f %.6f %.6f %.6f\n' % (BLOCKS, CMA_BLOCKS, MU_SHIFT, MU_DD_SHIFT, DD_RETURN, first,
+                                                         last, PHASE_STEP, MSE_BOUND))
     print('model decision MSE: end of CMA %.5f, end of DD %.5f, phase left %.4f %.4f rad'
           % (first, last, residual[0], residual[1]))
 

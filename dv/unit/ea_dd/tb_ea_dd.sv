@@ -11,7 +11,6 @@ module tb_ea_dd;
   localparam integer MAX_BLOCKS = 4096;
   localparam integer MAX_RETURN = 63;
   localparam integer WINDOW = 256;
-  localparam real MSE_BOUND = 0.01;
   localparam real POWER_TOL = 0.05;
   localparam real PHASE_BOUND = 0.05;
   localparam real SCALE = real'(1 << SYM_FRAC);
@@ -22,6 +21,7 @@ module tb_ea_dd;
   reg [SPEC_BUS_W-1:0] cd_x = '0;
   reg [SPEC_BUS_W-1:0] cd_y = '0;
   reg [4:0] cfg_mu = 5'd7;
+  reg [4:0] cfg_mu_dd = 5'd7;
   reg [1:0] seq_ea_mode = EA_MODE_CMA;
   reg fs_dd_valid = 1'b0;
   reg [SYM_BUS_W-1:0] fs_dd_x = '0;
@@ -61,7 +61,7 @@ module tb_ea_dd;
       .cfg_format(FMT_QPSK),
       .cfg_eq_taps(6'd32),
       .cfg_mu(cfg_mu),
-      .cfg_mu_dd(cfg_mu),
+      .cfg_mu_dd(cfg_mu_dd),
       .cfg_nu(5'd0),
       .cfg_cma_conv(16'd8192),
       .cfg_cons_period(8'd16),
@@ -221,6 +221,8 @@ module tb_ea_dd;
     integer blocks;
     integer count;
     integer mu_shift;
+    integer mu_dd_shift;
+    real mse_bound;
     real model_cma;
     real model_dd;
     real mse_cma;
@@ -233,20 +235,23 @@ module tb_ea_dd;
     fd = $fopen({dir, "/model.txt"}, "r");
     count = $fscanf(
         fd,
-        "%d %d %d %d %f %f %f",
+        "%d %d %d %d %d %f %f %f %f",
         blocks,
         cma_blocks,
         mu_shift,
+        mu_dd_shift,
         dd_return,
         model_cma,
         model_dd,
-        phase_step
+        phase_step,
+        mse_bound
     );
-    if (count != 7) $fatal(1, "bad model.txt");
+    if (count != 9) $fatal(1, "bad model.txt");
     $fclose(fd);
     $readmemh({dir, "/spec_x.hex"}, spec_x, 0, blocks - 1);
     $readmemh({dir, "/spec_y.hex"}, spec_y, 0, blocks - 1);
     cfg_mu = mu_shift[4:0];
+    cfg_mu_dd = mu_dd_shift[4:0];
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -274,13 +279,13 @@ module tb_ea_dd;
     end
     $display(
         "decision MSE over %0d blocks: end of CMA %.5f (model %.5f), end of DD %.5f (model %.5f, bound %.3f)",
-        WINDOW, mse_cma, model_cma, mse_dd, model_dd, MSE_BOUND);
+        WINDOW, mse_cma, model_cma, mse_dd, model_dd, mse_bound);
     $display("output power at the end of DD %.4f (1 +- %.2f), ea_conv %0b", p_dd, POWER_TOL,
              ea_conv);
     $display("phase left of the %.2f rad decision step: X %.4f, Y %.4f rad (bound %.2f)",
              phase_step, left[0], left[1], PHASE_BOUND);
 
-    ok = (out_count == blocks) && (mse_dd < MSE_BOUND) && (p_dd > 1.0 - POWER_TOL) && (p_dd < 1.0 + POWER_TOL) &&
+    ok = (out_count == blocks) && (mse_dd < mse_bound) && (p_dd > 1.0 - POWER_TOL) && (p_dd < 1.0 + POWER_TOL) &&
         ea_conv && (left[0] < PHASE_BOUND) && (left[0] > -PHASE_BOUND) && (left[1] < PHASE_BOUND) &&
         (left[1] > -PHASE_BOUND);
     if (ok) $display("PASS");
