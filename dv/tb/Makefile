@@ -27,7 +27,8 @@ RTL_SRC = $(if $(RTL_LIST),-f $(RTL_LIST),$(shell find $(ROOT)/rtl -name '*.v' |
 
 # unit comparison
 COMPARE_SRC := $(wildcard $(TB)/compare_front.cpp $(MODEL)/rx_front.cpp $(TB)/compare_back.cpp $(MODEL)/rx_back.cpp)
-PROBE_SV := $(wildcard $(ROOT)/dv/checkers/kb_rx_probe_front.sv $(ROOT)/dv/checkers/kb_rx_probe_back.sv)
+PROBE_SV := $(wildcard $(ROOT)/dv/checkers/kb_rx_probe_front.sv $(ROOT)/dv/checkers/kb_rx_probe_back.sv \
+	$(ROOT)/dv/checkers/kb_ea_probe.sv)
 
 TB_SRC := $(TB)/main.cpp $(TB)/tests.cpp $(TB)/bench.cpp $(TB)/sim.cpp $(TB)/channel.cpp \
 	$(TB)/decoder.cpp $(MODEL)/kb_model.cpp $(MODEL)/kb_regfile.cpp $(COMPARE_SRC)
@@ -42,7 +43,8 @@ TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_
 	reset_ports:reset_ports:traffic reset_dr5:reset_dr5: \
 	acq_qpsk:acq_qpsk:acq_qpsk reset_core:reset_core:traffic reset_reg:reset_reg:traffic \
 	underrun:underrun:traffic track_observe:track_observe:observe \
-	ladder_a:ladder:ladder_a ladder_b:ladder:ladder_b track_rde:ladder:track_rde
+	ladder_a:ladder:ladder_a ladder_b:ladder:ladder_b track_rde:ladder:track_rde \
+	dd_loop:dd_loop:dd_loop
 CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladder:ladder_e \
 	ladder_f:ladder:ladder_f ladder_a_16qam:ladder:ladder_a_16qam ladder_a_64qam:ladder:ladder_a_64qam \
 	ladder_c_16qam:ladder:ladder_c_16qam ladder_c_64qam:ladder:ladder_c_64qam \
@@ -54,7 +56,9 @@ CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladde
 	fo_edge:acq_qpsk:fo_edge fo_edge_pos:ladder:fo_edge_pos sop_singular:sop_track:sop_singular \
 	pilot_straddle:ladder:pilot_straddle format_change:format_change:format_change restart:restart:traffic \
 	mon_fo:mon_fo:mon_fo mon_snr:mon_snr:mon_snr mon_ber:mon_ber:mon_ber mon_dgd:mon_dgd:mon_dgd \
-	mon_slips:mon_slips:mon_slips cd_scan:cd_scan:cd_scan cd_scan_invert:cd_scan:cd_scan_invert
+	mon_slips:mon_slips:mon_slips cd_scan:cd_scan:cd_scan cd_scan_invert:cd_scan:cd_scan_invert \
+	stab_dd:ea_stable:stab_dd stab_rde:ea_stable:stab_rde span8_dgd1:ladder:span8_dgd1 \
+	span16_dgd2:ladder:span16_dgd2 span32_dgd4:ladder:span32_dgd4
 LONG_TESTS := ladder_g:ladder:ladder_g ladder_g_16qam:ladder:ladder_g_16qam ladder_g_64qam:ladder:ladder_g_64qam \
 	acq_target:acq_target:acq_target acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256 \
 	tracking_16qam:tracking:track_16qam \

@@ -1,9 +1,12 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <complex>
 #include <random>
+#include <stdexcept>
 
 #include "bench.h"
+#include "verilated_syms.h"
 
 namespace kb {
 
@@ -517,6 +520,307 @@ static int sop_track(int argc, char** argv, const Options& opt) {
                   " bit errors, an uncorrected slip");
   b.sim.note("IRQ_STATUS " + hex(b.sim.read(REG_IRQ_STATUS)) + " after the rotating run");
   check_tracking_status(b, "rotating");
+  return b.sim.finish(opt.test);
+}
+
+// adaptation loop delay, measured on the data at the probe of kb_ea
+
+// read-only view of the adaptation probe, looked up by scope so that module inlining does not matter
+class EaProbe {
+ public:
+  explicit EaProbe(Vkb_rx* top) : scope_(top->contextp()->scopeFind("TOP.kb_rx.u_ea.u_probe_ea")) {}
+  bool found() const { return scope_ != nullptr; }
+
+  // signed field of a probe signal
+  int64_t get(const char* name, int lsb = 0, int width = 64) const {
+    const VerilatedVar* var = scope_->varFind(name);
+    if (!var) throw std::runtime_error(std::string("no probe signal ") + name);
+    const uint8_t* bytes = static_cast<const uint8_t*>(var->datap());
+    const int total = int(var->entBits());
+    width = std::min(width, total - lsb);
+    uint64_t value = 0;
+    for (int bit = 0; bit < width; bit++) {
+      const int pos = lsb + bit;
+      value |= uint64_t((bytes[pos / 8] >> (pos % 8)) & 1) << bit;
+    }
+    if (width < 64 && ((value >> (width - 1)) & 1)) value |= ~uint64_t(0) << width;
+    return int64_t(value);
+  }
+  uint64_t flag(const char* name) const { return uint64_t(get(name, 0, 64)) & 1; }
+
+ private:
+  const VerilatedScope* scope_;
+};
+
+struct LoopClock {
+  bool eq = false, dd = false, err = false, spec = false, grad = false, apply = false;
+  int mode = 0;
+  std::vector<int64_t> eq_words, dd_words, err_words;
+  int64_t spec0[4] = {0, 0, 0, 0};
+  int64_t grad0[2] = {0, 0};
+  int64_t w0[2] = {0, 0};
+};
+
+static LoopClock sample_loop(const EaProbe& p) {
+  LoopClock c;
+  c.mode = int(p.get("mode", 0, 2) & 3);
+  c.eq = p.flag("eq_valid");
+  c.dd = p.flag("dd_valid");
+  c.err = p.flag("err_valid");
+  c.spec = p.flag("spec_valid");
+  c.grad = p.flag("grad_valid");
+  c.apply = p.flag("apply_valid");
+  for (const char* pol : {"eq_x", "eq_y"})
+    for (int i = 0; i < 2 * KB_SYMS; i++) c.eq_words.push_back(p.get(pol, 12 * i, 12));
+  for (const char* pol : {"dd_x", "dd_y"})
+    for (int i = 0; i < 2 * KB_SYMS; i++) c.dd_words.push_back(p.get(pol, 12 * i, 12));
+  for (const char* pol : {"err_x", "err_y"})
+    for (int i = 0; i < 2 * KB_SYMS; i++) c.err_words.push_back(p.get(pol, 16 * i, 16));
+  c.spec0[0] = p.get("spec_x0", 0, 16);
+  c.spec0[1] = p.get("spec_x0", 16, 16);
+  c.spec0[2] = p.get("spec_y0", 0, 16);
+  c.spec0[3] = p.get("spec_y0", 16, 16);
+  c.grad0[0] = p.get("grad0", 0, 24);
+  c.grad0[1] = p.get("grad0", 24, 24);
+  c.w0[0] = p.get("w0_re", 0, 24);
+  c.w0[1] = p.get("w0_im", 0, 24);
+  return c;
+}
+
+// the lag with the most hits, and its share of the tries
+static int best_lag(const std::vector<double>& hits, const std::vector<double>& tries, double* share) {
+  int best = -1;
+  double top = -1;
+  for (size_t lag = 0; lag < hits.size(); lag++) {
+    if (tries[lag] == 0) continue;
+    const double s = hits[lag] / tries[lag];
+    if (s > top) top = s, best = int(lag);
+  }
+  *share = top;
+  return best;
+}
+
+// Each stage from the equalizer output to the W register is located by its data: the decision
+// return by correlation, the DD error as d - y, the error transform by its DC bin, the gradient
+// as an exact product with a Gaussian integer, and the W step as the rounded scaled gradient.
+static int dd_loop(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  EaProbe probe(b.sim.top());
+  if (!probe.found()) {
+    b.sim.error("adaptation probe not bound in kb_rx.u_ea");
+    return b.sim.finish(opt.test);
+  }
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+
+  const int kClocks = 3000;
+  const int kMaxLag = 80;
+  std::vector<LoopClock> h;
+  h.reserve(kClocks);
+  for (int n = 0; n < kClocks; n++) {
+    b.sim.run_clk(1);
+    h.push_back(sample_loop(probe));
+  }
+  const int mode = h.back().mode;
+  if (mode != EA_MODE_DD) b.sim.error("adaptation not in DD mode, mode " + std::to_string(mode));
+  for (auto& c : h)
+    if (c.mode != mode) {
+      b.sim.error("adaptation mode changed during the measurement");
+      break;
+    }
+  const int words = 4 * KB_SYMS;
+
+  // decision return, correlation of the decisions with earlier equalizer words
+  std::vector<double> corr(kMaxLag, 0), tries(kMaxLag, 0);
+  for (int t = kMaxLag; t < kClocks; t++) {
+    if (!h[t].dd) continue;
+    for (int lag = 1; lag < kMaxLag; lag++) {
+      const LoopClock& e = h[t - lag];
+      if (!e.eq) continue;
+      double dot = 0, dd_pow = 0, eq_pow = 0;
+      for (int i = 0; i < words; i++) {
+        dot += double(h[t].dd_words[i]) * e.eq_words[i];
+        dd_pow += double(h[t].dd_words[i]) * h[t].dd_words[i];
+        eq_pow += double(e.eq_words[i]) * e.eq_words[i];
+      }
+      if (dd_pow > 0 && eq_pow > 0) corr[lag] += dot / std::sqrt(dd_pow * eq_pow);
+      tries[lag]++;
+    }
+  }
+  double ret_corr = 0;
+  const int ret = best_lag(corr, tries, &ret_corr);
+  double next_corr = 0;
+  for (int lag = 1; lag < kMaxLag; lag++)
+    if (lag != ret && tries[lag] > 0) next_corr = std::max(next_corr, corr[lag] / tries[lag]);
+
+  // DD error, e = (d - y) << 2 against the decision word a few clocks earlier
+  const int kStageLag = 40;
+  std::vector<double> hit(kStageLag, 0), tried(kStageLag, 0);
+  for (int t = kMaxLag + kStageLag; t < kClocks && ret > 0; t++) {
+    if (!h[t].err) continue;
+    for (int lag = 0; lag < 8; lag++) {
+      const LoopClock& d = h[t - lag];
+      const LoopClock& y = h[t - lag - ret];
+      if (!d.dd || !y.eq) continue;
+      bool same = true;
+      for (int i = 0; i < words && same; i++) {
+        const int64_t e = (d.dd_words[i] - y.eq_words[i]) * 4;
+        same = e == h[t].err_words[i];
+      }
+      tried[lag]++;
+      if (same) hit[lag]++;
+    }
+  }
+  double err_share = 0;
+  const int err_lag = best_lag(hit, tried, &err_share);
+
+  // error transform, the DC bin is the scaled sum of the block
+  std::fill(hit.begin(), hit.end(), 0);
+  std::fill(tried.begin(), tried.end(), 0);
+  const int halvings = 3;
+  for (int t = kStageLag; t < kClocks; t++) {
+    if (!h[t].spec) continue;
+    for (int lag = 1; lag < kStageLag; lag++) {
+      const LoopClock& e = h[t - lag];
+      if (!e.err) continue;
+      bool near = true;
+      for (int part = 0; part < 4 && near; part++) {
+        int64_t sum = 0;
+        for (int i = 0; i < KB_SYMS; i++) sum += e.err_words[(part / 2) * 2 * KB_SYMS + 2 * i + part % 2];
+        near = std::llabs(h[t].spec0[part] - (sum >> halvings)) <= 4;
+      }
+      tried[lag]++;
+      if (near) hit[lag]++;
+    }
+  }
+  double etx_share = 0;
+  const int etx_lag = best_lag(hit, tried, &etx_share);
+
+  // gradient, G = E conj(X) with X an 8-bit Gaussian integer
+  std::fill(hit.begin(), hit.end(), 0);
+  std::fill(tried.begin(), tried.end(), 0);
+  for (int t = kStageLag; t < kClocks; t++) {
+    if (!h[t].grad) continue;
+    for (int lag = 0; lag < 8; lag++) {
+      const LoopClock& e = h[t - lag];
+      if (!e.spec) continue;
+      const std::complex<double> ev(double(e.spec0[0]), double(e.spec0[1]));
+      if (std::abs(ev) < 8) continue;
+      const std::complex<double> x = std::conj(std::complex<double>(double(h[t].grad0[0]), double(h[t].grad0[1])) / ev);
+      tried[lag]++;
+      if (std::fabs(x.real() - std::round(x.real())) < 1e-6 && std::fabs(x.imag() - std::round(x.imag())) < 1e-6 &&
+          std::fabs(x.real()) <= 128 && std::fabs(x.imag()) <= 128)
+        hit[lag]++;
+    }
+  }
+  double grad_share = 0;
+  const int grad_lag = best_lag(hit, tried, &grad_share);
+
+  // W step, round(G 2^-(MU_DD - 6)) half up, seen on the register a clock or more later
+  std::fill(hit.begin(), hit.end(), 0);
+  std::fill(tried.begin(), tried.end(), 0);
+  const int shift = int(probe.get("mu_dd", 0, 5) & 31) - 6;
+  const bool rate = (probe.get("nu", 0, 5) & 31) != 0;
+  for (int t = kStageLag; t + 1 < kClocks && !rate; t++) {
+    for (int lag = 1; lag < 8; lag++) {
+      const LoopClock& g = h[t - lag];
+      if (!g.grad || h[t - 1].apply) continue;
+      bool same = true;
+      for (int part = 0; part < 2; part++) {
+        const int64_t scaled = (g.grad0[part] * 2) >> shift;
+        const int64_t step = (scaled >> 1) + (scaled & 1);
+        same = same && (h[t].w0[part] - h[t - 1].w0[part] == step);
+      }
+      tried[lag]++;
+      if (same) hit[lag]++;
+    }
+  }
+  double w_share = 0;
+  const int w_lag = best_lag(hit, tried, &w_share);
+
+  char line[400];
+  std::snprintf(line, sizeof line,
+                "decision return %d clocks (correlation %.3f, next best %.3f), DD error %d (%.3f of blocks), "
+                "error transform %d (%.3f), gradient %d (%.3f), W register %d (%.3f)",
+                ret, ret_corr, next_corr, err_lag, err_share, etx_lag, etx_share, grad_lag, grad_share, w_lag, w_share);
+  b.sim.note(line);
+  const double kShareMin = 0.9;
+  if (ret_corr < 0.5 || next_corr > 0.5 * ret_corr) b.sim.error("decision return not found by correlation");
+  if (err_share < kShareMin || etx_share < kShareMin || grad_share < kShareMin || w_share < kShareMin)
+    b.sim.error("a stage of the adaptation path was not located in its data");
+  if (rate) b.sim.error("the W step is only located with NU = 0");
+
+  // the equalizer latency is the unit's own figure, measured by ea_ctl
+  const int kEqLatency = KB_SYMS == 32 ? 15 : 19;
+  const int kBudget = 46;
+  const int unit_share = err_lag + etx_lag + grad_lag + w_lag;
+  const int loop = kEqLatency + ret + unit_share;
+  std::snprintf(line, sizeof line,
+                "equalizer word to W update %d clocks (decision return %d, adaptation %d), DD loop %d clocks "
+                "with the equalizer's %d, budget %d",
+                ret + unit_share, ret, unit_share, loop, kEqLatency, kBudget);
+  b.sim.note(line);
+  if (loop > kBudget) b.sim.error("DD loop over its budget");
+  return b.sim.finish(opt.test);
+}
+
+// adaptation at the largest gains: the equalizer output and the input spectrum level are
+// reported through acquisition, then tracking is measured as on the ladder
+static int ea_stable(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  EaProbe probe(b.sim.top());
+  const VerilatedScope* front = b.sim.top()->contextp()->scopeFind("TOP.kb_rx.u_probe_front");
+  const VerilatedVar* cd_x = front ? front->varFind("cd_x") : nullptr;
+  if (!probe.found() || !cd_x) {
+    b.sim.error("adaptation or front probe not bound in kb_rx");
+    return b.sim.finish(opt.test);
+  }
+
+  // one clock of the equalizer output and input spectrum, as mean power per word
+  auto report = [&](const char* phase) {
+    const LoopClock c = sample_loop(probe);
+    double out = 0, cost = 0;
+    for (int i = 0; i < 2 * KB_SYMS; i++) {
+      const double re = c.eq_words[2 * i] / 512.0, im = c.eq_words[2 * i + 1] / 512.0;
+      out += (re * re + im * im) / (2 * KB_SYMS);
+      cost += std::pow(re * re + im * im - 1, 2) / (2 * KB_SYMS);
+    }
+    const uint32_t* words = static_cast<const uint32_t*>(cd_x->datap());
+    double in = 0;
+    for (int k = 0; k < 4 * KB_SYMS; k++) {
+      const double re = int16_t(words[k] & 0xffff) / 1024.0, im = int16_t(words[k] >> 16) / 1024.0;
+      in += (re * re + im * im) / (4 * KB_SYMS);
+    }
+    const double w0 = std::hypot(double(c.w0[0]), double(c.w0[1])) / double(1 << 21);
+    char line[200];
+    std::snprintf(line, sizeof line, "%s: mode %d, output power %.3f, CMA cost %.4f, input bin power %.3f, |Wxx(0)| %.4f",
+                  phase, c.mode, out, cost, in, w0);
+    b.sim.note(line);
+  };
+
+  b.power_on();
+  b.sim.write(REG_IRQ_ENABLE, (1u << NUM_CAUSES) - 1);
+  if (!b.program()) return b.sim.finish(opt.test);
+  b.enable();
+  const uint64_t start = b.sim.clk_cycles();
+  bool tracking = false;
+  while (!tracking && int64_t(b.sim.clk_cycles() - start) * KB_SYMS < s.acq_symbols) {
+    b.sim.run_clk(512);
+    report("acquiring");
+    tracking = (b.status() >> STATUS_TRACKING) & 1;
+  }
+  if (!tracking) {
+    b.sim.error("cold start: no tracking within " + std::to_string(s.acq_symbols) + " symbols");
+    return b.sim.finish(opt.test);
+  }
+  b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
+  measure_locked(b, "tracking", s.frames, true, true);
+  report("tracking");
+  print_monitors(b);
+  check_tracking_status(b, "tracking");
   return b.sim.finish(opt.test);
 }
 
@@ -1466,6 +1770,7 @@ static std::map<std::string, TestFn> make_table() {
       {"reg_fields", reg_fields},     {"acq_target", acq_target}, {"mon_slips", mon_slips},
       {"mon_fo", mon_sweep},          {"mon_snr", mon_sweep},     {"mon_ber", mon_sweep},
       {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},
+      {"dd_loop", dd_loop},           {"ea_stable", ea_stable},
   };
 
   // reset_<domain>_<acq|track>
