@@ -42,6 +42,7 @@ module kb_ea_cons (
   localparam integer NEAR_W = NEAR * 2 * CW;
   localparam integer SHIFT_W = 5;
   localparam integer SPAN_W = 6;
+  localparam integer SETTLE = 7;
   localparam integer W_GAIN = WST_W - (WM_W - WM_FRAC) - WM_FRAC;
   localparam integer V_GAIN = W_GAIN - 4;
   localparam [LOG2_NFFT-1:0] ALL_HALVE = {LOG2_NFFT{1'b1}};
@@ -89,6 +90,20 @@ module kb_ea_cons (
         clip = {value[CW], {(CW - 1) {~value[CW]}}};
       end else begin
         clip = value[CW-1:0];
+      end
+    end
+  endfunction
+
+  // The halvings of the inverse round half up, so a tap that should be 0 comes out a fraction of
+  // an LSB high on average. A difference of SETTLE LSB or less is dropped, because the same small
+  // offset added on every pass builds up in W wherever the gradient is too weak to remove it.
+  function automatic [CW-1:0] settle;
+    input [CW-1:0] value;
+    begin
+      if ($signed(value) >= -SETTLE && $signed(value) <= SETTLE) begin
+        settle = {CW{1'b0}};
+      end else begin
+        settle = value;
       end
     end
   endfunction
@@ -245,7 +260,7 @@ module kb_ea_cons (
       diff_re = {keep_re[CW-1], keep_re} - {ea_cons_taps[2*CW*n+CW-1], ea_cons_taps[2*CW*n+:CW]};
       diff_im = {keep_im[CW-1], keep_im} -
           {ea_cons_taps[2*CW*n+2*CW-1], ea_cons_taps[2*CW*n+CW+:CW]};
-      ea_cons_diff[2*CW*n+:2*CW] = {clip(diff_im), clip(diff_re)};
+      ea_cons_diff[2*CW*n+:2*CW] = {settle(clip(diff_im)), settle(clip(diff_re))};
       ea_cons_diff_sat[n] = (clip(diff_re) != diff_re[CW-1:0]) ||
           (clip(diff_im) != diff_im[CW-1:0]);
     end
