@@ -73,10 +73,11 @@ Widths use S for ``SYMS_PER_CLK`` and N = 4S.
      - in
      - 6
      - Equalizer span in T/2 taps, values below 8 act as 8 and above 32 as 32
-   * - ``cfg_mu``, ``cfg_nu``
+   * - ``cfg_mu``, ``cfg_mu_dd``, ``cfg_nu``
      - in
      - 5
-     - Step size 2^-cfg_mu and rate gain 2^-cfg_nu (0 turns the rate term off)
+     - Step size 2^-cfg_mu in CMA, RDE and hold, 2^-cfg_mu_dd in DD, and rate
+       gain 2^-cfg_nu in every mode (0 turns the rate term off)
    * - ``cfg_cma_conv``
      - in
      - 16
@@ -171,6 +172,10 @@ Register fields
      - 7 to 24
      - 10
      - Step size 2^-MU
+   * - ``EQ.MU_DD``
+     - 7 to 24
+     - 10
+     - Step size 2^-MU_DD in DD mode
    * - ``EQ.NU``
      - 0, or MU + 6 to 24
      - 0
@@ -209,8 +214,10 @@ Register fields
        N = 128 and four at 512
 
 The lower limit of ``EQ.MU`` and the rule for ``EQ.NU`` follow from the loop
-analysis below. The unit itself accepts any value. A value of ``cfg_mu``
-below 6 acts as 6.
+analysis below. The rule holds for CMA and RDE only. In DD mode the loop is
+longer and the rate term needs a larger NU (Loop analysis), which the
+register rule does not check. The unit itself accepts any value. A value of
+``cfg_mu`` or ``cfg_mu_dd`` below 6 acts as 6.
 
 Error computation
 -----------------
@@ -263,13 +270,21 @@ fraction bits. A ``fs_dd_valid`` word carries the decisions of the equalizer
 word that left the equalizer a fixed number of clocks earlier (the decision
 return). The return is 49 clocks at the small build and 50 clocks at the
 large build, the latter from the stage counts. The unit writes the equalizer
-word and its block number into a 128-word RAM on every clock and reads the
-entry written that many clocks before the decision word. The error is tagged
-with the stored block number, so the gradient meets the input spectrum of
-the same block. The return must be constant in clocks, and gaps in
-``eq_valid`` do not disturb the pairing. Equalizer words whose decisions
-never arrive, such as those before frame lock, are not used. The DD error
-reaches the error transform two clocks after ``fs_dd_valid``.
+word and its block number into a 128-word RAM on every clock. The RAM is
+read on every clock at the entry written one clock less than the return
+before, so the equalizer word is at the read port on the clock its decision
+arrives. The difference is formed there without a register and goes to the
+error transform on the clock of ``fs_dd_valid``. The error is tagged with
+the stored block number, so the gradient meets the input spectrum of the
+same block. The return must be constant in clocks, and gaps in ``eq_valid``
+do not disturb the pairing. Equalizer words whose decisions never arrive,
+such as those before frame lock, are not used.
+
+Because the DD error has no register of its own, the path from the
+``fs_dd_x`` flops through the RAM read port, the 13-bit subtraction, the
+source multiplexer and the first butterfly of the error transform is one
+clock. ``kb_ea_pow`` registers the rounded error before it squares it, so the
+convergence filter adds nothing to that path.
 
 The mode register samples ``seq_ea_mode`` once per clock. When the source
 changes between the blind path and DD, the blocks of the old source still in
@@ -375,10 +390,21 @@ One N-point ``kb_fft`` inside ``kb_ea`` serves the whole pass.
 #. Tap n, taken from -N/2 to N/2 - 1, is kept when it lies in
    [-floor(L/2), L - 1 - floor(L/2)] for the span L. The difference d(n)
    between the kept (and shifted, see below) tap and the original tap goes
-   back through the same engine with the halvings of FFT_SCALE1.CONS.
+   back through the same engine with the halvings of FFT_SCALE1.CONS. A
+   real or imaginary part of d(n) of at most 7 LSB (2^-13 each) is set to
+   0 first.
 #. The resulting spectrum is shifted left by 8 + h bits for W and 4 + h
    bits for V, where h is the number of halvings, and added to the live set
    on one clock per set.
+
+The halvings of the transform round half up, so a tap that is 0 in W comes
+out about half an LSB high on average, and the forward transform of a
+difference that is not 0 adds a like offset to every bin. Without the dead
+zone every pass adds such an offset to W. Outside the signal band the
+gradient is 0 at high SNR and the offset builds up without limit, and inside
+the band the loop holds it at a level that grows as the step size falls
+(Coefficient noise). With the dead zone a pass on a W that already fits the
+span changes nothing, and a tap outside the span is left at up to 7 LSB.
 
 Because only a difference is added, updates that reach W between the read
 of a set and its difference are kept. Every difference carries the
@@ -428,6 +454,36 @@ of the taps add to the variance and the estimate reads high, by 276 T/256
 (1.08 symbols) for a DGD of 1.5 symbols in a 32-tap span. The fixed-point
 error against a floating-point model of the same estimator is below
 2 T/256.
+
+The moments take in the whole response of W, so the matched filter that the
+equalizer forms and the half-sample seed outside the signal band spread the
+taps as DGD does. At the top level, with CD of 5,000 ps/nm, a random SOP and
+a DGD of a quarter of the span (``make -C dv/tb corners``), the estimate
+reads as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Span (taps)
+     - Channel DGD (T/256)
+     - ``MON_DGD`` (T/256)
+   * - ``span8_dgd1``
+     - 8
+     - 256
+     - 300
+   * - ``span16_dgd2``
+     - 16
+     - 512
+     - 440
+   * - ``span32_dgd4``
+     - 32
+     - 1024
+     - 746
+
+The error is not a fixed offset, so it cannot be removed by a constant. The
+estimate meets the 1/8-symbol accuracy of the monitor tests (32 T/256) in
+none of the three cases.
 
 Singular solution
 -----------------
@@ -484,6 +540,12 @@ Latency and loop delay
    * - Blind error
      - 4
      - 4
+   * - Decision return, outside the unit
+     - 49
+     - 50
+   * - DD error
+     - 0
+     - 0
    * - Error transform
      - 10
      - 14
@@ -493,17 +555,69 @@ Latency and loop delay
    * - W register
      - 1
      - 1
-   * - Loop delay
+   * - Loop delay, CMA and RDE
      - 32
      - 40
+   * - Loop delay, DD
+     - 77
+     - 86
 
 The loop delay is counted from the clock on which a block meets W at the
 butterfly to the first block that meets the W updated by its gradient. The
-adaptation share is the sum of the last four rows (17 and 21 clocks). The
-seeding test measures the delay at the small build and checks it against
-the equalizer latency it measures plus 17. With DD the error starts when
-the decision returns, so the DD loop delay is the equalizer latency plus
-the decision return time plus 15.
+adaptation share of the blind loop is 17 clocks at the small build and 21 at
+the large build. The seeding test measures the blind delay at the small
+build and checks it against the equalizer latency it measures plus 17. In
+DD mode the error starts when the decision returns, so the share of the unit
+is 13 and 17 clocks and the decision return is added.
+
+The top-level test ``dd_loop`` measures the DD loop in tracking on a clean
+link. Every stage from the equalizer output word to the W register is
+located in the data that the probe ``kb_ea_probe`` sees, over 3,000 clocks:
+the decision return by the correlation of the decisions with earlier
+equalizer words, the DD error as d - y, the error transform by its DC bin,
+the gradient as an exact product with an 8-bit Gaussian integer, and the W
+step as the rounded and shifted gradient. The equalizer latency is the
+figure of ``ea_ctl``. The test fails while the loop is above the 46-clock
+budget.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build of the design
+     - Decision return
+     - DD error
+     - Error transform
+     - Gradient
+     - W register
+     - Equalizer word to W update
+     - DD loop
+   * - DD error registered twice (before)
+     - 49
+     - 2
+     - 10
+     - 2
+     - 1
+     - 64
+     - 79
+   * - DD error on the return clock (as built)
+     - 49
+     - 0
+     - 10
+     - 2
+     - 1
+     - 62
+     - 77
+
+Every stage was located in all of its blocks, and the correlation peak was
+0.994 against 0.005 at any other lag (``make -C dv/tb run-list
+LIST=dd_loop:dd_loop:dd_loop`` at the small build). The DD loop is 31 clocks
+over its budget. The decision return, which the back end sets, is 49 of the
+77 clocks, so the budget cannot be met from inside this unit. Of the return,
+12 clocks are the frame synchronizer's path with its two-word lane rotation,
+9 are frequency recovery and 28 are the phase search up to ``cpr_dd_valid``. A gradient in
+one clock would save one more clock, but a 16 x 9 complex product and its
+26-bit sum do not fit in the 2.604 ns period at the slow corner, so the
+gradient keeps its two stages.
 
 Loop analysis
 -------------
@@ -515,21 +629,106 @@ which the identity gives unit output power with the reset scale fields),
 the floating-point model of the loop gives 1.25 < lambda < 2.5 for CMA,
 from a stable run at mu = 2^-6 and a divergent one at mu = 2^-5 with
 D = 36 and 40. The loop is stable for g < 2 sin(pi / (2 (2D + 1))), which
-is 0.048 at D = 32 and 0.039 at D = 40.
+is 0.048 at D = 32, 0.039 at D = 40, 0.020 at D = 77 and 0.018 at D = 86.
+At the top level the mean bin power of the equalizer input is 1.9 in every
+mode (``ea_stable``), against 2.0 in the stimulus of the unit tests, so
+lambda is about 5% lower there.
 
 At MU = 7 the gain is at most 0.0195, half the limit at D = 40, which leaves
 6 dB of gain margin at the large build and 7.9 dB at the small build.
 MU = 6 is close to the limit at D = 40 and rings in the model, so the
-smallest allowed MU is 7 (``F_EQ_SHIFT_MIN`` = 7). In DD mode the delay
-grows by the decision return time. The first-order limit at the 46-clock DD
-budget is 0.034, and the DD test runs at MU = 7 with a DD loop delay of
-about 79 clocks and converges as the model does.
+smallest allowed MU is 7 (``F_EQ_SHIFT_MIN`` = 7). In DD mode the same
+MU_DD = 7 leaves 0.3 dB at D = 77 and is beyond the limit at D = 86 for
+lambda above 2.3.
 
 With the rate term the loop is of second order. A root search of
-(z - 1)^2 z^D + g(z - 1) + lambda nu = 0 for lambda from 0.1 to 2.5 at
-D = 32 and 40 finds every root inside the unit circle for every NU from
-MU + 6 to 24 and MU from 7 to 18. NU must therefore be 0 or at least
-MU + 6.
+(z - 1)^2 z^D + g(z - 1) + lambda nu = 0 for lambda from 0.1 to 2.5 finds
+every root inside the unit circle for every NU from MU + 6 to 24 and MU
+from 7 to 18 at D = 32 and 40, which gives the register rule that NU is 0 or
+at least MU + 6. The rule does not hold at the DD delays. There the delay
+takes more phase than the proportional term gives back at the crossover of
+the rate term, and the search needs NU of at least MU_DD + 10 at
+MU_DD = 7 and MU_DD + 7 from MU_DD = 8 to 17 at D = 77. At D = 86 it needs
+MU_DD of at least 8 and NU of at least MU_DD + 8. The register rule checks
+NU against MU only.
+
+The top-level test ``ea_stable`` runs a cold start with every step of the
+case at its largest gain and reports the equalizer output and the input
+spectrum level every 512 clocks, then measures tracking as the ladder does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Gains
+     - Result
+   * - ``stab_rde``
+     - MU = 7, NU = 13, CMA then RDE
+     - Pass. CMA cost 0.021 at the end of CMA and 0.008 after 550 clocks of
+       RDE, output power 1.01, no bit error in 76,880 bits, pilot SNR
+       22.5 dB
+   * - ``stab_dd``
+     - MU = 7, MU_DD = 7, NU = 13, CMA then DD
+     - Fail. CMA converges (cost 0.019). In DD the loop is unstable as the
+       root search predicts. Within 550 clocks \|W_xx(0)\| falls from 1.00
+       to 0.61, the CMA cost of the output rises to 0.22, ``ea_conv`` drops
+       and 88 of 2,428 pilots are in error
+
+CMA and RDE at their largest gains with the rate term are therefore stable
+as built, and DD is not. DD at MU_DD = 7 without the rate term has not been
+shown at the top level.
+
+Coefficient noise
+-----------------
+
+The noise that the gradient leaves in W was checked at the reset step sizes
+on a 30 dB link. The unit test ``ea_noise`` runs the DD test of ``ea_dd``
+on its channel with AWGN at Es/N0 = 30 dB, 2,000 blocks of CMA at MU = 7 and
+2,000 blocks of DD at the reset MU_DD = 10 with the 32-tap span. Its
+``gen.py`` runs the floating-point loop on the same blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - Decision SNR over the last 256 blocks
+   * - RTL, DD at MU_DD = 10
+     - 26.54 dB
+   * - Model, DD at MU_DD = 10
+     - 26.63 dB
+   * - Model, DD at MU_DD = 12
+     - 26.60 dB
+   * - Model, CMA alone at MU = 10 after 12,000 blocks
+     - 26.58 dB
+   * - Model, DD at MU_DD = 10 from a seed cut to the signal band
+     - 28.59 dB
+   * - Model, DD at MU_DD = 10 with the span cut to 16 taps
+     - 25.32 dB
+
+A quarter of the step size changes nothing, so the misadjustment at the
+reset steps is below 0.1 dB in both modes. The RTL is within 0.1 dB of the
+floating-point loop, so the widths of W and the gradient and the rounding of
+the update add no noise of their own. The test passes when the RTL decision
+MSE is at most 0.5 dB above the model's. Before the dead zone of the span
+constraint was added, the RTL reached only 23.52 dB (decision MSE 0.00445),
+because every pass added the rounding offset of the constraint transforms
+to W.
+
+Two losses of the structure remain. Outside the signal band (above 0.55/T)
+the narrowed input spectrum is 0 at 30 dB, because the noise there is below
+half an LSB of the 8-bit word. The gradient is then 0, W keeps the seed, and
+the equalizer passes the noise of that band to its output. A seed cut to the
+signal band gains 2.0 dB in the model. The span also limits the matched
+filter that the equalizer must form, because the dispersion unit applies
+none. At the reset span of 16 taps the same model reaches 25.32 dB.
+
+At the top level the equalizer is far from settled when the sequencer
+enters tracking, because the convergence flag ends the CMA step long before
+CMA at the reset MU has converged, and DD at the reset MU_DD continues
+slowly. On the 30 dB link of ``ladder_a`` the pilot SNR estimate reads
+17.4 dB after 4 superframes of tracking, and ``settle_a``, the same link
+tracked for 96 superframes, reads 22.6 dB. ``stab_rde``, with every gain at
+its largest, reads 22.5 dB after 4 superframes.
 
 Memories
 --------
@@ -603,30 +802,30 @@ stores in the test's ``check.py``.
      - Mean CMA cost (\|y\|^2 - 1)^2 over the last 256 of 2,400 blocks below
        0.02, output power within 5% of 1, ``ea_conv`` low for the first 64
        blocks and high at the end
-     - Pass, cost 0.0013 (model 0.0016), with the half-sample seed and the
+     - Pass, cost 0.0011 (model 0.0016), with the half-sample seed and the
        span constraint
    * - ``ea_phase``
      - Raised-cosine QPSK at 30 dB with the symbol centres on the odd samples,
        identity SOP and no DGD, at MU = 10, the reset value. The same bounds
        as ``ea_cma`` over the last 256 of 3,200 blocks
-     - Pass, cost 0.0185 (model 0.0147), power 0.994. The margin to the
-       0.02 bound is small
+     - Pass, cost 0.0145 (model 0.0147), power 0.989. Before the dead zone
+       of the span constraint the cost was 0.0185
    * - ``ea_dd``
      - 2,000 blocks of CMA, then DD with decisions returned 49 clocks after
        each equalizer word. From the switch on, the decision phase is held at
        the last CMA phase plus 0.2 rad, which CMA cannot follow. Decision MSE
        over the last 256 blocks below 0.01, phase left of the step below
        0.05 rad on both polarizations, power within 5% of 1, ``ea_conv`` high
-     - Pass, MSE 0.00021 (model 0.00023), phase left 0.0032 and 0.0007 rad
-       (model 0.0000 and 0.0003)
+     - Pass, MSE 0.00012 (model 0.00023), phase left 0.0006 and 0.0021 rad
+       (model -0.0001 and 0.0002)
    * - ``ea_rde``
      - 16QAM, 2,000 blocks of CMA and 1,000 of RDE. Mean (\|y\|^2 - r^2)^2
        to the nearest ring r over the last 256 blocks below 0.01, power
        within 5% of 1, ``ea_conv`` high at the end of CMA with the reset
-       CMA_CONV and at the end. The model leaves 0.036
+       CMA_CONV and at the end. The model leaves 0.0041
        after the CMA part, which RDE must bring down
-     - Pass, 0.0028 (model 0.0023) from 0.034 at the end of CMA, ``ea_conv``
-       high at the end of CMA
+     - Pass, 0.00027 (model 0.00048) from 0.0080 at the end of CMA,
+       ``ea_conv`` high at the end of CMA
    * - ``ea_ctl``
      - Loop delay out of reset and after a reset in mid-traffic with traffic on
        the first clock after it, W frozen in hold, seeding in hold and while
@@ -644,7 +843,7 @@ stores in the test's ``check.py``.
        and 20. Taps outside the span below 2^-10 (V 2^-14), taps inside
        within 2^-10 of the numpy projection plus the kept update, W and V
        exactly at the seed after a restart, no saturation
-     - Pass, largest tap outside 2.7e-4, largest error inside 4.7e-4
+     - Pass, largest tap outside 5.3e-4, largest error inside 3.9e-4
    * - ``ea_center``
      - Both rows delayed to the edge of span 16 with frame lock low must end
        with a centroid in [-1.5, 0.5] taps and unchanged tap energy. DGD of
@@ -668,9 +867,62 @@ hold, that error-transform saturation reaches ``ea_sat``, and that
 ``ea_singular`` is a one-clock pulse, never in hold, that advances the
 generation count.
 
-Not run: a closed-loop test in which both outputs converge to the same
-polarization and are separated by the re-seed, the DD loop delay measured
-from the equalizer output word to the first W update that uses its error,
-and the stability of each mode at its largest MU, MU_DD and NU with the
-delay as built. The DD loop delay is still the sum of unit latencies given
-above. The top-level testbench was not run with the constraint pass.
+The closed-loop singularity test ``ea_split`` runs ``kb_eq`` and ``kb_ea``
+at the small build on the CMA test's channel with the singularity check off
+(SING_THRESH = 0). After 1,500 blocks of CMA the testbench overwrites the Y
+row of W for one clock with the X row plus a quarter of the row that would
+complete it to a unitary W. CMA then takes both outputs to the X
+polarization. From block 2,500 the check runs at SING_THRESH = 32.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Result
+   * - ``ea_split``
+     - Mean correlation of the two outputs per block at least 0.9 over the
+       last 256 blocks of the merge and below 0.3 over the last 256 blocks,
+       at least one re-seed and none while the check is off, CMA cost below
+       0.02 and output power within 5% of 1 at the end
+     - Pass, correlation 1.0000 merged (model 1.0000) and 0.1435 after the
+       split (model 0.1434, 0.16 is expected of independent QPSK blocks of
+       32 symbols), one re-seed (model one), cost 0.0010 (model 0.0015),
+       power 1.0007
+   * - ``ea_noise``
+     - Decision MSE of the RTL in DD at MU_DD = 10 on a 30 dB link at most
+       0.5 dB above the floating-point loop (see Coefficient noise)
+     - Pass, MSE 0.00222 (model 0.00217, bound 0.00244), output power 1.0085
+
+At the top level the DD loop is measured by ``dd_loop``, the largest gains
+by ``stab_dd`` and ``stab_rde`` (Loop analysis) and the spans by
+``span8_dgd1``, ``span16_dgd2`` and ``span32_dgd4``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``dd_loop``
+     - Fail, DD loop 77 clocks against the budget of 46
+   * - ``stab_rde``
+     - Pass
+   * - ``stab_dd``
+     - Fail, DD unstable at MU_DD = 7 with NU = 13
+   * - ``span8_dgd1``
+     - Fail. Tracking, 44 bit errors in 76,880 at 30 dB, pilot SNR 12.5 dB,
+       LLR scale and a pilot error
+   * - ``span16_dgd2``
+     - Fail. Tracking, no bit error in 61,504, pilot SNR 14.4 dB, LLR scale
+   * - ``span32_dgd4``
+     - Fail. Tracking, no bit error in 61,504, pilot SNR 14.6 dB, LLR scale
+   * - ``settle_a``
+     - Pass. No bit error in 1,476,096, pilot SNR 22.6 dB after 96
+       superframes (see Coefficient noise)
+   * - ``sop_singular``
+     - Fail. The sequencer stays in the CMA step, because at 12 dB the
+       smoothed CMA error power of QPSK lies above the reset CMA_CONV of
+       0.125
+
+The top-level testbench has not run the constraint pass under a change of
+span while traffic runs, and the large build has not run any of these tests.
