@@ -655,6 +655,7 @@ NU against MU only.
 The top-level test ``ea_stable`` runs a cold start with every step of the
 case at its largest gain and reports the equalizer output and the input
 spectrum level every 512 clocks, then measures tracking as the ladder does.
+All three cases are the clean 30 dB link of ``ladder_a``.
 
 .. list-table::
    :header-rows: 1
@@ -663,20 +664,27 @@ spectrum level every 512 clocks, then measures tracking as the ladder does.
      - Gains
      - Result
    * - ``stab_rde``
-     - MU = 7, NU = 13, CMA then RDE
-     - Pass. CMA cost 0.021 at the end of CMA and 0.008 after 550 clocks of
-       RDE, output power 1.01, no bit error in 76,880 bits, pilot SNR
-       22.5 dB
+     - MU = 7, NU = 13, CMA then RDE, 24 superframes
+     - Pass. CMA cost 0.021 at the end of CMA, 0.011 at the switch and 0.027
+       at the end, output power 0.96, no bit error in 369,024 bits, pilot
+       SNR 19.2 dB
    * - ``stab_dd``
-     - MU = 7, MU_DD = 7, NU = 13, CMA then DD
+     - MU = 7, MU_DD = 7, NU = 13, CMA then DD, 4 superframes
      - Fail. CMA converges (cost 0.019). In DD the loop is unstable as the
        root search predicts. Within 550 clocks \|W_xx(0)\| falls from 1.00
        to 0.61, the CMA cost of the output rises to 0.22, ``ea_conv`` drops
        and 88 of 2,428 pilots are in error
+   * - ``stab_dd_rate``
+     - MU = 8, MU_DD = 7, NU = 17, CMA then DD, 24 superframes
+     - Pass. CMA cost 0.017 at the end of CMA and 0.005 at the end, output
+       power 1.02, no bit error in 369,024 bits, pilot SNR 23.9 dB
 
 CMA and RDE at their largest gains with the rate term are therefore stable
-as built, and DD is not. DD at MU_DD = 7 without the rate term has not been
-shown at the top level.
+as built. DD at its largest step is stable with NU = MU_DD + 10, as the root
+search gives, and unstable at the NU = 13 that the register rule allows.
+``stab_dd_rate`` takes MU = 8 because cold starts at MU = 7 with NU = 17
+stayed in the phase step of the sequencer with CMA converged. DD at
+MU_DD = 7 without the rate term has not been shown at the top level.
 
 Coefficient noise
 -----------------
@@ -727,8 +735,8 @@ enters tracking, because the convergence flag ends the CMA step long before
 CMA at the reset MU has converged, and DD at the reset MU_DD continues
 slowly. On the 30 dB link of ``ladder_a`` the pilot SNR estimate reads
 17.4 dB after 4 superframes of tracking, and ``settle_a``, the same link
-tracked for 96 superframes, reads 22.6 dB. ``stab_rde``, with every gain at
-its largest, reads 22.5 dB after 4 superframes.
+tracked for 96 superframes, reads 22.6 dB. ``stab_dd_rate``, with MU = 8,
+MU_DD = 7 and the rate term on, reads 23.9 dB after 24 superframes.
 
 Memories
 --------
@@ -895,7 +903,7 @@ polarization. From block 2,500 the check runs at SING_THRESH = 32.
      - Pass, MSE 0.00222 (model 0.00217, bound 0.00244), output power 1.0085
 
 At the top level the DD loop is measured by ``dd_loop``, the largest gains
-by ``stab_dd`` and ``stab_rde`` (Loop analysis) and the spans by
+by ``stab_dd``, ``stab_dd_rate`` and ``stab_rde`` (Loop analysis) and the spans by
 ``span8_dgd1``, ``span16_dgd2`` and ``span32_dgd4``.
 
 .. list-table::
@@ -909,6 +917,8 @@ by ``stab_dd`` and ``stab_rde`` (Loop analysis) and the spans by
      - Pass
    * - ``stab_dd``
      - Fail, DD unstable at MU_DD = 7 with NU = 13
+   * - ``stab_dd_rate``
+     - Pass
    * - ``span8_dgd1``
      - Fail. Tracking, 44 bit errors in 76,880 at 30 dB, pilot SNR 12.5 dB,
        LLR scale and a pilot error

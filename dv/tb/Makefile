@@ -57,8 +57,9 @@ CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladde
 	pilot_straddle:ladder:pilot_straddle format_change:format_change:format_change restart:restart:traffic \
 	mon_fo:mon_fo:mon_fo mon_snr:mon_snr:mon_snr mon_ber:mon_ber:mon_ber mon_dgd:mon_dgd:mon_dgd \
 	mon_slips:mon_slips:mon_slips cd_scan:cd_scan:cd_scan cd_scan_invert:cd_scan:cd_scan_invert \
-	stab_dd:ea_stable:stab_dd stab_rde:ea_stable:stab_rde span8_dgd1:ladder:span8_dgd1 \
-	span16_dgd2:ladder:span16_dgd2 span32_dgd4:ladder:span32_dgd4 settle_a:ladder:settle_a
+	stab_dd:ea_stable:stab_dd stab_dd_rate:ea_stable:stab_dd_rate stab_rde:ea_stable:stab_rde \
+	span8_dgd1:ladder:span8_dgd1 span16_dgd2:ladder:span16_dgd2 span32_dgd4:ladder:span32_dgd4 \
+	settle_a:ladder:settle_a
 LONG_TESTS := ladder_g:ladder:ladder_g ladder_g_16qam:ladder:ladder_g_16qam ladder_g_64qam:ladder:ladder_g_64qam \
 	acq_target:acq_target:acq_target acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256 \
 	tracking_16qam:tracking:track_16qam \

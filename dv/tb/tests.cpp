@@ -795,9 +795,11 @@ static int ea_stable(int argc, char** argv, const Options& opt) {
       in += (re * re + im * im) / (4 * KB_SYMS);
     }
     const double w0 = std::hypot(double(c.w0[0]), double(c.w0[1])) / double(1 << 21);
-    char line[200];
-    std::snprintf(line, sizeof line, "%s: mode %d, output power %.3f, CMA cost %.4f, input bin power %.3f, |Wxx(0)| %.4f",
-                  phase, c.mode, out, cost, in, w0);
+    const double angle = std::atan2(double(c.w0[1]), double(c.w0[0]));
+    char line[240];
+    std::snprintf(line, sizeof line,
+                  "%s: mode %d, output power %.3f, CMA cost %.4f, input bin power %.3f, Wxx(0) %.4f at %.3f rad",
+                  phase, c.mode, out, cost, in, w0, angle);
     b.sim.note(line);
   };
 
