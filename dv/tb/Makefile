@@ -44,7 +44,7 @@ TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_
 	acq_qpsk:acq_qpsk:acq_qpsk reset_core:reset_core:traffic reset_reg:reset_reg:traffic \
 	underrun:underrun:traffic track_observe:track_observe:observe \
 	ladder_a:ladder:ladder_a ladder_b:ladder:ladder_b track_rde:ladder:track_rde \
-	dd_loop:dd_loop:dd_loop
+	gain_max:ladder:gain_max rate_max:ladder:rate_max dd_loop:dd_loop:dd_loop
 CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladder:ladder_e \
 	ladder_f:ladder:ladder_f ladder_a_16qam:ladder:ladder_a_16qam ladder_a_64qam:ladder:ladder_a_64qam \
 	ladder_c_16qam:ladder:ladder_c_16qam ladder_c_64qam:ladder:ladder_c_64qam \
@@ -57,12 +57,12 @@ CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladde
 	pilot_straddle:ladder:pilot_straddle format_change:format_change:format_change restart:restart:traffic \
 	mon_fo:mon_fo:mon_fo mon_snr:mon_snr:mon_snr mon_ber:mon_ber:mon_ber mon_dgd:mon_dgd:mon_dgd \
 	mon_slips:mon_slips:mon_slips cd_scan:cd_scan:cd_scan cd_scan_invert:cd_scan:cd_scan_invert \
-	stab_dd:ea_stable:stab_dd stab_dd_rate:ea_stable:stab_dd_rate stab_rde:ea_stable:stab_rde \
-	span8_dgd1:ladder:span8_dgd1 span16_dgd2:ladder:span16_dgd2 span32_dgd4:ladder:span32_dgd4 \
-	settle_a:ladder:settle_a
+	mon_synth:mon_synth:mon_synth span_8:span_dgd:span_8 span_16:span_dgd:span_16 span_32:span_dgd:span_32 \
+	stab_dd_rate:ea_stable:stab_dd_rate stab_rde:ea_stable:stab_rde settle_a:ladder:settle_a
 LONG_TESTS := ladder_g:ladder:ladder_g ladder_g_16qam:ladder:ladder_g_16qam ladder_g_64qam:ladder:ladder_g_64qam \
 	acq_target:acq_target:acq_target acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256 \
-	tracking_16qam:tracking:track_16qam \
+	tracking_16qam:tracking:track_16qam tracking_16qam_dd:tracking_sweep:track_16qam_dd \
+	tracking_16qam_rde:tracking_sweep:track_16qam_rde \
 	awgn_qpsk:acq_qpsk:awgn_qpsk awgn_16qam:acq_qpsk:awgn_16qam awgn_64qam:acq_qpsk:awgn_64qam
 LARGE_TESTS := large_qpsk:ladder:large_qpsk large_qpsk_cd:ladder:large_qpsk_cd
 
