@@ -468,15 +468,15 @@ reads as follows.
      - Span (taps)
      - Channel DGD (T/256)
      - ``MON_DGD`` (T/256)
-   * - ``span8_dgd1``
+   * - ``span_8``
      - 8
      - 256
      - 300
-   * - ``span16_dgd2``
+   * - ``span_16``
      - 16
      - 512
      - 440
-   * - ``span32_dgd4``
+   * - ``span_32``
      - 32
      - 1024
      - 746
@@ -655,35 +655,46 @@ NU against MU only.
 The top-level test ``ea_stable`` runs a cold start with every step of the
 case at its largest gain and reports the equalizer output and the input
 spectrum level every 512 clocks, then measures tracking as the ladder does.
-All three cases are the clean 30 dB link of ``ladder_a``.
+The cases ``gain_max`` and ``rate_max`` run the ladder at the largest gains.
+All of them are the clean 30 dB link of ``ladder_a``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Case
+   * - Test and case
      - Gains
      - Result
-   * - ``stab_rde``
+   * - ``stab_rde`` (``ea_stable``)
      - MU = 7, NU = 13, CMA then RDE, 24 superframes
      - Pass. CMA cost 0.021 at the end of CMA, 0.011 at the switch and 0.027
        at the end, output power 0.96, no bit error in 369,024 bits, pilot
        SNR 19.2 dB
-   * - ``stab_dd``
-     - MU = 7, MU_DD = 7, NU = 13, CMA then DD, 4 superframes
-     - Fail. CMA converges (cost 0.019). In DD the loop is unstable as the
-       root search predicts. Within 550 clocks \|W_xx(0)\| falls from 1.00
-       to 0.61, the CMA cost of the output rises to 0.22, ``ea_conv`` drops
-       and 88 of 2,428 pilots are in error
-   * - ``stab_dd_rate``
+   * - ``rate_max`` (``ladder``)
+     - MU = 7, MU_DD = 7, NU = 13, CMA then DD
+     - Fail. Tracking is reached and lost within 700 clocks, with 19 bit
+       errors in 76,880
+   * - ``rate_max`` (``ea_stable``)
+     - As above
+     - Fail. CMA converges (cost 0.019). In DD \|W_xx(0)\| falls from 0.92
+       to 0.61 within 550 clocks, the CMA cost of the output rises to 0.22
+       and ``ea_conv`` drops
+   * - ``stab_dd_rate`` (``ea_stable``)
      - MU = 8, MU_DD = 7, NU = 17, CMA then DD, 24 superframes
      - Pass. CMA cost 0.017 at the end of CMA and 0.005 at the end, output
        power 1.02, no bit error in 369,024 bits, pilot SNR 23.9 dB
+   * - ``gain_max`` (``ladder``)
+     - MU = 7, MU_DD = 7, NU = 0
+     - Fail. The sequencer stays in the phase step until the budget ends,
+       with CMA converged
 
-CMA and RDE at their largest gains with the rate term are therefore stable
-as built. DD at its largest step is stable with NU = MU_DD + 10, as the root
-search gives, and unstable at the NU = 13 that the register rule allows.
-``stab_dd_rate`` takes MU = 8 because cold starts at MU = 7 with NU = 17
-stayed in the phase step of the sequencer with CMA converged. DD at
+The ``ea_stable`` run of ``rate_max`` is
+``make -C dv/tb run-list LIST=rate_max:ea_stable:rate_max``. CMA and RDE at
+their largest gains with the rate term are stable as built. DD at its
+largest step is stable with NU = MU_DD + 10, as the root search gives, and
+unstable at the NU = 13 that the register rule allows. ``stab_dd_rate``
+takes MU = 8 because cold starts at MU = 7, with NU = 0 (``gain_max``) and
+with NU = 17, stay in the phase step of the sequencer with CMA converged at
+a cost near 0.005 and the phase of W_xx(0) steady within 0.04 rad. So DD at
 MU_DD = 7 without the rate term has not been shown at the top level.
 
 Coefficient noise
@@ -903,8 +914,8 @@ polarization. From block 2,500 the check runs at SING_THRESH = 32.
      - Pass, MSE 0.00222 (model 0.00217, bound 0.00244), output power 1.0085
 
 At the top level the DD loop is measured by ``dd_loop``, the largest gains
-by ``stab_dd``, ``stab_dd_rate`` and ``stab_rde`` (Loop analysis) and the spans by
-``span8_dgd1``, ``span16_dgd2`` and ``span32_dgd4``.
+by ``gain_max``, ``rate_max``, ``stab_dd_rate`` and ``stab_rde`` (Loop
+analysis) and the spans by ``span_8``, ``span_16`` and ``span_32``.
 
 .. list-table::
    :header-rows: 1
@@ -915,17 +926,21 @@ by ``stab_dd``, ``stab_dd_rate`` and ``stab_rde`` (Loop analysis) and the spans 
      - Fail, DD loop 77 clocks against the budget of 46
    * - ``stab_rde``
      - Pass
-   * - ``stab_dd``
+   * - ``gain_max``
+     - Fail, no tracking (phase step)
+   * - ``rate_max``
      - Fail, DD unstable at MU_DD = 7 with NU = 13
    * - ``stab_dd_rate``
      - Pass
-   * - ``span8_dgd1``
+   * - ``span_8``
      - Fail. Tracking, 44 bit errors in 76,880 at 30 dB, pilot SNR 12.5 dB,
-       LLR scale and a pilot error
-   * - ``span16_dgd2``
-     - Fail. Tracking, no bit error in 61,504, pilot SNR 14.4 dB, LLR scale
-   * - ``span32_dgd4``
-     - Fail. Tracking, no bit error in 61,504, pilot SNR 14.6 dB, LLR scale
+       LLR scale, a pilot error, ``MON_DGD`` 1.18 T against 1 T
+   * - ``span_16``
+     - Fail. Tracking, no bit error in 61,504, pilot SNR 14.4 dB, LLR scale,
+       ``MON_DGD`` 1.73 T against 2 T
+   * - ``span_32``
+     - Fail. Tracking, no bit error in 61,504, pilot SNR 14.6 dB, LLR scale,
+       ``MON_DGD`` 2.94 T against 4 T
    * - ``settle_a``
      - Pass. No bit error in 1,476,096, pilot SNR 22.6 dB after 96
        superframes (see Coefficient noise)
@@ -934,5 +949,10 @@ by ``stab_dd``, ``stab_dd_rate`` and ``stab_rde`` (Loop analysis) and the spans 
        smoothed CMA error power of QPSK lies above the reset CMA_CONV of
        0.125
 
-The top-level testbench has not run the constraint pass under a change of
-span while traffic runs, and the large build has not run any of these tests.
+The span cases run with ``+compare``. Their ``ea`` comparison and that of
+``ladder_a`` fail until the front-end model drops the constraint
+differences of up to 7 LSB and takes the DD update 13 clocks after the
+decision word. With both changes made to the model, ``ladder_a`` showed no
+``ea`` mismatch. The top-level testbench has not run the constraint pass
+under a change of span while traffic runs, and the large build has not run
+any of these tests.
