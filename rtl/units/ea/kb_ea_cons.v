@@ -43,6 +43,8 @@ module kb_ea_cons (
   localparam integer SHIFT_W = 5;
   localparam integer SPAN_W = 6;
   localparam integer SETTLE = 7;
+  localparam signed [FFT_W-1:0] SETTLE_HIGH = SETTLE[FFT_W-1:0];
+  localparam signed [FFT_W-1:0] SETTLE_LOW = -SETTLE_HIGH;
   localparam integer W_GAIN = WST_W - (WM_W - WM_FRAC) - WM_FRAC;
   localparam integer V_GAIN = W_GAIN - 4;
   localparam [LOG2_NFFT-1:0] ALL_HALVE = {LOG2_NFFT{1'b1}};
@@ -100,7 +102,7 @@ module kb_ea_cons (
   function automatic [CW-1:0] settle;
     input [CW-1:0] value;
     begin
-      if ($signed(value) >= -SETTLE && $signed(value) <= SETTLE) begin
+      if ($signed(value) >= SETTLE_LOW && $signed(value) <= SETTLE_HIGH) begin
         settle = {CW{1'b0}};
       end else begin
         settle = value;

@@ -26,7 +26,8 @@ module kb_ea_dd (
   localparam integer LANE_BUS_W = S * 2 * ERR_W;
   localparam integer DIFF_W = SYM_W + 1;
   localparam integer LEFT = ERR_FRAC - SYM_FRAC;
-  localparam [AW-1:0] READ_AHEAD = RETURN - 1;
+  localparam integer READ_AHEAD_I = RETURN - 1;
+  localparam [AW-1:0] READ_AHEAD = READ_AHEAD_I[AW-1:0];
 
   input wire clk;
   input wire rst_n;
