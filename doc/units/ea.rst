@@ -283,8 +283,8 @@ such as those before frame lock, are not used.
 Because the DD error has no register of its own, the path from the
 ``fs_dd_x`` flops through the RAM read port, the 13-bit subtraction, the
 source multiplexer and the first butterfly of the error transform is one
-clock. ``kb_ea_pow`` registers the rounded error before it squares it, so the
-convergence filter adds nothing to that path.
+clock. The convergence filter takes the error through a register of its
+own, so it adds nothing to that path.
 
 The mode register samples ``seq_ea_mode`` once per clock. When the source
 changes between the blind path and DD, the blocks of the old source still in

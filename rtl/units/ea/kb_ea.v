@@ -421,6 +421,25 @@ module kb_ea (
       (cfg_format == FMT_QAM16) ? CMA_FLOOR_QAM16 : (cfg_format == FMT_QAM64) ? CMA_FLOOR_QAM64 :
       {F_CMA_CONV_W{1'b0}};
 
+  // The DD error has no register of its own, so the convergence filter takes the error a clock
+  // later and the path from the decision port ends at the error transform.
+  reg ea_pow_valid;
+  reg [LANE_BUS_W-1:0] ea_pow_x;
+  reg [LANE_BUS_W-1:0] ea_pow_y;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ea_pow_valid <= 1'b0;
+    end else begin
+      ea_pow_valid <= ea_err_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    ea_pow_x <= ea_err_x;
+    ea_pow_y <= ea_err_y;
+  end
+
   kb_ea_pow #(
       .SYMS_PER_CLK(SYMS_PER_CLK),
       .ERR_W(ERR_W),
@@ -431,9 +450,9 @@ module kb_ea (
       .restart(seq_ea_seed),
       .cfg_cma_conv(cfg_cma_conv),
       .floor(ea_cma_floor),
-      .in_valid(ea_err_valid),
-      .in_x(ea_err_x),
-      .in_y(ea_err_y),
+      .in_valid(ea_pow_valid),
+      .in_x(ea_pow_x),
+      .in_y(ea_pow_y),
       .conv(ea_conv)
   );
 

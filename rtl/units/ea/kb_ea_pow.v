@@ -27,7 +27,7 @@ module kb_ea_pow (
   localparam integer MEAN_W = SQ_W;
   localparam integer SMOOTH = 6;
   localparam integer ACC_W = MEAN_W + SMOOTH;
-  localparam integer LATENCY = LEVELS + 3;
+  localparam integer LATENCY = LEVELS + 2;
 
   // the filter restarts at 1.0, above every threshold the field can hold
   localparam [ACC_W-1:0] ACC_START = {{(ACC_W - 1) {1'b0}}, 1'b1} << (2 * POW_FRAC + SMOOTH);
@@ -53,21 +53,17 @@ module kb_ea_pow (
     end
   end
 
-  // The DD error reaches this unit without a register in front of it, so the rounded error is
-  // registered before it is squared.
-  reg [2*NUM_SYM*POW_W-1:0] ea_pow_err_s1;
-  reg [2*NUM_SYM*SQ_W-1:0] ea_pow_sq_s2;
-  reg [NUM_SYM*SQ_W-1:0] ea_pow_mag_s3;
+  // |e|^2 per symbol with 2*POW_FRAC fraction bits
+  reg [2*NUM_SYM*SQ_W-1:0] ea_pow_sq_s1;
+  reg [  NUM_SYM*SQ_W-1:0] ea_pow_mag_s2;
 
   genvar j;
   generate
     for (j = 0; j < NUM_SYM; j = j + 1) begin : g_sym
       wire signed [POW_W-1:0] e_re;
       wire signed [POW_W-1:0] e_im;
-      wire signed [POW_W-1:0] e_re_s1 = ea_pow_err_s1[POW_W*(2*j)+:POW_W];
-      wire signed [POW_W-1:0] e_im_s1 = ea_pow_err_s1[POW_W*(2*j+1)+:POW_W];
-      wire [SQ_W-1:0] sq_re = e_re_s1 * e_re_s1;
-      wire [SQ_W-1:0] sq_im = e_im_s1 * e_im_s1;
+      wire [SQ_W-1:0] sq_re;
+      wire [SQ_W-1:0] sq_im;
       // saturation of this copy is of no interest, the error itself is checked upstream
       /* verilator lint_off UNUSEDSIGNAL */
       wire sat_re;
@@ -94,12 +90,13 @@ module kb_ea_pow (
           .sat (sat_im)
       );
 
+      assign sq_re = e_re * e_re;
+      assign sq_im = e_im * e_im;
+
       always @(posedge clk) begin
-        ea_pow_err_s1[POW_W*(2*j)+:POW_W] <= e_re;
-        ea_pow_err_s1[POW_W*(2*j+1)+:POW_W] <= e_im;
-        ea_pow_sq_s2[SQ_W*(2*j)+:SQ_W] <= sq_re;
-        ea_pow_sq_s2[SQ_W*(2*j+1)+:SQ_W] <= sq_im;
-        ea_pow_mag_s3[SQ_W*j+:SQ_W] <= ea_pow_sq_s2[SQ_W*(2*j)+:SQ_W] + ea_pow_sq_s2[SQ_W*(2*j+1)+:SQ_W];
+        ea_pow_sq_s1[SQ_W*(2*j)+:SQ_W] <= sq_re;
+        ea_pow_sq_s1[SQ_W*(2*j+1)+:SQ_W] <= sq_im;
+        ea_pow_mag_s2[SQ_W*j+:SQ_W] <= ea_pow_sq_s1[SQ_W*(2*j)+:SQ_W] + ea_pow_sq_s1[SQ_W*(2*j+1)+:SQ_W];
       end
     end
   endgenerate
@@ -110,7 +107,7 @@ module kb_ea_pow (
   genvar lvl;
   generate
     for (j = 0; j < NUM_SYM; j = j + 1) begin : g_leaf
-      assign ea_pow_tree[0][TREE_W*j+:TREE_W] = {{LEVELS{1'b0}}, ea_pow_mag_s3[SQ_W*j+:SQ_W]};
+      assign ea_pow_tree[0][TREE_W*j+:TREE_W] = {{LEVELS{1'b0}}, ea_pow_mag_s2[SQ_W*j+:SQ_W]};
     end
 
     for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin : g_level
