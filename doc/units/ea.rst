@@ -609,15 +609,15 @@ budget.
      - 77
 
 Every stage was located in all of its blocks, and the correlation peak was
-0.994 against 0.005 at any other lag (``make -C dv/tb run-list
+0.995 against 0.005 at any other lag (``make -C dv/tb run-list
 LIST=dd_loop:dd_loop:dd_loop`` at the small build). The DD loop is 31 clocks
 over its budget. The decision return, which the back end sets, is 49 of the
 77 clocks, so the budget cannot be met from inside this unit. Of the return,
-12 clocks are the frame synchronizer's path with its two-word lane rotation,
-9 are frequency recovery and 28 are the phase search up to ``cpr_dd_valid``. A gradient in
-one clock would save one more clock, but a 16 x 9 complex product and its
-26-bit sum do not fit in the 2.604 ns period at the slow corner, so the
-gradient keeps its two stages.
+12 clocks are the frame synchronizer's path with its two-word lane
+rotation, 9 are frequency recovery and 28 are the phase search up to
+``cpr_dd_valid``. A gradient in one clock would save one more clock, but a
+16 x 9 complex product and its 26-bit sum do not fit in the 2.604 ns period
+at the slow corner, so the gradient keeps its two stages.
 
 Loop analysis
 -------------
