@@ -187,26 +187,90 @@ average and the lock, and ``synth_word`` returns to zero without a
 Lock
 ----
 
-A detector block qualifies when all of these hold:
+``tr_lock`` rises after 1,024 consecutive blocks that meet all of these:
 
 - ``tr_tone >= cfg_tone_min``
 - the error averaged over 256 blocks is within plus or minus 4096, which is 0.02 to 0.04 sample
-- the real part of the determinant averaged over 256 blocks exceeds ``A / 4``
+- the real part of the determinant averaged over 4096 blocks exceeds ``A / 16``
 - the delay did not reach a limit on the previous block
 
-Both averages follow ``acc += x - (acc >> 8)`` and are cleared while
-``seq_tr_en`` is low. The third rule tells a coherent determinant from one
-that turns through cycle slips. Its threshold is a quarter of ``A`` because
-``A`` averages the magnitude of every block and so grows with the noise and
-the data pattern, while the coherent mean does not. In a floating-point
-model of the detector with the timing at its centre, the ratio of the
-coherent mean to ``A`` is about 0.9 without noise, 0.76 at an Es/N0 of
-14 dB, 0.56 at 9 dB and 0.43 at 7 dB. A determinant that turns slowly is
-caught by the error rule, and one that turns faster than the averages
-follow has a coherent mean near zero.
+Once high, ``tr_lock`` falls on the first block in which ``tr_tone`` is
+below ``cfg_tone_min`` or the coherent mean is ``A / 32`` or less. Both
+averages follow ``acc += x - (acc >> n)``, with ``n`` of 8 for the error and
+12 for the determinant, and are cleared while ``seq_tr_en`` is low. The
+tests read the registers as they stand before the block is added.
 
-``tr_lock`` rises after 1,024 consecutive qualifying blocks (2.7 us) and
-falls on the first block that does not qualify.
+The coherence rule tells a determinant that the loop holds still from one
+that turns through cycle slips or carries no tone. ``A`` averages the
+magnitude of every block, which noise and the data pattern inflate, while
+the coherent mean holds only the tone. With the loop closed on channel
+traffic the ratio of the coherent mean to ``A`` is about 0.5 at an Es/N0 of
+14 dB and 0.12 at 9 dB, well below the 0.76 and 0.56 of a floating-point
+detector with the timing held at its centre. Over 4096 blocks the coherent
+mean stays within about 0.03 ``A`` of zero on noise alone, and within
+0.05 ``A`` on a loop that has not pulled in. The entry threshold therefore
+sits between these and the 9 dB tone, and the lower hold threshold keeps lock through the dips of the
+coherent mean at 9 dB (about 0.05 ``A`` at their lowest).
+
+The lock rule is measured on a closed-loop model of the front end
+(``make -C dv/tb model``, check ``timing_lock``). The model runs the
+channel, the conditioner, the interpolator, the block former, the forward
+transform and dispersion multiply, the detector and inner loop of the
+integer model and an integer copy of the outer loop, with the loop delay of the small build and the testbench
+synthesizer lag, from a cold start with the tone average settled. Each
+scenario runs 8 seeds of 32,768 blocks. A run is counted as tracking when
+the synthesizer word ends within 2 ppm of the clock offset (mean of the
+last 8,192 blocks) and as astray when it ends more than 10 ppm off or there
+is no signal. The missed-lock rate is the share of the last 8,192 blocks of
+a tracking run without lock, and the false-lock rate is the share of the
+blocks of an astray run with lock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Runs tracking
+     - Runs locked
+     - Blocks to lock, median and worst
+     - Missed lock
+     - False lock
+   * - 9 dB, 5,000 ps/nm, DGD 2 symbols, 2 GHz, 20 ppm
+     - 4 of 8
+     - 4 of 8
+     - 15,767 and 16,188
+     - 0
+     - 0 (4 runs astray)
+   * - 14 dB, 1,000 ps/nm, DGD 0.5 symbol, 0.5 GHz, 5 ppm
+     - 8 of 8
+     - 8 of 8
+     - 2,015 and 2,055
+     - 0
+     - 0
+   * - 7 dB, otherwise as at 9 dB
+     - 0 of 8
+     - 0 of 8
+     - none
+     - none
+     - 0 (8 runs astray)
+   * - 9 dB, 12,000 ps/nm, DGD 2 symbols, -2.5 GHz, 50 ppm
+     - 0 of 8
+     - 0 of 8
+     - none
+     - none
+     - 0 (6 runs astray)
+   * - Noise only
+     - 0 of 8
+     - 0 of 8
+     - none
+     - none
+     - 0 (8 runs)
+
+Every run that tracks is locked at the end and stays locked once locked,
+and no run that has gone astray or carries no signal locks. The check
+passes when the missed-lock rate is at most 1 % and no astray run locks.
+The lock time at 9 dB is set by the pull-in of the loop, which the next
+section describes, and not by the rule. Lock follows about 2,000 blocks
+after the synthesizer has settled.
 
 Loop delay as built
 -------------------
@@ -240,15 +304,21 @@ the outer loop sees.
 The budget of the timing loop is 32 clocks. The small build is within it
 with 3 clocks to spare. The large build exceeds it by 2 clocks because its
 transforms are deeper, and its margins below are computed at its own
-34 clocks. The figures in the table are summed from the unit latencies. A
-top-level measurement (a one-clock step of the delay register against the
-detector error of an otherwise identical run) has not been completed for
-this revision. With the largest inner gain (``cfg_tr_kp`` = 2, g = 2) the
+34 clocks. The figures in the table are summed from the unit latencies.
+The top-level test ``tr_delay`` measures the small build: two runs of
+``traffic.case`` differ in one ADC word, negated 600 clocks after the loop
+starts, and the loop delay is the time from the first interpolator input
+that differs to the first delay register that differs. It measures
+29 clocks, the sum in the table. The large build has not been measured.
+
+With the largest inner gain (``cfg_tr_kp`` = 2, g = 2) the
 inner crossover is 0.0245 rad per clock, so the phase margin is 90 degrees
 less 0.0245 D rad, which is 49 degrees at 29 clocks, 45 degrees at the
 32-clock budget and 42 degrees at 34 clocks. The ``tr_loop`` test runs one
 scenario with every shift at 2 and the plant delay lengthened by 3 clocks
-to the budget, and the loop settles there (Verification below).
+to the budget, and the loop settles there. At the top level,
+``tr_gain_max`` holds lock with every shift at 2 and the delay as built
+(Verification below).
 
 Loop analysis
 -------------
@@ -295,8 +365,11 @@ inside the unit circle at the largest gains.
      - 64 degrees
 
 The 16-clock update of ``synth_word`` costs about one degree of outer
-margin. All four shift fields therefore range from ``F_TR_SHIFT_MIN = 2``
-to ``F_TR_SHIFT_MAX = 24``, and the defaults are:
+margin. All four shift fields therefore start at ``F_TR_SHIFT_MIN = 2``.
+``TR_KI`` and ``SYN_KI`` end at ``F_TR_SHIFT_MAX = 24``, and ``TR_KP`` and
+``SYN_KP`` end at 17 and 13 (``F_TR_KP_MAX`` and ``F_SYN_KP_MAX``), the
+largest values that the rules below leave a legal ``SYN_KI`` for. The
+defaults are:
 
 .. list-table::
    :header-rows: 1
@@ -314,8 +387,8 @@ to ``F_TR_SHIFT_MAX = 24``, and the defaults are:
 
 The outer loop must stay slower than the inner loop. Software must keep
 ``cfg_syn_kp >= cfg_tr_kp - 4`` and, for a damping of at least 0.7,
-``cfg_syn_ki >= 2 cfg_syn_kp - 2``. Settings outside these rules are
-accepted by the register file but are not covered by the analysis.
+``cfg_syn_ki >= 2 cfg_syn_kp - 2``. The register file refuses a commit
+that breaks either rule (interface chapter, Registers).
 
 Pull-in
 -------
@@ -329,6 +402,27 @@ testbench synthesizer model is plus or minus 100 ppm, the largest offset that
 the ``tr_loop`` unit test (``make unit T=tr_loop``) acquires. Larger offsets
 have not been simulated in the project. The synthesizer word itself spans
 plus or minus 1953 ppm.
+
+These ranges hold at high SNR only. The error is normalized by ``A``, which
+noise inflates, so the detector gain falls with the coherent ratio of the
+lock rule, to about a seventh of its noise-free value at an Es/N0 of 9 dB.
+The inner loop then follows only a few ppm without slipping, and the mean
+pull of the slipping loop no longer outweighs the noise in the outer
+integrator. In the closed-loop model of the lock figures above, the
+synthesizer word settles at 9 dB and 20 ppm in 4 runs of 8, which lock
+after 8,993 to 16,188 blocks, and in the others it drifts 18 to 116 ppm away from the
+offset within 32,768 blocks. At 7 dB, and at 9 dB with 50 ppm and
+12,000 ps/nm, no run settles. Cold start at 9 dB is therefore limited by
+the pull-in of the timing loop.
+
+The loop also fails at the edge of the small build's dispersion range. With
+12,000 ps/nm and no other impairment at an Es/N0 of 30 dB, none of 4 model
+runs of 12,288 blocks locks, and the synthesizer word of 3 of them ends 4 to
+27 ppm from a zero clock offset. At 10,000 ps/nm, 3 of 4 runs lock after
+7,220 to 11,657 blocks, and at 8,000 ps/nm both of 2 runs lock after about
+2,100. The cause has not been isolated. The suspect is that the detector
+reads the compensated spectrum of the whole 128-point block, whose discarded
+half carries the wrapped dispersion.
 
 Registers
 ---------
@@ -363,10 +457,19 @@ Verification
      - Passes, magnitudes 0.83 to 0.97 of the value without DGD, tone level 16,612
    * - ``tr_loop``
      - Closed loop at the default gains: the testbench turns stored spectra by the timing phase that a 64-clock synthesizer lag, the clock offset and the interpolator delay produce, with the loop delays above. Clock offsets of 20 ppm at DGD 0, T/2 and 1.5 T, 100 ppm at DGD 0 and T/2 and -100 ppm at 1.5 T, each with its own SOP and after a reset in mid-traffic, and 20 ppm at DGD T/2 with all four shifts at 2 and the plant delay 3 clocks longer, which is the 32-clock budget. Over the last 4,000 of 24,000 clocks the word must be within 1 % of the offset, the mean absolute delay below 0.05 sample, and ``tr_lock`` high throughout. A silent input at the end must take ``tr_tone`` below ``cfg_tone_min`` and drop ``tr_lock`` within 200 clocks
-     - Passes. Lock after about 1,250 clocks at 20 ppm and 8,800 to 9,600 clocks at 100 ppm, with a mean absolute delay below 0.002 sample. At the largest gains and the budget delay, lock after 1,684 clocks, a mean absolute delay of 0.0019 sample and the word within 2 LSB of the offset. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 84 clocks after the input falls silent
+     - Passes. Lock after about 2,000 clocks at 20 ppm and 8,800 to 10,500 clocks at 100 ppm, with a mean absolute delay below 0.002 sample. At the largest gains and the budget delay, lock after 1,987 clocks, a mean absolute delay of 0.0019 sample and the word within 2 LSB of the offset. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 74 clocks after the input falls silent
    * - ``tr_noise``
-     - The closed loop of ``tr_loop`` with white noise added to the stored spectra after the timing turn: 20 ppm at DGD 2 T and an Es/N0 of 9 dB, 5 ppm at DGD T/2 and 14 dB, and -20 ppm at DGD T/2 and 7.3 dB. The checks of ``tr_loop`` apply, and no delay limit or saturation pulse may occur in the last 4,000 clocks
-     - Passes. Lock after 1,490 to 1,800 clocks, mean absolute delay below 0.016 sample, word within 40 LSB of the offset
+     - The closed loop of ``tr_loop`` with white noise added to the stored spectra after the timing turn: 20 ppm at DGD 2 T and an Es/N0 of 9 dB, 5 ppm at DGD T/2 and 14 dB, and -20 ppm at DGD T/2 and 7.3 dB. The checks of ``tr_loop`` apply, and no delay limit or saturation pulse may occur in the last 4,000 clocks. At the end the noise of the last scenario alone, scaled to unit power, runs for 24,000 clocks with the loop on, and ``tr_lock`` must stay low
+     - Passes. Lock after 1,875 to 2,132 clocks, mean absolute delay below 0.016 sample, word within 40 LSB of the offset. On noise alone ``tr_tone`` reads 18,327 and ``tr_lock`` stays low
+   * - ``timing_lock`` (``make -C dv/tb model``)
+     - The lock rule on the closed-loop front-end model (Lock above): every run that tracks is locked over its last 8,192 blocks to within 1 %, and no run that has gone astray or carries no signal locks
+     - Passes, figures in the Lock section
+   * - ``tr_delay`` (top level, ``traffic.case``)
+     - Timing loop delay from a negated ADC word in one of two otherwise identical runs, which must equal the 29 clocks of the latency table
+     - Passes, 29 clocks
+   * - ``tr_gain_max`` (top level, ``tr_gain_max.case``)
+     - All four shifts at 2, 20 dB, 50 ppm, with the sequencer held in its CMA step. From timing lock on, for 32,768 clocks, ``tr_lock`` must stay high with no delay limit or saturation pulse and ``seq_tr_en`` high, the mean absolute delay must stay below 0.05 sample, and ``synth_word`` must end within 1 ppm of the offset
+     - Passes. Lock 6,896 clocks after the enable, mean absolute delay 0.0147 sample, peak 0.097 sample, word 0.47 ppm from the offset
 
 The ``tr_loop`` test replaces the interpolator, block former, transform and
 dispersion multiply by a model that turns stored spectra, so the detector,
@@ -374,6 +477,9 @@ the loop filters and the synthesizer word run closed loop but the data path
 of the interpolator is checked only by ``tr_farrow``. The stored spectra
 repeat every 64 blocks and, in ``tr_loop``, carry no noise. The noise of
 ``tr_noise`` repeats every 61 blocks. The checker ``kb_tr_chk`` is bound
-to ``kb_tr`` in ``tr_loop`` and ``tr_noise``. It asserts the interpolator latency, the delay
+to ``kb_tr`` in ``tr_loop`` and ``tr_noise``. The noise of ``tr_noise``
+repeats every 61 blocks, so its coherent mean over 4096 blocks falls more
+slowly than that of fresh noise, which makes the noise-alone check harder
+to pass, not easier. It asserts the interpolator latency, the delay
 range, a zero word with no lock while the loop is off, and that the word
 changes only with its strobe.

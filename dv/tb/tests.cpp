@@ -5,6 +5,7 @@
 #include <random>
 #include <stdexcept>
 
+#include "Vkb_rx___024root.h"
 #include "bench.h"
 #include "verilated_syms.h"
 
@@ -414,9 +415,17 @@ static void check_tracking_status(Bench& b, const char* phase) {
   if (c.esn0_db <= 20 && (est_db > c.esn0_db + 0.5 || est_db < c.esn0_db - b.setup.penalty_db - 1.0))
     b.sim.error(p + "pilot Es/N0 estimate outside the channel Es/N0 plus 0.5 dB and less " +
                 std::to_string(b.setup.penalty_db + 1.0) + " dB");
+  // each llr is taken at the estimate that scaled it, which is still falling
+  // from its acquisition value in the first superframes of tracking
   if (b.setup.frame.format == FMT_QPSK && b.dec.bits > 0 && mon_snr) {
     const double measured = b.dec.signed_llr_sum / b.dec.bits;
-    const double expected = qpsk_llr_mean(mon_snr / 65536.0);
+    double expected = 0;
+    int64_t counted = 0;
+    for (const auto& entry : b.dec.bits_at_noise) {
+      expected += entry.second * qpsk_llr_mean(mon_snr / 65536.0, std::max<uint32_t>(1, entry.first) / 65536.0);
+      counted += entry.second;
+    }
+    if (counted) expected /= counted;
     b.sim.note(p + "mean llr toward the sent bit " + std::to_string(measured) + ", model " + std::to_string(expected));
     if (std::fabs(measured - expected) > 0.1 * expected) b.sim.error(p + "llr scale more than 10 % off the model");
   }
@@ -1226,10 +1235,10 @@ static int reg_rules(int argc, char** argv, const Options& opt) {
       {"SYN_KP one below TR_KP - 4", {{"TR_KP", 10}, {"SYN_KP", 5}, {"SYN_KI", 8}}},
       {"SYN_KP at TR_KP - 4", {{"TR_KP", 10}, {"SYN_KP", 6}, {"SYN_KI", 10}}},
       {"largest TR_KP that both rules allow", {{"TR_KP", 17}, {"SYN_KP", 13}, {"SYN_KI", 24}}},
-      {"TR_KP one above it", {{"TR_KP", 18}, {"SYN_KP", 14}, {"SYN_KI", 24}}},
+      {"TR_KP at its maximum, SYN_KP one below TR_KP - 4", {{"TR_KP", 17}, {"SYN_KP", 12}, {"SYN_KI", 22}}},
       {"SYN_KI one below 2*SYN_KP - 2", {{"SYN_KP", 6}, {"SYN_KI", 9}}},
       {"SYN_KI at 2*SYN_KP - 2", {{"SYN_KP", 6}, {"SYN_KI", 10}}},
-      {"SYN_KI below 2*SYN_KP - 2 with SYN_KI at its maximum", {{"SYN_KP", 14}, {"SYN_KI", 24}}},
+      {"SYN_KP at its maximum, SYN_KI one below 2*SYN_KP - 2", {{"SYN_KP", 13}, {"SYN_KI", 23}}},
       {"NU one below MU + 6", {{"MU", 10}, {"NU", 15}}},
       {"NU at MU + 6", {{"MU", 10}, {"NU", 16}}},
       {"NU off", {{"MU", 18}, {"NU", 0}}},
@@ -1529,7 +1538,9 @@ static int reset_reg(int argc, char** argv, const Options& opt) {
   b.sim.run_pclk(6);
   b.sim.reg_reset(false);
   expect_read(b, REG_ID, KB_ID_VALUE, "first cycle after presetn");
+  // a register-side reset alone leaves CTRL.ENABLE set, so the re-commit below must keep it
   b.regs.reset();
+  b.regs.ctrl_enable = 1;
   for (const RegSpec& r : register_map())
     if (r.kind == REG_SHADOW) expect_read(b, r.addr, b.regs.read(r.addr), "staging default after presetn");
   expect_read(b, REG_IRQ_STATUS, 0, "no event from the register reset");
@@ -1570,7 +1581,12 @@ static int underrun(int argc, char** argv, const Options& opt) {
   if (!((irq >> CAUSE_UNDERRUN) & 1)) b.sim.error("UNDERRUN cause not raised");
   irq = wait_cause(b, CAUSE_LOSS, 8);
   if (!((irq >> CAUSE_LOSS) & 1)) b.sim.error("LOSS cause not raised by an underrun in tracking");
-  if ((b.sim.read(REG_MON_ACQ) >> 16) != restarts + 1) b.sim.error("MON_ACQ restarts did not count the underrun");
+  // the count travels in the status snapshot, which can trail the cause by one snapshot
+  uint32_t restarts_after = restarts;
+  for (int i = 0; i < 8 && restarts_after == restarts; i++) restarts_after = b.sim.read(REG_MON_ACQ) >> 16;
+  if (restarts_after != restarts + 1)
+    b.sim.error("MON_ACQ restarts went from " + std::to_string(restarts) + " to " + std::to_string(restarts_after) +
+                " on the underrun");
   if (!irq_within(b, true, 8)) b.sim.error("irq not raised by UNDERRUN");
 
   // output stops, and restarts only in tracking
@@ -1791,6 +1807,53 @@ static int tracking(int argc, char** argv, const Options& opt) {
   return ok ? 0 : 1;
 }
 
+// snr at every unit boundary in tracking, then with the adaptation held, with
+// smaller timing gains, with the constraint period and the span at their
+// maxima, and with smaller step sizes
+static int snr_floor(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  const int64_t span = opt.symbols ? opt.symbols : 131072;
+  b.sim.set_watchdog((s.acq_symbols + 10 * span) / KB_SYMS + 20000);
+  b.sim.start_snr_trace();
+  SnrTrace& trace = *b.sim.snr_trace();
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+
+  const std::map<std::string, int64_t> tracking = b.setup.fields;
+  auto phase = [&](const char* label, const std::map<std::string, int64_t>& changes) {
+    b.setup.fields = tracking;
+    for (auto& kv : changes) b.setup.fields[kv.first] = kv.second;
+    if (!changes.empty() && !b.program()) b.sim.error(std::string(label) + ": commit failed");
+
+    // the new set takes effect on a frame boundary
+    b.sim.run_clk(4 * b.setup.frame.sf_symbols() / KB_SYMS);
+    trace.report(std::string(label) + ", settling");
+    b.dec.clear_stats();
+    for (int step = 0; step < 8; step++) {
+      b.sim.run_clk(span / KB_SYMS / 8);
+      b.sim.note(std::string(label) + ": synth_word " + std::to_string(b.sim.synth_word()) + ", MON_FARROW " +
+                 std::to_string(int32_t(b.sim.read(REG_MON_FARROW))) + ", MON_TONE " +
+                 std::to_string(int32_t(b.sim.read(REG_MON_TONE))));
+    }
+    trace.report(label);
+    b.check_stream(label, false);
+  };
+
+  phase("tracking", {});
+  phase("adaptation held", {{"MU", F_EQ_SHIFT_MAX}, {"MU_DD", F_EQ_SHIFT_MAX}, {"NU", F_NU_OFF}});
+  phase("timing gains divided by 16", {{"TR_KP", F_TR_KP_RST + 4}, {"SYN_KP", F_SYN_KP_RST + 4},
+                                        {"SYN_KI", 2 * (F_SYN_KP_RST + 4) - 2}});
+  phase("constraint period at its maximum", {{"CONS_PERIOD", F_CONS_PERIOD_MAX}});
+  phase("equalizer span at its maximum", {{"EQ_TAPS", F_EQ_TAPS_MAX}});
+  phase("step sizes divided by 4", {{"MU", F_MU_RST + 2}, {"MU_DD", F_MU_DD_RST + 2}});
+  phase("step sizes divided by 4, constraint period and span at their maxima",
+        {{"MU", F_MU_RST + 2}, {"MU_DD", F_MU_DD_RST + 2}, {"CONS_PERIOD", F_CONS_PERIOD_MAX},
+         {"EQ_TAPS", F_EQ_TAPS_MAX}});
+  phase("adaptation held, constraint period at its maximum",
+        {{"MU", F_EQ_SHIFT_MAX}, {"MU_DD", F_EQ_SHIFT_MAX}, {"NU", F_NU_OFF}, {"CONS_PERIOD", F_CONS_PERIOD_MAX}});
+  return b.sim.finish(opt.test);
+}
+
 // snr at which log10 ber crosses the target, from a line through the two
 // nearest points on each side, or nan when a side has fewer than two
 static double crossing_db(std::vector<std::pair<double, double>> points, double target) {
@@ -1878,6 +1941,147 @@ static int tracking_sweep(int argc, char** argv, const Options& opt) {
   return ok ? 0 : 1;
 }
 
+// timing loop delay and stability
+
+#define FRONT_PROBE(top, name) ((top)->rootp->kb_rx__DOT__u_probe_front__DOT__##name)
+
+static const int64_t kTimingLoopDelay = KB_SYMS == 32 ? 29 : 34;
+
+struct TimingTrace {
+  std::vector<uint64_t> words;
+  std::vector<int32_t> delay;
+  std::vector<uint64_t> adc_words;
+  int64_t enable_clock = -1;
+};
+
+static uint64_t ic_word_hash(Vkb_rx* top) {
+  const int count = (4 * KB_SYMS * 12 + 31) / 32;
+  uint64_t hash = 1469598103934665603ull;
+  for (int i = 0; i < count; i++) {
+    hash = (hash ^ FRONT_PROBE(top, ic_x)[i]) * 1099511628211ull;
+    hash = (hash ^ FRONT_PROBE(top, ic_y)[i]) * 1099511628211ull;
+  }
+  return hash | 1;
+}
+
+// every clock from the enable on, until the given number of clocks after the timing loop starts
+static TimingTrace timing_trace(Bench& b, int64_t clocks_after_enable) {
+  TimingTrace trace;
+  b.power_on();
+  if (!b.program()) b.sim.error("commit refused");
+  b.enable();
+  const int64_t limit = b.setup.acq_symbols / KB_SYMS;
+  for (int64_t clock = 0; clock < limit; clock++) {
+    b.sim.run_clk(1);
+    Vkb_rx* top = b.sim.top();
+    trace.words.push_back(FRONT_PROBE(top, ic_valid) ? ic_word_hash(top) : 0);
+    trace.delay.push_back(int16_t(FRONT_PROBE(top, tr_farrow_mu)));
+    trace.adc_words.push_back(b.sim.adc_words());
+    if (trace.enable_clock < 0 && FRONT_PROBE(top, seq_tr_en)) trace.enable_clock = clock;
+    if (trace.enable_clock >= 0 && clock >= trace.enable_clock + clocks_after_enable) break;
+  }
+  return trace;
+}
+
+// Two runs differ in one negated ADC word, sent while the loop runs. The loop delay is
+// the time from the first interpolator input that differs to the first delay register that does.
+static int tr_delay(int argc, char** argv, const Options& opt) {
+  const Setup s = case_for(opt);
+  const int64_t settle = 600;
+  const int64_t span = 200;
+  TimingTrace reference;
+  {
+    Bench b(argc, argv, opt, s);
+    reference = timing_trace(b, settle + span);
+  }
+  Bench b(argc, argv, opt, s);
+  if (reference.enable_clock < 0) {
+    b.sim.error("timing loop never enabled");
+    return b.sim.finish(opt.test);
+  }
+  const int64_t word = reference.adc_words[reference.enable_clock + settle];
+  b.sim.invert_adc_word(word);
+  const TimingTrace hit = timing_trace(b, settle + span);
+
+  int64_t first_word = -1;
+  int64_t first_delay = -1;
+  const size_t length = std::min(reference.words.size(), hit.words.size());
+  for (size_t c = 0; c < length; c++) {
+    if (first_word < 0 && reference.words[c] != hit.words[c]) first_word = int64_t(c);
+    if (first_delay < 0 && reference.delay[c] != hit.delay[c]) first_delay = int64_t(c);
+  }
+  if (hit.enable_clock != reference.enable_clock) b.sim.error("the two runs enable the loop on different clocks");
+  if (first_word < 0 || first_delay < 0) {
+    b.sim.error("the negated word changed " + std::string(first_word < 0 ? "no interpolator input" : "no delay"));
+    return b.sim.finish(opt.test);
+  }
+  const int64_t measured = first_delay - first_word;
+  b.sim.note("adc word " + std::to_string(word) + " negated, interpolator input differs on clock " +
+             std::to_string(first_word) + ", delay register on clock " + std::to_string(first_delay) +
+             ": timing loop delay " + std::to_string(measured) + " clocks, expected " +
+             std::to_string(kTimingLoopDelay));
+  if (measured != kTimingLoopDelay) b.sim.error("timing loop delay differs from the latency table");
+  return b.sim.finish(opt.test);
+}
+
+// the timing loop at its largest legal gains on a link that reaches timing lock
+static int tr_gain_max(int argc, char** argv, const Options& opt) {
+  const Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  const int64_t observe = 32768;
+  b.sim.set_watchdog(s.acq_symbols / KB_SYMS + observe + 20000);
+  b.power_on();
+  if (!b.program()) {
+    b.sim.error("commit refused");
+    return b.sim.finish(opt.test);
+  }
+  b.enable();
+  Vkb_rx* top = b.sim.top();
+  int64_t waited = 0;
+  while (!FRONT_PROBE(top, tr_lock) && waited < s.acq_symbols / KB_SYMS) {
+    b.sim.run_clk(16);
+    waited += 16;
+  }
+  if (!FRONT_PROBE(top, tr_lock)) {
+    b.sim.error("no timing lock within " + std::to_string(s.acq_symbols) + " symbols");
+    return b.sim.finish(opt.test);
+  }
+  b.sim.note("timing lock " + std::to_string(waited) + " clocks after the enable");
+
+  double sum = 0;
+  double sum_abs = 0;
+  int32_t peak = 0;
+  int64_t unlocked = 0;
+  int64_t limits = 0;
+  int64_t disabled = 0;
+  for (int64_t c = 0; c < observe; c++) {
+    b.sim.run_clk(1);
+    const int32_t delay = int16_t(FRONT_PROBE(top, tr_farrow_mu));
+    sum += delay;
+    sum_abs += std::abs(delay);
+    peak = std::max(peak, std::abs(delay));
+    unlocked += !FRONT_PROBE(top, tr_lock);
+    limits += FRONT_PROBE(top, tr_farrow_sat);
+    disabled += !FRONT_PROBE(top, seq_tr_en);
+  }
+  const double sample = 16384.0;
+  const double ppm = std::ldexp(1.0, 32) * 1e-6;
+  const double expected = -s.channel.sco_ppm / (1 + s.channel.sco_ppm * 1e-6) * ppm;
+  char text[256];
+  std::snprintf(text, sizeof text,
+                "over %lld clocks: mean delay %.4f, mean absolute %.4f, peak %.4f samples, synth_word %d "
+                "(offset %.0f), %lld clocks unlocked, %lld limit pulses",
+                (long long)observe, sum / observe / sample, sum_abs / observe / sample, peak / sample,
+                b.sim.synth_word(), expected, (long long)unlocked, (long long)limits);
+  b.sim.note(text);
+  if (disabled) b.sim.error("the sequencer turned the timing loop off while it was observed");
+  if (unlocked) b.sim.error("timing lock lost at the largest gains");
+  if (limits) b.sim.error("delay limit or saturation at the largest gains");
+  if (sum_abs / observe / sample > 0.05) b.sim.error("mean absolute delay above 0.05 sample");
+  if (std::fabs(b.sim.synth_word() - expected) > ppm) b.sim.error("synth_word more than 1 ppm from the clock offset");
+  return b.sim.finish(opt.test);
+}
+
 static std::map<std::string, TestFn> make_table() {
   std::map<std::string, TestFn> table = {
       {"apb_reset", apb_reset},       {"apb_rw", apb_rw},         {"apb_commit", apb_commit},
@@ -1889,7 +2093,8 @@ static std::map<std::string, TestFn> make_table() {
       {"reg_fields", reg_fields},     {"acq_target", acq_target}, {"mon_slips", mon_slips},
       {"mon_fo", mon_sweep},          {"mon_snr", mon_sweep},     {"mon_ber", mon_sweep},
       {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},     {"mon_synth", mon_sweep},
-      {"span_dgd", span_dgd},         {"tracking_sweep", tracking_sweep},
+      {"span_dgd", span_dgd},         {"tracking_sweep", tracking_sweep}, {"snr_floor", snr_floor},
+      {"tr_delay", tr_delay},         {"tr_gain_max", tr_gain_max},
       {"dd_loop", dd_loop},           {"ea_stable", ea_stable},
   };
 
