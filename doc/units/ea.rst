@@ -397,11 +397,10 @@ One N-point ``kb_fft`` inside ``kb_ea`` serves the whole pass.
    bits for V, where h is the number of halvings, and added to the live set
    on one clock per set.
 
-The halvings of the transform round half up, so a tap that is 0 in W comes
-out about half an LSB high on average, and the forward transform of a
-difference that is not 0 adds a like offset to every bin. Without the dead
-zone every pass adds such an offset to W. Outside the signal band the
-gradient is 0 at high SNR and the offset builds up without limit, and inside
+The transforms round, so a tap that is 0 in W leaves the inverse as a few
+LSB of rounding, and the forward transform of a difference adds its own.
+Without the dead zone every pass adds this rounding to W. Outside the signal
+band the gradient is 0 at high SNR, so nothing removes it there, and inside
 the band the loop holds it at a level that grows as the step size falls
 (Coefficient noise). With the dead zone a pass on a W that already fits the
 span changes nothing, and a tap outside the span is left at up to 7 LSB.
@@ -712,7 +711,7 @@ on its channel with AWGN at Es/N0 = 30 dB, 2,000 blocks of CMA at MU = 7 and
    * - Loop
      - Decision SNR over the last 256 blocks
    * - RTL, DD at MU_DD = 10
-     - 26.54 dB
+     - 26.80 dB
    * - Model, DD at MU_DD = 10
      - 26.63 dB
    * - Model, DD at MU_DD = 12
@@ -725,13 +724,16 @@ on its channel with AWGN at Es/N0 = 30 dB, 2,000 blocks of CMA at MU = 7 and
      - 25.32 dB
 
 A quarter of the step size changes nothing, so the misadjustment at the
-reset steps is below 0.1 dB in both modes. The RTL is within 0.1 dB of the
-floating-point loop, so the widths of W and the gradient and the rounding of
-the update add no noise of their own. The test passes when the RTL decision
-MSE is at most 0.5 dB above the model's. Before the dead zone of the span
-constraint was added, the RTL reached only 23.52 dB (decision MSE 0.00445),
-because every pass added the rounding offset of the constraint transforms
-to W.
+reset steps is below 0.1 dB in both modes. The RTL is 0.17 dB better than
+the floating-point loop, which applies the constraint exactly, so the widths
+of W and the gradient and the rounding of the update add no noise of their
+own. The test passes when the RTL decision
+MSE is at most 0.5 dB above the model's. While the halvings of ``kb_fft``
+rounded half up and the span constraint had no dead zone, the RTL reached
+only 23.52 dB (decision MSE 0.00445), because every pass added the rounding
+offset of the constraint transforms to W. With the halvings rounding half to
+even, a run of the same test without the dead zone (SETTLE = 0) reached
+26.62 dB.
 
 Two losses of the structure remain. Outside the signal band (above 0.55/T)
 the narrowed input spectrum is 0 at 30 dB, because the noise there is below
@@ -911,7 +913,7 @@ polarization. From block 2,500 the check runs at SING_THRESH = 32.
    * - ``ea_noise``
      - Decision MSE of the RTL in DD at MU_DD = 10 on a 30 dB link at most
        0.5 dB above the floating-point loop (see Coefficient noise)
-     - Pass, MSE 0.00222 (model 0.00217, bound 0.00244), output power 1.0085
+     - Pass, MSE 0.00209 (model 0.00217, bound 0.00244), output power 0.9996
 
 At the top level the DD loop is measured by ``dd_loop``, the largest gains
 by ``gain_max``, ``rate_max``, ``stab_dd_rate`` and ``stab_rde`` (Loop

@@ -96,9 +96,9 @@ module kb_ea_cons (
     end
   endfunction
 
-  // The halvings of the inverse round half up, so a tap that should be 0 comes out a fraction of
-  // an LSB high on average. A difference of SETTLE LSB or less is dropped, because the same small
-  // offset added on every pass builds up in W wherever the gradient is too weak to remove it.
+  // A difference of SETTLE LSB or less is the rounding of the inverse, not a tap. It is dropped,
+  // because rounding added on every pass builds up in W wherever the gradient is too weak to
+  // remove it, which is outside the signal band at high SNR.
   function automatic [CW-1:0] settle;
     input [CW-1:0] value;
     begin
