@@ -823,13 +823,13 @@ stores in the test's ``check.py``.
      - Mean CMA cost (\|y\|^2 - 1)^2 over the last 256 of 2,400 blocks below
        0.02, output power within 5% of 1, ``ea_conv`` low for the first 64
        blocks and high at the end
-     - Pass, cost 0.0011 (model 0.0016), with the half-sample seed and the
+     - Pass, cost 0.0010 (model 0.0016), with the half-sample seed and the
        span constraint
    * - ``ea_phase``
      - Raised-cosine QPSK at 30 dB with the symbol centres on the odd samples,
        identity SOP and no DGD, at MU = 10, the reset value. The same bounds
        as ``ea_cma`` over the last 256 of 3,200 blocks
-     - Pass, cost 0.0145 (model 0.0147), power 0.989. Before the dead zone
+     - Pass, cost 0.0141 (model 0.0147), power 0.976. Before the dead zone
        of the span constraint the cost was 0.0185
    * - ``ea_dd``
      - 2,000 blocks of CMA, then DD with decisions returned 49 clocks after
@@ -837,7 +837,7 @@ stores in the test's ``check.py``.
        the last CMA phase plus 0.2 rad, which CMA cannot follow. Decision MSE
        over the last 256 blocks below 0.01, phase left of the step below
        0.05 rad on both polarizations, power within 5% of 1, ``ea_conv`` high
-     - Pass, MSE 0.00012 (model 0.00023), phase left 0.0006 and 0.0021 rad
+     - Pass, MSE 0.00011 (model 0.00023), phase left 0.0001 and 0.0009 rad
        (model -0.0001 and 0.0002)
    * - ``ea_rde``
      - 16QAM, 2,000 blocks of CMA and 1,000 of RDE. Mean (\|y\|^2 - r^2)^2
@@ -855,7 +855,7 @@ stores in the test's ``check.py``.
        input doubled and no error-transform halvings, every saturation of
        the error transform must appear on ``ea_sat``
      - Pass, loop delay 32 clocks (equalizer 15), the transform saturated
-       on 101 clocks and ``ea_sat`` pulsed on 133
+       on 100 clocks and ``ea_sat`` pulsed on 127
    * - ``ea_cons``
      - A pass on a W and V with taps across the whole block at span 16,
        a pass at span 8 with a gradient block landing between the reads
