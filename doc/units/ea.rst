@@ -470,15 +470,15 @@ reads as follows.
    * - ``span_8``
      - 8
      - 256
-     - 300
+     - 321
    * - ``span_16``
      - 16
      - 512
-     - 440
+     - 461
    * - ``span_32``
      - 32
      - 1024
-     - 746
+     - 780
 
 The error is not a fixed offset, so it cannot be removed by a constant. The
 estimate meets the 1/8-symbol accuracy of the monitor tests (32 T/256) in
@@ -629,9 +629,9 @@ the floating-point model of the loop gives 1.25 < lambda < 2.5 for CMA,
 from a stable run at mu = 2^-6 and a divergent one at mu = 2^-5 with
 D = 36 and 40. The loop is stable for g < 2 sin(pi / (2 (2D + 1))), which
 is 0.048 at D = 32, 0.039 at D = 40, 0.020 at D = 77 and 0.018 at D = 86.
-At the top level the mean bin power of the equalizer input is 1.9 in every
-mode (``ea_stable``), against 2.0 in the stimulus of the unit tests, so
-lambda is about 5% lower there.
+At the top level the mean bin power of the equalizer input is 2.0 in every
+mode (``ea_stable``), as in the stimulus of the unit tests, so lambda is the
+same there.
 
 At MU = 7 the gain is at most 0.0195, half the limit at D = 40, which leaves
 6 dB of gain margin at the large build and 7.9 dB at the small build.
@@ -665,36 +665,35 @@ All of them are the clean 30 dB link of ``ladder_a``.
      - Result
    * - ``stab_rde`` (``ea_stable``)
      - MU = 7, NU = 13, CMA then RDE, 24 superframes
-     - Pass. CMA cost 0.021 at the end of CMA, 0.011 at the switch and 0.027
-       at the end, output power 0.96, no bit error in 369,024 bits, pilot
-       SNR 19.2 dB
+     - Pass. CMA cost 0.086 at the end of CMA, 0.012 after the switch and
+       0.0035 at the end, output power 1.00, no bit error in 369,024 bits,
+       pilot SNR 25.4 dB
    * - ``rate_max`` (``ladder``)
      - MU = 7, MU_DD = 7, NU = 13, CMA then DD
-     - Fail. Tracking is reached and lost within 700 clocks, with 19 bit
-       errors in 76,880
+     - Fail. Tracking is reached, then 8 bit errors in 61,504 and the
+       tracking state is lost
    * - ``rate_max`` (``ea_stable``)
      - As above
-     - Fail. CMA converges (cost 0.019). In DD \|W_xx(0)\| falls from 0.92
-       to 0.61 within 550 clocks, the CMA cost of the output rises to 0.22
-       and ``ea_conv`` drops
+     - Fail. CMA converges (cost 0.070). In DD \|W_xx(0)\| rises from 1.03
+       to 1.39 and falls to 0.38 within 800 clocks, the CMA cost of the
+       output rises to 0.37 and the tracking state is lost
    * - ``stab_dd_rate`` (``ea_stable``)
      - MU = 8, MU_DD = 7, NU = 17, CMA then DD, 24 superframes
-     - Pass. CMA cost 0.017 at the end of CMA and 0.005 at the end, output
-       power 1.02, no bit error in 369,024 bits, pilot SNR 23.9 dB
+     - Pass. CMA cost 0.015 at the end of CMA and 0.006 at the end, output
+       power 1.00, no bit error in 369,024 bits, pilot SNR 24.3 dB
    * - ``gain_max`` (``ladder``)
-     - MU = 7, MU_DD = 7, NU = 0
-     - Fail. The sequencer stays in the phase step until the budget ends,
-       with CMA converged
+     - MU = 7, MU_DD = 7, NU = 0, CMA then DD
+     - Tracking with no bit error in 76,880 and a pilot SNR of 23.3 dB. The
+       test fails on the ``tr`` and ``ea`` comparisons only
 
 The ``ea_stable`` run of ``rate_max`` is
 ``make -C dv/tb run-list LIST=rate_max:ea_stable:rate_max``. CMA and RDE at
-their largest gains with the rate term are stable as built. DD at its
+their largest gains with the rate term are stable as built, and so is DD at
+its largest step without the rate term. With the rate term, DD at its
 largest step is stable with NU = MU_DD + 10, as the root search gives, and
-unstable at the NU = 13 that the register rule allows. ``stab_dd_rate``
-takes MU = 8 because cold starts at MU = 7, with NU = 0 (``gain_max``) and
-with NU = 17, stay in the phase step of the sequencer with CMA converged at
-a cost near 0.005 and the phase of W_xx(0) steady within 0.04 rad. So DD at
-MU_DD = 7 without the rate term has not been shown at the top level.
+unstable at the NU = 13 that the register rule allows. ``stab_dd_rate`` runs
+its CMA step at MU = 8 because earlier cold starts at MU = 7 stayed in the
+phase step of the sequencer.
 
 Coefficient noise
 -----------------
@@ -746,10 +745,11 @@ none. At the reset span of 16 taps the same model reaches 25.32 dB.
 At the top level the equalizer is far from settled when the sequencer
 enters tracking, because the convergence flag ends the CMA step long before
 CMA at the reset MU has converged, and DD at the reset MU_DD continues
-slowly. On the 30 dB link of ``ladder_a`` the pilot SNR estimate reads
-17.4 dB after 4 superframes of tracking, and ``settle_a``, the same link
-tracked for 96 superframes, reads 22.6 dB. ``stab_dd_rate``, with MU = 8,
-MU_DD = 7 and the rate term on, reads 23.9 dB after 24 superframes.
+slowly. On the 30 dB link of ``track_rde`` the pilot SNR estimate reads
+18.3 dB after 4 superframes of tracking at the reset gains, and
+``settle_a``, the same link in DD tracked for 96 superframes, reads
+23.0 dB. With the largest gains, ``stab_rde`` reads 25.4 dB and
+``stab_dd_rate`` 24.3 dB after 24 superframes.
 
 Memories
 --------
@@ -929,22 +929,22 @@ analysis) and the spans by ``span_8``, ``span_16`` and ``span_32``.
    * - ``stab_rde``
      - Pass
    * - ``gain_max``
-     - Fail, no tracking (phase step)
+     - Fail, on the ``tr`` and ``ea`` comparisons only
    * - ``rate_max``
      - Fail, DD unstable at MU_DD = 7 with NU = 13
    * - ``stab_dd_rate``
      - Pass
    * - ``span_8``
-     - Fail. Tracking, 44 bit errors in 76,880 at 30 dB, pilot SNR 12.5 dB,
-       LLR scale, a pilot error, ``MON_DGD`` 1.18 T against 1 T
+     - Fail. Tracking, 22 bit errors in 61,504 at 30 dB, pilot SNR 14.3 dB,
+       ``MON_DGD`` 1.27 T against 1 T
    * - ``span_16``
-     - Fail. Tracking, no bit error in 61,504, pilot SNR 14.4 dB, LLR scale,
-       ``MON_DGD`` 1.73 T against 2 T
+     - Fail. Tracking, no bit error in 61,504, pilot SNR 16.4 dB,
+       ``MON_DGD`` 1.82 T against 2 T
    * - ``span_32``
-     - Fail. Tracking, no bit error in 61,504, pilot SNR 14.6 dB, LLR scale,
-       ``MON_DGD`` 2.94 T against 4 T
+     - Fail. Tracking, no bit error in 61,504, pilot SNR 17.3 dB,
+       ``MON_DGD`` 3.07 T against 4 T
    * - ``settle_a``
-     - Pass. No bit error in 1,476,096, pilot SNR 22.6 dB after 96
+     - Pass. No bit error in 1,476,096, pilot SNR 23.0 dB after 96
        superframes (see Coefficient noise)
    * - ``sop_singular``
      - Fail. The sequencer stays in the CMA step, because at 12 dB the
