@@ -864,7 +864,9 @@ stores in the test's ``check.py``.
        and 20. Taps outside the span below 2^-10 (V 2^-14), taps inside
        within 2^-10 of the numpy projection plus the kept update, W and V
        exactly at the seed after a restart, no saturation
-     - Pass, largest tap outside 5.3e-4, largest error inside 3.9e-4
+     - Pass, largest tap outside 8.8e-4, largest error inside 1.7e-4. The
+       margin outside is small, because the dead zone leaves up to 7 LSB
+       (8.5e-4)
    * - ``ea_center``
      - Both rows delayed to the edge of span 16 with frame lock low must end
        with a centroid in [-1.5, 0.5] taps and unchanged tap energy. DGD of
