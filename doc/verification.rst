@@ -325,10 +325,11 @@ plus four standard deviations. Up to 20 dB the pilot Es/N0 estimate
 channel Es/N0 less the penalty and 1 dB. In DP-QPSK the mean LLR taken
 toward the sent bit must be within 10 % of the mean that the demapper
 chapter gives, ``8/N`` quarter nats per unit of the received part,
-saturated to 8 bits. N in the scale is the ``dm_snr`` value at which each
-LLR word left the demapper, because the estimate is still falling from its
-acquisition value during the first superframes of tracking. The noise of
-the received part is taken from MON_SNR at the end of the run. It also checks that no LLR word
+saturated to 8 bits. N is the ``dm_snr`` of the clock on which each LLR
+word leaves, and the payload noise is taken as the last MON_SNR. The noise
+estimate still falls for several superframes after tracking is entered
+(from 0.098 to 0.014 over five superframes in ``ladder_a``), so a single
+MON_SNR for the whole measurement would overstate the mean. It also checks that no LLR word
 came more than 528 clocks before STATUS first showed tracking, which is the
 polling interval and the snapshot delay.
 
@@ -503,6 +504,21 @@ others the BER bound and LLR framing checks of ``acq_qpsk``.
        ``+compare`` (``span_dgd``). The ladder checks and MON_DGD within
        1/8 symbol of the channel
      - Equalizer span, DGD monitor
+   * - ``ladder_k16``, ``ladder_k48``
+     - Rung b at pilot spacing 16 (two pilots per word, on lanes 0 and 16)
+       and 48 (pilots on lanes 0 and 16 in two words of three), with
+       ``+compare`` (``ladder``)
+     - Pilot tags, the pilot loop and the anchor off lane 0
+   * - ``slip_last_pilot``, ``slip_last_pilot_k256``
+     - A quarter-turn step on X from the second symbol after the last pilot
+       of a superframe, at 20 dB with identity SOP, no dispersion and a
+       0.5 GHz offset, with ``+compare``. MON_SLIPS and MON_SLIPS_X must read
+       1 and MON_SLIPS_Y 0, the SLIP cause must be set, the slipped
+       superframe may carry at most one bit error per symbol after the step
+       (plus the BER allowance), and every later superframe must be within
+       the bound. The second case uses K = 256 and 32 training words, the
+       case of the design review.
+     - DR-14
 
 Monitor accuracy
 ^^^^^^^^^^^^^^^^
@@ -937,11 +953,12 @@ fails the test, and so does a unit that saw no word to compare.
        reported phase. Tags, known values and ``fr_sof`` are exact.
    * - fr
      - The first two steps of ``fr_freq`` after ``seq_fr_en`` rises
-     - Within 2e-4 turn per symbol (divided by L for the long lag) of the
-       lag-1 or lag-L estimate that the model forms from the derotated
-       training of the last ``cfg_coarse_avg`` superframes. The steps are
-       told apart by their order and not by their size, because at a small
-       offset an estimate is as small as a loop update.
+     - The first within 2e-4 turn per symbol of the lag-1 estimate, and the
+       second within 2e-4 / L of the lag-L estimate of a training that
+       started after the first step. The model forms both from the derotated
+       training of the last ``cfg_coarse_avg`` superframes and may take
+       either of the last three windows, because the frequency chapter gives
+       the order of the steps but not their latency.
    * - fr
      - Every later step of ``fr_freq``
      - Exact against the next pilot loop update whose step is not zero,
@@ -955,8 +972,15 @@ fails the test, and so does a unit that saw no word to compare.
        cause, which must be 16 for every matched update
    * - fr
      - ``fr_lock``
-     - Not high for more than 128 words while the averaged pilot pair angle
-       is above 26.6 degrees
+     - Equal to the lock rule of the frequency chapter, run on the pilot
+       pairs from the second estimate on, except for at most 32 words in a
+       row
+   * - fs
+     - ``fs_dd_x``, ``fs_dd_y``
+     - Exact against the ``cpr_dd`` word 3 clocks earlier and the two valid
+       words before it, turned back by 2S - D symbols, conjugated and swapped
+       as the forward path. D is found on the first returned word after a
+       lock and held.
    * - cpr
      - ``cpr_x``, ``cpr_y`` and the side information
      - Exact up to a quarter turn against the search, unwrap and derotation
@@ -965,6 +989,25 @@ fails the test, and so does a unit that saw no word to compare.
      - ``cpr_dd_x``, ``cpr_dd_y``
      - Within 3 LSB of the model decision turned back by the search angle and
        the NCO phase, which is agreement of every decision
+   * - cpr
+     - Anchor quadrant of ``cpr_x``, ``cpr_y``
+     - Exact against an anchor model that decides once per word on the last
+       ``cfg_slip_m`` known symbols and drops the known symbols of the two
+       following words after an event. Words between the known symbol before
+       the decision window and the event may carry either quadrant. Words
+       that entered within 32 words of ``seq_cpr_en`` rising are not
+       compared.
+   * - cpr
+     - ``cpr_slip_x``, ``cpr_slip_y``
+     - Every pulse pairs with a slip of the anchor model on its own
+       polarization within 32 words, and every model slip with a pulse. Slips
+       on words that entered within 32 words of ``seq_cpr_en`` rising, and
+       pulses in the first 48 words, are not compared.
+   * - cpr
+     - ``cpr_lock``
+     - Equal to both polarizations anchored with their last block of 16 or
+       more known symbols within the bound, except for at most 32 words in a
+       row. A block within 2 % of its limit may go either way.
    * - cpr
      - Pilot phase error of the output
      - The mean of every ``cfg_slip_m`` pilots of a polarization within 45
@@ -982,9 +1025,7 @@ fails the test, and so does a unit that saw no word to compare.
      - ``dm_snr``
      - Within 5 % or 16 LSB of the model estimate, every 1,024 words
 
-The comparison does not yet check the decision return path (``fs_dd_x``),
-``fr_lock`` exactly, ``cpr_lock``, the slip pulses or the slip correction. The probe leaves out the slip and phase error
-outputs of ``kb_cpr`` because their names are being changed.
+The probe leaves out ``cpr_pherr_num``, which is not compared.
 
 The unit chapters leave the following open, and the comparison assumes:
 
@@ -994,6 +1035,19 @@ The unit chapters leave the following open, and the comparison assumes:
 - Conjugation in ``kb_fs`` saturates an imaginary part of -2048 to 2047.
 - ``fr_nco_x`` follows ``fr_freq`` by the 8 clocks of the loop delay
   (offsets, lane phases, phasor and derotation).
+- The frequency chapter orders the estimate steps but gives no latency from
+  the end of a training to its step, so the comparison takes the order only.
+- The carrier phase chapter gives no latency from an anchor event to its
+  ``cpr_slip_x`` or ``cpr_slip_y`` pulse, and no rule for the lock blocks
+  around the known symbols dropped at an event. The comparison allows 32
+  words and leaves the dropped symbols out of the blocks.
+- The carrier phase chapter does not say whether the words that are in the
+  search front end when ``seq_cpr_en`` rises, whose unwrap carry was held in
+  reset, feed the anchor. The design pulses ``cpr_slip_x`` or ``cpr_slip_y``
+  about 13 clocks after the enable in some runs (``ladder_b`` and
+  ``ladder_f`` on seed 1), where a
+  model that starts the anchor on the first word after the enable has no
+  slip. The comparison leaves these words out.
 - A part of 0 counts as positive in ``dm_pilot_errs``.
 - The demapper gain is 65535 when N is 0, and a flush with nothing held
   gives no word.
@@ -1026,6 +1080,66 @@ The unit chapters leave the following open, and the comparison assumes:
      - Every LLR word exact. Of the 2,220 pilot bits counted in tracking 2
        are wrong.
 
+.. list-table:: Back-end comparison on the ladder and slip runs (seed 1, small build, ``make -C dv/tb run-list`` with the case's ``+compare``)
+   :header-rows: 1
+   :widths: 16 56 28
+
+   * - Run
+     - Back-end result
+     - LLR mean toward the sent bit, measured and model
+   * - ``ladder_a``
+     - The first ``fr_freq`` step is 1,484,800 at clock 3,618 where the
+       lag-1 estimate gives -2,934,099. The long-lag step and 1,099 loop
+       updates are exact. fs 1,317 words and 1,275 returned decision words
+       exact, cpr 61,312 anchor quadrants and no slip on either side, dm 222
+       words exact, lock flags in agreement. The ``tr`` comparison fails once
+       on ``tr_lock``.
+     - 123.5 and 124.6
+   * - ``ladder_b``
+     - Pass. Both estimate steps and 1,125 loop updates exact, fs 1,343
+       words and 1,301 returned decision words exact, 62,976 anchor
+       quadrants, no slip, dm 230 words exact.
+     - 122.3 and 123.7
+   * - ``ladder_c``
+     - The first ``fr_freq`` step is -36,152,064 at clock 5,538 against
+       -5,889,067. fs, cpr and dm agree. The front comparison reports an
+       equalizer output power of 0.70 on Y.
+     - 111.3 and 115.9
+   * - ``ladder_f``
+     - The first ``fr_freq`` step is 712,537,600 at clock 6,050 against
+       695,757,733. fs, cpr and dm agree, with the same equalizer output
+       power report as ``ladder_c``.
+     - 112.0 and 116.5
+   * - ``ladder_k16``
+     - The first ``fr_freq`` step is -1,088,256 at clock 4,002 against
+       -3,150,132. Everything else agrees, with 1,351 fs words and 1,309
+       returned decision words exact.
+     - 127.5 and 127.0
+   * - ``ladder_k48``
+     - The first ``fr_freq`` step is -4,582,656 at clock 4,002 against
+       -3,071,545. Everything else agrees.
+     - 109.5 and 111.9
+   * - ``slip_last_pilot``
+     - The first ``fr_freq`` step is 174,602,496 at clock 3,746 against
+       171,942,749. One slip on X in the model and one ``cpr_slip_x``
+       pulse, paired, and the anchor quadrant agrees across the correction.
+       The slipped superframe has 30 bit errors, one for each payload symbol
+       after the step, and the next two have none. The test's own checks
+       pass.
+     - Not checked (no tracking status)
+   * - ``slip_last_pilot_k256``
+     - The first ``fr_freq`` step is 173,736,704 at clock 3,905 against
+       174,707,274, 2.3e-4 turn per symbol apart. The slip is paired as
+       above, the slipped superframe has 255 bit errors and the next two
+       none, and the test's own checks pass. On the previous front end the
+       same case passed in full, with both estimate steps exact.
+     - Not checked (no tracking status)
+
+``ladder_d`` does not reach tracking on this front end, and ``ladder_e``
+fails on the equalizer output power and the first ``fr_freq`` step. The
+remaining LLR differences follow the equalizer output power, because the
+model assumes a unit symbol power.
+
 To show that the comparison fails, rows of the mutant table were applied to
 a copy of the RTL outside the repository, and the copy was run with
 ``reset_core`` on ``traffic.case`` and ``+compare``. M17, M05, M22 and M20
@@ -1044,9 +1158,10 @@ raise a mismatch in another.
    * - fs
      - M17
      - Pilot lane position subtracts the lane index
-     - None in 8,042 words. With K = S = 32 every pilot is on lane 0, where
-       the fault has no effect, and no case with another K reaches frame
-       lock on today's design.
+     - None in 8,042 words of ``reset_core``, where K = S = 32 puts every
+       pilot on lane 0 and the fault has no effect. Applied alone and run
+       with ``ladder_k16`` and ``ladder_k48``: clock 3,579 (and 3,580), word
+       5, lane 16, tag 1 (pilot) from the model and 0 from the design.
    * - fs
      - M25
      - Superframe pulse condition formed with OR instead of AND

@@ -1,10 +1,12 @@
 #include "decoder.h"
 
+#include <algorithm>
+#include <cmath>
 #include <cstdlib>
 
 namespace kb {
 
-void Decoder::word(uint64_t cycle, bool sof, const int8_t* llr, uint32_t noise) {
+void Decoder::word(uint64_t cycle, bool sof, const int8_t* llr) {
   const int per_word = 12 * syms_;
   if (words == 0) first_word_cycle = cycle;
   last_word_cycle = cycle;
@@ -39,7 +41,7 @@ void Decoder::close() {
 void Decoder::clear_stats() {
   bits = errors = zero_llrs = 0;
   signed_llr_sum = 0;
-  bits_at_noise.clear();
+  noise_bits.clear();
   framing_errors = pad_errors = unmatched = realigned = headless_words = 0;
   frames.clear();
   lane_bits.assign(syms_, 0);
@@ -69,7 +71,7 @@ int64_t Decoder::count_errors(const Superframe& sf, bool tally) {
     if (tally) {
       abs_sum += std::abs(v);
       signed_llr_sum += sf.bits[i] ? -v : v;
-      bits_at_noise[record_noise_[i / (12 * syms_)]]++;
+      noise_bits[record_noise_[i / (12 * syms_)]]++;
       zero_llrs += v == 0;
       int lane = lane_of_time[i / per_time];
       lane_bits[lane]++;
@@ -83,6 +85,27 @@ int64_t Decoder::count_errors(const Superframe& sf, bool tally) {
     frames.push_back({last_index_, sof_cycle_, int64_t(sf.bits.size()), errs, nbits ? abs_sum / nbits : 0});
   }
   return errs;
+}
+
+double Decoder::expected_llr_mean(double true_noise) const {
+  // the llr is 8 t / n for a part t in level units with noise variance
+  // true_noise, rounded and saturated to 8 bits
+  double total = 0;
+  int64_t count = 0;
+  for (const auto& [noise, n] : noise_bits) {
+    const double scale = 8 / (std::max<uint32_t>(1, noise) / 65536.0);
+    const double sigma = std::sqrt(true_noise);
+    double sum = 0, weight = 0;
+    for (int i = -4000; i <= 4000; i++) {
+      const double z = i / 500.0;
+      const double w = std::exp(-0.5 * z * z);
+      sum += w * std::min(127.0, std::max(-128.0, std::round(scale * (1 + sigma * z))));
+      weight += w;
+    }
+    total += n * sum / weight;
+    count += n;
+  }
+  return count ? total / count : 0;
 }
 
 void Decoder::evaluate() {
