@@ -27,7 +27,8 @@ RTL_SRC = $(if $(RTL_LIST),-f $(RTL_LIST),$(shell find $(ROOT)/rtl -name '*.v' |
 
 # unit comparison
 COMPARE_SRC := $(wildcard $(TB)/compare_front.cpp $(MODEL)/rx_front.cpp $(TB)/compare_back.cpp $(MODEL)/rx_back.cpp)
-PROBE_SV := $(wildcard $(ROOT)/dv/checkers/kb_rx_probe_front.sv $(ROOT)/dv/checkers/kb_rx_probe_back.sv)
+PROBE_SV := $(wildcard $(ROOT)/dv/checkers/kb_rx_probe_front.sv $(ROOT)/dv/checkers/kb_rx_probe_back.sv \
+	$(ROOT)/dv/checkers/kb_ea_probe.sv)
 
 TB_SRC := $(TB)/main.cpp $(TB)/tests.cpp $(TB)/bench.cpp $(TB)/sim.cpp $(TB)/channel.cpp \
 	$(TB)/decoder.cpp $(TB)/snr_trace.cpp $(MODEL)/kb_model.cpp $(MODEL)/kb_regfile.cpp $(COMPARE_SRC)
@@ -43,7 +44,7 @@ TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_
 	acq_qpsk:acq_qpsk:acq_qpsk reset_core:reset_core:traffic reset_reg:reset_reg:traffic \
 	underrun:underrun:traffic track_observe:track_observe:observe \
 	ladder_a:ladder:ladder_a ladder_b:ladder:ladder_b track_rde:ladder:track_rde \
-	gain_max:ladder:gain_max rate_max:ladder:rate_max \
+	gain_max:ladder:gain_max rate_max:ladder:rate_max dd_loop:dd_loop:dd_loop \
 	tr_delay:tr_delay:traffic tr_gain_max:tr_gain_max:tr_gain_max \
 	fr_loop_delay:ladder:fr_loop_delay fr_gain_max:ladder:fr_gain_max
 CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladder:ladder_e \
@@ -59,6 +60,7 @@ CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladde
 	mon_fo:mon_fo:mon_fo mon_snr:mon_snr:mon_snr mon_ber:mon_ber:mon_ber mon_dgd:mon_dgd:mon_dgd \
 	mon_slips:mon_slips:mon_slips cd_scan:cd_scan:cd_scan cd_scan_invert:cd_scan:cd_scan_invert \
 	mon_synth:mon_synth:mon_synth span_8:span_dgd:span_8 span_16:span_dgd:span_16 span_32:span_dgd:span_32 \
+	stab_dd_rate:ea_stable:stab_dd_rate stab_rde:ea_stable:stab_rde settle_a:ladder:settle_a \
 	ladder_k16:ladder:ladder_k16 ladder_k48:ladder:ladder_k48 slip_last_pilot:slip_last_pilot:slip_last_pilot \
 	slip_last_pilot_k256:slip_last_pilot:slip_last_pilot_k256
 LONG_TESTS := ladder_g:ladder:ladder_g ladder_g_16qam:ladder:ladder_g_16qam ladder_g_64qam:ladder:ladder_g_64qam \
