@@ -9,6 +9,8 @@ namespace front {
 
 static const double kPi = 3.14159265358979323846;
 static const int64_t kCdBeta = 162411;
+// constraint differences of this size or less carry only transform rounding
+static const int64_t kConsDeadZone = 7;
 
 static int log2_int(int value) {
   int bits = 0;
@@ -641,6 +643,8 @@ void Adaptation::cut_difference(int set, const Cvec& taps, int span, int shift, 
     Cint kept;
     if (tap >= low && tap <= high) kept = taps[(tap + 2 * shift + points_) % points_];
     delta[n] = Cint{saturate(kept.re - taps[n].re, 16, sat), saturate(kept.im - taps[n].im, 16, sat)};
+    if (std::llabs(delta[n].re) <= kConsDeadZone) delta[n].re = 0;
+    if (std::llabs(delta[n].im) <= kConsDeadZone) delta[n].im = 0;
   }
 
   // every halving of the forward pass is given back by the shift

@@ -788,7 +788,7 @@ class EaCompare : public Compare {
   static const unsigned kModeRde = 2;
   static const unsigned kModeDd = 3;
   static const uint64_t kBlindDelay = 17;
-  static const uint64_t kDdDelay = 15;
+  static const uint64_t kDdDelay = 13;
   static const uint64_t kSeedHold = 64;
   static const uint64_t kResync = 24;
   static const int kRing = 128;
