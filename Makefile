@@ -89,16 +89,30 @@ SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.m
 	WORK_HOME=$(abspath $(BUILD))/syn NUM_CORES=$(SYN_CORES)
 SYN_CORES ?= 2
 SYN_SLACK = run RUN_SCRIPT=$(CURDIR)/syn/slack.tcl
-SYNTH_UNITS ?= kb_cpr kb_ea kb_eq kb_cd kb_fs kb_fr kb_ic kb_tr kb_dm kb_ctl
+SYNTH_UNITS ?= kb_ctl kb_dm kb_ic kb_tr kb_fs kb_fr kb_cd kb_eq kb_cpr kb_ea
+SYNTH_SYMS ?= 128
+SYN_MEMORY_KB ?= 10000000
+SYN_TIMEOUT ?= 40m
+SYN_RUNS = $(abspath $(BUILD))/syn/runs
 PNR_BLOCKS ?= kb_ctl kb_cordic
 
-# each unit of the large build synthesized and timed on its own, since the whole
-# receiver does not fit one run
+# Each unit of the large build is synthesized and timed on its own, because the
+# whole receiver does not fit one run. A unit past the memory or time limit is
+# stopped, and the report lists it as not finished.
 synth:
-	@fail=0; for unit in $(SYNTH_UNITS); do \
-	  $(SYN_FLOW) DESIGN=$$unit SYMS=128 synth && \
-	  $(SYN_FLOW) DESIGN=$$unit SYMS=128 STAGE=1_synth $(SYN_SLACK) || fail=1; \
-	done; exit $$fail
+	@mkdir -p $(SYN_RUNS)
+	@runs=""; for unit in $(SYNTH_UNITS); do \
+	  design=$${unit%%:*}; params=$$(echo "$${unit#$$design}" | sed 's/^://; s/,/ /g'); \
+	  flow="$(SYN_FLOW) DESIGN=$$design SYMS=$(SYNTH_SYMS)"; \
+	  nickname=$$($$flow -s PARAMS="$$params" print-DESIGN_NICKNAME | sed -n 's/^DESIGN_NICKNAME: //p'); \
+	  run=$(SYN_RUNS)/$$nickname; runs="$$runs $$design=$$nickname"; \
+	  $$flow PARAMS="$$params" clean_synth >/dev/null; rm -f $$run.*; \
+	  echo "synth $$nickname"; start=$$(date +%s); \
+	  ( ulimit -v $(SYN_MEMORY_KB); timeout $(SYN_TIMEOUT) $$flow PARAMS="$$params" synth ) >$$run.synth.log 2>&1; \
+	  echo "$$? $$(( $$(date +%s) - start ))" >$$run.status; \
+	  ( ulimit -v $(SYN_MEMORY_KB); $$flow PARAMS="$$params" STAGE=1_synth $(SYN_SLACK) ) >$$run.slack.log 2>&1; \
+	done; \
+	$(PYTHON) syn/synth_report.py $(abspath $(BUILD))/syn $$runs
 
 # each block to detailed route at the small build
 pnr:

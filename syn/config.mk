@@ -1,12 +1,17 @@
-# DESIGN picks the block, and SYMS, NPTS or VECTORING its size
+# DESIGN picks the block, and SYMS, NPTS, VECTORING or PARAMS its size
 DESIGN ?= kb_ctl
 SYMS ?= 32
 NPTS ?= 64
 VECTORING ?= 0
 REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# top parameters and result folder name per block
-ifeq ($(DESIGN),kb_fft)
+# top parameters and result folder name per block, or PARAMS for a submodule
+# given as name=value pairs
+space := $(subst ,, )
+ifneq ($(strip $(PARAMS)),)
+  BLOCK_PARAMS = $(subst =, ,$(PARAMS))
+  BLOCK_SIZE = $(subst $(space),_,$(subst =,,$(strip $(PARAMS))))
+else ifeq ($(DESIGN),kb_fft)
   BLOCK_PARAMS = NPTS $(NPTS) W 16 INVERSE 0
   BLOCK_SIZE = n$(NPTS)
 else ifeq ($(DESIGN),kb_cordic)

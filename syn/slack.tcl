@@ -22,10 +22,55 @@ if {[regexp {^[456]_} $stage]} {
   set_propagated_clock [all_clocks]
 }
 
+# Before placement the reset ports and the reset synchronizer outputs drive
+# their whole domain through one unbuffered net. Paths launched there are left
+# out, and the raw figure is printed beside the data figure.
+proc is_reset_launch {path_end} {
+  set pins [[$path_end path] pins]
+  set launch [get_full_name [lindex $pins end]]
+  if {[regexp {^(rst_n|presetn)$} $launch]} {
+    return 1
+  }
+  if {[regexp {^p?clk$} $launch] && [llength $pins] > 1} {
+    set launch [get_full_name [lindex $pins end-1]]
+  }
+  return [regexp {rst_n_out} $launch]
+}
+
+proc data_path {check corner} {
+  set ends [find_timing_paths -path_delay $check -corner $corner \
+    -group_path_count 500 -endpoint_path_count 1 -sort_by_slack]
+  foreach path_end $ends {
+    if {![is_reset_launch $path_end]} {
+      return $path_end
+    }
+  }
+  return ""
+}
+
 set failed 0
+set pre_place [regexp {^[123]_} $stage]
 foreach corner $::env(CORNERS) {
   foreach check {max min} {
     set slack [sta::worst_slack -$check -corner $corner]
+    if {$pre_place} {
+      puts [format "raw slack %s %s %s %.1f" $stage $corner $check $slack]
+      set path_end [data_path $check $corner]
+      if {$path_end eq ""} {
+        puts "no data path found at $corner $check"
+        set failed 1
+        continue
+      }
+      set slack [expr {[$path_end slack] * 1e12}]
+      if {$corner eq "WC" && $check eq "max"} {
+        set pins [[$path_end path] pins]
+        set worst_data_to [lindex $pins 0]
+        set worst_data_from [lindex $pins end]
+        if {[llength $pins] > 1 && [regexp {^p?clk$} [get_full_name $worst_data_from]]} {
+          set worst_data_from [lindex $pins end-1]
+        }
+      }
+    }
     puts [format "slack %s %s %s %.1f" $stage $corner $check $slack]
     if {$slack < 0} {
       set failed 1
@@ -37,6 +82,11 @@ foreach corner $::env(CORNERS) {
 report_checks -path_delay max -corner WC -group_path_count 5 -endpoint_path_count 1 -format end
 report_checks -path_delay min -corner BC -group_path_count 5 -endpoint_path_count 1 -format end
 report_checks -path_delay max -corner WC -fields {fanout}
+if {[info exists worst_data_to]} {
+  puts "worst data path"
+  report_checks -path_delay max -corner WC -fields {fanout} \
+    -from $worst_data_from -to $worst_data_to
+}
 
 # router violations left in the layout
 set drc $::env(REPORTS_DIR)/5_route_drc.rpt

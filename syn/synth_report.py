@@ -1,0 +1,122 @@
+#!/usr/bin/env python3
+import re
+import sys
+from pathlib import Path
+
+CHECKS = [("WC", "max"), ("WC", "min"), ("BC", "max"), ("BC", "min")]
+MEMORY_SIGNS = re.compile(r"out of memory|bad_alloc|Cannot allocate memory|MemoryError")
+
+
+class MissingSection(Exception):
+    pass
+
+
+def read_status(runs, nickname):
+    path = runs / f"{nickname}.status"
+    if not path.exists():
+        raise MissingSection(f"{path.name} is missing")
+    fields = path.read_text().split()
+    if len(fields) != 2:
+        raise MissingSection(f"{path.name} does not hold an exit code and a time")
+    return int(fields[0]), int(fields[1])
+
+
+def failure_reason(code, seconds, log_text):
+    if code == 124:
+        return f"stopped at the time limit after {seconds // 60} min"
+    if code == 137 or MEMORY_SIGNS.search(log_text):
+        return "stopped at the memory limit"
+    errors = [line.strip() for line in log_text.splitlines() if "ERROR" in line or "Error" in line]
+    detail = f": {errors[0][:100]}" if errors else ""
+    return f"flow failed with exit code {code}{detail}"
+
+
+def read_stat(reports, design):
+    path = reports / "synth_stat.txt"
+    if not path.exists():
+        raise MissingSection(f"{path} is missing")
+    text = path.read_text()
+
+    # top module block
+    block = re.search(rf"^=== {re.escape(design)} ===$(.*?)(?=^=== |\Z)", text, re.M | re.S)
+    if not block:
+        raise MissingSection(f"no statistics block for {design} in {path.name}")
+    cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", block.group(1), re.M)
+    if not cells:
+        raise MissingSection(f"no cell count for {design} in {path.name}")
+    area = re.search(rf"Chip area for (?:top )?module '\\{re.escape(design)}': ([0-9.]+)", text)
+    if not area:
+        raise MissingSection(f"no chip area for {design} in {path.name}")
+    return int(cells.group(1)), float(area.group(1))
+
+
+def read_slack(runs, nickname):
+    path = runs / f"{nickname}.slack.log"
+    if not path.exists():
+        raise MissingSection(f"{path.name} is missing")
+    text = path.read_text()
+    slacks = {}
+    for corner, check in CHECKS:
+        found = re.search(rf"^slack \S+ {corner} {check} (-?[0-9.]+)$", text, re.M)
+        if not found:
+            raise MissingSection(f"no {corner} {check} slack in {path.name}")
+        slacks[(corner, check)] = float(found.group(1))
+    raw = re.search(r"^raw slack \S+ WC max (-?[0-9.]+)$", text, re.M)
+    slacks["raw"] = float(raw.group(1)) if raw else None
+    return slacks
+
+
+def peak_memory(logs):
+    peaks = [int(kb) for log in sorted(logs.glob("1_*.log"))
+             for kb in re.findall(r"Peak memory: (\d+)KB", log.read_text(errors="replace"))]
+    return f"{max(peaks) / 1e6:.1f}" if peaks else "-"
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: synth_report.py WORK_HOME DESIGN=NICKNAME...")
+    work = Path(sys.argv[1])
+    runs = work / "runs"
+    header = ("run", "cells", "area um2", "setup WC", "hold WC", "setup BC", "hold BC",
+              "raw setup WC", "seconds", "peak GB", "result")
+    rows = []
+    problems = 0
+
+    for run in sys.argv[2:]:
+        design, nickname = run.split("=")
+        reports = work / "reports" / "asap7" / nickname / "base"
+        logs = work / "logs" / "asap7" / nickname / "base"
+        try:
+            code, seconds = read_status(runs, nickname)
+            log_path = runs / f"{nickname}.synth.log"
+            log_text = log_path.read_text(errors="replace") if log_path.exists() else ""
+            if code != 0:
+                rows.append((nickname, "-", "-", "-", "-", "-", "-", "-", str(seconds),
+                             peak_memory(logs), "not finished, " + failure_reason(code, seconds, log_text)))
+                problems += 1
+                continue
+            cells, area = read_stat(reports, design)
+            slacks = read_slack(runs, nickname)
+        except MissingSection as missing:
+            rows.append((nickname,) + ("-",) * 9 + (f"report incomplete, {missing}",))
+            problems += 1
+            continue
+
+        negative = any(slacks[key] < 0 for key in CHECKS)
+        problems += negative
+        raw = "-" if slacks["raw"] is None else f"{slacks['raw']:.1f}"
+        rows.append((nickname, str(cells), f"{area:.1f}")
+                    + tuple(f"{slacks[key]:.1f}" for key in CHECKS)
+                    + (raw, str(seconds), peak_memory(logs), "negative slack" if negative else "met"))
+
+    widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header))]
+    lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip()
+             for row in [header] + rows]
+    table = "\n".join(lines) + "\n"
+    print(table, end="")
+    (runs / "summary.txt").write_text(table)
+    sys.exit(1 if problems else 0)
+
+
+if __name__ == "__main__":
+    main()
