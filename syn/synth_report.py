@@ -4,7 +4,8 @@ import sys
 from pathlib import Path
 
 CHECKS = [("WC", "max"), ("WC", "min"), ("BC", "max"), ("BC", "min")]
-MEMORY_SIGNS = re.compile(r"out of memory|bad_alloc|Cannot allocate memory|MemoryError")
+# an allocation that fails under ulimit ends yosys with an uncaught exception
+MEMORY_SIGNS = re.compile(r"out of memory|bad_alloc|Cannot allocate memory|uncaught exception")
 
 
 class MissingSection(Exception):
@@ -21,11 +22,15 @@ def read_status(runs, nickname):
     return int(fields[0]), int(fields[1])
 
 
-def failure_reason(code, seconds, log_text):
+def failure_reason(code, seconds, log_text, peak):
     if code == 124:
         return f"stopped at the time limit after {seconds // 60} min"
+    if "exceeds SYNTH_MEMORY_MAX_BITS" in log_text:
+        return "the flow refused an inferred memory over 4,096 bits"
+    if "terminated by signal 9" in log_text:
+        return f"killed when the machine ran out of memory, at {peak} GB"
     if code == 137 or MEMORY_SIGNS.search(log_text):
-        return "stopped at the memory limit"
+        return f"stopped at the memory limit, at {peak} GB"
     errors = [line.strip() for line in log_text.splitlines() if "ERROR" in line or "Error" in line]
     detail = f": {errors[0][:100]}" if errors else ""
     return f"flow failed with exit code {code}{detail}"
@@ -91,8 +96,9 @@ def main():
             log_path = runs / f"{nickname}.synth.log"
             log_text = log_path.read_text(errors="replace") if log_path.exists() else ""
             if code != 0:
-                rows.append((nickname, "-", "-", "-", "-", "-", "-", "-", str(seconds),
-                             peak_memory(logs), "not finished, " + failure_reason(code, seconds, log_text)))
+                peak = peak_memory(logs)
+                reason = failure_reason(code, seconds, log_text, peak)
+                rows.append((nickname,) + ("-",) * 7 + (str(seconds), peak, "not finished, " + reason))
                 problems += 1
                 continue
             cells, area = read_stat(reports, design)
