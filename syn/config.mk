@@ -36,6 +36,8 @@ export VERILOG_TOP_PARAMS = $(BLOCK_PARAMS)
 export SDC_FILE = $(REPO)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# the large build unrolls loops of 4,096 lanes and more, past the frontend's default of 4,000
+export SYNTH_SLANG_ARGS = --unroll-limit 100000
 export ADDER_MAP_FILE =
 
 # both corners, slow one for setup and fast one for hold
