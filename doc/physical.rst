@@ -102,7 +102,12 @@ carry the same port delays as the data ports of their domain, so recovery
 and removal are checked at every flop that they reach. Before placement the
 reset nets are not yet buffered, so ``syn/slack.tcl`` turns the recovery and
 removal checks off before placement and judges the netlist on its data pins
-only.
+only. For the same reason it leaves out, before placement, the paths
+launched at ``rst_n``, ``presetn`` or a reset synchronizer output
+(``rst_n_out`` of ``kb_rst_sync``). Such a path reaches its whole domain
+through one net of a thousand loads or more, which the flow buffers only
+during placement. The worst setup slack with these paths included is printed
+beside the data figure as the raw slack.
 
 Running the flow
 ----------------
@@ -116,15 +121,35 @@ scripts.
    * - Target
      - Action
    * - ``make synth``
-     - Synthesizes each unit in ``SYNTH_UNITS`` (every unit of ``kb_rx`` by
-       default) at the large build and reports the worst slack at both
-       corners after synthesis, with data pins only
+     - Synthesizes each entry of ``SYNTH_UNITS`` (every unit of ``kb_rx`` by
+       default) at ``SYNTH_SYMS`` symbols per clock (128 by default), times
+       it at both corners with data pins only, and prints one line per run
    * - ``make pnr``
      - Takes each block in ``PNR_BLOCKS`` (``kb_ctl`` and ``kb_cordic`` by
        default) through detailed route at the small build, then reports the
        worst slack at both corners on the extracted layout
 
 Each flow run uses ``SYN_CORES`` threads (2 by default).
+
+An entry of ``SYNTH_UNITS`` is a module name, which may be followed by a
+colon and parameter settings separated by commas. A submodule is run at full
+size this way, for example::
+
+   make synth SYNTH_UNITS="kb_ea_pow kb_cpr_window:LANES=128,LOG2_LANES=7"
+
+A module without settings gets ``SYMS_PER_CLK`` = ``SYNTH_SYMS``. Every
+synthesis runs under a virtual memory limit of ``SYN_MEMORY_KB`` (10,000,000
+kB) and is stopped after ``SYN_TIMEOUT`` (40 minutes), because the machine
+is shared with other builds. ``syn/synth_report.py`` then reads each run's
+statistics and slack report. A run that stopped is listed as not finished,
+with the reason and the peak memory, and a run whose report lacks the cell
+count, the area or one of the four slacks is listed as incomplete. In both
+cases, and when any slack is negative, the target fails. The table is also
+written to ``build/syn/runs/summary.txt``.
+
+The frontend's loop unrolling limit is raised to 100,000 in
+``syn/config.mk``, because the large build unrolls loops over 4,096 lane and
+angle cells (``kb_cpr_window``), past the default of 4,000.
 
 One block can be run by hand, for example::
 
@@ -136,8 +161,8 @@ and hold slack at each corner and the worst endpoints. It fails when any
 slack is negative, or, on a finished layout, when the router left a DRC
 violation.
 
-Results
--------
+Small build layouts
+-------------------
 
 Slacks are in picoseconds, cell counts and areas are from synthesis, and
 areas are in square micrometres. Setup is the worst over all path groups,
@@ -253,6 +278,215 @@ saturation flag. After clock tree synthesis the hold margin of both routed
 blocks is small at the slow corner (0.6 ps in ``kb_ctl`` and 1.0 ps in
 ``kb_cordic``), and it must be checked again on the extracted layout.
 
+Large build synthesis
+---------------------
+
+Every run below was made by ``make synth`` at the large build
+(``SYMS_PER_CLK`` = 128), one ``SYNTH_UNITS`` entry at a time. Cells and
+area are from the Yosys statistics. Slacks are in picoseconds from
+``syn/slack.tcl`` at stage ``1_synth``, with ideal clocks and no wire load,
+on data pins only. The run time is the wall time of synthesis on a machine
+shared with other builds. A unit that stopped at the memory limit is run
+again by its submodules at full size, starting with the reduction trees,
+because their depth grows with the lane count.
+
+Technology mapping uses the flow's speed script, except in the runs marked
+area, which were made with ``ABC_AREA=1``. The speed script was stopped by hand on ``kb_ea_pow``
+after 27 minutes in technology mapping, with 724,000 gates still being
+optimized, so the later runs use the area script to finish in the time
+left. The area script maps once and then sizes gates, without the speed
+script's five rounds of delay-driven restructuring, so its setup slack can
+be lower than the speed script would give.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth`` entry
+     - Build
+     - Mapping
+     - Cells
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Time (s)
+     - Result
+   * - ``kb_ctl``
+     - S = 128
+     - speed
+     - 19,473
+     - 3,001.8
+     - 857.3
+     - 67.2
+     - 1,363.3
+     - 30.8
+     - 48
+     - Met. The raw setup slack is -3,082.8 on ``core_rst_n``
+   * - ``kb_dm``
+     - S = 128
+     - speed
+     -
+     -
+     -
+     -
+     -
+     -
+     - 378
+     - Not finished. Killed by the operating system during elaboration, when the machine ran out of memory at 7.4 GB
+   * - ``kb_ic``
+     - S = 128
+     - speed
+     -
+     -
+     -
+     -
+     -
+     -
+     - 545
+     - Not finished. Memory limit reached in technology mapping, at 8.8 GB
+   * - ``kb_tr``
+     - S = 128
+     - speed
+     -
+     -
+     -
+     -
+     -
+     -
+     - 564
+     - Not finished. Memory limit reached in technology mapping, at 9.0 GB
+   * - ``kb_fs``
+     - S = 128
+     - speed
+     -
+     -
+     -
+     -
+     -
+     -
+     - 612
+     - Not finished. Memory limit reached in technology mapping, at 9.2 GB
+   * - ``kb_fr``
+     - S = 128
+     - speed
+     -
+     -
+     -
+     -
+     -
+     -
+     - 133
+     - Not finished. The flow refused two inferred memories over 4,096 bits (``fr_nco_x_pipe`` and ``fr_nco_y_pipe``)
+   * - ``kb_ic_dc``
+     - S = 128
+     - speed
+     - 37,456
+     - 6,113.9
+     - 572.3
+     - 67.2
+     - 1,228.4
+     - 30.8
+     - 171
+     - Met
+   * - ``kb_ic_pol``
+     - S = 128
+     - speed
+     -
+     -
+     -
+     -
+     -
+     -
+     - 198
+     - Not finished. Killed by the operating system when the machine ran out of memory, at 8.1 GB
+   * - ``kb_cpr_window:LANES=128,LOG2_LANES=7``
+     - S = 128
+     - speed
+     -
+     -
+     -
+     -
+     -
+     -
+     - 30
+     - Not finished. Elaboration stopped at the frontend's loop unrolling limit of 4,000
+   * - ``kb_ea_pow``
+     - S = 128
+     - speed
+     -
+     -
+     -
+     -
+     -
+     -
+     - 1,620
+     - Not finished. Stopped by hand in technology mapping
+   * - ``kb_ic_sum:COUNT=256,IN_W=24,OUT_W=32``
+     - S = 128
+     - area
+     - 78,775
+     - 8,629.3
+     - 1,349.0
+     - 108.8
+     - 1,595.1
+     - 54.2
+     - 69
+     - Met
+
+No run that finished has a failing data path. The worst data paths are
+these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Start point
+     - End point
+     - Logic between
+     - Setup WC
+   * - ``kb_ctl``
+     - ``tr_tone`` input port
+     - ``u_seq.settle_q``
+     - Comparisons of ``tr_tone`` with the held tone and ``cfg_tone_min``, into the clear and count of the settle timer, 21 gates
+     - 857.3
+   * - ``kb_ic_dc``
+     - ``shift`` input port
+     - ``dc_acc``
+     - Arithmetic shift of the block sum by ``shift``, accumulator add and saturation
+     - 572.3
+   * - ``kb_ic_sum`` (256 inputs)
+     - ``din`` input port
+     - ``g_level[0].g_group[61].sum_q``
+     - One four-input add of the first tree level
+     - 1,349.0
+
+In ``kb_ctl`` the raw setup slack is -3,082.8 ps, on the path from the
+reset synchronizer ``u_core_rst`` through one inverter driving 1,035 loads
+to the ``core_rst_n`` port. The flow buffers that net during placement,
+which is why the data figure leaves it out. The input ports carry 781.2 ps
+of external delay, so the port paths of ``kb_ic_dc`` and ``kb_ic_sum`` use
+about 1.2 ns and 0.5 ns of logic.
+
+The runs that did not finish leave these faults in the design:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Fault
+     - Proposed fix
+   * - ``kb_fr``
+     - ``fr_nco_x_pipe`` and ``fr_nco_y_pipe`` are unpacked arrays of five
+       2,048-bit words written lane by lane, which Yosys infers as memories
+       of over 4,096 bits. The flow refuses them.
+     - Declare each pipeline as one flat vector of five words, or as five
+       named registers. The latency stays at five clocks.
+   * - ``kb_cpr``
+     - ``kb_cpr_window`` unrolls a loop over its 4,096 lane and angle cells,
+       past the frontend's default limit.
+     - None in the RTL. The limit is raised in ``syn/config.mk``.
+
 Blocks not run
 --------------
 
@@ -268,10 +502,14 @@ Blocks not run
        has the same butterfly and twiddle stages. At 49,368 cells for 16
        points, the 64-point engine is also well past 40,000 cells.
    * - ``kb_rx`` at both builds
-     - Far past 40,000 cells. The RAM wrapper still instantiates its
-       behavioural model, so arrays over 4,096 bits are not yet mapped to
-       the platform macros and the flow would refuse them.
-   * - ``kb_ic``, ``kb_tr``, ``kb_cd``, ``kb_eq``, ``kb_ea``, ``kb_fs``,
-       ``kb_fr``, ``kb_cpr``, ``kb_dm``
-     - Not run yet. Their own runs, and the Icarus run of the routed
-       netlist from X, are still to be done.
+     - Far past 40,000 cells, and at the large build far past what one
+       synthesis can hold in 10 GB.
+   * - ``kb_cd``, ``kb_eq``, ``kb_ea`` and ``kb_cpr`` whole, at the large
+       build
+     - Not run. The first three each contain 512-point transforms, and the
+       64-point transform alone did not finish. ``kb_ic``, ``kb_tr`` and
+       ``kb_fs``, which are smaller, reached the memory limit.
+   * - Layouts of ``kb_ic``, ``kb_tr``, ``kb_cd``, ``kb_eq``, ``kb_ea``,
+       ``kb_fs``, ``kb_fr``, ``kb_cpr`` and ``kb_dm``
+     - Not run yet. Their layouts at the small build, and the Icarus run of
+       the routed netlist from X, are still to be done.
