@@ -315,13 +315,13 @@ be lower than the speed script would give.
    * - ``kb_ctl``
      - S = 128
      - speed
-     - 19,473
-     - 3,001.8
-     - 857.3
+     - 19,096
+     - 2,992.5
+     - 767.6
      - 67.2
-     - 1,363.3
+     - 1,319.3
      - 30.8
-     - 48
+     - 44
      - Met. The raw setup slack is -3,082.8 on ``core_rst_n``
    * - ``kb_dm``
      - S = 128
@@ -433,6 +433,28 @@ be lower than the speed script would give.
      - 54.2
      - 69
      - Met
+   * - ``kb_fr_est``
+     - S = 128
+     - area
+     -
+     -
+     -
+     -
+     -
+     -
+     - 2,400
+     - Not finished. Time limit reached in technology mapping
+   * - ``kb_fr_fine``
+     - S = 128
+     - area
+     - 129,851
+     - 14,623.5
+     - 725.0
+     - 67.2
+     - 1,291.8
+     - 30.8
+     - 191
+     - Met
 
 No run that finished has a failing data path. The worst data paths are
 these:
@@ -446,15 +468,21 @@ these:
      - Logic between
      - Setup WC
    * - ``kb_ctl``
-     - ``tr_tone`` input port
-     - ``u_seq.settle_q``
-     - Comparisons of ``tr_tone`` with the held tone and ``cfg_tone_min``, into the clear and count of the settle timer, 21 gates
-     - 857.3
+     - ``cpr_slip_y`` input port
+     - ``u_mon.slips_q``
+     - Slip count add and saturation, 18 gates
+     - 767.6
    * - ``kb_ic_dc``
      - ``shift`` input port
      - ``dc_acc``
      - Arithmetic shift of the block sum by ``shift``, accumulator add and saturation
      - 572.3
+   * - ``kb_fr_fine``
+     - ``neg_y`` input port
+     - ``err_im``
+     - Sign turn of the inverted polarization and the four-level sum over
+       16 pilot products
+     - 725.0
    * - ``kb_ic_sum`` (256 inputs)
      - ``din`` input port
      - ``g_level[0].g_group[61].sum_q``
@@ -464,9 +492,12 @@ these:
 In ``kb_ctl`` the raw setup slack is -3,082.8 ps, on the path from the
 reset synchronizer ``u_core_rst`` through one inverter driving 1,035 loads
 to the ``core_rst_n`` port. The flow buffers that net during placement,
-which is why the data figure leaves it out. The input ports carry 781.2 ps
-of external delay, so the port paths of ``kb_ic_dc`` and ``kb_ic_sum`` use
-about 1.2 ns and 0.5 ns of logic.
+which is why the data figure leaves it out. The slacks of the paths that
+start at a port include its 781.2 ps of input delay.
+
+``kb_ctl`` was run after the latest change to ``kb_ctl_regs``. The runs of
+``kb_ic`` and ``kb_ic_pol`` predate the change of ``kb_ic_pol`` that keeps
+more fraction bits in the conditioner loop registers.
 
 The runs that did not finish leave these faults in the design:
 
@@ -485,7 +516,8 @@ The runs that did not finish leave these faults in the design:
    * - ``kb_cpr``
      - ``kb_cpr_window`` unrolls a loop over its 4,096 lane and angle cells,
        past the frontend's default limit.
-     - None in the RTL. The limit is raised in ``syn/config.mk``.
+     - None in the RTL. With the limit raised in ``syn/config.mk`` the
+       window elaborates, but it has not been synthesized again.
 
 Blocks not run
 --------------
