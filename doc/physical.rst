@@ -444,6 +444,17 @@ be lower than the speed script would give.
      -
      - 2,400
      - Not finished. Time limit reached in technology mapping
+   * - ``kb_ea_sing``
+     - S = 128
+     - area
+     - 39,242
+     - 4,675.3
+     -
+     -
+     -
+     -
+     - 78
+     - Synthesized, timing not finished. The first timing update ran for 7 minutes without a result and was stopped by hand
    * - ``kb_fr_fine``
      - S = 128
      - area
