@@ -1,12 +1,17 @@
-# DESIGN picks the block, and SYMS, NPTS or VECTORING its size
+# DESIGN picks the block, and SYMS, NPTS, VECTORING or PARAMS its size
 DESIGN ?= kb_ctl
 SYMS ?= 32
 NPTS ?= 64
 VECTORING ?= 0
 REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# top parameters and result folder name per block
-ifeq ($(DESIGN),kb_fft)
+# top parameters and result folder name per block, or PARAMS for a submodule
+# given as name=value pairs
+space := $(subst ,, )
+ifneq ($(strip $(PARAMS)),)
+  BLOCK_PARAMS = $(subst =, ,$(PARAMS))
+  BLOCK_SIZE = $(subst $(space),_,$(subst =,,$(strip $(PARAMS))))
+else ifeq ($(DESIGN),kb_fft)
   BLOCK_PARAMS = NPTS $(NPTS) W 16 INVERSE 0
   BLOCK_SIZE = n$(NPTS)
 else ifeq ($(DESIGN),kb_cordic)
@@ -31,6 +36,8 @@ export VERILOG_TOP_PARAMS = $(BLOCK_PARAMS)
 export SDC_FILE = $(REPO)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# the large build unrolls loops of 4,096 lanes and more, past the frontend's default of 4,000
+export SYNTH_SLANG_ARGS = --unroll-limit 100000
 export ADDER_MAP_FILE =
 
 # both corners, slow one for setup and fast one for hold
