@@ -231,6 +231,8 @@ checked on the staging registers when COMMIT is written:
      - Synthesizer integral gain at most 4 times the square of its proportional gain
    * - NU = 0, or NU >= MU + 6
      - Rate term off, or its step at most 1/64 of the tap step
+   * - NU = 0, or TRACK_RDE = 1, or NU >= MU_DD + 10
+     - With DD tracking, the rate term at most 1/1024 of the DD tap step, because the DD loop is longer
 
 Each field is a shift, so the rules compare exponents. The ranges of TR_KP
 and SYN_KP end where the rules end: with SYN_KI at most 24, the second rule

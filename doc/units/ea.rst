@@ -648,8 +648,11 @@ at least MU + 6. The rule does not hold at the DD delays. There the delay
 takes more phase than the proportional term gives back at the crossover of
 the rate term, and the search needs NU of at least MU_DD + 10 at
 MU_DD = 7 and MU_DD + 7 from MU_DD = 8 to 17 at D = 77. At D = 86 it needs
-MU_DD of at least 8 and NU of at least MU_DD + 8. The register rule checks
-NU against MU only.
+MU_DD of at least 8 and NU of at least MU_DD + 8. A commit with DD tracking
+and the rate term on is therefore refused unless NU is at least MU_DD + 10
+(interface chapter). This covers both builds from MU_DD = 8 and the small
+build at MU_DD = 7. The large build at MU_DD = 7 with the rate term is
+outside the root search and is not refused.
 
 The top-level test ``ea_stable`` runs a cold start with every step of the
 case at its largest gain and reports the equalizer output and the input

@@ -176,7 +176,9 @@ bool RegFile::commit_allowed() const {
   const int64_t nu = field("NU");
   if (field("SYN_KP") < field("TR_KP") - 4) return false;
   if (field("SYN_KI") < 2 * field("SYN_KP") - 2) return false;
-  return nu == F_NU_OFF || nu >= field("MU") + 6;
+  if (nu == F_NU_OFF) return true;
+  if (nu < field("MU") + 6) return false;
+  return field("TRACK_RDE") == 1 || nu >= field("MU_DD") + 10;
 }
 
 bool RegFile::known(uint32_t addr) const {

@@ -1236,12 +1236,15 @@ static int reg_rules(int argc, char** argv, const Options& opt) {
       {"SYN_KI one below 2*SYN_KP - 2", {{"SYN_KP", 6}, {"SYN_KI", 9}}},
       {"SYN_KI at 2*SYN_KP - 2", {{"SYN_KP", 6}, {"SYN_KI", 10}}},
       {"SYN_KP at its maximum, SYN_KI one below 2*SYN_KP - 2", {{"SYN_KP", 13}, {"SYN_KI", 23}}},
-      {"NU one below MU + 6", {{"MU", 10}, {"NU", 15}}},
-      {"NU at MU + 6", {{"MU", 10}, {"NU", 16}}},
+      {"NU one below MU + 6", {{"MU", 12}, {"MU_DD", 7}, {"NU", 17}}},
+      {"NU at MU + 6", {{"MU", 12}, {"MU_DD", 7}, {"NU", 18}}},
       {"NU off", {{"MU", 18}, {"NU", 0}}},
-      {"NU at its minimum, MU at its minimum", {{"MU", 7}, {"NU", 7}}},
-      {"NU at MU + 6, MU at its minimum", {{"MU", 7}, {"NU", 13}}},
-      {"MU raised past NU - 6", {{"MU", 19}, {"NU", 24}}},
+      {"NU at its minimum, MU at its minimum", {{"MU", 7}, {"MU_DD", 7}, {"NU", 7}}},
+      {"NU at MU + 6 and below MU_DD + 10", {{"MU", 7}, {"MU_DD", 7}, {"NU", 13}}},
+      {"NU at MU + 6 below MU_DD + 10, RDE tracking", {{"MU", 7}, {"MU_DD", 7}, {"NU", 13}, {"TRACK_RDE", 1}}},
+      {"NU one below MU_DD + 10", {{"MU", 7}, {"MU_DD", 8}, {"NU", 17}}},
+      {"NU at MU_DD + 10", {{"MU", 7}, {"MU_DD", 8}, {"NU", 18}}},
+      {"MU raised past NU - 6", {{"MU", 19}, {"MU_DD", 7}, {"NU", 24}}},
   };
 
   int marker = 100;

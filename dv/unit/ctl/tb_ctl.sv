@@ -436,12 +436,17 @@ module tb_ctl #(
     int syn_ki;
     int mu;
     int nu;
+    int mu_dd;
+    bit rde;
     tr_kp = field_get(R_TR_GAIN, 0, set);
     syn_kp = field_get(R_TR_GAIN, 16, set);
     syn_ki = field_get(R_TR_GAIN, 24, set);
     mu = field_get(R_EQ, 8, set);
     nu = field_get(R_EQ, 16, set);
-    return syn_kp >= tr_kp - 4 && syn_ki >= 2 * syn_kp - 2 && (nu == 0 || nu >= mu + 6);
+    mu_dd = field_get(R_EQ, 24, set);
+    rde = set[R_MODE][4];
+    return syn_kp >= tr_kp - 4 && syn_ki >= 2 * syn_kp - 2 && (nu == 0 || nu >= mu + 6) &&
+        (nu == 0 || rde || nu >= mu_dd + 10);
   endfunction
 
   // redraw the gains of a random set until the rules hold
@@ -451,14 +456,16 @@ module tb_ctl #(
     int syn_ki;
     int mu;
     int nu;
+    int mu_dd;
     if (rules_ok(set)) return;
     tr_kp = $urandom_range(2, 17);
     syn_kp = $urandom_range((tr_kp - 4 < 2) ? 2 : tr_kp - 4, 13);
     syn_ki = $urandom_range(2 * syn_kp - 2 < 2 ? 2 : 2 * syn_kp - 2, 24);
     set[R_TR_GAIN] = (32'(syn_ki) << 24) | (32'(syn_kp) << 16) | (set[R_TR_GAIN] & 32'h0000_1F00) | 32'(tr_kp);
     mu = $urandom_range(7, 18);
-    nu = $urandom_range(0, 1) ? 0 : $urandom_range(mu + 6, 24);
-    set[R_EQ] = (set[R_EQ] & 32'h1F00_003F) | (32'(nu) << 16) | (32'(mu) << 8);
+    mu_dd = $urandom_range(7, 14);
+    nu = $urandom_range(0, 1) ? 0 : $urandom_range((mu + 6 > mu_dd + 10) ? mu + 6 : mu_dd + 10, 24);
+    set[R_EQ] = (set[R_EQ] & 32'h0000_003F) | (32'(mu_dd) << 24) | (32'(nu) << 16) | (32'(mu) << 8);
   endfunction
 
   // register-side model
@@ -466,6 +473,8 @@ module tb_ctl #(
   logic [31:0] m_commit[NREG];
   logic [31:0] m_alt[NREG];
   bit m_alt_ok = 0;
+  // a set delivered to the core may still wait for its frame boundary when the next commit is accepted
+  logic [31:0] m_prev[NREG];
   bit m_enable = 0;
   logic [NCAUSE-1:0] m_irq_en = '0;
   logic [NCAUSE-1:0] m_irq_status = '0;
@@ -553,6 +562,7 @@ module tb_ctl #(
         else begin
           if (strb[0]) m_enable = wdata[0];
           if ((wdata & bm & 32'h4) != 0) begin
+            m_prev = m_commit;
             m_commit = m_stage;
             m_commits_accepted++;
           end
@@ -984,6 +994,7 @@ module tb_ctl #(
       if (promote_expected) begin
         if (shadow_matches(m_commit, dut.core_shadow)) e_active = m_commit;
         else if (m_alt_ok && shadow_matches(m_alt, dut.core_shadow)) e_active = m_alt;
+        else if (shadow_matches(m_prev, dut.core_shadow)) e_active = m_prev;
         else fail("promoted set is neither the committed set nor the one in flight");
         e_loaded = 1;
         e_pend = 0;

@@ -61,6 +61,7 @@ module kb_ctl_regs #(
   localparam [5:0] IDX_STATUS = REG_STATUS[7:2];
   localparam [5:0] IDX_IRQ_STATUS = REG_IRQ_STATUS[7:2];
   localparam [5:0] IDX_IRQ_ENABLE = REG_IRQ_ENABLE[7:2];
+  localparam [4:0] IDX_MODE = REG_MODE[6:2];
   localparam [4:0] IDX_CD = REG_CD[6:2];
   localparam [4:0] IDX_TR_GAIN = REG_TR_GAIN[6:2];
   localparam [4:0] IDX_EQ = REG_EQ[6:2];
@@ -99,6 +100,8 @@ module kb_ctl_regs #(
   wire [4:0] stage_syn_ki;
   wire [4:0] stage_mu;
   wire [4:0] stage_nu;
+  wire [4:0] stage_mu_dd;
+  wire stage_track_rde;
   wire stage_rules_ok;
   reg mapped;
   reg writable;
@@ -276,10 +279,14 @@ module kb_ctl_regs #(
   assign stage_syn_ki = stage_q[IDX_TR_GAIN][F_SYN_KI_LSB+:F_TR_SHIFT_W];
   assign stage_mu = stage_q[IDX_EQ][F_MU_LSB+:F_EQ_SHIFT_W];
   assign stage_nu = stage_q[IDX_EQ][F_NU_LSB+:F_EQ_SHIFT_W];
+  assign stage_mu_dd = stage_q[IDX_EQ][F_MU_DD_LSB+:F_EQ_SHIFT_W];
+  assign stage_track_rde = stage_q[IDX_MODE][F_TRACK_RDE_LSB];
   assign stage_rules_ok = ({27'd0, stage_syn_kp} + RULE_SYN_KP_BELOW_TR_KP >= {27'd0, stage_tr_kp}) &&
       ({27'd0, stage_syn_ki} + RULE_SYN_KI_OFFSET >= {26'd0, stage_syn_kp, 1'b0}) &&
       (({27'd0, stage_nu} == F_NU_OFF) ||
-       ({27'd0, stage_nu} >= {27'd0, stage_mu} + RULE_NU_ABOVE_MU));
+       ({27'd0, stage_nu} >= {27'd0, stage_mu} + RULE_NU_ABOVE_MU)) &&
+      (({27'd0, stage_nu} == F_NU_OFF) || stage_track_rde ||
+       ({27'd0, stage_nu} >= {27'd0, stage_mu_dd} + RULE_NU_ABOVE_MU_DD));
 
   // CTRL write with a commit that meets one in flight or breaks a rule is refused whole
   assign ctrl_new = pwdata & byte_mask;
