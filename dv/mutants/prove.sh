@@ -1,8 +1,11 @@
 #!/usr/bin/env bash
-# proves a mutant equivalent to the original module with eqy, at the small build
+# proves a mutant equivalent to the unmutated module with yosys equiv passes
+# usage: prove.sh <id> [out] [-G<name>=<value> ...]
 set -eu
 id=$1
-out=${2:-build/mutants/eqy}/$id
+out=${2:-build/mutants/prove}/$id
+shift $(($# > 1 ? 2 : 1))
+params="$*"
 row=$(grep -P "^$id\t" dv/mutants/mutants.tsv)
 IFS=$'\t' read -r _ _ file line old new _ <<<"$row"
 module=$(basename "$file" .v)
@@ -10,27 +13,44 @@ rm -rf "$out"
 mkdir -p "$out/gate"
 cp -r rtl "$out/gate/"
 python3 dv/mutants/apply.py "$out/gate/$file" "$line" "$old" "$new"
+
 # the mutated unit's folder and the common blocks
 files=$(ls rtl/common/*.v "$(dirname "$file")"/*.v | grep -v '_model\.v$' | tr '\n' ' ')
 gate_files=$(for f in $files; do printf '%s ' "$out/gate/$f"; done)
-cat >"$out/$id.eqy" <<EOT
-[gold]
-read_slang --std 1364-2005 -Irtl/include --top $module $files
-prep -top $module
 
-[gate]
-read_slang --std 1364-2005 -Irtl/include --top $module $gate_files
-prep -top $module
+# Every other module is the same in both designs and enters as a black box,
+# so only the mutated module is compared.
+boxes=$(sed -n 's/^module \([a-z_0-9]*\).*/\1/p' $files | grep -vx "$module" |
+  sed 's/^/--blackboxed-module /' | tr '\n' ' ')
 
-[strategy sby]
-use sby
-depth 10
-engine smtbmc yices
-EOT
-eqy -f "$out/$id.eqy" -d "$out/work" >"$out/eqy.log" 2>&1 || true
-if grep -q "Successfully proved designs equivalent" "$out/eqy.log"; then
-  echo "$id EQUIVALENT"
+# eqy cuts a unit of this size into one partition per register bit (18,396
+# for kb_fr) and runs each in its own process, which takes hours. The same
+# matching of registers by name is done here in one process: equiv_simple
+# proves each matched signal by SAT from its cone and equiv_induct proves the
+# remainder by induction over the registers.
+start=$SECONDS
+yosys -q -l "$out/equiv.log" -p "
+  read_slang --std 1364-2005 -Irtl/include --top $module $params $boxes $files
+  prep -flatten -top $module
+  rename $module gold
+  design -stash gold
+  read_slang --std 1364-2005 -Irtl/include --top $module $params $boxes $gate_files
+  prep -flatten -top $module
+  rename $module gate
+  design -stash gate
+  design -copy-from gold -as gold gold
+  design -copy-from gate -as gate gate
+  async2sync
+  equiv_make gold gate equiv
+  hierarchy -top equiv
+  equiv_struct
+  equiv_simple
+  equiv_induct
+  equiv_status -assert
+" >/dev/null 2>&1 || true
+if grep -q "Equivalence successfully proven" "$out/equiv.log"; then
+  echo "$id EQUIVALENT $module $params in $((SECONDS - start)) s"
 else
-  echo "$id NOT_PROVED"
+  echo "$id NOT_PROVED $module $params"
   exit 1
 fi
