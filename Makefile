@@ -43,10 +43,12 @@ ci:
 help:
 	@echo "targets: ci lint elab elab-large test unit T=<name> mutants synth pnr clean"
 
-# lint on both builds
+# lint on both builds at once
 lint:
-	@bash syn/lint.sh 32 $(BUILD)/lint
-	@bash syn/lint.sh 128 $(BUILD)/lint
+	@$(MAKE) --no-print-directory -j2 lint-32 lint-128
+
+lint-%:
+	@bash syn/lint.sh $* $(BUILD)/lint
 
 # structural checks with yosys; the large build takes too long for CI, so it has its own target
 elab:
@@ -57,16 +59,23 @@ elab-large:
 
 # one unit test
 unit:
+	@mkdir -p $(BUILD)/unit
+	@touch $(BUILD)/unit/started
 	+@bash dv/run_unit.sh $(T) $(BUILD)/unit $(SEED)
 
 # every unit test, sharing the make job slots with the C++ compiles
 unit-tests:
 	@mkdir -p $(BUILD)/unit
 	@rm -f $(BUILD)/unit/results.txt
+	@touch $(BUILD)/unit/started
 	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix unit-,$(UNIT_ORDER))
 
 unit-%:
 	+@bash dv/run_unit.sh $* $(BUILD)/unit $(SEED) || true
+
+# a test on another test's model waits for that test, so that it holds no job slot while the model builds
+SHARED_MODELS := $(shell sed -n 's/^\([a-z0-9_]*\) \([a-z0-9_]*\).*/\1:\2/p' dv/unit/shared_models.txt)
+$(foreach pair,$(SHARED_MODELS),$(eval unit-$(firstword $(subst :, ,$(pair))): unit-$(lastword $(subst :, ,$(pair)))))
 
 top-tests:
 	@$(MAKE) -C dv/tb BUILD=$(abspath $(BUILD))/top SYMS=32 run

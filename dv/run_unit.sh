@@ -9,6 +9,22 @@ mkdir -p "$out"
 log=$out/run.log
 verdict=FAIL
 
+# A test listed in shared_models.txt runs on the model of another test, with
+# its own stimulus and the plusargs given there.
+model=$name
+extra=()
+read -r _ shared plusargs < <(grep -E "^$name\s" dv/unit/shared_models.txt 2>/dev/null)
+if [ -n "${shared:-}" ]; then
+  model=$shared
+  read -r -a extra <<<"${plusargs:-}"
+fi
+mdir=$2/$model
+mkdir -p "$mdir"
+
+# A model is built once per run of the suite, which starts by touching the
+# started file, and the lock keeps two tests from building it at once.
+[ -f "$2/started" ] || touch "$2/started"
+
 # Under make -j the C++ compile joins the caller's job slots, so parallel
 # tests share the cores instead of each starting its own full-width build.
 if [[ " ${MAKEFLAGS:-} " == *jobserver* ]]; then
@@ -29,15 +45,22 @@ start=$SECONDS
     python3 "$dir/gen.py" "$out" || exit 1
   fi
 
-  {
-    verilator --cc --exe --main --timing --assert -j 2 --output-split 8000 \
-      -Wno-fatal -Wno-lint -Wno-style \
-      --x-initial unique --x-assign unique -Irtl/include \
-      -f "$dir/files.f" -f rtl/macros.f --top-module "tb_$name" -Mdir "$out/obj" -o "tb_$name" &&
-      make -C "$out/obj" -f "Vtb_$name.mk" "${build_jobs[@]}" "${build_opts[@]}"
-  } >"$out/build.log" 2>&1 || { cat "$out/build.log"; exit 2; }
+  exec 9>"$mdir/build.lock"
+  flock 9
+  if [ ! "$mdir/obj/built" -nt "$2/started" ]; then
+    rm -f "$mdir/obj/built"
+    {
+      verilator --cc --exe --main --timing --assert -j 2 --output-split 8000 \
+        -Wno-fatal -Wno-lint -Wno-style \
+        --x-initial unique --x-assign unique -Irtl/include \
+        -f "dv/unit/$model/files.f" -f rtl/macros.f --top-module "tb_$model" -Mdir "$mdir/obj" -o "tb_$model" &&
+        make -C "$mdir/obj" -f "Vtb_$model.mk" "${build_jobs[@]}" "${build_opts[@]}" &&
+        touch "$mdir/obj/built"
+    } >"$out/build.log" 2>&1 || { cat "$out/build.log"; exit 2; }
+  fi
+  flock -u 9
 
-  timeout 900 "$out/obj/tb_$name" +verilator+rand+reset+2 "+verilator+seed+$seed" "+vecdir=$out"
+  timeout 900 "$mdir/obj/tb_$model" +verilator+rand+reset+2 "+verilator+seed+$seed" "+vecdir=$out" "${extra[@]}"
   sim=$?
   [ $sim -eq 124 ] && exit 3
   [ $sim -eq 0 ] || exit 1

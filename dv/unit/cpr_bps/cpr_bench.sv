@@ -75,6 +75,7 @@ module cpr_bench #(
   int words, fmt, angles, win, slip_m, bound, check_from;
   int out_count, errors, slips, slips_x, slips_y, slips_both, pherrs, lock_seen, dd_count, first_valid_clock, clock;
   int dd_fd, out_fd, pherr_fd;
+  int cases;
   bit checking;
   string dir, cdir;
 
@@ -209,8 +210,9 @@ module cpr_bench #(
     errors = 0;
     clock = 0;
     if (!$value$plusargs("vecdir=%s", dir)) dir = ".";
+    if (!$value$plusargs("cases=%d", cases)) cases = CASES;
     repeat (3) @(posedge clk);
-    for (int c = 0; c < CASES; c++) run_case(c);
+    for (int c = 0; c < cases; c++) run_case(c);
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);
     $finish;
