@@ -50,7 +50,7 @@ lint:
 lint-%:
 	@bash syn/lint.sh $* $(BUILD)/lint
 
-# structural checks with yosys; the large build takes too long for CI, so it has its own target
+# structural checks with yosys, unit by unit; the large build needs more memory than CI has, so it has its own target
 elab:
 	@bash syn/elab.sh 32 $(BUILD)/elab
 

@@ -1022,6 +1022,212 @@ testbench's own. Whether a commit aborted by a core reset and sent again
 raises the COMMIT cause is not stated either, so ``reset_dr5`` ignores that
 bit after a core reset during a commit.
 
+Continuous integration
+----------------------
+
+``make ci`` runs the static checks, the unit tests, the top-level tests and
+the mutants on one machine, and fails if any of them fails. ``lint`` and then
+``elab`` run in the background while the unit tests build and run with six
+jobs. The top-level tests follow the unit tests, and the mutants run last,
+six at a time.
+
+Lint
+^^^^
+
+``make lint`` runs Verilator ``-Wall`` and slang on ``kb_rx`` at both
+builds, all four at once. Every waiver in ``syn/lint_waivers.vlt`` carries
+its reason.
+
+Structural checks
+^^^^^^^^^^^^^^^^^
+
+``make elab`` checks the small build and ``make elab-large`` the large build
+with Yosys and its slang frontend. ``kb_rx`` passes only ``SYMS_PER_CLK`` to
+its units, so each unit is elaborated alone as the top with the build's
+``SYMS_PER_CLK``, which gives it the parameters of its instance in
+``kb_rx``. Up to three units are elaborated at once, largest first
+(``ELAB_JOBS``). Three kinds of run are made for each build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Run
+     - Design
+     - Fails on
+   * - Unit
+     - One unit, flattened with every module below it
+     - A module or port that does not resolve (``hierarchy -check``), a net
+       that is read but not driven, a net with more than one driver, a
+       combinational loop (``check -assert``), and any ``$dlatch``,
+       ``$adlatch`` or ``$dlatchsr`` cell
+   * - Top connections
+     - ``kb_rx`` with every unit as a black box that keeps its port
+       directions
+     - A unit input left open at its instance, a unit input or top-level
+       output bit that is not driven, and a net with more than one driver
+       among the unit outputs and top-level inputs
+   * - Top loops
+     - ``kb_rx`` with every unit replaced by its combinational skeleton,
+       flattened
+     - A combinational loop through two or more units, and any latch
+
+The skeleton of a unit is made once its own checks pass. Its registers,
+synchronous memory read ports and memory writes are removed, every net they
+drove becomes a free input (``$anyseq``), and logic that does not reach an
+output is removed. What is left is the combinational logic from the unit's
+inputs to its outputs, bit for bit, so the loop run sees every path across
+units that the whole flattened design has.
+
+Together the runs find what one check of the whole flattened build finds.
+The connection run is stricter in one case: it also fails on an undriven bit
+at a unit input that the unit does not read. A failing run leaves its log in
+``build/elab/s<syms>/``.
+
+On the small build every run passes. The times below were measured with
+one unit at a time (``ELAB_JOBS=1``) while other builds loaded the 8-core
+machine to a load average of 12 to 19, so the CPU time is the better guide
+to an idle machine.
+
+.. list-table:: ``make elab``, small build
+   :header-rows: 1
+
+   * - Run
+     - Wall time
+     - CPU time
+   * - ``kb_ea``
+     - 3,248 s
+     - 956 s
+   * - ``kb_cpr``
+     - 706 s
+     - 357 s
+   * - ``kb_cd``, ``kb_dm``, ``kb_eq``, ``kb_fs``, ``kb_tr``, ``kb_ic``,
+       ``kb_fr``, ``kb_ctl``
+     - 431 s together
+     - 141 s together
+   * - Top connections and top loops
+     - 12 s
+     - 7 s
+
+With three units at once the run takes as long as ``kb_ea``. Half of its
+time goes to ``check`` and a quarter to ``proc_prune``. The cause in both
+units is a ``for`` loop in ``always @(*)`` that writes about a thousand
+slices of one wide vector (``kb_cpr_score``, ``kb_ea_coef``,
+``kb_ea_center``). The slang frontend carries the whole vector through every
+iteration, so the work grows with the square of the slice count. The same
+logic of ``kb_cpr_score`` written as a ``generate`` loop gives the same 74,722
+cells in 59 s instead of 186 s (``kb_cpr_score`` as top, same checks).
+
+The large build has four times as many lanes and slices. Its unit runs were
+made with two at once and at most 5 GB of virtual memory for each Yosys
+process, which is what the machine could spare. ``kb_cpr`` and ``kb_ea``
+were left out, because at the small build they already need 3.3 and about 4 GB.
+
+.. list-table:: Unit runs of the large build
+   :header-rows: 1
+
+   * - Unit
+     - Result
+     - Wall time
+   * - ``kb_ctl``, ``kb_fr``, ``kb_fs``, ``kb_eq``
+     - Pass
+     - 2, 60, 217 and 103 s
+   * - ``kb_ic``, ``kb_tr``
+     - Out of memory in ``check``
+     - 143 and 87 s
+   * - ``kb_cd``
+     - Out of memory in ``proc``
+     - 79 s
+   * - ``kb_dm``
+     - Out of memory in the slang frontend
+     - 231 s
+   * - ``kb_cpr``, ``kb_ea``
+     - Not run
+     -
+
+``make elab-large`` has therefore not reached its verdict. It stays a target
+of its own, outside CI, and needs more memory for each Yosys process than
+was free here.
+
+Unit tests
+^^^^^^^^^^
+
+``make unit-tests`` builds and runs every test in ``dv/unit`` with ``JOBS``
+make jobs, which the C++ compiles share. The builds are started longest
+first, by the build time of the last run where it is known and by source
+size otherwise. A test listed in ``dv/unit/shared_models.txt`` runs on the
+compiled model of another test, with its own stimulus and the plusargs given
+there (``ea_phase`` on ``ea_cma``, and ``cpr_slip`` on ``cpr_bps`` with
+``+cases=5``), and starts once that test has run. A model is built once for
+each run of the suite.
+
+Mutants
+^^^^^^^
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+the tree and runs the tests of that row. A row is killed when one of them
+fails. A build error or a wall-clock timeout does not count as a kill. A
+survivor needs a disposition in ``dv/mutants/dispositions.txt``, and at most
+two may be waived.
+
+``dv/mutants/prove.sh <id> [out] [-G<name>=<value> ...]`` proves a survivor
+equivalent. It elaborates the mutated module and the original with the given
+parameters and every other module as a black box, matches registers and
+named nets by name (``equiv_make``), and proves each match with
+``equiv_simple`` and the rest by induction with ``equiv_induct``. eqy was
+used before. It cuts ``kb_fr`` into 18,396 partitions and proves each in a
+process of its own, at about five partitions a second here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 40 24
+
+   * - Mutant
+     - Module
+     - Parameters and result
+     - Time
+   * - M16
+     - ``kb_cpr_score``
+     - Equivalent at ``LANES`` = 1 and 2. At the 32 lanes of the small
+       build the proof did not finish in 20 minutes, because the procedural
+       loop makes every matched net depend on the whole candidate vector.
+     - 133 s and 528 s
+   * - M23
+     - ``kb_fr``
+     - Equivalent at ``SYMS_PER_CLK`` = 32
+     - 264 s
+
+Run times
+^^^^^^^^^
+
+The figures below were measured in one working copy on the 8-core machine
+while other builds ran, before and after the changes described above, so
+they are upper bounds for an idle machine. The whole ``make ci`` was not
+run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Target
+     - Before
+     - After
+   * - ``make lint``
+     - 649 s, one build after the other
+     - 331 s, both builds at once
+   * - ``make elab``
+     - About 21 minutes in CI. The whole flattened build was started again
+       here and stopped when it passed 8.7 GB of memory.
+     - 4,362 s with one unit at a time (CPU time 1,463 s). With three at
+       once it takes as long as ``kb_ea`` (956 s of CPU time).
+   * - ``make elab-large``
+     - Never finished
+     - No verdict (see above)
+   * - ``make unit-tests JOBS=4``
+     - 2,712 s, all 35 tests pass (CPU time 2,296 s)
+     - Not repeated in full. ``ea_phase`` takes 16 s instead of 277 s and
+       ``cpr_slip`` 31 s instead of 214 s. The other tests are unchanged.
+
 Status
 ------
 
