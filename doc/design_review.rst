@@ -124,7 +124,7 @@ covers the finding, or says that it has not been run.
      - high
      - A polarization that the frame synchronizer conjugated gets negated
        frequency estimates and the negated NCO phase.
-     - Unit test ``fr_acq``: X normal and Y conjugated at +1 GHz, and the reverse. Top-level ``invert_y``, which fails because the chain does not hold tracking
+     - Unit test ``fr_acq``: X normal and Y conjugated at +1 GHz, and the reverse. Top-level ``invert_y``, which reaches tracking with ``fr_freq`` at the offset and fails on the BER floor of its 12 dB link
    * - DR-14
      - K = 256, M = 4, 1,024 training symbols. A slip just after the last
        pilot of a superframe is decided only after the training, by which
@@ -133,7 +133,7 @@ covers the finding, or says that it has not been run.
      - Training symbols count as known pilots for slip detection, at a
        spacing of at most K, so M pilot intervals always bound the decision
        delay.
-     - Unit test ``cpr_slip``: a slip two symbols after the last pilot of a superframe is found at the next training and corrected. No top-level test injects a slip at that position
+     - Unit test ``cpr_slip``: a slip two symbols after the last pilot of a superframe is found at the next training and corrected. Top-level ``slip_last_pilot_k256`` injects the same slip through the channel at K = 256 with 1,024 training symbols (pass), and ``slip_last_pilot`` at K = 32
    * - DR-15
      - At +2.5 GHz frequency offset the timing tone bins of the small build
        move by 13 bins, so a detector that sums only the band-edge bins sees

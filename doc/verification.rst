@@ -306,6 +306,11 @@ penalty, 1.0 dB unless stated.
        switches to RDE instead of DD, without ``+compare``
      - As for a ladder rung
      - RDE tracking
+   * - ``gain_max``, ``rate_max``
+     - Rung (a) of the ladder with ``+compare`` at the largest adaptation
+       gains, EQ.MU and EQ.MU_DD at 7, and in ``rate_max`` also EQ.NU at 13
+     - As for a ladder rung
+     - Adaptation loop stability at its largest gains
 
 Every test that reaches tracking also checks the status and monitors
 against the channel: every lock flag set, CD_NEG equal to the inversion of
@@ -319,8 +324,12 @@ plus four standard deviations. Up to 20 dB the pilot Es/N0 estimate
 ``65536 / MON_SNR`` must lie between the channel Es/N0 plus 0.5 dB and the
 channel Es/N0 less the penalty and 1 dB. In DP-QPSK the mean LLR taken
 toward the sent bit must be within 10 % of the mean that the demapper
-chapter gives for the noise in MON_SNR, ``8/N`` quarter nats per unit of
-the received part, saturated to 8 bits. It also checks that no LLR word
+chapter gives, ``8/N`` quarter nats per unit of the received part,
+saturated to 8 bits. N is the ``dm_snr`` of the clock on which each LLR
+word leaves, and the payload noise is taken as the last MON_SNR. The noise
+estimate still falls for several superframes after tracking is entered
+(from 0.098 to 0.014 over five superframes in ``ladder_a``), so a single
+MON_SNR for the whole measurement would overstate the mean. It also checks that no LLR word
 came more than 528 clocks before STATUS first showed tracking, which is the
 polling interval and the snapshot delay.
 
@@ -384,7 +393,27 @@ The cases are ``ladder_<rung>`` for QPSK and ``ladder_<rung>_16qam`` and
 ``ladder_<rung>_64qam`` for the other formats. Every ladder case passes
 ``+compare`` to the simulator through its ``plusarg`` line, which turns on
 the unit comparisons. A plusarg that no part of the testbench reads is
-ignored.
+ignored. ``+compare_back`` turns on the back-end comparisons alone.
+
+Two more runs of the ``ladder`` test measure the fine frequency loop on a
+30 dB QPSK link with a 0.3 GHz offset, both with ``+compare_back``, so the
+back-end comparison checks the loop delay and every loop update:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Case
+     - Conditions
+     - Shows
+   * - ``fr_loop_delay``
+     - K = 32, reset loop gains except ``FINE_KI`` = 6, 1,000 ps/nm
+     - Loop delay of 16 clocks
+   * - ``fr_gain_max``
+     - K = 256, ``FINE_KP`` = 3 and ``FINE_KI`` = 6 (the largest gains the
+       fields allow), 5,000 ps/nm, six superframes
+     - Stability at the largest gains, where the loop analysis of the
+       frequency chapter has the least margin
 
 Resets in mid-traffic
 ^^^^^^^^^^^^^^^^^^^^^
@@ -440,10 +469,11 @@ others the BER bound and LLR framing checks of ``acq_qpsk``.
      - Both polarizations inverted, 5,000 ps/nm, random SOP (``ladder``)
      - Inversion, DR-3
    * - ``invert_y``
-     - Y alone inverted, with identity SOP and no dispersion or DGD, because
-       a 2x2 equalizer cannot undo a conjugation of one mixed polarization
-       (``ladder``, FS_CONJ_X low and FS_CONJ_Y high)
-     - Inversion of one polarization
+     - Y alone inverted at the transmitter, ahead of the fiber and the
+       carrier offset as in DR-13, so that after the frame synchronizer
+       conjugates it Y carries the negated offset. Identity SOP and no
+       dispersion or DGD (``ladder``, FS_CONJ_X low and FS_CONJ_Y high)
+     - Inversion of one polarization, DR-13
    * - ``invert_nocd``
      - Inverted front end with no dispersion
      - DR-3
@@ -468,6 +498,27 @@ others the BER bound and LLR framing checks of ``acq_qpsk``.
    * - ``restart``
      - CTRL.RESTART in tracking and again during re-acquisition
      - DR-9
+   * - ``span_8``, ``span_16``, ``span_32``
+     - EQ.TAPS 8, 16 and 32 against a DGD of 1, 2 and 4 T, a quarter of
+       each span, at 30 dB with a random SOP and 5,000 ps/nm, with
+       ``+compare`` (``span_dgd``). The ladder checks and MON_DGD within
+       1/8 symbol of the channel
+     - Equalizer span, DGD monitor
+   * - ``ladder_k16``, ``ladder_k48``
+     - Rung b at pilot spacing 16 (two pilots per word, on lanes 0 and 16)
+       and 48 (pilots on lanes 0 and 16 in two words of three), with
+       ``+compare`` (``ladder``)
+     - Pilot tags, the pilot loop and the anchor off lane 0
+   * - ``slip_last_pilot``, ``slip_last_pilot_k256``
+     - A quarter-turn step on X from the second symbol after the last pilot
+       of a superframe, at 20 dB with identity SOP, no dispersion and a
+       0.5 GHz offset, with ``+compare``. MON_SLIPS and MON_SLIPS_X must read
+       1 and MON_SLIPS_Y 0, the SLIP cause must be set, the slipped
+       superframe may carry at most one bit error per symbol after the step
+       (plus the BER allowance), and every later superframe must be within
+       the bound. The second case uses K = 256 and 32 training words, the
+       case of the design review.
+     - DR-14
 
 Monitor accuracy
 ^^^^^^^^^^^^^^^^
@@ -499,6 +550,9 @@ that rest on assumptions.
    * - ``mon_dgd``
      - DGD 0, 1 and 2 T (0, 1/8 and 1/4 of the 16-tap span)
      - MON_DGD / 256 against the DGD in symbols
+   * - ``mon_synth``
+     - ADC clock offset -50, -20, 0, +20 and +50 ppm at 15 dB
+     - MON_SYNTH within 1 ppm of the word that cancels the clock offset
    * - ``mon_slips``
      - A quarter-turn phase step on X, then on Y, then on both in the same
        sample, at 20 dB with identity SOP and no DGD
@@ -546,6 +600,14 @@ Long runs and the large build
        rotation and 500 kHz linewidth, against the same link static
      - Penalty at most 0.5 dB, no superframe above 10 % errors (target 3,
        DR-6, DR-8)
+   * - ``tracking_16qam_dd``, ``tracking_16qam_rde``
+     - Target 3 in DD and in RDE tracking (``tracking_sweep``). The same
+       link, static and rotating, at Es/N0 12.9 to 15.9 dB in steps of
+       0.5 dB, with the rotating runs together 4 million symbols. The Es/N0
+       at BER 1e-2 of each curve comes from a line through log10 BER of the
+       two points on each side of it
+     - Penalty at most 0.5 dB, at least two points on each side of both
+       crossings, no superframe above 10 % errors or missing (target 3)
    * - ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
      - AWGN only at the theoretical BER 1e-2 point, twenty superframes
      - Penalty at most 0.4, 0.6 and 0.8 dB, the model penalty plus 0.2 dB
@@ -575,6 +637,84 @@ Internal properties
    * - Pilot phase error
      - No LOSS or SLIP cause, no burst of errors in a superframe
      - The error against its bound
+
+SNR at the unit boundaries
+--------------------------
+
+With ``+snr_trace`` the testbench measures the signal to noise ratio of the
+symbol words at every boundary that the probes ``kb_rx_probe_front`` and
+``kb_rx_probe_back`` expose: ``eq_x``, ``fs_x``, ``fr_x`` and ``cpr_x`` and
+their Y streams, and the same equalizer block recomputed in double precision
+from the observed ``cd_x`` spectrum and ``ea_w`` coefficients. Words are
+split into blocks of 64 symbols per polarization. A fourth-power phase gives
+first decisions, one complex gain is fitted against the decisions, and the
+decisions are taken again through that gain. The SNR is the fitted signal
+power over the residual power. A second figure fits one gain over 4,096
+symbols, so a phase error left by the recovery counts as noise, and a third
+fits the training and pilot symbols against their known values. The
+two-sample streams ``ic_x`` and ``tr_x`` go through a root-raised-cosine
+matched filter of 32 symbols each side at eight delays per symbol, and the
+best delay is reported. That figure means something only on a link without
+dispersion, DGD or polarization rotation. The trace also gives the mean
+power at each boundary, the demapper pilot estimate and the movement of
+``ea_w`` between two reports.
+
+The ``snr_floor`` test reaches tracking, then runs a number of symbols
+(``+symbols``, 131,072 by default) in each of several phases, each after a
+commit and four superframes of settling: reset settings, adaptation held
+(MU and MU_DD at 24, NU off), TR_KP and SYN_KP four steps larger, CONS_PERIOD
+at 255, EQ_TAPS at 32, MU and MU_DD two steps larger, and combinations. It
+fails only on a stream or commit error, so it is a measurement and is not in
+the default list. ``snr_a`` is the first rung of the ladder without the unit
+comparison. The figures below are from ``make -C dv/tb run-list
+LIST="snr_floor:snr_floor:snr_a"`` (seed 1) at the small build, before and
+after the rounding changes in the block transform and the input
+conditioner. They are block figures in dB for X and Y against a channel
+Es/N0 of 30 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Boundary and phase
+     - Before
+     - After
+   * - ``ic_x``, matched filter, tracking
+     - 26.3, 26.6
+     - 26.4, 26.9
+   * - ``tr_x``, matched filter, tracking
+     - 26.3, 26.6
+     - 26.4, 26.9
+   * - ``eq_x``, tracking
+     - 20.3, 20.4
+     - 21.5, 21.6
+   * - ``cpr_x``, tracking
+     - 20.0, 20.1
+     - 21.1, 21.2
+   * - ``eq_x``, adaptation held
+     - 15.6, 15.7
+     - 22.2, 22.4
+   * - ``eq_x``, timing gains divided by 16
+     - 19.2, 19.3
+     - 23.0, 23.2
+   * - ``eq_x``, CONS_PERIOD 255
+     - 22.7, 22.8
+     - 24.1, 24.2
+   * - ``eq_x``, EQ_TAPS 32
+     - not run
+     - 25.8, 26.3
+   * - ``eq_x``, MU and MU_DD 12
+     - not run
+     - 24.0, 24.3
+
+The double-precision equalizer agrees with ``eq_x`` within 0.03 dB in every
+phase, and the boundaries after ``eq_x`` lose at most 0.4 dB. Before the
+change the coefficients drifted while the adaptation was held, by one
+quarter LSB per halving stage of each constraint pass added to every bin.
+The conditioner output power was 0.95 in this run and falls further over a
+longer run. After the change the held coefficients move by less than
+-49 dB of their power, and the conditioner output power is 1.000. The
+remaining gap between ``eq_x`` and the matched filter lies in the
+adaptation, as the last four rows show.
 
 Front-end unit comparison
 -------------------------
@@ -640,18 +780,29 @@ back-end comparison is called from the same hook.
      - 0.75 to 1.25
      -
    * - ``ea``
-     - ``eq_x``, ``eq_y``, the spectrum of the same block, ``fs_dd`` words, ``seq_ea_mode``, ``seq_ea_seed``, EQ and FFT_ERR fields
+     - ``eq_x``, ``eq_y``, the spectrum of the same block, ``fs_dd`` words, ``seq_ea_mode``, ``seq_ea_seed``, ``fs_lock``, ``ea_singular``, EQ, EQ_CONS, EQ_ADAPT, FFT_ERR and FFT_CONS fields, and ``ea_w`` as read by the constraint pass
      - ``ea_w``
-     - 24-bit W and V words of the chapter, top 16 bits within 1 LSB
-     - Blind gradient 17 clocks after ``eq_valid``, DD gradient 15 clocks after ``fs_dd_valid``
+     - 24-bit W and V words of the chapter with the constraint pass, tap centring and Y-row re-seed, top 16 bits within 1 LSB
+     - Blind gradient 17 clocks after ``eq_valid``, DD gradient 15 clocks after ``fs_dd_valid``, each decision paired with the equalizer word 49 clocks (50 at the large build) before it
 
 The output power bound covers the CMA fixed point of DP-QPSK down to an
 Es/N0 of 8 dB (0.80) and decision-directed operation up to 20 dB. After a
 change between hold, the blind errors and DD, the ``ea`` model restarts from
 ``ea_w`` 24 clocks later, because the blocks dropped in flight depend on the
 pipeline position. The ``ea`` comparison also checks that every ``fs_dd``
-word has its equalizer word still held, which is the pairing rule of the
-adaptation chapter.
+word has an equalizer word exactly one decision return before it, which is
+the pairing rule of the adaptation chapter.
+
+The constraint pass reads W from ``ea_w`` as the design showed it, so that
+the pass works on the words the design read, and V from the model. The
+chapter gives neither the clock on which a pass reads a set nor the clock on
+which its difference is added, so both are found on the first passes of a
+run. The read clock is the one of 0 to 16 clocks after the start that alone
+explains the first W difference, and the add clock is the first clock on
+which the design shows the difference. Both are printed in the summary. A
+re-seed of the model follows the ``ea_singular`` pulse, and a pulse for a W
+that the model finds regular, or a singular W without a pulse, is a
+mismatch.
 
 The models are checked against NumPy and SciPy by ``front_check`` in the
 ``model`` target (``dv/model/front_vectors.cpp`` and
@@ -659,7 +810,18 @@ The models are checked against NumPy and SciPy by ``front_check`` in the
 the block FFT chapter at both sizes of each build, the dispersion
 coefficients are within 0.63 LSB of the exact phase, the interpolator is
 within 0.57 LSB of cubic Lagrange interpolation, and the butterfly, the blind
-errors and a W update agree with double precision within 1 LSB. The
+errors and a W update agree with double precision within 1 LSB. Three
+constraint passes on W with taps across the whole block (span 16 unshifted
+and shifted one symbol earlier, span 8 shifted one symbol later) leave every
+tap outside the span below 2^-10 and every tap inside within 2^-10 of the
+shifted NumPy taps, with the centroid within 0.05 taps of NumPy. The
+singularity decision agrees with double precision on five matrices at
+SING_THRESH 32, and the re-seeded Y row is exact. With ``SYMS=128`` the
+three passes change taps inside the span by 1.23 to 1.48 times 2^-10 at the
+reset FFT_SCALE1.CONS, above the bound of the adaptation chapter, so
+``front_check`` fails at the large build. The same error at a quarter of
+the input level shows that it is the rounding of the N-point difference
+transform. The
 conditioner reaches 2.0 % EVM after 1,500 words at shift 4.
 
 A ``+compare`` run of ``reset_core`` takes about 11 s against 7 s without it.
@@ -790,19 +952,35 @@ fails the test, and so does a unit that saw no word to compare.
      - Within 2 LSB of the ``fs`` word 9 clocks earlier rotated exactly by the
        reported phase. Tags, known values and ``fr_sof`` are exact.
    * - fr
-     - Every step of ``fr_freq`` of 2^22 or more
-     - Within 2e-4 turn per symbol (divided by L for the long lag) of the
-       lag-1 or lag-L estimate that the model forms from the derotated
-       training of the last ``cfg_coarse_avg`` superframes
+     - The first two steps of ``fr_freq`` after ``seq_fr_en`` rises
+     - The first within 2e-4 turn per symbol of the lag-1 estimate, and the
+       second within 2e-4 / L of the lag-L estimate of a training that
+       started after the first step. The model forms both from the derotated
+       training of the last ``cfg_coarse_avg`` superframes and may take
+       either of the last three windows, because the frequency chapter gives
+       the order of the steps but not their latency.
    * - fr
-     - Every step of ``fr_freq`` below 2^22
+     - Every later step of ``fr_freq``
      - Exact against the next pilot loop update whose step is not zero,
        formed from the pilot pairs of the ``fr_x`` and ``fr_y`` words. The
-       loop starts on one of the last 16 updates before its first step.
+       loop starts on one of the last 16 updates before its first step. A
+       run with no matched update fails.
+   * - fr
+     - Fine loop delay
+     - The NCO alignment (8 clocks) plus the clocks from the ``fr_valid``
+       word that holds the pilot pairs to the step of ``fr_freq`` they
+       cause, which must be 16 for every matched update
    * - fr
      - ``fr_lock``
-     - Not high for more than 128 words while the averaged pilot pair angle
-       is above 26.6 degrees
+     - Equal to the lock rule of the frequency chapter, run on the pilot
+       pairs from the second estimate on, except for at most 32 words in a
+       row
+   * - fs
+     - ``fs_dd_x``, ``fs_dd_y``
+     - Exact against the ``cpr_dd`` word 3 clocks earlier and the two valid
+       words before it, turned back by 2S - D symbols, conjugated and swapped
+       as the forward path. D is found on the first returned word after a
+       lock and held.
    * - cpr
      - ``cpr_x``, ``cpr_y`` and the side information
      - Exact up to a quarter turn against the search, unwrap and derotation
@@ -811,6 +989,25 @@ fails the test, and so does a unit that saw no word to compare.
      - ``cpr_dd_x``, ``cpr_dd_y``
      - Within 3 LSB of the model decision turned back by the search angle and
        the NCO phase, which is agreement of every decision
+   * - cpr
+     - Anchor quadrant of ``cpr_x``, ``cpr_y``
+     - Exact against an anchor model that decides once per word on the last
+       ``cfg_slip_m`` known symbols and drops the known symbols of the two
+       following words after an event. Words between the known symbol before
+       the decision window and the event may carry either quadrant. Words
+       that entered within 32 words of ``seq_cpr_en`` rising are not
+       compared.
+   * - cpr
+     - ``cpr_slip_x``, ``cpr_slip_y``
+     - Every pulse pairs with a slip of the anchor model on its own
+       polarization within 32 words, and every model slip with a pulse. Slips
+       on words that entered within 32 words of ``seq_cpr_en`` rising, and
+       pulses in the first 48 words, are not compared.
+   * - cpr
+     - ``cpr_lock``
+     - Equal to both polarizations anchored with their last block of 16 or
+       more known symbols within the bound, except for at most 32 words in a
+       row. A block within 2 % of its limit may go either way.
    * - cpr
      - Pilot phase error of the output
      - The mean of every ``cfg_slip_m`` pilots of a polarization within 45
@@ -822,14 +1019,13 @@ fails the test, and so does a unit that saw no word to compare.
        before the word
    * - dm
      - ``dm_pilot_bits``, ``dm_pilot_errs``
-     - Exact against the word two clocks earlier
+     - Exact against the word two clocks earlier, or 0 where ``seq_dm_en``
+       was low with that word
    * - dm
      - ``dm_snr``
      - Within 5 % or 16 LSB of the model estimate, every 1,024 words
 
-The comparison does not yet check the decision return path (``fs_dd_x``),
-``fr_lock`` exactly, ``cpr_lock``, the slip pulses or the slip correction. The probe leaves out the slip and phase error
-outputs of ``kb_cpr`` because their names are being changed.
+The probe leaves out ``cpr_pherr_num``, which is not compared.
 
 The unit chapters leave the following open, and the comparison assumes:
 
@@ -839,11 +1035,24 @@ The unit chapters leave the following open, and the comparison assumes:
 - Conjugation in ``kb_fs`` saturates an imaginary part of -2048 to 2047.
 - ``fr_nco_x`` follows ``fr_freq`` by the 8 clocks of the loop delay
   (offsets, lane phases, phasor and derotation).
+- The frequency chapter orders the estimate steps but gives no latency from
+  the end of a training to its step, so the comparison takes the order only.
+- The carrier phase chapter gives no latency from an anchor event to its
+  ``cpr_slip_x`` or ``cpr_slip_y`` pulse, and no rule for the lock blocks
+  around the known symbols dropped at an event. The comparison allows 32
+  words and leaves the dropped symbols out of the blocks.
+- The carrier phase chapter does not say whether the words that are in the
+  search front end when ``seq_cpr_en`` rises, whose unwrap carry was held in
+  reset, feed the anchor. The design pulses ``cpr_slip_x`` or ``cpr_slip_y``
+  about 13 clocks after the enable in some runs (``ladder_b`` and
+  ``ladder_f`` on seed 1), where a
+  model that starts the anchor on the first word after the enable has no
+  slip. The comparison leaves these words out.
 - A part of 0 counts as positive in ``dm_pilot_errs``.
 - The demapper gain is 65535 when N is 0, and a flush with nothing held
   gives no word.
 
-.. list-table:: Comparison on the 14 dB link of ``reset_core`` (seed 1, small build), up to the first loss
+.. list-table:: Comparison on the 14 dB link of ``reset_core`` (seed 1, small build), up to the reset
    :header-rows: 1
    :widths: 10 20 70
 
@@ -851,33 +1060,85 @@ The unit chapters leave the following open, and the comparison assumes:
      - Words compared
      - Result
    * - fs
-     - 882
+     - 1,113
      - Every word, tag and known value exact. The lock, swap and conjugation
-       agree. The equalizer output reaches ``kb_fs`` at Es/N0 9.0 to 9.8 dB
-       by its moments, against 14 dB in the channel, and its power falls
-       from 0.83 to 0.44 in the three superframes after the DD switch.
+       agree. The equalizer output reaches ``kb_fs`` at Es/N0 8.9 to 10.6 dB
+       by its moments, against 14 dB in the channel.
    * - fr
-     - 885
+     - 1,104
      - NCO phases exact and continuous, derotation within 1 LSB. The first
-       coarse step of ``fr_freq`` is 149,707,008 where the lag-1 estimate of
-       the training is 169,240,624 (the offset is 174,762,667). The lag-16
-       step then agrees with the model, all 684 pilot loop updates are
-       exact, and the loop holds ``fr_freq``
-       within 0.1 % of the offset with a mean pilot pair angle below 2.5
-       degrees per superframe.
+       coarse step of ``fr_freq`` is 176,198,400 against a lag-1 estimate of
+       176,217,007 from the model (the offset is 174,762,667). The lag-16
+       step agrees with the model, all 905 pilot loop updates are exact, and
+       the loop delay is 16 clocks for every one of them.
    * - cpr
-     - 1,740 and 870 decision words
+     - 2,089 and 1,076 decision words
      - Every symbol exact up to a quarter turn, every decision agrees, and
-       no group of four pilots is off by more than 45 degrees. ``cpr_lock``
-       falls at clock 6,621 although the known-symbol blocks that leave the
-       slip buffer about 72 clocks later have mean errors of 11 to 19
-       degrees, within the bound of 22.5 degrees.
+       no group of four pilots is off by more than 45 degrees.
    * - dm
-     - 83 LLR words
-     - Every LLR word exact. Of 3,368 pilot bits 558 are wrong. The two
-       superframes before the phase anchor applied hold 407 of them, the
-       next four superframes 1, 1, 4 and 3 in 496 each, and the rest come
-       after the sequencer restarts at clock 6,634.
+     - 156 LLR words
+     - Every LLR word exact. Of the 2,220 pilot bits counted in tracking 2
+       are wrong.
+
+.. list-table:: Back-end comparison on the ladder and slip runs (seed 1, small build, ``make -C dv/tb run-list`` with the case's ``+compare``)
+   :header-rows: 1
+   :widths: 16 56 28
+
+   * - Run
+     - Back-end result
+     - LLR mean toward the sent bit, measured and model
+   * - ``ladder_a``
+     - The first ``fr_freq`` step is 1,484,800 at clock 3,618 where the
+       lag-1 estimate gives -2,934,099. The long-lag step and 1,099 loop
+       updates are exact. fs 1,317 words and 1,275 returned decision words
+       exact, cpr 61,312 anchor quadrants and no slip on either side, dm 222
+       words exact, lock flags in agreement. The ``tr`` comparison fails once
+       on ``tr_lock``.
+     - 123.5 and 124.6
+   * - ``ladder_b``
+     - Pass. Both estimate steps and 1,125 loop updates exact, fs 1,343
+       words and 1,301 returned decision words exact, 62,976 anchor
+       quadrants, no slip, dm 230 words exact.
+     - 122.3 and 123.7
+   * - ``ladder_c``
+     - The first ``fr_freq`` step is -36,152,064 at clock 5,538 against
+       -5,889,067. fs, cpr and dm agree. The front comparison reports an
+       equalizer output power of 0.70 on Y.
+     - 111.3 and 115.9
+   * - ``ladder_f``
+     - The first ``fr_freq`` step is 712,537,600 at clock 6,050 against
+       695,757,733. fs, cpr and dm agree, with the same equalizer output
+       power report as ``ladder_c``.
+     - 112.0 and 116.5
+   * - ``ladder_k16``
+     - The first ``fr_freq`` step is -1,088,256 at clock 4,002 against
+       -3,150,132. Everything else agrees, with 1,351 fs words and 1,309
+       returned decision words exact.
+     - 127.5 and 127.0
+   * - ``ladder_k48``
+     - The first ``fr_freq`` step is -4,582,656 at clock 4,002 against
+       -3,071,545. Everything else agrees.
+     - 109.5 and 111.9
+   * - ``slip_last_pilot``
+     - The first ``fr_freq`` step is 174,602,496 at clock 3,746 against
+       171,942,749. One slip on X in the model and one ``cpr_slip_x``
+       pulse, paired, and the anchor quadrant agrees across the correction.
+       The slipped superframe has 30 bit errors, one for each payload symbol
+       after the step, and the next two have none. The test's own checks
+       pass.
+     - Not checked (no tracking status)
+   * - ``slip_last_pilot_k256``
+     - The first ``fr_freq`` step is 173,736,704 at clock 3,905 against
+       174,707,274, 2.3e-4 turn per symbol apart. The slip is paired as
+       above, the slipped superframe has 255 bit errors and the next two
+       none, and the test's own checks pass. On the previous front end the
+       same case passed in full, with both estimate steps exact.
+     - Not checked (no tracking status)
+
+``ladder_d`` does not reach tracking on this front end, and ``ladder_e``
+fails on the equalizer output power and the first ``fr_freq`` step. The
+remaining LLR differences follow the equalizer output power, because the
+model assumes a unit symbol power.
 
 To show that the comparison fails, rows of the mutant table were applied to
 a copy of the RTL outside the repository, and the copy was run with
@@ -897,9 +1158,10 @@ raise a mismatch in another.
    * - fs
      - M17
      - Pilot lane position subtracts the lane index
-     - None in 8,042 words. With K = S = 32 every pilot is on lane 0, where
-       the fault has no effect, and no case with another K reaches frame
-       lock on today's design.
+     - None in 8,042 words of ``reset_core``, where K = S = 32 puts every
+       pilot on lane 0 and the fault has no effect. Applied alone and run
+       with ``ladder_k16`` and ``ladder_k48``: clock 3,579 (and 3,580), word
+       5, lane 16, tag 1 (pilot) from the model and 0 from the design.
    * - fs
      - M25
      - Superframe pulse condition formed with OR instead of AND
@@ -997,10 +1259,19 @@ assume them until it does.
    * - A seed blocks the gradients that reach W up to 64 clocks after the
        ``seq_ea_seed`` clock
      - Unit comparison, ``ea``
-   * - The k-th ``fs_dd`` word is paired with the equalizer word held in
-       entry k mod 64, which is the k-th word only while at most 64 words are
-       outstanding
+   * - Back-to-back constraint passes start 2L + 13 clocks apart (39 at the
+       small build), one clock more than the pass length of the adaptation
+       chapter
      - Unit comparison, ``ea``
+   * - A pass may start on the clock of a seed and then carries the new
+       generation
+     - Unit comparison, ``ea``
+   * - The centring decision needs ``fs_lock`` low when the four W sets have
+       been read, and the shift it asks for is made only if ``fs_lock`` is
+       still low when the next pass starts
+     - Unit comparison, ``ea``
+   * - MON_DGD within 1/8 symbol of the channel DGD at spans 8 and 32
+     - ``span_8``, ``span_32``
    * - The conditioner loops close 5, 10 and 9 words after the word they
        measure, as in the loop delay table
      - Unit comparison, ``ic`` (within its tolerance)
@@ -1244,8 +1515,14 @@ test, ``reset_ports``, ``reset_dr5`` and ``track_rde`` pass.
      - Seen
    * - ``ladder_a``, ``ladder_b``
      - Tracking in DD mode, every superframe decoded with no bit error and
-       no pilot error. The test fails on the ``ea`` and ``fr`` unit
-       comparisons.
+       no pilot error. Every front-end comparison agrees, ``ea`` with 59
+       constraint passes and about 1,300 DD words. Both passed after the fix
+       of the frequency estimator, before which they failed on the ``fr``
+       comparison. After the merge of the unbiased transform rounding and
+       the AGC fraction bits ``ladder_b`` still passes, and ``ladder_a``
+       fails on one clock of ``tr_lock`` that leads the timing model.
+   * - ``fr_loop_delay``, ``fr_gain_max``
+     - Pass, run after the fix of the frequency estimator.
    * - ``reset_core``, ``reset_reg``, ``underrun``
      - Tracking on the 14 dB link, but a BER of 9.5e-4 before the reset,
        against a bound of 4.0e-6.
@@ -1254,7 +1531,55 @@ test, ``reset_ports``, ``reset_dr5`` and ``track_rde`` pass.
    * - ``acq_qpsk``
      - The sequencer stays in the timing step at 9 dB.
 
-The corner, long and large-build lists were run only before the DD
-pairing fix, when none of their tests held tracking. In ``acq_target`` none
+After the fix of the frequency estimator ``ladder_c`` to ``ladder_f`` and
+the 16QAM and 64QAM rungs a and c of the corner list were run again.
+``ladder_e`` and ``ladder_f`` pass. ``ladder_c`` and ``ladder_d`` hold
+tracking, decode with no bit error and meet the LLR scale check, and fail
+on the ``eq power`` comparison alone. The mean LLR of the four rungs is 5.7
+to 7.7 % below the model. After the merge of the unbiased transform
+rounding and the AGC fraction bits, ``ladder_c`` still fails on ``eq power``
+alone (mean LLR 4.1 % below the model), but ``ladder_d`` no longer reaches
+tracking. Its equalizer rows converge 12 and 15 symbols deep, and the
+pilots of X stay 64 to 76 degrees off on average while those of Y are
+within 11 degrees. The cause has not been found. In 16QAM and 64QAM the equalizer output reaches
+``kb_fs`` at 10 to 12 dB and 10.6 to 11.2 dB by its moments on the 30 dB
+link of rung a, below the 13.9 and 19.7 dB that the formats need for a BER
+of 1e-2, so the phase search slips (14 and 20 corrected slips) and tracking
+is lost or the BER is 8.2e-2 and 2.0e-1. The ``fs`` and ``fr`` comparisons
+agree on these runs, and the ``cpr`` comparison fails only on its rule that
+groups of pilots stay within 45 degrees. The rest of the corner list and the long
+and large-build lists were run only before the DD pairing fix, when none of
+their tests held tracking. In ``acq_target`` none
 of the 16 trials reached tracking then, so the worst and median counts both
 read the budget of 500,000 symbols.
+
+The tests added with the constraint pass in the ``ea`` model were run once
+on the small build with seed 1 (``make -C dv/tb run-list``, with
+``TEST_TIMEOUT=3000`` for the long ones). All of them fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Seen
+   * - ``span_8``, ``span_16``, ``span_32``
+     - Tracking after about 200,000 symbols. ``ea`` agrees on every clock,
+       with one centring shift at spans 16 and 32, and ``ea_dgd`` is within
+       1.91 T/256 of the model estimator. The runs fail on the BER bound
+       (13 and 1 bit errors at spans 8 and 16), the equalizer output power
+       (0.70 to 0.73 in DD), the LLR scale and MON_DGD, which reads 1.19,
+       1.76 and 3.01 T for a channel DGD of 1, 2 and 4 T.
+   * - ``mon_synth``
+     - Tracking at -50, -20 and +20 ppm, with MON_SYNTH 1.45, 0.46 and
+       0.66 ppm from the word that cancels the offset. No tracking at 0 and
+       +50 ppm.
+   * - ``tracking_16qam_dd``, ``tracking_16qam_rde``
+     - No tracking at any of the seven points, static or rotating.
+   * - ``gain_max``
+     - No tracking, the sequencer stays in the phase step. ``ea`` agrees
+       on every clock over 343 passes.
+   * - ``rate_max``
+     - No tracking. From clock 5,462 the W bins 41 to 45, outside the
+       signal band, sit near full scale, and after a pass the design's word
+       is up to 73 LSB above the model there.

@@ -114,7 +114,12 @@ The derotation phase of a lane is the top 16 bits of its NCO phase. When the
 frame synchronizer conjugated exactly one polarization, that polarization
 carries the opposite offset: its phase is negated, its phasor is conjugated
 and its estimates enter the sums conjugated. Both polarizations are then
-recovered by one NCO. ``fr_nco_x`` and ``fr_nco_y`` give the phase with this
+recovered by one NCO. This holds for a polarization inverted at the
+transmitter, ahead of the carrier offset. A polarization inverted alone at
+the receiver front end carries the same offset as the other one after the
+conjugation, and the pilot loop then settles at a frequency word of 0
+because the pair errors of the two polarizations cancel. That case is not
+supported. ``fr_nco_x`` and ``fr_nco_y`` give the phase with this
 sign.
 
 The phasor ``exp(-j 2 pi phi)`` for a 16-bit phase phi is formed in three
@@ -134,7 +139,11 @@ only, ``z = r * (a - j b)`` with ``a`` and ``b`` the signs of the known
 value, which gives 13-bit values of magnitude ``sqrt(2) * 512``. The
 estimator keeps the last ``128/S + 2`` words of z and of the training flag,
 and forms ``z(n) z*(n-L)`` in ``kb_cmul`` (``SHIFT`` = 5, 18 bits) on every
-lane where both symbols are training. The products of both polarizations are
+lane where both symbols are training of the same superframe. The history
+advances only on valid words, so after a loss of frame lock, or after reset,
+it can hold training of an older superframe or nothing defined at all. The
+first word of each superframe therefore takes no partner from the history
+and clears its training flags as it enters. The products of both polarizations are
 summed per word and accumulated in 48 bits over the training of
 ``cfg_coarse_avg`` superframes, starting at a superframe start. The
 accumulated vector is shifted right until both parts fit in 14 bits, and the
@@ -282,7 +291,11 @@ where ``f_int`` starts from the acquired word.
 The loop delay as built is 16 clocks from a change of ``fr_freq`` to the
 change it causes: 2 clocks to the NCO offsets, 1 to the lane phases, 3 for
 the phasor, 2 for the derotation, 1 for z, 2 to gather the pilots, 2 for the
-pair products, 1 for the sum and 2 for the PI.
+pair products, 1 for the sum and 2 for the PI. The top-level test
+``fr_loop_delay`` measures it from the ports of the unit (``make -C dv/tb
+run``). The NCO phases of ``fr_valid`` follow ``fr_freq`` by 8 clocks, and
+every one of the 972 loop updates of the run steps ``fr_freq`` 8 clocks
+after the word that holds its pilot pairs, 16 clocks in all.
 
 Loop analysis
 -------------
@@ -330,7 +343,11 @@ step response still settles are:
 
 The loop is therefore stable at every K and both builds for
 ``cfg_fine_kp`` >= 3 and ``cfg_fine_ki`` >= 6, and these are the lower
-limits of the two fields. The reset values (kp = 4, ki = 8) are stable, but
+limits of the two fields. The top-level test ``fr_gain_max`` runs the small
+build at these limits with K = 256, where the margin is least, on a 30 dB
+link with a 0.3 GHz offset. The loop locks, every one of its 247 updates
+matches the model, and over six superframes in tracking ``fr_freq`` stays
+within 0.5 % of the offset with no bit error. The reset values (kp = 4, ki = 8) are stable, but
 at K = 256 the integral path then removes only 2.5% of the residual per
 pilot. ki = 6 (10% per pilot at K = 256) is used in the tests.
 
@@ -375,6 +392,13 @@ lane phase of all 2,528 words matches the NumPy model bit for bit.
 Es/N0 = 7.33 dB, two training words and 64-word superframes. Each trial
 passes when ``fr_lock`` is set and ``fr_freq`` is within ``1/(4K)`` turn of
 the offset at the end of 16 superframes. An alias lock would be ``1/K`` away.
+The first lag-1 angle of each trial is compared with the angle of the
+NumPy sum of the same products over the training of the first whole
+superframe, in which lane 0 of a word pairs with lane S-1 of the word before.
+It must agree within 512 in units of 2^-24 turn (3.1e-5 turn per symbol).
+Four trials start their stream on a superframe start after three training
+words of large amplitude and a pause, as the frame synchronizer leaves the
+history after a loss of lock.
 The testbench also checks every derotated lane against an exact rotation by
 ``fr_nco_x`` or ``fr_nco_y``, and the delay of the side information. On
 every word it checks that the phase step between neighbouring lanes is the
@@ -416,12 +440,23 @@ the 1 LSB of truncation to 16 bits.
    * - 20
      - The same with 16QAM payload at Es/N0 = 13.9 dB
      - 20 pass, no alias
+   * - 6
+     - Offsets uniform in plus or minus 0.48 with an idle clock after every
+       second, third or fourth word, during which the tags read training
+     - 6 pass, no alias
+   * - 4
+     - K = 256 and 16 alternately, the stream starting on a superframe
+       start after stale training words and a pause
+     - 4 pass, no alias
 
-Over the 65 enabled QPSK trials the largest final error was 2.8e-4 turn per
-symbol at K = 256 and 2.3e-4 at K = 16. The 16QAM trials ended within
-1.1e-4 and locked after 683 to 745 words at K = 256 and 185 to 234 words at
-K = 16. The phase continuity check passed on all 174,062 words. Lock came 683 to 983 words after
-the start at K = 256, and 172 to 234 words at K = 16.
+The lag-1 angle was checked in 94 trials (those with one superframe
+averaged and a whole superframe in the run), with a largest difference of
+321. Without the clearing of the history the four stale trials miss it by
+up to 119,091. Over the 75 enabled QPSK trials the largest final error was
+2.8e-4 turn per symbol at K = 256 and 2.9e-4 at K = 16. The 16QAM trials
+ended within 8.7e-5 and locked after 683 to 745 words at K = 256 and 185 to 234 words at
+K = 16. The phase continuity check passed on all 194,566 words. Lock came
+683 to 983 words after the start at K = 256, and 171 to 234 words at K = 16.
 
 Both tests run at the small build. Copies with S = 128 (``fr_nco`` in full,
 ``fr_acq`` with 16 trials) were run once by hand and passed, but they are

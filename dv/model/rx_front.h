@@ -56,9 +56,12 @@ class Conditioner {
   void word(const Config& config, const int8_t* const lanes[4], Cvec& x, Cvec& y);
 
  private:
+  // the loop states carry this many bits below their 18-bit multiplier words
+  static const int kGainExtension = 12;
+
   struct Polarization {
-    int64_t gain = 2048;
-    int64_t q_gain = 32768;
+    int64_t gain = int64_t(2048) << kGainExtension;
+    int64_t q_gain = int64_t(32768) << kGainExtension;
     int64_t ortho = 0;
   };
 
@@ -112,10 +115,14 @@ class TimingLoop {
   int64_t error(const Cvec& x, const Cvec& y);
   // lock rules on one block, with the tone minimum and the loop enable of that block
   void qualify(bool enable, int64_t tone_min, int64_t error);
-  bool lock() const { return run_ >= 1024; }
+  bool lock() const { return locked_; }
   int64_t error_average() const { return error_acc_ >> 8; }
-  int64_t coherent_average() const { return coherent_acc_ >> 8; }
+  int64_t coherent_average() const { return coherent_acc_ >> kCoherentShift; }
+  // coherence tests of the lock rule against the tone average
+  bool coherent_enter() const { return coherent_average() > ((acc_ >> 4) >> 4); }
+  bool coherent_hold() const { return coherent_average() > ((acc_ >> 4) >> 5); }
   int64_t last_real() const { return last_real_; }
+  int64_t last_imag() const { return last_imag_; }
   bool limited() const { return limited_; }
   // one error into the inner loop, which holds its integrator at zero while disabled
   void step(const Config& config, int64_t error);
@@ -129,6 +136,7 @@ class TimingLoop {
  private:
   // the error of a block is normalized by the tone average of four blocks earlier
   static const int kNormDelay = 4;
+  static const int kCoherentShift = 12;
 
   int bins_;
   int64_t acc_ = 0;
@@ -138,7 +146,9 @@ class TimingLoop {
   int64_t error_acc_ = 0;
   int64_t coherent_acc_ = 0;
   int64_t last_real_ = 0;
+  int64_t last_imag_ = 0;
   int64_t run_ = 0;
+  bool locked_ = false;
   bool limited_ = false;
   bool was_limited_ = false;
 };
@@ -190,7 +200,14 @@ class Adaptation {
     unsigned fft_scale = 0x055;
   };
 
+  struct Moments {
+    int64_t energy = 0;
+    int64_t first = 0;
+    int64_t second = 0;
+  };
+
   explicit Adaptation(int syms);
+  int points() const { return points_; }
   void seed();
   static Cint blind_error(const Cint& y, unsigned format, bool rde, bool* sat = nullptr);
   static Cint dd_error(const Cint& y, const Cint& d);
@@ -201,11 +218,31 @@ class Adaptation {
   void coefficients(Cvec& w) const;
   // restart from observed coefficients, the unseen low bits at the middle of their range
   void load(const Cvec& w);
+  // one set of w (0 to 3) or v (4 to 7) read into the constraint transform and taken to taps,
+  // from the live store or from a copy of it
+  void read_taps(int set, Cvec& taps, bool* sat = nullptr) const { read_taps(set, set < 4 ? w_ : v_, taps, sat); }
+  void read_taps(int set, const std::vector<int64_t>& store, Cvec& taps, bool* sat = nullptr) const;
+  // taps of one set given as its 16-bit words, the form in which w leaves the unit
+  void inverse_taps(const Cvec& spectrum, Cvec& taps, bool* sat = nullptr) const;
+  const std::vector<int64_t>& w_words() const { return w_; }
+  const std::vector<int64_t>& v_words() const { return v_; }
+  // spectrum difference that cuts the taps to the span, after a shift of two taps per step
+  void cut_difference(int set, const Cvec& taps, int span, int shift, unsigned scale, std::vector<int64_t>& diff,
+                      bool* sat = nullptr) const;
+  void add_difference(int set, const std::vector<int64_t>& diff, bool* sat = nullptr);
+  // tap energy moments of the four w sets over taps -16 to 15, masked to the span
+  static Moments moments(const Cvec taps[4], int span);
+  // det w against half the squared norm over eight bins of the 16-bit coefficients
+  static bool singular(const Cvec& w, int points, unsigned threshold);
+  void reseed_y();
+  static int span(unsigned taps) { return taps < 8 ? 8 : taps > 32 ? 32 : int(taps); }
 
  private:
   int syms_;
   int points_;
   BlockFft fft_;
+  BlockFft cons_forward_;
+  BlockFft cons_inverse_;
   std::vector<int64_t> w_;
   std::vector<int64_t> v_;
 };

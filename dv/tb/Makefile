@@ -30,7 +30,7 @@ COMPARE_SRC := $(wildcard $(TB)/compare_front.cpp $(MODEL)/rx_front.cpp $(TB)/co
 PROBE_SV := $(wildcard $(ROOT)/dv/checkers/kb_rx_probe_front.sv $(ROOT)/dv/checkers/kb_rx_probe_back.sv)
 
 TB_SRC := $(TB)/main.cpp $(TB)/tests.cpp $(TB)/bench.cpp $(TB)/sim.cpp $(TB)/channel.cpp \
-	$(TB)/decoder.cpp $(MODEL)/kb_model.cpp $(MODEL)/kb_regfile.cpp $(COMPARE_SRC)
+	$(TB)/decoder.cpp $(TB)/snr_trace.cpp $(MODEL)/kb_model.cpp $(MODEL)/kb_regfile.cpp $(COMPARE_SRC)
 CXXFLAGS_TB := -std=c++17 -DKB_SYMS=$(SYMS) -I$(MODEL) -I$(TB) -I$(GEN)
 # build the one-time code of the large generated model without optimization
 VL_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
@@ -42,7 +42,10 @@ TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_
 	reset_ports:reset_ports:traffic reset_dr5:reset_dr5: \
 	acq_qpsk:acq_qpsk:acq_qpsk reset_core:reset_core:traffic reset_reg:reset_reg:traffic \
 	underrun:underrun:traffic track_observe:track_observe:observe \
-	ladder_a:ladder:ladder_a ladder_b:ladder:ladder_b track_rde:ladder:track_rde
+	ladder_a:ladder:ladder_a ladder_b:ladder:ladder_b track_rde:ladder:track_rde \
+	gain_max:ladder:gain_max rate_max:ladder:rate_max \
+	tr_delay:tr_delay:traffic tr_gain_max:tr_gain_max:tr_gain_max \
+	fr_loop_delay:ladder:fr_loop_delay fr_gain_max:ladder:fr_gain_max
 CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladder:ladder_e \
 	ladder_f:ladder:ladder_f ladder_a_16qam:ladder:ladder_a_16qam ladder_a_64qam:ladder:ladder_a_64qam \
 	ladder_c_16qam:ladder:ladder_c_16qam ladder_c_64qam:ladder:ladder_c_64qam \
@@ -54,10 +57,14 @@ CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladde
 	fo_edge:acq_qpsk:fo_edge fo_edge_pos:ladder:fo_edge_pos sop_singular:sop_track:sop_singular \
 	pilot_straddle:ladder:pilot_straddle format_change:format_change:format_change restart:restart:traffic \
 	mon_fo:mon_fo:mon_fo mon_snr:mon_snr:mon_snr mon_ber:mon_ber:mon_ber mon_dgd:mon_dgd:mon_dgd \
-	mon_slips:mon_slips:mon_slips cd_scan:cd_scan:cd_scan cd_scan_invert:cd_scan:cd_scan_invert
+	mon_slips:mon_slips:mon_slips cd_scan:cd_scan:cd_scan cd_scan_invert:cd_scan:cd_scan_invert \
+	mon_synth:mon_synth:mon_synth span_8:span_dgd:span_8 span_16:span_dgd:span_16 span_32:span_dgd:span_32 \
+	ladder_k16:ladder:ladder_k16 ladder_k48:ladder:ladder_k48 slip_last_pilot:slip_last_pilot:slip_last_pilot \
+	slip_last_pilot_k256:slip_last_pilot:slip_last_pilot_k256
 LONG_TESTS := ladder_g:ladder:ladder_g ladder_g_16qam:ladder:ladder_g_16qam ladder_g_64qam:ladder:ladder_g_64qam \
 	acq_target:acq_target:acq_target acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256 \
-	tracking_16qam:tracking:track_16qam \
+	tracking_16qam:tracking:track_16qam tracking_16qam_dd:tracking_sweep:track_16qam_dd \
+	tracking_16qam_rde:tracking_sweep:track_16qam_rde \
 	awgn_qpsk:acq_qpsk:awgn_qpsk awgn_16qam:acq_qpsk:awgn_16qam awgn_64qam:acq_qpsk:awgn_64qam
 LARGE_TESTS := large_qpsk:ladder:large_qpsk large_qpsk_cd:ladder:large_qpsk_cd
 
@@ -72,7 +79,7 @@ run:
 	@$(MAKE) --no-print-directory model >$(BUILD)/model.out 2>&1 & pid=$$!; \
 	  $(MAKE) --no-print-directory build; wait $$pid; cat $(BUILD)/model.out
 	@cat $(BUILD)/model_results.txt >>$(BUILD)/results.txt 2>/dev/null || \
-	  printf "model_check FAIL\nfront_check FAIL\npy_ber FAIL\n" >>$(BUILD)/results.txt
+	  printf "model_check FAIL\nfront_check FAIL\npy_ber FAIL\ntiming_lock FAIL\n" >>$(BUILD)/results.txt
 	@$(MAKE) --no-print-directory run-list LIST="$(TESTS)"
 
 # the default tests again on the last build, without the model checks
@@ -141,10 +148,15 @@ $(BUILD)/kb_vectors: $(TB)/vectors.cpp $(TB)/channel.cpp $(MODEL)/kb_model.cpp $
 $(BUILD)/front_vectors: $(MODEL)/front_vectors.cpp $(MODEL)/rx_front.cpp $(MODEL)/rx_front.h
 	@$(CXX) -O2 -std=c++17 -I$(MODEL) -o $@ $(filter %.cpp,$^)
 
+# lock rule of the timing loop on the closed-loop front-end model
+$(BUILD)/timing_lock: $(MODEL)/timing_lock.cpp $(MODEL)/rx_front.cpp $(MODEL)/rx_front.h $(TB)/channel.cpp \
+		$(MODEL)/kb_model.cpp
+	@$(CXX) -O2 -std=c++17 -I$(MODEL) -I$(TB) -o $@ $(filter %.cpp,$^)
+
 model:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/model_results.txt
-	@for t in model_check front_check back_check py_ber; do \
+	@for t in model_check front_check back_check py_ber timing_lock; do \
 	  log=$(BUILD)/$$t.log; rc=1; \
 	  if [ $$t = model_check ]; then \
 	    { $(MAKE) --no-print-directory $(BUILD)/kb_vectors && $(BUILD)/kb_vectors $(BUILD)/vectors $(SYMS) && \
@@ -152,6 +164,8 @@ model:
 	  elif [ $$t = front_check ]; then \
 	    { $(MAKE) --no-print-directory $(BUILD)/front_vectors && $(BUILD)/front_vectors $(BUILD)/front.vec $(SYMS) && \
 	      $(PYTHON) $(ROOT)/dv/py/check_front.py $(BUILD)/front.vec $(SYMS); } >$$log 2>&1; rc=$$?; \
+	  elif [ $$t = timing_lock ]; then \
+	    { $(MAKE) --no-print-directory $(BUILD)/timing_lock && $(BUILD)/timing_lock 8; } >$$log 2>&1; rc=$$?; \
 	  elif [ $$t = back_check ]; then \
 	    $(PYTHON) $(ROOT)/dv/py/check_back.py --build $(BUILD)/py >$$log 2>&1; rc=$$?; \
 	  else \

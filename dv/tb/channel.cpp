@@ -169,6 +169,8 @@ void Channel::produce_block() {
     while (tx_sym_base_ + int64_t(tx_syms_[0].size()) <= m_hi) {
       cplx s[2];
       tx_.symbol(tx_sym_base_ + int64_t(tx_syms_[0].size()), s);
+      // y inverted at the transmitter, ahead of the fiber and the carrier offset
+      if (ch_.invert_y) s[1] = std::conj(s[1]);
       tx_syms_[0].push_back(s[0]);
       tx_syms_[1].push_back(s[1]);
     }
@@ -251,6 +253,14 @@ void Channel::inject_slip(int mask) {
   slips_[at] |= mask & 3;
 }
 
+bool Channel::inject_slip_at(int64_t m, int mask) {
+  // halfway between symbols m - 1 and m, behind the half-overlap delay of the response
+  const int64_t at = kSps * m - kSps / 2 + nover_ / 2;
+  if (at < out_end_) return false;
+  slips_[at] |= mask & 3;
+  return true;
+}
+
 cplx Channel::filtered(int pol, int64_t n) {
   while (n >= out_end_) produce_block();
   return out_[pol][n - out_base_];
@@ -268,7 +278,7 @@ double Channel::lane_value(int lane, double t) {
   const double* v = reinterpret_cast<const double*>(&out_[pol][first - out_base_]) + (lane & 1);
   double acc = 0;
   for (int i = 0; i < 2 * interp_half_; i++) acc += taps[i] * v[2 * i];
-  if ((lane & 1) && (ch_.invert || (lane == 3 && ch_.invert_y))) acc = -acc;
+  if ((lane & 1) && ch_.invert) acc = -acc;
   return acc;
 }
 

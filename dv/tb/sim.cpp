@@ -1,14 +1,22 @@
 #include "sim.h"
 
+#include "Vkb_rx___024root.h"
+
+#include <cerrno>
 #include <cmath>
 #include <cstdio>
 #include <stdexcept>
+
+#include "Vkb_rx___024root.h"
 
 namespace kb {
 
 static const int kSynthLag = 64;
 
 Sim::Sim(int argc, char** argv, uint64_t pclk_period_ps) : ctx_(new VerilatedContext) {
+  // Verilator reads errno after its strtoull without clearing it first, so an ERANGE left by the
+  // previous run's arithmetic would refuse +verilator+rand+reset+2 on the next context
+  errno = 0;
   ctx_->commandArgs(argc, argv);
   ctx_->fatalOnError(false);
   top_ = new Vkb_rx(ctx_.get());
@@ -16,10 +24,10 @@ Sim::Sim(int argc, char** argv, uint64_t pclk_period_ps) : ctx_(new VerilatedCon
   next_clk_ = clk_half_;
   next_pclk_ = pclk_half_ + 331;
   for (auto& b : lane_buf_) b.assign(2 * KB_SYMS, 0);
-  if (std::string(ctx_->commandArgsPlusMatch("compare")) == "+compare") {
-    add_front_compares(compares_, KB_SYMS);
-    add_back_compares(compares_, KB_SYMS);
-  }
+  const std::string compare = ctx_->commandArgsPlusMatch("compare");
+  if (compare == "+compare") add_front_compares(compares_, KB_SYMS);
+  if (compare == "+compare" || compare == "+compare_back") add_back_compares(compares_, KB_SYMS);
+  if (std::string(ctx_->commandArgsPlusMatch("snr_trace")) == "+snr_trace") start_snr_trace();
   llr_buf_.assign(12 * KB_SYMS, 0);
 
   top_->clk = 0;
@@ -69,6 +77,7 @@ int Sim::finish(const std::string& name) {
     std::printf("compare %s\n", unit->summary().c_str());
     if (unit->mismatches()) error(std::string("unit comparison failed for ") + unit->unit());
   }
+  if (snr_) snr_->report("since the last report");
   std::fflush(stdout);
   if (errors_.empty()) {
     std::printf("PASS %s\n", name.c_str());
@@ -123,6 +132,7 @@ void Sim::step() {
 
   if (clk_rising)
     for (auto& unit : compares_) unit->sample(top_, clk_cycles_);
+  if (clk_rising && snr_) snr_->sample(top_, clk_cycles_);
   if (clk_rising) clk_rise();
   if (pclk_rising) pclk_rise();
   top_->eval();
@@ -138,7 +148,10 @@ void Sim::clk_sample() {
     llr_words_++;
     last_llr_cycle_ = clk_cycles_;
     for (int i = 0; i < 12 * KB_SYMS; i++) llr_buf_[i] = int8_t((top_->llr_data[i / 4] >> (8 * (i % 4))) & 0xff);
-    if (dec_) dec_->word(clk_cycles_, top_->llr_sof, llr_buf_.data());
+    if (dec_) {
+      dec_->noise = top_->rootp->kb_rx__DOT__u_probe_back__DOT__dm_snr;
+      dec_->word(clk_cycles_, top_->llr_sof, llr_buf_.data());
+    }
   }
 
   int32_t word = int32_t(top_->synth_word << 8) >> 8;
@@ -176,6 +189,9 @@ void Sim::drive_adc() {
   }
   int8_t* lanes[4] = {lane_buf_[0].data(), lane_buf_[1].data(), lane_buf_[2].data(), lane_buf_[3].data()};
   ch_->adc_word(KB_SYMS, synth_lag_, lanes);
+  if (int64_t(adc_words_) == invert_word_)
+    for (auto& lane : lane_buf_)
+      for (auto& v : lane) v = int8_t(v == -128 ? 127 : -v);
   adc_words_++;
   top_->adc_valid = 1;
   for (int k = 0; k < 2 * KB_SYMS / 4; k++) {
