@@ -141,8 +141,10 @@ module kb_fr #(
   );
 
   // phasors and derotation
-  reg [S*PH_W-1:0] fr_nco_x_pipe[0:4];
-  reg [S*PH_W-1:0] fr_nco_y_pipe[0:4];
+  reg [S*PH_W-1:0] fr_nco_x_first;
+  reg [S*PH_W-1:0] fr_nco_y_first;
+  reg [4*S*PH_W-1:0] fr_nco_x_pipe;
+  reg [4*S*PH_W-1:0] fr_nco_y_pipe;
   wire [S*2*SYM_W-1:0] fr_rot_x;
   wire [S*2*SYM_W-1:0] fr_rot_y;
 
@@ -201,17 +203,16 @@ module kb_fr #(
       );
 
       always @(posedge clk) begin
-        fr_nco_x_pipe[0][PH_W*i+:PH_W] <= fr_neg_x ? -phase : phase;
-        fr_nco_y_pipe[0][PH_W*i+:PH_W] <= fr_neg_y ? -phase : phase;
+        fr_nco_x_first[PH_W*i+:PH_W] <= fr_neg_x ? -phase : phase;
+        fr_nco_y_first[PH_W*i+:PH_W] <= fr_neg_y ? -phase : phase;
       end
     end
   endgenerate
 
+  // flat vectors, so that synthesis keeps the phase pipeline in flops
   always @(posedge clk) begin
-    for (k = 1; k < 5; k = k + 1) begin
-      fr_nco_x_pipe[k] <= fr_nco_x_pipe[k-1];
-      fr_nco_y_pipe[k] <= fr_nco_y_pipe[k-1];
-    end
+    fr_nco_x_pipe <= {fr_nco_x_pipe[0+:3*S*PH_W], fr_nco_x_first};
+    fr_nco_y_pipe <= {fr_nco_y_pipe[0+:3*S*PH_W], fr_nco_y_first};
   end
 
   // outputs line up with the derotated symbols
@@ -226,8 +227,8 @@ module kb_fr #(
     fr_ref_y = fr_side_out[S*(TAG_W+REF_W)+:S*REF_W];
     fr_sof   = fr_side_out[SIDE_W-2];
     fr_epoch = fr_side_out[SIDE_W-1];
-    fr_nco_x = fr_nco_x_pipe[4];
-    fr_nco_y = fr_nco_y_pipe[4];
+    fr_nco_x = fr_nco_x_pipe[3*S*PH_W+:S*PH_W];
+    fr_nco_y = fr_nco_y_pipe[3*S*PH_W+:S*PH_W];
   end
 
   // modulation removed from known symbols, z = r * conj(t) * sqrt(2)
