@@ -565,7 +565,7 @@ as 2^-value, so a larger value is a smaller gain.
      -
      - CMA_CONV
      - 31:16
-     - 24576
+     - 8192
      -
    * - FR
      - 0x128

@@ -346,7 +346,7 @@ module tb_ctl #(
     add(R_EQ, 24, 5, 7, 24, 10);
     add(R_EQ_CONS, 0, 8, 1, 255, 16);
     add(R_EQ_CONS, 8, 8, 1, 255, 4);
-    add(R_EQ_CONS, 16, 16, 0, 65535, 24576);
+    add(R_EQ_CONS, 16, 16, 0, 65535, 8192);
     add(R_FR, 0, 5, 3, 24, 4);
     add(R_FR, 8, 5, 6, 24, 8);
     add(R_FR, 16, 4, 1, 15, 1);
