@@ -16,76 +16,73 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``acq_qpsk``
-     - Cold start at Es/N0 9 dB. The sequencer stays in the timing step. The
-       detector and the lock rule match the timing model bit for bit, and the
-       model of the rule does not lock either: its coherence test holds in
-       10.5 % of the blocks, with a mean ratio of 0.16 where the timing
-       chapter gives 0.56 (0.39 against 0.76 at 14 dB). The lock rule was set
-       from floating-point figures that the fixed-point detector does not
-       reach on real traffic.
-   * - ``ladder_a``, ``ladder_b``
-     - Both rungs reach tracking in DD mode and decode every superframe with
-       no bit error and no pilot error (``ladder_a``: 5 superframes, 76,880
-       bits). They fail only on the ``ea`` and ``fr`` unit comparisons of
-       ``+compare`` (see below).
-   * - ``reset_core``, ``reset_reg``, ``underrun``
-     - The 14 dB link of ``traffic.case`` reaches tracking, but the BER
-       before the reset is 9.5e-4 against a bound of 4.0e-6 (theory 2.7e-7
-       with the 1 dB allowance), which is a penalty of about 4 dB. The same
-       chain reads 17.4 dB of pilot SNR on a 30 dB link. The cause of this
-       floor has not been found.
+   * - ``acq_qpsk``, ``ladder_g``, ``ladder_g_16qam``, ``ladder_g_64qam``
+     - Cold start at Es/N0 9 dB. The timing step now locks (about 5,100
+       clocks, ``make -C dv/tb run``), but the CMA step does not complete.
+       Its level test compares the mean CMA error with CMA_CONV, and the
+       error of QPSK at 9 dB is about 18,300 against the reset CMA_CONV of
+       8192. A reset CMA_CONV of 24576 lets the 9 dB cases reach the switch
+       step, where they restart, and makes the CMA step end before the
+       equalizer has converged at 14 dB and on the SOP and DGD rungs, which
+       then lose tracking in DD. A level threshold cannot serve both, so the
+       CMA step needs a rule on the settling of the cost.
    * - ``track_observe``
-     - DP-QPSK at 12 dB does not reach tracking within 500,000 symbols.
-   * - ``ladder_c``, ``ladder_d``, ``ladder_e``, ``ladder_f``
-     - Each rung reaches tracking in DD mode and decodes four or five
-       superframes with at most one bit error (``make -C dv/tb corners``).
-       They fail on the LLR scale check (the mean LLR toward the sent bit is
-       more than 10 % off the model), on the ``tr`` unit comparison
-       (``ladder_d`` to ``ladder_f``), and ``ladder_c`` also on its BER bound
-       (one bit error in 61,504).
+     - DP-QPSK at 12 dB reaches tracking, with a BER of 9.4e-4 against a
+       bound of 1.9e-4 (theory 3.4e-5 with the 1 dB allowance).
+   * - ``reset_core``, ``reset_reg``, ``underrun``
+     - The 14 dB link of ``traffic.case`` reaches tracking after a CMA step
+       of about 4,800 clocks, but the first superframe has a BER of 9.8e-3
+       and fewer than three superframes are decoded before the reset, because
+       the equalizer is still converging when DD takes over. The same link
+       at the start of this round reached tracking with a BER of 9.5e-4.
+   * - ``rate_max``
+     - The largest gains that the register rules allow with DD tracking and
+       the rate term (MU = 7, MU_DD = 7, NU = 17). The chain tracks with no
+       bit error, but the ``ea`` comparison differs from the model by up to
+       2 LSB in W from the first updates with the rate term. The adaptation
+       chapter does not state the rounding of the rate term exactly enough to
+       decide which side is right.
+   * - ``dd_loop``
+     - The DD loop measures 77 clocks against the budget of 46 (see missed
+       targets).
+   * - ``ladder_c``, ``ladder_d``, ``ladder_e``, ``ladder_f``, ``invert_y``, ``swap_xy``, ``invert_both``, ``swap_invert``, ``invert_nocd``, ``pilot_straddle``, ``fo_edge``, ``fo_edge_pos``
+     - ``ladder_c`` reaches tracking and decodes with no bit error, and fails
+       only on the equalizer output power in DD, which dips to 0.70 on Y
+       against the 0.75 floor of the check. The other rungs and the swapped
+       and inverted cases fail on the same check or on the convergence after
+       the DD switch. ``invert_y`` reaches tracking with ``fr_freq`` at the
+       offset of the conjugated polarization.
    * - ``ladder_a_16qam``, ``ladder_a_64qam``, ``ladder_c_16qam``, ``ladder_c_64qam``
-     - In ``ladder_a_16qam`` and ``ladder_a_64qam`` tracking is reached and
-       then lost, with a BER of 6.5e-2 and 2.1e-1 at 30 dB. The rungs with
-       SOP and DGD fail as well. The cause has not been looked for.
-   * - ``reset_core_acq``, ``reset_core_track``, ``reset_reg_acq``, ``reset_reg_track``, ``reset_both_acq``, ``reset_both_track``, ``restart``, ``format_change``, ``mon_fo``, ``mon_ber``
-     - These start from the 14 dB link of ``traffic.case`` and stop on its
-       BER floor (above) before the reset, restart or change, or on too few
-       decoded superframes.
-   * - ``swap_xy``, ``invert_y``, ``invert_both``, ``swap_invert``, ``invert_nocd``, ``sop_singular``, ``pilot_straddle``, ``fo_edge``, ``fo_edge_pos``, ``mon_snr``, ``mon_dgd``, ``cd_scan``, ``cd_scan_invert``
-     - No tracking within the budget (swapped or inverted polarizations,
-       SOP rotation, 8 and 11 dB links), or lost before the measured
-       superframes. ``cd_scan`` and ``cd_scan_invert`` were not rerun after
-       the DD pairing fix.
-   * - ``ladder_g``, ``ladder_g_16qam``, ``ladder_g_64qam``, ``acq_target``, ``acq_k16``, ``acq_k256``, ``tracking_16qam``, ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
-     - Long runs (``make -C dv/tb long``). They failed before the DD pairing
-       fix and have not been run since. ``acq_target`` then reached tracking
-       in none of its 16 seeds, so its worst and median counts were both the
-       500,000-symbol budget. ``acq_qpsk``, on the 9 dB channel of
-       ``ladder_g``, still stops in the timing step.
+     - The equalizer output reaches only 10 to 12 dB from its moments in
+       16QAM and 64QAM on the 30 dB link, against about 19 dB in QPSK, which
+       is below what these formats need (13.9 and 19.7 dB at BER 1e-2). The
+       phase search then slips. The fs and fr comparisons agree with their
+       models on these runs, so the loss is ahead of the back end.
+   * - ``reset_core_acq``, ``reset_core_track``, ``reset_reg_acq``, ``reset_reg_track``, ``reset_both_acq``, ``reset_both_track``, ``restart``, ``format_change``, ``mon_fo``, ``mon_snr``, ``mon_ber``, ``mon_dgd``, ``mon_synth``, ``mon_slips``
+     - These start from the 14 dB link of ``traffic.case`` or from links of
+       8 to 20 dB and stop on the convergence after the DD switch (above),
+       or on too few decoded superframes. ``mon_slips`` reaches tracking and
+       corrects the injected slips, but a superframe after a correction still
+       carries 31 bit errors.
+   * - ``sop_singular``
+     - SOP rotation through the singular point at 12 dB. The CMA error is
+       above CMA_CONV, so the sequencer stays in the CMA step. ``ea_split``
+       checks the re-seed closed loop at the unit level.
+   * - ``span_8``, ``span_16``, ``span_32``
+     - Each span reaches tracking. They fail on the MON_DGD accuracy (see
+       weaknesses), ``span_8`` also on its BER bound (22 bit errors in
+       61,504), and on the equalizer output power in DD (0.70 to 0.73
+       against 0.75).
+   * - ``cd_scan``, ``cd_scan_invert``
+     - Blind dispersion scan at the top level. Not rerun in this round.
+   * - ``ladder_g``, ``acq_target``, ``acq_k16``, ``acq_k256``, ``tracking_16qam``, ``tracking_16qam_dd``, ``tracking_16qam_rde``, ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
+     - Long runs (``make -C dv/tb long``). They need acquisition at 9 dB,
+       which fails in the CMA step, and were not run to the end in this
+       round. ``tracking_16qam`` checks one SNR point in DD only and is kept
+       beside ``tracking_16qam_dd`` and ``tracking_16qam_rde``, which run the
+       target as the requirements state it.
    * - ``large_qpsk``, ``large_qpsk_cd``
-     - Not run. The large-build top-level model (``make -C dv/tb large``)
-       was not built in this round.
-
-Unit comparison at the top level
---------------------------------
-
-With ``+compare`` the ``ic``, ``tr``, ``cd``, ``fft``, ``eq``, ``fs``,
-``cpr`` and ``dm`` comparisons agree with their models on ``ladder_a``. Two
-disagree:
-
-- ``ea`` from the first constraint pass on. The front-end model of the
-  adaptation unit does not yet contain the constraint pass, centring and
-  re-seed, so it diverges from the design as soon as a pass applies its
-  difference. Its DD pairing also still follows the former rule (the k-th
-  decision word with the k-th equalizer word), not the 49-clock return.
-- ``fr`` on the steps of ``fr_freq``, which the comparison cannot assign to
-  a training estimate or a pilot loop update on ``ladder_a``. On the 14 dB
-  link the first coarse step was 149,707,008 against a lag-1 estimate of
-  169,240,624 from the model. Pairing lane 0 with lane 31 of its own word,
-  instead of the previous word, reproduces the design's value, so the
-  lane-0 neighbour of the lag-1 product is the suspect. The lag-16 step
-  hides the error on that link.
+     - Not run (see features not built yet).
 
 Missed targets
 --------------
@@ -97,86 +94,93 @@ Missed targets
    * - Target
      - Status
    * - Fixed-point accuracy, at most 0.2 dB over the double-precision model at BER 1e-2
-     - Not measured at the top level, because the ``awgn_*`` runs of ``make -C dv/tb long`` need a chain that holds tracking. The back-end model alone is within 0.19 dB (QPSK and 16QAM) and 0.30 dB (64QAM) of theory, and within 0.07 dB of the NumPy receiver on the same symbols (``make -C dv/tb model``, ``back_check``).
+     - Not measured at the top level, because the ``awgn_*`` runs of ``make -C dv/tb long`` need a chain that acquires at low SNR. The back-end model alone is within 0.19 dB (QPSK and 16QAM) and 0.30 dB (64QAM) of theory (``make -C dv/tb model``, ``back_check``).
    * - Acquisition from cold start within 500,000 symbols (small build)
-     - Not met. ``acq_target`` reaches tracking in none of 16 seeds.
+     - Not met. The 9 dB cases stop in the CMA step (above). ``acq_target`` was not rerun in this round. Its last run stopped in the timing step on all 16 seeds, before the tone average and the lock rule were changed.
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
-     - Not measured, for the same reason.
+     - Not measured. ``tracking_16qam_dd`` and ``tracking_16qam_rde`` (``make -C dv/tb long``) run the target as stated, and did not reach tracking at any SNR point in their first run.
    * - DD equalizer loop within 46 clocks
-     - Missed. As built it is about 79 clocks at the small build, summed from the unit latencies, and the decision return alone is 49 clocks (50 at the large build, from the latency tables, not measured). It has not been shortened. At MU_DD = 7 the loop gain (0.0195) is just under the first-order limit for that delay (about 0.0198).
+     - Missed. Measured at 77 clocks at the small build by ``dd_loop`` (``make -C dv/tb run``), down from 79: a decision return of 49 clocks from the back end (frame synchronizer 12, frequency recovery 9, phase search 28), the equalizer 15, and 13 clocks in the adaptation unit. A one-clock gradient does not fit the clock period. The large build is not measured. With the rate term off, DD at its largest step is stable at this delay (``gain_max``), and a register rule keeps the rate term where the root search finds it stable.
    * - Timing loop within 32 clocks at the large build
-     - The large build sums to 34 clocks. The phase margin at the largest gain is 42 degrees there, against 49 degrees at the 29 clocks of the small build.
+     - The small build measures 30 clocks (``tr_delay``, ``make -C dv/tb run``). The large build sums to 35 clocks from the unit latencies. The phase margin at the largest gain is 37 degrees there, against 44 degrees at the small build.
    * - Unit tests within 90 seconds of build and run
-     - Missed by the adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines.
+     - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` now reuse the compiled models of ``ea_cma`` and ``cpr_bps``.
    * - CI within ten minutes for lint, elab and test
-     - Missed. ``make test`` takes about 13 minutes on the 8-core machine and ``make elab`` over 20, because slang spends most of its time on the phase search and the adaptation unit. The whole ``make ci``, with the mutants, took 28 minutes through ``.ci/run`` on a clean clone.
+     - Missed. ``make elab`` now elaborates each unit on its own, three at a time, and takes as long as ``kb_ea`` alone, which is about 16 minutes of CPU. ``make lint`` runs both builds at once in about 5.5 minutes. The cost is in procedural loops that write about a thousand slices of one vector in ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center``. Rewritten as generate loops, ``kb_cpr_score`` elaborated in a third of the time in a trial, which was not taken.
 
 Features not built yet
 ----------------------
 
-- The DD loop has not been measured at the top level or shortened, and the
-  stability of each adaptation mode at its largest step with the delay as
-  built has not been shown. RDE stays the tracking mode for 16QAM.
-- A closed-loop singularity test, in which both outputs converge to one
-  polarization and are separated again. ``ea_sing`` checks the decision and
-  the re-seed open loop.
-- Coverage and formal targets. They join CI once every unit runs at the top
-  level, which is not the case yet.
-- ``make synth`` and ``make pnr`` have not been run through. ``make synth``
-  now takes the large build unit by unit, and the arrays over 4,096 bits are
-  mapped to the ASAP7 register file macros, but no unit of the large build
-  has finished synthesis. The earlier figures for ``kb_cmul``, ``kb_cordic``,
-  ``kb_ctl`` and a 16-point ``kb_fft`` are in the physical design chapter.
-- The synthesized netlist has not been run from X in Icarus.
+- A CMA convergence rule that works from 9 dB to 30 dB in every format
+  (above).
+- ``make synth`` finished at the large build for ``kb_ctl`` and for three
+  reduction trees (``kb_ic_dc``, ``kb_ic_sum`` with 256 inputs,
+  ``kb_fr_fine``), all meeting 2,604 ps before placement (physical design
+  chapter). ``kb_dm``, ``kb_ic``, ``kb_tr`` and ``kb_fs`` ran out of memory
+  within 10 GB, ``kb_fr_est`` and ``kb_ea_pow`` did not finish in 40
+  minutes, and ``kb_cd``, ``kb_eq``, ``kb_ea`` and ``kb_cpr`` were not run.
+  ``kb_fr`` was refused for two inferred memories over 4,096 bits, which
+  are now flat vectors, and has not been run again. ``make pnr`` and the
+  run of the synthesized netlist from X in Icarus have not been done.
+- ``make elab-large`` has no verdict. ``kb_ctl``, ``kb_fr``, ``kb_fs`` and
+  ``kb_eq`` pass, ``kb_ic``, ``kb_tr``, ``kb_cd`` and ``kb_dm`` ran out of
+  memory at 5 GB per process, and ``kb_cpr`` and ``kb_ea`` were not run.
+- The large-build top-level tests ``large_qpsk`` and ``large_qpsk_cd``
+  (``make -C dv/tb large``) were not run. The build of the large model was
+  killed for lack of memory while other builds ran.
+- Coverage and formal targets. They join CI once every unit runs at the
+  top level.
 
 Weaknesses
 ----------
 
-- The conditioner's AGC settles at an output power of about 0.78 instead of
-  1.0 at the reset ``AGC_SHIFT``. The gain step is below one LSB for most
-  words and the arithmetic shift rounds it down, which the model of the
-  chapter reproduces (0.75).
-- On the 30 dB link of ``track_rde`` the pilot SNR estimate reads 17.4 dB,
-  so the chain as a whole leaves about 12 dB of the channel's SNR unused at
-  high SNR. The cause has not been looked for.
-- ``ea_phase`` passes with little margin: a CMA cost of 0.0185 against its
-  bound of 0.02.
-- ``dm_pilot_errs`` counts pilot errors before the phase anchor has been
-  applied, so the pre-FEC BER monitor includes the acquisition.
-- The DGD estimate reads high when the principal states are not a whole
-  number of T/2 taps apart (660 against 384 T/256 at 1.5 symbols), and the
-  half-sample seed reads as a spread of taps (352 T/256 at zero DGD on
-  ``ladder_a``).
+- The timing lock on noise alone is held off by a thin margin: the
+  coherent ratio ends between -0.058 and 0.047 against the entry threshold
+  of 1/16 (``timing_lock`` in ``make -C dv/tb model``). The 47-bit compare
+  of the coherence test has not been synthesized.
+- The DD error path of the adaptation unit now has one clock from the frame
+  synchronizer's flops through the RAM read and a 13-bit subtract to the
+  first butterfly. It has not been synthesized.
+- The span constraint drops time-domain differences of up to 7 LSB, so a tap
+  outside the span can keep up to 7 LSB (``ea_cons``: 8.8e-4 against a
+  bound of 9.8e-4).
+- The equalizer output on the clean 30 dB link settles at about 21.5 dB
+  (``snr_floor``, ``make -C dv/tb run-list LIST=snr_floor:snr_floor:snr_a``),
+  limited by the 16-tap reset span, the seed's out-of-band noise and the
+  constraint pass. The pilot SNR read right after tracking starts is lower
+  because the equalizer is still converging.
+- With the rate term on, W rotates slowly in CMA and RDE (about 0.3 rad per
+  1,000 blocks).
+- The DGD estimate reads high (1.27, 1.82 and 3.07 symbols for 1, 2 and 4
+  symbols in ``span_8``, ``span_16`` and ``span_32``) and reads the matched
+  filter's spread as DGD (336 T/256 at zero DGD).
 - The interface chapter gives units but no accuracy for ``MON_FO``,
   ``MON_SNR`` and ``MON_DGD``. The monitor tests use 10 MHz, 1 dB and 1/8
   symbol.
 - A blind dispersion scan takes about 20,000 clocks (640,000 symbols) at the
   small build, so an acquisition with the scan cannot meet the
-  500,000-symbol target. The scan step comes from an analytic model of the
-  tone and has not been run at the top level.
-- The loop-gain rules make every ``TR_KP`` of 18 or more impossible to
-  commit, although the field's range is 2 to 24.
-- The new adaptation modules have not been synthesized. The four-input W and
-  V adder in ``kb_ea_coef``, the moment sums of ``kb_ea_center`` and the
-  determinant stage of ``kb_ea_sing`` are likely long paths at 384 MHz, and
-  the constraint pass adds an N-point transform engine to ``kb_ea``.
+  500,000-symbol target.
+- The register rule for DD with the rate term covers the small build at
+  every MU_DD and the large build from MU_DD = 8. The large build at
+  MU_DD = 7 with the rate term is outside the root search and is not
+  refused.
+- The STATUS.CD_NEG trial chose the negative sign on an upright link at 0
+  and 1,000 ps/nm with K = 256, where the two tones are nearly equal.
 - The FFT error bounds in the FFT chapter were set at about 1.3 times the
   first measured errors, not derived from a rounding-noise analysis.
-- ``make elab-large`` has never run to its verdict and is not part of CI.
-- The large-build top-level runs and most large-build unit tests have not
-  been run.
 - The fine frequency loop at its reset gains is stable but slow at K = 256.
   The tests use ``FINE_KI`` = 6.
-- The back-end comparison does not check the decision return path, the
-  slip pulses and correction, ``cpr_lock`` and ``fr_lock`` exactly. The fs
-  mutant M17 is not caught by it, because with K = S every pilot sits on
-  lane 0.
+- The back-end comparison allows 3 LSB on the DD decisions and does not
+  probe ``cpr_pherr_num``. The LLR scale check assumes unit symbol power, so
+  it reads a few percent low while the equalizer output power is low.
+- ``make synth`` leaves out paths launched at a reset before placement by
+  matching the reset synchronizer's output name.
 
 Mutants
 -------
 
-The 30 rows of ``dv/mutants/mutants.tsv`` run in ``make mutants``, and 26
-are killed. The four survivors are listed in ``dv/mutants/dispositions.txt``:
+The 30 rows of ``dv/mutants/mutants.tsv`` run in ``make mutants``. The
+survivors are listed in ``dv/mutants/dispositions.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -195,10 +199,14 @@ are killed. The four survivors are listed in ``dv/mutants/dispositions.txt``:
        before ``EST_RUN`` can read it.
    * - M16
      - open
-     - Equivalent by argument (a wider sign extension cut back to the same
-       width) and by an exhaustive check of the expression, but the eqy proof
-       in ``dv/mutants/prove.sh`` has not finished.
+     - Equivalent by argument (a wider evaluation cut back to the same 20
+       bits). ``dv/mutants/prove.sh`` proves the module equivalent at 1 and
+       2 lanes, but the proof at the 32 lanes of the small build did not
+       finish.
    * - M23
-     - open
-     - Equivalent by argument (a zero constant of another width), but the eqy
-       proof has not finished.
+     - equivalent
+     - Proved equivalent on ``kb_fr`` at the small build by
+       ``dv/mutants/prove.sh`` (264 s).
+
+M17 of the frame synchronizer is now also named by the ``fs`` comparison in
+``ladder_k16``, where pilots fall on lanes other than 0.

@@ -83,7 +83,7 @@ for any missing tool) and calls it. The targets are:
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make elab` | Yosys (slang frontend) on the small build: no latch, loop, undriven or multiply driven net |
+| `make elab` | Yosys (slang frontend) on the small build, each unit on its own and then the top's connections and cross-unit loops: no latch, loop, undriven, open or multiply driven net |
 | `make test` | Every unit test in `dv/unit` and the default top-level tests of `dv/tb` |
 | `make mutants` | The 30 rows of `dv/mutants/mutants.tsv` against their unit tests |
 | `make unit T=<name>` | One unit test |
@@ -127,17 +127,23 @@ unless stated.
 | Blind dispersion scan duration, CD_SETTLE = 8 | 19,772 clocks (small), 102,216 clocks (large) | `make unit T=ctl_scan` |
 | Back-end model against theory at BER 1e-2 | 0.19 dB (QPSK), 0.19 dB (16QAM), 0.30 dB (64QAM) | `make -C dv/tb model` (`back_check`) |
 | Register file, resets, loop-gain refusals, commit and interrupt at the top level | pass | `make -C dv/tb run` (`apb_*`, `reg_*`, `reset_ports`, `reset_dr5`) |
-| Rung (a) at 30 dB with RDE tracking | tracking, 4 superframes with no bit error and no pilot error | `make -C dv/tb run` (`track_rde`) |
-| Rungs (a) and (b) at 30 dB with DD tracking | tracking, every superframe decoded with no bit error and no pilot error (the tests fail on two unit comparisons, see known issues) | `make -C dv/tb run` (`ladder_a`, `ladder_b`) |
-| 14 dB link with dispersion, DGD and offsets | tracking, BER 9.5e-4 against a bound of 4.0e-6 | `make -C dv/tb run` (`reset_core`) |
-| Cold-start acquisition at 9 dB | fails in the timing step, see known issues | `make -C dv/tb run` (`acq_qpsk`) |
+| Conditioner AGC and I/Q loops at the reset shifts | output power 1.000, I/Q ratio 0.998 | `make unit T=ic_agc` |
+| Rungs (a) and (b) at 30 dB, DD tracking, with every unit comparison | tracking, every superframe decoded with no bit error and no pilot error | `make -C dv/tb run` (`ladder_a`, `ladder_b`) |
+| Rung (a) with RDE tracking, and at the largest DD step | tracking, no bit error | `make -C dv/tb run` (`track_rde`, `gain_max`) |
+| Pilots on lanes other than 0 (K = 16 and 48), and a slip two symbols after the last pilot at K = 32 and 256 | pass | `make -C dv/tb corners` (`ladder_k16`, `ladder_k48`, `slip_last_pilot`, `slip_last_pilot_k256`) |
+| CMA then RDE, and CMA then DD with the rate term, at their largest gains | stable, pilot SNR 25.4 and 24.3 dB | `make -C dv/tb corners` (`stab_rde`, `stab_dd_rate`) |
+| Equalizer output SNR on the clean 30 dB link | 21.5 dB | `make -C dv/tb run-list LIST=snr_floor:snr_floor:snr_a` |
+| Timing loop delay, small build | 30 clocks (budget 32) | `make -C dv/tb run` (`tr_delay`) |
+| Timing loop at its largest gains, 20 dB, 50 ppm | lock held, mean delay 0.014 sample | `make -C dv/tb run` (`tr_gain_max`) |
+| Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
+| DD equalizer loop delay, small build | 77 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
+| Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
+| Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum` and `kb_fr_fine` meet 2,604 ps, the other units did not finish | `make synth` |
+| Cold-start acquisition at 9 dB | timing locks, the CMA step does not complete, see known issues | `make -C dv/tb run` (`acq_qpsk`) |
 
-Loop delays that were summed from the unit latencies rather than measured:
-the timing loop is 29 clocks at the small build and 34 at the large build
-(budget 32), the fine frequency loop 16 clocks (budget 20) and the DD
-equalizer loop about 79 clocks (budget 46, missed).
+The large-build timing loop sums to 35 clocks from the unit latencies, and
+the DD loop at the large build is not measured.
 
 The three targets of the requirements (fixed-point accuracy, acquisition in
 500,000 symbols, tracking penalty and cycle slips) are not met yet, because
-the chain does not acquire at 9 dB and loses about 4 dB at 14 dB. See
-`doc/known_issues.rst`.
+the chain does not acquire at 9 dB. See `doc/known_issues.rst`.
