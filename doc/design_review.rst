@@ -24,7 +24,7 @@ covers the finding, or says that it has not been run.
      - high
      - Keep the middle S outputs (symbols S/2 to 3S/2-1) and place the error
        block as S/2 zeros, S errors, S/2 zeros.
-     - Unit test ``cdeq_path``: every output lane at 12,000 and 21,000 ps/nm against the model, and consecutive blocks join with no gap or overlap. At the top level the ``cd`` and ``eq`` unit comparisons of every ``+compare`` run (``ladder_b`` at 5,000 ps/nm). ``ladder_b`` reaches tracking and decodes with no bit error, and fails on the ``ea`` and ``fr`` comparisons
+     - Unit test ``cdeq_path``: every output lane at 12,000 and 21,000 ps/nm against the model, and consecutive blocks join with no gap or overlap. At the top level the ``cd`` and ``eq`` unit comparisons of every ``+compare`` run (``ladder_b`` at 5,000 ps/nm). ``ladder_b`` reaches tracking, decodes with no bit error and passes every unit comparison
    * - DR-2
      - Summing ``X(k) X*(k+N/2)`` over all N bins keeps only the real part, so
        there is no early-late information. The sum of the two polarizations'
@@ -32,7 +32,7 @@ covers the finding, or says that it has not been run.
      - high
      - Sum over N/2 bins into a 2x2 tone matrix and drive the loop from its
        determinant, whose magnitude depends on neither DGD nor SOP.
-     - Unit tests ``tr_det`` (open loop at DGD 0, T/2 and 1.5 T with random SOP, and the tone level at the scale of ``kb_cd``) and ``tr_loop`` (closed loop with a plant model). Top-level ``ladder_c`` (random SOP, DGD of a quarter span), which reaches tracking and fails on its BER bound and the LLR scale check
+     - Unit tests ``tr_det`` (open loop at DGD 0, T/2 and 1.5 T with random SOP, and the tone level at the scale of ``kb_cd``) and ``tr_loop`` (closed loop with a plant model). Top-level ``ladder_c`` (random SOP, DGD of a quarter span), which reaches tracking with no bit error and fails only on the equalizer output power check
    * - DR-3
      - A spectrally inverted front end delivers the conjugate field with
        dispersion of the opposite sign. Programmed compensation doubles it
@@ -67,7 +67,7 @@ covers the finding, or says that it has not been run.
      - high
      - Declare a slip from the mean pilot phase error over M consecutive
        pilots, with a slip buffer of M pilot intervals.
-     - Unit test ``cpr_slip``: no slip over 95,520 symbols at Es/N0 7.3 dB, injected slips corrected on X, on Y and on both in one clock. Top-level ``mon_slips`` fails because the chain does not hold tracking
+     - Unit test ``cpr_slip``: no slip over 95,520 symbols at Es/N0 7.3 dB, injected slips corrected on X, on Y and on both in one clock. Top-level ``slip_last_pilot`` injects a slip on X and passes. ``mon_slips`` reaches tracking and corrects its injected slips, and fails on bit errors left in a superframe after a correction
    * - DR-7
      - Equalizer rows converged three symbols apart put the X training at
        lane 5 and the Y training at lane 8, so tags and pilot checks are
@@ -83,14 +83,14 @@ covers the finding, or says that it has not been run.
      - DD loop budget of 46 clocks at both builds with the DD error taken
        ahead of pilot anchoring and the slip buffer. RDE is the fallback
        tracking mode.
-     - Not met. The DD loop as built is about 79 clocks, worked out from the unit latencies (known issues). Unit test ``ea_dd`` runs the DD update with a 49-clock return. Top-level ``tracking_16qam`` (``make -C dv/tb long``) not passing
+     - Not met. Top-level ``dd_loop`` measures the DD loop at 77 clocks, of which the decision return from the back end is 49 (known issues). ``gain_max`` and ``stab_dd_rate`` show DD stable at its largest step and with the rate term inside the register rule. Top-level ``tracking_16qam_dd`` and ``tracking_16qam_rde`` (``make -C dv/tb long``) not passing
    * - DR-9
      - A constraint pass snapshots W, a restart seeds W ten blocks later, and
        the pass adds a full-size difference to the fresh seed.
      - medium
      - A generation count on W discards stale passes. V is projected in the
        same pass, and re-seeds and centring shifts apply to V too.
-     - Unit test ``ea_cons``: a seed in the middle of a pass and one during its reads leave W and V exactly at the seed. Re-seeds and centring shifts apply to V too (``ea_center``, ``ea_sing``)
+     - Unit test ``ea_cons``: a seed in the middle of a pass and one during its reads leave W and V exactly at the seed. At the top level the ``ea`` comparison follows every constraint pass on ``ladder_a`` and ``ladder_b`` with no mismatch. Re-seeds and centring shifts apply to V too (``ea_center``, ``ea_sing``)
    * - DR-10
      - W alone is about 24 kbit at the small build, read and written in full
        every clock, which no RAM macro can serve.
@@ -106,7 +106,7 @@ covers the finding, or says that it has not been run.
      - high
      - Training and pilot symbols are sliced against their known QPSK values
        in the phase search and in the DD error.
-     - Unit test ``cpr_bps``: 16QAM with QPSK training keeps the phase through training, and the DD tap slices training and pilots on the QPSK grid. Top-level ``ladder_a_16qam``, which fails because the chain does not hold tracking
+     - Unit test ``cpr_bps``: 16QAM with QPSK training keeps the phase through training, and the DD tap slices training and pilots on the QPSK grid. Top-level ``ladder_a_16qam``, which fails because the equalizer output reaches only 10 to 12 dB in 16QAM
    * - DR-12
      - If the Farrow delay follows the proportional path directly the loop
        has no damping. If it integrates, a sampling-clock offset leaves the
@@ -116,7 +116,7 @@ covers the finding, or says that it has not been run.
        PI filter on that delay drives the synthesizer word, which returns the
        delay to its centre. Both loops are analysed together with the
        synthesizer lag.
-     - Unit test ``tr_loop``: 20 and plus or minus 100 ppm, the synthesizer word settles and the mean delay returns below 0.002 sample. Top-level ``ladder_d`` (20 ppm), which reaches tracking with no bit error and fails on the LLR scale check and the ``tr`` comparison
+     - Unit test ``tr_loop``: 20 and plus or minus 100 ppm, the synthesizer word settles and the mean delay returns below 0.002 sample. Top-level ``tr_gain_max`` holds lock at 50 ppm with the largest gains. ``ladder_d`` (20 ppm) stays in the phase step of the sequencer (known issues)
    * - DR-13
      - Y inverted at the transmitter, X normal, +1 GHz offset. After the
        frame synchronizer conjugates Y, X carries +1 GHz and Y -1 GHz, and

@@ -37,21 +37,27 @@ Failing tests
        at the start of this round reached tracking with a BER of 9.5e-4.
    * - ``rate_max``
      - The largest gains that the register rules allow with DD tracking and
-       the rate term (MU = 7, MU_DD = 7, NU = 17). The chain tracks with no
-       bit error, but the ``ea`` comparison differs from the model by up to
-       2 LSB in W from the first updates with the rate term. The adaptation
-       chapter does not state the rounding of the rate term exactly enough to
-       decide which side is right.
+       the rate term (MU = 7, MU_DD = 7, NU = 17). At the reset CMA_CONV the
+       sequencer stays in the phase step with the ``ea`` comparison in
+       agreement. In a run with CMA_CONV at 24576 the chain reached tracking
+       with no bit error, and the ``ea`` comparison differed from the model
+       by up to 2 LSB in W once the rate term acted. The adaptation chapter
+       does not state the rounding of the rate term exactly enough to decide
+       which side is right.
    * - ``dd_loop``
      - The DD loop measures 77 clocks against the budget of 46 (see missed
        targets).
    * - ``ladder_c``, ``ladder_d``, ``ladder_e``, ``ladder_f``, ``invert_y``, ``swap_xy``, ``invert_both``, ``swap_invert``, ``invert_nocd``, ``pilot_straddle``, ``fo_edge``, ``fo_edge_pos``
-     - ``ladder_c`` reaches tracking and decodes with no bit error, and fails
-       only on the equalizer output power in DD, which dips to 0.70 on Y
-       against the 0.75 floor of the check. The other rungs and the swapped
-       and inverted cases fail on the same check or on the convergence after
-       the DD switch. ``invert_y`` reaches tracking with ``fr_freq`` at the
-       offset of the conjugated polarization.
+     - ``ladder_c``, ``ladder_e`` and ``ladder_f`` reach tracking and decode
+       with no bit error, and fail only on the equalizer output power in DD,
+       which dips to 0.70 on Y against the 0.75 floor of the check.
+       ``ladder_d`` (20 ppm) stays in the phase step, with the X pilots 64 to
+       76 degrees off while those of Y are within 11 degrees. The cause has
+       not been found. ``invert_y`` and ``swap_xy`` (12 dB) reach tracking
+       with a BER of 9.6e-4 against a bound of 1.9e-4, as ``track_observe``
+       does. ``invert_both``, ``swap_invert``, ``invert_nocd``,
+       ``pilot_straddle``, ``fo_edge`` and ``fo_edge_pos`` were not rerun on
+       the final tree.
    * - ``ladder_a_16qam``, ``ladder_a_64qam``, ``ladder_c_16qam``, ``ladder_c_64qam``
      - The equalizer output reaches only 10 to 12 dB from its moments in
        16QAM and 64QAM on the 30 dB link, against about 19 dB in QPSK, which

@@ -1502,10 +1502,10 @@ run.
 Status
 ------
 
-The default list of ``make -C dv/tb run`` was run on the small build with
-seed 1 after the DD pairing fix. The model checks (``model_check``,
-``front_check``, ``back_check``, ``py_ber``), every ``apb_*`` and ``reg_*``
-test, ``reset_ports``, ``reset_dr5`` and ``track_rde`` pass.
+The lists below were run on the small build with seed 1 on the final tree
+of this round (``make -C dv/tb run`` and a part of ``make -C dv/tb
+corners``). The model checks (``model_check``, ``front_check``,
+``back_check``, ``timing_lock``, ``py_ber``) pass.
 
 .. list-table::
    :header-rows: 1
@@ -1513,73 +1513,28 @@ test, ``reset_ports``, ``reset_dr5`` and ``track_rde`` pass.
 
    * - Test
      - Seen
-   * - ``ladder_a``, ``ladder_b``
-     - Tracking in DD mode, every superframe decoded with no bit error and
-       no pilot error. Every front-end comparison agrees, ``ea`` with 59
-       constraint passes and about 1,300 DD words. Both passed after the fix
-       of the frequency estimator, before which they failed on the ``fr``
-       comparison. After the merge of the unbiased transform rounding and
-       the AGC fraction bits ``ladder_b`` still passes, and ``ladder_a``
-       fails on one clock of ``tr_lock`` that leads the timing model.
-   * - ``fr_loop_delay``, ``fr_gain_max``
-     - Pass, run after the fix of the frequency estimator.
-   * - ``reset_core``, ``reset_reg``, ``underrun``
-     - Tracking on the 14 dB link, but a BER of 9.5e-4 before the reset,
-       against a bound of 4.0e-6.
-   * - ``track_observe``
-     - No tracking at 12 dB within 500,000 symbols.
-   * - ``acq_qpsk``
-     - The sequencer stays in the timing step at 9 dB.
-
-After the fix of the frequency estimator ``ladder_c`` to ``ladder_f`` and
-the 16QAM and 64QAM rungs a and c of the corner list were run again.
-``ladder_e`` and ``ladder_f`` pass. ``ladder_c`` and ``ladder_d`` hold
-tracking, decode with no bit error and meet the LLR scale check, and fail
-on the ``eq power`` comparison alone. The mean LLR of the four rungs is 5.7
-to 7.7 % below the model. After the merge of the unbiased transform
-rounding and the AGC fraction bits, ``ladder_c`` still fails on ``eq power``
-alone (mean LLR 4.1 % below the model), but ``ladder_d`` no longer reaches
-tracking. Its equalizer rows converge 12 and 15 symbols deep, and the
-pilots of X stay 64 to 76 degrees off on average while those of Y are
-within 11 degrees. The cause has not been found. In 16QAM and 64QAM the equalizer output reaches
-``kb_fs`` at 10 to 12 dB and 10.6 to 11.2 dB by its moments on the 30 dB
-link of rung a, below the 13.9 and 19.7 dB that the formats need for a BER
-of 1e-2, so the phase search slips (14 and 20 corrected slips) and tracking
-is lost or the BER is 8.2e-2 and 2.0e-1. The ``fs`` and ``fr`` comparisons
-agree on these runs, and the ``cpr`` comparison fails only on its rule that
-groups of pilots stay within 45 degrees. The rest of the corner list and the long
-and large-build lists were run only before the DD pairing fix, when none of
-their tests held tracking. In ``acq_target`` none
-of the 16 trials reached tracking then, so the worst and median counts both
-read the budget of 500,000 symbols.
-
-The tests added with the constraint pass in the ``ea`` model were run once
-on the small build with seed 1 (``make -C dv/tb run-list``, with
-``TEST_TIMEOUT=3000`` for the long ones). All of them fail.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Seen
-   * - ``span_8``, ``span_16``, ``span_32``
-     - Tracking after about 200,000 symbols. ``ea`` agrees on every clock,
-       with one centring shift at spans 16 and 32, and ``ea_dgd`` is within
-       1.91 T/256 of the model estimator. The runs fail on the BER bound
-       (13 and 1 bit errors at spans 8 and 16), the equalizer output power
-       (0.70 to 0.73 in DD), the LLR scale and MON_DGD, which reads 1.19,
-       1.76 and 3.01 T for a channel DGD of 1, 2 and 4 T.
-   * - ``mon_synth``
-     - Tracking at -50, -20 and +20 ppm, with MON_SYNTH 1.45, 0.46 and
-       0.66 ppm from the word that cancels the offset. No tracking at 0 and
-       +50 ppm.
-   * - ``tracking_16qam_dd``, ``tracking_16qam_rde``
-     - No tracking at any of the seven points, static or rotating.
-   * - ``gain_max``
-     - No tracking, the sequencer stays in the phase step. ``ea`` agrees
-       on every clock over 343 passes.
+   * - ``apb_*``, ``reg_*``, ``reset_ports``, ``reset_dr5``
+     - Pass.
+   * - ``ladder_a``, ``ladder_b``, ``track_rde``, ``gain_max``
+     - Pass. Tracking with no bit error and no pilot error, and every unit
+       comparison agrees, ``ea`` over every constraint pass.
+   * - ``tr_delay``, ``tr_gain_max``, ``fr_loop_delay``, ``fr_gain_max``
+     - Pass. The timing loop measures 30 clocks and the fine frequency loop
+       16.
+   * - ``stab_rde``, ``stab_dd_rate``, ``ladder_k16``, ``ladder_k48``, ``slip_last_pilot``, ``slip_last_pilot_k256``
+     - Pass (corner list).
+   * - ``dd_loop``
+     - Fails. The DD loop measures 77 clocks against 46.
    * - ``rate_max``
-     - No tracking. From clock 5,462 the W bins 41 to 45, outside the
-       signal band, sit near full scale, and after a pass the design's word
-       is up to 73 LSB above the model there.
+     - Fails. No tracking within the budget at MU = 7, MU_DD = 7 and
+       NU = 17, in the phase step. The ``ea`` comparison agrees.
+   * - ``acq_qpsk``, ``track_observe``
+     - ``acq_qpsk`` (9 dB) stays in the CMA step. ``track_observe`` (12 dB)
+       reaches tracking with a BER of 9.4e-4 against 1.9e-4.
+   * - ``reset_core``, ``reset_reg``, ``underrun``
+     - Tracking on the 14 dB link after a long CMA step, but fewer than
+       three superframes decoded before the event, the first at a BER of
+       9.8e-3.
+
+The reasons of the corner tests that fail are in the known issues. The long
+and large-build lists were not run to the end in this round.
