@@ -671,11 +671,11 @@ All of them are the clean 30 dB link of ``ladder_a``.
      - Pass. CMA cost 0.086 at the end of CMA, 0.012 after the switch and
        0.0035 at the end, output power 1.00, no bit error in 369,024 bits,
        pilot SNR 25.4 dB
-   * - ``rate_max`` (``ladder``)
+   * - ``rate_max`` (``ladder``), before the DD rate rule
      - MU = 7, MU_DD = 7, NU = 13, CMA then DD
      - Fail. Tracking is reached, then 8 bit errors in 61,504 and the
        tracking state is lost
-   * - ``rate_max`` (``ea_stable``)
+   * - ``rate_max`` (``ea_stable``), before the DD rate rule
      - As above
      - Fail. CMA converges (cost 0.070). In DD \|W_xx(0)\| rises from 1.03
        to 1.39 and falls to 0.38 within 800 clocks, the CMA cost of the
@@ -694,7 +694,8 @@ The ``ea_stable`` run of ``rate_max`` is
 their largest gains with the rate term are stable as built, and so is DD at
 its largest step without the rate term. With the rate term, DD at its
 largest step is stable with NU = MU_DD + 10, as the root search gives, and
-unstable at the NU = 13 that the register rule allows. ``stab_dd_rate`` runs
+unstable at NU = 13, which the register rules allowed before the DD rate
+rule was added. The case ``rate_max`` now runs NU = 17. ``stab_dd_rate`` runs
 its CMA step at MU = 8 because earlier cold starts at MU = 7 stayed in the
 phase step of the sequencer.
 
