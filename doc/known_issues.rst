@@ -112,7 +112,7 @@ Missed targets
    * - Unit tests within 90 seconds of build and run
      - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` now reuse the compiled models of ``ea_cma`` and ``cpr_bps``.
    * - CI within ten minutes for lint, elab and test
-     - Missed. ``make elab`` now elaborates each unit on its own, three at a time, and takes as long as ``kb_ea`` alone, which is about 16 minutes of CPU. ``make lint`` runs both builds at once in about 5.5 minutes. The cost is in procedural loops that write about a thousand slices of one vector in ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center``. Rewritten as generate loops, ``kb_cpr_score`` elaborated in a third of the time in a trial, which was not taken.
+     - Missed. The whole ``make ci`` took 25 minutes through ``.ci/run`` on a clean clone with an empty HOME. ``make elab`` now elaborates each unit on its own, three at a time, and takes as long as ``kb_ea`` alone (797 s in that run). ``make lint`` runs both builds at once (388 s for the large build in that run). The cost is in procedural loops that write about a thousand slices of one vector in ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center``. Rewritten as generate loops, ``kb_cpr_score`` elaborated in a third of the time in a trial, which was not taken.
 
 Features not built yet
 ----------------------
