@@ -284,9 +284,8 @@ module kb_ctl_regs #(
   assign stage_rules_ok = ({27'd0, stage_syn_kp} + RULE_SYN_KP_BELOW_TR_KP >= {27'd0, stage_tr_kp}) &&
       ({27'd0, stage_syn_ki} + RULE_SYN_KI_OFFSET >= {26'd0, stage_syn_kp, 1'b0}) &&
       (({27'd0, stage_nu} == F_NU_OFF) ||
-       ({27'd0, stage_nu} >= {27'd0, stage_mu} + RULE_NU_ABOVE_MU)) &&
-      (({27'd0, stage_nu} == F_NU_OFF) || stage_track_rde ||
-       ({27'd0, stage_nu} >= {27'd0, stage_mu_dd} + RULE_NU_ABOVE_MU_DD));
+       (({27'd0, stage_nu} >= {27'd0, stage_mu} + RULE_NU_ABOVE_MU) &&
+        (stage_track_rde || ({27'd0, stage_nu} >= {27'd0, stage_mu_dd} + RULE_NU_ABOVE_MU_DD))));
 
   // CTRL write with a commit that meets one in flight or breaks a rule is refused whole
   assign ctrl_new = pwdata & byte_mask;
