@@ -1,7 +1,5 @@
 #include "sim.h"
 
-#include "Vkb_rx___024root.h"
-
 #include <cerrno>
 #include <cmath>
 #include <cstdio>

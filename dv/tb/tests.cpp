@@ -415,8 +415,6 @@ static void check_tracking_status(Bench& b, const char* phase) {
   if (c.esn0_db <= 20 && (est_db > c.esn0_db + 0.5 || est_db < c.esn0_db - b.setup.penalty_db - 1.0))
     b.sim.error(p + "pilot Es/N0 estimate outside the channel Es/N0 plus 0.5 dB and less " +
                 std::to_string(b.setup.penalty_db + 1.0) + " dB");
-  // each llr is taken at the estimate that scaled it, which is still falling
-  // from its acquisition value in the first superframes of tracking
   if (b.setup.frame.format == FMT_QPSK && b.dec.bits > 0 && mon_snr) {
     // each word is scaled by its own dm_snr, which still falls for some
     // superframes after tracking is entered, and the payload noise is taken
