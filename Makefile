@@ -43,8 +43,9 @@ ci:
 help:
 	@echo "targets: ci lint elab elab-large test unit T=<name> mutants synth pnr clean"
 
-# lint on both builds at once
+# lint on both builds at once, after a check that every mutant row still names its line
 lint:
+	@$(PYTHON) dv/mutants/apply.py --check dv/mutants/mutants.tsv
 	@$(MAKE) --no-print-directory -j2 lint-32 lint-128
 
 lint-%:
