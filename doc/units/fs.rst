@@ -123,19 +123,33 @@ Tracker and lock
 
 A word counter runs modulo ``cfg_sf_words`` on every valid input word and
 travels with the word through the correlator, so a position is a word count
-and a lane. Each tracker works as follows:
+and a lane. Each tracker judges a correlator word when the next one
+arrives, so that it sees the words on both sides. At the candidate's
+position a hit counts only when it is the peak: the strongest hit of its
+word, with no stronger hit of the same hypothesis in the two lanes across
+the word edge, in the word before or the word after. Each tracker works as
+follows:
 
 1. Without a candidate, the strongest hit of a word becomes the candidate
    with one hit.
 2. While the candidate has one hit, a stronger hit in another word replaces
    it.
-3. When the word count comes round again, a hit at the candidate's lane and
-   hypothesis counts one more hit. A miss drops the candidate, and the
-   strongest hit of that word, if any, becomes the new one.
+3. When the word count comes round again, a peak hit at the candidate's
+   lane and hypothesis counts one more hit. Otherwise the candidate is
+   dropped, and the strongest hit of that word, if any, becomes the new
+   one. When the stronger hit lies across the word edge, that hit becomes
+   the new candidate.
 4. The tracker locks when the hit count reaches ``cfg_fs_hits``.
 5. While locked the position flywheels. Only the expected lane and
-   hypothesis is checked, a hit clears the miss count, and
+   hypothesis is checked, a peak hit clears the miss count, and
    ``cfg_fs_miss`` consecutive misses drop the lock and restart the search.
+
+The peak rule matters because the X training has sidelobes of 0.57 of the
+peak one symbol either side, above the reset threshold of 0.5. The
+equalizer can move its output by one symbol between two trainings, with a
+centring shift before frame lock or as the timing drifts. A tracker that
+accepted any hit would then count the sidelobe at the old position, lock
+there, and tag the X pilots one symbol off.
 
 The word counter follows ``cfg_sf_words`` at once. A change of
 ``FRAME.SF_WORDS`` while locked is therefore not tracked, and this is the
@@ -302,6 +316,23 @@ window of the last one has entered.
      - Y training missing in the first superframe, so stream B locks one
        superframe after stream A
      - pass
+   * - 9
+     - X plain 12 then 11, Y plain 3
+     - X moves one symbol earlier in the payload of the first superframe,
+       inside a clock word
+     - pass
+   * - 10
+     - X plain 4 then 3, Y plain 20
+     - As case 9 after the second training and with three hits to lock,
+       the peak moving to the last lane of the word before
+     - pass
+   * - 11
+     - X plain 3 then 4, Y plain 20
+     - As case 9, the peak moving to lane 0 of the word after
+     - pass
+
+Cases 9 to 11 fail on a tracker that counts any hit at the candidate's
+position, which locks on the sidelobe at the old position.
 
 The test runs at the small build. A copy with S = 128 was run once by hand
 and passed the seven cases the suite had then (0 to 6), but it is not part

@@ -88,6 +88,10 @@ def make_case(rng, out, name, cfg):
     for row in range(2):
         src, conj, delay = cfg["rows"][row]
         idx = n - delay - cfg["start"]
+        if cfg["move"] and cfg["move"][0] == row:
+            # the row moves to a new delay in the payload of one superframe
+            _, sf, old = cfg["move"]
+            idx = np.where(n < cfg["start"] + old + sf * sfs + sfs // 2, n - old - cfg["start"], idx)
         sym = np.where((idx >= 0) & (idx < len(tx[src])), tx[src][np.clip(idx, 0, len(tx[src]) - 1)], 0)
         sym = sym * np.exp(2j * np.pi * cfg["fo"] * n)
         sym = sym + sigma * (rng.standard_normal(len(n)) + 1j * rng.standard_normal(len(n)))
@@ -135,6 +139,8 @@ def make_case(rng, out, name, cfg):
     for row in range(2):
         src, _, delay = cfg["rows"][row]
         good = [j not in cfg["blank"] and not (src == 1 and j in cfg["blank_y"]) for j in range(n_sf)]
+        if cfg["move"] and cfg["move"][0] == row:
+            good[:cfg["move"][1] + 1] = [False] * (cfg["move"][1] + 1)
         first = next(j for j in range(n_sf) if all(good[j:j + cfg["hits"]]))
         last = cfg["start"] + delay + (first + cfg["hits"] - 1) * sfs + 32
         lock_lo = max(lock_lo, last // S + 1)
@@ -152,7 +158,7 @@ def main():
     rng = np.random.default_rng(1234)
     base = dict(sf_words=64, train_words=2, pilot_k=16, superframes=9, words=9 * 64 + 40,
                 snr_db=20.0, fo=0.15, start=700, hits=2, miss=3, thresh=128, blank=(),
-                blank_y=(), loss_sf=0, reset_word=0, enable=1, gap=0)
+                blank_y=(), loss_sf=0, reset_word=0, enable=1, gap=0, move=None)
     cases = [
         dict(base, rows=[(0, 0, 0), (1, 0, 5)]),
         dict(base, rows=[(1, 0, 29), (0, 1, 35)], pilot_k=256, fo=-0.2, train_words=3, gap=37),
@@ -166,6 +172,12 @@ def main():
         dict(base, rows=[(0, 0, 0), (1, 0, 0)], start=0, words=9 * 64),
         # the Y training is missing once, so stream B locks a superframe after stream A
         dict(base, rows=[(0, 0, 10), (1, 0, 3)], blank_y=(0,)),
+        # X moves by one symbol between two of its trainings, where the old
+        # lane still holds a sidelobe above the threshold, inside a word and
+        # across both word edges
+        dict(base, rows=[(0, 0, 11), (1, 0, 3)], move=(0, 0, 12)),
+        dict(base, rows=[(0, 0, 3), (1, 0, 20)], move=(0, 1, 4), hits=3),
+        dict(base, rows=[(0, 0, 4), (1, 0, 20)], move=(0, 0, 3)),
     ]
     for i, cfg in enumerate(cases):
         make_case(rng, out, "case%d" % i, cfg)
