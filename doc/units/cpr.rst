@@ -214,12 +214,13 @@ The quadrant of a vector ``(x, y)`` is 0 when ``x >= |y|``, else 1 when
 ``y > 0`` and ``y >= |x|``, else 3 when ``y < 0`` and ``|y| >= |x|``, and
 otherwise 2. A history holds the last nine known symbols of each
 polarization with their quadrant and position. Each clock the sum of the
-last M values of w is formed, and once at least M known symbols have entered
-since the last decision, its quadrant k is the decision. A nonzero k is an
-event: A advances by k, the history is emptied, and the known symbols of the
-two words that are in flight at that moment are dropped. One noisy pilot
-therefore cannot declare a slip, and at the QPSK BER 1e-2 point with M = 4
-the mean stays inside 45 degrees.
+last M values of w is formed. Once at least M known symbols have entered
+since the last event, or since ``seq_cpr_en`` rose, the quadrant k of that
+sum is the decision on every clock, so the window slides by one known
+symbol at a time. A nonzero k is an event: A advances by k, the history is
+emptied, and the known symbols of the two words that are in flight at that
+moment are dropped. One noisy pilot therefore cannot declare a slip, and at
+the QPSK BER 1e-2 point with M = 4 the mean stays inside 45 degrees.
 
 The first decision after ``seq_cpr_en`` rises sets the initial quadrant and
 is not counted. Every later event is a slip and gives one pulse on
@@ -236,6 +237,14 @@ matching sign between the known symbol before it and that symbol itself,
 the correction starts at the latest such step. Otherwise, and for k = 2, it
 starts at that known symbol. If no known symbol in the window has quadrant
 k, it starts at the newest one.
+
+A quarter-turn step of the carrier itself leaves no unwrap step, because
+the search works modulo a quarter turn. Its correction starts at the first
+known symbol after the step, or at an unwrap step that the noise around the
+step causes before that symbol, and the symbols up to that point keep the
+quarter turn. A step just after a pilot therefore turns up to K - 1 symbols
+of its polarization, which is what ``mon_slips`` allows in the superframe
+that holds the step.
 
 The symbols before anchoring pass through a slip buffer of
 ``D = 2048/S + 8`` words in ``kb_ram_1r1w``. This covers eight pilot

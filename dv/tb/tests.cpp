@@ -1358,20 +1358,33 @@ static int acq_target(int argc, char** argv, const Options& opt) {
 static int mon_slips(int argc, char** argv, const Options& opt) {
   Setup s = case_for(opt);
   Bench b(argc, argv, opt, s);
-  b.sim.set_watchdog((s.acq_symbols + int64_t(4 * s.frames + 20) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  b.sim.set_watchdog((s.acq_symbols + int64_t(5 * s.frames + 24) * s.frame.sf_symbols()) / KB_SYMS + 20000);
   if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
   if (!measure_locked(b, "before slips", s.frames, true)) return b.sim.finish(opt.test);
   if (b.sim.read(REG_MON_SLIPS)) b.sim.error("MON_SLIPS counts slips before any was injected");
+
+  // A quarter turn right after a pilot is invisible to the phase search, so
+  // the K - 1 symbols up to the next pilot stay turned until the anchor acts.
+  const std::vector<uint8_t> tags = superframe_tags(s.frame);
+  int pilot = -1;
+  for (int i = int(tags.size()) / 2; i < int(tags.size()) && pilot < 0; i++)
+    if (tags[i] == TAG_PILOT) pilot = i;
+  int next = pilot + 1;
+  while (next < int(tags.size()) && tags[next] != TAG_PILOT) next++;
+  const int gap = next - pilot - 1;
 
   const std::pair<int, const char*> steps[] = {{1, "X"}, {2, "Y"}, {3, "X and Y in one sample"}};
   uint32_t expected[2] = {0, 0};
   for (auto& step : steps) {
     const std::string what = std::string("slip on ") + step.second;
     b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
-    b.ch.inject_slip(step.first);
+    int64_t index = b.tx.superframe_of(b.ch.adc_symbol()) + 2;
+    while (!b.ch.inject_slip_at(index * s.frame.sf_symbols() + pilot + 1, step.first)) index++;
     expected[0] += step.first & 1;
     expected[1] += step.first >> 1;
-    measure_locked(b, what.c_str(), s.frames, false);
+    b.sim.note(what + " after the pilot at symbol " + std::to_string(pilot) + " of superframe " +
+               std::to_string(index));
+    measure_locked(b, what.c_str(), s.frames + 2, false);
     const uint32_t counts[3] = {b.sim.read(REG_MON_SLIPS), b.sim.read(MON_SLIPS_X_ADDR), b.sim.read(MON_SLIPS_Y_ADDR)};
     const uint32_t wanted[3] = {expected[0] + expected[1], expected[0], expected[1]};
     const char* names[3] = {"MON_SLIPS", "MON_SLIPS_X", "MON_SLIPS_Y"};
@@ -1381,11 +1394,24 @@ static int mon_slips(int argc, char** argv, const Options& opt) {
     }
     const uint32_t irq = b.sim.read(REG_IRQ_STATUS);
     if (!((irq >> CAUSE_SLIP) & 1)) b.sim.error(what + ": no SLIP cause");
+
+    // a quarter turn of QPSK flips one bit of every symbol it reaches
     const double bound = theory_ber(b.setup.frame.format, s.channel.esn0_db - s.penalty_db);
-    for (size_t i = 1; i < b.dec.frames.size(); i++)
-      if (!within_frames(b.dec.frames[i], bound))
-        b.sim.error(what + ": superframe " + std::to_string(b.dec.frames[i].index) + " still has " +
-                    std::to_string(b.dec.frames[i].errors) + " bit errors after the correction");
+    const int turned = gap * ((step.first & 1) + (step.first >> 1));
+    bool seen = false;
+    for (const FrameResult& f : b.dec.frames) {
+      b.sim.note(what + ": superframe " + std::to_string(f.index) + ", " + std::to_string(f.errors) + " bit errors");
+      if (f.index == index) {
+        seen = true;
+        if (f.errors > turned + 4 * std::sqrt(bound * f.bits) + 2)
+          b.sim.error(what + ": superframe " + std::to_string(f.index) + " has " + std::to_string(f.errors) +
+                      " bit errors, more than the " + std::to_string(turned) + " symbols up to the next pilot");
+      } else if (!within_frames(f, bound)) {
+        b.sim.error(what + ": superframe " + std::to_string(f.index) + " has " + std::to_string(f.errors) +
+                    " bit errors outside the slip");
+      }
+    }
+    if (!seen) b.sim.error(what + ": superframe " + std::to_string(index) + " with the slip was not decoded");
   }
   return b.sim.finish(opt.test);
 }
