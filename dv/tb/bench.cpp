@@ -232,13 +232,13 @@ bool Bench::wait_frames(int frames, int64_t budget_symbols) {
 
 bool Bench::check_stream(const char* phase, bool check_ber) {
   bool ok = true;
-  char buf[200];
+  char buf[256];
   std::snprintf(buf, sizeof buf,
-                "%s: %zu frames, %lld bits, %lld errors (ber %.3e), framing %lld, pad %lld, unmatched %lld, "
-                "realigned %lld, headless words %lld",
+                "%s: %zu frames, %lld bits, %lld errors (ber %.3e), zero llrs %lld, framing %lld, pad %lld, "
+                "unmatched %lld, realigned %lld, headless words %lld",
                 phase, dec.frames.size(), (long long)dec.bits, (long long)dec.errors, dec.ber(),
-                (long long)dec.framing_errors, (long long)dec.pad_errors, (long long)dec.unmatched,
-                (long long)dec.realigned, (long long)dec.headless_words);
+                (long long)dec.zero_llrs, (long long)dec.framing_errors, (long long)dec.pad_errors,
+                (long long)dec.unmatched, (long long)dec.realigned, (long long)dec.headless_words);
   sim.note(buf);
   if (dec.framing_errors || dec.pad_errors || dec.unmatched || dec.realigned) {
     sim.error(std::string(phase) + ": llr stream framing, padding or alignment errors");

@@ -1693,7 +1693,9 @@ static int track_observe(int argc, char** argv, const Options& opt) {
   Bench b(argc, argv, opt, s);
   b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
   if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+  if (SnrTrace* trace = b.sim.snr_trace()) trace->report("acquisition");
   if (!measure(b, "tracking", s.frames, true)) return b.sim.finish(opt.test);
+  if (SnrTrace* trace = b.sim.snr_trace()) trace->report("tracking");
   print_monitors(b);
   check_tracking_status(b, "tracking");
   if (b.sim.read(REG_MON_SLIPS) != 0) b.sim.error("MON_SLIPS counts slips in a clean link");
