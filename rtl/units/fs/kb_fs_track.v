@@ -30,6 +30,7 @@ module kb_fs_track #(
 
   // lanes next to a word edge whose peak may lie in the neighbouring word
   localparam integer EDGE = 2;
+  localparam integer EDGE_HIGH = S - EDGE;
 
   // The tracker judges a word when the next one arrives, so that a peak
   // which moved across a word edge is seen from both sides.
@@ -87,10 +88,11 @@ module kb_fs_track #(
   wire [LANE_W+1:0] track_index = {track_lane, track_hyp};
   wire track_seen = mid_hits[track_index];
   wire track_peak = mid_any && (mid_lane == track_lane) && (mid_hyp == track_hyp);
-  wire beaten_before = before_valid && before_any && (track_lane < EDGE) &&
-      (before_lane >= S - EDGE) && (before_hyp == track_hyp) && (before_metric > mid_metric);
-  wire beaten_after = corr_any && (track_lane >= S - EDGE) && (corr_lane < EDGE) &&
-      (corr_hyp == track_hyp) && (corr_metric > mid_metric);
+  wire beaten_before = before_valid && before_any && (track_lane < EDGE[LANE_W-1:0]) &&
+      (before_lane >= EDGE_HIGH[LANE_W-1:0]) && (before_hyp == track_hyp) &&
+      (before_metric > mid_metric);
+  wire beaten_after = corr_any && (track_lane >= EDGE_HIGH[LANE_W-1:0]) &&
+      (corr_lane < EDGE[LANE_W-1:0]) && (corr_hyp == track_hyp) && (corr_metric > mid_metric);
   wire track_confirm = track_seen && track_peak && !beaten_before && !beaten_after;
   wire track_stronger = mid_any && (track_hits == 4'd1) && (mid_metric > track_metric);
 
