@@ -186,6 +186,7 @@ void Sim::drive_adc() {
     return;
   }
   int8_t* lanes[4] = {lane_buf_[0].data(), lane_buf_[1].data(), lane_buf_[2].data(), lane_buf_[3].data()};
+  if (snr_) snr_->adc_word(ch_->time() / 2 - 2.0 * KB_SYMS * adc_words_);
   ch_->adc_word(KB_SYMS, synth_lag_, lanes);
   if (int64_t(adc_words_) == invert_word_)
     for (auto& lane : lane_buf_)

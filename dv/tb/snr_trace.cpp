@@ -23,11 +23,14 @@ const double kUnit = 512.0;
 
 // The matched filter on the two-sample streams needs a link without
 // dispersion, DGD or polarization rotation to mean anything.
-// span in symbols each side, delays per symbol, and one word in four
+// span in symbols each side, delays per symbol, and one word in eight
 const int kSpan = 32;
-const int kPhases = 8;
-const int kMatchedEvery = 4;
+const int kPhases = 32;
+const int kMatchedEvery = 8;
 const double kRolloff = 0.1;
+
+// clocks from the delay register to the interpolator output
+const int kFarrowLatency = 5;
 
 double rrc(double t, double beta) {
   const double pi = 3.141592653589793;
@@ -96,6 +99,7 @@ SnrTrace::SnrTrace(int syms) : syms_(syms), inverse_(2 * syms, true) {
   for (const char* name : {"eq", "fs", "fr", "cpr", "eqf"}) {
     Boundary b;
     b.name = name;
+    b.rotating = b.name == "eq" || b.name == "fs" || b.name == "eqf";
     boundaries_.push_back(b);
   }
   for (int point = 0; point < 2; point++) matched_[point].resize(kPhases);
@@ -145,11 +149,25 @@ void SnrTrace::take(Boundary& boundary, int pol, const Complex& value, int tag, 
   boundary.power += std::norm(value);
   boundary.power_count++;
   if (int(w.values.size()) == kWindow) {
+    if (boundary.rotating) derotate(w);
     fit_blocks(boundary, pol);
     fit_window(boundary, pol);
     w.values.clear();
     w.known.clear();
   }
+}
+
+// The carrier offset is taken from the fourth power of the symbol-to-symbol
+// rotation, which holds up to an eighth of a turn per symbol (1.5 GHz at the small build).
+void SnrTrace::derotate(Window& window) {
+  std::vector<Complex>& r = window.values;
+  Complex turn = 0;
+  for (size_t i = 1; i < r.size(); i++) {
+    const Complex step = r[i] * std::conj(r[i - 1]);
+    turn += (step * step) * (step * step);
+  }
+  const double omega = std::arg(turn) / 4;
+  for (size_t i = 0; i < r.size(); i++) r[i] *= std::polar(1.0, -omega * double(i));
 }
 
 // a fourth-power phase and the block power give first decisions, then the
@@ -239,6 +257,7 @@ void SnrTrace::sample(Vkb_rx* top, uint64_t cycle) {
   (void)cycle;
   top_ = top;
   if (!FRONT(top, core_rst_n)) {
+    delay_.clear();
     for (Boundary& b : boundaries_)
       for (Window& w : b.window) {
         w.values.clear();
@@ -247,6 +266,17 @@ void SnrTrace::sample(Vkb_rx* top, uint64_t cycle) {
     return;
   }
   format_ = BACK(top, cfg_format);
+
+  // The drift is taken at the ADC and not aligned to the word, which moves the mean
+  // by the conditioner latency times the drift rate and leaves the spread alone.
+  delay_.push_back(int16_t(FRONT(top, tr_farrow_mu)));
+  if (int(delay_.size()) > kFarrowLatency + 1) delay_.pop_front();
+  if (FRONT(top, tr_valid) && int(delay_.size()) > kFarrowLatency) {
+    const double error = drift_ - delay_.front() / 16384.0;
+    timing_sum_ += error;
+    timing_square_ += error * error;
+    timing_count_++;
+  }
 
   // sample power at two samples per symbol
   if (FRONT(top, ic_valid)) matched(0, FRONT(top, ic_x), FRONT(top, ic_y));
@@ -324,6 +354,8 @@ void SnrTrace::float_equalizer(Vkb_rx* top) {
       take(boundaries_[4], a, time[syms_ / 2 + lane] / (4.0 * kUnit), vh::TAG_PAYLOAD, 0);
   }
 }
+
+void SnrTrace::adc_word(double drift) { drift_ = drift; }
 
 double SnrTrace::snr_db(const std::string& boundary) const {
   for (const Boundary& b : boundaries_)
@@ -412,6 +444,15 @@ void SnrTrace::report(const std::string& label) {
     }
     last_w_ = w;
   }
+  if (timing_count_) {
+    const double mean = timing_sum_ / timing_count_;
+    const double spread = std::sqrt(std::max(0.0, timing_square_ / timing_count_ - mean * mean));
+    std::printf("snr %s: timing error rms %.4f sample over %lld words\n", label.c_str(), spread,
+                (long long)timing_count_);
+  }
+  timing_sum_ = 0;
+  timing_square_ = 0;
+  timing_count_ = 0;
   const double noise = snr_count_ ? double(snr_sum_) / snr_count_ : 0;
   std::printf("snr %s: dm pilot estimate %.2f dB\n", label.c_str(), noise > 0 ? 10 * std::log10(65536.0 / noise) : 0.0);
   snr_sum_ = 0;

@@ -2,6 +2,7 @@
 
 #include <complex>
 #include <cstdint>
+#include <deque>
 #include <string>
 #include <vector>
 
@@ -18,6 +19,8 @@ class SnrTrace {
   explicit SnrTrace(int syms);
 
   void sample(Vkb_rx* top, uint64_t cycle);
+  // sampling time of an ADC word against the nominal clock, in samples
+  void adc_word(double drift);
   // print the figures gathered since the last report and start again
   void report(const std::string& label);
   double snr_db(const std::string& boundary) const;
@@ -39,6 +42,8 @@ class SnrTrace {
 
   struct Boundary {
     std::string name;
+    // ahead of the frequency recovery, so the window is derotated first
+    bool rotating = false;
     Window window[2];
     Figure block[2];
     Figure held[2];
@@ -48,6 +53,7 @@ class SnrTrace {
   };
 
   void take(Boundary& boundary, int pol, const Complex& value, int tag, int ref);
+  static void derotate(Window& window);
   void fit_blocks(Boundary& boundary, int pol);
   void fit_window(Boundary& boundary, int pol);
   Complex decide(const Complex& value) const;
@@ -68,6 +74,11 @@ class SnrTrace {
   std::vector<Complex> last_w_;
   double front_power_[2] = {0, 0};
   int64_t front_count_[2] = {0, 0};
+  double drift_ = 0;
+  std::deque<int64_t> delay_;
+  double timing_sum_ = 0;
+  double timing_square_ = 0;
+  int64_t timing_count_ = 0;
   int64_t snr_sum_ = 0;
   int64_t snr_count_ = 0;
 };

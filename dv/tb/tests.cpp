@@ -2,6 +2,7 @@
 #include <cmath>
 #include <cstdio>
 #include <complex>
+#include <cstring>
 #include <random>
 #include <stdexcept>
 
@@ -1862,10 +1863,22 @@ static int snr_floor(int argc, char** argv, const Options& opt) {
   Setup s = case_for(opt);
   Bench b(argc, argv, opt, s);
   const int64_t span = opt.symbols ? opt.symbols : 131072;
-  b.sim.set_watchdog((s.acq_symbols + 10 * span) / KB_SYMS + 20000);
+  // +settle=N tracks N more symbols at the reset settings first, reported in eighths
+  int64_t settle = 0;
+  for (int i = 1; i < argc; i++)
+    if (std::strncmp(argv[i], "+settle=", 8) == 0) settle = std::atoll(argv[i] + 8);
+  b.sim.set_watchdog((s.acq_symbols + settle + 10 * span) / KB_SYMS + 20000);
   b.sim.start_snr_trace();
   SnrTrace& trace = *b.sim.snr_trace();
   if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+
+  for (int step = 1; settle && step <= 8; step++) {
+    b.dec.clear_stats();
+    b.sim.run_clk(settle / KB_SYMS / 8);
+    const std::string label = "tracking " + std::to_string(step * settle / 8) + " symbols";
+    trace.report(label);
+    b.check_stream(label.c_str(), false);
+  }
 
   const std::map<std::string, int64_t> tracking = b.setup.fields;
   auto phase = [&](const char* label, const std::map<std::string, int64_t>& changes) {
@@ -1881,7 +1894,8 @@ static int snr_floor(int argc, char** argv, const Options& opt) {
       b.sim.run_clk(span / KB_SYMS / 8);
       b.sim.note(std::string(label) + ": synth_word " + std::to_string(b.sim.synth_word()) + ", MON_FARROW " +
                  std::to_string(int32_t(b.sim.read(REG_MON_FARROW))) + ", MON_TONE " +
-                 std::to_string(int32_t(b.sim.read(REG_MON_TONE))));
+                 std::to_string(int32_t(b.sim.read(REG_MON_TONE))) + ", STATUS " + hex(b.sim.read(REG_STATUS)) +
+                 ", IRQ_STATUS " + hex(b.sim.read(REG_IRQ_STATUS)));
     }
     trace.report(label);
     b.check_stream(label, false);
