@@ -39,6 +39,7 @@ struct Outcome {
   int64_t final_locked = 0;
   double final_offset_ppm = 0;
   double coherent_ratio = 0;
+  double jitter = 0;
 };
 
 int64_t clamp(int64_t value, int64_t low, int64_t high) { return std::min(std::max(value, low), high); }
@@ -91,14 +92,21 @@ Outcome run(const Scenario& scenario, uint64_t seed, int blocks) {
   int8_t* lanes[4] = {lane_data[0].data(), lane_data[1].data(), lane_data[2].data(), lane_data[3].data()};
   const double target = -scenario.sco_ppm / (1 + scenario.sco_ppm * 1e-6) * kWordPerPpm;
 
+  // timing error, the drift of the ADC clock less the interpolator delay, over the last blocks
+  double drift = 0;
+  double error_sum = 0;
+  double error_square = 0;
+
   Outcome outcome;
   for (int clock = 0; clock < kSettleBlocks + blocks; clock++) {
     config.enable = clock >= kSettleBlocks;
     synth_lag += (1 - std::exp(-1.0 / kSynthLag)) * (double(synth.word) - synth_lag);
+    drift = ch.time() / 2 - 2.0 * kSyms * clock;
     ch.adc_word(kSyms, synth_lag, lanes);
 
     Cvec x, y, ix, iy, sx, sy, cx, cy;
     conditioner.word(ic, lanes, x, y);
+    const double timing_error = drift - loop.farrow_mu() / 16384.0;
     farrow.word(loop.farrow_mu(), x, y, ix, iy, nullptr);
     if (!dispersion.word(kForwardScale, ix, iy, sx, sy, nullptr)) continue;
     dispersion.multiply(sx, cx, nullptr);
@@ -124,9 +132,13 @@ Outcome run(const Scenario& scenario, uint64_t seed, int blocks) {
     if (block >= blocks - kFinalBlocks) {
       outcome.final_locked += loop.lock();
       outcome.final_offset_ppm += (synth.word - target) / kWordPerPpm;
+      error_sum += timing_error;
+      error_square += timing_error * timing_error;
     }
   }
   outcome.final_offset_ppm = std::fabs(outcome.final_offset_ppm) / kFinalBlocks;
+  const double mean = error_sum / kFinalBlocks;
+  outcome.jitter = std::sqrt(std::max(0.0, error_square / kFinalBlocks - mean * mean));
   if (loop.average() > 0) outcome.coherent_ratio = double(loop.coherent_average()) / double(loop.average());
   return outcome;
 }
@@ -140,11 +152,12 @@ int main(int argc, char** argv) {
   const Scenario scenarios[] = {
       {"9 dB", 9, 5000, 2, 2.0e9, 20, true},           {"14 dB", 14, 1000, 0.5, 0.5e9, 5, true},
       {"7 dB", 7, 5000, 2, 2.0e9, 20, true},           {"9 dB 50 ppm", 9, 12000, 2, -2.5e9, 50, true},
-      {"30 dB 12000", 30, 12000, 0, 0, 0, true},       {"noise only", 0, 5000, 0, 0, 20, false},
+      {"30 dB 12000", 30, 12000, 0, 0, 0, true},       {"12 dB", 12, 2000, 1, 1.0e9, 10, true},
+      {"noise only", 0, 5000, 0, 0, 20, false},
   };
 
-  std::printf("%-12s %9s %9s %13s %13s %13s %11s\n", "scenario", "converged", "locked", "median lock", "worst lock",
-              "missed lock", "false lock");
+  std::printf("%-12s %9s %9s %13s %13s %13s %11s %13s\n", "scenario", "converged", "locked", "median lock",
+              "worst lock", "missed lock", "false lock", "jitter rms");
   int failures = 0;
   for (const Scenario& s : scenarios) {
     int converged = 0;
@@ -154,6 +167,7 @@ int main(int argc, char** argv) {
     int false_trials = 0;
     std::vector<int64_t> times;
     int astray = 0;
+    double jitter_square = 0;
     for (int trial = 0; trial < trials; trial++) {
       const Outcome o = run(s, 1 + 1000 * uint64_t(trial), blocks);
       if (o.lock_block >= 0) {
@@ -166,21 +180,24 @@ int main(int argc, char** argv) {
       if (s.signal && o.final_offset_ppm < 2) {
         converged++;
         missed += kFinalBlocks - o.final_locked;
+        jitter_square += o.jitter * o.jitter;
       } else if (!s.signal || o.final_offset_ppm > 10) {
         astray++;
         false_blocks += o.locked_blocks;
         false_trials += o.locked_blocks > 0;
       }
-      std::printf("  trial %d: lock at %lld, final offset %.2f ppm, final locked %lld, coherent ratio %.3f\n", trial,
-                  (long long)o.lock_block, o.final_offset_ppm, (long long)o.final_locked, o.coherent_ratio);
+      std::printf("  trial %d: lock at %lld, final offset %.2f ppm, final locked %lld, coherent ratio %.3f, jitter %.4f\n",
+                  trial, (long long)o.lock_block, o.final_offset_ppm, (long long)o.final_locked, o.coherent_ratio,
+                  o.jitter);
     }
     std::sort(times.begin(), times.end());
     const long long median = times.empty() ? -1 : times[times.size() / 2];
     const long long worst = times.empty() ? -1 : times.back();
     const double missed_rate = converged ? double(missed) / (double(converged) * kFinalBlocks) : 0;
     const double false_rate = astray ? double(false_blocks) / (double(astray) * blocks) : 0;
-    std::printf("%-12s %6d/%-2d %6d/%-2d %13lld %13lld %13.4f %11.5f\n", s.name, converged, trials, locked, trials,
-                median, worst, missed_rate, false_rate);
+    const double jitter = converged ? std::sqrt(jitter_square / converged) : 0;
+    std::printf("%-12s %6d/%-2d %6d/%-2d %13lld %13lld %13.4f %11.5f %13.4f\n", s.name, converged, trials, locked,
+                trials, median, worst, missed_rate, false_rate, jitter);
 
     // every converged loop is locked at the end, and no block is locked without tracking
     if (missed_rate > 0.01 || false_trials) failures++;
