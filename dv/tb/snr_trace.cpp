@@ -391,14 +391,31 @@ void SnrTrace::report(const std::string& label) {
     int best = 0;
     for (int phase = 1; phase < kPhases; phase++)
       if (matched_[point][phase].block[0].db() > matched_[point][best].block[0].db()) best = phase;
+
+    // The grid alone leaves up to a 64th of a symbol of delay error, which reads as
+    // noise near 30 dB, so a parabola through the best delay and its neighbours
+    // gives the noise at the fitted delay.
+    for (int pol = 0; pol < 2; pol++) {
+      const Boundary& b = matched_[point][best];
+      double ratio[3];
+      for (int i = 0; i < 3; i++) {
+        const Figure& f = matched_[point][(best + i - 1 + kPhases) % kPhases].block[pol];
+        ratio[i] = f.signal > 0 ? f.noise / f.signal : 0;
+      }
+      const double curve = ratio[0] - 2 * ratio[1] + ratio[2];
+      double offset = 0;
+      double floor = ratio[1];
+      if (curve > 0) {
+        offset = std::max(-0.5, std::min(0.5, (ratio[0] - ratio[2]) / (2 * curve)));
+        floor = ratio[1] - curve * offset * offset / 2;
+      }
+      std::printf("snr %s: %-4s %-4s %10lld %10.2f %10.2f %10s %10.3f  matched filter, delay %.1f/%d symbol\n",
+                  label.c_str(), point ? "tr" : "ic", pol ? "y" : "x", (long long)b.block[pol].symbols,
+                  floor > 0 ? -10 * std::log10(floor) : 99.0, b.held[pol].db(), "",
+                  b.power_count ? b.power / b.power_count : 0.0, best + offset, kPhases);
+    }
     for (int phase = 0; phase < kPhases; phase++) {
       Boundary& b = matched_[point][phase];
-      if (phase == best)
-        for (int pol = 0; pol < 2; pol++)
-          std::printf("snr %s: %-4s %-4s %10lld %10.2f %10.2f %10s %10.3f  matched filter, delay %d/%d symbol\n",
-                      label.c_str(), point ? "tr" : "ic", pol ? "y" : "x", (long long)b.block[pol].symbols,
-                      b.block[pol].db(), b.held[pol].db(), "", b.power_count ? b.power / b.power_count : 0.0, phase,
-                      kPhases);
       for (int pol = 0; pol < 2; pol++) b.block[pol] = b.held[pol] = b.pilot[pol] = Figure();
       b.power = 0;
       b.power_count = 0;
