@@ -652,69 +652,133 @@ decisions are taken again through that gain. The SNR is the fitted signal
 power over the residual power. A second figure fits one gain over 4,096
 symbols, so a phase error left by the recovery counts as noise, and a third
 fits the training and pilot symbols against their known values. The
-two-sample streams ``ic_x`` and ``tr_x`` go through a root-raised-cosine
-matched filter of 32 symbols each side at eight delays per symbol, and the
-best delay is reported. That figure means something only on a link without
-dispersion, DGD or polarization rotation. The trace also gives the mean
-power at each boundary, the demapper pilot estimate and the movement of
-``ea_w`` between two reports.
+boundaries ahead of the frequency recovery (``eq_x``, ``fs_x`` and the
+recomputed block) are first derotated over each 4,096-symbol window by the
+carrier offset that the fourth power of the symbol-to-symbol rotation gives,
+which holds up to 1.5 GHz at the small build. Their window and pilot figures
+still carry the phase wander of the equalizer output and are not used.
+
+The two-sample streams ``ic_x`` and ``tr_x`` go through a root-raised-cosine
+matched filter of 32 symbols each side at 32 delays per symbol. A parabola
+through the noise of the best delay and its two neighbours gives the figure
+at the fitted delay, because the grid alone leaves up to a 64th of a symbol
+of delay error, which reads as a floor near 33 dB. That figure means
+something only on a link without dispersion, DGD or polarization rotation
+(``observe_nocd``, ``snr_a``, ``snr_quiet``). The trace also gives the mean
+power at each boundary, the demapper pilot estimate, the movement of
+``ea_w`` between two reports, and the timing error. The timing error is the
+spread of the ADC clock drift against the nominal clock less the
+interpolator delay, in samples.
 
 The ``snr_floor`` test reaches tracking, then runs a number of symbols
 (``+symbols``, 131,072 by default) in each of several phases, each after a
 commit and four superframes of settling: reset settings, adaptation held
 (MU and MU_DD at 24, NU off), TR_KP and SYN_KP four steps larger, CONS_PERIOD
-at 255, EQ_TAPS at 32, MU and MU_DD two steps larger, and combinations. It
-fails only on a stream or commit error, so it is a measurement and is not in
-the default list. ``snr_a`` is the first rung of the ladder without the unit
-comparison. The figures below are from ``make -C dv/tb run-list
-LIST="snr_floor:snr_floor:snr_a"`` (seed 1) at the small build, before and
-after the rounding changes in the block transform and the input
-conditioner. They are block figures in dB for X and Y against a channel
-Es/N0 of 30 dB.
+at 255, EQ_TAPS at 32, MU and MU_DD two steps larger, and combinations. With
+``+settle=N`` it first tracks N symbols at the reset settings and reports
+every N/8 symbols. It fails only on a stream or commit error, so it is a
+measurement and is not in the default list.
+
+The table gives X figures in dB at the small build. The entry rows are the
+first phase of ``make -C dv/tb run-list LIST="snr_floor:snr_floor:<case>"``,
+which starts four superframes after the sequencer enters tracking. The
+other rows are from the same target with ``EXTRA=+settle=1048576``. The
+cases are ``observe`` (12 dB, seed 1), ``traffic`` (14 dB, ``SEED=2``) and
+``snr_a`` (30 dB, seed 1). The matched filter figure at 12 dB is from
+``observe_nocd``, and ``traffic`` has none because of its dispersion.
 
 .. list-table::
    :header-rows: 1
 
    * - Boundary and phase
-     - Before
-     - After
-   * - ``ic_x``, matched filter, tracking
-     - 26.3, 26.6
-     - 26.4, 26.9
-   * - ``tr_x``, matched filter, tracking
-     - 26.3, 26.6
-     - 26.4, 26.9
-   * - ``eq_x``, tracking
-     - 20.3, 20.4
-     - 21.5, 21.6
-   * - ``cpr_x``, tracking
-     - 20.0, 20.1
-     - 21.1, 21.2
-   * - ``eq_x``, adaptation held
-     - 15.6, 15.7
-     - 22.2, 22.4
-   * - ``eq_x``, timing gains divided by 16
-     - 19.2, 19.3
-     - 23.0, 23.2
-   * - ``eq_x``, CONS_PERIOD 255
-     - 22.7, 22.8
-     - 24.1, 24.2
-   * - ``eq_x``, EQ_TAPS 32
-     - not run
-     - 25.8, 26.3
-   * - ``eq_x``, MU and MU_DD 12
-     - not run
-     - 24.0, 24.3
+     - 12 dB
+     - 14 dB
+     - 30 dB
+   * - ``tr_x``, matched filter
+     - 12.0
+     - not measured
+     - 28.8
+   * - ``eq_x``, entry
+     - 10.1
+     - 11.4
+     - 21.6
+   * - ``cpr_x``, entry
+     - 10.5
+     - 11.7
+     - 21.4
+   * - BER, entry
+     - 6.9e-4
+     - 1.3e-4
+     - 0
+   * - ``eq_x``, after 1,048,576 symbols
+     - 11.5
+     - 13.5
+     - 25.7
+   * - ``cpr_x``, after 1,048,576 symbols
+     - 11.9
+     - 13.6
+     - 25.3
+   * - BER, after 1,048,576 symbols
+     - 6.9e-5
+     - 1.9e-6
+     - 0
+   * - ``cpr_x``, then adaptation held
+     - 11.9
+     - 13.7
+     - 25.4
+   * - ``cpr_x``, then timing gains divided by 16
+     - 11.9
+     - 13.8
+     - 25.5
+   * - ``cpr_x``, then CONS_PERIOD 255
+     - 11.9
+     - 13.8
+     - 25.7
+   * - ``cpr_x``, then EQ_TAPS 32
+     - 12.0
+     - 13.8
+     - 26.2
+   * - Timing error, reset gains (sample rms)
+     - 0.0314
+     - 0.0321
+     - 0.0069
+   * - Timing error, timing gains divided by 16
+     - 0.0043
+     - 0.0045
+     - 0.0031
 
-The double-precision equalizer agrees with ``eq_x`` within 0.03 dB in every
-phase, and the boundaries after ``eq_x`` lose at most 0.4 dB. Before the
-change the coefficients drifted while the adaptation was held, by one
-quarter LSB per halving stage of each constraint pass added to every bin.
-The conditioner output power was 0.95 in this run and falls further over a
-longer run. After the change the held coefficients move by less than
--49 dB of their power, and the conditioner output power is 1.000. The
-remaining gap between ``eq_x`` and the matched filter lies in the
-adaptation, as the last four rows show.
+The conditioner and the interpolator lose nothing measurable at 12 dB. The
+penalty of ``track_observe`` arises at ``eq_x``. The recomputed block agrees
+with ``eq_x`` within 0.03 dB, so the fixed-point equalizer adds nothing, and
+the boundaries after it lose at most 0.4 dB. What remains is the convergence
+of the adaptation after the sequencer enters tracking. The same link gains
+1.4 dB at ``cpr_x`` over the first million symbols of tracking, while the
+coefficients still move by -19.5 dB of their power in the second 131,072
+symbols and by -28.7 dB in the eighth. ``track_observe`` decodes the first 8
+superframes of tracking and reads a BER of 9.4e-4. With MU_DD at 8 instead
+of 10 (a copy of ``observe`` with that field) the converged SNR is the same,
+the BER of the first 131,072 symbols falls from 7.7e-4 to 3.7e-4, and
+``track_observe`` reads 6.5e-4.
+
+Once converged, the phases change ``cpr_x`` by 0.2 dB or less at 12 and 14
+dB. The figures that rise phase by phase in a run without ``+settle`` follow
+the convergence and not the settings. In particular the timing gains divided
+by 16 cut the timing error by a factor of seven at 12 and 14 dB and raise
+``cpr_x`` by 0.05 dB at 12 dB, which is the loss that the jitter figure of
+the timing recovery chapter predicts.
+
+At 30 dB the converged equalizer stays 3 dB below the matched filter. The
+span of 16 taps accounts for about 1 dB (EQ_TAPS 32), and the equalizer
+passes the noise of the band outside the signal, where its coefficients keep
+their seed (adaptation chapter). The matched filter itself reads 28.8 dB on
+``tr_x`` and 29.6 dB on ``tr_y`` at 30 dB. On ``snr_quiet`` at 60 dB
+(``EXTRA="+settle=262144 +symbols=65536"``, first phase) it reads 33.7 dB on
+``ic_x`` and 40.9 dB on ``ic_y``, which is near the quantization floor of
+the 8-bit ADC words. The training and pilot symbols repeat in every
+superframe, and those of X have a mean of about (0.0134, 0.0060), which puts
+a line at DC 36.7 dB below the signal. The DC removal of the conditioner
+takes this line out as an offset, which leaves the X floor. The known
+symbols of Y have a mean 48 dB below the signal.
 
 Front-end unit comparison
 -------------------------

@@ -242,42 +242,60 @@ blocks of an astray run with lock.
      - Blocks to lock, median and worst
      - Missed lock
      - False lock
+     - Timing jitter (sample rms)
    * - 9 dB, 5,000 ps/nm, DGD 2 symbols, 2 GHz, 20 ppm
      - 8 of 8
      - 8 of 8
      - 2,067 and 2,226
      - 0
      - none
+     - 0.050
    * - 14 dB, 1,000 ps/nm, DGD 0.5 symbol, 0.5 GHz, 5 ppm
      - 8 of 8
      - 8 of 8
      - 1,739 and 1,998
      - 0
      - none
+     - 0.028
    * - 7 dB, otherwise as at 9 dB
      - 8 of 8
      - 8 of 8
      - 3,205 and 4,545
      - 0
      - none
+     - 0.060
    * - 9 dB, 12,000 ps/nm, DGD 2 symbols, -2.5 GHz, 50 ppm
      - 8 of 8
      - 8 of 8
      - 7,793 and 9,290
      - 0
      - none
+     - 0.050
    * - 30 dB, 12,000 ps/nm, no other impairment
      - 8 of 8
      - 8 of 8
      - 1,330 and 1,442
      - 0
      - none
+     - 0.012
+   * - 12 dB, 2,000 ps/nm, DGD 1 symbol, 1 GHz, 10 ppm
+     - 8 of 8
+     - 8 of 8
+     - 1,827 and 1,967
+     - 0
+     - none
+     - 0.034
    * - Noise only
      - 0 of 8
      - 0 of 8
      - none
      - none
      - 0 (8 runs)
+     -
+
+The jitter is the spread of the sampling drift of the ADC clock less the
+interpolator delay over the last 8,192 blocks, as an rms over the tracking
+runs.
 
 Every run that tracks is locked at the end and stays locked once locked,
 and no run that has gone astray or carries no signal locks. The check
@@ -404,6 +422,31 @@ The outer loop must stay slower than the inner loop. Software must keep
 ``cfg_syn_kp >= cfg_tr_kp - 4`` and, for a damping of at least 0.7,
 ``cfg_syn_ki >= 2 cfg_syn_kp - 2``. The register file refuses a commit
 that breaks either rule (interface chapter, Registers).
+
+Jitter
+------
+
+The inner loop is first order, so its noise bandwidth is
+``K_i / (2 (2 - K_i))`` of the clock rate. At the default ``TR_KP`` this is
+0.0031 at g = 1 and 0.0062 at g = 2, or 1.2 to 2.4 MHz at 384 MHz. The
+detector noise grows as the SNR falls, and the jitter of the closed-loop
+model grows with it, from 0.012 sample rms at 30 dB to 0.034 sample at
+12 dB and 0.060 sample at 7 dB (Lock above).
+
+A timing error of ``sigma`` samples adds an error of about
+``pi^2 sigma^2 / 12`` of the signal power, since the band is nearly flat
+over one symbol rate. At every SNR of the Lock table the jitter therefore
+stays about 18 dB below the noise, except at 30 dB and 12,000 ps/nm,
+where it is 9 dB below. The loss is below 0.1 dB at 14 dB and below, and
+about 0.5 dB against an ideal receiver at 30 dB. At the top level the
+timing error is 0.031 sample on the 12 dB link of the observation case
+and 0.007 sample on the 30 dB link without dispersion, and dividing the
+timing gains by 16 moves the SNR after phase recovery by 0.2 dB or
+less (verification chapter, SNR at the unit boundaries). The default gains
+are therefore kept for tracking as well as for lock. Smaller gains after
+lock would cut the jitter by about a factor of eight but would also narrow
+the clock offset that the inner loop follows while the synthesizer
+settles.
 
 Pull-in
 -------
