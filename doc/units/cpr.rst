@@ -358,3 +358,33 @@ slip buffer carries the count of valid words since reset.
 With W = 16 at Es/N0 7.3 dB the search itself slips about once in 15,000
 symbols. Each such slip is detected and corrected, so the reset value of
 ``CPR.BPS_WIN`` is 32, the better setting at that SNR.
+
+At the top level the SNR trace of ``track_observe`` (Es/N0 12 dB, the
+reset ``CPR.ANGLES`` and ``CPR.BPS_WIN``, ``make -C dv/tb run-list
+LIST=track_observe:track_observe:observe EXTRA=+snr_trace``) measures the
+following over eight superframes of tracking. The block figure fits one
+phase and gain to every 64 symbols, and the held figure one gain to 4,096
+symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Boundary
+     - X block (dB)
+     - Y block (dB)
+     - X held (dB)
+     - Y held (dB)
+   * - ``fr_x``, ``fr_y``
+     - 10.16
+     - 10.02
+     - 8.87
+     - 6.43
+   * - ``cpr_x``, ``cpr_y``
+     - 10.16
+     - 10.03
+     - 10.11
+     - 9.98
+
+The phase search therefore leaves at most 0.05 dB against a phase fitted
+per block. The link has lost about 1.9 dB against its 12 dB before it
+reaches the carrier phase recovery.
