@@ -328,7 +328,8 @@ window of the last one has entered.
      - pass
    * - 11
      - X plain 3 then 4, Y plain 20
-     - As case 9, the peak moving to lane 0 of the word after
+     - X moves one symbol later in the payload of the first superframe,
+       the peak moving to lane 0 of the word after
      - pass
 
 Cases 9 to 11 fail on a tracker that counts any hit at the candidate's
