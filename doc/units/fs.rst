@@ -331,9 +331,15 @@ window of the last one has entered.
      - X moves one symbol later in the payload of the first superframe,
        the peak moving to lane 0 of the word after
      - pass
+   * - 12
+     - X plain 12 then 11, Y plain 3
+     - The move of case 9 in the payload of superframe 4, while locked. The
+       lock must drop on the third training after it.
+     - pass
 
-Cases 9 to 11 fail on a tracker that counts any hit at the candidate's
-position, which locks on the sidelobe at the old position.
+Cases 9 to 12 fail on a tracker that counts any hit at the candidate's
+position, which locks on the sidelobe at the old position or holds its
+lock there.
 
 The test runs at the small build. A copy with S = 128 was run once by hand
 and passed the seven cases the suite had then (0 to 6), but it is not part

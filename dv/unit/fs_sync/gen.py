@@ -108,6 +108,9 @@ def make_case(rng, out, name, cfg):
     for pol in range(2):
         row = [r for r in range(2) if cfg["rows"][r][0] == pol][0]
         src, conj, delay = cfg["rows"][row]
+        if cfg["move_locked"] and cfg["move"][0] == row:
+            # checked only while the lock taken before the move holds
+            delay = cfg["move"][2]
         re, im = eq[row]
         if conj:
             im = -im
@@ -139,7 +142,9 @@ def make_case(rng, out, name, cfg):
     for row in range(2):
         src, _, delay = cfg["rows"][row]
         good = [j not in cfg["blank"] and not (src == 1 and j in cfg["blank_y"]) for j in range(n_sf)]
-        if cfg["move"] and cfg["move"][0] == row:
+        if cfg["move"] and cfg["move"][0] == row and cfg["move_locked"]:
+            delay = cfg["move"][2]
+        elif cfg["move"] and cfg["move"][0] == row:
             good[:cfg["move"][1] + 1] = [False] * (cfg["move"][1] + 1)
         first = next(j for j in range(n_sf) if all(good[j:j + cfg["hits"]]))
         last = cfg["start"] + delay + (first + cfg["hits"] - 1) * sfs + 32
@@ -158,7 +163,8 @@ def main():
     rng = np.random.default_rng(1234)
     base = dict(sf_words=64, train_words=2, pilot_k=16, superframes=9, words=9 * 64 + 40,
                 snr_db=20.0, fo=0.15, start=700, hits=2, miss=3, thresh=128, blank=(),
-                blank_y=(), loss_sf=0, reset_word=0, enable=1, gap=0, move=None)
+                blank_y=(), loss_sf=0, reset_word=0, enable=1, gap=0, move=None,
+                move_locked=False)
     cases = [
         dict(base, rows=[(0, 0, 0), (1, 0, 5)]),
         dict(base, rows=[(1, 0, 29), (0, 1, 35)], pilot_k=256, fo=-0.2, train_words=3, gap=37),
@@ -178,6 +184,10 @@ def main():
         dict(base, rows=[(0, 0, 11), (1, 0, 3)], move=(0, 0, 12)),
         dict(base, rows=[(0, 0, 3), (1, 0, 20)], move=(0, 1, 4), hits=3),
         dict(base, rows=[(0, 0, 4), (1, 0, 20)], move=(0, 0, 3)),
+        # the same move while locked must drop the lock on the third training
+        # after it
+        dict(base, rows=[(0, 0, 11), (1, 0, 3)], move=(0, 4, 12), move_locked=True, loss_sf=7,
+             superframes=12, words=12 * 64 + 40),
     ]
     for i, cfg in enumerate(cases):
         make_case(rng, out, "case%d" % i, cfg)
