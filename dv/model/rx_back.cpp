@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <random>
+#include <utility>
 
 namespace kb {
 
@@ -53,6 +54,7 @@ void FrameSync::reset() {
   for (int s = 0; s < 2; s++) {
     history_[s].assign(3 * syms_, Complex());
     raw_[s].assign(3 * syms_, IQ());
+    for (CorrWord& c : corr_[s]) c = CorrWord();
     track_[s] = Tracker();
   }
   words_ = 0;
@@ -65,15 +67,17 @@ void FrameSync::reset() {
   frame_.syms = 0;
 }
 
-void FrameSync::correlate(int stream, int word_count, std::vector<uint8_t>& hit_map, Hit& best) {
-  (void)word_count;
+void FrameSync::correlate(int stream, int word_count, CorrWord& result) {
   const std::vector<Complex>& r = history_[stream];
   double power = 0;
   for (int i = syms_; i < 3 * syms_; i++) power += std::norm(r[i]);
   power /= 2 * syms_;
   const double threshold = config_.fs_thresh / 256.0 * power;
 
-  hit_map.assign(4 * syms_, 0);
+  result.valid = true;
+  result.count = word_count;
+  result.metric.assign(4 * syms_, 0.0);
+  Hit& best = result.best;
   best = Hit();
   for (int lane = 0; lane < syms_; lane++) {
     const int q = syms_ + lane;
@@ -89,51 +93,78 @@ void FrameSync::correlate(int stream, int word_count, std::vector<uint8_t>& hit_
       Complex c = (hyp & 1) ? conj[hyp >> 1] : plain[hyp >> 1];
       double metric = std::abs(c) / 32.0;
       if (metric <= threshold) continue;
-      hit_map[4 * lane + hyp] = 1;
+      result.metric[4 * lane + hyp] = metric;
       // ties go to the lower hypothesis, then the lower lane
       bool better = !best.found || metric > best.metric ||
                     (metric == best.metric && (hyp < best.hyp || (hyp == best.hyp && lane < best.lane)));
-      if (better) best = Hit{true, lane, hyp, metric};
+      if (better) best = Hit{true, lane, hyp, metric, word_count};
     }
   }
 }
 
-void FrameSync::track(Tracker& t, int word_count, const std::vector<uint8_t>& hit_map, const Hit& best) {
-  auto take = [&]() {
+// strongest hit of the same hypothesis within two symbols of the lane, across
+// either word edge, that beats the lane itself
+FrameSync::Hit FrameSync::edge_peak(const CorrWord words[3], int lane, int hyp) const {
+  const double own = words[1].metric[4 * lane + hyp];
+  Hit stronger;
+  for (int step = -2; step <= 2; step++) {
+    const int position = lane + step;
+    const int side = position < 0 ? 0 : position >= syms_ ? 2 : 1;
+    if (side == 1 || !words[side].valid) continue;
+    const int other = (position + syms_) % syms_;
+    const double metric = words[side].metric[4 * other + hyp];
+    if (metric > own && metric > stronger.metric) stronger = Hit{true, other, hyp, metric, words[side].count};
+  }
+  return stronger;
+}
+
+void FrameSync::track(Tracker& t, const CorrWord words[3]) {
+  const CorrWord& judged = words[1];
+  auto take = [&](const Hit& hit) {
     t = Tracker();
-    if (best.found) {
-      t.have = true;
-      t.word = word_count;
-      t.lane = best.lane;
-      t.hyp = best.hyp;
-      t.metric = best.metric;
-      t.hits = 1;
-    }
+    if (!hit.found) return;
+    t.have = true;
+    t.fresh = hit.word != judged.count && words[2].valid && hit.word == words[2].count;
+    t.word = hit.word;
+    t.lane = hit.lane;
+    t.hyp = hit.hyp;
+    t.metric = hit.metric;
+    t.hits = 1;
   };
 
+  if (!t.have) {
+    take(judged.best);
+    return;
+  }
+  if (judged.count != t.word) {
+    if (!t.locked && t.hits == 1 && judged.best.found && judged.best.metric > t.metric) take(judged.best);
+    return;
+  }
+
+  // a candidate taken from the word after is judged there once before it counts
+  if (t.fresh) {
+    t.fresh = false;
+    return;
+  }
+
+  const Hit across = edge_peak(words, t.lane, t.hyp);
+  const bool strongest = judged.best.found && judged.best.lane == t.lane && judged.best.hyp == t.hyp;
+  const bool peak = strongest && !across.found;
   if (t.locked) {
-    if (word_count != t.word) return;
-    if (hit_map[4 * t.lane + t.hyp]) {
+    if (peak) {
       t.misses = 0;
     } else if (++t.misses >= config_.fs_miss) {
       t = Tracker();
     }
     return;
   }
-  if (!t.have) {
-    take();
+  if (peak) {
+    t.hits++;
+    if (t.hits >= config_.fs_hits) t.locked = true;
     return;
   }
-  if (word_count == t.word) {
-    if (hit_map[4 * t.lane + t.hyp]) {
-      t.hits++;
-      if (t.hits >= config_.fs_hits) t.locked = true;
-    } else {
-      take();
-    }
-    return;
-  }
-  if (t.hits == 1 && best.found && best.metric > t.metric) take();
+  const bool from_edge = across.found && (!judged.best.found || across.metric > judged.best.metric);
+  take(from_edge ? across : judged.best);
 }
 
 void FrameSync::take_lock() {
@@ -238,14 +269,16 @@ bool FrameSync::step(const std::vector<IQ>& eq_x, const std::vector<IQ>& eq_y, B
   const int sf = std::max(1, config_.sf_words);
   const int previous_count = (word_count_ + sf - 1) % sf;
 
-  // correlate the previous word against both trainings
+  // correlate the previous word, then judge the one before it
   if (words_ >= 2) {
-    std::vector<uint8_t> hit_map;
-    Hit best;
     for (int s = 0; s < 2; s++) {
-      bool was_locked = track_[s].locked;
-      correlate(s, previous_count, hit_map, best);
-      track(track_[s], previous_count, hit_map, best);
+      CorrWord* c = corr_[s];
+      c[0] = std::move(c[1]);
+      c[1] = std::move(c[2]);
+      correlate(s, previous_count, c[2]);
+      if (!c[1].valid) continue;
+      const bool was_locked = track_[s].locked;
+      track(track_[s], c);
       if (was_locked && !track_[s].locked) locked_ = false;
     }
     if (!locked_ && track_[0].locked && track_[1].locked) take_lock();
@@ -540,6 +573,7 @@ bool CarrierPhase::step(const BackWord& in, BackWord& out, std::vector<CprSymbol
         Complex w = to_complex(quarter_turn(symbols[pol][i].pre_anchor, anchor_[pol])) *
                     std::conj(ref_value(pol ? out.ref_y[i] : out.ref_x[i]));
         pilot_w_[pol].push_back(w);
+        if (int(pilot_w_[pol].size()) > config_.slip_m) pilot_w_[pol].pop_front();
         if (int(pilot_w_[pol].size()) >= config_.slip_m) {
           Complex sum;
           for (const Complex& v : pilot_w_[pol]) sum += v;
@@ -552,8 +586,10 @@ bool CarrierPhase::step(const BackWord& in, BackWord& out, std::vector<CprSymbol
             k = 3;
           else
             k = 2;
-          anchor_[pol] = (anchor_[pol] + k) & 3;
-          pilot_w_[pol].clear();
+          if (k) {
+            anchor_[pol] = (anchor_[pol] + k) & 3;
+            pilot_w_[pol].clear();
+          }
         }
       }
       dst[i] = quarter_turn(symbols[pol][i].pre_anchor, anchor_[pol]);

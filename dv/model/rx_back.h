@@ -68,9 +68,17 @@ class FrameSync {
     int lane = 0;
     int hyp = 0;
     double metric = 0;
+    int word = 0;
+  };
+  struct CorrWord {
+    bool valid = false;
+    int count = 0;
+    std::vector<double> metric;
+    Hit best;
   };
   struct Tracker {
     bool have = false;
+    bool fresh = false;
     bool locked = false;
     int word = 0;
     int lane = 0;
@@ -80,8 +88,9 @@ class FrameSync {
     double metric = 0;
   };
 
-  void correlate(int stream, int word_count, std::vector<uint8_t>& hit_map, Hit& best);
-  void track(Tracker& t, int word_count, const std::vector<uint8_t>& hit_map, const Hit& best);
+  void correlate(int stream, int word_count, CorrWord& result);
+  Hit edge_peak(const CorrWord words[3], int lane, int hyp) const;
+  void track(Tracker& t, const CorrWord words[3]);
   void take_lock();
   void make_output(BackWord& out);
 
@@ -92,6 +101,7 @@ class FrameSync {
   int words_ = 0;
   int word_count_ = 0;
   std::complex<double> train_diff_[2][33];
+  CorrWord corr_[2][3];
   Tracker track_[2];
   bool locked_ = false;
   bool output_on_ = false;
