@@ -1104,8 +1104,8 @@ class CprCompare : public BackCompare {
                       : sum.imag() > 0 && sum.imag() >= std::fabs(sum.real())         ? 1
                       : sum.imag() < 0 && -sum.imag() >= std::fabs(sum.real())        ? 3
                                                                                       : 2;
-        since_[pol] = 0;
         if (k) {
+          since_[pol] = 0;
           const int before = anchor_[pol];
           anchor_[pol] = (anchor_[pol] + k) & 3;
           const int first = int(h.size()) > group ? int(h.size()) - group - 1 : 0;
