@@ -382,6 +382,8 @@ class FsCompare : public BackCompare {
     const bool model_lock = model_.locked();
     if (model_lock != model_was_) model_edges_++;
     if (s.fs_lock != design_was_) design_edges_++;
+    if (model_lock && !model_was_) model_rise_ = in_words_;
+    if (s.fs_lock && !design_was_) design_rise_ = in_words_;
     if (model_lock && s.fs_lock && !(model_was_ && design_was_)) {
       if (model_.swap() != s.swap || model_.conj(0) != s.conj_x || model_.conj(1) != s.conj_y) {
         char e[64], d[64];
@@ -389,8 +391,9 @@ class FsCompare : public BackCompare {
         std::snprintf(d, sizeof d, "swap %d conj %d %d", s.swap, s.conj_x, s.conj_y);
         mismatch(cycle, in_words_, -1, "lock settings", e, d);
       }
-      char text[120];
-      std::snprintf(text, sizeof text, "lock taken, model delays %d and %d symbols", model_.delay(0), model_.delay(1));
+      char text[160];
+      std::snprintf(text, sizeof text, "lock taken, model delays %d and %d symbols, design lock %lld words after the model",
+                    model_.delay(0), model_.delay(1), (long long)(design_rise_ - model_rise_));
       note(cycle, text);
     }
     model_was_ = model_lock;
@@ -477,6 +480,8 @@ class FsCompare : public BackCompare {
   int design_edges_ = 0;
   int64_t in_words_ = 0;
   int64_t out_words_ = 0;
+  int64_t model_rise_ = 0;
+  int64_t design_rise_ = 0;
 };
 
 // frequency recovery
