@@ -88,9 +88,10 @@ def constrain(w, n):
 
 
 def seed_taps(n_fft):
-    """Seed of the coefficient store, a half-sample delay in the direct sets."""
+    """Seed of the coefficient store, a half-sample delay in the direct sets up to 0.5625/T."""
     w = np.zeros((2, 2, n_fft), complex)
-    w[0, 0] = np.exp(-1j * np.pi * np.fft.fftfreq(n_fft))
+    k = np.fft.fftfreq(n_fft) * n_fft
+    w[0, 0] = np.where(np.abs(k) <= 9 * n_fft // 32, np.exp(-1j * np.pi * k / n_fft), 0)
     w[1, 1] = w[0, 0]
     return w
 

@@ -97,18 +97,20 @@ module tb_ea_ctl;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // the direct sets hold a half-sample delay, exp(-j pi k / N) with k signed
+  // the direct sets hold a half-sample delay, exp(-j pi k / N) with k signed, up to |k| = 9N/32
   function automatic bit is_seed(input logic [W_BUS_W-1:0] w);
     for (int c = 0; c < 4; c++) begin
       for (int k = 0; k < NFFT; k++) begin
         int signed_bin;
+        bit direct;
         real angle;
         logic signed [WM_W-1:0] re;
         logic signed [WM_W-1:0] im;
         signed_bin = (k < NFFT / 2) ? k : k - NFFT;
         angle = 3.141592653589793 * signed_bin / NFFT;
-        re = (c == 0 || c == 3) ? WM_W'($rtoi($floor($cos(angle) * ONE + 0.5))) : '0;
-        im = (c == 0 || c == 3) ? WM_W'($rtoi($floor(-$sin(angle) * ONE + 0.5))) : '0;
+        direct = (c == 0 || c == 3) && signed_bin <= 9 * NFFT / 32 && signed_bin >= -9 * NFFT / 32;
+        re = direct ? WM_W'($rtoi($floor($cos(angle) * ONE + 0.5))) : '0;
+        im = direct ? WM_W'($rtoi($floor(-$sin(angle) * ONE + 0.5))) : '0;
         if (w[((c*NFFT)+k)*2*WM_W+:WM_W] != re) return 0;
         if (w[((c*NFFT)+k)*2*WM_W+WM_W+:WM_W] != im) return 0;
       end

@@ -21,7 +21,6 @@ MU_DD_SHIFT = 10          # reset value of MU_DD
 SMALL_STEP = 12           # a quarter of the reset step, for the misadjustment
 MU_CMA_RESET = 10         # reset value of MU
 CMA_ONLY_BLOCKS = 12000   # CMA alone at the reset MU converges in about 8,000 blocks
-EDGE = 0.55               # band edge of the signal in 1/T at roll-off 0.1
 RESET_SPAN = 16
 ALLOWANCE_DB = 0.5        # RTL decision SNR below the floating-point model at the reset step
 WINDOW = 256
@@ -64,26 +63,14 @@ def main():
     print('model decision SNR at Es/N0 %.1f dB: %.2f dB at MU_DD %d, %.2f dB at MU_DD %d, MSE bound %.6f'
           % (ESN0_DB, snr_db(mse), MU_DD_SHIFT, snr_db(small), SMALL_STEP, bound))
 
-    # CMA alone at its reset step, and DD from a seed that passes nothing outside the signal band
+    # CMA alone at its reset step
     cma.BLOCKS = CMA_ONLY_BLOCKS
     dd.CMA_BLOCKS = CMA_ONLY_BLOCKS
     long_spec = cma.blocks(noisy(np.random.default_rng(dd.SEED), CMA_ONLY_BLOCKS * cma.S + 4 * cma.S))
     cma_only, _ = dd.model(long_spec, 2.0 ** -MU_CMA_RESET, 0.0, cma.LOOP_DELAY, delay_dd)
     print('model decision SNR of CMA alone at MU %d after %d blocks: %.2f dB'
           % (MU_CMA_RESET, CMA_ONLY_BLOCKS, snr_db(cma_only)))
-    seed = cma.seed_taps
-
-    def band_seed(n_fft):
-        w = seed(n_fft)
-        w[:, :, np.abs(np.fft.fftfreq(n_fft, d=0.5)) > EDGE] = 0
-        return w
-
-    cma.seed_taps = band_seed
     dd.CMA_BLOCKS = CMA_BLOCKS
-    banded, _ = dd.model(spec, 2.0 ** -dd.MU_SHIFT, 2.0 ** -MU_DD_SHIFT, cma.LOOP_DELAY, delay_dd)
-    cma.seed_taps = seed
-    print('model decision SNR with the seed cut to the signal band: %.2f dB at MU_DD %d'
-          % (snr_db(banded), MU_DD_SHIFT))
     cma.SPAN = RESET_SPAN
     short, _ = dd.model(spec, 2.0 ** -dd.MU_SHIFT, 2.0 ** -MU_DD_SHIFT, cma.LOOP_DELAY, delay_dd)
     print('model decision SNR at the reset span of %d taps: %.2f dB at MU_DD %d'

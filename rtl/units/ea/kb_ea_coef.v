@@ -124,6 +124,9 @@ module kb_ea_coef (
   // the xx and yy sets start as a half-sample delay. the timing loop can settle with the symbol
   // centres on either sample phase, and a centre-tap identity on the wrong phase is a saddle of the
   // cma cost that the loop does not leave at the reset step size.
+  // the seed is 0 above 0.5625/T, just outside the band of a 0.1 roll-off. the narrowed input
+  // spectrum is 0 there at high SNR, and no gradient would remove a seed that passes that noise.
+  localparam integer SEED_BAND = 9 * NFFT / 32;
   wire [NUM_WORDS*WST_W-1:0] ea_coef_seed;
 
   genvar tap;
@@ -138,9 +141,9 @@ module kb_ea_coef (
       localparam [WST_W-1:0] WORD_RE = {SEED_RE[WM_W-1:0], {SEED_SHIFT{1'b0}}};
       localparam [WST_W-1:0] WORD_IM = {SEED_IM[WM_W-1:0], {SEED_SHIFT{1'b0}}};
 
-      if (SET == 0 || SET == 3) begin : g_direct
+      if ((SET == 0 || SET == 3) && SIGNED_BIN <= SEED_BAND && SIGNED_BIN >= -SEED_BAND) begin : g_direct
         assign ea_coef_seed[2*WST_W*tap+:2*WST_W] = {WORD_IM + BIAS, WORD_RE + BIAS};
-      end else begin : g_cross
+      end else begin : g_zero
         assign ea_coef_seed[2*WST_W*tap+:2*WST_W] = {BIAS, BIAS};
       end
     end
