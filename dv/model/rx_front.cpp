@@ -525,10 +525,11 @@ Adaptation::Adaptation(int syms)
 void Adaptation::seed() {
   w_.assign(8 * points_, 128);
   v_.assign(8 * points_, 0);
-  // direct sets start as a half-sample delay, exp(-j pi k / N) with k signed
+  // direct sets start as a half-sample delay, exp(-j pi k / N) with k signed, 0 beyond |k| = 9N/32
   const double pi = 3.141592653589793;
   for (int k = 0; k < points_; k++) {
     const int signed_bin = k < points_ / 2 ? k : k - points_;
+    if (std::abs(signed_bin) > 9 * points_ / 32) continue;
     const double angle = pi * signed_bin / points_;
     const int64_t re = int64_t(std::floor(std::cos(angle) * 8192.0 + 0.5));
     const int64_t im = int64_t(std::floor(-std::sin(angle) * 8192.0 + 0.5));
