@@ -36,7 +36,7 @@ def wrap_quarter(a):
     return (a + np.pi / 4) % (np.pi / 2) - np.pi / 4
 
 
-def model(spec, mu, mu_dd, delay_cma, delay_dd):
+def model(spec, mu, mu_dd, delay_cma, delay_dd, radius=1.0):
     n_fft = cma.N
     nh = cma.NH
     s = cma.S
@@ -58,7 +58,7 @@ def model(spec, mu, mu_dd, delay_cma, delay_dd):
         if reference is not None:
             offset[n] = wrap_quarter(theta - reference)[:, 0]
         if n < CMA_BLOCKS:
-            err, due, step = y * (1 - np.abs(y) ** 2), n + delay_cma, mu
+            err, due, step = y * (radius - np.abs(y) ** 2), n + delay_cma, mu
         else:
             err, due, step = d - y, n + delay_dd, mu_dd
         eb = np.zeros((2, nh), complex)

@@ -1,6 +1,7 @@
 module tb_ea_dd;
 
   parameter integer SYMS_PER_CLK = 32;
+  parameter integer FORMAT = 0;
   `include "kb_build.vh"
   `include "kb_widths.vh"
   `include "kb_enums.vh"
@@ -58,7 +59,7 @@ module tb_ea_dd;
   ) u_ea (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg_format(FMT_QPSK),
+      .cfg_format(FORMAT[1:0]),
       .cfg_eq_taps(6'd32),
       .cfg_mu(cfg_mu),
       .cfg_mu_dd(cfg_mu_dd),
@@ -144,7 +145,19 @@ module tb_ea_dd;
     return r - pi / 4.0;
   endfunction
 
-  // QPSK decisions with the carrier phase put back
+  // nearest level of one rotated component, QPSK or 16QAM
+  function automatic real level(input real v);
+    real q;
+    if (FORMAT == FMT_QAM16) begin
+      q = 2.0 * $floor(v * $sqrt(10.0) / 2.0) + 1.0;
+      if (q > 3.0) q = 3.0;
+      if (q < -3.0) q = -3.0;
+      return q / $sqrt(10.0);
+    end
+    return (v >= 0.0 ? 1.0 : -1.0) / $sqrt(2.0);
+  endfunction
+
+  // decisions with the carrier phase put back
   task automatic decide(input logic [SYM_BUS_W-1:0] y, input real theta,
                         output logic [SYM_BUS_W-1:0] d, inout real err, inout real pwr);
     for (int i = 0; i < S; i++) begin
@@ -160,8 +173,8 @@ module tb_ea_dd;
       s = $sin(theta);
       re = symbol(y, i, 0);
       im = symbol(y, i, 1);
-      dr = (re * c + im * s >= 0.0 ? 1.0 : -1.0) / $sqrt(2.0);
-      di = (im * c - re * s >= 0.0 ? 1.0 : -1.0) / $sqrt(2.0);
+      dr = level(re * c + im * s);
+      di = level(im * c - re * s);
       out_re = dr * c - di * s;
       out_im = di * c + dr * s;
       d[2*SYM_W*i+:SYM_W] = to_word(out_re);
