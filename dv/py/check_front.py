@@ -189,8 +189,9 @@ def check_gradient(v, syms):
         block[syms // 2 : syms // 2 + syms] = e
         spectra.append(np.tile(reference_fft(block, 0x055, 0), 2))
     stored = [np.floor(s.real / 64 + 0.5) + 1j * np.floor(s.imag / 64 + 0.5) for s in (v["grad_sx"], v["grad_sy"])]
-    # the direct sets start at a half-sample delay rounded to 13 fraction bits
-    delay = np.exp(-1j * np.pi * np.fft.fftfreq(points)) * 8192
+    # the direct sets start at a half-sample delay up to 9N/32 bins, rounded to 13 fraction bits
+    bins = np.fft.fftfreq(points) * points
+    delay = np.where(np.abs(bins) <= 9 * points // 32, np.exp(-1j * np.pi * bins / points), 0) * 8192
     seed = (np.floor(delay.real + 0.5) + 1j * np.floor(delay.imag + 0.5)) / 8192
     w = np.zeros((4, points), dtype=complex)
     for a in range(2):
