@@ -675,10 +675,11 @@ Adaptation::Moments Adaptation::moments(const Cvec taps[4], int span) {
   Moments m;
   for (int tap = -16; tap < 16; tap++) {
     if (tap < low || tap > high) continue;
+    // each set's tap energy is truncated to 2^-17, as the unit keeps it
     int64_t energy = 0;
     for (int set = 0; set < 4; set++) {
       const Cint& w = taps[set][(tap + points) % points];
-      energy += w.re * w.re + w.im * w.im;
+      energy += (w.re * w.re + w.im * w.im) >> 9;
     }
     m.energy += energy;
     m.first += tap * energy;
