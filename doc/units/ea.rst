@@ -354,7 +354,16 @@ Seeding
 Out of reset and on every ``seq_ea_seed``, the direct sets of W are set to a
 delay of half a sample, W_xx(k) = W_yy(k) = exp(-j pi k / N) with k signed
 (bins N/2 and above negative) and rounded half up to the 13 fraction bits of
-``ea_w``. The cross sets and V are set to 0.
+``ea_w``, for \|k\| up to 9N/32. The other bins of the direct sets, the
+cross sets and V are set to 0.
+
+The limit of 9N/32 bins is 0.5625/T, just above the band edge of a
+roll-off of 0.1. Above it the narrowed input spectrum is 0 at high SNR
+(Input-spectrum delay), so the gradient is 0 and W keeps its seed. A seed
+of 1 there passed the channel noise of that band to the output, which cost
+1.7 dB at span 32 and 1.8 dB at span 16 in the floating-point model of
+``ea_noise`` (Coefficient noise). A signal with a larger roll-off has a
+nonzero gradient above the limit, so those bins adapt from 0.
 
 The seed is not the centre-tap identity because the timing loop can settle
 with the symbol centres on either sample phase. On the odd phase the
@@ -419,9 +428,10 @@ Tap centring
 ------------
 
 ``kb_ea_center`` takes the 32 taps from -16 to 15 of the four W sets as
-they leave the inverse transform. With the tap energy e(n) = \|w(n)\|^2 summed
-over the four sets and masked to the span, it forms E = sum e(n),
-M1 = sum n e(n) and M2 = sum n^2 e(n). The centroid is M1/E.
+they leave the inverse transform. With the tap energy e(n) = \|w(n)\|^2 of each
+set truncated to 2^-17, summed over the four sets and masked to the span,
+it forms E = sum e(n), M1 = sum n e(n) and M2 = sum n^2 e(n). The centroid
+is M1/E.
 
 While ``fs_lock`` is low, a centroid above 0.5 taps makes the next pass
 move every tap of W and V one symbol (two taps) earlier, and a centroid
@@ -431,9 +441,13 @@ opposite decision. A pass that shifts does not measure for the next one,
 so shifts come at most every second pass. A seed or re-seed during a pass
 cancels its decision.
 
-While ``fs_lock`` is high no shift is made. A pass whose centroid is more
-than CENTER_WIN taps from 0 (\|M1\| > CENTER_WIN E) pulses
-``ea_center_fault``.
+While ``fs_lock`` is high no shift is made. This includes a shift that was
+decided before the lock rose, which is dropped when ``fs_lock`` is high on
+the clock its pass starts. Applied after the lock, it moved both outputs by
+one symbol under the frame synchronizer, which lost the lock, and the
+frequency loop then left its range (``stab_dd_rate``). A pass whose
+centroid is more than CENTER_WIN taps from 0 (\|M1\| > CENTER_WIN E)
+pulses ``ea_center_fault``.
 
 DGD monitor
 -----------
@@ -454,11 +468,9 @@ of the taps add to the variance and the estimate reads high, by 276 T/256
 error against a floating-point model of the same estimator is below
 2 T/256.
 
-The moments take in the whole response of W, so the matched filter that the
-equalizer forms and the half-sample seed outside the signal band spread the
-taps as DGD does. At the top level, with CD of 5,000 ps/nm, a random SOP and
-a DGD of a quarter of the span (``make -C dv/tb corners``), the estimate
-reads as follows.
+The moments take in the whole response of W. At the top level, with CD of
+5,000 ps/nm, a random SOP and a DGD of a quarter of the span
+(``make -C dv/tb corners``), the estimate reads as follows.
 
 .. list-table::
    :header-rows: 1
@@ -467,22 +479,36 @@ reads as follows.
      - Span (taps)
      - Channel DGD (T/256)
      - ``MON_DGD`` (T/256)
+     - Before the seed was cut (T/256)
    * - ``span_8``
      - 8
      - 256
+     - 290
      - 321
    * - ``span_16``
      - 16
      - 512
+     - 532
      - 461
    * - ``span_32``
      - 32
      - 1024
+     - 982
      - 780
 
-The error is not a fixed offset, so it cannot be removed by a constant. The
-estimate meets the 1/8-symbol accuracy of the monitor tests (32 T/256) in
-none of the three cases.
+The half-sample seed above the band edge added energy to W that did not move
+with the DGD, so it pulled the estimate toward its own spread. With the seed
+cut to the signal band the estimate is within 42 T/256 (0.16 symbol) of the
+channel at these spans, against the 1/8 symbol (32 T/256) that the monitor
+tests use. Two errors remain. The matched filter that the equalizer forms
+spreads the taps as DGD does and raises the estimate, most at span 8. The
+moments also cannot tell the DGD from a difference of whole symbols between
+the delays of the two outputs. CMA leaves that difference free, and the
+frame synchronizer removes it (``span_32`` locks with delays of 13 and 17
+symbols). Where the outputs take part of the DGD as such a difference, the
+taps hold less of it and the estimate reads low, most at span 32. A monitor
+that must read the DGD more closely needs the delay difference of the frame
+synchronizer.
 
 Singular solution
 -----------------
@@ -714,46 +740,134 @@ on its channel with AWGN at Es/N0 = 30 dB, 2,000 blocks of CMA at MU = 7 and
    * - Loop
      - Decision SNR over the last 256 blocks
    * - RTL, DD at MU_DD = 10
-     - 26.80 dB
+     - 28.54 dB
    * - Model, DD at MU_DD = 10
-     - 26.63 dB
+     - 28.36 dB
    * - Model, DD at MU_DD = 12
-     - 26.60 dB
+     - 28.26 dB
    * - Model, CMA alone at MU = 10 after 12,000 blocks
-     - 26.58 dB
-   * - Model, DD at MU_DD = 10 from a seed cut to the signal band
-     - 28.59 dB
+     - 28.21 dB
    * - Model, DD at MU_DD = 10 with the span cut to 16 taps
-     - 25.32 dB
+     - 27.09 dB
 
 A quarter of the step size changes nothing, so the misadjustment at the
-reset steps is below 0.1 dB in both modes. The RTL is 0.17 dB better than
+reset steps is below 0.1 dB in both modes. The RTL is 0.18 dB better than
 the floating-point loop, which applies the constraint exactly, so the widths
 of W and the gradient and the rounding of the update add no noise of their
-own. The test passes when the RTL decision
-MSE is at most 0.5 dB above the model's. While the halvings of ``kb_fft``
+own. The test passes when the RTL decision MSE is at most 0.5 dB above the
+model's (RTL 0.00140, model 0.00146). While the halvings of ``kb_fft``
 rounded half up and the span constraint had no dead zone, the RTL reached
-only 23.52 dB (decision MSE 0.00445), because every pass added the rounding
-offset of the constraint transforms to W. With the halvings rounding half to
-even, a run of the same test without the dead zone (SETTLE = 0) reached
-26.62 dB.
+only 23.52 dB, because every pass added the rounding offset of the
+constraint transforms to W. Before the seed was cut to the signal band the
+RTL reached 26.80 dB and the model 26.63 dB, and 25.32 dB at span 16.
 
-Two losses of the structure remain. Outside the signal band (above 0.55/T)
-the narrowed input spectrum is 0 at 30 dB, because the noise there is below
-half an LSB of the 8-bit word. The gradient is then 0, W keeps the seed, and
-the equalizer passes the noise of that band to its output. A seed cut to the
-signal band gains 2.0 dB in the model. The span also limits the matched
-filter that the equalizer must form, because the dispersion unit applies
-none. At the reset span of 16 taps the same model reaches 25.32 dB.
+The span limits the matched filter that the equalizer must form, because
+the dispersion unit applies none. At the reset span of 16 taps the model
+reaches 27.09 dB.
 
 At the top level the equalizer is far from settled when the sequencer
 enters tracking, because the convergence flag ends the CMA step long before
 CMA at the reset MU has converged, and DD at the reset MU_DD continues
-slowly. On the 30 dB link of ``track_rde`` the pilot SNR estimate reads
-18.3 dB after 4 superframes of tracking at the reset gains, and
-``settle_a``, the same link in DD tracked for 96 superframes, reads
-23.0 dB. With the largest gains, ``stab_rde`` reads 25.4 dB and
-``stab_dd_rate`` 24.3 dB after 24 superframes.
+slowly. On the 30 dB link of ``track_rde`` the pilot SNR estimate
+(``MON_SNR``) reads 19.1 dB after 4 superframes of tracking at the reset
+gains, and ``settle_a``, the same link in DD tracked for 96 superframes,
+reads 26.2 dB. With the largest gains, ``stab_rde`` reads 25.4 dB after 24
+superframes. Before the seed was cut to the signal band these runs read
+18.3, 23.0 and 25.4 dB.
+
+Settling of DP-16QAM and DP-64QAM
+---------------------------------
+
+At the reset step sizes (MU = MU_DD = 10) the equalizer settles too slowly
+for DP-16QAM and DP-64QAM to be decoded in the first superframes of
+tracking. On the 30 dB link of ``ladder_a`` the sequencer reaches tracking
+about 1,000 blocks after the seed, and the ladder measures from there. QPSK
+is decoded from an equalizer output of about 10 dB, but DP-16QAM and
+DP-64QAM need 13.9 and 19.7 dB at a BER of 1e-2. At the reset steps the
+equalizer output of ``ladder_a_16qam`` is still rising through the
+measurement, from 12.3 to 18.5 dB (from its moments, ``+compare``).
+
+The loss is not in the arithmetic. In the same run the ``ea`` comparison
+found W equal to the front-end model in every word, and the floating-point
+loop of ``ea_qam`` shows the same settling. On 16QAM blocks at 30 dB with a
+random SOP and two symbols of DGD it reaches 11.4 dB after 1,000 blocks of
+CMA and 1,500 of DD at MU = MU_DD = 10, and 27.9 dB at MU = MU_DD = 8.
+From an output of about 11 dB the 16QAM decisions are often wrong, and DD
+settles at an output power of 0.66 instead of moving on. Only the step
+differs between the two runs, and the RTL of ``ea_qam`` is 0.4 dB better
+than the model at MU = MU_DD = 8, so the CMA radius and the widths of W and
+the gradient lose nothing measurable in 16QAM.
+
+The step sizes are therefore set per format by the host. For DP-16QAM and
+DP-64QAM, MU = MU_DD = 8 settles within the acquisition and leaves a loop
+gain margin of 13.9 dB in CMA and 6.4 dB in DD at the small build, and
+12.0 and 5.4 dB at the large build (Loop analysis). The QAM cases of
+``ladder_a`` and ``ladder_c`` program these values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (``make -C dv/tb corners``)
+     - Steps
+     - Result
+   * - ``ladder_a_16qam``
+     - MU = MU_DD = 10
+     - 2,838 bit errors in 123,008 (BER 2.3e-2), ``MON_SNR`` 14.1 dB at
+       the end
+   * - ``ladder_a_16qam``
+     - MU = MU_DD = 8
+     - No bit error in 123,008, ``MON_SNR`` 25.2 dB. The test fails on one
+       ``tr_lock`` mismatch of the ``tr`` comparison
+   * - ``ladder_a_64qam``
+     - MU = MU_DD = 8
+     - BER 1.7e-3 against a bound of 2.3e-10, ``MON_SNR`` 23.4 dB and
+       still rising at the end. STATUS.CD_NEG is also set
+   * - ``ladder_c_16qam``
+     - MU = MU_DD = 8
+     - The frame synchronizer drops its lock in the frequency step while
+       its model keeps it, and the phase step never locks, so tracking is
+       not reached
+   * - ``ladder_c_64qam``
+     - MU = MU_DD = 8
+     - The sequencer stays in the phase step, so tracking is not reached
+
+DP-64QAM needs an output near 27 dB to meet the ladder bound with no bit
+error in four superframes, which is about 3 dB below the link. At span 16
+the floating-point loop of ``ea_noise`` reaches 27.1 dB in QPSK, so the
+span and the steps leave little margin for the phase search and the
+front end.
+
+Output power
+------------
+
+In CMA the output power settles where E(\|y\|^2 - R)^2 is least for the
+disturbance that W has not yet removed. For QPSK with a disturbance of
+power s^2 relative to the signal, Gaussian or made of other QPSK symbols,
+the gain that minimizes the cost gives the output power
+
+   P = (1 + s^2)^2 / (1 + 4 s^2 + 2 s^4)
+
+which is 0.80 at an output Es/N0 of 8 dB, 0.74 at 6 dB and 0.70 at 5 dB.
+In DD the output settles at the least-squares gain, P = 1 / (1 + s^2),
+which is above 0.86 for an output of 8 dB or more.
+
+``ea_conv`` does not bound the gain. A constant-modulus output of power P
+has a CMA error power of P (1 - P)^2, which is 0.063 at P = 0.70 and
+reaches the reset threshold of 0.125 only at P = 0.5. The flag can
+therefore rise while CMA is still far from its fixed point, and the output
+power keeps rising after it.
+
+This is the dip of the Y power on the SOP and DGD rungs (``ladder_c``,
+``span_8``, ``span_16`` and ``span_32``). Every window below 0.75 lies in
+the CMA step, after ``ea_conv`` has risen and before the DD switch. The
+output is then at 7.5 to 10 dB from its moments, and its power over both
+polarizations (0.72 to 0.79) is still rising toward the fixed point of
+that output (0.78 to 0.85). The Y polarization settles last, and its
+lowest windows are 0.676 in ``span_8``, 0.707 in ``span_16`` and
+``ladder_c`` and 0.718 in ``span_32``. From the DD switch on, the power
+rises from 0.80 to about 0.90 over the measured superframes. The design
+follows the fixed point above, so a lower bound of 0.75 holds in DD and
+in CMA only for outputs of 6 dB or more that have settled.
 
 Memories
 --------
@@ -805,7 +919,7 @@ floating-point model of the loop on the same blocks, and the testbench prints
 the model figures beside the measured ones. All tests run at the small build
 with MU = 7 and NU = 0 unless stated, and with the constraint pass at
 CONS_PERIOD 16, which the floating-point models apply too. The span is 16
-in ea_cma and ea_ctl and 32 in ea_dd and ea_rde. At span 16 the truncated
+in ea_cma and ea_ctl and 32 in ea_dd, ea_qam and ea_rde. At span 16 the truncated
 response of this channel leaves an RDE ring cost of 0.026 in both the model
 and the RTL, above the bound of that test. The ea_cons,
 ea_center and ea_sing tests run the store and the pass modules alone at
@@ -827,14 +941,15 @@ stores in the test's ``check.py``.
      - Mean CMA cost (\|y\|^2 - 1)^2 over the last 256 of 2,400 blocks below
        0.02, output power within 5% of 1, ``ea_conv`` low for the first 64
        blocks and high at the end
-     - Pass, cost 0.0010 (model 0.0016), with the half-sample seed and the
+     - Pass, cost 0.0008 (model 0.0013), with the half-sample seed and the
        span constraint
    * - ``ea_phase``
      - Raised-cosine QPSK at 30 dB with the symbol centres on the odd samples,
        identity SOP and no DGD, at MU = 10, the reset value. The same bounds
        as ``ea_cma`` over the last 256 of 3,200 blocks
-     - Pass, cost 0.0141 (model 0.0147), power 0.976. Before the dead zone
-       of the span constraint the cost was 0.0185
+     - Pass, cost 0.0108 (model 0.0111), power 0.980. Before the dead zone
+       of the span constraint the cost was 0.0185, and before the seed was
+       cut to the signal band 0.0141
    * - ``ea_dd``
      - 2,000 blocks of CMA, then DD with decisions returned 49 clocks after
        each equalizer word. From the switch on, the decision phase is held at
@@ -849,8 +964,16 @@ stores in the test's ``check.py``.
        within 5% of 1, ``ea_conv`` high at the end of CMA with the reset
        CMA_CONV and at the end. The model leaves 0.0041
        after the CMA part, which RDE must bring down
-     - Pass, 0.00027 (model 0.00048) from 0.0080 at the end of CMA,
+     - Pass, 0.00040 (model 0.00068) from 0.0080 at the end of CMA,
        ``ea_conv`` high at the end of CMA
+   * - ``ea_qam``
+     - The DD test of ``ea_dd`` in 16QAM with AWGN at Es/N0 = 30 dB,
+       1,000 blocks of CMA and 1,500 of DD at MU = MU_DD = 8. Decision MSE
+       over the last 256 blocks at most 0.5 dB above the floating-point
+       loop and below 0.01, power within 5% of 1, phase left below 0.05 rad
+     - Pass, MSE 0.00147 (model 0.00162), power 1.001. At MU = MU_DD = 10
+       the same blocks leave 0.0715 (model 0.0719) and a power of 0.66, and
+       the test fails
    * - ``ea_ctl``
      - Loop delay out of reset and after a reset in mid-traffic with traffic on
        the first clock after it, W frozen in hold, seeding in hold and while
@@ -919,7 +1042,7 @@ polarization. From block 2,500 the check runs at SING_THRESH = 32.
    * - ``ea_noise``
      - Decision MSE of the RTL in DD at MU_DD = 10 on a 30 dB link at most
        0.5 dB above the floating-point loop (see Coefficient noise)
-     - Pass, MSE 0.00209 (model 0.00217, bound 0.00244), output power 0.9996
+     - Pass, MSE 0.00140 (model 0.00146, bound 0.00164), output power 0.9997
 
 At the top level the DD loop is measured by ``dd_loop``, the largest gains
 by ``gain_max``, ``rate_max``, ``stab_dd_rate`` and ``stab_rde`` (Loop
@@ -935,32 +1058,29 @@ analysis) and the spans by ``span_8``, ``span_16`` and ``span_32``.
    * - ``stab_rde``
      - Pass
    * - ``gain_max``
-     - Fail, on the ``tr`` and ``ea`` comparisons only
+     - Pass, no bit error in 76,880, ``MON_SNR`` 25.4 dB
    * - ``rate_max``
      - Fail, DD unstable at MU_DD = 7 with NU = 13
    * - ``stab_dd_rate``
-     - Pass
+     - Pass, ``MON_SNR`` 25.8 dB after 24 superframes
    * - ``span_8``
-     - Fail. Tracking, 22 bit errors in 61,504 at 30 dB, pilot SNR 14.3 dB,
-       ``MON_DGD`` 1.27 T against 1 T
+     - Fail. Tracking, 1 bit error in 76,880 at 30 dB, ``MON_SNR``
+       15.0 dB, ``MON_DGD`` 1.13 T against 1 T, Y power 0.676 in CMA
    * - ``span_16``
-     - Fail. Tracking, no bit error in 61,504, pilot SNR 16.4 dB,
-       ``MON_DGD`` 1.82 T against 2 T
+     - Fail. Tracking, no bit error in 61,504, ``MON_SNR`` 16.6 dB,
+       ``MON_DGD`` 2.08 T against 2 T, Y power 0.707 in CMA
    * - ``span_32``
-     - Fail. Tracking, no bit error in 61,504, pilot SNR 17.3 dB,
-       ``MON_DGD`` 3.07 T against 4 T
+     - Fail. Tracking, no bit error in 61,504, ``MON_SNR`` 17.7 dB,
+       ``MON_DGD`` 3.84 T against 4 T, Y power 0.718 in CMA
    * - ``settle_a``
-     - Pass. No bit error in 1,476,096, pilot SNR 23.0 dB after 96
+     - Pass. No bit error in 1,476,096, ``MON_SNR`` 26.2 dB after 96
        superframes (see Coefficient noise)
    * - ``sop_singular``
      - Fail. The sequencer stays in the CMA step, because at 12 dB the
        smoothed CMA error power of QPSK lies above the reset CMA_CONV of
        0.125
 
-The span cases run with ``+compare``. Their ``ea`` comparison and that of
-``ladder_a`` fail until the front-end model drops the constraint
-differences of up to 7 LSB and takes the DD update 13 clocks after the
-decision word. With both changes made to the model, ``ladder_a`` showed no
-``ea`` mismatch. The top-level testbench has not run the constraint pass
-under a change of span while traffic runs, and the large build has not run
-any of these tests.
+The span cases run with ``+compare``, and their ``ea`` comparison shows no
+mismatch, with every ``ea_dgd`` value within 1 T/256 of the model. The
+top-level testbench has not run the constraint pass under a change of span
+while traffic runs, and the large build has not run any of these tests.
