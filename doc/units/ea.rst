@@ -469,46 +469,68 @@ error against a floating-point model of the same estimator is below
 2 T/256.
 
 The moments take in the whole response of W. At the top level, with CD of
-5,000 ps/nm, a random SOP and a DGD of a quarter of the span
-(``make -C dv/tb corners``), the estimate reads as follows.
+5,000 ps/nm and a random SOP, the estimate reads as follows. The cases at
+a quarter of the span are ``span_8``, ``span_16`` and ``span_32``
+(``make -C dv/tb corners``). The others are the same cases with
+``dgd_symbols`` changed. At an eighth of span 8 the run did not reach
+tracking.
 
 .. list-table::
    :header-rows: 1
 
-   * - Case
-     - Span (taps)
-     - Channel DGD (T/256)
-     - ``MON_DGD`` (T/256)
-     - Before the seed was cut (T/256)
-   * - ``span_8``
-     - 8
-     - 256
-     - 290
-     - 321
-   * - ``span_16``
-     - 16
-     - 512
-     - 532
-     - 461
-   * - ``span_32``
-     - 32
-     - 1024
-     - 982
-     - 780
+   * - Span (taps)
+     - Channel DGD (T)
+     - ``MON_DGD`` (T)
+     - Before the seed was cut (T)
+   * - 8
+     - 0
+     - 0.78
+     -
+   * - 8
+     - 1
+     - 1.13
+     - 1.25
+   * - 16
+     - 0
+     - 1.31
+     - 1.31
+   * - 16
+     - 1
+     - 1.50
+     -
+   * - 16
+     - 2
+     - 2.08
+     - 1.80
+   * - 32
+     - 0
+     - 2.13
+     -
+   * - 32
+     - 2
+     - 2.71
+     -
+   * - 32
+     - 4
+     - 3.84
+     - 3.05
 
-The half-sample seed above the band edge added energy to W that did not move
-with the DGD, so it pulled the estimate toward its own spread. With the seed
-cut to the signal band the estimate is within 42 T/256 (0.16 symbol) of the
-channel at these spans, against the 1/8 symbol (32 T/256) that the monitor
-tests use. Two errors remain. The matched filter that the equalizer forms
-spreads the taps as DGD does and raises the estimate, most at span 8. The
-moments also cannot tell the DGD from a difference of whole symbols between
-the delays of the two outputs. CMA leaves that difference free, and the
-frame synchronizer removes it (``span_32`` locks with delays of 13 and 17
+The estimate meets the 1/8-symbol accuracy of the monitor tests
+(32 T/256) only at a quarter of span 16. Two errors of opposite sign set
+it. The matched filter that the equalizer forms, and the leakage of the
+span cut, spread the taps as DGD does, so the estimate reads the spread of
+that response at zero DGD and reads high at small DGD. The moments also
+cannot tell the DGD from a difference of whole symbols between the delays
+of the two outputs. CMA leaves that difference free, and the frame
+synchronizer removes it (``span_32`` locks with delays of 13 and 17
 symbols). Where the outputs take part of the DGD as such a difference, the
-taps hold less of it and the estimate reads low, most at span 32. A monitor
-that must read the DGD more closely needs the delay difference of the frame
-synchronizer.
+taps hold less of it and the estimate reads low, most at a quarter of
+span 32. The half-sample seed above the band edge, now cut, added a third
+spread that did not move with the DGD. The spread at zero DGD grows with
+the span, so it cannot be removed by one constant. A monitor that must
+read the DGD within 1/8 symbol needs the delay difference of the frame
+synchronizer and a measure that leaves out the common response of the
+two outputs.
 
 Singular solution
 -----------------
