@@ -57,6 +57,10 @@ def main():
             good = -1.5 - 1e-3 <= mean <= 0.5 + 1e-3 and shifts >= 1 and abs(kept - 2.0) < 1e-2
             print('%s: centroid from %.1f to %.2f taps after %d shifts, tap energy %.4f of 2' %
                   (name, centre, mean, shifts, kept))
+        elif name == 'late':
+            good = shifts == 0 and mean > WINDOW and faults > 0
+            print('%s: centroid %.2f taps with the lock taken after the first decision, %d shifts, %d faults' %
+                  (name, mean, shifts, faults))
         elif name.startswith('lock'):
             want = abs(mean) > WINDOW
             good = (faults > 0) == want and shifts == 0

@@ -12,6 +12,7 @@ SEED = 21
 # name, span, centre of both states in T/2 taps, DGD in T/2 taps
 CASES = [
     ('edge', 16, 7.0, 0.0),
+    ('late', 16, 7.0, 0.0),
     ('dgd0', 32, 0.0, 0.0),
     ('dgd4', 32, 0.0, 4.0),
     ('dgd8', 32, 0.0, 8.0),

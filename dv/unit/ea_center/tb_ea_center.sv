@@ -192,12 +192,17 @@ module tb_ea_center;
     out = $fopen({dir, "/results.txt"}, "w");
     while ($fscanf(fd, "%s %d %f %f", name, span, centre, spread) == 4) begin
       cfg_eq_taps <= span[5:0];
-      fs_lock <= (name != "edge");
+      fs_lock <= (name != "edge" && name != "late");
       load(name);
       faults = 0;
       shifts = 0;
       passes = 0;
       run <= 1'b1;
+      // the lock rises between the first centring decision and the pass that would apply it
+      if (name == "late") begin
+        while (u_center.ea_center_shift == 2'b00) @(negedge clk);
+        fs_lock <= 1'b1;
+      end
       while (passes < 16) @(negedge clk);
       run <= 1'b0;
       repeat (120) @(negedge clk);

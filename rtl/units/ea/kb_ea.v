@@ -322,11 +322,6 @@ module kb_ea (
 
   // span constraint pass
   wire [1:0] ea_center_shift;
-
-  // A shift decided before frame lock is dropped if the lock is taken before the next pass starts,
-  // because the frame synchronizer has already aligned to the unshifted outputs.
-  wire [1:0] ea_pass_shift = fs_lock ? 2'b00 : ea_center_shift;
-
   wire ea_taps_valid;
   wire ea_taps_last;
   wire [NEAR_BUS_W-1:0] ea_taps_near;
@@ -347,7 +342,7 @@ module kb_ea (
       .cfg_fft_cons(ea_cons_scale[LOG2_NFFT-1:0]),
       .block(cd_valid),
       .run(~ea_freeze),
-      .shift(ea_pass_shift),
+      .shift(ea_center_shift),
       .generation(ea_generation),
       .read_set(ea_read_set),
       .read_data(ea_read_data),

@@ -45,7 +45,7 @@ module kb_ea_center (
   input wire [NEAR*2*CW-1:0] taps_near;
   input wire [SPAN_W-1:0] span_low;
   input wire [SPAN_W-1:0] span_high;
-  output reg [1:0] shift;
+  output wire [1:0] shift;
   output reg center_fault;
   output reg moments_valid;
   output reg [E_W-1:0] energy;
@@ -191,9 +191,15 @@ module kb_ea_center (
   wire ea_center_early = ea_center_twice > ea_center_unit;
   wire ea_center_late = ea_center_twice < -(ea_center_unit + (ea_center_unit <<< 1));
 
+  // A decision made before frame lock is dropped once the lock is taken, because the frame
+  // synchronizer has aligned to the unshifted outputs by then.
+  reg [1:0] ea_center_shift;
+
+  assign shift = fs_lock ? 2'b00 : ea_center_shift;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shift <= 2'b00;
+      ea_center_shift <= 2'b00;
       center_fault <= 1'b0;
       moments_valid <= 1'b0;
       energy <= {E_W{1'b0}};
@@ -201,14 +207,14 @@ module kb_ea_center (
       squared <= {M2_W{1'b0}};
     end else begin
       if (pass_start || stale) begin
-        shift <= 2'b00;
+        ea_center_shift <= 2'b00;
       end else if (ea_center_use && !fs_lock && !pass_shifted) begin
         if (ea_center_early) begin
-          shift <= 2'b01;
+          ea_center_shift <= 2'b01;
         end else if (ea_center_late) begin
-          shift <= 2'b11;
+          ea_center_shift <= 2'b11;
         end else begin
-          shift <= 2'b00;
+          ea_center_shift <= 2'b00;
         end
       end
 
