@@ -442,8 +442,8 @@ so shifts come at most every second pass. A seed or re-seed during a pass
 cancels its decision.
 
 While ``fs_lock`` is high no shift is made. This includes a shift that was
-decided before the lock rose, which is dropped when ``fs_lock`` is high on
-the clock its pass starts. Applied after the lock, it moved both outputs by
+decided before the lock rose, which ``kb_ea_center`` drops when ``fs_lock``
+is high on the clock its pass starts. Applied after the lock, it moved both outputs by
 one symbol under the frame synchronizer, which lost the lock, and the
 frequency loop then left its range (``stab_dd_rate``). A pass whose
 centroid is more than CENTER_WIN taps from 0 (\|M1\| > CENTER_WIN E)
@@ -1022,9 +1022,12 @@ stores in the test's ``check.py``.
        0, 2 and 4 symbols (0, 1/8 and 1/4 of span 32) and 1.5 symbols
        against the model of the estimator within 8 T/256. Centroids of 0, 3
        and 6 taps with lock high and CENTER_WIN 4 give a fault only at 6,
-       and no shift
+       and no shift. The edge case again with the lock raised after the
+       first centring decision must make no shift
      - Pass, centroid 7 to -1 in 4 shifts, DGD 0, 512, 1024 (exact) and
-       660 (model 661.6, channel 384)
+       660 (model 661.6, channel 384). With the late lock no shift and the
+       centroid left at 7. Without the lock rule of the pass the late case
+       shifted once and failed
    * - ``ea_sing``
      - Unitary W, rows equal, W with ratio 0.2 and 0.08, and a zero Y row at
        SING_THRESH 32. The model decides from the stored taps, and after a
