@@ -191,7 +191,7 @@ module kb_ea_center (
   wire ea_center_early = ea_center_twice > ea_center_unit;
   wire ea_center_late = ea_center_twice < -(ea_center_unit + (ea_center_unit <<< 1));
 
-  // A decision made before frame lock is dropped once the lock is taken, because the frame
+  // a decision made before frame lock is dropped once the lock is taken, because the frame
   // synchronizer has aligned to the unshifted outputs by then.
   reg [1:0] ea_center_shift;
 
