@@ -493,7 +493,7 @@ tracking.
    * - 16
      - 0
      - 1.31
-     - 1.31
+     -
    * - 16
      - 1
      - 1.50
