@@ -28,7 +28,7 @@ RTL_SRC = $(if $(RTL_LIST),-f $(RTL_LIST),$(shell find $(ROOT)/rtl -name '*.v' |
 # unit comparison
 COMPARE_SRC := $(wildcard $(TB)/compare_front.cpp $(MODEL)/rx_front.cpp $(TB)/compare_back.cpp $(MODEL)/rx_back.cpp)
 PROBE_SV := $(wildcard $(ROOT)/dv/checkers/kb_rx_probe_front.sv $(ROOT)/dv/checkers/kb_rx_probe_back.sv \
-	$(ROOT)/dv/checkers/kb_ea_probe.sv)
+	$(ROOT)/dv/checkers/kb_ea_probe.sv $(ROOT)/dv/checkers/kb_ea_pow_probe.sv)
 
 TB_SRC := $(TB)/main.cpp $(TB)/tests.cpp $(TB)/bench.cpp $(TB)/sim.cpp $(TB)/channel.cpp \
 	$(TB)/decoder.cpp $(TB)/snr_trace.cpp $(MODEL)/kb_model.cpp $(MODEL)/kb_regfile.cpp $(COMPARE_SRC)

@@ -194,7 +194,7 @@ localparam integer F_SING_COUNT_MIN = 1;
 localparam integer F_SING_COUNT_MAX = 255;
 localparam integer F_CMA_CONV_LSB = 16;
 localparam integer F_CMA_CONV_W = 16;
-localparam integer F_CMA_CONV_RST = 8192;
+localparam integer F_CMA_CONV_RST = 32768;
 localparam integer F_CMA_CONV_MIN = 0;
 localparam integer F_CMA_CONV_MAX = 65535;
 

@@ -346,7 +346,7 @@ module tb_ctl #(
     add(R_EQ, 24, 5, 7, 24, 10);
     add(R_EQ_CONS, 0, 8, 1, 255, 16);
     add(R_EQ_CONS, 8, 8, 1, 255, 4);
-    add(R_EQ_CONS, 16, 16, 0, 65535, 8192);
+    add(R_EQ_CONS, 16, 16, 0, 65535, 32768);
     add(R_FR, 0, 5, 3, 24, 4);
     add(R_FR, 8, 5, 6, 24, 8);
     add(R_FR, 16, 4, 1, 15, 1);
@@ -663,6 +663,7 @@ module tb_ctl #(
 
   int ms = ST_IDLE;
   int mt = 0;
+  bit m_cma_armed = 0;
   int msc = 0;
   int m_tone_pos = 0;
   bit m_cd_neg = 0;
@@ -834,7 +835,7 @@ module tb_ctl #(
       ST_CD_POS: done = m_scan_mode ? scan_done : settle_done;
       ST_CD_NEG: done = settle_done;
       ST_TIMING: done = tr_lock;
-      ST_CMA: done = ea_conv;
+      ST_CMA: done = ea_conv && m_cma_armed;
       ST_FRAME: done = fs_lock;
       ST_FREQ: done = fr_lock;
       ST_PHASE: done = cpr_lock;
@@ -888,6 +889,8 @@ module tb_ctl #(
     if (mev_restart) m_acq_restart++;
 
     m_seed = nxt == ST_CMA && ms != ST_CMA;
+    if (ms != ST_CMA) m_cma_armed = 0;
+    else if (!ea_conv && mt >= 8) m_cma_armed = 1;
     if (restart || !running || scan_next || (nxt != ms && !(nxt == ST_CD_NEG || (nxt == ST_CD_POS && ms == ST_CD_NEG)))) mt = 0;
     else if (!tracking) mt++;
     if (nxt != ms || restart || (in_cd && !cd_ready)) msc = 0;
@@ -966,6 +969,7 @@ module tb_ctl #(
       e_epoch = ctl_epoch;
       ms = ST_IDLE;
       mt = 0;
+      m_cma_armed = 0;
       msc = 0;
       m_cd_neg = 0;
       m_seed = 0;

@@ -29,7 +29,17 @@ module kb_ea_pow (
   localparam integer ACC_W = MEAN_W + SMOOTH;
   localparam integer LATENCY = LEVELS + 2;
 
-  // the filter restarts at 1.0, above every threshold the field can hold
+  // The error has settled when its sum over a window of 2^WINDOW_LOG2 blocks differs from the
+  // sum of the window before by less than 2^-FALL_LOG2 of that sum above the floor, in
+  // SETTLED_WINDOWS windows in a row. Until the next restart the flag then follows the ceiling alone, so that the change of
+  // error at the DD switch does not drop it.
+  localparam integer WINDOW_LOG2 = 9;
+  localparam integer WINDOW_W = MEAN_W + WINDOW_LOG2;
+  localparam integer FALL_LOG2 = 4;
+  localparam integer RUN_W = 2;
+  localparam [RUN_W-1:0] SETTLED_WINDOWS = 2'd3;
+
+  // the filter restarts at 1.0
   localparam [ACC_W-1:0] ACC_START = {{(ACC_W - 1) {1'b0}}, 1'b1} << (2 * POW_FRAC + SMOOTH);
 
   input wire clk;
@@ -133,7 +143,7 @@ module kb_ea_pow (
   reg [ACC_W-1:0] ea_pow_acc;
   wire [MEAN_W-1:0] ea_pow_level = ea_pow_acc[ACC_W-1:SMOOTH];
 
-  // the threshold is counted from the error floor of the format
+  // the ceiling is counted from the error floor of the format
   reg [F_CMA_CONV_W:0] ea_pow_thresh;
 
   always @(posedge clk or negedge rst_n) begin
@@ -147,14 +157,103 @@ module kb_ea_pow (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ea_pow_acc <= ACC_START;
+    end else if (restart) begin
+      ea_pow_acc <= ACC_START;
+    end else if (ea_pow_valid[LATENCY-1]) begin
+      ea_pow_acc <= ea_pow_acc + {{SMOOTH{1'b0}}, ea_pow_mean} - {{SMOOTH{1'b0}}, ea_pow_level};
+    end
+  end
+
+  // settling, on the sum of the block means over each window
+  reg [WINDOW_LOG2-1:0] ea_pow_word;
+  reg [WINDOW_W-1:0] ea_pow_sum;
+  reg [WINDOW_W-1:0] ea_pow_last;
+  reg [WINDOW_W-1:0] ea_pow_first;
+  reg ea_pow_primed;
+  reg ea_pow_window_end;
+  reg ea_pow_window_end_d;
+  reg ea_pow_check;
+  reg [WINDOW_W:0] ea_pow_rise;
+  reg [WINDOW_W-1:0] ea_pow_fall;
+  reg [WINDOW_W:0] ea_pow_excess;
+  reg [WINDOW_W-1:0] ea_pow_bound;
+  reg [RUN_W-1:0] ea_pow_run;
+
+  wire ea_pow_word_last = ea_pow_valid[LATENCY-1] && (ea_pow_word == {WINDOW_LOG2{1'b1}});
+  wire [WINDOW_W-1:0] ea_pow_sum_next = ea_pow_sum + {{WINDOW_LOG2{1'b0}}, ea_pow_mean};
+  wire [WINDOW_W-1:0] ea_pow_change = ea_pow_rise[WINDOW_W] ? ea_pow_fall : ea_pow_rise[WINDOW_W-1:0];
+  wire ea_pow_settled = ea_pow_change < ea_pow_bound;
+  wire [WINDOW_W:0] ea_pow_floor_sum = {
+    {(WINDOW_W + 1 - F_CMA_CONV_W - WINDOW_LOG2) {1'b0}}, floor, {WINDOW_LOG2{1'b0}}
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ea_pow_word <= {WINDOW_LOG2{1'b0}};
+      ea_pow_sum <= {WINDOW_W{1'b0}};
+      ea_pow_last <= {WINDOW_W{1'b0}};
+      ea_pow_first <= {WINDOW_W{1'b0}};
+      ea_pow_primed <= 1'b0;
+      ea_pow_window_end <= 1'b0;
+      ea_pow_window_end_d <= 1'b0;
+      ea_pow_check <= 1'b0;
+      ea_pow_rise <= {(WINDOW_W + 1) {1'b0}};
+      ea_pow_excess <= {(WINDOW_W + 1) {1'b0}};
+      ea_pow_fall <= {WINDOW_W{1'b0}};
+      ea_pow_bound <= {WINDOW_W{1'b0}};
+      ea_pow_run <= {RUN_W{1'b0}};
+    end else if (restart) begin
+      ea_pow_word <= {WINDOW_LOG2{1'b0}};
+      ea_pow_sum <= {WINDOW_W{1'b0}};
+      ea_pow_primed <= 1'b0;
+      ea_pow_window_end <= 1'b0;
+      ea_pow_window_end_d <= 1'b0;
+      ea_pow_check <= 1'b0;
+      ea_pow_run <= {RUN_W{1'b0}};
+    end else begin
+      if (ea_pow_valid[LATENCY-1]) begin
+        ea_pow_word <= ea_pow_word + 1'b1;
+        ea_pow_sum  <= ea_pow_word_last ? {WINDOW_W{1'b0}} : ea_pow_sum_next;
+      end
+      if (ea_pow_word_last) begin
+        ea_pow_last  <= ea_pow_sum_next;
+        ea_pow_first <= ea_pow_last;
+      end
+
+      ea_pow_window_end <= ea_pow_word_last;
+      if (ea_pow_window_end) begin
+        ea_pow_rise   <= {1'b0, ea_pow_last} - {1'b0, ea_pow_first};
+        ea_pow_fall   <= ea_pow_first - ea_pow_last;
+        ea_pow_excess <= {1'b0, ea_pow_first} - ea_pow_floor_sum;
+      end
+
+      // A window below the floor, which gain error can cause, is measured against its whole sum
+      // instead, so that the step can still end.
+      ea_pow_window_end_d <= ea_pow_window_end;
+      if (ea_pow_window_end_d) begin
+        ea_pow_primed <= 1'b1;
+        ea_pow_bound <= (ea_pow_excess[WINDOW_W] ? ea_pow_first : ea_pow_excess[WINDOW_W-1:0]) >>
+            FALL_LOG2;
+      end
+      // the first window after a restart has nothing to compare with
+      ea_pow_check <= ea_pow_window_end_d & ea_pow_primed;
+
+      if (ea_pow_check && (ea_pow_run != SETTLED_WINDOWS)) begin
+        if (!ea_pow_settled) begin
+          ea_pow_run <= {RUN_W{1'b0}};
+        end else begin
+          ea_pow_run <= ea_pow_run + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       conv <= 1'b0;
     end else begin
-      if (restart) begin
-        ea_pow_acc <= ACC_START;
-      end else if (ea_pow_valid[LATENCY-1]) begin
-        ea_pow_acc <= ea_pow_acc + {{SMOOTH{1'b0}}, ea_pow_mean} - {{SMOOTH{1'b0}}, ea_pow_level};
-      end
-      conv <= ~restart & (ea_pow_level < {{(MEAN_W - F_CMA_CONV_W - 1) {1'b0}}, ea_pow_thresh});
+      conv <= ~restart & (ea_pow_run == SETTLED_WINDOWS) &
+          (ea_pow_level < {{(MEAN_W - F_CMA_CONV_W - 1) {1'b0}}, ea_pow_thresh});
     end
   end
 
