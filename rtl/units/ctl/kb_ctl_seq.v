@@ -71,6 +71,7 @@ module kb_ctl_seq #(
   localparam integer GAP_W = 9;
   localparam integer SING_GAP_W = 17;
   localparam [SING_GAP_W-1:0] SING_WINDOW = 17'h10000;
+  localparam [TIMER_W-1:0] SEED_WAIT = 8;
 
   reg [3:0] state_q;
   reg [3:0] state_next;
@@ -85,6 +86,7 @@ module kb_ctl_seq #(
   reg [SING_GAP_W-1:0] sing_gap_q;
   reg scan_mode_q;
   reg center_fault_q;
+  reg cma_armed_q;
 
   wire running;
   wire in_cd;
@@ -191,7 +193,7 @@ module kb_ctl_seq #(
       SEQ_CD_POS: step_done = scan_mode_q ? scan_done : settle_done;
       SEQ_CD_NEG: step_done = settle_done;
       SEQ_TIMING: step_done = tr_lock;
-      SEQ_CMA: step_done = ea_conv;
+      SEQ_CMA: step_done = ea_conv && cma_armed_q;
       SEQ_FRAME: step_done = fs_lock;
       SEQ_FREQ: step_done = fr_lock;
       SEQ_PHASE: step_done = cpr_lock;
@@ -249,6 +251,7 @@ module kb_ctl_seq #(
       seed_q <= 1'b0;
       scan_mode_q <= 1'b0;
       center_fault_q <= 1'b0;
+      cma_armed_q <= 1'b0;
     end else begin
       state_q <= state_next;
       seed_q  <= (state_next == SEQ_CMA) && (state_q != SEQ_CMA);
@@ -279,6 +282,15 @@ module kb_ctl_seq #(
 
       if (step_entry) begin
         scan_mode_q <= cfg_cd_scan;
+      end
+
+      // The flag can still show the last solution, or the error seen in hold, until the seed has
+      // reached the adaptation unit. The step therefore ends only on a flag that was low after
+      // its first SEED_WAIT clocks, which leaves room for a register on the seed.
+      if (state_q != SEQ_CMA) begin
+        cma_armed_q <= 1'b0;
+      end else if (!ea_conv && (step_timer_q >= SEED_WAIT)) begin
+        cma_armed_q <= 1'b1;
       end
 
       if (running && ea_center_fault) begin
