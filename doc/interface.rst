@@ -565,8 +565,8 @@ as 2^-value, so a larger value is a smaller gain.
      -
      - CMA_CONV
      - 31:16
-     - 8192
-     -
+     - 32768
+     - 0 to 65535 (2^-16 of the symbol power)
    * - FR
      - 0x128
      - FINE_KP
@@ -723,105 +723,158 @@ R_s = S x 384 MHz (12.288 GBd and 49.152 GBd).
    * - Register
      - Offset
      - Bits
-     - Unit
-     - Range
+     - Reset
      - Description
    * - MON_CD
      - 0x200
      - 31:0
-     - ps/nm, signed
-     - -CD_MAX to +CD_MAX
+     - 0
      - Dispersion in use: the scan result after a blind scan, otherwise CD_PSNM with the sign chosen by the dispersion step. During the dispersion step it follows the trial or candidate being measured
    * - MON_TONE
      - 0x204
      - 15:0
-     - as ``tr_tone``
-     - 0 to 65535
+     - 0
      - Timing tone magnitude
    * - MON_SYNTH
      - 0x208
      - 31:0
-     - 2^-32 of the sampling rate, signed
-     - -2^23 to 2^23 - 1
+     - 0
      - Sampling-clock control word
    * - MON_FARROW
      - 0x20C
      - 31:0
-     - 2^-14 sample, signed
-     - -16384 to 16384
+     - 0
      - Farrow delay of timing recovery
    * - MON_FO
      - 0x210
      - 31:0
-     - kHz, signed
-     - -R_s/2 to R_s/2
+     - 0
      - Carrier frequency offset removed by frequency recovery, positive for a signal that turns counter-clockwise before derotation
    * - MON_SNR
      - 0x214
      - 15:0
-     - 2^-16 of the symbol power
-     - 0 to 65535
+     - 0
      - Pilot noise estimate N of the demapper, so Es/N0 is 65536 / MON_SNR
    * - MON_DGD
      - 0x218
      - 15:0
-     - T/256
-     - 0 to 65535
+     - 0
      - DGD estimated from the equalizer taps
    * - MON_PILOT_ERR
      - 0x21C
      - 31:0
-     - bits
-     - counter
+     - 0
      - Pilot bit errors
    * - MON_PILOT_CNT
      - 0x220
      - 31:0
-     - bits
-     - counter
+     - 0
      - Pilot bits checked
    * - MON_SLIPS
      - 0x224
      - 31:0
-     - slips
-     - counter
+     - 0
      - Corrected cycle slips of both polarizations
    * - MON_SAT
      - 0x228
      - 31:0
-     - clocks
-     - counter
+     - 0
      - Core clocks with a saturation in any unit (conditioner, dispersion, Farrow, equalizer, adaptation)
    * - MON_ACQ
      - 0x22C
      - 15:0
-     - events
-     - counter
+     - 0
      - Entries into tracking
    * -
      -
      - 31:16
-     - events
-     - counter
+     - 0
      - Restarts of the sequence (timeout, loss, failed scan, centre fault, underrun or CTRL.RESTART)
    * - MON_SLIPS_X
      - 0x230
      - 31:0
-     - slips
-     - counter
+     - 0
      - Corrected cycle slips of the X polarization
    * - MON_SLIPS_Y
      - 0x234
      - 31:0
-     - slips
-     - counter
+     - 0
      - Corrected cycle slips of the Y polarization
 
-Every reset value is 0. MON_FO is ``floor(f x 3000 / 2^(25 - log2 S))``
-for the frequency word f of frequency recovery, which already holds the
-coarse estimate, so one unit of f is R_s / 2^32 and the result has a
-resolution of 1 kHz. MON_DGD follows the adaptation, which updates it on
-every constraint pass, and MON_SNR follows the demapper estimate.
+The next table gives the unit, range, update rate and accuracy of each
+monitor. The update rate is that of the value in the core, which the
+snapshot then samples. The accuracy holds in tracking, on the small build,
+with the impairments of the monitor tests (``make -C dv/tb corners``), and
+is what those tests check. The counters count events of the clock in which
+they occur, and are exact.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Unit
+     - Range
+     - Update
+     - Accuracy
+   * - MON_CD
+     - ps/nm, signed
+     - -CD_MAX to +CD_MAX
+     - At each dispersion trial or scan candidate, then held
+     - Exactly the value applied. After a blind scan, within half a fine scan step of the channel dispersion
+   * - MON_TONE
+     - as ``tr_tone``
+     - 0 to 65535
+     - Every block, averaged over 16 blocks
+     - Exactly ``tr_tone``
+   * - MON_SYNTH
+     - 2^-32 of the sampling rate, signed
+     - -2^23 to 2^23 - 1
+     - Every timing loop update
+     - Within 1 ppm of the sampling-clock offset
+   * - MON_FARROW
+     - 2^-14 sample, signed
+     - -16384 to 16384
+     - Every timing loop update
+     - Exactly the Farrow delay applied
+   * - MON_FO
+     - kHz, signed
+     - -R_s/2 to R_s/2
+     - Every word that holds a pilot pair
+     - Within 10 MHz of the carrier offset, for offsets from -2.5 GHz to +2.5 GHz
+   * - MON_SNR
+     - 2^-16 of the symbol power
+     - 0 to 65535
+     - Every second clock, averaged over 256 pilots
+     - 10 log10(65536 / MON_SNR) within 1 dB of the Es/N0 of the link, from 8 dB to 20 dB in DP-QPSK
+   * - MON_DGD
+     - T/256
+     - 0 to 65535
+     - Every constraint pass (CONS_PERIOD blocks)
+     - Within T/8 (32) of the DGD of the link at 0, 1/8 and 1/4 of the equalizer span
+   * - MON_PILOT_ERR, MON_PILOT_CNT
+     - bits
+     - counter
+     - Every clock in tracking
+     - MON_PILOT_ERR / MON_PILOT_CNT lies within 4 sigma + 2 / MON_PILOT_CNT of the payload bit error ratio p of a DP-QPSK link, where sigma^2 = p (1 - p) (1 / MON_PILOT_CNT + 1 / n) for n payload bits
+   * - MON_SLIPS, MON_SLIPS_X, MON_SLIPS_Y
+     - slips
+     - counter
+     - Every clock
+     - Exactly one count per corrected slip on X, on Y, and two on MON_SLIPS for a slip on both in one clock
+   * - MON_SAT
+     - clocks
+     - counter
+     - Every clock
+     - Exact
+   * - MON_ACQ
+     - events
+     - counter
+     - Every clock
+     - Exact
+
+MON_FO is ``floor(f x 3000 / 2^(25 - log2 S))`` for the frequency word f of
+frequency recovery, which already holds the coarse estimate, so one unit of
+f is R_s / 2^32 and the result has a resolution of 1 kHz.
 
 MON_PILOT_ERR and MON_PILOT_CNT add the demapper's counts of every clock and
 stop together when either would pass all ones, so their ratio remains the
@@ -883,7 +936,9 @@ configuration. The sequencer states, read in STATUS.SEQ, are:
      - ``tr_lock``
    * - 5
      - CMA
-     - ``ea_conv``
+     - ``ea_conv``, raised when the CMA error power has settled below
+       CMA_CONV above the floor of the format (rule in the adaptation
+       chapter, Convergence flag)
    * - 6
      - Frame
      - ``fs_lock``
