@@ -5,7 +5,7 @@ module kb_ea_pow_probe (
     input logic check,
     input logic [23:0] level,
     input logic [32:0] last,
-    input logic [32:0] first,
+    input logic [32:0] low,
     input logic [1:0] run,
     input logic [16:0] ceiling,
     input logic conv
@@ -20,8 +20,8 @@ module kb_ea_pow_probe (
     cycle <= cycle + 1;
     if (trace && rst_n && restart) $display("pow_trace clk %0d restart", cycle);
     if (trace && rst_n && check) begin
-      $display("pow_trace clk %0d level %0d window %0d previous %0d run %0d ceiling %0d conv %0b",
-               cycle, level, last >> 9, first >> 9, run, ceiling, conv);
+      $display("pow_trace clk %0d level %0d window %0d lowest %0d run %0d ceiling %0d conv %0b",
+               cycle, level, last >> 9, low >> 9, run, ceiling, conv);
     end
   end
 
@@ -37,7 +37,7 @@ bind kb_ea_pow kb_ea_pow_probe u_pow_probe (
     .check(ea_pow_check),
     .level(ea_pow_level),
     .last(ea_pow_last),
-    .first(ea_pow_first),
+    .low(ea_pow_low),
     .run(ea_pow_run),
     .ceiling(ea_pow_thresh),
     .conv(conv)

@@ -9,9 +9,11 @@ module tb_ea_pow;
   localparam integer SMOOTH = 6;
   localparam integer WINDOW = 512;
   localparam integer FALL_LOG2 = 4;
+  localparam integer NOISE_LOG2 = 5;
   localparam integer SETTLED_WINDOWS = 3;
   localparam integer LATE_CLOCKS = 16;
   localparam integer STEP_BLOCKS = 600;
+  localparam real SWING_BLOCKS = 700.0;
   localparam real ONE = 65536.0;
 
   reg clk = 1'b0;
@@ -41,6 +43,7 @@ module tb_ea_pow;
   );
 
   int errors = 0;
+  real swing = 0.0;
   longint cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -48,7 +51,7 @@ module tb_ea_pow;
   // reference rule, block by block
   longint ref_acc;
   longint ref_sum;
-  longint ref_first;
+  longint ref_low;
   longint ref_last;
   int ref_blocks;
   int ref_run;
@@ -61,7 +64,7 @@ module tb_ea_pow;
   task automatic ref_restart();
     ref_acc = 64'd65536 <<< SMOOTH;
     ref_sum = 0;
-    ref_first = -1;
+    ref_low = -1;
     ref_last = -1;
     ref_blocks = 0;
     ref_run = 0;
@@ -69,24 +72,24 @@ module tb_ea_pow;
   endtask
 
   task automatic ref_block(longint mean);
-    longint change;
-    longint excess;
+    longint fall;
+    longint trend;
+    longint bound;
     ref_acc = ref_acc + mean - ref_level();
     ref_sum += mean;
     ref_blocks++;
     if (ref_blocks % WINDOW == 0) begin
-      ref_first = ref_last;
       ref_last = ref_sum;
       ref_sum = 0;
-    end
-    if (ref_blocks % WINDOW == 0 && ref_first >= 0 && ref_run < SETTLED_WINDOWS) begin
-      change = (ref_last > ref_first) ? ref_last - ref_first : ref_first - ref_last;
-      excess = ref_first - longint'(floor) * WINDOW;
-      if (excess < 0) excess = ref_first;
-      if (change < (excess >>> FALL_LOG2)) begin
-        ref_run++;
+      if (ref_low < 0) begin
+        ref_low = ref_last;
       end else begin
-        ref_run = 0;
+        fall = ref_low - ref_last;
+        trend = ref_low - longint'(floor) * WINDOW;
+        trend = (trend < 0) ? 0 : trend >>> FALL_LOG2;
+        bound = (ref_low >>> NOISE_LOG2) > trend ? ref_low >>> NOISE_LOG2 : trend;
+        if (ref_run < SETTLED_WINDOWS) ref_run = (fall > bound) ? 0 : ref_run + 1;
+        if (ref_last < ref_low) ref_low = ref_last;
       end
     end
     ref_conv = (ref_run == SETTLED_WINDOWS) && (ref_level() < cfg_cma_conv + floor);
@@ -162,6 +165,7 @@ module tb_ea_pow;
     for (int b = 0; b < blocks; b++) begin
       power = final_level + (start - final_level) * $exp(-real'(b) / tau) - slope * real'(b);
       if (b >= blocks - STEP_BLOCKS) power = power + step;
+      power = power * (1.0 + swing * $sin(6.283185307179586 * real'(b) / SWING_BLOCKS));
       drive_block(power);
     end
     @(negedge clk);
@@ -219,7 +223,15 @@ module tb_ea_pow;
     // falls by less than 1/8 of the whole level per window, but by more than 1/8 of the part above
     // the 16QAM floor
     run_trace("16QAM falls slowly", 2400, 0.4, 0.4, 1.0, 0.00007, 0.0, 1'b0);
+    // settled just above the 16QAM floor, where the noise of the whole sum is larger than the
+    // part above the floor
+    run_trace("16QAM near floor", 2800, 0.26, 0.23, 100.0, 0.0, 0.0, 1'b1);
     floor = 16'd0;
+
+    // swings by 20% as under a turning SOP, but makes no new low
+    swing = 0.2;
+    run_trace("swings", 4000, 0.7, 0.3, 200.0, 0.0, 0.0, 1'b1);
+    swing = 0.0;
 
     // a restart in the middle of a settled run
     run_trace("before restart", 3200, 0.7, 0.28, 100.0, 0.0, 0.0, 1'b1);

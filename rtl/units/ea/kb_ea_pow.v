@@ -29,13 +29,14 @@ module kb_ea_pow (
   localparam integer ACC_W = MEAN_W + SMOOTH;
   localparam integer LATENCY = LEVELS + 2;
 
-  // The error has settled when its sum over a window of 2^WINDOW_LOG2 blocks differs from the
-  // sum of the window before by less than 2^-FALL_LOG2 of that sum above the floor, in
-  // SETTLED_WINDOWS windows in a row. Until the next restart the flag then follows the ceiling alone, so that the change of
-  // error at the DD switch does not drop it.
+  // The error has settled when, in SETTLED_WINDOWS windows of 2^WINDOW_LOG2 blocks in a row, no
+  // window sum falls below the lowest earlier sum by more than 2^-FALL_LOG2 of that sum above the
+  // floor, or 2^-NOISE_LOG2 of the whole sum if that is more. Until the next restart the flag then
+  // follows the ceiling alone, so that the change of error at the DD switch does not drop it.
   localparam integer WINDOW_LOG2 = 9;
   localparam integer WINDOW_W = MEAN_W + WINDOW_LOG2;
   localparam integer FALL_LOG2 = 4;
+  localparam integer NOISE_LOG2 = 5;
   localparam integer RUN_W = 2;
   localparam [RUN_W-1:0] SETTLED_WINDOWS = 2'd3;
 
@@ -168,38 +169,39 @@ module kb_ea_pow (
   reg [WINDOW_LOG2-1:0] ea_pow_word;
   reg [WINDOW_W-1:0] ea_pow_sum;
   reg [WINDOW_W-1:0] ea_pow_last;
-  reg [WINDOW_W-1:0] ea_pow_first;
+  reg [WINDOW_W-1:0] ea_pow_low;
   reg ea_pow_primed;
   reg ea_pow_window_end;
   reg ea_pow_window_end_d;
   reg ea_pow_check;
-  reg [WINDOW_W:0] ea_pow_rise;
-  reg [WINDOW_W-1:0] ea_pow_fall;
+  reg [WINDOW_W:0] ea_pow_fall;
   reg [WINDOW_W:0] ea_pow_excess;
   reg [WINDOW_W-1:0] ea_pow_bound;
   reg [RUN_W-1:0] ea_pow_run;
 
   wire ea_pow_word_last = ea_pow_valid[LATENCY-1] && (ea_pow_word == {WINDOW_LOG2{1'b1}});
   wire [WINDOW_W-1:0] ea_pow_sum_next = ea_pow_sum + {{WINDOW_LOG2{1'b0}}, ea_pow_mean};
-  wire [WINDOW_W-1:0] ea_pow_change = ea_pow_rise[WINDOW_W] ? ea_pow_fall : ea_pow_rise[WINDOW_W-1:0];
-  wire ea_pow_settled = ea_pow_change < ea_pow_bound;
   wire [WINDOW_W:0] ea_pow_floor_sum = {
     {(WINDOW_W + 1 - F_CMA_CONV_W - WINDOW_LOG2) {1'b0}}, floor, {WINDOW_LOG2{1'b0}}
   };
+  wire [WINDOW_W-1:0] ea_pow_trend = ea_pow_excess[WINDOW_W] ? {WINDOW_W{1'b0}} :
+      (ea_pow_excess[WINDOW_W-1:0] >> FALL_LOG2);
+  wire [WINDOW_W-1:0] ea_pow_noise = ea_pow_low >> NOISE_LOG2;
+  wire ea_pow_new_low = ~ea_pow_fall[WINDOW_W];
+  wire ea_pow_settled = ~ea_pow_new_low | (ea_pow_fall[WINDOW_W-1:0] <= ea_pow_bound);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ea_pow_word <= {WINDOW_LOG2{1'b0}};
       ea_pow_sum <= {WINDOW_W{1'b0}};
       ea_pow_last <= {WINDOW_W{1'b0}};
-      ea_pow_first <= {WINDOW_W{1'b0}};
+      ea_pow_low <= {WINDOW_W{1'b0}};
       ea_pow_primed <= 1'b0;
       ea_pow_window_end <= 1'b0;
       ea_pow_window_end_d <= 1'b0;
       ea_pow_check <= 1'b0;
-      ea_pow_rise <= {(WINDOW_W + 1) {1'b0}};
+      ea_pow_fall <= {(WINDOW_W + 1) {1'b0}};
       ea_pow_excess <= {(WINDOW_W + 1) {1'b0}};
-      ea_pow_fall <= {WINDOW_W{1'b0}};
       ea_pow_bound <= {WINDOW_W{1'b0}};
       ea_pow_run <= {RUN_W{1'b0}};
     end else if (restart) begin
@@ -216,33 +218,34 @@ module kb_ea_pow (
         ea_pow_sum  <= ea_pow_word_last ? {WINDOW_W{1'b0}} : ea_pow_sum_next;
       end
       if (ea_pow_word_last) begin
-        ea_pow_last  <= ea_pow_sum_next;
-        ea_pow_first <= ea_pow_last;
+        ea_pow_last <= ea_pow_sum_next;
       end
 
+      // fall below the lowest window so far, positive when the new window is lower
       ea_pow_window_end <= ea_pow_word_last;
       if (ea_pow_window_end) begin
-        ea_pow_rise   <= {1'b0, ea_pow_last} - {1'b0, ea_pow_first};
-        ea_pow_fall   <= ea_pow_first - ea_pow_last;
-        ea_pow_excess <= {1'b0, ea_pow_first} - ea_pow_floor_sum;
+        ea_pow_fall   <= {1'b0, ea_pow_low} - {1'b0, ea_pow_last};
+        ea_pow_excess <= {1'b0, ea_pow_low} - ea_pow_floor_sum;
       end
 
-      // A window below the floor, which gain error can cause, is measured against its whole sum
-      // instead, so that the step can still end.
       ea_pow_window_end_d <= ea_pow_window_end;
       if (ea_pow_window_end_d) begin
-        ea_pow_primed <= 1'b1;
-        ea_pow_bound <= (ea_pow_excess[WINDOW_W] ? ea_pow_first : ea_pow_excess[WINDOW_W-1:0]) >>
-            FALL_LOG2;
+        ea_pow_bound <= (ea_pow_trend > ea_pow_noise) ? ea_pow_trend : ea_pow_noise;
       end
-      // the first window after a restart has nothing to compare with
-      ea_pow_check <= ea_pow_window_end_d & ea_pow_primed;
 
-      if (ea_pow_check && (ea_pow_run != SETTLED_WINDOWS)) begin
-        if (!ea_pow_settled) begin
-          ea_pow_run <= {RUN_W{1'b0}};
-        end else begin
-          ea_pow_run <= ea_pow_run + 1'b1;
+      // the first window after a restart only sets the lowest sum
+      ea_pow_check <= ea_pow_window_end_d & ea_pow_primed;
+      if (ea_pow_window_end_d && !ea_pow_primed) begin
+        ea_pow_primed <= 1'b1;
+        ea_pow_low <= ea_pow_last;
+      end
+
+      if (ea_pow_check) begin
+        if (ea_pow_new_low) begin
+          ea_pow_low <= ea_pow_last;
+        end
+        if (ea_pow_run != SETTLED_WINDOWS) begin
+          ea_pow_run <= ea_pow_settled ? ea_pow_run + 1'b1 : {RUN_W{1'b0}};
         end
       end
     end
