@@ -225,6 +225,14 @@ changes the state.
 follows the active TRACK_RDE at every clock, so a commit that changes it in
 tracking switches the error source on promotion.
 
+The CMA step ends on ``ea_conv`` only after the flag has been seen low at a
+step timer of 8 or more. Without this, the flag of the previous solution,
+which stays high until the seed reaches the adaptation unit, would end the
+step in its first clock after a restart from a later step. The flag itself
+is described in the adaptation chapter (Convergence flag). With the reset
+values the CMA step lasts about 3,700 to 8,300 clocks in the top-level runs
+listed under Verification.
+
 A 22-bit step timer counts clocks from the first clock of a step and is
 compared, in units of 64 clocks, with the step's timeout field. The step
 expires when the timer is at or above the field, so a lowered timeout is not
@@ -417,13 +425,83 @@ Verification
    * - Test
      - Checks
    * - ``ctl``
-     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, each loop rule one step past its edge and at it (with ENABLE unchanged by a refused write), commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, every loss, pilot errors counted per pilot, tap-centre faults in tracking and during acquisition, loss of timing lock, timeouts, restarts meeting timeouts, underruns, RDE tracking), blind scans against a tone model at both range ends, zero and random values, a failed scan and a stalled candidate, the monitors (MON_FO at both ends of its range), resets of each domain alone in mid-traffic and during transfers after one and two commits, APB writes that start with the release of ``presetn``, have their access phase in the first cycle after it, span it, or see ``presetn`` assert in their access phase, a read in the first ``pclk`` cycle after a core reset and after both resets, and a commit during a core reset without wait states. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
+     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, each loop rule one step past its edge and at it (with ENABLE unchanged by a refused write), commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, every loss, pilot errors counted per pilot, tap-centre faults in tracking and during acquisition, loss of timing lock, timeouts, restarts meeting timeouts, underruns, RDE tracking, and the CMA step ending only on a flag seen low from its eighth clock, although the testbench flag is never high when the step starts), blind scans against a tone model at both range ends, zero and random values, a failed scan and a stalled candidate, the monitors (MON_FO at both ends of its range), resets of each domain alone in mid-traffic and during transfers after one and two commits, APB writes that start with the release of ``presetn``, have their access phase in the first cycle after it, span it, or see ``presetn`` assert in their access phase, a read in the first ``pclk`` cycle after a core reset and after both resets, and a commit during a core reset without wait states. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
    * - ``ctl_large``
      - The ``ctl`` testbench on the large build (BUILD, the CD range of plus or minus 5,000 ps/nm, the scan grid with a tone model scaled to 49.152 GBd, MON_FO scaling).
    * - ``ctl_scan``
      - ``kb_ctl_scan`` at both builds against a clock-by-clock model of the candidate grid and the sample rule, with a dispersion-unit model that drops ``cd_ready`` for 146 to 158 (small) or 530 to 542 (large) clocks after each change and a tone that is garbage while not ready and for 32 clocks after. Range ends, zero and random dispersion, with and without 0.3% tone noise, scans dropped part way, and the scan duration at CD_SETTLE = 8. The chosen value must be within one fine step of the true value without noise and three with it.
    * - ``regmap``
      - Every localparam of the register include file, and the sequencer states, equalizer modes, formats and cause bits of the enumeration include file, against the C header, and the reset value and implemented bits of every shadowed register read over APB against the C header.
+
+The top-level runs below show the CMA step with the reset values, all on one
+build through ``make -C dv/tb run-list`` with ``EXTRA=+pow_trace``. The CMA
+step is counted from the seed to the first status poll that shows the
+frame step, so it is exact to about 150 clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Link
+     - CMA step (clocks)
+     - Symbols to tracking
+     - Result
+   * - ``ladder_a``
+     - QPSK, 30 dB, static
+     - 6,200
+     - 308,832
+     - Pass
+   * - ``ladder_b``
+     - QPSK, 30 dB, 5000 ps/nm
+     - 6,300
+     - 317,376
+     - Pass
+   * - ``ladder_c``
+     - QPSK, 30 dB, random SOP, DGD 2 T
+     - 8,300
+     - 381,728
+     - Pass
+   * - ``rate_max``
+     - QPSK, 30 dB, largest gains
+     - 4,700
+     - 261,632
+     - Fail, no bit error, the ``ea`` comparison differs by 2 LSB in W
+   * - ``format_change``
+     - QPSK then 16QAM, 20 dB
+     - 7,300
+     - 347,424
+     - Fail, 20 to 26 bit errors per 16QAM superframe after the change
+   * - ``track_observe``
+     - QPSK, 12 dB
+     - 5,700
+     - 330,272
+     - Fail, BER 2.1e-3 against a bound of 1.9e-4
+   * - ``reset_core``, ``reset_reg``, ``underrun``, ``restart``
+     - QPSK, 14 dB (``traffic.case``)
+     - 4,100
+     - 274,496
+     - Fail, no superframe decoded in DD before the reset, restart or underrun
+   * - ``sop_singular``
+     - QPSK, 12 dB, SOP at 1 Mrad/s
+     - 4,200
+     - None
+     - Fail, stops after the frame step
+   * - ``ladder_a_16qam``
+     - 16QAM, 30 dB, static
+     - 3,700
+     - None
+     - Fail, stops after the frame step
+   * - ``acq_qpsk``
+     - QPSK, 9 dB, acquisition target
+     - 4,700
+     - None
+     - Fail, restarts from the switch step
+
+On the 14 dB link the DD switch works when CMA runs longer. In a
+``reset_core`` run with CMA_CONV = 7000 added to the case, on the build
+before the last change to the rule, the ceiling held the step until P fell
+below 0.107. The step lasted 7,640 clocks, tracking was reached after
+390,304 symbols, and the first three superframes carried a BER of 2.2e-4.
 
 The four tests pass (``make unit T=ctl``, ``make unit T=ctl_large``,
 ``make unit T=ctl_scan`` and ``make unit T=regmap``). The ``ctl`` testbench models the register file,

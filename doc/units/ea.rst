@@ -135,7 +135,7 @@ Widths use S for ``SYMS_PER_CLK`` and N = 4S.
    * - ``ea_conv``
      - out
      - 1
-     - Smoothed error power below ``cfg_cma_conv``
+     - Error power settled below the ceiling ``cfg_cma_conv`` plus the floor (see Convergence flag)
    * - ``ea_singular``
      - out
      - 1
@@ -190,9 +190,9 @@ Register fields
      - Blocks between constraint passes
    * - ``EQ_CONS.CMA_CONV``
      - 0 to 65535
-     - 8192
-     - ``ea_conv`` threshold above the CMA floor of the format, 8192 is a
-       mean \|e\|^2 of 0.125
+     - 32768
+     - Ceiling of the smoothed error power for ``ea_conv``, above the CMA
+       floor of the format, 32768 is a mean \|e\|^2 of 0.5
    * - ``EQ_ADAPT.SING_THRESH``
      - 1 to 255
      - 32
@@ -508,14 +508,130 @@ Convergence flag
 
 The error that enters the error transform (CMA in hold and CMA mode, RDE or
 DD otherwise) is rounded to 12 bits with 8 fraction bits and squared. The
-mean of \|e\|^2 over the 2S symbols of the block, in units of 2^-16, is
-smoothed by P <- P + (p - P) 2^-6. P starts at 1.0 out of reset and after a
-seed. ``ea_conv`` is high while P is below the threshold, which is
-``cfg_cma_conv`` plus the CMA error floor of the format while the blind
-error is CMA (in CMA mode and in hold). The floor is the mean CMA error
-power of the noiseless constellation, 0 for QPSK, 14261 (0.2176) for 16QAM
-and 20890 (0.3188) for 64QAM, in units of 2^-16. In RDE and DD mode the floor
-is 0. The reset threshold therefore serves every format.
+mean p of \|e\|^2 over the 2S symbols of a block, in units of 2^-16, feeds
+two measures:
+
+- the level P, smoothed by P <- P + (p - P) 2^-6,
+- the window sum W, the sum of p over 512 consecutive blocks.
+
+A seed, or the end of a core reset, sets P to 1.0 and starts a new series of
+windows. The floor F of the format is the mean CMA error power of the
+noiseless constellation, 0 for QPSK, 14261 (0.2176) for 16QAM and 20890
+(0.3188) for 64QAM, in units of 2^-16, while the blind error is CMA (CMA
+mode and hold). In RDE and DD mode F is 0.
+
+The first window after a seed sets the lowest sum L. Each later window has
+settled unless it falls below L by more than the bound
+
+  max((L - 512 F) / 16, L / 32),
+
+with each quotient rounded down and a negative L - 512 F taken as 0, and L
+then follows the new window if it is lower. ``ea_conv`` rises when three
+windows in a row have settled and P is below the ceiling
+``cfg_cma_conv`` + F, 5 clocks after the last block of the third window is
+added. From then until the next seed ``ea_conv`` is high while P is below
+the ceiling, so the change of error at the DD switch does not clear it.
+After a seed ``ea_conv`` stays low for at least 2,048 blocks, one window to
+set L and three to settle.
+
+The rule detects the end of the fall of the cost rather than a level,
+because the level of a converged equalizer depends on the SNR, and it
+ignores a rise, because under a turning SOP the cost swings by 20% or more
+without converging further. The first term of the bound follows the part of
+the cost above the floor, which in 16QAM and 64QAM is small beside the
+floor. The second term keeps the noise of the whole sum, which near the
+floor is larger than that part, from holding the step open. The ceiling
+only rejects a solution that has settled without separating the
+polarizations. Its reset value of 0.5 is the mean CMA error power of a
+noiseless QPSK pair mixed at 45 degrees.
+
+The constants were set from the smoothed level of the top-level runs below,
+each with the impairments of the acquisition target (5000 ps/nm, random SOP,
+DGD of 2 T, 2 GHz offset and 20 ppm) and the CMA step held for 10,240 clocks
+by CMA_CONV = 0 (``make -C dv/tb run-list`` on the ``cma_*`` cases with
+``EXTRA=+pow_trace``). In QPSK at 9 dB W moves by 3 to 4% from window to
+window once settled, below the bound of one sixteenth, and on the SOP and
+DGD rungs CMA keeps making new lows by more than one sixteenth per window
+until it has nearly converged. Applied to the recorded 30 dB QPSK trace, a
+256-block window with a bound of one eighth would have ended the step
+while P was still about 20 times its final value. The bound of one
+sixteenth rather than one eighth lets CMA converge further at 12 and 14 dB,
+where the DD switch needs it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Es/N0 (dB)
+     - Settled after (clocks from the seed)
+     - P when settled
+     - Lowest W / 512 in the step
+   * - QPSK
+     - 9
+     - 7,171
+     - 0.1690
+     - 0.1651
+   * - QPSK
+     - 12
+     - 7,171
+     - 0.1334
+     - 0.1236
+   * - QPSK
+     - 14
+     - 7,171
+     - 0.1026
+     - 0.0952
+   * - QPSK
+     - 30
+     - 9,219
+     - 0.0065
+     - 0.0064
+   * - 16QAM
+     - 9
+     - 6,147
+     - 0.4845
+     - 0.4127
+   * - 16QAM
+     - 12
+     - 7,683
+     - 0.3793
+     - 0.3526
+   * - 16QAM
+     - 14
+     - 7,171
+     - 0.3362
+     - 0.3183
+   * - 16QAM
+     - 30
+     - 8,195
+     - 0.2311
+     - 0.2260
+   * - 64QAM
+     - 9
+     - 3,587
+     - 0.6096
+     - 0.4936
+   * - 64QAM
+     - 12
+     - 7,171
+     - 0.4810
+     - 0.4388
+   * - 64QAM
+     - 14
+     - 7,171
+     - 0.4426
+     - 0.4090
+   * - 64QAM
+     - 30
+     - 7,683
+     - 0.3206
+     - 0.3331
+
+The 64QAM run at 30 dB left the step soon after it settled, when P fell
+below the floor, which CMA_CONV = 0 leaves as the ceiling. The 64QAM run at 9 dB settles
+after 3,587 clocks at a P well above its lowest window, because at that SNR
+the noise of the whole sum sets the bound. That format needs 19.7 dB for a
+BER of 1e-2, so the case is outside its range of use.
 
 Saturation
 ----------
@@ -829,6 +945,18 @@ stores in the test's ``check.py``.
        blocks and high at the end
      - Pass, cost 0.0010 (model 0.0016), with the half-sample seed and the
        span constraint
+   * - ``ea_pow``
+     - The convergence flag of ``kb_ea_pow`` against a block-by-block model
+       of the rule, on Gaussian errors with random gaps in ``in_valid``: a
+       cost that settles, one that keeps falling by about 9% per window, one
+       settled above the ceiling, the same level under the 16QAM floor, a
+       16QAM cost that falls by less than 1/16 of the whole but more than
+       1/16 of the part above the floor, a cost just above the 16QAM floor,
+       a cost that swings by 20%, steps below and above the ceiling after
+       convergence, and restarts in a settled run and at a steady level. The
+       first clock of ``ea_conv`` must be within 16 clocks after the model's
+       block, and its value at the end must match
+     - Pass (``make unit T=ea_pow``)
    * - ``ea_phase``
      - Raised-cosine QPSK at 30 dB with the symbol centres on the odd samples,
        identity SOP and no DGD, at MU = 10, the reset value. The same bounds
@@ -953,9 +1081,8 @@ analysis) and the spans by ``span_8``, ``span_16`` and ``span_32``.
      - Pass. No bit error in 1,476,096, pilot SNR 23.0 dB after 96
        superframes (see Coefficient noise)
    * - ``sop_singular``
-     - Fail. The sequencer stays in the CMA step, because at 12 dB the
-       smoothed CMA error power of QPSK lies above the reset CMA_CONV of
-       0.125
+     - Fail. The CMA step ends after about 4,200 clocks, and the chain does
+       not reach tracking, stopping after the frame step
 
 The span cases run with ``+compare``. Their ``ea`` comparison and that of
 ``ladder_a`` fail until the front-end model drops the constraint
