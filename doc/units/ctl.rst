@@ -434,8 +434,8 @@ Verification
      - Every localparam of the register include file, and the sequencer states, equalizer modes, formats and cause bits of the enumeration include file, against the C header, and the reset value and implemented bits of every shadowed register read over APB against the C header.
 
 The top-level runs below show the CMA step with the reset values, all on one
-build through ``make -C dv/tb run-list`` with ``EXTRA=+pow_trace``. The CMA
-step is counted from the seed to the first status poll that shows the
+build through ``make -C dv/tb run-list``, with ``EXTRA=+pow_trace`` except
+``acq_target``, which ran in a list of its own. The CMA step is counted from the seed to the first status poll that shows the
 frame step, so it is exact to about 150 clocks.
 
 .. list-table::
@@ -491,11 +491,40 @@ frame step, so it is exact to about 150 clocks.
      - 3,700
      - None
      - Fail, stops after the frame step
-   * - ``acq_qpsk``
+   * - ``ladder_c_16qam``
+     - 16QAM, 30 dB, random SOP, DGD 2 T
+     - 7,200
+     - 347,424
+     - Pass
+   * - ``acq_qpsk``, ``ladder_g``
      - QPSK, 9 dB, acquisition target
      - 4,700
      - None
-     - Fail, restarts from the switch step
+     - Fail, restart from the switch step, then the budget runs out
+   * - ``reset_core_acq``, ``reset_reg_acq``, ``reset_both_acq``
+     - QPSK, 14 dB (``traffic.case``), reset in the timing step
+     - 3,600 to 5,100
+     - 223,040 to 278,784 after the reset
+     - Fail, DD loses lock or decodes with a BER of 3.9e-3
+   * - ``reset_core_track``, ``reset_reg_track``, ``reset_both_track``
+     - QPSK, 14 dB (``traffic.case``), reset in tracking
+     - 4,100
+     - 274,496
+     - Fail, no superframe decoded before the reset, as ``reset_core``
+   * - ``acq_target``
+     - 16 trials, QPSK, 9 dB, 12000 ps/nm, DGD 2 T, 50 ppm, offsets up to 2.5 GHz
+     - 3,500 to 6,200
+     - None
+     - Fail, the timing step takes 5,000 to 8,800 clocks and the frame step
+       is reached after 10,700 to 15,300 clocks of the 15,625 that the
+       500,000-symbol budget allows. Worst and median count as 500,000
+
+On the same build ``ladder_d``, ``ladder_e``, ``ladder_f``, ``settle_a``
+and ``track_rde`` pass. ``ladder_a_64qam`` and ``ladder_c_64qam`` reach
+tracking with a BER of 1.7e-3 and 9.3e-4. At 12 dB ``invert_y`` and
+``invert_both`` reach tracking with a BER of 1.7e-3 and 2.5e-3, while
+``swap_xy`` and ``pilot_straddle`` do not, nor does ``fo_edge_pos`` at
+10 dB.
 
 On the 14 dB link the DD switch works when CMA runs longer. In a
 ``reset_core`` run with CMA_CONV = 7000 added to the case, on the build
