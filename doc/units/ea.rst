@@ -526,7 +526,10 @@ settled unless it falls below L by more than the bound
   max((L - 512 F) / 16, L / 32),
 
 with each quotient rounded down and a negative L - 512 F taken as 0, and L
-then follows the new window if it is lower. ``ea_conv`` rises when three
+then follows the new window if it is lower. A window whose sum is less than
+512 x 512 above 512 F (a mean within 2^-7 of the floor) has settled whatever
+its fall, because on a noiseless link the cost falls by a constant ratio
+down to the rounding floor. ``ea_conv`` rises when three
 windows in a row have settled and P is below the ceiling
 ``cfg_cma_conv`` + F, 5 clocks after the last block of the third window is
 added. From then until the next seed ``ea_conv`` is high while P is below

@@ -10,6 +10,7 @@ module tb_ea_pow;
   localparam integer WINDOW = 512;
   localparam integer FALL_LOG2 = 4;
   localparam integer NOISE_LOG2 = 5;
+  localparam integer QUIET_LOG2 = 18;
   localparam integer SETTLED_WINDOWS = 3;
   localparam integer LATE_CLOCKS = 16;
   localparam integer STEP_BLOCKS = 600;
@@ -75,6 +76,7 @@ module tb_ea_pow;
     longint fall;
     longint trend;
     longint bound;
+    bit quiet;
     ref_acc = ref_acc + mean - ref_level();
     ref_sum += mean;
     ref_blocks++;
@@ -88,7 +90,8 @@ module tb_ea_pow;
         trend = ref_low - longint'(floor) * WINDOW;
         trend = (trend < 0) ? 0 : trend >>> FALL_LOG2;
         bound = (ref_low >>> NOISE_LOG2) > trend ? ref_low >>> NOISE_LOG2 : trend;
-        if (ref_run < SETTLED_WINDOWS) ref_run = (fall > bound) ? 0 : ref_run + 1;
+        quiet = ref_last - longint'(floor) * WINDOW < (64'd1 << QUIET_LOG2);
+        if (ref_run < SETTLED_WINDOWS) ref_run = (fall > bound && !quiet) ? 0 : ref_run + 1;
         if (ref_last < ref_low) ref_low = ref_last;
       end
     end
@@ -212,6 +215,9 @@ module tb_ea_pow;
 
     // keeps falling by about 9% of the level per window
     run_trace("falls slowly", 3000, 0.45, 0.45, 1.0, 0.00014, 0.0, 1'b0);
+
+    // a noiseless cost that falls by a constant ratio until it is close to 0
+    run_trace("noiseless fall", 3500, 0.05, 0.0, 500.0, 0.0, 0.0, 1'b1);
 
     // settled, but above the ceiling
     run_trace("above ceiling", 3000, 0.8, 0.6, 200.0, 0.0, 0.0, 1'b0);

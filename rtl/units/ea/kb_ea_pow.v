@@ -37,6 +37,10 @@ module kb_ea_pow (
   localparam integer WINDOW_W = MEAN_W + WINDOW_LOG2;
   localparam integer FALL_LOG2 = 4;
   localparam integer NOISE_LOG2 = 5;
+
+  // On a noiseless link the cost falls geometrically to the rounding floor, so a window whose mean
+  // is within 2^-7 of the floor counts as settled whatever its fall.
+  localparam [WINDOW_W:0] QUIET_SUM = {{WINDOW_W{1'b0}}, 1'b1} << (2 * POW_FRAC - 7 + WINDOW_LOG2);
   localparam integer RUN_W = 2;
   localparam [RUN_W-1:0] SETTLED_WINDOWS = 2'd3;
 
@@ -176,6 +180,8 @@ module kb_ea_pow (
   reg ea_pow_check;
   reg [WINDOW_W:0] ea_pow_fall;
   reg [WINDOW_W:0] ea_pow_excess;
+  reg [WINDOW_W:0] ea_pow_above;
+  reg ea_pow_quiet;
   reg [WINDOW_W-1:0] ea_pow_bound;
   reg [RUN_W-1:0] ea_pow_run;
 
@@ -188,7 +194,7 @@ module kb_ea_pow (
       (ea_pow_excess[WINDOW_W-1:0] >> FALL_LOG2);
   wire [WINDOW_W-1:0] ea_pow_noise = ea_pow_low >> NOISE_LOG2;
   wire ea_pow_new_low = ~ea_pow_fall[WINDOW_W];
-  wire ea_pow_settled = ~ea_pow_new_low | (ea_pow_fall[WINDOW_W-1:0] <= ea_pow_bound);
+  wire ea_pow_settled = ~ea_pow_new_low | (ea_pow_fall[WINDOW_W-1:0] <= ea_pow_bound) | ea_pow_quiet;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,6 +208,8 @@ module kb_ea_pow (
       ea_pow_check <= 1'b0;
       ea_pow_fall <= {(WINDOW_W + 1) {1'b0}};
       ea_pow_excess <= {(WINDOW_W + 1) {1'b0}};
+      ea_pow_above <= {(WINDOW_W + 1) {1'b0}};
+      ea_pow_quiet <= 1'b0;
       ea_pow_bound <= {WINDOW_W{1'b0}};
       ea_pow_run <= {RUN_W{1'b0}};
     end else if (restart) begin
@@ -226,11 +234,13 @@ module kb_ea_pow (
       if (ea_pow_window_end) begin
         ea_pow_fall   <= {1'b0, ea_pow_low} - {1'b0, ea_pow_last};
         ea_pow_excess <= {1'b0, ea_pow_low} - ea_pow_floor_sum;
+        ea_pow_above  <= {1'b0, ea_pow_last} - ea_pow_floor_sum;
       end
 
       ea_pow_window_end_d <= ea_pow_window_end;
       if (ea_pow_window_end_d) begin
         ea_pow_bound <= (ea_pow_trend > ea_pow_noise) ? ea_pow_trend : ea_pow_noise;
+        ea_pow_quiet <= ea_pow_above[WINDOW_W] | (ea_pow_above < QUIET_SUM);
       end
 
       // the first window after a restart only sets the lowest sum
