@@ -463,8 +463,8 @@ frame step, so it is exact to about 150 clocks.
      - Pass
    * - ``rate_max``
      - QPSK, 30 dB, largest gains
-     - 4,700
-     - 261,632
+     - 2,700
+     - 197,312
      - Fail, no bit error, the ``ea`` comparison differs by 2 LSB in W
    * - ``format_change``
      - QPSK then 16QAM, 20 dB
@@ -489,12 +489,18 @@ frame step, so it is exact to about 150 clocks.
    * - ``ladder_a_16qam``
      - 16QAM, 30 dB, static
      - 3,700
-     - None
-     - Fail, stops after the frame step
+     - 231,584
+     - Fail, no bit error, the ``tr``, ``ea`` and ``fs`` comparisons differ
+       (W from the frame step on)
    * - ``ladder_c_16qam``
      - 16QAM, 30 dB, random SOP, DGD 2 T
-     - 7,200
+     - 7,300
      - 347,424
+     - Pass
+   * - ``ladder_d``, ``ladder_e``, ``ladder_f``
+     - QPSK, 30 dB, SOP and DGD rungs with 20 ppm, 2 GHz offset, skew and I/Q imbalance
+     - 8,200 to 8,900
+     - 390,304 to 411,744
      - Pass
    * - ``acq_qpsk``, ``ladder_g``
      - QPSK, 9 dB, acquisition target
@@ -519,8 +525,7 @@ frame step, so it is exact to about 150 clocks.
        is reached after 10,700 to 15,300 clocks of the 15,625 that the
        500,000-symbol budget allows. Worst and median count as 500,000
 
-On the same build ``ladder_d``, ``ladder_e``, ``ladder_f``, ``settle_a``
-and ``track_rde`` pass. ``ladder_a_64qam`` and ``ladder_c_64qam`` reach
+On the same build ``settle_a`` and ``track_rde`` pass. ``ladder_a_64qam`` and ``ladder_c_64qam`` reach
 tracking with a BER of 1.7e-3 and 9.3e-4. At 12 dB ``invert_y`` and
 ``invert_both`` reach tracking with a BER of 1.7e-3 and 2.5e-3, while
 ``swap_xy`` and ``pilot_straddle`` do not, nor does ``fo_edge_pos`` at

@@ -552,7 +552,8 @@ The constants were set from the smoothed level of the top-level runs below,
 each with the impairments of the acquisition target (5000 ps/nm, random SOP,
 DGD of 2 T, 2 GHz offset and 20 ppm) and the CMA step held for 10,240 clocks
 by CMA_CONV = 0 (``make -C dv/tb run-list`` on the ``cma_*`` cases with
-``EXTRA=+pow_trace``). In QPSK at 9 dB W moves by 3 to 4% from window to
+``EXTRA=+pow_trace``). The QPSK and 64QAM runs at 30 dB were repeated on
+the final design with the same result. In QPSK at 9 dB W moves by 3 to 4% from window to
 window once settled, below the bound of one sixteenth, and on the SOP and
 DGD rungs CMA keeps making new lows by more than one sixteenth per window
 until it has nearly converged. Applied to the recorded 30 dB QPSK trace, a
@@ -951,8 +952,9 @@ stores in the test's ``check.py``.
    * - ``ea_pow``
      - The convergence flag of ``kb_ea_pow`` against a block-by-block model
        of the rule, on Gaussian errors with random gaps in ``in_valid``: a
-       cost that settles, one that keeps falling by about 9% per window, one
-       settled above the ceiling, the same level under the 16QAM floor, a
+       cost that settles, one that keeps falling by about 9% per window, a
+       noiseless one that falls by a constant ratio, one settled above the
+       ceiling, the same level under the 16QAM floor, a
        16QAM cost that falls by less than 1/16 of the whole but more than
        1/16 of the part above the floor, a cost just above the 16QAM floor,
        a cost that swings by 20%, steps below and above the ceiling after
