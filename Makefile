@@ -101,8 +101,8 @@ SYN_CORES ?= 2
 SYN_SLACK = run RUN_SCRIPT=$(CURDIR)/syn/slack.tcl
 SYNTH_UNITS ?= kb_ctl kb_dm kb_ic kb_tr kb_fs kb_fr kb_cd kb_eq kb_cpr kb_ea
 SYNTH_SYMS ?= 128
-SYN_MEMORY_KB ?= 10000000
-SYN_TIMEOUT ?= 40m
+SYN_MEMORY_KB ?= 8000000
+SYN_TIMEOUT ?= 30m
 SYN_RUNS = $(abspath $(BUILD))/syn/runs
 PNR_BLOCKS ?= kb_ctl kb_cordic
 
@@ -118,9 +118,12 @@ synth:
 	  run=$(SYN_RUNS)/$$nickname; runs="$$runs $$design=$$nickname"; \
 	  $$flow PARAMS="$$params" clean_synth >/dev/null; rm -f $$run.*; \
 	  echo "synth $$nickname"; start=$$(date +%s); \
-	  ( ulimit -v $(SYN_MEMORY_KB); timeout $(SYN_TIMEOUT) $$flow PARAMS="$$params" synth ) >$$run.synth.log 2>&1; \
+	  ( ulimit -v $(SYN_MEMORY_KB); /usr/bin/time -o $$run.peak -f %M \
+	    timeout $(SYN_TIMEOUT) $$flow PARAMS="$$params" synth ) >$$run.synth.log 2>&1; \
 	  echo "$$? $$(( $$(date +%s) - start ))" >$$run.status; \
-	  ( ulimit -v $(SYN_MEMORY_KB); $$flow PARAMS="$$params" STAGE=1_synth $(SYN_SLACK) ) >$$run.slack.log 2>&1; \
+	  ( ulimit -v $(SYN_MEMORY_KB); timeout $(SYN_TIMEOUT) \
+	    $$flow PARAMS="$$params" STAGE=1_synth $(SYN_SLACK) ) >$$run.slack.log 2>&1; \
+	  echo "$$?" >$$run.slack.status; \
 	done; \
 	$(PYTHON) syn/synth_report.py $(abspath $(BUILD))/syn $$runs
 

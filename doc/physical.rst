@@ -138,12 +138,15 @@ size this way, for example::
    make synth SYNTH_UNITS="kb_ea_pow kb_cpr_window:LANES=128,LOG2_LANES=7"
 
 A module without settings gets ``SYMS_PER_CLK`` = ``SYNTH_SYMS``. Every
-synthesis runs under a virtual memory limit of ``SYN_MEMORY_KB`` (10,000,000
-kB) and is stopped after ``SYN_TIMEOUT`` (40 minutes), because the machine
-is shared with other builds. ``syn/synth_report.py`` then reads each run's
-statistics and slack report. A run that stopped is listed as not finished,
-with the reason and the peak memory, and a run whose report lacks the cell
-count, the area or one of the four slacks is listed as incomplete. In both
+synthesis and every timing run is held under a virtual memory limit of
+``SYN_MEMORY_KB`` (8,000,000 kB) and is stopped after ``SYN_TIMEOUT`` (30
+minutes), because the machine is shared with other builds. The peak memory
+is the largest resident set of any process of the synthesis, as measured by
+``time``. ``syn/synth_report.py`` then reads each run's statistics and slack
+report. A run that stopped is listed as not finished, with the reason and
+the peak memory, and a run whose report lacks the cell count, the area or
+one of the four slacks is listed as incomplete. A timing run that reached
+the time limit is listed as incomplete for that reason. In both
 cases, and when any slack is negative, the target fails. The table is also
 written to ``build/syn/runs/summary.txt``.
 
@@ -466,9 +469,54 @@ be lower than the speed script would give.
      - 30.8
      - 191
      - Met
+   * - ``kb_cpr_window:LANES=128,LOG2_LANES=7``
+     - S = 128
+     - area
+     -
+     -
+     -
+     -
+     -
+     -
+     - 958
+     - Not finished. Memory limit reached in technology mapping, at 7.4 GB
+   * - ``kb_ea_pow``
+     - S = 128
+     - area
+     -
+     -
+     -
+     -
+     -
+     -
+     - 739
+     - Not finished. The mapper stopped on signal 11 at the memory limit, at 8.0 GB
+   * - ``kb_dm_snr:LANES=128``
+     - S = 128
+     - speed
+     - 66,469
+     - 7,633.8
+     - -3,048.5
+     - 72.7
+     - -509.2
+     - 31.3
+     - 492
+     - Failed. 34 endpoints miss setup at the slow corner
+   * - ``kb_fr``
+     - S = 128
+     - area
+     -
+     -
+     -
+     -
+     -
+     -
+     - 416
+     - Not finished. Memory limit reached in technology mapping, at 7.2 GB,
+       after the flow's memory check had passed
 
-No run that finished has a failing data path. The worst data paths are
-these:
+
+The worst data path of each run that met timing is listed below.
 
 .. list-table::
    :header-rows: 1
@@ -510,25 +558,92 @@ start at a port include its 781.2 ps of input delay.
 ``kb_ic`` and ``kb_ic_pol`` predate the change of ``kb_ic_pol`` that keeps
 more fraction bits in the conditioner loop registers.
 
-The runs that did not finish leave these faults in the design:
+The reduction trees of ``kb_ic`` (the power sums of ``kb_ic_pol``) and of
+``kb_tr`` (the tone sums of ``kb_tr_detector``) are both instances of
+``kb_ic_sum`` with 256 inputs of 24 bits and a 32-bit sum. The
+``kb_ic_sum`` run above therefore stands for both, and they were not run
+again.
+
+Failing data paths
+------------------
+
+``kb_dm_snr`` is the only run so far with negative setup slack. Its 34
+failing endpoints fall on three paths, and none of them is in
+``rtl/common``. Each fix adds register stages, so the latency of the pilot
+counts or of the SNR estimate changes and the unit's tests must follow it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start point
+     - End point
+     - Logic between
+     - Setup WC
+     - Proposed fix
+   * - ``in_x`` input port
+     - ``pilot_errs``
+     - Sign comparison of 512 soft values against the pilot reference,
+       counted by a chain of 512 conditional 8-bit increments in one clock
+     - -3,048.5
+     - Register the four error bits of every pilot lane, then count them
+       in a population count tree with a register after every fourth
+       level
+   * - ``in_valid`` input port
+     - ``pilot_bits``
+     - Pilot tag decode of 128 lanes, counted by a chain of 128 conditional
+       adds of 4
+     - -2,720.8
+     - Count the registered pilot flags in the same tree as the errors,
+       so that both counts keep their alignment
+   * - ``snr_s1_sym``
+     - ``snr_s2_sum``
+     - For each of the 16 picked pilots, subtraction of the pilot level, two
+       13-bit squares and their sum, rounding and clipping, then a chain of
+       16 adds of 21 bits
+     - -1,961.2
+     - Register the clipped squared error of every pilot, then add the 16
+       values in a four-level tree with a register after the second level
+
+Unfinished runs
+---------------
+
+The runs that did not finish point to these structures in the design. A fix
+listed here keeps the latency of its module.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Fault
+     - Structure
      - Proposed fix
-   * - ``kb_fr``
-     - ``fr_nco_x_pipe`` and ``fr_nco_y_pipe`` are unpacked arrays of five
-       2,048-bit words written lane by lane, which Yosys infers as memories
-       of over 4,096 bits. The flow refuses them.
-     - Declare each pipeline as one flat vector of five words, or as five
-       named registers. The latency stays at five clocks.
    * - ``kb_cpr``
-     - ``kb_cpr_window`` unrolls a loop over its 4,096 lane and angle cells,
-       past the frontend's default limit.
-     - None in the RTL. With the limit raised in ``syn/config.mk`` the
-       window elaborates, but it has not been synthesized again.
+     - ``kb_cpr_window`` at 128 lanes shifts the 81,920-bit extended window
+       twice by a 32-bit amount (``win_rshift`` and ``win_lshift``), although
+       the clamped amounts (``win_right_amount`` and ``win_left_amount``) have
+       4 bits. The lane prefix adds another 28,672 adders of 16 bits, seven
+       levels over all 4,096 lane and angle cells. Technology mapping of the
+       shifts reached the memory limit.
+     - Select each 512-bit word of ``win_rsel`` and ``win_lsel`` with a
+       16-way multiplexer on the 4-bit amount, in place of the two wide
+       shifts. The prefix can then be left as it is.
+   * - ``kb_ea``
+     - ``kb_ea_pow`` squares 512 error components of 12 bits in one flat
+       module before its adder tree. The mapper holds the whole netlist at
+       once and ran out of memory.
+     - Move the per-symbol rounding and squaring into its own module, so
+       that the flow can map one instance at a time with
+       ``SYNTH_HIERARCHICAL``. Computing the squares with a dedicated squarer
+       halves the partial products.
+   * - ``kb_fr``
+     - ``kb_fr_est`` shifts its 20,352-bit delay line by a 32-bit amount
+       (``est_shifted``), of which only the lowest 6,784 bits are used.
+     - Select the partner element of every lane with a multiplexer on the
+       registered lag, in place of the wide shift.
+   * - ``kb_fr``
+     - ``fr_nco_x_pipe`` and ``fr_nco_y_pipe`` were inferred as memories
+       over 4,096 bits and refused by the flow.
+     - Fixed. Both pipelines are flat vectors now, and the ``kb_fr`` run
+       passes the flow's memory check.
 
 Blocks not run
 --------------
@@ -546,7 +661,7 @@ Blocks not run
        points, the 64-point engine is also well past 40,000 cells.
    * - ``kb_rx`` at both builds
      - Far past 40,000 cells, and at the large build far past what one
-       synthesis can hold in 10 GB.
+       synthesis can hold within its memory limit.
    * - ``kb_cd``, ``kb_eq``, ``kb_ea`` and ``kb_cpr`` whole, at the large
        build
      - Not run. The first three each contain 512-point transforms, and the

@@ -60,9 +60,13 @@ def read_slack(runs, nickname):
     if not path.exists():
         raise MissingSection(f"{path.name} is missing")
     text = path.read_text()
+    status = runs / f"{nickname}.slack.status"
+    stopped = status.exists() and status.read_text().strip() == "124"
     slacks = {}
     for corner, check in CHECKS:
         found = re.search(rf"^slack \S+ {corner} {check} (-?[0-9.]+)$", text, re.M)
+        if not found and stopped:
+            raise MissingSection("timing stopped at the time limit")
         if not found:
             raise MissingSection(f"no {corner} {check} slack in {path.name}")
         slacks[(corner, check)] = float(found.group(1))
@@ -71,9 +75,14 @@ def read_slack(runs, nickname):
     return slacks
 
 
-def peak_memory(logs):
+def peak_memory(logs, runs, nickname):
     peaks = [int(kb) for log in sorted(logs.glob("1_*.log"))
              for kb in re.findall(r"Peak memory: (\d+)KB", log.read_text(errors="replace"))]
+
+    # largest resident set of any process of the run, written by time(1)
+    measured = runs / f"{nickname}.peak"
+    if measured.exists():
+        peaks += [int(line) for line in measured.read_text().split("\n") if line.strip().isdigit()]
     return f"{max(peaks) / 1e6:.1f}" if peaks else "-"
 
 
@@ -95,8 +104,11 @@ def main():
             code, seconds = read_status(runs, nickname)
             log_path = runs / f"{nickname}.synth.log"
             log_text = log_path.read_text(errors="replace") if log_path.exists() else ""
+            measured = runs / f"{nickname}.peak"
+            if measured.exists():
+                log_text += measured.read_text(errors="replace")
             if code != 0:
-                peak = peak_memory(logs)
+                peak = peak_memory(logs, runs, nickname)
                 reason = failure_reason(code, seconds, log_text, peak)
                 rows.append((nickname,) + ("-",) * 7 + (str(seconds), peak, "not finished, " + reason))
                 problems += 1
@@ -113,7 +125,7 @@ def main():
         raw = "-" if slacks["raw"] is None else f"{slacks['raw']:.1f}"
         rows.append((nickname, str(cells), f"{area:.1f}")
                     + tuple(f"{slacks[key]:.1f}" for key in CHECKS)
-                    + (raw, str(seconds), peak_memory(logs), "negative slack" if negative else "met"))
+                    + (raw, str(seconds), peak_memory(logs, runs, nickname), "negative slack" if negative else "met"))
 
     widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header))]
     lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip()
