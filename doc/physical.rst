@@ -607,8 +607,8 @@ counts or of the SNR estimate changes and the unit's tests must follow it.
 Unfinished runs
 ---------------
 
-The runs that did not finish point to these structures in the design. A fix
-listed here keeps the latency of its module.
+The runs that did not finish contain the structures below. A fix listed
+here keeps the latency of its module.
 
 .. list-table::
    :header-rows: 1
