@@ -514,6 +514,17 @@ be lower than the speed script would give.
      - 416
      - Not finished. Memory limit reached in technology mapping, at 7.2 GB,
        after the flow's memory check had passed
+   * - ``kb_fs_corr:SYMS_PER_CLK=128,LANE_W=7``
+     - S = 128
+     - area
+     -
+     -
+     -
+     -
+     -
+     -
+     - 182
+     - Not finished. Memory limit reached in technology mapping, at 6.7 GB
 
 
 The worst data path of each run that met timing is listed below.
@@ -607,8 +618,11 @@ counts or of the SNR estimate changes and the unit's tests must follow it.
 Unfinished runs
 ---------------
 
-The runs that did not finish contain the structures below. A fix listed
-here keeps the latency of its module.
+The runs that did not finish contain the structures below. ``kb_cpr_window``,
+``kb_fr`` and ``kb_fs_corr`` stopped in the generic technology mapping of
+Yosys, and ``kb_ea_pow`` in the cell mapper, so the limit is set by the
+size of the flat netlist of one module. A fix listed here keeps the latency
+of its module.
 
 .. list-table::
    :header-rows: 1
@@ -634,6 +648,12 @@ here keeps the latency of its module.
        that the flow can map one instance at a time with
        ``SYNTH_HIERARCHICAL``. Computing the squares with a dedicated squarer
        halves the partial products.
+   * - ``kb_fs``
+     - ``kb_fs_corr`` at 128 lanes holds 1,794 multipliers and 26,496 adders
+       in one flat module, among them the group sums and the squares of the
+       256 correlator positions. ``kb_fs`` contains two instances.
+     - Put one block of positions (``g_chunk``) in a module of its own and
+       synthesize with ``SYNTH_HIERARCHICAL``, as for ``kb_ea_pow``.
    * - ``kb_fr``
      - ``kb_fr_est`` shifts its 20,352-bit delay line by a 32-bit amount
        (``est_shifted``), of which only the lowest 6,784 bits are used.
