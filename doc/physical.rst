@@ -525,6 +525,18 @@ be lower than the speed script would give.
      -
      - 182
      - Not finished. Memory limit reached in technology mapping, at 6.7 GB
+   * - ``kb_ea_sing``
+     - S = 128
+     - area
+     - 39,242
+     - 4,675.3
+     -
+     -
+     -
+     -
+     - 103
+     - Synthesized, timing not finished. The timing run reached its limit of
+       15 minutes in the first timing update
 
 
 The worst data path of each run that met timing is listed below.
@@ -568,6 +580,13 @@ start at a port include its 781.2 ps of input delay.
 ``kb_ctl`` was run after the latest change to ``kb_ctl_regs``. The runs of
 ``kb_ic`` and ``kb_ic_pol`` predate the change of ``kb_ic_pol`` that keeps
 more fraction bits in the conditioner loop registers.
+
+The timing of ``kb_ea_sing`` stalls although the netlist holds only 366
+flops. A single report at the slow corner, run apart from ``make synth``,
+also ran for over 4 minutes without a result. The module takes all 65,536
+bits of the equalizer taps as ports and reads 1,024 of them, so the tap
+port carries 64,512 unused bits, each with its own input delay in the
+written constraints. That is the likely cause, but it is not confirmed.
 
 The reduction trees of ``kb_ic`` (the power sums of ``kb_ic_pol``) and of
 ``kb_tr`` (the tone sums of ``kb_tr_detector``) are both instances of
