@@ -67,7 +67,7 @@ LONG_TESTS := ladder_g:ladder:ladder_g ladder_g_16qam:ladder:ladder_g_16qam ladd
 	acq_target:acq_target:acq_target acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256 \
 	tracking_16qam:tracking:track_16qam tracking_16qam_dd:tracking_sweep:track_16qam_dd \
 	tracking_16qam_rde:tracking_sweep:track_16qam_rde \
-	awgn_qpsk:acq_qpsk:awgn_qpsk awgn_16qam:acq_qpsk:awgn_16qam awgn_64qam:acq_qpsk:awgn_64qam
+	awgn_qpsk:awgn:awgn_qpsk awgn_16qam:awgn:awgn_16qam awgn_64qam:awgn:awgn_64qam
 LARGE_TESTS := large_qpsk:ladder:large_qpsk large_qpsk_cd:ladder:large_qpsk_cd
 
 LONG_ARGS ?= +trials=20
@@ -98,8 +98,11 @@ long:
 	@$(PYTHON) $(ROOT)/dv/py/check_ber.py --long >$(BUILD)/py_ber_long.log 2>&1 && \
 	  grep -q "^PASS" $(BUILD)/py_ber_long.log && v=PASS || v=FAIL; \
 	  echo "py_ber_long $$v" >>$(BUILD)/results.txt; echo "model py_ber_long: $$v"
+	@$(PYTHON) $(ROOT)/dv/py/awgn_model.py $(BUILD)/awgn_model.txt >$(BUILD)/awgn_model.log 2>&1; \
+	  echo "model awgn_model: $$(cat $(BUILD)/awgn_model.txt 2>/dev/null | wc -l) of 3 formats"
 	@$(MAKE) --no-print-directory build
-	@$(MAKE) --no-print-directory run-list LIST="$(LONG_TESTS)" EXTRA="$(LONG_ARGS)" TEST_TIMEOUT=36000
+	@$(MAKE) --no-print-directory run-list LIST="$(LONG_TESTS)" EXTRA="$(LONG_ARGS) +awgn_model=$(BUILD)/awgn_model.txt" \
+	  TEST_TIMEOUT=36000
 
 large:
 	@$(MAKE) --no-print-directory build SYMS=128 BUILD=$(BUILD)/large

@@ -2,6 +2,7 @@
 #include <cmath>
 #include <cstdio>
 #include <complex>
+#include <fstream>
 #include <random>
 #include <stdexcept>
 
@@ -1353,6 +1354,76 @@ static int acq_target(int argc, char** argv, const Options& opt) {
   return failures ? 1 : 0;
 }
 
+// fixed-point accuracy against the double-precision receiver on the same link
+
+static const double kFixedPointDb = 0.2;
+
+static std::string plusarg_value(int argc, char** argv, const std::string& name) {
+  const std::string key = "+" + name + "=";
+  for (int i = 1; i < argc; i++)
+    if (std::string(argv[i]).compare(0, key.size(), key) == 0) return argv[i] + key.size();
+  return "";
+}
+
+// penalty of the NumPy receiver for one format, from the table that dv/py/awgn_model.py writes
+static bool model_penalty(const std::string& path, const std::string& format, double* penalty) {
+  std::ifstream in(path);
+  std::string name;
+  double pen, ber;
+  long bits;
+  while (in >> name >> pen >> ber >> bits)
+    if (name == format) {
+      *penalty = pen;
+      return true;
+    }
+  return false;
+}
+
+static int awgn(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  const int settle = 4;
+  b.sim.set_watchdog((s.acq_symbols + int64_t(settle + s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  const char* names[] = {"qpsk", "16qam", "64qam"};
+  const std::string format = names[s.frame.format];
+  const std::string table = plusarg_value(argc, argv, "awgn_model");
+  double model = 0;
+  if (table.empty() || !model_penalty(table, format, &model)) {
+    b.sim.error("no model penalty for " + format + ", give +awgn_model=<table of dv/py/awgn_model.py>");
+    return b.sim.finish(opt.test);
+  }
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+
+  // the noise estimate and the taps still move for a few superframes after the switch
+  if (!b.wait_frames(settle, int64_t(settle + 3) * s.frame.sf_symbols())) {
+    b.sim.error("fewer than " + std::to_string(settle) + " superframes decoded after tracking");
+    return b.sim.finish(opt.test);
+  }
+  if (!measure(b, "tracking", s.frames, false)) return b.sim.finish(opt.test);
+  print_monitors(b);
+  check_tracking_status(b, "tracking");
+
+  const double ber = b.dec.ber();
+  if (ber <= 0 || b.dec.bits == 0) {
+    b.sim.error("no bit error in " + std::to_string(b.dec.bits) + " bits, so no penalty can be measured");
+    return b.sim.finish(opt.test);
+  }
+  const double esn0 = s.channel.esn0_db;
+  const double rtl = esn0 - theory_esn0_db(s.frame.format, ber);
+
+  // one binomial standard deviation of the measured ratio, in dB
+  const double sigma = std::sqrt(ber * (1 - ber) / double(b.dec.bits));
+  const double spread = std::fabs(theory_esn0_db(s.frame.format, ber + sigma) - theory_esn0_db(s.frame.format, ber));
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "%s at %.2f dB: ber %.3e over %lld bits, penalty %.3f dB (one sigma %.3f dB), model %.3f dB, "
+                "excess %.3f dB",
+                format.c_str(), esn0, ber, (long long)b.dec.bits, rtl, spread, model, rtl - model);
+  b.sim.note(text);
+  if (rtl - model > kFixedPointDb) b.sim.error("penalty more than 0.2 dB above the double-precision model");
+  return b.sim.finish(opt.test);
+}
+
 // monitors against the channel
 
 static int mon_slips(int argc, char** argv, const Options& opt) {
@@ -1448,6 +1519,26 @@ static const char* sweep_unit(const std::string& param) {
                                   : "ps/nm";
 }
 
+// the old count can still be read for a few snapshots after the clear
+static void check_pilot_clear(Bench& b, const std::string& phase) {
+  const uint32_t before = b.sim.read(REG_MON_PILOT_CNT);
+  if (before == 0) b.sim.error(phase + "MON_PILOT_CNT zero before MON_CLEAR");
+  const uint64_t start = b.sim.clk_cycles();
+  b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
+  uint32_t cnt = before;
+  for (int i = 0; i < 16 && cnt >= before; i++) cnt = b.sim.read(REG_MON_PILOT_CNT);
+  const uint32_t err = b.sim.read(REG_MON_PILOT_ERR);
+
+  // no clock word holds more than ceil(S/K) pilots on each polarization
+  const int pilots = (KB_SYMS + b.setup.frame.pilot_k - 1) / b.setup.frame.pilot_k;
+  const double most = 4.0 * pilots * double(b.sim.clk_cycles() - start);
+  b.sim.note(phase + "MON_PILOT_CNT " + std::to_string(before) + " before MON_CLEAR, " + std::to_string(cnt) +
+             " after, MON_PILOT_ERR " + std::to_string(err) + ", at most " + std::to_string(long(most)) +
+             " pilot bits since the write");
+  if (cnt >= before || cnt > most) b.sim.error(phase + "MON_CLEAR did not clear MON_PILOT_CNT");
+  if (err > most) b.sim.error(phase + "MON_CLEAR did not clear MON_PILOT_ERR");
+}
+
 // one cold start per value of the case's sweep, each checked by its monitor
 static int mon_sweep(int argc, char** argv, const Options& opt) {
   const Setup base = case_for(opt);
@@ -1479,6 +1570,7 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
       // the monitor is read whenever tracking was reached, so that a failed bound still shows it
       if (tracked) {
         print_monitors(b);
+        check_tracking_status(b, label);
         const std::string p = std::string(label) + ": ";
         const ChannelConfig& c = s.channel;
         if (opt.test == "mon_fo") {
@@ -1502,6 +1594,7 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
                      ", payload ber " + std::to_string(truth));
           if (cnt == 0 || std::fabs(err / cnt - truth) > 4 * sigma + 2 / std::max(cnt, 1.0))
             b.sim.error(p + "pilot error ratio outside the binomial bound of the payload ratio");
+          check_pilot_clear(b, p);
         } else if (opt.test == "mon_dgd") {
           const double dgd = (b.sim.read(REG_MON_DGD) & 0xffff) / 256.0;
           b.sim.note(p + "MON_DGD " + std::to_string(dgd) + " T");
@@ -2139,6 +2232,7 @@ static std::map<std::string, TestFn> make_table() {
       {"restart", restart},           {"ladder", ladder},         {"sop_track", sop_track},
       {"reset_ports", reset_ports},   {"reset_dr5", reset_dr5},   {"reg_monitors", reg_monitors},   {"reg_rules", reg_rules},
       {"reg_fields", reg_fields},     {"acq_target", acq_target}, {"mon_slips", mon_slips},
+      {"awgn", awgn},
       {"slip_last_pilot", slip_last_pilot},
       {"mon_fo", mon_sweep},          {"mon_snr", mon_sweep},     {"mon_ber", mon_sweep},
       {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},     {"mon_synth", mon_sweep},
