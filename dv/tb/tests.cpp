@@ -1429,20 +1429,35 @@ static int awgn(int argc, char** argv, const Options& opt) {
 static int mon_slips(int argc, char** argv, const Options& opt) {
   Setup s = case_for(opt);
   Bench b(argc, argv, opt, s);
-  b.sim.set_watchdog((s.acq_symbols + int64_t(4 * s.frames + 20) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  b.sim.set_watchdog((s.acq_symbols + int64_t(4 * s.frames + 24) * s.frame.sf_symbols()) / KB_SYMS + 20000);
   if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
   if (!measure_locked(b, "before slips", s.frames, true)) return b.sim.finish(opt.test);
   if (b.sim.read(REG_MON_SLIPS)) b.sim.error("MON_SLIPS counts slips before any was injected");
+
+  // halfway between two pilots in mid-superframe, so the step is never on a known symbol
+  const std::vector<uint8_t> tags = superframe_tags(s.frame);
+  std::vector<int> pilots;
+  for (int i = 0; i < int(tags.size()); i++)
+    if (tags[i] == TAG_PILOT) pilots.push_back(i);
+  const int before = pilots[pilots.size() / 2];
+  const int position = before + s.frame.pilot_k / 2;
+  int next = position;
+  while (next < int(tags.size()) && tags[next] == TAG_PAYLOAD) next++;
+  const int exposed = next - position;
 
   const std::pair<int, const char*> steps[] = {{1, "X"}, {2, "Y"}, {3, "X and Y in one sample"}};
   uint32_t expected[2] = {0, 0};
   for (auto& step : steps) {
     const std::string what = std::string("slip on ") + step.second;
     b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
-    b.ch.inject_slip(step.first);
+    int64_t index = b.tx.superframe_of(b.ch.adc_symbol()) + 2;
+    while (!b.ch.inject_slip_at(index * s.frame.sf_symbols() + position, step.first)) index++;
     expected[0] += step.first & 1;
     expected[1] += step.first >> 1;
-    measure_locked(b, what.c_str(), s.frames, false);
+    b.sim.note(what + " from symbol " + std::to_string(position) + " of superframe " + std::to_string(index) + ", " +
+               std::to_string(exposed) + " payload symbols before the next pilot");
+    measure_locked(b, what.c_str(), s.frames + 3, false);
+
     const uint32_t counts[3] = {b.sim.read(REG_MON_SLIPS), b.sim.read(MON_SLIPS_X_ADDR), b.sim.read(MON_SLIPS_Y_ADDR)};
     const uint32_t wanted[3] = {expected[0] + expected[1], expected[0], expected[1]};
     const char* names[3] = {"MON_SLIPS", "MON_SLIPS_X", "MON_SLIPS_Y"};
@@ -1452,11 +1467,25 @@ static int mon_slips(int argc, char** argv, const Options& opt) {
     }
     const uint32_t irq = b.sim.read(REG_IRQ_STATUS);
     if (!((irq >> CAUSE_SLIP) & 1)) b.sim.error(what + ": no SLIP cause");
+
+    // a quarter turn of QPSK flips one bit of each symbol until the correction starts
+    const int slipped = (step.first & 1) + (step.first >> 1);
     const double bound = theory_ber(b.setup.frame.format, s.channel.esn0_db - s.penalty_db);
-    for (size_t i = 1; i < b.dec.frames.size(); i++)
-      if (!within_frames(b.dec.frames[i], bound))
-        b.sim.error(what + ": superframe " + std::to_string(b.dec.frames[i].index) + " still has " +
-                    std::to_string(b.dec.frames[i].errors) + " bit errors after the correction");
+    bool seen = false;
+    for (const FrameResult& f : b.dec.frames) {
+      if (f.index != index) {
+        if (!within_frames(f, bound))
+          b.sim.error(what + ": superframe " + std::to_string(f.index) + " has " + std::to_string(f.errors) +
+                      " bit errors");
+        continue;
+      }
+      seen = true;
+      b.sim.note(what + ": slipped superframe has " + std::to_string(f.errors) + " bit errors");
+      if (f.errors > slipped * exposed + 4 * std::sqrt(bound * f.bits) + 2)
+        b.sim.error(what + ": slipped superframe has " + std::to_string(f.errors) + " bit errors, more than " +
+                    std::to_string(slipped * exposed) + " symbols before the next pilot");
+    }
+    if (!seen) b.sim.error(what + ": superframe " + std::to_string(index) + " with the slip was not decoded");
   }
   return b.sim.finish(opt.test);
 }
@@ -1519,6 +1548,50 @@ static const char* sweep_unit(const std::string& param) {
                                   : "ps/nm";
 }
 
+// bring_up for a blind scan, logging the last tone of every candidate that MON_CD shows
+static bool scan_bring_up(Bench& b, const std::string& phase, double channel_psnm) {
+  b.power_on();
+  b.sim.write(REG_IRQ_ENABLE, (1u << NUM_CAUSES) - 1);
+  if (!b.program()) return false;
+  b.enable();
+  const uint64_t start = b.sim.clk_cycles();
+  std::vector<std::pair<int32_t, uint32_t>> tones;
+  bool scanning = false;
+  while (int64_t(b.sim.clk_cycles() - start) * KB_SYMS < b.setup.acq_symbols) {
+    const uint32_t st = b.sim.read(REG_STATUS);
+    const int seq = (st >> STATUS_SEQ_LSB) & ((1 << STATUS_SEQ_W) - 1);
+    if (seq == SEQ_CD_POS) {
+      scanning = true;
+      const int32_t cd = int32_t(b.sim.read(REG_MON_CD));
+      const uint32_t tone = b.sim.read(REG_MON_TONE) & 0xffff;
+      if (tones.empty() || tones.back().first != cd) tones.push_back({cd, tone});
+      else tones.back().second = tone;
+    } else if (scanning) {
+      break;
+    }
+  }
+  std::string text = phase + ": last tone of each scan candidate:";
+  size_t best = 0;
+  for (size_t i = 0; i < tones.size(); i++) {
+    text += " " + std::to_string(tones[i].first) + "=" + std::to_string(tones[i].second);
+    if (tones[i].second > tones[best].second) best = i;
+  }
+  b.sim.note(text);
+  if (!tones.empty())
+    b.sim.note(phase + ": largest logged tone " + std::to_string(tones[best].second) + " at " +
+               std::to_string(tones[best].first) + " ps/nm, channel " + std::to_string(long(channel_psnm)));
+
+  const int64_t spent = int64_t(b.sim.clk_cycles() - start) * KB_SYMS;
+  int64_t taken = 0;
+  if (!b.wait_tracking(b.setup.acq_symbols - spent, &taken)) {
+    b.sim.error(phase + ": no tracking within " + std::to_string(b.setup.acq_symbols) + " symbols");
+    return false;
+  }
+  b.sim.note(phase + ": tracking after " + std::to_string(spent + taken) + " symbols");
+  if ((b.sim.read(REG_MON_ACQ) & 0xffff) == 0) b.sim.error(phase + ": MON_ACQ counts no entry into tracking");
+  return true;
+}
+
 // the old count can still be read for a few snapshots after the clear
 static void check_pilot_clear(Bench& b, const std::string& phase) {
   const uint32_t before = b.sim.read(REG_MON_PILOT_CNT);
@@ -1561,7 +1634,9 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
     std::snprintf(label, sizeof label, "%s %g %s", base.sweep.c_str(), v, sweep_unit(base.sweep));
     bool ok = false;
     try {
-      const bool tracked = bring_up(b, label, nullptr);
+      const bool tracked =
+          opt.test == "cd_scan" ? scan_bring_up(b, label, (s.channel.invert ? -1 : 1) * s.channel.cd_psnm)
+                                : bring_up(b, label, nullptr);
       if (tracked) {
         b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
         ok = measure_locked(b, label, s.frames, base.sweep != "esn0_db");
