@@ -558,17 +558,21 @@ that rest on assumptions.
      - MON_SYNTH within 1 ppm of the word that cancels the clock offset
    * - ``mon_slips``
      - A quarter-turn phase step on X, then on Y, then on both in the same
-       sample, at 20 dB with identity SOP and no DGD
+       sample, at 20 dB with identity SOP and no DGD. Each step is placed
+       halfway between two pilots in the middle of a chosen superframe
      - MON_SLIPS_X, MON_SLIPS_Y and MON_SLIPS equal to the steps injected
        on X, on Y and on both (1, 1 and 2 for the step on both), SLIP
-       cause raised each time, locks held, superframes after each step
-       within the BER bound
+       cause raised each time, locks held. The slipped superframe may carry
+       one bit error per slipped polarization for each payload symbol
+       between the step and the next pilot (plus the BER allowance), and
+       every other superframe must be within the BER bound
    * - ``cd_scan``
      - CD.SCAN set and CD_PSNM 0, channel at +12,000, -12,000, +7,300,
        -2,600 and 0 ps/nm, with 1,200,000 symbols to reach tracking because
        the scan alone takes about 20,000 clocks
      - Tracking reached, CD_NEG low, MON_CD within half a fine scan step
-       (128 ps/nm at the small build) of the channel
+       (128 ps/nm at the small build) of the channel. The last MON_TONE
+       read while MON_CD shows each candidate is logged
    * - ``cd_scan_invert``
      - As ``cd_scan`` behind an inverted front end, +9,000 and -4,400 ps/nm
      - MON_CD within half a scan step of the negated channel value
