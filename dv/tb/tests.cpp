@@ -2,6 +2,7 @@
 #include <cmath>
 #include <cstdio>
 #include <complex>
+#include <cstdint>
 #include <fstream>
 #include <random>
 #include <stdexcept>
@@ -1342,13 +1343,18 @@ static int acq_target(int argc, char** argv, const Options& opt) {
     std::printf("trial %d seed %llu fo %+.3f GHz: %s, %lld symbols\n", t, (unsigned long long)o.seed,
                 s.channel.fo_hz * 1e-9, ok ? "acquired" : "FAILED", (long long)(ok ? taken : s.acq_symbols));
     failures += !ok;
-    times.push_back(ok ? taken : s.acq_symbols);
+    times.push_back(ok ? taken : INT64_MAX);
   }
+
+  // a failed trial sorts above every acquired one
   std::sort(times.begin(), times.end());
-  const int64_t median = times.size() % 2 ? times[times.size() / 2]
-                                          : (times[times.size() / 2 - 1] + times[times.size() / 2]) / 2;
-  std::printf("symbols to tracking: worst %lld, median %lld (failed trials count as the 500,000 budget)\n",
-              (long long)times.back(), (long long)median);
+  auto text = [](int64_t v) { return v == INT64_MAX ? std::string("not acquired") : std::to_string(v); };
+  const size_t half = times.size() / 2;
+  const int64_t median = times.size() % 2 ? times[half]
+                         : times[half] == INT64_MAX ? INT64_MAX
+                                                    : (times[half - 1] + times[half]) / 2;
+  std::printf("symbols to tracking over %d trials: worst %s, median %s\n", trials, text(times.back()).c_str(),
+              text(median).c_str());
   std::printf("%d of %d trials failed\n", failures, trials);
   std::printf("%s %s\n", failures ? "FAIL" : "PASS", opt.test.c_str());
   return failures ? 1 : 0;
