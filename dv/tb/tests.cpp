@@ -1555,7 +1555,7 @@ static const char* sweep_unit(const std::string& param) {
 }
 
 // bring_up for a blind scan, logging the last tone of every candidate that MON_CD shows
-static bool scan_bring_up(Bench& b, const std::string& phase, double channel_psnm) {
+static bool scan_bring_up(Bench& b, const std::string& phase, double channel_psnm, int32_t* scan_cd) {
   b.power_on();
   b.sim.write(REG_IRQ_ENABLE, (1u << NUM_CAUSES) - 1);
   if (!b.program()) return false;
@@ -1595,6 +1595,9 @@ static bool scan_bring_up(Bench& b, const std::string& phase, double channel_psn
   }
   b.sim.note(phase + ": tracking after " + std::to_string(spent + taken) + " symbols");
   if ((b.sim.read(REG_MON_ACQ) & 0xffff) == 0) b.sim.error(phase + ": MON_ACQ counts no entry into tracking");
+
+  // a later loss of lock starts a new scan, and MON_CD then follows its candidates
+  *scan_cd = int32_t(b.sim.read(REG_MON_CD));
   return true;
 }
 
@@ -1639,9 +1642,10 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
     char label[96];
     std::snprintf(label, sizeof label, "%s %g %s", base.sweep.c_str(), v, sweep_unit(base.sweep));
     bool ok = false;
+    int32_t scan_cd = 0;
     try {
       const bool tracked =
-          opt.test == "cd_scan" ? scan_bring_up(b, label, (s.channel.invert ? -1 : 1) * s.channel.cd_psnm)
+          opt.test == "cd_scan" ? scan_bring_up(b, label, (s.channel.invert ? -1 : 1) * s.channel.cd_psnm, &scan_cd)
                                 : bring_up(b, label, nullptr);
       if (tracked) {
         b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
@@ -1684,8 +1688,11 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
           const int32_t cd = int32_t(b.sim.read(REG_MON_CD));
           const bool neg = (b.sim.read(REG_STATUS) >> STATUS_CD_NEG) & 1;
           const double expected = (c.invert ? -1 : 1) * c.cd_psnm;
-          b.sim.note(p + "MON_CD " + std::to_string(cd) + (neg ? ", CD_NEG" : ""));
-          if (std::fabs(cd - expected) > kCdScanStep / 2) b.sim.error(p + "MON_CD more than half a scan step off");
+          b.sim.note(p + "MON_CD " + std::to_string(scan_cd) + " on entering tracking, " + std::to_string(cd) +
+                     " now" + (neg ? ", CD_NEG" : ""));
+          if (std::fabs(scan_cd - expected) > kCdScanStep / 2)
+            b.sim.error(p + "MON_CD more than half a scan step off");
+          if (cd != scan_cd) b.sim.error(p + "MON_CD changed in tracking");
         } else if (opt.test == "mon_synth") {
           const double ppm = std::ldexp(1.0, 32) * 1e-6;
           const double expected = -c.sco_ppm / (1 + c.sco_ppm * 1e-6) * ppm;
