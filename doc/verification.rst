@@ -1305,10 +1305,21 @@ assume them until it does.
      - ``mon_snr``
    * - MON_DGD within 1/8 symbol of the channel DGD
      - ``mon_dgd``
+   * - MON_SYNTH and ``synth_word`` within 1 ppm of the word that cancels
+       the clock offset in tracking
+     - ``mon_synth`` and every test that reaches tracking
+   * - The blind scan ends within half a fine step (128 ps/nm at the small
+       build) of the channel dispersion
+     - ``cd_scan``, ``cd_scan_invert``
+   * - MON_PILOT_CNT and MON_PILOT_ERR read as cleared within 16 reads of
+       the write of CTRL.MON_CLEAR
+     - ``mon_ber``
 
-The chapter gives the units and resolution of MON_FO, MON_SNR and MON_DGD
-but no accuracy against the channel, so the three bounds above are the
-testbench's own. Whether a commit aborted by a core reset and sent again
+The chapter gives the units and resolution of MON_FO, MON_SNR, MON_DGD and
+MON_SYNTH, and the candidate grid of the scan, but no accuracy against the
+channel, so the bounds above are the testbench's own. The saturation of the
+pilot counters cannot be reached in a top-level run (about 2^30 clocks at
+K = 32) and is not simulated. Whether a commit aborted by a core reset and sent again
 raises the COMMIT cause is not stated either, so ``reset_dr5`` ignores that
 bit after a core reset during a commit.
 
