@@ -253,9 +253,9 @@ void Channel::inject_slip(int mask) {
   slips_[at] |= mask & 3;
 }
 
-bool Channel::inject_slip_at(int64_t m, int mask) {
+bool Channel::inject_slip_at(int64_t m, int mask, int late_samples) {
   // halfway between symbols m - 1 and m, behind the half-overlap delay of the response
-  const int64_t at = kSps * m - kSps / 2 + nover_ / 2;
+  const int64_t at = kSps * m - kSps / 2 + late_samples + nover_ / 2;
   if (at < out_end_) return false;
   slips_[at] |= mask & 3;
   return true;

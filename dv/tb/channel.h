@@ -66,8 +66,9 @@ class Channel {
   // quarter-turn phase step on the polarizations in mask (bit 0 X, bit 1 Y),
   // both at the same sample when both bits are set
   void inject_slip(int mask);
-  // the same from transmitted symbol m on, false once that sample is produced
-  bool inject_slip_at(int64_t m, int mask);
+  // the same from transmitted symbol m on, false once that sample is produced;
+  // the step is placed halfway before symbol m, or later by the given samples
+  bool inject_slip_at(int64_t m, int mask, int late_samples = 0);
   int64_t slips_injected(int pol) const { return slip_count_[pol]; }
 
   // one ADC word of 2*S samples per lane, taken with the synthesizer word

@@ -1449,19 +1449,33 @@ static int mon_slips(int argc, char** argv, const Options& opt) {
   const int position = before + s.frame.pilot_k / 2;
   int next = position;
   while (next < int(tags.size()) && tags[next] == TAG_PAYLOAD) next++;
-  const int exposed = next - position;
+  const int exposed_mid = next - position;
 
-  const std::pair<int, const char*> steps[] = {{1, "X"}, {2, "Y"}, {3, "X and Y in one sample"}};
+  // the last two steps land a quarter symbol ahead of the peak of a pilot, which then reads
+  // about 70 degrees off, at two places in the pilot grid so that the decision windows differ
+  struct Step {
+    int mask;
+    int pilot;
+    const char* name;
+  };
+  const Step steps[] = {{1, -1, "X"},
+                        {2, -1, "Y"},
+                        {3, -1, "X and Y in one sample"},
+                        {1, before, "X on a pilot"},
+                        {1, before + s.frame.pilot_k, "X on the next pilot"}};
   uint32_t expected[2] = {0, 0};
-  for (auto& step : steps) {
-    const std::string what = std::string("slip on ") + step.second;
+  for (const Step& step : steps) {
+    const std::string what = std::string("slip on ") + step.name;
+    const bool on_pilot = step.pilot >= 0;
+    const int at = on_pilot ? step.pilot : position;
+    const int exposed = on_pilot ? s.frame.pilot_k : exposed_mid;
     b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
     int64_t index = b.tx.superframe_of(b.ch.adc_symbol()) + 2;
-    while (!b.ch.inject_slip_at(index * s.frame.sf_symbols() + position, step.first)) index++;
-    expected[0] += step.first & 1;
-    expected[1] += step.first >> 1;
-    b.sim.note(what + " from symbol " + std::to_string(position) + " of superframe " + std::to_string(index) + ", " +
-               std::to_string(exposed) + " payload symbols before the next pilot");
+    while (!b.ch.inject_slip_at(index * s.frame.sf_symbols() + at, step.mask, on_pilot ? 1 : 0)) index++;
+    expected[0] += step.mask & 1;
+    expected[1] += step.mask >> 1;
+    b.sim.note(what + " at symbol " + std::to_string(at) + " of superframe " + std::to_string(index) + ", up to " +
+               std::to_string(exposed) + " payload symbols before the correction");
     measure_locked(b, what.c_str(), s.frames + 3, false);
 
     const uint32_t counts[3] = {b.sim.read(REG_MON_SLIPS), b.sim.read(MON_SLIPS_X_ADDR), b.sim.read(MON_SLIPS_Y_ADDR)};
@@ -1475,7 +1489,7 @@ static int mon_slips(int argc, char** argv, const Options& opt) {
     if (!((irq >> CAUSE_SLIP) & 1)) b.sim.error(what + ": no SLIP cause");
 
     // a quarter turn of QPSK flips one bit of each symbol until the correction starts
-    const int slipped = (step.first & 1) + (step.first >> 1);
+    const int slipped = (step.mask & 1) + (step.mask >> 1);
     const double bound = theory_ber(b.setup.frame.format, s.channel.esn0_db - s.penalty_db);
     bool seen = false;
     for (const FrameResult& f : b.dec.frames) {
@@ -1489,7 +1503,7 @@ static int mon_slips(int argc, char** argv, const Options& opt) {
       b.sim.note(what + ": slipped superframe has " + std::to_string(f.errors) + " bit errors");
       if (f.errors > slipped * exposed + 4 * std::sqrt(bound * f.bits) + 2)
         b.sim.error(what + ": slipped superframe has " + std::to_string(f.errors) + " bit errors, more than " +
-                    std::to_string(slipped * exposed) + " symbols before the next pilot");
+                    std::to_string(slipped * exposed) + " symbols before the correction");
     }
     if (!seen) b.sim.error(what + ": superframe " + std::to_string(index) + " with the slip was not decoded");
   }
