@@ -558,8 +558,10 @@ that rest on assumptions.
      - MON_SYNTH within 1 ppm of the word that cancels the clock offset
    * - ``mon_slips``
      - A quarter-turn phase step on X, then on Y, then on both in the same
-       sample, at 20 dB with identity SOP and no DGD. Each step is placed
-       halfway between two pilots in the middle of a chosen superframe.
+       sample, at 20 dB with identity SOP and no DGD. A first step on X
+       goes in at the next sample that the channel makes, which at seed 1
+       falls inside a pilot. The next three are placed halfway between two
+       pilots in the middle of a chosen superframe.
        Two more steps on X come a quarter symbol ahead of the peak of a
        pilot and of the pilot after it, so that pilot reads about 70
        degrees off and falls at two places in the decision windows
@@ -568,8 +570,8 @@ that rest on assumptions.
        cause raised each time, locks held. The slipped superframe may carry
        one bit error per slipped polarization for each payload symbol
        between the step and the next pilot, or K symbols for a step on a
-       pilot (plus the BER allowance), and every other superframe must be
-       within the BER bound
+       pilot and 2K for the first step (plus the BER allowance), and every
+       other superframe must be within the BER bound
    * - ``cd_scan``
      - CD.SCAN set and CD_PSNM 0, channel at +12,000, -12,000, +7,300,
        -2,600 and 0 ps/nm, with 1,200,000 symbols to reach tracking because

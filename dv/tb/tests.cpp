@@ -1435,7 +1435,7 @@ static int awgn(int argc, char** argv, const Options& opt) {
 static int mon_slips(int argc, char** argv, const Options& opt) {
   Setup s = case_for(opt);
   Bench b(argc, argv, opt, s);
-  b.sim.set_watchdog((s.acq_symbols + int64_t(4 * s.frames + 24) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  b.sim.set_watchdog((s.acq_symbols + int64_t(7 * s.frames + 24) * s.frame.sf_symbols()) / KB_SYMS + 20000);
   if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
   if (!measure_locked(b, "before slips", s.frames, true)) return b.sim.finish(opt.test);
   if (b.sim.read(REG_MON_SLIPS)) b.sim.error("MON_SLIPS counts slips before any was injected");
@@ -1458,24 +1458,34 @@ static int mon_slips(int argc, char** argv, const Options& opt) {
     int pilot;
     const char* name;
   };
-  const Step steps[] = {{1, -1, "X"},
-                        {2, -1, "Y"},
-                        {3, -1, "X and Y in one sample"},
+  const int kMidway = -1;
+  const int kNextSample = -2;
+
+  // the first step goes in at the next sample the channel makes, which in seed 1 is inside a
+  // pilot, and its correction can then start up to two pilot spacings after the step
+  const Step steps[] = {{1, kNextSample, "X at the next sample"},
+                        {1, kMidway, "X"},
+                        {2, kMidway, "Y"},
+                        {3, kMidway, "X and Y in one sample"},
                         {1, before, "X on a pilot"},
                         {1, before + s.frame.pilot_k, "X on the next pilot"}};
   uint32_t expected[2] = {0, 0};
   for (const Step& step : steps) {
     const std::string what = std::string("slip on ") + step.name;
     const bool on_pilot = step.pilot >= 0;
+    const bool next_sample = step.pilot == kNextSample;
     const int at = on_pilot ? step.pilot : position;
-    const int exposed = on_pilot ? s.frame.pilot_k : exposed_mid;
+    const int exposed = next_sample ? 2 * s.frame.pilot_k : on_pilot ? s.frame.pilot_k : exposed_mid;
     b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
-    int64_t index = b.tx.superframe_of(b.ch.adc_symbol()) + 2;
-    while (!b.ch.inject_slip_at(index * s.frame.sf_symbols() + at, step.mask, on_pilot ? 1 : 0)) index++;
+    int64_t index = b.tx.superframe_of(b.ch.adc_symbol()) + (next_sample ? 0 : 2);
+    if (next_sample) b.ch.inject_slip(step.mask);
+    else
+      while (!b.ch.inject_slip_at(index * s.frame.sf_symbols() + at, step.mask, on_pilot ? 1 : 0)) index++;
     expected[0] += step.mask & 1;
     expected[1] += step.mask >> 1;
-    b.sim.note(what + " at symbol " + std::to_string(at) + " of superframe " + std::to_string(index) + ", up to " +
-               std::to_string(exposed) + " payload symbols before the correction");
+    const std::string where = next_sample ? std::string("in superframe ") + std::to_string(index) + " or the next"
+                                          : "at symbol " + std::to_string(at) + " of superframe " + std::to_string(index);
+    b.sim.note(what + " " + where + ", up to " + std::to_string(exposed) + " payload symbols before the correction");
     measure_locked(b, what.c_str(), s.frames + 3, false);
 
     const uint32_t counts[3] = {b.sim.read(REG_MON_SLIPS), b.sim.read(MON_SLIPS_X_ADDR), b.sim.read(MON_SLIPS_Y_ADDR)};
@@ -1493,7 +1503,7 @@ static int mon_slips(int argc, char** argv, const Options& opt) {
     const double bound = theory_ber(b.setup.frame.format, s.channel.esn0_db - s.penalty_db);
     bool seen = false;
     for (const FrameResult& f : b.dec.frames) {
-      if (f.index != index) {
+      if (f.index != index && !(next_sample && f.index == index + 1)) {
         if (!within_frames(f, bound))
           b.sim.error(what + ": superframe " + std::to_string(f.index) + " has " + std::to_string(f.errors) +
                       " bit errors");
