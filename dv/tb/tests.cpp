@@ -1586,7 +1586,16 @@ static bool scan_bring_up(Bench& b, const std::string& phase, double channel_psn
   if (!b.program()) return false;
   b.enable();
   const uint64_t start = b.sim.clk_cycles();
-  std::vector<std::pair<int32_t, uint32_t>> tones;
+
+  // the mean leaves out the first 256 clocks of a candidate, which cover cd_ready and the tone average
+  struct Candidate {
+    int32_t psnm;
+    uint64_t first;
+    uint32_t last;
+    double sum;
+    int count;
+  };
+  std::vector<Candidate> tones;
   bool scanning = false;
   while (int64_t(b.sim.clk_cycles() - start) * KB_SYMS < b.setup.acq_symbols) {
     const uint32_t st = b.sim.read(REG_STATUS);
@@ -1595,22 +1604,33 @@ static bool scan_bring_up(Bench& b, const std::string& phase, double channel_psn
       scanning = true;
       const int32_t cd = int32_t(b.sim.read(REG_MON_CD));
       const uint32_t tone = b.sim.read(REG_MON_TONE) & 0xffff;
-      if (tones.empty() || tones.back().first != cd) tones.push_back({cd, tone});
-      else tones.back().second = tone;
+      if (tones.empty() || tones.back().psnm != cd) tones.push_back({cd, b.sim.clk_cycles(), 0, 0, 0});
+      Candidate& c = tones.back();
+      c.last = tone;
+      if (b.sim.clk_cycles() - c.first >= 256) {
+        c.sum += tone;
+        c.count++;
+      }
     } else if (scanning) {
       break;
     }
   }
-  std::string text = phase + ": last tone of each scan candidate:";
+  std::string text = phase + ": last and mean tone of each scan candidate:";
+  const size_t fine = tones.size() > 17 ? tones.size() - 17 : 0;
   size_t best = 0;
+  size_t best_mean = fine;
+  auto mean = [](const Candidate& c) { return c.count ? c.sum / c.count : 0.0; };
   for (size_t i = 0; i < tones.size(); i++) {
-    text += " " + std::to_string(tones[i].first) + "=" + std::to_string(tones[i].second);
-    if (tones[i].second > tones[best].second) best = i;
+    text += " " + std::to_string(tones[i].psnm) + "=" + std::to_string(tones[i].last) + "/" +
+            std::to_string(long(mean(tones[i])));
+    if (tones[i].last > tones[best].last) best = i;
+    if (i >= fine && mean(tones[i]) > mean(tones[best_mean])) best_mean = i;
   }
   b.sim.note(text);
   if (!tones.empty())
-    b.sim.note(phase + ": largest logged tone " + std::to_string(tones[best].second) + " at " +
-               std::to_string(tones[best].first) + " ps/nm, channel " + std::to_string(long(channel_psnm)));
+    b.sim.note(phase + ": largest last tone at " + std::to_string(tones[best].psnm) +
+               " ps/nm, largest mean tone of the fine pass at " + std::to_string(tones[best_mean].psnm) +
+               " ps/nm, channel " + std::to_string(long(channel_psnm)));
 
   const int64_t spent = int64_t(b.sim.clk_cycles() - start) * KB_SYMS;
   int64_t taken = 0;
