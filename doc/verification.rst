@@ -569,8 +569,8 @@ that rest on assumptions.
        on X, on Y and on both (1, 1 and 2 for the step on both), SLIP
        cause raised each time, locks held. The slipped superframe may carry
        one bit error per slipped polarization for each payload symbol
-       between the step and the next pilot, or K symbols for a step on a
-       pilot and 2K for the first step (plus the BER allowance), and every
+       between the step and the next pilot, or K symbols for the first
+       step and the steps on a pilot (plus the BER allowance), and every
        other superframe must be within the BER bound
    * - ``cd_scan``
      - CD.SCAN set and CD_PSNM 0, channel at +12,000, -12,000, +7,300,

@@ -1462,8 +1462,7 @@ static int mon_slips(int argc, char** argv, const Options& opt) {
   const int kMidway = -1;
   const int kNextSample = -2;
 
-  // the first step goes in at the next sample the channel makes, which in seed 1 is inside a
-  // pilot, and its correction can then start up to two pilot spacings after the step
+  // the first step goes in at the next sample the channel makes, which in seed 1 is inside a pilot
   const Step steps[] = {{1, kNextSample, "X at the next sample"},
                         {1, kMidway, "X"},
                         {2, kMidway, "Y"},
@@ -1476,7 +1475,7 @@ static int mon_slips(int argc, char** argv, const Options& opt) {
     const bool on_pilot = step.pilot >= 0;
     const bool next_sample = step.pilot == kNextSample;
     const int at = on_pilot ? step.pilot : position;
-    const int exposed = next_sample ? 2 * s.frame.pilot_k : on_pilot ? s.frame.pilot_k : exposed_mid;
+    const int exposed = on_pilot || next_sample ? s.frame.pilot_k : exposed_mid;
     b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
     int64_t index = b.tx.superframe_of(b.ch.adc_symbol()) + (next_sample ? 0 : 2);
     if (next_sample) b.ch.inject_slip(step.mask);
@@ -1893,7 +1892,9 @@ static int track_observe(int argc, char** argv, const Options& opt) {
   Bench b(argc, argv, opt, s);
   b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
   if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+  if (SnrTrace* trace = b.sim.snr_trace()) trace->report("acquisition");
   if (!measure(b, "tracking", s.frames, true)) return b.sim.finish(opt.test);
+  if (SnrTrace* trace = b.sim.snr_trace()) trace->report("tracking");
   print_monitors(b);
   check_tracking_status(b, "tracking");
   if (b.sim.read(REG_MON_SLIPS) != 0) b.sim.error("MON_SLIPS counts slips in a clean link");
