@@ -1052,8 +1052,10 @@ class CprCompare : public BackCompare {
   }
 
   // anchor model
-  // The correction start is not modelled, so the words from the known symbol
-  // before the decision window up to the event may carry either quadrant.
+  // The window slides by the known symbols of each word and restarts only at
+  // an event. The correction start is not modelled, so the words from the
+  // known symbol before the decision window up to the event may carry either
+  // quadrant.
   void anchor_word(const Snapshot& s, uint64_t cycle, CprEntry& e) {
     if (e.enabled_words <= 1) {
       for (int pol = 0; pol < 2; pol++) {
@@ -1104,8 +1106,8 @@ class CprCompare : public BackCompare {
                       : sum.imag() > 0 && sum.imag() >= std::fabs(sum.real())         ? 1
                       : sum.imag() < 0 && -sum.imag() >= std::fabs(sum.real())        ? 3
                                                                                       : 2;
-        since_[pol] = 0;
         if (k) {
+          since_[pol] = 0;
           const int before = anchor_[pol];
           anchor_[pol] = (anchor_[pol] + k) & 3;
           const int first = int(h.size()) > group ? int(h.size()) - group - 1 : 0;
