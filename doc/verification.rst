@@ -525,8 +525,8 @@ Monitor accuracy
 
 These corner runs make one cold start per value of the swept channel
 parameter, each with a new seed, and compare a monitor with the channel
-after the measurement. The accuracy of each monitor is listed under Checks
-that rest on assumptions.
+after the measurement, against the accuracy that the monitor table of the
+interface chapter gives.
 
 .. list-table::
    :header-rows: 1
@@ -1369,29 +1369,16 @@ assume them until it does.
      - Unit comparison, ``cd``
    * - With CTRL.ENABLE low, MON_CD shows CD_PSNM of the active set
      - ``reg_rules``, ``reset_dr5``, ``reg_monitors``
-   * - MON_FO within 10 MHz of the channel offset in tracking
-     - ``mon_fo``
-   * - MON_SNR within 1 dB of the channel Es/N0 from 8 to 20 dB
-     - ``mon_snr``
-   * - MON_DGD within 1/8 symbol of the channel DGD
-     - ``mon_dgd``
-   * - MON_SYNTH and ``synth_word`` within 1 ppm of the word that cancels
-       the clock offset in tracking
-     - ``mon_synth`` and every test that reaches tracking
-   * - The blind scan ends within half a fine step (128 ps/nm at the small
-       build) of the channel dispersion
-     - ``cd_scan``, ``cd_scan_invert``
    * - MON_PILOT_CNT and MON_PILOT_ERR read as cleared within 16 reads of
        the write of CTRL.MON_CLEAR
      - ``mon_ber``
 
-The chapter gives the units and resolution of MON_FO, MON_SNR, MON_DGD and
-MON_SYNTH, and the candidate grid of the scan, but no accuracy against the
-channel, so the bounds above are the testbench's own. The saturation of the
-pilot counters cannot be reached in a top-level run (about 2^30 clocks at
-K = 32) and is not simulated. Whether a commit aborted by a core reset and sent again
-raises the COMMIT cause is not stated either, so ``reset_dr5`` ignores that
-bit after a core reset during a commit.
+The accuracy of each monitor is taken from the monitor table of the
+interface chapter. The saturation of the pilot counters cannot be reached
+in a top-level run (about 2^30 clocks at K = 32) and is not simulated.
+Whether a commit aborted by a core reset and sent again raises the COMMIT
+cause is not stated, so ``reset_dr5`` ignores that bit after a core
+reset during a commit.
 
 Continuous integration
 ----------------------
