@@ -1648,7 +1648,10 @@ static bool scan_bring_up(Bench& b, const std::string& phase, double channel_psn
 // the old count can still be read for a few snapshots after the clear
 static void check_pilot_clear(Bench& b, const std::string& phase) {
   const uint32_t before = b.sim.read(REG_MON_PILOT_CNT);
-  if (before == 0) b.sim.error(phase + "MON_PILOT_CNT zero before MON_CLEAR");
+  if (before == 0) {
+    b.sim.error(phase + "MON_PILOT_CNT zero before MON_CLEAR, so the clear cannot be seen");
+    return;
+  }
   const uint64_t start = b.sim.clk_cycles();
   b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
   uint32_t cnt = before;
