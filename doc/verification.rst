@@ -525,8 +525,8 @@ Monitor accuracy
 
 These corner runs make one cold start per value of the swept channel
 parameter, each with a new seed, and compare a monitor with the channel
-after the measurement. The accuracy of each monitor is listed under Checks
-that rest on assumptions.
+after the measurement, against the accuracy that the monitor table of the
+interface chapter gives.
 
 .. list-table::
    :header-rows: 1
@@ -546,7 +546,10 @@ that rest on assumptions.
      - Es/N0 8 and 10 dB, DP-QPSK, eight superframes
      - MON_PILOT_ERR / MON_PILOT_CNT against the payload BER of the same
        interval within four binomial standard deviations of both counts,
-       because QPSK payload symbols are decided like the pilots
+       because QPSK payload symbols are decided like the pilots. Then
+       CTRL.MON_CLEAR, after which MON_PILOT_CNT must drop within 16 reads
+       to no more than the pilot bits that can arrive after the write
+       (``4 x ceil(S/K)`` a clock), and MON_PILOT_ERR likewise
    * - ``mon_dgd``
      - DGD 0, 1 and 2 T (0, 1/8 and 1/4 of the 16-tap span)
      - MON_DGD / 256 against the DGD in symbols
@@ -555,17 +558,27 @@ that rest on assumptions.
      - MON_SYNTH within 1 ppm of the word that cancels the clock offset
    * - ``mon_slips``
      - A quarter-turn phase step on X, then on Y, then on both in the same
-       sample, at 20 dB with identity SOP and no DGD
+       sample, at 20 dB with identity SOP and no DGD. A first step on X
+       goes in at the next sample that the channel makes, which at seed 1
+       falls inside a pilot. The next three are placed halfway between two
+       pilots in the middle of a chosen superframe.
+       Two more steps on X come a quarter symbol ahead of the peak of a
+       pilot and of the pilot after it, so that pilot reads about 70
+       degrees off and falls at two places in the decision windows
      - MON_SLIPS_X, MON_SLIPS_Y and MON_SLIPS equal to the steps injected
        on X, on Y and on both (1, 1 and 2 for the step on both), SLIP
-       cause raised each time, locks held, superframes after each step
-       within the BER bound
+       cause raised each time, locks held. The slipped superframe may carry
+       one bit error per slipped polarization for each payload symbol
+       between the step and the next pilot, or K symbols for the first
+       step and the steps on a pilot (plus the BER allowance), and every
+       other superframe must be within the BER bound
    * - ``cd_scan``
      - CD.SCAN set and CD_PSNM 0, channel at +12,000, -12,000, +7,300,
        -2,600 and 0 ps/nm, with 1,200,000 symbols to reach tracking because
        the scan alone takes about 20,000 clocks
      - Tracking reached, CD_NEG low, MON_CD within half a fine scan step
-       (128 ps/nm at the small build) of the channel
+       (128 ps/nm at the small build) of the channel. The last MON_TONE
+       read while MON_CD shows each candidate is logged
    * - ``cd_scan_invert``
      - As ``cd_scan`` behind an inverted front end, +9,000 and -4,400 ps/nm
      - MON_CD within half a scan step of the negated channel value
@@ -609,9 +622,21 @@ Long runs and the large build
      - Penalty at most 0.5 dB, at least two points on each side of both
        crossings, no superframe above 10 % errors or missing (target 3)
    * - ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
-     - AWGN only at the theoretical BER 1e-2 point, twenty superframes
-     - Penalty at most 0.4, 0.6 and 0.8 dB, the model penalty plus 0.2 dB
-       (target 1)
+     - AWGN only at the theoretical BER 1e-2 point, four superframes of
+       settling after tracking is entered and then twenty measured. The
+       penalty is the channel Es/N0 less the Es/N0 at which theory gives
+       the measured BER
+     - Penalty at most 0.2 dB above that of the NumPy receiver with the
+       design's algorithms on the same link (target 1)
+
+Before the long list runs, ``dv/py/awgn_model.py`` runs the NumPy receiver
+with the design's algorithms on the link of each ``awgn_*`` case (the same
+superframe, no fiber impairments, twenty superframes) and writes its penalty
+to a table in the build folder, which the ``awgn`` test takes with
+``+awgn_model``. A format missing from the table fails its test. With seed
+2026 the model penalties are 0.17 dB (DP-QPSK, BER 1.13e-2 over 276,768
+bits), 0.46 dB (DP-16QAM, 1.33e-2 over 553,536 bits) and 1.03 dB (DP-64QAM,
+1.76e-2 over 830,304 bits).
 
 ``make -C dv/tb large`` builds the large build and runs ``large_qpsk`` and
 ``large_qpsk_cd``, cold starts in DP-QPSK at 20 dB with 1 T DGD, 1 GHz
@@ -1344,18 +1369,16 @@ assume them until it does.
      - Unit comparison, ``cd``
    * - With CTRL.ENABLE low, MON_CD shows CD_PSNM of the active set
      - ``reg_rules``, ``reset_dr5``, ``reg_monitors``
-   * - MON_FO within 10 MHz of the channel offset in tracking
-     - ``mon_fo``
-   * - MON_SNR within 1 dB of the channel Es/N0 from 8 to 20 dB
-     - ``mon_snr``
-   * - MON_DGD within 1/8 symbol of the channel DGD
-     - ``mon_dgd``
+   * - MON_PILOT_CNT and MON_PILOT_ERR read as cleared within 16 reads of
+       the write of CTRL.MON_CLEAR
+     - ``mon_ber``
 
-The chapter gives the units and resolution of MON_FO, MON_SNR and MON_DGD
-but no accuracy against the channel, so the three bounds above are the
-testbench's own. Whether a commit aborted by a core reset and sent again
-raises the COMMIT cause is not stated either, so ``reset_dr5`` ignores that
-bit after a core reset during a commit.
+The accuracy of each monitor is taken from the monitor table of the
+interface chapter. The saturation of the pilot counters cannot be reached
+in a top-level run (about 2^30 clocks at K = 32) and is not simulated.
+Whether a commit aborted by a core reset and sent again raises the COMMIT
+cause is not stated, so ``reset_dr5`` ignores that bit after a core
+reset during a commit.
 
 Continuous integration
 ----------------------

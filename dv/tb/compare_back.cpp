@@ -1057,8 +1057,10 @@ class CprCompare : public BackCompare {
   }
 
   // anchor model
-  // The correction start is not modelled, so the words from the known symbol
-  // before the decision window up to the event may carry either quadrant.
+  // The window slides by the known symbols of each word and restarts only at
+  // an event. The correction start is not modelled, so the words from the
+  // known symbol before the decision window up to the event may carry either
+  // quadrant.
   void anchor_word(const Snapshot& s, uint64_t cycle, CprEntry& e) {
     if (e.enabled_words <= 1) {
       for (int pol = 0; pol < 2; pol++) {
