@@ -212,7 +212,10 @@ bool Bench::wait_tracking(int64_t budget_symbols, int64_t* symbols_taken) {
                     int32_t(sim.read(REG_MON_FARROW)), int32_t(sim.read(REG_MON_FO)), int32_t(sim.read(REG_MON_SNR)));
       sim.note(buf);
     }
-    if ((status() >> STATUS_TRACKING) & 1) {
+    const uint64_t polled = sim.clk_cycles();
+    if (!((status() >> STATUS_TRACKING) & 1)) {
+      last_not_tracking = polled;
+    } else {
       if (symbols_taken) *symbols_taken = int64_t(sim.clk_cycles() - start) * KB_SYMS;
       return true;
     }

@@ -63,6 +63,8 @@ class Bench {
   Decoder dec;
   RegFile regs;
   int last_seq = -1;
+  // clock before the last status read that showed no tracking
+  uint64_t last_not_tracking = 0;
   int64_t trace = 0;
 };
 

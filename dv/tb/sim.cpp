@@ -145,6 +145,10 @@ void Sim::clk_sample() {
   if (valid) {
     llr_words_++;
     last_llr_cycle_ = clk_cycles_;
+    if (llr_marked_) {
+      first_llr_after_mark_ = clk_cycles_;
+      llr_marked_ = false;
+    }
     for (int i = 0; i < 12 * KB_SYMS; i++) llr_buf_[i] = int8_t((top_->llr_data[i / 4] >> (8 * (i % 4))) & 0xff);
     if (dec_) {
       dec_->noise = top_->rootp->kb_rx__DOT__u_probe_back__DOT__dm_snr;

@@ -65,6 +65,9 @@ class Sim {
   uint64_t pclk_cycles() const { return pclk_cycles_; }
   uint64_t llr_words() const { return llr_words_; }
   uint64_t last_llr_cycle() const { return last_llr_cycle_; }
+  // cycle of the first llr word after mark_llr(), 0 while none has come
+  void mark_llr() { llr_marked_ = true; first_llr_after_mark_ = 0; }
+  uint64_t first_llr_after_mark() const { return first_llr_after_mark_; }
   uint64_t adc_words() const { return adc_words_; }
   int32_t synth_word() const { return synth_word_; }
   uint64_t synth_updates() const { return synth_updates_; }
@@ -108,6 +111,8 @@ class Sim {
   uint64_t synth_updates_ = 0;
   uint64_t llr_words_ = 0;
   uint64_t last_llr_cycle_ = 0;
+  bool llr_marked_ = false;
+  uint64_t first_llr_after_mark_ = 0;
   uint64_t reset_release_cycle_ = 0;
   std::vector<int8_t> llr_buf_;
 

@@ -1873,16 +1873,17 @@ static int underrun(int argc, char** argv, const Options& opt) {
   if ((st >> STATUS_TRACKING) & 1) b.sim.error("still tracking 512 clocks after the underrun");
   b.sim.write(REG_IRQ_STATUS, 1u << CAUSE_UNDERRUN);
   b.sim.run_clk(64);
-  const uint64_t quiet_from = b.sim.clk_cycles();
-  const uint64_t words_at = b.sim.llr_words();
+  b.sim.mark_llr();
   b.dec.forget_alignment();
   int64_t taken = 0;
   if (!b.wait_tracking(s.acq_symbols, &taken)) {
     b.sim.error("no re-acquisition after the underrun");
     return b.sim.finish(opt.test);
   }
-  if (b.sim.llr_words() != words_at && b.dec.first_word_cycle < quiet_from)
-    b.sim.error("llr words while re-acquiring");
+  // a word before the last status read without tracking came while re-acquiring
+  const uint64_t first_new = b.sim.first_llr_after_mark();
+  if (first_new && first_new < b.last_not_tracking)
+    b.sim.error("llr words while re-acquiring, the first at clock " + std::to_string(first_new));
   b.sim.note("re-acquired after " + std::to_string(taken) + " symbols");
   b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
   measure(b, "after underrun", s.frames, true);
