@@ -97,45 +97,42 @@ module kb_cpr_score #(
   reg [LANES*ROT_W-1:0] score_s2_b;
   reg [LANES-1:0] score_s2_known;
   reg [1:0] score_s2_format;
-  integer n;
-  reg signed [ROT_W-1:0] a;
-  reg signed [ROT_W-1:0] b;
-  reg signed [BPS_C_W-1:0] c;
-  reg signed [BPS_C_W-1:0] s;
-  reg signed [ROT_W:0] diff;
-  reg signed [ROT_W:0] total;
 
-  reg [PAIRS*PROD_W-1:0] score_ac;
-  reg [PAIRS*PROD_W-1:0] score_bs;
-  reg [PAIRS*PROD_W-1:0] score_bc;
-  reg [PAIRS*PROD_W-1:0] score_as;
-  reg [LANES*SUM_W-1:0] score_diag_re;
-  reg [LANES*SUM_W-1:0] score_diag_im;
-  reg [LANES*ROT_W-1:0] score_a;
-  reg [LANES*ROT_W-1:0] score_b;
+  wire [PAIRS*PROD_W-1:0] score_ac;
+  wire [PAIRS*PROD_W-1:0] score_bs;
+  wire [PAIRS*PROD_W-1:0] score_bc;
+  wire [PAIRS*PROD_W-1:0] score_as;
+  wire [LANES*SUM_W-1:0] score_diag_re;
+  wire [LANES*SUM_W-1:0] score_diag_im;
+  wire [LANES*ROT_W-1:0] score_a;
+  wire [LANES*ROT_W-1:0] score_b;
 
-  always @(*) begin
-    for (n = 0; n < LANES; n = n + 1) begin
-      a = round_in(sym[n*2*SYM_W+:SYM_W]);
-      b = round_in(sym[n*2*SYM_W+SYM_W+:SYM_W]);
-      diff = {a[ROT_W-1], a} - {b[ROT_W-1], b};
-      total = {a[ROT_W-1], a} + {b[ROT_W-1], b};
-      score_diag_re[n*SUM_W+:SUM_W] = diff * COS_EIGHTH;
-      score_diag_im[n*SUM_W+:SUM_W] = total * COS_EIGHTH;
-      score_a[n*ROT_W+:ROT_W] = a;
-      score_b[n*ROT_W+:ROT_W] = b;
+  genvar lane;
+  genvar angle;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_product
+      wire signed [ROT_W-1:0] a = round_in(sym[lane*2*SYM_W+:SYM_W]);
+      wire signed [ROT_W-1:0] b = round_in(sym[lane*2*SYM_W+SYM_W+:SYM_W]);
+      wire signed [  ROT_W:0] diff = {a[ROT_W-1], a} - {b[ROT_W-1], b};
+      wire signed [  ROT_W:0] total = {a[ROT_W-1], a} + {b[ROT_W-1], b};
+
+      assign score_diag_re[lane*SUM_W+:SUM_W] = diff * COS_EIGHTH;
+      assign score_diag_im[lane*SUM_W+:SUM_W] = total * COS_EIGHTH;
+      assign score_a[lane*ROT_W+:ROT_W] = a;
+      assign score_b[lane*ROT_W+:ROT_W] = b;
+
+      for (angle = 0; angle < 15; angle = angle + 1) begin : g_angle
+        wire signed [BPS_C_W-1:0] c = bps_cos[angle*BPS_C_W+:BPS_C_W];
+        wire signed [BPS_C_W-1:0] s = bps_sin[angle*BPS_C_W+:BPS_C_W];
+
+        assign score_ac[(lane*15+angle)*PROD_W+:PROD_W] = a * c;
+        assign score_bs[(lane*15+angle)*PROD_W+:PROD_W] = b * s;
+        assign score_bc[(lane*15+angle)*PROD_W+:PROD_W] = b * c;
+        assign score_as[(lane*15+angle)*PROD_W+:PROD_W] = a * s;
+      end
     end
-    for (n = 0; n < PAIRS; n = n + 1) begin
-      a = score_a[(n/15)*ROT_W+:ROT_W];
-      b = score_b[(n/15)*ROT_W+:ROT_W];
-      c = bps_cos[(n%15)*BPS_C_W+:BPS_C_W];
-      s = bps_sin[(n%15)*BPS_C_W+:BPS_C_W];
-      score_ac[n*PROD_W+:PROD_W] = a * c;
-      score_bs[n*PROD_W+:PROD_W] = b * s;
-      score_bc[n*PROD_W+:PROD_W] = b * c;
-      score_as[n*PROD_W+:PROD_W] = a * s;
-    end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (advance) begin
@@ -157,47 +154,75 @@ module kb_cpr_score #(
   reg [CELLS*ROT_W-1:0] score_s3_im;
   reg [LANES-1:0] score_s3_known;
   reg [1:0] score_s3_format;
-  integer h;
-  integer p;
-  integer lane;
-  reg signed [PROD_W-1:0] ac;
-  reg signed [PROD_W-1:0] bs;
-  reg signed [PROD_W-1:0] bc;
-  reg signed [PROD_W-1:0] as;
-  reg signed [SUM_W-1:0] cand_re;
-  reg signed [SUM_W-1:0] cand_im;
+  reg [CELLS*DIST_W-1:0] score_s4_dre;
+  reg [CELLS*DIST_W-1:0] score_s4_dim;
+  reg [CELLS*SCORE_W-1:0] score_s5;
 
-  reg [CELLS*ROT_W-1:0] score_cand_re;
-  reg [CELLS*ROT_W-1:0] score_cand_im;
+  wire [CELLS*ROT_W-1:0] score_cand_re;
+  wire [CELLS*ROT_W-1:0] score_cand_im;
+  wire [CELLS*DIST_W-1:0] score_dre;
+  wire [CELLS*DIST_W-1:0] score_dim;
+  wire [CELLS*SCORE_W-1:0] score_square;
 
-  always @(*) begin
-    for (n = 0; n < CELLS; n = n + 1) begin
-      lane = n / 32;
-      h = n % 32;
-      p = (h < 16) ? 16 - h : h - 16;
-      ac = score_s2_ac[((lane*15)+((p+14)%15))*PROD_W+:PROD_W];
-      bs = score_s2_bs[((lane*15)+((p+14)%15))*PROD_W+:PROD_W];
-      bc = score_s2_bc[((lane*15)+((p+14)%15))*PROD_W+:PROD_W];
-      as = score_s2_as[((lane*15)+((p+14)%15))*PROD_W+:PROD_W];
-      if (h == 0) begin
-        cand_re = score_s2_diag_re[lane*SUM_W+:SUM_W];
-        cand_im = score_s2_diag_im[lane*SUM_W+:SUM_W];
-      end else if (h == 16) begin
-        cand_re = {{(SUM_W - ROT_W) {score_s2_a[lane*ROT_W+ROT_W-1]}}, score_s2_a[lane*ROT_W+:ROT_W]} <<<
+  genvar h;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      for (h = 0; h < 32; h = h + 1) begin : g_slot
+        localparam integer CELL = lane * 32 + h;
+
+        wire signed [SUM_W-1:0] cand_re;
+        wire signed [SUM_W-1:0] cand_im;
+        wire [2*DIST_W-1:0] sq_re;
+        wire [2*DIST_W-1:0] sq_im;
+
+        if (h == 0) begin : g_diagonal
+          assign cand_re = score_s2_diag_re[lane*SUM_W+:SUM_W];
+          assign cand_im = score_s2_diag_im[lane*SUM_W+:SUM_W];
+        end else if (h == 16) begin : g_axis
+          assign cand_re = {{(SUM_W - ROT_W) {score_s2_a[lane*ROT_W+ROT_W-1]}}, score_s2_a[lane*ROT_W+:ROT_W]} <<<
               BPS_C_FRAC;
-        cand_im = {{(SUM_W - ROT_W) {score_s2_b[lane*ROT_W+ROT_W-1]}}, score_s2_b[lane*ROT_W+:ROT_W]} <<<
+          assign cand_im = {{(SUM_W - ROT_W) {score_s2_b[lane*ROT_W+ROT_W-1]}}, score_s2_b[lane*ROT_W+:ROT_W]} <<<
               BPS_C_FRAC;
-      end else if (h > 16) begin
-        cand_re = {ac[PROD_W-1], ac} + {bs[PROD_W-1], bs};
-        cand_im = {bc[PROD_W-1], bc} - {as[PROD_W-1], as};
-      end else begin
-        cand_re = {ac[PROD_W-1], ac} - {bs[PROD_W-1], bs};
-        cand_im = {bc[PROD_W-1], bc} + {as[PROD_W-1], as};
+        end else begin : g_rotated
+          // slot h uses angle |h - 16| of the table, which holds angles 1 to 15 at 0 to 14
+          localparam integer PAIR = lane * 15 + ((h < 16) ? 15 - h : h - 17);
+
+          wire signed [PROD_W-1:0] ac;
+          wire signed [PROD_W-1:0] bs;
+          wire signed [PROD_W-1:0] bc;
+          wire signed [PROD_W-1:0] as;
+
+          assign ac = score_s2_ac[PAIR*PROD_W+:PROD_W];
+          assign bs = score_s2_bs[PAIR*PROD_W+:PROD_W];
+          assign bc = score_s2_bc[PAIR*PROD_W+:PROD_W];
+          assign as = score_s2_as[PAIR*PROD_W+:PROD_W];
+
+          if (h > 16) begin : g_upper
+            assign cand_re = {ac[PROD_W-1], ac} + {bs[PROD_W-1], bs};
+            assign cand_im = {bc[PROD_W-1], bc} - {as[PROD_W-1], as};
+          end else begin : g_lower
+            assign cand_re = {ac[PROD_W-1], ac} - {bs[PROD_W-1], bs};
+            assign cand_im = {bc[PROD_W-1], bc} + {as[PROD_W-1], as};
+          end
+        end
+
+        assign score_cand_re[CELL*ROT_W+:ROT_W] = round_cand(cand_re);
+        assign score_cand_im[CELL*ROT_W+:ROT_W] = round_cand(cand_im);
+
+        // clipped distances, then the squared distance
+        assign score_dre[CELL*DIST_W+:DIST_W] = distance(
+            score_s3_re[CELL*ROT_W+:ROT_W], score_s3_known[lane], score_s3_format
+        );
+        assign score_dim[CELL*DIST_W+:DIST_W] = distance(
+            score_s3_im[CELL*ROT_W+:ROT_W], score_s3_known[lane], score_s3_format
+        );
+        assign sq_re = score_s4_dre[CELL*DIST_W+:DIST_W] * score_s4_dre[CELL*DIST_W+:DIST_W];
+        assign sq_im = score_s4_dim[CELL*DIST_W+:DIST_W] * score_s4_dim[CELL*DIST_W+:DIST_W];
+        assign score_square[CELL*SCORE_W+:SCORE_W] = {1'b0, sq_re} + {1'b0, sq_im};
       end
-      score_cand_re[n*ROT_W+:ROT_W] = round_cand(cand_re);
-      score_cand_im[n*ROT_W+:ROT_W] = round_cand(cand_im);
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (advance) begin
@@ -205,28 +230,6 @@ module kb_cpr_score #(
       score_s3_im <= score_cand_im;
       score_s3_known <= score_s2_known;
       score_s3_format <= score_s2_format;
-    end
-  end
-
-  // clipped distances, then the squared distance
-  reg [CELLS*DIST_W-1:0] score_s4_dre;
-  reg [CELLS*DIST_W-1:0] score_s4_dim;
-  reg [CELLS*SCORE_W-1:0] score_s5;
-  reg [CELLS*DIST_W-1:0] score_dre;
-  reg [CELLS*DIST_W-1:0] score_dim;
-  reg [CELLS*SCORE_W-1:0] score_square;
-  reg [2*DIST_W-1:0] sq_re;
-  reg [2*DIST_W-1:0] sq_im;
-
-  always @(*) begin
-    for (n = 0; n < CELLS; n = n + 1) begin
-      score_dre[n*DIST_W+:DIST_W] =
-          distance(score_s3_re[n*ROT_W+:ROT_W], score_s3_known[n/32], score_s3_format);
-      score_dim[n*DIST_W+:DIST_W] =
-          distance(score_s3_im[n*ROT_W+:ROT_W], score_s3_known[n/32], score_s3_format);
-      sq_re = score_s4_dre[n*DIST_W+:DIST_W] * score_s4_dre[n*DIST_W+:DIST_W];
-      sq_im = score_s4_dim[n*DIST_W+:DIST_W] * score_s4_dim[n*DIST_W+:DIST_W];
-      score_square[n*SCORE_W+:SCORE_W] = {1'b0, sq_re} + {1'b0, sq_im};
     end
   end
 
