@@ -57,32 +57,28 @@ module kb_ea_center (
 
   // tap energy inside the span, energy below 2^-17 is dropped
   reg [EN_W-1:0] ea_center_tap_energy[0:NEAR-1];
-  reg [EN_W-1:0] ea_center_tap_next[0:NEAR-1];
+  wire [EN_W-1:0] ea_center_tap_next[0:NEAR-1];
   reg ea_center_valid1;
   reg ea_center_last1;
-  integer t;
-  reg signed [CW-1:0] tap_re;
-  reg signed [CW-1:0] tap_im;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [2*CW:0] power;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [31:0] ea_center_low32 = {{(32 - SPAN_W) {ea_center_low[SPAN_W-1]}}, ea_center_low};
   wire signed [31:0] ea_center_high32 = {
     {(32 - SPAN_W) {ea_center_high[SPAN_W-1]}}, ea_center_high
   };
 
-  always @(*) begin
-    for (t = 0; t < NEAR; t = t + 1) begin
-      tap_re = taps_near[2*CW*t+:CW];
-      tap_im = taps_near[2*CW*t+CW+:CW];
-      power  = tap_re * tap_re + tap_im * tap_im;
-      if (t - NEAR / 2 >= ea_center_low32 && t - NEAR / 2 <= ea_center_high32) begin
-        ea_center_tap_next[t] = power[2*CW:EN_DROP];
-      end else begin
-        ea_center_tap_next[t] = {EN_W{1'b0}};
-      end
+  genvar t;
+
+  generate
+    for (t = 0; t < NEAR; t = t + 1) begin : g_tap
+      wire signed [CW-1:0] tap_re = taps_near[2*CW*t+:CW];
+      wire signed [CW-1:0] tap_im = taps_near[2*CW*t+CW+:CW];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [2*CW:0] power = tap_re * tap_re + tap_im * tap_im;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire in_span = t - NEAR / 2 >= ea_center_low32 && t - NEAR / 2 <= ea_center_high32;
+
+      assign ea_center_tap_next[t] = in_span ? power[2*CW:EN_DROP] : {EN_W{1'b0}};
     end
-  end
+  endgenerate
 
   integer r;
 
@@ -96,41 +92,53 @@ module kb_ea_center (
   reg [E_W-1:0] ea_center_group_e[0:GROUPS-1];
   reg signed [M1_W-1:0] ea_center_group_m1[0:GROUPS-1];
   reg [M2_W-1:0] ea_center_group_m2[0:GROUPS-1];
-  reg [E_W-1:0] ea_center_sum_e[0:GROUPS-1];
-  reg signed [M1_W-1:0] ea_center_sum_m1[0:GROUPS-1];
-  reg [M2_W-1:0] ea_center_sum_m2[0:GROUPS-1];
+  wire [E_W-1:0] ea_center_sum_e[0:GROUPS-1];
+  wire signed [M1_W-1:0] ea_center_sum_m1[0:GROUPS-1];
+  wire [M2_W-1:0] ea_center_sum_m2[0:GROUPS-1];
   reg ea_center_valid2;
   reg ea_center_last2;
-  integer g;
-  integer u;
-  integer position;
-  /* verilator lint_off UNUSEDSIGNAL */
-  integer square;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [EN_W-1:0] energy_tap;
 
-  always @(*) begin
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      ea_center_sum_e[g]  = {E_W{1'b0}};
-      ea_center_sum_m1[g] = {M1_W{1'b0}};
-      ea_center_sum_m2[g] = {M2_W{1'b0}};
-      for (u = 0; u < GROUP; u = u + 1) begin
-        position = g * GROUP + u - NEAR / 2;
-        square = position * position;
-        energy_tap = ea_center_tap_energy[g*GROUP+u];
-        ea_center_sum_e[g] = ea_center_sum_e[g] + {{(E_W - EN_W) {1'b0}}, energy_tap};
-        ea_center_sum_m1[g] = ea_center_sum_m1[g] +
-            $signed(position[M1_W-EN_W-2:0]) * $signed({1'b0, energy_tap});
-        ea_center_sum_m2[g] = ea_center_sum_m2[g] + square[8:0] * energy_tap;
+  genvar g;
+  genvar u;
+
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+      wire [E_W-1:0] sum_e[0:GROUP];
+      wire signed [M1_W-1:0] sum_m1[0:GROUP];
+      wire [M2_W-1:0] sum_m2[0:GROUP];
+
+      assign sum_e[0]  = {E_W{1'b0}};
+      assign sum_m1[0] = {M1_W{1'b0}};
+      assign sum_m2[0] = {M2_W{1'b0}};
+
+      for (u = 0; u < GROUP; u = u + 1) begin : g_term
+        localparam integer POSITION = g * GROUP + u - NEAR / 2;
+        localparam integer SQUARE = POSITION * POSITION;
+
+        wire [EN_W-1:0] energy_tap = ea_center_tap_energy[g*GROUP+u];
+
+        assign sum_e[u+1] = sum_e[u] + {{(E_W - EN_W) {1'b0}}, energy_tap};
+        assign sum_m1[u+1] = sum_m1[u] + $signed(
+            POSITION[M1_W-EN_W-2:0]
+        ) * $signed(
+            {1'b0, energy_tap}
+        );
+        assign sum_m2[u+1] = sum_m2[u] + SQUARE[8:0] * energy_tap;
       end
+
+      assign ea_center_sum_e[g]  = sum_e[GROUP];
+      assign ea_center_sum_m1[g] = sum_m1[GROUP];
+      assign ea_center_sum_m2[g] = sum_m2[GROUP];
     end
-  end
+  endgenerate
+
+  integer h;
 
   always @(posedge clk) begin
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      ea_center_group_e[g]  <= ea_center_sum_e[g];
-      ea_center_group_m1[g] <= ea_center_sum_m1[g];
-      ea_center_group_m2[g] <= ea_center_sum_m2[g];
+    for (h = 0; h < GROUPS; h = h + 1) begin
+      ea_center_group_e[h]  <= ea_center_sum_e[h];
+      ea_center_group_m1[h] <= ea_center_sum_m1[h];
+      ea_center_group_m2[h] <= ea_center_sum_m2[h];
     end
   end
 
