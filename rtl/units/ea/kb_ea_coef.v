@@ -60,7 +60,7 @@ module kb_ea_coef (
   input wire in_valid;
   input wire [GRAD_BUS_W-1:0] grad;
   input wire [2:0] read_set;
-  output reg [VEC_W-1:0] read_data;
+  output wire [VEC_W-1:0] read_data;
   input wire apply_valid;
   input wire [2:0] apply_set;
   input wire [SHIFT_W-1:0] apply_shift;
@@ -186,70 +186,82 @@ module kb_ea_coef (
   // register files, one word per real or imaginary part in the order of the taps bus
   reg [WST_W-1:0] ea_coef_w[0:NUM_WORDS-1];
   reg [WST_W-1:0] ea_coef_v[0:NUM_WORDS-1];
-  reg [WST_W-1:0] ea_coef_w_next[0:NUM_WORDS-1];
-  reg [WST_W-1:0] ea_coef_v_next[0:NUM_WORDS-1];
-  reg [NUM_WORDS-1:0] ea_coef_clip_w;
-  reg [NUM_WORDS-1:0] ea_coef_clip_v;
+  wire [WST_W-1:0] ea_coef_w_next[0:NUM_WORDS-1];
+  wire [WST_W-1:0] ea_coef_v_next[0:NUM_WORDS-1];
+  wire [NUM_WORDS-1:0] ea_coef_clip_w;
+  wire [NUM_WORDS-1:0] ea_coef_clip_v;
 
   // W += mu*G + V and V += nu*G, rounded half up
-  integer i;
-  /* verilator lint_off UNUSEDSIGNAL */
-  integer set_index;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [GRAD_W:0] g_mu;
-  reg signed [GRAD_W:0] g_nu;
-  reg signed [SUM_W-1:0] w_sum;
-  reg signed [SUM_W-1:0] v_sum;
-  reg signed [DIFF_W-1:0] diff;
-  reg signed [SUM_W-1:0] w_diff;
-  reg signed [SUM_W-1:0] v_diff;
-  reg signed [SUM_W-1:0] w_step;
-  reg signed [SUM_W-1:0] v_step;
+  genvar word;
 
-  always @(*) begin
-    for (i = 0; i < NUM_WORDS; i = i + 1) begin
-      set_index = i / SET_WORDS;
-      diff = $signed({{(DIFF_W - CW) {apply_data[CW*(i%SET_WORDS)+CW-1]}},
-                      apply_data[CW*(i%SET_WORDS)+:CW]}) <<< apply_shift;
-      w_diff = (ea_coef_apply && apply_set == {1'b0, set_index[1:0]}) ? clamp(diff) : {SUM_W{1'b0}};
-      v_diff = (ea_coef_apply && apply_set == {1'b1, set_index[1:0]}) ? clamp(diff) : {SUM_W{1'b0}};
+  generate
+    for (word = 0; word < NUM_WORDS; word = word + 1) begin : g_update
+      localparam integer SET = word / SET_WORDS;
+      localparam integer PART = word % SET_WORDS;
+
+      wire signed [DIFF_W-1:0] diff;
+      wire signed [ SUM_W-1:0] clamped;
+      wire signed [ SUM_W-1:0] w_diff;
+      wire signed [ SUM_W-1:0] v_diff;
+      wire signed [  GRAD_W:0] g_mu;
+      wire signed [  GRAD_W:0] g_nu;
+      wire signed [ SUM_W-1:0] w_wide;
+      wire signed [ SUM_W-1:0] v_wide;
+      wire signed [ SUM_W-1:0] mu_grad;
+      wire signed [ SUM_W-1:0] nu_grad;
+      wire signed [ SUM_W-1:0] mu_step;
+      wire signed [ SUM_W-1:0] nu_step;
+      wire signed [ SUM_W-1:0] w_step;
+      wire signed [ SUM_W-1:0] v_step;
+      wire signed [ SUM_W-1:0] w_sum;
+      wire signed [ SUM_W-1:0] v_sum;
+
+      assign diff = $signed(
+          {{(DIFF_W - CW) {apply_data[CW*PART+CW-1]}}, apply_data[CW*PART+:CW]}
+      ) <<< apply_shift;
+      assign clamped = clamp(diff);
+      assign w_diff = (ea_coef_apply && apply_set == {1'b0, SET[1:0]}) ? clamped : {SUM_W{1'b0}};
+      assign v_diff = (ea_coef_apply && apply_set == {1'b1, SET[1:0]}) ? clamped : {SUM_W{1'b0}};
 
       // one extra bit below the shifted gradient gives the rounding carry
-      g_mu = $signed({grad[GRAD_W*i+:GRAD_W], 1'b0}) >>> ea_coef_shift_mu;
-      g_nu = $signed({grad[GRAD_W*i+:GRAD_W], 1'b0}) >>> ea_coef_shift_nu;
-      w_step = $signed({{(SUM_W - GRAD_W) {g_mu[GRAD_W]}}, g_mu[GRAD_W:1]}) + $signed(
-          {{3{ea_coef_v[i][WST_W-1]}}, ea_coef_v[i]}) + $signed({{(SUM_W - 1) {1'b0}}, g_mu[0]});
-      v_step = $signed({{(SUM_W - GRAD_W) {g_nu[GRAD_W]}}, g_nu[GRAD_W:1]}) +
-          $signed({{(SUM_W - 1) {1'b0}}, g_nu[0]});
-      if (!ea_coef_update) begin
-        w_step = {SUM_W{1'b0}};
-        v_step = {SUM_W{1'b0}};
-      end
-      w_sum = $signed({{3{ea_coef_w[i][WST_W-1]}}, ea_coef_w[i]}) + w_step + w_diff;
-      v_sum = $signed({{3{ea_coef_v[i][WST_W-1]}}, ea_coef_v[i]}) + v_step + v_diff;
-      ea_coef_w_next[i] = clip(w_sum);
-      ea_coef_v_next[i] = clip(v_sum);
-      ea_coef_clip_w[i] = (ea_coef_w_next[i] != w_sum[WST_W-1:0]);
-      ea_coef_clip_v[i] = (ea_coef_v_next[i] != v_sum[WST_W-1:0]);
+      assign g_mu = $signed({grad[GRAD_W*word+:GRAD_W], 1'b0}) >>> ea_coef_shift_mu;
+      assign g_nu = $signed({grad[GRAD_W*word+:GRAD_W], 1'b0}) >>> ea_coef_shift_nu;
+      assign mu_grad = {{(SUM_W - GRAD_W) {g_mu[GRAD_W]}}, g_mu[GRAD_W:1]};
+      assign nu_grad = {{(SUM_W - GRAD_W) {g_nu[GRAD_W]}}, g_nu[GRAD_W:1]};
+      assign w_wide = {{3{ea_coef_w[word][WST_W-1]}}, ea_coef_w[word]};
+      assign v_wide = {{3{ea_coef_v[word][WST_W-1]}}, ea_coef_v[word]};
+      assign mu_step = mu_grad + v_wide + {{(SUM_W - 1) {1'b0}}, g_mu[0]};
+      assign nu_step = nu_grad + {{(SUM_W - 1) {1'b0}}, g_nu[0]};
+      assign w_step = ea_coef_update ? mu_step : {SUM_W{1'b0}};
+      assign v_step = ea_coef_update ? nu_step : {SUM_W{1'b0}};
+
+      assign w_sum = w_wide + w_step + w_diff;
+      assign v_sum = v_wide + v_step + v_diff;
+      assign ea_coef_w_next[word] = clip(w_sum);
+      assign ea_coef_v_next[word] = clip(v_sum);
+      assign ea_coef_clip_w[word] = (ea_coef_w_next[word] != w_sum[WST_W-1:0]);
+      assign ea_coef_clip_v[word] = (ea_coef_v_next[word] != v_sum[WST_W-1:0]);
     end
-  end
+  endgenerate
 
   // Y row from the X row, Wyx = -conj(Wxy) and Wyy = conj(Wxx), keeping the half-LSB offset
-  reg [WST_W-1:0] ea_coef_mirror[0:NUM_WORDS-1];
-  reg [WST_W:0] flipped;
-  integer h;
+  wire [WST_W-1:0] ea_coef_mirror[0:NUM_WORDS-1];
 
-  always @(*) begin
-    for (h = 0; h < NUM_WORDS; h = h + 1) begin
-      ea_coef_mirror[h] = ea_coef_w[h];
+  generate
+    for (word = 0; word < SET_WORDS; word = word + 1) begin : g_mirror
+      wire [WST_W-1:0] negated_xy;
+      wire [WST_W-1:0] negated_xx;
+
+      assign negated_xy = narrow(
+          {BIAS, 1'b0} - {ea_coef_w[SET_WORDS+word][WST_W-1], ea_coef_w[SET_WORDS+word]}
+      );
+      assign negated_xx = narrow({BIAS, 1'b0} - {ea_coef_w[word][WST_W-1], ea_coef_w[word]});
+      assign ea_coef_mirror[word] = ea_coef_w[word];
+      assign ea_coef_mirror[SET_WORDS+word] = ea_coef_w[SET_WORDS+word];
+      assign ea_coef_mirror[2*SET_WORDS+word] = word[0] ? ea_coef_w[SET_WORDS+word] : negated_xy;
+      assign ea_coef_mirror[3*SET_WORDS+word] = word[0] ? negated_xx : ea_coef_w[word];
     end
-    for (h = 0; h < SET_WORDS; h = h + 1) begin
-      flipped = {BIAS, 1'b0} - {ea_coef_w[SET_WORDS+h][WST_W-1], ea_coef_w[SET_WORDS+h]};
-      ea_coef_mirror[2*SET_WORDS+h] = h[0] ? ea_coef_w[SET_WORDS+h] : narrow(flipped);
-      flipped = {BIAS, 1'b0} - {ea_coef_w[h][WST_W-1], ea_coef_w[h]};
-      ea_coef_mirror[3*SET_WORDS+h] = h[0] ? narrow(flipped) : ea_coef_w[h];
-    end
-  end
+  endgenerate
 
   integer r;
 
@@ -279,17 +291,26 @@ module kb_ea_coef (
   end
 
   // one set for the constraint pass, V read 4 bits finer than W
-  integer q;
+  generate
+    for (word = 0; word < SET_WORDS; word = word + 1) begin : g_read
+      wire [4*CW-1:0] w_sets = {
+        ea_coef_w[3*SET_WORDS+word][WST_W-1-:CW],
+        ea_coef_w[2*SET_WORDS+word][WST_W-1-:CW],
+        ea_coef_w[SET_WORDS+word][WST_W-1-:CW],
+        ea_coef_w[word][WST_W-1-:CW]
+      };
+      wire [4*WST_W-1:0] v_sets = {
+        ea_coef_v[3*SET_WORDS+word],
+        ea_coef_v[2*SET_WORDS+word],
+        ea_coef_v[SET_WORDS+word],
+        ea_coef_v[word]
+      };
+      wire [CW-1:0] w_word = w_sets[CW*read_set[1:0]+:CW];
+      wire [WST_W-1:0] v_word = v_sets[WST_W*read_set[1:0]+:WST_W];
 
-  always @(*) begin
-    for (q = 0; q < SET_WORDS; q = q + 1) begin
-      if (!read_set[2]) begin
-        read_data[CW*q+:CW] = ea_coef_w[read_set[1:0]*SET_WORDS+q][WST_W-1-:CW];
-      end else begin
-        read_data[CW*q+:CW] = vwindow(ea_coef_v[read_set[1:0]*SET_WORDS+q]);
-      end
+      assign read_data[CW*word+:CW] = read_set[2] ? vwindow(v_word) : w_word;
     end
-  end
+  endgenerate
 
   genvar k;
   generate
