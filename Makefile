@@ -17,7 +17,7 @@ UNIT_TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f
 # longest first: last build time where known, else source size
 UNIT_ORDER := $(shell for t in $(UNIT_TESTS); do \
 	if [ -f $(BUILD)/unit/$$t/seconds ]; then size=$$(( $$(cat $(BUILD)/unit/$$t/seconds) * 1000000 )); \
-	else size=$$(grep -hv '^[-+]' dv/unit/$$t/files.f | xargs cat | wc -c); fi; \
+	else size=$$(sed -n 's/^-f //p' dv/unit/$$t/files.f | xargs cat dv/unit/$$t/files.f | grep -v '^[-+]' | xargs cat | wc -c); fi; \
 	echo "$$size $$t"; done | sort -rn | cut -d' ' -f2)
 
 .PHONY: all ci synth pnr lint elab elab-large test unit unit-tests top-tests mutants summary clean help

@@ -1,19 +1,2 @@
-dv/unit/cpr_bps/cpr.vlt
-rtl/common/kb_round_sat.v
-rtl/common/kb_cmul.v
-rtl/common/kb_cordic.v
-rtl/common/kb_ram_1r1w_model.v
-rtl/common/kb_ram_1r1w.v
-rtl/units/cpr/kb_cpr_angles.v
-rtl/units/cpr/kb_cpr_score.v
-rtl/units/cpr/kb_cpr_window.v
-rtl/units/cpr/kb_cpr_winner.v
-rtl/units/cpr/kb_cpr_unwrap.v
-rtl/units/cpr/kb_cpr_dd.v
-rtl/units/cpr/kb_cpr_derotate.v
-rtl/units/cpr/kb_cpr_anchor.v
-rtl/units/cpr/kb_cpr_slip_buf.v
-rtl/units/cpr/kb_cpr.v
-dv/checkers/kb_cpr_slip_checker.sv
-dv/unit/cpr_bps/cpr_bench.sv
+-f dv/unit/cpr_bps/files.f
 dv/unit/cpr_slip/tb_cpr_slip.sv
