@@ -50,7 +50,8 @@ yosys -q -l "$out/miter.log" -p "
   miter -equiv -flatten -make_assert gold gate miter
   hierarchy -top miter
   opt -full
-  sat -verify -prove-asserts -ignore_unknown_cells
+  dffunmap
+  sat -verify -prove-asserts -seq 1 -ignore_unknown_cells
 " >/dev/null 2>&1 || true
 if grep -q "SAT proof finished - no model found: SUCCESS" "$out/miter.log"; then
   echo "$id EQUIVALENT $module $params by miter in $((SECONDS - start)) s"
