@@ -1355,39 +1355,43 @@ The connection run is stricter in one case: it also fails on an undriven bit
 at a unit input that the unit does not read. A failing run leaves its log in
 ``build/elab/s<syms>/``.
 
-On the small build every run passes. The times below were measured with
-one unit at a time (``ELAB_JOBS=1``) while other builds loaded the 8-core
-machine to a load average of 12 to 19, so the CPU time is the better guide
-to an idle machine.
+On the small build every run passes.
 
-.. list-table:: ``make elab``, small build
+The wide vectors of the blind phase search (``kb_cpr_score``), the tap store
+(``kb_ea_coef``) and the tap moments (``kb_ea_center``) are built with
+``generate`` loops. A ``for`` loop in ``always @(*)`` that writes one slice of
+a wide vector in each iteration costs the slang frontend work that grows with
+the square of the slice count. Each constraint pass reads one set of the
+1,024-word tap store through a four-way select for each word, because a read
+at a computed index into the whole store made ``check`` take 519 s of the
+689 s of ``kb_ea``. The rewritten ``kb_cpr_score`` is proved equivalent to the
+loop version by the miter of ``dv/mutants/prove.sh`` (297 s), and
+``kb_ea_center`` by matched registers (745 s). ``kb_ea_coef`` was not
+proved. Its select has 3,072 fewer cells than the indexed read, which carried
+a range check that could never fail. Every unit test that uses the three
+modules passes unchanged.
+
+The times below are for each unit alone as the top, with the checks of
+``make elab``, while other builds loaded the 8-core machine. The figures
+before the change come from the same working copy, except ``kb_ea``, which
+was stopped at 8.4 GB of memory and whose figure is that of the last run
+with one unit at a time.
+
+.. list-table:: Unit runs of ``make elab``, small build
    :header-rows: 1
 
-   * - Run
-     - Wall time
-     - CPU time
+   * - Unit
+     - Before
+     - After
+     - Peak memory after
    * - ``kb_ea``
-     - 3,248 s
-     - 956 s
+     - 3,248 s (956 s CPU)
+     - 101 s (108 s CPU)
+     - 2.5 GB
    * - ``kb_cpr``
-     - 706 s
-     - 357 s
-   * - ``kb_cd``, ``kb_dm``, ``kb_eq``, ``kb_fs``, ``kb_tr``, ``kb_ic``,
-       ``kb_fr``, ``kb_ctl``
-     - 431 s together
-     - 141 s together
-   * - Top connections and top loops
-     - 12 s
-     - 7 s
-
-With three units at once the run takes as long as ``kb_ea``. Half of its
-time goes to ``check`` and a quarter to ``proc_prune``. The cause in both
-units is a ``for`` loop in ``always @(*)`` that writes about a thousand
-slices of one wide vector (``kb_cpr_score``, ``kb_ea_coef``,
-``kb_ea_center``). The slang frontend carries the whole vector through every
-iteration, so the work grows with the square of the slice count. The same
-logic of ``kb_cpr_score`` written as a ``generate`` loop gives the same 74,722
-cells in 59 s instead of 186 s (``kb_cpr_score`` as top, same checks).
+     - 435 s (309 s CPU)
+     - 171 s (157 s CPU)
+     - 3.2 GB
 
 The large build has four times as many lanes and slices. Its unit runs were
 made with two at once and at most 5 GB of virtual memory for each Yosys
@@ -1443,11 +1447,32 @@ two may be waived.
 
 ``dv/mutants/prove.sh <id> [out] [-G<name>=<value> ...]`` proves a survivor
 equivalent. It elaborates the mutated module and the original with the given
-parameters and every other module as a black box, matches registers and
-named nets by name (``equiv_make``), and proves each match with
-``equiv_simple`` and the rest by induction with ``equiv_induct``. eqy was
-used before. It cuts ``kb_fr`` into 18,396 partitions and proves each in a
-process of its own, at about five partitions a second here.
+parameters and every other module as a black box, and tries two proofs in
+turn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Proof
+     - Method
+   * - Miter
+     - Both designs go into one miter, and ``opt -full`` merges every cell
+       and register that they share. SAT then proves the outputs equal for
+       one step from any register state. A register that is not merged
+       starts from a free value, so the proof can miss an equivalence but
+       never passes a real fault. It misses wherever a changed register
+       feeds back on itself.
+   * - Matched registers
+     - Registers and named nets are matched by name (``equiv_make``), each
+       match is proved with ``equiv_simple`` and the rest by induction with
+       ``equiv_induct``. It takes about a fifth of a second for each
+       matched bit, which is too slow for the wide pipelines.
+
+eqy was used before. It cuts ``kb_fr`` into 18,396 partitions and proves each
+in a process of its own, at about five partitions a second here. A one-line
+fault in ``kb_cpr_score`` that slices every format against the QPSK level
+fails the miter in 13 s at ``LANES`` = 1.
 
 .. list-table::
    :header-rows: 1
@@ -1459,45 +1484,45 @@ process of its own, at about five partitions a second here.
      - Time
    * - M16
      - ``kb_cpr_score``
-     - Equivalent at ``LANES`` = 1 and 2. At the 32 lanes of the small
-       build the proof did not finish in 20 minutes, because the procedural
-       loop makes every matched net depend on the whole candidate vector.
-     - 133 s and 528 s
+     - Equivalent at ``LANES`` = 32 by the miter, in which every cell and
+       register merges
+     - 244 s
    * - M23
      - ``kb_fr``
-     - Equivalent at ``SYMS_PER_CLK`` = 32
+     - Equivalent at ``SYMS_PER_CLK`` = 32 by matched registers
      - 264 s
 
 Run times
 ^^^^^^^^^
 
 The figures below were measured in one working copy on the 8-core machine
-while other builds ran, before and after the changes described above, so
-they are upper bounds for an idle machine. The whole ``make ci`` was not
-run.
+while other builds ran, so they are upper bounds for an idle machine. The
+whole ``make ci`` was not run. The unit tests ran with at most two Verilator
+runs at once, which left the C++ compiles their four jobs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 39 39
+   :widths: 24 38 38
 
    * - Target
-     - Before
+     - Before the generate loops
      - After
    * - ``make lint``
-     - 649 s, one build after the other
-     - 331 s, both builds at once
+     - 388 s for the large build in the last CI run. 383 s and 3.8 GB for
+       the large build alone here.
+     - 760 s, both builds at once. The large build takes 759 s and 5.7 GB
+       for Verilator, and the small build 210 s.
    * - ``make elab``
-     - About 21 minutes in CI. The whole flattened build was started again
-       here and stopped when it passed 8.7 GB of memory.
-     - 4,362 s with one unit at a time (CPU time 1,463 s). With three at
-       once it takes as long as ``kb_ea`` (956 s of CPU time).
-   * - ``make elab-large``
-     - Never finished
-     - No verdict (see above)
+     - 797 s in the last CI run, three units at once
+     - 433 s with one unit at a time (``ELAB_JOBS=1``). ``kb_cpr`` is the
+       longest unit at 160 s.
    * - ``make unit-tests JOBS=4``
-     - 2,712 s, all 35 tests pass (CPU time 2,296 s)
-     - Not repeated in full. ``ea_phase`` takes 16 s instead of 277 s and
-       ``cpr_slip`` 31 s instead of 214 s. The other tests are unchanged.
+     - 2,712 s, all 35 tests pass
+     - 1,325 s, all 38 tests pass
+
+The generate loops nearly doubled the Verilator time of the large build
+(694 s of CPU time against 374 s), so lint now takes longer than
+``make elab``. Which of the three modules costs the most was not measured.
 
 Status
 ------
