@@ -18,11 +18,14 @@ export syms out files
 # checked whole. It then leaves its combinational skeleton for the top run:
 # registers, synchronous read ports and memory writes are removed, what they
 # drove becomes a free input, and only logic that reaches an output is kept.
+# The large build has procedural loops of 4,096 iterations (kb_cpr_window,
+# the register loop of kb_ea_coef), past the default unroll limit of 4,000 in
+# the slang frontend, so the limit is raised.
 check_unit() {
   unit=$1
   start=$SECONDS
   yosys -q -l "$out/$unit.log" -p "
-    read_slang --std 1364-2005 -Irtl/include -GSYMS_PER_CLK=$syms --top $unit $files
+    read_slang --std 1364-2005 --unroll-limit 100000 -Irtl/include -GSYMS_PER_CLK=$syms --top $unit $files
     hierarchy -check -top $unit
     proc
     flatten
