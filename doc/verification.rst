@@ -1458,35 +1458,33 @@ with one unit at a time.
      - 3.2 GB
 
 The large build has four times as many lanes and slices. Its unit runs were
-made with two at once and at most 5 GB of virtual memory for each Yosys
-process, which is what the machine could spare. ``kb_cpr`` and ``kb_ea``
-were left out, because at the small build they already need 3.3 and about 4 GB.
+made one at a time with at most 9 GB of virtual memory for the Yosys process,
+before the unroll limit of the slang frontend was raised.
 
-.. list-table:: Unit runs of the large build
+.. list-table:: Unit runs of ``make elab-large``
    :header-rows: 1
 
    * - Unit
      - Result
      - Wall time
-   * - ``kb_ctl``, ``kb_fr``, ``kb_fs``, ``kb_eq``
+   * - ``kb_ctl``, ``kb_fr``, ``kb_fs``, ``kb_ic``, ``kb_tr``
      - Pass
-     - 2, 60, 217 and 103 s
-   * - ``kb_ic``, ``kb_tr``
-     - Out of memory in ``check``
-     - 143 and 87 s
-   * - ``kb_cd``
-     - Out of memory in ``proc``
-     - 79 s
-   * - ``kb_dm``
-     - Out of memory in the slang frontend
-     - 231 s
-   * - ``kb_cpr``, ``kb_ea``
-     - Not run
+     - 1, 17, 74, 62 and 81 s
+   * - ``kb_cpr``
+     - Fails in the slang frontend, because four loops over the 4,096
+       cells of ``kb_cpr_window`` pass its unroll limit of 4,000
+     - 136 s
+   * - ``kb_ea``
+     - Fails in the slang frontend, because the register loop over the
+       4,096 words of ``kb_ea_coef`` passes the same limit
+     - 110 s
+   * - ``kb_dm``, ``kb_cd``, ``kb_eq``
+     - Not finished
      -
 
 ``make elab-large`` has therefore not reached its verdict. It stays a target
-of its own, outside CI, and needs more memory for each Yosys process than
-was free here.
+of its own, outside CI. The raised limit has not yet been run at the large
+build.
 
 Unit tests
 ^^^^^^^^^^
