@@ -1478,8 +1478,11 @@ before the unroll limit of the slang frontend was raised.
      - Fails in the slang frontend, because the register loop over the
        4,096 words of ``kb_ea_coef`` passes the same limit
      - 110 s
-   * - ``kb_dm``, ``kb_cd``, ``kb_eq``
-     - Not finished
+   * - ``kb_dm``
+     - Out of memory in the slang frontend
+     - 279 s
+   * - ``kb_cd``, ``kb_eq``
+     - Not finished, the run was stopped in ``kb_cd``
      -
 
 ``make elab-large`` has therefore not reached its verdict. It stays a target
