@@ -8,7 +8,7 @@ module tb_ea_cma;
   localparam integer SPEC_BUS_W = NFFT * 2 * FFT_W;
   localparam integer SYM_BUS_W = S * 2 * SYM_W;
   localparam integer W_BUS_W = 4 * NFFT * 2 * WM_W;
-  localparam integer MAX_BLOCKS = 4096;
+  localparam integer MAX_BLOCKS = 8192;
   localparam integer WINDOW = 256;
   localparam real COST_BOUND = 0.02;
   localparam real POWER_TOL = 0.05;

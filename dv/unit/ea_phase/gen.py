@@ -8,7 +8,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'ea_cma'))
 import gen as cma  # noqa: E402
 
-BLOCKS = 3200
+BLOCKS = 8192
 SEED = 5
 MU_SHIFT = 10             # reset value of EQ.MU
 ESN0_DB = 30.0
