@@ -43,9 +43,9 @@ The ports are those of ``u_dm`` in ``kb_rx``.
        ``65536 / dm_snr``.
    * - ``dm_pilot_bits``
      - out
-     - Pilot bits in the word two clocks earlier, four per pilot lane (two
-       per polarization), or 0 when ``seq_dm_en`` was low as that word
-       arrived
+     - Pilot bits of one word, four per pilot lane (two per polarization),
+       or 0 when ``seq_dm_en`` was low as that word arrived. The latency is
+       given under Latency.
    * - ``dm_pilot_errs``
      - out
      - Hard-decision errors among those bits
@@ -124,10 +124,15 @@ fraction bits:
 ``A = max(0, A + (((sum << 8) - count * A) >> 8))``
 
 with an arithmetic shift. For each pilot this is the average
-``N += (e - N) / 256``. The update
-takes two clocks and runs every second clock, on the words of the two clocks
-before. A resets to 4,194,304 (N = 0.25). ``dm_snr`` is ``A >> 8``. The
-estimate runs whenever words arrive, whatever ``seq_dm_en``.
+``N += (e - N) / 256``. A resets to 4,194,304 (N = 0.25). ``dm_snr`` is
+``A >> 8``. The estimate runs whenever words arrive, whatever ``seq_dm_en``.
+
+The squares, the clipped errors and the sum are pipelined, so the sum and
+count of a word are complete six clocks after its ``cpr_valid``. The update
+takes two clocks and runs every second clock, on the sums of the two clocks
+before, which pairs the words by the parity of the clock count since reset.
+The pilot counts of a word appear one clock before its sum is complete, and
+both keep that distance at either build.
 
 The pilot bit counts are gated by ``seq_dm_en``, which the sequencer raises
 only in tracking. Before the phase anchor is applied the symbols sit in an
@@ -178,8 +183,25 @@ that nothing leaves after the enable has been low for three clocks.
 Latency
 -------
 
-A word's last LLRs leave ``llr_data`` 8 clocks after its ``cpr_valid``, when
-they complete a word. A flush leaves 8 clocks after the next ``cpr_sof``.
+Latencies are counted in clocks from the ``cpr_valid`` of a word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Clocks
+   * - Last LLRs of the word on ``llr_data``, when they complete a word
+     - 8
+   * - Flush word after a ``cpr_sof``
+     - 8
+   * - ``dm_pilot_bits`` and ``dm_pilot_errs``
+     - 5
+   * - First change of ``dm_snr``
+     - 8 or 9
+
+The path from ``dm_snr`` to the LLRs does not depend on these figures. A
+word always uses the gain derived from the ``dm_snr`` value of the clock
+before it entered ``kb_dm``.
 
 Verification
 ------------

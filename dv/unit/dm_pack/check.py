@@ -42,8 +42,8 @@ def main():
     n = len(model["bits"])
     errors = 0
 
-    # pilot counts appear two clocks after their word
-    if not np.array_equal(mon[2:n + 2, 1], model["bits"]) or not np.array_equal(mon[2:n + 2, 2], model["errs"]):
+    # pilot counts appear five clocks after their word
+    if not np.array_equal(mon[5:n + 5, 1], model["bits"]) or not np.array_equal(mon[5:n + 5, 2], model["errs"]):
         print("pilot counts differ")
         errors += 1
 

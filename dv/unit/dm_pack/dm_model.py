@@ -112,12 +112,12 @@ def simulate(stream):
                     nb += 4
                     for sym, ref in ((r["x"][i], r["ref_x"][i]), (r["y"][i], r["ref_y"][i])):
                         ne += int((sym.real < 0) != bool(ref & 1)) + int((sym.imag < 0) != bool(ref & 2))
-        e2_sum[c + 3] = s_sum
-        e2_cnt[c + 3] = s_cnt
+        e2_sum[c + 6] = s_sum
+        e2_cnt[c + 6] = s_cnt
         bits.append(nb)
         errs.append(ne)
 
-    # smoothing, clock t: s2 holds entry t-3
+    # smoothing, clock t: the sum register holds entry t-6
     acc = ACC_RESET
     noise = np.zeros(clocks + 8, dtype=np.int64)
     pair_s = pair_c = 0

@@ -13,8 +13,8 @@ module kb_dm_snr #(
     input wire [LANES*2-1:0] in_ref_x,
     input wire [LANES*2-1:0] in_ref_y,
     output wire [15:0] noise,
-    output reg [7:0] pilot_bits,
-    output reg [7:0] pilot_errs,
+    output wire [7:0] pilot_bits,
+    output wire [7:0] pilot_errs,
     output reg [3*GAIN_W-1:0] gain
 );
 
@@ -32,27 +32,134 @@ module kb_dm_snr #(
   localparam [ACC_W-1:0] ACC_RESET = 24'd4194304;
   localparam signed [DIFF_W-1:0] PILOT_LEVEL = 362;
 
-  // pilot of each group of 16 lanes and its squared error
+  localparam integer FLAG_LEVELS = $clog2(LANES);
+  localparam integer ERR_BITS = 4 * LANES;
+  localparam integer ERR_LEVELS = $clog2(ERR_BITS);
+  localparam integer ENTRY_LEVELS = $clog2(ENTRIES);
+  localparam integer COUNT_STAGES = 3;
+  localparam integer SNR_STAGES = 2;
+
+  // offset of a tree level in a flat bus whose nodes grow by one bit a level
+  function integer tree_base;
+    input integer leaves;
+    input integer leaf_w;
+    input integer level;
+    integer k;
+    begin
+      tree_base = 0;
+      for (k = 0; k < level; k = k + 1) tree_base = tree_base + (leaves >> k) * (leaf_w + k);
+    end
+  endfunction
+
+  // true where a level closes one of the stages that split the tree evenly
+  function stage_end;
+    input integer level;
+    input integer levels;
+    input integer stages;
+    begin
+      stage_end = ((stages * level) / levels) != ((stages * (level - 1)) / levels);
+    end
+  endfunction
+
+  integer g;
+  integer i;
+
+  // pilot flags and hard-decision errors per lane
+  reg [LANES-1:0] cnt_flag;
+  reg [ERR_BITS-1:0] cnt_err;
+  reg [LANES-1:0] cnt_s1_flag;
+  reg [ERR_BITS-1:0] cnt_s1_err;
+
+  always @(*) begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      cnt_flag[i] = in_valid & in_count & (in_tag[i*2+:2] == TAG_PILOT);
+      cnt_err[4*i] = cnt_flag[i] & (in_x[i*2*SYM_W+SYM_W-1] != in_ref_x[i*2]);
+      cnt_err[4*i+1] = cnt_flag[i] & (in_x[i*2*SYM_W+2*SYM_W-1] != in_ref_x[i*2+1]);
+      cnt_err[4*i+2] = cnt_flag[i] & (in_y[i*2*SYM_W+SYM_W-1] != in_ref_y[i*2]);
+      cnt_err[4*i+3] = cnt_flag[i] & (in_y[i*2*SYM_W+2*SYM_W-1] != in_ref_y[i*2+1]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_s1_flag <= {LANES{1'b0}};
+      cnt_s1_err  <= {ERR_BITS{1'b0}};
+    end else begin
+      cnt_s1_flag <= cnt_flag;
+      cnt_s1_err  <= cnt_err;
+    end
+  end
+
+  // population counts, three register stages each so both counts stay aligned
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  tree_base(LANES, 1, FLAG_LEVELS+1)-1:0] cnt_flag_tree;
+  wire [tree_base(ERR_BITS, 1, ERR_LEVELS+1)-1:0] cnt_err_tree;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cnt_flag_tree[LANES-1:0]   = cnt_s1_flag;
+  assign cnt_err_tree[ERR_BITS-1:0] = cnt_s1_err;
+
+  genvar level;
+  genvar node;
+  generate
+    for (level = 1; level <= FLAG_LEVELS; level = level + 1) begin : g_flag_level
+      localparam integer IN_BASE = tree_base(LANES, 1, level - 1);
+      localparam integer OUT_BASE = tree_base(LANES, 1, level);
+      for (node = 0; node < (LANES >> level); node = node + 1) begin : g_node
+        wire [level:0] sum = {1'b0, cnt_flag_tree[IN_BASE+2*node*level+:level]} +
+            {1'b0, cnt_flag_tree[IN_BASE+(2*node+1)*level+:level]};
+        if (stage_end(level, FLAG_LEVELS, COUNT_STAGES)) begin : g_reg
+          reg [level:0] sum_q;
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) sum_q <= {(level + 1) {1'b0}};
+            else sum_q <= sum;
+          end
+          assign cnt_flag_tree[OUT_BASE+node*(level+1)+:level+1] = sum_q;
+        end else begin : g_comb
+          assign cnt_flag_tree[OUT_BASE+node*(level+1)+:level+1] = sum;
+        end
+      end
+    end
+
+    for (level = 1; level <= ERR_LEVELS; level = level + 1) begin : g_err_level
+      localparam integer IN_BASE = tree_base(ERR_BITS, 1, level - 1);
+      localparam integer OUT_BASE = tree_base(ERR_BITS, 1, level);
+      for (node = 0; node < (ERR_BITS >> level); node = node + 1) begin : g_node
+        wire [level:0] sum = {1'b0, cnt_err_tree[IN_BASE+2*node*level+:level]} +
+            {1'b0, cnt_err_tree[IN_BASE+(2*node+1)*level+:level]};
+        if (stage_end(level, ERR_LEVELS, COUNT_STAGES)) begin : g_reg
+          reg [level:0] sum_q;
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) sum_q <= {(level + 1) {1'b0}};
+            else sum_q <= sum;
+          end
+          assign cnt_err_tree[OUT_BASE+node*(level+1)+:level+1] = sum_q;
+        end else begin : g_comb
+          assign cnt_err_tree[OUT_BASE+node*(level+1)+:level+1] = sum;
+        end
+      end
+    end
+  endgenerate
+
+  // both counts wrap at 8 bits
+  localparam integer FLAG_TOP = tree_base(LANES, 1, FLAG_LEVELS);
+  localparam integer ERR_TOP = tree_base(ERR_BITS, 1, ERR_LEVELS);
+
+  assign pilot_bits = {cnt_flag_tree[FLAG_TOP+:6], 2'b00};
+  assign pilot_errs = cnt_err_tree[ERR_TOP+:8];
+
+  // pilot of each group of 16 lanes
   reg [ENTRIES-1:0] snr_s1_valid;
   reg [ENTRIES*2*SYM_W-1:0] snr_s1_sym;
   reg [ENTRIES*2-1:0] snr_s1_ref;
   reg [ENTRIES*2*SYM_W-1:0] snr_pick_sym;
   reg [ENTRIES*2-1:0] snr_pick_ref;
   reg [ENTRIES-1:0] snr_pick_valid;
-  reg [7:0] snr_bits;
-  reg [7:0] snr_errs;
-  integer g;
-  integer i;
-  integer e;
-  reg [SYM_W-1:0] comp;
 
   always @(*) begin
-    snr_pick_sym = {(ENTRIES * 2 * SYM_W) {1'b0}};
-    snr_pick_ref = {(ENTRIES * 2) {1'b0}};
+    snr_pick_sym   = {(ENTRIES * 2 * SYM_W) {1'b0}};
+    snr_pick_ref   = {(ENTRIES * 2) {1'b0}};
     snr_pick_valid = {ENTRIES{1'b0}};
-    snr_bits = 8'd0;
-    snr_errs = 8'd0;
-    comp = {SYM_W{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
       for (i = 15; i >= 0; i = i - 1) begin
         if (in_tag[(16*g+i)*2+:2] == TAG_PILOT) begin
@@ -65,17 +172,6 @@ module kb_dm_snr #(
         end
       end
     end
-    for (i = 0; i < LANES; i = i + 1) begin
-      if (in_valid && in_count && in_tag[i*2+:2] == TAG_PILOT) begin
-        snr_bits = snr_bits + 8'd4;
-        for (e = 0; e < 4; e = e + 1) begin
-          comp = (e < 2) ? in_x[i*2*SYM_W+(e%2)*SYM_W+:SYM_W] : in_y[i*2*SYM_W+(e%2)*SYM_W+:SYM_W];
-          if (comp[SYM_W-1] != ((e < 2) ? in_ref_x[i*2+(e%2)] : in_ref_y[i*2+(e%2)])) begin
-            snr_errs = snr_errs + 8'd1;
-          end
-        end
-      end
-    end
   end
 
   always @(posedge clk) begin
@@ -84,53 +180,114 @@ module kb_dm_snr #(
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snr_s1_valid <= {ENTRIES{1'b0}};
-      pilot_bits   <= 8'd0;
-      pilot_errs   <= 8'd0;
-    end else begin
-      snr_s1_valid <= snr_pick_valid;
-      pilot_bits   <= snr_bits;
-      pilot_errs   <= snr_errs;
-    end
+    if (!rst_n) snr_s1_valid <= {ENTRIES{1'b0}};
+    else snr_s1_valid <= snr_pick_valid;
   end
 
   // squared distance to the known point in 2^-16, clipped at one
-  reg [SUM_W-1:0] snr_sum;
-  reg [CNT_W-1:0] snr_count;
+  reg [ENTRIES*2*DIFF_W-1:0] snr_sq_re;
+  reg [ENTRIES*2*DIFF_W-1:0] snr_sq_im;
+  reg [ENTRIES*2*DIFF_W-1:0] snr_s2_sq_re;
+  reg [ENTRIES*2*DIFF_W-1:0] snr_s2_sq_im;
+  reg [ENTRIES-1:0] snr_s2_valid;
+  reg [ENTRIES*E_W-1:0] snr_err;
+  reg [ENTRIES*E_W-1:0] snr_s3_err;
+  reg [ENTRIES-1:0] snr_s3_valid;
   reg signed [DIFF_W-1:0] dre;
   reg signed [DIFF_W-1:0] dim;
   reg [SQ_W-1:0] square;
   reg [SQ_W-1:0] rounded;
 
   always @(*) begin
-    snr_sum   = {SUM_W{1'b0}};
-    snr_count = {CNT_W{1'b0}};
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      dre = $signed(snr_s1_sym[e*2*SYM_W+:SYM_W]) - (snr_s1_ref[2*e] ? -PILOT_LEVEL : PILOT_LEVEL);
-      dim = $signed(snr_s1_sym[e*2*SYM_W+SYM_W+:SYM_W]) -
-          (snr_s1_ref[2*e+1] ? -PILOT_LEVEL : PILOT_LEVEL);
-      square = dre * dre + dim * dim;
-      rounded = (square + 2) >> 2;
-      if (snr_s1_valid[e]) begin
-        snr_sum = snr_sum + {{(SUM_W - E_W) {1'b0}}, (rounded > 65535) ? 16'hFFFF : rounded[E_W-1:0]};
-        snr_count = snr_count + 1'b1;
-      end
+    for (g = 0; g < ENTRIES; g = g + 1) begin
+      dre = $signed(snr_s1_sym[g*2*SYM_W+:SYM_W]) - (snr_s1_ref[2*g] ? -PILOT_LEVEL : PILOT_LEVEL);
+      dim = $signed(snr_s1_sym[g*2*SYM_W+SYM_W+:SYM_W]) -
+          (snr_s1_ref[2*g+1] ? -PILOT_LEVEL : PILOT_LEVEL);
+      snr_sq_re[g*2*DIFF_W+:2*DIFF_W] = dre * dre;
+      snr_sq_im[g*2*DIFF_W+:2*DIFF_W] = dim * dim;
     end
   end
 
-  reg [SUM_W-1:0] snr_s2_sum;
-  reg [CNT_W-1:0] snr_s2_count;
+  always @(posedge clk) begin
+    snr_s2_sq_re <= snr_sq_re;
+    snr_s2_sq_im <= snr_sq_im;
+  end
+
+  // The squares are registered before the sum and the clip because the two
+  // together do not fit in one clock at the slow corner.
+  always @(*) begin
+    for (g = 0; g < ENTRIES; g = g + 1) begin
+      square = {1'b0, snr_s2_sq_re[g*2*DIFF_W+:2*DIFF_W]} + {1'b0, snr_s2_sq_im[g*2*DIFF_W+:2*DIFF_W]};
+      rounded = (square + 2) >> 2;
+      if (!snr_s2_valid[g]) snr_err[g*E_W+:E_W] = {E_W{1'b0}};
+      else if (rounded > 65535) snr_err[g*E_W+:E_W] = 16'hFFFF;
+      else snr_err[g*E_W+:E_W] = rounded[E_W-1:0];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snr_s2_sum   <= {SUM_W{1'b0}};
-      snr_s2_count <= {CNT_W{1'b0}};
+      snr_s2_valid <= {ENTRIES{1'b0}};
+      snr_s3_valid <= {ENTRIES{1'b0}};
+      snr_s3_err   <= {(ENTRIES * E_W) {1'b0}};
     end else begin
-      snr_s2_sum   <= snr_sum;
-      snr_s2_count <= snr_count;
+      snr_s2_valid <= snr_s1_valid;
+      snr_s3_valid <= snr_s2_valid;
+      snr_s3_err   <= snr_err;
     end
   end
+
+  // sum and count of the errors, registered after the second level and at the end
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [tree_base(ENTRIES, E_W, ENTRY_LEVELS+1)-1:0] snr_sum_tree;
+  wire [  tree_base(ENTRIES, 1, ENTRY_LEVELS+1)-1:0] snr_count_tree;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign snr_sum_tree[ENTRIES*E_W-1:0] = snr_s3_err;
+  assign snr_count_tree[ENTRIES-1:0]   = snr_s3_valid;
+
+  generate
+    for (level = 1; level <= ENTRY_LEVELS; level = level + 1) begin : g_snr_level
+      localparam integer IN_W = E_W + level - 1;
+      localparam integer IN_BASE = tree_base(ENTRIES, E_W, level - 1);
+      localparam integer OUT_BASE = tree_base(ENTRIES, E_W, level);
+      localparam integer COUNT_IN_BASE = tree_base(ENTRIES, 1, level - 1);
+      localparam integer COUNT_OUT_BASE = tree_base(ENTRIES, 1, level);
+      for (node = 0; node < (ENTRIES >> level); node = node + 1) begin : g_node
+        wire [IN_W:0] sum = {1'b0, snr_sum_tree[IN_BASE+2*node*IN_W+:IN_W]} +
+            {1'b0, snr_sum_tree[IN_BASE+(2*node+1)*IN_W+:IN_W]};
+        wire [level:0] count = {1'b0, snr_count_tree[COUNT_IN_BASE+2*node*level+:level]} +
+            {1'b0, snr_count_tree[COUNT_IN_BASE+(2*node+1)*level+:level]};
+        if (stage_end(level, ENTRY_LEVELS, SNR_STAGES)) begin : g_reg
+          reg [ IN_W:0] sum_q;
+          reg [level:0] count_q;
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              sum_q   <= {(IN_W + 1) {1'b0}};
+              count_q <= {(level + 1) {1'b0}};
+            end else begin
+              sum_q   <= sum;
+              count_q <= count;
+            end
+          end
+          assign snr_sum_tree[OUT_BASE+node*(IN_W+1)+:IN_W+1] = sum_q;
+          assign snr_count_tree[COUNT_OUT_BASE+node*(level+1)+:level+1] = count_q;
+        end else begin : g_comb
+          assign snr_sum_tree[OUT_BASE+node*(IN_W+1)+:IN_W+1] = sum;
+          assign snr_count_tree[COUNT_OUT_BASE+node*(level+1)+:level+1] = count;
+        end
+      end
+    end
+  endgenerate
+
+  localparam integer SUM_TOP = tree_base(ENTRIES, E_W, ENTRY_LEVELS);
+  localparam integer COUNT_TOP = tree_base(ENTRIES, 1, ENTRY_LEVELS);
+  wire [SUM_W-1:0] snr_s5_sum = {
+    {(SUM_W - E_W - ENTRY_LEVELS) {1'b0}}, snr_sum_tree[SUM_TOP+:E_W+ENTRY_LEVELS]
+  };
+  wire [CNT_W-1:0] snr_s5_count = {
+    {(CNT_W - ENTRY_LEVELS - 1) {1'b0}}, snr_count_tree[COUNT_TOP+:ENTRY_LEVELS+1]
+  };
 
   // smoothing over 2^SMOOTH pilots, two words per update
   reg snr_phase;
@@ -161,11 +318,11 @@ module kb_dm_snr #(
       snr_phase <= ~snr_phase;
       snr_u1_valid <= snr_phase;
       if (!snr_phase) begin
-        snr_pair_sum   <= {1'b0, snr_s2_sum};
-        snr_pair_count <= {1'b0, snr_s2_count};
+        snr_pair_sum   <= {1'b0, snr_s5_sum};
+        snr_pair_count <= {1'b0, snr_s5_count};
       end else begin
-        snr_u1_sum <= snr_pair_sum + {1'b0, snr_s2_sum};
-        snr_u1_prod <= {{(ACC_W) {1'b0}}, snr_pair_count + {1'b0, snr_s2_count}} * {{(CNT_W + 1) {1'b0}}, snr_acc};
+        snr_u1_sum <= snr_pair_sum + {1'b0, snr_s5_sum};
+        snr_u1_prod <= {{(ACC_W) {1'b0}}, snr_pair_count + {1'b0, snr_s5_count}} * {{(CNT_W + 1) {1'b0}}, snr_acc};
       end
       if (snr_u1_valid) begin
         snr_acc <= snr_next[ACC_W+CNT_W+2] ? {ACC_W{1'b0}} : snr_next[ACC_W-1:0];
