@@ -537,6 +537,17 @@ be lower than the speed script would give.
      - 103
      - Synthesized, timing not finished. The timing run reached its limit of
        15 minutes in the first timing update
+   * - ``kb_dm_snr:LANES=128``
+     - S = 128
+     - speed
+     - 64,022
+     - 7,915.8
+     - 949.4
+     - 67.2
+     - 1,412.7
+     - 30.8
+     - 326
+     - Met, with the pilot counts and the noise sum in register trees
 
 
 The worst data path of each run that met timing is listed below.
@@ -570,6 +581,12 @@ The worst data path of each run that met timing is listed below.
      - ``g_level[0].g_group[61].sum_q``
      - One four-input add of the first tree level
      - 1,349.0
+   * - ``kb_dm_snr:LANES=128``
+     - ``in_tag`` input port
+     - ``snr_s1_ref``
+     - Pick of the first pilot among 16 lanes, a priority chain of 16
+       and-or gates
+     - 949.4
 
 In ``kb_ctl`` the raw setup slack is -3,082.8 ps, on the path from the
 reset synchronizer ``u_core_rst`` through one inverter driving 1,035 loads
@@ -597,42 +614,36 @@ again.
 Failing data paths
 ------------------
 
-``kb_dm_snr`` is the only run so far with negative setup slack. Its 34
-failing endpoints fall on three paths, and none of them is in
-``rtl/common``. Each fix adds register stages, so the latency of the pilot
-counts or of the SNR estimate changes and the unit's tests must follow it.
+The first run of ``kb_dm_snr`` is the only one with negative setup slack.
+Its 34 failing endpoints fell on the three paths below, which were then
+split by register stages in the RTL.
 
 .. list-table::
    :header-rows: 1
 
-   * - Start point
-     - End point
-     - Logic between
+   * - Path
      - Setup WC
-     - Proposed fix
-   * - ``in_x`` input port
-     - ``pilot_errs``
-     - Sign comparison of 512 soft values against the pilot reference,
-       counted by a chain of 512 conditional 8-bit increments in one clock
+     - Change
+   * - ``in_x`` input port to ``pilot_errs``
      - -3,048.5
-     - Register the four error bits of every pilot lane, then count them
-       in a population count tree with a register after every fourth
-       level
-   * - ``in_valid`` input port
-     - ``pilot_bits``
-     - Pilot tag decode of 128 lanes, counted by a chain of 128 conditional
-       adds of 4
+     - The four error bits of every pilot lane are registered and counted
+       in a binary tree with a register after levels 3, 6 and 9
+   * - ``in_valid`` input port to ``pilot_bits``
      - -2,720.8
-     - Count the registered pilot flags in the same tree as the errors,
-       so that both counts keep their alignment
-   * - ``snr_s1_sym``
-     - ``snr_s2_sum``
-     - For each of the 16 picked pilots, subtraction of the pilot level, two
-       13-bit squares and their sum, rounding and clipping, then a chain of
-       16 adds of 21 bits
+     - The registered pilot flags are counted in a tree with the same three
+       register stages, after levels 3, 5 and 7
+   * - ``snr_s1_sym`` to ``snr_s2_sum``
      - -1,961.2
-     - Register the clipped squared error of every pilot, then add the 16
-       values in a four-level tree with a register after the second level
+     - The two squares of every pilot are registered, then the clipped
+       squared error, then the 16 errors are added in a tree with a
+       register after the second and the fourth level
+
+The second run (``make synth SYNTH_UNITS=kb_dm_snr:LANES=128``) meets
+timing with a worst setup slack of 949.4 ps, on the pilot pick given in the
+worst path table, which the change did not touch. The pilot counts and the
+noise sum each gain three clocks of latency, as the demapper chapter gives.
+The clock on which a new ``dm_snr`` value reaches the LLR gain does not
+move.
 
 Unfinished runs
 ---------------
