@@ -2,7 +2,9 @@
 #include <cmath>
 #include <cstdio>
 #include <complex>
+#include <cstdint>
 #include <cstring>
+#include <fstream>
 #include <random>
 #include <stdexcept>
 
@@ -1342,16 +1344,91 @@ static int acq_target(int argc, char** argv, const Options& opt) {
     std::printf("trial %d seed %llu fo %+.3f GHz: %s, %lld symbols\n", t, (unsigned long long)o.seed,
                 s.channel.fo_hz * 1e-9, ok ? "acquired" : "FAILED", (long long)(ok ? taken : s.acq_symbols));
     failures += !ok;
-    times.push_back(ok ? taken : s.acq_symbols);
+    times.push_back(ok ? taken : INT64_MAX);
   }
+
+  // a failed trial sorts above every acquired one
   std::sort(times.begin(), times.end());
-  const int64_t median = times.size() % 2 ? times[times.size() / 2]
-                                          : (times[times.size() / 2 - 1] + times[times.size() / 2]) / 2;
-  std::printf("symbols to tracking: worst %lld, median %lld (failed trials count as the 500,000 budget)\n",
-              (long long)times.back(), (long long)median);
+  auto text = [](int64_t v) { return v == INT64_MAX ? std::string("not acquired") : std::to_string(v); };
+  const size_t half = times.size() / 2;
+  const int64_t median = times.size() % 2 ? times[half]
+                         : times[half] == INT64_MAX ? INT64_MAX
+                                                    : (times[half - 1] + times[half]) / 2;
+  std::printf("symbols to tracking over %d trials: worst %s, median %s\n", trials, text(times.back()).c_str(),
+              text(median).c_str());
   std::printf("%d of %d trials failed\n", failures, trials);
   std::printf("%s %s\n", failures ? "FAIL" : "PASS", opt.test.c_str());
   return failures ? 1 : 0;
+}
+
+// fixed-point accuracy against the double-precision receiver on the same link
+
+static const double kFixedPointDb = 0.2;
+
+static std::string plusarg_value(int argc, char** argv, const std::string& name) {
+  const std::string key = "+" + name + "=";
+  for (int i = 1; i < argc; i++)
+    if (std::string(argv[i]).compare(0, key.size(), key) == 0) return argv[i] + key.size();
+  return "";
+}
+
+// penalty of the NumPy receiver for one format, from the table that dv/py/awgn_model.py writes
+static bool model_penalty(const std::string& path, const std::string& format, double* penalty) {
+  std::ifstream in(path);
+  std::string name;
+  double pen, ber;
+  long bits;
+  while (in >> name >> pen >> ber >> bits)
+    if (name == format) {
+      *penalty = pen;
+      return true;
+    }
+  return false;
+}
+
+static int awgn(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  const int settle = 4;
+  b.sim.set_watchdog((s.acq_symbols + int64_t(settle + s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  const char* names[] = {"qpsk", "16qam", "64qam"};
+  const std::string format = names[s.frame.format];
+  const std::string table = plusarg_value(argc, argv, "awgn_model");
+  double model = 0;
+  if (table.empty() || !model_penalty(table, format, &model)) {
+    b.sim.error("no model penalty for " + format + ", give +awgn_model=<table of dv/py/awgn_model.py>");
+    return b.sim.finish(opt.test);
+  }
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+
+  // the noise estimate and the taps still move for a few superframes after the switch
+  if (!b.wait_frames(settle, int64_t(settle + 3) * s.frame.sf_symbols())) {
+    b.sim.error("fewer than " + std::to_string(settle) + " superframes decoded after tracking");
+    return b.sim.finish(opt.test);
+  }
+  if (!measure(b, "tracking", s.frames, false)) return b.sim.finish(opt.test);
+  print_monitors(b);
+  check_tracking_status(b, "tracking");
+
+  const double ber = b.dec.ber();
+  if (ber <= 0 || b.dec.bits == 0) {
+    b.sim.error("no bit error in " + std::to_string(b.dec.bits) + " bits, so no penalty can be measured");
+    return b.sim.finish(opt.test);
+  }
+  const double esn0 = s.channel.esn0_db;
+  const double rtl = esn0 - theory_esn0_db(s.frame.format, ber);
+
+  // one binomial standard deviation of the measured ratio, in dB
+  const double sigma = std::sqrt(ber * (1 - ber) / double(b.dec.bits));
+  const double spread = std::fabs(theory_esn0_db(s.frame.format, ber + sigma) - theory_esn0_db(s.frame.format, ber));
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "%s at %.2f dB: ber %.3e over %lld bits, penalty %.3f dB (one sigma %.3f dB), model %.3f dB, "
+                "excess %.3f dB",
+                format.c_str(), esn0, ber, (long long)b.dec.bits, rtl, spread, model, rtl - model);
+  b.sim.note(text);
+  if (rtl - model > kFixedPointDb) b.sim.error("penalty more than 0.2 dB above the double-precision model");
+  return b.sim.finish(opt.test);
 }
 
 // monitors against the channel
@@ -1359,33 +1436,58 @@ static int acq_target(int argc, char** argv, const Options& opt) {
 static int mon_slips(int argc, char** argv, const Options& opt) {
   Setup s = case_for(opt);
   Bench b(argc, argv, opt, s);
-  b.sim.set_watchdog((s.acq_symbols + int64_t(5 * s.frames + 24) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  b.sim.set_watchdog((s.acq_symbols + int64_t(7 * s.frames + 24) * s.frame.sf_symbols()) / KB_SYMS + 20000);
   if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
   if (!measure_locked(b, "before slips", s.frames, true)) return b.sim.finish(opt.test);
   if (b.sim.read(REG_MON_SLIPS)) b.sim.error("MON_SLIPS counts slips before any was injected");
 
-  // A quarter turn right after a pilot is invisible to the phase search, so
-  // the K - 1 symbols up to the next pilot stay turned until the anchor acts.
+  // halfway between two pilots in mid-superframe, so the step is never on a known symbol
   const std::vector<uint8_t> tags = superframe_tags(s.frame);
-  int pilot = -1;
-  for (int i = int(tags.size()) / 2; i < int(tags.size()) && pilot < 0; i++)
-    if (tags[i] == TAG_PILOT) pilot = i;
-  int next = pilot + 1;
-  while (next < int(tags.size()) && tags[next] != TAG_PILOT) next++;
-  const int gap = next - pilot - 1;
+  std::vector<int> pilots;
+  for (int i = 0; i < int(tags.size()); i++)
+    if (tags[i] == TAG_PILOT) pilots.push_back(i);
+  const int before = pilots[pilots.size() / 2];
+  const int position = before + s.frame.pilot_k / 2;
+  int next = position;
+  while (next < int(tags.size()) && tags[next] == TAG_PAYLOAD) next++;
+  const int exposed_mid = next - position;
 
-  const std::pair<int, const char*> steps[] = {{1, "X"}, {2, "Y"}, {3, "X and Y in one sample"}};
+  // the last two steps land a quarter symbol ahead of the peak of a pilot, which then reads
+  // about 70 degrees off, at two places in the pilot grid so that the decision windows differ
+  struct Step {
+    int mask;
+    int pilot;
+    const char* name;
+  };
+  const int kMidway = -1;
+  const int kNextSample = -2;
+
+  // the first step goes in at the next sample the channel makes, which in seed 1 is inside a pilot
+  const Step steps[] = {{1, kNextSample, "X at the next sample"},
+                        {1, kMidway, "X"},
+                        {2, kMidway, "Y"},
+                        {3, kMidway, "X and Y in one sample"},
+                        {1, before, "X on a pilot"},
+                        {1, before + s.frame.pilot_k, "X on the next pilot"}};
   uint32_t expected[2] = {0, 0};
-  for (auto& step : steps) {
-    const std::string what = std::string("slip on ") + step.second;
+  for (const Step& step : steps) {
+    const std::string what = std::string("slip on ") + step.name;
+    const bool on_pilot = step.pilot >= 0;
+    const bool next_sample = step.pilot == kNextSample;
+    const int at = on_pilot ? step.pilot : position;
+    const int exposed = on_pilot || next_sample ? s.frame.pilot_k : exposed_mid;
     b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
-    int64_t index = b.tx.superframe_of(b.ch.adc_symbol()) + 2;
-    while (!b.ch.inject_slip_at(index * s.frame.sf_symbols() + pilot + 1, step.first)) index++;
-    expected[0] += step.first & 1;
-    expected[1] += step.first >> 1;
-    b.sim.note(what + " after the pilot at symbol " + std::to_string(pilot) + " of superframe " +
-               std::to_string(index));
-    measure_locked(b, what.c_str(), s.frames + 2, false);
+    int64_t index = b.tx.superframe_of(b.ch.adc_symbol()) + (next_sample ? 0 : 2);
+    if (next_sample) b.ch.inject_slip(step.mask);
+    else
+      while (!b.ch.inject_slip_at(index * s.frame.sf_symbols() + at, step.mask, on_pilot ? 1 : 0)) index++;
+    expected[0] += step.mask & 1;
+    expected[1] += step.mask >> 1;
+    const std::string where = next_sample ? std::string("in superframe ") + std::to_string(index) + " or the next"
+                                          : "at symbol " + std::to_string(at) + " of superframe " + std::to_string(index);
+    b.sim.note(what + " " + where + ", up to " + std::to_string(exposed) + " payload symbols before the correction");
+    measure_locked(b, what.c_str(), s.frames + 3, false);
+
     const uint32_t counts[3] = {b.sim.read(REG_MON_SLIPS), b.sim.read(MON_SLIPS_X_ADDR), b.sim.read(MON_SLIPS_Y_ADDR)};
     const uint32_t wanted[3] = {expected[0] + expected[1], expected[0], expected[1]};
     const char* names[3] = {"MON_SLIPS", "MON_SLIPS_X", "MON_SLIPS_Y"};
@@ -1396,21 +1498,22 @@ static int mon_slips(int argc, char** argv, const Options& opt) {
     const uint32_t irq = b.sim.read(REG_IRQ_STATUS);
     if (!((irq >> CAUSE_SLIP) & 1)) b.sim.error(what + ": no SLIP cause");
 
-    // a quarter turn of QPSK flips one bit of every symbol it reaches
+    // a quarter turn of QPSK flips one bit of each symbol until the correction starts
+    const int slipped = (step.mask & 1) + (step.mask >> 1);
     const double bound = theory_ber(b.setup.frame.format, s.channel.esn0_db - s.penalty_db);
-    const int turned = gap * ((step.first & 1) + (step.first >> 1));
     bool seen = false;
     for (const FrameResult& f : b.dec.frames) {
-      b.sim.note(what + ": superframe " + std::to_string(f.index) + ", " + std::to_string(f.errors) + " bit errors");
-      if (f.index == index) {
-        seen = true;
-        if (f.errors > turned + 4 * std::sqrt(bound * f.bits) + 2)
+      if (f.index != index && !(next_sample && f.index == index + 1)) {
+        if (!within_frames(f, bound))
           b.sim.error(what + ": superframe " + std::to_string(f.index) + " has " + std::to_string(f.errors) +
-                      " bit errors, more than the " + std::to_string(turned) + " symbols up to the next pilot");
-      } else if (!within_frames(f, bound)) {
-        b.sim.error(what + ": superframe " + std::to_string(f.index) + " has " + std::to_string(f.errors) +
-                    " bit errors outside the slip");
+                      " bit errors");
+        continue;
       }
+      seen = true;
+      b.sim.note(what + ": slipped superframe has " + std::to_string(f.errors) + " bit errors");
+      if (f.errors > slipped * exposed + 4 * std::sqrt(bound * f.bits) + 2)
+        b.sim.error(what + ": slipped superframe has " + std::to_string(f.errors) + " bit errors, more than " +
+                    std::to_string(slipped * exposed) + " symbols before the correction");
     }
     if (!seen) b.sim.error(what + ": superframe " + std::to_string(index) + " with the slip was not decoded");
   }
@@ -1475,6 +1578,96 @@ static const char* sweep_unit(const std::string& param) {
                                   : "ps/nm";
 }
 
+// bring_up for a blind scan, logging the last tone of every candidate that MON_CD shows
+static bool scan_bring_up(Bench& b, const std::string& phase, double channel_psnm, int32_t* scan_cd) {
+  b.power_on();
+  b.sim.write(REG_IRQ_ENABLE, (1u << NUM_CAUSES) - 1);
+  if (!b.program()) return false;
+  b.enable();
+  const uint64_t start = b.sim.clk_cycles();
+
+  // the mean leaves out the first 256 clocks of a candidate, which cover cd_ready and the tone average
+  struct Candidate {
+    int32_t psnm;
+    uint64_t first;
+    uint32_t last;
+    double sum;
+    int count;
+  };
+  std::vector<Candidate> tones;
+  bool scanning = false;
+  while (int64_t(b.sim.clk_cycles() - start) * KB_SYMS < b.setup.acq_symbols) {
+    const uint32_t st = b.sim.read(REG_STATUS);
+    const int seq = (st >> STATUS_SEQ_LSB) & ((1 << STATUS_SEQ_W) - 1);
+    if (seq == SEQ_CD_POS) {
+      scanning = true;
+      const int32_t cd = int32_t(b.sim.read(REG_MON_CD));
+      const uint32_t tone = b.sim.read(REG_MON_TONE) & 0xffff;
+      if (tones.empty() || tones.back().psnm != cd) tones.push_back({cd, b.sim.clk_cycles(), 0, 0, 0});
+      Candidate& c = tones.back();
+      c.last = tone;
+      if (b.sim.clk_cycles() - c.first >= 256) {
+        c.sum += tone;
+        c.count++;
+      }
+    } else if (scanning) {
+      break;
+    }
+  }
+  std::string text = phase + ": last and mean tone of each scan candidate:";
+  const size_t fine = tones.size() > 17 ? tones.size() - 17 : 0;
+  size_t best = 0;
+  size_t best_mean = fine;
+  auto mean = [](const Candidate& c) { return c.count ? c.sum / c.count : 0.0; };
+  for (size_t i = 0; i < tones.size(); i++) {
+    text += " " + std::to_string(tones[i].psnm) + "=" + std::to_string(tones[i].last) + "/" +
+            std::to_string(long(mean(tones[i])));
+    if (tones[i].last > tones[best].last) best = i;
+    if (i >= fine && mean(tones[i]) > mean(tones[best_mean])) best_mean = i;
+  }
+  b.sim.note(text);
+  if (!tones.empty())
+    b.sim.note(phase + ": largest last tone at " + std::to_string(tones[best].psnm) +
+               " ps/nm, largest mean tone of the fine pass at " + std::to_string(tones[best_mean].psnm) +
+               " ps/nm, channel " + std::to_string(long(channel_psnm)));
+
+  const int64_t spent = int64_t(b.sim.clk_cycles() - start) * KB_SYMS;
+  int64_t taken = 0;
+  if (!b.wait_tracking(b.setup.acq_symbols - spent, &taken)) {
+    b.sim.error(phase + ": no tracking within " + std::to_string(b.setup.acq_symbols) + " symbols");
+    return false;
+  }
+  b.sim.note(phase + ": tracking after " + std::to_string(spent + taken) + " symbols");
+  if ((b.sim.read(REG_MON_ACQ) & 0xffff) == 0) b.sim.error(phase + ": MON_ACQ counts no entry into tracking");
+
+  // a later loss of lock starts a new scan, and MON_CD then follows its candidates
+  *scan_cd = int32_t(b.sim.read(REG_MON_CD));
+  return true;
+}
+
+// the old count can still be read for a few snapshots after the clear
+static void check_pilot_clear(Bench& b, const std::string& phase) {
+  const uint32_t before = b.sim.read(REG_MON_PILOT_CNT);
+  if (before == 0) {
+    b.sim.error(phase + "MON_PILOT_CNT zero before MON_CLEAR, so the clear cannot be seen");
+    return;
+  }
+  const uint64_t start = b.sim.clk_cycles();
+  b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
+  uint32_t cnt = before;
+  for (int i = 0; i < 16 && cnt >= before; i++) cnt = b.sim.read(REG_MON_PILOT_CNT);
+  const uint32_t err = b.sim.read(REG_MON_PILOT_ERR);
+
+  // no clock word holds more than ceil(S/K) pilots on each polarization
+  const int pilots = (KB_SYMS + b.setup.frame.pilot_k - 1) / b.setup.frame.pilot_k;
+  const double most = 4.0 * pilots * double(b.sim.clk_cycles() - start);
+  b.sim.note(phase + "MON_PILOT_CNT " + std::to_string(before) + " before MON_CLEAR, " + std::to_string(cnt) +
+             " after, MON_PILOT_ERR " + std::to_string(err) + ", at most " + std::to_string(long(most)) +
+             " pilot bits since the write");
+  if (cnt >= before || cnt > most) b.sim.error(phase + "MON_CLEAR did not clear MON_PILOT_CNT");
+  if (err > most) b.sim.error(phase + "MON_CLEAR did not clear MON_PILOT_ERR");
+}
+
 // one cold start per value of the case's sweep, each checked by its monitor
 static int mon_sweep(int argc, char** argv, const Options& opt) {
   const Setup base = case_for(opt);
@@ -1496,8 +1689,11 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
     char label[96];
     std::snprintf(label, sizeof label, "%s %g %s", base.sweep.c_str(), v, sweep_unit(base.sweep));
     bool ok = false;
+    int32_t scan_cd = 0;
     try {
-      const bool tracked = bring_up(b, label, nullptr);
+      const bool tracked =
+          opt.test == "cd_scan" ? scan_bring_up(b, label, (s.channel.invert ? -1 : 1) * s.channel.cd_psnm, &scan_cd)
+                                : bring_up(b, label, nullptr);
       if (tracked) {
         b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
         ok = measure_locked(b, label, s.frames, base.sweep != "esn0_db");
@@ -1506,6 +1702,7 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
       // the monitor is read whenever tracking was reached, so that a failed bound still shows it
       if (tracked) {
         print_monitors(b);
+        check_tracking_status(b, label);
         const std::string p = std::string(label) + ": ";
         const ChannelConfig& c = s.channel;
         if (opt.test == "mon_fo") {
@@ -1529,6 +1726,7 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
                      ", payload ber " + std::to_string(truth));
           if (cnt == 0 || std::fabs(err / cnt - truth) > 4 * sigma + 2 / std::max(cnt, 1.0))
             b.sim.error(p + "pilot error ratio outside the binomial bound of the payload ratio");
+          check_pilot_clear(b, p);
         } else if (opt.test == "mon_dgd") {
           const double dgd = (b.sim.read(REG_MON_DGD) & 0xffff) / 256.0;
           b.sim.note(p + "MON_DGD " + std::to_string(dgd) + " T");
@@ -1537,8 +1735,11 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
           const int32_t cd = int32_t(b.sim.read(REG_MON_CD));
           const bool neg = (b.sim.read(REG_STATUS) >> STATUS_CD_NEG) & 1;
           const double expected = (c.invert ? -1 : 1) * c.cd_psnm;
-          b.sim.note(p + "MON_CD " + std::to_string(cd) + (neg ? ", CD_NEG" : ""));
-          if (std::fabs(cd - expected) > kCdScanStep / 2) b.sim.error(p + "MON_CD more than half a scan step off");
+          b.sim.note(p + "MON_CD " + std::to_string(scan_cd) + " on entering tracking, " + std::to_string(cd) +
+                     " now" + (neg ? ", CD_NEG" : ""));
+          if (std::fabs(scan_cd - expected) > kCdScanStep / 2)
+            b.sim.error(p + "MON_CD more than half a scan step off");
+          if (cd != scan_cd) b.sim.error(p + "MON_CD changed in tracking");
         } else if (opt.test == "mon_synth") {
           const double ppm = std::ldexp(1.0, 32) * 1e-6;
           const double expected = -c.sco_ppm / (1 + c.sco_ppm * 1e-6) * ppm;
@@ -1672,16 +1873,17 @@ static int underrun(int argc, char** argv, const Options& opt) {
   if ((st >> STATUS_TRACKING) & 1) b.sim.error("still tracking 512 clocks after the underrun");
   b.sim.write(REG_IRQ_STATUS, 1u << CAUSE_UNDERRUN);
   b.sim.run_clk(64);
-  const uint64_t quiet_from = b.sim.clk_cycles();
-  const uint64_t words_at = b.sim.llr_words();
+  b.sim.mark_llr();
   b.dec.forget_alignment();
   int64_t taken = 0;
   if (!b.wait_tracking(s.acq_symbols, &taken)) {
     b.sim.error("no re-acquisition after the underrun");
     return b.sim.finish(opt.test);
   }
-  if (b.sim.llr_words() != words_at && b.dec.first_word_cycle < quiet_from)
-    b.sim.error("llr words while re-acquiring");
+  // a word before the last status read without tracking came while re-acquiring
+  const uint64_t first_new = b.sim.first_llr_after_mark();
+  if (first_new && first_new < b.last_not_tracking)
+    b.sim.error("llr words while re-acquiring, the first at clock " + std::to_string(first_new));
   b.sim.note("re-acquired after " + std::to_string(taken) + " symbols");
   b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
   measure(b, "after underrun", s.frames, true);
@@ -2181,6 +2383,7 @@ static std::map<std::string, TestFn> make_table() {
       {"restart", restart},           {"ladder", ladder},         {"sop_track", sop_track},
       {"reset_ports", reset_ports},   {"reset_dr5", reset_dr5},   {"reg_monitors", reg_monitors},   {"reg_rules", reg_rules},
       {"reg_fields", reg_fields},     {"acq_target", acq_target}, {"mon_slips", mon_slips},
+      {"awgn", awgn},
       {"slip_last_pilot", slip_last_pilot},
       {"mon_fo", mon_sweep},          {"mon_snr", mon_sweep},     {"mon_ber", mon_sweep},
       {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},     {"mon_synth", mon_sweep},
