@@ -237,7 +237,7 @@ module kb_dm_snr #(
     end
   end
 
-  // sum and count of the errors, registered after the second level and at the end
+  // sum and count of the errors in two register stages
   /* verilator lint_off UNUSEDSIGNAL */
   wire [tree_base(ENTRIES, E_W, ENTRY_LEVELS+1)-1:0] snr_sum_tree;
   wire [  tree_base(ENTRIES, 1, ENTRY_LEVELS+1)-1:0] snr_count_tree;
