@@ -1108,7 +1108,7 @@ fails the test, and so does a unit that saw no word to compare.
        before the word
    * - dm
      - ``dm_pilot_bits``, ``dm_pilot_errs``
-     - Exact against the word two clocks earlier, or 0 where ``seq_dm_en``
+     - Exact against the word five clocks earlier, or 0 where ``seq_dm_en``
        was low with that word
    * - dm
      - ``dm_snr``
@@ -1271,7 +1271,9 @@ raise a mismatch in another.
      - M20
      - Pilot error count decremented
      - Clock 7,906, pilot bits and errors 4 and 2 from the model, 4 and 254
-       from the design
+       from the design. This run used the row as it stood before the pilot
+       counts became a register tree. The row now names an adder of that
+       tree and was not run against the comparison.
 
 The models are also chained behind an ideal front end (the transmitted
 symbols at one sample per symbol with AWGN, an offset of 0.01 turn per

@@ -1323,15 +1323,15 @@ class DmCompare : public BackCompare {
   explicit DmCompare(int syms) : BackCompare("dm", syms), noise_(syms) {
     for (int d = 0; d < kSnrDelays; d++) models_.push_back(Instance{Demapper(syms), {}, true});
     snr_.assign(kSnrDelays + 1, 0);
-    past_.resize(4);
+    past_.resize(8);
   }
 
   void sample(Vkb_rx* top, uint64_t cycle) override {
     const Snapshot& s = snapshot(top, cycle, syms_);
     for (int d = kSnrDelays; d > 0; d--) snr_[d] = snr_[d - 1];
     snr_[0] = s.dm_snr;
-    past_[cycle % 4] = s.cpr;
-    past_enable_[cycle % 4] = s.dm_en;
+    past_[cycle % 8] = s.cpr;
+    past_enable_[cycle % 8] = s.dm_en;
     if (!s.rst_n) {
       for (auto& m : models_) {
         m.demapper.reset();
@@ -1428,12 +1428,12 @@ class DmCompare : public BackCompare {
   // superframe log shows every pilot
   void check_pilots(const Snapshot& s, uint64_t cycle) {
     int bits = 0, errors = 0;
-    Demapper::pilot_bits(past_[(cycle + 2) % 4], bits, errors);
+    Demapper::pilot_bits(past_[(cycle + 3) % 8], bits, errors);
     frame_bits_ += bits;
     frame_errs_ += errors;
-    if (!past_enable_[(cycle + 2) % 4]) bits = errors = 0;
+    if (!past_enable_[(cycle + 3) % 8]) bits = errors = 0;
     if (bits != s.pilot_bits || errors != s.pilot_errs) {
-      mismatch(cycle, llr_words_, -1, "pilot bits and errors two clocks after the word",
+      mismatch(cycle, llr_words_, -1, "pilot bits and errors five clocks after the word",
                std::to_string(bits) + "," + std::to_string(errors),
                std::to_string(s.pilot_bits) + "," + std::to_string(s.pilot_errs));
     }
@@ -1460,7 +1460,7 @@ class DmCompare : public BackCompare {
   Demapper noise_;
   std::vector<uint32_t> snr_;
   std::vector<BackWord> past_;
-  bool past_enable_[4] = {false, false, false, false};
+  bool past_enable_[8] = {};
   bool have_format_ = false;
   int format_ = 0;
   int epoch_ = 0;
