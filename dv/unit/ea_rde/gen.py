@@ -8,8 +8,8 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'ea_cma'))
 import gen as cma  # noqa: E402
 
-BLOCKS = 3000
-CMA_BLOCKS = 2000
+BLOCKS = 4000
+CMA_BLOCKS = 3000
 SEED = 7
 MU_SHIFT = 7
 R2_CMA = 1.32
