@@ -613,7 +613,7 @@ as 2^-value, so a larger value is a smaller gain.
      - 0x130
      - PHERR_BOUND
      - 15:0
-     - 4096
+     - 8192
      -
    * -
      -
@@ -989,6 +989,10 @@ In tracking, any of these restarts the sequence and raises the LOSS cause:
 - a tap-centre fault (the equalizer centroid outside CENTER_WIN while frame
   locked),
 - an input underrun.
+
+PHERR_BOUND is in units of 2^-16 turn and resets to 8192 (45 degrees).
+The pilot phase noise at 8 to 10 dB crosses a 22.5 degree bound often enough
+to give a false loss every few hundred clocks at the reset PHERR_COUNT.
 
 A tap-centre fault in any other running state also restarts the sequence,
 without LOSS. Every tap-centre fault in a running state raises the CENTER

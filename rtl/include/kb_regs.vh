@@ -236,7 +236,7 @@ localparam integer F_SLIP_M_MAX = 8;
 
 localparam integer F_PHERR_BOUND_LSB = 0;
 localparam integer F_PHERR_BOUND_W = 16;
-localparam integer F_PHERR_BOUND_RST = 4096;
+localparam integer F_PHERR_BOUND_RST = 8192;
 localparam integer F_PHERR_BOUND_MIN = 0;
 localparam integer F_PHERR_BOUND_MAX = 65535;
 localparam integer F_PHERR_COUNT_LSB = 16;

@@ -354,7 +354,7 @@ module tb_ctl #(
     add(R_CPR, 0, 6, 8, 32, 16);
     add(R_CPR, 8, 6, 4, 32, 32);
     add(R_CPR, 16, 4, 1, 8, 4);
-    add(R_LOSS, 0, 16, 0, 65535, 4096);
+    add(R_LOSS, 0, 16, 0, 65535, 8192);
     add(R_LOSS, 16, 8, 1, 255, 16);
     add(R_TONE, 0, 16, 0, 65535, 256);
     add(R_SETTLE, 0, 16, 1, 65535, 8);
