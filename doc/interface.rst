@@ -990,9 +990,9 @@ In tracking, any of these restarts the sequence and raises the LOSS cause:
   locked),
 - an input underrun.
 
-PHERR_BOUND is in units of 2^-16 turn and resets to 8192 (45 degrees).
-The pilot phase noise at 8 to 10 dB crosses a 22.5 degree bound often enough
-to give a false loss every few hundred clocks at the reset PHERR_COUNT.
+PHERR_BOUND is in units of 2^-16 turn and resets to 8192 (45 degrees),
+because by a Gaussian estimate of the pilot phase error a 22.5 degree bound
+with the reset PHERR_COUNT gives a false loss about every 900 clocks at 9 dB.
 
 A tap-centre fault in any other running state also restarts the sequence,
 without LOSS. Every tap-centre fault in a running state raises the CENTER
