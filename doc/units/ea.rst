@@ -685,6 +685,68 @@ after 3,587 clocks at a P well above its lowest window, because at that SNR
 the noise of the whole sum sets the bound. That format needs 19.7 dB for a
 BER of 1e-2, so the case is outside its range of use.
 
+The table gives the top-level QPSK runs at the reset gains on the small
+build (``make -C dv/tb run-list`` with the cases named). The CMA step is
+counted from entry into the CMA state to entry into the frame state, and
+the BER is that of the superframes decoded after the first entry into
+tracking, against the bound of the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (case)
+     - Es/N0 (dB)
+     - CMA step (clocks)
+     - Symbols to tracking
+     - BER (bound)
+     - Result
+   * - ``reset_core`` (traffic)
+     - 14
+     - 8,712, then 6,568 after the core reset
+     - 420,320, then 321,664
+     - 0 (4.0e-6)
+     - Pass
+   * - ``track_observe`` (observe)
+     - 12
+     - 6,702
+     - 364,576
+     - 1.5e-4 (1.9e-4)
+     - Fail, mean LLR magnitude of two superframes more than 10% below the average
+   * - ``swap_invert`` (swap_invert)
+     - 12
+     - 4,691
+     - 291,648
+     - 3.5e-4 (1.9e-4)
+     - Fail, BER
+   * - ``acq_qpsk`` (acq_qpsk)
+     - 9
+     - 3,619
+     - 300,224
+     - 2.1e-2 (6.0e-3)
+     - Fail, BER
+   * - ``ladder_a`` (ladder_a)
+     - 30
+     - 6,031
+     - 308,832
+     - 0
+     - Pass
+   * - ``ladder_c`` (ladder_c)
+     - 30
+     - 7,640
+     - 364,576
+     - 0
+     - Pass
+
+DD no longer diverges at 14 dB. At 9 and 12 dB the step ends while the
+equalizer is still far from its DD solution. A fall bound of one
+thirty-second (``FALL_LOG2`` = 5) was run on the same six tests. It
+lengthened the step to 6,165 clocks at 9 dB and 7,774 clocks at 12 dB and
+brought the BER within bound in ``acq_qpsk`` (5.9e-3), ``swap_invert``
+(1.0e-4) and ``track_observe`` (5.8e-5). It is not used, because
+``reset_core`` then failed on an unmatched LLR word after the core reset,
+and the other three tests still failed, each on a check of the synthesizer
+word.
+
 Saturation
 ----------
 
@@ -1114,12 +1176,12 @@ stores in the test's ``check.py``.
      - Pass, MSE 0.00011 (model 0.00023), phase left 0.0001 and 0.0009 rad
        (model -0.0001 and 0.0002)
    * - ``ea_rde``
-     - 16QAM, 2,000 blocks of CMA and 1,000 of RDE. Mean (\|y\|^2 - r^2)^2
+     - 16QAM, 3,000 blocks of CMA and 1,000 of RDE. Mean (\|y\|^2 - r^2)^2
        to the nearest ring r over the last 256 blocks below 0.01, power
        within 5% of 1, ``ea_conv`` high at the end of CMA with the reset
-       CMA_CONV and at the end. The model leaves 0.0041
+       CMA_CONV and at the end. The model leaves 0.0046
        after the CMA part, which RDE must bring down
-     - Pass, 0.00040 (model 0.00068) from 0.0080 at the end of CMA,
+     - Pass, 0.00030 (model 0.00054) from 0.0078 at the end of CMA,
        ``ea_conv`` high at the end of CMA
    * - ``ea_qam``
      - The DD test of ``ea_dd`` in 16QAM with AWGN at Es/N0 = 30 dB,
