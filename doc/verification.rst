@@ -525,8 +525,8 @@ Monitor accuracy
 
 These corner runs make one cold start per value of the swept channel
 parameter, each with a new seed, and compare a monitor with the channel
-after the measurement. The accuracy of each monitor is listed under Checks
-that rest on assumptions.
+after the measurement, against the accuracy that the monitor table of the
+interface chapter gives.
 
 .. list-table::
    :header-rows: 1
@@ -546,7 +546,10 @@ that rest on assumptions.
      - Es/N0 8 and 10 dB, DP-QPSK, eight superframes
      - MON_PILOT_ERR / MON_PILOT_CNT against the payload BER of the same
        interval within four binomial standard deviations of both counts,
-       because QPSK payload symbols are decided like the pilots
+       because QPSK payload symbols are decided like the pilots. Then
+       CTRL.MON_CLEAR, after which MON_PILOT_CNT must drop within 16 reads
+       to no more than the pilot bits that can arrive after the write
+       (``4 x ceil(S/K)`` a clock), and MON_PILOT_ERR likewise
    * - ``mon_dgd``
      - DGD 0, 1 and 2 T (0, 1/8 and 1/4 of the 16-tap span)
      - MON_DGD / 256 against the DGD in symbols
@@ -555,17 +558,27 @@ that rest on assumptions.
      - MON_SYNTH within 1 ppm of the word that cancels the clock offset
    * - ``mon_slips``
      - A quarter-turn phase step on X, then on Y, then on both in the same
-       sample, at 20 dB with identity SOP and no DGD
+       sample, at 20 dB with identity SOP and no DGD. A first step on X
+       goes in at the next sample that the channel makes, which at seed 1
+       falls inside a pilot. The next three are placed halfway between two
+       pilots in the middle of a chosen superframe.
+       Two more steps on X come a quarter symbol ahead of the peak of a
+       pilot and of the pilot after it, so that pilot reads about 70
+       degrees off and falls at two places in the decision windows
      - MON_SLIPS_X, MON_SLIPS_Y and MON_SLIPS equal to the steps injected
        on X, on Y and on both (1, 1 and 2 for the step on both), SLIP
-       cause raised each time, locks held, superframes after each step
-       within the BER bound
+       cause raised each time, locks held. The slipped superframe may carry
+       one bit error per slipped polarization for each payload symbol
+       between the step and the next pilot, or K symbols for the first
+       step and the steps on a pilot (plus the BER allowance), and every
+       other superframe must be within the BER bound
    * - ``cd_scan``
      - CD.SCAN set and CD_PSNM 0, channel at +12,000, -12,000, +7,300,
        -2,600 and 0 ps/nm, with 1,200,000 symbols to reach tracking because
        the scan alone takes about 20,000 clocks
      - Tracking reached, CD_NEG low, MON_CD within half a fine scan step
-       (128 ps/nm at the small build) of the channel
+       (128 ps/nm at the small build) of the channel. The last MON_TONE
+       read while MON_CD shows each candidate is logged
    * - ``cd_scan_invert``
      - As ``cd_scan`` behind an inverted front end, +9,000 and -4,400 ps/nm
      - MON_CD within half a scan step of the negated channel value
@@ -609,9 +622,21 @@ Long runs and the large build
      - Penalty at most 0.5 dB, at least two points on each side of both
        crossings, no superframe above 10 % errors or missing (target 3)
    * - ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
-     - AWGN only at the theoretical BER 1e-2 point, twenty superframes
-     - Penalty at most 0.4, 0.6 and 0.8 dB, the model penalty plus 0.2 dB
-       (target 1)
+     - AWGN only at the theoretical BER 1e-2 point, four superframes of
+       settling after tracking is entered and then twenty measured. The
+       penalty is the channel Es/N0 less the Es/N0 at which theory gives
+       the measured BER
+     - Penalty at most 0.2 dB above that of the NumPy receiver with the
+       design's algorithms on the same link (target 1)
+
+Before the long list runs, ``dv/py/awgn_model.py`` runs the NumPy receiver
+with the design's algorithms on the link of each ``awgn_*`` case (the same
+superframe, no fiber impairments, twenty superframes) and writes its penalty
+to a table in the build folder, which the ``awgn`` test takes with
+``+awgn_model``. A format missing from the table fails its test. With seed
+2026 the model penalties are 0.17 dB (DP-QPSK, BER 1.13e-2 over 276,768
+bits), 0.46 dB (DP-16QAM, 1.33e-2 over 553,536 bits) and 1.03 dB (DP-64QAM,
+1.76e-2 over 830,304 bits).
 
 ``make -C dv/tb large`` builds the large build and runs ``large_qpsk`` and
 ``large_qpsk_cd``, cold starts in DP-QPSK at 20 dB with 1 T DGD, 1 GHz
@@ -1344,18 +1369,16 @@ assume them until it does.
      - Unit comparison, ``cd``
    * - With CTRL.ENABLE low, MON_CD shows CD_PSNM of the active set
      - ``reg_rules``, ``reset_dr5``, ``reg_monitors``
-   * - MON_FO within 10 MHz of the channel offset in tracking
-     - ``mon_fo``
-   * - MON_SNR within 1 dB of the channel Es/N0 from 8 to 20 dB
-     - ``mon_snr``
-   * - MON_DGD within 1/8 symbol of the channel DGD
-     - ``mon_dgd``
+   * - MON_PILOT_CNT and MON_PILOT_ERR read as cleared within 16 reads of
+       the write of CTRL.MON_CLEAR
+     - ``mon_ber``
 
-The chapter gives the units and resolution of MON_FO, MON_SNR and MON_DGD
-but no accuracy against the channel, so the three bounds above are the
-testbench's own. Whether a commit aborted by a core reset and sent again
-raises the COMMIT cause is not stated either, so ``reset_dr5`` ignores that
-bit after a core reset during a commit.
+The accuracy of each monitor is taken from the monitor table of the
+interface chapter. The saturation of the pilot counters cannot be reached
+in a top-level run (about 2^30 clocks at K = 32) and is not simulated.
+Whether a commit aborted by a core reset and sent again raises the COMMIT
+cause is not stated, so ``reset_dr5`` ignores that bit after a core
+reset during a commit.
 
 Continuous integration
 ----------------------
@@ -1419,70 +1442,75 @@ The connection run is stricter in one case: it also fails on an undriven bit
 at a unit input that the unit does not read. A failing run leaves its log in
 ``build/elab/s<syms>/``.
 
-On the small build every run passes. The times below were measured with
-one unit at a time (``ELAB_JOBS=1``) while other builds loaded the 8-core
-machine to a load average of 12 to 19, so the CPU time is the better guide
-to an idle machine.
+On the small build every run passes.
 
-.. list-table:: ``make elab``, small build
+The wide vectors of the blind phase search (``kb_cpr_score``), the tap store
+(``kb_ea_coef``) and the tap moments (``kb_ea_center``) are built with
+``generate`` loops. A ``for`` loop in ``always @(*)`` that writes one slice of
+a wide vector in each iteration costs the slang frontend work that grows with
+the square of the slice count. Each constraint pass reads one set of the
+1,024-word tap store through a four-way select for each word, because a read
+at a computed index into the whole store made ``check`` take 519 s of the
+689 s of ``kb_ea``. The rewritten ``kb_cpr_score`` is proved equivalent to the
+loop version by the miter of ``dv/mutants/prove.sh`` (297 s), and
+``kb_ea_center`` by matched registers (745 s). ``kb_ea_coef`` was not
+proved. Its select has 3,072 fewer cells than the indexed read, which carried
+a range check that could never fail. Every unit test that uses the three
+modules passes unchanged.
+
+The times below are for each unit alone as the top, with the checks of
+``make elab``, while other builds loaded the 8-core machine. The figures
+before the change come from the same working copy, except ``kb_ea``, which
+was stopped at 8.4 GB of memory and whose figure is that of the last run
+with one unit at a time.
+
+.. list-table:: Unit runs of ``make elab``, small build
    :header-rows: 1
 
-   * - Run
-     - Wall time
-     - CPU time
+   * - Unit
+     - Before
+     - After
+     - Peak memory after
    * - ``kb_ea``
-     - 3,248 s
-     - 956 s
+     - 3,248 s (956 s CPU)
+     - 101 s (108 s CPU)
+     - 2.5 GB
    * - ``kb_cpr``
-     - 706 s
-     - 357 s
-   * - ``kb_cd``, ``kb_dm``, ``kb_eq``, ``kb_fs``, ``kb_tr``, ``kb_ic``,
-       ``kb_fr``, ``kb_ctl``
-     - 431 s together
-     - 141 s together
-   * - Top connections and top loops
-     - 12 s
-     - 7 s
-
-With three units at once the run takes as long as ``kb_ea``. Half of its
-time goes to ``check`` and a quarter to ``proc_prune``. The cause in both
-units is a ``for`` loop in ``always @(*)`` that writes about a thousand
-slices of one wide vector (``kb_cpr_score``, ``kb_ea_coef``,
-``kb_ea_center``). The slang frontend carries the whole vector through every
-iteration, so the work grows with the square of the slice count. The same
-logic of ``kb_cpr_score`` written as a ``generate`` loop gives the same 74,722
-cells in 59 s instead of 186 s (``kb_cpr_score`` as top, same checks).
+     - 435 s (309 s CPU)
+     - 171 s (157 s CPU)
+     - 3.2 GB
 
 The large build has four times as many lanes and slices. Its unit runs were
-made with two at once and at most 5 GB of virtual memory for each Yosys
-process, which is what the machine could spare. ``kb_cpr`` and ``kb_ea``
-were left out, because at the small build they already need 3.3 and about 4 GB.
+made one at a time with at most 9 GB of virtual memory for the Yosys process,
+before the unroll limit of the slang frontend was raised.
 
-.. list-table:: Unit runs of the large build
+.. list-table:: Unit runs of ``make elab-large``
    :header-rows: 1
 
    * - Unit
      - Result
      - Wall time
-   * - ``kb_ctl``, ``kb_fr``, ``kb_fs``, ``kb_eq``
+   * - ``kb_ctl``, ``kb_fr``, ``kb_fs``, ``kb_ic``, ``kb_tr``
      - Pass
-     - 2, 60, 217 and 103 s
-   * - ``kb_ic``, ``kb_tr``
-     - Out of memory in ``check``
-     - 143 and 87 s
-   * - ``kb_cd``
-     - Out of memory in ``proc``
-     - 79 s
+     - 1, 17, 74, 62 and 81 s
+   * - ``kb_cpr``
+     - Fails in the slang frontend, because four loops over the 4,096
+       cells of ``kb_cpr_window`` pass its unroll limit of 4,000
+     - 136 s
+   * - ``kb_ea``
+     - Fails in the slang frontend, because the register loop over the
+       4,096 words of ``kb_ea_coef`` passes the same limit
+     - 110 s
    * - ``kb_dm``
      - Out of memory in the slang frontend
-     - 231 s
-   * - ``kb_cpr``, ``kb_ea``
-     - Not run
+     - 279 s
+   * - ``kb_cd``, ``kb_eq``
+     - Not finished, the run was stopped in ``kb_cd``
      -
 
 ``make elab-large`` has therefore not reached its verdict. It stays a target
-of its own, outside CI, and needs more memory for each Yosys process than
-was free here.
+of its own, outside CI. The raised limit has not yet been run at the large
+build.
 
 Unit tests
 ^^^^^^^^^^
@@ -1507,11 +1535,32 @@ two may be waived.
 
 ``dv/mutants/prove.sh <id> [out] [-G<name>=<value> ...]`` proves a survivor
 equivalent. It elaborates the mutated module and the original with the given
-parameters and every other module as a black box, matches registers and
-named nets by name (``equiv_make``), and proves each match with
-``equiv_simple`` and the rest by induction with ``equiv_induct``. eqy was
-used before. It cuts ``kb_fr`` into 18,396 partitions and proves each in a
-process of its own, at about five partitions a second here.
+parameters and every other module as a black box, and tries two proofs in
+turn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Proof
+     - Method
+   * - Miter
+     - Both designs go into one miter, and ``opt -full`` merges every cell
+       and register that they share. SAT then proves the outputs equal for
+       one step from any register state. A register that is not merged
+       starts from a free value, so the proof can miss an equivalence but
+       never passes a real fault. It misses wherever a changed register
+       feeds back on itself.
+   * - Matched registers
+     - Registers and named nets are matched by name (``equiv_make``), each
+       match is proved with ``equiv_simple`` and the rest by induction with
+       ``equiv_induct``. It takes about a fifth of a second for each
+       matched bit, which is too slow for the wide pipelines.
+
+eqy was used before. It cuts ``kb_fr`` into 18,396 partitions and proves each
+in a process of its own, at about five partitions a second here. A one-line
+fault in ``kb_cpr_score`` that slices every format against the QPSK level
+fails the miter in 13 s at ``LANES`` = 1.
 
 .. list-table::
    :header-rows: 1
@@ -1523,45 +1572,45 @@ process of its own, at about five partitions a second here.
      - Time
    * - M16
      - ``kb_cpr_score``
-     - Equivalent at ``LANES`` = 1 and 2. At the 32 lanes of the small
-       build the proof did not finish in 20 minutes, because the procedural
-       loop makes every matched net depend on the whole candidate vector.
-     - 133 s and 528 s
+     - Equivalent at ``LANES`` = 32 by the miter, in which every cell and
+       register merges
+     - 244 s
    * - M23
      - ``kb_fr``
-     - Equivalent at ``SYMS_PER_CLK`` = 32
+     - Equivalent at ``SYMS_PER_CLK`` = 32 by matched registers
      - 264 s
 
 Run times
 ^^^^^^^^^
 
 The figures below were measured in one working copy on the 8-core machine
-while other builds ran, before and after the changes described above, so
-they are upper bounds for an idle machine. The whole ``make ci`` was not
-run.
+while other builds ran, so they are upper bounds for an idle machine. The
+whole ``make ci`` was not run. The unit tests ran with at most two Verilator
+runs at once, which left the C++ compiles their four jobs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 39 39
+   :widths: 24 38 38
 
    * - Target
-     - Before
+     - Before the generate loops
      - After
    * - ``make lint``
-     - 649 s, one build after the other
-     - 331 s, both builds at once
+     - 388 s for the large build in the last CI run. 383 s and 3.8 GB for
+       the large build alone here.
+     - 760 s, both builds at once. The large build takes 759 s and 5.7 GB
+       for Verilator, and the small build 210 s.
    * - ``make elab``
-     - About 21 minutes in CI. The whole flattened build was started again
-       here and stopped when it passed 8.7 GB of memory.
-     - 4,362 s with one unit at a time (CPU time 1,463 s). With three at
-       once it takes as long as ``kb_ea`` (956 s of CPU time).
-   * - ``make elab-large``
-     - Never finished
-     - No verdict (see above)
+     - 797 s in the last CI run, three units at once
+     - 433 s with one unit at a time (``ELAB_JOBS=1``). ``kb_cpr`` is the
+       longest unit at 160 s.
    * - ``make unit-tests JOBS=4``
-     - 2,712 s, all 35 tests pass (CPU time 2,296 s)
-     - Not repeated in full. ``ea_phase`` takes 16 s instead of 277 s and
-       ``cpr_slip`` 31 s instead of 214 s. The other tests are unchanged.
+     - 2,712 s, all 35 tests pass
+     - 1,325 s, all 38 tests pass
+
+The generate loops nearly doubled the Verilator time of the large build
+(694 s of CPU time against 374 s), so lint now takes longer than
+``make elab``. Which of the three modules costs the most was not measured.
 
 Status
 ------
