@@ -1178,8 +1178,8 @@ stores in the test's ``check.py``.
    * - ``ea_rde``
      - 16QAM, 3,000 blocks of CMA and 1,000 of RDE. Mean (\|y\|^2 - r^2)^2
        to the nearest ring r over the last 256 blocks below 0.01, power
-       within 5% of 1, ``ea_conv`` high at the end of CMA with the reset
-       CMA_CONV and at the end. The model leaves 0.0046
+       within 5% of 1, ``ea_conv`` high at the end of CMA with CMA_CONV
+       at 8192 and at the end. The model leaves 0.0046
        after the CMA part, which RDE must bring down
      - Pass, 0.00030 (model 0.00054) from 0.0078 at the end of CMA,
        ``ea_conv`` high at the end of CMA

@@ -168,7 +168,7 @@ struct CprConfig {
   int angles = 16;
   int bps_win = 32;
   int slip_m = 4;
-  int pherr_bound = 4096;
+  int pherr_bound = 8192;
 };
 
 // symbol of carrier phase recovery before anchoring, with its search result

@@ -175,7 +175,7 @@ module tb_ea_rde;
     $display("output power at the end of RDE %.4f (1 +- %.2f), ea_conv %0b", p_last, POWER_TOL,
              ea_conv);
     $display("ea_sat pulses %0d", sat_count);
-    $display("ea_conv at the end of CMA with the reset threshold %0b", conv_cma);
+    $display("ea_conv at the end of CMA with CMA_CONV at 8192 %0b", conv_cma);
 
     ok = 1;
     if (out_count != blocks) begin

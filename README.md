@@ -114,8 +114,10 @@ unless stated.
 | CORDIC rotation, 16-bit | at most 1.19 LSB | `make unit T=cordic` |
 | Conditioner output with 10 degrees and 3 dB of I/Q imbalance | EVM 1.6 % (X), 2.1 % (Y) | `make unit T=ic_cond` |
 | Dispersion and equalizer path at 12,000 ps/nm, W = identity, worst lane against the ideal | -31.8 dB | `make unit T=cdeq_path` |
-| CMA on a static channel, random SOP, DGD 2 T, span 16 | cost 0.0013 (model 0.0016) | `make unit T=ea_cma` |
-| CMA with the symbol centres on the odd samples, 30 dB, span 16 | cost 0.0185 (model 0.0147, bound 0.020), output power 0.994 | `make unit T=ea_phase` |
+| CMA on a static channel, random SOP, DGD 2 T, span 16 | cost 0.0008 (model 0.0013) | `make unit T=ea_cma` |
+| CMA with the symbol centres on the odd samples, 30 dB, span 16 | cost 0.0023 (model 0.0024, bound 0.020), output power 0.996, `ea_conv` after 5,138 blocks | `make unit T=ea_phase` |
+| CMA then DD in DP-16QAM at 30 dB, MU = MU_DD = 8 | output 28.3 dB (model 27.9 dB) | `make unit T=ea_qam` |
+| CMA settling rule on synthetic cost traces | pass | `make unit T=ea_pow` |
 | Span constraint pass against the model | taps outside the span at most 2.7e-4, inside within 3.9e-4 | `make unit T=ea_cons` |
 | Equalizer update loop delay, CMA and RDE | 32 clocks (budget 40) | `make unit T=ea_ctl` |
 | Timing acquisition with a plant model, 20 and plus or minus 100 ppm | lock in 1,250 to 9,000 clocks, mean delay below 0.002 sample | `make unit T=tr_loop` |
@@ -129,17 +131,21 @@ unless stated.
 | Register file, resets, loop-gain refusals, commit and interrupt at the top level | pass | `make -C dv/tb run` (`apb_*`, `reg_*`, `reset_ports`, `reset_dr5`) |
 | Conditioner AGC and I/Q loops at the reset shifts | output power 1.000, I/Q ratio 0.998 | `make unit T=ic_agc` |
 | Rungs (a) and (b) at 30 dB, DD tracking, with every unit comparison | tracking, every superframe decoded with no bit error and no pilot error | `make -C dv/tb run` (`ladder_a`, `ladder_b`) |
+| Rungs (c) to (f): random SOP and DGD, 20 ppm, 2 GHz, skew and I/Q imbalance | tracking in 368,864 to 377,440 symbols, no bit error | `make -C dv/tb corners` (`ladder_c` to `ladder_f`) |
+| Cold start on the 14 dB link, then a core reset and a register reset | tracking, no bit error | `make -C dv/tb run` (`reset_core`, `reset_reg`) |
+| Injected slips on X, on Y and on both in one clock | counted exactly, corrected from the next pilot | `make -C dv/tb corners` (`mon_slips`) |
 | Rung (a) with RDE tracking, and at the largest DD step | tracking, no bit error | `make -C dv/tb run` (`track_rde`, `gain_max`) |
 | Pilots on lanes other than 0 (K = 16 and 48), and a slip two symbols after the last pilot at K = 32 and 256 | pass | `make -C dv/tb corners` (`ladder_k16`, `ladder_k48`, `slip_last_pilot`, `slip_last_pilot_k256`) |
 | CMA then RDE, and CMA then DD with the rate term, at their largest gains | stable, pilot SNR 25.4 and 24.3 dB | `make -C dv/tb corners` (`stab_rde`, `stab_dd_rate`) |
-| Equalizer output SNR on the clean 30 dB link | 21.5 dB | `make -C dv/tb run-list LIST=snr_floor:snr_floor:snr_a` |
+| Equalizer and phase recovery output SNR on the clean 30 dB link, in tracking | 27.1 and 26.6 dB (X), 27.7 and 27.1 dB (Y) | `make -C dv/tb run-list LIST=snr_floor:snr_floor:snr_a` |
 | Timing loop delay, small build | 30 clocks (budget 32) | `make -C dv/tb run` (`tr_delay`) |
 | Timing loop at its largest gains, 20 dB, 50 ppm | lock held, mean delay 0.014 sample | `make -C dv/tb run` (`tr_gain_max`) |
 | Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
 | DD equalizer loop delay, small build | 77 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
-| Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum` and `kb_fr_fine` meet 2,604 ps, the other units did not finish | `make synth` |
-| Cold-start acquisition at 9 dB | timing locks, the CMA step does not complete, see known issues | `make -C dv/tb run` (`acq_qpsk`) |
+| Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine` and the pipelined `kb_dm_snr` (+949 ps) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
+| Cold-start acquisition at 9 dB | timing locks and the CMA step completes, but the chain restarts from the switch step, see known issues | `make -C dv/tb run` (`acq_qpsk`) |
+| Acquisition target, 16 seeds | 0 of 16 within 500,000 symbols (missed) | `make -C dv/tb long` (`acq_target`) |
 
 The large-build timing loop sums to 35 clocks from the unit latencies, and
 the DD loop at the large build is not measured.
