@@ -32,7 +32,7 @@ covers the finding, or says that it has not been run.
      - high
      - Sum over N/2 bins into a 2x2 tone matrix and drive the loop from its
        determinant, whose magnitude depends on neither DGD nor SOP.
-     - Unit tests ``tr_det`` (open loop at DGD 0, T/2 and 1.5 T with random SOP, and the tone level at the scale of ``kb_cd``) and ``tr_loop`` (closed loop with a plant model). Top-level ``ladder_c`` (random SOP, DGD of a quarter span), which reaches tracking with no bit error and fails only on the equalizer output power check
+     - Unit tests ``tr_det`` (open loop at DGD 0, T/2 and 1.5 T with random SOP, and the tone level at the scale of ``kb_cd``) and ``tr_loop`` (closed loop with a plant model). Top-level ``ladder_c`` (random SOP, DGD of a quarter span), which passes
    * - DR-3
      - A spectrally inverted front end delivers the conjugate field with
        dispersion of the opposite sign. Programmed compensation doubles it
@@ -41,7 +41,7 @@ covers the finding, or says that it has not been run.
      - The dispersion step tries the programmed value and its negative and
        keeps the larger tone. The frame synchronizer's conjugate hypothesis
        covers small dispersion.
-     - Unit tests ``cd_coef`` and ``cdeq_path`` (sign trial, -12,000 ps/nm) and ``ctl`` (sequencer keeps the larger tone). Top-level ``swap_invert``, ``invert_both``, ``invert_y`` and ``invert_nocd``, which fail because the chain does not hold tracking
+     - Unit tests ``cd_coef`` and ``cdeq_path`` (sign trial, -12,000 ps/nm) and ``ctl`` (sequencer keeps the larger tone). Top-level ``invert_y``, which passes, and ``swap_invert``, ``invert_both`` and ``invert_nocd``, which track at 12 dB with too many bit errors
    * - DR-4
      - Small build, 64 training symbols, K = 256, QPSK at Es/N0 7.3 dB. The
        lag-1 estimate has 78 MHz rms error against a pilot loop range of
@@ -67,7 +67,7 @@ covers the finding, or says that it has not been run.
      - high
      - Declare a slip from the mean pilot phase error over M consecutive
        pilots, with a slip buffer of M pilot intervals.
-     - Unit test ``cpr_slip``: no slip over 95,520 symbols at Es/N0 7.3 dB, injected slips corrected on X, on Y and on both in one clock. Top-level ``slip_last_pilot`` injects a slip on X and passes. ``mon_slips`` reaches tracking and corrects its injected slips, and fails on bit errors left in a superframe after a correction
+     - Unit test ``cpr_slip``: no slip over 95,520 symbols at Es/N0 7.3 dB, injected slips corrected on X, on Y and on both in one clock. Top-level ``slip_last_pilot`` injects a slip on X and passes. ``mon_slips`` counts and corrects slips on X, on Y and on both in one clock, and passes
    * - DR-7
      - Equalizer rows converged three symbols apart put the X training at
        lane 5 and the Y training at lane 8, so tags and pilot checks are
@@ -106,7 +106,7 @@ covers the finding, or says that it has not been run.
      - high
      - Training and pilot symbols are sliced against their known QPSK values
        in the phase search and in the DD error.
-     - Unit test ``cpr_bps``: 16QAM with QPSK training keeps the phase through training, and the DD tap slices training and pilots on the QPSK grid. Top-level ``ladder_a_16qam``, which fails because the equalizer output reaches only 10 to 12 dB in 16QAM
+     - Unit test ``cpr_bps``: 16QAM with QPSK training keeps the phase through training, and the DD tap slices training and pilots on the QPSK grid. Top-level ``ladder_a_16qam``, which decodes with no bit error and fails on one timing lock mismatch in the unit comparison
    * - DR-12
      - If the Farrow delay follows the proportional path directly the loop
        has no damping. If it integrates, a sampling-clock offset leaves the
@@ -124,7 +124,7 @@ covers the finding, or says that it has not been run.
      - high
      - A polarization that the frame synchronizer conjugated gets negated
        frequency estimates and the negated NCO phase.
-     - Unit test ``fr_acq``: X normal and Y conjugated at +1 GHz, and the reverse. Top-level ``invert_y``, which reaches tracking with ``fr_freq`` at the offset and fails on the BER floor of its 12 dB link
+     - Unit test ``fr_acq``: X normal and Y conjugated at +1 GHz, and the reverse. Top-level ``invert_y``, which passes
    * - DR-14
      - K = 256, M = 4, 1,024 training symbols. A slip just after the last
        pilot of a superframe is decided only after the training, by which
@@ -140,4 +140,4 @@ covers the finding, or says that it has not been run.
        noise, and so do the blind scan and the dispersion sign trial.
      - high
      - The tone sums run over every k from 0 to N/2-1.
-     - Unit test ``tr_det``: tone and error sign at +2.5 GHz offset. Top-level ``fo_edge`` and ``fo_edge_pos``, which fail because the chain does not hold tracking
+     - Unit test ``tr_det``: tone and error sign at +2.5 GHz offset. Top-level ``fo_edge`` and ``fo_edge_pos``, which were not rerun on the final tree and failed before it

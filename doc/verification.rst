@@ -1638,18 +1638,21 @@ corners``). The model checks (``model_check``, ``front_check``,
        16.
    * - ``stab_rde``, ``stab_dd_rate``, ``ladder_k16``, ``ladder_k48``, ``slip_last_pilot``, ``slip_last_pilot_k256``
      - Pass (corner list).
+   * - ``reset_core``, ``reset_reg``
+     - Pass. Tracking on the 14 dB link after 420,320 symbols, no bit error
+       before and after each reset.
+   * - ``ladder_c``, ``ladder_d``, ``ladder_e``, ``ladder_f``, ``invert_y``, ``span_16``, ``mon_slips``, ``settle_a``
+     - Pass (corner list).
    * - ``dd_loop``
      - Fails. The DD loop measures 77 clocks against 46.
    * - ``rate_max``
-     - Fails. No tracking within the budget at MU = 7, MU_DD = 7 and
-       NU = 17, in the phase step. The ``ea`` comparison agrees.
-   * - ``acq_qpsk``, ``track_observe``
-     - ``acq_qpsk`` (9 dB) stays in the CMA step. ``track_observe`` (12 dB)
-       reaches tracking with a BER of 9.4e-4 against 1.9e-4.
-   * - ``reset_core``, ``reset_reg``, ``underrun``
-     - Tracking on the 14 dB link after a long CMA step, but fewer than
-       three superframes decoded before the event, the first at a BER of
-       9.8e-3.
+     - Fails. Tracking with no bit error, and the ``ea`` comparison differs
+       by up to 2 LSB in W once the rate term acts.
+   * - ``acq_qpsk``, ``track_observe``, ``underrun``
+     - ``acq_qpsk`` (9 dB) reaches tracking with a BER of 2.1e-2 against
+       6.0e-3. ``track_observe`` (12 dB) is within its BER bound and fails on
+       the mean \|LLR\| of two superframes. ``underrun`` re-acquires with no
+       bit error and fails on ``synth_word`` more than 1 ppm off.
 
 The reasons of the corner tests that fail are in the known issues. The long
 and large-build lists were not run to the end in this round.
