@@ -60,11 +60,9 @@ entry says otherwise.
        ``tr_lock`` mismatch: the design's timing lock rose more than 16 clocks
        away from the model's, at clock 2,670.
    * - ``ladder_a_64qam``, ``ladder_c_64qam``
-     - ``ladder_a_64qam`` reaches tracking with a BER of 8.7e-6 against a
-       bound of 2.3e-10, with the equalizer still settling, and sets
-       STATUS.CD_NEG on an upright front end. ``ladder_c_64qam`` was not
-       rerun on the final tree. Before the band-limited W seed it tracked
-       with a BER of 9.3e-4.
+     - Both reach tracking with BERs of 8.7e-6 and 5.4e-6 against a bound of
+       2.3e-10, with the equalizer still settling. ``ladder_a_64qam`` also
+       sets STATUS.CD_NEG on an upright front end.
    * - ``ladder_c_16qam``
      - Tracks, but ``fs_lock`` disagrees with the frame model for 32 words at
        clock 6,690 (design 1, model 0).
@@ -74,17 +72,26 @@ entry says otherwise.
    * - ``sop_singular``
      - SOP rotation through the singular point at 12 dB. The CMA step now
        ends, but the chain does not reach tracking within 500,000 symbols.
-   * - ``invert_both``, ``invert_nocd``, ``pilot_straddle``, ``fo_edge``, ``fo_edge_pos``
-     - Not rerun on the final tree. Earlier in this round ``invert_both`` and
-       ``invert_nocd`` tracked at 12 dB with a BER of 1.2e-3 and 1.4e-3, and
-       the others stopped in the CMA step under the former level rule.
-   * - ``reset_core_acq``, ``reset_core_track``, ``reset_reg_acq``, ``reset_reg_track``, ``reset_both_acq``, ``reset_both_track``, ``restart``, ``format_change``
-     - Not rerun on the final tree. On a tree with the settling rule but
-       before the band-limited W seed, the tracking cases and ``restart`` did
-       not decode a superframe in DD, the acquisition cases lost lock in DD
-       or reached a BER of 3.9e-3, and ``format_change`` had 20 to 26 bit
-       errors per 16QAM superframe after the change. ``reset_core`` and
-       ``reset_reg`` on the same link now pass.
+   * - ``invert_nocd``
+     - 12 dB with Y inverted and no dispersion. Tracks with a BER of 3.1e-4
+       against 1.9e-4, and ``synth_word`` is more than 1 ppm off when
+       checked. ``invert_both`` now passes.
+   * - ``pilot_straddle``
+     - Tracks with a BER of 1.9e-2 against 1.9e-4 and sets STATUS.CD_NEG on
+       an upright front end.
+   * - ``fo_edge``, ``fo_edge_pos``
+     - Frequency offset at the edge of the coarse range. ``fo_edge`` does not
+       reach tracking within 500,000 symbols. ``fo_edge_pos`` reaches it and
+       drops a lock flag, with fewer than four superframes decoded.
+   * - ``reset_core_acq``, ``reset_reg_acq``, ``reset_both_acq``, ``reset_core_track``
+     - Each re-acquires after its reset and decodes with no bit error, but
+       the dispersion sign trial then sets STATUS.CD_NEG on the upright front
+       end, and in ``reset_reg_acq`` and ``reset_both_acq`` ``synth_word`` is
+       more than 1 ppm off when checked. ``reset_reg_track``,
+       ``reset_both_track`` and ``format_change`` now pass.
+   * - ``restart``
+     - Re-acquires after CTRL.RESTART, then the LLR stream shows framing,
+       padding or alignment errors.
    * - ``mon_fo``, ``mon_snr``, ``mon_ber``, ``mon_dgd``, ``mon_synth``
      - Each sweep checks its monitor against the accuracy of the interface
        chapter. The points that track pass (MON_FO within 0.4 MHz at -2.5
@@ -195,7 +202,8 @@ Weaknesses
   MU_DD = 7 with the rate term is outside the root search and is not
   refused.
 - The STATUS.CD_NEG trial chose the negative sign on an upright link at 0
-  and 1,000 ps/nm with K = 256, and on ``ladder_a_64qam``.
+  and 1,000 ps/nm with K = 256, on ``ladder_a_64qam``, ``pilot_straddle``
+  and after several resets on the 14 dB link.
 - The frame tracker counts a training hit only where it is the peak of its
   word. In a diagnostic run with the equalizer at 2 to 3 dB it dropped frame
   lock once where the model held it.

@@ -1641,7 +1641,7 @@ corners``). The model checks (``model_check``, ``front_check``,
    * - ``reset_core``, ``reset_reg``
      - Pass. Tracking on the 14 dB link after 420,320 symbols, no bit error
        before and after each reset.
-   * - ``ladder_c``, ``ladder_d``, ``ladder_e``, ``ladder_f``, ``invert_y``, ``span_16``, ``mon_slips``, ``settle_a``
+   * - ``ladder_c``, ``ladder_d``, ``ladder_e``, ``ladder_f``, ``invert_y``, ``invert_both``, ``span_16``, ``mon_slips``, ``settle_a``, ``reset_reg_track``, ``reset_both_track``, ``format_change``
      - Pass (corner list).
    * - ``dd_loop``
      - Fails. The DD loop measures 77 clocks against 46.
