@@ -151,5 +151,7 @@ The large-build timing loop sums to 35 clocks from the unit latencies, and
 the DD loop at the large build is not measured.
 
 The three targets of the requirements (fixed-point accuracy, acquisition in
-500,000 symbols, tracking penalty and cycle slips) are not met yet, because
-the chain does not acquire at 9 dB. See `doc/known_issues.rst`.
+500,000 symbols, tracking penalty and cycle slips) are not met. The chain
+reaches tracking at 9 dB but leaves the CMA step too early for DD there, and
+no seed of the acquisition target acquires within its budget. See
+`doc/known_issues.rst`.
