@@ -87,7 +87,7 @@ for any missing tool) and calls it. The targets are:
 | `make test` | Every unit test in `dv/unit` and the default top-level tests of `dv/tb` |
 | `make mutants` | The 30 rows of `dv/mutants/mutants.tsv` against their unit tests |
 | `make unit T=<name>` | One unit test |
-| `make elab-large` | The Yosys checks on the large build, outside CI |
+| `make elab-large` | The Yosys checks on the large build, outside CI because several units need more memory and time than CI has; it has no verdict yet (see `doc/known_issues.rst`) |
 | `make -C dv/tb corners`, `long`, `large` | Top-level corner cases, long target runs, the large-build run, outside CI |
 | `make synth` | Each unit of the large build through synthesis and timing, outside CI |
 | `make pnr` | Layout of each block in `PNR_BLOCKS` at the small build, one config and SDC in `syn/`, outside CI |
