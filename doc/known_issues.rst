@@ -19,6 +19,15 @@ entry says otherwise.
 
    * - Test
      - Reason
+   * - ``ea_qam`` (unit test)
+     - DP-16QAM at 30 dB with MU = MU_DD = 8 (``make unit T=ea_qam``). The
+       output reaches the model (decision MSE 0.00147 against 0.00162) and
+       its power, but ``ea_conv`` is still low at the end of the 2,500
+       blocks, because the settling rule of the CMA flag came after this
+       test and needs at least 2,048 blocks and three settled windows. With
+       600 more DD blocks the generator draws another channel, on which DD
+       at MU 8 sticks at 11.7 dB in the model as in the design, so the
+       stimulus was left as it is.
    * - ``acq_qpsk``
      - Cold start at Es/N0 9 dB (``make -C dv/tb run``). Timing locks, the
        CMA step ends on its settling rule and the chain reaches tracking after
