@@ -1585,10 +1585,15 @@ fails the miter in 13 s at ``LANES`` = 1.
 Run times
 ^^^^^^^^^
 
-The figures below were measured in one working copy on the 8-core machine
+The whole ``make ci``, run through ``.ci/run`` on a clean clone with an
+empty HOME on the otherwise idle 8-core machine, took 24.5 minutes. In that
+run ``make lint`` took 119 s for the small build and 558 s for the large
+one, and the longest unit of ``make elab`` was ``kb_cpr`` at 123 s.
+
+The figures below were measured in one working copy on the same machine
 while other builds ran, so they are upper bounds for an idle machine. The
-whole ``make ci`` was not run. The unit tests ran with at most two Verilator
-runs at once, which left the C++ compiles their four jobs.
+unit tests ran with at most two Verilator runs at once, which left the C++
+compiles their four jobs.
 
 .. list-table::
    :header-rows: 1
