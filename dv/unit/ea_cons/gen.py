@@ -5,6 +5,9 @@ import sys
 
 import numpy as np
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'ea_cma'))
+import gen as cma  # noqa: E402
+
 N = 32
 SETS = 4
 FRAC = 21
@@ -39,9 +42,8 @@ def main():
     out = sys.argv[1]
     os.makedirs(out, exist_ok=True)
     rng = np.random.default_rng(SEED)
-    # the store starts at its seed, a half-sample delay in the direct sets up to 9N/32, rounded to 13 bits
-    k = np.fft.fftfreq(N) * N
-    half = np.where(np.abs(k) <= 9 * N // 32, np.exp(-1j * np.pi * k / N), 0) * 2 ** 13
+    # the store starts at its seed, rounded to 13 bits
+    half = cma.seed_taps(N)[0, 0] * 2 ** 13
     seed = np.zeros((SETS, N), complex)
     seed[0] = (np.round(half.real) + 1j * np.round(half.imag)) / 2 ** 13
     seed[3] = seed[0]
