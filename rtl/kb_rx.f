@@ -1,3 +1,4 @@
+rtl/common/kb_add_tree.v
 rtl/common/kb_bit_sync.v
 rtl/common/kb_bundle_cdc.v
 rtl/common/kb_cmul.v

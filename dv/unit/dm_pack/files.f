@@ -1,4 +1,5 @@
 rtl/common/kb_round_sat.v
+rtl/common/kb_add_tree.v
 rtl/units/dm/kb_dm_snr.v
 rtl/units/dm/kb_dm_llr.v
 rtl/units/dm/kb_dm_pack.v

@@ -39,28 +39,6 @@ module kb_dm_snr #(
   localparam integer COUNT_STAGES = 3;
   localparam integer SNR_STAGES = 2;
 
-  // offset of a tree level in a flat bus whose nodes grow by one bit a level
-  function integer tree_base;
-    input integer leaves;
-    input integer leaf_w;
-    input integer level;
-    integer k;
-    begin
-      tree_base = 0;
-      for (k = 0; k < level; k = k + 1) tree_base = tree_base + (leaves >> k) * (leaf_w + k);
-    end
-  endfunction
-
-  // true where a level closes one of the stages that split the tree evenly
-  function stage_end;
-    input integer level;
-    input integer levels;
-    input integer stages;
-    begin
-      stage_end = ((stages * level) / levels) != ((stages * (level - 1)) / levels);
-    end
-  endfunction
-
   integer g;
   integer i;
 
@@ -92,61 +70,35 @@ module kb_dm_snr #(
 
   // population counts, three register stages each so both counts stay aligned
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  tree_base(LANES, 1, FLAG_LEVELS+1)-1:0] cnt_flag_tree;
-  wire [tree_base(ERR_BITS, 1, ERR_LEVELS+1)-1:0] cnt_err_tree;
+  wire [FLAG_LEVELS:0] cnt_flag_count;
+  wire [ ERR_LEVELS:0] cnt_err_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cnt_flag_tree[LANES-1:0]   = cnt_s1_flag;
-  assign cnt_err_tree[ERR_BITS-1:0] = cnt_s1_err;
+  kb_add_tree #(
+      .IN_W  (1),
+      .INPUTS(LANES),
+      .STAGES(COUNT_STAGES)
+  ) u_flag_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (cnt_s1_flag),
+      .sum  (cnt_flag_count)
+  );
 
-  genvar level;
-  genvar node;
-  generate
-    for (level = 1; level <= FLAG_LEVELS; level = level + 1) begin : g_flag_level
-      localparam integer IN_BASE = tree_base(LANES, 1, level - 1);
-      localparam integer OUT_BASE = tree_base(LANES, 1, level);
-      for (node = 0; node < (LANES >> level); node = node + 1) begin : g_node
-        wire [level:0] sum = {1'b0, cnt_flag_tree[IN_BASE+2*node*level+:level]} +
-            {1'b0, cnt_flag_tree[IN_BASE+(2*node+1)*level+:level]};
-        if (stage_end(level, FLAG_LEVELS, COUNT_STAGES)) begin : g_reg
-          reg [level:0] sum_q;
-          always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) sum_q <= {(level + 1) {1'b0}};
-            else sum_q <= sum;
-          end
-          assign cnt_flag_tree[OUT_BASE+node*(level+1)+:level+1] = sum_q;
-        end else begin : g_comb
-          assign cnt_flag_tree[OUT_BASE+node*(level+1)+:level+1] = sum;
-        end
-      end
-    end
-
-    for (level = 1; level <= ERR_LEVELS; level = level + 1) begin : g_err_level
-      localparam integer IN_BASE = tree_base(ERR_BITS, 1, level - 1);
-      localparam integer OUT_BASE = tree_base(ERR_BITS, 1, level);
-      for (node = 0; node < (ERR_BITS >> level); node = node + 1) begin : g_node
-        wire [level:0] sum = {1'b0, cnt_err_tree[IN_BASE+2*node*level+:level]} +
-            {1'b0, cnt_err_tree[IN_BASE+(2*node+1)*level+:level]};
-        if (stage_end(level, ERR_LEVELS, COUNT_STAGES)) begin : g_reg
-          reg [level:0] sum_q;
-          always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) sum_q <= {(level + 1) {1'b0}};
-            else sum_q <= sum;
-          end
-          assign cnt_err_tree[OUT_BASE+node*(level+1)+:level+1] = sum_q;
-        end else begin : g_comb
-          assign cnt_err_tree[OUT_BASE+node*(level+1)+:level+1] = sum;
-        end
-      end
-    end
-  endgenerate
+  kb_add_tree #(
+      .IN_W  (1),
+      .INPUTS(ERR_BITS),
+      .STAGES(COUNT_STAGES)
+  ) u_err_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (cnt_s1_err),
+      .sum  (cnt_err_count)
+  );
 
   // both counts wrap at 8 bits
-  localparam integer FLAG_TOP = tree_base(LANES, 1, FLAG_LEVELS);
-  localparam integer ERR_TOP = tree_base(ERR_BITS, 1, ERR_LEVELS);
-
-  assign pilot_bits = {cnt_flag_tree[FLAG_TOP+:6], 2'b00};
-  assign pilot_errs = cnt_err_tree[ERR_TOP+:8];
+  assign pilot_bits = {cnt_flag_count[5:0], 2'b00};
+  assign pilot_errs = cnt_err_count[7:0];
 
   // pilot of each group of 16 lanes
   reg [ENTRIES-1:0] snr_s1_valid;
@@ -238,56 +190,33 @@ module kb_dm_snr #(
   end
 
   // sum and count of the errors in two register stages
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [tree_base(ENTRIES, E_W, ENTRY_LEVELS+1)-1:0] snr_sum_tree;
-  wire [  tree_base(ENTRIES, 1, ENTRY_LEVELS+1)-1:0] snr_count_tree;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [E_W+ENTRY_LEVELS-1:0] snr_tree_sum;
+  wire [ENTRY_LEVELS:0] snr_tree_count;
 
-  assign snr_sum_tree[ENTRIES*E_W-1:0] = snr_s3_err;
-  assign snr_count_tree[ENTRIES-1:0]   = snr_s3_valid;
+  kb_add_tree #(
+      .IN_W  (E_W),
+      .INPUTS(ENTRIES),
+      .STAGES(SNR_STAGES)
+  ) u_sum_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (snr_s3_err),
+      .sum  (snr_tree_sum)
+  );
 
-  generate
-    for (level = 1; level <= ENTRY_LEVELS; level = level + 1) begin : g_snr_level
-      localparam integer IN_W = E_W + level - 1;
-      localparam integer IN_BASE = tree_base(ENTRIES, E_W, level - 1);
-      localparam integer OUT_BASE = tree_base(ENTRIES, E_W, level);
-      localparam integer COUNT_IN_BASE = tree_base(ENTRIES, 1, level - 1);
-      localparam integer COUNT_OUT_BASE = tree_base(ENTRIES, 1, level);
-      for (node = 0; node < (ENTRIES >> level); node = node + 1) begin : g_node
-        wire [IN_W:0] sum = {1'b0, snr_sum_tree[IN_BASE+2*node*IN_W+:IN_W]} +
-            {1'b0, snr_sum_tree[IN_BASE+(2*node+1)*IN_W+:IN_W]};
-        wire [level:0] count = {1'b0, snr_count_tree[COUNT_IN_BASE+2*node*level+:level]} +
-            {1'b0, snr_count_tree[COUNT_IN_BASE+(2*node+1)*level+:level]};
-        if (stage_end(level, ENTRY_LEVELS, SNR_STAGES)) begin : g_reg
-          reg [ IN_W:0] sum_q;
-          reg [level:0] count_q;
-          always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) begin
-              sum_q   <= {(IN_W + 1) {1'b0}};
-              count_q <= {(level + 1) {1'b0}};
-            end else begin
-              sum_q   <= sum;
-              count_q <= count;
-            end
-          end
-          assign snr_sum_tree[OUT_BASE+node*(IN_W+1)+:IN_W+1] = sum_q;
-          assign snr_count_tree[COUNT_OUT_BASE+node*(level+1)+:level+1] = count_q;
-        end else begin : g_comb
-          assign snr_sum_tree[OUT_BASE+node*(IN_W+1)+:IN_W+1] = sum;
-          assign snr_count_tree[COUNT_OUT_BASE+node*(level+1)+:level+1] = count;
-        end
-      end
-    end
-  endgenerate
+  kb_add_tree #(
+      .IN_W  (1),
+      .INPUTS(ENTRIES),
+      .STAGES(SNR_STAGES)
+  ) u_count_tree (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (snr_s3_valid),
+      .sum  (snr_tree_count)
+  );
 
-  localparam integer SUM_TOP = tree_base(ENTRIES, E_W, ENTRY_LEVELS);
-  localparam integer COUNT_TOP = tree_base(ENTRIES, 1, ENTRY_LEVELS);
-  wire [SUM_W-1:0] snr_s5_sum = {
-    {(SUM_W - E_W - ENTRY_LEVELS) {1'b0}}, snr_sum_tree[SUM_TOP+:E_W+ENTRY_LEVELS]
-  };
-  wire [CNT_W-1:0] snr_s5_count = {
-    {(CNT_W - ENTRY_LEVELS - 1) {1'b0}}, snr_count_tree[COUNT_TOP+:ENTRY_LEVELS+1]
-  };
+  wire [SUM_W-1:0] snr_s5_sum = {{(SUM_W - E_W - ENTRY_LEVELS) {1'b0}}, snr_tree_sum};
+  wire [CNT_W-1:0] snr_s5_count = {{(CNT_W - ENTRY_LEVELS - 1) {1'b0}}, snr_tree_count};
 
   // smoothing over 2^SMOOTH pilots, two words per update
   reg snr_phase;
