@@ -67,6 +67,7 @@ rtl/units/cpr/kb_cpr_dd.v
 rtl/units/cpr/kb_cpr_derotate.v
 rtl/units/cpr/kb_cpr_score.v
 rtl/units/cpr/kb_cpr_slip_buf.v
+rtl/units/cpr/kb_cpr_turn.v
 rtl/units/cpr/kb_cpr_unwrap.v
 rtl/units/cpr/kb_cpr_window.v
 rtl/units/cpr/kb_cpr_winner.v

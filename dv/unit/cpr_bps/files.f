@@ -10,6 +10,7 @@ rtl/units/cpr/kb_cpr_window.v
 rtl/units/cpr/kb_cpr_winner.v
 rtl/units/cpr/kb_cpr_unwrap.v
 rtl/units/cpr/kb_cpr_dd.v
+rtl/units/cpr/kb_cpr_turn.v
 rtl/units/cpr/kb_cpr_derotate.v
 rtl/units/cpr/kb_cpr_anchor.v
 rtl/units/cpr/kb_cpr_slip_buf.v

@@ -18,28 +18,6 @@ module kb_cpr_derotate #(
     output wire [LANES*2*SYM_W-1:0] dd
 );
 
-  // quarter-turn rotation by (-j)^q, saturating the one value that has no negative
-  function [2*SYM_W-1:0] turn_back;
-    input [2*SYM_W-1:0] value;
-    input [1:0] q;
-    reg [SYM_W-1:0] re;
-    reg [SYM_W-1:0] im;
-    reg [SYM_W-1:0] neg_re;
-    reg [SYM_W-1:0] neg_im;
-    begin
-      re = value[SYM_W-1:0];
-      im = value[2*SYM_W-1:SYM_W];
-      neg_re = (re == {1'b1, {(SYM_W - 1) {1'b0}}}) ? {1'b0, {(SYM_W - 1) {1'b1}}} : -re;
-      neg_im = (im == {1'b1, {(SYM_W - 1) {1'b0}}}) ? {1'b0, {(SYM_W - 1) {1'b1}}} : -im;
-      case (q)
-        2'd0: turn_back = {im, re};
-        2'd1: turn_back = {neg_re, im};
-        2'd2: turn_back = {neg_im, neg_re};
-        default: turn_back = {re, neg_im};
-      endcase
-    end
-  endfunction
-
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LANES-1:0] dd_valid_lane;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -71,8 +49,18 @@ module kb_cpr_derotate #(
       );
 
       // unwrapped quadrant
+      wire [2*SYM_W-1:0] turned;
+
+      kb_cpr_turn #(
+          .SYM_W(SYM_W)
+      ) u_turn (
+          .value({rot_im, rot_re}),
+          .quadrant(quadrant[2*i+:2]),
+          .turned(turned)
+      );
+
       always @(posedge clk) begin
-        derotated[i*2*SYM_W+:2*SYM_W] <= turn_back({rot_im, rot_re}, quadrant[2*i+:2]);
+        derotated[i*2*SYM_W+:2*SYM_W] <= turned;
       end
 
       // decision tap from the earliest estimate

@@ -109,6 +109,7 @@ module kb_cpr_slip_buf #(
       wire hit = slip_rd_valid & fifo_any & (same_word | passed);
       wire pop = hit;
       wire [FIFO_AW-1:0] last = fifo_wr - 1'b1;
+      wire write = push & ~(fifo_is_full & ~pop);
 
       genvar i;
       for (i = 0; i < LANES; i = i + 1) begin : g_lane
@@ -123,7 +124,7 @@ module kb_cpr_slip_buf #(
 
       // a full queue folds the new turn into its newest entry
       always @(posedge clk) begin
-        if (push && !(fifo_is_full && !pop)) begin
+        if (write) begin
           fifo_start[fifo_wr] <= start;
           fifo_turn[fifo_wr]  <= turn;
         end else if (push) begin
@@ -147,12 +148,12 @@ module kb_cpr_slip_buf #(
             fifo_rd <= fifo_rd + 1'b1;
             applied <= applied + fifo_turn[fifo_rd];
           end
-          if (push && !(fifo_is_full && !pop)) begin
+          if (write) begin
             fifo_wr <= fifo_wr + 1'b1;
           end
-          if ((push && !(fifo_is_full && !pop)) && !pop) begin
+          if (write && !pop) begin
             fifo_count <= fifo_count + 1'b1;
-          end else if (!(push && !(fifo_is_full && !pop)) && pop) begin
+          end else if (!write && pop) begin
             fifo_count <= fifo_count - 1'b1;
           end
         end
@@ -160,38 +161,31 @@ module kb_cpr_slip_buf #(
     end
   endgenerate
 
-  // quarter-turn rotation by (-j)^q, saturating the one value that has no negative
-  function [2*SYM_W-1:0] turn_back;
-    input [2*SYM_W-1:0] value;
-    input [1:0] q;
-    reg [SYM_W-1:0] re;
-    reg [SYM_W-1:0] im;
-    reg [SYM_W-1:0] neg_re;
-    reg [SYM_W-1:0] neg_im;
-    begin
-      re = value[SYM_W-1:0];
-      im = value[2*SYM_W-1:SYM_W];
-      neg_re = (re == {1'b1, {(SYM_W - 1) {1'b0}}}) ? {1'b0, {(SYM_W - 1) {1'b1}}} : -re;
-      neg_im = (im == {1'b1, {(SYM_W - 1) {1'b0}}}) ? {1'b0, {(SYM_W - 1) {1'b1}}} : -im;
-      case (q)
-        2'd0: turn_back = {im, re};
-        2'd1: turn_back = {neg_re, im};
-        2'd2: turn_back = {neg_im, neg_re};
-        default: turn_back = {re, neg_im};
-      endcase
-    end
-  endfunction
-
   genvar j;
   generate
     for (j = 0; j < LANES; j = j + 1) begin : g_out
+      wire [2*SYM_W-1:0] turned_x;
+      wire [2*SYM_W-1:0] turned_y;
+
+      kb_cpr_turn #(
+          .SYM_W(SYM_W)
+      ) u_turn_x (
+          .value(slip_rd_x[j*2*SYM_W+:2*SYM_W]),
+          .quadrant(slip_quadrant_x[2*j+:2]),
+          .turned(turned_x)
+      );
+
+      kb_cpr_turn #(
+          .SYM_W(SYM_W)
+      ) u_turn_y (
+          .value(slip_rd_y[j*2*SYM_W+:2*SYM_W]),
+          .quadrant(slip_quadrant_y[2*j+:2]),
+          .turned(turned_y)
+      );
+
       always @(posedge clk) begin
-        out_x[j*2*SYM_W+:2*SYM_W] <= turn_back(
-            slip_rd_x[j*2*SYM_W+:2*SYM_W], slip_quadrant_x[2*j+:2]
-        );
-        out_y[j*2*SYM_W+:2*SYM_W] <= turn_back(
-            slip_rd_y[j*2*SYM_W+:2*SYM_W], slip_quadrant_y[2*j+:2]
-        );
+        out_x[j*2*SYM_W+:2*SYM_W] <= turned_x;
+        out_y[j*2*SYM_W+:2*SYM_W] <= turned_y;
       end
     end
   endgenerate
