@@ -133,6 +133,10 @@ takes two clocks and runs every second clock, on the sums of the two clocks
 before, which pairs the words by the parity of the clock count since reset.
 The pilot counts of a word appear one clock before its sum is complete, and
 both keep that distance at either build.
+The pilot counts, the error sum and the error count are binary adder trees
+(``kb_add_tree``), which spread a fixed number of register stages evenly
+over their levels. The pilot counts take three stages and the error sum and
+count take two, whatever the number of lanes.
 
 The pilot bit counts are gated by ``seq_dm_en``, which the sequencer raises
 only in tracking. Before the phase anchor is applied the symbols sit in an
