@@ -40,20 +40,23 @@ module kb_cpr_anchor #(
   localparam integer LOCK_PILOTS = 16;
   localparam integer LOCK_SUM_W = PH_W + 6;
   localparam integer FLAG_DEPTH = 16;
+  localparam integer CFG_W = 4 + 16;
+
+  // place of a known symbol: its position and the slip starts on either side
+  localparam integer PLACE_W = 3 * POS_W + 2;
+  localparam integer UP_VALID = POS_W;
+  localparam integer UP_POS = POS_W + 1;
+  localparam integer DOWN_VALID = 2 * POS_W + 1;
+  localparam integer DOWN_POS = 2 * POS_W + 2;
 
   // known symbol of each group
   reg [GROUPS-1:0] anchor_m1_valid;
   reg [GROUPS-1:0] anchor_m1_pilot;
   reg [2*SYM_W-1:0] anchor_m1_sym[0:GROUPS-1];
   reg [1:0] anchor_m1_ref[0:GROUPS-1];
-  reg [POS_W-1:0] anchor_m1_pos[0:GROUPS-1];
-  reg [GROUPS-1:0] anchor_m1_up_valid;
-  reg [POS_W-1:0] anchor_m1_up_pos[0:GROUPS-1];
-  reg [GROUPS-1:0] anchor_m1_down_valid;
-  reg [POS_W-1:0] anchor_m1_down_pos[0:GROUPS-1];
+  reg [PLACE_W-1:0] anchor_m1_place[0:GROUPS-1];
   reg anchor_m1_word;
-  reg [3:0] anchor_m1_slip_m;
-  reg [15:0] anchor_m1_bound;
+  reg [CFG_W-1:0] anchor_m1_cfg;
 
   genvar g;
   generate
@@ -63,18 +66,19 @@ module kb_cpr_anchor #(
         anchor_m1_sym[g] <= sym[lane*2*SYM_W+:2*SYM_W];
         anchor_m1_ref[g] <= ref_bits[lane*2+:2];
         anchor_m1_pilot[g] <= tag[lane*2+:2] == TAG_PILOT;
-        anchor_m1_pos[g] <= known_pos[g*POS_W+:POS_W];
-        anchor_m1_up_valid[g] <= up_valid[g];
-        anchor_m1_up_pos[g] <= up_pos[g*POS_W+:POS_W];
-        anchor_m1_down_valid[g] <= down_valid[g];
-        anchor_m1_down_pos[g] <= down_pos[g*POS_W+:POS_W];
+        anchor_m1_place[g] <= {
+          down_pos[g*POS_W+:POS_W],
+          down_valid[g],
+          up_pos[g*POS_W+:POS_W],
+          up_valid[g],
+          known_pos[g*POS_W+:POS_W]
+        };
       end
     end
   endgenerate
 
   always @(posedge clk) begin
-    anchor_m1_slip_m <= slip_m;
-    anchor_m1_bound  <= pherr_bound;
+    anchor_m1_cfg <= {pherr_bound, slip_m};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -92,14 +96,9 @@ module kb_cpr_anchor #(
   reg [GROUPS-1:0] anchor_m2_pilot;
   reg signed [W_W-1:0] anchor_m2_re[0:GROUPS-1];
   reg signed [W_W-1:0] anchor_m2_im[0:GROUPS-1];
-  reg [POS_W-1:0] anchor_m2_pos[0:GROUPS-1];
-  reg [GROUPS-1:0] anchor_m2_up_valid;
-  reg [POS_W-1:0] anchor_m2_up_pos[0:GROUPS-1];
-  reg [GROUPS-1:0] anchor_m2_down_valid;
-  reg [POS_W-1:0] anchor_m2_down_pos[0:GROUPS-1];
+  reg [PLACE_W-1:0] anchor_m2_place[0:GROUPS-1];
   reg anchor_m2_word;
-  reg [3:0] anchor_m2_slip_m;
-  reg [15:0] anchor_m2_bound;
+  reg [CFG_W-1:0] anchor_m2_cfg;
 
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_error
@@ -115,18 +114,13 @@ module kb_cpr_anchor #(
         anchor_m2_re[g] <= cr + di;
         anchor_m2_im[g] <= ci - dr;
         anchor_m2_pilot[g] <= anchor_m1_pilot[g];
-        anchor_m2_pos[g] <= anchor_m1_pos[g];
-        anchor_m2_up_valid[g] <= anchor_m1_up_valid[g];
-        anchor_m2_up_pos[g] <= anchor_m1_up_pos[g];
-        anchor_m2_down_valid[g] <= anchor_m1_down_valid[g];
-        anchor_m2_down_pos[g] <= anchor_m1_down_pos[g];
+        anchor_m2_place[g] <= anchor_m1_place[g];
       end
     end
   endgenerate
 
   always @(posedge clk) begin
-    anchor_m2_slip_m <= anchor_m1_slip_m;
-    anchor_m2_bound  <= anchor_m1_bound;
+    anchor_m2_cfg <= anchor_m1_cfg;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -161,14 +155,11 @@ module kb_cpr_anchor #(
   reg signed [W_W-1:0] anchor_hist_re[0:DEPTH-1];
   reg signed [W_W-1:0] anchor_hist_im[0:DEPTH-1];
   reg [1:0] anchor_hist_quad[0:DEPTH-1];
-  reg [POS_W-1:0] anchor_hist_pos[0:DEPTH-1];
-  reg anchor_hist_up_valid[0:DEPTH-1];
-  reg [POS_W-1:0] anchor_hist_up_pos[0:DEPTH-1];
-  reg anchor_hist_down_valid[0:DEPTH-1];
-  reg [POS_W-1:0] anchor_hist_down_pos[0:DEPTH-1];
+  reg [PLACE_W-1:0] anchor_hist_place[0:DEPTH-1];
   reg [3:0] anchor_m3_slip_m;
   reg [15:0] anchor_m3_bound;
   wire anchor_event;
+  wire [3:0] anchor_m2_slip_m = anchor_m2_cfg[3:0];
 
   wire signed [W_W-1:0] anchor_rot_re[0:GROUPS-1];
   wire signed [W_W-1:0] anchor_rot_im[0:GROUPS-1];
@@ -205,11 +196,7 @@ module kb_cpr_anchor #(
       reg signed [W_W-1:0] pick_re;
       reg signed [W_W-1:0] pick_im;
       reg [1:0] pick_quad;
-      reg [POS_W-1:0] pick_pos;
-      reg pick_up_valid;
-      reg [POS_W-1:0] pick_up_pos;
-      reg pick_down_valid;
-      reg [POS_W-1:0] pick_down_pos;
+      reg [PLACE_W-1:0] pick_place;
       integer n;
 
       // the newest entries take the first places and the rest move down
@@ -217,21 +204,13 @@ module kb_cpr_anchor #(
         pick_re = {W_W{1'b0}};
         pick_im = {W_W{1'b0}};
         pick_quad = 2'd0;
-        pick_pos = {POS_W{1'b0}};
-        pick_up_valid = 1'b0;
-        pick_up_pos = {POS_W{1'b0}};
-        pick_down_valid = 1'b0;
-        pick_down_pos = {POS_W{1'b0}};
+        pick_place = {PLACE_W{1'b0}};
         for (n = 0; n < DEPTH; n = n + 1) begin
           if ({28'd0, anchor_new} <= d && n + {28'd0, anchor_new} == d) begin
             pick_re = anchor_hist_re[n];
             pick_im = anchor_hist_im[n];
             pick_quad = anchor_hist_quad[n];
-            pick_pos = anchor_hist_pos[n];
-            pick_up_valid = anchor_hist_up_valid[n];
-            pick_up_pos = anchor_hist_up_pos[n];
-            pick_down_valid = anchor_hist_down_valid[n];
-            pick_down_pos = anchor_hist_down_pos[n];
+            pick_place = anchor_hist_place[n];
           end
         end
         for (n = 0; n < GROUPS; n = n + 1) begin
@@ -239,11 +218,7 @@ module kb_cpr_anchor #(
             pick_re = anchor_rot_re[n];
             pick_im = anchor_rot_im[n];
             pick_quad = anchor_rot_quad[n];
-            pick_pos = anchor_m2_pos[n];
-            pick_up_valid = anchor_m2_up_valid[n];
-            pick_up_pos = anchor_m2_up_pos[n];
-            pick_down_valid = anchor_m2_down_valid[n];
-            pick_down_pos = anchor_m2_down_pos[n];
+            pick_place = anchor_m2_place[n];
           end
         end
       end
@@ -252,11 +227,7 @@ module kb_cpr_anchor #(
         anchor_hist_re[d] <= pick_re;
         anchor_hist_im[d] <= pick_im;
         anchor_hist_quad[d] <= pick_quad;
-        anchor_hist_pos[d] <= pick_pos;
-        anchor_hist_up_valid[d] <= pick_up_valid;
-        anchor_hist_up_pos[d] <= pick_up_pos;
-        anchor_hist_down_valid[d] <= pick_down_valid;
-        anchor_hist_down_pos[d] <= pick_down_pos;
+        anchor_hist_place[d] <= pick_place;
       end
     end
   endgenerate
@@ -279,7 +250,7 @@ module kb_cpr_anchor #(
     if (anchor_m2_word) begin
       anchor_m3_slip_m <= (anchor_m2_slip_m == 4'd0) ? 4'd1 : (anchor_m2_slip_m > 4'd8) ? 4'd8 :
           anchor_m2_slip_m;
-      anchor_m3_bound <= anchor_m2_bound;
+      anchor_m3_bound <= anchor_m2_cfg[4+:16];
     end
   end
 
@@ -305,12 +276,16 @@ module kb_cpr_anchor #(
       end
     end
     for (q = 1; q < 4; q = q + 1) begin
-      anchor_start[q] = anchor_hist_pos[0];
+      anchor_start[q] = anchor_hist_place[0][POS_W-1:0];
       for (e = 0; e < DEPTH - 1; e = e + 1) begin
         if (e < anchor_m3_slip_m && anchor_hist_quad[e] == q[1:0]) begin
-          if (q == 1 && anchor_hist_down_valid[e]) anchor_start[q] = anchor_hist_down_pos[e];
-          else if (q == 3 && anchor_hist_up_valid[e]) anchor_start[q] = anchor_hist_up_pos[e];
-          else anchor_start[q] = anchor_hist_pos[e];
+          if (q == 1 && anchor_hist_place[e][DOWN_VALID]) begin
+            anchor_start[q] = anchor_hist_place[e][DOWN_POS+:POS_W];
+          end else if (q == 3 && anchor_hist_place[e][UP_VALID]) begin
+            anchor_start[q] = anchor_hist_place[e][UP_POS+:POS_W];
+          end else begin
+            anchor_start[q] = anchor_hist_place[e][POS_W-1:0];
+          end
         end
       end
     end
