@@ -65,6 +65,11 @@ symbols of ``SYM_W`` = 12 bits per part with 9 fraction bits.
    * - ``fs_swap``, ``fs_conj_x``, ``fs_conj_y``
      - out
      - ``fs_x`` comes from ``eq_y``, and each output was conjugated
+   * - ``fs_skew``
+     - out
+     - Delay of the ``eq_x`` row less that of the ``eq_y`` row in symbols,
+       signed, ``LOG2_S`` + 2 bits. Set when the lock is taken and 0 while
+       ``fs_lock`` is low.
    * - ``cpr_dd_valid``, ``cpr_dd_x``, ``cpr_dd_y``
      - in
      - Decisions in output order
@@ -180,6 +185,12 @@ one-word carry applies it: output lane i is the symbol D places before lane
 i of the current word, taken from the current and the two previous words.
 The swap and conjugation are applied before the rotators, on the input word.
 
+Because both trainings are sent on the same symbol, the two delays also
+measure how far apart the equalizer rows have converged. The ``eq_x`` row
+lags the ``eq_y`` row by D_B - D_A symbols, where D_A and D_B are the delays
+of streams A and B before the swap. This value leaves the unit as
+``fs_skew`` for the DGD monitor of the adaptation unit.
+
 Output starts with the first superframe start after the lock is taken, once
 the rotators hold three words processed with the locked settings, because
 the known values are only right from a superframe start on. It stops on the
@@ -258,7 +269,8 @@ Verification
 The unit test ``fs_sync`` drives kb_fs from a NumPy model of the framing
 (training and pilot LFSRs, QPSK payload, a frequency offset and noise) and
 checks every output word from the first one after lock, with each lane, tag
-and known value against the model, as well as ``fs_sof``, the lead of
+and known value against the model, as well as ``fs_skew`` at the lock and
+while unlocked, ``fs_sof``, the lead of
 ``fs_train_word``, the epoch switch on the training word and the flags. Every
 returned decision word must be the next equalizer word in order, and with a
 word on every clock it must also arrive exactly 15 clocks after it (a

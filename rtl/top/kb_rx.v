@@ -114,6 +114,10 @@ module kb_rx #(
   wire fs_swap;
   wire fs_conj_x;
   wire fs_conj_y;
+  // kb_ea leaves the skew unread until its DGD monitor takes it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [LOG2_S+1:0] fs_skew;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire fr_lock;
   wire signed [NCO_W-1:0] fr_freq;
   wire cpr_lock;
@@ -419,6 +423,7 @@ module kb_rx #(
       .fs_swap(fs_swap),
       .fs_conj_x(fs_conj_x),
       .fs_conj_y(fs_conj_y),
+      .fs_skew(fs_skew),
       .cpr_dd_valid(cpr_dd_valid),
       .cpr_dd_x(cpr_dd_x),
       .cpr_dd_y(cpr_dd_y),

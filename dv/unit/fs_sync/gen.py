@@ -149,9 +149,13 @@ def make_case(rng, out, name, cfg):
         first = next(j for j in range(n_sf) if all(good[j:j + cfg["hits"]]))
         last = cfg["start"] + delay + (first + cfg["hits"] - 1) * sfs + 32
         lock_lo = max(lock_lo, last // S + 1)
+    # delay of the eq_x row less that of the eq_y row when the lock is taken
+    delays = [r[2] for r in cfg["rows"]]
+    if cfg["move"] and cfg["move_locked"]:
+        delays[cfg["move"][0]] = cfg["move"][2]
     params = [sf_words, train_words, pilot_k, words, n_sf, swap, conj_x, conj_y,
               cfg["hits"], cfg["miss"], cfg["thresh"], loss_lo, loss_hi, cfg["reset_word"],
-              cfg["enable"], cfg["gap"], lock_lo]
+              cfg["enable"], cfg["gap"], lock_lo, (delays[0] - delays[1]) & 0xFFFFFFFF]
     with open(os.path.join(out, "%s_param.hex" % name), "w") as f:
         for p in params:
             f.write("%08x\n" % p)

@@ -26,6 +26,7 @@ module tb_fs_sync;
   logic [WORD_W-1:0] eq_x;
   logic [WORD_W-1:0] eq_y;
   wire fs_valid, fs_sof, fs_epoch, fs_lock, fs_train_word, fs_swap, fs_conj_x, fs_conj_y;
+  wire signed [6:0] fs_skew;
   wire [WORD_W-1:0] fs_x, fs_y;
   wire [S*2-1:0] fs_tag, fs_ref_x, fs_ref_y;
   logic cpr_dd_valid;
@@ -41,7 +42,7 @@ module tb_fs_sync;
   logic [23:0] exp0_mem[MAX_SYMS];
   logic [23:0] exp1_mem[MAX_SYMS];
   logic [7:0] tag_mem[4096 * S];
-  logic [31:0] param[17];
+  logic [31:0] param[18];
   logic [31:0] ncases[1];
   string vecdir;
   int errors = 0;
@@ -94,6 +95,7 @@ module tb_fs_sync;
 
   // checker state per case
   int synced, idx, checked, dd_checked, lock_cycle, lost_word, word_in, first_lock_word;
+  int lock_skew, skew_errors;
   int sfs, train_words, n_sf, gap;
   logic last_epoch;
   logic epoch_seen;
@@ -189,7 +191,14 @@ module tb_fs_sync;
       dd_checked++;
     end
     if (rst_n && fs_lock && lock_cycle == 0) lock_cycle = cycle;
-    if (rst_n && fs_lock && first_lock_word < 0) first_lock_word = word_in;
+    if (rst_n && fs_lock && first_lock_word < 0) begin
+      first_lock_word = word_in;
+      lock_skew = fs_skew;
+    end
+    if (rst_n && !fs_lock && fs_skew != 0 && skew_errors++ < 4) begin
+      $display("fs_skew %0d while unlocked at cycle %0d", fs_skew, cycle);
+      errors++;
+    end
     if (rst_n && !fs_lock && lock_cycle > 0 && lost_word == 0) begin
       lost_word = word_in;
       synced = 0;
@@ -226,6 +235,7 @@ module tb_fs_sync;
     dd_checked = 0;
     lock_cycle = 0;
     first_lock_word = -1;
+    lock_skew = 0;
     lost_word = 0;
     epoch_seen = 0;
     // the first word already sits on the bus, not yet valid, while reset is held
@@ -285,13 +295,17 @@ module tb_fs_sync;
                  first_lock_word, param[16]);
         errors++;
       end
+      if (first_lock_word >= 0 && lock_skew != $signed(param[17])) begin
+        $display("case %0d: fs_skew %0d at lock, expected %0d", c, lock_skew, $signed(param[17]));
+        errors++;
+      end
       if (param[11] == 0 && lost_word != 0) begin
         $display("case %0d: lock lost at word %0d", c, lost_word);
         errors++;
       end
     end
-    $display("case %0d: lock after %0d words (earliest %0d), %0d words checked, %0d decision words, errors so far %0d",
-             c, first_lock_word, param[16], checked, dd_checked, errors);
+    $display("case %0d: lock after %0d words (earliest %0d), skew %0d, %0d words checked, %0d decision words, errors so far %0d",
+             c, first_lock_word, param[16], lock_skew, checked, dd_checked, errors);
   endtask
 
   initial begin

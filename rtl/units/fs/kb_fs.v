@@ -27,6 +27,7 @@ module kb_fs #(
     output reg fs_swap,
     output reg fs_conj_x,
     output reg fs_conj_y,
+    output reg signed [$clog2(SYMS_PER_CLK)+1:0] fs_skew,
     input wire cpr_dd_valid,
     input wire [SYMS_PER_CLK*2*12-1:0] cpr_dd_x,
     input wire [SYMS_PER_CLK*2*12-1:0] cpr_dd_y,
@@ -236,6 +237,7 @@ module kb_fs #(
   reg fs_set_conj_y;
   reg [DELAY_W-1:0] fs_delay_x;
   reg [DELAY_W-1:0] fs_delay_y;
+  reg [DELAY_W-1:0] fs_set_skew;
   reg [SF_W-1:0] fs_frame_word;
 
   always @(posedge clk or negedge rst_n) begin
@@ -247,6 +249,7 @@ module kb_fs #(
       fs_set_conj_y <= 1'b0;
       fs_delay_x <= {DELAY_W{1'b0}};
       fs_delay_y <= {DELAY_W{1'b0}};
+      fs_set_skew <= {DELAY_W{1'b0}};
       fs_frame_word <= {SF_W{1'b0}};
     end else begin
       fs_restart <= fs_both_lock & ~(fs_pair_ok & fs_align_ok) & ~fs_restart;
@@ -258,6 +261,7 @@ module kb_fs #(
         fs_delay_x <= track_a_hyp[1] ? {1'b0, fs_b_early, fs_rot_b} : {1'b0, fs_a_early, fs_rot_a};
         fs_delay_y <= track_a_hyp[1] ? {1'b0, fs_a_early, fs_rot_a} : {1'b0, fs_b_early, fs_rot_b};
         fs_frame_word <= fs_b_early ? fs_start_a : fs_start_b;
+        fs_set_skew <= {1'b0, fs_b_early, fs_rot_b} - {1'b0, fs_a_early, fs_rot_a};
       end
     end
   end
@@ -428,6 +432,7 @@ module kb_fs #(
       fs_swap <= 1'b0;
       fs_conj_x <= 1'b0;
       fs_conj_y <= 1'b0;
+      fs_skew <= {DELAY_W{1'b0}};
     end else begin
       fs_valid_s2 <= fs_valid_s1;
       fs_valid_s3 <= fs_valid_s2;
@@ -440,6 +445,7 @@ module kb_fs #(
       fs_swap <= fs_set_swap;
       fs_conj_x <= fs_set_conj_x;
       fs_conj_y <= fs_set_conj_y;
+      fs_skew <= fs_locked ? fs_set_skew : {DELAY_W{1'b0}};
     end
   end
 
