@@ -100,6 +100,12 @@ hypothesis, in which the stream is the conjugate of the transmitted field, is
 training, plain and conjugate, so four hypotheses are scored per start lane.
 The hypothesis number is ``2 * training + conjugate`` with training 0 for X.
 
+The correlator takes words only while ``seq_fs_en`` is high. A start lane
+needs no symbol before it, so the result for the first word after the
+enable is formed when the second word arrives, and a training that starts
+anywhere in that first word can give the first hit. The last word taken
+before the enable fell is dropped, so no result spans the gap.
+
 Each hypothesis sum is at most 16 bits. It is shifted right by 3 bits to 13
 bits, so that an ideal peak at unit power is 256, and squared into a 27-bit
 metric ``|C|^2``. The window power is the sum of ``|r|^2`` over the two words that

@@ -8,6 +8,7 @@ module kb_fs_corr #(
     input wire clk,
     input wire rst_n,
     input wire [7:0] cfg_fs_thresh,
+    input wire enable,
     input wire in_valid,
     input wire [TAG_WORD_W-1:0] in_word,
     input wire [SYMS_PER_CLK*2*12-1:0] in_data,
@@ -144,6 +145,7 @@ module kb_fs_corr #(
   endgenerate
 
   // valid pipeline, a result needs the word after its own
+  // the word held from before a low enable is dropped, so no result spans the gap
   reg corr_have_prev;
   reg [TAG_WORD_W-1:0] corr_word_prev;
   reg [S*2*D_W-1:0] corr_d_prev;
@@ -160,7 +162,8 @@ module kb_fs_corr #(
     end else begin
       corr_pow_valid  <= {corr_pow_valid[1:0], corr_valid_s2};
       corr_valid_pipe <= {corr_valid_pipe[0], in_valid};
-      if (corr_valid_s2) corr_have_prev <= 1'b1;
+      if (!enable) corr_have_prev <= 1'b0;
+      else if (corr_valid_s2) corr_have_prev <= 1'b1;
       corr_valid_late <= {corr_valid_late[8:0], corr_valid_s2 & corr_have_prev};
     end
   end
