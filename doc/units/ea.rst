@@ -452,85 +452,109 @@ pulses ``ea_center_fault``.
 DGD monitor
 -----------
 
-For a channel with DGD tau and any SOP, the sum of the tap energies of the
-four sets holds half the energy at each principal-state delay, so the
-standard deviation of the tap position is tau/2 in T/2 taps, which is tau
-in symbols. ``kb_ea_dgd`` divides M1 and M2 by E (restoring division,
-16 fraction bits), forms the variance M2/E - (M1/E)^2 and takes its square
-root bit by bit. The result is 256 times the standard deviation in taps,
-which is the DGD in T/256.
+``kb_ea_pmd`` estimates the DGD from the four W sets of a constraint pass
+and the skew of the frame synchronizer (``fs_skew``). For a channel with
+DGD tau, each row of W holds the link's pulse response at the two
+principal-state delays, which lie 2 tau taps apart (tau in symbols). The X
+row (sets xx and xy) holds the two states in shares c and 1 - c, and the Y
+row (sets yx and yy) in shares 1 - c and c. CMA also leaves the rows free
+to differ by k whole symbols, which the frame synchronizer measures as
+``fs_skew``.
 
-The estimate takes 42 clocks and is updated on every pass that does not
-shift and starts while the estimator is idle. It is exact for principal
-states a whole number of taps apart. Between taps the interpolating tails
-of the taps add to the variance and the estimate reads high, by 276 T/256
-(1.08 symbols) for a DGD of 1.5 symbols in a 32-tap span. The fixed-point
-error against a floating-point model of the same estimator is below
-2 T/256.
+With the taps w(n) at positions n from -16 to 15, masked to the span, the
+unit forms the energy and first moment of each row and the cross moment of
+the X row with the Y row moved by k symbols:
 
-The moments take in the whole response of W. At the top level, with CD of
-5,000 ps/nm and a random SOP, the estimate reads as follows. The cases at
-a quarter of the span are ``span_8``, ``span_16`` and ``span_32``
-(``make -C dv/tb corners``). The others are the same cases with
-``dgd_symbols`` changed. At an eighth of span 8 the run did not reach
-tracking.
+.. code-block:: text
+
+   E_x = sum |w_xx(n)|^2 + |w_xy(n)|^2        M_x = sum n (|w_xx(n)|^2 + |w_xy(n)|^2)
+   E_y = sum |w_yx(n)|^2 + |w_yy(n)|^2        M_y = sum n (|w_yx(n)|^2 + |w_yy(n)|^2)
+   C   = sum n (w_xx(n) conj(w_yx(n - 2k)) + w_xy(n) conj(w_yy(n - 2k)))
+
+   tau^2 = ((M_x / E_x - M_y / E_y - 2k) / 2)^2 + |C|^2 / (E_x E_y)
+
+The bracket of the first term equals tau (1 - 2c) and the second term
+equals 4 tau^2 c (1 - c), so their sum is tau^2 for any SOP. The pulse response, and any other response
+common to the two rows, drops out of both terms, so the estimate does not
+depend on the roll-off, the span or the timing phase, and it reads 0 at
+zero DGD. The rule needs no constant for the matched filter. The span cut
+alone still removes some of the tails and makes the estimate read low.
+
+``MON_DGD`` is 256 tau, in T/256. The estimator works in these steps:
+
+#. While it is idle, the four W sets of a pass are taken from the tap
+   stream of ``kb_ea_cons`` into flops, 32 taps of 16 bits per part.
+#. On ``moments_valid`` from ``kb_ea_center`` (a pass that does not shift
+   and is not stale), the skew is sampled and the sums run over 64 clocks,
+   one tap of one input column a clock. A tap that the skew moves outside
+   the 32 positions counts as 0.
+#. Six restoring divisions give M_x/E_x, M_y/E_y and the two parts of C
+   divided by E_x and by E_y, 24 clocks each with 16 fraction bits.
+#. The three products are formed with 12 fraction bits, added and clamped
+   at 0, and the square root is taken bit by bit to 8 fraction bits.
+
+A pass takes about 230 clocks, and passes that arrive meanwhile are not
+used. An estimator with either row energy at 0 keeps its last value.
+While ``fs_lock`` is low the skew is 0, so the estimate is only right once
+the frame is locked, or where the rows happen to have converged on the
+same symbol.
+
+Results
+~~~~~~~
+
+The unit test ``ea_dgd`` drives ``kb_ea_pmd`` with tap sets from a NumPy
+model: RRC pulses of roll-off 0.1 through a random SOP, the DGD, a skew of
+up to 4 symbols and a random fractional delay, one case with noise on the
+taps. Every estimate must lie within 2 T/256 of the rule in floating point
+and within T/8 (32) of the DGD. The test also sends a pass that does not
+count and a pass while the estimator is busy, and checks that neither
+changes ``dgd``. It passes, with every estimate within 1 T/256 of the rule
+and the largest error against the DGD 18 T/256 (span 16, skew -2, 1 T).
+
+At the top level the estimate reads low by 4 to 5 %. The cases at a
+quarter of the span are ``span_8``, ``span_16`` and ``span_32``, and the
+points at 0 and 1 T of the 16-tap span are from ``mon_dgd`` (``make -C
+dv/tb corners``). These were run with ``kb_ea`` taking the skew of the frame
+synchronizer.
 
 .. list-table::
    :header-rows: 1
 
-   * - Span (taps)
+   * - Case
+     - Span (taps)
      - Channel DGD (T)
+     - \|Skew\| (symbols)
      - ``MON_DGD`` (T)
-     - Before the seed was cut (T)
-   * - 8
+   * - ``mon_dgd``
+     - 16
      - 0
-     - 0.78
-     -
-   * - 8
+     - not logged
+     - 0.023
+   * - ``mon_dgd``
+     - 16
      - 1
-     - 1.13
-     - 1.25
-   * - 16
-     - 0
-     - 1.31
-     -
-   * - 16
+     - not logged
+     - 0.961
+   * - ``span_8``
+     - 8
      - 1
-     - 1.50
-     -
-   * - 16
+     - 1
+     - 0.957
+   * - ``span_16``
+     - 16
      - 2
-     - 2.08
-     - 1.80
-   * - 32
-     - 0
-     - 2.13
-     -
-   * - 32
      - 2
-     - 2.71
-     -
-   * - 32
+     - 1.922
+   * - ``span_32``
+     - 32
      - 4
-     - 3.84
-     - 3.05
+     - 4
+     - 3.816
 
-The estimate meets the 1/8-symbol accuracy of the monitor tests
-(32 T/256) only at a quarter of span 16. Two errors of opposite sign set
-it. The matched filter that the equalizer forms, and the leakage of the
-span cut, spread the taps as DGD does, so the estimate reads the spread of
-that response at zero DGD and reads high at small DGD. The moments also
-cannot tell the DGD from a difference of whole symbols between the delays
-of the two outputs. CMA leaves that difference free, and the frame
-synchronizer removes it (``span_32`` locks with delays of 13 and 17
-symbols). Where the outputs take part of the DGD as such a difference, the
-taps hold less of it and the estimate reads low, most at a quarter of
-span 32. The half-sample seed above the band edge, now cut, added a third
-spread that did not move with the DGD. The spread at zero DGD grows with
-the span, so it cannot be removed by one constant. A monitor that must
-read the DGD within 1/8 symbol needs the delay difference of the frame
-synchronizer and a measure that leaves out the common response of the
-two outputs.
+``span_32`` is outside T/8 by 0.06 T. The 2 T point of ``mon_dgd`` did not
+reach tracking, and the points at 0 and an eighth of spans 8 and 32 were not
+run. The cause of the low reading was not found. The unit test shows that
+the fixed point and the span cut account for less than 1 % at span 32.
 
 Singular solution
 -----------------
