@@ -359,6 +359,9 @@ Cases 9 to 12 fail on a tracker that counts any hit at the candidate's
 position, which locks on the sidelobe at the old position or holds its
 lock there.
 
+No case drops ``seq_fs_en`` in mid-traffic, so the drop of the held word at
+a low enable is not covered by this test.
+
 The test runs at the small build. A copy with S = 128 was run once by hand
 and passed the seven cases the suite had then (0 to 6), but it is not part
 of the suite.
