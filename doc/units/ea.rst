@@ -553,8 +553,12 @@ synchronizer.
 
 ``span_32`` is outside T/8 by 0.06 T. The 2 T point of ``mon_dgd`` did not
 reach tracking, and the points at 0 and an eighth of spans 8 and 32 were not
-run. The cause of the low reading was not found. The unit test shows that
-the fixed point and the span cut account for less than 1 % at span 32.
+run. The unit test shows that the fixed point and the span cut account for
+less than 1 % at span 32, and the rule in floating point on the taps of
+``span_32`` gives the same 3.82 T, so the taps themselves hold the shortfall.
+A likely cause is the half-sample seed of the direct sets at the band edge,
+where the gradient is weak. That part carries no DGD and adds to E_x and
+E_y. This was seen with a temporary print in the comparison and has no test.
 
 Singular solution
 -----------------
