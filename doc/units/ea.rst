@@ -511,11 +511,12 @@ count and a pass while the estimator is busy, and checks that neither
 changes ``dgd``. It passes, with every estimate within 1 T/256 of the rule
 and the largest error against the DGD 18 T/256 (span 16, skew -2, 1 T).
 
-At the top level the estimate reads low by 4 to 5 %. The cases at a
-quarter of the span are ``span_8``, ``span_16`` and ``span_32``, and the
-points at 0 and 1 T of the 16-tap span are from ``mon_dgd`` (``make -C
-dv/tb corners``). These were run with ``kb_ea`` taking the skew of the frame
-synchronizer.
+At the top level the estimate reads 0 at zero DGD and low elsewhere. The
+cases at a quarter of the span are ``span_8``, ``span_16`` and ``span_32``,
+and the points at 0 and 1 T of the 16-tap span are from ``mon_dgd``
+(``make -C dv/tb corners``). The points at 0 and an eighth of spans 8 and 32
+are the span cases with ``dgd_symbols`` changed. All were run with ``kb_ea``
+taking the skew of the frame synchronizer.
 
 .. list-table::
    :header-rows: 1
@@ -537,6 +538,16 @@ synchronizer.
      - 0.961
    * - ``span_8``
      - 8
+     - 0
+     - 0
+     - 0.000
+   * - ``span_8``
+     - 8
+     - 0.5
+     - 0
+     - 0.344
+   * - ``span_8``
+     - 8
      - 1
      - 1
      - 0.957
@@ -547,18 +558,31 @@ synchronizer.
      - 1.922
    * - ``span_32``
      - 32
+     - 0
+     - 0
+     - 0.000
+   * - ``span_32``
+     - 32
+     - 2
+     - 2
+     - 1.902
+   * - ``span_32``
+     - 32
      - 4
      - 4
      - 3.816
 
-``span_32`` is outside T/8 by 0.06 T. The 2 T point of ``mon_dgd`` did not
-reach tracking, and the points at 0 and an eighth of spans 8 and 32 were not
-run. The unit test shows that the fixed point and the span cut account for
+Two points are outside T/8: an eighth of span 8 (0.344 T for 0.5 T) and a
+quarter of span 32 (3.816 T for 4 T). The 2 T point of ``mon_dgd`` did not
+reach tracking. The unit test shows that the fixed point and the span cut account for
 less than 1 % at span 32, and the rule in floating point on the taps of
-``span_32`` gives the same 3.82 T, so the taps themselves hold the shortfall.
-A likely cause is the half-sample seed of the direct sets at the band edge,
-where the gradient is weak. That part carries no DGD and adds to E_x and
-E_y. This was seen with a temporary print in the comparison and has no test.
+``span_32`` gives the same 3.82 T, so the taps themselves hold the shortfall. A
+temporary print in the comparison showed 13 % to 29 % of the energy of each
+set beyond 0.45 R_s, where the matched filter holds about 4 %. Taps there lie
+where the two copies of the spectrum overlap after the symbol-rate
+decimation, so the gradient does not fix them and they need not carry the
+DGD. With 8 taps the equalizer also cannot form the whole pulse. This has no
+test.
 
 Singular solution
 -----------------
