@@ -577,7 +577,7 @@ quarter of span 32 (3.816 T for 4 T). The 2 T point of ``mon_dgd`` did not
 reach tracking. The unit test shows that the fixed point and the span cut account for
 less than 1 % at span 32, and the rule in floating point on the taps of
 ``span_32`` gives the same 3.82 T, so the taps themselves hold the shortfall. A
-temporary print in the comparison showed 13 % to 29 % of the energy of each
+temporary print in the comparison showed up to 29 % of the energy of a
 set beyond 0.45 R_s, where the matched filter holds about 4 %. Taps there lie
 where the two copies of the spectrum overlap after the symbol-rate
 decimation, so the gradient does not fix them and they need not carry the
