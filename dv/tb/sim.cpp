@@ -10,6 +10,7 @@
 namespace kb {
 
 static const int kSynthLag = 64;
+static const size_t kSynthMeanWords = 256;
 
 Sim::Sim(int argc, char** argv, uint64_t pclk_period_ps) : ctx_(new VerilatedContext) {
   // Verilator reads errno after its strtoull without clearing it first, so an ERANGE left by the
@@ -26,6 +27,8 @@ Sim::Sim(int argc, char** argv, uint64_t pclk_period_ps) : ctx_(new VerilatedCon
   if (compare == "+compare") add_front_compares(compares_, KB_SYMS);
   if (compare == "+compare" || compare == "+compare_back") add_back_compares(compares_, KB_SYMS);
   if (std::string(ctx_->commandArgsPlusMatch("snr_trace")) == "+snr_trace") start_snr_trace();
+  const std::string synth_trace = ctx_->commandArgsPlusMatch("synth_trace=");
+  if (!synth_trace.empty()) synth_trace_ = std::strtoull(synth_trace.c_str() + 13, nullptr, 0);
   llr_buf_.assign(12 * KB_SYMS, 0);
 
   top_->clk = 0;
@@ -160,11 +163,31 @@ void Sim::clk_sample() {
   if (!core_rst_n_ && word != 0) error("synth_word not zero during core reset");
   if (top_->synth_valid) {
     synth_latched_ = word;
+    if (synth_history_.size() < kSynthMeanWords)
+      synth_history_.push_back(word);
+    else
+      synth_history_[synth_updates_ % kSynthMeanWords] = word;
     synth_updates_++;
   } else if (word != synth_word_ && core_rst_n_) {
     error("synth_word changed without synth_valid");
   }
   synth_word_ = word;
+
+  // timing loop every synth_trace clocks, with the sampling drift of the adc clock in samples
+  if (synth_trace_ && clk_cycles_ % synth_trace_ == 0) {
+    const double drift = ch_ ? ch_->time() / 2 - 2.0 * KB_SYMS * adc_words_ : 0;
+    std::printf("synth clk %llu en %d lock %d word %d lag %.0f mu %d drift %.4f\n", (unsigned long long)clk_cycles_,
+                int(top_->rootp->kb_rx__DOT__u_probe_front__DOT__seq_tr_en),
+                int(top_->rootp->kb_rx__DOT__u_probe_front__DOT__tr_lock), word, synth_lag_,
+                int(int16_t(top_->rootp->kb_rx__DOT__u_probe_front__DOT__tr_farrow_mu)), drift);
+  }
+}
+
+double Sim::synth_mean() const {
+  if (synth_history_.empty()) return synth_word_;
+  double sum = 0;
+  for (int32_t word : synth_history_) sum += word;
+  return sum / synth_history_.size();
 }
 
 void Sim::clk_rise() {

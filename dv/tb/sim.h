@@ -71,6 +71,8 @@ class Sim {
   uint64_t adc_words() const { return adc_words_; }
   int32_t synth_word() const { return synth_word_; }
   uint64_t synth_updates() const { return synth_updates_; }
+  // mean of the last 256 words (4096 clocks), or of fewer until 256 have come
+  double synth_mean() const;
   bool core_in_reset() const { return !core_rst_n_; }
 
   Vkb_rx* top() { return top_; }
@@ -109,6 +111,7 @@ class Sim {
   int32_t synth_word_ = 0;
   int32_t synth_latched_ = 0;
   uint64_t synth_updates_ = 0;
+  std::vector<int32_t> synth_history_;
   uint64_t llr_words_ = 0;
   uint64_t last_llr_cycle_ = 0;
   bool llr_marked_ = false;
@@ -123,6 +126,7 @@ class Sim {
 
   CompareList compares_;
   std::unique_ptr<SnrTrace> snr_;
+  uint64_t synth_trace_ = 0;
 
   std::vector<std::string> errors_;
 };

@@ -396,12 +396,16 @@ static void check_tracking_status(Bench& b, const char* phase) {
   if (!b.setup.cd_unknown && mon_cd != (cd_neg ? -cd : cd)) b.sim.error(p + "MON_CD " + std::to_string(mon_cd));
 
   // the synthesizer must take out the whole clock offset
+  // The proportional path passes the timing jitter into every word, so the mean of the last 256
+  // words is checked against the offset, and a single word only against the monitor.
   const double ppm = std::ldexp(1.0, 32) * 1e-6;
   const double expected = -c.sco_ppm / (1 + c.sco_ppm * 1e-6) * ppm;
   const int32_t word = b.sim.synth_word();
+  const double mean = b.sim.synth_mean();
   const int32_t mon_synth = int32_t(b.sim.read(REG_MON_SYNTH));
-  b.sim.note(p + "synth_word " + std::to_string(word) + ", expected " + std::to_string(std::lround(expected)));
-  if (std::fabs(word - expected) > ppm) b.sim.error(p + "synth_word more than 1 ppm from the clock offset");
+  b.sim.note(p + "synth_word " + std::to_string(word) + ", mean " + std::to_string(std::lround(mean)) +
+             ", expected " + std::to_string(std::lround(expected)));
+  if (std::fabs(mean - expected) > ppm) b.sim.error(p + "mean synth_word more than 1 ppm from the clock offset");
   if (std::abs(mon_synth - word) > ppm) b.sim.error(p + "MON_SYNTH " + std::to_string(mon_synth) + " far from synth_word");
 
   // pilot errors counted by the demapper against QPSK theory
@@ -1741,10 +1745,15 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
             b.sim.error(p + "MON_CD more than half a scan step off");
           if (cd != scan_cd) b.sim.error(p + "MON_CD changed in tracking");
         } else if (opt.test == "mon_synth") {
+          // mean of 64 reads over 4096 clocks, as the word itself carries the timing jitter
           const double ppm = std::ldexp(1.0, 32) * 1e-6;
           const double expected = -c.sco_ppm / (1 + c.sco_ppm * 1e-6) * ppm;
-          const int32_t synth = int32_t(b.sim.read(REG_MON_SYNTH));
-          b.sim.note(p + "MON_SYNTH " + std::to_string(synth) + ", word for the clock offset " +
+          double synth = 0;
+          for (int i = 0; i < 64; i++) {
+            b.sim.run_clk(64);
+            synth += int32_t(b.sim.read(REG_MON_SYNTH)) / 64.0;
+          }
+          b.sim.note(p + "MON_SYNTH mean " + std::to_string(std::lround(synth)) + ", word for the clock offset " +
                      std::to_string(std::lround(expected)));
           if (std::fabs(synth - expected) > ppm) b.sim.error(p + "MON_SYNTH more than 1 ppm from the clock offset");
         } else {
@@ -2361,16 +2370,16 @@ static int tr_gain_max(int argc, char** argv, const Options& opt) {
   const double expected = -s.channel.sco_ppm / (1 + s.channel.sco_ppm * 1e-6) * ppm;
   char text[256];
   std::snprintf(text, sizeof text,
-                "over %lld clocks: mean delay %.4f, mean absolute %.4f, peak %.4f samples, synth_word %d "
+                "over %lld clocks: mean delay %.4f, mean absolute %.4f, peak %.4f samples, synth_word %d, mean %.0f "
                 "(offset %.0f), %lld clocks unlocked, %lld limit pulses",
                 (long long)observe, sum / observe / sample, sum_abs / observe / sample, peak / sample,
-                b.sim.synth_word(), expected, (long long)unlocked, (long long)limits);
+                b.sim.synth_word(), b.sim.synth_mean(), expected, (long long)unlocked, (long long)limits);
   b.sim.note(text);
   if (disabled) b.sim.error("the sequencer turned the timing loop off while it was observed");
   if (unlocked) b.sim.error("timing lock lost at the largest gains");
   if (limits) b.sim.error("delay limit or saturation at the largest gains");
   if (sum_abs / observe / sample > 0.05) b.sim.error("mean absolute delay above 0.05 sample");
-  if (std::fabs(b.sim.synth_word() - expected) > ppm) b.sim.error("synth_word more than 1 ppm from the clock offset");
+  if (std::fabs(b.sim.synth_mean() - expected) > ppm) b.sim.error("mean synth_word more than 1 ppm from the clock offset");
   return b.sim.finish(opt.test);
 }
 
