@@ -302,9 +302,9 @@ void TimingLoop::reset() {
   error_acc_ = 0;
   coherent_acc_ = 0;
   run_ = 0;
+  lock_average_ = 0;
   locked_ = false;
   limited_ = false;
-  was_limited_ = false;
   for (auto& a : averages_) a = 0;
   for (auto& w : window_)
     for (auto& t : w) t = Cint();
@@ -382,21 +382,29 @@ void TimingLoop::step(const Config& config, int64_t error) {
   limited_ = std::llabs(t_) == limit || std::llabs(t_ + proportional_) >= limit;
 }
 
-void TimingLoop::qualify(bool enable, int64_t tone_min, int64_t error) {
+TimingLoop::LockInput TimingLoop::lock_input(int64_t error) const {
+  LockInput input;
+  input.error = error;
+  input.real = last_real_;
+  input.average = averages_[2];
+  input.tone = std::min<int64_t>(65535, averages_[3] >> 4);
+  return input;
+}
+
+void TimingLoop::qualify(bool enable, int64_t tone_min, const LockInput& input) {
   if (!enable) {
     error_acc_ = 0;
     coherent_acc_ = 0;
     run_ = 0;
     locked_ = false;
-    was_limited_ = false;
     return;
   }
-  const bool tone_ok = tone() >= tone_min;
-  const bool enter = tone_ok && std::llabs(error_average()) <= 4096 && coherent_enter() && !was_limited_;
+  lock_average_ = input.average;
+  const bool tone_ok = input.tone >= tone_min;
+  const bool enter = tone_ok && std::llabs(error_average()) <= 4096 && coherent_enter() && !limited_;
   const bool hold = tone_ok && coherent_hold();
-  error_acc_ += error - (error_acc_ >> 8);
-  coherent_acc_ += last_real_ - (coherent_acc_ >> kCoherentShift);
-  was_limited_ = limited_;
+  error_acc_ += input.error - (error_acc_ >> 8);
+  coherent_acc_ += input.real - (coherent_acc_ >> kCoherentShift);
   if (locked_) {
     if (!hold) {
       locked_ = false;
@@ -412,6 +420,7 @@ void TimingLoop::qualify(bool enable, int64_t tone_min, int64_t error) {
 void TimingLoop::disable() {
   t_ = 0;
   proportional_ = 0;
+  limited_ = false;
 }
 
 int64_t TimingLoop::tone() const { return std::min<int64_t>(65535, (acc_ >> 4) >> 4); }

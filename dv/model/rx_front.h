@@ -107,6 +107,14 @@ class TimingLoop {
     int64_t magnitude = 0;
     int64_t error = 0;
   };
+  // what the lock rule of one block reads, with tr_tone and the tone average as they stand
+  // on the clock the error of the block is formed, three and two blocks behind it
+  struct LockInput {
+    int64_t error = 0;
+    int64_t real = 0;
+    int64_t average = 0;
+    int64_t tone = 0;
+  };
 
   explicit TimingLoop(int syms);
   void reset();
@@ -115,14 +123,16 @@ class TimingLoop {
   static void determinant(Detector& d);
   // one detector block into the tone average, returns the normalized error
   int64_t error(const Cvec& x, const Cvec& y);
-  // lock rules on one block, with the tone minimum and the loop enable of that block
-  void qualify(bool enable, int64_t tone_min, int64_t error);
+  LockInput lock_input(int64_t error) const;
+  // lock rules on one block, with the loop enable and tone minimum of the clock the block reaches
+  // the rule, and the limit flag of the last step of the inner loop
+  void qualify(bool enable, int64_t tone_min, const LockInput& input);
   bool lock() const { return locked_; }
   int64_t error_average() const { return error_acc_ >> 8; }
   int64_t coherent_average() const { return coherent_acc_ >> kCoherentShift; }
   // coherence tests of the lock rule against the tone average
-  bool coherent_enter() const { return coherent_average() > ((acc_ >> 4) >> 4); }
-  bool coherent_hold() const { return coherent_average() > ((acc_ >> 4) >> 5); }
+  bool coherent_enter() const { return coherent_average() > (lock_average_ >> 4); }
+  bool coherent_hold() const { return coherent_average() > (lock_average_ >> 5); }
   int64_t last_real() const { return last_real_; }
   int64_t last_imag() const { return last_imag_; }
   bool limited() const { return limited_; }
@@ -156,9 +166,9 @@ class TimingLoop {
   int64_t last_real_ = 0;
   int64_t last_imag_ = 0;
   int64_t run_ = 0;
+  int64_t lock_average_ = 0;
   bool locked_ = false;
   bool limited_ = false;
-  bool was_limited_ = false;
 };
 
 // overlap-save block former, forward transform and dispersion multiply

@@ -22,6 +22,7 @@ const int64_t kToneMin = 256;
 const int kSettleBlocks = 2048;
 const int kFinalBlocks = 8192;
 const double kWordPerPpm = 4294.967296;
+const size_t kMeanBlocks = 4096;
 
 struct Scenario {
   const char* name;
@@ -38,6 +39,9 @@ struct Outcome {
   int64_t locked_blocks = 0;
   int64_t final_locked = 0;
   double final_offset_ppm = 0;
+  double word_rms_ppm = 0;
+  double word_largest_ppm = 0;
+  double mean_largest_ppm = 0;
   double coherent_ratio = 0;
   double jitter = 0;
 };
@@ -96,6 +100,7 @@ Outcome run(const Scenario& scenario, uint64_t seed, int blocks) {
   double drift = 0;
   double error_sum = 0;
   double error_square = 0;
+  std::vector<double> offsets;
 
   Outcome outcome;
   for (int clock = 0; clock < kSettleBlocks + blocks; clock++) {
@@ -114,7 +119,7 @@ Outcome run(const Scenario& scenario, uint64_t seed, int blocks) {
 
     // the error of a block reaches the delay register one loop delay later
     const int64_t error = loop.error(cx, cy);
-    loop.qualify(config.enable, kToneMin, error);
+    loop.qualify(config.enable, kToneMin, loop.lock_input(error));
     errors.push_back(error);
     const int64_t t = loop.integrator();
     if (config.enable && errors.size() >= size_t(kLoopDelay)) {
@@ -131,12 +136,23 @@ Outcome run(const Scenario& scenario, uint64_t seed, int blocks) {
     outcome.locked_blocks += loop.lock();
     if (block >= blocks - kFinalBlocks) {
       outcome.final_locked += loop.lock();
-      outcome.final_offset_ppm += (synth.word - target) / kWordPerPpm;
+      const double offset = (synth.word - target) / kWordPerPpm;
+      outcome.final_offset_ppm += offset;
+      outcome.word_rms_ppm += offset * offset;
+      outcome.word_largest_ppm = std::max(outcome.word_largest_ppm, std::fabs(offset));
+      offsets.push_back(offset);
       error_sum += timing_error;
       error_square += timing_error * timing_error;
     }
   }
   outcome.final_offset_ppm = std::fabs(outcome.final_offset_ppm) / kFinalBlocks;
+  outcome.word_rms_ppm = std::sqrt(outcome.word_rms_ppm / kFinalBlocks);
+  // every window of kMeanBlocks that starts on a multiple of 64 blocks
+  for (size_t start = 0; start + kMeanBlocks <= offsets.size(); start += 64) {
+    double sum = 0;
+    for (size_t i = start; i < start + kMeanBlocks; i++) sum += offsets[i];
+    outcome.mean_largest_ppm = std::max(outcome.mean_largest_ppm, std::fabs(sum / kMeanBlocks));
+  }
   const double mean = error_sum / kFinalBlocks;
   outcome.jitter = std::sqrt(std::max(0.0, error_square / kFinalBlocks - mean * mean));
   if (loop.average() > 0) outcome.coherent_ratio = double(loop.coherent_average()) / double(loop.average());
@@ -156,8 +172,8 @@ int main(int argc, char** argv) {
       {"noise only", 0, 5000, 0, 0, 20, false},
   };
 
-  std::printf("%-12s %9s %9s %13s %13s %13s %11s %13s\n", "scenario", "converged", "locked", "median lock",
-              "worst lock", "missed lock", "false lock", "jitter rms");
+  std::printf("%-12s %9s %9s %13s %13s %13s %11s %13s %11s %11s\n", "scenario", "converged", "locked", "median lock",
+              "worst lock", "missed lock", "false lock", "jitter rms", "word rms", "mean worst");
   int failures = 0;
   for (const Scenario& s : scenarios) {
     int converged = 0;
@@ -168,6 +184,8 @@ int main(int argc, char** argv) {
     std::vector<int64_t> times;
     int astray = 0;
     double jitter_square = 0;
+    double word_square = 0;
+    double mean_worst = 0;
     for (int trial = 0; trial < trials; trial++) {
       const Outcome o = run(s, 1 + 1000 * uint64_t(trial), blocks);
       if (o.lock_block >= 0) {
@@ -181,14 +199,17 @@ int main(int argc, char** argv) {
         converged++;
         missed += kFinalBlocks - o.final_locked;
         jitter_square += o.jitter * o.jitter;
+        word_square += o.word_rms_ppm * o.word_rms_ppm;
+        mean_worst = std::max(mean_worst, o.mean_largest_ppm);
       } else if (!s.signal || o.final_offset_ppm > 10) {
         astray++;
         false_blocks += o.locked_blocks;
         false_trials += o.locked_blocks > 0;
       }
-      std::printf("  trial %d: lock at %lld, final offset %.2f ppm, final locked %lld, coherent ratio %.3f, jitter %.4f\n",
-                  trial, (long long)o.lock_block, o.final_offset_ppm, (long long)o.final_locked, o.coherent_ratio,
-                  o.jitter);
+      std::printf("  trial %d: lock at %lld, final offset %.2f ppm, word rms %.2f, largest %.2f, largest mean %.2f ppm, "
+                  "final locked %lld, coherent ratio %.3f, jitter %.4f\n",
+                  trial, (long long)o.lock_block, o.final_offset_ppm, o.word_rms_ppm, o.word_largest_ppm,
+                  o.mean_largest_ppm, (long long)o.final_locked, o.coherent_ratio, o.jitter);
     }
     std::sort(times.begin(), times.end());
     const long long median = times.empty() ? -1 : times[times.size() / 2];
@@ -196,11 +217,13 @@ int main(int argc, char** argv) {
     const double missed_rate = converged ? double(missed) / (double(converged) * kFinalBlocks) : 0;
     const double false_rate = astray ? double(false_blocks) / (double(astray) * blocks) : 0;
     const double jitter = converged ? std::sqrt(jitter_square / converged) : 0;
-    std::printf("%-12s %6d/%-2d %6d/%-2d %13lld %13lld %13.4f %11.5f %13.4f\n", s.name, converged, trials, locked,
-                trials, median, worst, missed_rate, false_rate, jitter);
+    const double word_rms = converged ? std::sqrt(word_square / converged) : 0;
+    std::printf("%-12s %6d/%-2d %6d/%-2d %13lld %13lld %13.4f %11.5f %13.4f %11.2f %11.2f\n", s.name, converged, trials,
+                locked, trials, median, worst, missed_rate, false_rate, jitter, word_rms, mean_worst);
 
-    // every converged loop is locked at the end, and no block is locked without tracking
-    if (missed_rate > 0.01 || false_trials) failures++;
+    // every converged loop is locked at the end, no block is locked without tracking, and the
+    // synthesizer word averaged over 4096 blocks stays within 1 ppm of the offset
+    if (missed_rate > 0.01 || false_trials || mean_worst > 1) failures++;
   }
   std::printf("%s timing_lock\n", failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;

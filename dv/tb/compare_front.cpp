@@ -213,6 +213,7 @@ class TrCompare : public Compare {
       loop_.reset();
       pending_.clear();
       errors_.clear();
+      lock_inputs_.clear();
       tones_.clear();
       blocks_ = 0;
       words_in_ = 0;
@@ -273,10 +274,17 @@ class TrCompare : public Compare {
       unpack(PROBE(top, cd_x), 4 * syms_, 16, x);
       unpack(PROBE(top, cd_y), 4 * syms_, 16, y);
       const int64_t error = loop_.error(x, y);
-      loop_.qualify(PROBE(top, seq_tr_en), PROBE(top, cfg_tone_min), error);
+      lock_inputs_.emplace_back(cycle, loop_.lock_input(error));
       errors_.emplace_back(cycle, error);
       blocks_++;
-      if (PROBE(top, seq_tr_en)) {
+    }
+
+    // the lock rule takes a block when its error is formed, with the enable of that clock
+    while (!lock_inputs_.empty() && lock_inputs_.front().first + kDetectorLatency - 1 <= cycle) {
+      const bool enable = PROBE(top, seq_tr_en);
+      loop_.qualify(enable, PROBE(top, cfg_tone_min), lock_inputs_.front().second);
+      lock_inputs_.pop_front();
+      if (enable) {
         enabled_blocks_++;
         const double average = double(loop_.average());
         coherent_ratio_ += average > 0 ? double(loop_.coherent_average()) / average : 0;
@@ -357,6 +365,7 @@ class TrCompare : public Compare {
   double coherent_above_ = 0;
   std::deque<std::pair<uint64_t, int64_t>> errors_;
   std::deque<std::pair<uint64_t, int64_t>> tones_;
+  std::deque<std::pair<uint64_t, front::TimingLoop::LockInput>> lock_inputs_;
 };
 
 // forward transform bound of the block fft chapter, rms and largest error per scaling
