@@ -211,6 +211,17 @@ averages follow ``acc += x - (acc >> n)``, with ``n`` of 8 for the error and
 12 for the determinant, and are cleared while ``seq_tr_en`` is low. The
 tests read the registers as they stand before the block is added.
 
+The rule takes a block on the clock that its error is formed (``cd_valid``
+to error in Loop delay as built), and uses the ``seq_tr_en`` and
+``cfg_tone_min`` of that clock. A block still in the detector when the
+enable rises therefore counts towards lock. On that clock ``A`` holds the
+blocks up to two before the current one and ``tr_tone`` those up to three
+before it, because the magnitude and the tone output are registered. A limit
+counts when the step of the previous block reached it. The model must follow
+this timing, because at 30 dB the tone average moves by a few percent from
+block to block and a lag of one block can move the start of the 1,024-block
+run.
+
 The coherence rule tells a determinant that the loop holds still from one
 that turns through cycle slips or carries no tone. ``A`` averages the
 magnitude of every block, which noise and the data pattern inflate, while
@@ -246,7 +257,7 @@ blocks of an astray run with lock.
    * - 9 dB, 5,000 ps/nm, DGD 2 symbols, 2 GHz, 20 ppm
      - 8 of 8
      - 8 of 8
-     - 2,067 and 2,226
+     - 2,067 and 2,228
      - 0
      - none
      - 0.050
@@ -260,7 +271,7 @@ blocks of an astray run with lock.
    * - 7 dB, otherwise as at 9 dB
      - 8 of 8
      - 8 of 8
-     - 3,205 and 4,545
+     - 3,207 and 4,545
      - 0
      - none
      - 0.060
@@ -274,7 +285,7 @@ blocks of an astray run with lock.
    * - 30 dB, 12,000 ps/nm, no other impairment
      - 8 of 8
      - 8 of 8
-     - 1,330 and 1,442
+     - 1,331 and 1,444
      - 0
      - none
      - 0.012
@@ -448,6 +459,51 @@ lock would cut the jitter by about a factor of eight but would also narrow
 the clock offset that the inner loop follows while the synthesizer
 settles.
 
+Synthesizer word
+----------------
+
+The proportional path of the outer loop carries the jitter of ``t`` into
+``synth_word``. At the default ``SYN_KP`` a delay of 0.01 sample moves the
+word by 1,311 LSB, which is 0.31 ppm, so single words spread by the amounts
+in the table below. The synthesizer lag filters most of this spread, and the
+integral path, which holds the clock offset, is far quieter. The accuracy of
+``synth_word`` and MON_SYNTH is therefore stated for the mean of 256
+consecutive updates (4,096 clocks), which must lie within 1 ppm of the clock
+offset in tracking. A single word must not be compared with the offset. The
+closed-loop model of the Lock section gives these figures over the last
+8,192 blocks of its tracking runs (``make -C dv/tb model``, check
+``timing_lock``, which fails when any 4,096-block mean is more than 1 ppm
+off):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Word spread (ppm rms)
+     - Largest offset of a 4,096-block mean (ppm)
+   * - 9 dB, 5,000 ps/nm, DGD 2 symbols, 2 GHz, 20 ppm
+     - 1.60
+     - 0.31
+   * - 14 dB, 1,000 ps/nm, DGD 0.5 symbol, 0.5 GHz, 5 ppm
+     - 0.89
+     - 0.14
+   * - 7 dB, otherwise as at 9 dB
+     - 1.89
+     - 0.49
+   * - 9 dB, 12,000 ps/nm, DGD 2 symbols, -2.5 GHz, 50 ppm
+     - 1.60
+     - 0.32
+   * - 30 dB, 12,000 ps/nm, no other impairment
+     - 0.38
+     - 0.06
+   * - 12 dB, 2,000 ps/nm, DGD 1 symbol, 1 GHz, 10 ppm
+     - 1.10
+     - 0.20
+
+The top-level checks take the mean of the last 256 words, and
+``mon_synth`` takes the mean of 64 reads of MON_SYNTH spread over
+4,096 clocks.
+
 Pull-in
 -------
 
@@ -506,14 +562,14 @@ Verification
      - The closed loop of ``tr_loop`` with white noise added to the stored spectra after the timing turn: 20 ppm at DGD 2 T and an Es/N0 of 9 dB, 5 ppm at DGD T/2 and 14 dB, and -20 ppm at DGD T/2 and 7.3 dB. The checks of ``tr_loop`` apply, and no delay limit or saturation pulse may occur in the last 4,000 clocks. At the end the noise of the last scenario alone, scaled to unit power, runs for 24,000 clocks with the loop on, and ``tr_lock`` must stay low
      - Passes. Lock after 1,693 to 2,025 clocks, mean absolute delay below 0.014 sample, word within 54 LSB of the offset. On noise alone ``tr_tone`` reads 1,823 and ``tr_lock`` stays low
    * - ``timing_lock`` (``make -C dv/tb model``)
-     - The lock rule on the closed-loop front-end model (Lock above): every run that tracks is locked over its last 8,192 blocks to within 1 %, and no run that has gone astray or carries no signal locks
-     - Passes, figures in the Lock section
+     - The lock rule on the closed-loop front-end model (Lock above): every run that tracks is locked over its last 8,192 blocks to within 1 %, no run that has gone astray or carries no signal locks, and every 4,096-block mean of the synthesizer word of a tracking run is within 1 ppm of the offset
+     - Passes, figures in the Lock and Synthesizer word sections
    * - ``tr_delay`` (top level, ``traffic.case``)
      - Timing loop delay from a negated ADC word in one of two otherwise identical runs, which must equal the 30 clocks of the latency table
      - Passes, 30 clocks
    * - ``tr_gain_max`` (top level, ``tr_gain_max.case``)
-     - All four shifts at 2, 20 dB, 50 ppm, with the sequencer held in its CMA step. From timing lock on, for 32,768 clocks, ``tr_lock`` must stay high with no delay limit or saturation pulse and ``seq_tr_en`` high, the mean absolute delay must stay below 0.05 sample, and ``synth_word`` must end within 1 ppm of the offset
-     - Passes. Lock 5,248 clocks after the enable, mean absolute delay 0.0137 sample, peak 0.053 sample, word 0.54 ppm from the offset
+     - All four shifts at 2, 20 dB, 50 ppm, with the sequencer held in its CMA step. From timing lock on, for 32,768 clocks, ``tr_lock`` must stay high with no delay limit or saturation pulse and ``seq_tr_en`` high, the mean absolute delay must stay below 0.05 sample, and the mean of the last 256 words of ``synth_word`` must end within 1 ppm of the offset
+     - Passes. Lock 5,248 clocks after the enable, mean absolute delay 0.0137 sample, peak 0.053 sample, mean word 0.08 ppm from the offset
 
 The ``tr_loop`` test replaces the interpolator, block former, transform and
 dispersion multiply by a model that turns stored spectra, so the detector,
