@@ -1,56 +1,16 @@
 `timescale 1ns / 1ps
 module tb_ic_deskew;
-  localparam int S = 32;
-  localparam int SPC = 2 * S;
   localparam int MAXW = 256;
   localparam int DSK_W = 13;
 
-  logic clk = 0;
-  logic rst_n = 0;
-  logic run = 0;
-  logic adc_valid = 0;
-  logic [8*SPC-1:0] adc[4];
-  logic [15:0] cfg_skew_int = 0;
-  logic [31:0] cfg_skew_frac = 0;
-  logic ic_valid;
-  logic [2*12*SPC-1:0] ic_x, ic_y;
-  logic ic_underrun, ic_sat;
+  `include "ic_bench.svh"
 
-  always #1.3 clk = ~clk;
-
-  kb_ic #(
-      .SYMS_PER_CLK(S)
-  ) u_dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .run(run),
-      .cfg_skew_int(cfg_skew_int),
-      .cfg_skew_frac(cfg_skew_frac),
-      .cfg_dc_shift(4'd10),
-      .cfg_agc_shift(4'd10),
-      .cfg_gs_shift(4'd10),
-      .adc_valid(adc_valid),
-      .adc_xi(adc[0]),
-      .adc_xq(adc[1]),
-      .adc_yi(adc[2]),
-      .adc_yq(adc[3]),
-      .ic_valid(ic_valid),
-      .ic_x(ic_x),
-      .ic_y(ic_y),
-      .ic_underrun(ic_underrun),
-      .ic_sat(ic_sat)
-  );
-
-  logic [8*SPC-1:0] adc_mem[4*MAXW];
   logic [DSK_W*SPC-1:0] exp_mem[4*MAXW];
   bit exp_check[4*MAXW];
   logic [15:0] int_mem[MAXW];
   logic [31:0] frac_mem[MAXW];
-  int nwords;
-  int errors = 0;
   int compared = 0;
   int out_word = 0;
-  string vecdir;
 
   wire dsk_valid = u_dut.ic_valid_pipe[2];
   wire [DSK_W*SPC-1:0] dsk_out[4];
@@ -61,12 +21,17 @@ module tb_ic_deskew;
 
   initial begin
     int fd, chk;
+    cfg_skew_int = 0;
+    cfg_skew_frac = 0;
+    cfg_dc_shift = 4'd10;
+    cfg_agc_shift = 4'd10;
+    cfg_gs_shift = 4'd10;
+
     if (!$value$plusargs("vecdir=%s", vecdir)) vecdir = ".";
     fd = $fopen({vecdir, "/count.txt"}, "r");
     void'($fscanf(fd, "%d", nwords));
     $fclose(fd);
-    if (nwords > MAXW) $fatal(1, "too many words");
-    $readmemh({vecdir, "/adc.hex"}, adc_mem);
+    read_adc();
     fd = $fopen({vecdir, "/cfg.hex"}, "r");
     for (int w = 0; w < nwords; w++) void'($fscanf(fd, "%h %h", int_mem[w], frac_mem[w]));
     $fclose(fd);
@@ -81,9 +46,7 @@ module tb_ic_deskew;
     rst_n <= 1;
     run   <= 1;
     for (int w = 0; w < nwords; w++) begin
-      @(posedge clk);
-      adc_valid <= 1;
-      for (int l = 0; l < 4; l++) adc[l] <= adc_mem[4*w+l];
+      send_word(w);
       cfg_skew_int  <= int_mem[w];
       cfg_skew_frac <= frac_mem[w];
     end
