@@ -1,22 +1,9 @@
 module tb_fft_large;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int cycle = 0;
+  localparam string NAME = "fft_large";
+  localparam int DRIVERS = 2;
 
-  always #1 clk = ~clk;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // watchdog
-  always @(posedge clk) begin
-    if (cycle > 20000) begin
-      $display("FAIL fft_large: watchdog expired");
-      $finish;
-    end
-  end
-
-  wire [1:0] done;
-  int errors[2];
+  `include "fft_bench.svh"
 
   fft_driver #(
       .NPTS(256),
@@ -42,25 +29,6 @@ module tb_fft_large;
       .errors(errors[1])
   );
 
-  initial begin
-    int total;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-
-    // reset in mid-cycle while blocks are in flight
-    repeat (12) @(negedge clk);
-    #0.4 rst_n = 1'b0;
-    repeat (2) @(posedge clk);
-
-    // release between edges, so that the drivers offer a block on the first clock
-    #0.2 rst_n = 1'b1;
-
-    wait (&done);
-    total = 0;
-    foreach (errors[k]) total += errors[k];
-    if (total == 0) $display("PASS fft_large: latency, valid, reset and sat checks");
-    else $display("FAIL fft_large: %0d errors", total);
-    $finish;
-  end
+  initial reset_and_check();
 
 endmodule
