@@ -1,3 +1,4 @@
++incdir+dv/unit/common
 rtl/common/kb_round_sat.v
 rtl/common/kb_cmul.v
 rtl/units/fft/kb_fft_butterfly.v
