@@ -3,6 +3,7 @@ module tb_ic_agc;
   localparam int MAXW = 16384;
 
   `include "ic_bench.svh"
+  `include "ic_stream.svh"
 
   initial begin
     int fd;

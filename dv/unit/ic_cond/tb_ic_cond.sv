@@ -3,6 +3,7 @@ module tb_ic_cond;
   localparam int MAXW = 4096;
 
   `include "ic_bench.svh"
+  `include "ic_stream.svh"
 
   initial begin
     int fd;

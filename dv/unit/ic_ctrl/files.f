@@ -1,3 +1,4 @@
++incdir+dv/unit/common
 rtl/common/kb_round_sat.v
 rtl/units/ic/kb_ic_sum.v
 rtl/units/ic/kb_ic_lagrange.v

@@ -1,43 +1,9 @@
 `timescale 1ns / 1ps
 module tb_ic_ctrl;
-  localparam int S = 32;
-  localparam int SPC = 2 * S;
   localparam int LATENCY = 8;
   localparam logic [17:0] GAIN_RST = 18'd2048;
 
-  logic clk = 0;
-  logic rst_n = 0;
-  logic run = 0;
-  logic adc_valid = 0;
-  logic [8*SPC-1:0] adc[4];
-  logic ic_valid;
-  logic [2*12*SPC-1:0] ic_x, ic_y;
-  logic ic_underrun, ic_sat;
-
-  always #1.3 clk = ~clk;
-
-  kb_ic #(
-      .SYMS_PER_CLK(S)
-  ) u_dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .run(run),
-      .cfg_skew_int(16'h3a0f),
-      .cfg_skew_frac(32'h80ff0140),
-      .cfg_dc_shift(4'd8),
-      .cfg_agc_shift(4'd8),
-      .cfg_gs_shift(4'd8),
-      .adc_valid(adc_valid),
-      .adc_xi(adc[0]),
-      .adc_xq(adc[1]),
-      .adc_yi(adc[2]),
-      .adc_yq(adc[3]),
-      .ic_valid(ic_valid),
-      .ic_x(ic_x),
-      .ic_y(ic_y),
-      .ic_underrun(ic_underrun),
-      .ic_sat(ic_sat)
-  );
+  `include "ic_bench.svh"
 
   // reference per the specification: a word taken at edge c comes out at c + LATENCY
   // unless run was low or reset was applied in between
@@ -103,6 +69,12 @@ module tb_ic_ctrl;
   endtask
 
   initial begin
+    cfg_skew_int = 16'h3a0f;
+    cfg_skew_frac = 32'h80ff0140;
+    cfg_dc_shift = 4'd8;
+    cfg_agc_shift = 4'd8;
+    cfg_gs_shift = 4'd8;
+
     drive(3, 1, 0);
     rst_n <= 1;
     // words before run are discarded

@@ -4,6 +4,7 @@ module tb_ic_deskew;
   localparam int DSK_W = 13;
 
   `include "ic_bench.svh"
+  `include "ic_stream.svh"
 
   logic [DSK_W*SPC-1:0] exp_mem[4*MAXW];
   bit exp_check[4*MAXW];
