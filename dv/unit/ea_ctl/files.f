@@ -1,2 +1,3 @@
--f dv/unit/ea_cma/files.f
++incdir+dv/unit/common
+-f dv/unit/common/ea_rtl.f
 dv/unit/ea_ctl/tb_ea_ctl.sv

@@ -1,3 +1,4 @@
--f dv/unit/ea_cma/files.f
++incdir+dv/unit/common
+-f dv/unit/common/ea_rtl.f
 dv/unit/ea_dd/tb_ea_dd.sv
 dv/unit/ea_noise/tb_ea_noise.sv

@@ -1,16 +1,10 @@
 module tb_ea_split;
 
-  parameter integer SYMS_PER_CLK = 32;
-  `include "kb_build.vh"
-  `include "kb_widths.vh"
-  `include "kb_enums.vh"
+  localparam integer MAX_BLOCKS = 4096;
+  `include "ea_bench.svh"
 
-  localparam integer SPEC_BUS_W = NFFT * 2 * FFT_W;
-  localparam integer SYM_BUS_W = S * 2 * SYM_W;
-  localparam integer W_BUS_W = 4 * NFFT * 2 * WM_W;
   localparam integer SET_WORDS = NFFT * 2;
   localparam integer NUM_WORDS = 4 * SET_WORDS;
-  localparam integer MAX_BLOCKS = 4096;
   localparam integer WINDOW = 256;
   localparam real MERGED_MIN = 0.9;
   localparam real SPLIT_MAX = 0.3;
@@ -19,75 +13,6 @@ module tb_ea_split;
   localparam real SCALE = real'(1 << SYM_FRAC);
   localparam real STORE_ONE = real'(1 << (WST_W - 3));
   localparam integer BIAS = 1 << (WST_W - WM_W - 1);
-
-  reg clk = 1'b0;
-  reg rst_n = 1'b0;
-  reg cd_valid = 1'b0;
-  reg [SPEC_BUS_W-1:0] cd_x = '0;
-  reg [SPEC_BUS_W-1:0] cd_y = '0;
-  reg [7:0] sing_thresh = 8'd0;
-  wire [W_BUS_W-1:0] ea_w;
-  wire eq_valid;
-  wire [SYM_BUS_W-1:0] eq_x;
-  wire [SYM_BUS_W-1:0] eq_y;
-  wire eq_sat;
-  wire ea_conv;
-  wire ea_singular;
-  wire ea_sat;
-
-  always #1 clk = ~clk;
-
-  kb_eq #(
-      .SYMS_PER_CLK(SYMS_PER_CLK)
-  ) u_eq (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cfg_fft_inv(9'h055),
-      .cd_valid(cd_valid),
-      .cd_x(cd_x),
-      .cd_y(cd_y),
-      .ea_w(ea_w),
-      .eq_valid(eq_valid),
-      .eq_x(eq_x),
-      .eq_y(eq_y),
-      .eq_sat(eq_sat)
-  );
-
-  kb_ea #(
-      .SYMS_PER_CLK(SYMS_PER_CLK)
-  ) u_ea (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cfg_format(FMT_QPSK),
-      .cfg_eq_taps(6'd16),
-      .cfg_mu(5'd7),
-      .cfg_mu_dd(5'd7),
-      .cfg_nu(5'd0),
-      .cfg_cma_conv(16'd8192),
-      .cfg_cons_period(8'd16),
-      .cfg_fft_err(9'h055),
-      .cfg_fft_cons(9'h0AA),
-      .cfg_sing_thresh(sing_thresh),
-      .cfg_center_win(6'd16),
-      .seq_ea_mode(EA_MODE_CMA),
-      .seq_ea_seed(1'b0),
-      .cd_valid(cd_valid),
-      .cd_x(cd_x),
-      .cd_y(cd_y),
-      .eq_valid(eq_valid),
-      .eq_x(eq_x),
-      .eq_y(eq_y),
-      .fs_dd_valid(1'b0),
-      .fs_dd_x('0),
-      .fs_dd_y('0),
-      .fs_lock(1'b1),
-      .ea_w(ea_w),
-      .ea_conv(ea_conv),
-      .ea_singular(ea_singular),
-      .ea_center_fault(),
-      .ea_dgd(),
-      .ea_sat(ea_sat)
-  );
 
   // Y row of W, overwritten for one clock to start the merge
   reg force_on = 1'b0;
@@ -131,8 +56,6 @@ module tb_ea_split;
     end
   endtask
 
-  reg [SPEC_BUS_W-1:0] spec_x[0:MAX_BLOCKS-1];
-  reg [SPEC_BUS_W-1:0] spec_y[0:MAX_BLOCKS-1];
   real cost[0:MAX_BLOCKS-1];
   real power[0:MAX_BLOCKS-1];
   real rho[0:MAX_BLOCKS-1];
@@ -202,6 +125,8 @@ module tb_ea_split;
     real p_last;
     bit ok;
 
+    cfg_sing_thresh = 8'd0;
+
     if (!$value$plusargs("vecdir=%s", dir)) $fatal(1, "no +vecdir");
     fd = $fopen({dir, "/model.txt"}, "r");
     if ($fscanf(
@@ -219,8 +144,7 @@ module tb_ea_split;
       $fatal(1, "bad model.txt");
     $fclose(fd);
     blocks = converge_blocks + merge_blocks + split_blocks;
-    $readmemh({dir, "/spec_x.hex"}, spec_x, 0, blocks - 1);
-    $readmemh({dir, "/spec_y.hex"}, spec_y, 0, blocks - 1);
+    read_spectra(dir, blocks);
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -236,13 +160,10 @@ module tb_ea_split;
         force_on = 1'b0;
       end
       if (n == converge_blocks + merge_blocks) begin
-        sing_thresh <= 8'd32;
+        cfg_sing_thresh <= 8'd32;
         split_from = out_count;
       end
-      cd_valid <= 1'b1;
-      cd_x <= spec_x[n];
-      cd_y <= spec_y[n];
-      @(posedge clk);
+      send_block(n);
     end
     cd_valid <= 1'b0;
     repeat (80) @(posedge clk);
