@@ -114,10 +114,7 @@ module kb_rx #(
   wire fs_swap;
   wire fs_conj_x;
   wire fs_conj_y;
-  // kb_ea leaves the skew unread until its DGD monitor takes it
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [LOG2_S+1:0] fs_skew;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire fr_lock;
   wire signed [NCO_W-1:0] fr_freq;
   wire cpr_lock;
@@ -386,6 +383,7 @@ module kb_rx #(
       .fs_dd_x(fs_dd_x),
       .fs_dd_y(fs_dd_y),
       .fs_lock(fs_lock),
+      .fs_skew(fs_skew),
       .ea_w(ea_w),
       .ea_conv(ea_conv),
       .ea_singular(ea_singular),

@@ -24,6 +24,7 @@ module kb_ea (
     fs_dd_x,
     fs_dd_y,
     fs_lock,
+    fs_skew,
     ea_w,
     ea_conv,
     ea_singular,
@@ -90,6 +91,7 @@ module kb_ea (
   input wire [SYM_BUS_W-1:0] fs_dd_x;
   input wire [SYM_BUS_W-1:0] fs_dd_y;
   input wire fs_lock;
+  input wire signed [LOG2_S+1:0] fs_skew;
   output wire [W_BUS_W-1:0] ea_w;
   output wire ea_conv;
   output wire ea_singular;
@@ -388,13 +390,18 @@ module kb_ea (
       .squared(ea_squared)
   );
 
-  kb_ea_dgd u_dgd (
+  kb_ea_pmd #(
+      .SYMS_PER_CLK(SYMS_PER_CLK)
+  ) u_pmd (
       .clk(clk),
       .rst_n(rst_n),
+      .skew(fs_skew),
+      .taps_valid(ea_taps_valid),
+      .taps_last(ea_taps_last),
+      .taps_near(ea_taps_near),
+      .span_low(ea_span_low),
+      .span_high(ea_span_high),
       .moments_valid(ea_moments_valid),
-      .energy(ea_energy),
-      .weighted(ea_weighted),
-      .squared(ea_squared),
       .dgd(ea_dgd)
   );
 
