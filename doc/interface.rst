@@ -930,7 +930,7 @@ configuration. The sequencer states, read in STATUS.SEQ, are:
      - The re-sent committed set has been promoted
    * - 2, 3
      - Dispersion, programmed sign then its negative, or the blind scan in state 2 alone
-     - The larger tone of the two trials, or the best tone of the scan, reaches TONE_MIN
+     - Either tone of the two trials, or the best tone of the scan, reaches TONE_MIN
    * - 4
      - Timing
      - ``tr_lock``
@@ -957,11 +957,17 @@ configuration. The sequencer states, read in STATUS.SEQ, are:
 
 Each dispersion trial samples ``tr_tone`` in the first clock in which
 ``cd_ready`` is high and has been high for the CD_SETTLE x 64 clocks before
-it. The switch step waits SWITCH_SETTLE x 64 clocks from its first clock. The sign with the larger tone is kept (the
-programmed sign on a tie), and the CD_NEG cause is raised when the negative
-wins. When neither tone reaches TONE_MIN the two trials repeat. Every step
-from dispersion to switch has its own timeout, and the two dispersion trials
-count as one step. A step that has not completed in the TO x 64 clocks from
+it. The switch step waits SWITCH_SETTLE x 64 clocks from its first clock.
+
+The negative sign is used when its tone T_neg reaches TONE_MIN and either
+the tone T_pos of the programmed sign is below TONE_MIN or
+``T_neg > T_pos + floor(T_pos / 8)``. In every other case, and always when
+CD_PSNM is 0, the programmed sign is used. The CD_NEG cause is raised when
+the negative sign is used. When neither tone reaches TONE_MIN the two trials
+repeat. The trials run again after every restart.
+
+Every step from dispersion to switch has its own timeout, and the two
+dispersion trials count as one step. A step that has not completed in the TO x 64 clocks from
 its first clock times out in the next clock, so it lasts TO x 64 + 1 clocks.
 When a commit lowers the TO of the running step so that TO x 64 is at most
 the time already spent, the step times out in the next clock.

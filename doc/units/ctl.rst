@@ -239,8 +239,21 @@ expires when the timer is at or above the field, so a lowered timeout is not
 missed. The two dispersion trials share one timer. A second 22-bit counter measures the
 settle times. In a dispersion trial it counts clocks with ``cd_ready`` high
 and restarts when ``cd_ready`` is low, and in the switch step it counts
-every clock. The first trial stores ``tr_tone``, and the second compares the
-current ``tr_tone`` with it.
+every clock. The first trial stores ``tr_tone`` and ``tr_tone`` plus one
+eighth of it, and the second compares the current ``tr_tone`` with the
+stored sum and both tones with TONE_MIN.
+
+A sign that works is kept. The negative sign replaces the programmed one
+only when its tone is more than one eighth larger, or when the programmed
+sign alone misses TONE_MIN, and it never does when CD_PSNM is 0, because
+the negative of 0 is the same dispersion. The reason is the small build at
+small dispersion. With the roll-off of 0.1, the wrong sign at 1,000 ps/nm
+leaves a residual of 2,000 ps/nm and lowers the tone by about a tenth, while
+one sample of ``tr_tone`` (a 16-block average) varies by a similar amount at
+12 to 14 dB. The equalizer absorbs the residual, so acquisition succeeds on
+either sign, and with a plain compare every repeated trial was a new chance
+to take the negative sign on an upright link. The trials still run after
+every restart, because a restart can follow a change of fibre or front end.
 
 The units must follow these rules for the sequencer to work:
 
@@ -425,7 +438,7 @@ Verification
    * - Test
      - Checks
    * - ``ctl``
-     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, each loop rule one step past its edge and at it (with ENABLE unchanged by a refused write), commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, every loss, pilot errors counted per pilot, tap-centre faults in tracking and during acquisition, loss of timing lock, timeouts, restarts meeting timeouts, underruns, RDE tracking, and the CMA step ending only on a flag seen low from its eighth clock, although the testbench flag is never high when the step starts), blind scans against a tone model at both range ends, zero and random values, a failed scan and a stalled candidate, the monitors (MON_FO at both ends of its range), resets of each domain alone in mid-traffic and during transfers after one and two commits, APB writes that start with the release of ``presetn``, have their access phase in the first cycle after it, span it, or see ``presetn`` assert in their access phase, a read in the first ``pclk`` cycle after a core reset and after both resets, and a commit during a core reset without wait states. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
+     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, each loop rule one step past its edge and at it (with ENABLE unchanged by a refused write), commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, a negative tone at the margin of one eighth and one above it, a negative tone that alone reaches TONE_MIN, zero dispersion with a larger negative tone, every loss, pilot errors counted per pilot, tap-centre faults in tracking and during acquisition, loss of timing lock, timeouts, restarts meeting timeouts, underruns, RDE tracking, and the CMA step ending only on a flag seen low from its eighth clock, although the testbench flag is never high when the step starts), blind scans against a tone model at both range ends, zero and random values, a failed scan and a stalled candidate, the monitors (MON_FO at both ends of its range), resets of each domain alone in mid-traffic and during transfers after one and two commits, APB writes that start with the release of ``presetn``, have their access phase in the first cycle after it, span it, or see ``presetn`` assert in their access phase, a read in the first ``pclk`` cycle after a core reset and after both resets, and a commit during a core reset without wait states. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
    * - ``ctl_large``
      - The ``ctl`` testbench on the large build (BUILD, the CD range of plus or minus 5,000 ps/nm, the scan grid with a tone model scaled to 49.152 GBd, MON_FO scaling).
    * - ``ctl_scan``

@@ -681,6 +681,7 @@ module tb_ctl #(
   int m_acq_done = 0;
   int m_acq_restart = 0;
   int restart_timeout_hits = 0;
+  int sign_trials = 0;
   int resets_in_transfer = 0;
   int release_accesses[5] = '{0, 0, 0, 0, 0};
   int power_ons = 0;
@@ -793,7 +794,6 @@ module tb_ctl #(
     bit loss;
     bit decided;
     bit neg_better;
-    int best;
     int settle_target;
     int tone_min;
     int pilot_gap;
@@ -812,9 +812,9 @@ module tb_ctl #(
     tone_min = field_get(R_TONE, 0, e_active);
     settle_target = (in_cd ? field_get(R_SETTLE, 0, e_active) : field_get(R_SETTLE, 16, e_active)) * UNIT;
     settle_done = (msc == settle_target) && (!in_cd || cd_ready);
-    neg_better = int'(tr_tone) > m_tone_pos;
-    best = neg_better ? int'(tr_tone) : m_tone_pos;
-    decided = ms == ST_CD_NEG && settle_done && best >= tone_min;
+    neg_better = field_get(R_CD, 0, e_active) != 0 && int'(tr_tone) >= tone_min &&
+        (m_tone_pos < tone_min || int'(tr_tone) > m_tone_pos + m_tone_pos / 8);
+    decided = ms == ST_CD_NEG && settle_done && (m_tone_pos >= tone_min || int'(tr_tone) >= tone_min);
     timeout = running && !tracking && mt >= step_timeout(ms) * UNIT;
 
     pilot_gap = (field_get(R_FRAME, 0, e_active) >> LOG2_S) + field_get(R_TRAIN, 0, e_active) + 1;
@@ -1380,10 +1380,27 @@ module tb_ctl #(
     wr(A_IRQ_STATUS, v);
   endtask
 
+  // restart from tracking with the given tones and check the sign the trial keeps
+  task automatic sign_trial(input int pos, input int neg, input bit want_neg);
+    logic [31:0] v;
+    tone_pos_value = pos;
+    tone_neg_value = neg;
+    wr(A_IRQ_STATUS, 32'h3FF);
+    wr(A_CTRL, 32'h3, 4'h1);
+    wait_state(ST_CD_POS, 200);
+    wait_state(ST_TRACK, 20000);
+    clocks(100);
+    if (seq_cd_neg !== want_neg) fail($sformatf("sign trial at tones %0d and %0d kept cd_neg %b", pos, neg, seq_cd_neg));
+    read_cause_and_clear(v);
+    if (v[C_CD_NEG] !== want_neg) fail($sformatf("CD_NEG cause %b at tones %0d and %0d", v[C_CD_NEG], pos, neg));
+    sign_trials++;
+  endtask
+
   // acquisition, losses, timeouts and restarts with the unit locks from the testbench
   task automatic test_sequencer();
     logic [31:0] set[NREG];
     logic [31:0] v;
+    logic [31:0] cd_saved;
     int hits_before;
     fast_set(set);
     program_set(set);
@@ -1418,6 +1435,24 @@ module tb_ctl #(
     tone_pos_value = 250;
     wait_state(ST_CD_POS, 20000);
     wait_state(ST_TRACK, 20000);
+
+    // the negative sign needs a tone more than an eighth above the programmed one
+    sign_trial(400, 450, 0);
+    sign_trial(400, 451, 1);
+    sign_trial(190, 205, 1);
+
+    // zero dispersion keeps the programmed sign
+    cd_saved = set[R_CD];
+    set[R_CD] = 32'd0;
+    program_set(set);
+    commit();
+    wait_not_busy();
+    sign_trial(300, 2000, 0);
+    set[R_CD] = cd_saved;
+    program_set(set);
+    commit();
+    wait_not_busy();
+    sign_trial(250, 100, 0);
 
     // loss of frame
     hold_fs_lock = 1;
@@ -2027,6 +2062,7 @@ module tb_ctl #(
     end
 
     if (resets_in_transfer < 4) fail("too few resets met a transfer in flight");
+    if (sign_trials != 10) fail($sformatf("%0d directed sign trials instead of 10", sign_trials));
     foreach (release_accesses[i]) if (release_accesses[i] == 0) fail($sformatf("no access of kind %0d at a reset release", i));
     if (errors == 0)
       $display("PASS ctl at S = %0d: %0d checks, %0d promotions, %0d resets during a transfer, %0d restarts meeting a timeout, %0d scans, %0d failed scans, %0d accesses at a reset release",

@@ -78,6 +78,7 @@ module kb_ctl_seq #(
   reg [TIMER_W-1:0] step_timer_q;
   reg [TIMER_W-1:0] settle_q;
   reg [15:0] tone_pos_q;
+  reg [16:0] tone_margin_q;
   reg cd_neg_q;
   reg seed_q;
   reg [7:0] pherr_cnt_q;
@@ -95,8 +96,9 @@ module kb_ctl_seq #(
   wire step_expired;
   wire [15:0] settle_target;
   wire settle_done;
+  wire pos_found;
+  wire neg_found;
   wire neg_better;
-  wire [15:0] tone_best;
   wire cd_decided;
   wire [GAP_W-1:0] pilot_words;
   wire [GAP_W-1:0] pilot_gap;
@@ -147,10 +149,14 @@ module kb_ctl_seq #(
   assign settle_target = in_cd ? cfg_cd_settle : cfg_switch_settle;
   assign settle_done = (settle_q[TIMER_W-1:TIMEOUT_UNIT_LOG2] == settle_target) && (!in_cd || cd_ready);
 
-  // dispersion sign, the programmed sign wins a tie
-  assign neg_better = (tr_tone > tone_pos_q);
-  assign tone_best = neg_better ? tr_tone : tone_pos_q;
-  assign cd_decided = (state_q == SEQ_CD_NEG) && settle_done && (tone_best >= cfg_tone_min);
+  // dispersion sign
+  // The negative sign must beat the programmed one by an eighth, and never wins at zero dispersion.
+  // Near zero both signs leave a residual that the equalizer absorbs and their tones differ by less
+  // than the noise of one sample, so a plain compare picks either sign on an upright link.
+  assign pos_found = (tone_pos_q >= cfg_tone_min);
+  assign neg_found = (tr_tone >= cfg_tone_min);
+  assign neg_better = (cfg_cd_psnm != 18'sd0) && neg_found && (!pos_found || ({1'b0, tr_tone} > tone_margin_q));
+  assign cd_decided = (state_q == SEQ_CD_NEG) && settle_done && (pos_found || neg_found);
 
   // tracking loss detectors
   assign pilot_words = cfg_pilot_k >> LOG2_S;
@@ -247,6 +253,7 @@ module kb_ctl_seq #(
       step_timer_q <= {TIMER_W{1'b0}};
       settle_q <= {TIMER_W{1'b0}};
       tone_pos_q <= 16'd0;
+      tone_margin_q <= 17'd0;
       cd_neg_q <= 1'b0;
       seed_q <= 1'b0;
       scan_mode_q <= 1'b0;
@@ -272,6 +279,7 @@ module kb_ctl_seq #(
 
       if (state_q == SEQ_CD_POS && settle_done) begin
         tone_pos_q <= tr_tone;
+        tone_margin_q <= {1'b0, tr_tone} + {4'd0, tr_tone[15:3]};
       end
 
       if (state_next == SEQ_IDLE || state_next == SEQ_WAIT_CFG || restart) begin
