@@ -906,9 +906,16 @@ COMMIT cause is raised on the same ``pclk`` edge. A promotion that waits for
 a training word therefore keeps COMMIT_BUSY set for up to one superframe.
 
 The control bits CTRL.ENABLE, CTRL.RESTART, CTRL.MON_CLEAR, IRQ_ENABLE and
-IRQ_STATUS are not shadowed and act at once: ENABLE reaches the core through
-a two-flop synchronizer, and RESTART and MON_CLEAR as pulses a few clocks
-after the write.
+IRQ_STATUS are not shadowed and act at once. ENABLE reaches the core through
+a two-flop synchronizer. RESTART and MON_CLEAR reach it as one-clock pulses
+over a handshake. Counting the access edge of the CTRL write as ``pclk``
+edge 0, the pulse acts on the fifth or sixth ``clk`` edge after ``pclk``
+edge 2: MON_CLEAR clears the counters on that edge, and RESTART moves the
+sequencer to state 2 on it. This holds when no earlier RESTART or MON_CLEAR
+is still crossing. A pulse written while one is crossing waits until the
+earlier transfer is acknowledged, and pulses written in that time act
+together on one edge. The MON registers show the cleared counters from the
+first status snapshot sampled after the clearing edge.
 
 Acquisition sequence
 --------------------

@@ -498,6 +498,55 @@ module tb_ctl #(
     return addr == A_ID || addr == A_BUILD || addr == A_STATUS || addr[11:8] == 4'h2;
   endfunction
 
+  // delay of MON_CLEAR from the access edge to the core edge that clears
+  int pclk_edges = 0;
+  int last_pulse_pclk = -1000;
+  bit clear_timed = 0;
+  bit clear_armed = 0;
+  int clear_clk_edges = 0;
+  int clear_delays_checked = 0;
+  int clear_delays_six = 0;
+
+  always @(posedge pclk) pclk_edges++;
+
+  // A pulse written within 40 pclk cycles of the previous one can wait for its crossing,
+  // so only a MON_CLEAR with a quiet crossing is timed.
+  task automatic note_ctrl_pulse(input bit clear);
+    clear_timed = clear && (pclk_edges - last_pulse_pclk > 40);
+    clear_armed = 0;
+    clear_clk_edges = 0;
+    last_pulse_pclk = pclk_edges;
+    if (clear_timed) begin
+      fork
+        begin
+          repeat (2) @(posedge pclk);
+          clear_armed = 1;
+        end
+      join_none
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n || !presetn) begin
+      clear_timed = 0;
+      clear_armed = 0;
+    end else if (clear_timed) begin
+      if (clear_armed) clear_clk_edges++;
+      if (dut.core_mon_clear) begin
+        if (clear_clk_edges < 5 || clear_clk_edges > 6)
+          fail($sformatf("MON_CLEAR took effect %0d clk edges after the second pclk edge", clear_clk_edges));
+        clear_delays_checked++;
+        if (clear_clk_edges == 6) clear_delays_six++;
+        clear_timed = 0;
+        clear_armed = 0;
+      end else if (clear_clk_edges > 6) begin
+        fail("MON_CLEAR did not reach the core within 6 clk edges after the second pclk edge");
+        clear_timed = 0;
+        clear_armed = 0;
+      end
+    end
+  end
+
   // one process drives every access, so the access code exists once
   int wait_states = 0;
   bit req_pending = 0;
@@ -578,6 +627,7 @@ module tb_ctl #(
         else m_stage[idx] = merged;
       end
     end
+    if (!want_err && wr && addr == A_CTRL && strb[0] && (wdata[1] || wdata[3])) note_ctrl_pulse(wdata[3]);
     if (err !== want_err) fail($sformatf("pslverr %0b for %s 0x%03h, expected %0b", err, wr ? "write" : "read", addr, want_err));
     if (!wr && want_err && rdata !== 32'h0) fail($sformatf("read of unmapped 0x%03h returned 0x%08h", addr, rdata));
     checks++;
@@ -1577,6 +1627,14 @@ module tb_ctl #(
     fs_swap = 0;
     fs_conj_y = 0;
     dgd_value = 0;
+
+    // clear delay at several phases of the two clocks
+    for (int n = 0; n < 4; n++) begin
+      pclocks(45 + n);
+      clocks(n);
+      wr(A_CTRL, 32'h9, 4'h1);
+    end
+    pclocks(10);
   endtask
 
   // resets of one domain alone, in mid-traffic and during transfers
@@ -2063,11 +2121,12 @@ module tb_ctl #(
 
     if (resets_in_transfer < 4) fail("too few resets met a transfer in flight");
     if (sign_trials != 10) fail($sformatf("%0d directed sign trials instead of 10", sign_trials));
+    if (clear_delays_checked < 4) fail($sformatf("only %0d MON_CLEAR delays timed", clear_delays_checked));
     foreach (release_accesses[i]) if (release_accesses[i] == 0) fail($sformatf("no access of kind %0d at a reset release", i));
     if (errors == 0)
-      $display("PASS ctl at S = %0d: %0d checks, %0d promotions, %0d resets during a transfer, %0d restarts meeting a timeout, %0d scans, %0d failed scans, %0d accesses at a reset release",
+      $display("PASS ctl at S = %0d: %0d checks, %0d promotions, %0d resets during a transfer, %0d restarts meeting a timeout, %0d scans, %0d failed scans, %0d accesses at a reset release, %0d MON_CLEAR delays (%0d of 6 clk edges)",
                S, checks, promotions, resets_in_transfer, restart_timeout_hits, scans_done, scan_failures,
-               release_accesses.sum());
+               release_accesses.sum(), clear_delays_checked, clear_delays_six);
     else $display("FAIL ctl at S = %0d: %0d errors", S, errors);
     $finish;
   end
