@@ -715,7 +715,10 @@ module tb_ctl #(
   int mt = 0;
   bit m_cma_armed = 0;
   int msc = 0;
-  int m_tone_pos = 0;
+  longint m_tone_sum = 0;
+  longint m_tone_floor = 0;
+  longint m_tone_margin = 0;
+  bit m_pos_found = 0;
   bit m_cd_neg = 0;
   bit m_seed = 0;
   int m_pherr_cnt = 0;
@@ -844,6 +847,7 @@ module tb_ctl #(
     bit loss;
     bit decided;
     bit neg_better;
+    bit tone_found;
     int settle_target;
     int tone_min;
     int pilot_gap;
@@ -862,9 +866,10 @@ module tb_ctl #(
     tone_min = field_get(R_TONE, 0, e_active);
     settle_target = (in_cd ? field_get(R_SETTLE, 0, e_active) : field_get(R_SETTLE, 16, e_active)) * UNIT;
     settle_done = (msc == settle_target) && (!in_cd || cd_ready);
-    neg_better = field_get(R_CD, 0, e_active) != 0 && int'(tr_tone) >= tone_min &&
-        (m_tone_pos < tone_min || int'(tr_tone) > m_tone_pos + m_tone_pos / 8);
-    decided = ms == ST_CD_NEG && settle_done && (m_tone_pos >= tone_min || int'(tr_tone) >= tone_min);
+    tone_found = m_tone_sum >= m_tone_floor;
+    neg_better = field_get(R_CD, 0, e_active) != 0 && tone_found &&
+        (!m_pos_found || m_tone_sum > m_tone_margin);
+    decided = ms == ST_CD_NEG && settle_done && (m_pos_found || tone_found);
     timeout = running && !tracking && mt >= step_timeout(ms) * UNIT;
 
     pilot_gap = (field_get(R_FRAME, 0, e_active) >> LOG2_S) + field_get(R_TRAIN, 0, e_active) + 1;
@@ -943,9 +948,20 @@ module tb_ctl #(
     else if (!ea_conv && mt >= 8) m_cma_armed = 1;
     if (restart || !running || scan_next || (nxt != ms && !(nxt == ST_CD_NEG || (nxt == ST_CD_POS && ms == ST_CD_NEG)))) mt = 0;
     else if (!tracking) mt++;
+    // the trial sums the tone over the second half of its settle time
+    if (ms == ST_CD_POS && settle_done) begin
+      m_tone_margin = m_tone_sum + m_tone_sum / 8;
+      m_pos_found = tone_found;
+    end
+    if (nxt != ms || restart || (in_cd && !cd_ready)) begin
+      m_tone_sum = 0;
+      m_tone_floor = 0;
+    end else if (in_cd && cd_ready && !settle_done && msc >= settle_target / 2) begin
+      m_tone_sum += longint'(tr_tone);
+      m_tone_floor += longint'(tone_min);
+    end
     if (nxt != ms || restart || (in_cd && !cd_ready)) msc = 0;
     else if (!settle_done) msc++;
-    if (ms == ST_CD_POS && settle_done) m_tone_pos = int'(tr_tone);
     if (nxt == ST_IDLE || nxt == ST_WAIT || restart) m_cd_neg = 0;
     else if (decided && !m_scan_mode) m_cd_neg = neg_better;
     if (nxt == ST_CD_POS && (ms != ST_CD_POS || restart)) m_scan_mode = field_get(R_CD, 31, e_active);
@@ -1023,7 +1039,10 @@ module tb_ctl #(
       msc = 0;
       m_cd_neg = 0;
       m_seed = 0;
-      m_tone_pos = 0;
+      m_tone_sum = 0;
+      m_tone_floor = 0;
+      m_tone_margin = 0;
+      m_pos_found = 0;
       {mev_lock, mev_loss, mev_timeout, mev_underrun, mev_cd_neg, mev_restart, mev_center} = '0;
       m_scan_mode = 0;
       m_center_fault = 0;
@@ -1069,6 +1088,8 @@ module tb_ctl #(
   int lock_delay = 40;
   int tone_pos_value = 300;
   int tone_neg_value = 100;
+  int tone_swing = 0;
+  bit swing_high = 0;
   int train_period = 37;
   bit hold_tr_lock = 0;
   bit hold_fs_lock = 0;
@@ -1118,7 +1139,8 @@ module tb_ctl #(
       last_psnm = seq_cd_psnm;
       cd_ready <= seq_run && !hold_cd_ready && cd_quiet > 12;
       if (scan_tone) tr_tone <= tone_model(int'(seq_cd_psnm) - cd_true);
-      else tr_tone <= 16'(seq_cd_neg ? tone_neg_value : tone_pos_value);
+      else tr_tone <= 16'(seq_cd_neg ? tone_neg_value + (swing_high ? tone_swing : -tone_swing) : tone_pos_value);
+      swing_high = !swing_high;
       tr_count = seq_tr_en ? tr_count + 1 : 0;
       ea_count = (seq_ea_mode != 0) ? ea_count + 1 : 0;
       fs_count = seq_fs_en ? fs_count + 1 : 0;
@@ -1490,6 +1512,12 @@ module tb_ctl #(
     sign_trial(400, 450, 0);
     sign_trial(400, 451, 1);
     sign_trial(190, 205, 1);
+
+    // a negative tone that swings around its mean is judged on the mean
+    tone_swing = 400;
+    sign_trial(450, 500, 0);
+    sign_trial(440, 500, 1);
+    tone_swing = 0;
 
     // zero dispersion keeps the programmed sign
     cd_saved = set[R_CD];
@@ -2120,7 +2148,7 @@ module tb_ctl #(
     end
 
     if (resets_in_transfer < 4) fail("too few resets met a transfer in flight");
-    if (sign_trials != 10) fail($sformatf("%0d directed sign trials instead of 10", sign_trials));
+    if (sign_trials != 14) fail($sformatf("%0d directed sign trials instead of 14", sign_trials));
     if (clear_delays_checked < 4) fail($sformatf("only %0d MON_CLEAR delays timed", clear_delays_checked));
     foreach (release_accesses[i]) if (release_accesses[i] == 0) fail($sformatf("no access of kind %0d at a reset release", i));
     if (errors == 0)

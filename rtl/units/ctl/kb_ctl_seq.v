@@ -72,13 +72,16 @@ module kb_ctl_seq #(
   localparam integer SING_GAP_W = 17;
   localparam [SING_GAP_W-1:0] SING_WINDOW = 17'h10000;
   localparam [TIMER_W-1:0] SEED_WAIT = 8;
+  localparam integer TONE_SUM_W = 16 + TIMER_W - 1;
 
   reg [3:0] state_q;
   reg [3:0] state_next;
   reg [TIMER_W-1:0] step_timer_q;
   reg [TIMER_W-1:0] settle_q;
-  reg [15:0] tone_pos_q;
-  reg [16:0] tone_margin_q;
+  reg [TONE_SUM_W-1:0] tone_sum_q;
+  reg [TONE_SUM_W-1:0] tone_floor_q;
+  reg [TONE_SUM_W:0] tone_margin_q;
+  reg pos_found_q;
   reg cd_neg_q;
   reg seed_q;
   reg [7:0] pherr_cnt_q;
@@ -96,8 +99,8 @@ module kb_ctl_seq #(
   wire step_expired;
   wire [15:0] settle_target;
   wire settle_done;
-  wire pos_found;
-  wire neg_found;
+  wire tone_window;
+  wire tone_found;
   wire neg_better;
   wire cd_decided;
   wire [GAP_W-1:0] pilot_words;
@@ -150,13 +153,16 @@ module kb_ctl_seq #(
   assign settle_done = (settle_q[TIMER_W-1:TIMEOUT_UNIT_LOG2] == settle_target) && (!in_cd || cd_ready);
 
   // dispersion sign
-  // The negative sign must beat the programmed one by an eighth, and never wins at zero dispersion.
-  // Near zero both signs leave a residual that the equalizer absorbs and their tones differ by less
-  // than the noise of one sample, so a plain compare picks either sign on an upright link.
-  assign pos_found = (tone_pos_q >= cfg_tone_min);
-  assign neg_found = (tr_tone >= cfg_tone_min);
-  assign neg_better = (cfg_cd_psnm != 18'sd0) && neg_found && (!pos_found || ({1'b0, tr_tone} > tone_margin_q));
-  assign cd_decided = (state_q == SEQ_CD_NEG) && settle_done && (pos_found || neg_found);
+  // Each trial sums the tone over the second half of its settle time, because one sample of
+  // tr_tone varies by about a quarter. TONE_MIN is summed alongside instead of multiplied.
+  assign tone_window = in_cd && cd_ready && !settle_done &&
+      (settle_q[TIMER_W-1:TIMEOUT_UNIT_LOG2-1] >= {1'b0, cfg_cd_settle});
+  assign tone_found = (tone_sum_q >= tone_floor_q);
+
+  // the negative sign must beat the programmed one by an eighth, and never wins at zero dispersion
+  assign neg_better = (cfg_cd_psnm != 18'sd0) && tone_found &&
+      (!pos_found_q || ({1'b0, tone_sum_q} > tone_margin_q));
+  assign cd_decided = (state_q == SEQ_CD_NEG) && settle_done && (pos_found_q || tone_found);
 
   // tracking loss detectors
   assign pilot_words = cfg_pilot_k >> LOG2_S;
@@ -252,8 +258,10 @@ module kb_ctl_seq #(
       state_q <= SEQ_IDLE;
       step_timer_q <= {TIMER_W{1'b0}};
       settle_q <= {TIMER_W{1'b0}};
-      tone_pos_q <= 16'd0;
-      tone_margin_q <= 17'd0;
+      tone_sum_q <= {TONE_SUM_W{1'b0}};
+      tone_floor_q <= {TONE_SUM_W{1'b0}};
+      tone_margin_q <= {(TONE_SUM_W + 1) {1'b0}};
+      pos_found_q <= 1'b0;
       cd_neg_q <= 1'b0;
       seed_q <= 1'b0;
       scan_mode_q <= 1'b0;
@@ -273,13 +281,21 @@ module kb_ctl_seq #(
 
       if (state_next != state_q || restart || (in_cd && !cd_ready)) begin
         settle_q <= {TIMER_W{1'b0}};
-      end else if (!settle_done) begin
-        settle_q <= settle_q + 1'b1;
+        tone_sum_q <= {TONE_SUM_W{1'b0}};
+        tone_floor_q <= {TONE_SUM_W{1'b0}};
+      end else begin
+        if (!settle_done) begin
+          settle_q <= settle_q + 1'b1;
+        end
+        if (tone_window) begin
+          tone_sum_q   <= tone_sum_q + {{(TONE_SUM_W - 16) {1'b0}}, tr_tone};
+          tone_floor_q <= tone_floor_q + {{(TONE_SUM_W - 16) {1'b0}}, cfg_tone_min};
+        end
       end
 
       if (state_q == SEQ_CD_POS && settle_done) begin
-        tone_pos_q <= tr_tone;
-        tone_margin_q <= {1'b0, tr_tone} + {4'd0, tr_tone[15:3]};
+        tone_margin_q <= {1'b0, tone_sum_q} + {4'd0, tone_sum_q[TONE_SUM_W-1:3]};
+        pos_found_q   <= tone_found;
       end
 
       if (state_next == SEQ_IDLE || state_next == SEQ_WAIT_CFG || restart) begin
