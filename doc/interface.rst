@@ -962,12 +962,15 @@ configuration. The sequencer states, read in STATUS.SEQ, are:
      - Tracking
      - A loss of lock
 
-Each dispersion trial samples ``tr_tone`` in the first clock in which
-``cd_ready`` is high and has been high for the CD_SETTLE x 64 clocks before
-it. The switch step waits SWITCH_SETTLE x 64 clocks from its first clock.
+Each dispersion trial ends in the first clock in which ``cd_ready`` is high
+and has been high for the CD_SETTLE x 64 clocks before it. Its tone T is the
+sum of ``tr_tone`` over the last CD_SETTLE x 32 of those clocks, and it
+reaches TONE_MIN when T is at least the sum of TONE_MIN over the same
+clocks. The switch step waits SWITCH_SETTLE x 64 clocks from its first
+clock.
 
 The negative sign is used when its tone T_neg reaches TONE_MIN and either
-the tone T_pos of the programmed sign is below TONE_MIN or
+the tone T_pos of the programmed sign does not or
 ``T_neg > T_pos + floor(T_pos / 8)``. In every other case, and always when
 CD_PSNM is 0, the programmed sign is used. The CD_NEG cause is raised when
 the negative sign is used. When neither tone reaches TONE_MIN the two trials
@@ -1020,7 +1023,8 @@ Blind dispersion scan
 The scan looks for the dispersion value that gives the largest timing tone.
 It drives a series of candidates onto the dispersion unit in place of
 CD_PSNM, with the sign fixed to positive, and measures ``tr_tone`` for each
-one with the settle rule of the sign trials. The coarse pass covers the
+one with the settle time of the sign trials, as one sample at the end of
+it rather than a sum. The coarse pass covers the
 whole range of the build in steps of C ps/nm. The fine pass then measures 17
 candidates in steps of F ps/nm around the best coarse candidate.
 

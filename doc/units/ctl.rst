@@ -239,27 +239,30 @@ expires when the timer is at or above the field, so a lowered timeout is not
 missed. The two dispersion trials share one timer. A second 22-bit counter measures the
 settle times. In a dispersion trial it counts clocks with ``cd_ready`` high
 and restarts when ``cd_ready`` is low, and in the switch step it counts
-every clock. The first trial stores ``tr_tone`` and ``tr_tone`` plus one
-eighth of it, and the second compares the current ``tr_tone`` with the
-stored sum and both tones with TONE_MIN.
+every clock. Beside it, two 37-bit sums add ``tr_tone`` and TONE_MIN in
+every clock of the second half of a trial's settle time and restart with the
+settle counter. The first trial stores its tone sum plus one eighth of it and
+whether the sum reached the TONE_MIN sum, and the second compares its own
+sums with these. Summing TONE_MIN avoids a multiplier for the threshold.
 
 A sign that works is kept. The negative sign replaces the programmed one
-only when its tone is more than one eighth larger, or when the programmed
-sign alone misses TONE_MIN, and it never does when CD_PSNM is 0, because
-the negative of 0 is the same dispersion. The reason is the small build at
-small dispersion. With the roll-off of 0.1, the wrong sign at 1,000 ps/nm
-leaves a residual of 2,000 ps/nm and lowers the tone by about a tenth, while
-one sample of ``tr_tone`` (a 16-block average) varies by a similar amount at
-12 to 14 dB. The equalizer absorbs the residual, so acquisition succeeds on
-either sign, and with a plain compare every repeated trial was a new chance
-to take the negative sign on an upright link. The trials still run after
-every restart, because a restart can follow a change of fibre or front end.
+only when its tone sum is more than one eighth larger, or when the
+programmed sign alone misses TONE_MIN, and never when CD_PSNM is 0, because
+the negative of 0 is the same dispersion. At the small build and small
+dispersion both signs lead to tracking. With the roll-off of 0.1, the wrong
+sign at 1,000 ps/nm leaves a residual of 2,000 ps/nm, which the equalizer
+absorbs, and lowers the tone by only about a tenth. One sample of
+``tr_tone`` varies by more than that at 14 dB, so a trial that compared
+single samples took the negative sign on upright links, and every restart
+was a new chance to do so. The trials still run after every restart,
+because a restart can follow a change of fibre or front end.
 
 The units must follow these rules for the sequencer to work:
 
 - ``cd_ready`` is low from the clock after a change of ``seq_cd_neg`` or
   ``seq_cd_psnm`` until the coefficients for the new value are in use, and
-  the tone has settled within CD_SETTLE x 64 clocks of ``cd_ready`` rising.
+  the tone has settled within CD_SETTLE x 32 clocks of ``cd_ready`` rising,
+  where the tone sum of a trial starts.
 - ``tr_tone`` is valid while ``seq_tr_en`` is low, because the dispersion
   trials and the scan run before the timing loop.
 - ``ea_singular``, ``ea_center_fault``, ``cpr_slip_x``, ``cpr_slip_y`` and
@@ -438,7 +441,7 @@ Verification
    * - Test
      - Checks
    * - ``ctl``
-     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, each loop rule one step past its edge and at it (with ENABLE unchanged by a refused write), commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, a negative tone at the margin of one eighth and one above it, a negative tone that alone reaches TONE_MIN, zero dispersion with a larger negative tone, every loss, pilot errors counted per pilot, tap-centre faults in tracking and during acquisition, loss of timing lock, timeouts, restarts meeting timeouts, underruns, RDE tracking, and the CMA step ending only on a flag seen low from its eighth clock, although the testbench flag is never high when the step starts), blind scans against a tone model at both range ends, zero and random values, a failed scan and a stalled candidate, the monitors (MON_FO at both ends of its range, and the delay of MON_CLEAR from the write to the clearing edge when the crossing is quiet), resets of each domain alone in mid-traffic and during transfers after one and two commits, APB writes that start with the release of ``presetn``, have their access phase in the first cycle after it, span it, or see ``presetn`` assert in their access phase, a read in the first ``pclk`` cycle after a core reset and after both resets, and a commit during a core reset without wait states. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
+     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, each loop rule one step past its edge and at it (with ENABLE unchanged by a refused write), commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, a negative tone at the margin of one eighth and one above it, a negative tone that alone reaches TONE_MIN, zero dispersion with a larger negative tone, a negative tone that swings by 400 around its mean on alternate clocks, judged on the mean, every loss, pilot errors counted per pilot, tap-centre faults in tracking and during acquisition, loss of timing lock, timeouts, restarts meeting timeouts, underruns, RDE tracking, and the CMA step ending only on a flag seen low from its eighth clock, although the testbench flag is never high when the step starts), blind scans against a tone model at both range ends, zero and random values, a failed scan and a stalled candidate, the monitors (MON_FO at both ends of its range, and the delay of MON_CLEAR from the write to the clearing edge when the crossing is quiet), resets of each domain alone in mid-traffic and during transfers after one and two commits, APB writes that start with the release of ``presetn``, have their access phase in the first cycle after it, span it, or see ``presetn`` assert in their access phase, a read in the first ``pclk`` cycle after a core reset and after both resets, and a commit during a core reset without wait states. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
    * - ``ctl_large``
      - The ``ctl`` testbench on the large build (BUILD, the CD range of plus or minus 5,000 ps/nm, the scan grid with a tone model scaled to 49.152 GBd, MON_FO scaling).
    * - ``ctl_scan``

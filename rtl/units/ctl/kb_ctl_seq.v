@@ -154,7 +154,7 @@ module kb_ctl_seq #(
 
   // dispersion sign
   // Each trial sums the tone over the second half of its settle time, because one sample of
-  // tr_tone varies by about a quarter. TONE_MIN is summed alongside instead of multiplied.
+  // tr_tone varies by more than the tones of the two signs differ at small dispersion.
   assign tone_window = in_cd && cd_ready && !settle_done &&
       (settle_q[TIMER_W-1:TIMEOUT_UNIT_LOG2-1] >= {1'b0, cfg_cd_settle});
   assign tone_found = (tone_sum_q >= tone_floor_q);
