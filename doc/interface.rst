@@ -181,8 +181,16 @@ A word therefore holds 3S QPSK, 1.5S 16QAM or S 64QAM symbol pairs.
 
 Each superframe's payload starts a new word, flagged by ``llr_sof``. The last
 word of a superframe's payload is padded with zero LLRs. ``llr_valid`` is
-high for one clock per word and never high outside tracking. The decoder must
-accept a word on every clock on which ``llr_valid`` is high.
+high for one clock per word and only in tracking, except that one last
+word can follow in the second clock after tracking ends. The decoder must accept a word on every clock on which
+``llr_valid`` is high.
+
+When the sequencer leaves tracking (a loss of lock, CTRL.RESTART or a core
+reset), the superframe in delivery stops where it is. Its remaining words
+and its padded last word are never sent, and the next word is the
+``llr_sof`` word of the first superframe that starts in tracking again. The
+decoder must therefore discard a superframe that is followed by ``llr_sof``
+before it has its full number of words.
 
 Registers
 ---------
