@@ -523,16 +523,6 @@ frame step, so it is exact to about 150 clocks.
      - 4,700
      - None
      - Fail, restart from the switch step, then the budget runs out
-   * - ``reset_core_acq``, ``reset_reg_acq``, ``reset_both_acq``
-     - QPSK, 14 dB (``traffic.case``), reset in the timing step
-     - 3,600 to 5,100
-     - 223,040 to 278,784 after the reset
-     - Fail, DD loses lock or decodes with a BER of 3.9e-3
-   * - ``reset_core_track``, ``reset_reg_track``, ``reset_both_track``
-     - QPSK, 14 dB (``traffic.case``), reset in tracking
-     - 4,100
-     - 274,496
-     - Fail, no superframe decoded before the reset, as ``reset_core``
    * - ``acq_target``
      - 16 trials, QPSK, 9 dB, 12000 ps/nm, DGD 2 T, 50 ppm, offsets up to 2.5 GHz
      - 3,500 to 6,200
@@ -541,11 +531,40 @@ frame step, so it is exact to about 150 clocks.
        is reached after 10,700 to 15,300 clocks of the 15,625 that the
        500,000-symbol budget allows. Worst and median count as 500,000
 
-On the same build ``settle_a`` and ``track_rde`` pass. ``ladder_a_64qam`` and ``ladder_c_64qam`` reach
-tracking with a BER of 1.7e-3 and 9.3e-4. At 12 dB ``invert_y`` and
+On the same build ``settle_a`` and ``track_rde`` pass. ``ladder_c_64qam``
+reaches tracking with a BER of 9.3e-4. At 12 dB ``invert_y`` and
 ``invert_both`` reach tracking with a BER of 1.7e-3 and 2.5e-3, while
-``swap_xy`` and ``pilot_straddle`` do not, nor does ``fo_edge_pos`` at
-10 dB.
+``swap_xy`` does not, nor does ``fo_edge_pos`` at 10 dB.
+
+The runs below test the summed sign trial. They were made with
+``make -C dv/tb run-list`` on the small build at seed 1, on the build with
+the summed trial. In every run the trials kept the programmed sign and no
+STATUS.CD_NEG error was reported. A superframe cut by a restart or a core
+reset in tracking is counted as a framing or matching error by the decoder
+of the testbench, which keeps it until the next ``llr_sof``. The runs marked
+below were repeated with a local change to the decoder that discards that
+superframe when the test calls for a new alignment. The change is not part
+of the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``reset_core_acq``, ``reset_reg_acq``, ``reset_reg_track``, ``format_change``
+     - Pass
+   * - ``reset_both_acq``
+     - Fail, no bit error, ``synth_word`` -11,270 against -21,475 (more than 1 ppm)
+   * - ``reset_core_track``
+     - Fail, the cut superframe is counted as unmatched. Passes with the decoder change
+   * - ``reset_both_track``
+     - Fail, the cut superframe is counted and ``synth_word`` is -26,616 against -21,475. With the decoder change only ``synth_word`` fails
+   * - ``restart``
+     - Fail, the cut superframe is counted (784 missing bits). Passes with the decoder change, as does ``reset_core``
+   * - ``pilot_straddle``
+     - Fail, BER 1.3e-4 within its bound of 1.9e-4, ``synth_word`` -7,666 against 0
+   * - ``ladder_a_64qam``
+     - Fail, BER 4.3e-6 against a bound of 2.3e-10
 
 On the 14 dB link the DD switch works when CMA runs longer. In a
 ``reset_core`` run with CMA_CONV = 7000 added to the case, on the build
