@@ -537,14 +537,13 @@ reaches tracking with a BER of 9.3e-4. At 12 dB ``invert_y`` and
 ``swap_xy`` does not, nor does ``fo_edge_pos`` at 10 dB.
 
 The runs below test the summed sign trial. They were made with
-``make -C dv/tb run-list`` on the small build at seed 1, on the build with
-the summed trial. In every run the trials kept the programmed sign and no
-STATUS.CD_NEG error was reported. A superframe cut by a restart or a core
-reset in tracking is counted as a framing or matching error by the decoder
-of the testbench, which keeps it until the next ``llr_sof``. The runs marked
-below were repeated with a local change to the decoder that discards that
-superframe when the test calls for a new alignment. The change is not part
-of the testbench.
+``make -C dv/tb run-list`` on the small build at seed 1. In every run the
+trials kept the programmed sign and no STATUS.CD_NEG error was reported. A
+superframe cut by a restart or a core reset in tracking is counted as a
+framing or matching error by the decoder of the testbench, which keeps it
+until the next ``llr_sof``. The runs that name the decoder change below were
+repeated with a local change that discards that superframe when the test
+calls for a new alignment. The change is not part of the testbench.
 
 .. list-table::
    :header-rows: 1
