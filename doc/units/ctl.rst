@@ -117,7 +117,8 @@ Acquisition sequencer
 The sequencer is one state register with the ``SEQ_*`` encodings. The
 ``seq_*`` outputs are decoded from it, so they change on the edge that
 changes the state. A restart of any cause, CTRL.RESTART included, therefore
-drops every unit enable on one edge. Nothing else is cleared by it. The
+drops every unit enable on one edge. Besides the chosen sign, the timers
+and the loss counters of the sequencer, it clears nothing in ``kb_ctl``. The
 demapper stops packing on that edge, so the superframe in delivery ends
 there, as the LLR bus section of the interface chapter describes.
 
