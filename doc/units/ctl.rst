@@ -541,8 +541,9 @@ reaches tracking with a BER of 9.3e-4. At 12 dB ``invert_y`` and
 ``swap_xy`` does not, nor does ``fo_edge_pos`` at 10 dB.
 
 The runs below test the summed sign trial. They were made with
-``make -C dv/tb run-list`` on the small build at seed 1. In every run the
-trials kept the programmed sign and no STATUS.CD_NEG error was reported. A
+``make -C dv/tb run-list`` on the small build at seed 1. In every run on an
+upright front end the trials kept the programmed sign, and no run reported
+a STATUS.CD_NEG error. A
 superframe cut by a restart or a core reset in tracking is counted as a
 framing or matching error by the decoder of the testbench, which keeps it
 until the next ``llr_sof``. The runs that name the decoder change below were
@@ -556,6 +557,10 @@ calls for a new alignment. The change is not part of the testbench.
      - Result
    * - ``reset_core_acq``, ``reset_reg_acq``, ``reset_reg_track``, ``format_change``
      - Pass
+   * - ``ladder_a``, ``ladder_b``, ``ladder_c``, ``invert_y``, ``invert_both``
+     - Pass, ``invert_both`` (5,000 ps/nm) with the negative sign
+   * - ``swap_invert``
+     - Fail on its BER, with the negative sign (10,000 ps/nm)
    * - ``reset_both_acq``
      - Fail, no bit error, ``synth_word`` -11,270 against -21,475 (more than 1 ppm)
    * - ``reset_core_track``
