@@ -181,8 +181,16 @@ A word therefore holds 3S QPSK, 1.5S 16QAM or S 64QAM symbol pairs.
 
 Each superframe's payload starts a new word, flagged by ``llr_sof``. The last
 word of a superframe's payload is padded with zero LLRs. ``llr_valid`` is
-high for one clock per word and never high outside tracking. The decoder must
-accept a word on every clock on which ``llr_valid`` is high.
+high for one clock per word and only in tracking, except that one last
+word can follow in the second clock after tracking ends. The decoder must accept a word on every clock on which
+``llr_valid`` is high.
+
+When the sequencer leaves tracking (a loss of lock, CTRL.RESTART or a core
+reset), the superframe in delivery stops where it is. Its remaining words
+and its padded last word are never sent, and the next word is the
+``llr_sof`` word of the first superframe that starts in tracking again. The
+decoder must therefore discard a superframe that is followed by ``llr_sof``
+before it has its full number of words.
 
 Registers
 ---------
@@ -906,9 +914,16 @@ COMMIT cause is raised on the same ``pclk`` edge. A promotion that waits for
 a training word therefore keeps COMMIT_BUSY set for up to one superframe.
 
 The control bits CTRL.ENABLE, CTRL.RESTART, CTRL.MON_CLEAR, IRQ_ENABLE and
-IRQ_STATUS are not shadowed and act at once: ENABLE reaches the core through
-a two-flop synchronizer, and RESTART and MON_CLEAR as pulses a few clocks
-after the write.
+IRQ_STATUS are not shadowed and act at once. ENABLE reaches the core through
+a two-flop synchronizer. RESTART and MON_CLEAR reach it as one-clock pulses
+over a handshake. Counting the access edge of the CTRL write as ``pclk``
+edge 0, the pulse acts on the fifth or sixth ``clk`` edge after ``pclk``
+edge 2: MON_CLEAR clears the counters on that edge, and RESTART moves the
+sequencer to state 2 on it. This holds when no earlier RESTART or MON_CLEAR
+is still crossing. A pulse written while one is crossing waits until the
+earlier transfer is acknowledged, and pulses written in that time act
+together on one edge. The MON registers show the cleared counters from the
+first status snapshot sampled after the clearing edge.
 
 Acquisition sequence
 --------------------
@@ -930,7 +945,7 @@ configuration. The sequencer states, read in STATUS.SEQ, are:
      - The re-sent committed set has been promoted
    * - 2, 3
      - Dispersion, programmed sign then its negative, or the blind scan in state 2 alone
-     - The larger tone of the two trials, or the best tone of the scan, reaches TONE_MIN
+     - Either tone of the two trials, or the best tone of the scan, reaches TONE_MIN
    * - 4
      - Timing
      - ``tr_lock``
@@ -955,13 +970,22 @@ configuration. The sequencer states, read in STATUS.SEQ, are:
      - Tracking
      - A loss of lock
 
-Each dispersion trial samples ``tr_tone`` in the first clock in which
-``cd_ready`` is high and has been high for the CD_SETTLE x 64 clocks before
-it. The switch step waits SWITCH_SETTLE x 64 clocks from its first clock. The sign with the larger tone is kept (the
-programmed sign on a tie), and the CD_NEG cause is raised when the negative
-wins. When neither tone reaches TONE_MIN the two trials repeat. Every step
-from dispersion to switch has its own timeout, and the two dispersion trials
-count as one step. A step that has not completed in the TO x 64 clocks from
+Each dispersion trial ends in the first clock in which ``cd_ready`` is high
+and has been high for the CD_SETTLE x 64 clocks before it. Its tone T is the
+sum of ``tr_tone`` over the last CD_SETTLE x 32 of those clocks, and it
+reaches TONE_MIN when T is at least the sum of TONE_MIN over the same
+clocks. The switch step waits SWITCH_SETTLE x 64 clocks from its first
+clock.
+
+The negative sign is used when its tone T_neg reaches TONE_MIN and either
+the tone T_pos of the programmed sign does not or
+``T_neg > T_pos + floor(T_pos / 8)``. In every other case, and always when
+CD_PSNM is 0, the programmed sign is used. The CD_NEG cause is raised when
+the negative sign is used. When neither tone reaches TONE_MIN the two trials
+repeat. The trials run again after every restart.
+
+Every step from dispersion to switch has its own timeout, and the two
+dispersion trials count as one step. A step that has not completed in the TO x 64 clocks from
 its first clock times out in the next clock, so it lasts TO x 64 + 1 clocks.
 When a commit lowers the TO of the running step so that TO x 64 is at most
 the time already spent, the step times out in the next clock.
@@ -1007,7 +1031,8 @@ Blind dispersion scan
 The scan looks for the dispersion value that gives the largest timing tone.
 It drives a series of candidates onto the dispersion unit in place of
 CD_PSNM, with the sign fixed to positive, and measures ``tr_tone`` for each
-one with the settle rule of the sign trials. The coarse pass covers the
+one with the settle time of the sign trials, as one sample at the end of
+it rather than a sum. The coarse pass covers the
 whole range of the build in steps of C ps/nm. The fine pass then measures 17
 candidates in steps of F ps/nm around the best coarse candidate.
 

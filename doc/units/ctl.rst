@@ -116,7 +116,11 @@ Acquisition sequencer
 
 The sequencer is one state register with the ``SEQ_*`` encodings. The
 ``seq_*`` outputs are decoded from it, so they change on the edge that
-changes the state.
+changes the state. A restart of any cause, CTRL.RESTART included, therefore
+drops every unit enable on one edge. Besides the chosen sign, the timers
+and the loss counters of the sequencer, it clears nothing in ``kb_ctl``. The
+demapper stops packing on that edge, so the superframe in delivery ends
+there, as the LLR bus section of the interface chapter describes.
 
 .. list-table::
    :header-rows: 1
@@ -239,14 +243,30 @@ expires when the timer is at or above the field, so a lowered timeout is not
 missed. The two dispersion trials share one timer. A second 22-bit counter measures the
 settle times. In a dispersion trial it counts clocks with ``cd_ready`` high
 and restarts when ``cd_ready`` is low, and in the switch step it counts
-every clock. The first trial stores ``tr_tone``, and the second compares the
-current ``tr_tone`` with it.
+every clock. Beside it, two 37-bit sums add ``tr_tone`` and TONE_MIN in
+every clock of the second half of a trial's settle time and restart with the
+settle counter. The first trial stores its tone sum plus one eighth of it and
+whether the sum reached the TONE_MIN sum, and the second compares its own
+sums with these. Summing TONE_MIN avoids a multiplier for the threshold.
+
+A sign that works is kept. The negative sign replaces the programmed one
+only when its tone sum is more than one eighth larger, or when the
+programmed sign alone misses TONE_MIN, and never when CD_PSNM is 0, because
+the negative of 0 is the same dispersion. At the small build and small
+dispersion both signs lead to tracking. With the roll-off of 0.1, the wrong
+sign at 1,000 ps/nm leaves a residual of 2,000 ps/nm, which the equalizer
+absorbs, and lowers the tone by only about a tenth. One sample of
+``tr_tone`` varies by more than that at 14 dB, so a trial that compared
+single samples took the negative sign on upright links, and every restart
+was a new chance to do so. The trials still run after every restart,
+because a restart can follow a change of fibre or front end.
 
 The units must follow these rules for the sequencer to work:
 
 - ``cd_ready`` is low from the clock after a change of ``seq_cd_neg`` or
   ``seq_cd_psnm`` until the coefficients for the new value are in use, and
-  the tone has settled within CD_SETTLE x 64 clocks of ``cd_ready`` rising.
+  the tone has settled within CD_SETTLE x 32 clocks of ``cd_ready`` rising,
+  where the tone sum of a trial starts.
 - ``tr_tone`` is valid while ``seq_tr_en`` is low, because the dispersion
   trials and the scan run before the timing loop.
 - ``ea_singular``, ``ea_center_fault``, ``cpr_slip_x``, ``cpr_slip_y`` and
@@ -425,7 +445,7 @@ Verification
    * - Test
      - Checks
    * - ``ctl``
-     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, each loop rule one step past its edge and at it (with ENABLE unchanged by a refused write), commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, every loss, pilot errors counted per pilot, tap-centre faults in tracking and during acquisition, loss of timing lock, timeouts, restarts meeting timeouts, underruns, RDE tracking, and the CMA step ending only on a flag seen low from its eighth clock, although the testbench flag is never high when the step starts), blind scans against a tone model at both range ends, zero and random values, a failed scan and a stalled candidate, the monitors (MON_FO at both ends of its range), resets of each domain alone in mid-traffic and during transfers after one and two commits, APB writes that start with the release of ``presetn``, have their access phase in the first cycle after it, span it, or see ``presetn`` assert in their access phase, a read in the first ``pclk`` cycle after a core reset and after both resets, and a commit during a core reset without wait states. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
+     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, each loop rule one step past its edge and at it (with ENABLE unchanged by a refused write), commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, a negative tone at the margin of one eighth and one above it, a negative tone that alone reaches TONE_MIN, zero dispersion with a larger negative tone, a negative tone that swings by 400 around its mean on alternate clocks, judged on the mean, every loss, pilot errors counted per pilot, tap-centre faults in tracking and during acquisition, loss of timing lock, timeouts, restarts meeting timeouts, underruns, RDE tracking, and the CMA step ending only on a flag seen low from its eighth clock, although the testbench flag is never high when the step starts), blind scans against a tone model at both range ends, zero and random values, a failed scan and a stalled candidate, the monitors (MON_FO at both ends of its range, and the delay of MON_CLEAR from the write to the clearing edge when the crossing is quiet), resets of each domain alone in mid-traffic and during transfers after one and two commits, APB writes that start with the release of ``presetn``, have their access phase in the first cycle after it, span it, or see ``presetn`` assert in their access phase, a read in the first ``pclk`` cycle after a core reset and after both resets, and a commit during a core reset without wait states. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
    * - ``ctl_large``
      - The ``ctl`` testbench on the large build (BUILD, the CD range of plus or minus 5,000 ps/nm, the scan grid with a tone model scaled to 49.152 GBd, MON_FO scaling).
    * - ``ctl_scan``
@@ -507,16 +527,6 @@ frame step, so it is exact to about 150 clocks.
      - 4,700
      - None
      - Fail, restart from the switch step, then the budget runs out
-   * - ``reset_core_acq``, ``reset_reg_acq``, ``reset_both_acq``
-     - QPSK, 14 dB (``traffic.case``), reset in the timing step
-     - 3,600 to 5,100
-     - 223,040 to 278,784 after the reset
-     - Fail, DD loses lock or decodes with a BER of 3.9e-3
-   * - ``reset_core_track``, ``reset_reg_track``, ``reset_both_track``
-     - QPSK, 14 dB (``traffic.case``), reset in tracking
-     - 4,100
-     - 274,496
-     - Fail, no superframe decoded before the reset, as ``reset_core``
    * - ``acq_target``
      - 16 trials, QPSK, 9 dB, 12000 ps/nm, DGD 2 T, 50 ppm, offsets up to 2.5 GHz
      - 3,500 to 6,200
@@ -525,11 +535,44 @@ frame step, so it is exact to about 150 clocks.
        is reached after 10,700 to 15,300 clocks of the 15,625 that the
        500,000-symbol budget allows. Worst and median count as 500,000
 
-On the same build ``settle_a`` and ``track_rde`` pass. ``ladder_a_64qam`` and ``ladder_c_64qam`` reach
-tracking with a BER of 1.7e-3 and 9.3e-4. At 12 dB ``invert_y`` and
+On the same build ``settle_a`` and ``track_rde`` pass. ``ladder_c_64qam``
+reaches tracking with a BER of 9.3e-4. At 12 dB ``invert_y`` and
 ``invert_both`` reach tracking with a BER of 1.7e-3 and 2.5e-3, while
-``swap_xy`` and ``pilot_straddle`` do not, nor does ``fo_edge_pos`` at
-10 dB.
+``swap_xy`` does not, nor does ``fo_edge_pos`` at 10 dB.
+
+The runs below test the summed sign trial. They were made with
+``make -C dv/tb run-list`` on the small build at seed 1. In every run on an
+upright front end the trials kept the programmed sign, and no run reported
+a STATUS.CD_NEG error. A
+superframe cut by a restart or a core reset in tracking is counted as a
+framing or matching error by the decoder of the testbench, which keeps it
+until the next ``llr_sof``. The runs that name the decoder change below were
+repeated with a local change that discards that superframe when the test
+calls for a new alignment. The change is not part of the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``reset_core_acq``, ``reset_reg_acq``, ``reset_reg_track``, ``format_change``
+     - Pass
+   * - ``ladder_a``, ``ladder_b``, ``ladder_c``, ``invert_y``, ``invert_both``
+     - Pass, ``invert_both`` (5,000 ps/nm) with the negative sign
+   * - ``swap_invert``
+     - Fail on its BER, with the negative sign (10,000 ps/nm)
+   * - ``reset_both_acq``
+     - Fail, no bit error, ``synth_word`` -11,270 against -21,475 (more than 1 ppm)
+   * - ``reset_core_track``
+     - Fail, the cut superframe is counted as unmatched. Passes with the decoder change
+   * - ``reset_both_track``
+     - Fail, the cut superframe is counted and ``synth_word`` is -26,616 against -21,475. With the decoder change only ``synth_word`` fails
+   * - ``restart``
+     - Fail, the cut superframe is counted (784 missing bits). Passes with the decoder change, as does ``reset_core``
+   * - ``pilot_straddle``
+     - Fail, BER 1.3e-4 within its bound of 1.9e-4, ``synth_word`` -7,666 against 0
+   * - ``ladder_a_64qam``
+     - Fail, BER 4.3e-6 against a bound of 2.3e-10
 
 On the 14 dB link the DD switch works when CMA runs longer. In a
 ``reset_core`` run with CMA_CONV = 7000 added to the case, on the build

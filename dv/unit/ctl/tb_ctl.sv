@@ -498,6 +498,55 @@ module tb_ctl #(
     return addr == A_ID || addr == A_BUILD || addr == A_STATUS || addr[11:8] == 4'h2;
   endfunction
 
+  // delay of MON_CLEAR from the access edge to the core edge that clears
+  int pclk_edges = 0;
+  int last_pulse_pclk = -1000;
+  bit clear_timed = 0;
+  bit clear_armed = 0;
+  int clear_clk_edges = 0;
+  int clear_delays_checked = 0;
+  int clear_delays_six = 0;
+
+  always @(posedge pclk) pclk_edges++;
+
+  // A pulse written within 40 pclk cycles of the previous one can wait for its crossing,
+  // so only a MON_CLEAR with a quiet crossing is timed.
+  task automatic note_ctrl_pulse(input bit clear);
+    clear_timed = clear && (pclk_edges - last_pulse_pclk > 40);
+    clear_armed = 0;
+    clear_clk_edges = 0;
+    last_pulse_pclk = pclk_edges;
+    if (clear_timed) begin
+      fork
+        begin
+          repeat (2) @(posedge pclk);
+          clear_armed = 1;
+        end
+      join_none
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n || !presetn) begin
+      clear_timed = 0;
+      clear_armed = 0;
+    end else if (clear_timed) begin
+      if (clear_armed) clear_clk_edges++;
+      if (dut.core_mon_clear) begin
+        if (clear_clk_edges < 5 || clear_clk_edges > 6)
+          fail($sformatf("MON_CLEAR took effect %0d clk edges after the second pclk edge", clear_clk_edges));
+        clear_delays_checked++;
+        if (clear_clk_edges == 6) clear_delays_six++;
+        clear_timed = 0;
+        clear_armed = 0;
+      end else if (clear_clk_edges > 6) begin
+        fail("MON_CLEAR did not reach the core within 6 clk edges after the second pclk edge");
+        clear_timed = 0;
+        clear_armed = 0;
+      end
+    end
+  end
+
   // one process drives every access, so the access code exists once
   int wait_states = 0;
   bit req_pending = 0;
@@ -578,6 +627,7 @@ module tb_ctl #(
         else m_stage[idx] = merged;
       end
     end
+    if (!want_err && wr && addr == A_CTRL && strb[0] && (wdata[1] || wdata[3])) note_ctrl_pulse(wdata[3]);
     if (err !== want_err) fail($sformatf("pslverr %0b for %s 0x%03h, expected %0b", err, wr ? "write" : "read", addr, want_err));
     if (!wr && want_err && rdata !== 32'h0) fail($sformatf("read of unmapped 0x%03h returned 0x%08h", addr, rdata));
     checks++;
@@ -665,7 +715,10 @@ module tb_ctl #(
   int mt = 0;
   bit m_cma_armed = 0;
   int msc = 0;
-  int m_tone_pos = 0;
+  longint m_tone_sum = 0;
+  longint m_tone_floor = 0;
+  longint m_tone_margin = 0;
+  bit m_pos_found = 0;
   bit m_cd_neg = 0;
   bit m_seed = 0;
   int m_pherr_cnt = 0;
@@ -681,6 +734,7 @@ module tb_ctl #(
   int m_acq_done = 0;
   int m_acq_restart = 0;
   int restart_timeout_hits = 0;
+  int sign_trials = 0;
   int resets_in_transfer = 0;
   int release_accesses[5] = '{0, 0, 0, 0, 0};
   int power_ons = 0;
@@ -793,7 +847,7 @@ module tb_ctl #(
     bit loss;
     bit decided;
     bit neg_better;
-    int best;
+    bit tone_found;
     int settle_target;
     int tone_min;
     int pilot_gap;
@@ -812,9 +866,10 @@ module tb_ctl #(
     tone_min = field_get(R_TONE, 0, e_active);
     settle_target = (in_cd ? field_get(R_SETTLE, 0, e_active) : field_get(R_SETTLE, 16, e_active)) * UNIT;
     settle_done = (msc == settle_target) && (!in_cd || cd_ready);
-    neg_better = int'(tr_tone) > m_tone_pos;
-    best = neg_better ? int'(tr_tone) : m_tone_pos;
-    decided = ms == ST_CD_NEG && settle_done && best >= tone_min;
+    tone_found = m_tone_sum >= m_tone_floor;
+    neg_better = field_get(R_CD, 0, e_active) != 0 && tone_found &&
+        (!m_pos_found || m_tone_sum > m_tone_margin);
+    decided = ms == ST_CD_NEG && settle_done && (m_pos_found || tone_found);
     timeout = running && !tracking && mt >= step_timeout(ms) * UNIT;
 
     pilot_gap = (field_get(R_FRAME, 0, e_active) >> LOG2_S) + field_get(R_TRAIN, 0, e_active) + 1;
@@ -893,9 +948,20 @@ module tb_ctl #(
     else if (!ea_conv && mt >= 8) m_cma_armed = 1;
     if (restart || !running || scan_next || (nxt != ms && !(nxt == ST_CD_NEG || (nxt == ST_CD_POS && ms == ST_CD_NEG)))) mt = 0;
     else if (!tracking) mt++;
+    // the trial sums the tone over the second half of its settle time
+    if (ms == ST_CD_POS && settle_done) begin
+      m_tone_margin = m_tone_sum + m_tone_sum / 8;
+      m_pos_found = tone_found;
+    end
+    if (nxt != ms || restart || (in_cd && !cd_ready)) begin
+      m_tone_sum = 0;
+      m_tone_floor = 0;
+    end else if (in_cd && cd_ready && !settle_done && msc >= settle_target / 2) begin
+      m_tone_sum += longint'(tr_tone);
+      m_tone_floor += longint'(tone_min);
+    end
     if (nxt != ms || restart || (in_cd && !cd_ready)) msc = 0;
     else if (!settle_done) msc++;
-    if (ms == ST_CD_POS && settle_done) m_tone_pos = int'(tr_tone);
     if (nxt == ST_IDLE || nxt == ST_WAIT || restart) m_cd_neg = 0;
     else if (decided && !m_scan_mode) m_cd_neg = neg_better;
     if (nxt == ST_CD_POS && (ms != ST_CD_POS || restart)) m_scan_mode = field_get(R_CD, 31, e_active);
@@ -973,7 +1039,10 @@ module tb_ctl #(
       msc = 0;
       m_cd_neg = 0;
       m_seed = 0;
-      m_tone_pos = 0;
+      m_tone_sum = 0;
+      m_tone_floor = 0;
+      m_tone_margin = 0;
+      m_pos_found = 0;
       {mev_lock, mev_loss, mev_timeout, mev_underrun, mev_cd_neg, mev_restart, mev_center} = '0;
       m_scan_mode = 0;
       m_center_fault = 0;
@@ -1019,6 +1088,8 @@ module tb_ctl #(
   int lock_delay = 40;
   int tone_pos_value = 300;
   int tone_neg_value = 100;
+  int tone_swing = 0;
+  bit swing_high = 0;
   int train_period = 37;
   bit hold_tr_lock = 0;
   bit hold_fs_lock = 0;
@@ -1068,7 +1139,8 @@ module tb_ctl #(
       last_psnm = seq_cd_psnm;
       cd_ready <= seq_run && !hold_cd_ready && cd_quiet > 12;
       if (scan_tone) tr_tone <= tone_model(int'(seq_cd_psnm) - cd_true);
-      else tr_tone <= 16'(seq_cd_neg ? tone_neg_value : tone_pos_value);
+      else tr_tone <= 16'(seq_cd_neg ? tone_neg_value + (swing_high ? tone_swing : -tone_swing) : tone_pos_value);
+      swing_high = !swing_high;
       tr_count = seq_tr_en ? tr_count + 1 : 0;
       ea_count = (seq_ea_mode != 0) ? ea_count + 1 : 0;
       fs_count = seq_fs_en ? fs_count + 1 : 0;
@@ -1380,10 +1452,27 @@ module tb_ctl #(
     wr(A_IRQ_STATUS, v);
   endtask
 
+  // restart from tracking with the given tones and check the sign the trial keeps
+  task automatic sign_trial(input int pos, input int neg, input bit want_neg);
+    logic [31:0] v;
+    tone_pos_value = pos;
+    tone_neg_value = neg;
+    wr(A_IRQ_STATUS, 32'h3FF);
+    wr(A_CTRL, 32'h3, 4'h1);
+    wait_state(ST_CD_POS, 200);
+    wait_state(ST_TRACK, 20000);
+    clocks(100);
+    if (seq_cd_neg !== want_neg) fail($sformatf("sign trial at tones %0d and %0d kept cd_neg %b", pos, neg, seq_cd_neg));
+    read_cause_and_clear(v);
+    if (v[C_CD_NEG] !== want_neg) fail($sformatf("CD_NEG cause %b at tones %0d and %0d", v[C_CD_NEG], pos, neg));
+    sign_trials++;
+  endtask
+
   // acquisition, losses, timeouts and restarts with the unit locks from the testbench
   task automatic test_sequencer();
     logic [31:0] set[NREG];
     logic [31:0] v;
+    logic [31:0] cd_saved;
     int hits_before;
     fast_set(set);
     program_set(set);
@@ -1418,6 +1507,30 @@ module tb_ctl #(
     tone_pos_value = 250;
     wait_state(ST_CD_POS, 20000);
     wait_state(ST_TRACK, 20000);
+
+    // the negative sign needs a tone more than an eighth above the programmed one
+    sign_trial(400, 450, 0);
+    sign_trial(400, 451, 1);
+    sign_trial(190, 205, 1);
+
+    // a negative tone that swings around its mean is judged on the mean
+    tone_swing = 400;
+    sign_trial(450, 500, 0);
+    sign_trial(440, 500, 1);
+    tone_swing = 0;
+
+    // zero dispersion keeps the programmed sign
+    cd_saved = set[R_CD];
+    set[R_CD] = 32'd0;
+    program_set(set);
+    commit();
+    wait_not_busy();
+    sign_trial(300, 2000, 0);
+    set[R_CD] = cd_saved;
+    program_set(set);
+    commit();
+    wait_not_busy();
+    sign_trial(250, 100, 0);
 
     // loss of frame
     hold_fs_lock = 1;
@@ -1542,6 +1655,14 @@ module tb_ctl #(
     fs_swap = 0;
     fs_conj_y = 0;
     dgd_value = 0;
+
+    // clear delay at several phases of the two clocks
+    for (int n = 0; n < 4; n++) begin
+      pclocks(45 + n);
+      clocks(n);
+      wr(A_CTRL, 32'h9, 4'h1);
+    end
+    pclocks(10);
   endtask
 
   // resets of one domain alone, in mid-traffic and during transfers
@@ -2027,11 +2148,13 @@ module tb_ctl #(
     end
 
     if (resets_in_transfer < 4) fail("too few resets met a transfer in flight");
+    if (sign_trials != 14) fail($sformatf("%0d directed sign trials instead of 14", sign_trials));
+    if (clear_delays_checked < 4) fail($sformatf("only %0d MON_CLEAR delays timed", clear_delays_checked));
     foreach (release_accesses[i]) if (release_accesses[i] == 0) fail($sformatf("no access of kind %0d at a reset release", i));
     if (errors == 0)
-      $display("PASS ctl at S = %0d: %0d checks, %0d promotions, %0d resets during a transfer, %0d restarts meeting a timeout, %0d scans, %0d failed scans, %0d accesses at a reset release",
+      $display("PASS ctl at S = %0d: %0d checks, %0d promotions, %0d resets during a transfer, %0d restarts meeting a timeout, %0d scans, %0d failed scans, %0d accesses at a reset release, %0d MON_CLEAR delays (%0d of 6 clk edges)",
                S, checks, promotions, resets_in_transfer, restart_timeout_hits, scans_done, scan_failures,
-               release_accesses.sum());
+               release_accesses.sum(), clear_delays_checked, clear_delays_six);
     else $display("FAIL ctl at S = %0d: %0d errors", S, errors);
     $finish;
   end
