@@ -1006,10 +1006,10 @@ Blind dispersion scan
 
 The scan looks for the dispersion value that gives the largest timing tone.
 It drives a series of candidates onto the dispersion unit in place of
-CD_PSNM, with the sign fixed to positive, and measures ``tr_tone`` for each
-one with the settle rule of the sign trials. The coarse pass covers the
-whole range of the build in steps of C ps/nm. The fine pass then measures 17
-candidates in steps of F ps/nm around the best coarse candidate.
+CD_PSNM, with the sign fixed to positive, and sums ``tr_tone`` for each
+one. The coarse pass covers the whole range of the build in steps of C
+ps/nm. The fine pass then measures 17 candidates in steps of F ps/nm around
+the best coarse candidate, and the peak is found by a fit to the fine sums.
 
 .. list-table::
    :header-rows: 1
@@ -1021,12 +1021,12 @@ candidates in steps of F ps/nm around the best coarse candidate.
      - Candidates in all
    * - Small
      - 2048
-     - 256
+     - 512
      - 13
      - 30
    * - Large
      - 128
-     - 16
+     - 32
      - 81
      - 98
 
@@ -1035,21 +1035,33 @@ Coarse candidate k is ``k x C`` for k from ``-ceil(CD_MAX/C)`` to
 Fine candidate j is ``c + j x F`` for j from -8 to 8, where c is the best
 coarse candidate limited to plus or minus ``CD_MAX - 8F``, so that every
 fine candidate lies inside the range. The best candidate of a pass is the
-first one with the largest tone.
+first one with the largest sum.
 
-The tone of each candidate is sampled in the first clock in which
-``cd_ready`` is high and has been high for the CD_SETTLE x 64 clocks before
-it, counting from the first clock of the candidate. The next candidate is
-presented in the clock after the sample, so candidate i takes
+Counting from the first clock of a candidate, the clocks in which
+``cd_ready`` is high are counted, and a clock with ``cd_ready`` low clears
+the count and the sum. ``tr_tone`` is added to the sum in every clock in
+which the count lies from 32 x CD_SETTLE to 64 x CD_SETTLE - 1. The sample
+is the clock in which the count reaches 64 x CD_SETTLE, and the next
+candidate is presented in the clock after it, so candidate i takes
 ``R_i + 64 x CD_SETTLE + 1`` clocks, where R_i is the number of clocks from
 its first clock to the first clock of ``cd_ready`` high (0 when the value
 did not change). One further clock lies between the last coarse sample and
-the first fine candidate, and the clock after the last fine sample ends the
-step. A scan therefore lasts the sum over its candidates plus 2 clocks. When the
-best fine tone reaches TONE_MIN, that candidate becomes the dispersion in
-use and the sequence goes on to timing. Otherwise the scan has failed and
-is handled as a timeout of the step. The TIMEOUT cause is raised and the
-sequence restarts.
+the first fine candidate. The best tone of a pass is the ``tr_tone`` value
+in the sample clock of its best candidate.
+
+For the fit, each fine sum is converted to ``L_j = 256 p + m + floor(11 m
+(256 - m) / 2^13)``, where p is the position of its leading one and m the
+8 bits below it (bits below bit 0 read as 0, and a zero sum gives 0). With
+``S1 = sum of j x L_j`` and ``S2 = sum of (j^2 - 24) x L_j`` over the fine
+candidates, ``q = floor(19 x |S1| x F / (2 x -S2))``. When S2 is negative
+and q is at most 5F/2, the result is c + q when S1 is positive or zero and
+c - q when it is negative. Otherwise the result is the best fine candidate.
+The step ends in the clock 8 + log2(F) + 4 clocks after the last fine
+sample, so a scan lasts the sum over its candidates plus ``log2(F) + 13``
+clocks. When the best fine tone reaches TONE_MIN, the result becomes the
+dispersion in use and the sequence goes on to timing. Otherwise the scan
+has failed and is handled as a timeout of the step. The TIMEOUT cause is
+raised and the sequence restarts.
 
 The step timer restarts with every candidate, so TO_CD limits each candidate
 rather than the whole scan. The control and monitor chapter gives the

@@ -28,7 +28,7 @@ chapter describes how they are built.
      - Acquisition sequencer, step timers, tracking loss detectors, sequencer events, dispersion value in use
    * - ``kb_ctl_scan``
      - ``clk``
-     - Candidate search of the blind dispersion scan
+     - Candidate search, tone sums and peak fit of the blind dispersion scan
    * - ``kb_ctl_mon``
      - ``clk``
      - Monitor counters and the status snapshot
@@ -287,56 +287,162 @@ tone magnitude falls as ``|cos(pi u) / (1 - 4u^2)|`` with
 ``u = D lambda^2 beta R_s^2 / c``, whose first null is at u = 1.5, and the
 ``tr_tone`` determinant falls as its square. At the largest roll-off of 0.2,
 u = 1 is 4,130 ps/nm at the small build and 258 ps/nm at the large build.
-The coarse steps of 2,048 and 128 ps/nm keep the nearest candidate within
+The coarse steps C of 2,048 and 128 ps/nm keep the nearest candidate within
 u = 0.25 of the peak, where the determinant is still 0.89 of its peak and
 far above the first side lobe (0.005), so the peak can never fall between
-two candidates. The fine step is one eighth of the coarse step, and the fine
-pass spans one coarse step on each side of the best coarse candidate.
+two coarse candidates.
 
-``kb_ctl_scan`` holds the candidate in 19 bits and registers it limited to
-plus or minus CD_MAX_PSNM as ``scan_psnm``. The candidate arithmetic is
-written in 32 bits with the upper bits unused, so synthesis keeps 19-bit
-adders. A counter runs through the candidates of a pass, and a settle
-counter counts clocks with ``cd_ready`` high since the candidate was
-presented. The sample clock updates the best value and tone (the first
-candidate of each pass loads them unconditionally) and presents the next
-candidate. After the last coarse sample one clock (``turn_q``) centres the
-fine pass on the registered best value, so that the tone compare, the
-limit of the centre and the first fine candidate are not one path.
-``scan_next`` marks each sample that presents a candidate and the turn
-clock, and restarts the step timer in ``kb_ctl_seq``. ``scan_done`` is registered, so the sequencer compares the
-best tone with TONE_MIN one clock after the last sample. While ``scan_run``
-is low the search holds its first candidate, and the best value is kept for
-use after the step.
+The same curve is flat at its top. At roll-off 0.1, 256 ps/nm from the peak
+costs 0.2% of the determinant at the small build, while a single
+``tr_tone`` sample at the top level scatters by about 20% (one standard
+deviation). The scan therefore sums the tone over many clocks and locates
+the peak from the shape of the curve around it rather than from the largest
+sample.
 
-Each candidate takes ``R_i + 64 x CD_SETTLE + 1`` clocks as the interface
-chapter defines them, and a scan takes 2 clocks more than its candidates. ``kb_cd`` raises ``cd_ready`` 146 to 158 clocks after a
-change at the small build and 530 to 542 at the large build, so a scan
-takes:
+Tone sum
+^^^^^^^^
+
+``kb_ctl_scan`` counts the clocks with ``cd_ready`` high since the
+candidate was presented. The candidate is sampled in the clock in which the
+count reaches 64 x CD_SETTLE, as the interface chapter defines. The tone is
+summed in the clocks in which the count lies between 32 x CD_SETTLE and
+64 x CD_SETTLE - 1, which is the second half of the settle time, so every
+candidate of a scan sums the same number of clocks. The first half is left
+out because the tone average of the timing unit still carries the previous
+candidate there. A clock with ``cd_ready`` low clears the count and the sum.
+The sum is 37 bits wide and needs no divider, because only sums of equal
+length are compared.
+
+The coarse pass keeps the candidate with the largest sum (the first one of
+equal sums). ``scan_best_tone`` is the ``tr_tone`` value in the sample clock
+of the kept candidate, and it is this value that the sequencer compares with
+TONE_MIN.
+
+Fine pass and fit
+^^^^^^^^^^^^^^^^^
+
+The fine pass measures 17 candidates ``c + j x F`` for j from -8 to 8, with
+F = C/4 (512 and 32 ps/nm) and c the best coarse candidate limited to plus
+or minus ``CD_MAX_PSNM - 8F``. It spans two coarse steps on each side,
+which at roll-off 0.1 and the small build reaches u = 0.5 on each side.
+
+Each fine sum is converted to a base-2 logarithm L_j with 8 fraction bits:
+the integer part is the position of the leading one, the fraction m is the
+8 bits below it, and ``floor(11 m (256 - m) / 2^13)`` is added to the
+fraction. This approximates ``log2(1 + m)`` to within 0.012. The logarithm
+of the half-sine curve is close to a parabola across the main lobe (its
+ratio to u^2 moves only from -1.87 to -2.2 between u = 0 and u = 1), so a
+quadratic fit to L_j finds the vertex at either roll-off. With the weights
+of a least-squares fit over j = -8 to 8,
+
+- ``S1 = sum over j of j x L_j``
+- ``S2 = sum over j of (j^2 - 24) x L_j``
+
+and the vertex lies ``9.5 x S1 / -S2`` fine steps from c. The unit forms
+``q = floor(19 x |S1| x F / 2 / -S2)`` with a restoring divider, one
+quotient bit per clock, and the result is ``c + q`` with the sign of S1.
+
+The fit is used only when S2 is negative and q is at most 5F/2. A vertex
+further out means that the peak lies near the edge of the window, where the
+logarithm is no longer close enough to a parabola, and the best fine
+candidate (largest sum) is kept instead. This happens near the ends of the
+range, where the window is held inside the range and has candidates on one
+side of the peak only.
+
+Implementation
+^^^^^^^^^^^^^^
+
+Each fine sum passes through a pipeline of registers after its sample
+clock: the sum, then the leading-one position and fraction, then L_j, then
+the two weighted terms, which are added into S1 and S2. S1 and S2 are
+cleared in the turn clock. The weights come from the candidate index, and
+each term is a product of the 14-bit L_j with a weight of at most 7 bits. After the last fine
+sample the unit waits five clocks for the pipeline, loads the divider in one
+clock, runs it for QUOT_W = log2(F) + 4 clocks (13 and 9), and writes the
+result into ``scan_best_psnm`` in the next clock, in which ``scan_done`` is
+registered. ``scan_done`` is therefore high 8 + QUOT_W clocks after the last
+fine sample (21 and 17 clocks).
+
+The candidate arithmetic is written in 32 bits with the upper bits unused,
+so synthesis keeps 19-bit adders, and ``scan_psnm`` is registered limited to
+plus or minus CD_MAX_PSNM. After the last coarse sample one clock
+(``turn_q``) centres the fine pass on the registered best value, so that
+the sum compare, the limit of the centre and the first fine candidate are
+not one path. ``scan_next`` marks each sample that presents a candidate and
+the turn clock, and restarts the step timer in ``kb_ctl_seq``. While
+``scan_run`` is low the search holds its first candidate, and the result
+is kept for use after the step.
+
+Duration
+^^^^^^^^
+
+Each candidate takes ``R_i + 64 x CD_SETTLE + 1`` clocks, where R_i is the
+time until ``cd_ready`` rises. ``kb_cd`` raises it 146 to 158 clocks after a
+change at the small build and 530 to 542 at the large build. One turn clock
+and the fit add 22 clocks at the small build and 18 at the large build.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
      - Candidates
-     - Clocks at CD_SETTLE = 8, fastest ``cd_ready``
-     - Time at 384 MHz
-     - Clocks at CD_SETTLE = 8, slowest ``cd_ready``
+     - Clocks at CD_SETTLE = 8
+     - Clocks at CD_SETTLE = 64
+     - Time at 384 MHz and CD_SETTLE = 64
    * - Small
      - 30
-     - 19,772
-     - 51.5 us
-     - 20,132
+     - 19,792 to 20,152
+     - 127,312 to 127,672
+     - 332 us
    * - Large
      - 98
-     - 102,216
-     - 266 us
-     - 103,392
+     - 102,232 to 103,408
+     - 453,464 to 454,640
+     - 1.18 ms
 
-The fastest figures are measured by ``make unit T=ctl_scan``, and the
-slowest follow from the same formula. The longest candidate takes
-``542 + 64 x CD_SETTLE + 1`` clocks, so the default TO_CD of 1024 (65,536
-clocks) covers every candidate up to CD_SETTLE = 1015.
+The clocks at CD_SETTLE = 8 with the fastest ``cd_ready`` are measured by
+``make unit T=ctl_scan``, and the other figures follow from the same
+formula. The step timer restarts with every candidate, and the longest
+candidate takes ``542 + 64 x CD_SETTLE + 1`` clocks, so the default TO_CD
+of 1024 (65,536 clocks) covers every candidate up to CD_SETTLE = 1015.
+
+Accuracy
+^^^^^^^^
+
+CD_SETTLE sets the length of the tone sum and so the accuracy. At the top
+level a ``tr_tone`` sample scatters by 17 to 27% (one standard deviation),
+and the scatter stays correlated over about 45 clocks, so the sum over
+2,048 clocks at CD_SETTLE = 64 scatters by about 3%. ``ctl_scan`` models
+this noise as white noise through a first-order low-pass of 16 clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Dispersion
+     - Tone noise
+     - Required
+     - Largest error seen (small, large)
+   * - Within ``CD_MAX_PSNM - 3C/2`` (8,928 and 4,808 ps/nm)
+     - None, roll-off 0.1 and 0.2
+     - C/16 (128, 8 ps/nm)
+     - 33, 2 ps/nm
+   * - Within ``CD_MAX_PSNM - 3C/2``
+     - 20%, CD_SETTLE = 64
+     - C/16
+     - 61, 4 ps/nm
+   * - Outside it
+     - None
+     - C/8 (256, 16 ps/nm)
+     - 237, 0 ps/nm
+   * - Outside it
+     - 20%, CD_SETTLE = 64
+     - C (2,048, 128 ps/nm)
+     - 666, 0 ps/nm
+
+The figures are from ``make unit T=ctl_scan``. Beyond ``CD_MAX_PSNM - 3C/2``
+the fine window can no longer be centred on the peak, and the error of the
+best fine candidate grows with the tone noise. The top-level results are
+given in the verification section.
 
 Monitors
 --------
@@ -429,7 +535,7 @@ Verification
    * - ``ctl_large``
      - The ``ctl`` testbench on the large build (BUILD, the CD range of plus or minus 5,000 ps/nm, the scan grid with a tone model scaled to 49.152 GBd, MON_FO scaling).
    * - ``ctl_scan``
-     - ``kb_ctl_scan`` at both builds against a clock-by-clock model of the candidate grid and the sample rule, with a dispersion-unit model that drops ``cd_ready`` for 146 to 158 (small) or 530 to 542 (large) clocks after each change and a tone that is garbage while not ready and for 32 clocks after. Range ends, zero and random dispersion, with and without 0.3% tone noise, scans dropped part way, and the scan duration at CD_SETTLE = 8. The chosen value must be within one fine step of the true value without noise and three with it.
+     - ``kb_ctl_scan`` at both builds against a clock-by-clock model of the candidate grid, the sample rule, the tone sums, the logarithm and the fit, with a dispersion-unit model that drops ``cd_ready`` for 146 to 158 (small) or 530 to 542 (large) clocks after each change and a tone that is garbage while not ready and for 32 clocks after. The result and ``scan_best_tone`` must match the model exactly. Range ends, zero and random dispersion at roll-off 0.1 and 0.2, without noise and with 20% low-pass tone noise at CD_SETTLE = 64, scans dropped part way, and the scan duration at CD_SETTLE = 8. The accuracy bounds are those of the accuracy table.
    * - ``regmap``
      - Every localparam of the register include file, and the sequencer states, equalizer modes, formats and cause bits of the enumeration include file, against the C header, and the reset value and implemented bits of every shadowed register read over APB against the C header.
 

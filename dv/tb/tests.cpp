@@ -35,8 +35,8 @@ static const double kFoAccuracyHz = 10e6;
 static const double kSnrAccuracyDb = 1.0;
 static const double kDgdAccuracySymbols = 0.125;
 
-// fine step of the blind scan
-static const double kCdScanStep = KB_SYMS == 32 ? 256 : 16;
+// accuracy of the blind scan, half of 256 ps/nm at the small build and 16 at the large
+static const double kCdScanAccuracy = KB_SYMS == 32 ? 128 : 8;
 
 static Setup case_for(const Options& opt) { return load_case(opt.case_file, KB_SYMS, opt.seed); }
 
@@ -1737,8 +1737,8 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
           const double expected = (c.invert ? -1 : 1) * c.cd_psnm;
           b.sim.note(p + "MON_CD " + std::to_string(scan_cd) + " on entering tracking, " + std::to_string(cd) +
                      " now" + (neg ? ", CD_NEG" : ""));
-          if (std::fabs(scan_cd - expected) > kCdScanStep / 2)
-            b.sim.error(p + "MON_CD more than half a scan step off");
+          if (std::fabs(scan_cd - expected) > kCdScanAccuracy)
+            b.sim.error(p + "MON_CD outside the scan accuracy");
           if (cd != scan_cd) b.sim.error(p + "MON_CD changed in tracking");
         } else if (opt.test == "mon_synth") {
           const double ppm = std::ldexp(1.0, 32) * 1e-6;

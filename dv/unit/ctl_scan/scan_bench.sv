@@ -10,11 +10,20 @@ module scan_bench #(
     output int errors
 );
 
-  // candidate grid of the control chapter
+  // candidate grid, tone window and fit of the control chapter
   localparam int COARSE = (S == 32) ? 2048 : 128;
-  localparam int FINE = COARSE / 8;
+  localparam int FINE = COARSE / 4;
   localparam int SIDE = (CD_MAX + COARSE - 1) / COARSE;
   localparam int CANDIDATES = 2 * SIDE + 1 + 17;
+  localparam int QUOTIENT_BITS = $clog2(FINE) + 4;
+  localparam int DONE_DELAY = QUOTIENT_BITS + 8;
+
+  // accuracy where the fine pass is centred on the peak, and the tone noise (one standard deviation)
+  // seen at the top level
+  localparam int ACCURACY = COARSE / 16;
+  localparam int CENTRED = CD_MAX - 3 * COARSE / 2;
+  localparam real NOISE = 0.2;
+  localparam real BETAS[2] = '{0.2, 0.1};
 
   logic rst_n = 0;
   logic scan_run = 0;
@@ -77,38 +86,51 @@ module scan_bench #(
     since_ready <= cd_ready ? since_ready + 1 : 0;
   end
 
-  // tone against residual dispersion, a half-sine band-edge product at roll-off 0.2; the average
-  // is garbage while cd_ready is low and for 32 clocks after it rises
+  // tone against residual dispersion, a half-sine band-edge product; the average is garbage while
+  // cd_ready is low and for 32 clocks after it rises
+  real rolloff = 0.2;
+  real wander = 0.0;
+
   function automatic int tone_of(int d);
     real u;
     real g;
-    u = real'(d) * 1.21e-3 * 0.2 * RATE_SQUARED;
+    u = real'(d) * 1.21e-3 * rolloff * RATE_SQUARED;
     if ((1.0 - 4.0 * u * u) < 1e-6 && (1.0 - 4.0 * u * u) > -1e-6) g = 0.785398 * 0.785398;
     else begin
       g = $cos(3.14159265 * u) / (1.0 - 4.0 * u * u);
       g = g * g;
     end
-    g = g * (1.0 + noise * (real'($urandom_range(0, 2000)) / 1000.0 - 1.0));
+    g = g * (1.0 + wander);
+    if (g < 0.0) g = 0.0;
     return $rtoi(15000.0 * g);
   endfunction
 
+  // The relative noise is uniform white noise through a first-order low-pass of 16 clocks, like the
+  // tone average of the timing unit. Its standard deviation is noise.
   always @(negedge clk) begin
+    wander = wander + ((real'($urandom_range(0, 2000)) / 1000.0 - 1.0) * noise * 9.64 - wander) / 16.0;
     if (cd_ready && since_ready >= 32) tr_tone <= 16'(tone_of(int'(psnm_seen) - cd_true));
     else tr_tone <= 16'($urandom_range(0, 65535));
   end
 
   // reference model of the candidate search, stepped on the values before each edge
   int cands[$];
+  longint sums[$];
   int pass = 0;
   int index = 0;
   int high_run = 0;
+  longint window_sum = 0;
   int best_psnm = 0;
+  longint best_sum = 0;
   int best_tone = 0;
+  int center = 0;
+  int fitted = 0;
   bit ended = 0;
   bit turning = 0;
-  bit expect_done = 0;
+  int done_in = 0;
   int run_clocks = 0;
   int scans = 0;
+  int fallbacks = 0;
 
   function automatic int limit(int value, int bound);
     if (value > bound) return bound;
@@ -118,23 +140,57 @@ module scan_bench #(
 
   function automatic void model_start();
     cands.delete();
+    sums.delete();
     for (int k = -SIDE; k <= SIDE; k++) cands.push_back(limit(k * COARSE, CD_MAX));
     pass = 0;
     index = 0;
     high_run = 0;
+    window_sum = 0;
     ended = 0;
     turning = 0;
-    expect_done = 0;
+    done_in = 0;
     run_clocks = 0;
   endfunction
 
   function automatic void model_fine();
-    int center;
     center = limit(best_psnm, CD_MAX - 8 * FINE);
     cands.delete();
+    sums.delete();
     for (int j = -8; j <= 8; j++) cands.push_back(center + j * FINE);
     pass = 1;
     index = 0;
+  endfunction
+
+  // log2 in 8 fraction bits: leading one, the next 8 bits, and 11/32 m (1 - m) added
+  function automatic longint log_of(longint value);
+    int lead;
+    longint mant;
+    lead = 0;
+    for (int b = 0; b < 40; b++) if (value >= (longint'(1) << b)) lead = b;
+    if (lead >= 8) mant = (value >> (lead - 8)) & 255;
+    else mant = (value << (8 - lead)) & 255;
+    return longint'(lead) * 256 + mant + ((mant * (256 - mant) * 11) >> 13);
+  endfunction
+
+  // vertex of the quadratic through the log sums of the fine pass
+  function automatic int fit_of();
+    longint s1;
+    longint s2;
+    longint num;
+    longint den;
+    longint quotient;
+    s1 = 0;
+    s2 = 0;
+    for (int j = -8; j <= 8; j++) begin
+      s1 += j * log_of(sums[j+8]);
+      s2 += (j * j - 24) * log_of(sums[j+8]);
+    end
+    den = -s2;
+    num = (s1 < 0 ? -s1 : s1) * 19 * FINE / 2;
+    if (den <= 0) return best_psnm;
+    quotient = num / den;
+    if (quotient > 5 * FINE / 2) return best_psnm;
+    return center + int'(s1 < 0 ? -quotient : quotient);
   endfunction
 
   always @(posedge clk) begin
@@ -143,14 +199,14 @@ module scan_bench #(
       if (rst_n && scan_done) fail("scan_done outside a scan");
     end else begin
       run_clocks++;
-      if (scan_done !== expect_done) fail($sformatf("scan_done %b, expected %b", scan_done, expect_done));
-      if (expect_done) begin
-        if (scan_best_psnm !== 18'(best_psnm) || scan_best_tone !== 16'(best_tone))
-          fail($sformatf("best %0d (tone %0d), expected %0d (tone %0d)", scan_best_psnm, scan_best_tone,
-                         best_psnm, best_tone));
-        expect_done = 0;
+      if (scan_done !== (done_in == 1)) fail($sformatf("scan_done %b, expected %b", scan_done, done_in == 1));
+      if (done_in == 1) begin
+        if (scan_best_psnm !== 18'(fitted) || scan_best_tone !== 16'(best_tone))
+          fail($sformatf("best %0d (tone %0d), expected %0d (tone %0d)", scan_best_psnm, scan_best_tone, fitted,
+                         best_tone));
         scans++;
       end
+      if (done_in > 0) done_in--;
       if (scan_psnm !== 18'(cands[index]))
         fail($sformatf("candidate %0d of pass %0d is %0d, expected %0d", index, pass, scan_psnm, cands[index]));
       if (turning) begin
@@ -159,23 +215,31 @@ module scan_bench #(
         model_fine();
         turning = 0;
         high_run = 0;
+        window_sum = 0;
       end else if (!ended && cd_ready && high_run == 64 * int'(cfg_cd_settle)) begin
         bit last;
         last = index == cands.size() - 1;
         if (scan_next !== !last) fail("scan_next wrong at a sample");
-        if (index == 0 || int'(tr_tone) > best_tone) begin
+        sums.push_back(window_sum);
+        if (index == 0 || window_sum > best_sum) begin
+          best_sum = window_sum;
           best_tone = int'(tr_tone);
           best_psnm = cands[index];
         end
         high_run = 0;
+        window_sum = 0;
         if (!last) index++;
         else if (pass == 0) turning = 1;
         else begin
           ended = 1;
-          expect_done = 1;
+          fitted = fit_of();
+          if (fitted == best_psnm) fallbacks++;
+          done_in = DONE_DELAY;
         end
       end else begin
         if (scan_next !== 1'b0) fail("scan_next without a sample");
+        if (!ended && cd_ready && high_run >= 32 * int'(cfg_cd_settle)) window_sum += longint'(tr_tone);
+        if (!cd_ready) window_sum = 0;
         high_run = cd_ready ? high_run + 1 : 0;
       end
     end
@@ -186,14 +250,16 @@ module scan_bench #(
   endtask
 
   // one scan from start to done, with its duration and accuracy
-  task automatic one_scan(input int settle, input int truth, input real noise_level, input int bound,
+  task automatic one_scan(input int settle, input int truth, input real noise_level, input real beta,
                           input int want_clocks);
     int scans_before;
+    int bound;
     scans_before = scans;
     @(negedge clk);
     cfg_cd_settle = 16'(settle);
     cd_true = truth;
     noise = noise_level;
+    rolloff = beta;
     programmed = $urandom_range(0, 2 * CD_MAX) - CD_MAX;
     if (programmed == -CD_MAX) programmed = 0;
     clocks(READY_MAX + 40);
@@ -203,14 +269,21 @@ module scan_bench #(
     @(negedge clk);
     scan_run = 0;
     if (scans != scans_before + 1) fail("scan not completed against the model");
+    $display("S = %0d: roll-off %.2f, noise %.3f, %0d ps/nm found for %0d ps/nm, error %0d", S, beta, noise_level,
+             scan_best_psnm, truth, scan_best_psnm - truth);
+    if (truth <= CENTRED && truth >= -CENTRED) bound = ACCURACY;
+    else bound = (noise_level > 0.0) ? COARSE : COARSE / 8;
     if (scan_best_psnm > truth + bound || scan_best_psnm < truth - bound)
       fail($sformatf("scan chose %0d ps/nm for %0d ps/nm", scan_best_psnm, truth));
     if (want_clocks != 0 && run_clocks != want_clocks)
       fail($sformatf("scan took %0d clocks, expected %0d", run_clocks, want_clocks));
   endtask
 
+  function automatic int random_value();
+    return $urandom_range(0, 2 * CD_MAX) - CD_MAX;
+  endfunction
+
   initial begin
-    int truth;
     int duration;
     int stop_at;
     clocks(3);
@@ -220,24 +293,25 @@ module scan_bench #(
 
     // duration at CD_SETTLE = 8 and the fastest coefficient update
     ready_fixed = READY_MIN;
-    duration = CANDIDATES * (READY_MIN + 64 * 8 + 1) + 2;
-    one_scan(8, $urandom_range(0, 2 * CD_MAX) - CD_MAX, 0.0, FINE, duration);
+    duration = CANDIDATES * (READY_MIN + 64 * 8 + 1) + 1 + DONE_DELAY;
+    one_scan(8, random_value(), 0.0, 0.2, duration);
     $display("S = %0d: %0d candidates, %0d clocks at CD_SETTLE = 8 with cd_ready %0d clocks after each change", S,
              CANDIDATES, run_clocks, READY_MIN);
     ready_fixed = 0;
 
-    // range ends, zero and random values, with and without noise on the tone
-    for (int n = 0; n < 12; n++) begin
-      case (n)
-        0: truth = CD_MAX;
-        1: truth = -CD_MAX;
-        2: truth = 0;
-        3: truth = CD_MAX - 8 * FINE - FINE / 2;
-        default: truth = $urandom_range(0, 2 * CD_MAX) - CD_MAX;
-      endcase
-      if (n < 6) one_scan($urandom_range(1, 3), truth, 0.0, FINE, 0);
-      else one_scan($urandom_range(1, 3), truth, 0.003, 3 * FINE, 0);
+    // range ends, zero and values between, without noise and at both roll-offs
+    foreach (BETAS[b]) begin
+      one_scan(1, CD_MAX, 0.0, BETAS[b], 0);
+      one_scan(1, -CD_MAX, 0.0, BETAS[b], 0);
+      one_scan(1, 0, 0.0, BETAS[b], 0);
+      one_scan(2, CD_MAX - 8 * FINE - FINE / 2, 0.0, BETAS[b], 0);
+      one_scan(3, random_value(), 0.0, BETAS[b], 0);
     end
+
+    // the tone noise of the timing unit, seen at the top level
+    for (int n = 0; n < 8; n++) one_scan(64, random_value(), NOISE, BETAS[n%2], 0);
+    one_scan(64, CD_MAX - COARSE / 2, NOISE, 0.2, 0);
+    one_scan(64, -CD_MAX + COARSE / 2, NOISE, 0.1, 0);
 
     // a scan dropped part way starts again from the first candidate
     for (int n = 0; n < 4; n++) begin
@@ -249,10 +323,10 @@ module scan_bench #(
       @(negedge clk);
       scan_run = 0;
       clocks($urandom_range(1, 3));
-      one_scan(1, $urandom_range(0, 2 * CD_MAX) - CD_MAX, 0.0, FINE, 0);
+      one_scan(1, random_value(), 0.0, 0.2, 0);
     end
 
-    $display("S = %0d: %0d scans, %0d errors", S, scans, errors);
+    $display("S = %0d: %0d scans, %0d of them on a fine candidate, %0d errors", S, scans, fallbacks, errors);
     done = 1;
   end
 

@@ -29,7 +29,7 @@ module kb_ctl_scan #(
 
   // step sizes keep the largest offset from the tone peak within a quarter of its main lobe
   localparam integer LOG2_COARSE = (S == 32) ? 11 : 7;
-  localparam integer LOG2_FINE = LOG2_COARSE - 3;
+  localparam integer LOG2_FINE = LOG2_COARSE - 2;
   localparam integer COARSE_SIDE = (CD_MAX_PSNM + (1 << LOG2_COARSE) - 1) >> LOG2_COARSE;
   localparam integer FINE_SIDE = 8;
   localparam integer COARSE_LAST = 2 * COARSE_SIDE;
@@ -38,13 +38,50 @@ module kb_ctl_scan #(
   localparam integer FINE_OFFSET = FINE_SIDE << LOG2_FINE;
   localparam integer CENTER_MAX = CD_MAX_PSNM - FINE_OFFSET;
 
+  // tone sum over the second half of the settle time
+  localparam integer SUM_W = 16 + SETTLE_W - 1;
+
+  // log2 of a sum in LEAD_W integer and MANT_W fraction bits
+  localparam integer LEAD_W = 6;
+  localparam integer MANT_W = 8;
+  localparam integer LOG_W = LEAD_W + MANT_W;
+  localparam integer TOP_INDEX = SUM_W - 1;
+  localparam [LEAD_W-1:0] TOP_BIT = TOP_INDEX[LEAD_W-1:0];
+
+  // fit sums and the serial divider
+  localparam integer S1_W = LOG_W + 8;
+  localparam integer S2_W = LOG_W + 10;
+  localparam integer QUOT_W = LOG2_FINE + 4;
+  localparam integer NUM_W = S1_W + 4 + LOG2_FINE;
+  localparam integer DIV_W = S2_W + QUOT_W;
+  localparam integer DRAIN = 5;
+  localparam integer DRAIN_INDEX = DRAIN - 1;
+  localparam integer QUOT_INDEX = QUOT_W - 1;
+  localparam [4:0] DRAIN_LAST = DRAIN_INDEX[4:0];
+  localparam [4:0] QUOT_LAST = QUOT_INDEX[4:0];
+
+  // A vertex more than 5F/2 from the centre has the peak near the edge of the window, where the
+  // log of the tone is no longer quadratic. The largest sum is kept there instead.
+  localparam integer FIT_REACH = 5 << (LOG2_FINE - 1);
+
+  localparam [2:0] FIT_IDLE = 3'd0;
+  localparam [2:0] FIT_DRAIN = 3'd1;
+  localparam [2:0] FIT_LOAD = 3'd2;
+  localparam [2:0] FIT_DIVIDE = 3'd3;
+  localparam [2:0] FIT_APPLY = 3'd4;
+  localparam [2:0] FIT_DONE = 3'd5;
+
   reg [CAND_W-1:0] cand_q;
   reg [COUNT_W-1:0] count_q;
   reg fine_q;
   reg turn_q;
   reg ended_q;
   reg [SETTLE_W-1:0] settle_q;
+  reg [SUM_W-1:0] sum_q;
+  reg [SUM_W-1:0] best_sum_q;
+  reg signed [PSNM_W-1:0] center_q;
 
+  wire summing;
   wire sample;
   wire take;
   wire last;
@@ -84,10 +121,11 @@ module kb_ctl_scan #(
   assign cand_wide = {{(32 - CAND_W) {cand_q[CAND_W-1]}}, cand_q};
   assign next_wide = cand_wide + (fine_q ? (1 << LOG2_FINE) : (1 << LOG2_COARSE));
 
-  // tone sample at the end of the settle time
+  // tone summed from half the settle time, sampled at its end
+  assign summing = cd_ready && (settle_q[SETTLE_W-1:TIMEOUT_UNIT_LOG2-1] >= {1'b0, cfg_cd_settle});
   assign sample = scan_run && !ended_q && !turn_q && cd_ready &&
       (settle_q[SETTLE_W-1:TIMEOUT_UNIT_LOG2] == cfg_cd_settle);
-  assign take = (count_q == {COUNT_W{1'b0}}) || (tr_tone > scan_best_tone);
+  assign take = (count_q == {COUNT_W{1'b0}}) || (sum_q > best_sum_q);
   assign last = fine_q ? ({{(32 - COUNT_W) {1'b0}}, count_q} == FINE_LAST) :
       ({{(32 - COUNT_W) {1'b0}}, count_q} == COARSE_LAST);
   assign scan_next = (sample && !last) || turn_q;
@@ -116,13 +154,8 @@ module kb_ctl_scan #(
       fine_q <= 1'b0;
       turn_q <= 1'b0;
       ended_q <= 1'b0;
-      settle_q <= {SETTLE_W{1'b0}};
-      scan_done <= 1'b0;
-      scan_best_psnm <= {PSNM_W{1'b0}};
-      scan_best_tone <= 16'd0;
+      center_q <= {PSNM_W{1'b0}};
     end else begin
-      scan_done <= sample && last && fine_q;
-
       if (!scan_run) begin
         cand_q <= first_cand;
         scan_psnm <= first_psnm;
@@ -133,6 +166,7 @@ module kb_ctl_scan #(
       end else if (turn_q) begin
         cand_q <= fine_first;
         scan_psnm <= fine_first[PSNM_W-1:0];
+        center_q <= center[PSNM_W-1:0];
         count_q <= {COUNT_W{1'b0}};
         fine_q <= 1'b1;
         turn_q <= 1'b0;
@@ -147,16 +181,219 @@ module kb_ctl_scan #(
           count_q <= count_q + 1'b1;
         end
       end
+    end
+  end
 
-      if (!scan_run || sample || turn_q || !cd_ready) begin
-        settle_q <= {SETTLE_W{1'b0}};
-      end else if (!ended_q) begin
-        settle_q <= settle_q + 1'b1;
+  // settle counter and tone sum
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= {SETTLE_W{1'b0}};
+      sum_q <= {SUM_W{1'b0}};
+    end else if (!scan_run || sample || turn_q || !cd_ready) begin
+      settle_q <= {SETTLE_W{1'b0}};
+      sum_q <= {SUM_W{1'b0}};
+    end else if (!ended_q) begin
+      settle_q <= settle_q + 1'b1;
+      if (summing) begin
+        sum_q <= sum_q + {{(SUM_W - 16) {1'b0}}, tr_tone};
+      end
+    end
+  end
+
+  // best candidate of each pass
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_sum_q <= {SUM_W{1'b0}};
+      scan_best_tone <= 16'd0;
+    end else if (sample && take) begin
+      best_sum_q <= sum_q;
+      scan_best_tone <= tr_tone;
+    end
+  end
+
+  // log2 of each fine sum
+  reg [2:0] fit_valid_q;
+  reg [SUM_W-1:0] fit_sum_q;
+  reg [4:0] fit_index_q;
+  reg [4:0] fit_index_q2;
+  reg [4:0] fit_index_q3;
+  reg [LEAD_W-1:0] fit_lead_q;
+  reg [MANT_W-1:0] fit_mant_q;
+  reg [LOG_W-1:0] fit_log_q;
+
+  reg [LEAD_W-1:0] fit_lead;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [SUM_W-1:0] fit_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer bit_index;
+
+  always @(*) begin
+    fit_lead = {LEAD_W{1'b0}};
+    for (bit_index = 0; bit_index < SUM_W; bit_index = bit_index + 1) begin
+      if (fit_sum_q[bit_index]) begin
+        fit_lead = bit_index[LEAD_W-1:0];
+      end
+    end
+    fit_norm = fit_sum_q << (TOP_BIT - fit_lead);
+  end
+
+  // log2(1 + m) is taken as m + 11/32 m (1 - m), within 0.012 of the true value
+  wire [MANT_W:0] fit_rest = {1'b1, {MANT_W{1'b0}}} - {1'b0, fit_mant_q};
+  wire [2*MANT_W:0] fit_bend = fit_mant_q * fit_rest;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*MANT_W+4:0] fit_bend_scaled = fit_bend * 4'd11;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LOG_W-1:0] fit_log = {fit_lead_q, fit_mant_q} +
+      {{(LOG_W - 8) {1'b0}}, fit_bend_scaled[2*MANT_W+4:2*MANT_W-3]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fit_valid_q <= 3'd0;
+      fit_sum_q <= {SUM_W{1'b0}};
+      fit_index_q <= 5'd0;
+      fit_index_q2 <= 5'd0;
+      fit_index_q3 <= 5'd0;
+      fit_lead_q <= {LEAD_W{1'b0}};
+      fit_mant_q <= {MANT_W{1'b0}};
+      fit_log_q <= {LOG_W{1'b0}};
+    end else begin
+      fit_valid_q <= {fit_valid_q[1:0], sample && fine_q};
+      if (sample && fine_q) begin
+        fit_sum_q   <= sum_q;
+        fit_index_q <= count_q[4:0];
+      end
+      fit_lead_q <= fit_lead;
+      fit_mant_q <= fit_norm[SUM_W-2-:MANT_W];
+      fit_index_q2 <= fit_index_q;
+      fit_log_q <= fit_log;
+      fit_index_q3 <= fit_index_q2;
+    end
+  end
+
+  // weights j and j^2 - 24 of a quadratic fit over j = -8 to 8
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [5:0] fit_linear_wide = $signed({1'b0, fit_index_q3}) - 6'sd8;
+  wire signed [7:0] fit_square_wide = fit_linear_wide * fit_linear_wide - 8'sd24;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [4:0] fit_linear = fit_linear_wide[4:0];
+  wire signed [6:0] fit_square = fit_square_wide[6:0];
+
+  reg signed [S1_W-1:0] fit_term1_q;
+  reg signed [S2_W-1:0] fit_term2_q;
+  reg fit_term_valid_q;
+  reg signed [S1_W-1:0] fit_s1_q;
+  reg signed [S2_W-1:0] fit_s2_q;
+  wire signed [LOG_W:0] fit_log_signed = {1'b0, fit_log_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fit_term1_q <= {S1_W{1'b0}};
+      fit_term2_q <= {S2_W{1'b0}};
+      fit_term_valid_q <= 1'b0;
+      fit_s1_q <= {S1_W{1'b0}};
+      fit_s2_q <= {S2_W{1'b0}};
+    end else begin
+      fit_term1_q <= fit_log_signed * fit_linear;
+      fit_term2_q <= fit_log_signed * fit_square;
+      fit_term_valid_q <= fit_valid_q[2];
+      if (turn_q) begin
+        fit_s1_q <= {S1_W{1'b0}};
+        fit_s2_q <= {S2_W{1'b0}};
+      end else if (fit_term_valid_q) begin
+        fit_s1_q <= fit_s1_q + fit_term1_q;
+        fit_s2_q <= fit_s2_q + fit_term2_q;
+      end
+    end
+  end
+
+  // vertex offset 19/2 x F x S1 / -S2, one quotient bit per clock
+  reg [2:0] fit_state_q;
+  reg [4:0] fit_step_q;
+  reg fit_negative_q;
+  reg fit_curved_q;
+  reg [NUM_W-1:0] fit_rem_q;
+  reg [DIV_W-1:0] fit_div_q;
+  reg [QUOT_W-1:0] fit_quot_q;
+
+  wire [S1_W-1:0] fit_s1_abs = fit_s1_q[S1_W-1] ? -fit_s1_q : fit_s1_q;
+  wire [S2_W-1:0] fit_s2_neg = -fit_s2_q;
+  wire [NUM_W-1:0] fit_s1_wide = {{(NUM_W - S1_W) {1'b0}}, fit_s1_abs};
+  wire [NUM_W-1:0] fit_num = ((fit_s1_wide << 4) + (fit_s1_wide << 1) + fit_s1_wide) << (LOG2_FINE - 1);
+  wire fit_fits = {{(DIV_W - NUM_W) {1'b0}}, fit_rem_q} >= fit_div_q;
+  wire fit_usable = fit_curved_q && ({{(32 - QUOT_W) {1'b0}}, fit_quot_q} <= FIT_REACH);
+  wire signed [PSNM_W:0] fit_magnitude = {{(PSNM_W - QUOT_W + 1) {1'b0}}, fit_quot_q};
+  wire signed [PSNM_W:0] fit_offset = fit_negative_q ? -fit_magnitude : fit_magnitude;
+
+  // the remainder stays below the divisor, and the result lies inside the range
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DIV_W-1:0] fit_rem_wide = {{(DIV_W - NUM_W) {1'b0}}, fit_rem_q} - fit_div_q;
+  wire signed [PSNM_W:0] fit_result = center_q + fit_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fit_state_q <= FIT_IDLE;
+      fit_step_q <= 5'd0;
+      fit_negative_q <= 1'b0;
+      fit_curved_q <= 1'b0;
+      fit_rem_q <= {NUM_W{1'b0}};
+      fit_div_q <= {DIV_W{1'b0}};
+      fit_quot_q <= {QUOT_W{1'b0}};
+      scan_done <= 1'b0;
+      scan_best_psnm <= {PSNM_W{1'b0}};
+    end else begin
+      scan_done <= 1'b0;
+
+      if (!scan_run) begin
+        fit_state_q <= FIT_IDLE;
+      end else begin
+        case (fit_state_q)
+          FIT_IDLE: begin
+            if (sample && last && fine_q) begin
+              fit_state_q <= FIT_DRAIN;
+              fit_step_q  <= 5'd0;
+            end
+          end
+          FIT_DRAIN: begin
+            fit_step_q <= fit_step_q + 1'b1;
+            if (fit_step_q == DRAIN_LAST) begin
+              fit_state_q <= FIT_LOAD;
+            end
+          end
+          FIT_LOAD: begin
+            fit_negative_q <= fit_s1_q[S1_W-1];
+            fit_curved_q <= fit_s2_q[S2_W-1];
+            fit_rem_q <= fit_num;
+            fit_div_q <= {{(DIV_W - S2_W) {1'b0}}, fit_s2_neg} << (QUOT_W - 1);
+            fit_quot_q <= {QUOT_W{1'b0}};
+            fit_step_q <= 5'd0;
+            fit_state_q <= FIT_DIVIDE;
+          end
+          FIT_DIVIDE: begin
+            if (fit_fits) begin
+              fit_rem_q <= fit_rem_wide[NUM_W-1:0];
+            end
+            fit_quot_q <= {fit_quot_q[QUOT_W-2:0], fit_fits};
+            fit_div_q  <= fit_div_q >> 1;
+            fit_step_q <= fit_step_q + 1'b1;
+            if (fit_step_q == QUOT_LAST) begin
+              fit_state_q <= FIT_APPLY;
+            end
+          end
+          FIT_APPLY: begin
+            if (fit_usable) begin
+              scan_best_psnm <= fit_result[PSNM_W-1:0];
+            end
+            scan_done   <= 1'b1;
+            fit_state_q <= FIT_DONE;
+          end
+          default: begin
+          end
+        endcase
       end
 
       if (sample && take) begin
         scan_best_psnm <= scan_psnm;
-        scan_best_tone <= tr_tone;
       end
     end
   end
