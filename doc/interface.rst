@@ -1034,8 +1034,7 @@ Coarse candidate k is ``k x C`` for k from ``-ceil(CD_MAX/C)`` to
 ``ceil(CD_MAX/C)``, limited to plus or minus CD_MAX, measured in that order.
 Fine candidate j is ``c + j x F`` for j from -8 to 8, where c is the best
 coarse candidate limited to plus or minus ``CD_MAX - 8F``, so that every
-fine candidate lies inside the range. The best candidate of a pass is the
-first one with the largest sum.
+fine candidate lies inside the range.
 
 Counting from the first clock of a candidate, the clocks in which
 ``cd_ready`` is high are counted, and a clock with ``cd_ready`` low clears
@@ -1045,23 +1044,25 @@ is the clock in which the count reaches 64 x CD_SETTLE, and the next
 candidate is presented in the clock after it, so candidate i takes
 ``R_i + 64 x CD_SETTLE + 1`` clocks, where R_i is the number of clocks from
 its first clock to the first clock of ``cd_ready`` high (0 when the value
-did not change). One further clock lies between the last coarse sample and
-the first fine candidate. The best tone of a pass is the ``tr_tone`` value
-in the sample clock of its best candidate.
+did not change). Four further clocks lie between the last coarse sample and
+the first fine candidate.
 
-For the fit, each fine sum is converted to ``L_j = 256 p + m + floor(11 m
-(256 - m) / 2^13)``, where p is the position of its leading one and m the
-8 bits below it (bits below bit 0 read as 0, and a zero sum gives 0). With
-``S1 = sum of j x L_j`` and ``S2 = sum of (j^2 - 24) x L_j`` over the fine
-candidates, ``q = floor(19 x |S1| x F / (2 x -S2))``. When S2 is negative
-and q is at most 5F/2, the result is c + q when S1 is positive or zero and
-c - q when it is negative. Otherwise the result is the best fine candidate.
-The step ends in the clock 8 + log2(F) + 4 clocks after the last fine
-sample, so a scan lasts the sum over its candidates plus ``log2(F) + 13``
-clocks. When the best fine tone reaches TONE_MIN, the result becomes the
-dispersion in use and the sequence goes on to timing. Otherwise the scan
-has failed and is handled as a timeout of the step. The TIMEOUT cause is
-raised and the sequence restarts.
+Each sum is converted to ``L = 256 p + m + floor(11 m (256 - m) / 2^13) +
+floor(|v| / W)``, where p is the position of its leading one, m the 8 bits
+below it (bits below bit 0 read as 0, and a zero sum gives 0), v the
+candidate value, and W is 64 at the small build and 16 at the large build.
+The best candidate of a pass is the first one with the largest L, and the
+best tone is the ``tr_tone`` value in the sample clock of the best fine
+candidate. With ``S1 = sum of j x L_j`` and ``S2 = sum of (j^2 - 24) x L_j``
+over the fine candidates, ``q = floor(19 x |S1| x F / (2 x -S2))``. When S2
+is negative and q is at most 3F, the result is c + q when S1 is positive or
+zero and c - q when it is negative. Otherwise the result is the best fine
+candidate. The step ends in the clock log2(F) + 12 clocks after the last
+fine sample, so a scan lasts the sum over its candidates plus
+``log2(F) + 16`` clocks. When the best tone reaches TONE_MIN, the result
+becomes the dispersion in use and the sequence goes on to timing. Otherwise
+the scan has failed and is handled as a timeout of the step. The TIMEOUT
+cause is raised and the sequence restarts.
 
 The step timer restarts with every candidate, so TO_CD limits each candidate
 rather than the whole scan. The control and monitor chapter gives the

@@ -313,10 +313,11 @@ candidate there. A clock with ``cd_ready`` low clears the count and the sum.
 The sum is 37 bits wide and needs no divider, because only sums of equal
 length are compared.
 
-The coarse pass keeps the candidate with the largest sum (the first one of
-equal sums). ``scan_best_tone`` is the ``tr_tone`` value in the sample clock
-of the kept candidate, and it is this value that the sequencer compares with
-TONE_MIN.
+Every sum is converted to a corrected logarithm L (below), and each pass
+keeps the candidate with the largest L (the first one of equal values).
+``scan_best_tone`` is the ``tr_tone`` value in the sample clock of the fine
+candidate with the largest L, and it is this value that the sequencer
+compares with TONE_MIN.
 
 Fine pass and fit
 ^^^^^^^^^^^^^^^^^
@@ -326,10 +327,13 @@ F = C/4 (512 and 32 ps/nm) and c the best coarse candidate limited to plus
 or minus ``CD_MAX_PSNM - 8F``. It spans two coarse steps on each side,
 which at roll-off 0.1 and the small build reaches u = 0.5 on each side.
 
-Each fine sum is converted to a base-2 logarithm L_j with 8 fraction bits:
+Each sum is converted to a base-2 logarithm L_j with 8 fraction bits:
 the integer part is the position of the leading one, the fraction m is the
 8 bits below it, and ``floor(11 m (256 - m) / 2^13)`` is added to the
-fraction. This approximates ``log2(1 + m)`` to within 0.012. The logarithm
+fraction. This approximates ``log2(1 + m)`` to within 0.012. The term
+``floor(|c_j| / 2^6)`` at the small build, or ``floor(|c_j| / 2^4)`` at the
+large build, is added for the candidate value c_j (see the next section).
+The logarithm
 of the half-sine curve is close to a parabola across the main lobe (its
 ratio to u^2 moves only from -1.87 to -2.2 between u = 0 and u = 1), so a
 quadratic fit to L_j finds the vertex at either roll-off. With the weights
@@ -342,44 +346,67 @@ and the vertex lies ``9.5 x S1 / -S2`` fine steps from c. The unit forms
 ``q = floor(19 x |S1| x F / 2 / -S2)`` with a restoring divider, one
 quotient bit per clock, and the result is ``c + q`` with the sign of S1.
 
-The fit is used only when S2 is negative and q is at most 5F/2. A vertex
+The fit is used only when S2 is negative and q is at most 3F. A vertex
 further out means that the peak lies near the edge of the window, where the
-logarithm is no longer close enough to a parabola, and the best fine
-candidate (largest sum) is kept instead. This happens near the ends of the
-range, where the window is held inside the range and has candidates on one
-side of the peak only.
+logarithm is no longer close enough to a parabola, and the fine candidate
+with the largest L_j (the first of equal values) is kept instead. This
+happens mainly near the ends of the range, where the window is held inside
+the range and has candidates on one side of the peak only.
+
+Block loss
+^^^^^^^^^^
+
+The tone is measured on the compensated spectrum of each overlap-save
+block. Compensating a dispersion c smears the ends of the block over the
+length of its impulse response, which lowers the tone whatever the residual
+dispersion. The loss grows almost linearly with ``|c|``, to about 2^-0.78 at
+12,000 ps/nm at the small build and 2^-1.8 at 6,000 ps/nm at the large build
+(``dv/py/scan_tone_loss.py``, roll-off 0.1). On the flat top of the tone
+curve this slope moves the peak towards zero dispersion. At roll-off 0.1
+and the small build the peak of the measured tone lies 700 to 1,000 ps/nm
+closer to zero than the channel value at 4,400 to 12,000 ps/nm
+(``cd_scan`` and ``cd_scan_invert`` without the correction). The loss does
+not depend on the roll-off, so the linear term added to L_j removes most
+of it before any compare and before the fit. The slope of the loss rises
+beyond 10,000 ps/nm at the small build, where the correction leaves a pull
+of up to one fine step.
 
 Implementation
 ^^^^^^^^^^^^^^
 
-Each fine sum passes through a pipeline of registers after its sample
-clock: the sum, then the leading-one position and fraction, then L_j, then
-the two weighted terms, which are added into S1 and S2. S1 and S2 are
-cleared in the turn clock. The weights come from the candidate index, and
-each term is a product of the 14-bit L_j with a weight of at most 7 bits. After the last fine
-sample the unit waits five clocks for the pipeline, loads the divider in one
-clock, runs it for QUOT_W = log2(F) + 4 clocks (13 and 9), and writes the
-result into ``scan_best_psnm`` in the next clock, in which ``scan_done`` is
-registered. ``scan_done`` is therefore high 8 + QUOT_W clocks after the last
-fine sample (21 and 17 clocks).
+Each sum passes through a pipeline of registers after its sample clock:
+the sum with its candidate and tone, then the leading-one position,
+fraction and loss term, then L_j. The candidate with the largest L of the
+pass is kept at the output of the pipeline. For the fine pass two weighted
+terms follow, which are added into S1 and S2. The weights come from the
+candidate index, and each term is a product of the 14-bit L_j with a weight
+of at most 7 bits. S1 and S2 are cleared in the turn clock.
+
+After the last coarse sample the unit waits three clocks for its L, and the
+turn clock (``turn_q``) follows. It centres the fine pass on the registered
+best coarse candidate, so that the compare, the limit of the centre and the
+first fine candidate are not one path. After the last fine sample the unit
+waits five clocks for the pipeline, loads the divider in one clock, runs it
+for QUOT_W = log2(F) + 4 clocks (13 and 9), and writes the result into
+``scan_best_psnm`` in the next clock, in which ``scan_done`` is registered.
+``scan_done`` is therefore high 8 + QUOT_W clocks after the last fine sample
+(21 and 17 clocks).
 
 The candidate arithmetic is written in 32 bits with the upper bits unused,
 so synthesis keeps 19-bit adders, and ``scan_psnm`` is registered limited to
-plus or minus CD_MAX_PSNM. After the last coarse sample one clock
-(``turn_q``) centres the fine pass on the registered best value, so that
-the sum compare, the limit of the centre and the first fine candidate are
-not one path. ``scan_next`` marks each sample that presents a candidate and
-the turn clock, and restarts the step timer in ``kb_ctl_seq``. While
-``scan_run`` is low the search holds its first candidate, and the result
-is kept for use after the step.
+plus or minus CD_MAX_PSNM. ``scan_next`` marks each sample that presents a
+candidate and the turn clock, and restarts the step timer in
+``kb_ctl_seq``. While ``scan_run`` is low the search holds its first
+candidate, and the result is kept for use after the step.
 
 Duration
 ^^^^^^^^
 
 Each candidate takes ``R_i + 64 x CD_SETTLE + 1`` clocks, where R_i is the
 time until ``cd_ready`` rises. ``kb_cd`` raises it 146 to 158 clocks after a
-change at the small build and 530 to 542 at the large build. One turn clock
-and the fit add 22 clocks at the small build and 18 at the large build.
+change at the small build and 530 to 542 at the large build. The wait
+before the turn, the turn clock and the fit add 25 clocks at the small build
+and 21 at the large build.
 
 .. list-table::
    :header-rows: 1
@@ -391,13 +418,13 @@ and the fit add 22 clocks at the small build and 18 at the large build.
      - Time at 384 MHz and CD_SETTLE = 64
    * - Small
      - 30
-     - 19,792 to 20,152
-     - 127,312 to 127,672
+     - 19,795 to 20,155
+     - 127,315 to 127,675
      - 332 us
    * - Large
      - 98
-     - 102,232 to 103,408
-     - 453,464 to 454,640
+     - 102,235 to 103,411
+     - 453,467 to 454,643
      - 1.18 ms
 
 The clocks at CD_SETTLE = 8 with the fastest ``cd_ready`` are measured by
@@ -425,23 +452,24 @@ this noise as white noise through a first-order low-pass of 16 clocks.
    * - Within ``CD_MAX_PSNM - 3C/2`` (8,928 and 4,808 ps/nm)
      - None, roll-off 0.1 and 0.2
      - C/16 (128, 8 ps/nm)
-     - 33, 2 ps/nm
+     - 54, 4 ps/nm
    * - Within ``CD_MAX_PSNM - 3C/2``
      - 20%, CD_SETTLE = 64
      - C/16
-     - 61, 4 ps/nm
+     - 94, 3 ps/nm
    * - Outside it
      - None
-     - C/8 (256, 16 ps/nm)
-     - 237, 0 ps/nm
+     - F (512, 32 ps/nm)
+     - 512, 0 ps/nm
    * - Outside it
      - 20%, CD_SETTLE = 64
      - C (2,048, 128 ps/nm)
-     - 666, 0 ps/nm
+     - 1,554, 32 ps/nm
 
-The figures are from ``make unit T=ctl_scan``. Beyond ``CD_MAX_PSNM - 3C/2``
-the fine window can no longer be centred on the peak, and the error of the
-best fine candidate grows with the tone noise. The top-level results are
+The figures are from ``make unit T=ctl_scan``, whose tone model contains the block loss of
+``dv/py/scan_tone_loss.py``. Beyond ``CD_MAX_PSNM - 3C/2`` the fine window
+can no longer be centred on the peak, the fit is often refused, and the
+error of the best fine candidate grows with the tone noise. The top-level results are
 given in the verification section.
 
 Monitors
@@ -535,7 +563,7 @@ Verification
    * - ``ctl_large``
      - The ``ctl`` testbench on the large build (BUILD, the CD range of plus or minus 5,000 ps/nm, the scan grid with a tone model scaled to 49.152 GBd, MON_FO scaling).
    * - ``ctl_scan``
-     - ``kb_ctl_scan`` at both builds against a clock-by-clock model of the candidate grid, the sample rule, the tone sums, the logarithm and the fit, with a dispersion-unit model that drops ``cd_ready`` for 146 to 158 (small) or 530 to 542 (large) clocks after each change and a tone that is garbage while not ready and for 32 clocks after. The result and ``scan_best_tone`` must match the model exactly. Range ends, zero and random dispersion at roll-off 0.1 and 0.2, without noise and with 20% low-pass tone noise at CD_SETTLE = 64, scans dropped part way, and the scan duration at CD_SETTLE = 8. The accuracy bounds are those of the accuracy table.
+     - ``kb_ctl_scan`` at both builds against a clock-by-clock model of the candidate grid, the sample rule, the tone sums, the logarithm and the fit, with a dispersion-unit model that drops ``cd_ready`` for 146 to 158 (small) or 530 to 542 (large) clocks after each change and a tone that is garbage while not ready and for 32 clocks after. The tone model contains the block loss of ``dv/py/scan_tone_loss.py``. The result and ``scan_best_tone`` must match the model exactly. Range ends, zero and random dispersion at roll-off 0.1 and 0.2, without noise and with 20% low-pass tone noise at CD_SETTLE = 64, scans dropped part way, and the scan duration at CD_SETTLE = 8. The accuracy bounds are those of the accuracy table.
    * - ``regmap``
      - Every localparam of the register include file, and the sequencer states, equalizer modes, formats and cause bits of the enumeration include file, against the C header, and the reset value and implemented bits of every shadowed register read over APB against the C header.
 

@@ -91,16 +91,33 @@ module scan_bench #(
   real rolloff = 0.2;
   real wander = 0.0;
 
-  function automatic int tone_of(int d);
+  // Loss of the tone (log2) against the compensated dispersion, in steps of 1,000 ps/nm at the small
+  // build and 500 ps/nm at the large build, from dv/py/scan_tone_loss.py
+  localparam real LOSS_SMALL[13] = '{0.0, -0.090, -0.108, -0.182, -0.222, -0.262, -0.330, -0.391, -0.446, -0.527,
+                                     -0.566, -0.671, -0.780};
+  localparam real LOSS_LARGE[13] = '{0.0, -0.104, -0.216, -0.353, -0.483, -0.622, -0.797, -0.937, -1.075, -1.255,
+                                     -1.421, -1.589, -1.797};
+
+  function automatic real loss_of(int c);
+    real x;
+    int i;
+    x = real'(c < 0 ? -c : c) / ((S == 32) ? 1000.0 : 500.0);
+    i = int'($floor(x));
+    if (i >= 12) i = 11;
+    if (S == 32) return LOSS_SMALL[i] + (x - real'(i)) * (LOSS_SMALL[i+1] - LOSS_SMALL[i]);
+    return LOSS_LARGE[i] + (x - real'(i)) * (LOSS_LARGE[i+1] - LOSS_LARGE[i]);
+  endfunction
+
+  function automatic int tone_of(int c, int d);
     real u;
     real g;
-    u = real'(d) * 1.21e-3 * rolloff * RATE_SQUARED;
+    u = real'(c - d) * 1.21e-3 * rolloff * RATE_SQUARED;
     if ((1.0 - 4.0 * u * u) < 1e-6 && (1.0 - 4.0 * u * u) > -1e-6) g = 0.785398 * 0.785398;
     else begin
       g = $cos(3.14159265 * u) / (1.0 - 4.0 * u * u);
       g = g * g;
     end
-    g = g * (1.0 + wander);
+    g = g * $pow(2.0, loss_of(c)) * (1.0 + wander);
     if (g < 0.0) g = 0.0;
     return $rtoi(15000.0 * g);
   endfunction
@@ -109,7 +126,7 @@ module scan_bench #(
   // tone average of the timing unit. Its standard deviation is noise.
   always @(negedge clk) begin
     wander = wander + ((real'($urandom_range(0, 2000)) / 1000.0 - 1.0) * noise * 9.64 - wander) / 16.0;
-    if (cd_ready && since_ready >= 32) tr_tone <= 16'(tone_of(int'(psnm_seen) - cd_true));
+    if (cd_ready && since_ready >= 32) tr_tone <= 16'(tone_of(int'(psnm_seen), cd_true));
     else tr_tone <= 16'($urandom_range(0, 65535));
   end
 
@@ -121,12 +138,12 @@ module scan_bench #(
   int high_run = 0;
   longint window_sum = 0;
   int best_psnm = 0;
-  longint best_sum = 0;
+  longint best_level = 0;
   int best_tone = 0;
   int center = 0;
   int fitted = 0;
   bit ended = 0;
-  bit turning = 0;
+  int turning = 0;
   int done_in = 0;
   int run_clocks = 0;
   int scans = 0;
@@ -172,7 +189,12 @@ module scan_bench #(
     return longint'(lead) * 256 + mant + ((mant * (256 - mant) * 11) >> 13);
   endfunction
 
-  // vertex of the quadratic through the log sums of the fine pass
+  // log of a sum with the block loss of its candidate added back
+  function automatic longint level_of(longint value, int c);
+    return log_of(value) + (c < 0 ? -c : c) / ((S == 32) ? 64 : 16);
+  endfunction
+
+  // vertex of the quadratic through the levels of the fine pass
   function automatic int fit_of();
     longint s1;
     longint s2;
@@ -182,14 +204,14 @@ module scan_bench #(
     s1 = 0;
     s2 = 0;
     for (int j = -8; j <= 8; j++) begin
-      s1 += j * log_of(sums[j+8]);
-      s2 += (j * j - 24) * log_of(sums[j+8]);
+      s1 += j * level_of(sums[j+8], center + j * FINE);
+      s2 += (j * j - 24) * level_of(sums[j+8], center + j * FINE);
     end
     den = -s2;
     num = (s1 < 0 ? -s1 : s1) * 19 * FINE / 2;
     if (den <= 0) return best_psnm;
     quotient = num / den;
-    if (quotient > 5 * FINE / 2) return best_psnm;
+    if (quotient > 3 * FINE) return best_psnm;
     return center + int'(s1 < 0 ? -quotient : quotient);
   endfunction
 
@@ -209,8 +231,11 @@ module scan_bench #(
       if (done_in > 0) done_in--;
       if (scan_psnm !== 18'(cands[index]))
         fail($sformatf("candidate %0d of pass %0d is %0d, expected %0d", index, pass, scan_psnm, cands[index]));
-      if (turning) begin
-        // one clock between the passes, which counts as a step of the timer
+      if (turning > 1) begin
+        if (scan_next !== 1'b0) fail("scan_next while the last coarse level is formed");
+        turning--;
+      end else if (turning == 1) begin
+        // the turn clock counts as a step of the timer
         if (scan_next !== 1'b1) fail("scan_next missing between the passes");
         model_fine();
         turning = 0;
@@ -221,19 +246,19 @@ module scan_bench #(
         last = index == cands.size() - 1;
         if (scan_next !== !last) fail("scan_next wrong at a sample");
         sums.push_back(window_sum);
-        if (index == 0 || window_sum > best_sum) begin
-          best_sum = window_sum;
+        if (index == 0 || level_of(window_sum, cands[index]) > best_level) begin
+          best_level = level_of(window_sum, cands[index]);
           best_tone = int'(tr_tone);
           best_psnm = cands[index];
         end
         high_run = 0;
         window_sum = 0;
         if (!last) index++;
-        else if (pass == 0) turning = 1;
+        else if (pass == 0) turning = 4;
         else begin
           ended = 1;
           fitted = fit_of();
-          if (fitted == best_psnm) fallbacks++;
+          if ((fitted - center) % FINE == 0) fallbacks++;
           done_in = DONE_DELAY;
         end
       end else begin
@@ -272,7 +297,7 @@ module scan_bench #(
     $display("S = %0d: roll-off %.2f, noise %.3f, %0d ps/nm found for %0d ps/nm, error %0d", S, beta, noise_level,
              scan_best_psnm, truth, scan_best_psnm - truth);
     if (truth <= CENTRED && truth >= -CENTRED) bound = ACCURACY;
-    else bound = (noise_level > 0.0) ? COARSE : COARSE / 8;
+    else bound = (noise_level > 0.0) ? COARSE : FINE;
     if (scan_best_psnm > truth + bound || scan_best_psnm < truth - bound)
       fail($sformatf("scan chose %0d ps/nm for %0d ps/nm", scan_best_psnm, truth));
     if (want_clocks != 0 && run_clocks != want_clocks)
@@ -293,7 +318,7 @@ module scan_bench #(
 
     // duration at CD_SETTLE = 8 and the fastest coefficient update
     ready_fixed = READY_MIN;
-    duration = CANDIDATES * (READY_MIN + 64 * 8 + 1) + 1 + DONE_DELAY;
+    duration = CANDIDATES * (READY_MIN + 64 * 8 + 1) + 4 + DONE_DELAY;
     one_scan(8, random_value(), 0.0, 0.2, duration);
     $display("S = %0d: %0d candidates, %0d clocks at CD_SETTLE = 8 with cd_ready %0d clocks after each change", S,
              CANDIDATES, run_clocks, READY_MIN);

@@ -48,6 +48,12 @@ module kb_ctl_scan #(
   localparam integer TOP_INDEX = SUM_W - 1;
   localparam [LEAD_W-1:0] TOP_BIT = TOP_INDEX[LEAD_W-1:0];
 
+  // Compensating D ps/nm smears the ends of each transform block and lowers the tone by about
+  // 2^(-D / 2^14) at the small build and 2^(-D / 2^12) at the large build, whatever the residual.
+  // The loss is added back to the log, because on the flat top of the curve it pulls the peak
+  // towards zero by up to 1,000 ps/nm at roll-off 0.1.
+  localparam integer LOSS_SHIFT = (S == 32) ? 6 : 4;
+
   // fit sums and the serial divider
   localparam integer S1_W = LOG_W + 8;
   localparam integer S2_W = LOG_W + 10;
@@ -60,9 +66,9 @@ module kb_ctl_scan #(
   localparam [4:0] DRAIN_LAST = DRAIN_INDEX[4:0];
   localparam [4:0] QUOT_LAST = QUOT_INDEX[4:0];
 
-  // A vertex more than 5F/2 from the centre has the peak near the edge of the window, where the
-  // log of the tone is no longer quadratic. The largest sum is kept there instead.
-  localparam integer FIT_REACH = 5 << (LOG2_FINE - 1);
+  // A vertex more than 3F from the centre has the peak near the edge of the window, where the log
+  // of the tone is no longer quadratic. The fine candidate with the largest log is kept then.
+  localparam integer FIT_REACH = 3 << LOG2_FINE;
 
   localparam [2:0] FIT_IDLE = 3'd0;
   localparam [2:0] FIT_DRAIN = 3'd1;
@@ -74,18 +80,33 @@ module kb_ctl_scan #(
   reg [CAND_W-1:0] cand_q;
   reg [COUNT_W-1:0] count_q;
   reg fine_q;
+  reg [2:0] wait_q;
   reg turn_q;
   reg ended_q;
   reg [SETTLE_W-1:0] settle_q;
   reg [SUM_W-1:0] sum_q;
-  reg [SUM_W-1:0] best_sum_q;
   reg signed [PSNM_W-1:0] center_q;
+
+  reg [2:0] fit_valid_q;
+  reg [2:0] fit_first_q;
+  reg [SUM_W-1:0] fit_sum_q;
+  reg [15:0] fit_tone_q;
+  reg signed [PSNM_W-1:0] fit_psnm_q;
+  reg [4:0] fit_index_q;
+  reg [4:0] fit_index_q2;
+  reg [4:0] fit_index_q3;
+  reg [LEAD_W-1:0] fit_lead_q;
+  reg [MANT_W-1:0] fit_mant_q;
+  reg [LOG_W-1:0] fit_loss_q;
+  reg [LOG_W-1:0] fit_log_q;
+  reg [LOG_W-1:0] top_log_q;
+  reg signed [PSNM_W-1:0] top_psnm_q;
+  reg [15:0] top_tone_q;
 
   wire summing;
   wire sample;
-  wire take;
   wire last;
-  wire signed [31:0] best_wide;
+  wire signed [31:0] top_wide;
   wire signed [31:0] cand_wide;
   wire signed [31:0] next_wide;
   wire [CAND_W-1:0] first_cand;
@@ -123,24 +144,23 @@ module kb_ctl_scan #(
 
   // tone summed from half the settle time, sampled at its end
   assign summing = cd_ready && (settle_q[SETTLE_W-1:TIMEOUT_UNIT_LOG2-1] >= {1'b0, cfg_cd_settle});
-  assign sample = scan_run && !ended_q && !turn_q && cd_ready &&
+  assign sample = scan_run && !ended_q && !turn_q && (wait_q == 3'd0) && cd_ready &&
       (settle_q[SETTLE_W-1:TIMEOUT_UNIT_LOG2] == cfg_cd_settle);
-  assign take = (count_q == {COUNT_W{1'b0}}) || (sum_q > best_sum_q);
   assign last = fine_q ? ({{(32 - COUNT_W) {1'b0}}, count_q} == FINE_LAST) :
       ({{(32 - COUNT_W) {1'b0}}, count_q} == COARSE_LAST);
   assign scan_next = (sample && !last) || turn_q;
 
-  // the fine pass is placed one clock after the coarse pass from the registered best, which keeps
-  // the tone compare and the centring out of one path, and it stays inside the range
-  assign best_wide = {{(32 - PSNM_W) {scan_best_psnm[PSNM_W-1]}}, scan_best_psnm};
+  // The fine pass waits for the log of the last coarse sum, and is centred on the registered best
+  // so that the compare and the centring are not one path. It stays inside the range.
+  assign top_wide = {{(32 - PSNM_W) {top_psnm_q[PSNM_W-1]}}, top_psnm_q};
 
   always @(*) begin
-    if (best_wide > CENTER_MAX) begin
+    if (top_wide > CENTER_MAX) begin
       center = CENTER_MAX;
-    end else if (best_wide < -CENTER_MAX) begin
+    end else if (top_wide < -CENTER_MAX) begin
       center = -CENTER_MAX;
     end else begin
-      center = best_wide;
+      center = top_wide;
     end
   end
 
@@ -152,15 +172,19 @@ module kb_ctl_scan #(
       scan_psnm <= first_psnm;
       count_q <= {COUNT_W{1'b0}};
       fine_q <= 1'b0;
+      wait_q <= 3'd0;
       turn_q <= 1'b0;
       ended_q <= 1'b0;
       center_q <= {PSNM_W{1'b0}};
     end else begin
+      wait_q <= {wait_q[1:0], 1'b0};
+
       if (!scan_run) begin
         cand_q <= first_cand;
         scan_psnm <= first_psnm;
         count_q <= {COUNT_W{1'b0}};
         fine_q <= 1'b0;
+        wait_q <= 3'd0;
         turn_q <= 1'b0;
         ended_q <= 1'b0;
       end else if (turn_q) begin
@@ -170,11 +194,13 @@ module kb_ctl_scan #(
         count_q <= {COUNT_W{1'b0}};
         fine_q <= 1'b1;
         turn_q <= 1'b0;
+      end else if (wait_q[2]) begin
+        turn_q <= 1'b1;
       end else if (sample) begin
         if (last && fine_q) begin
           ended_q <= 1'b1;
         end else if (last) begin
-          turn_q <= 1'b1;
+          wait_q <= 3'd1;
         end else begin
           cand_q <= narrow(next_wide);
           scan_psnm <= clamp(next_wide);
@@ -200,27 +226,7 @@ module kb_ctl_scan #(
     end
   end
 
-  // best candidate of each pass
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      best_sum_q <= {SUM_W{1'b0}};
-      scan_best_tone <= 16'd0;
-    end else if (sample && take) begin
-      best_sum_q <= sum_q;
-      scan_best_tone <= tr_tone;
-    end
-  end
-
-  // log2 of each fine sum
-  reg [2:0] fit_valid_q;
-  reg [SUM_W-1:0] fit_sum_q;
-  reg [4:0] fit_index_q;
-  reg [4:0] fit_index_q2;
-  reg [4:0] fit_index_q3;
-  reg [LEAD_W-1:0] fit_lead_q;
-  reg [MANT_W-1:0] fit_mant_q;
-  reg [LOG_W-1:0] fit_log_q;
-
+  // log2 of each sum
   reg [LEAD_W-1:0] fit_lead;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [SUM_W-1:0] fit_norm;
@@ -237,6 +243,12 @@ module kb_ctl_scan #(
     fit_norm = fit_sum_q << (TOP_BIT - fit_lead);
   end
 
+  // candidates stay within 2^14 ps/nm, so the loss term fits the log width
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PSNM_W-1:0] fit_psnm_abs = fit_psnm_q[PSNM_W-1] ? -fit_psnm_q : fit_psnm_q;
+  wire [PSNM_W-1:0] fit_loss = fit_psnm_abs >> LOSS_SHIFT;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // log2(1 + m) is taken as m + 11/32 m (1 - m), within 0.012 of the true value
   wire [MANT_W:0] fit_rest = {1'b1, {MANT_W{1'b0}}} - {1'b0, fit_mant_q};
   wire [2*MANT_W:0] fit_bend = fit_mant_q * fit_rest;
@@ -244,29 +256,50 @@ module kb_ctl_scan #(
   wire [2*MANT_W+4:0] fit_bend_scaled = fit_bend * 4'd11;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [LOG_W-1:0] fit_log = {fit_lead_q, fit_mant_q} +
-      {{(LOG_W - 8) {1'b0}}, fit_bend_scaled[2*MANT_W+4:2*MANT_W-3]};
+      {{(LOG_W - 8) {1'b0}}, fit_bend_scaled[2*MANT_W+4:2*MANT_W-3]} + fit_loss_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fit_valid_q <= 3'd0;
+      fit_first_q <= 3'd0;
       fit_sum_q <= {SUM_W{1'b0}};
+      fit_tone_q <= 16'd0;
+      fit_psnm_q <= {PSNM_W{1'b0}};
       fit_index_q <= 5'd0;
       fit_index_q2 <= 5'd0;
       fit_index_q3 <= 5'd0;
       fit_lead_q <= {LEAD_W{1'b0}};
       fit_mant_q <= {MANT_W{1'b0}};
+      fit_loss_q <= {LOG_W{1'b0}};
       fit_log_q <= {LOG_W{1'b0}};
     end else begin
-      fit_valid_q <= {fit_valid_q[1:0], sample && fine_q};
-      if (sample && fine_q) begin
+      fit_valid_q <= {fit_valid_q[1:0], sample};
+      fit_first_q <= {fit_first_q[1:0], count_q == {COUNT_W{1'b0}}};
+      if (sample) begin
         fit_sum_q   <= sum_q;
+        fit_tone_q  <= tr_tone;
+        fit_psnm_q  <= scan_psnm;
         fit_index_q <= count_q[4:0];
       end
       fit_lead_q <= fit_lead;
       fit_mant_q <= fit_norm[SUM_W-2-:MANT_W];
+      fit_loss_q <= fit_loss[LOG_W-1:0];
       fit_index_q2 <= fit_index_q;
       fit_log_q <= fit_log;
       fit_index_q3 <= fit_index_q2;
+    end
+  end
+
+  // candidate of each pass with the largest log, the first of equal ones
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      top_log_q  <= {LOG_W{1'b0}};
+      top_psnm_q <= {PSNM_W{1'b0}};
+      top_tone_q <= 16'd0;
+    end else if (fit_valid_q[2] && (fit_first_q[2] || fit_log_q > top_log_q)) begin
+      top_log_q  <= fit_log_q;
+      top_psnm_q <= fit_psnm_q;
+      top_tone_q <= fit_tone_q;
     end
   end
 
@@ -295,7 +328,7 @@ module kb_ctl_scan #(
     end else begin
       fit_term1_q <= fit_log_signed * fit_linear;
       fit_term2_q <= fit_log_signed * fit_square;
-      fit_term_valid_q <= fit_valid_q[2];
+      fit_term_valid_q <= fit_valid_q[2] && fine_q;
       if (turn_q) begin
         fit_s1_q <= {S1_W{1'b0}};
         fit_s2_q <= {S2_W{1'b0}};
@@ -341,6 +374,7 @@ module kb_ctl_scan #(
       fit_quot_q <= {QUOT_W{1'b0}};
       scan_done <= 1'b0;
       scan_best_psnm <= {PSNM_W{1'b0}};
+      scan_best_tone <= 16'd0;
     end else begin
       scan_done <= 1'b0;
 
@@ -381,19 +415,14 @@ module kb_ctl_scan #(
             end
           end
           FIT_APPLY: begin
-            if (fit_usable) begin
-              scan_best_psnm <= fit_result[PSNM_W-1:0];
-            end
-            scan_done   <= 1'b1;
+            scan_best_psnm <= fit_usable ? fit_result[PSNM_W-1:0] : top_psnm_q;
+            scan_best_tone <= top_tone_q;
+            scan_done <= 1'b1;
             fit_state_q <= FIT_DONE;
           end
           default: begin
           end
         endcase
-      end
-
-      if (sample && take) begin
-        scan_best_psnm <= scan_psnm;
       end
     end
   end
