@@ -333,10 +333,9 @@ the integer part is the position of the leading one, the fraction m is the
 fraction. This approximates ``log2(1 + m)`` to within 0.012. The term
 ``floor(|c_j| / 2^6)`` at the small build, or ``floor(|c_j| / 2^4)`` at the
 large build, is added for the candidate value c_j (see the next section).
-The logarithm
-of the half-sine curve is close to a parabola across the main lobe (its
-ratio to u^2 moves only from -1.87 to -2.2 between u = 0 and u = 1), so a
-quadratic fit to L_j finds the vertex at either roll-off. With the weights
+The logarithm of the half-sine curve is close to a parabola across the main
+lobe (its ratio to u^2 moves only from -1.87 to -2.2 between u = 0 and
+u = 1), so a quadratic fit to L_j finds the vertex at either roll-off. With the weights
 of a least-squares fit over j = -8 to 8,
 
 - ``S1 = sum over j of j x L_j``
@@ -357,9 +356,9 @@ Block loss
 ^^^^^^^^^^
 
 The tone is measured on the compensated spectrum of each overlap-save
-block. Compensating a dispersion c smears the ends of the block over the
-length of its impulse response, which lowers the tone whatever the residual
-dispersion. The loss grows almost linearly with ``|c|``, to about 2^-0.78 at
+block. Compensating a dispersion c lowers the tone whatever the residual
+dispersion, because the ends of the block are smeared over the impulse
+response of the compensation. The loss grows almost linearly with ``|c|``, to about 2^-0.78 at
 12,000 ps/nm at the small build and 2^-1.8 at 6,000 ps/nm at the large build
 (``dv/py/scan_tone_loss.py``, roll-off 0.1). On the flat top of the tone
 curve this slope moves the peak towards zero dispersion. At roll-off 0.1
@@ -466,11 +465,83 @@ this noise as white noise through a first-order low-pass of 16 clocks.
      - C (2,048, 128 ps/nm)
      - 1,554, 32 ps/nm
 
-The figures are from ``make unit T=ctl_scan``, whose tone model contains the block loss of
-``dv/py/scan_tone_loss.py``. Beyond ``CD_MAX_PSNM - 3C/2`` the fine window
-can no longer be centred on the peak, the fit is often refused, and the
-error of the best fine candidate grows with the tone noise. The top-level results are
-given in the verification section.
+The figures are from ``make unit T=ctl_scan``, whose tone model contains
+the block loss of ``dv/py/scan_tone_loss.py``. Beyond
+``CD_MAX_PSNM - 3C/2`` the fine window can no longer be centred on the
+peak, the fit is often refused, and the error of the best fine candidate
+grows with the tone noise.
+
+Top-level results
+^^^^^^^^^^^^^^^^^
+
+``cd_scan`` and ``cd_scan_invert`` run a cold start in scan mode for each
+value of their sweep, QPSK at Es/N0 15 dB, roll-off 0.1, DGD of one symbol,
+0.5 GHz frequency offset and CD_SETTLE = 64. The check is MON_CD within
+128 ps/nm of the channel value (negated behind the inverted front end) on
+entering tracking. The table gives one run of each on the small build at
+seed 1 (``make -C dv/tb BUILD=$PWD/build/top run-list LIST="cd_scan:cd_scan:cd_scan cd_scan_invert:cd_scan:cd_scan_invert"``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Expected MON_CD (ps/nm)
+     - MON_CD (ps/nm)
+     - Error (ps/nm)
+     - Taken from
+     - Tracking reached
+   * - ``cd_scan``
+     - 12,000
+     - 10,976
+     - -1,024
+     - Best fine candidate
+     - Yes
+   * - ``cd_scan``
+     - -12,000
+     - -10,464
+     - 1,536
+     - Best fine candidate
+     - Yes
+   * - ``cd_scan``
+     - 7,300
+     - 7,268
+     - -32
+     - Fit
+     - Yes, then lost
+   * - ``cd_scan``
+     - -2,600
+     - -2,632
+     - -32
+     - Fit
+     - Yes
+   * - ``cd_scan``
+     - 0
+     - -512
+     - -512
+     - Best fine candidate
+     - Yes
+   * - ``cd_scan_invert``
+     - -9,000
+     - -9,052
+     - -52
+     - Fit
+     - Yes
+   * - ``cd_scan_invert``
+     - 4,400
+     - 4,646
+     - 246
+     - Fit
+     - Yes
+
+Three of the seven values meet the bound. At 0 ps/nm the coarse pass kept
+-2,048 ps/nm, because the loss term narrows the margin between neighbouring
+coarse candidates near zero, and the vertex lay 4F from the centre of the
+fine window, beyond the reach of the fit. At the range ends the window has
+candidates on one side of the peak only, the fit is refused, and the best
+fine candidate is pulled inwards by the loss beyond 10,000 ps/nm that the
+linear term does not remove. At 4,400 ps/nm the fit itself is 246 ps/nm off,
+more than twice the largest error of ``ctl_scan`` with its noise model. A scan at CD_SETTLE = 64 takes 127,315 clocks, so each value runs
+4.3 to 4.6 million symbols before tracking.
 
 Monitors
 --------
