@@ -259,7 +259,7 @@ absorbs, and lowers the tone by only about a tenth. One sample of
 ``tr_tone`` varies by more than that at 14 dB, so a trial that compared
 single samples took the negative sign on upright links, and every restart
 was a new chance to do so. The trials still run after every restart,
-because a restart can follow a change of fibre or front end.
+because a restart can follow a change of fiber or front end.
 
 The units must follow these rules for the sequencer to work:
 
