@@ -994,10 +994,10 @@ measurement, from 12.3 to 18.5 dB (from its moments, ``+compare``).
 The loss is not in the arithmetic. In the same run the ``ea`` comparison
 found W equal to the front-end model in every word, and the floating-point
 loop of ``ea_qam`` shows the same settling. On 16QAM blocks at 30 dB with a
-random SOP and two symbols of DGD it reaches 11.4 dB after 1,000 blocks of
-CMA and 1,500 of DD at MU = MU_DD = 10, and 27.9 dB at MU = MU_DD = 8.
+random SOP and two symbols of DGD it reaches 11.6 dB after 1,000 blocks of
+CMA and 3,000 of DD at MU = MU_DD = 10, and 28.3 dB at MU = MU_DD = 8.
 From an output of about 11 dB the 16QAM decisions are often wrong, and DD
-settles at an output power of 0.66 instead of moving on. Only the step
+settles at a low output power instead of moving on. Only the step
 differs between the two runs, and the RTL of ``ea_qam`` is 0.4 dB better
 than the model at MU = MU_DD = 8, so the CMA radius and the widths of W and
 the gradient lose nothing measurable in 16QAM.
@@ -1185,12 +1185,14 @@ stores in the test's ``check.py``.
        ``ea_conv`` high at the end of CMA
    * - ``ea_qam``
      - The DD test of ``ea_dd`` in 16QAM with AWGN at Es/N0 = 30 dB,
-       1,000 blocks of CMA and 1,500 of DD at MU = MU_DD = 8. Decision MSE
+       1,000 blocks of CMA and 3,000 of DD at MU = MU_DD = 8. Decision MSE
        over the last 256 blocks at most 0.5 dB above the floating-point
-       loop and below 0.01, power within 5% of 1, phase left below 0.05 rad
-     - Pass, MSE 0.00147 (model 0.00162), power 1.001. At MU = MU_DD = 10
-       the same blocks leave 0.0715 (model 0.0719) and a power of 0.66, and
-       the test fails
+       loop and below 0.01, power within 5% of 1, phase left below 0.05 rad,
+       ``ea_conv`` high at the end. The DD part is long enough for the
+       settling rule, because the switch makes a new lowest window and
+       three DD windows must then settle
+     - Pass, MSE 0.00135 (model 0.00147), power 1.002. At MU = MU_DD = 10
+       the model leaves a decision SNR of 11.6 dB on the same blocks
    * - ``ea_ctl``
      - Loop delay out of reset and after a reset in mid-traffic with traffic on
        the first clock after it, W frozen in hold, seeding in hold and while

@@ -15,7 +15,7 @@ _spec.loader.exec_module(dd)
 cma = dd.cma
 ESN0_DB = 30.0
 CMA_BLOCKS = 1000
-DD_BLOCKS = 1500
+DD_BLOCKS = 3000
 MU_SHIFT = 8
 MU_DD_SHIFT = 8
 SLOW_SHIFT = 10           # reset value of MU and MU_DD
