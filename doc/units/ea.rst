@@ -76,8 +76,9 @@ Widths use S for ``SYMS_PER_CLK`` and N = 4S.
    * - ``cfg_mu``, ``cfg_mu_dd``, ``cfg_nu``
      - in
      - 5
-     - Step size 2^-cfg_mu in CMA, RDE and hold, 2^-cfg_mu_dd in DD, and rate
-       gain 2^-cfg_nu in every mode (0 turns the rate term off)
+     - Step size 2^-cfg_mu in CMA, RDE and hold, 2^-cfg_mu_dd in DD after
+       the entry step, and rate gain 2^-cfg_nu in every mode (0 turns the
+       rate term off)
    * - ``cfg_cma_conv``
      - in
      - 16
@@ -175,7 +176,7 @@ Register fields
    * - ``EQ.MU_DD``
      - 7 to 24
      - 10
-     - Step size 2^-MU_DD in DD mode
+     - Step size 2^-MU_DD in DD mode after the entry step (DD entry step)
    * - ``EQ.NU``
      - 0, or MU + 6 to 24
      - 0
@@ -745,7 +746,59 @@ brought the BER within bound in ``acq_qpsk`` (5.9e-3), ``swap_invert``
 (1.0e-4) and ``track_observe`` (5.8e-5). It is not used, because
 ``reset_core`` then failed on an unmatched LLR word after the core reset,
 and the other three tests still failed, each on a check of the synthesizer
-word.
+word. The DD entry step below is used instead.
+
+DD entry step
+-------------
+
+For the first 2,048 blocks of DD the step shift is MU_DD - 2, but not
+below 8. A MU_DD of 8 or less is used as it is. The blocks are counted on
+``cd_valid`` from the first clock of DD mode, and the count restarts
+whenever the mode leaves DD. At the reset MU_DD = 10 the entry step is
+2^-8, and the step falls to 2^-10 after 2,048 blocks. The CMA step size,
+the convergence flag and the sequencer are not changed.
+
+At the reset steps the CMA solution at 9 dB is short of the channel SNR
+when the sequencer switches to DD, and DD at MU_DD = 10 needs more than
+the first ten superframes of tracking to close the gap. The error power
+of the DD windows (``+pow_trace``) gives the decision SNR at the
+equalizer output directly, because in DD mode the floor is 0 and the
+error is d - y. The runs below are ``acq_qpsk`` at 9 dB before the entry
+step, with the fields named added to its case (``make -C dv/tb run-list``
+with ``EXTRA=+pow_trace``). The handover is the window in which the switch
+falls, and the later windows follow at 512 clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fields
+     - Decision SNR, DD windows (dB)
+     - BER (bound 6.0e-3)
+   * - Reset (MU = MU_DD = 10)
+     - 7.0, 7.3, 8.0, 8.5
+     - 2.1e-2
+   * - MU_DD = 8
+     - 7.3, 8.8, 9.2, 9.2
+     - 6.5e-3
+   * - MU_DD = 8, SWITCH_SETTLE = 16
+     - 7.3, 8.8, 9.2, 9.2, 9.3
+     - 4.1e-3
+   * - MU = MU_DD = 8
+     - 9.1, 9.4, 9.4, 9.4
+     - 3.8e-3
+
+A larger CMA step also helps at 9 dB, because the CMA cost at the end of
+the step falls from 0.175 to 0.138. It is not used, because it shortens
+acquisition at every SNR. ``reset_core`` (14 dB) with MU = MU_DD = 8 reached
+tracking after 270,208 symbols instead of 420,320, and after the core
+reset it failed with a realignment of the LLR stream, 16 bit errors in
+61,504 and ``MON_SYNTH`` far from the synthesizer word, which was still
+settling.
+
+The entry shift is never below 8, where the DD loop keeps 6.4 dB of gain
+margin at the small build and 5.4 dB at the large build (Loop analysis).
+The rule of the rate term, NU at least MU_DD + 10 in DD, leaves NU at
+least 12 above the entry shift.
 
 Saturation
 ----------
@@ -934,40 +987,47 @@ Coefficient noise
 
 The noise that the gradient leaves in W was checked at the reset step sizes
 on a 30 dB link. The unit test ``ea_noise`` runs the DD test of ``ea_dd``
-on its channel with AWGN at Es/N0 = 30 dB, 2,000 blocks of CMA at MU = 7 and
-2,000 blocks of DD at the reset MU_DD = 10 with the 32-tap span. Its
-``gen.py`` runs the floating-point loop on the same blocks.
+on its channel with AWGN at Es/N0 = 30 dB, 1,000 blocks of CMA at MU = 7 and
+3,000 blocks of DD at the reset MU_DD = 10 with the 32-tap span. The first
+2,048 DD blocks run at the entry step (DD entry step), so the last 952 run
+at 2^-10. Its ``gen.py`` runs the floating-point loop on the same blocks.
 
 .. list-table::
    :header-rows: 1
 
    * - Loop
      - Decision SNR over the last 256 blocks
-   * - RTL, DD at MU_DD = 10
+   * - RTL, DD at MU_DD = 10 after the entry step
      - 28.54 dB
-   * - Model, DD at MU_DD = 10
-     - 28.36 dB
-   * - Model, DD at MU_DD = 12
-     - 28.26 dB
+   * - Model, DD at MU_DD = 10 after the entry step
+     - 28.31 dB
+   * - Model, DD at MU_DD = 10 without the entry step
+     - 27.97 dB
+   * - Model, DD at MU_DD = 12 without the entry step
+     - 27.62 dB
    * - Model, CMA alone at MU = 10 after 12,000 blocks
      - 28.21 dB
-   * - Model, DD at MU_DD = 10 with the span cut to 16 taps
-     - 27.09 dB
+   * - Model, DD at MU_DD = 10 after the entry step with the span cut to 16 taps
+     - 27.04 dB
 
-A quarter of the step size changes nothing, so the misadjustment at the
-reset steps is below 0.1 dB in both modes. The RTL is 0.18 dB better than
-the floating-point loop, which applies the constraint exactly, so the widths
-of W and the gradient and the rounding of the update add no noise of their
-own. The test passes when the RTL decision MSE is at most 0.5 dB above the
-model's (RTL 0.00140, model 0.00146). While the halvings of ``kb_fft``
-rounded half up and the span constraint had no dead zone, the RTL reached
-only 23.52 dB, because every pass added the rounding offset of the
-constraint transforms to W. Before the seed was cut to the signal band the
-RTL reached 26.80 dB and the model 26.63 dB, and 25.32 dB at span 16.
+Without the entry step DD at 2^-10 and 2^-12 has not finished converging
+after 3,000 blocks, so these runs no longer bound the misadjustment. An
+earlier run of the same test with 2,000 blocks of each mode and no entry
+step gave 28.36 dB at MU_DD = 10 and 28.26 dB at MU_DD = 12 in the model,
+so the misadjustment at the reset steps is below 0.1 dB. The RTL is
+0.23 dB better than the floating-point loop, which applies the constraint
+exactly, so the widths of W and the gradient and the rounding of the
+update add no noise of their own. The test passes when the RTL decision
+MSE is at most 0.5 dB above the model's (RTL 0.00140, model 0.00148).
+While the halvings of ``kb_fft`` rounded half up and the span constraint
+had no dead zone, the RTL reached only 23.52 dB, because every pass added
+the rounding offset of the constraint transforms to W. Before the seed was
+cut to the signal band the RTL reached 26.80 dB and the model 26.63 dB,
+and 25.32 dB at span 16.
 
 The span limits the matched filter that the equalizer must form, because
 the dispersion unit applies none. At the reset span of 16 taps the model
-reaches 27.09 dB.
+reaches 27.04 dB.
 
 At the top level the equalizer is far from settled when the sequencer
 enters tracking, because the convergence flag ends the CMA step long before
@@ -1123,7 +1183,7 @@ floating-point model of the loop on the same blocks, and the testbench prints
 the model figures beside the measured ones. All tests run at the small build
 with MU = 7 and NU = 0 unless stated, and with the constraint pass at
 CONS_PERIOD 16, which the floating-point models apply too. The span is 16
-in ea_cma and ea_ctl and 32 in ea_dd, ea_qam and ea_rde. At span 16 the truncated
+in ea_cma, ea_ctl and ea_entry and 32 in ea_dd, ea_qam and ea_rde. At span 16 the truncated
 response of this channel leaves an RDE ring cost of 0.026 in both the model
 and the RTL, above the bound of that test. The ea_cons,
 ea_center and ea_sing tests run the store and the pass modules alone at
@@ -1193,6 +1253,14 @@ stores in the test's ``check.py``.
        three DD windows must then settle
      - Pass, MSE 0.00135 (model 0.00147), power 1.002. At MU = MU_DD = 10
        the model leaves a decision SNR of 11.6 dB on the same blocks
+   * - ``ea_entry``
+     - QPSK at Es/N0 = 9 dB at the reset steps and span 16, 2,560 blocks of
+       CMA, the earliest end that the settling rule allows, then 1,536 of
+       DD. Decision SNR over the last 256 blocks at least 8.0 dB
+       (Es/N0 less 1 dB) and at most 0.5 dB below the floating-point loop
+     - Pass, 9.32 dB (model 9.31 dB) from 5.71 dB at the end of CMA.
+       Without the entry step the model reaches 6.29 dB, so the test fails
+       on a design that keeps 2^-10 from the switch
    * - ``ea_ctl``
      - Loop delay out of reset and after a reset in mid-traffic with traffic on
        the first clock after it, W frozen in hold, seeding in hold and while
@@ -1264,7 +1332,7 @@ polarization. From block 2,500 the check runs at SING_THRESH = 32.
    * - ``ea_noise``
      - Decision MSE of the RTL in DD at MU_DD = 10 on a 30 dB link at most
        0.5 dB above the floating-point loop (see Coefficient noise)
-     - Pass, MSE 0.00140 (model 0.00146, bound 0.00164), output power 0.9997
+     - Pass, MSE 0.00140 (model 0.00148, bound 0.00166), output power 0.9994
 
 At the top level the DD loop is measured by ``dd_loop``, the largest gains
 by ``gain_max``, ``rate_max``, ``stab_dd_rate`` and ``stab_rde`` (Loop

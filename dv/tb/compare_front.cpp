@@ -700,6 +700,8 @@ class EaCompare : public Compare {
       for (auto& entry : ring_) entry.cycle = 0;
       hold_until_ = cycle + kSeedHold;
       mode_ = 0;
+      entry_mode_ = 0;
+      entry_blocks_ = 0;
       pass_.running = false;
       previous_ = Pass();
       estimates_.clear();
@@ -751,7 +753,7 @@ class EaCompare : public Compare {
     }
     mode_ = mode;
     config_.format = PROBE(top, cfg_format);
-    config_.mu = PROBE(top, cfg_mu);
+    config_.mu = step(top, mode);
     config_.nu = PROBE(top, cfg_nu);
     config_.fft_scale = PROBE(top, cfg_fft_err);
 
@@ -791,6 +793,8 @@ class EaCompare : public Compare {
   static const uint64_t kDdDelay = 13;
   static const uint64_t kSeedHold = 64;
   static const uint64_t kResync = 24;
+  static const int kEntryBlocks = 2048;
+  static const unsigned kEntryShiftMin = 8;
   static const int kRing = 128;
   static const int kSnapshots = 64;
   // back-to-back passes start one clock after the stated pass length, as seen on the design
@@ -1046,6 +1050,22 @@ class EaCompare : public Compare {
     ring_[cycle % kRing] = std::move(word);
   }
 
+  // dd starts with a shift 2 less for its first blocks, but at least 8 and never above the field
+  unsigned step(Vkb_rx* top, unsigned mode) {
+    const unsigned mu_dd = PROBE(top, cfg_mu_dd);
+    unsigned shift = PROBE(top, cfg_mu);
+    if (entry_mode_ == kModeDd && entry_blocks_ < kEntryBlocks)
+      shift = mu_dd >= kEntryShiftMin + 2 ? mu_dd - 2 : std::min(mu_dd, kEntryShiftMin);
+    else if (entry_mode_ == kModeDd)
+      shift = mu_dd;
+    if (entry_mode_ != kModeDd)
+      entry_blocks_ = 0;
+    else if (PROBE(top, cd_valid) && entry_blocks_ < kEntryBlocks)
+      entry_blocks_++;
+    entry_mode_ = mode;
+    return shift;
+  }
+
   // each decision word belongs to the equalizer word of the decision return time before it
   void decision(Vkb_rx* top, uint64_t cycle) {
     Cvec d[2];
@@ -1080,6 +1100,9 @@ class EaCompare : public Compare {
   front::Adaptation model_;
   front::Adaptation::Config config_;
   unsigned mode_ = 0;
+  // mode as the unit holds it, one clock behind the sequencer, and blocks since dd started
+  unsigned entry_mode_ = 0;
+  int entry_blocks_ = 0;
   uint64_t hold_until_ = 0;
   uint64_t resync_at_ = 0;
   int64_t blocks_ = 0;

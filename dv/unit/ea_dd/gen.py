@@ -20,6 +20,9 @@ PHASE_STEP = 0.2          # rad added to the decision phase at the switch, CMA a
 # the full span, as in the RDE test
 SPAN = 32
 
+# DD blocks after the switch at the entry step
+ENTRY_BLOCKS = 2048
+
 
 def block_phase(y):
     return np.angle(-np.sum(y ** 4, axis=1, keepdims=True)) / 4
@@ -36,7 +39,12 @@ def wrap_quarter(a):
     return (a + np.pi / 4) % (np.pi / 2) - np.pi / 4
 
 
-def model(spec, mu, mu_dd, delay_cma, delay_dd, radius=1.0):
+def entry_step(mu):
+    """DD step of the first ENTRY_BLOCKS blocks, four times larger but at most 2^-8."""
+    return max(mu, min(4 * mu, 2.0 ** -8))
+
+
+def model(spec, mu, mu_dd, delay_cma, delay_dd, radius=1.0, entry_blocks=ENTRY_BLOCKS):
     n_fft = cma.N
     nh = cma.NH
     s = cma.S
@@ -60,7 +68,8 @@ def model(spec, mu, mu_dd, delay_cma, delay_dd, radius=1.0):
         if n < CMA_BLOCKS:
             err, due, step = y * (radius - np.abs(y) ** 2), n + delay_cma, mu
         else:
-            err, due, step = d - y, n + delay_dd, mu_dd
+            err, due = d - y, n + delay_dd
+            step = entry_step(mu_dd) if n - CMA_BLOCKS < entry_blocks else mu_dd
         eb = np.zeros((2, nh), complex)
         eb[:, s // 2:s // 2 + s] = err
         e_spec = np.fft.fft(eb, axis=1) / 2 ** cma.ERR_HALVINGS

@@ -15,8 +15,8 @@ _spec.loader.exec_module(dd)
 
 cma = dd.cma
 ESN0_DB = 30.0
-CMA_BLOCKS = 2000
-DD_BLOCKS = 2000
+CMA_BLOCKS = 1000
+DD_BLOCKS = 3000          # the last 952 blocks at the reset step, after the entry step
 MU_DD_SHIFT = 10          # reset value of MU_DD
 SMALL_STEP = 12           # a quarter of the reset step, for the misadjustment
 MU_CMA_RESET = 10         # reset value of MU
@@ -53,15 +53,18 @@ def main():
             fy.write(cma.hexwords(blk[1]) + '\n')
     delay_dd = cma.LOOP_DELAY + dd.DD_RETURN - 4
     mse, _ = dd.model(spec, 2.0 ** -dd.MU_SHIFT, 2.0 ** -MU_DD_SHIFT, cma.LOOP_DELAY, delay_dd)
-    small, _ = dd.model(spec, 2.0 ** -dd.MU_SHIFT, 2.0 ** -SMALL_STEP, cma.LOOP_DELAY, delay_dd)
+    plain, _ = dd.model(spec, 2.0 ** -dd.MU_SHIFT, 2.0 ** -MU_DD_SHIFT, cma.LOOP_DELAY, delay_dd, entry_blocks=0)
+    small, _ = dd.model(spec, 2.0 ** -dd.MU_SHIFT, 2.0 ** -SMALL_STEP, cma.LOOP_DELAY, delay_dd, entry_blocks=0)
     first = np.mean(mse[CMA_BLOCKS - WINDOW:CMA_BLOCKS])
     last = np.mean(mse[-WINDOW:])
     bound = last * 10 ** (ALLOWANCE_DB / 10)
     with open(os.path.join(out, 'model.txt'), 'w') as f:
         f.write('%d %d %d %d %d %.6f %.6f %.6f %.6f\n' % (blocks, CMA_BLOCKS, dd.MU_SHIFT, MU_DD_SHIFT, dd.DD_RETURN,
                                                          first, last, 0.0, bound))
-    print('model decision SNR at Es/N0 %.1f dB: %.2f dB at MU_DD %d, %.2f dB at MU_DD %d, MSE bound %.6f'
-          % (ESN0_DB, snr_db(mse), MU_DD_SHIFT, snr_db(small), SMALL_STEP, bound))
+    print('model decision SNR at Es/N0 %.1f dB: %.2f dB at MU_DD %d, MSE bound %.6f' % (ESN0_DB, snr_db(mse),
+                                                                                      MU_DD_SHIFT, bound))
+    print('model decision SNR without the entry step: %.2f dB at MU_DD %d, %.2f dB at MU_DD %d'
+          % (snr_db(plain), MU_DD_SHIFT, snr_db(small), SMALL_STEP))
 
     # CMA alone at its reset step
     cma.BLOCKS = CMA_ONLY_BLOCKS

@@ -62,6 +62,9 @@ module kb_ea (
   localparam integer GRAD_BUS_W = 4 * NFFT * 2 * GRAD_W;
   localparam [F_CMA_CONV_W-1:0] CMA_FLOOR_QAM16 = 16'd14261;
   localparam [F_CMA_CONV_W-1:0] CMA_FLOOR_QAM64 = 16'd20890;
+  localparam integer ENTRY_LOG2 = 11;
+  localparam [F_EQ_SHIFT_W-1:0] ENTRY_GEAR = 5'd2;
+  localparam [F_EQ_SHIFT_W-1:0] ENTRY_SHIFT_MIN = 5'd8;
   localparam integer CONS_VEC_W = NFFT * 2 * FFT_W;
   localparam integer NEAR_BUS_W = 32 * 2 * FFT_W;
 
@@ -120,7 +123,28 @@ module kb_ea (
   wire ea_freeze = (ea_mode == EA_MODE_HOLD);
 
   // step size, its own field in decision-directed mode
-  wire [F_EQ_SHIFT_W-1:0] ea_step = ea_dd ? cfg_mu_dd : cfg_mu;
+  wire [F_EQ_SHIFT_W-1:0] ea_base_step = ea_dd ? cfg_mu_dd : cfg_mu;
+
+  // DD starts with a step four times larger for 2,048 blocks, because at 9 dB the blind solution
+  // leaves DD at the reset step short of the channel SNR for the first superframes of tracking.
+  // The entry shift stays at 8 or above, which keeps the DD loop stable at the large build.
+  reg [ENTRY_LOG2:0] ea_entry_count;
+  wire ea_entry = ea_dd & ~ea_entry_count[ENTRY_LOG2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ea_entry_count <= {(ENTRY_LOG2 + 1) {1'b0}};
+    end else if (!ea_dd) begin
+      ea_entry_count <= {(ENTRY_LOG2 + 1) {1'b0}};
+    end else if (cd_valid && ea_entry) begin
+      ea_entry_count <= ea_entry_count + 1'b1;
+    end
+  end
+
+  wire [F_EQ_SHIFT_W-1:0] ea_entry_step =
+      (cfg_mu_dd >= ENTRY_SHIFT_MIN + ENTRY_GEAR) ? cfg_mu_dd - ENTRY_GEAR :
+      (cfg_mu_dd > ENTRY_SHIFT_MIN) ? ENTRY_SHIFT_MIN : cfg_mu_dd;
+  wire [F_EQ_SHIFT_W-1:0] ea_step = ea_entry ? ea_entry_step : ea_base_step;
 
   // blind error, CMA or RDE, with the block number carried alongside
   reg [TAG_AW-1:0] ea_eq_count;
