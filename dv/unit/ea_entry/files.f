@@ -1,0 +1,2 @@
+-f dv/unit/ea_cma/files.f
+dv/unit/ea_entry/tb_ea_entry.sv
