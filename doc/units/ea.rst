@@ -690,7 +690,9 @@ The table gives the top-level QPSK runs at the reset gains on the small
 build (``make -C dv/tb run-list`` with the cases named). The CMA step is
 counted from entry into the CMA state to entry into the frame state, and
 the BER is that of the superframes decoded after the first entry into
-tracking, against the bound of the test.
+tracking, against the bound of the test. These runs were made before the
+DD entry step was added, and the runs with it are given under DD entry
+step.
 
 .. list-table::
    :header-rows: 1
@@ -799,6 +801,90 @@ The entry shift is never below 8, where the DD loop keeps 6.4 dB of gain
 margin at the small build and 5.4 dB at the large build (Loop analysis).
 The rule of the rate term, NU at least MU_DD + 10 in DD, leaves NU at
 least 12 above the entry shift.
+
+The table gives the top-level runs with the entry step at the reset gains
+on the small build (``make -C dv/tb run-list`` with the cases named). The
+CMA step is unchanged, so the symbols to tracking are those of the runs
+without it. The ``ea`` comparison of the ladder runs covers the entry step
+and found no mismatch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (case)
+     - Es/N0 (dB)
+     - Symbols to tracking
+     - BER (bound)
+     - Result
+   * - ``acq_qpsk`` (acq_qpsk)
+     - 9
+     - 300,224
+     - 6.6e-3 (6.0e-3)
+     - Fail, BER. Also ``synth_word`` 2.0 ppm from the clock offset and
+       the mean LLR 13% below the model
+   * - ``ladder_g`` (ladder_g)
+     - 9
+     - 300,224
+     - 8.3e-3 (6.0e-3)
+     - Fail, BER over 6 superframes, and the mean LLR more than 10% below
+       the model
+   * - ``track_observe`` (observe)
+     - 12
+     - 364,576
+     - 1.1e-4 (1.9e-4)
+     - Fail, mean \|LLR\| of the last two superframes 68.9 and 91.9
+       against an average of 102.2
+   * - ``sop_singular`` (sop_singular)
+     - 12
+     - Not reached
+     - Not measured
+     - Fail. The chain reaches the switch step, where the DD windows show
+       a decision SNR of only 4.7 to 5.7 dB, and the sequence restarts
+       2,279 clocks after the switch
+   * - ``reset_core`` (traffic)
+     - 14
+     - 420,320, then 321,664 after the core reset
+     - 0 (4.0e-6)
+     - Pass
+   * - ``reset_reg`` (traffic)
+     - 14
+     - 420,320
+     - 0 (4.0e-6)
+     - Pass
+   * - ``underrun`` (traffic)
+     - 14
+     - 420,320, then 321,696 after the underrun
+     - 0 (4.0e-6)
+     - Fail, ``synth_word`` more than 1 ppm from the clock offset after
+       the underrun (-16,945 against -21,475)
+   * - ``ladder_a`` (ladder_a)
+     - 30
+     - 308,832
+     - 0
+     - Pass
+   * - ``ladder_b`` (ladder_b)
+     - 30
+     - 317,376
+     - 0
+     - Pass
+   * - ``ladder_c`` (ladder_c)
+     - 30
+     - 364,576
+     - 0
+     - Pass
+   * - ``ladder_e`` (ladder_e)
+     - 30
+     - 377,440
+     - 0
+     - Pass
+
+At 9 dB the entry step brings the decision SNR to 9.2 dB within about
+1,300 clocks of the switch, but the switch step lasts only 256 clocks, so
+the first superframes of tracking are still converging and the BER stays
+just above its bound. The ``track_observe`` superframes with a low
+\|LLR\| fall where the DD error power stays at 12.1 dB, and the same
+dip (69.6 and 92.7) appears with MU = MU_DD = 8, so its cause lies outside
+the equalizer.
 
 Saturation
 ----------
