@@ -753,7 +753,9 @@ class EaCompare : public Compare {
     }
     mode_ = mode;
     config_.format = PROBE(top, cfg_format);
-    config_.mu = step(top, mode);
+    // the unit registers its step, so an update uses the step of two clocks before it shows in w
+    config_.mu = step_;
+    step_ = step(top, mode);
     config_.nu = PROBE(top, cfg_nu);
     config_.fft_scale = PROBE(top, cfg_fft_err);
 
@@ -1103,6 +1105,7 @@ class EaCompare : public Compare {
   // mode as the unit holds it, one clock behind the sequencer, and blocks since dd started
   unsigned entry_mode_ = 0;
   int entry_blocks_ = 0;
+  unsigned step_ = 10;
   uint64_t hold_until_ = 0;
   uint64_t resync_at_ = 0;
   int64_t blocks_ = 0;
