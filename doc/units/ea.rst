@@ -826,8 +826,9 @@ and found no mismatch.
      - 9
      - 300,224
      - 8.3e-3 (6.0e-3)
-     - Fail, BER over 6 superframes, and the mean LLR more than 10% below
-       the model
+     - Fail, BER over 6 superframes. Also the mean LLR 14% below the
+       model, the output power of 0.63 to 0.69 in the CMA step (Output
+       power) and the ``cpr`` comparison
    * - ``track_observe`` (observe)
      - 12
      - 364,576
@@ -881,7 +882,14 @@ and found no mismatch.
 At 9 dB the entry step brings the decision SNR to 9.2 dB within about
 1,300 clocks of the switch, but the switch step lasts only 256 clocks, so
 the first superframes of tracking are still converging and the BER stays
-just above its bound. The ``track_observe`` superframes with a low
+just above its bound. With SWITCH_SETTLE = 16 (1,024 clocks) added to the
+case, ``acq_qpsk`` reached a BER of 4.0e-3 and ``ladder_g`` 4.3e-3.
+``acq_qpsk`` then failed only on the mean LLR, 11.5% below the model, and
+``ladder_g`` on the mean LLR and the output power of the CMA step. The
+``ea`` comparison of that ``ladder_g`` run covers the return to MU_DD and
+found no mismatch. ``reset_core`` with the same field failed on a
+realignment of the LLR stream after the core reset, so the reset value of
+SWITCH_SETTLE is left at 4. The ``track_observe`` superframes with a low
 \|LLR\| fall where the DD error power stays at 12.1 dB, and the same
 dip (69.6 and 92.7) appears with MU = MU_DD = 8, so its cause lies outside
 the equalizer.
