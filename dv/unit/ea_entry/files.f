@@ -1,2 +1,3 @@
--f dv/unit/ea_cma/files.f
++incdir+dv/unit/common
+-f dv/unit/common/ea_rtl.f
 dv/unit/ea_entry/tb_ea_entry.sv

@@ -1,94 +1,12 @@
 module tb_ea_entry;
 
-  parameter integer SYMS_PER_CLK = 32;
-  `include "kb_build.vh"
-  `include "kb_widths.vh"
-  `include "kb_enums.vh"
-
-  localparam integer SPEC_BUS_W = NFFT * 2 * FFT_W;
-  localparam integer SYM_BUS_W = S * 2 * SYM_W;
-  localparam integer W_BUS_W = 4 * NFFT * 2 * WM_W;
   localparam integer MAX_BLOCKS = 4096;
+  `include "ea_bench.svh"
+
   localparam integer MAX_RETURN = 63;
   localparam integer WINDOW = 256;
   localparam real SCALE = real'(1 << SYM_FRAC);
 
-  reg clk = 1'b0;
-  reg rst_n = 1'b0;
-  reg cd_valid = 1'b0;
-  reg [SPEC_BUS_W-1:0] cd_x = '0;
-  reg [SPEC_BUS_W-1:0] cd_y = '0;
-  reg [4:0] cfg_mu = 5'd10;
-  reg [4:0] cfg_mu_dd = 5'd10;
-  reg [1:0] seq_ea_mode = EA_MODE_CMA;
-  reg fs_dd_valid = 1'b0;
-  reg [SYM_BUS_W-1:0] fs_dd_x = '0;
-  reg [SYM_BUS_W-1:0] fs_dd_y = '0;
-  wire [W_BUS_W-1:0] ea_w;
-  wire eq_valid;
-  wire [SYM_BUS_W-1:0] eq_x;
-  wire [SYM_BUS_W-1:0] eq_y;
-  wire eq_sat;
-  wire ea_conv;
-  wire ea_singular;
-  wire ea_sat;
-
-  always #1 clk = ~clk;
-
-  kb_eq #(
-      .SYMS_PER_CLK(SYMS_PER_CLK)
-  ) u_eq (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cfg_fft_inv(9'h055),
-      .cd_valid(cd_valid),
-      .cd_x(cd_x),
-      .cd_y(cd_y),
-      .ea_w(ea_w),
-      .eq_valid(eq_valid),
-      .eq_x(eq_x),
-      .eq_y(eq_y),
-      .eq_sat(eq_sat)
-  );
-
-  kb_ea #(
-      .SYMS_PER_CLK(SYMS_PER_CLK)
-  ) u_ea (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cfg_format(FMT_QPSK[1:0]),
-      .cfg_eq_taps(6'd16),
-      .cfg_mu(cfg_mu),
-      .cfg_mu_dd(cfg_mu_dd),
-      .cfg_nu(5'd0),
-      .cfg_cma_conv(16'd32768),
-      .cfg_cons_period(8'd16),
-      .cfg_fft_err(9'h055),
-      .cfg_fft_cons(9'h0AA),
-      .cfg_sing_thresh(8'd32),
-      .cfg_center_win(6'd16),
-      .seq_ea_mode(seq_ea_mode),
-      .seq_ea_seed(1'b0),
-      .cd_valid(cd_valid),
-      .cd_x(cd_x),
-      .cd_y(cd_y),
-      .eq_valid(eq_valid),
-      .eq_x(eq_x),
-      .eq_y(eq_y),
-      .fs_dd_valid(fs_dd_valid),
-      .fs_dd_x(fs_dd_x),
-      .fs_dd_y(fs_dd_y),
-      .fs_lock(1'b1),
-      .ea_w(ea_w),
-      .ea_conv(ea_conv),
-      .ea_singular(ea_singular),
-      .ea_center_fault(),
-      .ea_dgd(),
-      .ea_sat(ea_sat)
-  );
-
-  reg [SPEC_BUS_W-1:0] spec_x[0:MAX_BLOCKS-1];
-  reg [SPEC_BUS_W-1:0] spec_y[0:MAX_BLOCKS-1];
   real mse[0:MAX_BLOCKS-1];
   integer out_count = 0;
   integer cma_blocks = 0;
@@ -99,7 +17,6 @@ module tb_ea_entry;
   reg [SYM_BUS_W-1:0] ret_x[0:MAX_RETURN-1];
   reg [SYM_BUS_W-1:0] ret_y[0:MAX_RETURN-1];
 
-  real pi = 3.14159265358979;
   real reference[2];
   bit have_reference = 0;
 
@@ -224,8 +141,7 @@ module tb_ea_entry;
     );
     if (count != 9) $fatal(1, "bad model.txt");
     $fclose(fd);
-    $readmemh({dir, "/spec_x.hex"}, spec_x, 0, blocks - 1);
-    $readmemh({dir, "/spec_y.hex"}, spec_y, 0, blocks - 1);
+    read_spectra(dir, blocks);
     cfg_mu = mu_shift[4:0];
     cfg_mu_dd = mu_dd_shift[4:0];
 
@@ -233,26 +149,25 @@ module tb_ea_entry;
     rst_n <= 1'b1;
     for (int n = 0; n < blocks; n++) begin
       if (n == cma_blocks) seq_ea_mode <= EA_MODE_DD;
-      cd_valid <= 1'b1;
-      cd_x <= spec_x[n];
-      cd_y <= spec_y[n];
-      @(posedge clk);
+      send_block(n);
     end
     cd_valid <= 1'b0;
     repeat (100) @(posedge clk);
 
     mse_cma = 0.0;
-    mse_dd = 0.0;
+    mse_dd  = 0.0;
     for (int n = 0; n < WINDOW; n++) begin
       mse_cma += mse[cma_blocks-WINDOW+n] / WINDOW;
       mse_dd += mse[out_count-WINDOW+n] / WINDOW;
     end
     snr_cma = -10.0 * $log10(mse_cma);
-    snr_dd = -10.0 * $log10(mse_dd);
-    $display("decision SNR over %0d blocks: end of CMA %.2f dB (model %.2f), after %0d blocks of DD %.2f dB",
-             WINDOW, snr_cma, model_cma_db, blocks - cma_blocks, snr_dd);
+    snr_dd  = -10.0 * $log10(mse_dd);
+    $display(
+        "decision SNR over %0d blocks: end of CMA %.2f dB (model %.2f), after %0d blocks of DD %.2f dB",
+        WINDOW, snr_cma, model_cma_db, blocks - cma_blocks, snr_dd);
     $display("model %.2f dB, bound %.2f dB (model less %.1f dB, at least %.2f dB), ea_conv %0b",
-             model_dd_db, (model_dd_db - allowance_db > need_db) ? model_dd_db - allowance_db : need_db,
+             model_dd_db,
+             (model_dd_db - allowance_db > need_db) ? model_dd_db - allowance_db : need_db,
              allowance_db, need_db, ea_conv);
 
     ok = (out_count == blocks) && (snr_dd >= need_db) && (snr_dd >= model_dd_db - allowance_db);
