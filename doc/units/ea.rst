@@ -767,8 +767,8 @@ of the DD windows (``+pow_trace``) gives the decision SNR at the
 equalizer output directly, because in DD mode the floor is 0 and the
 error is d - y. The runs below are ``acq_qpsk`` at 9 dB before the entry
 step, with the fields named added to its case (``make -C dv/tb run-list``
-with ``EXTRA=+pow_trace``). The handover is the window in which the switch
-falls, and the later windows follow at 512 clocks.
+with ``EXTRA=+pow_trace``). The first window is the one in which the
+switch falls, and the others follow at 512 clocks.
 
 .. list-table::
    :header-rows: 1
@@ -789,8 +789,8 @@ falls, and the later windows follow at 512 clocks.
      - 9.1, 9.4, 9.4, 9.4
      - 3.8e-3
 
-A larger CMA step also helps at 9 dB, because the CMA cost at the end of
-the step falls from 0.175 to 0.138. It is not used, because it shortens
+A larger CMA step also helps at 9 dB, where it lowers the CMA cost at the
+end of the step from 0.175 to 0.138. It is not used, because it shortens
 acquisition at every SNR. ``reset_core`` (14 dB) with MU = MU_DD = 8 reached
 tracking after 270,208 symbols instead of 420,320, and after the core
 reset it failed with a realignment of the LLR stream, 16 bit errors in
