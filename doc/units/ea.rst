@@ -1148,8 +1148,9 @@ measurement, from 12.3 to 18.5 dB (from its moments, ``+compare``).
 The loss is not in the arithmetic. In the same run the ``ea`` comparison
 found W equal to the front-end model in every word, and the floating-point
 loop of ``ea_qam`` shows the same settling. On 16QAM blocks at 30 dB with a
-random SOP and two symbols of DGD it reaches 11.6 dB after 1,000 blocks of
-CMA and 3,000 of DD at MU = MU_DD = 10, and 28.3 dB at MU = MU_DD = 8.
+random SOP and two symbols of DGD it reaches 11.7 dB after 1,000 blocks of
+CMA and 3,000 of DD at MU = MU_DD = 10 (the first 2,048 at the DD entry
+step), and 28.3 dB at MU = MU_DD = 8.
 From an output of about 11 dB the 16QAM decisions are often wrong, and DD
 settles at a low output power instead of moving on. Only the step
 differs between the two runs, and the RTL of ``ea_qam`` is 0.4 dB better
@@ -1346,7 +1347,7 @@ stores in the test's ``check.py``.
        settling rule, because the switch makes a new lowest window and
        three DD windows must then settle
      - Pass, MSE 0.00135 (model 0.00147), power 1.002. At MU = MU_DD = 10
-       the model leaves a decision SNR of 11.6 dB on the same blocks
+       the model leaves a decision SNR of 11.7 dB on the same blocks
    * - ``ea_entry``
      - QPSK at Es/N0 = 9 dB at the reset steps and span 16, 2,560 blocks of
        CMA, the earliest end that the settling rule allows, then 1,536 of
