@@ -526,7 +526,13 @@ Monitor accuracy
 These corner runs make one cold start per value of the swept channel
 parameter, each with a new seed, and compare a monitor with the channel
 after the measurement, against the accuracy that the monitor table of the
-interface chapter gives.
+interface chapter gives. The monitor is compared only while tracking has
+been held since it was first reached, which means STATUS shows tracking and
+every lock, the LOSS cause is clear and MON_ACQ counts no restart since the
+clear that follows acquisition. A point that never tracks fails as not
+acquired, and one that loses tracking fails as not held, with its monitors
+logged but not compared. The log ends with one ``point`` line per value
+giving the verdict and the figures.
 
 .. list-table::
    :header-rows: 1
@@ -537,8 +543,10 @@ interface chapter gives.
      - Check
    * - ``mon_fo``
      - -2.5, -1.25, 0, +1.25 and +2.5 GHz at 15 dB
-     - MON_FO in kHz against the channel offset, negated behind an
-       inverted front end
+     - MON_FO in kHz against the channel offset
+   * - ``mon_fo_invert``
+     - +1.25 GHz at 15 dB behind an inverted front end
+     - MON_FO against the negated channel offset
    * - ``mon_snr``
      - Es/N0 8, 11, 14, 17 and 20 dB
      - ``10 log10(65536 / MON_SNR)`` against the channel Es/N0
@@ -549,7 +557,20 @@ interface chapter gives.
        because QPSK payload symbols are decided like the pilots. Then
        CTRL.MON_CLEAR, after which MON_PILOT_CNT must drop within 16 reads
        to no more than the pilot bits that can arrive after the write
-       (``4 x ceil(S/K)`` a clock), and MON_PILOT_ERR likewise
+       (``4 x ceil(S/K)`` a clock), and MON_PILOT_ERR likewise, with MON_ACQ
+       at 0. Over the next eight superframes MON_PILOT_CNT must then rise by
+       the pilot bits of the framing in that time, within one superframe of
+       pilots, and the ratio must again lie within the bound of the payload
+       ratio of the same superframes
+   * - ``mon_cd``
+     - Programmed dispersion of -12,000, -4,400 and +7,300 ps/nm at 15 dB
+     - MON_CD equal to CD_PSNM while STATUS.SEQ shows the programmed-sign
+       trial and to its negative in the other trial (the first poll of each
+       trial is skipped, since a snapshot can fall on the state change), then
+       equal to the channel value with CD_NEG low in tracking
+   * - ``mon_cd_invert``
+     - -5,000 ps/nm programmed behind an inverted front end
+     - As ``mon_cd``, with MON_CD at +5,000 and CD_NEG set in tracking
    * - ``mon_dgd``
      - DGD 0, 1 and 2 T (0, 1/8 and 1/4 of the 16-tap span)
      - MON_DGD / 256 against the DGD in symbols

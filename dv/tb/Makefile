@@ -57,8 +57,8 @@ CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladde
 	invert_y:ladder:invert_y invert_nocd:acq_qpsk:invert_nocd \
 	fo_edge:acq_qpsk:fo_edge fo_edge_pos:ladder:fo_edge_pos sop_singular:sop_track:sop_singular \
 	pilot_straddle:ladder:pilot_straddle format_change:format_change:format_change restart:restart:traffic \
-	mon_fo:mon_fo:mon_fo mon_snr:mon_snr:mon_snr mon_ber:mon_ber:mon_ber mon_dgd:mon_dgd:mon_dgd \
-	mon_slips:mon_slips:mon_slips cd_scan:cd_scan:cd_scan cd_scan_invert:cd_scan:cd_scan_invert \
+	mon_fo:mon_fo:mon_fo mon_fo_invert:mon_fo:mon_fo_invert mon_snr:mon_snr:mon_snr mon_ber:mon_ber:mon_ber mon_dgd:mon_dgd:mon_dgd \
+	mon_slips:mon_slips:mon_slips mon_cd:mon_cd:mon_cd mon_cd_invert:mon_cd:mon_cd_invert cd_scan:cd_scan:cd_scan cd_scan_invert:cd_scan:cd_scan_invert \
 	mon_synth:mon_synth:mon_synth span_8:span_dgd:span_8 span_16:span_dgd:span_16 span_32:span_dgd:span_32 \
 	stab_dd_rate:ea_stable:stab_dd_rate stab_rde:ea_stable:stab_rde settle_a:ladder:settle_a \
 	ladder_k16:ladder:ladder_k16 ladder_k48:ladder:ladder_k48 slip_last_pilot:slip_last_pilot:slip_last_pilot \

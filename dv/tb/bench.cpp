@@ -124,6 +124,7 @@ uint32_t Bench::status() {
     char buf[64];
     std::snprintf(buf, sizeof buf, "sequencer %s, status 0x%08x", seq_name(seq).c_str(), st);
     sim.note(buf);
+    seq_changes.push_back({sim.clk_cycles(), seq});
     last_seq = seq;
   }
   return st;
@@ -197,6 +198,7 @@ bool Bench::commit() {
 
 bool Bench::enable() {
   regs.ctrl_enable = 1;
+  enable_cycle = sim.clk_cycles();
   return sim.write(REG_CTRL, 1u << CTRL_ENABLE);
 }
 

@@ -1343,6 +1343,16 @@ static int acq_target(int argc, char** argv, const Options& opt) {
     }
     std::printf("trial %d seed %llu fo %+.3f GHz: %s, %lld symbols\n", t, (unsigned long long)o.seed,
                 s.channel.fo_hz * 1e-9, ok ? "acquired" : "FAILED", (long long)(ok ? taken : s.acq_symbols));
+
+    // status is polled every 128 clocks, so a step ends at most that much before the clock shown
+    std::string steps;
+    int previous = -1;
+    for (const auto& change : b.seq_changes) {
+      if (previous >= 0)
+        steps += " " + b.seq_name(previous) + " " + std::to_string(int64_t(change.first - b.enable_cycle));
+      previous = change.second;
+    }
+    std::printf("trial %d step ends in clocks after enable:%s\n", t, steps.empty() ? " none" : steps.c_str());
     failures += !ok;
     times.push_back(ok ? taken : INT64_MAX);
   }
@@ -1657,21 +1667,179 @@ static void check_pilot_clear(Bench& b, const std::string& phase) {
   uint32_t cnt = before;
   for (int i = 0; i < 16 && cnt >= before; i++) cnt = b.sim.read(REG_MON_PILOT_CNT);
   const uint32_t err = b.sim.read(REG_MON_PILOT_ERR);
+  const uint32_t acq = b.sim.read(REG_MON_ACQ);
 
   // no clock word holds more than ceil(S/K) pilots on each polarization
   const int pilots = (KB_SYMS + b.setup.frame.pilot_k - 1) / b.setup.frame.pilot_k;
   const double most = 4.0 * pilots * double(b.sim.clk_cycles() - start);
   b.sim.note(phase + "MON_PILOT_CNT " + std::to_string(before) + " before MON_CLEAR, " + std::to_string(cnt) +
              " after, MON_PILOT_ERR " + std::to_string(err) + ", at most " + std::to_string(long(most)) +
-             " pilot bits since the write");
+             " pilot bits since the write, MON_ACQ " + hex(acq));
   if (cnt >= before || cnt > most) b.sim.error(phase + "MON_CLEAR did not clear MON_PILOT_CNT");
   if (err > most) b.sim.error(phase + "MON_CLEAR did not clear MON_PILOT_ERR");
+  if (acq) b.sim.error(phase + "MON_ACQ " + hex(acq) + " after MON_CLEAR in held tracking");
+}
+
+// after the clear both counters must count again, the bits at the pilot rate of the
+// framing and the errors at the payload error ratio of the same superframes
+static bool check_pilot_recount(Bench& b, const std::string& phase, std::string* figures) {
+  const FrameConfig& f = b.setup.frame;
+  b.dec.clear_stats();
+  const uint64_t start = b.sim.clk_cycles();
+  const double cnt_start = b.sim.read(REG_MON_PILOT_CNT);
+  const double err_start = b.sim.read(REG_MON_PILOT_ERR);
+  b.sim.run_clk(uint64_t(b.setup.frames) * f.sf_words);
+  const double cnt = b.sim.read(REG_MON_PILOT_CNT) - cnt_start;
+  const double err = b.sim.read(REG_MON_PILOT_ERR) - err_start;
+  const double framed = double(b.sim.clk_cycles() - start) / f.sf_words * 4.0 * f.pilots();
+
+  // one superframe of pilots covers where the reads fall in the pilot grid and the snapshot age
+  const double slack = 4.0 * f.pilots();
+  const double truth = b.dec.ber();
+  const double sigma = std::sqrt(truth * (1 - truth) * (1 / std::max(cnt, 1.0) + 1.0 / std::max<int64_t>(b.dec.bits, 1)));
+  char text[200];
+  std::snprintf(text, sizeof text, "after the clear %.0f pilot bits (framing %.0f), %.0f errors, ratio %.3e, payload %.3e",
+                cnt, framed, err, err / std::max(cnt, 1.0), truth);
+  b.sim.note(phase + text);
+  *figures += std::string(", ") + text;
+  bool ok = true;
+  if (std::fabs(cnt - framed) > slack) {
+    b.sim.error(phase + "MON_PILOT_CNT after MON_CLEAR does not count the pilot bits of the framing");
+    ok = false;
+  }
+  if (b.dec.bits == 0 || cnt == 0 || std::fabs(err / cnt - truth) > 4 * sigma + 2 / cnt) {
+    b.sim.error(phase + "pilot error ratio after MON_CLEAR outside the binomial bound of the payload ratio");
+    ok = false;
+  }
+  return ok;
+}
+
+// bring_up that also checks that MON_CD shows the value of each dispersion trial
+static bool trial_bring_up(Bench& b, const std::string& phase) {
+  b.power_on();
+  b.sim.write(REG_IRQ_ENABLE, (1u << NUM_CAUSES) - 1);
+  if (!b.program()) return false;
+  b.enable();
+  const long programmed = std::lround(b.setup.channel.cd_psnm);
+  const uint64_t start = b.sim.clk_cycles();
+  int previous = -1;
+  int checked = 0;
+  int wrong = 0;
+  bool tracking = false;
+  while (!tracking && int64_t(b.sim.clk_cycles() - start) * KB_SYMS < b.setup.acq_symbols) {
+    b.sim.run_clk(64);
+    const uint32_t first = b.status();
+    const int32_t cd = int32_t(b.sim.read(REG_MON_CD));
+    const uint32_t second = b.sim.read(REG_STATUS);
+    const int seq = (first >> STATUS_SEQ_LSB) & ((1 << STATUS_SEQ_W) - 1);
+    const bool same = seq == int((second >> STATUS_SEQ_LSB) & ((1 << STATUS_SEQ_W) - 1));
+    tracking = (first >> STATUS_TRACKING) & 1;
+
+    // a snapshot may be taken in the clock of the state change, so the first poll of a trial is not judged
+    if (same && seq == previous && (seq == SEQ_CD_POS || seq == SEQ_CD_NEG)) {
+      const long trial = seq == SEQ_CD_POS ? programmed : -programmed;
+      checked++;
+      if (cd != trial && wrong++ < 4)
+        b.sim.error(phase + ": MON_CD " + std::to_string(cd) + " in " + b.seq_name(seq) + ", trial " +
+                    std::to_string(trial));
+    }
+    previous = seq;
+  }
+  b.sim.note(phase + ": MON_CD checked on " + std::to_string(checked) + " polls of the dispersion trials, " +
+             std::to_string(wrong) + " wrong");
+  if (!checked) b.sim.error(phase + ": no poll fell inside a dispersion trial, so MON_CD was not checked there");
+  if (!tracking) {
+    b.sim.error(phase + ": no tracking within " + std::to_string(b.setup.acq_symbols) + " symbols");
+    return false;
+  }
+  b.sim.note(phase + ": tracking after " + std::to_string(int64_t(b.sim.clk_cycles() - start) * KB_SYMS) +
+             " symbols");
+  if ((b.sim.read(REG_MON_ACQ) & 0xffff) == 0) b.sim.error(phase + ": MON_ACQ counts no entry into tracking");
+  return true;
+}
+
+// tracking, every lock, no LOSS cause and no restart since the clear after bring-up
+static bool tracking_held(Bench& b) {
+  const uint32_t st = b.sim.read(REG_STATUS);
+  bool held = (st >> STATUS_TRACKING) & 1;
+  for (int bit : kLockFlags) held = held && ((st >> bit) & 1);
+  const uint32_t irq = b.sim.read(REG_IRQ_STATUS);
+  const uint32_t restarts = b.sim.read(REG_MON_ACQ) >> MON_ACQ_RESTART_LSB;
+  b.sim.note("at the monitor read STATUS " + hex(st) + ", IRQ_STATUS " + hex(irq) + ", " + std::to_string(restarts) +
+             " restarts since tracking was reached");
+  return held && !((irq >> CAUSE_LOSS) & 1) && restarts == 0;
+}
+
+// the monitor of the test against the channel, with its figures for the summary
+static bool judge_monitor(Bench& b, const std::string& test, const std::string& p, int32_t scan_cd,
+                          std::string* figures) {
+  const ChannelConfig& c = b.setup.channel;
+  char text[200];
+  bool ok = true;
+  if (test == "mon_fo") {
+    const double khz = double(int32_t(b.sim.read(REG_MON_FO)));
+    const double expected = (c.invert ? -1 : 1) * c.fo_hz * 1e-3;
+    std::snprintf(text, sizeof text, "MON_FO %.0f kHz, channel %.0f kHz, error %.0f kHz, limit %.0f kHz", khz,
+                  expected, khz - expected, kFoAccuracyHz * 1e-3);
+    ok = std::fabs(khz - expected) <= kFoAccuracyHz * 1e-3;
+  } else if (test == "mon_snr") {
+    const uint32_t snr = b.sim.read(REG_MON_SNR) & 0xffff;
+    const double est = snr ? 10 * std::log10(65536.0 / snr) : 99;
+    std::snprintf(text, sizeof text, "MON_SNR %u, Es/N0 %.2f dB, channel %.2f dB, error %+.2f dB, limit %.1f dB", snr,
+                  est, c.esn0_db, est - c.esn0_db, kSnrAccuracyDb);
+    ok = std::fabs(est - c.esn0_db) <= kSnrAccuracyDb;
+  } else if (test == "mon_ber") {
+    // the payload of a QPSK link is decided like the pilots, so its error ratio is the true one
+    const double err = b.sim.read(REG_MON_PILOT_ERR);
+    const double cnt = b.sim.read(REG_MON_PILOT_CNT);
+    const double truth = b.dec.ber();
+    const double sigma = std::sqrt(truth * (1 - truth) * (1 / std::max(cnt, 1.0) + 1.0 / std::max<int64_t>(b.dec.bits, 1)));
+    const double limit = 4 * sigma + 2 / std::max(cnt, 1.0);
+    std::snprintf(text, sizeof text, "pilot errors %.0f of %.0f, ratio %.3e, payload %.3e over %lld bits, limit %.2e",
+                  err, cnt, err / std::max(cnt, 1.0), truth, (long long)b.dec.bits, limit);
+    ok = cnt > 0 && b.dec.bits > 0 && std::fabs(err / cnt - truth) <= limit;
+  } else if (test == "mon_dgd") {
+    const uint32_t dgd = b.sim.read(REG_MON_DGD) & 0xffff;
+    const double expected = c.dgd_symbols * 256;
+    std::snprintf(text, sizeof text, "MON_DGD %u (%.3f T), channel %.0f, error %+.0f, limit %.0f", dgd, dgd / 256.0,
+                  expected, dgd - expected, kDgdAccuracySymbols * 256);
+    ok = std::fabs(dgd - expected) <= kDgdAccuracySymbols * 256;
+  } else if (test == "mon_cd") {
+    const int32_t cd = int32_t(b.sim.read(REG_MON_CD));
+    const bool neg = (b.sim.read(REG_STATUS) >> STATUS_CD_NEG) & 1;
+    const long expected = (c.invert ? -1 : 1) * std::lround(c.cd_psnm);
+    std::snprintf(text, sizeof text, "MON_CD %d ps/nm, CD_NEG %d, expected %ld ps/nm and CD_NEG %d", cd, neg, expected,
+                  int(c.invert));
+    ok = cd == expected && neg == c.invert;
+  } else if (test == "cd_scan") {
+    const int32_t cd = int32_t(b.sim.read(REG_MON_CD));
+    const bool neg = (b.sim.read(REG_STATUS) >> STATUS_CD_NEG) & 1;
+    const double expected = (c.invert ? -1 : 1) * c.cd_psnm;
+    std::snprintf(text, sizeof text, "MON_CD %d ps/nm on entering tracking, %d now%s, channel %.0f, limit %.0f", scan_cd,
+                  cd, neg ? ", CD_NEG" : "", expected, kCdScanStep / 2);
+    ok = std::fabs(scan_cd - expected) <= kCdScanStep / 2;
+    if (cd != scan_cd) b.sim.error(p + "MON_CD changed in tracking");
+  } else if (test == "mon_synth") {
+    const double ppm = std::ldexp(1.0, 32) * 1e-6;
+    const double expected = -c.sco_ppm / (1 + c.sco_ppm * 1e-6) * ppm;
+    const int32_t synth = int32_t(b.sim.read(REG_MON_SYNTH));
+    std::snprintf(text, sizeof text, "MON_SYNTH %d, word for the clock offset %ld, error %+.2f ppm, limit 1 ppm", synth,
+                  std::lround(expected), (synth - expected) / ppm);
+    ok = std::fabs(synth - expected) <= ppm;
+  } else {
+    throw std::runtime_error("no monitor check for " + test);
+  }
+  b.sim.note(p + text);
+  *figures = text;
+  if (!ok) b.sim.error(p + "monitor outside its accuracy");
+  return ok;
 }
 
 // one cold start per value of the case's sweep, each checked by its monitor
 static int mon_sweep(int argc, char** argv, const Options& opt) {
   const Setup base = case_for(opt);
   int failures = 0;
+  std::vector<std::string> summary;
   for (size_t t = 0; t < base.sweep_values.size(); t++) {
     Setup s = base;
     const double v = base.sweep_values[t];
@@ -1685,78 +1853,53 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
     o.seed = opt.seed + 1000 * t;
     s.channel.seed = o.seed;
     Bench b(argc, argv, o, s);
-    b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+    const int extra = opt.test == "mon_ber" ? s.frames + 4 : 0;
+    b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + extra + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
     char label[96];
     std::snprintf(label, sizeof label, "%s %g %s", base.sweep.c_str(), v, sweep_unit(base.sweep));
+    const std::string p = std::string(label) + ": ";
     bool ok = false;
+    std::string verdict;
+    std::string figures;
     int32_t scan_cd = 0;
     try {
       const bool tracked =
-          opt.test == "cd_scan" ? scan_bring_up(b, label, (s.channel.invert ? -1 : 1) * s.channel.cd_psnm, &scan_cd)
-                                : bring_up(b, label, nullptr);
+          opt.test == "cd_scan"  ? scan_bring_up(b, label, (s.channel.invert ? -1 : 1) * s.channel.cd_psnm, &scan_cd)
+          : opt.test == "mon_cd" ? trial_bring_up(b, label)
+                                 : bring_up(b, label, nullptr);
+      verdict = "not acquired, last state " + b.seq_name(b.last_seq);
       if (tracked) {
         b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
-        ok = measure_locked(b, label, s.frames, base.sweep != "esn0_db");
-      }
-
-      // the monitor is read whenever tracking was reached, so that a failed bound still shows it
-      if (tracked) {
+        const bool measured = measure_locked(b, label, s.frames, base.sweep != "esn0_db");
+        ok = measured;
         print_monitors(b);
-        check_tracking_status(b, label);
-        const std::string p = std::string(label) + ": ";
-        const ChannelConfig& c = s.channel;
-        if (opt.test == "mon_fo") {
-          const double khz = double(int32_t(b.sim.read(REG_MON_FO)));
-          const double expected = (c.invert ? -1 : 1) * c.fo_hz * 1e-3;
-          b.sim.note(p + "MON_FO " + std::to_string(khz) + " kHz, channel " + std::to_string(expected) + " kHz");
-          if (std::fabs(khz - expected) > kFoAccuracyHz * 1e-3) b.sim.error(p + "MON_FO outside its accuracy");
-        } else if (opt.test == "mon_snr") {
-          const uint32_t snr = b.sim.read(REG_MON_SNR) & 0xffff;
-          const double est = snr ? 10 * std::log10(65536.0 / snr) : 99;
-          b.sim.note(p + "Es/N0 from MON_SNR " + std::to_string(est) + " dB");
-          if (std::fabs(est - c.esn0_db) > kSnrAccuracyDb) b.sim.error(p + "MON_SNR outside its accuracy");
-        } else if (opt.test == "mon_ber") {
-          // the payload of a QPSK link is decided like the pilots, so its
-          // error ratio is the true one
-          const double err = b.sim.read(REG_MON_PILOT_ERR);
-          const double cnt = b.sim.read(REG_MON_PILOT_CNT);
-          const double truth = b.dec.ber();
-          const double sigma = std::sqrt(truth * (1 - truth) * (1 / std::max(cnt, 1.0) + 1.0 / b.dec.bits));
-          b.sim.note(p + "pilot errors " + std::to_string(long(err)) + " of " + std::to_string(long(cnt)) +
-                     ", payload ber " + std::to_string(truth));
-          if (cnt == 0 || std::fabs(err / cnt - truth) > 4 * sigma + 2 / std::max(cnt, 1.0))
-            b.sim.error(p + "pilot error ratio outside the binomial bound of the payload ratio");
-          check_pilot_clear(b, p);
-        } else if (opt.test == "mon_dgd") {
-          const double dgd = (b.sim.read(REG_MON_DGD) & 0xffff) / 256.0;
-          b.sim.note(p + "MON_DGD " + std::to_string(dgd) + " T");
-          if (std::fabs(dgd - c.dgd_symbols) > kDgdAccuracySymbols) b.sim.error(p + "MON_DGD outside its accuracy");
-        } else if (opt.test == "cd_scan") {
-          const int32_t cd = int32_t(b.sim.read(REG_MON_CD));
-          const bool neg = (b.sim.read(REG_STATUS) >> STATUS_CD_NEG) & 1;
-          const double expected = (c.invert ? -1 : 1) * c.cd_psnm;
-          b.sim.note(p + "MON_CD " + std::to_string(scan_cd) + " on entering tracking, " + std::to_string(cd) +
-                     " now" + (neg ? ", CD_NEG" : ""));
-          if (std::fabs(scan_cd - expected) > kCdScanStep / 2)
-            b.sim.error(p + "MON_CD more than half a scan step off");
-          if (cd != scan_cd) b.sim.error(p + "MON_CD changed in tracking");
-        } else if (opt.test == "mon_synth") {
-          const double ppm = std::ldexp(1.0, 32) * 1e-6;
-          const double expected = -c.sco_ppm / (1 + c.sco_ppm * 1e-6) * ppm;
-          const int32_t synth = int32_t(b.sim.read(REG_MON_SYNTH));
-          b.sim.note(p + "MON_SYNTH " + std::to_string(synth) + ", word for the clock offset " +
-                     std::to_string(std::lround(expected)));
-          if (std::fabs(synth - expected) > ppm) b.sim.error(p + "MON_SYNTH more than 1 ppm from the clock offset");
+
+        // a monitor read after a loss of lock is not compared
+        if (!tracking_held(b)) {
+          verdict = "tracking not held";
+          b.sim.error(p + "tracking was not held after it was reached, so the monitor is not judged");
+          ok = false;
         } else {
-          throw std::runtime_error("no monitor check for " + opt.test);
+          check_tracking_status(b, label);
+          const bool within = judge_monitor(b, opt.test, p, scan_cd, &figures);
+          verdict = within ? "within accuracy" : "outside accuracy";
+          if (!measured) verdict += ", stream or BER check failed";
+          if (opt.test == "mon_ber") {
+            check_pilot_clear(b, p);
+            if (!check_pilot_recount(b, p, &figures)) verdict += ", recount failed";
+          }
         }
       }
     } catch (const Watchdog&) {
+      verdict = "watchdog";
       ok = false;
     }
     ok = b.sim.finish(label) == 0 && ok;
     failures += !ok;
+    summary.push_back(std::string(label) + ": " + (ok ? "pass" : "FAIL") + ", " + verdict +
+                      (figures.empty() ? "" : ", " + figures));
   }
+  for (const std::string& line : summary) std::printf("point %s\n", line.c_str());
   std::printf("%s %s\n", failures ? "FAIL" : "PASS", opt.test.c_str());
   return failures ? 1 : 0;
 }
@@ -2387,6 +2530,7 @@ static std::map<std::string, TestFn> make_table() {
       {"slip_last_pilot", slip_last_pilot},
       {"mon_fo", mon_sweep},          {"mon_snr", mon_sweep},     {"mon_ber", mon_sweep},
       {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},     {"mon_synth", mon_sweep},
+      {"mon_cd", mon_sweep},
       {"span_dgd", span_dgd},         {"tracking_sweep", tracking_sweep}, {"snr_floor", snr_floor},
       {"tr_delay", tr_delay},         {"tr_gain_max", tr_gain_max},
       {"dd_loop", dd_loop},           {"ea_stable", ea_stable},
