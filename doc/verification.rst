@@ -622,7 +622,10 @@ Long runs and the large build
        and a frequency offset of +2.5 GHz (first trial), -2.5 GHz (second)
        and drawn in plus or minus 2.5 GHz (the rest), on fixed seeds, at
        least 16 and as many as ``+trials`` gives (20 in the ``long`` target).
-       The log ends with the worst and median symbol counts to tracking
+       Each trial logs the clock after enable at which STATUS first showed
+       the end of each acquisition step (polled every 128 clocks). The log
+       ends with the worst and median symbol counts to tracking, which
+       include trials that reached tracking and then failed a check
      - Every trial tracking within 500,000 symbols with held locks and the
        BER bound (target 2)
    * - ``acq_k16``, ``acq_k256``

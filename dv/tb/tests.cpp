@@ -1335,14 +1335,17 @@ static int acq_target(int argc, char** argv, const Options& opt) {
     Bench b(argc, argv, o, s);
     b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
     int64_t taken = 0;
+    bool tracked = false;
     bool ok = false;
     try {
-      ok = bring_up(b, "trial", &taken) && measure_locked(b, "trial tracking", s.frames, true);
+      tracked = bring_up(b, "trial", &taken);
+      ok = tracked && measure_locked(b, "trial tracking", s.frames, true);
     } catch (const Watchdog&) {
       ok = false;
     }
-    std::printf("trial %d seed %llu fo %+.3f GHz: %s, %lld symbols\n", t, (unsigned long long)o.seed,
-                s.channel.fo_hz * 1e-9, ok ? "acquired" : "FAILED", (long long)(ok ? taken : s.acq_symbols));
+    const std::string reached = tracked ? std::to_string(taken) + " symbols to tracking" : "no tracking";
+    std::printf("trial %d seed %llu fo %+.3f GHz: %s, %s\n", t, (unsigned long long)o.seed, s.channel.fo_hz * 1e-9,
+                ok ? "acquired" : tracked ? "FAILED after tracking" : "FAILED", reached.c_str());
 
     // status is polled every 128 clocks, so a step ends at most that much before the clock shown
     std::string steps;
@@ -1354,10 +1357,10 @@ static int acq_target(int argc, char** argv, const Options& opt) {
     }
     std::printf("trial %d step ends in clocks after enable:%s\n", t, steps.empty() ? " none" : steps.c_str());
     failures += !ok;
-    times.push_back(ok ? taken : INT64_MAX);
+    times.push_back(tracked ? taken : INT64_MAX);
   }
 
-  // a failed trial sorts above every acquired one
+  // a trial without tracking sorts above every other
   std::sort(times.begin(), times.end());
   auto text = [](int64_t v) { return v == INT64_MAX ? std::string("not acquired") : std::to_string(v); };
   const size_t half = times.size() / 2;
@@ -1366,7 +1369,8 @@ static int acq_target(int argc, char** argv, const Options& opt) {
                                                     : (times[half - 1] + times[half]) / 2;
   std::printf("symbols to tracking over %d trials: worst %s, median %s\n", trials, text(times.back()).c_str(),
               text(median).c_str());
-  std::printf("%d of %d trials failed\n", failures, trials);
+  const long untracked = std::count(times.begin(), times.end(), INT64_MAX);
+  std::printf("%d of %d trials failed, %ld of them without reaching tracking\n", failures, trials, untracked);
   std::printf("%s %s\n", failures ? "FAIL" : "PASS", opt.test.c_str());
   return failures ? 1 : 0;
 }
