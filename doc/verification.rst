@@ -546,7 +546,9 @@ giving the verdict and the figures.
      - MON_FO in kHz against the channel offset
    * - ``mon_fo_invert``
      - +1.25 GHz at 15 dB behind an inverted front end
-     - MON_FO against the negated channel offset
+     - MON_FO against the channel offset, not negated, because the frame
+       synchronizer conjugates both polarizations ahead of frequency
+       recovery, so the signal there turns as the carrier does
    * - ``mon_snr``
      - Es/N0 8, 11, 14, 17 and 20 dB
      - ``10 log10(65536 / MON_SNR)`` against the channel Es/N0

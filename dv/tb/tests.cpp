@@ -1781,8 +1781,10 @@ static bool judge_monitor(Bench& b, const std::string& test, const std::string& 
   char text[200];
   bool ok = true;
   if (test == "mon_fo") {
+    // the frame synchronizer conjugates an inverted stream ahead of frequency recovery,
+    // so the signal there turns with the carrier offset of the transmitter either way
     const double khz = double(int32_t(b.sim.read(REG_MON_FO)));
-    const double expected = (c.invert ? -1 : 1) * c.fo_hz * 1e-3;
+    const double expected = c.fo_hz * 1e-3;
     std::snprintf(text, sizeof text, "MON_FO %.0f kHz, channel %.0f kHz, error %.0f kHz, limit %.0f kHz", khz,
                   expected, khz - expected, kFoAccuracyHz * 1e-3);
     ok = std::fabs(khz - expected) <= kFoAccuracyHz * 1e-3;
