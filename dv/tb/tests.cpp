@@ -1352,7 +1352,8 @@ static int acq_target(int argc, char** argv, const Options& opt) {
     int previous = -1;
     for (const auto& change : b.seq_changes) {
       if (previous >= 0)
-        steps += " " + b.seq_name(previous) + " " + std::to_string(int64_t(change.first - b.enable_cycle));
+        steps += " " + b.seq_name(previous) + " " + std::to_string(int64_t(change.first - b.enable_cycle)) +
+                 (change.second < previous ? " restart," : "");
       previous = change.second;
     }
     std::printf("trial %d step ends in clocks after enable:%s\n", t, steps.empty() ? " none" : steps.c_str());
