@@ -65,6 +65,11 @@ symbols of ``SYM_W`` = 12 bits per part with 9 fraction bits.
    * - ``fs_swap``, ``fs_conj_x``, ``fs_conj_y``
      - out
      - ``fs_x`` comes from ``eq_y``, and each output was conjugated
+   * - ``fs_skew``
+     - out
+     - Delay of the ``eq_x`` row less that of the ``eq_y`` row in symbols,
+       signed, ``LOG2_S`` + 2 bits. Set when the lock is taken and 0 while
+       ``fs_lock`` is low.
    * - ``cpr_dd_valid``, ``cpr_dd_x``, ``cpr_dd_y``
      - in
      - Decisions in output order
@@ -94,6 +99,12 @@ hypothesis, in which the stream is the conjugate of the transmitted field, is
 ``C' = A + jB``. Each stream is tested against the X training and the Y
 training, plain and conjugate, so four hypotheses are scored per start lane.
 The hypothesis number is ``2 * training + conjugate`` with training 0 for X.
+
+The correlator takes words only while ``seq_fs_en`` is high. A start lane
+needs no symbol before it, so the result for the first word after the
+enable is formed when the second word arrives, and a training that starts
+anywhere in that first word can give the first hit. The last word taken
+before the enable fell is dropped, so no result spans the gap.
 
 Each hypothesis sum is at most 16 bits. It is shifted right by 3 bits to 13
 bits, so that an ideal peak at unit power is 256, and squared into a 27-bit
@@ -180,6 +191,12 @@ one-word carry applies it: output lane i is the symbol D places before lane
 i of the current word, taken from the current and the two previous words.
 The swap and conjugation are applied before the rotators, on the input word.
 
+Because both trainings are sent on the same symbol, the two delays also
+measure how far apart the equalizer rows have converged. The ``eq_x`` row
+lags the ``eq_y`` row by D_B - D_A symbols, where D_A and D_B are the delays
+of streams A and B before the swap. This value leaves the unit as
+``fs_skew`` for the DGD monitor of the adaptation unit.
+
 Output starts with the first superframe start after the lock is taken, once
 the rotators hold three words processed with the locked settings, because
 the known values are only right from a superframe start on. It stops on the
@@ -258,7 +275,8 @@ Verification
 The unit test ``fs_sync`` drives kb_fs from a NumPy model of the framing
 (training and pilot LFSRs, QPSK payload, a frequency offset and noise) and
 checks every output word from the first one after lock, with each lane, tag
-and known value against the model, as well as ``fs_sof``, the lead of
+and known value against the model, as well as ``fs_skew`` at the lock and
+while unlocked, ``fs_sof``, the lead of
 ``fs_train_word``, the epoch switch on the training word and the flags. Every
 returned decision word must be the next equalizer word in order, and with a
 word on every clock it must also arrive exactly 15 clocks after it (a
@@ -340,6 +358,9 @@ window of the last one has entered.
 Cases 9 to 12 fail on a tracker that counts any hit at the candidate's
 position, which locks on the sidelobe at the old position or holds its
 lock there.
+
+No case drops ``seq_fs_en`` in mid-traffic, so the drop of the held word at
+a low enable is not covered by this test.
 
 The test runs at the small build. A copy with S = 128 was run once by hand
 and passed the seven cases the suite had then (0 to 6), but it is not part

@@ -114,6 +114,7 @@ module kb_rx #(
   wire fs_swap;
   wire fs_conj_x;
   wire fs_conj_y;
+  wire signed [LOG2_S+1:0] fs_skew;
   wire fr_lock;
   wire signed [NCO_W-1:0] fr_freq;
   wire cpr_lock;
@@ -382,6 +383,7 @@ module kb_rx #(
       .fs_dd_x(fs_dd_x),
       .fs_dd_y(fs_dd_y),
       .fs_lock(fs_lock),
+      .fs_skew(fs_skew),
       .ea_w(ea_w),
       .ea_conv(ea_conv),
       .ea_singular(ea_singular),
@@ -419,6 +421,7 @@ module kb_rx #(
       .fs_swap(fs_swap),
       .fs_conj_x(fs_conj_x),
       .fs_conj_y(fs_conj_y),
+      .fs_skew(fs_skew),
       .cpr_dd_valid(cpr_dd_valid),
       .cpr_dd_x(cpr_dd_x),
       .cpr_dd_y(cpr_dd_y),
