@@ -578,7 +578,8 @@ giving the verdict and the figures.
      - MON_DGD / 256 against the DGD in symbols
    * - ``mon_synth``
      - ADC clock offset -50, -20, 0, +20 and +50 ppm at 15 dB
-     - MON_SYNTH within 1 ppm of the word that cancels the clock offset
+     - The mean of 64 reads of MON_SYNTH over 4,096 clocks within 1 ppm of
+       the word that cancels the clock offset
    * - ``mon_slips``
      - A quarter-turn phase step on X, then on Y, then on both in the same
        sample, at 20 dB with identity SOP and no DGD. A first step on X
