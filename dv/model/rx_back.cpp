@@ -270,7 +270,7 @@ bool FrameSync::step(const std::vector<IQ>& eq_x, const std::vector<IQ>& eq_y, B
   const int previous_count = (word_count_ + sf - 1) % sf;
 
   // correlate the previous word, then judge the one before it
-  if (words_ >= 2) {
+  if (words_ >= 1) {
     for (int s = 0; s < 2; s++) {
       CorrWord* c = corr_[s];
       c[0] = std::move(c[1]);

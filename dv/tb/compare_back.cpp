@@ -1343,6 +1343,11 @@ class DmCompare : public BackCompare {
       return;
     }
 
+    // the packer stops with its enable, and at most one word follows two clocks later
+    enable_low_ = s.dm_en ? 0 : enable_low_ + 1;
+    if (enable_low_ == 3)
+      for (auto& m : models_) m.expected.clear();
+
     if (s.cpr.valid) {
       if (!have_format_ || s.cpr.epoch != epoch_) format_ = s.format;
       have_format_ = true;
@@ -1379,6 +1384,7 @@ class DmCompare : public BackCompare {
 
  private:
   static const int kSnrDelays = 3;
+  int enable_low_ = 0;
   struct Instance {
     Demapper demapper;
     std::vector<LlrWord> expected;

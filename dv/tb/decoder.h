@@ -26,7 +26,11 @@ class Decoder {
   void word(uint64_t cycle, bool sof, const int8_t* llr);
   void close();
   void clear_stats();
-  void forget_alignment() { locked_ = false; }
+  // a superframe cut short by leaving tracking is dropped, as the interface asks of a decoder
+  void forget_alignment() {
+    close();
+    locked_ = false;
+  }
 
   int64_t words = 0;
   int64_t sofs = 0;
