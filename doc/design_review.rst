@@ -39,9 +39,11 @@ covers the finding, or says that it has not been run.
        and the timing tone disappears.
      - high
      - The dispersion step tries the programmed value and its negative and
-       keeps the larger tone. The frame synchronizer's conjugate hypothesis
+       keeps the programmed sign unless the tone of the negative sign, summed
+       over the second half of the settle time, is more than an eighth larger.
+       The frame synchronizer's conjugate hypothesis
        covers small dispersion.
-     - Unit tests ``cd_coef`` and ``cdeq_path`` (sign trial, -12,000 ps/nm) and ``ctl`` (sequencer keeps the larger tone). Top-level ``invert_y``, which passes, and ``swap_invert``, ``invert_both`` and ``invert_nocd``, which track at 12 dB with too many bit errors
+     - Unit tests ``cd_coef`` and ``cdeq_path`` (sign trial, -12,000 ps/nm) and ``ctl`` (the sign rule, with tones at and above its margin and a noisy negative tone). Top-level ``invert_y``, which passes, and ``swap_invert``, ``invert_both`` and ``invert_nocd``, which track at 12 dB with too many bit errors
    * - DR-4
      - Small build, 64 training symbols, K = 256, QPSK at Es/N0 7.3 dB. The
        lag-1 estimate has 78 MHz rms error against a pilot loop range of

@@ -838,7 +838,8 @@ they occur, and are exact.
      - 2^-32 of the sampling rate, signed
      - -2^23 to 2^23 - 1
      - Every timing loop update
-     - Within 1 ppm of the sampling-clock offset
+     - Mean of 256 consecutive updates (4,096 clocks) within 1 ppm of the
+       sampling-clock offset
    * - MON_FARROW
      - 2^-14 sample, signed
      - -16384 to 16384

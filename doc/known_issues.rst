@@ -267,7 +267,8 @@ survivors are listed in ``dv/mutants/dispositions.txt``:
      - Proved equivalent on ``kb_fr`` at the small build by
        ``dv/mutants/prove.sh`` (264 s).
 
-M20 now names an adder of the demapper's pilot error tree, because the
-counter it named before became that tree. M17 of the frame synchronizer is
+M20 now names the first adder of ``kb_add_tree``, the registered adder
+tree shared by the demapper's pilot counts and error sum, so the fault
+reaches all four trees. M17 of the frame synchronizer is
 also named by the ``fs`` comparison in
 ``ladder_k16``, where pilots fall on lanes other than 0.

@@ -317,8 +317,9 @@ against the channel: every lock flag set, CD_NEG equal to the inversion of
 the front end, FS_CONJ_X and FS_CONJ_Y equal to the inversion of each
 polarization, EA_MODE at DD (or RDE where the case sets TRACK_RDE), MON_CD
 equal to the dispersion with the chosen sign (where the dispersion was
-programmed), ``synth_word`` and MON_SYNTH within 1 ppm of the word that
-cancels the clock offset, at least one entry into tracking in MON_ACQ, and
+programmed), the mean of the last 256 words of ``synth_word`` within 1 ppm
+of the word that cancels the clock offset, MON_SYNTH within 1 ppm of
+``synth_word``, at least one entry into tracking in MON_ACQ, and
 the pilot error ratio MON_PILOT_ERR / MON_PILOT_CNT within the QPSK bound
 plus four standard deviations. Up to 20 dB the pilot Es/N0 estimate
 ``65536 / MON_SNR`` must lie between the channel Es/N0 plus 0.5 dB and the
@@ -1299,8 +1300,8 @@ raise a mismatch in another.
      - Pilot error count decremented
      - Clock 7,906, pilot bits and errors 4 and 2 from the model, 4 and 254
        from the design. This run used the row as it stood before the pilot
-       counts became a register tree. The row now names an adder of that
-       tree and was not run against the comparison.
+       counts became a register tree. The row now names the first adder of
+       the shared ``kb_add_tree`` and was not run against the comparison.
 
 The models are also chained behind an ideal front end (the transmitted
 symbols at one sample per symbol with AWGN, an offset of 0.01 turn per
@@ -1544,7 +1545,10 @@ build.
 Unit tests
 ^^^^^^^^^^
 
-``make unit-tests`` builds and runs every test in ``dv/unit`` with ``JOBS``
+The tests of one unit share their testbench through an include file in
+``dv/unit/common`` (the unit instance, clock, reset and file I/O), so each
+test holds only its own stimulus and checks. ``make unit-tests`` builds and
+runs every test in ``dv/unit`` with ``JOBS``
 make jobs, which the C++ compiles share. The builds are started longest
 first, by the build time of the last run where it is known and by source
 size otherwise. A test listed in ``dv/unit/shared_models.txt`` runs on the
