@@ -697,6 +697,37 @@ Adaptation::Moments Adaptation::moments(const Cvec taps[4], int span) {
   return m;
 }
 
+double Adaptation::dgd_estimate(const Cvec taps[4], int span, int skew) {
+  const int points = int(taps[0].size());
+  const int low = -(span / 2);
+  const int high = span - 1 - span / 2;
+  auto tap = [&](int set, int n) {
+    if (n < low || n > high) return std::complex<double>();
+    const Cint& w = taps[set][(n + points) % points];
+    return std::complex<double>(double(w.re), double(w.im));
+  };
+
+  // row energies and first moments
+  double energy[2] = {0, 0};
+  double first[2] = {0, 0};
+  for (int n = -16; n < 16; n++)
+    for (int row = 0; row < 2; row++) {
+      const double e = std::norm(tap(2 * row, n)) + std::norm(tap(2 * row + 1, n));
+      energy[row] += e;
+      first[row] += n * e;
+    }
+  if (energy[0] <= 0 || energy[1] <= 0) return -1;
+
+  // cross moment against the y row moved by the skew
+  std::complex<double> cross;
+  for (int n = -16; n < 16; n++)
+    cross += double(n) * (tap(0, n) * std::conj(tap(2, n - 2 * skew)) + tap(1, n) * std::conj(tap(3, n - 2 * skew)));
+
+  const double offset = (first[0] / energy[0] - first[1] / energy[1] - 2 * skew) / 2;
+  const double square = offset * offset + std::norm(cross) / (energy[0] * energy[1]);
+  return std::sqrt(std::max(0.0, square));
+}
+
 bool Adaptation::singular(const Cvec& w, int points, unsigned threshold) {
   __int128 det_sum = 0;
   __int128 norm_sum = 0;

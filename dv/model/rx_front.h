@@ -250,6 +250,9 @@ class Adaptation {
   void add_difference(int set, const std::vector<int64_t>& diff, bool* sat = nullptr);
   // tap energy moments of the four w sets over taps -16 to 15, masked to the span
   static Moments moments(const Cvec taps[4], int span);
+  // dgd in symbols from the row moments of the four w sets, the y row moved by skew symbols,
+  // negative when a row has no energy
+  static double dgd_estimate(const Cvec taps[4], int span, int skew);
   // det w against half the squared norm over eight bins of the 16-bit coefficients
   static bool singular(const Cvec& w, int points, unsigned threshold);
   void reseed_y();

@@ -779,16 +779,16 @@ class EaCompare : public Compare {
 
  protected:
   std::string detail() const override {
-    char text[480];
+    char text[640];
     std::snprintf(text, sizeof text,
                   ", worst %lld LSB, bound 1 LSB of ea_w, %lld constraint passes, w set 0 read %d clocks%s and its "
                   "difference added %d clocks after the pass start, %lld centring shifts, %lld re-seeds (design "
-                  "%lld), %lld dd words paired, %lld ea_dgd values within %.2f T/256 of the model, %lld centre "
-                  "faults",
+                  "%lld), %lld dd words paired, %lld ea_dgd values within %.2f T/256 of the model (bound %.0f, "
+                  "pass %d to %d clocks earlier), %lld centre faults",
                   (long long)worst_, (long long)passes_, read_offset_, read_learned_ ? "" : " (not found)",
                   add_offset_[0], (long long)shifts_, (long long)reseeds_,
                   (long long)design_reseeds_, (long long)paired_, (long long)dgd_checks_, worst_dgd_,
-                  (long long)design_faults_);
+                  kDgdTolerance, dgd_checks_ ? dgd_age_low_ : 0, dgd_age_high_, (long long)design_faults_);
     return text;
   }
 
@@ -805,6 +805,9 @@ class EaCompare : public Compare {
   // back-to-back passes start one clock after the stated pass length, as seen on the design
   static const int kPassGap = 1;
   static constexpr double kDgdTolerance = 2.0;
+  // the estimator takes about 230 clocks after the moments of its pass, and passes meanwhile are not used
+  static const uint64_t kDgdAgeMin = 64;
+  static const uint64_t kDgdAgeMax = 512;
 
   struct Update {
     uint64_t cycle;
@@ -815,6 +818,10 @@ class EaCompare : public Compare {
     uint64_t cycle = 0;
     Cvec symbols[2];
     Cvec spectrum[2];
+  };
+  struct Estimate {
+    uint64_t cycle;
+    double value;
   };
   struct Snapshot {
     Cvec w;
@@ -882,11 +889,9 @@ class EaCompare : public Compare {
         else if (2 * m.first < -3 * m.energy) pass_.decision = -1;
       }
       pass_.fault = PROBE(top, fs_lock) && std::llabs(m.first) > int64_t(PROBE(top, cfg_center_win)) * m.energy;
-      if (m.energy > 0 && !pass_.shift) {
-        const double centroid = double(m.first) / m.energy;
-        const double spread = std::max(0.0, double(m.second) / m.energy - centroid * centroid);
-        estimates_.push_back(256 * std::sqrt(spread));
-        if (estimates_.size() > 4) estimates_.pop_front();
+      if (!pass_.shift && pass_.generation == generation_) {
+        const double dgd = front::Adaptation::dgd_estimate(pass_.taps, pass_.span, skew(top));
+        if (dgd >= 0) estimates_.push_back(Estimate{cycle, 256 * dgd});
       }
     }
 
@@ -914,19 +919,35 @@ class EaCompare : public Compare {
     }
   }
 
-  // every new dgd estimate lies within 2 T/256 of the floating-point estimate of a recent pass
+  int skew(Vkb_rx* top) const {
+    const int width = (syms_ == 32 ? 5 : 7) + 2;
+    const int raw = int(PROBE(top, fs_skew)) & ((1 << width) - 1);
+    return raw >= 1 << (width - 1) ? raw - (1 << width) : raw;
+  }
+
+  // every new ea_dgd value lies near the floating-point rule on the taps of a recent measuring pass
   void check_dgd(Vkb_rx* top, uint64_t cycle) {
     const int64_t dgd = PROBE(top, ea_dgd);
+    while (!estimates_.empty() && cycle - estimates_.front().cycle > kDgdAgeMax) estimates_.pop_front();
     if (dgd == last_dgd_) return;
     last_dgd_ = dgd;
-    if (estimates_.empty()) return;
+    checked_++;
     dgd_checks_++;
-    double nearest = estimates_.front();
-    for (double e : estimates_)
-      if (std::fabs(e - dgd) < std::fabs(nearest - dgd)) nearest = e;
-    worst_dgd_ = std::max(worst_dgd_, std::fabs(nearest - dgd));
-    if (std::fabs(nearest - dgd) > kDgdTolerance)
-      mismatch(cycle, blocks_, "ea_dgd", 0, dgd, std::llround(nearest));
+    const Estimate* nearest = nullptr;
+    for (const Estimate& e : estimates_)
+      if (cycle - e.cycle >= kDgdAgeMin && (!nearest || std::fabs(e.value - dgd) < std::fabs(nearest->value - dgd)))
+        nearest = &e;
+    if (!nearest) {
+      failure(cycle, "ea_dgd changed to " + std::to_string(dgd) + " without a measuring pass in the last " +
+                         std::to_string(kDgdAgeMax) + " clocks");
+      return;
+    }
+    const double difference = std::fabs(nearest->value - dgd);
+    worst_dgd_ = std::max(worst_dgd_, difference);
+    const int age = int(cycle - nearest->cycle);
+    dgd_age_low_ = std::min(dgd_age_low_, age);
+    dgd_age_high_ = std::max(dgd_age_high_, age);
+    if (difference > kDgdTolerance) mismatch(cycle, blocks_, "ea_dgd", 0, dgd, std::llround(nearest->value));
   }
 
   void difference(Pass& pass, int set, int read) {
@@ -1115,7 +1136,9 @@ class EaCompare : public Compare {
   int64_t dgd_checks_ = 0;
   double worst_dgd_ = 0;
   int64_t design_faults_ = 0;
-  std::deque<double> estimates_;
+  int dgd_age_low_ = 1 << 30;
+  int dgd_age_high_ = 0;
+  std::deque<Estimate> estimates_;
 };
 
 }  // namespace
