@@ -784,11 +784,12 @@ class EaCompare : public Compare {
                   ", worst %lld LSB, bound 1 LSB of ea_w, %lld constraint passes, w set 0 read %d clocks%s and its "
                   "difference added %d clocks after the pass start, %lld centring shifts, %lld re-seeds (design "
                   "%lld), %lld dd words paired, %lld ea_dgd values within %.2f T/256 of the model (bound %.0f, "
-                  "pass %d to %d clocks earlier), %lld centre faults",
+                  "pass %d to %d clocks earlier, last skew %d), %lld centre faults",
                   (long long)worst_, (long long)passes_, read_offset_, read_learned_ ? "" : " (not found)",
                   add_offset_[0], (long long)shifts_, (long long)reseeds_,
                   (long long)design_reseeds_, (long long)paired_, (long long)dgd_checks_, worst_dgd_,
-                  kDgdTolerance, dgd_checks_ ? dgd_age_low_ : 0, dgd_age_high_, (long long)design_faults_);
+                  kDgdTolerance, dgd_checks_ ? dgd_age_low_ : 0, dgd_age_high_, last_skew_,
+                  (long long)design_faults_);
     return text;
   }
 
@@ -805,9 +806,10 @@ class EaCompare : public Compare {
   // back-to-back passes start one clock after the stated pass length, as seen on the design
   static const int kPassGap = 1;
   static constexpr double kDgdTolerance = 2.0;
-  // the estimator takes about 230 clocks after the moments of its pass, and passes meanwhile are not used
-  static const uint64_t kDgdAgeMin = 64;
-  static const uint64_t kDgdAgeMax = 512;
+  // the estimator answers about 230 clocks after the moments of its pass, which come some 15 clocks
+  // after the model takes its estimate, so its pass is looked for in a window around 250 clocks
+  static const uint64_t kDgdAgeMin = 220;
+  static const uint64_t kDgdAgeMax = 290;
 
   struct Update {
     uint64_t cycle;
@@ -890,7 +892,8 @@ class EaCompare : public Compare {
       }
       pass_.fault = PROBE(top, fs_lock) && std::llabs(m.first) > int64_t(PROBE(top, cfg_center_win)) * m.energy;
       if (!pass_.shift && pass_.generation == generation_) {
-        const double dgd = front::Adaptation::dgd_estimate(pass_.taps, pass_.span, skew(top));
+        last_skew_ = skew(top);
+        const double dgd = front::Adaptation::dgd_estimate(pass_.taps, pass_.span, last_skew_);
         if (dgd >= 0) estimates_.push_back(Estimate{cycle, 256 * dgd});
       }
     }
@@ -1136,6 +1139,7 @@ class EaCompare : public Compare {
   int64_t dgd_checks_ = 0;
   double worst_dgd_ = 0;
   int64_t design_faults_ = 0;
+  int last_skew_ = 0;
   int dgd_age_low_ = 1 << 30;
   int dgd_age_high_ = 0;
   std::deque<Estimate> estimates_;
