@@ -181,8 +181,16 @@ A word therefore holds 3S QPSK, 1.5S 16QAM or S 64QAM symbol pairs.
 
 Each superframe's payload starts a new word, flagged by ``llr_sof``. The last
 word of a superframe's payload is padded with zero LLRs. ``llr_valid`` is
-high for one clock per word and never high outside tracking. The decoder must
-accept a word on every clock on which ``llr_valid`` is high.
+high for one clock per word and only in tracking, except that one last
+word can follow in the second clock after tracking ends. The decoder must accept a word on every clock on which
+``llr_valid`` is high.
+
+When the sequencer leaves tracking (a loss of lock, CTRL.RESTART or a core
+reset), the superframe in delivery stops where it is. Its remaining words
+and its padded last word are never sent, and the next word is the
+``llr_sof`` word of the first superframe that starts in tracking again. The
+decoder must therefore discard a superframe that is followed by ``llr_sof``
+before it has its full number of words.
 
 Registers
 ---------
@@ -906,9 +914,16 @@ COMMIT cause is raised on the same ``pclk`` edge. A promotion that waits for
 a training word therefore keeps COMMIT_BUSY set for up to one superframe.
 
 The control bits CTRL.ENABLE, CTRL.RESTART, CTRL.MON_CLEAR, IRQ_ENABLE and
-IRQ_STATUS are not shadowed and act at once: ENABLE reaches the core through
-a two-flop synchronizer, and RESTART and MON_CLEAR as pulses a few clocks
-after the write.
+IRQ_STATUS are not shadowed and act at once. ENABLE reaches the core through
+a two-flop synchronizer. RESTART and MON_CLEAR reach it as one-clock pulses
+over a handshake. Counting the access edge of the CTRL write as ``pclk``
+edge 0, the pulse acts on the fifth or sixth ``clk`` edge after ``pclk``
+edge 2: MON_CLEAR clears the counters on that edge, and RESTART moves the
+sequencer to state 2 on it. This holds when no earlier RESTART or MON_CLEAR
+is still crossing. A pulse written while one is crossing waits until the
+earlier transfer is acknowledged, and pulses written in that time act
+together on one edge. The MON registers show the cleared counters from the
+first status snapshot sampled after the clearing edge.
 
 Acquisition sequence
 --------------------
@@ -930,7 +945,7 @@ configuration. The sequencer states, read in STATUS.SEQ, are:
      - The re-sent committed set has been promoted
    * - 2, 3
      - Dispersion, programmed sign then its negative, or the blind scan in state 2 alone
-     - The larger tone of the two trials, or the best tone of the scan, reaches TONE_MIN
+     - Either tone of the two trials, or the best tone of the scan, reaches TONE_MIN
    * - 4
      - Timing
      - ``tr_lock``
@@ -955,13 +970,22 @@ configuration. The sequencer states, read in STATUS.SEQ, are:
      - Tracking
      - A loss of lock
 
-Each dispersion trial samples ``tr_tone`` in the first clock in which
-``cd_ready`` is high and has been high for the CD_SETTLE x 64 clocks before
-it. The switch step waits SWITCH_SETTLE x 64 clocks from its first clock. The sign with the larger tone is kept (the
-programmed sign on a tie), and the CD_NEG cause is raised when the negative
-wins. When neither tone reaches TONE_MIN the two trials repeat. Every step
-from dispersion to switch has its own timeout, and the two dispersion trials
-count as one step. A step that has not completed in the TO x 64 clocks from
+Each dispersion trial ends in the first clock in which ``cd_ready`` is high
+and has been high for the CD_SETTLE x 64 clocks before it. Its tone T is the
+sum of ``tr_tone`` over the last CD_SETTLE x 32 of those clocks, and it
+reaches TONE_MIN when T is at least the sum of TONE_MIN over the same
+clocks. The switch step waits SWITCH_SETTLE x 64 clocks from its first
+clock.
+
+The negative sign is used when its tone T_neg reaches TONE_MIN and either
+the tone T_pos of the programmed sign does not or
+``T_neg > T_pos + floor(T_pos / 8)``. In every other case, and always when
+CD_PSNM is 0, the programmed sign is used. The CD_NEG cause is raised when
+the negative sign is used. When neither tone reaches TONE_MIN the two trials
+repeat. The trials run again after every restart.
+
+Every step from dispersion to switch has its own timeout, and the two
+dispersion trials count as one step. A step that has not completed in the TO x 64 clocks from
 its first clock times out in the next clock, so it lasts TO x 64 + 1 clocks.
 When a commit lowers the TO of the running step so that TO x 64 is at most
 the time already spent, the step times out in the next clock.
@@ -1006,10 +1030,10 @@ Blind dispersion scan
 
 The scan looks for the dispersion value that gives the largest timing tone.
 It drives a series of candidates onto the dispersion unit in place of
-CD_PSNM, with the sign fixed to positive, and measures ``tr_tone`` for each
-one with the settle rule of the sign trials. The coarse pass covers the
-whole range of the build in steps of C ps/nm. The fine pass then measures 17
-candidates in steps of F ps/nm around the best coarse candidate.
+CD_PSNM, with the sign fixed to positive, and sums ``tr_tone`` for each
+one over the second half of the settle time of the sign trials. The coarse pass covers the whole range of the build in steps of C
+ps/nm. The fine pass then measures 17 candidates in steps of F ps/nm around
+the best coarse candidate, and the peak is found by a fit to the fine sums.
 
 .. list-table::
    :header-rows: 1
@@ -1021,12 +1045,12 @@ candidates in steps of F ps/nm around the best coarse candidate.
      - Candidates in all
    * - Small
      - 2048
-     - 256
+     - 512
      - 13
      - 30
    * - Large
      - 128
-     - 16
+     - 32
      - 81
      - 98
 
@@ -1034,22 +1058,35 @@ Coarse candidate k is ``k x C`` for k from ``-ceil(CD_MAX/C)`` to
 ``ceil(CD_MAX/C)``, limited to plus or minus CD_MAX, measured in that order.
 Fine candidate j is ``c + j x F`` for j from -8 to 8, where c is the best
 coarse candidate limited to plus or minus ``CD_MAX - 8F``, so that every
-fine candidate lies inside the range. The best candidate of a pass is the
-first one with the largest tone.
+fine candidate lies inside the range.
 
-The tone of each candidate is sampled in the first clock in which
-``cd_ready`` is high and has been high for the CD_SETTLE x 64 clocks before
-it, counting from the first clock of the candidate. The next candidate is
-presented in the clock after the sample, so candidate i takes
+Counting from the first clock of a candidate, the clocks in which
+``cd_ready`` is high are counted, and a clock with ``cd_ready`` low clears
+the count and the sum. ``tr_tone`` is added to the sum in every clock in
+which the count lies from 32 x CD_SETTLE to 64 x CD_SETTLE - 1. The sample
+is the clock in which the count reaches 64 x CD_SETTLE, and the next
+candidate is presented in the clock after it, so candidate i takes
 ``R_i + 64 x CD_SETTLE + 1`` clocks, where R_i is the number of clocks from
 its first clock to the first clock of ``cd_ready`` high (0 when the value
-did not change). One further clock lies between the last coarse sample and
-the first fine candidate, and the clock after the last fine sample ends the
-step. A scan therefore lasts the sum over its candidates plus 2 clocks. When the
-best fine tone reaches TONE_MIN, that candidate becomes the dispersion in
-use and the sequence goes on to timing. Otherwise the scan has failed and
-is handled as a timeout of the step. The TIMEOUT cause is raised and the
-sequence restarts.
+did not change). Four further clocks lie between the last coarse sample and
+the first fine candidate.
+
+Each sum is converted to ``L = 256 p + m + floor(11 m (256 - m) / 2^13) +
+floor(|v| / W)``, where p is the position of its leading one, m the 8 bits
+below it (bits below bit 0 read as 0, and a zero sum gives 0), v the
+candidate value, and W is 64 at the small build and 16 at the large build.
+The best candidate of a pass is the first one with the largest L, and the
+best tone is the ``tr_tone`` value in the sample clock of the best fine
+candidate. With ``S1 = sum of j x L_j`` and ``S2 = sum of (j^2 - 24) x L_j``
+over the fine candidates, ``q = floor(19 x |S1| x F / (2 x -S2))``. When S2
+is negative and q is at most 3F, the result is c + q when S1 is positive or
+zero and c - q when it is negative. Otherwise the result is the best fine
+candidate. The step ends in the clock log2(F) + 12 clocks after the last
+fine sample, so a scan lasts the sum over its candidates plus
+``log2(F) + 16`` clocks. When the best tone reaches TONE_MIN, the result
+becomes the dispersion in use and the sequence goes on to timing. Otherwise
+the scan has failed and is handled as a timeout of the step. The TIMEOUT
+cause is raised and the sequence restarts.
 
 The step timer restarts with every candidate, so TO_CD limits each candidate
 rather than the whole scan. The control and monitor chapter gives the

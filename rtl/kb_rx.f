@@ -1,3 +1,4 @@
+rtl/common/kb_add_tree.v
 rtl/common/kb_bit_sync.v
 rtl/common/kb_bundle_cdc.v
 rtl/common/kb_cmul.v
@@ -67,6 +68,7 @@ rtl/units/cpr/kb_cpr_dd.v
 rtl/units/cpr/kb_cpr_derotate.v
 rtl/units/cpr/kb_cpr_score.v
 rtl/units/cpr/kb_cpr_slip_buf.v
+rtl/units/cpr/kb_cpr_turn.v
 rtl/units/cpr/kb_cpr_unwrap.v
 rtl/units/cpr/kb_cpr_window.v
 rtl/units/cpr/kb_cpr_winner.v
