@@ -39,7 +39,6 @@ rtl/units/ea/kb_ea_center.v
 rtl/units/ea/kb_ea_coef.v
 rtl/units/ea/kb_ea_cons.v
 rtl/units/ea/kb_ea_dd.v
-rtl/units/ea/kb_ea_dgd.v
 rtl/units/ea/kb_ea_pmd.v
 rtl/units/ea/kb_ea_err.v
 rtl/units/ea/kb_ea_etx.v

@@ -17,7 +17,7 @@ rtl/units/ea/kb_ea_grad.v
 rtl/units/ea/kb_ea_coef.v
 rtl/units/ea/kb_ea_cons.v
 rtl/units/ea/kb_ea_center.v
-rtl/units/ea/kb_ea_dgd.v
+rtl/units/ea/kb_ea_pmd.v
 rtl/units/ea/kb_ea_sing.v
 rtl/units/ea/kb_ea_pow.v
 rtl/units/ea/kb_ea.v

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Centring, window faults and the DGD estimate against a floating-point model of the taps."""
+"""Centring and window faults against a floating-point model of the taps."""
 import os
 import sys
 
@@ -9,8 +9,6 @@ N = 32
 FRAC = 21
 BIAS = 2**7
 WINDOW = 4
-# DGD estimate in T/256: fixed-point error against the model of the estimator
-EST_TOL = 8
 
 
 def load(path):
@@ -23,15 +21,13 @@ def load(path):
     return np.fft.ifft((x[0::2] + 1j * x[1::2]).reshape(4, N), axis=1)
 
 
-def moments(taps, span):
+def centroid(taps, span):
     pos = np.arange(N)
     pos = np.where(pos < N // 2, pos, pos - N)
     half = span // 2
     inside = (pos >= -half) & (pos <= span - half - 1)
     e = (np.abs(taps) ** 2).sum(axis=0) * inside
-    mean = (pos * e).sum() / e.sum()
-    var = (pos ** 2 * e).sum() / e.sum() - mean ** 2
-    return mean, 256 * np.sqrt(max(var, 0))
+    return (pos * e).sum() / e.sum()
 
 
 def main():
@@ -47,11 +43,11 @@ def main():
     if len(rows) != len(cases):
         print('missing results')
         ok = False
-    for name, shifts, faults, dgd in rows:
-        span, centre, true_dgd = cases[name]
+    for name, shifts, faults in rows:
+        span, centre, dgd = cases[name]
         taps = load(os.path.join(out, 'after_%s.hex' % name))
-        mean, estimate = moments(taps, span)
-        shifts, faults, dgd = int(shifts), int(faults), int(dgd)
+        mean = centroid(taps, span)
+        shifts, faults = int(shifts), int(faults)
         if name == 'edge':
             kept = (np.abs(taps) ** 2).sum()
             good = -1.5 - 1e-3 <= mean <= 0.5 + 1e-3 and shifts >= 1 and abs(kept - 2.0) < 1e-2
@@ -66,8 +62,8 @@ def main():
             good = (faults > 0) == want and shifts == 0
             print('%s: centroid %.2f taps, %d faults, %s expected' % (name, mean, faults, 'some' if want else 'none'))
         else:
-            good = abs(dgd - estimate) <= EST_TOL and faults == 0
-            print('%s: DGD %d T/256, estimator model %.1f, channel %.1f' % (name, dgd, estimate, true_dgd * 128))
+            good = faults == 0
+            print('%s: centroid %.2f taps with DGD of %g taps, %d faults, none expected' % (name, mean, dgd, faults))
         ok &= good
         if not good:
             print('  mismatch')

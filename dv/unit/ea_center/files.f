@@ -7,5 +7,4 @@ rtl/units/fft/kb_fft.v
 rtl/units/ea/kb_ea_coef.v
 rtl/units/ea/kb_ea_cons.v
 rtl/units/ea/kb_ea_center.v
-rtl/units/ea/kb_ea_dgd.v
 dv/unit/ea_center/tb_ea_center.sv

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Tap sets for the centring, window and DGD test: a random unitary SOP with delayed principal states."""
+"""Tap sets for the centring and window test: a random unitary SOP with delayed principal states."""
 import os
 import sys
 

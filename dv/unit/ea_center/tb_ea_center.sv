@@ -7,11 +7,6 @@ module tb_ea_center;
   reg fs_lock = 1'b0;
 
   wire center_fault;
-  wire moments_valid;
-  wire [31:0] energy;
-  wire signed [35:0] weighted;
-  wire [39:0] squared;
-  wire [15:0] dgd;
 
   kb_ea_center u_center (
       .clk(clk),
@@ -28,20 +23,7 @@ module tb_ea_center;
       .span_high(span_high),
       .shift(shift),
       .center_fault(center_fault),
-      .moments_valid(moments_valid),
-      .energy(energy),
-      .weighted(weighted),
-      .squared(squared)
-  );
-
-  kb_ea_dgd u_dgd (
-      .clk(clk),
-      .rst_n(rst_n),
-      .moments_valid(moments_valid),
-      .energy(energy),
-      .weighted(weighted),
-      .squared(squared),
-      .dgd(dgd)
+      .moments_valid()
   );
 
   integer faults;
@@ -108,9 +90,8 @@ module tb_ea_center;
       run <= 1'b0;
       repeat (120) @(negedge clk);
       dump_w(name);
-      $display("%s: %0d passes, %0d shifts, %0d window faults, dgd %0d", name, passes, shifts,
-               faults, dgd);
-      $fwrite(out, "%s %0d %0d %0d\n", name, shifts, faults, dgd);
+      $display("%s: %0d passes, %0d shifts, %0d window faults", name, passes, shifts, faults);
+      $fwrite(out, "%s %0d %0d\n", name, shifts, faults);
     end
     $fclose(fd);
     $fclose(out);

@@ -365,9 +365,6 @@ module kb_ea (
 
   // tap centroid, centring and DGD
   wire ea_moments_valid;
-  wire [31:0] ea_energy;
-  wire signed [35:0] ea_weighted;
-  wire [39:0] ea_squared;
 
   kb_ea_center u_center (
       .clk(clk),
@@ -384,10 +381,7 @@ module kb_ea (
       .span_high(ea_span_high),
       .shift(ea_center_shift),
       .center_fault(ea_center_fault),
-      .moments_valid(ea_moments_valid),
-      .energy(ea_energy),
-      .weighted(ea_weighted),
-      .squared(ea_squared)
+      .moments_valid(ea_moments_valid)
   );
 
   kb_ea_pmd #(

@@ -13,10 +13,7 @@ module kb_ea_center (
     span_high,
     shift,
     center_fault,
-    moments_valid,
-    energy,
-    weighted,
-    squared
+    moments_valid
 );
 
   `include "kb_widths.vh"
@@ -29,7 +26,6 @@ module kb_ea_center (
   localparam integer EN_DROP = 2 * CW + 1 - EN_W;
   localparam integer E_W = 32;
   localparam integer M1_W = 36;
-  localparam integer M2_W = 40;
   localparam integer SPAN_W = 6;
   localparam integer WIN_W = 6;
 
@@ -48,9 +44,6 @@ module kb_ea_center (
   output wire [1:0] shift;
   output reg center_fault;
   output reg moments_valid;
-  output reg [E_W-1:0] energy;
-  output reg signed [M1_W-1:0] weighted;
-  output reg [M2_W-1:0] squared;
 
   wire signed [SPAN_W-1:0] ea_center_low = span_low;
   wire signed [SPAN_W-1:0] ea_center_high = span_high;
@@ -91,10 +84,8 @@ module kb_ea_center (
   // moments of each group of taps
   reg [E_W-1:0] ea_center_group_e[0:GROUPS-1];
   reg signed [M1_W-1:0] ea_center_group_m1[0:GROUPS-1];
-  reg [M2_W-1:0] ea_center_group_m2[0:GROUPS-1];
   wire [E_W-1:0] ea_center_sum_e[0:GROUPS-1];
   wire signed [M1_W-1:0] ea_center_sum_m1[0:GROUPS-1];
-  wire [M2_W-1:0] ea_center_sum_m2[0:GROUPS-1];
   reg ea_center_valid2;
   reg ea_center_last2;
 
@@ -105,15 +96,12 @@ module kb_ea_center (
     for (g = 0; g < GROUPS; g = g + 1) begin : g_group
       wire [E_W-1:0] sum_e[0:GROUP];
       wire signed [M1_W-1:0] sum_m1[0:GROUP];
-      wire [M2_W-1:0] sum_m2[0:GROUP];
 
       assign sum_e[0]  = {E_W{1'b0}};
       assign sum_m1[0] = {M1_W{1'b0}};
-      assign sum_m2[0] = {M2_W{1'b0}};
 
       for (u = 0; u < GROUP; u = u + 1) begin : g_term
         localparam integer POSITION = g * GROUP + u - NEAR / 2;
-        localparam integer SQUARE = POSITION * POSITION;
 
         wire [EN_W-1:0] energy_tap = ea_center_tap_energy[g*GROUP+u];
 
@@ -123,12 +111,10 @@ module kb_ea_center (
         ) * $signed(
             {1'b0, energy_tap}
         );
-        assign sum_m2[u+1] = sum_m2[u] + SQUARE[8:0] * energy_tap;
       end
 
       assign ea_center_sum_e[g]  = sum_e[GROUP];
       assign ea_center_sum_m1[g] = sum_m1[GROUP];
-      assign ea_center_sum_m2[g] = sum_m2[GROUP];
     end
   endgenerate
 
@@ -138,7 +124,6 @@ module kb_ea_center (
     for (h = 0; h < GROUPS; h = h + 1) begin
       ea_center_group_e[h]  <= ea_center_sum_e[h];
       ea_center_group_m1[h] <= ea_center_sum_m1[h];
-      ea_center_group_m2[h] <= ea_center_sum_m2[h];
     end
   end
 
@@ -147,7 +132,6 @@ module kb_ea_center (
   reg ea_center_stale;
   reg [E_W-1:0] ea_center_e;
   reg signed [M1_W-1:0] ea_center_m1;
-  reg [M2_W-1:0] ea_center_m2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,7 +143,6 @@ module kb_ea_center (
       ea_center_stale <= 1'b0;
       ea_center_e <= {E_W{1'b0}};
       ea_center_m1 <= {M1_W{1'b0}};
-      ea_center_m2 <= {M2_W{1'b0}};
     end else begin
       ea_center_valid1 <= taps_valid;
       ea_center_last1  <= taps_last;
@@ -176,14 +159,11 @@ module kb_ea_center (
       if (pass_start) begin
         ea_center_e  <= {E_W{1'b0}};
         ea_center_m1 <= {M1_W{1'b0}};
-        ea_center_m2 <= {M2_W{1'b0}};
       end else if (ea_center_valid2) begin
         ea_center_e <= ea_center_e + ea_center_group_e[0] + ea_center_group_e[1] +
             ea_center_group_e[2] + ea_center_group_e[3];
         ea_center_m1 <= ea_center_m1 + ea_center_group_m1[0] + ea_center_group_m1[1] +
             ea_center_group_m1[2] + ea_center_group_m1[3];
-        ea_center_m2 <= ea_center_m2 + ea_center_group_m2[0] + ea_center_group_m2[1] +
-            ea_center_group_m2[2] + ea_center_group_m2[3];
       end
     end
   end
@@ -210,9 +190,6 @@ module kb_ea_center (
       ea_center_shift <= 2'b00;
       center_fault <= 1'b0;
       moments_valid <= 1'b0;
-      energy <= {E_W{1'b0}};
-      weighted <= {M1_W{1'b0}};
-      squared <= {M2_W{1'b0}};
     end else begin
       if (pass_start || stale) begin
         ea_center_shift <= 2'b00;
@@ -230,11 +207,6 @@ module kb_ea_center (
           ({{(E_W + WIN_W - M1_W) {1'b0}}, ea_center_offset} > ea_center_limit);
 
       moments_valid <= ea_center_use & ~pass_shifted;
-      if (ea_center_use) begin
-        energy   <= ea_center_e;
-        weighted <= ea_center_m1;
-        squared  <= ea_center_m2;
-      end
     end
   end
 
