@@ -41,9 +41,10 @@ Structure
      - Constraint pass on one time-shared ``kb_fft``, span cut and centring
        shift
    * - ``kb_ea_center``
-     - Tap energy moments, centring decision, ``ea_center_fault``
-   * - ``kb_ea_dgd``
-     - DGD estimate from the moments, by serial division and square root
+     - Tap energy and centroid, centring decision, ``ea_center_fault``
+   * - ``kb_ea_pmd``
+     - DGD estimate from the row and cross moments of W aligned by
+       ``fs_skew``, by serial division and square root
    * - ``kb_ea_sing``
      - det W against the norm over eight bins
    * - ``kb_ea_pow``
@@ -108,6 +109,11 @@ Widths use S for ``SYMS_PER_CLK`` and N = 4S.
      - in
      - 1
      - Frame lock, centring shifts are made only while it is low
+   * - ``fs_skew``
+     - in
+     - log2(S) + 2
+     - Delay of the X row less that of the Y row in symbols, signed, 0 while
+       ``fs_lock`` is low
    * - ``seq_ea_mode``
      - in
      - 2
@@ -430,8 +436,7 @@ Tap centring
 ``kb_ea_center`` takes the 32 taps from -16 to 15 of the four W sets as
 they leave the inverse transform. With the tap energy e(n) = \|w(n)\|^2 of each
 set truncated to 2^-17, summed over the four sets and masked to the span,
-it forms E = sum e(n), M1 = sum n e(n) and M2 = sum n^2 e(n). The centroid
-is M1/E.
+it forms E = sum e(n) and M1 = sum n e(n). The centroid is M1/E.
 
 While ``fs_lock`` is low, a centroid above 0.5 taps makes the next pass
 move every tap of W and V one symbol (two taps) earlier, and a centroid
@@ -1265,16 +1270,15 @@ stores in the test's ``check.py``.
        (8.5e-4)
    * - ``ea_center``
      - Both rows delayed to the edge of span 16 with frame lock low must end
-       with a centroid in [-1.5, 0.5] taps and unchanged tap energy. DGD of
-       0, 2 and 4 symbols (0, 1/8 and 1/4 of span 32) and 1.5 symbols
-       against the model of the estimator within 8 T/256. Centroids of 0, 3
-       and 6 taps with lock high and CENTER_WIN 4 give a fault only at 6,
-       and no shift. The edge case again with the lock raised after the
-       first centring decision must make no shift
-     - Pass, centroid 7 to -1 in 4 shifts, DGD 0, 512, 1024 (exact) and
-       660 (model 661.6, channel 384). With the late lock no shift and the
-       centroid left at 7. Without the lock rule of the pass the late case
-       shifted once and failed
+       with a centroid in [-1.5, 0.5] taps and unchanged tap energy. A
+       centroid of 0 with DGD of 0, 1.5, 2 and 4 symbols at span 32 must
+       give no fault. Centroids of 0, 3 and 6 taps with lock high and
+       CENTER_WIN 4 give a fault only at 6, and no shift. The edge case
+       again with the lock raised after the first centring decision must
+       make no shift
+     - Pass, centroid 7 to -1 in 4 shifts, no fault in the DGD cases. With
+       the late lock no shift and the centroid left at 7. Without the lock
+       rule of the pass the late case shifted once and failed
    * - ``ea_sing``
      - Unitary W, rows equal, W with ratio 0.2 and 0.08, and a zero Y row at
        SING_THRESH 32. The model decides from the stored taps, and after a
