@@ -28,7 +28,7 @@ chapter describes how they are built.
      - Acquisition sequencer, step timers, tracking loss detectors, sequencer events, dispersion value in use
    * - ``kb_ctl_scan``
      - ``clk``
-     - Candidate search of the blind dispersion scan
+     - Candidate search, tone sums and peak fit of the blind dispersion scan
    * - ``kb_ctl_mon``
      - ``clk``
      - Monitor counters and the status snapshot
@@ -116,7 +116,11 @@ Acquisition sequencer
 
 The sequencer is one state register with the ``SEQ_*`` encodings. The
 ``seq_*`` outputs are decoded from it, so they change on the edge that
-changes the state.
+changes the state. A restart of any cause, CTRL.RESTART included, therefore
+drops every unit enable on one edge. Besides the chosen sign, the timers
+and the loss counters of the sequencer, it clears nothing in ``kb_ctl``. The
+demapper stops packing on that edge, so the superframe in delivery ends
+there, as the LLR bus section of the interface chapter describes.
 
 .. list-table::
    :header-rows: 1
@@ -239,14 +243,30 @@ expires when the timer is at or above the field, so a lowered timeout is not
 missed. The two dispersion trials share one timer. A second 22-bit counter measures the
 settle times. In a dispersion trial it counts clocks with ``cd_ready`` high
 and restarts when ``cd_ready`` is low, and in the switch step it counts
-every clock. The first trial stores ``tr_tone``, and the second compares the
-current ``tr_tone`` with it.
+every clock. Beside it, two 37-bit sums add ``tr_tone`` and TONE_MIN in
+every clock of the second half of a trial's settle time and restart with the
+settle counter. The first trial stores its tone sum plus one eighth of it and
+whether the sum reached the TONE_MIN sum, and the second compares its own
+sums with these. Summing TONE_MIN avoids a multiplier for the threshold.
+
+A sign that works is kept. The negative sign replaces the programmed one
+only when its tone sum is more than one eighth larger, or when the
+programmed sign alone misses TONE_MIN, and never when CD_PSNM is 0, because
+the negative of 0 is the same dispersion. At the small build and small
+dispersion both signs lead to tracking. With the roll-off of 0.1, the wrong
+sign at 1,000 ps/nm leaves a residual of 2,000 ps/nm, which the equalizer
+absorbs, and lowers the tone by only about a tenth. One sample of
+``tr_tone`` varies by more than that at 14 dB, so a trial that compared
+single samples took the negative sign on upright links, and every restart
+was a new chance to do so. The trials still run after every restart,
+because a restart can follow a change of fiber or front end.
 
 The units must follow these rules for the sequencer to work:
 
 - ``cd_ready`` is low from the clock after a change of ``seq_cd_neg`` or
   ``seq_cd_psnm`` until the coefficients for the new value are in use, and
-  the tone has settled within CD_SETTLE x 64 clocks of ``cd_ready`` rising.
+  the tone has settled within CD_SETTLE x 32 clocks of ``cd_ready`` rising,
+  where the tone sum of a trial starts.
 - ``tr_tone`` is valid while ``seq_tr_en`` is low, because the dispersion
   trials and the scan run before the timing loop.
 - ``ea_singular``, ``ea_center_fault``, ``cpr_slip_x``, ``cpr_slip_y`` and
@@ -287,56 +307,261 @@ tone magnitude falls as ``|cos(pi u) / (1 - 4u^2)|`` with
 ``u = D lambda^2 beta R_s^2 / c``, whose first null is at u = 1.5, and the
 ``tr_tone`` determinant falls as its square. At the largest roll-off of 0.2,
 u = 1 is 4,130 ps/nm at the small build and 258 ps/nm at the large build.
-The coarse steps of 2,048 and 128 ps/nm keep the nearest candidate within
+The coarse steps C of 2,048 and 128 ps/nm keep the nearest candidate within
 u = 0.25 of the peak, where the determinant is still 0.89 of its peak and
 far above the first side lobe (0.005), so the peak can never fall between
-two candidates. The fine step is one eighth of the coarse step, and the fine
-pass spans one coarse step on each side of the best coarse candidate.
+two coarse candidates.
 
-``kb_ctl_scan`` holds the candidate in 19 bits and registers it limited to
-plus or minus CD_MAX_PSNM as ``scan_psnm``. The candidate arithmetic is
-written in 32 bits with the upper bits unused, so synthesis keeps 19-bit
-adders. A counter runs through the candidates of a pass, and a settle
-counter counts clocks with ``cd_ready`` high since the candidate was
-presented. The sample clock updates the best value and tone (the first
-candidate of each pass loads them unconditionally) and presents the next
-candidate. After the last coarse sample one clock (``turn_q``) centres the
-fine pass on the registered best value, so that the tone compare, the
-limit of the centre and the first fine candidate are not one path.
-``scan_next`` marks each sample that presents a candidate and the turn
-clock, and restarts the step timer in ``kb_ctl_seq``. ``scan_done`` is registered, so the sequencer compares the
-best tone with TONE_MIN one clock after the last sample. While ``scan_run``
-is low the search holds its first candidate, and the best value is kept for
-use after the step.
+The same curve is flat at its top. At roll-off 0.1, 256 ps/nm from the peak
+costs 0.2% of the determinant at the small build, while a single
+``tr_tone`` sample at the top level scatters by about 20% (one standard
+deviation). The scan therefore sums the tone over many clocks and locates
+the peak from the shape of the curve around it rather than from the largest
+sample.
 
-Each candidate takes ``R_i + 64 x CD_SETTLE + 1`` clocks as the interface
-chapter defines them, and a scan takes 2 clocks more than its candidates. ``kb_cd`` raises ``cd_ready`` 146 to 158 clocks after a
-change at the small build and 530 to 542 at the large build, so a scan
-takes:
+Tone sum
+^^^^^^^^
+
+``kb_ctl_scan`` counts the clocks with ``cd_ready`` high since the
+candidate was presented. The candidate is sampled in the clock in which the
+count reaches 64 x CD_SETTLE, as the interface chapter defines. The tone is
+summed in the clocks in which the count lies between 32 x CD_SETTLE and
+64 x CD_SETTLE - 1, which is the second half of the settle time, so every
+candidate of a scan sums the same number of clocks. The first half is left
+out because the tone average of the timing unit still carries the previous
+candidate there. A clock with ``cd_ready`` low clears the count and the sum.
+The sum is 37 bits wide and needs no divider, because only sums of equal
+length are compared.
+
+Every sum is converted to a corrected logarithm L (below), and each pass
+keeps the candidate with the largest L (the first one of equal values).
+``scan_best_tone`` is the ``tr_tone`` value in the sample clock of the fine
+candidate with the largest L, and it is this value that the sequencer
+compares with TONE_MIN.
+
+Fine pass and fit
+^^^^^^^^^^^^^^^^^
+
+The fine pass measures 17 candidates ``c + j x F`` for j from -8 to 8, with
+F = C/4 (512 and 32 ps/nm) and c the best coarse candidate limited to plus
+or minus ``CD_MAX_PSNM - 8F``. It spans two coarse steps on each side,
+which at roll-off 0.1 and the small build reaches u = 0.5 on each side.
+
+Each sum is converted to a base-2 logarithm L_j with 8 fraction bits:
+the integer part is the position of the leading one, the fraction m is the
+8 bits below it, and ``floor(11 m (256 - m) / 2^13)`` is added to the
+fraction. This approximates ``log2(1 + m)`` to within 0.012. The term
+``floor(|c_j| / 2^6)`` at the small build, or ``floor(|c_j| / 2^4)`` at the
+large build, is added for the candidate value c_j (see the next section).
+The logarithm of the half-sine curve is close to a parabola across the main
+lobe (its ratio to u^2 moves only from -1.87 to -2.2 between u = 0 and
+u = 1), so a quadratic fit to L_j finds the vertex at either roll-off. With the weights
+of a least-squares fit over j = -8 to 8,
+
+- ``S1 = sum over j of j x L_j``
+- ``S2 = sum over j of (j^2 - 24) x L_j``
+
+and the vertex lies ``9.5 x S1 / -S2`` fine steps from c. The unit forms
+``q = floor(19 x |S1| x F / 2 / -S2)`` with a restoring divider, one
+quotient bit per clock, and the result is ``c + q`` with the sign of S1.
+
+The fit is used only when S2 is negative and q is at most 3F. A vertex
+further out means that the peak lies near the edge of the window, where the
+logarithm is no longer close enough to a parabola, and the fine candidate
+with the largest L_j (the first of equal values) is kept instead. This
+happens mainly near the ends of the range, where the window is held inside
+the range and has candidates on one side of the peak only.
+
+Block loss
+^^^^^^^^^^
+
+The tone is measured on the compensated spectrum of each overlap-save
+block. Compensating a dispersion c lowers the tone whatever the residual
+dispersion, because the ends of the block are smeared over the impulse
+response of the compensation. The loss grows almost linearly with ``|c|``, to about 2^-0.78 at
+12,000 ps/nm at the small build and 2^-1.8 at 6,000 ps/nm at the large build
+(``dv/py/scan_tone_loss.py``, roll-off 0.1). On the flat top of the tone
+curve this slope moves the peak towards zero dispersion. At roll-off 0.1
+and the small build the peak of the measured tone lies 700 to 1,000 ps/nm
+closer to zero than the channel value at 4,400 to 12,000 ps/nm
+(``cd_scan`` and ``cd_scan_invert`` without the correction). The loss does
+not depend on the roll-off, so the linear term added to L_j removes most
+of it before any compare and before the fit. The slope of the loss rises
+beyond 10,000 ps/nm at the small build, where the correction leaves a pull
+of up to one fine step.
+
+Implementation
+^^^^^^^^^^^^^^
+
+Each sum passes through a pipeline of registers after its sample clock:
+the sum with its candidate and tone, then the leading-one position,
+fraction and loss term, then L_j. The candidate with the largest L of the
+pass is kept at the output of the pipeline. For the fine pass two weighted
+terms follow, which are added into S1 and S2. The weights come from the
+candidate index, and each term is a product of the 14-bit L_j with a weight
+of at most 7 bits. S1 and S2 are cleared in the turn clock.
+
+After the last coarse sample the unit waits three clocks for its L, and the
+turn clock (``turn_q``) follows. It centres the fine pass on the registered
+best coarse candidate, so that the compare, the limit of the centre and the
+first fine candidate are not one path. After the last fine sample the unit
+waits five clocks for the pipeline, loads the divider in one clock, runs it
+for QUOT_W = log2(F) + 4 clocks (13 and 9), and writes the result into
+``scan_best_psnm`` in the next clock, in which ``scan_done`` is registered.
+``scan_done`` is therefore high 8 + QUOT_W clocks after the last fine sample
+(21 and 17 clocks).
+
+The candidate arithmetic is written in 32 bits with the upper bits unused,
+so synthesis keeps 19-bit adders, and ``scan_psnm`` is registered limited to
+plus or minus CD_MAX_PSNM. ``scan_next`` marks each sample that presents a
+candidate and the turn clock, and restarts the step timer in
+``kb_ctl_seq``. While ``scan_run`` is low the search holds its first
+candidate, and the result is kept for use after the step.
+
+Duration
+^^^^^^^^
+
+Each candidate takes ``R_i + 64 x CD_SETTLE + 1`` clocks, where R_i is the
+time until ``cd_ready`` rises. ``kb_cd`` raises it 146 to 158 clocks after a
+change at the small build and 530 to 542 at the large build. The wait
+before the turn, the turn clock and the fit add 25 clocks at the small build
+and 21 at the large build.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
      - Candidates
-     - Clocks at CD_SETTLE = 8, fastest ``cd_ready``
-     - Time at 384 MHz
-     - Clocks at CD_SETTLE = 8, slowest ``cd_ready``
+     - Clocks at CD_SETTLE = 8
+     - Clocks at CD_SETTLE = 64
+     - Time at 384 MHz and CD_SETTLE = 64
    * - Small
      - 30
-     - 19,772
-     - 51.5 us
-     - 20,132
+     - 19,795 to 20,155
+     - 127,315 to 127,675
+     - 332 us
    * - Large
      - 98
-     - 102,216
-     - 266 us
-     - 103,392
+     - 102,235 to 103,411
+     - 453,467 to 454,643
+     - 1.18 ms
 
-The fastest figures are measured by ``make unit T=ctl_scan``, and the
-slowest follow from the same formula. The longest candidate takes
-``542 + 64 x CD_SETTLE + 1`` clocks, so the default TO_CD of 1024 (65,536
-clocks) covers every candidate up to CD_SETTLE = 1015.
+The clocks at CD_SETTLE = 8 with the fastest ``cd_ready`` are measured by
+``make unit T=ctl_scan``, and the other figures follow from the same
+formula. The step timer restarts with every candidate, and the longest
+candidate takes ``542 + 64 x CD_SETTLE + 1`` clocks, so the default TO_CD
+of 1024 (65,536 clocks) covers every candidate up to CD_SETTLE = 1015.
+
+Accuracy
+^^^^^^^^
+
+CD_SETTLE sets the length of the tone sum and so the accuracy. At the top
+level a ``tr_tone`` sample scatters by 17 to 27% (one standard deviation),
+and the scatter stays correlated over about 45 clocks, so the sum over
+2,048 clocks at CD_SETTLE = 64 scatters by about 3%. ``ctl_scan`` models
+this noise as white noise through a first-order low-pass of 16 clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Dispersion
+     - Tone noise
+     - Required
+     - Largest error seen (small, large)
+   * - Within ``CD_MAX_PSNM - 3C/2`` (8,928 and 4,808 ps/nm)
+     - None, roll-off 0.1 and 0.2
+     - C/16 (128, 8 ps/nm)
+     - 54, 4 ps/nm
+   * - Within ``CD_MAX_PSNM - 3C/2``
+     - 20%, CD_SETTLE = 64
+     - C/16
+     - 94, 3 ps/nm
+   * - Outside it
+     - None
+     - F (512, 32 ps/nm)
+     - 512, 0 ps/nm
+   * - Outside it
+     - 20%, CD_SETTLE = 64
+     - C (2,048, 128 ps/nm)
+     - 1,554, 32 ps/nm
+
+The figures are from ``make unit T=ctl_scan``, whose tone model contains
+the block loss of ``dv/py/scan_tone_loss.py``. Beyond
+``CD_MAX_PSNM - 3C/2`` the fine window can no longer be centred on the
+peak, the fit is often refused, and the error of the best fine candidate
+grows with the tone noise.
+
+Top-level results
+^^^^^^^^^^^^^^^^^
+
+``cd_scan`` and ``cd_scan_invert`` run a cold start in scan mode for each
+value of their sweep, QPSK at Es/N0 15 dB, roll-off 0.1, DGD of one symbol,
+0.5 GHz frequency offset and CD_SETTLE = 64. The check is MON_CD within
+128 ps/nm of the channel value (negated behind the inverted front end) on
+entering tracking. The table gives one run of each on the small build at
+seed 1 (``make -C dv/tb BUILD=$PWD/build/top run-list LIST="cd_scan:cd_scan:cd_scan cd_scan_invert:cd_scan:cd_scan_invert"``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Expected MON_CD (ps/nm)
+     - MON_CD (ps/nm)
+     - Error (ps/nm)
+     - Taken from
+     - Tracking reached
+   * - ``cd_scan``
+     - 12,000
+     - 10,976
+     - -1,024
+     - Best fine candidate
+     - Yes
+   * - ``cd_scan``
+     - -12,000
+     - -10,464
+     - 1,536
+     - Best fine candidate
+     - Yes
+   * - ``cd_scan``
+     - 7,300
+     - 7,268
+     - -32
+     - Fit
+     - Yes, then lost
+   * - ``cd_scan``
+     - -2,600
+     - -2,632
+     - -32
+     - Fit
+     - Yes
+   * - ``cd_scan``
+     - 0
+     - -512
+     - -512
+     - Best fine candidate
+     - Yes
+   * - ``cd_scan_invert``
+     - -9,000
+     - -9,052
+     - -52
+     - Fit
+     - Yes
+   * - ``cd_scan_invert``
+     - 4,400
+     - 4,646
+     - 246
+     - Fit
+     - Yes
+
+Three of the seven values meet the bound. At 0 ps/nm the coarse pass kept
+-2,048 ps/nm, because the loss term narrows the margin between neighbouring
+coarse candidates near zero, and the vertex lay 4F from the centre of the
+fine window, beyond the reach of the fit. At the range ends the window has
+candidates on one side of the peak only, the fit is refused, and the best
+fine candidate is pulled inwards by the loss beyond 10,000 ps/nm that the
+linear term does not remove. At 4,400 ps/nm the fit itself is 246 ps/nm off,
+more than twice the largest error of ``ctl_scan`` with its noise model. A scan at CD_SETTLE = 64 takes 127,315 clocks, so each value runs
+4.3 to 4.6 million symbols before tracking.
 
 Monitors
 --------
@@ -425,11 +650,11 @@ Verification
    * - Test
      - Checks
    * - ``ctl``
-     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, each loop rule one step past its edge and at it (with ENABLE unchanged by a refused write), commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, every loss, pilot errors counted per pilot, tap-centre faults in tracking and during acquisition, loss of timing lock, timeouts, restarts meeting timeouts, underruns, RDE tracking, and the CMA step ending only on a flag seen low from its eighth clock, although the testbench flag is never high when the step starts), blind scans against a tone model at both range ends, zero and random values, a failed scan and a stalled candidate, the monitors (MON_FO at both ends of its range), resets of each domain alone in mid-traffic and during transfers after one and two commits, APB writes that start with the release of ``presetn``, have their access phase in the first cycle after it, span it, or see ``presetn`` assert in their access phase, a read in the first ``pclk`` cycle after a core reset and after both resets, and a commit during a core reset without wait states. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
+     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, each loop rule one step past its edge and at it (with ENABLE unchanged by a refused write), commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, a negative tone at the margin of one eighth and one above it, a negative tone that alone reaches TONE_MIN, zero dispersion with a larger negative tone, a negative tone that swings by 400 around its mean on alternate clocks, judged on the mean, every loss, pilot errors counted per pilot, tap-centre faults in tracking and during acquisition, loss of timing lock, timeouts, restarts meeting timeouts, underruns, RDE tracking, and the CMA step ending only on a flag seen low from its eighth clock, although the testbench flag is never high when the step starts), blind scans against a tone model at both range ends, zero and random values, a failed scan and a stalled candidate, the monitors (MON_FO at both ends of its range, and the delay of MON_CLEAR from the write to the clearing edge when the crossing is quiet), resets of each domain alone in mid-traffic and during transfers after one and two commits, APB writes that start with the release of ``presetn``, have their access phase in the first cycle after it, span it, or see ``presetn`` assert in their access phase, a read in the first ``pclk`` cycle after a core reset and after both resets, and a commit during a core reset without wait states. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
    * - ``ctl_large``
      - The ``ctl`` testbench on the large build (BUILD, the CD range of plus or minus 5,000 ps/nm, the scan grid with a tone model scaled to 49.152 GBd, MON_FO scaling).
    * - ``ctl_scan``
-     - ``kb_ctl_scan`` at both builds against a clock-by-clock model of the candidate grid and the sample rule, with a dispersion-unit model that drops ``cd_ready`` for 146 to 158 (small) or 530 to 542 (large) clocks after each change and a tone that is garbage while not ready and for 32 clocks after. Range ends, zero and random dispersion, with and without 0.3% tone noise, scans dropped part way, and the scan duration at CD_SETTLE = 8. The chosen value must be within one fine step of the true value without noise and three with it.
+     - ``kb_ctl_scan`` at both builds against a clock-by-clock model of the candidate grid, the sample rule, the tone sums, the logarithm and the fit, with a dispersion-unit model that drops ``cd_ready`` for 146 to 158 (small) or 530 to 542 (large) clocks after each change and a tone that is garbage while not ready and for 32 clocks after. The tone model contains the block loss of ``dv/py/scan_tone_loss.py``. The result and ``scan_best_tone`` must match the model exactly. Range ends, zero and random dispersion at roll-off 0.1 and 0.2, without noise and with 20% low-pass tone noise at CD_SETTLE = 64, scans dropped part way, and the scan duration at CD_SETTLE = 8. The accuracy bounds are those of the accuracy table.
    * - ``regmap``
      - Every localparam of the register include file, and the sequencer states, equalizer modes, formats and cause bits of the enumeration include file, against the C header, and the reset value and implemented bits of every shadowed register read over APB against the C header.
 
@@ -507,16 +732,6 @@ frame step, so it is exact to about 150 clocks.
      - 4,700
      - None
      - Fail, restart from the switch step, then the budget runs out
-   * - ``reset_core_acq``, ``reset_reg_acq``, ``reset_both_acq``
-     - QPSK, 14 dB (``traffic.case``), reset in the timing step
-     - 3,600 to 5,100
-     - 223,040 to 278,784 after the reset
-     - Fail, DD loses lock or decodes with a BER of 3.9e-3
-   * - ``reset_core_track``, ``reset_reg_track``, ``reset_both_track``
-     - QPSK, 14 dB (``traffic.case``), reset in tracking
-     - 4,100
-     - 274,496
-     - Fail, no superframe decoded before the reset, as ``reset_core``
    * - ``acq_target``
      - 16 trials, QPSK, 9 dB, 12000 ps/nm, DGD 2 T, 50 ppm, offsets up to 2.5 GHz
      - 3,500 to 6,200
@@ -525,11 +740,44 @@ frame step, so it is exact to about 150 clocks.
        is reached after 10,700 to 15,300 clocks of the 15,625 that the
        500,000-symbol budget allows. Worst and median count as 500,000
 
-On the same build ``settle_a`` and ``track_rde`` pass. ``ladder_a_64qam`` and ``ladder_c_64qam`` reach
-tracking with a BER of 1.7e-3 and 9.3e-4. At 12 dB ``invert_y`` and
+On the same build ``settle_a`` and ``track_rde`` pass. ``ladder_c_64qam``
+reaches tracking with a BER of 9.3e-4. At 12 dB ``invert_y`` and
 ``invert_both`` reach tracking with a BER of 1.7e-3 and 2.5e-3, while
-``swap_xy`` and ``pilot_straddle`` do not, nor does ``fo_edge_pos`` at
-10 dB.
+``swap_xy`` does not, nor does ``fo_edge_pos`` at 10 dB.
+
+The runs below test the summed sign trial. They were made with
+``make -C dv/tb run-list`` on the small build at seed 1. In every run on an
+upright front end the trials kept the programmed sign, and no run reported
+a STATUS.CD_NEG error. A
+superframe cut by a restart or a core reset in tracking is counted as a
+framing or matching error by the decoder of the testbench, which keeps it
+until the next ``llr_sof``. The runs that name the decoder change below were
+repeated with a local change that discards that superframe when the test
+calls for a new alignment. The change is not part of the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``reset_core_acq``, ``reset_reg_acq``, ``reset_reg_track``, ``format_change``
+     - Pass
+   * - ``ladder_a``, ``ladder_b``, ``ladder_c``, ``invert_y``, ``invert_both``
+     - Pass, ``invert_both`` (5,000 ps/nm) with the negative sign
+   * - ``swap_invert``
+     - Fail on its BER, with the negative sign (10,000 ps/nm)
+   * - ``reset_both_acq``
+     - Fail, no bit error, ``synth_word`` -11,270 against -21,475 (more than 1 ppm)
+   * - ``reset_core_track``
+     - Fail, the cut superframe is counted as unmatched. Passes with the decoder change
+   * - ``reset_both_track``
+     - Fail, the cut superframe is counted and ``synth_word`` is -26,616 against -21,475. With the decoder change only ``synth_word`` fails
+   * - ``restart``
+     - Fail, the cut superframe is counted (784 missing bits). Passes with the decoder change, as does ``reset_core``
+   * - ``pilot_straddle``
+     - Fail, BER 1.3e-4 within its bound of 1.9e-4, ``synth_word`` -7,666 against 0
+   * - ``ladder_a_64qam``
+     - Fail, BER 4.3e-6 against a bound of 2.3e-10
 
 On the 14 dB link the DD switch works when CMA runs longer. In a
 ``reset_core`` run with CMA_CONV = 7000 added to the case, on the build
