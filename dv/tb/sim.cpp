@@ -190,6 +190,14 @@ double Sim::synth_mean() const {
   return sum / synth_history_.size();
 }
 
+// true when value is one of the last words the timing loop delivered
+bool Sim::synth_recent(int32_t value, size_t words) const {
+  const size_t kept = synth_history_.size();
+  for (size_t i = 1; i <= std::min(words, kept); i++)
+    if (synth_history_[(synth_updates_ - i) % kSynthMeanWords] == value) return true;
+  return false;
+}
+
 void Sim::clk_rise() {
   clk_cycles_++;
   if (watchdog_limit_ && clk_cycles_ > watchdog_limit_ && !watchdog_hit_) {

@@ -73,6 +73,7 @@ class Sim {
   uint64_t synth_updates() const { return synth_updates_; }
   // mean of the last 256 words (4096 clocks), or of fewer until 256 have come
   double synth_mean() const;
+  bool synth_recent(int32_t value, size_t words) const;
   bool core_in_reset() const { return !core_rst_n_; }
 
   Vkb_rx* top() { return top_; }

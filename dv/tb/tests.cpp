@@ -397,7 +397,7 @@ static void check_tracking_status(Bench& b, const char* phase) {
 
   // the synthesizer must take out the whole clock offset
   // The proportional path passes the timing jitter into every word, so the mean of the last 256
-  // words is checked against the offset, and a single word only against the monitor.
+  // words is checked against the offset, and MON_SYNTH must be one of the recent words.
   const double ppm = std::ldexp(1.0, 32) * 1e-6;
   const double expected = -c.sco_ppm / (1 + c.sco_ppm * 1e-6) * ppm;
   const int32_t word = b.sim.synth_word();
@@ -406,7 +406,8 @@ static void check_tracking_status(Bench& b, const char* phase) {
   b.sim.note(p + "synth_word " + std::to_string(word) + ", mean " + std::to_string(std::lround(mean)) +
              ", expected " + std::to_string(std::lround(expected)));
   if (std::fabs(mean - expected) > ppm) b.sim.error(p + "mean synth_word more than 1 ppm from the clock offset");
-  if (std::abs(mon_synth - word) > ppm) b.sim.error(p + "MON_SYNTH " + std::to_string(mon_synth) + " far from synth_word");
+  if (!b.sim.synth_recent(mon_synth, 16))
+    b.sim.error(p + "MON_SYNTH " + std::to_string(mon_synth) + " is none of the last 16 synthesizer words");
 
   // pilot errors counted by the demapper against QPSK theory
   const double cnt = b.sim.read(REG_MON_PILOT_CNT);
