@@ -19,41 +19,24 @@ entry says otherwise.
 
    * - Test
      - Reason
-   * - ``ea_qam`` (unit test)
-     - DP-16QAM at 30 dB with MU = MU_DD = 8 (``make unit T=ea_qam``). The
-       output reaches the model (decision MSE 0.00147 against 0.00162) and
-       its power, but ``ea_conv`` is still low at the end of the 2,500
-       blocks, because the settling rule of the CMA flag came after this
-       test and needs at least 2,048 blocks and three settled windows. With
-       600 more DD blocks the generator draws another channel, on which DD
-       at MU 8 sticks at 11.7 dB in the model as in the design, so the
-       stimulus was left as it is.
    * - ``acq_qpsk``
-     - Cold start at Es/N0 9 dB (``make -C dv/tb run``). Timing locks, the
-       CMA step ends on its settling rule and the chain reaches tracking after
-       300,224 symbols, but with a BER of 2.1e-2 against a bound of 6.0e-3.
-       The CMA step ends before the equalizer is good enough for DD at this
-       SNR. A fall bound of 1/32 instead of 1/16 brought the BER to 5.9e-3
-       and then failed on MON_SYNTH, and it broke ``reset_core``, so it was
-       not kept.
+     - Cold start at Es/N0 9 dB (``make -C dv/tb run``). Tracking after
+       300,224 symbols with a BER of 6.6e-3 against a bound of 6.0e-3, and
+       the LLR scale 13 % below the model. The DD entry step (a step four
+       times larger for the first 2,048 DD blocks) brought the BER down from
+       2.1e-2. With MU_DD = 8 or a SWITCH_SETTLE of 16 the BER meets its bound
+       (3.8e-3 to 4.1e-3), but ``reset_core`` then failed after its core
+       reset, so neither was kept.
    * - ``ladder_g``, ``ladder_g_16qam``, ``ladder_g_64qam``
-     - The 9 dB rung in three formats (``make -C dv/tb long``). Not rerun on
-       the final tree. They share the cause of ``acq_qpsk``.
+     - The 9 dB rung in three formats (``make -C dv/tb long``). ``ladder_g``
+       tracks with a BER of 8.3e-3 over six superframes, the cause of
+       ``acq_qpsk``. The QAM rungs were not rerun.
    * - ``track_observe``
      - DP-QPSK at 12 dB. Tracking after 364,576 symbols with a BER of
-       1.5e-4, within its bound of 1.9e-4, but the mean \|LLR\| of the last
-       two superframes is 68 and 90 against an average of 100, which the test
-       flags. The cause has not been found.
-   * - ``underrun``, ``swap_xy``
-     - ``underrun`` re-acquires after the underrun and decodes with no bit
-       error, and ``swap_xy`` tracks, but ``synth_word`` is more than 1 ppm
-       from the clock offset when it is checked (-16,945 against -21,475, and
-       -4,603 against 0). The synthesizer loop is still moving when tracking
-       starts. Not confirmed.
-   * - ``swap_invert``
-     - 12 dB with swapped and inverted polarizations. With the 45 degree
-       PHERR_BOUND reset it no longer loses tracking, but the BER is 3.5e-4
-       against a bound of 1.9e-4.
+       1.1e-4, within its bound of 1.9e-4, but the mean \|LLR\| of
+       superframes 89 and 90 is 69 and 92 against an average of 102. The DD
+       error power stays at 12.1 dB through the dip, so its cause is after
+       the equalizer and has not been found.
    * - ``rate_max``
      - The largest gains that the register rules allow with DD tracking and
        the rate term (MU = 7, MU_DD = 7, NU = 17). Tracking with no bit error,
@@ -63,65 +46,55 @@ entry says otherwise.
    * - ``dd_loop``
      - The DD loop measures 77 clocks against the budget of 46 (see missed
        targets).
-   * - ``ladder_a_16qam``
-     - Decodes with no bit error at MU = MU_DD = 8, which the adaptation
-       chapter asks the host to program for 16QAM and 64QAM. It fails on one
-       ``tr_lock`` mismatch: the design's timing lock rose more than 16 clocks
-       away from the model's, at clock 2,670.
    * - ``ladder_a_64qam``, ``ladder_c_64qam``
-     - Both reach tracking with BERs of 8.7e-6 and 5.4e-6 against a bound of
-       2.3e-10, with the equalizer still settling. ``ladder_a_64qam`` also
-       sets STATUS.CD_NEG on an upright front end.
-   * - ``ladder_c_16qam``
-     - Tracks, but ``fs_lock`` disagrees with the frame model for 32 words at
-       clock 6,690 (design 1, model 0).
-   * - ``span_8``, ``span_32``
-     - Both track. MON_DGD reads 1.20 T for 1 T and 4.15 T for 4 T, outside
-       the T/8 of the interface chapter. ``span_16`` passes.
+     - Both track and decode with one bit error each (BER 4.3e-6 and 5.4e-6
+       against a bound of 2.3e-10). In both the one error is the only LLR of
+       exactly zero in the run.
+   * - ``span_32``
+     - DGD of 4 T on a 32-tap span. MON_DGD reads 3.81 T, 0.06 T outside the
+       T/8 of the interface chapter. The ``ea_dgd`` comparison agrees with the
+       design within 1 LSB, so the shortfall is in the taps: up to 29 % of a
+       set's energy lies beyond 0.45 of the symbol rate, where adaptation
+       leaves the taps free. ``span_8`` and ``span_16`` pass.
    * - ``sop_singular``
-     - SOP rotation through the singular point at 12 dB. The CMA step now
-       ends, but the chain does not reach tracking within 500,000 symbols.
-   * - ``invert_nocd``
-     - 12 dB with Y inverted and no dispersion. Tracks with a BER of 3.1e-4
-       against 1.9e-4, and ``synth_word`` is more than 1 ppm off when
-       checked. ``invert_both`` now passes.
-   * - ``pilot_straddle``
-     - Tracks with a BER of 1.9e-2 against 1.9e-4 and sets STATUS.CD_NEG on
-       an upright front end.
+     - SOP rotation through the singular point at 12 dB. The chain reaches the
+       switch step with DD at 4.7 to 5.7 dB and restarts, and does not reach
+       tracking within 500,000 symbols.
    * - ``fo_edge``, ``fo_edge_pos``
-     - Frequency offset at the edge of the coarse range. ``fo_edge`` does not
-       reach tracking within 500,000 symbols. ``fo_edge_pos`` reaches it and
-       drops a lock flag, with fewer than four superframes decoded.
-   * - ``reset_core_acq``, ``reset_reg_acq``, ``reset_both_acq``, ``reset_core_track``
-     - Each re-acquires after its reset and decodes with no bit error, but
-       the dispersion sign trial then sets STATUS.CD_NEG on the upright front
-       end, and in ``reset_reg_acq`` and ``reset_both_acq`` ``synth_word`` is
-       more than 1 ppm off when checked. ``reset_reg_track``,
-       ``reset_both_track`` and ``format_change`` now pass.
-   * - ``restart``
-     - Re-acquires after CTRL.RESTART, then the LLR stream shows framing,
-       padding or alignment errors.
-   * - ``mon_fo``, ``mon_snr``, ``mon_ber``, ``mon_dgd``, ``mon_synth``
-     - Each sweep checks its monitor against the accuracy of the interface
-       chapter. The points that track pass (MON_FO within 0.4 MHz at -2.5
-       and 0 GHz, MON_SNR within 0.7 dB at 17 and 20 dB, MON_SYNTH within
-       0.8 ppm at plus and minus 50 ppm). The others lose tracking or never
-       reach it (MON_FO at plus and minus 1.25 GHz and +2.5 GHz, MON_SNR at
-       8, 11 and 14 dB, MON_BER at 8 and 10 dB, MON_SYNTH at 0 and plus and
-       minus 20 ppm). MON_DGD reads 1.32 T at 0 and 1.50 T at 1 T. Run on a
-       tree before the last adaptation and control changes.
+     - Frequency offset at the edge of the coarse range. The frequency and
+       frame units agree with their models and frequency recovery locks at
+       the offset, but the equalizer output power on X is 0.56 to 0.58 from
+       the first superframe. ``fo_edge`` does not reach tracking,
+       ``fo_edge_pos`` drops a lock flag after tracking.
+   * - ``mon_fo``, ``mon_snr``, ``mon_ber``, ``mon_dgd``, ``mon_cd``, ``mon_synth``
+     - Every point that holds tracking reads its monitor within the accuracy
+       of the interface chapter: MON_FO 0.53 MHz off at -2.5 GHz and
+       0.08 MHz at +1.25 GHz, MON_SNR 0.30, 0.90, 0.08 and 0.46 dB off at 8,
+       14, 17 and 20 dB, the pilot error ratio within its binomial bound at
+       8 dB before and after CTRL.MON_CLEAR, MON_DGD 0.023 T at 0 and 0.977 T
+       at 1 T, MON_CD exact at -12,000 ps/nm, and the mean of MON_SYNTH
+       within 0.11 ppm at -50, 0, +20 and +50 ppm. The sweeps fail because the
+       chain does not reach or hold tracking at the other points (MON_FO at
+       -1.25, 0 and +2.5 GHz, MON_SNR at 11 dB, MON_BER at 10 dB, MON_DGD at
+       2 T, MON_CD at -4,400 and +7,300 ps/nm, MON_SYNTH at -20 ppm), and at
+       8 and 14 dB and at 0 ppm on BER or LLR checks. Where the chain does not
+       acquire, the equalizer output power is 0.56 to 0.75 when the CMA step
+       ends, against 0.92 to 0.98 where it tracks: the settling rule lets a
+       poor blind solution through.
    * - ``cd_scan``, ``cd_scan_invert``
-     - The blind scan lands 0 to 4,100 ps/nm from the channel, against half
-       a scan step. The tone of neighbouring candidates varies by 18 to 27 %
-       (one standard deviation), so the 16-block tone average cannot resolve
-       a 256 ps/nm step. Run on a tree before the last adaptation and control
-       changes.
+     - Blind scan with the tone summed over each candidate and a fit of the
+       fine pass. MON_CD lands within 128 ps/nm at -9,000, -2,600 and 7,300
+       ps/nm (32 to 52 ps/nm off), but 1,024 and 1,536 ps/nm off at the range
+       ends (+-12,000), 512 off at 0 and 246 off at 4,400 ps/nm. At the range
+       ends the fine window sees one side of the peak and the linear tone loss
+       term falls short beyond 10,000 ps/nm. The run at 7,300 ps/nm loses
+       tracking after entering it.
    * - ``acq_target``, ``acq_k16``, ``acq_k256``
      - The acquisition target (see missed targets). ``acq_k16`` and
        ``acq_k256`` were not rerun.
    * - ``tracking_16qam``, ``tracking_16qam_dd``, ``tracking_16qam_rde``, ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
      - Long runs (``make -C dv/tb long``), not run to the end in this round.
-       The ``awgn_*`` runs now compare the design with a NumPy receiver of the
+       The ``awgn_*`` runs compare the design with a NumPy receiver of the
        same algorithms on the same link (``dv/py/awgn_model.py``). Their last
        run failed on acquisition or on too few decoded superframes.
    * - ``large_qpsk``, ``large_qpsk_cd``
@@ -139,7 +112,7 @@ Missed targets
    * - Fixed-point accuracy, at most 0.2 dB over the double-precision model at BER 1e-2
      - Not measured at the top level, because the ``awgn_*`` runs of ``make -C dv/tb long`` need a chain that holds tracking at low SNR. The back-end model alone is within 0.19 dB (QPSK and 16QAM) and 0.30 dB (64QAM) of theory (``make -C dv/tb model``, ``back_check``).
    * - Acquisition from cold start within 500,000 symbols (small build)
-     - Missed after two redesigns (the timing lock rule and the CMA settling rule). ``acq_target`` acquired on 0 of 16 seeds, so the worst and median are "not acquired" (``make -C dv/tb long``, run on a tree before the last control changes). The budget is 15,625 clocks. The timing step alone takes 5,000 to 8,800 clocks, the CMA step 3,600 to 8,700, and the frame step was reached at 10,700 to 15,300 clocks. The best single figures are 300,224 symbols for ``acq_qpsk`` at 9 dB (with too many bit errors) and 364,576 to 377,440 symbols on the 30 dB rungs (c) to (f).
+     - Missed after three redesigns (the timing lock rule, the CMA settling rule and the DD entry step). On ``acq_target`` (``make -C dv/tb long``, run on a tree before the summed sign trial and the new DGD monitor) 5 of 16 seeds reached tracking, at 381,728, 420,320, 441,760, 463,232 and 480,384 symbols, and then failed the BER bound at once (1.2e-2 to 5.5e-2 against 6.0e-3). The other 11 did not reach tracking, so the worst and median are "not acquired". The budget is 15,625 clocks. The two dispersion trials end at 812 and 1,482 clocks, timing at 6,442 to 10,329 and the CMA step at 10,329 to 14,215. Eight trials stopped in the frame step, one in the frequency step and two restarted from the switch step, after a CMA step that ended with the equalizer output power at 0.56 to 0.75. The best single figures are 300,224 symbols for ``acq_qpsk`` at 9 dB (BER 6.6e-3 against 6.0e-3) and 308,832 to 377,440 symbols on the 30 dB rungs (a) to (f).
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
      - Not measured. ``tracking_16qam_dd`` and ``tracking_16qam_rde`` (``make -C dv/tb long``) run the target as stated, and did not reach tracking at any SNR point in their last run.
    * - DD equalizer loop within 46 clocks
@@ -156,15 +129,14 @@ Missed targets
 Features not built yet
 ----------------------
 
-- A CMA convergence rule that leaves the equalizer good enough for DD from
-  9 dB up. The settling rule works at 14 and 30 dB. At 9 and 12 dB the
-  step ends too early (above). For 16QAM and 64QAM the host must program
-  MU = MU_DD = 8, because the reset steps settle too slowly for these
-  formats.
-- A DGD monitor within T/8. The tap moments cannot tell DGD from a
-  whole-symbol delay difference between the two outputs, which CMA leaves
-  free, and the matched filter's spread reads as DGD. The frame
-  synchronizer's X to Y delay difference on a new port would resolve it.
+- A CMA convergence rule that refuses a poor blind solution. The settling
+  rule raises ``ea_conv`` on a cost that has stopped falling, also where the
+  equalizer output power is only 0.56 to 0.75, and the chain then fails in
+  the frame or switch step. This is the common cause of the acquisition
+  target, ``fo_edge``, ``sop_singular`` and the monitor points that do not
+  acquire. At 9 dB the DD entry step leaves ``acq_qpsk`` 0.1 dB short. For
+  16QAM and 64QAM the host must program MU = MU_DD = 8, because the reset
+  steps settle too slowly for these formats.
 - ``make elab-large`` has no verdict. ``kb_ctl``, ``kb_fr``, ``kb_fs``,
   ``kb_ic`` and ``kb_tr`` pass. ``kb_cpr`` and ``kb_ea`` stopped at the
   frontend's unroll limit (now raised in ``syn/elab.sh`` and not rerun),
@@ -210,9 +182,35 @@ Weaknesses
   every MU_DD and the large build from MU_DD = 8. The large build at
   MU_DD = 7 with the rate term is outside the root search and is not
   refused.
-- The STATUS.CD_NEG trial chose the negative sign on an upright link at 0
-  and 1,000 ps/nm with K = 256, on ``ladder_a_64qam``, ``pilot_straddle``
-  and after several resets on the 14 dB link.
+- The dispersion sign trial keeps the programmed sign unless the negative
+  tone is more than an eighth larger, so an inverted front end at small
+  dispersion (below about 1,000 ps/nm at roll-off 0.1, small build) keeps
+  the programmed sign and relies on the frame synchronizer's conjugate
+  hypothesis. ``check_tracking_status`` expects CD_NEG whenever the front end
+  is inverted and the dispersion is nonzero. No case reaches this today.
+- The sign trials and the scan sum the tone over the second half of the
+  settle time, so the units must settle the tone within 32 x CD_SETTLE
+  clocks of ``cd_ready``. This does not hold at CD_SETTLE = 1.
+- ``kb_ea_pmd`` (MON_DGD) holds a copy of the 4,096 span taps and divides
+  with a restoring divider one bit a clock. Its paths (a 62-bit compare and
+  subtract a clock, a 14-bit square and compare in the root) have not been
+  synthesized, nor have the fit of ``kb_ctl_scan`` (a 37-bit leading-one
+  search and shift, a serial divider) and the 37-bit tone compare in
+  ``kb_ctl_seq``.
+- MON_DGD is formed only while the frame synchronizer holds lock. The
+  ``ea_dgd`` comparison checks each change of the monitor, so a run whose
+  monitor never changes makes no check. In a diagnostic run of span 8 at
+  0.5 T it read 0.34 T.
+- The ``ea_entry`` unit test runs on the channel of seed 5. On the channel
+  of seed 3 the CMA at MU = 10 stays near 4.8 dB for 2,560 blocks in the
+  model and the design alike, and neither DD step recovers it.
+- The folds of ``kb_dm_snr`` (shared ``kb_add_tree``), ``kb_cpr_derotate``,
+  ``kb_cpr_slip_buf`` (shared ``kb_cpr_turn``) and ``kb_cpr_anchor`` were
+  proved equivalent to their former versions by a yosys matched-register
+  flow with a four-step induction, which is not committed, so the proofs
+  cannot be rerun from the repository. ``kb_cpr_anchor`` at 128 lanes did not
+  finish. ``kb_add_tree`` is unsigned and resets its flops, so it does not
+  replace ``kb_ic_sum`` without a latency and reset change.
 - The frame tracker counts a training hit only where it is the peak of its
   word. In a diagnostic run with the equalizer at 2 to 3 dB it dropped frame
   lock once where the model held it.
@@ -223,9 +221,11 @@ Weaknesses
 - The back-end comparison allows 3 LSB on the DD decisions and does not
   probe ``cpr_pherr_num``. The LLR scale check assumes unit symbol power, so
   it reads a few percent low while the equalizer output power is low.
-- The interface chapter does not state how soon CTRL.MON_CLEAR takes effect
-  (``mon_ber`` allows 16 reads), and no test reaches the saturation of the
-  monitor counters, which needs about 2^30 clocks.
+- No test reaches the saturation of the monitor counters, which needs
+  about 2^30 clocks, and ``mon_ber`` still allows 16 reads for CTRL.MON_CLEAR
+  although the interface chapter now states its delay.
+- In the two 64QAM rungs at 30 dB the one bit error of each run is the one
+  LLR of exactly zero.
 - ``kb_ea_coef`` was rewritten with generate loops and checked by its unit
   tests, but not proved equivalent to the former version. ``kb_cpr_score``
   and ``kb_ea_center`` were.

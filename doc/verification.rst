@@ -1674,21 +1674,22 @@ corners``). The model checks (``model_check``, ``front_check``,
        16.
    * - ``stab_rde``, ``stab_dd_rate``, ``ladder_k16``, ``ladder_k48``, ``slip_last_pilot``, ``slip_last_pilot_k256``
      - Pass (corner list).
-   * - ``reset_core``, ``reset_reg``
+   * - ``reset_core``, ``reset_reg``, ``underrun``
      - Pass. Tracking on the 14 dB link after 420,320 symbols, no bit error
-       before and after each reset.
-   * - ``ladder_c``, ``ladder_d``, ``ladder_e``, ``ladder_f``, ``invert_y``, ``invert_both``, ``span_16``, ``mon_slips``, ``settle_a``, ``reset_reg_track``, ``reset_both_track``, ``format_change``
+       before and after each reset or underrun.
+   * - ``ladder_c``, ``ladder_d``, ``ladder_e``, ``ladder_f``, ``ladder_a_16qam``, ``ladder_c_16qam``, ``reset_core_acq``, ``reset_core_track``, ``reset_reg_acq``, ``reset_reg_track``, ``reset_both_acq``, ``reset_both_track``, ``restart``, ``format_change``
+     - Pass (corner list).
+   * - ``swap_xy``, ``swap_invert``, ``invert_y``, ``invert_both``, ``invert_nocd``, ``pilot_straddle``, ``span_8``, ``span_16``, ``mon_slips``, ``mon_cd_invert``, ``mon_fo_invert``, ``settle_a``
      - Pass (corner list).
    * - ``dd_loop``
      - Fails. The DD loop measures 77 clocks against 46.
    * - ``rate_max``
      - Fails. Tracking with no bit error, and the ``ea`` comparison differs
        by up to 2 LSB in W once the rate term acts.
-   * - ``acq_qpsk``, ``track_observe``, ``underrun``
-     - ``acq_qpsk`` (9 dB) reaches tracking with a BER of 2.1e-2 against
+   * - ``acq_qpsk``, ``track_observe``
+     - ``acq_qpsk`` (9 dB) reaches tracking with a BER of 6.6e-3 against
        6.0e-3. ``track_observe`` (12 dB) is within its BER bound and fails on
-       the mean \|LLR\| of two superframes. ``underrun`` re-acquires with no
-       bit error and fails on ``synth_word`` more than 1 ppm off.
+       the mean \|LLR\| of two superframes.
 
 The reasons of the corner tests that fail are in the known issues. The long
 and large-build lists were not run to the end in this round.

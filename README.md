@@ -116,7 +116,9 @@ unless stated.
 | Dispersion and equalizer path at 12,000 ps/nm, W = identity, worst lane against the ideal | -31.8 dB | `make unit T=cdeq_path` |
 | CMA on a static channel, random SOP, DGD 2 T, span 16 | cost 0.0008 (model 0.0013) | `make unit T=ea_cma` |
 | CMA with the symbol centres on the odd samples, 30 dB, span 16 | cost 0.0023 (model 0.0024, bound 0.020), output power 0.996, `ea_conv` after 5,138 blocks | `make unit T=ea_phase` |
-| CMA then DD in DP-16QAM at 30 dB, MU = MU_DD = 8 | output 28.3 dB (model 27.9 dB) | `make unit T=ea_qam` |
+| CMA then DD in DP-16QAM at 30 dB, MU = MU_DD = 8 | output 28.7 dB (model 28.3 dB) | `make unit T=ea_qam` |
+| CMA then DD in DP-QPSK at 9 dB, reset steps, with the DD entry step | 9.32 dB (model 9.31 dB) | `make unit T=ea_entry` |
+| DGD monitor on model taps, up to 2 T and a frame skew of 4 symbols | within 1 T/256 of the rule in floating point, at most 18 T/256 from the DGD | `make unit T=ea_dgd` |
 | CMA settling rule on synthetic cost traces | pass | `make unit T=ea_pow` |
 | Span constraint pass against the model | taps outside the span at most 2.7e-4, inside within 3.9e-4 | `make unit T=ea_cons` |
 | Equalizer update loop delay, CMA and RDE | 32 clocks (budget 40) | `make unit T=ea_ctl` |
@@ -126,7 +128,7 @@ unless stated.
 | NCO lane phases over 3,000 clocks of random frequency words | bit-exact | `make unit T=fr_nco` |
 | Phase search, QPSK at 7.3 dB | no slip in 95,520 symbols, injected slips on X, Y and both corrected | `make unit T=cpr_slip` |
 | LLRs and packing, three formats, K = 16 to 256 | bit-exact with the model | `make unit T=dm_pack` |
-| Blind dispersion scan duration, CD_SETTLE = 8 | 19,772 clocks (small), 102,216 clocks (large) | `make unit T=ctl_scan` |
+| Blind dispersion scan duration, CD_SETTLE = 8 | 19,795 clocks (small), 102,235 clocks (large) | `make unit T=ctl_scan` |
 | Back-end model against theory at BER 1e-2 | 0.19 dB (QPSK), 0.19 dB (16QAM), 0.30 dB (64QAM) | `make -C dv/tb model` (`back_check`) |
 | Register file, resets, loop-gain refusals, commit and interrupt at the top level | pass | `make -C dv/tb run` (`apb_*`, `reg_*`, `reset_ports`, `reset_dr5`) |
 | Conditioner AGC and I/Q loops at the reset shifts | output power 1.000, I/Q ratio 0.998 | `make unit T=ic_agc` |
@@ -144,14 +146,35 @@ unless stated.
 | DD equalizer loop delay, small build | 77 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine` and the pipelined `kb_dm_snr` (+949 ps) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
-| Cold-start acquisition at 9 dB | timing locks and the CMA step completes, but the chain restarts from the switch step, see known issues | `make -C dv/tb run` (`acq_qpsk`) |
-| Acquisition target, 16 seeds | 0 of 16 within 500,000 symbols (missed) | `make -C dv/tb long` (`acq_target`) |
+| Cold-start acquisition at 9 dB | tracking after 300,224 symbols, BER 6.6e-3 against a bound of 6.0e-3 (missed) | `make -C dv/tb run` (`acq_qpsk`) |
+| Acquisition target, 16 seeds | 5 of 16 reach tracking (381,728 to 480,384 symbols) and fail the BER bound, worst and median not acquired (missed) | `make -C dv/tb long` (`acq_target`) |
+| Resets of each domain during acquisition and in tracking, CTRL.RESTART, a format change by commit | re-acquisition, no bit error, MON_CD with the programmed sign | `make -C dv/tb corners` (`reset_*_acq`, `reset_*_track`, `restart`, `format_change`) |
+| Swapped, inverted and swapped-and-inverted polarizations, 12 dB, and a pilot across the block boundary | tracking, BER within bound | `make -C dv/tb corners` (`swap_xy`, `invert_y`, `invert_both`, `invert_nocd`, `swap_invert`, `pilot_straddle`) |
+| DP-16QAM rungs (a) and (c) at MU = MU_DD = 8 | tracking, every unit comparison passes | `make -C dv/tb corners` (`ladder_a_16qam`, `ladder_c_16qam`) |
 
 The large-build timing loop sums to 35 clocks from the unit latencies, and
 the DD loop at the large build is not measured.
 
+### Monitors and the blind scan
+
+Each monitor is read through its register at the top level and compared with
+the channel emulator. The figures are for the points where the chain holds
+tracking. The sweeps that contain points where it does not are listed in
+`doc/known_issues.rst`. All are measured by `make -C dv/tb corners`.
+
+| Monitor | Accuracy required | Measured | Test |
+|---|---|---|---|
+| MON_FO | 10 MHz | 0.53 MHz at -2.5 GHz, 0.08 MHz at +1.25 GHz, 0.06 MHz at +1.25 GHz behind an inverted front end | `mon_fo`, `mon_fo_invert` |
+| MON_SNR | 1 dB | 0.30, 0.90, 0.08 and 0.46 dB at 8, 14, 17 and 20 dB | `mon_snr` |
+| MON_PILOT_ERR / MON_PILOT_CNT | binomial bound of the true pilot error rate | 1.04e-2 against a payload ratio of 1.14e-2 at 8 dB, and again after CTRL.MON_CLEAR | `mon_ber` |
+| MON_DGD | T/8 | 0.02 T at 0, 0.98 T at 1 T (span 16), 0.95 T at 1 T (span 8), 1.92 T at 2 T (span 16); 3.81 T at 4 T (span 32, missed) | `mon_dgd`, `span_8`, `span_16`, `span_32` |
+| MON_SLIPS | exact | exact for slips on X, on Y and on both in one clock | `mon_slips` |
+| MON_CD, programmed | exact, with the sign | exact at -12,000 ps/nm, and +5,000 with CD_NEG behind an inverted front end | `mon_cd`, `mon_cd_invert` |
+| MON_CD, blind scan | half a 256 ps/nm step | 32 to 52 ps/nm at -9,000, -2,600 and 7,300 ps/nm; 246 to 1,536 ps/nm at 4,400, 0 and the range ends (missed) | `cd_scan`, `cd_scan_invert` |
+| MON_SYNTH, mean of 64 reads | 1 ppm | within 0.11 ppm at -50, 0, +20 and +50 ppm | `mon_synth` |
+
 The three targets of the requirements (fixed-point accuracy, acquisition in
-500,000 symbols, tracking penalty and cycle slips) are not met. The chain
-reaches tracking at 9 dB but leaves the CMA step too early for DD there, and
-no seed of the acquisition target acquires within its budget. See
+500,000 symbols, tracking penalty and cycle slips) are not met. At 9 dB the chain tracks with a BER of 6.6e-3 against a
+bound of 6.0e-3, and 5 of 16 seeds of the acquisition target reach tracking,
+none within the BER bound. See
 `doc/known_issues.rst`.
