@@ -83,12 +83,13 @@ entry says otherwise.
        poor blind solution through.
    * - ``cd_scan``, ``cd_scan_invert``
      - Blind scan with the tone summed over each candidate and a fit of the
-       fine pass. MON_CD lands within 128 ps/nm at -9,000, -2,600 and 7,300
-       ps/nm (32 to 52 ps/nm off), but 1,024 and 1,536 ps/nm off at the range
-       ends (+-12,000), 512 off at 0 and 246 off at 4,400 ps/nm. At the range
-       ends the fine window sees one side of the peak and the linear tone loss
-       term falls short beyond 10,000 ps/nm. The run at 7,300 ps/nm loses
-       tracking after entering it.
+       fine pass. MON_CD lands within 128 ps/nm at -9,000 and -2,600 ps/nm
+       (52 and 32 ps/nm off), but 1,024 and 1,536 ps/nm off at the range ends
+       (plus and minus 12,000), 512 off at 0 and 246 off at 4,400 ps/nm. At
+       the range ends the fine window sees one side of the peak and the linear
+       tone loss term falls short beyond 10,000 ps/nm. The run at 7,300 ps/nm
+       did not reach tracking (it landed within 32 ps/nm in an earlier run on
+       this round's design and then lost tracking).
    * - ``acq_target``, ``acq_k16``, ``acq_k256``
      - The acquisition target (see missed targets). ``acq_k16`` and
        ``acq_k256`` were not rerun.

@@ -1617,9 +1617,9 @@ Run times
 ^^^^^^^^^
 
 The whole ``make ci``, run through ``.ci/run`` on a clean clone with an
-empty HOME on the otherwise idle 8-core machine, took 24.5 minutes. In that
-run ``make lint`` took 119 s for the small build and 558 s for the large
-one, and the longest unit of ``make elab`` was ``kb_cpr`` at 123 s.
+empty HOME, took 27 minutes while one top-level simulation ran beside it. In
+that run ``make lint`` took 143 s for the small build and 659 s for the
+large one, and the longest unit of ``make elab`` was ``kb_cpr`` at 129 s.
 
 The figures below were measured in one working copy on the same machine
 while other builds ran, so they are upper bounds for an idle machine. The

@@ -170,7 +170,7 @@ tracking. The sweeps that contain points where it does not are listed in
 | MON_DGD | T/8 | 0.02 T at 0, 0.98 T at 1 T (span 16), 0.95 T at 1 T (span 8), 1.92 T at 2 T (span 16); 3.81 T at 4 T (span 32, missed) | `mon_dgd`, `span_8`, `span_16`, `span_32` |
 | MON_SLIPS | exact | exact for slips on X, on Y and on both in one clock | `mon_slips` |
 | MON_CD, programmed | exact, with the sign | exact at -12,000 ps/nm, and +5,000 with CD_NEG behind an inverted front end | `mon_cd`, `mon_cd_invert` |
-| MON_CD, blind scan | half a 256 ps/nm step | 32 to 52 ps/nm at -9,000, -2,600 and 7,300 ps/nm; 246 to 1,536 ps/nm at 4,400, 0 and the range ends (missed) | `cd_scan`, `cd_scan_invert` |
+| MON_CD, blind scan | half a 256 ps/nm step | 52 and 32 ps/nm at -9,000 and -2,600 ps/nm; 246 to 1,536 ps/nm at 4,400, 0 and the range ends, 7,300 not acquired (missed) | `cd_scan`, `cd_scan_invert` |
 | MON_SYNTH, mean of 64 reads | 1 ppm | within 0.11 ppm at -50, 0, +20 and +50 ppm | `mon_synth` |
 
 The three targets of the requirements (fixed-point accuracy, acquisition in
