@@ -62,6 +62,13 @@ def channel(rng, nsym, symbols=qpsk):
     return x / np.sqrt(np.mean(np.abs(x) ** 2))
 
 
+def noisy(rng, nsym, esn0_db, symbols=qpsk):
+    x = channel(rng, nsym, symbols)
+    sigma2 = 2 * np.mean(np.abs(x) ** 2) / 10 ** (esn0_db / 10)
+    x = x + np.sqrt(sigma2 / 2) * (rng.normal(size=x.shape) + 1j * rng.normal(size=x.shape))
+    return x / np.sqrt(np.mean(np.abs(x) ** 2))
+
+
 def quantize(v, frac, width):
     lim = 2 ** (width - 1)
     q = lambda a: np.clip(np.floor(a * 2 ** frac + 0.5), -lim, lim - 1)
@@ -125,16 +132,20 @@ def hexwords(spec):
     return ''.join('%08x' % v for v in words[::-1])
 
 
+def write_spectra(out, spec):
+    with open(os.path.join(out, 'spec_x.hex'), 'w') as fx, open(os.path.join(out, 'spec_y.hex'), 'w') as fy:
+        for blk in spec:
+            fx.write(hexwords(blk[0]) + '\n')
+            fy.write(hexwords(blk[1]) + '\n')
+
+
 def main():
     out = sys.argv[1]
     os.makedirs(out, exist_ok=True)
     rng = np.random.default_rng(SEED)
     x = channel(rng, BLOCKS * S + 4 * S)
     spec = blocks(x)
-    with open(os.path.join(out, 'spec_x.hex'), 'w') as fx, open(os.path.join(out, 'spec_y.hex'), 'w') as fy:
-        for blk in spec:
-            fx.write(hexwords(blk[0]) + '\n')
-            fy.write(hexwords(blk[1]) + '\n')
+    write_spectra(out, spec)
     cost = model(spec, 2.0 ** -MU_SHIFT, LOOP_DELAY)
     with open(os.path.join(out, 'model.txt'), 'w') as f:
         f.write('%d %d %.6f %.6f\n' % (BLOCKS, MU_SHIFT, np.mean(cost[:64]), np.mean(cost[-256:])))

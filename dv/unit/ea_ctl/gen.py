@@ -16,10 +16,7 @@ def main():
     cma.BLOCKS = BLOCKS
     rng = cma.np.random.default_rng(SEED)
     spec = cma.blocks(cma.channel(rng, BLOCKS * cma.S + 4 * cma.S))
-    with open(os.path.join(out, 'spec_x.hex'), 'w') as fx, open(os.path.join(out, 'spec_y.hex'), 'w') as fy:
-        for blk in spec:
-            fx.write(cma.hexwords(blk[0]) + '\n')
-            fy.write(cma.hexwords(blk[1]) + '\n')
+    cma.write_spectra(out, spec)
     with open(os.path.join(out, 'blocks.txt'), 'w') as f:
         f.write('%d\n' % BLOCKS)
 

@@ -88,10 +88,7 @@ def main():
     cma.SPAN = SPAN
     rng = np.random.default_rng(SEED)
     spec = cma.blocks(cma.channel(rng, BLOCKS * cma.S + 4 * cma.S))
-    with open(os.path.join(out, 'spec_x.hex'), 'w') as fx, open(os.path.join(out, 'spec_y.hex'), 'w') as fy:
-        for blk in spec:
-            fx.write(cma.hexwords(blk[0]) + '\n')
-            fy.write(cma.hexwords(blk[1]) + '\n')
+    cma.write_spectra(out, spec)
     mse, offset = model(spec, 2.0 ** -MU_SHIFT, 2.0 ** -MU_DD_SHIFT, cma.LOOP_DELAY, cma.LOOP_DELAY + DD_RETURN - 4)
     first, last = np.mean(mse[CMA_BLOCKS - 256:CMA_BLOCKS]), np.mean(mse[-256:])
     residual = np.mean(offset[-256:], axis=0)

@@ -25,12 +25,6 @@ WINDOW = 256
 SEED = 5
 
 
-def noisy(rng, nsym):
-    x = cma.channel(rng, nsym)
-    sigma2 = 2 * np.mean(np.abs(x) ** 2) / 10 ** (ESN0_DB / 10)
-    x = x + np.sqrt(sigma2 / 2) * (rng.normal(size=x.shape) + 1j * rng.normal(size=x.shape))
-    return x / np.sqrt(np.mean(np.abs(x) ** 2))
-
 
 def snr_db(mse, end):
     return -10 * np.log10(np.mean(mse[end - WINDOW:end]))
@@ -45,11 +39,8 @@ def main():
     dd.CMA_BLOCKS = CMA_BLOCKS
     dd.PHASE_STEP = 0.0
     rng = np.random.default_rng(SEED)
-    spec = cma.blocks(noisy(rng, blocks * cma.S + 4 * cma.S))
-    with open(os.path.join(out, 'spec_x.hex'), 'w') as fx, open(os.path.join(out, 'spec_y.hex'), 'w') as fy:
-        for blk in spec:
-            fx.write(cma.hexwords(blk[0]) + '\n')
-            fy.write(cma.hexwords(blk[1]) + '\n')
+    spec = cma.blocks(cma.noisy(rng, blocks * cma.S + 4 * cma.S, ESN0_DB))
+    cma.write_spectra(out, spec)
     delay_dd = cma.LOOP_DELAY + dd.DD_RETURN - 4
     mu, mu_dd = 2.0 ** -MU_SHIFT, 2.0 ** -MU_DD_SHIFT
     mse, _ = dd.model(spec, mu, mu_dd, cma.LOOP_DELAY, delay_dd)

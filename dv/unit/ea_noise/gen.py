@@ -26,12 +26,6 @@ ALLOWANCE_DB = 0.5        # RTL decision SNR below the floating-point model at t
 WINDOW = 256
 
 
-def noisy(rng, nsym):
-    x = cma.channel(rng, nsym)
-    sigma2 = 2 * np.mean(np.abs(x) ** 2) / 10 ** (ESN0_DB / 10)
-    x = x + np.sqrt(sigma2 / 2) * (rng.normal(size=x.shape) + 1j * rng.normal(size=x.shape))
-    return x / np.sqrt(np.mean(np.abs(x) ** 2))
-
 
 def snr_db(mse):
     return -10 * np.log10(np.mean(mse[-WINDOW:]))
@@ -46,11 +40,8 @@ def main():
     dd.CMA_BLOCKS = CMA_BLOCKS
     dd.PHASE_STEP = 0.0
     rng = np.random.default_rng(dd.SEED)
-    spec = cma.blocks(noisy(rng, blocks * cma.S + 4 * cma.S))
-    with open(os.path.join(out, 'spec_x.hex'), 'w') as fx, open(os.path.join(out, 'spec_y.hex'), 'w') as fy:
-        for blk in spec:
-            fx.write(cma.hexwords(blk[0]) + '\n')
-            fy.write(cma.hexwords(blk[1]) + '\n')
+    spec = cma.blocks(cma.noisy(rng, blocks * cma.S + 4 * cma.S, ESN0_DB))
+    cma.write_spectra(out, spec)
     delay_dd = cma.LOOP_DELAY + dd.DD_RETURN - 4
     mse, _ = dd.model(spec, 2.0 ** -dd.MU_SHIFT, 2.0 ** -MU_DD_SHIFT, cma.LOOP_DELAY, delay_dd)
     plain, _ = dd.model(spec, 2.0 ** -dd.MU_SHIFT, 2.0 ** -MU_DD_SHIFT, cma.LOOP_DELAY, delay_dd, entry_blocks=0)
@@ -69,7 +60,8 @@ def main():
     # CMA alone at its reset step
     cma.BLOCKS = CMA_ONLY_BLOCKS
     dd.CMA_BLOCKS = CMA_ONLY_BLOCKS
-    long_spec = cma.blocks(noisy(np.random.default_rng(dd.SEED), CMA_ONLY_BLOCKS * cma.S + 4 * cma.S))
+    long_rng = np.random.default_rng(dd.SEED)
+    long_spec = cma.blocks(cma.noisy(long_rng, CMA_ONLY_BLOCKS * cma.S + 4 * cma.S, ESN0_DB))
     cma_only, _ = dd.model(long_spec, 2.0 ** -MU_CMA_RESET, 0.0, cma.LOOP_DELAY, delay_dd)
     print('model decision SNR of CMA alone at MU %d after %d blocks: %.2f dB'
           % (MU_CMA_RESET, CMA_ONLY_BLOCKS, snr_db(cma_only)))

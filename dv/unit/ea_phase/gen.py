@@ -33,10 +33,7 @@ def main():
     rng = np.random.default_rng(SEED)
     cma.BLOCKS = BLOCKS
     spec = cma.blocks(channel(rng, BLOCKS * cma.S + 4 * cma.S))
-    with open(os.path.join(out, 'spec_x.hex'), 'w') as fx, open(os.path.join(out, 'spec_y.hex'), 'w') as fy:
-        for blk in spec:
-            fx.write(cma.hexwords(blk[0]) + '\n')
-            fy.write(cma.hexwords(blk[1]) + '\n')
+    cma.write_spectra(out, spec)
     cost = cma.model(spec, 2.0 ** -MU_SHIFT, cma.LOOP_DELAY)
     with open(os.path.join(out, 'model.txt'), 'w') as f:
         f.write('%d %d %.6f %.6f\n' % (BLOCKS, MU_SHIFT, np.mean(cost[:64]), np.mean(cost[-256:])))

@@ -38,12 +38,6 @@ def slicer(y, theta):
     return (part(z.real) + 1j * part(z.imag)) / SCALE * np.exp(1j * theta)
 
 
-def noisy(rng, nsym):
-    x = cma.channel(rng, nsym, qam16)
-    sigma2 = 2 * np.mean(np.abs(x) ** 2) / 10 ** (ESN0_DB / 10)
-    x = x + np.sqrt(sigma2 / 2) * (rng.normal(size=x.shape) + 1j * rng.normal(size=x.shape))
-    return x / np.sqrt(np.mean(np.abs(x) ** 2))
-
 
 def snr_db(mse):
     return -10 * np.log10(np.mean(mse[-WINDOW:]))
@@ -60,11 +54,8 @@ def main():
     dd.slicer = slicer
     cma_radius = np.mean(np.abs(LEVELS[:, None] + 1j * LEVELS[None, :]) ** 4) / 100
     rng = np.random.default_rng(SEED)
-    spec = cma.blocks(noisy(rng, blocks * cma.S + 4 * cma.S))
-    with open(os.path.join(out, 'spec_x.hex'), 'w') as fx, open(os.path.join(out, 'spec_y.hex'), 'w') as fy:
-        for blk in spec:
-            fx.write(cma.hexwords(blk[0]) + '\n')
-            fy.write(cma.hexwords(blk[1]) + '\n')
+    spec = cma.blocks(cma.noisy(rng, blocks * cma.S + 4 * cma.S, ESN0_DB, qam16))
+    cma.write_spectra(out, spec)
     delay_dd = cma.LOOP_DELAY + dd.DD_RETURN - 4
     model = dd.model
     mse, _ = model(spec, 2.0 ** -MU_SHIFT, 2.0 ** -MU_DD_SHIFT, cma.LOOP_DELAY, delay_dd, cma_radius)

@@ -64,10 +64,7 @@ def main():
     cma.SPAN = SPAN
     rng = np.random.default_rng(SEED)
     spec = cma.blocks(cma.channel(rng, BLOCKS * cma.S + 4 * cma.S, qam16))
-    with open(os.path.join(out, 'spec_x.hex'), 'w') as fx, open(os.path.join(out, 'spec_y.hex'), 'w') as fy:
-        for blk in spec:
-            fx.write(cma.hexwords(blk[0]) + '\n')
-            fy.write(cma.hexwords(blk[1]) + '\n')
+    cma.write_spectra(out, spec)
     cost, power = model(spec, 2.0 ** -MU_SHIFT, cma.LOOP_DELAY)
     first, last = np.mean(cost[CMA_BLOCKS - 256:CMA_BLOCKS]), np.mean(cost[-256:])
     with open(os.path.join(out, 'model.txt'), 'w') as f:

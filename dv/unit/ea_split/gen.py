@@ -68,10 +68,7 @@ def main():
     cma.BLOCKS = BLOCKS
     rng = np.random.default_rng(SEED)
     spec = cma.blocks(cma.channel(rng, BLOCKS * cma.S + 4 * cma.S))
-    with open(os.path.join(out, 'spec_x.hex'), 'w') as fx, open(os.path.join(out, 'spec_y.hex'), 'w') as fy:
-        for blk in spec:
-            fx.write(cma.hexwords(blk[0]) + '\n')
-            fy.write(cma.hexwords(blk[1]) + '\n')
+    cma.write_spectra(out, spec)
     cost, rho, reseeds = model(spec, 2.0 ** -cma.MU_SHIFT, cma.LOOP_DELAY)
     merged = np.mean(rho[CONVERGE_BLOCKS + MERGE_BLOCKS - WINDOW:CONVERGE_BLOCKS + MERGE_BLOCKS])
     split = np.mean(rho[-WINDOW:])
