@@ -14,6 +14,19 @@ module tb_ea_sing;
   assign apply_generation = '0;
   assign apply_data = '0;
 
+  // the four taps of the eight bins around DC, picked as the adaptation unit does
+  localparam integer BINS = 8;
+  logic [BINS*4*2*WM_W-1:0] sing_taps;
+
+  always_comb begin
+    for (int b = 0; b < BINS; b++) begin
+      for (int t = 0; t < 4; t++) begin
+        sing_taps[(4*b+t)*2*WM_W+:2*WM_W] =
+            taps[(t*NFFT+((b-BINS/2)*(NFFT/32)+NFFT)%NFFT)*2*WM_W+:2*WM_W];
+      end
+    end
+  end
+
   kb_ea_sing #(
       .SYMS_PER_CLK(SYMS_PER_CLK)
   ) u_sing (
@@ -21,7 +34,7 @@ module tb_ea_sing;
       .rst_n(rst_n),
       .cfg_sing_thresh(8'd32),
       .check(check),
-      .taps(taps),
+      .taps(sing_taps),
       .singular(singular)
   );
 

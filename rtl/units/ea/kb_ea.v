@@ -424,7 +424,25 @@ module kb_ea (
   );
 
   // singular solution, the Y row is rebuilt from the X row
+  // The check reads the four taps of eight bins around DC, picked here so that its port
+  // carries only those 1,024 bits.
+  localparam integer SING_BINS = 8;
+  localparam integer SING_BIN_STEP = NFFT / 32;
+  localparam integer SING_BUS_W = SING_BINS * 4 * 2 * WM_W;
   wire ea_sing_found;
+  wire [SING_BUS_W-1:0] ea_sing_taps;
+
+  genvar sing_bin;
+  genvar sing_tap;
+  generate
+    for (sing_bin = 0; sing_bin < SING_BINS; sing_bin = sing_bin + 1) begin : g_sing_bin
+      for (sing_tap = 0; sing_tap < 4; sing_tap = sing_tap + 1) begin : g_sing_tap
+        localparam integer BIN = ((sing_bin - SING_BINS / 2) * SING_BIN_STEP + NFFT) % NFFT;
+        assign ea_sing_taps[(4*sing_bin+sing_tap)*2*WM_W+:2*WM_W] =
+            ea_w[(sing_tap*NFFT+BIN)*2*WM_W+:2*WM_W];
+      end
+    end
+  endgenerate
 
   kb_ea_sing #(
       .SYMS_PER_CLK(SYMS_PER_CLK)
@@ -433,7 +451,7 @@ module kb_ea (
       .rst_n(rst_n),
       .cfg_sing_thresh(cfg_sing_thresh),
       .check(ea_pass_start),
-      .taps(ea_w),
+      .taps(ea_sing_taps),
       .singular(ea_sing_found)
   );
 

@@ -12,9 +12,8 @@ module kb_ea_sing (
   `include "kb_build.vh"
   `include "kb_widths.vh"
 
-  localparam integer W_BUS_W = 4 * NFFT * 2 * WM_W;
   localparam integer BINS = 8;
-  localparam integer BIN_STEP = NFFT / 32;
+  localparam integer BIN_BUS_W = BINS * 4 * 2 * WM_W;
   localparam integer PROD_W = 2 * WM_W + 1;
   localparam integer KEEP_FRAC = 12;
   localparam integer DROP = 2 * WM_FRAC - KEEP_FRAC;
@@ -31,15 +30,8 @@ module kb_ea_sing (
   input wire rst_n;
   input wire [THRESH_W-1:0] cfg_sing_thresh;
   input wire check;
-  input wire [W_BUS_W-1:0] taps;
+  input wire [BIN_BUS_W-1:0] taps;
   output reg singular;
-
-  function integer bin_of;
-    input integer j;
-    begin
-      bin_of = ((j - BINS / 2) * BIN_STEP + NFFT) % NFFT;
-    end
-  endfunction
 
   // eight bins around DC, one a clock
   reg [COUNT_W-1:0] ea_sing_count;
@@ -73,14 +65,14 @@ module kb_ea_sing (
   always @(posedge clk) begin
     for (j = 0; j < BINS; j = j + 1) begin
       if (ea_sing_count == j[COUNT_W-1:0]) begin
-        xx_re <= taps[(0*NFFT+bin_of(j))*2*WM_W+:WM_W];
-        xx_im <= taps[(0*NFFT+bin_of(j))*2*WM_W+WM_W+:WM_W];
-        xy_re <= taps[(1*NFFT+bin_of(j))*2*WM_W+:WM_W];
-        xy_im <= taps[(1*NFFT+bin_of(j))*2*WM_W+WM_W+:WM_W];
-        yx_re <= taps[(2*NFFT+bin_of(j))*2*WM_W+:WM_W];
-        yx_im <= taps[(2*NFFT+bin_of(j))*2*WM_W+WM_W+:WM_W];
-        yy_re <= taps[(3*NFFT+bin_of(j))*2*WM_W+:WM_W];
-        yy_im <= taps[(3*NFFT+bin_of(j))*2*WM_W+WM_W+:WM_W];
+        xx_re <= taps[(4*j+0)*2*WM_W+:WM_W];
+        xx_im <= taps[(4*j+0)*2*WM_W+WM_W+:WM_W];
+        xy_re <= taps[(4*j+1)*2*WM_W+:WM_W];
+        xy_im <= taps[(4*j+1)*2*WM_W+WM_W+:WM_W];
+        yx_re <= taps[(4*j+2)*2*WM_W+:WM_W];
+        yx_im <= taps[(4*j+2)*2*WM_W+WM_W+:WM_W];
+        yy_re <= taps[(4*j+3)*2*WM_W+:WM_W];
+        yy_im <= taps[(4*j+3)*2*WM_W+WM_W+:WM_W];
       end
     end
   end
@@ -121,9 +113,22 @@ module kb_ea_sing (
   reg [ACC_W-1:0] ea_sing_det_acc;
   reg [ACC_W-1:0] ea_sing_norm_acc;
   reg ea_sing_done;
+  reg ea_sing_done2;
 
-  wire [CMP_W-1:0] ea_sing_left = {ea_sing_det_acc, 16'h0000};
-  wire [CMP_W-1:0] ea_sing_right = ea_sing_norm_acc * (cfg_sing_thresh * cfg_sing_thresh);
+  // The threshold product is registered before the compare, because the multiply and the
+  // 59-bit compare do not fit one clock. The sums are held with it for a check that starts
+  // on the clock the last one ends.
+  reg [2*THRESH_W-1:0] ea_sing_thresh_sq;
+  reg [ACC_W-1:0] ea_sing_left_q;
+  reg [CMP_W-1:0] ea_sing_right_q;
+
+  always @(posedge clk) begin
+    ea_sing_thresh_sq <= cfg_sing_thresh * cfg_sing_thresh;
+    ea_sing_left_q <= ea_sing_det_acc;
+    ea_sing_right_q <= ea_sing_norm_acc * ea_sing_thresh_sq;
+  end
+
+  wire [CMP_W-1:0] ea_sing_left = {ea_sing_left_q, 16'h0000};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,6 +139,7 @@ module kb_ea_sing (
       ea_sing_valid3 <= 1'b0;
       ea_sing_last3 <= 1'b0;
       ea_sing_done <= 1'b0;
+      ea_sing_done2 <= 1'b0;
       ea_sing_det_acc <= {ACC_W{1'b0}};
       ea_sing_norm_acc <= {ACC_W{1'b0}};
       singular <= 1'b0;
@@ -145,6 +151,7 @@ module kb_ea_sing (
       ea_sing_valid3 <= ea_sing_valid2;
       ea_sing_last3  <= ea_sing_last2;
       ea_sing_done   <= ea_sing_last3;
+      ea_sing_done2  <= ea_sing_done;
 
       if (check && !ea_sing_busy) begin
         ea_sing_det_acc  <= {ACC_W{1'b0}};
@@ -154,7 +161,7 @@ module kb_ea_sing (
         ea_sing_norm_acc <= ea_sing_norm_acc + {3'b000, ea_sing_norm_sq};
       end
 
-      singular <= ea_sing_done & (ea_sing_left < ea_sing_right);
+      singular <= ea_sing_done2 & (ea_sing_left < ea_sing_right_q);
     end
   end
 
