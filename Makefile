@@ -127,9 +127,18 @@ synth:
 	done; \
 	$(PYTHON) syn/synth_report.py $(abspath $(BUILD))/syn $$runs
 
-# each block to detailed route at the small build
+# each block to detailed route at the small build, then the layout report and the routed
+# netlist from X through reset in Icarus
 pnr:
-	@for block in $(PNR_BLOCKS); do \
-	  $(SYN_FLOW) DESIGN=$$block SYMS=32 && \
-	  $(SYN_FLOW) DESIGN=$$block SYMS=32 $(SYN_SLACK) || exit 1; \
-	done
+	@mkdir -p $(SYN_RUNS)
+	@status=0; nicknames=""; for block in $(PNR_BLOCKS); do \
+	  flow="$(SYN_FLOW) DESIGN=$$block SYMS=32"; \
+	  nickname=$$($$flow -s print-DESIGN_NICKNAME | sed -n 's/^DESIGN_NICKNAME: //p'); \
+	  nicknames="$$nicknames $$nickname"; \
+	  $$flow || { status=1; continue; }; \
+	  $$flow $(SYN_SLACK) >$(SYN_RUNS)/$$nickname.pnr.log 2>&1; \
+	  $(PYTHON) syn/reset_x.py $(abspath $(BUILD))/syn/results/asap7/$$nickname/base/6_final.v \
+	    $$block $(BUILD)/reset_x/$$nickname || status=1; \
+	done; \
+	$(PYTHON) syn/synth_report.py --layout $(abspath $(BUILD))/syn $$nicknames || status=1; \
+	exit $$status

@@ -70,6 +70,11 @@ foreach corner $::env(CORNERS) {
           set worst_data_from [lindex $pins end-1]
         }
       }
+    } elseif {$corner eq "WC" && $check eq "max"} {
+      set path_end [lindex [find_timing_paths -path_delay max -corner WC -sort_by_slack] 0]
+      set pins [[$path_end path] pins]
+      set worst_data_to [lindex $pins 0]
+      set worst_data_from [lindex $pins end]
     }
     puts [format "slack %s %s %s %.1f" $stage $corner $check $slack]
     if {$slack < 0} {
@@ -78,14 +83,96 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# start and end of the worst path, and the worst endpoint under each prefix of SLACK_PREFIXES
+if {[info exists worst_data_to]} {
+  puts [format "worst path %s %s" [get_full_name $worst_data_from] [get_full_name $worst_data_to]]
+}
+# the two sides of an unregistered boundary: the worst path from an input port and the latest
+# arrival at an output port, so that a path across two runs can be summed
+set input_slack ""
+foreach port [all_inputs] {
+  # an unused port reports its input delay as a negative slack
+  set net [get_nets -quiet [get_full_name $port]]
+  if {$net eq "" || [llength [get_pins -quiet -of_objects $net]] == 0} {
+    continue
+  }
+  if {![regexp {^(p?clk|rst_n|presetn)$} [get_full_name $port]]} {
+    set slack [get_property $port slack_max]
+    if {$slack ne "" && ($input_slack eq "" || $slack < $input_slack)} {
+      set input_slack $slack
+    }
+  }
+}
+if {$input_slack ne ""} {
+  puts [format "input slack WC max %.1f" $input_slack]
+}
+if {[llength [all_outputs]] > 0} {
+  foreach path_end [find_timing_paths -path_delay max -corner WC -to [all_outputs] \
+      -group_path_count 100 -endpoint_path_count 1 -sort_by_slack] {
+    if {!($pre_place && [is_reset_launch $path_end])} {
+      puts [format "output arrival WC max %.1f" [expr {[$path_end data_arrival_time] * 1e12}]]
+      break
+    }
+  }
+}
+if {[info exists ::env(SLACK_PREFIXES)]} {
+  set ends [find_timing_paths -path_delay max -corner WC -group_path_count 100000 \
+    -endpoint_path_count 1 -sort_by_slack]
+  foreach prefix $::env(SLACK_PREFIXES) {
+    set found 0
+    foreach path_end $ends {
+      set pins [[$path_end path] pins]
+      set end [get_full_name [lindex $pins 0]]
+      if {[string first $prefix $end] == 0 && !($pre_place && [is_reset_launch $path_end])} {
+        set start [lindex $pins end]
+        if {[llength $pins] > 1 && [regexp {^p?clk$} [get_full_name $start]]} {
+          set start [lindex $pins end-1]
+        }
+        puts [format "prefix slack %s %.1f %s %s" $prefix [expr {[$path_end slack] * 1e12}] \
+          [get_full_name $start] $end]
+        set found 1
+        break
+      }
+    }
+    if {!$found} {
+      puts "no path ends under $prefix"
+      set failed 1
+    }
+  }
+}
+
 # worst endpoints and the worst path
 report_checks -path_delay max -corner WC -group_path_count 5 -endpoint_path_count 1 -format end
 report_checks -path_delay min -corner BC -group_path_count 5 -endpoint_path_count 1 -format end
+report_checks -path_delay min -corner WC -group_path_count 5 -endpoint_path_count 1 -format end
 report_checks -path_delay max -corner WC -fields {fanout}
 if {[info exists worst_data_to]} {
   puts "worst data path"
   report_checks -path_delay max -corner WC -fields {fanout} \
     -from $worst_data_from -to $worst_data_to
+}
+
+# parasitics and routed nets of a finished layout
+if {[string match "6_*" $stage]} {
+  puts "parasitics [expr {[file exists $spef] ? {extracted} : {estimated}}]"
+  set nets 0
+  set routed 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$net isSpecial] || [lsearch {POWER GROUND} [$net getSigType]] >= 0} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    incr nets
+    if {[$net getWire] ne "NULL"} {
+      incr routed
+    }
+  }
+  puts "nets routed $routed of $nets"
+  if {$routed != $nets} {
+    set failed 1
+  }
 }
 
 # router violations left in the layout

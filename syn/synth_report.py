@@ -72,6 +72,16 @@ def read_slack(runs, nickname):
         slacks[(corner, check)] = float(found.group(1))
     raw = re.search(r"^raw slack \S+ WC max (-?[0-9.]+)$", text, re.M)
     slacks["raw"] = float(raw.group(1)) if raw else None
+    path = re.search(r"^worst path (\S+) (\S+)$", text, re.M)
+    if not path:
+        raise MissingSection(f"no worst path in {runs / (nickname + '.slack.log')}")
+    slacks["path"] = path.groups()
+
+    # the two sides of an unregistered boundary, where the block has data ports
+    edge = re.search(r"^input slack WC max (-?[0-9.]+)$", text, re.M)
+    slacks["input"] = float(edge.group(1)) if edge else None
+    edge = re.search(r"^output arrival WC max (-?[0-9.]+)$", text, re.M)
+    slacks["output"] = float(edge.group(1)) if edge else None
     return slacks
 
 
@@ -86,13 +96,83 @@ def peak_memory(logs, runs, nickname):
     return f"{max(peaks) / 1e6:.1f}" if peaks else "-"
 
 
+def last_match(pattern, text, name):
+    found = re.findall(pattern, text, re.M)
+    if not found:
+        raise MissingSection(f"no {name}")
+    return found[-1]
+
+
+def layout(work, nickname):
+    runs = work / "runs"
+    route_log = work / "logs" / "asap7" / nickname / "base" / "5_2_route.log"
+    drc_report = work / "reports" / "asap7" / nickname / "base" / "5_route_drc.rpt"
+    slack_log = runs / f"{nickname}.pnr.log"
+    for path in (route_log, slack_log):
+        if not path.exists():
+            raise MissingSection(f"{path} is missing")
+    route = route_log.read_text(errors="replace")
+    slack = slack_log.read_text(errors="replace")
+
+    # every line that names one of these items must parse
+    for line in slack.splitlines():
+        if re.match(r"(slack|nets routed|parasitics) ", line) and not re.match(
+                r"(slack 6_\S+ (WC|BC) (max|min) -?[0-9.]+|nets routed \d+ of \d+|parasitics \w+)$", line):
+            raise MissingSection(f"cannot parse '{line}' in {slack_log.name}")
+    if last_match(r"^parasitics (\w+)$", slack, "parasitics line") != "extracted":
+        raise MissingSection("the slacks are not from extracted parasitics")
+    slacks = {key: float(last_match(rf"^slack 6_\S+ {key[0]} {key[1]} (-?[0-9.]+)$", slack,
+                                    f"{key[0]} {key[1]} slack")) for key in CHECKS}
+    routed, nets = map(int, last_match(r"^nets routed (\d+) of (\d+)$", slack, "routed net count"))
+
+    violations = int(last_match(r"Number of violations = (\d+)\.", route, "router violation count"))
+    listed = 0
+    if drc_report.exists():
+        listed = len(re.findall(r"^\s*violation type:", drc_report.read_text(errors="replace"), re.M))
+    if listed != violations:
+        raise MissingSection(f"{drc_report.name} lists {listed} violations, the router log {violations}")
+    antenna_nets = int(last_match(r"Found (\d+) net violations", route, "antenna net count"))
+    antenna_pins = int(last_match(r"Found (\d+) pin violations", route, "antenna pin count"))
+    area, utilization = last_match(r"^Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization\.$", route,
+                                   "design area")
+
+    rows = [("nets routed", f"{routed} of {nets}"),
+            ("router DRC violations", str(violations)),
+            ("antenna violations", f"{antenna_nets} nets, {antenna_pins} pins"),
+            ("design area um2", area),
+            ("utilization %", utilization)]
+    rows += [(f"{check} slack {corner} ps", f"{slacks[(corner, check)]:.1f}") for corner, check in CHECKS]
+    ok = (routed == nets and violations == 0 and antenna_nets == 0 and antenna_pins == 0
+          and all(value >= 0 for value in slacks.values()))
+    return rows, ok
+
+
+def layout_main(work, nicknames):
+    problems = 0
+    text = ""
+    for nickname in nicknames:
+        try:
+            rows, ok = layout(work, nickname)
+        except MissingSection as missing:
+            rows, ok = [("report incomplete", str(missing))], False
+        problems += not ok
+        width = max(len(name) for name, _ in rows)
+        text += f"{nickname}: {'met' if ok else 'not met'}\n"
+        text += "".join(f"  {name.ljust(width)}  {value}\n" for name, value in rows)
+    print(text, end="")
+    (work / "runs" / "layout.txt").write_text(text)
+    sys.exit(1 if problems else 0)
+
+
 def main():
+    if len(sys.argv) >= 3 and sys.argv[1] == "--layout":
+        layout_main(Path(sys.argv[2]), sys.argv[3:])
     if len(sys.argv) < 3:
-        sys.exit("usage: synth_report.py WORK_HOME DESIGN=NICKNAME...")
+        sys.exit("usage: synth_report.py WORK_HOME DESIGN=NICKNAME... | --layout WORK_HOME NICKNAME...")
     work = Path(sys.argv[1])
     runs = work / "runs"
     header = ("run", "cells", "area um2", "setup WC", "hold WC", "setup BC", "hold BC",
-              "raw setup WC", "seconds", "peak GB", "result")
+              "raw setup WC", "input WC", "output WC", "seconds", "peak GB", "result", "worst path")
     rows = []
     problems = 0
 
@@ -110,22 +190,25 @@ def main():
             if code != 0:
                 peak = peak_memory(logs, runs, nickname)
                 reason = failure_reason(code, seconds, log_text, peak)
-                rows.append((nickname,) + ("-",) * 7 + (str(seconds), peak, "not finished, " + reason))
+                rows.append((nickname,) + ("-",) * 9 + (str(seconds), peak, "not finished, " + reason, "-"))
                 problems += 1
                 continue
             cells, area = read_stat(reports, design)
             slacks = read_slack(runs, nickname)
         except MissingSection as missing:
-            rows.append((nickname,) + ("-",) * 9 + (f"report incomplete, {missing}",))
+            rows.append((nickname,) + ("-",) * 11 + (f"report incomplete, {missing}", "-"))
             problems += 1
             continue
 
         negative = any(slacks[key] < 0 for key in CHECKS)
         problems += negative
-        raw = "-" if slacks["raw"] is None else f"{slacks['raw']:.1f}"
+        optional = tuple("-" if slacks[key] is None else f"{slacks[key]:.1f}"
+                         for key in ("raw", "input", "output"))
         rows.append((nickname, str(cells), f"{area:.1f}")
                     + tuple(f"{slacks[key]:.1f}" for key in CHECKS)
-                    + (raw, str(seconds), peak_memory(logs, runs, nickname), "negative slack" if negative else "met"))
+                    + optional
+                    + (str(seconds), peak_memory(logs, runs, nickname),
+                       "negative slack" if negative else "met", " to ".join(slacks["path"])))
 
     widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header))]
     lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip()
