@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before any RTL was written, by reviewers who
 had only the requirements and the plan. Each finding below was worked as a
 concrete case and the plan carries its fix. A second reading of the plan
-added findings DR-11 to DR-15. The last column names the test or run that
+added findings DR-11 to DR-15, and a reading of the acquisition and tracking
+decisions added DR-16 to DR-20. The last column names the test or run that
 covers the finding, or says that it has not been run.
 
 .. list-table::
@@ -43,7 +44,7 @@ covers the finding, or says that it has not been run.
        over the second half of the settle time, is more than an eighth larger.
        The frame synchronizer's conjugate hypothesis
        covers small dispersion.
-     - Unit tests ``cd_coef`` and ``cdeq_path`` (sign trial, -12,000 ps/nm) and ``ctl`` (the sign rule, with tones at and above its margin and a noisy negative tone). Top-level ``invert_y``, which passes, and ``swap_invert``, ``invert_both`` and ``invert_nocd``, which track at 12 dB with too many bit errors
+     - Unit tests ``cd_coef`` and ``cdeq_path`` (sign trial, -12,000 ps/nm) and ``ctl`` (the sign rule, with tones at and above its margin and a noisy negative tone). Top-level ``invert_y``, ``swap_invert``, ``invert_both`` and ``invert_nocd`` (``make -C dv/tb corners``), which pass
    * - DR-4
      - Small build, 64 training symbols, K = 256, QPSK at Es/N0 7.3 dB. The
        lag-1 estimate has 78 MHz rms error against a pilot loop range of
@@ -61,7 +62,7 @@ covers the finding, or says that it has not been run.
      - Each crossing is reset as one unit, each side's reset is synchronized
        into the other, a reset never produces a transfer or an event, and an
        outstanding request is aborted.
-     - Unit tests ``cdc`` and ``ctl``, top-level ``reset_dr5`` (both one-sided resets after one and two commits, during a transfer and with events pending), ``reset_ports``, ``apb_commit`` and ``apb_irq``. The resets in tracking (``reset_core_track`` and the others) fail because the chain does not hold tracking
+     - Unit tests ``cdc`` and ``ctl``, top-level ``reset_dr5`` (both one-sided resets after one and two commits, during a transfer and with events pending), ``reset_ports``, ``apb_commit`` and ``apb_irq``. The resets in acquisition and in tracking (``reset_core_acq``, ``reset_core_track`` and the others, ``make -C dv/tb corners``) pass
    * - DR-6
      - QPSK at the BER 1e-2 point misdecides a pilot about 2% of the time.
        With K = 16 a slip decision from one pilot gives thousands of false
@@ -108,7 +109,7 @@ covers the finding, or says that it has not been run.
      - high
      - Training and pilot symbols are sliced against their known QPSK values
        in the phase search and in the DD error.
-     - Unit test ``cpr_bps``: 16QAM with QPSK training keeps the phase through training, and the DD tap slices training and pilots on the QPSK grid. Top-level ``ladder_a_16qam``, which decodes with no bit error and fails on one timing lock mismatch in the unit comparison
+     - Unit test ``cpr_bps``: 16QAM with QPSK training keeps the phase through training, and the DD tap slices training and pilots on the QPSK grid. Top-level ``ladder_a_16qam`` and ``ladder_c_16qam`` (``make -C dv/tb corners``), which pass
    * - DR-12
      - If the Farrow delay follows the proportional path directly the loop
        has no damping. If it integrates, a sampling-clock offset leaves the
@@ -118,7 +119,7 @@ covers the finding, or says that it has not been run.
        PI filter on that delay drives the synthesizer word, which returns the
        delay to its centre. Both loops are analysed together with the
        synthesizer lag.
-     - Unit test ``tr_loop``: 20 and plus or minus 100 ppm, the synthesizer word settles and the mean delay returns below 0.002 sample. Top-level ``tr_gain_max`` holds lock at 50 ppm with the largest gains. ``ladder_d`` (20 ppm) stays in the phase step of the sequencer (known issues)
+     - Unit test ``tr_loop``: 20 and plus or minus 100 ppm, the synthesizer word settles and the mean delay returns below 0.002 sample. Top-level ``tr_gain_max`` holds lock at 50 ppm with the largest gains. ``ladder_d`` (20 ppm, ``make -C dv/tb corners``) passes
    * - DR-13
      - Y inverted at the transmitter, X normal, +1 GHz offset. After the
        frame synchronizer conjugates Y, X carries +1 GHz and Y -1 GHz, and
@@ -143,3 +144,51 @@ covers the finding, or says that it has not been run.
      - high
      - The tone sums run over every k from 0 to N/2-1.
      - Unit test ``tr_det``: tone and error sign at +2.5 GHz offset. Top-level ``fo_edge`` and ``fo_edge_pos``, which were not rerun on the final tree and failed before it
+   * - DR-16
+     - Small build at +2.5 GHz, which is 0.20 of the symbol rate. The band
+       of a 0.1 roll-off then reaches 0.75 of the symbol rate, while the W
+       seed passes only 0.5625, so 17 % of the band starts cut, and CMA runs
+       before frequency recovery. A seed open to every bin instead folds
+       about 3 dB more noise into each symbol at 9 dB.
+     - high
+     - The seed is centred on an offset estimate taken before CMA from the
+       spectral centroid, or widened to a programmed largest offset, as the
+       closed-loop model decides. The specification states the supported
+       frequency range of each build.
+     - Not met. Top-level ``fo_edge`` and ``fo_edge_pos`` (``make -C dv/tb corners``) and ``acq_target`` at plus and minus 2.5 GHz (``make -C dv/tb long``) fail (known issues). The closed-loop model of the verification chapter is the place where the seed choice is made
+   * - DR-17
+     - The timing step ends at 2,600 clocks against a budget and timeout of
+       2,500. The restart comes at clock 3,700, and even a perfect second
+       pass ends beyond 15,625 clocks.
+     - high
+     - Timeouts are hang detectors well above the budgets. A failed step
+       falls back to the earliest step whose lock was lost (a CMA re-seed
+       while timing holds), not to the first step.
+     - Not built. The sequencer still restarts from the dispersion trials on every timeout (known issues)
+   * - DR-18
+     - With each budget set at the worst of 16 model runs, a fresh run
+       overruns some step with a probability of about 35 % over seven
+       steps, while the 16 tuned seeds still pass.
+     - high
+     - Budgets and gate bounds are tuned on at least 64 seeds, at least 300
+       other seeds run in the model with no failure, budgets sit at a stated
+       percentile, and the RTL is judged on seeds not used for tuning.
+     - Not run. The closed-loop model (verification chapter) is the tool for it. ``acq_target`` (``make -C dv/tb long``) fails (known issues)
+   * - DR-19
+     - The DD loop of 77 clocks lags a Jones matrix turning 1.3 mrad a clock
+       by about 0.13 rad at 45 degrees of phase margin, about 2 dB for
+       16QAM, against 0.05 rad at 46 clocks.
+     - high
+     - The 46-clock budget stands at both builds. The DD error path is
+       shortened, or RDE is the 16QAM tracking mode. The target is judged at
+       the recommended gains and stability at the largest gain separately.
+     - Not met. ``dd_loop`` (``make -C dv/tb run``) measures 77 clocks. ``tracking_16qam_dd`` and ``tracking_16qam_rde`` (``make -C dv/tb long``) not passing (known issues)
+   * - DR-20
+     - Frame lock needs two superframes. At a superframe of 750 words a
+       budget of 1,000 clocks fails two times in three, and every failure
+       restarts acquisition, so a long superframe never acquires.
+     - high
+     - Frame and frequency budgets and timeouts count superframes plus a
+       clock allowance, and the specification states the longest superframe
+       for which the target is claimed.
+     - Not met. Every step timeout, the frame and frequency steps included, is still counted in units of 64 clocks (control chapter), no budget or longest superframe is stated yet, and ``acq_target`` at a long superframe has not been run
