@@ -1,0 +1,34 @@
+ROOT := $(abspath ../..)
+BUILD ?= $(ROOT)/build/model
+CXX ?= g++
+CASES ?= ladder_a acq_qpsk
+SEEDS ?= 1
+ARGS ?=
+RUN_TIMEOUT ?= 3600
+
+MODEL := $(ROOT)/dv/model
+TB := $(ROOT)/dv/tb
+BIN := $(BUILD)/loop_model
+SRC := $(MODEL)/loop_main.cpp $(MODEL)/rx_loop.cpp $(MODEL)/rx_front.cpp $(MODEL)/rx_back.cpp \
+	$(MODEL)/kb_model.cpp $(TB)/channel.cpp $(TB)/decoder.cpp
+HDR := $(MODEL)/rx_loop.h $(MODEL)/rx_front.h $(MODEL)/rx_back.h $(MODEL)/kb_model.h $(TB)/channel.h $(TB)/decoder.h
+
+.PHONY: all run clean
+
+all: run
+
+$(BIN): $(SRC) $(HDR)
+	@mkdir -p $(BUILD)
+	$(CXX) -O2 -std=c++17 -Wall -I$(MODEL) -I$(TB) -o $@ $(SRC)
+
+# one log per case, and a failing case fails the target
+run: $(BIN)
+	@rc=0; for c in $(CASES); do \
+	  log=$(BUILD)/$$c.log; \
+	  timeout $(RUN_TIMEOUT) $(BIN) --cases $(ROOT)/dv/tests/cases --seeds "$(SEEDS)" $(ARGS) $$c >$$log 2>&1 \
+	    && v=PASS || { v=FAIL; rc=1; }; \
+	  tail -1 $$log; echo "loop $$c: $$v"; \
+	done; exit $$rc
+
+clean:
+	rm -rf $(BUILD)

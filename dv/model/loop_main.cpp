@@ -1,0 +1,243 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "rx_loop.h"
+
+using namespace kb;
+
+namespace {
+
+struct Options {
+  std::string cases = "dv/tests/cases";
+  std::vector<std::string> names;
+  std::vector<uint64_t> seeds = {1};
+  int trials = 0;
+  int64_t clocks = 0;
+  int frames = 0;
+  int64_t trace = 0;
+  double fo_scale = 1;
+  std::map<std::string, int64_t> fields;
+  bool verbose = false;
+  bool quiet = false;
+  Variants variants;
+};
+
+struct Run {
+  std::string name;
+  uint64_t seed;
+  double fo_hz;
+  LoopResult result;
+  bool tracked;
+  bool passed;
+  double ber;
+  double bound;
+};
+
+void usage() {
+  std::printf(
+      "loop_model [--cases DIR] [--seeds 1,2,..] [--trials N] [--clocks N] [--frames N] [--trace N] [--fo-scale F]\n"
+      "           [--field NAME=V] [--verbose] [--quiet] [variant options] CASE...\n"
+      "variants: --seed-bins B --seed-centred --kurtosis-gate G --gate-hold --acq-tr-kp K --acq-tr-ki K --acq-mu M\n"
+      "          --fall-log2 F --window W\n");
+}
+
+std::vector<uint64_t> parse_list(const std::string& text) {
+  std::vector<uint64_t> values;
+  size_t start = 0;
+  while (start < text.size()) {
+    size_t end = text.find_first_of(", ", start);
+    if (end == std::string::npos) end = text.size();
+    if (end > start) {
+      const std::string item = text.substr(start, end - start);
+      const size_t dash = item.find('-');
+      if (dash != std::string::npos && dash > 0) {
+        const uint64_t low = std::strtoull(item.substr(0, dash).c_str(), nullptr, 0);
+        const uint64_t high = std::strtoull(item.substr(dash + 1).c_str(), nullptr, 0);
+        for (uint64_t v = low; v <= high; v++) values.push_back(v);
+      } else {
+        values.push_back(std::strtoull(item.c_str(), nullptr, 0));
+      }
+    }
+    start = end + 1;
+  }
+  return values;
+}
+
+Run run_one(const Options& opt, const std::string& name, uint64_t seed, int trial) {
+  LoopSetup setup = load_loop_case(opt.cases + "/" + name + ".case", 32, seed);
+  setup.variants = opt.variants;
+
+  // the acquisition target draws its offset per trial as the harness does
+  if (trial >= 0) {
+    std::mt19937_64 rng(seed);
+    std::uniform_real_distribution<double> u(-1, 1);
+    setup.channel.fo_hz = trial == 0 ? 2.5e9 : trial == 1 ? -2.5e9 : 2.5e9 * u(rng);
+  }
+  setup.channel.fo_hz *= opt.fo_scale;
+  for (const auto& kv : opt.fields) setup.fields[kv.first] = kv.second;
+  if (opt.frames) setup.frames = opt.frames;
+  const int64_t sf_symbols = setup.frame.sf_symbols();
+  const int64_t limit = opt.clocks ? opt.clocks : (setup.acq_symbols + int64_t(setup.frames + 3) * sf_symbols) / 32;
+
+  Receiver receiver(setup, seed);
+  Run run;
+  run.name = name;
+  run.seed = seed;
+  run.fo_hz = setup.channel.fo_hz;
+  run.result = receiver.run(limit, opt.verbose, opt.trace);
+  const LoopResult& r = run.result;
+  run.tracked = r.track_clock >= 0 && r.track_clock * 32 <= setup.acq_symbols;
+  run.ber = r.bits ? double(r.errors) / r.bits : 1.0;
+  run.bound = theory_ber(setup.frame.format, setup.channel.esn0_db - setup.penalty_db);
+  run.passed = run.tracked && r.frames >= setup.frames && run.ber <= run.bound && r.final_state == SEQ_TRACK;
+  return run;
+}
+
+// share of each output's power carried by each sent polarization at its best lag, plus the next symbol
+std::string shares(const EqualizerStats& s) {
+  char text[240];
+  std::snprintf(text, sizeof text, "share x %.2f+%.2f/%.2f+%.2f y %.2f+%.2f/%.2f+%.2f, bands x %s y %s, other %.2f %.2f",
+                s.share[0][0], s.share_next[0][0], s.share[0][1], s.share_next[0][1], s.share[1][0],
+                s.share_next[1][0], s.share[1][1], s.share_next[1][1], s.band_map[0].c_str(), s.band_map[1].c_str(),
+                s.other_share[0], s.other_share[1]);
+  return text;
+}
+
+void print_run(const Run& run, bool quiet) {
+  const LoopResult& r = run.result;
+  // 95 % interval of the bit error ratio, normal approximation
+  const double half = r.bits ? 1.96 * std::sqrt(std::max(run.ber, 1.0 / r.bits) / r.bits) : 0;
+  std::printf("%s seed %llu fo %+.3f GHz: %s, tracking %s, %lld frames, ber %.2e +- %.1e (bound %.2e), restarts %d "
+              "(timeouts %d, losses %d, centre faults %d), re-seeds %d, shifts %d\n",
+              run.name.c_str(), (unsigned long long)run.seed, run.fo_hz * 1e-9, run.passed ? "PASS" : "FAIL",
+              r.track_clock >= 0 ? (std::to_string(r.track_clock * 32) + " symbols").c_str() : "not reached",
+              (long long)r.frames, run.ber, half, run.bound, r.restarts, r.timeouts, r.losses, r.faults, r.reseeds,
+              r.shifts);
+  std::string steps;
+  for (const StepEnd& s : r.steps)
+    steps += std::string(" ") + seq_name(s.state) + " " + std::to_string(s.clock) + (s.next < s.state ? " restart," : "");
+  std::printf("  step ends in clocks:%s, synthesizer within 2 ppm at %lld\n", steps.c_str(),
+              (long long)r.pull_in_clock);
+  if (quiet) return;
+  std::printf("  flags tr %d ea %d fs %d fr %d cpr %d, cd_neg %d, swap %d, conj %d %d, synth %d (offset %.0f), "
+              "fr_freq %d, noise %u (%.2f dB), llr mean %.2f against %.2f (%+.1f %%)\n",
+              r.flags[0], r.flags[1], r.flags[2], r.flags[3], r.flags[4], r.cd_neg, r.swap, r.conj[0], r.conj[1],
+              r.synth_word, r.synth_target, r.fr_freq, r.noise, r.noise ? 10 * std::log10(65536.0 / r.noise) : 0.0,
+              r.llr_mean, r.llr_model, r.llr_model > 0 ? 100 * (r.llr_mean / r.llr_model - 1) : 0.0);
+  for (size_t i = 0; i < r.cma_ends.size(); i++) {
+    const EqualizerStats& s = r.cma_ends[i];
+    std::printf("  cma end %zu: power %.3f %.3f, cost %.3f %.3f, fourth moment %.3f %.3f, det %.3f (lowest %.3f%s), "
+                "outside %.1e, blocked %.3f %.3f, %s, level %.4f\n",
+                i, s.out[0].power, s.out[1].power, s.out[0].cma_cost, s.out[1].cma_cost, s.out[0].kurtosis,
+                s.out[1].kurtosis, s.det_mean, s.det_low, s.singular ? ", singular" : "", s.outside, s.blocked[0],
+                s.blocked[1], shares(s).c_str(), s.convergence_level);
+  }
+  const EqualizerStats& s = r.final_stats;
+  std::printf("  final: power %.3f %.3f, cost %.3f %.3f, fourth moment %.3f %.3f, det %.3f (lowest %.3f), "
+              "signal %+.3f to %+.3f, W rows %+.3f to %+.3f and %+.3f to %+.3f, %s, dgd %.2f T\n",
+              s.out[0].power, s.out[1].power, s.out[0].cma_cost, s.out[1].cma_cost, s.out[0].kurtosis,
+              s.out[1].kurtosis, s.det_mean, s.det_low, s.signal_band[0], s.signal_band[1], s.row_band[0][0],
+              s.row_band[0][1], s.row_band[1][0], s.row_band[1][1], shares(s).c_str(), s.dgd);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Options opt;
+  for (int i = 1; i < argc; i++) {
+    const std::string a = argv[i];
+    auto next = [&]() -> std::string {
+      if (i + 1 >= argc) {
+        usage();
+        std::exit(2);
+      }
+      return argv[++i];
+    };
+    if (a == "--cases") opt.cases = next();
+    else if (a == "--seeds") opt.seeds = parse_list(next());
+    else if (a == "--trials") opt.trials = std::atoi(next().c_str());
+    else if (a == "--clocks") opt.clocks = std::atoll(next().c_str());
+    else if (a == "--frames") opt.frames = std::atoi(next().c_str());
+    else if (a == "--trace") opt.trace = std::atoll(next().c_str());
+    else if (a == "--fo-scale") opt.fo_scale = std::atof(next().c_str());
+    else if (a == "--field") {
+      const std::string text = next();
+      const size_t equals = text.find('=');
+      if (equals == std::string::npos) {
+        usage();
+        return 2;
+      }
+      opt.fields[text.substr(0, equals)] = std::atoll(text.c_str() + equals + 1);
+    } else if (a == "--verbose") opt.verbose = true;
+    else if (a == "--quiet") opt.quiet = true;
+    else if (a == "--seed-bins") opt.variants.seed_bins = std::atoi(next().c_str());
+    else if (a == "--seed-centred") opt.variants.seed_centred = true;
+    else if (a == "--kurtosis-gate") opt.variants.kurtosis_gate = std::atof(next().c_str());
+    else if (a == "--gate-hold") opt.variants.gate_hold = true;
+    else if (a == "--acq-tr-kp") opt.variants.acq_tr_kp = std::atoi(next().c_str());
+    else if (a == "--acq-tr-ki") opt.variants.acq_tr_ki = std::atoi(next().c_str());
+    else if (a == "--acq-mu") opt.variants.acq_mu = std::atoi(next().c_str());
+    else if (a == "--fall-log2") opt.variants.fall_log2 = std::atoi(next().c_str());
+    else if (a == "--window") opt.variants.window = std::atoi(next().c_str());
+    else if (a[0] == '-') {
+      usage();
+      return 2;
+    } else {
+      opt.names.push_back(a);
+    }
+  }
+  if (opt.names.empty()) {
+    usage();
+    return 2;
+  }
+
+  int failures = 0;
+  for (const std::string& name : opt.names) {
+    std::vector<Run> runs;
+    // acq_target runs its 16 trials from each seed, as the harness does
+    const int trials = opt.trials ? opt.trials : name == "acq_target" ? 16 : 0;
+    for (uint64_t seed : opt.seeds) {
+      if (trials) {
+        for (int t = 0; t < trials; t++) {
+          runs.push_back(run_one(opt, name, seed + 1000 * uint64_t(t), t));
+          print_run(runs.back(), opt.quiet);
+          std::fflush(stdout);
+        }
+      } else {
+        runs.push_back(run_one(opt, name, seed, -1));
+        print_run(runs.back(), opt.quiet);
+        std::fflush(stdout);
+      }
+    }
+
+    // symbols to tracking over the runs, a run without tracking sorting last
+    std::vector<int64_t> times;
+    int passed = 0, tracked = 0;
+    double cma_power = 0;
+    int cma_count = 0;
+    for (const Run& r : runs) {
+      passed += r.passed;
+      tracked += r.tracked;
+      times.push_back(r.tracked ? r.result.track_clock * 32 : INT64_MAX);
+      if (!r.result.cma_ends.empty()) {
+        const EqualizerStats& s = r.result.cma_ends.front();
+        cma_power += std::min(s.out[0].power, s.out[1].power);
+        cma_count++;
+      }
+    }
+    std::sort(times.begin(), times.end());
+    auto text = [](int64_t v) { return v == INT64_MAX ? std::string("not acquired") : std::to_string(v); };
+    std::printf("%s: %d of %zu runs pass, %d reach tracking within the budget, median %s, worst %s symbols, "
+                "mean lower output power at the first CMA end %.3f\n",
+                name.c_str(), passed, runs.size(), tracked, text(times[times.size() / 2]).c_str(),
+                text(times.back()).c_str(), cma_count ? cma_power / cma_count : 0.0);
+    failures += passed != int(runs.size());
+  }
+  return failures ? 1 : 0;
+}

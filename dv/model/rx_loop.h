@@ -1,0 +1,278 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "channel.h"
+#include "decoder.h"
+#include "rx_back.h"
+#include "rx_front.h"
+
+namespace kb {
+
+enum SeqState {
+  SEQ_IDLE = 0,
+  SEQ_WAIT_CFG = 1,
+  SEQ_CD_POS = 2,
+  SEQ_CD_NEG = 3,
+  SEQ_TIMING = 4,
+  SEQ_CMA = 5,
+  SEQ_FRAME = 6,
+  SEQ_FREQ = 7,
+  SEQ_PHASE = 8,
+  SEQ_SWITCH = 9,
+  SEQ_TRACK = 10
+};
+
+const char* seq_name(int state);
+
+// algorithm changes tried against the specification, all off by default
+struct Variants {
+  // seed band of the direct sets in bins (the specification's 9N/32 when 0)
+  int seed_bins = 0;
+  // seed band centred on the frequency offset the channel applies, in bins
+  bool seed_centred = false;
+  // fourth-moment gate on ea_conv: re-seed when E|y|^4/(E|y|^2)^2 exceeds this at the end of CMA
+  double kurtosis_gate = 0;
+  // hold the CMA step while the gate is exceeded instead of re-seeding
+  bool gate_hold = false;
+  // timing gains used in the timing step and the CMA step only, 0 keeps the field
+  int acq_tr_kp = 0;
+  int acq_tr_ki = 0;
+  // CMA step shift used for the CMA step only, 0 keeps MU
+  int acq_mu = 0;
+  // fall bound of the settling rule as a power of two (the specification's 4 when 0)
+  int fall_log2 = 0;
+  // settling window in blocks (512 when 0)
+  int window = 0;
+};
+
+struct LoopSetup {
+  FrameConfig frame;
+  ChannelConfig channel;
+  std::map<std::string, int64_t> fields;
+  int frames = 4;
+  int64_t acq_symbols = 500000;
+  double penalty_db = 1.0;
+  bool cd_unknown = false;
+  Variants variants;
+};
+
+LoopSetup load_loop_case(const std::string& path, int syms, uint64_t seed);
+
+// statistics of one equalizer output, over a window of words
+struct OutputStats {
+  double power = 0;
+  double cma_cost = 0;
+  double kurtosis = 0;
+};
+
+struct EqualizerStats {
+  OutputStats out[2];
+  double cross = 0;
+  // det W against the norm over every bin, mean and lowest, and the test of the specification
+  double det_mean = 0;
+  double det_low = 0;
+  bool singular = false;
+  // tap energy outside the span against the whole
+  double outside = 0;
+  // share of the input signal energy in bins where a row of W is 10 dB or more below its peak
+  double blocked[2] = {0, 0};
+  // band of the signal and of each row of W, lowest and highest bin at -10 dB, in units of the symbol rate
+  double signal_band[2] = {0, 0};
+  double row_band[2][2] = {{0, 0}, {0, 0}};
+  // share of each output's power that comes from the transmitted X and Y symbols
+  double share[2][2] = {{0, 0}, {0, 0}};
+  double share_next[2][2] = {{0, 0}, {0, 0}};
+  int lag[2][2] = {{0, 0}, {0, 0}};
+  // source of each output per band (X, Y, + mixed), and the share of its coherent power from the other polarization
+  std::string band_map[2];
+  double other_share[2] = {0, 0};
+  double convergence_level = 0;
+  double dgd = -1;
+};
+
+struct StepEnd {
+  int64_t clock;
+  int state;
+  int next;
+};
+
+struct LoopResult {
+  std::vector<StepEnd> steps;
+  int64_t track_clock = -1;
+  // first clock of the timing step with the synthesizer word within 2 ppm of the clock offset
+  int64_t pull_in_clock = -1;
+  int restarts = 0;
+  int timeouts = 0;
+  int losses = 0;
+  int reseeds = 0;
+  int shifts = 0;
+  int faults = 0;
+  std::vector<EqualizerStats> cma_ends;
+  EqualizerStats final_stats;
+  int64_t bits = 0;
+  int64_t errors = 0;
+  int64_t frames = 0;
+  double llr_mean = 0;
+  double llr_model = 0;
+  uint32_t noise = 0;
+  int32_t synth_word = 0;
+  double synth_target = 0;
+  int32_t fr_freq = 0;
+  int final_state = 0;
+  bool flags[5] = {false, false, false, false, false};
+  int cd_neg = 0;
+  bool swap = false;
+  bool conj[2] = {false, false};
+};
+
+class Receiver {
+ public:
+  Receiver(const LoopSetup& setup, uint64_t seed);
+  ~Receiver();
+  // runs until tracking has decoded the case's frames or the clock limit
+  LoopResult run(int64_t clock_limit, bool verbose, int64_t trace = 0);
+
+ private:
+  struct Update {
+    int64_t clock;
+    unsigned generation;
+    bool dd;
+    front::Cvec error[2];
+    front::Cvec spectrum[2];
+  };
+  struct EqWord {
+    int64_t clock = -1;
+    front::Cvec symbols[2];
+    front::Cvec spectrum[2];
+  };
+  struct Origin {
+    int64_t index[2][64];
+    int stream[2];
+    bool conj[2];
+  };
+
+  int64_t field(const char* name) const;
+  void clock_front();
+  void clock_equalizer(const front::Cvec& spec_x, const front::Cvec& spec_y);
+  void constraint_pass();
+  void convergence(const front::Cvec error[2]);
+  void clock_back(const front::Cvec& out_x, const front::Cvec& out_y);
+  void decisions(const BackWord& cpr_out, const BackWord& fs_word, const Origin& origin);
+  void dd_errors();
+  void cpr_lock_rule(const BackWord& cpr_out);
+  void sequencer();
+  void enter(int state);
+  void restart(bool loss);
+  void seed_equalizer();
+  EqualizerStats measure(bool full = true);
+  void report(const char* what, const EqualizerStats& s) const;
+
+  LoopSetup setup_;
+  int syms_;
+  int points_;
+  Transmitter tx_;
+  Channel channel_;
+  Decoder decoder_;
+  bool verbose_ = false;
+
+  front::Conditioner conditioner_;
+  front::Interpolator farrow_;
+  front::Dispersion dispersion_;
+  front::TimingLoop timing_;
+  front::Butterfly butterfly_;
+  front::Adaptation adaptation_;
+  FrameSync frame_sync_;
+  FreqRecovery freq_;
+  CarrierPhase phase_;
+  Demapper demapper_;
+
+  int64_t clock_ = 0;
+  double synth_lag_ = 0;
+  int64_t synth_wi_ = 0;
+  int64_t synth_word_ = 0;
+  int synth_period_ = 0;
+  std::vector<int64_t> timing_errors_;
+  std::vector<int8_t> lane_data_[4];
+
+  // dispersion bank
+  bool cd_neg_ = false;
+  int64_t cd_psnm_ = 0;
+  int64_t cd_ready_at_ = -1;
+  bool cd_ready_ = false;
+  int64_t cd_ready_clocks_ = 0;
+
+  // adaptation
+  unsigned mode_ = 0;
+  unsigned generation_ = 0;
+  int64_t hold_until_ = 0;
+  std::deque<Update> updates_;
+  int64_t blocks_since_pass_ = 0;
+  int64_t pass_busy_until_ = -1;
+  int pending_shift_ = 0;
+  int entry_blocks_ = 0;
+  bool conv_ = false;
+  bool conv_latched_ = false;
+  bool conv_seen_low_ = false;
+  double conv_level_ = 65536;
+  int64_t conv_window_sum_ = 0;
+  int conv_window_blocks_ = 0;
+  int conv_windows_ = 0;
+  int64_t conv_lowest_ = 0;
+  int conv_settled_ = 0;
+  bool singular_pulse_ = false;
+  bool center_fault_ = false;
+  front::Cvec w_;
+  double fo_phase_ = 0;
+
+  // equalizer words, by block number
+  std::deque<EqWord> eq_words_;
+  int64_t eq_blocks_ = 0;
+  std::vector<std::vector<front::Cint>> eq_symbols_;
+  std::vector<std::vector<front::Cint>> dd_symbols_;
+  std::vector<std::vector<char>> dd_known_;
+  static const int kSymbolRing = 1 << 14;
+
+  // back end
+  bool fs_en_ = false, fr_en_ = false, cpr_en_ = false, dm_en_ = false;
+  std::deque<Origin> origins_;
+  bool have_cpr_origin_ = false;
+  BackWord held_fs_word_;
+  Origin held_origin_;
+  bool cpr_lock_ = false;
+  int64_t cpr_known_[2] = {0, 0};
+  int64_t lock_count_[2] = {0, 0};
+  double lock_sum_[2] = {0, 0};
+  bool lock_ok_[2] = {false, false};
+  int pherr_count_ = 0;
+  int64_t pherr_last_ = -1;
+  int pherr_num_ = 0;
+  int sing_count_ = 0;
+  int64_t sing_last_ = -1;
+  std::vector<LlrWord> llr_words_;
+
+  // sequencer
+  int state_ = SEQ_CD_POS;
+  int64_t step_start_ = 0;
+  int64_t settle_ = 0;
+  double tone_sum_ = 0;
+  double tone_min_sum_ = 0;
+  double pos_tone_ = 0;
+  bool pos_reached_ = false;
+  bool chosen_neg_ = false;
+
+  // output statistics over the last words
+  std::deque<std::vector<double>> word_stats_;
+  double input_band_[256];
+  int64_t input_band_count_ = 0;
+  std::deque<std::vector<front::Cint>> recent_out_[2];
+  std::deque<int64_t> recent_clock_;
+
+  LoopResult result_;
+};
+
+}  // namespace kb
