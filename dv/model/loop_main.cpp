@@ -25,6 +25,7 @@ struct Options {
   std::map<std::string, int64_t> fields;
   bool verbose = false;
   bool quiet = false;
+  bool exact = false;
   Variants variants;
 };
 
@@ -42,9 +43,9 @@ struct Run {
 void usage() {
   std::printf(
       "loop_model [--cases DIR] [--seeds 1,2,..] [--trials N] [--clocks N] [--frames N] [--trace N] [--fo-scale F]\n"
-      "           [--field NAME=V] [--verbose] [--quiet] [variant options] CASE...\n"
+      "           [--field NAME=V] [--double] [--verbose] [--quiet] [variant options] CASE...\n"
       "variants: --seed-bins B --seed-centred --kurtosis-gate G --gate-hold --acq-tr-kp K --acq-tr-ki K --acq-mu M\n"
-      "          --fall-log2 F --window W\n");
+      "          --lock-run N --lock-error E --fall-log2 F --window W\n");
 }
 
 std::vector<uint64_t> parse_list(const std::string& text) {
@@ -72,6 +73,7 @@ std::vector<uint64_t> parse_list(const std::string& text) {
 Run run_one(const Options& opt, const std::string& name, uint64_t seed, int trial) {
   LoopSetup setup = load_loop_case(opt.cases + "/" + name + ".case", 32, seed);
   setup.variants = opt.variants;
+  setup.double_equalizer = opt.exact;
 
   // the acquisition target draws its offset per trial as the harness does
   if (trial >= 0) {
@@ -176,6 +178,7 @@ int main(int argc, char** argv) {
       opt.fields[text.substr(0, equals)] = std::atoll(text.c_str() + equals + 1);
     } else if (a == "--verbose") opt.verbose = true;
     else if (a == "--quiet") opt.quiet = true;
+    else if (a == "--double") opt.exact = true;
     else if (a == "--seed-bins") opt.variants.seed_bins = std::atoi(next().c_str());
     else if (a == "--seed-centred") opt.variants.seed_centred = true;
     else if (a == "--kurtosis-gate") opt.variants.kurtosis_gate = std::atof(next().c_str());
@@ -183,6 +186,8 @@ int main(int argc, char** argv) {
     else if (a == "--acq-tr-kp") opt.variants.acq_tr_kp = std::atoi(next().c_str());
     else if (a == "--acq-tr-ki") opt.variants.acq_tr_ki = std::atoi(next().c_str());
     else if (a == "--acq-mu") opt.variants.acq_mu = std::atoi(next().c_str());
+    else if (a == "--lock-run") opt.variants.lock_run = std::atoi(next().c_str());
+    else if (a == "--lock-error") opt.variants.lock_error = std::atoi(next().c_str());
     else if (a == "--fall-log2") opt.variants.fall_log2 = std::atoi(next().c_str());
     else if (a == "--window") opt.variants.window = std::atoi(next().c_str());
     else if (a[0] == '-') {
@@ -200,8 +205,8 @@ int main(int argc, char** argv) {
   int failures = 0;
   for (const std::string& name : opt.names) {
     std::vector<Run> runs;
-    // acq_target runs its 16 trials from each seed, as the harness does
-    const int trials = opt.trials ? opt.trials : name == "acq_target" ? 16 : 0;
+    // the acquisition target cases run 16 trials from each seed, as the harness does
+    const int trials = opt.trials ? opt.trials : name.rfind("acq_target", 0) == 0 ? 16 : 0;
     for (uint64_t seed : opt.seeds) {
       if (trials) {
         for (int t = 0; t < trials; t++) {

@@ -70,6 +70,118 @@ const char* seq_name(int state) {
   return state >= 0 && state <= 10 ? names[state] : "?";
 }
 
+DoubleEqualizer::DoubleEqualizer(int syms)
+    : syms_(syms),
+      points_(4 * syms),
+      half_forward_(2 * syms, false),
+      half_inverse_(2 * syms, true),
+      forward_(4 * syms, false),
+      inverse_(4 * syms, true) {
+  seed();
+}
+
+void DoubleEqualizer::seed() {
+  w_.assign(4 * points_, 0);
+  for (int k = 0; k < points_; k++) {
+    const int bin = k < points_ / 2 ? k : k - points_;
+    if (std::abs(bin) > 9 * points_ / 32) continue;
+    const std::complex<double> value = std::polar(8192.0, -kPi * bin / points_);
+    w_[k] = value;
+    w_[3 * points_ + k] = value;
+  }
+}
+
+void DoubleEqualizer::block(unsigned scale, const Cvec& x, const Cvec& y, Dvec out[2]) const {
+  const Cvec* in[2] = {&x, &y};
+  const int half = points_ / 2;
+  for (int a = 0; a < 2; a++) {
+    Dvec folded(half);
+    for (int k = 0; k < half; k++)
+      for (int b = 0; b < 2; b++)
+        for (int image = 0; image < 2; image++) {
+          const int bin = k + image * half;
+          folded[k] += w_[(2 * a + b) * points_ + bin] * to_complex((*in[b])[bin], 1) / 8192.0;
+        }
+    Dvec time;
+    half_inverse_.reference(folded, scale, time);
+    out[a].resize(syms_);
+    for (int lane = 0; lane < syms_; lane++) out[a][lane] = time[syms_ / 2 + lane] / 4.0;
+  }
+}
+
+std::complex<double> DoubleEqualizer::blind_error(std::complex<double> y, unsigned format, bool rde) {
+  static const double cma_radius[3] = {262144, 346030, 362008};
+  static const double rings16[3][2] = {{90, 471859}, {38, 262144}, {0, 52429}};
+  static const double rings64[9][2] = {{131, 611669}, {101, 461873}, {82, 362008}, {64, 312076}, {46, 212212},
+                                       {34, 162280},  {21, 112347},  {9, 62415},   {0, 12483}};
+  const double power = std::norm(y);
+  const double level = power / 4096;
+  double radius = cma_radius[format > 2 ? 0 : format];
+  if (rde && format == 1) {
+    for (auto& ring : rings16)
+      if (level >= ring[0]) {
+        radius = ring[1];
+        break;
+      }
+  } else if (rde && format == 2) {
+    for (auto& ring : rings64)
+      if (level >= ring[0]) {
+        radius = ring[1];
+        break;
+      }
+  }
+  return y * (radius - power) / 65536.0;
+}
+
+void DoubleEqualizer::update(unsigned mu, unsigned scale, const Dvec error[2], const Cvec& spec_x,
+                             const Cvec& spec_y) {
+  const int half = points_ / 2;
+  const Cvec* spectra[2] = {&spec_x, &spec_y};
+  Dvec spectrum[2];
+  for (int p = 0; p < 2; p++) {
+    Dvec block(half);
+    for (int lane = 0; lane < syms_; lane++) block[syms_ / 2 + lane] = error[p][lane];
+    half_forward_.reference(block, scale, spectrum[p]);
+  }
+  const double step = std::ldexp(1.0, -(int(std::max(mu, 6u)) - 6)) / (64.0 * 256.0);
+  for (int a = 0; a < 2; a++)
+    for (int b = 0; b < 2; b++)
+      for (int k = 0; k < points_; k++)
+        w_[(2 * a + b) * points_ + k] += spectrum[a][k % half] * std::conj(to_complex((*spectra[b])[k], 1)) * step;
+}
+
+void DoubleEqualizer::coefficients(Cvec& w) const {
+  w.resize(4 * points_);
+  for (int i = 0; i < 4 * points_; i++) w[i] = Cint{std::llround(w_[i].real()), std::llround(w_[i].imag())};
+}
+
+void DoubleEqualizer::taps(int set, Dvec& out) const {
+  const Dvec spectrum(w_.begin() + set * points_, w_.begin() + (set + 1) * points_);
+  inverse_.reference(spectrum, (1u << 12) - 1, out);
+}
+
+void DoubleEqualizer::constrain(int span, int shift) {
+  const int low = -(span / 2);
+  const int high = span - 1 - span / 2;
+  for (int set = 0; set < 4; set++) {
+    Dvec t, kept(points_), spectrum;
+    taps(set, t);
+    for (int n = 0; n < points_; n++) {
+      const int tap = n < points_ / 2 ? n : n - points_;
+      if (tap >= low && tap <= high) kept[n] = t[(tap + 2 * shift + points_) % points_];
+    }
+    forward_.reference(kept, 0, spectrum);
+    std::copy(spectrum.begin(), spectrum.end(), w_.begin() + set * points_);
+  }
+}
+
+void DoubleEqualizer::reseed_y() {
+  for (int k = 0; k < points_; k++) {
+    w_[2 * points_ + k] = -std::conj(w_[points_ + k]);
+    w_[3 * points_ + k] = std::conj(w_[k]);
+  }
+}
+
 LoopSetup load_loop_case(const std::string& path, int syms, uint64_t seed) {
   LoopSetup s;
   s.frame.syms = syms;
@@ -140,6 +252,7 @@ Receiver::Receiver(const LoopSetup& setup, uint64_t seed)
       timing_(syms_),
       butterfly_(syms_),
       adaptation_(syms_),
+      exact_(syms_),
       frame_sync_(syms_),
       freq_(syms_),
       phase_(syms_),
@@ -228,7 +341,7 @@ void Receiver::restart(bool loss) {
 
 void Receiver::sequencer() {
   const int64_t timer = clock_ - step_start_;
-  const bool tr_lock = timing_.lock();
+  const bool tr_lock = setup_.variants.lock_run || setup_.variants.lock_error ? lock_variant_ : timing_.lock();
   const bool fs_lock = fs_en_ && frame_sync_.locked();
   const int64_t tone = timing_.tone();
   const int64_t tone_min = field("TONE_MIN");
@@ -358,6 +471,7 @@ void Receiver::sequencer() {
 
 void Receiver::seed_equalizer() {
   adaptation_.seed();
+  exact_.seed();
   const Variants& v = setup_.variants;
   if (v.seed_bins || v.seed_centred) {
     const int limit = v.seed_bins ? v.seed_bins : 9 * points_ / 32;
@@ -427,6 +541,19 @@ void Receiver::convergence(const Cvec error[2]) {
   conv_ = conv_latched_ && conv_level_ < ceiling;
 }
 
+// taps of one w set in ea_w LSB, from either adaptation
+
+void Receiver::read_taps(int set, Cvec& taps) const {
+  if (!setup_.double_equalizer) {
+    adaptation_.read_taps(set, taps);
+    return;
+  }
+  DoubleEqualizer::Dvec t;
+  exact_.taps(set, t);
+  taps.resize(t.size());
+  for (size_t n = 0; n < t.size(); n++) taps[n] = Cint{std::llround(t[n].real()), std::llround(t[n].imag())};
+}
+
 // span constraint, centring and singularity test, one pass at a time
 
 void Receiver::constraint_pass() {
@@ -439,9 +566,11 @@ void Receiver::constraint_pass() {
   pending_shift_ = 0;
   if (shift) result_.shifts++;
 
-  adaptation_.coefficients(w_);
+  if (setup_.double_equalizer) exact_.coefficients(w_);
+  else adaptation_.coefficients(w_);
   if (front::Adaptation::singular(w_, points_, unsigned(field("SING_THRESH")))) {
     adaptation_.reseed_y();
+    exact_.reseed_y();
     generation_++;
     hold_until_ = clock_ + kSeedHold;
     singular_pulse_ = true;
@@ -451,7 +580,7 @@ void Receiver::constraint_pass() {
   }
 
   Cvec taps[4];
-  for (int set = 0; set < 4; set++) adaptation_.read_taps(set, taps[set]);
+  for (int set = 0; set < 4; set++) read_taps(set, taps[set]);
   const front::Adaptation::Moments m = front::Adaptation::moments(taps, span);
   if (shift == 0 && !lock) {
     if (2 * m.first > m.energy) pending_shift_ = 1;
@@ -459,6 +588,10 @@ void Receiver::constraint_pass() {
   }
   if (lock && std::llabs(m.first) > field("CENTER_WIN") * m.energy) center_fault_ = true;
 
+  if (setup_.double_equalizer) {
+    exact_.constrain(span, shift);
+    return;
+  }
   const int sets = field("NU") ? 8 : 4;
   for (int set = 0; set < sets; set++) {
     Cvec set_taps;
@@ -517,7 +650,30 @@ void Receiver::clock_front() {
     if (setup_.variants.acq_tr_ki) tc.ki = unsigned(setup_.variants.acq_tr_ki);
   }
   const int64_t error = timing_.error(cx, cy);
-  timing_.qualify(tr_en, field("TONE_MIN"), timing_.lock_input(error));
+  const front::TimingLoop::LockInput lock_input = timing_.lock_input(error);
+  const bool limited = timing_.limited();
+  timing_.qualify(tr_en, field("TONE_MIN"), lock_input);
+  if (!tr_en) {
+    lock_error_acc_ = lock_coherent_acc_ = lock_run_ = 0;
+    lock_variant_ = false;
+  } else {
+    const int64_t run = setup_.variants.lock_run ? setup_.variants.lock_run : 1024;
+    const int64_t bound = setup_.variants.lock_error ? setup_.variants.lock_error : 4096;
+    const int64_t coherent = lock_coherent_acc_ >> 12;
+    const bool tone_ok = lock_input.tone >= field("TONE_MIN");
+    const bool enter = tone_ok && std::llabs(lock_error_acc_ >> 8) <= bound && coherent > (lock_input.average >> 4) &&
+                       !limited;
+    const bool hold = tone_ok && coherent > (lock_input.average >> 5);
+    lock_error_acc_ += lock_input.error - (lock_error_acc_ >> 8);
+    lock_coherent_acc_ += lock_input.real - (lock_coherent_acc_ >> 12);
+    if (lock_variant_) {
+      if (!hold) lock_variant_ = false, lock_run_ = 0;
+    } else if (!enter) {
+      lock_run_ = 0;
+    } else if (++lock_run_ >= run) {
+      lock_variant_ = true;
+    }
+  }
   timing_errors_.push_back(error);
   if (timing_errors_.size() > 4 * kTimingDelay)
     timing_errors_.erase(timing_errors_.begin(), timing_errors_.end() - kTimingDelay);
@@ -571,7 +727,10 @@ void Receiver::clock_equalizer(const Cvec& spec_x, const Cvec& spec_y) {
       } else {
         config.mu = unsigned(state_ == SEQ_CMA && setup_.variants.acq_mu ? setup_.variants.acq_mu : field("MU"));
       }
-      adaptation_.update(config, u.error[0], u.error[1], u.spectrum[0], u.spectrum[1], nullptr);
+      if (setup_.double_equalizer)
+        exact_.update(config.mu, config.fft_scale, u.exact, u.spectrum[0], u.spectrum[1]);
+      else
+        adaptation_.update(config, u.error[0], u.error[1], u.spectrum[0], u.spectrum[1], nullptr);
     }
     updates_.pop_front();
   }
@@ -581,15 +740,30 @@ void Receiver::clock_equalizer(const Cvec& spec_x, const Cvec& spec_y) {
   if (mode_ != MODE_HOLD && clock_ >= pass_busy_until_ && blocks_since_pass_ >= field("CONS_PERIOD"))
     constraint_pass();
 
-  adaptation_.coefficients(w_);
   Cvec out[2];
-  butterfly_.block(unsigned(field("FFT_INV")), spec_x, spec_y, w_, out[0], out[1], nullptr);
+  DoubleEqualizer::Dvec exact[2];
+  if (setup_.double_equalizer) {
+    // the back end takes the output as the 12-bit words of the equalizer
+    exact_.block(unsigned(field("FFT_INV")), spec_x, spec_y, exact);
+    for (int pol = 0; pol < 2; pol++) {
+      out[pol].resize(syms_);
+      for (int i = 0; i < syms_; i++)
+        out[pol][i] = Cint{front::saturate(std::llround(exact[pol][i].real()), 12),
+                           front::saturate(std::llround(exact[pol][i].imag()), 12)};
+    }
+  } else {
+    adaptation_.coefficients(w_);
+    butterfly_.block(unsigned(field("FFT_INV")), spec_x, spec_y, w_, out[0], out[1], nullptr);
+    for (int pol = 0; pol < 2; pol++)
+      for (const Cint& v : out[pol]) exact[pol].push_back(to_complex(v, 1));
+  }
 
   EqWord word;
   word.clock = clock_;
   const int64_t block = eq_blocks_++;
   for (int pol = 0; pol < 2; pol++) {
     word.symbols[pol] = out[pol];
+    word.exact[pol] = exact[pol];
     word.spectrum[pol] = pol ? spec_y : spec_x;
     for (int i = 0; i < syms_; i++) {
       const int64_t g = (block * syms_ + i) % kSymbolRing;
@@ -607,8 +781,16 @@ void Receiver::clock_equalizer(const Cvec& spec_x, const Cvec& spec_y) {
     u.dd = false;
     for (int pol = 0; pol < 2; pol++) {
       u.error[pol].resize(syms_);
-      for (int i = 0; i < syms_; i++)
-        u.error[pol][i] = front::Adaptation::blind_error(out[pol][i], unsigned(field("FORMAT")), mode_ == MODE_RDE);
+      u.exact[pol].resize(syms_);
+      for (int i = 0; i < syms_; i++) {
+        if (setup_.double_equalizer) {
+          u.exact[pol][i] = DoubleEqualizer::blind_error(exact[pol][i], unsigned(field("FORMAT")), mode_ == MODE_RDE);
+          u.error[pol][i] = Cint{std::llround(u.exact[pol][i].real()), std::llround(u.exact[pol][i].imag())};
+        } else {
+          u.error[pol][i] =
+              front::Adaptation::blind_error(out[pol][i], unsigned(field("FORMAT")), mode_ == MODE_RDE);
+        }
+      }
       u.spectrum[pol] = word.spectrum[pol];
     }
     convergence(u.error);
@@ -619,14 +801,14 @@ void Receiver::clock_equalizer(const Cvec& spec_x, const Cvec& spec_y) {
   std::vector<double> stats(8, 0.0);
   for (int pol = 0; pol < 2; pol++)
     for (int i = 0; i < syms_; i++) {
-      const double p = magnitude2(out[pol][i]);
+      const double p = std::norm(exact[pol][i]) / (512.0 * 512.0);
       stats[3 * pol] += p;
       stats[3 * pol + 1] += p * p;
       stats[3 * pol + 2] += (p - 1) * (p - 1);
     }
   std::complex<double> cross;
   for (int i = 0; i < syms_; i++)
-    cross += to_complex(out[0][i], 512) * std::conj(to_complex(out[1][i], 512));
+    cross += exact[0][i] * std::conj(exact[1][i]) / (512.0 * 512.0);
   stats[6] = cross.real();
   stats[7] = cross.imag();
   word_stats_.push_back(stats);
@@ -661,11 +843,13 @@ void Receiver::dd_errors() {
   int known = 0;
   for (int pol = 0; pol < 2; pol++) {
     u.error[pol].assign(syms_, Cint());
+    u.exact[pol].assign(syms_, 0);
     for (int i = 0; i < syms_; i++) {
       const int64_t g = (index * syms_ + i) % kSymbolRing;
       if (!dd_known_[pol][g]) continue;
       known++;
       u.error[pol][i] = front::Adaptation::dd_error(word->symbols[pol][i], dd_symbols_[pol][g]);
+      u.exact[pol][i] = (to_complex(dd_symbols_[pol][g], 1) - word->exact[pol][i]) * 4.0;
     }
     u.spectrum[pol] = word->spectrum[pol];
   }
@@ -817,7 +1001,8 @@ EqualizerStats Receiver::measure(bool full) {
   s.convergence_level = conv_level_ / 65536;
   if (!full) return s;
 
-  adaptation_.coefficients(w_);
+  if (setup_.double_equalizer) exact_.coefficients(w_);
+  else adaptation_.coefficients(w_);
   const int N = points_;
   auto coefficient = [&](int set, int k) { return to_complex(w_[set * N + k], 8192); };
 
@@ -879,7 +1064,7 @@ EqualizerStats Receiver::measure(bool full) {
   double inside = 0, outside = 0;
   const int span = front::Adaptation::span(unsigned(field("EQ_TAPS")));
   for (int set = 0; set < 4; set++) {
-    adaptation_.read_taps(set, taps[set]);
+    read_taps(set, taps[set]);
     for (int t = 0; t < N; t++) {
       const int tap = t < N / 2 ? t : t - N;
       const double e = magnitude2(taps[set][t]);

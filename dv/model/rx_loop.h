@@ -44,10 +44,40 @@ struct Variants {
   int acq_tr_ki = 0;
   // CMA step shift used for the CMA step only, 0 keeps MU
   int acq_mu = 0;
+  // timing lock rule with its run of blocks and its error bound changed, 0 keeps 1,024 and 4,096
+  int lock_run = 0;
+  int lock_error = 0;
   // fall bound of the settling rule as a power of two (the specification's 4 when 0)
   int fall_log2 = 0;
   // settling window in blocks (512 when 0)
   int window = 0;
+};
+
+// 2x2 butterfly and its adaptation in double precision, in the LSB units of the integer unit models but
+// without their rounding and saturation
+class DoubleEqualizer {
+ public:
+  typedef std::vector<std::complex<double>> Dvec;
+  explicit DoubleEqualizer(int syms);
+  void seed();
+  void block(unsigned scale, const front::Cvec& x, const front::Cvec& y, Dvec out[2]) const;
+  static std::complex<double> blind_error(std::complex<double> y, unsigned format, bool rde);
+  void update(unsigned mu, unsigned scale, const Dvec error[2], const front::Cvec& spec_x, const front::Cvec& spec_y);
+  // w rounded to the 13 fraction bits of ea_w, for the tests that read it
+  void coefficients(front::Cvec& w) const;
+  void taps(int set, Dvec& out) const;
+  // cut every set to the span after a shift of two taps per step
+  void constrain(int span, int shift);
+  void reseed_y();
+
+ private:
+  int syms_;
+  int points_;
+  front::BlockFft half_forward_;
+  front::BlockFft half_inverse_;
+  front::BlockFft forward_;
+  front::BlockFft inverse_;
+  Dvec w_;
 };
 
 struct LoopSetup {
@@ -58,6 +88,8 @@ struct LoopSetup {
   int64_t acq_symbols = 500000;
   double penalty_db = 1.0;
   bool cd_unknown = false;
+  // equalizer and adaptation in double precision, the rest of the chain bit-exact
+  bool double_equalizer = false;
   Variants variants;
 };
 
@@ -143,11 +175,13 @@ class Receiver {
     unsigned generation;
     bool dd;
     front::Cvec error[2];
+    DoubleEqualizer::Dvec exact[2];
     front::Cvec spectrum[2];
   };
   struct EqWord {
     int64_t clock = -1;
     front::Cvec symbols[2];
+    DoubleEqualizer::Dvec exact[2];
     front::Cvec spectrum[2];
   };
   struct Origin {
@@ -160,6 +194,7 @@ class Receiver {
   void clock_front();
   void clock_equalizer(const front::Cvec& spec_x, const front::Cvec& spec_y);
   void constraint_pass();
+  void read_taps(int set, front::Cvec& taps) const;
   void convergence(const front::Cvec error[2]);
   void clock_back(const front::Cvec& out_x, const front::Cvec& out_y);
   void decisions(const BackWord& cpr_out, const BackWord& fs_word, const Origin& origin);
@@ -186,6 +221,7 @@ class Receiver {
   front::TimingLoop timing_;
   front::Butterfly butterfly_;
   front::Adaptation adaptation_;
+  DoubleEqualizer exact_;
   FrameSync frame_sync_;
   FreqRecovery freq_;
   CarrierPhase phase_;
@@ -197,6 +233,11 @@ class Receiver {
   int64_t synth_word_ = 0;
   int synth_period_ = 0;
   std::vector<int64_t> timing_errors_;
+  // the lock rule of the timing chapter with the variant's constants
+  int64_t lock_error_acc_ = 0;
+  int64_t lock_coherent_acc_ = 0;
+  int64_t lock_run_ = 0;
+  bool lock_variant_ = false;
   std::vector<int8_t> lane_data_[4];
 
   // dispersion bank
