@@ -59,7 +59,10 @@ entry says otherwise.
    * - ``sop_singular``
      - SOP rotation through the singular point at 12 dB. The chain reaches the
        switch step with DD at 4.7 to 5.7 dB and restarts, and does not reach
-       tracking within 500,000 symbols.
+       tracking within 500,000 symbols. In the closed-loop model with MU = 7
+       and SYN_KI = 2 it reaches tracking after 272,576 symbols, but the BER
+       is 1.7e-2 (8.9e-4 at MU_DD = 7) against 1.9e-4, so DD does not follow
+       the 1 Mrad/s rotation at 12 dB. The pilot SNR is 6.6 dB.
    * - ``fo_edge``, ``fo_edge_pos``
      - Frequency offset at the edge of the coarse range. The frequency and
        frame units agree with their models and frequency recovery locks at
@@ -113,7 +116,7 @@ Missed targets
    * - Fixed-point accuracy, at most 0.2 dB over the double-precision model at BER 1e-2
      - Not measured at the top level, because the ``awgn_*`` runs of ``make -C dv/tb long`` need a chain that holds tracking at low SNR. The back-end model alone is within 0.19 dB (QPSK and 16QAM) and 0.30 dB (64QAM) of theory (``make -C dv/tb model``, ``back_check``).
    * - Acquisition from cold start within 500,000 symbols (small build)
-     - Missed after three redesigns (the timing lock rule, the CMA settling rule and the DD entry step). On ``acq_target`` (``make -C dv/tb long``, run on a tree before the summed sign trial and the new DGD monitor) 5 of 16 seeds reached tracking, at 381,728, 420,320, 441,760, 463,232 and 480,384 symbols, and then failed the BER bound at once (1.2e-2 to 5.5e-2 against 6.0e-3). The other 11 did not reach tracking, so the worst and median are "not acquired". The budget is 15,625 clocks. The two dispersion trials end at 812 and 1,482 clocks, timing at 6,442 to 10,329 and the CMA step at 10,329 to 14,215. Eight trials stopped in the frame step, one in the frequency step and two restarted from the switch step, after a CMA step that ended with the equalizer output power at 0.56 to 0.75. The best single figures are 300,224 symbols for ``acq_qpsk`` at 9 dB (BER 6.6e-3 against 6.0e-3) and 308,832 to 377,440 symbols on the 30 dB rungs (a) to (f).
+     - Missed after three redesigns (the timing lock rule, the CMA settling rule and the DD entry step). On ``acq_target`` (``make -C dv/tb long``, run on a tree before the summed sign trial and the new DGD monitor) 5 of 16 seeds reached tracking, at 381,728, 420,320, 441,760, 463,232 and 480,384 symbols, and then failed the BER bound at once (1.2e-2 to 5.5e-2 against 6.0e-3). The other 11 did not reach tracking, so the worst and median are "not acquired". The budget is 15,625 clocks. The two dispersion trials end at 812 and 1,482 clocks, timing at 6,442 to 10,329 and the CMA step at 10,329 to 14,215. Eight trials stopped in the frame step, one in the frequency step and two restarted from the switch step, after a CMA step that ended with the equalizer output power at 0.56 to 0.75. The best single figures are 300,224 symbols for ``acq_qpsk`` at 9 dB (BER 6.6e-3 against 6.0e-3) and 308,832 to 377,440 symbols on the 30 dB rungs (a) to (f). On this round's tree 7 of 16 trials reach tracking (381,728 to 493,248 symbols) and all 16 fail (``make -C dv/tb run-list LIST=acq_target:acq_target:acq_target``). The closed-loop model (``make -C dv/model run``) finds the cause in the CMA step: the outputs keep a band-wise swap of the polarizations that the channel's DGD imposes on the W seed. With MU = 7 and SYN_KI = 2 the model passes 64 of 64 trials on which those values were not chosen, and the design, given the two values by the case file ``acq_target_mu7``, acquires in all 16 trials (worst 424,640 symbols, BER 3.1e-3 to 4.1e-3). The reset values have not been changed, and the other lists have not been run at these values (verification chapter, Closed-loop receiver model).
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
      - Not measured. ``tracking_16qam_dd`` and ``tracking_16qam_rde`` (``make -C dv/tb long``) run the target as stated, and did not reach tracking at any SNR point in their last run.
    * - DD equalizer loop within 46 clocks
@@ -215,6 +218,19 @@ Weaknesses
 - The frame tracker counts a training hit only where it is the peak of its
   word. In a diagnostic run with the equalizer at 2 to 3 dB it dropped frame
   lock once where the model held it.
+- The closed-loop model is optimistic in DD tracking at 9 dB. Its BER is
+  0.9e-3 below the design's on ``acq_qpsk`` and 1.2e-3 below on
+  ``ladder_g``, outside the binomial intervals, while the entry into
+  tracking and the LLR scale agree. The DD decisions are turned back to the
+  equalizer output by a measured angle and the fine frequency loop of the
+  model has no delay, and which of the two causes the difference was not
+  found. The model's double-precision mode covers the butterfly and the
+  adaptation only.
+- The closed-loop model applies a constraint pass at its first clock and
+  sets ``cd_ready`` 158 clocks after a change, and the design's first
+  dispersion trial lasts up to 142 clocks longer than the model's. Runs that
+  depend on the block in which a lock rule is met (``fo_edge``) diverge from
+  the design in detail.
 - The FFT error bounds in the FFT chapter were set at about 1.3 times the
   first measured errors, not derived from a rounding-noise analysis.
 - The fine frequency loop at its reset gains is stable but slow at K = 256.

@@ -168,6 +168,414 @@ DP-64QAM. Their penalties are the reference for the fixed-point accuracy
 target and are not yet reliable, because the blind equalizer of the model
 does not always converge on DP-64QAM in a record of ten superframes.
 
+Closed-loop receiver model
+--------------------------
+
+``dv/model/rx_loop.cpp`` runs the whole receiver without the design, one
+clock word at a time. It chains the unit models of ``dv/model``: the
+conditioner, interpolator, block former and dispersion multiply, timing
+detector and loops, butterfly and adaptation, which are bit-exact, and the
+frame synchronizer, frequency recovery, phase search and demapper of the
+back-end model. The channel emulator and the LLR decoder of the testbench
+are used as they are, and the ADC sampling phase follows the synthesizer
+word through the testbench's lag of 64 clocks. The acquisition sequencer,
+the convergence flag, the span constraint with centring and the singularity
+test, the phase search lock and the loss rules of tracking are written from
+the control, adaptation and phase recovery chapters. It reads the case files
+of ``dv/tests/cases``, and ``acq_target`` draws its trials as the testbench
+does. A run of 500,000 symbols takes about one second of CPU time.
+
+.. list-table:: Loop delays and simplifications of the model
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Part
+     - Model
+   * - Timing loop
+     - 30 clocks from a block to the delay register, synthesizer word every
+       16 clocks
+   * - Equalizer loop
+     - 32 clocks in CMA and RDE, 77 in DD with the decision return of 49
+   * - Dispersion coefficients
+     - ``cd_ready`` 158 clocks after a change of the value or sign
+   * - Span constraint
+     - Whole pass applied at its first clock, one pass every 39 clocks at
+       the reset CONS_PERIOD
+   * - DD decisions
+     - Taken from the phase search output and turned back by the angle
+       between each output symbol and its input to the frequency recovery,
+       known symbols from the training and pilot values
+   * - Frequency recovery, phase search
+     - The back-end models, with no loop delay in the fine frequency loop
+       and no slip buffer
+
+``--double`` replaces the butterfly and the adaptation by the same
+algorithms in double precision, without rounding, saturation or the dead
+zone of the span constraint. The rest of the chain stays bit-exact, so a
+whole double-precision receiver is not built. ``make -C dv/model run
+CASES="..." SEEDS="..." ARGS="..."`` builds the model and writes one log
+per case into ``build/model``. Each run prints the clock of every step end,
+the lock flags, and at every end of the CMA step the output power, the CMA
+cost ``E(|y|^2 - 1)^2``, the normalized fourth moment
+``E|y|^4 / (E|y|^2)^2``, the determinant of W against its norm over the
+signal band, the tap energy outside the span and the signal band that W
+blocks. It also measures the share of each output's power that the sent X
+and Y symbols carry, at the best lag and per sixteenth of the symbol-rate
+band, which shows which polarization each output holds in each band.
+
+Agreement with the design
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The design runs are ``make -C dv/tb run-list`` on the cases named, seed 1,
+on this round's tree. The design's step ends are STATUS polls 134 clocks
+apart, so each step length below is known to plus or minus 134 clocks. The
+first dispersion trial of the design ends 678 to 812 clocks after the
+enable, against 670 in the model, so steps are compared by their length. The model's tolerance is
+160 clocks on a step length, 5,500 symbols on the entry into tracking and
+the binomial interval on the BER.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 18 18 30
+
+   * - Case
+     - Symbols to tracking, design and model
+     - Timing step (clocks)
+     - CMA step (clocks)
+     - BER, design and model
+   * - ``ladder_a``
+     - 308,832 and 308,032
+     - 1,340 and 1,320
+     - 6,031 and 6,144
+     - 0 and 0 (61,504 bits)
+   * - ``ladder_b``
+     - 317,376 and 312,128
+     - 1,475 and 1,522
+     - 6,165 and 6,144
+     - 0 and 0
+   * - ``ladder_c``
+     - 364,576 and 361,280
+     - 1,475 and 1,521
+     - 7,640 and 7,680
+     - 0 and 0
+   * - ``ladder_d``
+     - 377,440 and 373,568
+     - 1,743 and 1,895
+     - 7,640 and 7,680
+     - 0 and 0
+   * - ``ladder_e``
+     - 377,440 and 377,664
+     - 1,877 and 1,968
+     - 7,640 and 7,680
+     - 0 and 0
+   * - ``ladder_f``
+     - 377,440 and 377,664
+     - 1,876 and 1,928
+     - 7,640 and 7,680
+     - 0 and 0 (76,880 and 61,504 bits)
+   * - ``acq_qpsk``
+     - 300,224 and 299,840
+     - 3,619 and 3,619
+     - 3,619 and 3,584
+     - 6.56e-3 and 5.67e-3, each plus or minus 0.37e-3 (169,136 bits)
+   * - ``ladder_g``
+     - 300,224 and 299,840
+     - 3,619 and 3,621
+     - 3,619 and 3,584
+     - 8.34e-3 and 7.09e-3, each plus or minus 0.55e-3 (92,256 bits)
+
+Every step length and every entry into tracking lies within the tolerance,
+and both see no bit error on rungs (a) to (f). The model also reproduces the
+LLR scale of ``acq_qpsk`` (12.4 % below the decoder's expectation, design
+12.8 %) and the poor CMA solution at 9 dB (output power 0.63, design 0.63
+to 0.69 in ``ladder_g``). At 9 dB the model's BER in tracking is lower than
+the design's by 0.9e-3 and 1.2e-3, outside the binomial intervals, so the
+model is optimistic in DD tracking at 9 dB (see the known issues). The
+other 9 dB and corner cases diverge in detail, because the conditioner
+model is within 3 LSB rather than bit-exact and a lock that falls a block
+earlier changes the rest of the run, but fail in the same way:
+``fo_edge`` ends its CMA step with output Y holding X in part of the band
+(output power 0.57 in the model) and restarts from the frame or switch
+step in the design, ``fo_edge_pos`` enters tracking and loses it (design at
+313,088 symbols, model at 330,528 on pilot phase errors), and
+``sop_singular`` leaves tracking or the switch step and does not acquire
+within 500,000 symbols in either.
+
+Acquisition at 9 dB
+^^^^^^^^^^^^^^^^^^^
+
+On the 16 trials of ``acq_target`` as the testbench draws them (seed 1),
+the model passes 2 and reaches tracking within 500,000 symbols in 7
+(406,848 to 480,064 symbols). The timing step lasts 5,237 to 9,410 clocks
+and the CMA step 3,584 to 5,632, and the lower output power at the end of
+the CMA step is 0.54 to 0.71. On this round's tree the design reaches
+tracking in 7 trials (381,728 to 493,248 symbols) and fails all 16, with
+the timing step at 4,960 to 8,847 clocks and the CMA step at 3,082 to
+5,227. The two agree on whether tracking is reached in 14 of the 16
+trials. The model's timing step is 550 clocks longer at the median and
+differs by up to 1,882 clocks in one trial. The pull-in at 50 ppm slips
+cycles and the conditioner model is within 3 LSB rather than bit-exact, so
+single trials do not follow the design closely. The 2 trials that pass in the model do so within 0.35e-3 of the BER bound,
+which the model's optimism at 9 dB covers. With the butterfly and adaptation in double precision
+(``--double``) the model gives the same result, 2 passing and 7 reaching
+tracking, so the cause lies in the algorithm and not in its word widths.
+
+.. list-table:: ``acq_target`` trials in the design (``make -C dv/tb run-list``) and the model
+   :header-rows: 1
+   :widths: 8 10 14 14 27 27
+
+   * - Trial
+     - Offset (GHz)
+     - Timing step, design and model (clocks)
+     - CMA step, design and model (clocks)
+     - Design
+     - Model
+   * - 0
+     - +2.500
+     - 7,506 and 7,702
+     - 5,227 and 5,120
+     - Tracking after 480,384 symbols, then fails
+     - Tracking after 480,064 symbols, then fails (BER 6.96e-3)
+   * - 1
+     - -2.500
+     - 5,764 and 7,646
+     - 3,083 and 3,584
+     - No tracking
+     - No tracking
+   * - 2
+     - -2.167
+     - 5,630 and 5,826
+     - 3,619 and 3,584
+     - No tracking
+     - No tracking
+   * - 3
+     - -0.482
+     - 7,640 and 7,861
+     - 4,155 and 4,096
+     - Tracking after 463,232 symbols, then fails
+     - Tracking after 460,608 symbols, then fails (BER 1.29e-2)
+   * - 4
+     - -1.239
+     - 6,166 and 6,946
+     - 4,155 and 3,584
+     - Tracking after 493,248 symbols, then fails
+     - No tracking
+   * - 5
+     - +1.141
+     - 6,836 and 7,058
+     - 3,619 and 3,584
+     - Tracking after 420,320 symbols, then fails
+     - Tracking after 418,624 symbols, passes (BER 5.66e-3)
+   * - 6
+     - -0.439
+     - 5,898 and 7,019
+     - 3,619 and 4,608
+     - No tracking
+     - Tracking after 469,280 symbols, then loses it
+   * - 7
+     - +2.386
+     - 7,372 and 7,504
+     - 3,619 and 3,584
+     - No tracking
+     - No tracking
+   * - 8
+     - +1.440
+     - 4,960 and 6,591
+     - 4,691 and 3,584
+     - Tracking after 381,728 symbols, then fails
+     - Tracking after 406,848 symbols, then fails (BER 1.35e-2)
+   * - 9
+     - -1.526
+     - 6,568 and 5,246
+     - 4,557 and 4,096
+     - No tracking
+     - No tracking
+   * - 10
+     - +0.474
+     - 5,094 and 5,237
+     - 4,021 and 5,632
+     - Tracking after 394,592 symbols, then fails
+     - Tracking after 423,232 symbols, then fails (BER 1.08e-2)
+   * - 11
+     - +2.363
+     - 8,847 and 9,410
+     - 3,082 and 3,584
+     - No tracking
+     - No tracking
+   * - 12
+     - -0.655
+     - 6,568 and 6,262
+     - 3,485 and 3,584
+     - No tracking
+     - No tracking
+   * - 13
+     - -1.130
+     - 6,300 and 6,426
+     - 5,093 and 5,120
+     - Tracking after 441,760 symbols, then fails
+     - Tracking after 439,104 symbols, passes (BER 5.69e-3)
+   * - 14
+     - -0.303
+     - 6,300 and 6,218
+     - 3,619 and 3,584
+     - No tracking
+     - No tracking
+   * - 15
+     - -1.392
+     - 7,640 and 7,777
+     - 5,093 and 5,120
+     - No tracking
+     - No tracking
+
+The CMA step ends on a blind solution in which an output carries X in some
+bands and Y in others. At DGD 2 T the Jones matrix of the channel turns
+through a swap every quarter of the symbol rate when the principal states
+lie near 45 degrees to the receiver axes, and from the W seed (a pure delay
+on both direct sets) each band then starts at a different permutation. CMA
+adapts each band to the permutation it starts from, because within a band
+that is already a constant-modulus solution, and only the time-domain
+cost couples the bands. On trial 1 (seed 1001) the band map of output X
+before CMA starts is Y+XXX+YYY+XXX+.Y (from -0.5 to 0.5 of the symbol rate,
+``+`` for mixed), and it is unchanged 3,584 clocks later when the settling
+rule ends the step, with the output power at 0.57, the fourth moment at
+1.8, the determinant of W at 0.99 of its norm and the taps within the span.
+Left to run, CMA frees the trial about 12,000 clocks after the step began.
+The singularity test reads a unitary W and the span constraint sees short
+taps, so neither acts. The settling rule sees a cost that falls by less
+than a sixteenth per 512-block window and accepts it.
+
+.. list-table:: Causes tested on the 16 trials of ``acq_target`` (``make -C dv/model run CASES=acq_target ARGS=...``)
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Cause
+     - Verdict
+     - Model figures
+   * - (a) W seed 0 above 0.5625/T while a 2.5 GHz offset moves the signal by 0.2 of the symbol rate before frequency recovery
+     - Ruled out
+     - Without any offset (``--fo-scale 0``) 2 pass and 6 reach tracking.
+       A seed over all bins (``--seed-bins 64``) gives 0 and 4, and a seed
+       band centred on the offset (``--seed-centred``) 2 and 5. W blocks 6 to
+       13 % of the signal energy at the CMA end in passing and failing
+       trials alike
+   * - (b) Partial, frequency-dependent swap of the polarizations that the span constraint and the singularity test miss
+     - Ruled in, the cause
+     - Over 80 trials (seeds 1 and 101 to 104) the mixing at the end of the
+       CMA step, the share of an output's coherent power that the other
+       polarization carries (the smaller of the two shares, so that a whole
+       swap counts as none), is 0.36 to 0.50 on each of the 22 trials that
+       do not reach tracking, with output power 0.53 to 0.60 and a fourth
+       moment of 1.68 to 1.87. The 24 trials that pass have a mixing of 0.03
+       to 0.31 (median 0.06), power 0.61 to 0.81 and a fourth moment of 1.23
+       to 1.63, and the 34 that track and then fail lie between (median
+       mixing 0.24)
+   * - (c) CMA and DD step sizes and the windows of the settling rule
+     - Ruled in for the CMA step, out for the settling windows
+     - MU = 8 and MU = 7 during the CMA step (``--acq-mu``) free the bands
+       within the step: 13 and 14 of 16 pass, and at MU = 7 with SYN_KI = 2
+       the mixing at the end of the step is 0.03 to 0.04 on all 16, with
+       output power 0.81 to 0.82 and a fourth moment of 1.22 to 1.23. A fall
+       bound of 1/32 (``--fall-log2 5``) or 1,024-block windows
+       (``--window 1024``) only lengthen the step on the plateau: 2 and 0
+       pass. A re-seed on a fourth moment above 1.5 (``--kurtosis-gate 1.5``)
+       passes 1, because a second CMA step does not fit the budget. Once CMA
+       has separated the outputs the DD step is not the limit: the BER is
+       2.5e-3 to 4.3e-3 on every judging trial below and 3.8e-3 and 3.7e-3
+       on ``acq_qpsk`` and ``ladder_g``, against 6.0e-3. MU_DD = 8 changes
+       nothing there, because the measured superframes fall within the
+       2,048 blocks of the DD entry step
+   * - (d) Timing gains and lock rule at 50 ppm, 12,000 ps/nm and 2 T DGD
+     - Ruled in as the second cost
+     - The synthesizer comes within 2 ppm of the clock offset 1,952 to 5,424
+       clocks into the step (median 2,960 over the 64 judging trials),
+       because at TR_KP = 2 the inner loop follows only 30 to 61 ppm and
+       slips until the outer loop catches up. The lock rule then needs
+       another 2,046 to 4,966 clocks (median 3,706), until the error
+       average stays within 4,096 for 1,024 blocks while the outer loop
+       settles. SYN_KI = 2 shortens the pull-in to a median of 2,056 and the
+       rest to 3,228. A proportional path (TR_KI = 8 or 12) leaves the step
+       as it is. A run of 512 blocks in the lock rule (``--lock-run 512``)
+       takes another 500 clocks off, but alone it passes only 3 of 16,
+       and it would need the false-lock check of ``timing_lock`` again
+
+Two changes of reset values fix the target in the model. They were chosen
+on 64 trials (``acq_target`` from seeds 101 to 104) and judged on 64 others
+(seeds 1 and 201 to 203).
+
+.. list-table:: ``acq_target`` in the model, 64 trials each (``make -C dv/model run CASES=acq_target SEEDS=... ARGS=...``)
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Variant
+     - Tuning trials passed, median and worst symbols to tracking
+     - Judging trials passed, median and worst
+     - Step lengths on the judging trials (clocks)
+   * - Reset values
+     - 22 (51 tracking), 428,256 and not acquired
+     - 16 (42 tracking), 460,608 and not acquired
+     - Timing 5,237 to 9,410, CMA 3,072 to 5,632
+   * - MU = 7 in the CMA step
+     - 63, 381,760 and not acquired
+     - Not run
+     - Not run
+   * - MU = 8 in the CMA step, SYN_KI = 2
+     - 60 (62 tracking), 357,184 and not acquired
+     - Not run
+     - Not run
+   * - MU = 7 in the CMA step, SYN_KI = 2
+     - 64, 340,800 and 471,904
+     - 64, 348,992 and 447,296
+     - Timing 4,207 to 8,164, CMA 2,560 to 4,608
+   * - MU = 7 (the field), SYN_KI = 2
+     - 64, 340,800 and 471,904
+     - 64, 348,992 and 447,296
+     - As above
+   * - As above, MU_DD = 8
+     - Not run
+     - 64, 348,992 and 447,296
+     - As above
+
+MU = 7 everywhere gives the same trials as MU = 7 in the CMA step alone,
+so the fix is a reset value of EQ.MU of 7 in the register map of
+``kb_ctl``, with TR_GAIN.SYN_KI at 2. Both are inside the register ranges,
+and both loops have been shown stable at these gains (``stab_rde``,
+``tr_gain_max``). With the fix the 22 other cases of the model that pass
+today still pass (the ladder, the swap and inversion cases, ``traffic``,
+``observe``, ``pilot_straddle``, ``ladder_k16``, ``ladder_k48``,
+``track_rde``, ``gain_max``, the two 16QAM rungs), and every one reaches
+tracking sooner (the 30 dB rungs in 176,960 to 213,824 symbols instead of
+308,032 to 377,664). ``ladder_g``, ``fo_edge`` and ``fo_edge_pos`` then pass
+in the model. ``sop_singular`` tracks but fails its BER (1.7e-2 against
+1.9e-4), which is a tracking problem of its own.
+
+The design was then run with the two values set by its case files
+(``acq_target_mu7`` and ``traffic_mu7``, which add them to ``acq_target``
+and ``traffic``), without any change to the RTL.
+
+.. list-table:: The design at MU = 7 and SYN_KI = 2, seed 1 (``make -C dv/tb run-list LIST="acq_target_mu7:acq_target:acq_target_mu7 reset_core_mu7:reset_core:traffic_mu7"``)
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Test
+     - Design
+     - Model
+   * - ``acq_target_mu7``
+     - Pass. 16 of 16 trials acquire, in 321,696 to 424,640 symbols (median
+       360,288), with a BER of 3.1e-3 to 4.1e-3 against 6.0e-3. Timing step
+       4,691 to 6,969 clocks, CMA step 2,949 to 4,557
+     - 16 of 16 pass, in 312,128 to 447,296 symbols (median 359,232).
+       Timing step 4,358 to 7,697 clocks, CMA step 2,560 to 4,608
+   * - ``reset_core_mu7``
+     - Pass. Tracking after 248,768 symbols, and again after the core
+       reset, with no bit error before or after it
+     - Tracking after 242,496 symbols (no core reset in the model)
+
+A larger CMA step was set aside in an earlier round because ``reset_core``
+failed after its core reset at MU = MU_DD = 8. At MU = 7 with SYN_KI = 2
+it passes. The other lists have not been run on the design with these
+values, so the reset values should change only with a full run of
+``make -C dv/tb run``, ``corners`` and ``long``.
+
 Top-level tests
 ---------------
 
