@@ -315,8 +315,9 @@ the timing step at 4,960 to 8,847 clocks and the CMA step at 3,082 to
 trials. The model's timing step is 550 clocks longer at the median and
 differs by up to 1,882 clocks in one trial. The pull-in at 50 ppm slips
 cycles and the conditioner model is within 3 LSB rather than bit-exact, so
-single trials do not follow the design closely. The 2 trials that pass in the model do so within 0.35e-3 of the BER bound,
-which the model's optimism at 9 dB covers. With the butterfly and adaptation in double precision
+single trials do not follow the design closely. The 2 trials that pass in
+the model do so within 0.35e-3 of the BER bound, which the model's optimism
+at 9 dB covers. With the butterfly and adaptation in double precision
 (``--double``) the model gives the same result, 2 passing and 7 reaching
 tracking, so the cause lies in the algorithm and not in its word widths.
 
@@ -444,6 +445,45 @@ The singularity test reads a unitary W and the span constraint sees short
 taps, so neither acts. The settling rule sees a cost that falls by less
 than a sixteenth per 512-block window and accepts it.
 
+The other failing cases end their CMA step in the same state on one
+output at least, at the reset values (``make -C dv/model run``, seed 1). The
+band maps run from -0.5 to 0.5 of the symbol rate, with ``+`` for a band
+that carries both polarizations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Case
+     - End of the CMA step
+     - Outcome, and with MU = 7 and SYN_KI = 2
+   * - ``ladder_g``
+     - Power 0.63 on both outputs, fourth moment 1.51 and 1.56, output Y
+       mixed in its top band (mixing 0.18)
+     - Tracking after 299,840 symbols with a BER of 7.1e-3 against 6.0e-3
+       (design 8.3e-3), because DD starts from an under-converged W. With
+       the change, power 0.81 at the CMA end and BER 3.7e-3
+   * - ``fo_edge``
+     - Output Y at power 0.57 and fourth moment 1.78, band map
+       ``+++YYYYYY+++++++`` (mixing 0.34), lowest determinant 0.52 of the
+       norm
+     - The frame step takes 5,000 clocks while CMA runs on, and the model
+       then tracks (the design restarts from the switch step). With the
+       change, tracking after 287,552 symbols and BER 1.3e-3 against 2.4e-3
+   * - ``fo_edge_pos``
+     - Output Y at power 0.57 and fourth moment 1.76, band map
+       ``+++Y+++++YYYYYY+`` (mixing 0.27), lowest determinant 0.25
+     - Tracking after 330,528 symbols, lost on pilot phase errors 52
+       clocks later (the design drops a lock flag after tracking). With the
+       change, tracking after 287,552 symbols and BER 1.2e-3
+   * - ``sop_singular``
+     - Both outputs mixed over half the band (``+++++++++YYYYYYY``, mixing
+       0.39 and 0.37), power 0.61, with the SOP turning at 1 Mrad/s
+     - Tracking after 296,736 symbols, lost on the frame lock 13 clocks
+       later. With the change, tracking after 272,576 symbols, but a BER of
+       1.7e-2 against 1.9e-4, because DD does not follow the rotation at
+       12 dB (8.9e-4 at MU_DD = 7)
+
 .. list-table:: Causes tested on the 16 trials of ``acq_target`` (``make -C dv/model run CASES=acq_target ARGS=...``)
    :header-rows: 1
    :widths: 30 22 48
@@ -546,7 +586,9 @@ today still pass (the ladder, the swap and inversion cases, ``traffic``,
 tracking sooner (the 30 dB rungs in 176,960 to 213,824 symbols instead of
 308,032 to 377,664). ``ladder_g``, ``fo_edge`` and ``fo_edge_pos`` then pass
 in the model. ``sop_singular`` tracks but fails its BER (1.7e-2 against
-1.9e-4), which is a tracking problem of its own.
+1.9e-4), which is a tracking problem of its own. The four 16QAM and 64QAM
+rungs at 30 dB, which program MU = 8 today, also pass at MU = 7. At MU = 8
+``ladder_a_64qam`` has one bit error in the model, as in the design.
 
 The design was then run with the two values set by its case files
 (``acq_target_mu7`` and ``traffic_mu7``, which add them to ``acq_target``
