@@ -508,7 +508,12 @@ that carries both polarizations.
        moment of 1.68 to 1.87. The 24 trials that pass have a mixing of 0.03
        to 0.31 (median 0.06), power 0.61 to 0.81 and a fourth moment of 1.23
        to 1.63, and the 34 that track and then fail lie between (median
-       mixing 0.24)
+       mixing 0.24). The failures are set before CMA starts: with W at its
+       seed, every one of the 22 has an output whose band map is split
+       almost in half between X and Y (0.44 to 0.50 of the bands in the
+       minority, a mixed band counted as half), against 0 to 0.41 (median
+       0.20) on the trials that pass, and CMA leaves a median 88 % of the
+       band labels of the 22 as they were
    * - (c) CMA and DD step sizes and the windows of the settling rule
      - Ruled in for the CMA step, out for the settling windows
      - MU = 8 and MU = 7 during the CMA step (``--acq-mu``) free the bands
@@ -614,9 +619,47 @@ and ``traffic``), without any change to the RTL.
 
 A larger CMA step was set aside in an earlier round because ``reset_core``
 failed after its core reset at MU = MU_DD = 8. At MU = 7 with SYN_KI = 2
-it passes. The other lists have not been run on the design with these
-values, so the reset values should change only with a full run of
-``make -C dv/tb run``, ``corners`` and ``long``.
+it passes. A part of the other lists was run on the design with the two
+fields added to copies of their case files in the build folder
+(``make -C dv/tb run-list CASES=<copies>``), against the same tests at the
+reset values on this round's tree.
+
+.. list-table:: The design with MU = 7 and SYN_KI = 2 added to the case, seed 1
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Seen
+   * - ``ladder_a``, ``ladder_b``, ``ladder_c``, ``ladder_e``, ``ladder_f``, ``ladder_a_16qam``, ``ladder_c_16qam``, ``swap_invert``, ``fo_edge``, ``fo_edge_pos``
+     - Pass. ``fo_edge`` and ``fo_edge_pos`` fail at the reset values
+   * - ``ladder_d``
+     - Tracking after 210,176 symbols with no bit error, every W word within
+       1 LSB of the model, but one ``ea_dgd`` value (492 against 209 in
+       units of T/256) fails the DGD monitor comparison
+   * - ``acq_qpsk``, ``ladder_g``
+     - BER 3.6e-3 and 3.7e-3 against 6.0e-3 (6.6e-3 and 8.3e-3 at the reset
+       values). Both still fail on the LLR scale, 11.5 % and 11.9 % below the
+       decoder's expectation, and ``acq_qpsk`` also on the pilot Es/N0
+       estimate, 9.58 dB on a 9 dB channel against a limit of 9.5 dB
+   * - ``underrun``, ``reset_reg``
+     - One bit error each after the re-acquisition (a zero LLR in
+       ``underrun``), against a bound of 4.0e-6 on 61,504 and 76,880 bits.
+       With seed 2 ``reset_reg`` passes and ``underrun`` fails because the
+       sign trial after the underrun takes the negative sign on the upright
+       1,000 ps/nm link (STATUS.CD_NEG). Both pass at the reset values with
+       seeds 1 and 2, and with MU = 7 alone or SYN_KI = 2 alone at seed 1
+   * - ``track_observe``, ``sop_singular``
+     - Fail as at the reset values (the dip of the mean \|LLR\| in two
+       superframes, no tracking)
+
+The LLR scale and the pilot Es/N0 estimate read the equalizer output as if
+its symbol power were 1. CMA holds the power of signal and noise together
+near 1, so at 9 dB the symbol power is about 0.89 and the pilot noise is
+scaled by the same factor. This is the likely reason that the estimate
+reads high, and the better equalizer now brings it above the 0.5 dB limit. These checks concern the
+demapper's noise estimate rather than acquisition. The reset values should
+change only with a full run of ``make -C dv/tb run``, ``corners`` and
+``long``, and with the single bit errors after re-acquisition explained.
 
 Top-level tests
 ---------------

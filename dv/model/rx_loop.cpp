@@ -324,7 +324,10 @@ void Receiver::enter(int state) {
   settle_ = 0;
   tone_sum_ = 0;
   tone_min_sum_ = 0;
-  if (state == SEQ_CMA) seed_equalizer();
+  if (state == SEQ_CMA) {
+    result_.cma_starts.push_back(measure());
+    seed_equalizer();
+  }
   if (state == SEQ_TRACK && result_.track_clock < 0) {
     result_.track_clock = clock_;
     decoder_.clear_stats();
@@ -697,7 +700,6 @@ void Receiver::clock_front() {
 
   // signal band of the equalizer input
   for (int k = 0; k < points_; k++) input_band_[k] += magnitude2(cx[k]) + magnitude2(cy[k]);
-  input_band_count_++;
 
   clock_equalizer(cx, cy);
 }
@@ -1057,7 +1059,6 @@ EqualizerStats Receiver::measure(bool full) {
     s.blocked[row] = input_total > 0 ? blocked / input_total : 0;
   }
   for (double& v : input_band_) v = 0;
-  input_band_count_ = 0;
 
   // taps outside the span
   Cvec taps[4];

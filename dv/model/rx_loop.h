@@ -144,6 +144,7 @@ struct LoopResult {
   int reseeds = 0;
   int shifts = 0;
   int faults = 0;
+  std::vector<EqualizerStats> cma_starts;
   std::vector<EqualizerStats> cma_ends;
   EqualizerStats final_stats;
   int64_t bits = 0;
@@ -245,7 +246,6 @@ class Receiver {
   int64_t cd_psnm_ = 0;
   int64_t cd_ready_at_ = -1;
   bool cd_ready_ = false;
-  int64_t cd_ready_clocks_ = 0;
 
   // adaptation
   unsigned mode_ = 0;
@@ -268,7 +268,6 @@ class Receiver {
   bool singular_pulse_ = false;
   bool center_fault_ = false;
   front::Cvec w_;
-  double fo_phase_ = 0;
 
   // equalizer words, by block number
   std::deque<EqWord> eq_words_;
@@ -280,7 +279,6 @@ class Receiver {
 
   // back end
   bool fs_en_ = false, fr_en_ = false, cpr_en_ = false, dm_en_ = false;
-  std::deque<Origin> origins_;
   bool have_cpr_origin_ = false;
   BackWord held_fs_word_;
   Origin held_origin_;
@@ -309,7 +307,6 @@ class Receiver {
   // output statistics over the last words
   std::deque<std::vector<double>> word_stats_;
   double input_band_[256];
-  int64_t input_band_count_ = 0;
   std::deque<std::vector<front::Cint>> recent_out_[2];
   std::deque<int64_t> recent_clock_;
 
