@@ -580,7 +580,9 @@ on 64 trials (``acq_target`` from seeds 101 to 104) and judged on 64 others
      - 64, 348,992 and 447,296
      - As above
 
-MU = 7 everywhere gives the same trials as MU = 7 in the CMA step alone,
+With the butterfly and adaptation in double precision the change gives the
+same 16 passing trials of seed 1 as in fixed point. MU = 7 everywhere gives
+the same trials as MU = 7 in the CMA step alone,
 so the fix is a reset value of EQ.MU of 7 in the register map of
 ``kb_ctl``, with TR_GAIN.SYN_KI at 2. Both are inside the register ranges,
 and both loops have been shown stable at these gains (``stab_rde``,
