@@ -429,10 +429,12 @@ tracking, so the cause lies in the algorithm and not in its word widths.
      - No tracking
 
 The CMA step ends on a blind solution in which an output carries X in some
-bands and Y in others. At DGD 2 T the Jones matrix of the channel turns
-through a swap every quarter of the symbol rate when the principal states
-lie near 45 degrees to the receiver axes, and from the W seed (a pure delay
-on both direct sets) each band then starts at a different permutation. CMA
+bands and Y in others. At DGD 2 T the differential phase of the principal
+states grows by pi over a quarter of the symbol rate, so when they lie near
+45 degrees to the receiver axes the Jones matrix of the channel alternates
+between a near-identity and a near-swap every quarter of the symbol rate.
+From the W seed (a pure delay on both direct sets) each band then starts at
+a different permutation. CMA
 adapts each band to the permutation it starts from, because within a band
 that is already a constant-modulus solution, and only the time-domain
 cost couples the bands. On trial 1 (seed 1001) the band map of output X
@@ -582,8 +584,7 @@ on 64 trials (``acq_target`` from seeds 101 to 104) and judged on 64 others
 
 With the butterfly and adaptation in double precision the change gives the
 same 16 passing trials of seed 1 as in fixed point. MU = 7 everywhere gives
-the same trials as MU = 7 in the CMA step alone,
-so the fix is a reset value of EQ.MU of 7 in the register map of
+the same trials as MU = 7 in the CMA step alone, so the fix is a reset value of EQ.MU of 7 in the register map of
 ``kb_ctl``, with TR_GAIN.SYN_KI at 2. Both are inside the register ranges,
 and both loops have been shown stable at these gains (``stab_rde``,
 ``tr_gain_max``). With the fix the 22 other cases of the model that pass
