@@ -116,7 +116,7 @@ Missed targets
    * - Fixed-point accuracy, at most 0.2 dB over the double-precision model at BER 1e-2
      - Not measured at the top level, because the ``awgn_*`` runs of ``make -C dv/tb long`` need a chain that holds tracking at low SNR. The back-end model alone is within 0.19 dB (QPSK and 16QAM) and 0.30 dB (64QAM) of theory (``make -C dv/tb model``, ``back_check``).
    * - Acquisition from cold start within 500,000 symbols (small build)
-     - Missed after three redesigns (the timing lock rule, the CMA settling rule and the DD entry step). On ``acq_target`` (``make -C dv/tb long``, run on a tree before the summed sign trial and the new DGD monitor) 5 of 16 seeds reached tracking, at 381,728, 420,320, 441,760, 463,232 and 480,384 symbols, and then failed the BER bound at once (1.2e-2 to 5.5e-2 against 6.0e-3). The other 11 did not reach tracking, so the worst and median are "not acquired". The budget is 15,625 clocks. The two dispersion trials end at 812 and 1,482 clocks, timing at 6,442 to 10,329 and the CMA step at 10,329 to 14,215. Eight trials stopped in the frame step, one in the frequency step and two restarted from the switch step, after a CMA step that ended with the equalizer output power at 0.56 to 0.75. The best single figures are 300,224 symbols for ``acq_qpsk`` at 9 dB (BER 6.6e-3 against 6.0e-3) and 308,832 to 377,440 symbols on the 30 dB rungs (a) to (f). On this round's tree 7 of 16 trials reach tracking (381,728 to 493,248 symbols) and all 16 fail (``make -C dv/tb run-list LIST=acq_target:acq_target:acq_target``). The closed-loop model (``make -C dv/model run``) finds the cause in the CMA step: the outputs keep a band-wise swap of the polarizations that the channel's DGD imposes on the W seed. With MU = 7 and SYN_KI = 2 the model passes 64 of 64 trials on which those values were not chosen, and the design, given the two values by the case file ``acq_target_mu7``, acquires in all 16 trials (worst 424,640 symbols, BER 3.1e-3 to 4.1e-3). The reset values have not been changed. A part of the other lists run at these values shows single bit errors after a re-acquisition at 14 dB (``underrun``, ``reset_reg``), a negative sign trial after an underrun with seed 2, and the LLR scale and pilot Es/N0 checks of ``acq_qpsk`` and ``ladder_g`` (verification chapter, Closed-loop receiver model).
+     - Missed after three redesigns (the timing lock rule, the CMA settling rule and the DD entry step). On ``acq_target`` (``make -C dv/tb long``, run on a tree before the summed sign trial and the new DGD monitor) 5 of 16 seeds reached tracking, at 381,728, 420,320, 441,760, 463,232 and 480,384 symbols, and then failed the BER bound at once (1.2e-2 to 5.5e-2 against 6.0e-3). The other 11 did not reach tracking, so the worst and median are "not acquired". The budget is 15,625 clocks. The two dispersion trials end at 812 and 1,482 clocks, timing at 6,442 to 10,329 and the CMA step at 10,329 to 14,215. Eight trials stopped in the frame step, one in the frequency step and two restarted from the switch step, after a CMA step that ended with the equalizer output power at 0.56 to 0.75. The best single figures are 300,224 symbols for ``acq_qpsk`` at 9 dB (BER 6.6e-3 against 6.0e-3) and 308,832 to 377,440 symbols on the 30 dB rungs (a) to (f). On this round's tree 7 of 16 trials reach tracking (381,728 to 493,248 symbols) and all 16 fail (``make -C dv/tb run-list LIST=acq_target:acq_target:acq_target``). The closed-loop model (``make -C dv/model run``) finds the cause in the CMA step: the outputs keep a band-wise swap of the polarizations that the channel's DGD imposes on the W seed. With MU = 7 and SYN_KI = 2 the model passes 64 of 64 trials on which those values were not chosen, and the design, given the two values by the case file ``acq_target_mu7``, acquires in all 16 trials (worst 424,640 symbols, BER 3.1e-3 to 4.1e-3). The reset values have not been changed. A part of the other lists run at these values shows single bit errors after a re-acquisition at 14 dB (``underrun`` and ``reset_reg`` pass 6 of 10 runs over seeds 1 to 5, against 9 of 10 at the reset values, where ``reset_reg`` with seed 3 has one bit error too), a negative sign trial after an underrun with seed 2, and the LLR scale and pilot Es/N0 checks of ``acq_qpsk`` and ``ladder_g`` (verification chapter, Closed-loop receiver model).
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
      - Not measured. ``tracking_16qam_dd`` and ``tracking_16qam_rde`` (``make -C dv/tb long``) run the target as stated, and did not reach tracking at any SNR point in their last run.
    * - DD equalizer loop within 46 clocks

@@ -645,12 +645,14 @@ reset values on this round's tree.
        decoder's expectation, and ``acq_qpsk`` also on the pilot Es/N0
        estimate, 9.58 dB on a 9 dB channel against a limit of 9.5 dB
    * - ``underrun``, ``reset_reg``
-     - One bit error each after the re-acquisition (a zero LLR in
-       ``underrun``), against a bound of 4.0e-6 on 61,504 and 76,880 bits.
-       With seed 2 ``reset_reg`` passes and ``underrun`` fails because the
-       sign trial after the underrun takes the negative sign on the upright
-       1,000 ps/nm link (STATUS.CD_NEG). Both pass at the reset values with
-       seeds 1 and 2, and with MU = 7 alone or SYN_KI = 2 alone at seed 1
+     - Seeds 1 to 5. With the change 6 of the 10 runs pass, at the reset
+       values 9. Seed 1 fails both on one bit error after the re-acquisition
+       (a zero LLR in ``underrun``) against a bound of 4.0e-6 on 61,504 and
+       76,880 bits, and both pass there with MU = 7 alone or SYN_KI = 2
+       alone. With seed 2 ``underrun`` fails because the sign trial after
+       the underrun takes the negative sign on the upright 1,000 ps/nm link
+       (STATUS.CD_NEG). ``reset_reg`` with seed 3 has one bit error over the
+       register reset with and without the change
    * - ``track_observe``, ``sop_singular``
      - Fail as at the reset values (the dip of the mean \|LLR\| in two
        superframes, no tracking)
