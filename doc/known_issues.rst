@@ -226,6 +226,10 @@ Weaknesses
   model has no delay, and which of the two causes the difference was not
   found. The model's double-precision mode covers the butterfly and the
   adaptation only.
+- ``reset_reg`` with seed 3 (``make -C dv/tb run-list SEED=3
+  LIST=reset_reg:reset_reg:traffic``) sees one bit error in 92,256 bits
+  over the register reset at the reset values, against a bound of 4.0e-6.
+  Seed 1, which the ``run`` target uses, and seeds 2, 4 and 5 pass.
 - The pilot Es/N0 estimate and the LLR scale take the equalizer output as
   unit symbol power, while CMA holds signal and noise together near unit
   power. At 9 dB with MU = 7 and SYN_KI = 2 the estimate reads 9.58 dB on
