@@ -22,6 +22,8 @@ struct Options {
   int frames = 0;
   int64_t trace = 0;
   double fo_scale = 1;
+  double esn0_db = 0;
+  bool esn0_set = false;
   std::map<std::string, int64_t> fields;
   bool verbose = false;
   bool quiet = false;
@@ -42,10 +44,11 @@ struct Run {
 
 void usage() {
   std::printf(
-      "loop_model [--cases DIR] [--seeds 1,2,..] [--trials N] [--clocks N] [--frames N] [--trace N] [--fo-scale F]\n"
-      "           [--field NAME=V] [--double] [--verbose] [--quiet] [variant options] CASE...\n"
-      "variants: --seed-bins B --seed-centred --kurtosis-gate G --gate-hold --acq-tr-kp K --acq-tr-ki K --acq-mu M\n"
-      "          --lock-run N --lock-error E --fall-log2 F --window W\n");
+      "loop_model [--cases DIR] [--seeds 1,2,..] [--trials N] [--clocks N] [--frames N] [--trace N]\n"
+      "           [--fo-scale F] [--esn0 DB] [--field NAME=V] [--double] [--verbose] [--quiet]\n"
+      "           [variant options] CASE...\n"
+      "variants: --seed-bins B --seed-centred --kurtosis-gate G --gate-hold --acq-tr-kp K --acq-tr-ki K\n"
+      "          --acq-mu M --lock-run N --lock-error E --fall-log2 F --window W\n");
 }
 
 std::vector<uint64_t> parse_list(const std::string& text) {
@@ -82,6 +85,7 @@ Run run_one(const Options& opt, const std::string& name, uint64_t seed, int tria
     setup.channel.fo_hz = trial == 0 ? 2.5e9 : trial == 1 ? -2.5e9 : 2.5e9 * u(rng);
   }
   setup.channel.fo_hz *= opt.fo_scale;
+  if (opt.esn0_set) setup.channel.esn0_db = opt.esn0_db;
   for (const auto& kv : opt.fields) setup.fields[kv.first] = kv.second;
   if (opt.frames) setup.frames = opt.frames;
   const int64_t sf_symbols = setup.frame.sf_symbols();
@@ -104,7 +108,8 @@ Run run_one(const Options& opt, const std::string& name, uint64_t seed, int tria
 // share of each output's power carried by each sent polarization at its best lag, plus the next symbol
 std::string shares(const EqualizerStats& s) {
   char text[240];
-  std::snprintf(text, sizeof text, "share x %.2f+%.2f/%.2f+%.2f y %.2f+%.2f/%.2f+%.2f, bands x %s y %s, other %.2f %.2f",
+  std::snprintf(text, sizeof text,
+                "share x %.2f+%.2f/%.2f+%.2f y %.2f+%.2f/%.2f+%.2f, bands x %s y %s, other %.2f %.2f",
                 s.share[0][0], s.share_next[0][0], s.share[0][1], s.share_next[0][1], s.share[1][0],
                 s.share_next[1][0], s.share[1][1], s.share_next[1][1], s.band_map[0].c_str(), s.band_map[1].c_str(),
                 s.other_share[0], s.other_share[1]);
@@ -123,7 +128,8 @@ void print_run(const Run& run, bool quiet) {
               r.shifts);
   std::string steps;
   for (const StepEnd& s : r.steps)
-    steps += std::string(" ") + seq_name(s.state) + " " + std::to_string(s.clock) + (s.next < s.state ? " restart," : "");
+    steps += std::string(" ") + seq_name(s.state) + " " + std::to_string(s.clock) +
+             (s.next < s.state ? " restart," : "");
   std::printf("  step ends in clocks:%s, synthesizer within 2 ppm at %lld\n", steps.c_str(),
               (long long)r.pull_in_clock);
   if (quiet) return;
@@ -171,6 +177,10 @@ int main(int argc, char** argv) {
     else if (a == "--frames") opt.frames = std::atoi(next().c_str());
     else if (a == "--trace") opt.trace = std::atoll(next().c_str());
     else if (a == "--fo-scale") opt.fo_scale = std::atof(next().c_str());
+    else if (a == "--esn0") {
+      opt.esn0_db = std::atof(next().c_str());
+      opt.esn0_set = true;
+    }
     else if (a == "--field") {
       const std::string text = next();
       const size_t equals = text.find('=');

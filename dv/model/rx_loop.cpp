@@ -539,7 +539,8 @@ void Receiver::convergence(const Cvec error[2]) {
       conv_lowest_ = std::min(conv_lowest_, total);
     }
   }
-  const double ceiling = double(field("CMA_CONV") + (mode_ == MODE_DD || mode_ == MODE_RDE ? 0 : kFloor[field("FORMAT")]));
+  const int64_t ceiling_floor = mode_ == MODE_DD || mode_ == MODE_RDE ? 0 : kFloor[field("FORMAT")];
+  const double ceiling = double(field("CMA_CONV") + ceiling_floor);
   if (conv_settled_ >= 3 && conv_level_ < ceiling) conv_latched_ = true;
   conv_ = conv_latched_ && conv_level_ < ceiling;
 }
