@@ -582,6 +582,30 @@ on 64 trials (``acq_target`` from seeds 101 to 104) and judged on 64 others
      - 64, 348,992 and 447,296
      - As above
 
+The failure does not depend on the noise, which fits a cause in the
+channel's DGD. On the same 16 trials at other Es/N0 (``--esn0``):
+
+.. list-table:: ``acq_target`` in the model at other Es/N0, 16 trials of seed 1
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Es/N0 (dB)
+     - Reset values: passed (tracking), median and worst symbols
+     - MU = 7, SYN_KI = 2
+   * - 8.5
+     - 1 (7), not acquired
+     - 16, 365,376 and 451,392
+   * - 9
+     - 2 (7), not acquired
+     - 16, 365,376 and 447,296
+   * - 12
+     - 3 (9), 467,776 and not acquired
+     - 15 (16), 348,992 and 377,664. The one failure has a BER of 2.3e-4
+       against 1.9e-4 over its two superframes
+   * - 20
+     - 9 (11), 471,872 and not acquired
+     - 16, 328,512 and 348,992
+
 With the butterfly and adaptation in double precision the change gives the
 same 16 passing trials of seed 1 as in fixed point. MU = 7 everywhere gives
 the same trials as MU = 7 in the CMA step alone, so the fix is a reset value of EQ.MU of 7 in the register map of
