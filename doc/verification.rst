@@ -582,8 +582,9 @@ on 64 trials (``acq_target`` from seeds 101 to 104) and judged on 64 others
      - 64, 348,992 and 447,296
      - As above
 
-The failure does not depend on the noise, which fits a cause in the
-channel's DGD. On the same 16 trials at other Es/N0 (``--esn0``):
+The failure persists at high Es/N0, where fewer trials fail but 7 of 16
+still do at 20 dB, which fits a cause in the channel's DGD rather than in
+the noise. On the same 16 trials at other Es/N0 (``--esn0``):
 
 .. list-table:: ``acq_target`` in the model at other Es/N0, 16 trials of seed 1
    :header-rows: 1
