@@ -689,7 +689,11 @@ scaled by the same factor. This is the likely reason that the estimate
 reads high, and the better equalizer now brings it above the 0.5 dB limit. These checks concern the
 demapper's noise estimate rather than acquisition. The reset values should
 change only with a full run of ``make -C dv/tb run``, ``corners`` and
-``long``, and with the single bit errors after re-acquisition explained.
+``long``, and with the single bit errors after re-acquisition explained. If
+the larger step outside the CMA step turns out to cause them, a step of
+MU = 7 held for the CMA state alone, as the DD entry step does for DD,
+acquires the same trials in the model (``--acq-mu 7``, tuning and judging
+rows above) and leaves MU at 10 for the frame, frequency and phase steps.
 
 Top-level tests
 ---------------
