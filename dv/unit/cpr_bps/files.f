@@ -16,5 +16,7 @@ rtl/units/cpr/kb_cpr_anchor.v
 rtl/units/cpr/kb_cpr_slip_buf.v
 rtl/units/cpr/kb_cpr.v
 dv/checkers/kb_cpr_slip_checker.sv
+dv/checkers/kb_cpr_unwrap_chk.sv
+dv/checkers/kb_ram_map_chk.sv
 dv/unit/cpr_bps/cpr_bench.sv
 dv/unit/cpr_bps/tb_cpr_bps.sv
