@@ -20,12 +20,12 @@ UNIT_ORDER := $(shell for t in $(UNIT_TESTS); do \
 	else size=$$(sed -n 's/^-f //p' dv/unit/$$t/files.f | xargs cat dv/unit/$$t/files.f | grep -v '^[-+]' | xargs cat | wc -c); fi; \
 	echo "$$size $$t"; done | sort -rn | cut -d' ' -f2)
 
-.PHONY: all ci synth pnr lint elab elab-large test unit unit-tests top-tests mutants summary clean help
+.PHONY: all ci synth pnr lint elab elab-large test unit unit-tests top-tests mutants formal summary clean help
 
 all: lint elab test
 
-# the CI sequence: lint and elab beside the unit tests, then the top level, then the mutants,
-# with parallelism capped to stay inside 24 GB
+# the CI sequence: lint and elab beside the unit tests, then the top level, the mutants and the
+# proofs, with parallelism capped to stay inside 24 GB
 ci:
 	@mkdir -p $(BUILD)
 	@( ($(MAKE) --no-print-directory lint && $(MAKE) --no-print-directory elab) >$(BUILD)/ci_static.log 2>&1; \
@@ -34,14 +34,15 @@ ci:
 	$(MAKE) --no-print-directory top-tests; \
 	wait; cat $(BUILD)/ci_static.log; \
 	$(MAKE) --no-print-directory mutants MUTANT_JOBS=6; mutants=$$?; \
+	$(MAKE) --no-print-directory formal; formal=$$?; \
 	static=$$(cat $(BUILD)/ci_static.rc); \
 	echo "lint and elab: $$([ "$$static" = 0 ] && echo PASS || echo FAIL)"; \
 	echo "mutants: $$([ $$mutants = 0 ] && echo PASS || echo FAIL)"; \
 	$(MAKE) --no-print-directory summary; tests=$$?; \
-	[ "$$static" = 0 ] && [ $$mutants = 0 ] && [ $$tests = 0 ]
+	[ "$$static" = 0 ] && [ $$mutants = 0 ] && [ $$formal = 0 ] && [ $$tests = 0 ]
 
 help:
-	@echo "targets: ci lint elab elab-large test unit T=<name> mutants synth pnr clean"
+	@echo "targets: ci lint elab elab-large test unit T=<name> mutants formal synth pnr clean"
 
 # lint on both builds at once, after a check that every mutant row still names its line
 lint:
@@ -90,6 +91,10 @@ summary:
 # every row of dv/mutants/mutants.tsv against its unit tests
 mutants:
 	@MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh $(BUILD)/mutants
+
+# every SymbiYosys proof in dv/formal/jobs.txt, four at a time, failing on any result but a pass
+formal:
+	@bash dv/formal/run.sh $(BUILD)/formal
 
 clean:
 	rm -rf $(BUILD)
