@@ -100,6 +100,17 @@ entry says otherwise.
        run failed on acquisition or on too few decoded superframes.
    * - ``large_qpsk``, ``large_qpsk_cd``
      - Not run (see features not built yet).
+   * - ``ctl_seq_trials``
+     - Proof of the dispersion step bound (``make formal``). With TO_CD = 1,
+       CD_SETTLE = 1 and ``cd_ready`` high from the first clock of the step,
+       the first trial ends in clock 64, the clock in which the step expires,
+       and ``kb_ctl_seq`` enters state 3 instead of timing out. TIMEOUT
+       follows in clock 65, so the step lasts 66 clocks against the
+       TO x 64 + 1 = 65 of the interface chapter, on every retry. The proof
+       finds it at step 68, and a directed simulation of the same inputs
+       shows state 3 from clock 65 and state 2 with TIMEOUT from clock 66.
+       The first trial is not the end of the step, so the step should time
+       out in clock 64.
 
 Missed targets
 --------------
@@ -148,8 +159,7 @@ Features not built yet
   about 10 GB to build.
 - ``make pnr`` past the small blocks and the run of the synthesized netlist
   from X in Icarus.
-- Coverage and formal targets. They join CI once every unit runs at the
-  top level.
+- The coverage target. It joins CI once every unit runs at the top level.
 
 Weaknesses
 ----------
@@ -236,6 +246,35 @@ Weaknesses
   likely cause of its stalled timing.
 - ``dv/mutants/prove.sh`` cannot read ``kb_cordic``'s real-valued
   localparam, so a mutant in a module that instantiates it cannot be proved.
+- ``kb_cpr_unwrap`` samples ``enable`` only on clocks with ``advance``. When
+  ``enable`` is low only in clocks where ``advance`` is low and is high again
+  for the next word, that word is not a priming word, and its quadrants
+  follow the carry of the words before the gap. In a counterexample of the
+  unwrap proof the enable fell for one stalled clock and the next word
+  gave quadrants 0x9aeaabef where a priming word gives 0. The carrier phase
+  chapter says that the first word after ``seq_cpr_en`` rises only primes
+  the carry. Whether ``kb_cpr`` can pass such a short pulse to the unwrap was
+  not checked. At the top level ``seq_cpr_en`` stays low for a whole restart,
+  far longer than a stall. The proof samples the enable with the words.
+- ``kb_pulse_cdc`` drops an event raised between the release of the
+  crossing reset (second source edge after both resets are released) and
+  the link of its inner crossing coming up (fifth edge). The common blocks
+  chapter says that no event is lost while the crossing is out of reset,
+  and the control chapter allows only RESTART and MON_CLEAR to be dropped
+  for a few cycles after a reset. The core keeps running through a
+  register-side reset, so in ``kb_ctl`` a cause raised in the first five
+  core clocks after both resets are released can be lost. The proof counts
+  events from the fifth edge.
+- The proofs are small. The NCO proof limits the frequency word to 8 signed
+  bits, the APB proof is bounded at 8 clocks and follows one staging word,
+  and the sequencer bound for the steps after dispersion is bounded at 210
+  clocks with fixed timeouts. The crossings are proved alone. Their use in
+  ``kb_ctl`` is checked only by the same checkers bound to the four
+  crossings of ``kb_ctl`` in the ``ctl`` test. The exits proof of the
+  sequencer caught one of 19 planted faults, and the unwrap proof does not
+  check the known-symbol and step outputs of ``kb_cpr_unwrap``. ``make
+  formal`` took 436 s on a loaded machine, against about five minutes meant
+  for it, and was not timed on an idle one.
 
 Mutants
 -------

@@ -1410,14 +1410,273 @@ Whether a commit aborted by a core reset and sent again raises the COMMIT
 cause is not stated, so ``reset_dr5`` ignores that bit after a core
 reset during a commit.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs listed in
+``dv/formal/jobs.txt``, four at a time, on the blocks that simulation covers
+least easily: the APB completer of the register file, the two crossing
+blocks, the acquisition sequencer, the RAM wrapper mapped to macros, the
+parallel NCO and the phase unwrap. A proof that ends in anything but a pass
+fails the target, and so does a timeout or an undecided result. The one
+exception is a counterexample of a proof listed in
+``dv/known_failures.txt``, which is reported and described in the known
+issues.
+
+Yosys reads only immediate assertions and clocked assertions of one
+expression, so each property is written twice in one checker file in
+``dv/checkers``: as a clocked assertion of one expression, selected by the
+``FORMAL`` macro, and as concurrent SVA otherwise. A small harness in
+``dv/formal`` instantiates the module and the checker for the proof and
+states the assumptions on the inputs. The concurrent form is bound from
+outside the RTL to every instance of the module in the unit tests listed
+under Bound checkers, which pass with it.
+
+Every checker sees only the ports of its module. The two-clock proofs use
+``multiclock on`` with both clocks as free inputs, so every order of edges is
+covered, and each reset asserts at any time and is released on its own
+clock. The other proofs have one clock, and their resets assert at any
+clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 10 14 8 12
+
+   * - Property
+     - Module and parameters
+     - Engine
+     - Depth
+     - Result
+     - Run time
+   * - ``pready`` low while ``presetn`` is asserted and in the first cycle after it, high otherwise. ``pslverr`` only with ``pready`` in an access. A read of a staging word or IRQ_ENABLE returns the last accepted write merged under ``pstrb``. A write that puts a field out of range is refused, and one in range accepted. An access with ``paddr[1:0]`` not 0 is refused. A commit is refused while one is pending or the crossing is busy. A refused CTRL write leaves the committed set and ENABLE. An accepted commit copies staging to committed
+     - ``kb_ctl_regs``, S = 32, 23 configuration words
+     - smtbmc yices
+     - 8 clocks
+     - Pass
+     - 124 s
+   * - Every delivered word is the word of an accepted start and is delivered once. A completion follows its delivery, once. The word arrives within 5 destination clocks of the start once the destination side is out of reset
+     - ``kb_bundle_cdc``, W = 4, REQ_STAGES = 2, ACK_STAGES = 2
+     - abc pdr
+     - Unbounded
+     - Pass
+     - 37 s
+   * - The same
+     - ``kb_bundle_cdc``, W = 4, REQ_STAGES = 2, ACK_STAGES = 3 (the configuration crossing of ``kb_ctl``)
+     - abc pdr
+     - Unbounded
+     - Pass
+     - 39 s
+   * - No bit is delivered more often than it was raised. Every event is delivered within 17 rounds
+     - ``kb_pulse_cdc``, W = 2
+     - abc bmc3
+     - 60 steps of the global clock
+     - Pass
+     - 156 s
+   * - The state is one of the eleven. IDLE is left with ENABLE and a configuration, WAIT_CFG with a configuration, and TRACK on a loss of ``fs_lock``, each on the next clock. ENABLE low gives IDLE on the next clock
+     - ``kb_ctl_seq``, S = 32, timeouts fixed as below
+     - abc pdr
+     - Unbounded
+     - Pass
+     - 9 s
+   * - Every step from timing to switch ends within TO x 64 + 1 clocks of its first clock, and none times out earlier
+     - ``kb_ctl_seq``, S = 32, timeouts fixed as below
+     - abc bmc3
+     - 210 clocks
+     - Pass
+     - 397 s
+   * - The dispersion step, both trials together, ends within TO_CD x 64 + 1 clocks (``ctl_seq_trials``)
+     - ``kb_ctl_seq``, S = 32, TO_CD = 1
+     - abc bmc3
+     - 80 clocks
+     - Fail at clock 68, known issue
+     - 36 s
+   * - A read returns what ``kb_ram_1r1w_model`` returns, for every address written before the read, with a read of the word being written and ``rdata`` held while ``re`` is low
+     - ``kb_ram_1r1w``, AW = 8, DW = 17 (two rows of ``fakeregfile_128x64``)
+     - smtbmc bitwuzla
+     - 10 clocks
+     - Pass
+     - 44 s
+   * - On every word the lane step is the same on all lanes and equals the frequency word of two clocks earlier. Lane 0 continues from the last lane of the previous word by one step, across frequency updates and gaps in ``word_valid``. The first word after a reset or a clear starts at 0
+     - ``kb_fr_nco``, S = 8
+     - smtbmc yices
+     - 10 clocks
+     - Pass
+     - 203 s
+   * - The same
+     - ``kb_fr_nco``, S = 16
+     - smtbmc yices
+     - 6 clocks
+     - Pass
+     - 297 s
+   * - The quadrant of every lane equals a sequential unwrap over the lanes, starting from the carry and the last angle of the previous word, and a priming word gives 0
+     - ``kb_cpr_unwrap``, LANES = 16, B = 8
+     - abc bmc3
+     - 8 clocks
+     - Pass
+     - 84 s
+   * - The same
+     - ``kb_cpr_unwrap``, LANES = 16, B = 9
+     - abc bmc3
+     - 8 clocks
+     - Pass
+     - 100 s
+   * - The same
+     - ``kb_cpr_unwrap``, LANES = 16, B = 32
+     - abc bmc3
+     - 8 clocks
+     - Pass
+     - 62 s
+
+The run times are from one ``make formal``, which took 436 s in all with
+four proofs at a time, on a machine shared with other builds (load average
+about 32 on 8 cores), so they are upper bounds. The proofs are meant to take
+about five minutes on four cores in CI. That was not measured on an idle
+machine. ``jobs.txt`` lists the longest proofs first.
+
+Harness assumptions
+^^^^^^^^^^^^^^^^^^^
+
+- APB completer. The requester follows APB4: an access phase follows each
+  setup phase, and the transfer holds its signals until ``pready``. The
+  configuration crossing is replaced by its source-side contract: busy from
+  a start until its completion or a drop of the link. Snapshots, causes and
+  CFG_VALID are free. The enable reset asserts only with ``presetn``. The
+  proof follows one staging word, chosen freely at time zero, and
+  IRQ_ENABLE. The bound checker follows all of them. A commit refused by a
+  loop rule is simply not accepted, because the rules span words that the
+  proof does not follow.
+- Bundle crossing. The acknowledgment comes at or after each delivery, once,
+  and is dropped when the link drops, as the configuration promotion does. A
+  start counts once the source side has left the crossing reset (second
+  source edge after both resets are released), because the link is seen two
+  clocks late and can read high in the clocks just after a reset. Delivery
+  is counted in destination edges once that side has left reset.
+- Pulse crossing. Events count from the fifth source edge after both resets
+  are released, when the link of the inner crossing is up. A round is a
+  source edge after at least one destination edge, so every synchronizer
+  stage moves at least once per round. An event that just misses a word
+  waits 5 rounds for that word, 4 for its acknowledgment, 1 for the next
+  start and 5 for the next word, and the pulse is sampled a round later, so
+  the bound is 17 rounds.
+- Sequencer. The settle times are one unit (64 clocks), the scan is off,
+  TO_CD is three units (one in ``trials``), TO_CMA two and every other
+  timeout one, so that a step that reads another step's field is caught.
+  Unit inputs are free, and the single-clock events may pulse on any clock.
+  A step starts on a change of state, or with ``seq_ev_restart``, and the two
+  dispersion trials are one step.
+- RAM wrapper. 256 words of 17 bits, which the wrapper maps to two rows of
+  ``fakeregfile_128x64``. The proof follows one address chosen freely at
+  time zero and compares the read data with ``kb_ram_1r1w_model`` whenever
+  that address has been written before the read. The bound checker follows
+  every address.
+- NCO. Frequency words are limited to 8 signed bits, because at full width
+  none of the four engines finished the first checked word within minutes. The lane phases still wrap. A word
+  is checked from the third clock after time zero, because the lane
+  offsets follow the frequency by two clocks in and out of reset.
+- Unwrap. One angle count per task (8, 9 and 32), and only the slots that
+  count uses. The front end holds real words from its first valid one until
+  reset. The enable is sampled with the words (see the known issues).
+
+Bound checkers
+^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound to
+     - Unit tests that run it
+   * - ``kb_ctl_apb_chk``
+     - ``kb_ctl_regs``
+     - ``ctl``
+   * - ``kb_ctl_seq_step_chk``
+     - ``kb_ctl_seq``
+     - ``ctl``
+   * - ``kb_bundle_cdc_chk``
+     - ``kb_bundle_cdc``, also inside ``kb_pulse_cdc`` and ``kb_ctl``
+     - ``cdc``, ``ctl``
+   * - ``kb_pulse_cdc_chk``
+     - ``kb_pulse_cdc``
+     - ``cdc``, ``ctl``
+   * - ``kb_ram_map_chk``
+     - ``kb_ram_1r1w``
+     - ``ram``, ``cpr_bps``, ``cpr_slip``
+   * - ``kb_fr_nco_chk``
+     - ``kb_fr_nco``
+     - ``fr_nco``
+   * - ``kb_cpr_unwrap_chk``
+     - ``kb_cpr_unwrap``
+     - ``cpr_bps``, ``cpr_slip``
+
+All six tests pass with the checkers bound (``make unit T=<name>``). In
+``ctl`` the crossing checkers run on all four crossings of ``kb_ctl`` with
+the clock pairs of that test, which is how their use in ``kb_ctl`` is
+checked. The ``ram`` test uses a 2,560-bit array, which stays in flops, so
+the macro mapping is exercised by the slip buffer of ``cpr_bps`` (one row of
+28 macros) and by the proof (two rows).
+
+Planted faults
+^^^^^^^^^^^^^^
+
+Each proof was run against copies of its module with one line changed by the
+operator list of ``dv/mutants/operate.py``. The lines were drawn at random,
+at first from the whole file and then from the lines that Yosys places in
+the input cone of the checked outputs. The copies are not kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Module
+     - Lines changed
+     - Caught
+   * - ``ctl_apb_bmc``
+     - ``kb_ctl_regs``
+     - 140, 148
+     - Both
+   * - ``cdc_bundle_ack2``
+     - ``kb_bundle_cdc``
+     - 62, 70, 122, 138, 140
+     - 70, 138 and 140
+   * - ``cdc_pulse``
+     - ``kb_pulse_cdc``
+     - 30
+     - 30
+   * - ``ctl_seq_exits``
+     - ``kb_ctl_seq``
+     - 19 lines
+     - 129 only
+   * - ``ctl_seq_bound``
+     - ``kb_ctl_seq``
+     - 183, 275
+     - 275
+   * - ``ram_map_rows2``
+     - ``kb_ram_1r1w``
+     - 83
+     - 83
+   * - ``fr_nco_s8``
+     - ``kb_fr_nco``
+     - 32, 34
+     - Both
+   * - ``cpr_unwrap_b9``
+     - ``kb_cpr_unwrap``
+     - 49, 81, 116, and 208, 216, 217, 244, 250 outside the quadrant cone
+     - 49, 81 and 116
+
+The faults that survived were not shown to be equivalent. Those in
+``kb_cpr_unwrap`` feed the known-symbol and step outputs, which the proof
+does not check. Three further draws (``kb_bundle_cdc`` lines 101 and 136,
+``kb_pulse_cdc`` line 28) did not elaborate and are not counted.
+
 Continuous integration
 ----------------------
 
-``make ci`` runs the static checks, the unit tests, the top-level tests and
-the mutants on one machine, and fails if any of them fails. ``lint`` and then
-``elab`` run in the background while the unit tests build and run with six
-jobs. The top-level tests follow the unit tests, and the mutants run last,
-six at a time.
+``make ci`` runs the static checks, the unit tests, the top-level tests,
+the mutants and the proofs on one machine, and fails if any of them fails.
+``lint`` and then ``elab`` run in the background while the unit tests build
+and run with six jobs. The top-level tests follow the unit tests, then the
+mutants run six at a time, and the proofs of ``make formal`` run last, four
+at a time.
 
 Lint
 ^^^^

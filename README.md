@@ -76,9 +76,9 @@ is the 32-tap figure at every span.
 ## Running
 
 The test command is `make ci`. It runs `lint` and `elab` beside the unit
-tests, then the top-level tests, then the mutants, and fails if any of them
-fails. `.ci/run` installs what is missing (SciPy from PyPI, Debian packages
-for any missing tool) and calls it. The targets are:
+tests, then the top-level tests, the mutants and the proofs, and fails if
+any of them fails. `.ci/run` installs what is missing (SciPy from PyPI,
+Debian packages for any missing tool) and calls it. The targets are:
 
 | Target | What it runs |
 |---|---|
@@ -86,6 +86,7 @@ for any missing tool) and calls it. The targets are:
 | `make elab` | Yosys (slang frontend) on the small build, each unit on its own and then the top's connections and cross-unit loops: no latch, loop, undriven, open or multiply driven net |
 | `make test` | Every unit test in `dv/unit` and the default top-level tests of `dv/tb` |
 | `make mutants` | The 30 rows of `dv/mutants/mutants.tsv` against their unit tests |
+| `make formal` | The SymbiYosys proofs of `dv/formal/jobs.txt`, four at a time |
 | `make unit T=<name>` | One unit test |
 | `make elab-large` | The Yosys checks on the large build, outside CI because several units need more memory and time than CI has; it has no verdict yet (see `doc/known_issues.rst`) |
 | `make -C dv/tb corners`, `long`, `large` | Top-level corner cases, long target runs, the large-build run, outside CI |
@@ -131,6 +132,7 @@ unless stated.
 | Blind dispersion scan duration, CD_SETTLE = 8 | 19,795 clocks (small), 102,235 clocks (large) | `make unit T=ctl_scan` |
 | Back-end model against theory at BER 1e-2 | 0.19 dB (QPSK), 0.19 dB (16QAM), 0.30 dB (64QAM) | `make -C dv/tb model` (`back_check`) |
 | Register file, resets, loop-gain refusals, commit and interrupt at the top level | pass | `make -C dv/tb run` (`apb_*`, `reg_*`, `reset_ports`, `reset_dr5`) |
+| Proofs of the APB completer, both crossings, the sequencer, the mapped RAM, the NCO and the unwrap | 12 of 13 pass. The dispersion step lasts one clock past its timeout when the first trial ends as it expires (known issue) | `make formal` |
 | Conditioner AGC and I/Q loops at the reset shifts | output power 1.000, I/Q ratio 0.998 | `make unit T=ic_agc` |
 | Rungs (a) and (b) at 30 dB, DD tracking, with every unit comparison | tracking, every superframe decoded with no bit error and no pilot error | `make -C dv/tb run` (`ladder_a`, `ladder_b`) |
 | Rungs (c) to (f): random SOP and DGD, 20 ppm, 2 GHz, skew and I/Q imbalance | tracking in 368,864 to 377,440 symbols, no bit error | `make -C dv/tb corners` (`ladder_c` to `ladder_f`) |
