@@ -265,12 +265,23 @@ Weaknesses
   register-side reset, so in ``kb_ctl`` a cause raised in the first five
   core clocks after both resets are released can be lost. The proof counts
   events from the fifth edge.
+- A register-side reset can be followed by a promotion. In a counterexample
+  of an early version of the configuration path proof, a committed set
+  reached the shadow (``dst_valid``) in the same instant as ``presetn``
+  asserted, ``fs_lock`` fell two core clocks later, and the set was promoted
+  on the next clock, because the link of the configuration crossing is seen
+  two clocks late. The core then holds the whole committed set, as the
+  interface chapter allows, but the commit was not promoted before the reset
+  and so should have been aborted by the reading that a commit in flight is
+  aborted unless the core has already promoted it.
 - The proofs are small. The NCO proof limits the frequency word to 8 signed
   bits, the APB proof is bounded at 8 clocks and follows one staging word,
   and the sequencer bound for the steps after dispersion is bounded at 210
   clocks with fixed timeouts. The crossings are proved alone. Their use in
-  ``kb_ctl`` is checked only by the same checkers bound to the four
-  crossings of ``kb_ctl`` in the ``ctl`` test. The exits proof of the
+  ``kb_ctl`` is checked by the same checkers bound to the four crossings of
+  ``kb_ctl`` in the ``ctl`` test, and the configuration path proof through
+  ``kb_ctl`` reaches only 28 steps and caught none of its planted faults,
+  so it is not in ``make formal``. The exits proof of the
   sequencer caught one of 19 planted faults, and the unwrap proof does not
   check the known-symbol and step outputs of ``kb_cpr_unwrap``. ``make
   formal`` took 436 s on a loaded machine, against about five minutes meant

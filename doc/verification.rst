@@ -1598,6 +1598,9 @@ Bound checkers
    * - ``kb_pulse_cdc_chk``
      - ``kb_pulse_cdc``
      - ``cdc``, ``ctl``
+   * - ``kb_ctl_cfg_path_chk``
+     - ``kb_ctl``
+     - ``ctl``
    * - ``kb_ram_map_chk``
      - ``kb_ram_1r1w``
      - ``ram``, ``cpr_bps``, ``cpr_slip``
@@ -1610,8 +1613,22 @@ Bound checkers
 
 All six tests pass with the checkers bound (``make unit T=<name>``). In
 ``ctl`` the crossing checkers run on all four crossings of ``kb_ctl`` with
-the clock pairs of that test, which is how their use in ``kb_ctl`` is
-checked. The ``ram`` test uses a 2,560-bit array, which stays in flops, so
+the clock pairs of that test. ``kb_ctl_cfg_path_chk`` follows TONE and
+FFT_SCALE1 from the APB port to the ``cfg_*`` ports of ``kb_ctl``: the
+active fields hold the reset set while the core is in reset, change only
+with ``ctl_epoch``, and at a promotion equal, all together, the committed
+set, the set of the last accepted commit or the set before it. The first
+covers a re-send that starts on the edge of a commit, and the second a
+register-side reset that meets a promotion.
+
+The same checker has a proof harness (``dv/formal/ctl_cfg.sby``, both
+clocks free, ``abc bmc3``). It passes to 28 steps of the global clock in
+22 s, which is about the shortest commit that reaches the core, but each
+further step took minutes, and at that depth it caught none of 15 planted
+faults in ``kb_ctl_cfg``, ``kb_ctl_regs`` and ``kb_bundle_cdc``. It is
+therefore not part of ``make formal`` and is run by hand with ``sby -f
+ctl_cfg.sby path`` in ``dv/formal``. The use of the crossings in
+``kb_ctl`` rests on the ``ctl`` test. The ``ram`` test uses a 2,560-bit array, which stays in flops, so
 the macro mapping is exercised by the slip buffer of ``cpr_bps`` (one row of
 28 macros) and by the proof (two rows).
 

@@ -16,4 +16,5 @@ dv/checkers/kb_ctl_apb_chk.sv
 dv/checkers/kb_ctl_seq_step_chk.sv
 dv/checkers/kb_bundle_cdc_chk.sv
 dv/checkers/kb_pulse_cdc_chk.sv
+dv/checkers/kb_ctl_cfg_path_chk.sv
 dv/unit/ctl/tb_ctl.sv
