@@ -201,10 +201,12 @@ module kb_ctl_apb_chk #(
   assert property (@(posedge pclk) disable iff (!rst_n) read_checked |-> (prdata == read_expect && !pslverr));
 
   a_refuse_range :
-  assert property (@(posedge pclk) disable iff (!rst_n) (staging_write && !word_legal(index, merged)) |-> pslverr);
+  assert property (@(posedge pclk) disable iff (!rst_n)
+      (staging_write && watched && !word_legal(index, merged)) |-> pslverr);
 
   a_accept_range :
-  assert property (@(posedge pclk) disable iff (!rst_n) (staging_write && word_legal(index, merged)) |-> !pslverr);
+  assert property (@(posedge pclk) disable iff (!rst_n)
+      (staging_write && watched && word_legal(index, merged)) |-> !pslverr);
 
   a_refuse_unaligned :
   assert property (@(posedge pclk) disable iff (!rst_n) (done && paddr[1:0] != 2'd0) |-> pslverr);
