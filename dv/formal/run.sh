@@ -7,6 +7,9 @@ jobs=${FORMAL_JOBS:-4}
 limit=${FORMAL_TIMEOUT:-600}
 here=$(cd "$(dirname "$0")" && pwd)
 known=$here/../known_failures.txt
+for tool in sby yosys-smtbmc yosys-abc yices-smt2 bitwuzla; do
+  command -v "$tool" >/dev/null || { echo "formal: $tool not found"; exit 1; }
+done
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 rm -f "$out/results.txt"
