@@ -283,9 +283,7 @@ Weaknesses
   ``kb_ctl`` reaches only 28 steps and caught none of its planted faults,
   so it is not in ``make formal``. The exits proof of the
   sequencer caught one of 19 planted faults, and the unwrap proof does not
-  check the known-symbol and step outputs of ``kb_cpr_unwrap``. ``make
-  formal`` took 436 s on a loaded machine, against about five minutes meant
-  for it, and was not timed on an idle one.
+  check the known-symbol and step outputs of ``kb_cpr_unwrap``.
 
 Mutants
 -------

@@ -1453,85 +1453,84 @@ clock.
      - smtbmc yices
      - 8 clocks
      - Pass
-     - 124 s
+     - 77 s
    * - Every delivered word is the word of an accepted start and is delivered once. A completion follows its delivery, once. The word arrives within 5 destination clocks of the start once the destination side is out of reset
      - ``kb_bundle_cdc``, W = 4, REQ_STAGES = 2, ACK_STAGES = 2
      - abc pdr
      - Unbounded
      - Pass
-     - 37 s
+     - 25 s
    * - The same
      - ``kb_bundle_cdc``, W = 4, REQ_STAGES = 2, ACK_STAGES = 3 (the configuration crossing of ``kb_ctl``)
      - abc pdr
      - Unbounded
      - Pass
-     - 39 s
+     - 25 s
    * - No bit is delivered more often than it was raised. Every event is delivered within 17 rounds
      - ``kb_pulse_cdc``, W = 2
      - abc bmc3
      - 60 steps of the global clock
      - Pass
-     - 156 s
+     - 108 s
    * - The state is one of the eleven. IDLE is left with ENABLE and a configuration, WAIT_CFG with a configuration, and TRACK on a loss of ``fs_lock``, each on the next clock. ENABLE low gives IDLE on the next clock
      - ``kb_ctl_seq``, S = 32, timeouts fixed as below
      - abc pdr
      - Unbounded
      - Pass
-     - 9 s
+     - 5 s
    * - Every step from timing to switch ends within TO x 64 + 1 clocks of its first clock, and none times out earlier
      - ``kb_ctl_seq``, S = 32, timeouts fixed as below
      - abc bmc3
      - 210 clocks
      - Pass
-     - 397 s
+     - 269 s
    * - The dispersion step, both trials together, ends within TO_CD x 64 + 1 clocks (``ctl_seq_trials``)
      - ``kb_ctl_seq``, S = 32, TO_CD = 1
      - abc bmc3
      - 80 clocks
      - Fail at clock 68, known issue
-     - 36 s
+     - 23 s
    * - A read returns what ``kb_ram_1r1w_model`` returns, for every address written before the read, with a read of the word being written and ``rdata`` held while ``re`` is low
      - ``kb_ram_1r1w``, AW = 8, DW = 17 (two rows of ``fakeregfile_128x64``)
      - smtbmc bitwuzla
      - 10 clocks
      - Pass
-     - 44 s
+     - 34 s
    * - On every word the lane step is the same on all lanes and equals the frequency word of two clocks earlier. Lane 0 continues from the last lane of the previous word by one step, across frequency updates and gaps in ``word_valid``. The first word after a reset or a clear starts at 0
      - ``kb_fr_nco``, S = 8
      - smtbmc yices
      - 10 clocks
      - Pass
-     - 203 s
+     - 132 s
    * - The same
      - ``kb_fr_nco``, S = 16
      - smtbmc yices
      - 6 clocks
      - Pass
-     - 297 s
+     - 196 s
    * - The quadrant of every lane equals a sequential unwrap over the lanes, starting from the carry and the last angle of the previous word, and a priming word gives 0
      - ``kb_cpr_unwrap``, LANES = 16, B = 8
      - abc bmc3
      - 8 clocks
      - Pass
-     - 84 s
+     - 48 s
    * - The same
      - ``kb_cpr_unwrap``, LANES = 16, B = 9
      - abc bmc3
      - 8 clocks
      - Pass
-     - 100 s
+     - 55 s
    * - The same
      - ``kb_cpr_unwrap``, LANES = 16, B = 32
      - abc bmc3
      - 8 clocks
      - Pass
-     - 62 s
+     - 47 s
 
-The run times are from one ``make formal``, which took 436 s in all with
-four proofs at a time, on a machine shared with other builds (load average
-about 32 on 8 cores), so they are upper bounds. The proofs are meant to take
-about five minutes on four cores in CI. That was not measured on an idle
-machine. ``jobs.txt`` lists the longest proofs first.
+The run times are from one ``make formal``, which took 269 s in all with
+four proofs at a time and the longest first, on a machine shared with other
+builds (load average about 30 on 8 cores), so they are upper bounds. The
+proofs are meant to take about five minutes on four cores in CI.
 
 Harness assumptions
 ^^^^^^^^^^^^^^^^^^^
@@ -1624,13 +1623,15 @@ register-side reset that meets a promotion.
 The same checker has a proof harness (``dv/formal/ctl_cfg.sby``, both
 clocks free, ``abc bmc3``). It passes to 28 steps of the global clock in
 22 s, which is about the shortest commit that reaches the core, but each
-further step took minutes, and at that depth it caught none of 15 planted
+further step took minutes, and at that depth it caught none of 12 planted
 faults in ``kb_ctl_cfg``, ``kb_ctl_regs`` and ``kb_bundle_cdc``. It is
 therefore not part of ``make formal`` and is run by hand with ``sby -f
 ctl_cfg.sby path`` in ``dv/formal``. The use of the crossings in
-``kb_ctl`` rests on the ``ctl`` test. The ``ram`` test uses a 2,560-bit array, which stays in flops, so
-the macro mapping is exercised by the slip buffer of ``cpr_bps`` (one row of
-28 macros) and by the proof (two rows).
+``kb_ctl`` rests on the ``ctl`` test.
+
+The ``ram`` test uses a 2,560-bit array, which stays in flops, so the macro
+mapping is exercised by the slip buffer of ``cpr_bps`` (one row of 28
+macros) and by the proof (two rows).
 
 Planted faults
 ^^^^^^^^^^^^^^
@@ -1680,9 +1681,9 @@ the input cone of the checked outputs. The copies are not kept.
      - 49, 81, 116, and 208, 216, 217, 244, 250 outside the quadrant cone
      - 49, 81 and 116
 
-The faults that survived were not shown to be equivalent. Those in
-``kb_cpr_unwrap`` feed the known-symbol and step outputs, which the proof
-does not check. Three further draws (``kb_bundle_cdc`` lines 101 and 136,
+The faults that survived were not shown to be equivalent. The five in
+``kb_cpr_unwrap`` lie outside the input cone of the quadrant outputs, which
+is all that the proof checks. Three further draws (``kb_bundle_cdc`` lines 101 and 136,
 ``kb_pulse_cdc`` line 28) did not elaborate and are not counted.
 
 Continuous integration
