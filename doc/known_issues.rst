@@ -103,17 +103,6 @@ entry says otherwise.
        run failed on acquisition or on too few decoded superframes.
    * - ``large_qpsk``, ``large_qpsk_cd``
      - Not run (see features not built yet).
-   * - ``ctl_seq_trials``
-     - Proof of the dispersion step bound (``make formal``). With TO_CD = 1,
-       CD_SETTLE = 1 and ``cd_ready`` high from the first clock of the step,
-       the first trial ends in clock 64, the clock in which the step expires,
-       and ``kb_ctl_seq`` enters state 3 instead of timing out. TIMEOUT
-       follows in clock 65, so the step lasts 66 clocks against the
-       TO x 64 + 1 = 65 of the interface chapter, on every retry. The proof
-       finds it at step 68, and a directed simulation of the same inputs
-       shows state 3 from clock 65 and state 2 with TIMEOUT from clock 66.
-       The first trial is not the end of the step, so the step should time
-       out in clock 64.
 
 Missed targets
 --------------

@@ -2015,7 +2015,7 @@ clock.
      - ``kb_ctl_seq``, S = 32, TO_CD = 1
      - abc bmc3
      - 80 clocks
-     - Fail at clock 68, known issue
+     - Pass, after the fix described below
      - 23 s
    * - A read returns what ``kb_ram_1r1w_model`` returns, for every address written before the read, with a read of the word being written and ``rdata`` held while ``re`` is low
      - ``kb_ram_1r1w``, AW = 8, DW = 17 (two rows of ``fakeregfile_128x64``)
@@ -2089,7 +2089,10 @@ Harness assumptions
   timeout one, so that a step that reads another step's field is caught.
   Unit inputs are free, and the single-clock events may pulse on any clock.
   A step starts on a change of state, or with ``seq_ev_restart``, and the two
-  dispersion trials are one step.
+  dispersion trials are one step. The ``trials`` proof found that a first
+  trial ending in the clock where the step expires moved the sequencer to
+  the second trial, so the step timed out one clock late. The end of the
+  first trial now gives way to the timeout, and the proof passes.
 - RAM wrapper. 256 words of 17 bits, which the wrapper maps to two rows of
   ``fakeregfile_128x64``. The proof follows one address chosen freely at
   time zero and compares the read data with ``kb_ram_1r1w_model`` whenever

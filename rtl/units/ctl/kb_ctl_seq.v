@@ -234,7 +234,7 @@ module kb_ctl_seq #(
       state_next = SEQ_CD_POS;
       restart = 1'b1;
       ev_timeout = 1'b1;
-    end else if (step_done) begin
+    end else if (step_done && !(step_expired && (state_q == SEQ_CD_POS) && !scan_mode_q)) begin
       case (state_q)
         SEQ_CD_POS: state_next = scan_mode_q ? SEQ_TIMING : SEQ_CD_NEG;
         SEQ_CD_NEG: state_next = cd_decided ? SEQ_TIMING : SEQ_CD_POS;
