@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # draws mutant lines once with shuf and appends rows to dv/mutants/mutants.tsv
-# usage: draw.sh COUNT SEEDWORD
+# usage: draw.sh COUNT SEEDWORD [FOLDER]
+# FOLDER (rtl/units/cd, for example) draws from that folder alone
 set -eu
 count=$1
 seed=$2
+folders=${3:-rtl/units rtl/common}
 table=dv/mutants/mutants.tsv
 work=$(mktemp -d)
 
@@ -11,7 +13,7 @@ seeded() { openssl enc -aes-256-ctr -pass "pass:$1" -nosalt </dev/zero 2>/dev/nu
 
 # candidate lines: assignments and conditions in unit and common rtl
 grep -n -E '(<=|==|!=|&&|\|\||[^<>=!]=[^=]| \+ | - |1.b[01]|~|!)' \
-  $(find rtl/units rtl/common -name '*.v' | sort) |
+  $(find $folders -name '*.v' | sort) |
   grep -v -E '^\S+:[0-9]+:\s*(//|input|output|localparam|parameter|wire|reg|integer|genvar|`|module|\.)' |
   grep -v -E '^\S+:[0-9]+:.*\bfor\s*\(' | python3 dv/mutants/operate.py --filter >"$work/all"
 
