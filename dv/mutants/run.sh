@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # applies each mutant of the table to a copy of the tree and runs its test
+# MUTANT_ROWS="M31 M32" runs those rows alone
 set -u
 table=dv/mutants/mutants.tsv
 out=${1:-build/mutants}
@@ -11,6 +12,7 @@ mkdir -p "$out"
 run_one() {
   id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 out=$7
   copy=$out/$id
+  start=$SECONDS
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv Makefile "$copy"/
@@ -30,14 +32,17 @@ run_one() {
     esac
     break
   done
-  echo "$id $verdict" >>"$out/results.txt"
+  echo "$id $verdict $((SECONDS - start)) s" >>"$out/results.txt"
   rm -rf "$copy"
 }
 export -f run_one
 
 grep -v '^#' "$table" | while IFS=$'\t' read -r id kind file line old new test; do
+  if [ -n "${MUTANT_ROWS:-}" ] && [[ " $MUTANT_ROWS " != *" $id "* ]]; then
+    continue
+  fi
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$out"
 done | xargs -0 -n 7 -P "${MUTANT_JOBS:-$(nproc)}" bash -c 'run_one "$@"' _
 
 sort "$out/results.txt"
-python3 dv/mutants/verdict.py "$table" "$out/results.txt"
+python3 dv/mutants/verdict.py "$table" "$out/results.txt" ${MUTANT_ROWS:-}

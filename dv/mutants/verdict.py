@@ -2,6 +2,9 @@ import sys
 
 table, results = sys.argv[1], sys.argv[2]
 rows = [line.split("\t")[0] for line in open(table) if line.strip() and not line.startswith("#")]
+chosen = sys.argv[3:]
+if chosen:
+    rows = [ident for ident in rows if ident in chosen]
 verdicts = {}
 for line in open(results):
     fields = line.split()
