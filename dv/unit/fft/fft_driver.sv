@@ -1,7 +1,10 @@
 module fft_driver #(
     parameter int NPTS = 64,
     parameter int INVERSE = 0,
-    parameter string NAME = "fft64_fwd"
+    parameter string NAME = "fft64_fwd",
+    parameter int KEEP_FIRST = 0,
+    parameter int KEEP_COUNT = NPTS,
+    parameter int BLOCKS = 30
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -12,7 +15,6 @@ module fft_driver #(
 
   localparam int W = 16;
   localparam int STAGES = $clog2(NPTS);
-  localparam int BLOCKS = 30;
 
   logic in_valid = 1'b0;
   logic [STAGES-1:0] scale;
@@ -24,7 +26,9 @@ module fft_driver #(
   kb_fft #(
       .NPTS(NPTS),
       .W(W),
-      .INVERSE(INVERSE)
+      .INVERSE(INVERSE),
+      .KEEP_FIRST(KEEP_FIRST),
+      .KEEP_COUNT(KEEP_COUNT)
   ) u_fft (
       .clk(clk),
       .rst_n(rst_n),

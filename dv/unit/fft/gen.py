@@ -7,8 +7,8 @@ import numpy as np
 
 W = 16
 FULL = 2 ** (W - 1) - 1
-# size and direction of each engine in the testbench
-CONFIGS = ((64, 0), (64, 1), (128, 0), (128, 1))
+# size and direction of each engine in the testbench, and the outputs counted in sat where not all
+CONFIGS = ((64, 0), (64, 1), (128, 0), (128, 1), (64, 0, (16, 32)))
 SCALINGS = ("all", "none", "even", "odd")
 
 
@@ -67,6 +67,23 @@ def blocks_for(npts, rng):
     return blocks
 
 
+def keep_blocks(npts, keep):
+    """Tones that overflow only the last stage, at bins inside and outside the kept range.
+
+    Every stage but the last is halved, so a tone of amplitude A stays within A
+    up to the last stage and leaves it at 2A in its own bin and near 0 in the
+    bin N/2 away, which shares its butterfly. At A = 0.75 full scale the block
+    must set sat exactly when the tone bin is kept.
+    """
+    stages = npts.bit_length() - 1
+    first, count = keep
+    blocks = []
+    for tone in (3, 10, first, first + count // 2, first + count - 1, first + count, npts - 4):
+        samples = 0.75 * FULL * np.exp(2j * np.pi * tone * np.arange(npts) / npts)
+        blocks.append(("last", "last", quantize(samples), first <= tone < first + count))
+    return blocks, (1 << stages - 1) - 1
+
+
 def expected(samples, inverse):
     # the inverse is N times the inverse DFT
     if inverse:
@@ -74,23 +91,31 @@ def expected(samples, inverse):
     return np.fft.fft(samples)
 
 
-def write_engine(out, rng, npts, inverse):
+def write_engine(out, rng, npts, inverse, keep=None):
     stages = npts.bit_length() - 1
     name = f"fft{npts}_{'inv' if inverse else 'fwd'}"
     blocks = blocks_for(npts, rng)
+    last_scale = 0
+    if keep:
+        name = f"fft{npts}_keep"
+        extra, last_scale = keep_blocks(npts, keep)
+        blocks += extra
     blocks = [blocks[k] for k in rng.permutation(len(blocks))]
 
     # per block: scale bits, and bit 16 set where the block must saturate
+    def scale_of(scaling):
+        return last_scale if scaling == "last" else scale_bits(scaling, stages)
+
     with open(out / f"{name}_in.hex", "w") as data, open(out / f"{name}_cfg.hex", "w") as cfg:
         for kind, scaling, samples, saturates in blocks:
-            cfg.write(f"{scale_bits(scaling, stages) | int(saturates) << 16:05x}\n")
+            cfg.write(f"{scale_of(scaling) | int(saturates) << 16:05x}\n")
             for value in samples:
                 data.write(f"{int(value.imag) & 0xFFFF:04x}{int(value.real) & 0xFFFF:04x}\n")
 
     results = []
     entries = []
     for kind, scaling, samples, saturates in blocks:
-        shift = bin(scale_bits(scaling, stages)).count("1")
+        shift = bin(scale_of(scaling)).count("1")
         results.append(expected(samples, inverse) / 2.0 ** shift)
         entries.append({"kind": kind, "scaling": scaling, "saturates": saturates})
     np.save(out / f"{name}_expect.npy", np.array(results))
@@ -101,7 +126,7 @@ def main(configs=CONFIGS):
     out = Path(sys.argv[1])
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(2026)
-    manifest = [write_engine(out, rng, npts, inverse) for npts, inverse in configs]
+    manifest = [write_engine(out, rng, *config) for config in configs]
     with open(out / "fft_manifest.json", "w") as handle:
         json.dump(manifest, handle, indent=1)
 

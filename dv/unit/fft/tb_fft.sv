@@ -1,7 +1,7 @@
 module tb_fft;
 
   localparam string NAME = "fft";
-  localparam int DRIVERS = 4;
+  localparam int DRIVERS = 5;
 
   `include "fft_bench.svh"
 
@@ -51,6 +51,22 @@ module tb_fft;
       .cycle(cycle),
       .done(done[3]),
       .errors(errors[3])
+  );
+
+  // only bins 16 to 47 count in sat, as in an overlap-save user
+  fft_driver #(
+      .NPTS(64),
+      .INVERSE(0),
+      .NAME("fft64_keep"),
+      .KEEP_FIRST(16),
+      .KEEP_COUNT(32),
+      .BLOCKS(37)
+  ) u_fft64_keep (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .done(done[4]),
+      .errors(errors[4])
   );
 
   initial reset_and_check();
