@@ -106,8 +106,9 @@ module tb_cdeq_path;
         out_count <= out_count + 1;
         if (first_eq_cycle < 0) first_eq_cycle <= cycle;
       end
-      if (cd_sat || eq_sat) sat_count <= sat_count + 1;
     end
+    // every run is at the nominal level, so a pulse outside a run also counts
+    if (rst_n && (cd_sat || eq_sat)) sat_count <= sat_count + 1;
   end
 
   task automatic fail(string msg);
