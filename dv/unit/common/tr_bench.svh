@@ -194,10 +194,10 @@
     cycle = 0;
     plant_on = 1;
 
-    // loop off: word held at zero, no strobe, no lock
+    // loop off: word held at zero, no strobe, no lock, and no limit pulse at the nominal level
     repeat (OFF_CLOCKS) begin
       @(posedge clk);
-      if (synth_word !== 0 || synth_valid || tr_lock || tr_farrow_mu !== 0)
+      if (synth_word !== 0 || synth_valid || tr_lock || tr_farrow_mu !== 0 || tr_farrow_sat !== 0)
         fail("activity while seq_tr_en is low");
     end
 
