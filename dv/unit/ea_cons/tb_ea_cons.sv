@@ -37,6 +37,29 @@ module tb_ea_cons;
     repeat (2) @(negedge clk);
   endtask
 
+  // set updates and W tap sets handed to the centring, counted from reset or the last pass start
+  integer applies = 0;
+  integer tap_sets = 0;
+
+  always @(posedge clk) begin
+    if (pass_start) begin
+      applies  <= 0;
+      tap_sets <= 0;
+    end else if (rst_n) begin
+      if (apply_valid) applies <= applies + 1;
+      if (taps_valid) tap_sets <= tap_sets + 1;
+    end
+  end
+
+  // a pass adds each of the four W and four V sets once and passes on the four W sets
+  task automatic check_pass(input string name);
+    if (applies != 8 || tap_sets != 4) begin
+      $display("error: %s: %0d set updates and %0d tap sets, expected 8 and 4", name, applies,
+               tap_sets);
+      errors++;
+    end
+  endtask
+
   // one pass, optionally with a gradient block or a seed at a given clock of the pass
   task automatic one_pass(input integer step_at, input integer seed_at);
     run <= 1'b1;
@@ -76,15 +99,21 @@ module tb_ea_cons;
 
     // plain pass at span 16
     load();
+    if (applies != 0 || tap_sets != 0) begin
+      $display("error: %0d set updates and %0d tap sets before the first pass", applies, tap_sets);
+      errors++;
+    end
     dump("a_before");
     one_pass(0, 0);
     dump("a_after");
+    check_pass("span 16");
 
     // span 8, with a gradient block while the pass is in flight
     cfg_eq_taps <= 6'd8;
     dump("b_before");
     one_pass(STEP_AT, 0);
     dump("b_after");
+    check_pass("span 8");
 
     // restart in the middle of a pass, the stale differences must not land
     cfg_eq_taps <= 6'd32;
