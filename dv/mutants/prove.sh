@@ -1,8 +1,18 @@
 #!/usr/bin/env bash
 # proves a mutant equivalent to the unmutated module with a yosys miter
 # usage: prove.sh <id> [out] [-G<name>=<value> ...]
+#        prove.sh all [out] reruns every row that dispositions.txt lists as equivalent
 set -eu
 id=$1
+
+if [ "$id" = all ]; then
+  failed=0
+  for one in $(awk '$2 == "equivalent" {print $1}' dv/mutants/dispositions.txt); do
+    bash "$0" "$one" "${2:-build/mutants/prove}" || failed=1
+  done
+  exit $failed
+fi
+
 out=${2:-build/mutants/prove}/$id
 shift $(($# > 1 ? 2 : 1))
 params="$*"
