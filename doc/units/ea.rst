@@ -1429,7 +1429,10 @@ stores in the test's ``check.py``.
        the reads, and 19 back-to-back passes while the span changes to 12
        and 20. Taps outside the span below 2^-10 (V 2^-14), taps inside
        within 2^-10 of the numpy projection plus the kept update, W and V
-       exactly at the seed after a restart, no saturation
+       exactly at the seed after a restart, no saturation. Each of the two
+       single passes must add a difference to each of the eight sets once
+       and hand four W tap sets to ``kb_ea_center``, and nothing may be
+       added or handed on before the first pass
      - Pass, largest tap outside 8.8e-4, largest error inside 1.7e-4. The
        margin outside is small, because the dead zone leaves up to 7 LSB
        (8.5e-4)

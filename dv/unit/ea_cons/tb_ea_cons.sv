@@ -40,22 +40,27 @@ module tb_ea_cons;
   // set updates and W tap sets handed to the centring, counted from reset or the last pass start
   integer applies = 0;
   integer tap_sets = 0;
+  logic [7:0] applied_sets = '0;
 
   always @(posedge clk) begin
     if (pass_start) begin
-      applies  <= 0;
-      tap_sets <= 0;
+      applies      <= 0;
+      tap_sets     <= 0;
+      applied_sets <= '0;
     end else if (rst_n) begin
-      if (apply_valid) applies <= applies + 1;
+      if (apply_valid) begin
+        applies <= applies + 1;
+        applied_sets[apply_set] <= 1'b1;
+      end
       if (taps_valid) tap_sets <= tap_sets + 1;
     end
   end
 
   // a pass adds each of the four W and four V sets once and passes on the four W sets
   task automatic check_pass(input string name);
-    if (applies != 8 || tap_sets != 4) begin
-      $display("error: %s: %0d set updates and %0d tap sets, expected 8 and 4", name, applies,
-               tap_sets);
+    if (applies != 8 || applied_sets != 8'hff || tap_sets != 4) begin
+      $display("error: %s: %0d set updates to sets %b and %0d tap sets, expected 8, all and 4",
+               name, applies, applied_sets, tap_sets);
       errors++;
     end
   endtask
