@@ -228,7 +228,8 @@ must all come before new ones, and the first new block must follow the
 change and come no later than 64 blocks after ``cd_ready`` rises. The
 ``span8`` value lies beyond the register limit and is driven directly. The
 testbench also checks the number of blocks out, a constant latency, no
-saturation at the nominal level and quiet outputs in and right after reset.
+saturation pulse on any clock out of reset, because every run is at the
+nominal level, and quiet outputs in and right after reset.
 The checker ``kb_cdeq_pipe_chk`` is bound to ``kb_eq`` and ``kb_cd_mult``
 and asserts that no block leaves without having entered.
 
