@@ -15,7 +15,8 @@ run_one() {
   start=$SECONDS
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv Makefile "$copy"/
+  # regmap compares the register header in sw/
+  cp -r rtl dv sw Makefile "$copy"/
   if ! python3 dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new"; then
     echo "$id NOT_APPLIED" >>"$out/results.txt"
     return
