@@ -240,7 +240,7 @@ Weaknesses
 Mutants
 -------
 
-The 30 rows of ``dv/mutants/mutants.tsv`` run in ``make mutants``. The
+The 53 rows of ``dv/mutants/mutants.tsv`` run in ``make mutants``. The
 survivors are listed in ``dv/mutants/dispositions.txt``:
 
 .. list-table::
@@ -267,6 +267,21 @@ survivors are listed in ``dv/mutants/dispositions.txt``:
      - equivalent
      - Proved equivalent on ``kb_fr`` at the small build by
        ``dv/mutants/prove.sh`` (264 s).
+   * - M53
+     - equivalent
+     - A zero reset constant two bits short of ``ea_pow_excess``. Proved
+       equivalent on ``kb_ea_pow`` at the small build by
+       ``dv/mutants/prove.sh`` (52 s).
+
+The whole table took 2,480 s at three jobs on the shared host. Its rows add
+up to 7,299 s, about 1,220 s at six jobs, against the 8 minutes aimed at
+for ``make mutants`` in CI. The five ``cpr`` rows (400 to 490 s each) and
+the five ``cdeq_path`` rows (230 to 280 s each) take most of it, nearly all
+in the Verilator compile, and no faster unit test reaches their modules.
+The table was not run at six jobs.
+
+The seed word of the first draw (M01 to M30) was not recorded, so that draw
+cannot be repeated. The second draw can, from the commands in the table.
 
 M20 now names the first adder of ``kb_add_tree``, the registered adder
 tree shared by the demapper's pilot counts and error sum, so the fault

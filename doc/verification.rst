@@ -1561,15 +1561,239 @@ Mutants
 ^^^^^^^
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
-the tree and runs the tests of that row. A row is killed when one of them
-fails. A build error or a wall-clock timeout does not count as a kill. A
-survivor needs a disposition in ``dv/mutants/dispositions.txt``, and at most
-two may be waived.
+the tree and runs the tests of that row in turn, six rows at a time in
+``make ci``. A row is killed when one of its tests fails. A build error or a
+wall-clock timeout does not count as a kill. A survivor needs a disposition
+in ``dv/mutants/dispositions.txt``, and at most two may be waived. Every row
+is a deliberate fault for testing the tests. It is applied to the copy
+only, and no switch in the RTL selects it. ``MUTANT_ROWS="M31 M32"`` runs
+the named rows alone, and ``results.txt`` in the output folder gives the
+verdict and the time of each row.
+
+The table holds 53 rows from two draws by ``dv/mutants/draw.sh``. The script
+takes the assignment and condition lines of ``rtl/units`` and ``rtl/common``,
+splits them into control lines (names with valid, state, count, lock,
+enable and the like) and data lines, and draws half of its count from each
+with ``shuf``, seeded by a word. Each line gets the first operator of the
+fixed list in ``dv/mutants/operate.py`` that applies to it. The first draw
+(M01 to M30) was made across every unit at once. Its seed word was not
+recorded, so it cannot be repeated. It left ``cd``, ``eq``, ``fft`` and
+``tr`` without a row and ``ic``, ``dm`` and ``ea`` with one or two. The
+second draw (M31 to M53) was made on the tree of commit 4ae1ec7, one unit
+folder at a time through the optional folder argument of ``draw.sh``, with
+a new seed word for each unit. The commands are kept as comment lines of
+the table, and running them again on that commit gives the same rows:
+
+.. code-block:: sh
+
+   bash dv/mutants/draw.sh 4 second-cd rtl/units/cd
+   bash dv/mutants/draw.sh 4 second-eq rtl/units/eq
+   bash dv/mutants/draw.sh 4 second-fft rtl/units/fft
+   bash dv/mutants/draw.sh 4 second-tr rtl/units/tr
+   bash dv/mutants/draw.sh 3 second-ic rtl/units/ic
+   bash dv/mutants/draw.sh 2 second-dm rtl/units/dm
+   bash dv/mutants/draw.sh 2 second-ea rtl/units/ea
+
+.. list-table:: Rows per unit
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Control
+     - Data
+   * - ``cd``
+     - M31 to M34
+     - 2
+     - 2
+   * - ``cpr``
+     - M02, M04, M16, M21, M22
+     - 2
+     - 3
+   * - ``ctl``
+     - M06 to M10, M26
+     - 5
+     - 1
+   * - ``dm``
+     - M01, M03, M50, M51
+     - 3
+     - 1
+   * - ``ea``
+     - M18, M27, M52, M53
+     - 1
+     - 3
+   * - ``eq``
+     - M35 to M38
+     - 2
+     - 2
+   * - ``fft``
+     - M39 to M42
+     - 2
+     - 2
+   * - ``fr``
+     - M05, M19, M23, M29
+     - 1
+     - 3
+   * - ``fs``
+     - M13, M14, M15, M17, M25, M30
+     - 3
+     - 3
+   * - ``ic``
+     - M11, M47, M48, M49
+     - 2
+     - 2
+   * - ``tr``
+     - M43 to M46
+     - 2
+     - 2
+   * - Common blocks
+     - M12, M20, M24, M28
+     - 1
+     - 3
+   * - All
+     - 53
+     - 26
+     - 27
+
+Each new row names the fastest unit test of its module. M52 and M53 name
+``ea_cons`` and ``ea_pow`` rather than the whole adaptation tests, and M18
+now tries ``ea_pow`` before ``ea_ctl`` and ``ea_cma``. The results below
+come from one run of the whole table, ``make mutants MUTANT_JOBS=3``, on the
+8-core host with a load average near 32 from other work. It took 2,480 s.
+The times of the rows add up to 7,299 s (4,413 s for M01 to M30 and 2,886 s
+for M31 to M53), nearly all of it the Verilator compile, so six jobs on the
+same host would take about 1,220 s, well over the 8 minutes aimed at. The
+table was not run at six jobs.
+
+.. csv-table:: Kill of each row
+   :header: "Row", "Kind", "Line", "Tests", "Result"
+   :widths: 7, 10, 33, 22, 28
+
+   "M01", "control", "``kb_dm_pack.v`` 202", "``dm_pack``", "Killed by ``dm_pack``, 68 s"
+   "M02", "control", "``kb_cpr_anchor.v`` 452", "``cpr_slip``, ``cpr_bps``", "Killed by ``cpr_slip``, 490 s"
+   "M03", "control", "``kb_dm.v`` 41", "``dm_pack``", "Survives, waived, 69 s"
+   "M04", "control", "``kb_cpr_anchor.v`` 463", "``cpr_slip``, ``cpr_bps``", "Killed by ``cpr_slip``, 472 s"
+   "M05", "control", "``kb_fr.v`` 263", "``fr_acq``", "Killed by ``fr_acq``, 80 s"
+   "M06", "control", "``kb_ctl_seq.v`` 231", "``ctl``, ``regmap``", "Killed by ``ctl``, 135 s"
+   "M07", "control", "``kb_ctl_seq.v`` 301", "``ctl``, ``regmap``", "Killed by ``ctl``, 150 s"
+   "M08", "control", "``kb_ctl_seq.v`` 131", "``ctl``, ``regmap``", "Killed by ``ctl``, 92 s"
+   "M09", "control", "``kb_ctl_regs.v`` 417", "``ctl``, ``regmap``", "Killed by ``ctl``, 104 s"
+   "M10", "control", "``kb_ctl_regs.v`` 294", "``ctl``, ``regmap``", "Killed by ``ctl``, 212 s"
+   "M11", "control", "``kb_ic.v`` 67", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 72 s"
+   "M12", "control", "``kb_bundle_cdc.v`` 97", "``cdc``, ``ctl``", "Killed by ``cdc``, 22 s"
+   "M13", "control", "``kb_fs.v`` 214", "``fs_sync``", "Killed by ``fs_sync``, 65 s"
+   "M14", "control", "``kb_fs.v`` 65", "``fs_sync``", "Killed by ``fs_sync``, 62 s"
+   "M15", "control", "``kb_fs_corr.v`` 167", "``fs_sync``", "Killed by ``fs_sync``, 39 s"
+   "M16", "data", "``kb_cpr_score.v`` 185", "``cpr_bps``", "Survives, equivalent, 394 s"
+   "M17", "data", "``kb_fs_frame.v`` 99", "``fs_sync``", "Killed by ``fs_sync``, 36 s"
+   "M18", "data", "``kb_ea_pow.v`` 114", "``ea_pow``, ``ea_ctl``, ``ea_cma``", "Killed by ``ea_pow``, 64 s"
+   "M19", "data", "``kb_fr_est.v`` 235", "``fr_acq``", "Survives, waived, 63 s"
+   "M20", "data", "``kb_add_tree.v`` 49", "``dm_pack``", "Killed by ``dm_pack``, 44 s"
+   "M21", "data", "``kb_cpr_unwrap.v`` 250", "``cpr_bps``", "Killed by ``cpr_bps``, 419 s"
+   "M22", "data", "``kb_cpr_dd.v`` 39", "``cpr_bps``", "Killed by ``cpr_bps``, 425 s"
+   "M23", "data", "``kb_fr.v`` 379", "``fr_acq``", "Survives, equivalent, 65 s"
+   "M24", "data", "``kb_bundle_cdc.v`` 101", "``cdc``, ``ctl``", "Killed by ``cdc``, 26 s"
+   "M25", "data", "``kb_fs.v`` 445", "``fs_sync``", "Killed by ``fs_sync``, 59 s"
+   "M26", "data", "``kb_ctl_regs.v`` 381", "``ctl``, ``regmap``", "Killed by ``ctl``, 95 s"
+   "M27", "data", "``kb_ea_etx.v`` 84", "``ea_ctl``, ``ea_cma``", "Killed by ``ea_ctl``, 466 s"
+   "M28", "data", "``kb_pulse_cdc.v`` 30", "``cdc``, ``ctl``", "Killed by ``cdc``, 19 s"
+   "M29", "data", "``kb_fr_recip.v`` 43", "``fr_acq``", "Killed by ``fr_acq``, 56 s"
+   "M30", "data", "``kb_fs_corr.v`` 157", "``fs_sync``", "Killed by ``fs_sync``, 50 s"
+   "M31", "control", "``kb_cd_coef.v`` 92", "``cd_coef``", "Killed by ``cd_coef``, 24 s"
+   "M32", "control", "``kb_cd_mult.v`` 46", "``cdeq_path``", "Killed by ``cdeq_path``, 269 s"
+   "M33", "data", "``kb_cd_coef.v`` 153", "``cd_coef``", "Killed by ``cd_coef``, 25 s"
+   "M34", "data", "``kb_cd_coef.v`` 178", "``cd_coef``", "Killed by ``cd_coef``, 31 s"
+   "M35", "control", "``kb_eq_fold.v`` 48", "``cdeq_path``", "Killed by ``cdeq_path``, 238 s"
+   "M36", "control", "``kb_eq_bfly.v`` 47", "``cdeq_path``", "Killed by ``cdeq_path``, 228 s"
+   "M37", "data", "``kb_eq_fold.v`` 49", "``cdeq_path``", "Killed by ``cdeq_path``, 254 s"
+   "M38", "data", "``kb_eq_fold.v`` 80", "``cdeq_path``", "Killed by ``cdeq_path``, 280 s"
+   "M39", "control", "``kb_fft.v`` 45", "``fft``", "Killed by ``fft``, 148 s"
+   "M40", "control", "``kb_fft.v`` 143", "``fft``", "Killed by ``fft``, 143 s"
+   "M41", "data", "``kb_fft_butterfly.v`` 55", "``fft``", "Killed by ``fft``, 145 s"
+   "M42", "data", "``kb_fft_butterfly.v`` 60", "``fft``", "Killed by ``fft``, 134 s"
+   "M43", "control", "``kb_tr_loop.v`` 246", "``tr_loop``", "Killed by ``tr_loop``, 120 s"
+   "M44", "control", "``kb_tr_loop.v`` 244", "``tr_loop``", "Killed by ``tr_loop``, 106 s"
+   "M45", "data", "``kb_tr_loop.v`` 142", "``tr_loop``", "Killed by ``tr_loop``, 117 s"
+   "M46", "data", "``kb_tr_farrow.v`` 149", "``tr_farrow``", "Killed by ``tr_farrow``, 81 s"
+   "M47", "control", "``kb_ic.v`` 69", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 94 s"
+   "M48", "data", "``kb_ic_pol.v`` 308", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 92 s"
+   "M49", "data", "``kb_ic_dc.v`` 73", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 88 s"
+   "M50", "control", "``kb_dm_pack.v`` 203", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
+   "M51", "data", "``kb_dm_llr.v`` 97", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
+   "M52", "control", "``kb_ea_cons.v`` 190", "``ea_cons``", "Killed by ``ea_cons``, 84 s"
+   "M53", "data", "``kb_ea_pow.v`` 210", "``ea_pow``", "Survives, equivalent, 71 s"
+
+Four rows of the second draw needed a new check. M37, M45 and M52 survived
+their first run. M39 only adds the outputs outside ``KEEP_FIRST`` and
+``KEEP_COUNT`` to ``sat``, and every engine of the ``fft`` test then kept
+all outputs, so the test was extended before the row was first run. Each
+check is written from its unit chapter, and the unmutated design passes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Row
+     - Fault
+     - Check added
+   * - M37
+     - The fold's saturation flag resets high, which gives one ``eq_sat``
+       pulse after each reset with no block in flight
+     - ``cdeq_path`` counts ``cd_sat`` and ``eq_sat`` on every clock out of
+       reset, not only while a run is collected, because every run is at
+       the nominal level
+   * - M39
+     - Every output of the last stage counts in ``sat``
+     - ``fft`` has a fifth engine (64 points, forward, ``KEEP_FIRST`` = 16,
+       ``KEEP_COUNT`` = 32) with seven tones that overflow only the last
+       stage, in their own bin, and must set ``sat`` exactly when that bin
+       is kept
+   * - M45
+     - The delay limit flag is set while the loop is disabled
+     - ``tr_loop`` and ``tr_noise`` require ``tr_farrow_sat`` low while
+       ``seq_tr_en`` is low
+   * - M52
+     - The constraint pass reads W and V on every clock of the pass, and
+       from reset until the first pass
+     - ``ea_cons`` requires each of the two single passes to add a
+       difference to each of the eight sets once and to hand four W tap
+       sets to ``kb_ea_center``, and nothing before the first pass
+
+Five rows survive with a disposition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 15 75
+
+   * - Row
+     - Disposition
+     - Reason
+   * - M03
+     - waived
+     - The reset value of ``dm_cfg_epoch`` is never read, because
+       ``dm_cfg_seen`` is reset with it and forces a latch on the first word.
+   * - M19
+     - waived
+     - The reset value of ``est_in_train`` is overwritten in ``EST_ARMED``
+       before ``EST_RUN`` can read it.
+   * - M16
+     - equivalent
+     - A wider evaluation cut back to the same 20 bits, proved below.
+   * - M23
+     - equivalent
+     - A zero constant of 19 bits, zero-extended to the same 29-bit reset
+       value of ``fr_avg_re``, proved below.
+   * - M53
+     - equivalent
+     - A zero constant of ``WINDOW_W - 1`` bits, zero-extended to the same
+       reset value of the ``WINDOW_W + 1`` bits of ``ea_pow_excess``, proved
+       below.
 
 ``dv/mutants/prove.sh <id> [out] [-G<name>=<value> ...]`` proves a survivor
-equivalent. It elaborates the mutated module and the original with the given
-parameters and every other module as a black box, and tries two proofs in
-turn.
+equivalent, and ``dv/mutants/prove.sh all`` reruns the proof of every row
+that ``dispositions.txt`` lists as equivalent, at the module's default
+parameters. It elaborates the mutated module and the original with the
+given parameters and every other module as a black box, and tries two
+proofs in turn.
 
 .. list-table::
    :header-rows: 1
@@ -1607,11 +1831,19 @@ fails the miter in 13 s at ``LANES`` = 1.
      - ``kb_cpr_score``
      - Equivalent at ``LANES`` = 32 by the miter, in which every cell and
        register merges
-     - 244 s
+     - 256 s
    * - M23
      - ``kb_fr``
      - Equivalent at ``SYMS_PER_CLK`` = 32 by matched registers
-     - 264 s
+     - 37 s
+   * - M53
+     - ``kb_ea_pow``
+     - Equivalent at ``SYMS_PER_CLK`` = 32 by matched registers
+     - 12 s
+
+The times are those of one ``dv/mutants/prove.sh all`` run (323 s and
+1.4 GB in all) beside other work. When first proved, M16 took 244 s, M23
+264 s and M53 52 s.
 
 Run times
 ^^^^^^^^^

@@ -85,7 +85,7 @@ for any missing tool) and calls it. The targets are:
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys (slang frontend) on the small build, each unit on its own and then the top's connections and cross-unit loops: no latch, loop, undriven, open or multiply driven net |
 | `make test` | Every unit test in `dv/unit` and the default top-level tests of `dv/tb` |
-| `make mutants` | The 30 rows of `dv/mutants/mutants.tsv` against their unit tests |
+| `make mutants` | The 53 rows of `dv/mutants/mutants.tsv` against their unit tests |
 | `make unit T=<name>` | One unit test |
 | `make elab-large` | The Yosys checks on the large build, outside CI because several units need more memory and time than CI has; it has no verdict yet (see `doc/known_issues.rst`) |
 | `make -C dv/tb corners`, `long`, `large` | Top-level corner cases, long target runs, the large-build run, outside CI |
