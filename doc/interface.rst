@@ -531,7 +531,7 @@ as 2^-value, so a larger value is a smaller gain.
      -
      - SYN_KI
      - 28:24
-     - 3
+     - 2
      - 2 to 24
    * - EQ
      - 0x120
@@ -543,7 +543,7 @@ as 2^-value, so a larger value is a smaller gain.
      -
      - MU
      - 12:8
-     - 10
+     - 7
      - 7 to 24
    * -
      -

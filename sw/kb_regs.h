@@ -199,7 +199,7 @@
 #define KB_F_TR_KP_RST 2
 #define KB_F_TR_KI_RST 24
 #define KB_F_SYN_KP_RST 2
-#define KB_F_SYN_KI_RST 3
+#define KB_F_SYN_KI_RST 2
 #define KB_F_TR_SHIFT_MIN 2
 #define KB_F_TR_SHIFT_MAX 24
 #define KB_F_TR_KP_MAX 17
@@ -214,7 +214,7 @@
 #define KB_F_NU_LSB 16
 #define KB_F_MU_DD_LSB 24
 #define KB_F_EQ_SHIFT_W 5
-#define KB_F_MU_RST 10
+#define KB_F_MU_RST 7
 #define KB_F_NU_RST 0
 #define KB_F_MU_DD_RST 10
 #define KB_F_EQ_SHIFT_MIN 7

@@ -658,7 +658,8 @@ Verification
    * - ``regmap``
      - Every localparam of the register include file, and the sequencer states, equalizer modes, formats and cause bits of the enumeration include file, against the C header, and the reset value and implemented bits of every shadowed register read over APB against the C header.
 
-The top-level runs below show the CMA step with the reset values, all on one
+The top-level runs below show the CMA step at MU = 10 and SYN_KI = 3, the
+reset values before the change that the verification chapter gives, all on one
 build through ``make -C dv/tb run-list``, with ``EXTRA=+pow_trace`` except
 ``acq_target``, which ran in a list of its own. The CMA step is counted from the seed to the first status poll that shows the
 frame step, so it is exact to about 150 clocks.

@@ -743,8 +743,9 @@ after 3,587 clocks at a P well above its lowest window, because at that SNR
 the noise of the whole sum sets the bound. That format needs 19.7 dB for a
 BER of 1e-2, so the case is outside its range of use.
 
-The table gives the top-level QPSK runs at the reset gains on the small
-build (``make -C dv/tb run-list`` with the cases named). The CMA step is
+The table gives the top-level QPSK runs at MU = MU_DD = 10 and SYN_KI = 3,
+the reset gains before the closed-loop model set MU to 7 and SYN_KI to 2,
+on the small build (``make -C dv/tb run-list`` with the cases named). The CMA step is
 counted from entry into the CMA state to entry into the frame state, and
 the BER is that of the superframes decoded after the first entry into
 tracking, against the bound of the test. These runs were made before the
@@ -859,8 +860,8 @@ margin at the small build and 5.4 dB at the large build (Loop analysis).
 The rule of the rate term, NU at least MU_DD + 10 in DD, leaves NU at
 least 12 above the entry shift.
 
-The table gives the top-level runs with the entry step at the reset gains
-on the small build (``make -C dv/tb run-list`` with the cases named). The
+The table gives the top-level runs with the entry step at MU = MU_DD = 10
+and SYN_KI = 3 on the small build (``make -C dv/tb run-list`` with the cases named). The
 CMA step is unchanged, so the symbols to tracking are those of the runs
 without it. The ``ea`` comparison of the ladder runs covers the entry step
 and found no mismatch.
@@ -1182,7 +1183,7 @@ reaches 27.04 dB.
 
 At the top level the equalizer is far from settled when the sequencer
 enters tracking, because the convergence flag ends the CMA step long before
-CMA at the reset MU has converged, and DD at the reset MU_DD continues
+CMA at MU = 10 has converged, and DD at the reset MU_DD continues
 slowly. On the 30 dB link of ``track_rde`` the pilot SNR estimate
 (``MON_SNR``) reads 19.1 dB after 4 superframes of tracking at the reset
 gains, and ``settle_a``, the same link in DD tracked for 96 superframes,
@@ -1374,7 +1375,7 @@ stores in the test's ``check.py``.
      - Pass (``make unit T=ea_pow``)
    * - ``ea_phase``
      - Raised-cosine QPSK at 30 dB with the symbol centres on the odd samples,
-       identity SOP and no DGD, at MU = 10, the reset value. The same bounds
+       identity SOP and no DGD, at MU = 10. The same bounds
        as ``ea_cma`` over the last 256 of 3,200 blocks
      - Pass, cost 0.0108 (model 0.0111), power 0.980. Before the dead zone
        of the span constraint the cost was 0.0185, and before the seed was

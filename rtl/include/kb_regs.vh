@@ -158,7 +158,7 @@ localparam integer F_TR_SHIFT_W = 5;
 localparam integer F_TR_KP_RST = 2;
 localparam integer F_TR_KI_RST = 24;
 localparam integer F_SYN_KP_RST = 2;
-localparam integer F_SYN_KI_RST = 3;
+localparam integer F_SYN_KI_RST = 2;
 localparam integer F_TR_SHIFT_MIN = 2;
 localparam integer F_TR_SHIFT_MAX = 24;
 // the loop rules leave no legal SYN_KI above these two
@@ -174,7 +174,7 @@ localparam integer F_MU_LSB = 8;
 localparam integer F_NU_LSB = 16;
 localparam integer F_MU_DD_LSB = 24;
 localparam integer F_EQ_SHIFT_W = 5;
-localparam integer F_MU_RST = 10;
+localparam integer F_MU_RST = 7;
 localparam integer F_NU_RST = 0;
 localparam integer F_MU_DD_RST = 10;
 localparam integer F_EQ_SHIFT_MIN = 7;
