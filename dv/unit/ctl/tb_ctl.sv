@@ -339,9 +339,9 @@ module tb_ctl #(
     add(R_TR_GAIN, 0, 5, 2, 17, 2);
     add(R_TR_GAIN, 8, 5, 2, 24, 24);
     add(R_TR_GAIN, 16, 5, 2, 13, 2);
-    add(R_TR_GAIN, 24, 5, 2, 24, 3);
+    add(R_TR_GAIN, 24, 5, 2, 24, 2);
     add(R_EQ, 0, 6, 8, 32, 16);
-    add(R_EQ, 8, 5, 7, 24, 10);
+    add(R_EQ, 8, 5, 7, 24, 7);
     add(R_EQ, 16, 5, 7, 24, 0, 0, 1);
     add(R_EQ, 24, 5, 7, 24, 10);
     add(R_EQ_CONS, 0, 8, 1, 255, 16);
