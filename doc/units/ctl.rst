@@ -233,9 +233,10 @@ The CMA step ends on ``ea_conv`` only after the flag has been seen low at a
 step timer of 8 or more. Without this, the flag of the previous solution,
 which stays high until the seed reaches the adaptation unit, would end the
 step in its first clock after a restart from a later step. The flag itself
-is described in the adaptation chapter (Convergence flag). With the reset
-values the CMA step lasts about 3,700 to 8,300 clocks in the top-level runs
-listed under Verification.
+is described in the adaptation chapter (Convergence flag). At the reset
+MU of 7 the CMA step lasts about 2,500 to 4,600 clocks in the 16 trials of
+``acq_target`` at 9 dB, and at MU = 10 it lasted about 3,700 to 8,300
+clocks in the top-level runs listed under Verification.
 
 A 22-bit step timer counts clocks from the first clock of a step and is
 compared, in units of 64 clocks, with the step's timeout field. The step
