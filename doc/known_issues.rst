@@ -21,16 +21,18 @@ entry says otherwise.
      - Reason
    * - ``acq_qpsk``
      - Cold start at Es/N0 9 dB (``make -C dv/tb run``). Tracking after
-       300,224 symbols with a BER of 6.6e-3 against a bound of 6.0e-3, and
-       the LLR scale 13 % below the model. The DD entry step (a step four
-       times larger for the first 2,048 DD blocks) brought the BER down from
-       2.1e-2. With MU_DD = 8 or a SWITCH_SETTLE of 16 the BER meets its bound
-       (3.8e-3 to 4.1e-3), but ``reset_core`` then failed after its core
-       reset, so neither was kept.
+       291,648 symbols with a BER of 3.6e-3, within its bound of 6.0e-3, but
+       the mean LLR toward the sent bit is 59.7 against the 67.5 that the
+       demapper chapter gives for the design's own ``dm_snr`` (11.5 % low,
+       limit 10 %). The ``dm`` comparison finds no mismatch, so the shortfall
+       lies in the noise estimate or the output power that the check assumes.
+       MON_SNR reads 9.47 dB on the 9 dB channel, inside the limit of 9.5 dB.
    * - ``ladder_g``, ``ladder_g_16qam``, ``ladder_g_64qam``
      - The 9 dB rung in three formats (``make -C dv/tb long``). ``ladder_g``
-       tracks with a BER of 8.3e-3 over six superframes, the cause of
-       ``acq_qpsk``. The QAM rungs were not rerun.
+       tracks after 291,648 symbols with a BER of 3.7e-3 over six
+       superframes, within its bound of 6.0e-3, and fails the LLR scale check
+       as ``acq_qpsk`` does (57.7 against 65.5, 11.8 % low). It was run alone
+       on the binary of ``make -C dv/tb run``. The QAM rungs were not rerun.
    * - ``track_observe``
      - DP-QPSK at 12 dB. Tracking after 364,576 symbols with a BER of
        1.1e-4, within its bound of 1.9e-4, but the mean \|LLR\| of
@@ -57,33 +59,28 @@ entry says otherwise.
        set's energy lies beyond 0.45 of the symbol rate, where adaptation
        leaves the taps free. ``span_8`` and ``span_16`` pass.
    * - ``sop_singular``
-     - SOP rotation through the singular point at 12 dB. The chain reaches the
-       switch step with DD at 4.7 to 5.7 dB and restarts, and does not reach
-       tracking within 500,000 symbols. In the closed-loop model with MU = 7
-       and SYN_KI = 2 it reaches tracking after 272,576 symbols, but the BER
-       is 1.7e-2 (8.9e-4 at MU_DD = 7) against 1.9e-4, so DD does not follow
-       the 1 Mrad/s rotation at 12 dB. The pilot SNR is 6.6 dB.
-   * - ``fo_edge``, ``fo_edge_pos``
-     - Frequency offset at the edge of the coarse range. The frequency and
-       frame units agree with their models and frequency recovery locks at
-       the offset, but the equalizer output power on X is 0.56 to 0.58 from
-       the first superframe. ``fo_edge`` does not reach tracking,
-       ``fo_edge_pos`` drops a lock flag after tracking.
-   * - ``mon_fo``, ``mon_snr``, ``mon_ber``, ``mon_dgd``, ``mon_cd``, ``mon_synth``
-     - Every point that holds tracking reads its monitor within the accuracy
-       of the interface chapter: MON_FO 0.53 MHz off at -2.5 GHz and
-       0.08 MHz at +1.25 GHz, MON_SNR 0.30, 0.90, 0.08 and 0.46 dB off at 8,
-       14, 17 and 20 dB, the pilot error ratio within its binomial bound at
-       8 dB before and after CTRL.MON_CLEAR, MON_DGD 0.023 T at 0 and 0.977 T
-       at 1 T, MON_CD exact at -12,000 ps/nm, and the mean of MON_SYNTH
-       within 0.11 ppm at -50, 0, +20 and +50 ppm. The sweeps fail because the
-       chain does not reach or hold tracking at the other points (MON_FO at
-       -1.25, 0 and +2.5 GHz, MON_SNR at 11 dB, MON_BER at 10 dB, MON_DGD at
-       2 T, MON_CD at -4,400 and +7,300 ps/nm, MON_SYNTH at -20 ppm), and at
-       8 and 14 dB and at 0 ppm on BER or LLR checks. Where the chain does not
-       acquire, the equalizer output power is 0.56 to 0.75 when the CMA step
-       ends, against 0.92 to 0.98 where it tracks: the settling rule lets a
-       poor blind solution through.
+     - SOP rotation through the singular point at 12 dB
+       (``make -C dv/tb corners``). The chain reaches tracking after 227,328
+       symbols, then drops tracking and its lock flags during the rotation,
+       with a BER of 3.4e-2 over the seven superframes decoded. The
+       closed-loop model reaches tracking after 272,576 symbols with a BER of
+       1.7e-2 (8.9e-4 at MU_DD = 7) against 1.9e-4, so DD does not follow the
+       1 Mrad/s rotation at 12 dB.
+   * - ``fo_edge``
+     - Frequency offset of -2.5 GHz, the edge of the coarse range, at 10 dB
+       (``make -C dv/tb corners``). Tracking after 308,800 symbols with a BER
+       of 1.0e-3, but MON_SNR reads 10.73 dB, above the channel Es/N0 plus
+       0.5 dB that the verification chapter allows. The mean LLR toward the
+       sent bit is 71.4 against 79.2.
+   * - ``mon_snr``, ``mon_ber``, ``mon_dgd``
+     - Sweeps of ``make -C dv/tb corners`` in which the chain now tracks at
+       every point. MON_SNR reads within 0.42 dB of the channel at 8, 11, 14,
+       17 and 20 dB, and the pilot error ratio lies within its bound at 8 and
+       10 dB before and after CTRL.MON_CLEAR, but at 8 dB both sweeps fail
+       the LLR scale check, and ``mon_ber`` fails the pilot Es/N0 estimate at
+       8 and 10 dB. MON_DGD reads 0.016 T at 0 and 0.977 T at 1 T, and
+       1.801 T at 2 T, 51 T/256 short against the T/8 of the interface
+       chapter. ``mon_fo``, ``mon_cd`` and ``mon_synth`` pass.
    * - ``cd_scan``, ``cd_scan_invert``
      - Blind scan with the tone summed over each candidate and a fit of the
        fine pass. MON_CD lands within 128 ps/nm at -9,000 and -2,600 ps/nm
@@ -93,9 +90,10 @@ entry says otherwise.
        tone loss term falls short beyond 10,000 ps/nm. The run at 7,300 ps/nm
        did not reach tracking (it landed within 32 ps/nm in an earlier run on
        this round's design and then lost tracking).
-   * - ``acq_target``, ``acq_k16``, ``acq_k256``
-     - The acquisition target (see missed targets). ``acq_k16`` and
-       ``acq_k256`` were not rerun.
+   * - ``acq_k16``, ``acq_k256``
+     - The acquisition trials at pilot spacings of 16 and 256
+       (``make -C dv/tb long``), not rerun since the reset values of EQ.MU
+       and TR_GAIN.SYN_KI became 7 and 2.
    * - ``tracking_16qam``, ``tracking_16qam_dd``, ``tracking_16qam_rde``, ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
      - Long runs (``make -C dv/tb long``), not run to the end in this round.
        The ``awgn_*`` runs compare the design with a NumPy receiver of the
@@ -115,8 +113,6 @@ Missed targets
      - Status
    * - Fixed-point accuracy, at most 0.2 dB over the double-precision model at BER 1e-2
      - Not measured at the top level, because the ``awgn_*`` runs of ``make -C dv/tb long`` need a chain that holds tracking at low SNR. The back-end model alone is within 0.19 dB (QPSK and 16QAM) and 0.30 dB (64QAM) of theory (``make -C dv/tb model``, ``back_check``).
-   * - Acquisition from cold start within 500,000 symbols (small build)
-     - Missed after three redesigns (the timing lock rule, the CMA settling rule and the DD entry step). On ``acq_target`` (``make -C dv/tb long``, run on a tree before the summed sign trial and the new DGD monitor) 5 of 16 seeds reached tracking, at 381,728, 420,320, 441,760, 463,232 and 480,384 symbols, and then failed the BER bound at once (1.2e-2 to 5.5e-2 against 6.0e-3). The other 11 did not reach tracking, so the worst and median are "not acquired". The budget is 15,625 clocks. The two dispersion trials end at 812 and 1,482 clocks, timing at 6,442 to 10,329 and the CMA step at 10,329 to 14,215. Eight trials stopped in the frame step, one in the frequency step and two restarted from the switch step, after a CMA step that ended with the equalizer output power at 0.56 to 0.75. The best single figures are 300,224 symbols for ``acq_qpsk`` at 9 dB (BER 6.6e-3 against 6.0e-3) and 308,832 to 377,440 symbols on the 30 dB rungs (a) to (f). On this round's tree 7 of 16 trials reach tracking (381,728 to 493,248 symbols) and all 16 fail (``make -C dv/tb run-list LIST=acq_target:acq_target:acq_target``). The closed-loop model (``make -C dv/model run``) finds the cause in the CMA step: the outputs keep a band-wise swap of the polarizations that the channel's DGD imposes on the W seed. With MU = 7 and SYN_KI = 2 the model passes 64 of 64 trials on which those values were not chosen, and the design, given the two values by the case file ``acq_target_mu7``, acquires in all 16 trials (worst 424,640 symbols, BER 3.1e-3 to 4.1e-3). The reset values have not been changed, and the other lists have not been run at these values (verification chapter, Closed-loop receiver model).
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
      - Not measured. ``tracking_16qam_dd`` and ``tracking_16qam_rde`` (``make -C dv/tb long``) run the target as stated, and did not reach tracking at any SNR point in their last run.
    * - DD equalizer loop within 46 clocks
@@ -136,10 +132,10 @@ Features not built yet
 - A CMA convergence rule that refuses a poor blind solution. The settling
   rule raises ``ea_conv`` on a cost that has stopped falling, also where the
   equalizer output power is only 0.56 to 0.75, and the chain then fails in
-  the frame or switch step. This is the common cause of the acquisition
-  target, ``fo_edge``, ``sop_singular`` and the monitor points that do not
-  acquire. At 9 dB the DD entry step leaves ``acq_qpsk`` 0.1 dB short. For
-  16QAM and 64QAM the host must program MU = MU_DD = 8, because the reset
+  the frame or switch step. Before the reset values of EQ.MU and
+  TR_GAIN.SYN_KI became 7 and 2, this was the common cause of the
+  acquisition target, ``fo_edge``, ``sop_singular`` and the monitor points
+  that did not acquire. For 16QAM and 64QAM the host must program MU = MU_DD = 8, because the reset
   steps settle too slowly for these formats.
 - ``make elab-large`` has no verdict. ``kb_ctl``, ``kb_fr``, ``kb_fs``,
   ``kb_ic`` and ``kb_tr`` pass. ``kb_cpr`` and ``kb_ea`` stopped at the
@@ -192,6 +188,39 @@ Weaknesses
   the programmed sign and relies on the frame synchronizer's conjugate
   hypothesis. ``check_tracking_status`` expects CD_NEG whenever the front end
   is inverted and the dispersion is nonzero. No case reaches this today.
+- The BER check of the 14 dB link (case ``traffic``) fails on one bit
+  error, because its windows of 61,504 to 92,256 bits are shorter than the
+  251,937 bits over which one error stays within the bound of 3.97e-6
+  (theory at 13 dB). A receiver exactly at that bound would pass
+  ``reset_reg`` in 40 % and ``underrun`` in 61 % of seeds. Over seeds 1 to 5
+  of both tests, ``make -C dv/tb run-list`` with ``+seed=N``, the reset
+  values (MU = 7, SYN_KI = 2) failed 3 runs on one error, two of them on
+  the shared cold start of seed 5, and MU = 10 with SYN_KI = 3 from the case
+  failed 2, both on the cold start of seed 4. The 17 distinct windows of
+  each set, 1,214,704 bits, held 2 and 1 errors (1.6e-6 and 0.8e-6), both
+  inside the bound, and every unit comparison of the failing ``reset_reg``
+  run of seed 3 (``+compare``) found no mismatch. At these window lengths
+  the count that the bound allows with 99 % confidence is 2 errors, which
+  is the case's ``max_errors``. Seed 1 passes with either set.
+- After the underrun of seed 2 (``underrun`` with ``+seed=2``) the sign
+  trial of the re-acquisition took the negative sign on the upright
+  1,000 ps/nm link. The chain tracked with no bit error, but STATUS.CD_NEG
+  and MON_CD were wrong. The same seed kept the programmed sign with
+  MU = 10 and SYN_KI = 3, which change only the synthesizer word that the
+  trials inherit from tracking. Whether the negative tone sum was an eighth
+  larger or the programmed one missed TONE_MIN was not found.
+- ``ladder_d`` (``make -C dv/tb corners``) passed at MU = 10 and SYN_KI = 3
+  and fails at the reset values on one ``ea_dgd`` value of the ``ea``
+  comparison, 491 T/256 in the design against 209 in the model at clock
+  6,261, the first value after the frame lock. The other four values agree,
+  and MON_DGD then reads 491 T/256 (1.92 T) on the 2 T link, so the model's
+  value is the one that is off. The run made one centring shift. It is not
+  listed as a known failure, because it passed before the change.
+- ``dd_loop`` locates the W step with the shift of MU_DD alone, but its
+  3,000-clock window starts 134 to 268 clocks after the switch to DD and so
+  covers most of the 2,048 blocks of the DD entry step. The W register is
+  located in 0.425 of the blocks at the reset values and 0.444 with MU = 10
+  and SYN_KI = 3, so the test also reports a stage that was not located.
 - The sign trials and the scan sum the tone over the second half of the
   settle time, so the units must settle the tone within 32 x CD_SETTLE
   clocks of ``cd_ready``. This does not hold at CD_SETTLE = 1.
@@ -226,6 +255,11 @@ Weaknesses
   model has no delay, and which of the two causes the difference was not
   found. The model's double-precision mode covers the butterfly and the
   adaptation only.
+- The closed-loop model still holds MU = 10 and SYN_KI = 3 as its register
+  resets, so ``make -C dv/model run CASES=acq_target`` passes 2 of 16 trials
+  and reaches tracking in 7, the figures of the former reset values. Given
+  MU = 7 and SYN_KI = 2 by its case (``acq_target_mu7``) it passes 16 of 16,
+  as the design does at its reset values.
 - The closed-loop model applies a constraint pass at its first clock and
   sets ``cd_ready`` 158 clocks after a change, and the design's first
   dispersion trial lasts up to 142 clocks longer than the model's. Runs that

@@ -147,10 +147,10 @@ unless stated.
 | DD equalizer loop delay, small build | 77 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine` and the pipelined `kb_dm_snr` (+949 ps) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
-| Cold-start acquisition at 9 dB | tracking after 300,224 symbols, BER 6.6e-3 against a bound of 6.0e-3 (missed) | `make -C dv/tb run` (`acq_qpsk`) |
-| Acquisition target, 16 seeds, reset values | 7 of 16 reach tracking (381,728 to 493,248 symbols) and fail, worst and median not acquired (missed) | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target` |
+| Cold-start acquisition at 9 dB, reset values | tracking after 291,648 symbols, BER 3.6e-3 against a bound of 6.0e-3, LLR scale 11.5 % low (fails) | `make -C dv/tb run` (`acq_qpsk`) |
+| Acquisition target, 16 seeds, reset values (MU = 7, SYN_KI = 2) | 16 of 16 acquire, worst 467,520 and median 360,288 symbols, BER 3.0e-3 to 4.1e-3 against 6.0e-3 (closed-loop model given the two values by its case: 16 of 16, worst 447,296, median 365,376) | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, `make -C dv/model run CASES=acq_target_mu7` |
 | Closed-loop model against the design, rungs (a) to (f), `acq_qpsk`, `ladder_g` | step lengths within 152 clocks, tracking within 5,248 symbols, no bit error on (a) to (f), BER 0.9e-3 and 1.2e-3 lower than the design at 9 dB | `make -C dv/model run`, `make -C dv/tb run-list` |
-| Acquisition target in the closed-loop model, 64 trials not used for tuning | 16 pass at the reset values, 64 pass with MU = 7 and SYN_KI = 2 (worst 447,296 symbols) | `make -C dv/model run CASES=acq_target SEEDS="1 201-203"` |
+| Acquisition target in the closed-loop model, 64 trials not used for tuning | 64 pass with MU = 7 and SYN_KI = 2 (worst 447,296 symbols), 16 at MU = 10 and SYN_KI = 3 | `make -C dv/model run CASES=acq_target SEEDS="1 201-203"` |
 | Acquisition target on the design with MU = 7 and SYN_KI = 2 from the case file, 16 seeds | 16 of 16 acquire, worst 424,640 and median 360,288 symbols, BER 3.1e-3 to 4.1e-3 against 6.0e-3 | `make -C dv/tb run-list LIST=acq_target_mu7:acq_target:acq_target_mu7` |
 | Resets of each domain during acquisition and in tracking, CTRL.RESTART, a format change by commit | re-acquisition, no bit error, MON_CD with the programmed sign | `make -C dv/tb corners` (`reset_*_acq`, `reset_*_track`, `restart`, `format_change`) |
 | Swapped, inverted and swapped-and-inverted polarizations, 12 dB, and a pilot across the block boundary | tracking, BER within bound | `make -C dv/tb corners` (`swap_xy`, `invert_y`, `invert_both`, `invert_nocd`, `swap_invert`, `pilot_straddle`) |
@@ -177,9 +177,7 @@ tracking. The sweeps that contain points where it does not are listed in
 | MON_CD, blind scan | half a 256 ps/nm step | 52 and 32 ps/nm at -9,000 and -2,600 ps/nm; 246 to 1,536 ps/nm at 4,400, 0 and the range ends, 7,300 not acquired (missed) | `cd_scan`, `cd_scan_invert` |
 | MON_SYNTH, mean of 64 reads | 1 ppm | within 0.11 ppm at -50, 0, +20 and +50 ppm | `mon_synth` |
 
-The three targets of the requirements (fixed-point accuracy, acquisition in
-500,000 symbols, tracking penalty and cycle slips) are not met. At 9 dB the chain tracks with a BER of 6.6e-3 against a
-bound of 6.0e-3, and 7 of 16 seeds of the acquisition target reach tracking,
-none within the BER bound. With MU = 7 and SYN_KI = 2 all 16 acquire, but
-the reset values have not been changed yet. See
+The acquisition target is met on its 16 trials at the reset values, with
+the LLR scale of the 9 dB runs 11 to 12 % below the demapper chapter's.
+The fixed-point accuracy and tracking targets are not met. See
 `doc/known_issues.rst`.
