@@ -90,10 +90,6 @@ entry says otherwise.
        tone loss term falls short beyond 10,000 ps/nm. The run at 7,300 ps/nm
        did not reach tracking (it landed within 32 ps/nm in an earlier run on
        this round's design and then lost tracking).
-   * - ``acq_k16``, ``acq_k256``
-     - The acquisition trials at pilot spacings of 16 and 256
-       (``make -C dv/tb long``), not rerun since the reset values of EQ.MU
-       and TR_GAIN.SYN_KI became 7 and 2.
    * - ``tracking_16qam``, ``tracking_16qam_dd``, ``tracking_16qam_rde``, ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
      - Long runs (``make -C dv/tb long``), not run to the end in this round.
        The ``awgn_*`` runs compare the design with a NumPy receiver of the

@@ -149,6 +149,7 @@ unless stated.
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine` and the pipelined `kb_dm_snr` (+949 ps) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
 | Cold-start acquisition at 9 dB, reset values | tracking after 291,648 symbols, BER 3.6e-3 against a bound of 6.0e-3, LLR scale 11.5 % low (fails) | `make -C dv/tb run` (`acq_qpsk`) |
 | Acquisition target, 16 seeds, reset values (MU = 7, SYN_KI = 2) | 16 of 16 acquire, worst 467,520 and median 360,288 symbols, BER 3.0e-3 to 4.1e-3 against 6.0e-3 (closed-loop model given the two values by its case: 16 of 16, worst 447,296, median 365,376) | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, `make -C dv/model run CASES=acq_target_mu7` |
+| Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values | 20 of 20 each, worst 304,544 and 330,272, median 263,776 and 274,496 symbols, BER 1.2e-2 to 1.7e-2 against 1.9e-2 | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20`, the two runs of `long` |
 | Closed-loop model against the design, rungs (a) to (f), `acq_qpsk`, `ladder_g` | step lengths within 152 clocks, tracking within 5,248 symbols, no bit error on (a) to (f), BER 0.9e-3 and 1.2e-3 lower than the design at 9 dB | `make -C dv/model run`, `make -C dv/tb run-list` |
 | Acquisition target in the closed-loop model, 64 trials not used for tuning | 64 pass with MU = 7 and SYN_KI = 2 (worst 447,296 symbols), 16 at MU = 10 and SYN_KI = 3 | `make -C dv/model run CASES=acq_target SEEDS="1 201-203"` |
 | Acquisition target on the design with MU = 7 and SYN_KI = 2 from the case file, 16 seeds | 16 of 16 acquire, worst 424,640 and median 360,288 symbols, BER 3.1e-3 to 4.1e-3 against 6.0e-3 | `make -C dv/tb run-list LIST=acq_target_mu7:acq_target:acq_target_mu7` |
