@@ -131,8 +131,9 @@ Features not built yet
   the frame or switch step. Before the reset values of EQ.MU and
   TR_GAIN.SYN_KI became 7 and 2, this was the common cause of the
   acquisition target, ``fo_edge``, ``sop_singular`` and the monitor points
-  that did not acquire. For 16QAM and 64QAM the host must program MU = MU_DD = 8, because the reset
-  steps settle too slowly for these formats.
+  that did not acquire. For 16QAM and 64QAM the host must program
+  MU = MU_DD = 8, because the reset steps settle too slowly for these
+  formats.
 - ``make elab-large`` has no verdict. ``kb_ctl``, ``kb_fr``, ``kb_fs``,
   ``kb_ic`` and ``kb_tr`` pass. ``kb_cpr`` and ``kb_ea`` stopped at the
   frontend's unroll limit (now raised in ``syn/elab.sh`` and not rerun),
@@ -189,10 +190,10 @@ Weaknesses
   251,937 bits over which one error stays within the bound of 3.97e-6
   (theory at 13 dB). A receiver exactly at that bound would pass
   ``reset_reg`` in 40 % and ``underrun`` in 61 % of seeds. Over seeds 1 to 5
-  of both tests, ``make -C dv/tb run-list`` with ``+seed=N``, the reset
+  of both tests (``make -C dv/tb run-list`` with ``SEED`` set), the reset
   values (MU = 7, SYN_KI = 2) failed 3 runs on one error, two of them on
-  the shared cold start of seed 5, and MU = 10 with SYN_KI = 3 from the case
-  failed 2, both on the cold start of seed 4. The 17 distinct windows of
+  the shared cold start of seed 5. MU = 10 and SYN_KI = 3, given by two
+  field lines added to the case, failed 2, both on the cold start of seed 4. The 17 distinct windows of
   each set, 1,214,704 bits, held 2 and 1 errors (1.6e-6 and 0.8e-6), both
   inside the bound, and every unit comparison of the failing ``reset_reg``
   run of seed 3 (``+compare``) found no mismatch. At these window lengths
@@ -202,13 +203,13 @@ Weaknesses
   trial of the re-acquisition took the negative sign on the upright
   1,000 ps/nm link. The chain tracked with no bit error, but STATUS.CD_NEG
   and MON_CD were wrong. The same seed kept the programmed sign with
-  MU = 10 and SYN_KI = 3, which change only the synthesizer word that the
-  trials inherit from tracking. Whether the negative tone sum was an eighth
-  larger or the programmed one missed TONE_MIN was not found.
+  MU = 10 and SYN_KI = 3, but the two runs differ from the cold start on, so
+  their trials see different noise. Whether the negative tone sum was an
+  eighth larger or the programmed one missed TONE_MIN was not found.
 - ``ladder_d`` (``make -C dv/tb corners``) passed at MU = 10 and SYN_KI = 3
   and fails at the reset values on one ``ea_dgd`` value of the ``ea``
   comparison, 491 T/256 in the design against 209 in the model at clock
-  6,261, the first value after the frame lock. The other four values agree,
+  6,261, 242 clocks after the frame lock. The other four values agree,
   and MON_DGD then reads 491 T/256 (1.92 T) on the 2 T link, so the model's
   value is the one that is off. The run made one centring shift. It is not
   listed as a known failure, because it passed before the change.
