@@ -32,7 +32,10 @@ entry says otherwise.
        tracks after 291,648 symbols with a BER of 3.7e-3 over six
        superframes, within its bound of 6.0e-3, and fails the LLR scale check
        as ``acq_qpsk`` does (57.7 against 65.5, 11.8 % low). It was run alone
-       on the binary of ``make -C dv/tb run``. The QAM rungs were not rerun.
+       on the binary of ``make -C dv/tb run``, as were the QAM rungs.
+       ``ladder_g_16qam`` does not reach tracking within 500,000 symbols, and
+       ``ladder_g_64qam`` reaches it after 287,360 symbols and drops it
+       within 150 clocks.
    * - ``track_observe``
      - DP-QPSK at 12 dB. Tracking after 364,576 symbols with a BER of
        1.1e-4, within its bound of 1.9e-4, but the mean \|LLR\| of
