@@ -213,8 +213,8 @@ Weaknesses
   and fails at the reset values on one ``ea_dgd`` value of the ``ea``
   comparison, 491 T/256 in the design against 209 in the model at clock
   6,261, 242 clocks after the frame lock. The other four values agree,
-  and MON_DGD then reads 491 T/256 (1.92 T) on the 2 T link, so the model's
-  value is the one that is off. The run made one centring shift. It is not
+  and MON_DGD then reads 491 T/256 (1.92 T) on the 2 T link. Which side is
+  wrong was not found. The run made one centring shift. It is not
   listed as a known failure, because it passed before the change.
 - ``dd_loop`` locates the W step with the shift of MU_DD alone, but its
   3,000-clock window starts 134 to 268 clocks after the switch to DD and so
