@@ -212,9 +212,10 @@ Weaknesses
 - ``ladder_d`` (``make -C dv/tb corners``) passed at MU = 10 and SYN_KI = 3
   and fails at the reset values on one ``ea_dgd`` value of the ``ea``
   comparison, 491 T/256 in the design against 209 in the model at clock
-  6,261, 242 clocks after the frame lock. The other four values agree,
-  and MON_DGD then reads 491 T/256 (1.92 T) on the 2 T link. Which side is
-  wrong was not found. The run made one centring shift. It is not
+  6,261. The other four values agree, and MON_DGD then reads 491 T/256
+  (1.92 T) on the 2 T link. The model's value comes from the taps and the
+  frame skew read at clock 6,003, 16 clocks before the frame lock, which the
+  design may not use. Which side is wrong was not found. The run made one centring shift. It is not
   listed as a known failure, because it passed before the change.
 - ``dd_loop`` locates the W step with the shift of MU_DD alone, but its
   3,000-clock window starts 134 to 268 clocks after the switch to DD and so
