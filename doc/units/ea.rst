@@ -375,7 +375,7 @@ nonzero gradient above the limit, so those bins adapt from 0.
 The seed is not the centre-tap identity because the timing loop can settle
 with the symbol centres on either sample phase. On the odd phase the
 identity takes every output midway between two symbols, which is a saddle
-point of the CMA cost, and at the reset step size the loop stays there for
+point of the CMA cost, and at MU = 10 the loop stays there for
 thousands of blocks. The half-sample seed lies a quarter symbol from the
 centres of either phase, so the loop moves to the nearer one.
 
@@ -818,7 +818,7 @@ whenever the mode leaves DD. At the reset MU_DD = 10 the entry step is
 2^-8, and the step falls to 2^-10 after 2,048 blocks. The CMA step size,
 the convergence flag and the sequencer are not changed.
 
-At the reset steps the CMA solution at 9 dB is short of the channel SNR
+At MU = MU_DD = 10 the CMA solution at 9 dB is short of the channel SNR
 when the sequencer switches to DD, and DD at MU_DD = 10 needs more than
 the first ten superframes of tracking to close the gap. The error power
 of the DD windows (``+pow_trace``) gives the decision SNR at the
@@ -834,7 +834,7 @@ switch falls, and the others follow at 512 clocks.
    * - Fields
      - Decision SNR, DD windows (dB)
      - BER (bound 6.0e-3)
-   * - Reset (MU = MU_DD = 10)
+   * - MU = MU_DD = 10
      - 7.0, 7.3, 8.0, 8.5
      - 2.1e-2
    * - MU_DD = 8
@@ -848,12 +848,12 @@ switch falls, and the others follow at 512 clocks.
      - 3.8e-3
 
 A larger CMA step also helps at 9 dB, where it lowers the CMA cost at the
-end of the step from 0.175 to 0.138. It is not used, because it shortens
-acquisition at every SNR. ``reset_core`` (14 dB) with MU = MU_DD = 8 reached
-tracking after 270,208 symbols instead of 420,320, and after the core
-reset it failed with a realignment of the LLR stream, 16 bit errors in
-61,504 and ``MON_SYNTH`` far from the synthesizer word, which was still
-settling.
+end of the step from 0.175 to 0.138. ``reset_core`` (14 dB) with
+MU = MU_DD = 8 reached tracking after 270,208 symbols instead of 420,320,
+and after the core reset it failed with a realignment of the LLR stream, 16
+bit errors in 61,504 and ``MON_SYNTH`` far from the synthesizer word, which
+was still settling. MU alone is 7 at reset, with SYN_KI at 2, and
+``reset_core`` passes at these values (``make -C dv/tb run``).
 
 The entry shift is never below 8, where the DD loop keeps 6.4 dB of gain
 margin at the small build and 5.4 dB at the large build (Loop analysis).
@@ -1185,8 +1185,8 @@ At the top level the equalizer is far from settled when the sequencer
 enters tracking, because the convergence flag ends the CMA step long before
 CMA at MU = 10 has converged, and DD at the reset MU_DD continues
 slowly. On the 30 dB link of ``track_rde`` the pilot SNR estimate
-(``MON_SNR``) reads 19.1 dB after 4 superframes of tracking at the reset
-gains, and ``settle_a``, the same link in DD tracked for 96 superframes,
+(``MON_SNR``) reads 19.1 dB after 4 superframes of tracking at MU = 10
+and SYN_KI = 3, and ``settle_a``, the same link in DD tracked for 96 superframes,
 reads 26.2 dB. With the largest gains, ``stab_rde`` reads 25.4 dB after 24
 superframes. Before the seed was cut to the signal band these runs read
 18.3, 23.0 and 25.4 dB.
@@ -1194,12 +1194,12 @@ superframes. Before the seed was cut to the signal band these runs read
 Settling of DP-16QAM and DP-64QAM
 ---------------------------------
 
-At the reset step sizes (MU = MU_DD = 10) the equalizer settles too slowly
+At MU = MU_DD = 10 the equalizer settles too slowly
 for DP-16QAM and DP-64QAM to be decoded in the first superframes of
 tracking. On the 30 dB link of ``ladder_a`` the sequencer reaches tracking
 about 1,000 blocks after the seed, and the ladder measures from there. QPSK
 is decoded from an equalizer output of about 10 dB, but DP-16QAM and
-DP-64QAM need 13.9 and 19.7 dB at a BER of 1e-2. At the reset steps the
+DP-64QAM need 13.9 and 19.7 dB at a BER of 1e-2. At these steps the
 equalizer output of ``ladder_a_16qam`` is still rising through the
 measurement, from 12.3 to 18.5 dB (from its moments, ``+compare``).
 
@@ -1407,7 +1407,7 @@ stores in the test's ``check.py``.
      - Pass, MSE 0.00135 (model 0.00147), power 1.002. At MU = MU_DD = 10
        the model leaves a decision SNR of 11.7 dB on the same blocks
    * - ``ea_entry``
-     - QPSK at Es/N0 = 9 dB at the reset steps and span 16, 2,560 blocks of
+     - QPSK at Es/N0 = 9 dB at MU = MU_DD = 10 and span 16, 2,560 blocks of
        CMA, the earliest end that the settling rule allows, then 1,536 of
        DD. Decision SNR over the last 256 blocks at least 8.0 dB
        (Es/N0 less 1 dB) and at most 0.5 dB below the floating-point loop

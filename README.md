@@ -118,7 +118,7 @@ unless stated.
 | CMA on a static channel, random SOP, DGD 2 T, span 16 | cost 0.0008 (model 0.0013) | `make unit T=ea_cma` |
 | CMA with the symbol centres on the odd samples, 30 dB, span 16 | cost 0.0023 (model 0.0024, bound 0.020), output power 0.996, `ea_conv` after 5,138 blocks | `make unit T=ea_phase` |
 | CMA then DD in DP-16QAM at 30 dB, MU = MU_DD = 8 | output 28.7 dB (model 28.3 dB) | `make unit T=ea_qam` |
-| CMA then DD in DP-QPSK at 9 dB, reset steps, with the DD entry step | 9.32 dB (model 9.31 dB) | `make unit T=ea_entry` |
+| CMA then DD in DP-QPSK at 9 dB, MU = MU_DD = 10, with the DD entry step | 9.32 dB (model 9.31 dB) | `make unit T=ea_entry` |
 | DGD monitor on model taps, up to 2 T and a frame skew of 4 symbols | within 1 T/256 of the rule in floating point, at most 18 T/256 from the DGD | `make unit T=ea_dgd` |
 | CMA settling rule on synthetic cost traces | pass | `make unit T=ea_pow` |
 | Span constraint pass against the model | taps outside the span at most 2.7e-4, inside within 3.9e-4 | `make unit T=ea_cons` |
