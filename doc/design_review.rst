@@ -53,7 +53,7 @@ covers the finding, or says that it has not been run.
      - A second training estimate at a longer lag after the coarse
        correction, averaged over superframes where needed, with a stated
        hand-over rule and minimum training length.
-     - Unit test ``fr_acq``: 66 QPSK and 20 16QAM trials at K = 16 and 256 up to the coarse range edge, no alias lock. Top-level ``acq_k16`` and ``acq_k256`` (``make -C dv/tb long``) not passing
+     - Unit test ``fr_acq``: 66 QPSK and 20 16QAM trials at K = 16 and 256 up to the coarse range edge, no alias lock. Top-level ``acq_k16`` and ``acq_k256`` (``make -C dv/tb long``), 20 trials each, pass
    * - DR-5
      - After one commit both toggles are 1. A register-side reset alone
        clears the request toggle, and the core copies the default set into
@@ -155,7 +155,7 @@ covers the finding, or says that it has not been run.
        spectral centroid, or widened to a programmed largest offset, as the
        closed-loop model decides. The specification states the supported
        frequency range of each build.
-     - Not met. Top-level ``fo_edge`` and ``fo_edge_pos`` (``make -C dv/tb corners``) and ``acq_target`` at plus and minus 2.5 GHz (``make -C dv/tb long``) fail (known issues). The closed-loop model of the verification chapter is the place where the seed choice is made
+     - The closed-loop model ruled the seed band out as a cause (verification chapter): a seed over every bin or centred on the offset acquires no more trials. ``acq_target`` with trials at plus and minus 2.5 GHz (``make -C dv/tb long``) and ``fo_edge_pos`` (``make -C dv/tb corners``) pass, ``fo_edge`` fails on its pilot Es/N0 estimate (known issues). The supported frequency range is not yet stated per build
    * - DR-17
      - The timing step ends at 2,600 clocks against a budget and timeout of
        2,500. The restart comes at clock 3,700, and even a perfect second
@@ -173,7 +173,7 @@ covers the finding, or says that it has not been run.
      - Budgets and gate bounds are tuned on at least 64 seeds, at least 300
        other seeds run in the model with no failure, budgets sit at a stated
        percentile, and the RTL is judged on seeds not used for tuning.
-     - Not run. The closed-loop model (verification chapter) is the tool for it. ``acq_target`` (``make -C dv/tb long``) fails (known issues)
+     - The closed-loop model (``make -C dv/model run``) chose MU = 7 and SYN_KI = 2 on 64 trials and passed 64 of 64 others. The run of at least 300 untuned seeds has not been made and no step budget is set yet. ``acq_target`` passes 16 of 16 on the design (``make -C dv/tb long``), on trials not used for tuning
    * - DR-19
      - The DD loop of 77 clocks lags a Jones matrix turning 1.3 mrad a clock
        by about 0.13 rad at 45 degrees of phase margin, about 2 dB for

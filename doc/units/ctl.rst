@@ -233,9 +233,10 @@ The CMA step ends on ``ea_conv`` only after the flag has been seen low at a
 step timer of 8 or more. Without this, the flag of the previous solution,
 which stays high until the seed reaches the adaptation unit, would end the
 step in its first clock after a restart from a later step. The flag itself
-is described in the adaptation chapter (Convergence flag). With the reset
-values the CMA step lasts about 3,700 to 8,300 clocks in the top-level runs
-listed under Verification.
+is described in the adaptation chapter (Convergence flag). At the reset
+MU of 7 the CMA step lasts about 2,500 to 4,600 clocks in the 16 trials of
+``acq_target`` at 9 dB, and at MU = 10 it lasted about 3,700 to 8,300
+clocks in the top-level runs listed under Verification.
 
 A 22-bit step timer counts clocks from the first clock of a step and is
 compared, in units of 64 clocks, with the step's timeout field. The step
@@ -658,7 +659,8 @@ Verification
    * - ``regmap``
      - Every localparam of the register include file, and the sequencer states, equalizer modes, formats and cause bits of the enumeration include file, against the C header, and the reset value and implemented bits of every shadowed register read over APB against the C header.
 
-The top-level runs below show the CMA step with the reset values, all on one
+The top-level runs below show the CMA step at MU = 10 and SYN_KI = 3, the
+reset values before the change that the verification chapter gives, all on one
 build through ``make -C dv/tb run-list``, with ``EXTRA=+pow_trace`` except
 ``acq_target``, which ran in a list of its own. The CMA step is counted from the seed to the first status poll that shows the
 frame step, so it is exact to about 150 clocks.
