@@ -198,44 +198,110 @@ has 1.33 ns. The engine has not been through placement and routing.
 Accuracy
 --------
 
-The error is measured against ``numpy.fft`` with the same scaling, on
-every component of every bin, in output LSB. Blocks that are meant to
-saturate are left out. The bounds below are checked by the unit tests. They
-were set at about 1.3 times the first measured errors rather than derived
-from a rounding-noise analysis.
+The error is the difference between the engine output and ``numpy.fft`` of
+the same integer input with the same scaling, on every component of every
+bin, in output LSB. The inputs are integers, so the comparison holds no
+input quantization. Three sources of error remain, and the others (a
+butterfly that is not halved, a ``-j`` point and a point with e = 0) are
+exact:
 
 .. list-table::
    :header-rows: 1
 
+   * - Source
+     - Error per component
+   * - Halving at stage s
+     - The sum of two integers is halved. An even sum is exact and an odd
+       one is off by plus or minus 1/2 with equal odds under round half to
+       even, a variance of 1/8 and no mean.
+   * - Product rounding at a ``kb_cmul`` point
+     - 15 bits are discarded, a variance of 1/12 and a mean of 2^-16.
+   * - Twiddle quantization at a ``kb_cmul`` point
+     - Each factor component lies within 2^-16 of the exact value, so the
+       error is the signal times the factor error.
+
+Every later butterfly doubles the power of an error, a halved one then
+divides it by four, and the twiddles keep it. Averaged over the bins, an
+error that enters after stage s therefore reaches the output multiplied in
+power by ``G(s)``, and the output error variance of one component is
+
+.. code-block:: text
+
+   sigma^2 = sum over halved stages s of G(s) / 8
+           + sum over twiddle stages s of f(s) * G(s) / 12
+           + D * P
+
+   G(s) = product over the stages t after s of (1/2 if t is halved, else 2)
+
+where f(s) is the share of points of twiddle stage s that go through
+``kb_cmul``, P is the mean square of one output component and D is the sum
+over the twiddle stages of the mean squared factor error, 2.43e-10,
+3.34e-10, 3.39e-10 and 4.34e-10 at 64, 128, 256 and 512 points. The D * P
+term stays below 0.016 LSB^2 up to an output rms of 6,000 LSB. Not every
+point of a twiddle stage goes through ``kb_cmul``, so the variance differs
+from bin to bin. The peak bound is 5.5 times the standard deviation of the
+worst bin, which a Gaussian error exceeds with a probability of 3.8e-8 per
+component. The bounds below are at P = 0, for the scale settings named in
+the register chapter and for the worst of all 2^log2(NPTS) settings, which
+halves stage 0 alone.
+
+.. list-table:: Error bound in output LSB (rms, peak)
+   :header-rows: 1
+
    * - NPTS
-     - All stages halved (rms, max)
-     - No stage halved (rms, max)
-     - Alternate stages halved (rms, max)
+     - All stages halved
+     - No stage halved
+     - Even stages halved (0x055)
+     - Odd stages halved (0x0AA)
+     - Stage 0 alone halved (0x001)
    * - 64
-     - 1.0, 4
-     - 1.5, 6
-     - 1.25, 6
+     - 0.510, 2.84
+     - 1.041, 6.74
+     - 0.921, 5.19
+     - 0.688, 3.95
+     - 2.255, 12.90
    * - 128
-     - 1.0, 4
-     - 2.0, 10
-     - 1.5, 8
+     - 0.517, 2.91
+     - 1.541, 9.92
+     - 0.753, 4.25
+     - 1.008, 5.87
+     - 3.221, 18.45
    * - 256
-     - 1.0, 4
-     - 3.0, 14
-     - 2.0, 12
+     - 0.514, 2.86
+     - 2.236, 14.29
+     - 1.077, 6.08
+     - 0.812, 4.68
+     - 4.583, 26.23
    * - 512
-     - 1.0, 4
-     - 4.0, 20
-     - 2.0, 16
+     - 0.518, 2.92
+     - 3.208, 20.46
+     - 0.850, 4.81
+     - 1.179, 6.86
+     - 6.503, 37.24
 
-The mean error of one component over all blocks of one scaling must also
-stay within 0.1 LSB. Round half up gave a mean of about 0.4 LSB with every
-stage halved, and round half to even gives at most 0.057 LSB on the engines
-of the ``fft`` and ``fft_large`` tests.
+A field of FFT_SCALE0 or FFT_SCALE1 is cut to the low log2(NPTS) bits, so
+0x055 halves stages 0, 2, 4 and so on, and 0x0AA halves stages 1, 3, 5 and
+so on, at every size.
 
-The measured errors on the test stimulus are below.
+The tests compare the blocks of one engine and one scale setting that clamp
+nowhere as a group of n components, against three limits:
 
-.. list-table::
+- rms at most ``sigma * (1 + 4 / sqrt(2 n))``, with sigma from the mean of
+  ``D * P`` over the blocks of the group, which allows four standard
+  deviations of the estimate of an rms from n samples;
+- largest error at most the peak bound at the largest P of the group;
+- mean error of one component at most 0.1 LSB.
+
+The adaptation adds transform outputs into its coefficients on every
+constraint pass, where a bias builds up without limit, so the halving rounds
+to even. Round half up gave a mean of about 0.4 LSB with every stage halved.
+
+The measured errors on the stimulus of the ``fft`` and ``fft_large`` tests
+are below. Each group holds three Gaussian blocks, two impulses and two
+tones. The impulses and tones leave many sums even, so their errors are
+below those of Gaussian blocks, and the groups stay under the bound.
+
+.. list-table:: Measured error in output LSB (rms, largest)
    :header-rows: 1
 
    * - Engine
@@ -249,49 +315,76 @@ The measured errors on the test stimulus are below.
      - 0.65, 3.01
      - 0.46, 1.99
    * - 64 inverse
-     - 0.35, 1.59
-     - 0.72, 3.38
-     - 0.62, 2.41
-     - 0.52, 2.10
+     - 0.38, 1.52
+     - 0.75, 4.17
+     - 0.66, 3.15
+     - 0.53, 2.34
+   * - 64 inverse, kept outputs 16 to 47
+     - 0.38, 1.36
+     - 0.80, 3.39
+     - 0.64, 2.92
+     - 0.49, 2.25
    * - 128 forward
-     - 0.36, 1.47
-     - 1.13, 6.37
-     - 0.54, 2.42
-     - 0.75, 4.09
+     - 0.35, 1.51
+     - 1.13, 5.83
+     - 0.56, 2.72
+     - 0.71, 3.93
    * - 128 inverse
-     - 0.35, 1.29
-     - 1.09, 6.96
-     - 0.50, 2.59
-     - 0.70, 3.09
+     - 0.35, 1.49
+     - 1.12, 7.02
+     - 0.57, 2.62
+     - 0.73, 3.59
    * - 256 inverse
      - 0.33, 1.43
      - 1.54, 9.03
      - 0.76, 3.78
      - 0.61, 2.76
    * - 512 forward
-     - 0.36, 1.74
-     - 2.23, 12.67
-     - 0.60, 3.42
+     - 0.36, 1.60
+     - 2.21, 12.96
+     - 0.58, 2.93
      - 0.85, 4.49
+
+Every output of every block, those that saturate included, also equals
+bit for bit a model of the arithmetic of this chapter
+(``dv/unit/fft/fft_model.py``), except where a halved sum is 65535 (see
+the known issues).
 
 Verification
 ------------
 
 Two tests drive the engine from ``gen.py`` stimulus and compare in
 ``check.py``. The ``fft`` test holds the small-build sizes, 64 and 128
-points, each forward and inverse. The ``fft_large`` test holds the 256-point
-inverse and the 512-point forward engine used by the large build. The 256
-and 512-point engines in the other direction differ only in the port
-exchange, which both sizes of the ``fft`` test cover.
+points, each forward and inverse, and the 64-point inverse of the small-build
+equalizer with ``KEEP_FIRST`` = 16 and ``KEEP_COUNT`` = 32. The
+``fft_large`` test holds the 256-point inverse and the 512-point forward
+engine used by the large build. The 256 and 512-point engines in the other
+direction differ only in the port exchange, which both sizes of the ``fft``
+test cover.
 
-Each engine gets 30 blocks in random order with idle clocks between them:
-for each of the four scalings (all, none, even stages, odd stages), three
-Gaussian blocks, two impulses and two tones, sized so that no stage
+Each engine gets its blocks in random order with idle clocks between them.
+For each of the four scalings (all, none, even stages, odd stages) there are
+three Gaussian blocks, two impulses and two tones, sized so that no stage
 saturates, and two full-scale blocks with no scaling that must saturate.
-The testbench checks the latency of every block, ``sat`` on every block,
-no ``out_valid`` or ``sat`` outside a block, and a reset in mid-traffic
-after which the blocks in flight are lost and a block is accepted on the
-first clock after the reset.
+Tones and worked-back blocks then reach each saturation point alone:
+
+- for each butterfly stage, a tone with only that stage not halved, at the
+  last amplitude that does not saturate and the first that does;
+- for each twiddle stage, a tone clipped to full scale with every stage
+  halved that saturates one ``kb_cmul`` product and nothing else;
+- for each twiddle stage, a block worked back from a stage output whose only
+  large point is a ``-j`` point with a real part of -32768;
+- for the engine with kept outputs, a tone that saturates the last stage
+  only in dropped bins, for which ``sat`` must stay low.
+
+``sat`` is expected high exactly where the model of this chapter clamps a
+value, and the check fails if a saturation point is not reached alone by
+some block. The testbench checks the latency of every block, ``sat`` on
+every block, no ``out_valid`` or ``sat`` outside a block, and a reset in
+mid-traffic after which the blocks in flight are lost and a block is
+accepted on the first clock after the reset. The ``fft_halving`` and
+``fft_large_halving`` tests run the models of the two tests on one block per
+engine whose first-stage difference is 65535, every stage halved.
 
 The checker ``kb_fft_checker`` is bound to every ``kb_fft`` instance in
 both tests. It asserts that ``out_valid`` equals ``in_valid`` delayed by
@@ -303,16 +396,13 @@ reset or during one, and that ``sat`` is only high with ``out_valid``.
 
    * - Test
      - Engines
-     - Build and run, host load average near 10
-     - Build and run, host load average near 32
+     - Build and run, host load average near 30
    * - ``fft``
-     - 64 and 128, forward and inverse
-     - 49 s
-     - 106 s
+     - 64 and 128, forward and inverse, 64 inverse with kept outputs
+     - 83 s
    * - ``fft_large``
      - 256 inverse, 512 forward
-     - 202 s
-     - 227 s
+     - 340 s
 
 The host has 8 cores shared with other jobs. Nearly all of the time is
 the C++ compile of the Verilator model, and the simulation itself runs in

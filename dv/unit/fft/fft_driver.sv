@@ -1,7 +1,9 @@
 module fft_driver #(
     parameter int NPTS = 64,
     parameter int INVERSE = 0,
-    parameter string NAME = "fft64_fwd"
+    parameter string NAME = "fft64_fwd",
+    parameter int KEEP_FIRST = 0,
+    parameter int KEEP_COUNT = NPTS
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -12,7 +14,7 @@ module fft_driver #(
 
   localparam int W = 16;
   localparam int STAGES = $clog2(NPTS);
-  localparam int BLOCKS = 30;
+  localparam int MAX_BLOCKS = 96;
 
   logic in_valid = 1'b0;
   logic [STAGES-1:0] scale;
@@ -24,7 +26,9 @@ module fft_driver #(
   kb_fft #(
       .NPTS(NPTS),
       .W(W),
-      .INVERSE(INVERSE)
+      .INVERSE(INVERSE),
+      .KEEP_FIRST(KEEP_FIRST),
+      .KEEP_COUNT(KEEP_COUNT)
   ) u_fft (
       .clk(clk),
       .rst_n(rst_n),
@@ -36,8 +40,9 @@ module fft_driver #(
       .sat(sat)
   );
 
-  logic [2*W-1:0] samples[BLOCKS*NPTS];
-  logic [19:0] config_word[BLOCKS];
+  logic [2*W-1:0] samples[MAX_BLOCKS*NPTS];
+  logic [19:0] config_word[MAX_BLOCKS];
+  logic [15:0] block_count[1];
   int pending[$];
   int flight[$];
   int flight_cycle[$];
@@ -93,8 +98,14 @@ module fft_driver #(
     if (!$value$plusargs("vecdir=%s", vecdir)) vecdir = ".";
     $readmemh({vecdir, "/", NAME, "_in.hex"}, samples);
     $readmemh({vecdir, "/", NAME, "_cfg.hex"}, config_word);
+    $readmemh({vecdir, "/", NAME, "_count.hex"}, block_count);
     file = $fopen({vecdir, "/", NAME, "_out.txt"}, "w");
-    for (int b = 0; b < BLOCKS; b++) pending.push_back(b);
+    if (block_count[0] == 0 || block_count[0] > MAX_BLOCKS) begin
+      errors++;
+      $display("FAIL %s: block count %0d outside 1 to %0d", NAME, block_count[0], MAX_BLOCKS);
+    end else begin
+      for (int b = 0; b < int'(block_count[0]); b++) pending.push_back(b);
+    end
 
     while (pending.size() > 0 || flight.size() > 0) begin
       @(negedge clk);
@@ -113,9 +124,9 @@ module fft_driver #(
       end
     end
     $fclose(file);
-    if (received != BLOCKS) begin
+    if (received != int'(block_count[0])) begin
       errors++;
-      $display("FAIL %s: %0d blocks out of %0d", NAME, received, BLOCKS);
+      $display("FAIL %s: %0d blocks out of %0d", NAME, received, block_count[0]);
     end
     done = 1'b1;
   end

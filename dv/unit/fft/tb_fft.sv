@@ -1,7 +1,7 @@
 module tb_fft;
 
   localparam string NAME = "fft";
-  localparam int DRIVERS = 4;
+  localparam int DRIVERS = 5;
 
   `include "fft_bench.svh"
 
@@ -51,6 +51,21 @@ module tb_fft;
       .cycle(cycle),
       .done(done[3]),
       .errors(errors[3])
+  );
+
+  // the equalizer engine of the small build, which counts the last stage of its kept outputs only
+  fft_driver #(
+      .NPTS(64),
+      .INVERSE(1),
+      .NAME("fft64_inv_keep"),
+      .KEEP_FIRST(16),
+      .KEEP_COUNT(32)
+  ) u_fft64_inv_keep (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .done(done[4]),
+      .errors(errors[4])
   );
 
   initial reset_and_check();

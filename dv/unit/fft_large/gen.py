@@ -9,4 +9,4 @@ import gen  # noqa: E402
 
 # the 256-point inverse and 512-point forward engines of the large build
 if __name__ == "__main__":
-    gen.main(((256, 1), (512, 0)))
+    gen.main(((256, 1, None), (512, 0, None)))
