@@ -241,9 +241,9 @@ term stays below 0.016 LSB^2 up to an output rms of 6,000 LSB. Not every
 point of a twiddle stage goes through ``kb_cmul``, so the variance differs
 from bin to bin. The peak bound is 5.5 times the standard deviation of the
 worst bin, which a Gaussian error exceeds with a probability of 3.8e-8 per
-component. The bounds below are at P = 0, for the scale settings named in
-the register chapter and for the worst of all 2^log2(NPTS) settings, which
-halves stage 0 alone.
+component. The bounds below are at P = 0, for the reset values of the
+FFT_SCALE0 and FFT_SCALE1 fields, for all and no stages halved, and for the
+worst of all 2^log2(NPTS) settings, which halves stage 0 alone.
 
 .. list-table:: Error bound in output LSB (rms, peak)
    :header-rows: 1
@@ -286,11 +286,11 @@ so on, at every size.
 The tests compare the blocks of one engine and one scale setting that clamp
 nowhere as a group of n components, against three limits:
 
-- rms at most ``sigma * (1 + 4 / sqrt(2 n))``, with sigma from the mean of
-  ``D * P`` over the blocks of the group, which allows four standard
-  deviations of the estimate of an rms from n samples;
-- largest error at most the peak bound at the largest P of the group;
-- mean error of one component at most 0.1 LSB.
+- The rms is at most ``sigma * (1 + 4 / sqrt(2 n))``, with sigma from the
+  mean of ``D * P`` over the blocks of the group. The factor allows four
+  standard deviations of the estimate of an rms from n samples.
+- The largest error is at most the peak bound at the largest P of the group.
+- The mean error of one component is at most 0.1 LSB.
 
 The adaptation adds transform outputs into its coefficients on every
 constraint pass, where a bias builds up without limit, so the halving rounds
@@ -368,13 +368,13 @@ three Gaussian blocks, two impulses and two tones, sized so that no stage
 saturates, and two full-scale blocks with no scaling that must saturate.
 Tones and worked-back blocks then reach each saturation point alone:
 
-- for each butterfly stage, a tone with only that stage not halved, at the
-  last amplitude that does not saturate and the first that does;
-- for each twiddle stage, a tone clipped to full scale with every stage
-  halved that saturates one ``kb_cmul`` product and nothing else;
-- for each twiddle stage, a block worked back from a stage output whose only
-  large point is a ``-j`` point with a real part of -32768;
-- for the engine with kept outputs, a tone that saturates the last stage
+- For each butterfly stage, a tone with only that stage not halved, at the
+  last amplitude that does not saturate and the first that does.
+- For each twiddle stage, a tone clipped to full scale with every stage
+  halved that saturates one ``kb_cmul`` product and nothing else.
+- For each twiddle stage, a block worked back from a stage output whose only
+  large point is a ``-j`` point with a real part of -32768.
+- For the engine with kept outputs, a tone that saturates the last stage
   only in dropped bins, for which ``sat`` must stay low.
 
 ``sat`` is expected high exactly where the model of this chapter clamps a
