@@ -20,7 +20,7 @@ UNIT_ORDER := $(shell for t in $(UNIT_TESTS); do \
 	else size=$$(sed -n 's/^-f //p' dv/unit/$$t/files.f | xargs cat dv/unit/$$t/files.f | grep -v '^[-+]' | xargs cat | wc -c); fi; \
 	echo "$$size $$t"; done | sort -rn | cut -d' ' -f2)
 
-.PHONY: all ci synth pnr lint elab elab-large test unit unit-tests top-tests mutants summary clean help
+.PHONY: all ci synth pnr lint elab elab-large test unit unit-tests top-tests mutants equiv summary clean help
 
 all: lint elab test
 
@@ -41,7 +41,7 @@ ci:
 	[ "$$static" = 0 ] && [ $$mutants = 0 ] && [ $$tests = 0 ]
 
 help:
-	@echo "targets: ci lint elab elab-large test unit T=<name> mutants synth pnr clean"
+	@echo "targets: ci lint elab elab-large test unit T=<name> mutants equiv synth pnr clean"
 
 # lint on both builds at once, after a check that every mutant row still names its line
 lint:
@@ -90,6 +90,13 @@ summary:
 # every row of dv/mutants/mutants.tsv against its unit tests
 mutants:
 	@MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh $(BUILD)/mutants
+
+# refactored modules against their versions before the refactor, outside CI because the set takes longer than CI allows
+EQUIV_MODULES ?= kb_dm_snr kb_cpr_derotate kb_cpr_slip_buf kb_cpr_anchor kb_ea_coef
+EQUIV_LANES ?= 32
+equiv:
+	@fail=0; for lanes in $(EQUIV_LANES); do for module in $(EQUIV_MODULES); do \
+	  bash dv/equiv/run.sh $$module $$lanes $(BUILD)/equiv || fail=1; done; done; exit $$fail
 
 clean:
 	rm -rf $(BUILD)
