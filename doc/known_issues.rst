@@ -251,6 +251,19 @@ Weaknesses
   likely cause of its stalled timing.
 - ``dv/mutants/prove.sh`` cannot read ``kb_cordic``'s real-valued
   localparam, so a mutant in a module that instantiates it cannot be proved.
+- The top-level ``fft`` comparison (``make -C dv/tb run`` with
+  ``+compare``) still takes its limits from the earlier bound table of the
+  transform chapter (1.0 LSB rms and 4 LSB with every stage halved, up to
+  4.0 and 20 LSB with none halved at 512 points) and not from the derived
+  bound that the ``fft`` and ``fft_large`` tests now use.
+- The peak bound of the transform is 5.5 standard deviations of a Gaussian
+  error, not a worst case. An input whose rounding errors line up on one bin
+  can exceed it without a fault in the engine. The largest error of the
+  tests reaches 0.68 of it (128-point inverse, no stage halved).
+- ``kb_ea_coef`` has no equivalence proof against its version before the
+  generate rewrite, and ``kb_cpr_slip_buf``, ``kb_cpr_anchor`` and
+  ``kb_dm_snr`` have none at 128 lanes (see the verification chapter,
+  refactor equivalence).
 
 Mutants
 -------

@@ -1650,6 +1650,70 @@ The generate loops nearly doubled the Verilator time of the large build
 (694 s of CPU time against 374 s), so lint now takes longer than
 ``make elab``. Which of the three modules costs the most was not measured.
 
+Refactor equivalence
+--------------------
+
+Five modules were rewritten without a change of function: the folds of
+``kb_dm_snr`` (pilot counts and error sum on ``kb_add_tree``),
+``kb_cpr_derotate`` and ``kb_cpr_slip_buf`` (quarter-turn rotation in
+``kb_cpr_turn``) and ``kb_cpr_anchor`` (one field each for the place of a
+known symbol and the slip settings), and the generate rewrite of
+``kb_ea_coef``. ``make equiv`` proves each against its version before the
+rewrite. ``dv/equiv/folds.txt`` names the commit of each rewrite, and
+``dv/equiv/run.sh <module> <lanes>`` takes the module from the parent of
+that commit with ``git show``, places it in a copy of the current RTL and
+runs eqy with ``dv/equiv/<module>.eqy`` under a 6 GB memory limit and a
+15 minute timeout. ``EQUIV_LANES`` sets the lane counts (32 by default) and
+``EQUIV_MODULES`` the modules. The target is outside CI because the set
+takes longer than CI allows.
+
+Both versions are read with the frontend of ``make elab`` and flattened.
+The unchanged modules ``kb_cmul``, ``kb_cpr_dd``, ``kb_ram_1r1w`` and
+``kb_round_sat`` stay black boxes, and their inputs are compared. eqy matches registers and nets by name, cuts the
+design into partitions between matched points and proves each partition for
+any state of its matched points. A partition goes to SAT induction of depth
+5 first, then to k-induction of depth 5 with bitwuzla, then to PDR, so a
+passing module is equivalent for every input sequence, without a depth
+bound. The nets of a new shared module repeat the names of the code it
+replaced, so those names are hidden in the new version.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Module
+     - 32 lanes
+     - 128 lanes
+   * - ``kb_dm_snr``
+     - Equivalent, 917 partitions in 289 s
+     - Equivalent, 1,458 partitions in 668 s
+   * - ``kb_cpr_derotate``
+     - Equivalent, 33 partitions in 9 s
+     - Equivalent, 129 partitions in 46 s
+   * - ``kb_cpr_slip_buf``
+     - Equivalent, 2,167 partitions in 268 s
+     - Not finished in 15 minutes, 2,135 of 7,623 partitions proved
+   * - ``kb_cpr_anchor``
+     - Equivalent, 4,921 partitions in 373 s, three of them (the start
+       registers of the known-symbol slots) by PDR only
+     - Not finished in 15 minutes, 503 of 17,892 partitions proved
+   * - ``kb_ea_coef``
+     - Not proved. The former version does not elaborate: the slang frontend
+       runs out of 6 GB within two minutes, and the Yosys frontend was still
+       in ``proc`` after 15 minutes.
+     - Not run, because 32 lanes do not elaborate
+
+``kb_cpr_derotate``, ``kb_cpr_slip_buf`` and ``kb_cpr_anchor`` at 32 lanes
+ran from a clean clone, the other runs in the working tree, all with the
+host load near 30. The 128-lane runs of ``kb_cpr_derotate`` and
+``kb_cpr_slip_buf`` ran before the SAT step got its one-minute limit. At 8 lanes the former
+``kb_ea_coef`` elaborates, but eqy was still cutting it into partitions
+after 15 minutes. Two runs by hand at 8 lanes did not decide it either:
+``equiv_simple`` and ``equiv_induct`` did not finish in 15 minutes, and a
+bounded miter from an all-zero state ran out of 6 GB at its second step. A
+one-step miter failed, which proves nothing, because the registers that do
+not merge take free values.
+
 Status
 ------
 
