@@ -261,9 +261,9 @@ Weaknesses
   can exceed it without a fault in the engine. The largest error of the
   tests reaches 0.68 of it (128-point inverse, no stage halved).
 - ``kb_ea_coef`` has no equivalence proof against its version before the
-  generate rewrite, and ``kb_cpr_slip_buf``, ``kb_cpr_anchor`` and
-  ``kb_dm_snr`` have none at 128 lanes (see the verification chapter,
-  refactor equivalence).
+  generate rewrite, because that version does not elaborate at 32 lanes
+  within 6 GB (see the verification chapter, refactor equivalence).
+  ``make equiv`` therefore fails.
 
 Mutants
 -------

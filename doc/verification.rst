@@ -1668,8 +1668,11 @@ runs eqy with ``dv/equiv/<module>.eqy`` under a 6 GB memory limit and a
 takes longer than CI allows.
 
 Both versions are read with the frontend of ``make elab`` and flattened.
-The unchanged modules ``kb_cmul``, ``kb_cpr_dd``, ``kb_ram_1r1w`` and
-``kb_round_sat`` stay black boxes, and their inputs are compared. eqy matches registers and nets by name, cuts the
+The unchanged modules ``kb_cmul``, ``kb_cordic``, ``kb_cpr_dd``,
+``kb_ram_1r1w`` and ``kb_round_sat`` stay black boxes, and their inputs are
+compared. The frontend cannot make a black box of ``kb_cordic``, whose
+constants are real, so both versions of ``kb_cpr_anchor`` read a port-only
+copy of it from ``dv/equiv``. eqy matches registers and nets by name, cuts the
 design into partitions between matched points and proves each partition for
 any state of its matched points. A partition goes to SAT induction of depth
 5 first, then to k-induction of depth 5 with bitwuzla, then to PDR, so a
@@ -1692,27 +1695,31 @@ replaced, so those names are hidden in the new version.
      - Equivalent, 129 partitions in 46 s
    * - ``kb_cpr_slip_buf``
      - Equivalent, 2,167 partitions in 268 s
-     - Not finished in 15 minutes, 2,135 of 7,623 partitions proved
+     - Equivalent, 8,309 partitions in 308 s
    * - ``kb_cpr_anchor``
-     - Equivalent, 4,921 partitions in 373 s, three of them (the start
-       registers of the known-symbol slots) by PDR only
-     - Not finished in 15 minutes, 503 of 17,892 partitions proved
+     - Equivalent, 707 partitions in 60 s
+     - Equivalent, 994 partitions in 200 s
    * - ``kb_ea_coef``
      - Not proved. The former version does not elaborate: the slang frontend
        runs out of 6 GB within two minutes, and the Yosys frontend was still
        in ``proc`` after 15 minutes.
      - Not run, because 32 lanes do not elaborate
 
-``kb_cpr_derotate``, ``kb_cpr_slip_buf`` and ``kb_cpr_anchor`` at 32 lanes
-ran from a clean clone, the other runs in the working tree, all with the
-host load near 30. The 128-lane runs of ``kb_cpr_derotate`` and
-``kb_cpr_slip_buf`` ran before the SAT step got its one-minute limit. At 8 lanes the former
-``kb_ea_coef`` elaborates, but eqy was still cutting it into partitions
-after 15 minutes. Two runs by hand at 8 lanes did not decide it either:
-``equiv_simple`` and ``equiv_induct`` did not finish in 15 minutes, and a
-bounded miter from an all-zero state ran out of 6 GB at its second step. A
-one-step miter failed, which proves nothing, because the registers that do
-not merge take free values.
+``kb_cpr_derotate`` and ``kb_cpr_slip_buf`` at 32 lanes ran from a clean
+clone, the other runs in the working tree. The host load was near 30, except
+for the 128-lane runs of ``kb_cpr_slip_buf`` and ``kb_cpr_anchor`` at a load
+near 10. At a load near 30 the 128-lane ``kb_cpr_slip_buf`` run had not
+finished after 15 minutes, and ``kb_cpr_anchor`` with the whole CORDIC
+inside it (4,921 partitions at 32 lanes, 17,892 at 128) took 373 s at 32
+lanes and did not finish at 128. The 128-lane run of ``kb_cpr_derotate`` ran
+before the SAT step got its one-minute limit. The start registers of the
+known-symbol slots of ``kb_cpr_anchor`` are proved by PDR alone. At 8 lanes
+the former ``kb_ea_coef`` elaborates, but eqy was still cutting it into
+partitions after 15 minutes. Two runs by hand at 8 lanes did not decide it
+either: ``equiv_simple`` and ``equiv_induct`` did not finish in 15 minutes,
+and a bounded miter from an all-zero state ran out of 6 GB at its second
+step. A one-step miter failed, which proves nothing, because the registers
+that do not merge take free values.
 
 Status
 ------

@@ -1,11 +1,13 @@
+# kb_cordic is unchanged, and it enters both versions as a port-only black box because the
+# frontend cannot black-box a module with real-valued constants
 [gold]
-read_slang --std 1364-2005 -Igold/rtl/include -GLANES=@LANES@ -GLOG2_LANES=@LOG2_LANES@ --top kb_cpr_anchor --blackboxed-module kb_round_sat gold/rtl/common/kb_round_sat.v gold/rtl/common/kb_cordic.v gold/rtl/units/cpr/kb_cpr_anchor.v
+read_slang --std 1364-2005 -Igold/rtl/include -GLANES=@LANES@ -GLOG2_LANES=@LOG2_LANES@ --top kb_cpr_anchor --blackboxed-module kb_round_sat gold/rtl/common/kb_round_sat.v box/kb_cordic_box.v gold/rtl/units/cpr/kb_cpr_anchor.v
 prep -top kb_cpr_anchor
 flatten
 memory
 
 [gate]
-read_slang --std 1364-2005 -Igate/rtl/include -GLANES=@LANES@ -GLOG2_LANES=@LOG2_LANES@ --top kb_cpr_anchor --blackboxed-module kb_round_sat gate/rtl/common/kb_round_sat.v gate/rtl/common/kb_cordic.v gate/rtl/units/cpr/kb_cpr_anchor.v
+read_slang --std 1364-2005 -Igate/rtl/include -GLANES=@LANES@ -GLOG2_LANES=@LOG2_LANES@ --top kb_cpr_anchor --blackboxed-module kb_round_sat gate/rtl/common/kb_round_sat.v box/kb_cordic_box.v gate/rtl/units/cpr/kb_cpr_anchor.v
 prep -top kb_cpr_anchor
 flatten
 memory

@@ -20,6 +20,8 @@ rm -rf "$out"
 mkdir -p "$out/gold" "$out/gate"
 cp -r rtl "$out/gate/rtl"
 cp -r rtl "$out/gold/rtl"
+mkdir -p "$out/box"
+cp dv/equiv/*.v "$out/box/"
 if ! git show "$commit^:$file" >"$out/gold/$file"; then
   echo "equiv $module $lanes: FAIL, $file not found before $commit"
   exit 1
