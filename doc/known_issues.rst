@@ -100,6 +100,21 @@ entry says otherwise.
        run failed on acquisition or on too few decoded superframes.
    * - ``large_qpsk``, ``large_qpsk_cd``
      - Not run (see features not built yet).
+   * - ``fft_halving``, ``fft_large_halving``
+     - Every stage halved, with sample 0 at 32767 and sample N/2 at -32768
+       on one component (``make unit T=fft_halving`` and
+       ``T=fft_large_halving``, every engine of the ``fft`` and
+       ``fft_large`` tests). The first stage forms the difference 65535, and
+       round half to even takes 32767.5 to 32768, which does not fit 16 bits.
+       The engine wraps it to -32768 and keeps ``sat`` low, so every odd bin
+       has the wrong sign: the error against ``numpy.fft`` is 2,048 LSB at 64
+       points, 1,024 at 128, 512 at 256 and 256 at 512 points, against a peak
+       bound of 2.84 to 2.92 LSB. The transform chapter holds that a halved
+       result never saturates, which is true of every sum except 65535 (from
+       32767 less -32768, or 32767 plus the folded ``-j`` of -32768). The
+       tests expect the largest word and ``sat``, the nearest result and the
+       flag that the chapter gives for every other clamp. This is data
+       corruption in ``kb_fft``.
 
 Missed targets
 --------------
@@ -323,6 +338,19 @@ Weaknesses
   so it is not in ``make formal``. The exits proof of the
   sequencer caught one of 19 planted faults, and the unwrap proof does not
   check the known-symbol and step outputs of ``kb_cpr_unwrap``.
+- The top-level ``fft`` comparison (``make -C dv/tb run`` with
+  ``+compare``) still takes its limits from the earlier bound table of the
+  transform chapter (1.0 LSB rms and 4 LSB with every stage halved, up to
+  4.0 and 20 LSB with none halved at 512 points) and not from the derived
+  bound that the ``fft`` and ``fft_large`` tests now use.
+- The peak bound of the transform is 5.5 standard deviations of a Gaussian
+  error, not a worst case. An input whose rounding errors line up on one bin
+  can exceed it without a fault in the engine. The largest error of the
+  tests reaches 0.68 of it (128-point inverse, no stage halved).
+- ``kb_ea_coef`` has no equivalence proof against its version before the
+  generate rewrite, because that version does not elaborate at 32 lanes
+  within 6 GB (see the verification chapter, refactor equivalence).
+  ``make equiv`` therefore fails.
 
 Mutants
 -------

@@ -53,15 +53,14 @@ module tb_fft;
       .errors(errors[3])
   );
 
-  // only bins 16 to 47 count in sat, as in an overlap-save user
+  // the equalizer engine of the small build, which counts the last stage of its kept outputs only
   fft_driver #(
       .NPTS(64),
-      .INVERSE(0),
-      .NAME("fft64_keep"),
+      .INVERSE(1),
+      .NAME("fft64_inv_keep"),
       .KEEP_FIRST(16),
-      .KEEP_COUNT(32),
-      .BLOCKS(37)
-  ) u_fft64_keep (
+      .KEEP_COUNT(32)
+  ) u_fft64_inv_keep (
       .clk(clk),
       .rst_n(rst_n),
       .cycle(cycle),
