@@ -386,13 +386,6 @@ accepted on the first clock after the reset. The ``fft_halving`` and
 ``fft_large_halving`` tests run the models of the two tests on one block per
 engine whose first-stage difference is 65535, every stage halved.
 
-A fifth engine of the ``fft`` test, 64 points forward with ``KEEP_FIRST`` =
-16 and ``KEEP_COUNT`` = 32, gets the same 30 blocks and seven more. Each of
-these is a tone of 0.75 full scale with every stage but the last halved, so
-only the last stage overflows, and only in the tone's own bin. The block
-must set ``sat`` exactly when that bin is kept, which holds for the tones
-at bins 16, 32 and 47 and not for those at bins 3, 10, 48 and 60.
-
 The checker ``kb_fft_checker`` is bound to every ``kb_fft`` instance in
 both tests. It asserts that ``out_valid`` equals ``in_valid`` delayed by
 ``LATENCY`` clocks, that no output appears within ``LATENCY`` clocks of a
