@@ -100,21 +100,6 @@ entry says otherwise.
        run failed on acquisition or on too few decoded superframes.
    * - ``large_qpsk``, ``large_qpsk_cd``
      - Not run (see features not built yet).
-   * - ``fft_halving``, ``fft_large_halving``
-     - Every stage halved, with sample 0 at 32767 and sample N/2 at -32768
-       on one component (``make unit T=fft_halving`` and
-       ``T=fft_large_halving``, every engine of the ``fft`` and
-       ``fft_large`` tests). The first stage forms the difference 65535, and
-       round half to even takes 32767.5 to 32768, which does not fit 16 bits.
-       The engine wraps it to -32768 and keeps ``sat`` low, so every odd bin
-       has the wrong sign: the error against ``numpy.fft`` is 2,048 LSB at 64
-       points, 1,024 at 128, 512 at 256 and 256 at 512 points, against a peak
-       bound of 2.84 to 2.92 LSB. The transform chapter holds that a halved
-       result never saturates, which is true of every sum except 65535 (from
-       32767 less -32768, or 32767 plus the folded ``-j`` of -32768). The
-       tests expect the largest word and ``sat``, the nearest result and the
-       flag that the chapter gives for every other clamp. This is data
-       corruption in ``kb_fft``.
 
 Missed targets
 --------------

@@ -2527,8 +2527,8 @@ table was not run at six jobs.
    "M38", "data", "``kb_eq_fold.v`` 80", "``cdeq_path``", "Killed by ``cdeq_path``, 280 s"
    "M39", "control", "``kb_fft.v`` 45", "``fft``", "Killed by ``fft``, 148 s"
    "M40", "control", "``kb_fft.v`` 143", "``fft``", "Killed by ``fft``, 143 s"
-   "M41", "data", "``kb_fft_butterfly.v`` 55", "``fft``", "Killed by ``fft``, 145 s"
-   "M42", "data", "``kb_fft_butterfly.v`` 60", "``fft``", "Killed by ``fft``, 134 s"
+   "M41", "data", "``kb_fft_butterfly.v`` 57", "``fft``", "Killed by ``fft``, 145 s"
+   "M42", "data", "``kb_fft_butterfly.v`` 62", "``fft``", "Killed by ``fft``, 134 s"
    "M43", "control", "``kb_tr_loop.v`` 246", "``tr_loop``", "Killed by ``tr_loop``, 120 s"
    "M44", "control", "``kb_tr_loop.v`` 244", "``tr_loop``", "Killed by ``tr_loop``, 106 s"
    "M45", "data", "``kb_tr_loop.v`` 142", "``tr_loop``", "Killed by ``tr_loop``, 117 s"

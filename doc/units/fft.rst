@@ -100,7 +100,9 @@ where ``v = in(b)``, except at odd s where ``j div (L/2)`` is odd, which is
 the folded factor of the previous stage, and there ``v = -j * in(b)``, that
 is ``(in(b).im, -in(b).re)``. The sums are formed at ``W + 1`` bits on each
 component. R halves with round half to even when scale bit s is set, and
-otherwise saturates to ``W`` bits. A halved result never saturates. Round
+otherwise saturates to ``W`` bits. A halved result saturates only when the
+sum is 65535 (32767 less -32768), which rounds to 32768 and is clamped to
+32767 with its saturation flag. Round
 half up would add a quarter LSB to every halved output on average. The
 equalizer adaptation adds transform outputs into its coefficients on every
 constraint pass, where such a bias builds up without limit, so the halving
@@ -347,8 +349,7 @@ below those of Gaussian blocks, and the groups stay under the bound.
 
 Every output of every block, those that saturate included, also equals
 bit for bit a model of the arithmetic of this chapter
-(``dv/unit/fft/fft_model.py``), except where a halved sum is 65535 (see
-the known issues).
+(``dv/unit/fft/fft_model.py``).
 
 Verification
 ------------

@@ -92,7 +92,7 @@ void BlockFft::run(const Cvec& in, unsigned scale, Cvec& out, bool* sat) const {
     const int span = points_ >> s;
     const int half = span / 2;
     const bool halve = scale >> s & 1;
-    auto finish = [&](int64_t v) { return halve ? (v >> 1) + (v & (v >> 1) & 1) : saturate(v, 16, sat); };
+    auto finish = [&](int64_t v) { return saturate(halve ? (v >> 1) + (v & (v >> 1) & 1) : v, 16, sat); };
     for (int j = 0; j < points_ / 2; j++) {
       const int group = j / half;
       const int t = group * span + j % half;

@@ -19,11 +19,13 @@ module kb_fft_butterfly #(
   localparam [W-1:0] MIN_VALUE = {1'b1, {(W - 1) {1'b0}}};
 
   // halve with round half to even, or saturate, and flag the saturation in the top bit
+  // A halved 65535 rounds up to 32768, the one halved value that does not fit, so it saturates.
   function automatic [W:0] reduce;
     input [W:0] value;
     input halve;
     begin
-      if (halve) reduce = {1'b0, value[W:1] + {{(W - 1) {1'b0}}, value[0] & value[1]}};
+      if (halve && value == {1'b0, {W{1'b1}}}) reduce = {1'b1, MAX_VALUE};
+      else if (halve) reduce = {1'b0, value[W:1] + {{(W - 1) {1'b0}}, value[0] & value[1]}};
       else if (value[W] != value[W-1]) reduce = {1'b1, value[W] ? MIN_VALUE : MAX_VALUE};
       else reduce = {1'b0, value[W-1:0]};
     end

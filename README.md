@@ -112,7 +112,7 @@ unless stated.
 
 | Figure | Result | Measured by |
 |---|---|---|
-| FFT against `numpy.fft`, 64 to 512 points, under the rounding-noise bound of the transform chapter | all stages halved: at most 0.38 LSB rms and 1.60 LSB peak (bound 0.54 to 0.56 rms, 2.85 to 2.93 peak); no stage halved: 0.74 to 2.21 LSB rms and 2.99 to 12.96 LSB peak (bound 1.16 to 3.33 rms, 7.02 to 20.67 peak); every saturation point flagged alone; a halved sum of 65535 wraps to the wrong sign (failing) | `make unit T=fft`, `make unit T=fft_large`, `make unit T=fft_halving`, `make unit T=fft_large_halving` |
+| FFT against `numpy.fft`, 64 to 512 points, under the rounding-noise bound of the transform chapter | all stages halved: at most 0.38 LSB rms and 1.60 LSB peak (bound 0.54 to 0.56 rms, 2.85 to 2.93 peak); no stage halved: 0.74 to 2.21 LSB rms and 2.99 to 12.96 LSB peak (bound 1.16 to 3.33 rms, 7.02 to 20.67 peak); every saturation point flagged alone, a halved sum of 65535 included | `make unit T=fft`, `make unit T=fft_large`, `make unit T=fft_halving`, `make unit T=fft_large_halving` |
 | CORDIC rotation, 16-bit | at most 1.19 LSB | `make unit T=cordic` |
 | Conditioner output with 10 degrees and 3 dB of I/Q imbalance | EVM 1.6 % (X), 2.1 % (Y) | `make unit T=ic_cond` |
 | Dispersion and equalizer path at 12,000 ps/nm, W = identity, worst lane against the ideal | -31.8 dB | `make unit T=cdeq_path` |
