@@ -168,6 +168,545 @@ DP-64QAM. Their penalties are the reference for the fixed-point accuracy
 target and are not yet reliable, because the blind equalizer of the model
 does not always converge on DP-64QAM in a record of ten superframes.
 
+Closed-loop receiver model
+--------------------------
+
+``dv/model/rx_loop.cpp`` runs the whole receiver without the design, one
+clock word at a time. It chains the unit models of ``dv/model``: the
+conditioner, interpolator, block former and dispersion multiply, timing
+detector and loops, butterfly and adaptation, which are bit-exact, and the
+frame synchronizer, frequency recovery, phase search and demapper of the
+back-end model. The channel emulator and the LLR decoder of the testbench
+are used as they are, and the ADC sampling phase follows the synthesizer
+word through the testbench's lag of 64 clocks. The acquisition sequencer,
+the convergence flag, the span constraint with centring and the singularity
+test, the phase search lock and the loss rules of tracking are written from
+the control, adaptation and phase recovery chapters. It reads the case files
+of ``dv/tests/cases``, and ``acq_target`` draws its trials as the testbench
+does. A run of 500,000 symbols takes about one second of CPU time.
+
+.. list-table:: Loop delays and simplifications of the model
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Part
+     - Model
+   * - Timing loop
+     - 30 clocks from a block to the delay register, synthesizer word every
+       16 clocks
+   * - Equalizer loop
+     - 32 clocks in CMA and RDE, 77 in DD with the decision return of 49
+   * - Dispersion coefficients
+     - ``cd_ready`` 158 clocks after a change of the value or sign
+   * - Span constraint
+     - Whole pass applied at its first clock, one pass every 39 clocks at
+       the reset CONS_PERIOD
+   * - DD decisions
+     - Taken from the phase search output and turned back by the angle
+       between each output symbol and its input to the frequency recovery,
+       known symbols from the training and pilot values
+   * - Frequency recovery, phase search
+     - The back-end models, with no loop delay in the fine frequency loop
+       and no slip buffer
+
+``--double`` replaces the butterfly and the adaptation by the same
+algorithms in double precision, without rounding, saturation or the dead
+zone of the span constraint. The rest of the chain stays bit-exact, so a
+whole double-precision receiver is not built. ``make -C dv/model run
+CASES="..." SEEDS="..." ARGS="..."`` builds the model and writes one log
+per case into ``build/model``. Each run prints the clock of every step end,
+the lock flags, and at every end of the CMA step the output power, the CMA
+cost ``E(|y|^2 - 1)^2``, the normalized fourth moment
+``E|y|^4 / (E|y|^2)^2``, the determinant of W against its norm over the
+signal band, the tap energy outside the span and the signal band that W
+blocks. It also measures the share of each output's power that the sent X
+and Y symbols carry, at the best lag and per sixteenth of the symbol-rate
+band, which shows which polarization each output holds in each band.
+
+Agreement with the design
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The design runs are ``make -C dv/tb run-list`` on the cases named, seed 1,
+on this round's tree. The design's step ends are STATUS polls 134 clocks
+apart, so each step length below is known to plus or minus 134 clocks. The
+first dispersion trial of the design ends 678 to 812 clocks after the
+enable, against 670 in the model, so steps are compared by their length. The model's tolerance is
+160 clocks on a step length, 5,500 symbols on the entry into tracking and
+the binomial interval on the BER.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 18 18 30
+
+   * - Case
+     - Symbols to tracking, design and model
+     - Timing step (clocks)
+     - CMA step (clocks)
+     - BER, design and model
+   * - ``ladder_a``
+     - 308,832 and 308,032
+     - 1,340 and 1,320
+     - 6,031 and 6,144
+     - 0 and 0 (61,504 bits)
+   * - ``ladder_b``
+     - 317,376 and 312,128
+     - 1,475 and 1,522
+     - 6,165 and 6,144
+     - 0 and 0
+   * - ``ladder_c``
+     - 364,576 and 361,280
+     - 1,475 and 1,521
+     - 7,640 and 7,680
+     - 0 and 0
+   * - ``ladder_d``
+     - 377,440 and 373,568
+     - 1,743 and 1,895
+     - 7,640 and 7,680
+     - 0 and 0
+   * - ``ladder_e``
+     - 377,440 and 377,664
+     - 1,877 and 1,968
+     - 7,640 and 7,680
+     - 0 and 0
+   * - ``ladder_f``
+     - 377,440 and 377,664
+     - 1,876 and 1,928
+     - 7,640 and 7,680
+     - 0 and 0 (76,880 and 61,504 bits)
+   * - ``acq_qpsk``
+     - 300,224 and 299,840
+     - 3,619 and 3,619
+     - 3,619 and 3,584
+     - 6.56e-3 and 5.67e-3, each plus or minus 0.37e-3 (169,136 bits)
+   * - ``ladder_g``
+     - 300,224 and 299,840
+     - 3,619 and 3,621
+     - 3,619 and 3,584
+     - 8.34e-3 and 7.09e-3, each plus or minus 0.55e-3 (92,256 bits)
+
+Every step length and every entry into tracking lies within the tolerance,
+and both see no bit error on rungs (a) to (f). The model also reproduces the
+LLR scale of ``acq_qpsk`` (12.4 % below the decoder's expectation, design
+12.8 %) and the poor CMA solution at 9 dB (output power 0.63, design 0.63
+to 0.69 in ``ladder_g``). At 9 dB the model's BER in tracking is lower than
+the design's by 0.9e-3 and 1.2e-3, outside the binomial intervals, so the
+model is optimistic in DD tracking at 9 dB (see the known issues). The
+other 9 dB and corner cases diverge in detail, because the conditioner
+model is within 3 LSB rather than bit-exact and a lock that falls a block
+earlier changes the rest of the run, but fail in the same way:
+``fo_edge`` ends its CMA step with output Y holding X in part of the band
+(output power 0.57 in the model) and restarts from the frame or switch
+step in the design, ``fo_edge_pos`` enters tracking and loses it (design at
+313,088 symbols, model at 330,528 on pilot phase errors), and
+``sop_singular`` leaves tracking or the switch step and does not acquire
+within 500,000 symbols in either.
+
+Acquisition at 9 dB
+^^^^^^^^^^^^^^^^^^^
+
+On the 16 trials of ``acq_target`` as the testbench draws them (seed 1),
+the model passes 2 and reaches tracking within 500,000 symbols in 7
+(406,848 to 480,064 symbols). The timing step lasts 5,237 to 9,410 clocks
+and the CMA step 3,584 to 5,632, and the lower output power at the end of
+the CMA step is 0.54 to 0.71. On this round's tree the design reaches
+tracking in 7 trials (381,728 to 493,248 symbols) and fails all 16, with
+the timing step at 4,960 to 8,847 clocks and the CMA step at 3,082 to
+5,227. The two agree on whether tracking is reached in 14 of the 16
+trials. The model's timing step is 550 clocks longer at the median and
+differs by up to 1,882 clocks in one trial. The pull-in at 50 ppm slips
+cycles and the conditioner model is within 3 LSB rather than bit-exact, so
+single trials do not follow the design closely. The 2 trials that pass in
+the model do so within 0.35e-3 of the BER bound, which the model's optimism
+at 9 dB covers. With the butterfly and adaptation in double precision
+(``--double``) the model gives the same result, 2 passing and 7 reaching
+tracking, so the cause lies in the algorithm and not in its word widths.
+
+.. list-table:: ``acq_target`` trials in the design (``make -C dv/tb run-list``) and the model
+   :header-rows: 1
+   :widths: 8 10 14 14 27 27
+
+   * - Trial
+     - Offset (GHz)
+     - Timing step, design and model (clocks)
+     - CMA step, design and model (clocks)
+     - Design
+     - Model
+   * - 0
+     - +2.500
+     - 7,506 and 7,702
+     - 5,227 and 5,120
+     - Tracking after 480,384 symbols, then fails
+     - Tracking after 480,064 symbols, then fails (BER 6.96e-3)
+   * - 1
+     - -2.500
+     - 5,764 and 7,646
+     - 3,083 and 3,584
+     - No tracking
+     - No tracking
+   * - 2
+     - -2.167
+     - 5,630 and 5,826
+     - 3,619 and 3,584
+     - No tracking
+     - No tracking
+   * - 3
+     - -0.482
+     - 7,640 and 7,861
+     - 4,155 and 4,096
+     - Tracking after 463,232 symbols, then fails
+     - Tracking after 460,608 symbols, then fails (BER 1.29e-2)
+   * - 4
+     - -1.239
+     - 6,166 and 6,946
+     - 4,155 and 3,584
+     - Tracking after 493,248 symbols, then fails
+     - No tracking
+   * - 5
+     - +1.141
+     - 6,836 and 7,058
+     - 3,619 and 3,584
+     - Tracking after 420,320 symbols, then fails
+     - Tracking after 418,624 symbols, passes (BER 5.66e-3)
+   * - 6
+     - -0.439
+     - 5,898 and 7,019
+     - 3,619 and 4,608
+     - No tracking
+     - Tracking after 469,280 symbols, then loses it
+   * - 7
+     - +2.386
+     - 7,372 and 7,504
+     - 3,619 and 3,584
+     - No tracking
+     - No tracking
+   * - 8
+     - +1.440
+     - 4,960 and 6,591
+     - 4,691 and 3,584
+     - Tracking after 381,728 symbols, then fails
+     - Tracking after 406,848 symbols, then fails (BER 1.35e-2)
+   * - 9
+     - -1.526
+     - 6,568 and 5,246
+     - 4,557 and 4,096
+     - No tracking
+     - No tracking
+   * - 10
+     - +0.474
+     - 5,094 and 5,237
+     - 4,021 and 5,632
+     - Tracking after 394,592 symbols, then fails
+     - Tracking after 423,232 symbols, then fails (BER 1.08e-2)
+   * - 11
+     - +2.363
+     - 8,847 and 9,410
+     - 3,082 and 3,584
+     - No tracking
+     - No tracking
+   * - 12
+     - -0.655
+     - 6,568 and 6,262
+     - 3,485 and 3,584
+     - No tracking
+     - No tracking
+   * - 13
+     - -1.130
+     - 6,300 and 6,426
+     - 5,093 and 5,120
+     - Tracking after 441,760 symbols, then fails
+     - Tracking after 439,104 symbols, passes (BER 5.69e-3)
+   * - 14
+     - -0.303
+     - 6,300 and 6,218
+     - 3,619 and 3,584
+     - No tracking
+     - No tracking
+   * - 15
+     - -1.392
+     - 7,640 and 7,777
+     - 5,093 and 5,120
+     - No tracking
+     - No tracking
+
+The CMA step ends on a blind solution in which an output carries X in some
+bands and Y in others. At DGD 2 T the differential phase of the principal
+states grows by pi over a quarter of the symbol rate, so when they lie near
+45 degrees to the receiver axes the Jones matrix of the channel alternates
+between a near-identity and a near-swap every quarter of the symbol rate.
+From the W seed (a pure delay on both direct sets) each band then starts at
+a different permutation. CMA
+adapts each band to the permutation it starts from, because within a band
+that is already a constant-modulus solution, and only the time-domain
+cost couples the bands. On trial 1 (seed 1001) the band map of output X
+before CMA starts is Y+XXX+YYY+XXX+.Y (from -0.5 to 0.5 of the symbol rate,
+``+`` for mixed), and it is unchanged 3,584 clocks later when the settling
+rule ends the step, with the output power at 0.57, the fourth moment at
+1.8, the determinant of W at 0.99 of its norm and the taps within the span.
+Left to run, CMA frees the trial about 12,000 clocks after the step began.
+The singularity test reads a unitary W and the span constraint sees short
+taps, so neither acts. The settling rule sees a cost that falls by less
+than a sixteenth per 512-block window and accepts it.
+
+The other failing cases end their CMA step in the same state on one
+output at least, at the reset values (``make -C dv/model run``, seed 1). The
+band maps run from -0.5 to 0.5 of the symbol rate, with ``+`` for a band
+that carries both polarizations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Case
+     - End of the CMA step
+     - Outcome, and with MU = 7 and SYN_KI = 2
+   * - ``ladder_g``
+     - Power 0.63 on both outputs, fourth moment 1.51 and 1.56, output Y
+       mixed in its top band (mixing 0.18)
+     - Tracking after 299,840 symbols with a BER of 7.1e-3 against 6.0e-3
+       (design 8.3e-3), because DD starts from an under-converged W. With
+       the change, power 0.81 at the CMA end and BER 3.7e-3
+   * - ``fo_edge``
+     - Output Y at power 0.57 and fourth moment 1.78, band map
+       ``+++YYYYYY+++++++`` (mixing 0.34), lowest determinant 0.52 of the
+       norm
+     - The frame step takes 5,000 clocks while CMA runs on, and the model
+       then tracks (the design restarts from the switch step). With the
+       change, tracking after 287,552 symbols and BER 1.3e-3 against 2.4e-3
+   * - ``fo_edge_pos``
+     - Output Y at power 0.57 and fourth moment 1.76, band map
+       ``+++Y+++++YYYYYY+`` (mixing 0.27), lowest determinant 0.25
+     - Tracking after 330,528 symbols, lost on pilot phase errors 52
+       clocks later (the design drops a lock flag after tracking). With the
+       change, tracking after 287,552 symbols and BER 1.2e-3
+   * - ``sop_singular``
+     - Both outputs mixed over half the band (``+++++++++YYYYYYY``, mixing
+       0.39 and 0.37), power 0.61, with the SOP turning at 1 Mrad/s
+     - Tracking after 296,736 symbols, lost on the frame lock 13 clocks
+       later. With the change, tracking after 272,576 symbols, but a BER of
+       1.7e-2 against 1.9e-4, because DD does not follow the rotation at
+       12 dB (8.9e-4 at MU_DD = 7)
+
+.. list-table:: Causes tested on the 16 trials of ``acq_target`` (``make -C dv/model run CASES=acq_target ARGS=...``)
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Cause
+     - Verdict
+     - Model figures
+   * - (a) W seed 0 above 0.5625/T while a 2.5 GHz offset moves the signal by 0.2 of the symbol rate before frequency recovery
+     - Ruled out
+     - Without any offset (``--fo-scale 0``) 2 pass and 6 reach tracking.
+       A seed over all bins (``--seed-bins 64``) gives 0 and 4, and a seed
+       band centred on the offset (``--seed-centred``) 2 and 5. W blocks 6 to
+       13 % of the signal energy at the CMA end in passing and failing
+       trials alike
+   * - (b) Partial, frequency-dependent swap of the polarizations that the span constraint and the singularity test miss
+     - Ruled in, the cause
+     - Over 80 trials (seeds 1 and 101 to 104) the mixing at the end of the
+       CMA step, the share of an output's coherent power that the other
+       polarization carries (the smaller of the two shares, so that a whole
+       swap counts as none), is 0.36 to 0.50 on each of the 22 trials that
+       do not reach tracking, with output power 0.53 to 0.60 and a fourth
+       moment of 1.68 to 1.87. The 24 trials that pass have a mixing of 0.03
+       to 0.31 (median 0.06), power 0.61 to 0.81 and a fourth moment of 1.23
+       to 1.63, and the 34 that track and then fail lie between (median
+       mixing 0.24). The failures are set before CMA starts: with W at its
+       seed, every one of the 22 has an output whose band map is split
+       almost in half between X and Y (0.44 to 0.50 of the bands in the
+       minority, a mixed band counted as half), against 0 to 0.41 (median
+       0.20) on the trials that pass, and CMA leaves a median 88 % of the
+       band labels of the 22 as they were
+   * - (c) CMA and DD step sizes and the windows of the settling rule
+     - Ruled in for the CMA step, out for the settling windows
+     - MU = 8 and MU = 7 during the CMA step (``--acq-mu``) free the bands
+       within the step: 13 and 14 of 16 pass, and at MU = 7 with SYN_KI = 2
+       the mixing at the end of the step is 0.03 to 0.04 on all 16, with
+       output power 0.81 to 0.82 and a fourth moment of 1.22 to 1.23. A fall
+       bound of 1/32 (``--fall-log2 5``) or 1,024-block windows
+       (``--window 1024``) only lengthen the step on the plateau: 2 and 0
+       pass. A re-seed on a fourth moment above 1.5 (``--kurtosis-gate 1.5``)
+       passes 1, because a second CMA step does not fit the budget. Once CMA
+       has separated the outputs the DD step is not the limit: the BER is
+       2.5e-3 to 4.3e-3 on every judging trial below and 3.8e-3 and 3.7e-3
+       on ``acq_qpsk`` and ``ladder_g``, against 6.0e-3. MU_DD = 8 changes
+       nothing there, because the measured superframes fall within the
+       2,048 blocks of the DD entry step
+   * - (d) Timing gains and lock rule at 50 ppm, 12,000 ps/nm and 2 T DGD
+     - Ruled in as the second cost
+     - The synthesizer comes within 2 ppm of the clock offset 1,952 to 5,424
+       clocks into the step (median 2,960 over the 64 judging trials),
+       because at TR_KP = 2 the inner loop follows only 30 to 61 ppm and
+       slips until the outer loop catches up. The lock rule then needs
+       another 2,046 to 4,966 clocks (median 3,706), until the error
+       average stays within 4,096 for 1,024 blocks while the outer loop
+       settles. SYN_KI = 2 shortens the pull-in to a median of 2,056 and the
+       rest to 3,228. A proportional path (TR_KI = 8 or 12) leaves the step
+       as it is. A run of 512 blocks in the lock rule (``--lock-run 512``)
+       takes another 500 clocks off, but alone it passes only 3 of 16,
+       and it would need the false-lock check of ``timing_lock`` again
+
+Two changes of reset values fix the target in the model. They were chosen
+on 64 trials (``acq_target`` from seeds 101 to 104) and judged on 64 others
+(seeds 1 and 201 to 203).
+
+.. list-table:: ``acq_target`` in the model, 64 trials each (``make -C dv/model run CASES=acq_target SEEDS=... ARGS=...``)
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Variant
+     - Tuning trials passed, median and worst symbols to tracking
+     - Judging trials passed, median and worst
+     - Step lengths on the judging trials (clocks)
+   * - Former reset values (MU = 10, SYN_KI = 3)
+     - 22 (51 tracking), 428,256 and not acquired
+     - 16 (42 tracking), 460,608 and not acquired
+     - Timing 5,237 to 9,410, CMA 3,072 to 5,632
+   * - MU = 7 in the CMA step
+     - 63, 381,760 and not acquired
+     - Not run
+     - Not run
+   * - MU = 8 in the CMA step, SYN_KI = 2
+     - 60 (62 tracking), 357,184 and not acquired
+     - Not run
+     - Not run
+   * - MU = 7 in the CMA step, SYN_KI = 2
+     - 64, 340,800 and 471,904
+     - 64, 348,992 and 447,296
+     - Timing 4,207 to 8,164, CMA 2,560 to 4,608
+   * - MU = 7 (the field), SYN_KI = 2
+     - 64, 340,800 and 471,904
+     - 64, 348,992 and 447,296
+     - As above
+   * - As above, MU_DD = 8
+     - Not run
+     - 64, 348,992 and 447,296
+     - As above
+
+The failure persists at high Es/N0, where fewer trials fail but 7 of 16
+still do at 20 dB, which fits a cause in the channel's DGD rather than in
+the noise. On the same 16 trials at other Es/N0 (``--esn0``):
+
+.. list-table:: ``acq_target`` in the model at other Es/N0, 16 trials of seed 1
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Es/N0 (dB)
+     - Reset values: passed (tracking), median and worst symbols
+     - MU = 7, SYN_KI = 2
+   * - 8.5
+     - 1 (7), not acquired
+     - 16, 365,376 and 451,392
+   * - 9
+     - 2 (7), not acquired
+     - 16, 365,376 and 447,296
+   * - 12
+     - 3 (9), 467,776 and not acquired
+     - 15 (16), 348,992 and 377,664. The one failure has a BER of 2.3e-4
+       against 1.9e-4 over its two superframes
+   * - 20
+     - 9 (11), 471,872 and not acquired
+     - 16, 328,512 and 348,992
+
+With the butterfly and adaptation in double precision the change gives the
+same 16 passing trials of seed 1 as in fixed point. MU = 7 everywhere gives
+the same trials as MU = 7 in the CMA step alone, so the fix is a reset value of EQ.MU of 7 in the register map of
+``kb_ctl``, with TR_GAIN.SYN_KI at 2. Both are inside the register ranges,
+and both loops have been shown stable at these gains (``stab_rde``,
+``tr_gain_max``). With the fix the 22 other cases of the model that pass
+today still pass (the ladder, the swap and inversion cases, ``traffic``,
+``observe``, ``pilot_straddle``, ``ladder_k16``, ``ladder_k48``,
+``track_rde``, ``gain_max``, the two 16QAM rungs), and every one reaches
+tracking sooner (the 30 dB rungs in 176,960 to 213,824 symbols instead of
+308,032 to 377,664). ``ladder_g``, ``fo_edge`` and ``fo_edge_pos`` then pass
+in the model. ``sop_singular`` tracks but fails its BER (1.7e-2 against
+1.9e-4), which is a tracking problem of its own. The four 16QAM and 64QAM
+rungs at 30 dB, which program MU = 8 today, also pass at MU = 7. At MU = 8
+``ladder_a_64qam`` has one bit error in the model, as in the design.
+
+The design was then run with the two values set by its case files
+(``acq_target_mu7`` and ``traffic_mu7``, which add them to ``acq_target``
+and ``traffic``), without any change to the RTL.
+
+.. list-table:: The design at MU = 7 and SYN_KI = 2, seed 1 (``make -C dv/tb run-list LIST="acq_target_mu7:acq_target:acq_target_mu7 reset_core_mu7:reset_core:traffic_mu7"``)
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Test
+     - Design
+     - Model
+   * - ``acq_target_mu7``
+     - Pass. 16 of 16 trials acquire, in 321,696 to 424,640 symbols (median
+       360,288), with a BER of 3.1e-3 to 4.1e-3 against 6.0e-3. Timing step
+       4,691 to 6,969 clocks, CMA step 2,949 to 4,557
+     - 16 of 16 pass, in 312,128 to 447,296 symbols (median 359,232).
+       Timing step 4,358 to 7,697 clocks, CMA step 2,560 to 4,608
+   * - ``reset_core_mu7``
+     - Pass. Tracking after 248,768 symbols, and again after the core
+       reset, with no bit error before or after it
+     - Tracking after 242,496 symbols (no core reset in the model)
+
+A larger CMA step was set aside in an earlier round because ``reset_core``
+failed after its core reset at MU = MU_DD = 8. At MU = 7 with SYN_KI = 2
+it passes. A part of the other lists was run on the design with the two
+fields added to copies of their case files in the build folder
+(``make -C dv/tb run-list CASES=<copies>``), against the same tests at the
+reset values on this round's tree.
+
+.. list-table:: The design with MU = 7 and SYN_KI = 2 added to the case, seed 1
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Seen
+   * - ``ladder_a``, ``ladder_b``, ``ladder_c``, ``ladder_e``, ``ladder_f``, ``ladder_a_16qam``, ``ladder_c_16qam``, ``swap_invert``, ``fo_edge``, ``fo_edge_pos``
+     - Pass. ``fo_edge`` and ``fo_edge_pos`` fail at the reset values
+   * - ``ladder_d``
+     - Tracking after 210,176 symbols with no bit error, every W word within
+       1 LSB of the model, but one ``ea_dgd`` value (492 against 209 in
+       units of T/256) fails the DGD monitor comparison
+   * - ``acq_qpsk``, ``ladder_g``
+     - BER 3.6e-3 and 3.7e-3 against 6.0e-3 (6.6e-3 and 8.3e-3 at the reset
+       values). Both still fail on the LLR scale, 11.5 % and 11.9 % below the
+       decoder's expectation, and ``acq_qpsk`` also on the pilot Es/N0
+       estimate, 9.58 dB on a 9 dB channel against a limit of 9.5 dB
+   * - ``underrun``, ``reset_reg``
+     - Seeds 1 to 5. With the change 6 of the 10 runs pass, at the reset
+       values 9. Seed 1 fails both on one bit error after the re-acquisition
+       (a zero LLR in ``underrun``) against a bound of 4.0e-6 on 61,504 and
+       76,880 bits, and both pass there with MU = 7 alone or SYN_KI = 2
+       alone. With seed 2 ``underrun`` fails because the sign trial after
+       the underrun takes the negative sign on the upright 1,000 ps/nm link
+       (STATUS.CD_NEG). ``reset_reg`` with seed 3 has one bit error over the
+       register reset with and without the change
+   * - ``track_observe``, ``sop_singular``
+     - Fail as at the reset values (the dip of the mean \|LLR\| in two
+       superframes, no tracking)
+
+The LLR scale and the pilot Es/N0 estimate read the equalizer output as if
+its symbol power were 1. CMA holds the power of signal and noise together
+near 1, so at 9 dB the symbol power is about 0.89 and the pilot noise is
+scaled by the same factor. This is the likely reason that the estimate
+reads high, and the better equalizer now brings it above the 0.5 dB limit. These checks concern the
+demapper's noise estimate rather than acquisition.
+
+MU = 7 and SYN_KI = 2 are now the reset values of EQ.MU and TR_GAIN.SYN_KI,
+and the model's register table follows them. Up to this paragraph the
+chapter calls MU = 10 and SYN_KI = 3 the reset values, because the runs
+above were made before the change. With the new reset values the default
+list (``make -C dv/tb run``), the corner list and ``acq_target``,
+``acq_k16`` and ``acq_k256`` were run on the design at seed 1, and the
+changes of verdict are in the known issues. ``acq_target`` passes 16 of 16
+(worst 467,520 and median 360,288 symbols), and the model at its reset
+values passes 16 of 16 on the same trials (worst 447,296 and median 365,376
+symbols, ``make -C dv/model run CASES=acq_target``). The single bit errors
+after re-acquisition at 14 dB were found to be errors of the link, with no
+unit mismatch in the ``+compare`` run of ``reset_reg`` with seed 3: over the
+17 measurement windows of seeds 1 to 5, 1,214,704 bits in all, the design
+made 2 errors at the new values and 1 at the former ones, both below the
+bound of 4.0e-6. A step of MU = 7 held for the CMA state alone, as the DD
+entry step does for DD, acquires the same trials in the model (``--acq-mu
+7``) and was not built.
+
 Top-level tests
 ---------------
 
@@ -1410,14 +1949,294 @@ Whether a commit aborted by a core reset and sent again raises the COMMIT
 cause is not stated, so ``reset_dr5`` ignores that bit after a core
 reset during a commit.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs listed in
+``dv/formal/jobs.txt``, four at a time, on the blocks that simulation covers
+least easily: the APB completer of the register file, the two crossing
+blocks, the acquisition sequencer, the RAM wrapper mapped to macros, the
+parallel NCO and the phase unwrap. A proof that ends in anything but a pass
+fails the target, and so does a timeout or an undecided result. The one
+exception is a counterexample of a proof listed in
+``dv/known_failures.txt``, which is reported and described in the known
+issues.
+
+Yosys reads only immediate assertions and clocked assertions of one
+expression, so each property is written twice in one checker file in
+``dv/checkers``: as a clocked assertion of one expression, selected by the
+``FORMAL`` macro, and as concurrent SVA otherwise. A small harness in
+``dv/formal`` instantiates the module and the checker for the proof and
+states the assumptions on the inputs. The concurrent form is bound from
+outside the RTL to every instance of the module in the unit tests listed
+under Bound checkers, which pass with it.
+
+Every checker sees only the ports of its module. The two-clock proofs use
+``multiclock on`` with both clocks as free inputs, so every order of edges is
+covered, and each reset asserts at any time and is released on its own
+clock. The other proofs have one clock, and their resets assert at any
+clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 10 14 8 12
+
+   * - Property
+     - Module and parameters
+     - Engine
+     - Depth
+     - Result
+     - Run time
+   * - ``pready`` low while ``presetn`` is asserted and in the first cycle after it, high otherwise. ``pslverr`` only with ``pready`` in an access. A read of a staging word or IRQ_ENABLE returns the last accepted write merged under ``pstrb``. A write that puts a field out of range is refused, and one in range accepted. An access with ``paddr[1:0]`` not 0 is refused. A commit is refused while one is pending or the crossing is busy. A refused CTRL write leaves the committed set and ENABLE. An accepted commit copies staging to committed
+     - ``kb_ctl_regs``, S = 32, 23 configuration words
+     - smtbmc yices
+     - 8 clocks
+     - Pass
+     - 77 s
+   * - Every delivered word is the word of an accepted start and is delivered once. A completion follows its delivery, once. The word arrives within 5 destination clocks of the start once the destination side is out of reset
+     - ``kb_bundle_cdc``, W = 4, REQ_STAGES = 2, ACK_STAGES = 2
+     - abc pdr
+     - Unbounded
+     - Pass
+     - 25 s
+   * - The same
+     - ``kb_bundle_cdc``, W = 4, REQ_STAGES = 2, ACK_STAGES = 3 (the configuration crossing of ``kb_ctl``)
+     - abc pdr
+     - Unbounded
+     - Pass
+     - 25 s
+   * - No bit is delivered more often than it was raised. Every event is delivered within 17 rounds
+     - ``kb_pulse_cdc``, W = 2
+     - abc bmc3
+     - 60 steps of the global clock
+     - Pass
+     - 108 s
+   * - The state is one of the eleven. IDLE is left with ENABLE and a configuration, WAIT_CFG with a configuration, and TRACK on a loss of ``fs_lock``, each on the next clock. ENABLE low gives IDLE on the next clock
+     - ``kb_ctl_seq``, S = 32, timeouts fixed as below
+     - abc pdr
+     - Unbounded
+     - Pass
+     - 5 s
+   * - Every step from timing to switch ends within TO x 64 + 1 clocks of its first clock, and none times out earlier
+     - ``kb_ctl_seq``, S = 32, timeouts fixed as below
+     - abc bmc3
+     - 210 clocks
+     - Pass
+     - 269 s
+   * - The dispersion step, both trials together, ends within TO_CD x 64 + 1 clocks (``ctl_seq_trials``)
+     - ``kb_ctl_seq``, S = 32, TO_CD = 1
+     - abc bmc3
+     - 80 clocks
+     - Pass, after the fix described below
+     - 23 s
+   * - A read returns what ``kb_ram_1r1w_model`` returns, for every address written before the read, with a read of the word being written and ``rdata`` held while ``re`` is low
+     - ``kb_ram_1r1w``, AW = 8, DW = 17 (two rows of ``fakeregfile_128x64``)
+     - smtbmc bitwuzla
+     - 10 clocks
+     - Pass
+     - 34 s
+   * - On every word the lane step is the same on all lanes and equals the frequency word of two clocks earlier. Lane 0 continues from the last lane of the previous word by one step, across frequency updates and gaps in ``word_valid``. The first word after a reset or a clear starts at 0
+     - ``kb_fr_nco``, S = 8
+     - smtbmc yices
+     - 10 clocks
+     - Pass
+     - 132 s
+   * - The same
+     - ``kb_fr_nco``, S = 16
+     - smtbmc yices
+     - 6 clocks
+     - Pass
+     - 196 s
+   * - The quadrant of every lane equals a sequential unwrap over the lanes, starting from the carry and the last angle of the previous word, and a priming word gives 0
+     - ``kb_cpr_unwrap``, LANES = 16, B = 8
+     - abc bmc3
+     - 8 clocks
+     - Pass
+     - 48 s
+   * - The same
+     - ``kb_cpr_unwrap``, LANES = 16, B = 9
+     - abc bmc3
+     - 8 clocks
+     - Pass
+     - 55 s
+   * - The same
+     - ``kb_cpr_unwrap``, LANES = 16, B = 32
+     - abc bmc3
+     - 8 clocks
+     - Pass
+     - 47 s
+
+The run times are from one ``make formal``, which took 269 s in all with
+four proofs at a time and the longest first, on a machine shared with other
+builds (load average about 30 on 8 cores), so they are upper bounds. The
+proofs are meant to take about five minutes on four cores in CI.
+
+Harness assumptions
+^^^^^^^^^^^^^^^^^^^
+
+- APB completer. The requester follows APB4: an access phase follows each
+  setup phase, and the transfer holds its signals until ``pready``. The
+  configuration crossing is replaced by its source-side contract: busy from
+  a start until its completion or a drop of the link. Snapshots, causes and
+  CFG_VALID are free. The enable reset asserts only with ``presetn``. The
+  proof follows one staging word, chosen freely at time zero, and
+  IRQ_ENABLE. The bound checker follows all of them. A commit refused by a
+  loop rule is simply not accepted, because the rules span words that the
+  proof does not follow.
+- Bundle crossing. The acknowledgment comes at or after each delivery, once,
+  and is dropped when the link drops, as the configuration promotion does. A
+  start counts once the source side has left the crossing reset (second
+  source edge after both resets are released), because the link is seen two
+  clocks late and can read high in the clocks just after a reset. Delivery
+  is counted in destination edges once that side has left reset.
+- Pulse crossing. Events count from the fifth source edge after both resets
+  are released, when the link of the inner crossing is up. A round is a
+  source edge after at least one destination edge, so every synchronizer
+  stage moves at least once per round. An event that just misses a word
+  waits 5 rounds for that word, 4 for its acknowledgment, 1 for the next
+  start and 5 for the next word, and the pulse is sampled a round later, so
+  the bound is 17 rounds.
+- Sequencer. The settle times are one unit (64 clocks), the scan is off,
+  TO_CD is three units (one in ``trials``), TO_CMA two and every other
+  timeout one, so that a step that reads another step's field is caught.
+  Unit inputs are free, and the single-clock events may pulse on any clock.
+  A step starts on a change of state, or with ``seq_ev_restart``, and the two
+  dispersion trials are one step. The ``trials`` proof found that a first
+  trial ending in the clock where the step expires moved the sequencer to
+  the second trial, so the step timed out one clock late. The end of the
+  first trial now gives way to the timeout, and the proof passes.
+- RAM wrapper. 256 words of 17 bits, which the wrapper maps to two rows of
+  ``fakeregfile_128x64``. The proof follows one address chosen freely at
+  time zero and compares the read data with ``kb_ram_1r1w_model`` whenever
+  that address has been written before the read. The bound checker follows
+  every address.
+- NCO. Frequency words are limited to 8 signed bits, because at full width
+  none of the four engines finished the first checked word within minutes. The lane phases still wrap. A word
+  is checked from the third clock after time zero, because the lane
+  offsets follow the frequency by two clocks in and out of reset.
+- Unwrap. One angle count per task (8, 9 and 32), and only the slots that
+  count uses. The front end holds real words from its first valid one until
+  reset. The enable is sampled with the words (see the known issues).
+
+Bound checkers
+^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound to
+     - Unit tests that run it
+   * - ``kb_ctl_apb_chk``
+     - ``kb_ctl_regs``
+     - ``ctl``
+   * - ``kb_ctl_seq_step_chk``
+     - ``kb_ctl_seq``
+     - ``ctl``
+   * - ``kb_bundle_cdc_chk``
+     - ``kb_bundle_cdc``, also inside ``kb_pulse_cdc`` and ``kb_ctl``
+     - ``cdc``, ``ctl``
+   * - ``kb_pulse_cdc_chk``
+     - ``kb_pulse_cdc``
+     - ``cdc``, ``ctl``
+   * - ``kb_ctl_cfg_path_chk``
+     - ``kb_ctl``
+     - ``ctl``
+   * - ``kb_ram_map_chk``
+     - ``kb_ram_1r1w``
+     - ``ram``, ``cpr_bps``, ``cpr_slip``
+   * - ``kb_fr_nco_chk``
+     - ``kb_fr_nco``
+     - ``fr_nco``
+   * - ``kb_cpr_unwrap_chk``
+     - ``kb_cpr_unwrap``
+     - ``cpr_bps``, ``cpr_slip``
+
+All six tests pass with the checkers bound (``make unit T=<name>``). In
+``ctl`` the crossing checkers run on all four crossings of ``kb_ctl`` with
+the clock pairs of that test. ``kb_ctl_cfg_path_chk`` follows TONE and
+FFT_SCALE1 from the APB port to the ``cfg_*`` ports of ``kb_ctl``: the
+active fields hold the reset set while the core is in reset, change only
+with ``ctl_epoch``, and at a promotion equal, all together, the committed
+set, the set of the last accepted commit or the set before it. The first
+covers a re-send that starts on the edge of a commit, and the second a
+register-side reset that meets a promotion.
+
+The same checker has a proof harness (``dv/formal/ctl_cfg.sby``, both
+clocks free, ``abc bmc3``). It passes to 28 steps of the global clock in
+22 s, which is about the shortest commit that reaches the core, but each
+further step took minutes, and at that depth it caught none of 12 planted
+faults in ``kb_ctl_cfg``, ``kb_ctl_regs`` and ``kb_bundle_cdc``. It is
+therefore not part of ``make formal`` and is run by hand with ``sby -f
+ctl_cfg.sby path`` in ``dv/formal``. The use of the crossings in
+``kb_ctl`` rests on the ``ctl`` test.
+
+The ``ram`` test uses a 2,560-bit array, which stays in flops, so the macro
+mapping is exercised by the slip buffer of ``cpr_bps`` (one row of 28
+macros) and by the proof (two rows).
+
+Planted faults
+^^^^^^^^^^^^^^
+
+Each proof was run against copies of its module with one line changed by the
+operator list of ``dv/mutants/operate.py``. The lines were drawn at random,
+at first from the whole file and then from the lines that Yosys places in
+the input cone of the checked outputs. The copies are not kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Module
+     - Lines changed
+     - Caught
+   * - ``ctl_apb_bmc``
+     - ``kb_ctl_regs``
+     - 140, 148
+     - Both
+   * - ``cdc_bundle_ack2``
+     - ``kb_bundle_cdc``
+     - 62, 70, 122, 138, 140
+     - 70, 138 and 140
+   * - ``cdc_pulse``
+     - ``kb_pulse_cdc``
+     - 30
+     - 30
+   * - ``ctl_seq_exits``
+     - ``kb_ctl_seq``
+     - 19 lines
+     - 129 only
+   * - ``ctl_seq_bound``
+     - ``kb_ctl_seq``
+     - 183, 275
+     - 275
+   * - ``ram_map_rows2``
+     - ``kb_ram_1r1w``
+     - 83
+     - 83
+   * - ``fr_nco_s8``
+     - ``kb_fr_nco``
+     - 32, 34
+     - Both
+   * - ``cpr_unwrap_b9``
+     - ``kb_cpr_unwrap``
+     - 49, 81, 116, and 208, 216, 217, 244, 250 outside the quadrant cone
+     - 49, 81 and 116
+
+The faults that survived were not shown to be equivalent. The five in
+``kb_cpr_unwrap`` lie outside the input cone of the quadrant outputs, which
+is all that the proof checks. Three further draws (``kb_bundle_cdc`` lines 101 and 136,
+``kb_pulse_cdc`` line 28) did not elaborate and are not counted.
+
 Continuous integration
 ----------------------
 
-``make ci`` runs the static checks, the unit tests, the top-level tests and
-the mutants on one machine, and fails if any of them fails. ``lint`` and then
-``elab`` run in the background while the unit tests build and run with six
-jobs. The top-level tests follow the unit tests, and the mutants run last,
-six at a time.
+``make ci`` runs the static checks, the unit tests, the top-level tests,
+the mutants and the proofs on one machine, and fails if any of them fails.
+``lint`` and then ``elab`` run in the background while the unit tests build
+and run with six jobs. The top-level tests follow the unit tests, then the
+mutants run six at a time, and the proofs of ``make formal`` run last, four
+at a time.
 
 Lint
 ^^^^
@@ -1561,15 +2380,239 @@ Mutants
 ^^^^^^^
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
-the tree and runs the tests of that row. A row is killed when one of them
-fails. A build error or a wall-clock timeout does not count as a kill. A
-survivor needs a disposition in ``dv/mutants/dispositions.txt``, and at most
-two may be waived.
+the tree and runs the tests of that row in turn, six rows at a time in
+``make ci``. A row is killed when one of its tests fails. A build error or a
+wall-clock timeout does not count as a kill. A survivor needs a disposition
+in ``dv/mutants/dispositions.txt``, and at most two may be waived. Every row
+is a deliberate fault for testing the tests. It is applied to the copy
+only, and no switch in the RTL selects it. ``MUTANT_ROWS="M31 M32"`` runs
+the named rows alone, and ``results.txt`` in the output folder gives the
+verdict and the time of each row.
+
+The table holds 53 rows from two draws by ``dv/mutants/draw.sh``. The script
+takes the assignment and condition lines of ``rtl/units`` and ``rtl/common``,
+splits them into control lines (names with valid, state, count, lock,
+enable and the like) and data lines, and draws half of its count from each
+with ``shuf``, seeded by a word. Each line gets the first operator of the
+fixed list in ``dv/mutants/operate.py`` that applies to it. The first draw
+(M01 to M30) was made across every unit at once. Its seed word was not
+recorded, so it cannot be repeated. It left ``cd``, ``eq``, ``fft`` and
+``tr`` without a row and ``ic``, ``dm`` and ``ea`` with one or two. The
+second draw (M31 to M53) was made on the tree of commit 4ae1ec7, one unit
+folder at a time through the optional folder argument of ``draw.sh``, with
+a new seed word for each unit. The commands are kept as comment lines of
+the table, and running them again on that commit gives the same rows:
+
+.. code-block:: sh
+
+   bash dv/mutants/draw.sh 4 second-cd rtl/units/cd
+   bash dv/mutants/draw.sh 4 second-eq rtl/units/eq
+   bash dv/mutants/draw.sh 4 second-fft rtl/units/fft
+   bash dv/mutants/draw.sh 4 second-tr rtl/units/tr
+   bash dv/mutants/draw.sh 3 second-ic rtl/units/ic
+   bash dv/mutants/draw.sh 2 second-dm rtl/units/dm
+   bash dv/mutants/draw.sh 2 second-ea rtl/units/ea
+
+.. list-table:: Rows per unit
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Control
+     - Data
+   * - ``cd``
+     - M31 to M34
+     - 2
+     - 2
+   * - ``cpr``
+     - M02, M04, M16, M21, M22
+     - 2
+     - 3
+   * - ``ctl``
+     - M06 to M10, M26
+     - 5
+     - 1
+   * - ``dm``
+     - M01, M03, M50, M51
+     - 3
+     - 1
+   * - ``ea``
+     - M18, M27, M52, M53
+     - 1
+     - 3
+   * - ``eq``
+     - M35 to M38
+     - 2
+     - 2
+   * - ``fft``
+     - M39 to M42
+     - 2
+     - 2
+   * - ``fr``
+     - M05, M19, M23, M29
+     - 1
+     - 3
+   * - ``fs``
+     - M13, M14, M15, M17, M25, M30
+     - 3
+     - 3
+   * - ``ic``
+     - M11, M47, M48, M49
+     - 2
+     - 2
+   * - ``tr``
+     - M43 to M46
+     - 2
+     - 2
+   * - Common blocks
+     - M12, M20, M24, M28
+     - 1
+     - 3
+   * - All
+     - 53
+     - 26
+     - 27
+
+Each new row names the fastest unit test of its module. M52 and M53 name
+``ea_cons`` and ``ea_pow`` rather than the whole adaptation tests, and M18
+now tries ``ea_pow`` before ``ea_ctl`` and ``ea_cma``. The results below
+come from one run of the whole table, ``make mutants MUTANT_JOBS=3``, on the
+8-core host with a load average near 32 from other work. It took 2,480 s.
+The times of the rows add up to 7,299 s (4,413 s for M01 to M30 and 2,886 s
+for M31 to M53), nearly all of it the Verilator compile, so six jobs on the
+same host would take about 1,220 s, well over the 8 minutes aimed at. The
+table was not run at six jobs.
+
+.. csv-table:: Kill of each row
+   :header: "Row", "Kind", "Line", "Tests", "Result"
+   :widths: 7, 10, 33, 22, 28
+
+   "M01", "control", "``kb_dm_pack.v`` 202", "``dm_pack``", "Killed by ``dm_pack``, 68 s"
+   "M02", "control", "``kb_cpr_anchor.v`` 452", "``cpr_slip``, ``cpr_bps``", "Killed by ``cpr_slip``, 490 s"
+   "M03", "control", "``kb_dm.v`` 41", "``dm_pack``", "Survives, waived, 69 s"
+   "M04", "control", "``kb_cpr_anchor.v`` 463", "``cpr_slip``, ``cpr_bps``", "Killed by ``cpr_slip``, 472 s"
+   "M05", "control", "``kb_fr.v`` 263", "``fr_acq``", "Killed by ``fr_acq``, 80 s"
+   "M06", "control", "``kb_ctl_seq.v`` 231", "``ctl``, ``regmap``", "Killed by ``ctl``, 135 s"
+   "M07", "control", "``kb_ctl_seq.v`` 301", "``ctl``, ``regmap``", "Killed by ``ctl``, 150 s"
+   "M08", "control", "``kb_ctl_seq.v`` 131", "``ctl``, ``regmap``", "Killed by ``ctl``, 92 s"
+   "M09", "control", "``kb_ctl_regs.v`` 417", "``ctl``, ``regmap``", "Killed by ``ctl``, 104 s"
+   "M10", "control", "``kb_ctl_regs.v`` 294", "``ctl``, ``regmap``", "Killed by ``ctl``, 212 s"
+   "M11", "control", "``kb_ic.v`` 67", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 72 s"
+   "M12", "control", "``kb_bundle_cdc.v`` 97", "``cdc``, ``ctl``", "Killed by ``cdc``, 22 s"
+   "M13", "control", "``kb_fs.v`` 214", "``fs_sync``", "Killed by ``fs_sync``, 65 s"
+   "M14", "control", "``kb_fs.v`` 65", "``fs_sync``", "Killed by ``fs_sync``, 62 s"
+   "M15", "control", "``kb_fs_corr.v`` 167", "``fs_sync``", "Killed by ``fs_sync``, 39 s"
+   "M16", "data", "``kb_cpr_score.v`` 185", "``cpr_bps``", "Survives, equivalent, 394 s"
+   "M17", "data", "``kb_fs_frame.v`` 99", "``fs_sync``", "Killed by ``fs_sync``, 36 s"
+   "M18", "data", "``kb_ea_pow.v`` 114", "``ea_pow``, ``ea_ctl``, ``ea_cma``", "Killed by ``ea_pow``, 64 s"
+   "M19", "data", "``kb_fr_est.v`` 235", "``fr_acq``", "Survives, waived, 63 s"
+   "M20", "data", "``kb_add_tree.v`` 49", "``dm_pack``", "Killed by ``dm_pack``, 44 s"
+   "M21", "data", "``kb_cpr_unwrap.v`` 250", "``cpr_bps``", "Killed by ``cpr_bps``, 419 s"
+   "M22", "data", "``kb_cpr_dd.v`` 39", "``cpr_bps``", "Killed by ``cpr_bps``, 425 s"
+   "M23", "data", "``kb_fr.v`` 379", "``fr_acq``", "Survives, equivalent, 65 s"
+   "M24", "data", "``kb_bundle_cdc.v`` 101", "``cdc``, ``ctl``", "Killed by ``cdc``, 26 s"
+   "M25", "data", "``kb_fs.v`` 445", "``fs_sync``", "Killed by ``fs_sync``, 59 s"
+   "M26", "data", "``kb_ctl_regs.v`` 381", "``ctl``, ``regmap``", "Killed by ``ctl``, 95 s"
+   "M27", "data", "``kb_ea_etx.v`` 84", "``ea_ctl``, ``ea_cma``", "Killed by ``ea_ctl``, 466 s"
+   "M28", "data", "``kb_pulse_cdc.v`` 30", "``cdc``, ``ctl``", "Killed by ``cdc``, 19 s"
+   "M29", "data", "``kb_fr_recip.v`` 43", "``fr_acq``", "Killed by ``fr_acq``, 56 s"
+   "M30", "data", "``kb_fs_corr.v`` 157", "``fs_sync``", "Killed by ``fs_sync``, 50 s"
+   "M31", "control", "``kb_cd_coef.v`` 92", "``cd_coef``", "Killed by ``cd_coef``, 24 s"
+   "M32", "control", "``kb_cd_mult.v`` 46", "``cdeq_path``", "Killed by ``cdeq_path``, 269 s"
+   "M33", "data", "``kb_cd_coef.v`` 153", "``cd_coef``", "Killed by ``cd_coef``, 25 s"
+   "M34", "data", "``kb_cd_coef.v`` 178", "``cd_coef``", "Killed by ``cd_coef``, 31 s"
+   "M35", "control", "``kb_eq_fold.v`` 48", "``cdeq_path``", "Killed by ``cdeq_path``, 238 s"
+   "M36", "control", "``kb_eq_bfly.v`` 47", "``cdeq_path``", "Killed by ``cdeq_path``, 228 s"
+   "M37", "data", "``kb_eq_fold.v`` 49", "``cdeq_path``", "Killed by ``cdeq_path``, 254 s"
+   "M38", "data", "``kb_eq_fold.v`` 80", "``cdeq_path``", "Killed by ``cdeq_path``, 280 s"
+   "M39", "control", "``kb_fft.v`` 45", "``fft``", "Killed by ``fft``, 148 s"
+   "M40", "control", "``kb_fft.v`` 143", "``fft``", "Killed by ``fft``, 143 s"
+   "M41", "data", "``kb_fft_butterfly.v`` 57", "``fft``", "Killed by ``fft``, 145 s"
+   "M42", "data", "``kb_fft_butterfly.v`` 62", "``fft``", "Killed by ``fft``, 134 s"
+   "M43", "control", "``kb_tr_loop.v`` 246", "``tr_loop``", "Killed by ``tr_loop``, 120 s"
+   "M44", "control", "``kb_tr_loop.v`` 244", "``tr_loop``", "Killed by ``tr_loop``, 106 s"
+   "M45", "data", "``kb_tr_loop.v`` 142", "``tr_loop``", "Killed by ``tr_loop``, 117 s"
+   "M46", "data", "``kb_tr_farrow.v`` 149", "``tr_farrow``", "Killed by ``tr_farrow``, 81 s"
+   "M47", "control", "``kb_ic.v`` 69", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 94 s"
+   "M48", "data", "``kb_ic_pol.v`` 308", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 92 s"
+   "M49", "data", "``kb_ic_dc.v`` 73", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 88 s"
+   "M50", "control", "``kb_dm_pack.v`` 203", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
+   "M51", "data", "``kb_dm_llr.v`` 97", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
+   "M52", "control", "``kb_ea_cons.v`` 190", "``ea_cons``", "Killed by ``ea_cons``, 84 s"
+   "M53", "data", "``kb_ea_pow.v`` 210", "``ea_pow``", "Survives, equivalent, 71 s"
+
+Four rows of the second draw needed a new check. M37, M45 and M52 survived
+their first run. M39 only adds the outputs outside ``KEEP_FIRST`` and
+``KEEP_COUNT`` to ``sat``, and every engine of the ``fft`` test then kept
+all outputs, so the test was extended before the row was first run. Each
+check is written from its unit chapter, and the unmutated design passes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Row
+     - Fault
+     - Check added
+   * - M37
+     - The fold's saturation flag resets high, which gives one ``eq_sat``
+       pulse after each reset with no block in flight
+     - ``cdeq_path`` counts ``cd_sat`` and ``eq_sat`` on every clock out of
+       reset, not only while a run is collected, because every run is at
+       the nominal level
+   * - M39
+     - Every output of the last stage counts in ``sat``
+     - ``fft`` has a fifth engine (64 points, forward, ``KEEP_FIRST`` = 16,
+       ``KEEP_COUNT`` = 32) with seven tones that overflow only the last
+       stage, in their own bin, and must set ``sat`` exactly when that bin
+       is kept
+   * - M45
+     - The delay limit flag is set while the loop is disabled
+     - ``tr_loop`` and ``tr_noise`` require ``tr_farrow_sat`` low while
+       ``seq_tr_en`` is low
+   * - M52
+     - The constraint pass reads W and V on every clock of the pass, and
+       from reset until the first pass
+     - ``ea_cons`` requires each of the two single passes to add a
+       difference to each of the eight sets once and to hand four W tap
+       sets to ``kb_ea_center``, and nothing before the first pass
+
+Five rows survive with a disposition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 15 75
+
+   * - Row
+     - Disposition
+     - Reason
+   * - M03
+     - waived
+     - The reset value of ``dm_cfg_epoch`` is never read, because
+       ``dm_cfg_seen`` is reset with it and forces a latch on the first word.
+   * - M19
+     - waived
+     - The reset value of ``est_in_train`` is overwritten in ``EST_ARMED``
+       before ``EST_RUN`` can read it.
+   * - M16
+     - equivalent
+     - A wider evaluation cut back to the same 20 bits, proved below.
+   * - M23
+     - equivalent
+     - A zero constant of 19 bits, zero-extended to the same 29-bit reset
+       value of ``fr_avg_re``, proved below.
+   * - M53
+     - equivalent
+     - A zero constant of ``WINDOW_W - 1`` bits, zero-extended to the same
+       reset value of the ``WINDOW_W + 1`` bits of ``ea_pow_excess``, proved
+       below.
 
 ``dv/mutants/prove.sh <id> [out] [-G<name>=<value> ...]`` proves a survivor
-equivalent. It elaborates the mutated module and the original with the given
-parameters and every other module as a black box, and tries two proofs in
-turn.
+equivalent, and ``dv/mutants/prove.sh all`` reruns the proof of every row
+that ``dispositions.txt`` lists as equivalent, at the module's default
+parameters. It elaborates the mutated module and the original with the
+given parameters and every other module as a black box, and tries two
+proofs in turn.
 
 .. list-table::
    :header-rows: 1
@@ -1607,11 +2650,19 @@ fails the miter in 13 s at ``LANES`` = 1.
      - ``kb_cpr_score``
      - Equivalent at ``LANES`` = 32 by the miter, in which every cell and
        register merges
-     - 244 s
+     - 256 s
    * - M23
      - ``kb_fr``
      - Equivalent at ``SYMS_PER_CLK`` = 32 by matched registers
-     - 264 s
+     - 37 s
+   * - M53
+     - ``kb_ea_pow``
+     - Equivalent at ``SYMS_PER_CLK`` = 32 by matched registers
+     - 12 s
+
+The times are those of one ``dv/mutants/prove.sh all`` run (323 s and
+1.4 GB in all) beside other work. When first proved, M16 took 244 s, M23
+264 s and M53 52 s.
 
 Run times
 ^^^^^^^^^
@@ -1649,6 +2700,77 @@ compiles their four jobs.
 The generate loops nearly doubled the Verilator time of the large build
 (694 s of CPU time against 374 s), so lint now takes longer than
 ``make elab``. Which of the three modules costs the most was not measured.
+
+Refactor equivalence
+--------------------
+
+Five modules were rewritten without a change of function: the folds of
+``kb_dm_snr`` (pilot counts and error sum on ``kb_add_tree``),
+``kb_cpr_derotate`` and ``kb_cpr_slip_buf`` (quarter-turn rotation in
+``kb_cpr_turn``) and ``kb_cpr_anchor`` (one field each for the place of a
+known symbol and the slip settings), and the generate rewrite of
+``kb_ea_coef``. ``make equiv`` proves each against its version before the
+rewrite. ``dv/equiv/folds.txt`` names the commit of each rewrite, and
+``dv/equiv/run.sh <module> <lanes>`` takes the module from the parent of
+that commit with ``git show``, places it in a copy of the current RTL and
+runs eqy with ``dv/equiv/<module>.eqy`` under a 6 GB memory limit and a
+15 minute timeout. ``EQUIV_LANES`` sets the lane counts (32 by default) and
+``EQUIV_MODULES`` the modules. The target is outside CI because the set
+takes longer than CI allows.
+
+Both versions are read with the frontend of ``make elab`` and flattened.
+The unchanged modules ``kb_cmul``, ``kb_cordic``, ``kb_cpr_dd``,
+``kb_ram_1r1w`` and ``kb_round_sat`` stay black boxes, and their inputs are
+compared. The frontend cannot make a black box of ``kb_cordic``, whose
+constants are real, so both versions of ``kb_cpr_anchor`` read a port-only
+copy of it from ``dv/equiv``. eqy matches registers and nets by name, cuts the
+design into partitions between matched points and proves each partition for
+any state of its matched points. A partition goes to SAT induction of depth
+5 first, then to k-induction of depth 5 with bitwuzla, then to PDR, so a
+passing module is equivalent for every input sequence, without a depth
+bound. The nets of a new shared module repeat the names of the code it
+replaced, so those names are hidden in the new version.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Module
+     - 32 lanes
+     - 128 lanes
+   * - ``kb_dm_snr``
+     - Equivalent, 917 partitions in 289 s
+     - Equivalent, 1,458 partitions in 668 s
+   * - ``kb_cpr_derotate``
+     - Equivalent, 33 partitions in 9 s
+     - Equivalent, 129 partitions in 46 s
+   * - ``kb_cpr_slip_buf``
+     - Equivalent, 2,167 partitions in 268 s
+     - Equivalent, 8,309 partitions in 308 s
+   * - ``kb_cpr_anchor``
+     - Equivalent, 707 partitions in 60 s
+     - Equivalent, 994 partitions in 200 s
+   * - ``kb_ea_coef``
+     - Not proved. The former version does not elaborate: the slang frontend
+       runs out of 6 GB within two minutes, and the Yosys frontend was still
+       in ``proc`` after 15 minutes.
+     - Not run, because 32 lanes do not elaborate
+
+``kb_cpr_derotate`` and ``kb_cpr_slip_buf`` at 32 lanes ran from a clean
+clone, the other runs in the working tree. The host load was near 30, except
+for the 128-lane runs of ``kb_cpr_slip_buf`` and ``kb_cpr_anchor`` at a load
+near 10. At a load near 30 the 128-lane ``kb_cpr_slip_buf`` run had not
+finished after 15 minutes, and ``kb_cpr_anchor`` with the whole CORDIC
+inside it (4,921 partitions at 32 lanes, 17,892 at 128) took 373 s at 32
+lanes and did not finish at 128. The 128-lane run of ``kb_cpr_derotate`` ran
+before the SAT step got its one-minute limit. The start registers of the
+known-symbol slots of ``kb_cpr_anchor`` are proved by PDR alone. At 8 lanes
+the former ``kb_ea_coef`` elaborates, but eqy was still cutting it into
+partitions after 15 minutes. Two runs by hand at 8 lanes did not decide it
+either: ``equiv_simple`` and ``equiv_induct`` did not finish in 15 minutes,
+and a bounded miter from an all-zero state ran out of 6 GB at its second
+step. A one-step miter failed, which proves nothing, because the registers
+that do not merge take free values.
 
 Status
 ------
