@@ -126,8 +126,9 @@ scripts.
        it at both corners with data pins only, and prints one line per run
    * - ``make pnr``
      - Takes each block in ``PNR_BLOCKS`` (``kb_ctl`` and ``kb_cordic`` by
-       default) through detailed route at the small build, then reports the
-       worst slack at both corners on the extracted layout
+       default) through detailed route at the small build, times it at both
+       corners on the extracted layout, runs the routed netlist from X
+       through reset in Icarus and prints the layout report
 
 Each flow run uses ``SYN_CORES`` threads (2 by default).
 
@@ -160,9 +161,32 @@ One block can be run by hand, for example::
 
 ``syn/slack.tcl`` runs through the flow's ``run`` target and takes the stage
 to report in ``STAGE`` (``6_final`` by default). It prints the worst setup
-and hold slack at each corner and the worst endpoints. It fails when any
-slack is negative, or, on a finished layout, when the router left a DRC
-violation.
+and hold slack at each corner, the start and end of the worst path and the
+worst endpoints. For the bottom-up timing of the large build it also prints
+the worst slack of the paths that start at an input port and the latest
+arrival at an output port. With ``SLACK_PREFIXES`` set to a list
+of instance name prefixes it prints the worst endpoint under each prefix. On
+a finished layout it states whether the parasitics were extracted and counts
+the nets with two or more pins that have no routed wire. It fails when any
+slack is negative, when a net is left unrouted, or when the router left a
+DRC violation.
+
+After each layout, ``make pnr`` runs the layout report
+(``syn/synth_report.py --layout``). It reads the router log and its DRC
+report, the antenna check and the design area from the flow, and the slacks
+and net count from ``syn/slack.tcl``, and writes
+``build/syn/runs/layout.txt``. A missing section, a line it cannot parse, or
+a DRC count that differs between the router log and its report fails the
+target, as do an unrouted net, a DRC or antenna violation and a negative
+slack.
+
+``syn/reset_x.py`` builds a testbench around the routed netlist
+(``6_final.v``) and runs it in Icarus with the ASAP7 cell models
+(``*RVT*.v`` and ``empty.v`` from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``)
+and the macro models. Every flop starts at X. The data inputs are held at
+zero, ``rst_n`` and ``presetn`` are asserted for 8 periods of the slower
+clock and released, and after 16 more periods every output port must be 0
+or 1. Any output with an X or Z bit fails the check.
 
 Small build layouts
 -------------------
