@@ -119,7 +119,7 @@ Missed targets
    * - Timing loop within 32 clocks at the large build
      - The small build measures 30 clocks (``tr_delay``, ``make -C dv/tb run``). The large build sums to 35 clocks from the unit latencies. The phase margin at the largest gain is 37 degrees there, against 44 degrees at the small build.
    * - 384 MHz at the large build
-     - Not shown. ``make synth`` met 2,604 ps on ``kb_ctl``, ``kb_ic_dc``, ``kb_ic_sum``, ``kb_fr_fine`` and the pipelined ``kb_dm_snr`` (+949 ps, -3,049 ps before). ``kb_dm``, ``kb_ic``, ``kb_tr``, ``kb_fs``, ``kb_fr``, ``kb_fs_corr``, ``kb_cpr_window`` and ``kb_ea_pow`` reached the 8 GB memory limit, ``kb_fr_est`` the time limit, and the timing of ``kb_ea_sing`` did not finish. ``kb_cd``, ``kb_eq``, ``kb_ea`` and ``kb_cpr`` were not run as units. The physical design chapter lists a proposed fix for each.
+     - Not shown. ``make synth`` met 2,604 ps on ``kb_ctl``, ``kb_ic_dc``, ``kb_ic_sum``, ``kb_fr_fine``, the pipelined ``kb_dm_snr`` (+949 ps, -3,049 ps before), ``kb_ea_sing``, ``kb_ea_pmd``, ``kb_ctl_seq`` with ``kb_ctl_scan``, and ``kb_tr_loop``. ``kb_dm``, ``kb_ic``, ``kb_tr``, ``kb_fs``, ``kb_fr``, ``kb_fs_corr``, ``kb_cpr_window`` and ``kb_ea_pow`` reached the 8 GB memory limit, and ``kb_fr_est`` the time limit. ``kb_cd``, ``kb_eq``, ``kb_ea`` and ``kb_cpr`` were not run as units. The physical design chapter lists a proposed fix for each.
    * - Unit tests within 90 seconds of build and run
      - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` reuse the compiled models of ``ea_cma`` and ``cpr_bps``. ``make unit-tests JOBS=4`` took 1,325 s on a loaded machine.
    * - CI within ten minutes for lint, elab and test
@@ -154,8 +154,7 @@ Weaknesses
 
 - The timing lock on noise alone is held off by a thin margin: the
   coherent ratio ends between -0.058 and 0.047 against the entry threshold
-  of 1/16 (``timing_lock`` in ``make -C dv/tb model``). The 47-bit compare
-  of the coherence test has not been synthesized.
+  of 1/16 (``timing_lock`` in ``make -C dv/tb model``).
 - The DD error path of the adaptation unit has one clock from the frame
   synchronizer's flops through the RAM read and a 13-bit subtract to the
   first butterfly. It has not been synthesized.
@@ -225,11 +224,7 @@ Weaknesses
   settle time, so the units must settle the tone within 32 x CD_SETTLE
   clocks of ``cd_ready``. This does not hold at CD_SETTLE = 1.
 - ``kb_ea_pmd`` (MON_DGD) holds a copy of the 4,096 span taps and divides
-  with a restoring divider one bit a clock. Its paths (a 62-bit compare and
-  subtract a clock, a 14-bit square and compare in the root) have not been
-  synthesized, nor have the fit of ``kb_ctl_scan`` (a 37-bit leading-one
-  search and shift, a serial divider) and the 37-bit tone compare in
-  ``kb_ctl_seq``.
+  with a restoring divider one bit a clock.
 - MON_DGD is formed only while the frame synchronizer holds lock. The
   ``ea_dgd`` comparison checks each change of the monitor, so a run whose
   monitor never changes makes no check. In a diagnostic run of span 8 at
@@ -280,9 +275,12 @@ Weaknesses
   tests, but not proved equivalent to the former version. ``kb_cpr_score``
   and ``kb_ea_center`` were.
 - ``make synth`` leaves out paths launched at a reset before placement by
-  matching the reset synchronizer's output name. The ``kb_ea_sing`` run
-  writes one input delay for each of its 65,536 tap bits, which is the
-  likely cause of its stalled timing.
+  matching the reset synchronizer's output name.
+- The divider and root of ``kb_ea_pmd``, the fit of ``kb_ctl_scan``, the
+  tone compare of ``kb_ctl_seq``, the determinant and norm of
+  ``kb_ea_sing`` and the coherence compare of the timing lock rule are timed
+  at the large build before placement only, with ideal clocks and no wire
+  load (``make synth``). None of these modules has a layout.
 - ``dv/mutants/prove.sh`` cannot read ``kb_cordic``'s real-valued
   localparam, so a mutant in a module that instantiates it cannot be proved.
 - ``kb_cpr_unwrap`` samples ``enable`` only on clocks with ``advance``. When

@@ -315,7 +315,9 @@ area are from the Yosys statistics. Slacks are in picoseconds from
 on data pins only. The run time is the wall time of synthesis on a machine
 shared with other builds. A unit that stopped at the memory limit is run
 again by its submodules at full size, starting with the reduction trees,
-because their depth grows with the lane count.
+because their depth grows with the lane count. A path that starts at an
+input port carries the port's 781.2 ps of input delay, although most of
+these ports are driven by a register of the neighbouring unit.
 
 Technology mapping uses the flow's speed script, except in the runs marked
 area, which were made with ``ABC_AREA=1``. The speed script was stopped by hand on ``kb_ea_pow``
@@ -324,6 +326,203 @@ optimized, so the later runs use the area script to finish in the time
 left. The area script maps once and then sizes gates, without the speed
 script's five rounds of delay-driven restructuring, so its setup slack can
 be lower than the speed script would give.
+
+Current runs
+~~~~~~~~~~~~
+
+The runs below were made on the current tree with the speed script under
+``SYN_MEMORY_KB`` = 7,000,000. Input is the worst slack of a path from an
+input port, Output the latest arrival at an output port, and Peak the largest
+resident set of synthesis in GB. Each one meets 2,604 ps at both corners,
+and in each the raw setup slack, with reset launches included, equals the
+data figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth`` entry
+     - Cells
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Input
+     - Output
+     - Time (s)
+     - Peak
+     - Worst path
+   * - ``kb_ea_sing``
+     - 43,354
+     - 5,125.6
+     - 537.0
+     - 67.2
+     - 1,437.2
+     - 30.8
+     - 1,010.7
+     - 89.1
+     - 267
+     - 0.4
+     - ``yy_im`` to ``ea_sing_det_re``
+   * - ``kb_ea_pmd``
+     - 54,003
+     - 6,896.7
+     - 927.0
+     - 72.8
+     - 1,649.4
+     - 33.5
+     - 1,463.0
+     - 103.5
+     - 175
+     - 0.4
+     - ``ea_pmd_a_im`` to ``ea_pmd_p``
+   * - ``kb_ctl_scan``
+     - 4,805
+     - 640.9
+     - 448.3
+     - 67.2
+     - 905.7
+     - 30.8
+     - 448.3
+     - 1,058.0
+     - 35
+     - 0.3
+     - ``cfg_cd_settle`` port to ``sum_q``
+   * - ``kb_ctl_seq``
+     - 6,911
+     - 918.4
+     - 408.9
+     - 67.2
+     - 1,010.8
+     - 30.8
+     - 408.9
+     - 845.7
+     - 50
+     - 0.3
+     - ``cfg_tone_min`` port to ``tone_floor_q``
+   * - ``kb_tr_loop:DET_W=33``
+     - 6,006
+     - 714.7
+     - 473.2
+     - 79.4
+     - 1,176.5
+     - 37.2
+     - 473.2
+     - 108.2
+     - 46
+     - 0.3
+     - ``det_re`` port to ``loop_mag``
+
+``kb_ctl_seq`` holds ``kb_ctl_scan``, and ``kb_tr_loop`` gets the widths
+that ``kb_tr`` gives it at either build. The worst paths of both sequencer
+runs end in a 37-bit tone sum and start at a configuration port, with the
+port's full input delay.
+
+The paths below were named for timing. Their worst endpoints were found by
+running the timing step of ``make synth`` again on the same netlist with
+``SLACK_PREFIXES`` set to the register names. The ``kb_ea_sing`` figures are
+the worst endpoints of its own run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Path
+     - Endpoint
+     - Start
+     - Setup WC
+   * - ``kb_ea_sing``
+     - Determinant of one bin, four products and a sum
+     - ``ea_sing_det_re``, ``ea_sing_det_im``
+     - tap registers
+     - 537.0, 569.6
+   * - ``kb_ea_sing``
+     - Half the squared norm of one bin, eight squares and a sum
+     - ``ea_sing_norm``
+     - tap registers
+     - 561.1
+   * - ``kb_ea_pmd``
+     - Restoring divider, a 62-bit compare and subtract
+     - ``ea_pmd_rem``
+     - ``ea_pmd_rem``
+     - 1,084.7
+   * - ``kb_ea_pmd``
+     - Quotient bit of the divider
+     - ``ea_pmd_quotient``
+     - ``ea_pmd_rem``
+     - 1,199.1
+   * - ``kb_ea_pmd``
+     - Signed quotient into its operand
+     - ``ea_pmd_op``
+     - ``ea_pmd_quotient``
+     - 1,901.6
+   * - ``kb_ea_pmd``
+     - Square root, a 14-bit square and compare
+     - ``ea_pmd_root``
+     - ``ea_pmd_count``
+     - 935.4
+   * - ``kb_ea_pmd``
+     - Variance sum
+     - ``ea_pmd_var_acc``
+     - ``ea_pmd_var_acc``
+     - 1,119.7
+   * - ``kb_ctl_scan``
+     - Leading-one search over the 37-bit sum
+     - ``fit_lead_q``
+     - ``fit_sum_q``
+     - 1,730.8
+   * - ``kb_ctl_scan``
+     - Leading-one search and normalizing shift
+     - ``fit_mant_q``
+     - ``fit_sum_q``
+     - 1,524.5
+   * - ``kb_ctl_scan``
+     - Logarithm of the sum
+     - ``fit_log_q``
+     - ``fit_mant_q``
+     - 1,054.8
+   * - ``kb_ctl_scan``
+     - Serial divider of the fit, remainder and quotient
+     - ``fit_rem_q``, ``fit_quot_q``
+     - ``fit_s1_q``, ``fit_div_q``
+     - 1,159.4, 1,372.9
+   * - ``kb_ctl_seq``
+     - 37-bit tone sums
+     - ``tone_sum_q``, ``tone_floor_q``
+     - ``cfg_pilot_k`` and ``cfg_tone_min`` ports
+     - 529.1, 408.9
+   * - ``kb_ctl_seq``
+     - 37-bit tone compare of the sign trial
+     - ``pos_found_q``, ``cd_neg_q``
+     - ``cfg_cd_settle`` and ``cfg_pilot_k`` ports
+     - 1,309.2, 875.5
+   * - ``kb_ctl_seq``
+     - Margin of the sign trial
+     - ``tone_margin_q``
+     - ``tone_sum_q``
+     - 1,090.3
+   * - ``kb_ctl_seq``
+     - Serial divider of the fit, within the sequencer
+     - ``u_scan.fit_rem_q``
+     - ``cfg_pilot_k`` port
+     - 495.2
+   * - ``kb_tr_loop:DET_W=33``
+     - 47-bit coherence mean of the lock rule
+     - ``loop_coh``
+     - ``det_re`` port
+     - 628.1
+   * - ``kb_tr_loop:DET_W=33``
+     - Coherence compare into the lock
+     - ``loop_lock_count``, ``lock``
+     - ``cfg_tone_min`` port
+     - 827.6, 900.0
+
+Earlier runs
+~~~~~~~~~~~~
+
+The runs below predate the current tree. Only ``kb_ea_sing`` has been run
+again, in the table above, and where an entry appears twice below, the later
+row is the later run.
 
 .. list-table::
    :header-rows: 1
@@ -622,12 +821,12 @@ start at a port include its 781.2 ps of input delay.
 ``kb_ic`` and ``kb_ic_pol`` predate the change of ``kb_ic_pol`` that keeps
 more fraction bits in the conditioner loop registers.
 
-The timing of ``kb_ea_sing`` stalls although the netlist holds only 366
-flops. A single report at the slow corner, run apart from ``make synth``,
-also ran for over 4 minutes without a result. The module takes all 65,536
-bits of the equalizer taps as ports and reads 1,024 of them, so the tap
-port carries 64,512 unused bits, each with its own input delay in the
-written constraints. That is the likely cause, but it is not confirmed.
+Two earlier runs of ``kb_ea_sing`` synthesized 39,242 cells but stalled in
+their first timing update. The module then took all 65,536 bits of the
+equalizer taps as ports and read 1,024 of them. It now takes the 32 taps of
+its eight bins alone, and registers the square of the threshold and its
+product with the norm sum before the compare. Its current run finishes in
+the time given above.
 
 The reduction trees of ``kb_ic`` (the power sums of ``kb_ic_pol``) and of
 ``kb_tr`` (the tone sums of ``kb_tr_detector``) are both instances of

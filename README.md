@@ -148,7 +148,7 @@ unless stated.
 | Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
 | DD equalizer loop delay, small build | 77 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
-| Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine` and the pipelined `kb_dm_snr` (+949 ps) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
+| Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine`, the pipelined `kb_dm_snr` (+949 ps), `kb_ea_sing` (+537 ps), `kb_ea_pmd` (+927 ps), `kb_ctl_seq` (+409 ps) and `kb_tr_loop` (+473 ps) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
 | Cold-start acquisition at 9 dB, reset values | tracking after 291,648 symbols, BER 3.6e-3 against a bound of 6.0e-3, LLR scale 11.5 % low (fails) | `make -C dv/tb run` (`acq_qpsk`) |
 | Acquisition target, 16 seeds, reset values (MU = 7, SYN_KI = 2) | 16 of 16 acquire, worst 467,520 and median 360,288 symbols, BER 3.0e-3 to 4.1e-3 against 6.0e-3 (closed-loop model given the two values by its case: 16 of 16, worst 447,296, median 365,376) | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, `make -C dv/model run CASES=acq_target_mu7` |
 | Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values | 20 of 20 each, worst 304,544 and 330,272, median 263,776 and 274,496 symbols, BER 1.2e-2 to 1.7e-2 against 1.9e-2 | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20`, the two runs of `long` |
