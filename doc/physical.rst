@@ -316,8 +316,7 @@ on data pins only. The run time is the wall time of synthesis on a machine
 shared with other builds. A unit that stopped at the memory limit is run
 again by its submodules at full size, starting with the reduction trees,
 because their depth grows with the lane count. A path that starts at an
-input port carries the port's 781.2 ps of input delay, although most of
-these ports are driven by a register of the neighbouring unit.
+input port carries the port's 781.2 ps of input delay.
 
 Technology mapping uses the flow's speed script, except in the runs marked
 area, which were made with ``ABC_AREA=1``. The speed script was stopped by hand on ``kb_ea_pow``
@@ -330,8 +329,12 @@ be lower than the speed script would give.
 Current runs
 ~~~~~~~~~~~~
 
-The runs below were made on the current tree with the speed script under
-``SYN_MEMORY_KB`` = 7,000,000. Input is the worst slack of a path from an
+The runs below were made on the current tree with the speed script, by::
+
+   make synth SYNTH_UNITS="kb_ea_sing kb_ea_pmd kb_ctl_scan kb_ctl_seq" SYN_MEMORY_KB=7000000
+   SLACK_PREFIXES="loop_coh loop_lock_count lock" make synth SYNTH_UNITS=kb_tr_loop:DET_W=33 SYN_MEMORY_KB=7000000
+
+Input is the worst slack of a path from an
 input port, Output the latest arrival at an output port, and Peak the largest
 resident set of synthesis in GB. Each one meets 2,604 ps at both corners,
 and in each the raw setup slack, with reset launches included, equals the
