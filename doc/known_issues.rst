@@ -145,8 +145,9 @@ Features not built yet
 - The large-build top-level tests ``large_qpsk`` and ``large_qpsk_cd``
   (``make -C dv/tb large``) were not run, because the large model needs
   about 10 GB to build.
-- ``make pnr`` past the small blocks and the run of the synthesized netlist
-  from X in Icarus.
+- ``make pnr`` on every block but ``kb_cordic``, which is routed. The routed
+  ``kb_cordic`` netlist leaves reset from X with every output known, but has
+  not been run through its unit test.
 - The coverage target. It joins CI once every unit runs at the top level.
 
 Weaknesses

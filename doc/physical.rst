@@ -195,10 +195,12 @@ Slacks are in picoseconds, cell counts and areas are from synthesis, and
 areas are in square micrometres. Setup is the worst over all path groups,
 including recovery, and hold includes removal. The floorplan figures are
 taken with ideal clocks and no wire load. The global route figures use
-propagated clocks and parasitics estimated from placement. The detailed
-route of ``kb_ctl`` and ``kb_cordic`` was started on a heavily loaded
-machine and stopped in its first iteration, with 906 to 1,955 violations
-still open, so neither block has a signed-off layout yet.
+propagated clocks and parasitics estimated from placement, and the routed
+figures use the parasitics extracted from the detailed route. The first
+detailed routes of ``kb_ctl`` and ``kb_cordic`` were started on a heavily
+loaded machine and stopped in their first iteration, with 906 to 1,955
+violations still open. ``kb_cordic`` was routed again on the current tree
+and meets every check of ``make pnr``. ``kb_ctl`` has no routed layout.
 
 .. list-table::
    :header-rows: 1
@@ -247,6 +249,17 @@ still open, so neither block has a signed-off layout yet.
      - 31.3
      - not finished
      - not finished
+   * - ``kb_cordic``
+     - W = PW = 16, rotation
+     - 15,551
+     - 1,871
+     - routed, extracted
+     - 862.9
+     - 44.2
+     - 1,529.4
+     - 30.5
+     - yes
+     - 0
    * - ``kb_cordic``
      - W = PW = 16, vectoring
      - 14,981
@@ -303,7 +316,39 @@ data path (``u_seq.step_timer_q``) has 1,050 ps of slack. In ``kb_fft`` the
 worst path runs from ``in_data`` through the first butterfly stage into its
 saturation flag. After clock tree synthesis the hold margin of both routed
 blocks is small at the slow corner (0.6 ps in ``kb_ctl`` and 1.0 ps in
-``kb_cordic``), and it must be checked again on the extracted layout.
+``kb_cordic``). On the extracted layout of ``kb_cordic`` it is 44.2 ps.
+
+The routed ``kb_cordic`` was made by ``make pnr PNR_BLOCKS=kb_cordic
+SYN_CORES=4`` and gives this layout report:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Nets routed
+     - 14,929 of 14,929
+   * - Router DRC violations
+     - 0, after four iterations (273, 122, 3, 0)
+   * - Antenna violations
+     - 0 nets, 0 pins
+   * - Design area
+     - 1,873 um^2
+   * - Utilization
+     - 40 %
+   * - Setup and hold, slow corner
+     - 862.9 ps and 44.2 ps
+   * - Setup and hold, fast corner
+     - 1,529.4 ps and 30.5 ps
+   * - Routed netlist from X through reset in Icarus
+     - 4 of 4 outputs known
+   * - Wall time and peak memory
+     - 41 minutes, 5.4 GB (detailed route)
+
+Its worst setup path ends in the gain product ``cordic_mul_x``, and its
+worst hold endpoint at the slow corner is the input stage register
+``cordic_s0_z``. The routed netlist has not been run through the unit test of
+``kb_cordic``.
 
 Large build synthesis
 ---------------------
@@ -943,6 +988,10 @@ Blocks not run
      - Not run. The first three each contain 512-point transforms, and the
        64-point transform alone did not finish. ``kb_ic``, ``kb_tr`` and
        ``kb_fs``, which are smaller, reached the memory limit.
+   * - Layout of ``kb_ctl``
+     - Not routed. Its first detailed route stopped in the first iteration
+       on a loaded machine, and it has not been run again on the current
+       tree.
    * - Layouts of ``kb_ic``, ``kb_tr``, ``kb_cd``, ``kb_eq``, ``kb_ea``,
        ``kb_fs``, ``kb_fr``, ``kb_cpr`` and ``kb_dm``
      - Not run yet. Their layouts at the small build, and the Icarus run of

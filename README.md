@@ -98,8 +98,12 @@ The whole receiver is far past 40,000 cells. Layouts therefore run block by
 block at the small build, and `make synth` takes the large build through
 synthesis one unit at a time. Arrays over 4,096 bits are mapped by
 `kb_ram_1r1w` to the ASAP7 register file macros, whose simulation models are
-listed in `rtl/macros.f`. The results, and the runs that have not finished,
-are in `doc/physical.rst`.
+listed in `rtl/macros.f`. Only `kb_cordic` has a routed layout. `kb_ctl`,
+`kb_cmul` and a 16-point `kb_fft` reached floorplan or global route, the
+other blocks have synthesis only, and the whole receiver has neither at
+either build, because it is far past what one layout or one synthesis run
+can hold. The results, and the runs that have not finished, are in
+`doc/physical.rst`.
 
 A unit test or top-level test listed in `dv/known_failures.txt` still runs
 and is reported, but does not fail `make test`. Each is explained in
@@ -148,6 +152,7 @@ unless stated.
 | Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
 | DD equalizer loop delay, small build | 77 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
+| Layout of `kb_cordic`, small build, extracted | every net routed, no router DRC or antenna violation, setup and hold +862.9 and +44.2 ps (slow), +1,529.4 and +30.5 ps (fast), routed netlist leaves reset from X with every output known | `make pnr PNR_BLOCKS=kb_cordic` |
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine`, the pipelined `kb_dm_snr` (+949 ps), `kb_ea_sing` (+537 ps), `kb_ea_pmd` (+927 ps), `kb_ctl_seq` (+409 ps) and `kb_tr_loop` (+473 ps) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
 | Cold-start acquisition at 9 dB, reset values | tracking after 291,648 symbols, BER 3.6e-3 against a bound of 6.0e-3, LLR scale 11.5 % low (fails) | `make -C dv/tb run` (`acq_qpsk`) |
 | Acquisition target, 16 seeds, reset values (MU = 7, SYN_KI = 2) | 16 of 16 acquire, worst 467,520 and median 360,288 symbols, BER 3.0e-3 to 4.1e-3 against 6.0e-3 (closed-loop model given the two values by its case: 16 of 16, worst 447,296, median 365,376) | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, `make -C dv/model run CASES=acq_target_mu7` |
