@@ -75,6 +75,13 @@ foreach corner $::env(CORNERS) {
       set pins [[$path_end path] pins]
       set worst_data_to [lindex $pins 0]
       set worst_data_from [lindex $pins end]
+      # with propagated clocks the pin list starts in the clock tree, so take the launching clock pin
+      foreach pin [lreverse $pins] {
+        if {[get_property $pin is_register_clock]} {
+          set worst_data_from $pin
+          break
+        }
+      }
     }
     puts [format "slack %s %s %s %.1f" $stage $corner $check $slack]
     if {$slack < 0} {

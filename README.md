@@ -100,9 +100,10 @@ synthesis one unit at a time. Arrays over 4,096 bits are mapped by
 `kb_ram_1r1w` to the ASAP7 register file macros, whose simulation models are
 listed in `rtl/macros.f`. Only `kb_cordic` has a routed layout. `kb_ctl`,
 `kb_cmul` and a 16-point `kb_fft` reached floorplan or global route, the
-other blocks have synthesis only, and the whole receiver has neither at
-either build, because it is far past what one layout or one synthesis run
-can hold. The results, and the runs that have not finished, are in
+other blocks have synthesis only. The whole receiver has no layout at
+either build, because it is far past 40,000 cells. It has no synthesis
+either, which at the large build exceeds the memory of one run and at the
+small build has not been run. The results, and the runs that have not finished, are in
 `doc/physical.rst`.
 
 A unit test or top-level test listed in `dv/known_failures.txt` still runs
