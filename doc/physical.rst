@@ -345,7 +345,8 @@ SYN_CORES=4`` and gives this layout report:
    * - Wall time and peak memory
      - 41 minutes, 5.4 GB (detailed route)
 
-Its worst setup path ends in the gain product ``cordic_mul_x``, and its
+Its worst setup path runs from the last micro-rotation register
+(``g_iter[17].g_reg.x_q``) into the gain product ``cordic_mul_x``, and its
 worst hold endpoint at the slow corner is the input stage register
 ``cordic_s0_z``. The routed netlist has not been run through the unit test of
 ``kb_cordic``.
