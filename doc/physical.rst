@@ -375,16 +375,19 @@ be lower than the speed script would give.
 Current runs
 ~~~~~~~~~~~~
 
-The runs below were made on the current tree with the speed script, by::
+The runs below were made on the current tree by these commands::
 
    make synth SYNTH_UNITS="kb_ea_sing kb_ea_pmd kb_ctl_scan kb_ctl_seq" SYN_MEMORY_KB=7000000
    SLACK_PREFIXES="loop_coh loop_lock_count lock" make synth SYNTH_UNITS=kb_tr_loop:DET_W=33 SYN_MEMORY_KB=7000000
+   make synth SYNTH_UNITS="kb_ea_dd:SYMS_PER_CLK=128,ERR_W=16,ERR_FRAC=11,AW=7,RETURN=50" SYN_MEMORY_KB=7000000
+   make synth SYNTH_UNITS="kb_fft_butterfly:NPTS=256,W=16,STAGE=0" ABC_AREA=1 SYN_MEMORY_KB=7000000
 
-Input is the worst slack of a path from an
-input port, Output the latest arrival at an output port, and Peak the largest
-resident set of synthesis in GB. Each one meets 2,604 ps at both corners,
-and in each the raw setup slack, with reset launches included, equals the
-data figure.
+The butterfly run uses the area script, as its earlier runs did, and the
+others the speed script. Input is the worst slack of a path from an input
+port, Output the latest arrival at an output port, and Peak the largest
+resident set of synthesis in GB. In each run the raw setup slack, with
+reset launches included, equals the data figure. Every run but
+``kb_ea_dd`` meets 2,604 ps at both corners.
 
 .. list-table::
    :header-rows: 1
@@ -461,11 +464,37 @@ data figure.
      - 46
      - 0.3
      - ``det_re`` port to ``loop_mag``
+   * - ``kb_ea_dd``, large build parameters
+     - 34,613
+     - 30,631.8
+     - -7,195.4
+     - 65.0
+     - -5,973.1
+     - 5.8
+     - 493.4
+     - 1,329.4
+     - 123
+     - 0.4
+     - ``ea_dd_clock`` to ``ea_dd_clock``
+   * - ``kb_fft_butterfly:NPTS=256,W=16,STAGE=0``
+     - 130,665
+     - 15,007.0
+     - 1,219.7
+     - 141.8
+     - 1,530.6
+     - 135.9
+     - 1,219.7
+     - 98.0
+     - 374
+     - 2.5
+     - ``in_data`` port to ``out_data``
 
 ``kb_ctl_seq`` holds ``kb_ctl_scan``, and ``kb_tr_loop`` gets the widths
 that ``kb_tr`` gives it at either build. The worst paths of both sequencer
 runs end in a 37-bit tone sum and start at a configuration port, with the
-port's full input delay.
+port's full input delay. The ``kb_ea_dd`` entry gives every parameter that
+``kb_ea`` sets at the large build (``RETURN`` = 50), and the butterfly is the
+first stage of the 256-point error transform.
 
 The paths below were named for timing. Their worst endpoints were found by
 running the timing step of ``make synth`` again on the same netlist with
@@ -565,6 +594,32 @@ the worst endpoints of its own run.
      - ``loop_lock_count``, ``lock``
      - ``cfg_tone_min`` port
      - 827.6, 900.0
+   * - ``kb_ea_dd`` and ``kb_fft_butterfly``
+     - DD error, from the store read through the subtraction into the first
+       butterfly
+     - butterfly ``out_data``
+     - ``kb_ea_dd`` outputs
+     - 671.5, less one multiplexer
+
+The DD error path has no register between ``kb_ea_dd`` and the first
+butterfly of ``kb_ea_etx``, so it is timed across the two runs. Its slack is
+the input slack of the butterfly, plus the 781.2 ps of input delay, less the
+latest output arrival of ``kb_ea_dd`` (1,219.7 + 781.2 - 1,329.4). The error
+multiplexer of ``kb_ea`` between the blind and the DD error is one gate
+level that is in neither run. The output arrival is the worst over every
+start, so the figure is pessimistic where that path starts at the ``dd_x``
+or ``dd_y`` port with its full input delay.
+
+``kb_ea_dd`` fails before placement on the nets of its write counter. The
+flop of bit 0 of ``ea_dd_clock`` drives 103 loads (3,218 ps), and one
+``INVx1`` then carries the bit to the write address of all 97 register file
+macros (6,485 ps). The logic on the path is one inverter and two gates, so
+the figure measures the unbuffered nets and not the logic depth. A placement of ``kb_ea_dd``
+at the large build, to time these nets after the flow buffers them, stopped
+at pin placement at 40 % utilization, because its 20,492 ports do not fit
+the die perimeter. A second attempt at 12 % utilization
+(``CORE_UTILIZATION=12``) was still in global placement after 20 minutes and
+gave no figure, so the nets have not been timed buffered.
 
 Earlier runs
 ~~~~~~~~~~~~
