@@ -618,8 +618,8 @@ the figure measures the unbuffered nets and not the logic depth. A placement of 
 at the large build, to time these nets after the flow buffers them, stopped
 at pin placement at 40 % utilization, because its 20,492 ports do not fit
 the die perimeter. A second attempt at 12 % utilization
-(``CORE_UTILIZATION=12``) was still in global placement after 20 minutes and
-gave no figure, so the nets have not been timed buffered.
+(``CORE_UTILIZATION=12``) was stopped after 31 minutes, still in global
+placement, and gave no figure, so the nets have not been timed buffered.
 
 Earlier runs
 ~~~~~~~~~~~~
