@@ -157,6 +157,39 @@ void print_run(const Run& run, bool quiet) {
               s.row_band[0][1], s.row_band[1][0], s.row_band[1][1], shares(s).c_str(), s.dgd);
 }
 
+// clocks spent in each step before the first entry into tracking, the two dispersion trials as one step
+constexpr int kSteps = 7;
+const char* const kStepNames[kSteps] = {"dispersion", "timing", "CMA", "frame", "frequency", "phase", "switch"};
+
+int step_index(int state) { return state <= SEQ_CD_NEG ? 0 : state - SEQ_CD_NEG; }
+
+void step_times(const LoopResult& r, std::vector<int64_t> times[kSteps]) {
+  int64_t spent[kSteps] = {0};
+  bool seen[kSteps] = {false};
+  int64_t start = 0;
+  for (const StepEnd& s : r.steps) {
+    if (r.track_clock >= 0 && s.clock > r.track_clock) break;
+    if (s.state < SEQ_CD_POS || s.state > SEQ_SWITCH) continue;
+    spent[step_index(s.state)] += s.clock - start;
+    seen[step_index(s.state)] = true;
+    start = s.clock;
+  }
+
+  // a step still running at the end of the run has no time
+  if (r.track_clock < 0 && r.final_state >= SEQ_CD_POS && r.final_state <= SEQ_SWITCH) {
+    seen[step_index(r.final_state)] = true;
+    spent[step_index(r.final_state)] = INT64_MAX;
+  }
+  for (int i = 0; i < kSteps; i++)
+    if (seen[i]) times[i].push_back(spent[i]);
+}
+
+// nearest-rank percentile
+int64_t percentile(const std::vector<int64_t>& sorted, double p) {
+  const size_t rank = size_t(std::ceil(p * sorted.size()));
+  return sorted[rank > 0 ? rank - 1 : 0];
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -251,6 +284,20 @@ int main(int argc, char** argv) {
     }
     std::sort(times.begin(), times.end());
     auto text = [](int64_t v) { return v == INT64_MAX ? std::string("not acquired") : std::to_string(v); };
+
+    // step times over the runs that entered each step
+    std::vector<int64_t> step_clocks[kSteps];
+    for (const Run& r : runs) step_times(r.result, step_clocks);
+    for (int i = 0; i < kSteps; i++) {
+      std::vector<int64_t>& v = step_clocks[i];
+      if (v.empty()) continue;
+      std::sort(v.begin(), v.end());
+      auto clocks = [](int64_t c) { return c == INT64_MAX ? std::string("not ended") : std::to_string(c); };
+      std::printf("  %s step over %zu runs: median %s, 95 %% %s, 99 %% %s, worst %s clocks\n", kStepNames[i],
+                  v.size(), clocks(percentile(v, 0.5)).c_str(), clocks(percentile(v, 0.95)).c_str(),
+                  clocks(percentile(v, 0.99)).c_str(), clocks(v.back()).c_str());
+    }
+
     std::printf("%s: %d of %zu runs pass, %d reach tracking within the budget, median %s, worst %s symbols, "
                 "mean lower output power at the first CMA end %.3f\n",
                 name.c_str(), passed, runs.size(), tracked, text(times[times.size() / 2]).c_str(),
