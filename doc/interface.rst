@@ -995,6 +995,10 @@ trial. When a step completes in the clock in which its timeout expires,
 it completes and no timeout is raised. Entering tracking raises the LOCK cause, and LLR words are
 sent only in tracking.
 
+The reset timeouts only detect a hung step. The time budget of each step
+at the small build, and the longest superframe for which the acquisition
+target is claimed, are given in the control chapter (Step budgets).
+
 CD.SCAN is sampled in the first clock of the dispersion step, and a commit
 that changes it during the step takes effect when the step is next entered.
 With SCAN set the step is a blind scan, described below, and state 3 is not

@@ -296,6 +296,68 @@ The sequencer events (lock, loss, timeout, underrun, negative dispersion,
 tap-centre fault and restart) are registered, so each is high in the clock after the
 decision. They feed the event crossing and the MON_ACQ counters.
 
+Step budgets
+------------
+
+The acquisition target of 500,000 symbols is 15,625 clocks at the small
+build. The budgets below divide it among the steps on the link of the
+target (DP-QPSK at Es/N0 9 dB, 12,000 ps/nm programmed, DGD 2 T, random
+SOP, 50 ppm, offsets up to 2.5 GHz) with every field at its reset value.
+Each budget is the 95th percentile of the step's length in the closed-loop
+model on the tuning trials of the verification chapter (Acquisition step
+budgets), rounded up to a multiple of 64 clocks. The frame and frequency
+steps wait for trainings, so their budgets count superframes of SF_WORDS
+clocks plus an allowance for the latency of the chain, which covers their
+99th percentile. A step that runs again after a restart counts the clocks
+of every attempt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Budget (clocks)
+     - At SF_WORDS = 128
+   * - Dispersion, both trials
+     - 1,344
+     - 1,344
+   * - Timing
+     - 7,488
+     - 7,488
+   * - CMA
+     - 4,096
+     - 4,096
+   * - Frame
+     - 2 x SF_WORDS + 64
+     - 320
+   * - Frequency
+     - 2 x SF_WORDS + 128
+     - 384
+   * - Phase
+     - 64
+     - 64
+   * - Switch
+     - 256
+     - 256
+   * - Sum
+     - 13,440 + 4 x SF_WORDS
+     - 13,952
+
+At the default superframe the budgets leave 1,673 clocks (10.7 %) of the
+target. A margin of at least 1,000 clocks is kept, because the timing step
+has a tail that the 95th percentile leaves out. The target is therefore
+claimed for SF_WORDS up to 256, the largest multiple of 64 that keeps the
+margin (14,464 clocks, 1,161 clocks below the target). The budgets hold for
+FS_HITS = 2 and COARSE_AVG = 1. A larger COARSE_AVG lengthens the frequency
+step by whole superframes, and the blind scan does not fit the target at
+all (Duration).
+
+Every reset timeout is 1024, which is 65,536 clocks. This is at least 8.7
+times the budget of its step at the default superframe, and the frame and
+frequency budgets at the largest SF_WORDS of 4095 (8,254 and 8,318 clocks)
+stay below a seventh of it. The reset timeouts therefore act as hang
+detectors only. A step that times out at its reset value has used four times
+the whole target, so an acquisition that needs a timeout cannot meet it.
+
 Blind dispersion scan
 ---------------------
 
