@@ -707,6 +707,120 @@ bound of 4.0e-6. A step of MU = 7 held for the CMA state alone, as the DD
 entry step does for DD, acquires the same trials in the model (``--acq-mu
 7``) and was not built.
 
+Acquisition step budgets
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The step budgets of the control chapter were set on the model in fixed point
+at the reset values, on ``acq_target_mu7`` (whose MU and SYN_KI lines equal
+the reset values) with the 16 trials of each of the seeds 301 to 316 (256
+trials). They were judged on the seeds 401 to 440 (640 trials), which were
+not looked at while the budgets were set. Trial t of seed s runs the channel
+of seed s + 1000 t, so the two sets share no channel with each other or with
+the seeds of the earlier rounds (1, 101 to 104 and 201 to 203). The first
+two trials of every seed are at +2.5 and -2.5 GHz. ``acq_target_sf256`` is
+``acq_target`` with SF_WORDS = 256, and was not run on the design. Each step
+length counts the clocks of every attempt of the step before the first entry
+into tracking, and a trial whose run ends inside a step gives that step no
+length and sorts last. The percentiles are nearest rank.
+
+.. list-table:: Step lengths in clocks, median, 95th and 99th percentile and worst (``make -C dv/model run CASES=acq_target_mu7 SEEDS=...``)
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Step
+     - Tuning, seeds 301 to 316
+     - Judging, seeds 401 to 420
+     - Judging, seeds 421 to 440
+   * - Dispersion
+     - 1,341, 1,341, 1,341, 1,341
+     - 1,341, 1,341, 1,341, 1,341
+     - 1,341, 1,341, 1,341, 1,341
+   * - Timing
+     - 5,457, 7,449, 9,606, not ended
+     - 5,535, 7,452, 9,191, not ended
+     - 5,517, 7,866, 9,974, 10,891
+   * - CMA
+     - 3,072, 4,096, 4,096, 4,608
+     - 3,072, 4,096, 4,608, not ended
+     - 3,072, 3,584, 4,096, 4,608
+   * - Frame
+     - 201, 256, 312, 1,343
+     - 200, 253, 326, 513
+     - 196, 254, 313, 605
+   * - Frequency
+     - 324, 324, 324, not ended
+     - 324, 324, 324, 324
+     - 324, 324, 324, 324
+   * - Phase
+     - 16, 16, 32, 32
+     - 16, 16, 32, 32
+     - 16, 16, 32, 1,085
+   * - Switch
+     - 256, 256, 256, 256
+     - 256, 256, 256, 256
+     - 256, 256, 256, not ended
+
+The 99th percentiles of the tuning trials sum to 15,967 clocks at the
+default superframe, more than the target, so the budgets are set at the 95th
+percentile. The frequency step lasts two superframes and 68 clocks in every
+trial that ends it, also at SF_WORDS = 256 (580 clocks). With COARSE_AVG = 2
+and FS_HITS = 3 (``ARGS="--trials 8 --field COARSE_AVG=2 --field
+FS_HITS=3"``, seed 501) it lasts 580 clocks at the default superframe, two
+superframes more. The frame step lasts at most two superframes and 56 clocks
+in 99 % of the tuning trials. One tuning trial needed 1,343 clocks (ten
+superframes) and still acquired.
+
+.. list-table:: ``acq_target_mu7`` and ``acq_target_sf256`` in the model (``make -C dv/model run CASES=... SEEDS=...``)
+   :header-rows: 1
+   :widths: 26 10 12 26 26
+
+   * - Case and seeds
+     - Trials
+     - Passed
+     - Symbols to tracking, median of all trials and worst of the passing ones
+     - BER of the passing trials (bound 6.0e-3)
+   * - ``acq_target_mu7``, 301 to 316 (tuning)
+     - 256
+     - 254
+     - 344,896 and 488,256
+     - 2.6e-3 to 4.6e-3
+   * - ``acq_target_mu7``, 401 to 420
+     - 320
+     - 318
+     - 344,896 and 467,776
+     - 2.4e-3 to 4.6e-3
+   * - ``acq_target_mu7``, 421 to 440
+     - 320
+     - 317
+     - 344,896 and 484,160
+     - 2.6e-3 to 4.7e-3
+   * - ``acq_target_sf256``, 401 to 408
+     - 128
+     - 127
+     - 361,280 and 492,352
+     - 2.9e-3 to 4.1e-3
+
+Over the 640 judging trials at the default superframe 635 pass, with a
+median entry into tracking of 344,896 symbols and a worst passing one of
+484,160. All 80 judging trials at plus or minus 2.5 GHz pass. At SF_WORDS =
+256, the longest superframe for which the target is claimed, 127 of 128
+pass. The timing step overran its budget in 39 of the 640 judging trials
+(6.1 %), the CMA step in 5, the frame step in 7 and the phase step in 1, and
+588 trials kept every step within its budget.
+
+All eight failing trials (two of the tuning set, five of the judging set and
+one at SF_WORDS = 256) fail because the timing step overruns its budget by
+more than the margin. The step lasts 10,226 to 16,887 clocks in these trials
+(9,814 at SF_WORDS = 256). The synthesizer word comes within 2 ppm of the
+clock offset after a median of 3,453 clocks, but only after 7,485 to 13,485
+clocks in the failing trials at the default superframe (6,925 at SF_WORDS =
+256). Run on for 60,000 or 120,000 clocks (``--clocks``), the seven failing
+trials at the default superframe reach tracking after 500,544 to 766,816
+symbols with a BER of 3.25e-3 to 4.23e-3, so no later step fails in them.
+The design was not run on these trials. The butterfly and adaptation in
+double precision (``--double``) leave the timing loop in fixed point, so
+that mode was not used on the timing tail.
+
 Top-level tests
 ---------------
 
