@@ -723,15 +723,17 @@ length counts the clocks of every attempt of the step before the first entry
 into tracking, and a trial whose run ends inside a step gives that step no
 length and sorts last. The percentiles are nearest rank.
 
-.. list-table:: Step lengths in clocks, median, 95th and 99th percentile and worst (``make -C dv/model run CASES=acq_target_mu7 SEEDS=...``)
+.. list-table:: Step lengths in clocks, median, 95th and 99th percentile and worst (``make -C dv/model run CASES=... SEEDS=...``)
    :header-rows: 1
-   :widths: 16 28 28 28
+   :widths: 12 22 22 22 22
 
    * - Step
      - Tuning, seeds 301 to 316
      - Judging, seeds 401 to 420
      - Judging, seeds 421 to 440
+     - SF_WORDS = 256, seeds 401 to 420
    * - Dispersion
+     - 1,341, 1,341, 1,341, 1,341
      - 1,341, 1,341, 1,341, 1,341
      - 1,341, 1,341, 1,341, 1,341
      - 1,341, 1,341, 1,341, 1,341
@@ -739,25 +741,31 @@ length and sorts last. The percentiles are nearest rank.
      - 5,457, 7,449, 9,606, not ended
      - 5,535, 7,452, 9,191, not ended
      - 5,517, 7,866, 9,974, 10,891
+     - 5,490, 7,717, 9,239, 10,863
    * - CMA
      - 3,072, 4,096, 4,096, 4,608
      - 3,072, 4,096, 4,608, not ended
      - 3,072, 3,584, 4,096, 4,608
+     - 3,072, 4,096, 4,608, 5,120
    * - Frame
      - 201, 256, 312, 1,343
      - 200, 253, 326, 513
      - 196, 254, 313, 605
+     - 387, 506, 700, 1,025
    * - Frequency
      - 324, 324, 324, not ended
      - 324, 324, 324, 324
      - 324, 324, 324, 324
+     - 580, 580, 580, 580
    * - Phase
      - 16, 16, 32, 32
      - 16, 16, 32, 32
      - 16, 16, 32, 1,085
+     - 16, 16, 16, 32
    * - Switch
      - 256, 256, 256, 256
      - 256, 256, 256, 256
+     - 256, 256, 256, not ended
      - 256, 256, 256, not ended
 
 The 99th percentiles of the tuning trials sum to 15,967 clocks at the
@@ -794,28 +802,29 @@ superframes) and still acquired.
      - 317
      - 344,896 and 484,160
      - 2.6e-3 to 4.7e-3
-   * - ``acq_target_sf256``, 401 to 408
-     - 128
-     - 127
-     - 361,280 and 492,352
-     - 2.9e-3 to 4.1e-3
+   * - ``acq_target_sf256``, 401 to 420
+     - 320
+     - 317
+     - 353,088 and 492,352
+     - 2.4e-3 to 4.4e-3
 
 Over the 640 judging trials at the default superframe 635 pass, with a
 median entry into tracking of 344,896 symbols and a worst passing one of
 484,160. All 80 judging trials at plus or minus 2.5 GHz pass. At SF_WORDS =
-256, the longest superframe for which the target is claimed, 127 of 128
-pass. The timing step overran its budget in 39 of the 640 judging trials
+256, the longest superframe for which the target is claimed, 317 of 320
+pass, and the timing step overran its budget in 18. The timing step overran its budget in 39 of the 640 judging trials
 (6.1 %), the CMA step in 5, the frame step in 7 and the phase step in 1, and
 588 trials kept every step within its budget.
 
-All eight failing trials (two of the tuning set, five of the judging set and
-one at SF_WORDS = 256) fail because the timing step overruns its budget by
+All ten failing trials (two of the tuning set, five of the judging set and
+three at SF_WORDS = 256) fail because the timing step overruns its budget by
 more than the margin. The step lasts 10,226 to 16,887 clocks in these trials
-(9,814 at SF_WORDS = 256). The synthesizer word comes within 2 ppm of the
-clock offset after a median of 3,453 clocks, but only after 7,485 to 13,485
-clocks in the failing trials at the default superframe (6,925 at SF_WORDS =
-256). Run on for 60,000 or 120,000 clocks (``--clocks``), the seven failing
-trials at the default superframe reach tracking after 500,544 to 766,816
+at the default superframe and 9,814 to 10,863 at SF_WORDS = 256. In nine of
+them the synthesizer word comes within 2 ppm of the clock offset only after
+6,925 to 13,485 clocks, against a median of 3,453 over the judging trials.
+In the tenth (seed 13417 at SF_WORDS = 256) it does so after 3,421 clocks,
+and the timing lock follows 8,783 clocks later. Run on for 60,000 or 120,000
+clocks (``--clocks``), the ten trials reach tracking after 500,544 to 766,816
 symbols with a BER of 3.25e-3 to 4.23e-3, so no later step fails in them.
 The design was not run on these trials. The butterfly and adaptation in
 double precision (``--double``) leave the timing loop in fixed point, so

@@ -308,7 +308,7 @@ model on the tuning trials of the verification chapter (Acquisition step
 budgets), rounded up to a multiple of 64 clocks. The frame and frequency
 steps wait for trainings, so their budgets count superframes of SF_WORDS
 clocks plus an allowance for the latency of the chain, which covers their
-99th percentile. A step that runs again after a restart counts the clocks
+99th percentile on the tuning trials. A step that runs again after a restart counts the clocks
 of every attempt.
 
 .. list-table::

@@ -155,7 +155,7 @@ unless stated.
 | Closed-loop model against the design, rungs (a) to (f), `acq_qpsk`, `ladder_g` | step lengths within 152 clocks, tracking within 5,248 symbols, no bit error on (a) to (f), BER 0.9e-3 and 1.2e-3 lower than the design at 9 dB | `make -C dv/model run`, `make -C dv/tb run-list` |
 | Acquisition target in the closed-loop model, 64 trials not used for tuning | 64 pass with MU = 7 and SYN_KI = 2 (worst 447,296 symbols), 16 at MU = 10 and SYN_KI = 3 | `make -C dv/model run CASES=acq_target SEEDS="1 201-203"` |
 | Acquisition step lengths in the closed-loop model, 256 tuning trials, reset values, 95th percentile | dispersion 1,341, timing 7,449, CMA 4,096, frame 256, frequency 324, phase 16, switch 256 clocks, giving step budgets that sum to 13,952 of the 15,625 clocks at SF_WORDS = 128 | `make -C dv/model run CASES=acq_target_mu7 SEEDS=301-316` |
-| Acquisition target in the closed-loop model, 640 trials not used for tuning, and 128 at SF_WORDS = 256 | 635 of 640 pass, median 344,896 and worst passing 484,160 symbols, and 127 of 128 at SF_WORDS = 256, every failure in the timing step (missed) | `make -C dv/model run CASES=acq_target_mu7 SEEDS=401-420` and `SEEDS=421-440`, `make -C dv/model run CASES=acq_target_sf256 SEEDS=401-408` |
+| Acquisition target in the closed-loop model, 640 trials not used for tuning, and 320 at SF_WORDS = 256 | 635 of 640 pass, median 344,896 and worst passing 484,160 symbols, and 317 of 320 at SF_WORDS = 256 (median 353,088, worst passing 492,352), every failure in the timing step (missed) | `make -C dv/model run CASES=acq_target_mu7 SEEDS=401-420` and `SEEDS=421-440`, `make -C dv/model run CASES=acq_target_sf256 SEEDS=401-420` |
 | Acquisition target on the design with MU = 7 and SYN_KI = 2 from the case file, 16 seeds | 16 of 16 acquire, worst 424,640 and median 360,288 symbols, BER 3.1e-3 to 4.1e-3 against 6.0e-3 | `make -C dv/tb run-list LIST=acq_target_mu7:acq_target:acq_target_mu7` |
 | Resets of each domain during acquisition and in tracking, CTRL.RESTART, a format change by commit | re-acquisition, no bit error, MON_CD with the programmed sign | `make -C dv/tb corners` (`reset_*_acq`, `reset_*_track`, `restart`, `format_change`) |
 | Swapped, inverted and swapped-and-inverted polarizations, 12 dB, and a pilot across the block boundary | tracking, BER within bound | `make -C dv/tb corners` (`swap_xy`, `invert_y`, `invert_both`, `invert_nocd`, `swap_invert`, `pilot_straddle`) |
