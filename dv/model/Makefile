@@ -13,7 +13,7 @@ SRC := $(MODEL)/loop_main.cpp $(MODEL)/rx_loop.cpp $(MODEL)/rx_front.cpp $(MODEL
 	$(MODEL)/kb_model.cpp $(TB)/channel.cpp $(TB)/decoder.cpp
 HDR := $(MODEL)/rx_loop.h $(MODEL)/rx_front.h $(MODEL)/rx_back.h $(MODEL)/kb_model.h $(TB)/channel.h $(TB)/decoder.h
 
-.PHONY: all run clean
+.PHONY: all run sop clean
 
 all: run
 
@@ -29,6 +29,17 @@ run: $(BIN)
 	    && v=PASS || { v=FAIL; rc=1; }; \
 	  tail -1 $$log; echo "loop $$c: $$v"; \
 	done; exit $$rc
+
+SOP_BIN := $(BUILD)/sop_check
+
+$(SOP_BIN): $(MODEL)/sop_check.cpp $(MODEL)/kb_model.cpp $(TB)/channel.cpp $(TB)/channel.h
+	@mkdir -p $(BUILD)
+	$(CXX) -O2 -std=c++17 -Wall -I$(MODEL) -I$(TB) -o $@ $(MODEL)/sop_check.cpp $(MODEL)/kb_model.cpp $(TB)/channel.cpp
+
+# rotation rate, axis and linewidth of the channel emulator, with and without phase noise
+sop: $(SOP_BIN)
+	$(SOP_BIN) 1e6 500e3 1
+	$(SOP_BIN) 1e6 0 2
 
 clean:
 	rm -rf $(BUILD)
