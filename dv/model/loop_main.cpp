@@ -28,6 +28,10 @@ struct Options {
   bool verbose = false;
   bool quiet = false;
   bool exact = false;
+  bool still = false;
+  int dd_delay = 0;
+  int skip = 0;
+  std::vector<double> sweep;
   Variants variants;
 };
 
@@ -40,15 +44,30 @@ struct Run {
   bool passed;
   double ber;
   double bound;
+  // errors and bits of the superframes after the skipped ones
+  int64_t counted_errors;
+  int64_t counted_bits;
 };
 
 void usage() {
   std::printf(
       "loop_model [--cases DIR] [--seeds 1,2,..] [--trials N] [--clocks N] [--frames N] [--trace N]\n"
       "           [--fo-scale F] [--esn0 DB] [--field NAME=V] [--double] [--verbose] [--quiet]\n"
-      "           [variant options] CASE...\n"
+      "           [--dd-delay N] [--static] [--skip N] [--sweep DB,DB,..] [variant options] CASE...\n"
       "variants: --seed-bins B --seed-centred --kurtosis-gate G --gate-hold --acq-tr-kp K --acq-tr-ki K\n"
       "          --acq-mu M --lock-run N --lock-error E --fall-log2 F --window W\n");
+}
+
+std::vector<double> parse_values(const std::string& text) {
+  std::vector<double> values;
+  size_t start = 0;
+  while (start < text.size()) {
+    size_t end = text.find_first_of(", ", start);
+    if (end == std::string::npos) end = text.size();
+    if (end > start) values.push_back(std::atof(text.substr(start, end - start).c_str()));
+    start = end + 1;
+  }
+  return values;
 }
 
 std::vector<uint64_t> parse_list(const std::string& text) {
@@ -77,6 +96,11 @@ Run run_one(const Options& opt, const std::string& name, uint64_t seed, int tria
   LoopSetup setup = load_loop_case(opt.cases + "/" + name + ".case", 32, seed);
   setup.variants = opt.variants;
   setup.double_equalizer = opt.exact;
+  if (opt.dd_delay) setup.dd_delay = opt.dd_delay;
+  if (opt.still) {
+    setup.channel.sop_rate = 0;
+    setup.channel.linewidth = 0;
+  }
 
   // the acquisition target draws its offset per trial as the harness does
   if (trial >= 0) {
@@ -88,6 +112,7 @@ Run run_one(const Options& opt, const std::string& name, uint64_t seed, int tria
   if (opt.esn0_set) setup.channel.esn0_db = opt.esn0_db;
   for (const auto& kv : opt.fields) setup.fields[kv.first] = kv.second;
   if (opt.frames) setup.frames = opt.frames;
+  setup.frames += opt.skip;
   const int64_t sf_symbols = setup.frame.sf_symbols();
   const int64_t limit = opt.clocks ? opt.clocks : (setup.acq_symbols + int64_t(setup.frames + 3) * sf_symbols) / 32;
 
@@ -102,6 +127,12 @@ Run run_one(const Options& opt, const std::string& name, uint64_t seed, int tria
   run.ber = r.bits ? double(r.errors) / r.bits : 1.0;
   run.bound = theory_ber(setup.frame.format, setup.channel.esn0_db - setup.penalty_db);
   run.passed = run.tracked && r.frames >= setup.frames && run.ber <= run.bound && r.final_state == SEQ_TRACK;
+  run.counted_errors = 0;
+  run.counted_bits = 0;
+  for (size_t f = opt.skip; f < r.frame_results.size(); f++) {
+    run.counted_errors += r.frame_results[f].errors;
+    run.counted_bits += r.frame_results[f].bits;
+  }
   return run;
 }
 
@@ -130,6 +161,7 @@ void print_run(const Run& run, bool quiet) {
   for (const StepEnd& s : r.steps)
     steps += std::string(" ") + seq_name(s.state) + " " + std::to_string(s.clock) +
              (s.next < s.state ? " restart," : "");
+  std::printf("  counted %lld errors in %lld bits\n", (long long)run.counted_errors, (long long)run.counted_bits);
   std::printf("  step ends in clocks:%s, synthesizer within 2 ppm at %lld\n", steps.c_str(),
               (long long)r.pull_in_clock);
   if (quiet) return;
@@ -155,6 +187,107 @@ void print_run(const Run& run, bool quiet) {
               s.out[0].power, s.out[1].power, s.out[0].cma_cost, s.out[1].cma_cost, s.out[0].kurtosis,
               s.out[1].kurtosis, s.det_mean, s.det_low, s.signal_band[0], s.signal_band[1], s.row_band[0][0],
               s.row_band[0][1], s.row_band[1][0], s.row_band[1][1], shares(s).c_str(), s.dgd);
+}
+
+struct Crossing {
+  bool found = false;
+  bool bracketed = false;
+  double esn0_db = 0;
+  double half = 0;
+  double slope = 0;
+  double chi2 = 0;
+  int points = 0;
+};
+
+// Es/N0 of BER 1e-2 from a line through ln BER, each point weighted by its errors
+Crossing crossing_of(const std::vector<double>& esn0, const std::vector<int64_t>& errors,
+                     const std::vector<int64_t>& bits) {
+  std::vector<double> xs, ys, ws;
+  for (size_t i = 0; i < esn0.size(); i++)
+    if (errors[i] >= 10) {
+      xs.push_back(esn0[i]);
+      ys.push_back(std::log(double(errors[i]) / bits[i]));
+      ws.push_back(double(errors[i]));
+    }
+  Crossing c;
+  c.points = int(xs.size());
+  double s0 = 0, s1 = 0, s2 = 0, t0 = 0, t1 = 0;
+  for (size_t i = 0; i < xs.size(); i++) {
+    s0 += ws[i];
+    s1 += ws[i] * xs[i];
+    s2 += ws[i] * xs[i] * xs[i];
+    t0 += ws[i] * ys[i];
+    t1 += ws[i] * xs[i] * ys[i];
+  }
+  const double det = s0 * s2 - s1 * s1;
+  if (xs.size() < 3 || det <= 0) return c;
+  const double slope = (s0 * t1 - s1 * t0) / det;
+  const double offset = (s2 * t0 - s1 * t1) / det;
+  c.found = slope < 0;
+  c.esn0_db = (std::log(1e-2) - offset) / slope;
+  for (size_t i = 0; i < xs.size(); i++) {
+    const double residual = ys[i] - offset - slope * xs[i];
+    c.chi2 += ws[i] * residual * residual;
+  }
+
+  // the interval widens by the scatter of the points when it exceeds their counting error
+  const double scatter = std::max(1.0, c.chi2 / double(xs.size() - 2));
+  const double spread = (s2 - 2 * c.esn0_db * s1 + c.esn0_db * c.esn0_db * s0) / det;
+  c.half = 1.96 * std::sqrt(spread * scatter) / std::fabs(slope);
+  c.slope = slope / std::log(10.0);
+  c.bracketed = *std::min_element(xs.begin(), xs.end()) <= c.esn0_db && *std::max_element(xs.begin(), xs.end()) >= c.esn0_db;
+  return c;
+}
+
+// BER curve over the sweep points, summed over the seeds and for each seed alone
+bool sweep_case(Options opt, const std::string& name) {
+  const size_t points = opt.sweep.size();
+  const size_t seeds = opt.seeds.size();
+  std::vector<int64_t> errors(points, 0), bits(points, 0);
+  std::vector<std::vector<int64_t>> seed_errors(seeds, std::vector<int64_t>(points, 0));
+  std::vector<std::vector<int64_t>> seed_bits(seeds, std::vector<int64_t>(points, 0));
+  bool ok = true;
+  const int format = load_loop_case(opt.cases + "/" + name + ".case", 32, 1).frame.format;
+  for (size_t p = 0; p < points; p++) {
+    opt.esn0_db = opt.sweep[p];
+    opt.esn0_set = true;
+    int lost = 0;
+    for (size_t k = 0; k < seeds; k++) {
+      const Run run = run_one(opt, name, opt.seeds[k], -1);
+      print_run(run, true);
+      std::fflush(stdout);
+      const LoopResult& r = run.result;
+      if (!run.tracked || r.losses || r.final_state != SEQ_TRACK || r.frames < int64_t(opt.skip + 1)) lost++;
+      seed_errors[k][p] = run.counted_errors;
+      seed_bits[k][p] = run.counted_bits;
+      errors[p] += run.counted_errors;
+      bits[p] += run.counted_bits;
+    }
+    const double ber = bits[p] ? double(errors[p]) / bits[p] : 1.0;
+    std::printf("%s sweep %.2f dB: %lld errors in %lld bits, ber %.4e (+-%.1f %% at 95 %%), theory %.4e, "
+                "%d runs lost or short\n",
+                name.c_str(), opt.sweep[p], (long long)errors[p], (long long)bits[p], ber,
+                errors[p] ? 196.0 / std::sqrt(double(errors[p])) : 0.0, theory_ber(format, opt.sweep[p]), lost);
+    std::fflush(stdout);
+    if (lost) ok = false;
+  }
+
+  for (size_t k = 0; k < seeds && seeds > 1; k++) {
+    const Crossing c = crossing_of(opt.sweep, seed_errors[k], seed_bits[k]);
+    std::printf("%s seed %llu: ber 1e-2 at %.3f dB +- %.3f dB\n", name.c_str(), (unsigned long long)opt.seeds[k],
+                c.esn0_db, c.half);
+  }
+  const Crossing c = crossing_of(opt.sweep, errors, bits);
+  const double theory = theory_esn0_db(format, 1e-2);
+  if (!c.found) {
+    std::printf("%s: fewer than three points with errors or no fall of the BER, no crossing\n", name.c_str());
+    return false;
+  }
+  std::printf("%s: ber 1e-2 at %.3f dB +- %.3f dB (95 %%), slope %.3f decades per dB, chi2 %.1f over %d points, "
+              "theory %.3f dB, gap %+.3f dB%s\n",
+              name.c_str(), c.esn0_db, c.half, c.slope, c.chi2, c.points - 2, theory, c.esn0_db - theory,
+              c.bracketed ? "" : ", not bracketed by the points");
+  return ok && c.bracketed;
 }
 
 }  // namespace
@@ -192,6 +325,10 @@ int main(int argc, char** argv) {
     } else if (a == "--verbose") opt.verbose = true;
     else if (a == "--quiet") opt.quiet = true;
     else if (a == "--double") opt.exact = true;
+    else if (a == "--static") opt.still = true;
+    else if (a == "--dd-delay") opt.dd_delay = std::atoi(next().c_str());
+    else if (a == "--skip") opt.skip = std::atoi(next().c_str());
+    else if (a == "--sweep") opt.sweep = parse_values(next());
     else if (a == "--seed-bins") opt.variants.seed_bins = std::atoi(next().c_str());
     else if (a == "--seed-centred") opt.variants.seed_centred = true;
     else if (a == "--kurtosis-gate") opt.variants.kurtosis_gate = std::atof(next().c_str());
@@ -217,6 +354,10 @@ int main(int argc, char** argv) {
 
   int failures = 0;
   for (const std::string& name : opt.names) {
+    if (!opt.sweep.empty()) {
+      failures += !sweep_case(opt, name);
+      continue;
+    }
     std::vector<Run> runs;
     // the acquisition target cases run 16 trials from each seed, as the harness does
     const int trials = opt.trials ? opt.trials : name.rfind("acq_target", 0) == 0 ? 16 : 0;

@@ -258,6 +258,9 @@ Receiver::Receiver(const LoopSetup& setup, uint64_t seed)
       phase_(syms_),
       demapper_(syms_) {
   for (auto& lane : lane_data_) lane.assign(2 * syms_, 0);
+  // the back-end model has its decisions two clocks after the equalizer word
+  if (setup_.dd_delay < kDdDelay - kDecisionReturn + 2 || setup_.dd_delay > 96)
+    throw std::runtime_error("dd delay out of the model's range of 30 to 96 clocks");
   eq_symbols_.assign(2, std::vector<Cint>(kSymbolRing));
   dd_symbols_.assign(2, std::vector<Cint>(kSymbolRing));
   dd_known_.assign(2, std::vector<char>(kSymbolRing, 0));
@@ -832,9 +835,11 @@ void Receiver::clock_equalizer(const Cvec& spec_x, const Cvec& spec_y) {
 void Receiver::dd_errors() {
   if (mode_ != MODE_DD) return;
   const EqWord* word = nullptr;
+  // only the decision return follows the delay, the 28 clocks of equalizer and adaptation stay
+  const int decision_return = setup_.dd_delay - (kDdDelay - kDecisionReturn);
   int64_t index = eq_blocks_ - 1;
   for (auto it = eq_words_.rbegin(); it != eq_words_.rend(); ++it, --index)
-    if (it->clock == clock_ - kDecisionReturn) {
+    if (it->clock == clock_ - decision_return) {
       word = &*it;
       break;
     }
@@ -1251,6 +1256,7 @@ LoopResult Receiver::run(int64_t clock_limit, bool verbose, int64_t trace) {
   result_.bits = decoder_.bits;
   result_.errors = decoder_.errors;
   result_.frames = int64_t(decoder_.frames.size());
+  result_.frame_results = decoder_.frames;
   result_.noise = demapper_.noise();
   if (decoder_.bits) {
     result_.llr_mean = decoder_.signed_llr_sum / decoder_.bits;

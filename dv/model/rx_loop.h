@@ -90,6 +90,8 @@ struct LoopSetup {
   bool cd_unknown = false;
   // equalizer and adaptation in double precision, the rest of the chain bit-exact
   bool double_equalizer = false;
+  // clocks from an equalizer word to the DD update that it yields
+  int dd_delay = 77;
   Variants variants;
 };
 
@@ -150,6 +152,7 @@ struct LoopResult {
   int64_t bits = 0;
   int64_t errors = 0;
   int64_t frames = 0;
+  std::vector<FrameResult> frame_results;
   double llr_mean = 0;
   double llr_model = 0;
   uint32_t noise = 0;
