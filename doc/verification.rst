@@ -81,6 +81,41 @@ The channel uses these conventions, which the unit chapters must match:
   produced.
 - The clock offset makes the ADC sample faster than twice the symbol rate
   by the stated ppm, so the timing loop must drive ``synth_word`` negative.
+- SOP rotation at w rad/s multiplies both polarizations, after the fixed
+  Jones matrix of the link, by ``exp(-j*(w*t/2)*(n1*s1 + n2*s2 + n3*s3))``
+  with ``s1 = diag(1, -1)``, ``s2 = [[0, 1], [1, 0]]`` and
+  ``s3 = [[0, -j], [j, 0]]``. The Stokes vector turns at w about the axis n,
+  which is drawn uniformly on the Poincare sphere once per run, and the
+  Jones matrix turns by half that angle (1.3 mrad a clock at 1 Mrad/s).
+- Laser phase noise is a Wiener process whose increments have a variance of
+  ``2*pi*dv`` per second, with dv the combined linewidth.
+
+``make -C dv/model sop`` checks the rotation and the phase noise on the
+emulator's output. A second channel with the same bits and neither effect
+is the reference, and the Jones matrix between the two is fitted over
+windows of 2,048 samples across 20 us. The rotation between windows one
+microsecond apart must match the stated rate within 1 % on average, with
+its axis within a direction cosine of 0.99 of n in every pair, and the
+steps of the common phase must give the linewidth within 20 %.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Rotation rate
+     - Axis, lowest direction cosine
+     - Linewidth
+   * - 1 Mrad/s, 500 kHz, seed 1
+     - 1.00017 Mrad/s
+     - 0.996
+     - 483 kHz
+   * - 1 Mrad/s, no phase noise, seed 2
+     - 0.99998 Mrad/s
+     - 1.00000
+     - 0
+
+With phase noise each one-microsecond rotation lies between 0.95 and
+1.04 rad, because the phase moves within a window, and the mean is exact.
 
 The following checks are made on every clock of every top-level test.
 

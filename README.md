@@ -147,6 +147,7 @@ unless stated.
 | Timing loop at its largest gains, 20 dB, 50 ppm | lock held, mean delay 0.014 sample | `make -C dv/tb run` (`tr_gain_max`) |
 | Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
 | DD equalizer loop delay, small build | 77 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
+| SOP rotation and phase noise of the channel emulator at 1 Mrad/s and 500 kHz | 1.00017 Mrad/s about the drawn axis (0.99998 without phase noise), linewidth 483 kHz | `make -C dv/model sop` |
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine` and the pipelined `kb_dm_snr` (+949 ps) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
 | Cold-start acquisition at 9 dB, reset values | tracking after 291,648 symbols, BER 3.6e-3 against a bound of 6.0e-3, LLR scale 11.5 % low (fails) | `make -C dv/tb run` (`acq_qpsk`) |
