@@ -111,7 +111,7 @@ Missed targets
    * - Target
      - Status
    * - Fixed-point accuracy, at most 0.2 dB over the double-precision model at BER 1e-2
-     - Not measured at the top level, because the ``awgn_*`` runs of ``make -C dv/tb long`` need a chain that holds tracking at low SNR. The back-end model alone is within 0.19 dB (QPSK and 16QAM) and 0.30 dB (64QAM) of theory (``make -C dv/tb model``, ``back_check``).
+     - Not shown, because the design was not run against the model in this round. In the closed-loop model the fixed-point equalizer and adaptation need +0.001 dB (QPSK), -0.001 dB (16QAM) and -0.022 dB (64QAM) more than their double-precision versions at BER 1e-2, with 95 % intervals of at most 0.011 dB (``make -C dv/model run CASES=awgn_<format>`` with ``--sweep``, verification chapter). Only the equalizer and its adaptation have a double-precision mode, so the other units' word widths are not part of that difference. Against theory the model needs 0.36, 0.54 and 1.01 dB more in the three formats. The back-end model alone is within 0.19 dB (QPSK and 16QAM) and 0.30 dB (64QAM) of theory (``make -C dv/tb model``, ``back_check``).
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
      - Not measured. ``tracking_16qam_dd`` and ``tracking_16qam_rde`` (``make -C dv/tb long``) run the target as stated, and did not reach tracking at any SNR point in their last run.
    * - DD equalizer loop within 46 clocks

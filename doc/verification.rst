@@ -230,7 +230,9 @@ does. A run of 500,000 symbols takes about one second of CPU time.
      - 30 clocks from a block to the delay register, synthesizer word every
        16 clocks
    * - Equalizer loop
-     - 32 clocks in CMA and RDE, 77 in DD with the decision return of 49
+     - 32 clocks in CMA and RDE, 77 in DD with the decision return of 49.
+       ``--dd-delay`` sets the DD loop from 30 to 96 clocks by changing
+       the decision return alone
    * - Dispersion coefficients
      - ``cd_ready`` 158 clocks after a change of the value or sign
    * - Span constraint
@@ -257,6 +259,19 @@ signal band, the tap energy outside the span and the signal band that W
 blocks. It also measures the share of each output's power that the sent X
 and Y symbols carry, at the best lag and per sixteenth of the symbol-rate
 band, which shows which polarization each output holds in each band.
+
+``--sweep`` runs every seed at each Es/N0 of a list and fits a line to the
+natural logarithm of the BER against Es/N0, each point weighted by its
+error count. The Es/N0 where the line crosses a BER of 1e-2 is given with
+its 95 % interval, taken from the error counts and widened by the scatter
+of the points about the line where that is larger. The crossing is also
+given for each seed alone, which pairs the seeds of two runs that differ
+in one option. ``--skip`` leaves the first superframes of tracking out of
+the count. The DD entry step lasts 2,048 blocks, 16 superframes at the
+reset SF_WORDS, so the sweeps below skip 16. A sweep fails when a run does
+not reach tracking, loses it or decodes too few superframes, and when the
+crossing lies outside the points. ``--static`` removes the SOP rotation and
+the phase noise of the case and keeps the rest of the link.
 
 Agreement with the design
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -741,6 +756,69 @@ made 2 errors at the new values and 1 at the former ones, both below the
 bound of 4.0e-6. A step of MU = 7 held for the CMA state alone, as the DD
 entry step does for DD, acquires the same trials in the model (``--acq-mu
 7``) and was not built.
+
+Fixed-point accuracy in the model
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The model's half of the fixed-point accuracy target compares the model with
+and without ``--double`` on the ``awgn_*`` links. Each sweep has five points
+0.2 dB apart around the crossing, seeds 1 to 4, and counts 150 superframes
+after the 16 skipped in each run. Every run reached tracking and held it.
+The difference is the fixed-point crossing less the double-precision one,
+and its interval comes from the four paired seeds (Student t, 3 degrees of
+freedom).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Points, dB
+     - Bits per point
+     - Fixed point, dB
+     - Double, dB
+     - Difference, dB
+     - Theory, dB
+   * - QPSK
+     - 7.3 to 8.1
+     - 9.2 million
+     - 7.691 +- 0.008
+     - 7.690 +- 0.008
+     - +0.001 +- 0.003
+     - 7.333
+   * - 16QAM
+     - 14.0 to 14.8
+     - 18.5 million
+     - 14.445 +- 0.005
+     - 14.446 +- 0.006
+     - -0.001 +- 0.005
+     - 13.903
+   * - 64QAM
+     - 20.4 to 21.2
+     - 27.7 million
+     - 20.743 +- 0.016
+     - 20.765 +- 0.014
+     - -0.022 +- 0.011
+     - 19.735
+
+The runs are ``make -C dv/model run CASES=awgn_<format> SEEDS=1-4
+ARGS="--quiet --skip 16 --frames 150 --sweep <points>"``, once as shown and
+once with ``--double`` added. The two modes stay within 0.022 dB of each
+other in every format, against the 0.2 dB of the target. In 64QAM the
+fixed-point model needs less SNR than the double-precision one in all four
+seeds. The cause was not analysed. Note that ``--double`` covers the
+butterfly and the adaptation only, so the word widths of the dispersion
+multiply, the back end and the demapper are the same in both modes and are
+not part of this comparison.
+
+Against theory the model needs 0.36 dB more in QPSK, 0.54 dB in 16QAM and
+1.01 dB in 64QAM, in both modes. The 64QAM points scatter about their line
+by more than their error counts allow (chi-square 70 and 102 on 3 degrees
+of freedom), and the intervals above are widened accordingly. These gaps
+are larger than those of the NumPy receiver of the design's algorithms
+(0.14 dB in QPSK) and have not been broken down by unit.
+
+The design's half of the target, the RTL against this model on the same
+links, was not run in this round.
 
 Top-level tests
 ---------------

@@ -147,6 +147,7 @@ unless stated.
 | Timing loop at its largest gains, 20 dB, 50 ppm | lock held, mean delay 0.014 sample | `make -C dv/tb run` (`tr_gain_max`) |
 | Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
 | DD equalizer loop delay, small build | 77 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
+| Fixed-point accuracy in the closed-loop model, Es/N0 at BER 1e-2, fixed point less double precision (equalizer and adaptation), seeds 1 to 4 | +0.001 dB (QPSK), -0.001 dB (16QAM), -0.022 dB (64QAM), each within 0.011 dB at 95 % (target 0.2 dB, the design was not run); against theory 0.36, 0.54 and 1.01 dB | `make -C dv/model run CASES=awgn_<format> SEEDS=1-4 ARGS="--skip 16 --frames 150 --sweep <points>"`, with and without `--double` |
 | SOP rotation and phase noise of the channel emulator at 1 Mrad/s and 500 kHz | 1.00017 Mrad/s about the drawn axis (0.99998 without phase noise), linewidth 483 kHz | `make -C dv/model sop` |
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine` and the pipelined `kb_dm_snr` (+949 ps) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
