@@ -29,6 +29,8 @@ struct Options {
   bool quiet = false;
   bool exact = false;
   bool still = false;
+  double sop_rate = -1;
+  double linewidth = -1;
   int dd_delay = 0;
   int skip = 0;
   std::vector<double> sweep;
@@ -53,7 +55,8 @@ void usage() {
   std::printf(
       "loop_model [--cases DIR] [--seeds 1,2,..] [--trials N] [--clocks N] [--frames N] [--trace N]\n"
       "           [--fo-scale F] [--esn0 DB] [--field NAME=V] [--double] [--verbose] [--quiet]\n"
-      "           [--dd-delay N] [--static] [--skip N] [--sweep DB,DB,..] [variant options] CASE...\n"
+      "           [--dd-delay N] [--static] [--sop-rate R] [--linewidth L] [--skip N] [--sweep DB,DB,..]\n"
+      "           [variant options] CASE...\n"
       "variants: --seed-bins B --seed-centred --kurtosis-gate G --gate-hold --acq-tr-kp K --acq-tr-ki K\n"
       "          --acq-mu M --lock-run N --lock-error E --fall-log2 F --window W\n");
 }
@@ -101,6 +104,8 @@ Run run_one(const Options& opt, const std::string& name, uint64_t seed, int tria
     setup.channel.sop_rate = 0;
     setup.channel.linewidth = 0;
   }
+  if (opt.sop_rate >= 0) setup.channel.sop_rate = opt.sop_rate;
+  if (opt.linewidth >= 0) setup.channel.linewidth = opt.linewidth;
 
   // the acquisition target draws its offset per trial as the harness does
   if (trial >= 0) {
@@ -326,6 +331,8 @@ int main(int argc, char** argv) {
     else if (a == "--quiet") opt.quiet = true;
     else if (a == "--double") opt.exact = true;
     else if (a == "--static") opt.still = true;
+    else if (a == "--sop-rate") opt.sop_rate = std::atof(next().c_str());
+    else if (a == "--linewidth") opt.linewidth = std::atof(next().c_str());
     else if (a == "--dd-delay") opt.dd_delay = std::atoi(next().c_str());
     else if (a == "--skip") opt.skip = std::atoi(next().c_str());
     else if (a == "--sweep") opt.sweep = parse_values(next());
