@@ -820,6 +820,166 @@ are larger than those of the NumPy receiver of the design's algorithms
 The design's half of the target, the RTL against this model on the same
 links, was not run in this round.
 
+Tracking and the DD loop delay in the model
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The tracking target is measured on ``track_16qam_dd`` and
+``track_16qam_rde``. Their link is DP-16QAM with 2,000 ps/nm, 1 T of DGD, a
+random SOP, an offset of 0.5 GHz, SOP rotation at 1 Mrad/s and a combined
+linewidth of 500 kHz. The static link is the same case with ``--static``.
+Every sweep has the points 13.9 to
+15.9 dB in steps of 0.5 dB, seeds 1 to 4, and counts 24 superframes after
+the 16 skipped. The penalty is the rotating crossing less the static one,
+and its interval comes from the four paired seeds as in the previous
+section.
+
+At the gains of the cases, MU_DD = 10 with NU = 0 in DD and MU = 7 with
+NU = 0 in RDE, neither mode holds tracking under the rotation. DD enters
+tracking and loses it on pilot phase errors (within 15 clocks where the run
+was traced), at loop
+delays of 32 and 77 clocks and at MU_DD = 7, 8 and 10 alike (15.4 dB, seeds
+1 and 2, ``ARGS="--esn0 15.4 --dd-delay <D> --field MU_DD=<M>"``). RDE
+loses it in the same way. The same link without the rotation
+(``--sop-rate 0``) tracks in DD with a BER of 5.6e-3 at 15.4 dB (seed 1),
+near the 4.9e-3 of the static link, and the rotation without the phase
+noise (``--linewidth 0``) still loses tracking at 25 dB in both modes. A loop without the rate term lags a steady
+rotation, so the rate term is needed, and the loop delay bounds its gain.
+The root search of the adaptation chapter, repeated at the delays measured
+here, gives the smallest stable NU below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop delay, clocks
+     - Smallest NU at MU_DD = 7
+     - Smallest NU at MU_DD = 8
+   * - 32
+     - 13
+     - 14
+   * - 46
+     - 14
+     - 14
+   * - 64
+     - 15
+     - 15
+   * - 77
+     - 17
+     - 15
+
+Each delay was run at the smallest NU that the search allows there. The
+penalty is given against the static link at the same gains and delay, and
+against the static link at the gains of the case, which crosses at
+14.435 +- 0.025 dB in DD (77 clocks) and 14.828 +- 0.031 dB in RDE. The
+runs are ``make -C dv/model run CASES=track_16qam_dd SEEDS=1-4
+ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9
+--dd-delay <D> --field MU_DD=<M> --field NU=<N>"``, with and without
+``--static``, and the same on ``track_16qam_rde`` without ``--dd-delay``
+and MU_DD.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Loop delay, clocks
+     - MU_DD, NU
+     - Static at the same gains, dB
+     - Rotating, dB
+     - Penalty at the same gains, dB
+     - Penalty against the case gains, dB
+   * - DD
+     - 32
+     - 7, 13
+     - 14.840 +- 0.029
+     - 14.886 +- 0.044
+     - 0.05 +- 0.09
+     - 0.45 +- 0.07
+   * - DD
+     - 46
+     - 7, 14
+     - 14.650 +- 0.030
+     - 14.665 +- 0.035
+     - 0.02 +- 0.07
+     - 0.23 +- 0.03
+   * - DD
+     - 64
+     - 7, 15
+     - 14.613 +- 0.025
+     - 14.707 +- 0.049
+     - 0.09 +- 0.13
+     - 0.27 +- 0.07
+   * - DD
+     - 77
+     - 7, 17
+     - 14.508 +- 0.027
+     - Tracking lost at every point
+     - Not found
+     - Not found
+   * - DD
+     - 32
+     - 8, 14
+     - 14.745 +- 0.039
+     - 14.808 +- 0.032
+     - 0.06 +- 0.11
+     - 0.37 +- 0.06
+   * - DD
+     - 46
+     - 8, 14
+     - 14.917 +- 0.041
+     - 15.019 +- 0.036
+     - 0.10 +- 0.19
+     - 0.58 +- 0.11
+   * - DD
+     - 64
+     - 8, 15
+     - 14.722 +- 0.028
+     - 14.829 +- 0.048
+     - 0.11 +- 0.16
+     - 0.39 +- 0.15
+   * - DD
+     - 77
+     - 8, 15
+     - 14.769 +- 0.019
+     - 14.918 +- 0.046
+     - 0.15 +- 0.20
+     - 0.48 +- 0.20
+   * - RDE
+     - 32
+     - MU = 7, 15
+     - Tracking lost below 15.9 dB
+     - 15.398 +- 0.030
+     - Not found
+     - 0.57 +- 0.05
+
+In DD the penalty at the same gains is at most 0.15 dB wherever the loop
+holds tracking, and against the case gains it is 0.23 to 0.58 dB, because
+a strong rate term also costs SNR on the static link. The delay acts
+through the rate gain that it allows and not through the lag at a given
+gain. At NU = 17 a loop of 32 clocks loses tracking as the 77-clock one
+does (15.4 dB, seed 1). At MU_DD = 7 the 77-clock loop cannot be given a
+rate term strong enough to follow 1 Mrad/s, and at MU_DD = 8 it can
+(NU = 15), with a penalty of 0.48 +- 0.20 dB against the case gains. The
+shorter loops of 46 and 64 clocks reach 0.23 and 0.27 dB at MU_DD = 7. The
+gains were not optimized further at any delay.
+
+Note that the register rules refuse DD tracking with the rate term unless
+NU is at least MU_DD + 10, so every DD row above uses gains that the
+design does not accept. The model does not apply the register rules. The
+rule follows the search at MU_DD = 7 and 77 clocks, while at MU_DD = 8 the
+search allows NU = 15 at 77 clocks.
+
+RDE at NU = 15 tracks the rotation but loses tracking on the static link
+below 15.9 dB, so its penalty is given against RDE at the case gains
+alone. RDE at NU = 13 has a BER of 4.6e-3 on the static link at 18 dB,
+against 4.0e-4 at NU = 0, and at NU = 17 it loses tracking under the
+rotation (15.4 dB, seed 1).
+
+The model's back end has its decisions two clocks after the equalizer
+word, so a delay below 77 clocks takes the same decisions earlier. A
+shorter error path built from a short phase-search window would decide
+from fewer symbols, so these runs bound what the delay alone can give.
+The design's ``tracking_16qam_dd`` and ``tracking_16qam_rde`` and the
+4-million-symbol slip run were not run in this round.
+
 Top-level tests
 ---------------
 

@@ -148,6 +148,7 @@ unless stated.
 | Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
 | DD equalizer loop delay, small build | 77 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
 | Fixed-point accuracy in the closed-loop model, Es/N0 at BER 1e-2, fixed point less double precision (equalizer and adaptation), seeds 1 to 4 | +0.001 dB (QPSK), -0.001 dB (16QAM), -0.022 dB (64QAM), each within 0.011 dB at 95 % (target 0.2 dB, the design was not run); against theory 0.36, 0.54 and 1.01 dB | `make -C dv/model run CASES=awgn_<format> SEEDS=1-4 ARGS="--skip 16 --frames 150 --sweep <points>"`, with and without `--double` |
+| DP-16QAM tracking penalty in the closed-loop model, 1 Mrad/s and 500 kHz, against the static link at the case gains, seeds 1 to 4 | case gains: tracking lost in DD and RDE at every DD delay from 32 to 77 clocks (target 0.5 dB, missed); with the rate term, DD 0.45, 0.23 and 0.27 dB at 32, 46 and 64 clocks (MU_DD = 7), lost at 77 clocks (MU_DD = 7, NU = 17), 0.48 dB at 77 clocks with MU_DD = 8 and NU = 15, all outside the register rules; RDE 0.57 dB at NU = 15 | `make -C dv/model run CASES="track_16qam_dd track_16qam_rde" SEEDS=1-4 ARGS="--skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9 --dd-delay <D> --field MU_DD=<M> --field NU=<N>"`, with and without `--static` |
 | SOP rotation and phase noise of the channel emulator at 1 Mrad/s and 500 kHz | 1.00017 Mrad/s about the drawn axis (0.99998 without phase noise), linewidth 483 kHz | `make -C dv/model sop` |
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine` and the pipelined `kb_dm_snr` (+949 ps) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
