@@ -271,7 +271,8 @@ the count. The DD entry step lasts 2,048 blocks, 16 superframes at the
 reset SF_WORDS, so the sweeps below skip 16. A sweep fails when a run does
 not reach tracking, loses it or decodes too few superframes, and when the
 crossing lies outside the points. ``--static`` removes the SOP rotation and
-the phase noise of the case and keeps the rest of the link.
+the phase noise of the case and keeps the rest of the link, and
+``--sop-rate`` and ``--linewidth`` replace either value alone.
 
 Agreement with the design
 ^^^^^^^^^^^^^^^^^^^^^^^^^
