@@ -912,7 +912,7 @@ and MU_DD.
      - 77
      - 7, 17
      - 14.508 +- 0.027
-     - Tracking lost at every point
+     - Tracking lost at every point, and in some runs up to 20 dB
      - Not found
      - Not found
    * - DD
@@ -957,8 +957,11 @@ a strong rate term also costs SNR on the static link. The delay acts
 through the rate gain that it allows and not through the lag at a given
 gain. At NU = 17 a loop of 32 clocks loses tracking as the 77-clock one
 does (15.4 dB, seed 1). At MU_DD = 7 the 77-clock loop cannot be given a
-rate term strong enough to follow 1 Mrad/s, and at MU_DD = 8 it can
-(NU = 15), with a penalty of 0.48 +- 0.20 dB against the case gains. The
+rate term strong enough to follow 1 Mrad/s. A sweep from 18 to 20 dB
+(``--sweep 18,18.5,19,19.5,20``) still loses tracking in one or two of the
+four runs at every point, with a BER of 7.0e-3 to 1.8e-2, so no crossing
+is found. At MU_DD = 8 the search allows NU = 15 at 77 clocks, and the
+loop tracks with a penalty of 0.48 +- 0.20 dB against the case gains. The
 shorter loops of 46 and 64 clocks reach 0.23 and 0.27 dB at MU_DD = 7. The
 gains were not optimized further at any delay.
 
