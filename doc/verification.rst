@@ -969,7 +969,10 @@ Note that the register rules refuse DD tracking with the rate term unless
 NU is at least MU_DD + 10, so every DD row above uses gains that the
 design does not accept. The model does not apply the register rules. The
 rule follows the search at MU_DD = 7 and 77 clocks, while at MU_DD = 8 the
-search allows NU = 15 at 77 clocks.
+search allows NU = 15 at 77 clocks. Of the settings that the rules allow at
+77 clocks, MU_DD = 7 with NU = 17 loses tracking as above, and MU_DD = 8
+with NU = 18 loses it at 15.4 dB (seed 1), so no legal DD setting that was
+tried holds tracking under the rotation.
 
 RDE at NU = 15 tracks the rotation but loses tracking on the static link
 below 15.9 dB, so its penalty is given against RDE at the case gains
