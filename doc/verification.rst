@@ -81,6 +81,41 @@ The channel uses these conventions, which the unit chapters must match:
   produced.
 - The clock offset makes the ADC sample faster than twice the symbol rate
   by the stated ppm, so the timing loop must drive ``synth_word`` negative.
+- SOP rotation at w rad/s multiplies both polarizations, after the fixed
+  Jones matrix of the link, by ``exp(-j*(w*t/2)*(n1*s1 + n2*s2 + n3*s3))``
+  with ``s1 = diag(1, -1)``, ``s2 = [[0, 1], [1, 0]]`` and
+  ``s3 = [[0, -j], [j, 0]]``. The Stokes vector turns at w about the axis n,
+  which is drawn uniformly on the Poincare sphere once per run, and the
+  Jones matrix turns by half that angle (1.3 mrad a clock at 1 Mrad/s).
+- Laser phase noise is a Wiener process whose increments have a variance of
+  ``2*pi*dv`` per second, with dv the combined linewidth.
+
+``make -C dv/model sop`` checks the rotation and the phase noise on the
+emulator's output. A second channel with the same bits and neither effect
+is the reference, and the Jones matrix between the two is fitted over
+windows of 2,048 samples across 20 us. The rotation between windows one
+microsecond apart must match the stated rate within 1 % on average, with
+its axis within a direction cosine of 0.99 of n in every pair, and the
+steps of the common phase must give the linewidth within 20 %.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Rotation rate
+     - Axis, lowest direction cosine
+     - Linewidth
+   * - 1 Mrad/s, 500 kHz, seed 1
+     - 1.00017 Mrad/s
+     - 0.996
+     - 483 kHz
+   * - 1 Mrad/s, no phase noise, seed 2
+     - 0.99998 Mrad/s
+     - 1.00000
+     - 0
+
+With phase noise each one-microsecond rotation lies between 0.95 and
+1.04 rad, because the phase moves within a window, and the mean is exact.
 
 The following checks are made on every clock of every top-level test.
 
@@ -195,7 +230,9 @@ does. A run of 500,000 symbols takes about one second of CPU time.
      - 30 clocks from a block to the delay register, synthesizer word every
        16 clocks
    * - Equalizer loop
-     - 32 clocks in CMA and RDE, 77 in DD with the decision return of 49
+     - 32 clocks in CMA and RDE, 77 in DD with the decision return of 49.
+       ``--dd-delay`` sets the DD loop from 30 to 96 clocks by changing
+       the decision return alone
    * - Dispersion coefficients
      - ``cd_ready`` 158 clocks after a change of the value or sign
    * - Span constraint
@@ -222,6 +259,20 @@ signal band, the tap energy outside the span and the signal band that W
 blocks. It also measures the share of each output's power that the sent X
 and Y symbols carry, at the best lag and per sixteenth of the symbol-rate
 band, which shows which polarization each output holds in each band.
+
+``--sweep`` runs every seed at each Es/N0 of a list and fits a line to the
+natural logarithm of the BER against Es/N0, each point weighted by its
+error count. The Es/N0 where the line crosses a BER of 1e-2 is given with
+its 95 % interval, taken from the error counts and widened by the scatter
+of the points about the line where that is larger. The crossing is also
+given for each seed alone, which pairs the seeds of two runs that differ
+in one option. ``--skip`` leaves the first superframes of tracking out of
+the count. The DD entry step lasts 2,048 blocks, 16 superframes at the
+reset SF_WORDS, so the sweeps below skip 16. A sweep fails when a run does
+not reach tracking, loses it or decodes too few superframes, and when the
+crossing lies outside the points. ``--static`` removes the SOP rotation and
+the phase noise of the case and keeps the rest of the link, and
+``--sop-rate`` and ``--linewidth`` replace either value alone.
 
 Agreement with the design
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -829,6 +880,235 @@ symbols with a BER of 3.25e-3 to 4.23e-3, so no later step fails in them.
 The design was not run on these trials. The butterfly and adaptation in
 double precision (``--double``) leave the timing loop in fixed point, so
 that mode was not used on the timing tail.
+
+Fixed-point accuracy in the model
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The model's half of the fixed-point accuracy target compares the model with
+and without ``--double`` on the ``awgn_*`` links. Each sweep has five points
+0.2 dB apart around the crossing, seeds 1 to 4, and counts 150 superframes
+after the 16 skipped in each run. Every run reached tracking and held it.
+The difference is the fixed-point crossing less the double-precision one,
+and its interval comes from the four paired seeds (Student t, 3 degrees of
+freedom).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Points, dB
+     - Bits per point
+     - Fixed point, dB
+     - Double, dB
+     - Difference, dB
+     - Theory, dB
+   * - QPSK
+     - 7.3 to 8.1
+     - 9.2 million
+     - 7.691 +- 0.008
+     - 7.690 +- 0.008
+     - +0.001 +- 0.003
+     - 7.333
+   * - 16QAM
+     - 14.0 to 14.8
+     - 18.5 million
+     - 14.445 +- 0.005
+     - 14.446 +- 0.006
+     - -0.001 +- 0.005
+     - 13.903
+   * - 64QAM
+     - 20.4 to 21.2
+     - 27.7 million
+     - 20.743 +- 0.016
+     - 20.765 +- 0.014
+     - -0.022 +- 0.011
+     - 19.735
+
+The runs are ``make -C dv/model run CASES=awgn_<format> SEEDS=1-4
+ARGS="--quiet --skip 16 --frames 150 --sweep <points>"``, once as shown and
+once with ``--double`` added. The two modes stay within 0.022 dB of each
+other in every format, against the 0.2 dB of the target. In 64QAM the
+fixed-point model needs less SNR than the double-precision one in all four
+seeds. The cause was not analysed. Note that ``--double`` covers the
+butterfly and the adaptation only, so the word widths of the dispersion
+multiply, the back end and the demapper are the same in both modes and are
+not part of this comparison.
+
+Against theory the model needs 0.36 dB more in QPSK, 0.54 dB in 16QAM and
+1.01 dB in 64QAM, in both modes. The 64QAM points scatter about their line
+by more than their error counts allow (chi-square 70 and 102 on 3 degrees
+of freedom), and the intervals above are widened accordingly. These gaps
+are larger than those of the NumPy receiver of the design's algorithms
+(0.14 dB in QPSK) and have not been broken down by unit.
+
+The design's half of the target, the RTL against this model on the same
+links, was not run in this round.
+
+Tracking and the DD loop delay in the model
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The tracking target is measured on ``track_16qam_dd`` and
+``track_16qam_rde``. Their link is DP-16QAM with 2,000 ps/nm, 1 T of DGD, a
+random SOP, an offset of 0.5 GHz, SOP rotation at 1 Mrad/s and a combined
+linewidth of 500 kHz. The static link is the same case with ``--static``.
+Every sweep has the points 13.9 to
+15.9 dB in steps of 0.5 dB, seeds 1 to 4, and counts 24 superframes after
+the 16 skipped. The penalty is the rotating crossing less the static one,
+and its interval comes from the four paired seeds as in the previous
+section.
+
+At the gains of the cases, MU_DD = 10 with NU = 0 in DD and MU = 7 with
+NU = 0 in RDE, neither mode holds tracking under the rotation. DD enters
+tracking and loses it on pilot phase errors (within 15 clocks where the run
+was traced), at loop
+delays of 32 and 77 clocks and at MU_DD = 7, 8 and 10 alike (15.4 dB, seeds
+1 and 2, ``ARGS="--esn0 15.4 --dd-delay <D> --field MU_DD=<M>"``). RDE
+loses it in the same way. The same link without the rotation
+(``--sop-rate 0``) tracks in DD with a BER of 5.6e-3 at 15.4 dB (seed 1),
+near the 4.9e-3 of the static link, and the rotation without the phase
+noise (``--linewidth 0``) still loses tracking at 25 dB in both modes. A loop without the rate term lags a steady
+rotation, so the rate term is needed, and the loop delay bounds its gain.
+The root search of the adaptation chapter, repeated at the delays measured
+here, gives the smallest stable NU below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop delay, clocks
+     - Smallest NU at MU_DD = 7
+     - Smallest NU at MU_DD = 8
+   * - 32
+     - 13
+     - 14
+   * - 46
+     - 14
+     - 14
+   * - 64
+     - 15
+     - 15
+   * - 77
+     - 17
+     - 15
+
+Each delay was run at the smallest NU that the search allows there. The
+penalty is given against the static link at the same gains and delay, and
+against the static link at the gains of the case, which crosses at
+14.435 +- 0.025 dB in DD (77 clocks) and 14.828 +- 0.031 dB in RDE. The
+runs are ``make -C dv/model run CASES=track_16qam_dd SEEDS=1-4
+ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9
+--dd-delay <D> --field MU_DD=<M> --field NU=<N>"``, with and without
+``--static``, and the same on ``track_16qam_rde`` without ``--dd-delay``
+and MU_DD.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Loop delay, clocks
+     - MU_DD, NU
+     - Static at the same gains, dB
+     - Rotating, dB
+     - Penalty at the same gains, dB
+     - Penalty against the case gains, dB
+   * - DD
+     - 32
+     - 7, 13
+     - 14.840 +- 0.029
+     - 14.886 +- 0.044
+     - 0.05 +- 0.09
+     - 0.45 +- 0.07
+   * - DD
+     - 46
+     - 7, 14
+     - 14.650 +- 0.030
+     - 14.665 +- 0.035
+     - 0.02 +- 0.07
+     - 0.23 +- 0.03
+   * - DD
+     - 64
+     - 7, 15
+     - 14.613 +- 0.025
+     - 14.707 +- 0.049
+     - 0.09 +- 0.13
+     - 0.27 +- 0.07
+   * - DD
+     - 77
+     - 7, 17
+     - 14.508 +- 0.027
+     - Tracking lost at every point, and in some runs up to 20 dB
+     - Not found
+     - Not found
+   * - DD
+     - 32
+     - 8, 14
+     - 14.745 +- 0.039
+     - 14.808 +- 0.032
+     - 0.06 +- 0.11
+     - 0.37 +- 0.06
+   * - DD
+     - 46
+     - 8, 14
+     - 14.917 +- 0.041
+     - 15.019 +- 0.036
+     - 0.10 +- 0.19
+     - 0.58 +- 0.11
+   * - DD
+     - 64
+     - 8, 15
+     - 14.722 +- 0.028
+     - 14.829 +- 0.048
+     - 0.11 +- 0.16
+     - 0.39 +- 0.15
+   * - DD
+     - 77
+     - 8, 15
+     - 14.769 +- 0.019
+     - 14.918 +- 0.046
+     - 0.15 +- 0.20
+     - 0.48 +- 0.20
+   * - RDE
+     - 32
+     - MU = 7, 15
+     - Tracking lost below 15.9 dB
+     - 15.398 +- 0.030
+     - Not found
+     - 0.57 +- 0.05
+
+In DD the penalty at the same gains is at most 0.15 dB wherever the loop
+holds tracking, and against the case gains it is 0.23 to 0.58 dB, because
+a strong rate term also costs SNR on the static link. The delay acts
+through the rate gain that it allows and not through the lag at a given
+gain. At NU = 17 a loop of 32 clocks loses tracking as the 77-clock one
+does (15.4 dB, seed 1). At MU_DD = 7 the 77-clock loop cannot be given a
+rate term strong enough to follow 1 Mrad/s. A sweep from 18 to 20 dB
+(``--sweep 18,18.5,19,19.5,20``) still loses tracking in one or two of the
+four runs at every point, with a BER of 7.0e-3 to 1.8e-2, so no crossing
+is found. At MU_DD = 8 the search allows NU = 15 at 77 clocks, and the
+loop tracks with a penalty of 0.48 +- 0.20 dB against the case gains. The
+shorter loops of 46 and 64 clocks reach 0.23 and 0.27 dB at MU_DD = 7. The
+gains were not optimized further at any delay.
+
+Note that the register rules refuse DD tracking with the rate term unless
+NU is at least MU_DD + 10, so every DD row above uses gains that the
+design does not accept. The model does not apply the register rules. The
+rule follows the search at MU_DD = 7 and 77 clocks, while at MU_DD = 8 the
+search allows NU = 15 at 77 clocks. Of the settings that the rules allow at
+77 clocks, MU_DD = 7 with NU = 17 loses tracking as above, and MU_DD = 8
+with NU = 18 loses it at 15.4 dB (seed 1), so no legal DD setting that was
+tried holds tracking under the rotation.
+
+RDE at NU = 15 tracks the rotation but loses tracking on the static link
+below 15.9 dB, so its penalty is given against RDE at the case gains
+alone. RDE at NU = 13 has a BER of 4.6e-3 on the static link at 18 dB,
+against 4.0e-4 at NU = 0, and at NU = 17 it loses tracking under the
+rotation (15.4 dB, seed 1).
+
+The model's back end has its decisions two clocks after the equalizer
+word, so a delay below 77 clocks takes the same decisions earlier. A
+shorter error path built from a short phase-search window would decide
+from fewer symbols, so these runs bound what the delay alone can give.
+The design's ``tracking_16qam_dd`` and ``tracking_16qam_rde`` and the
+4-million-symbol slip run were not run in this round.
 
 Top-level tests
 ---------------
