@@ -826,9 +826,9 @@ they occur, and are exact.
      - Accuracy
    * - MON_CD
      - ps/nm, signed
-     - -CD_MAX to +CD_MAX
+     - -CD_MAX - 8F to +CD_MAX + 8F during a scan, otherwise -CD_MAX to +CD_MAX
      - At each dispersion trial or scan candidate, then held
-     - Exactly the value applied. After a blind scan, within half a fine scan step of the channel dispersion
+     - Exactly the value applied. After a blind scan, within C/16 (128 ps/nm at the small build, 8 ps/nm at the large build) of the channel dispersion
    * - MON_TONE
      - as ``tr_tone``
      - 0 to 65535
@@ -1058,8 +1058,8 @@ the best coarse candidate, and the peak is found by a fit to the fine sums.
 Coarse candidate k is ``k x C`` for k from ``-ceil(CD_MAX/C)`` to
 ``ceil(CD_MAX/C)``, limited to plus or minus CD_MAX, measured in that order.
 Fine candidate j is ``c + j x F`` for j from -8 to 8, where c is the best
-coarse candidate limited to plus or minus ``CD_MAX - 8F``, so that every
-fine candidate lies inside the range.
+coarse candidate. Near a range end the fine candidates run past CD_MAX by
+up to 8F, and MON_CD shows them as they are.
 
 Counting from the first clock of a candidate, the clocks in which
 ``cd_ready`` is high are counted, and a clock with ``cd_ready`` low clears
@@ -1073,25 +1073,50 @@ did not change). Four further clocks lie between the last coarse sample and
 the first fine candidate.
 
 Each sum is converted to ``L = 256 p + m + floor(11 m (256 - m) / 2^13) +
-floor(|v| / W)``, where p is the position of its leading one, m the 8 bits
-below it (bits below bit 0 read as 0, and a zero sum gives 0), v the
-candidate value, and W is 64 at the small build and 16 at the large build.
+floor((A |v| + B floor(v^2 / 2^12)) / 2^16)``, where p is the position of
+its leading one, m the 8 bits below it (bits below bit 0 read as 0, and a
+zero sum gives 0) and v the candidate value. A is 945 and B is 39 at the
+small build, and A is 3,601 and B is 869 at the large build.
 The best candidate of a pass is the first one with the largest L, and the
 best tone is the ``tr_tone`` value in the sample clock of the best fine
 candidate. With ``S1 = sum of j x L_j`` and ``S2 = sum of (j^2 - 24) x L_j``
 over the fine candidates, ``q = floor(19 x |S1| x F / (2 x -S2))``. When S2
-is negative and q is at most 3F, the result is c + q when S1 is positive or
+is negative and q is at most 5F, the result is c + q when S1 is positive or
 zero and c - q when it is negative. Otherwise the result is the best fine
-candidate. The step ends in the clock log2(F) + 12 clocks after the last
-fine sample, so a scan lasts the sum over its candidates plus
-``log2(F) + 16`` clocks. When the best tone reaches TONE_MIN, the result
+candidate. The result is limited to plus or minus CD_MAX. The step ends in
+the clock log2(F) + 12 clocks after the last fine sample, so a scan lasts
+the sum over its candidates plus ``log2(F) + 16`` clocks. When the best tone reaches TONE_MIN, the result
 becomes the dispersion in use and the sequence goes on to timing. Otherwise
 the scan has failed and is handled as a timeout of the step. The TIMEOUT
 cause is raised and the sequence restarts.
 
 The step timer restarts with every candidate, so TO_CD limits each candidate
-rather than the whole scan. The control and monitor chapter gives the
-duration of a scan at each build.
+rather than the whole scan. ``kb_cd`` raises ``cd_ready`` 146 to 158 clocks
+after a change of the value at the small build and 530 to 542 clocks at the
+large build, which gives these durations from the first clock of the step
+to its end:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Candidates
+     - Clocks at CD_SETTLE = 8
+     - Clocks at CD_SETTLE = 64
+     - Time at 384 MHz and CD_SETTLE = 64
+   * - Small
+     - 30
+     - 19,795 to 20,155
+     - 127,315 to 127,675
+     - 332 us
+   * - Large
+     - 98
+     - 102,235 to 103,411
+     - 453,467 to 454,643
+     - 1.18 ms
+
+The shortest duration at CD_SETTLE = 8 is measured at both builds by
+``make unit T=ctl_scan``.
 
 The scan result stays in use until the sequence restarts or ENABLE is
 cleared, and a commit that changes CD_PSNM after a scan has no effect until

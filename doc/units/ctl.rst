@@ -343,16 +343,19 @@ Fine pass and fit
 ^^^^^^^^^^^^^^^^^
 
 The fine pass measures 17 candidates ``c + j x F`` for j from -8 to 8, with
-F = C/4 (512 and 32 ps/nm) and c the best coarse candidate limited to plus
-or minus ``CD_MAX_PSNM - 8F``. It spans two coarse steps on each side,
-which at roll-off 0.1 and the small build reaches u = 0.5 on each side.
+F = C/4 (512 and 32 ps/nm) and c the best coarse candidate. It spans two
+coarse steps on each side, which at roll-off 0.1 and the small build reaches
+u = 0.5 on each side. The window is not held inside the range: at a range
+end its outer half lies up to 8F beyond CD_MAX_PSNM (16,096 and
+5,256 ps/nm), so that the fit sees the peak from both sides there as well.
+``kb_cd`` takes these values like any other, and only the result is limited
+to the range.
 
 Each sum is converted to a base-2 logarithm L_j with 8 fraction bits:
 the integer part is the position of the leading one, the fraction m is the
 8 bits below it, and ``floor(11 m (256 - m) / 2^13)`` is added to the
-fraction. This approximates ``log2(1 + m)`` to within 0.012. The term
-``floor(|c_j| / 2^6)`` at the small build, or ``floor(|c_j| / 2^4)`` at the
-large build, is added for the candidate value c_j (see the next section).
+fraction. This approximates ``log2(1 + m)`` to within 0.012. The block loss
+term of the candidate c_j (see the next section) is added.
 The logarithm of the half-sine curve is close to a parabola across the main
 lobe (its ratio to u^2 moves only from -1.87 to -2.2 between u = 0 and
 u = 1), so a quadratic fit to L_j finds the vertex at either roll-off. With the weights
@@ -363,14 +366,15 @@ of a least-squares fit over j = -8 to 8,
 
 and the vertex lies ``9.5 x S1 / -S2`` fine steps from c. The unit forms
 ``q = floor(19 x |S1| x F / 2 / -S2)`` with a restoring divider, one
-quotient bit per clock, and the result is ``c + q`` with the sign of S1.
+quotient bit per clock, and the result is ``c + q`` with the sign of S1,
+limited to plus or minus CD_MAX_PSNM.
 
-The fit is used only when S2 is negative and q is at most 3F. A vertex
-further out means that the peak lies near the edge of the window, where the
-logarithm is no longer close enough to a parabola, and the fine candidate
-with the largest L_j (the first of equal values) is kept instead. This
-happens mainly near the ends of the range, where the window is held inside
-the range and has candidates on one side of the peak only.
+The fit is used only when S2 is negative and q is at most 5F. The coarse
+pass can keep the neighbour of the best coarse candidate where the tone
+curve is flat, which puts the peak up to 4F from c, and at roll-off 0.1 the
+fit is biased by at most 0.21F out to 5F. A vertex further out means that
+the window misses the peak, and the fine candidate with the largest L_j
+(the first of equal values), limited to the range, is kept instead.
 
 Block loss
 ^^^^^^^^^^
@@ -378,42 +382,61 @@ Block loss
 The tone is measured on the compensated spectrum of each overlap-save
 block. Compensating a dispersion c lowers the tone whatever the residual
 dispersion, because the ends of the block are smeared over the impulse
-response of the compensation. The loss grows almost linearly with ``|c|``, to about 2^-0.78 at
-12,000 ps/nm at the small build and 2^-1.8 at 6,000 ps/nm at the large build
-(``dv/py/scan_tone_loss.py``, roll-off 0.1). On the flat top of the tone
-curve this slope moves the peak towards zero dispersion. At roll-off 0.1
-and the small build the peak of the measured tone lies 700 to 1,000 ps/nm
-closer to zero than the channel value at 4,400 to 12,000 ps/nm
-(``cd_scan`` and ``cd_scan_invert`` without the correction). The loss does
-not depend on the roll-off, so the linear term added to L_j removes most
-of it before any compare and before the fit. The slope of the loss rises
-beyond 10,000 ps/nm at the small build, where the correction leaves a pull
-of up to one fine step.
+response of the compensation. The loss grows a little faster than ``|c|``,
+to about 2^-0.76 at 12,000 ps/nm and 2^-1.06 at 16,000 ps/nm at the small
+build, and 2^-1.39 at 5,000 ps/nm at the large build
+(``dv/py/scan_tone_loss.py``, roll-off 0.1, the mean of six link seeds).
+On the flat top of the tone curve its slope moves the peak towards zero
+dispersion. At roll-off 0.1 and the small build the peak of the measured
+tone lies 700 to 1,000 ps/nm closer to zero than the channel value at
+4,400 to 12,000 ps/nm (``cd_scan`` and ``cd_scan_invert`` without the
+correction), and an error of 0.01 per 1,000 ps/nm in the slope of the
+correction still moves the fitted peak by about 125 ps/nm.
+
+The loss does not depend on the roll-off, so a term that follows it is
+added to L_j before any compare and before the fit. With v = ``|c_j|``,
+
+   ``loss(v) = floor((A x v + B x floor(v^2 / 2^12)) / 2^16)``
+
+with A = 945 and B = 39 at the small build, and A = 3,601 and B = 869 at
+the large build. These are the least-squares fit of a linear and a square
+term to the loss table of the script, in units of 1/256, and the table lies
+within 0.022 of the term from 0 to 17,000 ps/nm (small) and 0 to
+5,500 ps/nm (large), which covers every candidate.
 
 Implementation
 ^^^^^^^^^^^^^^
 
 Each sum passes through a pipeline of registers after its sample clock:
-the sum with its candidate and tone, then the leading-one position,
-fraction and loss term, then L_j. The candidate with the largest L of the
+the sum with its candidate, tone and loss term, then the leading-one
+position and fraction, then L_j. The candidate with the largest L of the
 pass is kept at the output of the pipeline. For the fine pass two weighted
 terms follow, which are added into S1 and S2. The weights come from the
 candidate index, and each term is a product of the 14-bit L_j with a weight
 of at most 7 bits. S1 and S2 are cleared in the turn clock.
 
+The loss term is formed from ``scan_psnm`` in four registered steps that
+run every clock: the magnitude, then its square and the product with A,
+then the product of the square with B, then the sum and shift. A candidate
+is held for at least 64 clocks before its sample, so the term has settled
+long before it is taken with the sum, and the square stays off the sample
+path.
+
 After the last coarse sample the unit waits three clocks for its L, and the
 turn clock (``turn_q``) follows. It centres the fine pass on the registered
-best coarse candidate, so that the compare, the limit of the centre and the
-first fine candidate are not one path. After the last fine sample the unit
+best coarse candidate, so that the compare and the first fine candidate are
+not one path. After the last fine sample the unit
 waits five clocks for the pipeline, loads the divider in one clock, runs it
-for QUOT_W = log2(F) + 4 clocks (13 and 9), and writes the result into
+for QUOT_W = log2(F) + 4 clocks (13 and 9), and writes the result, limited
+to the range, into
 ``scan_best_psnm`` in the next clock, in which ``scan_done`` is registered.
 ``scan_done`` is therefore high 8 + QUOT_W clocks after the last fine sample
 (21 and 17 clocks).
 
 The candidate arithmetic is written in 32 bits with the upper bits unused,
-so synthesis keeps 19-bit adders, and ``scan_psnm`` is registered limited to
-plus or minus CD_MAX_PSNM. ``scan_next`` marks each sample that presents a
+so synthesis keeps 19-bit adders. ``scan_psnm`` is registered limited to
+plus or minus CD_MAX_PSNM in the coarse pass and as it stands in the fine
+pass. ``scan_next`` marks each sample that presents a
 candidate and the turn clock, and restarts the step timer in
 ``kb_ctl_seq``. While ``scan_run`` is low the search holds its first
 candidate, and the result is kept for use after the step.
@@ -421,36 +444,12 @@ candidate, and the result is kept for use after the step.
 Duration
 ^^^^^^^^
 
-Each candidate takes ``R_i + 64 x CD_SETTLE + 1`` clocks, where R_i is the
-time until ``cd_ready`` rises. ``kb_cd`` raises it 146 to 158 clocks after a
-change at the small build and 530 to 542 at the large build. The wait
-before the turn, the turn clock and the fit add 25 clocks at the small build
-and 21 at the large build.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - Candidates
-     - Clocks at CD_SETTLE = 8
-     - Clocks at CD_SETTLE = 64
-     - Time at 384 MHz and CD_SETTLE = 64
-   * - Small
-     - 30
-     - 19,795 to 20,155
-     - 127,315 to 127,675
-     - 332 us
-   * - Large
-     - 98
-     - 102,235 to 103,411
-     - 453,467 to 454,643
-     - 1.18 ms
-
-The clocks at CD_SETTLE = 8 with the fastest ``cd_ready`` are measured by
-``make unit T=ctl_scan``, and the other figures follow from the same
-formula. The step timer restarts with every candidate, and the longest
-candidate takes ``542 + 64 x CD_SETTLE + 1`` clocks, so the default TO_CD
-of 1024 (65,536 clocks) covers every candidate up to CD_SETTLE = 1015.
+The interface chapter gives the duration of a scan at each build, from
+the time R_i that ``kb_cd`` takes to raise ``cd_ready`` after a change
+(146 to 158 clocks at the small build and 530 to 542 at the large build).
+The step timer restarts with every candidate, and the longest candidate
+takes ``542 + 64 x CD_SETTLE + 1`` clocks, so the default TO_CD of 1024
+(65,536 clocks) covers every candidate up to CD_SETTLE = 1015.
 
 Accuracy
 ^^^^^^^^
@@ -468,28 +467,25 @@ this noise as white noise through a first-order low-pass of 16 clocks.
      - Tone noise
      - Required
      - Largest error seen (small, large)
-   * - Within ``CD_MAX_PSNM - 3C/2`` (8,928 and 4,808 ps/nm)
+   * - Sweep of the range, and random values
      - None, roll-off 0.1 and 0.2
      - C/16 (128, 8 ps/nm)
-     - 54, 4 ps/nm
-   * - Within ``CD_MAX_PSNM - 3C/2``
-     - 20%, CD_SETTLE = 64
+     - 40, 2 ps/nm
+   * - Sweep of the range, and random values
+     - 20%, CD_SETTLE = 64, roll-off 0.1 and 0.2
      - C/16
-     - 94, 3 ps/nm
-   * - Outside it
-     - None
-     - F (512, 32 ps/nm)
-     - 512, 0 ps/nm
-   * - Outside it
-     - 20%, CD_SETTLE = 64
-     - C (2,048, 128 ps/nm)
-     - 1,554, 32 ps/nm
+     - 97, 13 ps/nm (missed at the large build)
 
-The figures are from ``make unit T=ctl_scan``, whose tone model contains
-the block loss of ``dv/py/scan_tone_loss.py``. Beyond
-``CD_MAX_PSNM - 3C/2`` the fine window can no longer be centred on the
-peak, the fit is often refused, and the error of the best fine candidate
-grows with the tone noise.
+The sweep holds 0, both range ends and the values 1,000, 2,600, 4,400,
+7,300, 9,000 and 10,500 ps/nm at the small build, or 700, 1,600, 2,600,
+3,500, 4,400 and 4,800 ps/nm at the large build, each at both signs. The
+negative value of each pair is what the scan sees behind an inverted front
+end. The figures are from ``make unit T=ctl_scan`` at seed 1, whose tone
+model contains the block loss of ``dv/py/scan_tone_loss.py`` and whose
+result must match the design exactly. At the large build and roll-off 0.1
+the errors with noise scatter about 0.17F (one standard deviation) against
+0.07F at the small build, and one point (-2,600 ps/nm) ends 13 ps/nm off.
+The cause of the wider scatter has not been found.
 
 Top-level results
 ^^^^^^^^^^^^^^^^^

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Loss of the timing tone against the dispersion compensated on overlap-save
 blocks, with the residual held at zero, for the tone model of the ctl_scan
-testbench. Prints log2 of the loss at each build."""
+testbench and the loss term of the scan. Prints log2 of the loss at each
+build, averaged over six link seeds, and the fitted term."""
 
 import numpy as np
 
@@ -40,14 +41,28 @@ def matched_tone(spectrum, freq, rate, block, psnm):
     return abs(total)**2
 
 
+def loss_term(value, linear, square):
+    return (linear * value + square * ((value * value) >> 12)) >> 16
+
+
 def main():
-    rng = np.random.default_rng(1)
-    for name, rate, block, step in (("small", 12.288e9, 128, 1000), ("large", 49.152e9, 512, 500)):
-        spectrum, freq = shaped_symbols(rate, 0.1, 1 << 15, rng)
-        values = [step * k for k in range(13)]
-        tones = [matched_tone(spectrum, freq, rate, block, v) for v in values]
-        text = " ".join("%.3f" % np.log2(t / tones[0]) for t in tones)
-        print("%s build, every %d ps/nm: %s" % (name, step, text))
+    seeds = 6
+    for name, rate, block, step, points in (("small", 12.288e9, 128, 1000, 18), ("large", 49.152e9, 512, 250, 23)):
+        values = np.array([step * k for k in range(points)])
+        loss = np.zeros(points)
+        for seed in range(seeds):
+            rng = np.random.default_rng(seed + 1)
+            spectrum, freq = shaped_symbols(rate, 0.1, 1 << 16, rng)
+            tones = np.array([matched_tone(spectrum, freq, rate, block, v) for v in values])
+            loss += np.log2(tones / tones[0]) / seeds
+        print("%s build, every %d ps/nm: %s" % (name, step, " ".join("%.3f" % v for v in loss)))
+
+        # least-squares linear and square term, in 1/256 of log2, as the scan adds it back
+        fit = np.linalg.lstsq(np.stack([values, values**2], 1).astype(float), -256 * loss, rcond=None)[0]
+        linear = int(round(fit[0] * 2**16))
+        square = int(round(fit[1] * 2**28))
+        worst = max(abs(loss_term(int(v), linear, square) / 256 + x) for v, x in zip(values, loss))
+        print("%s build term: A = %d, B = %d, largest difference %.3f" % (name, linear, square, worst))
 
 
 if __name__ == "__main__":

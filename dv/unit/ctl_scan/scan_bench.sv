@@ -18,11 +18,13 @@ module scan_bench #(
   localparam int QUOTIENT_BITS = $clog2(FINE) + 4;
   localparam int DONE_DELAY = QUOTIENT_BITS + 8;
 
-  // accuracy where the fine pass is centred on the peak, and the tone noise (one standard deviation)
-  // seen at the top level
+  // accuracy, and the tone noise (one standard deviation) seen at the top level
   localparam int ACCURACY = COARSE / 16;
-  localparam int CENTRED = CD_MAX - 3 * COARSE / 2;
   localparam real NOISE = 0.2;
+
+  // block loss term of the control chapter, in 1/256 of log2
+  localparam longint LOSS_LINEAR = (S == 32) ? 945 : 3601;
+  localparam longint LOSS_SQUARE = (S == 32) ? 39 : 869;
   localparam real BETAS[2] = '{0.2, 0.1};
 
   logic rst_n = 0;
@@ -92,19 +94,24 @@ module scan_bench #(
   real wander = 0.0;
 
   // Loss of the tone (log2) against the compensated dispersion, in steps of 1,000 ps/nm at the small
-  // build and 500 ps/nm at the large build, from dv/py/scan_tone_loss.py
-  localparam real LOSS_SMALL[13] = '{0.0, -0.090, -0.108, -0.182, -0.222, -0.262, -0.330, -0.391, -0.446, -0.527,
-                                     -0.566, -0.671, -0.780};
-  localparam real LOSS_LARGE[13] = '{0.0, -0.104, -0.216, -0.353, -0.483, -0.622, -0.797, -0.937, -1.075, -1.255,
-                                     -1.421, -1.589, -1.797};
+  // build and 250 ps/nm at the large build, from dv/py/scan_tone_loss.py. The tables reach past the
+  // last fine candidate at the range ends.
+  localparam real LOSS_SMALL[18] = '{0.0, -0.076, -0.113, -0.182, -0.234, -0.299, -0.357, -0.420, -0.477, -0.549,
+                                     -0.622, -0.686, -0.757, -0.830, -0.899, -0.970, -1.057, -1.112};
+  localparam real LOSS_LARGE[23] = '{0.0, -0.053, -0.112, -0.172, -0.238, -0.288, -0.351, -0.412, -0.482, -0.555,
+                                     -0.617, -0.690, -0.758, -0.826, -0.901, -0.983, -1.057, -1.131, -1.214, -1.308,
+                                     -1.389, -1.481, -1.569};
 
   function automatic real loss_of(int c);
     real x;
     int i;
-    x = real'(c < 0 ? -c : c) / ((S == 32) ? 1000.0 : 500.0);
+    x = real'(c < 0 ? -c : c) / ((S == 32) ? 1000.0 : 250.0);
     i = int'($floor(x));
-    if (i >= 12) i = 11;
-    if (S == 32) return LOSS_SMALL[i] + (x - real'(i)) * (LOSS_SMALL[i+1] - LOSS_SMALL[i]);
+    if (S == 32) begin
+      if (i >= 17) i = 16;
+      return LOSS_SMALL[i] + (x - real'(i)) * (LOSS_SMALL[i+1] - LOSS_SMALL[i]);
+    end
+    if (i >= 22) i = 21;
     return LOSS_LARGE[i] + (x - real'(i)) * (LOSS_LARGE[i+1] - LOSS_LARGE[i]);
   endfunction
 
@@ -148,6 +155,8 @@ module scan_bench #(
   int run_clocks = 0;
   int scans = 0;
   int fallbacks = 0;
+  int worst_quiet = 0;
+  int worst_noisy = 0;
 
   function automatic int limit(int value, int bound);
     if (value > bound) return bound;
@@ -169,8 +178,9 @@ module scan_bench #(
     run_clocks = 0;
   endfunction
 
+  // the fine window may pass the range end
   function automatic void model_fine();
-    center = limit(best_psnm, CD_MAX - 8 * FINE);
+    center = best_psnm;
     cands.delete();
     sums.delete();
     for (int j = -8; j <= 8; j++) cands.push_back(center + j * FINE);
@@ -191,7 +201,9 @@ module scan_bench #(
 
   // log of a sum with the block loss of its candidate added back
   function automatic longint level_of(longint value, int c);
-    return log_of(value) + (c < 0 ? -c : c) / ((S == 32) ? 64 : 16);
+    longint v;
+    v = c < 0 ? -c : c;
+    return log_of(value) + ((LOSS_LINEAR * v + LOSS_SQUARE * ((v * v) >> 12)) >> 16);
   endfunction
 
   // vertex of the quadratic through the levels of the fine pass
@@ -209,10 +221,10 @@ module scan_bench #(
     end
     den = -s2;
     num = (s1 < 0 ? -s1 : s1) * 19 * FINE / 2;
-    if (den <= 0) return best_psnm;
+    if (den <= 0) return limit(best_psnm, CD_MAX);
     quotient = num / den;
-    if (quotient > 3 * FINE) return best_psnm;
-    return center + int'(s1 < 0 ? -quotient : quotient);
+    if (quotient > 5 * FINE) return limit(best_psnm, CD_MAX);
+    return limit(center + int'(s1 < 0 ? -quotient : quotient), CD_MAX);
   endfunction
 
   always @(posedge clk) begin
@@ -276,9 +288,9 @@ module scan_bench #(
 
   // one scan from start to done, with its duration and accuracy
   task automatic one_scan(input int settle, input int truth, input real noise_level, input real beta,
-                          input int want_clocks);
+                          input int want_clocks, input string front = "");
     int scans_before;
-    int bound;
+    int error;
     scans_before = scans;
     @(negedge clk);
     cfg_cd_settle = 16'(settle);
@@ -294,12 +306,13 @@ module scan_bench #(
     @(negedge clk);
     scan_run = 0;
     if (scans != scans_before + 1) fail("scan not completed against the model");
-    $display("S = %0d: roll-off %.2f, noise %.3f, %0d ps/nm found for %0d ps/nm, error %0d", S, beta, noise_level,
-             scan_best_psnm, truth, scan_best_psnm - truth);
-    if (truth <= CENTRED && truth >= -CENTRED) bound = ACCURACY;
-    else bound = (noise_level > 0.0) ? COARSE : FINE;
-    if (scan_best_psnm > truth + bound || scan_best_psnm < truth - bound)
-      fail($sformatf("scan chose %0d ps/nm for %0d ps/nm", scan_best_psnm, truth));
+    error = int'(scan_best_psnm) - truth;
+    $display("S = %0d: roll-off %.2f, noise %.3f, %0d ps/nm found for %0d ps/nm%s, error %0d", S, beta,
+             noise_level, scan_best_psnm, truth, front, error);
+    if (error < 0) error = -error;
+    if (noise_level > 0.0) worst_noisy = (error > worst_noisy) ? error : worst_noisy;
+    else worst_quiet = (error > worst_quiet) ? error : worst_quiet;
+    if (error > ACCURACY) fail($sformatf("scan chose %0d ps/nm for %0d ps/nm", scan_best_psnm, truth));
     if (want_clocks != 0 && run_clocks != want_clocks)
       fail($sformatf("scan took %0d clocks, expected %0d", run_clocks, want_clocks));
   endtask
@@ -307,6 +320,22 @@ module scan_bench #(
   function automatic int random_value();
     return $urandom_range(0, 2 * CD_MAX) - CD_MAX;
   endfunction
+
+  // magnitudes of the sweep: zero, the range end, 4,400 and 7,300 ps/nm where the range holds them,
+  // and points between
+  function automatic int sweep_value(int i);
+    int small_build[8] = '{0, 1000, 2600, 4400, 7300, 9000, 10500, 12000};
+    int large_build[8] = '{0, 700, 1600, 2600, 3500, 4400, 4800, 5000};
+    return (S == 32) ? small_build[i] : large_build[i];
+  endfunction
+
+  // each value at both signs, the negative one as an inverted front end sees the positive channel value
+  task automatic sweep(input int settle, input real noise_level, input real beta);
+    for (int i = 0; i < 8; i++) begin
+      one_scan(settle, sweep_value(i), noise_level, beta, 0);
+      if (i != 0) one_scan(settle, -sweep_value(i), noise_level, beta, 0, " (inverted front end)");
+    end
+  endtask
 
   initial begin
     int duration;
@@ -324,19 +353,15 @@ module scan_bench #(
              CANDIDATES, run_clocks, READY_MIN);
     ready_fixed = 0;
 
-    // range ends, zero and values between, without noise and at both roll-offs
+    // the sweep without noise at both roll-offs, and a few random values
     foreach (BETAS[b]) begin
-      one_scan(1, CD_MAX, 0.0, BETAS[b], 0);
-      one_scan(1, -CD_MAX, 0.0, BETAS[b], 0);
-      one_scan(1, 0, 0.0, BETAS[b], 0);
-      one_scan(2, CD_MAX - 8 * FINE - FINE / 2, 0.0, BETAS[b], 0);
+      sweep(1, 0.0, BETAS[b]);
       one_scan(3, random_value(), 0.0, BETAS[b], 0);
     end
 
-    // the tone noise of the timing unit, seen at the top level
-    for (int n = 0; n < 8; n++) one_scan(64, random_value(), NOISE, BETAS[n%2], 0);
-    one_scan(64, CD_MAX - COARSE / 2, NOISE, 0.2, 0);
-    one_scan(64, -CD_MAX + COARSE / 2, NOISE, 0.1, 0);
+    // the sweep with the tone noise of the timing unit, seen at the top level
+    foreach (BETAS[b]) sweep(64, NOISE, BETAS[b]);
+    for (int n = 0; n < 4; n++) one_scan(64, random_value(), NOISE, BETAS[n%2], 0);
 
     // a scan dropped part way starts again from the first candidate
     for (int n = 0; n < 4; n++) begin
@@ -351,7 +376,9 @@ module scan_bench #(
       one_scan(1, random_value(), 0.0, 0.2, 0);
     end
 
-    $display("S = %0d: %0d scans, %0d of them on a fine candidate, %0d errors", S, scans, fallbacks, errors);
+    $display("S = %0d: %0d scans, %0d of them on a fine candidate, largest error %0d ps/nm without noise and %0d with",
+             S, scans, fallbacks, worst_quiet, worst_noisy);
+    $display("S = %0d: %0d errors", S, errors);
     done = 1;
   end
 
