@@ -36,7 +36,6 @@ module kb_ctl_scan #(
   localparam integer FINE_LAST = 2 * FINE_SIDE;
   localparam integer COARSE_FIRST = -(COARSE_SIDE << LOG2_COARSE);
   localparam integer FINE_OFFSET = FINE_SIDE << LOG2_FINE;
-  localparam integer CENTER_MAX = CD_MAX_PSNM - FINE_OFFSET;
 
   // tone sum over the second half of the settle time
   localparam integer SUM_W = 16 + SETTLE_W - 1;
@@ -48,11 +47,15 @@ module kb_ctl_scan #(
   localparam integer TOP_INDEX = SUM_W - 1;
   localparam [LEAD_W-1:0] TOP_BIT = TOP_INDEX[LEAD_W-1:0];
 
-  // Compensating D ps/nm smears the ends of each transform block and lowers the tone by about
-  // 2^(-D / 2^14) at the small build and 2^(-D / 2^12) at the large build, whatever the residual.
-  // The loss is added back to the log, because on the flat top of the curve it pulls the peak
-  // towards zero by up to 1,000 ps/nm at roll-off 0.1.
-  localparam integer LOSS_SHIFT = (S == 32) ? 6 : 4;
+  // Compensating D ps/nm smears the ends of each transform block and lowers the tone whatever the
+  // residual, a little faster than linearly in D. The loss is added back to the log as
+  // (A D + B D^2 / 2^12) / 2^16, because on the flat top of the curve it pulls the peak towards
+  // zero by up to 1,000 ps/nm at roll-off 0.1.
+  localparam [12:0] LOSS_LINEAR = (S == 32) ? 13'd945 : 13'd3601;
+  localparam [9:0] LOSS_SQUARE = (S == 32) ? 10'd39 : 10'd869;
+  localparam integer ABS_W = 15;
+  localparam integer SQUARE_W = 2 * ABS_W - 12;
+  localparam integer LOSS_ACC_W = 28;
 
   // fit sums and the serial divider
   localparam integer S1_W = LOG_W + 8;
@@ -66,9 +69,9 @@ module kb_ctl_scan #(
   localparam [4:0] DRAIN_LAST = DRAIN_INDEX[4:0];
   localparam [4:0] QUOT_LAST = QUOT_INDEX[4:0];
 
-  // A vertex more than 3F from the centre has the peak near the edge of the window, where the log
+  // A vertex more than 5F from the centre has the peak near the edge of the window, where the log
   // of the tone is no longer quadratic. The fine candidate with the largest log is kept then.
-  localparam integer FIT_REACH = 3 << LOG2_FINE;
+  localparam integer FIT_REACH = 5 << LOG2_FINE;
 
   localparam [2:0] FIT_IDLE = 3'd0;
   localparam [2:0] FIT_DRAIN = 3'd1;
@@ -98,6 +101,7 @@ module kb_ctl_scan #(
   reg [LEAD_W-1:0] fit_lead_q;
   reg [MANT_W-1:0] fit_mant_q;
   reg [LOG_W-1:0] fit_loss_q;
+  reg [LOG_W-1:0] fit_loss_q2;
   reg [LOG_W-1:0] fit_log_q;
   reg [LOG_W-1:0] top_log_q;
   reg signed [PSNM_W-1:0] top_psnm_q;
@@ -112,7 +116,6 @@ module kb_ctl_scan #(
   wire [CAND_W-1:0] first_cand;
   wire signed [PSNM_W-1:0] first_psnm;
   wire [CAND_W-1:0] fine_first;
-  reg signed [31:0] center;
 
   // candidates are worked in 32 bits and kept in 19, the adders trim to the kept width
   /* verilator lint_off UNUSEDSIGNAL */
@@ -151,20 +154,10 @@ module kb_ctl_scan #(
   assign scan_next = (sample && !last) || turn_q;
 
   // The fine pass waits for the log of the last coarse sum, and is centred on the registered best
-  // so that the compare and the centring are not one path. It stays inside the range.
+  // so that the compare and the centring are not one path. At a range end it runs past the range
+  // by up to the half window, so that the fit sees both sides of the peak.
   assign top_wide = {{(32 - PSNM_W) {top_psnm_q[PSNM_W-1]}}, top_psnm_q};
-
-  always @(*) begin
-    if (top_wide > CENTER_MAX) begin
-      center = CENTER_MAX;
-    end else if (top_wide < -CENTER_MAX) begin
-      center = -CENTER_MAX;
-    end else begin
-      center = top_wide;
-    end
-  end
-
-  assign fine_first = narrow(center - FINE_OFFSET);
+  assign fine_first = narrow(top_wide - FINE_OFFSET);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,7 +183,7 @@ module kb_ctl_scan #(
       end else if (turn_q) begin
         cand_q <= fine_first;
         scan_psnm <= fine_first[PSNM_W-1:0];
-        center_q <= center[PSNM_W-1:0];
+        center_q <= top_psnm_q;
         count_q <= {COUNT_W{1'b0}};
         fine_q <= 1'b1;
         turn_q <= 1'b0;
@@ -203,7 +196,7 @@ module kb_ctl_scan #(
           wait_q <= 3'd1;
         end else begin
           cand_q <= narrow(next_wide);
-          scan_psnm <= clamp(next_wide);
+          scan_psnm <= fine_q ? next_wide[PSNM_W-1:0] : clamp(next_wide);
           count_q <= count_q + 1'b1;
         end
       end
@@ -243,11 +236,39 @@ module kb_ctl_scan #(
     fit_norm = fit_sum_q << (TOP_BIT - fit_lead);
   end
 
-  // candidates stay within 2^14 ps/nm, so the loss term fits the log width
+  // Loss term of the candidate on show, in four steps that run every clock. A candidate is held
+  // for at least 64 clocks before its sample, so the term has settled when the sum is taken.
+  reg [ABS_W-1:0] loss_abs_q;
+  reg [SQUARE_W-1:0] loss_square_q;
+  reg [LOSS_ACC_W-1:0] loss_linear_q;
+  reg [LOSS_ACC_W-1:0] loss_linear_q2;
+  reg [LOSS_ACC_W-1:0] loss_weighted_q;
+  reg [LOG_W-1:0] loss_q;
+
+  // candidates stay within 2^15 ps/nm, and the term within 2^10
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PSNM_W-1:0] fit_psnm_abs = fit_psnm_q[PSNM_W-1] ? -fit_psnm_q : fit_psnm_q;
-  wire [PSNM_W-1:0] fit_loss = fit_psnm_abs >> LOSS_SHIFT;
+  wire [PSNM_W-1:0] loss_abs = scan_psnm[PSNM_W-1] ? -scan_psnm : scan_psnm;
+  wire [2*ABS_W-1:0] loss_square = loss_abs_q * loss_abs_q;
+  wire [LOSS_ACC_W-1:0] loss_sum = loss_linear_q2 + loss_weighted_q;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loss_abs_q <= {ABS_W{1'b0}};
+      loss_square_q <= {SQUARE_W{1'b0}};
+      loss_linear_q <= {LOSS_ACC_W{1'b0}};
+      loss_linear_q2 <= {LOSS_ACC_W{1'b0}};
+      loss_weighted_q <= {LOSS_ACC_W{1'b0}};
+      loss_q <= {LOG_W{1'b0}};
+    end else begin
+      loss_abs_q <= loss_abs[ABS_W-1:0];
+      loss_square_q <= loss_square[2*ABS_W-1:12];
+      loss_linear_q <= loss_abs_q * LOSS_LINEAR;
+      loss_linear_q2 <= loss_linear_q;
+      loss_weighted_q <= loss_square_q * LOSS_SQUARE;
+      loss_q <= {{(LOG_W + 16 - LOSS_ACC_W) {1'b0}}, loss_sum[LOSS_ACC_W-1:16]};
+    end
+  end
 
   // log2(1 + m) is taken as m + 11/32 m (1 - m), within 0.012 of the true value
   wire [MANT_W:0] fit_rest = {1'b1, {MANT_W{1'b0}}} - {1'b0, fit_mant_q};
@@ -256,7 +277,7 @@ module kb_ctl_scan #(
   wire [2*MANT_W+4:0] fit_bend_scaled = fit_bend * 4'd11;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [LOG_W-1:0] fit_log = {fit_lead_q, fit_mant_q} +
-      {{(LOG_W - 8) {1'b0}}, fit_bend_scaled[2*MANT_W+4:2*MANT_W-3]} + fit_loss_q;
+      {{(LOG_W - 8) {1'b0}}, fit_bend_scaled[2*MANT_W+4:2*MANT_W-3]} + fit_loss_q2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,6 +292,7 @@ module kb_ctl_scan #(
       fit_lead_q <= {LEAD_W{1'b0}};
       fit_mant_q <= {MANT_W{1'b0}};
       fit_loss_q <= {LOG_W{1'b0}};
+      fit_loss_q2 <= {LOG_W{1'b0}};
       fit_log_q <= {LOG_W{1'b0}};
     end else begin
       fit_valid_q <= {fit_valid_q[1:0], sample};
@@ -280,10 +302,11 @@ module kb_ctl_scan #(
         fit_tone_q  <= tr_tone;
         fit_psnm_q  <= scan_psnm;
         fit_index_q <= count_q[4:0];
+        fit_loss_q  <= loss_q;
       end
       fit_lead_q <= fit_lead;
       fit_mant_q <= fit_norm[SUM_W-2-:MANT_W];
-      fit_loss_q <= fit_loss[LOG_W-1:0];
+      fit_loss_q2 <= fit_loss_q;
       fit_index_q2 <= fit_index_q;
       fit_log_q <= fit_log;
       fit_index_q3 <= fit_index_q2;
@@ -362,6 +385,7 @@ module kb_ctl_scan #(
   wire [DIV_W-1:0] fit_rem_wide = {{(DIV_W - NUM_W) {1'b0}}, fit_rem_q} - fit_div_q;
   wire signed [PSNM_W:0] fit_result = center_q + fit_offset;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [31:0] fit_result_wide = {{(31 - PSNM_W) {fit_result[PSNM_W]}}, fit_result};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,7 +439,7 @@ module kb_ctl_scan #(
             end
           end
           FIT_APPLY: begin
-            scan_best_psnm <= fit_usable ? fit_result[PSNM_W-1:0] : top_psnm_q;
+            scan_best_psnm <= fit_usable ? clamp(fit_result_wide) : clamp(top_wide);
             scan_best_tone <= top_tone_q;
             scan_done <= 1'b1;
             fit_state_q <= FIT_DONE;
