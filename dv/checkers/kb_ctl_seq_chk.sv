@@ -1,5 +1,6 @@
 module kb_ctl_seq_chk #(
-    parameter int CD_MAX = 12000
+    parameter int CD_MAX = 12000,
+    parameter int SCAN_REACH = 4096
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,6 +17,7 @@ module kb_ctl_seq_chk #(
     input logic seq_cd_neg,
     input logic signed [17:0] seq_cd_psnm,
     input logic scan_mode,
+    input logic scan_showing,
     input logic scan_done,
     input logic scan_next,
     input logic ea_center_fault,
@@ -45,13 +47,18 @@ module kb_ctl_seq_chk #(
   a_seed_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) seq_ea_seed |=> !seq_ea_seed);
 
-  // the scan covers both signs itself and stays inside the range of the build
+  // The scan covers both signs itself. Its fine candidates may pass a range end by the half window,
+  // and everything else, the scan result too, stays inside the range of the build.
   a_scan_positive :
   assert property (@(posedge clk) disable iff (!rst_n) scan_mode |-> !seq_cd_neg);
 
   a_cd_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (seq_cd_psnm >= -CD_MAX) && (seq_cd_psnm <= CD_MAX));
+      !scan_showing |-> ((seq_cd_psnm >= -CD_MAX) && (seq_cd_psnm <= CD_MAX)));
+
+  a_candidate_in_reach :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (seq_cd_psnm >= -CD_MAX - SCAN_REACH) && (seq_cd_psnm <= CD_MAX + SCAN_REACH));
 
   a_scan_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) scan_done |=> !scan_done);
@@ -67,7 +74,8 @@ module kb_ctl_seq_chk #(
 endmodule
 
 bind kb_ctl_seq kb_ctl_seq_chk #(
-    .CD_MAX(CD_MAX_PSNM)
+    .CD_MAX(CD_MAX_PSNM),
+    .SCAN_REACH((S == 32) ? 4096 : 256)
 ) u_seq_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -84,6 +92,7 @@ bind kb_ctl_seq kb_ctl_seq_chk #(
     .seq_cd_neg(seq_cd_neg),
     .seq_cd_psnm(seq_cd_psnm),
     .scan_mode(scan_mode_q),
+    .scan_showing(scan_mode_q && state_q == SEQ_CD_POS),
     .scan_done(scan_done),
     .scan_next(scan_next),
     .ea_center_fault(ea_center_fault),
