@@ -467,9 +467,23 @@ row (sets yx and yy) in shares 1 - c and c. CMA also leaves the rows free
 to differ by k whole symbols, which the frame synchronizer measures as
 ``fs_skew``.
 
-With the taps w(n) at positions n from -16 to 15, masked to the span, the
-unit forms the energy and first moment of each row and the cross moment of
-the X row with the Y row moved by k symbols:
+Adaptation leaves the taps free where the signal has no energy and where
+the two copies of the spectrum overlap after the symbol-rate decimation, so
+a set can hold a large share of its energy beyond 0.45 R_s that carries no
+DGD. Each set is therefore first limited to the signal band. With the taps
+u(n) at positions n from -16 to 15, masked to the span and read as 0
+outside the 32 positions, the filtered set is
+
+   ``w(n) = sum over i from -2 to 2 of h_i u(n - i)``, with
+   ``h = (1, 4, 6, 4, 1) / 16``
+
+at the same 32 positions. Its gain against the gain at 0 is 0.82 at
+0.2 R_s, 0.33 at 0.45 R_s, 0.18 at 0.55 R_s, 0.02 at 0.75 R_s and 0 at
+R_s. It is common to every
+set, so it drops out of the rule below like the pulse response. The unit
+then forms the energy and first moment of each row and the cross moment of
+the X row with the Y row moved by k symbols, where a filtered tap outside
+the 32 positions counts as 0:
 
 .. code-block:: text
 
@@ -491,15 +505,21 @@ alone still removes some of the tails and makes the estimate read low.
 #. While it is idle, the four W sets of a pass are taken from the tap
    stream of ``kb_ea_cons`` into flops, 32 taps of 16 bits per part.
 #. On ``moments_valid`` from ``kb_ea_center`` (a pass that does not shift
-   and is not stale), the skew is sampled and the sums run over 64 clocks,
-   one tap of one input column a clock. A tap that the skew moves outside
-   the 32 positions counts as 0.
+   and is not stale), the skew is sampled and the taps are read over 68
+   clocks, one tap of one input column a clock, into a delay line of five
+   taps of each column per read port. The filter is formed from the delay
+   line in two registered steps. The filtered tap is the sum of the five
+   taps with the integer weights shifted down by 4 bits (rounded towards
+   minus infinity), which keeps the 16 bits of a tap, and the sums run on
+   the filtered taps. A tap that the
+   skew moves outside the 32 positions counts as 0, before and after the
+   filter.
 #. Six restoring divisions give M_x/E_x, M_y/E_y and the two parts of C
    divided by E_x and by E_y, 24 clocks each with 16 fraction bits.
 #. The three products are formed with 12 fraction bits, added and clamped
    at 0, and the square root is taken bit by bit to 8 fraction bits.
 
-A pass takes about 230 clocks, and passes that arrive meanwhile are not
+A pass takes about 250 clocks, and passes that arrive meanwhile are not
 used. An estimator with either row energy at 0 keeps its last value.
 While ``fs_lock`` is low the skew is 0, so the estimate is only right once
 the frame is locked, or where the rows happen to have converged on the

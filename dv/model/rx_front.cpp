@@ -701,10 +701,24 @@ double Adaptation::dgd_estimate(const Cvec taps[4], int span, int skew) {
   const int points = int(taps[0].size());
   const int low = -(span / 2);
   const int high = span - 1 - span / 2;
-  auto tap = [&](int set, int n) {
+  auto raw = [&](int set, int n) {
     if (n < low || n > high) return std::complex<double>();
     const Cint& w = taps[set][(n + points) % points];
     return std::complex<double>(double(w.re), double(w.im));
+  };
+
+  // every set limited to the signal band by (1, 4, 6, 4, 1) / 16, kept at the 32 positions
+  static const double kBand[5] = {1 / 16.0, 4 / 16.0, 6 / 16.0, 4 / 16.0, 1 / 16.0};
+  std::complex<double> band[4][32];
+  for (int set = 0; set < 4; set++)
+    for (int n = -16; n < 16; n++) {
+      std::complex<double> sum;
+      for (int i = -2; i <= 2; i++) sum += kBand[i + 2] * raw(set, n - i);
+      band[set][n + 16] = sum;
+    }
+  auto tap = [&](int set, int n) {
+    if (n < -16 || n > 15) return std::complex<double>();
+    return band[set][n + 16];
   };
 
   // row energies and first moments

@@ -812,10 +812,10 @@ class EaCompare : public Compare {
   // back-to-back passes start one clock after the stated pass length, as seen on the design
   static const int kPassGap = 1;
   static constexpr double kDgdTolerance = 2.0;
-  // the estimator answers about 230 clocks after the moments of its pass, which come some 15 clocks
-  // after the model takes its estimate, so its pass is looked for in a window around 250 clocks
-  static const uint64_t kDgdAgeMin = 220;
-  static const uint64_t kDgdAgeMax = 290;
+  // the estimator answers about 250 clocks after the moments of its pass, which come some 15 clocks
+  // after the model takes its estimate, so its pass is looked for in a window around 265 clocks
+  static const uint64_t kDgdAgeMin = 230;
+  static const uint64_t kDgdAgeMax = 300;
 
   struct Update {
     uint64_t cycle;
