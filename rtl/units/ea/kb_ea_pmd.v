@@ -21,7 +21,8 @@ module kb_ea_pmd (
   localparam integer CW = FFT_W;
   localparam integer NEAR = 32;
   localparam integer INDEX_W = 5;
-  localparam integer STEP_W = INDEX_W + 1;
+  localparam integer READ_W = INDEX_W + 1;
+  localparam integer STEP_W = READ_W + 1;
   localparam integer POS_W = INDEX_W + 1;
   localparam integer SPAN_W = 6;
   localparam integer SKEW_W = LOG2_S + 2;
@@ -47,8 +48,20 @@ module kb_ea_pmd (
   localparam [2:0] ST_PRODUCT = 3'd3;
   localparam [2:0] ST_ROOT = 3'd4;
 
+  // The band filter (1, 4, 6, 4, 1) / 16 reaches two taps to each side, so each column is read from
+  // two positions before the first tap to two past the last. The cross column starts shifted by the
+  // skew and needs the positions before its first output as well.
+  localparam integer BAND_REACH = 2;
+  localparam integer READS = NEAR + 2 * BAND_REACH;
+  localparam integer STEP_COUNT = 2 * READS - 1;
+  localparam [STEP_W-1:0] STEP_LAST = STEP_COUNT[STEP_W-1:0];
+  localparam integer OUT_COUNT = 2 * BAND_REACH;
+  localparam [SKEW_W+1:0] READ_LEAD = BAND_REACH[SKEW_W+1:0];
+  localparam [READ_W-1:0] OUT_DELAY = OUT_COUNT[READ_W-1:0];
+  localparam integer LINE = 4 * BAND_REACH + 1;
+
   // pipeline depth of the sums, from the read of a tap to its accumulation
-  localparam integer SUM_DEPTH = 4;
+  localparam integer SUM_DEPTH = 6;
 
   input wire clk;
   input wire rst_n;
@@ -120,15 +133,115 @@ module kb_ea_pmd (
   reg [SUM_DEPTH-1:0] ea_pmd_live;
   reg signed [SKEW_W-1:0] ea_pmd_skew;
 
-  wire [INDEX_W-1:0] ea_pmd_index = ea_pmd_step[STEP_W-1:1];
+  // raw read position, and the filtered position two taps behind it
+  wire [READ_W-1:0] ea_pmd_read = ea_pmd_step[STEP_W-1:1];
   wire ea_pmd_column = ea_pmd_step[0];
-  wire signed [SKEW_W+1:0] ea_pmd_skew_wide = {ea_pmd_skew[SKEW_W-1], ea_pmd_skew, 1'b0};
-  wire signed [SKEW_W+1:0] ea_pmd_other = $signed(
-      {{(SKEW_W + 2 - INDEX_W) {1'b0}}, ea_pmd_index}
-  ) - ea_pmd_skew_wide;
-  wire ea_pmd_other_in = !ea_pmd_other[SKEW_W+1] && ea_pmd_other[SKEW_W:INDEX_W] == 0;
-  wire [INDEX_W-1:0] ea_pmd_other_index = ea_pmd_other[INDEX_W-1:0];
+  wire signed [SKEW_W+1:0] ea_pmd_place = $signed(
+      {{(SKEW_W + 2 - READ_W) {1'b0}}, ea_pmd_read}
+  ) - $signed(
+      READ_LEAD
+  );
+  wire ea_pmd_read_in = ea_pmd_place[SKEW_W+1:INDEX_W] == 0;
+  wire [INDEX_W-1:0] ea_pmd_index = ea_pmd_place[INDEX_W-1:0];
+  wire [READ_W-1:0] ea_pmd_out = ea_pmd_read - OUT_DELAY;
+  wire ea_pmd_out_valid = ea_pmd_state == ST_SUM && ea_pmd_read >= OUT_DELAY;
 
+  wire signed [SKEW_W+1:0] ea_pmd_skew_wide = {ea_pmd_skew[SKEW_W-1], ea_pmd_skew, 1'b0};
+  wire signed [SKEW_W+1:0] ea_pmd_other = ea_pmd_place - ea_pmd_skew_wide;
+  wire ea_pmd_other_in = ea_pmd_other[SKEW_W+1:INDEX_W] == 0;
+  wire [INDEX_W-1:0] ea_pmd_other_index = ea_pmd_other[INDEX_W-1:0];
+  // only the range of the shifted output position is needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SKEW_W+1:0] ea_pmd_other_out = $signed(
+      {{(SKEW_W + 2 - READ_W) {1'b0}}, ea_pmd_out}
+  ) - ea_pmd_skew_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ea_pmd_other_out_in = ea_pmd_other_out[SKEW_W+1:INDEX_W] == 0;
+
+  // delay lines of the raw taps, both columns interleaved, so the taps of one column lie two apart
+  reg [2*CW-1:0] ea_pmd_line_a[0:LINE-1];
+  reg [2*CW-1:0] ea_pmd_line_b[0:LINE-1];
+  reg [2*CW-1:0] ea_pmd_line_c[0:LINE-1];
+  reg [1:0] ea_pmd_band_other;
+  reg [POS_W-1:0] ea_pmd_band_pos[0:1];
+
+  always @(posedge clk) begin
+    if (ea_pmd_state == ST_SUM) begin
+      for (n = 1; n < LINE; n = n + 1) begin
+        ea_pmd_line_a[n] <= ea_pmd_line_a[n-1];
+        ea_pmd_line_b[n] <= ea_pmd_line_b[n-1];
+        ea_pmd_line_c[n] <= ea_pmd_line_c[n-1];
+      end
+      if (!ea_pmd_read_in) begin
+        ea_pmd_line_a[0] <= {(2 * CW) {1'b0}};
+        ea_pmd_line_b[0] <= {(2 * CW) {1'b0}};
+      end else if (ea_pmd_column) begin
+        ea_pmd_line_a[0] <= ea_pmd_xy[ea_pmd_index];
+        ea_pmd_line_b[0] <= ea_pmd_yy[ea_pmd_index];
+      end else begin
+        ea_pmd_line_a[0] <= ea_pmd_xx[ea_pmd_index];
+        ea_pmd_line_b[0] <= ea_pmd_yx[ea_pmd_index];
+      end
+      if (!ea_pmd_other_in) begin
+        ea_pmd_line_c[0] <= {(2 * CW) {1'b0}};
+      end else if (ea_pmd_column) begin
+        ea_pmd_line_c[0] <= ea_pmd_yy[ea_pmd_other_index];
+      end else begin
+        ea_pmd_line_c[0] <= ea_pmd_yx[ea_pmd_other_index];
+      end
+    end
+    ea_pmd_band_other  <= {ea_pmd_band_other[0], ea_pmd_other_out_in};
+    ea_pmd_band_pos[0] <= {{2{~ea_pmd_out[INDEX_W-1]}}, ea_pmd_out[INDEX_W-2:0]};
+    ea_pmd_band_pos[1] <= ea_pmd_band_pos[0];
+  end
+
+  // band filter, the outer and inner pairs then the weighted sum
+  localparam integer PAIR_W = CW + 1;
+  localparam integer BAND_W = CW + 4;
+
+  reg signed [PAIR_W-1:0] ea_pmd_outer[0:5];
+  reg signed [PAIR_W-1:0] ea_pmd_inner[0:5];
+  reg signed [CW-1:0] ea_pmd_middle[0:5];
+  wire signed [CW-1:0] ea_pmd_tap[0:5][0:4];
+  wire signed [BAND_W-1:0] ea_pmd_band[0:5];
+
+  genvar part;
+  genvar k;
+
+  generate
+    for (k = 0; k < 5; k = k + 1) begin : g_taps
+      assign ea_pmd_tap[0][k] = ea_pmd_line_a[2*k][CW-1:0];
+      assign ea_pmd_tap[1][k] = ea_pmd_line_a[2*k][2*CW-1:CW];
+      assign ea_pmd_tap[2][k] = ea_pmd_line_b[2*k][CW-1:0];
+      assign ea_pmd_tap[3][k] = ea_pmd_line_b[2*k][2*CW-1:CW];
+      assign ea_pmd_tap[4][k] = ea_pmd_line_c[2*k][CW-1:0];
+      assign ea_pmd_tap[5][k] = ea_pmd_line_c[2*k][2*CW-1:CW];
+    end
+
+    for (part = 0; part < 6; part = part + 1) begin : g_band
+      always @(posedge clk) begin
+        ea_pmd_outer[part] <= {ea_pmd_tap[part][0][CW-1], ea_pmd_tap[part][0]} +
+            {ea_pmd_tap[part][4][CW-1], ea_pmd_tap[part][4]};
+        ea_pmd_inner[part] <= {ea_pmd_tap[part][1][CW-1], ea_pmd_tap[part][1]} +
+            {ea_pmd_tap[part][3][CW-1], ea_pmd_tap[part][3]};
+        ea_pmd_middle[part] <= ea_pmd_tap[part][2];
+      end
+
+      wire signed [BAND_W-1:0] outer = {
+        {(BAND_W - PAIR_W) {ea_pmd_outer[part][PAIR_W-1]}}, ea_pmd_outer[part]
+      };
+      wire signed [BAND_W-1:0] inner = {
+        {(BAND_W - PAIR_W) {ea_pmd_inner[part][PAIR_W-1]}}, ea_pmd_inner[part]
+      };
+      wire signed [BAND_W-1:0] middle = {
+        {(BAND_W - CW) {ea_pmd_middle[part][CW-1]}}, ea_pmd_middle[part]
+      };
+
+      assign ea_pmd_band[part] = outer + (inner <<< 2) + (middle <<< 2) + (middle <<< 1);
+    end
+  endgenerate
+
+  // the gains sum to 16, so the filtered tap keeps the tap width
   reg signed [CW-1:0] ea_pmd_a_re;
   reg signed [CW-1:0] ea_pmd_a_im;
   reg signed [CW-1:0] ea_pmd_b_re;
@@ -138,18 +251,13 @@ module kb_ea_pmd (
   reg signed [POS_W-1:0] ea_pmd_pos1;
 
   always @(posedge clk) begin
-    if (ea_pmd_column) begin
-      {ea_pmd_a_im, ea_pmd_a_re} <= ea_pmd_xy[ea_pmd_index];
-      {ea_pmd_b_im, ea_pmd_b_re} <= ea_pmd_yy[ea_pmd_index];
-      {ea_pmd_c_im, ea_pmd_c_re} <= ea_pmd_other_in ? ea_pmd_yy[ea_pmd_other_index] :
-          {(2 * CW) {1'b0}};
-    end else begin
-      {ea_pmd_a_im, ea_pmd_a_re} <= ea_pmd_xx[ea_pmd_index];
-      {ea_pmd_b_im, ea_pmd_b_re} <= ea_pmd_yx[ea_pmd_index];
-      {ea_pmd_c_im, ea_pmd_c_re} <= ea_pmd_other_in ? ea_pmd_yx[ea_pmd_other_index] :
-          {(2 * CW) {1'b0}};
-    end
-    ea_pmd_pos1 <= {{2{~ea_pmd_index[INDEX_W-1]}}, ea_pmd_index[INDEX_W-2:0]};
+    ea_pmd_a_re <= ea_pmd_band[0][BAND_W-1:4];
+    ea_pmd_a_im <= ea_pmd_band[1][BAND_W-1:4];
+    ea_pmd_b_re <= ea_pmd_band[2][BAND_W-1:4];
+    ea_pmd_b_im <= ea_pmd_band[3][BAND_W-1:4];
+    ea_pmd_c_re <= ea_pmd_band_other[1] ? ea_pmd_band[4][BAND_W-1:4] : {CW{1'b0}};
+    ea_pmd_c_im <= ea_pmd_band_other[1] ? ea_pmd_band[5][BAND_W-1:4] : {CW{1'b0}};
+    ea_pmd_pos1 <= ea_pmd_band_pos[1];
   end
 
   // products, a times the conjugate of the aligned y-row tap for the cross moment
@@ -314,7 +422,7 @@ module kb_ea_pmd (
       ea_pmd_root <= {ROOT_W{1'b0}};
       dgd <= {DGD_W{1'b0}};
     end else begin
-      ea_pmd_live <= {ea_pmd_live[SUM_DEPTH-2:0], ea_pmd_state == ST_SUM};
+      ea_pmd_live <= {ea_pmd_live[SUM_DEPTH-2:0], ea_pmd_out_valid};
 
       if (ea_pmd_live[SUM_DEPTH-1]) begin
         ea_pmd_energy_a <= ea_pmd_energy_a + {{(E_W - SUM_W) {1'b0}}, ea_pmd_e_a4};
@@ -344,7 +452,7 @@ module kb_ea_pmd (
 
         ST_SUM: begin
           ea_pmd_step <= ea_pmd_step + 1'b1;
-          if (&ea_pmd_step) begin
+          if (ea_pmd_step == STEP_LAST) begin
             ea_pmd_state <= ST_DIVIDE;
             ea_pmd_which <= Q_MEAN_A;
             ea_pmd_load  <= 1'b1;
