@@ -351,7 +351,8 @@ end its outer half lies up to 8F beyond CD_MAX_PSNM (16,096 and
 ``kb_cd`` takes these values like any other, and only the result is limited
 to the range.
 
-Each sum is converted to a base-2 logarithm L_j with 8 fraction bits:
+Each sum, less the tone floor (see below), is converted to a base-2
+logarithm L_j with 8 fraction bits:
 the integer part is the position of the leading one, the fraction m is the
 8 bits below it, and ``floor(11 m (256 - m) / 2^13)`` is added to the
 fraction. This approximates ``log2(1 + m)`` to within 0.012. The block loss
@@ -404,6 +405,22 @@ term to the loss table of the script, in units of 1/256, and the table lies
 within 0.022 of the term from 0 to 17,000 ps/nm (small) and 0 to
 5,500 ps/nm (large), which covers every candidate.
 
+Tone floor
+^^^^^^^^^^
+
+The tone also carries a floor that does not depend on the candidate. The
+noise and the data give the determinant a mean of about a sixth of its peak
+at zero dispersion, 2,500 to 2,700 against 15,800 in the logs of
+``cd_scan``. The loss term is meant for the part of the tone that the
+compensation smears, so on the floor it adds a slope of its own, which
+moved the fitted peak outwards by 80 to 140 ps/nm at 4,400 ps/nm. The
+coarse grid always holds candidates far beyond the first null of the
+curve, so the smallest sum of the coarse pass is taken as the floor. It is
+subtracted from every fine sum before the logarithm, and a fine sum below
+it gives 0. The coarse sums are used as they are, because the floor is not
+known before the coarse pass ends and its slope moves a coarse pick by far
+less than a coarse step.
+
 Implementation
 ^^^^^^^^^^^^^^
 
@@ -413,7 +430,10 @@ position and fraction, then L_j. The candidate with the largest L of the
 pass is kept at the output of the pipeline. For the fine pass two weighted
 terms follow, which are added into S1 and S2. The weights come from the
 candidate index, and each term is a product of the 14-bit L_j with a weight
-of at most 7 bits. S1 and S2 are cleared in the turn clock.
+of at most 7 bits. S1 and S2 are cleared in the turn clock. The smallest
+coarse sum is kept from the first register of the pipeline, and in the fine
+pass the subtraction of the floor and its limit at 0 lie in the sample
+clock, between the sum register and the first register of the pipeline.
 
 The loss term is formed from ``scan_psnm`` in four registered steps that
 run every clock: the magnitude, then its square and the product with A,
@@ -650,7 +670,7 @@ Verification
    * - ``ctl_large``
      - The ``ctl`` testbench on the large build (BUILD, the CD range of plus or minus 5,000 ps/nm, the scan grid with a tone model scaled to 49.152 GBd, MON_FO scaling).
    * - ``ctl_scan``
-     - ``kb_ctl_scan`` at both builds against a clock-by-clock model of the candidate grid, the sample rule, the tone sums, the logarithm and the fit, with a dispersion-unit model that drops ``cd_ready`` for 146 to 158 (small) or 530 to 542 (large) clocks after each change and a tone that is garbage while not ready and for 32 clocks after. The tone model contains the block loss of ``dv/py/scan_tone_loss.py``. The result and ``scan_best_tone`` must match the model exactly. Range ends, zero and random dispersion at roll-off 0.1 and 0.2, without noise and with 20% low-pass tone noise at CD_SETTLE = 64, scans dropped part way, and the scan duration at CD_SETTLE = 8. The accuracy bounds are those of the accuracy table.
+     - ``kb_ctl_scan`` at both builds against a clock-by-clock model of the candidate grid, the sample rule, the tone sums, the logarithm and the fit, with a dispersion-unit model that drops ``cd_ready`` for 146 to 158 (small) or 530 to 542 (large) clocks after each change and a tone that is garbage while not ready and for 32 clocks after. The tone model contains the block loss of ``dv/py/scan_tone_loss.py``. The result and ``scan_best_tone`` must match the model exactly. A sweep of both range ends, zero and points between at both signs, and random dispersion, at roll-off 0.1 and 0.2, without noise and with 20% low-pass tone noise at CD_SETTLE = 64, scans dropped part way, and the scan duration at CD_SETTLE = 8. Every result must lie within C/16 of the channel value.
    * - ``regmap``
      - Every localparam of the register include file, and the sequencer states, equalizer modes, formats and cause bits of the enumeration include file, against the C header, and the reset value and implemented bits of every shadowed register read over APB against the C header.
 

@@ -88,10 +88,12 @@ module scan_bench #(
     since_ready <= cd_ready ? since_ready + 1 : 0;
   end
 
-  // tone against residual dispersion, a half-sine band-edge product; the average is garbage while
-  // cd_ready is low and for 32 clocks after it rises
+  // Tone against residual dispersion, a half-sine band-edge product over a floor of about a sixth of
+  // the peak, as the top level shows it. The average is garbage while cd_ready is low and for 32
+  // clocks after it rises.
   real rolloff = 0.2;
   real wander = 0.0;
+  localparam real FLOOR = 2500.0;
 
   // Loss of the tone (log2) against the compensated dispersion, in steps of 1,000 ps/nm at the small
   // build and 250 ps/nm at the large build, from dv/py/scan_tone_loss.py. The tables reach past the
@@ -124,9 +126,9 @@ module scan_bench #(
       g = $cos(3.14159265 * u) / (1.0 - 4.0 * u * u);
       g = g * g;
     end
-    g = g * $pow(2.0, loss_of(c)) * (1.0 + wander);
+    g = (15000.0 * g * $pow(2.0, loss_of(c)) + FLOOR) * (1.0 + wander);
     if (g < 0.0) g = 0.0;
-    return $rtoi(15000.0 * g);
+    return $rtoi(g);
   endfunction
 
   // The relative noise is uniform white noise through a first-order low-pass of 16 clocks, like the
@@ -146,6 +148,7 @@ module scan_bench #(
   longint window_sum = 0;
   int best_psnm = 0;
   longint best_level = 0;
+  longint floor_sum = 0;
   int best_tone = 0;
   int center = 0;
   int fitted = 0;
@@ -257,6 +260,10 @@ module scan_bench #(
         bit last;
         last = index == cands.size() - 1;
         if (scan_next !== !last) fail("scan_next wrong at a sample");
+
+        // the smallest coarse sum is the floor taken off every fine sum
+        if (pass == 0 && (index == 0 || window_sum < floor_sum)) floor_sum = window_sum;
+        if (pass == 1) window_sum = (window_sum > floor_sum) ? window_sum - floor_sum : 0;
         sums.push_back(window_sum);
         if (index == 0 || level_of(window_sum, cands[index]) > best_level) begin
           best_level = level_of(window_sum, cands[index]);
