@@ -88,6 +88,7 @@ module kb_ctl_scan #(
   reg ended_q;
   reg [SETTLE_W-1:0] settle_q;
   reg [SUM_W-1:0] sum_q;
+  reg [SUM_W-1:0] floor_q;
   reg signed [PSNM_W-1:0] center_q;
 
   reg [2:0] fit_valid_q;
@@ -219,6 +220,19 @@ module kb_ctl_scan #(
     end
   end
 
+  // The smallest coarse sum is the tone floor, which is taken off every fine sum before its log so that
+  // the loss term acts on the part of the tone that the compensation smears.
+  wire [  SUM_W:0] sum_less = {1'b0, sum_q} - {1'b0, floor_q};
+  wire [SUM_W-1:0] sum_fine = sum_less[SUM_W] ? {SUM_W{1'b0}} : sum_less[SUM_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_q <= {SUM_W{1'b0}};
+    end else if (sample && !fine_q && (count_q == {COUNT_W{1'b0}} || sum_q < floor_q)) begin
+      floor_q <= sum_q;
+    end
+  end
+
   // log2 of each sum
   reg [LEAD_W-1:0] fit_lead;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -298,7 +312,7 @@ module kb_ctl_scan #(
       fit_valid_q <= {fit_valid_q[1:0], sample};
       fit_first_q <= {fit_first_q[1:0], count_q == {COUNT_W{1'b0}}};
       if (sample) begin
-        fit_sum_q   <= sum_q;
+        fit_sum_q   <= fine_q ? sum_fine : sum_q;
         fit_tone_q  <= tr_tone;
         fit_psnm_q  <= scan_psnm;
         fit_index_q <= count_q[4:0];
