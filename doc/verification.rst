@@ -598,15 +598,16 @@ giving the verdict and the figures.
        step and the steps on a pilot (plus the BER allowance), and every
        other superframe must be within the BER bound
    * - ``cd_scan``
-     - CD.SCAN set and CD_PSNM 0, channel at +12,000, -12,000, +7,300,
-       -2,600 and 0 ps/nm, with 1,200,000 symbols to reach tracking because
-       the scan alone takes about 20,000 clocks
-     - Tracking reached, CD_NEG low, MON_CD within half a fine scan step
-       (128 ps/nm at the small build) of the channel. The last MON_TONE
-       read while MON_CD shows each candidate is logged
+     - CD.SCAN set and CD_PSNM 0, CD_SETTLE 64, channel at +12,000,
+       -12,000, 0, +4,400 and -7,300 ps/nm, with 5,000,000 symbols to reach
+       tracking because the scan alone takes about 128,000 clocks
+     - Tracking reached, CD_NEG low, MON_CD within C/16 (128 ps/nm at the
+       small build) of the channel. The last MON_TONE read while MON_CD
+       shows each candidate is logged
    * - ``cd_scan_invert``
-     - As ``cd_scan`` behind an inverted front end, +9,000 and -4,400 ps/nm
-     - MON_CD within half a scan step of the negated channel value
+     - As ``cd_scan`` behind an inverted front end, channel at +12,000,
+       -12,000, 0, -4,400 and +7,300 ps/nm
+     - MON_CD within C/16 of the negated channel value
 
 Long runs and the large build
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1389,8 +1390,8 @@ assume them until it does.
        been read, and the shift it asks for is made only if ``fs_lock`` is
        still low when the next pass starts
      - Unit comparison, ``ea``
-   * - MON_DGD within 1/8 symbol of the channel DGD at spans 8 and 32
-     - ``span_8``, ``span_32``
+   * - MON_DGD within 1/8 symbol of the channel DGD at spans 8, 16 and 32
+     - ``span_8``, ``span_16``, ``span_32``
    * - The conditioner loops close 5, 10 and 9 words after the word they
        measure, as in the loop delay table
      - Unit comparison, ``ic`` (within its tolerance)

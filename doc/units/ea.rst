@@ -505,15 +505,15 @@ alone still removes some of the tails and makes the estimate read low.
 #. While it is idle, the four W sets of a pass are taken from the tap
    stream of ``kb_ea_cons`` into flops, 32 taps of 16 bits per part.
 #. On ``moments_valid`` from ``kb_ea_center`` (a pass that does not shift
-   and is not stale), the skew is sampled and the taps are read over 68
-   clocks, one tap of one input column a clock, into a delay line of five
-   taps of each column per read port. The filter is formed from the delay
-   line in two registered steps. The filtered tap is the sum of the five
-   taps with the integer weights shifted down by 4 bits (rounded towards
-   minus infinity), which keeps the 16 bits of a tap, and the sums run on
-   the filtered taps. A tap that the
-   skew moves outside the 32 positions counts as 0, before and after the
-   filter.
+   and is not stale), the skew is sampled and the taps are read over 72
+   clocks, one tap of one input column a clock, from two positions before
+   the first tap to two past the last, into a delay line of five taps of
+   each column per read port. The filter is formed from the delay line in
+   two registered steps. The filtered tap is the sum of the five taps with
+   the integer weights shifted down by 4 bits (rounded towards minus
+   infinity), which keeps the 16 bits of a tap, and the sums run on the
+   filtered taps. A tap that the skew moves outside the 32 positions counts
+   as 0, before and after the filter.
 #. Six restoring divisions give M_x/E_x, M_y/E_y and the two parts of C
    divided by E_x and by E_y, 24 clocks each with 16 fraction bits.
 #. The three products are formed with 12 fraction bits, added and clamped
@@ -534,8 +534,14 @@ up to 4 symbols and a random fractional delay, one case with noise on the
 taps. Every estimate must lie within 2 T/256 of the rule in floating point
 and within T/8 (32) of the DGD. The test also sends a pass that does not
 count and a pass while the estimator is busy, and checks that neither
-changes ``dgd``. It passes, with every estimate within 1 T/256 of the rule
-and the largest error against the DGD 18 T/256 (span 16, skew -2, 1 T).
+changes ``dgd``. A sweep of 0, T/4, T/2, 1 T, 2 T and a quarter of the span
+on spans 8, 16 and 32 (skews 0, 1 and -2) adds to every set random content
+from 0.45 R_s to R_s inside the span. It holds 29 % of the set's energy at
+span 32, as seen at the top level, and the same energy per tap at the
+shorter spans. The test passes, with every estimate within 1 T/256 of the
+rule and the largest error against the DGD 23 T/256 (span 32, T/4, free
+content). Without the band filter the same sweep reads up to 428 T/256 off
+(span 32, 4 T).
 
 At the top level the estimate reads 0 at zero DGD and low elsewhere. The
 cases at a quarter of the span are ``span_8``, ``span_16`` and ``span_32``,
