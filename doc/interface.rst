@@ -1075,10 +1075,8 @@ the first fine candidate.
 Each sum is converted to ``L = 256 p + m + floor(11 m (256 - m) / 2^13) +
 floor((A |v| + B floor(v^2 / 2^12)) / 2^16)``, where p is the position of
 its leading one, m the 8 bits below it (bits below bit 0 read as 0, and a
-zero sum gives 0) and v the candidate value. A is 945 and B is 39 at the
-small build, and A is 3,601 and B is 869 at the large build. In the fine
-pass the smallest sum of the coarse pass is first subtracted from each sum,
-and a difference below 0 is taken as 0.
+zero sum gives 0) and v the candidate value. A is 841 and B is 34 at the
+small build, and A is 3,205 and B is 774 at the large build.
 The best candidate of a pass is the first one with the largest L, and the
 best tone is the ``tr_tone`` value in the sample clock of the best fine
 candidate. With ``S1 = sum of j x L_j`` and ``S2 = sum of (j^2 - 24) x L_j``

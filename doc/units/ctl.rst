@@ -351,8 +351,7 @@ end its outer half lies up to 8F beyond CD_MAX_PSNM (16,096 and
 ``kb_cd`` takes these values like any other, and only the result is limited
 to the range.
 
-Each sum, less the tone floor (see below), is converted to a base-2
-logarithm L_j with 8 fraction bits:
+Each sum is converted to a base-2 logarithm L_j with 8 fraction bits:
 the integer part is the position of the leading one, the fraction m is the
 8 bits below it, and ``floor(11 m (256 - m) / 2^13)`` is added to the
 fraction. This approximates ``log2(1 + m)`` to within 0.012. The block loss
@@ -394,32 +393,28 @@ tone lies 700 to 1,000 ps/nm closer to zero than the channel value at
 correction), and an error of 0.01 per 1,000 ps/nm in the slope of the
 correction still moves the fitted peak by about 125 ps/nm.
 
-The loss does not depend on the roll-off, so a term that follows it is
-added to L_j before any compare and before the fit. With v = ``|c_j|``,
+The tone also carries a floor from the noise and the data, about a sixth
+of its peak in the logs of ``cd_scan`` (2,500 to 3,200 against 15,800 at
+zero dispersion), which the compensation smears less than the signal. The
+loss of the measured tone is therefore the net of the two. Fitting the
+vertex of the logged fine-pass tones of the ten ``cd_scan`` and
+``cd_scan_invert`` points of a run with a linear and square term, then
+scaling the term until each vertex lay on the channel value, gave 0.81 to
+0.99 of the block loss alone, 0.89 on average. The loss does not depend on
+the roll-off, so a term of 0.89 of the block loss is added to L_j before any
+compare and before the fit. With v = ``|c_j|``,
 
    ``loss(v) = floor((A x v + B x floor(v^2 / 2^12)) / 2^16)``
 
-with A = 945 and B = 39 at the small build, and A = 3,601 and B = 869 at
-the large build. These are the least-squares fit of a linear and a square
-term to the loss table of the script, in units of 1/256, and the table lies
-within 0.022 of the term from 0 to 17,000 ps/nm (small) and 0 to
-5,500 ps/nm (large), which covers every candidate.
-
-Tone floor
-^^^^^^^^^^
-
-The tone also carries a floor that does not depend on the candidate. The
-noise and the data give the determinant a mean of about a sixth of its peak
-at zero dispersion, 2,500 to 2,700 against 15,800 in the logs of
-``cd_scan``. The loss term is meant for the part of the tone that the
-compensation smears, so on the floor it adds a slope of its own, which
-moved the fitted peak outwards by 80 to 140 ps/nm at 4,400 ps/nm. The
-coarse grid always holds candidates far beyond the first null of the
-curve, so the smallest sum of the coarse pass is taken as the floor. It is
-subtracted from every fine sum before the logarithm, and a fine sum below
-it gives 0. The coarse sums are used as they are, because the floor is not
-known before the coarse pass ends and its slope moves a coarse pick by far
-less than a coarse step.
+with A = 841 and B = 34 at the small build, and A = 3,205 and B = 774 at
+the large build. These are 0.89 of the least-squares fit of a linear and a
+square term to the loss table of the script, in units of 1/256, and the
+table lies within 0.022 of the unscaled term from 0 to 17,000 ps/nm (small)
+and 0 to 5,500 ps/nm (large), which covers every candidate. The scale was
+measured on one link (15 dB, roll-off 0.1, DGD of one symbol, 0.5 GHz) at
+the small build. The floor, and with it the net slope, changes with the
+SNR, and the large build uses the same scale without a measurement of its
+own.
 
 Implementation
 ^^^^^^^^^^^^^^
@@ -430,10 +425,7 @@ position and fraction, then L_j. The candidate with the largest L of the
 pass is kept at the output of the pipeline. For the fine pass two weighted
 terms follow, which are added into S1 and S2. The weights come from the
 candidate index, and each term is a product of the 14-bit L_j with a weight
-of at most 7 bits. S1 and S2 are cleared in the turn clock. The smallest
-coarse sum is kept from the first register of the pipeline, and in the fine
-pass the subtraction of the floor and its limit at 0 lie in the sample
-clock, between the sum register and the first register of the pipeline.
+of at most 7 bits. S1 and S2 are cleared in the turn clock.
 
 The loss term is formed from ``scan_psnm`` in four registered steps that
 run every clock: the magnitude, then its square and the product with A,
@@ -494,18 +486,21 @@ this noise as white noise through a first-order low-pass of 16 clocks.
    * - Sweep of the range, and random values
      - 20%, CD_SETTLE = 64, roll-off 0.1 and 0.2
      - C/16
-     - 97, 13 ps/nm (missed at the large build)
+     - 103, 13 ps/nm (missed at the large build)
 
 The sweep holds 0, both range ends and the values 1,000, 2,600, 4,400,
 7,300, 9,000 and 10,500 ps/nm at the small build, or 700, 1,600, 2,600,
 3,500, 4,400 and 4,800 ps/nm at the large build, each at both signs. The
 negative value of each pair is what the scan sees behind an inverted front
 end. The figures are from ``make unit T=ctl_scan`` at seed 1, whose tone
-model contains the block loss of ``dv/py/scan_tone_loss.py`` and whose
-result must match the design exactly. At the large build and roll-off 0.1
-the errors with noise scatter about 0.17F (one standard deviation) against
-0.07F at the small build, and one point (-2,600 ps/nm) ends 13 ps/nm off.
-The cause of the wider scatter has not been found.
+model contains 0.89 of the block loss of ``dv/py/scan_tone_loss.py``, and
+whose result must match the design exactly. With noise at
+roll-off 0.1 the errors scatter by about 0.07F (one standard deviation) at
+the small build and 0.17F at the large build, so C/16 = 0.25F lies only
+3.5 and 1.5 standard deviations out. At the large build one of the 30
+noisy scans misses it (13 ps/nm at -2,600 ps/nm). The noise model is the
+one measured at the small build, and the cause of the wider scatter at the
+large build has not been found.
 
 Top-level results
 ^^^^^^^^^^^^^^^^^

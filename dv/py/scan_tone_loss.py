@@ -2,7 +2,7 @@
 """Loss of the timing tone against the dispersion compensated on overlap-save
 blocks, with the residual held at zero, for the tone model of the ctl_scan
 testbench and the loss term of the scan. Prints log2 of the loss at each
-build, averaged over six link seeds, and the fitted term."""
+build, averaged over six link seeds, the fitted term and its net share."""
 
 import numpy as np
 
@@ -41,6 +41,11 @@ def matched_tone(spectrum, freq, rate, block, psnm):
     return abs(total)**2
 
 
+# share of the block loss seen in the tone at the top level, where a floor from noise and data loses
+# less than the signal (fitted to the fine-pass tones of the cd_scan logs)
+NET = 0.89
+
+
 def loss_term(value, linear, square):
     return (linear * value + square * ((value * value) >> 12)) >> 16
 
@@ -63,6 +68,7 @@ def main():
         square = int(round(fit[1] * 2**28))
         worst = max(abs(loss_term(int(v), linear, square) / 256 + x) for v, x in zip(values, loss))
         print("%s build term: A = %d, B = %d, largest difference %.3f" % (name, linear, square, worst))
+        print("%s build net term: A = %d, B = %d" % (name, round(NET * fit[0] * 2**16), round(NET * fit[1] * 2**28)))
 
 
 if __name__ == "__main__":

@@ -23,8 +23,8 @@ module scan_bench #(
   localparam real NOISE = 0.2;
 
   // block loss term of the control chapter, in 1/256 of log2
-  localparam longint LOSS_LINEAR = (S == 32) ? 945 : 3601;
-  localparam longint LOSS_SQUARE = (S == 32) ? 39 : 869;
+  localparam longint LOSS_LINEAR = (S == 32) ? 841 : 3205;
+  localparam longint LOSS_SQUARE = (S == 32) ? 34 : 774;
   localparam real BETAS[2] = '{0.2, 0.1};
 
   logic rst_n = 0;
@@ -88,16 +88,16 @@ module scan_bench #(
     since_ready <= cd_ready ? since_ready + 1 : 0;
   end
 
-  // Tone against residual dispersion, a half-sine band-edge product over a floor of about a sixth of
-  // the peak, as the top level shows it. The average is garbage while cd_ready is low and for 32
-  // clocks after it rises.
+  // tone against residual dispersion, a half-sine band-edge product; the average is garbage while
+  // cd_ready is low and for 32 clocks after it rises
   real rolloff = 0.2;
   real wander = 0.0;
-  localparam real FLOOR = 2500.0;
 
   // Loss of the tone (log2) against the compensated dispersion, in steps of 1,000 ps/nm at the small
   // build and 250 ps/nm at the large build, from dv/py/scan_tone_loss.py. The tables reach past the
-  // last fine candidate at the range ends.
+  // last fine candidate at the range ends. The top level sees NET of it, because the tone floor
+  // loses less than the signal.
+  localparam real NET = 0.89;
   localparam real LOSS_SMALL[18] = '{0.0, -0.076, -0.113, -0.182, -0.234, -0.299, -0.357, -0.420, -0.477, -0.549,
                                      -0.622, -0.686, -0.757, -0.830, -0.899, -0.970, -1.057, -1.112};
   localparam real LOSS_LARGE[23] = '{0.0, -0.053, -0.112, -0.172, -0.238, -0.288, -0.351, -0.412, -0.482, -0.555,
@@ -126,9 +126,9 @@ module scan_bench #(
       g = $cos(3.14159265 * u) / (1.0 - 4.0 * u * u);
       g = g * g;
     end
-    g = (15000.0 * g * $pow(2.0, loss_of(c)) + FLOOR) * (1.0 + wander);
+    g = g * $pow(2.0, NET * loss_of(c)) * (1.0 + wander);
     if (g < 0.0) g = 0.0;
-    return $rtoi(g);
+    return $rtoi(15000.0 * g);
   endfunction
 
   // The relative noise is uniform white noise through a first-order low-pass of 16 clocks, like the
@@ -148,7 +148,6 @@ module scan_bench #(
   longint window_sum = 0;
   int best_psnm = 0;
   longint best_level = 0;
-  longint floor_sum = 0;
   int best_tone = 0;
   int center = 0;
   int fitted = 0;
@@ -260,10 +259,6 @@ module scan_bench #(
         bit last;
         last = index == cands.size() - 1;
         if (scan_next !== !last) fail("scan_next wrong at a sample");
-
-        // the smallest coarse sum is the floor taken off every fine sum
-        if (pass == 0 && (index == 0 || window_sum < floor_sum)) floor_sum = window_sum;
-        if (pass == 1) window_sum = (window_sum > floor_sum) ? window_sum - floor_sum : 0;
         sums.push_back(window_sum);
         if (index == 0 || level_of(window_sum, cands[index]) > best_level) begin
           best_level = level_of(window_sum, cands[index]);
