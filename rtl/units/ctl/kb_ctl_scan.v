@@ -50,9 +50,10 @@ module kb_ctl_scan #(
   // Compensating D ps/nm smears the ends of each transform block and lowers the tone whatever the
   // residual, a little faster than linearly in D. The loss is added back to the log as
   // (A D + B D^2 / 2^12) / 2^16, because on the flat top of the curve it pulls the peak towards
-  // zero by up to 1,000 ps/nm at roll-off 0.1.
-  localparam [12:0] LOSS_LINEAR = (S == 32) ? 13'd945 : 13'd3601;
-  localparam [9:0] LOSS_SQUARE = (S == 32) ? 10'd39 : 10'd869;
+  // zero by up to 1,000 ps/nm at roll-off 0.1. The tone floor loses less than the signal, so the
+  // term is 0.89 of the block loss alone, the net slope measured on the top-level scan link.
+  localparam [12:0] LOSS_LINEAR = (S == 32) ? 13'd841 : 13'd3205;
+  localparam [9:0] LOSS_SQUARE = (S == 32) ? 10'd34 : 10'd774;
   localparam integer ABS_W = 15;
   localparam integer SQUARE_W = 2 * ABS_W - 12;
   localparam integer LOSS_ACC_W = 28;
@@ -88,7 +89,6 @@ module kb_ctl_scan #(
   reg ended_q;
   reg [SETTLE_W-1:0] settle_q;
   reg [SUM_W-1:0] sum_q;
-  reg [SUM_W-1:0] floor_q;
   reg signed [PSNM_W-1:0] center_q;
 
   reg [2:0] fit_valid_q;
@@ -220,19 +220,6 @@ module kb_ctl_scan #(
     end
   end
 
-  // The smallest coarse sum is the tone floor, which is taken off every fine sum before its log so that
-  // the loss term acts on the part of the tone that the compensation smears.
-  wire [  SUM_W:0] sum_less = {1'b0, sum_q} - {1'b0, floor_q};
-  wire [SUM_W-1:0] sum_fine = sum_less[SUM_W] ? {SUM_W{1'b0}} : sum_less[SUM_W-1:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      floor_q <= {SUM_W{1'b0}};
-    end else if (sample && !fine_q && (count_q == {COUNT_W{1'b0}} || sum_q < floor_q)) begin
-      floor_q <= sum_q;
-    end
-  end
-
   // log2 of each sum
   reg [LEAD_W-1:0] fit_lead;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -312,7 +299,7 @@ module kb_ctl_scan #(
       fit_valid_q <= {fit_valid_q[1:0], sample};
       fit_first_q <= {fit_first_q[1:0], count_q == {COUNT_W{1'b0}}};
       if (sample) begin
-        fit_sum_q   <= fine_q ? sum_fine : sum_q;
+        fit_sum_q   <= sum_q;
         fit_tone_q  <= tr_tone;
         fit_psnm_q  <= scan_psnm;
         fit_index_q <= count_q[4:0];
