@@ -543,12 +543,12 @@ rule and the largest error against the DGD 23 T/256 (span 32, T/4, free
 content). Without the band filter the same sweep reads up to 428 T/256 off
 (span 32, 4 T).
 
-At the top level the estimate reads 0 at zero DGD and low elsewhere. The
-cases at a quarter of the span are ``span_8``, ``span_16`` and ``span_32``,
-and the points at 0 and 1 T of the 16-tap span are from ``mon_dgd``
-(``make -C dv/tb corners``). The points at 0 and an eighth of spans 8 and 32
-are the span cases with ``dgd_symbols`` changed. All were run with ``kb_ea``
-taking the skew of the frame synchronizer.
+At the top level the cases at a quarter of the span are ``span_8``,
+``span_16`` and ``span_32``, and the points at 0 and 1 T of the 16-tap span
+are from ``mon_dgd`` (``make -C dv/tb corners``, seed 1). The other points
+are the span cases with ``dgd_symbols`` changed. All ran with the unit
+comparison, which found every value of ``ea_dgd`` within 1.2 T/256 of the
+rule in floating point on the taps of its pass.
 
 .. list-table::
    :header-rows: 1
@@ -562,32 +562,42 @@ taking the skew of the frame synchronizer.
      - 16
      - 0
      - not logged
-     - 0.023
+     - 0.000
    * - ``mon_dgd``
      - 16
      - 1
      - not logged
-     - 0.961
+     - 1.000
    * - ``span_8``
      - 8
+     - 0.25
      - 0
-     - 0
-     - 0.000
+     - 0.242
    * - ``span_8``
      - 8
      - 0.5
      - 0
-     - 0.344
+     - 0.488
    * - ``span_8``
      - 8
      - 1
      - 1
-     - 0.957
+     - 0.996
+   * - ``span_16``
+     - 16
+     - 0.5
+     - 0
+     - 0.469
+   * - ``span_16``
+     - 16
+     - 1
+     - 1
+     - 0.996
    * - ``span_16``
      - 16
      - 2
      - 2
-     - 1.922
+     - 1.988
    * - ``span_32``
      - 32
      - 0
@@ -595,26 +605,29 @@ taking the skew of the frame synchronizer.
      - 0.000
    * - ``span_32``
      - 32
+     - 0.25
+     - 0
+     - 0.207
+   * - ``span_32``
+     - 32
+     - 1
+     - 1
+     - 0.992
+   * - ``span_32``
+     - 32
      - 2
      - 2
-     - 1.902
+     - 1.984
    * - ``span_32``
      - 32
      - 4
      - 4
-     - 3.816
+     - 3.977
 
-Two points are outside T/8: an eighth of span 8 (0.344 T for 0.5 T) and a
-quarter of span 32 (3.816 T for 4 T). The 2 T point of ``mon_dgd`` did not
-reach tracking. The unit test shows that the fixed point and the span cut account for
-less than 1 % at span 32, and the rule in floating point on the taps of
-``span_32`` gives the same 3.82 T, so the taps themselves hold the shortfall. A
-temporary print in the comparison showed up to 29 % of the energy of a
-set beyond 0.45 R_s, where the matched filter holds about 4 %. Taps there lie
-where the two copies of the spectrum overlap after the symbol-rate
-decimation, so the gradient does not fix them and they need not carry the
-DGD. With 8 taps the equalizer also cannot form the whole pulse. This has no
-test.
+Every point is within T/8, the largest error being 0.043 T (span 32, T/4).
+Before the band filter a quarter of span 32 read 3.816 T and an eighth of
+span 8 read 0.344 T. The 2 T point of ``mon_dgd`` (15 dB, 2,000 ps/nm,
+0.5 GHz) did not reach tracking.
 
 Singular solution
 -----------------

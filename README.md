@@ -118,7 +118,7 @@ unless stated.
 | CMA with the symbol centres on the odd samples, 30 dB, span 16 | cost 0.0023 (model 0.0024, bound 0.020), output power 0.996, `ea_conv` after 5,138 blocks | `make unit T=ea_phase` |
 | CMA then DD in DP-16QAM at 30 dB, MU = MU_DD = 8 | output 28.7 dB (model 28.3 dB) | `make unit T=ea_qam` |
 | CMA then DD in DP-QPSK at 9 dB, reset steps, with the DD entry step | 9.32 dB (model 9.31 dB) | `make unit T=ea_entry` |
-| DGD monitor on model taps, up to 2 T and a frame skew of 4 symbols | within 1 T/256 of the rule in floating point, at most 18 T/256 from the DGD | `make unit T=ea_dgd` |
+| DGD monitor on model taps, 0 to a quarter of spans 8, 16 and 32, frame skew up to 4 symbols, free content beyond 0.45 R_s | within 1 T/256 of the rule in floating point, at most 23 T/256 from the DGD | `make unit T=ea_dgd` |
 | CMA settling rule on synthetic cost traces | pass | `make unit T=ea_pow` |
 | Span constraint pass against the model | taps outside the span at most 2.7e-4, inside within 3.9e-4 | `make unit T=ea_cons` |
 | Equalizer update loop delay, CMA and RDE | 32 clocks (budget 40) | `make unit T=ea_ctl` |
@@ -129,6 +129,7 @@ unless stated.
 | Phase search, QPSK at 7.3 dB | no slip in 95,520 symbols, injected slips on X, Y and both corrected | `make unit T=cpr_slip` |
 | LLRs and packing, three formats, K = 16 to 256 | bit-exact with the model | `make unit T=dm_pack` |
 | Blind dispersion scan duration, CD_SETTLE = 8 | 19,795 clocks (small), 102,235 clocks (large) | `make unit T=ctl_scan` |
+| Blind dispersion scan against its model, sweep of the range at both signs | bit-exact, within 40 and 2 ps/nm without noise, 103 and 13 ps/nm with 20 % tone noise (small, large), C/16 = 8 ps/nm missed at 1 of 30 noisy points of the large build | `make unit T=ctl_scan` |
 | Back-end model against theory at BER 1e-2 | 0.19 dB (QPSK), 0.19 dB (16QAM), 0.30 dB (64QAM) | `make -C dv/tb model` (`back_check`) |
 | Register file, resets, loop-gain refusals, commit and interrupt at the top level | pass | `make -C dv/tb run` (`apb_*`, `reg_*`, `reset_ports`, `reset_dr5`) |
 | Conditioner AGC and I/Q loops at the reset shifts | output power 1.000, I/Q ratio 0.998 | `make unit T=ic_agc` |
@@ -167,10 +168,10 @@ tracking. The sweeps that contain points where it does not are listed in
 | MON_FO | 10 MHz | 0.53 MHz at -2.5 GHz, 0.08 MHz at +1.25 GHz, 0.06 MHz at +1.25 GHz behind an inverted front end | `mon_fo`, `mon_fo_invert` |
 | MON_SNR | 1 dB | 0.30, 0.90, 0.08 and 0.46 dB at 8, 14, 17 and 20 dB | `mon_snr` |
 | MON_PILOT_ERR / MON_PILOT_CNT | binomial bound of the true pilot error rate | 1.04e-2 against a payload ratio of 1.14e-2 at 8 dB, and again after CTRL.MON_CLEAR | `mon_ber` |
-| MON_DGD | T/8 | 0.02 T at 0, 0.98 T at 1 T (span 16), 0.95 T at 1 T (span 8), 1.92 T at 2 T (span 16); 3.81 T at 4 T (span 32, missed) | `mon_dgd`, `span_8`, `span_16`, `span_32` |
+| MON_DGD | T/8 | 0.000 T at 0 and 1.000 T at 1 T (span 16, 15 dB); a quarter of spans 8, 16 and 32 at 0.996, 1.988 and 3.977 T; 0 to 2 T on the three spans within 0.043 T | `mon_dgd`, `span_8`, `span_16`, `span_32` |
 | MON_SLIPS | exact | exact for slips on X, on Y and on both in one clock | `mon_slips` |
 | MON_CD, programmed | exact, with the sign | exact at -12,000 ps/nm, and +5,000 with CD_NEG behind an inverted front end | `mon_cd`, `mon_cd_invert` |
-| MON_CD, blind scan | half a 256 ps/nm step | 52 and 32 ps/nm at -9,000 and -2,600 ps/nm; 246 to 1,536 ps/nm at 4,400, 0 and the range ends, 7,300 not acquired (missed) | `cd_scan`, `cd_scan_invert` |
+| MON_CD, blind scan | 128 ps/nm (C/16) | 0 to 116 ps/nm at both range ends, 0, 4,400 and 7,300 ps/nm at both signs and behind both front ends; 153 ps/nm at -12,000 (missed), BER above bound at 0 ps/nm | `cd_scan`, `cd_scan_invert` |
 | MON_SYNTH, mean of 64 reads | 1 ppm | within 0.11 ppm at -50, 0, +20 and +50 ppm | `mon_synth` |
 
 The three targets of the requirements (fixed-point accuracy, acquisition in
