@@ -227,17 +227,18 @@ module kb_ea_pmd (
         ea_pmd_middle[part] <= ea_pmd_tap[part][2];
       end
 
-      wire signed [BAND_W-1:0] outer = {
+      wire signed [BAND_W-1:0] ea_pmd_outer_wide = {
         {(BAND_W - PAIR_W) {ea_pmd_outer[part][PAIR_W-1]}}, ea_pmd_outer[part]
       };
-      wire signed [BAND_W-1:0] inner = {
+      wire signed [BAND_W-1:0] ea_pmd_inner_wide = {
         {(BAND_W - PAIR_W) {ea_pmd_inner[part][PAIR_W-1]}}, ea_pmd_inner[part]
       };
-      wire signed [BAND_W-1:0] middle = {
+      wire signed [BAND_W-1:0] ea_pmd_middle_wide = {
         {(BAND_W - CW) {ea_pmd_middle[part][CW-1]}}, ea_pmd_middle[part]
       };
 
-      assign ea_pmd_band[part] = outer + (inner <<< 2) + (middle <<< 2) + (middle <<< 1);
+      assign ea_pmd_band[part] = ea_pmd_outer_wide + (ea_pmd_inner_wide <<< 2) +
+          (ea_pmd_middle_wide <<< 2) + (ea_pmd_middle_wide <<< 1);
     end
   endgenerate
 
