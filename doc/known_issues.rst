@@ -84,7 +84,10 @@ entry says otherwise.
        decoded BER is 7.7e-3 and 8.5e-4 against a bound of 2.7e-7. The same
        link (seed 2001) with CD_PSNM programmed to 0 and no scan gave 1.4e-2,
        so the BER shortfall lies after the dispersion step and is not owned
-       by the scan.
+       by the scan. At seed 2 the range end at 12,000 ps/nm reads 11,866
+       (134 off), 0 ps/nm decodes without error, and at plus and minus
+       7,300 ps/nm the chain restarts from the switch step after the scan
+       and does not reach tracking within 5 million symbols.
    * - ``ctl_scan``
      - The scan unit test sweeps both range ends, 0 and points between at both
        signs at each build, with 20 % tone noise at CD_SETTLE = 64
@@ -207,8 +210,8 @@ Weaknesses
   37-bit tone compare in ``kb_ctl_seq``.
 - The scan's loss term is 0.89 of the block loss of the loss script, a
   scale fitted to the logged fine-pass tones of ``cd_scan`` and
-  ``cd_scan_invert`` at 15 dB on the small build (0.81 to 0.99 over the ten
-  points). The tone floor that sets it changes with the SNR, the large build
+  ``cd_scan_invert`` at 15 dB on the small build (0.81 to 0.99 over the
+  eight points away from zero). The tone floor that sets it changes with the SNR, the large build
   uses the same scale without a measurement, and the top-level runs that
   confirm it use the same link and seeds. A change of 0.06 in the scale
   moves a result at the range end by about 70 ps/nm.

@@ -396,11 +396,11 @@ correction still moves the fitted peak by about 125 ps/nm.
 The tone also carries a floor from the noise and the data, about a sixth
 of its peak in the logs of ``cd_scan`` (2,500 to 3,200 against 15,800 at
 zero dispersion), which the compensation smears less than the signal. The
-loss of the measured tone is therefore the net of the two. Fitting the
-vertex of the logged fine-pass tones of the ten ``cd_scan`` and
-``cd_scan_invert`` points of a run with a linear and square term, then
-scaling the term until each vertex lay on the channel value, gave 0.81 to
-0.99 of the block loss alone, 0.89 on average. The loss does not depend on
+loss of the measured tone is therefore the net of the two. The mean
+tones logged for the fine candidates of the eight points away from zero in
+one run of ``cd_scan`` and ``cd_scan_invert`` (seed 1) were fitted like the
+sums, with the term scaled until each vertex lay on the channel value. The
+scale came out at 0.81 to 0.99 of the block loss alone, 0.89 on average. The loss does not depend on
 the roll-off, so a term of 0.89 of the block loss is added to L_j before any
 compare and before the fit. With v = ``|c_j|``,
 
@@ -583,6 +583,15 @@ its bound of 2.7e-7. The same link with CD_PSNM programmed to 0 and no scan
 gave a BER of 1.4e-2, so the cause lies after the dispersion step. A scan at
 CD_SETTLE = 64 takes 127,315 clocks, so each value runs 4.4 to 4.7 million
 symbols before tracking.
+
+A second run at seed 2, on other links, is independent of the scale of the
+loss term. ``cd_scan`` read 11,866 ps/nm at 12,000 (134 off), -12,000
+exactly, 43 at 0 and 4,439 at 4,400. ``cd_scan_invert`` read both range
+ends exactly, -38 at 0 and 4,336 at 4,400 (64 off), and at 0 ps/nm both
+decoded without bit error. At plus and minus 7,300 ps/nm the scan ended and
+the chain went on to the switch step, restarted there, and the second scan
+did not end within the 5 million symbols of the case, so these two points
+were not judged.
 
 Monitors
 --------
