@@ -523,7 +523,11 @@ A pass takes about 250 clocks, and passes that arrive meanwhile are not
 used. An estimator with either row energy at 0 keeps its last value.
 While ``fs_lock`` is low the skew is 0, so the estimate is only right once
 the frame is locked, or where the rows happen to have converged on the
-same symbol.
+same symbol. ``moments_valid`` is high 6 clocks plus the LATENCY of the
+transform after the clock in which the last W set of the pass is read (19
+clocks at the small build and 23 at the large build), and the skew is
+sampled in that clock. A frame lock taken between the read and
+``moments_valid`` therefore applies to the taps of the pass.
 
 Results
 ~~~~~~~

@@ -812,10 +812,11 @@ class EaCompare : public Compare {
   // back-to-back passes start one clock after the stated pass length, as seen on the design
   static const int kPassGap = 1;
   static constexpr double kDgdTolerance = 2.0;
-  // the estimator answers about 250 clocks after the moments of its pass, which come some 15 clocks
-  // after the model takes its estimate, so its pass is looked for in a window around 265 clocks
-  static const uint64_t kDgdAgeMin = 230;
-  static const uint64_t kDgdAgeMax = 300;
+  // moments_valid follows the read of the last w set by the inverse latency and six clocks, and the
+  // estimator answers about 250 clocks after it
+  static const int kMomentsDelay = 6;
+  static const uint64_t kDgdAgeMin = 210;
+  static const uint64_t kDgdAgeMax = 290;
 
   struct Update {
     uint64_t cycle;
@@ -897,11 +898,14 @@ class EaCompare : public Compare {
         else if (2 * m.first < -3 * m.energy) pass_.decision = -1;
       }
       pass_.fault = PROBE(top, fs_lock) && std::llabs(m.first) > int64_t(PROBE(top, cfg_center_win)) * m.energy;
-      if (!pass_.shift && pass_.generation == generation_) {
-        last_skew_ = skew(top);
-        const double dgd = front::Adaptation::dgd_estimate(pass_.taps, pass_.span, last_skew_);
-        if (dgd >= 0) estimates_.push_back(Estimate{cycle, 256 * dgd});
-      }
+    }
+
+    // the estimator samples the skew with the moments, which can be after the frame lock rose
+    if (clock == read_offset_ + 3 + fft_latency_ + kMomentsDelay && !pass_.shift &&
+        pass_.generation == generation_) {
+      last_skew_ = skew(top);
+      const double dgd = front::Adaptation::dgd_estimate(pass_.taps, pass_.span, last_skew_);
+      if (dgd >= 0) estimates_.push_back(Estimate{cycle, 256 * dgd});
     }
 
     if (clock >= pass_clocks() + kPassGap) {
