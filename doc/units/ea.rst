@@ -519,8 +519,8 @@ alone still removes some of the tails and makes the estimate read low.
 #. The three products are formed with 12 fraction bits, added and clamped
    at 0, and the square root is taken bit by bit to 8 fraction bits.
 
-A pass takes about 250 clocks, and passes that arrive meanwhile are not
-used. An estimator with either row energy at 0 keeps its last value.
+``dgd`` takes its new value 249 clocks after ``moments_valid``, and passes
+that arrive meanwhile are not used. An estimator with either row energy at 0 keeps its last value.
 While ``fs_lock`` is low the skew is 0, so the estimate is only right once
 the frame is locked, or where the rows happen to have converged on the
 same symbol. ``moments_valid`` is high 6 clocks plus the LATENCY of the
@@ -538,7 +538,8 @@ up to 4 symbols and a random fractional delay, one case with noise on the
 taps. Every estimate must lie within 2 T/256 of the rule in floating point
 and within T/8 (32) of the DGD. The test also sends a pass that does not
 count and a pass while the estimator is busy, and checks that neither
-changes ``dgd``. A sweep of 0, T/4, T/2, 1 T, 2 T and a quarter of the span
+changes ``dgd``, and that every new value of ``dgd`` appears exactly 249
+clocks after ``moments_valid``. A sweep of 0, T/4, T/2, 1 T, 2 T and a quarter of the span
 on spans 8, 16 and 32 (skews 0, 1 and -2) adds to every set random content
 from 0.45 R_s to R_s inside the span. It holds 29 % of the set's energy at
 span 32, as seen at the top level, and the same energy per tap at the

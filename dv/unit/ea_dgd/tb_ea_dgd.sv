@@ -8,7 +8,8 @@ module tb_ea_dgd;
   // fixed-point error against the floating-point rule, and the accuracy of MON_DGD, in T/256
   localparam real MODEL_TOL = 2.0;
   localparam real ACCURACY = 32.0;
-  // clocks from moments_valid to the new estimate, with margin
+  // clocks from moments_valid to the new estimate, exactly and with margin
+  localparam int LATENCY = 249;
   localparam int SETTLE = 260;
 
   logic clk = 0;
@@ -59,6 +60,23 @@ module tb_ea_dgd;
     @(negedge clk);
     moments_valid <= 1'b0;
   endtask
+
+  // latency of every estimate that changes dgd
+  longint clock_count = 0;
+  longint moments_clock = -1;
+  logic [15:0] dgd_seen = '0;
+
+  always @(posedge clk) begin
+    clock_count++;
+    if (moments_valid && moments_clock < 0) moments_clock = clock_count;
+    if (dgd != dgd_seen && moments_clock >= 0 && clock_count - moments_clock != LATENCY) begin
+      $display("FAIL: dgd changed %0d clocks after moments_valid, expected %0d", clock_count - moments_clock,
+               LATENCY);
+      errors++;
+    end
+    if (dgd != dgd_seen || clock_count - moments_clock > SETTLE) moments_clock = -1;
+    dgd_seen = dgd;
+  end
 
   initial begin
     integer fd;
