@@ -309,8 +309,8 @@ module scan_bench #(
     scan_run = 0;
     if (scans != scans_before + 1) fail("scan not completed against the model");
     error = int'(scan_best_psnm) - truth;
-    $display("S = %0d: roll-off %.2f, noise %.3f, %0d ps/nm found for %0d ps/nm%s, error %0d", S, beta,
-             noise_level, scan_best_psnm, truth, front, error);
+    $display("S = %0d: roll-off %.2f, noise %.3f, %0d ps/nm found for %0d ps/nm%s, error %0d, fine centre %0d",
+             S, beta, noise_level, scan_best_psnm, truth, front, error, center);
     if (error < 0) error = -error;
     if (noise_level > 0.0) worst_noisy = (error > worst_noisy) ? error : worst_noisy;
     else worst_quiet = (error > worst_quiet) ? error : worst_quiet;
