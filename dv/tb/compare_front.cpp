@@ -812,11 +812,11 @@ class EaCompare : public Compare {
   // back-to-back passes start one clock after the stated pass length, as seen on the design
   static const int kPassGap = 1;
   static constexpr double kDgdTolerance = 2.0;
-  // moments_valid follows the read of the last w set by the inverse latency and six clocks, and the
-  // estimator answers about 250 clocks after it
+  // moments_valid follows the read of the last w set by the inverse latency and six clocks, and
+  // ea_dgd changes 249 clocks after it; one clock either side is allowed for the sampling of the probe
   static const int kMomentsDelay = 6;
-  static const uint64_t kDgdAgeMin = 210;
-  static const uint64_t kDgdAgeMax = 290;
+  static const uint64_t kDgdAgeMin = 248;
+  static const uint64_t kDgdAgeMax = 250;
 
   struct Update {
     uint64_t cycle;
@@ -938,7 +938,8 @@ class EaCompare : public Compare {
     return raw >= 1 << (width - 1) ? raw - (1 << width) : raw;
   }
 
-  // every new ea_dgd value lies near the floating-point rule on the taps of a recent measuring pass
+  // every new ea_dgd value lies near the floating-point rule on the taps of the measuring pass whose
+  // moments came the estimator latency earlier
   void check_dgd(Vkb_rx* top, uint64_t cycle) {
     const int64_t dgd = PROBE(top, ea_dgd);
     while (!estimates_.empty() && cycle - estimates_.front().cycle > kDgdAgeMax) estimates_.pop_front();
@@ -951,8 +952,8 @@ class EaCompare : public Compare {
       if (cycle - e.cycle >= kDgdAgeMin && (!nearest || std::fabs(e.value - dgd) < std::fabs(nearest->value - dgd)))
         nearest = &e;
     if (!nearest) {
-      failure(cycle, "ea_dgd changed to " + std::to_string(dgd) + " without a measuring pass in the last " +
-                         std::to_string(kDgdAgeMax) + " clocks");
+      failure(cycle, "ea_dgd changed to " + std::to_string(dgd) + " without a measuring pass " +
+                         std::to_string(kDgdAgeMin) + " to " + std::to_string(kDgdAgeMax) + " clocks earlier");
       return;
     }
     const double difference = std::fabs(nearest->value - dgd);
