@@ -663,7 +663,10 @@ reset values on this round's tree.
    * - ``ladder_d``
      - Tracking after 210,176 symbols with no bit error, every W word within
        1 LSB of the model, but one ``ea_dgd`` value (492 against 209 in
-       units of T/256) fails the DGD monitor comparison
+       units of T/256) fails the DGD monitor comparison. The comparison
+       then took the frame skew 16 clocks before the frame lock, where the
+       design samples it with ``moments_valid`` after the lock. With the
+       skew taken in that clock ``ladder_d`` passes at the reset values
    * - ``acq_qpsk``, ``ladder_g``
      - BER 3.6e-3 and 3.7e-3 against 6.0e-3 (6.6e-3 and 8.3e-3 at the reset
        values). Both still fail on the LLR scale, 11.5 % and 11.9 % below the
@@ -1929,6 +1932,10 @@ assume them until it does.
        been read, and the shift it asks for is made only if ``fs_lock`` is
        still low when the next pass starts
      - Unit comparison, ``ea``
+   * - The DGD estimate of a pass takes ``fs_skew`` in the clock of
+       ``moments_valid``, L + 6 clocks after its last W set is read, and
+       ``ea_dgd`` changes exactly 249 clocks later
+     - Unit comparison, ``ea``; ``ea_dgd``
    * - MON_DGD within 1/8 symbol of the channel DGD at spans 8, 16 and 32
      - ``span_8``, ``span_16``, ``span_32``
    * - The conditioner loops close 5, 10 and 9 words after the word they

@@ -483,25 +483,31 @@ this noise as white noise through a first-order low-pass of 16 clocks.
    * - Sweep of the range, and random values
      - None, roll-off 0.1 and 0.2
      - C/16 (128, 8 ps/nm)
-     - 40, 2 ps/nm
+     - 42, 2 ps/nm
    * - Sweep of the range, and random values
      - 20%, CD_SETTLE = 64, roll-off 0.1 and 0.2
      - C/16
-     - 103, 13 ps/nm (missed at the large build)
+     - 134, 13 ps/nm (missed at both builds)
 
 The sweep holds 0, both range ends and the values 1,000, 2,600, 4,400,
 7,300, 9,000 and 10,500 ps/nm at the small build, or 700, 1,600, 2,600,
 3,500, 4,400 and 4,800 ps/nm at the large build, each at both signs. The
 negative value of each pair is what the scan sees behind an inverted front
-end. The figures are from ``make unit T=ctl_scan`` at seed 1, whose tone
-model contains 0.89 of the block loss of ``dv/py/scan_tone_loss.py``, and
-whose result must match the design exactly. With noise at
-roll-off 0.1 the errors scatter by about 0.07F (one standard deviation) at
-the small build and 0.17F at the large build, so C/16 = 0.25F lies only
-3.5 and 1.5 standard deviations out. At the large build one of the 30
-noisy scans misses it (13 ps/nm at -2,600 ps/nm). The noise model is the
-one measured at the small build, and the cause of the wider scatter at the
-large build has not been found.
+end. Each seed also scans random values. The tone model contains 0.89 of
+the block loss of ``dv/py/scan_tone_loss.py``, and every result must match
+the design exactly. The figures are from ``make unit T=ctl_scan`` at seeds
+1 to 4 (``SEED=1`` to ``SEED=4``). Every result matched the model.
+
+With noise the errors scatter by 0.10F (one standard deviation) at the
+small build and 0.12F at the large build at roll-off 0.1, and by 0.06F and
+0.05F at roll-off 0.2, over the 68 noisy scans of each build and roll-off.
+C/16 = 0.25F therefore lies only 2 to 2.5 standard deviations out at
+roll-off 0.1, and a few scans in a hundred miss it. Seed 1 fails on one
+large-build scan (13 ps/nm at -2,600 ps/nm), and seed 2 on one scan of
+each build (134 ps/nm at 7,300 ps/nm and 11 ps/nm at -4,800 ps/nm). Seeds 3
+and 4 pass. A longer sum narrows the scatter as the square root of
+CD_SETTLE. The noise model at the large build is the one measured at the
+small build.
 
 Top-level results
 ^^^^^^^^^^^^^^^^^
@@ -536,7 +542,7 @@ run of each on the small build at seed 1
      - 0
      - 0
      - 0
-     - Yes, BER 7.7e-3
+     - Yes
    * - ``cd_scan``
      - 4,400
      - 4,445
@@ -561,7 +567,7 @@ run of each on the small build at seed 1
      - 0
      - 82
      - 82
-     - Yes, BER 8.5e-4
+     - Yes
    * - ``cd_scan_invert``
      - 4,400
      - 4,372
@@ -576,13 +582,11 @@ run of each on the small build at seed 1
 Nine of the ten values meet the bound, both range ends behind the inverted
 front end exactly, because the fit lies past the end and the result is
 limited to it. At -12,000 ps/nm the result is 153 ps/nm inside the range.
-The loss term was scaled on the logged tones of the same link and seeds, so
-these runs are not an independent check of its scale, and a change of 0.06
-in the scale moves a result at the range end by about 70 ps/nm. At 0 ps/nm
-MON_CD is within the bound, but the decoded BER of 7.7e-3 and 8.5e-4 misses
-its bound of 2.7e-7. The same link with CD_PSNM programmed to 0 and no scan
-gave a BER of 1.4e-2, so the cause lies after the dispersion step. A scan at
-CD_SETTLE = 64 takes 127,315 clocks, so each value runs 4.4 to 4.7 million
+Every value decodes its three superframes without bit error. The loss term
+was scaled on the logged tones of the same link and seeds, so these runs
+are not an independent check of its scale, and a change of 0.06 in the
+scale moves a result at the range end by about 70 ps/nm. A scan at
+CD_SETTLE = 64 takes 127,315 clocks, so each value runs 4.26 to 4.35 million
 symbols before tracking.
 
 A second run at seed 2, on other links, is independent of the scale of the

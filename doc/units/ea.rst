@@ -549,11 +549,14 @@ content). Without the band filter the same sweep reads up to 428 T/256 off
 (span 32, 4 T).
 
 At the top level the cases at a quarter of the span are ``span_8``,
-``span_16`` and ``span_32``, and the points at 0 and 1 T of the 16-tap span
-are from ``mon_dgd`` (``make -C dv/tb corners``, seed 1). The other points
-are the span cases with ``dgd_symbols`` changed. All ran with the unit
-comparison, which found every value of ``ea_dgd`` within 1.2 T/256 of the
-rule in floating point on the taps of its pass.
+``span_16`` and ``span_32`` (30 dB, random SOP, 5,000 ps/nm), and the
+16-tap points of ``mon_dgd`` run at 15 dB, 2,000 ps/nm and 0.5 GHz
+(``make -C dv/tb corners``, seed 1). The other points are the span cases
+with ``dgd_symbols`` changed in copies of their case files
+(``make -C dv/tb run-list CASES=<copies>``). The span cases ran with the
+unit comparison, which paired every change of ``ea_dgd`` with the pass 249
+clocks earlier and found it within 1.27 T/256 of the rule in floating
+point on the taps of that pass. ``mon_dgd`` runs without it.
 
 .. list-table::
    :header-rows: 1
@@ -567,12 +570,22 @@ rule in floating point on the taps of its pass.
      - 16
      - 0
      - not logged
-     - 0.000
+     - 0.004
    * - ``mon_dgd``
      - 16
      - 1
      - not logged
      - 1.000
+   * - ``mon_dgd``
+     - 16
+     - 2
+     - not logged
+     - 1.969
+   * - ``span_8``
+     - 8
+     - 0
+     - 0
+     - 0.000
    * - ``span_8``
      - 8
      - 0.25
@@ -590,9 +603,19 @@ rule in floating point on the taps of its pass.
      - 0.996
    * - ``span_16``
      - 16
+     - 0
+     - 0
+     - 0.000
+   * - ``span_16``
+     - 16
+     - 0.25
+     - 0
+     - 0.234
+   * - ``span_16``
+     - 16
      - 0.5
      - 0
-     - 0.469
+     - 0.473
    * - ``span_16``
      - 16
      - 1
@@ -615,6 +638,11 @@ rule in floating point on the taps of its pass.
      - 0.207
    * - ``span_32``
      - 32
+     - 0.5
+     - 0
+     - 0.422
+   * - ``span_32``
+     - 32
      - 1
      - 1
      - 0.992
@@ -622,17 +650,17 @@ rule in floating point on the taps of its pass.
      - 32
      - 2
      - 2
-     - 1.984
+     - 1.988
    * - ``span_32``
      - 32
      - 4
      - 4
      - 3.977
 
-Every point is within T/8, the largest error being 0.043 T (span 32, T/4).
-Before the band filter a quarter of span 32 read 3.816 T and an eighth of
-span 8 read 0.344 T. The 2 T point of ``mon_dgd`` (15 dB, 2,000 ps/nm,
-0.5 GHz) did not reach tracking.
+Every point is within T/8, the largest error being 0.078 T (span 32,
+T/2). A DGD of 2 T on span 8 lies beyond a quarter of the span and was not
+run. Before the band filter a quarter of span 32 read 3.816 T and an
+eighth of span 8 read 0.344 T.
 
 Singular solution
 -----------------
