@@ -2811,6 +2811,12 @@ corners``). The model checks (``model_check``, ``front_check``,
      - Pass (corner list).
    * - ``swap_xy``, ``swap_invert``, ``invert_y``, ``invert_both``, ``invert_nocd``, ``pilot_straddle``, ``span_8``, ``span_16``, ``mon_slips``, ``mon_cd_invert``, ``mon_fo_invert``, ``settle_a``
      - Pass (corner list).
+   * - ``span_32``, ``mon_dgd``, ``cd_scan_invert``
+     - Pass (corner list). ``cd_scan_invert`` also passes at seed 2.
+   * - ``cd_scan``
+     - Fails. MON_CD lands 153 ps/nm (seed 1) and 134 ps/nm (seed 2) inside
+       a range end against 128 ps/nm, and within the bound at the other
+       four values.
    * - ``dd_loop``
      - Fails. The DD loop measures 77 clocks against 46.
    * - ``rate_max``
