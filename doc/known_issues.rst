@@ -239,10 +239,14 @@ Weaknesses
   measurement of its shape. Over 16 seeds of that model the band-limited
   rule in floating point ends up to 40 T/256 from the DGD, beyond T/8,
   against 23 T/256 at the seed of the test.
-- MON_DGD is formed only while the frame synchronizer holds lock. The
-  ``ea_dgd`` comparison checks each change of the monitor, so a run whose
-  monitor never changes makes no check. In a diagnostic run of span 8 at
-  0.5 T it read 0.34 T.
+- MON_DGD is right only once the frame synchronizer holds lock, because
+  the skew is 0 before. The ``ea_dgd`` comparison checks each change of the
+  monitor, so a run whose monitor never changes makes no check.
+- The ``ea_dgd`` comparison pairs each change of the monitor with the pass
+  whose ``moments_valid`` came 249 clocks earlier, with ``moments_valid``
+  placed at L + 6 clocks after the last W read. Both figures were measured
+  at the small build only (the ``ea_dgd`` unit test and the span cases),
+  and the large build has not run at the top level.
 - The ``ea_entry`` unit test runs on the channel of seed 5. On the channel
   of seed 3 the CMA at MU = 10 stays near 4.8 dB for 2,560 blocks in the
   model and the design alike, and neither DD step recovers it.
