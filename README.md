@@ -175,7 +175,7 @@ tracking. The sweeps that contain points where it does not are listed in
 | MON_FO | 10 MHz | 0.53 MHz at -2.5 GHz, 0.08 MHz at +1.25 GHz, 0.06 MHz at +1.25 GHz behind an inverted front end | `mon_fo`, `mon_fo_invert` |
 | MON_SNR | 1 dB | 0.30, 0.90, 0.08 and 0.46 dB at 8, 14, 17 and 20 dB | `mon_snr` |
 | MON_PILOT_ERR / MON_PILOT_CNT | binomial bound of the true pilot error rate | 1.04e-2 against a payload ratio of 1.14e-2 at 8 dB, and again after CTRL.MON_CLEAR | `mon_ber` |
-| MON_DGD | T/8 | 0.004 T at 0, 1.000 T at 1 T and 1.969 T at 2 T (span 16, 15 dB); a quarter of spans 8, 16 and 32 at 0.996, 1.988 and 3.977 T; 0 to 2 T on the three spans within 0.078 T | `mon_dgd`, `span_8`, `span_16`, `span_32` |
+| MON_DGD | T/8 | 0.004 T at 0, 1.000 T at 1 T and 1.969 T at 2 T (span 16, 15 dB); a quarter of spans 8, 16 and 32 at 0.996, 1.988 and 3.977 T; every point from 0 to a quarter of the three spans within 0.078 T | `mon_dgd`, `span_8`, `span_16`, `span_32` |
 | MON_SLIPS | exact | exact for slips on X, on Y and on both in one clock | `mon_slips` |
 | MON_CD, programmed | exact, with the sign | exact at -12,000 ps/nm, and +5,000 with CD_NEG behind an inverted front end | `mon_cd`, `mon_cd_invert` |
 | MON_CD, blind scan | 128 ps/nm (C/16) | seeds 1 and 2: 0 to 116 ps/nm at both range ends, 0, 4,400 and 7,300 ps/nm at both signs and behind both front ends, except 153 ps/nm at -12,000 (seed 1) and 134 ps/nm at 12,000 (seed 2), both missed; no bit error at any point | `cd_scan`, `cd_scan_invert` |
