@@ -714,7 +714,10 @@ reset values on this round's tree.
    * - ``ladder_d``
      - Tracking after 210,176 symbols with no bit error, every W word within
        1 LSB of the model, but one ``ea_dgd`` value (492 against 209 in
-       units of T/256) fails the DGD monitor comparison
+       units of T/256) fails the DGD monitor comparison. The comparison
+       then took the frame skew 16 clocks before the frame lock, where the
+       design samples it with ``moments_valid`` after the lock. With the
+       skew taken in that clock ``ladder_d`` passes at the reset values
    * - ``acq_qpsk``, ``ladder_g``
      - BER 3.6e-3 and 3.7e-3 against 6.0e-3 (6.6e-3 and 8.3e-3 at the reset
        values). Both still fail on the LLR scale, 11.5 % and 11.9 % below the
@@ -1540,15 +1543,16 @@ giving the verdict and the figures.
        step and the steps on a pilot (plus the BER allowance), and every
        other superframe must be within the BER bound
    * - ``cd_scan``
-     - CD.SCAN set and CD_PSNM 0, channel at +12,000, -12,000, +7,300,
-       -2,600 and 0 ps/nm, with 1,200,000 symbols to reach tracking because
-       the scan alone takes about 20,000 clocks
-     - Tracking reached, CD_NEG low, MON_CD within half a fine scan step
-       (128 ps/nm at the small build) of the channel. The last MON_TONE
-       read while MON_CD shows each candidate is logged
+     - CD.SCAN set and CD_PSNM 0, CD_SETTLE 64, channel at +12,000,
+       -12,000, 0, +4,400 and -7,300 ps/nm, with 5,000,000 symbols to reach
+       tracking because the scan alone takes about 128,000 clocks
+     - Tracking reached, CD_NEG low, MON_CD within C/16 (128 ps/nm at the
+       small build) of the channel. The last MON_TONE read while MON_CD
+       shows each candidate is logged
    * - ``cd_scan_invert``
-     - As ``cd_scan`` behind an inverted front end, +9,000 and -4,400 ps/nm
-     - MON_CD within half a scan step of the negated channel value
+     - As ``cd_scan`` behind an inverted front end, channel at +12,000,
+       -12,000, 0, -4,400 and +7,300 ps/nm
+     - MON_CD within C/16 of the negated channel value
 
 Long runs and the large build
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2331,8 +2335,12 @@ assume them until it does.
        been read, and the shift it asks for is made only if ``fs_lock`` is
        still low when the next pass starts
      - Unit comparison, ``ea``
-   * - MON_DGD within 1/8 symbol of the channel DGD at spans 8 and 32
-     - ``span_8``, ``span_32``
+   * - The DGD estimate of a pass takes ``fs_skew`` in the clock of
+       ``moments_valid``, L + 6 clocks after its last W set is read, and
+       ``ea_dgd`` changes exactly 249 clocks later
+     - Unit comparison, ``ea``; ``ea_dgd``
+   * - MON_DGD within 1/8 symbol of the channel DGD at spans 8, 16 and 32
+     - ``span_8``, ``span_16``, ``span_32``
    * - The conditioner loops close 5, 10 and 9 words after the word they
        measure, as in the loop delay table
      - Unit comparison, ``ic`` (within its tolerance)
@@ -3206,6 +3214,12 @@ corners``). The model checks (``model_check``, ``front_check``,
      - Pass (corner list).
    * - ``swap_xy``, ``swap_invert``, ``invert_y``, ``invert_both``, ``invert_nocd``, ``pilot_straddle``, ``span_8``, ``span_16``, ``mon_slips``, ``mon_cd_invert``, ``mon_fo_invert``, ``settle_a``
      - Pass (corner list).
+   * - ``span_32``, ``mon_dgd``, ``cd_scan_invert``
+     - Pass (corner list). ``cd_scan_invert`` also passes at seed 2.
+   * - ``cd_scan``
+     - Fails. MON_CD lands 153 ps/nm (seed 1) and 134 ps/nm (seed 2) inside
+       a range end against 128 ps/nm, and within the bound at the other
+       four values.
    * - ``dd_loop``
      - Fails. The DD loop measures 77 clocks against 46.
    * - ``rate_max``

@@ -467,9 +467,23 @@ row (sets yx and yy) in shares 1 - c and c. CMA also leaves the rows free
 to differ by k whole symbols, which the frame synchronizer measures as
 ``fs_skew``.
 
-With the taps w(n) at positions n from -16 to 15, masked to the span, the
-unit forms the energy and first moment of each row and the cross moment of
-the X row with the Y row moved by k symbols:
+Adaptation leaves the taps free where the signal has no energy and where
+the two copies of the spectrum overlap after the symbol-rate decimation, so
+a set can hold a large share of its energy beyond 0.45 R_s that carries no
+DGD. Each set is therefore first limited to the signal band. With the taps
+u(n) at positions n from -16 to 15, masked to the span and read as 0
+outside the 32 positions, the filtered set is
+
+   ``w(n) = sum over i from -2 to 2 of h_i u(n - i)``, with
+   ``h = (1, 4, 6, 4, 1) / 16``
+
+at the same 32 positions. Its gain against the gain at 0 is 0.82 at
+0.2 R_s, 0.33 at 0.45 R_s, 0.18 at 0.55 R_s, 0.02 at 0.75 R_s and 0 at
+R_s. It is common to every
+set, so it drops out of the rule below like the pulse response. The unit
+then forms the energy and first moment of each row and the cross moment of
+the X row with the Y row moved by k symbols, where a filtered tap outside
+the 32 positions counts as 0:
 
 .. code-block:: text
 
@@ -491,19 +505,29 @@ alone still removes some of the tails and makes the estimate read low.
 #. While it is idle, the four W sets of a pass are taken from the tap
    stream of ``kb_ea_cons`` into flops, 32 taps of 16 bits per part.
 #. On ``moments_valid`` from ``kb_ea_center`` (a pass that does not shift
-   and is not stale), the skew is sampled and the sums run over 64 clocks,
-   one tap of one input column a clock. A tap that the skew moves outside
-   the 32 positions counts as 0.
+   and is not stale), the skew is sampled and the taps are read over 72
+   clocks, one tap of one input column a clock, from two positions before
+   the first tap to two past the last, into a delay line of five taps of
+   each column per read port. The filter is formed from the delay line in
+   two registered steps. The filtered tap is the sum of the five taps with
+   the integer weights shifted down by 4 bits (rounded towards minus
+   infinity), which keeps the 16 bits of a tap, and the sums run on the
+   filtered taps. A tap that the skew moves outside the 32 positions counts
+   as 0, before and after the filter.
 #. Six restoring divisions give M_x/E_x, M_y/E_y and the two parts of C
    divided by E_x and by E_y, 24 clocks each with 16 fraction bits.
 #. The three products are formed with 12 fraction bits, added and clamped
    at 0, and the square root is taken bit by bit to 8 fraction bits.
 
-A pass takes about 230 clocks, and passes that arrive meanwhile are not
-used. An estimator with either row energy at 0 keeps its last value.
+``dgd`` takes its new value 249 clocks after ``moments_valid``, and passes
+that arrive meanwhile are not used. An estimator with either row energy at 0 keeps its last value.
 While ``fs_lock`` is low the skew is 0, so the estimate is only right once
 the frame is locked, or where the rows happen to have converged on the
-same symbol.
+same symbol. ``moments_valid`` is high 6 clocks plus the LATENCY of the
+transform after the clock in which the last W set of the pass is read (19
+clocks at the small build and 23 at the large build), and the skew is
+sampled in that clock. A frame lock taken between the read and
+``moments_valid`` therefore applies to the taps of the pass.
 
 Results
 ~~~~~~~
@@ -514,15 +538,25 @@ up to 4 symbols and a random fractional delay, one case with noise on the
 taps. Every estimate must lie within 2 T/256 of the rule in floating point
 and within T/8 (32) of the DGD. The test also sends a pass that does not
 count and a pass while the estimator is busy, and checks that neither
-changes ``dgd``. It passes, with every estimate within 1 T/256 of the rule
-and the largest error against the DGD 18 T/256 (span 16, skew -2, 1 T).
+changes ``dgd``, and that every new value of ``dgd`` appears exactly 249
+clocks after ``moments_valid``. A sweep of 0, T/4, T/2, 1 T, 2 T and a quarter of the span
+on spans 8, 16 and 32 (skews 0, 1 and -2) adds to every set random content
+from 0.45 R_s to R_s inside the span. It holds 29 % of the set's energy at
+span 32, as seen at the top level, and the same energy per tap at the
+shorter spans. The test passes, with every estimate within 1 T/256 of the
+rule and the largest error against the DGD 23 T/256 (span 32, T/4, free
+content). Without the band filter the same sweep reads up to 428 T/256 off
+(span 32, 4 T).
 
-At the top level the estimate reads 0 at zero DGD and low elsewhere. The
-cases at a quarter of the span are ``span_8``, ``span_16`` and ``span_32``,
-and the points at 0 and 1 T of the 16-tap span are from ``mon_dgd``
-(``make -C dv/tb corners``). The points at 0 and an eighth of spans 8 and 32
-are the span cases with ``dgd_symbols`` changed. All were run with ``kb_ea``
-taking the skew of the frame synchronizer.
+At the top level the cases at a quarter of the span are ``span_8``,
+``span_16`` and ``span_32`` (30 dB, random SOP, 5,000 ps/nm), and the
+16-tap points of ``mon_dgd`` run at 15 dB, 2,000 ps/nm and 0.5 GHz
+(``make -C dv/tb corners``, seed 1). The other points are the span cases
+with ``dgd_symbols`` changed in copies of their case files
+(``make -C dv/tb run-list CASES=<copies>``). The span cases ran with the
+unit comparison, which paired every change of ``ea_dgd`` with the pass 249
+clocks earlier and found it within 1.27 T/256 of the rule in floating
+point on the taps of that pass. ``mon_dgd`` runs without it.
 
 .. list-table::
    :header-rows: 1
@@ -536,32 +570,62 @@ taking the skew of the frame synchronizer.
      - 16
      - 0
      - not logged
-     - 0.023
+     - 0.004
    * - ``mon_dgd``
      - 16
      - 1
      - not logged
-     - 0.961
+     - 1.000
+   * - ``mon_dgd``
+     - 16
+     - 2
+     - not logged
+     - 1.969
    * - ``span_8``
      - 8
      - 0
      - 0
      - 0.000
+   * - ``span_8``
+     - 8
+     - 0.25
+     - 0
+     - 0.242
    * - ``span_8``
      - 8
      - 0.5
      - 0
-     - 0.344
+     - 0.488
    * - ``span_8``
      - 8
      - 1
      - 1
-     - 0.957
+     - 0.996
+   * - ``span_16``
+     - 16
+     - 0
+     - 0
+     - 0.000
+   * - ``span_16``
+     - 16
+     - 0.25
+     - 0
+     - 0.234
+   * - ``span_16``
+     - 16
+     - 0.5
+     - 0
+     - 0.473
+   * - ``span_16``
+     - 16
+     - 1
+     - 1
+     - 0.996
    * - ``span_16``
      - 16
      - 2
      - 2
-     - 1.922
+     - 1.988
    * - ``span_32``
      - 32
      - 0
@@ -569,26 +633,34 @@ taking the skew of the frame synchronizer.
      - 0.000
    * - ``span_32``
      - 32
+     - 0.25
+     - 0
+     - 0.207
+   * - ``span_32``
+     - 32
+     - 0.5
+     - 0
+     - 0.422
+   * - ``span_32``
+     - 32
+     - 1
+     - 1
+     - 0.992
+   * - ``span_32``
+     - 32
      - 2
      - 2
-     - 1.902
+     - 1.988
    * - ``span_32``
      - 32
      - 4
      - 4
-     - 3.816
+     - 3.977
 
-Two points are outside T/8: an eighth of span 8 (0.344 T for 0.5 T) and a
-quarter of span 32 (3.816 T for 4 T). The 2 T point of ``mon_dgd`` did not
-reach tracking. The unit test shows that the fixed point and the span cut account for
-less than 1 % at span 32, and the rule in floating point on the taps of
-``span_32`` gives the same 3.82 T, so the taps themselves hold the shortfall. A
-temporary print in the comparison showed up to 29 % of the energy of a
-set beyond 0.45 R_s, where the matched filter holds about 4 %. Taps there lie
-where the two copies of the spectrum overlap after the symbol-rate
-decimation, so the gradient does not fix them and they need not carry the
-DGD. With 8 taps the equalizer also cannot form the whole pulse. This has no
-test.
+Every point is within T/8, the largest error being 0.078 T (span 32,
+T/2). A DGD of 2 T on span 8 lies beyond a quarter of the span and was not
+run. Before the band filter a quarter of span 32 read 3.816 T and an
+eighth of span 8 read 0.344 T.
 
 Singular solution
 -----------------

@@ -812,10 +812,11 @@ class EaCompare : public Compare {
   // back-to-back passes start one clock after the stated pass length, as seen on the design
   static const int kPassGap = 1;
   static constexpr double kDgdTolerance = 2.0;
-  // the estimator answers about 230 clocks after the moments of its pass, which come some 15 clocks
-  // after the model takes its estimate, so its pass is looked for in a window around 250 clocks
-  static const uint64_t kDgdAgeMin = 220;
-  static const uint64_t kDgdAgeMax = 290;
+  // moments_valid follows the read of the last w set by the inverse latency and six clocks, and
+  // ea_dgd changes 249 clocks after it; one clock either side is allowed for the sampling of the probe
+  static const int kMomentsDelay = 6;
+  static const uint64_t kDgdAgeMin = 248;
+  static const uint64_t kDgdAgeMax = 250;
 
   struct Update {
     uint64_t cycle;
@@ -897,11 +898,14 @@ class EaCompare : public Compare {
         else if (2 * m.first < -3 * m.energy) pass_.decision = -1;
       }
       pass_.fault = PROBE(top, fs_lock) && std::llabs(m.first) > int64_t(PROBE(top, cfg_center_win)) * m.energy;
-      if (!pass_.shift && pass_.generation == generation_) {
-        last_skew_ = skew(top);
-        const double dgd = front::Adaptation::dgd_estimate(pass_.taps, pass_.span, last_skew_);
-        if (dgd >= 0) estimates_.push_back(Estimate{cycle, 256 * dgd});
-      }
+    }
+
+    // the estimator samples the skew with the moments, which can be after the frame lock rose
+    if (clock == read_offset_ + 3 + fft_latency_ + kMomentsDelay && !pass_.shift &&
+        pass_.generation == generation_) {
+      last_skew_ = skew(top);
+      const double dgd = front::Adaptation::dgd_estimate(pass_.taps, pass_.span, last_skew_);
+      if (dgd >= 0) estimates_.push_back(Estimate{cycle, 256 * dgd});
     }
 
     if (clock >= pass_clocks() + kPassGap) {
@@ -934,7 +938,8 @@ class EaCompare : public Compare {
     return raw >= 1 << (width - 1) ? raw - (1 << width) : raw;
   }
 
-  // every new ea_dgd value lies near the floating-point rule on the taps of a recent measuring pass
+  // every new ea_dgd value lies near the floating-point rule on the taps of the measuring pass whose
+  // moments came the estimator latency earlier
   void check_dgd(Vkb_rx* top, uint64_t cycle) {
     const int64_t dgd = PROBE(top, ea_dgd);
     while (!estimates_.empty() && cycle - estimates_.front().cycle > kDgdAgeMax) estimates_.pop_front();
@@ -947,8 +952,8 @@ class EaCompare : public Compare {
       if (cycle - e.cycle >= kDgdAgeMin && (!nearest || std::fabs(e.value - dgd) < std::fabs(nearest->value - dgd)))
         nearest = &e;
     if (!nearest) {
-      failure(cycle, "ea_dgd changed to " + std::to_string(dgd) + " without a measuring pass in the last " +
-                         std::to_string(kDgdAgeMax) + " clocks");
+      failure(cycle, "ea_dgd changed to " + std::to_string(dgd) + " without a measuring pass " +
+                         std::to_string(kDgdAgeMin) + " to " + std::to_string(kDgdAgeMax) + " clocks earlier");
       return;
     }
     const double difference = std::fabs(nearest->value - dgd);
