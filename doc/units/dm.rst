@@ -26,6 +26,7 @@ The ports are those of ``u_dm`` in ``kb_rx``.
      - in
      - Enable from the sequencer. The packer starts at the next superframe
        start after it rises, and drops the partial superframe when it falls.
+       Its rise also restarts the noise estimate.
    * - ``cfg_format``
      - in
      - Latched on the first valid word after reset and on every valid word
@@ -111,6 +112,16 @@ region from the most negative level upwards.
 Against a floating-point max-log demapper at the same noise power the result
 differs by at most 1.5 LSB, mostly from the gain table.
 
+An LLR of exactly zero is produced when \|V\| is below 2048, which is when
+the part lies within ``N / (32 |s| a^2)`` level units of a decision boundary
+of the bit, for the noise estimate N behind the gain. Such an LLR carries no
+sign, and the decoder takes it as an erasure. The testbench decoder counts
+every zero LLR as a bit error. With the estimate settled on a 30 dB 64QAM
+link the zone is a third of an LSB of T, so only a part that lands on the
+boundary itself gives a zero. An estimate far above the noise of the link
+widens the zone in proportion. At 7.8 dB it is 0.22 level units, which a
+30 dB link reaches now and then.
+
 Noise estimate and gain
 -----------------------
 
@@ -126,6 +137,28 @@ fraction bits:
 with an arithmetic shift. For each pilot this is the average
 ``N += (e - N) / 256``. A resets to 4,194,304 (N = 0.25). ``dm_snr`` is
 ``A >> 8``. The estimate runs whenever words arrive, whatever ``seq_dm_en``.
+
+A rise of ``seq_dm_en`` restarts the estimate, so that tracking does not
+start with the errors of pilots taken before the phase anchor. The rise
+belongs to the word position of the first clock on which the enable is
+high, whether a word is valid there or not. The update whose pair holds that
+position restarts the estimate when its count is nonzero, and otherwise the
+next update with a nonzero count does. The restarting update uses 0 in
+place of A on both sides of the update. Each update
+with a nonzero count then sets ``c`` to the pilots counted since the restart,
+held at 256, and uses the shift ``ceil(log2(c))`` in place of 8:
+
+``A = max(0, B + (((sum << 8) - count * B) >> ceil(log2(c))))``
+
+where B is 0 on the restarting update and A otherwise. Because c is never
+below the count of the update, the estimate stays a weighted mean of the
+pilots since the restart. A restarting count that is not a power of two
+leaves it low by at most a factor of two, which fades as c grows, and after
+256 pilots the update is the one above. Out of reset c is 256, so the estimate
+runs with the shift of 8 until the first rise. An update with a count of 0
+leaves A, c and a pending restart as they are. The words that enter
+``kb_dm`` between the rise and the restarting update still take the gain of
+the old estimate (Latency).
 
 The squares, the clipped errors and the sum are pipelined, so the sum and
 count of a word are complete six clocks after its ``cpr_valid``. The update
@@ -143,11 +176,13 @@ only in tracking. Before the phase anchor is applied the symbols sit in an
 arbitrary quadrant, so the pre-FEC error ratio that the host reads from
 MON_PILOT_ERR and MON_PILOT_CNT would otherwise include the acquisition.
 
-Because the estimate also runs during acquisition, it enters tracking well
-above the noise of the link and then decays with the time constant of 256
-pilots. The LLRs of the first superframes in tracking are therefore scaled
-low. In ``ladder_c`` (``make -C dv/tb corners``) the estimate read 8.0 dB as
-tracking began and 14.4 dB six superframes later.
+Without the restart the estimate entered tracking at the noise of the
+acquisition and decayed with the time constant of 256 pilots, so the LLRs of
+the first superframes were scaled low. In ``ladder_a_64qam`` (``make -C dv/tb
+corners``) it read 7.8 dB as the enable rose on a 30 dB link, which gave
+the one zero LLR of that run and of ``ladder_c_64qam``, and in
+``track_observe`` the mean \|LLR\| of the first two superframes was 69 and 92
+against 102.
 
 The gain follows from N in three clocks. With N at least 1, let p be the
 position of its leading one and m the five bits below it. Then
@@ -217,12 +252,22 @@ Verification
      - Checks
      - Result
    * - ``dm_pack``
-     - 768 words in QPSK, 16QAM and 64QAM with K of 16, 37, 100 and 256,
-       format changes on the epoch tag with the new ``cfg_format``
+     - 1,280 input words in QPSK, 16QAM and 64QAM with K of 16, 32, 37, 100 and
+       256, format changes on the epoch tag with the new ``cfg_format``
        presented 30 clocks ahead of the word that carries its epoch, idle
        clocks, the enable rising and
        falling inside superframes, and a reset in mid-traffic. Every LLR
        word, the padding and ``llr_sof`` are compared with the NumPy model,
        and ``dm_snr``, ``dm_pilot_bits`` and ``dm_pilot_errs`` on every
-       clock, including the pilots that arrive with the enable low.
-     - Pass, 346 words bit-exact, no assertion fired
+       clock, including the pilots that arrive with the enable low. Two
+       starts of tracking (64QAM at 30 dB, QPSK at 12 dB) follow two
+       superframes of pilots a quarter turn from their reference, with the
+       enable rising 16 words before a superframe start. From 24 clocks
+       after the rise ``dm_snr`` must lie within 3 dB of the link, no 64QAM
+       LLR of the next two superframes may be zero, and the mean \|LLR\|
+       of the first of them must lie within 10 % of the second.
+     - Pass, 496 words bit-exact, no assertion fired. ``dm_snr`` within
+       0.84 dB (64QAM) and 0.72 dB (QPSK) of the link, no zero LLR in
+       43,440, mean \|LLR\| 127.5 and 127.5 (64QAM), 116.4 and 113.8
+       (QPSK). The design without the restart fails with 26.8 dB, 17 zero
+       LLRs and 20.0 against 29.3.

@@ -55,6 +55,48 @@ def main():
         errors += 1
     print(f"final dm_snr {mon[-1, 0]}, pilot bit errors {model['errs'].sum()} of {model['bits'].sum()}")
 
+    # after the enable rises on a clean link the estimate follows that link within a superframe
+    for line in (out / "rises.txt").read_text().split("\n"):
+        if not line:
+            continue
+        first, last, esn0 = line.split()
+        link = 65536 * 10 ** (-float(esn0) / 10)
+        window = mon[int(first) + 24:int(last), 0]
+        worst = np.max(np.abs(10 * np.log10(np.maximum(window, 1) / link)))
+        print(f"dm_snr after the enable rose at clock {first}: at most {worst:.2f} dB from the link")
+        if worst > 3.0:
+            errors += 1
+
+    # After the rise the LLRs carry the gain of the clean link at once: no zero LLR in the 64QAM payload, whose
+    # parts lie far from every decision boundary, and the mean |LLR| of the first superframe within 10 % of
+    # the second.
+    words = [l.split()[1] for l in (out / "llr_out.hex").read_text().split("\n") if l]
+    zeros = 0
+    checked = 0
+    magnitude = {}
+    for line in (out / "clean_words.txt").read_text().split("\n"):
+        if not line:
+            continue
+        index, used, frame, fmt = map(int, line.split())
+        if index >= len(words):
+            continue
+        value = int(words[index], 16)
+        llrs = [(value >> (8 * k) & 0xFF) - ((value >> (8 * k) & 0x80) << 1) for k in range(used)]
+        total, count = magnitude.get(frame, (0, 0))
+        magnitude[frame] = (total + sum(abs(v) for v in llrs), count + used)
+        if fmt == 2:
+            zeros += llrs.count(0)
+            checked += used
+    print(f"zero LLRs in the clean 64QAM payload: {zeros} of {checked}")
+    if zeros or not checked:
+        errors += 1
+    frames = sorted(magnitude)
+    for first, second in zip(frames[0::2], frames[1::2]):
+        means = [magnitude[f][0] / magnitude[f][1] for f in (first, second)]
+        print(f"mean |LLR| of the first two superframes after a rise: {means[0]:.1f} and {means[1]:.1f}")
+        if abs(means[0] - means[1]) > 0.1 * means[1]:
+            errors += 1
+
     # the model's arithmetic against a floating-point max-log demapper
     worst = maxlog_error(np.random.default_rng(3))
     print(f"fixed-point LLR against floating max-log: worst {worst:.2f} LSB")

@@ -89,6 +89,7 @@ def simulate(stream):
     # pilot statistics, per input entry c
     e2_sum = np.zeros(clocks + 8, dtype=np.int64)
     e2_cnt = np.zeros(clocks + 8, dtype=np.int64)
+    rise = np.zeros(clocks + 8, dtype=bool)
     bits = []
     errs = []
     for c, r in enumerate(rows):
@@ -114,28 +115,41 @@ def simulate(stream):
                         ne += int((sym.real < 0) != bool(ref & 1)) + int((sym.imag < 0) != bool(ref & 2))
         e2_sum[c + 6] = s_sum
         e2_cnt[c + 6] = s_cnt
+        rise[c + 6] = bool(r["en"]) and not (c > 0 and rows[c - 1]["en"])
         bits.append(nb)
         errs.append(ne)
 
-    # smoothing, clock t: the sum register holds entry t-6
+    # smoothing, clock t: the sum register holds entry t-6; the estimate
+    # restarts at the first update with pilots from the rise of the enable on,
+    # and the shift follows the pilots seen since, up to SMOOTH
     acc = ACC_RESET
     noise = np.zeros(clocks + 8, dtype=np.int64)
     pair_s = pair_c = 0
+    pair_r = False
+    waiting = False
+    seen = 1 << SMOOTH
     u1 = None
     for t in range(clocks + 8):
         noise[t] = acc >> 8
         if t % 2 == 0:
             if u1 is not None and t >= 2:
-                s, prod = u1
-                delta = ((s << 8) - prod) >> SMOOTH
-                acc = max(acc + delta, 0)
-            pair_s, pair_c = e2_sum[t], e2_cnt[t]
+                s, prod, shift, restart = u1
+                delta = ((s << 8) - prod) >> shift
+                acc = max((0 if restart else acc) + delta, 0)
+            pair_s, pair_c, pair_r = e2_sum[t], e2_cnt[t], rise[t]
         else:
-            u1 = (pair_s + e2_sum[t], (pair_c + e2_cnt[t]) * acc)
+            cnt = int(pair_c + e2_cnt[t])
+            restart = waiting or pair_r or rise[t]
+            seen_next = min((0 if restart else seen) + cnt, 1 << SMOOTH)
+            shift = SMOOTH if seen_next == 0 else (seen_next - 1).bit_length()
+            u1 = (int(pair_s + e2_sum[t]), 0 if restart else cnt * acc, shift, restart and cnt > 0)
+            waiting = restart and cnt == 0
+            if cnt:
+                seen = seen_next
 
     # soft bits per entry, gain of clock c+2 from the noise of clock c-1
     packed = []
-    fill = []
+    origin = []
     armed = False
     first = False
     hold = []
@@ -159,6 +173,7 @@ def simulate(stream):
         if r["sof"]:
             if armed and hold:
                 packed.append((first, hold + [0] * (12 * lanes - len(hold))))
+                origin.append((rows[c - 1]["frame"], len(hold)))
                 first = False
             armed = True
             first = True
@@ -168,6 +183,7 @@ def simulate(stream):
             hold = hold + llrs
             if len(hold) >= 12 * lanes:
                 packed.append((first, hold[: 12 * lanes]))
+                origin.append((r["frame"], 12 * lanes))
                 first = False
                 hold = hold[12 * lanes:]
-    return dict(words=packed, noise=noise, bits=bits, errs=errs)
+    return dict(words=packed, origin=origin, noise=noise, bits=bits, errs=errs)

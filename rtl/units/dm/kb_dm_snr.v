@@ -38,6 +38,9 @@ module kb_dm_snr #(
   localparam integer ENTRY_LEVELS = $clog2(ENTRIES);
   localparam integer COUNT_STAGES = 3;
   localparam integer SNR_STAGES = 2;
+  localparam integer RISE_DELAY = 3 + SNR_STAGES;
+  localparam integer SEEN_W = SMOOTH + 2;
+  localparam [SEEN_W-1:0] SEEN_FULL = 1 << SMOOTH;
 
   integer g;
   integer i;
@@ -218,40 +221,93 @@ module kb_dm_snr #(
   wire [SUM_W-1:0] snr_s5_sum = {{(SUM_W - E_W - ENTRY_LEVELS) {1'b0}}, snr_tree_sum};
   wire [CNT_W-1:0] snr_s5_count = {{(CNT_W - ENTRY_LEVELS - 1) {1'b0}}, snr_tree_count};
 
-  // smoothing over 2^SMOOTH pilots, two words per update
+  // rise of the enable, delayed to the sums of its word
+  reg snr_count_q;
+  reg [RISE_DELAY-1:0] snr_rise_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snr_count_q <= 1'b0;
+      snr_rise_q  <= {RISE_DELAY{1'b0}};
+    end else begin
+      snr_count_q <= in_count;
+      snr_rise_q  <= {snr_rise_q[RISE_DELAY-2:0], in_count & ~snr_count_q};
+    end
+  end
+
+  wire snr_s5_rise = snr_rise_q[RISE_DELAY-1];
+
+  // smoothing over up to 2^SMOOTH pilots, two words per update
   reg snr_phase;
   reg [SUM_W:0] snr_pair_sum;
   reg [CNT_W:0] snr_pair_count;
+  reg snr_pair_rise;
   reg [SUM_W:0] snr_u1_sum;
   reg [ACC_W+CNT_W:0] snr_u1_prod;
+  reg [3:0] snr_u1_shift;
+  reg snr_u1_restart;
   reg snr_u1_valid;
   reg [ACC_W-1:0] snr_acc;
+  reg snr_waiting;
+  reg [SEEN_W-1:0] snr_seen;
+
+  // The estimate restarts at the first update with pilots after the enable
+  // rises. The shift then follows the pilots seen since, so the first
+  // superframes in tracking do not carry the noise of the acquisition.
+  wire [CNT_W:0] snr_count_next = snr_pair_count + {1'b0, snr_s5_count};
+  wire snr_restart = snr_waiting | snr_pair_rise | snr_s5_rise;
+  wire [SEEN_W-1:0] snr_seen_sum = (snr_restart ? {SEEN_W{1'b0}} : snr_seen) +
+      {{(SEEN_W - CNT_W - 1) {1'b0}}, snr_count_next};
+  wire [SEEN_W-1:0] snr_seen_next = (snr_seen_sum > SEEN_FULL) ? SEEN_FULL : snr_seen_sum;
+  wire [SEEN_W-1:0] snr_seen_less = snr_seen_next - 1'b1;
+  reg [3:0] snr_shift_next;
+
+  always @(*) begin
+    snr_shift_next = 4'd0;
+    for (i = 0; i < SMOOTH; i = i + 1) begin
+      if (snr_seen_less[i]) snr_shift_next = i[3:0] + 4'd1;
+    end
+  end
+
   wire signed [ACC_W+CNT_W+2:0] snr_delta = $signed(
       {2'b00, snr_u1_sum, 8'd0}
   ) - $signed(
       {2'b00, snr_u1_prod}
   );
-  wire signed [ACC_W+CNT_W+2:0] snr_step = snr_delta >>> SMOOTH;
-  wire signed [ACC_W+CNT_W+2:0] snr_next = $signed({{(CNT_W + 3) {1'b0}}, snr_acc}) + snr_step;
+  wire signed [ACC_W+CNT_W+2:0] snr_step = snr_delta >>> snr_u1_shift;
+  wire [ACC_W-1:0] snr_base = snr_u1_restart ? {ACC_W{1'b0}} : snr_acc;
+  wire signed [ACC_W+CNT_W+2:0] snr_next = $signed({{(CNT_W + 3) {1'b0}}, snr_base}) + snr_step;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snr_phase <= 1'b0;
       snr_pair_sum <= {(SUM_W + 1) {1'b0}};
       snr_pair_count <= {(CNT_W + 1) {1'b0}};
+      snr_pair_rise <= 1'b0;
       snr_u1_sum <= {(SUM_W + 1) {1'b0}};
       snr_u1_prod <= {(ACC_W + CNT_W + 1) {1'b0}};
+      snr_u1_shift <= SMOOTH[3:0];
+      snr_u1_restart <= 1'b0;
       snr_u1_valid <= 1'b0;
       snr_acc <= ACC_RESET;
+      snr_waiting <= 1'b0;
+      snr_seen <= SEEN_FULL;
     end else begin
       snr_phase <= ~snr_phase;
       snr_u1_valid <= snr_phase;
       if (!snr_phase) begin
         snr_pair_sum   <= {1'b0, snr_s5_sum};
         snr_pair_count <= {1'b0, snr_s5_count};
+        snr_pair_rise  <= snr_s5_rise;
       end else begin
         snr_u1_sum <= snr_pair_sum + {1'b0, snr_s5_sum};
-        snr_u1_prod <= {{(ACC_W) {1'b0}}, snr_pair_count + {1'b0, snr_s5_count}} * {{(CNT_W + 1) {1'b0}}, snr_acc};
+        snr_u1_prod <= snr_restart ? {(ACC_W + CNT_W + 1) {1'b0}} :
+            {{(ACC_W) {1'b0}}, snr_count_next} * {{(CNT_W + 1) {1'b0}}, snr_acc};
+        snr_u1_shift <= snr_shift_next;
+        snr_u1_restart <= snr_restart & (snr_count_next != 0);
+        // a restart without pilots waits for the next update that has some
+        snr_waiting <= snr_restart & (snr_count_next == 0);
+        if (snr_count_next != 0) snr_seen <= snr_seen_next;
       end
       if (snr_u1_valid) begin
         snr_acc <= snr_next[ACC_W+CNT_W+2] ? {ACC_W{1'b0}} : snr_next[ACC_W-1:0];
