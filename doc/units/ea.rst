@@ -345,10 +345,29 @@ mode is hold or a seed hold is running,
 
    V <- sat(V + round(G 2^-NU))
 
-where both use the old V and round half up. Because G has 15 fraction bits,
-the shifts applied are MU - 6 and NU - 6. The rounding bit is the bit below
-the shifted gradient and enters the adder as a carry. While ``cfg_nu`` is 0,
-V is cleared on every clock.
+where both use the old V. Each real or imaginary part is computed in
+integers of the stored LSB (2^-21) as follows, and nothing else rounds or
+saturates on the way.
+
+#. G is the 24-bit gradient part with 15 fraction bits (Error transform and
+   gradient). The shifts are ``m = MU - 6`` and ``r = NU - 6``, for the MU
+   of the mode (MU, MU_DD or the entry step) and NU.
+#. The steps are rounded half up, ``g_mu = floor((G + 2^(m-1)) / 2^m)``
+   and ``g_nu = floor((G + 2^(r-1)) / 2^r)``, with an arithmetic shift and
+   the rounding bit (the bit of G below the shift) entering the adder as a
+   carry. A tie therefore rounds towards plus infinity for either sign. The
+   steps are not saturated, because they fit in 24 bits.
+#. The new W is ``W + g_mu + V`` and the new V is ``V + g_nu``, each summed
+   in 27 bits with the old V and saturated once to 24 bits, to
+   [-2^23, 2^23 - 1]. A constraint difference that lands on the same
+   clock (Span constraint) is added into the same sum before that one
+   saturation.
+
+The shifts and the rate-term flag are registered from the fields, so an
+update uses the fields of the clock before it. The rate term is on while
+that ``cfg_nu`` is not 0. While it is off, V is cleared on every clock and
+the W update adds 0 in its place. This includes the first clock after NU
+changes to 0, on which V still holds its last value.
 
 W is stored half an ``ea_w`` LSB (2^-14) above its value, so ``ea_w`` is
 simply the top 16 bits of each word and is already rounded half up and
@@ -1422,6 +1441,14 @@ stores in the test's ``check.py``.
        the error transform must appear on ``ea_sat``
      - Pass, loop delay 32 clocks (equalizer 15), the transform saturated
        on 100 clocks and ``ea_sat`` pulsed on 127
+   * - ``ea_rate``
+     - ``kb_ea_coef`` alone at S = 8, 400 gradient blocks at MU = 7 with
+       NU = 17, 13, 0 and 7, at MU = 9 and at MU = NU = 24, with gradients
+       whose dropped bits are exactly one half at every shift, and blocks
+       of full-scale gradients of either sign. W and V are compared on every
+       clock with the arithmetic of Coefficient update
+     - Pass, no word differs. The design that added the old V to W on the
+       first clock after NU changed to 0 failed with 244 word mismatches
    * - ``ea_cons``
      - A pass on a W and V with taps across the whole block at span 16,
        a pass at span 8 with a gradient block landing between the reads

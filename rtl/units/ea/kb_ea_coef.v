@@ -232,7 +232,8 @@ module kb_ea_coef (
       assign mu_grad = {{(SUM_W - GRAD_W) {g_mu[GRAD_W]}}, g_mu[GRAD_W:1]};
       assign nu_grad = {{(SUM_W - GRAD_W) {g_nu[GRAD_W]}}, g_nu[GRAD_W:1]};
       assign w_wide = {{3{ea_coef_w[word][WST_W-1]}}, ea_coef_w[word]};
-      assign v_wide = {{3{ea_coef_v[word][WST_W-1]}}, ea_coef_v[word]};
+      // V still holds its last value on the clock the rate term turns off
+      assign v_wide = ea_coef_rate_on ? {{3{ea_coef_v[word][WST_W-1]}}, ea_coef_v[word]} : {SUM_W{1'b0}};
       assign mu_step = mu_grad + v_wide + {{(SUM_W - 1) {1'b0}}, g_mu[0]};
       assign nu_step = nu_grad + {{(SUM_W - 1) {1'b0}}, g_nu[0]};
       assign w_step = ea_coef_update ? mu_step : {SUM_W{1'b0}};
