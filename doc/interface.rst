@@ -853,7 +853,7 @@ they occur, and are exact.
    * - MON_SNR
      - 2^-16 of the symbol power
      - 0 to 65535
-     - Every second clock, averaged over 256 pilots
+     - Every second clock, averaged over 256 pilots, or over the pilots since tracking began where fewer
      - 10 log10(65536 / MON_SNR) within 1 dB of the Es/N0 of the link, from 8 dB to 20 dB in DP-QPSK
    * - MON_DGD
      - T/256

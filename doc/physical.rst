@@ -643,7 +643,9 @@ timing with a worst setup slack of 949.4 ps, on the pilot pick given in the
 worst path table, which the change did not touch. The pilot counts and the
 noise sum each gain three clocks of latency, as the demapper chapter gives.
 The clock on which a new ``dm_snr`` value reaches the LLR gain does not
-move.
+move. With the restart of the noise estimate added (a shift that follows the
+pilot count, and a variable shift in the update), the same command gives
+61,858 cells and the same worst setup slack of 949.4 ps on the pilot pick.
 
 Unfinished runs
 ---------------
