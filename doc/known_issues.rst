@@ -31,25 +31,45 @@ entry says otherwise.
      - The 9 dB rung in three formats (``make -C dv/tb long``). ``ladder_g``
        tracks with a BER of 8.3e-3 over six superframes, the cause of
        ``acq_qpsk``. The QAM rungs were not rerun.
-   * - ``track_observe``
-     - DP-QPSK at 12 dB. Tracking after 364,576 symbols with a BER of
-       1.1e-4, within its bound of 1.9e-4, but the mean \|LLR\| of
-       superframes 89 and 90 is 69 and 92 against an average of 102. The DD
-       error power stays at 12.1 dB through the dip, so its cause is after
-       the equalizer and has not been found.
    * - ``rate_max``
      - The largest gains that the register rules allow with DD tracking and
-       the rate term (MU = 7, MU_DD = 7, NU = 17). Tracking with no bit error,
-       but the ``ea`` comparison differs from the model by up to 2 LSB in W
-       once the rate term acts. The adaptation chapter does not state the
-       rounding of the rate term exactly enough to decide which side is right.
+       the rate term (MU = 7, MU_DD = 7, NU = 17). Tracking with no bit
+       error, but the ``ea`` comparison differs by up to 3 LSB in W from
+       the switch to DD on. The design follows the rate-term arithmetic of
+       the adaptation chapter bit for bit (``ea_rate``). At the switch the
+       comparison drops every block in flight and takes the decisions of
+       the clock on which ``seq_ea_mode`` changes, while the design
+       completes the blind blocks that have passed its source multiplexer
+       and takes decisions from the next clock, as the chapter states
+       (Error). W is reloaded 24 clocks later, but the V of the comparison
+       stays short of those rate steps and W drifts from it. A copy of the
+       comparison that keeps those blocks and uses the mode of the unit
+       passed with no ``ea`` mismatch (worst 0 LSB). The test also fails
+       the ``dm`` comparison (below).
    * - ``dd_loop``
      - The DD loop measures 77 clocks against the budget of 46 (see missed
        targets).
    * - ``ladder_a_64qam``, ``ladder_c_64qam``
-     - Both track and decode with one bit error each (BER 4.3e-6 and 5.4e-6
-       against a bound of 2.3e-10). In both the one error is the only LLR of
-       exactly zero in the run.
+     - Each decoded with one bit error, the only zero LLR of the run. The
+       noise estimate entered tracking at the noise of the acquisition
+       (7.8 dB on the 30 dB link), where an LLR rounds to zero within 0.22
+       level units of a decision boundary (Demapper, LLR arithmetic). The
+       estimate now restarts when ``seq_dm_en`` rises. With a model that
+       restarts too, ``ladder_a_64qam`` passed with no bit error.
+       ``ladder_c_64qam`` kept one zero LLR, in its first superframe at an
+       estimate of 24.4 dB, where the zone is one LSB of T, so the part lay
+       on the boundary. Its bound of 2.3e-10 assumes 29 dB, but the chain
+       gives 26 to 27 dB on this link, where about half an error per run
+       is expected. Both also fail the ``dm`` comparison (below).
+   * - ``ladder_a``, ``ladder_b``, ``gain_max``, ``fr_gain_max``, ``ladder_c``, ``ladder_d``, ``ladder_f``, ``ladder_c_16qam``, ``ladder_k48``, ``slip_last_pilot``, ``slip_last_pilot_k256``, ``span_8``, ``span_16``
+     - The ``dm`` comparison reads ``dm_snr`` more than 5 % from the
+       reference model in the first superframes of tracking. The model
+       estimate does not restart when ``seq_dm_en`` rises, as the demapper
+       chapter now specifies, and decays with 256 pilots from the noise of
+       the acquisition. Every other check of these runs passes. With a
+       model that restarts, ``ladder_a`` passed. ``fr_loop_delay``,
+       ``ladder_e``, ``ladder_a_16qam`` and ``ladder_k16`` pass, because
+       no comparison of ``dm_snr`` falls in those superframes.
    * - ``span_32``
      - DGD of 4 T on a 32-tap span. MON_DGD reads 3.81 T, 0.06 T outside the
        T/8 of the interface chapter. The ``ea_dgd`` comparison agrees with the
@@ -225,8 +245,13 @@ Weaknesses
 - No test reaches the saturation of the monitor counters, which needs
   about 2^30 clocks, and ``mon_ber`` still allows 16 reads for CTRL.MON_CLEAR
   although the interface chapter now states its delay.
-- In the two 64QAM rungs at 30 dB the one bit error of each run is the one
-  LLR of exactly zero.
+- The words that enter the demapper between the rise of ``seq_dm_en`` and
+  the first update of the noise estimate with pilots take the gain of the
+  old estimate. The restart reaches the gain about ten clocks after the
+  first pilot word, so if the enable rises within that time of a
+  superframe start, or in its training words, the first payload words of
+  that superframe are scaled low. In the runs above the enable rose 88
+  clocks before a superframe start, and no test places it closer.
 - ``kb_ea_coef`` was rewritten with generate loops and checked by its unit
   tests, but not proved equivalent to the former version. ``kb_cpr_score``
   and ``kb_ea_center`` were.

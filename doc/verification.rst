@@ -1685,11 +1685,12 @@ corners``). The model checks (``model_check``, ``front_check``,
      - Fails. The DD loop measures 77 clocks against 46.
    * - ``rate_max``
      - Fails. Tracking with no bit error, and the ``ea`` comparison differs
-       by up to 2 LSB in W once the rate term acts.
-   * - ``acq_qpsk``, ``track_observe``
-     - ``acq_qpsk`` (9 dB) reaches tracking with a BER of 6.6e-3 against
-       6.0e-3. ``track_observe`` (12 dB) is within its BER bound and fails on
-       the mean \|LLR\| of two superframes.
+       by up to 3 LSB in W after the switch to DD (known issues).
+   * - ``acq_qpsk``
+     - ``acq_qpsk`` (9 dB) reaches tracking with a BER of 6.5e-3 against
+       6.0e-3.
+   * - ``track_observe``
+     - Pass, mean \|LLR\| of every superframe within 10 % of the average.
 
 The reasons of the corner tests that fail are in the known issues. The long
 and large-build lists were not run to the end in this round.

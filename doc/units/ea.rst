@@ -293,9 +293,16 @@ source multiplexer and the first butterfly of the error transform is one
 clock. The convergence filter takes the error through a register of its
 own, so it adds nothing to that path.
 
-The mode register samples ``seq_ea_mode`` once per clock. When the source
-changes between the blind path and DD, the blocks of the old source still in
-flight are dropped.
+The mode register samples ``seq_ea_mode`` once per clock, and the source
+multiplexer in front of the error transform follows that register, so it
+changes source on the clock after ``seq_ea_mode`` changes. When the source
+changes between the blind path and DD, the blocks of the old source that
+have not reached the multiplexer are dropped, and so are decisions that
+arrive while the register still holds a blind mode. A block that passed the
+multiplexer before the change completes, and its gradient updates W and V
+13 clocks after it passed, with the step of its update clock (Coefficient
+update). Blind blocks therefore still update W and V for 13 clocks after DD
+starts.
 
 Error transform and gradient
 ----------------------------
@@ -968,7 +975,8 @@ realignment of the LLR stream after the core reset, so the reset value of
 SWITCH_SETTLE is left at 4. The ``track_observe`` superframes with a low
 \|LLR\| fall where the DD error power stays at 12.1 dB, and the same
 dip (69.6 and 92.7) appears with MU = MU_DD = 8, so its cause lies outside
-the equalizer.
+the equalizer. It was the noise estimate of the demapper, which now
+restarts at the start of tracking.
 
 Saturation
 ----------
@@ -1528,7 +1536,10 @@ analysis) and the spans by ``span_8``, ``span_16`` and ``span_32``.
    * - ``gain_max``
      - Pass, no bit error in 76,880, ``MON_SNR`` 25.4 dB
    * - ``rate_max``
-     - Fail, DD unstable at MU_DD = 7 with NU = 13
+     - Fail on the ``ea`` comparison at the switch to DD, which drops the
+       blind blocks that the design completes (known issues), and on the
+       ``dm`` comparison. No bit error, the design bit-exact with
+       Coefficient update (``ea_rate``)
    * - ``stab_dd_rate``
      - Pass, ``MON_SNR`` 25.8 dB after 24 superframes
    * - ``span_8``
