@@ -144,9 +144,9 @@ belongs to the word position of the first clock on which the enable is
 high, whether a word is valid there or not. The update whose pair holds that
 position restarts the estimate when its count is nonzero, and otherwise the
 next update with a nonzero count does. The restarting update uses 0 in
-place of A on both sides of the update. Each update
-with a nonzero count then sets ``c`` to the pilots counted since the restart,
-held at 256, and uses the shift ``ceil(log2(c))`` in place of 8:
+place of A on both sides of the update. Each update with a nonzero count
+then sets ``c`` to the pilots counted since the restart, held at 256, and
+uses the shift ``ceil(log2(c))`` in place of 8:
 
 ``A = max(0, B + (((sum << 8) - count * B) >> ceil(log2(c))))``
 
@@ -154,8 +154,8 @@ where B is 0 on the restarting update and A otherwise. Because c is never
 below the count of the update, the estimate stays a weighted mean of the
 pilots since the restart. A restarting count that is not a power of two
 leaves it low by at most a factor of two, which fades as c grows, and after
-256 pilots the update is the one above. Out of reset c is 256, so the estimate
-runs with the shift of 8 until the first rise. An update with a count of 0
+256 pilots the update is the one above. Out of reset c is 256, so the
+estimate runs with the shift of 8 until the first rise. An update with a count of 0
 leaves A, c and a pending restart as they are. The words that enter
 ``kb_dm`` between the rise and the restarting update still take the gain of
 the old estimate (Latency).
@@ -179,10 +179,9 @@ MON_PILOT_ERR and MON_PILOT_CNT would otherwise include the acquisition.
 Without the restart the estimate entered tracking at the noise of the
 acquisition and decayed with the time constant of 256 pilots, so the LLRs of
 the first superframes were scaled low. In ``ladder_a_64qam`` (``make -C dv/tb
-corners``) it read 7.8 dB as the enable rose on a 30 dB link, which gave
-the one zero LLR of that run and of ``ladder_c_64qam``, and in
-``track_observe`` the mean \|LLR\| of the first two superframes was 69 and 92
-against 102.
+corners``) it read 7.8 dB as the enable rose on a 30 dB link, and the one bit
+error of the run was a zero LLR. In ``track_observe`` the mean \|LLR\| of the
+first two superframes was 69 and 92 against 102.
 
 The gain follows from N in three clocks. With N at least 1, let p be the
 position of its leading one and m the five bits below it. Then
