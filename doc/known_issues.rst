@@ -67,9 +67,11 @@ entry says otherwise.
        estimate does not restart when ``seq_dm_en`` rises, as the demapper
        chapter now specifies, and decays with 256 pilots from the noise of
        the acquisition. Every other check of these runs passes. With a
-       model that restarts, ``ladder_a`` passed. ``fr_loop_delay``,
-       ``ladder_e``, ``ladder_a_16qam`` and ``ladder_k16`` pass, because
-       no comparison of ``dm_snr`` falls in those superframes.
+       model that restarts, every one of them passed on a copy of the
+       testbench, as did ``ladder_e`` and ``ladder_a_16qam``.
+       ``fr_loop_delay``, ``ladder_e``, ``ladder_a_16qam`` and ``ladder_k16``
+       pass with the present model, because no comparison of ``dm_snr``
+       falls in those superframes.
    * - ``span_32``
      - DGD of 4 T on a 32-tap span. MON_DGD reads 3.81 T, 0.06 T outside the
        T/8 of the interface chapter. The ``ea_dgd`` comparison agrees with the
