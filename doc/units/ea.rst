@@ -293,9 +293,16 @@ source multiplexer and the first butterfly of the error transform is one
 clock. The convergence filter takes the error through a register of its
 own, so it adds nothing to that path.
 
-The mode register samples ``seq_ea_mode`` once per clock. When the source
-changes between the blind path and DD, the blocks of the old source still in
-flight are dropped.
+The mode register samples ``seq_ea_mode`` once per clock, and the source
+multiplexer in front of the error transform follows that register, so it
+changes source on the clock after ``seq_ea_mode`` changes. When the source
+changes between the blind path and DD, the blocks of the old source that
+have not reached the multiplexer are dropped, and so are decisions that
+arrive while the register still holds a blind mode. A block that passed the
+multiplexer before the change completes, and its gradient updates W and V
+13 clocks after it passed, with the step of its update clock (Coefficient
+update). Blind blocks therefore still update W and V for 13 clocks after DD
+starts.
 
 Error transform and gradient
 ----------------------------
@@ -345,10 +352,29 @@ mode is hold or a seed hold is running,
 
    V <- sat(V + round(G 2^-NU))
 
-where both use the old V and round half up. Because G has 15 fraction bits,
-the shifts applied are MU - 6 and NU - 6. The rounding bit is the bit below
-the shifted gradient and enters the adder as a carry. While ``cfg_nu`` is 0,
-V is cleared on every clock.
+where both use the old V. Each real or imaginary part is computed in
+integers of the stored LSB (2^-21) as follows, and nothing else rounds or
+saturates on the way.
+
+#. G is the 24-bit gradient part with 15 fraction bits (Error transform and
+   gradient). The shifts are ``m = MU - 6`` and ``r = NU - 6``, for the MU
+   of the mode (MU, MU_DD or the entry step) and NU.
+#. The steps are rounded half up, ``g_mu = floor((G + 2^(m-1)) / 2^m)``
+   and ``g_nu = floor((G + 2^(r-1)) / 2^r)``, with an arithmetic shift and
+   the rounding bit (the bit of G below the shift) entering the adder as a
+   carry. A tie therefore rounds towards plus infinity for either sign. The
+   steps are not saturated, because they fit in 24 bits.
+#. The new W is ``W + g_mu + V`` and the new V is ``V + g_nu``, each summed
+   in 27 bits with the old V and saturated once to 24 bits, to
+   [-2^23, 2^23 - 1]. A constraint difference that lands on the same
+   clock (Span constraint) is added into the same sum before that one
+   saturation.
+
+The shifts and the rate-term flag are registered from the fields, so an
+update uses the fields of the clock before it. The rate term is on while
+that ``cfg_nu`` is not 0. While it is off, V is cleared on every clock and
+the W update adds 0 in its place. This includes the first clock after NU
+changes to 0, on which V still holds its last value.
 
 W is stored half an ``ea_w`` LSB (2^-14) above its value, so ``ea_w`` is
 simply the top 16 bits of each word and is already rounded half up and
@@ -950,7 +976,8 @@ realignment of the LLR stream after the core reset, so the reset value of
 SWITCH_SETTLE is left at 4. The ``track_observe`` superframes with a low
 \|LLR\| fall where the DD error power stays at 12.1 dB, and the same
 dip (69.6 and 92.7) appears with MU = MU_DD = 8, so its cause lies outside
-the equalizer.
+the equalizer. It was the noise estimate of the demapper, which now
+restarts at the start of tracking.
 
 Saturation
 ----------
@@ -1423,6 +1450,14 @@ stores in the test's ``check.py``.
        the error transform must appear on ``ea_sat``
      - Pass, loop delay 32 clocks (equalizer 15), the transform saturated
        on 100 clocks and ``ea_sat`` pulsed on 127
+   * - ``ea_rate``
+     - ``kb_ea_coef`` alone at S = 8, 400 gradient blocks at MU = 7 with
+       NU = 17, 13, 0 and 7, at MU = 9 and at MU = NU = 24, with gradients
+       whose dropped bits are exactly one half at every shift, and blocks
+       of full-scale gradients of either sign. W and V are compared on every
+       clock with the arithmetic of Coefficient update
+     - Pass, no word differs. The design that added the old V to W on the
+       first clock after NU changed to 0 failed with 244 word mismatches
    * - ``ea_cons``
      - A pass on a W and V with taps across the whole block at span 16,
        a pass at span 8 with a gradient block landing between the reads
@@ -1505,7 +1540,10 @@ analysis) and the spans by ``span_8``, ``span_16`` and ``span_32``.
    * - ``gain_max``
      - Pass, no bit error in 76,880, ``MON_SNR`` 25.4 dB
    * - ``rate_max``
-     - Fail, DD unstable at MU_DD = 7 with NU = 13
+     - Fail on the ``ea`` comparison at the switch to DD, which drops the
+       blind blocks that the design completes (known issues), and on the
+       ``dm`` comparison. No bit error, the design bit-exact with
+       Coefficient update (``ea_rate``)
    * - ``stab_dd_rate``
      - Pass, ``MON_SNR`` 25.8 dB after 24 superframes
    * - ``span_8``
