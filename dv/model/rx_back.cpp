@@ -617,6 +617,11 @@ void Demapper::reset() {
   first_ = false;
   held_.clear();
   accumulator_ = 4194304;
+  seen_ = 256;
+  restart_ = false;
+  enable_was_ = false;
+  clock_ = 0;
+  pair_sum_ = pair_count_ = 0;
 }
 
 int Demapper::gain(int format, uint32_t noise) {
@@ -687,11 +692,10 @@ void Demapper::step(const BackWord& in, bool enable, uint32_t noise, std::vector
   }
 }
 
-void Demapper::noise_update(const BackWord& in) {
+void Demapper::pilot_errors(const BackWord& in, int syms, int64_t& sum, int64_t& count) {
+  sum = count = 0;
   if (!in.valid) return;
-  int64_t sum = 0;
-  int64_t count = 0;
-  for (int group = 0; group < syms_; group += 16)
+  for (int group = 0; group < syms; group += 16)
     for (int pol = 0; pol < 2; pol++)
       for (int i = group; i < group + 16; i++) {
         if (in.tag[i] != TAG_PILOT) continue;
@@ -703,8 +707,37 @@ void Demapper::noise_update(const BackWord& in) {
         count++;
         break;
       }
+}
+
+void Demapper::noise_update(const BackWord& in) {
+  int64_t sum, count;
+  pilot_errors(in, syms_, sum, count);
   if (!count) return;
   accumulator_ = std::max<int64_t>(0, accumulator_ + (((sum << 8) - count * accumulator_) >> 8));
+}
+
+void Demapper::noise_clock(const BackWord& in, bool enable) {
+  if (enable && !enable_was_) restart_ = true;
+  enable_was_ = enable;
+
+  int64_t sum, count;
+  pilot_errors(in, syms_, sum, count);
+  pair_sum_ += sum;
+  pair_count_ += count;
+  if (!(clock_++ & 1)) return;
+
+  sum = pair_sum_;
+  count = pair_count_;
+  pair_sum_ = pair_count_ = 0;
+  if (!count) return;
+
+  // pilots since the restart set the shift until 256 have been seen
+  seen_ = int(std::min<int64_t>(256, (restart_ ? 0 : seen_) + count));
+  int shift = 0;
+  while ((1 << shift) < seen_) shift++;
+  const int64_t base = restart_ ? 0 : accumulator_;
+  accumulator_ = std::max<int64_t>(0, base + (((sum << 8) - count * base) >> shift));
+  restart_ = false;
 }
 
 void Demapper::pilot_bits(const BackWord& in, int& bits, int& errors) {
@@ -799,7 +832,7 @@ extern "C" int kb_back_chain(const int64_t* setup, const double* channel, double
     fr.step(fs_out, fs.conj(0), fs.conj(1), fr_out);
     if (fr.stage() >= 2 && fr_out.sof) settled++;
     if (!cpr.step(fr_out, cpr_out, symbols)) continue;
-    dm.noise_update(cpr_out);
+    dm.noise_clock(cpr_out, settled >= 2);
     dm.step(cpr_out, settled >= 2, dm.noise(), words);
   }
 

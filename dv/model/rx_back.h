@@ -224,6 +224,8 @@ class Demapper {
   // one word from carrier phase recovery; finished llr words are appended
   void step(const BackWord& in, bool enable, uint32_t noise, std::vector<LlrWord>& words);
   void noise_update(const BackWord& in);
+  // one clock of the noise estimate, words paired by clock parity since reset
+  void noise_clock(const BackWord& in, bool enable);
   uint32_t noise() const { return accumulator_ >> 8; }
   static void pilot_bits(const BackWord& in, int& bits, int& errors);
 
@@ -234,6 +236,12 @@ class Demapper {
   bool first_ = false;
   std::vector<int> held_;
   int64_t accumulator_ = 4194304;
+  int seen_ = 256;
+  bool restart_ = false;
+  bool enable_was_ = false;
+  int64_t clock_ = 0;
+  int64_t pair_sum_ = 0, pair_count_ = 0;
+  static void pilot_errors(const BackWord& in, int syms, int64_t& sum, int64_t& count);
 };
 
 }  // namespace kb

@@ -1338,6 +1338,8 @@ class DmCompare : public BackCompare {
         m.expected.clear();
         m.alive = true;
       }
+      noise_.reset();
+      noise_history_.assign(kNoiseHistory, noise_.noise());
       have_format_ = false;
       for (auto& w : past_) w.valid = false;
       return;
@@ -1361,8 +1363,11 @@ class DmCompare : public BackCompare {
           m.expected.clear();
         }
       }
-      noise_.noise_update(s.cpr);
     }
+
+    // the estimate sees every clock, because the enable rise belongs to a clock and the pairs to its parity
+    noise_.noise_clock(s.cpr, s.dm_en);
+    noise_history_[cycle % kNoiseHistory] = noise_.noise();
     if (s.llr_valid) check_word(s, cycle);
     check_pilots(s, cycle);
     check_noise(s, cycle);
@@ -1454,16 +1459,19 @@ class DmCompare : public BackCompare {
     }
   }
 
+  // dm_snr follows the model by eight or nine clocks, and a restart moves it far within that time
   void check_noise(const Snapshot& s, uint64_t cycle) {
     if (!s.cpr.valid) return;
     if (++noise_words_ % 1024) return;
-    const double model = noise_.noise();
-    if (std::fabs(model - s.dm_snr) > std::max(16.0, 0.05 * model))
-      mismatch(cycle, llr_words_, -1, "dm_snr", std::to_string(noise_.noise()), std::to_string(s.dm_snr));
+    for (uint32_t model : noise_history_)
+      if (std::fabs(double(model) - s.dm_snr) <= std::max(16.0, 0.05 * model)) return;
+    mismatch(cycle, llr_words_, -1, "dm_snr", std::to_string(noise_.noise()), std::to_string(s.dm_snr));
   }
 
   std::vector<Instance> models_;
   Demapper noise_;
+  static const int kNoiseHistory = 12;
+  std::vector<uint32_t> noise_history_ = std::vector<uint32_t>(kNoiseHistory, 16384);
   std::vector<uint32_t> snr_;
   std::vector<BackWord> past_;
   bool past_enable_[8] = {};
