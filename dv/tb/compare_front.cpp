@@ -709,6 +709,7 @@ class EaCompare : public Compare {
       for (auto& entry : ring_) entry.cycle = 0;
       hold_until_ = cycle + kSeedHold;
       mode_ = 0;
+      unit_mode_ = 0;
       entry_mode_ = 0;
       entry_blocks_ = 0;
       pass_.running = false;
@@ -756,10 +757,16 @@ class EaCompare : public Compare {
       hold_until_ = cycle + kSeedHold;
       generation_++;
     }
-    if ((mode == kModeDd) != (mode_ == kModeDd) || (mode == kModeHold) != (mode_ == kModeHold)) {
+    if (mode != mode_ && mode_changes_++ < kModeLog)
+      std::printf("compare ea clk %llu: seq_ea_mode %u to %u\n", (unsigned long long)cycle, mode_, mode);
+    if ((mode == kModeHold) != (mode_ == kModeHold)) {
       updates_.clear();
       resync_at_ = cycle + kResync;
+    } else if ((mode == kModeDd) != (mode_ == kModeDd)) {
+      switch_source(cycle, mode);
+      resync_at_ = cycle + kResync;
     }
+    unit_mode_ = mode_;
     mode_ = mode;
     config_.format = PROBE(top, cfg_format);
     // the unit registers its step, so an update uses the step of two clocks before it shows in w
@@ -1080,9 +1087,37 @@ class EaCompare : public Compare {
               front::Adaptation::blind_error(word.symbols[pol][lane], config_.format, mode_ == kModeRde);
         u.spectrum[pol] = word.spectrum[pol];
       }
-      updates_.push_back(std::move(u));
+      schedule(std::move(u));
     }
     ring_[cycle % kRing] = std::move(word);
+  }
+
+  // the unit's source multiplexer follows seq_ea_mode one clock late, and blind errors reach it four
+  // clocks after their equalizer word, so blind blocks that passed it before the switch still update
+  void switch_source(uint64_t cycle, unsigned mode) {
+    if (mode == kModeDd) {
+      while (!updates_.empty() && updates_.back().cycle > cycle + kDdDelay) updates_.pop_back();
+      return;
+    }
+    for (uint64_t source = cycle + kDdDelay + 1 - kBlindDelay; source < cycle; source++) {
+      const Word& word = ring_[source % kRing];
+      if (word.cycle != source) continue;
+      Update u;
+      u.cycle = source + kBlindDelay;
+      for (int pol = 0; pol < 2; pol++) {
+        u.error[pol].resize(syms_);
+        for (int lane = 0; lane < syms_; lane++)
+          u.error[pol][lane] = front::Adaptation::blind_error(word.symbols[pol][lane], config_.format, mode == kModeRde);
+        u.spectrum[pol] = word.spectrum[pol];
+      }
+      schedule(std::move(u));
+    }
+  }
+
+  void schedule(Update&& u) {
+    auto at = std::upper_bound(updates_.begin(), updates_.end(), u.cycle,
+                               [](uint64_t c, const Update& other) { return c < other.cycle; });
+    updates_.insert(at, std::move(u));
   }
 
   // dd starts with a shift 2 less for its first blocks, but at least 8 and never above the field
@@ -1116,7 +1151,7 @@ class EaCompare : public Compare {
       return;
     }
     paired_++;
-    if (mode_ != kModeDd) return;
+    if (unit_mode_ != kModeDd) return;
     Update u;
     u.cycle = cycle + kDdDelay;
     for (int pol = 0; pol < 2; pol++) {
@@ -1125,7 +1160,7 @@ class EaCompare : public Compare {
         u.error[pol][lane] = front::Adaptation::dd_error(word.symbols[pol][lane], d[pol][lane]);
       u.spectrum[pol] = word.spectrum[pol];
     }
-    updates_.push_back(std::move(u));
+    schedule(std::move(u));
   }
 
   int syms_;
@@ -1135,6 +1170,9 @@ class EaCompare : public Compare {
   front::Adaptation model_;
   front::Adaptation::Config config_;
   unsigned mode_ = 0;
+  unsigned unit_mode_ = 0;
+  int mode_changes_ = 0;
+  static const int kModeLog = 16;
   // mode as the unit holds it, one clock behind the sequencer, and blocks since dd started
   unsigned entry_mode_ = 0;
   int entry_blocks_ = 0;
