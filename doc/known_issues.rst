@@ -350,6 +350,19 @@ Weaknesses
   so it is not in ``make formal``. The exits proof of the
   sequencer caught one of 19 planted faults, and the unwrap proof does not
   check the known-symbol and step outputs of ``kb_cpr_unwrap``.
+- The top-level ``fft`` comparison (``make -C dv/tb run`` with
+  ``+compare``) still takes its limits from the earlier bound table of the
+  transform chapter (1.0 LSB rms and 4 LSB with every stage halved, up to
+  4.0 and 20 LSB with none halved at 512 points) and not from the derived
+  bound that the ``fft`` and ``fft_large`` tests now use.
+- The peak bound of the transform is 5.5 standard deviations of a Gaussian
+  error, not a worst case. An input whose rounding errors line up on one bin
+  can exceed it without a fault in the engine. The largest error of the
+  tests reaches 0.68 of it (128-point inverse, no stage halved).
+- ``kb_ea_coef`` has no equivalence proof against its version before the
+  generate rewrite, because that version does not elaborate at 32 lanes
+  within 6 GB (see the verification chapter, refactor equivalence).
+  ``make equiv`` therefore fails.
 
 Mutants
 -------
