@@ -259,13 +259,14 @@ Weaknesses
 - The ``ea_entry`` unit test runs on the channel of seed 5. On the channel
   of seed 3 the CMA at MU = 10 stays near 4.8 dB for 2,560 blocks in the
   model and the design alike, and neither DD step recovers it.
-- The folds of ``kb_dm_snr`` (shared ``kb_add_tree``), ``kb_cpr_derotate``,
-  ``kb_cpr_slip_buf`` (shared ``kb_cpr_turn``) and ``kb_cpr_anchor`` were
-  proved equivalent to their former versions by a yosys matched-register
-  flow with a four-step induction, which is not committed, so the proofs
-  cannot be rerun from the repository. ``kb_cpr_anchor`` at 128 lanes did not
-  finish. ``kb_add_tree`` is unsigned and resets its flops, so it does not
-  replace ``kb_ic_sum`` without a latency and reset change.
+- ``kb_add_tree`` is unsigned and resets its flops, so it does not replace
+  ``kb_ic_sum`` without a latency and reset change.
+- The restart of the noise estimate on a rise of ``seq_dm_en`` changed the
+  function of ``kb_dm_snr`` after its fold. ``make equiv`` proves the present
+  module against the one before the fold, so it cannot pass for
+  ``kb_dm_snr`` any more, and the results of the refactor equivalence table
+  in the verification chapter were taken before the restart. ``make equiv``
+  was not rerun on this tree.
 - The frame tracker counts a training hit only where it is the peak of its
   word. In a diagnostic run with the equalizer at 2 to 3 dB it dropped frame
   lock once where the model held it.
@@ -303,9 +304,6 @@ Weaknesses
   superframe start, or in its training words, the first payload words of
   that superframe are scaled low. In the runs above the enable rose 88
   clocks before a superframe start, and no test places it closer.
-- ``kb_ea_coef`` was rewritten with generate loops and checked by its unit
-  tests, but not proved equivalent to the former version. ``kb_cpr_score``
-  and ``kb_ea_center`` were.
 - ``make synth`` leaves out paths launched at a reset before placement by
   matching the reset synchronizer's output name. The ``kb_ea_sing`` run
   writes one input delay for each of its 65,536 tap bits, which is the
@@ -359,10 +357,14 @@ Weaknesses
   error, not a worst case. An input whose rounding errors line up on one bin
   can exceed it without a fault in the engine. The largest error of the
   tests reaches 0.68 of it (128-point inverse, no stage halved).
-- ``kb_ea_coef`` has no equivalence proof against its version before the
-  generate rewrite, because that version does not elaborate at 32 lanes
-  within 6 GB (see the verification chapter, refactor equivalence).
-  ``make equiv`` therefore fails.
+- ``kb_ea_coef`` was rewritten with generate loops and checked by its unit
+  tests, but has no equivalence proof against its version before the
+  rewrite, because that version does not elaborate at 32 lanes within 6 GB
+  (see the verification chapter, refactor equivalence). ``make equiv``
+  therefore fails. Since the rewrite the unit also stops adding V on the
+  first clock after NU changes to 0, so a proof against the former version
+  would now have to allow that difference. ``kb_cpr_score`` and
+  ``kb_ea_center`` were proved equivalent after their rewrites.
 
 Mutants
 -------

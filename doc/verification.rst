@@ -2772,6 +2772,10 @@ and a bounded miter from an all-zero state ran out of 6 GB at its second
 step. A one-step miter failed, which proves nothing, because the registers
 that do not merge take free values.
 
+The ``kb_dm_snr`` results were taken before its noise estimate gained the
+restart on a rise of ``seq_dm_en``. That change alters the function of the
+module, so ``make equiv`` can no longer pass for it. It was not rerun.
+
 Status
 ------
 
