@@ -856,6 +856,8 @@ class EaCompare : public Compare {
     bool fault = false;
     unsigned generation = 0;
     Cvec taps[4];
+    uint64_t measured = 0;
+    std::vector<int> skews;
     std::vector<int64_t> diff[8];
     bool added[8] = {};
   };
@@ -904,10 +906,19 @@ class EaCompare : public Compare {
         else if (2 * m.first < -3 * m.energy) pass_.decision = -1;
       }
       pass_.fault = PROBE(top, fs_lock) && std::llabs(m.first) > int64_t(PROBE(top, cfg_center_win)) * m.energy;
-      if (!pass_.shift && pass_.generation == generation_) {
-        last_skew_ = skew(top);
-        const double dgd = front::Adaptation::dgd_estimate(pass_.taps, pass_.span, last_skew_);
-        if (dgd >= 0) estimates_.push_back(Estimate{cycle, 256 * dgd});
+      pass_.measured = cycle;
+    }
+
+    // the unit samples fs_skew on moments_valid, which comes after the last set has left the inverse
+    // transform and by the end of the pass, so every skew of that window gives a candidate estimate
+    if (clock >= read_offset_ + 3 + fft_latency_ && clock < pass_clocks() + kPassGap && !pass_.shift &&
+        pass_.generation == generation_) {
+      const int now = skew(top);
+      if (std::find(pass_.skews.begin(), pass_.skews.end(), now) == pass_.skews.end()) {
+        pass_.skews.push_back(now);
+        last_skew_ = now;
+        const double dgd = front::Adaptation::dgd_estimate(pass_.taps, pass_.span, now);
+        if (dgd >= 0) estimates_.push_back(Estimate{pass_.measured, 256 * dgd});
       }
     }
 
