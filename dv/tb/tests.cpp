@@ -2064,8 +2064,12 @@ static int track_observe(int argc, char** argv, const Options& opt) {
   if (b.sim.read(REG_MON_SLIPS) != 0) b.sim.error("MON_SLIPS counts slips in a clean link");
   const uint32_t before = b.sim.read(REG_MON_PILOT_CNT);
   b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
-  b.sim.run_clk(40);
+
+  // the clear acts by pclk edge 2 plus six clk edges, and a snapshot can be eight cycles of each clock old
+  b.sim.run_pclk(2 + 8);
+  b.sim.run_clk(6 + 8);
   const uint32_t after = b.sim.read(REG_MON_PILOT_CNT);
+  b.sim.note("MON_PILOT_CNT " + std::to_string(before) + " before MON_CLEAR, " + std::to_string(after) + " after");
   if (after >= before || after > 1000) b.sim.error("MON_CLEAR did not clear MON_PILOT_CNT");
   if (!((b.sim.read(REG_STATUS) >> STATUS_TRACKING) & 1)) b.sim.error("MON_CLEAR disturbed tracking");
 
