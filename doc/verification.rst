@@ -663,7 +663,9 @@ reset values on this round's tree.
    * - ``ladder_d``
      - Tracking after 210,176 symbols with no bit error, every W word within
        1 LSB of the model, but one ``ea_dgd`` value (492 against 209 in
-       units of T/256) fails the DGD monitor comparison
+       units of T/256) fails the DGD monitor comparison. The comparison
+       then took ``fs_skew`` before the frame lock, earlier than the unit
+       can sample it
    * - ``acq_qpsk``, ``ladder_g``
      - BER 3.6e-3 and 3.7e-3 against 6.0e-3 (6.6e-3 and 8.3e-3 at the reset
        values). Both still fail on the LLR scale, 11.5 % and 11.9 % below the
@@ -1460,6 +1462,16 @@ re-seed of the model follows the ``ea_singular`` pulse, and a pulse for a W
 that the model finds regular, or a singular W without a pulse, is a
 mismatch.
 
+The chapter samples ``fs_skew`` for the DGD monitor on ``moments_valid`` but
+gives no clock for it, except that it cannot come before the last W set of
+the pass has left the inverse transform. The comparison takes the skew on
+every clock from then (the read clock plus 3 + L) to the end of the pass,
+and each value seen gives a candidate estimate from the taps of the pass.
+Every new ``ea_dgd`` must lie within 2 T/256 of a candidate of a pass whose
+W sets were read 220 to 290 clocks earlier. Where the frame lock rises
+inside that window, as in ``ladder_d``, the skew before and after the lock
+both stay candidates.
+
 The models are checked against NumPy and SciPy by ``front_check`` in the
 ``model`` target (``dv/model/front_vectors.cpp`` and
 ``dv/py/check_front.py``). The block transform meets the accuracy table of
@@ -1679,7 +1691,8 @@ fails the test, and so does a unit that saw no word to compare.
        was low with that word
    * - dm
      - ``dm_snr``
-     - Within 5 % or 16 LSB of the model estimate, every 1,024 words
+     - Within 5 % or 16 LSB of the model estimate of one of the last twelve
+       clocks, every 1,024 words
 
 The probe leaves out ``cpr_pherr_num``, which is not compared.
 
