@@ -22,8 +22,8 @@ entry says otherwise.
    * - ``acq_qpsk``
      - Cold start at Es/N0 9 dB (``make -C dv/tb run``). Tracking after
        291,648 symbols with a BER of 3.6e-3, within its bound of 6.0e-3, but
-       the mean LLR toward the sent bit is 59.7 against the 67.5 that the
-       demapper chapter gives for the design's own ``dm_snr`` (11.5 % low,
+       the mean LLR toward the sent bit is 61.7 against the 69.6 that the
+       demapper chapter gives for the design's own ``dm_snr`` (11.3 % low,
        limit 10 %). The ``dm`` comparison finds no mismatch, so the shortfall
        lies in the noise estimate or the output power that the check assumes.
        MON_SNR reads 9.47 dB on the 9 dB channel, inside the limit of 9.5 dB.
@@ -36,47 +36,22 @@ entry says otherwise.
        ``ladder_g_16qam`` does not reach tracking within 500,000 symbols, and
        ``ladder_g_64qam`` reaches it after 287,360 symbols and drops it
        within 150 clocks.
-   * - ``rate_max``
-     - The largest gains that the register rules allow with DD tracking and
-       the rate term (MU = 7, MU_DD = 7, NU = 17). Tracking with no bit
-       error, but the ``ea`` comparison differs by up to 3 LSB in W from
-       the switch to DD on. The design follows the rate-term arithmetic of
-       the adaptation chapter bit for bit (``ea_rate``). At the switch the
-       comparison drops every block in flight and takes the decisions of
-       the clock on which ``seq_ea_mode`` changes, while the design
-       completes the blind blocks that have passed its source multiplexer
-       and takes decisions from the next clock, as the chapter states
-       (Error). W is reloaded 24 clocks later, but the V of the comparison
-       stays short of those rate steps and W drifts from it. A copy of the
-       comparison that keeps those blocks and uses the mode of the unit
-       passed with no ``ea`` mismatch (worst 0 LSB). The test also fails
-       the ``dm`` comparison (below).
    * - ``dd_loop``
      - The DD loop measures 77 clocks against the budget of 46 (see missed
        targets).
    * - ``ladder_a_64qam``, ``ladder_c_64qam``
-     - Each decoded with one bit error, the only zero LLR of the run. The
-       noise estimate entered tracking at the noise of the acquisition
-       (7.8 dB on the 30 dB link), where an LLR rounds to zero within 0.22
-       level units of a decision boundary (Demapper, LLR arithmetic). The
-       estimate now restarts when ``seq_dm_en`` rises. With a model that
-       restarts too, ``ladder_a_64qam`` passed with no bit error.
-       ``ladder_c_64qam`` kept one zero LLR, in its first superframe at an
-       estimate of 24.4 dB, where the zone is one LSB of T, so the part lay
-       on the boundary. Its bound of 2.3e-10 assumes 29 dB, but the chain
-       gives 26 to 27 dB on this link, where about half an error per run
-       is expected. Both also fail the ``dm`` comparison (below).
-   * - ``ladder_a``, ``ladder_b``, ``gain_max``, ``fr_gain_max``, ``ladder_c``, ``ladder_d``, ``ladder_f``, ``ladder_c_16qam``, ``ladder_k48``, ``slip_last_pilot``, ``slip_last_pilot_k256``, ``span_8``, ``span_16``
-     - The ``dm`` comparison reads ``dm_snr`` more than 5 % from the
-       reference model in the first superframes of tracking. The model
-       estimate does not restart when ``seq_dm_en`` rises, as the demapper
-       chapter now specifies, and decays with 256 pilots from the noise of
-       the acquisition. Every other check of these runs passes. With a
-       model that restarts, every one of them passed on a copy of the
-       testbench, as did ``ladder_e`` and ``ladder_a_16qam``.
-       ``fr_loop_delay``, ``ladder_e``, ``ladder_a_16qam`` and ``ladder_k16``
-       pass with the present model, because no comparison of ``dm_snr``
-       falls in those superframes.
+     - DP-64QAM at 30 dB with MU = MU_DD = 8 (``make -C dv/tb corners``).
+       Both track with every unit comparison passing, but decode 1 and 4 bit
+       errors (BER 4.3e-6 on 230,640 bits and 2.2e-5 on 184,512 bits)
+       against a bound of 2.3e-10, which is theory at 29 dB. The noise
+       estimate restarts as tracking starts, and the pilot Es/N0 of the
+       decoded superframes then lies between 25.0 and 27.3 dB on rung (a)
+       and between 25.0 and 26.0 dB on rung (c). Theory at the Es/N0 of each
+       superframe predicts 0.4 to 1.8 errors on rung (a) and 2.8 on rung
+       (c), so the errors fit the SNR that the chain delivers on this link.
+       The bound assumes a loss of 1 dB, which the chain does not reach at
+       30 dB (see the equalizer and phase recovery output SNR in the
+       README). Of the 4 errors of rung (c), 3 are LLRs of exactly zero.
    * - ``span_32``
      - DGD of 4 T on a 32-tap span. MON_DGD reads 3.81 T, 0.06 T outside the
        T/8 of the interface chapter. The ``ea_dgd`` comparison agrees with the
@@ -230,14 +205,6 @@ Weaknesses
   MU = 10 and SYN_KI = 3, but the two runs differ from the cold start on, so
   their trials see different noise. Whether the negative tone sum was an
   eighth larger or the programmed one missed TONE_MIN was not found.
-- ``ladder_d`` (``make -C dv/tb corners``) passed at MU = 10 and SYN_KI = 3
-  and fails at the reset values on one ``ea_dgd`` value of the ``ea``
-  comparison, 491 T/256 in the design against 209 in the model at clock
-  6,261. The other four values agree, and MON_DGD then reads 491 T/256
-  (1.92 T) on the 2 T link. The model's value comes from the taps and the
-  frame skew read at clock 6,003, 16 clocks before the frame lock, which the
-  design may not use. Which side is wrong was not found. The run made one centring shift. It is not
-  listed as a known failure, because it passed before the change.
 - ``dd_loop`` locates the W step with the shift of MU_DD alone, but its
   3,000-clock window starts 134 to 268 clocks after the switch to DD and so
   covers most of the 2,048 blocks of the DD entry step. The W register is
@@ -259,6 +226,11 @@ Weaknesses
 - The ``ea_entry`` unit test runs on the channel of seed 5. On the channel
   of seed 3 the CMA at MU = 10 stays near 4.8 dB for 2,560 blocks in the
   model and the design alike, and neither DD step recovers it.
+- The ``dm`` comparison accepts ``dm_snr`` within 5 % or 16 LSB of the
+  model estimate of any of the last twelve clocks, because a restart moves
+  the estimate far within the latency of the unit. A ``dm_snr`` that lags
+  by up to twelve clocks therefore passes, and the check is made only every
+  1,024 words.
 - ``kb_add_tree`` is unsigned and resets its flops, so it does not replace
   ``kb_ic_sum`` without a latency and reset change.
 - The restart of the noise estimate on a rise of ``seq_dm_en`` changed the
