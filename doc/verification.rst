@@ -849,7 +849,7 @@ penalty, 1.0 dB unless stated.
      - RDE tracking
    * - ``gain_max``, ``rate_max``
      - Rung (a) of the ladder with ``+compare`` at the largest adaptation
-       gains, EQ.MU and EQ.MU_DD at 7, and in ``rate_max`` also EQ.NU at 13
+       gains, EQ.MU and EQ.MU_DD at 7, and in ``rate_max`` also EQ.NU at 17
      - As for a ladder rung
      - Adaptation loop stability at its largest gains
 
@@ -2793,9 +2793,10 @@ Status
 ------
 
 The lists below were run on the small build with seed 1 on the final tree
-of this round (``make -C dv/tb run`` and a part of ``make -C dv/tb
-corners``). The model checks (``model_check``, ``front_check``,
-``back_check``, ``timing_lock``, ``py_ber``) pass.
+of this round: the default list of ``make -C dv/tb run``, and the corner
+list of ``make -C dv/tb corners`` on the same binary. The model checks
+(``model_check``, ``front_check``, ``back_check``, ``timing_lock``,
+``py_ber``) pass. The long and large-build lists were not run.
 
 .. list-table::
    :header-rows: 1
@@ -2805,31 +2806,36 @@ corners``). The model checks (``model_check``, ``front_check``,
      - Seen
    * - ``apb_*``, ``reg_*``, ``reset_ports``, ``reset_dr5``
      - Pass.
-   * - ``ladder_a``, ``ladder_b``, ``track_rde``, ``gain_max``
+   * - ``ladder_a``, ``ladder_b``, ``track_rde``, ``gain_max``, ``rate_max``
      - Pass. Tracking with no bit error and no pilot error, and every unit
-       comparison agrees, ``ea`` over every constraint pass.
+       comparison agrees, ``ea`` over every constraint pass and, in
+       ``rate_max``, across the switch to DD.
    * - ``tr_delay``, ``tr_gain_max``, ``fr_loop_delay``, ``fr_gain_max``
      - Pass. The timing loop measures 30 clocks and the fine frequency loop
        16.
-   * - ``stab_rde``, ``stab_dd_rate``, ``ladder_k16``, ``ladder_k48``, ``slip_last_pilot``, ``slip_last_pilot_k256``
-     - Pass (corner list).
    * - ``reset_core``, ``reset_reg``, ``underrun``
-     - Pass. Tracking on the 14 dB link after 420,320 symbols, no bit error
+     - Pass. Tracking on the 14 dB link after 244,480 symbols, no bit error
        before and after each reset or underrun.
-   * - ``ladder_c``, ``ladder_d``, ``ladder_e``, ``ladder_f``, ``ladder_a_16qam``, ``ladder_c_16qam``, ``reset_core_acq``, ``reset_core_track``, ``reset_reg_acq``, ``reset_reg_track``, ``reset_both_acq``, ``reset_both_track``, ``restart``, ``format_change``
-     - Pass (corner list).
-   * - ``swap_xy``, ``swap_invert``, ``invert_y``, ``invert_both``, ``invert_nocd``, ``pilot_straddle``, ``span_8``, ``span_16``, ``mon_slips``, ``mon_cd_invert``, ``mon_fo_invert``, ``settle_a``
-     - Pass (corner list).
+   * - ``track_observe``
+     - Pass. MON_PILOT_CNT reads 4,464 before CTRL.MON_CLEAR and 88 after
+       the delay of the interface chapter.
+   * - ``acq_qpsk``
+     - Fails on the LLR scale, 61.7 against 69.6 (known issues). BER 3.6e-3
+       against 6.0e-3.
    * - ``dd_loop``
      - Fails. The DD loop measures 77 clocks against 46.
-   * - ``rate_max``
-     - Fails. Tracking with no bit error, and the ``ea`` comparison differs
-       by up to 3 LSB in W after the switch to DD (known issues).
-   * - ``acq_qpsk``
-     - ``acq_qpsk`` (9 dB) reaches tracking with a BER of 6.5e-3 against
-       6.0e-3.
-   * - ``track_observe``
-     - Pass, mean \|LLR\| of every superframe within 10 % of the average.
-
-The reasons of the corner tests that fail are in the known issues. The long
-and large-build lists were not run to the end in this round.
+   * - ``ladder_c``, ``ladder_d``, ``ladder_e``, ``ladder_f``, ``ladder_a_16qam``, ``ladder_c_16qam``, ``ladder_k16``, ``ladder_k48``, ``slip_last_pilot``, ``slip_last_pilot_k256``, ``stab_rde``, ``stab_dd_rate``, ``settle_a``
+     - Pass (corner list). Rungs (c) to (f) track after 201,600 to 214,464
+       symbols with no bit error, and ``ladder_d`` agrees with every
+       ``ea_dgd`` value of the model within 0.63 T/256.
+   * - ``reset_core_acq``, ``reset_core_track``, ``reset_reg_acq``, ``reset_reg_track``, ``reset_both_acq``, ``reset_both_track``, ``restart``, ``format_change``
+     - Pass (corner list).
+   * - ``swap_xy``, ``swap_invert``, ``invert_y``, ``invert_both``, ``invert_nocd``, ``pilot_straddle``, ``fo_edge_pos``, ``span_8``, ``span_16``
+     - Pass (corner list).
+   * - ``mon_fo``, ``mon_fo_invert``, ``mon_slips``, ``mon_cd``, ``mon_cd_invert``, ``mon_synth``
+     - Pass (corner list).
+   * - ``ladder_a_64qam``, ``ladder_c_64qam``
+     - Fail on BER, 1 and 4 bit errors against a bound of 2.3e-10, with every
+       unit comparison passing.
+   * - ``fo_edge``, ``sop_singular``, ``mon_snr``, ``mon_ber``, ``mon_dgd``, ``cd_scan``, ``cd_scan_invert``, ``span_32``
+     - Fail as described in the known issues.

@@ -138,7 +138,7 @@ unless stated.
 | Proofs of the APB completer, both crossings, the sequencer, the mapped RAM, the NCO and the unwrap | 13 of 13 pass | `make formal` |
 | Conditioner AGC and I/Q loops at the reset shifts | output power 1.000, I/Q ratio 0.998 | `make unit T=ic_agc` |
 | Rungs (a) and (b) at 30 dB, DD tracking, with every unit comparison | tracking, every superframe decoded with no bit error and no pilot error | `make -C dv/tb run` (`ladder_a`, `ladder_b`) |
-| Rungs (c) to (f): random SOP and DGD, 20 ppm, 2 GHz, skew and I/Q imbalance | tracking in 368,864 to 377,440 symbols, no bit error | `make -C dv/tb corners` (`ladder_c` to `ladder_f`) |
+| Rungs (c) to (f): random SOP and DGD, 20 ppm, 2 GHz, skew and I/Q imbalance | tracking in 201,600 to 214,464 symbols, no bit error, every unit comparison passes | `make -C dv/tb corners` (`ladder_c` to `ladder_f`) |
 | Cold start on the 14 dB link, then a core reset and a register reset | tracking, no bit error | `make -C dv/tb run` (`reset_core`, `reset_reg`) |
 | Injected slips on X, on Y and on both in one clock | counted exactly, corrected from the next pilot | `make -C dv/tb corners` (`mon_slips`) |
 | Rung (a) with RDE tracking, and at the largest DD step | tracking, no bit error | `make -C dv/tb run` (`track_rde`, `gain_max`) |
@@ -160,6 +160,8 @@ unless stated.
 | Resets of each domain during acquisition and in tracking, CTRL.RESTART, a format change by commit | re-acquisition, no bit error, MON_CD with the programmed sign | `make -C dv/tb corners` (`reset_*_acq`, `reset_*_track`, `restart`, `format_change`) |
 | Swapped, inverted and swapped-and-inverted polarizations, 12 dB, and a pilot across the block boundary | tracking, BER within bound | `make -C dv/tb corners` (`swap_xy`, `invert_y`, `invert_both`, `invert_nocd`, `swap_invert`, `pilot_straddle`) |
 | DP-16QAM rungs (a) and (c) at MU = MU_DD = 8 | tracking, every unit comparison passes | `make -C dv/tb corners` (`ladder_a_16qam`, `ladder_c_16qam`) |
+| DP-64QAM rungs (a) and (c) at 30 dB, MU = MU_DD = 8 | tracking, every unit comparison passes, BER 4.3e-6 and 2.2e-5 against a bound of 2.3e-10 (fails) | `make -C dv/tb corners` (`ladder_a_64qam`, `ladder_c_64qam`) |
+| Rung (a) with DD tracking and the rate term at the largest gains the register rules allow (MU = 7, MU_DD = 7, NU = 17) | tracking, no bit error, every unit comparison passes | `make -C dv/tb run` (`rate_max`) |
 
 The large-build timing loop sums to 35 clocks from the unit latencies, and
 the DD loop at the large build is not measured.
