@@ -224,6 +224,11 @@ Weaknesses
 - The ``ea_entry`` unit test runs on the channel of seed 5. On the channel
   of seed 3 the CMA at MU = 10 stays near 4.8 dB for 2,560 blocks in the
   model and the design alike, and neither DD step recovers it.
+- The adaptation chapter gives no clock for ``moments_valid``, on which
+  ``kb_ea_pmd`` samples ``fs_skew``. The ``ea_dgd`` comparison therefore
+  accepts the skew of any clock from the inverse transform of the last W
+  set to the end of the pass, so a unit that samples the skew anywhere in
+  that window passes.
 - The ``dm`` comparison accepts ``dm_snr`` within 5 % or 16 LSB of the
   model estimate of any of the last twelve clocks, because a restart moves
   the estimate far within the latency of the unit. A ``dm_snr`` that lags
