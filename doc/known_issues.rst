@@ -22,8 +22,8 @@ entry says otherwise.
    * - ``acq_qpsk``
      - Cold start at Es/N0 9 dB (``make -C dv/tb run``). Tracking after
        291,648 symbols with a BER of 3.6e-3, within its bound of 6.0e-3, but
-       the mean LLR toward the sent bit is 59.7 against the 67.5 that the
-       demapper chapter gives for the design's own ``dm_snr`` (11.5 % low,
+       the mean LLR toward the sent bit is 61.7 against the 69.6 that the
+       demapper chapter gives for the design's own ``dm_snr`` (11.3 % low,
        limit 10 %). The ``dm`` comparison finds no mismatch, so the shortfall
        lies in the noise estimate or the output power that the check assumes.
        MON_SNR reads 9.47 dB on the 9 dB channel, inside the limit of 9.5 dB.
@@ -36,25 +36,22 @@ entry says otherwise.
        ``ladder_g_16qam`` does not reach tracking within 500,000 symbols, and
        ``ladder_g_64qam`` reaches it after 287,360 symbols and drops it
        within 150 clocks.
-   * - ``track_observe``
-     - DP-QPSK at 12 dB. Tracking after 364,576 symbols with a BER of
-       1.1e-4, within its bound of 1.9e-4, but the mean \|LLR\| of
-       superframes 89 and 90 is 69 and 92 against an average of 102. The DD
-       error power stays at 12.1 dB through the dip, so its cause is after
-       the equalizer and has not been found.
-   * - ``rate_max``
-     - The largest gains that the register rules allow with DD tracking and
-       the rate term (MU = 7, MU_DD = 7, NU = 17). Tracking with no bit error,
-       but the ``ea`` comparison differs from the model by up to 2 LSB in W
-       once the rate term acts. The adaptation chapter does not state the
-       rounding of the rate term exactly enough to decide which side is right.
    * - ``dd_loop``
      - The DD loop measures 77 clocks against the budget of 46 (see missed
        targets).
    * - ``ladder_a_64qam``, ``ladder_c_64qam``
-     - Both track and decode with one bit error each (BER 4.3e-6 and 5.4e-6
-       against a bound of 2.3e-10). In both the one error is the only LLR of
-       exactly zero in the run.
+     - DP-64QAM at 30 dB with MU = MU_DD = 8 (``make -C dv/tb corners``).
+       Both track with every unit comparison passing, but decode 1 and 4 bit
+       errors (BER 4.3e-6 on 230,640 bits and 2.2e-5 on 184,512 bits)
+       against a bound of 2.3e-10, which is theory at 29 dB. The noise
+       estimate restarts as tracking starts, and the pilot Es/N0 of the
+       decoded superframes then lies between 25.0 and 27.3 dB on rung (a)
+       and between 25.0 and 26.0 dB on rung (c). Theory at the Es/N0 of each
+       superframe predicts 0.4 to 1.8 errors on rung (a) and 2.8 on rung
+       (c), so the errors fit the SNR that the chain delivers on this link.
+       The bound allows a loss of 1 dB, and the chain loses 2.7 to 5.0 dB
+       at 30 dB (see also the equalizer and phase recovery output SNR in
+       the README). Of the 4 errors of rung (c), 3 are LLRs of exactly zero.
    * - ``sop_singular``
      - SOP rotation through the singular point at 12 dB
        (``make -C dv/tb corners``). The chain reaches tracking after 227,328
@@ -252,13 +249,24 @@ Weaknesses
 - The ``ea_entry`` unit test runs on the channel of seed 5. On the channel
   of seed 3 the CMA at MU = 10 stays near 4.8 dB for 2,560 blocks in the
   model and the design alike, and neither DD step recovers it.
-- The folds of ``kb_dm_snr`` (shared ``kb_add_tree``), ``kb_cpr_derotate``,
-  ``kb_cpr_slip_buf`` (shared ``kb_cpr_turn``) and ``kb_cpr_anchor`` were
-  proved equivalent to their former versions by a yosys matched-register
-  flow with a four-step induction, which is not committed, so the proofs
-  cannot be rerun from the repository. ``kb_cpr_anchor`` at 128 lanes did not
-  finish. ``kb_add_tree`` is unsigned and resets its flops, so it does not
-  replace ``kb_ic_sum`` without a latency and reset change.
+- The adaptation chapter gives no clock for ``moments_valid``, on which
+  ``kb_ea_pmd`` samples ``fs_skew``. The ``ea_dgd`` comparison therefore
+  accepts the skew of any clock from the inverse transform of the last W
+  set to the end of the pass, so a unit that samples the skew anywhere in
+  that window passes.
+- The ``dm`` comparison accepts ``dm_snr`` within 5 % or 16 LSB of the
+  model estimate of any of the last twelve clocks, because a restart moves
+  the estimate far within the latency of the unit. A ``dm_snr`` that lags
+  by up to twelve clocks therefore passes, and the check is made only every
+  1,024 words.
+- ``kb_add_tree`` is unsigned and resets its flops, so it does not replace
+  ``kb_ic_sum`` without a latency and reset change.
+- The restart of the noise estimate on a rise of ``seq_dm_en`` changed the
+  function of ``kb_dm_snr`` after its fold. ``make equiv`` proves the present
+  module against the one before the fold, so it cannot pass for
+  ``kb_dm_snr`` any more, and the results of the refactor equivalence table
+  in the verification chapter were taken before the restart. ``make equiv``
+  was not rerun on this tree.
 - The frame tracker counts a training hit only where it is the peak of its
   word. In a diagnostic run with the equalizer at 2 to 3 dB it dropped frame
   lock once where the model held it.
@@ -289,11 +297,13 @@ Weaknesses
 - No test reaches the saturation of the monitor counters, which needs
   about 2^30 clocks, and ``mon_ber`` still allows 16 reads for CTRL.MON_CLEAR
   although the interface chapter now states its delay.
-- In the two 64QAM rungs at 30 dB the one bit error of each run is the one
-  LLR of exactly zero.
-- ``kb_ea_coef`` was rewritten with generate loops and checked by its unit
-  tests, but not proved equivalent to the former version. ``kb_cpr_score``
-  and ``kb_ea_center`` were.
+- The words that enter the demapper between the rise of ``seq_dm_en`` and
+  the first update of the noise estimate with pilots take the gain of the
+  old estimate. The restart reaches the gain about ten clocks after the
+  first pilot word, so if the enable rises within that time of a
+  superframe start, or in its training words, the first payload words of
+  that superframe are scaled low. In the runs above the enable rose 88
+  clocks before a superframe start, and no test places it closer.
 - ``make synth`` leaves out paths launched at a reset before placement by
   matching the reset synchronizer's output name. The ``kb_ea_sing`` run
   writes one input delay for each of its 65,536 tap bits, which is the
@@ -347,10 +357,14 @@ Weaknesses
   error, not a worst case. An input whose rounding errors line up on one bin
   can exceed it without a fault in the engine. The largest error of the
   tests reaches 0.68 of it (128-point inverse, no stage halved).
-- ``kb_ea_coef`` has no equivalence proof against its version before the
-  generate rewrite, because that version does not elaborate at 32 lanes
-  within 6 GB (see the verification chapter, refactor equivalence).
-  ``make equiv`` therefore fails.
+- ``kb_ea_coef`` was rewritten with generate loops and checked by its unit
+  tests, but has no equivalence proof against its version before the
+  rewrite, because that version does not elaborate at 32 lanes within 6 GB
+  (see the verification chapter, refactor equivalence). ``make equiv``
+  therefore fails. Since the rewrite the unit also stops adding V on the
+  first clock after NU changes to 0, so a proof against the former version
+  would now have to allow that difference. ``kb_cpr_score`` and
+  ``kb_ea_center`` were proved equivalent after their rewrites.
 - The acquisition step budgets are set at the 95th percentile of the
   model's step lengths, because the 99th percentiles of the tuning trials
   sum to 15,967 clocks at the default superframe, above the 15,625 of the

@@ -130,6 +130,8 @@ unless stated.
 | NCO lane phases over 3,000 clocks of random frequency words | bit-exact | `make unit T=fr_nco` |
 | Phase search, QPSK at 7.3 dB | no slip in 95,520 symbols, injected slips on X, Y and both corrected | `make unit T=cpr_slip` |
 | LLRs and packing, three formats, K = 16 to 256 | bit-exact with the model | `make unit T=dm_pack` |
+| Noise estimate after the enable rises behind unanchored pilots, 64QAM at 30 dB and QPSK at 12 dB | within 0.84 and 0.72 dB of the link, no zero LLR in 43,440 | `make unit T=dm_pack` |
+| Rate-term rounding of W and V, ties at every shift and saturation | bit-exact with the adaptation chapter over 400 blocks | `make unit T=ea_rate` |
 | Blind dispersion scan duration, CD_SETTLE = 8 | 19,795 clocks (small), 102,235 clocks (large) | `make unit T=ctl_scan` |
 | Blind dispersion scan against its model, sweep of the range at both signs, seeds 1 to 4 | bit-exact, within 42 and 2 ps/nm without noise, 134 and 13 ps/nm with 20 % tone noise (small, large); C/16 missed by 1 (small) and 2 (large) of 136 noisy scans | `make unit T=ctl_scan SEED=1` to `SEED=4` |
 | Back-end model against theory at BER 1e-2 | 0.19 dB (QPSK), 0.19 dB (16QAM), 0.30 dB (64QAM) | `make -C dv/tb model` (`back_check`) |
@@ -137,7 +139,7 @@ unless stated.
 | Proofs of the APB completer, both crossings, the sequencer, the mapped RAM, the NCO and the unwrap | 13 of 13 pass | `make formal` |
 | Conditioner AGC and I/Q loops at the reset shifts | output power 1.000, I/Q ratio 0.998 | `make unit T=ic_agc` |
 | Rungs (a) and (b) at 30 dB, DD tracking, with every unit comparison | tracking, every superframe decoded with no bit error and no pilot error | `make -C dv/tb run` (`ladder_a`, `ladder_b`) |
-| Rungs (c) to (f): random SOP and DGD, 20 ppm, 2 GHz, skew and I/Q imbalance | tracking in 368,864 to 377,440 symbols, no bit error | `make -C dv/tb corners` (`ladder_c` to `ladder_f`) |
+| Rungs (c) to (f): random SOP and DGD, 20 ppm, 2 GHz, skew and I/Q imbalance | tracking in 201,600 to 214,464 symbols, no bit error, every unit comparison passes | `make -C dv/tb corners` (`ladder_c` to `ladder_f`) |
 | Cold start on the 14 dB link, then a core reset and a register reset | tracking, no bit error | `make -C dv/tb run` (`reset_core`, `reset_reg`) |
 | Injected slips on X, on Y and on both in one clock | counted exactly, corrected from the next pilot | `make -C dv/tb corners` (`mon_slips`) |
 | Rung (a) with RDE tracking, and at the largest DD step | tracking, no bit error | `make -C dv/tb run` (`track_rde`, `gain_max`) |
@@ -164,6 +166,8 @@ unless stated.
 | Resets of each domain during acquisition and in tracking, CTRL.RESTART, a format change by commit | re-acquisition, no bit error, MON_CD with the programmed sign | `make -C dv/tb corners` (`reset_*_acq`, `reset_*_track`, `restart`, `format_change`) |
 | Swapped, inverted and swapped-and-inverted polarizations, 12 dB, and a pilot across the block boundary | tracking, BER within bound | `make -C dv/tb corners` (`swap_xy`, `invert_y`, `invert_both`, `invert_nocd`, `swap_invert`, `pilot_straddle`) |
 | DP-16QAM rungs (a) and (c) at MU = MU_DD = 8 | tracking, every unit comparison passes | `make -C dv/tb corners` (`ladder_a_16qam`, `ladder_c_16qam`) |
+| DP-64QAM rungs (a) and (c) at 30 dB, MU = MU_DD = 8 | tracking, every unit comparison passes, BER 4.3e-6 and 2.2e-5 against a bound of 2.3e-10 (fails) | `make -C dv/tb corners` (`ladder_a_64qam`, `ladder_c_64qam`) |
+| Rung (a) with DD tracking and the rate term at the largest gains the register rules allow (MU = 7, MU_DD = 7, NU = 17) | tracking, no bit error, every unit comparison passes | `make -C dv/tb run` (`rate_max`) |
 
 The large-build timing loop sums to 35 clocks from the unit latencies, and
 the DD loop at the large build is not measured.
