@@ -1220,8 +1220,8 @@ All of them are the clean 30 dB link of ``ladder_a``.
        power 1.00, no bit error in 369,024 bits, pilot SNR 24.3 dB
    * - ``gain_max`` (``ladder``)
      - MU = 7, MU_DD = 7, NU = 0, CMA then DD
-     - Tracking with no bit error in 76,880 and a pilot SNR of 23.3 dB. The
-       test fails on the ``tr`` and ``ea`` comparisons only
+     - Pass. Tracking with no bit error in 76,880 and a pilot SNR of
+       23.3 dB
 
 The ``ea_stable`` run of ``rate_max`` is
 ``make -C dv/tb run-list LIST=rate_max:ea_stable:rate_max``. CMA and RDE at
@@ -1612,21 +1612,16 @@ analysis) and the spans by ``span_8``, ``span_16`` and ``span_32``.
    * - ``gain_max``
      - Pass, no bit error in 76,880, ``MON_SNR`` 25.4 dB
    * - ``rate_max``
-     - Fail on the ``ea`` comparison at the switch to DD, which drops the
-       blind blocks that the design completes (known issues), and on the
-       ``dm`` comparison. No bit error, the design bit-exact with
-       Coefficient update (``ea_rate``)
+     - Pass. No bit error, every unit comparison agrees across the switch
+       to DD
    * - ``stab_dd_rate``
      - Pass, ``MON_SNR`` 25.8 dB after 24 superframes
    * - ``span_8``
-     - Fail. Tracking, 1 bit error in 76,880 at 30 dB, ``MON_SNR``
-       15.0 dB, ``MON_DGD`` 1.13 T against 1 T, Y power 0.676 in CMA
+     - Pass. ``MON_DGD`` 0.996 T against 1 T
    * - ``span_16``
-     - Fail. Tracking, no bit error in 61,504, ``MON_SNR`` 16.6 dB,
-       ``MON_DGD`` 2.08 T against 2 T, Y power 0.707 in CMA
+     - Pass. ``MON_DGD`` 1.988 T against 2 T
    * - ``span_32``
-     - Fail. Tracking, no bit error in 61,504, ``MON_SNR`` 17.7 dB,
-       ``MON_DGD`` 3.84 T against 4 T, Y power 0.718 in CMA
+     - Pass. ``MON_DGD`` 3.977 T against 4 T
    * - ``settle_a``
      - Pass. No bit error in 1,476,096, ``MON_SNR`` 26.2 dB after 96
        superframes (see Coefficient noise)
