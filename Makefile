@@ -5,6 +5,8 @@ VERILATOR ?= verilator
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 MUTANT_JOBS ?= $(JOBS)
+# the unit and top-level tests collect line, branch and functional coverage unless COVERAGE=0
+COVERAGE ?= 1
 
 export TMPDIR := /tmp
 
@@ -20,11 +22,11 @@ UNIT_ORDER := $(shell for t in $(UNIT_TESTS); do \
 	else size=$$(sed -n 's/^-f //p' dv/unit/$$t/files.f | xargs cat dv/unit/$$t/files.f | grep -v '^[-+]' | xargs cat | wc -c); fi; \
 	echo "$$size $$t"; done | sort -rn | cut -d' ' -f2)
 
-.PHONY: all ci synth pnr lint elab elab-large test unit unit-tests top-tests mutants summary clean help
+.PHONY: all ci synth pnr lint elab elab-large test unit unit-tests top-tests coverage mutants summary clean help
 
 all: lint elab test
 
-# the CI sequence: lint and elab beside the unit tests, then the top level, then the mutants,
+# the CI sequence: lint and elab beside the unit tests, then the top level and its coverage, then the mutants,
 # with parallelism capped to stay inside 24 GB
 ci:
 	@mkdir -p $(BUILD)
@@ -32,16 +34,18 @@ ci:
 	  echo $$? >$(BUILD)/ci_static.rc ) & \
 	$(MAKE) --no-print-directory unit-tests JOBS=6; \
 	$(MAKE) --no-print-directory top-tests; \
+	$(MAKE) --no-print-directory coverage; coverage=$$?; \
 	wait; cat $(BUILD)/ci_static.log; \
 	$(MAKE) --no-print-directory mutants MUTANT_JOBS=6; mutants=$$?; \
 	static=$$(cat $(BUILD)/ci_static.rc); \
 	echo "lint and elab: $$([ "$$static" = 0 ] && echo PASS || echo FAIL)"; \
 	echo "mutants: $$([ $$mutants = 0 ] && echo PASS || echo FAIL)"; \
+	echo "coverage: $$([ $$coverage = 0 ] && echo PASS || echo FAIL)"; \
 	$(MAKE) --no-print-directory summary; tests=$$?; \
-	[ "$$static" = 0 ] && [ $$mutants = 0 ] && [ $$tests = 0 ]
+	[ "$$static" = 0 ] && [ $$mutants = 0 ] && [ $$coverage = 0 ] && [ $$tests = 0 ]
 
 help:
-	@echo "targets: ci lint elab elab-large test unit T=<name> mutants synth pnr clean"
+	@echo "targets: ci lint elab elab-large test coverage unit T=<name> mutants synth pnr clean"
 
 # lint on both builds at once, after a check that every mutant row still names its line
 lint:
@@ -62,7 +66,7 @@ elab-large:
 unit:
 	@mkdir -p $(BUILD)/unit
 	@touch $(BUILD)/unit/started
-	+@bash dv/run_unit.sh $(T) $(BUILD)/unit $(SEED)
+	+@COVERAGE=$(COVERAGE) bash dv/run_unit.sh $(T) $(BUILD)/unit $(SEED)
 
 # every unit test, sharing the make job slots with the C++ compiles
 unit-tests:
@@ -72,20 +76,26 @@ unit-tests:
 	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix unit-,$(UNIT_ORDER))
 
 unit-%:
-	+@bash dv/run_unit.sh $* $(BUILD)/unit $(SEED) || true
+	+@COVERAGE=$(COVERAGE) bash dv/run_unit.sh $* $(BUILD)/unit $(SEED) || true
 
 # a test on another test's model waits for that test, so that it holds no job slot while the model builds
 SHARED_MODELS := $(shell sed -n 's/^\([a-z0-9_]*\) \([a-z0-9_]*\).*/\1:\2/p' dv/unit/shared_models.txt)
 $(foreach pair,$(SHARED_MODELS),$(eval unit-$(firstword $(subst :, ,$(pair))): unit-$(lastword $(subst :, ,$(pair)))))
 
 top-tests:
-	@$(MAKE) -C dv/tb BUILD=$(abspath $(BUILD))/top SYMS=32 run
+	@$(MAKE) -C dv/tb BUILD=$(abspath $(BUILD))/top SYMS=32 COVERAGE=$(COVERAGE) run
 
 test: unit-tests top-tests
 	@$(MAKE) --no-print-directory summary
 
 summary:
 	@$(PYTHON) dv/summary.py $(BUILD)/unit/results.txt $(BUILD)/top/results.txt dv/known_failures.txt
+
+# coverage merged from the data that the last make test left, per unit and per bin
+coverage:
+	@$(PYTHON) dv/coverage.py --out $(BUILD)/coverage --unit-dir $(BUILD)/unit --unit-tests "$(UNIT_TESTS)" \
+	  --top-dir $(BUILD)/top/cov --top-tests "$$($(MAKE) -s --no-print-directory -C dv/tb tests)" \
+	  --reasons dv/coverage_reasons.txt --bins dv/coverage_bins.txt --macros rtl/macros.f
 
 # every row of dv/mutants/mutants.tsv against its unit tests
 mutants:

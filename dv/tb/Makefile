@@ -30,6 +30,13 @@ COMPARE_SRC := $(wildcard $(TB)/compare_front.cpp $(MODEL)/rx_front.cpp $(TB)/co
 PROBE_SV := $(wildcard $(ROOT)/dv/checkers/kb_rx_probe_front.sv $(ROOT)/dv/checkers/kb_rx_probe_back.sv \
 	$(ROOT)/dv/checkers/kb_ea_probe.sv $(ROOT)/dv/checkers/kb_ea_pow_probe.sv)
 
+# line, branch and functional coverage of the same runs, read by make coverage
+COVERAGE ?= 1
+ifeq ($(COVERAGE),1)
+COV_FLAGS := --coverage-line --coverage-user
+COV_SV := $(ROOT)/dv/checkers/kb_rx_cov.sv
+endif
+
 TB_SRC := $(TB)/main.cpp $(TB)/tests.cpp $(TB)/bench.cpp $(TB)/sim.cpp $(TB)/channel.cpp \
 	$(TB)/decoder.cpp $(TB)/snr_trace.cpp $(MODEL)/kb_model.cpp $(MODEL)/kb_regfile.cpp $(COMPARE_SRC)
 CXXFLAGS_TB := -std=c++17 -DKB_SYMS=$(SYMS) -I$(MODEL) -I$(TB) -I$(GEN)
@@ -62,7 +69,9 @@ CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladde
 	mon_synth:mon_synth:mon_synth span_8:span_dgd:span_8 span_16:span_dgd:span_16 span_32:span_dgd:span_32 \
 	stab_dd_rate:ea_stable:stab_dd_rate stab_rde:ea_stable:stab_rde settle_a:ladder:settle_a \
 	ladder_k16:ladder:ladder_k16 ladder_k48:ladder:ladder_k48 slip_last_pilot:slip_last_pilot:slip_last_pilot \
-	slip_last_pilot_k256:slip_last_pilot:slip_last_pilot_k256
+	slip_last_pilot_k256:slip_last_pilot:slip_last_pilot_k256 \
+	angles_8:ladder:angles_8 angles_32:ladder:angles_32 span_odd:ladder:span_odd \
+	seq_timeout:seq_timeout:seq_timeout track_loss:track_loss:track_loss
 LONG_TESTS := ladder_g:ladder:ladder_g ladder_g_16qam:ladder:ladder_g_16qam ladder_g_64qam:ladder:ladder_g_64qam \
 	acq_target:acq_target:acq_target acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256 \
 	tracking_16qam:tracking:track_16qam tracking_16qam_dd:tracking_sweep:track_16qam_dd \
@@ -72,7 +81,7 @@ LARGE_TESTS := large_qpsk:ladder:large_qpsk large_qpsk_cd:ladder:large_qpsk_cd
 
 LONG_ARGS ?= +trials=20
 
-.PHONY: run rerun corners long large model build run-list clean
+.PHONY: run rerun corners long large model build run-list tests clean
 
 # the model checks need no design, so they run beside the Verilator build
 run:
@@ -108,27 +117,31 @@ large:
 	@$(MAKE) --no-print-directory build SYMS=128 BUILD=$(BUILD)/large
 	@$(MAKE) --no-print-directory run-list SYMS=128 BUILD=$(BUILD)/large LIST="$(LARGE_TESTS)" TEST_TIMEOUT=7200
 
+# names of the default tests, for make coverage
+tests:
+	@echo $(foreach spec,$(TESTS),$(firstword $(subst :, ,$(spec))))
+
 # a failed build leaves no binary, so every test that needs it fails
 build: $(GEN)/kb_params.h
 	@mkdir -p $(OBJ)
 	@rm -f $(BIN)
 	@cd $(ROOT) && $(VERILATOR) --cc --exe --build -j $(JOBS) --assert \
 		--x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-		-Irtl/include $(RTL_SRC) $(PROBE_SV) --top-module kb_rx -GSYMS_PER_CLK=$(SYMS) \
+		-Irtl/include $(COV_FLAGS) $(RTL_SRC) $(PROBE_SV) $(COV_SV) --top-module kb_rx -GSYMS_PER_CLK=$(SYMS) \
 		-Mdir $(OBJ) -o kb_rx_tb -CFLAGS "$(CXXFLAGS_TB)" -MAKEFLAGS "$(VL_OPT)" $(TB_SRC) \
 		>$(BUILD)/build.log 2>&1 \
 		|| echo "kb_rx build failed, see $(BUILD)/build.log"
 
 run-list:
-	@mkdir -p $(BUILD)
+	@mkdir -p $(BUILD)/cov
 	@for spec in $(LIST); do \
 	  name=$${spec%%:*}; rest=$${spec#*:}; fn=$${rest%%:*}; rest=$${rest#*:}; \
 	  cs=$${rest%%:*}; pclk=$(PCLK_PS); case $$rest in *:*) pclk=$${rest#*:};; esac; \
 	  caseopt=; [ -n "$$cs" ] && caseopt=+case=$(CASES)/$$cs.case; \
-	  log=$(BUILD)/$$name.log; \
+	  log=$(BUILD)/$$name.log; cov=$(BUILD)/cov/$$name.dat; rm -f $$cov $$cov.*; \
 	  if [ -x $(BIN) ]; then \
 	    timeout $(TEST_TIMEOUT) $(BIN) +test=$$fn $$caseopt +seed=$(SEED) +pclk_ps=$$pclk $(EXTRA) \
-	      +verilator+rand+reset+2 +verilator+seed+$(SEED) >$$log 2>&1; rc=$$?; \
+	      +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+coverage+file+$$cov >$$log 2>&1; rc=$$?; \
 	  else echo "no kb_rx build" >$$log; rc=1; fi; \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS $$fn" $$log && ! grep -q "^FAIL\|%Error" $$log; \
 	  then v=PASS; else v=FAIL; fi; \

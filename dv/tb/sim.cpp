@@ -6,6 +6,9 @@
 #include <stdexcept>
 
 #include "Vkb_rx___024root.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace kb {
 
@@ -54,6 +57,13 @@ Sim::Sim(int argc, char** argv, uint64_t pclk_period_ps) : ctx_(new VerilatedCon
 
 Sim::~Sim() {
   top_->final();
+#if VM_COVERAGE
+  // a test that makes several simulations writes one file for each, numbered after the first
+  static int simulations = 0;
+  std::string file = ctx_->coveragep()->defaultFilename();
+  if (simulations++) file += "." + std::to_string(simulations);
+  ctx_->coveragep()->write(file);
+#endif
   delete top_;
 }
 
