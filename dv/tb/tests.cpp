@@ -2534,6 +2534,111 @@ static int tr_gain_max(int argc, char** argv, const Options& opt) {
   return b.sim.finish(opt.test);
 }
 
+// Each acquisition step ended by its own timeout. A commit sets the step's TO
+// field to 1, so the step times out 65 clocks after it starts, and the same
+// commit puts back the field of the step before.
+static int seq_timeout(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  const std::pair<int, const char*> steps[] = {{2, "TO_CD"},    {4, "TO_TIMING"}, {5, "TO_CMA"},   {6, "TO_FRAME"},
+                                               {7, "TO_FREQ"},  {8, "TO_PHASE"},  {9, "TO_SWITCH"}};
+  b.sim.set_watchdog(9 * s.acq_symbols / KB_SYMS + 20000);
+  b.power_on();
+  b.sim.write(REG_IRQ_ENABLE, (1u << NUM_CAUSES) - 1);
+  if (!b.program()) return b.sim.finish(opt.test);
+  b.enable();
+
+  const char* previous = nullptr;
+  for (const auto& step : steps) {
+    if (previous) b.setup.fields.erase(previous);
+    b.setup.fields[step.second] = 1;
+    previous = step.second;
+    if (!b.program()) return b.sim.finish(opt.test);
+
+    // the step is seen, then its timeout, then the return to dispersion
+    const std::string name = b.seq_name(step.first);
+    const uint64_t start = b.sim.clk_cycles();
+    bool seen = false;
+    bool timed_out = false;
+    while (int64_t(b.sim.clk_cycles() - start) * KB_SYMS < s.acq_symbols) {
+      b.sim.run_clk(16);
+      const int seq = (b.status() >> STATUS_SEQ_LSB) & ((1 << STATUS_SEQ_W) - 1);
+      if (seq == 10) {
+        b.sim.error(name + ": tracking reached with TO of the step at 1");
+        return b.sim.finish(opt.test);
+      }
+      if (!seen && (seq == step.first || (step.first == 2 && seq == 3))) {
+        seen = true;
+        b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+        continue;
+      }
+      if (seen && ((b.sim.read(REG_IRQ_STATUS) >> CAUSE_TIMEOUT) & 1)) {
+        timed_out = true;
+        break;
+      }
+    }
+    if (!timed_out) {
+      b.sim.error(name + (seen ? ": no TIMEOUT cause" : ": step not reached"));
+      return b.sim.finish(opt.test);
+    }
+    b.sim.note(name + ": timed out");
+  }
+
+  // acquisition completes once every TO is back at its reset value
+  b.setup.fields.erase(previous);
+  if (!b.program()) return b.sim.finish(opt.test);
+  b.dec.forget_alignment();
+  int64_t taken = 0;
+  if (!b.wait_tracking(s.acq_symbols, &taken)) b.sim.error("no tracking after the timeouts were put back");
+  else b.sim.note("tracking after " + std::to_string(taken) + " symbols");
+  return b.sim.finish(opt.test);
+}
+
+// Causes of a loss in tracking, each made by a commit that the link cannot
+// meet, then put back before the next acquisition.
+static int track_loss(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  struct Breaker {
+    const char* cause;
+    const char* field;
+    int64_t value;
+  };
+  const Breaker breakers[] = {{"pilot phase error", "PHERR_BOUND", 0},
+                              {"timing tone", "TONE_MIN", 65535},
+                              {"frame", "SF_WORDS", s.frame.sf_words + 1}};
+  b.sim.set_watchdog(5 * (s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+
+  for (const Breaker& breaker : breakers) {
+    const std::string what = breaker.cause;
+    b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+    b.setup.fields[breaker.field] = breaker.value;
+    if (!b.program()) return b.sim.finish(opt.test);
+    uint32_t irq = 0;
+    for (int i = 0; i < 256 && !((irq >> CAUSE_LOSS) & 1); i++) {
+      b.sim.run_clk(128);
+      irq = b.sim.read(REG_IRQ_STATUS);
+    }
+    if (!((irq >> CAUSE_LOSS) & 1)) {
+      b.sim.error(what + ": no LOSS cause");
+      return b.sim.finish(opt.test);
+    }
+    b.sim.note(what + ": tracking lost");
+
+    b.setup.fields.erase(breaker.field);
+    if (!b.program()) return b.sim.finish(opt.test);
+    b.dec.forget_alignment();
+    int64_t taken = 0;
+    if (!b.wait_tracking(s.acq_symbols, &taken)) {
+      b.sim.error(what + ": no tracking after the field was put back");
+      return b.sim.finish(opt.test);
+    }
+    b.sim.note(what + ": tracking again after " + std::to_string(taken) + " symbols");
+  }
+  return b.sim.finish(opt.test);
+}
+
 static std::map<std::string, TestFn> make_table() {
   std::map<std::string, TestFn> table = {
       {"apb_reset", apb_reset},       {"apb_rw", apb_rw},         {"apb_commit", apb_commit},
@@ -2551,6 +2656,7 @@ static std::map<std::string, TestFn> make_table() {
       {"span_dgd", span_dgd},         {"tracking_sweep", tracking_sweep}, {"snr_floor", snr_floor},
       {"tr_delay", tr_delay},         {"tr_gain_max", tr_gain_max},
       {"dd_loop", dd_loop},           {"ea_stable", ea_stable},
+      {"seq_timeout", seq_timeout},   {"track_loss", track_loss},
   };
 
   // reset_<domain>_<acq|track>
