@@ -2536,12 +2536,13 @@ static int tr_gain_max(int argc, char** argv, const Options& opt) {
 
 // Each acquisition step ended by its own timeout. A commit sets the step's TO
 // field to 1, so the step times out 65 clocks after it starts, and the same
-// commit puts back the field of the step before.
+// commit puts back the field of the step before. The phase step is left out,
+// because on this link it ends in about 30 clocks.
 static int seq_timeout(int argc, char** argv, const Options& opt) {
   Setup s = case_for(opt);
   Bench b(argc, argv, opt, s);
-  const std::pair<int, const char*> steps[] = {{2, "TO_CD"},    {4, "TO_TIMING"}, {5, "TO_CMA"},   {6, "TO_FRAME"},
-                                               {7, "TO_FREQ"},  {8, "TO_PHASE"},  {9, "TO_SWITCH"}};
+  const std::pair<int, const char*> steps[] = {{2, "TO_CD"},   {4, "TO_TIMING"}, {5, "TO_CMA"},
+                                               {6, "TO_FRAME"}, {7, "TO_FREQ"},   {9, "TO_SWITCH"}};
   b.sim.set_watchdog(9 * s.acq_symbols / KB_SYMS + 20000);
   b.power_on();
   b.sim.write(REG_IRQ_ENABLE, (1u << NUM_CAUSES) - 1);
