@@ -94,6 +94,7 @@ summary:
 # coverage merged from the data that the last make test left, per unit and per bin
 coverage:
 	@$(PYTHON) dv/coverage.py --out $(BUILD)/coverage --unit-dir $(BUILD)/unit --unit-tests "$(UNIT_TESTS)" \
+	  --unit-off dv/unit/coverage_off.txt \
 	  --top-dir $(BUILD)/top/cov --top-tests "$$($(MAKE) -s --no-print-directory -C dv/tb tests)" \
 	  --reasons dv/coverage_reasons.txt --bins dv/coverage_bins.txt --macros rtl/macros.f
 

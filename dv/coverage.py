@@ -17,6 +17,7 @@ def parse_args():
     parser.add_argument("--out", required=True)
     parser.add_argument("--unit-dir", required=True)
     parser.add_argument("--unit-tests", required=True, help="names of the unit tests, space separated")
+    parser.add_argument("--unit-off", required=True, help="unit tests built without coverage")
     parser.add_argument("--top-dir", required=True)
     parser.add_argument("--top-tests", required=True, help="names of the top-level tests, space separated")
     parser.add_argument("--reasons", required=True)
@@ -107,7 +108,15 @@ def main():
 
     # every test of make test must have left its data
     inputs = []
+    skipped = set()
+    with open(args.unit_off) as handle:
+        for row in handle:
+            if row.strip() and not row.startswith("#"):
+                skipped.add(row.split()[0])
     for name in args.unit_tests.split():
+        if name in skipped:
+            print(f"unit test {name} is built without coverage (listed in {args.unit_off})")
+            continue
         path = os.path.join(args.unit_dir, name, "coverage.dat")
         if os.path.isfile(path):
             inputs.append(path)

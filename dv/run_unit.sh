@@ -35,6 +35,15 @@ fi
 
 # initialization code runs once, so it is compiled without optimization
 build_opts=(OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
+
+# line and branch coverage of the same run, read by make coverage
+cover_opts=()
+cover_args=()
+rm -f "$out/coverage.dat"
+if [ "${COVERAGE:-0}" = 1 ] && ! grep -qE "^($name|$model)\s" dv/unit/coverage_off.txt; then
+  cover_opts=(--coverage-line --coverage-user)
+  cover_args=("+verilator+coverage+file+$out/coverage.dat")
+fi
 if command -v ccache >/dev/null; then
   build_opts+=(OBJCACHE=ccache)
 fi
@@ -47,20 +56,21 @@ start=$SECONDS
 
   exec 9>"$mdir/build.lock"
   flock 9
-  if [ ! "$mdir/obj/built" -nt "$2/started" ]; then
+  if [ ! "$mdir/obj/built" -nt "$2/started" ] || [ "$(cat "$mdir/obj/coverage" 2>/dev/null)" != "${cover_opts[*]}" ]; then
     rm -f "$mdir/obj/built"
     {
       verilator --cc --exe --main --timing --assert -j 2 --output-split 8000 \
         -Wno-fatal -Wno-lint -Wno-style \
-        --x-initial unique --x-assign unique -Irtl/include \
+        --x-initial unique --x-assign unique -Irtl/include "${cover_opts[@]}" \
         -f "dv/unit/$model/files.f" -f rtl/macros.f --top-module "tb_$model" -Mdir "$mdir/obj" -o "tb_$model" &&
         make -C "$mdir/obj" -f "Vtb_$model.mk" "${build_jobs[@]}" "${build_opts[@]}" &&
+        echo "${cover_opts[*]}" >"$mdir/obj/coverage" &&
         touch "$mdir/obj/built"
     } >"$out/build.log" 2>&1 || { cat "$out/build.log"; exit 2; }
   fi
   flock -u 9
 
-  timeout 900 "$mdir/obj/tb_$model" +verilator+rand+reset+2 "+verilator+seed+$seed" "+vecdir=$out" "${extra[@]}"
+  timeout 900 "$mdir/obj/tb_$model" +verilator+rand+reset+2 "+verilator+seed+$seed" "+vecdir=$out" "${extra[@]}" "${cover_args[@]}"
   sim=$?
   [ $sim -eq 124 ] && exit 3
   [ $sim -eq 0 ] || exit 1
