@@ -53,7 +53,9 @@ TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_
 	ladder_a:ladder:ladder_a ladder_b:ladder:ladder_b track_rde:ladder:track_rde \
 	gain_max:ladder:gain_max rate_max:ladder:rate_max dd_loop:dd_loop:dd_loop \
 	tr_delay:tr_delay:traffic tr_gain_max:tr_gain_max:tr_gain_max \
-	fr_loop_delay:ladder:fr_loop_delay fr_gain_max:ladder:fr_gain_max
+	fr_loop_delay:ladder:fr_loop_delay fr_gain_max:ladder:fr_gain_max \
+	seq_timeout:seq_timeout:seq_timeout track_loss:track_loss:track_loss \
+	angles_8:ladder:angles_8 angles_32:ladder:angles_32 span_odd:ladder:span_odd
 CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladder:ladder_e \
 	ladder_f:ladder:ladder_f ladder_a_16qam:ladder:ladder_a_16qam ladder_a_64qam:ladder:ladder_a_64qam \
 	ladder_c_16qam:ladder:ladder_c_16qam ladder_c_64qam:ladder:ladder_c_64qam \
@@ -69,9 +71,7 @@ CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladde
 	mon_synth:mon_synth:mon_synth span_8:span_dgd:span_8 span_16:span_dgd:span_16 span_32:span_dgd:span_32 \
 	stab_dd_rate:ea_stable:stab_dd_rate stab_rde:ea_stable:stab_rde settle_a:ladder:settle_a \
 	ladder_k16:ladder:ladder_k16 ladder_k48:ladder:ladder_k48 slip_last_pilot:slip_last_pilot:slip_last_pilot \
-	slip_last_pilot_k256:slip_last_pilot:slip_last_pilot_k256 \
-	angles_8:ladder:angles_8 angles_32:ladder:angles_32 span_odd:ladder:span_odd \
-	seq_timeout:seq_timeout:seq_timeout track_loss:track_loss:track_loss
+	slip_last_pilot_k256:slip_last_pilot:slip_last_pilot_k256
 LONG_TESTS := ladder_g:ladder:ladder_g ladder_g_16qam:ladder:ladder_g_16qam ladder_g_64qam:ladder:ladder_g_64qam \
 	acq_target:acq_target:acq_target acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256 \
 	tracking_16qam:tracking:track_16qam tracking_16qam_dd:tracking_sweep:track_16qam_dd \
