@@ -124,6 +124,10 @@ Missed targets
      - Not shown. ``make synth`` met 2,604 ps on ``kb_ctl``, ``kb_ic_dc``, ``kb_ic_sum``, ``kb_fr_fine`` and the pipelined ``kb_dm_snr`` (+949 ps, -3,049 ps before). ``kb_dm``, ``kb_ic``, ``kb_tr``, ``kb_fs``, ``kb_fr``, ``kb_fs_corr``, ``kb_cpr_window`` and ``kb_ea_pow`` reached the 8 GB memory limit, ``kb_fr_est`` the time limit, and the timing of ``kb_ea_sing`` did not finish. ``kb_cd``, ``kb_eq``, ``kb_ea`` and ``kb_cpr`` were not run as units. The physical design chapter lists a proposed fix for each.
    * - Unit tests within 90 seconds of build and run
      - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` reuse the compiled models of ``ea_cma`` and ``cpr_bps``. ``make unit-tests JOBS=4`` took 1,325 s on a loaded machine.
+   * - Line and branch coverage of at least 90 % in every unit
+     - Missed in ``kb_ic`` only, with 97 of 113 lines (85.8 %) and 37 of 45 branches (82.2 %) hit (``make coverage``). Every point left is a limit of the DC, AGC or Gram-Schmidt accumulators, which no unit or top-level test drives past its loop range, so ``make coverage`` fails until a conditioner test with inputs beyond those ranges is written. Every other unit is at 90 % or more.
+   * - Every cover point of the test plan hit
+     - Missed. ``make test`` hits 75 of the 96 functional bins (``make coverage``). Fourteen more belong to corner cases of ``make -C dv/tb corners``, which CI does not run, and the singular bins among them wait for ``sop_singular`` to reach tracking. Three are raised by ``apb_commit`` and ``track_loss`` but not counted, because of the checker faults listed under weaknesses. Four have no test yet: a tap-centre fault in tracking (two bins), a loss of the timing lock in tracking, and a timeout of the phase step.
    * - CI within ten minutes for lint, elab and test
      - Missed. See the verification chapter for the last ``.ci/run`` time. ``make elab`` took 433 s with one unit at a time after the slice loops of ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center`` became generate loops (``kb_ea`` 797 s down to 101 s). The same change nearly doubled Verilator's lint of the large build (759 s), which is now the slowest static step.
 
@@ -234,6 +238,31 @@ Weaknesses
   matching the reset synchronizer's output name. The ``kb_ea_sing`` run
   writes one input delay for each of its 65,536 tap bits, which is the
   likely cause of its stalled timing.
+- ``ctl_scan`` fails when it is built with coverage. The scan at
+  3,439 ps/nm (roll-off 0.1, noise 0.2) lands 140 ps/nm off against a bound
+  of 128, and 94 ps/nm off without coverage, because the instrumented model
+  draws its random initial state in another order. The test therefore runs
+  without coverage (``dv/unit/coverage_off.txt``). Its margin at that point
+  depends on the initial state.
+- The loss causes in the coverage report are inferred by the checker from
+  the conditions seen in the four clocks before the loss, not read from the
+  sequencer. In ``track_loss`` a commit of TONE_MIN = 65535 in tracking
+  raises LOSS, but the checker saw ``tr_tone`` at or above ``cfg_tone_min``
+  in at least one of those clocks, and a pilot error, and a commit of SF_WORDS one word
+  longer than the link raises LOSS with ``fs_lock`` still high and none of
+  the listed conditions. Either the rule of the checker or the loss path
+  of ``kb_ctl_seq`` does not follow the acquisition sequence of the
+  interface chapter. Not yet resolved.
+- The COMMIT bin of ``cg_cause`` samples ``reg_cause``, which does not carry
+  COMMIT, so it is never hit although ``apb_commit`` raises COMMIT.
+- ``seq_timeout`` leaves out the phase step, which on its 30 dB link ends
+  about 30 clocks after it starts, before the shortest timeout of 65
+  clocks.
+- The instrumented top-level model needs up to 4.0 GB for one C++ compile
+  job. On the shared machine two compiles with four jobs were stopped by
+  the kernel for lack of memory, and one unit test build (``ea_cma``) too.
+  The build ran with two jobs. CI builds the top level with as many jobs as
+  there are cores.
 - ``dv/mutants/prove.sh`` cannot read ``kb_cordic``'s real-valued
   localparam, so a mutant in a module that instantiates it cannot be proved.
 

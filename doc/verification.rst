@@ -311,6 +311,26 @@ penalty, 1.0 dB unless stated.
        gains, EQ.MU and EQ.MU_DD at 7, and in ``rate_max`` also EQ.NU at 13
      - As for a ladder rung
      - Adaptation loop stability at its largest gains
+   * - ``seq_timeout``
+     - Cold start on the clean 30 dB link with the TO field of one step at
+       1 at a time (dispersion, timing, CMA, frame, frequency and switch),
+       each committed during acquisition together with the previous field
+       put back, then every TO back at its reset value
+     - The step seen in STATUS.SEQ, then the TIMEOUT cause, never tracking
+       while a TO is at 1, and tracking once all are back
+     - Step timeouts, commit during acquisition
+   * - ``track_loss``
+     - Tracking on the clean 30 dB link, then a commit of PHERR_BOUND 0, of
+       TONE_MIN 65535 and of SF_WORDS one word longer than the link, each
+       put back after the loss
+     - LOSS cause within 256 polls of 128 clocks after each commit, and
+       tracking again within 500,000 symbols
+     - Losses in tracking
+   * - ``angles_8``, ``angles_32``, ``span_odd``
+     - Rung (a) of the ladder with ``+compare`` and CPR.ANGLES 8, ANGLES 32,
+       or EQ.TAPS 15
+     - As for a ladder rung
+     - Test angles, odd span
 
 Every test that reaches tracking also checks the status and monitors
 against the channel: every lock flag set, CD_NEG equal to the inversion of
@@ -1340,17 +1360,512 @@ must be within 0.2 dB of the NumPy receiver, the fixed-point target.
      - 1.16e-2
      - 0.25
 
-Cover points
-------------
+Coverage
+--------
 
-The tests log, and the coverage run is to collect, these cover points:
-every sequencer state in STATUS, both values of STATUS.CD_NEG, FS_SWAP,
-FS_CONJ_X and FS_CONJ_Y, each of the ten cause bits raised, every shadowed
-field written at both limits and refused one step outside, every PSTRB
-pattern, each loop-gain rule refusing a commit, each reset alone and both
-together in acquisition and in tracking, an access in the first cycle after
-each reset, a slip on X, on Y and on both in one clock, and DP-QPSK,
-DP-16QAM and DP-64QAM decoded at the top level.
+Coverage is taken from the runs of ``make test`` themselves. The unit tests
+and the top-level tests are built with Verilator's ``--coverage-line`` and
+``--coverage-user``, and each run writes its own data file, in
+``build/unit/<test>/coverage.dat`` and ``build/top/cov/<test>.dat``. A test
+that makes several simulations (a sweep) writes one numbered file for each
+further simulation. ``make coverage`` merges the files of the last
+``make test`` with ``verilator_coverage``, writes annotated copies of every
+source file with an uncovered point to ``build/coverage/annotated``, and
+writes the report to ``build/coverage/report.txt``. It fails when the data
+file of any unit test or default top-level test is missing, so a test that
+crashed or timed out before writing its data fails coverage too.
+``COVERAGE=0`` builds the tests without instrumentation. The mutants are
+never instrumented.
+
+Code coverage
+^^^^^^^^^^^^^
+
+Verilator instruments the statements of procedural blocks. A line is a
+source line that holds such a statement, and a branch is one arm of an
+``if``, an ``else``, a ``case`` item or a conditional operator in a
+procedural block. Continuous assignments carry no point. Points are summed
+over every instance, so a line counts as hit when any instance of its
+module runs it in any test. The simulation models of the memory macros
+(``rtl/macros.f``) are not counted. Toggle coverage is not collected.
+Verilator switches it on for the whole model, and its only switch per file
+or line turns off line coverage there too, so the control paths cannot have
+toggle coverage alone.
+
+Every uncovered line and branch must be listed in
+``dv/coverage_reasons.txt`` by file and line with one of three reasons:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Reason
+     - Meaning
+   * - ``unreachable``
+     - The point cannot be reached by construction. It is left out of the
+       figures.
+   * - ``other-build``
+     - The point is reached only with the parameters of the large build. It
+       is left out of the figures.
+   * - ``test``
+     - A test that would reach the point has not been written. The point
+       stays in the figures as missed.
+
+A unit passes when at least 90 % of its counted lines and of its counted
+branches are hit and every uncovered point has a reason. ``make coverage``
+fails if any unit does not pass.
+
+The figures below are from one run of ``make unit-tests JOBS=3`` and of the
+default top-level tests at the small build with seed 1, merged by
+``make coverage``. ``ea_cma`` was run again after its build had been stopped
+for lack of memory. The "Left out" column counts the points with an
+``unreachable`` or ``other-build`` reason. Every uncovered point has a
+reason. ``kb_ic`` is under 90 % in both figures, because the limits of
+the DC, AGC and Gram-Schmidt accumulators are never reached, so
+``make coverage`` fails. The ``top`` row (``kb_rx``) has no procedural
+point.
+
+.. list-table:: Code coverage per unit, ``make coverage``
+   :header-rows: 1
+
+   * - Unit
+     - Lines hit
+     - Branches hit
+     - Left out
+     - Verdict
+   * - ``cd``
+     - 29 of 29 (100.0 %)
+     - 38 of 38 (100.0 %)
+     - 0
+     - pass
+   * - ``cpr``
+     - 288 of 288 (100.0 %)
+     - 256 of 257 (99.6 %)
+     - 13
+     - pass
+   * - ``ctl``
+     - 326 of 327 (99.7 %)
+     - 258 of 265 (97.4 %)
+     - 2
+     - pass
+   * - ``dm``
+     - 225 of 225 (100.0 %)
+     - 121 of 123 (98.4 %)
+     - 5
+     - pass
+   * - ``ea``
+     - 303 of 309 (98.1 %)
+     - 298 of 310 (96.1 %)
+     - 4
+     - pass
+   * - ``eq``
+     - 18 of 18 (100.0 %)
+     - 8 of 8 (100.0 %)
+     - 0
+     - pass
+   * - ``fft``
+     - 73 of 73 (100.0 %)
+     - 20 of 20 (100.0 %)
+     - 13
+     - pass
+   * - ``fr``
+     - 312 of 312 (100.0 %)
+     - 183 of 184 (99.5 %)
+     - 4
+     - pass
+   * - ``fs``
+     - 300 of 300 (100.0 %)
+     - 165 of 170 (97.1 %)
+     - 32
+     - pass
+   * - ``ic``
+     - 97 of 113 (85.8 %)
+     - 37 of 45 (82.2 %)
+     - 0
+     - fail
+   * - ``tr``
+     - 93 of 95 (97.9 %)
+     - 72 of 80 (90.0 %)
+     - 0
+     - pass
+   * - ``common``
+     - 69 of 69 (100.0 %)
+     - 56 of 56 (100.0 %)
+     - 11
+     - pass
+
+Functional coverage
+^^^^^^^^^^^^^^^^^^^
+
+The covergroups of ``dv/checkers/kb_rx_cov.sv`` are bound into
+``kb_ctl``, ``kb_ctl_seq`` and ``kb_ctl_regs`` in the top-level build only.
+Verilator's ``get_coverage()`` returns 0 and ignores ``binsof``, so the
+report reads the count of every bin from the merged data file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Covergroup
+     - Sampled
+     - Bins
+   * - ``cg_setting``
+     - On each entry into tracking, and on each promotion in tracking
+     - FORMAT, PILOT_K (16, 32, 48, 256, any other value that is not a
+       power of two), EQ_TAPS (8, 16, 32, odd), ANGLES (8, 16, 32), and the
+       tracking mode (RDE, DD, DD with NU not 0)
+   * - ``cg_polarity``
+     - On each entry into tracking
+     - CD_NEG, FS_SWAP, FS_CONJ_X and FS_CONJ_Y, each low and high
+   * - ``cg_commit``
+     - On each promotion (``ctl_epoch`` toggles)
+     - Core idle, in acquisition, in tracking
+   * - ``cg_slip``
+     - On each slip correction
+     - X alone, Y alone, both in one clock
+   * - ``cg_state``
+     - On each change of the sequencer state
+     - Every state of STATUS.SEQ
+   * - ``cg_step_done``, ``cg_step_timeout``
+     - When a step ends by moving on, and on each timeout
+     - Dispersion (both trials), timing, CMA, frame, frequency, phase and
+       switch
+   * - ``cg_track_loss``
+     - On each loss of tracking
+     - Underrun, frame, timing lock, tap centre, singular equalizer, tone,
+       pilot phase error, and a diagnostic bin for a loss with none of them
+   * - ``cg_cause``
+     - On each clock in which a cause reaches the register side
+     - Each of the eleven cause bits
+   * - ``cg_strobe``, ``cg_commit_write``, ``cg_field_write``
+     - On each completed APB write
+     - Every PSTRB pattern, a CTRL write with COMMIT accepted and refused,
+       a write of a shadowed register accepted and refused
+
+A timeout is counted against the last state other than 2 before the
+return to dispersion, because the TIMEOUT event can come with the return or
+one clock after it. A loss is given the first of these conditions seen in
+its last four clocks: an underrun, ``fs_lock`` low, ``tr_lock`` low, a
+tap-centre fault, a singular-equalizer event, ``tr_tone`` below TONE_MIN on
+all four clocks, a pilot phase error.
+
+``dv/coverage_bins.txt`` names the test meant to hit each bin and the list
+it belongs to. A bin that ``make test`` does not hit is reported with that
+test, and a bin with no test named fails ``make coverage``. A top-level run
+outside ``make test`` on the same build folder (for example
+``make -C dv/tb corners BUILD=$PWD/build/top``) leaves its data beside the
+others, and the report then names the runs that hit each bin not hit by
+``make test``. These runs never count toward the code coverage figures.
+
+The bins below are from the same runs. The corner runs were not run with
+coverage, so the bins that only they would hit are named with their test
+in the last column.
+
+.. list-table:: Functional bins, ``make coverage``
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Bin
+     - Hits
+     - Not hit in ``make test``
+   * - ``cg_cause.cp_cd_neg.raised``
+     - 0
+     - ``swap_invert`` (corners)
+   * - ``cg_cause.cp_center.raised``
+     - 0
+     - No test yet, needs a tap centroid outside CENTER_WIN while frame locked
+   * - ``cg_cause.cp_commit.raised``
+     - 0
+     - ``apb_commit`` (run), but the covergroup samples the core causes, and COMMIT is raised in the register file
+   * - ``cg_cause.cp_farrow_sat.raised``
+     - 22
+     -
+   * - ``cg_cause.cp_lock.raised``
+     - 23
+     -
+   * - ``cg_cause.cp_loss.raised``
+     - 4
+     -
+   * - ``cg_cause.cp_sat.raised``
+     - 34
+     -
+   * - ``cg_cause.cp_singular.raised``
+     - 0
+     - ``sop_singular`` (corners), which does not reach tracking today
+   * - ``cg_cause.cp_slip.raised``
+     - 10
+     -
+   * - ``cg_cause.cp_timeout.raised``
+     - 7
+     -
+   * - ``cg_cause.cp_underrun.raised``
+     - 10
+     -
+   * - ``cg_commit.cp_phase.acquisition``
+     - 10
+     -
+   * - ``cg_commit.cp_phase.idle``
+     - 88
+     -
+   * - ``cg_commit.cp_phase.tracking``
+     - 4
+     -
+   * - ``cg_commit_write.cp_result.accepted``
+     - 64
+     -
+   * - ``cg_commit_write.cp_result.refused``
+     - 11
+     -
+   * - ``cg_field_write.cp_result.accepted``
+     - 2,212
+     -
+   * - ``cg_field_write.cp_result.refused``
+     - 105
+     -
+   * - ``cg_polarity.cp_cd_neg.negated``
+     - 0
+     - ``invert_both`` (corners)
+   * - ``cg_polarity.cp_cd_neg.programmed``
+     - 23
+     -
+   * - ``cg_polarity.cp_conj_x.conjugated``
+     - 0
+     - ``invert_both`` (corners)
+   * - ``cg_polarity.cp_conj_x.straight``
+     - 23
+     -
+   * - ``cg_polarity.cp_conj_y.conjugated``
+     - 0
+     - ``invert_y`` (corners)
+   * - ``cg_polarity.cp_conj_y.straight``
+     - 23
+     -
+   * - ``cg_polarity.cp_swap.straight``
+     - 23
+     -
+   * - ``cg_polarity.cp_swap.swapped``
+     - 0
+     - ``swap_xy`` (corners)
+   * - ``cg_setting.cp_angles.angles16``
+     - 25
+     -
+   * - ``cg_setting.cp_angles.angles32``
+     - 1
+     -
+   * - ``cg_setting.cp_angles.angles8``
+     - 1
+     -
+   * - ``cg_setting.cp_format.qam16``
+     - 0
+     - ``ladder_a_16qam`` (corners)
+   * - ``cg_setting.cp_format.qam64``
+     - 0
+     - ``ladder_a_64qam`` (corners)
+   * - ``cg_setting.cp_format.qpsk``
+     - 27
+     -
+   * - ``cg_setting.cp_pilot_k.k16``
+     - 0
+     - ``ladder_k16`` (corners)
+   * - ``cg_setting.cp_pilot_k.k256``
+     - 1
+     -
+   * - ``cg_setting.cp_pilot_k.k32``
+     - 26
+     -
+   * - ``cg_setting.cp_pilot_k.k48``
+     - 0
+     - ``ladder_k48`` (corners)
+   * - ``cg_setting.cp_pilot_k.not_pow2``
+     - 0
+     - ``pilot_straddle`` (corners)
+   * - ``cg_setting.cp_span.odd``
+     - 1
+     -
+   * - ``cg_setting.cp_span.taps16``
+     - 26
+     -
+   * - ``cg_setting.cp_span.taps32``
+     - 0
+     - ``span_32`` (corners)
+   * - ``cg_setting.cp_span.taps8``
+     - 0
+     - ``span_8`` (corners)
+   * - ``cg_setting.cp_track_mode.dd``
+     - 25
+     -
+   * - ``cg_setting.cp_track_mode.dd_rate``
+     - 1
+     -
+   * - ``cg_setting.cp_track_mode.rde``
+     - 1
+     -
+   * - ``cg_slip.cp_slip.both``
+     - 1
+     -
+   * - ``cg_slip.cp_slip.x``
+     - 6
+     -
+   * - ``cg_slip.cp_slip.y``
+     - 9
+     -
+   * - ``cg_state.cp_state.cd_neg``
+     - 31
+     -
+   * - ``cg_state.cp_state.cd_pos``
+     - 36
+     -
+   * - ``cg_state.cp_state.cma``
+     - 28
+     -
+   * - ``cg_state.cp_state.frame``
+     - 26
+     -
+   * - ``cg_state.cp_state.frequency``
+     - 25
+     -
+   * - ``cg_state.cp_state.idle``
+     - 2
+     -
+   * - ``cg_state.cp_state.phase``
+     - 24
+     -
+   * - ``cg_state.cp_state.switch_step``
+     - 24
+     -
+   * - ``cg_state.cp_state.timing``
+     - 31
+     -
+   * - ``cg_state.cp_state.tracking``
+     - 23
+     -
+   * - ``cg_state.cp_state.wait_cfg``
+     - 2
+     -
+   * - ``cg_step_done.cp_step.cma``
+     - 26
+     -
+   * - ``cg_step_done.cp_step.dispersion``
+     - 31
+     -
+   * - ``cg_step_done.cp_step.frame``
+     - 25
+     -
+   * - ``cg_step_done.cp_step.frequency``
+     - 24
+     -
+   * - ``cg_step_done.cp_step.phase``
+     - 24
+     -
+   * - ``cg_step_done.cp_step.switch_step``
+     - 23
+     -
+   * - ``cg_step_done.cp_step.timing``
+     - 28
+     -
+   * - ``cg_step_timeout.cp_step.cma``
+     - 1
+     -
+   * - ``cg_step_timeout.cp_step.dispersion``
+     - 2
+     -
+   * - ``cg_step_timeout.cp_step.frame``
+     - 1
+     -
+   * - ``cg_step_timeout.cp_step.frequency``
+     - 1
+     -
+   * - ``cg_step_timeout.cp_step.phase``
+     - 0
+     - No test yet, the phase step ends in about 30 clocks on the ``seq_timeout`` link, so TO_PHASE = 1 does not end it
+   * - ``cg_step_timeout.cp_step.switch_step``
+     - 1
+     -
+   * - ``cg_step_timeout.cp_step.timing``
+     - 1
+     -
+   * - ``cg_strobe.cp_pstrb.pattern[0]`` to ``[15]``
+     - 88 to 1,232 each
+     -
+   * - ``cg_track_loss.cp_cause.center``
+     - 0
+     - No test yet, needs a tap-centre fault in tracking
+   * - ``cg_track_loss.cp_cause.frame``
+     - 0
+     - ``track_loss`` (run), whose frame loss the checker does not name
+   * - ``cg_track_loss.cp_cause.pilot_error``
+     - 2
+     -
+   * - ``cg_track_loss.cp_cause.singular``
+     - 0
+     - ``sop_singular`` (corners), which does not reach tracking today
+   * - ``cg_track_loss.cp_cause.timing``
+     - 0
+     - No test yet, needs the timing lock to drop in tracking
+   * - ``cg_track_loss.cp_cause.tone``
+     - 0
+     - ``track_loss`` (run), whose tone loss the checker names a pilot error
+   * - ``cg_track_loss.cp_cause.underrun``
+     - 1
+     -
+   * - ``cg_track_loss.cp_cause.unknown``
+     - 1
+     -
+
+In ``track_loss`` the losses made by TONE_MIN = 65535 and by a wrong
+SF_WORDS are classified as a pilot error and as none of the conditions, so
+the tone and frame bins stay empty although the test raises the LOSS cause
+each time. The COMMIT bit of ``cg_cause`` is never hit, because the register
+file raises COMMIT itself and ``reg_cause`` carries only the causes from the
+core.
+
+Cost in CI
+^^^^^^^^^^
+
+Instrumentation was measured on a machine shared with other builds (a load
+of 13 to 38 on 8 cores), so the figures are CPU times, which the load
+affects less than wall times. The unit tests were built and run one at a
+time with one compile job, once with ``COVERAGE=0`` and once with
+``COVERAGE=1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Without coverage
+     - With coverage
+   * - ``ctl``, build and run
+     - 22.1 s
+     - 25.1 s
+   * - ``ctl_scan``, build and run
+     - 12.0 s
+     - 17.4 s
+   * - ``fft``, build and run
+     - 21.1 s
+     - 26.5 s
+   * - ``dm_pack``, build and run
+     - 11.7 s
+     - 17.2 s
+   * - ``ctl`` and ``ctl_scan``, simulation alone
+     - 2.1 and 2.3 s
+     - 2.1 and 3.0 s
+   * - ``make unit-tests JOBS=3``, all 43 tests
+     - not measured
+     - 5,057 s wall, 3,467 s CPU
+   * - ``kb_rx`` top-level build with four jobs, Verilator and C++ compile
+     - 277 s (170 s wall), 246 MB of C++, largest compile job 2.0 GB
+     - Time not measured, largest compile job 4.0 GB
+   * - ``ladder_a``, simulation alone
+     - 4.8 s, 42 MB
+     - 8.7 s, 129 MB
+   * - ``seq_timeout``, ``track_loss``, ``angles_8``, simulation alone
+     - not measured
+     - 30.4, 29.1 and 9.1 s (53, 48 and 16 s wall)
+
+The four unit tests take 29 % more CPU time together, nearly all of it in
+the C++ compile.
+
+Coverage does not run anything twice. ``make coverage`` itself takes about
+a second after the tests.
 
 Checks that rest on assumptions
 -------------------------------
@@ -1681,6 +2196,9 @@ corners``). The model checks (``model_check``, ``front_check``,
      - Pass (corner list).
    * - ``swap_xy``, ``swap_invert``, ``invert_y``, ``invert_both``, ``invert_nocd``, ``pilot_straddle``, ``span_8``, ``span_16``, ``mon_slips``, ``mon_cd_invert``, ``mon_fo_invert``, ``settle_a``
      - Pass (corner list).
+   * - ``seq_timeout``, ``track_loss``, ``angles_8``, ``angles_32``, ``span_odd``
+     - Pass, with coverage. Each step but the phase step times out, and
+       each of the three commits in tracking raises LOSS.
    * - ``dd_loop``
      - Fails. The DD loop measures 77 clocks against 46.
    * - ``rate_max``

@@ -76,9 +76,9 @@ is the 32-tap figure at every span.
 ## Running
 
 The test command is `make ci`. It runs `lint` and `elab` beside the unit
-tests, then the top-level tests, then the mutants, and fails if any of them
-fails. `.ci/run` installs what is missing (SciPy from PyPI, Debian packages
-for any missing tool) and calls it. The targets are:
+tests, then the top-level tests and their coverage, then the mutants, and
+fails if any of them fails. `.ci/run` installs what is missing (SciPy from
+PyPI, Debian packages for any missing tool) and calls it. The targets are:
 
 | Target | What it runs |
 |---|---|
@@ -86,6 +86,7 @@ for any missing tool) and calls it. The targets are:
 | `make elab` | Yosys (slang frontend) on the small build, each unit on its own and then the top's connections and cross-unit loops: no latch, loop, undriven, open or multiply driven net |
 | `make test` | Every unit test in `dv/unit` and the default top-level tests of `dv/tb` |
 | `make mutants` | The 30 rows of `dv/mutants/mutants.tsv` against their unit tests |
+| `make coverage` | Line, branch and functional coverage of the last `make test`, per unit and per bin, against `dv/coverage_reasons.txt` and `dv/coverage_bins.txt` |
 | `make unit T=<name>` | One unit test |
 | `make elab-large` | The Yosys checks on the large build, outside CI because several units need more memory and time than CI has; it has no verdict yet (see `doc/known_issues.rst`) |
 | `make -C dv/tb corners`, `long`, `large` | Top-level corner cases, long target runs, the large-build run, outside CI |
@@ -128,6 +129,8 @@ unless stated.
 | NCO lane phases over 3,000 clocks of random frequency words | bit-exact | `make unit T=fr_nco` |
 | Phase search, QPSK at 7.3 dB | no slip in 95,520 symbols, injected slips on X, Y and both corrected | `make unit T=cpr_slip` |
 | LLRs and packing, three formats, K = 16 to 256 | bit-exact with the model | `make unit T=dm_pack` |
+| Line and branch coverage of the unit tests and the default top-level tests | 90 % or more in every unit except `kb_ic` (85.8 % of lines, 82.2 % of branches), every uncovered point with a reason | `make coverage` |
+| Functional bins of the top-level covergroups | 75 of 96 hit by `make test`, the rest named with the test that would hit them | `make coverage` |
 | Blind dispersion scan duration, CD_SETTLE = 8 | 19,795 clocks (small), 102,235 clocks (large) | `make unit T=ctl_scan` |
 | Back-end model against theory at BER 1e-2 | 0.19 dB (QPSK), 0.19 dB (16QAM), 0.30 dB (64QAM) | `make -C dv/tb model` (`back_check`) |
 | Register file, resets, loop-gain refusals, commit and interrupt at the top level | pass | `make -C dv/tb run` (`apb_*`, `reg_*`, `reset_ports`, `reset_dr5`) |
