@@ -22,30 +22,34 @@ UNIT_ORDER := $(shell for t in $(UNIT_TESTS); do \
 	else size=$$(sed -n 's/^-f //p' dv/unit/$$t/files.f | xargs cat dv/unit/$$t/files.f | grep -v '^[-+]' | xargs cat | wc -c); fi; \
 	echo "$$size $$t"; done | sort -rn | cut -d' ' -f2)
 
-.PHONY: all ci synth pnr lint elab elab-large test unit unit-tests top-tests coverage mutants summary clean help
+.PHONY: all ci synth pnr lint elab elab-large test unit unit-tests top-tests coverage mutants formal equiv \
+	summary clean help
 
 all: lint elab test
 
-# the CI sequence: lint and elab beside the unit tests, then the top level and its coverage, then the mutants,
-# with parallelism capped to stay inside 24 GB
+# the CI sequence: lint and elab beside the unit tests, then the top level with the proofs beside its
+# single-threaded runs, then the coverage and the mutants, with parallelism capped to stay inside 24 GB
 ci:
 	@mkdir -p $(BUILD)
+	@rm -f $(BUILD)/ci_static.rc $(BUILD)/ci_formal.rc
 	@( ($(MAKE) --no-print-directory lint && $(MAKE) --no-print-directory elab) >$(BUILD)/ci_static.log 2>&1; \
 	  echo $$? >$(BUILD)/ci_static.rc ) & \
 	$(MAKE) --no-print-directory unit-tests JOBS=6; \
+	( $(MAKE) --no-print-directory formal >$(BUILD)/ci_formal.log 2>&1; echo $$? >$(BUILD)/ci_formal.rc ) & \
 	$(MAKE) --no-print-directory top-tests; \
 	$(MAKE) --no-print-directory coverage; coverage=$$?; \
-	wait; cat $(BUILD)/ci_static.log; \
+	wait; cat $(BUILD)/ci_static.log $(BUILD)/ci_formal.log; \
 	$(MAKE) --no-print-directory mutants MUTANT_JOBS=6; mutants=$$?; \
-	static=$$(cat $(BUILD)/ci_static.rc); \
+	static=$$(cat $(BUILD)/ci_static.rc 2>/dev/null); formal=$$(cat $(BUILD)/ci_formal.rc 2>/dev/null); \
 	echo "lint and elab: $$([ "$$static" = 0 ] && echo PASS || echo FAIL)"; \
+	echo "formal: $$([ "$$formal" = 0 ] && echo PASS || echo FAIL)"; \
 	echo "mutants: $$([ $$mutants = 0 ] && echo PASS || echo FAIL)"; \
 	echo "coverage: $$([ $$coverage = 0 ] && echo PASS || echo FAIL)"; \
 	$(MAKE) --no-print-directory summary; tests=$$?; \
-	[ "$$static" = 0 ] && [ $$mutants = 0 ] && [ $$coverage = 0 ] && [ $$tests = 0 ]
+	[ "$$static" = 0 ] && [ "$$formal" = 0 ] && [ $$mutants = 0 ] && [ $$coverage = 0 ] && [ $$tests = 0 ]
 
 help:
-	@echo "targets: ci lint elab elab-large test coverage unit T=<name> mutants synth pnr clean"
+	@echo "targets: ci lint elab elab-large test coverage unit T=<name> mutants formal equiv synth pnr clean"
 
 # lint on both builds at once, after a check that every mutant row still names its line
 lint:
@@ -101,6 +105,17 @@ coverage:
 # every row of dv/mutants/mutants.tsv against its unit tests
 mutants:
 	@MUTANT_JOBS=$(MUTANT_JOBS) bash dv/mutants/run.sh $(BUILD)/mutants
+
+# every SymbiYosys proof in dv/formal/jobs.txt, four at a time, failing on any result but a pass
+formal:
+	@bash dv/formal/run.sh $(BUILD)/formal
+
+# refactored modules against their versions before the refactor, outside CI because the set takes longer than CI allows
+EQUIV_MODULES ?= kb_dm_snr kb_cpr_derotate kb_cpr_slip_buf kb_cpr_anchor kb_ea_coef
+EQUIV_LANES ?= 32
+equiv:
+	@fail=0; for lanes in $(EQUIV_LANES); do for module in $(EQUIV_MODULES); do \
+	  bash dv/equiv/run.sh $$module $$lanes $(BUILD)/equiv || fail=1; done; done; exit $$fail
 
 clean:
 	rm -rf $(BUILD)

@@ -375,7 +375,7 @@ nonzero gradient above the limit, so those bins adapt from 0.
 The seed is not the centre-tap identity because the timing loop can settle
 with the symbol centres on either sample phase. On the odd phase the
 identity takes every output midway between two symbols, which is a saddle
-point of the CMA cost, and at the reset step size the loop stays there for
+point of the CMA cost, and at MU = 10 the loop stays there for
 thousands of blocks. The half-sample seed lies a quarter symbol from the
 centres of either phase, so the loop moves to the nearer one.
 
@@ -743,8 +743,9 @@ after 3,587 clocks at a P well above its lowest window, because at that SNR
 the noise of the whole sum sets the bound. That format needs 19.7 dB for a
 BER of 1e-2, so the case is outside its range of use.
 
-The table gives the top-level QPSK runs at the reset gains on the small
-build (``make -C dv/tb run-list`` with the cases named). The CMA step is
+The table gives the top-level QPSK runs at MU = MU_DD = 10 and SYN_KI = 3,
+the reset gains before the closed-loop model set MU to 7 and SYN_KI to 2,
+on the small build (``make -C dv/tb run-list`` with the cases named). The CMA step is
 counted from entry into the CMA state to entry into the frame state, and
 the BER is that of the superframes decoded after the first entry into
 tracking, against the bound of the test. These runs were made before the
@@ -817,7 +818,7 @@ whenever the mode leaves DD. At the reset MU_DD = 10 the entry step is
 2^-8, and the step falls to 2^-10 after 2,048 blocks. The CMA step size,
 the convergence flag and the sequencer are not changed.
 
-At the reset steps the CMA solution at 9 dB is short of the channel SNR
+At MU = MU_DD = 10 the CMA solution at 9 dB is short of the channel SNR
 when the sequencer switches to DD, and DD at MU_DD = 10 needs more than
 the first ten superframes of tracking to close the gap. The error power
 of the DD windows (``+pow_trace``) gives the decision SNR at the
@@ -833,7 +834,7 @@ switch falls, and the others follow at 512 clocks.
    * - Fields
      - Decision SNR, DD windows (dB)
      - BER (bound 6.0e-3)
-   * - Reset (MU = MU_DD = 10)
+   * - MU = MU_DD = 10
      - 7.0, 7.3, 8.0, 8.5
      - 2.1e-2
    * - MU_DD = 8
@@ -847,20 +848,20 @@ switch falls, and the others follow at 512 clocks.
      - 3.8e-3
 
 A larger CMA step also helps at 9 dB, where it lowers the CMA cost at the
-end of the step from 0.175 to 0.138. It is not used, because it shortens
-acquisition at every SNR. ``reset_core`` (14 dB) with MU = MU_DD = 8 reached
-tracking after 270,208 symbols instead of 420,320, and after the core
-reset it failed with a realignment of the LLR stream, 16 bit errors in
-61,504 and ``MON_SYNTH`` far from the synthesizer word, which was still
-settling.
+end of the step from 0.175 to 0.138. ``reset_core`` (14 dB) with
+MU = MU_DD = 8 reached tracking after 270,208 symbols instead of 420,320,
+and after the core reset it failed with a realignment of the LLR stream, 16
+bit errors in 61,504 and ``MON_SYNTH`` far from the synthesizer word, which
+was still settling. MU alone is 7 at reset, with SYN_KI at 2, and
+``reset_core`` passes at these values (``make -C dv/tb run``).
 
 The entry shift is never below 8, where the DD loop keeps 6.4 dB of gain
 margin at the small build and 5.4 dB at the large build (Loop analysis).
 The rule of the rate term, NU at least MU_DD + 10 in DD, leaves NU at
 least 12 above the entry shift.
 
-The table gives the top-level runs with the entry step at the reset gains
-on the small build (``make -C dv/tb run-list`` with the cases named). The
+The table gives the top-level runs with the entry step at MU = MU_DD = 10
+and SYN_KI = 3 on the small build (``make -C dv/tb run-list`` with the cases named). The
 CMA step is unchanged, so the symbols to tracking are those of the runs
 without it. The ``ea`` comparison of the ladder runs covers the entry step
 and found no mismatch.
@@ -1182,10 +1183,10 @@ reaches 27.04 dB.
 
 At the top level the equalizer is far from settled when the sequencer
 enters tracking, because the convergence flag ends the CMA step long before
-CMA at the reset MU has converged, and DD at the reset MU_DD continues
+CMA at MU = 10 has converged, and DD at the reset MU_DD continues
 slowly. On the 30 dB link of ``track_rde`` the pilot SNR estimate
-(``MON_SNR``) reads 19.1 dB after 4 superframes of tracking at the reset
-gains, and ``settle_a``, the same link in DD tracked for 96 superframes,
+(``MON_SNR``) reads 19.1 dB after 4 superframes of tracking at MU = 10
+and SYN_KI = 3, and ``settle_a``, the same link in DD tracked for 96 superframes,
 reads 26.2 dB. With the largest gains, ``stab_rde`` reads 25.4 dB after 24
 superframes. Before the seed was cut to the signal band these runs read
 18.3, 23.0 and 25.4 dB.
@@ -1193,12 +1194,12 @@ superframes. Before the seed was cut to the signal band these runs read
 Settling of DP-16QAM and DP-64QAM
 ---------------------------------
 
-At the reset step sizes (MU = MU_DD = 10) the equalizer settles too slowly
+At MU = MU_DD = 10 the equalizer settles too slowly
 for DP-16QAM and DP-64QAM to be decoded in the first superframes of
 tracking. On the 30 dB link of ``ladder_a`` the sequencer reaches tracking
 about 1,000 blocks after the seed, and the ladder measures from there. QPSK
 is decoded from an equalizer output of about 10 dB, but DP-16QAM and
-DP-64QAM need 13.9 and 19.7 dB at a BER of 1e-2. At the reset steps the
+DP-64QAM need 13.9 and 19.7 dB at a BER of 1e-2. At these steps the
 equalizer output of ``ladder_a_16qam`` is still rising through the
 measurement, from 12.3 to 18.5 dB (from its moments, ``+compare``).
 
@@ -1374,7 +1375,7 @@ stores in the test's ``check.py``.
      - Pass (``make unit T=ea_pow``)
    * - ``ea_phase``
      - Raised-cosine QPSK at 30 dB with the symbol centres on the odd samples,
-       identity SOP and no DGD, at MU = 10, the reset value. The same bounds
+       identity SOP and no DGD, at MU = 10. The same bounds
        as ``ea_cma`` over the last 256 of 3,200 blocks
      - Pass, cost 0.0108 (model 0.0111), power 0.980. Before the dead zone
        of the span constraint the cost was 0.0185, and before the seed was
@@ -1406,7 +1407,7 @@ stores in the test's ``check.py``.
      - Pass, MSE 0.00135 (model 0.00147), power 1.002. At MU = MU_DD = 10
        the model leaves a decision SNR of 11.7 dB on the same blocks
    * - ``ea_entry``
-     - QPSK at Es/N0 = 9 dB at the reset steps and span 16, 2,560 blocks of
+     - QPSK at Es/N0 = 9 dB at MU = MU_DD = 10 and span 16, 2,560 blocks of
        CMA, the earliest end that the settling rule allows, then 1,536 of
        DD. Decision SNR over the last 256 blocks at least 8.0 dB
        (Es/N0 less 1 dB) and at most 0.5 dB below the floating-point loop
@@ -1429,7 +1430,10 @@ stores in the test's ``check.py``.
        the reads, and 19 back-to-back passes while the span changes to 12
        and 20. Taps outside the span below 2^-10 (V 2^-14), taps inside
        within 2^-10 of the numpy projection plus the kept update, W and V
-       exactly at the seed after a restart, no saturation
+       exactly at the seed after a restart, no saturation. Each of the two
+       single passes must add a difference to each of the eight sets once
+       and hand four W tap sets to ``kb_ea_center``, and nothing may be
+       added or handed on before the first pass
      - Pass, largest tap outside 8.8e-4, largest error inside 1.7e-4. The
        margin outside is small, because the dead zone leaves up to 7 LSB
        (8.5e-4)

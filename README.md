@@ -76,20 +76,23 @@ is the 32-tap figure at every span.
 ## Running
 
 The test command is `make ci`. It runs `lint` and `elab` beside the unit
-tests, then the top-level tests and their coverage, then the mutants, and
-fails if any of them fails. `.ci/run` installs what is missing (SciPy from
-PyPI, Debian packages for any missing tool) and calls it. The targets are:
+tests, then the top-level tests with the proofs beside them, then the
+coverage of both test sets and the mutants, and fails if any of them fails.
+`.ci/run` installs what is missing (SciPy from PyPI, Debian packages for any
+missing tool) and calls it. The targets are:
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys (slang frontend) on the small build, each unit on its own and then the top's connections and cross-unit loops: no latch, loop, undriven, open or multiply driven net |
 | `make test` | Every unit test in `dv/unit` and the default top-level tests of `dv/tb` |
-| `make mutants` | The 30 rows of `dv/mutants/mutants.tsv` against their unit tests |
+| `make mutants` | The 53 rows of `dv/mutants/mutants.tsv` against their unit tests |
+| `make formal` | The SymbiYosys proofs of `dv/formal/jobs.txt`, four at a time |
 | `make coverage` | Line, branch and functional coverage of the last `make test`, per unit and per bin, against `dv/coverage_reasons.txt` and `dv/coverage_bins.txt` |
 | `make unit T=<name>` | One unit test |
 | `make elab-large` | The Yosys checks on the large build, outside CI because several units need more memory and time than CI has; it has no verdict yet (see `doc/known_issues.rst`) |
 | `make -C dv/tb corners`, `long`, `large` | Top-level corner cases, long target runs, the large-build run, outside CI |
+| `make -C dv/model run CASES="..." SEEDS=...` | Closed-loop model of the whole receiver on the named cases, without the design, outside CI (`ARGS` passes model options) |
 | `make synth` | Each unit of the large build through synthesis and timing, outside CI |
 | `make pnr` | Layout of each block in `PNR_BLOCKS` at the small build, one config and SDC in `syn/`, outside CI |
 
@@ -111,14 +114,14 @@ unless stated.
 
 | Figure | Result | Measured by |
 |---|---|---|
-| FFT against `numpy.fft`, all stages halved, 64 to 512 points | at most 0.60 LSB rms and 2.66 LSB peak | `make unit T=fft`, `make unit T=fft_large` |
+| FFT against `numpy.fft`, 64 to 512 points, under the rounding-noise bound of the transform chapter | all stages halved: at most 0.38 LSB rms and 1.60 LSB peak (bound 0.54 to 0.56 rms, 2.85 to 2.93 peak); no stage halved: 0.74 to 2.21 LSB rms and 2.99 to 12.96 LSB peak (bound 1.16 to 3.33 rms, 7.02 to 20.67 peak); every saturation point flagged alone, a halved sum of 65535 included | `make unit T=fft`, `make unit T=fft_large`, `make unit T=fft_halving`, `make unit T=fft_large_halving` |
 | CORDIC rotation, 16-bit | at most 1.19 LSB | `make unit T=cordic` |
 | Conditioner output with 10 degrees and 3 dB of I/Q imbalance | EVM 1.6 % (X), 2.1 % (Y) | `make unit T=ic_cond` |
 | Dispersion and equalizer path at 12,000 ps/nm, W = identity, worst lane against the ideal | -31.8 dB | `make unit T=cdeq_path` |
 | CMA on a static channel, random SOP, DGD 2 T, span 16 | cost 0.0008 (model 0.0013) | `make unit T=ea_cma` |
 | CMA with the symbol centres on the odd samples, 30 dB, span 16 | cost 0.0023 (model 0.0024, bound 0.020), output power 0.996, `ea_conv` after 5,138 blocks | `make unit T=ea_phase` |
 | CMA then DD in DP-16QAM at 30 dB, MU = MU_DD = 8 | output 28.7 dB (model 28.3 dB) | `make unit T=ea_qam` |
-| CMA then DD in DP-QPSK at 9 dB, reset steps, with the DD entry step | 9.32 dB (model 9.31 dB) | `make unit T=ea_entry` |
+| CMA then DD in DP-QPSK at 9 dB, MU = MU_DD = 10, with the DD entry step | 9.32 dB (model 9.31 dB) | `make unit T=ea_entry` |
 | DGD monitor on model taps, up to 2 T and a frame skew of 4 symbols | within 1 T/256 of the rule in floating point, at most 18 T/256 from the DGD | `make unit T=ea_dgd` |
 | CMA settling rule on synthetic cost traces | pass | `make unit T=ea_pow` |
 | Span constraint pass against the model | taps outside the span at most 2.7e-4, inside within 3.9e-4 | `make unit T=ea_cons` |
@@ -134,6 +137,7 @@ unless stated.
 | Blind dispersion scan duration, CD_SETTLE = 8 | 19,795 clocks (small), 102,235 clocks (large) | `make unit T=ctl_scan` |
 | Back-end model against theory at BER 1e-2 | 0.19 dB (QPSK), 0.19 dB (16QAM), 0.30 dB (64QAM) | `make -C dv/tb model` (`back_check`) |
 | Register file, resets, loop-gain refusals, commit and interrupt at the top level | pass | `make -C dv/tb run` (`apb_*`, `reg_*`, `reset_ports`, `reset_dr5`) |
+| Proofs of the APB completer, both crossings, the sequencer, the mapped RAM, the NCO and the unwrap | 13 of 13 pass | `make formal` |
 | Conditioner AGC and I/Q loops at the reset shifts | output power 1.000, I/Q ratio 0.998 | `make unit T=ic_agc` |
 | Rungs (a) and (b) at 30 dB, DD tracking, with every unit comparison | tracking, every superframe decoded with no bit error and no pilot error | `make -C dv/tb run` (`ladder_a`, `ladder_b`) |
 | Rungs (c) to (f): random SOP and DGD, 20 ppm, 2 GHz, skew and I/Q imbalance | tracking in 368,864 to 377,440 symbols, no bit error | `make -C dv/tb corners` (`ladder_c` to `ladder_f`) |
@@ -149,8 +153,12 @@ unless stated.
 | DD equalizer loop delay, small build | 77 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine` and the pipelined `kb_dm_snr` (+949 ps) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
-| Cold-start acquisition at 9 dB | tracking after 300,224 symbols, BER 6.6e-3 against a bound of 6.0e-3 (missed) | `make -C dv/tb run` (`acq_qpsk`) |
-| Acquisition target, 16 seeds | 5 of 16 reach tracking (381,728 to 480,384 symbols) and fail the BER bound, worst and median not acquired (missed) | `make -C dv/tb long` (`acq_target`) |
+| Cold-start acquisition at 9 dB, reset values | tracking after 291,648 symbols, BER 3.6e-3 against a bound of 6.0e-3, LLR scale 11.5 % low (fails) | `make -C dv/tb run` (`acq_qpsk`) |
+| Acquisition target, 16 seeds, reset values (MU = 7, SYN_KI = 2) | 16 of 16 acquire, worst 467,520 and median 360,288 symbols, BER 3.0e-3 to 4.1e-3 against 6.0e-3 (closed-loop model given the two values by its case: 16 of 16, worst 447,296, median 365,376) | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, `make -C dv/model run CASES=acq_target_mu7` |
+| Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values | 20 of 20 each, worst 304,544 and 330,272, median 263,776 and 274,496 symbols, BER 1.2e-2 to 1.7e-2 against 1.9e-2 | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20`, the two runs of `long` |
+| Closed-loop model against the design, rungs (a) to (f), `acq_qpsk`, `ladder_g` | step lengths within 152 clocks, tracking within 5,248 symbols, no bit error on (a) to (f), BER 0.9e-3 and 1.2e-3 lower than the design at 9 dB | `make -C dv/model run`, `make -C dv/tb run-list` |
+| Acquisition target in the closed-loop model, 64 trials not used for tuning | 64 pass with MU = 7 and SYN_KI = 2 (worst 447,296 symbols), 16 at MU = 10 and SYN_KI = 3 | `make -C dv/model run CASES=acq_target SEEDS="1 201-203"` |
+| Acquisition target on the design with MU = 7 and SYN_KI = 2 from the case file, 16 seeds | 16 of 16 acquire, worst 424,640 and median 360,288 symbols, BER 3.1e-3 to 4.1e-3 against 6.0e-3 | `make -C dv/tb run-list LIST=acq_target_mu7:acq_target:acq_target_mu7` |
 | Resets of each domain during acquisition and in tracking, CTRL.RESTART, a format change by commit | re-acquisition, no bit error, MON_CD with the programmed sign | `make -C dv/tb corners` (`reset_*_acq`, `reset_*_track`, `restart`, `format_change`) |
 | Swapped, inverted and swapped-and-inverted polarizations, 12 dB, and a pilot across the block boundary | tracking, BER within bound | `make -C dv/tb corners` (`swap_xy`, `invert_y`, `invert_both`, `invert_nocd`, `swap_invert`, `pilot_straddle`) |
 | DP-16QAM rungs (a) and (c) at MU = MU_DD = 8 | tracking, every unit comparison passes | `make -C dv/tb corners` (`ladder_a_16qam`, `ladder_c_16qam`) |
@@ -176,8 +184,7 @@ tracking. The sweeps that contain points where it does not are listed in
 | MON_CD, blind scan | half a 256 ps/nm step | 52 and 32 ps/nm at -9,000 and -2,600 ps/nm; 246 to 1,536 ps/nm at 4,400, 0 and the range ends, 7,300 not acquired (missed) | `cd_scan`, `cd_scan_invert` |
 | MON_SYNTH, mean of 64 reads | 1 ppm | within 0.11 ppm at -50, 0, +20 and +50 ppm | `mon_synth` |
 
-The three targets of the requirements (fixed-point accuracy, acquisition in
-500,000 symbols, tracking penalty and cycle slips) are not met. At 9 dB the chain tracks with a BER of 6.6e-3 against a
-bound of 6.0e-3, and 5 of 16 seeds of the acquisition target reach tracking,
-none within the BER bound. See
+The acquisition target is met on its 16 trials at the reset values, with
+the LLR scale of the 9 dB runs 11 to 12 % below the demapper chapter's.
+The fixed-point accuracy and tracking targets are not met. See
 `doc/known_issues.rst`.
