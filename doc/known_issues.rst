@@ -308,10 +308,12 @@ Weaknesses
   about 30 clocks after it starts, before the shortest timeout of 65
   clocks.
 - The instrumented top-level model needs up to 4.0 GB for one C++ compile
-  job. On the shared machine two compiles with four jobs were stopped by
-  the kernel for lack of memory, and one unit test build (``ea_cma``) too.
-  The build ran with two jobs. CI builds the top level with as many jobs as
-  there are cores.
+  job with four jobs, and 4.5 GB with two, because Verilator puts the C++
+  into one file per job. On the shared machine two compiles with four jobs
+  were stopped by the kernel for lack of memory, and one unit test build
+  (``ea_cma``) too. The build then ran with two jobs. CI builds the top
+  level with as many jobs as there are cores, and its peak memory at eight
+  jobs has not been measured.
 - ``dv/mutants/prove.sh`` cannot read ``kb_cordic``'s real-valued
   localparam, so a mutant in a module that instantiates it cannot be proved.
 - ``kb_cpr_unwrap`` samples ``enable`` only on clocks with ``advance``. When

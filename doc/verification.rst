@@ -1955,13 +1955,23 @@ fails if any unit does not pass.
 
 The figures below are from one run of ``make unit-tests JOBS=3`` and of the
 default top-level tests at the small build with seed 1, merged by
-``make coverage``. ``ea_cma`` was run again after its build had been stopped
-for lack of memory. The "Left out" column counts the points with an
+``make coverage``, on the tree before the reset values of MU and SYN_KI
+became 7 and 2 and before a halved butterfly sum of 65535 saturated.
+``ea_cma`` was run again after its build had been stopped for lack of
+memory. The "Left out" column counts the points with an
 ``unreachable`` or ``other-build`` reason. Every uncovered point has a
 reason. ``kb_ic`` is under 90 % in both figures, because the limits of
 the DC, AGC and Gram-Schmidt accumulators are never reached, so
 ``make coverage`` fails. The ``top`` row (``kb_rx``) has no procedural
 point.
+
+On the tree with those changes, only ``ctl``, ``fft`` and ``fft_halving``
+were run again with coverage (``make unit T=<name> COVERAGE=1``), because the
+RTL changed in ``kb_ctl_seq`` and ``kb_fft_butterfly`` only. From these three
+tests alone ``ctl`` has 326 of 327 lines and 258 of 265 branches, as in the
+table, and ``fft`` has 74 of 74 lines and 21 of 21 branches. The saturation
+of a halved 65535 adds one line and one branch to ``fft``, and both ``fft``
+and ``fft_halving`` reach it. The other units were not run again.
 
 .. list-table:: Code coverage per unit, ``make coverage``
    :header-rows: 1
@@ -2095,9 +2105,13 @@ outside ``make test`` on the same build folder (for example
 others, and the report then names the runs that hit each bin not hit by
 ``make test``. These runs never count toward the code coverage figures.
 
-The bins below are from the same runs. The corner runs were not run with
-coverage, so the bins that only they would hit are named with their test
-in the last column.
+The bins below are from a later run of the default top-level tests with
+coverage at seed 1, on the tree with the new reset values and the butterfly
+saturation (``make -C dv/tb rerun`` on a build with ``COVERAGE=1``, then
+``make coverage``). Every bin was hit or missed as in the earlier run. Only
+the slip counts moved, from 10 slip causes (1 on both, 6 on X and 9 on Y)
+to 4. The corner runs were not run with coverage, so the bins that only
+they would hit are named with their test in the last column.
 
 .. list-table:: Functional bins, ``make coverage``
    :header-rows: 1
@@ -2131,7 +2145,7 @@ in the last column.
      - 0
      - ``sop_singular`` (corners), which does not reach tracking today
    * - ``cg_cause.cp_slip.raised``
-     - 10
+     - 4
      -
    * - ``cg_cause.cp_timeout.raised``
      - 7
@@ -2239,13 +2253,13 @@ in the last column.
      - 1
      -
    * - ``cg_slip.cp_slip.both``
-     - 1
+     - 3
      -
    * - ``cg_slip.cp_slip.x``
-     - 6
+     - 3
      -
    * - ``cg_slip.cp_slip.y``
-     - 9
+     - 2
      -
    * - ``cg_state.cp_state.cd_neg``
      - 31
@@ -2390,9 +2404,11 @@ time with one compile job, once with ``COVERAGE=0`` and once with
    * - ``make unit-tests JOBS=3``, all 43 tests
      - not measured
      - 5,057 s wall, 3,467 s CPU
-   * - ``kb_rx`` top-level build with four jobs, Verilator and C++ compile
-     - 277 s (170 s wall), 246 MB of C++, largest compile job 2.0 GB
-     - Time not measured, largest compile job 4.0 GB
+   * - ``kb_rx`` top-level build, Verilator and C++ compile
+     - 277 s (170 s wall) with four jobs, 246 MB of C++, largest compile
+       job 2.0 GB. 1,057 s (985 s wall) with two jobs, largest compile job
+       2.3 GB.
+     - 1,405 s (1,108 s wall) with two jobs, largest compile job 4.5 GB
    * - ``ladder_a``, simulation alone
      - 4.8 s, 42 MB
      - 8.7 s, 129 MB
@@ -2401,7 +2417,9 @@ time with one compile job, once with ``COVERAGE=0`` and once with
      - 30.4, 29.1 and 9.1 s (53, 48 and 16 s wall)
 
 The four unit tests take 29 % more CPU time together, nearly all of it in
-the C++ compile.
+the C++ compile. The two top-level builds with two jobs ran one after the
+other at a load average of 11 to 13. With coverage the build takes 33 %
+more CPU time, and its largest compile job needs twice the memory.
 
 Coverage does not run anything twice. ``make coverage`` itself takes about
 a second after the tests.
