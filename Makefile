@@ -5,6 +5,7 @@ VERILATOR ?= verilator
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 MUTANT_JOBS ?= $(JOBS)
+TEST_JOBS ?= 1
 # the unit and top-level tests collect line, branch and functional coverage unless COVERAGE=0
 COVERAGE ?= 1
 
@@ -27,8 +28,8 @@ UNIT_ORDER := $(shell for t in $(UNIT_TESTS); do \
 
 all: lint elab test
 
-# the CI sequence: lint and elab beside the unit tests, then the top level with the proofs beside its
-# single-threaded runs, then the coverage and the mutants, with parallelism capped to stay inside 24 GB
+# the CI sequence: lint and elab beside the unit tests, then the top level four runs at a time with the
+# proofs beside it, then the coverage and the mutants, with parallelism capped to stay inside 24 GB
 ci:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/ci_static.rc $(BUILD)/ci_formal.rc
@@ -36,7 +37,7 @@ ci:
 	  echo $$? >$(BUILD)/ci_static.rc ) & \
 	$(MAKE) --no-print-directory unit-tests JOBS=6; \
 	( $(MAKE) --no-print-directory formal >$(BUILD)/ci_formal.log 2>&1; echo $$? >$(BUILD)/ci_formal.rc ) & \
-	$(MAKE) --no-print-directory top-tests; \
+	$(MAKE) --no-print-directory top-tests TEST_JOBS=4; \
 	$(MAKE) --no-print-directory coverage; coverage=$$?; \
 	wait; cat $(BUILD)/ci_static.log $(BUILD)/ci_formal.log; \
 	$(MAKE) --no-print-directory mutants MUTANT_JOBS=6; mutants=$$?; \
@@ -87,7 +88,7 @@ SHARED_MODELS := $(shell sed -n 's/^\([a-z0-9_]*\) \([a-z0-9_]*\).*/\1:\2/p' dv/
 $(foreach pair,$(SHARED_MODELS),$(eval unit-$(firstword $(subst :, ,$(pair))): unit-$(lastword $(subst :, ,$(pair)))))
 
 top-tests:
-	@$(MAKE) -C dv/tb BUILD=$(abspath $(BUILD))/top SYMS=32 COVERAGE=$(COVERAGE) run
+	@$(MAKE) -C dv/tb BUILD=$(abspath $(BUILD))/top SYMS=32 COVERAGE=$(COVERAGE) TEST_JOBS=$(TEST_JOBS) run
 
 test: unit-tests top-tests
 	@$(MAKE) --no-print-directory summary

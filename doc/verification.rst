@@ -2769,9 +2769,9 @@ the proofs, the coverage report and the mutants on one machine, and fails
 if any of them fails. ``lint`` and then ``elab`` run in the background while
 the unit tests build and run with six jobs. When the unit tests end, the
 proofs of ``make formal`` start in the background, four at a time, beside
-the top-level tests, whose simulations run one at a time after the build.
-``make coverage`` then reads the data of both test sets, and the mutants
-run last, six at a time.
+the top-level tests. After the build these run four at a time
+(``TEST_JOBS=4``, which is 1 outside CI). ``make coverage`` then reads the
+data of both test sets, and the mutants run last, six at a time.
 
 Lint
 ^^^^
@@ -3206,6 +3206,45 @@ The whole ``make ci``, run through ``.ci/run`` on a clean clone with an
 empty HOME, took 27 minutes while one top-level simulation ran beside it. In
 that run ``make lint`` took 143 s for the small build and 659 s for the
 large one, and the longest unit of ``make elab`` was ``kb_cpr`` at 129 s.
+
+That run came before the mutant table grew to 53 rows and before the proofs
+and coverage joined ``make ci``, which has not been run as a whole since.
+The stages below were measured one at a time in one working copy at a load
+average of 7 to 16 on 8 cores, so they are upper bounds. ``make lint``,
+``make elab``, the whole unit suite and ``make mutants`` were not run for
+this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - Stage
+     - Time
+     - Result
+   * - ``make formal``, four proofs at a time
+     - 374 s, largest process 334 MB
+     - 13 of 13 proofs pass
+   * - ``kb_rx`` build with coverage, two C++ jobs
+     - 1,108 s (985 s without coverage)
+     - Builds
+   * - Default top-level tests with coverage, one at a time
+       (``make -C dv/tb rerun``)
+     - 1,113 s (830 s without coverage)
+     - 27 of 31 pass. ``acq_qpsk``, ``track_observe``, ``rate_max`` and
+       ``dd_loop`` fail as listed in the known issues.
+   * - The same, two at a time (``TEST_JOBS=2``)
+     - 381 s, at a lower load
+     - The same verdicts, line, branch and bin counts
+   * - ``make coverage``
+     - 2 s
+     - See the coverage section
+   * - ``make unit T=ctl``, ``fft`` and ``fft_halving`` with coverage
+     - 87, 110 and 5 s
+     - Pass
+
+In ``make ci`` the proofs start with the top-level stage, which took
+2,221 s here with its build and one run at a time, so they no longer add
+their time to the end.
 
 The figures below were measured in one working copy on the same machine
 while other builds ran, so they are upper bounds for an idle machine. The

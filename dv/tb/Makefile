@@ -8,6 +8,7 @@ PYTHON ?= python3
 CXX ?= g++
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 900
+TEST_JOBS ?= 1
 
 export TMPDIR := /tmp
 
@@ -132,9 +133,13 @@ build: $(GEN)/kb_params.h
 		>$(BUILD)/build.log 2>&1 \
 		|| echo "kb_rx build failed, see $(BUILD)/build.log"
 
+# one target per test, so that TEST_JOBS tests can run at once, with @ for the colons of its spec
 run-list:
 	@mkdir -p $(BUILD)/cov
-	@for spec in $(LIST); do \
+	@$(MAKE) --no-print-directory -j$(TEST_JOBS) $(addprefix run-test-,$(subst :,@,$(LIST)))
+
+run-test-%:
+	@spec='$(subst @,:,$*)'; \
 	  name=$${spec%%:*}; rest=$${spec#*:}; fn=$${rest%%:*}; rest=$${rest#*:}; \
 	  cs=$${rest%%:*}; pclk=$(PCLK_PS); case $$rest in *:*) pclk=$${rest#*:};; esac; \
 	  caseopt=; [ -n "$$cs" ] && caseopt=+case=$(CASES)/$$cs.case; \
@@ -145,8 +150,7 @@ run-list:
 	  else echo "no kb_rx build" >$$log; rc=1; fi; \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS $$fn" $$log && ! grep -q "^FAIL\|%Error" $$log; \
 	  then v=PASS; else v=FAIL; fi; \
-	  echo "$$name $$v" >>$(BUILD)/results.txt; echo "top $$name: $$v"; \
-	done
+	  echo "$$name $$v" >>$(BUILD)/results.txt; echo "top $$name: $$v"
 
 $(GEN)/kb_params.h: $(ROOT)/rtl/include/kb_regs.vh $(ROOT)/rtl/include/kb_enums.vh $(ROOT)/rtl/include/kb_widths.vh
 	@mkdir -p $(GEN)
