@@ -128,6 +128,8 @@ Missed targets
      - Missed. ``make test`` hits 75 of the 96 functional bins (``make coverage``). Fourteen more belong to corner cases of ``make -C dv/tb corners``, which CI does not run, and the singular bins among them wait for ``sop_singular`` to reach tracking. Three are raised by ``apb_commit`` and ``track_loss`` but not counted, because of the checker faults listed under weaknesses. Four have no test yet: a tap-centre fault in tracking (two bins), a loss of the timing lock in tracking, and a timeout of the phase step.
    * - CI within ten minutes for lint, elab and test
      - Missed. See the verification chapter for the last ``.ci/run`` time. ``make elab`` took 433 s with one unit at a time after the slice loops of ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center`` became generate loops (``kb_ea`` 797 s down to 101 s). The same change nearly doubled Verilator's lint of the large build (759 s), which is now the slowest static step.
+   * - ``make ci`` within half an hour with coverage, proofs and mutants
+     - Not measured. ``make ci`` has not run as a whole since the mutant table grew to 53 rows and the proofs and coverage joined it. The stages measured alone are given in the verification chapter. Coverage adds about a third to the CPU time of the top-level build and doubles that of its simulations.
 
 Features not built yet
 ----------------------
