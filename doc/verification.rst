@@ -1971,7 +1971,10 @@ RTL changed in ``kb_ctl_seq`` and ``kb_fft_butterfly`` only. From these three
 tests alone ``ctl`` has 326 of 327 lines and 258 of 265 branches, as in the
 table, and ``fft`` has 74 of 74 lines and 21 of 21 branches. The saturation
 of a halved 65535 adds one line and one branch to ``fft``, and both ``fft``
-and ``fft_halving`` reach it. The other units were not run again.
+and ``fft_halving`` reach it. ``cdc``, ``fr_nco``, ``ram``, ``ea_cons`` and
+``cdeq_path``, whose testbenches or bound checkers changed, were also run
+again with coverage and pass. The other unit tests were not run again, so
+``make coverage`` has not passed or failed as a whole on this tree.
 
 .. list-table:: Code coverage per unit, ``make coverage``
    :header-rows: 1
@@ -3240,6 +3243,10 @@ this table.
      - See the coverage section
    * - ``make unit T=ctl``, ``fft`` and ``fft_halving`` with coverage
      - 87, 110 and 5 s
+     - Pass
+   * - ``make unit T=cdc``, ``fr_nco``, ``ram``, ``ea_cons`` and
+       ``cdeq_path`` with coverage
+     - 14, 14, 9, 43 and 72 s
      - Pass
 
 In ``make ci`` the proofs start with the top-level stage, which took
