@@ -1974,7 +1974,7 @@ of a halved 65535 adds one line and one branch to ``fft``, and both ``fft``
 and ``fft_halving`` reach it. ``cdc``, ``fr_nco``, ``ram``, ``ea_cons`` and
 ``cdeq_path``, whose testbenches or bound checkers changed, were also run
 again with coverage and pass. The other unit tests were not run again, so
-``make coverage`` has not passed or failed as a whole on this tree.
+``make coverage`` has not been run in full on this tree.
 
 .. list-table:: Code coverage per unit, ``make coverage``
    :header-rows: 1
