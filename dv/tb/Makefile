@@ -8,6 +8,7 @@ PYTHON ?= python3
 CXX ?= g++
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 900
+TEST_JOBS ?= 1
 
 export TMPDIR := /tmp
 
@@ -30,6 +31,13 @@ COMPARE_SRC := $(wildcard $(TB)/compare_front.cpp $(MODEL)/rx_front.cpp $(TB)/co
 PROBE_SV := $(wildcard $(ROOT)/dv/checkers/kb_rx_probe_front.sv $(ROOT)/dv/checkers/kb_rx_probe_back.sv \
 	$(ROOT)/dv/checkers/kb_ea_probe.sv $(ROOT)/dv/checkers/kb_ea_pow_probe.sv)
 
+# line, branch and functional coverage of the same runs, read by make coverage
+COVERAGE ?= 1
+ifeq ($(COVERAGE),1)
+COV_FLAGS := --coverage-line --coverage-user
+COV_SV := $(ROOT)/dv/checkers/kb_rx_cov.sv
+endif
+
 TB_SRC := $(TB)/main.cpp $(TB)/tests.cpp $(TB)/bench.cpp $(TB)/sim.cpp $(TB)/channel.cpp \
 	$(TB)/decoder.cpp $(TB)/snr_trace.cpp $(MODEL)/kb_model.cpp $(MODEL)/kb_regfile.cpp $(COMPARE_SRC)
 CXXFLAGS_TB := -std=c++17 -DKB_SYMS=$(SYMS) -I$(MODEL) -I$(TB) -I$(GEN)
@@ -46,7 +54,9 @@ TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_
 	ladder_a:ladder:ladder_a ladder_b:ladder:ladder_b track_rde:ladder:track_rde \
 	gain_max:ladder:gain_max rate_max:ladder:rate_max dd_loop:dd_loop:dd_loop \
 	tr_delay:tr_delay:traffic tr_gain_max:tr_gain_max:tr_gain_max \
-	fr_loop_delay:ladder:fr_loop_delay fr_gain_max:ladder:fr_gain_max
+	fr_loop_delay:ladder:fr_loop_delay fr_gain_max:ladder:fr_gain_max \
+	seq_timeout:seq_timeout:seq_timeout track_loss:track_loss:track_loss \
+	angles_8:ladder:angles_8 angles_32:ladder:angles_32 span_odd:ladder:span_odd
 CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladder:ladder_e \
 	ladder_f:ladder:ladder_f ladder_a_16qam:ladder:ladder_a_16qam ladder_a_64qam:ladder:ladder_a_64qam \
 	ladder_c_16qam:ladder:ladder_c_16qam ladder_c_64qam:ladder:ladder_c_64qam \
@@ -72,7 +82,7 @@ LARGE_TESTS := large_qpsk:ladder:large_qpsk large_qpsk_cd:ladder:large_qpsk_cd
 
 LONG_ARGS ?= +trials=20
 
-.PHONY: run rerun corners long large model build run-list clean
+.PHONY: run rerun corners long large model build run-list tests clean
 
 # the model checks need no design, so they run beside the Verilator build
 run:
@@ -108,32 +118,39 @@ large:
 	@$(MAKE) --no-print-directory build SYMS=128 BUILD=$(BUILD)/large
 	@$(MAKE) --no-print-directory run-list SYMS=128 BUILD=$(BUILD)/large LIST="$(LARGE_TESTS)" TEST_TIMEOUT=7200
 
+# names of the default tests, for make coverage
+tests:
+	@echo $(foreach spec,$(TESTS),$(firstword $(subst :, ,$(spec))))
+
 # a failed build leaves no binary, so every test that needs it fails
 build: $(GEN)/kb_params.h
 	@mkdir -p $(OBJ)
 	@rm -f $(BIN)
 	@cd $(ROOT) && $(VERILATOR) --cc --exe --build -j $(JOBS) --assert \
 		--x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-		-Irtl/include $(RTL_SRC) $(PROBE_SV) --top-module kb_rx -GSYMS_PER_CLK=$(SYMS) \
+		-Irtl/include $(COV_FLAGS) $(RTL_SRC) $(PROBE_SV) $(COV_SV) --top-module kb_rx -GSYMS_PER_CLK=$(SYMS) \
 		-Mdir $(OBJ) -o kb_rx_tb -CFLAGS "$(CXXFLAGS_TB)" -MAKEFLAGS "$(VL_OPT)" $(TB_SRC) \
 		>$(BUILD)/build.log 2>&1 \
 		|| echo "kb_rx build failed, see $(BUILD)/build.log"
 
+# one target per test, so that TEST_JOBS tests can run at once, with @ for the colons of its spec
 run-list:
-	@mkdir -p $(BUILD)
-	@for spec in $(LIST); do \
+	@mkdir -p $(BUILD)/cov
+	@$(MAKE) --no-print-directory -j$(TEST_JOBS) $(addprefix run-test-,$(subst :,@,$(LIST)))
+
+run-test-%:
+	@spec='$(subst @,:,$*)'; \
 	  name=$${spec%%:*}; rest=$${spec#*:}; fn=$${rest%%:*}; rest=$${rest#*:}; \
 	  cs=$${rest%%:*}; pclk=$(PCLK_PS); case $$rest in *:*) pclk=$${rest#*:};; esac; \
 	  caseopt=; [ -n "$$cs" ] && caseopt=+case=$(CASES)/$$cs.case; \
-	  log=$(BUILD)/$$name.log; \
+	  log=$(BUILD)/$$name.log; cov=$(BUILD)/cov/$$name.dat; rm -f $$cov $$cov.*; \
 	  if [ -x $(BIN) ]; then \
 	    timeout $(TEST_TIMEOUT) $(BIN) +test=$$fn $$caseopt +seed=$(SEED) +pclk_ps=$$pclk $(EXTRA) \
-	      +verilator+rand+reset+2 +verilator+seed+$(SEED) >$$log 2>&1; rc=$$?; \
+	      +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+coverage+file+$$cov >$$log 2>&1; rc=$$?; \
 	  else echo "no kb_rx build" >$$log; rc=1; fi; \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS $$fn" $$log && ! grep -q "^FAIL\|%Error" $$log; \
 	  then v=PASS; else v=FAIL; fi; \
-	  echo "$$name $$v" >>$(BUILD)/results.txt; echo "top $$name: $$v"; \
-	done
+	  echo "$$name $$v" >>$(BUILD)/results.txt; echo "top $$name: $$v"
 
 $(GEN)/kb_params.h: $(ROOT)/rtl/include/kb_regs.vh $(ROOT)/rtl/include/kb_enums.vh $(ROOT)/rtl/include/kb_widths.vh
 	@mkdir -p $(GEN)

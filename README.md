@@ -76,9 +76,10 @@ is the 32-tap figure at every span.
 ## Running
 
 The test command is `make ci`. It runs `lint` and `elab` beside the unit
-tests, then the top-level tests, the mutants and the proofs, and fails if
-any of them fails. `.ci/run` installs what is missing (SciPy from PyPI,
-Debian packages for any missing tool) and calls it. The targets are:
+tests, then the top-level tests with the proofs beside them, then the
+coverage of both test sets and the mutants, and fails if any of them fails.
+`.ci/run` installs what is missing (SciPy from PyPI, Debian packages for any
+missing tool) and calls it. The targets are:
 
 | Target | What it runs |
 |---|---|
@@ -87,6 +88,7 @@ Debian packages for any missing tool) and calls it. The targets are:
 | `make test` | Every unit test in `dv/unit` and the default top-level tests of `dv/tb` |
 | `make mutants` | The 53 rows of `dv/mutants/mutants.tsv` against their unit tests |
 | `make formal` | The SymbiYosys proofs of `dv/formal/jobs.txt`, four at a time |
+| `make coverage` | Line, branch and functional coverage of the last `make test`, per unit and per bin, against `dv/coverage_reasons.txt` and `dv/coverage_bins.txt` |
 | `make unit T=<name>` | One unit test |
 | `make elab-large` | The Yosys checks on the large build, outside CI because several units need more memory and time than CI has; it has no verdict yet (see `doc/known_issues.rst`) |
 | `make -C dv/tb corners`, `long`, `large` | Top-level corner cases, long target runs, the large-build run, outside CI |
@@ -132,6 +134,8 @@ unless stated.
 | LLRs and packing, three formats, K = 16 to 256 | bit-exact with the model | `make unit T=dm_pack` |
 | Noise estimate after the enable rises behind unanchored pilots, 64QAM at 30 dB and QPSK at 12 dB | within 0.84 and 0.72 dB of the link, no zero LLR in 43,440 | `make unit T=dm_pack` |
 | Rate-term rounding of W and V, ties at every shift and saturation | bit-exact with the adaptation chapter over 400 blocks | `make unit T=ea_rate` |
+| Line and branch coverage of the unit tests and the default top-level tests | 90 % or more in every unit except `kb_ic` (85.8 % of lines, 82.2 % of branches), every uncovered point with a reason | `make coverage` |
+| Functional bins of the top-level covergroups | 75 of 96 hit by `make test`, the rest named with the test that would hit them | `make coverage` |
 | Blind dispersion scan duration, CD_SETTLE = 8 | 19,795 clocks (small), 102,235 clocks (large) | `make unit T=ctl_scan` |
 | Blind dispersion scan against its model, sweep of the range at both signs, seeds 1 to 4 | bit-exact, within 42 and 2 ps/nm without noise, 134 and 13 ps/nm with 20 % tone noise (small, large); C/16 missed by 1 (small) and 2 (large) of 136 noisy scans | `make unit T=ctl_scan SEED=1` to `SEED=4` |
 | Back-end model against theory at BER 1e-2 | 0.19 dB (QPSK), 0.19 dB (16QAM), 0.30 dB (64QAM) | `make -C dv/tb model` (`back_check`) |
