@@ -101,7 +101,8 @@ coverage:
 	@$(PYTHON) dv/coverage.py --out $(BUILD)/coverage --unit-dir $(BUILD)/unit --unit-tests "$(UNIT_TESTS)" \
 	  --unit-off dv/unit/coverage_off.txt \
 	  --top-dir $(BUILD)/top/cov --top-tests "$$($(MAKE) -s --no-print-directory -C dv/tb tests)" \
-	  --reasons dv/coverage_reasons.txt --bins dv/coverage_bins.txt --macros rtl/macros.f
+	  --reasons dv/coverage_reasons.txt --bins dv/coverage_bins.txt --macros rtl/macros.f \
+	  --known dv/known_failures.txt
 
 # every row of dv/mutants/mutants.tsv against its unit tests
 mutants:

@@ -2369,7 +2369,9 @@ Every uncovered line and branch must be listed in
 
 A unit passes when at least 90 % of its counted lines and of its counted
 branches are hit and every uncovered point has a reason. ``make coverage``
-fails if any unit does not pass.
+fails if any unit does not pass, except a unit listed as
+``coverage_<unit>`` in ``dv/known_failures.txt``, which is reported as a
+known failure.
 
 The figures below are from one run of ``make unit-tests JOBS=3`` and of the
 default top-level tests at the small build with seed 1, merged by

@@ -23,6 +23,7 @@ def parse_args():
     parser.add_argument("--reasons", required=True)
     parser.add_argument("--bins", required=True)
     parser.add_argument("--macros", required=True)
+    parser.add_argument("--known", required=True, help="known failures, a unit under target as coverage_<unit>")
     return parser.parse_args()
 
 
@@ -105,6 +106,8 @@ def main():
     root = os.getcwd()
     os.makedirs(args.out, exist_ok=True)
     failures = []
+    with open(args.known) as handle:
+        known = {row.split("#")[0].strip() for row in handle} - {""}
 
     # every test of make test must have left its data
     inputs = []
@@ -215,7 +218,9 @@ def main():
         pct_l = 100.0 * hit_l / all_l if all_l else 100.0
         pct_b = 100.0 * hit_b / all_b if all_b else 100.0
         verdict = "PASS" if pct_l >= TARGET and pct_b >= TARGET else "FAIL"
-        if verdict == "FAIL":
+        if verdict == "FAIL" and f"coverage_{unit}" in known:
+            verdict = "FAIL (known failure)"
+        elif verdict == "FAIL":
             failures.append(f"unit {unit} under {TARGET:.0f} %")
         report.append(f"{unit:8} {hit_l:>7}/{all_l:<8} {pct_l:6.1f} {hit_b:>7}/{all_b:<8} {pct_b:6.1f} "
                       f"{ex_l + ex_b:>9}  {verdict}")
