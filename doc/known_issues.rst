@@ -124,7 +124,7 @@ Missed targets
    * - Unit tests within 90 seconds of build and run
      - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` reuse the compiled models of ``ea_cma`` and ``cpr_bps``. ``make unit-tests JOBS=4`` took 1,325 s on a loaded machine.
    * - Line and branch coverage of at least 90 % in every unit
-     - Missed in ``kb_ic`` only, with 97 of 113 lines (85.8 %) and 37 of 45 branches (82.2 %) hit (``make coverage``). Every point left is a limit of the DC, AGC or Gram-Schmidt accumulators, which no unit or top-level test drives past its loop range, so ``make coverage`` fails until a conditioner test with inputs beyond those ranges is written. Every other unit is at 90 % or more.
+     - Missed in ``kb_ic`` only in the last ``make coverage``, with 97 of 113 lines (85.8 %) and 37 of 45 branches (82.2 %) hit. Every point left there is a limit of the DC, AGC or Gram-Schmidt accumulators. The unit test ``ic_limits`` now drives each of them, and its own coverage data hits every one, but ``make coverage`` has not been run since, so the ``kb_ic`` figure is not yet measured. The DC limits are reached only at a DC shift of 0 on the unit ports, which the register file refuses. Every other unit is at 90 % or more.
    * - Every cover point of the test plan hit
      - Missed. ``make test`` hits 75 of the 96 functional bins (``make coverage``). Fourteen more belong to corner cases of ``make -C dv/tb corners``, which CI does not run, and the singular bins among them wait for ``sop_singular`` to reach tracking. Three are raised by ``apb_commit`` and ``track_loss`` but not counted, because of the checker faults listed under weaknesses. Four have no test yet: a tap-centre fault in tracking (two bins), a loss of the timing lock in tracking, and a timeout of the phase step.
    * - CI within ten minutes for lint, elab and test

@@ -2379,9 +2379,21 @@ became 7 and 2 and before a halved butterfly sum of 65535 saturated.
 memory. The "Left out" column counts the points with an
 ``unreachable`` or ``other-build`` reason. Every uncovered point has a
 reason. ``kb_ic`` is under 90 % in both figures, because the limits of
-the DC, AGC and Gram-Schmidt accumulators are never reached, so
+the DC, AGC and Gram-Schmidt accumulators were not reached in that run, so
 ``make coverage`` fails. The ``top`` row (``kb_rx``) has no procedural
 point.
+
+The unit test ``ic_limits`` was written later to reach those limits. Its own
+data (``make unit T=ic_limits COVERAGE=1``, then ``verilator_coverage
+--annotate``) hits every limit line of ``kb_ic_dc`` (lines 78 to 81) and of
+``kb_ic_pol`` (lines 313 to 330), both arms of each clamp, so their rows are
+gone from ``dv/coverage_reasons.txt``. The AGC and Gram-Schmidt limits are
+reached at shift 4. The DC limits are reached only at a DC shift of 0 on the
+unit ports. At every DC_SHIFT of the register range (4 to 15) the estimate
+follows the mean of the deskew output, which stays well inside its range, and
+the register file refuses the lower values, so in the receiver these clamps
+can only act as a guard. ``make coverage`` has not been run since, so the
+``ic`` row below still shows the earlier run.
 
 On the tree with those changes, only ``ctl``, ``fft`` and ``fft_halving``
 were run again with coverage (``make unit T=<name> COVERAGE=1``), because the
@@ -2451,7 +2463,7 @@ again with coverage and pass. The other unit tests were not run again, so
      - 97 of 113 (85.8 %)
      - 37 of 45 (82.2 %)
      - 0
-     - fail
+     - fail, before ``ic_limits``
    * - ``tr``
      - 93 of 95 (97.9 %)
      - 72 of 80 (90.0 %)

@@ -275,6 +275,9 @@ Verification
    * - ``ic_agc``
      - All loops at the reset shift of 10, Gaussian lanes at 24 LSB rms on X and 6 LSB rms on Y, no imbalance. Over words 8,000 to 12,000 the output power must be within 3 % of one and the I/Q power ratio within 3 % of one on each polarization
      - Passes, power 1.000 (X) and 0.998 (Y), I/Q power ratio 1.002 and 0.998. The design without the extra loop bits gives power 0.735 and 0.064 and ratio 1.046 and 1.211
+   * - ``ic_limits``
+     - Every accumulator driven to each of its limits and held there, from lanes of known sign patterns with zero skew. With Q equal to I (X) or to minus I (Y) at shift 4, ``k`` must read +1 and -1 within 0.01 once the Gram-Schmidt loops are frozen at shift 15. With a Q lane 18 dB below I (X) or above it (Y), ``q`` must read 4 and 0.25 within 1 % at unit output power. Two samples of one ADC step must give the saturated output of the largest gain, and a step from them to full scale must show the output of a gain of 16 LSB for at least two words and never less. At DC shift 0 the DC estimate read back from the outputs must follow the DC removal equations word by word within 3 ADC steps, reach both ends of its range and never pass them
+     - Passes, ``k`` 1.000 and -1.000, ``q`` 4.000 and 0.250, the smallest gain held 9 words, and 77 and 73 words at the upper and lower DC limits, all 224 readable words within the bound
    * - ``ic_ctrl``
      - Words before ``run`` and during reset discarded, no underrun before the first word, one underrun pulse per missing clock and a matching output gap, run dropped with words in flight, reset in mid-traffic with a word on the first clock after it, loop states back at their reset values
      - Passes
