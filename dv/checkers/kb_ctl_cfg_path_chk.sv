@@ -94,8 +94,10 @@ module kb_ctl_cfg_path_chk (
     a_promoted_whole : assert (!promoted || whole);
   end
 `else
+  // From a random initial state the reset can read low before any edge of it, so the flops
+  // behind it hold random values until the first clock; the check starts one clock into a reset.
   a_reset_set :
-  assert property (@(posedge clk) !core_rst_n |-> active == RESET_SET);
+  assert property (@(posedge clk) started && !core_q && !core_rst_n |-> active == RESET_SET);
 
   a_held :
   assert property (@(posedge clk) held |-> active == active_q);
