@@ -48,7 +48,8 @@ void usage() {
       "           [--fo-scale F] [--esn0 DB] [--field NAME=V] [--double] [--verbose] [--quiet]\n"
       "           [variant options] CASE...\n"
       "variants: --seed-bins B --seed-centred --kurtosis-gate G --gate-hold --acq-tr-kp K --acq-tr-ki K\n"
-      "          --acq-mu M --lock-run N --lock-error E --fall-log2 F --window W\n");
+      "          --acq-tr-lock --acq-syn-kp K --acq-syn-ki K --acq-mu M --lock-run N --lock-error E\n"
+      "          --fall-log2 F --window W\n");
 }
 
 std::vector<uint64_t> parse_list(const std::string& text) {
@@ -231,6 +232,9 @@ int main(int argc, char** argv) {
     else if (a == "--gate-hold") opt.variants.gate_hold = true;
     else if (a == "--acq-tr-kp") opt.variants.acq_tr_kp = std::atoi(next().c_str());
     else if (a == "--acq-tr-ki") opt.variants.acq_tr_ki = std::atoi(next().c_str());
+    else if (a == "--acq-tr-lock") opt.variants.acq_tr_lock = true;
+    else if (a == "--acq-syn-kp") opt.variants.acq_syn_kp = std::atoi(next().c_str());
+    else if (a == "--acq-syn-ki") opt.variants.acq_syn_ki = std::atoi(next().c_str());
     else if (a == "--acq-mu") opt.variants.acq_mu = std::atoi(next().c_str());
     else if (a == "--lock-run") opt.variants.lock_run = std::atoi(next().c_str());
     else if (a == "--lock-error") opt.variants.lock_error = std::atoi(next().c_str());

@@ -649,9 +649,13 @@ void Receiver::clock_front() {
   tc.ki = unsigned(field("TR_KI"));
   tc.syn_kp = unsigned(field("SYN_KP"));
   tc.syn_ki = unsigned(field("SYN_KI"));
-  if (state_ == SEQ_TIMING || state_ == SEQ_CMA) {
+  if (state_ == SEQ_TIMING || (state_ == SEQ_CMA && !setup_.variants.acq_tr_lock)) {
     if (setup_.variants.acq_tr_kp) tc.kp = unsigned(setup_.variants.acq_tr_kp);
     if (setup_.variants.acq_tr_ki) tc.ki = unsigned(setup_.variants.acq_tr_ki);
+  }
+  if (state_ == SEQ_TIMING) {
+    if (setup_.variants.acq_syn_kp >= 0) tc.syn_kp = unsigned(setup_.variants.acq_syn_kp);
+    if (setup_.variants.acq_syn_ki >= 0) tc.syn_ki = unsigned(setup_.variants.acq_syn_ki);
   }
   const int64_t error = timing_.error(cx, cy);
   const front::TimingLoop::LockInput lock_input = timing_.lock_input(error);
@@ -686,6 +690,12 @@ void Receiver::clock_front() {
     timing_.step(tc, timing_errors_[timing_errors_.size() - kTimingDelay]);
     const int64_t wi_max = (int64_t(1) << 39) - 1;
     const int64_t word_max = (int64_t(1) << 23) - 1;
+
+    // the proportional term lost or gained at the gain shift goes into the integrator, so the word has no step
+    if (setup_.variants.acq_syn_kp >= 0 && synth_kp_ >= 0 && unsigned(synth_kp_) != tc.syn_kp)
+      synth_wi_ += ((t >> (synth_kp_ + 2)) - (t >> (tc.syn_kp + 2))) * 65536;
+    synth_kp_ = int(tc.syn_kp);
+
     synth_wi_ = std::min(std::max(synth_wi_ + ((t * 65536) >> (tc.syn_ki + 12)), -wi_max - 1), wi_max);
     const int64_t w = std::min(std::max((t >> (tc.syn_kp + 2)) + (synth_wi_ >> 16), -word_max - 1), word_max);
     if (++synth_period_ == kSynthPeriod) {
@@ -697,6 +707,7 @@ void Receiver::clock_front() {
     synth_wi_ = 0;
     synth_word_ = 0;
     synth_period_ = 0;
+    synth_kp_ = -1;
   }
 
   // signal band of the equalizer input

@@ -42,6 +42,11 @@ struct Variants {
   // timing gains used in the timing step and the CMA step only, 0 keeps the field
   int acq_tr_kp = 0;
   int acq_tr_ki = 0;
+  // end the timing gains above at timing lock rather than at the end of the CMA step
+  bool acq_tr_lock = false;
+  // synthesizer gains in the timing step only, -1 keeps the field (0 is a shift of 0)
+  int acq_syn_kp = -1;
+  int acq_syn_ki = -1;
   // CMA step shift used for the CMA step only, 0 keeps MU
   int acq_mu = 0;
   // timing lock rule with its run of blocks and its error bound changed, 0 keeps 1,024 and 4,096
@@ -233,6 +238,8 @@ class Receiver {
   int64_t synth_wi_ = 0;
   int64_t synth_word_ = 0;
   int synth_period_ = 0;
+  // proportional shift of the synthesizer loop on the last clock, -1 while disabled
+  int synth_kp_ = -1;
   std::vector<int64_t> timing_errors_;
   // the lock rule of the timing chapter with the variant's constants
   int64_t lock_error_acc_ = 0;
