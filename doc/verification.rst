@@ -830,6 +830,211 @@ The design was not run on these trials. The butterfly and adaptation in
 double precision (``--double``) leave the timing loop in fixed point, so
 that mode was not used on the timing tail.
 
+Timing acquisition gains
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The model can run the timing loop with wider gains while the sequencer is in
+its timing step and change to the TR_GAIN fields on the clock on which the
+timing lock ends that step. ``--acq-syn-kp`` and ``--acq-syn-ki`` set the
+outer shifts for the timing step, down to 0. ``--acq-tr-kp`` sets the inner
+shift, which is held through the CMA step as well unless ``--acq-tr-lock``
+ends it at timing lock too. The delay ``t`` and the outer integrator ``w_i``
+are carried over as they stand, because each holds its quantity in its own
+units and a shift only scales what is added on later clocks. The
+proportional term ``t >>> (SYN_KP + 2)`` does change, and at lock ``t``
+still lies 0.43 to 0.70 sample from its centre, so the word would step by up
+to 21 ppm. On the clock of the change the model therefore adds the
+difference of the two proportional terms to ``w_i``. A copy of the model
+with a print at that clock showed the word unchanged across it in all 32
+trials of seeds 301 and 302.
+
+At TR_KP = 2 the inner loop follows 30 to 61 ppm without slipping (timing
+recovery chapter, Pull-in), so at 50 ppm it slips wherever g lies below
+about 1.6. While it slips, the delay averages near zero and changes sign, so
+the outer integrator drifts and may first run the wrong way. On trial 0 of
+seed 301 the word stays 40 to 65 ppm from the offset for 8,000 clocks at the
+reset gains, and with SYN_KP = 1 and SYN_KI = 0 it runs to 1,000 ppm
+(``SEEDS=301 ARGS="--trials 1 --clocks 16000 --trace -400 ..."``). At
+TR_KP = 1 the inner loop follows 61 to 122 ppm, so the clock offset of the
+target is followed without slips and the outer loop pulls in from a delay
+that carries the offset. A wider proportional path then shortens the
+pull-in further.
+
+The gains were screened on the 32 trials of seeds 301 and 302, which belong
+to the tuning set, with each run cut at 14,000 clocks. The pull-in counts
+the clocks from the start of the timing step until the synthesizer word
+first lies within 2 ppm of the clock offset.
+
+.. list-table:: Screening in the model (``make -C dv/model run CASES=acq_target_mu7 SEEDS=301-302 ARGS="--clocks 14000 ..."``)
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Gains in the timing step (ARGS)
+     - Timing step, median, 95th percentile and worst (clocks)
+     - Pull-in, median and worst (clocks)
+   * - Reset values (TR_KP 2, SYN_KP 2, SYN_KI 2)
+     - 5,388, 8,473, not ended
+     - 2,048, 8,416
+   * - ``--acq-syn-kp 1 --acq-syn-ki 1``
+     - 4,180, 8,315, not ended
+     - 1,648, not reached
+   * - ``--acq-syn-kp 1 --acq-syn-ki 2``
+     - 4,203, 7,781, 8,495
+     - 1,712, 5,600
+   * - ``--acq-tr-kp 1``, with or without ``--acq-tr-lock``
+     - 4,220, 5,068, 5,197
+     - 1,232, 1,936
+   * - ``--acq-tr-kp 1 --acq-syn-kp 1 --acq-syn-ki 0``
+     - 2,823, 3,575, not ended
+     - 704, not reached
+   * - ``--acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 0 --acq-syn-ki 1``
+     - 2,729, 4,178, 4,542
+     - 720, 2,128
+   * - ``--acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 0 --acq-syn-ki 2``
+     - 2,430, 3,766, not ended
+     - 704, not reached
+   * - ``--acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 1 --acq-syn-ki 1``
+     - 2,827, 3,830, 4,258
+     - 608, 1,968
+   * - ``--acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 1 --acq-syn-ki 2``
+     - 2,289, 2,878, 2,980
+     - 640, 1,520
+   * - ``--acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 1 --acq-syn-ki 3``
+     - 2,204, 2,769, 2,842
+     - 608, 1,536
+
+The outer gains alone shorten the median but leave the tail, which is set
+by the slips of the inner loop. A larger outer integrator, or SYN_KP = 0,
+leaves single trials whose word runs away from the offset early in the
+step and is never reached. The last two rows were
+run on all 256 tuning trials (``SEEDS=301-316``). With SYN_KI = 2 one
+trial (seed 1306) ran away to more than 300 ppm and did not lock, and 254
+passed. With SYN_KI = 3, whose integral is half as fast as at the reset
+value, all 256 passed. This setting was judged on the 320 trials of seeds
+401 to 420, and later on seeds 421 to 440 and at SF_WORDS = 256.
+
+.. list-table:: ``acq_target_mu7`` at the reset gains and with TR_KP = 1, SYN_KP = 1 and SYN_KI = 3 in the timing step (``make -C dv/model run CASES=... SEEDS=...``, adding ``ARGS="--acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 1 --acq-syn-ki 3"`` for the acquisition gains)
+   :header-rows: 1
+   :widths: 22 13 25 25 15
+
+   * - Seeds and gains
+     - Passed
+     - Timing step, median, 95th and 99th percentile and worst (clocks)
+     - Symbols to tracking, median of all trials and worst of the passing ones
+     - BER of the passing trials
+   * - 301 to 316, reset gains
+     - 254 of 256
+     - 5,457, 7,449, 9,606, not ended
+     - 344,896 and 488,256
+     - 2.6e-3 to 4.6e-3
+   * - 301 to 316, acquisition gains
+     - 256 of 256
+     - 2,219, 3,019, 3,663, 5,554
+     - 242,496 and 361,280
+     - 2.6e-3 to 4.9e-3
+   * - 401 to 420, reset gains
+     - 318 of 320
+     - 5,535, 7,452, 9,191, not ended
+     - 344,896 and 467,776
+     - 2.4e-3 to 4.6e-3
+   * - 401 to 420, acquisition gains
+     - 320 of 320
+     - 2,210, 3,108, 3,701, 4,434
+     - 242,496 and 324,416
+     - 2.4e-3 to 4.7e-3
+   * - 421 to 440, reset gains
+     - 317 of 320
+     - 5,517, 7,866, 9,974, 10,891
+     - 344,896 and 484,160
+     - 2.6e-3 to 4.7e-3
+   * - 421 to 440, acquisition gains
+     - 320 of 320
+     - 2,231, 3,123, 3,493, 4,368
+     - 242,496 and 316,224
+     - 2.5e-3 to 4.5e-3
+   * - 401 to 420 at SF_WORDS = 256 (``acq_target_sf256``), reset gains
+     - 317 of 320
+     - 5,490, 7,717, 9,239, 10,863
+     - 353,088 and 492,352
+     - 2.4e-3 to 4.4e-3
+   * - 401 to 420 at SF_WORDS = 256, acquisition gains
+     - 319 of 320
+     - 2,238, 3,266, 3,777, 13,161
+     - 254,784 and 369,472
+     - 2.8e-3 to 4.8e-3
+
+Over the 640 judging trials at the default superframe all pass, against
+635 at the reset gains, and the timing step stays below its budget of 7,488
+clocks in every one. The pull-in takes a median of 640 clocks and at most
+2,512, against a median of 3,453 at the reset gains. At SF_WORDS = 256 one
+trial of 320 fails (seed 7419, at 1.44 GHz). Its word moves away from the
+offset in the first 700 clocks of the step, to 90 to 110 ppm from it,
+beyond what the inner loop follows at TR_KP = 1. The loop then slips as at
+the reset gains, pulls in after 9,296 clocks and locks after 13,161. The
+runaway seen with the other outer gains above is therefore reduced at
+SYN_KI = 3 but not removed. The tail falls from 39 overruns of the timing
+budget in 640 trials to none, and at SF_WORDS = 256 from 18 in 320 to one.
+
+After lock the loop runs at its reset gains, so the tracking loop is the
+one analysed in the timing recovery chapter. On the judging trials at the
+default superframe the BER of the passing trials spans 2.4e-3 to 4.7e-3
+with and without the gains. The highest value rises from 4.6e-3 to 4.9e-3
+on the tuning trials and from 4.4e-3 to 4.8e-3 at SF_WORDS = 256, still
+below the bound of 6.0e-3. Tracking now starts about 100,000 symbols
+earlier, while the equalizer is still converging, which is the likely
+reason. Other cases were run with and
+without the gains at seed 1 (``make -C dv/model run CASES="..."``):
+``ladder_a`` to ``ladder_g``, ``acq_qpsk``, ``traffic``, ``observe``,
+``pilot_straddle``, ``ladder_k16``, ``ladder_k48``, ``track_rde``,
+``gain_max``, ``swap_invert``, ``swap_xy``, ``invert_y``, ``invert_both``,
+``invert_nocd``, ``ladder_a_16qam``, ``ladder_c_16qam``, ``fo_edge`` and
+``fo_edge_pos`` pass with both. With the gains 13 of them reach tracking
+sooner (``ladder_g`` and ``acq_qpsk`` at 217,920 symbols instead of
+291,648), ``ladder_c`` 4,096 symbols later, and the rest at the same
+symbol. ``tr_gain_max`` does not pass in the model either way, because its
+case holds the CMA step open. At Es/N0 30 dB
+(``SEEDS=1 ARGS="--esn0 30 ..."``) all 16 trials pass with the gains, with
+a timing step of 1,726 clocks at the median and 1,988 at worst, against
+4,384 and 4,966 at the reset gains.
+
+Note that TR_KP = 1 lies outside the inner-loop analysis of the timing
+recovery chapter. By its formula the inner crossover at g = 2 becomes 0.049
+rad per clock and the phase margin at 30 clocks falls to about -4 degrees
+(43 degrees at g = 1). No trial run with these gains needed a restart, but
+before the gain goes into the RTL its loop analysis must be redone and
+``tr_loop`` run at TR_KP = 1. The false-lock check of
+``timing_lock`` was not run with the acquisition gains.
+
+The RTL change proposed from these runs is not built. A shadowed register
+beside TR_GAIN would hold three acquisition fields, used while the
+sequencer is in its timing step. The loop rules of the interface chapter
+would apply to them as to TR_GAIN, and the reset values below keep both.
+
+.. list-table:: Proposed acquisition fields (not built)
+   :header-rows: 1
+
+   * - Field
+     - Reset
+     - Range
+     - Used in place of
+   * - TR_KP_ACQ
+     - 1
+     - 1 to 17
+     - TR_KP
+   * - SYN_KP_ACQ
+     - 1
+     - 1 to 13
+     - SYN_KP
+   * - SYN_KI_ACQ
+     - 3
+     - 2 to 24
+     - SYN_KI
+
+On the clock on which the sequencer leaves the timing step, ``kb_tr`` would
+add ``((t >>> (SYN_KP_ACQ + 2)) - (t >>> (SYN_KP + 2))) << 16`` to ``w_i``,
+so that ``synth_word`` has no step. Setting each field equal to its TR_GAIN
+field gives the loop of today.
+
 Top-level tests
 ---------------
 
