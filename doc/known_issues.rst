@@ -111,7 +111,7 @@ Missed targets
    * - Target
      - Status
    * - Acquisition within 500,000 symbols at the small build, from the closed-loop model on trials not used for tuning
-     - Missed in 5 of 640 trials at the default superframe (``make -C dv/model run CASES=acq_target_mu7 SEEDS=401-420`` and ``SEEDS=421-440``) and in 3 of 320 at SF_WORDS = 256 (``CASES=acq_target_sf256 SEEDS=401-420``). In each the timing step lasts 9,814 to 15,123 clocks against its budget of 7,488 in the control chapter. In all but one the synthesizer comes within 2 ppm of the clock offset only after 6,925 to 13,485 clocks (median 3,453), and in that one the timing lock follows 8,783 clocks after it. Given more time the same trials track after 500,544 to 652,128 symbols within the BER bound. The design was not run on these trials. In the model, wider timing gains held for the timing step alone remove these failures at the default superframe and leave one of 320 at SF_WORDS = 256 (see features not built yet).
+     - Missed in 5 of 640 trials at the default superframe (``make -C dv/model run CASES=acq_target_mu7 SEEDS=401-420`` and ``SEEDS=421-440``) and in 3 of 320 at SF_WORDS = 256 (``CASES=acq_target_sf256 SEEDS=401-420``). In each the timing step lasts 9,814 to 15,123 clocks against its budget of 7,488 in the control chapter. In all but one the synthesizer comes within 2 ppm of the clock offset only after 6,925 to 13,485 clocks (median 3,453), and in that one the timing lock follows 8,783 clocks after it. Given more time the same trials track after 500,544 to 652,128 symbols within the BER bound. The design was not run on these trials. In the model, wider timing gains held for the timing step alone remove these failures (see features not built yet).
    * - Fixed-point accuracy, at most 0.2 dB over the double-precision model at BER 1e-2
      - Not measured at the top level, because the ``awgn_*`` runs of ``make -C dv/tb long`` need a chain that holds tracking at low SNR. The back-end model alone is within 0.19 dB (QPSK and 16QAM) and 0.30 dB (64QAM) of theory (``make -C dv/tb model``, ``back_check``).
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
@@ -140,14 +140,15 @@ Features not built yet
   MU = MU_DD = 8, because the reset steps settle too slowly for these
   formats.
 - Acquisition gains of the timing loop. In the closed-loop model,
-  TR_KP = 1, SYN_KP = 1 and SYN_KI = 3 held for the timing step, with the
+  TR_KP = 1, SYN_KP = 1 and SYN_KI = 4 held for the timing step, with the
   change of the proportional term carried into the outer integrator at
-  timing lock, pass all 320 judging trials of ``acq_target_mu7`` (seeds 401
-  to 420) with a worst timing step of 4,434 clocks against the budget of
-  7,488 (``make -C dv/model run CASES=acq_target_mu7 SEEDS=401-420
-  ARGS="--acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 1 --acq-syn-ki 3"``), and
-  all 320 of seeds 421 to 440. At SF_WORDS = 256 one trial of 320 still
-  overruns, after its word first runs away from the offset. The
+  timing lock, pass all 320 trials of ``acq_target_mu7`` on seeds 441 to
+  460, which were not used before, with a worst timing step of 4,754 clocks
+  against the budget of 7,488 (``make -C dv/model run CASES=acq_target_mu7
+  SEEDS=441-460 ARGS="--acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 1
+  --acq-syn-ki 4"``). They also pass the tuning trials and seeds 401 to 420
+  at both superframes. With SYN_KI = 3 one trial of 320 at SF_WORDS = 256
+  still overran after its word first ran away from the offset. The
   register fields are proposed in the verification chapter (Timing
   acquisition gains) and are not in the RTL. TR_KP = 1 lies outside the
   inner-loop analysis of the timing recovery chapter, which must be redone

@@ -842,8 +842,8 @@ ends it at timing lock too. The delay ``t`` and the outer integrator ``w_i``
 are carried over as they stand, because each holds its quantity in its own
 units and a shift only scales what is added on later clocks. The
 proportional term ``t >>> (SYN_KP + 2)`` does change, and at lock ``t``
-still lies 0.43 to 0.70 sample from its centre, so the word would step by up
-to 21 ppm. On the clock of the change the model therefore adds the
+still lies 0.43 to 0.70 sample from its centre (SYN_KI = 3 below), so the
+word would step by up to 21 ppm. On the clock of the change the model therefore adds the
 difference of the two proportional terms to ``w_i``. A copy of the model
 with a print at that clock showed the word unchanged across it in all 32
 trials of seeds 301 and 302.
@@ -968,33 +968,76 @@ Over the 640 judging trials at the default superframe all pass, against
 clocks in every one. The pull-in takes a median of 640 clocks and at most
 2,512, against a median of 3,453 at the reset gains. At SF_WORDS = 256 one
 trial of 320 fails (seed 7419, at 1.44 GHz). Its word moves away from the
-offset in the first 700 clocks of the step, to 90 to 110 ppm from it,
-beyond what the inner loop follows at TR_KP = 1. The loop then slips as at
-the reset gains, pulls in after 9,296 clocks and locks after 13,161. The
+offset within the first 700 clocks of the step and stays 70 to 110 ppm from
+it for 7,000 clocks, beyond what the inner loop follows at TR_KP = 1. The
+loop slips there as at the reset gains, pulls in after 9,296 clocks and
+locks after 13,161. The
 runaway seen with the other outer gains above is therefore reduced at
 SYN_KI = 3 but not removed. The tail falls from 39 overruns of the timing
 budget in 640 trials to none, and at SF_WORDS = 256 from 18 in 320 to one.
 
+A still slower integrator (SYN_KI = 4, ``--acq-syn-ki 4``) was tried after
+this failure. It was run on the tuning trials and then on the sets above,
+which had been seen by then, so it was also run on 320 trials of seeds 441
+to 460 that no earlier run had used.
+
+.. list-table:: ``acq_target_mu7`` and ``acq_target_sf256`` with TR_KP = 1, SYN_KP = 1 and SYN_KI = 4 in the timing step (``make -C dv/model run CASES=... SEEDS=... ARGS="--acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 1 --acq-syn-ki 4"``)
+   :header-rows: 1
+   :widths: 22 13 25 25 15
+
+   * - Case and seeds
+     - Passed
+     - Timing step, median, 95th and 99th percentile and worst (clocks)
+     - Symbols to tracking, median of all trials and worst of the passing ones
+     - BER of the passing trials
+   * - ``acq_target_mu7``, 301 to 316
+     - 256 of 256
+     - 2,290, 3,137, 3,849, 4,319
+     - 242,496 and 316,224
+     - 2.5e-3 to 4.8e-3
+   * - ``acq_target_mu7``, 401 to 420
+     - 320 of 320
+     - 2,263, 3,161, 3,749, 4,127
+     - 238,400 and 324,416
+     - 2.4e-3 to 4.8e-3
+   * - ``acq_target_sf256``, 401 to 420
+     - 320 of 320
+     - 2,287, 3,304, 3,947, 4,975
+     - 254,784 and 353,088
+     - 2.6e-3 to 4.3e-3
+   * - ``acq_target_mu7``, 441 to 460
+     - 320 of 320
+     - 2,215, 3,179, 4,153, 4,754
+     - 242,496 and 328,512
+     - 2.5e-3 to 5.4e-3
+
+SYN_KI = 4 passes all 1,216 trials that were run with it, including seed
+7419 at SF_WORDS = 256, and its longest timing step lies 2,513 clocks below
+the budget. No trial needed a restart. Seeds 421 to 440 were not run with
+it. The highest BER, 5.4e-3 on seed 12448, is the highest of all these runs
+and is within the bound of 6.0e-3. That trial entered tracking after
+217,920 symbols. The proposal below therefore takes SYN_KI = 4.
+
 After lock the loop runs at its reset gains, so the tracking loop is the
-one analysed in the timing recovery chapter. On the judging trials at the
-default superframe the BER of the passing trials spans 2.4e-3 to 4.7e-3
-with and without the gains. The highest value rises from 4.6e-3 to 4.9e-3
-on the tuning trials and from 4.4e-3 to 4.8e-3 at SF_WORDS = 256, still
-below the bound of 6.0e-3. Tracking now starts about 100,000 symbols
-earlier, while the equalizer is still converging, which is the likely
-reason. Other cases were run with and
-without the gains at seed 1 (``make -C dv/model run CASES="..."``):
-``ladder_a`` to ``ladder_g``, ``acq_qpsk``, ``traffic``, ``observe``,
-``pilot_straddle``, ``ladder_k16``, ``ladder_k48``, ``track_rde``,
-``gain_max``, ``swap_invert``, ``swap_xy``, ``invert_y``, ``invert_both``,
-``invert_nocd``, ``ladder_a_16qam``, ``ladder_c_16qam``, ``fo_edge`` and
-``fo_edge_pos`` pass with both. With the gains 13 of them reach tracking
-sooner (``ladder_g`` and ``acq_qpsk`` at 217,920 symbols instead of
-291,648), ``ladder_c`` 4,096 symbols later, and the rest at the same
-symbol. ``tr_gain_max`` does not pass in the model either way, because its
-case holds the CMA step open. At Es/N0 30 dB
-(``SEEDS=1 ARGS="--esn0 30 ..."``) all 16 trials pass with the gains, with
-a timing step of 1,726 clocks at the median and 1,988 at worst, against
+one analysed in the timing recovery chapter. With SYN_KI = 3 the BER of the
+passing judging trials at the default superframe spans 2.4e-3 to 4.7e-3,
+as at the reset gains, and the highest value rises from 4.6e-3 to 4.9e-3 on
+the tuning trials and from 4.4e-3 to 4.8e-3 at SF_WORDS = 256. Tracking now
+starts about 100,000 symbols earlier, while the equalizer is still
+converging, which is the likely reason. Other cases were run at seed 1 with
+SYN_KI = 3, with SYN_KI = 4 and at the reset gains (``make -C dv/model run
+CASES="..."``). ``ladder_a`` to ``ladder_g``, ``acq_qpsk``, ``traffic``,
+``observe``, ``pilot_straddle``, ``ladder_k16``, ``ladder_k48``,
+``track_rde``, ``gain_max``, ``swap_invert``, ``swap_xy``, ``invert_y``,
+``invert_both``, ``invert_nocd``, ``ladder_a_16qam``, ``ladder_c_16qam``,
+``fo_edge`` and ``fo_edge_pos`` pass in all three. With either set of
+acquisition gains 13 of them reach tracking sooner (``ladder_g`` and
+``acq_qpsk`` at 217,920 symbols instead of 291,648), ``ladder_c`` 4,096
+symbols later, and the rest at the same symbol. ``tr_gain_max`` does not
+pass in the model in any of the three, because its case holds the CMA step
+open. At Es/N0 30 dB (``SEEDS=1 ARGS="--esn0 30 ..."``) all 16 trials pass
+with the gains, with a timing step of 1,726 (SYN_KI = 3) and 1,730
+(SYN_KI = 4) clocks at the median and 1,988 and 1,990 at worst, against
 4,384 and 4,966 at the reset gains.
 
 Note that TR_KP = 1 lies outside the inner-loop analysis of the timing
@@ -1026,7 +1069,7 @@ would apply to them as to TR_GAIN, and the reset values below keep both.
      - 1 to 13
      - SYN_KP
    * - SYN_KI_ACQ
-     - 3
+     - 4
      - 2 to 24
      - SYN_KI
 
