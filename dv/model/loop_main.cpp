@@ -58,7 +58,8 @@ void usage() {
       "           [--dd-delay N] [--static] [--sop-rate R] [--linewidth L] [--skip N] [--sweep DB,DB,..]\n"
       "           [variant options] CASE...\n"
       "variants: --seed-bins B --seed-centred --kurtosis-gate G --gate-hold --acq-tr-kp K --acq-tr-ki K\n"
-      "          --acq-mu M --lock-run N --lock-error E --fall-log2 F --window W\n");
+      "          --acq-tr-lock --acq-syn-kp K --acq-syn-ki K --acq-mu M --lock-run N --lock-error E\n"
+      "          --fall-log2 F --window W\n");
 }
 
 std::vector<double> parse_values(const std::string& text) {
@@ -375,6 +376,9 @@ int main(int argc, char** argv) {
     else if (a == "--gate-hold") opt.variants.gate_hold = true;
     else if (a == "--acq-tr-kp") opt.variants.acq_tr_kp = std::atoi(next().c_str());
     else if (a == "--acq-tr-ki") opt.variants.acq_tr_ki = std::atoi(next().c_str());
+    else if (a == "--acq-tr-lock") opt.variants.acq_tr_lock = true;
+    else if (a == "--acq-syn-kp") opt.variants.acq_syn_kp = std::atoi(next().c_str());
+    else if (a == "--acq-syn-ki") opt.variants.acq_syn_ki = std::atoi(next().c_str());
     else if (a == "--acq-mu") opt.variants.acq_mu = std::atoi(next().c_str());
     else if (a == "--lock-run") opt.variants.lock_run = std::atoi(next().c_str());
     else if (a == "--lock-error") opt.variants.lock_error = std::atoi(next().c_str());
