@@ -124,6 +124,8 @@ Missed targets
      - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` reuse the compiled models of ``ea_cma`` and ``cpr_bps``. ``make unit-tests JOBS=4`` took 1,325 s on a loaded machine.
    * - CI within ten minutes for lint, elab and test
      - Missed. See the verification chapter for the last ``.ci/run`` time. ``make elab`` took 433 s with one unit at a time after the slice loops of ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center`` became generate loops (``kb_ea`` 797 s down to 101 s). The same change nearly doubled Verilator's lint of the large build (759 s), which is now the slowest static step.
+   * - Structural checks of the large build
+     - ``make elab-large`` fails. ``kb_cd``, ``kb_ctl``, ``kb_eq``, ``kb_fr``, ``kb_fs``, ``kb_ic`` and ``kb_tr`` pass. ``kb_cpr`` and ``kb_ea`` abort in ``proc_dlatch`` and ``kb_dm`` runs out of memory in the slang frontend, each under the 10 GB limit of the run, at a peak resident set of 8.2, 7.1 and 7.5 GB. The connection and loop runs of the top were not made, because they follow only a full pass of the units. Times and memory are in the verification chapter (structural checks).
 
 Features not built yet
 ----------------------
@@ -137,11 +139,6 @@ Features not built yet
   that did not acquire. For 16QAM and 64QAM the host must program
   MU = MU_DD = 8, because the reset steps settle too slowly for these
   formats.
-- ``make elab-large`` has no verdict. ``kb_ctl``, ``kb_fr``, ``kb_fs``,
-  ``kb_ic`` and ``kb_tr`` pass. ``kb_cpr`` and ``kb_ea`` stopped at the
-  frontend's unroll limit (now raised in ``syn/elab.sh`` and not rerun),
-  ``kb_dm`` ran out of memory in the frontend before its counters became
-  trees, and ``kb_cd`` and ``kb_eq`` did not finish.
 - The large-build top-level tests ``large_qpsk`` and ``large_qpsk_cd``
   (``make -C dv/tb large``) were not run, because the large model needs
   about 10 GB to build.

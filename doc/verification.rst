@@ -2329,9 +2329,11 @@ with one unit at a time.
      - 171 s (157 s CPU)
      - 3.2 GB
 
-The large build has four times as many lanes and slices. Its unit runs were
-made one at a time with at most 9 GB of virtual memory for the Yosys process,
-before the unroll limit of the slang frontend was raised.
+The large build has four times as many lanes and slices. ``make
+elab-large`` was run with ``ELAB_JOBS=1`` under an address-space limit of
+10 GB, with the raised unroll limit. It took 28 minutes and fails, because
+three units do not elaborate within the limit. Peak memory is the largest
+resident set of the Yosys process.
 
 .. list-table:: Unit runs of ``make elab-large``
    :header-rows: 1
@@ -2339,27 +2341,56 @@ before the unroll limit of the slang frontend was raised.
    * - Unit
      - Result
      - Wall time
-   * - ``kb_ctl``, ``kb_fr``, ``kb_fs``, ``kb_ic``, ``kb_tr``
+     - Peak memory
+   * - ``kb_cd``
      - Pass
-     - 1, 17, 74, 62 and 81 s
+     - 235 s
+     - 5.9 GB
+   * - ``kb_ctl``
+     - Pass
+     - 1 s
+     - 0.1 GB
+   * - ``kb_eq``
+     - Pass
+     - 129 s
+     - 4.0 GB
+   * - ``kb_fr``
+     - Pass
+     - 21 s
+     - 0.7 GB
+   * - ``kb_fs``
+     - Pass
+     - 93 s
+     - 2.0 GB
+   * - ``kb_ic``
+     - Pass
+     - 60 s
+     - 4.3 GB
+   * - ``kb_tr``
+     - Pass
+     - 83 s
+     - 5.3 GB
    * - ``kb_cpr``
-     - Fails in the slang frontend, because four loops over the 4,096
-       cells of ``kb_cpr_window`` pass its unroll limit of 4,000
-     - 136 s
+     - Aborts in ``proc_dlatch``, after the frontend has passed the loops
+       over the 4,096 cells of ``kb_cpr_window``
+     - 191 s
+     - 8.2 GB
    * - ``kb_ea``
-     - Fails in the slang frontend, because the register loop over the
-       4,096 words of ``kb_ea_coef`` passes the same limit
-     - 110 s
+     - Aborts in ``proc_dlatch``, after the frontend has passed the register
+       loop of ``kb_ea_coef``
+     - 523 s
+     - 7.1 GB
    * - ``kb_dm``
-     - Out of memory in the slang frontend
-     - 279 s
-   * - ``kb_cd``, ``kb_eq``
-     - Not finished, the run was stopped in ``kb_cd``
-     -
+     - ``std::bad_alloc`` in the slang frontend
+     - 345 s
+     - 7.5 GB
 
-``make elab-large`` has therefore not reached its verdict. It stays a target
-of its own, outside CI. The raised limit has not yet been run at the large
-build.
+The aborts of ``kb_cpr`` and ``kb_ea`` end with exit status 134 and no
+message, because the script discards the standard error of each run. Both
+come at a resident set within 2 GB of the limit, so a failed allocation is
+the likely cause. The three units therefore need more than 10 GB, and how
+much more is not known. The connection and loop runs of the top are made
+only when every unit passes, so they were not run at the large build.
 
 Unit tests
 ^^^^^^^^^^
