@@ -1208,7 +1208,12 @@ bits), 0.46 dB (DP-16QAM, 1.33e-2 over 553,536 bits) and 1.03 dB (DP-64QAM,
 ``make -C dv/tb large`` builds the large build and runs ``large_qpsk`` and
 ``large_qpsk_cd``, cold starts in DP-QPSK at 20 dB with 1 T DGD, 1 GHz
 offset and 10 ppm clock offset, without dispersion and at 5,000 ps/nm. Both
-use the checks of the bring-up ladder, so no pilot error is allowed.
+use the checks of the bring-up ladder with ``+compare``, so no pilot error
+is allowed and every unit comparison runs. The sequencer times its steps in
+clocks, and the unit loops update once per block, so the large build is
+expected to acquire in about as many clocks as the small build. Both cases
+therefore allow 2,000,000 symbols to tracking, the 15,625 clocks that the
+500,000 symbols of the acquisition target take at the small build.
 
 Internal properties
 -------------------
