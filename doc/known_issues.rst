@@ -99,7 +99,19 @@ entry says otherwise.
        same algorithms on the same link (``dv/py/awgn_model.py``). Their last
        run failed on acquisition or on too few decoded superframes.
    * - ``large_qpsk``, ``large_qpsk_cd``
-     - Not run (see features not built yet).
+     - Large build, run on a binary compiled by hand (see weaknesses). Both
+       reach tracking, after 9,383 and 8,444 clocks (1,201,024 and 1,080,832
+       symbols), and decode three superframes with no bit error and no pilot
+       error. MON_CD reads 5,000 ps/nm on the second. Both fail on the unit
+       comparisons. ``ic``, ``fs``, ``fr``, ``cpr`` and ``dm`` match, while
+       ``tr``, ``cd``, ``fft``, ``eq`` and ``ea`` mismatch from the first
+       block after the forward transform. ``dv/tb/compare_front.cpp`` holds
+       the small-build latencies of ``kb_cd`` and ``kb_eq`` (15 clocks) and
+       of the timing detector, which the unit chapters give as 19, 19 and
+       one clock more at the large build. The ``eq`` comparison reports the design at 19 clocks,
+       as its chapter gives. The comparison has not been rerun with the
+       large-build latencies, so whether the ``fft`` and ``ea`` mismatches
+       have another cause is not known.
 
 Missed targets
 --------------
@@ -139,9 +151,6 @@ Features not built yet
   that did not acquire. For 16QAM and 64QAM the host must program
   MU = MU_DD = 8, because the reset steps settle too slowly for these
   formats.
-- The large-build top-level tests ``large_qpsk`` and ``large_qpsk_cd``
-  (``make -C dv/tb large``) were not run, because the large model needs
-  about 10 GB to build.
 - ``make pnr`` past the small blocks and the run of the synthesized netlist
   from X in Icarus.
 - The coverage target. It joins CI once every unit runs at the top level.
@@ -149,6 +158,18 @@ Features not built yet
 Weaknesses
 ----------
 
+- ``make -C dv/tb large`` does not build the large model within 10 GB.
+  Verilator takes 12 minutes and 6.2 GB, and stays resident while its
+  ``--build`` step compiles four combined files per class, of about 130 MB
+  each. With ``JOBS=4`` the build reached 13.8 GB and Verilator was killed.
+  Compiled one generated file per process, every file but one fits in
+  about 1.2 GB. The one left is the sequential block function that holds the
+  phase search scoring, the derotators and transform stages of ``kb_eq``
+  and ``kb_ea``, and GCC 12.4 runs out of 10 GB on it at ``-O0`` and at
+  ``-O1``. Clang 14 compiles it at ``-O1`` in 16 s and 0.5 GB. The large runs
+  therefore used the Verilator output of ``make -C dv/tb large``, compiled
+  file by file (most files at ``-O0``) and that one file with Clang. The
+  Makefile has not been changed to do this.
 - The timing lock on noise alone is held off by a thin margin: the
   coherent ratio ends between -0.058 and 0.047 against the entry threshold
   of 1/16 (``timing_lock`` in ``make -C dv/tb model``). The 47-bit compare
