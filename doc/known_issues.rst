@@ -137,7 +137,7 @@ Missed targets
    * - CI within ten minutes for lint, elab and test
      - Missed. See the verification chapter for the last ``.ci/run`` time. ``make elab`` took 433 s with one unit at a time after the slice loops of ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center`` became generate loops (``kb_ea`` 797 s down to 101 s). The same change nearly doubled Verilator's lint of the large build (759 s), which is now the slowest static step.
    * - Structural checks of the large build
-     - ``make elab-large`` fails. ``kb_cd``, ``kb_ctl``, ``kb_eq``, ``kb_fr``, ``kb_fs``, ``kb_ic`` and ``kb_tr`` pass. ``kb_cpr`` and ``kb_ea`` abort in ``proc_dlatch`` and ``kb_dm`` runs out of memory in the slang frontend, each under the 10 GB limit of the run, at a peak resident set of 8.2, 7.1 and 7.5 GB. The connection and loop runs of the top were not made, because they follow only a full pass of the units. Times and memory are in the verification chapter (structural checks).
+     - ``make elab-large`` fails. ``kb_cd``, ``kb_ctl``, ``kb_eq``, ``kb_fr``, ``kb_fs``, ``kb_ic`` and ``kb_tr`` pass. ``kb_cpr`` and ``kb_ea`` abort in ``proc_dlatch`` and ``kb_dm`` runs out of memory in the slang frontend, each under the 10 GB limit of the run, at a peak resident set of 8.2, 7.1 and 7.5 GB. The connection run of the top passes when made by hand. The loop run needs every unit's skeleton and was not made. Times and memory are in the verification chapter (structural checks).
 
 Features not built yet
 ----------------------

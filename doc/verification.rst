@@ -2394,8 +2394,10 @@ The aborts of ``kb_cpr`` and ``kb_ea`` end with exit status 134 and no
 message, because the script discards the standard error of each run. Both
 come at a resident set within 2 GB of the limit, so a failed allocation is
 the likely cause. The three units therefore need more than 10 GB, and how
-much more is not known. The connection and loop runs of the top are made
-only when every unit passes, so they were not run at the large build.
+much more is not known. The script makes the connection and loop runs of
+the top only when every unit passes. The connection run was made by hand
+with the script's commands and passes (22 s, 3.0 GB). The loop run needs
+the skeletons of all ten units and was not made.
 
 Unit tests
 ^^^^^^^^^^
