@@ -343,7 +343,7 @@ class TrCompare : public Compare {
   }
 
   static const uint64_t kFarrowLatency = 5;
-  static const uint64_t kDetectorLatency = 10;
+  static const uint64_t kDetectorLatency = KB_SYMS == 128 ? 11 : 10;
   static const int kWindow = 2;
   static const uint64_t kLockWindow = 16;
 
@@ -455,7 +455,7 @@ class CdCompare : public Compare {
   }
 
  private:
-  static const uint64_t kLatency = 15;
+  static const uint64_t kLatency = KB_SYMS == 128 ? 19 : 15;
   static const int64_t kTolerance = 1;
   struct Block {
     uint64_t cycle;
@@ -623,7 +623,7 @@ class EqCompare : public Compare {
   int64_t power_failures() const { return power_failures_; }
 
  private:
-  static const uint64_t kLatency = 15;
+  static const uint64_t kLatency = KB_SYMS == 128 ? 19 : 15;
   static const int kWindow = 256;
   static constexpr double kPowerLow = 0.75;
   static constexpr double kPowerHigh = 1.25;
@@ -801,8 +801,8 @@ class EaCompare : public Compare {
   static const unsigned kModeHold = 0;
   static const unsigned kModeRde = 2;
   static const unsigned kModeDd = 3;
-  static const uint64_t kBlindDelay = 17;
-  static const uint64_t kDdDelay = 13;
+  static const uint64_t kBlindDelay = KB_SYMS == 128 ? 21 : 17;
+  static const uint64_t kDdDelay = KB_SYMS == 128 ? 17 : 13;
   static const uint64_t kSeedHold = 64;
   static const uint64_t kResync = 24;
   static const int kEntryBlocks = 2048;
