@@ -99,19 +99,17 @@ entry says otherwise.
        same algorithms on the same link (``dv/py/awgn_model.py``). Their last
        run failed on acquisition or on too few decoded superframes.
    * - ``large_qpsk``, ``large_qpsk_cd``
-     - Large build, run on a binary compiled by hand (see weaknesses). Both
-       reach tracking, after 9,383 and 8,444 clocks (1,201,024 and 1,080,832
-       symbols), and decode three superframes with no bit error and no pilot
-       error. MON_CD reads 5,000 ps/nm on the second. Both fail on the unit
-       comparisons. ``ic``, ``fs``, ``fr``, ``cpr`` and ``dm`` match, while
-       ``tr``, ``cd``, ``fft``, ``eq`` and ``ea`` mismatch from the first
-       block after the forward transform. ``dv/tb/compare_front.cpp`` holds
-       the small-build latencies of ``kb_cd`` and ``kb_eq`` (15 clocks) and
-       of the timing detector, which the unit chapters give as 19, 19 and
-       one clock more at the large build. The ``eq`` comparison reports the design at 19 clocks,
-       as its chapter gives. The comparison has not been rerun with the
-       large-build latencies, so whether the ``fft`` and ``ea`` mismatches
-       have another cause is not known.
+     - ``make -C dv/tb large`` does not build the large model within 10 GB
+       (see weaknesses), so both stay listed. On the binary compiled by hand
+       both pass. They reach tracking after 9,383 and 8,444 clocks
+       (1,201,024 and 1,080,832 symbols) and decode three superframes with
+       no bit error and no pilot error, and every unit comparison passes.
+       MON_CD reads 5,000 ps/nm on the second. Their first run failed on the
+       ``tr``, ``cd``, ``fft``, ``eq`` and ``ea`` comparisons from the first
+       block after the forward transform, because the front-end comparison
+       held the small-build latencies of ``kb_cd``, ``kb_eq``, the timing
+       detector and the adaptation gradients. It now takes the large-build
+       values of the unit chapters.
 
 Missed targets
 --------------

@@ -1414,7 +1414,7 @@ back-end comparison is called from the same hook.
      - ``cd_x``, ``cd_y``, ``seq_tr_en``, TR_KP, TR_KI
      - ``tr_farrow_mu``
      - Bit-exact
-     - Error applied 9 clocks after ``cd_valid``
+     - Error applied 9 clocks after ``cd_valid`` (10 at the large build)
    * - ``tr``
      - As above, TONE_MIN
      - ``tr_tone``, ``tr_lock``
@@ -1424,17 +1424,17 @@ back-end comparison is called from the same hook.
      - ``tr_x``, ``tr_y``, FFT_FWD, the bank live since the last rise of ``cd_ready``
      - ``cd_x``, ``cd_y``
      - Bit-exact transform and multiply, coefficient from the rounded CORDIC angle, 1 LSB plus ``|X| 2 sqrt(2) / 16384``
-     - 15 clocks
+     - 15 clocks (19 at the large build)
    * - ``fft``
      - The same blocks through a double-precision DFT and the exact coefficient
      - ``cd_x``, ``cd_y``
      - Accuracy bound of the block FFT chapter for the scaling in use, plus 0.5 LSB and ``|X| 2 sqrt(2) / 16384`` for the coefficient, rms bound plus 0.5 LSB per block
-     - 15 clocks
+     - 15 clocks (19 at the large build)
    * - ``eq``
      - ``cd_x``, ``cd_y``, ``ea_w`` of the same clock, FFT_INV
      - ``eq_x``, ``eq_y``
      - Bit-exact
-     - 15 clocks
+     - 15 clocks (19 at the large build)
    * - ``eq power``
      - ``eq_x``, ``eq_y`` while ``ea_conv`` is high
      - Mean power per polarization over 256 words
@@ -1444,7 +1444,7 @@ back-end comparison is called from the same hook.
      - ``eq_x``, ``eq_y``, the spectrum of the same block, ``fs_dd`` words, ``seq_ea_mode``, ``seq_ea_seed``, ``fs_lock``, ``ea_singular``, EQ, EQ_CONS, EQ_ADAPT, FFT_ERR and FFT_CONS fields, and ``ea_w`` as read by the constraint pass
      - ``ea_w``
      - 24-bit W and V words of the chapter with the constraint pass, tap centring and Y-row re-seed, top 16 bits within 1 LSB
-     - Blind gradient 17 clocks after ``eq_valid``, DD gradient 15 clocks after ``fs_dd_valid``, each decision paired with the equalizer word 49 clocks (50 at the large build) before it
+     - Blind gradient 17 clocks after ``eq_valid``, DD gradient 15 clocks after ``fs_dd_valid`` (21 and 19 at the large build), each decision paired with the equalizer word 49 clocks (50 at the large build) before it
 
 The output power bound covers the CMA fixed point of DP-QPSK down to an
 Es/N0 of 8 dB (0.80) and decision-directed operation up to 20 dB. After a

@@ -149,7 +149,7 @@ unless stated.
 | DD equalizer loop delay, small build | 77 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
 | Structural checks of the large build, one unit at a time within 10 GB | 7 of 10 units pass (`kb_cd`, `kb_ctl`, `kb_eq`, `kb_fr`, `kb_fs`, `kb_ic`, `kb_tr`) and so does the connection run of the top, made by hand. `kb_cpr`, `kb_ea` and `kb_dm` stop at the memory limit (fails) | `make elab-large ELAB_JOBS=1` |
-| Large build, cold start in DP-QPSK at 20 dB with 1 T DGD, 1 GHz and 10 ppm, without dispersion and at 5,000 ps/nm | tracking after 9,383 and 8,444 clocks (1,201,024 and 1,080,832 symbols), no bit error and no pilot error, MON_CD 5,000 ps/nm; the `tr`, `cd`, `fft`, `eq` and `ea` comparisons fail (fails) | `make -C dv/tb large` (`large_qpsk`, `large_qpsk_cd`), compiled by hand as `doc/known_issues.rst` describes |
+| Large build, cold start in DP-QPSK at 20 dB with 1 T DGD, 1 GHz and 10 ppm, without dispersion and at 5,000 ps/nm | tracking after 9,383 and 8,444 clocks (1,201,024 and 1,080,832 symbols), no bit error and no pilot error, every unit comparison passes, MON_CD 5,000 ps/nm | `make -C dv/tb large` (`large_qpsk`, `large_qpsk_cd`), compiled by hand as `doc/known_issues.rst` describes |
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine` and the pipelined `kb_dm_snr` (+949 ps) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
 | Cold-start acquisition at 9 dB, reset values | tracking after 291,648 symbols, BER 3.6e-3 against a bound of 6.0e-3, LLR scale 11.5 % low (fails) | `make -C dv/tb run` (`acq_qpsk`) |
 | Acquisition target, 16 seeds, reset values (MU = 7, SYN_KI = 2) | 16 of 16 acquire, worst 467,520 and median 360,288 symbols, BER 3.0e-3 to 4.1e-3 against 6.0e-3 (closed-loop model given the two values by its case: 16 of 16, worst 447,296, median 365,376) | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, `make -C dv/model run CASES=acq_target_mu7` |
