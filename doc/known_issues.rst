@@ -158,7 +158,7 @@ Weaknesses
 
 - ``make -C dv/tb large`` does not build the large model within 10 GB.
   Verilator takes 12 minutes and 6.2 GB, and stays resident while its
-  ``--build`` step compiles four combined files per class, of 94 to 128 MB
+  ``--build`` step compiles four combined files per class, of about 100 MB
   each. With ``JOBS=4`` the build reached 13.8 GB and Verilator was killed.
   Compiled one generated file per process, every file but one fits in
   about 1.2 GB. The one left is the sequential block function that holds the
