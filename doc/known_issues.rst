@@ -98,7 +98,17 @@ entry says otherwise.
        same algorithms on the same link (``dv/py/awgn_model.py``). Their last
        run failed on acquisition or on too few decoded superframes.
    * - ``large_qpsk``, ``large_qpsk_cd``
-     - Not run (see features not built yet).
+     - ``make -C dv/tb large`` does not build the large model within 10 GB
+       (see weaknesses), so both stay listed. On the binary compiled by hand
+       both pass. They reach tracking after 9,383 and 8,444 clocks
+       (1,201,024 and 1,080,832 symbols) and decode three superframes with
+       no bit error and no pilot error, and every unit comparison passes.
+       MON_CD reads 5,000 ps/nm on the second. Their first run failed on the
+       ``tr``, ``cd``, ``fft``, ``eq`` and ``ea`` comparisons from the first
+       block after the forward transform, because the front-end comparison
+       held the small-build latencies of ``kb_cd``, ``kb_eq``, the timing
+       detector and the adaptation gradients. It now takes the large-build
+       values of the unit chapters.
 
 Missed targets
 --------------
@@ -131,6 +141,8 @@ Missed targets
      - Missed. See the verification chapter for the last ``.ci/run`` time. ``make elab`` took 433 s with one unit at a time after the slice loops of ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center`` became generate loops (``kb_ea`` 797 s down to 101 s). The same change nearly doubled Verilator's lint of the large build (759 s), which is now the slowest static step.
    * - ``make ci`` within half an hour with coverage, proofs and mutants
      - Not measured. ``make ci`` has not run as a whole since the mutant table grew to 53 rows and the proofs and coverage joined it. The stages measured alone are given in the verification chapter. Coverage adds about a third to the CPU time of the top-level build and doubles that of its simulations.
+   * - Structural checks of the large build
+     - ``make elab-large`` fails. ``kb_cd``, ``kb_ctl``, ``kb_eq``, ``kb_fr``, ``kb_fs``, ``kb_ic`` and ``kb_tr`` pass. ``kb_cpr`` and ``kb_ea`` abort in ``proc_dlatch`` and ``kb_dm`` runs out of memory in the slang frontend, each under the 10 GB limit of the run, at a peak resident set of 8.2, 7.1 and 7.5 GB. The connection run of the top passes when made by hand. The loop run needs every unit's skeleton and was not made. Times and memory are in the verification chapter (structural checks).
 
 Features not built yet
 ----------------------
@@ -158,21 +170,32 @@ Features not built yet
   acquisition gains) and are not in the RTL. TR_KP = 1 lies outside the
   inner-loop analysis of the timing recovery chapter, which must be redone
   first.
-- ``make elab-large`` has no verdict. ``kb_ctl``, ``kb_fr``, ``kb_fs``,
-  ``kb_ic`` and ``kb_tr`` pass. ``kb_cpr`` and ``kb_ea`` stopped at the
-  frontend's unroll limit (now raised in ``syn/elab.sh`` and not rerun),
-  ``kb_dm`` ran out of memory in the frontend before its counters became
-  trees, and ``kb_cd`` and ``kb_eq`` did not finish.
-- The large-build top-level tests ``large_qpsk`` and ``large_qpsk_cd``
-  (``make -C dv/tb large``) were not run, because the large model needs
-  about 10 GB to build.
 - ``make pnr`` past the small blocks and the run of the synthesized netlist
   from X in Icarus.
-- The coverage target. It joins CI once every unit runs at the top level.
+- Fallback of a failed acquisition step to the earliest step whose lock
+  was lost. Every timeout and every loss still restarts the sequencer from
+  the dispersion trials, so a refused CMA solution or a frame or frequency
+  timeout while timing holds its lock repeats the timing step. No CMA
+  quality gate and no count of repeated failures are built either.
+- A large-build rung with random SOP, a DGD of a quarter of the span,
+  2 GHz and 20 ppm has no case file and was not run.
 
 Weaknesses
 ----------
 
+- ``make -C dv/tb large`` does not build the large model within 10 GB.
+  Verilator takes 12 minutes and 6.2 GB, and stays resident while its
+  ``--build`` step compiles four combined files per class, of about 100 MB
+  each. With ``JOBS=4`` the build reached 13.8 GB and Verilator was killed.
+  Compiled one generated file per process, every file but one fits in
+  about 1.2 GB. The one left is the sequential block function that holds the
+  phase search scoring, the derotators and transform stages of ``kb_eq``
+  and ``kb_ea``, and GCC 12.4 runs out of 10 GB on it at ``-O0`` and at
+  ``-O1``. Clang 14 compiles it at ``-O1`` in 16 s and 0.5 GB. The large runs
+  therefore used the Verilator output of ``make -C dv/tb large``, compiled
+  file by file (most files at ``-O0``) and that one file with Clang. The
+  Makefile has not been changed to do this, and a split of the large
+  functions by Verilator (``--output-split-cfuncs``) has not been tried.
 - The timing lock on noise alone is held off by a thin margin: the
   coherent ratio ends between -0.058 and 0.047 against the entry threshold
   of 1/16 (``timing_lock`` in ``make -C dv/tb model``). The 47-bit compare

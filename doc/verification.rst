@@ -1883,7 +1883,12 @@ bits), 0.46 dB (DP-16QAM, 1.33e-2 over 553,536 bits) and 1.03 dB (DP-64QAM,
 ``make -C dv/tb large`` builds the large build and runs ``large_qpsk`` and
 ``large_qpsk_cd``, cold starts in DP-QPSK at 20 dB with 1 T DGD, 1 GHz
 offset and 10 ppm clock offset, without dispersion and at 5,000 ps/nm. Both
-use the checks of the bring-up ladder, so no pilot error is allowed.
+use the checks of the bring-up ladder with ``+compare``, so no pilot error
+is allowed and every unit comparison runs. The sequencer times its steps in
+clocks, and the unit loops update once per block, so the large build is
+expected to acquire in about as many clocks as the small build. Both cases
+therefore allow 2,000,000 symbols to tracking, the 15,625 clocks that the
+500,000 symbols of the acquisition target take at the small build.
 
 Internal properties
 -------------------
@@ -2084,7 +2089,7 @@ back-end comparison is called from the same hook.
      - ``cd_x``, ``cd_y``, ``seq_tr_en``, TR_KP, TR_KI
      - ``tr_farrow_mu``
      - Bit-exact
-     - Error applied 9 clocks after ``cd_valid``
+     - Error applied 9 clocks after ``cd_valid`` (10 at the large build)
    * - ``tr``
      - As above, TONE_MIN
      - ``tr_tone``, ``tr_lock``
@@ -2094,17 +2099,17 @@ back-end comparison is called from the same hook.
      - ``tr_x``, ``tr_y``, FFT_FWD, the bank live since the last rise of ``cd_ready``
      - ``cd_x``, ``cd_y``
      - Bit-exact transform and multiply, coefficient from the rounded CORDIC angle, 1 LSB plus ``|X| 2 sqrt(2) / 16384``
-     - 15 clocks
+     - 15 clocks (19 at the large build)
    * - ``fft``
      - The same blocks through a double-precision DFT and the exact coefficient
      - ``cd_x``, ``cd_y``
      - Accuracy bound of the block FFT chapter for the scaling in use, plus 0.5 LSB and ``|X| 2 sqrt(2) / 16384`` for the coefficient, rms bound plus 0.5 LSB per block
-     - 15 clocks
+     - 15 clocks (19 at the large build)
    * - ``eq``
      - ``cd_x``, ``cd_y``, ``ea_w`` of the same clock, FFT_INV
      - ``eq_x``, ``eq_y``
      - Bit-exact
-     - 15 clocks
+     - 15 clocks (19 at the large build)
    * - ``eq power``
      - ``eq_x``, ``eq_y`` while ``ea_conv`` is high
      - Mean power per polarization over 256 words
@@ -2114,7 +2119,7 @@ back-end comparison is called from the same hook.
      - ``eq_x``, ``eq_y``, the spectrum of the same block, ``fs_dd`` words, ``seq_ea_mode``, ``seq_ea_seed``, ``fs_lock``, ``ea_singular``, EQ, EQ_CONS, EQ_ADAPT, FFT_ERR and FFT_CONS fields, and ``ea_w`` as read by the constraint pass
      - ``ea_w``
      - 24-bit W and V words of the chapter with the constraint pass, tap centring and Y-row re-seed, top 16 bits within 1 LSB
-     - Blind gradient 17 clocks after ``eq_valid``, DD gradient 15 clocks after ``fs_dd_valid``, each decision paired with the equalizer word 49 clocks (50 at the large build) before it
+     - Blind gradient 17 clocks after ``eq_valid``, DD gradient 15 clocks after ``fs_dd_valid`` (21 and 19 at the large build), each decision paired with the equalizer word 49 clocks (50 at the large build) before it
 
 The output power bound covers the CMA fixed point of DP-QPSK down to an
 Es/N0 of 8 dB (0.80) and decision-directed operation up to 20 dB. After a
@@ -3551,9 +3556,11 @@ with one unit at a time.
      - 171 s (157 s CPU)
      - 3.2 GB
 
-The large build has four times as many lanes and slices. Its unit runs were
-made one at a time with at most 9 GB of virtual memory for the Yosys process,
-before the unroll limit of the slang frontend was raised.
+The large build has four times as many lanes and slices. ``make
+elab-large`` was run with ``ELAB_JOBS=1`` under an address-space limit of
+10 GB, with the raised unroll limit. It took 28 minutes and fails, because
+three units do not elaborate within the limit. Peak memory is the largest
+resident set of the Yosys process.
 
 .. list-table:: Unit runs of ``make elab-large``
    :header-rows: 1
@@ -3561,27 +3568,58 @@ before the unroll limit of the slang frontend was raised.
    * - Unit
      - Result
      - Wall time
-   * - ``kb_ctl``, ``kb_fr``, ``kb_fs``, ``kb_ic``, ``kb_tr``
+     - Peak memory
+   * - ``kb_cd``
      - Pass
-     - 1, 17, 74, 62 and 81 s
+     - 235 s
+     - 5.9 GB
+   * - ``kb_ctl``
+     - Pass
+     - 1 s
+     - 0.1 GB
+   * - ``kb_eq``
+     - Pass
+     - 129 s
+     - 4.0 GB
+   * - ``kb_fr``
+     - Pass
+     - 21 s
+     - 0.7 GB
+   * - ``kb_fs``
+     - Pass
+     - 93 s
+     - 2.0 GB
+   * - ``kb_ic``
+     - Pass
+     - 60 s
+     - 4.3 GB
+   * - ``kb_tr``
+     - Pass
+     - 83 s
+     - 5.3 GB
    * - ``kb_cpr``
-     - Fails in the slang frontend, because four loops over the 4,096
-       cells of ``kb_cpr_window`` pass its unroll limit of 4,000
-     - 136 s
+     - Aborts in ``proc_dlatch``, after the frontend has passed the loops
+       over the 4,096 cells of ``kb_cpr_window``
+     - 191 s
+     - 8.2 GB
    * - ``kb_ea``
-     - Fails in the slang frontend, because the register loop over the
-       4,096 words of ``kb_ea_coef`` passes the same limit
-     - 110 s
+     - Aborts in ``proc_dlatch``, after the frontend has passed the register
+       loop of ``kb_ea_coef``
+     - 523 s
+     - 7.1 GB
    * - ``kb_dm``
-     - Out of memory in the slang frontend
-     - 279 s
-   * - ``kb_cd``, ``kb_eq``
-     - Not finished, the run was stopped in ``kb_cd``
-     -
+     - ``std::bad_alloc`` in the slang frontend
+     - 345 s
+     - 7.5 GB
 
-``make elab-large`` has therefore not reached its verdict. It stays a target
-of its own, outside CI. The raised limit has not yet been run at the large
-build.
+The aborts of ``kb_cpr`` and ``kb_ea`` end with exit status 134 and no
+message, because the script discards the standard error of each run. Both
+come at a resident set within 2 GB of the limit, so a failed allocation is
+the likely cause. The three units therefore need more than 10 GB, and how
+much more is not known. The script makes the connection and loop runs of
+the top only when every unit passes. The connection run was made by hand
+with the script's commands and passes (22 s, 3.0 GB). The loop run needs
+the skeletons of all ten units and was not made.
 
 Unit tests
 ^^^^^^^^^^

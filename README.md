@@ -90,7 +90,7 @@ missing tool) and calls it. The targets are:
 | `make formal` | The SymbiYosys proofs of `dv/formal/jobs.txt`, four at a time |
 | `make coverage` | Line, branch and functional coverage of the last `make test`, per unit and per bin, against `dv/coverage_reasons.txt` and `dv/coverage_bins.txt` |
 | `make unit T=<name>` | One unit test |
-| `make elab-large` | The Yosys checks on the large build, outside CI because several units need more memory and time than CI has; it has no verdict yet (see `doc/known_issues.rst`) |
+| `make elab-large` | The Yosys checks on the large build, outside CI because several units need more memory and time than CI has |
 | `make -C dv/tb corners`, `long`, `large` | Top-level corner cases, long target runs, the large-build run, outside CI |
 | `make -C dv/model run CASES="..." SEEDS=...` | Closed-loop model of the whole receiver on the named cases, without the design, outside CI (`ARGS` passes model options) |
 | `make synth` | Each unit of the large build through synthesis and timing, outside CI |
@@ -158,6 +158,8 @@ unless stated.
 | DP-16QAM tracking penalty in the closed-loop model, 1 Mrad/s and 500 kHz, against the static link at the case gains, seeds 1 to 4 | case gains: tracking lost in DD and RDE at every DD delay from 32 to 77 clocks (target 0.5 dB, missed); with the rate term, DD 0.45, 0.23 and 0.27 dB at 32, 46 and 64 clocks (MU_DD = 7), lost at 77 clocks (MU_DD = 7, NU = 17), 0.48 dB at 77 clocks with MU_DD = 8 and NU = 15, all outside the register rules; RDE 0.57 dB at NU = 15 | `make -C dv/model run CASES="track_16qam_dd track_16qam_rde" SEEDS=1-4 ARGS="--skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9 --dd-delay <D> --field MU_DD=<M> --field NU=<N>"`, with and without `--static` |
 | SOP rotation and phase noise of the channel emulator at 1 Mrad/s and 500 kHz | 1.00017 Mrad/s about the drawn axis (0.99998 without phase noise), linewidth 483 kHz | `make -C dv/model sop` |
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
+| Structural checks of the large build, one unit at a time within 10 GB | 7 of 10 units pass (`kb_cd`, `kb_ctl`, `kb_eq`, `kb_fr`, `kb_fs`, `kb_ic`, `kb_tr`) and so does the connection run of the top, made by hand. `kb_cpr`, `kb_ea` and `kb_dm` stop at the memory limit (fails) | `make elab-large ELAB_JOBS=1` |
+| Large build, cold start in DP-QPSK at 20 dB with 1 T DGD, 1 GHz and 10 ppm, without dispersion and at 5,000 ps/nm | tracking after 9,383 and 8,444 clocks (1,201,024 and 1,080,832 symbols), no bit error and no pilot error, every unit comparison passes, MON_CD 5,000 ps/nm | `make -C dv/tb large` (`large_qpsk`, `large_qpsk_cd`), compiled by hand as `doc/known_issues.rst` describes |
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine` and the pipelined `kb_dm_snr` (+949 ps) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
 | Cold-start acquisition at 9 dB, reset values | tracking after 291,648 symbols, BER 3.6e-3 against a bound of 6.0e-3, LLR scale 11.5 % low (fails) | `make -C dv/tb run` (`acq_qpsk`) |
 | Acquisition target, 16 seeds, reset values (MU = 7, SYN_KI = 2) | 16 of 16 acquire, worst 467,520 and median 360,288 symbols, BER 3.0e-3 to 4.1e-3 against 6.0e-3 (closed-loop model given the two values by its case: 16 of 16, worst 447,296, median 365,376) | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, `make -C dv/model run CASES=acq_target_mu7` |
