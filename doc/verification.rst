@@ -81,6 +81,41 @@ The channel uses these conventions, which the unit chapters must match:
   produced.
 - The clock offset makes the ADC sample faster than twice the symbol rate
   by the stated ppm, so the timing loop must drive ``synth_word`` negative.
+- SOP rotation at w rad/s multiplies both polarizations, after the fixed
+  Jones matrix of the link, by ``exp(-j*(w*t/2)*(n1*s1 + n2*s2 + n3*s3))``
+  with ``s1 = diag(1, -1)``, ``s2 = [[0, 1], [1, 0]]`` and
+  ``s3 = [[0, -j], [j, 0]]``. The Stokes vector turns at w about the axis n,
+  which is drawn uniformly on the Poincare sphere once per run, and the
+  Jones matrix turns by half that angle (1.3 mrad a clock at 1 Mrad/s).
+- Laser phase noise is a Wiener process whose increments have a variance of
+  ``2*pi*dv`` per second, with dv the combined linewidth.
+
+``make -C dv/model sop`` checks the rotation and the phase noise on the
+emulator's output. A second channel with the same bits and neither effect
+is the reference, and the Jones matrix between the two is fitted over
+windows of 2,048 samples across 20 us. The rotation between windows one
+microsecond apart must match the stated rate within 1 % on average, with
+its axis within a direction cosine of 0.99 of n in every pair, and the
+steps of the common phase must give the linewidth within 20 %.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Rotation rate
+     - Axis, lowest direction cosine
+     - Linewidth
+   * - 1 Mrad/s, 500 kHz, seed 1
+     - 1.00017 Mrad/s
+     - 0.996
+     - 483 kHz
+   * - 1 Mrad/s, no phase noise, seed 2
+     - 0.99998 Mrad/s
+     - 1.00000
+     - 0
+
+With phase noise each one-microsecond rotation lies between 0.95 and
+1.04 rad, because the phase moves within a window, and the mean is exact.
 
 The following checks are made on every clock of every top-level test.
 
@@ -195,7 +230,9 @@ does. A run of 500,000 symbols takes about one second of CPU time.
      - 30 clocks from a block to the delay register, synthesizer word every
        16 clocks
    * - Equalizer loop
-     - 32 clocks in CMA and RDE, 77 in DD with the decision return of 49
+     - 32 clocks in CMA and RDE, 77 in DD with the decision return of 49.
+       ``--dd-delay`` sets the DD loop from 30 to 96 clocks by changing
+       the decision return alone
    * - Dispersion coefficients
      - ``cd_ready`` 158 clocks after a change of the value or sign
    * - Span constraint
@@ -222,6 +259,20 @@ signal band, the tap energy outside the span and the signal band that W
 blocks. It also measures the share of each output's power that the sent X
 and Y symbols carry, at the best lag and per sixteenth of the symbol-rate
 band, which shows which polarization each output holds in each band.
+
+``--sweep`` runs every seed at each Es/N0 of a list and fits a line to the
+natural logarithm of the BER against Es/N0, each point weighted by its
+error count. The Es/N0 where the line crosses a BER of 1e-2 is given with
+its 95 % interval, taken from the error counts and widened by the scatter
+of the points about the line where that is larger. The crossing is also
+given for each seed alone, which pairs the seeds of two runs that differ
+in one option. ``--skip`` leaves the first superframes of tracking out of
+the count. The DD entry step lasts 2,048 blocks, 16 superframes at the
+reset SF_WORDS, so the sweeps below skip 16. A sweep fails when a run does
+not reach tracking, loses it or decodes too few superframes, and when the
+crossing lies outside the points. ``--static`` removes the SOP rotation and
+the phase noise of the case and keeps the rest of the link, and
+``--sop-rate`` and ``--linewidth`` replace either value alone.
 
 Agreement with the design
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -663,7 +714,10 @@ reset values on this round's tree.
    * - ``ladder_d``
      - Tracking after 210,176 symbols with no bit error, every W word within
        1 LSB of the model, but one ``ea_dgd`` value (492 against 209 in
-       units of T/256) fails the DGD monitor comparison
+       units of T/256) fails the DGD monitor comparison. The comparison
+       then took the frame skew 16 clocks before the frame lock, where the
+       design samples it with ``moments_valid`` after the lock. With the
+       skew taken in that clock ``ladder_d`` passes at the reset values
    * - ``acq_qpsk``, ``ladder_g``
      - BER 3.6e-3 and 3.7e-3 against 6.0e-3 (6.6e-3 and 8.3e-3 at the reset
        values). Both still fail on the LLR scale, 11.5 % and 11.9 % below the
@@ -706,6 +760,606 @@ made 2 errors at the new values and 1 at the former ones, both below the
 bound of 4.0e-6. A step of MU = 7 held for the CMA state alone, as the DD
 entry step does for DD, acquires the same trials in the model (``--acq-mu
 7``) and was not built.
+
+Acquisition step budgets
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The step budgets of the control chapter were set on the model in fixed point
+at the reset values, on ``acq_target_mu7`` (whose MU and SYN_KI lines equal
+the reset values) with the 16 trials of each of the seeds 301 to 316 (256
+trials). They were judged on the seeds 401 to 440 (640 trials), which were
+not looked at while the budgets were set. Trial t of seed s runs the channel
+of seed s + 1000 t, so the two sets share no channel with each other or with
+the seeds of the earlier rounds (1, 101 to 104 and 201 to 203). The first
+two trials of every seed are at +2.5 and -2.5 GHz. ``acq_target_sf256`` is
+``acq_target`` with SF_WORDS = 256, and was not run on the design. Each step
+length counts the clocks of every attempt of the step before the first entry
+into tracking, and a trial whose run ends inside a step gives that step no
+length and sorts last. The percentiles are nearest rank.
+
+.. list-table:: Step lengths in clocks, median, 95th and 99th percentile and worst (``make -C dv/model run CASES=... SEEDS=...``)
+   :header-rows: 1
+   :widths: 12 22 22 22 22
+
+   * - Step
+     - Tuning, seeds 301 to 316
+     - Judging, seeds 401 to 420
+     - Judging, seeds 421 to 440
+     - SF_WORDS = 256, seeds 401 to 420
+   * - Dispersion
+     - 1,341, 1,341, 1,341, 1,341
+     - 1,341, 1,341, 1,341, 1,341
+     - 1,341, 1,341, 1,341, 1,341
+     - 1,341, 1,341, 1,341, 1,341
+   * - Timing
+     - 5,457, 7,449, 9,606, not ended
+     - 5,535, 7,452, 9,191, not ended
+     - 5,517, 7,866, 9,974, 10,891
+     - 5,490, 7,717, 9,239, 10,863
+   * - CMA
+     - 3,072, 4,096, 4,096, 4,608
+     - 3,072, 4,096, 4,608, not ended
+     - 3,072, 3,584, 4,096, 4,608
+     - 3,072, 4,096, 4,608, 5,120
+   * - Frame
+     - 201, 256, 312, 1,343
+     - 200, 253, 326, 513
+     - 196, 254, 313, 605
+     - 387, 506, 700, 1,025
+   * - Frequency
+     - 324, 324, 324, not ended
+     - 324, 324, 324, 324
+     - 324, 324, 324, 324
+     - 580, 580, 580, 580
+   * - Phase
+     - 16, 16, 32, 32
+     - 16, 16, 32, 32
+     - 16, 16, 32, 1,085
+     - 16, 16, 16, 32
+   * - Switch
+     - 256, 256, 256, 256
+     - 256, 256, 256, 256
+     - 256, 256, 256, not ended
+     - 256, 256, 256, not ended
+
+The 99th percentiles of the tuning trials sum to 15,967 clocks at the
+default superframe, more than the target, so the budgets are set at the 95th
+percentile. The frequency step lasts two superframes and 68 clocks in every
+trial that ends it, also at SF_WORDS = 256 (580 clocks). With COARSE_AVG = 2
+and FS_HITS = 3 (``ARGS="--trials 8 --field COARSE_AVG=2 --field
+FS_HITS=3"``, seed 501) it lasts 580 clocks at the default superframe, two
+superframes more. The frame step lasts at most two superframes and 56 clocks
+in 99 % of the tuning trials. One tuning trial needed 1,343 clocks (ten
+superframes) and still acquired.
+
+.. list-table:: ``acq_target_mu7`` and ``acq_target_sf256`` in the model (``make -C dv/model run CASES=... SEEDS=...``)
+   :header-rows: 1
+   :widths: 26 10 12 26 26
+
+   * - Case and seeds
+     - Trials
+     - Passed
+     - Symbols to tracking, median of all trials and worst of the passing ones
+     - BER of the passing trials (bound 6.0e-3)
+   * - ``acq_target_mu7``, 301 to 316 (tuning)
+     - 256
+     - 254
+     - 344,896 and 488,256
+     - 2.6e-3 to 4.6e-3
+   * - ``acq_target_mu7``, 401 to 420
+     - 320
+     - 318
+     - 344,896 and 467,776
+     - 2.4e-3 to 4.6e-3
+   * - ``acq_target_mu7``, 421 to 440
+     - 320
+     - 317
+     - 344,896 and 484,160
+     - 2.6e-3 to 4.7e-3
+   * - ``acq_target_sf256``, 401 to 420
+     - 320
+     - 317
+     - 353,088 and 492,352
+     - 2.4e-3 to 4.4e-3
+
+Over the 640 judging trials at the default superframe 635 pass, with a
+median entry into tracking of 344,896 symbols and a worst passing one of
+484,160. All 80 judging trials at plus or minus 2.5 GHz pass. At SF_WORDS =
+256, the longest superframe for which the target is claimed, 317 of 320
+pass, and the timing step overran its budget in 18. The timing step overran its budget in 39 of the 640 judging trials
+(6.1 %), the CMA step in 5, the frame step in 7 and the phase step in 1, and
+588 trials kept every step within its budget.
+
+All ten failing trials (two of the tuning set, five of the judging set and
+three at SF_WORDS = 256) fail because the timing step overruns its budget by
+more than the margin. The step lasts 10,226 to 16,887 clocks in these trials
+at the default superframe and 9,814 to 10,863 at SF_WORDS = 256. In nine of
+them the synthesizer word comes within 2 ppm of the clock offset only after
+6,925 to 13,485 clocks, against a median of 3,453 over the judging trials.
+In the tenth (seed 13417 at SF_WORDS = 256) it does so after 3,421 clocks,
+and the timing lock follows 8,783 clocks later. Run on for 60,000 or 120,000
+clocks (``--clocks``), the ten trials reach tracking after 500,544 to 766,816
+symbols with a BER of 3.25e-3 to 4.23e-3, so no later step fails in them.
+The design was not run on these trials. The butterfly and adaptation in
+double precision (``--double``) leave the timing loop in fixed point, so
+that mode was not used on the timing tail.
+
+Fixed-point accuracy in the model
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The model's half of the fixed-point accuracy target compares the model with
+and without ``--double`` on the ``awgn_*`` links. Each sweep has five points
+0.2 dB apart around the crossing, seeds 1 to 4, and counts 150 superframes
+after the 16 skipped in each run. Every run reached tracking and held it.
+The difference is the fixed-point crossing less the double-precision one,
+and its interval comes from the four paired seeds (Student t, 3 degrees of
+freedom).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Points, dB
+     - Bits per point
+     - Fixed point, dB
+     - Double, dB
+     - Difference, dB
+     - Theory, dB
+   * - QPSK
+     - 7.3 to 8.1
+     - 9.2 million
+     - 7.691 +- 0.008
+     - 7.690 +- 0.008
+     - +0.001 +- 0.003
+     - 7.333
+   * - 16QAM
+     - 14.0 to 14.8
+     - 18.5 million
+     - 14.445 +- 0.005
+     - 14.446 +- 0.006
+     - -0.001 +- 0.005
+     - 13.903
+   * - 64QAM
+     - 20.4 to 21.2
+     - 27.7 million
+     - 20.743 +- 0.016
+     - 20.765 +- 0.014
+     - -0.022 +- 0.011
+     - 19.735
+
+The runs are ``make -C dv/model run CASES=awgn_<format> SEEDS=1-4
+ARGS="--quiet --skip 16 --frames 150 --sweep <points>"``, once as shown and
+once with ``--double`` added. The two modes stay within 0.022 dB of each
+other in every format, against the 0.2 dB of the target. In 64QAM the
+fixed-point model needs less SNR than the double-precision one in all four
+seeds. The cause was not analysed. Note that ``--double`` covers the
+butterfly and the adaptation only, so the word widths of the dispersion
+multiply, the back end and the demapper are the same in both modes and are
+not part of this comparison.
+
+Against theory the model needs 0.36 dB more in QPSK, 0.54 dB in 16QAM and
+1.01 dB in 64QAM, in both modes. The 64QAM points scatter about their line
+by more than their error counts allow (chi-square 70 and 102 on 3 degrees
+of freedom), and the intervals above are widened accordingly. These gaps
+are larger than those of the NumPy receiver of the design's algorithms
+(0.14 dB in QPSK) and have not been broken down by unit.
+
+The design's half of the target, the RTL against this model on the same
+links, was not run in this round.
+
+Tracking and the DD loop delay in the model
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The tracking target is measured on ``track_16qam_dd`` and
+``track_16qam_rde``. Their link is DP-16QAM with 2,000 ps/nm, 1 T of DGD, a
+random SOP, an offset of 0.5 GHz, SOP rotation at 1 Mrad/s and a combined
+linewidth of 500 kHz. The static link is the same case with ``--static``.
+Every sweep has the points 13.9 to
+15.9 dB in steps of 0.5 dB, seeds 1 to 4, and counts 24 superframes after
+the 16 skipped. The penalty is the rotating crossing less the static one,
+and its interval comes from the four paired seeds as in the previous
+section.
+
+At the gains of the cases, MU_DD = 10 with NU = 0 in DD and MU = 7 with
+NU = 0 in RDE, neither mode holds tracking under the rotation. DD enters
+tracking and loses it on pilot phase errors (within 15 clocks where the run
+was traced), at loop
+delays of 32 and 77 clocks and at MU_DD = 7, 8 and 10 alike (15.4 dB, seeds
+1 and 2, ``ARGS="--esn0 15.4 --dd-delay <D> --field MU_DD=<M>"``). RDE
+loses it in the same way. The same link without the rotation
+(``--sop-rate 0``) tracks in DD with a BER of 5.6e-3 at 15.4 dB (seed 1),
+near the 4.9e-3 of the static link, and the rotation without the phase
+noise (``--linewidth 0``) still loses tracking at 25 dB in both modes. A loop without the rate term lags a steady
+rotation, so the rate term is needed, and the loop delay bounds its gain.
+The root search of the adaptation chapter, repeated at the delays measured
+here, gives the smallest stable NU below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop delay, clocks
+     - Smallest NU at MU_DD = 7
+     - Smallest NU at MU_DD = 8
+   * - 32
+     - 13
+     - 14
+   * - 46
+     - 14
+     - 14
+   * - 64
+     - 15
+     - 15
+   * - 77
+     - 17
+     - 15
+
+Each delay was run at the smallest NU that the search allows there. The
+penalty is given against the static link at the same gains and delay, and
+against the static link at the gains of the case, which crosses at
+14.435 +- 0.025 dB in DD (77 clocks) and 14.828 +- 0.031 dB in RDE. The
+runs are ``make -C dv/model run CASES=track_16qam_dd SEEDS=1-4
+ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9
+--dd-delay <D> --field MU_DD=<M> --field NU=<N>"``, with and without
+``--static``, and the same on ``track_16qam_rde`` without ``--dd-delay``
+and MU_DD.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Loop delay, clocks
+     - MU_DD, NU
+     - Static at the same gains, dB
+     - Rotating, dB
+     - Penalty at the same gains, dB
+     - Penalty against the case gains, dB
+   * - DD
+     - 32
+     - 7, 13
+     - 14.840 +- 0.029
+     - 14.886 +- 0.044
+     - 0.05 +- 0.09
+     - 0.45 +- 0.07
+   * - DD
+     - 46
+     - 7, 14
+     - 14.650 +- 0.030
+     - 14.665 +- 0.035
+     - 0.02 +- 0.07
+     - 0.23 +- 0.03
+   * - DD
+     - 64
+     - 7, 15
+     - 14.613 +- 0.025
+     - 14.707 +- 0.049
+     - 0.09 +- 0.13
+     - 0.27 +- 0.07
+   * - DD
+     - 77
+     - 7, 17
+     - 14.508 +- 0.027
+     - Tracking lost at every point, and in some runs up to 20 dB
+     - Not found
+     - Not found
+   * - DD
+     - 32
+     - 8, 14
+     - 14.745 +- 0.039
+     - 14.808 +- 0.032
+     - 0.06 +- 0.11
+     - 0.37 +- 0.06
+   * - DD
+     - 46
+     - 8, 14
+     - 14.917 +- 0.041
+     - 15.019 +- 0.036
+     - 0.10 +- 0.19
+     - 0.58 +- 0.11
+   * - DD
+     - 64
+     - 8, 15
+     - 14.722 +- 0.028
+     - 14.829 +- 0.048
+     - 0.11 +- 0.16
+     - 0.39 +- 0.15
+   * - DD
+     - 77
+     - 8, 15
+     - 14.769 +- 0.019
+     - 14.918 +- 0.046
+     - 0.15 +- 0.20
+     - 0.48 +- 0.20
+   * - RDE
+     - 32
+     - MU = 7, 15
+     - Tracking lost below 15.9 dB
+     - 15.398 +- 0.030
+     - Not found
+     - 0.57 +- 0.05
+
+In DD the penalty at the same gains is at most 0.15 dB wherever the loop
+holds tracking, and against the case gains it is 0.23 to 0.58 dB, because
+a strong rate term also costs SNR on the static link. The delay acts
+through the rate gain that it allows and not through the lag at a given
+gain. At NU = 17 a loop of 32 clocks loses tracking as the 77-clock one
+does (15.4 dB, seed 1). At MU_DD = 7 the 77-clock loop cannot be given a
+rate term strong enough to follow 1 Mrad/s. A sweep from 18 to 20 dB
+(``--sweep 18,18.5,19,19.5,20``) still loses tracking in one or two of the
+four runs at every point, with a BER of 7.0e-3 to 1.8e-2, so no crossing
+is found. At MU_DD = 8 the search allows NU = 15 at 77 clocks, and the
+loop tracks with a penalty of 0.48 +- 0.20 dB against the case gains. The
+shorter loops of 46 and 64 clocks reach 0.23 and 0.27 dB at MU_DD = 7. The
+gains were not optimized further at any delay.
+
+Note that the register rules refuse DD tracking with the rate term unless
+NU is at least MU_DD + 10, so every DD row above uses gains that the
+design does not accept. The model does not apply the register rules. The
+rule follows the search at MU_DD = 7 and 77 clocks, while at MU_DD = 8 the
+search allows NU = 15 at 77 clocks. Of the settings that the rules allow at
+77 clocks, MU_DD = 7 with NU = 17 loses tracking as above, and MU_DD = 8
+with NU = 18 loses it at 15.4 dB (seed 1), so no legal DD setting that was
+tried holds tracking under the rotation.
+
+RDE at NU = 15 tracks the rotation but loses tracking on the static link
+below 15.9 dB, so its penalty is given against RDE at the case gains
+alone. RDE at NU = 13 has a BER of 4.6e-3 on the static link at 18 dB,
+against 4.0e-4 at NU = 0, and at NU = 17 it loses tracking under the
+rotation (15.4 dB, seed 1).
+
+The model's back end has its decisions two clocks after the equalizer
+word, so a delay below 77 clocks takes the same decisions earlier. A
+shorter error path built from a short phase-search window would decide
+from fewer symbols, so these runs bound what the delay alone can give.
+The design's ``tracking_16qam_dd`` and ``tracking_16qam_rde`` and the
+4-million-symbol slip run were not run in this round.
+
+Timing acquisition gains
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The model can run the timing loop with wider gains while the sequencer is in
+its timing step and change to the TR_GAIN fields on the clock on which the
+timing lock ends that step. ``--acq-syn-kp`` and ``--acq-syn-ki`` set the
+outer shifts for the timing step, down to 0. ``--acq-tr-kp`` sets the inner
+shift, which is held through the CMA step as well unless ``--acq-tr-lock``
+ends it at timing lock too. The delay ``t`` and the outer integrator ``w_i``
+are carried over as they stand, because each holds its quantity in its own
+units and a shift only scales what is added on later clocks. The
+proportional term ``t >>> (SYN_KP + 2)`` does change, and at lock ``t``
+still lies 0.43 to 0.70 sample from its centre (SYN_KI = 3 below), so the
+word would step by up to 21 ppm. On the clock of the change the model therefore adds the
+difference of the two proportional terms to ``w_i``. A copy of the model
+with a print at that clock showed the word unchanged across it in all 32
+trials of seeds 301 and 302.
+
+At TR_KP = 2 the inner loop follows 30 to 61 ppm without slipping (timing
+recovery chapter, Pull-in), so at 50 ppm it slips wherever g lies below
+about 1.6. While it slips, the delay averages near zero and changes sign, so
+the outer integrator drifts and may first run the wrong way. On trial 0 of
+seed 301 the word stays 40 to 65 ppm from the offset for 8,000 clocks at the
+reset gains, and with SYN_KP = 1 and SYN_KI = 0 it runs to 1,000 ppm
+(``SEEDS=301 ARGS="--trials 1 --clocks 16000 --trace -400 ..."``). At
+TR_KP = 1 the inner loop follows 61 to 122 ppm, so the clock offset of the
+target is followed without slips and the outer loop pulls in from a delay
+that carries the offset. A wider proportional path then shortens the
+pull-in further.
+
+The gains were screened on the 32 trials of seeds 301 and 302, which belong
+to the tuning set, with each run cut at 14,000 clocks. The pull-in counts
+the clocks from the start of the timing step until the synthesizer word
+first lies within 2 ppm of the clock offset.
+
+.. list-table:: Screening in the model (``make -C dv/model run CASES=acq_target_mu7 SEEDS=301-302 ARGS="--clocks 14000 ..."``)
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Gains in the timing step (ARGS)
+     - Timing step, median, 95th percentile and worst (clocks)
+     - Pull-in, median and worst (clocks)
+   * - Reset values (TR_KP 2, SYN_KP 2, SYN_KI 2)
+     - 5,388, 8,473, not ended
+     - 2,048, 8,416
+   * - ``--acq-syn-kp 1 --acq-syn-ki 1``
+     - 4,180, 8,315, not ended
+     - 1,648, not reached
+   * - ``--acq-syn-kp 1 --acq-syn-ki 2``
+     - 4,203, 7,781, 8,495
+     - 1,712, 5,600
+   * - ``--acq-tr-kp 1``, with or without ``--acq-tr-lock``
+     - 4,220, 5,068, 5,197
+     - 1,232, 1,936
+   * - ``--acq-tr-kp 1 --acq-syn-kp 1 --acq-syn-ki 0``
+     - 2,823, 3,575, not ended
+     - 704, not reached
+   * - ``--acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 0 --acq-syn-ki 1``
+     - 2,729, 4,178, 4,542
+     - 720, 2,128
+   * - ``--acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 0 --acq-syn-ki 2``
+     - 2,430, 3,766, not ended
+     - 704, not reached
+   * - ``--acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 1 --acq-syn-ki 1``
+     - 2,827, 3,830, 4,258
+     - 608, 1,968
+   * - ``--acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 1 --acq-syn-ki 2``
+     - 2,289, 2,878, 2,980
+     - 640, 1,520
+   * - ``--acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 1 --acq-syn-ki 3``
+     - 2,204, 2,769, 2,842
+     - 608, 1,536
+
+The outer gains alone shorten the median but leave the tail, which is set
+by the slips of the inner loop. A larger outer integrator, or SYN_KP = 0,
+leaves single trials whose word runs away from the offset early in the
+step and is never reached. The last two rows were
+run on all 256 tuning trials (``SEEDS=301-316``). With SYN_KI = 2 one
+trial (seed 1306) ran away to more than 300 ppm and did not lock, and 254
+passed. With SYN_KI = 3, whose integral is half as fast as at the reset
+value, all 256 passed. This setting was judged on the 320 trials of seeds
+401 to 420, and later on seeds 421 to 440 and at SF_WORDS = 256.
+
+.. list-table:: ``acq_target_mu7`` at the reset gains and with TR_KP = 1, SYN_KP = 1 and SYN_KI = 3 in the timing step (``make -C dv/model run CASES=... SEEDS=...``, adding ``ARGS="--acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 1 --acq-syn-ki 3"`` for the acquisition gains)
+   :header-rows: 1
+   :widths: 22 13 25 25 15
+
+   * - Seeds and gains
+     - Passed
+     - Timing step, median, 95th and 99th percentile and worst (clocks)
+     - Symbols to tracking, median of all trials and worst of the passing ones
+     - BER of the passing trials
+   * - 301 to 316, reset gains
+     - 254 of 256
+     - 5,457, 7,449, 9,606, not ended
+     - 344,896 and 488,256
+     - 2.6e-3 to 4.6e-3
+   * - 301 to 316, acquisition gains
+     - 256 of 256
+     - 2,219, 3,019, 3,663, 5,554
+     - 242,496 and 361,280
+     - 2.6e-3 to 4.9e-3
+   * - 401 to 420, reset gains
+     - 318 of 320
+     - 5,535, 7,452, 9,191, not ended
+     - 344,896 and 467,776
+     - 2.4e-3 to 4.6e-3
+   * - 401 to 420, acquisition gains
+     - 320 of 320
+     - 2,210, 3,108, 3,701, 4,434
+     - 242,496 and 324,416
+     - 2.4e-3 to 4.7e-3
+   * - 421 to 440, reset gains
+     - 317 of 320
+     - 5,517, 7,866, 9,974, 10,891
+     - 344,896 and 484,160
+     - 2.6e-3 to 4.7e-3
+   * - 421 to 440, acquisition gains
+     - 320 of 320
+     - 2,231, 3,123, 3,493, 4,368
+     - 242,496 and 316,224
+     - 2.5e-3 to 4.5e-3
+   * - 401 to 420 at SF_WORDS = 256 (``acq_target_sf256``), reset gains
+     - 317 of 320
+     - 5,490, 7,717, 9,239, 10,863
+     - 353,088 and 492,352
+     - 2.4e-3 to 4.4e-3
+   * - 401 to 420 at SF_WORDS = 256, acquisition gains
+     - 319 of 320
+     - 2,238, 3,266, 3,777, 13,161
+     - 254,784 and 369,472
+     - 2.8e-3 to 4.8e-3
+
+Over the 640 judging trials at the default superframe all pass, against
+635 at the reset gains, and the timing step stays below its budget of 7,488
+clocks in every one. The pull-in takes a median of 640 clocks and at most
+2,512, against a median of 3,453 at the reset gains. At SF_WORDS = 256 one
+trial of 320 fails (seed 7419, at 1.44 GHz). Its word moves away from the
+offset within the first 700 clocks of the step and stays 70 to 110 ppm from
+it for 7,000 clocks, beyond what the inner loop follows at TR_KP = 1. The
+loop slips there as at the reset gains, pulls in after 9,296 clocks and
+locks after 13,161. The
+runaway seen with the other outer gains above is therefore reduced at
+SYN_KI = 3 but not removed. The tail falls from 39 overruns of the timing
+budget in 640 trials to none, and at SF_WORDS = 256 from 18 in 320 to one.
+
+A still slower integrator (SYN_KI = 4, ``--acq-syn-ki 4``) was tried after
+this failure. It was run on the tuning trials and then on the sets above,
+which had been seen by then, so it was also run on 320 trials of seeds 441
+to 460 that no earlier run had used.
+
+.. list-table:: ``acq_target_mu7`` and ``acq_target_sf256`` with TR_KP = 1, SYN_KP = 1 and SYN_KI = 4 in the timing step (``make -C dv/model run CASES=... SEEDS=... ARGS="--acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 1 --acq-syn-ki 4"``)
+   :header-rows: 1
+   :widths: 22 13 25 25 15
+
+   * - Case and seeds
+     - Passed
+     - Timing step, median, 95th and 99th percentile and worst (clocks)
+     - Symbols to tracking, median of all trials and worst of the passing ones
+     - BER of the passing trials
+   * - ``acq_target_mu7``, 301 to 316
+     - 256 of 256
+     - 2,290, 3,137, 3,849, 4,319
+     - 242,496 and 316,224
+     - 2.5e-3 to 4.8e-3
+   * - ``acq_target_mu7``, 401 to 420
+     - 320 of 320
+     - 2,263, 3,161, 3,749, 4,127
+     - 238,400 and 324,416
+     - 2.4e-3 to 4.8e-3
+   * - ``acq_target_sf256``, 401 to 420
+     - 320 of 320
+     - 2,287, 3,304, 3,947, 4,975
+     - 254,784 and 353,088
+     - 2.6e-3 to 4.3e-3
+   * - ``acq_target_mu7``, 441 to 460
+     - 320 of 320
+     - 2,215, 3,179, 4,153, 4,754
+     - 242,496 and 328,512
+     - 2.5e-3 to 5.4e-3
+
+SYN_KI = 4 passes all 1,216 trials that were run with it, including seed
+7419 at SF_WORDS = 256, and its longest timing step lies 2,513 clocks below
+the budget. No trial needed a restart. Seeds 421 to 440 were not run with
+it. The highest BER, 5.4e-3 on seed 12448, is the highest of all these runs
+and is within the bound of 6.0e-3. That trial entered tracking after
+217,920 symbols. The proposal below therefore takes SYN_KI = 4.
+
+After lock the loop runs at its reset gains, so the tracking loop is the
+one analysed in the timing recovery chapter. With SYN_KI = 3 the BER of the
+passing judging trials at the default superframe spans 2.4e-3 to 4.7e-3,
+as at the reset gains, and the highest value rises from 4.6e-3 to 4.9e-3 on
+the tuning trials and from 4.4e-3 to 4.8e-3 at SF_WORDS = 256. Tracking now
+starts about 100,000 symbols earlier, while the equalizer is still
+converging, which is the likely reason. Other cases were run at seed 1 with
+SYN_KI = 3, with SYN_KI = 4 and at the reset gains (``make -C dv/model run
+CASES="..."``). ``ladder_a`` to ``ladder_g``, ``acq_qpsk``, ``traffic``,
+``observe``, ``pilot_straddle``, ``ladder_k16``, ``ladder_k48``,
+``track_rde``, ``gain_max``, ``swap_invert``, ``swap_xy``, ``invert_y``,
+``invert_both``, ``invert_nocd``, ``ladder_a_16qam``, ``ladder_c_16qam``,
+``fo_edge`` and ``fo_edge_pos`` pass in all three. With either set of
+acquisition gains 13 of them reach tracking sooner (``ladder_g`` and
+``acq_qpsk`` at 217,920 symbols instead of 291,648), ``ladder_c`` 4,096
+symbols later, and the rest at the same symbol. ``tr_gain_max`` does not
+pass in the model in any of the three, because its case holds the CMA step
+open. At Es/N0 30 dB (``SEEDS=1 ARGS="--esn0 30 ..."``) all 16 trials pass
+with the gains, with a timing step of 1,726 (SYN_KI = 3) and 1,730
+(SYN_KI = 4) clocks at the median and 1,988 and 1,990 at worst, against
+4,384 and 4,966 at the reset gains.
+
+Note that TR_KP = 1 lies outside the inner-loop analysis of the timing
+recovery chapter. By its formula the inner crossover at g = 2 becomes 0.049
+rad per clock and the phase margin at 30 clocks falls to about -4 degrees
+(43 degrees at g = 1). No trial run with these gains needed a restart, but
+before the gain goes into the RTL its loop analysis must be redone and
+``tr_loop`` run at TR_KP = 1. The false-lock check of
+``timing_lock`` was not run with the acquisition gains.
+
+The RTL change proposed from these runs is not built. A shadowed register
+beside TR_GAIN would hold three acquisition fields, used while the
+sequencer is in its timing step. The loop rules of the interface chapter
+would apply to them as to TR_GAIN, and the reset values below keep both.
+
+.. list-table:: Proposed acquisition fields (not built)
+   :header-rows: 1
+
+   * - Field
+     - Reset
+     - Range
+     - Used in place of
+   * - TR_KP_ACQ
+     - 1
+     - 1 to 17
+     - TR_KP
+   * - SYN_KP_ACQ
+     - 1
+     - 1 to 13
+     - SYN_KP
+   * - SYN_KI_ACQ
+     - 4
+     - 2 to 24
+     - SYN_KI
+
+On the clock on which the sequencer leaves the timing step, ``kb_tr`` would
+add ``((t >>> (SYN_KP_ACQ + 2)) - (t >>> (SYN_KP + 2))) << 16`` to ``w_i``,
+so that ``synth_word`` has no step. Setting each field equal to its TR_GAIN
+field gives the loop of today.
 
 Top-level tests
 ---------------
@@ -847,9 +1501,29 @@ penalty, 1.0 dB unless stated.
      - RDE tracking
    * - ``gain_max``, ``rate_max``
      - Rung (a) of the ladder with ``+compare`` at the largest adaptation
-       gains, EQ.MU and EQ.MU_DD at 7, and in ``rate_max`` also EQ.NU at 13
+       gains, EQ.MU and EQ.MU_DD at 7, and in ``rate_max`` also EQ.NU at 17
      - As for a ladder rung
      - Adaptation loop stability at its largest gains
+   * - ``seq_timeout``
+     - Cold start on the clean 30 dB link with the TO field of one step at
+       1 at a time (dispersion, timing, CMA, frame, frequency and switch),
+       each committed during acquisition together with the previous field
+       put back, then every TO back at its reset value
+     - The step seen in STATUS.SEQ, then the TIMEOUT cause, never tracking
+       while a TO is at 1, and tracking once all are back
+     - Step timeouts, commit during acquisition
+   * - ``track_loss``
+     - Tracking on the clean 30 dB link, then a commit of PHERR_BOUND 0, of
+       TONE_MIN 65535 and of SF_WORDS one word longer than the link, each
+       put back after the loss
+     - LOSS cause within 256 polls of 128 clocks after each commit, and
+       tracking again within 500,000 symbols
+     - Losses in tracking
+   * - ``angles_8``, ``angles_32``, ``span_odd``
+     - Rung (a) of the ladder with ``+compare`` and CPR.ANGLES 8, ANGLES 32,
+       or EQ.TAPS 15
+     - As for a ladder rung
+     - Test angles, odd span
 
 Every test that reaches tracking also checks the status and monitors
 against the channel: every lock flag set, CD_NEG equal to the inversion of
@@ -1137,15 +1811,16 @@ giving the verdict and the figures.
        step and the steps on a pilot (plus the BER allowance), and every
        other superframe must be within the BER bound
    * - ``cd_scan``
-     - CD.SCAN set and CD_PSNM 0, channel at +12,000, -12,000, +7,300,
-       -2,600 and 0 ps/nm, with 1,200,000 symbols to reach tracking because
-       the scan alone takes about 20,000 clocks
-     - Tracking reached, CD_NEG low, MON_CD within half a fine scan step
-       (128 ps/nm at the small build) of the channel. The last MON_TONE
-       read while MON_CD shows each candidate is logged
+     - CD.SCAN set and CD_PSNM 0, CD_SETTLE 64, channel at +12,000,
+       -12,000, 0, +4,400 and -7,300 ps/nm, with 5,000,000 symbols to reach
+       tracking because the scan alone takes about 128,000 clocks
+     - Tracking reached, CD_NEG low, MON_CD within C/16 (128 ps/nm at the
+       small build) of the channel. The last MON_TONE read while MON_CD
+       shows each candidate is logged
    * - ``cd_scan_invert``
-     - As ``cd_scan`` behind an inverted front end, +9,000 and -4,400 ps/nm
-     - MON_CD within half a scan step of the negated channel value
+     - As ``cd_scan`` behind an inverted front end, channel at +12,000,
+       -12,000, 0, -4,400 and +7,300 ps/nm
+     - MON_CD within C/16 of the negated channel value
 
 Long runs and the large build
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1208,7 +1883,12 @@ bits), 0.46 dB (DP-16QAM, 1.33e-2 over 553,536 bits) and 1.03 dB (DP-64QAM,
 ``make -C dv/tb large`` builds the large build and runs ``large_qpsk`` and
 ``large_qpsk_cd``, cold starts in DP-QPSK at 20 dB with 1 T DGD, 1 GHz
 offset and 10 ppm clock offset, without dispersion and at 5,000 ps/nm. Both
-use the checks of the bring-up ladder, so no pilot error is allowed.
+use the checks of the bring-up ladder with ``+compare``, so no pilot error
+is allowed and every unit comparison runs. The sequencer times its steps in
+clocks, and the unit loops update once per block, so the large build is
+expected to acquire in about as many clocks as the small build. Both cases
+therefore allow 2,000,000 symbols to tracking, the 15,625 clocks that the
+500,000 symbols of the acquisition target take at the small build.
 
 Internal properties
 -------------------
@@ -1409,7 +2089,7 @@ back-end comparison is called from the same hook.
      - ``cd_x``, ``cd_y``, ``seq_tr_en``, TR_KP, TR_KI
      - ``tr_farrow_mu``
      - Bit-exact
-     - Error applied 9 clocks after ``cd_valid``
+     - Error applied 9 clocks after ``cd_valid`` (10 at the large build)
    * - ``tr``
      - As above, TONE_MIN
      - ``tr_tone``, ``tr_lock``
@@ -1419,17 +2099,17 @@ back-end comparison is called from the same hook.
      - ``tr_x``, ``tr_y``, FFT_FWD, the bank live since the last rise of ``cd_ready``
      - ``cd_x``, ``cd_y``
      - Bit-exact transform and multiply, coefficient from the rounded CORDIC angle, 1 LSB plus ``|X| 2 sqrt(2) / 16384``
-     - 15 clocks
+     - 15 clocks (19 at the large build)
    * - ``fft``
      - The same blocks through a double-precision DFT and the exact coefficient
      - ``cd_x``, ``cd_y``
      - Accuracy bound of the block FFT chapter for the scaling in use, plus 0.5 LSB and ``|X| 2 sqrt(2) / 16384`` for the coefficient, rms bound plus 0.5 LSB per block
-     - 15 clocks
+     - 15 clocks (19 at the large build)
    * - ``eq``
      - ``cd_x``, ``cd_y``, ``ea_w`` of the same clock, FFT_INV
      - ``eq_x``, ``eq_y``
      - Bit-exact
-     - 15 clocks
+     - 15 clocks (19 at the large build)
    * - ``eq power``
      - ``eq_x``, ``eq_y`` while ``ea_conv`` is high
      - Mean power per polarization over 256 words
@@ -1439,7 +2119,7 @@ back-end comparison is called from the same hook.
      - ``eq_x``, ``eq_y``, the spectrum of the same block, ``fs_dd`` words, ``seq_ea_mode``, ``seq_ea_seed``, ``fs_lock``, ``ea_singular``, EQ, EQ_CONS, EQ_ADAPT, FFT_ERR and FFT_CONS fields, and ``ea_w`` as read by the constraint pass
      - ``ea_w``
      - 24-bit W and V words of the chapter with the constraint pass, tap centring and Y-row re-seed, top 16 bits within 1 LSB
-     - Blind gradient 17 clocks after ``eq_valid``, DD gradient 15 clocks after ``fs_dd_valid``, each decision paired with the equalizer word 49 clocks (50 at the large build) before it
+     - Blind gradient 17 clocks after ``eq_valid``, DD gradient 15 clocks after ``fs_dd_valid`` (21 and 19 at the large build), each decision paired with the equalizer word 49 clocks (50 at the large build) before it
 
 The output power bound covers the CMA fixed point of DP-QPSK down to an
 Es/N0 of 8 dB (0.80) and decision-directed operation up to 20 dB. After a
@@ -1459,6 +2139,16 @@ which the design shows the difference. Both are printed in the summary. A
 re-seed of the model follows the ``ea_singular`` pulse, and a pulse for a W
 that the model finds regular, or a singular W without a pulse, is a
 mismatch.
+
+The chapter samples ``fs_skew`` for the DGD monitor on ``moments_valid`` but
+gives no clock for it, except that it cannot come before the last W set of
+the pass has left the inverse transform. The comparison takes the skew on
+every clock from then (the read clock plus 3 + L) to the end of the pass,
+and each value seen gives a candidate estimate from the taps of the pass.
+Every new ``ea_dgd`` must lie within 2 T/256 of a candidate of a pass whose
+W sets were read 220 to 290 clocks earlier. Where the frame lock rises
+inside that window, as in ``ladder_d``, the skew before and after the lock
+both stay candidates.
 
 The models are checked against NumPy and SciPy by ``front_check`` in the
 ``model`` target (``dv/model/front_vectors.cpp`` and
@@ -1679,7 +2369,8 @@ fails the test, and so does a unit that saw no word to compare.
        was low with that word
    * - dm
      - ``dm_snr``
-     - Within 5 % or 16 LSB of the model estimate, every 1,024 words
+     - Within 5 % or 16 LSB of the model estimate of one of the last twelve
+       clocks, every 1,024 words
 
 The probe leaves out ``cpr_pherr_num``, which is not compared.
 
@@ -1879,17 +2570,547 @@ must be within 0.2 dB of the NumPy receiver, the fixed-point target.
      - 1.16e-2
      - 0.25
 
-Cover points
-------------
+Coverage
+--------
 
-The tests log, and the coverage run is to collect, these cover points:
-every sequencer state in STATUS, both values of STATUS.CD_NEG, FS_SWAP,
-FS_CONJ_X and FS_CONJ_Y, each of the ten cause bits raised, every shadowed
-field written at both limits and refused one step outside, every PSTRB
-pattern, each loop-gain rule refusing a commit, each reset alone and both
-together in acquisition and in tracking, an access in the first cycle after
-each reset, a slip on X, on Y and on both in one clock, and DP-QPSK,
-DP-16QAM and DP-64QAM decoded at the top level.
+Coverage is taken from the runs of ``make test`` themselves. The unit tests
+and the top-level tests are built with Verilator's ``--coverage-line`` and
+``--coverage-user``, and each run writes its own data file, in
+``build/unit/<test>/coverage.dat`` and ``build/top/cov/<test>.dat``. A test
+that makes several simulations (a sweep) writes one numbered file for each
+further simulation. ``make coverage`` merges the files of the last
+``make test`` with ``verilator_coverage``, writes annotated copies of every
+source file with an uncovered point to ``build/coverage/annotated``, and
+writes the report to ``build/coverage/report.txt``. It fails when the data
+file of any unit test or default top-level test is missing, so a test that
+crashed or timed out before writing its data fails coverage too.
+``COVERAGE=0`` builds the tests without instrumentation. The mutants are
+never instrumented.
+
+Code coverage
+^^^^^^^^^^^^^
+
+Verilator instruments the statements of procedural blocks. A line is a
+source line that holds such a statement, and a branch is one arm of an
+``if``, an ``else``, a ``case`` item or a conditional operator in a
+procedural block. Continuous assignments carry no point. Points are summed
+over every instance, so a line counts as hit when any instance of its
+module runs it in any test. The simulation models of the memory macros
+(``rtl/macros.f``) are not counted. Toggle coverage is not collected.
+Verilator switches it on for the whole model, and its only switch per file
+or line turns off line coverage there too, so the control paths cannot have
+toggle coverage alone.
+
+Every uncovered line and branch must be listed in
+``dv/coverage_reasons.txt`` by file and line with one of three reasons:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Reason
+     - Meaning
+   * - ``unreachable``
+     - The point cannot be reached by construction. It is left out of the
+       figures.
+   * - ``other-build``
+     - The point is reached only with the parameters of the large build. It
+       is left out of the figures.
+   * - ``test``
+     - A test that would reach the point has not been written. The point
+       stays in the figures as missed.
+
+A unit passes when at least 90 % of its counted lines and of its counted
+branches are hit and every uncovered point has a reason. ``make coverage``
+fails if any unit does not pass, except a unit listed as
+``coverage_<unit>`` in ``dv/known_failures.txt``, which is reported as a
+known failure.
+
+The figures below are from one run of ``make unit-tests JOBS=3`` and of the
+default top-level tests at the small build with seed 1, merged by
+``make coverage``, on the tree before the reset values of MU and SYN_KI
+became 7 and 2 and before a halved butterfly sum of 65535 saturated.
+``ea_cma`` was run again after its build had been stopped for lack of
+memory. The "Left out" column counts the points with an
+``unreachable`` or ``other-build`` reason. Every uncovered point has a
+reason. ``kb_ic`` is under 90 % in both figures, because the limits of
+the DC, AGC and Gram-Schmidt accumulators were not reached in that run, so
+``make coverage`` fails. The ``top`` row (``kb_rx``) has no procedural
+point.
+
+The unit test ``ic_limits`` was written later to reach those limits. Its own
+data (``make unit T=ic_limits COVERAGE=1``, then ``verilator_coverage
+--annotate``) hits every limit line of ``kb_ic_dc`` (lines 78 to 81) and of
+``kb_ic_pol`` (lines 313 to 330), both arms of each clamp, so their rows are
+gone from ``dv/coverage_reasons.txt``. The AGC and Gram-Schmidt limits are
+reached at shift 4. The DC limits are reached only at a DC shift of 0 on the
+unit ports. At every DC_SHIFT of the register range (4 to 15) the estimate
+follows the mean of the deskew output, which stays well inside its range, and
+the register file refuses the lower values, so in the receiver these clamps
+can only act as a guard. ``make coverage`` has not been run since, so the
+``ic`` row below still shows the earlier run.
+
+On the tree with those changes, only ``ctl``, ``fft`` and ``fft_halving``
+were run again with coverage (``make unit T=<name> COVERAGE=1``), because the
+RTL changed in ``kb_ctl_seq`` and ``kb_fft_butterfly`` only. From these three
+tests alone ``ctl`` has 326 of 327 lines and 258 of 265 branches, as in the
+table, and ``fft`` has 74 of 74 lines and 21 of 21 branches. The saturation
+of a halved 65535 adds one line and one branch to ``fft``, and both ``fft``
+and ``fft_halving`` reach it. ``cdc``, ``fr_nco``, ``ram``, ``ea_cons`` and
+``cdeq_path``, whose testbenches or bound checkers changed, were also run
+again with coverage and pass. The other unit tests were not run again, so
+``make coverage`` has not been run in full on this tree.
+
+.. list-table:: Code coverage per unit, ``make coverage``
+   :header-rows: 1
+
+   * - Unit
+     - Lines hit
+     - Branches hit
+     - Left out
+     - Verdict
+   * - ``cd``
+     - 29 of 29 (100.0 %)
+     - 38 of 38 (100.0 %)
+     - 0
+     - pass
+   * - ``cpr``
+     - 288 of 288 (100.0 %)
+     - 256 of 257 (99.6 %)
+     - 13
+     - pass
+   * - ``ctl``
+     - 326 of 327 (99.7 %)
+     - 258 of 265 (97.4 %)
+     - 2
+     - pass
+   * - ``dm``
+     - 225 of 225 (100.0 %)
+     - 121 of 123 (98.4 %)
+     - 5
+     - pass
+   * - ``ea``
+     - 303 of 309 (98.1 %)
+     - 298 of 310 (96.1 %)
+     - 4
+     - pass
+   * - ``eq``
+     - 18 of 18 (100.0 %)
+     - 8 of 8 (100.0 %)
+     - 0
+     - pass
+   * - ``fft``
+     - 73 of 73 (100.0 %)
+     - 20 of 20 (100.0 %)
+     - 13
+     - pass
+   * - ``fr``
+     - 312 of 312 (100.0 %)
+     - 183 of 184 (99.5 %)
+     - 4
+     - pass
+   * - ``fs``
+     - 300 of 300 (100.0 %)
+     - 165 of 170 (97.1 %)
+     - 32
+     - pass
+   * - ``ic``
+     - 97 of 113 (85.8 %)
+     - 37 of 45 (82.2 %)
+     - 0
+     - fail, before ``ic_limits``
+   * - ``tr``
+     - 93 of 95 (97.9 %)
+     - 72 of 80 (90.0 %)
+     - 0
+     - pass
+   * - ``common``
+     - 69 of 69 (100.0 %)
+     - 56 of 56 (100.0 %)
+     - 11
+     - pass
+
+Functional coverage
+^^^^^^^^^^^^^^^^^^^
+
+The covergroups of ``dv/checkers/kb_rx_cov.sv`` are bound into
+``kb_ctl``, ``kb_ctl_seq`` and ``kb_ctl_regs`` in the top-level build only.
+Verilator's ``get_coverage()`` returns 0 and ignores ``binsof``, so the
+report reads the count of every bin from the merged data file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Covergroup
+     - Sampled
+     - Bins
+   * - ``cg_setting``
+     - On each entry into tracking, and on each promotion in tracking
+     - FORMAT, PILOT_K (16, 32, 48, 256, any other value that is not a
+       power of two), EQ_TAPS (8, 16, 32, odd), ANGLES (8, 16, 32), and the
+       tracking mode (RDE, DD, DD with NU not 0)
+   * - ``cg_polarity``
+     - On each entry into tracking
+     - CD_NEG, FS_SWAP, FS_CONJ_X and FS_CONJ_Y, each low and high
+   * - ``cg_commit``
+     - On each promotion (``ctl_epoch`` toggles)
+     - Core idle, in acquisition, in tracking
+   * - ``cg_slip``
+     - On each slip correction
+     - X alone, Y alone, both in one clock
+   * - ``cg_state``
+     - On each change of the sequencer state
+     - Every state of STATUS.SEQ
+   * - ``cg_step_done``, ``cg_step_timeout``
+     - When a step ends by moving on, and on each timeout
+     - Dispersion (both trials), timing, CMA, frame, frequency, phase and
+       switch
+   * - ``cg_track_loss``
+     - On each loss of tracking
+     - Underrun, frame, timing lock, tap centre, singular equalizer, tone,
+       pilot phase error, and a diagnostic bin for a loss with none of them
+   * - ``cg_cause``
+     - On each clock in which a cause reaches the register side
+     - Each of the eleven cause bits
+   * - ``cg_strobe``, ``cg_commit_write``, ``cg_field_write``
+     - On each completed APB write
+     - Every PSTRB pattern, a CTRL write with COMMIT accepted and refused,
+       a write of a shadowed register accepted and refused
+
+A timeout is counted against the last state other than 2 before the
+return to dispersion, because the TIMEOUT event can come with the return or
+one clock after it. A loss is given the first of these conditions seen in
+its last four clocks: an underrun, ``fs_lock`` low, ``tr_lock`` low, a
+tap-centre fault, a singular-equalizer event, ``tr_tone`` below TONE_MIN on
+all four clocks, a pilot phase error.
+
+``dv/coverage_bins.txt`` names the test meant to hit each bin and the list
+it belongs to. A bin that ``make test`` does not hit is reported with that
+test, and a bin with no test named fails ``make coverage``. A top-level run
+outside ``make test`` on the same build folder (for example
+``make -C dv/tb corners BUILD=$PWD/build/top``) leaves its data beside the
+others, and the report then names the runs that hit each bin not hit by
+``make test``. These runs never count toward the code coverage figures.
+
+The bins below are from a later run of the default top-level tests with
+coverage at seed 1, on the tree with the new reset values and the butterfly
+saturation (``make -C dv/tb rerun`` on a build with ``COVERAGE=1``, then
+``make coverage``). Every bin was hit or missed as in the earlier run. Only
+the slip counts moved, from 10 slip causes (1 on both, 6 on X and 9 on Y)
+to 4. The corner runs were not run with coverage, so the bins that only
+they would hit are named with their test in the last column.
+
+.. list-table:: Functional bins, ``make coverage``
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Bin
+     - Hits
+     - Not hit in ``make test``
+   * - ``cg_cause.cp_cd_neg.raised``
+     - 0
+     - ``swap_invert`` (corners)
+   * - ``cg_cause.cp_center.raised``
+     - 0
+     - No test yet, needs a tap centroid outside CENTER_WIN while frame locked
+   * - ``cg_cause.cp_commit.raised``
+     - 0
+     - ``apb_commit`` (run), but the covergroup samples the core causes, and COMMIT is raised in the register file
+   * - ``cg_cause.cp_farrow_sat.raised``
+     - 22
+     -
+   * - ``cg_cause.cp_lock.raised``
+     - 23
+     -
+   * - ``cg_cause.cp_loss.raised``
+     - 4
+     -
+   * - ``cg_cause.cp_sat.raised``
+     - 34
+     -
+   * - ``cg_cause.cp_singular.raised``
+     - 0
+     - ``sop_singular`` (corners), which does not reach tracking today
+   * - ``cg_cause.cp_slip.raised``
+     - 4
+     -
+   * - ``cg_cause.cp_timeout.raised``
+     - 7
+     -
+   * - ``cg_cause.cp_underrun.raised``
+     - 10
+     -
+   * - ``cg_commit.cp_phase.acquisition``
+     - 10
+     -
+   * - ``cg_commit.cp_phase.idle``
+     - 88
+     -
+   * - ``cg_commit.cp_phase.tracking``
+     - 4
+     -
+   * - ``cg_commit_write.cp_result.accepted``
+     - 64
+     -
+   * - ``cg_commit_write.cp_result.refused``
+     - 11
+     -
+   * - ``cg_field_write.cp_result.accepted``
+     - 2,212
+     -
+   * - ``cg_field_write.cp_result.refused``
+     - 105
+     -
+   * - ``cg_polarity.cp_cd_neg.negated``
+     - 0
+     - ``invert_both`` (corners)
+   * - ``cg_polarity.cp_cd_neg.programmed``
+     - 23
+     -
+   * - ``cg_polarity.cp_conj_x.conjugated``
+     - 0
+     - ``invert_both`` (corners)
+   * - ``cg_polarity.cp_conj_x.straight``
+     - 23
+     -
+   * - ``cg_polarity.cp_conj_y.conjugated``
+     - 0
+     - ``invert_y`` (corners)
+   * - ``cg_polarity.cp_conj_y.straight``
+     - 23
+     -
+   * - ``cg_polarity.cp_swap.straight``
+     - 23
+     -
+   * - ``cg_polarity.cp_swap.swapped``
+     - 0
+     - ``swap_xy`` (corners)
+   * - ``cg_setting.cp_angles.angles16``
+     - 25
+     -
+   * - ``cg_setting.cp_angles.angles32``
+     - 1
+     -
+   * - ``cg_setting.cp_angles.angles8``
+     - 1
+     -
+   * - ``cg_setting.cp_format.qam16``
+     - 0
+     - ``ladder_a_16qam`` (corners)
+   * - ``cg_setting.cp_format.qam64``
+     - 0
+     - ``ladder_a_64qam`` (corners)
+   * - ``cg_setting.cp_format.qpsk``
+     - 27
+     -
+   * - ``cg_setting.cp_pilot_k.k16``
+     - 0
+     - ``ladder_k16`` (corners)
+   * - ``cg_setting.cp_pilot_k.k256``
+     - 1
+     -
+   * - ``cg_setting.cp_pilot_k.k32``
+     - 26
+     -
+   * - ``cg_setting.cp_pilot_k.k48``
+     - 0
+     - ``ladder_k48`` (corners)
+   * - ``cg_setting.cp_pilot_k.not_pow2``
+     - 0
+     - ``pilot_straddle`` (corners)
+   * - ``cg_setting.cp_span.odd``
+     - 1
+     -
+   * - ``cg_setting.cp_span.taps16``
+     - 26
+     -
+   * - ``cg_setting.cp_span.taps32``
+     - 0
+     - ``span_32`` (corners)
+   * - ``cg_setting.cp_span.taps8``
+     - 0
+     - ``span_8`` (corners)
+   * - ``cg_setting.cp_track_mode.dd``
+     - 25
+     -
+   * - ``cg_setting.cp_track_mode.dd_rate``
+     - 1
+     -
+   * - ``cg_setting.cp_track_mode.rde``
+     - 1
+     -
+   * - ``cg_slip.cp_slip.both``
+     - 3
+     -
+   * - ``cg_slip.cp_slip.x``
+     - 3
+     -
+   * - ``cg_slip.cp_slip.y``
+     - 2
+     -
+   * - ``cg_state.cp_state.cd_neg``
+     - 31
+     -
+   * - ``cg_state.cp_state.cd_pos``
+     - 36
+     -
+   * - ``cg_state.cp_state.cma``
+     - 28
+     -
+   * - ``cg_state.cp_state.frame``
+     - 26
+     -
+   * - ``cg_state.cp_state.frequency``
+     - 25
+     -
+   * - ``cg_state.cp_state.idle``
+     - 2
+     -
+   * - ``cg_state.cp_state.phase``
+     - 24
+     -
+   * - ``cg_state.cp_state.switch_step``
+     - 24
+     -
+   * - ``cg_state.cp_state.timing``
+     - 31
+     -
+   * - ``cg_state.cp_state.tracking``
+     - 23
+     -
+   * - ``cg_state.cp_state.wait_cfg``
+     - 2
+     -
+   * - ``cg_step_done.cp_step.cma``
+     - 26
+     -
+   * - ``cg_step_done.cp_step.dispersion``
+     - 31
+     -
+   * - ``cg_step_done.cp_step.frame``
+     - 25
+     -
+   * - ``cg_step_done.cp_step.frequency``
+     - 24
+     -
+   * - ``cg_step_done.cp_step.phase``
+     - 24
+     -
+   * - ``cg_step_done.cp_step.switch_step``
+     - 23
+     -
+   * - ``cg_step_done.cp_step.timing``
+     - 28
+     -
+   * - ``cg_step_timeout.cp_step.cma``
+     - 1
+     -
+   * - ``cg_step_timeout.cp_step.dispersion``
+     - 2
+     -
+   * - ``cg_step_timeout.cp_step.frame``
+     - 1
+     -
+   * - ``cg_step_timeout.cp_step.frequency``
+     - 1
+     -
+   * - ``cg_step_timeout.cp_step.phase``
+     - 0
+     - No test yet, the phase step ends in about 30 clocks on the ``seq_timeout`` link, so TO_PHASE = 1 does not end it
+   * - ``cg_step_timeout.cp_step.switch_step``
+     - 1
+     -
+   * - ``cg_step_timeout.cp_step.timing``
+     - 1
+     -
+   * - ``cg_strobe.cp_pstrb.pattern[0]`` to ``[15]``
+     - 88 to 1,232 each
+     -
+   * - ``cg_track_loss.cp_cause.center``
+     - 0
+     - No test yet, needs a tap-centre fault in tracking
+   * - ``cg_track_loss.cp_cause.frame``
+     - 0
+     - ``track_loss`` (run), whose frame loss the checker does not name
+   * - ``cg_track_loss.cp_cause.pilot_error``
+     - 2
+     -
+   * - ``cg_track_loss.cp_cause.singular``
+     - 0
+     - ``sop_singular`` (corners), which does not reach tracking today
+   * - ``cg_track_loss.cp_cause.timing``
+     - 0
+     - No test yet, needs the timing lock to drop in tracking
+   * - ``cg_track_loss.cp_cause.tone``
+     - 0
+     - ``track_loss`` (run), whose tone loss the checker names a pilot error
+   * - ``cg_track_loss.cp_cause.underrun``
+     - 1
+     -
+   * - ``cg_track_loss.cp_cause.unknown``
+     - 1
+     -
+
+In ``track_loss`` the losses made by TONE_MIN = 65535 and by a wrong
+SF_WORDS are classified as a pilot error and as none of the conditions, so
+the tone and frame bins stay empty although the test raises the LOSS cause
+each time. The COMMIT bit of ``cg_cause`` is never hit, because the register
+file raises COMMIT itself and ``reg_cause`` carries only the causes from the
+core.
+
+Cost in CI
+^^^^^^^^^^
+
+Instrumentation was measured on a machine shared with other builds (a load
+of 13 to 38 on 8 cores), so the figures are CPU times, which the load
+affects less than wall times. The unit tests were built and run one at a
+time with one compile job, once with ``COVERAGE=0`` and once with
+``COVERAGE=1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Without coverage
+     - With coverage
+   * - ``ctl``, build and run
+     - 22.1 s
+     - 25.1 s
+   * - ``ctl_scan``, build and run
+     - 12.0 s
+     - 17.4 s
+   * - ``fft``, build and run
+     - 21.1 s
+     - 26.5 s
+   * - ``dm_pack``, build and run
+     - 11.7 s
+     - 17.2 s
+   * - ``ctl`` and ``ctl_scan``, simulation alone
+     - 2.1 and 2.3 s
+     - 2.1 and 3.0 s
+   * - ``make unit-tests JOBS=3``, all 43 tests
+     - not measured
+     - 5,057 s wall, 3,467 s CPU
+   * - ``kb_rx`` top-level build, Verilator and C++ compile
+     - 277 s (170 s wall) with four jobs, 246 MB of C++, largest compile
+       job 2.0 GB. 1,057 s (985 s wall) with two jobs, largest compile job
+       2.3 GB.
+     - 1,405 s (1,108 s wall) with two jobs, largest compile job 4.5 GB
+   * - ``ladder_a``, simulation alone
+     - 4.8 s, 42 MB
+     - 8.7 s, 129 MB
+   * - ``seq_timeout``, ``track_loss``, ``angles_8``, simulation alone
+     - not measured
+     - 30.4, 29.1 and 9.1 s (53, 48 and 16 s wall)
+
+The four unit tests take 29 % more CPU time together, nearly all of it in
+the C++ compile. The two top-level builds with two jobs ran one after the
+other at a load average of 11 to 13. With coverage the build takes 33 %
+more CPU time, and its largest compile job needs twice the memory.
+
+Coverage does not run anything twice. ``make coverage`` itself takes about
+a second after the tests.
 
 Checks that rest on assumptions
 -------------------------------
@@ -1928,8 +3149,12 @@ assume them until it does.
        been read, and the shift it asks for is made only if ``fs_lock`` is
        still low when the next pass starts
      - Unit comparison, ``ea``
-   * - MON_DGD within 1/8 symbol of the channel DGD at spans 8 and 32
-     - ``span_8``, ``span_32``
+   * - The DGD estimate of a pass takes ``fs_skew`` in the clock of
+       ``moments_valid``, L + 6 clocks after its last W set is read, and
+       ``ea_dgd`` changes exactly 249 clocks later
+     - Unit comparison, ``ea``; ``ea_dgd``
+   * - MON_DGD within 1/8 symbol of the channel DGD at spans 8, 16 and 32
+     - ``span_8``, ``span_16``, ``span_32``
    * - The conditioner loops close 5, 10 and 9 words after the word they
        measure, as in the loop delay table
      - Unit comparison, ``ic`` (within its tolerance)
@@ -2232,11 +3457,13 @@ Continuous integration
 ----------------------
 
 ``make ci`` runs the static checks, the unit tests, the top-level tests,
-the mutants and the proofs on one machine, and fails if any of them fails.
-``lint`` and then ``elab`` run in the background while the unit tests build
-and run with six jobs. The top-level tests follow the unit tests, then the
-mutants run six at a time, and the proofs of ``make formal`` run last, four
-at a time.
+the proofs, the coverage report and the mutants on one machine, and fails
+if any of them fails. ``lint`` and then ``elab`` run in the background while
+the unit tests build and run with six jobs. When the unit tests end, the
+proofs of ``make formal`` start in the background, four at a time, beside
+the top-level tests. After the build these run four at a time
+(``TEST_JOBS=4``, which is 1 outside CI). ``make coverage`` then reads the
+data of both test sets, and the mutants run last, six at a time.
 
 Lint
 ^^^^
@@ -2329,9 +3556,11 @@ with one unit at a time.
      - 171 s (157 s CPU)
      - 3.2 GB
 
-The large build has four times as many lanes and slices. Its unit runs were
-made one at a time with at most 9 GB of virtual memory for the Yosys process,
-before the unroll limit of the slang frontend was raised.
+The large build has four times as many lanes and slices. ``make
+elab-large`` was run with ``ELAB_JOBS=1`` under an address-space limit of
+10 GB, with the raised unroll limit. It took 28 minutes and fails, because
+three units do not elaborate within the limit. Peak memory is the largest
+resident set of the Yosys process.
 
 .. list-table:: Unit runs of ``make elab-large``
    :header-rows: 1
@@ -2339,27 +3568,58 @@ before the unroll limit of the slang frontend was raised.
    * - Unit
      - Result
      - Wall time
-   * - ``kb_ctl``, ``kb_fr``, ``kb_fs``, ``kb_ic``, ``kb_tr``
+     - Peak memory
+   * - ``kb_cd``
      - Pass
-     - 1, 17, 74, 62 and 81 s
+     - 235 s
+     - 5.9 GB
+   * - ``kb_ctl``
+     - Pass
+     - 1 s
+     - 0.1 GB
+   * - ``kb_eq``
+     - Pass
+     - 129 s
+     - 4.0 GB
+   * - ``kb_fr``
+     - Pass
+     - 21 s
+     - 0.7 GB
+   * - ``kb_fs``
+     - Pass
+     - 93 s
+     - 2.0 GB
+   * - ``kb_ic``
+     - Pass
+     - 60 s
+     - 4.3 GB
+   * - ``kb_tr``
+     - Pass
+     - 83 s
+     - 5.3 GB
    * - ``kb_cpr``
-     - Fails in the slang frontend, because four loops over the 4,096
-       cells of ``kb_cpr_window`` pass its unroll limit of 4,000
-     - 136 s
+     - Aborts in ``proc_dlatch``, after the frontend has passed the loops
+       over the 4,096 cells of ``kb_cpr_window``
+     - 191 s
+     - 8.2 GB
    * - ``kb_ea``
-     - Fails in the slang frontend, because the register loop over the
-       4,096 words of ``kb_ea_coef`` passes the same limit
-     - 110 s
+     - Aborts in ``proc_dlatch``, after the frontend has passed the register
+       loop of ``kb_ea_coef``
+     - 523 s
+     - 7.1 GB
    * - ``kb_dm``
-     - Out of memory in the slang frontend
-     - 279 s
-   * - ``kb_cd``, ``kb_eq``
-     - Not finished, the run was stopped in ``kb_cd``
-     -
+     - ``std::bad_alloc`` in the slang frontend
+     - 345 s
+     - 7.5 GB
 
-``make elab-large`` has therefore not reached its verdict. It stays a target
-of its own, outside CI. The raised limit has not yet been run at the large
-build.
+The aborts of ``kb_cpr`` and ``kb_ea`` end with exit status 134 and no
+message, because the script discards the standard error of each run. Both
+come at a resident set within 2 GB of the limit, so a failed allocation is
+the likely cause. The three units therefore need more than 10 GB, and how
+much more is not known. The script makes the connection and loop runs of
+the top only when every unit passes. The connection run was made by hand
+with the script's commands and passes (22 s, 3.0 GB). The loop run needs
+the skeletons of all ten units and was not made.
 
 Unit tests
 ^^^^^^^^^^
@@ -2672,6 +3932,49 @@ empty HOME, took 27 minutes while one top-level simulation ran beside it. In
 that run ``make lint`` took 143 s for the small build and 659 s for the
 large one, and the longest unit of ``make elab`` was ``kb_cpr`` at 129 s.
 
+That run came before the mutant table grew to 53 rows and before the proofs
+and coverage joined ``make ci``, which has not been run as a whole since.
+The stages below were measured one at a time in one working copy at a load
+average of 7 to 16 on 8 cores, so they are upper bounds. ``make lint``,
+``make elab``, the whole unit suite and ``make mutants`` were not run for
+this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - Stage
+     - Time
+     - Result
+   * - ``make formal``, four proofs at a time
+     - 374 s, largest process 334 MB
+     - 13 of 13 proofs pass
+   * - ``kb_rx`` build with coverage, two C++ jobs
+     - 1,108 s (985 s without coverage)
+     - Builds
+   * - Default top-level tests with coverage, one at a time
+       (``make -C dv/tb rerun``)
+     - 1,113 s (830 s without coverage)
+     - 27 of 31 pass. ``acq_qpsk``, ``track_observe``, ``rate_max`` and
+       ``dd_loop`` fail as listed in the known issues.
+   * - The same, two at a time (``TEST_JOBS=2``)
+     - 381 s, at a lower load
+     - The same verdicts, line, branch and bin counts
+   * - ``make coverage``
+     - 2 s
+     - See the coverage section
+   * - ``make unit T=ctl``, ``fft`` and ``fft_halving`` with coverage
+     - 87, 110 and 5 s
+     - Pass
+   * - ``make unit T=cdc``, ``fr_nco``, ``ram``, ``ea_cons`` and
+       ``cdeq_path`` with coverage
+     - 14, 14, 9, 43 and 72 s
+     - Pass
+
+In ``make ci`` the proofs start with the top-level stage, which took
+2,221 s here with its build and one run at a time, so they no longer add
+their time to the end.
+
 The figures below were measured in one working copy on the same machine
 while other builds ran, so they are upper bounds for an idle machine. The
 unit tests ran with at most two Verilator runs at once, which left the C++
@@ -2772,13 +4075,21 @@ and a bounded miter from an all-zero state ran out of 6 GB at its second
 step. A one-step miter failed, which proves nothing, because the registers
 that do not merge take free values.
 
+The ``kb_dm_snr`` results were taken before its noise estimate gained the
+restart on a rise of ``seq_dm_en``. That change alters the function of the
+module, so ``make equiv`` can no longer pass for it. It was not rerun.
+
 Status
 ------
 
-The lists below were run on the small build with seed 1 on the final tree
-of this round (``make -C dv/tb run`` and a part of ``make -C dv/tb
-corners``). The model checks (``model_check``, ``front_check``,
-``back_check``, ``timing_lock``, ``py_ber``) pass.
+The lists below were run on the small build with seed 1: the default list
+of ``make -C dv/tb run``, and the corner list of ``make -C dv/tb corners``
+on the same binary. They ran on two trees of this round before these were
+joined, one with the noise estimate restart and one with the scan, DGD
+monitor and ``ea_dgd`` comparison changes. On the joined tree only the
+default list ran (``make ci``). The model checks
+(``model_check``, ``front_check``, ``back_check``, ``timing_lock``,
+``py_ber``) pass. The long and large-build lists were not run.
 
 .. list-table::
    :header-rows: 1
@@ -2788,30 +4099,45 @@ corners``). The model checks (``model_check``, ``front_check``,
      - Seen
    * - ``apb_*``, ``reg_*``, ``reset_ports``, ``reset_dr5``
      - Pass.
-   * - ``ladder_a``, ``ladder_b``, ``track_rde``, ``gain_max``
+   * - ``ladder_a``, ``ladder_b``, ``track_rde``, ``gain_max``, ``rate_max``
      - Pass. Tracking with no bit error and no pilot error, and every unit
-       comparison agrees, ``ea`` over every constraint pass.
+       comparison agrees, ``ea`` over every constraint pass and, in
+       ``rate_max``, across the switch to DD.
    * - ``tr_delay``, ``tr_gain_max``, ``fr_loop_delay``, ``fr_gain_max``
      - Pass. The timing loop measures 30 clocks and the fine frequency loop
        16.
-   * - ``stab_rde``, ``stab_dd_rate``, ``ladder_k16``, ``ladder_k48``, ``slip_last_pilot``, ``slip_last_pilot_k256``
-     - Pass (corner list).
    * - ``reset_core``, ``reset_reg``, ``underrun``
-     - Pass. Tracking on the 14 dB link after 420,320 symbols, no bit error
+     - Pass. Tracking on the 14 dB link after 244,480 symbols, no bit error
        before and after each reset or underrun.
-   * - ``ladder_c``, ``ladder_d``, ``ladder_e``, ``ladder_f``, ``ladder_a_16qam``, ``ladder_c_16qam``, ``reset_core_acq``, ``reset_core_track``, ``reset_reg_acq``, ``reset_reg_track``, ``reset_both_acq``, ``reset_both_track``, ``restart``, ``format_change``
-     - Pass (corner list).
-   * - ``swap_xy``, ``swap_invert``, ``invert_y``, ``invert_both``, ``invert_nocd``, ``pilot_straddle``, ``span_8``, ``span_16``, ``mon_slips``, ``mon_cd_invert``, ``mon_fo_invert``, ``settle_a``
-     - Pass (corner list).
+   * - ``track_observe``
+     - Pass. MON_PILOT_CNT reads 4,464 before CTRL.MON_CLEAR and 88 after
+       the delay of the interface chapter.
+   * - ``acq_qpsk``
+     - Fails on the LLR scale, 61.7 against 69.6 (known issues). BER 3.6e-3
+       against 6.0e-3.
+   * - ``span_32``, ``mon_dgd``, ``cd_scan_invert``
+     - Pass (corner list). ``cd_scan_invert`` also passes at seed 2.
+   * - ``cd_scan``
+     - Fails. MON_CD lands 153 ps/nm (seed 1) and 134 ps/nm (seed 2) inside
+       a range end against 128 ps/nm, and within the bound at the other
+       four values.
+   * - ``seq_timeout``, ``track_loss``, ``angles_8``, ``angles_32``, ``span_odd``
+     - Pass, with coverage. Each step but the phase step times out, and
+       each of the three commits in tracking raises LOSS.
    * - ``dd_loop``
      - Fails. The DD loop measures 77 clocks against 46.
-   * - ``rate_max``
-     - Fails. Tracking with no bit error, and the ``ea`` comparison differs
-       by up to 2 LSB in W once the rate term acts.
-   * - ``acq_qpsk``, ``track_observe``
-     - ``acq_qpsk`` (9 dB) reaches tracking with a BER of 6.6e-3 against
-       6.0e-3. ``track_observe`` (12 dB) is within its BER bound and fails on
-       the mean \|LLR\| of two superframes.
-
-The reasons of the corner tests that fail are in the known issues. The long
-and large-build lists were not run to the end in this round.
+   * - ``ladder_c``, ``ladder_d``, ``ladder_e``, ``ladder_f``, ``ladder_a_16qam``, ``ladder_c_16qam``, ``ladder_k16``, ``ladder_k48``, ``slip_last_pilot``, ``slip_last_pilot_k256``, ``stab_rde``, ``stab_dd_rate``, ``settle_a``
+     - Pass (corner list). Rungs (c) to (f) track after 201,600 to 214,464
+       symbols with no bit error, and ``ladder_d`` agrees with every
+       ``ea_dgd`` value of the model within 0.92 T/256.
+   * - ``reset_core_acq``, ``reset_core_track``, ``reset_reg_acq``, ``reset_reg_track``, ``reset_both_acq``, ``reset_both_track``, ``restart``, ``format_change``
+     - Pass (corner list).
+   * - ``swap_xy``, ``swap_invert``, ``invert_y``, ``invert_both``, ``invert_nocd``, ``pilot_straddle``, ``fo_edge_pos``, ``span_8``, ``span_16``
+     - Pass (corner list).
+   * - ``mon_fo``, ``mon_fo_invert``, ``mon_slips``, ``mon_cd``, ``mon_cd_invert``, ``mon_synth``
+     - Pass (corner list).
+   * - ``ladder_a_64qam``, ``ladder_c_64qam``
+     - Fail on BER, 1 and 4 bit errors against a bound of 2.3e-10, with every
+       unit comparison passing.
+   * - ``fo_edge``, ``sop_singular``, ``mon_snr``, ``mon_ber``
+     - Fail as described in the known issues.

@@ -296,6 +296,68 @@ The sequencer events (lock, loss, timeout, underrun, negative dispersion,
 tap-centre fault and restart) are registered, so each is high in the clock after the
 decision. They feed the event crossing and the MON_ACQ counters.
 
+Step budgets
+------------
+
+The acquisition target of 500,000 symbols is 15,625 clocks at the small
+build. The budgets below divide it among the steps on the link of the
+target (DP-QPSK at Es/N0 9 dB, 12,000 ps/nm programmed, DGD 2 T, random
+SOP, 50 ppm, offsets up to 2.5 GHz) with every field at its reset value.
+Each budget is the 95th percentile of the step's length in the closed-loop
+model on the tuning trials of the verification chapter (Acquisition step
+budgets), rounded up to a multiple of 64 clocks. The frame and frequency
+steps wait for trainings, so their budgets count superframes of SF_WORDS
+clocks plus an allowance for the latency of the chain, which covers their
+99th percentile on the tuning trials. A step that runs again after a restart counts the clocks
+of every attempt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Budget (clocks)
+     - At SF_WORDS = 128
+   * - Dispersion, both trials
+     - 1,344
+     - 1,344
+   * - Timing
+     - 7,488
+     - 7,488
+   * - CMA
+     - 4,096
+     - 4,096
+   * - Frame
+     - 2 x SF_WORDS + 64
+     - 320
+   * - Frequency
+     - 2 x SF_WORDS + 128
+     - 384
+   * - Phase
+     - 64
+     - 64
+   * - Switch
+     - 256
+     - 256
+   * - Sum
+     - 13,440 + 4 x SF_WORDS
+     - 13,952
+
+At the default superframe the budgets leave 1,673 clocks (10.7 %) of the
+target. A margin of at least 1,000 clocks is kept, because the timing step
+has a tail that the 95th percentile leaves out. The target is therefore
+claimed for SF_WORDS up to 256, the largest multiple of 64 that keeps the
+margin (14,464 clocks, 1,161 clocks below the target). The budgets hold for
+FS_HITS = 2 and COARSE_AVG = 1. A larger COARSE_AVG lengthens the frequency
+step by whole superframes, and the blind scan does not fit the target at
+all (Duration).
+
+Every reset timeout is 1024, which is 65,536 clocks. This is at least 8.7
+times the budget of its step at the default superframe, and the frame and
+frequency budgets at the largest SF_WORDS of 4095 (8,254 and 8,318 clocks)
+stay below a seventh of it. The reset timeouts therefore act as hang
+detectors only. A step that times out at its reset value has used four times
+the whole target, so an acquisition that needs a timeout cannot meet it.
+
 Blind dispersion scan
 ---------------------
 
@@ -344,16 +406,19 @@ Fine pass and fit
 ^^^^^^^^^^^^^^^^^
 
 The fine pass measures 17 candidates ``c + j x F`` for j from -8 to 8, with
-F = C/4 (512 and 32 ps/nm) and c the best coarse candidate limited to plus
-or minus ``CD_MAX_PSNM - 8F``. It spans two coarse steps on each side,
-which at roll-off 0.1 and the small build reaches u = 0.5 on each side.
+F = C/4 (512 and 32 ps/nm) and c the best coarse candidate. It spans two
+coarse steps on each side, which at roll-off 0.1 and the small build reaches
+u = 0.5 on each side. The window is not held inside the range: at a range
+end its outer half lies up to 8F beyond CD_MAX_PSNM (16,096 and
+5,256 ps/nm), so that the fit sees the peak from both sides there as well.
+``kb_cd`` takes these values like any other, and only the result is limited
+to the range.
 
 Each sum is converted to a base-2 logarithm L_j with 8 fraction bits:
 the integer part is the position of the leading one, the fraction m is the
 8 bits below it, and ``floor(11 m (256 - m) / 2^13)`` is added to the
-fraction. This approximates ``log2(1 + m)`` to within 0.012. The term
-``floor(|c_j| / 2^6)`` at the small build, or ``floor(|c_j| / 2^4)`` at the
-large build, is added for the candidate value c_j (see the next section).
+fraction. This approximates ``log2(1 + m)`` to within 0.012. The block loss
+term of the candidate c_j (see the next section) is added.
 The logarithm of the half-sine curve is close to a parabola across the main
 lobe (its ratio to u^2 moves only from -1.87 to -2.2 between u = 0 and
 u = 1), so a quadratic fit to L_j finds the vertex at either roll-off. With the weights
@@ -364,14 +429,15 @@ of a least-squares fit over j = -8 to 8,
 
 and the vertex lies ``9.5 x S1 / -S2`` fine steps from c. The unit forms
 ``q = floor(19 x |S1| x F / 2 / -S2)`` with a restoring divider, one
-quotient bit per clock, and the result is ``c + q`` with the sign of S1.
+quotient bit per clock, and the result is ``c + q`` with the sign of S1,
+limited to plus or minus CD_MAX_PSNM.
 
-The fit is used only when S2 is negative and q is at most 3F. A vertex
-further out means that the peak lies near the edge of the window, where the
-logarithm is no longer close enough to a parabola, and the fine candidate
-with the largest L_j (the first of equal values) is kept instead. This
-happens mainly near the ends of the range, where the window is held inside
-the range and has candidates on one side of the peak only.
+The fit is used only when S2 is negative and q is at most 5F. The coarse
+pass can keep the neighbour of the best coarse candidate where the tone
+curve is flat, which puts the peak up to 4F from c, and at roll-off 0.1 the
+fit is biased by at most 0.21F out to 5F. A vertex further out means that
+the window misses the peak, and the fine candidate with the largest L_j
+(the first of equal values), limited to the range, is kept instead.
 
 Block loss
 ^^^^^^^^^^
@@ -379,42 +445,73 @@ Block loss
 The tone is measured on the compensated spectrum of each overlap-save
 block. Compensating a dispersion c lowers the tone whatever the residual
 dispersion, because the ends of the block are smeared over the impulse
-response of the compensation. The loss grows almost linearly with ``|c|``, to about 2^-0.78 at
-12,000 ps/nm at the small build and 2^-1.8 at 6,000 ps/nm at the large build
-(``dv/py/scan_tone_loss.py``, roll-off 0.1). On the flat top of the tone
-curve this slope moves the peak towards zero dispersion. At roll-off 0.1
-and the small build the peak of the measured tone lies 700 to 1,000 ps/nm
-closer to zero than the channel value at 4,400 to 12,000 ps/nm
-(``cd_scan`` and ``cd_scan_invert`` without the correction). The loss does
-not depend on the roll-off, so the linear term added to L_j removes most
-of it before any compare and before the fit. The slope of the loss rises
-beyond 10,000 ps/nm at the small build, where the correction leaves a pull
-of up to one fine step.
+response of the compensation. The loss grows a little faster than ``|c|``,
+to about 2^-0.76 at 12,000 ps/nm and 2^-1.06 at 16,000 ps/nm at the small
+build, and 2^-1.39 at 5,000 ps/nm at the large build
+(``dv/py/scan_tone_loss.py``, roll-off 0.1, the mean of six link seeds).
+On the flat top of the tone curve its slope moves the peak towards zero
+dispersion. At roll-off 0.1 and the small build the peak of the measured
+tone lies 700 to 1,000 ps/nm closer to zero than the channel value at
+4,400 to 12,000 ps/nm (``cd_scan`` and ``cd_scan_invert`` without the
+correction), and an error of 0.01 per 1,000 ps/nm in the slope of the
+correction still moves the fitted peak by about 125 ps/nm.
+
+The tone also carries a floor from the noise and the data, about a sixth
+of its peak in the logs of ``cd_scan`` (2,500 to 3,200 against 15,800 at
+zero dispersion), which the compensation smears less than the signal. The
+loss of the measured tone is therefore the net of the two. The mean
+tones logged for the fine candidates of the eight points away from zero in
+one run of ``cd_scan`` and ``cd_scan_invert`` (seed 1) were fitted like the
+sums, with the term scaled until each vertex lay on the channel value. The
+scale came out at 0.81 to 0.99 of the block loss alone, 0.89 on average. The loss does not depend on
+the roll-off, so a term of 0.89 of the block loss is added to L_j before any
+compare and before the fit. With v = ``|c_j|``,
+
+   ``loss(v) = floor((A x v + B x floor(v^2 / 2^12)) / 2^16)``
+
+with A = 841 and B = 34 at the small build, and A = 3,205 and B = 774 at
+the large build. These are 0.89 of the least-squares fit of a linear and a
+square term to the loss table of the script, in units of 1/256, and the
+table lies within 0.022 of the unscaled term from 0 to 17,000 ps/nm (small)
+and 0 to 5,500 ps/nm (large), which covers every candidate. The scale was
+measured on one link (15 dB, roll-off 0.1, DGD of one symbol, 0.5 GHz) at
+the small build. The floor, and with it the net slope, changes with the
+SNR, and the large build uses the same scale without a measurement of its
+own.
 
 Implementation
 ^^^^^^^^^^^^^^
 
 Each sum passes through a pipeline of registers after its sample clock:
-the sum with its candidate and tone, then the leading-one position,
-fraction and loss term, then L_j. The candidate with the largest L of the
+the sum with its candidate, tone and loss term, then the leading-one
+position and fraction, then L_j. The candidate with the largest L of the
 pass is kept at the output of the pipeline. For the fine pass two weighted
 terms follow, which are added into S1 and S2. The weights come from the
 candidate index, and each term is a product of the 14-bit L_j with a weight
 of at most 7 bits. S1 and S2 are cleared in the turn clock.
 
+The loss term is formed from ``scan_psnm`` in four registered steps that
+run every clock: the magnitude, then its square and the product with A,
+then the product of the square with B, then the sum and shift. A candidate
+is held for at least 64 clocks before its sample, so the term has settled
+long before it is taken with the sum, and the square stays off the sample
+path.
+
 After the last coarse sample the unit waits three clocks for its L, and the
 turn clock (``turn_q``) follows. It centres the fine pass on the registered
-best coarse candidate, so that the compare, the limit of the centre and the
-first fine candidate are not one path. After the last fine sample the unit
+best coarse candidate, so that the compare and the first fine candidate are
+not one path. After the last fine sample the unit
 waits five clocks for the pipeline, loads the divider in one clock, runs it
-for QUOT_W = log2(F) + 4 clocks (13 and 9), and writes the result into
+for QUOT_W = log2(F) + 4 clocks (13 and 9), and writes the result, limited
+to the range, into
 ``scan_best_psnm`` in the next clock, in which ``scan_done`` is registered.
 ``scan_done`` is therefore high 8 + QUOT_W clocks after the last fine sample
 (21 and 17 clocks).
 
 The candidate arithmetic is written in 32 bits with the upper bits unused,
-so synthesis keeps 19-bit adders, and ``scan_psnm`` is registered limited to
-plus or minus CD_MAX_PSNM. ``scan_next`` marks each sample that presents a
+so synthesis keeps 19-bit adders. ``scan_psnm`` is registered limited to
+plus or minus CD_MAX_PSNM in the coarse pass and as it stands in the fine
+pass. ``scan_next`` marks each sample that presents a
 candidate and the turn clock, and restarts the step timer in
 ``kb_ctl_seq``. While ``scan_run`` is low the search holds its first
 candidate, and the result is kept for use after the step.
@@ -422,36 +519,12 @@ candidate, and the result is kept for use after the step.
 Duration
 ^^^^^^^^
 
-Each candidate takes ``R_i + 64 x CD_SETTLE + 1`` clocks, where R_i is the
-time until ``cd_ready`` rises. ``kb_cd`` raises it 146 to 158 clocks after a
-change at the small build and 530 to 542 at the large build. The wait
-before the turn, the turn clock and the fit add 25 clocks at the small build
-and 21 at the large build.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - Candidates
-     - Clocks at CD_SETTLE = 8
-     - Clocks at CD_SETTLE = 64
-     - Time at 384 MHz and CD_SETTLE = 64
-   * - Small
-     - 30
-     - 19,795 to 20,155
-     - 127,315 to 127,675
-     - 332 us
-   * - Large
-     - 98
-     - 102,235 to 103,411
-     - 453,467 to 454,643
-     - 1.18 ms
-
-The clocks at CD_SETTLE = 8 with the fastest ``cd_ready`` are measured by
-``make unit T=ctl_scan``, and the other figures follow from the same
-formula. The step timer restarts with every candidate, and the longest
-candidate takes ``542 + 64 x CD_SETTLE + 1`` clocks, so the default TO_CD
-of 1024 (65,536 clocks) covers every candidate up to CD_SETTLE = 1015.
+The interface chapter gives the duration of a scan at each build, from
+the time R_i that ``kb_cd`` takes to raise ``cd_ready`` after a change
+(146 to 158 clocks at the small build and 530 to 542 at the large build).
+The step timer restarts with every candidate, and the longest candidate
+takes ``542 + 64 x CD_SETTLE + 1`` clocks, so the default TO_CD of 1024
+(65,536 clocks) covers every candidate up to CD_SETTLE = 1015.
 
 Accuracy
 ^^^^^^^^
@@ -469,28 +542,34 @@ this noise as white noise through a first-order low-pass of 16 clocks.
      - Tone noise
      - Required
      - Largest error seen (small, large)
-   * - Within ``CD_MAX_PSNM - 3C/2`` (8,928 and 4,808 ps/nm)
+   * - Sweep of the range, and random values
      - None, roll-off 0.1 and 0.2
      - C/16 (128, 8 ps/nm)
-     - 54, 4 ps/nm
-   * - Within ``CD_MAX_PSNM - 3C/2``
-     - 20%, CD_SETTLE = 64
+     - 42, 2 ps/nm
+   * - Sweep of the range, and random values
+     - 20%, CD_SETTLE = 64, roll-off 0.1 and 0.2
      - C/16
-     - 94, 3 ps/nm
-   * - Outside it
-     - None
-     - F (512, 32 ps/nm)
-     - 512, 0 ps/nm
-   * - Outside it
-     - 20%, CD_SETTLE = 64
-     - C (2,048, 128 ps/nm)
-     - 1,554, 32 ps/nm
+     - 134, 13 ps/nm (missed at both builds)
 
-The figures are from ``make unit T=ctl_scan``, whose tone model contains
-the block loss of ``dv/py/scan_tone_loss.py``. Beyond
-``CD_MAX_PSNM - 3C/2`` the fine window can no longer be centred on the
-peak, the fit is often refused, and the error of the best fine candidate
-grows with the tone noise.
+The sweep holds 0, both range ends and the values 1,000, 2,600, 4,400,
+7,300, 9,000 and 10,500 ps/nm at the small build, or 700, 1,600, 2,600,
+3,500, 4,400 and 4,800 ps/nm at the large build, each at both signs. The
+negative value of each pair is what the scan sees behind an inverted front
+end. Each seed also scans random values. The tone model contains 0.89 of
+the block loss of ``dv/py/scan_tone_loss.py``, and every result must match
+the design exactly. The figures are from ``make unit T=ctl_scan`` at seeds
+1 to 4 (``SEED=1`` to ``SEED=4``). Every result matched the model.
+
+With noise the errors scatter by 0.10F (one standard deviation) at the
+small build and 0.12F at the large build at roll-off 0.1, and by 0.06F and
+0.05F at roll-off 0.2, over the 68 noisy scans of each build and roll-off.
+C/16 = 0.25F therefore lies only 2 to 2.5 standard deviations out at
+roll-off 0.1, and a few scans in a hundred miss it. Seed 1 fails on one
+large-build scan (13 ps/nm at -2,600 ps/nm), and seed 2 on one scan of
+each build (134 ps/nm at 7,300 ps/nm and 11 ps/nm at -4,800 ps/nm). Seeds 3
+and 4 pass. A longer sum narrows the scatter as the square root of
+CD_SETTLE. The noise model at the large build is the one measured at the
+small build.
 
 Top-level results
 ^^^^^^^^^^^^^^^^^
@@ -499,8 +578,9 @@ Top-level results
 value of their sweep, QPSK at Es/N0 15 dB, roll-off 0.1, DGD of one symbol,
 0.5 GHz frequency offset and CD_SETTLE = 64. The check is MON_CD within
 128 ps/nm of the channel value (negated behind the inverted front end) on
-entering tracking. The table gives one run of each on the small build at
-seed 1 (``make -C dv/tb BUILD=$PWD/build/top run-list LIST="cd_scan:cd_scan:cd_scan cd_scan_invert:cd_scan:cd_scan_invert"``).
+entering tracking, and the BER of the decoded frames. The table gives one
+run of each on the small build at seed 1
+(``make -C dv/tb run-list LIST="cd_scan:cd_scan:cd_scan cd_scan_invert:cd_scan:cd_scan_invert"``).
 
 .. list-table::
    :header-rows: 1
@@ -509,60 +589,76 @@ seed 1 (``make -C dv/tb BUILD=$PWD/build/top run-list LIST="cd_scan:cd_scan:cd_s
      - Expected MON_CD (ps/nm)
      - MON_CD (ps/nm)
      - Error (ps/nm)
-     - Taken from
      - Tracking reached
    * - ``cd_scan``
      - 12,000
-     - 10,976
-     - -1,024
-     - Best fine candidate
+     - 11,973
+     - -27
      - Yes
    * - ``cd_scan``
      - -12,000
-     - -10,464
-     - 1,536
-     - Best fine candidate
-     - Yes
-   * - ``cd_scan``
-     - 7,300
-     - 7,268
-     - -32
-     - Fit
-     - Yes, then lost
-   * - ``cd_scan``
-     - -2,600
-     - -2,632
-     - -32
-     - Fit
+     - -11,847
+     - 153
      - Yes
    * - ``cd_scan``
      - 0
-     - -512
-     - -512
-     - Best fine candidate
+     - 0
+     - 0
+     - Yes
+   * - ``cd_scan``
+     - 4,400
+     - 4,445
+     - 45
+     - Yes
+   * - ``cd_scan``
+     - -7,300
+     - -7,353
+     - -53
      - Yes
    * - ``cd_scan_invert``
-     - -9,000
-     - -9,052
-     - -52
-     - Fit
+     - -12,000
+     - -12,000
+     - 0
+     - Yes
+   * - ``cd_scan_invert``
+     - 12,000
+     - 12,000
+     - 0
+     - Yes
+   * - ``cd_scan_invert``
+     - 0
+     - 82
+     - 82
      - Yes
    * - ``cd_scan_invert``
      - 4,400
-     - 4,646
-     - 246
-     - Fit
+     - 4,372
+     - -28
+     - Yes
+   * - ``cd_scan_invert``
+     - -7,300
+     - -7,416
+     - -116
      - Yes
 
-Three of the seven values meet the bound. At 0 ps/nm the coarse pass kept
--2,048 ps/nm, because the loss term narrows the margin between neighbouring
-coarse candidates near zero, and the vertex lay 4F from the centre of the
-fine window, beyond the reach of the fit. At the range ends the window has
-candidates on one side of the peak only, the fit is refused, and the best
-fine candidate is pulled inwards by the loss beyond 10,000 ps/nm that the
-linear term does not remove. At 4,400 ps/nm the fit itself is 246 ps/nm off,
-more than twice the largest error of ``ctl_scan`` with its noise model. A scan at CD_SETTLE = 64 takes 127,315 clocks, so each value runs
-4.3 to 4.6 million symbols before tracking.
+Nine of the ten values meet the bound, both range ends behind the inverted
+front end exactly, because the fit lies past the end and the result is
+limited to it. At -12,000 ps/nm the result is 153 ps/nm inside the range.
+Every value decodes its three superframes without bit error. The loss term
+was scaled on the logged tones of the same link and seeds, so these runs
+are not an independent check of its scale, and a change of 0.06 in the
+scale moves a result at the range end by about 70 ps/nm. A scan at
+CD_SETTLE = 64 takes 127,315 clocks, so each value runs 4.26 to 4.35 million
+symbols before tracking.
+
+A second run at seed 2 (``SEED=2``), on other links, is independent of the
+scale of the loss term. ``cd_scan`` read 11,866 ps/nm at 12,000 (134 off),
+-12,000 exactly, 43 at 0, 4,439 at 4,400 and -7,250 at -7,300.
+``cd_scan_invert`` read both range ends exactly, -38 at 0, 4,336 at 4,400
+(64 off) and -7,292 at -7,300. Every value reached tracking in 4.25 to 4.30
+million symbols and decoded without bit error. The two misses lie 134
+and 153 ps/nm inside a range end. The other six range-end results are
+within 27 ps/nm, five of them on the limit.
 
 Monitors
 --------
@@ -655,7 +751,7 @@ Verification
    * - ``ctl_large``
      - The ``ctl`` testbench on the large build (BUILD, the CD range of plus or minus 5,000 ps/nm, the scan grid with a tone model scaled to 49.152 GBd, MON_FO scaling).
    * - ``ctl_scan``
-     - ``kb_ctl_scan`` at both builds against a clock-by-clock model of the candidate grid, the sample rule, the tone sums, the logarithm and the fit, with a dispersion-unit model that drops ``cd_ready`` for 146 to 158 (small) or 530 to 542 (large) clocks after each change and a tone that is garbage while not ready and for 32 clocks after. The tone model contains the block loss of ``dv/py/scan_tone_loss.py``. The result and ``scan_best_tone`` must match the model exactly. Range ends, zero and random dispersion at roll-off 0.1 and 0.2, without noise and with 20% low-pass tone noise at CD_SETTLE = 64, scans dropped part way, and the scan duration at CD_SETTLE = 8. The accuracy bounds are those of the accuracy table.
+     - ``kb_ctl_scan`` at both builds against a clock-by-clock model of the candidate grid, the sample rule, the tone sums, the logarithm and the fit, with a dispersion-unit model that drops ``cd_ready`` for 146 to 158 (small) or 530 to 542 (large) clocks after each change and a tone that is garbage while not ready and for 32 clocks after. The tone model contains the block loss of ``dv/py/scan_tone_loss.py``. The result and ``scan_best_tone`` must match the model exactly. A sweep of both range ends, zero and points between at both signs, and random dispersion, at roll-off 0.1 and 0.2, without noise and with 20% low-pass tone noise at CD_SETTLE = 64, scans dropped part way, and the scan duration at CD_SETTLE = 8. Every result must lie within C/16 of the channel value.
    * - ``regmap``
      - Every localparam of the register include file, and the sequencer states, equalizer modes, formats and cause bits of the enumeration include file, against the C header, and the reset value and implemented bits of every shadowed register read over APB against the C header.
 

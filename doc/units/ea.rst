@@ -293,9 +293,16 @@ source multiplexer and the first butterfly of the error transform is one
 clock. The convergence filter takes the error through a register of its
 own, so it adds nothing to that path.
 
-The mode register samples ``seq_ea_mode`` once per clock. When the source
-changes between the blind path and DD, the blocks of the old source still in
-flight are dropped.
+The mode register samples ``seq_ea_mode`` once per clock, and the source
+multiplexer in front of the error transform follows that register, so it
+changes source on the clock after ``seq_ea_mode`` changes. When the source
+changes between the blind path and DD, the blocks of the old source that
+have not reached the multiplexer are dropped, and so are decisions that
+arrive while the register still holds a blind mode. A block that passed the
+multiplexer before the change completes, and its gradient updates W and V
+13 clocks after it passed, with the step of its update clock (Coefficient
+update). Blind blocks therefore still update W and V for 13 clocks after DD
+starts.
 
 Error transform and gradient
 ----------------------------
@@ -345,10 +352,29 @@ mode is hold or a seed hold is running,
 
    V <- sat(V + round(G 2^-NU))
 
-where both use the old V and round half up. Because G has 15 fraction bits,
-the shifts applied are MU - 6 and NU - 6. The rounding bit is the bit below
-the shifted gradient and enters the adder as a carry. While ``cfg_nu`` is 0,
-V is cleared on every clock.
+where both use the old V. Each real or imaginary part is computed in
+integers of the stored LSB (2^-21) as follows, and nothing else rounds or
+saturates on the way.
+
+#. G is the 24-bit gradient part with 15 fraction bits (Error transform and
+   gradient). The shifts are ``m = MU - 6`` and ``r = NU - 6``, for the MU
+   of the mode (MU, MU_DD or the entry step) and NU.
+#. The steps are rounded half up, ``g_mu = floor((G + 2^(m-1)) / 2^m)``
+   and ``g_nu = floor((G + 2^(r-1)) / 2^r)``, with an arithmetic shift and
+   the rounding bit (the bit of G below the shift) entering the adder as a
+   carry. A tie therefore rounds towards plus infinity for either sign. The
+   steps are not saturated, because they fit in 24 bits.
+#. The new W is ``W + g_mu + V`` and the new V is ``V + g_nu``, each summed
+   in 27 bits with the old V and saturated once to 24 bits, to
+   [-2^23, 2^23 - 1]. A constraint difference that lands on the same
+   clock (Span constraint) is added into the same sum before that one
+   saturation.
+
+The shifts and the rate-term flag are registered from the fields, so an
+update uses the fields of the clock before it. The rate term is on while
+that ``cfg_nu`` is not 0. While it is off, V is cleared on every clock and
+the W update adds 0 in its place. This includes the first clock after NU
+changes to 0, on which V still holds its last value.
 
 W is stored half an ``ea_w`` LSB (2^-14) above its value, so ``ea_w`` is
 simply the top 16 bits of each word and is already rounded half up and
@@ -467,9 +493,23 @@ row (sets yx and yy) in shares 1 - c and c. CMA also leaves the rows free
 to differ by k whole symbols, which the frame synchronizer measures as
 ``fs_skew``.
 
-With the taps w(n) at positions n from -16 to 15, masked to the span, the
-unit forms the energy and first moment of each row and the cross moment of
-the X row with the Y row moved by k symbols:
+Adaptation leaves the taps free where the signal has no energy and where
+the two copies of the spectrum overlap after the symbol-rate decimation, so
+a set can hold a large share of its energy beyond 0.45 R_s that carries no
+DGD. Each set is therefore first limited to the signal band. With the taps
+u(n) at positions n from -16 to 15, masked to the span and read as 0
+outside the 32 positions, the filtered set is
+
+   ``w(n) = sum over i from -2 to 2 of h_i u(n - i)``, with
+   ``h = (1, 4, 6, 4, 1) / 16``
+
+at the same 32 positions. Its gain against the gain at 0 is 0.82 at
+0.2 R_s, 0.33 at 0.45 R_s, 0.18 at 0.55 R_s, 0.02 at 0.75 R_s and 0 at
+R_s. It is common to every
+set, so it drops out of the rule below like the pulse response. The unit
+then forms the energy and first moment of each row and the cross moment of
+the X row with the Y row moved by k symbols, where a filtered tap outside
+the 32 positions counts as 0:
 
 .. code-block:: text
 
@@ -491,19 +531,29 @@ alone still removes some of the tails and makes the estimate read low.
 #. While it is idle, the four W sets of a pass are taken from the tap
    stream of ``kb_ea_cons`` into flops, 32 taps of 16 bits per part.
 #. On ``moments_valid`` from ``kb_ea_center`` (a pass that does not shift
-   and is not stale), the skew is sampled and the sums run over 64 clocks,
-   one tap of one input column a clock. A tap that the skew moves outside
-   the 32 positions counts as 0.
+   and is not stale), the skew is sampled and the taps are read over 72
+   clocks, one tap of one input column a clock, from two positions before
+   the first tap to two past the last, into a delay line of five taps of
+   each column per read port. The filter is formed from the delay line in
+   two registered steps. The filtered tap is the sum of the five taps with
+   the integer weights shifted down by 4 bits (rounded towards minus
+   infinity), which keeps the 16 bits of a tap, and the sums run on the
+   filtered taps. A tap that the skew moves outside the 32 positions counts
+   as 0, before and after the filter.
 #. Six restoring divisions give M_x/E_x, M_y/E_y and the two parts of C
    divided by E_x and by E_y, 24 clocks each with 16 fraction bits.
 #. The three products are formed with 12 fraction bits, added and clamped
    at 0, and the square root is taken bit by bit to 8 fraction bits.
 
-A pass takes about 230 clocks, and passes that arrive meanwhile are not
-used. An estimator with either row energy at 0 keeps its last value.
+``dgd`` takes its new value 249 clocks after ``moments_valid``, and passes
+that arrive meanwhile are not used. An estimator with either row energy at 0 keeps its last value.
 While ``fs_lock`` is low the skew is 0, so the estimate is only right once
 the frame is locked, or where the rows happen to have converged on the
-same symbol.
+same symbol. ``moments_valid`` is high 6 clocks plus the LATENCY of the
+transform after the clock in which the last W set of the pass is read (19
+clocks at the small build and 23 at the large build), and the skew is
+sampled in that clock. A frame lock taken between the read and
+``moments_valid`` therefore applies to the taps of the pass.
 
 Results
 ~~~~~~~
@@ -514,15 +564,25 @@ up to 4 symbols and a random fractional delay, one case with noise on the
 taps. Every estimate must lie within 2 T/256 of the rule in floating point
 and within T/8 (32) of the DGD. The test also sends a pass that does not
 count and a pass while the estimator is busy, and checks that neither
-changes ``dgd``. It passes, with every estimate within 1 T/256 of the rule
-and the largest error against the DGD 18 T/256 (span 16, skew -2, 1 T).
+changes ``dgd``, and that every new value of ``dgd`` appears exactly 249
+clocks after ``moments_valid``. A sweep of 0, T/4, T/2, 1 T, 2 T and a quarter of the span
+on spans 8, 16 and 32 (skews 0, 1 and -2) adds to every set random content
+from 0.45 R_s to R_s inside the span. It holds 29 % of the set's energy at
+span 32, as seen at the top level, and the same energy per tap at the
+shorter spans. The test passes, with every estimate within 1 T/256 of the
+rule and the largest error against the DGD 23 T/256 (span 32, T/4, free
+content). Without the band filter the same sweep reads up to 428 T/256 off
+(span 32, 4 T).
 
-At the top level the estimate reads 0 at zero DGD and low elsewhere. The
-cases at a quarter of the span are ``span_8``, ``span_16`` and ``span_32``,
-and the points at 0 and 1 T of the 16-tap span are from ``mon_dgd``
-(``make -C dv/tb corners``). The points at 0 and an eighth of spans 8 and 32
-are the span cases with ``dgd_symbols`` changed. All were run with ``kb_ea``
-taking the skew of the frame synchronizer.
+At the top level the cases at a quarter of the span are ``span_8``,
+``span_16`` and ``span_32`` (30 dB, random SOP, 5,000 ps/nm), and the
+16-tap points of ``mon_dgd`` run at 15 dB, 2,000 ps/nm and 0.5 GHz
+(``make -C dv/tb corners``, seed 1). The other points are the span cases
+with ``dgd_symbols`` changed in copies of their case files
+(``make -C dv/tb run-list CASES=<copies>``). The span cases ran with the
+unit comparison, which paired every change of ``ea_dgd`` with the pass 249
+clocks earlier and found it within 1.27 T/256 of the rule in floating
+point on the taps of that pass. ``mon_dgd`` runs without it.
 
 .. list-table::
    :header-rows: 1
@@ -536,32 +596,62 @@ taking the skew of the frame synchronizer.
      - 16
      - 0
      - not logged
-     - 0.023
+     - 0.004
    * - ``mon_dgd``
      - 16
      - 1
      - not logged
-     - 0.961
+     - 1.000
+   * - ``mon_dgd``
+     - 16
+     - 2
+     - not logged
+     - 1.969
    * - ``span_8``
      - 8
      - 0
      - 0
      - 0.000
+   * - ``span_8``
+     - 8
+     - 0.25
+     - 0
+     - 0.242
    * - ``span_8``
      - 8
      - 0.5
      - 0
-     - 0.344
+     - 0.488
    * - ``span_8``
      - 8
      - 1
      - 1
-     - 0.957
+     - 0.996
+   * - ``span_16``
+     - 16
+     - 0
+     - 0
+     - 0.000
+   * - ``span_16``
+     - 16
+     - 0.25
+     - 0
+     - 0.234
+   * - ``span_16``
+     - 16
+     - 0.5
+     - 0
+     - 0.473
+   * - ``span_16``
+     - 16
+     - 1
+     - 1
+     - 0.996
    * - ``span_16``
      - 16
      - 2
      - 2
-     - 1.922
+     - 1.988
    * - ``span_32``
      - 32
      - 0
@@ -569,26 +659,34 @@ taking the skew of the frame synchronizer.
      - 0.000
    * - ``span_32``
      - 32
+     - 0.25
+     - 0
+     - 0.207
+   * - ``span_32``
+     - 32
+     - 0.5
+     - 0
+     - 0.422
+   * - ``span_32``
+     - 32
+     - 1
+     - 1
+     - 0.992
+   * - ``span_32``
+     - 32
      - 2
      - 2
-     - 1.902
+     - 1.988
    * - ``span_32``
      - 32
      - 4
      - 4
-     - 3.816
+     - 3.977
 
-Two points are outside T/8: an eighth of span 8 (0.344 T for 0.5 T) and a
-quarter of span 32 (3.816 T for 4 T). The 2 T point of ``mon_dgd`` did not
-reach tracking. The unit test shows that the fixed point and the span cut account for
-less than 1 % at span 32, and the rule in floating point on the taps of
-``span_32`` gives the same 3.82 T, so the taps themselves hold the shortfall. A
-temporary print in the comparison showed up to 29 % of the energy of a
-set beyond 0.45 R_s, where the matched filter holds about 4 %. Taps there lie
-where the two copies of the spectrum overlap after the symbol-rate
-decimation, so the gradient does not fix them and they need not carry the
-DGD. With 8 taps the equalizer also cannot form the whole pulse. This has no
-test.
+Every point is within T/8, the largest error being 0.078 T (span 32,
+T/2). A DGD of 2 T on span 8 lies beyond a quarter of the span and was not
+run. Before the band filter a quarter of span 32 read 3.816 T and an
+eighth of span 8 read 0.344 T.
 
 Singular solution
 -----------------
@@ -950,7 +1048,8 @@ realignment of the LLR stream after the core reset, so the reset value of
 SWITCH_SETTLE is left at 4. The ``track_observe`` superframes with a low
 \|LLR\| fall where the DD error power stays at 12.1 dB, and the same
 dip (69.6 and 92.7) appears with MU = MU_DD = 8, so its cause lies outside
-the equalizer.
+the equalizer. It was the noise estimate of the demapper, which now
+restarts at the start of tracking.
 
 Saturation
 ----------
@@ -1121,8 +1220,8 @@ All of them are the clean 30 dB link of ``ladder_a``.
        power 1.00, no bit error in 369,024 bits, pilot SNR 24.3 dB
    * - ``gain_max`` (``ladder``)
      - MU = 7, MU_DD = 7, NU = 0, CMA then DD
-     - Tracking with no bit error in 76,880 and a pilot SNR of 23.3 dB. The
-       test fails on the ``tr`` and ``ea`` comparisons only
+     - Pass. Tracking with no bit error in 76,880 and a pilot SNR of
+       23.3 dB
 
 The ``ea_stable`` run of ``rate_max`` is
 ``make -C dv/tb run-list LIST=rate_max:ea_stable:rate_max``. CMA and RDE at
@@ -1423,6 +1522,14 @@ stores in the test's ``check.py``.
        the error transform must appear on ``ea_sat``
      - Pass, loop delay 32 clocks (equalizer 15), the transform saturated
        on 100 clocks and ``ea_sat`` pulsed on 127
+   * - ``ea_rate``
+     - ``kb_ea_coef`` alone at S = 8, 400 gradient blocks at MU = 7 with
+       NU = 17, 13, 0 and 7, at MU = 9 and at MU = NU = 24, with gradients
+       whose dropped bits are exactly one half at every shift, and blocks
+       of full-scale gradients of either sign. W and V are compared on every
+       clock with the arithmetic of Coefficient update
+     - Pass, no word differs. The design that added the old V to W on the
+       first clock after NU changed to 0 failed with 244 word mismatches
    * - ``ea_cons``
      - A pass on a W and V with taps across the whole block at span 16,
        a pass at span 8 with a gradient block landing between the reads
@@ -1505,18 +1612,16 @@ analysis) and the spans by ``span_8``, ``span_16`` and ``span_32``.
    * - ``gain_max``
      - Pass, no bit error in 76,880, ``MON_SNR`` 25.4 dB
    * - ``rate_max``
-     - Fail, DD unstable at MU_DD = 7 with NU = 13
+     - Pass. No bit error, every unit comparison agrees across the switch
+       to DD
    * - ``stab_dd_rate``
      - Pass, ``MON_SNR`` 25.8 dB after 24 superframes
    * - ``span_8``
-     - Fail. Tracking, 1 bit error in 76,880 at 30 dB, ``MON_SNR``
-       15.0 dB, ``MON_DGD`` 1.13 T against 1 T, Y power 0.676 in CMA
+     - Pass. ``MON_DGD`` 0.996 T against 1 T
    * - ``span_16``
-     - Fail. Tracking, no bit error in 61,504, ``MON_SNR`` 16.6 dB,
-       ``MON_DGD`` 2.08 T against 2 T, Y power 0.707 in CMA
+     - Pass. ``MON_DGD`` 1.988 T against 2 T
    * - ``span_32``
-     - Fail. Tracking, no bit error in 61,504, ``MON_SNR`` 17.7 dB,
-       ``MON_DGD`` 3.84 T against 4 T, Y power 0.718 in CMA
+     - Pass. ``MON_DGD`` 3.977 T against 4 T
    * - ``settle_a``
      - Pass. No bit error in 1,476,096, ``MON_SNR`` 26.2 dB after 96
        superframes (see Coefficient noise)

@@ -258,6 +258,9 @@ Receiver::Receiver(const LoopSetup& setup, uint64_t seed)
       phase_(syms_),
       demapper_(syms_) {
   for (auto& lane : lane_data_) lane.assign(2 * syms_, 0);
+  // the back-end model has its decisions two clocks after the equalizer word
+  if (setup_.dd_delay < kDdDelay - kDecisionReturn + 2 || setup_.dd_delay > 96)
+    throw std::runtime_error("dd delay out of the model's range of 30 to 96 clocks");
   eq_symbols_.assign(2, std::vector<Cint>(kSymbolRing));
   dd_symbols_.assign(2, std::vector<Cint>(kSymbolRing));
   dd_known_.assign(2, std::vector<char>(kSymbolRing, 0));
@@ -649,9 +652,13 @@ void Receiver::clock_front() {
   tc.ki = unsigned(field("TR_KI"));
   tc.syn_kp = unsigned(field("SYN_KP"));
   tc.syn_ki = unsigned(field("SYN_KI"));
-  if (state_ == SEQ_TIMING || state_ == SEQ_CMA) {
+  if (state_ == SEQ_TIMING || (state_ == SEQ_CMA && !setup_.variants.acq_tr_lock)) {
     if (setup_.variants.acq_tr_kp) tc.kp = unsigned(setup_.variants.acq_tr_kp);
     if (setup_.variants.acq_tr_ki) tc.ki = unsigned(setup_.variants.acq_tr_ki);
+  }
+  if (state_ == SEQ_TIMING) {
+    if (setup_.variants.acq_syn_kp >= 0) tc.syn_kp = unsigned(setup_.variants.acq_syn_kp);
+    if (setup_.variants.acq_syn_ki >= 0) tc.syn_ki = unsigned(setup_.variants.acq_syn_ki);
   }
   const int64_t error = timing_.error(cx, cy);
   const front::TimingLoop::LockInput lock_input = timing_.lock_input(error);
@@ -686,6 +693,12 @@ void Receiver::clock_front() {
     timing_.step(tc, timing_errors_[timing_errors_.size() - kTimingDelay]);
     const int64_t wi_max = (int64_t(1) << 39) - 1;
     const int64_t word_max = (int64_t(1) << 23) - 1;
+
+    // the proportional term lost or gained at the gain shift goes into the integrator, so the word has no step
+    if (setup_.variants.acq_syn_kp >= 0 && synth_kp_ >= 0 && unsigned(synth_kp_) != tc.syn_kp)
+      synth_wi_ += ((t >> (synth_kp_ + 2)) - (t >> (tc.syn_kp + 2))) * 65536;
+    synth_kp_ = int(tc.syn_kp);
+
     synth_wi_ = std::min(std::max(synth_wi_ + ((t * 65536) >> (tc.syn_ki + 12)), -wi_max - 1), wi_max);
     const int64_t w = std::min(std::max((t >> (tc.syn_kp + 2)) + (synth_wi_ >> 16), -word_max - 1), word_max);
     if (++synth_period_ == kSynthPeriod) {
@@ -697,6 +710,7 @@ void Receiver::clock_front() {
     synth_wi_ = 0;
     synth_word_ = 0;
     synth_period_ = 0;
+    synth_kp_ = -1;
   }
 
   // signal band of the equalizer input
@@ -832,9 +846,11 @@ void Receiver::clock_equalizer(const Cvec& spec_x, const Cvec& spec_y) {
 void Receiver::dd_errors() {
   if (mode_ != MODE_DD) return;
   const EqWord* word = nullptr;
+  // only the decision return follows the delay, the 28 clocks of equalizer and adaptation stay
+  const int decision_return = setup_.dd_delay - (kDdDelay - kDecisionReturn);
   int64_t index = eq_blocks_ - 1;
   for (auto it = eq_words_.rbegin(); it != eq_words_.rend(); ++it, --index)
-    if (it->clock == clock_ - kDecisionReturn) {
+    if (it->clock == clock_ - decision_return) {
       word = &*it;
       break;
     }
@@ -1251,6 +1267,7 @@ LoopResult Receiver::run(int64_t clock_limit, bool verbose, int64_t trace) {
   result_.bits = decoder_.bits;
   result_.errors = decoder_.errors;
   result_.frames = int64_t(decoder_.frames.size());
+  result_.frame_results = decoder_.frames;
   result_.noise = demapper_.noise();
   if (decoder_.bits) {
     result_.llr_mean = decoder_.signed_llr_sum / decoder_.bits;

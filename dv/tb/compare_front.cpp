@@ -343,7 +343,7 @@ class TrCompare : public Compare {
   }
 
   static const uint64_t kFarrowLatency = 5;
-  static const uint64_t kDetectorLatency = 10;
+  static const uint64_t kDetectorLatency = KB_SYMS == 128 ? 11 : 10;
   static const int kWindow = 2;
   static const uint64_t kLockWindow = 16;
 
@@ -455,7 +455,7 @@ class CdCompare : public Compare {
   }
 
  private:
-  static const uint64_t kLatency = 15;
+  static const uint64_t kLatency = KB_SYMS == 128 ? 19 : 15;
   static const int64_t kTolerance = 1;
   struct Block {
     uint64_t cycle;
@@ -623,7 +623,7 @@ class EqCompare : public Compare {
   int64_t power_failures() const { return power_failures_; }
 
  private:
-  static const uint64_t kLatency = 15;
+  static const uint64_t kLatency = KB_SYMS == 128 ? 19 : 15;
   static const int kWindow = 256;
   static constexpr double kPowerLow = 0.75;
   static constexpr double kPowerHigh = 1.25;
@@ -709,6 +709,7 @@ class EaCompare : public Compare {
       for (auto& entry : ring_) entry.cycle = 0;
       hold_until_ = cycle + kSeedHold;
       mode_ = 0;
+      unit_mode_ = 0;
       entry_mode_ = 0;
       entry_blocks_ = 0;
       pass_.running = false;
@@ -756,10 +757,16 @@ class EaCompare : public Compare {
       hold_until_ = cycle + kSeedHold;
       generation_++;
     }
-    if ((mode == kModeDd) != (mode_ == kModeDd) || (mode == kModeHold) != (mode_ == kModeHold)) {
+    if (mode != mode_ && mode_changes_++ < kModeLog)
+      std::printf("compare ea clk %llu: seq_ea_mode %u to %u\n", (unsigned long long)cycle, mode_, mode);
+    if ((mode == kModeHold) != (mode_ == kModeHold)) {
       updates_.clear();
       resync_at_ = cycle + kResync;
+    } else if ((mode == kModeDd) != (mode_ == kModeDd)) {
+      switch_source(cycle, mode);
+      resync_at_ = cycle + kResync;
     }
+    unit_mode_ = mode_;
     mode_ = mode;
     config_.format = PROBE(top, cfg_format);
     // the unit registers its step, so an update uses the step of two clocks before it shows in w
@@ -801,8 +808,8 @@ class EaCompare : public Compare {
   static const unsigned kModeHold = 0;
   static const unsigned kModeRde = 2;
   static const unsigned kModeDd = 3;
-  static const uint64_t kBlindDelay = 17;
-  static const uint64_t kDdDelay = 13;
+  static const uint64_t kBlindDelay = KB_SYMS == 128 ? 21 : 17;
+  static const uint64_t kDdDelay = KB_SYMS == 128 ? 17 : 13;
   static const uint64_t kSeedHold = 64;
   static const uint64_t kResync = 24;
   static const int kEntryBlocks = 2048;
@@ -812,10 +819,11 @@ class EaCompare : public Compare {
   // back-to-back passes start one clock after the stated pass length, as seen on the design
   static const int kPassGap = 1;
   static constexpr double kDgdTolerance = 2.0;
-  // the estimator answers about 230 clocks after the moments of its pass, which come some 15 clocks
-  // after the model takes its estimate, so its pass is looked for in a window around 250 clocks
-  static const uint64_t kDgdAgeMin = 220;
-  static const uint64_t kDgdAgeMax = 290;
+  // moments_valid follows the read of the last w set by the inverse latency and six clocks, and
+  // ea_dgd changes 249 clocks after it; one clock either side is allowed for the sampling of the probe
+  static const int kMomentsDelay = 6;
+  static const uint64_t kDgdAgeMin = 248;
+  static const uint64_t kDgdAgeMax = 250;
 
   struct Update {
     uint64_t cycle;
@@ -897,11 +905,14 @@ class EaCompare : public Compare {
         else if (2 * m.first < -3 * m.energy) pass_.decision = -1;
       }
       pass_.fault = PROBE(top, fs_lock) && std::llabs(m.first) > int64_t(PROBE(top, cfg_center_win)) * m.energy;
-      if (!pass_.shift && pass_.generation == generation_) {
-        last_skew_ = skew(top);
-        const double dgd = front::Adaptation::dgd_estimate(pass_.taps, pass_.span, last_skew_);
-        if (dgd >= 0) estimates_.push_back(Estimate{cycle, 256 * dgd});
-      }
+    }
+
+    // the estimator samples the skew with the moments, which can be after the frame lock rose
+    if (clock == read_offset_ + 3 + fft_latency_ + kMomentsDelay && !pass_.shift &&
+        pass_.generation == generation_) {
+      last_skew_ = skew(top);
+      const double dgd = front::Adaptation::dgd_estimate(pass_.taps, pass_.span, last_skew_);
+      if (dgd >= 0) estimates_.push_back(Estimate{cycle, 256 * dgd});
     }
 
     if (clock >= pass_clocks() + kPassGap) {
@@ -934,7 +945,8 @@ class EaCompare : public Compare {
     return raw >= 1 << (width - 1) ? raw - (1 << width) : raw;
   }
 
-  // every new ea_dgd value lies near the floating-point rule on the taps of a recent measuring pass
+  // every new ea_dgd value lies near the floating-point rule on the taps of the measuring pass whose
+  // moments came the estimator latency earlier
   void check_dgd(Vkb_rx* top, uint64_t cycle) {
     const int64_t dgd = PROBE(top, ea_dgd);
     while (!estimates_.empty() && cycle - estimates_.front().cycle > kDgdAgeMax) estimates_.pop_front();
@@ -947,8 +959,8 @@ class EaCompare : public Compare {
       if (cycle - e.cycle >= kDgdAgeMin && (!nearest || std::fabs(e.value - dgd) < std::fabs(nearest->value - dgd)))
         nearest = &e;
     if (!nearest) {
-      failure(cycle, "ea_dgd changed to " + std::to_string(dgd) + " without a measuring pass in the last " +
-                         std::to_string(kDgdAgeMax) + " clocks");
+      failure(cycle, "ea_dgd changed to " + std::to_string(dgd) + " without a measuring pass " +
+                         std::to_string(kDgdAgeMin) + " to " + std::to_string(kDgdAgeMax) + " clocks earlier");
       return;
     }
     const double difference = std::fabs(nearest->value - dgd);
@@ -1080,9 +1092,37 @@ class EaCompare : public Compare {
               front::Adaptation::blind_error(word.symbols[pol][lane], config_.format, mode_ == kModeRde);
         u.spectrum[pol] = word.spectrum[pol];
       }
-      updates_.push_back(std::move(u));
+      schedule(std::move(u));
     }
     ring_[cycle % kRing] = std::move(word);
+  }
+
+  // the unit's source multiplexer follows seq_ea_mode one clock late, and blind errors reach it four
+  // clocks after their equalizer word, so blind blocks that passed it before the switch still update
+  void switch_source(uint64_t cycle, unsigned mode) {
+    if (mode == kModeDd) {
+      while (!updates_.empty() && updates_.back().cycle > cycle + kDdDelay) updates_.pop_back();
+      return;
+    }
+    for (uint64_t source = cycle + kDdDelay + 1 - kBlindDelay; source < cycle; source++) {
+      const Word& word = ring_[source % kRing];
+      if (word.cycle != source) continue;
+      Update u;
+      u.cycle = source + kBlindDelay;
+      for (int pol = 0; pol < 2; pol++) {
+        u.error[pol].resize(syms_);
+        for (int lane = 0; lane < syms_; lane++)
+          u.error[pol][lane] = front::Adaptation::blind_error(word.symbols[pol][lane], config_.format, mode == kModeRde);
+        u.spectrum[pol] = word.spectrum[pol];
+      }
+      schedule(std::move(u));
+    }
+  }
+
+  void schedule(Update&& u) {
+    auto at = std::upper_bound(updates_.begin(), updates_.end(), u.cycle,
+                               [](uint64_t c, const Update& other) { return c < other.cycle; });
+    updates_.insert(at, std::move(u));
   }
 
   // dd starts with a shift 2 less for its first blocks, but at least 8 and never above the field
@@ -1116,7 +1156,7 @@ class EaCompare : public Compare {
       return;
     }
     paired_++;
-    if (mode_ != kModeDd) return;
+    if (unit_mode_ != kModeDd) return;
     Update u;
     u.cycle = cycle + kDdDelay;
     for (int pol = 0; pol < 2; pol++) {
@@ -1125,7 +1165,7 @@ class EaCompare : public Compare {
         u.error[pol][lane] = front::Adaptation::dd_error(word.symbols[pol][lane], d[pol][lane]);
       u.spectrum[pol] = word.spectrum[pol];
     }
-    updates_.push_back(std::move(u));
+    schedule(std::move(u));
   }
 
   int syms_;
@@ -1135,6 +1175,9 @@ class EaCompare : public Compare {
   front::Adaptation model_;
   front::Adaptation::Config config_;
   unsigned mode_ = 0;
+  unsigned unit_mode_ = 0;
+  int mode_changes_ = 0;
+  static const int kModeLog = 16;
   // mode as the unit holds it, one clock behind the sequencer, and blocks since dd started
   unsigned entry_mode_ = 0;
   int entry_blocks_ = 0;

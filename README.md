@@ -76,9 +76,10 @@ is the 32-tap figure at every span.
 ## Running
 
 The test command is `make ci`. It runs `lint` and `elab` beside the unit
-tests, then the top-level tests, the mutants and the proofs, and fails if
-any of them fails. `.ci/run` installs what is missing (SciPy from PyPI,
-Debian packages for any missing tool) and calls it. The targets are:
+tests, then the top-level tests with the proofs beside them, then the
+coverage of both test sets and the mutants, and fails if any of them fails.
+`.ci/run` installs what is missing (SciPy from PyPI, Debian packages for any
+missing tool) and calls it. The targets are:
 
 | Target | What it runs |
 |---|---|
@@ -87,8 +88,9 @@ Debian packages for any missing tool) and calls it. The targets are:
 | `make test` | Every unit test in `dv/unit` and the default top-level tests of `dv/tb` |
 | `make mutants` | The 53 rows of `dv/mutants/mutants.tsv` against their unit tests |
 | `make formal` | The SymbiYosys proofs of `dv/formal/jobs.txt`, four at a time |
+| `make coverage` | Line, branch and functional coverage of the last `make test`, per unit and per bin, against `dv/coverage_reasons.txt` and `dv/coverage_bins.txt` |
 | `make unit T=<name>` | One unit test |
-| `make elab-large` | The Yosys checks on the large build, outside CI because several units need more memory and time than CI has; it has no verdict yet (see `doc/known_issues.rst`) |
+| `make elab-large` | The Yosys checks on the large build, outside CI because several units need more memory and time than CI has |
 | `make -C dv/tb corners`, `long`, `large` | Top-level corner cases, long target runs, the large-build run, outside CI |
 | `make -C dv/model run CASES="..." SEEDS=...` | Closed-loop model of the whole receiver on the named cases, without the design, outside CI (`ARGS` passes model options) |
 | `make synth` | Each unit of the large build through synthesis and timing, outside CI |
@@ -125,7 +127,7 @@ unless stated.
 | CMA with the symbol centres on the odd samples, 30 dB, span 16 | cost 0.0023 (model 0.0024, bound 0.020), output power 0.996, `ea_conv` after 5,138 blocks | `make unit T=ea_phase` |
 | CMA then DD in DP-16QAM at 30 dB, MU = MU_DD = 8 | output 28.7 dB (model 28.3 dB) | `make unit T=ea_qam` |
 | CMA then DD in DP-QPSK at 9 dB, MU = MU_DD = 10, with the DD entry step | 9.32 dB (model 9.31 dB) | `make unit T=ea_entry` |
-| DGD monitor on model taps, up to 2 T and a frame skew of 4 symbols | within 1 T/256 of the rule in floating point, at most 18 T/256 from the DGD | `make unit T=ea_dgd` |
+| DGD monitor on model taps, 0 to a quarter of spans 8, 16 and 32, frame skew up to 4 symbols, free content beyond 0.45 R_s | within 1 T/256 of the rule in floating point, at most 23 T/256 from the DGD | `make unit T=ea_dgd` |
 | CMA settling rule on synthetic cost traces | pass | `make unit T=ea_pow` |
 | Span constraint pass against the model | taps outside the span at most 2.7e-4, inside within 3.9e-4 | `make unit T=ea_cons` |
 | Equalizer update loop delay, CMA and RDE | 32 clocks (budget 40) | `make unit T=ea_ctl` |
@@ -135,13 +137,18 @@ unless stated.
 | NCO lane phases over 3,000 clocks of random frequency words | bit-exact | `make unit T=fr_nco` |
 | Phase search, QPSK at 7.3 dB | no slip in 95,520 symbols, injected slips on X, Y and both corrected | `make unit T=cpr_slip` |
 | LLRs and packing, three formats, K = 16 to 256 | bit-exact with the model | `make unit T=dm_pack` |
+| Noise estimate after the enable rises behind unanchored pilots, 64QAM at 30 dB and QPSK at 12 dB | within 0.84 and 0.72 dB of the link, no zero LLR in 43,440 | `make unit T=dm_pack` |
+| Rate-term rounding of W and V, ties at every shift and saturation | bit-exact with the adaptation chapter over 400 blocks | `make unit T=ea_rate` |
+| Line and branch coverage of the unit tests and the default top-level tests | 90 % or more in every unit except `kb_ic` (85.8 % of lines, 82.2 % of branches), every uncovered point with a reason | `make coverage` |
+| Functional bins of the top-level covergroups | 75 of 96 hit by `make test`, the rest named with the test that would hit them | `make coverage` |
 | Blind dispersion scan duration, CD_SETTLE = 8 | 19,795 clocks (small), 102,235 clocks (large) | `make unit T=ctl_scan` |
+| Blind dispersion scan against its model, sweep of the range at both signs, seeds 1 to 4 | bit-exact, within 42 and 2 ps/nm without noise, 134 and 13 ps/nm with 20 % tone noise (small, large); C/16 missed by 1 (small) and 2 (large) of 136 noisy scans | `make unit T=ctl_scan SEED=1` to `SEED=4` |
 | Back-end model against theory at BER 1e-2 | 0.19 dB (QPSK), 0.19 dB (16QAM), 0.30 dB (64QAM) | `make -C dv/tb model` (`back_check`) |
 | Register file, resets, loop-gain refusals, commit and interrupt at the top level | pass | `make -C dv/tb run` (`apb_*`, `reg_*`, `reset_ports`, `reset_dr5`) |
 | Proofs of the APB completer, both crossings, the sequencer, the mapped RAM, the NCO and the unwrap | 13 of 13 pass | `make formal` |
 | Conditioner AGC and I/Q loops at the reset shifts | output power 1.000, I/Q ratio 0.998 | `make unit T=ic_agc` |
 | Rungs (a) and (b) at 30 dB, DD tracking, with every unit comparison | tracking, every superframe decoded with no bit error and no pilot error | `make -C dv/tb run` (`ladder_a`, `ladder_b`) |
-| Rungs (c) to (f): random SOP and DGD, 20 ppm, 2 GHz, skew and I/Q imbalance | tracking in 368,864 to 377,440 symbols, no bit error | `make -C dv/tb corners` (`ladder_c` to `ladder_f`) |
+| Rungs (c) to (f): random SOP and DGD, 20 ppm, 2 GHz, skew and I/Q imbalance | tracking in 201,600 to 214,464 symbols, no bit error, every unit comparison passes | `make -C dv/tb corners` (`ladder_c` to `ladder_f`) |
 | Cold start on the 14 dB link, then a core reset and a register reset | tracking, no bit error | `make -C dv/tb run` (`reset_core`, `reset_reg`) |
 | Injected slips on X, on Y and on both in one clock | counted exactly, corrected from the next pilot | `make -C dv/tb corners` (`mon_slips`) |
 | Rung (a) with RDE tracking, and at the largest DD step | tracking, no bit error | `make -C dv/tb run` (`track_rde`, `gain_max`) |
@@ -152,7 +159,12 @@ unless stated.
 | Timing loop at its largest gains, 20 dB, 50 ppm | lock held, mean delay 0.014 sample | `make -C dv/tb run` (`tr_gain_max`) |
 | Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
 | DD equalizer loop delay, small build | 77 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
+| Fixed-point accuracy in the closed-loop model, Es/N0 at BER 1e-2, fixed point less double precision (equalizer and adaptation), seeds 1 to 4 | +0.001 dB (QPSK), -0.001 dB (16QAM), -0.022 dB (64QAM), each within 0.011 dB at 95 % (target 0.2 dB, the design was not run); against theory 0.36, 0.54 and 1.01 dB | `make -C dv/model run CASES=awgn_<format> SEEDS=1-4 ARGS="--skip 16 --frames 150 --sweep <points>"`, with and without `--double` |
+| DP-16QAM tracking penalty in the closed-loop model, 1 Mrad/s and 500 kHz, against the static link at the case gains, seeds 1 to 4 | case gains: tracking lost in DD and RDE at every DD delay from 32 to 77 clocks (target 0.5 dB, missed); with the rate term, DD 0.45, 0.23 and 0.27 dB at 32, 46 and 64 clocks (MU_DD = 7), lost at 77 clocks (MU_DD = 7, NU = 17), 0.48 dB at 77 clocks with MU_DD = 8 and NU = 15, all outside the register rules; RDE 0.57 dB at NU = 15 | `make -C dv/model run CASES="track_16qam_dd track_16qam_rde" SEEDS=1-4 ARGS="--skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9 --dd-delay <D> --field MU_DD=<M> --field NU=<N>"`, with and without `--static` |
+| SOP rotation and phase noise of the channel emulator at 1 Mrad/s and 500 kHz | 1.00017 Mrad/s about the drawn axis (0.99998 without phase noise), linewidth 483 kHz | `make -C dv/model sop` |
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
+| Structural checks of the large build, one unit at a time within 10 GB | 7 of 10 units pass (`kb_cd`, `kb_ctl`, `kb_eq`, `kb_fr`, `kb_fs`, `kb_ic`, `kb_tr`) and so does the connection run of the top, made by hand. `kb_cpr`, `kb_ea` and `kb_dm` stop at the memory limit (fails) | `make elab-large ELAB_JOBS=1` |
+| Large build, cold start in DP-QPSK at 20 dB with 1 T DGD, 1 GHz and 10 ppm, without dispersion and at 5,000 ps/nm | tracking after 9,383 and 8,444 clocks (1,201,024 and 1,080,832 symbols), no bit error and no pilot error, every unit comparison passes, MON_CD 5,000 ps/nm | `make -C dv/tb large` (`large_qpsk`, `large_qpsk_cd`), compiled by hand as `doc/known_issues.rst` describes |
 | Layout of `kb_cordic`, small build, extracted | every net routed, no router DRC or antenna violation, setup and hold +862.9 and +44.2 ps (slow), +1,529.4 and +30.5 ps (fast), routed netlist leaves reset from X with every output known | `make pnr PNR_BLOCKS=kb_cordic` |
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine`, the pipelined `kb_dm_snr` (+949 ps), `kb_ea_sing` (+537 ps), `kb_ea_pmd` (+927 ps), `kb_ctl_seq` (+409 ps), `kb_tr_loop` (+473 ps) and the first 256-point butterfly (+1,220 ps) meet 2,604 ps, `kb_ea_dd` misses it on the unbuffered address nets of its 97 macros (-7,195 ps), the other units did not finish within 8 GB | `make synth` |
 | Cold-start acquisition at 9 dB, reset values | tracking after 291,648 symbols, BER 3.6e-3 against a bound of 6.0e-3, LLR scale 11.5 % low (fails) | `make -C dv/tb run` (`acq_qpsk`) |
@@ -160,10 +172,14 @@ unless stated.
 | Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values | 20 of 20 each, worst 304,544 and 330,272, median 263,776 and 274,496 symbols, BER 1.2e-2 to 1.7e-2 against 1.9e-2 | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20`, the two runs of `long` |
 | Closed-loop model against the design, rungs (a) to (f), `acq_qpsk`, `ladder_g` | step lengths within 152 clocks, tracking within 5,248 symbols, no bit error on (a) to (f), BER 0.9e-3 and 1.2e-3 lower than the design at 9 dB | `make -C dv/model run`, `make -C dv/tb run-list` |
 | Acquisition target in the closed-loop model, 64 trials not used for tuning | 64 pass with MU = 7 and SYN_KI = 2 (worst 447,296 symbols), 16 at MU = 10 and SYN_KI = 3 | `make -C dv/model run CASES=acq_target SEEDS="1 201-203"` |
+| Acquisition step lengths in the closed-loop model, 256 tuning trials, reset values, 95th percentile | dispersion 1,341, timing 7,449, CMA 4,096, frame 256, frequency 324, phase 16, switch 256 clocks, giving step budgets that sum to 13,952 of the 15,625 clocks at SF_WORDS = 128 | `make -C dv/model run CASES=acq_target_mu7 SEEDS=301-316` |
+| Acquisition target in the closed-loop model, 640 trials not used for tuning, and 320 at SF_WORDS = 256 | 635 of 640 pass, median 344,896 and worst passing 484,160 symbols, and 317 of 320 at SF_WORDS = 256 (median 353,088, worst passing 492,352), every failure in the timing step (missed) | `make -C dv/model run CASES=acq_target_mu7 SEEDS=401-420` and `SEEDS=421-440`, `make -C dv/model run CASES=acq_target_sf256 SEEDS=401-420` |
 | Acquisition target on the design with MU = 7 and SYN_KI = 2 from the case file, 16 seeds | 16 of 16 acquire, worst 424,640 and median 360,288 symbols, BER 3.1e-3 to 4.1e-3 against 6.0e-3 | `make -C dv/tb run-list LIST=acq_target_mu7:acq_target:acq_target_mu7` |
 | Resets of each domain during acquisition and in tracking, CTRL.RESTART, a format change by commit | re-acquisition, no bit error, MON_CD with the programmed sign | `make -C dv/tb corners` (`reset_*_acq`, `reset_*_track`, `restart`, `format_change`) |
 | Swapped, inverted and swapped-and-inverted polarizations, 12 dB, and a pilot across the block boundary | tracking, BER within bound | `make -C dv/tb corners` (`swap_xy`, `invert_y`, `invert_both`, `invert_nocd`, `swap_invert`, `pilot_straddle`) |
 | DP-16QAM rungs (a) and (c) at MU = MU_DD = 8 | tracking, every unit comparison passes | `make -C dv/tb corners` (`ladder_a_16qam`, `ladder_c_16qam`) |
+| DP-64QAM rungs (a) and (c) at 30 dB, MU = MU_DD = 8 | tracking, every unit comparison passes, BER 4.3e-6 and 2.2e-5 against a bound of 2.3e-10 (fails) | `make -C dv/tb corners` (`ladder_a_64qam`, `ladder_c_64qam`) |
+| Rung (a) with DD tracking and the rate term at the largest gains the register rules allow (MU = 7, MU_DD = 7, NU = 17) | tracking, no bit error, every unit comparison passes | `make -C dv/tb run` (`rate_max`) |
 
 The large-build timing loop sums to 35 clocks from the unit latencies, and
 the DD loop at the large build is not measured.
@@ -180,10 +196,10 @@ tracking. The sweeps that contain points where it does not are listed in
 | MON_FO | 10 MHz | 0.53 MHz at -2.5 GHz, 0.08 MHz at +1.25 GHz, 0.06 MHz at +1.25 GHz behind an inverted front end | `mon_fo`, `mon_fo_invert` |
 | MON_SNR | 1 dB | 0.30, 0.90, 0.08 and 0.46 dB at 8, 14, 17 and 20 dB | `mon_snr` |
 | MON_PILOT_ERR / MON_PILOT_CNT | binomial bound of the true pilot error rate | 1.04e-2 against a payload ratio of 1.14e-2 at 8 dB, and again after CTRL.MON_CLEAR | `mon_ber` |
-| MON_DGD | T/8 | 0.02 T at 0, 0.98 T at 1 T (span 16), 0.95 T at 1 T (span 8), 1.92 T at 2 T (span 16); 3.81 T at 4 T (span 32, missed) | `mon_dgd`, `span_8`, `span_16`, `span_32` |
+| MON_DGD | T/8 | 0.004 T at 0, 1.000 T at 1 T and 1.969 T at 2 T (span 16, 15 dB); a quarter of spans 8, 16 and 32 at 0.996, 1.988 and 3.977 T; every point from 0 to a quarter of the three spans within 0.078 T | `mon_dgd`, `span_8`, `span_16`, `span_32` |
 | MON_SLIPS | exact | exact for slips on X, on Y and on both in one clock | `mon_slips` |
 | MON_CD, programmed | exact, with the sign | exact at -12,000 ps/nm, and +5,000 with CD_NEG behind an inverted front end | `mon_cd`, `mon_cd_invert` |
-| MON_CD, blind scan | half a 256 ps/nm step | 52 and 32 ps/nm at -9,000 and -2,600 ps/nm; 246 to 1,536 ps/nm at 4,400, 0 and the range ends, 7,300 not acquired (missed) | `cd_scan`, `cd_scan_invert` |
+| MON_CD, blind scan | 128 ps/nm (C/16) | seeds 1 and 2: 0 to 116 ps/nm at both range ends, 0, 4,400 and 7,300 ps/nm at both signs and behind both front ends, except 153 ps/nm at -12,000 (seed 1) and 134 ps/nm at 12,000 (seed 2), both missed; no bit error at any point | `cd_scan`, `cd_scan_invert` |
 | MON_SYNTH, mean of 64 reads | 1 ppm | within 0.11 ppm at -50, 0, +20 and +50 ppm | `mon_synth` |
 
 The acquisition target is met on its 16 trials at the reset values, with
