@@ -417,41 +417,41 @@ reset launches included, equals the data figure. Every run but
      - 0.4
      - ``yy_im`` to ``ea_sing_det_re``
    * - ``kb_ea_pmd``
-     - 54,003
-     - 6,896.7
-     - 927.0
-     - 72.8
-     - 1,649.4
-     - 33.5
-     - 1,463.0
-     - 103.5
-     - 175
+     - 59,197
+     - 7,804.3
+     - 756.3
+     - 70.1
+     - 1,638.8
+     - 31.1
+     - 1,436.4
+     - 103.7
+     - 179
      - 0.4
-     - ``ea_pmd_a_im`` to ``ea_pmd_p``
+     - ``ea_pmd_count`` to ``ea_pmd_root``
    * - ``kb_ctl_scan``
-     - 4,805
-     - 640.9
-     - 448.3
+     - 7,072
+     - 925.7
+     - 456.4
      - 67.2
-     - 905.7
+     - 875.1
      - 30.8
-     - 448.3
-     - 1,058.0
-     - 35
+     - 456.4
+     - 1,124.0
+     - 32
      - 0.3
-     - ``cfg_cd_settle`` port to ``sum_q``
+     - ``tr_tone`` port to ``sum_q``
    * - ``kb_ctl_seq``
-     - 6,911
-     - 918.4
-     - 408.9
+     - 8,876
+     - 1,162.8
+     - 326.0
      - 67.2
      - 1,010.8
      - 30.8
-     - 408.9
+     - 326.0
      - 845.7
-     - 50
+     - 41
      - 0.3
-     - ``cfg_tone_min`` port to ``tone_floor_q``
+     - ``cfg_cd_settle`` port to ``tone_floor_q``
    * - ``kb_tr_loop:DET_W=33``
      - 6,006
      - 714.7
@@ -491,15 +491,17 @@ reset launches included, equals the data figure. Every run but
 
 ``kb_ctl_seq`` holds ``kb_ctl_scan``, and ``kb_tr_loop`` gets the widths
 that ``kb_tr`` gives it at either build. The worst paths of both sequencer
-runs end in a 37-bit tone sum and start at a configuration port, with the
-port's full input delay. The ``kb_ea_dd`` entry gives every parameter that
+runs end in a 37-bit tone sum and start at a port, with the port's full
+input delay. The ``kb_ea_dd`` entry gives every parameter that
 ``kb_ea`` sets at the large build (``RETURN`` = 50), and the butterfly is the
 first stage of the 256-point error transform.
 
 The paths below were named for timing. Their worst endpoints were found by
 running the timing step of ``make synth`` again on the same netlist with
 ``SLACK_PREFIXES`` set to the register names. The ``kb_ea_sing`` figures are
-the worst endpoints of its own run.
+the worst endpoints of its own run. Every other path of these modules,
+among them the band filter of ``kb_ea_pmd`` and the loss term of
+``kb_ctl_scan``, has at least the worst slack of its run.
 
 .. list-table::
    :header-rows: 1
@@ -522,13 +524,13 @@ the worst endpoints of its own run.
    * - ``kb_ea_pmd``
      - Restoring divider, a 62-bit compare and subtract
      - ``ea_pmd_rem``
-     - ``ea_pmd_rem``
-     - 1,084.7
+     - ``ea_pmd_divisor``
+     - 1,031.4
    * - ``kb_ea_pmd``
      - Quotient bit of the divider
      - ``ea_pmd_quotient``
-     - ``ea_pmd_rem``
-     - 1,199.1
+     - ``ea_pmd_divisor``
+     - 1,075.6
    * - ``kb_ea_pmd``
      - Signed quotient into its operand
      - ``ea_pmd_op``
@@ -538,52 +540,52 @@ the worst endpoints of its own run.
      - Square root, a 14-bit square and compare
      - ``ea_pmd_root``
      - ``ea_pmd_count``
-     - 935.4
+     - 756.3
    * - ``kb_ea_pmd``
      - Variance sum
      - ``ea_pmd_var_acc``
      - ``ea_pmd_var_acc``
-     - 1,119.7
+     - 1,005.7
    * - ``kb_ctl_scan``
      - Leading-one search over the 37-bit sum
      - ``fit_lead_q``
      - ``fit_sum_q``
-     - 1,730.8
+     - 1,758.9
    * - ``kb_ctl_scan``
      - Leading-one search and normalizing shift
      - ``fit_mant_q``
      - ``fit_sum_q``
-     - 1,524.5
+     - 1,559.0
    * - ``kb_ctl_scan``
      - Logarithm of the sum
      - ``fit_log_q``
      - ``fit_mant_q``
-     - 1,054.8
+     - 959.2
    * - ``kb_ctl_scan``
      - Serial divider of the fit, remainder and quotient
      - ``fit_rem_q``, ``fit_quot_q``
-     - ``fit_s1_q``, ``fit_div_q``
-     - 1,159.4, 1,372.9
+     - ``fit_s1_q``, ``fit_rem_q``
+     - 1,200.2, 1,404.5
    * - ``kb_ctl_seq``
      - 37-bit tone sums
      - ``tone_sum_q``, ``tone_floor_q``
-     - ``cfg_pilot_k`` and ``cfg_tone_min`` ports
-     - 529.1, 408.9
+     - ``cfg_cd_settle`` port
+     - 372.2, 326.0
    * - ``kb_ctl_seq``
      - 37-bit tone compare of the sign trial
      - ``pos_found_q``, ``cd_neg_q``
      - ``cfg_cd_settle`` and ``cfg_pilot_k`` ports
-     - 1,309.2, 875.5
+     - 1,345.9, 772.4
    * - ``kb_ctl_seq``
      - Margin of the sign trial
      - ``tone_margin_q``
      - ``tone_sum_q``
-     - 1,090.3
+     - 1,003.0
    * - ``kb_ctl_seq``
      - Serial divider of the fit, within the sequencer
      - ``u_scan.fit_rem_q``
      - ``cfg_pilot_k`` port
-     - 495.2
+     - 533.7
    * - ``kb_tr_loop:DET_W=33``
      - 47-bit coherence mean of the lock rule
      - ``loop_coh``
