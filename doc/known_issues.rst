@@ -133,8 +133,6 @@ Missed targets
      - Not shown. ``make synth`` met 2,604 ps on ``kb_ctl``, ``kb_ic_dc``, ``kb_ic_sum``, ``kb_fr_fine``, the pipelined ``kb_dm_snr`` (+949 ps, -3,049 ps before), ``kb_ea_sing``, ``kb_ea_pmd``, ``kb_ctl_seq`` with ``kb_ctl_scan``, ``kb_tr_loop`` and the first butterfly of the 256-point error transform. ``kb_ea_dd`` misses it before placement on the unbuffered address nets of its 97 macros. ``kb_dm``, ``kb_ic``, ``kb_tr``, ``kb_fs``, ``kb_fr``, ``kb_fs_corr``, ``kb_cpr_window`` and ``kb_ea_pow`` reached the 8 GB memory limit, and ``kb_fr_est`` the time limit. ``kb_cd``, ``kb_eq``, ``kb_ea`` and ``kb_cpr`` were not run as units. The physical design chapter lists a proposed fix for each.
    * - Unit tests within 90 seconds of build and run
      - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` reuse the compiled models of ``ea_cma`` and ``cpr_bps``. ``make unit-tests JOBS=4`` took 1,325 s on a loaded machine.
-   * - Line and branch coverage of at least 90 % in every unit
-     - Missed in ``kb_ic`` only in the last ``make coverage``, with 97 of 113 lines (85.8 %) and 37 of 45 branches (82.2 %) hit. Every point left there is a limit of the DC, AGC or Gram-Schmidt accumulators. The unit test ``ic_limits`` now drives each of them, and its own coverage data hits every one, but ``make coverage`` has not been run since, so the ``kb_ic`` figure is not yet measured. The DC limits are reached only at a DC shift of 0 on the unit ports, which the register file refuses. Every other unit is at 90 % or more.
    * - Every cover point of the test plan hit
      - Missed. ``make test`` hits 75 of the 96 functional bins (``make coverage``). Fourteen more belong to corner cases of ``make -C dv/tb corners``, which CI does not run, and the singular bins among them wait for ``sop_singular`` to reach tracking. Three are raised by ``apb_commit`` and ``track_loss`` but not counted, because of the checker faults listed under weaknesses. Four have no test yet: a tap-centre fault in tracking (two bins), a loss of the timing lock in tracking, and a timeout of the phase step.
    * - CI within ten minutes for lint, elab and test

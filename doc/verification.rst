@@ -2626,40 +2626,23 @@ fails if any unit does not pass, except a unit listed as
 ``coverage_<unit>`` in ``dv/known_failures.txt``, which is reported as a
 known failure.
 
-The figures below are from one run of ``make unit-tests JOBS=3`` and of the
-default top-level tests at the small build with seed 1, merged by
-``make coverage``, on the tree before the reset values of MU and SYN_KI
-became 7 and 2 and before a halved butterfly sum of 65535 saturated.
-``ea_cma`` was run again after its build had been stopped for lack of
-memory. The "Left out" column counts the points with an
-``unreachable`` or ``other-build`` reason. Every uncovered point has a
-reason. ``kb_ic`` is under 90 % in both figures, because the limits of
-the DC, AGC and Gram-Schmidt accumulators were not reached in that run, so
-``make coverage`` fails. The ``top`` row (``kb_rx``) has no procedural
-point.
+The figures below are from one run of ``make unit-tests JOBS=6`` and
+``make top-tests TEST_JOBS=4`` at the small build with seed 1, merged by
+``make coverage``, on the tree of this round with every change above.
+``ctl_large`` and ``ic_limits`` were run after the others with
+``make unit T=<name>``, the first after a fix of its checker and the second
+because it was added during the run. The "Left out" column counts the
+points with an ``unreachable`` or ``other-build`` reason. Every uncovered
+point has a reason, and every unit passes. The ``top`` row (``kb_rx``) has
+no procedural point.
 
-The unit test ``ic_limits`` was written later to reach those limits. Its own
-data (``make unit T=ic_limits COVERAGE=1``, then ``verilator_coverage
---annotate``) hits every limit line of ``kb_ic_dc`` (lines 78 to 81) and of
-``kb_ic_pol`` (lines 313 to 330), both arms of each clamp, so their rows are
-gone from ``dv/coverage_reasons.txt``. The AGC and Gram-Schmidt limits are
-reached at shift 4. The DC limits are reached only at a DC shift of 0 on the
-unit ports. At every DC_SHIFT of the register range (4 to 15) the estimate
-follows the mean of the deskew output, which stays well inside its range, and
-the register file refuses the lower values, so in the receiver these clamps
-can only act as a guard. ``make coverage`` has not been run since, so the
-``ic`` row below still shows the earlier run.
-
-On the tree with those changes, only ``ctl``, ``fft`` and ``fft_halving``
-were run again with coverage (``make unit T=<name> COVERAGE=1``), because the
-RTL changed in ``kb_ctl_seq`` and ``kb_fft_butterfly`` only. From these three
-tests alone ``ctl`` has 326 of 327 lines and 258 of 265 branches, as in the
-table, and ``fft`` has 74 of 74 lines and 21 of 21 branches. The saturation
-of a halved 65535 adds one line and one branch to ``fft``, and both ``fft``
-and ``fft_halving`` reach it. ``cdc``, ``fr_nco``, ``ram``, ``ea_cons`` and
-``cdeq_path``, whose testbenches or bound checkers changed, were also run
-again with coverage and pass. The other unit tests were not run again, so
-``make coverage`` has not been run in full on this tree.
+The unit test ``ic_limits`` reaches the limits of the conditioner's
+accumulators, both arms of each clamp of ``kb_ic_dc`` and ``kb_ic_pol``.
+The AGC and Gram-Schmidt limits are reached at shift 4. The DC limits are
+reached only at a DC shift of 0 on the unit ports. At every DC_SHIFT of the
+register range (4 to 15) the estimate follows the mean of the deskew
+output, which stays well inside its range, and the register file refuses
+the lower values, so in the receiver these clamps can only act as a guard.
 
 .. list-table:: Code coverage per unit, ``make coverage``
    :header-rows: 1
@@ -2680,18 +2663,18 @@ again with coverage and pass. The other unit tests were not run again, so
      - 13
      - pass
    * - ``ctl``
-     - 326 of 327 (99.7 %)
-     - 258 of 265 (97.4 %)
+     - 320 of 321 (99.7 %)
+     - 258 of 266 (97.0 %)
      - 2
      - pass
    * - ``dm``
-     - 225 of 225 (100.0 %)
-     - 121 of 123 (98.4 %)
+     - 229 of 229 (100.0 %)
+     - 133 of 135 (98.5 %)
      - 5
      - pass
    * - ``ea``
-     - 303 of 309 (98.1 %)
-     - 298 of 310 (96.1 %)
+     - 343 of 345 (99.4 %)
+     - 310 of 318 (97.5 %)
      - 4
      - pass
    * - ``eq``
@@ -2700,8 +2683,8 @@ again with coverage and pass. The other unit tests were not run again, so
      - 0
      - pass
    * - ``fft``
-     - 73 of 73 (100.0 %)
-     - 20 of 20 (100.0 %)
+     - 74 of 74 (100.0 %)
+     - 21 of 21 (100.0 %)
      - 13
      - pass
    * - ``fr``
@@ -2715,10 +2698,10 @@ again with coverage and pass. The other unit tests were not run again, so
      - 32
      - pass
    * - ``ic``
-     - 97 of 113 (85.8 %)
-     - 37 of 45 (82.2 %)
+     - 113 of 113 (100.0 %)
+     - 45 of 45 (100.0 %)
      - 0
-     - fail, before ``ic_limits``
+     - pass
    * - ``tr``
      - 93 of 95 (97.9 %)
      - 72 of 80 (90.0 %)
