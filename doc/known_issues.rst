@@ -182,6 +182,10 @@ Features not built yet
 Weaknesses
 ----------
 
+- The DC limits of ``kb_ic_dc`` are reached in ``ic_limits`` only at a DC
+  shift of 0 on the unit ports, which the register file refuses. Their
+  lines count as covered, but no legal setting of the receiver reaches
+  them.
 - ``make -C dv/tb large`` does not build the large model within 10 GB.
   Verilator takes 12 minutes and 6.2 GB, and stays resident while its
   ``--build`` step compiles four combined files per class, of about 100 MB
