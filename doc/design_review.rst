@@ -173,7 +173,7 @@ covers the finding, or says that it has not been run.
      - Budgets and gate bounds are tuned on at least 64 seeds, at least 300
        other seeds run in the model with no failure, budgets sit at a stated
        percentile, and the RTL is judged on seeds not used for tuning.
-     - The closed-loop model (``make -C dv/model run``) chose MU = 7 and SYN_KI = 2 on 64 trials and passed 64 of 64 others. The run of at least 300 untuned seeds has not been made and no step budget is set yet. ``acq_target`` passes 16 of 16 on the design (``make -C dv/tb long``), on trials not used for tuning
+     - The closed-loop model (``make -C dv/model run``) chose MU = 7 and SYN_KI = 2 on 64 trials. The step budgets of the control chapter sit at the 95th percentile of 256 tuning trials (seeds 301 to 316), and 635 of 640 other trials (seeds 401 to 440) acquire within the target, every failure a timing step past its budget (verification chapter, acquisition step budgets). With the timing acquisition gains that the model proposes, which are not in the RTL, 960 of 960 judging trials pass. ``acq_target`` passes 16 of 16 on the design (``make -C dv/tb long``), on trials not used for tuning
    * - DR-19
      - The DD loop of 77 clocks lags a Jones matrix turning 1.3 mrad a clock
        by about 0.13 rad at 45 degrees of phase margin, about 2 dB for
@@ -182,7 +182,7 @@ covers the finding, or says that it has not been run.
      - The 46-clock budget stands at both builds. The DD error path is
        shortened, or RDE is the 16QAM tracking mode. The target is judged at
        the recommended gains and stability at the largest gain separately.
-     - Not met. ``dd_loop`` (``make -C dv/tb run``) measures 77 clocks. ``tracking_16qam_dd`` and ``tracking_16qam_rde`` (``make -C dv/tb long``) not passing (known issues)
+     - Not met. ``dd_loop`` (``make -C dv/tb run``) measures 77 clocks. In the closed-loop model DD at 77 clocks loses tracking under the rotation at every rate term tried, and at 46 clocks it tracks with a penalty of 0.23 dB against the static link at the cases' gains, with a rate term above the register rule (verification chapter). ``tracking_16qam_dd`` and ``tracking_16qam_rde`` (``make -C dv/tb long``) not passing (known issues)
    * - DR-20
      - Frame lock needs two superframes. At a superframe of 750 words a
        budget of 1,000 clocks fails two times in three, and every failure
@@ -191,4 +191,4 @@ covers the finding, or says that it has not been run.
      - Frame and frequency budgets and timeouts count superframes plus a
        clock allowance, and the specification states the longest superframe
        for which the target is claimed.
-     - Not met. Every step timeout, the frame and frequency steps included, is still counted in units of 64 clocks (control chapter), no budget or longest superframe is stated yet, and ``acq_target`` at a long superframe has not been run
+     - Partly met. The frame and frequency budgets of the control chapter count superframes plus a clock allowance, and the target is claimed up to SF_WORDS = 256. In the model 317 of 320 trials at SF_WORDS = 256 acquire (``make -C dv/model run CASES=acq_target_sf256``). The timeouts are still counted in units of 64 clocks, and ``acq_target`` at SF_WORDS = 256 has not been run on the design
