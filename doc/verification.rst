@@ -2626,12 +2626,10 @@ fails if any unit does not pass, except a unit listed as
 ``coverage_<unit>`` in ``dv/known_failures.txt``, which is reported as a
 known failure.
 
-The figures below are from one run of ``make unit-tests JOBS=6`` and
-``make top-tests TEST_JOBS=4`` at the small build with seed 1, merged by
-``make coverage``, on the tree of this round with every change above.
-``ctl_large`` and ``ic_limits`` were run after the others with
-``make unit T=<name>``, the first after a fix of its checker and the second
-because it was added during the run. The "Left out" column counts the
+The figures below are from the ``make coverage`` step of one ``.ci/run``
+on a clean clone of the tree of this round, at the small build with seed 1.
+An earlier run of the same tests differed by one line of ``ea``, which is
+hit in one run and not the other. The "Left out" column counts the
 points with an ``unreachable`` or ``other-build`` reason. Every uncovered
 point has a reason, and every unit passes. The ``top`` row (``kb_rx``) has
 no procedural point.
@@ -2673,7 +2671,7 @@ the lower values, so in the receiver these clamps can only act as a guard.
      - 5
      - pass
    * - ``ea``
-     - 343 of 345 (99.4 %)
+     - 344 of 346 (99.4 %)
      - 310 of 318 (97.5 %)
      - 4
      - pass
