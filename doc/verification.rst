@@ -2629,7 +2629,7 @@ known failure.
 The figures below are from the ``make coverage`` step of one ``.ci/run``
 on a clean clone of the tree of this round, at the small build with seed 1.
 An earlier run of the same tests on the same tree gave 343 of 345 lines
-hit in one run and not the other. The "Left out" column counts the
+for ``ea`` and the same figures elsewhere. The "Left out" column counts the
 points with an ``unreachable`` or ``other-build`` reason. Every uncovered
 point has a reason, and every unit passes. The ``top`` row (``kb_rx``) has
 no procedural point.
