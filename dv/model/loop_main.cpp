@@ -59,7 +59,7 @@ void usage() {
       "           [variant options] CASE...\n"
       "variants: --seed-bins B --seed-centred --kurtosis-gate G --gate-hold --acq-tr-kp K --acq-tr-ki K\n"
       "          --acq-tr-lock --acq-syn-kp K --acq-syn-ki K --acq-mu M --lock-run N --lock-error E\n"
-      "          --fall-log2 F --window W\n");
+      "          --fall-log2 F --window W --fallback --fallback-limit N --cma-gate G[,G16,G64]\n");
 }
 
 std::vector<double> parse_values(const std::string& text) {
@@ -158,11 +158,11 @@ void print_run(const Run& run, bool quiet) {
   // 95 % interval of the bit error ratio, normal approximation
   const double half = r.bits ? 1.96 * std::sqrt(std::max(run.ber, 1.0 / r.bits) / r.bits) : 0;
   std::printf("%s seed %llu fo %+.3f GHz: %s, tracking %s, %lld frames, ber %.2e +- %.1e (bound %.2e), restarts %d "
-              "(timeouts %d, losses %d, centre faults %d), re-seeds %d, shifts %d\n",
+              "(timeouts %d, losses %d, centre faults %d), re-seeds %d, shifts %d, fallbacks %d, refused %d\n",
               run.name.c_str(), (unsigned long long)run.seed, run.fo_hz * 1e-9, run.passed ? "PASS" : "FAIL",
               r.track_clock >= 0 ? (std::to_string(r.track_clock * 32) + " symbols").c_str() : "not reached",
               (long long)r.frames, run.ber, half, run.bound, r.restarts, r.timeouts, r.losses, r.faults, r.reseeds,
-              r.shifts);
+              r.shifts, r.fallbacks, r.refusals);
   std::string steps;
   for (const StepEnd& s : r.steps)
     steps += std::string(" ") + seq_name(s.state) + " " + std::to_string(s.clock) +
@@ -384,6 +384,12 @@ int main(int argc, char** argv) {
     else if (a == "--lock-error") opt.variants.lock_error = std::atoi(next().c_str());
     else if (a == "--fall-log2") opt.variants.fall_log2 = std::atoi(next().c_str());
     else if (a == "--window") opt.variants.window = std::atoi(next().c_str());
+    else if (a == "--fallback") opt.variants.fallback = true;
+    else if (a == "--fallback-limit") opt.variants.fallback_limit = std::atoi(next().c_str());
+    else if (a == "--cma-gate") {
+      const std::vector<double> bounds = parse_values(next());
+      for (size_t f = 0; f < bounds.size() && f < 3; f++) opt.variants.cma_gate[f] = bounds[f];
+    }
     else if (a[0] == '-') {
       usage();
       return 2;

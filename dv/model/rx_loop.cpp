@@ -342,7 +342,22 @@ void Receiver::enter(int state) {
 void Receiver::restart(bool loss) {
   result_.restarts++;
   if (loss) result_.losses++;
+  failures_ = 0;
   enter(SEQ_CD_POS);
+}
+
+// a failed step from CMA on, while timing holds its lock, re-seeds and runs CMA again
+void Receiver::fail(bool loss, bool keep_timing) {
+  const Variants& v = setup_.variants;
+  if (!v.fallback || !keep_timing || state_ < SEQ_CMA || failures_ >= v.fallback_limit) {
+    restart(loss);
+    return;
+  }
+  failures_++;
+  result_.fallbacks++;
+  if (loss) result_.losses++;
+  if (verbose_) std::printf("clk %lld: back to CMA, failure %d\n", (long long)clock_, failures_);
+  enter(SEQ_CMA);
 }
 
 void Receiver::sequencer() {
@@ -355,7 +370,7 @@ void Receiver::sequencer() {
   if (center_fault_) {
     center_fault_ = false;
     result_.faults++;
-    restart(state_ == SEQ_TRACK);
+    fail(state_ == SEQ_TRACK, tr_lock && tone >= tone_min);
     return;
   }
 
@@ -417,6 +432,19 @@ void Receiver::sequencer() {
           done = false;
         }
       }
+      if (done && setup_.variants.cma_gate[field("FORMAT")] > 0) {
+        const EqualizerStats s = measure(false);
+        const double bound = setup_.variants.cma_gate[field("FORMAT")];
+        if (std::max(s.out[0].kurtosis, s.out[1].kurtosis) > bound) {
+          if (verbose_)
+            std::printf("clk %lld: fourth moment %.3f %.3f above %.3f, solution refused\n", (long long)clock_,
+                        s.out[0].kurtosis, s.out[1].kurtosis, bound);
+          result_.refusals++;
+          result_.cma_ends.push_back(s);
+          fail(false, tr_lock && tone >= tone_min);
+          return;
+        }
+      }
       next = SEQ_FRAME;
       break;
     case SEQ_FRAME:
@@ -455,7 +483,7 @@ void Receiver::sequencer() {
                                                                 : nullptr;
       if (cause) {
         if (verbose_) std::printf("clk %lld: loss of lock, %s\n", (long long)clock_, cause);
-        restart(true);
+        fail(true, tr_lock && tone >= tone_min);
       }
       return;
     }
@@ -469,7 +497,7 @@ void Receiver::sequencer() {
   if (timer >= 64 * field(timeouts[state_])) {
     if (verbose_) std::printf("clk %lld: %s times out\n", (long long)clock_, seq_name(state_));
     result_.timeouts++;
-    restart(false);
+    fail(false, tr_lock && tone >= tone_min);
   }
 }
 

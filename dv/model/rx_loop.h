@@ -56,6 +56,12 @@ struct Variants {
   int fall_log2 = 0;
   // settling window in blocks (512 when 0)
   int window = 0;
+  // a failed step after timing lock goes back to CMA with a fresh seed instead of the dispersion trials
+  bool fallback = false;
+  // failures sent back to CMA before the next one restarts from the dispersion trials
+  int fallback_limit = 2;
+  // CMA quality gate on the normalized fourth moment of each output, per format, 0 leaves the format ungated
+  double cma_gate[3] = {0, 0, 0};
 };
 
 // 2x2 butterfly and its adaptation in double precision, in the LSB units of the integer unit models but
@@ -146,6 +152,8 @@ struct LoopResult {
   // first clock of the timing step with the synthesizer word within 2 ppm of the clock offset
   int64_t pull_in_clock = -1;
   int restarts = 0;
+  int fallbacks = 0;
+  int refusals = 0;
   int timeouts = 0;
   int losses = 0;
   int reseeds = 0;
@@ -212,6 +220,7 @@ class Receiver {
   void sequencer();
   void enter(int state);
   void restart(bool loss);
+  void fail(bool loss, bool keep_timing);
   void seed_equalizer();
   EqualizerStats measure(bool full = true);
   void report(const char* what, const EqualizerStats& s) const;
@@ -313,6 +322,7 @@ class Receiver {
   double pos_tone_ = 0;
   bool pos_reached_ = false;
   bool chosen_neg_ = false;
+  int failures_ = 0;
 
   // output statistics over the last words
   std::deque<std::vector<double>> word_stats_;
