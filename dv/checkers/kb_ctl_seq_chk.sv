@@ -66,10 +66,11 @@ module kb_ctl_seq_chk #(
   a_scan_done_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(scan_done && scan_next));
 
-  // a centre fault while running always restarts and shows in STATUS
+  // a centre fault while running restarts or re-seeds, and shows in STATUS
   a_center_restarts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (seq_run && seq_enable && seq_cfg_loaded && ea_center_fault) |=> (!seq_tr_en && seq_center_fault));
+      (seq_run && seq_enable && seq_cfg_loaded && ea_center_fault) |=>
+      ((!seq_tr_en || seq_ea_seed) && seq_center_fault));
 
 endmodule
 

@@ -734,6 +734,9 @@ module tb_ctl #(
   int m_acq_done = 0;
   int m_acq_restart = 0;
   int restart_timeout_hits = 0;
+  int m_fallback_cnt = 0;
+  int fallbacks_seen = 0;
+  int fallback_limit_hits = 0;
   int sign_trials = 0;
   int resets_in_transfer = 0;
   int release_accesses[5] = '{0, 0, 0, 0, 0};
@@ -768,6 +771,7 @@ module tb_ctl #(
     int mode;
     mode = (ms >= ST_SWITCH) ? (field_get(R_MODE, 4, e_active) ? 2 : 3) : (ms >= ST_CMA) ? 1 : 0;
     checks++;
+    if (dut.u_seq.seq_state !== 4'(ms)) fail($sformatf("seq_state %0d against %0d", dut.u_seq.seq_state, ms));
     if (seq_run !== (ms >= ST_CD_POS)) fail($sformatf("seq_run %b in state %0d", seq_run, ms));
     if (seq_cd_neg !== model_cd_neg()) fail($sformatf("seq_cd_neg %b in state %0d", seq_cd_neg, ms));
     if (ms < ST_CD_POS || !m_scan_mode) begin
@@ -859,6 +863,9 @@ module tb_ctl #(
     bit scan_next;
     bit scan_failed;
     int pherr_base;
+    bit fallback_ok;
+    bit fallback;
+    bit full_restart;
 
     running = ms >= ST_CD_POS;
     tracking = ms == ST_TRACK;
@@ -886,6 +893,10 @@ module tb_ctl #(
     scan_next = ms == ST_CD_POS && m_scan_mode && dut.u_seq.scan_next;
     scan_failed = scan_done && int'(dut.u_seq.scan_best_tone) < tone_min;
 
+    // back to CMA while timing holds, except in the seed clock and after two returns
+    fallback_ok = ms >= ST_CMA && tr_lock && int'(tr_tone) >= tone_min && !ic_underrun && !rq && !m_seed &&
+        m_fallback_cnt != 2;
+
     case (ms)
       ST_CD_POS: done = m_scan_mode ? scan_done : settle_done;
       ST_CD_NEG: done = settle_done;
@@ -905,7 +916,7 @@ module tb_ctl #(
     else if (!e_loaded) nxt = ST_WAIT;
     else if (!running) nxt = ST_CD_POS;
     else if (ic_underrun || rq || loss || ea_center_fault) begin
-      nxt = ST_CD_POS;
+      nxt = fallback_ok ? ST_CMA : ST_CD_POS;
       restart = 1;
       mev_timeout = timeout && !done;
     end else if (scan_failed) begin
@@ -921,10 +932,16 @@ module tb_ctl #(
         default: nxt = ms + 1;
       endcase
     end else if (timeout) begin
-      nxt = ST_CD_POS;
+      nxt = fallback_ok ? ST_CMA : ST_CD_POS;
       restart = 1;
       mev_timeout = 1;
     end
+    fallback = restart && fallback_ok;
+    full_restart = restart && !fallback_ok;
+    if (en && e_loaded && fallback) fallbacks_seen++;
+    if (en && e_loaded && full_restart && ms >= ST_CMA && m_fallback_cnt == 2 && tr_lock &&
+        int'(tr_tone) >= tone_min && !rq && !ic_underrun)
+      fallback_limit_hits++;
     if (rq && timeout && running && en && e_loaded) restart_timeout_hits++;
 
     mev_lock = ms == ST_SWITCH && nxt == ST_TRACK;
@@ -943,8 +960,10 @@ module tb_ctl #(
     if (mev_lock) m_acq_done++;
     if (mev_restart) m_acq_restart++;
 
-    m_seed = nxt == ST_CMA && ms != ST_CMA;
-    if (ms != ST_CMA) m_cma_armed = 0;
+    m_seed = nxt == ST_CMA && (ms != ST_CMA || fallback);
+    if (!running || full_restart) m_fallback_cnt = 0;
+    else if (fallback) m_fallback_cnt++;
+    if (ms != ST_CMA || fallback) m_cma_armed = 0;
     else if (!ea_conv && mt >= 8) m_cma_armed = 1;
     if (restart || !running || scan_next || (nxt != ms && !(nxt == ST_CD_NEG || (nxt == ST_CD_POS && ms == ST_CD_NEG)))) mt = 0;
     else if (!tracking) mt++;
@@ -962,7 +981,7 @@ module tb_ctl #(
     end
     if (nxt != ms || restart || (in_cd && !cd_ready)) msc = 0;
     else if (!settle_done) msc++;
-    if (nxt == ST_IDLE || nxt == ST_WAIT || restart) m_cd_neg = 0;
+    if (nxt == ST_IDLE || nxt == ST_WAIT || full_restart) m_cd_neg = 0;
     else if (decided && !m_scan_mode) m_cd_neg = neg_better;
     if (nxt == ST_CD_POS && (ms != ST_CD_POS || restart)) m_scan_mode = field_get(R_CD, 31, e_active);
 
@@ -1142,7 +1161,8 @@ module tb_ctl #(
       else tr_tone <= 16'(seq_cd_neg ? tone_neg_value + (swing_high ? tone_swing : -tone_swing) : tone_pos_value);
       swing_high = !swing_high;
       tr_count = seq_tr_en ? tr_count + 1 : 0;
-      ea_count = (seq_ea_mode != 0) ? ea_count + 1 : 0;
+      // a seed clears the convergence flag, as in the adaptation unit
+      ea_count = (seq_ea_mode != 0 && !seq_ea_seed) ? ea_count + 1 : 0;
       fs_count = seq_fs_en ? fs_count + 1 : 0;
       fr_count = seq_fr_en ? fr_count + 1 : 0;
       cpr_count = seq_cpr_en ? cpr_count + 1 : 0;
@@ -1566,8 +1586,11 @@ module tb_ctl #(
     wait_not_busy();
     hold_tr_lock = 1;
     hits_before = restart_timeout_hits;
+    // The write starts a set number of clocks before the timing step expires, swept over the
+    // crossing latency, because random start times met the expiry clock only rarely at this ratio.
     for (int n = 0; n < 300 && restart_timeout_hits < hits_before + 3; n++) begin
-      clocks($urandom_range(150, 450));
+      clocks($urandom_range(0, 100));
+      for (int k = 0; k < 2000 && !(ms == ST_TIMING && mt == UNIT - 4 - n % 48); k++) @(posedge clk);
       wr(A_CTRL, 32'h3, 4'h1);
     end
     if (restart_timeout_hits == hits_before) fail("no restart met a timeout");
@@ -1587,6 +1610,95 @@ module tb_ctl #(
     clocks(100);
     check_irq_status();
     wr(A_IRQ_STATUS, 32'h3FF);
+  endtask
+
+  // returns to CMA while timing holds, and the restart after two of them
+  task automatic test_fallback();
+    logic [31:0] set[NREG];
+    logic [31:0] v;
+    bit neg_before;
+    int seen_before;
+    int hits_before;
+    fast_set(set);
+    set[R_LOSS] = {8'd0, 8'd1, 16'd100};
+    program_set(set);
+    commit();
+    wait_not_busy();
+    units_auto = 1;
+    tone_pos_value = 300;
+    tone_neg_value = 100;
+    wr(A_CTRL, 32'h3, 4'h1);
+    wait_state(ST_CD_POS, 200);
+    wait_state(ST_TRACK, 20000);
+    clocks(50);
+    wr(A_IRQ_STATUS, 32'h7FF);
+    seen_before = fallbacks_seen;
+    hits_before = fallback_limit_hits;
+
+    // a pilot error in tracking goes back to CMA and keeps the sign
+    for (int n = 0; n < 2; n++) begin
+      neg_before = seq_cd_neg;
+      @(posedge clk);
+      pherr_force = 1;
+      @(posedge clk);
+      pherr_force = 0;
+      wait_state(ST_CMA, 10);
+      clocks(2);
+      if (!seq_tr_en || seq_cd_neg !== neg_before) fail("a loss in tracking did not go back to CMA alone");
+      wait_state(ST_TRACK, 20000);
+      clocks(50);
+    end
+
+    // the third failure restarts from the dispersion trials
+    @(posedge clk);
+    pherr_force = 1;
+    @(posedge clk);
+    pherr_force = 0;
+    wait_state(ST_CD_POS, 10);
+    wait_state(ST_TRACK, 20000);
+    clocks(50);
+    read_cause_and_clear(v);
+    if (!v[C_LOSS] || v[C_TIMEOUT]) fail("LOSS alone not raised by the returns from tracking");
+
+    // a frame timeout goes back to CMA twice, then restarts
+    hold_fs_lock = 1;
+    wait_state(ST_CMA, 20000);
+    wait_state(ST_FRAME, 2000);
+    wait_state(ST_CMA, 2000);
+    wait_state(ST_FRAME, 2000);
+    wait_state(ST_CD_POS, 2000);
+    hold_fs_lock = 0;
+    wait_state(ST_TRACK, 20000);
+    clocks(50);
+    read_cause_and_clear(v);
+    if (!v[C_TIMEOUT] || !v[C_LOSS]) fail("TIMEOUT and LOSS not raised by the frame timeouts");
+
+    // with the tone below TONE_MIN a timeout restarts from the dispersion trials
+    wr(A_CTRL, 32'h3, 4'h1);
+    wait_state(ST_CD_POS, 200);
+    wait_state(ST_FRAME, 20000);
+    hold_fs_lock = 1;
+    tone_pos_value = 100;
+    wait_state(ST_CD_POS, 2000);
+    hold_fs_lock = 0;
+    tone_pos_value = 300;
+    wait_state(ST_TRACK, 20000);
+
+    // a centre fault during acquisition with timing lock goes back to CMA
+    wr(A_CTRL, 32'h3, 4'h1);
+    wait_state(ST_CD_POS, 200);
+    wait_state(ST_PHASE, 20000);
+    @(posedge clk);
+    center_force = 1;
+    @(posedge clk);
+    center_force = 0;
+    wait_state(ST_CMA, 10);
+    wait_state(ST_TRACK, 20000);
+    clocks(50);
+    wr(A_IRQ_STATUS, 32'h7FF);
+    if (fallbacks_seen - seen_before != 5) fail($sformatf("%0d returns to CMA instead of 5", fallbacks_seen - seen_before));
+    if (fallback_limit_hits - hits_before != 2)
+      fail($sformatf("%0d restarts after two returns instead of 2", fallback_limit_hits - hits_before));
   endtask
 
   // monitor registers against the model and the static inputs
@@ -2118,6 +2230,7 @@ module tb_ctl #(
     test_rules();
     test_sequencer();
     test_center_pherr();
+    test_fallback();
     test_scan();
     test_monitors();
     test_resets();
@@ -2152,8 +2265,8 @@ module tb_ctl #(
     if (clear_delays_checked < 4) fail($sformatf("only %0d MON_CLEAR delays timed", clear_delays_checked));
     foreach (release_accesses[i]) if (release_accesses[i] == 0) fail($sformatf("no access of kind %0d at a reset release", i));
     if (errors == 0)
-      $display("PASS ctl at S = %0d: %0d checks, %0d promotions, %0d resets during a transfer, %0d restarts meeting a timeout, %0d scans, %0d failed scans, %0d accesses at a reset release, %0d MON_CLEAR delays (%0d of 6 clk edges)",
-               S, checks, promotions, resets_in_transfer, restart_timeout_hits, scans_done, scan_failures,
+      $display("PASS ctl at S = %0d: %0d checks, %0d promotions, %0d resets during a transfer, %0d restarts meeting a timeout, %0d returns to CMA, %0d restarts after two returns, %0d scans, %0d failed scans, %0d accesses at a reset release, %0d MON_CLEAR delays (%0d of 6 clk edges)",
+               S, checks, promotions, resets_in_transfer, restart_timeout_hits, fallbacks_seen, fallback_limit_hits, scans_done, scan_failures,
                release_accesses.sum(), clear_delays_checked, clear_delays_six);
     else $display("FAIL ctl at S = %0d: %0d errors", S, errors);
     $finish;

@@ -73,6 +73,7 @@ module kb_ctl_seq #(
   localparam [SING_GAP_W-1:0] SING_WINDOW = 17'h10000;
   localparam [TIMER_W-1:0] SEED_WAIT = 8;
   localparam integer TONE_SUM_W = 16 + TIMER_W - 1;
+  localparam [1:0] FALLBACK_MAX = 2'd2;
 
   reg [3:0] state_q;
   reg [3:0] state_next;
@@ -91,6 +92,7 @@ module kb_ctl_seq #(
   reg scan_mode_q;
   reg center_fault_q;
   reg cma_armed_q;
+  reg [1:0] fallback_cnt_q;
 
   wire running;
   wire in_cd;
@@ -125,6 +127,9 @@ module kb_ctl_seq #(
   reg step_done;
   reg restart;
   reg ev_timeout;
+  wire fallback_ok;
+  wire fallback;
+  wire full_restart;
 
   assign running = (state_q >= SEQ_CD_POS);
   assign in_cd = (state_q == SEQ_CD_POS) || (state_q == SEQ_CD_NEG);
@@ -214,6 +219,14 @@ module kb_ctl_seq #(
     endcase
   end
 
+  // failures from CMA on go back to CMA while timing holds
+  // A failure in the seed clock restarts from the dispersion trials instead, so the seed stays a
+  // single pulse.
+  assign fallback_ok = (state_q >= SEQ_CMA) && tr_lock && !tone_loss && !ic_underrun && !seq_restart_req &&
+      !seed_q && (fallback_cnt_q != FALLBACK_MAX);
+  assign fallback = restart && fallback_ok;
+  assign full_restart = restart && !fallback_ok;
+
   // next state
   always @(*) begin
     state_next = state_q;
@@ -226,7 +239,7 @@ module kb_ctl_seq #(
     end else if (!running) begin
       state_next = SEQ_CD_POS;
     end else if (ic_underrun || seq_restart_req || loss || ea_center_fault) begin
-      state_next = SEQ_CD_POS;
+      state_next = fallback_ok ? SEQ_CMA : SEQ_CD_POS;
       restart = 1'b1;
       ev_timeout = step_expired && !step_done;
     end else if (step_done && (state_q == SEQ_CD_POS) && scan_mode_q && !scan_decided) begin
@@ -247,7 +260,7 @@ module kb_ctl_seq #(
         default: state_next = state_q;
       endcase
     end else if (step_expired) begin
-      state_next = SEQ_CD_POS;
+      state_next = fallback_ok ? SEQ_CMA : SEQ_CD_POS;
       restart = 1'b1;
       ev_timeout = 1'b1;
     end
@@ -267,9 +280,16 @@ module kb_ctl_seq #(
       scan_mode_q <= 1'b0;
       center_fault_q <= 1'b0;
       cma_armed_q <= 1'b0;
+      fallback_cnt_q <= 2'd0;
     end else begin
       state_q <= state_next;
-      seed_q  <= (state_next == SEQ_CMA) && (state_q != SEQ_CMA);
+      seed_q  <= (state_next == SEQ_CMA) && ((state_q != SEQ_CMA) || fallback);
+
+      if (!running || full_restart) begin
+        fallback_cnt_q <= 2'd0;
+      end else if (fallback) begin
+        fallback_cnt_q <= fallback_cnt_q + 2'd1;
+      end
 
       // the two dispersion trials form one step with one timer, a scan restarts it per candidate
       if (restart || !running || scan_next || (state_next != state_q &&
@@ -298,7 +318,7 @@ module kb_ctl_seq #(
         pos_found_q   <= tone_found;
       end
 
-      if (state_next == SEQ_IDLE || state_next == SEQ_WAIT_CFG || restart) begin
+      if (state_next == SEQ_IDLE || state_next == SEQ_WAIT_CFG || full_restart) begin
         cd_neg_q <= 1'b0;
       end else if (cd_decided) begin
         cd_neg_q <= neg_better;
@@ -311,7 +331,7 @@ module kb_ctl_seq #(
       // The flag can still show the last solution, or the error seen in hold, until the seed has
       // reached the adaptation unit. The step therefore ends only on a flag that was low after
       // its first SEED_WAIT clocks, which leaves room for a register on the seed.
-      if (state_q != SEQ_CMA) begin
+      if (state_q != SEQ_CMA || fallback) begin
         cma_armed_q <= 1'b0;
       end else if (!ea_conv && (step_timer_q >= SEED_WAIT)) begin
         cma_armed_q <= 1'b1;
