@@ -12,6 +12,7 @@ module kb_ctl_seq_step_chk (
     input logic [15:0] cfg_to_phase,
     input logic [15:0] cfg_to_switch,
     input logic fs_lock,
+    input logic tr_lock,
     input logic [3:0] seq_state,
     input logic signed [17:0] seq_cd_psnm,
     input logic seq_ev_timeout,
@@ -23,6 +24,7 @@ module kb_ctl_seq_step_chk (
   localparam [3:0] CD_POS = 4'd2;
   localparam [3:0] CD_NEG = 4'd3;
   localparam [3:0] TIMING = 4'd4;
+  localparam [3:0] CMA = 4'd5;
   localparam [3:0] SWITCH = 4'd9;
   localparam [3:0] TRACK = 4'd10;
 
@@ -55,6 +57,8 @@ module kb_ctl_seq_step_chk (
   reg enable_q;
   reg loaded_q;
   reg fs_lock_q;
+  reg tr_lock_q;
+  reg [1:0] returns_q;
   reg signed [17:0] cd_q;
   reg started;
 
@@ -74,6 +78,8 @@ module kb_ctl_seq_step_chk (
       enable_q <= 1'b0;
       loaded_q <= 1'b0;
       fs_lock_q <= 1'b0;
+      tr_lock_q <= 1'b0;
+      returns_q <= 2'd0;
       cd_q <= 18'sd0;
     end else begin
       started <= 1'b1;
@@ -85,6 +91,9 @@ module kb_ctl_seq_step_chk (
       enable_q <= seq_enable;
       loaded_q <= seq_cfg_loaded;
       fs_lock_q <= fs_lock;
+      tr_lock_q <= tr_lock;
+      if (seq_state < CMA) returns_q <= 2'd0;
+      else if (seq_ev_restart && returns_q != 2'd3) returns_q <= returns_q + 2'd1;
       cd_q <= seq_cd_psnm;
     end
   end
@@ -99,6 +108,11 @@ module kb_ctl_seq_step_chk (
   wire track_stuck = started && state_q == TRACK && enable_q && !fs_lock_q && seq_state == TRACK;
   wire enable_ignored = started && !enable_q && seq_state != IDLE;
 
+  // a restart that lands in CMA needs timing lock, and comes at most twice in a row
+  wire fallback = started && seq_ev_restart && seq_state == CMA;
+  wire fallback_unlocked = fallback && !(tr_lock_q && state_q >= CMA);
+  wire fallback_repeated = started && returns_q > 2'd2;
+
 `ifdef FORMAL
   always @(posedge clk) begin
     if (rst_n) begin
@@ -110,6 +124,8 @@ module kb_ctl_seq_step_chk (
       a_wait_exit : assert (!wait_stuck);
       a_track_exit : assert (!track_stuck);
       a_disable_idle : assert (!enable_ignored);
+      a_fallback_lock : assert (!fallback_unlocked);
+      a_fallback_limit : assert (!fallback_repeated);
     end
   end
 `else
@@ -140,6 +156,13 @@ module kb_ctl_seq_step_chk (
 
   a_disable_idle :
   assert property (@(posedge clk) disable iff (!rst_n) (started && !enable_q) |-> seq_state == IDLE);
+
+  a_fallback_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (started && seq_ev_restart && seq_state == CMA) |-> (tr_lock_q && state_q >= CMA));
+
+  a_fallback_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> returns_q <= 2'd2);
 `endif
 
 endmodule
@@ -159,6 +182,7 @@ bind kb_ctl_seq kb_ctl_seq_step_chk u_seq_step_chk (
     .cfg_to_phase(cfg_to_phase),
     .cfg_to_switch(cfg_to_switch),
     .fs_lock(fs_lock),
+    .tr_lock(tr_lock),
     .seq_state(seq_state),
     .seq_cd_psnm(seq_cd_psnm),
     .seq_ev_timeout(seq_ev_timeout),

@@ -132,6 +132,7 @@ module ctl_seq #(
       .cfg_to_phase(cfg_to_phase),
       .cfg_to_switch(cfg_to_switch),
       .fs_lock(fs_lock),
+      .tr_lock(tr_lock),
       .seq_state(seq_state),
       .seq_cd_psnm(seq_cd_psnm),
       .seq_ev_timeout(seq_ev_timeout),

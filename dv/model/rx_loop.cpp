@@ -440,7 +440,7 @@ void Receiver::sequencer() {
             std::printf("clk %lld: fourth moment %.3f %.3f above %.3f, solution refused\n", (long long)clock_,
                         s.out[0].kurtosis, s.out[1].kurtosis, bound);
           result_.refusals++;
-          result_.cma_ends.push_back(s);
+          result_.cma_ends.push_back(measure());
           fail(false, tr_lock && tone >= tone_min);
           return;
         }
