@@ -164,7 +164,7 @@ covers the finding, or says that it has not been run.
      - Timeouts are hang detectors well above the budgets. A failed step
        falls back to the earliest step whose lock was lost (a CMA re-seed
        while timing holds), not to the first step.
-     - Not built. The sequencer still restarts from the dispersion trials on every timeout (known issues)
+     - Timeouts are hang detectors (control chapter, Step budgets). A timeout, tap-centre fault or loss from CMA on returns to CMA with a fresh seed while ``tr_lock`` and the tone hold, at most twice before a restart from the dispersion trials (control chapter, Return to CMA). Checked by ``ctl`` (``make unit T=ctl``) and the ``ctl_seq`` proofs (``make formal``). The CMA quality gate runs only in the closed-loop model (known issues)
    * - DR-18
      - With each budget set at the worst of 16 model runs, a fresh run
        overruns some step with a probability of about 35 % over seven

@@ -797,7 +797,7 @@ R_s = S x 384 MHz (12.288 GBd and 49.152 GBd).
      -
      - 31:16
      - 0
-     - Restarts of the sequence (timeout, loss, failed scan, centre fault, underrun or CTRL.RESTART)
+     - Restarts of the sequence (timeout, loss, failed scan, centre fault, underrun or CTRL.RESTART), returns to CMA included
    * - MON_SLIPS_X
      - 0x230
      - 31:0
@@ -983,15 +983,15 @@ the tone T_pos of the programmed sign does not or
 ``T_neg > T_pos + floor(T_pos / 8)``. In every other case, and always when
 CD_PSNM is 0, the programmed sign is used. The CD_NEG cause is raised when
 the negative sign is used. When neither tone reaches TONE_MIN the two trials
-repeat. The trials run again after every restart.
+repeat. The trials run again after every restart to state 2.
 
 Every step from dispersion to switch has its own timeout, and the two
 dispersion trials count as one step. A step that has not completed in the TO x 64 clocks from
 its first clock times out in the next clock, so it lasts TO x 64 + 1 clocks.
 When a commit lowers the TO of the running step so that TO x 64 is at most
 the time already spent, the step times out in the next clock.
-A timeout raises the TIMEOUT cause and restarts from the first dispersion
-trial. When a step completes in the clock in which its timeout expires,
+A timeout raises the TIMEOUT cause and restarts the sequence, in state 5 or
+in state 2 as described below (Return to CMA). When a step completes in the clock in which its timeout expires,
 it completes and no timeout is raised. Entering tracking raises the LOCK cause, and LLR words are
 sent only in tracking.
 
@@ -1029,6 +1029,27 @@ cause and sets STATUS.CENTER_FAULT, which clears when the sequencer next
 enters tracking. An input underrun in any other running state also restarts
 the sequence. Every underrun raises the UNDERRUN cause. CTRL.RESTART
 restarts the sequence without a cause.
+
+Return to CMA
+^^^^^^^^^^^^^
+
+A restart goes to state 5 instead of state 2 when all of these hold in the
+core clock of the decision:
+
+- the state is 5 to 10, and not the first clock of state 5,
+- ``tr_lock`` is high and ``tr_tone`` is at least TONE_MIN,
+- neither CTRL.RESTART nor an input underrun is present,
+- fewer than two restarts have gone to state 5 since the last restart to
+  state 2, or since the sequencer last left state 0 or 1.
+
+A timeout of states 5 to 9, a tap-centre fault, and a loss in tracking
+through ``fs_lock``, pilot phase errors or singular-equalizer events can
+therefore return to state 5. On a return the dispersion value and sign in
+use and the timing loop are kept, ``seq_ea_seed`` is high in the first clock
+of state 5, and the frame synchronizer, frequency and phase recovery and
+the demapper are disabled as in state 5. A return raises the same causes as
+a restart to state 2 and counts in MON_ACQ[31:16]. Entering tracking does
+not clear the count of returns.
 
 Blind dispersion scan
 ^^^^^^^^^^^^^^^^^^^^^
@@ -1122,7 +1143,7 @@ to its end:
 The shortest duration at CD_SETTLE = 8 is measured at both builds by
 ``make unit T=ctl_scan``.
 
-The scan result stays in use until the sequence restarts or ENABLE is
+The scan result stays in use until the sequence restarts in state 2 or ENABLE is
 cleared, and a commit that changes CD_PSNM after a scan has no effect until
 then. STATUS.CD_NEG stays 0 and the CD_NEG cause is not raised in scan mode.
 
@@ -1259,7 +1280,7 @@ Concurrent requests
    * - W1C write and a new event of the same cause in one ``pclk`` cycle
      - The bit stays set
    * - CTRL.RESTART and a timeout or loss in the same core clock
-     - One restart, and the TIMEOUT or LOSS cause is raised
+     - One restart to state 2, and the TIMEOUT or LOSS cause is raised
    * - Step completion and its timeout in the same core clock
      - The step completes, no timeout
    * - An underrun and a timeout in the same core clock
@@ -1291,4 +1312,4 @@ Concurrent requests
    * - A commit that changes CD_PSNM during a scan
      - The scan is unaffected
    * - A commit that changes CD_PSNM in tracking after a scan
-     - The scan result stays in use until the next restart
+     - The scan result stays in use until the next restart to state 2

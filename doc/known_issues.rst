@@ -145,15 +145,19 @@ Missed targets
 Features not built yet
 ----------------------
 
-- A CMA convergence rule that refuses a poor blind solution. The settling
-  rule raises ``ea_conv`` on a cost that has stopped falling, also where the
-  equalizer output power is only 0.56 to 0.75, and the chain then fails in
-  the frame or switch step. Before the reset values of EQ.MU and
-  TR_GAIN.SYN_KI became 7 and 2, this was the common cause of the
-  acquisition target, ``fo_edge``, ``sop_singular`` and the monitor points
-  that did not acquire. For 16QAM and 64QAM the host must program
-  MU = MU_DD = 8, because the reset steps settle too slowly for these
-  formats.
+- The CMA quality gate. The settling rule raises ``ea_conv`` on a cost
+  that has stopped falling, also where the equalizer output power is only
+  0.56 to 0.75, and the chain then fails in the frame or switch step. Before
+  the reset values of EQ.MU and TR_GAIN.SYN_KI became 7 and 2, this was the
+  common cause of the acquisition target, ``fo_edge``, ``sop_singular`` and
+  the monitor points that did not acquire. The gate on the normalized fourth
+  moment runs only in the closed-loop model (``--cma-gate 1.4``, QPSK),
+  because the adaptation unit forms no fourth-moment statistic. With the
+  return to CMA it refuses 1 of 256 tuning trials of ``acq_target_mu7`` and
+  none of the 320 judging trials (seeds 441 to 460), and changes no pass
+  (verification chapter, Return to CMA and the CMA gate). Bounds for 16QAM
+  and 64QAM are not set. For these formats the host must program
+  MU = MU_DD = 8, because the reset steps settle too slowly for them.
 - Acquisition gains of the timing loop. In the closed-loop model,
   TR_KP = 1, SYN_KP = 1 and SYN_KI = 4 held for the timing step, with the
   change of the proportional term carried into the outer integrator at
@@ -171,17 +175,19 @@ Features not built yet
 - ``make pnr`` on every block but ``kb_cordic``, which is routed. The routed
   ``kb_cordic`` netlist leaves reset from X with every output known, but has
   not been run through its unit test.
-- Fallback of a failed acquisition step to the earliest step whose lock
-  was lost. Every timeout and every loss still restarts the sequencer from
-  the dispersion trials, so a refused CMA solution or a frame or frequency
-  timeout while timing holds its lock repeats the timing step. No CMA
-  quality gate and no count of repeated failures are built either.
 - A large-build rung with random SOP, a DGD of a quarter of the span,
   2 GHz and 20 ppm has no case file and was not run.
 
 Weaknesses
 ----------
 
+- The return to CMA of ``kb_ctl_seq`` is checked by ``ctl`` against a
+  clock-by-clock model that was written together with the RTL change, and
+  by the ``ctl_seq`` proofs. No closed-loop trial of ``acq_target_mu7``,
+  ``fo_edge``, ``sop_singular`` or ``ladder_g`` times out or loses lock while
+  timing holds, so in the model the return acted only after the one refused
+  CMA solution, and no top-level test makes a return. ``kb_ctl_seq`` was
+  not run through ``make synth`` after the change.
 - The DC limits of ``kb_ic_dc`` are reached in ``ic_limits`` only at a DC
   shift of 0 on the unit ports, which the register file refuses. Their
   lines count as covered, but no legal setting of the receiver reaches
@@ -447,8 +453,10 @@ Weaknesses
   trials and the CMA step in 0.8 %.
 - Every reset timeout is 65,536 clocks, more than four times the whole
   acquisition target. The reset values are therefore hang detectors only,
-  and an acquisition that needs a timeout cannot meet the target. Timeouts
-  near the step budgets have not been run.
+  and an acquisition that needs a timeout cannot meet the target. In the
+  closed-loop model, timeouts at 1.5 times the step budgets expire on none
+  of the 320 judging trials of ``acq_target_mu7``, with and without the
+  return to CMA. They were not run on the design.
 
 Mutants
 -------

@@ -1361,6 +1361,74 @@ add ``((t >>> (SYN_KP_ACQ + 2)) - (t >>> (SYN_KP + 2))) << 16`` to ``w_i``,
 so that ``synth_word`` has no step. Setting each field equal to its TR_GAIN
 field gives the loop of today.
 
+Return to CMA and the CMA gate
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``--fallback`` applies the return to CMA of the control chapter to the model's
+sequencer, with the same conditions and the same limit of two returns.
+``--cma-gate G`` refuses the end of a CMA step in QPSK when the normalized
+fourth moment of either output, over the last 256 equalizer words, is above
+G, and a refusal then fails the CMA step. The bound of 1.40 was chosen on the
+tuning trials (seeds 301 to 316). There the first CMA end has a largest
+fourth moment of 1.215 to 1.235 in 255 trials and 1.601 in the one that
+ends the step with both polarizations on output X (seed 9303). A separated
+QPSK output with Gaussian noise has ``(1 + 4 s + 2 s^2) / (1 + s)^2`` for a
+noise-to-signal ratio s, which is 1.29 at 7 dB, and an even mix of the two
+polarizations has 1.5.
+
+.. list-table:: Return to CMA and the CMA gate in the model (``make -C dv/model run CASES=acq_target_mu7 SEEDS=... ARGS=...``)
+   :header-rows: 1
+   :widths: 30 14 14 20 22
+
+   * - Options and seeds
+     - Passed
+     - Returns, refusals
+     - Symbols to tracking, median and worst of the passing trials
+     - Timing and CMA step, 95th percentile and worst (clocks)
+   * - None, 441 to 460 (judging)
+     - 320 of 320
+     - 0, 0
+     - 340,800 and 476,000
+     - 7,346 and 10,197, 3,584 and 5,120
+   * - ``--fallback --cma-gate 1.4``, 441 to 460
+     - 320 of 320
+     - 0, 0
+     - 340,800 and 476,000
+     - 7,346 and 10,197, 3,584 and 5,120
+   * - None, 301 to 316 (tuning)
+     - 254 of 256
+     - 0, 0
+     - 344,896 and 488,256
+     - 7,437 and 11,617, 4,096 and 4,608
+   * - ``--fallback --cma-gate 1.4``, 301 to 316
+     - 254 of 256
+     - 1, 1
+     - 344,896 and 488,256
+     - 7,437 and 11,617, 4,096 and 6,144
+   * - Timeouts at 1.5 times the budgets, 441 to 460
+     - 320 of 320
+     - 0, 0
+     - 340,800 and 476,000
+     - 7,346 and 10,197, 3,584 and 5,120
+
+No trial of the judging seeds times out, loses lock or ends its CMA step on a
+refused solution, so both options leave every judging trial as it was. On
+the tuning seeds the gate refuses the CMA end of seed 9303, the return
+re-seeds W and the second CMA step separates the polarizations (fourth
+moment 1.228 and 1.234). The trial then tracks after 451,392 symbols instead
+of 389,952, where without the gate the frame step took 1,343 clocks and
+the singularity test re-seeded the Y row. The gate without ``--fallback``
+restarts that trial from the dispersion trials. The two tuning trials that
+fail do so on the timing step, as before, and neither option acts on them.
+``fo_edge``, ``sop_singular`` and ``ladder_g`` (seed 1) give the same step
+ends and results with ``--fallback``, with ``--cma-gate 1.4`` and with both
+as without them (``fo_edge`` and ``ladder_g`` pass, ``sop_singular`` tracks
+after 226,112 symbols and fails on its BER), because none of them times
+out, loses lock or reaches the bound. The timeouts of the last row are
+TO_CD = 32, TO_TIMING = 176, TO_CMA = 96, TO_FRAME = 8, TO_FREQ = 9,
+TO_PHASE = 2 and TO_SWITCH = 6 (``--field``), and none of them expires on
+the judging trials.
+
 Top-level tests
 ---------------
 
@@ -3217,7 +3285,7 @@ clock.
      - 60 steps of the global clock
      - Pass
      - 108 s
-   * - The state is one of the eleven. IDLE is left with ENABLE and a configuration, WAIT_CFG with a configuration, and TRACK on a loss of ``fs_lock``, each on the next clock. ENABLE low gives IDLE on the next clock
+   * - The state is one of the eleven. IDLE is left with ENABLE and a configuration, WAIT_CFG with a configuration, and TRACK on a loss of ``fs_lock``, each on the next clock. ENABLE low gives IDLE on the next clock. A restart into CMA follows a clock with ``tr_lock`` high in CMA or a later state, and comes at most twice without a restart to the dispersion trials
      - ``kb_ctl_seq``, S = 32, timeouts fixed as below
      - abc pdr
      - Unbounded
@@ -3228,13 +3296,13 @@ clock.
      - abc bmc3
      - 210 clocks
      - Pass
-     - 269 s
+     - 230 s
    * - The dispersion step, both trials together, ends within TO_CD x 64 + 1 clocks (``ctl_seq_trials``)
      - ``kb_ctl_seq``, S = 32, TO_CD = 1
      - abc bmc3
      - 80 clocks
      - Pass, after the fix described below
-     - 23 s
+     - 36 s
    * - A read returns what ``kb_ram_1r1w_model`` returns, for every address written before the read, with a read of the word being written and ``rdata`` held while ``re`` is low
      - ``kb_ram_1r1w``, AW = 8, DW = 17 (two rows of ``fakeregfile_128x64``)
      - smtbmc bitwuzla

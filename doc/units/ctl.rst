@@ -116,11 +116,13 @@ Acquisition sequencer
 
 The sequencer is one state register with the ``SEQ_*`` encodings. The
 ``seq_*`` outputs are decoded from it, so they change on the edge that
-changes the state. A restart of any cause, CTRL.RESTART included, therefore
-drops every unit enable on one edge. Besides the chosen sign, the timers
-and the loss counters of the sequencer, it clears nothing in ``kb_ctl``. The
-demapper stops packing on that edge, so the superframe in delivery ends
-there, as the LLR bus section of the interface chapter describes.
+changes the state. A restart from the dispersion trials, CTRL.RESTART
+included, therefore drops every unit enable on one edge, and a return to CMA
+(below) drops those of the frame step and later. Besides the chosen sign, the
+timers and the loss counters of the sequencer, a restart clears nothing in
+``kb_ctl``. The demapper stops packing on that edge, so the superframe in
+delivery ends there, as the LLR bus section of the interface chapter
+describes.
 
 .. list-table::
    :header-rows: 1
@@ -291,6 +293,62 @@ the scan candidate during a scan, and the scan result after a scan.
 ``scan_mode_q`` holds CD.SCAN from the first clock of the step, so a commit
 in the middle of the step cannot change its mode. The mux is decoded from
 registers only.
+
+Return to CMA
+^^^^^^^^^^^^^
+
+A failure in CMA or a later step goes back to CMA while the timing loop
+holds its lock, because the dispersion and timing steps then have nothing to
+redo. The return keeps the chosen sign, the scan result and the timing loop,
+and re-seeds W with ``seq_ea_seed`` in the first clock of CMA, as an entry
+from the timing step does. The step timer restarts, and the CMA step again
+needs ``ea_conv`` low from its eighth clock before it can end.
+
+.. list-table:: Target of a restart
+   :header-rows: 1
+
+   * - Cause
+     - State
+     - Goes to
+   * - Timeout
+     - CD_POS, CD_NEG, TIMING
+     - CD_POS
+   * - Timeout
+     - CMA to SWITCH
+     - CMA when a return is allowed, else CD_POS
+   * - Tap-centre fault
+     - CMA to TRACK
+     - CMA when a return is allowed, else CD_POS
+   * - Loss of ``fs_lock``, pilot phase errors, singular equalizer
+     - TRACK
+     - CMA when a return is allowed, else CD_POS
+   * - Loss of ``tr_lock`` or of the tone
+     - TRACK
+     - CD_POS
+   * - Underrun, CTRL.RESTART, failed scan
+     - Any running state
+     - CD_POS
+
+A return is allowed when, in the clock of the decision, ``tr_lock`` is high,
+``tr_tone`` is at least TONE_MIN, neither CTRL.RESTART nor an underrun is
+present, the state is not the first clock of CMA and ``fallback_cnt_q`` is
+below FALLBACK_MAX (2). The count is cleared by a restart to CD_POS and
+outside the running states, and counts every return. It is not cleared on
+entry into tracking, so a link that keeps losing lock in tracking runs the
+dispersion trials again at every third failure. That covers a wrong sign or
+a timing lock on a poor solution that lets the later steps lock without
+holding. The rule on the first clock of CMA keeps ``seq_ea_seed`` a
+single-clock pulse. Both kinds of restart raise the same causes and
+``seq_ev_restart``, so MON_ACQ counts returns among its restarts.
+
+The quality gate of the CMA step on the normalized fourth moment
+``E|y|^4 / (E|y|^2)^2`` of each equalizer output is not built, because the
+adaptation unit forms no such statistic. The closed-loop model runs it as
+an option (``--cma-gate``). It takes the moments over the last 256 words of
+the equalizer output when the settling rule would end the step, and a
+refused solution fails the CMA step as in the table. The bound is 1.40 for
+QPSK. Bounds for 16QAM and 64QAM are not set. The results are in the
+verification chapter (Return to CMA and the CMA gate).
 
 The sequencer events (lock, loss, timeout, underrun, negative dispersion,
 tap-centre fault and restart) are registered, so each is high in the clock after the
@@ -747,7 +805,7 @@ Verification
    * - Test
      - Checks
    * - ``ctl``
-     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, each loop rule one step past its edge and at it (with ENABLE unchanged by a refused write), commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, a negative tone at the margin of one eighth and one above it, a negative tone that alone reaches TONE_MIN, zero dispersion with a larger negative tone, a negative tone that swings by 400 around its mean on alternate clocks, judged on the mean, every loss, pilot errors counted per pilot, tap-centre faults in tracking and during acquisition, loss of timing lock, timeouts, restarts meeting timeouts, underruns, RDE tracking, and the CMA step ending only on a flag seen low from its eighth clock, although the testbench flag is never high when the step starts), blind scans against a tone model at both range ends, zero and random values, a failed scan and a stalled candidate, the monitors (MON_FO at both ends of its range, and the delay of MON_CLEAR from the write to the clearing edge when the crossing is quiet), resets of each domain alone in mid-traffic and during transfers after one and two commits, APB writes that start with the release of ``presetn``, have their access phase in the first cycle after it, span it, or see ``presetn`` assert in their access phase, a read in the first ``pclk`` cycle after a core reset and after both resets, and a commit during a core reset without wait states. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
+     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, each loop rule one step past its edge and at it (with ENABLE unchanged by a refused write), commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, a negative tone at the margin of one eighth and one above it, a negative tone that alone reaches TONE_MIN, zero dispersion with a larger negative tone, a negative tone that swings by 400 around its mean on alternate clocks, judged on the mean, every loss, pilot errors counted per pilot, tap-centre faults in tracking and during acquisition, loss of timing lock, timeouts, restarts meeting timeouts (the RESTART write swept across the clock on which the timing step expires), returns to CMA after pilot errors, frame timeouts and a tap-centre fault with the timing lock held, the restart after two returns, a frame timeout with the tone below TONE_MIN, underruns, RDE tracking, and the CMA step ending only on a flag seen low from its eighth clock, which the returns exercise with the flag of the previous solution still high in the first clock of the step), blind scans against a tone model at both range ends, zero and random values, a failed scan and a stalled candidate, the monitors (MON_FO at both ends of its range, and the delay of MON_CLEAR from the write to the clearing edge when the crossing is quiet), resets of each domain alone in mid-traffic and during transfers after one and two commits, APB writes that start with the release of ``presetn``, have their access phase in the first cycle after it, span it, or see ``presetn`` assert in their access phase, a read in the first ``pclk`` cycle after a core reset and after both resets, and a commit during a core reset without wait states. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
    * - ``ctl_large``
      - The ``ctl`` testbench on the large build (BUILD, the CD range of plus or minus 5,000 ps/nm, the scan grid with a tone model scaled to 49.152 GBd, MON_FO scaling).
    * - ``ctl_scan``
