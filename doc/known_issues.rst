@@ -155,8 +155,10 @@ Features not built yet
   because the adaptation unit forms no fourth-moment statistic. With the
   return to CMA it refuses 1 of 256 tuning trials of ``acq_target_mu7`` and
   none of the 320 judging trials (seeds 441 to 460), and changes no pass
-  (verification chapter, Return to CMA and the CMA gate). Bounds for 16QAM
-  and 64QAM are not set. For these formats the host must program
+  (verification chapter, Return to CMA and the CMA gate). At MU = 10 and
+  SYN_KI = 3 the same bound refuses solutions that would track and passes
+  6 of 64 trials of ``acq_target`` against 16 without it, so a fixed bound
+  does not suit every MU. Bounds for 16QAM and 64QAM are not set. For these formats the host must program
   MU = MU_DD = 8, because the reset steps settle too slowly for them.
 - Acquisition gains of the timing loop. In the closed-loop model,
   TR_KP = 1, SYN_KP = 1 and SYN_KI = 4 held for the timing step, with the

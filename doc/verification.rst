@@ -1405,7 +1405,7 @@ polarizations has 1.5.
      - 1, 1
      - 344,896 and 488,256
      - 7,437 and 11,617, 4,096 and 6,144
-   * - Timeouts at 1.5 times the budgets, 441 to 460
+   * - Timeouts at 1.5 times the budgets, with or without ``--fallback``, 441 to 460
      - 320 of 320
      - 0, 0
      - 340,800 and 476,000
@@ -1418,7 +1418,8 @@ re-seeds W and the second CMA step separates the polarizations (fourth
 moment 1.228 and 1.234). The trial then tracks after 451,392 symbols instead
 of 389,952, where without the gate the frame step took 1,343 clocks and
 the singularity test re-seeded the Y row. The gate without ``--fallback``
-restarts that trial from the dispersion trials. The two tuning trials that
+restarts that trial from the dispersion trials, and it then fails (15 of
+the 16 trials of seed 303 pass). The two tuning trials that
 fail do so on the timing step, as before, and neither option acts on them.
 ``fo_edge``, ``sop_singular`` and ``ladder_g`` (seed 1) give the same step
 ends and results with ``--fallback``, with ``--cma-gate 1.4`` and with both
@@ -1428,6 +1429,52 @@ out, loses lock or reaches the bound. The timeouts of the last row are
 TO_CD = 32, TO_TIMING = 176, TO_CMA = 96, TO_FRAME = 8, TO_FREQ = 9,
 TO_PHASE = 2 and TO_SWITCH = 6 (``--field``), and none of them expires on
 the judging trials.
+
+At the former reset values, where CMA often ends on a poor solution, the
+return alone changes no outcome and the gate at 1.40 does harm. The runs
+below are ``acq_target`` with ``--field MU=10 --field SYN_KI=3`` on seeds 1
+and 201 to 203 (64 trials), the trials of the earlier round.
+
+.. list-table:: ``acq_target`` at MU = 10 and SYN_KI = 3 in the model
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Options
+     - Passed
+     - Tracking within the target
+     - Restarts and returns to CMA
+   * - None
+     - 16
+     - 42
+     - 4 restarts
+   * - ``--fallback``
+     - 16
+     - 42
+     - 4 returns
+   * - ``--fallback --cma-gate 1.4``
+     - 6
+     - 9
+     - 90 returns, all on refusals
+   * - Timeouts at 1.5 times the budgets
+     - 13
+     - 29
+     - 34 restarts
+   * - The same timeouts with ``--fallback``
+     - 13
+     - 29
+     - 46 returns
+   * - The same timeouts with ``--fallback --cma-gate 1.4``
+     - 6
+     - 9
+     - 90 returns, all on refusals
+
+Every trial ends the same with and without ``--fallback``, both at the reset
+timeouts and at 1.5 times the budgets. At MU = 10 many CMA ends that still
+reach tracking lie above 1.40 (1.23 to 1.63 in the earlier round), and a
+second CMA step from the same seed at the same MU does not fit the target,
+so the gate refuses trials that would have passed. A bound that holds at
+one MU is therefore not one that holds at every MU, and a gate in the RTL
+would need its bound as a register field or a rule tied to MU.
 
 Top-level tests
 ---------------
