@@ -3544,6 +3544,13 @@ the input cone of the checked outputs. The copies are not kept.
      - 49, 81, 116, and 208, 216, 217, 244, 250 outside the quadrant cone
      - 49, 81 and 116
 
+Two faults planted in copies of ``kb_ctl_seq`` for the return to CMA, a
+FALLBACK_MAX of 3 and the return condition without ``tr_lock``, fail the
+``ctl`` test on ``a_fallback_limit`` and ``a_fallback_lock`` of
+``kb_ctl_seq_step_chk``. ``ctl_seq_exits`` ran for 600 s on the first of
+them without a result and was stopped, so neither is shown to be caught by a
+proof.
+
 The faults that survived were not shown to be equivalent. The five in
 ``kb_cpr_unwrap`` lie outside the input cone of the quadrant outputs, which
 is all that the proof checks. Three further draws (``kb_bundle_cdc`` lines 101 and 136,
