@@ -1430,6 +1430,12 @@ TO_CD = 32, TO_TIMING = 176, TO_CMA = 96, TO_FRAME = 8, TO_FREQ = 9,
 TO_PHASE = 2 and TO_SWITCH = 6 (``--field``), and none of them expires on
 the judging trials.
 
+At the top level ``track_loss`` (``make -C dv/tb run``) shows both kinds of
+restart. The losses on pilot phase errors and on the frame lock return to
+CMA, and the chain tracks again 90,080 symbols after each. The loss of the
+timing tone restarts from the dispersion trials and tracks again after
+167,296 symbols.
+
 At the former reset values, where CMA often ends on a poor solution, the
 return alone changes no outcome and the gate at 1.40 does harm. The runs
 below are ``acq_target`` with ``--field MU=10 --field SYN_KI=3`` on seeds 1
