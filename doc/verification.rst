@@ -1373,7 +1373,7 @@ tuning trials (seeds 301 to 316). There the first CMA end has a largest
 fourth moment of 1.215 to 1.235 in 255 trials and 1.601 in the one that
 ends the step with both polarizations on output X (seed 9303). A separated
 QPSK output with Gaussian noise has ``(1 + 4 s + 2 s^2) / (1 + s)^2`` for a
-noise-to-signal ratio s, which is 1.29 at 7 dB, and an even mix of the two
+noise-to-signal ratio s, which is 1.30 at 7 dB, and an even mix of the two
 polarizations has 1.5.
 
 .. list-table:: Return to CMA and the CMA gate in the model (``make -C dv/model run CASES=acq_target_mu7 SEEDS=... ARGS=...``)
