@@ -2762,9 +2762,19 @@ report reads the count of every bin from the merged data file.
 A timeout is counted against the last state other than 2 before the
 return to dispersion, because the TIMEOUT event can come with the return or
 one clock after it. A loss is given the first of these conditions seen in
-its last four clocks: an underrun, ``fs_lock`` low, ``tr_lock`` low, a
-tap-centre fault, a singular-equalizer event, ``tr_tone`` below TONE_MIN on
-all four clocks, a pilot phase error.
+any of the last four clocks in tracking: an underrun, ``fs_lock`` low,
+``tr_lock`` low, a tap-centre fault, a singular-equalizer event, ``tr_tone``
+below TONE_MIN, a pilot phase error. Each of them ends tracking in the clock
+in which it is seen, so one clock is enough, and clocks before the entry
+into tracking are not recorded. ``+cov_trace`` prints the cause and the
+recorded conditions of every loss in tracking.
+
+The COMMIT bit does not travel with the core events, because the register
+file raises it itself. The checker therefore follows the commit transfer on
+the handshake of the configuration crossing in ``kb_ctl_regs``: a transfer
+that starts while an accepted commit is pending carries it, and its
+completion counts as a COMMIT cause. The re-send after a core reset raises
+no COMMIT and is not counted.
 
 ``dv/coverage_bins.txt`` names the test meant to hit each bin and the list
 it belongs to. A bin that ``make test`` does not hit is reported with that

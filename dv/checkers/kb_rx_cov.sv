@@ -155,6 +155,10 @@ module kb_cov_seq (
   int loss_cause;
   logic progress;
   logic track_loss;
+  logic tracking;
+  bit trace_loss;
+
+  initial trace_loss = $test$plusargs("cov_trace");
 
   function automatic int step_of(input logic [3:0] state);
     return (state <= ST_CD_NEG) ? STEP_CD : int'(state) - 3;
@@ -173,16 +177,18 @@ module kb_cov_seq (
       step = step_of(state_q);
     end
 
-    // the condition seen in the last four clocks names the cause, in this order
+    // A condition seen in one of the last four tracking clocks names the cause, in this order.
+    // Each one alone ends tracking in the clock it is seen, so a single clock of a low tone counts.
     if (|underrun_h) loss_cause = LOSS_UNDERRUN;
     else if (|frame_h) loss_cause = LOSS_FRAME;
     else if (|timing_h) loss_cause = LOSS_TIMING;
     else if (|center_h) loss_cause = LOSS_CENTER;
     else if (|singular_h) loss_cause = LOSS_SINGULAR;
-    else if (&tone_h) loss_cause = LOSS_TONE;
+    else if (|tone_h) loss_cause = LOSS_TONE;
     else if (|pilot_h) loss_cause = LOSS_PILOT;
     else loss_cause = LOSS_UNKNOWN;
     track_loss = seq_ev_loss && (seq_state == ST_TRACK || state_q == ST_TRACK || state_qq == ST_TRACK);
+    tracking = seq_state == ST_TRACK;
   end
 
   covergroup cg_state;
@@ -234,17 +240,20 @@ module kb_cov_seq (
     end else begin
       state_q <= seq_state;
       state_qq <= state_q;
-      underrun_h <= {underrun_h[2:0], ic_underrun};
-      frame_h <= {frame_h[2:0], !fs_lock};
-      timing_h <= {timing_h[2:0], !tr_lock};
-      center_h <= {center_h[2:0], ea_center_fault};
-      singular_h <= {singular_h[2:0], ea_singular};
-      tone_h <= {tone_h[2:0], tr_tone < cfg_tone_min};
-      pilot_h <= {pilot_h[2:0], cpr_pherr_num != 5'd0};
+      underrun_h <= {underrun_h[2:0], tracking && ic_underrun};
+      frame_h <= {frame_h[2:0], tracking && !fs_lock};
+      timing_h <= {timing_h[2:0], tracking && !tr_lock};
+      center_h <= {center_h[2:0], tracking && ea_center_fault};
+      singular_h <= {singular_h[2:0], tracking && ea_singular};
+      tone_h <= {tone_h[2:0], tracking && tr_tone < cfg_tone_min};
+      pilot_h <= {pilot_h[2:0], tracking && cpr_pherr_num != 5'd0};
       if (seq_state != state_q) state_cov.sample();
       if (progress && !seq_ev_timeout) step_done_cov.sample();
       if (seq_ev_timeout) step_timeout_cov.sample();
       if (track_loss) track_loss_cov.sample();
+      if (track_loss && trace_loss)
+        $display("cov: tracking lost, cause %0d, last clocks underrun %b frame %b timing %b centre %b singular %b tone %b pilot %b",
+                 loss_cause, underrun_h, frame_h, timing_h, center_h, singular_h, tone_h, pilot_h);
     end
   end
 
@@ -263,6 +272,10 @@ module kb_cov_regs #(
     input logic [        3:0] pstrb,
     input logic               pready,
     input logic               pslverr,
+    input logic               reg_cfg_start,
+    input logic               reg_cfg_busy,
+    input logic               reg_cfg_done,
+    input logic               reg_cfg_link,
     input logic [CAUSE_W-1:0] reg_cause
 );
 
@@ -270,30 +283,52 @@ module kb_cov_regs #(
   localparam logic [11:0] ADDR_SHADOW_FIRST = 12'h100;
   localparam logic [11:0] ADDR_SHADOW_LAST = 12'h158;
   localparam logic [11:0] ADDR_UNMAPPED = 12'h13C;
+  localparam int CAUSE_COMMIT = 4;
 
   logic write_done;
   logic commit_write;
   logic field_write;
+  logic commit_pend;
+  logic xfer_commit;
+  logic commit_raised;
+  logic [CAUSE_W-1:0] cause;
 
   always_comb begin
     write_done = psel && penable && pready && pwrite;
     commit_write = write_done && paddr == ADDR_CTRL && pstrb[0] && pwdata[2];
     field_write = write_done && paddr >= ADDR_SHADOW_FIRST && paddr <= ADDR_SHADOW_LAST &&
         paddr != ADDR_UNMAPPED && paddr[1:0] == 2'b00;
+
+    // COMMIT is set in the register file, not carried by the core events
+    commit_raised = reg_cfg_done && xfer_commit;
+    cause = reg_cause;
+    cause[CAUSE_COMMIT] = reg_cause[CAUSE_COMMIT] | commit_raised;
+  end
+
+  // a transfer that starts with a commit pending carries it, and its completion raises COMMIT
+  always @(posedge pclk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_pend <= 1'b0;
+      xfer_commit <= 1'b0;
+    end else begin
+      if (reg_cfg_start && !reg_cfg_busy && reg_cfg_link) xfer_commit <= commit_pend;
+      if (commit_raised) commit_pend <= 1'b0;
+      if (commit_write && !pslverr) commit_pend <= 1'b1;
+    end
   end
 
   covergroup cg_cause;
-    cp_lock: coverpoint reg_cause[0] {bins raised = {1};}
-    cp_loss: coverpoint reg_cause[1] {bins raised = {1};}
-    cp_timeout: coverpoint reg_cause[2] {bins raised = {1};}
-    cp_underrun: coverpoint reg_cause[3] {bins raised = {1};}
-    cp_commit: coverpoint reg_cause[4] {bins raised = {1};}
-    cp_slip: coverpoint reg_cause[5] {bins raised = {1};}
-    cp_singular: coverpoint reg_cause[6] {bins raised = {1};}
-    cp_farrow_sat: coverpoint reg_cause[7] {bins raised = {1};}
-    cp_sat: coverpoint reg_cause[8] {bins raised = {1};}
-    cp_cd_neg: coverpoint reg_cause[9] {bins raised = {1};}
-    cp_center: coverpoint reg_cause[10] {bins raised = {1};}
+    cp_lock: coverpoint cause[0] {bins raised = {1};}
+    cp_loss: coverpoint cause[1] {bins raised = {1};}
+    cp_timeout: coverpoint cause[2] {bins raised = {1};}
+    cp_underrun: coverpoint cause[3] {bins raised = {1};}
+    cp_commit: coverpoint cause[4] {bins raised = {1};}
+    cp_slip: coverpoint cause[5] {bins raised = {1};}
+    cp_singular: coverpoint cause[6] {bins raised = {1};}
+    cp_farrow_sat: coverpoint cause[7] {bins raised = {1};}
+    cp_sat: coverpoint cause[8] {bins raised = {1};}
+    cp_cd_neg: coverpoint cause[9] {bins raised = {1};}
+    cp_center: coverpoint cause[10] {bins raised = {1};}
   endgroup
 
   covergroup cg_strobe;
@@ -315,7 +350,7 @@ module kb_cov_regs #(
 
   always @(posedge pclk) begin
     if (rst_n) begin
-      if (|reg_cause) cause_cov.sample();
+      if (|cause) cause_cov.sample();
       if (write_done) strobe_cov.sample();
       if (commit_write) commit_write_cov.sample();
       if (field_write) field_write_cov.sample();
@@ -373,5 +408,9 @@ bind kb_ctl_regs kb_cov_regs #(
     .pstrb(pstrb),
     .pready(pready),
     .pslverr(pslverr),
+    .reg_cfg_start(reg_cfg_start),
+    .reg_cfg_busy(reg_cfg_busy),
+    .reg_cfg_done(reg_cfg_done),
+    .reg_cfg_link(reg_cfg_link),
     .reg_cause(reg_cause)
 );
