@@ -56,7 +56,8 @@ TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_
 	tr_delay:tr_delay:traffic tr_gain_max:tr_gain_max:tr_gain_max \
 	fr_loop_delay:ladder:fr_loop_delay fr_gain_max:ladder:fr_gain_max \
 	seq_timeout:seq_timeout:seq_timeout track_loss:track_loss:track_loss \
-	angles_8:ladder:angles_8 angles_32:ladder:angles_32 span_odd:ladder:span_odd
+	angles_8:ladder:angles_8 angles_32:ladder:angles_32 span_odd:ladder:span_odd \
+	phase_timeout:phase_timeout:phase_timeout timing_loss:timing_loss:timing_loss center_loss:center_loss:center_loss
 CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladder:ladder_e \
 	ladder_f:ladder:ladder_f ladder_a_16qam:ladder:ladder_a_16qam ladder_a_64qam:ladder:ladder_a_64qam \
 	ladder_c_16qam:ladder:ladder_c_16qam ladder_c_64qam:ladder:ladder_c_64qam \

@@ -62,6 +62,7 @@ class Channel {
   Channel(const ChannelConfig& ch, Transmitter& tx);
   const ChannelConfig& config() const { return ch_; }
   void set_sop_rate(double rate) { ch_.sop_rate = rate; }
+  void set_sco_ppm(double ppm) { ch_.sco_ppm = ppm; }
 
   // quarter-turn phase step on the polarizations in mask (bit 0 X, bit 1 Y),
   // both at the same sample when both bits are set

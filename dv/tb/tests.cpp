@@ -2644,6 +2644,182 @@ static int track_loss(int argc, char** argv, const Options& opt) {
   return b.sim.finish(opt.test);
 }
 
+// The phase step ended by its timeout. At the widest pilot spacing the phase
+// search sees too few known symbols in the 65 clocks that TO_PHASE = 1 gives it.
+static int phase_timeout(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  b.sim.set_watchdog(4 * (s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  b.power_on();
+  b.sim.write(REG_IRQ_ENABLE, (1u << NUM_CAUSES) - 1);
+  b.setup.fields["TO_PHASE"] = 1;
+  if (!b.program()) return b.sim.finish(opt.test);
+  b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+  b.enable();
+
+  // the phase step is entered, and the next change of state is the restart
+  const uint64_t start = b.sim.clk_cycles();
+  uint64_t phase_seen = 0;
+  uint64_t phase_left = 0;
+  uint32_t restarts = 0;
+  uint32_t irq = 0;
+  int after = -1;
+  while (int64_t(b.sim.clk_cycles() - start) * KB_SYMS < s.acq_symbols) {
+    b.sim.run_clk(16);
+    const int seq = (b.status() >> STATUS_SEQ_LSB) & ((1 << STATUS_SEQ_W) - 1);
+    if (seq == 9 || seq == 10) {
+      b.sim.error("the phase step completed with TO_PHASE = 1");
+      return b.sim.finish(opt.test);
+    }
+    if (!phase_seen && seq == 8) {
+      phase_seen = b.sim.clk_cycles();
+      restarts = b.sim.read(REG_MON_ACQ) >> 16;
+      continue;
+    }
+    if (phase_seen && seq != 8) {
+      phase_left = b.sim.clk_cycles();
+      after = seq;
+      irq = wait_cause(b, CAUSE_TIMEOUT, 8);
+      break;
+    }
+  }
+  if (!phase_seen || !phase_left) {
+    b.sim.error(phase_seen ? "the phase step did not end" : "the phase step was not reached");
+    return b.sim.finish(opt.test);
+  }
+  const int64_t lasted = int64_t(phase_left - phase_seen);
+  b.sim.note("phase step seen for " + std::to_string(lasted) + " clocks, then " + b.seq_name(after));
+
+  // TO x 64 + 1 clocks, seen through status reads about 30 clocks apart
+  if (lasted < 65 - 48 || lasted > 65 + 96) b.sim.error("the phase step did not last 65 clocks");
+  if (after > 4) b.sim.error("the sequencer went to " + b.seq_name(after) + " and not back to dispersion");
+  if (!((irq >> CAUSE_TIMEOUT) & 1)) b.sim.error("TIMEOUT cause not raised, IRQ_STATUS " + hex(irq));
+  if (irq & ((1u << CAUSE_LOSS) | (1u << CAUSE_LOCK)))
+    b.sim.error("LOSS or LOCK raised by a timeout in acquisition, IRQ_STATUS " + hex(irq));
+  if (!irq_within(b, true, 8)) b.sim.error("irq not raised by TIMEOUT");
+  uint32_t restarts_after = restarts;
+  for (int i = 0; i < 8 && restarts_after == restarts; i++) restarts_after = b.sim.read(REG_MON_ACQ) >> 16;
+  if (restarts_after != restarts + 1)
+    b.sim.error("MON_ACQ restarts went from " + std::to_string(restarts) + " to " + std::to_string(restarts_after));
+
+  // the reset timeout lets the same link reach tracking
+  b.setup.fields.erase("TO_PHASE");
+  if (!b.program()) return b.sim.finish(opt.test);
+  b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+  b.dec.forget_alignment();
+  int64_t taken = 0;
+  if (!b.wait_tracking(s.acq_symbols, &taken)) {
+    b.sim.error("no tracking after TO_PHASE was put back");
+    return b.sim.finish(opt.test);
+  }
+  b.sim.note("tracking after " + std::to_string(taken) + " symbols");
+  b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
+  measure(b, "tracking", s.frames, true);
+  check_tracking_status(b, "tracking");
+  irq = b.sim.read(REG_IRQ_STATUS);
+  if (!((irq >> CAUSE_LOCK) & 1)) b.sim.error("LOCK cause not set on reaching tracking");
+  return b.sim.finish(opt.test);
+}
+
+// The timing loops are held still by their smallest gains, which the loop
+// rules allow, and the clock offset then steps. The timing phase turns at the
+// rate of the step while the equalizer follows it, and tracking must end on
+// the rule that the step breaks: tr_lock falls on the coherent mean for a slow
+// step, and the tap centroid leaves CENTER_WIN for a fast one.
+static const std::pair<const char*, int64_t> kTimingHeld[] = {{"TR_KP", 17}, {"TR_KI", 24}, {"SYN_KP", 13},
+                                                               {"SYN_KI", 24}};
+
+static int timing_step(int argc, char** argv, const Options& opt, bool center) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  const double step_ppm = center ? 20 : 2;
+  const uint64_t loss_budget = 60000;
+  b.sim.set_watchdog(2 * (s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + loss_budget +
+                     20000);
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+  if (!measure(b, "before the step", s.frames, true)) return b.sim.finish(opt.test);
+
+  // hold the loops, which must not end tracking by itself
+  b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+  for (const auto& field : kTimingHeld) b.setup.fields[field.first] = field.second;
+  if (!b.program()) return b.sim.finish(opt.test);
+  b.sim.run_clk(2048);
+  uint32_t st = b.status();
+  uint32_t irq = b.sim.read(REG_IRQ_STATUS);
+  if (!((st >> STATUS_TRACKING) & 1) || ((irq >> CAUSE_LOSS) & 1)) {
+    b.sim.error("tracking lost with the timing loops held, before the step, STATUS " + hex(st));
+    return b.sim.finish(opt.test);
+  }
+  const uint32_t restarts = b.sim.read(REG_MON_ACQ) >> 16;
+
+  // step the clock offset and wait for the loss
+  char text[96];
+  std::snprintf(text, sizeof text, "clock offset stepped by %+.1f ppm", step_ppm);
+  b.sim.note(text);
+  const uint64_t step_cycle = b.sim.clk_cycles();
+  b.ch.set_sco_ppm(s.channel.sco_ppm + step_ppm);
+  uint32_t before = st;
+  while (!((irq >> CAUSE_LOSS) & 1) && b.sim.clk_cycles() - step_cycle < loss_budget) {
+    before = st;
+    b.sim.run_clk(128);
+    st = b.status();
+    irq = b.sim.read(REG_IRQ_STATUS);
+  }
+  const uint64_t loss_seen = b.sim.clk_cycles();
+  if (!((irq >> CAUSE_LOSS) & 1)) {
+    b.sim.error("no LOSS cause within " + std::to_string(loss_budget) + " clocks of the step");
+    print_monitors(b);
+    return b.sim.finish(opt.test);
+  }
+  b.sim.note("LOSS seen " + std::to_string(loss_seen - step_cycle) + " clocks after the step, STATUS before " +
+             hex(before) + ", IRQ_STATUS " + hex(irq));
+
+  // the link was still held by every other rule up to the loss
+  const std::string p = center ? "centre fault: " : "timing lock: ";
+  for (int bit : {STATUS_TRACKING, STATUS_FS_LOCK, STATUS_CPR_LOCK})
+    if (!((before >> bit) & 1)) b.sim.error(p + "flag " + std::to_string(bit) + " low before the loss, STATUS " + hex(before));
+  if (irq & ((1u << CAUSE_UNDERRUN) | (1u << CAUSE_TIMEOUT)))
+    b.sim.error(p + "UNDERRUN or TIMEOUT raised, IRQ_STATUS " + hex(irq));
+  irq = wait_cause(b, CAUSE_CENTER, center ? 8 : 2);
+  if (((irq >> CAUSE_CENTER) & 1) != center)
+    b.sim.error(p + "CENTER cause " + (center ? "not raised" : "raised") + ", IRQ_STATUS " + hex(irq));
+  st = b.status();
+  if (((st >> STATUS_CENTER_FAULT) & 1) != center)
+    b.sim.error(p + "STATUS.CENTER_FAULT " + std::to_string((st >> STATUS_CENTER_FAULT) & 1) + " after the loss");
+  if ((st >> STATUS_TRACKING) & 1) b.sim.error(p + "still tracking after the loss");
+  uint32_t restarts_after = restarts;
+  for (int i = 0; i < 8 && restarts_after == restarts; i++) restarts_after = b.sim.read(REG_MON_ACQ) >> 16;
+  if (restarts_after != restarts + 1)
+    b.sim.error(p + "MON_ACQ restarts went from " + std::to_string(restarts) + " to " + std::to_string(restarts_after));
+  if (!irq_within(b, true, 8)) b.sim.error(p + "irq not raised by LOSS");
+
+  // the loops and the clock come back, and the same link tracks again
+  b.ch.set_sco_ppm(s.channel.sco_ppm);
+  for (const auto& field : kTimingHeld) b.setup.fields.erase(field.first);
+  if (!b.program()) return b.sim.finish(opt.test);
+  b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+  b.sim.mark_llr();
+  b.dec.forget_alignment();
+  int64_t taken = 0;
+  if (!b.wait_tracking(s.acq_symbols, &taken)) {
+    b.sim.error(p + "no tracking after the loss");
+    return b.sim.finish(opt.test);
+  }
+  const uint64_t first_new = b.sim.first_llr_after_mark();
+  if (first_new && first_new < b.last_not_tracking)
+    b.sim.error(p + "llr words while re-acquiring, the first at clock " + std::to_string(first_new));
+  b.sim.note("tracking again after " + std::to_string(taken) + " symbols");
+  st = b.status();
+  if ((st >> STATUS_CENTER_FAULT) & 1) b.sim.error(p + "STATUS.CENTER_FAULT still set in tracking");
+  b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
+  measure(b, "after the loss", s.frames, true);
+  check_tracking_status(b, "after the loss");
+  return b.sim.finish(opt.test);
+}
+
+static int timing_loss(int argc, char** argv, const Options& opt) { return timing_step(argc, argv, opt, false); }
+static int center_loss(int argc, char** argv, const Options& opt) { return timing_step(argc, argv, opt, true); }
+
 static std::map<std::string, TestFn> make_table() {
   std::map<std::string, TestFn> table = {
       {"apb_reset", apb_reset},       {"apb_rw", apb_rw},         {"apb_commit", apb_commit},
@@ -2662,6 +2838,7 @@ static std::map<std::string, TestFn> make_table() {
       {"tr_delay", tr_delay},         {"tr_gain_max", tr_gain_max},
       {"dd_loop", dd_loop},           {"ea_stable", ea_stable},
       {"seq_timeout", seq_timeout},   {"track_loss", track_loss},
+      {"phase_timeout", phase_timeout}, {"timing_loss", timing_loss}, {"center_loss", center_loss},
   };
 
   // reset_<domain>_<acq|track>
