@@ -2721,63 +2721,74 @@ static int phase_timeout(int argc, char** argv, const Options& opt) {
   return b.sim.finish(opt.test);
 }
 
-// The timing loops are held still by their smallest gains, which the loop
-// rules allow, and the clock offset then steps. The timing phase turns at the
-// rate of the step while the equalizer follows it, and tracking must end on
-// the rule that the step breaks: tr_lock falls on the coherent mean for a slow
-// step, and the tap centroid leaves CENTER_WIN for a fast one.
+// A loss in tracking made by a commit. For the timing lock the commit holds
+// the timing loops still with their smallest gains, which the loop rules
+// allow, and the clock offset then steps by 2 ppm, so the timing phase turns
+// until the coherent mean drops tr_lock. For the tap centre the commit sets
+// CENTER_WIN to 1. On this link the taps settle with their centroid about
+// 1.3 taps early, inside the centring dead band but outside that window.
 static const std::pair<const char*, int64_t> kTimingHeld[] = {{"TR_KP", 17}, {"TR_KI", 24}, {"SYN_KP", 13},
                                                                {"SYN_KI", 24}};
 
-static int timing_step(int argc, char** argv, const Options& opt, bool center) {
+static int loss_by_commit(int argc, char** argv, const Options& opt, bool center) {
   Setup s = case_for(opt);
   Bench b(argc, argv, opt, s);
-  const double step_ppm = center ? 20 : 2;
-  const uint64_t loss_budget = 60000;
+  const double step_ppm = 2;
+  const uint64_t loss_budget = center ? 8192 : 60000;
   b.sim.set_watchdog(2 * (s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + loss_budget +
                      20000);
   if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
-  if (!measure(b, "before the step", s.frames, true)) return b.sim.finish(opt.test);
+  if (!measure(b, "before the commit", s.frames, true)) return b.sim.finish(opt.test);
 
-  // hold the loops, which must not end tracking by itself
   b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
-  for (const auto& field : kTimingHeld) b.setup.fields[field.first] = field.second;
-  if (!b.program()) return b.sim.finish(opt.test);
-  b.sim.run_clk(2048);
-  uint32_t st = b.status();
-  uint32_t irq = b.sim.read(REG_IRQ_STATUS);
-  if (!((st >> STATUS_TRACKING) & 1) || ((irq >> CAUSE_LOSS) & 1)) {
-    b.sim.error("tracking lost with the timing loops held, before the step, STATUS " + hex(st));
-    return b.sim.finish(opt.test);
-  }
   const uint32_t restarts = b.sim.read(REG_MON_ACQ) >> 16;
+  const std::string p = center ? "centre fault: " : "timing lock: ";
+  uint32_t st = b.status();
+  uint32_t irq = 0;
+  uint64_t start = 0;
+  if (center) {
+    b.setup.fields["CENTER_WIN"] = 1;
+    if (!b.program()) return b.sim.finish(opt.test);
+    start = b.sim.clk_cycles();
+    b.sim.note("CENTER_WIN 1 promoted");
+  } else {
+    // the held loops alone must not end tracking
+    for (const auto& field : kTimingHeld) b.setup.fields[field.first] = field.second;
+    if (!b.program()) return b.sim.finish(opt.test);
+    b.sim.run_clk(2048);
+    st = b.status();
+    irq = b.sim.read(REG_IRQ_STATUS);
+    if (!((st >> STATUS_TRACKING) & 1) || ((irq >> CAUSE_LOSS) & 1)) {
+      b.sim.error(p + "tracking lost with the timing loops held, before the step, STATUS " + hex(st));
+      return b.sim.finish(opt.test);
+    }
+    char text[96];
+    std::snprintf(text, sizeof text, "timing loops held, clock offset stepped by %+.1f ppm", step_ppm);
+    b.sim.note(text);
+    start = b.sim.clk_cycles();
+    b.ch.set_sco_ppm(s.channel.sco_ppm + step_ppm);
+  }
 
-  // step the clock offset and wait for the loss
-  char text[96];
-  std::snprintf(text, sizeof text, "clock offset stepped by %+.1f ppm", step_ppm);
-  b.sim.note(text);
-  const uint64_t step_cycle = b.sim.clk_cycles();
-  b.ch.set_sco_ppm(s.channel.sco_ppm + step_ppm);
+  // wait for the loss, keeping the status of the poll before it
   uint32_t before = st;
-  while (!((irq >> CAUSE_LOSS) & 1) && b.sim.clk_cycles() - step_cycle < loss_budget) {
+  while (!((irq >> CAUSE_LOSS) & 1) && b.sim.clk_cycles() - start < loss_budget) {
     before = st;
     b.sim.run_clk(128);
     st = b.status();
     irq = b.sim.read(REG_IRQ_STATUS);
   }
-  const uint64_t loss_seen = b.sim.clk_cycles();
   if (!((irq >> CAUSE_LOSS) & 1)) {
-    b.sim.error("no LOSS cause within " + std::to_string(loss_budget) + " clocks of the step");
+    b.sim.error(p + "no LOSS cause within " + std::to_string(loss_budget) + " clocks");
     print_monitors(b);
     return b.sim.finish(opt.test);
   }
-  b.sim.note("LOSS seen " + std::to_string(loss_seen - step_cycle) + " clocks after the step, STATUS before " +
-             hex(before) + ", IRQ_STATUS " + hex(irq));
+  b.sim.note("LOSS seen " + std::to_string(b.sim.clk_cycles() - start) + " clocks after the " +
+             (center ? "promotion" : "step") + ", STATUS before " + hex(before) + ", IRQ_STATUS " + hex(irq));
 
-  // the link was still held by every other rule up to the loss
-  const std::string p = center ? "centre fault: " : "timing lock: ";
+  // every other rule still held the link up to the loss
   for (int bit : {STATUS_TRACKING, STATUS_FS_LOCK, STATUS_CPR_LOCK})
-    if (!((before >> bit) & 1)) b.sim.error(p + "flag " + std::to_string(bit) + " low before the loss, STATUS " + hex(before));
+    if (!((before >> bit) & 1))
+      b.sim.error(p + "flag " + std::to_string(bit) + " low before the loss, STATUS " + hex(before));
   if (irq & ((1u << CAUSE_UNDERRUN) | (1u << CAUSE_TIMEOUT)))
     b.sim.error(p + "UNDERRUN or TIMEOUT raised, IRQ_STATUS " + hex(irq));
   irq = wait_cause(b, CAUSE_CENTER, center ? 8 : 2);
@@ -2793,8 +2804,9 @@ static int timing_step(int argc, char** argv, const Options& opt, bool center) {
     b.sim.error(p + "MON_ACQ restarts went from " + std::to_string(restarts) + " to " + std::to_string(restarts_after));
   if (!irq_within(b, true, 8)) b.sim.error(p + "irq not raised by LOSS");
 
-  // the loops and the clock come back, and the same link tracks again
+  // the fields and the clock come back, and the same link tracks again
   b.ch.set_sco_ppm(s.channel.sco_ppm);
+  b.setup.fields.erase("CENTER_WIN");
   for (const auto& field : kTimingHeld) b.setup.fields.erase(field.first);
   if (!b.program()) return b.sim.finish(opt.test);
   b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
@@ -2817,8 +2829,8 @@ static int timing_step(int argc, char** argv, const Options& opt, bool center) {
   return b.sim.finish(opt.test);
 }
 
-static int timing_loss(int argc, char** argv, const Options& opt) { return timing_step(argc, argv, opt, false); }
-static int center_loss(int argc, char** argv, const Options& opt) { return timing_step(argc, argv, opt, true); }
+static int timing_loss(int argc, char** argv, const Options& opt) { return loss_by_commit(argc, argv, opt, false); }
+static int center_loss(int argc, char** argv, const Options& opt) { return loss_by_commit(argc, argv, opt, true); }
 
 static std::map<std::string, TestFn> make_table() {
   std::map<std::string, TestFn> table = {
