@@ -134,7 +134,7 @@ Missed targets
    * - Unit tests within 90 seconds of build and run
      - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` reuse the compiled models of ``ea_cma`` and ``cpr_bps``. ``make unit-tests JOBS=4`` took 1,325 s on a loaded machine.
    * - Every cover point of the test plan hit
-     - Missed. ``make test`` hits 75 of the 96 functional bins (``make coverage``). Fourteen more belong to corner cases of ``make -C dv/tb corners``, which CI does not run, and the singular bins among them wait for ``sop_singular`` to reach tracking. Three are raised by ``apb_commit`` and ``track_loss`` but not counted, because of the checker faults listed under weaknesses. Four have no test yet: a tap-centre fault in tracking (two bins), a loss of the timing lock in tracking, and a timeout of the phase step.
+     - Missed. ``make test`` hits 81 of the 96 functional bins (``make coverage``). Fourteen of the others belong to corner cases of ``make -C dv/tb corners``, which CI does not run, and the singular bins among them wait for ``sop_singular`` to reach tracking. The last is the diagnostic bin of a loss with no named cause, which stays empty. Every bin of a sequencer step, timeout, loss cause and interrupt cause that the corner cases do not own is hit.
    * - CI within ten minutes for lint, elab and test
      - Missed. See the verification chapter for the last ``.ci/run`` time. ``make elab`` took 433 s with one unit at a time after the slice loops of ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center`` became generate loops (``kb_ea`` 797 s down to 101 s). The same change nearly doubled Verilator's lint of the large build (759 s), which is now the slowest static step.
    * - ``make ci`` within half an hour with coverage, proofs and mutants
@@ -363,19 +363,31 @@ Weaknesses
   without coverage (``dv/unit/coverage_off.txt``). Its margin at that point
   depends on the initial state.
 - The loss causes in the coverage report are inferred by the checker from
-  the conditions seen in the four clocks before the loss, not read from the
-  sequencer. In ``track_loss`` a commit of TONE_MIN = 65535 in tracking
-  raises LOSS, but the checker saw ``tr_tone`` at or above ``cfg_tone_min``
-  in at least one of those clocks, and a pilot error, and a commit of SF_WORDS one word
-  longer than the link raises LOSS with ``fs_lock`` still high and none of
-  the listed conditions. Either the rule of the checker or the loss path
-  of ``kb_ctl_seq`` does not follow the acquisition sequence of the
-  interface chapter. Not yet resolved.
-- The COMMIT bin of ``cg_cause`` samples ``reg_cause``, which does not carry
-  COMMIT, so it is never hit although ``apb_commit`` raises COMMIT.
+  the conditions seen in the last four clocks of tracking, not read from the
+  sequencer. A loss with two conditions in those clocks is counted once,
+  for the first in the checker's order.
+- The COMMIT bin of ``cg_cause`` is counted from a model of the commit
+  transfer on the handshake of the configuration crossing in
+  ``kb_ctl_regs``, not from IRQ_STATUS. A register file that raised COMMIT
+  on another edge, or not at all, would still be counted. ``apb_commit``
+  checks the COMMIT cause itself.
 - ``seq_timeout`` leaves out the phase step, which on its 30 dB link ends
   about 30 clocks after it starts, before the shortest timeout of 65
-  clocks.
+  clocks. ``phase_timeout`` times it out at PILOT_K 256, where the step was
+  seen for 69 clocks between status polls, and takes 85 clocks in the
+  closed-loop model. A faster phase search at that spacing would make the
+  test fail, not pass wrongly.
+- ``center_loss`` relies on the taps of its link settling with their
+  centroid more than one tap from tap 0, so that a commit of CENTER_WIN 1
+  gives a fault. The centroid is -1.31 taps in the closed-loop model at
+  seed 1, and the design's centroid is not read. At another seed, or after
+  a change of the centring rule, the test may see no fault.
+- ``timing_loss`` holds the timing loops with their smallest gains before
+  the clock step, so it shows the coherence rule of ``tr_lock`` and the loss
+  that follows, not a loss at the reset gains, where the loops follow a
+  clock step within their range. In the closed-loop model a step of 10 ppm
+  or more with the loops held ends tracking on pilot phase errors first,
+  because the equalizer does not follow the timing drift fast enough.
 - The instrumented top-level model needs up to 4.0 GB for one C++ compile
   job with four jobs, and 4.5 GB with two, because Verilator puts the C++
   into one file per job. On the shared machine two compiles with four jobs

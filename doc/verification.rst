@@ -1514,8 +1514,8 @@ penalty, 1.0 dB unless stated.
      - Step timeouts, commit during acquisition
    * - ``track_loss``
      - Tracking on the clean 30 dB link, then a commit of PHERR_BOUND 0, of
-       TONE_MIN 65535 and of SF_WORDS one word longer than the link, each
-       put back after the loss
+       TONE_MIN 65535, of SF_WORDS one word longer than the link, and of the
+       same SF_WORDS with PHERR_BOUND 65535, each put back after the loss
      - LOSS cause within 256 polls of 128 clocks after each commit, and
        tracking again within 500,000 symbols
      - Losses in tracking
@@ -1524,6 +1524,40 @@ penalty, 1.0 dB unless stated.
        or EQ.TAPS 15
      - As for a ladder rung
      - Test angles, odd span
+   * - ``phase_timeout``
+     - Cold start on the clean 30 dB link at PILOT_K 256 with TO_PHASE 1,
+       so that the phase step needs more known symbols than arrive in its
+       65 clocks, then TO_PHASE back at its reset value
+     - STATUS.SEQ at 8 for 65 clocks within the polling interval and then
+       at 4 or below, the TIMEOUT cause and ``irq`` without LOSS or LOCK,
+       one more restart in MON_ACQ, never SWITCH or TRACK while TO_PHASE is
+       1, then tracking within 500,000 symbols with the tracking status and
+       BER bound
+     - Phase step timeout
+   * - ``timing_loss``
+     - Tracking on the clean 30 dB link, then TR_KP 17, SYN_KP 13 and
+       SYN_KI 24 committed, which hold both timing loops still within the
+       loop rules, and the ADC clock offset stepped by 2 ppm, so that the
+       timing phase turns until the coherent mean drops ``tr_lock``. The
+       gains and the clock are put back after the loss
+     - Tracking kept for 2,048 clocks with the loops held, LOSS within
+       60,000 clocks of the step with TRACKING, FS_LOCK and CPR_LOCK high in
+       the poll before it, no UNDERRUN, TIMEOUT or CENTER cause,
+       STATUS.CENTER_FAULT low, one more restart in MON_ACQ, ``irq``, no
+       LLR word while re-acquiring, then tracking with the tracking status
+       and BER bound
+     - Loss of the timing lock in tracking
+   * - ``center_loss``
+     - Tracking on the clean 30 dB link, then a commit of CENTER_WIN 1. On
+       this link the taps settle with their centroid about 1.3 taps early
+       (closed-loop model), inside the centring dead band and outside a
+       window of one tap. CENTER_WIN is put back after the loss
+     - LOSS within 8,192 clocks of the promotion with the flags above high
+       before it, the CENTER cause, STATUS.CENTER_FAULT set after the loss
+       and clear again in tracking, one more restart in MON_ACQ, ``irq``,
+       no LLR word while re-acquiring, then tracking with the tracking
+       status and BER bound
+     - Tap-centre fault in tracking
 
 Every test that reaches tracking also checks the status and monitors
 against the channel: every lock flag set, CD_NEG equal to the inversion of
@@ -2626,10 +2660,12 @@ fails if any unit does not pass, except a unit listed as
 ``coverage_<unit>`` in ``dv/known_failures.txt``, which is reported as a
 known failure.
 
-The figures below are from the ``make coverage`` step of one ``.ci/run``
-on a clean clone of the tree of this round, at the small build with seed 1.
-An earlier run of the same tests on the same tree gave 343 of 345 lines
-for ``ea`` and the same figures elsewhere. The "Left out" column counts the
+The figures below are from ``make unit-tests JOBS=3`` and one run of the
+default top-level tests with coverage on this tree, at the small build with
+seed 1, followed by ``make coverage``. They match the earlier ``.ci/run``
+of this round except in ``ea`` and ``cpr``, where ``timing_loss`` makes a
+centring shift toward later taps while it acquires again and the frame
+loss of ``track_loss`` fills a slip queue. The "Left out" column counts the
 points with an ``unreachable`` or ``other-build`` reason. Every uncovered
 point has a reason, and every unit passes. The ``top`` row (``kb_rx``) has
 no procedural point.
@@ -2657,7 +2693,7 @@ the lower values, so in the receiver these clamps can only act as a guard.
      - pass
    * - ``cpr``
      - 288 of 288 (100.0 %)
-     - 256 of 257 (99.6 %)
+     - 257 of 257 (100.0 %)
      - 13
      - pass
    * - ``ctl``
@@ -2671,8 +2707,8 @@ the lower values, so in the receiver these clamps can only act as a guard.
      - 5
      - pass
    * - ``ea``
-     - 344 of 346 (99.4 %)
-     - 310 of 318 (97.5 %)
+     - 346 of 346 (100.0 %)
+     - 311 of 318 (97.8 %)
      - 4
      - pass
    * - ``eq``
@@ -2784,13 +2820,14 @@ outside ``make test`` on the same build folder (for example
 others, and the report then names the runs that hit each bin not hit by
 ``make test``. These runs never count toward the code coverage figures.
 
-The bins below are from a later run of the default top-level tests with
-coverage at seed 1, on the tree with the new reset values and the butterfly
-saturation (``make -C dv/tb rerun`` on a build with ``COVERAGE=1``, then
-``make coverage``). Every bin was hit or missed as in the earlier run. Only
-the slip counts moved, from 10 slip causes (1 on both, 6 on X and 9 on Y)
-to 4. The corner runs were not run with coverage, so the bins that only
-they would hit are named with their test in the last column.
+The bins below are from one run of the default top-level tests with
+coverage at seed 1 on this tree, three at a time
+(``make -C dv/tb run-list`` on a build with ``COVERAGE=1``), and the unit
+tests of ``make unit-tests JOBS=3``, then ``make coverage``. ``make test``
+hits 81 of the 96 bins. Fourteen of the others belong to corner cases of
+``make -C dv/tb corners``, which were not run with coverage, and are named
+with their test in the last column. The fifteenth is the diagnostic bin of
+a loss with no named cause, which must stay empty.
 
 .. list-table:: Functional bins, ``make coverage``
    :header-rows: 1
@@ -2803,19 +2840,19 @@ they would hit are named with their test in the last column.
      - 0
      - ``swap_invert`` (corners)
    * - ``cg_cause.cp_center.raised``
-     - 0
-     - No test yet, needs a tap centroid outside CENTER_WIN while frame locked
+     - 1
+     -
    * - ``cg_cause.cp_commit.raised``
-     - 0
-     - ``apb_commit`` (run), but the covergroup samples the core causes, and COMMIT is raised in the register file
+     - 73
+     -
    * - ``cg_cause.cp_farrow_sat.raised``
      - 22
      -
    * - ``cg_cause.cp_lock.raised``
-     - 23
+     - 29
      -
    * - ``cg_cause.cp_loss.raised``
-     - 4
+     - 7
      -
    * - ``cg_cause.cp_sat.raised``
      - 34
@@ -2824,31 +2861,31 @@ they would hit are named with their test in the last column.
      - 0
      - ``sop_singular`` (corners), which does not reach tracking today
    * - ``cg_cause.cp_slip.raised``
-     - 4
+     - 16
      -
    * - ``cg_cause.cp_timeout.raised``
-     - 7
+     - 8
      -
    * - ``cg_cause.cp_underrun.raised``
      - 10
      -
    * - ``cg_commit.cp_phase.acquisition``
-     - 10
+     - 14
      -
    * - ``cg_commit.cp_phase.idle``
-     - 88
+     - 94
      -
    * - ``cg_commit.cp_phase.tracking``
-     - 4
+     - 7
      -
    * - ``cg_commit_write.cp_result.accepted``
-     - 64
+     - 74
      -
    * - ``cg_commit_write.cp_result.refused``
      - 11
      -
    * - ``cg_field_write.cp_result.accepted``
-     - 2,212
+     - 2,226
      -
    * - ``cg_field_write.cp_result.refused``
      - 105
@@ -2857,28 +2894,28 @@ they would hit are named with their test in the last column.
      - 0
      - ``invert_both`` (corners)
    * - ``cg_polarity.cp_cd_neg.programmed``
-     - 23
+     - 29
      -
    * - ``cg_polarity.cp_conj_x.conjugated``
      - 0
      - ``invert_both`` (corners)
    * - ``cg_polarity.cp_conj_x.straight``
-     - 23
+     - 29
      -
    * - ``cg_polarity.cp_conj_y.conjugated``
      - 0
      - ``invert_y`` (corners)
    * - ``cg_polarity.cp_conj_y.straight``
-     - 23
+     - 29
      -
    * - ``cg_polarity.cp_swap.straight``
-     - 23
+     - 29
      -
    * - ``cg_polarity.cp_swap.swapped``
      - 0
      - ``swap_xy`` (corners)
    * - ``cg_setting.cp_angles.angles16``
-     - 25
+     - 34
      -
    * - ``cg_setting.cp_angles.angles32``
      - 1
@@ -2893,16 +2930,16 @@ they would hit are named with their test in the last column.
      - 0
      - ``ladder_a_64qam`` (corners)
    * - ``cg_setting.cp_format.qpsk``
-     - 27
+     - 36
      -
    * - ``cg_setting.cp_pilot_k.k16``
      - 0
      - ``ladder_k16`` (corners)
    * - ``cg_setting.cp_pilot_k.k256``
-     - 1
+     - 2
      -
    * - ``cg_setting.cp_pilot_k.k32``
-     - 26
+     - 34
      -
    * - ``cg_setting.cp_pilot_k.k48``
      - 0
@@ -2914,7 +2951,7 @@ they would hit are named with their test in the last column.
      - 1
      -
    * - ``cg_setting.cp_span.taps16``
-     - 26
+     - 35
      -
    * - ``cg_setting.cp_span.taps32``
      - 0
@@ -2923,7 +2960,7 @@ they would hit are named with their test in the last column.
      - 0
      - ``span_8`` (corners)
    * - ``cg_setting.cp_track_mode.dd``
-     - 25
+     - 34
      -
    * - ``cg_setting.cp_track_mode.dd_rate``
      - 1
@@ -2932,67 +2969,67 @@ they would hit are named with their test in the last column.
      - 1
      -
    * - ``cg_slip.cp_slip.both``
-     - 3
+     - 5
      -
    * - ``cg_slip.cp_slip.x``
-     - 3
+     - 37
      -
    * - ``cg_slip.cp_slip.y``
-     - 2
+     - 35
      -
    * - ``cg_state.cp_state.cd_neg``
-     - 31
+     - 38
      -
    * - ``cg_state.cp_state.cd_pos``
-     - 36
+     - 43
      -
    * - ``cg_state.cp_state.cma``
-     - 28
+     - 35
      -
    * - ``cg_state.cp_state.frame``
-     - 26
+     - 33
      -
    * - ``cg_state.cp_state.frequency``
-     - 25
+     - 32
      -
    * - ``cg_state.cp_state.idle``
      - 2
      -
    * - ``cg_state.cp_state.phase``
-     - 24
-     -
-   * - ``cg_state.cp_state.switch_step``
-     - 24
-     -
-   * - ``cg_state.cp_state.timing``
      - 31
      -
+   * - ``cg_state.cp_state.switch_step``
+     - 30
+     -
+   * - ``cg_state.cp_state.timing``
+     - 38
+     -
    * - ``cg_state.cp_state.tracking``
-     - 23
+     - 29
      -
    * - ``cg_state.cp_state.wait_cfg``
      - 2
      -
    * - ``cg_step_done.cp_step.cma``
-     - 26
+     - 33
      -
    * - ``cg_step_done.cp_step.dispersion``
-     - 31
+     - 38
      -
    * - ``cg_step_done.cp_step.frame``
-     - 25
+     - 32
      -
    * - ``cg_step_done.cp_step.frequency``
-     - 24
+     - 31
      -
    * - ``cg_step_done.cp_step.phase``
-     - 24
+     - 30
      -
    * - ``cg_step_done.cp_step.switch_step``
-     - 23
+     - 29
      -
    * - ``cg_step_done.cp_step.timing``
-     - 28
+     - 35
      -
    * - ``cg_step_timeout.cp_step.cma``
      - 1
@@ -3007,8 +3044,8 @@ they would hit are named with their test in the last column.
      - 1
      -
    * - ``cg_step_timeout.cp_step.phase``
-     - 0
-     - No test yet, the phase step ends in about 30 clocks on the ``seq_timeout`` link, so TO_PHASE = 1 does not end it
+     - 1
+     -
    * - ``cg_step_timeout.cp_step.switch_step``
      - 1
      -
@@ -3016,14 +3053,14 @@ they would hit are named with their test in the last column.
      - 1
      -
    * - ``cg_strobe.cp_pstrb.pattern[0]`` to ``[15]``
-     - 88 to 1,232 each
+     - 88 to 1,274 each
      -
    * - ``cg_track_loss.cp_cause.center``
-     - 0
-     - No test yet, needs a tap-centre fault in tracking
+     - 1
+     -
    * - ``cg_track_loss.cp_cause.frame``
-     - 0
-     - ``track_loss`` (run), whose frame loss the checker does not name
+     - 1
+     -
    * - ``cg_track_loss.cp_cause.pilot_error``
      - 2
      -
@@ -3031,24 +3068,25 @@ they would hit are named with their test in the last column.
      - 0
      - ``sop_singular`` (corners), which does not reach tracking today
    * - ``cg_track_loss.cp_cause.timing``
-     - 0
-     - No test yet, needs the timing lock to drop in tracking
+     - 1
+     -
    * - ``cg_track_loss.cp_cause.tone``
-     - 0
-     - ``track_loss`` (run), whose tone loss the checker names a pilot error
+     - 1
+     -
    * - ``cg_track_loss.cp_cause.underrun``
      - 1
      -
    * - ``cg_track_loss.cp_cause.unknown``
-     - 1
-     -
+     - 0
+     - Diagnostic, a loss whose cause the checker could not name
 
-In ``track_loss`` the losses made by TONE_MIN = 65535 and by a wrong
-SF_WORDS are classified as a pilot error and as none of the conditions, so
-the tone and frame bins stay empty although the test raises the LOSS cause
-each time. The COMMIT bit of ``cg_cause`` is never hit, because the register
-file raises COMMIT itself and ``reg_cause`` carries only the causes from the
-core.
+The loss that ``track_loss`` makes with a superframe one word longer than
+the link is a pilot phase error loss. The word counter follows SF_WORDS at
+once, so the pilots are tagged at the wrong places from the next training
+on and PHERR_COUNT pilots with an error arrive within a few clocks, while
+the frame tracker needs FS_MISS missed trainings. The test therefore makes
+its frame loss with PHERR_BOUND at 65535 in the same commit, which no pilot
+phase error can exceed.
 
 Cost in CI
 ^^^^^^^^^^
@@ -3094,6 +3132,10 @@ time with one compile job, once with ``COVERAGE=0`` and once with
    * - ``seq_timeout``, ``track_loss``, ``angles_8``, simulation alone
      - not measured
      - 30.4, 29.1 and 9.1 s (53, 48 and 16 s wall)
+   * - ``phase_timeout``, ``timing_loss``, ``center_loss``, simulation
+       alone, three at once at a load average of about 14
+     - not measured
+     - 41, 46 and 28 s wall
 
 The four unit tests take 29 % more CPU time together, nearly all of it in
 the C++ compile. The two top-level builds with two jobs ran one after the
@@ -4078,7 +4120,9 @@ of ``make -C dv/tb run``, and the corner list of ``make -C dv/tb corners``
 on the same binary. They ran on two trees of this round before these were
 joined, one with the noise estimate restart and one with the scan, DGD
 monitor and ``ea_dgd`` comparison changes. On the joined tree only the
-default list ran (``make ci``). The model checks
+default list ran (``make ci``), and on the tree with the new loss and
+timeout tests it ran once more with coverage, where every test passed but
+``acq_qpsk`` and ``dd_loop``, as listed. The model checks
 (``model_check``, ``front_check``, ``back_check``, ``timing_lock``,
 ``py_ber``) pass. The long and large-build lists were not run.
 
@@ -4114,7 +4158,16 @@ default list ran (``make ci``). The model checks
        four values.
    * - ``seq_timeout``, ``track_loss``, ``angles_8``, ``angles_32``, ``span_odd``
      - Pass, with coverage. Each step but the phase step times out, and
-       each of the three commits in tracking raises LOSS.
+       each of the four commits in tracking raises LOSS, named by the
+       checker as a pilot phase error, a tone, a pilot phase error and a
+       frame loss.
+   * - ``phase_timeout``, ``timing_loss``, ``center_loss``
+     - Pass, with coverage. The phase step was seen for 69 clocks between
+       polls before the TIMEOUT cause. ``timing_loss`` lost tracking 5,101
+       clocks after the 2 ppm step, on ``tr_lock``, and ``center_loss`` 142
+       clocks after the promotion of CENTER_WIN 1, on a tap-centre fault,
+       as ``+cov_trace`` showed. Each tracked again and decoded without bit
+       error.
    * - ``dd_loop``
      - Fails. The DD loop measures 77 clocks against 46.
    * - ``ladder_c``, ``ladder_d``, ``ladder_e``, ``ladder_f``, ``ladder_a_16qam``, ``ladder_c_16qam``, ``ladder_k16``, ``ladder_k48``, ``slip_last_pilot``, ``slip_last_pilot_k256``, ``stab_rde``, ``stab_dd_rate``, ``settle_a``

@@ -2600,7 +2600,11 @@ static int seq_timeout(int argc, char** argv, const Options& opt) {
 }
 
 // Causes of a loss in tracking, each made by a commit that the link cannot
-// meet, then put back before the next acquisition.
+// meet, then put back before the next acquisition. A superframe one word
+// longer than the link mis-tags the pilots from the next training on, which
+// ends tracking on pilot phase errors long before FS_MISS trainings are
+// missed. The frame loss therefore comes with a PHERR_BOUND that no pilot
+// can exceed.
 static int track_loss(int argc, char** argv, const Options& opt) {
   Setup s = case_for(opt);
   Bench b(argc, argv, opt, s);
@@ -2608,10 +2612,13 @@ static int track_loss(int argc, char** argv, const Options& opt) {
     const char* cause;
     const char* field;
     int64_t value;
+    const char* second_field;
+    int64_t second_value;
   };
-  const Breaker breakers[] = {{"pilot phase error", "PHERR_BOUND", 0},
-                              {"timing tone", "TONE_MIN", 65535},
-                              {"frame", "SF_WORDS", s.frame.sf_words + 1}};
+  const Breaker breakers[] = {{"pilot phase error", "PHERR_BOUND", 0, nullptr, 0},
+                              {"timing tone", "TONE_MIN", 65535, nullptr, 0},
+                              {"pilot tags", "SF_WORDS", s.frame.sf_words + 1, nullptr, 0},
+                              {"frame", "SF_WORDS", s.frame.sf_words + 1, "PHERR_BOUND", 65535}};
   b.sim.set_watchdog(5 * (s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
   if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
 
@@ -2619,6 +2626,7 @@ static int track_loss(int argc, char** argv, const Options& opt) {
     const std::string what = breaker.cause;
     b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
     b.setup.fields[breaker.field] = breaker.value;
+    if (breaker.second_field) b.setup.fields[breaker.second_field] = breaker.second_value;
     if (!b.program()) return b.sim.finish(opt.test);
     uint32_t irq = 0;
     for (int i = 0; i < 256 && !((irq >> CAUSE_LOSS) & 1); i++) {
@@ -2632,6 +2640,7 @@ static int track_loss(int argc, char** argv, const Options& opt) {
     b.sim.note(what + ": tracking lost");
 
     b.setup.fields.erase(breaker.field);
+    if (breaker.second_field) b.setup.fields.erase(breaker.second_field);
     if (!b.program()) return b.sim.finish(opt.test);
     b.dec.forget_alignment();
     int64_t taken = 0;
