@@ -177,8 +177,8 @@ module kb_cov_seq (
       step = step_of(state_q);
     end
 
-    // A condition seen in one of the last four tracking clocks names the cause, in this order.
-    // Each one alone ends tracking in the clock it is seen, so a single clock of a low tone counts.
+    // a condition seen in any of the last four tracking clocks names the cause, in this order
+    // each one ends tracking in the clock it is seen, so one clock of a low tone is enough
     if (|underrun_h) loss_cause = LOSS_UNDERRUN;
     else if (|frame_h) loss_cause = LOSS_FRAME;
     else if (|timing_h) loss_cause = LOSS_TIMING;
