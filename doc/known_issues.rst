@@ -134,7 +134,7 @@ Missed targets
    * - Unit tests within 90 seconds of build and run
      - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` reuse the compiled models of ``ea_cma`` and ``cpr_bps``. ``make unit-tests JOBS=4`` took 1,325 s on a loaded machine.
    * - Every cover point of the test plan hit
-     - Missed. ``make test`` hits 81 of the 96 functional bins (``make coverage``). Fourteen of the others belong to corner cases of ``make -C dv/tb corners``, which CI does not run, and the singular bins among them wait for ``sop_singular`` to reach tracking. The last is the diagnostic bin of a loss with no named cause, which stays empty. Every bin of a sequencer step, timeout, loss cause and interrupt cause that the corner cases do not own is hit.
+     - Missed. ``make test`` hits 88 of the 96 functional bins (``make coverage``). Four more (16QAM, pilot spacings 16, 48 and 24) are hit by ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48`` and ``pilot_straddle`` of ``make -C dv/tb corners``, which CI does not run because each takes nearly a minute. The two singular bins wait for ``sop_singular`` to reach tracking, and the 64QAM bin for ``ladder_a_64qam`` to pass. The last is the diagnostic bin of a loss with no named cause, which stays empty.
    * - CI within ten minutes for lint, elab and test
      - Missed. See the verification chapter for the last ``.ci/run`` time. ``make elab`` took 433 s with one unit at a time after the slice loops of ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center`` became generate loops (``kb_ea`` 797 s down to 101 s). The same change nearly doubled Verilator's lint of the large build (759 s), which is now the slowest static step.
    * - ``make ci`` within half an hour with coverage, proofs and mutants

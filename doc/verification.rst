@@ -1698,7 +1698,10 @@ Corner runs
 
 ``make -C dv/tb corners`` runs the ladder rungs and resets above and these
 cases. The ``ladder`` runs use the checks of the bring-up ladder, and the
-others the BER bound and LLR framing checks of ``acq_qpsk``.
+others the BER bound and LLR framing checks of ``acq_qpsk``. ``swap_invert``,
+``span_8`` and ``span_32`` run in the default list of ``make -C dv/tb run``
+instead, because they take about 20 s each and are the only tests that
+reach the swap, inversion and span bins of the functional coverage.
 
 .. list-table::
    :header-rows: 1
@@ -2824,10 +2827,13 @@ The bins below are from one run of the default top-level tests with
 coverage at seed 1 on this tree, three at a time
 (``make -C dv/tb run-list`` on a build with ``COVERAGE=1``), and the unit
 tests of ``make unit-tests JOBS=3``, then ``make coverage``. ``make test``
-hits 81 of the 96 bins. Fourteen of the others belong to corner cases of
-``make -C dv/tb corners``, which were not run with coverage, and are named
-with their test in the last column. The fifteenth is the diagnostic bin of
-a loss with no named cause, which must stay empty.
+hits 88 of the 96 bins. ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48``
+and ``pilot_straddle`` of the corner list ran with coverage on the same
+build and hit four more, which the report names with them. They take 46 to
+49 s each and stay out of ``make test``. The two singular bins wait for
+``sop_singular`` to reach tracking, and the 64QAM bin for a passing
+``ladder_a_64qam``. The last is the diagnostic bin of a loss with no named
+cause, which must stay empty.
 
 .. list-table:: Functional bins, ``make coverage``
    :header-rows: 1
@@ -2837,25 +2843,25 @@ a loss with no named cause, which must stay empty.
      - Hits
      - Not hit in ``make test``
    * - ``cg_cause.cp_cd_neg.raised``
-     - 0
-     - ``swap_invert`` (corners)
+     - 1
+     -
    * - ``cg_cause.cp_center.raised``
      - 1
      -
    * - ``cg_cause.cp_commit.raised``
-     - 73
+     - 76
      -
    * - ``cg_cause.cp_farrow_sat.raised``
      - 22
      -
    * - ``cg_cause.cp_lock.raised``
-     - 29
+     - 32
      -
    * - ``cg_cause.cp_loss.raised``
      - 7
      -
    * - ``cg_cause.cp_sat.raised``
-     - 34
+     - 83
      -
    * - ``cg_cause.cp_singular.raised``
      - 0
@@ -2873,49 +2879,49 @@ a loss with no named cause, which must stay empty.
      - 14
      -
    * - ``cg_commit.cp_phase.idle``
-     - 94
+     - 100
      -
    * - ``cg_commit.cp_phase.tracking``
      - 7
      -
    * - ``cg_commit_write.cp_result.accepted``
-     - 74
+     - 77
      -
    * - ``cg_commit_write.cp_result.refused``
      - 11
      -
    * - ``cg_field_write.cp_result.accepted``
-     - 2,226
+     - 2,234
      -
    * - ``cg_field_write.cp_result.refused``
      - 105
      -
    * - ``cg_polarity.cp_cd_neg.negated``
-     - 0
-     - ``invert_both`` (corners)
+     - 1
+     -
    * - ``cg_polarity.cp_cd_neg.programmed``
-     - 29
+     - 31
      -
    * - ``cg_polarity.cp_conj_x.conjugated``
-     - 0
-     - ``invert_both`` (corners)
+     - 1
+     -
    * - ``cg_polarity.cp_conj_x.straight``
-     - 29
+     - 31
      -
    * - ``cg_polarity.cp_conj_y.conjugated``
-     - 0
-     - ``invert_y`` (corners)
+     - 1
+     -
    * - ``cg_polarity.cp_conj_y.straight``
-     - 29
+     - 31
      -
    * - ``cg_polarity.cp_swap.straight``
-     - 29
+     - 31
      -
    * - ``cg_polarity.cp_swap.swapped``
-     - 0
-     - ``swap_xy`` (corners)
+     - 1
+     -
    * - ``cg_setting.cp_angles.angles16``
-     - 34
+     - 37
      -
    * - ``cg_setting.cp_angles.angles32``
      - 1
@@ -2925,42 +2931,42 @@ a loss with no named cause, which must stay empty.
      -
    * - ``cg_setting.cp_format.qam16``
      - 0
-     - ``ladder_a_16qam`` (corners)
+     - ``ladder_a_16qam`` (corners, run with coverage)
    * - ``cg_setting.cp_format.qam64``
      - 0
      - ``ladder_a_64qam`` (corners)
    * - ``cg_setting.cp_format.qpsk``
-     - 36
+     - 39
      -
    * - ``cg_setting.cp_pilot_k.k16``
      - 0
-     - ``ladder_k16`` (corners)
+     - ``ladder_k16`` (corners, run with coverage)
    * - ``cg_setting.cp_pilot_k.k256``
      - 2
      -
    * - ``cg_setting.cp_pilot_k.k32``
-     - 34
+     - 37
      -
    * - ``cg_setting.cp_pilot_k.k48``
      - 0
-     - ``ladder_k48`` (corners)
+     - ``ladder_k48`` (corners, run with coverage)
    * - ``cg_setting.cp_pilot_k.not_pow2``
      - 0
-     - ``pilot_straddle`` (corners)
+     - ``pilot_straddle`` (corners, run with coverage)
    * - ``cg_setting.cp_span.odd``
      - 1
      -
    * - ``cg_setting.cp_span.taps16``
-     - 35
+     - 36
      -
    * - ``cg_setting.cp_span.taps32``
-     - 0
-     - ``span_32`` (corners)
+     - 1
+     -
    * - ``cg_setting.cp_span.taps8``
-     - 0
-     - ``span_8`` (corners)
+     - 1
+     -
    * - ``cg_setting.cp_track_mode.dd``
-     - 34
+     - 37
      -
    * - ``cg_setting.cp_track_mode.dd_rate``
      - 1
@@ -2978,58 +2984,58 @@ a loss with no named cause, which must stay empty.
      - 35
      -
    * - ``cg_state.cp_state.cd_neg``
-     - 38
+     - 41
      -
    * - ``cg_state.cp_state.cd_pos``
-     - 43
+     - 46
      -
    * - ``cg_state.cp_state.cma``
-     - 35
+     - 38
      -
    * - ``cg_state.cp_state.frame``
-     - 33
+     - 36
      -
    * - ``cg_state.cp_state.frequency``
-     - 32
+     - 35
      -
    * - ``cg_state.cp_state.idle``
      - 2
      -
    * - ``cg_state.cp_state.phase``
-     - 31
+     - 34
      -
    * - ``cg_state.cp_state.switch_step``
-     - 30
+     - 33
      -
    * - ``cg_state.cp_state.timing``
-     - 38
+     - 41
      -
    * - ``cg_state.cp_state.tracking``
-     - 29
+     - 32
      -
    * - ``cg_state.cp_state.wait_cfg``
      - 2
      -
    * - ``cg_step_done.cp_step.cma``
-     - 33
+     - 36
      -
    * - ``cg_step_done.cp_step.dispersion``
-     - 38
+     - 41
      -
    * - ``cg_step_done.cp_step.frame``
-     - 32
+     - 35
      -
    * - ``cg_step_done.cp_step.frequency``
-     - 31
+     - 34
      -
    * - ``cg_step_done.cp_step.phase``
-     - 30
+     - 33
      -
    * - ``cg_step_done.cp_step.switch_step``
-     - 29
+     - 32
      -
    * - ``cg_step_done.cp_step.timing``
-     - 35
+     - 38
      -
    * - ``cg_step_timeout.cp_step.cma``
      - 1
@@ -3053,7 +3059,7 @@ a loss with no named cause, which must stay empty.
      - 1
      -
    * - ``cg_strobe.cp_pstrb.pattern[0]`` to ``[15]``
-     - 88 to 1,274 each
+     - 88 to 1,294 each
      -
    * - ``cg_track_loss.cp_cause.center``
      - 1
@@ -3136,6 +3142,9 @@ time with one compile job, once with ``COVERAGE=0`` and once with
        alone, three at once at a load average of about 14
      - not measured
      - 41, 46 and 28 s wall
+   * - ``swap_invert``, ``span_8``, ``span_32``, the same
+     - not measured
+     - 20, 19 and 24 s wall
 
 The four unit tests take 29 % more CPU time together, nearly all of it in
 the C++ compile. The two top-level builds with two jobs ran one after the
@@ -4161,6 +4170,10 @@ timeout tests it ran once more with coverage, where every test passed but
        each of the four commits in tracking raises LOSS, named by the
        checker as a pilot phase error, a tone, a pilot phase error and a
        frame loss.
+   * - ``swap_invert``, ``span_8``, ``span_32``
+     - Pass, with coverage, in the default list of this tree.
+       ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48``,
+       ``pilot_straddle`` and ``invert_y`` pass on the same build.
    * - ``phase_timeout``, ``timing_loss``, ``center_loss``
      - Pass, with coverage. The phase step was seen for 69 clocks between
        polls before the TIMEOUT cause. ``timing_loss`` lost tracking 5,101

@@ -57,20 +57,21 @@ TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_
 	fr_loop_delay:ladder:fr_loop_delay fr_gain_max:ladder:fr_gain_max \
 	seq_timeout:seq_timeout:seq_timeout track_loss:track_loss:track_loss \
 	angles_8:ladder:angles_8 angles_32:ladder:angles_32 span_odd:ladder:span_odd \
-	phase_timeout:phase_timeout:phase_timeout timing_loss:timing_loss:timing_loss center_loss:center_loss:center_loss
+	phase_timeout:phase_timeout:phase_timeout timing_loss:timing_loss:timing_loss center_loss:center_loss:center_loss \
+	swap_invert:acq_qpsk:swap_invert span_8:span_dgd:span_8 span_32:span_dgd:span_32
 CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladder:ladder_e \
 	ladder_f:ladder:ladder_f ladder_a_16qam:ladder:ladder_a_16qam ladder_a_64qam:ladder:ladder_a_64qam \
 	ladder_c_16qam:ladder:ladder_c_16qam ladder_c_64qam:ladder:ladder_c_64qam \
 	reset_core_acq:reset_core_acq:traffic reset_core_track:reset_core_track:traffic \
 	reset_reg_acq:reset_reg_acq:traffic reset_reg_track:reset_reg_track:traffic \
 	reset_both_acq:reset_both_acq:traffic reset_both_track:reset_both_track:traffic \
-	swap_invert:acq_qpsk:swap_invert swap_xy:ladder:swap_xy invert_both:ladder:invert_both \
+	swap_xy:ladder:swap_xy invert_both:ladder:invert_both \
 	invert_y:ladder:invert_y invert_nocd:acq_qpsk:invert_nocd \
 	fo_edge:acq_qpsk:fo_edge fo_edge_pos:ladder:fo_edge_pos sop_singular:sop_track:sop_singular \
 	pilot_straddle:ladder:pilot_straddle format_change:format_change:format_change restart:restart:traffic \
 	mon_fo:mon_fo:mon_fo mon_fo_invert:mon_fo:mon_fo_invert mon_snr:mon_snr:mon_snr mon_ber:mon_ber:mon_ber mon_dgd:mon_dgd:mon_dgd \
 	mon_slips:mon_slips:mon_slips mon_cd:mon_cd:mon_cd mon_cd_invert:mon_cd:mon_cd_invert cd_scan:cd_scan:cd_scan cd_scan_invert:cd_scan:cd_scan_invert \
-	mon_synth:mon_synth:mon_synth span_8:span_dgd:span_8 span_16:span_dgd:span_16 span_32:span_dgd:span_32 \
+	mon_synth:mon_synth:mon_synth span_16:span_dgd:span_16 \
 	stab_dd_rate:ea_stable:stab_dd_rate stab_rde:ea_stable:stab_rde settle_a:ladder:settle_a \
 	ladder_k16:ladder:ladder_k16 ladder_k48:ladder:ladder_k48 slip_last_pilot:slip_last_pilot:slip_last_pilot \
 	slip_last_pilot_k256:slip_last_pilot:slip_last_pilot_k256

@@ -140,7 +140,7 @@ unless stated.
 | Noise estimate after the enable rises behind unanchored pilots, 64QAM at 30 dB and QPSK at 12 dB | within 0.84 and 0.72 dB of the link, no zero LLR in 43,440 | `make unit T=dm_pack` |
 | Rate-term rounding of W and V, ties at every shift and saturation | bit-exact with the adaptation chapter over 400 blocks | `make unit T=ea_rate` |
 | Line and branch coverage of the unit tests and the default top-level tests | 90 % or more of lines and branches in every unit (lowest: `kb_tr` branches 90.0 %), every uncovered point with a reason | `make coverage` |
-| Functional bins of the top-level covergroups | 81 of 96 hit by `make test`, the rest named with the test that would hit them | `make coverage` |
+| Functional bins of the top-level covergroups | 88 of 96 hit by `make test`, the rest named with the test that would hit them | `make coverage` |
 | Blind dispersion scan duration, CD_SETTLE = 8 | 19,795 clocks (small), 102,235 clocks (large) | `make unit T=ctl_scan` |
 | Blind dispersion scan against its model, sweep of the range at both signs, seeds 1 to 4 | bit-exact, within 42 and 2 ps/nm without noise, 134 and 13 ps/nm with 20 % tone noise (small, large); C/16 missed by 1 (small) and 2 (large) of 136 noisy scans | `make unit T=ctl_scan SEED=1` to `SEED=4` |
 | Back-end model against theory at BER 1e-2 | 0.19 dB (QPSK), 0.19 dB (16QAM), 0.30 dB (64QAM) | `make -C dv/tb model` (`back_check`) |
