@@ -176,6 +176,9 @@ void print_run(const Run& run, bool quiet) {
               r.flags[0], r.flags[1], r.flags[2], r.flags[3], r.flags[4], r.cd_neg, r.swap, r.conj[0], r.conj[1],
               r.synth_word, r.synth_target, r.fr_freq, r.noise, r.noise ? 10 * std::log10(65536.0 / r.noise) : 0.0,
               r.llr_mean, r.llr_model, r.llr_model > 0 ? 100 * (r.llr_mean / r.llr_model - 1) : 0.0);
+  if (r.pilots)
+    std::printf("  pilots in tracking %lld: gain %.4f, noise about the gain %.4f, error %.4f, 1 - gain %.4f\n",
+                (long long)r.pilots, r.pilot_gain, r.pilot_spread, r.pilot_error, 1 - r.pilot_gain);
   for (size_t i = 0; i < r.cma_starts.size(); i++)
     std::printf("  cma start %zu: bands x %s y %s, power %.3f %.3f\n", i, r.cma_starts[i].band_map[0].c_str(),
                 r.cma_starts[i].band_map[1].c_str(), r.cma_starts[i].out[0].power, r.cma_starts[i].out[1].power);

@@ -954,6 +954,7 @@ void Receiver::clock_back(const Cvec& out_x, const Cvec& out_y) {
   decisions(cpr_word, previous_fs, previous_origin);
   cpr_lock_rule(cpr_word);
   demapper_.noise_update(cpr_word);
+  if (dm_en_) pilot_statistics(cpr_word);
   llr_words_.clear();
   demapper_.step(cpr_word, dm_en_, demapper_.noise(), llr_words_);
   std::vector<int8_t> llr(12 * syms_);
@@ -961,6 +962,24 @@ void Receiver::clock_back(const Cvec& out_x, const Cvec& out_y) {
     for (int i = 0; i < 12 * syms_; i++) llr[i] = int8_t(w.llr[i]);
     decoder_.noise = demapper_.noise();
     decoder_.word(uint64_t(clock_), w.sof, llr.data());
+  }
+}
+
+// signal gain and noise of the pilots that reach the demapper
+
+void Receiver::pilot_statistics(const BackWord& cpr_out) {
+  for (int pol = 0; pol < 2; pol++) {
+    const std::vector<IQ>& z = pol ? cpr_out.y : cpr_out.x;
+    const std::vector<uint8_t>& ref = pol ? cpr_out.ref_y : cpr_out.ref_x;
+    for (int i = 0; i < syms_; i++) {
+      if (cpr_out.tag[i] != TAG_PILOT) continue;
+      const std::complex<double> p((ref[i] & 1) ? -362 : 362, (ref[i] & 2) ? -362 : 362);
+      const std::complex<double> y(z[i].re, z[i].im);
+      pilot_projection_ += std::real(y * std::conj(p)) / std::norm(p);
+      pilot_power_ += std::norm(y) / std::norm(p);
+      pilot_error_ += std::norm(y - p) / std::norm(p);
+      pilot_count_++;
+    }
   }
 }
 
@@ -1300,6 +1319,12 @@ LoopResult Receiver::run(int64_t clock_limit, bool verbose, int64_t trace) {
   if (decoder_.bits) {
     result_.llr_mean = decoder_.signed_llr_sum / decoder_.bits;
     result_.llr_model = decoder_.expected_llr_mean(result_.noise / 65536.0);
+  }
+  if (pilot_count_) {
+    result_.pilots = pilot_count_;
+    result_.pilot_gain = pilot_projection_ / pilot_count_;
+    result_.pilot_error = pilot_error_ / pilot_count_;
+    result_.pilot_spread = pilot_power_ / pilot_count_ - result_.pilot_gain * result_.pilot_gain;
   }
   result_.synth_word = int32_t(synth_word_);
   result_.synth_target = -setup_.channel.sco_ppm / (1 + setup_.channel.sco_ppm * 1e-6) * 4294.967296;

@@ -168,6 +168,11 @@ struct LoopResult {
   std::vector<FrameResult> frame_results;
   double llr_mean = 0;
   double llr_model = 0;
+  // pilots at the demapper input in tracking, in units of the symbol power
+  int64_t pilots = 0;
+  double pilot_gain = 0;
+  double pilot_spread = 0;
+  double pilot_error = 0;
   uint32_t noise = 0;
   int32_t synth_word = 0;
   double synth_target = 0;
@@ -215,6 +220,7 @@ class Receiver {
   void convergence(const front::Cvec error[2]);
   void clock_back(const front::Cvec& out_x, const front::Cvec& out_y);
   void decisions(const BackWord& cpr_out, const BackWord& fs_word, const Origin& origin);
+  void pilot_statistics(const BackWord& cpr_out);
   void dd_errors();
   void cpr_lock_rule(const BackWord& cpr_out);
   void sequencer();
@@ -302,6 +308,10 @@ class Receiver {
   BackWord held_fs_word_;
   Origin held_origin_;
   bool cpr_lock_ = false;
+  int64_t pilot_count_ = 0;
+  double pilot_projection_ = 0;
+  double pilot_power_ = 0;
+  double pilot_error_ = 0;
   int64_t cpr_known_[2] = {0, 0};
   int64_t lock_count_[2] = {0, 0};
   double lock_sum_[2] = {0, 0};
