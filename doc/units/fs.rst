@@ -166,11 +166,14 @@ The word counter follows ``cfg_sf_words`` at once. A change of
 ``FRAME.SF_WORDS`` while locked is therefore not tracked, and this is the
 specified behaviour, because the register side cannot know the superframe
 on which the transmitter changes its length. The trackers miss the training
-at the old position, drop the lock after ``cfg_fs_miss`` consecutive misses,
-and the sequencer re-acquires from its frame step. Until the lock drops the
-tags and known values follow the old position, so the LLR words of that
-interval carry wrong framing and must be discarded by the host. This was
-not run as a test.
+at the old position and drop the lock after ``cfg_fs_miss`` consecutive
+misses, unless the mis-tagged pilots end tracking on phase errors first.
+While timing holds its lock the sequencer then returns to its CMA step
+(control chapter, Return to CMA). Until tracking ends the tags and known
+values follow the old position, so the LLR words of that interval carry
+wrong framing and must be discarded by the host. ``track_loss`` commits a
+longer SF_WORDS in tracking, once with the default pilot phase bound and
+once with the bound at its largest value.
 
 The unit locks when both trackers are locked, the two streams matched
 different trainings and their aligned start words (below) are equal or
