@@ -43,6 +43,9 @@ TB_SRC := $(TB)/main.cpp $(TB)/tests.cpp $(TB)/bench.cpp $(TB)/sim.cpp $(TB)/cha
 CXXFLAGS_TB := -std=c++17 -DKB_SYMS=$(SYMS) -I$(MODEL) -I$(TB) -I$(GEN)
 # build the one-time code of the large generated model without optimization
 VL_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+LARGE_CXX ?= clang++-14
+LARGE_JOBS ?= 3
+LARGE_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # name:function:case[:pclk period in ps], case file in dv/tests/cases, empty for none
 TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_irq: \
@@ -78,11 +81,11 @@ LONG_TESTS := ladder_g:ladder:ladder_g ladder_g_16qam:ladder:ladder_g_16qam ladd
 	tracking_16qam:tracking:track_16qam tracking_16qam_dd:tracking_sweep:track_16qam_dd \
 	tracking_16qam_rde:tracking_sweep:track_16qam_rde \
 	awgn_qpsk:awgn:awgn_qpsk awgn_16qam:awgn:awgn_16qam awgn_64qam:awgn:awgn_64qam
-LARGE_TESTS := large_qpsk:ladder:large_qpsk large_qpsk_cd:ladder:large_qpsk_cd
+LARGE_TESTS := large_qpsk:ladder:large_qpsk large_qpsk_cd:ladder:large_qpsk_cd large_ladder_e:ladder:large_ladder_e
 
 LONG_ARGS ?= +trials=20
 
-.PHONY: run rerun corners long large model build run-list tests clean
+.PHONY: run rerun corners long large model build build-large compile-large run-list tests clean
 
 # the model checks need no design, so they run beside the Verilator build
 run:
@@ -115,8 +118,11 @@ long:
 	  TEST_TIMEOUT=36000
 
 large:
-	@$(MAKE) --no-print-directory build SYMS=128 BUILD=$(BUILD)/large
-	@$(MAKE) --no-print-directory run-list SYMS=128 BUILD=$(BUILD)/large LIST="$(LARGE_TESTS)" TEST_TIMEOUT=7200
+	@mkdir -p $(BUILD)/large
+	@rm -f $(BUILD)/large/results.txt
+	@$(MAKE) --no-print-directory build-large SYMS=128 BUILD=$(BUILD)/large COVERAGE=0; rc=$$?; \
+	  $(MAKE) --no-print-directory run-list SYMS=128 BUILD=$(BUILD)/large LIST="$(LARGE_TESTS)" TEST_TIMEOUT=7200; \
+	  exit $$rc
 
 # names of the default tests, for make coverage
 tests:
@@ -132,6 +138,31 @@ build: $(GEN)/kb_params.h
 		-Mdir $(OBJ) -o kb_rx_tb -CFLAGS "$(CXXFLAGS_TB)" -MAKEFLAGS "$(VL_OPT)" $(TB_SRC) \
 		>$(BUILD)/build.log 2>&1 \
 		|| echo "kb_rx build failed, see $(BUILD)/build.log"
+
+# The large model is verilated without --build and then compiled one generated file per process, because
+# verilator stays resident during its own build and groups the files into a few of about 100 MB each. Every
+# file goes through clang, because GCC runs out of 10 GB on the files that hold the sequential block
+# functions of the phase search and the transform stages. The 900 MB of generated code is compiled at -O0,
+# which takes a fraction of the time of -O1, and the testbench at -O1.
+build-large: $(GEN)/kb_params.h
+	@mkdir -p $(OBJ)
+	@rm -f $(BIN) $(OBJ)/*.gch
+	@command -v $(LARGE_CXX) >/dev/null || { echo "kb_rx large build needs $(LARGE_CXX), which is not on PATH"; exit 1; }
+	@cd $(ROOT) && $(VERILATOR) --cc --exe --assert \
+		--x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
+		-Irtl/include $(COV_FLAGS) $(RTL_SRC) $(PROBE_SV) $(COV_SV) --top-module kb_rx -GSYMS_PER_CLK=$(SYMS) \
+		-Mdir $(OBJ) -o kb_rx_tb -CFLAGS "$(CXXFLAGS_TB)" $(TB_SRC) \
+		>$(BUILD)/build.log 2>&1 \
+		|| { echo "kb_rx large verilation failed, see $(BUILD)/build.log"; exit 1; }
+	@$(MAKE) --no-print-directory compile-large
+
+compile-large:
+	@command -v $(LARGE_CXX) >/dev/null || { echo "kb_rx large build needs $(LARGE_CXX), which is not on PATH"; exit 1; }
+	@$(MAKE) --no-print-directory -C $(OBJ) -f Vkb_rx.mk -j$(LARGE_JOBS) CXX=$(LARGE_CXX) OPT_FAST=-O1 \
+		$(notdir $(TB_SRC:.cpp=.o)) >>$(BUILD)/build.log 2>&1 \
+		&& $(MAKE) --no-print-directory -C $(OBJ) -f Vkb_rx.mk -j$(LARGE_JOBS) VM_PARALLEL_BUILDS=1 \
+		CXX=$(LARGE_CXX) LINK=$(LARGE_CXX) $(LARGE_OPT) >>$(BUILD)/build.log 2>&1 \
+		|| { echo "kb_rx large compile failed, see $(BUILD)/build.log"; exit 1; }
 
 # one target per test, so that TEST_JOBS tests can run at once, with @ for the colons of its spec
 run-list:
