@@ -186,19 +186,14 @@ Weaknesses
   shift of 0 on the unit ports, which the register file refuses. Their
   lines count as covered, but no legal setting of the receiver reaches
   them.
-- ``make -C dv/tb large`` does not build the large model within 10 GB.
-  Verilator takes 12 minutes and 6.2 GB, and stays resident while its
-  ``--build`` step compiles four combined files per class, of about 100 MB
-  each. With ``JOBS=4`` the build reached 13.8 GB and Verilator was killed.
-  Compiled one generated file per process, every file but one fits in
-  about 1.2 GB. The one left is the sequential block function that holds the
-  phase search scoring, the derotators and transform stages of ``kb_eq``
-  and ``kb_ea``, and GCC 12.4 runs out of 10 GB on it at ``-O0`` and at
-  ``-O1``. Clang 14 compiles it at ``-O1`` in 16 s and 0.5 GB. The large runs
-  therefore used the Verilator output of ``make -C dv/tb large``, compiled
-  file by file (most files at ``-O0``) and that one file with Clang. The
-  Makefile has not been changed to do this, and a split of the large
-  functions by Verilator (``--output-split-cfuncs``) has not been tried.
+- ``make -C dv/tb large`` needs ``clang++-14`` and stops with a message
+  where it is missing. GCC 12.4 runs out of 10 GB at ``-O0`` and at ``-O1``
+  on the generated file that holds the sequential block function of the
+  phase search scoring, the derotators and the transform stages of
+  ``kb_eq`` and ``kb_ea``. The model is compiled at ``-O0``, because Clang at
+  ``-O1`` needs minutes for each of the largest generated files. A split of
+  the large functions by Verilator (``--output-split-cfuncs``) has not been
+  tried.
 - The timing lock on noise alone is held off by a thin margin: the
   coherent ratio ends between -0.058 and 0.047 against the entry threshold
   of 1/16 (``timing_lock`` in ``make -C dv/tb model``).

@@ -1889,6 +1889,39 @@ clocks, and the unit loops update once per block, so the large build is
 expected to acquire in about as many clocks as the small build. Both cases
 therefore allow 2,000,000 symbols to tracking, the 15,625 clocks that the
 500,000 symbols of the acquisition target take at the small build.
+``large_ladder_e`` is rung e of the bring-up ladder on the large build at
+20 dB: random SOP, a DGD of 2 T (a quarter of the reset span of 16 taps),
+5,000 ps/nm, 20 ppm and 2 GHz, with the same checks and limit.
+
+The large model is verilated without ``--build``, because Verilator stays
+resident during its own build and joins the generated C++ into four files
+per class of about 100 MB each, which took the build past 13.8 GB with four
+jobs. The generated makefile then compiles the 599 generated files one per
+process, three at a time (``LARGE_JOBS``), with Clang (``LARGE_CXX``,
+``clang++-14`` by default). GCC 12.4 runs out of 10 GB on the file that
+holds the sequential block function of the phase search and the transform
+stages. The model is compiled at ``-O0`` and the
+testbench at ``-O1``. The large build carries no coverage instrumentation.
+
+.. list-table:: Build of ``make -C dv/tb large``, under a 10 GB address-space limit
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
+   * - Verilation
+     - 10 min
+     - 6.2 GB
+   * - C++ compile and link, three jobs
+     - 21 min
+     - 2.2 GB for the three jobs together, 0.76 GB for the largest
+
+The machine ran other builds at a load average of 13 to 19 meanwhile. The
+testbench, the runtime library and the first 55 model files, 72 of the 612
+objects, came from an earlier compile at ``-O1`` that was stopped, because
+Clang at ``-O1`` took 4 minutes for a generated file of 5.5 MB and more
+than 10 minutes for each of 11 MB. A compile from scratch therefore takes a few
+minutes longer than the figure above.
 
 Internal properties
 -------------------

@@ -41,7 +41,7 @@ endif
 TB_SRC := $(TB)/main.cpp $(TB)/tests.cpp $(TB)/bench.cpp $(TB)/sim.cpp $(TB)/channel.cpp \
 	$(TB)/decoder.cpp $(TB)/snr_trace.cpp $(MODEL)/kb_model.cpp $(MODEL)/kb_regfile.cpp $(COMPARE_SRC)
 CXXFLAGS_TB := -std=c++17 -DKB_SYMS=$(SYMS) -I$(MODEL) -I$(TB) -I$(GEN)
-# build the one-time code of the large generated model without optimization
+# build the one-time code of the generated model without optimization
 VL_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 LARGE_CXX ?= clang++-14
 LARGE_JOBS ?= 3
@@ -85,7 +85,7 @@ LARGE_TESTS := large_qpsk:ladder:large_qpsk large_qpsk_cd:ladder:large_qpsk_cd l
 
 LONG_ARGS ?= +trials=20
 
-.PHONY: run rerun corners long large model build build-large compile-large run-list tests clean
+.PHONY: run rerun rerun-large corners long large model build build-large compile-large run-list tests clean
 
 # the model checks need no design, so they run beside the Verilator build
 run:
@@ -124,6 +124,11 @@ large:
 	  $(MAKE) --no-print-directory run-list SYMS=128 BUILD=$(BUILD)/large LIST="$(LARGE_TESTS)" TEST_TIMEOUT=7200; \
 	  exit $$rc
 
+# the large tests again on the last large build
+rerun-large:
+	@rm -f $(BUILD)/large/results.txt
+	@$(MAKE) --no-print-directory run-list SYMS=128 BUILD=$(BUILD)/large LIST="$(LARGE_TESTS)" TEST_TIMEOUT=7200
+
 # names of the default tests, for make coverage
 tests:
 	@echo $(foreach spec,$(TESTS),$(firstword $(subst :, ,$(spec))))
@@ -139,11 +144,10 @@ build: $(GEN)/kb_params.h
 		>$(BUILD)/build.log 2>&1 \
 		|| echo "kb_rx build failed, see $(BUILD)/build.log"
 
-# The large model is verilated without --build and then compiled one generated file per process, because
-# verilator stays resident during its own build and groups the files into a few of about 100 MB each. Every
-# file goes through clang, because GCC runs out of 10 GB on the files that hold the sequential block
-# functions of the phase search and the transform stages. The 900 MB of generated code is compiled at -O0,
-# which takes a fraction of the time of -O1, and the testbench at -O1.
+# The large model is verilated without --build, because verilator stays resident during its own build and
+# joins the files into a few of about 100 MB. Each generated file is then compiled alone with clang, because
+# GCC runs out of 10 GB on the sequential block function of the phase search and transform stages. The model
+# is compiled at -O0, where clang at -O1 takes minutes for each of the largest files.
 build-large: $(GEN)/kb_params.h
 	@mkdir -p $(OBJ)
 	@rm -f $(BIN) $(OBJ)/*.gch

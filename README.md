@@ -91,7 +91,7 @@ missing tool) and calls it. The targets are:
 | `make coverage` | Line, branch and functional coverage of the last `make test`, per unit and per bin, against `dv/coverage_reasons.txt` and `dv/coverage_bins.txt` |
 | `make unit T=<name>` | One unit test |
 | `make elab-large` | The Yosys checks on the large build, outside CI because several units need more memory and time than CI has |
-| `make -C dv/tb corners`, `long`, `large` | Top-level corner cases, long target runs, the large-build run, outside CI |
+| `make -C dv/tb corners`, `long`, `large` | Top-level corner cases, long target runs, the large-build run (which needs `clang++-14`), outside CI |
 | `make -C dv/model run CASES="..." SEEDS=...` | Closed-loop model of the whole receiver on the named cases, without the design, outside CI (`ARGS` passes model options) |
 | `make synth` | Each unit of the large build through synthesis and timing, outside CI |
 | `make pnr` | Layout of each block in `PNR_BLOCKS` at the small build, one config and SDC in `syn/`, outside CI |
