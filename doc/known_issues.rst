@@ -97,18 +97,6 @@ entry says otherwise.
        The ``awgn_*`` runs compare the design with a NumPy receiver of the
        same algorithms on the same link (``dv/py/awgn_model.py``). Their last
        run failed on acquisition or on too few decoded superframes.
-   * - ``large_qpsk``, ``large_qpsk_cd``
-     - ``make -C dv/tb large`` does not build the large model within 10 GB
-       (see weaknesses), so both stay listed. On the binary compiled by hand
-       both pass. They reach tracking after 9,383 and 8,444 clocks
-       (1,201,024 and 1,080,832 symbols) and decode three superframes with
-       no bit error and no pilot error, and every unit comparison passes.
-       MON_CD reads 5,000 ps/nm on the second. Their first run failed on the
-       ``tr``, ``cd``, ``fft``, ``eq`` and ``ea`` comparisons from the first
-       block after the forward transform, because the front-end comparison
-       held the small-build latencies of ``kb_cd``, ``kb_eq``, the timing
-       detector and the adaptation gradients. It now takes the large-build
-       values of the unit chapters.
 
 Missed targets
 --------------
@@ -176,8 +164,6 @@ Features not built yet
   the dispersion trials, so a refused CMA solution or a frame or frequency
   timeout while timing holds its lock repeats the timing step. No CMA
   quality gate and no count of repeated failures are built either.
-- A large-build rung with random SOP, a DGD of a quarter of the span,
-  2 GHz and 20 ppm has no case file and was not run.
 
 Weaknesses
 ----------
@@ -284,8 +270,9 @@ Weaknesses
 - The ``ea_dgd`` comparison pairs each change of the monitor with the pass
   whose ``moments_valid`` came 249 clocks earlier, with ``moments_valid``
   placed at L + 6 clocks after the last W read. Both figures were measured
-  at the small build only (the ``ea_dgd`` unit test and the span cases),
-  and the large build has not run at the top level.
+  at the small build (the ``ea_dgd`` unit test and the span cases). At the
+  large build the same pairing holds in the three runs of
+  ``make -C dv/tb large``, within 1.09 T/256 of the model.
 - The ``ea_entry`` unit test runs on the channel of seed 5. On the channel
   of seed 3 the CMA at MU = 10 stays near 4.8 dB for 2,560 blocks in the
   model and the design alike, and neither DD step recovers it.

@@ -1921,7 +1921,31 @@ testbench, the runtime library and the first 55 model files, 72 of the 612
 objects, came from an earlier compile at ``-O1`` that was stopped, because
 Clang at ``-O1`` took 4 minutes for a generated file of 5.5 MB and more
 than 10 minutes for each of 11 MB. A compile from scratch therefore takes a few
-minutes longer than the figure above.
+minutes longer than the figure above. The three tests then ran on that
+binary with ``make -C dv/tb rerun-large TEST_JOBS=3``, the test half of
+``large``, in 12.5 minutes together at 0.2 GB each.
+
+.. list-table:: Large-build runs, seed 1, ``make -C dv/tb large``
+   :header-rows: 1
+
+   * - Test
+     - Tracking after
+     - Tracking result
+   * - ``large_qpsk``
+     - 9,383 clocks (1,201,024 symbols)
+     - No bit error in 184,512 bits, no pilot error in 7,632, every unit
+       comparison passes, MON_DGD 0.996 T
+   * - ``large_qpsk_cd``
+     - 8,444 clocks (1,080,832 symbols)
+     - No bit error in 184,512 bits, no pilot error in 7,824, every unit
+       comparison passes, MON_CD 5,000 ps/nm
+   * - ``large_ladder_e``
+     - 9,248 clocks (1,183,744 symbols)
+     - No bit error in 184,512 bits, no pilot error in 7,824, every unit
+       comparison passes, MON_CD 5,000 ps/nm, MON_DGD 1.988 T
+
+The first two match the clocks of an earlier run of the same cases on a
+binary compiled by hand.
 
 Internal properties
 -------------------
@@ -4103,7 +4127,8 @@ joined, one with the noise estimate restart and one with the scan, DGD
 monitor and ``ea_dgd`` comparison changes. On the joined tree only the
 default list ran (``make ci``). The model checks
 (``model_check``, ``front_check``, ``back_check``, ``timing_lock``,
-``py_ber``) pass. The long and large-build lists were not run.
+``py_ber``) pass. The long list was not run. The large-build list passes
+(see long runs and the large build).
 
 .. list-table::
    :header-rows: 1
