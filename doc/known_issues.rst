@@ -97,18 +97,6 @@ entry says otherwise.
        The ``awgn_*`` runs compare the design with a NumPy receiver of the
        same algorithms on the same link (``dv/py/awgn_model.py``). Their last
        run failed on acquisition or on too few decoded superframes.
-   * - ``large_qpsk``, ``large_qpsk_cd``
-     - ``make -C dv/tb large`` does not build the large model within 10 GB
-       (see weaknesses), so both stay listed. On the binary compiled by hand
-       both pass. They reach tracking after 9,383 and 8,444 clocks
-       (1,201,024 and 1,080,832 symbols) and decode three superframes with
-       no bit error and no pilot error, and every unit comparison passes.
-       MON_CD reads 5,000 ps/nm on the second. Their first run failed on the
-       ``tr``, ``cd``, ``fft``, ``eq`` and ``ea`` comparisons from the first
-       block after the forward transform, because the front-end comparison
-       held the small-build latencies of ``kb_cd``, ``kb_eq``, the timing
-       detector and the adaptation gradients. It now takes the large-build
-       values of the unit chapters.
 
 Missed targets
 --------------
@@ -177,8 +165,6 @@ Features not built yet
 - ``make pnr`` on every block but ``kb_cordic``, which is routed. The routed
   ``kb_cordic`` netlist leaves reset from X with every output known, but has
   not been run through its unit test.
-- A large-build rung with random SOP, a DGD of a quarter of the span,
-  2 GHz and 20 ppm has no case file and was not run.
 
 Weaknesses
 ----------
@@ -195,19 +181,14 @@ Weaknesses
   shift of 0 on the unit ports, which the register file refuses. Their
   lines count as covered, but no legal setting of the receiver reaches
   them.
-- ``make -C dv/tb large`` does not build the large model within 10 GB.
-  Verilator takes 12 minutes and 6.2 GB, and stays resident while its
-  ``--build`` step compiles four combined files per class, of about 100 MB
-  each. With ``JOBS=4`` the build reached 13.8 GB and Verilator was killed.
-  Compiled one generated file per process, every file but one fits in
-  about 1.2 GB. The one left is the sequential block function that holds the
-  phase search scoring, the derotators and transform stages of ``kb_eq``
-  and ``kb_ea``, and GCC 12.4 runs out of 10 GB on it at ``-O0`` and at
-  ``-O1``. Clang 14 compiles it at ``-O1`` in 16 s and 0.5 GB. The large runs
-  therefore used the Verilator output of ``make -C dv/tb large``, compiled
-  file by file (most files at ``-O0``) and that one file with Clang. The
-  Makefile has not been changed to do this, and a split of the large
-  functions by Verilator (``--output-split-cfuncs``) has not been tried.
+- ``make -C dv/tb large`` needs ``clang++-14`` and stops with a message
+  where it is missing. GCC 12.4 runs out of 10 GB at ``-O0`` and at ``-O1``
+  on the generated file that holds the sequential block function of the
+  phase search scoring, the derotators and the transform stages of
+  ``kb_eq`` and ``kb_ea``. The model is compiled at ``-O0``, because Clang at
+  ``-O1`` needs minutes for each of the largest generated files. A split of
+  the large functions by Verilator (``--output-split-cfuncs``) has not been
+  tried.
 - The timing lock on noise alone is held off by a thin margin: the
   coherent ratio ends between -0.058 and 0.047 against the entry threshold
   of 1/16 (``timing_lock`` in ``make -C dv/tb model``).
@@ -298,8 +279,9 @@ Weaknesses
 - The ``ea_dgd`` comparison pairs each change of the monitor with the pass
   whose ``moments_valid`` came 249 clocks earlier, with ``moments_valid``
   placed at L + 6 clocks after the last W read. Both figures were measured
-  at the small build only (the ``ea_dgd`` unit test and the span cases),
-  and the large build has not run at the top level.
+  at the small build (the ``ea_dgd`` unit test and the span cases). At the
+  large build the same pairing holds in the three runs of
+  ``make -C dv/tb large``, within 1.09 T/256 of the model.
 - The ``ea_entry`` unit test runs on the channel of seed 5. On the channel
   of seed 3 the CMA at MU = 10 stays near 4.8 dB for 2,560 blocks in the
   model and the design alike, and neither DD step recovers it.

@@ -2047,6 +2047,63 @@ clocks, and the unit loops update once per block, so the large build is
 expected to acquire in about as many clocks as the small build. Both cases
 therefore allow 2,000,000 symbols to tracking, the 15,625 clocks that the
 500,000 symbols of the acquisition target take at the small build.
+``large_ladder_e`` is rung e of the bring-up ladder on the large build at
+20 dB: random SOP, a DGD of 2 T (a quarter of the reset span of 16 taps),
+5,000 ps/nm, 20 ppm and 2 GHz, with the same checks and limit.
+
+The large model is verilated without ``--build``, because Verilator stays
+resident during its own build and joins the generated C++ into four files
+per class of about 100 MB each, which took the build past 13.8 GB with four
+jobs. The generated makefile then compiles the 599 generated files one per
+process, three at a time (``LARGE_JOBS``), with Clang (``LARGE_CXX``,
+``clang++-14`` by default). GCC 12.4 runs out of 10 GB on the file that
+holds the sequential block function of the phase search and the transform
+stages. The model is compiled at ``-O0`` and the
+testbench at ``-O1``. The large build carries no coverage instrumentation.
+
+.. list-table:: Build of ``make -C dv/tb large``, under a 10 GB address-space limit
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
+   * - Verilation
+     - 10 min
+     - 6.2 GB
+   * - C++ compile and link, three jobs
+     - 21 min
+     - 2.2 GB for the three jobs together, 0.76 GB for the largest
+
+The machine ran other builds at a load average of 13 to 19 meanwhile. The
+testbench, the runtime library and the first 55 model files, 72 of the 612
+objects, came from an earlier compile at ``-O1`` that was stopped, because
+Clang at ``-O1`` took 4 minutes for a generated file of 5.5 MB and more
+than 10 minutes for each of 11 MB. A compile from scratch therefore takes a few
+minutes longer than the figure above. The three tests then ran on that
+binary with ``make -C dv/tb rerun-large TEST_JOBS=3``, the test half of
+``large``, in 12.5 minutes together at 0.2 GB each.
+
+.. list-table:: Large-build runs, seed 1, ``make -C dv/tb large``
+   :header-rows: 1
+
+   * - Test
+     - Tracking after
+     - Tracking result
+   * - ``large_qpsk``
+     - 9,383 clocks (1,201,024 symbols)
+     - No bit error in 184,512 bits, no pilot error in 7,632, every unit
+       comparison passes, MON_DGD 0.996 T
+   * - ``large_qpsk_cd``
+     - 8,444 clocks (1,080,832 symbols)
+     - No bit error in 184,512 bits, no pilot error in 7,824, every unit
+       comparison passes, MON_CD 5,000 ps/nm
+   * - ``large_ladder_e``
+     - 9,248 clocks (1,183,744 symbols)
+     - No bit error in 184,512 bits, no pilot error in 7,824, every unit
+       comparison passes, MON_CD 5,000 ps/nm, MON_DGD 1.988 T
+
+The first two match the clocks of an earlier run of the same cases on a
+binary compiled by hand.
 
 Internal properties
 -------------------
@@ -4261,7 +4318,8 @@ default list ran (``make ci``), and on the tree with the new loss and
 timeout tests it ran once more with coverage, where every test passed but
 ``acq_qpsk`` and ``dd_loop``, as listed. The model checks
 (``model_check``, ``front_check``, ``back_check``, ``timing_lock``,
-``py_ber``) pass. The long and large-build lists were not run.
+``py_ber``) pass. The long list was not run. The large-build list passes
+(see long runs and the large build).
 
 .. list-table::
    :header-rows: 1
