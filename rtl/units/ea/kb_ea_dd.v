@@ -27,7 +27,12 @@ module kb_ea_dd (
   localparam integer DIFF_W = SYM_W + 1;
   localparam integer LEFT = ERR_FRAC - SYM_FRAC;
   localparam integer READ_AHEAD_I = RETURN - 1;
-  localparam [AW-1:0] READ_AHEAD = READ_AHEAD_I[AW-1:0];
+  localparam integer READ_START_I = (1 << AW) - READ_AHEAD_I;
+  localparam [AW-1:0] READ_START = READ_START_I[AW-1:0];
+  localparam integer WORD_W = AW + 2 * SYM_BUS_W;
+  localparam integer GROUP_W = 512;
+  localparam integer GROUPS = (WORD_W / GROUP_W > 0) ? WORD_W / GROUP_W : 1;
+  localparam integer LAST_W = WORD_W - (GROUPS - 1) * GROUP_W;
 
   input wire clk;
   input wire rst_n;
@@ -42,39 +47,60 @@ module kb_ea_dd (
   output wire [LANE_BUS_W-1:0] out_x;
   output wire [LANE_BUS_W-1:0] out_y;
 
-  // the return is constant in clocks, so the store advances every clock and
-  // keeps the block number of each word for the tag
+  // block number of each stored word, for the tag
   reg [AW-1:0] ea_dd_eq_count;
-  reg [AW-1:0] ea_dd_clock;
-  wire [AW-1:0] ea_dd_addr = ea_dd_clock - READ_AHEAD;
-  wire [2*SYM_BUS_W-1:0] ea_dd_sym;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ea_dd_eq_count <= {AW{1'b0}};
-      ea_dd_clock <= {AW{1'b0}};
-    end else begin
-      if (eq_valid) begin
-        ea_dd_eq_count <= ea_dd_eq_count + 1'b1;
-      end
-      ea_dd_clock <= ea_dd_clock + 1'b1;
+    end else if (eq_valid) begin
+      ea_dd_eq_count <= ea_dd_eq_count + 1'b1;
     end
   end
 
-  // The store is read one clock ahead of the return, so the equalizer word waits at the read
-  // port when its decision arrives and the error enters the transform on that same clock.
-  kb_ram_1r1w #(
-      .AW(AW),
-      .DW(AW + 2 * SYM_BUS_W)
-  ) u_ram (
-      .clk(clk),
-      .we(1'b1),
-      .waddr(ea_dd_clock),
-      .wdata({ea_dd_eq_count, eq_y, eq_x}),
-      .re(1'b1),
-      .raddr(ea_dd_addr),
-      .rdata({out_tag, ea_dd_sym})
-  );
+  wire [WORD_W-1:0] ea_dd_word = {ea_dd_eq_count, eq_y, eq_x};
+  wire [WORD_W-1:0] ea_dd_read;
+  wire [2*SYM_BUS_W-1:0] ea_dd_sym = ea_dd_read[2*SYM_BUS_W-1:0];
+
+  assign out_tag = ea_dd_read[WORD_W-1-:AW];
+
+  // The store advances every clock, because the return is constant in clocks. It is read one
+  // clock ahead of the return, so the equalizer word waits at the read port when its decision
+  // arrives and the error enters the transform on that same clock.
+
+  // Every group of eight macro columns gets its own address counters, because one counter
+  // cannot drive the address pins of all 97 macros of the large build within a clock.
+  genvar g;
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+      localparam integer WIDTH = (g == GROUPS - 1) ? LAST_W : GROUP_W;
+      reg [AW-1:0] ea_dd_waddr;
+      reg [AW-1:0] ea_dd_raddr;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ea_dd_waddr <= {AW{1'b0}};
+          ea_dd_raddr <= READ_START;
+        end else begin
+          ea_dd_waddr <= ea_dd_waddr + 1'b1;
+          ea_dd_raddr <= ea_dd_raddr + 1'b1;
+        end
+      end
+
+      kb_ram_1r1w #(
+          .AW(AW),
+          .DW(WIDTH)
+      ) u_ram (
+          .clk(clk),
+          .we(1'b1),
+          .waddr(ea_dd_waddr),
+          .wdata(ea_dd_word[g*GROUP_W+:WIDTH]),
+          .re(1'b1),
+          .raddr(ea_dd_raddr),
+          .rdata(ea_dd_read[g*GROUP_W+:WIDTH])
+      );
+    end
+  endgenerate
 
   assign out_valid = dd_valid;
 
