@@ -381,6 +381,7 @@ The runs below were made on the current tree by these commands::
    SLACK_PREFIXES="loop_coh loop_lock_count lock" make synth SYNTH_UNITS=kb_tr_loop:DET_W=33 SYN_MEMORY_KB=7000000
    make synth SYNTH_UNITS="kb_ea_dd:SYMS_PER_CLK=128,ERR_W=16,ERR_FRAC=11,AW=7,RETURN=50" SYN_MEMORY_KB=7000000
    make synth SYNTH_UNITS="kb_fft_butterfly:NPTS=256,W=16,STAGE=0" ABC_AREA=1 SYN_MEMORY_KB=7000000
+   make synth SYNTH_UNITS=kb_fr_nco SYN_MEMORY_KB=7000000
 
 The butterfly run uses the area script, as its earlier runs did, and the
 others the speed script. Input is the worst slack of a path from an input
@@ -488,6 +489,24 @@ reset launches included, equals the data figure. Every run but
      - 374
      - 2.5
      - ``in_data`` port to ``out_data``
+   * - ``kb_fr_nco``
+     - 40,510
+     - 6,395.6
+     - 772.2
+     - 75.0
+     - 1,322.7
+     - 37.2
+     - 772.2
+     - 268.8
+     - 546
+     - 0.4
+     - ``freq`` port to ``nco_low_s1``
+
+``kb_fr_nco`` is the parallel oscillator of ``kb_fr``, which did not finish
+as a whole. Its worst path starts at the ``freq`` port with the full input
+delay and ends in the small multiples of the frequency word. ``kb_fr_est``
+is still untimed at the large build, and so are the lane derotators of
+``kb_fr`` itself, a phasor and two complex products per lane.
 
 ``kb_ctl_seq`` holds ``kb_ctl_scan``, and ``kb_tr_loop`` gets the widths
 that ``kb_tr`` gives it at either build. The worst paths of both sequencer
@@ -596,6 +615,21 @@ among them the band filter of ``kb_ea_pmd`` and the loss term of
      - ``loop_lock_count``, ``lock``
      - ``cfg_tone_min`` port
      - 827.6, 900.0
+   * - ``kb_fr_nco``
+     - Phase accumulator, S times the frequency word per clock
+     - ``nco_acc``
+     - ``nco_acc``
+     - 1,349.8
+   * - ``kb_fr_nco``
+     - Lane offsets from three multiples of the frequency word
+     - ``nco_offset_s2``
+     - ``nco_low_s1``
+     - 1,291.7
+   * - ``kb_fr_nco``
+     - Lane phases, accumulator plus lane offset
+     - ``lane_phase``
+     - ``nco_acc``
+     - 1,308.0
    * - ``kb_ea_dd`` and ``kb_fft_butterfly``
      - DD error, from the store read through the subtraction into the first
        butterfly
