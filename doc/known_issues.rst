@@ -168,9 +168,12 @@ Features not built yet
   acquisition gains) and are not in the RTL. TR_KP = 1 lies outside the
   inner-loop analysis of the timing recovery chapter, which must be redone
   first.
-- ``make pnr`` on every block but ``kb_cordic``, which is routed. The routed
-  ``kb_cordic`` netlist leaves reset from X with every output known, but has
-  not been run through its unit test.
+- ``make pnr`` on every block but ``kb_cordic`` and ``kb_cmul``, which are
+  routed. Both routed netlists leave reset from X with every output known.
+  The routed ``kb_cmul`` passes its unit test in Icarus, run by hand, and the
+  routed ``kb_cordic`` has not been run through its unit test. The layout of
+  ``kb_fr_fine`` stopped out of memory in its detailed route, under a limit
+  of 5 GB, and has no routed figures.
 - Fallback of a failed acquisition step to the earliest step whose lock
   was lost. Every timeout and every loss still restarts the sequencer from
   the dispersion trials, so a refused CMA solution or a frame or frequency

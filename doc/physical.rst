@@ -30,7 +30,14 @@ written with zeros. The write mask is tied high, because every write covers
 the whole word.
 
 The register file is used rather than the one-port ``fakeram``, because all
-three buffers write and read in the same clock. A one-port macro would need
+three buffers write and read in the same clock.
+
+The DD store of ``kb_ea_dd`` is split into groups of 512 bits, eight macro
+columns each, and the last group also takes the remainder of the word. Every
+group has its own write and read address counters. Both count every clock
+from reset, the read counter starting ``RETURN`` - 1 words behind the write
+counter, so every copy holds the same address on every clock and the store
+behaves as one array. A one-port macro would need
 two banks in ping-pong and twice the area.
 
 .. list-table::
@@ -50,10 +57,11 @@ two banks in ping-pong and twice the area.
      - 1R1W
      - 64 x ``fakeregfile_128x64``
      - 256 x ``fakeregfile_128x64``
-   * - ``kb_ea`` ``u_dd.u_ram`` (equalizer output and block number delay)
+   * - ``kb_ea`` ``u_dd.g_group[*].u_ram`` (equalizer output and block
+       number delay)
      - 128
-     - 1,543
-     - 6,151
+     - 1,543, in 3 groups
+     - 6,151, in 12 groups
      - 1R1W
      - 25 x ``fakeregfile_128x64``
      - 97 x ``fakeregfile_128x64``
@@ -199,8 +207,9 @@ propagated clocks and parasitics estimated from placement, and the routed
 figures use the parasitics extracted from the detailed route. The first
 detailed routes of ``kb_ctl`` and ``kb_cordic`` were started on a heavily
 loaded machine and stopped in their first iteration, with 906 to 1,955
-violations still open. ``kb_cordic`` was routed again on the current tree
-and meets every check of ``make pnr``. ``kb_ctl`` has no routed layout.
+violations still open. ``kb_cordic`` and ``kb_cmul`` were routed on the
+current tree and meet every check of ``make pnr``. ``kb_ctl`` has no routed
+layout.
 
 .. list-table::
    :header-rows: 1
@@ -227,6 +236,17 @@ and meets every check of ``make pnr``. ``kb_ctl`` has no routed layout.
      - 66.9
      - no
      - not run
+   * - ``kb_cmul``
+     - 16 x 16
+     - 7,799
+     - 945
+     - routed, extracted
+     - 452.4
+     - 111.1
+     - 1,208.9
+     - 58.4
+     - yes
+     - 0
    * - ``kb_cordic``
      - W = PW = 16, rotation
      - 15,551
@@ -293,6 +313,17 @@ and meets every check of ``make pnr``. ``kb_ctl`` has no routed layout.
      - 19.9
      - not finished
      - not finished
+   * - ``kb_fr_fine``
+     - S = 32
+     - 27,438
+     - 3,311
+     - global route
+     - 696.2
+     - 47.4
+     - not reported
+     - 32.2
+     - not finished
+     - not finished
    * - ``kb_fft``
      - NPTS = 16, W = 16
      - 49,368
@@ -317,6 +348,19 @@ worst path runs from ``in_data`` through the first butterfly stage into its
 saturation flag. After clock tree synthesis the hold margin of both routed
 blocks is small at the slow corner (0.6 ps in ``kb_ctl`` and 1.0 ps in
 ``kb_cordic``). On the extracted layout of ``kb_cordic`` it is 44.2 ps.
+
+The ``kb_fr_fine`` run (``make pnr PNR_BLOCKS=kb_fr_fine``) placed 30,067
+instances at 42 % utilization (3,489 um^2) and passed global route. Its
+detailed route ran under a virtual memory limit of 5 GB, because the machine
+is shared, and stopped out of memory after 17 minutes in its first
+iteration, at a resident peak of 4.7 GB. The block therefore has no routed
+layout, no extracted timing and no Icarus run of its netlist. Its global
+route figures are those of the flow's own report, which gives the worst
+setup slack at the slow corner only. The worst setup path starts at the
+``neg_x`` port and ends in ``err_im``, the sign turn of the inverted
+polarization into the pilot error sum, as at the large build. No unit test
+drives ``kb_fr_fine`` alone, so its netlist has no test to pass beyond the
+Icarus run.
 
 The routed ``kb_cordic`` was made by ``make pnr PNR_BLOCKS=kb_cordic
 SYN_CORES=4`` and gives this layout report:
@@ -350,6 +394,40 @@ Its worst setup path runs from the last micro-rotation register
 worst hold endpoint at the slow corner is the input stage register
 ``cordic_s0_z``. The routed netlist has not been run through the unit test of
 ``kb_cordic``.
+
+The routed ``kb_cmul`` was made by ``make pnr PNR_BLOCKS=kb_cmul`` with
+``SYN_CORES`` = 2 and gives this layout report:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Nets routed
+     - 7,720 of 7,720
+   * - Router DRC violations
+     - 0, after four iterations (1,123, 57, 20, 0)
+   * - Antenna violations
+     - 0 nets, 0 pins
+   * - Design area
+     - 956 um^2
+   * - Utilization
+     - 41 %
+   * - Setup and hold, slow corner
+     - 452.4 ps and 111.1 ps
+   * - Setup and hold, fast corner
+     - 1,208.9 ps and 58.4 ps
+   * - Routed netlist from X through reset in Icarus
+     - 3 of 3 outputs known
+   * - Wall time and peak memory
+     - 18 minutes, 2.8 GB (detailed route)
+
+Its worst setup path starts at the ``b_im`` port, with the port's input
+delay, and ends in the partial product register ``cmul_s1_ri``. Its worst
+hold endpoint at the fast corner is the output register of ``p_im``.
+``kb_cmul`` has no reset, so the Icarus run checks only that the outputs
+are known once the pipeline has filled with the zero inputs.
+UNITTEST_PLACEHOLDER
 
 Large build synthesis
 ---------------------
@@ -1089,4 +1167,5 @@ Blocks not run
    * - Layouts of ``kb_ic``, ``kb_tr``, ``kb_cd``, ``kb_eq``, ``kb_ea``,
        ``kb_fs``, ``kb_fr``, ``kb_cpr`` and ``kb_dm``
      - Not run yet. Their layouts at the small build, and the Icarus run of
-       the routed netlist from X, are still to be done.
+       the routed netlist from X, are still to be done. Of ``kb_fr`` only
+       ``kb_fr_fine`` was started, and it stopped in the detailed route.
