@@ -130,7 +130,7 @@ Missed targets
    * - Timing loop within 32 clocks at the large build
      - The small build measures 30 clocks (``tr_delay``, ``make -C dv/tb run``). The large build sums to 35 clocks from the unit latencies. The phase margin at the largest gain is 37 degrees there, against 44 degrees at the small build.
    * - 384 MHz at the large build
-     - Not shown. ``make synth`` met 2,604 ps on ``kb_ctl``, ``kb_ic_dc``, ``kb_ic_sum``, ``kb_fr_fine``, the pipelined ``kb_dm_snr`` (+949 ps, -3,049 ps before), ``kb_ea_sing``, ``kb_ea_pmd``, ``kb_ctl_seq`` with ``kb_ctl_scan``, ``kb_tr_loop`` and the first butterfly of the 256-point error transform. ``kb_ea_dd`` misses it before placement on the unbuffered address nets of its 97 macros. ``kb_dm``, ``kb_ic``, ``kb_tr``, ``kb_fs``, ``kb_fr``, ``kb_fs_corr``, ``kb_cpr_window`` and ``kb_ea_pow`` reached the 8 GB memory limit, and ``kb_fr_est`` the time limit. ``kb_cd``, ``kb_eq``, ``kb_ea`` and ``kb_cpr`` were not run as units. The physical design chapter lists a proposed fix for each.
+     - Not shown. ``make synth`` met 2,604 ps on ``kb_ctl``, ``kb_ic_dc``, ``kb_ic_sum``, ``kb_fr_fine``, the pipelined ``kb_dm_snr`` (+949 ps, -3,049 ps before), ``kb_ea_sing``, ``kb_ea_pmd``, ``kb_ctl_seq`` with ``kb_ctl_scan``, ``kb_tr_loop``, the first butterfly of the 256-point error transform, ``kb_fr_nco`` (+772 ps) and ``kb_ea_dd`` (+559 ps, -7,195 ps before its address counters were copied per group of macros). ``kb_dm``, ``kb_ic``, ``kb_tr``, ``kb_fs``, ``kb_fr``, ``kb_fs_corr``, ``kb_cpr_window`` and ``kb_ea_pow`` reached the 8 GB memory limit, and ``kb_fr_est`` the time limit. ``kb_cd``, ``kb_eq``, ``kb_ea`` and ``kb_cpr`` were not run as units. The physical design chapter lists a proposed fix for each.
    * - Unit tests within 90 seconds of build and run
      - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` reuse the compiled models of ``ea_cma`` and ``cpr_bps``. ``make unit-tests JOBS=4`` took 1,325 s on a loaded machine.
    * - Every cover point of the test plan hit
@@ -210,10 +210,10 @@ Weaknesses
   first butterfly. At the large build it meets the clock before placement
   when timed across the ``make synth`` runs of ``kb_ea_dd`` and the first
   butterfly, but the joined netlist has not been timed and has no layout.
-- ``kb_ea_dd`` misses the clock before placement at the large build
-  (``make synth``), because its write counter reaches the address pins of 97
-  register file macros through unbuffered nets. A placement to time them buffered
-  did not finish (see the physical design chapter).
+- ``kb_ea_dd`` meets the clock before placement at the large build
+  (``make synth``) with one pair of address counters per group of eight or
+  nine macros, but each address net still reaches its macros unbuffered, and
+  no placement of the block has finished to time them buffered.
 - The span constraint drops time-domain differences of up to 7 LSB, so a tap
   outside the span can keep up to 7 LSB (``ea_cons``: 8.8e-4 against a
   bound of 9.8e-4).

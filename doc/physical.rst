@@ -427,7 +427,15 @@ delay, and ends in the partial product register ``cmul_s1_ri``. Its worst
 hold endpoint at the fast corner is the output register of ``p_im``.
 ``kb_cmul`` has no reset, so the Icarus run checks only that the outputs
 are known once the pipeline has filled with the zero inputs.
-UNITTEST_PLACEHOLDER
+The ``cmul`` unit test was run by hand in Icarus on the routed netlist
+(``6_final.v``) with the ASAP7 cell models. The run used a copy of the
+testbench that keeps only the 16-bit parameter set of the layout, because
+the netlist has no parameters. Icarus 13 does not take an ``inout``
+function argument or an initialized declaration in an automatic function,
+so the copy returns the saturation flag through a module variable and
+assigns its locals after their declarations. It passed all 101,296 checks,
+7,379 of them saturated, in 20 minutes. ``make pnr`` does not run this
+test.
 
 Large build synthesis
 ---------------------
@@ -465,8 +473,8 @@ The butterfly run uses the area script, as its earlier runs did, and the
 others the speed script. Input is the worst slack of a path from an input
 port, Output the latest arrival at an output port, and Peak the largest
 resident set of synthesis in GB. In each run the raw setup slack, with
-reset launches included, equals the data figure. Every run but
-``kb_ea_dd`` meets 2,604 ps at both corners.
+reset launches included, equals the data figure. Every run meets 2,604 ps
+at both corners.
 
 .. list-table::
    :header-rows: 1
@@ -544,17 +552,17 @@ reset launches included, equals the data figure. Every run but
      - 0.3
      - ``det_re`` port to ``loop_mag``
    * - ``kb_ea_dd``, large build parameters
-     - 34,613
-     - 30,631.8
-     - -7,195.4
+     - 37,263
+     - 30,966.3
+     - 559.0
      - 65.0
-     - -5,973.1
+     - 812.5
      - 5.8
-     - 493.4
-     - 1,329.4
-     - 123
+     - 559.0
+     - 1,263.8
+     - 109
      - 0.4
-     - ``ea_dd_clock`` to ``ea_dd_clock``
+     - ``dd_x`` port to ``out_x``
    * - ``kb_fft_butterfly:NPTS=256,W=16,STAGE=0``
      - 130,665
      - 15,007.0
@@ -708,32 +716,48 @@ among them the band filter of ``kb_ea_pmd`` and the loss term of
      - ``lane_phase``
      - ``nco_acc``
      - 1,308.0
+   * - ``kb_ea_dd``
+     - Address counters of the store
+     - ``g_group[0].ea_dd_raddr``, ``g_group[0].ea_dd_waddr``
+     - the same registers
+     - 2,067.8, 2,075.0
+   * - ``kb_ea_dd``
+     - Read and write address pins of the last group, nine macros
+     - ``raddr_in`` and ``waddr_in`` of ``g_group[11]``
+     - ``g_group[11]`` counters
+     - 2,140.8, 2,140.8
    * - ``kb_ea_dd`` and ``kb_fft_butterfly``
      - DD error, from the store read through the subtraction into the first
        butterfly
      - butterfly ``out_data``
      - ``kb_ea_dd`` outputs
-     - 671.5, less one multiplexer
+     - 737.1, less one multiplexer
 
 The DD error path has no register between ``kb_ea_dd`` and the first
 butterfly of ``kb_ea_etx``, so it is timed across the two runs. Its slack is
 the input slack of the butterfly, plus the 781.2 ps of input delay, less the
-latest output arrival of ``kb_ea_dd`` (1,219.7 + 781.2 - 1,329.4). The error
+latest output arrival of ``kb_ea_dd`` (1,219.7 + 781.2 - 1,263.8). The error
 multiplexer of ``kb_ea`` between the blind and the DD error is one gate
 level that is in neither run. The output arrival is the worst over every
 start, so the figure is pessimistic where that path starts at the ``dd_x``
 or ``dd_y`` port with its full input delay.
 
-``kb_ea_dd`` fails before placement on the nets of its write counter. The
-flop of bit 0 of ``ea_dd_clock`` drives 103 loads (3,218 ps), and one
-``INVx1`` then carries the bit to the write address of all 97 register file
-macros (6,485 ps). The logic on the path is one inverter and two gates, so
-the figure measures the unbuffered nets and not the logic depth. A placement of ``kb_ea_dd``
-at the large build, to time these nets after the flow buffers them, stopped
-at pin placement at 40 % utilization, because its 20,492 ports do not fit
-the die perimeter. A second attempt at 12 % utilization
-(``CORE_UTILIZATION=12``) was stopped after 31 minutes, still in global
-placement, and gave no figure, so the nets have not been timed buffered.
+Before its store was split, ``kb_ea_dd`` missed the clock by 7,195.4 ps at
+the slow corner (-5,973.1 ps at the fast corner) with the same command, on
+the net of its single write counter. The flop of bit 0 drove 103 loads
+(3,218 ps), and one ``INVx1`` then carried the bit to the write address of
+all 97 register file macros (6,485 ps). With a pair of address counters per
+group of eight or nine macros, the counters and the macro address pins have
+more than 2,000 ps of slack, and the worst path of the run is the port to
+port path through the error subtraction. The counters add 161 flops and
+2,650 cells, the store keeps its 97 macros, and the words are written and
+read on the same clocks as before, so the DD loop keeps its 77 clocks at
+the small build (``dd_loop``). The address nets still carry up to nine
+macro loads each without buffers, and a placement to time them buffered has
+not been run. An earlier placement of ``kb_ea_dd`` at the large build
+stopped at pin placement at 40 % utilization, because its 20,492 ports do
+not fit the die perimeter. A second attempt at 12 % utilization
+(``CORE_UTILIZATION=12``) was stopped after 31 minutes in global placement.
 
 Earlier runs
 ~~~~~~~~~~~~
