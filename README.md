@@ -166,8 +166,8 @@ unless stated.
 | Structural checks of the large build, one unit at a time within 10 GB | 7 of 10 units pass (`kb_cd`, `kb_ctl`, `kb_eq`, `kb_fr`, `kb_fs`, `kb_ic`, `kb_tr`) and so does the connection run of the top, made by hand. `kb_cpr`, `kb_ea` and `kb_dm` stop at the memory limit (fails) | `make elab-large ELAB_JOBS=1` |
 | Large build, cold start in DP-QPSK at 20 dB with 1 T DGD, 1 GHz and 10 ppm, without dispersion and at 5,000 ps/nm | tracking after 9,383 and 8,444 clocks (1,201,024 and 1,080,832 symbols), no bit error and no pilot error, every unit comparison passes, MON_CD 5,000 ps/nm | `make -C dv/tb large` (`large_qpsk`, `large_qpsk_cd`), compiled by hand as `doc/known_issues.rst` describes |
 | Layout of `kb_cordic`, small build, extracted | every net routed, no router DRC or antenna violation, setup and hold +862.9 and +44.2 ps (slow), +1,529.4 and +30.5 ps (fast), routed netlist leaves reset from X with every output known | `make pnr PNR_BLOCKS=kb_cordic` |
-| Layout of `kb_cmul` (16 x 16 bits), extracted | every net routed, no router DRC or antenna violation, setup and hold +452.4 and +111.1 ps (slow), +1,208.9 and +58.4 ps (fast), routed netlist leaves reset from X with every output known | `make pnr PNR_BLOCKS=kb_cmul` |
-| Layout of `kb_fr_fine`, small build | global route met, setup +696.2 ps (slow), hold +47.4 ps (slow) and +32.2 ps (fast); the detailed route stopped out of memory at 5 GB | `make pnr PNR_BLOCKS=kb_fr_fine` |
+| Layout of `kb_cmul` (16 x 16 bits), extracted | every net routed, no router DRC or antenna violation, setup and hold +452.4 and +111.1 ps (slow), +1,208.9 and +58.4 ps (fast), routed netlist leaves reset from X with every output known and passes the `cmul` unit test in Icarus (run by hand) | `make pnr PNR_BLOCKS=kb_cmul` |
+| Layout of `kb_fr_fine`, small build | global route met, setup +696.2 ps (slow), hold +47.4 ps (slow) and +32.2 ps (fast), and the detailed route stopped out of memory at 5 GB (missed) | `make pnr PNR_BLOCKS=kb_fr_fine` |
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine`, the pipelined `kb_dm_snr` (+949 ps), `kb_ea_sing` (+537 ps), `kb_ea_pmd` (+756 ps), `kb_ctl_seq` (+326 ps), `kb_tr_loop` (+473 ps), the first 256-point butterfly (+1,220 ps), `kb_fr_nco` (+772 ps) and `kb_ea_dd` with its address counters copied per group of macros (+559 ps, -7,195 ps before) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
 | Cold-start acquisition at 9 dB, reset values | tracking after 291,648 symbols, BER 3.6e-3 against a bound of 6.0e-3, LLR scale 11.5 % low (fails) | `make -C dv/tb run` (`acq_qpsk`) |
 | Acquisition target, 16 seeds, reset values (MU = 7, SYN_KI = 2) | 16 of 16 acquire, worst 467,520 and median 360,288 symbols, BER 3.0e-3 to 4.1e-3 against 6.0e-3 (closed-loop model given the two values by its case: 16 of 16, worst 447,296, median 365,376) | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, `make -C dv/model run CASES=acq_target_mu7` |
