@@ -337,8 +337,8 @@ layout.
      - not run
 
 Every path of these units meets 2,604 ps at the slow corner with at least
-560 ps to spare. The worst path in ``kb_cmul`` runs from the ``a_re`` port
-through the partial products into the product register. In ``kb_cordic``
+452 ps to spare. At floorplan the worst path in ``kb_cmul`` runs from the
+``a_re`` port through the partial products into the product register. In ``kb_cordic``
 it is a pair of micro-rotations within one stage. In ``kb_ctl`` it is the
 reset synchronizer output ``core_rst_n``, which drives 744 flops and the
 output port. Straight after synthesis, before the flow buffers that net,
