@@ -30,14 +30,7 @@ written with zeros. The write mask is tied high, because every write covers
 the whole word.
 
 The register file is used rather than the one-port ``fakeram``, because all
-three buffers write and read in the same clock.
-
-The DD store of ``kb_ea_dd`` is split into groups of 512 bits, eight macro
-columns each, and the last group also takes the remainder of the word. Every
-group has its own write and read address counters. Both count every clock
-from reset, the read counter starting ``RETURN`` - 1 words behind the write
-counter, so every copy holds the same address on every clock and the store
-behaves as one array. A one-port macro would need
+three buffers write and read in the same clock. A one-port macro would need
 two banks in ping-pong and twice the area.
 
 .. list-table::
@@ -72,6 +65,13 @@ two banks in ping-pong and twice the area.
      - 1R1W
      - 28 x ``fakeregfile_128x64``
      - 151 x ``fakeregfile_32x46``
+
+The DD store of ``kb_ea_dd`` is split into groups of 512 bits, eight macro
+columns each, and the last group also takes the remainder of the word. Every
+group has its own write and read address counters. Both count every clock
+from reset, the read counter starting ``RETURN`` - 1 words behind the write
+counter, so every copy holds the same address on every clock and the store
+behaves as one array.
 
 The simulation models of the three macros are in ``rtl/common`` under the
 macro names and are listed in ``rtl/macros.f``. Every simulation and the
