@@ -50,10 +50,11 @@ two banks in ping-pong and twice the area.
      - 1R1W
      - 64 x ``fakeregfile_128x64``
      - 256 x ``fakeregfile_128x64``
-   * - ``kb_ea`` ``u_dd.u_ram`` (equalizer output and block number delay)
+   * - ``kb_ea`` ``u_dd.g_group[*].u_ram`` (equalizer output and block
+       number delay)
      - 128
-     - 1,543
-     - 6,151
+     - 1,543, in 3 groups
+     - 6,151, in 12 groups
      - 1R1W
      - 25 x ``fakeregfile_128x64``
      - 97 x ``fakeregfile_128x64``
@@ -64,6 +65,13 @@ two banks in ping-pong and twice the area.
      - 1R1W
      - 28 x ``fakeregfile_128x64``
      - 151 x ``fakeregfile_32x46``
+
+The DD store of ``kb_ea_dd`` is split into groups of 512 bits, eight macro
+columns each, and the last group also takes the remainder of the word. Every
+group has its own write and read address counters. Both count every clock
+from reset, the read counter starting ``RETURN`` - 1 words behind the write
+counter, so every copy holds the same address on every clock and the store
+behaves as one array.
 
 The simulation models of the three macros are in ``rtl/common`` under the
 macro names and are listed in ``rtl/macros.f``. Every simulation and the
@@ -199,8 +207,9 @@ propagated clocks and parasitics estimated from placement, and the routed
 figures use the parasitics extracted from the detailed route. The first
 detailed routes of ``kb_ctl`` and ``kb_cordic`` were started on a heavily
 loaded machine and stopped in their first iteration, with 906 to 1,955
-violations still open. ``kb_cordic`` was routed again on the current tree
-and meets every check of ``make pnr``. ``kb_ctl`` has no routed layout.
+violations still open. ``kb_cordic`` and ``kb_cmul`` were routed on the
+current tree and meet every check of ``make pnr``. ``kb_ctl`` has no routed
+layout.
 
 .. list-table::
    :header-rows: 1
@@ -227,6 +236,17 @@ and meets every check of ``make pnr``. ``kb_ctl`` has no routed layout.
      - 66.9
      - no
      - not run
+   * - ``kb_cmul``
+     - 16 x 16
+     - 7,799
+     - 945
+     - routed, extracted
+     - 452.4
+     - 111.1
+     - 1,208.9
+     - 58.4
+     - yes
+     - 0
    * - ``kb_cordic``
      - W = PW = 16, rotation
      - 15,551
@@ -293,6 +313,17 @@ and meets every check of ``make pnr``. ``kb_ctl`` has no routed layout.
      - 19.9
      - not finished
      - not finished
+   * - ``kb_fr_fine``
+     - S = 32
+     - 27,438
+     - 3,311
+     - global route
+     - 696.2
+     - 47.4
+     - not reported
+     - 32.2
+     - not finished
+     - not finished
    * - ``kb_fft``
      - NPTS = 16, W = 16
      - 49,368
@@ -306,8 +337,8 @@ and meets every check of ``make pnr``. ``kb_ctl`` has no routed layout.
      - not run
 
 Every path of these units meets 2,604 ps at the slow corner with at least
-560 ps to spare. The worst path in ``kb_cmul`` runs from the ``a_re`` port
-through the partial products into the product register. In ``kb_cordic``
+452 ps to spare. At floorplan the worst path in ``kb_cmul`` runs from the
+``a_re`` port through the partial products into the product register. In ``kb_cordic``
 it is a pair of micro-rotations within one stage. In ``kb_ctl`` it is the
 reset synchronizer output ``core_rst_n``, which drives 744 flops and the
 output port. Straight after synthesis, before the flow buffers that net,
@@ -317,6 +348,19 @@ worst path runs from ``in_data`` through the first butterfly stage into its
 saturation flag. After clock tree synthesis the hold margin of both routed
 blocks is small at the slow corner (0.6 ps in ``kb_ctl`` and 1.0 ps in
 ``kb_cordic``). On the extracted layout of ``kb_cordic`` it is 44.2 ps.
+
+The ``kb_fr_fine`` run (``make pnr PNR_BLOCKS=kb_fr_fine``) placed 30,067
+instances at 42 % utilization (3,489 um^2) and passed global route. Its
+detailed route ran under a virtual memory limit of 5 GB, because the machine
+is shared, and stopped out of memory after 17 minutes in its first
+iteration, at a resident peak of 4.7 GB. The block therefore has no routed
+layout, no extracted timing and no Icarus run of its netlist. Its global
+route figures are those of the flow's own report, which gives the worst
+setup slack at the slow corner only. The worst setup path starts at the
+``neg_x`` port and ends in ``err_im``, the sign turn of the inverted
+polarization into the pilot error sum, as at the large build. No unit test
+drives ``kb_fr_fine`` alone, so its netlist has no test to pass beyond the
+Icarus run.
 
 The routed ``kb_cordic`` was made by ``make pnr PNR_BLOCKS=kb_cordic
 SYN_CORES=4`` and gives this layout report:
@@ -351,6 +395,48 @@ worst hold endpoint at the slow corner is the input stage register
 ``cordic_s0_z``. The routed netlist has not been run through the unit test of
 ``kb_cordic``.
 
+The routed ``kb_cmul`` was made by ``make pnr PNR_BLOCKS=kb_cmul`` with
+``SYN_CORES`` = 2 and gives this layout report:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Nets routed
+     - 7,720 of 7,720
+   * - Router DRC violations
+     - 0, after four iterations (1,123, 57, 20, 0)
+   * - Antenna violations
+     - 0 nets, 0 pins
+   * - Design area
+     - 956 um^2
+   * - Utilization
+     - 41 %
+   * - Setup and hold, slow corner
+     - 452.4 ps and 111.1 ps
+   * - Setup and hold, fast corner
+     - 1,208.9 ps and 58.4 ps
+   * - Routed netlist from X through reset in Icarus
+     - 3 of 3 outputs known
+   * - Wall time and peak memory
+     - 18 minutes, 2.8 GB (detailed route)
+
+Its worst setup path starts at the ``b_im`` port, with the port's input
+delay, and ends in the partial product register ``cmul_s1_ri``. Its worst
+hold endpoint at the fast corner is the output register of ``p_im``.
+``kb_cmul`` has no reset, so the Icarus run checks only that the outputs
+are known once the pipeline has filled with the zero inputs.
+The ``cmul`` unit test was run by hand in Icarus on the routed netlist
+(``6_final.v``) with the ASAP7 cell models. The run used a copy of the
+testbench that keeps only the 16-bit parameter set of the layout, because
+the netlist has no parameters. Icarus 13 does not take an ``inout``
+function argument or an initialized declaration in an automatic function,
+so the copy returns the saturation flag through a module variable and
+assigns its locals after their declarations. It passed all 101,296 checks,
+7,379 of them saturated, in 20 minutes. ``make pnr`` does not run this
+test.
+
 Large build synthesis
 ---------------------
 
@@ -381,13 +467,14 @@ The runs below were made on the current tree by these commands::
    SLACK_PREFIXES="loop_coh loop_lock_count lock" make synth SYNTH_UNITS=kb_tr_loop:DET_W=33 SYN_MEMORY_KB=7000000
    make synth SYNTH_UNITS="kb_ea_dd:SYMS_PER_CLK=128,ERR_W=16,ERR_FRAC=11,AW=7,RETURN=50" SYN_MEMORY_KB=7000000
    make synth SYNTH_UNITS="kb_fft_butterfly:NPTS=256,W=16,STAGE=0" ABC_AREA=1 SYN_MEMORY_KB=7000000
+   make synth SYNTH_UNITS=kb_fr_nco SYN_MEMORY_KB=7000000
 
 The butterfly run uses the area script, as its earlier runs did, and the
 others the speed script. Input is the worst slack of a path from an input
 port, Output the latest arrival at an output port, and Peak the largest
 resident set of synthesis in GB. In each run the raw setup slack, with
-reset launches included, equals the data figure. Every run but
-``kb_ea_dd`` meets 2,604 ps at both corners.
+reset launches included, equals the data figure. Every run meets 2,604 ps
+at both corners.
 
 .. list-table::
    :header-rows: 1
@@ -465,17 +552,17 @@ reset launches included, equals the data figure. Every run but
      - 0.3
      - ``det_re`` port to ``loop_mag``
    * - ``kb_ea_dd``, large build parameters
-     - 34,613
-     - 30,631.8
-     - -7,195.4
+     - 37,263
+     - 30,966.3
+     - 559.0
      - 65.0
-     - -5,973.1
+     - 812.5
      - 5.8
-     - 493.4
-     - 1,329.4
-     - 123
+     - 559.0
+     - 1,263.8
+     - 109
      - 0.4
-     - ``ea_dd_clock`` to ``ea_dd_clock``
+     - ``dd_x`` port to ``out_x``
    * - ``kb_fft_butterfly:NPTS=256,W=16,STAGE=0``
      - 130,665
      - 15,007.0
@@ -488,6 +575,24 @@ reset launches included, equals the data figure. Every run but
      - 374
      - 2.5
      - ``in_data`` port to ``out_data``
+   * - ``kb_fr_nco``
+     - 40,510
+     - 6,395.6
+     - 772.2
+     - 75.0
+     - 1,322.7
+     - 37.2
+     - 772.2
+     - 268.8
+     - 546
+     - 0.4
+     - ``freq`` port to ``nco_low_s1``
+
+``kb_fr_nco`` is the parallel oscillator of ``kb_fr``, which did not finish
+as a whole. Its worst path starts at the ``freq`` port with the full input
+delay and ends in the small multiples of the frequency word. ``kb_fr_est``
+is still untimed at the large build, and so are the lane derotators of
+``kb_fr`` itself, a phasor and two complex products per lane.
 
 ``kb_ctl_seq`` holds ``kb_ctl_scan``, and ``kb_tr_loop`` gets the widths
 that ``kb_tr`` gives it at either build. The worst paths of both sequencer
@@ -596,32 +701,63 @@ among them the band filter of ``kb_ea_pmd`` and the loss term of
      - ``loop_lock_count``, ``lock``
      - ``cfg_tone_min`` port
      - 827.6, 900.0
+   * - ``kb_fr_nco``
+     - Phase accumulator, S times the frequency word per clock
+     - ``nco_acc``
+     - ``nco_acc``
+     - 1,349.8
+   * - ``kb_fr_nco``
+     - Lane offsets from three multiples of the frequency word
+     - ``nco_offset_s2``
+     - ``nco_low_s1``
+     - 1,291.7
+   * - ``kb_fr_nco``
+     - Lane phases, accumulator plus lane offset
+     - ``lane_phase``
+     - ``nco_acc``
+     - 1,308.0
+   * - ``kb_ea_dd``
+     - Address counters of the store
+     - ``g_group[0].ea_dd_raddr``, ``g_group[0].ea_dd_waddr``
+     - the same registers
+     - 2,067.8, 2,075.0
+   * - ``kb_ea_dd``
+     - Read and write address pins of the last group, nine macros
+     - ``raddr_in`` and ``waddr_in`` of ``g_group[11]``
+     - ``g_group[11]`` counters
+     - 2,140.8, 2,140.8
    * - ``kb_ea_dd`` and ``kb_fft_butterfly``
      - DD error, from the store read through the subtraction into the first
        butterfly
      - butterfly ``out_data``
      - ``kb_ea_dd`` outputs
-     - 671.5, less one multiplexer
+     - 737.1, less one multiplexer
 
 The DD error path has no register between ``kb_ea_dd`` and the first
 butterfly of ``kb_ea_etx``, so it is timed across the two runs. Its slack is
 the input slack of the butterfly, plus the 781.2 ps of input delay, less the
-latest output arrival of ``kb_ea_dd`` (1,219.7 + 781.2 - 1,329.4). The error
+latest output arrival of ``kb_ea_dd`` (1,219.7 + 781.2 - 1,263.8). The error
 multiplexer of ``kb_ea`` between the blind and the DD error is one gate
 level that is in neither run. The output arrival is the worst over every
 start, so the figure is pessimistic where that path starts at the ``dd_x``
 or ``dd_y`` port with its full input delay.
 
-``kb_ea_dd`` fails before placement on the nets of its write counter. The
-flop of bit 0 of ``ea_dd_clock`` drives 103 loads (3,218 ps), and one
-``INVx1`` then carries the bit to the write address of all 97 register file
-macros (6,485 ps). The logic on the path is one inverter and two gates, so
-the figure measures the unbuffered nets and not the logic depth. A placement of ``kb_ea_dd``
-at the large build, to time these nets after the flow buffers them, stopped
-at pin placement at 40 % utilization, because its 20,492 ports do not fit
-the die perimeter. A second attempt at 12 % utilization
-(``CORE_UTILIZATION=12``) was stopped after 31 minutes, still in global
-placement, and gave no figure, so the nets have not been timed buffered.
+Before its store was split, ``kb_ea_dd`` missed the clock by 7,195.4 ps at
+the slow corner (-5,973.1 ps at the fast corner) with the same command, on
+the net of its single write counter. The flop of bit 0 drove 103 loads
+(3,218 ps), and one ``INVx1`` then carried the bit to the write address of
+all 97 register file macros (6,485 ps). With a pair of address counters per
+group of eight or nine macros, the counters and the macro address pins have
+more than 2,000 ps of slack, and the worst path of the run is the port to
+port path through the error subtraction. The counters add 161 flops and
+2,650 cells, the store keeps its 97 macros, and the words are written and
+read on the same clocks as before, so the DD loop keeps its 77 clocks at
+the small build (``dd_loop``). The address nets still carry up to nine
+macro loads each without buffers, and a placement to time them buffered has
+not been run. An earlier placement of ``kb_ea_dd`` at the large build
+stopped at pin placement at 40 % utilization, because its 20,492 ports do
+not fit the die perimeter. A second attempt at 12 % utilization
+(``CORE_UTILIZATION=12``) was stopped after 31 minutes in global placement.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -1055,4 +1191,5 @@ Blocks not run
    * - Layouts of ``kb_ic``, ``kb_tr``, ``kb_cd``, ``kb_eq``, ``kb_ea``,
        ``kb_fs``, ``kb_fr``, ``kb_cpr`` and ``kb_dm``
      - Not run yet. Their layouts at the small build, and the Icarus run of
-       the routed netlist from X, are still to be done.
+       the routed netlist from X, are still to be done. Of ``kb_fr`` only
+       ``kb_fr_fine`` was started, and it stopped in the detailed route.
