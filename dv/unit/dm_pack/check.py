@@ -5,7 +5,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from dm_model import BITS, GRAY, LEVELS, gain_of, symbol_llrs  # noqa: E402
+from dm_model import BITS, GRAY, gain_of, level_scale_of, symbol_llrs  # noqa: E402
 
 NORM = {0: np.sqrt(2.0), 1: np.sqrt(10.0), 2: np.sqrt(42.0)}
 
@@ -18,12 +18,13 @@ def maxlog_error(rng):
         labels = {v / NORM[fmt]: k for k, v in GRAY[fmt].items()}
         for noise in (3000, 12000, 700):
             gain = gain_of(noise, fmt)
+            scale = level_scale_of(noise, fmt)
             n0 = (1 << 24) / NORM[fmt] ** 2 / gain / 256 / 256
             for _ in range(300):
                 y = rng.uniform(-1.3, 1.3)
                 code = int(np.clip(np.round(y * 512), -2048, 2047))
-                got = symbol_llrs(code, 0, fmt, gain)[: BITS[fmt]]
-                yq = code / 512
+                got = symbol_llrs(code, 0, fmt, gain, scale)[: BITS[fmt]]
+                yq = code / 512 * (1 + noise / 65536)
                 for b in range(BITS[fmt]):
                     d = {0: [], 1: []}
                     for lv in levels:

@@ -14,6 +14,9 @@ GRAY = {
 ACC_RESET = 4194304
 SMOOTH = 8
 
+# metrics that round to zero: exactly zero (a part on a boundary), and the rest
+ZERO_METRICS = [0, 0]
+
 
 def recip(m):
     return int(np.floor(2.0 ** 21 / (65 + 2 * m) + 0.5))
@@ -54,18 +57,37 @@ def gain_of(noise, fmt):
     return min((half + 1) >> 1, 65535)
 
 
-def symbol_llrs(re, im, fmt, gain):
+def unbiased_noise(power):
+    """P / (1 - P) as P (1 + P) (1 + P^2) (1 + P^4), rounded after each product."""
+    half = 1 << 15
+    total = (power * (65536 + power) + half) >> 16
+    square = (power * power + half) >> 16
+    product = (total * (65536 + square) + half) >> 16
+    fourth = (square * square + half) >> 16
+    return min((product * (65536 + fourth) + half) >> 16, 65535)
+
+
+def level_scale_of(noise, fmt):
+    return KINV[fmt] + ((KINV[fmt] * noise + (1 << 15)) >> 16)
+
+
+def symbol_llrs(re, im, fmt, gain, scale=None):
     """LLRs of one polarization's symbol, I bits then Q bits."""
     out = []
     levels = LEVELS[fmt]
+    scale = KINV[fmt] if scale is None else scale
     for y in (re, im):
-        t = round_sat(y * KINV[fmt], 11, 14)
+        t = round_sat(y * scale, 11, 14)
         region = min(max((t + levels * 256) >> 9, 0), levels - 1)
         u = t * gain
         for b in range(BITS[fmt]):
             slope, offset = COEF[fmt][(region, b)]
             metric = slope * u + offset * (gain << 9)
-            out.append(round_sat(metric, 12, 8))
+            llr = round_sat(metric, 12, 8)
+            if llr == 0:
+                ZERO_METRICS[metric != 0] += 1
+                llr = 1 if metric > 0 or (metric == 0 and slope > 0) else -1
+            out.append(llr)
     return out
 
 
@@ -123,14 +145,14 @@ def simulate(stream):
     # restarts at the first update with pilots from the rise of the enable on,
     # and the shift follows the pilots seen since, up to SMOOTH
     acc = ACC_RESET
-    noise = np.zeros(clocks + 8, dtype=np.int64)
+    power = np.zeros(clocks + 8, dtype=np.int64)
     pair_s = pair_c = 0
     pair_r = False
     waiting = False
     seen = 1 << SMOOTH
     u1 = None
     for t in range(clocks + 8):
-        noise[t] = acc >> 8
+        power[t] = acc >> 8
         if t % 2 == 0:
             if u1 is not None and t >= 2:
                 s, prod, shift, restart = u1
@@ -147,7 +169,10 @@ def simulate(stream):
             if cnt:
                 seen = seen_next
 
-    # soft bits per entry, gain of clock c+2 from the noise of clock c-1
+    # dm_snr is the unbiased noise of the power six clocks before
+    noise = np.array([unbiased_noise(int(power[max(t - 6, 0)])) for t in range(clocks + 8)], dtype=np.int64)
+
+    # soft bits per entry, gain and level scale of clock c+2 and c+1 from the noise of clock c-1
     packed = []
     origin = []
     armed = False
@@ -157,15 +182,17 @@ def simulate(stream):
         if not r["valid"]:
             continue
         fmt = r["fmt"]
-        g = gain_of(int(noise[c - 1]) if c >= 1 else ACC_RESET >> 8, fmt)
+        snr = int(noise[c - 1]) if c >= 1 else unbiased_noise(ACC_RESET >> 8)
+        g = gain_of(snr, fmt)
+        k = level_scale_of(snr, fmt)
         en = rows[c + 6]["en"] if c + 6 < len(rows) else rows[-1]["en"]
         llrs = []
         if r["sof"]:
             pass
         for i in range(lanes):
             if r["tag"][i] == TAG_PAYLOAD:
-                llrs += symbol_llrs(int(r["x"][i].real), int(r["x"][i].imag), fmt, g)
-                llrs += symbol_llrs(int(r["y"][i].real), int(r["y"][i].imag), fmt, g)
+                llrs += symbol_llrs(int(r["x"][i].real), int(r["x"][i].imag), fmt, g, k)
+                llrs += symbol_llrs(int(r["y"][i].real), int(r["y"][i].imag), fmt, g, k)
         if not en:
             armed = False
             hold = []
@@ -186,4 +213,4 @@ def simulate(stream):
                 origin.append((r["frame"], 12 * lanes))
                 first = False
                 hold = hold[12 * lanes:]
-    return dict(words=packed, origin=origin, noise=noise, bits=bits, errs=errs)
+    return dict(words=packed, origin=origin, noise=noise, power=power, bits=bits, errs=errs)

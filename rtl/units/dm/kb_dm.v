@@ -26,6 +26,7 @@ module kb_dm #(
   `include "kb_enums.vh"
 
   localparam integer GAIN_W = 16;
+  localparam integer KINV_W = 14;
   localparam integer SYMS_W = S * 2 * SYM_W;
   localparam integer LLR_DELAY = 3;
 
@@ -85,11 +86,13 @@ module kb_dm #(
 
   // pilot statistics and the gain
   wire [3*GAIN_W-1:0] dm_gain;
+  wire [3*KINV_W-1:0] dm_level_scale;
 
   kb_dm_snr #(
       .LANES (S),
       .SYM_W (SYM_W),
-      .GAIN_W(GAIN_W)
+      .GAIN_W(GAIN_W),
+      .KINV_W(KINV_W)
   ) u_snr (
       .clk(clk),
       .rst_n(rst_n),
@@ -103,7 +106,8 @@ module kb_dm #(
       .noise(dm_snr),
       .pilot_bits(dm_pilot_bits),
       .pilot_errs(dm_pilot_errs),
-      .gain(dm_gain)
+      .gain(dm_gain),
+      .level_scale(dm_level_scale)
   );
 
   // soft bits
@@ -113,13 +117,15 @@ module kb_dm #(
       .LANES (S),
       .SYM_W (SYM_W),
       .LLR_W (LLR_W),
-      .GAIN_W(GAIN_W)
+      .GAIN_W(GAIN_W),
+      .KINV_W(KINV_W)
   ) u_llr (
       .clk(clk),
       .in_x(dm_s1_x),
       .in_y(dm_s1_y),
       .in_format(dm_s1_format),
       .gain(dm_gain),
+      .level_scale(dm_level_scale),
       .llr(dm_llr)
   );
 

@@ -2,13 +2,15 @@ module kb_dm_llr #(
     parameter integer LANES  = 32,
     parameter integer SYM_W  = 12,
     parameter integer LLR_W  = 8,
-    parameter integer GAIN_W = 16
+    parameter integer GAIN_W = 16,
+    parameter integer KINV_W = 14
 ) (
     input wire clk,
     input wire [LANES*2*SYM_W-1:0] in_x,
     input wire [LANES*2*SYM_W-1:0] in_y,
     input wire [1:0] in_format,
     input wire [3*GAIN_W-1:0] gain,
+    input wire [3*KINV_W-1:0] level_scale,
     output reg [LANES*12*LLR_W-1:0] llr
 );
 
@@ -16,16 +18,10 @@ module kb_dm_llr #(
 
   localparam integer DIMS = LANES * 4;
   localparam integer T_W = 14;
-  localparam integer KINV_W = 14;
   localparam integer T_SHIFT = 11;
   localparam integer U_W = T_W + GAIN_W + 1;
   localparam integer V_W = U_W + 5;
   localparam integer LLR_SHIFT = 12;
-
-  // 1/a per format, 10 fraction bits
-  localparam [KINV_W-1:0] KINV_QPSK = 1448;
-  localparam [KINV_W-1:0] KINV_16 = 3238;
-  localparam [KINV_W-1:0] KINV_64 = 6636;
 
   // dimension d of lane l: 0 x re, 1 x im, 2 y re, 3 y im
   wire [DIMS*T_W-1:0] llr_t;
@@ -37,11 +33,7 @@ module kb_dm_llr #(
   integer n;
 
   always @(*) begin
-    case (in_format)
-      FMT_QPSK:  llr_kinv = KINV_QPSK;
-      FMT_QAM16: llr_kinv = KINV_16;
-      default:   llr_kinv = KINV_64;
-    endcase
+    llr_kinv = level_scale[in_format*KINV_W+:KINV_W];
     for (n = 0; n < DIMS; n = n + 1) begin
       if (n % 4 < 2) value = in_x[(n/4)*2*SYM_W+(n%2)*SYM_W+:SYM_W];
       else value = in_y[(n/4)*2*SYM_W+(n%2)*SYM_W+:SYM_W];
@@ -174,7 +166,9 @@ module kb_dm_llr #(
   // llr = (slope * u + offset * 512 * gain) / 2^12, rounded and saturated
   // metric 3*d+b is bit b of dimension d, and the format places it
   reg [DIMS*3*V_W-1:0] llr_all;
+  reg [DIMS*3-1:0] llr_all_up;
   reg [LANES*12*V_W-1:0] llr_metric;
+  reg [LANES*12-1:0] llr_up;
   reg [LANES*12-1:0] llr_used;
   reg [7:0] pair;
   reg signed [3:0] slope;
@@ -193,6 +187,9 @@ module kb_dm_llr #(
       offset = pair[7:4];
       llr_all[n*V_W+:V_W] = slope * $signed(llr_s3_u[(n/3)*U_W+:U_W]) +
           offset * $signed({1'b0, llr_s3_gain, 9'd0});
+      // Sign of a metric that rounds to zero. A part exactly on a boundary
+      // belongs to the upper region, whose metric has the sign of the slope.
+      llr_all_up[n] = ~llr_all[n*V_W+V_W-1] & ((|llr_all[n*V_W+:LLR_SHIFT]) | ~slope[3]);
     end
     for (n = 0; n < LANES * 12; n = n + 1) begin
       lane = n / 12;
@@ -200,14 +197,17 @@ module kb_dm_llr #(
       case (llr_s3_format)
         FMT_QPSK: begin
           llr_metric[n*V_W+:V_W] = llr_all[(lane*12+(pos%4)*3)*V_W+:V_W];
+          llr_up[n] = llr_all_up[lane*12+(pos%4)*3];
           llr_used[n] = pos < 4;
         end
         FMT_QAM16: begin
           llr_metric[n*V_W+:V_W] = llr_all[(lane*12+(pos/2)%4*3+pos%2)*V_W+:V_W];
+          llr_up[n] = llr_all_up[lane*12+(pos/2)%4*3+pos%2];
           llr_used[n] = pos < 8;
         end
         default: begin
           llr_metric[n*V_W+:V_W] = llr_all[(lane*12+pos)*V_W+:V_W];
+          llr_up[n] = llr_all_up[lane*12+pos];
           llr_used[n] = 1'b1;
         end
       endcase
@@ -229,8 +229,13 @@ module kb_dm_llr #(
           .dout(rounded),
           .sat (sat)
       );
+      // A payload LLR is never zero, because the decoder would take it as an
+      // erasure. One that rounds to zero leaves as +1 or -1 instead.
+      wire [LLR_W-1:0] signed_llr = (rounded != {LLR_W{1'b0}}) ? rounded :
+          llr_up[k] ? {{(LLR_W - 1) {1'b0}}, 1'b1} : {LLR_W{1'b1}};
+
       always @(posedge clk) begin
-        llr[k*LLR_W+:LLR_W] <= llr_used[k] ? rounded : {LLR_W{1'b0}};
+        llr[k*LLR_W+:LLR_W] <= llr_used[k] ? signed_llr : {LLR_W{1'b0}};
       end
     end
   endgenerate

@@ -1,7 +1,8 @@
 module kb_dm_snr #(
     parameter integer LANES  = 32,
     parameter integer SYM_W  = 12,
-    parameter integer GAIN_W = 16
+    parameter integer GAIN_W = 16,
+    parameter integer KINV_W = 14
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,7 +16,8 @@ module kb_dm_snr #(
     output wire [15:0] noise,
     output wire [7:0] pilot_bits,
     output wire [7:0] pilot_errs,
-    output reg [3*GAIN_W-1:0] gain
+    output reg [3*GAIN_W-1:0] gain,
+    output reg [3*KINV_W-1:0] level_scale
 );
 
   `include "kb_enums.vh"
@@ -315,7 +317,57 @@ module kb_dm_snr #(
     end
   end
 
-  assign noise = snr_acc[ACC_W-1:ACC_W-16];
+  // Unbiased noise from the pilot error power P. The DD equalizer settles at
+  // its MMSE solution, which scales the symbols by 1 - P, so the noise is
+  // P / (1 - P), formed as P (1 + P) (1 + P^2) (1 + P^4).
+  wire [15:0] snr_power = snr_acc[ACC_W-1:ACC_W-16];
+  reg [32:0] snr_b1_sum;
+  reg [31:0] snr_b1_square;
+  reg [16:0] snr_b2_sum;
+  reg [15:0] snr_b2_square;
+  reg [33:0] snr_b3_product;
+  reg [31:0] snr_b3_fourth;
+  reg [17:0] snr_b4_product;
+  reg [15:0] snr_b4_fourth;
+  reg [34:0] snr_b5_noise;
+  reg [15:0] snr_b6_noise;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [32:0] snr_b1_sum_rounded = snr_b1_sum + 33'd32768;
+  wire [31:0] snr_b1_square_rounded = snr_b1_square + 32'd32768;
+  wire [33:0] snr_b3_product_rounded = snr_b3_product + 34'd32768;
+  wire [31:0] snr_b3_fourth_rounded = snr_b3_fourth + 32'd32768;
+  wire [34:0] snr_b5_noise_rounded = snr_b5_noise + 35'd32768;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // reset values are the pipeline contents for the reset power of 16384
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snr_b1_sum <= 33'd1342177280;
+      snr_b1_square <= 32'd268435456;
+      snr_b2_sum <= 17'd20480;
+      snr_b2_square <= 16'd4096;
+      snr_b3_product <= 34'd1426063360;
+      snr_b3_fourth <= 32'd16777216;
+      snr_b4_product <= 18'd21760;
+      snr_b4_fourth <= 16'd256;
+      snr_b5_noise <= 35'd1431633920;
+      snr_b6_noise <= 16'd21845;
+    end else begin
+      snr_b1_sum <= snr_power * {1'b1, snr_power};
+      snr_b1_square <= snr_power * snr_power;
+      snr_b2_sum <= snr_b1_sum_rounded[32:16];
+      snr_b2_square <= snr_b1_square_rounded[31:16];
+      snr_b3_product <= snr_b2_sum * {1'b1, snr_b2_square};
+      snr_b3_fourth <= snr_b2_square * snr_b2_square;
+      snr_b4_product <= snr_b3_product_rounded[33:16];
+      snr_b4_fourth <= snr_b3_fourth_rounded[31:16];
+      snr_b5_noise <= snr_b4_product * {1'b1, snr_b4_fourth};
+      snr_b6_noise <= (snr_b5_noise_rounded[34:32] != 3'd0) ? 16'hFFFF : snr_b5_noise_rounded[31:16];
+    end
+  end
+
+  assign noise = snr_b6_noise;
 
   // gain a^2 / noise per format through a reciprocal table
   localparam [15:0] A2_QPSK = 16'd32768;
@@ -393,5 +445,34 @@ module kb_dm_snr #(
       end
     end
   endgenerate
+
+  // level scale 1/a per format, raised by 1 + noise to undo the MMSE gain
+  localparam [KINV_W-1:0] KINV_QPSK = 1448;
+  localparam [KINV_W-1:0] KINV_16 = 3238;
+  localparam [KINV_W-1:0] KINV_64 = 6636;
+
+  reg [KINV_W+15:0] snr_k1_prod[0:2];
+
+  always @(posedge clk) begin
+    snr_k1_prod[0] <= KINV_QPSK * noise;
+    snr_k1_prod[1] <= KINV_16 * noise;
+    snr_k1_prod[2] <= KINV_64 * noise;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [KINV_W+15:0] snr_k1_rounded[0:2];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    for (f = 0; f < 3; f = f + 1) begin : g_level_scale
+      assign snr_k1_rounded[f] = snr_k1_prod[f] + {{(KINV_W - 1) {1'b0}}, 17'h08000};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    level_scale[0*KINV_W+:KINV_W] <= KINV_QPSK + snr_k1_rounded[0][KINV_W+15:16];
+    level_scale[1*KINV_W+:KINV_W] <= KINV_16 + snr_k1_rounded[1][KINV_W+15:16];
+    level_scale[2*KINV_W+:KINV_W] <= KINV_64 + snr_k1_rounded[2][KINV_W+15:16];
+  end
 
 endmodule
