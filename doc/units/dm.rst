@@ -3,9 +3,10 @@ Demapper
 
 ``kb_dm`` turns the phase-corrected symbols into max-log LLRs and packs the
 payload LLRs for the decoder. Each dimension of a Gray-mapped square
-constellation is demapped on its own. The LLRs are scaled by the inverse of
-the noise power, which is estimated from the pilots and turned into a gain by
-a table, so no divider is needed. Training and pilot symbols are dropped and
+constellation is demapped on its own. The noise power is estimated from the
+pilots and corrected for the gain of the equalizer. The parts are scaled back
+to the levels of the constellation, and the LLRs are scaled by the inverse of
+the noise through a table, so no divider is needed. Training and pilot symbols are dropped and
 the payload is packed densely, in symbol order and X before Y, into words of
 12S LLRs.
 
@@ -39,9 +40,8 @@ The ports are those of ``u_dm`` in ``kb_rx``.
      - LLR bus as specified in the interface chapter
    * - ``dm_snr``
      - out
-     - Noise estimate N, the mean of ``|y - p|^2`` over pilots relative to
-       unit symbol power, unsigned with 16 fraction bits. Es/N0 is
-       ``65536 / dm_snr``.
+     - Noise estimate N relative to the signal power at the demapper input,
+       unsigned with 16 fraction bits. Es/N0 is ``65536 / dm_snr``.
    * - ``dm_pilot_bits``
      - out
      - Pilot bits of one word, four per pilot lane (two per polarization),
@@ -73,10 +73,12 @@ where rounding means adding half an LSB and shifting right arithmetically
 and saturating means clipping to the range of the result:
 
 #. The part is scaled to level units, in which the levels are the odd
-   integers: ``T = round(y * K >> 11)``, 14 bits with 8 fraction bits.
-   K is 1448, 3238 or 6636 for QPSK, 16QAM and 64QAM, which is 1/a with 10
+   integers: ``T = round(y * K >> 11)``, 14 bits with 8 fraction bits. The
+   level scale is ``K = K0 + round(K0 * N >> 16)`` for the noise estimate N.
+   K0 is 1448, 3238 or 6636 for QPSK, 16QAM and 64QAM, which is 1/a with 10
    fraction bits for the level spacing a of 1/sqrt(2), 1/sqrt(10) and
-   1/sqrt(42).
+   1/sqrt(42), and the factor 1 + N takes out the gain of the equalizer
+   (see the noise estimate below).
 #. The region is ``i = (T + 256 L) >> 9``, clipped to 0 to L-1, where L is 2,
    4 or 8 levels per dimension. Region i holds level ``2i - L + 1``.
 #. The product ``u = T * G`` is formed with the gain G (below), which is
@@ -84,6 +86,9 @@ and saturating means clipping to the range of the result:
 #. For bit j of the dimension, ``V = s * u + o * 512 * G`` with the slope s
    and offset o of the table below, and the LLR is ``V`` rounded by 12 bits
    and saturated to 8 bits.
+#. An LLR that rounds to 0 is replaced by +1 when V is positive and by -1
+   when V is negative. Where V is exactly 0 it becomes +1 for a positive
+   slope s and -1 for a negative one.
 
 For region i, let l0 be the nearest level whose bit j is 0 and l1 the
 nearest level whose bit j is 1. Then ``s = (l0 - l1) / 2`` and
@@ -110,17 +115,32 @@ region from the most negative level upwards.
      - (-1, -3) (-1, -3) (1, 1) (1, 1) (-1, 1) (-1, 1) (1, -3) (1, -3)
 
 Against a floating-point max-log demapper at the same noise power the result
-differs by at most 1.5 LSB, mostly from the gain table.
+differs by at most 1.65 LSB in the model of ``dm_pack``, mostly from the gain
+table.
 
-An LLR of exactly zero is produced when \|V\| is below 2048, which is when
-the part lies within ``N / (32 |s| a^2)`` level units of a decision boundary
-of the bit, for the noise estimate N behind the gain. Such an LLR carries no
-sign, and the decoder takes it as an erasure. The testbench decoder counts
-every zero LLR as a bit error. With the estimate settled on a 30 dB 64QAM
-link the zone is a third of an LSB of T, so only a part that lands on the
-boundary itself gives a zero. An estimate far above the noise of the link
-widens the zone in proportion. At 7.8 dB it is 0.22 level units, which a
-30 dB link reaches now and then.
+Zero LLRs
+---------
+
+A zero LLR carries no sign, and the decoder takes it as an erasure. The
+packer uses zero LLRs only to pad the last word of a superframe, and step 4
+keeps every payload LLR away from zero.
+
+Before the rounding of step 4, V rounds to zero when \|V\| is below 2048,
+which is when T lies within ``N / (32 |s| a^2)`` level units of a decision
+boundary of the bit. On a 30 dB 64QAM link this is a third of an LSB of T,
+so only a T on the boundary itself gives a zero. The input grid puts parts
+there often, because an LSB of y is 0.0127 level units in 64QAM. y = 0 lies
+on the boundary of the first bit, and with K equal to K0, y = 158, 316 and
+474 and their negatives round to T exactly on the other boundaries. The sign of such a part is unknown within half an LSB, so its
+max-log LLR is zero. The decoder of the testbench counts a zero LLR as a bit
+error, and in ``ladder_a_64qam`` and ``ladder_c_64qam`` one and three of the
+bit errors were such LLRs. In the unit model of a 64QAM link at 25 and 26 dB
+they are 17 % and 26 % of the bits counted as wrong. Step 4 decides them as
+the regions do, so a part on a boundary belongs to the region above it, as
+it does for the pilot error count, which takes y = 0 as positive. Half of
+these bits are then right, and a decoder sees a quarter nat where it would
+have seen an erasure. The metrics that round to zero at low SNR, away from
+a boundary, keep the sign of V.
 
 Noise estimate and gain
 -----------------------
@@ -129,14 +149,15 @@ In each group of 16 lanes the first pilot of each polarization is used. Its
 squared error ``e = (y_re - p_re)^2 + (y_im - p_im)^2``, with the pilot at
 plus or minus 362, is rounded by 2 bits to 16 fraction bits and clipped at
 65535. Per word the errors are summed and counted. Two consecutive words are
-added and update the 24-bit accumulator A, which holds N with 8 more
+added and update the 24-bit accumulator A, which holds P with 8 more
 fraction bits:
 
 ``A = max(0, A + (((sum << 8) - count * A) >> 8))``
 
 with an arithmetic shift. For each pilot this is the average
-``N += (e - N) / 256``. A resets to 4,194,304 (N = 0.25). ``dm_snr`` is
-``A >> 8``. The estimate runs whenever words arrive, whatever ``seq_dm_en``.
+``P += (e - P) / 256`` of the pilot error power P, which is ``A >> 8``. A
+resets to 4,194,304 (P = 0.25). The estimate runs whenever words arrive,
+whatever ``seq_dm_en``.
 
 A rise of ``seq_dm_en`` restarts the estimate, so that tracking does not
 start with the errors of pilots taken before the phase anchor. The rise
@@ -183,6 +204,38 @@ corners``) it read 7.8 dB as the enable rose on a 30 dB link, and the one bit
 error of the run was a zero LLR. In ``track_observe`` the mean \|LLR\| of the
 first two superframes was 69 and 92 against 102.
 
+In tracking the equalizer is adapted by DD LMS, whose solution is the MMSE
+filter. For a link with noise N relative to unit symbols it passes the
+symbols with the gain ``g = 1 / (1 + N)``, so the pilot error power is
+``(1 - g)^2 + g^2 N = N / (1 + N)`` and ``g = 1 - P``. ``dm_snr`` therefore
+carries ``N = P / (1 - P)``, formed as ``P (1 + P) (1 + P^2) (1 + P^4)``
+in six register stages, each product rounded by 16 bits (adding 32768 and
+shifting right):
+
+#. ``S = round(P * (65536 + P))`` and ``P2 = round(P * P)``
+#. ``Q = round(S * (65536 + P2))`` and ``P4 = round(P2 * P2)``
+#. ``N = min(65535, round(Q * (65536 + P4)))``
+
+Each line takes two stages, one for the product and one for the rounding.
+The stages reset to the values for P = 0.25, so ``dm_snr`` leaves reset at
+21,845. The series is short of ``P / (1 - P)`` by a factor ``1 - P^8``,
+which is below 10^-4 for P under 0.3 (5.4 dB). The level scale of step 1
+multiplies the parts by ``1 + N = 1 / g``, and the gain is ``a^2 / N``. For
+QPSK the two together give the LLRs that ``a^2 / P`` gave on the parts as
+received, which is the exact max-log LLR of a part with gain g. For 16QAM
+and 64QAM the regions and offsets now lie at the levels of the scaled
+constellation. ``65536 / dm_snr`` is the Es/N0 of the link rather than
+``1 + Es/N0``.
+
+The correction assumes the MMSE gain. Under CMA or RDE, which hold the
+output power near one, g is ``1 / sqrt(1 + N)``. At 9 dB the estimate then
+reads 0.15 dB low and the parts are scaled up by 6 % too much.
+
+When ``dm_snr`` was P itself, ``acq_qpsk`` on a 9 dB link read 9.47 dB on
+MON_SNR and a mean LLR toward the sent bit 11.3 % below the ``8 / P`` of a
+unit symbol (``make -C dv/tb run``). The MMSE gain predicts 0.51 dB and,
+for the P that was read, 11.3 %.
+
 The gain follows from N in three clocks. With N at least 1, let p be the
 position of its leading one and m the five bits below it. Then
 
@@ -191,8 +244,10 @@ position of its leading one and m the five bits below it. Then
 with ``R[m] = round(2^21 / (65 + 2m))``, the reciprocal at the middle of the
 mantissa bin with 15 fraction bits, and A2 equal to 32768, 6554 or 1560,
 which is ``a^2`` with 16 fraction bits. All three gains are formed every
-clock and each word takes the one of its own format. A word uses the gain
-derived from the ``dm_snr`` value of the clock before it entered ``kb_dm``.
+clock and each word takes the one of its own format. The level scales
+follow from N in two clocks, because they are used one pipeline stage
+before the gain. A word uses the gain and level scale derived from the
+``dm_snr`` value of the clock before it entered ``kb_dm``.
 
 Packing
 -------
@@ -235,11 +290,11 @@ Latencies are counted in clocks from the ``cpr_valid`` of a word.
    * - ``dm_pilot_bits`` and ``dm_pilot_errs``
      - 5
    * - First change of ``dm_snr``
-     - 8 or 9
+     - 14 or 15
 
 The path from ``dm_snr`` to the LLRs does not depend on these figures. A
-word always uses the gain derived from the ``dm_snr`` value of the clock
-before it entered ``kb_dm``.
+word always uses the gain and level scale derived from the ``dm_snr`` value
+of the clock before it entered ``kb_dm``.
 
 Verification
 ------------
@@ -267,6 +322,27 @@ Verification
        of the first of them must lie within 10 % of the second.
      - Pass, 496 words bit-exact, no assertion fired. ``dm_snr`` within
        0.84 dB (64QAM) and 0.72 dB (QPSK) of the link, no zero LLR in
-       43,440, mean \|LLR\| 127.5 and 127.5 (64QAM), 116.4 and 113.8
+       43,440, mean \|LLR\| 127.5 and 127.5 (64QAM), 116.6 and 113.7
        (QPSK). The design without the restart fails with 26.8 dB, 17 zero
        LLRs and 20.0 against 29.3.
+   * - ``dm_llr``
+     - On the model of ``dm_pack``, 2,880 input words. 64QAM, 16QAM and QPSK
+       at 30 dB with the in-phase part of every fourth payload symbol
+       within 3 LSB of a decision boundary, then QPSK at 9 and 8 dB, 16QAM
+       at 15 dB and 64QAM at 21 dB with every symbol scaled by the MMSE
+       gain ``1 / (1 + N)``. The enable drops for four words at the start
+       of each link. Every LLR word and ``dm_snr`` on every clock are
+       compared with the model, which must count at least 100 metrics of
+       exactly zero and 100 others that round to zero. No payload LLR may
+       be zero. Over all but the first superframe of each QPSK link the
+       mean ``dm_snr`` must lie within 0.25 dB of the link, and the mean
+       LLR toward the sent bit within 5 % of the mean for unit symbols with
+       the noise ``dm_snr``, as the decoder of the testbench computes it.
+       ``kb_dm_llr_checker`` asserts that a used LLR is never zero.
+     - Pass, 1,145 words bit-exact, no assertion fired. 548 metrics of
+       exactly zero and 909 others rounded to zero, no zero payload LLR.
+       ``dm_snr`` reads 9.20 and 8.00 dB on the 9 and 8 dB links, and the
+       mean LLR toward the sent bit is 66.4 against 66.7 and 50.6 against
+       50.6. The design with ``dm_snr = P`` and no rule for zeros fails
+       with 934 zero payload LLRs, 9.69 and 8.64 dB, and 66.4 against 74.5
+       and 50.6 against 58.6, and the checker fires.
