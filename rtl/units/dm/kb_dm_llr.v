@@ -230,8 +230,11 @@ module kb_dm_llr #(
           .sat (sat)
       );
       // A payload LLR is never zero, because the decoder would take it as an
-      // erasure. One that rounds to zero leaves as +1 or -1 instead.
-      wire [LLR_W-1:0] signed_llr = (rounded != {LLR_W{1'b0}}) ? rounded :
+      // erasure. A metric from -2048 to 2047 rounds to zero and leaves as +1
+      // or -1 instead, decided from its top bits beside the rounding adder.
+      wire [V_W-LLR_SHIFT:0] top = llr_metric[k*V_W+LLR_SHIFT-1+:V_W-LLR_SHIFT+1];
+      wire near_zero = (&top) | ~(|top);
+      wire [LLR_W-1:0] signed_llr = !near_zero ? rounded :
           llr_up[k] ? {{(LLR_W - 1) {1'b0}}, 1'b1} : {LLR_W{1'b1}};
 
       always @(posedge clk) begin
