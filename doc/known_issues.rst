@@ -303,7 +303,9 @@ Weaknesses
   model estimate of any of the last twelve clocks, because a restart moves
   the estimate far within the latency of the unit. A ``dm_snr`` that lags
   by up to twelve clocks therefore passes, and the check is made only every
-  1,024 words.
+  1,024 words. Since the estimate takes out the equalizer gain, ``dm_snr``
+  changes 14 or 15 clocks after its word, so a check that falls within a
+  few clocks of a restart can miss the value it should match.
 - ``kb_add_tree`` is unsigned and resets its flops, so it does not replace
   ``kb_ic_sum`` without a latency and reset change.
 - The restart of the noise estimate on a rise of ``seq_dm_en`` changed the
@@ -323,10 +325,12 @@ Weaknesses
   model has no delay, and which of the two causes the difference was not
   found. The model's double-precision mode covers the butterfly and the
   adaptation only.
-- The pilot Es/N0 estimate and the LLR scale take the equalizer output as
-  unit symbol power, while CMA holds signal and noise together near unit
-  power. At 9 dB with MU = 7 and SYN_KI = 2 the estimate reads 9.58 dB on
-  a 9 dB channel, 0.08 dB beyond the check of ``check_tracking_status``.
+- The noise estimate and the level scale of the demapper take out the gain
+  ``1 / (1 + N)`` of an MMSE equalizer, which is the gain of DD tracking.
+  Under RDE tracking (TRACK_RDE) the output power is held near one and the
+  gain is ``1 / sqrt(1 + N)``, so at 9 dB the estimate reads 0.14 dB low
+  and the parts are scaled up 6.5 % too much. ``track_rde`` runs at 30 dB,
+  where both errors are below 0.1 %, and no test measures this at low SNR.
 - The closed-loop model applies a constraint pass at its first clock and
   sets ``cd_ready`` 158 clocks after a change, and the design's first
   dispersion trial lasts up to 142 clocks longer than the model's. Runs that
@@ -344,7 +348,7 @@ Weaknesses
   although the interface chapter now states its delay.
 - The words that enter the demapper between the rise of ``seq_dm_en`` and
   the first update of the noise estimate with pilots take the gain of the
-  old estimate. The restart reaches the gain about ten clocks after the
+  old estimate. The restart reaches the gain about 16 clocks after the
   first pilot word, so if the enable rises within that time of a
   superframe start, or in its training words, the first payload words of
   that superframe are scaled low. In the runs above the enable rose 88

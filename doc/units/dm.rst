@@ -229,7 +229,7 @@ constellation. ``65536 / dm_snr`` is the Es/N0 of the link rather than
 
 The correction assumes the MMSE gain. Under CMA or RDE, which hold the
 output power near one, g is ``1 / sqrt(1 + N)``. At 9 dB the estimate then
-reads 0.15 dB low and the parts are scaled up by 6 % too much.
+reads 0.14 dB low and the parts are scaled up by 6.5 % too much.
 
 When ``dm_snr`` was P itself, ``acq_qpsk`` on a 9 dB link read 9.47 dB on
 MON_SNR and a mean LLR toward the sent bit 11.3 % below the ``8 / P`` of a
