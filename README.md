@@ -138,6 +138,7 @@ unless stated.
 | Phase search, QPSK at 7.3 dB | no slip in 95,520 symbols, injected slips on X, Y and both corrected | `make unit T=cpr_slip` |
 | LLRs and packing, three formats, K = 16 to 256 | bit-exact with the model | `make unit T=dm_pack` |
 | Noise estimate after the enable rises behind unanchored pilots, 64QAM at 30 dB and QPSK at 12 dB | within 0.84 and 0.72 dB of the link, no zero LLR in 43,440 | `make unit T=dm_pack` |
+| Parts on every decision boundary, and QPSK links at 9 and 8 dB scaled by the MMSE gain | no zero payload LLR, `dm_snr` at 9.20 and 8.00 dB, mean LLR toward the sent bit within 0.5 % of the decoder model | `make unit T=dm_llr` |
 | Rate-term rounding of W and V, ties at every shift and saturation | bit-exact with the adaptation chapter over 400 blocks | `make unit T=ea_rate` |
 | Line and branch coverage of the unit tests and the default top-level tests | 90 % or more of lines and branches in every unit (lowest: `kb_tr` branches 90.0 %), every uncovered point with a reason | `make coverage` |
 | Functional bins of the top-level covergroups | 75 of 96 hit by `make test`, the rest named with the test that would hit them | `make coverage` |
