@@ -122,20 +122,21 @@ Zero LLRs
 ---------
 
 A zero LLR carries no sign, and the decoder takes it as an erasure. The
-packer uses zero LLRs only to pad the last word of a superframe, and step 4
+packer uses zero LLRs only to pad the last word of a superframe, and step 5
 keeps every payload LLR away from zero.
 
-Before the rounding of step 4, V rounds to zero when \|V\| is below 2048,
-which is when T lies within ``N / (32 |s| a^2)`` level units of a decision
+Without step 5, the LLR is zero for V from -2048 to 2047, which is when T
+lies within ``N / (32 |s| a^2)`` level units of a decision
 boundary of the bit. On a 30 dB 64QAM link this is a third of an LSB of T,
 so only a T on the boundary itself gives a zero. The input grid puts parts
 there often, because an LSB of y is 0.0127 level units in 64QAM. y = 0 lies
 on the boundary of the first bit, and with K equal to K0, y = 158, 316 and
-474 and their negatives round to T exactly on the other boundaries. The sign of such a part is unknown within half an LSB, so its
-max-log LLR is zero. The decoder of the testbench counts a zero LLR as a bit
+474 and their negatives round to T exactly on the other boundaries. The
+sign of such a part is unknown within half an LSB, so its max-log LLR is
+zero. The decoder of the testbench counts a zero LLR as a bit
 error, and in ``ladder_a_64qam`` and ``ladder_c_64qam`` one and three of the
 bit errors were such LLRs. In the unit model of a 64QAM link at 25 and 26 dB
-they are 17 % and 26 % of the bits counted as wrong. Step 4 decides them as
+they are 17 % and 26 % of the bits counted as wrong. Step 5 decides them as
 the regions do, so a part on a boundary belongs to the region above it, as
 it does for the pilot error count, which takes y = 0 as positive. Half of
 these bits are then right, and a decoder sees a quarter nat where it would
