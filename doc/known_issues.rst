@@ -19,20 +19,16 @@ entry says otherwise.
 
    * - Test
      - Reason
-   * - ``acq_qpsk``
-     - Cold start at Es/N0 9 dB (``make -C dv/tb run``). Tracking after
-       291,648 symbols with a BER of 3.6e-3, within its bound of 6.0e-3, but
-       the mean LLR toward the sent bit is 61.7 against the 69.6 that the
-       demapper chapter gives for the design's own ``dm_snr`` (11.3 % low,
-       limit 10 %). The ``dm`` comparison finds no mismatch, so the shortfall
-       lies in the noise estimate or the output power that the check assumes.
-       MON_SNR reads 9.47 dB on the 9 dB channel, inside the limit of 9.5 dB.
    * - ``ladder_g``, ``ladder_g_16qam``, ``ladder_g_64qam``
      - The 9 dB rung in three formats (``make -C dv/tb long``). ``ladder_g``
        tracks after 291,648 symbols with a BER of 3.7e-3 over six
-       superframes, within its bound of 6.0e-3, and fails the LLR scale check
-       as ``acq_qpsk`` does (57.7 against 65.5, 11.8 % low). It was run alone
-       on the binary of ``make -C dv/tb run``, as were the QAM rungs.
+       superframes, within its bound of 6.0e-3, and failed the LLR scale
+       check (57.7 against 65.5, 11.8 % low) while ``dm_snr`` carried the
+       pilot error power, which the MMSE gain of the equalizer keeps at
+       ``N / (1 + N)``. ``acq_qpsk``, which failed the same way at 11.3 %,
+       passes since the demapper takes that gain out (demapper chapter), and
+       ``ladder_g`` was not run again. It was run alone on the binary of
+       ``make -C dv/tb run``, as were the QAM rungs.
        ``ladder_g_16qam`` does not reach tracking within 500,000 symbols, and
        ``ladder_g_64qam`` reaches it after 287,360 symbols and drops it
        within 150 clocks.
@@ -41,17 +37,20 @@ entry says otherwise.
        targets).
    * - ``ladder_a_64qam``, ``ladder_c_64qam``
      - DP-64QAM at 30 dB with MU = MU_DD = 8 (``make -C dv/tb corners``).
-       Both track with every unit comparison passing, but decode 1 and 4 bit
-       errors (BER 4.3e-6 on 230,640 bits and 2.2e-5 on 184,512 bits)
-       against a bound of 2.3e-10, which is theory at 29 dB. The noise
-       estimate restarts as tracking starts, and the pilot Es/N0 of the
-       decoded superframes then lies between 25.0 and 27.3 dB on rung (a)
-       and between 25.0 and 26.0 dB on rung (c). Theory at the Es/N0 of each
-       superframe predicts 0.4 to 1.8 errors on rung (a) and 2.8 on rung
-       (c), so the errors fit the SNR that the chain delivers on this link.
-       The bound allows a loss of 1 dB, and the chain loses 2.7 to 5.0 dB
-       at 30 dB (see also the equalizer and phase recovery output SNR in
-       the README). Of the 4 errors of rung (c), 3 are LLRs of exactly zero.
+       Both track with every unit comparison passing, but decode 1 and 2 bit
+       errors (BER 4.3e-6 on 230,640 bits and 1.1e-5 on 184,512 bits)
+       against a bound of 2.3e-10, which is theory at 29 dB. No LLR is zero.
+       The pilot Es/N0 at the starts of the last five superframes of rung
+       (a) lies between 26.2 and 27.5 dB, and of the last four of rung (c)
+       between 24.9 and 26.0 dB. Theory at those values predicts 0.15 and
+       3.1 errors, so the errors fit the SNR that the chain delivers on this
+       link. The bound allows a loss of 1 dB, and the chain loses 2.5 to
+       5.1 dB at 30 dB (see also the equalizer and phase recovery output SNR
+       in the README). Before the demapper resolved parts that lie on a
+       decision boundary, the same runs decoded 1 and 4 errors, of which 1
+       and 3 were LLRs of exactly zero. The chain ahead of the demapper is
+       unchanged, so the one error of rung (a) is that part, now decided to
+       the wrong side.
    * - ``sop_singular``
      - SOP rotation through the singular point at 12 dB
        (``make -C dv/tb corners``). The chain reaches tracking after 227,328
@@ -60,12 +59,6 @@ entry says otherwise.
        closed-loop model reaches tracking after 272,576 symbols with a BER of
        1.7e-2 (8.9e-4 at MU_DD = 7) against 1.9e-4, so DD does not follow the
        1 Mrad/s rotation at 12 dB.
-   * - ``fo_edge``
-     - Frequency offset of -2.5 GHz, the edge of the coarse range, at 10 dB
-       (``make -C dv/tb corners``). Tracking after 308,800 symbols with a BER
-       of 1.0e-3, but MON_SNR reads 10.73 dB, above the channel Es/N0 plus
-       0.5 dB that the verification chapter allows. The mean LLR toward the
-       sent bit is 71.4 against 79.2.
    * - ``mon_snr``, ``mon_ber``
      - Sweeps of ``make -C dv/tb corners`` in which the chain now tracks at
        every point. MON_SNR reads within 0.42 dB of the channel at 8, 11, 14,
