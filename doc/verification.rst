@@ -743,6 +743,13 @@ scaled by the same factor. This is the likely reason that the estimate
 reads high, and the better equalizer now brings it above the 0.5 dB limit. These checks concern the
 demapper's noise estimate rather than acquisition.
 
+The gain was then found to be that of the MMSE solution of DD tracking,
+``1 / (1 + N)``, which the demapper now takes out (demapper chapter, noise
+estimate and gain). On that tree ``acq_qpsk`` passes with MON_SNR at
+8.94 dB and a mean LLR toward the sent bit of 61.7 against 61.6, and
+``fo_edge`` passes with 10.34 dB on its 10 dB link and 77.5 against 77.8
+(``make -C dv/tb run-list``, seed 1).
+
 MU = 7 and SYN_KI = 2 are now the reset values of EQ.MU and TR_GAIN.SYN_KI,
 and the model's register table follows them. Up to this paragraph the
 chapter calls MU = 10 and SYN_KI = 3 the reset values, because the runs
@@ -4094,8 +4101,8 @@ default list ran (``make ci``). The model checks
      - Pass. MON_PILOT_CNT reads 4,464 before CTRL.MON_CLEAR and 88 after
        the delay of the interface chapter.
    * - ``acq_qpsk``
-     - Fails on the LLR scale, 61.7 against 69.6 (known issues). BER 3.6e-3
-       against 6.0e-3.
+     - Failed on the LLR scale, 61.7 against 69.6. Passes since the demapper
+       takes out the equalizer gain (see above), BER 3.4e-3 against 6.0e-3.
    * - ``span_32``, ``mon_dgd``, ``cd_scan_invert``
      - Pass (corner list). ``cd_scan_invert`` also passes at seed 2.
    * - ``cd_scan``
