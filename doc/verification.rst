@@ -748,7 +748,7 @@ The gain was then found to be that of the MMSE solution of DD tracking,
 estimate and gain). On that tree ``acq_qpsk`` passes with MON_SNR at
 8.94 dB and a mean LLR toward the sent bit of 61.7 against 61.6, and
 ``fo_edge`` passes with 10.34 dB on its 10 dB link and 77.5 against 77.8
-(``make -C dv/tb run-list``, seed 1).
+(the tests of ``make -C dv/tb run`` and ``corners``, run alone at seed 1).
 
 MU = 7 and SYN_KI = 2 are now the reset values of EQ.MU and TR_GAIN.SYN_KI,
 and the model's register table follows them. Up to this paragraph the
