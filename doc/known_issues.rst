@@ -59,14 +59,6 @@ entry says otherwise.
        closed-loop model reaches tracking after 272,576 symbols with a BER of
        1.7e-2 (8.9e-4 at MU_DD = 7) against 1.9e-4, so DD does not follow the
        1 Mrad/s rotation at 12 dB.
-   * - ``mon_snr``, ``mon_ber``
-     - Sweeps of ``make -C dv/tb corners`` in which the chain now tracks at
-       every point. MON_SNR reads within 0.42 dB of the channel at 8, 11, 14,
-       17 and 20 dB, and the pilot error ratio lies within its bound at 8 and
-       10 dB before and after CTRL.MON_CLEAR, but at 8 dB both sweeps fail
-       the LLR scale check, and ``mon_ber`` fails the pilot Es/N0 estimate at
-       8 and 10 dB. ``mon_fo``, ``mon_cd``, ``mon_synth`` and ``mon_dgd``
-       pass.
    * - ``cd_scan``
      - Blind scan at 12,000, -12,000, 0, 4,400 and -7,300 ps/nm
        (``make -C dv/tb corners``). Every value reaches tracking and decodes

@@ -195,8 +195,8 @@ tracking. The sweeps that contain points where it does not are listed in
 | Monitor | Accuracy required | Measured | Test |
 |---|---|---|---|
 | MON_FO | 10 MHz | 0.53 MHz at -2.5 GHz, 0.08 MHz at +1.25 GHz, 0.06 MHz at +1.25 GHz behind an inverted front end | `mon_fo`, `mon_fo_invert` |
-| MON_SNR | 1 dB | 0.30, 0.90, 0.08 and 0.46 dB at 8, 14, 17 and 20 dB | `mon_snr` |
-| MON_PILOT_ERR / MON_PILOT_CNT | binomial bound of the true pilot error rate | 1.04e-2 against a payload ratio of 1.14e-2 at 8 dB, and again after CTRL.MON_CLEAR | `mon_ber` |
+| MON_SNR | 1 dB | 0.25, 0.24, 0.53, 0.38 and 0.62 dB below the link at 8, 11, 14, 17 and 20 dB | `mon_snr` |
+| MON_PILOT_ERR / MON_PILOT_CNT | binomial bound of the true pilot error rate | 8.26e-3 against a payload ratio of 7.37e-3 at 8 dB, and 7.49e-3 against 7.10e-3 after CTRL.MON_CLEAR | `mon_ber` |
 | MON_DGD | T/8 | 0.004 T at 0, 1.000 T at 1 T and 1.969 T at 2 T (span 16, 15 dB); a quarter of spans 8, 16 and 32 at 0.996, 1.988 and 3.977 T; every point from 0 to a quarter of the three spans within 0.078 T | `mon_dgd`, `span_8`, `span_16`, `span_32` |
 | MON_SLIPS | exact | exact for slips on X, on Y and on both in one clock | `mon_slips` |
 | MON_CD, programmed | exact, with the sign | exact at -12,000 ps/nm, and +5,000 with CD_NEG behind an inverted front end | `mon_cd`, `mon_cd_invert` |
