@@ -4126,6 +4126,10 @@ default list ran (``make ci``). The model checks
      - Pass (corner list).
    * - ``ladder_a_64qam``, ``ladder_c_64qam``
      - Fail on BER, 1 and 4 bit errors against a bound of 2.3e-10, with every
-       unit comparison passing.
-   * - ``fo_edge``, ``sop_singular``, ``mon_snr``, ``mon_ber``
-     - Fail as described in the known issues.
+       unit comparison passing. With parts on a decision boundary resolved
+       by the demapper, 1 and 2 errors and no zero LLR.
+   * - ``sop_singular``
+     - Fails as described in the known issues.
+   * - ``fo_edge``, ``mon_snr``, ``mon_ber``
+     - Failed on the pilot Es/N0 estimate and the LLR scale. Pass since the
+       demapper takes out the equalizer gain.
