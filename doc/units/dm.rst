@@ -220,7 +220,7 @@ shifting right):
 Each line takes two stages, one for the product and one for the rounding.
 The stages reset to the values for P = 0.25, so ``dm_snr`` leaves reset at
 21,845. The series is short of ``P / (1 - P)`` by a factor ``1 - P^8``,
-which is below 10^-4 for P under 0.3 (5.4 dB). The level scale of step 1
+which is below 10^-4 for P under 0.3, a link above 3.7 dB. The level scale of step 1
 multiplies the parts by ``1 + N = 1 / g``, and the gain is ``a^2 / N``. For
 QPSK the two together give the LLRs that ``a^2 / P`` gave on the parts as
 received, which is the exact max-log LLR of a part with gain g. For 16QAM
