@@ -974,7 +974,10 @@ noise sum each gain three clocks of latency, as the demapper chapter gives.
 The clock on which a new ``dm_snr`` value reaches the LLR gain does not
 move. With the restart of the noise estimate added (a shift that follows the
 pilot count, and a variable shift in the update), the same command gives
-61,858 cells and the same worst setup slack of 949.4 ps on the pilot pick.
+61,858 cells and the same worst setup slack of 949.4 ps on the pilot pick. With
+the series that takes the equalizer gain out of the noise and the three
+level scales added, it gives 68,107 cells and again 949.4 ps on the pilot
+pick, so the new multipliers have more slack than that.
 
 Unfinished runs
 ---------------
