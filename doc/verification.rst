@@ -743,6 +743,13 @@ scaled by the same factor. This is the likely reason that the estimate
 reads high, and the better equalizer now brings it above the 0.5 dB limit. These checks concern the
 demapper's noise estimate rather than acquisition.
 
+The gain was then found to be that of the MMSE solution of DD tracking,
+``1 / (1 + N)``, which the demapper now takes out (demapper chapter, noise
+estimate and gain). On that tree ``acq_qpsk`` passes with MON_SNR at
+8.94 dB and a mean LLR toward the sent bit of 61.7 against 61.6, and
+``fo_edge`` passes with 10.34 dB on its 10 dB link and 77.5 against 77.8
+(the tests of ``make -C dv/tb run`` and ``corners``, run alone at seed 1).
+
 MU = 7 and SYN_KI = 2 are now the reset values of EQ.MU and TR_GAIN.SYN_KI,
 and the model's register table follows them. Up to this paragraph the
 chapter calls MU = 10 and SYN_KI = 3 the reset values, because the runs
@@ -3976,7 +3983,7 @@ table was not run at six jobs.
 
    "M01", "control", "``kb_dm_pack.v`` 202", "``dm_pack``", "Killed by ``dm_pack``, 68 s"
    "M02", "control", "``kb_cpr_anchor.v`` 452", "``cpr_slip``, ``cpr_bps``", "Killed by ``cpr_slip``, 490 s"
-   "M03", "control", "``kb_dm.v`` 41", "``dm_pack``", "Survives, waived, 69 s"
+   "M03", "control", "``kb_dm.v`` 42", "``dm_pack``", "Survives, waived, 69 s"
    "M04", "control", "``kb_cpr_anchor.v`` 463", "``cpr_slip``, ``cpr_bps``", "Killed by ``cpr_slip``, 472 s"
    "M05", "control", "``kb_fr.v`` 263", "``fr_acq``", "Killed by ``fr_acq``, 80 s"
    "M06", "control", "``kb_ctl_seq.v`` 231", "``ctl``, ``regmap``", "Killed by ``ctl``, 135 s"
@@ -4024,7 +4031,7 @@ table was not run at six jobs.
    "M48", "data", "``kb_ic_pol.v`` 308", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 92 s"
    "M49", "data", "``kb_ic_dc.v`` 73", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 88 s"
    "M50", "control", "``kb_dm_pack.v`` 203", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
-   "M51", "data", "``kb_dm_llr.v`` 97", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
+   "M51", "data", "``kb_dm_llr.v`` 89", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
    "M52", "control", "``kb_ea_cons.v`` 190", "``ea_cons``", "Killed by ``ea_cons``, 84 s"
    "M53", "data", "``kb_ea_pow.v`` 210", "``ea_pow``", "Survives, equivalent, 71 s"
 
@@ -4343,8 +4350,8 @@ timeout tests it ran once more with coverage, where every test passed but
      - Pass. MON_PILOT_CNT reads 4,464 before CTRL.MON_CLEAR and 88 after
        the delay of the interface chapter.
    * - ``acq_qpsk``
-     - Fails on the LLR scale, 61.7 against 69.6 (known issues). BER 3.6e-3
-       against 6.0e-3.
+     - Failed on the LLR scale, 61.7 against 69.6. Passes since the demapper
+       takes out the equalizer gain (see above), BER 3.4e-3 against 6.0e-3.
    * - ``span_32``, ``mon_dgd``, ``cd_scan_invert``
      - Pass (corner list). ``cd_scan_invert`` also passes at seed 2.
    * - ``cd_scan``
@@ -4381,6 +4388,10 @@ timeout tests it ran once more with coverage, where every test passed but
      - Pass (corner list).
    * - ``ladder_a_64qam``, ``ladder_c_64qam``
      - Fail on BER, 1 and 4 bit errors against a bound of 2.3e-10, with every
-       unit comparison passing.
-   * - ``fo_edge``, ``sop_singular``, ``mon_snr``, ``mon_ber``
-     - Fail as described in the known issues.
+       unit comparison passing. With parts on a decision boundary resolved
+       by the demapper, 1 and 2 errors and no zero LLR.
+   * - ``sop_singular``
+     - Fails as described in the known issues.
+   * - ``fo_edge``, ``mon_snr``, ``mon_ber``
+     - Failed on the pilot Es/N0 estimate and the LLR scale. Pass since the
+       demapper takes out the equalizer gain.

@@ -138,6 +138,7 @@ unless stated.
 | Phase search, QPSK at 7.3 dB | no slip in 95,520 symbols, injected slips on X, Y and both corrected | `make unit T=cpr_slip` |
 | LLRs and packing, three formats, K = 16 to 256 | bit-exact with the model | `make unit T=dm_pack` |
 | Noise estimate after the enable rises behind unanchored pilots, 64QAM at 30 dB and QPSK at 12 dB | within 0.84 and 0.72 dB of the link, no zero LLR in 43,440 | `make unit T=dm_pack` |
+| Parts on every decision boundary, and QPSK links at 9 and 8 dB scaled by the MMSE gain | no zero payload LLR, `dm_snr` at 9.20 and 8.00 dB, mean LLR toward the sent bit within 0.5 % of the decoder model | `make unit T=dm_llr` |
 | Rate-term rounding of W and V, ties at every shift and saturation | bit-exact with the adaptation chapter over 400 blocks | `make unit T=ea_rate` |
 | Line and branch coverage of the unit tests and the default top-level tests | 90 % or more of lines and branches in every unit (lowest: `kb_tr` branches 90.0 %), every uncovered point with a reason | `make coverage` |
 | Functional bins of the top-level covergroups | 88 of 96 hit by `make test`, the rest named with the test that would hit them | `make coverage` |
@@ -169,7 +170,7 @@ unless stated.
 | Layout of `kb_cmul` (16 x 16 bits), extracted | every net routed, no router DRC or antenna violation, setup and hold +452.4 and +111.1 ps (slow), +1,208.9 and +58.4 ps (fast), routed netlist leaves reset from X with every output known and passes the `cmul` unit test in Icarus (run by hand) | `make pnr PNR_BLOCKS=kb_cmul` |
 | Layout of `kb_fr_fine`, small build | global route met, setup +696.2 ps (slow), hold +47.4 ps (slow) and +32.2 ps (fast), and the detailed route stopped out of memory at 5 GB (missed) | `make pnr PNR_BLOCKS=kb_fr_fine` |
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine`, the pipelined `kb_dm_snr` (+949 ps), `kb_ea_sing` (+537 ps), `kb_ea_pmd` (+756 ps), `kb_ctl_seq` (+326 ps), `kb_tr_loop` (+473 ps), the first 256-point butterfly (+1,220 ps), `kb_fr_nco` (+772 ps) and `kb_ea_dd` with its address counters copied per group of macros (+559 ps, -7,195 ps before) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
-| Cold-start acquisition at 9 dB, reset values | tracking after 291,648 symbols, BER 3.6e-3 against a bound of 6.0e-3, LLR scale 11.5 % low (fails) | `make -C dv/tb run` (`acq_qpsk`) |
+| Cold-start acquisition at 9 dB, reset values | tracking after 291,648 symbols, BER 3.4e-3 against a bound of 6.0e-3, MON_SNR 8.94 dB, LLR scale 0.1 % from the decoder model | `make -C dv/tb run` (`acq_qpsk`) |
 | Acquisition target, 16 seeds, reset values (MU = 7, SYN_KI = 2) | 16 of 16 acquire, worst 467,520 and median 360,288 symbols, BER 3.0e-3 to 4.1e-3 against 6.0e-3 (closed-loop model given the two values by its case: 16 of 16, worst 447,296, median 365,376) | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, `make -C dv/model run CASES=acq_target_mu7` |
 | Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values | 20 of 20 each, worst 304,544 and 330,272, median 263,776 and 274,496 symbols, BER 1.2e-2 to 1.7e-2 against 1.9e-2 | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20`, the two runs of `long` |
 | Closed-loop model against the design, rungs (a) to (f), `acq_qpsk`, `ladder_g` | step lengths within 152 clocks, tracking within 5,248 symbols, no bit error on (a) to (f), BER 0.9e-3 and 1.2e-3 lower than the design at 9 dB | `make -C dv/model run`, `make -C dv/tb run-list` |
@@ -196,15 +197,16 @@ tracking. The sweeps that contain points where it does not are listed in
 | Monitor | Accuracy required | Measured | Test |
 |---|---|---|---|
 | MON_FO | 10 MHz | 0.53 MHz at -2.5 GHz, 0.08 MHz at +1.25 GHz, 0.06 MHz at +1.25 GHz behind an inverted front end | `mon_fo`, `mon_fo_invert` |
-| MON_SNR | 1 dB | 0.30, 0.90, 0.08 and 0.46 dB at 8, 14, 17 and 20 dB | `mon_snr` |
-| MON_PILOT_ERR / MON_PILOT_CNT | binomial bound of the true pilot error rate | 1.04e-2 against a payload ratio of 1.14e-2 at 8 dB, and again after CTRL.MON_CLEAR | `mon_ber` |
+| MON_SNR | 1 dB | 0.25, 0.24, 0.53, 0.38 and 0.62 dB below the link at 8, 11, 14, 17 and 20 dB | `mon_snr` |
+| MON_PILOT_ERR / MON_PILOT_CNT | binomial bound of the true pilot error rate | 8.26e-3 against a payload ratio of 7.37e-3 at 8 dB, and 7.49e-3 against 7.10e-3 after CTRL.MON_CLEAR | `mon_ber` |
 | MON_DGD | T/8 | 0.004 T at 0, 1.000 T at 1 T and 1.969 T at 2 T (span 16, 15 dB); a quarter of spans 8, 16 and 32 at 0.996, 1.988 and 3.977 T; every point from 0 to a quarter of the three spans within 0.078 T | `mon_dgd`, `span_8`, `span_16`, `span_32` |
 | MON_SLIPS | exact | exact for slips on X, on Y and on both in one clock | `mon_slips` |
 | MON_CD, programmed | exact, with the sign | exact at -12,000 ps/nm, and +5,000 with CD_NEG behind an inverted front end | `mon_cd`, `mon_cd_invert` |
 | MON_CD, blind scan | 128 ps/nm (C/16) | seeds 1 and 2: 0 to 116 ps/nm at both range ends, 0, 4,400 and 7,300 ps/nm at both signs and behind both front ends, except 153 ps/nm at -12,000 (seed 1) and 134 ps/nm at 12,000 (seed 2), both missed; no bit error at any point | `cd_scan`, `cd_scan_invert` |
 | MON_SYNTH, mean of 64 reads | 1 ppm | within 0.11 ppm at -50, 0, +20 and +50 ppm | `mon_synth` |
 
-The acquisition target is met on its 16 trials at the reset values, with
-the LLR scale of the 9 dB runs 11 to 12 % below the demapper chapter's.
+The acquisition target is met on its 16 trials at the reset values. Those
+runs read the LLR scale 11 to 12 % low at 9 dB, before the demapper took out
+the gain of the equalizer.
 The fixed-point accuracy and tracking targets are not met. See
 `doc/known_issues.rst`.
