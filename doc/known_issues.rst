@@ -165,9 +165,10 @@ Features not built yet
   at both superframes. With SYN_KI = 3 one trial of 320 at SF_WORDS = 256
   still overran after its word first ran away from the offset. The
   register fields are proposed in the verification chapter (Timing
-  acquisition gains) and are not in the RTL. TR_KP = 1 lies outside the
-  inner-loop analysis of the timing recovery chapter, which must be redone
-  first.
+  acquisition gains) and are not in the RTL. Redone for TR_KP = 1, the
+  inner-loop analysis of the timing recovery chapter finds the loop
+  unstable at a detector gain g of 2 at both builds and at g = 1.69 and
+  above at the large build, and the model trials reach g = 1.68 at 30 dB.
 - ``make pnr`` on every block but ``kb_cordic``, which is routed. The routed
   ``kb_cordic`` netlist leaves reset from X with every output known, but has
   not been run through its unit test.

@@ -1323,15 +1323,27 @@ with the gains, with a timing step of 1,726 (SYN_KI = 3) and 1,730
 (SYN_KI = 4) clocks at the median and 1,988 and 1,990 at worst, against
 4,384 and 4,966 at the reset gains.
 
-Note that TR_KP = 1 lies outside the inner-loop analysis of the timing
-recovery chapter. By its formula the inner crossover at g = 2 becomes 0.049
-rad per clock and the phase margin at 30 clocks falls to about -4 degrees
-(43 degrees at g = 1). No trial run with these gains needed a restart, but
-before the gain goes into the RTL its loop analysis must be redone and
-``tr_loop`` run at TR_KP = 1. The false-lock check of
+The inner-loop analysis of the timing recovery chapter, redone for
+TR_KP = 1 (Loop analysis there), finds the loop unstable at g = 2 at both
+builds. It is stable below g = 1.95 at 30 clocks and g = 1.69 at 35 clocks,
+and at g = 1.68 and 30 clocks its phase margin is 12 degrees. A copy of the
+model with a print gave the largest 256-block mean of g in the timing step
+with these gains. It was 0.90 to 1.19 in the 32 trials of seeds 441 and 442,
+1.35 to 1.60 in 96 trials at 20 dB (seeds 443 to 448, ``--esn0 20``) and
+1.40 to 1.68 in 224 trials at 30 dB (seeds 441 to 454, ``--esn0 30``). The
+trials all passed. They stay below the stability limit of the small build,
+but at 30 dB they come within 0.01 of that of the large build.
+
+A copy of ``tr_loop`` was run with TR_KP = 1, SYN_KP = 1 and SYN_KI = 4 held
+throughout, on a 20 ppm scenario at DGD 0 and a 50 ppm scenario at DGD T/2,
+where g is 1.68 and 1.75. At the 30-clock delay the spread of the delay rose
+from 0.0009 and 0.0004 sample rms at the default gains to 0.0038 and 0.0080
+sample. With the plant delay at 35 clocks the second scenario oscillated at
+0.041 rad per clock, with a spread of 0.013 sample rms and 0.057 sample peak
+to peak, and ``tr_lock`` stayed high. The false-lock check of
 ``timing_lock`` was not run with the acquisition gains.
 
-The RTL change proposed from these runs is not built. A shadowed register
+The RTL change proposed from these runs is therefore not built. A shadowed register
 beside TR_GAIN would hold three acquisition fields, used while the
 sequencer is in its timing step. The loop rules of the interface chapter
 would apply to them as to TR_GAIN, and the reset values below keep both.

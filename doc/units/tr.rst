@@ -407,6 +407,15 @@ loop is broken at the synthesizer word with the inner loop closed.
      - 0.0020
      - 62 degrees
 
+A shift of 1 on ``TR_KP`` doubles ``K_i``. At g = 2 the inner loop is then
+unstable at both builds, with a gain margin of -0.2 dB at 30 clocks and
+-1.5 dB at 35 clocks. It is stable only for g below 1.95 at the small build
+and 1.69 at the large build, and it keeps the 37 degrees of the large build
+at ``TR_KP`` = 2 only for g up to 1.15 and 1.00. At g = 1 its margins are
+44 and 37 degrees. With this inner loop at g = 1, the outer loop at
+``SYN_KP`` = 1 and ``SYN_KI`` = 4 crosses over at 0.0038 rad per clock with
+62 degrees of margin at both builds.
+
 The 16-clock update of ``synth_word`` costs about one degree of outer
 margin, and the window of the tone matrix leaves the outer margins
 unchanged to within 0.5 degree. All four shift fields therefore start at ``F_TR_SHIFT_MIN = 2``.
