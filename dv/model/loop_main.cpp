@@ -59,7 +59,7 @@ void usage() {
       "           [variant options] CASE...\n"
       "variants: --seed-bins B --seed-centred --kurtosis-gate G --gate-hold --acq-tr-kp K --acq-tr-ki K\n"
       "          --acq-tr-lock --acq-syn-kp K --acq-syn-ki K --acq-mu M --lock-run N --lock-error E\n"
-      "          --fall-log2 F --window W\n");
+      "          --fall-log2 F --window W --tr-norm lead|table|exact\n");
 }
 
 std::vector<double> parse_values(const std::string& text) {
@@ -170,6 +170,7 @@ void print_run(const Run& run, bool quiet) {
   std::printf("  counted %lld errors in %lld bits\n", (long long)run.counted_errors, (long long)run.counted_bits);
   std::printf("  step ends in clocks:%s, synthesizer within 2 ppm at %lld\n", steps.c_str(),
               (long long)r.pull_in_clock);
+  std::printf("  timing detector gain in 256-block means, largest %.3f, last %.3f\n", r.tr_gain_peak, r.tr_gain_last);
   if (quiet) return;
   std::printf("  flags tr %d ea %d fs %d fr %d cpr %d, cd_neg %d, swap %d, conj %d %d, synth %d (offset %.0f), "
               "fr_freq %d, noise %u (%.2f dB), llr mean %.2f against %.2f (%+.1f %%)\n",
@@ -384,6 +385,17 @@ int main(int argc, char** argv) {
     else if (a == "--lock-error") opt.variants.lock_error = std::atoi(next().c_str());
     else if (a == "--fall-log2") opt.variants.fall_log2 = std::atoi(next().c_str());
     else if (a == "--window") opt.variants.window = std::atoi(next().c_str());
+    else if (a == "--tr-norm") {
+      const std::string norm = next();
+      const char* const names[3] = {"lead", "table", "exact"};
+      opt.variants.tr_norm = -1;
+      for (int n = 0; n < 3; n++)
+        if (norm == names[n]) opt.variants.tr_norm = n;
+      if (opt.variants.tr_norm < 0) {
+        usage();
+        return 2;
+      }
+    }
     else if (a[0] == '-') {
       usage();
       return 2;

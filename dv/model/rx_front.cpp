@@ -312,6 +312,7 @@ void TimingLoop::reset() {
   window_next_ = 0;
   t_ = 0;
   proportional_ = 0;
+  gain_ = 0;
 }
 
 TimingLoop::Detector TimingLoop::detect(const Cvec& x, const Cvec& y) const {
@@ -366,9 +367,30 @@ int64_t TimingLoop::error(const Cvec& x, const Cvec& y) {
   const int64_t average = averages_[kNormDelay];
   last_real_ = d.det.re;
   last_imag_ = d.det.im;
+  return normalize(d.det.im, average);
+}
+
+int64_t TimingLoop::normalize(int64_t imag, int64_t average) {
+  const int64_t minimum = int64_t(1) << 14;
+  const int64_t clamped = std::max(average, minimum);
   int lead = 0;
-  while (lead < 62 && (average >> (lead + 1)) != 0) lead++;
-  return saturate(d.det.im >> std::max(lead - 14, 0), 16);
+  while (lead < 62 && (clamped >> (lead + 1)) != 0) lead++;
+
+  if (normalization_ == Normalization::exact) {
+    gain_ = double(last_real_) / double(clamped);
+    return saturate(int64_t(std::floor(double(imag) * double(minimum) / double(clamped))), 16);
+  }
+
+  // the shift runs first, so the product needs 18 x 8 bits
+  if (normalization_ == Normalization::table) {
+    const int64_t entry = reciprocal((clamped >> (lead - 4)) & 15);
+    gain_ = std::ldexp(double(last_real_) * double(entry), -8 - lead);
+    return saturate((saturate(imag >> (lead - 14), 18) * entry) >> 8, 16);
+  }
+
+  const int shift = std::max(lead - 14, 0);
+  gain_ = std::ldexp(double(last_real_), -shift - 14);
+  return saturate(imag >> shift, 16);
 }
 
 void TimingLoop::step(const Config& config, int64_t error) {

@@ -116,8 +116,14 @@ class TimingLoop {
     int64_t tone = 0;
   };
 
+  // leading one of the tone average as built, a reciprocal table on its top five bits, or an exact division
+  enum class Normalization { lead, table, exact };
+
   explicit TimingLoop(int syms);
   void reset();
+  void set_normalization(Normalization normalization) { normalization_ = normalization; }
+  // table entry for the four bits below the leading one of the tone average, floor(2^12 / (17 + index))
+  static int64_t reciprocal(int64_t index) { return 4096 / (17 + index); }
   Detector detect(const Cvec& x, const Cvec& y) const;
   // determinant and magnitude of one tone matrix
   static void determinant(Detector& d);
@@ -135,6 +141,8 @@ class TimingLoop {
   bool coherent_hold() const { return coherent_average() > (lock_average_ >> 5); }
   int64_t last_real() const { return last_real_; }
   int64_t last_imag() const { return last_imag_; }
+  // real part of the last determinant with the scale that the error applies to its imaginary part, over 2^14
+  double gain() const { return gain_; }
   bool limited() const { return limited_; }
   // one error into the inner loop, which holds its integrator at zero while disabled
   void step(const Config& config, int64_t error);
@@ -153,7 +161,11 @@ class TimingLoop {
   static const int kToneBlocks = 8;
   static const int kToneShift = 3;
 
+  int64_t normalize(int64_t imag, int64_t average);
+
   int bins_;
+  Normalization normalization_ = Normalization::lead;
+  double gain_ = 0;
   int64_t acc_ = 0;
   Cint window_[kToneBlocks][4];
   Cint window_sum_[4];

@@ -258,6 +258,7 @@ Receiver::Receiver(const LoopSetup& setup, uint64_t seed)
       phase_(syms_),
       demapper_(syms_) {
   for (auto& lane : lane_data_) lane.assign(2 * syms_, 0);
+  timing_.set_normalization(front::TimingLoop::Normalization(setup_.variants.tr_norm));
   // the back-end model has its decisions two clocks after the equalizer word
   if (setup_.dd_delay < kDdDelay - kDecisionReturn + 2 || setup_.dd_delay > 96)
     throw std::runtime_error("dd delay out of the model's range of 30 to 96 clocks");
@@ -662,6 +663,15 @@ void Receiver::clock_front() {
   }
   const int64_t error = timing_.error(cx, cy);
   const front::TimingLoop::LockInput lock_input = timing_.lock_input(error);
+  if (state_ == SEQ_TIMING) {
+    timing_gain_sum_ += timing_.gain();
+    if (++timing_gain_blocks_ == 256) {
+      result_.tr_gain_last = timing_gain_sum_ / 256;
+      result_.tr_gain_peak = std::max(result_.tr_gain_peak, result_.tr_gain_last);
+      timing_gain_sum_ = 0;
+      timing_gain_blocks_ = 0;
+    }
+  }
   const bool limited = timing_.limited();
   timing_.qualify(tr_en, field("TONE_MIN"), lock_input);
   if (!tr_en) {

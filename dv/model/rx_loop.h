@@ -47,6 +47,8 @@ struct Variants {
   // synthesizer gains in the timing step only, -1 keeps the field (0 is a shift of 0)
   int acq_syn_kp = -1;
   int acq_syn_ki = -1;
+  // timing error normalization, the leading one as built when 0, 1 for the reciprocal table, 2 for exact division
+  int tr_norm = 0;
   // CMA step shift used for the CMA step only, 0 keeps MU
   int acq_mu = 0;
   // timing lock rule with its run of blocks and its error bound changed, 0 keeps 1,024 and 4,096
@@ -145,6 +147,9 @@ struct LoopResult {
   int64_t track_clock = -1;
   // first clock of the timing step with the synthesizer word within 2 ppm of the clock offset
   int64_t pull_in_clock = -1;
+  // timing detector gain in the timing step, the largest and the last mean of 256 blocks
+  double tr_gain_peak = 0;
+  double tr_gain_last = 0;
   int restarts = 0;
   int timeouts = 0;
   int losses = 0;
@@ -244,6 +249,8 @@ class Receiver {
   // proportional shift of the synthesizer loop on the last clock, -1 while disabled
   int synth_kp_ = -1;
   std::vector<int64_t> timing_errors_;
+  double timing_gain_sum_ = 0;
+  int timing_gain_blocks_ = 0;
   // the lock rule of the timing chapter with the variant's constants
   int64_t lock_error_acc_ = 0;
   int64_t lock_coherent_acc_ = 0;

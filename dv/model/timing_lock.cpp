@@ -14,7 +14,6 @@ using namespace kb::front;
 namespace {
 
 const int kSyms = 32;
-const int kLoopDelay = 30;
 const int kSynthLag = 64;
 const int kSynthPeriod = 16;
 const unsigned kForwardScale = 0x0AA;
@@ -44,6 +43,16 @@ struct Outcome {
   double mean_largest_ppm = 0;
   double coherent_ratio = 0;
   double jitter = 0;
+  double gain = 0;
+};
+
+// loop delay, gains and normalization of the runs, the small build at the default gains unless changed
+struct Settings {
+  int delay = 30;
+  TimingLoop::Config config;
+  TimingLoop::Normalization normalization = TimingLoop::Normalization::lead;
+  double sco_ppm = 0;
+  bool sco_set = false;
 };
 
 int64_t clamp(int64_t value, int64_t low, int64_t high) { return std::min(std::max(value, low), high); }
@@ -67,7 +76,7 @@ struct SynthLoop {
 };
 
 // cold start with the timing loop enabled once the conditioner and the tone average have settled
-Outcome run(const Scenario& scenario, uint64_t seed, int blocks) {
+Outcome run(const Settings& settings, const Scenario& scenario, uint64_t seed, int blocks) {
   FrameConfig frame;
   frame.syms = kSyms;
   ChannelConfig channel;
@@ -77,7 +86,7 @@ Outcome run(const Scenario& scenario, uint64_t seed, int blocks) {
   channel.cd_psnm = scenario.cd_psnm;
   channel.dgd_symbols = scenario.dgd_symbols;
   channel.fo_hz = scenario.fo_hz;
-  channel.sco_ppm = scenario.sco_ppm;
+  channel.sco_ppm = settings.sco_set && scenario.signal ? settings.sco_ppm : scenario.sco_ppm;
   Transmitter tx(frame, seed);
   Channel ch(channel, tx);
 
@@ -86,7 +95,8 @@ Outcome run(const Scenario& scenario, uint64_t seed, int blocks) {
   Dispersion dispersion(kSyms);
   dispersion.set_coefficients(std::lround(scenario.cd_psnm), false);
   TimingLoop loop(kSyms);
-  TimingLoop::Config config;
+  loop.set_normalization(settings.normalization);
+  TimingLoop::Config config = settings.config;
   SynthLoop synth;
   Conditioner::Config ic;
   std::vector<int64_t> errors;
@@ -94,7 +104,7 @@ Outcome run(const Scenario& scenario, uint64_t seed, int blocks) {
   std::vector<int8_t> lane_data[4];
   for (auto& l : lane_data) l.resize(2 * kSyms);
   int8_t* lanes[4] = {lane_data[0].data(), lane_data[1].data(), lane_data[2].data(), lane_data[3].data()};
-  const double target = -scenario.sco_ppm / (1 + scenario.sco_ppm * 1e-6) * kWordPerPpm;
+  const double target = -channel.sco_ppm / (1 + channel.sco_ppm * 1e-6) * kWordPerPpm;
 
   // timing error, the drift of the ADC clock less the interpolator delay, over the last blocks
   double drift = 0;
@@ -122,8 +132,8 @@ Outcome run(const Scenario& scenario, uint64_t seed, int blocks) {
     loop.qualify(config.enable, kToneMin, loop.lock_input(error));
     errors.push_back(error);
     const int64_t t = loop.integrator();
-    if (config.enable && errors.size() >= size_t(kLoopDelay)) {
-      loop.step(config, errors[errors.size() - kLoopDelay]);
+    if (config.enable && errors.size() >= size_t(settings.delay)) {
+      loop.step(config, errors[errors.size() - settings.delay]);
       synth.block(config, t);
     } else {
       loop.disable();
@@ -143,9 +153,11 @@ Outcome run(const Scenario& scenario, uint64_t seed, int blocks) {
       offsets.push_back(offset);
       error_sum += timing_error;
       error_square += timing_error * timing_error;
+      outcome.gain += loop.gain();
     }
   }
   outcome.final_offset_ppm = std::fabs(outcome.final_offset_ppm) / kFinalBlocks;
+  outcome.gain /= kFinalBlocks;
   outcome.word_rms_ppm = std::sqrt(outcome.word_rms_ppm / kFinalBlocks);
   // every window of kMeanBlocks that starts on a multiple of 64 blocks
   for (size_t start = 0; start + kMeanBlocks <= offsets.size(); start += 64) {
@@ -164,6 +176,30 @@ Outcome run(const Scenario& scenario, uint64_t seed, int blocks) {
 int main(int argc, char** argv) {
   const int trials = argc > 1 ? std::atoi(argv[1]) : 16;
   const int blocks = argc > 2 ? std::atoi(argv[2]) : 32768;
+  Settings settings;
+  for (int i = 3; i + 1 < argc; i += 2) {
+    const std::string option = argv[i];
+    const std::string value = argv[i + 1];
+    if (option == "--norm" && value == "lead") settings.normalization = TimingLoop::Normalization::lead;
+    else if (option == "--norm" && value == "table") settings.normalization = TimingLoop::Normalization::table;
+    else if (option == "--norm" && value == "exact") settings.normalization = TimingLoop::Normalization::exact;
+    else if (option == "--delay") settings.delay = std::atoi(value.c_str());
+    else if (option == "--kp") settings.config.kp = unsigned(std::atoi(value.c_str()));
+    else if (option == "--syn-kp") settings.config.syn_kp = unsigned(std::atoi(value.c_str()));
+    else if (option == "--syn-ki") settings.config.syn_ki = unsigned(std::atoi(value.c_str()));
+    else if (option == "--sco") {
+      settings.sco_ppm = std::atof(value.c_str());
+      settings.sco_set = true;
+    } else {
+      std::printf("timing_lock [TRIALS [BLOCKS]] [--norm lead|table|exact] [--delay N] [--kp K] [--syn-kp K] "
+                  "[--syn-ki K] [--sco PPM]\n");
+      return 2;
+    }
+  }
+  if (argc > 3 && argc % 2 == 0) {
+    std::printf("timing_lock: option without a value\n");
+    return 2;
+  }
 
   const Scenario scenarios[] = {
       {"9 dB", 9, 5000, 2, 2.0e9, 20, true},           {"14 dB", 14, 1000, 0.5, 0.5e9, 5, true},
@@ -187,7 +223,7 @@ int main(int argc, char** argv) {
     double word_square = 0;
     double mean_worst = 0;
     for (int trial = 0; trial < trials; trial++) {
-      const Outcome o = run(s, 1 + 1000 * uint64_t(trial), blocks);
+      const Outcome o = run(settings, s, 1 + 1000 * uint64_t(trial), blocks);
       if (o.lock_block >= 0) {
         locked++;
         times.push_back(o.lock_block);
@@ -207,9 +243,9 @@ int main(int argc, char** argv) {
         false_trials += o.locked_blocks > 0;
       }
       std::printf("  trial %d: lock at %lld, final offset %.2f ppm, word rms %.2f, largest %.2f, largest mean %.2f ppm, "
-                  "final locked %lld, coherent ratio %.3f, jitter %.4f\n",
+                  "final locked %lld, coherent ratio %.3f, jitter %.4f, detector gain %.3f\n",
                   trial, (long long)o.lock_block, o.final_offset_ppm, o.word_rms_ppm, o.word_largest_ppm,
-                  o.mean_largest_ppm, (long long)o.final_locked, o.coherent_ratio, o.jitter);
+                  o.mean_largest_ppm, (long long)o.final_locked, o.coherent_ratio, o.jitter, o.gain);
     }
     std::sort(times.begin(), times.end());
     const long long median = times.empty() ? -1 : times[times.size() / 2];
