@@ -154,21 +154,23 @@ Features not built yet
   that did not acquire. For 16QAM and 64QAM the host must program
   MU = MU_DD = 8, because the reset steps settle too slowly for these
   formats.
-- Acquisition gains of the timing loop. In the closed-loop model,
-  TR_KP = 1, SYN_KP = 1 and SYN_KI = 4 held for the timing step, with the
-  change of the proportional term carried into the outer integrator at
-  timing lock, pass all 320 trials of ``acq_target_mu7`` on seeds 441 to
-  460, which were not used before, with a worst timing step of 4,754 clocks
-  against the budget of 7,488 (``make -C dv/model run CASES=acq_target_mu7
-  SEEDS=441-460 ARGS="--acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 1
-  --acq-syn-ki 4"``). They also pass the tuning trials and seeds 401 to 420
-  at both superframes. With SYN_KI = 3 one trial of 320 at SF_WORDS = 256
-  still overran after its word first ran away from the offset. The
-  register fields are proposed in the verification chapter (Timing
-  acquisition gains) and are not in the RTL. Redone for TR_KP = 1, the
-  inner-loop analysis of the timing recovery chapter finds the loop
-  unstable at a detector gain g of 2 at both builds and at g = 1.69 and
-  above at the large build, and the model trials reach g = 1.68 at 30 dB.
+- Acquisition gains of the timing loop and the finer normalization of its
+  error. Redone for TR_KP = 1, the inner-loop analysis of the timing
+  recovery chapter finds the loop unstable at a detector gain g of 2 at
+  both builds and at g = 1.69 and above at the large build, and the model
+  trials reach g = 1.68 at 30 dB with the leading one. The reciprocal table
+  proposed in that chapter (Finer normalization) holds g at or below 1, so
+  TR_KP = 1 keeps the 37 degrees of the large build. In the closed-loop
+  model the table with TR_KP = 1, SYN_KP = 1 and SYN_KI = 4 held for the
+  timing step passes all 896 trials of ``acq_target_mu7`` on seeds 301 to
+  316 and 441 to 460 and of ``acq_target_sf256`` on seeds 401 to 420, with
+  a worst timing step of 6,356 clocks against the budget of 7,488
+  (``make -C dv/model run CASES=acq_target_mu7 SEEDS=441-460
+  ARGS="--tr-norm table --acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 1
+  --acq-syn-ki 4"``). The table at the reset gains passes only 858 of
+  them, so the two must be built together. Neither is in the RTL, and the
+  fields are proposed in the verification chapter (Timing acquisition
+  gains).
 - ``make pnr`` on every block but ``kb_cordic``, which is routed. The routed
   ``kb_cordic`` netlist leaves reset from X with every output known, but has
   not been run through its unit test.
@@ -200,6 +202,18 @@ Weaknesses
   file by file (most files at ``-O0``) and that one file with Clang. The
   Makefile has not been changed to do this, and a split of the large
   functions by Verilator (``--output-split-cfuncs``) has not been tried.
+- Noise lowers the timing detector gain g below the range of 1 to 2 that
+  the loop analysis of the timing recovery chapter takes. With the leading
+  one, g at the end of the timing step of ``acq_target_mu7`` (9 dB) spans
+  0.38 to 1.21. At the largest gains the outer phase margin is 39 degrees
+  at g = 0.6 and 34 degrees at g = 0.45 (``python3 dv/py/tr_margins.py
+  --gains 0.6 0.45``).
+- The pull-in range of plus or minus 100 ppm of the timing recovery chapter
+  is met only by the noise-free ``tr_loop`` test. In ``timing_lock`` with
+  noise, 40 of 48 runs at plus and minus 100 ppm track within 32,768
+  blocks, the others drive the word away from the offset, and the check
+  fails at -100 ppm on missed lock (timing recovery chapter, Finer
+  normalization).
 - The timing lock on noise alone is held off by a thin margin: the
   coherent ratio ends between -0.058 and 0.047 against the entry threshold
   of 1/16 (``timing_lock`` in ``make -C dv/tb model``).

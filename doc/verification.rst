@@ -1340,13 +1340,131 @@ where g is 1.68 and 1.75. At the 30-clock delay the spread of the delay rose
 from 0.0009 and 0.0004 sample rms at the default gains to 0.0038 and 0.0080
 sample. With the plant delay at 35 clocks the second scenario oscillated at
 0.041 rad per clock, with a spread of 0.013 sample rms and 0.057 sample peak
-to peak, and ``tr_lock`` stayed high. The false-lock check of
-``timing_lock`` was not run with the acquisition gains.
+to peak, and ``tr_lock`` stayed high. The runs of ``timing_lock`` with the
+acquisition gains, which include its false-lock check, are given below.
 
-The RTL change proposed from these runs is therefore not built. A shadowed register
-beside TR_GAIN would hold three acquisition fields, used while the
-sequencer is in its timing step. The loop rules of the interface chapter
-would apply to them as to TR_GAIN, and the reset values below keep both.
+The reciprocal table of the timing recovery chapter (Finer normalization)
+keeps g at or below 1, so TR_KP = 1 has at most the inner gain that
+TR_KP = 2 has at g = 2, and keeps the 37 degrees of the large build. It was
+run in the model (``--tr-norm table``) at the reset gains and with
+TR_KP = 1, SYN_KP = 1 and SYN_KI = 4 in the timing step, and the leading
+one was run again at the reset gains on the same trials. The acquisition
+gains were run on the tuning trials first and then judged on seeds 441 to
+460, which were not used for tuning, and at SF_WORDS = 256.
+
+.. list-table:: ``acq_target_mu7`` and ``acq_target_sf256`` with the leading one and with the reciprocal table (``make -C dv/model run CASES=... SEEDS=... ARGS="--tr-norm lead"``, ``ARGS="--tr-norm table"``, or ``ARGS="--tr-norm table --acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 1 --acq-syn-ki 4"``)
+   :header-rows: 1
+   :widths: 24 10 24 10 18 14
+
+   * - Case, seeds and setting
+     - Passed
+     - Timing step, median, 95th and 99th percentile and worst (clocks)
+     - Timing steps over 7,488 clocks
+     - Symbols to tracking, median of all trials and worst of the passing ones
+     - BER of the passing trials
+   * - ``acq_target_mu7``, 301 to 316, leading one, reset gains
+     - 254 of 256
+     - 5,457, 7,449, 9,606, not ended
+     - 12
+     - 344,896 and 488,256
+     - 2.6e-3 to 4.6e-3
+   * - ``acq_target_mu7``, 301 to 316, table, reset gains
+     - 246 of 256
+     - 6,340, 9,618, not ended, not ended
+     - 53
+     - 369,472 and 492,384
+     - 2.5e-3 to 4.8e-3
+   * - ``acq_target_mu7``, 301 to 316, table, acquisition gains
+     - 256 of 256
+     - 2,565, 3,818, 4,707, 6,138
+     - 0
+     - 254,784 and 378,176
+     - 2.2e-3 to 4.7e-3
+   * - ``acq_target_mu7``, 441 to 460, leading one, reset gains
+     - 320 of 320
+     - 5,460, 7,346, 8,876, 10,197
+     - 14
+     - 340,800 and 476,000
+     - 2.5e-3 to 4.7e-3
+   * - ``acq_target_mu7``, 441 to 460, table, reset gains
+     - 308 of 320
+     - 6,153, 9,590, 14,075, not ended
+     - 57
+     - 365,376 and 492,352
+     - 2.5e-3 to 5.0e-3
+   * - ``acq_target_mu7``, 441 to 460, table, acquisition gains
+     - 320 of 320
+     - 2,509, 3,832, 4,635, 5,118
+     - 0
+     - 250,688 and 357,184
+     - 2.3e-3 to 4.7e-3
+   * - ``acq_target_sf256``, 401 to 420, leading one, reset gains
+     - 317 of 320
+     - 5,490, 7,717, 9,239, 10,863
+     - 18
+     - 353,088 and 492,352
+     - 2.4e-3 to 4.4e-3
+   * - ``acq_target_sf256``, 401 to 420, table, reset gains
+     - 304 of 320
+     - 6,295, 9,832, 14,499, not ended
+     - 61
+     - 385,856 and 492,352
+     - 2.9e-3 to 4.2e-3
+   * - ``acq_target_sf256``, 401 to 420, table, acquisition gains
+     - 320 of 320
+     - 2,596, 4,040, 4,994, 6,356
+     - 0
+     - 262,976 and 402,240
+     - 2.7e-3 to 4.7e-3
+
+On the tuning trials and at SF_WORDS = 256 the leading one at the reset
+gains repeats the figures of the earlier runs. With the table alone, 858 of
+the 896 trials pass against 891, and the timing step overruns its budget in
+171 trials against 44. The table lowers g at 9 dB from a median of 0.86 to 0.63 (timing recovery
+chapter, Finer normalization), so at TR_KP = 2 the inner loop follows only
+about 37 ppm and slips for longer at the 50 ppm of the case. The table
+must therefore not be built without the acquisition gains.
+
+With the table and the acquisition gains, all 896 trials pass, no timing
+step overruns, and the longest step, 6,356 clocks, lies 1,132 clocks below
+the budget. The pull-in takes a median of 976 to 1,040 clocks and at most
+4,384, against a median of 2,064 to 2,128 at the reset gains with the
+leading one. Against the leading one with the same gains (table above) the
+steps are longer, with a median of 2,509 against 2,215 clocks and a worst of
+5,118 against 4,754 on seeds 441 to 460, and tracking starts at a median of
+250,688 symbols against 242,496. The inner loop runs at the lower g of the
+table, 0.63 at the median, where the leading one gives 0.86. The highest
+BER of the passing trials, 4.7e-3, equals that at the reset gains and is
+below the bound of 6.0e-3.
+
+The timing loop of the model is integer whether or not the equalizer runs
+in double precision. With ``--double`` added, the table and the
+acquisition gains pass all 32 trials of seeds 441 and 442, with a timing
+step of 2,540 clocks at the median and 4,806 at worst. The exact division
+of the timing recovery chapter (``--tr-norm exact`` in place of
+``--tr-norm table``) passes the same 32 trials without ``--double``, with
+a timing step of 2,474 clocks at the median and 4,056 at worst.
+
+``timing_lock`` was run with the table and with the acquisition gains held
+throughout at the 35-clock loop delay of the large build (``timing_lock 4
+32768 --norm table --kp 1 --syn-kp 1 --syn-ki 4 --delay 35``, the binary of
+``make -C dv/tb model``). It passes. Every run with a signal tracks and
+locks, with no missed lock, and noise alone does not lock in 4 runs. The
+jitter is 0.017 sample rms at 30 dB and 0.081 sample at 7 dB, against
+0.0095 and 0.053 at the default gains with the table, and the largest
+4,096-block mean of the word is 0.74 ppm from the offset. With the leading
+one (``--norm lead``) the same run also passes, with a jitter of
+0.024 sample rms at 30 dB and 0.093 sample at 7 dB. Its g is 1.26 to 1.29
+at 30 dB, below the 1.69 at which the inner loop becomes unstable at
+35 clocks, so this link does not show the instability at the top of the
+octave.
+
+The RTL change proposed from these runs is not built. It has two parts,
+which must go in together. The error is normalized by the reciprocal table
+in place of the leading one, and a shadowed register beside TR_GAIN holds
+three acquisition fields, used while the sequencer is in its timing step.
+The loop rules of the interface chapter would apply to them as to TR_GAIN,
+and the reset values below keep both.
 
 .. list-table:: Proposed acquisition fields (not built)
    :header-rows: 1
@@ -1371,7 +1489,8 @@ would apply to them as to TR_GAIN, and the reset values below keep both.
 On the clock on which the sequencer leaves the timing step, ``kb_tr`` would
 add ``((t >>> (SYN_KP_ACQ + 2)) - (t >>> (SYN_KP + 2))) << 16`` to ``w_i``,
 so that ``synth_word`` has no step. Setting each field equal to its TR_GAIN
-field gives the loop of today.
+field keeps the tracking gains through the timing step. With the leading
+one, TR_KP_ACQ = 1 is unstable at g = 2 (above) and must not be used.
 
 Top-level tests
 ---------------

@@ -533,6 +533,147 @@ figures above, every run settles and locks, including 7 dB with 20 ppm,
 9 dB with 50 ppm at 12,000 ps/nm, and 30 dB at 12,000 ps/nm, the edge of
 the small build's dispersion range.
 
+Finer normalization (proposal, not built)
+-----------------------------------------
+
+The leading one leaves ``g`` anywhere within an octave, so the inner gain
+must be chosen for the top of the octave and runs at half of it at the
+bottom. A finer normalization, which is not in the RTL, divides by the
+tone average through a 16-entry reciprocal table. It has been run in the
+closed-loop models only (``--tr-norm table`` of ``make -C dv/model run`` and
+``--norm table`` of ``timing_lock``). With ``A' = max(A, 2^14)`` and ``L``
+the position of the leading one of ``A'``, the error is
+
+``f = (A' >> (L - 4)) & 15``
+
+``r = floor(4096 / (17 + f))``
+
+``e = sat16( (sat18(Im(det) >>> (L - 14)) * r) >>> 8 )``
+
+Both shifts are arithmetic, so they round towards minus infinity. The table
+holds unsigned 8-bit entries, from 240 at ``f = 0`` to 128 at ``f = 15``,
+and is the only generated part. The saturation to 18 bits changes no
+result, because any value it clips already saturates the error through the
+smallest entry. ``f``, ``r`` and the shift depend only on ``A`` of four
+blocks earlier, so they can be registered ahead, and the normalization
+clock holds the shift, an 18 x 8 product and the saturation. Below 2^14 the
+error is not normalized.
+
+The scale applied to ``Im(det) / A`` then lies between 15/16 and 1, where
+today it lies between 1 and 2. Near lock ``e = -2^14 g sin(2 pi tau_s)``
+with ``g`` equal to this scale times the ratio of the mean determinant to
+``A``. That ratio is at most 1 and falls as noise inflates ``A``, so ``g``
+lies between 0.94 and 1 on a clean link and below that at low SNR. The
+models give ``g`` as the mean of ``Re(det)`` scaled as the error scales
+``Im(det)``. In ``timing_lock``, over the last 8,192 blocks of the runs, it
+is 0.93 to 0.94 at 30 dB, 0.86 to 0.87 at 14 dB, 0.60 to 0.66 at 9 dB and
+0.42 to 0.52 at 7 dB. In the 576 trials of ``acq_target_mu7`` (9 dB) with
+the acquisition gains, it is 0.29 to 0.88 over the last 256 blocks of the
+timing step, with a median of 0.63, against 0.38 to 1.21 and a median of
+0.86 with the leading one. The model also offers ``--tr-norm exact``, a
+division in double precision (``e = sat16(floor(2^14 Im(det) / A'))``),
+which the table follows to within 6.25 % and never exceeds.
+
+The margins below follow the method of Loop analysis above at the two ends
+of the clean-link range (``python3 dv/py/tr_margins.py``, with ``--gains``
+and ``--delays`` for other points). The proportional path of ``TR_KI`` = 2
+is included and adds about one degree to the inner margin.
+
+.. list-table:: Margins with the reciprocal table
+   :header-rows: 1
+
+   * - Setting (TR_KP, TR_KI, SYN_KP, SYN_KI)
+     - g
+     - Inner crossover (rad/clock)
+     - Inner phase margin at 30 and 35 clocks
+     - Inner gain margin at 30 and 35 clocks
+     - Outer crossover (rad/clock)
+     - Outer phase margin
+   * - Defaults (2, 24, 2, 3)
+     - 0.94
+     - 0.0115
+     - 68 and 65 degrees
+     - 12.4 and 11.2 dB
+     - 0.0020
+     - 57 degrees
+   * - Defaults (2, 24, 2, 3)
+     - 1
+     - 0.0123
+     - 67 and 63 degrees
+     - 11.8 and 10.6 dB
+     - 0.0020
+     - 58 degrees
+   * - Largest gains (2, 2, 2, 2)
+     - 0.94
+     - 0.0115
+     - 69 and 66 degrees
+     - 12.6 and 11.4 dB
+     - 0.0021
+     - 45 degrees
+   * - Largest gains (2, 2, 2, 2)
+     - 1
+     - 0.0123
+     - 68 and 64 degrees
+     - 12.1 and 10.8 dB
+     - 0.0021
+     - 46 degrees
+   * - Acquisition (1, 24, 1, 4)
+     - 0.94
+     - 0.0230
+     - 47 and 40 degrees
+     - 6.4 and 5.1 dB
+     - 0.0038
+     - 62 degrees
+   * - Acquisition (1, 24, 1, 4)
+     - 1
+     - 0.0245
+     - 44 and 37 degrees
+     - 5.8 and 4.6 dB
+     - 0.0038
+     - 62 degrees
+
+Because ``g`` stays at or below 1, ``TR_KP`` = 1 gives at most the inner
+gain that ``TR_KP`` = 2 has at g = 2 today, so the acquisition setting
+keeps the lowest accepted margin of 37 degrees at the large build. At this
+shift the inner loop is stable up to g = 1.95 at 30 clocks and 1.69 at
+35 clocks. If the product needs a clock of its own, the loop grows to 31
+and 36 clocks and the acquisition margins at g = 1 fall to 42 and
+35 degrees, so the product should share the existing normalization clock.
+
+The outer margins of the tracking gains are those of the g = 1 end of
+today's range, and they fall with ``g`` at low SNR. At g = 0.6, 0.45 and
+0.3 the outer margin is 52, 48 and 40 degrees at the defaults, 39, 34 and
+26 degrees at the largest gains, and 57, 52 and 45 degrees with the
+acquisition gains. The leading one has the same fall at the bottom of its
+octave, which the analysis above does not cover.
+
+``timing_lock`` was run with the table at the default gains
+(``timing_lock 8 32768 --norm table``, the binary of ``make -C dv/tb
+model``). It passes, and every run tracks and locks with no missed or false
+lock. Against the Lock table above, the jitter falls from 0.050 to
+0.043 sample rms at 9 dB, from 0.028 to 0.021 at 14 dB, from 0.060 to
+0.053 at 7 dB, from 0.050 to 0.045 at 50 ppm, from 0.012 to 0.0095 at
+30 dB and from 0.034 to 0.027 at 12 dB, because ``g`` is lower. Lock takes
+longer at low SNR, with a median and worst of 2,332 and 3,440 blocks at
+9 dB, 3,967 and 4,818 at 7 dB and 9,885 and 11,344 at 50 ppm. The largest
+4,096-block mean of the synthesizer word is 0.50 ppm from the offset. At
+the default ``TR_KP`` the inner loop follows ``g`` times 61 ppm without
+slipping, which is 57 ppm at 30 dB and about 37 ppm at 9 dB.
+
+Pull-in at plus and minus 100 ppm was run in ``timing_lock`` with four runs
+of each scenario (``timing_lock 4 32768 --norm table --sco 100``, and
+``--sco -100`` and ``--norm lead`` for the other runs). Within the
+32,768 blocks, 39 of the 48 runs with a signal track with the table and 40
+with the leading one. The others drive the word away from the offset, to
+58 to 449 ppm, and do not lock. The check fails at +100 ppm with the table
+and at -100 ppm with the leading one, because the tracking runs of the
+50 ppm scenario missed lock in 1.8 % and 9.5 % of their last blocks. At
+100 ppm, lock takes a median of 15,939 blocks at 9 dB and 10,899 at 30 dB
+with the table, against 14,897 and 9,648 with the leading one. The pull-in
+range of plus or minus 100 ppm stated in Pull-in above therefore rests on
+the noise-free ``tr_loop`` test, and in the noisy model neither
+normalization reaches it in every run.
+
 Registers
 ---------
 
