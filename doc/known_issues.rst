@@ -210,10 +210,10 @@ Weaknesses
   --gains 0.6 0.45``).
 - The pull-in range of plus or minus 100 ppm of the timing recovery chapter
   is met only by the noise-free ``tr_loop`` test. In ``timing_lock`` with
-  noise, 40 of 48 runs at plus and minus 100 ppm track within 32,768
-  blocks, the others drive the word away from the offset, and the check
-  fails at -100 ppm on missed lock (timing recovery chapter, Finer
-  normalization).
+  noise and the leading one as built, 40 of 48 runs at plus and minus
+  100 ppm track within 32,768 blocks, the others drive the word away from
+  the offset, and the check fails at -100 ppm on missed lock (timing
+  recovery chapter, Finer normalization).
 - The timing lock on noise alone is held off by a thin margin: the
   coherent ratio ends between -0.058 and 0.047 against the entry threshold
   of 1/16 (``timing_lock`` in ``make -C dv/tb model``).

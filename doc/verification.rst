@@ -1444,6 +1444,11 @@ step of 2,540 clocks at the median and 4,806 at worst. The exact division
 of the timing recovery chapter (``--tr-norm exact`` in place of
 ``--tr-norm table``) passes the same 32 trials without ``--double``, with
 a timing step of 2,474 clocks at the median and 4,056 at worst.
+The 24 other cases that pass above (``ladder_a`` to ``fo_edge_pos``) also
+pass at seed 1 with the table and the acquisition gains (``make -C dv/model
+run CASES="..." ARGS="--tr-norm table --acq-tr-kp 1 --acq-tr-lock
+--acq-syn-kp 1 --acq-syn-ki 4"``), and ``ladder_g`` and ``acq_qpsk`` reach
+tracking after 217,920 symbols, as with the leading one and the same gains.
 
 ``timing_lock`` was run with the table and with the acquisition gains held
 throughout at the 35-clock loop delay of the large build (``timing_lock 4
