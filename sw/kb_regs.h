@@ -33,6 +33,7 @@
 #define KB_REG_FFT_SCALE0 0x00000150u
 #define KB_REG_FFT_SCALE1 0x00000154u
 #define KB_REG_EQ_ADAPT 0x00000158u
+#define KB_REG_TR_ACQ 0x0000015Cu
 
 #define KB_REG_MON_CD 0x00000200u
 #define KB_REG_MON_TONE 0x00000204u
@@ -51,7 +52,7 @@
 
 /* shadowed registers occupy consecutive words from here */
 #define KB_REG_CFG_BASE 0x00000100u
-#define KB_CFG_REGS 23
+#define KB_CFG_REGS 24
 #define KB_REG_MON_BASE 0x00000200u
 #define KB_MON_REGS 14
 
@@ -204,6 +205,17 @@
 #define KB_F_TR_SHIFT_MAX 24
 #define KB_F_TR_KP_MAX 17
 #define KB_F_SYN_KP_MAX 13
+
+/* TR_ACQ, the same shifts for the timing step */
+#define KB_F_TR_KP_ACQ_LSB 0
+#define KB_F_TR_ACQ_EN_LSB 8
+#define KB_F_SYN_KP_ACQ_LSB 16
+#define KB_F_SYN_KI_ACQ_LSB 24
+#define KB_F_TR_KP_ACQ_RST 1
+#define KB_F_TR_ACQ_EN_RST 1
+#define KB_F_SYN_KP_ACQ_RST 1
+#define KB_F_SYN_KI_ACQ_RST 4
+#define KB_F_TR_ACQ_SHIFT_MIN 1
 
 #define KB_F_EQ_TAPS_LSB 0
 #define KB_F_EQ_TAPS_W 6
@@ -365,6 +377,8 @@
 #define KB_REG_IC_GAIN_MASK 0x000F0F0Fu
 #define KB_REG_TR_GAIN_RESET 0x02021802u
 #define KB_REG_TR_GAIN_MASK 0x1F1F1F1Fu
+#define KB_REG_TR_ACQ_RESET 0x04010101u
+#define KB_REG_TR_ACQ_MASK 0x1F1F011Fu
 #define KB_REG_EQ_RESET 0x0A000710u
 #define KB_REG_EQ_MASK 0x1F1F1F3Fu
 #define KB_REG_EQ_CONS_RESET 0x80000410u

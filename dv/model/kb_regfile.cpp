@@ -36,6 +36,7 @@ std::vector<RegSpec> register_map() {
       {REG_FFT_SCALE0, "FFT_SCALE0", REG_SHADOW},
       {REG_FFT_SCALE1, "FFT_SCALE1", REG_SHADOW},
       {EQ_ADAPT_ADDR, "EQ_ADAPT", REG_SHADOW},
+      {REG_TR_ACQ, "TR_ACQ", REG_SHADOW},
   };
   const uint32_t monitors[] = {REG_MON_CD,        REG_MON_TONE,      REG_MON_SYNTH, REG_MON_FARROW,
                                REG_MON_FO,        REG_MON_SNR,       REG_MON_DGD,   REG_MON_PILOT_ERR,
@@ -66,6 +67,13 @@ std::vector<FieldSpec> shadow_fields(int syms) {
       {"TR_KI", REG_TR_GAIN, F_TR_KI_LSB, F_TR_SHIFT_W, F_TR_KI_RST, F_TR_SHIFT_MIN, F_TR_SHIFT_MAX, false},
       {"SYN_KP", REG_TR_GAIN, F_SYN_KP_LSB, F_TR_SHIFT_W, F_SYN_KP_RST, F_TR_SHIFT_MIN, F_SYN_KP_MAX, false},
       {"SYN_KI", REG_TR_GAIN, F_SYN_KI_LSB, F_TR_SHIFT_W, F_SYN_KI_RST, F_TR_SHIFT_MIN, F_TR_SHIFT_MAX, false},
+      {"TR_KP_ACQ", REG_TR_ACQ, F_TR_KP_ACQ_LSB, F_TR_SHIFT_W, F_TR_KP_ACQ_RST, F_TR_ACQ_SHIFT_MIN, F_TR_KP_MAX,
+       false},
+      {"TR_ACQ_EN", REG_TR_ACQ, F_TR_ACQ_EN_LSB, 1, F_TR_ACQ_EN_RST, 0, 1, false},
+      {"SYN_KP_ACQ", REG_TR_ACQ, F_SYN_KP_ACQ_LSB, F_TR_SHIFT_W, F_SYN_KP_ACQ_RST, F_TR_ACQ_SHIFT_MIN, F_SYN_KP_MAX,
+       false},
+      {"SYN_KI_ACQ", REG_TR_ACQ, F_SYN_KI_ACQ_LSB, F_TR_SHIFT_W, F_SYN_KI_ACQ_RST, F_TR_ACQ_SHIFT_MIN,
+       F_TR_SHIFT_MAX, false},
       {"EQ_TAPS", REG_EQ, F_EQ_TAPS_LSB, F_EQ_TAPS_W, F_EQ_TAPS_RST, F_EQ_TAPS_MIN, F_EQ_TAPS_MAX, false},
       {"MU", REG_EQ, F_MU_LSB, F_EQ_SHIFT_W, F_MU_RST, F_EQ_SHIFT_MIN, F_EQ_SHIFT_MAX, false},
       {"NU", REG_EQ, F_NU_LSB, F_EQ_SHIFT_W, F_NU_RST, F_EQ_SHIFT_MIN, F_EQ_SHIFT_MAX, false},
@@ -176,6 +184,8 @@ bool RegFile::commit_allowed() const {
   const int64_t nu = field("NU");
   if (field("SYN_KP") < field("TR_KP") - 4) return false;
   if (field("SYN_KI") < 2 * field("SYN_KP") - 2) return false;
+  if (field("SYN_KP_ACQ") < field("TR_KP_ACQ") - 4) return false;
+  if (field("SYN_KI_ACQ") < 2 * field("SYN_KP_ACQ") - 2) return false;
   if (nu == F_NU_OFF) return true;
   if (nu < field("MU") + 6) return false;
   return field("TRACK_RDE") == 1 || nu >= field("MU_DD") + 10;

@@ -116,7 +116,7 @@ class TimingLoop {
     int64_t tone = 0;
   };
 
-  // leading one of the tone average as built, a reciprocal table on its top five bits, or an exact division
+  // reciprocal table on the top five bits of the tone average as built, its leading one alone, or an exact division
   enum class Normalization { lead, table, exact };
 
   explicit TimingLoop(int syms);
@@ -164,7 +164,7 @@ class TimingLoop {
   int64_t normalize(int64_t imag, int64_t average);
 
   int bins_;
-  Normalization normalization_ = Normalization::lead;
+  Normalization normalization_ = Normalization::table;
   double gain_ = 0;
   int64_t acc_ = 0;
   Cint window_[kToneBlocks][4];

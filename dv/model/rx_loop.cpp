@@ -43,7 +43,8 @@ const std::pair<const char*, int64_t> kFields[] = {
     {"PHERR_BOUND", 8192}, {"PHERR_COUNT", 16}, {"TONE_MIN", 256},   {"CD_SETTLE", 8},      {"SWITCH_SETTLE", 4},
     {"TO_CD", 1024},      {"TO_TIMING", 1024},  {"TO_CMA", 1024},    {"TO_FRAME", 1024},    {"TO_FREQ", 1024},
     {"TO_PHASE", 1024},   {"TO_SWITCH", 1024},  {"FFT_FWD", 0x0AA},  {"FFT_INV", 0x055},    {"FFT_ERR", 0x055},
-    {"FFT_CONS", 0x0AA},  {"SING_THRESH", 32},  {"CENTER_WIN", 4},
+    {"FFT_CONS", 0x0AA},  {"SING_THRESH", 32},  {"CENTER_WIN", 4},   {"TR_ACQ_EN", 1},      {"TR_KP_ACQ", 1},
+    {"SYN_KP_ACQ", 1},    {"SYN_KI_ACQ", 4},
 };
 
 enum Mode { MODE_HOLD = 0, MODE_CMA = 1, MODE_RDE = 2, MODE_DD = 3 };
@@ -653,6 +654,13 @@ void Receiver::clock_front() {
   tc.ki = unsigned(field("TR_KI"));
   tc.syn_kp = unsigned(field("SYN_KP"));
   tc.syn_ki = unsigned(field("SYN_KI"));
+  // the acquisition gains of TR_ACQ hold from the start of the timing step to its lock
+  const bool acq_fields = field("TR_ACQ_EN") != 0;
+  if (acq_fields && state_ == SEQ_TIMING) {
+    tc.kp = unsigned(field("TR_KP_ACQ"));
+    tc.syn_kp = unsigned(field("SYN_KP_ACQ"));
+    tc.syn_ki = unsigned(field("SYN_KI_ACQ"));
+  }
   if (state_ == SEQ_TIMING || (state_ == SEQ_CMA && !setup_.variants.acq_tr_lock)) {
     if (setup_.variants.acq_tr_kp) tc.kp = unsigned(setup_.variants.acq_tr_kp);
     if (setup_.variants.acq_tr_ki) tc.ki = unsigned(setup_.variants.acq_tr_ki);
@@ -705,7 +713,7 @@ void Receiver::clock_front() {
     const int64_t word_max = (int64_t(1) << 23) - 1;
 
     // the proportional term lost or gained at the gain shift goes into the integrator, so the word has no step
-    if (setup_.variants.acq_syn_kp >= 0 && synth_kp_ >= 0 && unsigned(synth_kp_) != tc.syn_kp)
+    if ((acq_fields || setup_.variants.acq_syn_kp >= 0) && synth_kp_ >= 0 && unsigned(synth_kp_) != tc.syn_kp)
       synth_wi_ += ((t >> (synth_kp_ + 2)) - (t >> (tc.syn_kp + 2))) * 65536;
     synth_kp_ = int(tc.syn_kp);
 

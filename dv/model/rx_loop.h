@@ -47,8 +47,8 @@ struct Variants {
   // synthesizer gains in the timing step only, -1 keeps the field (0 is a shift of 0)
   int acq_syn_kp = -1;
   int acq_syn_ki = -1;
-  // timing error normalization, the leading one as built when 0, 1 for the reciprocal table, 2 for exact division
-  int tr_norm = 0;
+  // timing error normalization, 0 for the leading one, 1 for the reciprocal table as built, 2 for exact division
+  int tr_norm = 1;
   // CMA step shift used for the CMA step only, 0 keeps MU
   int acq_mu = 0;
   // timing lock rule with its run of blocks and its error bound changed, 0 keeps 1,024 and 4,096

@@ -46,11 +46,11 @@ struct Outcome {
   double gain = 0;
 };
 
-// loop delay, gains and normalization of the runs, the small build at the default gains unless changed
+// loop delay, gains and normalization of the runs, the small build as built unless changed
 struct Settings {
   int delay = 30;
   TimingLoop::Config config;
-  TimingLoop::Normalization normalization = TimingLoop::Normalization::lead;
+  TimingLoop::Normalization normalization = TimingLoop::Normalization::table;
   double sco_ppm = 0;
   bool sco_set = false;
 };

@@ -218,6 +218,7 @@ class TrCompare : public Compare {
       blocks_ = 0;
       words_in_ = 0;
       model_lock_ = false;
+      acq_done_ = false;
       return;
     }
 
@@ -253,8 +254,11 @@ class TrCompare : public Compare {
     // detector and inner loop, open loop on the observed spectra
     // the loop takes the enable and gains of the previous clock
     front::TimingLoop::Config config = config_;
+    // TR_KP_ACQ from the enable to the first timing lock
     config_.enable = PROBE(top, seq_tr_en);
-    config_.kp = PROBE(top, cfg_tr_kp);
+    const bool acquiring = PROBE(top, cfg_tr_acq_en) && config_.enable && !acq_done_ && !PROBE(top, tr_lock);
+    acq_done_ = config_.enable && (acq_done_ || PROBE(top, tr_lock));
+    config_.kp = acquiring ? PROBE(top, cfg_tr_kp_acq) : PROBE(top, cfg_tr_kp);
     config_.ki = PROBE(top, cfg_tr_ki);
     while (!errors_.empty() && errors_.front().first + kDetectorLatency <= cycle) {
       loop_.step(config, errors_.front().second);
@@ -357,6 +361,7 @@ class TrCompare : public Compare {
   double average_sum_ = 0;
   int64_t average_count_ = 0;
   bool model_lock_ = false;
+  bool acq_done_ = false;
   uint64_t lock_changed_ = 0;
   int64_t model_locked_clocks_ = 0;
   int64_t enabled_blocks_ = 0;

@@ -1296,6 +1296,7 @@ static int reg_fields(int argc, char** argv, const Options& opt) {
   b.power_on();
   expect_read(b, EQ_ADAPT_ADDR, b.regs.read(EQ_ADAPT_ADDR), "EQ_ADAPT reset value");
   expect_read(b, REG_CD, b.regs.read(REG_CD), "CD reset value");
+  expect_read(b, REG_TR_ACQ, b.regs.read(REG_TR_ACQ), "TR_ACQ reset value");
 
   struct Probe {
     uint32_t addr;
@@ -1308,6 +1309,8 @@ static int reg_fields(int argc, char** argv, const Options& opt) {
       {EQ_ADAPT_ADDR, 0x0001},   {EQ_ADAPT_ADDR, 0x3f80}, {EQ_ADAPT_ADDR, 0xffffc420},
       {REG_CD, 1u << CD_SCAN_BIT}, {REG_CD, (1u << CD_SCAN_BIT) | neg_max}, {REG_CD, 0x7fffffff},
       {REG_CD, 0x80000000u | 0x1ffff},
+      {REG_TR_ACQ, 0x00000000}, {REG_TR_ACQ, 0x0d0d0011}, {REG_TR_ACQ, 0x180e0101}, {REG_TR_ACQ, 0x19010101},
+      {REG_TR_ACQ, 0x01010012}, {REG_TR_ACQ, 0xffffffff}, {REG_TR_ACQ, 0x04010101},
   };
   for (const Probe& p : probes) {
     const bool refuse = b.regs.write(p.addr, p.data, 0xf);

@@ -179,6 +179,7 @@ static int check_register_tables(int syms) {
       {REG_FFT_SCALE0, REG_FFT_SCALE0_RESET, REG_FFT_SCALE_MASK},
       {REG_FFT_SCALE1, REG_FFT_SCALE1_RESET, REG_FFT_SCALE_MASK},
       {REG_EQ_ADAPT, REG_EQ_ADAPT_RESET, REG_EQ_ADAPT_MASK},
+      {REG_TR_ACQ, REG_TR_ACQ_RESET, REG_TR_ACQ_MASK},
   };
   int bad = 0;
   for (auto& r : map) {

@@ -30,6 +30,7 @@ localparam [11:0] REG_TIMEOUT3 = 12'h14C;
 localparam [11:0] REG_FFT_SCALE0 = 12'h150;
 localparam [11:0] REG_FFT_SCALE1 = 12'h154;
 localparam [11:0] REG_EQ_ADAPT = 12'h158;
+localparam [11:0] REG_TR_ACQ = 12'h15C;
 
 localparam [11:0] REG_MON_CD = 12'h200;
 localparam [11:0] REG_MON_TONE = 12'h204;
@@ -48,7 +49,7 @@ localparam [11:0] REG_MON_SLIPS_Y = 12'h234;
 
 // shadowed registers occupy consecutive words from here
 localparam [11:0] REG_CFG_BASE = 12'h100;
-localparam integer CFG_REGS = 23;
+localparam integer CFG_REGS = 24;
 localparam [11:0] REG_MON_BASE = 12'h200;
 localparam integer MON_REGS = 14;
 
@@ -164,6 +165,17 @@ localparam integer F_TR_SHIFT_MAX = 24;
 // the loop rules leave no legal SYN_KI above these two
 localparam integer F_TR_KP_MAX = 17;
 localparam integer F_SYN_KP_MAX = 13;
+
+// TR_ACQ, the same shifts for the timing step
+localparam integer F_TR_KP_ACQ_LSB = 0;
+localparam integer F_TR_ACQ_EN_LSB = 8;
+localparam integer F_SYN_KP_ACQ_LSB = 16;
+localparam integer F_SYN_KI_ACQ_LSB = 24;
+localparam integer F_TR_KP_ACQ_RST = 1;
+localparam integer F_TR_ACQ_EN_RST = 1;
+localparam integer F_SYN_KP_ACQ_RST = 1;
+localparam integer F_SYN_KI_ACQ_RST = 4;
+localparam integer F_TR_ACQ_SHIFT_MIN = 1;
 
 localparam integer F_EQ_TAPS_LSB = 0;
 localparam integer F_EQ_TAPS_W = 6;
@@ -329,6 +341,10 @@ localparam [31:0] REG_IC_GAIN_MASK = 32'h000F_0F0F;
 localparam [31:0] REG_TR_GAIN_RESET = (F_TR_KP_RST << F_TR_KP_LSB) | (F_TR_KI_RST << F_TR_KI_LSB) |
     (F_SYN_KP_RST << F_SYN_KP_LSB) | (F_SYN_KI_RST << F_SYN_KI_LSB);
 localparam [31:0] REG_TR_GAIN_MASK = 32'h1F1F_1F1F;
+localparam [31:0] REG_TR_ACQ_RESET = (F_TR_KP_ACQ_RST << F_TR_KP_ACQ_LSB) |
+    (F_TR_ACQ_EN_RST << F_TR_ACQ_EN_LSB) | (F_SYN_KP_ACQ_RST << F_SYN_KP_ACQ_LSB) |
+    (F_SYN_KI_ACQ_RST << F_SYN_KI_ACQ_LSB);
+localparam [31:0] REG_TR_ACQ_MASK = 32'h1F1F_011F;
 localparam [31:0] REG_EQ_RESET = (F_EQ_TAPS_RST << F_EQ_TAPS_LSB) | (F_MU_RST << F_MU_LSB) |
     (F_NU_RST << F_NU_LSB) | (F_MU_DD_RST << F_MU_DD_LSB);
 localparam [31:0] REG_EQ_MASK = 32'h1F1F_1F3F;

@@ -61,6 +61,10 @@ module kb_rx #(
   wire [4:0] cfg_tr_ki;
   wire [4:0] cfg_syn_kp;
   wire [4:0] cfg_syn_ki;
+  wire cfg_tr_acq_en;
+  wire [4:0] cfg_tr_kp_acq;
+  wire [4:0] cfg_syn_kp_acq;
+  wire [4:0] cfg_syn_ki_acq;
   wire [5:0] cfg_eq_taps;
   wire [4:0] cfg_mu;
   wire [4:0] cfg_nu;
@@ -208,6 +212,10 @@ module kb_rx #(
       .cfg_tr_ki(cfg_tr_ki),
       .cfg_syn_kp(cfg_syn_kp),
       .cfg_syn_ki(cfg_syn_ki),
+      .cfg_tr_acq_en(cfg_tr_acq_en),
+      .cfg_tr_kp_acq(cfg_tr_kp_acq),
+      .cfg_syn_kp_acq(cfg_syn_kp_acq),
+      .cfg_syn_ki_acq(cfg_syn_ki_acq),
       .cfg_eq_taps(cfg_eq_taps),
       .cfg_mu(cfg_mu),
       .cfg_nu(cfg_nu),
@@ -303,6 +311,10 @@ module kb_rx #(
       .cfg_tr_ki(cfg_tr_ki),
       .cfg_syn_kp(cfg_syn_kp),
       .cfg_syn_ki(cfg_syn_ki),
+      .cfg_tr_acq_en(cfg_tr_acq_en),
+      .cfg_tr_kp_acq(cfg_tr_kp_acq),
+      .cfg_syn_kp_acq(cfg_syn_kp_acq),
+      .cfg_syn_ki_acq(cfg_syn_ki_acq),
       .cfg_tone_min(cfg_tone_min),
       .ic_valid(ic_valid),
       .ic_x(ic_x),

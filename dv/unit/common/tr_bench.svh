@@ -22,6 +22,11 @@
   logic [4:0] tr_ki = 5'd24;
   logic [4:0] syn_kp = 5'd2;
   logic [4:0] syn_ki = 5'd3;
+  // acquisition gains, the TR_ACQ reset values
+  logic acq_en = 1'b1;
+  logic [4:0] tr_kp_acq = 5'd1;
+  logic [4:0] syn_kp_acq = 5'd1;
+  logic [4:0] syn_ki_acq = 5'd4;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -51,6 +56,10 @@
       .cfg_tr_ki(tr_ki),
       .cfg_syn_kp(syn_kp),
       .cfg_syn_ki(syn_ki),
+      .cfg_tr_acq_en(acq_en),
+      .cfg_tr_kp_acq(tr_kp_acq),
+      .cfg_syn_kp_acq(syn_kp_acq),
+      .cfg_syn_ki_acq(syn_ki_acq),
       .cfg_tone_min(TONE_MIN),
       .ic_valid(ic_valid),
       .ic_x(ic_x),
@@ -100,6 +109,59 @@
     errors++;
     $display("FAIL scenario %0d: %s", scen, what);
   endtask
+
+  // integrators against the model arithmetic on every block, with the acquisition gains from the
+  // enable to the first lock and the dropped proportional term moved into w_i at the switch
+  bit acq_done = 0;
+  bit kp_seen = 0;
+  int kp_last = 0;
+  bit step_due = 0;
+  longint tau_expected, wi_expected;
+  int switches = 0;
+  int step_errors = 0;
+
+  function automatic longint clamp(longint value, longint low, longint high);
+    return value < low ? low : value > high ? high : value;
+  endfunction
+
+  always @(posedge clk) begin : integrator_check
+    bit acquiring;
+    int kp, syn_kp_now, syn_ki_now;
+    longint t, move;
+    if (step_due && rst_n) begin
+      if (longint'(u_dut.u_loop.loop_tau) != tau_expected || longint'(u_dut.u_loop.loop_wi) != wi_expected) begin
+        step_errors++;
+        if (step_errors <= 4)
+          $display("integrators at clock %0d: t %0d w_i %0d, expected %0d %0d", cycle, u_dut.u_loop.loop_tau,
+                   u_dut.u_loop.loop_wi, tau_expected, wi_expected);
+      end
+    end
+    step_due = 0;
+    acquiring = acq_en && seq_tr_en && !acq_done && !tr_lock;
+    kp = acquiring ? tr_kp_acq : tr_kp;
+    syn_kp_now = acquiring ? syn_kp_acq : syn_kp;
+    syn_ki_now = acquiring ? syn_ki_acq : syn_ki;
+    if (rst_n && seq_tr_en && u_dut.tr_det_valid) begin
+      t = u_dut.u_loop.loop_tau;
+      tau_expected = clamp(t + (longint'(u_dut.tr_det_err) >>> kp), -(64'sd1 <<< 21), 64'sd1 <<< 21);
+      move = 0;
+      if (acq_en && kp_seen && kp_last != syn_kp_now) begin
+        move = ((t >>> (kp_last + 2)) - (t >>> (syn_kp_now + 2))) * 65536;
+        switches++;
+      end
+      wi_expected = clamp(longint'(u_dut.u_loop.loop_wi) + ((t * 65536) >>> (syn_ki_now + 12)) + move,
+                          -(64'sd1 <<< 39), (64'sd1 <<< 39) - 1);
+      step_due = 1;
+      kp_last  = syn_kp_now;
+      kp_seen  = 1;
+    end
+    if (!rst_n || !seq_tr_en) begin
+      acq_done = 0;
+      kp_seen  = 0;
+    end else if (tr_lock) begin
+      acq_done = 1;
+    end
+  end
 
   always @(posedge clk) begin
     if (plant_on) begin
@@ -193,6 +255,8 @@
     foreach (mu_hist[i]) mu_hist[i] = 0;
     cycle = 0;
     plant_on = 1;
+    switches = 0;
+    step_errors = 0;
 
     // loop off: word held at zero, no strobe, no lock, and no limit pulse at the nominal level
     repeat (OFF_CLOCKS) begin
@@ -236,8 +300,10 @@
     mu_sum /= MEASURE * 16384.0;
     mu_abs /= MEASURE * 16384.0;
     $display(
-        "scenario %0d: %s: synth %.0f (target %.0f), farrow mean %.4f |%.4f| samples, tone %0d, lock from clock %0d, locked %0d of %0d, %0d delay limit pulses",
-        scen, setup, w_sum, target, mu_sum, mu_abs, tr_tone, lock_at, lock_clocks, MEASURE, sat_pulses);
+        "scenario %0d: %s: synth %.0f (target %.0f), farrow mean %.4f |%.4f| samples, tone %0d, lock from clock %0d, locked %0d of %0d, %0d delay limit pulses, %0d gain switches",
+        scen, setup, w_sum, target, mu_sum, mu_abs, tr_tone, lock_at, lock_clocks, MEASURE, sat_pulses, switches);
+    if (step_errors != 0) fail($sformatf("%0d blocks with integrators off the model arithmetic", step_errors));
+    if (acq_en && syn_kp_acq != syn_kp && switches != 1) fail("not one gain switch at the timing lock");
     if ((w_sum - target) > 0.01 * (target < 0 ? -target : target) + 1000.0 || (target - w_sum) > 0.01 * (target < 0 ? -target : target) + 1000.0)
       fail("synthesizer word did not settle on the clock offset");
     if (mu_abs > 0.05) fail("farrow delay did not return to the centre");

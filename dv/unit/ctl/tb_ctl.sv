@@ -5,7 +5,7 @@ module tb_ctl #(
 );
 
   localparam int FINE = (S == 32) ? 256 : 16;
-  localparam int NREG = 23;
+  localparam int NREG = 24;
   localparam int NCAUSE = 11;
   localparam int UNIT = 64;
 
@@ -58,6 +58,7 @@ module tb_ctl #(
   localparam int R_FFT0 = 20;
   localparam int R_FFT1 = 21;
   localparam int R_EQ_ADAPT = 22;
+  localparam int R_TR_ACQ = 23;
 
   localparam logic [11:0] A_ID = 12'h000;
   localparam logic [11:0] A_BUILD = 12'h004;
@@ -109,6 +110,10 @@ module tb_ctl #(
   logic [4:0] cfg_tr_ki;
   logic [4:0] cfg_syn_kp;
   logic [4:0] cfg_syn_ki;
+  logic cfg_tr_acq_en;
+  logic [4:0] cfg_tr_kp_acq;
+  logic [4:0] cfg_syn_kp_acq;
+  logic [4:0] cfg_syn_ki_acq;
   logic [5:0] cfg_eq_taps;
   logic [4:0] cfg_mu;
   logic [4:0] cfg_nu;
@@ -206,6 +211,10 @@ module tb_ctl #(
       .cfg_tr_ki(cfg_tr_ki),
       .cfg_syn_kp(cfg_syn_kp),
       .cfg_syn_ki(cfg_syn_ki),
+      .cfg_tr_acq_en(cfg_tr_acq_en),
+      .cfg_tr_kp_acq(cfg_tr_kp_acq),
+      .cfg_syn_kp_acq(cfg_syn_kp_acq),
+      .cfg_syn_ki_acq(cfg_syn_ki_acq),
       .cfg_eq_taps(cfg_eq_taps),
       .cfg_mu(cfg_mu),
       .cfg_nu(cfg_nu),
@@ -370,6 +379,10 @@ module tb_ctl #(
     add(R_FFT1, 16, 9, 0, 511, 'h0AA);
     add(R_EQ_ADAPT, 0, 8, 1, 255, 32);
     add(R_EQ_ADAPT, 8, 6, 1, 16, 4);
+    add(R_TR_ACQ, 0, 5, 1, 17, 1);
+    add(R_TR_ACQ, 8, 1, 0, 1, 1);
+    add(R_TR_ACQ, 16, 5, 1, 13, 1);
+    add(R_TR_ACQ, 24, 5, 1, 24, 4);
   endfunction
 
   // a run-time bound keeps the compiler from unrolling every register loop
@@ -438,6 +451,12 @@ module tb_ctl #(
     int nu;
     int mu_dd;
     bit rde;
+    int tr_kp_acq;
+    int syn_kp_acq;
+    int syn_ki_acq;
+    tr_kp_acq = field_get(R_TR_ACQ, 0, set);
+    syn_kp_acq = field_get(R_TR_ACQ, 16, set);
+    syn_ki_acq = field_get(R_TR_ACQ, 24, set);
     tr_kp = field_get(R_TR_GAIN, 0, set);
     syn_kp = field_get(R_TR_GAIN, 16, set);
     syn_ki = field_get(R_TR_GAIN, 24, set);
@@ -445,7 +464,8 @@ module tb_ctl #(
     nu = field_get(R_EQ, 16, set);
     mu_dd = field_get(R_EQ, 24, set);
     rde = set[R_MODE][4];
-    return syn_kp >= tr_kp - 4 && syn_ki >= 2 * syn_kp - 2 && (nu == 0 || nu >= mu + 6) &&
+    return syn_kp >= tr_kp - 4 && syn_ki >= 2 * syn_kp - 2 && syn_kp_acq >= tr_kp_acq - 4 &&
+        syn_ki_acq >= 2 * syn_kp_acq - 2 && (nu == 0 || nu >= mu + 6) &&
         (nu == 0 || rde || nu >= mu_dd + 10);
   endfunction
 
@@ -462,6 +482,10 @@ module tb_ctl #(
     syn_kp = $urandom_range((tr_kp - 4 < 2) ? 2 : tr_kp - 4, 13);
     syn_ki = $urandom_range(2 * syn_kp - 2 < 2 ? 2 : 2 * syn_kp - 2, 24);
     set[R_TR_GAIN] = (32'(syn_ki) << 24) | (32'(syn_kp) << 16) | (set[R_TR_GAIN] & 32'h0000_1F00) | 32'(tr_kp);
+    tr_kp = $urandom_range(1, 17);
+    syn_kp = $urandom_range((tr_kp - 4 < 1) ? 1 : tr_kp - 4, 13);
+    syn_ki = $urandom_range(2 * syn_kp - 2 < 1 ? 1 : 2 * syn_kp - 2, 24);
+    set[R_TR_ACQ] = (32'(syn_ki) << 24) | (32'(syn_kp) << 16) | (set[R_TR_ACQ] & 32'h0000_0100) | 32'(tr_kp);
     mu = $urandom_range(7, 18);
     mu_dd = $urandom_range(7, 14);
     nu = $urandom_range(0, 1) ? 0 : $urandom_range((mu + 6 > mu_dd + 10) ? mu + 6 : mu_dd + 10, 24);
@@ -810,6 +834,10 @@ module tb_ctl #(
     if (cfg_tr_ki !== 5'(field_get(R_TR_GAIN, 8, e_active))) fail("cfg_tr_ki");
     if (cfg_syn_kp !== 5'(field_get(R_TR_GAIN, 16, e_active))) fail("cfg_syn_kp");
     if (cfg_syn_ki !== 5'(field_get(R_TR_GAIN, 24, e_active))) fail("cfg_syn_ki");
+    if (cfg_tr_kp_acq !== 5'(field_get(R_TR_ACQ, 0, e_active))) fail("cfg_tr_kp_acq");
+    if (cfg_tr_acq_en !== 1'(field_get(R_TR_ACQ, 8, e_active))) fail("cfg_tr_acq_en");
+    if (cfg_syn_kp_acq !== 5'(field_get(R_TR_ACQ, 16, e_active))) fail("cfg_syn_kp_acq");
+    if (cfg_syn_ki_acq !== 5'(field_get(R_TR_ACQ, 24, e_active))) fail("cfg_syn_ki_acq");
     if (cfg_eq_taps !== 6'(field_get(R_EQ, 0, e_active))) fail("cfg_eq_taps");
     if (cfg_mu !== 5'(field_get(R_EQ, 8, e_active))) fail("cfg_mu");
     if (cfg_nu !== 5'(field_get(R_EQ, 16, e_active))) fail("cfg_nu");

@@ -13,7 +13,7 @@ names = [n for n in names if n != "KB_REGS_H"]
 shadowed = [
     "MODE", "CD", "FRAME", "TRAIN", "IC_SKEW_INT", "IC_SKEW_FRAC", "IC_GAIN", "TR_GAIN",
     "EQ", "EQ_CONS", "FR", "CPR", "LOSS", "TONE", "SETTLE", "TIMEOUT0", "TIMEOUT1",
-    "TIMEOUT2", "TIMEOUT3", "FFT_SCALE0", "FFT_SCALE1", "EQ_ADAPT",
+    "TIMEOUT2", "TIMEOUT3", "FFT_SCALE0", "FFT_SCALE1", "EQ_ADAPT", "TR_ACQ",
 ]
 reset_name = {"TIMEOUT0": "TIMEOUT", "TIMEOUT1": "TIMEOUT", "TIMEOUT2": "TIMEOUT",
               "FFT_SCALE0": "FFT_SCALE0", "FFT_SCALE1": "FFT_SCALE1"}

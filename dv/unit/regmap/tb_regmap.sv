@@ -57,6 +57,10 @@ module tb_regmap;
       .cfg_tr_ki(),
       .cfg_syn_kp(),
       .cfg_syn_ki(),
+      .cfg_tr_acq_en(),
+      .cfg_tr_kp_acq(),
+      .cfg_syn_kp_acq(),
+      .cfg_syn_ki_acq(),
       .cfg_eq_taps(),
       .cfg_mu(),
       .cfg_nu(),
@@ -179,7 +183,7 @@ module tb_regmap;
     end
     $fclose(fd);
 
-    if (errors == 0 && checked == 22) $display("PASS regmap: %0d registers match the C header", checked);
+    if (errors == 0 && checked == 23) $display("PASS regmap: %0d registers match the C header", checked);
     else $display("FAIL regmap: %0d errors, %0d registers checked", errors, checked);
     $finish;
   end

@@ -51,6 +51,18 @@ def main(out):
         ok = 1 / MAG_RATIO < ratio < MAG_RATIO
         fail |= not ok
         print(f"tone magnitude at dgd {key[0]} fo {key[1]:.3f}: {ratio:.3f} of the dgd 0 value {'ok' if ok else 'FAIL'}")
+
+    # every table entry, the unshifted range below 2^14 and both error limits
+    norm = np.loadtxt(f"{out}/norm.txt", dtype=int)
+    full = np.loadtxt(f"{out}/rtl.txt")
+    entries = len(set(norm[:, 2]))
+    unshifted = int(np.sum(norm[:, 0] == 0))
+    high = int(np.sum(full[:, 2] == 32767))
+    low = int(np.sum(full[:, 2] == -32768))
+    ok = entries == 16 and unshifted > 0 and high > 0 and low > 0
+    fail |= not ok
+    print(f"normalization: {entries} of 16 table entries, {unshifted} unshifted blocks, {high} and {low} blocks at the "
+          f"upper and lower error limits {'ok' if ok else 'FAIL'}")
     print("FAIL tr_det check" if fail else "PASS tr_det check")
     sys.exit(1 if fail else 0)
 

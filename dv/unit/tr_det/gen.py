@@ -11,7 +11,8 @@ PHASES = np.arange(-8, 8) / 16.0
 FO_PHASES = [-0.25, 0.0, 0.25]
 # 2.5 GHz at 24.576 GS/s
 FO = 2.5 / 24.576
-NORM_SHIFT = 3
+# tone averages of each case spread over this many octaves around the block magnitude
+SPREAD = (-6.0, 4.0)
 ROLLOFF = 0.1
 
 
@@ -89,8 +90,29 @@ def detector(sx, sy, history):
     cr, ci = cmul(tones["xy"][0], tones["xy"][1], tones["yx"][0], tones["yx"][1], 4, 32)
     det_re = int(mr[0]) - int(cr[0])
     det_im = int(mi[0]) - int(ci[0])
-    err = min(max(det_im >> NORM_SHIFT, -32768), 32767)
-    return det_re, det_im, err
+    return det_re, det_im
+
+
+def magnitude(det_re, det_im):
+    hi = max(abs(det_re), abs(det_im))
+    lo = min(abs(det_re), abs(det_im))
+    return hi + (lo >> 2) + (lo >> 3)
+
+
+def normalization(average):
+    # leading one of max(A, 2^14), the four bits below it and floor(4096 / (17 + f))
+    clamped = max(average, 1 << 14)
+    lead = clamped.bit_length() - 1
+    frac = (clamped >> (lead - 4)) & 15
+    return lead - 14, 4096 // (17 + frac), frac
+
+
+def saturate(value, width):
+    return min(max(value, -(1 << (width - 1))), (1 << (width - 1)) - 1)
+
+
+def normalize(det_im, shift, recip):
+    return saturate((saturate(det_im >> shift, 18) * recip) >> 8, 16)
 
 
 def main(out):
@@ -105,10 +127,12 @@ def main(out):
     stim = open(f"{out}/stim.hex", "w")
     expect = open(f"{out}/expect.txt", "w")
     labels = open(f"{out}/cases.txt", "w")
+    norms = open(f"{out}/norm.txt", "w")
     nblocks = 0
     history = []
     for dgd, tau, fo in cases:
         sop = random_sop(rng)
+        scale = 2.0 ** rng.uniform(*SPREAD)
         x, y = waveform(rng, 64 * (BLOCKS + 2), tau, dgd, sop, fo)
         for b in range(BLOCKS):
             start = 64 * (b + 1)
@@ -122,14 +146,18 @@ def main(out):
                     v |= (int(s[k].imag) & 0xFFFF) << (32 * k + 16)
                 words.append(f"{v:0{N * 8}x}")
             stim.write(" ".join(words) + "\n")
-            det_re, det_im, err = detector(sx, sy, history)
+            det_re, det_im = detector(sx, sy, history)
+            average = int(magnitude(det_re, det_im) * scale)
+            shift, recip, frac = normalization(average)
+            err = normalize(det_im, shift, recip)
             expect.write(f"{det_re} {det_im} {err}\n")
+            norms.write(f"{shift} {recip} {frac}\n")
             labels.write(f"{dgd} {tau} {fo}\n")
             nblocks += 1
-    for f in (stim, expect, labels):
+    for f in (stim, expect, labels, norms):
         f.close()
     with open(f"{out}/count.txt", "w") as f:
-        f.write(f"{nblocks} {NORM_SHIFT}\n")
+        f.write(f"{nblocks}\n")
 
 
 if __name__ == "__main__":

@@ -10,6 +10,7 @@ module tb_tr_det;
   logic in_valid = 0;
   logic [BUS-1:0] in_x, in_y;
   logic [5:0] norm_shift;
+  logic [7:0] norm_recip;
   logic det_valid;
   logic signed [32:0] det_re, det_im;
   logic signed [15:0] det_err;
@@ -29,6 +30,7 @@ module tb_tr_det;
       .in_x(in_x),
       .in_y(in_y),
       .norm_shift(norm_shift),
+      .norm_recip(norm_recip),
       .det_valid(det_valid),
       .det_re(det_re),
       .det_im(det_im),
@@ -38,7 +40,9 @@ module tb_tr_det;
 
   logic [BUS-1:0] x_mem[MAXB], y_mem[MAXB];
   longint exp_re[MAXB], exp_im[MAXB], exp_err[MAXB];
-  int nblocks, shift, fd_out;
+  int shift_mem[MAXB], recip_mem[MAXB];
+  int nblocks, fd_out;
+  int norm_block = 0;
   int errors = 0;
   int out_block = 0;
   int sat_count = 0;
@@ -48,9 +52,15 @@ module tb_tr_det;
     int fd;
     if (!$value$plusargs("vecdir=%s", vecdir)) vecdir = ".";
     fd = $fopen({vecdir, "/count.txt"}, "r");
-    void'($fscanf(fd, "%d %d", nblocks, shift));
+    void'($fscanf(fd, "%d", nblocks));
     $fclose(fd);
-    norm_shift = 6'(shift);
+    if (nblocks > MAXB) $fatal(1, "too many blocks");
+    fd = $fopen({vecdir, "/norm.txt"}, "r");
+    for (int b = 0; b < nblocks; b++) begin
+      int frac;
+      void'($fscanf(fd, "%d %d %d", shift_mem[b], recip_mem[b], frac));
+    end
+    $fclose(fd);
     fd = $fopen({vecdir, "/stim.hex"}, "r");
     for (int b = 0; b < nblocks; b++) void'($fscanf(fd, "%h %h", x_mem[b], y_mem[b]));
     $fclose(fd);
@@ -58,7 +68,6 @@ module tb_tr_det;
     for (int b = 0; b < nblocks; b++)
     void'($fscanf(fd, "%d %d %d", exp_re[b], exp_im[b], exp_err[b]));
     $fclose(fd);
-    if (nblocks > MAXB) $fatal(1, "too many blocks");
     fd_out = $fopen({vecdir, "/rtl.txt"}, "w");
 
     repeat (3) @(posedge clk);
@@ -89,6 +98,15 @@ module tb_tr_det;
     if (errors == 0) $display("PASS tr_det: %0d blocks bit-exact", out_block);
     else $display("FAIL tr_det: %0d errors", errors);
     $finish;
+  end
+
+  // the scale of each block is applied on the clock before its det_valid, as kb_tr_loop holds it
+  wire norm_take = u_dut.det_valid_pipe[u_dut.LATENCY-2];
+  assign norm_shift = 6'(shift_mem[norm_block]);
+  assign norm_recip = 8'(recip_mem[norm_block]);
+
+  always @(posedge clk) begin
+    if (rst_n && norm_take && norm_block < nblocks - 1) norm_block <= norm_block + 1;
   end
 
   always @(posedge clk) begin

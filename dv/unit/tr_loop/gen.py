@@ -6,9 +6,9 @@ N = 4 * S
 BLOCKS = 64
 ROLLOFF = 0.1
 # sampling-clock offset in ppm, dgd in samples (T/2 is one sample), gain set (0 defaults, 1 all
-# shifts 2) and clocks added to the plant delay
+# tracking shifts 2, 2 defaults without the acquisition gains) and clocks added to the plant delay
 SCENARIOS = [(20, 0.0, 0, 0), (20, 1.0, 0, 0), (20, 3.0, 0, 0), (100, 0.0, 0, 0), (100, 1.0, 0, 0),
-             (-100, 3.0, 0, 0), (20, 1.0, 1, 2)]
+             (-100, 3.0, 0, 0), (20, 1.0, 1, 2), (-100, 1.0, 2, 0)]
 
 
 def rrc_spectrum(length):

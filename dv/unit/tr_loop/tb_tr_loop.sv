@@ -18,16 +18,18 @@ module tb_tr_loop;
     for (int s = 0; s < nscen; s++) read_signal(fd, s);
     $fclose(fd);
 
-    // the register defaults, or every shift at its minimum of 2
+    // the register defaults, every tracking shift at its minimum of 2, or no acquisition gains
     for (scen = 0; scen < nscen; scen++) begin
       restart();
       tr_kp = 5'd2;
-      tr_ki = scen_gains[scen] ? 5'd2 : 5'd24;
+      tr_ki = scen_gains[scen] == 1 ? 5'd2 : 5'd24;
       syn_kp = 5'd2;
-      syn_ki = scen_gains[scen] ? 5'd2 : 5'd3;
+      syn_ki = scen_gains[scen] == 1 ? 5'd2 : 5'd3;
+      acq_en = scen_gains[scen] != 2;
       extra = scen_extra[scen];
-      run_scenario($sformatf("%0d ppm dgd %.1f samples shifts %0d %0d %0d %0d plant delay +%0d", scen_ppm[scen],
-                             scen_dgd[scen], tr_kp, tr_ki, syn_kp, syn_ki, extra), 0);
+      run_scenario($sformatf("%0d ppm dgd %.1f samples shifts %0d %0d %0d %0d acquisition %0s plant delay +%0d",
+                             scen_ppm[scen], scen_dgd[scen], tr_kp, tr_ki, syn_kp, syn_ki, acq_en ? "on" : "off",
+                             extra), 0);
     end
 
     lose_signal();

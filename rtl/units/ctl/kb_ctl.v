@@ -36,6 +36,10 @@ module kb_ctl #(
     output wire [4:0] cfg_tr_ki,
     output wire [4:0] cfg_syn_kp,
     output wire [4:0] cfg_syn_ki,
+    output wire cfg_tr_acq_en,
+    output wire [4:0] cfg_tr_kp_acq,
+    output wire [4:0] cfg_syn_kp_acq,
+    output wire [4:0] cfg_syn_ki_acq,
     output wire [5:0] cfg_eq_taps,
     output wire [4:0] cfg_mu,
     output wire [4:0] cfg_nu,
@@ -135,8 +139,10 @@ module kb_ctl #(
   localparam integer W_FFT_SCALE0 = 20;
   localparam integer W_FFT_SCALE1 = 21;
   localparam integer W_EQ_ADAPT = 22;
+  localparam integer W_TR_ACQ = 23;
 
   localparam [CFG_W-1:0] CFG_MASK = {
+    REG_TR_ACQ_MASK,
     REG_EQ_ADAPT_MASK,
     REG_FFT_SCALE_MASK,
     REG_FFT_SCALE_MASK,
@@ -163,6 +169,7 @@ module kb_ctl #(
   };
 
   localparam [CFG_W-1:0] CFG_RESET = {
+    REG_TR_ACQ_RESET,
     REG_EQ_ADAPT_RESET,
     REG_FFT_SCALE1_RESET,
     REG_FFT_SCALE0_RESET,
@@ -412,6 +419,10 @@ module kb_ctl #(
   assign cfg_tr_ki = core_active[W_TR_GAIN*WORD_W+F_TR_KI_LSB+:F_TR_SHIFT_W];
   assign cfg_syn_kp = core_active[W_TR_GAIN*WORD_W+F_SYN_KP_LSB+:F_TR_SHIFT_W];
   assign cfg_syn_ki = core_active[W_TR_GAIN*WORD_W+F_SYN_KI_LSB+:F_TR_SHIFT_W];
+  assign cfg_tr_acq_en = core_active[W_TR_ACQ*WORD_W+F_TR_ACQ_EN_LSB];
+  assign cfg_tr_kp_acq = core_active[W_TR_ACQ*WORD_W+F_TR_KP_ACQ_LSB+:F_TR_SHIFT_W];
+  assign cfg_syn_kp_acq = core_active[W_TR_ACQ*WORD_W+F_SYN_KP_ACQ_LSB+:F_TR_SHIFT_W];
+  assign cfg_syn_ki_acq = core_active[W_TR_ACQ*WORD_W+F_SYN_KI_ACQ_LSB+:F_TR_SHIFT_W];
   assign cfg_eq_taps = core_active[W_EQ*WORD_W+F_EQ_TAPS_LSB+:F_EQ_TAPS_W];
   assign cfg_mu = core_active[W_EQ*WORD_W+F_MU_LSB+:F_EQ_SHIFT_W];
   assign cfg_nu = core_active[W_EQ*WORD_W+F_NU_LSB+:F_EQ_SHIFT_W];

@@ -66,6 +66,7 @@ module kb_ctl_regs #(
   localparam [4:0] IDX_TR_GAIN = REG_TR_GAIN[6:2];
   localparam [4:0] IDX_EQ = REG_EQ[6:2];
   localparam [4:0] IDX_EQ_ADAPT = REG_EQ_ADAPT[6:2];
+  localparam [4:0] IDX_TR_ACQ = REG_TR_ACQ[6:2];
 
   reg [WORD_W-1:0] stage_q[0:CFG_REGS-1];
   reg [WORD_W-1:0] commit_q[0:CFG_REGS-1];
@@ -98,6 +99,9 @@ module kb_ctl_regs #(
   wire [4:0] stage_tr_kp;
   wire [4:0] stage_syn_kp;
   wire [4:0] stage_syn_ki;
+  wire [4:0] stage_tr_kp_acq;
+  wire [4:0] stage_syn_kp_acq;
+  wire [4:0] stage_syn_ki_acq;
   wire [4:0] stage_mu;
   wire [4:0] stage_nu;
   wire [4:0] stage_mu_dd;
@@ -182,6 +186,14 @@ module kb_ctl_regs #(
         cfg_value_ok = field_in(value, F_SING_THRESH_LSB, F_SING_THRESH_W, F_SING_THRESH_MIN,
                                 F_SING_THRESH_MAX) &&
             field_in(value, F_CENTER_WIN_LSB, F_CENTER_WIN_W, F_CENTER_WIN_MIN, F_CENTER_WIN_MAX);
+        IDX_TR_ACQ:
+        cfg_value_ok = field_in(
+            value, F_TR_KP_ACQ_LSB, F_TR_SHIFT_W, F_TR_ACQ_SHIFT_MIN, F_TR_KP_MAX
+        ) && field_in(
+            value, F_SYN_KP_ACQ_LSB, F_TR_SHIFT_W, F_TR_ACQ_SHIFT_MIN, F_SYN_KP_MAX
+        ) && field_in(
+            value, F_SYN_KI_ACQ_LSB, F_TR_SHIFT_W, F_TR_ACQ_SHIFT_MIN, F_TR_SHIFT_MAX
+        );
         default: cfg_value_ok = 1'b1;
       endcase
     end
@@ -277,12 +289,17 @@ module kb_ctl_regs #(
   assign stage_tr_kp = stage_q[IDX_TR_GAIN][F_TR_KP_LSB+:F_TR_SHIFT_W];
   assign stage_syn_kp = stage_q[IDX_TR_GAIN][F_SYN_KP_LSB+:F_TR_SHIFT_W];
   assign stage_syn_ki = stage_q[IDX_TR_GAIN][F_SYN_KI_LSB+:F_TR_SHIFT_W];
+  assign stage_tr_kp_acq = stage_q[IDX_TR_ACQ][F_TR_KP_ACQ_LSB+:F_TR_SHIFT_W];
+  assign stage_syn_kp_acq = stage_q[IDX_TR_ACQ][F_SYN_KP_ACQ_LSB+:F_TR_SHIFT_W];
+  assign stage_syn_ki_acq = stage_q[IDX_TR_ACQ][F_SYN_KI_ACQ_LSB+:F_TR_SHIFT_W];
   assign stage_mu = stage_q[IDX_EQ][F_MU_LSB+:F_EQ_SHIFT_W];
   assign stage_nu = stage_q[IDX_EQ][F_NU_LSB+:F_EQ_SHIFT_W];
   assign stage_mu_dd = stage_q[IDX_EQ][F_MU_DD_LSB+:F_EQ_SHIFT_W];
   assign stage_track_rde = stage_q[IDX_MODE][F_TRACK_RDE_LSB];
   assign stage_rules_ok = ({27'd0, stage_syn_kp} + RULE_SYN_KP_BELOW_TR_KP >= {27'd0, stage_tr_kp}) &&
       ({27'd0, stage_syn_ki} + RULE_SYN_KI_OFFSET >= {26'd0, stage_syn_kp, 1'b0}) &&
+      ({27'd0, stage_syn_kp_acq} + RULE_SYN_KP_BELOW_TR_KP >= {27'd0, stage_tr_kp_acq}) &&
+      ({27'd0, stage_syn_ki_acq} + RULE_SYN_KI_OFFSET >= {26'd0, stage_syn_kp_acq, 1'b0}) &&
       (({27'd0, stage_nu} == F_NU_OFF) ||
        (({27'd0, stage_nu} >= {27'd0, stage_mu} + RULE_NU_ABOVE_MU) &&
         (stage_track_rde || ({27'd0, stage_nu} >= {27'd0, stage_mu_dd} + RULE_NU_ABOVE_MU_DD))));

@@ -6,6 +6,10 @@ module kb_tr (
     cfg_tr_ki,
     cfg_syn_kp,
     cfg_syn_ki,
+    cfg_tr_acq_en,
+    cfg_tr_kp_acq,
+    cfg_syn_kp_acq,
+    cfg_syn_ki_acq,
     cfg_tone_min,
     ic_valid,
     ic_x,
@@ -41,6 +45,10 @@ module kb_tr (
   input wire [F_TR_SHIFT_W-1:0] cfg_tr_ki;
   input wire [F_TR_SHIFT_W-1:0] cfg_syn_kp;
   input wire [F_TR_SHIFT_W-1:0] cfg_syn_ki;
+  input wire cfg_tr_acq_en;
+  input wire [F_TR_SHIFT_W-1:0] cfg_tr_kp_acq;
+  input wire [F_TR_SHIFT_W-1:0] cfg_syn_kp_acq;
+  input wire [F_TR_SHIFT_W-1:0] cfg_syn_ki_acq;
   input wire [F_TONE_MIN_W-1:0] cfg_tone_min;
   input wire ic_valid;
   input wire [SAMP_BUS_W-1:0] ic_x;
@@ -67,6 +75,7 @@ module kb_tr (
   wire signed [DET_W-1:0] tr_det_im;
   wire signed [ERR_W-1:0] tr_det_err;
   wire [5:0] tr_norm_shift;
+  wire [7:0] tr_norm_recip;
   wire tr_det_sat;
   wire tr_loop_sat;
 
@@ -99,6 +108,7 @@ module kb_tr (
       .in_x(cd_x),
       .in_y(cd_y),
       .norm_shift(tr_norm_shift),
+      .norm_recip(tr_norm_recip),
       .det_valid(tr_det_valid),
       .det_re(tr_det_re),
       .det_im(tr_det_im),
@@ -119,12 +129,17 @@ module kb_tr (
       .cfg_tr_ki(cfg_tr_ki),
       .cfg_syn_kp(cfg_syn_kp),
       .cfg_syn_ki(cfg_syn_ki),
+      .cfg_acq_en(cfg_tr_acq_en),
+      .cfg_tr_kp_acq(cfg_tr_kp_acq),
+      .cfg_syn_kp_acq(cfg_syn_kp_acq),
+      .cfg_syn_ki_acq(cfg_syn_ki_acq),
       .cfg_tone_min(cfg_tone_min),
       .det_valid(tr_det_valid),
       .det_re(tr_det_re),
       .det_im(tr_det_im),
       .det_err(tr_det_err),
       .norm_shift(tr_norm_shift),
+      .norm_recip(tr_norm_recip),
       .tone(tr_tone),
       .lock(tr_lock),
       .farrow_mu(tr_farrow_mu),

@@ -10,6 +10,7 @@ module kb_tr_detector #(
     input  wire       [2*BIN_W*4*SYMS_PER_CLK-1:0] in_x,
     input  wire       [2*BIN_W*4*SYMS_PER_CLK-1:0] in_y,
     input  wire       [                       5:0] norm_shift,
+    input  wire       [                       7:0] norm_recip,
     output wire                                    det_valid,
     output reg signed [                 DET_W-1:0] det_re,
     output reg signed [                 DET_W-1:0] det_im,
@@ -228,19 +229,39 @@ module kb_tr_detector #(
   wire signed [DET_W-1:0] det_diff_im = {det_main_im[DPROD_W-1], det_main_im} - {det_cross_im[DPROD_W-1], det_cross_im};
 
   // timing error, normalized by the averaged tone
+  // The 18-bit clip changes no result, because any value it clips saturates the error
+  // through the smallest reciprocal of 128.
+  localparam integer NORM_W = 18;
+  localparam integer RECIP_W = 8;
+  localparam integer NPROD_W = NORM_W + RECIP_W + 1;
+
   wire signed [DET_W-1:0] det_scaled = det_diff_im >>> norm_shift;
+  wire [NORM_W-1:0] det_clipped;
+  wire signed [NPROD_W-1:0] det_norm_prod = $signed(det_clipped) * $signed({1'b0, norm_recip});
   wire [ERR_W-1:0] det_err_next;
   // clipping of the normalized error is expected on strong blocks and is not reported
   /* verilator lint_off UNUSEDSIGNAL */
+  wire det_clip_sat;
   wire det_err_sat;
+  wire [NPROD_W-1:0] det_norm_bits = det_norm_prod;
   /* verilator lint_on UNUSEDSIGNAL */
 
   kb_round_sat #(
       .IN_W (DET_W),
+      .OUT_W(NORM_W),
+      .SHIFT(0)
+  ) u_clip (
+      .din (det_scaled),
+      .dout(det_clipped),
+      .sat (det_clip_sat)
+  );
+
+  kb_round_sat #(
+      .IN_W (NPROD_W - RECIP_W),
       .OUT_W(ERR_W),
       .SHIFT(0)
   ) u_err (
-      .din (det_scaled),
+      .din (det_norm_bits[NPROD_W-1:RECIP_W]),
       .dout(det_err_next),
       .sat (det_err_sat)
   );

@@ -11,12 +11,17 @@ module kb_tr_loop #(
     input  wire        [            4:0] cfg_tr_ki,
     input  wire        [            4:0] cfg_syn_kp,
     input  wire        [            4:0] cfg_syn_ki,
+    input  wire                          cfg_acq_en,
+    input  wire        [            4:0] cfg_tr_kp_acq,
+    input  wire        [            4:0] cfg_syn_kp_acq,
+    input  wire        [            4:0] cfg_syn_ki_acq,
     input  wire        [           15:0] cfg_tone_min,
     input  wire                          det_valid,
     input  wire signed [      DET_W-1:0] det_re,
     input  wire signed [      DET_W-1:0] det_im,
     input  wire signed [      ERR_W-1:0] det_err,
     output reg         [            5:0] norm_shift,
+    output reg         [            7:0] norm_recip,
     output reg         [           15:0] tone,
     output reg                           lock,
     output reg signed  [   MU_WIDTH-1:0] farrow_mu,
@@ -91,33 +96,81 @@ module kb_tr_loop #(
 
   wire [TONE_ACC_W-1:0] loop_tone_scaled = loop_tone_avg >> TONE_SHIFT;
 
-  // leading one of the average sets the error scale
+  // leading one of the average sets the error scale, and the four bits below it the reciprocal
+  // Averages below 2^14 are treated as 2^14, which leaves the error unshifted at the first entry.
+  wire [TONE_ACC_W+3:0] loop_tone_pad = {loop_tone_avg, 4'b0000};
   reg [5:0] loop_lead;
+  reg [3:0] loop_frac;
   integer bit_index;
 
   always @(*) begin
     loop_lead = 6'd0;
+    loop_frac = 4'd0;
     for (bit_index = 0; bit_index < TONE_ACC_W - AVG_SHIFT; bit_index = bit_index + 1) begin
       if (loop_tone_avg[bit_index]) begin
         loop_lead = bit_index[5:0];
+        loop_frac = (bit_index >= ERR_NORM) ? loop_tone_pad[bit_index+:4] : 4'd0;
       end
     end
+  end
+
+  // floor(4096 / (17 + f))
+  reg [7:0] loop_recip;
+
+  always @(*) begin
+    case (loop_frac)
+      4'd0: loop_recip = 8'd240;
+      4'd1: loop_recip = 8'd227;
+      4'd2: loop_recip = 8'd215;
+      4'd3: loop_recip = 8'd204;
+      4'd4: loop_recip = 8'd195;
+      4'd5: loop_recip = 8'd186;
+      4'd6: loop_recip = 8'd178;
+      4'd7: loop_recip = 8'd170;
+      4'd8: loop_recip = 8'd163;
+      4'd9: loop_recip = 8'd157;
+      4'd10: loop_recip = 8'd151;
+      4'd11: loop_recip = 8'd146;
+      4'd12: loop_recip = 8'd141;
+      4'd13: loop_recip = 8'd136;
+      4'd14: loop_recip = 8'd132;
+      default: loop_recip = 8'd128;
+    endcase
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tone <= 16'd0;
       norm_shift <= 6'd0;
+      norm_recip <= 8'd0;
     end else begin
       tone <= (|loop_tone_scaled[TONE_ACC_W-1:16]) ? 16'hFFFF : loop_tone_scaled[15:0];
       norm_shift <= (loop_lead > ERR_NORM_BIT) ? (loop_lead - ERR_NORM_BIT) : 6'd0;
+      norm_recip <= loop_recip;
+    end
+  end
+
+  // acquisition gains from the enable until the first timing lock
+  reg  loop_acq_done;
+  wire loop_acq = cfg_acq_en & enable & ~loop_acq_done & ~lock;
+  wire [4:0] loop_tr_kp = loop_acq ? cfg_tr_kp_acq : cfg_tr_kp;
+  wire [4:0] loop_syn_kp = loop_acq ? cfg_syn_kp_acq : cfg_syn_kp;
+  wire [4:0] loop_syn_ki = loop_acq ? cfg_syn_ki_acq : cfg_syn_ki;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_acq_done <= 1'b0;
+    end else if (!enable) begin
+      loop_acq_done <= 1'b0;
+    end else if (lock) begin
+      loop_acq_done <= 1'b1;
     end
   end
 
   // inner loop, error integrated into the farrow delay
   reg signed [TAU_W-1:0] loop_tau;
   wire signed [SUM_W-1:0] loop_err_wide = {{(SUM_W - ERR_W) {det_err[ERR_W-1]}}, det_err};
-  wire signed [SUM_W-1:0] loop_step_int = loop_err_wide >>> cfg_tr_kp;
+  wire signed [SUM_W-1:0] loop_step_int = loop_err_wide >>> loop_tr_kp;
   wire signed [SUM_W-1:0] loop_step_prop = loop_err_wide >>> cfg_tr_ki;
   wire signed [SUM_W-1:0] loop_tau_wide = {{(SUM_W - TAU_W) {loop_tau[TAU_W-1]}}, loop_tau};
   wire signed [SUM_W-1:0] loop_tau_next = loop_tau_wide + loop_step_int;
@@ -150,18 +203,43 @@ module kb_tr_loop #(
   end
 
   // outer loop, proportional and integral on the farrow delay
+  // A change of SYN_KP with the acquisition gains enabled moves the proportional term it
+  // drops into w_i, so the word keeps its value across the switch at the timing lock.
   reg signed [WI_W-1:0] loop_wi;
-  wire [4:0] loop_syn_p_shamt = cfg_syn_kp + SYN_P_SHIFT[4:0];
-  wire [5:0] loop_syn_i_shamt = {1'b0, cfg_syn_ki} + SYN_I_SHIFT[5:0];
+  reg [4:0] loop_syn_kp_last;
+  reg loop_syn_kp_seen;
+  wire [4:0] loop_syn_p_shamt = loop_syn_kp + SYN_P_SHIFT[4:0];
+  wire [4:0] loop_last_p_shamt = loop_syn_kp_last + SYN_P_SHIFT[4:0];
+  wire [5:0] loop_syn_i_shamt = {1'b0, loop_syn_ki} + SYN_I_SHIFT[5:0];
   wire signed [WI_STEP_W-1:0] loop_wi_base = {loop_tau, {WI_FRAC{1'b0}}};
   wire signed [WI_STEP_W-1:0] loop_wi_step = loop_wi_base >>> loop_syn_i_shamt;
-  wire signed [WI_W:0] loop_wi_next = {loop_wi[WI_W-1], loop_wi} + {{(WI_W + 1 - WI_STEP_W) {loop_wi_step[WI_STEP_W-1]}}, loop_wi_step};
-  wire signed [TAU_W-1:0] loop_wp = loop_tau >>> loop_syn_p_shamt;
+  wire signed [TAU_W-1:0] loop_wp_new = loop_tau >>> loop_syn_p_shamt;
+  wire signed [TAU_W-1:0] loop_wp_last = loop_tau >>> loop_last_p_shamt;
+  wire loop_kp_moved = cfg_acq_en & loop_syn_kp_seen & (loop_syn_kp_last != loop_syn_kp);
+  wire signed [TAU_W:0] loop_wp_diff = {loop_wp_last[TAU_W-1], loop_wp_last} - {loop_wp_new[TAU_W-1], loop_wp_new};
+  wire signed [WI_W:0] loop_wi_move = loop_kp_moved ? {
+    {(WI_W - TAU_W - WI_FRAC) {loop_wp_diff[TAU_W]}}, loop_wp_diff, {WI_FRAC{1'b0}}
+  } : {(WI_W + 1) {1'b0}};
+  wire signed [WI_W:0] loop_wi_next = {loop_wi[WI_W-1], loop_wi} + {{(WI_W + 1 - WI_STEP_W) {loop_wi_step[WI_STEP_W-1]}}, loop_wi_step} + loop_wi_move;
+  wire signed [TAU_W-1:0] loop_wp = loop_kp_moved ? loop_wp_last : loop_wp_new;
   wire signed [SYNTH_WIDTH-1:0] loop_wi_int = loop_wi[WI_W-1:WI_FRAC];
   wire signed [SYNTH_WIDTH:0] loop_w_sum = {loop_wi_int[SYNTH_WIDTH-1], loop_wi_int}
       + {{(SYNTH_WIDTH + 1 - TAU_W) {loop_wp[TAU_W-1]}}, loop_wp};
   wire signed [SYNTH_WIDTH-1:0] loop_w_sat = (loop_w_sum > SYN_MAX) ? SYN_MAX[SYNTH_WIDTH-1:0]
       : (loop_w_sum < SYN_MIN) ? SYN_MIN[SYNTH_WIDTH-1:0] : loop_w_sum[SYNTH_WIDTH-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_syn_kp_last <= 5'd0;
+      loop_syn_kp_seen <= 1'b0;
+    end else if (!enable) begin
+      loop_syn_kp_last <= 5'd0;
+      loop_syn_kp_seen <= 1'b0;
+    end else if (det_valid) begin
+      loop_syn_kp_last <= loop_syn_kp;
+      loop_syn_kp_seen <= 1'b1;
+    end
+  end
 
   reg signed [SYNTH_WIDTH-1:0] loop_w;
   reg [PERIOD_W-1:0] loop_period;
