@@ -237,6 +237,10 @@ checked on the staging registers when COMMIT is written:
      - Synthesizer proportional gain at most 16 times the Farrow gain
    * - SYN_KI >= 2 x SYN_KP - 2
      - Synthesizer integral gain at most 4 times the square of its proportional gain
+   * - SYN_KP_ACQ >= TR_KP_ACQ - 4
+     - The first rule for the acquisition gains
+   * - SYN_KI_ACQ >= 2 x SYN_KP_ACQ - 2
+     - The second rule for the acquisition gains
    * - NU = 0, or NU >= MU + 6
      - Rate term off, or its step at most 1/64 of the tap step
    * - NU = 0, or TRACK_RDE = 1, or NU >= MU_DD + 10
@@ -244,12 +248,13 @@ checked on the staging registers when COMMIT is written:
 
 Each field is a shift, so the rules compare exponents. The ranges of TR_KP
 and SYN_KP end where the rules end: with SYN_KI at most 24, the second rule
-allows SYN_KP up to 13, and the first rule then allows TR_KP up to 17. A
+allows SYN_KP up to 13, and the first rule then allows TR_KP up to 17. The
+same holds for SYN_KP_ACQ and TR_KP_ACQ. A
 staging write that breaks a rule is accepted, because the rules span several
 registers that software writes one at a time. Only the commit is refused.
 
 Access types are RO (read-only), RW, W1C (write 1 to clear) and WO (write
-only, reads 0). Registers from 0x100 to 0x158 are shadowed: they are staging
+only, reads 0). Registers from 0x100 to 0x15C are shadowed: they are staging
 registers that software writes and reads back, and the core uses them only
 after a commit, as described under Configuration commit.
 
@@ -707,6 +712,30 @@ as 2^-value, so a larger value is a smaller gain.
      - 13:8
      - 4
      - 1 to 16
+   * - TR_ACQ
+     - 0x15C
+     - TR_KP_ACQ
+     - 4:0
+     - 1
+     - 1 to 17
+   * -
+     -
+     - TR_ACQ_EN
+     - 8
+     - 1
+     - 0 or 1
+   * -
+     -
+     - SYN_KP_ACQ
+     - 20:16
+     - 1
+     - 1 to 13
+   * -
+     -
+     - SYN_KI_ACQ
+     - 28:24
+     - 4
+     - 1 to 24
 
 Skew lanes are numbered 0 to 3 for XI, XQ, YI and YQ. The timeouts and
 settle times count in units of 64 core clocks. The meaning of each field is

@@ -120,7 +120,7 @@ Missed targets
    * - Target
      - Status
    * - Acquisition within 500,000 symbols at the small build, from the closed-loop model on trials not used for tuning
-     - Missed in 5 of 640 trials at the default superframe (``make -C dv/model run CASES=acq_target_mu7 SEEDS=401-420`` and ``SEEDS=421-440``) and in 3 of 320 at SF_WORDS = 256 (``CASES=acq_target_sf256 SEEDS=401-420``). In each the timing step lasts 9,814 to 15,123 clocks against its budget of 7,488 in the control chapter. In all but one the synthesizer comes within 2 ppm of the clock offset only after 6,925 to 13,485 clocks (median 3,453), and in that one the timing lock follows 8,783 clocks after it. Given more time the same trials track after 500,544 to 652,128 symbols within the BER bound. The design was not run on these trials. In the model, wider timing gains held for the timing step alone remove these failures (see features not built yet).
+     - Missed in 5 of 640 trials at the default superframe (``make -C dv/model run CASES=acq_target_mu7 SEEDS=401-420`` and ``SEEDS=421-440``) and in 3 of 320 at SF_WORDS = 256 (``CASES=acq_target_sf256 SEEDS=401-420``). In each the timing step lasts 9,814 to 15,123 clocks against its budget of 7,488 in the control chapter. In all but one the synthesizer comes within 2 ppm of the clock offset only after 6,925 to 13,485 clocks (median 3,453), and in that one the timing lock follows 8,783 clocks after it. Given more time the same trials track after 500,544 to 652,128 symbols within the BER bound. These runs used the leading one at the reset gains. With the reciprocal table and the acquisition gains of TR_ACQ, which the RTL now has, the model passes all 896 trials that it was run on (verification chapter, Timing acquisition gains), but seeds 401 to 440 of ``acq_target_mu7`` were not run with them, and the design was not run on any of these trials.
    * - Fixed-point accuracy, at most 0.2 dB over the double-precision model at BER 1e-2
      - Not shown, because the design was not run against the model in this round. In the closed-loop model the fixed-point equalizer and adaptation need +0.001 dB (QPSK), -0.001 dB (16QAM) and -0.022 dB (64QAM) more than their double-precision versions at BER 1e-2, with 95 % intervals of at most 0.011 dB (``make -C dv/model run CASES=awgn_<format>`` with ``--sweep``, verification chapter). Only the equalizer and its adaptation have a double-precision mode, so the other units' word widths are not part of that difference. Against theory the model needs 0.36, 0.54 and 1.01 dB more in the three formats. The back-end model alone is within 0.19 dB (QPSK and 16QAM) and 0.30 dB (64QAM) of theory (``make -C dv/tb model``, ``back_check``).
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
@@ -154,23 +154,6 @@ Features not built yet
   that did not acquire. For 16QAM and 64QAM the host must program
   MU = MU_DD = 8, because the reset steps settle too slowly for these
   formats.
-- Acquisition gains of the timing loop and the finer normalization of its
-  error. Redone for TR_KP = 1, the inner-loop analysis of the timing
-  recovery chapter finds the loop unstable at a detector gain g of 2 at
-  both builds and at g = 1.69 and above at the large build, and the model
-  trials reach g = 1.68 at 30 dB with the leading one. The reciprocal table
-  proposed in that chapter (Finer normalization) holds g at or below 1, so
-  TR_KP = 1 keeps the 37 degrees of the large build. In the closed-loop
-  model the table with TR_KP = 1, SYN_KP = 1 and SYN_KI = 4 held for the
-  timing step passes all 896 trials of ``acq_target_mu7`` on seeds 301 to
-  316 and 441 to 460 and of ``acq_target_sf256`` on seeds 401 to 420, with
-  a worst timing step of 6,356 clocks against the budget of 7,488
-  (``make -C dv/model run CASES=acq_target_mu7 SEEDS=441-460
-  ARGS="--tr-norm table --acq-tr-kp 1 --acq-tr-lock --acq-syn-kp 1
-  --acq-syn-ki 4"``). The table at the reset gains passes only 858 of
-  them, so the two must be built together. Neither is in the RTL, and the
-  fields are proposed in the verification chapter (Timing acquisition
-  gains).
 - ``make pnr`` on every block but ``kb_cordic``, which is routed. The routed
   ``kb_cordic`` netlist leaves reset from X with every output known, but has
   not been run through its unit test.
@@ -202,20 +185,22 @@ Weaknesses
   file by file (most files at ``-O0``) and that one file with Clang. The
   Makefile has not been changed to do this, and a split of the large
   functions by Verilator (``--output-split-cfuncs``) has not been tried.
-- Noise lowers the timing detector gain g below the range of 1 to 2 that
-  the loop analysis of the timing recovery chapter takes. With the leading
-  one, g at the end of the timing step of ``acq_target_mu7`` (9 dB) spans
-  0.38 to 1.21. At the largest gains the outer phase margin is 39 degrees
-  at g = 0.6 and 34 degrees at g = 0.45 (``python3 dv/py/tr_margins.py
-  --gains 0.6 0.45``).
+- Noise lowers the timing detector gain g below the range of 0.94 to 1
+  that the loop analysis of the timing recovery chapter takes. With the
+  reciprocal table and the acquisition gains, g over the last 256 blocks
+  of the timing step of ``acq_target_mu7`` (9 dB) spans 0.29 to 0.88 in the
+  model. At the largest gains the outer phase margin is 39 degrees at
+  g = 0.6, 34 degrees at g = 0.45 and 26 degrees at g = 0.3
+  (``python3 dv/py/tr_margins.py --gains 0.6 0.45 0.3``).
 - The pull-in range of plus or minus 100 ppm of the timing recovery chapter
   is met only by the noise-free ``tr_loop`` test. In ``timing_lock`` with
-  noise and the leading one as built, 40 of 48 runs at plus and minus
+  noise and the reciprocal table as built, 39 of 48 runs at plus and minus
   100 ppm track within 32,768 blocks, the others drive the word away from
-  the offset, and the check fails at -100 ppm on missed lock (timing
-  recovery chapter, Finer normalization).
+  the offset, and the check fails at +100 ppm on missed lock (timing
+  recovery chapter, Pull-in). These runs used the default gains throughout,
+  without the acquisition gains.
 - The timing lock on noise alone is held off by a thin margin: the
-  coherent ratio ends between -0.058 and 0.047 against the entry threshold
+  coherent ratio ends between -0.069 and 0.054 against the entry threshold
   of 1/16 (``timing_lock`` in ``make -C dv/tb model``).
 - The DD error path of the adaptation unit has one clock from the frame
   synchronizer's flops through the RAM read and a 13-bit subtract to the

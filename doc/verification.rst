@@ -1299,7 +1299,7 @@ SYN_KI = 4 passes all 1,216 trials that were run with it, including seed
 the budget. No trial needed a restart. Seeds 421 to 440 were not run with
 it. The highest BER, 5.4e-3 on seed 12448, is the highest of all these runs
 and is within the bound of 6.0e-3. That trial entered tracking after
-217,920 symbols. The proposal below therefore takes SYN_KI = 4.
+217,920 symbols. SYN_KI_ACQ therefore resets to 4.
 
 After lock the loop runs at its reset gains, so the tracking loop is the
 one analysed in the timing recovery chapter. With SYN_KI = 3 the BER of the
@@ -1343,7 +1343,7 @@ sample. With the plant delay at 35 clocks the second scenario oscillated at
 to peak, and ``tr_lock`` stayed high. The runs of ``timing_lock`` with the
 acquisition gains, which include its false-lock check, are given below.
 
-The reciprocal table of the timing recovery chapter (Finer normalization)
+The reciprocal table of the timing recovery chapter (Tone and error)
 keeps g at or below 1, so TR_KP = 1 has at most the inner gain that
 TR_KP = 2 has at g = 2, and keeps the 37 degrees of the large build. It was
 run in the model (``--tr-norm table``) at the reset gains and with
@@ -1421,7 +1421,7 @@ On the tuning trials and at SF_WORDS = 256 the leading one at the reset
 gains repeats the figures of the earlier runs. With the table alone, 858 of
 the 896 trials pass against 891, and the timing step overruns its budget in
 171 trials against 44. The table lowers g at 9 dB from a median of 0.86 to 0.63 (timing recovery
-chapter, Finer normalization), so at TR_KP = 2 the inner loop follows only
+chapter, Tone and error), so at TR_KP = 2 the inner loop follows only
 about 37 ppm and slips for longer at the 50 ppm of the case. The table
 must therefore not be built without the acquisition gains.
 
@@ -1464,38 +1464,25 @@ at 30 dB, below the 1.69 at which the inner loop becomes unstable at
 35 clocks, so this link does not show the instability at the top of the
 octave.
 
-The RTL change proposed from these runs is not built. It has two parts,
-which must go in together. The error is normalized by the reciprocal table
-in place of the leading one, and a shadowed register beside TR_GAIN holds
-three acquisition fields, used while the sequencer is in its timing step.
-The loop rules of the interface chapter would apply to them as to TR_GAIN,
-and the reset values below keep both.
+The reciprocal table and the acquisition gains are both in the RTL. The
+error is normalized as the timing recovery chapter gives it (Tone and
+error), and TR_ACQ holds TR_KP_ACQ, SYN_KP_ACQ and SYN_KI_ACQ at the reset
+values 1, 1 and 4 with TR_ACQ_EN set (interface chapter, Registers). The
+loop rules apply to the three fields as to TR_GAIN. ``kb_tr`` uses them
+from the rise of ``seq_tr_en`` to the timing lock and moves the dropped
+proportional term into ``w_i`` on the first block with the tracking gains,
+as the model does. The model takes its table and its acquisition gains from
+the same reset values, so ``--tr-norm table`` and the ``--acq-*`` options
+above are now its defaults, and ``--tr-norm lead`` and ``--field TR_ACQ_EN=0`` give
+the earlier loop. Its lock is formed 30 blocks earlier relative to its
+integrators than the design's (timing recovery chapter, Acquisition gains),
+so the design keeps the acquisition gains for 30 more blocks of error.
 
-.. list-table:: Proposed acquisition fields (not built)
-   :header-rows: 1
-
-   * - Field
-     - Reset
-     - Range
-     - Used in place of
-   * - TR_KP_ACQ
-     - 1
-     - 1 to 17
-     - TR_KP
-   * - SYN_KP_ACQ
-     - 1
-     - 1 to 13
-     - SYN_KP
-   * - SYN_KI_ACQ
-     - 4
-     - 2 to 24
-     - SYN_KI
-
-On the clock on which the sequencer leaves the timing step, ``kb_tr`` would
-add ``((t >>> (SYN_KP_ACQ + 2)) - (t >>> (SYN_KP + 2))) << 16`` to ``w_i``,
-so that ``synth_word`` has no step. Setting each field equal to its TR_GAIN
-field keeps the tracking gains through the timing step. With the leading
-one, TR_KP_ACQ = 1 is unstable at g = 2 (above) and must not be used.
+The RTL was run on ``tr_det``, ``tr_loop``, ``tr_noise``, ``tr_farrow``,
+``regmap``, ``ctl`` and ``ctl_large`` (``make unit T=...``), on ``make
+lint`` and on the default top-level list (``make -C dv/tb run``). The
+results are given in the timing recovery chapter (Verification) and under
+Top-level tests below.
 
 Top-level tests
 ---------------

@@ -50,6 +50,10 @@ Ports
      - in
      - 5 each
      - Loop gains as 2^-shift
+   * - ``cfg_tr_acq_en``, ``cfg_tr_kp_acq``, ``cfg_syn_kp_acq``, ``cfg_syn_ki_acq``
+     - in
+     - 1, 5 each
+     - Enable and shifts of the acquisition gains
    * - ``cfg_tone_min``
      - in
      - 16
@@ -153,14 +157,37 @@ fraction bits at 2^-3 of the DFT (dispersion unit chapter, Forward
 transform). A shift of 8 leaves the tone terms 16 times too large, so they
 saturate and ``tr_tone`` reads 65535.
 
-The error is the imaginary part of the determinant normalized by the
-position ``L`` of the leading one of ``A``:
+The error is the imaginary part of the determinant divided by the tone
+average through a 16-entry reciprocal table. With ``A' = max(A, 2^14)`` and
+``L`` the position of the leading one of ``A'``:
 
-``e = sat16( Im(det) >>> max(L - 14, 0) )``
+``f = (A' >> (L - 4)) & 15``
 
-so that ``e = -2^14 g sin(2 pi tau_s)`` near lock with ``g`` between 1 and
-2, depending on where ``A`` lies within its octave. The loop analysis takes
-both ends of ``g``.
+``r = floor(4096 / (17 + f))``
+
+``e = sat16( (sat18(Im(det) >>> (L - 14)) * r) >>> 8 )``
+
+Both shifts are arithmetic, so they round towards minus infinity. The table
+holds unsigned 8-bit entries, from 240 at ``f = 0`` to 128 at ``f = 15``.
+The clip to 18 bits changes no result, because any value it clips already
+saturates the error through the smallest entry. ``kb_tr_loop`` registers
+the shift and ``r`` from ``A``, and ``kb_tr_detector`` forms the shift, the
+18 x 8 product and the saturation in its one normalization clock, so the
+table adds no clock to the loop. Below 2^14 the error is only scaled by
+240/256.
+
+The scale applied to ``Im(det) / A`` lies between 15/16 and 1. Near lock
+``e = -2^14 g sin(2 pi tau_s)``, with ``g`` equal to this scale times the
+ratio of the mean determinant to ``A``. That ratio is at most 1 and falls
+as noise inflates ``A``, so ``g`` lies between 0.94 and 1 on a clean link
+and below that at low SNR. The closed-loop models report ``g`` as the mean
+of ``Re(det)`` scaled as the error scales ``Im(det)``. In ``timing_lock``,
+over the last 8,192 blocks of its runs, it is 0.93 to 0.94 at 30 dB, 0.86
+to 0.87 at 14 dB, 0.60 to 0.66 at 9 dB and 0.42 to 0.52 at 7 dB. For
+comparison the model also offers the leading one alone (``--tr-norm lead``,
+``e = sat16(Im(det) >>> max(L - 14, 0))``, where ``g`` lies between 1 and 2
+on a clean link) and a division in double precision (``--tr-norm exact``),
+which the table follows to within 6.25 % and never exceeds.
 
 Loop filters
 ------------
@@ -195,6 +222,36 @@ A reset (``rst_n``) clears the valid pipelines, both loops, the tone
 average and the lock, and ``synth_word`` returns to zero without a
 ``synth_valid`` pulse.
 
+Acquisition gains
+-----------------
+
+While ``cfg_tr_acq_en`` is set, the loops use ``cfg_tr_kp_acq``,
+``cfg_syn_kp_acq`` and ``cfg_syn_ki_acq`` in place of ``cfg_tr_kp``,
+``cfg_syn_kp`` and ``cfg_syn_ki`` from the rise of ``seq_tr_en`` to the
+first timing lock. The block taken on the clock on which ``tr_lock`` rises
+still uses the acquisition gains, and the tracking gains hold from the next
+clock until ``seq_tr_en`` falls, also if ``tr_lock`` falls in between.
+``cfg_tr_ki`` is used throughout. This span is the timing step of the
+sequencer (control chapter), which ends at the timing lock, but ``kb_tr``
+takes it from its own enable and lock.
+
+``t`` and ``w_i`` carry over unchanged. The proportional term of the word
+changes with the shift, so on the first block whose ``cfg_syn_kp`` differs
+from that of the block before, and while ``cfg_tr_acq_en`` is set,
+
+``w_i += ((t >>> (kp_old + 2)) - (t >>> (kp_new + 2))) << 16``
+
+and ``w`` keeps the old proportional term until that block, so
+``synth_word`` has no step. A commit that changes ``SYN_KP`` while
+``TR_ACQ_EN`` is set is handled in the same way. With ``TR_ACQ_EN`` clear
+the TR_GAIN fields hold throughout.
+
+Note that the closed-loop model forms its lock on the error as it leaves
+the detector and applies its loop delay between the error and the
+integrators. Its gain switch therefore reaches the errors of the 30 blocks
+before the lock block with the tracking gains, where the design still uses
+the acquisition gains for them.
+
 Lock
 ----
 
@@ -226,16 +283,16 @@ The coherence rule tells a determinant that the loop holds still from one
 that turns through cycle slips or carries no tone. ``A`` averages the
 magnitude of every block, which noise and the data pattern inflate, while
 the coherent mean holds only the tone. At the end of the model runs below,
-the ratio of the coherent mean to ``A`` is 0.36 to 0.76 at an Es/N0 of
-7 dB and 0.47 to 1.14 at 9 dB, and on noise alone it lies between -0.058
-and 0.047. The entry threshold of ``A / 16`` therefore sits just above the
+the ratio of the coherent mean to ``A`` is 0.29 to 0.55 at an Es/N0 of
+7 dB and 0.47 to 1.03 at 9 dB, and on noise alone it lies between -0.069
+and 0.054. The entry threshold of ``A / 16`` therefore sits just above the
 noise, and the hold threshold of ``A / 32`` well below the 7 dB tone.
 
 The lock rule is measured on a closed-loop model of the front end
 (``make -C dv/tb model``, check ``timing_lock``). The model runs the
 channel, the conditioner, the interpolator, the block former, the forward
 transform and dispersion multiply, the detector and inner loop of the
-integer model and an integer copy of the outer loop, with the loop delay of the small build and the testbench
+integer model and an integer copy of the outer loop, with the reciprocal table, the default gains held throughout, the loop delay of the small build and the testbench
 synthesizer lag, from a cold start with the tone average settled. Each
 scenario runs 8 seeds of 32,768 blocks. A run is counted as tracking when
 the synthesizer word ends within 2 ppm of the clock offset (mean of the
@@ -257,45 +314,45 @@ blocks of an astray run with lock.
    * - 9 dB, 5,000 ps/nm, DGD 2 symbols, 2 GHz, 20 ppm
      - 8 of 8
      - 8 of 8
-     - 2,067 and 2,228
+     - 2,332 and 3,440
      - 0
      - none
-     - 0.050
+     - 0.043
    * - 14 dB, 1,000 ps/nm, DGD 0.5 symbol, 0.5 GHz, 5 ppm
      - 8 of 8
      - 8 of 8
-     - 1,739 and 1,998
+     - 1,777 and 2,000
      - 0
      - none
-     - 0.028
+     - 0.021
    * - 7 dB, otherwise as at 9 dB
      - 8 of 8
      - 8 of 8
-     - 3,207 and 4,545
+     - 3,967 and 4,818
      - 0
      - none
-     - 0.060
+     - 0.053
    * - 9 dB, 12,000 ps/nm, DGD 2 symbols, -2.5 GHz, 50 ppm
      - 8 of 8
      - 8 of 8
-     - 7,793 and 9,290
+     - 9,885 and 11,344
      - 0
      - none
-     - 0.050
+     - 0.045
    * - 30 dB, 12,000 ps/nm, no other impairment
      - 8 of 8
      - 8 of 8
      - 1,331 and 1,444
      - 0
      - none
-     - 0.012
+     - 0.0095
    * - 12 dB, 2,000 ps/nm, DGD 1 symbol, 1 GHz, 10 ppm
      - 8 of 8
      - 8 of 8
-     - 1,827 and 1,967
+     - 1,919 and 2,004
      - 0
      - none
-     - 0.034
+     - 0.027
    * - Noise only
      - 0 of 8
      - 0 of 8
@@ -354,7 +411,7 @@ starts, and the loop delay is the time from the first interpolator input
 that differs to the first delay register that differs. It measures
 30 clocks, the sum in the table. The large build has not been measured.
 
-With the largest inner gain (``cfg_tr_kp`` = 2, g = 2) the
+With the largest inner gain (a shift of 1 in ``TR_KP_ACQ`` at g = 1) the
 inner crossover is 0.0245 rad per clock, so the phase margin is about
 90 degrees less 0.0245 (D + 3.5) rad, which is 44 degrees at 30 clocks,
 41 degrees at the 32-clock budget and 37 degrees at 35 clocks. The
@@ -379,207 +436,6 @@ open-loop responses of this linear model with the delays above, the
 loop is broken at the synthesizer word with the inner loop closed.
 
 .. list-table::
-   :header-rows: 1
-
-   * - Setting
-     - Inner crossover (rad/clock)
-     - Inner phase margin
-     - Outer crossover (rad/clock)
-     - Outer phase margin
-   * - Largest gains, all shifts 2, g = 1
-     - 0.012
-     - 67 degrees (63 at the large build)
-     - 0.0021
-     - 46 degrees
-   * - Largest gains, all shifts 2, g = 2
-     - 0.025
-     - 44 degrees (37 at the large build)
-     - 0.0021
-     - 51 degrees
-   * - Defaults, g = 1
-     - 0.012
-     - 67 degrees (63 at the large build)
-     - 0.0020
-     - 58 degrees
-   * - Defaults, g = 2
-     - 0.025
-     - 44 degrees (37 at the large build)
-     - 0.0020
-     - 62 degrees
-
-A shift of 1 on ``TR_KP`` doubles ``K_i``. At g = 2 the inner loop is then
-unstable at both builds, with a gain margin of -0.2 dB at 30 clocks and
--1.5 dB at 35 clocks. It is stable only for g below 1.95 at the small build
-and 1.69 at the large build, and it keeps the 37 degrees of the large build
-at ``TR_KP`` = 2 only for g up to 1.15 and 1.00. At g = 1 its margins are
-44 and 37 degrees. With this inner loop at g = 1, the outer loop at
-``SYN_KP`` = 1 and ``SYN_KI`` = 4 crosses over at 0.0038 rad per clock with
-62 degrees of margin at both builds.
-
-The 16-clock update of ``synth_word`` costs about one degree of outer
-margin, and the window of the tone matrix leaves the outer margins
-unchanged to within 0.5 degree. All four shift fields therefore start at ``F_TR_SHIFT_MIN = 2``.
-``TR_KI`` and ``SYN_KI`` end at ``F_TR_SHIFT_MAX = 24``, and ``TR_KP`` and
-``SYN_KP`` end at 17 and 13 (``F_TR_KP_MAX`` and ``F_SYN_KP_MAX``), the
-largest values that the rules below leave a legal ``SYN_KI`` for. The
-defaults are:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Default
-   * - ``TR_KP``
-     - 2
-   * - ``TR_KI``
-     - 24
-   * - ``SYN_KP``
-     - 2
-   * - ``SYN_KI``
-     - 3
-
-The outer loop must stay slower than the inner loop. Software must keep
-``cfg_syn_kp >= cfg_tr_kp - 4`` and, for a damping of at least 0.7,
-``cfg_syn_ki >= 2 cfg_syn_kp - 2``. The register file refuses a commit
-that breaks either rule (interface chapter, Registers).
-
-Jitter
-------
-
-The inner loop is first order, so its noise bandwidth is
-``K_i / (2 (2 - K_i))`` of the clock rate. At the default ``TR_KP`` this is
-0.0031 at g = 1 and 0.0062 at g = 2, or 1.2 to 2.4 MHz at 384 MHz. The
-detector noise grows as the SNR falls, and the jitter of the closed-loop
-model grows with it, from 0.012 sample rms at 30 dB to 0.034 sample at
-12 dB and 0.060 sample at 7 dB (Lock above).
-
-A timing error of ``sigma`` samples adds an error of about
-``pi^2 sigma^2 / 12`` of the signal power, since the band is nearly flat
-over one symbol rate. At every SNR of the Lock table the jitter therefore
-stays about 18 dB below the noise, except at 30 dB and 12,000 ps/nm,
-where it is 9 dB below. The loss is below 0.1 dB at 14 dB and below, and
-about 0.5 dB against an ideal receiver at 30 dB. At the top level the
-timing error is 0.031 sample on the 12 dB link of the observation case
-and 0.007 sample on the 30 dB link without dispersion, and dividing the
-timing gains by 16 moves the SNR after phase recovery by 0.2 dB or
-less (verification chapter, SNR at the unit boundaries). The default gains
-are therefore kept for tracking as well as for lock. Smaller gains after
-lock would cut the jitter by about a factor of eight but would also narrow
-the clock offset that the inner loop follows while the synthesizer
-settles.
-
-Synthesizer word
-----------------
-
-The proportional path of the outer loop carries the jitter of ``t`` into
-``synth_word``. At the default ``SYN_KP`` a delay of 0.01 sample moves the
-word by 1,311 LSB, which is 0.31 ppm, so single words spread by the amounts
-in the table below. The synthesizer lag filters most of this spread, and the
-integral path, which holds the clock offset, is far quieter. The accuracy of
-``synth_word`` and MON_SYNTH is therefore stated for the mean of 256
-consecutive updates (4,096 clocks), which must lie within 1 ppm of the clock
-offset in tracking. A single word must not be compared with the offset. The
-closed-loop model of the Lock section gives these figures over the last
-8,192 blocks of its tracking runs (``make -C dv/tb model``, check
-``timing_lock``, which fails when any 4,096-block mean is more than 1 ppm
-off):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Scenario
-     - Word spread (ppm rms)
-     - Largest offset of a 4,096-block mean (ppm)
-   * - 9 dB, 5,000 ps/nm, DGD 2 symbols, 2 GHz, 20 ppm
-     - 1.60
-     - 0.31
-   * - 14 dB, 1,000 ps/nm, DGD 0.5 symbol, 0.5 GHz, 5 ppm
-     - 0.89
-     - 0.14
-   * - 7 dB, otherwise as at 9 dB
-     - 1.89
-     - 0.49
-   * - 9 dB, 12,000 ps/nm, DGD 2 symbols, -2.5 GHz, 50 ppm
-     - 1.60
-     - 0.32
-   * - 30 dB, 12,000 ps/nm, no other impairment
-     - 0.38
-     - 0.06
-   * - 12 dB, 2,000 ps/nm, DGD 1 symbol, 1 GHz, 10 ppm
-     - 1.10
-     - 0.20
-
-The top-level checks take the mean of the last 256 words, and
-``mon_synth`` takes the mean of 64 reads of MON_SYNTH spread over
-4,096 clocks.
-
-Pull-in
--------
-
-While the synthesizer has not yet caught up, the inner loop follows a clock
-offset without slipping up to ``g 2^(-7 - cfg_tr_kp) / 64``, which is 30 to
-61 ppm at the defaults. Beyond that the interpolator slips cycles, but the mean
-pull of the slipping loop drives the delay towards the correct limit and the
-outer integrator then moves the synthesizer. The pull-in range stated for the
-testbench synthesizer model is plus or minus 100 ppm, the largest offset that
-the ``tr_loop`` unit test (``make unit T=tr_loop``) acquires. Larger offsets
-have not been simulated in the project. The synthesizer word itself spans
-plus or minus 1953 ppm.
-
-The error is normalized by ``A``. The window over the tone matrix keeps
-most of the noise out of ``A``, which would otherwise lower the detector
-gain at low SNR. In the closed-loop model of the lock
-figures above, every run settles and locks, including 7 dB with 20 ppm,
-9 dB with 50 ppm at 12,000 ps/nm, and 30 dB at 12,000 ps/nm, the edge of
-the small build's dispersion range.
-
-Finer normalization (proposal, not built)
------------------------------------------
-
-The leading one leaves ``g`` anywhere within an octave, so the inner gain
-must be chosen for the top of the octave and runs at half of it at the
-bottom. A finer normalization, which is not in the RTL, divides by the
-tone average through a 16-entry reciprocal table. It has been run in the
-closed-loop models only (``--tr-norm table`` of ``make -C dv/model run`` and
-``--norm table`` of ``timing_lock``). With ``A' = max(A, 2^14)`` and ``L``
-the position of the leading one of ``A'``, the error is
-
-``f = (A' >> (L - 4)) & 15``
-
-``r = floor(4096 / (17 + f))``
-
-``e = sat16( (sat18(Im(det) >>> (L - 14)) * r) >>> 8 )``
-
-Both shifts are arithmetic, so they round towards minus infinity. The table
-holds unsigned 8-bit entries, from 240 at ``f = 0`` to 128 at ``f = 15``,
-and is the only generated part. The saturation to 18 bits changes no
-result, because any value it clips already saturates the error through the
-smallest entry. ``f``, ``r`` and the shift depend only on ``A`` of four
-blocks earlier, so they can be registered ahead, and the normalization
-clock holds the shift, an 18 x 8 product and the saturation. Below 2^14 the
-error is not normalized.
-
-The scale applied to ``Im(det) / A`` then lies between 15/16 and 1, where
-today it lies between 1 and 2. Near lock ``e = -2^14 g sin(2 pi tau_s)``
-with ``g`` equal to this scale times the ratio of the mean determinant to
-``A``. That ratio is at most 1 and falls as noise inflates ``A``, so ``g``
-lies between 0.94 and 1 on a clean link and below that at low SNR. The
-models give ``g`` as the mean of ``Re(det)`` scaled as the error scales
-``Im(det)``. In ``timing_lock``, over the last 8,192 blocks of the runs, it
-is 0.93 to 0.94 at 30 dB, 0.86 to 0.87 at 14 dB, 0.60 to 0.66 at 9 dB and
-0.42 to 0.52 at 7 dB. In the 576 trials of ``acq_target_mu7`` (9 dB) with
-the acquisition gains, it is 0.29 to 0.88 over the last 256 blocks of the
-timing step, with a median of 0.63, against 0.38 to 1.21 and a median of
-0.86 with the leading one. The model also offers ``--tr-norm exact``, a
-division in double precision (``e = sat16(floor(2^14 Im(det) / A'))``),
-which the table follows to within 6.25 % and never exceeds.
-
-The margins below follow the method of Loop analysis above at the two ends
-of the clean-link range (``python3 dv/py/tr_margins.py``, with ``--gains``
-and ``--delays`` for other points). The proportional path of ``TR_KI`` = 2
-is included and adds about one degree to the inner margin.
-
-.. list-table:: Margins with the reciprocal table
    :header-rows: 1
 
    * - Setting (TR_KP, TR_KI, SYN_KP, SYN_KI)
@@ -632,33 +488,143 @@ is included and adds about one degree to the inner margin.
      - 0.0038
      - 62 degrees
 
-Because ``g`` stays at or below 1, ``TR_KP`` = 1 gives at most the inner
-gain that ``TR_KP`` = 2 has at g = 2 today, so the acquisition setting
-keeps the lowest accepted margin of 37 degrees at the large build. At this
-shift the inner loop is stable up to g = 1.95 at 30 clocks and 1.69 at
-35 clocks. If the product needs a clock of its own, the loop grows to 31
-and 36 clocks and the acquisition margins at g = 1 fall to 42 and
-35 degrees, so the product should share the existing normalization clock.
+The figures come from ``python3 dv/py/tr_margins.py`` (``--gains`` and
+``--delays`` for other points), which includes the proportional path of
+``TR_KI``. A shift of 1 doubles ``K_i``, and the inner loop at that shift
+is stable up to g = 1.95 at 30 clocks and 1.69 at 35 clocks. Because g
+stays at or below 1, the acquisition gains keep the 37 degrees that the
+large build has at ``TR_KP`` = 2 and g = 2 with the leading one alone.
+Outer margins fall with g at low SNR. At g = 0.6, 0.45 and 0.3 the outer
+margin is 52, 48 and 40 degrees at the defaults, 39, 34 and 26 degrees at
+the largest gains, and 57, 52 and 45 degrees with the acquisition gains.
 
-The outer margins of the tracking gains are those of the g = 1 end of
-today's range, and they fall with ``g`` at low SNR. At g = 0.6, 0.45 and
-0.3 the outer margin is 52, 48 and 40 degrees at the defaults, 39, 34 and
-26 degrees at the largest gains, and 57, 52 and 45 degrees with the
-acquisition gains. The leading one has the same fall at the bottom of its
-octave, which the analysis above does not cover.
+The 16-clock update of ``synth_word`` costs about one degree of outer
+margin, and the window of the tone matrix leaves the outer margins
+unchanged to within 0.5 degree. All four shift fields of TR_GAIN therefore start at ``F_TR_SHIFT_MIN = 2``.
+``TR_KI`` and ``SYN_KI`` end at ``F_TR_SHIFT_MAX = 24``, and ``TR_KP`` and
+``SYN_KP`` end at 17 and 13 (``F_TR_KP_MAX`` and ``F_SYN_KP_MAX``), the
+largest values that the rules below leave a legal ``SYN_KI`` for. The
+three shifts of TR_ACQ start at ``F_TR_ACQ_SHIFT_MIN = 1`` and end at the
+same values as their TR_GAIN fields. The defaults are:
 
-``timing_lock`` was run with the table at the default gains
-(``timing_lock 8 32768 --norm table``, the binary of ``make -C dv/tb
-model``). It passes, and every run tracks and locks with no missed or false
-lock. Against the Lock table above, the jitter falls from 0.050 to
-0.043 sample rms at 9 dB, from 0.028 to 0.021 at 14 dB, from 0.060 to
-0.053 at 7 dB, from 0.050 to 0.045 at 50 ppm, from 0.012 to 0.0095 at
-30 dB and from 0.034 to 0.027 at 12 dB, because ``g`` is lower. Lock takes
-longer at low SNR, with a median and worst of 2,332 and 3,440 blocks at
-9 dB, 3,967 and 4,818 at 7 dB and 9,885 and 11,344 at 50 ppm. The largest
-4,096-block mean of the synthesizer word is 0.50 ppm from the offset. At
-the default ``TR_KP`` the inner loop follows ``g`` times 61 ppm without
-slipping, which is 57 ppm at 30 dB and about 37 ppm at 9 dB.
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Default
+   * - ``TR_KP``
+     - 2
+   * - ``TR_KI``
+     - 24
+   * - ``SYN_KP``
+     - 2
+   * - ``SYN_KI``
+     - 3
+   * - ``TR_ACQ_EN``
+     - 1
+   * - ``TR_KP_ACQ``
+     - 1
+   * - ``SYN_KP_ACQ``
+     - 1
+   * - ``SYN_KI_ACQ``
+     - 4
+
+The outer loop must stay slower than the inner loop. Software must keep
+``cfg_syn_kp >= cfg_tr_kp - 4`` and, for a damping of at least 0.7,
+``cfg_syn_ki >= 2 cfg_syn_kp - 2``. The same two rules apply to the three
+shifts of TR_ACQ among themselves. The register file refuses a commit that
+breaks any of the four (interface chapter, Registers).
+
+Jitter
+------
+
+The inner loop is first order, so its noise bandwidth is
+``K_i / (2 (2 - K_i))`` of the clock rate. At the default ``TR_KP`` this is
+0.0029 at g = 0.94 and 0.0031 at g = 1, or 1.1 to 1.2 MHz at 384 MHz. The
+detector noise grows as the SNR falls, and the jitter of the closed-loop
+model grows with it, from 0.0095 sample rms at 30 dB to 0.027 sample at
+12 dB and 0.053 sample at 7 dB (Lock above).
+
+A timing error of ``sigma`` samples adds an error of about
+``pi^2 sigma^2 / 12`` of the signal power, since the band is nearly flat
+over one symbol rate. At every SNR of the Lock table the jitter therefore
+stays about 18 dB below the noise, except at 30 dB and 12,000 ps/nm,
+where it is 9 dB below. The loss is below 0.1 dB at 14 dB and below, and
+about 0.5 dB against an ideal receiver at 30 dB. At the top level the
+timing error is 0.031 sample on the 12 dB link of the observation case
+and 0.007 sample on the 30 dB link without dispersion, and dividing the
+timing gains by 16 moves the SNR after phase recovery by 0.2 dB or
+less (verification chapter, SNR at the unit boundaries). The default gains
+are therefore kept for tracking as well as for lock. Smaller gains after
+lock would cut the jitter by about a factor of eight but would also narrow
+the clock offset that the inner loop follows while the synthesizer
+settles.
+
+Synthesizer word
+----------------
+
+The proportional path of the outer loop carries the jitter of ``t`` into
+``synth_word``. At the default ``SYN_KP`` a delay of 0.01 sample moves the
+word by 1,311 LSB, which is 0.31 ppm, so single words spread by the amounts
+in the table below. The synthesizer lag filters most of this spread, and the
+integral path, which holds the clock offset, is far quieter. The accuracy of
+``synth_word`` and MON_SYNTH is therefore stated for the mean of 256
+consecutive updates (4,096 clocks), which must lie within 1 ppm of the clock
+offset in tracking. A single word must not be compared with the offset. The
+closed-loop model of the Lock section gives these figures over the last
+8,192 blocks of its tracking runs (``make -C dv/tb model``, check
+``timing_lock``, which fails when any 4,096-block mean is more than 1 ppm
+off):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Word spread (ppm rms)
+     - Largest offset of a 4,096-block mean (ppm)
+   * - 9 dB, 5,000 ps/nm, DGD 2 symbols, 2 GHz, 20 ppm
+     - 1.37
+     - 0.30
+   * - 14 dB, 1,000 ps/nm, DGD 0.5 symbol, 0.5 GHz, 5 ppm
+     - 0.68
+     - 0.14
+   * - 7 dB, otherwise as at 9 dB
+     - 1.65
+     - 0.50
+   * - 9 dB, 12,000 ps/nm, DGD 2 symbols, -2.5 GHz, 50 ppm
+     - 1.42
+     - 0.42
+   * - 30 dB, 12,000 ps/nm, no other impairment
+     - 0.30
+     - 0.06
+   * - 12 dB, 2,000 ps/nm, DGD 1 symbol, 1 GHz, 10 ppm
+     - 0.88
+     - 0.20
+
+The top-level checks take the mean of the last 256 words, and
+``mon_synth`` takes the mean of 64 reads of MON_SYNTH spread over
+4,096 clocks.
+
+Pull-in
+-------
+
+While the synthesizer has not yet caught up, the inner loop follows a clock
+offset without slipping up to ``g 2^(-7 - cfg_tr_kp) / 64``, which is
+30 ppm at the default ``TR_KP`` and 61 ppm at ``TR_KP_ACQ`` = 1 with g = 1,
+and less where noise lowers g. Beyond that the interpolator slips cycles, but the mean
+pull of the slipping loop drives the delay towards the correct limit and the
+outer integrator then moves the synthesizer. The pull-in range stated for the
+testbench synthesizer model is plus or minus 100 ppm, the largest offset that
+the ``tr_loop`` unit test (``make unit T=tr_loop``) acquires. Larger offsets
+have not been simulated in the project. The synthesizer word itself spans
+plus or minus 1953 ppm.
+
+The error is normalized by ``A``. The window over the tone matrix keeps
+most of the noise out of ``A``, which would otherwise lower the detector
+gain at low SNR. In the closed-loop model of the lock
+figures above, every run settles and locks, including 7 dB with 20 ppm,
+9 dB with 50 ppm at 12,000 ps/nm, and 30 dB at 12,000 ps/nm, the edge of
+the small build's dispersion range.
 
 Pull-in at plus and minus 100 ppm was run in ``timing_lock`` with four runs
 of each scenario (``timing_lock 4 32768 --norm table --sco 100``, and
@@ -670,7 +636,7 @@ and at -100 ppm with the leading one, because the tracking runs of the
 50 ppm scenario missed lock in 1.8 % and 9.5 % of their last blocks. At
 100 ppm, lock takes a median of 15,939 blocks at 9 dB and 10,899 at 30 dB
 with the table, against 14,897 and 9,648 with the leading one. The pull-in
-range of plus or minus 100 ppm stated in Pull-in above therefore rests on
+range of plus or minus 100 ppm stated above therefore rests on
 the noise-free ``tr_loop`` test, and in the noisy model neither
 normalization reaches it in every run.
 
@@ -686,6 +652,8 @@ Registers
      - ``TR_KP`` [4:0], ``TR_KI`` [12:8], ``SYN_KP`` [20:16], ``SYN_KI`` [28:24]
    * - ``TONE`` (0x134)
      - ``TONE_MIN`` [15:0]
+   * - ``TR_ACQ`` (0x15C)
+     - ``TR_KP_ACQ`` [4:0], ``TR_ACQ_EN`` [8], ``SYN_KP_ACQ`` [20:16], ``SYN_KI_ACQ`` [28:24]
 
 ``tr_tone``, ``synth_word`` and ``tr_farrow_mu`` are also read through the
 monitor registers of the control unit.
@@ -703,14 +671,14 @@ Verification
      - Interpolator output bit-exact against the integer model at delays -16384, -12000, -8192, -1, 0, 1, 4097, 8192, 16383 and 16384, a new random delay on every clock, an input gap, and saturation on a full-scale step
      - Passes
    * - ``tr_det``
-     - Detector open loop: determinant and error bit-exact against the integer model for 54 cases of 16 blocks in one stream (random QPSK, roll-off 0.1, DGD 0, T/2 and 1.5 T, random SOP each, 16 timing phases, and +2.5 GHz carrier offset at T/2 and 1.5 T). The checks below skip the first 7 blocks of each case, whose window still holds the previous case. On the RTL output the mean determinant angle must lie within 0.08 turn of the timing phase, the error sign must oppose the phase between 0.1 and 0.4 sample, the tone magnitude at every DGD and offset must lie within a factor 1.5 of the value without DGD, and the tone level at DGD 0 must lie between 12,000 and 18,000. The stimulus has the scale of ``kb_cd`` at the default forward scaling
-     - Passes, magnitudes 0.85 to 1.03 of the value without DGD, tone level 17,021
+     - Detector open loop: determinant and error bit-exact against the integer model for 54 cases of 16 blocks in one stream, with the shift and reciprocal of each block taken from a tone average of its own determinant magnitude scaled by a factor drawn per case between 2^-6 and 2^4 (random QPSK, roll-off 0.1, DGD 0, T/2 and 1.5 T, random SOP each, 16 timing phases, and +2.5 GHz carrier offset at T/2 and 1.5 T). The checks below skip the first 7 blocks of each case, whose window still holds the previous case. On the RTL output the mean determinant angle must lie within 0.08 turn of the timing phase, the error sign must oppose the phase between 0.1 and 0.4 sample, the tone magnitude at every DGD and offset must lie within a factor 1.5 of the value without DGD, and the tone level at DGD 0 must lie between 12,000 and 18,000. The stimulus has the scale of ``kb_cd`` at the default forward scaling. All 16 table entries, the unshifted range below 2^14 and both error limits must occur
+     - Passes, 864 blocks bit-exact, magnitudes 0.88 to 1.09 of the value without DGD, tone level 16,500, every entry used, 403 unshifted blocks, 204 and 196 blocks at the upper and lower limits
    * - ``tr_loop``
-     - Closed loop at the default gains: the testbench turns stored spectra by the timing phase that a 64-clock synthesizer lag, the clock offset and the interpolator delay produce, with the loop delays above. Clock offsets of 20 ppm at DGD 0, T/2 and 1.5 T, 100 ppm at DGD 0 and T/2 and -100 ppm at 1.5 T, each with its own SOP and after a reset in mid-traffic, and 20 ppm at DGD T/2 with all four shifts at 2 and the plant delay 2 clocks longer, which is the 32-clock budget. Over the last 4,000 of 24,000 clocks the word must be within 1 % of the offset, the mean absolute delay below 0.05 sample, and ``tr_lock`` high throughout. A silent input at the end must take ``tr_tone`` below ``cfg_tone_min`` and drop ``tr_lock`` within 200 clocks. In the 200 clocks before ``seq_tr_en`` rises in each scenario, ``synth_word`` and ``tr_farrow_mu`` must be zero and ``synth_valid``, ``tr_lock`` and ``tr_farrow_sat`` low
-     - Passes. Lock after about 2,000 clocks at 20 ppm and 9,400 to 11,500 clocks at 100 ppm, with a mean absolute delay below 0.002 sample. At the largest gains and the budget delay, lock after 1,974 clocks, a mean absolute delay of 0.0005 sample and the word within 1 LSB of the offset. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 79 clocks after the input falls silent
+     - Closed loop at the default gains: the testbench turns stored spectra by the timing phase that a 64-clock synthesizer lag, the clock offset and the interpolator delay produce, with the loop delays above. Clock offsets of 20 ppm at DGD 0, T/2 and 1.5 T, 100 ppm at DGD 0 and T/2 and -100 ppm at 1.5 T, each with its own SOP and after a reset in mid-traffic, and 20 ppm at DGD T/2 with all four shifts at 2 and the plant delay 2 clocks longer, which is the 32-clock budget, all with the acquisition gains at their reset values, and -100 ppm at DGD T/2 without them. On every block the delay ``t`` and the outer integrator ``w_i`` must equal the model arithmetic of Loop filters and Acquisition gains, computed by the testbench from the error, the gains and the state before the block, and each scenario with the acquisition gains must switch gains exactly once. Over the last 4,000 of 24,000 clocks the word must be within 1 % of the offset, the mean absolute delay below 0.05 sample, and ``tr_lock`` high throughout. A silent input at the end must take ``tr_tone`` below ``cfg_tone_min`` and drop ``tr_lock`` within 200 clocks. In the 200 clocks before ``seq_tr_en`` rises in each scenario, ``synth_word`` and ``tr_farrow_mu`` must be zero and ``synth_valid``, ``tr_lock`` and ``tr_farrow_sat`` low
+     - Passes, integrators exact on every block. With the acquisition gains, lock after 1,488 to 1,518 clocks at 20 ppm and 8,972 to 9,261 clocks at 100 ppm, with a mean absolute delay of 0.001 sample or less. At the largest gains and the budget delay, lock after 1,525 clocks, a mean absolute delay of 0.0003 sample and the word within 1 LSB of the offset. Without the acquisition gains at -100 ppm, lock after 12,808 clocks. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 81 clocks after the input falls silent
    * - ``tr_noise``
-     - The closed loop of ``tr_loop`` with white noise added to the stored spectra after the timing turn: 20 ppm at DGD 2 T and an Es/N0 of 9 dB, 5 ppm at DGD T/2 and 14 dB, and -20 ppm at DGD T/2 and 7.3 dB. The checks of ``tr_loop`` apply, and no delay limit or saturation pulse may occur in the last 4,000 clocks. At the end the noise of the last scenario alone, scaled to unit power, runs for 24,000 clocks with the loop on, and ``tr_lock`` must stay low
-     - Passes. Lock after 1,693 to 2,025 clocks, mean absolute delay below 0.014 sample, word within 54 LSB of the offset. On noise alone ``tr_tone`` reads 1,823 and ``tr_lock`` stays low
+     - The closed loop of ``tr_loop`` with white noise added to the stored spectra after the timing turn: 20 ppm at DGD 2 T and an Es/N0 of 9 dB, 5 ppm at DGD T/2 and 14 dB, and -20 ppm at DGD T/2 and 7.3 dB, with the acquisition gains. The checks of ``tr_loop`` apply, and no delay limit or saturation pulse may occur in the last 4,000 clocks. At the end the noise of the last scenario alone, scaled to unit power, runs for 24,000 clocks with the loop on, and ``tr_lock`` must stay low
+     - Passes, integrators exact on every block. Lock after 1,443 to 1,686 clocks, mean absolute delay below 0.011 sample, word within 57 LSB of the offset. On noise alone ``tr_tone`` reads 1,823 and ``tr_lock`` stays low
    * - ``timing_lock`` (``make -C dv/tb model``)
      - The lock rule on the closed-loop front-end model (Lock above): every run that tracks is locked over its last 8,192 blocks to within 1 %, no run that has gone astray or carries no signal locks, and every 4,096-block mean of the synthesizer word of a tracking run is within 1 ppm of the offset
      - Passes, figures in the Lock and Synthesizer word sections

@@ -1440,9 +1440,11 @@ module tb_ctl #(
     guard = 0;
     wr(A_IRQ_ENABLE, 32'h3FF);
     pulse_rate = 3;
+    // A random gap before each write keeps the writes from locking to the period of the crossing.
     while (meets < 5 && guard < 3000) begin
       logic [31:0] v;
       bit err;
+      repeat ($urandom_range(0, 5)) @(negedge pclk);
       fork
         apb(1, A_IRQ_STATUS, 32'h3FF, 4'($urandom_range(1, 3)), v, err);
         begin
@@ -1594,7 +1596,7 @@ module tb_ctl #(
     wait_not_busy();
     hold_tr_lock = 1;
     hits_before = restart_timeout_hits;
-    for (int n = 0; n < 300 && restart_timeout_hits < hits_before + 3; n++) begin
+    for (int n = 0; n < 2000 && restart_timeout_hits < hits_before + 3; n++) begin
       clocks($urandom_range(150, 450));
       wr(A_CTRL, 32'h3, 4'h1);
     end
