@@ -187,7 +187,7 @@ static int apb_rw(int argc, char** argv, const Options& opt) {
     if (reg.kind == REG_RO && b.sim.read(reg.addr) != before)
       b.sim.error("write changed read-only " + reg_text(reg.addr));
   }
-  const uint32_t unmapped[] = {0x018, 0x0fc, 0x13c, 0x15c, 0x1fc, 0x3fc, 0xffc, 0x001, 0x102, 0x107, 0x20d};
+  const uint32_t unmapped[] = {0x018, 0x0fc, 0x13c, 0x160, 0x1fc, 0x3fc, 0xffc, 0x001, 0x102, 0x107, 0x20d};
   for (uint32_t addr : unmapped) {
     ApbResult w = b.sim.apb(true, addr, 0xffffffff);
     ApbResult r = b.sim.apb(false, addr);
