@@ -21,12 +21,12 @@ entry says otherwise.
      - Reason
    * - ``acq_qpsk``
      - Cold start at Es/N0 9 dB (``make -C dv/tb run``). Tracking after
-       291,648 symbols with a BER of 3.6e-3, within its bound of 6.0e-3, but
-       the mean LLR toward the sent bit is 61.7 against the 69.6 that the
-       demapper chapter gives for the design's own ``dm_snr`` (11.3 % low,
+       218,720 symbols with a BER of 3.5e-3, within its bound of 6.0e-3, but
+       the mean LLR toward the sent bit is 61.1 against the 69.1 that the
+       demapper chapter gives for the design's own ``dm_snr`` (11.5 % low,
        limit 10 %). The ``dm`` comparison finds no mismatch, so the shortfall
        lies in the noise estimate or the output power that the check assumes.
-       MON_SNR reads 9.47 dB on the 9 dB channel, inside the limit of 9.5 dB.
+       MON_SNR reads 9.24 dB on the 9 dB channel, inside the limit of 9.5 dB.
    * - ``ladder_g``, ``ladder_g_16qam``, ``ladder_g_64qam``
      - The 9 dB rung in three formats (``make -C dv/tb long``). ``ladder_g``
        tracks after 291,648 symbols with a BER of 3.7e-3 over six

@@ -1479,10 +1479,38 @@ integrators than the design's (timing recovery chapter, Acquisition gains),
 so the design keeps the acquisition gains for 30 more blocks of error.
 
 The RTL was run on ``tr_det``, ``tr_loop``, ``tr_noise``, ``tr_farrow``,
-``regmap``, ``ctl`` and ``ctl_large`` (``make unit T=...``), on ``make
-lint`` and on the default top-level list (``make -C dv/tb run``). The
-results are given in the timing recovery chapter (Verification) and under
-Top-level tests below.
+``regmap``, ``ctl`` and ``ctl_large`` (``make unit T=...``), which all pass
+(figures in the timing recovery chapter, Verification), and on the default
+top-level list (``make -C dv/tb run``). In that list 33 of the 36 checks
+passed on the first run. ``acq_qpsk`` and ``dd_loop`` fail as listed in
+the known issues, and ``apb_rw`` failed because it still probed 0x15C as
+an unmapped address. It now probes 0x160. The ``tr`` comparison of the
+front end found no mismatch of ``tr_farrow_mu`` in any test that reports
+it, so the gain switch of the design matches the model block for block.
+
+.. list-table:: Default top-level list with the table and the acquisition gains
+   :header-rows: 1
+
+   * - Test
+     - Before
+     - With the table and TR_ACQ
+   * - ``acq_qpsk``, timing step
+     - not recorded
+     - 1,608 clocks
+   * - ``acq_qpsk``, tracking
+     - after 291,648 symbols, BER 3.6e-3
+     - after 218,720 symbols, BER 3.5e-3
+   * - ``tr_gain_max``, lock after the enable
+     - 5,248 clocks
+     - 3,376 clocks
+   * - ``tr_delay``
+     - 30 clocks
+     - 30 clocks
+
+The long acquisition runs (``acq_target``, ``acq_k16``, ``acq_k256``), the
+corner cases and the large build were not run again on this design, so
+their figures in the README and in this chapter are those of the leading
+one at the TR_GAIN shifts.
 
 Top-level tests
 ---------------

@@ -687,7 +687,7 @@ Verification
      - Passes, 30 clocks
    * - ``tr_gain_max`` (top level, ``tr_gain_max.case``)
      - All four shifts at 2, 20 dB, 50 ppm, with the sequencer held in its CMA step. From timing lock on, for 32,768 clocks, ``tr_lock`` must stay high with no delay limit or saturation pulse and ``seq_tr_en`` high, the mean absolute delay must stay below 0.05 sample, and the mean of the last 256 words of ``synth_word`` must end within 1 ppm of the offset
-     - Passes. Lock 5,248 clocks after the enable, mean absolute delay 0.0137 sample, peak 0.053 sample, mean word 0.08 ppm from the offset
+     - Passes. With the acquisition gains until lock, lock 3,376 clocks after the enable, mean absolute delay 0.0323 sample, peak 0.72 sample, mean word 0.03 ppm from the offset, against 5,248 clocks, 0.0137 sample and a peak of 0.053 sample with the leading one at the TR_GAIN shifts throughout. Where in the window the peak falls was not traced
 
 The ``tr_loop`` test replaces the interpolator, block former, transform and
 dispersion multiply by a model that turns stored spectra, so the detector,

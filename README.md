@@ -156,7 +156,7 @@ unless stated.
 | CMA then RDE, and CMA then DD with the rate term, at their largest gains | stable, pilot SNR 25.4 and 24.3 dB | `make -C dv/tb corners` (`stab_rde`, `stab_dd_rate`) |
 | Equalizer and phase recovery output SNR on the clean 30 dB link, in tracking | 27.1 and 26.6 dB (X), 27.7 and 27.1 dB (Y) | `make -C dv/tb run-list LIST=snr_floor:snr_floor:snr_a` |
 | Timing loop delay, small build | 30 clocks (budget 32) | `make -C dv/tb run` (`tr_delay`) |
-| Timing loop at its largest gains, 20 dB, 50 ppm | lock held, mean delay 0.014 sample | `make -C dv/tb run` (`tr_gain_max`) |
+| Timing loop at its largest gains, 20 dB, 50 ppm | lock held, mean delay 0.032 sample | `make -C dv/tb run` (`tr_gain_max`) |
 | Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
 | DD equalizer loop delay, small build | 77 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
 | Fixed-point accuracy in the closed-loop model, Es/N0 at BER 1e-2, fixed point less double precision (equalizer and adaptation), seeds 1 to 4 | +0.001 dB (QPSK), -0.001 dB (16QAM), -0.022 dB (64QAM), each within 0.011 dB at 95 % (target 0.2 dB, the design was not run); against theory 0.36, 0.54 and 1.01 dB | `make -C dv/model run CASES=awgn_<format> SEEDS=1-4 ARGS="--skip 16 --frames 150 --sweep <points>"`, with and without `--double` |
@@ -167,7 +167,7 @@ unless stated.
 | Large build, cold start in DP-QPSK at 20 dB with 1 T DGD, 1 GHz and 10 ppm, without dispersion and at 5,000 ps/nm | tracking after 9,383 and 8,444 clocks (1,201,024 and 1,080,832 symbols), no bit error and no pilot error, every unit comparison passes, MON_CD 5,000 ps/nm | `make -C dv/tb large` (`large_qpsk`, `large_qpsk_cd`), compiled by hand as `doc/known_issues.rst` describes |
 | Layout of `kb_cordic`, small build, extracted | every net routed, no router DRC or antenna violation, setup and hold +862.9 and +44.2 ps (slow), +1,529.4 and +30.5 ps (fast), routed netlist leaves reset from X with every output known | `make pnr PNR_BLOCKS=kb_cordic` |
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine`, the pipelined `kb_dm_snr` (+949 ps), `kb_ea_sing` (+537 ps), `kb_ea_pmd` (+756 ps), `kb_ctl_seq` (+326 ps), `kb_tr_loop` (+473 ps) and the first 256-point butterfly (+1,220 ps) meet 2,604 ps, `kb_ea_dd` misses it on the unbuffered address nets of its 97 macros (-7,195 ps), the other units did not finish within 8 GB | `make synth` |
-| Cold-start acquisition at 9 dB, reset values | tracking after 291,648 symbols, BER 3.6e-3 against a bound of 6.0e-3, LLR scale 11.5 % low (fails) | `make -C dv/tb run` (`acq_qpsk`) |
+| Cold-start acquisition at 9 dB, reset values | tracking after 218,720 symbols, BER 3.5e-3 against a bound of 6.0e-3, LLR scale 11.5 % low (fails) | `make -C dv/tb run` (`acq_qpsk`) |
 | Acquisition target, 16 seeds, reset values (MU = 7, SYN_KI = 2) | 16 of 16 acquire, worst 467,520 and median 360,288 symbols, BER 3.0e-3 to 4.1e-3 against 6.0e-3 (closed-loop model given the two values by its case: 16 of 16, worst 447,296, median 365,376) | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, `make -C dv/model run CASES=acq_target_mu7` |
 | Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values | 20 of 20 each, worst 304,544 and 330,272, median 263,776 and 274,496 symbols, BER 1.2e-2 to 1.7e-2 against 1.9e-2 | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20`, the two runs of `long` |
 | Closed-loop model against the design, rungs (a) to (f), `acq_qpsk`, `ladder_g` | step lengths within 152 clocks, tracking within 5,248 symbols, no bit error on (a) to (f), BER 0.9e-3 and 1.2e-3 lower than the design at 9 dB | `make -C dv/model run`, `make -C dv/tb run-list` |
