@@ -1484,7 +1484,9 @@ The RTL was run on ``tr_det``, ``tr_loop``, ``tr_noise``, ``tr_farrow``,
 top-level list (``make -C dv/tb run``). In that list 33 of the 36 checks
 passed on the first run. ``acq_qpsk`` and ``dd_loop`` fail as listed in
 the known issues, and ``apb_rw`` failed because it still probed 0x15C as
-an unmapped address. It now probes 0x160. The ``tr`` comparison of the
+an unmapped address. It now probes 0x160, and ``apb_rw``, ``reg_fields``
+and ``reg_rules`` pass on the rebuilt binary (``make -C dv/tb run-list``).
+The ``tr`` comparison of the
 front end found no mismatch of ``tr_farrow_mu`` in any test that reports
 it, so the gain switch of the design matches the model block for block.
 
