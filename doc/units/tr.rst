@@ -248,9 +248,10 @@ the TR_GAIN fields hold throughout.
 
 Note that the closed-loop model forms its lock on the error as it leaves
 the detector and applies its loop delay between the error and the
-integrators. Its gain switch therefore reaches the errors of the 30 blocks
-before the lock block with the tracking gains, where the design still uses
-the acquisition gains for them.
+integrators. It therefore applies the tracking gains to the errors of the
+last 30 blocks up to the lock block, where the design still applies the
+acquisition gains to them. The front-end comparison of the top-level tests
+follows the design.
 
 Lock
 ----
