@@ -50,7 +50,7 @@ domains are in reset.
 Register file
 -------------
 
-The shadowed registers are kept as two arrays of 23 words, staging and
+The shadowed registers are kept as two arrays of 24 words, staging and
 committed, indexed by ``paddr[7:2]`` in the 0x100 page. Each word has a
 constant mask of implemented bits (``REG_*_MASK`` in the register include
 file). A write merges ``pwdata`` with the old word under ``pstrb``, applies
@@ -697,7 +697,7 @@ Events and controls
    * - Configuration
      - ``kb_bundle_cdc``, request 2 and acknowledgment 3 flops
      - ``pclk`` to ``clk``
-     - 736
+     - 768
      - as above
    * - Status snapshot
      - ``kb_bundle_cdc``
