@@ -187,13 +187,10 @@ module kb_ctl_regs #(
                                 F_SING_THRESH_MAX) &&
             field_in(value, F_CENTER_WIN_LSB, F_CENTER_WIN_W, F_CENTER_WIN_MIN, F_CENTER_WIN_MAX);
         IDX_TR_ACQ:
-        cfg_value_ok = field_in(
-            value, F_TR_KP_ACQ_LSB, F_TR_SHIFT_W, F_TR_ACQ_SHIFT_MIN, F_TR_KP_MAX
-        ) && field_in(
-            value, F_SYN_KP_ACQ_LSB, F_TR_SHIFT_W, F_TR_ACQ_SHIFT_MIN, F_SYN_KP_MAX
-        ) && field_in(
-            value, F_SYN_KI_ACQ_LSB, F_TR_SHIFT_W, F_TR_ACQ_SHIFT_MIN, F_TR_SHIFT_MAX
-        );
+        cfg_value_ok =
+            field_in(value, F_TR_KP_ACQ_LSB, F_TR_SHIFT_W, F_TR_ACQ_SHIFT_MIN, F_TR_KP_MAX) &&
+            field_in(value, F_SYN_KP_ACQ_LSB, F_TR_SHIFT_W, F_TR_ACQ_SHIFT_MIN, F_SYN_KP_MAX) &&
+            field_in(value, F_SYN_KI_ACQ_LSB, F_TR_SHIFT_W, F_TR_ACQ_SHIFT_MIN, F_TR_SHIFT_MAX);
         default: cfg_value_ok = 1'b1;
       endcase
     end

@@ -151,7 +151,7 @@ module kb_tr_loop #(
   end
 
   // acquisition gains from the enable until the first timing lock
-  reg  loop_acq_done;
+  reg loop_acq_done;
   wire loop_acq = cfg_acq_en & enable & ~loop_acq_done & ~lock;
   wire [4:0] loop_tr_kp = loop_acq ? cfg_tr_kp_acq : cfg_tr_kp;
   wire [4:0] loop_syn_kp = loop_acq ? cfg_syn_kp_acq : cfg_syn_kp;
