@@ -1509,6 +1509,11 @@ it, so the gain switch of the design matches the model block for block.
      - 30 clocks
      - 30 clocks
 
+At its new defaults the closed-loop model passes ``ladder_a`` and
+``acq_qpsk`` (``make -C dv/model run``). Its ``acq_qpsk`` timing step lasts
+1,659 clocks and it tracks after 217,920 symbols, against 1,608 clocks and
+218,720 symbols in the design.
+
 The long acquisition runs (``acq_target``, ``acq_k16``, ``acq_k256``), the
 corner cases and the large build were not run again on this design, so
 their figures in the README and in this chapter are those of the leading
