@@ -1,6 +1,6 @@
 module kb_ctl_apb_chk #(
     parameter int CD_MAX = 12000,
-    parameter int CFG_W = 736,
+    parameter int CFG_W = 768,
     parameter bit WATCH_ALL = 1'b1
 ) (
     input logic pclk,
@@ -29,7 +29,7 @@ module kb_ctl_apb_chk #(
   localparam [11:0] IRQ_ENABLE = 12'h014;
 
   wire done = psel && penable && pready;
-  wire staging = paddr >= 12'h100 && paddr <= 12'h158 && paddr[1:0] == 2'd0 && paddr != 12'h13C;
+  wire staging = paddr >= 12'h100 && paddr <= 12'h15C && paddr[1:0] == 2'd0 && paddr != 12'h13C;
   wire [4:0] index = paddr[6:2];
   wire [31:0] lanes = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
 
@@ -54,6 +54,7 @@ module kb_ctl_apb_chk #(
       5'd19: word_mask = REG_TIMEOUT3_MASK;
       5'd20, 5'd21: word_mask = REG_FFT_SCALE_MASK;
       5'd22: word_mask = REG_EQ_ADAPT_MASK;
+      5'd23: word_mask = REG_TR_ACQ_MASK;
       default: word_mask = 32'd0;
     endcase
   endfunction
@@ -80,6 +81,7 @@ module kb_ctl_apb_chk #(
       5'd20: word_reset = REG_FFT_SCALE0_RESET;
       5'd21: word_reset = REG_FFT_SCALE1_RESET;
       5'd22: word_reset = REG_EQ_ADAPT_RESET;
+      5'd23: word_reset = REG_TR_ACQ_RESET;
       default: word_reset = 32'd0;
     endcase
   endfunction
@@ -107,6 +109,7 @@ module kb_ctl_apb_chk #(
       5'd14, 5'd16, 5'd17, 5'd18: word_legal = v[15:0] != 16'd0 && v[31:16] != 16'd0;
       5'd19: word_legal = v[15:0] != 16'd0;
       5'd22: word_legal = field_in(v[7:0], 1, 255) && field_in(v[13:8], 1, 16);
+      5'd23: word_legal = field_in(v[4:0], 1, 17) && field_in(v[20:16], 1, 13) && field_in(v[28:24], 1, 24);
       default: word_legal = 1'b1;
     endcase
   endfunction
@@ -172,7 +175,7 @@ module kb_ctl_apb_chk #(
   reg copies_match;
   always @* begin
     copies_match = 1'b1;
-    for (i = 0; i < 23; i = i + 1)
+    for (i = 0; i < 24; i = i + 1)
       if ((WATCH_ALL || i == watch) && reg_committed[32*i+:32] != model[i]) copies_match = 1'b0;
   end
 
