@@ -1648,13 +1648,16 @@ penalty, 1.0 dB unless stated.
    * - ``phase_timeout``
      - Cold start on the clean 30 dB link at PILOT_K 256 with TO_PHASE 1,
        so that the phase step needs more known symbols than arrive in its
-       65 clocks, then TO_PHASE back at its reset value
-     - STATUS.SEQ at 8 for 65 clocks within the polling interval and then
-       at 4 or below, the TIMEOUT cause and ``irq`` without LOSS or LOCK,
-       one more restart in MON_ACQ, never SWITCH or TRACK while TO_PHASE is
-       1, then tracking within 500,000 symbols with the tracking status and
-       BER bound
-     - Phase step timeout
+       65 clocks. Three timeouts of the phase step are followed, then
+       TO_PHASE is put back at its reset value
+     - For each timeout STATUS.SEQ at 8 for 65 clocks within the polling
+       interval, then at 5 (CMA) after fewer than two returns and at 2 or 3
+       after two, where STATUS.TR_LOCK is high in the polls on both sides of
+       the timeout. The TIMEOUT cause and ``irq`` without LOSS or LOCK, one
+       more restart in MON_ACQ for every timeout, never SWITCH or TRACK
+       while TO_PHASE is 1, then tracking within 500,000 symbols with the
+       tracking status and BER bound
+     - Phase step timeout, return to CMA and its limit
    * - ``timing_loss``
      - Tracking on the clean 30 dB link, then TR_KP 17, SYN_KP 13 and
        SYN_KI 24 committed, which hold both timing loops still within the

@@ -2655,10 +2655,15 @@ static int track_loss(int argc, char** argv, const Options& opt) {
 
 // The phase step ended by its timeout. At the widest pilot spacing the phase
 // search sees too few known symbols in the 65 clocks that TO_PHASE = 1 gives it.
+// While timing holds its lock the first two timeouts return to CMA and the
+// third restarts from dispersion, so three timeouts are followed.
 static int phase_timeout(int argc, char** argv, const Options& opt) {
   Setup s = case_for(opt);
   Bench b(argc, argv, opt, s);
-  b.sim.set_watchdog(4 * (s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  const int rounds = 3;
+  const int max_returns = 2;
+  b.sim.set_watchdog((rounds + 3) * (s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS +
+                     20000);
   b.power_on();
   b.sim.write(REG_IRQ_ENABLE, (1u << NUM_CAUSES) - 1);
   b.setup.fields["TO_PHASE"] = 1;
@@ -2666,50 +2671,82 @@ static int phase_timeout(int argc, char** argv, const Options& opt) {
   b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
   b.enable();
 
-  // the phase step is entered, and the next change of state is the restart
-  const uint64_t start = b.sim.clk_cycles();
-  uint64_t phase_seen = 0;
-  uint64_t phase_left = 0;
-  uint32_t restarts = 0;
-  uint32_t irq = 0;
-  int after = -1;
-  while (int64_t(b.sim.clk_cycles() - start) * KB_SYMS < s.acq_symbols) {
-    b.sim.run_clk(16);
-    const int seq = (b.status() >> STATUS_SEQ_LSB) & ((1 << STATUS_SEQ_W) - 1);
-    if (seq == 9 || seq == 10) {
-      b.sim.error("the phase step completed with TO_PHASE = 1");
+  int returns = 0;
+  for (int round = 1; round <= rounds; round++) {
+    const std::string p = "timeout " + std::to_string(round) + ": ";
+
+    // the phase step is entered, and the next change of state is the restart
+    const uint64_t start = b.sim.clk_cycles();
+    uint64_t phase_seen = 0;
+    uint64_t phase_left = 0;
+    uint32_t restarts = 0;
+    uint32_t irq = 0;
+    uint32_t last_phase_status = 0;
+    uint32_t after_status = 0;
+    int after = -1;
+    while (int64_t(b.sim.clk_cycles() - start) * KB_SYMS < s.acq_symbols) {
+      b.sim.run_clk(16);
+      const uint32_t st = b.status();
+      const int seq = (st >> STATUS_SEQ_LSB) & ((1 << STATUS_SEQ_W) - 1);
+      if (seq == 9 || seq == 10) {
+        b.sim.error(p + "the phase step completed with TO_PHASE = 1");
+        return b.sim.finish(opt.test);
+      }
+      if (!phase_seen && seq == 8) {
+        phase_seen = b.sim.clk_cycles();
+        last_phase_status = st;
+        restarts = b.sim.read(REG_MON_ACQ) >> 16;
+        continue;
+      }
+      if (phase_seen && seq == 8) last_phase_status = st;
+      if (phase_seen && seq != 8) {
+        phase_left = b.sim.clk_cycles();
+        after = seq;
+        after_status = st;
+        irq = wait_cause(b, CAUSE_TIMEOUT, 8);
+        break;
+      }
+    }
+    if (!phase_seen || !phase_left) {
+      b.sim.error(p + (phase_seen ? "the phase step did not end" : "the phase step was not reached"));
       return b.sim.finish(opt.test);
     }
-    if (!phase_seen && seq == 8) {
-      phase_seen = b.sim.clk_cycles();
-      restarts = b.sim.read(REG_MON_ACQ) >> 16;
-      continue;
-    }
-    if (phase_seen && seq != 8) {
-      phase_left = b.sim.clk_cycles();
-      after = seq;
-      irq = wait_cause(b, CAUSE_TIMEOUT, 8);
-      break;
-    }
-  }
-  if (!phase_seen || !phase_left) {
-    b.sim.error(phase_seen ? "the phase step did not end" : "the phase step was not reached");
-    return b.sim.finish(opt.test);
-  }
-  const int64_t lasted = int64_t(phase_left - phase_seen);
-  b.sim.note("phase step seen for " + std::to_string(lasted) + " clocks, then " + b.seq_name(after));
+    const int64_t lasted = int64_t(phase_left - phase_seen);
+    b.sim.note(p + "phase step seen for " + std::to_string(lasted) + " clocks, then " + b.seq_name(after));
 
-  // TO x 64 + 1 clocks, seen through status reads about 30 clocks apart
-  if (lasted < 65 - 48 || lasted > 65 + 96) b.sim.error("the phase step did not last 65 clocks");
-  if (after > 4) b.sim.error("the sequencer went to " + b.seq_name(after) + " and not back to dispersion");
-  if (!((irq >> CAUSE_TIMEOUT) & 1)) b.sim.error("TIMEOUT cause not raised, IRQ_STATUS " + hex(irq));
-  if (irq & ((1u << CAUSE_LOSS) | (1u << CAUSE_LOCK)))
-    b.sim.error("LOSS or LOCK raised by a timeout in acquisition, IRQ_STATUS " + hex(irq));
-  if (!irq_within(b, true, 8)) b.sim.error("irq not raised by TIMEOUT");
-  uint32_t restarts_after = restarts;
-  for (int i = 0; i < 8 && restarts_after == restarts; i++) restarts_after = b.sim.read(REG_MON_ACQ) >> 16;
-  if (restarts_after != restarts + 1)
-    b.sim.error("MON_ACQ restarts went from " + std::to_string(restarts) + " to " + std::to_string(restarts_after));
+    // TO x 64 + 1 clocks, seen through status reads about 30 clocks apart
+    if (lasted < 65 - 48 || lasted > 65 + 96) b.sim.error(p + "the phase step did not last 65 clocks");
+
+    // return to CMA while timing holds, dispersion after two returns
+    const bool lock_before = (last_phase_status >> STATUS_TR_LOCK) & 1;
+    const bool lock_after = (after_status >> STATUS_TR_LOCK) & 1;
+    const bool to_cma = after == 5;
+    const bool to_dispersion = after == 2 || after == 3;
+    if (!to_cma && !to_dispersion) {
+      b.sim.error(p + "the sequencer went to " + b.seq_name(after) + ", neither CMA nor dispersion");
+    } else if (lock_before && lock_after) {
+      const bool expect_cma = returns < max_returns;
+      if (to_cma != expect_cma)
+        b.sim.error(p + "the sequencer went to " + b.seq_name(after) + " after " + std::to_string(returns) +
+                    " returns to CMA with TR_LOCK high, expected " + (expect_cma ? "CMA" : "dispersion"));
+    } else if (!lock_before && !lock_after && to_cma) {
+      b.sim.error(p + "returned to CMA with TR_LOCK low");
+    } else {
+      b.sim.note(p + "TR_LOCK changed around the timeout, either target allowed");
+    }
+    returns = to_cma ? returns + 1 : 0;
+
+    if (!((irq >> CAUSE_TIMEOUT) & 1)) b.sim.error(p + "TIMEOUT cause not raised, IRQ_STATUS " + hex(irq));
+    if (irq & ((1u << CAUSE_LOSS) | (1u << CAUSE_LOCK)))
+      b.sim.error(p + "LOSS or LOCK raised by a timeout in acquisition, IRQ_STATUS " + hex(irq));
+    if (!irq_within(b, true, 8)) b.sim.error(p + "irq not raised by TIMEOUT");
+    uint32_t restarts_after = restarts;
+    for (int i = 0; i < 8 && restarts_after == restarts; i++) restarts_after = b.sim.read(REG_MON_ACQ) >> 16;
+    if (restarts_after != restarts + 1)
+      b.sim.error(p + "MON_ACQ restarts went from " + std::to_string(restarts) + " to " +
+                  std::to_string(restarts_after));
+    b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+  }
 
   // the reset timeout lets the same link reach tracking
   b.setup.fields.erase("TO_PHASE");
@@ -2725,7 +2762,7 @@ static int phase_timeout(int argc, char** argv, const Options& opt) {
   b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
   measure(b, "tracking", s.frames, true);
   check_tracking_status(b, "tracking");
-  irq = b.sim.read(REG_IRQ_STATUS);
+  const uint32_t irq = b.sim.read(REG_IRQ_STATUS);
   if (!((irq >> CAUSE_LOCK) & 1)) b.sim.error("LOCK cause not set on reaching tracking");
   return b.sim.finish(opt.test);
 }
