@@ -2682,7 +2682,6 @@ static int phase_timeout(int argc, char** argv, const Options& opt) {
     uint32_t restarts = 0;
     uint32_t irq = 0;
     uint32_t last_phase_status = 0;
-    uint32_t after_status = 0;
     int after = -1;
     while (int64_t(b.sim.clk_cycles() - start) * KB_SYMS < s.acq_symbols) {
       b.sim.run_clk(16);
@@ -2702,7 +2701,6 @@ static int phase_timeout(int argc, char** argv, const Options& opt) {
       if (phase_seen && seq != 8) {
         phase_left = b.sim.clk_cycles();
         after = seq;
-        after_status = st;
         irq = wait_cause(b, CAUSE_TIMEOUT, 8);
         break;
       }
@@ -2717,23 +2715,19 @@ static int phase_timeout(int argc, char** argv, const Options& opt) {
     // TO x 64 + 1 clocks, seen through status reads about 30 clocks apart
     if (lasted < 65 - 48 || lasted > 65 + 96) b.sim.error(p + "the phase step did not last 65 clocks");
 
-    // return to CMA while timing holds, dispersion after two returns
+    // return to CMA while timing holds, dispersion after two returns. A
+    // restart to dispersion resets the timing loop, so TR_LOCK is taken from
+    // the last poll in the phase step.
     const bool lock_before = (last_phase_status >> STATUS_TR_LOCK) & 1;
-    const bool lock_after = (after_status >> STATUS_TR_LOCK) & 1;
     const bool to_cma = after == 5;
     const bool to_dispersion = after == 2 || after == 3;
-    if (!to_cma && !to_dispersion) {
+    const bool expect_cma = lock_before && returns < max_returns;
+    if (!to_cma && !to_dispersion)
       b.sim.error(p + "the sequencer went to " + b.seq_name(after) + ", neither CMA nor dispersion");
-    } else if (lock_before && lock_after) {
-      const bool expect_cma = returns < max_returns;
-      if (to_cma != expect_cma)
-        b.sim.error(p + "the sequencer went to " + b.seq_name(after) + " after " + std::to_string(returns) +
-                    " returns to CMA with TR_LOCK high, expected " + (expect_cma ? "CMA" : "dispersion"));
-    } else if (!lock_before && !lock_after && to_cma) {
-      b.sim.error(p + "returned to CMA with TR_LOCK low");
-    } else {
-      b.sim.note(p + "TR_LOCK changed around the timeout, either target allowed");
-    }
+    else if (to_cma != expect_cma)
+      b.sim.error(p + "the sequencer went to " + b.seq_name(after) + " after " + std::to_string(returns) +
+                  " returns to CMA with TR_LOCK " + (lock_before ? "high" : "low") + ", expected " +
+                  (expect_cma ? "CMA" : "dispersion"));
     returns = to_cma ? returns + 1 : 0;
 
     if (!((irq >> CAUSE_TIMEOUT) & 1)) b.sim.error(p + "TIMEOUT cause not raised, IRQ_STATUS " + hex(irq));
