@@ -188,9 +188,12 @@ Weaknesses
   by the ``ctl_seq`` proofs. No closed-loop trial of ``acq_target_mu7``,
   ``fo_edge``, ``sop_singular`` or ``ladder_g`` times out or loses lock while
   timing holds, so in the model the return acted only after the one refused
-  CMA solution. At the top level only ``track_loss`` makes returns (after
-  its pilot-error and frame losses). ``kb_ctl_seq`` was not run through
-  ``make synth`` after the change.
+  CMA solution. At the top level ``track_loss`` (after its pilot-error,
+  pilot-tag and frame losses), ``center_loss`` and ``phase_timeout`` make
+  returns, and ``phase_timeout`` also checks that the timeout after two
+  returns restarts in dispersion. ``seq_timeout`` makes returns from its CMA,
+  frequency and switch timeouts but does not check where the sequencer goes.
+  ``kb_ctl_seq`` was not run through ``make synth`` after the change.
 - The DC limits of ``kb_ic_dc`` are reached in ``ic_limits`` only at a DC
   shift of 0 on the unit ports, which the register file refuses. Their
   lines count as covered, but no legal setting of the receiver reaches

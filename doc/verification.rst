@@ -1652,8 +1652,8 @@ penalty, 1.0 dB unless stated.
        TO_PHASE is put back at its reset value
      - For each timeout STATUS.SEQ at 8 for 65 clocks within the polling
        interval, then at 5 (CMA) after fewer than two returns and at 2 or 3
-       after two, where STATUS.TR_LOCK is high in the polls on both sides of
-       the timeout. The TIMEOUT cause and ``irq`` without LOSS or LOCK, one
+       after two, where STATUS.TR_LOCK is high in the last poll of the phase
+       step, and at 2 or 3 otherwise. The TIMEOUT cause and ``irq`` without LOSS or LOCK, one
        more restart in MON_ACQ for every timeout, never SWITCH or TRACK
        while TO_PHASE is 1, then tracking within 500,000 symbols with the
        tracking status and BER bound
@@ -2922,9 +2922,10 @@ report reads the count of every bin from the merged data file.
      - Every PSTRB pattern, a CTRL write with COMMIT accepted and refused,
        a write of a shadowed register accepted and refused
 
-A timeout is counted against the last state other than 2 before the
-return to dispersion, because the TIMEOUT event can come with the return or
-one clock after it. A loss is given the first of these conditions seen in
+A timeout is counted against the last state other than the target of the
+restart (state 2, or state 5 on a return to CMA), because the TIMEOUT event
+can come with the restart or one clock after it. A timeout of CD_POS or of
+CMA that leaves the state unchanged is counted against that state. A loss is given the first of these conditions seen in
 any of the last four clocks in tracking: an underrun, ``fs_lock`` low,
 ``tr_lock`` low, a tap-centre fault, a singular-equalizer event, ``tr_tone``
 below TONE_MIN, a pilot phase error. Each of them ends tracking in the clock
@@ -3162,7 +3163,7 @@ cause, which must stay empty.
      - 38
      -
    * - ``cg_step_timeout.cp_step.cma``
-     - 1
+     - 2
      -
    * - ``cg_step_timeout.cp_step.dispersion``
      - 2
@@ -3174,7 +3175,7 @@ cause, which must stay empty.
      - 1
      -
    * - ``cg_step_timeout.cp_step.phase``
-     - 1
+     - 3
      -
    * - ``cg_step_timeout.cp_step.switch_step``
      - 1
@@ -4262,7 +4263,11 @@ joined, one with the noise estimate restart and one with the scan, DGD
 monitor and ``ea_dgd`` comparison changes. On the joined tree only the
 default list ran (``make ci``), and on the tree with the new loss and
 timeout tests it ran once more with coverage, where every test passed but
-``acq_qpsk`` and ``dd_loop``, as listed. The model checks
+``acq_qpsk`` and ``dd_loop``, as listed. The default list ran again with
+coverage on the tree that joins those tests with the return to CMA, with
+the same two failures. ``phase_timeout`` was changed there to expect the
+return, and it and ``seq_timeout`` were run again after the cover checker
+learned to name the step of a timeout that returns to CMA. The model checks
 (``model_check``, ``front_check``, ``back_check``, ``timing_lock``,
 ``py_ber``) pass. The long and large-build lists were not run.
 
@@ -4306,12 +4311,13 @@ timeout tests it ran once more with coverage, where every test passed but
        ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48``,
        ``pilot_straddle`` and ``invert_y`` pass on the same build.
    * - ``phase_timeout``, ``timing_loss``, ``center_loss``
-     - Pass, with coverage. The phase step was seen for 69 clocks between
-       polls before the TIMEOUT cause. ``timing_loss`` lost tracking 5,101
-       clocks after the 2 ppm step, on ``tr_lock``, and ``center_loss`` 142
-       clocks after the promotion of CENTER_WIN 1, on a tap-centre fault,
-       as ``+cov_trace`` showed. Each tracked again and decoded without bit
-       error.
+     - Pass, with coverage. The phase step was seen for 69, 69 and 65
+       clocks between polls before each TIMEOUT cause, and the sequencer
+       went to CMA, CMA and CD_POS. ``timing_loss`` lost tracking 5,101
+       clocks after the 2 ppm step, on ``tr_lock``, and restarted in CD_POS.
+       ``center_loss`` lost it 142 clocks after the promotion of
+       CENTER_WIN 1, on a tap-centre fault, and returned to CMA. Each tracked
+       again and decoded without bit error.
    * - ``dd_loop``
      - Fails. The DD loop measures 77 clocks against 46.
    * - ``ladder_c``, ``ladder_d``, ``ladder_e``, ``ladder_f``, ``ladder_a_16qam``, ``ladder_c_16qam``, ``ladder_k16``, ``ladder_k48``, ``slip_last_pilot``, ``slip_last_pilot_k256``, ``stab_rde``, ``stab_dd_rate``, ``settle_a``

@@ -127,6 +127,7 @@ module kb_cov_seq (
 
   localparam logic [3:0] ST_CD_POS = 4'd2;
   localparam logic [3:0] ST_CD_NEG = 4'd3;
+  localparam logic [3:0] ST_CMA = 4'd5;
   localparam logic [3:0] ST_SWITCH = 4'd9;
   localparam logic [3:0] ST_TRACK = 4'd10;
 
@@ -154,6 +155,7 @@ module kb_cov_seq (
   int step;
   int loss_cause;
   logic progress;
+  logic restart_target;
   logic track_loss;
   logic tracking;
   bit trace_loss;
@@ -164,15 +166,21 @@ module kb_cov_seq (
     return (state <= ST_CD_NEG) ? STEP_CD : int'(state) - 3;
   endfunction
 
-  // The timeout event may come with the return to state 2 or one clock after
-  // it, so the step that timed out is the last state other than 2.
+  // The timeout event may come with the restart or one clock after it, and a
+  // restart goes to state 2 or returns to CMA, so the step that timed out is
+  // the last state other than the target. A timeout of CD_POS or of CMA can
+  // leave the state unchanged.
   always_comb begin
     progress = (state_q >= ST_CD_POS) && (state_q <= ST_SWITCH) && (seq_state > state_q) &&
         !(state_q == ST_CD_POS && seq_state == ST_CD_NEG);
+    restart_target = seq_state == ST_CD_POS || seq_state == ST_CMA;
     if (seq_ev_timeout) begin
-      if (seq_state == ST_CD_POS && state_q > ST_CD_NEG) step = step_of(state_q);
-      else if (state_q == ST_CD_POS && state_qq > ST_CD_NEG && state_qq <= ST_SWITCH) step = step_of(state_qq);
-      else step = STEP_CD;
+      if (restart_target && state_q != seq_state && state_q >= ST_CD_POS && state_q <= ST_SWITCH)
+        step = step_of(state_q);
+      else if (restart_target && state_q == seq_state && state_qq != state_q && state_qq >= ST_CD_POS &&
+               state_qq <= ST_SWITCH)
+        step = step_of(state_qq);
+      else step = step_of(seq_state);
     end else begin
       step = step_of(state_q);
     end
