@@ -279,12 +279,10 @@ Weaknesses
   set to the end of the pass, so a unit that samples the skew anywhere in
   that window passes.
 - The ``dm`` comparison accepts ``dm_snr`` within 5 % or 16 LSB of the
-  model estimate of any of the last twelve clocks, because a restart moves
-  the estimate far within the latency of the unit. A ``dm_snr`` that lags
-  by up to twelve clocks therefore passes, and the check is made only every
-  1,024 words. Since the estimate takes out the equalizer gain, ``dm_snr``
-  changes 14 or 15 clocks after its word, so a check that falls within a
-  few clocks of a restart can miss the value it should match.
+  model estimate of any of the last twenty clocks, because a restart moves
+  the estimate far within the latency of the unit (14 or 15 clocks). A
+  ``dm_snr`` that lags by up to twenty clocks therefore passes, and the
+  check is made only every 1,024 words.
 - ``kb_add_tree`` is unsigned and resets its flops, so it does not replace
   ``kb_ic_sum`` without a latency and reset change.
 - The restart of the noise estimate on a rise of ``seq_dm_en`` changed the

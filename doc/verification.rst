@@ -2591,7 +2591,7 @@ fails the test, and so does a unit that saw no word to compare.
        was low with that word
    * - dm
      - ``dm_snr``
-     - Within 5 % or 16 LSB of the model estimate of one of the last twelve
+     - Within 5 % or 16 LSB of the model estimate of one of the last twenty
        clocks, every 1,024 words
 
 The probe leaves out ``cpr_pherr_num``, which is not compared.

@@ -634,18 +634,27 @@ int Demapper::gain(int format, uint32_t noise) {
   return int(std::min<int64_t>(65535, g));
 }
 
-void Demapper::llrs(IQ v, int format, int gain_value, int* out) const {
+int Demapper::level_scale(int format, uint32_t noise) {
+  return kLevelScale[format] + round_shift(int64_t(kLevelScale[format]) * noise, 16);
+}
+
+void Demapper::llrs(IQ v, int format, int scale, int gain_value, int* out) const {
   const int levels = 2 << format;
   const int bits = format + 1;
   const int parts[2] = {v.re, v.im};
   for (int d = 0; d < 2; d++) {
-    const int t = round_shift(int64_t(parts[d]) * kLevelScale[format], 11);
+    const int t = round_shift(int64_t(parts[d]) * scale, 11);
     const int region = std::min(levels - 1, std::max(0, (t + 256 * levels) >> 9));
     const int64_t u = int64_t(t) * gain_value;
     for (int j = 0; j < bits; j++) {
       const int* so = kSlopeOffset[format][j][region];
       const int64_t value = so[0] * u + int64_t(so[1]) * 512 * gain_value;
-      out[d * bits + j] = saturate(round_shift(value, 12), 8);
+      int llr = saturate(round_shift(value, 12), 8);
+
+      // a zero llr is an erasure to the decoder, so a payload llr takes the sign of the metric, or of the
+      // slope where the metric is exactly zero
+      if (llr == 0) llr = value > 0 || (value == 0 && so[0] > 0) ? 1 : -1;
+      out[d * bits + j] = llr;
     }
   }
 }
@@ -674,11 +683,12 @@ void Demapper::step(const BackWord& in, bool enable, uint32_t noise, std::vector
 
   const int format = config_.format;
   const int g = gain(format, noise);
+  const int scale = level_scale(format, noise);
   int buffer[6];
   for (int i = 0; i < syms_; i++) {
     if (in.tag[i] != TAG_PAYLOAD) continue;
     for (int pol = 0; pol < 2; pol++) {
-      llrs(pol ? in.y[i] : in.x[i], format, g, buffer);
+      llrs(pol ? in.y[i] : in.x[i], format, scale, g, buffer);
       held_.insert(held_.end(), buffer, buffer + 2 * (format + 1));
     }
   }
@@ -738,6 +748,17 @@ void Demapper::noise_clock(const BackWord& in, bool enable) {
   const int64_t base = restart_ ? 0 : accumulator_;
   accumulator_ = std::max<int64_t>(0, base + (((sum << 8) - count * base) >> shift));
   restart_ = false;
+}
+
+uint32_t Demapper::noise() const {
+  const int64_t p = accumulator_ >> 8;
+
+  // p (1 + p) (1 + p^2) (1 + p^4) for p / (1 - p), each product rounded by 16 bits
+  const int64_t s = round_shift(p * (65536 + p), 16);
+  const int64_t p2 = round_shift(p * p, 16);
+  const int64_t q = round_shift(s * (65536 + p2), 16);
+  const int64_t p4 = round_shift(p2 * p2, 16);
+  return uint32_t(std::min<int64_t>(65535, round_shift(q * (65536 + p4), 16)));
 }
 
 void Demapper::pilot_bits(const BackWord& in, int& bits, int& errors) {

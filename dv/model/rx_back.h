@@ -220,13 +220,16 @@ class Demapper {
   void configure(const DmConfig& config) { config_ = config; }
   void reset();
   static int gain(int format, uint32_t noise);
-  void llrs(IQ v, int format, int gain_value, int* out) const;
+  static int level_scale(int format, uint32_t noise);
+  void llrs(IQ v, int format, int scale, int gain_value, int* out) const;
   // one word from carrier phase recovery; finished llr words are appended
   void step(const BackWord& in, bool enable, uint32_t noise, std::vector<LlrWord>& words);
   void noise_update(const BackWord& in);
   // one clock of the noise estimate, words paired by clock parity since reset
   void noise_clock(const BackWord& in, bool enable);
-  uint32_t noise() const { return accumulator_ >> 8; }
+  // pilot error power P and the noise N = P / (1 - P) that leaves as dm_snr
+  uint32_t power() const { return uint32_t(accumulator_ >> 8); }
+  uint32_t noise() const;
   static void pilot_bits(const BackWord& in, int& bits, int& errors);
 
  private:

@@ -1459,7 +1459,7 @@ class DmCompare : public BackCompare {
     }
   }
 
-  // dm_snr follows the model by eight or nine clocks, and a restart moves it far within that time
+  // dm_snr follows the model by 14 or 15 clocks, and a restart moves it far within that time
   void check_noise(const Snapshot& s, uint64_t cycle) {
     if (!s.cpr.valid) return;
     if (++noise_words_ % 1024) return;
@@ -1470,8 +1470,8 @@ class DmCompare : public BackCompare {
 
   std::vector<Instance> models_;
   Demapper noise_;
-  static const int kNoiseHistory = 12;
-  std::vector<uint32_t> noise_history_ = std::vector<uint32_t>(kNoiseHistory, 16384);
+  static const int kNoiseHistory = 20;
+  std::vector<uint32_t> noise_history_ = std::vector<uint32_t>(kNoiseHistory, 21845);
   std::vector<uint32_t> snr_;
   std::vector<BackWord> past_;
   bool past_enable_[8] = {};
