@@ -1368,6 +1368,9 @@ class DmCompare : public BackCompare {
     // the estimate sees every clock, because the enable rise belongs to a clock and the pairs to its parity
     noise_.noise_clock(s.cpr, s.dm_en);
     noise_history_[cycle % kNoiseHistory] = noise_.noise();
+    snr_clocks_++;
+    for (int lag = 0; lag < kNoiseHistory; lag++)
+      lag_hits_[lag] += s.dm_snr == noise_history_[(cycle + kNoiseHistory - lag) % kNoiseHistory];
     if (s.llr_valid) check_word(s, cycle);
     check_pilots(s, cycle);
     check_noise(s, cycle);
@@ -1377,13 +1380,18 @@ class DmCompare : public BackCompare {
     std::string delays;
     for (int d = 0; d < kSnrDelays; d++)
       if (models_[d].alive) delays += std::to_string(d) + " ";
-    char text[260];
+    int best_lag = 0;
+    for (int lag = 1; lag < kNoiseHistory; lag++)
+      if (lag_hits_[lag] > lag_hits_[best_lag]) best_lag = lag;
+    char text[400];
     std::snprintf(text, sizeof text,
                   "dm: %lld llr words, %lld mismatches, llrs match with dm_snr taken %sclocks before the word, pilot "
-                  "bits %lld with %lld errors (%.2f %%)",
+                  "bits %lld with %lld errors (%.2f %%), dm_snr equal to the model estimate %d clocks earlier on "
+                  "%lld of %lld clocks and %d clocks earlier on %lld",
                   (long long)checked_, (long long)mismatches_, delays.empty() ? "at no delay, " : delays.c_str(),
-                  (long long)pilot_bits_, (long long)pilot_errs_,
-                  pilot_bits_ ? 100.0 * pilot_errs_ / pilot_bits_ : 0.0);
+                  (long long)pilot_bits_, (long long)pilot_errs_, pilot_bits_ ? 100.0 * pilot_errs_ / pilot_bits_ : 0.0,
+                  best_lag, (long long)lag_hits_[best_lag], (long long)snr_clocks_, kChapterLag,
+                  (long long)lag_hits_[kChapterLag]);
     return text;
   }
 
@@ -1472,6 +1480,11 @@ class DmCompare : public BackCompare {
   Demapper noise_;
   static const int kNoiseHistory = 20;
   std::vector<uint32_t> noise_history_ = std::vector<uint32_t>(kNoiseHistory, 21845);
+
+  // the model updates on the second word of a pair, which reaches dm_snr 14 clocks later
+  static const int kChapterLag = 14;
+  int64_t lag_hits_[kNoiseHistory] = {};
+  int64_t snr_clocks_ = 0;
   std::vector<uint32_t> snr_;
   std::vector<BackWord> past_;
   bool past_enable_[8] = {};
