@@ -170,7 +170,7 @@ Weaknesses
   that the loop analysis of the timing recovery chapter takes. With the
   reciprocal table and the acquisition gains, g over the last 256 blocks
   of the timing step of ``acq_target_mu7`` (9 dB) spans 0.29 to 0.88 in the
-  model. At the largest gains the outer phase margin is 39 degrees at
+  model. At the reset gains and at the largest gains the outer phase margin is 39 degrees at
   g = 0.6, 34 degrees at g = 0.45 and 26 degrees at g = 0.3
   (``python3 dv/py/tr_margins.py --gains 0.6 0.45 0.3``).
 - The pull-in range of plus or minus 100 ppm of the timing recovery chapter

@@ -446,20 +446,20 @@ loop is broken at the synthesizer word with the inner loop closed.
      - Inner gain margin at 30 and 35 clocks
      - Outer crossover (rad/clock)
      - Outer phase margin
-   * - Defaults (2, 24, 2, 3)
+   * - Defaults (2, 24, 2, 2)
      - 0.94
      - 0.0115
      - 68 and 65 degrees
      - 12.4 and 11.2 dB
-     - 0.0020
-     - 57 degrees
-   * - Defaults (2, 24, 2, 3)
+     - 0.0021
+     - 45 degrees
+   * - Defaults (2, 24, 2, 2)
      - 1
      - 0.0123
      - 67 and 63 degrees
      - 11.8 and 10.6 dB
-     - 0.0020
-     - 58 degrees
+     - 0.0021
+     - 46 degrees
    * - Largest gains (2, 2, 2, 2)
      - 0.94
      - 0.0115
@@ -496,8 +496,7 @@ is stable up to g = 1.95 at 30 clocks and 1.69 at 35 clocks. Because g
 stays at or below 1, the acquisition gains keep the 37 degrees that the
 large build has at ``TR_KP`` = 2 and g = 2 with the leading one alone.
 Outer margins fall with g at low SNR. At g = 0.6, 0.45 and 0.3 the outer
-margin is 52, 48 and 40 degrees at the defaults, 39, 34 and 26 degrees at
-the largest gains, and 57, 52 and 45 degrees with the acquisition gains.
+margin is 40, 35 and 26 degrees at the defaults and at the largest gains, and 57, 52 and 45 degrees with the acquisition gains.
 
 The 16-clock update of ``synth_word`` costs about one degree of outer
 margin, and the window of the tone matrix leaves the outer margins
@@ -520,7 +519,7 @@ same values as their TR_GAIN fields. The defaults are:
    * - ``SYN_KP``
      - 2
    * - ``SYN_KI``
-     - 3
+     - 2
    * - ``TR_ACQ_EN``
      - 1
    * - ``TR_KP_ACQ``

@@ -6,7 +6,7 @@ import argparse
 import numpy as np
 
 SETTINGS = {
-    "defaults": (2, 24, 2, 3),
+    "defaults": (2, 24, 2, 2),
     "largest": (2, 2, 2, 2),
     "acquisition": (1, 24, 1, 4),
 }
