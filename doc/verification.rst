@@ -1521,10 +1521,167 @@ At its new defaults the closed-loop model passes ``ladder_a`` and
 1,659 clocks and it tracks after 217,920 symbols, against 1,608 clocks and
 218,720 symbols in the design.
 
-The long acquisition runs (``acq_target``, ``acq_k16``, ``acq_k256``), the
-corner cases and the large build were not run again on this design, so
-their figures in the README and in this chapter are those of the leading
-one at the TR_GAIN shifts.
+The long acquisition runs were then made on this design at seed 1, on a
+build without coverage (``make -C dv/tb build COVERAGE=0``) and in the way
+that the ``long`` target runs them (``make -C dv/tb run-list``). The corner
+cases and the large build were not run again, so their figures in the
+README and in this chapter are those of the leading one at the TR_GAIN
+shifts.
+
+``acq_target`` passes its 16 trials, and all 20 with ``EXTRA=+trials=20``
+as ``long`` gives it. None of these trials was used to set the gains or the
+step budgets, and none needs a restart or a return to CMA. The design
+reaches tracking after 235,904 to 356,000 symbols (median 268,064) with a
+BER of 2.4e-3 to 3.9e-3 against the bound of 6.0e-3. Its timing step lasts
+1,743 to 4,021 clocks, so the longest lies 3,467 clocks below the budget of
+7,488. The design's step lengths are taken from STATUS polls every 128
+clocks, so each is known to within 128 clocks. The model ran the same
+channels (``make -C dv/model run CASES=acq_target``, with ``ARGS="--trials
+20"`` for the last four) and passes all 20 as well, after 226,112 to
+316,224 symbols (median 260,928) with a BER of 2.4e-3 to 3.9e-3 and a
+timing step of 1,831 to 3,850 clocks. Single trials differ by up to 1,628
+clocks in the timing step and 76,640 symbols to tracking (trial 14),
+because the pull-in at 50 ppm does not follow the model closely, as in the
+earlier rounds.
+
+.. list-table:: ``acq_target`` with the table and the acquisition gains, design and model (``make -C dv/tb run-list LIST=acq_target:acq_target:acq_target EXTRA=+trials=20``, ``make -C dv/model run CASES=acq_target ARGS="--trials 20"``)
+   :header-rows: 1
+   :widths: 10 14 26 25 25
+
+   * - Trial
+     - Offset (GHz)
+     - Symbols to tracking, design and model
+     - BER, design and model
+     - Timing step, design and model (clocks)
+   * - 0
+     - +2.500
+     - 253,056 and 250,688
+     - 3.09e-3 and 3.38e-3
+     - 2,949 and 2,654
+   * - 1
+     - -2.500
+     - 235,904 and 287,552
+     - 3.09e-3 and 3.32e-3
+     - 1,877 and 2,707
+   * - 2
+     - -2.167
+     - 304,512 and 287,552
+     - 3.88e-3 and 3.41e-3
+     - 3,217 and 2,786
+   * - 3
+     - -0.482
+     - 257,344 and 250,688
+     - 2.86e-3 and 3.19e-3
+     - 2,547 and 2,572
+   * - 4
+     - -1.239
+     - 257,344 and 262,976
+     - 3.22e-3 and 3.84e-3
+     - 2,145 and 2,465
+   * - 5
+     - +1.141
+     - 244,480 and 238,400
+     - 3.35e-3 and 3.41e-3
+     - 2,681 and 2,777
+   * - 6
+     - -0.439
+     - 265,920 and 267,072
+     - 2.93e-3 and 3.80e-3
+     - 1,877 and 3,086
+   * - 7
+     - +2.386
+     - 313,088 and 279,360
+     - 3.35e-3 and 3.28e-3
+     - 3,351 and 3,052
+   * - 8
+     - +1.440
+     - 270,208 and 246,592
+     - 3.28e-3 and 3.35e-3
+     - 2,949 and 2,477
+   * - 9
+     - -1.526
+     - 248,768 and 254,784
+     - 3.64e-3 and 3.87e-3
+     - 2,815 and 3,029
+   * - 10
+     - +0.474
+     - 265,920 and 226,112
+     - 3.22e-3 and 2.96e-3
+     - 1,743 and 1,831
+   * - 11
+     - +2.363
+     - 313,088 and 291,648
+     - 3.51e-3 and 3.67e-3
+     - 3,351 and 3,393
+   * - 12
+     - -0.655
+     - 287,360 and 291,648
+     - 3.19e-3 and 3.90e-3
+     - 2,547 and 2,860
+   * - 13
+     - -1.130
+     - 244,480 and 242,496
+     - 3.25e-3 and 3.71e-3
+     - 2,279 and 2,350
+   * - 14
+     - -0.303
+     - 356,000 and 279,360
+     - 3.51e-3 and 3.80e-3
+     - 3,619 and 1,991
+   * - 15
+     - -1.392
+     - 317,376 and 316,224
+     - 2.37e-3 and 2.44e-3
+     - 3,485 and 3,644
+   * - 16
+     - +2.259
+     - 300,224 and 242,496
+     - 3.12e-3 and 3.84e-3
+     - 4,021 and 2,798
+   * - 17
+     - +1.089
+     - 313,088 and 308,032
+     - 3.12e-3 and 2.80e-3
+     - 3,351 and 3,850
+   * - 18
+     - -0.896
+     - 244,480 and 258,880
+     - 3.25e-3 and 3.35e-3
+     - 2,279 and 2,917
+   * - 19
+     - +2.161
+     - 287,360 and 222,016
+     - 2.80e-3 and 3.58e-3
+     - 2,949 and 2,304
+
+``acq_k16`` passes 20 of 20 (worst 287,392 and median 259,488 symbols, BER
+1.1e-2 to 1.5e-2 against 1.9e-2). ``acq_k256`` passes 19 of 20 and so
+fails, where it passed all 20 with the leading one at the TR_GAIN shifts.
+Its passing trials track after at most 291,680 symbols (median 274,496)
+with a BER of 1.1e-2 to 1.89e-2 against 1.91e-2. Trial 6 (channel seed
+6001, -0.439 GHz) enters the phase step 7,814 clocks after the enable and
+stays there until the budget of 500,000 symbols is spent, because the reset
+TO_PHASE of 65,536 clocks is far longer. The trial runs alone with
+``+test=acq_trials +case=dv/tests/cases/acq_k256.case +seed=6001
++trials=1`` and the other arguments of ``run-list``, and ``+trace=128``
+adds a poll of the monitors about every 190 clocks. MON_FO reads -341,231
+kHz at the first poll of the frequency step that shows a value and -342,236
+kHz at the end of the run, about 97 MHz from the offset. This is twice R_s
+/ K (48 MHz at K = 256), so the fine loop locks on an alias. FR_LOCK is
+set, CPR_LOCK stays low, and MON_SNR reads 65,535. The model (``make -C
+dv/model run CASES=acq_k256 ARGS="--trials 20"``, whose trials 2 to 19 have
+the channels of the design's) passes all 20 and tracks in this trial after
+248,000 symbols.
+
+With ``+verilator+seed+6001`` in place of ``+verilator+seed+1`` the same
+trial passes on the design, tracking after 248,768 symbols. MON_TONE
+differs from the first poll after the enable (13,255 against 13,248), and
+MON_FO reads -411,455 kHz at the same first poll of the frequency step. The
+random initial state of the design thus changes the run from its start, and
+the coarse estimate of this trial lies at the edge of the hand-over rule of
+the frequency recovery chapter. A build with coverage draws its initial
+state in another order, so ``make -C dv/tb long`` can decide this trial
+either way.
 
 Return to CMA and the CMA gate
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

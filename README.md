@@ -171,8 +171,8 @@ unless stated.
 | Layout of `kb_fr_fine`, small build | global route met, setup +696.2 ps (slow), hold +47.4 ps (slow) and +32.2 ps (fast), and the detailed route stopped out of memory at 5 GB (missed) | `make pnr PNR_BLOCKS=kb_fr_fine` |
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine`, the pipelined `kb_dm_snr` (+949 ps), `kb_ea_sing` (+537 ps), `kb_ea_pmd` (+756 ps), `kb_ctl_seq` (+326 ps), `kb_tr_loop` (+473 ps), the first 256-point butterfly (+1,220 ps), `kb_fr_nco` (+772 ps) and `kb_ea_dd` with its address counters copied per group of macros (+559 ps, -7,195 ps before) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
 | Cold-start acquisition at 9 dB, reset values | tracking after 291,648 symbols, BER 3.4e-3 against a bound of 6.0e-3, MON_SNR 8.94 dB, LLR scale 0.1 % from the decoder model | `make -C dv/tb run` (`acq_qpsk`) |
-| Acquisition target, 16 seeds, reset values (MU = 7, SYN_KI = 2) | 16 of 16 acquire, worst 467,520 and median 360,288 symbols, BER 3.0e-3 to 4.1e-3 against 6.0e-3 (closed-loop model given the two values by its case: 16 of 16, worst 447,296, median 365,376) | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, `make -C dv/model run CASES=acq_target_mu7` |
-| Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values | 20 of 20 each, worst 304,544 and 330,272, median 263,776 and 274,496 symbols, BER 1.2e-2 to 1.7e-2 against 1.9e-2 | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20`, the two runs of `long` |
+| Acquisition target, 16 trials not used for tuning, reset values (reciprocal table and TR_ACQ gains) | 16 of 16 acquire, worst 356,000 and median 265,920 symbols, BER 2.4e-3 to 3.9e-3 against 6.0e-3, timing step 1,743 to 3,619 clocks against its budget of 7,488 (closed-loop model on the same trials: 16 of 16, worst 316,224, median 267,072). With 20 trials, as `long` runs it, 20 of 20, worst 356,000 and median 268,064 | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, the same with `EXTRA=+trials=20`, `make -C dv/model run CASES=acq_target` |
+| Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values (reciprocal table and TR_ACQ gains) | K = 16: 20 of 20, worst 287,392 and median 259,488 symbols, BER 1.1e-2 to 1.5e-2 against 1.9e-2. K = 256: 19 of 20 (fails), worst 291,680 and median 274,496 symbols of the passing trials, BER 1.1e-2 to 1.89e-2 against 1.91e-2. Its trial 6 locks the frequency loop about 97 MHz from the offset and does not leave the phase step | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20` |
 | Closed-loop model against the design, rungs (a) to (f), `acq_qpsk`, `ladder_g` | step lengths within 152 clocks, tracking within 5,248 symbols, no bit error on (a) to (f), BER 0.9e-3 and 1.2e-3 lower than the design at 9 dB | `make -C dv/model run`, `make -C dv/tb run-list` |
 | Acquisition target in the closed-loop model, 64 trials not used for tuning | 64 pass with MU = 7 and SYN_KI = 2 (worst 447,296 symbols), 16 at MU = 10 and SYN_KI = 3 | `make -C dv/model run CASES=acq_target SEEDS="1 201-203"` |
 | Acquisition step lengths in the closed-loop model, 256 tuning trials, reset values, 95th percentile | dispersion 1,341, timing 7,449, CMA 4,096, frame 256, frequency 324, phase 16, switch 256 clocks, giving step budgets that sum to 13,952 of the 15,625 clocks at SF_WORDS = 128 | `make -C dv/model run CASES=acq_target_mu7 SEEDS=301-316` |
@@ -205,8 +205,9 @@ tracking. The sweeps that contain points where it does not are listed in
 | MON_CD, blind scan | 128 ps/nm (C/16) | seeds 1 and 2: 0 to 116 ps/nm at both range ends, 0, 4,400 and 7,300 ps/nm at both signs and behind both front ends, except 153 ps/nm at -12,000 (seed 1) and 134 ps/nm at 12,000 (seed 2), both missed; no bit error at any point | `cd_scan`, `cd_scan_invert` |
 | MON_SYNTH, mean of 64 reads | 1 ppm | within 0.11 ppm at -50, 0, +20 and +50 ppm | `mon_synth` |
 
-The acquisition target is met on its 16 trials at the reset values. Those
-runs read the LLR scale 11 to 12 % low at 9 dB, before the demapper took out
-the gain of the equalizer.
+The acquisition target is met on the 20 trials of `acq_target` with the
+reciprocal table and the acquisition gains of the timing loop. At 7.33 dB
+with K = 256, one trial of 20 locks the frequency loop on an alias and does
+not acquire.
 The fixed-point accuracy and tracking targets are not met. See
 `doc/known_issues.rst`.
