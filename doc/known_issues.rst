@@ -93,7 +93,7 @@ Missed targets
    * - Target
      - Status
    * - Acquisition within 500,000 symbols at the small build, on trials not used for tuning
-     - Missed in 1 of the 20 trials of ``acq_k256`` (7.33 dB, K = 256), where the fine frequency loop locks on an alias about 97 MHz from the offset and the chain stays in the phase step until the target has passed (``make -C dv/tb run-list LIST=acq_k256:acq_trials:acq_k256 EXTRA=+trials=20``). The same trial passes in the model and on the design from another random initial state (verification chapter, Timing acquisition gains). With the reciprocal table and the acquisition gains of TR_ACQ the design passes the 20 trials of ``acq_target`` at 9 dB (worst 356,000 and median 268,064 symbols, timing step at most 4,021 clocks) and the 20 of ``acq_k16``, and the model passes all 896 trials that it was run on. The design ran only the trials of seed 1, on a build without coverage. Before the table and those gains, the model missed in 5 of 640 trials of ``acq_target_mu7`` at the default superframe (seeds 401 to 440) and in 3 of 320 at SF_WORDS = 256, each in the timing step. Seeds 401 to 440 of ``acq_target_mu7`` were not run again with them.
+     - Missed in 1 of the 20 trials of ``acq_k256`` (7.33 dB, K = 256), where the fine frequency loop locks on an alias about 97 MHz from the offset and the chain stays in the phase step until the target has passed (``make -C dv/tb run-list LIST=acq_k256:acq_trials:acq_k256 EXTRA=+trials=20``). The same trial passes in the model and on the design from another random initial state, and 40 more trials of ``acq_k256`` from two other initial states all pass (verification chapter, Timing acquisition gains). With the reciprocal table and the acquisition gains of TR_ACQ the design passes the 20 trials of ``acq_target`` at 9 dB (worst 356,000 and median 268,064 symbols, timing step at most 4,021 clocks) and the 20 of ``acq_k16``, and the model passes all 896 trials that it was run on. The design ran only the trials of seed 1, on a build without coverage. Before the table and those gains, the model missed in 5 of 640 trials of ``acq_target_mu7`` at the default superframe (seeds 401 to 440) and in 3 of 320 at SF_WORDS = 256, each in the timing step. Seeds 401 to 440 of ``acq_target_mu7`` were not run again with them.
    * - Fixed-point accuracy, at most 0.2 dB over the double-precision model at BER 1e-2
      - Not shown, because the design was not run against the model in this round. In the closed-loop model the fixed-point equalizer and adaptation need +0.001 dB (QPSK), -0.001 dB (16QAM) and -0.022 dB (64QAM) more than their double-precision versions at BER 1e-2, with 95 % intervals of at most 0.011 dB (``make -C dv/model run CASES=awgn_<format>`` with ``--sweep``, verification chapter). Only the equalizer and its adaptation have a double-precision mode, so the other units' word widths are not part of that difference. Against theory the model needs 0.36, 0.54 and 1.01 dB more in the three formats. The back-end model alone is within 0.19 dB (QPSK and 16QAM) and 0.30 dB (64QAM) of theory (``make -C dv/tb model``, ``back_check``).
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols

@@ -1683,6 +1683,12 @@ the frequency recovery chapter. A build with coverage draws its initial
 state in another order, so ``make -C dv/tb long`` can decide this trial
 either way.
 
+The whole of ``acq_k256`` was also run from two other initial states
+(``+seed=1 +trials=20`` with ``+verilator+seed+2`` and
+``+verilator+seed+3``, the binary run alone), and every trial passed in
+both, with a BER of at most 1.48e-2. One alias lock was therefore seen in
+60 trials.
+
 Return to CMA and the CMA gate
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
