@@ -32,6 +32,15 @@ entry says otherwise.
        ``ladder_g_16qam`` does not reach tracking within 500,000 symbols, and
        ``ladder_g_64qam`` reaches it after 287,360 symbols and drops it
        within 150 clocks.
+   * - ``acq_k256``
+     - Cold start at 7.33 dB with K = 256, 20 trials (``make -C dv/tb long``).
+       19 of 20 reach tracking within 500,000 symbols. In trial 6 the fine
+       frequency loop locks on an alias about 97 MHz from the offset, twice
+       the pilot rate, and the sequencer stays in the phase step until the
+       target has passed, because the phase timeout is a hang detector of
+       65,536 clocks. The same trial passes in the model and on the design
+       from another random initial state, so the coarse estimate that the
+       initial state shifts sits at the edge of what the fine loop recovers.
    * - ``dd_loop``
      - The DD loop measures 77 clocks against the budget of 46 (see missed
        targets).
