@@ -174,10 +174,10 @@ unless stated.
 | Acquisition target, 16 trials not used for tuning, reset values (reciprocal table and TR_ACQ gains) | 16 of 16 acquire, worst 356,000 and median 265,920 symbols, BER 2.4e-3 to 3.9e-3 against 6.0e-3, timing step 1,743 to 3,619 clocks against its budget of 7,488 (closed-loop model on the same trials: 16 of 16, worst 316,224, median 267,072). With 20 trials, as `long` runs it, 20 of 20, worst 356,000 and median 268,064 | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, the same with `EXTRA=+trials=20`, `make -C dv/model run CASES=acq_target` |
 | Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values (reciprocal table and TR_ACQ gains) | K = 16: 20 of 20, worst 287,392 and median 259,488 symbols, BER 1.1e-2 to 1.5e-2 against 1.9e-2. K = 256: 19 of 20 (fails), worst 291,680 and median 274,496 symbols of the passing trials, BER 1.1e-2 to 1.89e-2 against 1.91e-2. Its trial 6 locks the frequency loop about 97 MHz from the offset and does not leave the phase step | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20` |
 | Closed-loop model against the design, rungs (a) to (f), `acq_qpsk`, `ladder_g` | step lengths within 152 clocks, tracking within 5,248 symbols, no bit error on (a) to (f), BER 0.9e-3 and 1.2e-3 lower than the design at 9 dB | `make -C dv/model run`, `make -C dv/tb run-list` |
-| Acquisition target in the closed-loop model, 64 trials not used for tuning | 64 pass with MU = 7 and SYN_KI = 2 (worst 447,296 symbols), 16 at MU = 10 and SYN_KI = 3 | `make -C dv/model run CASES=acq_target SEEDS="1 201-203"` |
-| Acquisition step lengths in the closed-loop model, 256 tuning trials, reset values, 95th percentile | dispersion 1,341, timing 7,449, CMA 4,096, frame 256, frequency 324, phase 16, switch 256 clocks, giving step budgets that sum to 13,952 of the 15,625 clocks at SF_WORDS = 128 | `make -C dv/model run CASES=acq_target_mu7 SEEDS=301-316` |
-| Acquisition target in the closed-loop model, 640 trials not used for tuning, and 320 at SF_WORDS = 256 | 635 of 640 pass, median 344,896 and worst passing 484,160 symbols, and 317 of 320 at SF_WORDS = 256 (median 353,088, worst passing 492,352), every failure in the timing step (missed) | `make -C dv/model run CASES=acq_target_mu7 SEEDS=401-420` and `SEEDS=421-440`, `make -C dv/model run CASES=acq_target_sf256 SEEDS=401-420` |
-| Acquisition target on the design with MU = 7 and SYN_KI = 2 from the case file, 16 seeds | 16 of 16 acquire, worst 424,640 and median 360,288 symbols, BER 3.1e-3 to 4.1e-3 against 6.0e-3 | `make -C dv/tb run-list LIST=acq_target_mu7:acq_target:acq_target_mu7` |
+| Acquisition target in the closed-loop model, 64 trials not used for tuning, before the reciprocal table and TR_ACQ gains | 64 pass with MU = 7 and SYN_KI = 2 (worst 447,296 symbols), 16 at MU = 10 and SYN_KI = 3 | `make -C dv/model run CASES=acq_target SEEDS="1 201-203"` |
+| Acquisition step lengths in the closed-loop model, 256 tuning trials, reset values before the reciprocal table and TR_ACQ gains, 95th percentile | dispersion 1,341, timing 7,449, CMA 4,096, frame 256, frequency 324, phase 16, switch 256 clocks, giving step budgets that sum to 13,952 of the 15,625 clocks at SF_WORDS = 128 | `make -C dv/model run CASES=acq_target_mu7 SEEDS=301-316` |
+| Acquisition target in the closed-loop model, 640 trials not used for tuning, and 320 at SF_WORDS = 256, before the reciprocal table and TR_ACQ gains | 635 of 640 pass, median 344,896 and worst passing 484,160 symbols, and 317 of 320 at SF_WORDS = 256 (median 353,088, worst passing 492,352), every failure in the timing step (missed) | `make -C dv/model run CASES=acq_target_mu7 SEEDS=401-420` and `SEEDS=421-440`, `make -C dv/model run CASES=acq_target_sf256 SEEDS=401-420` |
+| Acquisition target on the design with MU = 7 and SYN_KI = 2 from the case file, 16 seeds, before the reciprocal table and TR_ACQ gains | 16 of 16 acquire, worst 424,640 and median 360,288 symbols, BER 3.1e-3 to 4.1e-3 against 6.0e-3 | `make -C dv/tb run-list LIST=acq_target_mu7:acq_target:acq_target_mu7` |
 | Resets of each domain during acquisition and in tracking, CTRL.RESTART, a format change by commit | re-acquisition, no bit error, MON_CD with the programmed sign | `make -C dv/tb corners` (`reset_*_acq`, `reset_*_track`, `restart`, `format_change`) |
 | Swapped, inverted and swapped-and-inverted polarizations, 12 dB, and a pilot across the block boundary | tracking, BER within bound | `make -C dv/tb corners` (`swap_xy`, `invert_y`, `invert_both`, `invert_nocd`, `swap_invert`, `pilot_straddle`) |
 | DP-16QAM rungs (a) and (c) at MU = MU_DD = 8 | tracking, every unit comparison passes | `make -C dv/tb corners` (`ladder_a_16qam`, `ladder_c_16qam`) |
