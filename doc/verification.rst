@@ -4487,16 +4487,44 @@ Run times
 ^^^^^^^^^
 
 The whole ``make ci``, run through ``.ci/run`` on a clean clone with an
-empty HOME, took 27 minutes while one top-level simulation ran beside it. In
-that run ``make lint`` took 143 s for the small build and 659 s for the
-large one, and the longest unit of ``make elab`` was ``kb_cpr`` at 129 s.
+empty HOME on the 8-core host, took 2,216 s (37 minutes). One top-level
+simulation of a long run shared the host for its first ten minutes. The
+stages ended at these times from the start:
 
-That run came before the mutant table grew to 53 rows and before the proofs
-and coverage joined ``make ci``, which has not been run as a whole since.
-The stages below were measured one at a time in one working copy at a load
-average of 7 to 16 on 8 cores, so they are upper bounds. ``make lint``,
-``make elab``, the whole unit suite and ``make mutants`` were not run for
-this table.
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Stage
+     - Ended after
+     - Result
+   * - ``make lint`` and ``make elab``, beside the unit tests
+     - 866 s
+     - Pass. Lint took 184 s (small build) and 709 s (large build), and the
+       longest unit of ``make elab`` was ``kb_cpr`` at 145 s
+   * - Unit tests, six jobs
+     - 1,077 s
+     - All pass but ``ctl_scan``, a known failure
+   * - ``make formal``, beside the top-level tests
+     - 1,322 s
+     - 13 of 13 proofs pass in 245 s
+   * - Top-level build and default tests, four at a time, with coverage
+     - 1,627 s
+     - All pass but ``dd_loop``, a known failure
+   * - ``make coverage``
+     - 1,629 s
+     - Failed on 15 points whose reasons still named the lines before the
+       sequencer and timing loop changes. The reasons were moved and
+       ``dv/coverage.py`` then passed on the data of the same run, with
+       88 of 96 bins hit
+   * - ``make mutants``, six jobs
+     - 2,216 s
+     - 53 rows, 48 killed, 5 survivors each proved equivalent or waived
+
+Lint, elab and test therefore took 27 minutes against the ten minutes
+aimed at, and the whole sequence 37 minutes against half an hour. The
+stages below were measured one at a time in one working copy at a load
+average of 7 to 16 on 8 cores, before that run, so they are upper bounds.
 
 .. list-table::
    :header-rows: 1

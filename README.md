@@ -170,7 +170,7 @@ unless stated.
 | Layout of `kb_cmul` (16 x 16 bits), extracted | every net routed, no router DRC or antenna violation, setup and hold +452.4 and +111.1 ps (slow), +1,208.9 and +58.4 ps (fast), routed netlist leaves reset from X with every output known and passes the `cmul` unit test in Icarus (run by hand) | `make pnr PNR_BLOCKS=kb_cmul` |
 | Layout of `kb_fr_fine`, small build | global route met, setup +696.2 ps (slow), hold +47.4 ps (slow) and +32.2 ps (fast), and the detailed route stopped out of memory at 5 GB (missed) | `make pnr PNR_BLOCKS=kb_fr_fine` |
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine`, the pipelined `kb_dm_snr` (+949 ps), `kb_ea_sing` (+537 ps), `kb_ea_pmd` (+756 ps), `kb_ctl_seq` (+326 ps), `kb_tr_loop` (+473 ps), the first 256-point butterfly (+1,220 ps), `kb_fr_nco` (+772 ps) and `kb_ea_dd` with its address counters copied per group of macros (+559 ps, -7,195 ps before) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
-| Cold-start acquisition at 9 dB, reset values | tracking after 291,648 symbols, BER 3.4e-3 against a bound of 6.0e-3, MON_SNR 8.94 dB, LLR scale 0.1 % from the decoder model | `make -C dv/tb run` (`acq_qpsk`) |
+| Cold-start acquisition at 9 dB, reset values | tracking after 218,720 symbols, BER 3.2e-3 against a bound of 6.0e-3, MON_SNR 8.77 dB, LLR scale 0.1 % from the decoder model | `make -C dv/tb run` (`acq_qpsk`) |
 | Acquisition target, 16 trials not used for tuning, reset values (reciprocal table and TR_ACQ gains) | 16 of 16 acquire, worst 356,000 and median 265,920 symbols, BER 2.4e-3 to 3.9e-3 against 6.0e-3, timing step 1,743 to 3,619 clocks against its budget of 7,488 (closed-loop model on the same trials: 16 of 16, worst 316,224, median 267,072). With 20 trials, as `long` runs it, 20 of 20, worst 356,000 and median 268,064 | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, the same with `EXTRA=+trials=20`, `make -C dv/model run CASES=acq_target` |
 | Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values (reciprocal table and TR_ACQ gains) | K = 16: 20 of 20, worst 287,392 and median 259,488 symbols, BER 1.1e-2 to 1.5e-2 against 1.9e-2. K = 256: 19 of 20 (fails), worst 291,680 and median 274,496 symbols of the passing trials, BER 1.1e-2 to 1.89e-2 against 1.91e-2. Its trial 6 locks the frequency loop about 97 MHz from the offset and does not leave the phase step | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20` |
 | Closed-loop model against the design, rungs (a) to (f), `acq_qpsk`, `ladder_g` | step lengths within 152 clocks, tracking within 5,248 symbols, no bit error on (a) to (f), BER 0.9e-3 and 1.2e-3 lower than the design at 9 dB | `make -C dv/model run`, `make -C dv/tb run-list` |
