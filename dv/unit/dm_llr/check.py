@@ -4,6 +4,9 @@ from pathlib import Path
 
 import numpy as np
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dm_pack"))
+from dm_vectors import check_monitor  # noqa: E402
+
 SF_WORDS = 64
 
 
@@ -21,17 +24,7 @@ def main():
     model = np.load(out / "model.npz")
     mon = np.array([list(map(int, l.split())) for l in (out / "monitor.txt").read_text().split("\n") if l])
     plan = [l.split() for l in (out / "plan.txt").read_text().split("\n") if l]
-    errors = 0
-
-    n = len(model["bits"])
-    if not np.array_equal(mon[5:n + 5, 1], model["bits"]) or not np.array_equal(mon[5:n + 5, 2], model["errs"]):
-        print("pilot counts differ")
-        errors += 1
-    noise = model["noise"][: len(mon)]
-    if not np.array_equal(mon[:, 0], noise):
-        bad = np.nonzero(mon[:, 0] != noise)[0]
-        print(f"dm_snr differs from clock {bad[0]}: {mon[bad[0], 0]} against {noise[bad[0]]}")
-        errors += 1
+    errors = check_monitor(mon, model)
 
     # parts on a boundary and metrics that round to zero must both occur
     exact, rounded = model["ties"]

@@ -5,13 +5,13 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dm_pack"))
-from dm_model import (FMT_QAM16, FMT_QAM64, FMT_QPSK, LEVELS, TAG_PAYLOAD, TAG_PILOT,  # noqa: E402
-                      TAG_TRAIN, ZERO_METRICS, Stream, simulate)
+from dm_model import FMT_QAM16, FMT_QAM64, FMT_QPSK, LEVELS, TAG_PAYLOAD, ZERO_METRICS, Stream, simulate  # noqa: E402
+from dm_vectors import (HEX_FILES, NORM, add_word, draw_parts, pack, quantize, word_tags,  # noqa: E402
+                        write_vectors)
 
 LANES = 32
 SF_WORDS = 64
 TRAIN_WORDS = 2
-NORM = {FMT_QPSK: np.sqrt(2.0), FMT_QAM16: np.sqrt(10.0), FMT_QAM64: np.sqrt(42.0)}
 
 # superframes of one format and link each: Es/N0 dB, pilot spacing, MMSE gain on the symbols, payload
 # parts placed around the decision boundaries
@@ -27,14 +27,6 @@ EN_FIRST = 8
 FORMAT_LEAD = 30
 
 
-def pack(values, width):
-    mask = (1 << width) - 1
-    acc = 0
-    for i, v in enumerate(values):
-        acc |= (int(v) & mask) << (width * i)
-    return format(acc, "x")
-
-
 def boundary_parts(fmt, rng, count):
     """Parts within 3 LSB of a decision boundary of the format (even multiples of a), in 2^-9."""
     edges = np.arange(-(LEVELS[fmt] - 2), LEVELS[fmt] - 1, 2) / NORM[fmt]
@@ -47,7 +39,7 @@ def main():
     rng = np.random.default_rng(11)
     stream = Stream(LANES)
     clean = Stream(LANES)
-    lines = {k: [] for k in ("x", "y", "tag", "refx", "refy", "ctl")}
+    lines = {k: [] for k in HEX_FILES}
     ctl = []
     epoch = 0
     fmt_prev = None
@@ -61,25 +53,15 @@ def main():
         scale = 1 / (1 + noise) if mmse else 1.0
         new_link = sf == 0 or PLAN[sf - 1][:4] != PLAN[sf][:4]
         for w in range(SF_WORDS):
-            tag = np.full(LANES, TAG_PAYLOAD)
-            if w < TRAIN_WORDS:
-                tag[:] = TAG_TRAIN
-            else:
-                p = (w - TRAIN_WORDS) * LANES + np.arange(LANES)
-                tag[p % pilot_k == 0] = TAG_PILOT
+            tag = word_tags(w, LANES, TRAIN_WORDS, pilot_k)
             syms = []
             levels = []
             refs = []
             for _ in range(2):
-                lv = LEVELS[fmt]
-                li = rng.integers(0, lv, LANES)
-                lq = rng.integers(0, lv, LANES)
-                data = ((2 * li - lv + 1) + 1j * (2 * lq - lv + 1)) / NORM[fmt]
-                ref = rng.integers(0, 4, LANES)
-                known = ((1 - 2 * (ref & 1)) + 1j * (1 - 2 * (ref >> 1 & 1))) / np.sqrt(2)
+                data, known, ref = draw_parts(rng, fmt, LANES)
                 v = np.where(tag == TAG_PAYLOAD, data, known)
                 v = scale * (v + sigma * (rng.normal(size=LANES) + 1j * rng.normal(size=LANES)))
-                q = np.clip(np.round(v.real * 512), -2048, 2047) + 1j * np.clip(np.round(v.imag * 512), -2048, 2047)
+                q = quantize(v)
                 if edges and w >= TRAIN_WORDS:
                     # every fourth payload symbol has its in-phase part on or next to a boundary
                     pick = (tag == TAG_PAYLOAD) & (np.arange(LANES) % 4 == 1)
@@ -94,26 +76,13 @@ def main():
             row = dict(valid=1, sof=sof, fmt=fmt, tag=tag, ref_x=refs[0], ref_y=refs[1], en=en, frame=sf)
             stream.add(x=syms[0], y=syms[1], **row)
             clean.add(x=levels[0], y=levels[1], **row)
-            inter = lambda c: [int(c[i // 2].real) if i % 2 == 0 else int(c[i // 2].imag) for i in range(2 * LANES)]
-            lines["x"].append(pack(inter(syms[0]), 12))
-            lines["y"].append(pack(inter(syms[1]), 12))
-            lines["tag"].append(pack(tag, 2))
-            lines["refx"].append(pack(refs[0], 2))
-            lines["refy"].append(pack(refs[1], 2))
+            add_word(lines, syms, tag, refs)
             ctl.append((1 | sof << 1 | epoch << 2 | en << 5, fmt))
             clock += 1
-    for c, (bits, fmt) in enumerate(ctl):
-        shown = ctl[min(c + FORMAT_LEAD, len(ctl) - 1)][1]
-        lines["ctl"].append(format(bits | shown << 3, "x"))
     result = simulate(stream)
     ties = list(ZERO_METRICS)
     sent = simulate(clean)
-    for k, v in lines.items():
-        (out / f"{k}.hex").write_text("\n".join(v) + "\n")
-    words = result["words"]
-    (out / "expword.hex").write_text("\n".join(pack(w, 8) for _, w in words) + "\n")
-    (out / "expsof.hex").write_text("\n".join(str(int(f)) for f, _ in words) + "\n")
-    (out / "cfg.txt").write_text(f"{clock} {len(words)}\n")
+    write_vectors(out, lines, ctl, result, clock, FORMAT_LEAD)
     # per word: superframe, LLRs used, and the sent bits as signs of the noiseless LLRs
     (out / "words.txt").write_text("".join(
         f"{sf} {used} {pack([int(v < 0) for v in sw[1]], 1)}\n"

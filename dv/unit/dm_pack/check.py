@@ -6,9 +6,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from dm_model import BITS, GRAY, gain_of, level_scale_of, symbol_llrs  # noqa: E402
-
-NORM = {0: np.sqrt(2.0), 1: np.sqrt(10.0), 2: np.sqrt(42.0)}
-
+from dm_vectors import NORM, check_monitor  # noqa: E402
 
 def maxlog_error(rng):
     """Largest gap, in LSB, between the fixed-point LLRs and a floating max-log demapper."""
@@ -40,20 +38,7 @@ def main():
     model = np.load(out / "model.npz")
     rows = [list(map(int, l.split())) for l in (out / "monitor.txt").read_text().split("\n") if l]
     mon = np.array(rows)
-    n = len(model["bits"])
-    errors = 0
-
-    # pilot counts appear five clocks after their word
-    if not np.array_equal(mon[5:n + 5, 1], model["bits"]) or not np.array_equal(mon[5:n + 5, 2], model["errs"]):
-        print("pilot counts differ")
-        errors += 1
-
-    # the noise estimate, clock by clock
-    noise = model["noise"][: len(mon)]
-    if not np.array_equal(mon[:, 0], noise):
-        bad = np.nonzero(mon[:, 0] != noise)[0]
-        print(f"dm_snr differs from clock {bad[0]}: {mon[bad[0], 0]} against {noise[bad[0]]}")
-        errors += 1
+    errors = check_monitor(mon, model)
     print(f"final dm_snr {mon[-1, 0]}, pilot bit errors {model['errs'].sum()} of {model['bits'].sum()}")
 
     # after the enable rises on a clean link the estimate follows that link within a superframe

@@ -5,11 +5,10 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from dm_model import (FMT_QAM16, FMT_QAM64, FMT_QPSK, GRAY, LEVELS, TAG_PAYLOAD, TAG_PILOT,  # noqa: E402
-                      TAG_TRAIN, Stream, simulate)
+from dm_model import FMT_QAM16, FMT_QAM64, FMT_QPSK, TAG_PAYLOAD, Stream, simulate  # noqa: E402
+from dm_vectors import HEX_FILES, add_word, draw_parts, quantize, word_tags, write_vectors  # noqa: E402
 
 LANES = 32
-NORM = {FMT_QPSK: np.sqrt(2.0), FMT_QAM16: np.sqrt(10.0), FMT_QAM64: np.sqrt(42.0)}
 
 # superframes: format, pilot spacing, Es/N0 dB, acquisition; words per superframe and training words fixed
 # Acquisition superframes have the enable low and the pilots a quarter turn from their reference, as before
@@ -31,20 +30,12 @@ ANCHOR_WORD = 32
 RISE_WORD = 48
 
 
-def pack(values, width):
-    mask = (1 << width) - 1
-    acc = 0
-    for i, v in enumerate(values):
-        acc |= (int(v) & mask) << (width * i)
-    return format(acc, "x")
-
-
 def main():
     out = Path(sys.argv[1])
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(7)
     stream = Stream(LANES)
-    lines = {k: [] for k in ("x", "y", "tag", "refx", "refy", "ctl")}
+    lines = {k: [] for k in HEX_FILES}
     ctl = []
     epoch = 0
     fmt_prev = None
@@ -59,27 +50,16 @@ def main():
             fmt_prev = fmt
         sigma = np.sqrt(10 ** (-esn0 / 10) / 2)
         for w in range(SF_WORDS):
-            tag = np.full(LANES, TAG_PAYLOAD)
-            if w < TRAIN_WORDS:
-                tag[:] = TAG_TRAIN
-            else:
-                p = (w - TRAIN_WORDS) * LANES + np.arange(LANES)
-                tag[p % pilot_k == 0] = TAG_PILOT
+            tag = word_tags(w, LANES, TRAIN_WORDS, pilot_k)
             syms = []
             refs = []
             for _ in range(2):
-                lv = LEVELS[fmt]
-                li = rng.integers(0, lv, LANES)
-                lq = rng.integers(0, lv, LANES)
-                data = ((2 * li - lv + 1) + 1j * (2 * lq - lv + 1)) / NORM[fmt]
-                ref = rng.integers(0, 4, LANES)
-                known = ((1 - 2 * (ref & 1)) + 1j * (1 - 2 * (ref >> 1 & 1))) / np.sqrt(2)
+                data, known, ref = draw_parts(rng, fmt, LANES)
                 if acquiring and not (last_acquiring and w >= ANCHOR_WORD):
                     known = known * 1j
                 v = np.where(tag == TAG_PAYLOAD, data, known)
                 v = v + sigma * (rng.normal(size=LANES) + 1j * rng.normal(size=LANES))
-                q = np.clip(np.round(v.real * 512), -2048, 2047) + 1j * np.clip(np.round(v.imag * 512), -2048, 2047)
-                syms.append(q)
+                syms.append(quantize(v))
                 refs.append(np.where(tag == TAG_PAYLOAD, 0, ref))
             rising = last_acquiring and w >= RISE_WORD
             en = int(clock >= en_first and not (en_off[0] <= clock < en_off[1]) and (rising or not acquiring))
@@ -90,26 +70,11 @@ def main():
             valid = int(not (w in (20, 41) and sf % 3 == 1))
             stream.add(valid=valid, sof=sof, fmt=fmt, x=syms[0], y=syms[1], tag=tag, ref_x=refs[0],
                        ref_y=refs[1], en=en, frame=sf)
-            inter = lambda c: [int(c[i // 2].real) if i % 2 == 0 else int(c[i // 2].imag) for i in range(2 * LANES)]
-            lines["x"].append(pack(inter(syms[0]), 12))
-            lines["y"].append(pack(inter(syms[1]), 12))
-            lines["tag"].append(pack(tag, 2))
-            lines["refx"].append(pack(refs[0], 2))
-            lines["refy"].append(pack(refs[1], 2))
+            add_word(lines, syms, tag, refs)
             ctl.append((valid | sof << 1 | epoch << 2 | en << 5, fmt))
             clock += 1
-    # the register side switches cfg_format well ahead of the word that
-    # carries the new epoch, so words in flight must keep the format of theirs
-    for c, (bits, fmt) in enumerate(ctl):
-        shown = ctl[min(c + FORMAT_LEAD, len(ctl) - 1)][1]
-        lines["ctl"].append(format(bits | shown << 3, "x"))
     result = simulate(stream)
-    for k, v in lines.items():
-        (out / f"{k}.hex").write_text("\n".join(v) + "\n")
-    words = result["words"]
-    (out / "expword.hex").write_text("\n".join(pack(w, 8) for _, w in words) + "\n")
-    (out / "expsof.hex").write_text("\n".join(str(int(f)) for f, _ in words) + "\n")
-    (out / "cfg.txt").write_text(f"{clock} {len(words)}\n")
+    write_vectors(out, lines, ctl, result, clock, FORMAT_LEAD)
     # words of the first two superframes after the enable rose, with their LLR count and format
     clean = {sf + k for sf, plan in enumerate(PLAN) if sf > 0 and PLAN[sf - 1][3] and not plan[3] for k in (0, 1)}
     (out / "clean_words.txt").write_text("".join(
