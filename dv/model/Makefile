@@ -10,8 +10,8 @@ MODEL := $(ROOT)/dv/model
 TB := $(ROOT)/dv/tb
 BIN := $(BUILD)/loop_model
 SRC := $(MODEL)/loop_main.cpp $(MODEL)/rx_loop.cpp $(MODEL)/rx_front.cpp $(MODEL)/rx_back.cpp \
-	$(MODEL)/kb_model.cpp $(TB)/channel.cpp $(TB)/decoder.cpp
-HDR := $(MODEL)/rx_loop.h $(MODEL)/rx_front.h $(MODEL)/rx_back.h $(MODEL)/kb_model.h $(TB)/channel.h $(TB)/decoder.h
+	$(MODEL)/kb_model.cpp $(MODEL)/stage_snr.cpp $(TB)/channel.cpp $(TB)/decoder.cpp
+HDR := $(MODEL)/rx_loop.h $(MODEL)/stage_snr.h $(MODEL)/rx_front.h $(MODEL)/rx_back.h $(MODEL)/kb_model.h $(TB)/channel.h $(TB)/decoder.h
 
 .PHONY: all run sop clean
 

@@ -34,6 +34,7 @@ struct Options {
   int dd_delay = 0;
   int skip = 0;
   std::vector<double> sweep;
+  bool stages = false;
   Variants variants;
 };
 
@@ -44,6 +45,7 @@ struct Run {
   LoopResult result;
   bool tracked;
   bool passed;
+  bool stages;
   double ber;
   double bound;
   // errors and bits of the superframes after the skipped ones
@@ -55,7 +57,7 @@ void usage() {
   std::printf(
       "loop_model [--cases DIR] [--seeds 1,2,..] [--trials N] [--clocks N] [--frames N] [--trace N]\n"
       "           [--fo-scale F] [--esn0 DB] [--field NAME=V] [--double] [--verbose] [--quiet]\n"
-      "           [--dd-delay N] [--static] [--sop-rate R] [--linewidth L] [--skip N] [--sweep DB,DB,..]\n"
+      "           [--dd-delay N] [--static] [--sop-rate R] [--linewidth L] [--skip N] [--sweep DB,DB,..] [--stages]\n"
       "           [variant options] CASE...\n"
       "variants: --seed-bins B --seed-centred --kurtosis-gate G --gate-hold --acq-tr-kp K --acq-tr-ki K\n"
       "          --acq-tr-lock --acq-syn-kp K --acq-syn-ki K --acq-mu M --lock-run N --lock-error E\n"
@@ -128,6 +130,7 @@ Run run_one(const Options& opt, const std::string& name, uint64_t seed, int tria
   run.name = name;
   run.seed = seed;
   run.fo_hz = setup.channel.fo_hz;
+  run.stages = opt.stages;
   run.result = receiver.run(limit, opt.verbose, opt.trace);
   const LoopResult& r = run.result;
   run.tracked = r.track_clock >= 0 && r.track_clock * 32 <= setup.acq_symbols;
@@ -172,6 +175,7 @@ void print_run(const Run& run, bool quiet) {
   std::printf("  step ends in clocks:%s, synthesizer within 2 ppm at %lld\n", steps.c_str(),
               (long long)r.pull_in_clock);
   std::printf("  timing detector gain in 256-block means, largest %.3f, last %.3f\n", r.tr_gain_peak, r.tr_gain_last);
+  if (run.stages) print_stages(r.stages);
   if (quiet) return;
   std::printf("  flags tr %d ea %d fs %d fr %d cpr %d, cd_neg %d, swap %d, conj %d %d, synth %d (offset %.0f), "
               "fr_freq %d, noise %u (%.2f dB), llr mean %.2f against %.2f (%+.1f %%)\n",
@@ -375,6 +379,7 @@ int main(int argc, char** argv) {
     else if (a == "--dd-delay") opt.dd_delay = std::atoi(next().c_str());
     else if (a == "--skip") opt.skip = std::atoi(next().c_str());
     else if (a == "--sweep") opt.sweep = parse_values(next());
+    else if (a == "--stages") opt.stages = true;
     else if (a == "--seed-bins") opt.variants.seed_bins = std::atoi(next().c_str());
     else if (a == "--seed-centred") opt.variants.seed_centred = true;
     else if (a == "--kurtosis-gate") opt.variants.kurtosis_gate = std::atof(next().c_str());

@@ -973,6 +973,7 @@ void Receiver::clock_back(const Cvec& out_x, const Cvec& out_y) {
   cpr_lock_rule(cpr_word);
   demapper_.noise_update(cpr_word);
   if (dm_en_) pilot_statistics(cpr_word);
+  if (dm_en_) stages_.word(previous_fs, cpr_word, phase_);
   llr_words_.clear();
   demapper_.step(cpr_word, dm_en_, demapper_.noise(), llr_words_);
   std::vector<int8_t> llr(12 * syms_);
@@ -1327,6 +1328,8 @@ LoopResult Receiver::run(int64_t clock_limit, bool verbose, int64_t trace) {
     if (result_.track_clock >= 0 && state_ == SEQ_TRACK && int64_t(decoder_.frames.size()) >= setup_.frames) break;
   }
 
+  stages_.close();
+  result_.stages = stages_.frames();
   result_.final_stats = measure();
   result_.final_state = state_;
   result_.bits = decoder_.bits;

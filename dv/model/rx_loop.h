@@ -10,6 +10,7 @@
 #include "decoder.h"
 #include "rx_back.h"
 #include "rx_front.h"
+#include "stage_snr.h"
 
 namespace kb {
 
@@ -187,6 +188,7 @@ struct LoopResult {
   int cd_neg = 0;
   bool swap = false;
   bool conj[2] = {false, false};
+  std::vector<StageFrame> stages;
 };
 
 class Receiver {
@@ -255,6 +257,7 @@ class Receiver {
   FreqRecovery freq_;
   CarrierPhase phase_;
   Demapper demapper_;
+  StageSnr stages_;
 
   int64_t clock_ = 0;
   double synth_lag_ = 0;
