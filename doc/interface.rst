@@ -1176,6 +1176,44 @@ The scan result stays in use until the sequence restarts in state 2 or ENABLE is
 cleared, and a commit that changes CD_PSNM after a scan has no effect until
 then. STATUS.CD_NEG stays 0 and the CD_NEG cause is not raised in scan mode.
 
+Recommended settings
+--------------------
+
+The reset values suit DP-QPSK. For the other formats the host programs
+the fields below before the commit that starts acquisition. The runs
+behind them are given in the verification chapter (SNR loss of DP-64QAM at
+30 dB).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 10 50
+
+   * - Format
+     - Field
+     - Value
+     - Reason
+   * - 16QAM, 64QAM
+     - EQ.MU, EQ.MU_DD
+     - 8, 8
+     - At the reset steps the equalizer has not settled for these formats
+       when tracking starts
+   * - 64QAM
+     - CPR.ANGLES
+     - 32
+     - With 16 angles the search leaves a phase error of up to 2.8
+       degrees, which halves the margin of the corner points at 30 dB
+   * - 64QAM
+     - SETTLE.SWITCH_SETTLE
+     - 32
+     - 2,048 clocks of DD in the switch step, so that the LLR output
+       starts on a settled equalizer
+
+SWITCH_SETTLE = 32 lengthens every acquisition by 1,792 clocks (57,344
+symbols at the small build). The step budgets of the control chapter then
+sum to 15,744 clocks at the default superframe, more than the 15,625 clocks
+of the acquisition target, so the target is claimed at the reset
+SWITCH_SETTLE only.
+
 Interrupt
 ---------
 

@@ -44,22 +44,6 @@ entry says otherwise.
    * - ``dd_loop``
      - The DD loop measures 77 clocks against the budget of 46 (see missed
        targets).
-   * - ``ladder_a_64qam``, ``ladder_c_64qam``
-     - DP-64QAM at 30 dB with MU = MU_DD = 8 (``make -C dv/tb corners``).
-       Both track with every unit comparison passing, but decode 1 and 2 bit
-       errors (BER 4.3e-6 on 230,640 bits and 1.1e-5 on 184,512 bits)
-       against a bound of 2.3e-10, which is theory at 29 dB. No LLR is zero.
-       The pilot Es/N0 at the starts of the last five superframes of rung
-       (a) lies between 26.2 and 27.5 dB, and of the last four of rung (c)
-       between 24.9 and 26.0 dB. Theory at those values predicts 0.15 and
-       3.1 errors, so the errors fit the SNR that the chain delivers on this
-       link. The bound allows a loss of 1 dB, and the chain loses 2.5 to
-       5.1 dB at 30 dB (see also the equalizer and phase recovery output SNR
-       in the README). Before the demapper resolved parts that lie on a
-       decision boundary, the same runs decoded 1 and 4 errors, of which 1
-       and 3 were LLRs of exactly zero. The chain ahead of the demapper is
-       unchanged, so the one error of rung (a) is that part, now decided to
-       the wrong side.
    * - ``sop_singular``
      - SOP rotation through the singular point at 12 dB
        (``make -C dv/tb corners``). The chain reaches tracking after 227,328
@@ -116,7 +100,7 @@ Missed targets
    * - Unit tests within 90 seconds of build and run
      - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` reuse the compiled models of ``ea_cma`` and ``cpr_bps``. ``make unit-tests JOBS=4`` took 1,325 s on a loaded machine.
    * - Every cover point of the test plan hit
-     - Missed. ``make test`` hits 88 of the 96 functional bins (``make coverage``). Four more (16QAM, pilot spacings 16, 48 and 24) are hit by ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48`` and ``pilot_straddle`` of ``make -C dv/tb corners``, which CI does not run because each takes nearly a minute. The two singular bins wait for ``sop_singular`` to reach tracking, and the 64QAM bin for ``ladder_a_64qam`` to pass. The last is the diagnostic bin of a loss with no named cause, which stays empty.
+     - Missed. ``make test`` hits 88 of the 96 functional bins (``make coverage``). Four more (16QAM, pilot spacings 16, 48 and 24) are hit by ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48`` and ``pilot_straddle`` of ``make -C dv/tb corners``, which CI does not run because each takes nearly a minute. The two singular bins wait for ``sop_singular`` to reach tracking. The 64QAM bin is for ``ladder_a_64qam`` of the same list, which now passes and has not been run with coverage. The last is the diagnostic bin of a loss with no named cause, which stays empty.
    * - CI within ten minutes for lint, elab and test
      - Missed. Lint, elab and the unit and top-level tests ended 27 minutes into the last ``.ci/run`` (verification chapter, Run times). ``make elab`` took 433 s with one unit at a time after the slice loops of ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center`` became generate loops (``kb_ea`` 797 s down to 101 s). The same change nearly doubled Verilator's lint of the large build (759 s), which is now the slowest static step.
    * - ``make ci`` within half an hour with coverage, proofs and mutants
@@ -456,6 +440,17 @@ Weaknesses
   closed-loop model, timeouts at 1.5 times the step budgets expire on none
   of the 320 judging trials of ``acq_target_mu7``, with and without the
   return to CMA. They were not run on the design.
+- The phase search derotates by the angle of its winning slot, so its
+  phase error reaches half a step, 2.8 degrees at 16 angles. On DP-64QAM at
+  30 dB this costs about 0.5 dB over the four superframes of rungs (a) and
+  (c) in the closed-loop model, and up to 3 dB in a superframe whose phase
+  lies between two slots. Without noise the phase search output reads
+  29.8 dB against 32.0 dB at the equalizer output (verification chapter,
+  SNR loss of DP-64QAM at 30 dB). The 64QAM rungs at 30 dB therefore
+  program 32 angles and SWITCH_SETTLE = 32, and with that switch step the
+  step budgets of the control chapter sum to 119 clocks more than the
+  acquisition target. An angle refined between the winning slot and its
+  neighbours was not tried.
 
 Mutants
 -------

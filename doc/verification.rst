@@ -1810,6 +1810,188 @@ so the gate refuses trials that would have passed. A bound that holds at
 one MU is therefore not one that holds at every MU, and a gate in the RTL
 would need its bound as a register field or a rule tied to MU.
 
+SNR loss of DP-64QAM at 30 dB
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``ladder_a_64qam`` and ``ladder_c_64qam`` at MU = MU_DD = 8 and the reset
+ANGLES and SWITCH_SETTLE decoded 1 and 2 bit errors on the design against a
+bound of 2.3e-10, with a pilot Es/N0 of 24.9 to 27.5 dB in tracking. The
+model was used to find where the 30 dB of the link are lost.
+
+``--stages`` prints, for each superframe of tracking, the SNR at three
+boundaries of the back end: the equalizer output as the frame synchronizer
+passes it on, the frequency recovery output, and the phase search output.
+The reference of a payload symbol is the slicer decision on the phase
+search output and that of a pilot its known value, so the figures hold only
+where nearly every decision is right. The equalizer and frequency figures
+fit one complex gain per clock word and polarization, so a carrier phase
+that is constant over 32 symbols costs nothing. The phase search output is
+fitted with one gain per superframe and polarization, so every phase error
+left by the search counts as noise, and the phase of its gain per word is
+the phase error of the search. The tables give the mean noise over the
+superframes named and over the seeds, in dB below the signal.
+
+.. list-table:: Rungs (a) and (c) at 30 dB in the model, one change at a time, seeds 1 to 8, over the four superframes that the ladder test decodes (``make -C dv/model run CASES="ladder_a_64qam ladder_c_64qam" SEEDS=1-8 ARGS="--stages --field <NAME>=<V>"``)
+   :header-rows: 1
+   :widths: 34 18 18 12 18
+
+   * - Change to the case before the fix
+     - Equalizer output, (a) and (c) (dB)
+     - Phase search output, (a) and (c) (dB)
+     - Phase error rms, (a) (degrees)
+     - Runs with bit errors, (a) and (c)
+   * - None (MU = MU_DD = 8, ANGLES 16, SWITCH_SETTLE 4)
+     - 27.59, 27.41
+     - 26.95, 26.86
+     - 1.49
+     - 2, 6
+   * - ``--double``
+     - 27.38, 27.13
+     - 26.67, 26.47
+     - 1.40
+     - 3, 7
+   * - MU_DD = 10
+     - 27.59, 27.41
+     - 26.95, 26.86
+     - 1.49
+     - 2, 6
+   * - MU_DD = 12
+     - 26.63, 26.70
+     - 25.85, 26.01
+     - 1.57
+     - 8, 7
+   * - ANGLES = 24
+     - 27.59, 27.43
+     - 27.21, 26.94
+     - 0.91
+     - 1, 1
+   * - ANGLES = 32
+     - 27.60, 27.43
+     - 27.27, 27.11
+     - 0.70
+     - 1, 1
+   * - BPS_WIN = 16
+     - 27.58, 27.41
+     - 26.78, 26.72
+     - 1.36
+     - 3, 5
+   * - EQ_TAPS = 32
+     - 28.05, 27.95
+     - 26.85, 27.17
+     - 1.60
+     - 1, 4
+   * - DC_SHIFT = 14
+     - 27.91, 27.75
+     - 27.63, 26.78
+     - 1.24
+     - 2, 4
+   * - AGC_SHIFT = 14
+     - 27.65, 27.45
+     - 26.66, 26.69
+     - 1.68
+     - 5, 4
+   * - GS_SHIFT = 14
+     - 27.63, 27.44
+     - 27.09, 26.77
+     - 1.35
+     - 2, 7
+   * - SWITCH_SETTLE = 64
+     - 28.34, 28.03
+     - 27.68, 26.89
+     - 1.36
+     - 0, 5
+   * - ANGLES = 32 and SWITCH_SETTLE = 32 (the fix)
+     - 28.07, 27.80
+     - 27.76, 27.50
+     - 0.66
+     - 0, 0
+   * - ANGLES = 32, SWITCH_SETTLE = 64, EQ_TAPS = 32 and DC_SHIFT = 14
+     - 28.64, 28.53
+     - 28.33, 28.14
+     - 0.67
+     - 0, 0
+
+The frequency recovery output is within 0.01 dB of the equalizer output
+with one gain per word, and 0.1 to 0.2 dB below it with one gain per
+superframe. The loss has three parts.
+
+- The chain ahead of the back end has a floor of about 32 dB. Without noise
+  (``--esn0 60``, seeds 1 and 2, superframes 1 to 12) the equalizer output
+  reads 32.0 dB, 33.5 dB with EQ_TAPS = 32 and 33.2 dB with DC_SHIFT = 14.
+  The SNR trace of the design on ``snr_a`` points to the same two causes
+  (SNR at the unit boundaries). With 30 dB of noise the floor leaves
+  27.9 dB.
+- The equalizer is still settling when tracking starts. Over superframes
+  16 to 24 of tracking (``--frames 24``) rung (a) reads 28.10 dB at the
+  equalizer output against 27.59 dB over the first four.
+- The phase search derotates by the angle of its winning slot, and the
+  slots lie a quarter turn over ANGLES apart. The phase error is therefore
+  up to half a step, 2.8 degrees at 16 angles, and about 1.6 degrees rms
+  when the carrier phase sweeps the grid. A corner point of 64QAM, at 1.53
+  times the rms amplitude, then moves by up to 0.075 of the rms amplitude,
+  which is half its distance of 0.154 to the decision boundary. A
+  superframe whose phase sits between two slots loses up to 3 dB (seed 1,
+  superframe 4 of rung (a): 27.74 dB at the equalizer output, 24.75 dB at
+  the phase search output). Without noise the phase search output reads
+  29.8 dB at 16 angles and 31.7 dB at 32.
+
+The word widths and the DD step are not the cause. ``--double`` gains
+nothing. MU_DD = 10 runs its entry step at 2^-8 for 2,048 blocks, which
+covers the four superframes, so it equals MU_DD = 8 there. Over
+superframes 16 to 24 rung (a) reads 27.24 dB at the phase search output at
+MU_DD = 8, 27.05 dB at 10 and 26.69 dB at 12, so a smaller step settles
+more slowly and its lower gradient noise does not show at this SNR.
+
+The fix is a host setting, given in the interface chapter (Recommended
+settings): 32 test angles, and SWITCH_SETTLE = 32, which runs 2,048 clocks
+of DD in the switch step before tracking and the first LLR word. The
+settling is the length of the DD entry step, because the first superframes
+of DD are where the equalizer still gains. The ladder test counts every
+superframe from the first LLR word, and the bound of theory at 29 dB is
+kept. SWITCH_SETTLE of 16 and 24 with 32 angles left bit errors in 2 and 1
+of 24 runs of rung (c). With the fix, seeds 1 to 24 read 28.11 and 27.80 dB
+at the equalizer output and 27.78 and 27.45 dB at the phase search output
+(worst seed 27.48 and 27.11 dB), with no bit error in 4,428,288 bits per
+rung.
+
+The design ran the four QAM rungs at 30 dB with their cases, the 16QAM
+cases unchanged, on the small build at seed 1 (``make -C dv/tb run-list
+LIST="ladder_a_64qam:ladder:ladder_a_64qam ladder_c_64qam:ladder:ladder_c_64qam
+ladder_a_16qam:ladder:ladder_a_16qam ladder_c_16qam:ladder:ladder_c_16qam"``).
+Every run passed with every unit comparison and no pilot error. The pilot
+Es/N0 is ``dm_snr`` at the superframe starts of tracking.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 24 32
+
+   * - Test
+     - Symbols to tracking
+     - Bits, bit errors
+     - Pilot Es/N0 in tracking, MON_SNR at the end (dB)
+   * - ``ladder_a_64qam``
+     - 253,056
+     - 184,512, 0
+     - 27.1 to 28.0, 27.2
+   * - ``ladder_c_64qam``
+     - 291,648
+     - 184,512, 0
+     - 27.1 to 27.8, 27.8
+   * - ``ladder_a_16qam``
+     - 193,024
+     - 153,760, 0
+     - 25.5 to 27.6, 27.6
+   * - ``ladder_c_16qam``
+     - 231,616
+     - 123,008, 0
+     - 25.1 to 26.6, 26.9
+
+Before the fix the same 64QAM rungs read 26.2 to 27.5 dB and 24.9 to
+26.0 dB. In the model, 32 angles and the same settling raise the phase
+search output of the 16QAM rungs from 27.08 to 27.76 dB (a) and from 26.68
+to 27.51 dB (c) over seeds 1 to 8, which decode without error either way,
+so the 16QAM cases keep ANGLES and SWITCH_SETTLE at their reset values.
+
 Top-level tests
 ---------------
 
@@ -2090,7 +2272,11 @@ checks above apply at the end.
      - long
 
 The cases are ``ladder_<rung>`` for QPSK and ``ladder_<rung>_16qam`` and
-``ladder_<rung>_64qam`` for the other formats. Every ladder case passes
+``ladder_<rung>_64qam`` for the other formats. The 16QAM and 64QAM rungs
+program MU = MU_DD = 8, and the 64QAM rungs at 30 dB also program the
+recommended ANGLES = 32 and SWITCH_SETTLE = 32 of the interface chapter,
+so that 2,048 clocks of DD pass before the first LLR word (SNR loss of
+DP-64QAM at 30 dB). Every ladder case passes
 ``+compare`` to the simulator through its ``plusarg`` line, which turns on
 the unit comparisons. A plusarg that no part of the testbench reads is
 ignored. ``+compare_back`` turns on the back-end comparisons alone.
@@ -3341,8 +3527,9 @@ hits 88 of the 96 bins. ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48``
 and ``pilot_straddle`` of the corner list ran with coverage on the same
 build and hit four more, which the report names with them. They take 46 to
 49 s each and stay out of ``make test``. The two singular bins wait for
-``sop_singular`` to reach tracking, and the 64QAM bin for a passing
-``ladder_a_64qam``. The last is the diagnostic bin of a loss with no named
+``sop_singular`` to reach tracking. The 64QAM bin is for
+``ladder_a_64qam``, which passes since its case programs the recommended
+64QAM settings and has not been run with coverage. The last is the diagnostic bin of a loss with no named
 cause, which must stay empty.
 
 .. list-table:: Functional bins, ``make coverage``
@@ -4745,9 +4932,11 @@ learned to name the step of a timeout that returns to CMA. The model checks
    * - ``mon_fo``, ``mon_fo_invert``, ``mon_slips``, ``mon_cd``, ``mon_cd_invert``, ``mon_synth``
      - Pass (corner list).
    * - ``ladder_a_64qam``, ``ladder_c_64qam``
-     - Fail on BER, 1 and 4 bit errors against a bound of 2.3e-10, with every
-       unit comparison passing. With parts on a decision boundary resolved
-       by the demapper, 1 and 2 errors and no zero LLR.
+     - Failed on BER, 1 and 4 bit errors against a bound of 2.3e-10, with
+       every unit comparison passing. With parts on a decision boundary
+       resolved by the demapper, 1 and 2 errors and no zero LLR. Pass with
+       ANGLES = 32 and SWITCH_SETTLE = 32 in their cases (``make -C dv/tb
+       run-list``, below).
    * - ``sop_singular``
      - Fails as described in the known issues.
    * - ``fo_edge``, ``mon_snr``, ``mon_ber``
