@@ -1201,7 +1201,7 @@ behind them are given in the verification chapter (SNR loss of DP-64QAM at
      - CPR.ANGLES
      - 32
      - With 16 angles the search leaves a phase error of up to 2.8
-       degrees, which halves the margin of the corner points at 30 dB
+       degrees, which takes a third of the margin of the outer points
    * - 64QAM
      - SETTLE.SWITCH_SETTLE
      - 32

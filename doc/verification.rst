@@ -1929,14 +1929,15 @@ superframe. The loss has three parts.
   up to half a step, 2.8 degrees at 16 angles, and about 1.6 degrees rms
   when the carrier phase sweeps the grid. A corner point of 64QAM, at 1.53
   times the rms amplitude, then moves by up to 0.075 of the rms amplitude,
-  which is half its distance of 0.154 to the decision boundary. A
+  0.053 along each axis, which is a third of its distance of 0.154 to
+  each of its two decision boundaries. A
   superframe whose phase sits between two slots loses up to 3 dB (seed 1,
   superframe 4 of rung (a): 27.74 dB at the equalizer output, 24.75 dB at
   the phase search output). Without noise the phase search output reads
   29.8 dB at 16 angles and 31.7 dB at 32.
 
-The word widths and the DD step are not the cause. ``--double`` gains
-nothing. MU_DD = 10 runs its entry step at 2^-8 for 2,048 blocks, which
+The word widths of the butterfly and the adaptation and the DD step are
+not the cause. ``--double`` gains nothing. MU_DD = 10 runs its entry step at 2^-8 for 2,048 blocks, which
 covers the four superframes, so it equals MU_DD = 8 there. Over
 superframes 16 to 24 rung (a) reads 27.24 dB at the phase search output at
 MU_DD = 8, 27.05 dB at 10 and 26.69 dB at 12, so a smaller step settles
