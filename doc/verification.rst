@@ -1988,7 +1988,8 @@ Es/N0 is ``dm_snr`` at the superframe starts of tracking.
      - 25.1 to 26.6, 26.9
 
 Before the fix the same 64QAM rungs read 26.2 to 27.5 dB and 24.9 to
-26.0 dB. In the model, 32 angles and the same settling raise the phase
+26.0 dB. Both 64QAM rungs also pass with ``SEED=2`` and ``SEED=3``, with no
+bit error and MON_SNR between 27.4 and 28.6 dB. In the model, 32 angles and the same settling raise the phase
 search output of the 16QAM rungs from 27.08 to 27.76 dB (a) and from 26.68
 to 27.51 dB (c) over seeds 1 to 8, which decode without error either way,
 so the 16QAM cases keep ANGLES and SWITCH_SETTLE at their reset values.
