@@ -1179,10 +1179,9 @@ then. STATUS.CD_NEG stays 0 and the CD_NEG cause is not raised in scan mode.
 Recommended settings
 --------------------
 
-The reset values suit DP-QPSK. For the other formats the host programs
-the fields below before the commit that starts acquisition. The runs
-behind them are given in the verification chapter (SNR loss of DP-64QAM at
-30 dB).
+For DP-16QAM and DP-64QAM the host programs the fields below before the
+commit that starts acquisition. The runs behind the 64QAM rows are given in
+the verification chapter (SNR loss of DP-64QAM at 30 dB).
 
 .. list-table::
    :header-rows: 1
