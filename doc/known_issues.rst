@@ -450,7 +450,7 @@ Weaknesses
   program 32 angles and SWITCH_SETTLE = 32, and with that switch step the
   step budgets of the control chapter sum to 119 clocks more than the
   acquisition target. An angle refined between the winning slot and its
-  neighbours was not tried.
+  neighbours is built in neither the model nor the design.
 
 Mutants
 -------
