@@ -51,7 +51,7 @@ module kb_fs_checker #(
 
   a_dd_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset > 3 && fs_dd_valid |-> $past(cpr_dd_valid, 3));
+      since_reset > 1 && fs_dd_valid |-> $past(cpr_dd_valid, 1));
 
   a_dd_locked :
   assert property (@(posedge clk) disable iff (!rst_n) fs_dd_valid |-> fs_lock);

@@ -19,8 +19,8 @@ const double kPi = 3.141592653589793;
 // loop delays of the small build, in clocks
 const int kTimingDelay = 30;
 const int kBlindDelay = 32;
-const int kDdDelay = 77;
-const int kDecisionReturn = 49;
+const int kDdDelay = 67;
+const int kDecisionReturn = 39;
 const int kSynthLag = 64;
 const int kSynthPeriod = 16;
 // change of the dispersion value to cd_ready, N + L_c + 5 clocks at S = 32

@@ -104,7 +104,7 @@ struct LoopSetup {
   // equalizer and adaptation in double precision, the rest of the chain bit-exact
   bool double_equalizer = false;
   // clocks from an equalizer word to the DD update that it yields
-  int dd_delay = 77;
+  int dd_delay = 67;
   Variants variants;
 };
 

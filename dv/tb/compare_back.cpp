@@ -281,10 +281,10 @@ class FsCompare : public BackCompare {
     if (!s.ret_valid) return;
     int current = -1;
     for (int k = 0; k < int(decisions_.size()); k++)
-      if (decisions_[k].cycle + 3 == cycle) current = k;
+      if (decisions_[k].cycle + 1 == cycle) current = k;
     if (current < 2) {
       if (!return_reported_)
-        mismatch(cycle, out_words_, -1, "fs_dd_valid without cpr_dd words 3, and two more, clocks before", "words",
+        mismatch(cycle, out_words_, -1, "fs_dd_valid without cpr_dd words 1, and two more, clocks before", "words",
                  "none");
       return_reported_ = true;
       return;

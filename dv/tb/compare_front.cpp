@@ -703,7 +703,7 @@ class EaCompare : public Compare {
         syms_(syms),
         points_(4 * syms),
         fft_latency_(syms == 32 ? 13 : 17),
-        decision_return_(syms == 32 ? 49 : 50),
+        decision_return_(syms == 32 ? 39 : 40),
         model_(syms) {}
 
   void sample(Vkb_rx* top, uint64_t cycle) override {

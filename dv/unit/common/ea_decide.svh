@@ -2,7 +2,7 @@
   localparam integer MAX_RETURN = 63;
   localparam real SCALE = real'(1 << SYM_FRAC);
 
-  integer dd_return = 49;
+  integer dd_return = 39;
 
   // decision words on their way back, one slot per clock
   reg [MAX_RETURN-1:0] ret_valid = '0;

@@ -7,4 +7,4 @@ no_inline -module "kb_cpr_window"
 no_inline -module "kb_cpr_unwrap"
 no_inline -module "kb_cpr_anchor"
 no_inline -module "kb_cmul"
-no_inline -module "kb_cordic"
+no_inline -module "kb_fr_phasor"

@@ -2,6 +2,7 @@ dv/unit/cpr_bps/cpr.vlt
 rtl/common/kb_round_sat.v
 rtl/common/kb_cmul.v
 rtl/common/kb_cordic.v
+rtl/units/fr/kb_fr_phasor.v
 rtl/common/kb_ram_1r1w_model.v
 rtl/common/kb_ram_1r1w.v
 rtl/units/cpr/kb_cpr_angles.v

@@ -11,7 +11,7 @@ import gen as cma  # noqa: E402
 BLOCKS = 3000
 CMA_BLOCKS = 2000
 SEED = 3
-DD_RETURN = 49            # clocks from an equalizer word to its decision word, as in the small build
+DD_RETURN = 39            # clocks from an equalizer word to its decision word, as in the small build
 MU_SHIFT = 7
 MU_DD_SHIFT = 7
 MSE_BOUND = 0.01

@@ -7,7 +7,7 @@ module tb_fs_sync;
   localparam int MAX_WORDS = 1024;
   localparam int MAX_SYMS = 12 * 64 * S;
   localparam int FS_LAT = 7;
-  localparam int INV_LAT = 3;
+  localparam int INV_LAT = 1;
   localparam int LOOP_LAT = 3;
 
   logic clk = 0;

@@ -428,10 +428,6 @@ module kb_cpr #(
   reg [2*S-1:0] cpr_b1_quad_y;
   reg [2*S-1:0] cpr_b2_quad_x;
   reg [2*S-1:0] cpr_b2_quad_y;
-  reg [S*PH_W-1:0] cpr_b1_phase_x;
-  reg [S*PH_W-1:0] cpr_b1_phase_y;
-  reg [S*PH_W-1:0] cpr_b2_phase_x;
-  reg [S*PH_W-1:0] cpr_b2_phase_y;
   reg [WORD_W-1:0] cpr_b1_word;
   reg [WORD_W-1:0] cpr_b2_word;
   reg [WORD_W-1:0] cpr_b3_word;
@@ -463,23 +459,19 @@ module kb_cpr #(
   endgenerate
 
   always @(posedge clk) begin
-    cpr_b1_info <= cpr_u_info;
-    cpr_b2_info <= cpr_b1_info;
-    cpr_b3_info <= cpr_b2_info;
-    cpr_b1_lanes <= cpr_u_lanes;
-    cpr_b2_lanes <= cpr_b1_lanes;
-    cpr_b3_lanes <= cpr_b2_lanes;
+    cpr_b1_info   <= cpr_u_info;
+    cpr_b2_info   <= cpr_b1_info;
+    cpr_b3_info   <= cpr_b2_info;
+    cpr_b1_lanes  <= cpr_u_lanes;
+    cpr_b2_lanes  <= cpr_b1_lanes;
+    cpr_b3_lanes  <= cpr_b2_lanes;
     cpr_b1_quad_x <= cpr_u_quad_x;
     cpr_b1_quad_y <= cpr_u_quad_y;
     cpr_b2_quad_x <= cpr_b1_quad_x;
     cpr_b2_quad_y <= cpr_b1_quad_y;
-    cpr_b1_phase_x <= cpr_u_phase_x;
-    cpr_b1_phase_y <= cpr_u_phase_y;
-    cpr_b2_phase_x <= cpr_b1_phase_x;
-    cpr_b2_phase_y <= cpr_b1_phase_y;
-    cpr_b1_word <= cpr_u_word;
-    cpr_b2_word <= cpr_b1_word;
-    cpr_b3_word <= cpr_b2_word;
+    cpr_b1_word   <= cpr_u_word;
+    cpr_b2_word   <= cpr_b1_word;
+    cpr_b3_word   <= cpr_b2_word;
     cpr_b1_groups <= cpr_u_groups;
     cpr_b2_groups <= cpr_b1_groups;
     cpr_b3_groups <= cpr_b2_groups;
@@ -522,7 +514,7 @@ module kb_cpr #(
       .sym(cpr_u_sym_x),
       .coef(cpr_u_coef_x),
       .quadrant(cpr_b2_quad_x),
-      .phase(cpr_b2_phase_x),
+      .phase(cpr_u_phase_x),
       .known(cpr_b2_known),
       .format(cpr_b2_info[FORMAT_LSB+:2]),
       .dd_in_valid(cpr_b_valid[1]),
@@ -542,7 +534,7 @@ module kb_cpr #(
       .sym(cpr_u_sym_y),
       .coef(cpr_u_coef_y),
       .quadrant(cpr_b2_quad_y),
-      .phase(cpr_b2_phase_y),
+      .phase(cpr_u_phase_y),
       .known(cpr_b2_known),
       .format(cpr_b2_info[FORMAT_LSB+:2]),
       .dd_in_valid(cpr_b_valid[1]),

@@ -53,7 +53,7 @@ module kb_ea (
   localparam integer GRAD_W = 24;
   localparam integer GRAD_ALIGN = WST_W - (WM_W - WM_FRAC) - ERR_FRAC - XD_FRAC;
   localparam integer TAG_AW = 7;
-  localparam integer DD_RETURN = (S == 128) ? 50 : 49;
+  localparam integer DD_RETURN = (S == 128) ? 40 : 39;
   localparam integer GEN_W = 4;
   localparam integer SEED_HOLD = 63;
   localparam integer ERR_LATENCY = 4;

@@ -17,7 +17,7 @@ module kb_ea_dd (
   parameter integer ERR_W = 16;
   parameter integer ERR_FRAC = 11;
   parameter integer AW = 7;
-  parameter integer RETURN = 49;
+  parameter integer RETURN = 39;
 
   `include "kb_build.vh"
   `include "kb_widths.vh"
