@@ -746,19 +746,27 @@ static int dd_loop(int argc, char** argv, const Options& opt) {
   const int grad_lag = best_lag(hit, tried, &grad_share);
 
   // W step, round(G 2^-(MU_DD - 6)) half up, seen on the register a clock or more later
+  // The first 2,048 DD blocks run at the entry step, which the window can still overlap, so a step
+  // at either shift counts.
   std::fill(hit.begin(), hit.end(), 0);
   std::fill(tried.begin(), tried.end(), 0);
-  const int shift = int(probe.get("mu_dd", 0, 5) & 31) - 6;
+  const int mu_dd = int(probe.get("mu_dd", 0, 5) & 31);
+  const int entry_mu = mu_dd >= 10 ? mu_dd - 2 : std::min(mu_dd, 8);
+  const int shifts[2] = {mu_dd - 6, entry_mu - 6};
   const bool rate = (probe.get("nu", 0, 5) & 31) != 0;
   for (int t = kStageLag; t + 1 < kClocks && !rate; t++) {
     for (int lag = 1; lag < 8; lag++) {
       const LoopClock& g = h[t - lag];
       if (!g.grad || h[t - 1].apply) continue;
-      bool same = true;
-      for (int part = 0; part < 2; part++) {
-        const int64_t scaled = (g.grad0[part] * 2) >> shift;
-        const int64_t step = (scaled >> 1) + (scaled & 1);
-        same = same && (h[t].w0[part] - h[t - 1].w0[part] == step);
+      bool same = false;
+      for (int shift : shifts) {
+        bool all = true;
+        for (int part = 0; part < 2; part++) {
+          const int64_t scaled = (g.grad0[part] * 2) >> shift;
+          const int64_t step = (scaled >> 1) + (scaled & 1);
+          all = all && (h[t].w0[part] - h[t - 1].w0[part] == step);
+        }
+        same = same || all;
       }
       tried[lag]++;
       if (same) hit[lag]++;
