@@ -86,7 +86,7 @@ covers the finding, or says that it has not been run.
      - DD loop budget of 46 clocks at both builds with the DD error taken
        ahead of pilot anchoring and the slip buffer. RDE is the fallback
        tracking mode.
-     - Not met. Top-level ``dd_loop`` measures the DD loop at 77 clocks, of which the decision return from the back end is 49 (known issues). ``gain_max`` and ``stab_dd_rate`` show DD stable at its largest step and with the rate term inside the register rule. Top-level ``tracking_16qam_dd`` and ``tracking_16qam_rde`` (``make -C dv/tb long``) not passing
+     - Not met. Top-level ``dd_loop`` measures the DD loop at 67 clocks, of which the decision return from the back end is 39 (known issues). ``gain_max`` and ``stab_dd_rate`` show DD stable at its largest step and with the rate term inside the register rule. Top-level ``tracking_16qam_dd`` and ``tracking_16qam_rde`` (``make -C dv/tb long``) not passing
    * - DR-9
      - A constraint pass snapshots W, a restart seeds W ten blocks later, and
        the pass adds a full-size difference to the fresh seed.
@@ -182,7 +182,7 @@ covers the finding, or says that it has not been run.
      - The 46-clock budget stands at both builds. The DD error path is
        shortened, or RDE is the 16QAM tracking mode. The target is judged at
        the recommended gains and stability at the largest gain separately.
-     - Not met. ``dd_loop`` (``make -C dv/tb run``) measures 77 clocks. In the closed-loop model DD at 77 clocks loses tracking under the rotation at every rate term tried, and at 46 clocks it tracks with a penalty of 0.23 dB against the static link at the cases' gains, with a rate term above the register rule (verification chapter). ``tracking_16qam_dd`` and ``tracking_16qam_rde`` (``make -C dv/tb long``) not passing (known issues)
+     - Not met. ``dd_loop`` (``make -C dv/tb run``) measures 67 clocks. In the closed-loop model DD at 77 clocks loses tracking under the rotation at every rate term tried, and at 46 clocks it tracks with a penalty of 0.23 dB against the static link at the cases' gains, with a rate term above the register rule (verification chapter). ``tracking_16qam_dd`` and ``tracking_16qam_rde`` (``make -C dv/tb long``) not passing (known issues)
    * - DR-20
      - Frame lock needs two superframes. At a superframe of 750 words a
        budget of 1,000 clocks fails two times in three, and every failure

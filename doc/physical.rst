@@ -751,7 +751,7 @@ group of eight or nine macros, the counters and the macro address pins have
 more than 2,000 ps of slack, and the worst path of the run is the port to
 port path through the error subtraction. The counters add 161 flops and
 2,650 cells, the store keeps its 97 macros, and the words are written and
-read on the same clocks as before, so the DD loop keeps its 77 clocks at
+read on the same clocks as before, so the DD loop kept its length at
 the small build (``dd_loop``). The address nets still carry up to nine
 macro loads each without buffers, and a placement to time them buffered has
 not been run. An earlier placement of ``kb_ea_dd`` at the large build

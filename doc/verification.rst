@@ -230,7 +230,7 @@ does. A run of 500,000 symbols takes about one second of CPU time.
      - 30 clocks from a block to the delay register, synthesizer word every
        16 clocks
    * - Equalizer loop
-     - 32 clocks in CMA and RDE, 77 in DD with the decision return of 49.
+     - 32 clocks in CMA and RDE, 67 in DD with the decision return of 39.
        ``--dd-delay`` sets the DD loop from 30 to 96 clocks by changing
        the decision return alone
    * - Dispersion coefficients
@@ -2665,7 +2665,7 @@ back-end comparison is called from the same hook.
      - ``eq_x``, ``eq_y``, the spectrum of the same block, ``fs_dd`` words, ``seq_ea_mode``, ``seq_ea_seed``, ``fs_lock``, ``ea_singular``, EQ, EQ_CONS, EQ_ADAPT, FFT_ERR and FFT_CONS fields, and ``ea_w`` as read by the constraint pass
      - ``ea_w``
      - 24-bit W and V words of the chapter with the constraint pass, tap centring and Y-row re-seed, top 16 bits within 1 LSB
-     - Blind gradient 17 clocks after ``eq_valid``, DD gradient 15 clocks after ``fs_dd_valid`` (21 and 19 at the large build), each decision paired with the equalizer word 49 clocks (50 at the large build) before it
+     - Blind gradient 17 clocks after ``eq_valid``, DD gradient 15 clocks after ``fs_dd_valid`` (21 and 19 at the large build), each decision paired with the equalizer word 39 clocks (40 at the large build) before it
 
 The output power bound covers the CMA fixed point of DP-QPSK down to an
 Es/N0 of 8 dB (0.80) and decision-directed operation up to 20 dB. After a
@@ -4733,7 +4733,7 @@ learned to name the step of a timeout that returns to CMA. The model checks
        CENTER_WIN 1, on a tap-centre fault, and returned to CMA. Each tracked
        again and decoded without bit error.
    * - ``dd_loop``
-     - Fails. The DD loop measures 77 clocks against 46.
+     - Fails. The DD loop measures 67 clocks against 46.
    * - ``ladder_c``, ``ladder_d``, ``ladder_e``, ``ladder_f``, ``ladder_a_16qam``, ``ladder_c_16qam``, ``ladder_k16``, ``ladder_k48``, ``slip_last_pilot``, ``slip_last_pilot_k256``, ``stab_rde``, ``stab_dd_rate``, ``settle_a``
      - Pass (corner list). Rungs (c) to (f) track after 201,600 to 214,464
        symbols with no bit error, and ``ladder_d`` agrees with every

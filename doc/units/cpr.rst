@@ -177,11 +177,15 @@ Decision tap
 ------------
 
 The derotated symbol before the quadrant turn is sliced per part, and
-training and pilots again on the QPSK level. The decision is rotated back in
-``kb_cordic`` (rotation mode, 12 bits) by the phase
-``round(8192 n / B) + fr_nco`` in units of 2^-16 turn, modulo a full turn.
-The quadrant is left out because a decision on a square grid turned by a
-quarter turn and turned back by the same quarter turn is unchanged.
+training and pilots again on the QPSK level. The decision is rotated back by
+the phase ``round(8192 n / B) + fr_nco`` in units of 2^-16 turn, modulo a
+full turn. The phasor of that phase comes from ``kb_fr_phasor`` (14 bits, 12
+fraction bits), which starts with the search derotation and is ready with
+the slicer. The decision turned by -j is multiplied by the phasor with its
+parts swapped in ``kb_cmul`` (shift of 12, 12-bit result), which gives the
+decision times ``exp(j phase)`` without a negation. The quadrant is left out
+because a decision on a square grid turned by a quarter turn and turned back
+by the same quarter turn is unchanged.
 
 .. list-table:: Decision levels in units of 2^-9
    :header-rows: 1
@@ -281,8 +285,8 @@ Latency
      - Small build (S = 32)
      - Large build (S = 128)
    * - ``fr_valid`` to ``cpr_dd_valid``
-     - 28 clocks, measured
-     - 29 clocks, from the stage count
+     - 20 clocks, measured
+     - 21 clocks, from the stage count
    * - ``fr_valid`` to ``cpr_valid``
      - 91 clocks, measured
      - 44 clocks, from the stage count
@@ -322,7 +326,7 @@ boundary. The largest step seen was 1/32 turn, one test angle at B = 8.
        phase ramp and phase noise, and pauses in ``fr_valid`` in two of them,
        and QPSK at 12 dB with a phase error bound below the noise, where
        ``cpr_lock`` must stay low
-     - Pass. Every word matches, the decision tap is within 0.65 LSB, and at
+     - Pass. Every word matches, the decision tap is within 0.84 LSB, and at
        most 0.02% of the symbols are off by more than 45 degrees.
    * - ``cpr_bps``, format switch
      - QPSK to 16QAM at Es/N0 20 dB on the first training word of a

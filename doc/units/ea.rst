@@ -275,7 +275,7 @@ radius in both modes.
 The DD error is (d - y) shifted left by 2, which is exact in 16 bits with 11
 fraction bits. A ``fs_dd_valid`` word carries the decisions of the equalizer
 word that left the equalizer a fixed number of clocks earlier (the decision
-return). The return is 49 clocks at the small build and 50 clocks at the
+return). The return is 39 clocks at the small build and 40 clocks at the
 large build, the latter from the stage counts. The unit writes the equalizer
 word and its block number into a 128-word RAM on every clock. The RAM is
 read on every clock at the entry written one clock less than the return
@@ -1074,8 +1074,8 @@ Latency and loop delay
      - 4
      - 4
    * - Decision return, outside the unit
-     - 49
-     - 50
+     - 39
+     - 40
    * - DD error
      - 0
      - 0
@@ -1092,8 +1092,8 @@ Latency and loop delay
      - 32
      - 40
    * - Loop delay, DD
-     - 77
-     - 86
+     - 67
+     - 76
 
 The loop delay is counted from the clock on which a block meets W at the
 butterfly to the first block that meets the W updated by its gradient. The
@@ -1109,9 +1109,10 @@ located in the data that the probe ``kb_ea_probe`` sees, over 3,000 clocks:
 the decision return by the correlation of the decisions with earlier
 equalizer words, the DD error as d - y, the error transform by its DC bin,
 the gradient as an exact product with an 8-bit Gaussian integer, and the W
-step as the rounded and shifted gradient. The equalizer latency is the
-figure of ``ea_ctl``. The test fails while the loop is above the 46-clock
-budget.
+step as the rounded and shifted gradient. The W step is taken at MU_DD or
+at the entry step, because the measurement can start within the first
+2,048 DD blocks. The equalizer latency is the figure of ``ea_ctl``. The
+test fails while the loop is above the 46-clock budget.
 
 .. list-table::
    :header-rows: 1
@@ -1132,7 +1133,7 @@ budget.
      - 1
      - 64
      - 79
-   * - DD error on the return clock (as built)
+   * - DD error on the return clock
      - 49
      - 0
      - 10
@@ -1140,17 +1141,197 @@ budget.
      - 1
      - 62
      - 77
+   * - Phase put back by a phasor product, return rotation in one clock
+       (as built)
+     - 39
+     - 0
+     - 10
+     - 2
+     - 1
+     - 52
+     - 67
 
-Every stage was located in all of its blocks, and the correlation peak was
-0.995 against 0.005 at any other lag (``make -C dv/tb run-list
-LIST=dd_loop:dd_loop:dd_loop`` at the small build). The DD loop is 31 clocks
-over its budget. The decision return, which the back end sets, is 49 of the
-77 clocks, so the budget cannot be met from inside this unit. Of the return,
-12 clocks are the frame synchronizer's path with its two-word lane
-rotation, 9 are frequency recovery and 28 are the phase search up to
-``cpr_dd_valid``. A gradient in one clock would save one more clock, but a
-16 x 9 complex product and its 26-bit sum do not fit in the 2.604 ns period
-at the slow corner, so the gradient keeps its two stages.
+Every stage was located in all of its blocks (``make -C dv/tb run-list
+LIST=dd_loop:dd_loop:dd_loop`` at the small build). The correlation peak
+of the decision return was 0.999 against 0.005 at any other lag. The DD
+loop is 21 clocks over its budget. The large build has not run
+``dd_loop``, and its figures come from the stage counts. A gradient in one
+clock would save one more clock, but a 16 x 9 complex product and its
+26-bit sum do not fit in the 2.604 ns period at the slow corner, so the
+gradient keeps its two stages.
+
+Decision return
+~~~~~~~~~~~~~~~
+
+The decision return runs from the equalizer output word through the frame
+synchronizer, frequency recovery and the phase search, and back through
+the frame synchronizer's inverse alignment to ``fs_dd_valid``. Each
+register on that path is listed below. The large build differs only in the
+lane scan of the search window, which has one more register stage. The
+physical design chapter has no timed run of ``kb_fs``, ``kb_fr`` or
+``kb_cpr`` at either build, because their synthesis did not finish within
+the memory limit. The timing column therefore gives the routed ``kb_cmul``
+(16 x 16 bits, at least 452 ps of slack at the slow corner) where a stage
+is such a product, and otherwise the logic that the stage holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Register stage
+     - Before, S = 32
+     - As built, S = 32
+     - As built, S = 128
+     - Logic per clock
+   * - ``kb_fs``
+     - Input register, shared with the correlators
+     - 1
+     - 1
+     - 1
+     - None
+   * - ``kb_fs``
+     - Swap and conjugation
+     - 1
+     - 1
+     - 1
+     - 12-bit negation and a 2:1 multiplexer
+   * - ``kb_fs``
+     - Lane rotation (``kb_fs_rot``)
+     - 1
+     - 1
+     - 1
+     - Barrel shift over three words
+   * - ``kb_fs``
+     - Superframe position and tags
+     - 1
+     - 1
+     - 1
+     - None on the data
+   * - ``kb_fs``
+     - Epoch after the promotion on ``fs_train_word``
+     - 2
+     - 2
+     - 2
+     - None on the data
+   * - ``kb_fs``
+     - Output register
+     - 1
+     - 1
+     - 1
+     - None
+   * - ``kb_fs``
+     - Lane rotations there and back, together
+     - 2
+     - 2
+     - 2
+     - Two whole words
+   * - ``kb_fr``
+     - Wait for the NCO phasor
+     - 7
+     - 7
+     - 7
+     - None on the data
+   * - ``kb_fr``
+     - NCO derotation (``kb_cmul``, 12 x 14)
+     - 2
+     - 2
+     - 2
+     - Routed ``kb_cmul``
+   * - ``kb_cpr``
+     - Input register of the search
+     - 1
+     - 1
+     - 1
+     - None
+   * - ``kb_cpr``
+     - Test-angle products, candidates, distances, squares
+       (``kb_cpr_score``)
+     - 4
+     - 4
+     - 4
+     - 10 x 9 products, then one add, compare or 5 x 5 square a stage
+   * - ``kb_cpr``
+     - Lane prefix sums (``kb_cpr_window``)
+     - 2
+     - 2
+     - 3
+     - Three 16-bit adds in series a stage
+   * - ``kb_cpr``
+     - Next word for the window, then the current word
+     - 2
+     - 2
+     - 2
+     - One 16-bit add
+   * - ``kb_cpr``
+     - Window edges, then the window sum
+     - 2
+     - 2
+     - 2
+     - Shift select, then one 16-bit subtraction
+   * - ``kb_cpr``
+     - Least window over 32 slots (``kb_cpr_winner``)
+     - 3
+     - 3
+     - 3
+     - Two 16-bit compares a stage
+   * - ``kb_cpr``
+     - Coefficient and phase of the winning slot
+     - 1
+     - 1
+     - 1
+     - 32:1 multiplexer and a 16-bit add
+   * - ``kb_cpr``
+     - Search derotation (``kb_cmul``, 12 x 12)
+     - 2
+     - 2
+     - 2
+     - Routed ``kb_cmul``
+   * - ``kb_cpr``
+     - Slicer
+     - 1
+     - 1
+     - 1
+     - Three 12-bit compares
+   * - ``kb_cpr``
+     - Carrier phase put back
+     - 10 (``kb_cordic``)
+     - 2 (``kb_cmul``, 12 x 14)
+     - 2
+     - Routed ``kb_cmul``
+   * - ``kb_fs``
+     - Inverse alignment (``kb_fs_inv``)
+     - 3
+     - 1
+     - 1
+     - 12-bit negation, 2:1 multiplexer and the barrel shift
+   * -
+     - Decision return
+     - 49
+     - 39
+     - 40
+     -
+
+Two stages were taken out. The carrier phase is now put back by a complex
+product with the phasor of the same phase from ``kb_fr_phasor``, whose
+three clocks run beside the search derotation and the slicer. The
+decision is held turned by -j and the phasor with its parts swapped, so the
+product needs no negation. The inverse alignment undoes conjugation and
+swap on the ``cpr_dd`` flops and rotates in the same clock, because the
+settings are fixed while the frame is locked. Every other stage in the
+table is shared with the main data path, which the other units and the
+reference model depend on, or holds an operation that fills its clock.
+
+The budget leaves 18 clocks for the decision return at the small build
+(46 less 15 and 13) and 10 at the large build (46 less 19 and 17). The
+phase search alone, from its input register to the decision, takes 20
+clocks at the small build and 21 at the large build, so no return through
+the present search can meet the budget. A side path in the equalizer's own
+lane order would avoid every stage of ``kb_fs`` (12 clocks with the lane
+rotations) and the wait for the NCO phasor, which can be computed ahead of
+its word. With its own NCO derotation of 2 clocks it would still take 22
+clocks at the small build and 23 at the large build. The rest must come
+from a shorter search window and minimum search in that path, 4 clocks at
+the small build and 13 at the large build.
 
 Loop analysis
 -------------
@@ -1162,7 +1343,7 @@ which the identity gives unit output power with the reset scale fields),
 the floating-point model of the loop gives 1.25 < lambda < 2.5 for CMA,
 from a stable run at mu = 2^-6 and a divergent one at mu = 2^-5 with
 D = 36 and 40. The loop is stable for g < 2 sin(pi / (2 (2D + 1))), which
-is 0.048 at D = 32, 0.039 at D = 40, 0.020 at D = 77 and 0.018 at D = 86.
+is 0.048 at D = 32, 0.039 at D = 40, 0.023 at D = 67 and 0.021 at D = 76.
 At the top level the mean bin power of the equalizer input is 2.0 in every
 mode (``ea_stable``), as in the stimulus of the unit tests, so lambda is the
 same there.
@@ -1171,7 +1352,9 @@ At MU = 7 the gain is at most 0.0195, half the limit at D = 40, which leaves
 6 dB of gain margin at the large build and 7.9 dB at the small build.
 MU = 6 is close to the limit at D = 40 and rings in the model, so the
 smallest allowed MU is 7 (``F_EQ_SHIFT_MIN`` = 7). In DD mode the same
-MU_DD = 7 leaves 0.3 dB at D = 77 and is beyond the limit at D = 86 for
+MU_DD = 7 leaves 1.5 dB at D = 67 and 0.4 dB at D = 76. With the decision
+return of 49 clocks the DD loop was 77 clocks at the small build and 86 at
+the large build, where MU_DD = 7 left 0.3 dB and was beyond the limit for
 lambda above 2.3.
 
 With the rate term the loop is of second order. A root search of
@@ -1186,7 +1369,9 @@ MU_DD of at least 8 and NU of at least MU_DD + 8. A commit with DD tracking
 and the rate term on is therefore refused unless NU is at least MU_DD + 10
 (interface chapter). This covers both builds from MU_DD = 8 and the small
 build at MU_DD = 7. The large build at MU_DD = 7 with the rate term is
-outside the root search and is not refused.
+outside the root search and is not refused. The search was made at the DD
+delays of the 49-clock decision return and has not been repeated at 67 and
+76 clocks.
 
 The top-level test ``ea_stable`` runs a cold start with every step of the
 case at its largest gain and reports the equalizer output and the input
@@ -1316,8 +1501,8 @@ the gradient lose nothing measurable in 16QAM.
 
 The step sizes are therefore set per format by the host. For DP-16QAM and
 DP-64QAM, MU = MU_DD = 8 settles within the acquisition and leaves a loop
-gain margin of 13.9 dB in CMA and 6.4 dB in DD at the small build, and
-12.0 and 5.4 dB at the large build (Loop analysis). The QAM cases of
+gain margin of 13.9 dB in CMA and 7.5 dB in DD at the small build, and
+12.0 and 6.4 dB at the large build (Loop analysis). The QAM cases of
 ``ladder_a`` and ``ladder_c`` program these values.
 
 .. list-table::
@@ -1480,13 +1665,13 @@ stores in the test's ``check.py``.
        of the span constraint the cost was 0.0185, and before the seed was
        cut to the signal band 0.0141
    * - ``ea_dd``
-     - 2,000 blocks of CMA, then DD with decisions returned 49 clocks after
+     - 2,000 blocks of CMA, then DD with decisions returned 39 clocks after
        each equalizer word. From the switch on, the decision phase is held at
        the last CMA phase plus 0.2 rad, which CMA cannot follow. Decision MSE
        over the last 256 blocks below 0.01, phase left of the step below
        0.05 rad on both polarizations, power within 5% of 1, ``ea_conv`` high
-     - Pass, MSE 0.00011 (model 0.00023), phase left 0.0001 and 0.0009 rad
-       (model -0.0001 and 0.0002)
+     - Pass, MSE 0.00017 (model 0.00028), phase left -0.0005 and -0.0001
+       rad (model -0.0003 and 0.0000)
    * - ``ea_rde``
      - 16QAM, 3,000 blocks of CMA and 1,000 of RDE. Mean (\|y\|^2 - r^2)^2
        to the nearest ring r over the last 256 blocks below 0.01, power
@@ -1510,8 +1695,8 @@ stores in the test's ``check.py``.
        CMA, the earliest end that the settling rule allows, then 1,536 of
        DD. Decision SNR over the last 256 blocks at least 8.0 dB
        (Es/N0 less 1 dB) and at most 0.5 dB below the floating-point loop
-     - Pass, 9.32 dB (model 9.31 dB) from 5.71 dB at the end of CMA.
-       Without the entry step the model reaches 6.29 dB, so the test fails
+     - Pass, 9.33 dB (model 9.31 dB) from 5.71 dB at the end of CMA.
+       Without the entry step the model reaches 6.31 dB, so the test fails
        on a design that keeps 2^-10 from the switch
    * - ``ea_ctl``
      - Loop delay out of reset and after a reset in mid-traffic with traffic on
@@ -1594,7 +1779,7 @@ polarization. From block 2,500 the check runs at SING_THRESH = 32.
    * - ``ea_noise``
      - Decision MSE of the RTL in DD at MU_DD = 10 on a 30 dB link at most
        0.5 dB above the floating-point loop (see Coefficient noise)
-     - Pass, MSE 0.00140 (model 0.00148, bound 0.00166), output power 0.9994
+     - Pass, MSE 0.00140 (model 0.00148, bound 0.00166), output power 0.9996
 
 At the top level the DD loop is measured by ``dd_loop``, the largest gains
 by ``gain_max``, ``rate_max``, ``stab_dd_rate`` and ``stab_rde`` (Loop
@@ -1606,7 +1791,7 @@ analysis) and the spans by ``span_8``, ``span_16`` and ``span_32``.
    * - Test
      - Result
    * - ``dd_loop``
-     - Fail, DD loop 77 clocks against the budget of 46
+     - Fail, DD loop 67 clocks against the budget of 46
    * - ``stab_rde``
      - Pass
    * - ``gain_max``

@@ -235,16 +235,18 @@ carried by the training word itself and by every later word.
 Decision path
 -------------
 
-``cpr_dd_x`` and ``cpr_dd_y`` are in output order. They are registered, each
-is rotated by ``2S - D`` symbols with the same rotator, conjugated where its
-output was conjugated, and swapped back, so ``fs_dd_x`` is in ``eq_x`` order.
-The path takes 3 clocks. Because the forward and the inverse rotation add up
-to exactly 2S symbols, a symbol returns on its own lane two words later than
-the pipeline latency alone, whatever D is:
+``cpr_dd_x`` and ``cpr_dd_y`` are in output order. Each is conjugated where
+its output was conjugated and swapped back, then rotated by ``2S - D``
+symbols of its output with the same rotator, so ``fs_dd_x`` is in ``eq_x``
+order. Conjugation and swap come first and share the rotator's clock,
+because their settings are fixed while the unit is locked, so the path takes
+1 clock. Because the forward and the inverse rotation add up to exactly 2S
+symbols, a symbol returns on its own lane two words later than the pipeline
+latency alone, whatever D is:
 
 .. code-block:: text
 
-   round trip eq_x -> fs_dd_x = 7 + 3 + 2 + (clocks from fs_valid to cpr_dd_valid)
+   round trip eq_x -> fs_dd_x = 7 + 1 + 2 + (clocks from fs_valid to cpr_dd_valid)
 
 The adaptation unit aligns the returned decisions with its stored equalizer
 output by that constant. The rotator needs the two words before the one it
@@ -282,7 +284,7 @@ and known value against the model, as well as ``fs_skew`` at the lock and
 while unlocked, ``fs_sof``, the lead of
 ``fs_train_word``, the epoch switch on the training word and the flags. Every
 returned decision word must be the next equalizer word in order, and with a
-word on every clock it must also arrive exactly 15 clocks after it (a
+word on every clock it must also arrive exactly 13 clocks after it (a
 3-clock loop from ``fs_valid`` to ``cpr_dd_valid``). ``kb_fs_checker`` is
 bound to the unit and checks that output and decisions only leave while
 locked, that the pulse leads a superframe start, that the start word is

@@ -126,7 +126,7 @@ unless stated.
 | CMA on a static channel, random SOP, DGD 2 T, span 16 | cost 0.0008 (model 0.0013) | `make unit T=ea_cma` |
 | CMA with the symbol centres on the odd samples, 30 dB, span 16 | cost 0.0023 (model 0.0024, bound 0.020), output power 0.996, `ea_conv` after 5,138 blocks | `make unit T=ea_phase` |
 | CMA then DD in DP-16QAM at 30 dB, MU = MU_DD = 8 | output 28.7 dB (model 28.3 dB) | `make unit T=ea_qam` |
-| CMA then DD in DP-QPSK at 9 dB, MU = MU_DD = 10, with the DD entry step | 9.32 dB (model 9.31 dB) | `make unit T=ea_entry` |
+| CMA then DD in DP-QPSK at 9 dB, MU = MU_DD = 10, with the DD entry step | 9.33 dB (model 9.31 dB) | `make unit T=ea_entry` |
 | DGD monitor on model taps, 0 to a quarter of spans 8, 16 and 32, frame skew up to 4 symbols, free content beyond 0.45 R_s | within 1 T/256 of the rule in floating point, at most 23 T/256 from the DGD | `make unit T=ea_dgd` |
 | CMA settling rule on synthetic cost traces | pass | `make unit T=ea_pow` |
 | Span constraint pass against the model | taps outside the span at most 2.7e-4, inside within 3.9e-4 | `make unit T=ea_cons` |
@@ -159,7 +159,7 @@ unless stated.
 | Timing loop delay, small build | 30 clocks (budget 32) | `make -C dv/tb run` (`tr_delay`) |
 | Timing loop at its largest gains, 20 dB, 50 ppm | lock held, mean delay 0.032 sample | `make -C dv/tb run` (`tr_gain_max`) |
 | Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
-| DD equalizer loop delay, small build | 77 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
+| DD equalizer loop delay, small build | 67 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
 | Fixed-point accuracy in the closed-loop model, Es/N0 at BER 1e-2, fixed point less double precision (equalizer and adaptation), seeds 1 to 4 | +0.001 dB (QPSK), -0.001 dB (16QAM), -0.022 dB (64QAM), each within 0.011 dB at 95 % (target 0.2 dB, the design was not run); against theory 0.36, 0.54 and 1.01 dB | `make -C dv/model run CASES=awgn_<format> SEEDS=1-4 ARGS="--skip 16 --frames 150 --sweep <points>"`, with and without `--double` |
 | DP-16QAM tracking penalty in the closed-loop model, 1 Mrad/s and 500 kHz, against the static link at the case gains, seeds 1 to 4 | case gains: tracking lost in DD and RDE at every DD delay from 32 to 77 clocks (target 0.5 dB, missed); with the rate term, DD 0.45, 0.23 and 0.27 dB at 32, 46 and 64 clocks (MU_DD = 7), lost at 77 clocks (MU_DD = 7, NU = 17), 0.48 dB at 77 clocks with MU_DD = 8 and NU = 15, all outside the register rules; RDE 0.57 dB at NU = 15 | `make -C dv/model run CASES="track_16qam_dd track_16qam_rde" SEEDS=1-4 ARGS="--skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9 --dd-delay <D> --field MU_DD=<M> --field NU=<N>"`, with and without `--static` |
 | SOP rotation and phase noise of the channel emulator at 1 Mrad/s and 500 kHz | 1.00017 Mrad/s about the drawn axis (0.99998 without phase noise), linewidth 483 kHz | `make -C dv/model sop` |
