@@ -83,6 +83,7 @@ DoubleEqualizer::DoubleEqualizer(int syms)
 
 void DoubleEqualizer::seed() {
   w_.assign(4 * points_, 0);
+  v_.assign(4 * points_, 0);
   for (int k = 0; k < points_; k++) {
     const int bin = k < points_ / 2 ? k : k - points_;
     if (std::abs(bin) > 9 * points_ / 32) continue;
@@ -134,7 +135,7 @@ std::complex<double> DoubleEqualizer::blind_error(std::complex<double> y, unsign
   return y * (radius - power) / 65536.0;
 }
 
-void DoubleEqualizer::update(unsigned mu, unsigned scale, const Dvec error[2], const Cvec& spec_x,
+void DoubleEqualizer::update(unsigned mu, unsigned nu, unsigned scale, const Dvec error[2], const Cvec& spec_x,
                              const Cvec& spec_y) {
   const int half = points_ / 2;
   const Cvec* spectra[2] = {&spec_x, &spec_y};
@@ -145,10 +146,15 @@ void DoubleEqualizer::update(unsigned mu, unsigned scale, const Dvec error[2], c
     half_forward_.reference(block, scale, spectrum[p]);
   }
   const double step = std::ldexp(1.0, -(int(std::max(mu, 6u)) - 6)) / (64.0 * 256.0);
+  const double rate = nu ? std::ldexp(1.0, -(int(std::max(nu, 6u)) - 6)) / (64.0 * 256.0) : 0.0;
   for (int a = 0; a < 2; a++)
     for (int b = 0; b < 2; b++)
-      for (int k = 0; k < points_; k++)
-        w_[(2 * a + b) * points_ + k] += spectrum[a][k % half] * std::conj(to_complex((*spectra[b])[k], 1)) * step;
+      for (int k = 0; k < points_; k++) {
+        const int index = (2 * a + b) * points_ + k;
+        const std::complex<double> g = spectrum[a][k % half] * std::conj(to_complex((*spectra[b])[k], 1));
+        w_[index] += g * step + v_[index];
+        v_[index] = nu ? v_[index] + g * rate : 0.0;
+      }
 }
 
 void DoubleEqualizer::coefficients(Cvec& w) const {
@@ -157,14 +163,15 @@ void DoubleEqualizer::coefficients(Cvec& w) const {
 }
 
 void DoubleEqualizer::taps(int set, Dvec& out) const {
-  const Dvec spectrum(w_.begin() + set * points_, w_.begin() + (set + 1) * points_);
+  const Dvec& store = set < 4 ? w_ : v_;
+  const Dvec spectrum(store.begin() + (set % 4) * points_, store.begin() + (set % 4 + 1) * points_);
   inverse_.reference(spectrum, (1u << 12) - 1, out);
 }
 
 void DoubleEqualizer::constrain(int span, int shift) {
   const int low = -(span / 2);
   const int high = span - 1 - span / 2;
-  for (int set = 0; set < 4; set++) {
+  for (int set = 0; set < 8; set++) {
     Dvec t, kept(points_), spectrum;
     taps(set, t);
     for (int n = 0; n < points_; n++) {
@@ -172,7 +179,8 @@ void DoubleEqualizer::constrain(int span, int shift) {
       if (tap >= low && tap <= high) kept[n] = t[(tap + 2 * shift + points_) % points_];
     }
     forward_.reference(kept, 0, spectrum);
-    std::copy(spectrum.begin(), spectrum.end(), w_.begin() + set * points_);
+    Dvec& store = set < 4 ? w_ : v_;
+    std::copy(spectrum.begin(), spectrum.end(), store.begin() + (set % 4) * points_);
   }
 }
 
@@ -180,6 +188,8 @@ void DoubleEqualizer::reseed_y() {
   for (int k = 0; k < points_; k++) {
     w_[2 * points_ + k] = -std::conj(w_[points_ + k]);
     w_[3 * points_ + k] = std::conj(w_[k]);
+    v_[2 * points_ + k] = 0;
+    v_[3 * points_ + k] = 0;
   }
 }
 
@@ -791,7 +801,7 @@ void Receiver::clock_equalizer(const Cvec& spec_x, const Cvec& spec_y) {
         config.mu = unsigned(state_ == SEQ_CMA && setup_.variants.acq_mu ? setup_.variants.acq_mu : field("MU"));
       }
       if (setup_.double_equalizer)
-        exact_.update(config.mu, config.fft_scale, u.exact, u.spectrum[0], u.spectrum[1]);
+        exact_.update(config.mu, config.nu, config.fft_scale, u.exact, u.spectrum[0], u.spectrum[1]);
       else
         adaptation_.update(config, u.error[0], u.error[1], u.spectrum[0], u.spectrum[1], nullptr);
     }

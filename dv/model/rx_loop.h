@@ -75,11 +75,13 @@ class DoubleEqualizer {
   void seed();
   void block(unsigned scale, const front::Cvec& x, const front::Cvec& y, Dvec out[2]) const;
   static std::complex<double> blind_error(std::complex<double> y, unsigned format, bool rde);
-  void update(unsigned mu, unsigned scale, const Dvec error[2], const front::Cvec& spec_x, const front::Cvec& spec_y);
+  void update(unsigned mu, unsigned nu, unsigned scale, const Dvec error[2], const front::Cvec& spec_x,
+              const front::Cvec& spec_y);
   // w rounded to the 13 fraction bits of ea_w, for the tests that read it
   void coefficients(front::Cvec& w) const;
+  // sets 4 to 7 are the rate term V
   void taps(int set, Dvec& out) const;
-  // cut every set to the span after a shift of two taps per step
+  // cut every set of W and V to the span after a shift of two taps per step
   void constrain(int span, int shift);
   void reseed_y();
 
@@ -91,6 +93,7 @@ class DoubleEqualizer {
   front::BlockFft forward_;
   front::BlockFft inverse_;
   Dvec w_;
+  Dvec v_;
 };
 
 struct LoopSetup {
