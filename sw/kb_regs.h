@@ -350,7 +350,9 @@
 #define KB_RULE_SYN_KP_BELOW_TR_KP 4
 #define KB_RULE_SYN_KI_OFFSET 2
 #define KB_RULE_NU_ABOVE_MU 6
-#define KB_RULE_NU_ABOVE_MU_DD 10
+#define KB_RULE_MU_DD_RATE_MIN 8
+#define KB_RULE_NU_ABOVE_MU_DD_S32 7
+#define KB_RULE_NU_ABOVE_MU_DD_S128 8
 
 /* MON_FO in kHz is fr_freq * KB_MON_FO_SCALE >> (25 - log2 of symbols per clock) */
 #define KB_MON_FO_SCALE 3000

@@ -188,7 +188,8 @@ bool RegFile::commit_allowed() const {
   if (field("SYN_KI_ACQ") < 2 * field("SYN_KP_ACQ") - 2) return false;
   if (nu == F_NU_OFF) return true;
   if (nu < field("MU") + 6) return false;
-  return field("TRACK_RDE") == 1 || nu >= field("MU_DD") + 10;
+  if (field("TRACK_RDE") == 1) return true;
+  return field("MU_DD") >= 8 && nu >= field("MU_DD") + (syms > 32 ? 8 : 7);
 }
 
 bool RegFile::known(uint32_t addr) const {

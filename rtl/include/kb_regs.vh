@@ -310,7 +310,9 @@ localparam integer F_CENTER_WIN_MAX = 16;
 localparam integer RULE_SYN_KP_BELOW_TR_KP = 4;
 localparam integer RULE_SYN_KI_OFFSET = 2;
 localparam integer RULE_NU_ABOVE_MU = 6;
-localparam integer RULE_NU_ABOVE_MU_DD = 10;
+localparam integer RULE_MU_DD_RATE_MIN = 8;
+localparam integer RULE_NU_ABOVE_MU_DD_S32 = 7;
+localparam integer RULE_NU_ABOVE_MU_DD_S128 = 8;
 
 // MON_FO is fr_freq * MON_FO_SCALE >> MON_FO_SHIFT in kHz, with the symbol rate S * 384 MHz
 localparam integer MON_FO_SCALE = 3000;

@@ -466,7 +466,7 @@ module tb_ctl #(
     rde = set[R_MODE][4];
     return syn_kp >= tr_kp - 4 && syn_ki >= 2 * syn_kp - 2 && syn_kp_acq >= tr_kp_acq - 4 &&
         syn_ki_acq >= 2 * syn_kp_acq - 2 && (nu == 0 || nu >= mu + 6) &&
-        (nu == 0 || rde || nu >= mu_dd + 10);
+        (nu == 0 || rde || (mu_dd >= 8 && nu >= mu_dd + (S > 32 ? 8 : 7)));
   endfunction
 
   // redraw the gains of a random set until the rules hold
@@ -487,8 +487,8 @@ module tb_ctl #(
     syn_ki = $urandom_range(2 * syn_kp - 2 < 1 ? 1 : 2 * syn_kp - 2, 24);
     set[R_TR_ACQ] = (32'(syn_ki) << 24) | (32'(syn_kp) << 16) | (set[R_TR_ACQ] & 32'h0000_0100) | 32'(tr_kp);
     mu = $urandom_range(7, 18);
-    mu_dd = $urandom_range(7, 14);
-    nu = $urandom_range(0, 1) ? 0 : $urandom_range((mu + 6 > mu_dd + 10) ? mu + 6 : mu_dd + 10, 24);
+    mu_dd = $urandom_range(8, 14);
+    nu = $urandom_range(0, 1) ? 0 : $urandom_range((mu + 6 > mu_dd + 8) ? mu + 6 : mu_dd + 8, 24);
     set[R_EQ] = (set[R_EQ] & 32'h0000_003F) | (32'(mu_dd) << 24) | (32'(nu) << 16) | (32'(mu) << 8);
   endfunction
 

@@ -47,6 +47,9 @@ module kb_ctl_regs #(
   localparam integer WORD_W = 32;
   localparam integer SNAP_WORDS = SNAP_W / WORD_W;
 
+  // the DD loop of the large build is nine clocks longer, so its rate term needs one more step
+  localparam integer NU_ABOVE_MU_DD = (SYMS_PER_CLK > 32) ? RULE_NU_ABOVE_MU_DD_S128 : RULE_NU_ABOVE_MU_DD_S32;
+
   localparam [31:0] BUILD_VALUE = (SYMS_PER_CLK << BUILD_SYMS_LSB) |
       (LOG2_NFFT << BUILD_LOG2_NFFT_LSB) | (CD_MAX_PSNM << BUILD_CD_MAX_LSB);
 
@@ -299,7 +302,8 @@ module kb_ctl_regs #(
       ({27'd0, stage_syn_ki_acq} + RULE_SYN_KI_OFFSET >= {26'd0, stage_syn_kp_acq, 1'b0}) &&
       (({27'd0, stage_nu} == F_NU_OFF) ||
        (({27'd0, stage_nu} >= {27'd0, stage_mu} + RULE_NU_ABOVE_MU) &&
-        (stage_track_rde || ({27'd0, stage_nu} >= {27'd0, stage_mu_dd} + RULE_NU_ABOVE_MU_DD))));
+        (stage_track_rde || (({27'd0, stage_mu_dd} >= RULE_MU_DD_RATE_MIN) &&
+                             ({27'd0, stage_nu} >= {27'd0, stage_mu_dd} + NU_ABOVE_MU_DD)))));
 
   // CTRL write with a commit that meets one in flight or breaks a rule is refused whole
   assign ctrl_new = pwdata & byte_mask;
