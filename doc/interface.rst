@@ -243,8 +243,8 @@ checked on the staging registers when COMMIT is written:
      - The second rule for the acquisition gains
    * - NU = 0, or NU >= MU + 6
      - Rate term off, or its step at most 1/64 of the tap step
-   * - NU = 0, or TRACK_RDE = 1, or NU >= MU_DD + 10
-     - With DD tracking, the rate term at most 1/1024 of the DD tap step, because the DD loop is longer
+   * - NU = 0, or TRACK_RDE = 1, or MU_DD >= 8 and NU >= MU_DD + 7 (BUILD.SYMS = 32) or MU_DD + 8 (BUILD.SYMS = 128)
+     - With DD tracking and the rate term on, a DD step of at most 2^-8 and a rate term at most 1/128 of it (1/256 at the large build), because the DD loop is longer
 
 Each field is a shift, so the rules compare exponents. The ranges of TR_KP
 and SYN_KP end where the rules end: with SYN_KI at most 24, the second rule
@@ -919,6 +919,51 @@ stop together when either would pass all ones, so their ratio remains the
 pre-FEC bit error ratio of the pilots. The three slip counters count every
 slip, so a clock with a slip on both polarizations adds 2 to MON_SLIPS and
 1 to each of MON_SLIPS_X and MON_SLIPS_Y.
+
+Recommended tracking settings
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The reset values suit DP-QPSK. DP-16QAM and DP-64QAM need larger steps to
+settle within the acquisition, and DP-16QAM needs the rate term to follow
+SOP rotation at 1 Mrad/s. The fields below are programmed with FORMAT and
+every other field is left at its reset value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - TRACK_RDE
+     - MU
+     - MU_DD
+     - NU
+   * - DP-QPSK
+     - 0
+     - 7
+     - 10
+     - 0
+   * - DP-16QAM, small build
+     - 0
+     - 7
+     - 8
+     - 15
+   * - DP-16QAM, large build
+     - 0
+     - 7
+     - 8
+     - 16
+   * - DP-64QAM
+     - 0
+     - 8
+     - 8
+     - 0
+
+The DP-16QAM setting of the small build is the one at which the tracking
+target is judged (verification chapter). The large build cannot take NU =
+15 at MU_DD = 8 (loop rules above), and its setting has not been measured
+under rotation. RDE tracking is not recommended for DP-16QAM, because no
+setting was found that holds tracking on both a rotating and a static link.
+The DP-64QAM setting is the one that the QAM ladder cases program, and
+those cases do not yet pass (known issues).
 
 Configuration commit
 --------------------

@@ -106,9 +106,9 @@ Missed targets
    * - Fixed-point accuracy, at most 0.2 dB over the double-precision model at BER 1e-2
      - Not shown, because the design was not run against the model in this round. In the closed-loop model the fixed-point equalizer and adaptation need +0.001 dB (QPSK), -0.001 dB (16QAM) and -0.022 dB (64QAM) more than their double-precision versions at BER 1e-2, with 95 % intervals of at most 0.011 dB (``make -C dv/model run CASES=awgn_<format>`` with ``--sweep``, verification chapter). Only the equalizer and its adaptation have a double-precision mode, so the other units' word widths are not part of that difference. Against theory the model needs 0.36, 0.54 and 1.01 dB more in the three formats. The back-end model alone is within 0.19 dB (QPSK and 16QAM) and 0.30 dB (64QAM) of theory (``make -C dv/tb model``, ``back_check``).
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
-     - Missed in the closed-loop model and not measured on the design. ``tracking_16qam_dd`` and ``tracking_16qam_rde`` (``make -C dv/tb long``) run the target as stated, did not reach tracking at any SNR point in their last run, and were not run in this round, nor was the 4-million-symbol slip run. In the model (``make -C dv/model run CASES=track_16qam_dd`` and ``track_16qam_rde`` with ``--sweep``, verification chapter) neither DD at the case gains (MU_DD = 10, NU = 0) nor RDE (MU = 7, NU = 0) holds tracking under the rotation, at any DD loop delay from 32 to 77 clocks. With the rate term, DD needs 0.23 to 0.58 dB more than the static link at the case gains, 0.48 +- 0.20 dB at the built 77 clocks with MU_DD = 8 and NU = 15, but the register rules refuse all of these DD settings. RDE at NU = 15, which the rules allow, needs 0.57 +- 0.05 dB more than static RDE at the case gains and loses tracking on the static link below 15.9 dB.
+     - Missed in RDE, met in DD in the closed-loop model, and not measured on the design. In the model (``make -C dv/model run CASES=track_16qam_dd`` with ``--sweep``, verification chapter) DD at the recommended MU_DD = 8 and NU = 15 of the small build (interface chapter) needs 0.36 +- 0.06 dB more than the static link at the same gains, in fixed point at the built 77 clocks with seeds 1 to 8. Against the static link at the reset gains it needs 0.68 +- 0.04 dB, because the strong rate term costs 0.33 dB on the static link. It is the only setting of the small build that meets the target, its loop keeps a phase margin of only 4.2 degrees at the largest lambda (adaptation chapter, Loop analysis), and the large build's rule refuses it, so the large build has no tested tracking setting. RDE with the rate term holds tracking under the rotation and loses it on the static link at the same gains (MU = 8, NU = 15, every seed up to 15.4 dB), and without it loses tracking under the rotation, so no RDE setting meets the target. ``tracking_16qam_dd``, ``tracking_16qam_rde`` (``make -C dv/tb long``) and the 4-million-symbol slip run were not run in this round.
    * - DD equalizer loop within 46 clocks
-     - Missed. Measured at 77 clocks at the small build by ``dd_loop`` (``make -C dv/tb run``): a decision return of 49 clocks from the back end (frame synchronizer 12, frequency recovery 9, phase search 28), the equalizer 15, and 13 clocks in the adaptation unit. A one-clock gradient does not fit the clock period. The large build is not measured. In the closed-loop model the delay acts through the strongest rate term that it leaves stable: at MU_DD = 7 the 77-clock loop loses tracking at 1 Mrad/s with NU = 17, while loops of 46 and 64 clocks at NU = 14 and 15 track with 0.23 and 0.27 dB against the static link at the case gains (see tracking). With the rate term off, DD at its largest step is stable at this delay (``gain_max``), and a register rule keeps the rate term where the root search finds it stable.
+     - Missed. Measured at 77 clocks at the small build by ``dd_loop`` (``make -C dv/tb run``): a decision return of 49 clocks from the back end (frame synchronizer 12, frequency recovery 9, phase search 28), the equalizer 15, and 13 clocks in the adaptation unit. A one-clock gradient does not fit the clock period. The large build is not measured. In the closed-loop model the delay acts through the strongest rate term that it leaves stable: at MU_DD = 7 the 77-clock loop loses tracking at 1 Mrad/s with NU = 17, while at MU_DD = 8 and NU = 15 it tracks with 0.36 +- 0.06 dB against the static link at the same gains (see tracking). With the rate term off, DD at its largest step is stable at this delay (``gain_max``), and a register rule keeps the rate term where the root search finds it stable.
    * - Timing loop within 32 clocks at the large build
      - The small build measures 30 clocks (``tr_delay``, ``make -C dv/tb run``). The large build sums to 35 clocks from the unit latencies. The phase margin at the largest gain is 37 degrees there, against 44 degrees at the small build.
    * - 384 MHz at the large build
@@ -219,10 +219,13 @@ Weaknesses
 - A blind dispersion scan takes about 20,000 clocks (640,000 symbols) at the
   small build, so an acquisition with the scan cannot meet the
   500,000-symbol target.
-- The register rule for DD with the rate term covers the small build at
-  every MU_DD and the large build from MU_DD = 8. The large build at
-  MU_DD = 7 with the rate term is outside the root search and is not
-  refused.
+- At the largest DD gains that the rules allow at the small build
+  (MU_DD = 8, NU = 15) the loop keeps a phase margin of 4.2 degrees and a
+  gain margin of 1.6 dB at lambda = 2.5, and the blind rule leaves the large
+  build at MU = 7 and NU = 13 with 1.8 degrees and 0.7 dB (adaptation
+  chapter, Loop analysis). DD at MU_DD = 7 without the rate term is still
+  allowed at the large build, where the root search finds it beyond its
+  limit for lambda above 2.3.
 - The dispersion sign trial keeps the programmed sign unless the negative
   tone is more than an eighth larger, so an inverted front end at small
   dispersion (below about 1,000 ps/nm at roll-off 0.1, small build) keeps

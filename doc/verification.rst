@@ -960,55 +960,140 @@ Tracking and the DD loop delay in the model
 The tracking target is measured on ``track_16qam_dd`` and
 ``track_16qam_rde``. Their link is DP-16QAM with 2,000 ps/nm, 1 T of DGD, a
 random SOP, an offset of 0.5 GHz, SOP rotation at 1 Mrad/s and a combined
-linewidth of 500 kHz. The static link is the same case with ``--static``.
-Every sweep has the points 13.9 to
-15.9 dB in steps of 0.5 dB, seeds 1 to 4, and counts 24 superframes after
-the 16 skipped. The penalty is the rotating crossing less the static one,
-and its interval comes from the four paired seeds as in the previous
-section.
+linewidth of 500 kHz. The static link is the same case with ``--static``,
+which takes out the rotation and the phase noise, so the target compares
+the same receiver on the two links. Every sweep has the points 13.9 to
+15.9 dB in steps of 0.5 dB and counts 24 superframes after the 16 skipped.
+The penalty is the rotating crossing less the static one, and its interval
+comes from the paired seeds (Student t).
 
-At the gains of the cases, MU_DD = 10 with NU = 0 in DD and MU = 7 with
-NU = 0 in RDE, neither mode holds tracking under the rotation. DD enters
-tracking and loses it on pilot phase errors (within 15 clocks where the run
-was traced), at loop
-delays of 32 and 77 clocks and at MU_DD = 7, 8 and 10 alike (15.4 dB, seeds
-1 and 2, ``ARGS="--esn0 15.4 --dd-delay <D> --field MU_DD=<M>"``). RDE
-loses it in the same way. The same link without the rotation
-(``--sop-rate 0``) tracks in DD with a BER of 5.6e-3 at 15.4 dB (seed 1),
-near the 4.9e-3 of the static link, and the rotation without the phase
-noise (``--linewidth 0``) still loses tracking at 25 dB in both modes. A loop without the rate term lags a steady
-rotation, so the rate term is needed, and the loop delay bounds its gain.
-The root search of the adaptation chapter, repeated at the delays measured
-here, gives the smallest stable NU below.
+At the reset gains, MU_DD = 10 with NU = 0 in DD and MU = 7 with NU = 0 in
+RDE, neither mode holds tracking under the rotation. DD enters tracking and
+loses it on pilot phase errors (within 15 clocks where the run was traced),
+at loop delays of 32 and 77 clocks and at MU_DD = 7, 8 and 10 alike
+(15.4 dB, seeds 1 and 2). RDE loses it in the same way. The same link
+without the rotation (``--sop-rate 0``) tracks in DD with a BER of 5.6e-3
+at 15.4 dB (seed 1), near the 4.9e-3 of the static link, and the rotation
+without the phase noise (``--linewidth 0``) still loses tracking at 25 dB
+in both modes. A loop without the rate term lags a steady rotation, so the
+rate term is needed, and the loop delay bounds its gain (adaptation
+chapter, Loop analysis).
+
+Gains at the built delay
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DD runs are at the built delay of 77 clocks and the RDE runs at the
+blind delay of 32 clocks, at the small build with seeds 1 to 8 unless
+stated. The runs are ``make -C dv/model run CASES=track_16qam_dd SEEDS=1-8
+ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9
+--field MU_DD=<M> --field NU=<N>"``, with and without ``--static`` and
+with and without ``--double``, and the same on ``track_16qam_rde`` with
+``--field MU=<M>``. The cases carry the gains of the first row, so the
+runs at the reset gains name them (``--field MU_DD=10 --field NU=0``).
+``--double`` runs the butterfly and the adaptation, with its rate term, in
+double precision.
 
 .. list-table::
    :header-rows: 1
 
-   * - Loop delay, clocks
-     - Smallest NU at MU_DD = 7
-     - Smallest NU at MU_DD = 8
-   * - 32
-     - 13
-     - 14
-   * - 46
-     - 14
-     - 14
-   * - 64
-     - 15
-     - 15
-   * - 77
-     - 17
-     - 15
+   * - Mode, shifts
+     - Model
+     - Static at the same gains, dB
+     - Rotating, dB
+     - Penalty at the same gains, dB
+     - Penalty against the static link at the reset gains, dB
+   * - DD, MU_DD = 8, NU = 15
+     - Fixed point
+     - 14.580 +- 0.028
+     - 14.933 +- 0.039
+     - 0.36 +- 0.06
+     - 0.68 +- 0.04 against 14.250 +- 0.040
+   * - DD, MU_DD = 8, NU = 15
+     - Double
+     - 14.477 +- 0.034
+     - 14.829 +- 0.033
+     - 0.35 +- 0.06
+     - 0.58 +- 0.04 against 14.249 +- 0.039
+   * - DD, MU_DD = 8, NU = 16
+     - Fixed point
+     - 14.403 +- 0.028
+     - 16.145 +- 0.023, beyond the points
+     - 1.74 +- 0.17
+     - About 1.9
+   * - DD, MU_DD = 8, NU = 17
+     - Double
+     - Not run
+     - Tracking lost at every point
+     - Not found
+     - Not found
+   * - DD, MU_DD = 10, NU = 0 (reset)
+     - Fixed point
+     - 14.250 +- 0.040
+     - Tracking lost
+     - Not found
+     -
+   * - DD, MU_DD = 10, NU = 0 (reset)
+     - Double
+     - 14.249 +- 0.039
+     - Tracking lost
+     - Not found
+     -
+   * - RDE, MU = 8, NU = 15
+     - Fixed point
+     - Tracking lost in every run up to 15.4 dB
+     - 15.685 +- 0.248, tracking lost in one of the eight runs at four of the five points
+     - Not found
+     - About 1.2 against 14.524 +- 0.023
+   * - RDE, MU = 8, NU = 15
+     - Double, seeds 1 to 4
+     - Tracking lost in every run at 13.9 dB
+     - 15.059 +- 0.036
+     - Not found
+     - 0.60 against 14.455 +- 0.028
+   * - RDE, MU = 7, NU = 0 (reset)
+     - Fixed point
+     - 14.524 +- 0.023
+     - Tracking lost
+     - Not found
+     -
 
-Each delay was run at the smallest NU that the search allows there. The
-penalty is given against the static link at the same gains and delay, and
-against the static link at the gains of the case, which crosses at
-14.435 +- 0.025 dB in DD (77 clocks) and 14.828 +- 0.031 dB in RDE. The
-runs are ``make -C dv/model run CASES=track_16qam_dd SEEDS=1-4
-ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9
---dd-delay <D> --field MU_DD=<M> --field NU=<N>"``, with and without
-``--static``, and the same on ``track_16qam_rde`` without ``--dd-delay``
-and MU_DD.
+DD at MU_DD = 8 and NU = 15 meets the target in the model, with a penalty of
+0.36 +- 0.06 dB in fixed point and 0.35 +- 0.06 dB in double precision, and
+every crossing lies within 0.04 dB. It is the only setting at 77 clocks with
+a rate gain of 2^-15 that the root search finds stable. A weaker rate term
+loses 1.7 dB at NU = 16, and at NU = 17 it loses tracking (double
+precision). MU_DD = 9 with NU = 16, the strongest rate term that the search
+allows there, crossed at about 16.6 dB under the rotation (double precision,
+seeds 1 to 4, beyond the points), and MU_DD = 10 was not run. The strong
+rate term also costs 0.33 +- 0.05 dB on the static link in fixed point and
+0.23 +- 0.05 dB in double precision, against the reset gains. Against the
+static link at the reset gains the penalty is therefore 0.68 +- 0.04 dB,
+which would miss the target if the reference were the receiver at its reset
+gains. The interface chapter recommends this setting for DP-16QAM at the
+small build, and the tracking cases carry it.
+
+RDE follows the rotation with the rate term but then loses tracking on the
+static link at the same gains, and without the rate term it loses tracking
+under the rotation. The other RDE settings screened in double precision
+(seeds 1 to 4, rotating link) did no better: MU = 8 with NU = 14 lost
+tracking in two to four of the four runs at each point, NU = 16 lost it in
+one run with a BER of 2.7e-2 at 14.9 dB and in six of eight static runs at
+13.9 dB, NU = 17 lost it at every point, and MU = 9 with NU = 15 lost it in
+three of four runs at 13.9 dB. No RDE setting was found that holds both
+links, so the target is not judged in RDE. The cause of the static loss
+was not analysed. Note that W rotates slowly in CMA and RDE with the rate
+term on (known issues).
+
+Earlier runs at other delays
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the runs above, the loop delay itself was varied with
+``--dd-delay <D>`` at seeds 1 to 4 on an earlier state of the model. At 77
+clocks with MU_DD = 8 and NU = 15 that state gave a static crossing of
+14.769 dB, against 14.580 dB now, so the rows are comparable only with one
+another. The penalty against the static link at the gains of the case then
+used the static crossings of 14.435 +- 0.025 dB in DD (77 clocks) and
+14.828 +- 0.031 dB in RDE.
 
 .. list-table::
    :header-rows: 1
@@ -1085,33 +1170,12 @@ and MU_DD.
      - 0.57 +- 0.05
 
 In DD the penalty at the same gains is at most 0.15 dB wherever the loop
-holds tracking, and against the case gains it is 0.23 to 0.58 dB, because
-a strong rate term also costs SNR on the static link. The delay acts
-through the rate gain that it allows and not through the lag at a given
-gain. At NU = 17 a loop of 32 clocks loses tracking as the 77-clock one
-does (15.4 dB, seed 1). At MU_DD = 7 the 77-clock loop cannot be given a
-rate term strong enough to follow 1 Mrad/s. A sweep from 18 to 20 dB
-(``--sweep 18,18.5,19,19.5,20``) still loses tracking in one or two of the
-four runs at every point, with a BER of 7.0e-3 to 1.8e-2, so no crossing
-is found. At MU_DD = 8 the search allows NU = 15 at 77 clocks, and the
-loop tracks with a penalty of 0.48 +- 0.20 dB against the case gains. The
-shorter loops of 46 and 64 clocks reach 0.23 and 0.27 dB at MU_DD = 7. The
-gains were not optimized further at any delay.
-
-Note that the register rules refuse DD tracking with the rate term unless
-NU is at least MU_DD + 10, so every DD row above uses gains that the
-design does not accept. The model does not apply the register rules. The
-rule follows the search at MU_DD = 7 and 77 clocks, while at MU_DD = 8 the
-search allows NU = 15 at 77 clocks. Of the settings that the rules allow at
-77 clocks, MU_DD = 7 with NU = 17 loses tracking as above, and MU_DD = 8
-with NU = 18 loses it at 15.4 dB (seed 1), so no legal DD setting that was
-tried holds tracking under the rotation.
-
-RDE at NU = 15 tracks the rotation but loses tracking on the static link
-below 15.9 dB, so its penalty is given against RDE at the case gains
-alone. RDE at NU = 13 has a BER of 4.6e-3 on the static link at 18 dB,
-against 4.0e-4 at NU = 0, and at NU = 17 it loses tracking under the
-rotation (15.4 dB, seed 1).
+held tracking in these runs. The delay acts through the rate gain that it
+allows and not through the lag at a given gain. At NU = 17 a loop of 32
+clocks loses tracking as the 77-clock one does (15.4 dB, seed 1), and at
+MU_DD = 7 the 77-clock loop cannot be given a rate term strong enough to
+follow 1 Mrad/s. The shorter loops of 46 and 64 clocks reached 0.23 and
+0.27 dB against the static link at the case gains at MU_DD = 7.
 
 The model's back end has its decisions two clocks after the equalizer
 word, so a delay below 77 clocks takes the same decisions earlier. A

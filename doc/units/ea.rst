@@ -221,10 +221,11 @@ Register fields
        N = 128 and four at 512
 
 The lower limit of ``EQ.MU`` and the rule for ``EQ.NU`` follow from the loop
-analysis below. The rule holds for CMA and RDE only. In DD mode the loop is
-longer and the rate term needs a larger NU (Loop analysis), which the
-register rule does not check. The unit itself accepts any value. A value of
-``cfg_mu`` or ``cfg_mu_dd`` below 6 acts as 6.
+analysis below. The rule holds for CMA and RDE. In DD mode the loop is
+longer, and with DD tracking a second register rule asks for MU_DD of at
+least 8 and NU of at least MU_DD + 7 at the small build and MU_DD + 8 at
+the large build (Loop analysis). The unit itself accepts any value. A value
+of ``cfg_mu`` or ``cfg_mu_dd`` below 6 acts as 6.
 
 Error computation
 -----------------
@@ -955,8 +956,9 @@ was still settling. MU alone is 7 at reset, with SYN_KI at 2, and
 
 The entry shift is never below 8, where the DD loop keeps 6.4 dB of gain
 margin at the small build and 5.4 dB at the large build (Loop analysis).
-The rule of the rate term, NU at least MU_DD + 10 in DD, leaves NU at
-least 12 above the entry shift.
+The DD rule of the rate term leaves NU at least 7 above the entry shift
+at the small build and 8 at the large build, and the root search of Loop
+analysis includes the entry step.
 
 The table gives the top-level runs with the entry step at MU = MU_DD = 10
 and SYN_KI = 3 on the small build (``make -C dv/tb run-list`` with the cases named). The
@@ -1175,18 +1177,92 @@ MU_DD = 7 leaves 0.3 dB at D = 77 and is beyond the limit at D = 86 for
 lambda above 2.3.
 
 With the rate term the loop is of second order. A root search of
-(z - 1)^2 z^D + g(z - 1) + lambda nu = 0 for lambda from 0.1 to 2.5 finds
-every root inside the unit circle for every NU from MU + 6 to 24 and MU
-from 7 to 18 at D = 32 and 40, which gives the register rule that NU is 0 or
-at least MU + 6. The rule does not hold at the DD delays. There the delay
-takes more phase than the proportional term gives back at the crossover of
-the rate term, and the search needs NU of at least MU_DD + 10 at
-MU_DD = 7 and MU_DD + 7 from MU_DD = 8 to 17 at D = 77. At D = 86 it needs
-MU_DD of at least 8 and NU of at least MU_DD + 8. A commit with DD tracking
-and the rate term on is therefore refused unless NU is at least MU_DD + 10
-(interface chapter). This covers both builds from MU_DD = 8 and the small
-build at MU_DD = 7. The large build at MU_DD = 7 with the rate term is
-outside the root search and is not refused.
+(z - 1)^2 z^D + g(z - 1) + lambda nu = 0 for lambda from 0.1 to 2.5 in
+steps of 0.1 (``dv/py/ea_margins.py``) finds every root inside the unit
+circle for every NU from MU + 6 to 24 and MU from 7 to 18 at D = 32 and
+40, which gives the register rule that NU is 0 or at least MU + 6.
+
+The rule does not hold at the DD delays, 77 clocks at the small build and
+86 at the large build. There the delay takes more phase than the
+proportional term gives back at the crossover of the rate term. The DD loop
+runs its first 2,048 blocks at the entry step (DD entry step), so the search
+takes both shifts. It gives the smallest NU from which every larger NU is
+stable as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, DD delay
+     - MU_DD = 7
+     - MU_DD = 8
+     - MU_DD = 9
+     - MU_DD = 10 to 17
+   * - Small, 77 clocks
+     - 17
+     - 15
+     - 16
+     - MU_DD + 7
+   * - Large, 86 clocks
+     - None
+     - 16
+     - 16
+     - MU_DD + 7
+
+MU_DD = 7 leaves the proportional term alone within 0.3 dB of its limit
+at 77 clocks and beyond it at 86, so a commit with DD tracking and the rate
+term on is refused unless MU_DD is at least 8 and NU is at least MU_DD + 7
+at the small build or MU_DD + 8 at the large build (interface chapter). At
+the large build this is one step more than the search needs from MU_DD = 9
+on, so that a single offset covers the build. Every setting that the rules
+allow is stable over the whole range of lambda at both builds, at the DD
+step and at the entry step.
+
+The margins are those of the open loop lambda z^-D (mu (z - 1) + nu) /
+(z - 1)^2 at the largest gains that the rules allow and lambda = 2.5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - D
+     - Shifts
+     - Phase margin
+     - Gain margin
+     - Least phase margin, lambda 0.1 to 2.5
+   * - Blind, small build
+     - 32
+     - MU = 7, NU = 13
+     - 12.5 degrees
+     - 4.5 dB
+     - 6.1 degrees
+   * - Blind, large build
+     - 40
+     - MU = 7, NU = 13
+     - 1.8 degrees
+     - 0.7 dB
+     - 1.8 degrees
+   * - DD, small build
+     - 77
+     - MU_DD = 8, NU = 15
+     - 4.2 degrees
+     - 1.6 dB
+     - 4.2 degrees
+   * - DD, large build
+     - 86
+     - MU_DD = 8, NU = 16
+     - 17.8 degrees
+     - 3.6 dB
+     - 11.7 degrees
+
+The small build's DD setting is kept although its margin is small, because
+it is the only one at 77 clocks with a rate gain of 2^-15, which the
+16QAM tracking target needs (verification chapter), while NU = 16 loses
+more than 1 dB there. Away from the largest gains the phase margin is set
+by the ratio of the two steps rather than by the delay. It falls as MU_DD
+rises at NU = MU_DD + 7, to 10.6 degrees at MU_DD = 9 and lambda = 2.5, and
+the loop is then slow and rings but stays stable. The blind rule leaves
+the large build at MU = 7 and NU = 13 with almost no margin. That rule
+was not changed.
 
 The top-level test ``ea_stable`` runs a cold start with every step of the
 case at its largest gain and reports the equalizer output and the input

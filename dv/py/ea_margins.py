@@ -45,24 +45,25 @@ def smallest_nu(mu_shifts, delay, lambdas):
     return found
 
 
-def allowed(mu, nu, dd, rule):
-    if dd and mu < rule["mu_dd_min"]:
-        return False
-    return nu >= mu + (rule["dd"] if dd else rule["blind"])
+def allowed(mu, nu, dd, build, rule):
+    if not dd:
+        return nu >= mu + rule["blind"]
+    return mu >= rule["mu_dd_min"] and nu >= mu + rule[build]
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lambdas", type=float, nargs=3, default=[0.1, 2.5, 0.1], metavar=("LOW", "HIGH", "STEP"))
     parser.add_argument("--blind", type=int, default=6, help="rule offset NU - MU in CMA and RDE")
-    parser.add_argument("--dd", type=int, default=8, help="rule offset NU - MU_DD in DD")
+    parser.add_argument("--dd-small", type=int, default=7, help="rule offset NU - MU_DD in DD at the small build")
+    parser.add_argument("--dd-large", type=int, default=8, help="rule offset NU - MU_DD in DD at the large build")
     parser.add_argument("--mu-dd-min", type=int, default=8, help="smallest MU_DD with the rate term in DD")
     args = parser.parse_args()
 
     low, high, step = args.lambdas
     lambdas = np.arange(low, high + step / 2, step)
     omega = np.geomspace(1e-6, np.pi, 20000)
-    rule = {"blind": args.blind, "dd": args.dd, "mu_dd_min": args.mu_dd_min}
+    rule = {"blind": args.blind, "small": args.dd_small, "large": args.dd_large, "mu_dd_min": args.mu_dd_min}
 
     print("proportional limit g < 2 sin(pi / (2 (2D + 1)))")
     for delay in sorted(set(BLIND_DELAYS.values()) | set(DD_DELAYS.values())):
@@ -79,13 +80,13 @@ def main():
                 row.append("%3s" % (nu if nu else "-"))
             print("%-6s %-6s %-4d %s" % ("DD" if dd else "blind", build, delay, " ".join(row)))
 
-    print("\nmargins at the smallest NU of the rule (blind NU >= MU + %d, DD MU_DD >= %d and NU >= MU_DD + %d)"
-          % (args.blind, args.mu_dd_min, args.dd))
+    print("\nmargins at the smallest NU of the rule (blind NU >= MU + %d, DD MU_DD >= %d and NU >= MU_DD + %d, or + %d"
+          " at the large build)" % (args.blind, args.mu_dd_min, args.dd_small, args.dd_large))
     print("mode   build  D    MU  NU  stable  PM at %.1f  GM at %.1f  least PM  least GM" % (high, high))
     for dd, delays in ((False, BLIND_DELAYS), (True, DD_DELAYS)):
         for build, delay in delays.items():
             for mu in SHIFTS:
-                nu = next((n for n in SHIFTS if allowed(mu, n, dd, rule)), None)
+                nu = next((n for n in SHIFTS if allowed(mu, n, dd, build, rule)), None)
                 if nu is None:
                     continue
                 shifts = sorted({mu, entry_shift(mu)} if dd else {mu})
