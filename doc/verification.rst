@@ -1080,9 +1080,12 @@ tracking in two to four of the four runs at each point, NU = 16 lost it in
 one run with a BER of 2.7e-2 at 14.9 dB and in six of eight static runs at
 13.9 dB, NU = 17 lost it at every point, and MU = 9 with NU = 15 lost it in
 three of four runs at 13.9 dB. No RDE setting was found that holds both
-links, so the target is not judged in RDE. The cause of the static loss
-was not analysed. Note that W rotates slowly in CMA and RDE with the rate
-term on (known issues).
+links, so the target is not judged in RDE. At MU = 8 and NU = 15 (seed 1,
+14.4 dB) RDE loses tracking whenever the SOP stands still, on the static
+link, with the phase noise alone (``--sop-rate 0``) and with the offset set
+to 0 (``--fo-scale 0``), and holds it with the rotation alone
+(``--linewidth 0``). The cause was not analysed further. Note that W rotates
+slowly in CMA and RDE with the rate term on (known issues).
 
 Earlier runs at other delays
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

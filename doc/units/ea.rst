@@ -1290,24 +1290,34 @@ All of them are the clean 30 dB link of ``ladder_a``.
      - Fail. CMA converges (cost 0.070). In DD \|W_xx(0)\| rises from 1.03
        to 1.39 and falls to 0.38 within 800 clocks, the CMA cost of the
        output rises to 0.37 and the tracking state is lost
+   * - ``rate_max`` (``ladder``)
+     - MU = 7, MU_DD = 8, NU = 15, CMA then DD
+     - Pass. No bit error in 61,504, pilot SNR 27.0 dB, every unit
+       comparison without a mismatch
+   * - ``rate_max`` (``ea_stable``)
+     - As above
+     - Pass. CMA cost 0.003 at the end of CMA and at the end, output power
+       1.01, no bit error in 61,504, pilot SNR 26.9 dB
    * - ``stab_dd_rate`` (``ea_stable``)
-     - MU = 8, MU_DD = 7, NU = 17, CMA then DD, 24 superframes
-     - Pass. CMA cost 0.015 at the end of CMA and 0.006 at the end, output
-       power 1.00, no bit error in 369,024 bits, pilot SNR 24.3 dB
+     - MU = 8, MU_DD = 8, NU = 15, CMA then DD, 24 superframes
+     - Pass. CMA cost 0.003 at the end of CMA and 0.007 at the end, output
+       power 1.02, \|W_xx(0)\| 1.001 to 1.005 in DD, no bit error in 369,024
+       bits, pilot SNR 25.0 dB
    * - ``gain_max`` (``ladder``)
      - MU = 7, MU_DD = 7, NU = 0, CMA then DD
-     - Pass. Tracking with no bit error in 76,880 and a pilot SNR of
-       23.3 dB
+     - Pass. Tracking with no bit error in 61,504 and a pilot SNR of
+       25.3 dB
 
 The ``ea_stable`` run of ``rate_max`` is
 ``make -C dv/tb run-list LIST=rate_max:ea_stable:rate_max``. CMA and RDE at
 their largest gains with the rate term are stable as built, and so is DD at
-its largest step without the rate term. With the rate term, DD at its
-largest step is stable with NU = MU_DD + 10, as the root search gives, and
-unstable at NU = 13, which the register rules allowed before the DD rate
-rule was added. The case ``rate_max`` now runs NU = 17. ``stab_dd_rate`` runs
-its CMA step at MU = 8 because earlier cold starts at MU = 7 stayed in the
-phase step of the sequencer.
+its largest step without the rate term. With the rate term, DD at the
+largest gains that the rules allow at the small build, MU_DD = 8 and NU =
+15, is stable, and DD at MU_DD = 7 with NU = 13 was unstable before the DD
+rate rule was added. ``stab_dd_rate`` runs its CMA step at MU = 8 because
+earlier cold starts at MU = 7 stayed in the phase step of the sequencer.
+These runs are at the small build, so the large build's DD rule has run in
+no closed loop.
 
 Coefficient noise
 -----------------
