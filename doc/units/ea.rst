@@ -1208,9 +1208,8 @@ stable as follows.
      - 16
      - MU_DD + 7
 
-MU_DD = 7 leaves the proportional term alone within 0.3 dB of its limit
-at 77 clocks and beyond it at 86, so a commit with DD tracking and the rate
-term on is refused unless MU_DD is at least 8 and NU is at least MU_DD + 7
+MU_DD = 7 has almost no margin even without the rate term (above), so a
+commit with DD tracking and the rate term on is refused unless MU_DD is at least 8 and NU is at least MU_DD + 7
 at the small build or MU_DD + 8 at the large build (interface chapter). At
 the large build this is one step more than the search needs from MU_DD = 9
 on, so that a single offset covers the build. Every setting that the rules
@@ -1257,7 +1256,7 @@ The margins are those of the open loop lambda z^-D (mu (z - 1) + nu) /
 The small build's DD setting is kept although its margin is small, because
 it is the only one at 77 clocks with a rate gain of 2^-15, which the
 16QAM tracking target needs (verification chapter), while NU = 16 loses
-more than 1 dB there. Away from the largest gains the phase margin is set
+1.7 dB there. Away from the largest gains the phase margin is set
 by the ratio of the two steps rather than by the delay. It falls as MU_DD
 rises at NU = MU_DD + 7, to 10.6 degrees at MU_DD = 9 and lambda = 2.5, and
 the loop is then slow and rings but stays stable. The blind rule leaves
