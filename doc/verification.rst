@@ -1932,9 +1932,10 @@ penalty, 1.0 dB unless stated.
      - As above
      - Clock ratio
    * - ``reg_rules``
-     - Thirteen staging sets on both sides of each loop-gain rule
+     - Twenty-two staging sets on both sides of each loop-gain rule
        (``SYN_KP >= TR_KP - 4``, ``SYN_KI >= 2*SYN_KP - 2``, NU 0 or at least
-       ``MU + 6``), each with its own CD_PSNM, committed with the core idle.
+       ``MU + 6``, and with DD tracking MU_DD at least 8 and NU at least
+       ``MU_DD + 7``), each with its own CD_PSNM, committed with the core idle.
        A refused commit is written together with ENABLE and RESTART. The
        largest committable TR_KP (17) and the one above it are among them
      - Refusal with PSLVERR exactly where the register model breaks a rule,
@@ -2017,7 +2018,8 @@ penalty, 1.0 dB unless stated.
      - RDE tracking
    * - ``gain_max``, ``rate_max``
      - Rung (a) of the ladder with ``+compare`` at the largest adaptation
-       gains, EQ.MU and EQ.MU_DD at 7, and in ``rate_max`` also EQ.NU at 17
+       gains, EQ.MU and EQ.MU_DD at 7, and in ``rate_max`` EQ.MU at 7,
+       EQ.MU_DD at 8 and EQ.NU at 15
      - As for a ladder rung
      - Adaptation loop stability at its largest gains
    * - ``seq_timeout``
