@@ -1075,17 +1075,24 @@ small build, and the tracking cases carry it.
 RDE follows the rotation with the rate term but then loses tracking on the
 static link at the same gains, and without the rate term it loses tracking
 under the rotation. The other RDE settings screened in double precision
-(seeds 1 to 4, rotating link) did no better: MU = 8 with NU = 14 lost
+(seeds 1 to 4, rotating link) did no better. MU = 8 with NU = 14 lost
 tracking in two to four of the four runs at each point, NU = 16 lost it in
 one run with a BER of 2.7e-2 at 14.9 dB and in six of eight static runs at
 13.9 dB, NU = 17 lost it at every point, and MU = 9 with NU = 15 lost it in
 three of four runs at 13.9 dB. No RDE setting was found that holds both
-links, so the target is not judged in RDE. At MU = 8 and NU = 15 (seed 1,
-14.4 dB) RDE loses tracking whenever the SOP stands still, on the static
+links, so the target is not judged in RDE.
+
+Single runs at 14.4 dB (seed 1) show where the two links part. At MU = 8 and
+NU = 15 RDE loses tracking whenever the SOP stands still, on the static
 link, with the phase noise alone (``--sop-rate 0``) and with the offset set
 to 0 (``--fo-scale 0``), and holds it with the rotation alone
-(``--linewidth 0``). The cause was not analysed further. Note that W rotates
-slowly in CMA and RDE with the rate term on (known issues).
+(``--linewidth 0``). On the static link it also loses tracking at MU = 7
+with NU = 14 and 16, at MU = 9 with NU = 17 and at MU = 10 with NU = 16, and
+holds it at MU = 7 with NU = 17 and 19 and at MU = 8 with NU = 17 and 18,
+with a BER of 1.3e-2 to 2.3e-2. Every one of these holding settings that was
+tried under the rotation (MU = 7 and 8 with NU = 17 and 18) loses tracking
+there. The cause was not analysed further. Note that W rotates slowly in CMA
+and RDE with the rate term on (known issues).
 
 Earlier runs at other delays
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
