@@ -1062,15 +1062,16 @@ DD at MU_DD = 8 and NU = 15 meets the target in the model, with a penalty of
 every crossing lies within 0.04 dB. It is the only setting at 77 clocks with
 a rate gain of 2^-15 that the root search finds stable. A weaker rate term
 loses 1.7 dB at NU = 16, and at NU = 17 it loses tracking (double
-precision). MU_DD = 9 with NU = 16, the strongest rate term that the search
-allows there, crossed at about 16.6 dB under the rotation (double precision,
-seeds 1 to 4, beyond the points), and MU_DD = 10 was not run. The strong
-rate term also costs 0.33 +- 0.05 dB on the static link in fixed point and
-0.23 +- 0.05 dB in double precision, against the reset gains. Against the
-static link at the reset gains the penalty is therefore 0.68 +- 0.04 dB,
-which would miss the target if the reference were the receiver at its reset
-gains. The interface chapter recommends this setting for DP-16QAM at the
-small build, and the tracking cases carry it.
+precision). In double precision with seeds 1 to 4, MU_DD = 9 with NU = 16,
+the strongest rate term that the search allows there, crossed at about 16.6
+dB under the rotation (beyond the points) against 14.380 +- 0.035 dB static,
+and MU_DD = 10 with NU = 17 lost tracking at every point. The strong rate
+term also costs 0.33 +- 0.05 dB on the static link in fixed point and 0.23
++- 0.05 dB in double precision, against the reset gains. Against the static
+link at the reset gains the penalty is therefore 0.68 +- 0.04 dB, which
+would miss the target if the reference were the receiver at its reset gains.
+The interface chapter recommends this setting for DP-16QAM at the small
+build, and the tracking cases carry it.
 
 RDE follows the rotation with the rate term but then loses tracking on the
 static link at the same gains, and without the rate term it loses tracking
