@@ -1950,6 +1950,9 @@ module tb_ctl #(
     bit err;
     int count_before;
     int refusals;
+    logic [31:0] saved_tr_gain;
+    logic [31:0] saved_mode;
+    logic [31:0] saved_eq;
     refusals = 0;
     random_set(set);
     program_set(set);
@@ -2019,6 +2022,37 @@ module tb_ctl #(
       check_read(A_CTRL);
     end
     if (refusals < 9) fail("too few refused commits");
+
+    // the DD rule on fixed sets, so that the random stream of the later tests is kept
+    saved_tr_gain = m_stage[R_TR_GAIN];
+    saved_mode = m_stage[R_MODE];
+    saved_eq = m_stage[R_EQ];
+    refusals = 0;
+    wr(cfg_addr(R_TR_GAIN), (32'd3 << 24) | (32'd2 << 16) | (32'(field_get(R_TR_GAIN, 8, m_stage)) << 8) | 32'd2);
+    wr(cfg_addr(R_MODE), m_stage[R_MODE] & ~32'h10);
+    for (int n = 0; n < 7; n++) begin
+      int mu_dd;
+      int nu;
+      mu_dd = (n == 6) ? 7 : 8 + 4 * (n / 2);
+      nu = (n == 6) ? 24 : mu_dd + (S > 32 ? 8 : 7) - n % 2;
+      wr(cfg_addr(R_EQ), (m_stage[R_EQ] & 32'h0000_003F) | (32'(mu_dd) << 24) | (32'(nu) << 16) | (32'd7 << 8));
+      count_before = promotions;
+      apb(1, A_CTRL, {29'd0, 1'b1, 1'b0, m_enable}, 4'h1, v, err);
+      if (err != !rules_ok(m_stage)) fail($sformatf("DD rule at MU_DD %0d, NU %0d: pslverr %0b", mu_dd, nu, err));
+      if (err) begin
+        refusals++;
+        clocks(200);
+        expect_eq("promotions after a refused commit", promotions - count_before, 0);
+      end else begin
+        wait_not_busy();
+        clocks(4);
+        expect_eq("promotions after an accepted commit", promotions - count_before, 1);
+      end
+    end
+    if (refusals != 4) fail($sformatf("%0d refused commits at the DD rule, 4 expected", refusals));
+    wr(cfg_addr(R_TR_GAIN), saved_tr_gain);
+    wr(cfg_addr(R_MODE), saved_mode);
+    wr(cfg_addr(R_EQ), saved_eq);
     wr(A_CTRL, 32'h0, 4'h1);
     wr(A_IRQ_STATUS, 32'h7FF);
   endtask
