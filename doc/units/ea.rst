@@ -221,10 +221,11 @@ Register fields
        N = 128 and four at 512
 
 The lower limit of ``EQ.MU`` and the rule for ``EQ.NU`` follow from the loop
-analysis below. The rule holds for CMA and RDE only. In DD mode the loop is
-longer and the rate term needs a larger NU (Loop analysis), which the
-register rule does not check. The unit itself accepts any value. A value of
-``cfg_mu`` or ``cfg_mu_dd`` below 6 acts as 6.
+analysis below. The rule holds for CMA and RDE. In DD mode the loop is
+longer, and with DD tracking a second register rule asks for MU_DD of at
+least 8 and NU of at least MU_DD + 7 at the small build and MU_DD + 8 at
+the large build (Loop analysis). The unit itself accepts any value. A value
+of ``cfg_mu`` or ``cfg_mu_dd`` below 6 acts as 6.
 
 Error computation
 -----------------
@@ -955,8 +956,9 @@ was still settling. MU alone is 7 at reset, with SYN_KI at 2, and
 
 The entry shift is never below 8, where the DD loop keeps 6.4 dB of gain
 margin at the small build and 5.4 dB at the large build (Loop analysis).
-The rule of the rate term, NU at least MU_DD + 10 in DD, leaves NU at
-least 12 above the entry shift.
+The DD rule of the rate term leaves NU at least 7 above the entry shift
+at the small build and 8 at the large build, and the root search of Loop
+analysis includes the entry step.
 
 The table gives the top-level runs with the entry step at MU = MU_DD = 10
 and SYN_KI = 3 on the small build (``make -C dv/tb run-list`` with the cases named). The
@@ -1358,20 +1360,95 @@ the large build, where MU_DD = 7 left 0.3 dB and was beyond the limit for
 lambda above 2.3.
 
 With the rate term the loop is of second order. A root search of
-(z - 1)^2 z^D + g(z - 1) + lambda nu = 0 for lambda from 0.1 to 2.5 finds
-every root inside the unit circle for every NU from MU + 6 to 24 and MU
-from 7 to 18 at D = 32 and 40, which gives the register rule that NU is 0 or
-at least MU + 6. The rule does not hold at the DD delays. There the delay
-takes more phase than the proportional term gives back at the crossover of
-the rate term, and the search needs NU of at least MU_DD + 10 at
-MU_DD = 7 and MU_DD + 7 from MU_DD = 8 to 17 at D = 77. At D = 86 it needs
-MU_DD of at least 8 and NU of at least MU_DD + 8. A commit with DD tracking
-and the rate term on is therefore refused unless NU is at least MU_DD + 10
-(interface chapter). This covers both builds from MU_DD = 8 and the small
-build at MU_DD = 7. The large build at MU_DD = 7 with the rate term is
-outside the root search and is not refused. The search was made at the DD
-delays of the 49-clock decision return and has not been repeated at 67 and
-76 clocks.
+(z - 1)^2 z^D + g(z - 1) + lambda nu = 0 for lambda from 0.1 to 2.5 in
+steps of 0.1 (``dv/py/ea_margins.py``) finds every root inside the unit
+circle for every NU from MU + 6 to 24 and MU from 7 to 18 at D = 32 and
+40, which gives the register rule that NU is 0 or at least MU + 6.
+
+The rule does not hold at the DD delays, 67 clocks at the small build and
+76 at the large build. There the delay takes more phase than the
+proportional term gives back at the crossover of the rate term. The DD loop
+runs its first 2,048 blocks at the entry step (DD entry step), so the search
+takes both shifts. It gives the smallest NU from which every larger NU is
+stable as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, DD delay
+     - MU_DD = 7
+     - MU_DD = 8
+     - MU_DD = 9
+     - MU_DD = 10 to 17
+   * - Small, 67 clocks
+     - 15
+     - 15
+     - 16
+     - MU_DD + 7
+   * - Large, 76 clocks
+     - 17
+     - 15
+     - 16
+     - MU_DD + 7
+
+MU_DD = 7 has almost no margin even without the rate term (above), so a
+commit with DD tracking and the rate term on is refused unless MU_DD is at least 8 and NU is at least MU_DD + 7
+at the small build or MU_DD + 8 at the large build (interface chapter). The
+rule was set at the delays of the 49-clock decision return, 77 and 86
+clocks, where the search needs 17 and none at MU_DD = 7 and 16 at MU_DD = 8
+of the large build. At the present delays it is one step more than the
+search needs at the large build and exact at the small build. Every setting that the rules
+allow is stable over the whole range of lambda at both builds, at the DD
+step and at the entry step.
+
+The margins are those of the open loop lambda z^-D (mu (z - 1) + nu) /
+(z - 1)^2 at the largest gains that the rules allow and lambda = 2.5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - D
+     - Shifts
+     - Phase margin
+     - Gain margin
+     - Least phase margin, lambda 0.1 to 2.5
+   * - Blind, small build
+     - 32
+     - MU = 7, NU = 13
+     - 12.5 degrees
+     - 4.5 dB
+     - 6.1 degrees
+   * - Blind, large build
+     - 40
+     - MU = 7, NU = 13
+     - 1.8 degrees
+     - 0.7 dB
+     - 1.8 degrees
+   * - DD, small build
+     - 67
+     - MU_DD = 8, NU = 15
+     - 10.9 degrees
+     - 3.9 dB
+     - 5.9 degrees
+   * - DD, large build
+     - 76
+     - MU_DD = 8, NU = 16
+     - 23.8 degrees
+     - 5.0 dB
+     - 12.4 degrees
+
+At the 77 clocks of the earlier decision return the small build's DD
+setting kept a phase margin of 4.2 degrees and a gain margin of 1.6 dB. It
+was kept because it was the only one there with a rate gain of 2^-15, which
+the 16QAM tracking target needs (verification chapter), while NU = 16 lost
+1.7 dB. Away from the largest gains the phase margin is set
+by the ratio of the two steps rather than by the delay. It falls as MU_DD
+rises at NU = MU_DD + 7, to 4.2 degrees at MU_DD = 9 and lambda from 0.1 to
+2.5 at the small build, and
+the loop is then slow and rings but stays stable. The blind rule leaves
+the large build at MU = 7 and NU = 13 with almost no margin. That rule
+was not changed.
 
 The top-level test ``ea_stable`` runs a cold start with every step of the
 case at its largest gain and reports the equalizer output and the input
@@ -1399,24 +1476,34 @@ All of them are the clean 30 dB link of ``ladder_a``.
      - Fail. CMA converges (cost 0.070). In DD \|W_xx(0)\| rises from 1.03
        to 1.39 and falls to 0.38 within 800 clocks, the CMA cost of the
        output rises to 0.37 and the tracking state is lost
+   * - ``rate_max`` (``ladder``)
+     - MU = 7, MU_DD = 8, NU = 15, CMA then DD
+     - Pass. No bit error in 61,504, pilot SNR 27.0 dB, every unit
+       comparison without a mismatch
+   * - ``rate_max`` (``ea_stable``)
+     - As above
+     - Pass. CMA cost 0.003 at the end of CMA and at the end, output power
+       1.01, no bit error in 61,504, pilot SNR 26.9 dB
    * - ``stab_dd_rate`` (``ea_stable``)
-     - MU = 8, MU_DD = 7, NU = 17, CMA then DD, 24 superframes
-     - Pass. CMA cost 0.015 at the end of CMA and 0.006 at the end, output
-       power 1.00, no bit error in 369,024 bits, pilot SNR 24.3 dB
+     - MU = 8, MU_DD = 8, NU = 15, CMA then DD, 24 superframes
+     - Pass. CMA cost 0.003 at the end of CMA and 0.007 at the end, output
+       power 1.02, \|W_xx(0)\| 1.001 to 1.005 in DD, no bit error in 369,024
+       bits, pilot SNR 25.0 dB
    * - ``gain_max`` (``ladder``)
      - MU = 7, MU_DD = 7, NU = 0, CMA then DD
-     - Pass. Tracking with no bit error in 76,880 and a pilot SNR of
-       23.3 dB
+     - Pass. Tracking with no bit error in 61,504 and a pilot SNR of
+       25.3 dB
 
 The ``ea_stable`` run of ``rate_max`` is
 ``make -C dv/tb run-list LIST=rate_max:ea_stable:rate_max``. CMA and RDE at
 their largest gains with the rate term are stable as built, and so is DD at
-its largest step without the rate term. With the rate term, DD at its
-largest step is stable with NU = MU_DD + 10, as the root search gives, and
-unstable at NU = 13, which the register rules allowed before the DD rate
-rule was added. The case ``rate_max`` now runs NU = 17. ``stab_dd_rate`` runs
-its CMA step at MU = 8 because earlier cold starts at MU = 7 stayed in the
-phase step of the sequencer.
+its largest step without the rate term. With the rate term, DD at the
+largest gains that the rules allow at the small build, MU_DD = 8 and NU =
+15, is stable, and DD at MU_DD = 7 with NU = 13 was unstable before the DD
+rate rule was added. ``stab_dd_rate`` runs its CMA step at MU = 8 because
+earlier cold starts at MU = 7 stayed in the phase step of the sequencer.
+These runs are at the small build, so the large build's DD rule has run in
+no closed loop.
 
 Coefficient noise
 -----------------
