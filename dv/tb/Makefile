@@ -81,13 +81,28 @@ CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladde
 LONG_TESTS := ladder_g:ladder:ladder_g ladder_g_16qam:ladder:ladder_g_16qam ladder_g_64qam:ladder:ladder_g_64qam \
 	acq_target:acq_target:acq_target acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256 \
 	tracking_16qam:tracking:track_16qam tracking_16qam_dd:tracking_sweep:track_16qam_dd \
-	tracking_16qam_rde:tracking_sweep:track_16qam_rde \
-	awgn_qpsk:awgn:awgn_qpsk awgn_16qam:awgn:awgn_16qam awgn_64qam:awgn:awgn_64qam
+	tracking_16qam_rde:tracking_sweep:track_16qam_rde
 LARGE_TESTS := large_qpsk:ladder:large_qpsk large_qpsk_cd:ladder:large_qpsk_cd large_ladder_e:ladder:large_ladder_e
 
 LONG_ARGS ?= +trials=20
 
-.PHONY: run rerun rerun-large corners long large model build build-large compile-large run-list tests clean
+# fixed-point accuracy: points around the double-precision crossing of the model, each seed its own run
+AWGN_FORMATS ?= qpsk 16qam 64qam
+AWGN_POINTS_qpsk ?= 7.4 7.6 7.8 8.0
+AWGN_POINTS_16qam ?= 14.05 14.25 14.45 14.65
+AWGN_POINTS_64qam ?= 20.35 20.55 20.75 20.95
+AWGN_SEEDS ?= 1 2 3 4
+AWGN_SKIP ?= 16
+AWGN_FRAMES ?= 16
+AWGN_JOBS ?= 3
+AWGN_DIR := $(BUILD)/awgn
+comma := ,
+empty :=
+space := $(empty) $(empty)
+AWGN_RUNS := $(foreach f,$(AWGN_FORMATS),$(foreach p,$(AWGN_POINTS_$(f)),$(foreach s,$(AWGN_SEEDS),$(f)@$(p)@$(s))))
+
+.PHONY: run rerun rerun-large corners long large model build build-large compile-large run-list tests clean \
+	awgn awgn-rerun awgn-model awgn-points
 
 # the model checks need no design, so they run beside the Verilator build
 run:
@@ -113,11 +128,48 @@ long:
 	@$(PYTHON) $(ROOT)/dv/py/check_ber.py --long >$(BUILD)/py_ber_long.log 2>&1 && \
 	  grep -q "^PASS" $(BUILD)/py_ber_long.log && v=PASS || v=FAIL; \
 	  echo "py_ber_long $$v" >>$(BUILD)/results.txt; echo "model py_ber_long: $$v"
-	@$(PYTHON) $(ROOT)/dv/py/awgn_model.py $(BUILD)/awgn_model.txt >$(BUILD)/awgn_model.log 2>&1; \
-	  echo "model awgn_model: $$(cat $(BUILD)/awgn_model.txt 2>/dev/null | wc -l) of 3 formats"
 	@$(MAKE) --no-print-directory build
-	@$(MAKE) --no-print-directory run-list LIST="$(LONG_TESTS)" EXTRA="$(LONG_ARGS) +awgn_model=$(BUILD)/awgn_model.txt" \
-	  TEST_TIMEOUT=36000
+	@$(MAKE) --no-print-directory run-list LIST="$(LONG_TESTS)" EXTRA="$(LONG_ARGS)" TEST_TIMEOUT=36000
+	@$(MAKE) --no-print-directory awgn-rerun
+
+# the design, the model in fixed point and in double precision, and the NumPy receiver on the same points
+awgn:
+	@$(MAKE) --no-print-directory build
+	@$(MAKE) --no-print-directory awgn-rerun
+
+awgn-rerun:
+	@rm -rf $(AWGN_DIR)
+	@mkdir -p $(AWGN_DIR)
+	@$(MAKE) --no-print-directory awgn-model >$(AWGN_DIR)/model.out 2>&1 & pid=$$!; \
+	  $(MAKE) --no-print-directory -j$(AWGN_JOBS) awgn-points; wait $$pid; cat $(AWGN_DIR)/model.out
+	@$(PYTHON) $(ROOT)/dv/py/awgn_sweep.py $(AWGN_DIR) --formats "$(AWGN_FORMATS)" --seeds "$(AWGN_SEEDS)" \
+	  $(foreach f,$(AWGN_FORMATS),--points $(f)=$(subst $(space),$(comma),$(strip $(AWGN_POINTS_$(f))))) \
+	  --results $(BUILD)/results.txt
+
+awgn-model:
+	@for mode in fixed double; do \
+	  args="--quiet --skip $(AWGN_SKIP) --frames $(AWGN_FRAMES)"; [ $$mode = double ] && args="$$args --double"; \
+	  for f in $(AWGN_FORMATS); do \
+	    case $$f in qpsk) pts="$(AWGN_POINTS_qpsk)";; 16qam) pts="$(AWGN_POINTS_16qam)";; *) pts="$(AWGN_POINTS_64qam)";; esac; \
+	    $(MAKE) --no-print-directory -C $(MODEL) BUILD=$(AWGN_DIR)/model_$$mode run CASES=awgn_$$f \
+	      SEEDS="$(AWGN_SEEDS)" ARGS="$$args --sweep $$(echo $$pts | tr ' ' ',')"; \
+	  done; \
+	done
+	@$(PYTHON) $(ROOT)/dv/py/awgn_model.py $(AWGN_DIR)/numpy.txt >$(AWGN_DIR)/numpy.log 2>&1; \
+	  echo "numpy awgn_model: $$(cat $(AWGN_DIR)/numpy.txt 2>/dev/null | wc -l) of 3 formats"
+
+awgn-points: $(addprefix awgn-point-,$(AWGN_RUNS))
+
+awgn-point-%:
+	@spec='$*'; f=$${spec%%@*}; rest=$${spec#*@}; p=$${rest%%@*}; seed=$${rest#*@}; \
+	  log=$(AWGN_DIR)/rtl_$${f}_$${p}_$${seed}.log; \
+	  if [ -x $(BIN) ]; then \
+	    timeout $(TEST_TIMEOUT) $(BIN) +test=awgn +case=$(CASES)/awgn_$$f.case +seed=$$seed +pclk_ps=$(PCLK_PS) \
+	      +esn0=$$p +frames=$(AWGN_FRAMES) +skip=$(AWGN_SKIP) $(EXTRA) \
+	      +verilator+rand+reset+2 +verilator+seed+$$seed >$$log 2>&1; rc=$$?; \
+	  else echo "no kb_rx build" >$$log; rc=1; fi; \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS awgn" $$log && ! grep -q "^FAIL\|%Error" $$log; \
+	  then v=PASS; else v=FAIL; fi; echo "top awgn $$f $$p dB seed $$seed: $$v"
 
 large:
 	@mkdir -p $(BUILD)/large

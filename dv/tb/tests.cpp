@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <complex>
 #include <cstdint>
+#include <cstdlib>
 #include <cstring>
 #include <fstream>
 #include <random>
@@ -1384,9 +1385,7 @@ static int acq_target(int argc, char** argv, const Options& opt) {
   return failures ? 1 : 0;
 }
 
-// fixed-point accuracy against the double-precision receiver on the same link
-
-static const double kFixedPointDb = 0.2;
+// fixed-point accuracy: one point of the BER sweep
 
 static std::string plusarg_value(int argc, char** argv, const std::string& name) {
   const std::string key = "+" + name + "=";
@@ -1395,62 +1394,40 @@ static std::string plusarg_value(int argc, char** argv, const std::string& name)
   return "";
 }
 
-// penalty of the NumPy receiver for one format, from the table that dv/py/awgn_model.py writes
-static bool model_penalty(const std::string& path, const std::string& format, double* penalty) {
-  std::ifstream in(path);
-  std::string name;
-  double pen, ber;
-  long bits;
-  while (in >> name >> pen >> ber >> bits)
-    if (name == format) {
-      *penalty = pen;
-      return true;
-    }
-  return false;
-}
+// The DD entry step lasts 2,048 blocks, so its superframes are left out of the count, as in the model's sweep.
+static const int kAwgnSkip = 16;
 
 static int awgn(int argc, char** argv, const Options& opt) {
   Setup s = case_for(opt);
+  const std::string esn0 = plusarg_value(argc, argv, "esn0");
+  const std::string frames = plusarg_value(argc, argv, "frames");
+  const std::string skip_text = plusarg_value(argc, argv, "skip");
+  if (!esn0.empty()) s.channel.esn0_db = std::atof(esn0.c_str());
+  if (!frames.empty()) s.frames = std::atoi(frames.c_str());
+  const int skip = skip_text.empty() ? kAwgnSkip : std::atoi(skip_text.c_str());
   Bench b(argc, argv, opt, s);
-  const int settle = 4;
-  b.sim.set_watchdog((s.acq_symbols + int64_t(settle + s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  b.sim.set_watchdog((s.acq_symbols + int64_t(skip + s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
   const char* names[] = {"qpsk", "16qam", "64qam"};
   const std::string format = names[s.frame.format];
-  const std::string table = plusarg_value(argc, argv, "awgn_model");
-  double model = 0;
-  if (table.empty() || !model_penalty(table, format, &model)) {
-    b.sim.error("no model penalty for " + format + ", give +awgn_model=<table of dv/py/awgn_model.py>");
-    return b.sim.finish(opt.test);
-  }
-  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
 
-  // the noise estimate and the taps still move for a few superframes after the switch
-  if (!b.wait_frames(settle, int64_t(settle + 3) * s.frame.sf_symbols())) {
-    b.sim.error("fewer than " + std::to_string(settle) + " superframes decoded after tracking");
+  // acquisition at the point's own Es/N0
+  int64_t taken = 0;
+  if (!bring_up(b, "cold start", &taken)) return b.sim.finish(opt.test);
+  if (!b.wait_frames(skip, int64_t(skip + 3) * s.frame.sf_symbols())) {
+    b.sim.error("fewer than " + std::to_string(skip) + " superframes decoded after tracking");
     return b.sim.finish(opt.test);
   }
-  if (!measure(b, "tracking", s.frames, false)) return b.sim.finish(opt.test);
+  const bool held = measure_locked(b, "tracking", s.frames, false);
   print_monitors(b);
   check_tracking_status(b, "tracking");
 
-  const double ber = b.dec.ber();
-  if (ber <= 0 || b.dec.bits == 0) {
-    b.sim.error("no bit error in " + std::to_string(b.dec.bits) + " bits, so no penalty can be measured");
-    return b.sim.finish(opt.test);
-  }
-  const double esn0 = s.channel.esn0_db;
-  const double rtl = esn0 - theory_esn0_db(s.frame.format, ber);
-
-  // one binomial standard deviation of the measured ratio, in dB
-  const double sigma = std::sqrt(ber * (1 - ber) / double(b.dec.bits));
-  const double spread = std::fabs(theory_esn0_db(s.frame.format, ber + sigma) - theory_esn0_db(s.frame.format, ber));
-  char text[200];
-  std::snprintf(text, sizeof text,
-                "%s at %.2f dB: ber %.3e over %lld bits, penalty %.3f dB (one sigma %.3f dB), model %.3f dB, "
-                "excess %.3f dB",
-                format.c_str(), esn0, ber, (long long)b.dec.bits, rtl, spread, model, rtl - model);
-  b.sim.note(text);
-  if (rtl - model > kFixedPointDb) b.sim.error("penalty more than 0.2 dB above the double-precision model");
+  // one line per point for dv/py/awgn_sweep.py, with the count of every superframe
+  std::string counts;
+  for (const FrameResult& f : b.dec.frames)
+    counts += (counts.empty() ? "" : ",") + std::to_string(f.errors) + "/" + std::to_string(f.bits);
+  std::printf("awgn_point format %s esn0 %.3f seed %llu track %lld frames %zu bits %lld errors %lld held %d counts %s\n",
+              format.c_str(), s.channel.esn0_db, (unsigned long long)opt.seed, (long long)taken, b.dec.frames.size(),
+              (long long)b.dec.bits, (long long)b.dec.errors, held ? 1 : 0, counts.c_str());
   return b.sim.finish(opt.test);
 }
 
