@@ -2353,21 +2353,10 @@ Long runs and the large build
      - Penalty at most 0.5 dB, at least two points on each side of both
        crossings, no superframe above 10 % errors or missing (target 3)
    * - ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
-     - AWGN only at the theoretical BER 1e-2 point, four superframes of
-       settling after tracking is entered and then twenty measured. The
-       penalty is the channel Es/N0 less the Es/N0 at which theory gives
-       the measured BER
-     - Penalty at most 0.2 dB above that of the NumPy receiver with the
-       design's algorithms on the same link (target 1)
-
-Before the long list runs, ``dv/py/awgn_model.py`` runs the NumPy receiver
-with the design's algorithms on the link of each ``awgn_*`` case (the same
-superframe, no fiber impairments, twenty superframes) and writes its penalty
-to a table in the build folder, which the ``awgn`` test takes with
-``+awgn_model``. A format missing from the table fails its test. With seed
-2026 the model penalties are 0.17 dB (DP-QPSK, BER 1.13e-2 over 276,768
-bits), 0.46 dB (DP-16QAM, 1.33e-2 over 553,536 bits) and 1.03 dB (DP-64QAM,
-1.76e-2 over 830,304 bits).
+     - The sweep of ``make -C dv/tb awgn`` (see fixed-point accuracy),
+       which ``long`` runs last on its own build
+     - Design within 0.2 dB of the double-precision model at BER 1e-2
+       (target 1)
 
 ``make -C dv/tb large`` builds the large build and runs ``large_qpsk`` and
 ``large_qpsk_cd``, cold starts in DP-QPSK at 20 dB with 1 T DGD, 1 GHz

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
-"""Penalty of the double-precision receiver at the theoretical BER 1e-2 point
-on the AWGN links of the awgn_* cases, one line per format for the top-level
-comparison."""
+"""Penalty of the double-precision receiver against theory on the AWGN links
+of the awgn_* cases, one line per format, at the theoretical BER 1e-2 point
+or at the Es/N0 given for the format."""
 
 import argparse
 import os
@@ -15,11 +15,10 @@ import kbmodel as km  # noqa: E402
 FORMATS = {"qpsk": 0, "16qam": 1, "64qam": 2}
 
 
-def penalty(fmt, frames, seed):
+def penalty(fmt, frames, seed, esn0):
     rng = np.random.default_rng(seed)
     frame = km.Frame(syms=32, sf_words=128, train_words=4, pilot_k=32, format=fmt)
     baud = 32 * 384e6
-    esn0 = km.theory_esn0_db(fmt, 1e-2)
     bits = rng.integers(0, 2, (frames, frame.data_bits)).astype(np.uint8)
     sym = np.concatenate([km.superframe(frame, b) for b in bits], axis=1)
     field = km.fiber(km.transmit(sym), baud)
@@ -38,12 +37,15 @@ def main():
     parser.add_argument("--formats", default="qpsk,16qam,64qam")
     parser.add_argument("--frames", type=int, default=20)
     parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--esn0", action="append", default=[], help="format=dB")
     args = parser.parse_args()
+    points = dict(item.split("=") for item in args.esn0)
 
     lines = []
     for name in args.formats.split(","):
         fmt = FORMATS[name]
-        esn0, errors, total = penalty(fmt, args.frames, args.seed + fmt)
+        esn0 = float(points[name]) if name in points else km.theory_esn0_db(fmt, 1e-2)
+        esn0, errors, total = penalty(fmt, args.frames, args.seed + fmt, esn0)
 
         # a record that lost sync or never converged has no penalty to compare with
         if total == 0 or errors == 0 or errors > 0.2 * total:

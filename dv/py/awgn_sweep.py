@@ -100,7 +100,7 @@ def per_seed_fit(points, seed):
     return fit(subset)
 
 
-def read_rtl(folder, fmt, grid, seeds, problems):
+def read_rtl(folder, fmt, grid, seeds, frames, problems):
     points = [Point(x) for x in grid]
     for p in points:
         for seed in seeds:
@@ -119,16 +119,21 @@ def read_rtl(folder, fmt, grid, seeds, problems):
                 continue
             m = found[-1]
             counts = [tuple(int(v) for v in c.split("/")) for c in m.group(9).split(",") if c]
-            if int(m.group(8)) != 1 or int(m.group(5)) == 0 or len(counts) != int(m.group(5)):
+            if int(m.group(8)) != 1 or len(counts) != int(m.group(5)) or len(counts) < frames:
                 problems.append("design %s %.2f dB seed %s: tracking not held or superframes missing"
                                 % (fmt, p.esn0, seed))
                 continue
             if not passed:
                 p.failed.append(seed)
-            p.errors += int(m.group(7))
-            p.bits += int(m.group(6))
+
+            # the polling loop can decode one superframe more than the model counts
+            counts = counts[:frames]
+            errors = sum(e for e, _ in counts)
+            bits = sum(b for _, b in counts)
+            p.errors += errors
+            p.bits += bits
             p.frames += counts
-            p.seeds[seed] = (int(m.group(7)), int(m.group(6)))
+            p.seeds[seed] = (errors, bits)
     return points
 
 
@@ -179,7 +184,7 @@ def read_numpy(path, fmt):
             words = line.split()
             if len(words) == 4 and words[0] == fmt:
                 penalty, ber, bits = float(words[1]), float(words[2]), int(words[3])
-                # the record runs at the theoretical point, so its slope is that of theory there
+                # interval from the slope of theory at the measured ratio
                 esn0 = km.theory_esn0_db(FORMATS[fmt], ber)
                 step = 0.01
                 slope = (math.log(km.theory_ber(FORMATS[fmt], esn0 + step)) - math.log(ber)) / step
@@ -212,8 +217,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
     parser.add_argument("--formats", default="qpsk 16qam 64qam")
-    parser.add_argument("--seeds", default="1 2 3 4")
+    parser.add_argument("--seeds", action="append", default=[], help="format=seed,seed,...")
     parser.add_argument("--points", action="append", default=[], help="format=dB,dB,...")
+    parser.add_argument("--frames", type=int, default=16, help="superframes counted per run")
     parser.add_argument("--results")
     args = parser.parse_args()
 
@@ -221,15 +227,21 @@ def main():
     for item in args.points:
         name, values = item.split("=")
         grids[name] = [v for v in values.split(",") if v]
-    seeds = args.seeds.split()
+    seed_lists = {}
+    for item in args.seeds:
+        name, values = item.split("=")
+        seed_lists[name] = [v for v in values.split(",") if v]
     verdicts = []
     rows = []
     for fmt in args.formats.split():
         problems = []
         grid = grids.get(fmt, [])
+        seeds = seed_lists.get(fmt, [])
+        if not seeds:
+            problems.append("no seeds")
         if len(grid) < 3:
             problems.append("fewer than three points")
-        rtl = read_rtl(args.folder, fmt, grid, seeds, problems)
+        rtl = read_rtl(args.folder, fmt, grid, seeds, args.frames, problems)
         fixed = read_model(os.path.join(args.folder, "model_fixed", "awgn_%s.log" % fmt), fmt, grid, problems)
         double = read_model(os.path.join(args.folder, "model_double", "awgn_%s.log" % fmt), fmt, grid, problems)
         numpy_rx = read_numpy(os.path.join(args.folder, "numpy.txt"), fmt)

@@ -86,12 +86,16 @@ LARGE_TESTS := large_qpsk:ladder:large_qpsk large_qpsk_cd:ladder:large_qpsk_cd l
 
 LONG_ARGS ?= +trials=20
 
-# fixed-point accuracy: points around the double-precision crossing of the model, each seed its own run
+# fixed-point accuracy: points around the crossing of the model, one run per point and seed, seed by seed
 AWGN_FORMATS ?= qpsk 16qam 64qam
 AWGN_POINTS_qpsk ?= 7.4 7.6 7.8 8.0
 AWGN_POINTS_16qam ?= 14.05 14.25 14.45 14.65
 AWGN_POINTS_64qam ?= 20.35 20.55 20.75 20.95
-AWGN_SEEDS ?= 1 2 3 4
+AWGN_SEEDS ?= 1 2 3 4 5 6 7 8
+AWGN_SEEDS_qpsk ?= $(AWGN_SEEDS)
+AWGN_SEEDS_16qam ?= $(AWGN_SEEDS)
+# the 64QAM error counts spread more between superframes, so that format takes more seeds
+AWGN_SEEDS_64qam ?= $(AWGN_SEEDS) 9 10 11 12
 AWGN_SKIP ?= 16
 AWGN_FRAMES ?= 16
 AWGN_JOBS ?= 3
@@ -99,7 +103,8 @@ AWGN_DIR := $(BUILD)/awgn
 comma := ,
 empty :=
 space := $(empty) $(empty)
-AWGN_RUNS := $(foreach f,$(AWGN_FORMATS),$(foreach p,$(AWGN_POINTS_$(f)),$(foreach s,$(AWGN_SEEDS),$(f)@$(p)@$(s))))
+AWGN_RUNS := $(foreach s,$(sort $(foreach f,$(AWGN_FORMATS),$(AWGN_SEEDS_$(f)))),$(foreach f,$(AWGN_FORMATS),\
+	$(foreach p,$(if $(filter $(s),$(AWGN_SEEDS_$(f))),$(AWGN_POINTS_$(f))),$(f)@$(p)@$(s))))
 
 .PHONY: run rerun rerun-large corners long large model build build-large compile-large run-list tests clean \
 	awgn awgn-rerun awgn-model awgn-points
@@ -140,22 +145,28 @@ awgn:
 awgn-rerun:
 	@rm -rf $(AWGN_DIR)
 	@mkdir -p $(AWGN_DIR)
-	@$(MAKE) --no-print-directory awgn-model >$(AWGN_DIR)/model.out 2>&1 & pid=$$!; \
-	  $(MAKE) --no-print-directory -j$(AWGN_JOBS) awgn-points; wait $$pid; cat $(AWGN_DIR)/model.out
-	@$(PYTHON) $(ROOT)/dv/py/awgn_sweep.py $(AWGN_DIR) --formats "$(AWGN_FORMATS)" --seeds "$(AWGN_SEEDS)" \
+	@$(MAKE) --no-print-directory awgn-model
+	@$(MAKE) --no-print-directory -j$(AWGN_JOBS) awgn-points
+	@$(PYTHON) $(ROOT)/dv/py/awgn_sweep.py $(AWGN_DIR) --formats "$(AWGN_FORMATS)" --frames $(AWGN_FRAMES) \
 	  $(foreach f,$(AWGN_FORMATS),--points $(f)=$(subst $(space),$(comma),$(strip $(AWGN_POINTS_$(f))))) \
+	  $(foreach f,$(AWGN_FORMATS),--seeds $(f)=$(subst $(space),$(comma),$(strip $(AWGN_SEEDS_$(f))))) \
 	  --results $(BUILD)/results.txt
 
 awgn-model:
 	@for mode in fixed double; do \
 	  args="--quiet --skip $(AWGN_SKIP) --frames $(AWGN_FRAMES)"; [ $$mode = double ] && args="$$args --double"; \
 	  for f in $(AWGN_FORMATS); do \
-	    case $$f in qpsk) pts="$(AWGN_POINTS_qpsk)";; 16qam) pts="$(AWGN_POINTS_16qam)";; *) pts="$(AWGN_POINTS_64qam)";; esac; \
+	    case $$f in \
+	      qpsk) pts="$(AWGN_POINTS_qpsk)"; seeds="$(AWGN_SEEDS_qpsk)";; \
+	      16qam) pts="$(AWGN_POINTS_16qam)"; seeds="$(AWGN_SEEDS_16qam)";; \
+	      *) pts="$(AWGN_POINTS_64qam)"; seeds="$(AWGN_SEEDS_64qam)";; \
+	    esac; \
 	    $(MAKE) --no-print-directory -C $(MODEL) BUILD=$(AWGN_DIR)/model_$$mode run CASES=awgn_$$f \
-	      SEEDS="$(AWGN_SEEDS)" ARGS="$$args --sweep $$(echo $$pts | tr ' ' ',')"; \
+	      SEEDS="$$seeds" ARGS="$$args --sweep $$(echo $$pts | tr ' ' ',')"; \
 	  done; \
 	done
-	@$(PYTHON) $(ROOT)/dv/py/awgn_model.py $(AWGN_DIR)/numpy.txt >$(AWGN_DIR)/numpy.log 2>&1; \
+	@$(PYTHON) $(ROOT)/dv/py/awgn_model.py $(AWGN_DIR)/numpy.txt \
+	  $(foreach f,$(AWGN_FORMATS),--esn0 $(f)=$(word 2,$(AWGN_POINTS_$(f)))) >$(AWGN_DIR)/numpy.log 2>&1; \
 	  echo "numpy awgn_model: $$(cat $(AWGN_DIR)/numpy.txt 2>/dev/null | wc -l) of 3 formats"
 
 awgn-points: $(addprefix awgn-point-,$(AWGN_RUNS))
