@@ -86,11 +86,8 @@ entry says otherwise.
        hundred. Seed 1 misses once at the large build (13 ps/nm against
        8 ps/nm), seed 2 once at each build (134 and 11 ps/nm), and seeds 3
        and 4 pass.
-   * - ``tracking_16qam``, ``tracking_16qam_dd``, ``tracking_16qam_rde``, ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
+   * - ``tracking_16qam``, ``tracking_16qam_dd``, ``tracking_16qam_rde``
      - Long runs (``make -C dv/tb long``), not run to the end in this round.
-       The ``awgn_*`` runs compare the design with a NumPy receiver of the
-       same algorithms on the same link (``dv/py/awgn_model.py``). Their last
-       run failed on acquisition or on too few decoded superframes.
 
 Missed targets
 --------------
@@ -103,8 +100,6 @@ Missed targets
      - Status
    * - Acquisition within 500,000 symbols at the small build, on trials not used for tuning
      - Missed in 1 of the 20 trials of ``acq_k256`` (7.33 dB, K = 256), where the fine frequency loop locks on an alias about 97 MHz from the offset and the chain stays in the phase step until the target has passed (``make -C dv/tb run-list LIST=acq_k256:acq_trials:acq_k256 EXTRA=+trials=20``). The same trial passes in the model and on the design from another random initial state, and 40 more trials of ``acq_k256`` from two other initial states all pass (verification chapter, Timing acquisition gains). With the reciprocal table and the acquisition gains of TR_ACQ the design passes the 20 trials of ``acq_target`` at 9 dB (worst 356,000 and median 268,064 symbols, timing step at most 4,021 clocks) and the 20 of ``acq_k16``, and the model passes all 896 trials that it was run on. The design ran only the trials of seed 1, on a build without coverage. Before the table and those gains, the model missed in 5 of 640 trials of ``acq_target_mu7`` at the default superframe (seeds 401 to 440) and in 3 of 320 at SF_WORDS = 256, each in the timing step. Seeds 401 to 440 of ``acq_target_mu7`` were not run again with them.
-   * - Fixed-point accuracy, at most 0.2 dB over the double-precision model at BER 1e-2
-     - Not shown, because the design was not run against the model in this round. In the closed-loop model the fixed-point equalizer and adaptation need +0.001 dB (QPSK), -0.001 dB (16QAM) and -0.022 dB (64QAM) more than their double-precision versions at BER 1e-2, with 95 % intervals of at most 0.011 dB (``make -C dv/model run CASES=awgn_<format>`` with ``--sweep``, verification chapter). Only the equalizer and its adaptation have a double-precision mode, so the other units' word widths are not part of that difference. Against theory the model needs 0.36, 0.54 and 1.01 dB more in the three formats. The back-end model alone is within 0.19 dB (QPSK and 16QAM) and 0.30 dB (64QAM) of theory (``make -C dv/tb model``, ``back_check``).
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
      - Missed in the closed-loop model and not measured on the design. ``tracking_16qam_dd`` and ``tracking_16qam_rde`` (``make -C dv/tb long``) run the target as stated, did not reach tracking at any SNR point in their last run, and were not run in this round, nor was the 4-million-symbol slip run. In the model (``make -C dv/model run CASES=track_16qam_dd`` and ``track_16qam_rde`` with ``--sweep``, verification chapter) neither DD at the case gains (MU_DD = 10, NU = 0) nor RDE (MU = 7, NU = 0) holds tracking under the rotation, at any DD loop delay from 32 to 77 clocks. With the rate term, DD needs 0.23 to 0.58 dB more than the static link at the case gains, 0.48 +- 0.20 dB at the built 77 clocks with MU_DD = 8 and NU = 15, but the register rules refuse all of these DD settings. RDE at NU = 15, which the rules allow, needs 0.57 +- 0.05 dB more than static RDE at the case gains and loses tracking on the static link below 15.9 dB.
    * - DD equalizer loop within 46 clocks
@@ -152,6 +147,14 @@ Features not built yet
 Weaknesses
 ----------
 
+- The fixed-point accuracy target is met against the closed-loop model with
+  ``--double``, which holds only the butterfly and the adaptation in double
+  precision (``make -C dv/tb awgn``, verification chapter). The dispersion
+  multiply, the back end and the demapper keep their fixed-point widths in
+  both modes of the model, so their share of the design's loss is seen only
+  against theory and the NumPy receiver. The model needs 0.25, 0.35 and 0.84 dB more
+  than theory in QPSK, 16QAM and 64QAM, where the NumPy receiver of the
+  design's algorithms needs 0.15, 0.45 and 0.68 dB.
 - The return to CMA of ``kb_ctl_seq`` is checked by ``ctl`` against a
   clock-by-clock model that was written together with the RTL change, and
   by the ``ctl_seq`` proofs. No closed-loop trial of ``acq_target_mu7``,

@@ -199,9 +199,10 @@ a minute and a half in total.
      - 0.14 dB
 
 ``check_ber.py --long`` also runs the design's algorithms for DP-16QAM and
-DP-64QAM. Their penalties are the reference for the fixed-point accuracy
-target and are not yet reliable, because the blind equalizer of the model
-does not always converge on DP-64QAM in a record of ten superframes.
+DP-64QAM. Their penalties are not yet reliable, because the blind
+equalizer of the model does not always converge on DP-64QAM in a record of
+ten superframes. The fixed-point accuracy target is measured against the
+closed-loop model instead (see fixed-point accuracy).
 
 Closed-loop receiver model
 --------------------------
@@ -891,68 +892,140 @@ The design was not run on these trials. The butterfly and adaptation in
 double precision (``--double``) leave the timing loop in fixed point, so
 that mode was not used on the timing tail.
 
-Fixed-point accuracy in the model
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Fixed-point accuracy
+^^^^^^^^^^^^^^^^^^^^
 
-The model's half of the fixed-point accuracy target compares the model with
-and without ``--double`` on the ``awgn_*`` links. Each sweep has five points
-0.2 dB apart around the crossing, seeds 1 to 4, and counts 150 superframes
-after the 16 skipped in each run. Every run reached tracking and held it.
-The difference is the fixed-point crossing less the double-precision one,
-and its interval comes from the four paired seeds (Student t, 3 degrees of
-freedom).
+The fixed-point accuracy target is measured by ``make -C dv/tb awgn``. It
+builds the design and runs the ``awgn_*`` cases at four Es/N0 points 0.2 dB
+apart for each format, one simulation per point and seed, three at a time.
+Every run is a cold start at the point's own Es/N0 with the registers of the
+case (reset values and FINE_KI = 6), with no fiber impairment and no
+frequency or clock offset. The closed-loop model runs the same cases, points
+and seeds in fixed point and with ``--double``, so the design and the model
+see the same bits and the same noise and acquire in the same way. Both
+leave out the 16 superframes of the DD entry step and count the next 16.
+The design's test polls STATUS between superframes and may decode a 17th,
+which is not counted. ``dv/py/awgn_model.py`` runs the NumPy receiver of
+the design's algorithms at the second point of each format, on its own
+channel with seed 2026, over 20 superframes.
 
-.. list-table::
+``dv/py/awgn_sweep.py`` fits a line to ln BER against Es/N0 through the four
+points of each source, each point weighted by the inverse variance of its
+ln BER, and takes the Es/N0 where the line crosses 1e-2. The 95 % interval
+follows from the covariance of the line and is widened by the scatter of
+the points about it where the chi-square per degree of freedom exceeds one.
+A format fails when the design needs more than 0.2 dB over the
+double-precision model, when a run of the design or the model is missing,
+fails or loses tracking, when a crossing lies outside the points, or when
+the interval of a design point exceeds 0.05 dB.
+
+A point with a BER p over N independent bits has a variance of ln p of
+(1 - p)/(pN). Through the local slope s of ln BER per dB, its 95 % interval
+in Es/N0 is plus or minus h = 1.96 sqrt((1 - p)/(pN))/s, so a point needs
+
+.. math::
+
+   N \ge \left(\frac{1.96}{h\,s}\right)^2 \frac{1 - p}{p}
+
+bits. With h = 0.05 dB, p = 1e-2 and the model's slopes of 0.33, 0.29 and
+0.24 decades per dB (s = 0.76, 0.67 and 0.55), this is 2,600, 3,400 and
+5,100 errors, or 263,000, 341,000 and 511,000 bits, and 27 to 38 % more
+bits at the upper points, near a BER of 7.5e-3. The errors are not
+independent, because each acquisition settles on its own taps and the
+64QAM counts spread between superframes by more than the binomial variance. The variance of each point
+is therefore the largest of the binomial one and those estimated from the
+spread of its superframe counts and of its seed counts. Each point counts
+16 superframes from each of 8 seeds (12 in 64QAM), which is 1.97, 3.94 and
+8.86 million bits.
+
+.. list-table:: Es/N0 at BER 1e-2, dB, with 95 % intervals
    :header-rows: 1
 
    * - Format
-     - Points, dB
-     - Bits per point
-     - Fixed point, dB
-     - Double, dB
-     - Difference, dB
-     - Theory, dB
+     - Points
+     - Design
+     - Model, fixed point
+     - Model, double
+     - Theory
+     - NumPy receiver
    * - QPSK
-     - 7.3 to 8.1
-     - 9.2 million
-     - 7.691 +- 0.008
-     - 7.690 +- 0.008
-     - +0.001 +- 0.003
+     - 7.4 to 8.0
+     - 7.578 +- 0.011
+     - 7.584 +- 0.010
+     - 7.584 +- 0.010
      - 7.333
+     - 7.487 +- 0.053
    * - 16QAM
-     - 14.0 to 14.8
-     - 18.5 million
-     - 14.445 +- 0.005
-     - 14.446 +- 0.006
-     - -0.001 +- 0.005
+     - 14.05 to 14.65
+     - 14.256 +- 0.010
+     - 14.261 +- 0.008
+     - 14.254 +- 0.009
      - 13.903
+     - 14.356 +- 0.039
    * - 64QAM
-     - 20.4 to 21.2
-     - 27.7 million
-     - 20.743 +- 0.016
-     - 20.765 +- 0.014
-     - -0.022 +- 0.011
+     - 20.35 to 20.95
+     - 20.545 +- 0.018
+     - 20.557 +- 0.030
+     - 20.577 +- 0.020
      - 19.735
+     - 20.413 +- 0.036
 
-The runs are ``make -C dv/model run CASES=awgn_<format> SEEDS=1-4
-ARGS="--quiet --skip 16 --frames 150 --sweep <points>"``, once as shown and
-once with ``--double`` added. The two modes stay within 0.022 dB of each
-other in every format, against the 0.2 dB of the target. In 64QAM the
-fixed-point model needs less SNR than the double-precision one in all four
-seeds. The cause was not analysed. Note that ``--double`` covers the
-butterfly and the adaptation only, so the word widths of the dispersion
-multiply, the back end and the demapper are the same in both modes and are
-not part of this comparison.
+The NumPy column is theory plus the receiver's penalty at its one point
+(7.6, 14.25 and 20.55 dB, where it measures 9.22e-3, 1.07e-2 and 9.20e-3).
 
-Against theory the model needs 0.36 dB more in QPSK, 0.54 dB in 16QAM and
-1.01 dB in 64QAM, in both modes. The 64QAM points scatter about their line
-by more than their error counts allow (chi-square 70 and 102 on 3 degrees
-of freedom), and the intervals above are widened accordingly. These gaps
-are larger than those of the NumPy receiver of the design's algorithms
-(0.14 dB in QPSK) and have not been broken down by unit.
+.. list-table:: Differences at BER 1e-2, dB
+   :header-rows: 1
 
-The design's half of the target, the RTL against this model on the same
-links, was not run in this round.
+   * - Format
+     - Design less model, double
+     - Design less model, fixed point
+     - Fixed point less double
+     - Model, double, less theory
+     - Model, double, less NumPy
+   * - QPSK
+     - -0.006 +- 0.015 (paired -0.006 +- 0.008)
+     - -0.006 +- 0.015
+     - -0.000 +- 0.014
+     - +0.251 +- 0.010
+     - +0.097 +- 0.054
+   * - 16QAM
+     - +0.002 +- 0.013 (paired +0.003 +- 0.006)
+     - -0.005 +- 0.013
+     - +0.007 +- 0.012
+     - +0.351 +- 0.009
+     - -0.101 +- 0.040
+   * - 64QAM
+     - -0.032 +- 0.027 (paired -0.032 +- 0.021)
+     - -0.011 +- 0.035
+     - -0.020 +- 0.036
+     - +0.842 +- 0.020
+     - +0.164 +- 0.041
+
+The interval of a difference combines the two intervals as if they were
+independent. Because both sides see the same bits and noise, a tighter
+interval comes from the crossing of each seed alone and a Student t over the
+paired seeds, given in parentheses. The design meets the target in every
+format, and the upper end of every interval lies below 0.02 dB. The
+design's points have intervals of 0.019 to 0.022 dB (QPSK), 0.015 to
+0.021 dB (16QAM) and 0.029 to 0.035 dB (64QAM). Every run of the design
+and of the model reached tracking and held it, and every design run passed
+its checks of the status and monitors.
+
+Note that ``--double`` covers only the butterfly and the adaptation, so the
+dispersion multiply, the back end and the demapper have the same word widths
+in both modes of the model. The comparison with the double-precision model
+therefore covers the word widths of the equalizer and the adaptation, and
+the widths of the other units are compared only against theory and the
+NumPy receiver. Against theory the model needs
+0.25, 0.35 and 0.84 dB more. The NumPy receiver is closer to theory in QPSK
+and 64QAM and further in 16QAM, by 0.10 to 0.16 dB. These gaps have not been
+broken down by unit.
+
+The previous sweep of the model, with five points, seeds 1 to 4 and 150
+superframes, gave double-precision crossings of 7.690, 14.446 and
+20.765 dB. The model now gives the same BER at 7.7 dB over 16 and over 150
+superframes (9.19e-3 and 9.24e-3), so the lower crossings do not come from
+the shorter count. Their cause was not traced.
 
 Tracking and the DD loop delay in the model
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -92,6 +92,7 @@ missing tool) and calls it. The targets are:
 | `make unit T=<name>` | One unit test |
 | `make elab-large` | The Yosys checks on the large build, outside CI because several units need more memory and time than CI has |
 | `make -C dv/tb corners`, `long`, `large` | Top-level corner cases, long target runs, the large-build run (which needs `clang++-14`), outside CI |
+| `make -C dv/tb awgn` | The fixed-point accuracy sweep of the design, the closed-loop model and the NumPy receiver, outside CI and also run at the end of `long` |
 | `make -C dv/model run CASES="..." SEEDS=...` | Closed-loop model of the whole receiver on the named cases, without the design, outside CI (`ARGS` passes model options) |
 | `make synth` | Each unit of the large build through synthesis and timing, outside CI |
 | `make pnr` | Layout of each block in `PNR_BLOCKS` at the small build, one config and SDC in `syn/`, outside CI |
@@ -160,7 +161,7 @@ unless stated.
 | Timing loop at its largest gains, 20 dB, 50 ppm | lock held, mean delay 0.032 sample | `make -C dv/tb run` (`tr_gain_max`) |
 | Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
 | DD equalizer loop delay, small build | 77 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
-| Fixed-point accuracy in the closed-loop model, Es/N0 at BER 1e-2, fixed point less double precision (equalizer and adaptation), seeds 1 to 4 | +0.001 dB (QPSK), -0.001 dB (16QAM), -0.022 dB (64QAM), each within 0.011 dB at 95 % (target 0.2 dB, the design was not run); against theory 0.36, 0.54 and 1.01 dB | `make -C dv/model run CASES=awgn_<format> SEEDS=1-4 ARGS="--skip 16 --frames 150 --sweep <points>"`, with and without `--double` |
+| Fixed-point accuracy, Es/N0 at BER 1e-2 of the design less that of the closed-loop model in double precision (equalizer and adaptation), same links, cold start at each of four points, 8 seeds (12 in 64QAM), 95 % intervals | -0.006 +- 0.015 dB (QPSK), +0.002 +- 0.013 dB (16QAM), -0.032 +- 0.027 dB (64QAM), target 0.2 dB. The model needs 0.25, 0.35 and 0.84 dB more than theory, and +0.10, -0.10 and +0.16 dB more than the NumPy receiver of the design's algorithms | `make -C dv/tb awgn` |
 | DP-16QAM tracking penalty in the closed-loop model, 1 Mrad/s and 500 kHz, against the static link at the case gains, seeds 1 to 4 | case gains: tracking lost in DD and RDE at every DD delay from 32 to 77 clocks (target 0.5 dB, missed); with the rate term, DD 0.45, 0.23 and 0.27 dB at 32, 46 and 64 clocks (MU_DD = 7), lost at 77 clocks (MU_DD = 7, NU = 17), 0.48 dB at 77 clocks with MU_DD = 8 and NU = 15, all outside the register rules; RDE 0.57 dB at NU = 15 | `make -C dv/model run CASES="track_16qam_dd track_16qam_rde" SEEDS=1-4 ARGS="--skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9 --dd-delay <D> --field MU_DD=<M> --field NU=<N>"`, with and without `--static` |
 | SOP rotation and phase noise of the channel emulator at 1 Mrad/s and 500 kHz | 1.00017 Mrad/s about the drawn axis (0.99998 without phase noise), linewidth 483 kHz | `make -C dv/model sop` |
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
@@ -209,5 +210,5 @@ The acquisition target is met on the 20 trials of `acq_target` with the
 reciprocal table and the acquisition gains of the timing loop. At 7.33 dB
 with K = 256, one trial of 20 locks the frequency loop on an alias and does
 not acquire.
-The fixed-point accuracy and tracking targets are not met. See
-`doc/known_issues.rst`.
+The fixed-point accuracy target is met in all three formats. The tracking
+target is not met. See `doc/known_issues.rst`.
