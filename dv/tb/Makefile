@@ -138,6 +138,7 @@ long:
 	@$(MAKE) --no-print-directory awgn-rerun
 
 # the design, the model in fixed point and in double precision, and the NumPy receiver on the same points
+# A failed model sweep does not stop the target, because awgn_sweep.py fails the format on its log.
 awgn:
 	@$(MAKE) --no-print-directory build
 	@$(MAKE) --no-print-directory awgn-rerun
@@ -162,7 +163,7 @@ awgn-model:
 	      *) pts="$(AWGN_POINTS_64qam)"; seeds="$(AWGN_SEEDS_64qam)";; \
 	    esac; \
 	    $(MAKE) --no-print-directory -C $(MODEL) BUILD=$(AWGN_DIR)/model_$$mode run CASES=awgn_$$f \
-	      SEEDS="$$seeds" ARGS="$$args --sweep $$(echo $$pts | tr ' ' ',')"; \
+	      SEEDS="$$seeds" ARGS="$$args --sweep $$(echo $$pts | tr ' ' ',')" || true; \
 	  done; \
 	done
 	@$(PYTHON) $(ROOT)/dv/py/awgn_model.py $(AWGN_DIR)/numpy.txt \
