@@ -138,7 +138,6 @@ long:
 	@$(MAKE) --no-print-directory awgn-rerun
 
 # the design, the model in fixed point and in double precision, and the NumPy receiver on the same points
-# A failed model sweep does not stop the target, because awgn_sweep.py fails the format on its log.
 awgn:
 	@$(MAKE) --no-print-directory build
 	@$(MAKE) --no-print-directory awgn-rerun
@@ -153,6 +152,7 @@ awgn-rerun:
 	  $(foreach f,$(AWGN_FORMATS),--seeds $(f)=$(subst $(space),$(comma),$(strip $(AWGN_SEEDS_$(f))))) \
 	  --results $(BUILD)/results.txt
 
+# A failed model sweep does not stop the target, because awgn_sweep.py fails the format on its log.
 awgn-model:
 	@for mode in fixed double; do \
 	  args="--quiet --skip $(AWGN_SKIP) --frames $(AWGN_FRAMES)"; [ $$mode = double ] && args="$$args --double"; \
