@@ -995,7 +995,7 @@ The NumPy column is theory plus the receiver's penalty at its one point
      - +0.351 +- 0.009
      - -0.101 +- 0.040
    * - 64QAM
-     - -0.032 +- 0.027 (paired -0.032 +- 0.021)
+     - -0.032 +- 0.027 (paired -0.032 +- 0.020)
      - -0.011 +- 0.035
      - -0.020 +- 0.036
      - +0.842 +- 0.020

@@ -15,8 +15,8 @@ FORMATS = {"qpsk": 0, "16qam": 1, "64qam": 2}
 TARGET_DB = 0.2
 POINT_LIMIT_DB = 0.05
 Z95 = 1.96
-# Student t at 97.5 % for 1 to 8 degrees of freedom
-T975 = [12.706, 4.303, 3.182, 2.776, 2.571, 2.447, 2.365, 2.306]
+# Student t at 97.5 % for 1 to 15 degrees of freedom
+T975 = [12.706, 4.303, 3.182, 2.776, 2.571, 2.447, 2.365, 2.306, 2.262, 2.228, 2.201, 2.179, 2.160, 2.145, 2.131]
 
 RTL_LINE = re.compile(
     r"^awgn_point format (\S+) esn0 ([\d.]+) seed (\d+) track (-?\d+) frames (\d+) bits (\d+) errors (\d+) "
