@@ -900,7 +900,8 @@ builds the design and runs the ``awgn_*`` cases at four Es/N0 points 0.2 dB
 apart for each format, one simulation per point and seed, three at a time.
 Every run is a cold start at the point's own Es/N0 with the registers of the
 case (reset values and FINE_KI = 6), with no fiber impairment and no
-frequency or clock offset. The closed-loop model runs the same cases, points
+frequency or clock offset. The reset gains of the adaptation acquire every
+point, so 16QAM and 64QAM need no other host gains here. The closed-loop model runs the same cases, points
 and seeds in fixed point and with ``--double``, so the design and the model
 see the same bits and the same noise and acquire in the same way. Both
 leave out the 16 superframes of the DD entry step and count the next 16.
