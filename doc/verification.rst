@@ -1022,6 +1022,11 @@ NumPy receiver. Against theory the model needs
 and 64QAM and further in 16QAM, by 0.10 to 0.16 dB. These gaps have not been
 broken down by unit.
 
+``make -C dv/tb awgn-rerun``, the same target on the existing build, gave
+every figure above again and took 18 minutes on the shared 8-core host: 11
+for the model sweeps and the NumPy receiver, which run one at a time, and 7
+for the 112 runs of the design. The build takes about 17 minutes more.
+
 The previous sweep of the model, with five points, seeds 1 to 4 and 150
 superframes, gave double-precision crossings of 7.690, 14.446 and
 20.765 dB. The model now gives the same BER at 7.7 dB over 16 and over 150
