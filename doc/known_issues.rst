@@ -152,9 +152,9 @@ Weaknesses
   precision (``make -C dv/tb awgn``, verification chapter). The dispersion
   multiply, the back end and the demapper keep their fixed-point widths in
   both modes of the model, so their share of the design's loss is seen only
-  against theory and the NumPy receiver. The model needs 0.25, 0.35 and 0.84 dB more
-  than theory in QPSK, 16QAM and 64QAM, where the NumPy receiver of the
-  design's algorithms needs 0.15, 0.45 and 0.68 dB.
+  against theory and the NumPy receiver. The model needs 0.25, 0.35 and
+  0.84 dB more than theory in QPSK, 16QAM and 64QAM, where the NumPy
+  receiver of the design's algorithms needs 0.15, 0.45 and 0.68 dB.
 - The return to CMA of ``kb_ctl_seq`` is checked by ``ctl`` against a
   clock-by-clock model that was written together with the RTL change, and
   by the ``ctl_seq`` proofs. No closed-loop trial of ``acq_target_mu7``,
