@@ -39,7 +39,7 @@ COV_SV := $(ROOT)/dv/checkers/kb_rx_cov.sv
 endif
 
 TB_SRC := $(TB)/main.cpp $(TB)/tests.cpp $(TB)/bench.cpp $(TB)/sim.cpp $(TB)/channel.cpp \
-	$(TB)/decoder.cpp $(TB)/snr_trace.cpp $(MODEL)/kb_model.cpp $(MODEL)/kb_regfile.cpp $(COMPARE_SRC)
+	$(TB)/decoder.cpp $(TB)/slips.cpp $(TB)/snr_trace.cpp $(MODEL)/kb_model.cpp $(MODEL)/kb_regfile.cpp $(COMPARE_SRC)
 CXXFLAGS_TB := -std=c++17 -DKB_SYMS=$(SYMS) -I$(MODEL) -I$(TB) -I$(GEN)
 # build the one-time code of the generated model without optimization
 VL_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
@@ -61,7 +61,8 @@ TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_
 	seq_timeout:seq_timeout:seq_timeout track_loss:track_loss:track_loss \
 	angles_8:ladder:angles_8 angles_32:ladder:angles_32 span_odd:ladder:span_odd \
 	phase_timeout:phase_timeout:phase_timeout timing_loss:timing_loss:timing_loss center_loss:center_loss:center_loss \
-	swap_invert:acq_qpsk:swap_invert span_8:span_dgd:span_8 span_32:span_dgd:span_32
+	swap_invert:acq_qpsk:swap_invert span_8:span_dgd:span_8 span_32:span_dgd:span_32 \
+	sop_rotation:sop_rotation:track_16qam_dd
 CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladder:ladder_e \
 	ladder_f:ladder:ladder_f ladder_a_16qam:ladder:ladder_a_16qam ladder_a_64qam:ladder:ladder_a_64qam \
 	ladder_c_16qam:ladder:ladder_c_16qam ladder_c_64qam:ladder:ladder_c_64qam \
@@ -80,14 +81,16 @@ CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladde
 	slip_last_pilot_k256:slip_last_pilot:slip_last_pilot_k256
 LONG_TESTS := ladder_g:ladder:ladder_g ladder_g_16qam:ladder:ladder_g_16qam ladder_g_64qam:ladder:ladder_g_64qam \
 	acq_target:acq_target:acq_target acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256 \
-	tracking_16qam:tracking:track_16qam tracking_16qam_dd:tracking_sweep:track_16qam_dd \
-	tracking_16qam_rde:tracking_sweep:track_16qam_rde \
+	tracking_16qam:tracking:track_16qam \
 	awgn_qpsk:awgn:awgn_qpsk awgn_16qam:awgn:awgn_16qam awgn_64qam:awgn:awgn_64qam
+# tracking target: both sweeps and the slip run, each a single long simulation
+TRACK_TESTS := tracking_16qam_dd:tracking_sweep:track_16qam_dd tracking_16qam_rde:tracking_sweep:track_16qam_rde \
+	slips_16qam:slip_run:track_16qam_slips
 LARGE_TESTS := large_qpsk:ladder:large_qpsk large_qpsk_cd:ladder:large_qpsk_cd large_ladder_e:ladder:large_ladder_e
 
 LONG_ARGS ?= +trials=20
 
-.PHONY: run rerun rerun-large corners long large model build build-large compile-large run-list tests clean
+.PHONY: run rerun rerun-large corners long tracking large model build build-large compile-large run-list tests clean
 
 # the model checks need no design, so they run beside the Verilator build
 run:
@@ -118,6 +121,10 @@ long:
 	@$(MAKE) --no-print-directory build
 	@$(MAKE) --no-print-directory run-list LIST="$(LONG_TESTS)" EXTRA="$(LONG_ARGS) +awgn_model=$(BUILD)/awgn_model.txt" \
 	  TEST_TIMEOUT=36000
+
+tracking:
+	@$(MAKE) --no-print-directory build
+	@$(MAKE) --no-print-directory run-list LIST="$(TRACK_TESTS)" TEST_JOBS=3 TEST_TIMEOUT=14400
 
 large:
 	@mkdir -p $(BUILD)/large

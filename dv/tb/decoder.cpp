@@ -138,6 +138,7 @@ void Decoder::evaluate() {
   if (!match) {
     unmatched++;
     locked_ = false;
+    if (observer) observer->frame(-1, sof_cycle_, record_);
     return;
   }
 
@@ -151,6 +152,7 @@ void Decoder::evaluate() {
   locked_ = true;
   last_index_ = index;
   count_errors(*match, true);
+  if (observer) observer->frame(index, sof_cycle_, record_);
 }
 
 }  // namespace kb

@@ -17,6 +17,14 @@ struct FrameResult {
   double mean_abs_llr;
 };
 
+// sees every superframe that the decoder closes, with index -1 when none of
+// the transmitted superframes matched it
+class FrameObserver {
+ public:
+  virtual ~FrameObserver() = default;
+  virtual void frame(int64_t index, uint64_t sof_cycle, const std::vector<int8_t>& llr) = 0;
+};
+
 // takes llr words, finds the transmitted superframe of each sof and counts
 // bit errors against it
 class Decoder {
@@ -53,6 +61,7 @@ class Decoder {
   std::vector<int64_t> lane_errors;
   std::vector<FrameResult> frames;
   std::vector<std::string> notes;
+  FrameObserver* observer = nullptr;
 
   double ber() const { return bits ? double(errors) / bits : 1.0; }
   // mean qpsk llr toward the sent bit over the counted bits, each scaled by

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <complex>
@@ -10,6 +11,7 @@
 
 #include "Vkb_rx___024root.h"
 #include "bench.h"
+#include "slips.h"
 #include "verilated_syms.h"
 
 namespace kb {
@@ -2313,42 +2315,468 @@ static int snr_floor(int argc, char** argv, const Options& opt) {
   return b.sim.finish(opt.test);
 }
 
-// snr at which log10 ber crosses the target, from a line through the two
-// nearest points on each side, or nan when a side has fewer than two
-static double crossing_db(std::vector<std::pair<double, double>> points, double target) {
-  std::sort(points.begin(), points.end());
-  std::vector<std::pair<double, double>> above, below;
-  for (auto& p : points) (p.second > target ? above : below).push_back(p);
-  if (above.size() < 2 || below.size() < 2) return std::nan("");
-  const std::pair<double, double> fit[4] = {above[above.size() - 2], above.back(), below[0], below[1]};
-  double sx = 0, sy = 0, sxx = 0, sxy = 0;
-  for (auto& p : fit) {
-    const double y = std::log10(std::max(p.second, 1e-9));
-    sx += p.first;
-    sy += y;
-    sxx += p.first * p.first;
-    sxy += p.first * y;
-  }
-  const double slope = (4 * sxy - sx * sy) / (4 * sxx - sx * sx);
-  const double offset = (sy - slope * sx) / 4;
-  return slope < 0 ? (std::log10(target) - offset) / slope : std::nan("");
+// sop rotation and laser phase noise of the channel emulator
+
+typedef std::array<std::array<cplx, 2>, 2> Jones;
+
+static Jones jones_product(const Jones& a, const Jones& b) {
+  Jones r;
+  for (int i = 0; i < 2; i++)
+    for (int j = 0; j < 2; j++) r[i][j] = a[i][0] * b[0][j] + a[i][1] * b[1][j];
+  return r;
 }
 
-// tracking target: the ber 1e-2 point of the rotating link against the same
-// link static, and no uncorrected slip over the rotating runs together
+static Jones jones_inverse(const Jones& a) {
+  const cplx det = a[0][0] * a[1][1] - a[0][1] * a[1][0];
+  Jones r;
+  r[0][0] = a[1][1] / det;
+  r[0][1] = -a[0][1] / det;
+  r[1][0] = -a[1][0] / det;
+  r[1][1] = a[0][0] / det;
+  return r;
+}
+
+// Jones matrix of SU(2) that takes x to y, from the pair and its orthogonal complement, exact for
+// one sample because such a matrix also takes (-conj(x1), conj(x0)) to (-conj(y1), conj(y0))
+static Jones su2_from(const cplx x[2], const cplx y[2]) {
+  const Jones in = {{{x[0], -std::conj(x[1])}, {x[1], std::conj(x[0])}}};
+  const Jones out = {{{y[0], -std::conj(y[1])}, {y[1], std::conj(y[0])}}};
+  return jones_product(out, jones_inverse(in));
+}
+
+// angle on the Poincare sphere and axis of u = cos(a) - j sin(a) n.sigma, in the Pauli order of the emulator
+static double sphere_angle(const Jones& m, double axis[3]) {
+  const cplx root = std::sqrt(m[0][0] * m[1][1] - m[0][1] * m[1][0]);
+  Jones u;
+  for (int i = 0; i < 2; i++)
+    for (int j = 0; j < 2; j++) u[i][j] = m[i][j] / root;
+  const double c = 0.5 * (u[0][0] + u[1][1]).real();
+  const double v[3] = {-0.5 * (u[0][0] - u[1][1]).imag(), -0.5 * (u[0][1] + u[1][0]).imag(),
+                       0.5 * (u[1][0] - u[0][1]).real()};
+  const double s = std::sqrt(v[0] * v[0] + v[1] * v[1] + v[2] * v[2]);
+  for (int i = 0; i < 3; i++) axis[i] = s > 0 ? v[i] / s : 0;
+  // the sign of the root is free, so the rotation is folded into half a turn of the Jones matrix
+  double half = std::atan2(s, c);
+  if (half > M_PI / 2) {
+    half = M_PI - half;
+    for (int i = 0; i < 3; i++) axis[i] = -axis[i];
+  }
+  return 2 * half;
+}
+
+struct SopResult {
+  bool ok = false;
+  std::string text;
+};
+
+// The link is run three times with the same bits and draws: as it is, without the rotation, and
+// with neither the rotation nor the phase noise. The Jones matrix between the first two is the
+// rotation alone and is compared with the drawing rule of the verification chapter. The phase
+// between the last two is the laser phase alone.
+static SopResult check_sop(const Setup& setup, uint64_t seed) {
+  ChannelConfig full = setup.channel;
+  full.seed = seed;
+  full.iq_gain_db[0] = full.iq_gain_db[1] = 0;
+  full.iq_phase_deg[0] = full.iq_phase_deg[1] = 0;
+  ChannelConfig phased = full;
+  phased.sop_rate = 0;
+  ChannelConfig still = phased;
+  still.linewidth = 0;
+  Transmitter tx_full(setup.frame, seed), tx_phased(setup.frame, seed), tx_still(setup.frame, seed);
+  Channel ch_full(full, tx_full), ch_phased(phased, tx_phased), ch_still(still, tx_still);
+
+  const double fs = 4 * full.baud;
+  const double rate = full.sop_rate;
+  const double* n = ch_full.sop_axis();
+  const int64_t samples = int64_t(20e-6 * fs);
+  const int64_t lag = int64_t(std::lround(1e-6 * fs));
+  const double step_expected = rate / fs;
+
+  // the rotation of every sample against the rule and against the sample before, the rotation over
+  // each microsecond, and the laser phase of every sample, in one pass because the emulator keeps
+  // only its recent output
+  Jones last_jones{}, mark{};
+  double rule_error = 0, step_low = 1e9, step_high = 0;
+  double angle_sum = 0, alignment_low = 1;
+  int count = 0;
+  double square = 0, largest = 0, last_phase = 0;
+  for (int64_t m = 0; m < samples; m++) {
+    const cplx x[2] = {ch_phased.filtered(0, m), ch_phased.filtered(1, m)};
+    const cplx y[2] = {ch_full.filtered(0, m), ch_full.filtered(1, m)};
+    const Jones jones = su2_from(x, y);
+    const double a = rate * (m / fs) / 2;
+    const double c = std::cos(a), s = std::sin(a);
+    const Jones rule = {{{cplx(c, -s * n[0]), cplx(0, -s) * cplx(n[1], -n[2])},
+                         {cplx(0, -s) * cplx(n[1], n[2]), cplx(c, s * n[0])}}};
+    for (int i = 0; i < 2; i++)
+      for (int j = 0; j < 2; j++) rule_error = std::max(rule_error, std::abs(jones[i][j] - rule[i][j]));
+    double axis[3];
+    if (m) {
+      const double step = sphere_angle(jones_product(jones, jones_inverse(last_jones)), axis);
+      step_low = std::min(step_low, step);
+      step_high = std::max(step_high, step);
+    }
+    if (m % lag == 0) {
+      if (m) {
+        angle_sum += sphere_angle(jones_product(jones, jones_inverse(mark)), axis);
+        alignment_low = std::min(alignment_low, axis[0] * n[0] + axis[1] * n[1] + axis[2] * n[2]);
+        count++;
+      }
+      mark = jones;
+    }
+    last_jones = jones;
+
+    const cplx z = x[0] * std::conj(ch_still.filtered(0, m)) + x[1] * std::conj(ch_still.filtered(1, m));
+    const double phase = std::arg(z);
+    if (m) {
+      double step = phase - last_phase;
+      step -= 2 * M_PI * std::round(step / (2 * M_PI));
+      square += step * step;
+      largest = std::max(largest, std::fabs(step));
+    }
+    last_phase = phase;
+  }
+  const double measured = count ? angle_sum / count / (double(lag) / fs) : 0;
+  const double sigma = std::sqrt(2 * M_PI * full.linewidth / fs);
+  const double linewidth = square / double(samples - 1) * fs / (2 * M_PI);
+
+  // the fit is exact up to rounding, and the step statistics hold over a million samples
+  const bool rule_ok = rule_error < 1e-9;
+  const bool rate_ok = rate > 0 && std::fabs(measured / rate - 1) < 1e-3 && alignment_low > 0.999 &&
+                       step_high < 1.001 * step_expected && step_low > 0.999 * step_expected;
+  const bool phase_ok = full.linewidth == 0 ? largest < 1e-9
+                                            : std::fabs(linewidth / full.linewidth - 1) < 0.02 && largest < 6.5 * sigma;
+  char text[400];
+  std::snprintf(text, sizeof text,
+                "sop %.6f Mrad/s against %.6f about the drawn axis (lowest direction cosine %.6f), steps from sample to "
+                "sample %.6g to %.6g rad against %.6g, largest distance from the rule %.2e; linewidth %.1f kHz against "
+                "%.1f, largest phase step %.2f sigma",
+                measured * 1e-6, rate * 1e-6, alignment_low, step_low, step_high, step_expected, rule_error,
+                linewidth * 1e-3, full.linewidth * 1e-3, sigma > 0 ? largest / sigma : 0.0);
+  return {rule_ok && rate_ok && phase_ok, text};
+}
+
+// the rotation and phase noise of the case's link, and the draw of the axis over many runs
+static int sop_rotation(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  if (s.channel.sop_rate <= 0) b.sim.error("the case has no sop rotation to check");
+  for (uint64_t seed : {opt.seed, opt.seed + 1}) {
+    SopResult r = check_sop(s, seed);
+    b.sim.note("seed " + std::to_string(seed) + ": " + r.text);
+    if (!r.ok) b.sim.error("seed " + std::to_string(seed) + ": emulator rotation or phase noise off its rule");
+  }
+  Setup quiet = s;
+  quiet.channel.linewidth = 0;
+  SopResult r = check_sop(quiet, opt.seed + 2);
+  b.sim.note("no phase noise: " + r.text);
+  if (!r.ok) b.sim.error("emulator rotation off its rule without phase noise");
+
+  // the axis is uniform on the sphere, so each component has mean 0 and a third of a unit square
+  const int draws = 48;
+  double mean[3] = {0, 0, 0}, square[3] = {0, 0, 0};
+  for (int i = 0; i < draws; i++) {
+    ChannelConfig c = s.channel;
+    c.seed = opt.seed * 1000 + i;
+    Transmitter tx(s.frame, c.seed);
+    Channel ch(c, tx);
+    for (int j = 0; j < 3; j++) {
+      mean[j] += ch.sop_axis()[j] / draws;
+      square[j] += ch.sop_axis()[j] * ch.sop_axis()[j] / draws;
+    }
+  }
+  char text[200];
+  std::snprintf(text, sizeof text, "axis over %d draws: mean %.3f %.3f %.3f, mean square %.3f %.3f %.3f", draws,
+                mean[0], mean[1], mean[2], square[0], square[1], square[2]);
+  b.sim.note(text);
+  for (int j = 0; j < 3; j++)
+    if (std::fabs(mean[j]) > 0.25 || std::fabs(square[j] - 1.0 / 3) > 0.15)
+      b.sim.error("axis draw far from uniform on the sphere");
+  return b.sim.finish(opt.test);
+}
+
+// slips against the sent symbols
+
+// MON_SLIPS_X and MON_SLIPS_Y read during a run, with the clock of each count
+struct SlipCounts {
+  uint32_t last[2] = {0, 0};
+  std::vector<std::pair<int, uint64_t>> counts;
+
+  void poll(Bench& b) {
+    const uint32_t now[2] = {b.sim.read(MON_SLIPS_X_ADDR), b.sim.read(MON_SLIPS_Y_ADDR)};
+    for (int p = 0; p < 2; p++) {
+      for (uint32_t i = last[p]; i < now[p]; i++) counts.push_back({p, b.sim.clk_cycles()});
+      last[p] = now[p];
+    }
+  }
+};
+
+// A turned stretch ends only by a slip event of the design, which must be counted on that
+// polarization. The count comes before the end of the stretch reaches the llr bus, by up to the
+// slip buffer and the demapper, and the polling adds 128 clocks.
+static const uint64_t kSlipMatchClocks = 1000;
+
+static void compare_slips(Bench& b, const SlipTracker& tracker, const SlipCounts& counts, const char* phase) {
+  const std::string p = std::string(phase) + ": ";
+  std::vector<bool> used(counts.counts.size(), false);
+  int ends = 0, unmatched = 0;
+  for (const SlipChange& c : tracker.changes) {
+    if (c.from == 0) continue;
+    ends++;
+    bool found = false;
+    for (size_t i = 0; i < counts.counts.size() && !found; i++) {
+      const auto& n = counts.counts[i];
+      if (used[i] || n.first != c.pol) continue;
+      if (n.second + kSlipMatchClocks >= c.cycle && n.second <= c.cycle + kSlipMatchClocks) found = used[i] = true;
+    }
+    if (!found) {
+      unmatched++;
+      b.sim.error(p + "turn on " + (c.pol ? "Y" : "X") + " ended at symbol " + std::to_string(c.symbol) +
+                  " with no MON_SLIPS count within " + std::to_string(kSlipMatchClocks) + " clocks");
+    }
+  }
+  const uint32_t total = b.sim.read(REG_MON_SLIPS);
+  const uint32_t x = b.sim.read(MON_SLIPS_X_ADDR), y = b.sim.read(MON_SLIPS_Y_ADDR);
+  b.sim.note(p + "MON_SLIPS " + std::to_string(total) + " (X " + std::to_string(x) + ", Y " + std::to_string(y) +
+             "), " + std::to_string(tracker.changes.size()) + " offset changes seen on the llr bus, " +
+             std::to_string(ends) + " of them ends of a turn, " + std::to_string(unmatched) + " without a count");
+  if (total != x + y) b.sim.error(p + "MON_SLIPS is not MON_SLIPS_X plus MON_SLIPS_Y");
+}
+
+static void report_spans(Bench& b, const SlipTracker& tracker, const char* phase) {
+  b.sim.note(std::string(phase) + ": " + tracker.summary());
+  int shown = 0;
+  for (const SlipSpan& s : tracker.spans) {
+    if (shown++ == 20) break;
+    b.sim.note(std::string(phase) + ": " + (s.pol ? "Y" : "X") + " turned by " + std::to_string(s.turn) +
+               " quarter from symbol " + std::to_string(s.start) + " for " + std::to_string(s.length()) +
+               " symbols" + (s.open ? ", open at the end" : ""));
+  }
+}
+
+// The tracker on made-up llr streams: clean, a turn of 200 symbol times on X that ends, and a
+// turn on Y that lasts to the end of the stream through a superframe the decoder did not match.
+static bool slip_selftest(const FrameConfig& frame, std::string* text) {
+  Transmitter tx(frame, 99);
+  const int sf = frame.sf_symbols();
+  const int frames = 2 + int((2048 / KB_SYMS + 8) * KB_SYMS / sf) + 3;
+  tx.symbol(int64_t(frames) * sf - 1, std::array<cplx, 2>().data());
+  const int bps = frame.bits_per_symbol();
+  const std::vector<uint8_t> tags = superframe_tags(frame);
+  auto bits_of = [&](cplx point, uint8_t* bits) {
+    for (int v = 0; v < (1 << bps); v++) {
+      for (int b = 0; b < bps; b++) bits[b] = (v >> b) & 1;
+      if (std::abs(map_symbol(frame.format, bits) - point) < 1e-6) return;
+    }
+    throw std::runtime_error("no bits for a turned point");
+  };
+  struct Turn {
+    int pol;
+    int64_t from, to;
+    int k;
+  };
+  auto feed = [&](const std::vector<Turn>& turns, int64_t unmatched_frame) {
+    SlipTracker tracker(tx, KB_SYMS);
+    for (int i = 0; i < frames; i++) {
+      const Superframe* s = tx.superframe(i);
+      std::vector<int8_t> llr;
+      uint8_t bits[6];
+      for (int pos = 0; pos < sf && int64_t(llr.size()) < frame.data_bits(); pos++) {
+        if (tags[pos] != TAG_PAYLOAD) continue;
+        for (int p = 0; p < 2; p++) {
+          cplx point = s->sym[p][pos];
+          for (const Turn& t : turns)
+            if (t.pol == p && int64_t(i) * sf + pos >= t.from && int64_t(i) * sf + pos < t.to)
+              for (int k = 0; k < t.k; k++) point = cplx(-point.imag(), point.real());
+          bits_of(point, bits);
+          for (int b = 0; b < bps; b++) llr.push_back(bits[b] ? -20 : 20);
+        }
+      }
+      tracker.frame(i == unmatched_frame ? -1 : i, 0, llr);
+    }
+    tracker.finish();
+    return tracker;
+  };
+  const SlipTracker clean = feed({}, -1);
+  const SlipTracker brief = feed({{0, int64_t(sf) + 1000, int64_t(sf) + 1200, 1}}, -1);
+  const SlipTracker held = feed({{1, 2 * int64_t(sf) + 500, int64_t(frames) * sf, 3}}, 3);
+  *text = "clean: " + clean.summary() + "; 200 symbols on X: " + brief.summary() + "; to the end on Y: " +
+          held.summary();
+  return clean.changes.empty() && brief.spans.size() == 1 && brief.uncorrected() == 0 &&
+         std::llabs(brief.spans[0].length() - 200) <= 2 * SlipTracker::kWindow && held.spans.size() == 1 &&
+         held.uncorrected() == 1 && held.spans[0].turn == 3 && held.unmatched == 1;
+}
+
+// tracking for +symbols (4 million by default) at the case's link, with every quarter turn of
+// the decisions against the sent symbols that outlasts the slip buffer counted as a slip
+static int slip_run(int argc, char** argv, const Options& opt) {
+  Setup s = case_for(opt);
+  const std::string esn0 = plusarg_value(argc, argv, "esn0");
+  if (!esn0.empty()) s.channel.esn0_db = std::atof(esn0.c_str());
+  const int64_t symbols = opt.symbols ? opt.symbols : 4000000;
+  const int sf = s.frame.sf_symbols();
+  const int frames = int((symbols + sf - 1) / sf);
+  Bench b(argc, argv, opt, s);
+  SlipTracker tracker(b.tx, KB_SYMS);
+  b.dec.observer = &tracker;
+  b.sim.set_watchdog((s.acq_symbols + int64_t(frames + 6) * sf) / KB_SYMS + 20000);
+
+  std::string selftest;
+  if (!slip_selftest(s.frame, &selftest)) b.sim.error("slip counting failed on made-up streams");
+  b.sim.note(selftest);
+  if (s.channel.sop_rate > 0) {
+    const SopResult sop = check_sop(s, opt.seed);
+    b.sim.note(sop.text);
+    if (!sop.ok) b.sim.error("emulator rotation or phase noise off its rule");
+  }
+  // +inject=N puts N quarter-turn steps into the channel, spread over the run, on X, Y and both in turn
+  const int inject = std::atoi(plusarg_value(argc, argv, "inject").c_str());
+  char text[200];
+  std::snprintf(text, sizeof text, "Es/N0 %.2f dB, %d superframes of %d symbols", s.channel.esn0_db, frames, sf);
+  b.sim.note(text);
+  if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+
+  // the counters were cleared with the monitors at the end of bring-up
+  b.dec.clear_stats();
+  tracker.clear();
+  b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+  SlipCounts counts;
+  counts.poll(b);
+  const uint64_t start = b.sim.clk_cycles();
+  const int64_t first_sf = b.tx.superframe_of(b.ch.adc_symbol()) + 2;
+  int injected = 0, injected_pol[2] = {0, 0};
+
+  // halfway between two pilots in mid-superframe
+  const std::vector<uint8_t> tags = superframe_tags(s.frame);
+  std::vector<int> pilots;
+  for (int i = 0; i < int(tags.size()); i++)
+    if (tags[i] == TAG_PILOT) pilots.push_back(i);
+  const int midway = pilots.empty() ? sf / 2 : pilots[pilots.size() / 2] + s.frame.pilot_k / 2;
+  bool held = true;
+  while (b.dec.frames.size() + tracker.unmatched < size_t(frames)) {
+    if (injected < inject) {
+      const int64_t due = first_sf + int64_t(injected + 1) * frames / (inject + 1);
+      const int64_t now = b.tx.superframe_of(b.ch.adc_symbol());
+      if (now + 2 >= due) {
+        const int mask = injected % 3 + 1;
+        int64_t index = std::max(due, now + 2);
+        while (!b.ch.inject_slip_at(index * sf + midway, mask)) index++;
+        injected++;
+        injected_pol[0] += mask & 1;
+        injected_pol[1] += mask >> 1;
+      }
+    }
+    if (int64_t(b.sim.clk_cycles() - start) * KB_SYMS > int64_t(frames + 3) * sf) {
+      b.sim.error("fewer than " + std::to_string(frames) + " superframes on the llr bus");
+      break;
+    }
+    b.sim.run_clk(128);
+    counts.poll(b);
+    const uint32_t st = b.sim.read(REG_STATUS);
+    bool all = (st >> STATUS_TRACKING) & 1;
+    for (int bit : kLockFlags) all = all && ((st >> bit) & 1);
+    if (!all && held) {
+      b.sim.error("tracking or a lock flag dropped, STATUS " + hex(st));
+      held = false;
+    }
+  }
+  b.dec.close();
+  tracker.finish();
+  b.check_stream("slip run", false);
+  frames_consecutive(b, "slip run");
+  report_spans(b, tracker, "slip run");
+  compare_slips(b, tracker, counts, "slip run");
+  std::snprintf(text, sizeof text,
+                "slip run: ber %.3e over %lld bits, %lld uncorrected slips in %lld superframes of %d symbols",
+                b.dec.ber(), (long long)b.dec.bits, (long long)tracker.uncorrected(), (long long)tracker.frames, sf);
+  b.sim.note(text);
+  if (inject) {
+    b.sim.note("injected " + std::to_string(injected) + " steps, X " + std::to_string(injected_pol[0]) + ", Y " +
+               std::to_string(injected_pol[1]));
+    if (injected != inject) b.sim.error("not every step was injected");
+    if (b.sim.read(MON_SLIPS_X_ADDR) != uint32_t(injected_pol[0]) ||
+        b.sim.read(MON_SLIPS_Y_ADDR) != uint32_t(injected_pol[1]))
+      b.sim.error("MON_SLIPS_X or MON_SLIPS_Y differs from the steps injected");
+  }
+  if (tracker.frames < frames) b.sim.error("fewer superframes checked than asked for");
+  if (tracker.uncorrected()) b.sim.error(std::to_string(tracker.uncorrected()) + " uncorrected slips");
+  if (tracker.gaps) b.sim.error("superframes missing from the llr bus");
+  if ((b.sim.read(REG_IRQ_STATUS) >> CAUSE_LOSS) & 1) b.sim.error("LOSS cause raised during the run");
+  return b.sim.finish(opt.test);
+}
+
+// ber 1e-2 crossing, from a line through log10 ber of the two nearest points on each side,
+// weighted by the binomial variance of each point
+struct SweepPoint {
+  double esn0;
+  double ber;
+  int64_t bits;
+};
+
+struct Crossing {
+  double db = std::nan("");
+  double half = std::nan("");    // 95 % half-width
+  double slope = std::nan("");   // decades per dB
+  double widest = std::nan("");  // largest 95 % half-width of a point used, in dB
+  int used = 0;
+};
+
+static double log_sigma(const SweepPoint& p) { return std::sqrt((1 - p.ber) / (p.ber * double(p.bits))) / std::log(10.0); }
+
+static Crossing ber_crossing(std::vector<SweepPoint> points, double target) {
+  Crossing c;
+  std::sort(points.begin(), points.end(), [](const SweepPoint& a, const SweepPoint& b) { return a.esn0 < b.esn0; });
+  std::vector<SweepPoint> above, below, fit;
+  for (const SweepPoint& p : points)
+    if (p.ber > 0) (p.ber > target ? above : below).push_back(p);
+  for (size_t i = above.size() >= 2 ? above.size() - 2 : 0; i < above.size(); i++) fit.push_back(above[i]);
+  for (size_t i = 0; i < below.size() && i < 2; i++) fit.push_back(below[i]);
+  c.used = int(fit.size());
+  if (above.empty() || below.empty() || fit.size() < 3) return c;
+  double sw = 0, sx = 0, sy = 0;
+  for (const SweepPoint& p : fit) {
+    const double w = 1 / std::pow(log_sigma(p), 2);
+    sw += w;
+    sx += w * p.esn0;
+    sy += w * std::log10(p.ber);
+  }
+  const double mx = sx / sw, my = sy / sw;
+  double sxx = 0, sxy = 0;
+  for (const SweepPoint& p : fit) {
+    const double w = 1 / std::pow(log_sigma(p), 2);
+    sxx += w * (p.esn0 - mx) * (p.esn0 - mx);
+    sxy += w * (p.esn0 - mx) * (std::log10(p.ber) - my);
+  }
+  const double slope = sxy / sxx;
+  if (slope >= 0) return c;
+  const double dy = std::log10(target) - my;
+  c.slope = slope;
+  c.db = mx + dy / slope;
+  c.half = 1.96 * std::sqrt(1 / sw / (slope * slope) + dy * dy / sxx / std::pow(slope, 4));
+  c.widest = 0;
+  for (const SweepPoint& p : fit) c.widest = std::max(c.widest, 1.96 * log_sigma(p) / std::fabs(slope));
+  return c;
+}
+
+// tracking target: the ber 1e-2 point of the rotating link against the same link with neither
+// the rotation nor the phase noise, each point with a fresh acquisition and paired seeds
 static int tracking_sweep(int argc, char** argv, const Options& opt) {
   const Setup base = case_for(opt);
-  if (base.sweep != "esn0_db" || base.sweep_values.size() < 4)
-    throw std::runtime_error("the tracking target needs a sweep of esn0_db with at least four points");
-  const int64_t symbols = opt.symbols ? opt.symbols : 4000000;
+  if (base.sweep != "esn0_db" || base.sweep_values.size() < 3)
+    throw std::runtime_error("the tracking target needs a sweep of esn0_db with at least three points");
   const int points = int(base.sweep_values.size());
   const int sf = base.frame.sf_symbols();
-  const int dynamic_frames = int((symbols / points + sf - 1) / sf);
-  const int static_frames = std::max(base.frames, 8);
-  std::vector<std::pair<double, double>> curves[2];
-  int64_t rotating_symbols = 0;
-  int64_t slips = 0;
-  int failures = 0;
+  const double target = 1e-2;
+  const double bound_db = 0.5;
+  const double point_db = 0.05;
+
+  const SopResult sop = check_sop(base, opt.seed);
+  std::printf("%s\n", sop.text.c_str());
+  int failures = !sop.ok;
+  if (!sop.ok) std::printf("emulator rotation or phase noise off its rule\n");
+
+  std::vector<SweepPoint> curves[2];
+  int64_t rotating_symbols = 0, uncorrected = 0, gaps = 0;
   for (int t = 0; t < points; t++)
     for (int dynamic = 0; dynamic < 2; dynamic++) {
       Setup run = base;
@@ -2357,45 +2785,58 @@ static int tracking_sweep(int argc, char** argv, const Options& opt) {
         run.channel.sop_rate = 0;
         run.channel.linewidth = 0;
       }
-      run.frames = dynamic ? dynamic_frames : static_frames;
       Options o = opt;
       o.seed = opt.seed + 1000 * t;
       run.channel.seed = o.seed;
       Bench b(argc, argv, o, run);
+      SlipTracker tracker(b.tx, KB_SYMS);
+      b.dec.observer = &tracker;
       b.sim.set_watchdog((run.acq_symbols + int64_t(run.frames + 6) * sf) / KB_SYMS + 20000);
       char label[64];
       std::snprintf(label, sizeof label, "%s %.2f dB", dynamic ? "rotating" : "static", run.channel.esn0_db);
       bool ok = false;
       try {
-        ok = bring_up(b, label, nullptr) && measure(b, label, run.frames, false);
+        ok = bring_up(b, label, nullptr);
+        tracker.clear();
+        ok = ok && measure_locked(b, label, run.frames, false);
       } catch (const Watchdog&) {
+        b.sim.error(std::string(label) + ": watchdog");
         ok = false;
       }
+      tracker.finish();
+      report_spans(b, tracker, label);
       if (ok) {
-        curves[dynamic].emplace_back(run.channel.esn0_db, b.dec.ber());
-        if (dynamic) {
-          rotating_symbols += int64_t(b.dec.frames.size()) * sf;
-          for (auto& f : b.dec.frames)
-            if (double(f.errors) / f.bits > 0.1) slips++;
-          for (size_t i = 1; i < b.dec.frames.size(); i++)
-            if (b.dec.frames[i].index != b.dec.frames[i - 1].index + 1) slips++;
-        }
-        std::printf("%s: ber %.3e over %lld bits\n", label, b.dec.ber(), (long long)b.dec.bits);
+        curves[dynamic].push_back({run.channel.esn0_db, b.dec.ber(), b.dec.bits});
+        std::printf("%s: ber %.4e over %lld bits, %lld errors\n", label, b.dec.ber(), (long long)b.dec.bits,
+                    (long long)b.dec.errors);
+      }
+      if (dynamic) {
+        rotating_symbols += tracker.symbols;
+        uncorrected += tracker.uncorrected();
+        gaps += tracker.gaps;
       }
       ok = b.sim.finish(label) == 0 && ok;
       failures += !ok;
     }
 
-  const double target = 1e-2;
-  const double still = crossing_db(curves[0], target);
-  const double moving = crossing_db(curves[1], target);
-  const double penalty = moving - still;
-  std::printf("ber %.0e at %.2f dB static and %.2f dB rotating, penalty %.2f dB, bound 0.5 dB\n", target, still,
-              moving, penalty);
-  std::printf("rotating runs: %lld symbols, %lld superframes above 10 %% errors or missing\n",
-              (long long)rotating_symbols, (long long)slips);
-  if (std::isnan(penalty)) std::printf("fewer than two points on a side of the crossing\n");
-  const bool ok = !failures && !std::isnan(penalty) && penalty <= 0.5 && slips == 0 && rotating_symbols >= symbols;
+  const Crossing still = ber_crossing(curves[0], target);
+  const Crossing moving = ber_crossing(curves[1], target);
+  const double penalty = moving.db - still.db;
+  const double half = std::sqrt(still.half * still.half + moving.half * moving.half);
+  std::printf("ber %.0e static: %.3f +- %.3f dB from %d points, slope %.3f decades per dB, widest point +- %.3f dB\n",
+              target, still.db, still.half, still.used, still.slope, still.widest);
+  std::printf("ber %.0e rotating: %.3f +- %.3f dB from %d points, slope %.3f decades per dB, widest point +- %.3f dB\n",
+              target, moving.db, moving.half, moving.used, moving.slope, moving.widest);
+  std::printf("penalty %.3f +- %.3f dB (95 %%), bound %.1f dB\n", penalty, half, bound_db);
+  std::printf("rotating runs: %lld symbols, %lld uncorrected slips, %lld superframes missing\n",
+              (long long)rotating_symbols, (long long)uncorrected, (long long)gaps);
+  bool ok = failures == 0 && !std::isnan(penalty) && penalty <= bound_db && uncorrected == 0 && gaps == 0;
+  if (std::isnan(penalty)) std::printf("no crossing: fewer than three points with one on each side\n");
+  if (!(still.widest <= point_db) || !(moving.widest <= point_db)) {
+    std::printf("a point used has a 95 %% interval above %.2f dB, so it needs more superframes\n", point_db);
+    ok = false;
+  }
+  if (failures) std::printf("%d runs failed\n", failures);
   std::printf("%s %s\n", ok ? "PASS" : "FAIL", opt.test.c_str());
   return ok ? 0 : 1;
 }
@@ -2889,7 +3330,8 @@ static std::map<std::string, TestFn> make_table() {
       {"mon_fo", mon_sweep},          {"mon_snr", mon_sweep},     {"mon_ber", mon_sweep},
       {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},     {"mon_synth", mon_sweep},
       {"mon_cd", mon_sweep},
-      {"span_dgd", span_dgd},         {"tracking_sweep", tracking_sweep}, {"snr_floor", snr_floor},
+      {"span_dgd", span_dgd},         {"tracking_sweep", tracking_sweep}, {"slip_run", slip_run},
+      {"sop_rotation", sop_rotation}, {"snr_floor", snr_floor},
       {"tr_delay", tr_delay},         {"tr_gain_max", tr_gain_max},
       {"dd_loop", dd_loop},           {"ea_stable", ea_stable},
       {"seq_timeout", seq_timeout},   {"track_loss", track_loss},
