@@ -90,13 +90,30 @@ The channel uses these conventions, which the unit chapters must match:
 - Laser phase noise is a Wiener process whose increments have a variance of
   ``2*pi*dv`` per second, with dv the combined linewidth.
 
-``make -C dv/model sop`` checks the rotation and the phase noise on the
-emulator's output. A second channel with the same bits and neither effect
-is the reference, and the Jones matrix between the two is fitted over
-windows of 2,048 samples across 20 us. The rotation between windows one
-microsecond apart must match the stated rate within 1 % on average, with
-its axis within a direction cosine of 0.99 of n in every pair, and the
-steps of the common phase must give the linewidth within 20 %.
+``sop_rotation`` (``make test``) checks the rotation and the phase noise
+on the link of ``track_16qam_dd``. The link is run three times with the
+same bits and draws: as it is, without the rotation, and with neither the
+rotation nor the phase noise. A unitary matrix of unit determinant that
+takes one field vector to another also takes their orthogonal complements
+to each other, so the Jones matrix between the first two runs follows
+exactly from every single sample. The laser phase is the phase between the
+last two runs at every sample. Over 20 us at the emulator's rate of four
+samples per symbol the test requires the following:
+
+- Every Jones matrix lies within 1e-9 of the rule above at the time of its
+  sample.
+- The rotation from each sample to the next is ``w/fs`` within 0.1 %, so
+  the rotation never jumps.
+- The rotation over each microsecond matches w within 0.1 % on average, with
+  its axis within a direction cosine of 0.999 of n.
+- The phase steps give the linewidth within 2 %, and none exceeds 6.5
+  standard deviations.
+- Over 48 draws of n, each component has a mean within 0.25 of zero and a
+  mean square within 0.15 of one third.
+
+The check runs for seeds 1 and 2, and for seed 3 without phase noise. The
+slip run and both tracking sweeps repeat it on their own link before they
+start.
 
 .. list-table::
    :header-rows: 1
@@ -104,18 +121,33 @@ steps of the common phase must give the linewidth within 20 %.
    * - Run
      - Rotation rate
      - Axis, lowest direction cosine
+     - Step per sample (expected 2.03451e-5 rad)
+     - Largest distance from the rule
      - Linewidth
    * - 1 Mrad/s, 500 kHz, seed 1
-     - 1.00017 Mrad/s
-     - 0.996
-     - 483 kHz
-   * - 1 Mrad/s, no phase noise, seed 2
-     - 0.99998 Mrad/s
-     - 1.00000
+     - 1.000000 Mrad/s
+     - 1.000000
+     - 2.03451e-5 rad at every sample
+     - 6.9e-16
+     - 500.0 kHz
+   * - 1 Mrad/s, 500 kHz, seed 2
+     - 1.000000 Mrad/s
+     - 1.000000
+     - 2.03451e-5 rad at every sample
+     - 6.7e-16
+     - 500.9 kHz
+   * - 1 Mrad/s, no phase noise, seed 3
+     - 1.000000 Mrad/s
+     - 1.000000
+     - 2.03451e-5 rad at every sample
+     - 6.8e-16
      - 0
 
-With phase noise each one-microsecond rotation lies between 0.95 and
-1.04 rad, because the phase moves within a window, and the mean is exact.
+The axis means over the 48 draws were -0.060, 0.058 and 0.029. ``make -C
+dv/model sop`` makes the older measurement on windows of 2,048 samples
+fitted by least squares (1.00017 Mrad/s with phase noise, 0.99998 Mrad/s
+without). Its windows blur with the phase noise, which the per-sample
+matrix avoids.
 
 The following checks are made on every clock of every top-level test.
 

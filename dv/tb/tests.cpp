@@ -2711,7 +2711,20 @@ struct SweepPoint {
   double esn0;
   double ber;
   int64_t bits;
+  double spread;  // standard deviation of the ber from the scatter of its superframes
 };
+
+// Bit errors come in bursts (phase noise, turned stretches before a correction), so the spread of the
+// superframe ratios is used where it exceeds the binomial one.
+static SweepPoint sweep_point(const Bench& b) {
+  SweepPoint p = {b.setup.channel.esn0_db, b.dec.ber(), b.dec.bits, 0};
+  const size_t n = b.dec.frames.size();
+  if (n < 2) return p;
+  double sum = 0;
+  for (const FrameResult& f : b.dec.frames) sum += std::pow(double(f.errors) / f.bits - p.ber, 2);
+  p.spread = std::sqrt(sum / double(n - 1) / double(n));
+  return p;
+}
 
 struct Crossing {
   double db = std::nan("");
@@ -2721,7 +2734,10 @@ struct Crossing {
   int used = 0;
 };
 
-static double log_sigma(const SweepPoint& p) { return std::sqrt((1 - p.ber) / (p.ber * double(p.bits))) / std::log(10.0); }
+static double log_sigma(const SweepPoint& p) {
+  const double binomial = std::sqrt(p.ber * (1 - p.ber) / double(p.bits));
+  return std::max(binomial, p.spread) / p.ber / std::log(10.0);
+}
 
 static Crossing ber_crossing(std::vector<SweepPoint> points, double target) {
   Crossing c;
@@ -2806,9 +2822,11 @@ static int tracking_sweep(int argc, char** argv, const Options& opt) {
       tracker.finish();
       report_spans(b, tracker, label);
       if (ok) {
-        curves[dynamic].push_back({run.channel.esn0_db, b.dec.ber(), b.dec.bits});
-        std::printf("%s: ber %.4e over %lld bits, %lld errors\n", label, b.dec.ber(), (long long)b.dec.bits,
-                    (long long)b.dec.errors);
+        const SweepPoint point = sweep_point(b);
+        curves[dynamic].push_back(point);
+        std::printf("%s: ber %.4e over %lld bits, %lld errors, spread %.2e (binomial %.2e)\n", label, point.ber,
+                    (long long)point.bits, (long long)b.dec.errors, point.spread,
+                    std::sqrt(point.ber * (1 - point.ber) / double(point.bits)));
       }
       if (dynamic) {
         rotating_symbols += tracker.symbols;
