@@ -89,6 +89,8 @@ TRACK_TESTS := tracking_16qam_dd:tracking_sweep:track_16qam_dd tracking_16qam_rd
 LARGE_TESTS := large_qpsk:ladder:large_qpsk large_qpsk_cd:ladder:large_qpsk_cd large_ladder_e:ladder:large_ladder_e
 
 LONG_ARGS ?= +trials=20
+# superframes counted at each point of the tracking sweeps, after 16 of settling
+TRACK_ARGS ?= +frames=40
 
 .PHONY: run rerun rerun-large corners long tracking large model build build-large compile-large run-list tests clean
 
@@ -124,7 +126,7 @@ long:
 
 tracking:
 	@$(MAKE) --no-print-directory build
-	@$(MAKE) --no-print-directory run-list LIST="$(TRACK_TESTS)" TEST_JOBS=3 TEST_TIMEOUT=14400
+	@$(MAKE) --no-print-directory run-list LIST="$(TRACK_TESTS)" TEST_JOBS=3 TEST_TIMEOUT=14400 EXTRA="$(TRACK_ARGS)"
 
 large:
 	@mkdir -p $(BUILD)/large

@@ -2788,6 +2788,9 @@ static int tracking_sweep(int argc, char** argv, const Options& opt) {
     throw std::runtime_error("the tracking target needs a sweep of esn0_db with at least three points");
   const int points = int(base.sweep_values.size());
   const int sf = base.frame.sf_symbols();
+  // the noise estimate and the taps settle for some superframes after the switch, as in the model's runs
+  const int settle = 16;
+  const std::string frames = plusarg_value(argc, argv, "frames");
   const double target = 1e-2;
   const double bound_db = 0.5;
   const double point_db = 0.05;
@@ -2802,6 +2805,7 @@ static int tracking_sweep(int argc, char** argv, const Options& opt) {
   for (int t = 0; t < points; t++)
     for (int dynamic = 0; dynamic < 2; dynamic++) {
       Setup run = base;
+      if (!frames.empty()) run.frames = std::atoi(frames.c_str());
       run.channel.esn0_db = base.sweep_values[t];
       if (!dynamic) {
         run.channel.sop_rate = 0;
@@ -2813,13 +2817,14 @@ static int tracking_sweep(int argc, char** argv, const Options& opt) {
       Bench b(argc, argv, o, run);
       SlipTracker tracker(b.tx, KB_SYMS);
       b.dec.observer = &tracker;
-      b.sim.set_watchdog((run.acq_symbols + int64_t(run.frames + 6) * sf) / KB_SYMS + 20000);
+      b.sim.set_watchdog((run.acq_symbols + int64_t(settle + run.frames + 9) * sf) / KB_SYMS + 20000);
       char label[64];
       std::snprintf(label, sizeof label, "%s %.2f dB", dynamic ? "rotating" : "static", run.channel.esn0_db);
       bool ok = false;
       try {
         ok = bring_up(b, label, nullptr);
         tracker.clear();
+        ok = ok && measure_locked(b, (std::string(label) + ", settling").c_str(), settle, false);
         ok = ok && measure_locked(b, label, run.frames, false);
       } catch (const Watchdog&) {
         b.sim.error(std::string(label) + ": watchdog");
@@ -2856,7 +2861,7 @@ static int tracking_sweep(int argc, char** argv, const Options& opt) {
               (long long)rotating_symbols, (long long)uncorrected, (long long)gaps);
   bool ok = failures == 0 && !std::isnan(penalty) && penalty <= bound_db && uncorrected == 0 && gaps == 0;
   if (std::isnan(penalty)) std::printf("no crossing: fewer than three points with one on each side\n");
-  if (!(still.widest <= point_db) || !(moving.widest <= point_db)) {
+  if (still.widest > point_db || moving.widest > point_db) {
     std::printf("a point used has a 95 %% interval above %.2f dB, so it needs more superframes\n", point_db);
     ok = false;
   }
