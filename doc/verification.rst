@@ -2343,6 +2343,78 @@ giving the verdict and the figures.
        -12,000, 0, -4,400 and +7,300 ps/nm
      - MON_CD within C/16 of the negated channel value
 
+Tracking target on the design
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make -C dv/tb tracking`` runs the three tests below, three simulations at
+once, on the link of the model section above. Every sweep point and the
+slip run start from a cold acquisition, and a point that does not reach or
+hold tracking fails the test.
+
+.. list-table:: Tracking target, ``make -C dv/tb tracking``
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - Test
+     - Measures
+     - Bound
+   * - ``tracking_16qam_dd``, ``tracking_16qam_rde``
+     - ``tracking_sweep`` on ``track_16qam_dd`` and ``track_16qam_rde``. At
+       each Es/N0 of the case (12.9 to 15.9 dB in steps of 0.5 dB) the
+       link runs with neither the rotation nor the phase noise and then
+       with both, on the same seed. Once tracking is reached, 16
+       superframes of settling pass and the next 64 (1,968,128 bits, set by
+       ``TRACK_ARGS``) are counted. The BER 1e-2 point of each curve
+       comes from a weighted line through log10 BER of the two points on
+       each side of it
+     - Rotating crossing less static crossing at most 0.5 dB. At least three
+       points around each crossing with one on each side, each point's 95 %
+       interval at most 0.05 dB in Es/N0, no uncorrected slip
+   * - ``slips_16qam``
+     - ``slip_run`` on ``track_16qam_slips``, 4,000,000 symbols (977
+       superframes) of tracking at the rotating crossing in the recommended
+       mode, with MON_SLIPS_X and MON_SLIPS_Y read every 128 clocks
+     - No uncorrected slip, no superframe missing, every lock held, MON_SLIPS
+       counts the end of every turned stretch
+
+The weight of a point is the inverse variance of its log10 BER. That
+variance is the larger of the binomial one and the one that the scatter of
+the superframe ratios gives, because errors come in bursts. The scatter
+was two to five times the binomial figure in the runs below. A point's
+interval in Es/N0 is 1.96 standard deviations of its log10 BER divided by
+the slope of the line, and the interval of a crossing follows from the
+variances of the line's mean and slope. The penalty's interval adds those
+of the two crossings in quadrature.
+
+Slips are counted from the sent symbols by ``dv/tb/slips.cpp``. The hard
+decisions of each payload symbol on the LLR bus (the sign of each LLR) are
+mapped back to a point of the constellation and compared with the sent
+point turned by 0 to 3 quarter turns. The turn that matches, if any, is
+kept for each polarization. The offset of a polarization changes to k when
+at least 12 of its last 16 payload symbols show k. A stretch of symbols
+turned against the sent ones runs from one change to the next. A stretch
+that lasts longer than the slip buffer of the phase recovery chapter
+(``D = 2048/S + 8`` words, 2,304 symbols at the small build), or that is
+still open at the end of the run, is an uncorrected slip, because the
+correction cannot reach behind the buffer. A superframe that the decoder
+cannot match, as a turned one cannot be, is still counted as the one after
+the last. Every change that ends a stretch must be met by a MON_SLIPS_X or
+MON_SLIPS_Y count on that polarization within 1,000 clocks, which covers
+the slip buffer, the demapper and the polling. A count without a visible
+stretch is a slip corrected before its first symbol left the buffer.
+
+The counting is checked in two ways before it is used. ``slip_run`` first
+feeds it streams made from the transmitted bits: a clean one, one with 200
+symbol times of X turned by a quarter, and one with Y turned from the third
+superframe to the end through a superframe that the decoder did not match.
+These must give no change, one stretch of 200 symbols within a window, and
+one uncorrected slip. On the design, ``slip_run`` on the ``mon_slips`` link
+(DP-QPSK at 20 dB, no rotation) with ``+symbols=300000 +inject=6`` places
+six quarter-turn steps on X, Y and both in turn, halfway between two
+pilots. The counting saw eight stretches of 17 and 18 symbols, each ended
+by a count within 1,000 clocks, and MON_SLIPS_X and MON_SLIPS_Y read 4 and
+4, as injected.
+
 Long runs and the large build
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -2376,14 +2448,6 @@ Long runs and the large build
        rotation and 500 kHz linewidth, against the same link static
      - Penalty at most 0.5 dB, no superframe above 10 % errors (target 3,
        DR-6, DR-8)
-   * - ``tracking_16qam_dd``, ``tracking_16qam_rde``
-     - Target 3 in DD and in RDE tracking (``tracking_sweep``). The same
-       link, static and rotating, at Es/N0 12.9 to 15.9 dB in steps of
-       0.5 dB, with the rotating runs together 4 million symbols. The Es/N0
-       at BER 1e-2 of each curve comes from a line through log10 BER of the
-       two points on each side of it
-     - Penalty at most 0.5 dB, at least two points on each side of both
-       crossings, no superframe above 10 % errors or missing (target 3)
    * - ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
      - AWGN only at the theoretical BER 1e-2 point, four superframes of
        settling after tracking is entered and then twenty measured. The

@@ -90,7 +90,7 @@ LARGE_TESTS := large_qpsk:ladder:large_qpsk large_qpsk_cd:ladder:large_qpsk_cd l
 
 LONG_ARGS ?= +trials=20
 # superframes counted at each point of the tracking sweeps, after 16 of settling
-TRACK_ARGS ?= +frames=40
+TRACK_ARGS ?= +frames=64
 
 .PHONY: run rerun rerun-large corners long tracking large model build build-large compile-large run-list tests clean
 

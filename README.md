@@ -92,6 +92,7 @@ missing tool) and calls it. The targets are:
 | `make unit T=<name>` | One unit test |
 | `make elab-large` | The Yosys checks on the large build, outside CI because several units need more memory and time than CI has |
 | `make -C dv/tb corners`, `long`, `large` | Top-level corner cases, long target runs, the large-build run (which needs `clang++-14`), outside CI |
+| `make -C dv/tb tracking` | The tracking target: the DD and RDE sweeps and the 4-million-symbol slip run, outside CI |
 | `make -C dv/model run CASES="..." SEEDS=...` | Closed-loop model of the whole receiver on the named cases, without the design, outside CI (`ARGS` passes model options) |
 | `make synth` | Each unit of the large build through synthesis and timing, outside CI |
 | `make pnr` | Layout of each block in `PNR_BLOCKS` at the small build, one config and SDC in `syn/`, outside CI |
@@ -162,7 +163,7 @@ unless stated.
 | DD equalizer loop delay, small build | 77 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
 | Fixed-point accuracy in the closed-loop model, Es/N0 at BER 1e-2, fixed point less double precision (equalizer and adaptation), seeds 1 to 4 | +0.001 dB (QPSK), -0.001 dB (16QAM), -0.022 dB (64QAM), each within 0.011 dB at 95 % (target 0.2 dB, the design was not run); against theory 0.36, 0.54 and 1.01 dB | `make -C dv/model run CASES=awgn_<format> SEEDS=1-4 ARGS="--skip 16 --frames 150 --sweep <points>"`, with and without `--double` |
 | DP-16QAM tracking penalty in the closed-loop model, 1 Mrad/s and 500 kHz, against the static link at the case gains, seeds 1 to 4 | case gains: tracking lost in DD and RDE at every DD delay from 32 to 77 clocks (target 0.5 dB, missed); with the rate term, DD 0.45, 0.23 and 0.27 dB at 32, 46 and 64 clocks (MU_DD = 7), lost at 77 clocks (MU_DD = 7, NU = 17), 0.48 dB at 77 clocks with MU_DD = 8 and NU = 15, all outside the register rules; RDE 0.57 dB at NU = 15 | `make -C dv/model run CASES="track_16qam_dd track_16qam_rde" SEEDS=1-4 ARGS="--skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9 --dd-delay <D> --field MU_DD=<M> --field NU=<N>"`, with and without `--static` |
-| SOP rotation and phase noise of the channel emulator at 1 Mrad/s and 500 kHz | 1.00017 Mrad/s about the drawn axis (0.99998 without phase noise), linewidth 483 kHz | `make -C dv/model sop` |
+| SOP rotation and phase noise of the channel emulator at 1 Mrad/s and 500 kHz, Jones matrix of every sample against the drawing rule | 1.000000 Mrad/s about the drawn axis, every sample within 7e-16 of the rule and turned by 2.03451e-5 rad from the one before, linewidth 500.0 and 500.9 kHz (seeds 1 and 2) | `make -C dv/tb run` (`sop_rotation`) |
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
 | Structural checks of the large build, one unit at a time within 10 GB | 7 of 10 units pass (`kb_cd`, `kb_ctl`, `kb_eq`, `kb_fr`, `kb_fs`, `kb_ic`, `kb_tr`) and so does the connection run of the top, made by hand. `kb_cpr`, `kb_ea` and `kb_dm` stop at the memory limit (fails) | `make elab-large ELAB_JOBS=1` |
 | Large build, cold start in DP-QPSK at 20 dB: 1 T DGD, 1 GHz and 10 ppm without dispersion and at 5,000 ps/nm, and rung e (random SOP, 2 T DGD, 5,000 ps/nm, 20 ppm, 2 GHz) | tracking after 9,383, 8,444 and 9,248 clocks (1,201,024, 1,080,832 and 1,183,744 symbols), no bit error in 184,512 bits each and no pilot error, every unit comparison passes, MON_CD 5,000 ps/nm | `make -C dv/tb large` (`large_qpsk`, `large_qpsk_cd`, `large_ladder_e`) |
