@@ -86,7 +86,15 @@ entry says otherwise.
        hundred. Seed 1 misses once at the large build (13 ps/nm against
        8 ps/nm), seed 2 once at each build (134 and 11 ps/nm), and seeds 3
        and 4 pass.
-   * - ``tracking_16qam``, ``tracking_16qam_dd``, ``tracking_16qam_rde``, ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
+   * - ``tracking_16qam_rde``
+     - RDE tracking of DP-16QAM at the best gains found (MU = 8, NU = 15),
+       ``make -C dv/tb tracking``. The rotating link crosses BER 1e-2 at
+       15.350 +- 0.018 dB and loses tracking at 12.9 and 13.4 dB, and the
+       static link loses tracking at every point from 12.9 to 15.9 dB, with
+       the sequencer back in CMA, so no penalty is found. The closed-loop
+       model behaves the same way, and the interface chapter recommends DD
+       for DP-16QAM.
+   * - ``tracking_16qam``, ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
      - Long runs (``make -C dv/tb long``), not run to the end in this round.
        The ``awgn_*`` runs compare the design with a NumPy receiver of the
        same algorithms on the same link (``dv/py/awgn_model.py``). Their last
@@ -106,7 +114,7 @@ Missed targets
    * - Fixed-point accuracy, at most 0.2 dB over the double-precision model at BER 1e-2
      - Not shown, because the design was not run against the model in this round. In the closed-loop model the fixed-point equalizer and adaptation need +0.001 dB (QPSK), -0.001 dB (16QAM) and -0.022 dB (64QAM) more than their double-precision versions at BER 1e-2, with 95 % intervals of at most 0.011 dB (``make -C dv/model run CASES=awgn_<format>`` with ``--sweep``, verification chapter). Only the equalizer and its adaptation have a double-precision mode, so the other units' word widths are not part of that difference. Against theory the model needs 0.36, 0.54 and 1.01 dB more in the three formats. The back-end model alone is within 0.19 dB (QPSK and 16QAM) and 0.30 dB (64QAM) of theory (``make -C dv/tb model``, ``back_check``).
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
-     - Missed in RDE, met in DD in the closed-loop model, and not measured on the design. In the model (``make -C dv/model run CASES=track_16qam_dd`` with ``--sweep``, verification chapter) DD at the recommended MU_DD = 8 and NU = 15 of the small build (interface chapter) needs 0.36 +- 0.06 dB more than the static link at the same gains, in fixed point at the built 77 clocks with seeds 1 to 8. Against the static link at the reset gains it needs 0.68 +- 0.04 dB, because the strong rate term costs 0.33 dB on the static link. It is the only setting of the small build that meets the target, its loop keeps a phase margin of only 4.2 degrees at the largest lambda (adaptation chapter, Loop analysis), and the large build's rule refuses it, so the large build has no tested tracking setting. RDE with the rate term holds tracking under the rotation and loses it on the static link at the same gains (MU = 8, NU = 15, every seed up to 15.4 dB), and without it loses tracking under the rotation, so no RDE setting meets the target. ``tracking_16qam_dd``, ``tracking_16qam_rde`` (``make -C dv/tb long``) and the 4-million-symbol slip run were not run in this round.
+     - Met on the design at the small build in DD tracking at the recommended MU_DD = 8 and NU = 15, missed in RDE, and not shown at the large build. ``make -C dv/tb tracking`` (seed 1, verification chapter, Tracking target on the design) finds the static link at 14.518 +- 0.018 dB and the rotating one at 14.847 +- 0.016 dB, a penalty of 0.329 +- 0.024 dB at 95 %, with every point tracking. Its slip run at 14.85 dB decoded 4,001,792 symbols with no quarter turn of the decisions against the sent symbols and MON_SLIPS at 0. The run had no slip at all, so MON_SLIPS was compared with seen slips only on six injected steps. In the model (``make -C dv/model run CASES=track_16qam_dd`` with ``--sweep``, verification chapter) DD at the recommended MU_DD = 8 and NU = 15 of the small build (interface chapter) needs 0.36 +- 0.06 dB more than the static link at the same gains, in fixed point at the built 77 clocks with seeds 1 to 8. Against the static link at the reset gains it needs 0.68 +- 0.04 dB, because the strong rate term costs 0.33 dB on the static link. It is the only setting of the small build that meets the target, its loop keeps a phase margin of only 4.2 degrees at the largest lambda (adaptation chapter, Loop analysis), and the large build's rule refuses it, so the large build has no tested tracking setting. RDE with the rate term holds tracking under the rotation and loses it on the static link at the same gains (MU = 8, NU = 15, every seed up to 15.4 dB), and without it loses tracking under the rotation, so no RDE setting meets the target.
    * - DD equalizer loop within 46 clocks
      - Missed. Measured at 77 clocks at the small build by ``dd_loop`` (``make -C dv/tb run``): a decision return of 49 clocks from the back end (frame synchronizer 12, frequency recovery 9, phase search 28), the equalizer 15, and 13 clocks in the adaptation unit. A one-clock gradient does not fit the clock period. The large build is not measured. In the closed-loop model the delay acts through the strongest rate term that it leaves stable: at MU_DD = 7 the 77-clock loop loses tracking at 1 Mrad/s with NU = 17, while at MU_DD = 8 and NU = 15 it tracks with 0.36 +- 0.06 dB against the static link at the same gains (see tracking). With the rate term off, DD at its largest step is stable at this delay (``gain_max``), and a register rule keeps the rate term where the root search finds it stable.
    * - Timing loop within 32 clocks at the large build

@@ -1224,8 +1224,7 @@ The model's back end has its decisions two clocks after the equalizer
 word, so a delay below 77 clocks takes the same decisions earlier. A
 shorter error path built from a short phase-search window would decide
 from fewer symbols, so these runs bound what the delay alone can give.
-The design's ``tracking_16qam_dd`` and ``tracking_16qam_rde`` and the
-4-million-symbol slip run were not run in this round.
+The design's runs of the target are in Tracking target on the design.
 
 Timing acquisition gains
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2491,6 +2490,52 @@ six quarter-turn steps on X, Y and both in turn, halfway between two
 pilots. The counting saw eight stretches of 17 and 18 symbols, each ended
 by a count within 1,000 clocks, and MON_SLIPS_X and MON_SLIPS_Y read 4 and
 4, as injected.
+
+The results below are from one run of ``make -C dv/tb tracking`` (seed 1,
+small build without coverage), with the slip run repeated once the design's
+crossings were known, as the case now sets it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Mode and gains
+     - Static, dB
+     - Rotating, dB
+     - Penalty, dB
+     - Result
+   * - ``tracking_16qam_dd``
+     - DD, MU_DD = 8, NU = 15
+     - 14.518 +- 0.018
+     - 14.847 +- 0.016
+     - 0.329 +- 0.024
+     - Pass. All 14 runs held tracking, the widest point used is
+       +- 0.044 dB, no uncorrected slip
+   * - ``tracking_16qam_rde``
+     - RDE, MU = 8, NU = 15
+     - Not found. The static link loses tracking at every point, in the
+       settling or the count, with the sequencer back in CMA
+     - 15.350 +- 0.018, with 12.9 and 13.4 dB losing tracking
+     - Not found
+     - Fail
+
+The static and rotating curves of DD have slopes of -0.300 and -0.260
+decades per dB at their crossings. The model gives 0.36 +- 0.06 dB for the
+same gains at the 77-clock delay (Tracking and the DD loop delay in the
+model), which agrees with the design. Before the recommended gains were
+set, the DD sweep (24 superframes a point, no settling) at the reset gains
+(MU_DD = 10, NU = 0) and at MU_DD = 8 with NU = 18 crossed at 14.268 +-
+0.019 and 14.436 +- 0.014 dB on the static link, and the rotating link did
+not reach or hold tracking at any point, as in the model.
+
+``slips_16qam`` ran at 14.85 dB, the static crossing plus the penalty, in
+DD at the recommended gains. It reached tracking after 261,632 symbols and
+then decoded 977 superframes (4,001,792 symbols, 30,044,704 bits) with a
+BER of 9.6e-3. No decision stretch was turned against the sent symbols, so
+no slip was seen and none was left uncorrected, MON_SLIPS stayed at 0, and
+every lock was held. The first run at 14.93 dB, the model's crossing, gave
+the same with a BER of 9.2e-3. With no slip in the run, the comparison of
+MON_SLIPS with the slips seen rests on the injected steps above.
 
 Long runs and the large build
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
