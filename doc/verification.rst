@@ -90,13 +90,30 @@ The channel uses these conventions, which the unit chapters must match:
 - Laser phase noise is a Wiener process whose increments have a variance of
   ``2*pi*dv`` per second, with dv the combined linewidth.
 
-``make -C dv/model sop`` checks the rotation and the phase noise on the
-emulator's output. A second channel with the same bits and neither effect
-is the reference, and the Jones matrix between the two is fitted over
-windows of 2,048 samples across 20 us. The rotation between windows one
-microsecond apart must match the stated rate within 1 % on average, with
-its axis within a direction cosine of 0.99 of n in every pair, and the
-steps of the common phase must give the linewidth within 20 %.
+``sop_rotation`` (``make test``) checks the rotation and the phase noise
+on the link of ``track_16qam_dd``. The link is run three times with the
+same bits and draws: as it is, without the rotation, and with neither the
+rotation nor the phase noise. A unitary matrix of unit determinant that
+takes one field vector to another also takes their orthogonal complements
+to each other, so the Jones matrix between the first two runs follows
+exactly from every single sample. The laser phase is the phase between the
+last two runs at every sample. Over 20 us at the emulator's rate of four
+samples per symbol the test requires the following:
+
+- Every Jones matrix lies within 1e-9 of the rule above at the time of its
+  sample.
+- The rotation from each sample to the next is ``w/fs`` within 0.1 %, so
+  the rotation never jumps.
+- The rotation over each microsecond matches w within 0.1 % on average, with
+  its axis within a direction cosine of 0.999 of n.
+- The phase steps give the linewidth within 2 %, and none exceeds 6.5
+  standard deviations.
+- Over 48 draws of n, each component has a mean within 0.25 of zero and a
+  mean square within 0.15 of one third.
+
+The check runs for seeds 1 and 2, and for seed 3 without phase noise. The
+slip run and both tracking sweeps repeat it on their own link before they
+start.
 
 .. list-table::
    :header-rows: 1
@@ -104,18 +121,33 @@ steps of the common phase must give the linewidth within 20 %.
    * - Run
      - Rotation rate
      - Axis, lowest direction cosine
+     - Step per sample (expected 2.03451e-5 rad)
+     - Largest distance from the rule
      - Linewidth
    * - 1 Mrad/s, 500 kHz, seed 1
-     - 1.00017 Mrad/s
-     - 0.996
-     - 483 kHz
-   * - 1 Mrad/s, no phase noise, seed 2
-     - 0.99998 Mrad/s
-     - 1.00000
+     - 1.000000 Mrad/s
+     - 1.000000
+     - 2.03451e-5 rad at every sample
+     - 6.9e-16
+     - 500.0 kHz
+   * - 1 Mrad/s, 500 kHz, seed 2
+     - 1.000000 Mrad/s
+     - 1.000000
+     - 2.03451e-5 rad at every sample
+     - 6.7e-16
+     - 500.9 kHz
+   * - 1 Mrad/s, no phase noise, seed 3
+     - 1.000000 Mrad/s
+     - 1.000000
+     - 2.03451e-5 rad at every sample
+     - 6.8e-16
      - 0
 
-With phase noise each one-microsecond rotation lies between 0.95 and
-1.04 rad, because the phase moves within a window, and the mean is exact.
+The axis means over the 48 draws were -0.060, 0.058 and 0.029. ``make -C
+dv/model sop`` makes the older measurement on windows of 2,048 samples
+fitted by least squares (1.00017 Mrad/s with phase noise, 0.99998 Mrad/s
+without). Its windows blur with the phase noise, which the per-sample
+matrix avoids.
 
 The following checks are made on every clock of every top-level test.
 
@@ -1271,8 +1303,7 @@ The model's back end has its decisions two clocks after the equalizer
 word, so a delay below 77 clocks takes the same decisions earlier. A
 shorter error path built from a short phase-search window would decide
 from fewer symbols, so these runs bound what the delay alone can give.
-The design's ``tracking_16qam_dd`` and ``tracking_16qam_rde`` and the
-4-million-symbol slip run were not run in this round.
+The design's runs of the target are in Tracking target on the design.
 
 Timing acquisition gains
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2655,6 +2686,124 @@ giving the verdict and the figures.
        -12,000, 0, -4,400 and +7,300 ps/nm
      - MON_CD within C/16 of the negated channel value
 
+Tracking target on the design
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make -C dv/tb tracking`` runs the three tests below, three simulations at
+once, on the link of the model section above. Every sweep point and the
+slip run start from a cold acquisition, and a point that does not reach or
+hold tracking fails the test.
+
+.. list-table:: Tracking target, ``make -C dv/tb tracking``
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - Test
+     - Measures
+     - Bound
+   * - ``tracking_16qam_dd``, ``tracking_16qam_rde``
+     - ``tracking_sweep`` on ``track_16qam_dd`` and ``track_16qam_rde``. At
+       each Es/N0 of the case (12.9 to 15.9 dB in steps of 0.5 dB) the
+       link runs with neither the rotation nor the phase noise and then
+       with both, on the same seed. Once tracking is reached, 16
+       superframes of settling pass and the next 64 (1,968,128 bits, set by
+       ``TRACK_ARGS``) are counted. The BER 1e-2 point of each curve
+       comes from a weighted line through log10 BER of the two points on
+       each side of it
+     - Rotating crossing less static crossing at most 0.5 dB. At least three
+       points around each crossing with one on each side, each point's 95 %
+       interval at most 0.05 dB in Es/N0, no uncorrected slip
+   * - ``slips_16qam``
+     - ``slip_run`` on ``track_16qam_slips``, 4,000,000 symbols (977
+       superframes) of tracking at the rotating crossing in the recommended
+       mode, with MON_SLIPS_X and MON_SLIPS_Y read every 128 clocks
+     - No uncorrected slip, no superframe missing, every lock held, MON_SLIPS
+       counts the end of every turned stretch
+
+The weight of a point is the inverse variance of its log10 BER. That
+variance is the larger of the binomial one and the one that the scatter of
+the superframe ratios gives, because errors come in bursts. The scatter
+was two to five times the binomial figure in the runs below. A point's
+interval in Es/N0 is 1.96 standard deviations of its log10 BER divided by
+the slope of the line, and the interval of a crossing follows from the
+variances of the line's mean and slope. The penalty's interval adds those
+of the two crossings in quadrature.
+
+Slips are counted from the sent symbols by ``dv/tb/slips.cpp``. The hard
+decisions of each payload symbol on the LLR bus (the sign of each LLR) are
+mapped back to a point of the constellation and compared with the sent
+point turned by 0 to 3 quarter turns. The turn that matches, if any, is
+kept for each polarization. The offset of a polarization changes to k when
+at least 12 of its last 16 payload symbols show k. A stretch of symbols
+turned against the sent ones runs from one change to the next. A stretch
+that lasts longer than the slip buffer of the phase recovery chapter
+(``D = 2048/S + 8`` words, 2,304 symbols at the small build), or that is
+still open at the end of the run, is an uncorrected slip, because the
+correction cannot reach behind the buffer. A superframe that the decoder
+cannot match, as a turned one cannot be, is still counted as the one after
+the last. Every change that ends a stretch must be met by a MON_SLIPS_X or
+MON_SLIPS_Y count on that polarization within 1,000 clocks, which covers
+the slip buffer, the demapper and the polling. A count without a visible
+stretch is a slip corrected before its first symbol left the buffer.
+
+The counting is checked in two ways before it is used. ``slip_run`` first
+feeds it streams made from the transmitted bits: a clean one, one with 200
+symbol times of X turned by a quarter, and one with Y turned from the third
+superframe to the end through a superframe that the decoder did not match.
+These must give no change, one stretch of 200 symbols within a window, and
+one uncorrected slip. On the design, ``slip_run`` on the ``mon_slips`` link
+(DP-QPSK at 20 dB, no rotation) with ``+symbols=300000 +inject=6`` places
+six quarter-turn steps on X, Y and both in turn, halfway between two
+pilots. The counting saw eight stretches of 17 and 18 symbols, each ended
+by a count within 1,000 clocks, and MON_SLIPS_X and MON_SLIPS_Y read 4 and
+4, as injected.
+
+The results below are from one run of ``make -C dv/tb tracking`` (seed 1,
+small build without coverage), with the slip run repeated once the design's
+crossings were known, as the case now sets it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Mode and gains
+     - Static, dB
+     - Rotating, dB
+     - Penalty, dB
+     - Result
+   * - ``tracking_16qam_dd``
+     - DD, MU_DD = 8, NU = 15
+     - 14.518 +- 0.018
+     - 14.847 +- 0.016
+     - 0.329 +- 0.024
+     - Pass. All 14 runs held tracking, the widest point used is
+       +- 0.044 dB, no uncorrected slip
+   * - ``tracking_16qam_rde``
+     - RDE, MU = 8, NU = 15
+     - Not found. The static link loses tracking at every point, in the
+       settling or the count, with the sequencer back in CMA
+     - 15.350 +- 0.018, with 12.9 and 13.4 dB losing tracking
+     - Not found
+     - Fail
+
+The static and rotating curves of DD have slopes of -0.300 and -0.260
+decades per dB at their crossings. The model gives 0.36 +- 0.06 dB for the
+same gains at the 77-clock delay (Tracking and the DD loop delay in the
+model), which agrees with the design. Before the recommended gains were
+set, the DD sweep (24 superframes a point, no settling) at the reset gains
+(MU_DD = 10, NU = 0) and at MU_DD = 8 with NU = 18 crossed at 14.268 +-
+0.019 and 14.436 +- 0.014 dB on the static link, and the rotating link did
+not reach or hold tracking at any point, as in the model.
+
+``slips_16qam`` ran at 14.85 dB, the static crossing plus the penalty, in
+DD at the recommended gains. It reached tracking after 261,632 symbols and
+then decoded 977 superframes (4,001,792 symbols, 30,044,704 bits) with a
+BER of 9.6e-3. No decision stretch was turned against the sent symbols, so
+no slip was seen and none was left uncorrected, MON_SLIPS stayed at 0, and
+every lock was held. The first run at 14.93 dB, the model's crossing, gave
+the same with a BER of 9.2e-3. With no slip in the run, the comparison of
+MON_SLIPS with the slips seen rests on the injected steps above.
+
 Long runs and the large build
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -2688,14 +2837,6 @@ Long runs and the large build
        rotation and 500 kHz linewidth, against the same link static
      - Penalty at most 0.5 dB, no superframe above 10 % errors (target 3,
        DR-6, DR-8)
-   * - ``tracking_16qam_dd``, ``tracking_16qam_rde``
-     - Target 3 in DD and in RDE tracking (``tracking_sweep``). The same
-       link, static and rotating, at Es/N0 12.9 to 15.9 dB in steps of
-       0.5 dB, with the rotating runs together 4 million symbols. The Es/N0
-       at BER 1e-2 of each curve comes from a line through log10 BER of the
-       two points on each side of it
-     - Penalty at most 0.5 dB, at least two points on each side of both
-       crossings, no superframe above 10 % errors or missing (target 3)
    * - ``awgn_qpsk``, ``awgn_16qam``, ``awgn_64qam``
      - The sweep of ``make -C dv/tb awgn`` (see fixed-point accuracy),
        which ``long`` runs last on its own build
