@@ -133,6 +133,8 @@ SYN_MEMORY_KB ?= 8000000
 SYN_TIMEOUT ?= 30m
 SYN_RUNS = $(abspath $(BUILD))/syn/runs
 PNR_BLOCKS ?= kb_ctl kb_cordic
+# the unit test that each routed block runs in Icarus, where one drives it
+PNR_TESTS ?= kb_cordic:cordic kb_ram_1r1w:ram
 
 # Each unit of the large build is synthesized and timed on its own, because the
 # whole receiver does not fit one run. A unit past the memory or time limit is
@@ -156,17 +158,26 @@ synth:
 	$(PYTHON) syn/synth_report.py $(abspath $(BUILD))/syn $$runs
 
 # each block to detailed route at the small build, then the layout report and the routed
-# netlist from X through reset in Icarus
+# netlist in Icarus, from X through reset and through its unit test; an entry takes parameters
+# as in SYNTH_UNITS
 pnr:
 	@mkdir -p $(SYN_RUNS)
 	@status=0; nicknames=""; for block in $(PNR_BLOCKS); do \
-	  flow="$(SYN_FLOW) DESIGN=$$block SYMS=32"; \
-	  nickname=$$($$flow -s print-DESIGN_NICKNAME | sed -n 's/^DESIGN_NICKNAME: //p'); \
+	  design=$${block%%:*}; params=$$(echo "$${block#$$design}" | sed 's/^://; s/,/ /g'); \
+	  flow="$(SYN_FLOW) DESIGN=$$design SYMS=32"; \
+	  nickname=$$($$flow -s PARAMS="$$params" print-DESIGN_NICKNAME | sed -n 's/^DESIGN_NICKNAME: //p'); \
 	  nicknames="$$nicknames $$nickname"; \
-	  $$flow || { status=1; continue; }; \
-	  $$flow $(SYN_SLACK) >$(SYN_RUNS)/$$nickname.pnr.log 2>&1; \
-	  $(PYTHON) syn/reset_x.py $(abspath $(BUILD))/syn/results/asap7/$$nickname/base/6_final.v \
-	    $$block $(BUILD)/reset_x/$$nickname || status=1; \
+	  $$flow PARAMS="$$params" || { status=1; continue; }; \
+	  $$flow PARAMS="$$params" $(SYN_SLACK) >$(SYN_RUNS)/$$nickname.pnr.log 2>&1; \
+	  netlist=$(abspath $(BUILD))/syn/results/asap7/$$nickname/base/6_final.v; \
+	  $(PYTHON) syn/reset_x.py $$netlist $$design $(BUILD)/reset_x/$$nickname || status=1; \
+	  test=$$(echo " $(PNR_TESTS) " | sed -n "s/.* $$design:\([a-z0-9_]*\) .*/\1/p"); \
+	  if [ -n "$$test" ]; then \
+	    top_params=$$($$flow -s PARAMS="$$params" print-VERILOG_TOP_PARAMS | \
+	      sed -n 's/^VERILOG_TOP_PARAMS: //p' | awk '{for (i = 1; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1)}'); \
+	    $(PYTHON) syn/netlist_unit.py $$netlist $$design $$test $(BUILD)/netlist_unit/$$nickname \
+	      $$top_params || status=1; \
+	  fi; \
 	done; \
 	$(PYTHON) syn/synth_report.py --layout $(abspath $(BUILD))/syn $$nicknames || status=1; \
 	exit $$status

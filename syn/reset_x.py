@@ -9,6 +9,9 @@ CLOCKS = {"clk": 2.604, "pclk": 10.0}
 RESETS = {"rst_n", "presetn"}
 RESET_CYCLES = 8
 RUN_CYCLES = 16
+# The read port of a RAM returns the array contents, which no reset clears, so it is
+# left out. The block has no control output to check.
+ARRAY_OUTPUTS = {"kb_ram_1r1w": {"rdata"}}
 
 
 def read_ports(netlist, top):
@@ -32,7 +35,8 @@ def read_ports(netlist, top):
 
 def testbench(top, ports):
     inputs = [port for port in ports if port[0] == "input"]
-    outputs = [port for port in ports if port[0] == "output"]
+    skipped = ARRAY_OUTPUTS.get(top, set())
+    outputs = [port for port in ports if port[0] == "output" and port[1] not in skipped]
     missing = [name for name in CLOCKS if name not in [port[1] for port in inputs]]
     if "clk" in missing:
         sys.exit(f"{top} has no clk input")
@@ -68,6 +72,8 @@ def testbench(top, ports):
         lines.append(f"      $display(\"unknown %b on {name}\", {name});")
         lines.append("      unknown = unknown + 1;")
         lines.append("    end")
+    if skipped:
+        lines.append(f"    $display(\"array outputs not checked: {' '.join(sorted(skipped))}\");")
     lines.append(f"    $display(\"outputs checked {len(outputs)}, unknown %0d\", unknown);")
     lines.append("    $finish;")
     lines.append("  end")

@@ -3,6 +3,8 @@ module tb_cordic;
   localparam int W = 16;
   localparam int PW = 16;
   localparam int COUNT = 20000;
+  // W + 2 micro-rotations, two per stage, then three clocks of input, gain and output
+  localparam int LATENCY = (W + 3) / 2 + 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -21,7 +23,6 @@ module tb_cordic;
     wire NAME``_out_valid; \
     wire [W-1:0] NAME``_x_out, NAME``_y_out; \
     wire [PW-1:0] NAME``_z_out; \
-    logic [3*16-1:0] NAME``_vectors[COUNT]; \
     int NAME``_issued[$]; \
     int NAME``_issue_cycle[$]; \
     int NAME``_file; \
@@ -36,10 +37,10 @@ module tb_cordic;
           errors++; \
           $display("FAIL %s: out_valid with nothing in flight at cycle %0d", `"NAME`", cycle); \
         end else begin \
-          if (cycle - NAME``_issue_cycle[0] != u_``NAME.LATENCY) begin \
+          if (cycle - NAME``_issue_cycle[0] != LATENCY) begin \
             errors++; \
             $display("FAIL %s: latency %0d, expected %0d", `"NAME`", \
-                     cycle - NAME``_issue_cycle[0], u_``NAME.LATENCY); \
+                     cycle - NAME``_issue_cycle[0], LATENCY); \
           end \
           $fdisplay(NAME``_file, "%h %h %h %h", NAME``_issued[0], NAME``_x_out, NAME``_y_out, \
                     NAME``_z_out); \
@@ -54,15 +55,17 @@ module tb_cordic;
   `KB_CORDIC_CASE(vec, 1)
 
   string vecdir;
+  logic [47:0] vectors[2*COUNT];
 
-  task automatic load(string name, output logic [47:0] vectors[COUNT]);
+  // rotation inputs first, vectoring inputs after them
+  task automatic load(string name, int base);
     int fd;
     int x, y, z;
     fd = $fopen({vecdir, "/", name}, "r");
     if (fd == 0) $fatal(1, "cannot open %s", name);
     for (int i = 0; i < COUNT; i++) begin
       void'($fscanf(fd, "%h %h %h", x, y, z));
-      vectors[i] = {x[15:0], y[15:0], z[15:0]};
+      vectors[base+i] = {x[15:0], y[15:0], z[15:0]};
     end
     $fclose(fd);
   endtask
@@ -87,8 +90,8 @@ module tb_cordic;
     int i = 0;
     bit after_reset = 1'b0;
     if (!$value$plusargs("vecdir=%s", vecdir)) vecdir = ".";
-    load("cordic_rot_in.txt", rot_vectors);
-    load("cordic_vec_in.txt", vec_vectors);
+    load("cordic_rot_in.txt", 0);
+    load("cordic_vec_in.txt", COUNT);
     rot_file = $fopen({vecdir, "/cordic_rot_out.txt"}, "w");
     vec_file = $fopen({vecdir, "/cordic_vec_out.txt"}, "w");
 
@@ -106,8 +109,8 @@ module tb_cordic;
       end else begin
         after_reset = 1'b0;
       end
-      {rot_x_in, rot_y_in, rot_z_in} = rot_vectors[i];
-      {vec_x_in, vec_y_in, vec_z_in} = vec_vectors[i];
+      {rot_x_in, rot_y_in, rot_z_in} = vectors[i];
+      {vec_x_in, vec_y_in, vec_z_in} = vectors[COUNT+i];
       rot_in_valid = ($urandom % 5 != 0) || after_reset;
       vec_in_valid = rot_in_valid;
       if (rot_in_valid) begin
@@ -131,7 +134,7 @@ module tb_cordic;
     end
     if (errors == 0)
       $display("PASS cordic: %0d rotations, %0d vectorings, latency %0d", rot_done, vec_done,
-               u_rot.LATENCY);
+               LATENCY);
     else $display("FAIL cordic: %0d errors", errors);
     $finish;
   end

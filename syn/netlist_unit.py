@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+import os
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+HEADER = re.compile(r"^\s*module\s+(\w+)\s*(#\s*\((.*?)\))?\s*\((.*?)\)\s*;", re.M | re.S)
+PARAMETER = re.compile(r"parameter\s+(?:integer\s+|real\s+|\[[^\]]*\]\s*)?(\w+)\s*=\s*([^,]+?)\s*(?:,|$)",
+                       re.S)
+PORT = re.compile(r"\b(input|output|inout)\s+(?:wire\s+|reg\s+)?(?:signed\s+)?(?:\[[^\]]*\]\s*)?(\w+)")
+
+
+def file_list(path, seen=None):
+    # verilator file lists: sources, +incdir+ and nested -f, other options skipped
+    seen = seen if seen is not None else set()
+    sources, includes = [], []
+    for line in Path(path).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith("#"):
+            continue
+        if line.startswith("+incdir+"):
+            includes += line[len("+incdir+"):].split("+")
+        elif line.startswith("-f "):
+            nested = line[3:].strip()
+            if nested not in seen:
+                seen.add(nested)
+                more_sources, more_includes = file_list(nested, seen)
+                sources += more_sources
+                includes += more_includes
+        elif not line.startswith("-"):
+            sources.append(line)
+    return sources, includes
+
+
+def strip_comments(text):
+    text = re.sub(r"/\*.*?\*/", "", text, flags=re.S)
+    return re.sub(r"//[^\n]*", "", text)
+
+
+def shim(top, rtl_text, layout_params):
+    header = None
+    for found in HEADER.finditer(strip_comments(rtl_text)):
+        if found.group(1) == top:
+            header = found
+    if not header:
+        sys.exit(f"no ANSI header of {top} found")
+    parameter_text = header.group(3) or ""
+    port_text = header.group(4)
+    parameters = PARAMETER.findall(parameter_text)
+    ports = [name for _, name in PORT.findall(port_text)]
+    if not ports:
+        sys.exit(f"no ports parsed in the header of {top}")
+    unknown = set(layout_params) - {name for name, _ in parameters}
+    if unknown:
+        sys.exit(f"{top} has no parameter {', '.join(sorted(unknown))}")
+
+    # The layout was built from the given values and the defaults of the rest, so an
+    # instance takes the netlist only when its parameters equal those.
+    match = " && ".join(f"({name} == ({layout_params.get(name, default)}))" for name, default in parameters)
+    connections = ",\n".join(f"          .{name}({name})" for name in ports)
+    overrides = ",\n".join(f"          .{name}({name})" for name, _ in parameters)
+    port_text = re.sub(r"\boutput\s+reg\b", "output wire", port_text)
+    lines = [f"module {top}"]
+    if parameters:
+        lines.append(f"#({parameter_text})")
+    lines += [f"({port_text});", "  generate"]
+    lines.append(f"    if ({match or '1'}) begin : g_layout")
+    lines.append(f"      {top}_layout u_layout (\n{connections}\n      );")
+    lines.append(f"      initial $display(\"netlist in %m\");")
+    lines.append("    end else begin : g_rtl")
+    if parameters:
+        lines.append(f"      {top}_rtl #(\n{overrides}\n      ) u_rtl (\n{connections}\n      );")
+    else:
+        lines.append(f"      {top}_rtl u_rtl (\n{connections}\n      );")
+    lines += ["    end", "  endgenerate", "endmodule", ""]
+    return "\n".join(lines)
+
+
+def rename(text, old, new):
+    renamed, count = re.subn(rf"^(\s*module\s+){re.escape(old)}\b", rf"\g<1>{new}", text, flags=re.M)
+    if count != 1:
+        sys.exit(f"expected one module {old}, found {count}")
+    return renamed
+
+
+def main():
+    if len(sys.argv) < 5:
+        sys.exit("usage: netlist_unit.py NETLIST TOP TEST WORK_DIR [NAME=VALUE...]")
+    netlist, top, test, work = Path(sys.argv[1]), sys.argv[2], sys.argv[3], Path(sys.argv[4])
+    layout_params = dict(item.split("=", 1) for item in sys.argv[5:])
+    if not netlist.exists():
+        sys.exit(f"{netlist} is missing")
+    flow = os.environ.get("FLOW_HOME")
+    if not flow:
+        sys.exit("FLOW_HOME is not set")
+    cells = Path(flow) / "platforms" / "asap7" / "verilog" / "stdcell"
+    models = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
+
+    # a test may run on the testbench of another, with its own plusargs
+    bench, plusargs = test, []
+    for line in Path("dv/unit/shared_models.txt").read_text().splitlines():
+        fields = line.split()
+        if fields and fields[0] == test and not line.startswith("#"):
+            bench, plusargs = fields[1], fields[2:]
+    sources, includes = file_list(f"dv/unit/{bench}/files.f")
+    macros, _ = file_list("rtl/macros.f")
+
+    # checkers are bound from outside and reach inside the module, so they are left out
+    sources = [source for source in sources if not source.startswith("dv/checkers/")]
+    defining = [source for source in sources
+                if re.search(rf"^\s*module\s+{re.escape(top)}\b", Path(source).read_text(), re.M)]
+    if len(defining) != 1:
+        sys.exit(f"{top} is defined in {len(defining)} files of the {bench} list")
+    work.mkdir(parents=True, exist_ok=True)
+    rtl_text = Path(defining[0]).read_text()
+    (work / f"{top}_rtl.v").write_text(rename(rtl_text, top, f"{top}_rtl"))
+    (work / f"{top}_layout.v").write_text(rename(netlist.read_text(), top, f"{top}_layout"))
+    (work / f"{top}_shim.v").write_text(shim(top, rtl_text, layout_params))
+    standins = [str(work / f"{top}_{kind}.v") for kind in ("rtl", "layout", "shim")]
+    sources = [path for source in sources for path in (standins if source == defining[0] else [source])]
+
+    # stimulus, simulation and check as in the unit test
+    log = work / "run.log"
+    with log.open("w") as out:
+        gen = Path(f"dv/unit/{test}/gen.py")
+        if gen.exists():
+            subprocess.run(["python3", str(gen), str(work)], stdout=out, stderr=subprocess.STDOUT, check=True)
+        # the unit testbenches give delays in nanoseconds without a timescale
+        options = work / "timescale.cf"
+        options.write_text("+timescale+1ns/1ps\n")
+        image = work / "netlist_unit.vvp"
+        command = (["iverilog", "-g2012", "-c", str(options), "-o", str(image), "-s", f"tb_{bench}", "-Irtl/include"]
+                   + [f"-I{path}" for path in includes] + sources + [str(path) for path in models]
+                   + macros)
+        compiled = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT)
+        if compiled.returncode != 0:
+            print(log.read_text()[-2000:], end="")
+            sys.exit(f"unit test {test} did not compile with the netlist of {top}")
+        run = subprocess.run(["vvp", "-n", str(image), f"+vecdir={work}"] + plusargs,
+                             stdout=out, stderr=subprocess.STDOUT, timeout=3600)
+        checked = None
+        check = Path(f"dv/unit/{test}/check.py")
+        if run.returncode == 0 and check.exists():
+            checked = subprocess.run(["python3", str(check), str(work)], stdout=out, stderr=subprocess.STDOUT)
+    text = log.read_text(errors="replace")
+    results = [line for line in text.splitlines() if re.match(r"(PASS|FAIL)", line)]
+    instances = len(re.findall(r"^netlist in ", text, re.M))
+    print("\n".join(results[-20:]))
+    print(f"instances on the netlist {instances}")
+    passed = (run.returncode == 0 and (checked is None or checked.returncode == 0) and instances > 0
+              and any(line.startswith("PASS") for line in results)
+              and not any(line.startswith("FAIL") for line in results))
+    print(f"unit test {test} on the routed {top}: {'PASS' if passed else 'FAIL'}")
+    sys.exit(0 if passed else 1)
+
+
+if __name__ == "__main__":
+    main()
