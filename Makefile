@@ -134,7 +134,7 @@ SYN_TIMEOUT ?= 30m
 SYN_RUNS = $(abspath $(BUILD))/syn/runs
 PNR_BLOCKS ?= kb_ctl kb_cordic
 # the unit test that each routed block runs in Icarus, where one drives it
-PNR_TESTS ?= kb_cordic:cordic kb_ram_1r1w:ram
+PNR_TESTS ?= kb_cordic:cordic kb_ram_1r1w:ram kb_fft:fft
 
 # Each unit of the large build is synthesized and timed on its own, because the
 # whole receiver does not fit one run. A unit past the memory or time limit is

@@ -151,7 +151,7 @@ def main():
     passed = (run.returncode == 0 and (checked is None or checked.returncode == 0) and instances > 0
               and any(line.startswith("PASS") for line in results)
               and not any(line.startswith("FAIL") for line in results))
-    print(f"unit test {test} on the routed {top}: {'PASS' if passed else 'FAIL'}")
+    print(f"unit test {test} on the netlist of {top}: {'PASS' if passed else 'FAIL'}")
     sys.exit(0 if passed else 1)
 
 

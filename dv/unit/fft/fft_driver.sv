@@ -14,6 +14,8 @@ module fft_driver #(
 
   localparam int W = 16;
   localparam int STAGES = $clog2(NPTS);
+  // one clock per butterfly stage and two per twiddle stage
+  localparam int LATENCY = STAGES + 2 * ((STAGES - 1) / 2);
   localparam int MAX_BLOCKS = 96;
 
   logic in_valid = 1'b0;
@@ -57,10 +59,10 @@ module fft_driver #(
         errors++;
         $display("FAIL %s: out_valid with no block in flight", NAME);
       end else begin
-        if (cycle - flight_cycle[0] != u_fft.LATENCY) begin
+        if (cycle - flight_cycle[0] != LATENCY) begin
           errors++;
           $display("FAIL %s: block %0d latency %0d, expected %0d", NAME, flight[0],
-                   cycle - flight_cycle[0], u_fft.LATENCY);
+                   cycle - flight_cycle[0], LATENCY);
         end
         if (sat != config_word[flight[0]][16]) begin
           errors++;

@@ -14,7 +14,7 @@ import fft_model  # noqa: E402
 W = 16
 FULL = 2 ** (W - 1) - 1
 # size, direction and kept bins of each engine in the testbench
-CONFIGS = ((64, 0, None), (64, 1, None), (128, 0, None), (128, 1, None), (64, 1, (16, 48)))
+CONFIGS = ((64, 0, None), (64, 1, None), (128, 0, None), (128, 1, None), (64, 1, (16, 48)), (8, 0, None))
 SCALINGS = ("all", "none", "even", "odd")
 # the driver holds at most this many blocks per engine
 MAX_BLOCKS = 96

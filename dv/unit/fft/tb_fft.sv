@@ -1,7 +1,7 @@
 module tb_fft;
 
   localparam string NAME = "fft";
-  localparam int DRIVERS = 5;
+  localparam int DRIVERS = 6;
 
   `include "fft_bench.svh"
 
@@ -66,6 +66,19 @@ module tb_fft;
       .cycle(cycle),
       .done(done[4]),
       .errors(errors[4])
+  );
+
+  // the size of the routed engine of the layout flow
+  fft_driver #(
+      .NPTS(8),
+      .INVERSE(0),
+      .NAME("fft8_fwd")
+  ) u_fft8_fwd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .done(done[5]),
+      .errors(errors[5])
   );
 
   initial reset_and_check();
