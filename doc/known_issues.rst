@@ -142,10 +142,17 @@ Features not built yet
   6 of 64 trials of ``acq_target`` against 16 without it, so a fixed bound
   does not suit every MU. Bounds for 16QAM and 64QAM are not set. For these formats the host must program
   MU = MU_DD = 8, because the reset steps settle too slowly for them.
-- ``make pnr`` on every block but ``kb_cordic`` and ``kb_cmul``, which are
-  routed. Both routed netlists leave reset from X with every output known.
-  The routed ``kb_cmul`` passes its unit test in Icarus, run by hand, and the
-  routed ``kb_cordic`` has not been run through its unit test. The layout of
+- ``make pnr`` on every block but ``kb_cordic``, ``kb_cmul``, the 8-point
+  ``kb_fft`` and ``kb_ram_1r1w`` with one register file macro, which are
+  routed. Their routed netlists leave reset from X with every control
+  output known. The routed ``kb_fft`` and ``kb_ram_1r1w`` pass their unit
+  tests in Icarus through ``make pnr``, and the routed ``kb_cmul`` passes its
+  unit test by hand. Of ``kb_cordic`` only the synthesized netlist has run
+  its unit test (passed), because the routed netlist was not made again.
+  ``kb_dm_llr`` has 95,650 cells at 4 of its 32 lanes and has synthesis only,
+  because its small build is far past what one layout run can route. The
+  ``ctl`` unit test reads signals inside ``kb_ctl``, so no netlist of
+  ``kb_ctl`` can run it, and ``kb_ctl`` has no routed layout. The layout of
   ``kb_fr_fine`` stopped out of memory in its detailed route, under a limit
   of 5 GB, and has no routed figures.
 

@@ -136,7 +136,8 @@ scripts.
      - Takes each block in ``PNR_BLOCKS`` (``kb_ctl`` and ``kb_cordic`` by
        default) through detailed route at the small build, times it at both
        corners on the extracted layout, runs the routed netlist from X
-       through reset in Icarus and prints the layout report
+       through reset and through its unit test in Icarus, and prints the
+       layout report
 
 Each flow run uses ``SYN_CORES`` threads (2 by default).
 
@@ -145,6 +146,10 @@ colon and parameter settings separated by commas. A submodule is run at full
 size this way, for example::
 
    make synth SYNTH_UNITS="kb_ea_pow kb_cpr_window:LANES=128,LOG2_LANES=7"
+
+An entry of ``PNR_BLOCKS`` takes settings in the same form, for example
+``kb_ram_1r1w:AW=7,DW=64``. A block without settings gets
+``SYMS_PER_CLK`` = 32, or the sizes that ``syn/config.mk`` gives it.
 
 A module without settings gets ``SYMS_PER_CLK`` = ``SYNTH_SYMS``. Every
 synthesis and every timing run is held under a virtual memory limit of
@@ -194,7 +199,22 @@ slack.
 and the macro models. Every flop starts at X. The data inputs are held at
 zero, ``rst_n`` and ``presetn`` are asserted for 8 periods of the slower
 clock and released, and after 16 more periods every output port must be 0
-or 1. Any output with an X or Z bit fails the check.
+or 1. Any output with an X or Z bit fails the check. The read data of
+``kb_ram_1r1w`` is left out, because it returns the array contents, which
+no reset clears.
+
+``syn/netlist_unit.py`` then runs the unit test that ``PNR_TESTS`` names
+for the block (``cordic`` for ``kb_cordic``, ``fft`` for ``kb_fft`` and
+``ram`` for ``kb_ram_1r1w``) in Icarus, with the routed netlist in place of the RTL.
+The netlist has no parameters, so the script puts a module of the RTL name
+in front of it, with the RTL ports and parameters. An instance whose
+parameters equal those of the layout runs the netlist, and any other
+instance runs the RTL under a new name. Checkers are left out, because they
+are bound to signals inside the module. The test passes when its own
+verdict and check script pass and at least one instance ran the netlist.
+A unit testbench that reads signals inside the block, such as that of
+``ctl``, or that Icarus 13 cannot compile, such as that of ``cmul``, cannot
+run this way and is not listed.
 
 Small build layouts
 -------------------
@@ -207,9 +227,9 @@ propagated clocks and parasitics estimated from placement, and the routed
 figures use the parasitics extracted from the detailed route. The first
 detailed routes of ``kb_ctl`` and ``kb_cordic`` were started on a heavily
 loaded machine and stopped in their first iteration, with 906 to 1,955
-violations still open. ``kb_cordic`` and ``kb_cmul`` were routed on the
-current tree and meet every check of ``make pnr``. ``kb_ctl`` has no routed
-layout.
+violations still open. ``kb_cordic``, ``kb_cmul``, the 8-point ``kb_fft``
+and ``kb_ram_1r1w`` with one register file macro were routed on the current
+tree and meet every check of ``make pnr``. ``kb_ctl`` has no routed layout.
 
 .. list-table::
    :header-rows: 1
@@ -247,6 +267,39 @@ layout.
      - 58.4
      - yes
      - 0
+   * - ``kb_ram_1r1w``
+     - AW = 7, DW = 64, one macro
+     - 2
+     - 275
+     - routed, extracted
+     - 1,500.7
+     - 58.8
+     - 1,548.4
+     - 65.8
+     - yes
+     - 0
+   * - ``kb_fft``
+     - NPTS = 8, W = 16
+     - 16,090
+     - 2,121
+     - routed, extracted
+     - 841.3
+     - 40.7
+     - 1,391.3
+     - 23.1
+     - yes
+     - 0
+   * - ``kb_dm_llr``
+     - LANES = 4
+     - 95,650
+     - 10,834
+     - synthesis
+     - not run
+     - not run
+     - not run
+     - not run
+     - no
+     - not run
    * - ``kb_cordic``
      - W = PW = 16, rotation
      - 15,551
@@ -392,8 +445,7 @@ SYN_CORES=4`` and gives this layout report:
 Its worst setup path runs from the last micro-rotation register
 (``g_iter[17].g_reg.x_q``) into the gain product ``cordic_mul_x``, and its
 worst hold endpoint at the slow corner is the input stage register
-``cordic_s0_z``. The routed netlist has not been run through the unit test of
-``kb_cordic``.
+``cordic_s0_z``.
 
 The routed ``kb_cmul`` was made by ``make pnr PNR_BLOCKS=kb_cmul`` with
 ``SYN_CORES`` = 2 and gives this layout report:
@@ -436,6 +488,101 @@ so the copy returns the saturation flag through a module variable and
 assigns its locals after their declarations. It passed all 101,296 checks,
 7,379 of them saturated, in 20 minutes. ``make pnr`` does not run this
 test.
+
+The routed ``kb_ram_1r1w`` was made by ``make pnr
+PNR_BLOCKS=kb_ram_1r1w:AW=7,DW=64 CORE_UTILIZATION=15`` with ``SYN_CORES``
+= 2. At 128 words of 64 bits it holds exactly one ``fakeregfile_128x64``
+and a tie cell. The utilization is lowered from 40 % on the command line,
+because the die that 40 % gives is 26.5 um on a side and the macro is
+33.6 um tall. The run gives this layout report:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Nets routed
+     - 356 of 356
+   * - Router DRC violations
+     - 0, after six iterations (48, 15, 4, 1, 1, 0)
+   * - Antenna violations
+     - 0 nets, 0 pins
+   * - Design area
+     - 307 um^2
+   * - Utilization
+     - 17 %
+   * - Setup and hold, slow corner
+     - 1,500.7 ps and 58.8 ps
+   * - Setup and hold, fast corner
+     - 1,548.4 ps and 65.8 ps
+   * - Routed netlist from X through reset in Icarus
+     - no output checked, ``rdata`` holds the unwritten array
+   * - ``ram`` unit test on the routed netlist in Icarus
+     - pass, 20,000 reads of the 128 x 64 array without error
+   * - Wall time and peak memory
+     - 3.5 minutes, 1.4 GB (detailed route)
+
+Its worst setup path runs from the read clock of the macro to the
+``rdata`` port, with the port's output delay. The ``ram`` unit test drives
+two arrays, 64 x 40 bits in flops and 128 x 64 bits on the macro, and the
+routed netlist stands in for the second. A copy of the netlist with one
+read data bit driven from its neighbour fails the same test with 10,113
+errors.
+
+The 8-point ``kb_fft`` stands for one butterfly stage with its twiddle. It
+holds three butterfly stages and the twiddle stage after the second, with
+the two non-trivial twiddles of W_8 on complex multipliers. It was made by
+``make pnr PNR_BLOCKS=kb_fft NPTS=8`` with ``SYN_CORES`` = 2 and gives this
+layout report:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Nets routed
+     - 16,053 of 16,053
+   * - Router DRC violations
+     - 0, after five iterations (3,758, 386, 168, 1, 0)
+   * - Antenna violations
+     - 0 nets, 0 pins
+   * - Design area
+     - 2,175 um^2
+   * - Utilization
+     - 41 %
+   * - Setup and hold, slow corner
+     - 841.3 ps and 40.7 ps
+   * - Setup and hold, fast corner
+     - 1,391.3 ps and 23.1 ps
+   * - Routed netlist from X through reset in Icarus
+     - 3 of 3 outputs known
+   * - ``fft`` unit test on the routed netlist in Icarus
+     - pass, 38 blocks bit-exact, 7 of them saturating
+   * - Wall time and peak memory
+     - 52 minutes, 5.2 GB (detailed route, 37 minutes)
+
+Its worst setup path runs from the ``in_data`` port, with the port's input
+delay, into the saturation flag of the first butterfly stage, as at
+16 points. Its worst hold endpoint at the fast corner is ``fft_valid[1]``,
+and the twiddle pass registers follow within 1 ps. The ``fft`` unit test
+drives an 8-point forward engine beside its 64 and 128-point engines, and
+the routed netlist stands in for that engine alone.
+
+The ``cordic`` unit test was run in Icarus on the synthesized netlist of
+``kb_cordic`` (``1_2_yosys.v`` of ``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=syn/config.mk DESIGN=kb_cordic synth``), with
+``syn/netlist_unit.py`` as ``make pnr`` calls it. The netlist stood in for
+the rotation instance and the RTL for the vectoring instance. It passed
+with 19,984 rotations and a largest error of 1.189 LSB (0.332 LSB rms), in
+6 minutes. The routed netlist has not been made again, so the test has not
+run on it.
+
+``kb_dm_llr`` cannot be routed at the small build. At 4 lanes
+(``make pnr PNR_BLOCKS=kb_dm_llr:LANES=4``) synthesis gives 95,650 cells,
+among them 7,492 majority and 16,017 XNOR cells of the two multipliers of
+each of the 16 dimensions (the level scale and the gain). Scaled by the
+lane count, the 32 lanes of the small build come to about 765,000 cells,
+and a single lane to about 24,000. The run was stopped in its floorplan.
 
 Large build synthesis
 ---------------------
