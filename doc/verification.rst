@@ -1090,11 +1090,12 @@ in both modes. A loop without the rate term lags a steady rotation, so the
 rate term is needed, and the loop delay bounds its gain (adaptation
 chapter, Loop analysis).
 
-Gains at the built delay
-~~~~~~~~~~~~~~~~~~~~~~~~
+Gains at the DD delay of 77 clocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The DD runs are at the built delay of 77 clocks and the RDE runs at the
-blind delay of 32 clocks, at the small build with seeds 1 to 8 unless
+The DD runs are at 77 clocks, the DD delay before the decision return was
+shortened to its present 67 clocks, and the RDE runs at the blind delay of
+32 clocks, at the small build with seeds 1 to 8 unless
 stated. The runs are ``make -C dv/model run CASES=track_16qam_dd SEEDS=1-8
 ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9
 --field MU_DD=<M> --field NU=<N>"``, with and without ``--static`` and
