@@ -40,34 +40,64 @@ module kb_fr_est #(
   genvar i;
 
   // delay line of known-symbol products, X and Y and the training flag per lane
+  localparam integer LINE_N = NBUF * S;
+  localparam integer LINE_W = LINE_N * ELEM_W;
+  localparam integer AMT_W = 9;
+  localparam integer HIST_LANES = (NBUF - 1) * S;
+  localparam [AMT_W-1:0] HIST_N = HIST_LANES[AMT_W-1:0];
+
   reg [WORD_W-1:0] est_word;
   reg [(NBUF-1)*WORD_W-1:0] est_hist;
-  wire [NBUF*WORD_W-1:0] est_line = {est_word, est_hist};
-  reg [31:0] est_amount;
-  reg [31:0] est_amount_next;
-  wire [NBUF*WORD_W-1:0] est_shifted = est_line >> est_amount;
+  wire [LINE_W-1:0] est_line = {est_word, est_hist};
 
   always @* begin
     for (k = 0; k < S; k = k + 1) begin
       est_word[ELEM_W*k+:ELEM_W] = {in_train[k], in_y[2*Z_W*k+:2*Z_W], in_x[2*Z_W*k+:2*Z_W]};
     end
-    est_amount_next = ((NBUF - 1) * S - {24'd0, lag}) * ELEM_W;
   end
 
-  // the lag changes only between measurements, so the shift amount and the
-  // lanes whose partner lies in an earlier word are registered
+  // The lag changes only between measurements, so the partner offset in
+  // elements and the lanes whose partner lies in an earlier word are
+  // registered. A lag past the history leaves every lane without a partner.
+  reg [AMT_W-1:0] est_amount;
+  reg est_no_partner;
   reg [S-1:0] est_from_hist;
 
   always @(posedge clk) begin
-    est_amount <= est_amount_next;
+    est_amount <= HIST_N - {1'b0, lag};
+    est_no_partner <= {1'b0, lag} > HIST_N;
     for (k = 0; k < S; k = k + 1) est_from_hist[k] <= k < lag;
+  end
+
+  // partner select, one element step per amount bit, largest step first
+  reg [LINE_W-1:0] est_select;
+  reg [LINE_W-1:0] est_select_next;
+  wire [WORD_W-1:0] est_shifted = est_no_partner ? {WORD_W{1'b0}} : est_select[WORD_W-1:0];
+  integer step;
+  integer element;
+  integer far;
+
+  always @* begin
+    est_select = est_line;
+    for (step = AMT_W - 1; step >= 0; step = step - 1) begin
+      for (element = 0; element < LINE_N; element = element + 1) begin
+        far = element + (1 << step);
+        if (!est_amount[step]) begin
+          est_select_next[ELEM_W*element+:ELEM_W] = est_select[ELEM_W*element+:ELEM_W];
+        end else if (far < LINE_N) begin
+          est_select_next[ELEM_W*element+:ELEM_W] = est_select[ELEM_W*far+:ELEM_W];
+        end else begin
+          est_select_next[ELEM_W*element+:ELEM_W] = {ELEM_W{1'b0}};
+        end
+      end
+      est_select = est_select_next;
+    end
   end
 
   // The first word of a superframe clears the training flags of the history
   // and takes no partner from it. The history stops while fs_valid is low, and
   // after a loss of frame lock it can still hold training of an older superframe.
   reg [(NBUF-1)*WORD_W-1:0] est_hist_next;
-  integer element;
 
   always @* begin
     est_hist_next = est_line[NBUF*WORD_W-1:WORD_W];
