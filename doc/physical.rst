@@ -759,6 +759,352 @@ stopped at pin placement at 40 % utilization, because its 20,492 ports do
 not fit the die perimeter. A second attempt at 12 % utilization
 (``CORE_UTILIZATION=12``) was stopped after 31 minutes in global placement.
 
+Bottom-up runs
+~~~~~~~~~~~~~~
+
+A unit that does not fit one run is timed by its distinct submodules, each at
+the parameters that the unit gives it at the large build. A slice that is
+replicated across lanes or bins (a complex product, a Lagrange interpolator)
+is run once. The runs below were made on the current tree by these commands,
+two at a time under a memory limit of 5.5 GB each::
+
+   make synth SYNTH_UNITS="kb_fs_track:SYMS_PER_CLK=128,LANE_W=7 kb_fs_frame" SYN_MEMORY_KB=5500000
+   make synth SYNTH_UNITS="kb_cmul:A_W=13,B_W=14,P_W=18,SHIFT=5 kb_ic_lagrange:MU_W=8" SYN_MEMORY_KB=5500000
+   make synth SYNTH_UNITS="kb_cmul:A_W=16,B_W=16,P_W=21,SHIFT=12 kb_cmul:A_W=16,B_W=16,P_W=16,SHIFT=14" SYN_MEMORY_KB=5500000
+   make synth SYNTH_UNITS="kb_cpr_winner:SUM_W=16 kb_cpr_unwrap:LANES=128,LOG2_LANES=7,POS_W=16,ANGLE_W=6" SYN_MEMORY_KB=5500000
+   make synth SYNTH_UNITS="kb_ea_err:ERR_W=16,ERR_FRAC=11" SYN_MEMORY_KB=5500000
+
+Every run uses the speed script. Input is the worst slack of a path from an
+input port, Output the latest arrival at an output port, and Peak the
+largest resident set of synthesis in GB. In each run the raw setup slack
+equals the data figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth`` entry
+     - Cells
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Input
+     - Output
+     - Time (s)
+     - Peak
+     - Worst path
+   * - ``kb_fs_track:SYMS_PER_CLK=128,LANE_W=7``
+     - 3,792
+     - 528.0
+     - 1,246.3
+     - 87.2
+     - 1,544.9
+     - 40.9
+     - 1,246.3
+     - 286.4
+     - 59
+     - 0.3
+     - ``corr_metric`` port to ``track_metric``
+   * - ``kb_fs_frame``
+     - 28,744
+     - 3,107.3
+     - 558.5
+     - 110.1
+     - 1,211.9
+     - 52.8
+     - 558.5
+     - 269.9
+     - 307
+     - 0.4
+     - ``in_pos`` port to ``frame_lfsr_x``
+   * - ``kb_cmul:A_W=13,B_W=14,P_W=18,SHIFT=5``
+     - 6,028
+     - 725.1
+     - 796.3
+     - 104.5
+     - 1,327.9
+     - 51.9
+     - 796.3
+     - 98.0
+     - 99
+     - 0.3
+     - ``b_re`` port to ``cmul_s1_ir``
+   * - ``kb_cmul:A_W=16,B_W=16,P_W=21,SHIFT=12``
+     - 7,865
+     - 951.5
+     - 570.7
+     - 108.0
+     - 1,225.7
+     - 53.3
+     - 570.7
+     - 98.0
+     - 73
+     - 0.3
+     - ``a_re`` port to ``cmul_s1_rr``
+   * - ``kb_cmul:A_W=16,B_W=16,P_W=16,SHIFT=14``
+     - 7,881
+     - 950.1
+     - 536.2
+     - 151.8
+     - 1,208.4
+     - 71.5
+     - 536.2
+     - 98.0
+     - 62
+     - 0.3
+     - ``b_im`` port to ``cmul_s1_ii``
+   * - ``kb_ic_lagrange:MU_W=8``
+     - 899
+     - 121.3
+     - 1,240.0
+     - 73.8
+     - 1,544.0
+     - 36.7
+     - 1,240.0
+     - 125.8
+     - 41
+     - 0.3
+     - ``mu`` port to ``lag_s1_square``
+   * - ``kb_cpr_winner:SUM_W=16``
+     - 4,459
+     - 483.0
+     - 962.5
+     - 101.9
+     - 1,407.2
+     - 49.6
+     - 962.5
+     - 99.4
+     - 21
+     - 0.3
+     - ``active`` port to ``g_first[7].sum_q``
+   * - ``kb_cpr_unwrap:LANES=128,LOG2_LANES=7,POS_W=16,ANGLE_W=6``
+     - 24,583
+     - 2,818.4
+     - 367.7
+     - 79.1
+     - 1,126.2
+     - 36.9
+     - 367.7
+     - 135.9
+     - 166
+     - 0.6
+     - ``angles`` port to ``quadrant``
+   * - ``kb_ea_err:ERR_W=16,ERR_FRAC=11``
+     - 4,690
+     - 578.8
+     - 662.1
+     - 73.8
+     - 1,272.4
+     - 36.7
+     - 662.1
+     - 98.0
+     - 41
+     - 0.3
+     - ``sym`` port to ``ea_err_sq_im_s1``
+
+
+The three ``kb_cmul`` runs are the replicated complex products of the large
+build: the 256 lag products of ``kb_fr_est``, the 2,048 butterfly products of
+``kb_eq_bfly`` and the 1,024 dispersion products of ``kb_cd_mult``.
+``kb_ic_lagrange`` is the interpolator of every lane of ``kb_ic_deskew``,
+and ``kb_ea_err`` the error of one lane and polarization of ``kb_ea``. Every
+worst path of these runs starts at an input port with the full input delay,
+so the register to register paths inside them have more slack.
+
+Registered boundaries
+~~~~~~~~~~~~~~~~~~~~~
+
+A submodule boundary is registered when the port meets a flop with no logic
+between. The figures come from the runs above. An output arrival close to
+the clock-to-output delay of a flop (98 ps) shows a registered output, and
+the port to register time is 2,604 ps less the input delay and the input
+slack.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Submodule
+     - Inputs
+     - Outputs
+     - Port to register (ps)
+   * - ``kb_cmul``, every size above
+     - not registered, the partial products follow the ports
+     - registered
+     - 1,026.5, 1,252.1 and 1,286.6
+   * - ``kb_ic_lagrange``
+     - not registered
+     - registered (125.8 ps)
+     - 582.8
+   * - ``kb_ea_err``
+     - not registered
+     - registered
+     - 1,160.7
+   * - ``kb_cpr_winner``
+     - not registered
+     - registered (99.4 ps)
+     - 860.3
+   * - ``kb_cpr_unwrap``
+     - not registered
+     - registered (135.9 ps)
+     - 1,455.1
+   * - ``kb_fs_track``
+     - not registered
+     - logic after the flops (286.4 ps)
+     - 576.5
+   * - ``kb_fs_frame``
+     - not registered
+     - logic after the flops (269.9 ps)
+     - 1,264.3
+
+No input boundary of these submodules is registered, so a path from the
+logic of the parent into any of them is a path across the boundary. It
+meets the clock when the latest arrival at the boundary in the parent run
+plus the port to register time above stays within 2,604 ps, as for the DD
+error path. For ``kb_fr_est`` the
+lane multiplexer and the sign turn of the partner must therefore arrive at
+the ``kb_cmul`` inputs within 2,604 - 1,026.5 = 1,577.5 ps less the setup
+time, and that arrival has not been measured.
+
+Own logic with black boxes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stock flow black-boxes a module named in ``SYNTH_BLACKBOXES``. Yosys
+then keeps every black-box instance with its parameter list, and the
+Verilog reader of OpenSTA stops on that list (``STA-0171``, syntax error)
+while the flow loads the netlist. No unit of the large build was therefore
+timed with its submodules as black boxes. The attempt was::
+
+   make synth SYNTH_UNITS=kb_fr_est SYNTH_BLACKBOXES=kb_cmul ABC_AREA=1 SYN_MEMORY_KB=5500000
+
+It synthesized the own logic of ``kb_fr_est`` (the delay line, the lane
+multiplexer, the lane and group sums, the accumulator and the angle
+``kb_cordic``) to 277,326 cells and 31,090.5 um^2 around the 256
+black-box products, in 593 s at a peak of 3.2 GB, and stopped in the flow's
+netlist read. The same command with the speed script was stopped by hand
+after 17 minutes in technology mapping. @@FRESTH@@
+
+Runs that did not finish
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These entries ran this round under a limit of 5.5 GB, by these commands::
+
+   make synth SYNTH_UNITS="kb_ic_deskew kb_tr_farrow" SYN_MEMORY_KB=5500000 SYN_TIMEOUT=20m
+   make synth SYNTH_UNITS="kb_tr_detector kb_dm_llr:LANES=128 kb_fs_rot:LANES=128,ELEM_W=24,SHIFT_W=9" SYN_MEMORY_KB=5500000 SYN_TIMEOUT=20m
+   make synth SYNTH_UNITS="kb_dm_pack:LANES=128,LLR_W=8 kb_fs_inv:SYMS_PER_CLK=128,DELAY_W=9" SYN_MEMORY_KB=5500000
+
+The time limit ends a run before ``time`` can record the peak of the
+mapper, so no peak is given for those runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth`` entry
+     - Time (s)
+     - Peak
+     - Result
+   * - ``kb_ic_deskew``
+     - 410
+     - 4.9
+     - Memory limit reached in the generic technology mapping
+   * - ``kb_tr_detector``
+     - 199
+     - 5.0
+     - Memory limit reached in the generic technology mapping
+   * - ``kb_tr_farrow``
+     - 783
+     - 5.0
+     - Memory limit reached in the generic technology mapping
+   * - ``kb_dm_llr:LANES=128``
+     - 571
+     - 4.3
+     - Killed during elaboration when the machine ran short of memory
+   * - ``kb_fs_rot:LANES=128,ELEM_W=24,SHIFT_W=9``
+     - 1,200
+     -
+     - Time limit of 20 minutes reached in the cell mapper
+   * - ``kb_fs_inv:SYMS_PER_CLK=128,DELAY_W=9``
+     - 421
+     -
+     - Stopped by hand in the cell mapper, because it holds two
+       ``kb_fs_rot``
+   * - ``kb_dm_pack:LANES=128,LLR_W=8``
+     - 1,800
+     -
+     - Time limit of 30 minutes reached in the cell mapper
+
+``kb_fs_rot`` and ``kb_dm_pack`` hold the same structure that stopped
+``kb_fr_est``, a shift of a whole delay line by a 32-bit amount that is a
+lane count times the element width (``rot_buffer >> rot_amount`` over 27,648
+bits, and ``pack_wide << (pack_fill * UNIT_W)`` over 24,576 bits).
+``kb_dm_pack`` also ranks its payload lanes in a chain of 128 adders
+(``pack_rank``) within one clock.
+
+Coverage of the large build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table lists, per unit, what has a timed figure at the large build in
+this chapter and what was not run this round.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Timed
+     - Not finished
+     - Not run this round
+   * - ``kb_ctl``
+     - whole unit, ``kb_ctl_seq``, ``kb_ctl_scan``
+     -
+     -
+   * - ``kb_ic``
+     - ``kb_ic_dc``, ``kb_ic_sum`` (256 inputs), ``kb_ic_lagrange``
+     - ``kb_ic_deskew``, ``kb_ic_pol``, whole unit
+     - own logic
+   * - ``kb_tr``
+     - ``kb_tr_loop``, ``kb_ic_sum`` (the tone sums)
+     - ``kb_tr_detector``, ``kb_tr_farrow``, whole unit
+     - own logic
+   * - ``kb_cd``
+     - ``kb_cmul`` of ``kb_cd_mult``
+     -
+     - ``kb_cd_coef``, ``kb_cd_block``, ``kb_cd_mult`` own logic, the
+       512-point transforms, whole unit
+   * - ``kb_fft`` (512 points)
+     -
+     -
+     - every butterfly and twiddle stage at 512 points (the first butterfly
+       at 256 points is timed)
+   * - ``kb_eq``
+     - ``kb_cmul`` of ``kb_eq_bfly``
+     -
+     - ``kb_eq_fold``, ``kb_eq_ifft``, whole unit
+   * - ``kb_ea``
+     - ``kb_ea_sing``, ``kb_ea_pmd``, ``kb_ea_dd``, ``kb_ea_err``
+     - ``kb_ea_pow``
+     - ``kb_ea_grad``, ``kb_ea_coef``, ``kb_ea_center``, ``kb_ea_cons``,
+       ``kb_ea_etx``, ``kb_ea_xdly``, whole unit
+   * - ``kb_fs``
+     - ``kb_fs_track``, ``kb_fs_frame``
+     - ``kb_fs_corr``, ``kb_fs_rot``, ``kb_fs_inv``, whole unit
+     - ``kb_fs_lfsr``, own logic
+   * - ``kb_fr``
+     - ``kb_fr_fine``, ``kb_fr_nco``, ``kb_cmul`` of ``kb_fr_est``
+     - ``kb_fr_est`` own logic (no timing), whole unit
+     - ``kb_fr_phasor``, ``kb_fr_recip``, lane derotators
+   * - ``kb_cpr``
+     - ``kb_cpr_winner``, ``kb_cpr_unwrap``
+     - ``kb_cpr_window``
+     - ``kb_cpr_score``, ``kb_cpr_angles``, ``kb_cpr_derotate``,
+       ``kb_cpr_anchor``, ``kb_cpr_slip_buf``, whole unit
+   * - ``kb_dm``
+     - ``kb_dm_snr``
+     - ``kb_dm_llr``, ``kb_dm_pack``, whole unit
+     -
+
+No run of this round has a negative slack, and no register stage was added,
+so no loop latency changed.
+
 Earlier runs
 ~~~~~~~~~~~~
 
@@ -1155,10 +1501,24 @@ of its module.
      - Put one block of positions (``g_chunk``) in a module of its own and
        synthesize with ``SYNTH_HIERARCHICAL``, as for ``kb_ea_pow``.
    * - ``kb_fr``
-     - ``kb_fr_est`` shifts its 20,352-bit delay line by a 32-bit amount
+     - ``kb_fr_est`` shifted its 20,352-bit delay line by a 32-bit amount
        (``est_shifted``), of which only the lowest 6,784 bits are used.
-     - Select the partner element of every lane with a multiplexer on the
-       registered lag, in place of the wide shift.
+     - Fixed. The partner of every lane is selected by nine levels of lane
+       multiplexers, one per bit of a registered 9-bit element offset, and
+       only the elements that the remaining steps can still reach are kept
+       at each level. The unit keeps its latency, and ``fr_acq`` passes.
+       The own logic now synthesizes (Own logic with black boxes) but is
+       not yet timed.
+   * - ``kb_fs``
+     - ``kb_fs_rot`` (two instances in ``kb_fs_inv``) shifts its 27,648-bit
+       buffer by a 32-bit amount (``rot_amount``).
+     - Select the source element of every lane with the same lane
+       multiplexers as ``kb_fr_est``.
+   * - ``kb_dm``
+     - ``kb_dm_pack`` shifts 24,576 bits by ``pack_fill * UNIT_W`` and ranks
+       its payload lanes in a chain of 128 adders in one clock.
+     - Shift in units with lane multiplexers on ``pack_fill``, and form the
+       ranks with a prefix tree.
    * - ``kb_fr``
      - ``fr_nco_x_pipe`` and ``fr_nco_y_pipe`` were inferred as memories
        over 4,096 bits and refused by the flow.
