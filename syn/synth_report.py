@@ -188,7 +188,8 @@ def main():
             if measured.exists():
                 log_text += measured.read_text(errors="replace")
             if code != 0:
-                peak = peak_memory(logs, runs, nickname)
+                # the time limit kills the mapper before time(1) can reap it, so its peak is unknown
+                peak = "-" if code == 124 else peak_memory(logs, runs, nickname)
                 reason = failure_reason(code, seconds, log_text, peak)
                 rows.append((nickname,) + ("-",) * 9 + (str(seconds), peak, "not finished, " + reason, "-"))
                 problems += 1
