@@ -772,7 +772,8 @@ two at a time under a memory limit of 5.5 GB each::
    make synth SYNTH_UNITS="kb_cmul:A_W=13,B_W=14,P_W=18,SHIFT=5 kb_ic_lagrange:MU_W=8" SYN_MEMORY_KB=5500000
    make synth SYNTH_UNITS="kb_cmul:A_W=16,B_W=16,P_W=21,SHIFT=12 kb_cmul:A_W=16,B_W=16,P_W=16,SHIFT=14" SYN_MEMORY_KB=5500000
    make synth SYNTH_UNITS="kb_cpr_winner:SUM_W=16 kb_cpr_unwrap:LANES=128,LOG2_LANES=7,POS_W=16,ANGLE_W=6" SYN_MEMORY_KB=5500000
-   make synth SYNTH_UNITS="kb_ea_err:ERR_W=16,ERR_FRAC=11" SYN_MEMORY_KB=5500000
+   make synth SYNTH_UNITS="kb_ea_err:ERR_W=16,ERR_FRAC=11 kb_cd_coef" SYN_MEMORY_KB=5500000
+   make synth SYNTH_UNITS="kb_cpr_angles:ANGLE_W=6,BPS_C_W=9,OUT_C_W=12,PH_W=16 kb_cpr_dd:SYM_W=12,PH_W=16 kb_cpr_turn:SYM_W=12" SYN_MEMORY_KB=5500000
 
 Every run uses the speed script. Input is the worst slack of a path from an
 input port, Output the latest arrival at an output port, and Peak the
@@ -902,6 +903,54 @@ equals the data figure.
      - 41
      - 0.3
      - ``sym`` port to ``ea_err_sq_im_s1``
+   * - ``kb_cd_coef``
+     - 124,332
+     - 20,428.1
+     - 758.6
+     - 67.2
+     - 1,541.0
+     - 30.8
+     - 1,236.8
+     - 102.2
+     - 586
+     - 3.0
+     - ``u_rot.g_iter[19].g_reg.x_q`` to ``u_rot.cordic_mul_x``
+   * - ``kb_cpr_angles:ANGLE_W=6,BPS_C_W=9,OUT_C_W=12,PH_W=16``
+     - 4,409
+     - 401.3
+     - 697.9
+     - 308.5
+     - 875.0
+     - 285.5
+     - 697.9
+     - 1,124.9
+     - 38
+     - 0.5
+     - ``angles`` port to ``bps_cos`` port
+   * - ``kb_cpr_dd:SYM_W=12,PH_W=16``
+     - 9,929
+     - 1,208.7
+     - 1,268.0
+     - 67.2
+     - 1,612.8
+     - 30.8
+     - 1,386.4
+     - 98.0
+     - 61
+     - 0.3
+     - ``u_cordic.g_iter[3].g_reg.y_q`` to ``u_cordic.g_iter[5].g_reg.y_q``
+   * - ``kb_cpr_turn:SYM_W=12``
+     - 226
+     - 22.5
+     - 711.0
+     - 285.1
+     - 886.8
+     - 272.7
+     - 711.0
+     - 1,111.8
+     - 20
+     - 0.3
+     - ``value`` port to ``turned`` port
 
 
 The three ``kb_cmul`` runs are the replicated complex products of the large
@@ -910,7 +959,12 @@ build: the 256 lag products of ``kb_fr_est``, the 2,048 butterfly products of
 ``kb_ic_lagrange`` is the interpolator of every lane of ``kb_ic_deskew``,
 and ``kb_ea_err`` the error of one lane and polarization of ``kb_ea``. Every
 worst path of these runs starts at an input port with the full input delay,
-so the register to register paths inside them have more slack.
+so the register to register paths inside them have more slack. The
+exceptions are ``kb_cd_coef``, whose worst path is the gain product after
+the last micro-rotation of its ``kb_cordic``, and ``kb_cpr_dd``, whose worst
+path runs between two micro-rotation registers. ``kb_cpr_angles`` and
+``kb_cpr_turn`` have no register, and their worst paths run from port to
+port with the input delay and the output delay both counted.
 
 Registered boundaries
 ~~~~~~~~~~~~~~~~~~~~~
@@ -956,9 +1010,22 @@ slack.
      - not registered
      - logic after the flops (269.9 ps)
      - 1,264.3
+   * - ``kb_cd_coef``
+     - not registered
+     - registered (102.2 ps)
+     - 586.0
+   * - ``kb_cpr_dd``
+     - not registered
+     - registered
+     - 436.4
+   * - ``kb_cpr_angles``, ``kb_cpr_turn``
+     - not registered
+     - not registered, 343.7 ps and 330.6 ps of logic from port to port
+     - none
 
 No input boundary of these submodules is registered, so a path from the
-logic of the parent into any of them is a path across the boundary. It
+logic of the parent into any of them is a path across the boundary, and so
+is every path through ``kb_cpr_angles`` or ``kb_cpr_turn``. It
 meets the clock when the latest arrival at the boundary in the parent run
 plus the port to register time above stays within 2,604 ps, as for the DD
 error path. For ``kb_fr_est`` the
@@ -982,7 +1049,14 @@ multiplexer, the lane and group sums, the accumulator and the angle
 ``kb_cordic``) to 277,326 cells and 31,090.5 um^2 around the 256
 black-box products, in 593 s at a peak of 3.2 GB, and stopped in the flow's
 netlist read. The same command with the speed script was stopped by hand
-after 17 minutes in technology mapping. @@FRESTH@@
+after 17 minutes in technology mapping.
+
+A run that keeps the hierarchy instead (``SYNTH_HIERARCHICAL=1``), so that
+the products are mapped once and timed together with the multiplexer, was
+started with the area script and reached the time limit of 30 minutes in
+the coarse synthesis, before technology mapping::
+
+   make synth SYNTH_UNITS=kb_fr_est SYNTH_HIERARCHICAL=1 ABC_AREA=1 SYN_MEMORY_KB=5500000
 
 Runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1066,9 +1140,9 @@ this chapter and what was not run this round.
      - ``kb_tr_detector``, ``kb_tr_farrow``, whole unit
      - own logic
    * - ``kb_cd``
-     - ``kb_cmul`` of ``kb_cd_mult``
+     - ``kb_cd_coef``, ``kb_cmul`` of ``kb_cd_mult``
      -
-     - ``kb_cd_coef``, ``kb_cd_block``, ``kb_cd_mult`` own logic, the
+     - ``kb_cd_block``, ``kb_cd_mult`` own logic, the
        512-point transforms, whole unit
    * - ``kb_fft`` (512 points)
      -
@@ -1093,10 +1167,11 @@ this chapter and what was not run this round.
      - ``kb_fr_est`` own logic (no timing), whole unit
      - ``kb_fr_phasor``, ``kb_fr_recip``, lane derotators
    * - ``kb_cpr``
-     - ``kb_cpr_winner``, ``kb_cpr_unwrap``
+     - ``kb_cpr_winner``, ``kb_cpr_unwrap``, ``kb_cpr_angles``,
+       ``kb_cpr_dd``, ``kb_cpr_turn``
      - ``kb_cpr_window``
-     - ``kb_cpr_score``, ``kb_cpr_angles``, ``kb_cpr_derotate``,
-       ``kb_cpr_anchor``, ``kb_cpr_slip_buf``, whole unit
+     - ``kb_cpr_score``, ``kb_cpr_derotate``, ``kb_cpr_anchor``,
+       ``kb_cpr_slip_buf``, whole unit
    * - ``kb_dm``
      - ``kb_dm_snr``
      - ``kb_dm_llr``, ``kb_dm_pack``, whole unit
