@@ -2759,9 +2759,10 @@ pilots. The counting saw eight stretches of 17 and 18 symbols, each ended
 by a count within 1,000 clocks, and MON_SLIPS_X and MON_SLIPS_Y read 4 and
 4, as injected.
 
-The results below are from one run of ``make -C dv/tb tracking`` (seed 1,
-small build without coverage), with the slip run repeated once the design's
-crossings were known, as the case now sets it.
+The results below are from one run of the three tests on the final design
+(seed 1, small build without coverage, DD loop of 67 clocks), with the slip
+run repeated once the design's crossings were known, as the case now sets
+it.
 
 .. list-table::
    :header-rows: 1
@@ -2774,11 +2775,11 @@ crossings were known, as the case now sets it.
      - Result
    * - ``tracking_16qam_dd``
      - DD, MU_DD = 8, NU = 15
-     - 14.518 +- 0.018
-     - 14.847 +- 0.016
-     - 0.329 +- 0.024
+     - 14.474 +- 0.016
+     - 14.809 +- 0.015
+     - 0.335 +- 0.023
      - Pass. All 14 runs held tracking, the widest point used is
-       +- 0.044 dB, no uncorrected slip
+       +- 0.042 dB, no uncorrected slip
    * - ``tracking_16qam_rde``
      - RDE, MU = 8, NU = 15
      - Not found. The static link loses tracking at every point, in the
@@ -2787,22 +2788,25 @@ crossings were known, as the case now sets it.
      - Not found
      - Fail
 
-The static and rotating curves of DD have slopes of -0.300 and -0.260
-decades per dB at their crossings. The model gives 0.36 +- 0.06 dB for the
-same gains at the 77-clock delay (Tracking and the DD loop delay in the
-model), which agrees with the design. Before the recommended gains were
+The static and rotating curves of DD have slopes of -0.304 and -0.264
+decades per dB at their crossings. The same sweep on the design before its
+decision return was shortened, with a DD loop of 77 clocks, gave 14.518 +-
+0.018 and 14.847 +- 0.016 dB, a penalty of 0.329 +- 0.024 dB. The model
+gives 0.36 +- 0.06 dB for the same gains at 77 clocks (Tracking and the DD
+loop delay in the model), which agrees with the design. Before the recommended gains were
 set, the DD sweep (24 superframes a point, no settling) at the reset gains
 (MU_DD = 10, NU = 0) and at MU_DD = 8 with NU = 18 crossed at 14.268 +-
 0.019 and 14.436 +- 0.014 dB on the static link, and the rotating link did
 not reach or hold tracking at any point, as in the model.
 
-``slips_16qam`` ran at 14.85 dB, the static crossing plus the penalty, in
-DD at the recommended gains. It reached tracking after 261,632 symbols and
+``slips_16qam`` ran at 14.81 dB, the static crossing plus the penalty, in
+DD at the recommended gains. It reached tracking after 244,480 symbols and
 then decoded 977 superframes (4,001,792 symbols, 30,044,704 bits) with a
 BER of 9.6e-3. No decision stretch was turned against the sent symbols, so
 no slip was seen and none was left uncorrected, MON_SLIPS stayed at 0, and
-every lock was held. The first run at 14.93 dB, the model's crossing, gave
-the same with a BER of 9.2e-3. With no slip in the run, the comparison of
+every lock was held. Runs at 14.85 dB on the same design and on the design
+with the 77-clock loop, and at 14.93 dB, the model's crossing, on the
+latter, gave the same. With no slip in the run, the comparison of
 MON_SLIPS with the slips seen rests on the injected steps above.
 
 Long runs and the large build
