@@ -983,23 +983,23 @@ spread of its superframe counts and of its seed counts. Each point counts
      - NumPy receiver
    * - QPSK
      - 7.4 to 8.0
-     - 7.578 +- 0.011
-     - 7.584 +- 0.010
-     - 7.584 +- 0.010
+     - 7.577 +- 0.011
+     - 7.586 +- 0.010
+     - 7.582 +- 0.010
      - 7.333
      - 7.487 +- 0.053
    * - 16QAM
      - 14.05 to 14.65
-     - 14.256 +- 0.010
-     - 14.261 +- 0.008
-     - 14.254 +- 0.009
+     - 14.250 +- 0.009
+     - 14.256 +- 0.009
+     - 14.259 +- 0.008
      - 13.903
      - 14.356 +- 0.039
    * - 64QAM
      - 20.35 to 20.95
-     - 20.545 +- 0.018
-     - 20.557 +- 0.030
-     - 20.577 +- 0.020
+     - 20.558 +- 0.037
+     - 20.560 +- 0.019
+     - 20.566 +- 0.023
      - 19.735
      - 20.413 +- 0.036
 
@@ -1016,31 +1016,31 @@ The NumPy column is theory plus the receiver's penalty at its one point
      - Model, double, less theory
      - Model, double, less NumPy
    * - QPSK
-     - -0.006 +- 0.015 (paired -0.006 +- 0.008)
-     - -0.006 +- 0.015
-     - -0.000 +- 0.014
-     - +0.251 +- 0.010
-     - +0.097 +- 0.054
+     - -0.006 +- 0.015 (paired -0.005 +- 0.009)
+     - -0.009 +- 0.015
+     - +0.004 +- 0.014
+     - +0.249 +- 0.010
+     - +0.095 +- 0.054
    * - 16QAM
-     - +0.002 +- 0.013 (paired +0.003 +- 0.006)
+     - -0.009 +- 0.012 (paired -0.009 +- 0.004)
      - -0.005 +- 0.013
-     - +0.007 +- 0.012
-     - +0.351 +- 0.009
-     - -0.101 +- 0.040
+     - -0.004 +- 0.013
+     - +0.357 +- 0.008
+     - -0.096 +- 0.040
    * - 64QAM
-     - -0.032 +- 0.027 (paired -0.032 +- 0.020)
-     - -0.011 +- 0.035
-     - -0.020 +- 0.036
-     - +0.842 +- 0.020
-     - +0.164 +- 0.041
+     - -0.007 +- 0.044 (paired -0.017 +- 0.027)
+     - -0.002 +- 0.042
+     - -0.005 +- 0.030
+     - +0.830 +- 0.023
+     - +0.153 +- 0.043
 
 The interval of a difference combines the two intervals as if they were
 independent. Because both sides see the same bits and noise, a tighter
 interval comes from the crossing of each seed alone and a Student t over the
 paired seeds, given in parentheses. The design meets the target in every
-format, and the upper end of every interval lies below 0.02 dB. The
-design's points have intervals of 0.019 to 0.022 dB (QPSK), 0.015 to
-0.021 dB (16QAM) and 0.029 to 0.035 dB (64QAM). Every run of the design
+format, and the upper end of every interval lies below 0.04 dB. The
+design's points have intervals of 0.018 to 0.023 dB (QPSK), 0.016 to
+0.019 dB (16QAM) and 0.029 to 0.040 dB (64QAM). Every run of the design
 and of the model reached tracking and held it, and every design run passed
 its checks of the status and monitors.
 
@@ -1050,14 +1050,18 @@ in both modes of the model. The comparison with the double-precision model
 therefore covers the word widths of the equalizer and the adaptation, and
 the widths of the other units are compared only against theory and the
 NumPy receiver. Against theory the model needs
-0.25, 0.35 and 0.84 dB more. The NumPy receiver is closer to theory in QPSK
+0.25, 0.36 and 0.83 dB more. The NumPy receiver is closer to theory in QPSK
 and 64QAM and further in 16QAM, by 0.10 to 0.16 dB. These gaps have not been
 broken down by unit.
 
-``make -C dv/tb awgn-rerun``, the same target on the existing build, gave
-every figure above again and took 18 minutes on the shared 8-core host: 11
-for the model sweeps and the NumPy receiver, which run one at a time, and 7
-for the 112 runs of the design. The build takes about 17 minutes more.
+The figures above are from ``make -C dv/tb awgn-rerun`` on the final design,
+whose DD loop is 67 clocks, with two runs at a time on a host shared with
+``.ci/run``. On the design with the 77-clock DD loop the same target gave
+design less double-precision differences of -0.006 +- 0.015, +0.002 +-
+0.013 and -0.032 +- 0.027 dB. There it took 18 minutes on the shared
+8-core host: 11 for the model sweeps and the NumPy receiver, which run one
+at a time, and 7 for the 112 runs of the design. The build takes about 17
+minutes more.
 
 The previous sweep of the model, with five points, seeds 1 to 4 and 150
 superframes, gave double-precision crossings of 7.690, 14.446 and

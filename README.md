@@ -166,7 +166,7 @@ unless stated.
 | Timing loop at its largest gains, 20 dB, 50 ppm | lock held, mean delay 0.032 sample | `make -C dv/tb run` (`tr_gain_max`) |
 | Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
 | DD equalizer loop delay, small build | 67 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
-| Fixed-point accuracy, Es/N0 at BER 1e-2 of the design less that of the closed-loop model in double precision (equalizer and adaptation), same links, cold start at each of four points, 8 seeds (12 in 64QAM), 95 % intervals | -0.006 +- 0.015 dB (QPSK), +0.002 +- 0.013 dB (16QAM), -0.032 +- 0.027 dB (64QAM), target 0.2 dB. The model needs 0.25, 0.35 and 0.84 dB more than theory, and +0.10, -0.10 and +0.16 dB more than the NumPy receiver of the design's algorithms | `make -C dv/tb awgn` |
+| Fixed-point accuracy, Es/N0 at BER 1e-2 of the design less that of the closed-loop model in double precision (equalizer and adaptation), same links, cold start at each of four points, 8 seeds (12 in 64QAM), 95 % intervals | -0.006 +- 0.015 dB (QPSK), -0.009 +- 0.012 dB (16QAM), -0.007 +- 0.044 dB (64QAM), target 0.2 dB. The model needs 0.25, 0.36 and 0.83 dB more than theory, and +0.10, -0.10 and +0.15 dB more than the NumPy receiver of the design's algorithms | `make -C dv/tb awgn` |
 | DP-16QAM tracking penalty in the closed-loop model, 1 Mrad/s and 500 kHz, against the static link at the same gains, seeds 1 to 8, 77 clocks | DD at the recommended MU_DD = 8 and NU = 15: 0.36 +- 0.06 dB in fixed point, 0.35 +- 0.06 dB in double precision (target 0.5 dB, met in the model; 0.68 dB against the static link at the reset gains); RDE: no setting holds tracking on both links (missed) | `make -C dv/model run CASES=track_16qam_dd SEEDS=1-8 ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9 --field MU_DD=8 --field NU=15"`, with and without `--static` |
 | SOP rotation and phase noise of the channel emulator at 1 Mrad/s and 500 kHz, Jones matrix of every sample against the drawing rule | 1.000000 Mrad/s about the drawn axis, every sample within 7e-16 of the rule and turned by 2.03451e-5 rad from the one before, linewidth 500.0 and 500.9 kHz (seeds 1 and 2) | `make -C dv/tb run` (`sop_rotation`) |
 | DP-16QAM tracking penalty on the design, 1 Mrad/s and 500 kHz, against the same link static at the same gains, 12.9 to 15.9 dB, 64 superframes a point after 16 of settling | DD at the recommended MU_DD = 8 and NU = 15: static 14.474 +- 0.016 dB, rotating 14.809 +- 0.015 dB, penalty 0.335 +- 0.023 dB at 95 % (target 0.5 dB, met), every point tracking, no uncorrected slip. RDE (MU = 8, NU = 15): rotating 15.350 +- 0.018 dB, but the static link loses tracking at every point, so no penalty (fails) | `make -C dv/tb tracking` (`tracking_16qam_dd`, `tracking_16qam_rde`) |
