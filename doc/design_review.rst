@@ -182,7 +182,7 @@ covers the finding, or says that it has not been run.
      - The 46-clock budget stands at both builds. The DD error path is
        shortened, or RDE is the 16QAM tracking mode. The target is judged at
        the recommended gains and stability at the largest gain separately.
-     - Not met. ``dd_loop`` (``make -C dv/tb run``) measures 67 clocks. In the closed-loop model DD at 77 clocks loses tracking under the rotation at every rate term tried, and at 46 clocks it tracks with a penalty of 0.23 dB against the static link at the cases' gains, with a rate term above the register rule (verification chapter). ``tracking_16qam_dd`` and ``tracking_16qam_rde`` (``make -C dv/tb long``) not passing (known issues)
+     - Partly met. ``dd_loop`` (``make -C dv/tb run``) measures 67 clocks against the budget of 46, after the decision return was shortened from 49 to 39 clocks, and a side path in the equalizer's lane order would still need about 22 clocks of return against the 18 that the budget leaves (adaptation chapter, Decision return). With the rate term that the register rule now allows, DD at the recommended MU_DD = 8 and NU = 15 meets the tracking target on the design with 0.335 +- 0.023 dB and no uncorrected slip in 4 million symbols (``make -C dv/tb tracking``). RDE holds no setting on both the static and the rotating link (``tracking_16qam_rde``, known issues), so DD is the recommended 16QAM tracking mode. Stability at the largest gains is given by the root search of the adaptation chapter
    * - DR-20
      - Frame lock needs two superframes. At a superframe of 750 words a
        budget of 1,000 clocks fails two times in three, and every failure
