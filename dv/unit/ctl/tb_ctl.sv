@@ -1563,6 +1563,18 @@ module tb_ctl #(
     sign_trial(400, 451, 1);
     sign_trial(190, 205, 1);
 
+    // neither sign finds the tone, so the trials start again from the programmed sign
+    tone_pos_value = 100;
+    tone_neg_value = 100;
+    wr(A_CTRL, 32'h3, 4'h1);
+    wait_state(ST_CD_POS, 200);
+    wait_state(ST_CD_NEG, 20000);
+    wait_state(ST_CD_POS, 20000);
+    tone_pos_value = 300;
+    wait_state(ST_TRACK, 20000);
+    clocks(100);
+    read_cause_and_clear(v);
+
     // a negative tone that swings around its mean is judged on the mean
     tone_swing = 400;
     sign_trial(450, 500, 0);
