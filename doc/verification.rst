@@ -4971,9 +4971,8 @@ Run times
 ^^^^^^^^^
 
 The whole ``make ci``, run through ``.ci/run`` on a clean clone with an
-empty HOME on the 8-core host, took 2,216 s (37 minutes). One top-level
-simulation of a long run shared the host for its first ten minutes. The
-stages ended at these times from the start:
+empty HOME on the 8-core host, took 1,790 s (30 minutes), with nothing
+else running. The stages ended at these times from the start:
 
 .. list-table::
    :header-rows: 1
@@ -4983,30 +4982,33 @@ stages ended at these times from the start:
      - Ended after
      - Result
    * - ``make lint`` and ``make elab``, beside the unit tests
-     - 866 s
-     - Pass. Lint took 184 s (small build) and 709 s (large build), and the
-       longest unit of ``make elab`` was ``kb_cpr`` at 145 s
+     - 772 s
+     - Pass. Lint took 149 s (small build) and 627 s (large build), and the
+       longest unit of ``make elab`` was ``kb_cpr`` at 135 s
    * - Unit tests, six jobs
-     - 1,077 s
+     - 951 s
      - All pass but ``ctl_scan``, a known failure
    * - ``make formal``, beside the top-level tests
-     - 1,322 s
-     - 13 of 13 proofs pass in 245 s
+     - 1,172 s
+     - 13 of 13 proofs pass in 221 s
    * - Top-level build and default tests, four at a time, with coverage
-     - 1,627 s
+     - 1,374 s
      - All pass but ``dd_loop``, a known failure
    * - ``make coverage``
-     - 1,629 s
-     - Failed on 15 points whose reasons still named the lines before the
-       sequencer and timing loop changes. The reasons were moved and
-       ``dv/coverage.py`` then passed on the data of the same run, with
-       88 of 96 bins hit
+     - 1,376 s
+     - Pass, every unit at or above 90 %, 88 of 96 bins hit
    * - ``make mutants``, six jobs
-     - 2,216 s
+     - 1,790 s
      - 53 rows, 48 killed, 5 survivors each proved equivalent or waived
 
-Lint, elab and test therefore took 27 minutes against the ten minutes
-aimed at, and the whole sequence 37 minutes against half an hour. The
+The run before it, on a host shared with the fixed-point and tracking
+sweeps, took 2,263 s and failed at its start on a mutant row whose line had
+moved and in coverage on one branch of the sign trial that its tests no
+longer reached. The row was moved and the ``ctl`` test was given the trial
+in which neither sign finds the tone.
+
+Lint, elab and test therefore took 23 minutes against the ten minutes
+aimed at, and the whole sequence 30 minutes against half an hour. The
 stages below were measured one at a time in one working copy at a load
 average of 7 to 16 on 8 cores, before that run, so they are upper bounds.
 
