@@ -806,7 +806,7 @@ Verification
    * - Test
      - Checks
    * - ``ctl``
-     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, each loop rule one step past its edge and at it (with ENABLE unchanged by a refused write, and the DD rule also at MU_DD = 7), commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, a negative tone at the margin of one eighth and one above it, a negative tone that alone reaches TONE_MIN, zero dispersion with a larger negative tone, a negative tone that swings by 400 around its mean on alternate clocks, judged on the mean, every loss, pilot errors counted per pilot, tap-centre faults in tracking and during acquisition, loss of timing lock, timeouts, restarts meeting timeouts (the RESTART write swept across the clock on which the timing step expires), returns to CMA after pilot errors, frame timeouts and a tap-centre fault with the timing lock held, the restart after two returns, a frame timeout with the tone below TONE_MIN, underruns, RDE tracking, and the CMA step ending only on a flag seen low from its eighth clock, which the returns exercise with the flag of the previous solution still high in the first clock of the step), blind scans against a tone model at both range ends, zero and random values, a failed scan and a stalled candidate, the monitors (MON_FO at both ends of its range, and the delay of MON_CLEAR from the write to the clearing edge when the crossing is quiet), resets of each domain alone in mid-traffic and during transfers after one and two commits, APB writes that start with the release of ``presetn``, have their access phase in the first cycle after it, span it, or see ``presetn`` assert in their access phase, a read in the first ``pclk`` cycle after a core reset and after both resets, and a commit during a core reset without wait states. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
+     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, each loop rule one step past its edge and at it (with ENABLE unchanged by a refused write, and the DD rule also at MU_DD = 7), commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, a negative tone at the margin of one eighth and one above it, a negative tone that alone reaches TONE_MIN, neither tone reaching it, which starts the trials again, zero dispersion with a larger negative tone, a negative tone that swings by 400 around its mean on alternate clocks, judged on the mean, every loss, pilot errors counted per pilot, tap-centre faults in tracking and during acquisition, loss of timing lock, timeouts, restarts meeting timeouts (the RESTART write swept across the clock on which the timing step expires), returns to CMA after pilot errors, frame timeouts and a tap-centre fault with the timing lock held, the restart after two returns, a frame timeout with the tone below TONE_MIN, underruns, RDE tracking, and the CMA step ending only on a flag seen low from its eighth clock, which the returns exercise with the flag of the previous solution still high in the first clock of the step), blind scans against a tone model at both range ends, zero and random values, a failed scan and a stalled candidate, the monitors (MON_FO at both ends of its range, and the delay of MON_CLEAR from the write to the clearing edge when the crossing is quiet), resets of each domain alone in mid-traffic and during transfers after one and two commits, APB writes that start with the release of ``presetn``, have their access phase in the first cycle after it, span it, or see ``presetn`` assert in their access phase, a read in the first ``pclk`` cycle after a core reset and after both resets, and a commit during a core reset without wait states. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
    * - ``ctl_large``
      - The ``ctl`` testbench on the large build (BUILD, the CD range of plus or minus 5,000 ps/nm, the scan grid with a tone model scaled to 49.152 GBd, MON_FO scaling).
    * - ``ctl_scan``
