@@ -1234,6 +1234,18 @@ module tb_ctl #(
     repeat (n) @(posedge pclk);
   endtask
 
+  // a refused commit promotes nothing, an accepted one promotes exactly once
+  task automatic expect_promotion(input bit refused, input int count_before);
+    if (refused) begin
+      clocks(200);
+      expect_eq("promotions after a refused commit", promotions - count_before, 0);
+    end else begin
+      wait_not_busy();
+      clocks(4);
+      expect_eq("promotions after an accepted commit", promotions - count_before, 1);
+    end
+  endtask
+
   task automatic wait_not_busy();
     logic [31:0] st;
     int guard;
@@ -2024,13 +2036,8 @@ module tb_ctl #(
         refusals++;
         rd(A_STATUS, v);
         if (v[0]) fail("COMMIT_BUSY set by a refused commit");
-        clocks(200);
-        expect_eq("promotions after a refused commit", promotions - count_before, 0);
-      end else begin
-        wait_not_busy();
-        clocks(4);
-        expect_eq("promotions after an accepted commit", promotions - count_before, 1);
       end
+      expect_promotion(err, count_before);
       check_read(A_CTRL);
     end
     if (refusals < 9) fail("too few refused commits");
@@ -2051,15 +2058,8 @@ module tb_ctl #(
       count_before = promotions;
       apb(1, A_CTRL, {29'd0, 1'b1, 1'b0, m_enable}, 4'h1, v, err);
       if (err != !rules_ok(m_stage)) fail($sformatf("DD rule at MU_DD %0d, NU %0d: pslverr %0b", mu_dd, nu, err));
-      if (err) begin
-        refusals++;
-        clocks(200);
-        expect_eq("promotions after a refused commit", promotions - count_before, 0);
-      end else begin
-        wait_not_busy();
-        clocks(4);
-        expect_eq("promotions after an accepted commit", promotions - count_before, 1);
-      end
+      if (err) refusals++;
+      expect_promotion(err, count_before);
     end
     if (refusals != 4) fail($sformatf("%0d refused commits at the DD rule, 4 expected", refusals));
     wr(cfg_addr(R_TR_GAIN), saved_tr_gain);
