@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-import os
 import re
 import subprocess
 import sys
 from pathlib import Path
+
+from reset_x import cell_models
 
 HEADER = re.compile(r"^\s*module\s+(\w+)\s*(#\s*\((.*?)\))?\s*\((.*?)\)\s*;", re.M | re.S)
 PARAMETER = re.compile(r"parameter\s+(?:integer\s+|real\s+|\[[^\]]*\]\s*)?(\w+)\s*=\s*([^,]+?)\s*(?:,|$)",
@@ -91,11 +92,7 @@ def main():
     layout_params = dict(item.split("=", 1) for item in sys.argv[5:])
     if not netlist.exists():
         sys.exit(f"{netlist} is missing")
-    flow = os.environ.get("FLOW_HOME")
-    if not flow:
-        sys.exit("FLOW_HOME is not set")
-    cells = Path(flow) / "platforms" / "asap7" / "verilog" / "stdcell"
-    models = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
+    models = cell_models()
 
     # a test may run on the testbench of another, with its own plusargs
     bench, plusargs = test, []

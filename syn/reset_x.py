@@ -81,17 +81,21 @@ def testbench(top, ports):
     return "\n".join(lines) + "\n"
 
 
+def cell_models():
+    flow = os.environ.get("FLOW_HOME")
+    if not flow:
+        sys.exit("FLOW_HOME is not set")
+    cells = Path(flow) / "platforms" / "asap7" / "verilog" / "stdcell"
+    return sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
+
+
 def main():
     if len(sys.argv) != 4:
         sys.exit("usage: reset_x.py NETLIST TOP WORK_DIR")
     netlist, top, work = Path(sys.argv[1]), sys.argv[2], Path(sys.argv[3])
     if not netlist.exists():
         sys.exit(f"{netlist} is missing")
-    flow = os.environ.get("FLOW_HOME")
-    if not flow:
-        sys.exit("FLOW_HOME is not set")
-    cells = Path(flow) / "platforms" / "asap7" / "verilog" / "stdcell"
-    models = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
+    models = cell_models()
     macros = [Path(line.strip()) for line in Path("rtl/macros.f").read_text().splitlines()
               if line.strip().endswith(".v")]
 
