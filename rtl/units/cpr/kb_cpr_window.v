@@ -20,33 +20,32 @@ module kb_cpr_window #(
   localparam integer SHIFT_BITS = 4;
 
   // prefix sums over lanes, per slot, modulo 2^SUM_W
-  reg [CELLS*SUM_W-1:0] win_level_in;
-  integer m;
-
-  always @(*) begin
-    for (m = 0; m < CELLS; m = m + 1) begin
-      win_level_in[m*SUM_W+:SUM_W] = {{(SUM_W - SCORE_W) {1'b0}}, score[m*SCORE_W+:SCORE_W]};
+  wire [CELLS*SUM_W-1:0] win_level_in;
+  genvar m;
+  generate
+    for (m = 0; m < CELLS; m = m + 1) begin : g_cell
+      assign win_level_in[m*SUM_W+:SUM_W] = {{(SUM_W - SCORE_W) {1'b0}}, score[m*SCORE_W+:SCORE_W]};
     end
-  end
+  endgenerate
 
   genvar k;
   generate
     for (k = 0; k < LOG2_LANES; k = k + 1) begin : g_level
       wire [CELLS*SUM_W-1:0] prior;
       wire [CELLS*SUM_W-1:0] bus;
-      reg [CELLS*SUM_W-1:0] sum;
-      integer j;
+      wire [CELLS*SUM_W-1:0] sum;
+      genvar j;
       if (k == 0) begin : g_first
         assign prior = win_level_in;
       end else begin : g_later
         assign prior = g_level[k-1].bus;
       end
 
-      always @(*) begin
-        for (j = 0; j < CELLS; j = j + 1) begin
-          if (j >= (32 << k))
-            sum[j*SUM_W+:SUM_W] = prior[j*SUM_W+:SUM_W] + prior[(j-(32<<k))*SUM_W+:SUM_W];
-          else sum[j*SUM_W+:SUM_W] = prior[j*SUM_W+:SUM_W];
+      for (j = 0; j < CELLS; j = j + 1) begin : g_cell
+        if (j >= (32 << k)) begin : g_add
+          assign sum[j*SUM_W+:SUM_W] = prior[j*SUM_W+:SUM_W] + prior[(j-(32<<k))*SUM_W+:SUM_W];
+        end else begin : g_pass
+          assign sum[j*SUM_W+:SUM_W] = prior[j*SUM_W+:SUM_W];
         end
       end
 
@@ -72,14 +71,14 @@ module kb_cpr_window #(
   reg [CELLS*SUM_W-1:0] win_next;
   reg [CELLS*SUM_W-1:0] win_cur;
   reg [LEFT_SPAN*32*SUM_W-1:0] win_prev;
-  reg [CELLS*SUM_W-1:0] win_cum;
-  integer n;
+  wire [CELLS*SUM_W-1:0] win_cum;
+  genvar n;
 
-  always @(*) begin
-    for (n = 0; n < CELLS; n = n + 1) begin
-      win_cum[n*SUM_W+:SUM_W] = win_carry[(n%32)*SUM_W+:SUM_W] + win_prefix[n*SUM_W+:SUM_W];
+  generate
+    for (n = 0; n < CELLS; n = n + 1) begin : g_cum
+      assign win_cum[n*SUM_W+:SUM_W] = win_carry[(n%32)*SUM_W+:SUM_W] + win_prefix[n*SUM_W+:SUM_W];
     end
-  end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,25 +111,61 @@ module kb_cpr_window #(
   wire [SHIFT_BITS-1:0] win_left_amount = win_left_full[SHIFT_BITS-1:0];
 
   wire [EXT*32*SUM_W-1:0] win_ext = {win_next[RIGHT_SPAN*32*SUM_W-1:0], win_cur, win_prev};
-  // only the first LANES positions of the shifted words are kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [EXT*32*SUM_W-1:0] win_rshift = win_ext >> ((LEFT_SPAN + {28'd0, win_right_amount}) * 32 * SUM_W);
-  wire [EXT*32*SUM_W-1:0] win_lshift = win_ext >> ({28'd0, win_left_amount} * 32 * SUM_W);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [CELLS*SUM_W-1:0] win_rsel = win_rshift[CELLS*SUM_W-1:0];
-  wire [CELLS*SUM_W-1:0] win_lsel = win_lshift[CELLS*SUM_W-1:0];
+
+  // Both ends are selected in words of 32 slots by four multiplexer levels,
+  // one per amount bit, largest first. The right end starts LEFT_SPAN words
+  // up, and a level keeps only the words that the smaller steps can still
+  // bring down to a lane.
+  localparam integer SLOT_W = 32 * SUM_W;
+  localparam integer SPAN_N = LANES + (1 << SHIFT_BITS) - 1;
+
+  wire [SPAN_N*SLOT_W-1:0] win_right_base = win_ext[LEFT_SPAN*SLOT_W+:SPAN_N*SLOT_W];
+  wire [SPAN_N*SLOT_W-1:0] win_left_base = win_ext[SPAN_N*SLOT_W-1:0];
+
+  genvar side;
+  genvar level;
+  genvar word;
+  generate
+    for (side = 0; side < 2; side = side + 1) begin : g_side
+      wire [SHIFT_BITS-1:0] amount = (side == 0) ? win_right_amount : win_left_amount;
+
+      for (level = 0; level < SHIFT_BITS; level = level + 1) begin : g_mux
+        localparam integer STEP = SHIFT_BITS - 1 - level;
+        localparam integer DIST = 1 << STEP;
+        localparam integer IN_N = LANES + 2 * DIST - 1;
+        localparam integer OUT_N = LANES + DIST - 1;
+
+        wire [IN_N*SLOT_W-1:0] prior;
+        wire [OUT_N*SLOT_W-1:0] sel;
+
+        if (level == 0) begin : g_first
+          assign prior = (side == 0) ? win_right_base : win_left_base;
+        end else begin : g_later
+          assign prior = g_mux[level-1].sel;
+        end
+
+        for (word = 0; word < OUT_N; word = word + 1) begin : g_word
+          assign sel[word*SLOT_W+:SLOT_W] = amount[STEP] ?
+              prior[(word+DIST)*SLOT_W+:SLOT_W] : prior[word*SLOT_W+:SLOT_W];
+        end
+      end
+    end
+  endgenerate
+
+  wire [CELLS*SUM_W-1:0] win_rsel = g_side[0].g_mux[SHIFT_BITS-1].sel;
+  wire [CELLS*SUM_W-1:0] win_lsel = g_side[1].g_mux[SHIFT_BITS-1].sel;
 
   // window sum per symbol and slot
   reg [CELLS*SUM_W-1:0] win_right_q;
   reg [CELLS*SUM_W-1:0] win_left_q;
-  reg [CELLS*SUM_W-1:0] win_sum;
+  wire [CELLS*SUM_W-1:0] win_sum;
   reg [CELLS*SUM_W-1:0] win_sum_q;
 
-  always @(*) begin
-    for (n = 0; n < CELLS; n = n + 1) begin
-      win_sum[n*SUM_W+:SUM_W] = win_right_q[n*SUM_W+:SUM_W] - win_left_q[n*SUM_W+:SUM_W];
+  generate
+    for (n = 0; n < CELLS; n = n + 1) begin : g_sum
+      assign win_sum[n*SUM_W+:SUM_W] = win_right_q[n*SUM_W+:SUM_W] - win_left_q[n*SUM_W+:SUM_W];
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (advance) begin
