@@ -145,7 +145,10 @@ rounding means adding half an LSB and shifting right arithmetically:
 
 The window reaches up to 15 symbols into the next word and 17 into the
 previous one, so a word leaves the search only when the next valid word
-arrives. With ``fr_valid`` high on every clock this costs one clock. When
+arrives. The running totals of these symbols and of the current word are
+held side by side, and each end of the window is taken from them in steps
+of whole symbols (32 slots) by four multiplexer levels on a 4-bit offset,
+R for the right end and ``16 - L`` for the entry before the left end. With ``fr_valid`` high on every clock this costs one clock. When
 ``fr_valid`` pauses, the last 15 words stay in the search until it resumes.
 
 Unwrap

@@ -194,6 +194,13 @@ one-word carry applies it: output lane i is the symbol D places before lane
 i of the current word, taken from the current and the two previous words.
 The swap and conjugation are applied before the rotators, on the input word.
 
+The rotator (``kb_fs_rot``) selects the source of each lane with one level
+of symbol multiplexers per bit of its start offset, which is 2S minus its
+delay, largest step first. A level keeps only the symbols that the smaller
+steps can still move down to a lane, so the last level holds S symbols. A
+lane whose source lies past the three words gets zero, which never happens
+for a delay up to 2S.
+
 Because both trainings are sent on the same symbol, the two delays also
 measure how far apart the equalizer rows have converged. The ``eq_x`` row
 lags the ``eq_y`` row by D_B - D_A symbols, where D_A and D_B are the delays
