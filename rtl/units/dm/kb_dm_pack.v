@@ -18,32 +18,89 @@ module kb_dm_pack #(
   `include "kb_enums.vh"
 
   localparam integer DROPS = LANES / 16;
+  localparam integer DROP_W = $clog2(DROPS + 2);
+  localparam integer LEVELS = $clog2(LANES);
   localparam integer SYM_LLR_W = 12 * LLR_W;
   localparam integer UNIT_W = 4 * LLR_W;
   localparam integer UNITS = 3 * LANES;
   localparam integer WORD_W = UNITS * UNIT_W;
   localparam integer COUNT_W = 9;
   localparam integer RANK_W = 8;
+  localparam [DROP_W-1:0] DROP_CAP = DROPS[DROP_W-1:0] + 1'b1;
+
+  // A payload symbol moves down by the number of pilot and training symbols
+  // below it, and only moves up to DROPS are taken. The counts saturate at
+  // DROPS + 1 to keep the prefix narrow, because a larger count matches no move.
+  function [DROP_W-1:0] drop_sum;
+    input [DROP_W-1:0] low;
+    input [DROP_W-1:0] high;
+    reg [DROP_W:0] sum;
+    begin
+      sum = {1'b0, low} + {1'b0, high};
+      drop_sum = (sum > {1'b0, DROP_CAP}) ? DROP_CAP : sum[DROP_W-1:0];
+    end
+  endfunction
+
+  // symbols other than payload up to each lane, Sklansky prefix
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [LANES*DROP_W-1:0] pack_drop_tree[0:LEVELS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [LANES*DROP_W-1:0] pack_drops;
+  integer level;
+  integer lane;
+  integer half;
+  integer base;
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      pack_drop_tree[0][lane*DROP_W+:DROP_W] = {{(DROP_W - 1) {1'b0}}, ~in_payload[lane]};
+    end
+    for (level = 1; level <= LEVELS; level = level + 1) begin
+      half = 1 << (level - 1);
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        base = (lane / (2 * half)) * 2 * half + half - 1;
+        if (lane % (2 * half) >= half) begin
+          pack_drop_tree[level][lane*DROP_W+:DROP_W] = drop_sum(
+              pack_drop_tree[level-1][base*DROP_W+:DROP_W], pack_drop_tree[level-1][lane*DROP_W+:DROP_W]
+          );
+        end else begin
+          pack_drop_tree[level][lane*DROP_W+:DROP_W] = pack_drop_tree[level-1][lane*DROP_W+:DROP_W];
+        end
+      end
+    end
+    pack_drops = {pack_drop_tree[LEVELS][(LANES-1)*DROP_W-1:0], {DROP_W{1'b0}}};
+  end
+
+  // payload count, a binary tree with leaves at LANES - 1 and up
+  reg [RANK_W-1:0] pack_count[0:2*LANES-2];
+  integer node;
+
+  always @(*) begin
+    for (node = 0; node < LANES; node = node + 1) begin
+      pack_count[LANES-1+node] = {{(RANK_W - 1) {1'b0}}, in_payload[node]};
+    end
+    for (node = LANES - 2; node >= 0; node = node - 1) begin
+      pack_count[node] = pack_count[2*node+1] + pack_count[2*node+2];
+    end
+  end
 
   // payload symbols to the front, in order
   reg [LANES*SYM_LLR_W-1:0] pack_compact;
-  reg [RANK_W-1:0] pack_rank[0:LANES];
+  reg [LANES*(DROPS+1)-1:0] pack_take;
   integer i;
   integer j;
   integer d;
 
   always @(*) begin
-    pack_rank[0] = {RANK_W{1'b0}};
-    for (i = 0; i < LANES; i = i + 1) begin
-      pack_rank[i+1] = pack_rank[i] + {{(RANK_W - 1) {1'b0}}, in_payload[i]};
-    end
     for (j = 0; j < LANES; j = j + 1) begin
       pack_compact[j*SYM_LLR_W+:SYM_LLR_W] = {SYM_LLR_W{1'b0}};
       for (d = 0; d <= DROPS; d = d + 1) begin
         if (j + d < LANES) begin
-          if (in_payload[j+d] && pack_rank[j+d] == j[RANK_W-1:0]) begin
-            pack_compact[j*SYM_LLR_W+:SYM_LLR_W] = in_llr[(j+d)*SYM_LLR_W+:SYM_LLR_W];
-          end
+          pack_take[j*(DROPS+1)+d] = in_payload[j+d] && pack_drops[(j+d)*DROP_W+:DROP_W] == d[DROP_W-1:0];
+          pack_compact[j*SYM_LLR_W+:SYM_LLR_W] = pack_compact[j*SYM_LLR_W+:SYM_LLR_W] |
+              ({SYM_LLR_W{pack_take[j*(DROPS+1)+d]}} & in_llr[(j+d)*SYM_LLR_W+:SYM_LLR_W]);
+        end else begin
+          pack_take[j*(DROPS+1)+d] = 1'b0;
         end
       end
     end
@@ -58,7 +115,7 @@ module kb_dm_pack #(
   always @(posedge clk) begin
     pack_p1_sof <= in_sof;
     pack_p1_format <= in_format;
-    pack_p1_symbols <= pack_rank[LANES];
+    pack_p1_symbols <= pack_count[0];
     pack_p1_llr <= pack_compact;
   end
 
@@ -137,17 +194,46 @@ module kb_dm_pack #(
     end
   end
 
-  // place the new units after those already held
-  reg [2*WORD_W-1:0] pack_wide;
+  // Place the new units after those already held, one bit of the fill per
+  // level. Level k holds units up to UNITS + 2^k - 2, and the rest are zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*WORD_W-1:0] pack_step[0:COUNT_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2*WORD_W-1:0] pack_shifted = pack_step[COUNT_W];
 
-  always @(*) begin
-    pack_wide[WORD_W-1:0] = pack_p2_dense;
-    for (i = 0; i < UNITS; i = i + 1) begin
-      pack_wide[WORD_W+i*UNIT_W+:UNIT_W] = {UNIT_W{1'b0}};
+  assign pack_step[0][WORD_W-1:0] = pack_p2_dense;
+
+  genvar step;
+  genvar unit;
+  generate
+    for (unit = UNITS; unit < 2 * UNITS; unit = unit + 1) begin : g_shift_top
+      assign pack_step[0][unit*UNIT_W+:UNIT_W] = {UNIT_W{1'b0}};
     end
-  end
-
-  wire [2*WORD_W-1:0] pack_shifted = pack_wide << (pack_fill * UNIT_W);
+    for (step = 0; step < COUNT_W; step = step + 1) begin : g_shift_level
+      localparam integer STEP = 1 << step;
+      localparam integer REACH_IN = (UNITS + STEP - 1 < 2 * UNITS) ? UNITS + STEP - 1 : 2 * UNITS;
+      localparam integer REACH_OUT = (UNITS + 2 * STEP - 1 < 2 * UNITS) ? UNITS + 2 * STEP - 1 : 2 * UNITS;
+      for (unit = 0; unit < 2 * UNITS; unit = unit + 1) begin : g_shift_unit
+        if (unit < REACH_OUT) begin : g_mux
+          wire [UNIT_W-1:0] stay;
+          wire [UNIT_W-1:0] moved;
+          if (unit < REACH_IN) begin : g_stay
+            assign stay = pack_step[step][unit*UNIT_W+:UNIT_W];
+          end else begin : g_stay_zero
+            assign stay = {UNIT_W{1'b0}};
+          end
+          if (unit >= STEP && unit - STEP < REACH_IN) begin : g_moved
+            assign moved = pack_step[step][(unit-STEP)*UNIT_W+:UNIT_W];
+          end else begin : g_moved_zero
+            assign moved = {UNIT_W{1'b0}};
+          end
+          assign pack_step[step+1][unit*UNIT_W+:UNIT_W] = pack_fill[step] ? moved : stay;
+        end else begin : g_zero
+          assign pack_step[step+1][unit*UNIT_W+:UNIT_W] = {UNIT_W{1'b0}};
+        end
+      end
+    end
+  endgenerate
 
   reg [2*WORD_W-1:0] pack_p3_shifted;
   reg pack_p3_flush;
