@@ -4790,7 +4790,7 @@ table was not run at six jobs.
    :header: "Row", "Kind", "Line", "Tests", "Result"
    :widths: 7, 10, 33, 22, 28
 
-   "M01", "control", "``kb_dm_pack.v`` 202", "``dm_pack``", "Killed by ``dm_pack``, 68 s"
+   "M01", "control", "``kb_dm_pack.v`` 288", "``dm_pack``", "Killed by ``dm_pack``, 68 s"
    "M02", "control", "``kb_cpr_anchor.v`` 452", "``cpr_slip``, ``cpr_bps``", "Killed by ``cpr_slip``, 490 s"
    "M03", "control", "``kb_dm.v`` 42", "``dm_pack``", "Survives, waived, 69 s"
    "M04", "control", "``kb_cpr_anchor.v`` 463", "``cpr_slip``, ``cpr_bps``", "Killed by ``cpr_slip``, 472 s"
@@ -4839,7 +4839,7 @@ table was not run at six jobs.
    "M47", "control", "``kb_ic.v`` 69", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 94 s"
    "M48", "data", "``kb_ic_pol.v`` 308", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 92 s"
    "M49", "data", "``kb_ic_dc.v`` 73", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 88 s"
-   "M50", "control", "``kb_dm_pack.v`` 203", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
+   "M50", "control", "``kb_dm_pack.v`` 289", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
    "M51", "data", "``kb_dm_llr.v`` 89", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
    "M52", "control", "``kb_ea_cons.v`` 190", "``ea_cons``", "Killed by ``ea_cons``, 84 s"
    "M53", "data", "``kb_ea_pow.v`` 210", "``ea_pow``", "Survives, equivalent, 71 s"
