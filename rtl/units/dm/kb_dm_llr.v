@@ -24,35 +24,31 @@ module kb_dm_llr #(
   localparam integer LLR_SHIFT = 12;
 
   // dimension d of lane l: 0 x re, 1 x im, 2 y re, 3 y im
+  wire [KINV_W-1:0] llr_kinv = level_scale[in_format*KINV_W+:KINV_W];
   wire [DIMS*T_W-1:0] llr_t;
   reg [1:0] llr_s2_format;
   reg [DIMS*T_W-1:0] llr_s2_t;
-  reg [KINV_W-1:0] llr_kinv;
-  reg [DIMS*(SYM_W+KINV_W+1)-1:0] llr_product;
-  reg signed [SYM_W-1:0] value;
-  integer n;
-
-  always @(*) begin
-    llr_kinv = level_scale[in_format*KINV_W+:KINV_W];
-    for (n = 0; n < DIMS; n = n + 1) begin
-      if (n % 4 < 2) value = in_x[(n/4)*2*SYM_W+(n%2)*SYM_W+:SYM_W];
-      else value = in_y[(n/4)*2*SYM_W+(n%2)*SYM_W+:SYM_W];
-      llr_product[n*(SYM_W+KINV_W+1)+:SYM_W+KINV_W+1] = value * $signed({1'b0, llr_kinv});
-    end
-  end
 
   genvar k;
   generate
     for (k = 0; k < DIMS; k = k + 1) begin : g_level
+      wire signed [SYM_W-1:0] value;
+      wire [SYM_W+KINV_W:0] product;
       /* verilator lint_off UNUSEDSIGNAL */
       wire sat;
       /* verilator lint_on UNUSEDSIGNAL */
+      if (k % 4 < 2) begin : g_x
+        assign value = in_x[(k/4)*2*SYM_W+(k%2)*SYM_W+:SYM_W];
+      end else begin : g_y
+        assign value = in_y[(k/4)*2*SYM_W+(k%2)*SYM_W+:SYM_W];
+      end
+      assign product = value * $signed({1'b0, llr_kinv});
       kb_round_sat #(
           .IN_W (SYM_W + KINV_W + 1),
           .OUT_W(T_W),
           .SHIFT(T_SHIFT)
       ) u_round (
-          .din (llr_product[k*(SYM_W+KINV_W+1)+:SYM_W+KINV_W+1]),
+          .din (product),
           .dout(llr_t[k*T_W+:T_W]),
           .sat (sat)
       );
@@ -65,33 +61,34 @@ module kb_dm_llr #(
   end
 
   // region and the product with the gain
+  wire [GAIN_W-1:0] llr_gain = gain[llr_s2_format*GAIN_W+:GAIN_W];
   reg [DIMS*U_W-1:0] llr_u;
   reg [DIMS*3-1:0] llr_region;
   reg [DIMS*U_W-1:0] llr_s3_u;
   reg [DIMS*3-1:0] llr_s3_region;
   reg [1:0] llr_s3_format;
   reg [GAIN_W-1:0] llr_s3_gain;
-  reg [GAIN_W-1:0] llr_gain;
-  reg signed [T_W-1:0] t;
-  reg signed [T_W+1:0] shifted;
 
-  always @(*) begin
-    llr_gain = gain[llr_s2_format*GAIN_W+:GAIN_W];
-    for (n = 0; n < DIMS; n = n + 1) begin
-      t = llr_s2_t[n*T_W+:T_W];
-      llr_u[n*U_W+:U_W] = t * $signed({1'b0, llr_gain});
-      case (llr_s2_format)
-        FMT_QPSK:  shifted = ($signed({t[T_W-1], t[T_W-1], t}) + 16'sd512) >>> 9;
-        FMT_QAM16: shifted = ($signed({t[T_W-1], t[T_W-1], t}) + 16'sd1024) >>> 9;
-        default:   shifted = ($signed({t[T_W-1], t[T_W-1], t}) + 16'sd2048) >>> 9;
-      endcase
-      if (shifted < 0) llr_region[n*3+:3] = 3'd0;
-      else if (llr_s2_format == FMT_QPSK && shifted > 1) llr_region[n*3+:3] = 3'd1;
-      else if (llr_s2_format == FMT_QAM16 && shifted > 3) llr_region[n*3+:3] = 3'd3;
-      else if (shifted > 7) llr_region[n*3+:3] = 3'd7;
-      else llr_region[n*3+:3] = shifted[2:0];
+  generate
+    for (k = 0; k < DIMS; k = k + 1) begin : g_region
+      wire signed [T_W-1:0] t = llr_s2_t[k*T_W+:T_W];
+      reg signed [T_W+1:0] shifted;
+
+      always @(*) begin
+        llr_u[k*U_W+:U_W] = t * $signed({1'b0, llr_gain});
+        case (llr_s2_format)
+          FMT_QPSK:  shifted = ($signed({t[T_W-1], t[T_W-1], t}) + 16'sd512) >>> 9;
+          FMT_QAM16: shifted = ($signed({t[T_W-1], t[T_W-1], t}) + 16'sd1024) >>> 9;
+          default:   shifted = ($signed({t[T_W-1], t[T_W-1], t}) + 16'sd2048) >>> 9;
+        endcase
+        if (shifted < 0) llr_region[k*3+:3] = 3'd0;
+        else if (llr_s2_format == FMT_QPSK && shifted > 1) llr_region[k*3+:3] = 3'd1;
+        else if (llr_s2_format == FMT_QAM16 && shifted > 3) llr_region[k*3+:3] = 3'd3;
+        else if (shifted > 7) llr_region[k*3+:3] = 3'd7;
+        else llr_region[k*3+:3] = shifted[2:0];
+      end
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     llr_s3_u <= llr_u;
@@ -101,7 +98,7 @@ module kb_dm_llr #(
   end
 
   // slope and offset of each bit's max-log metric, per format, region and bit
-  function [7:0] coef;
+  function automatic [7:0] coef;
     input [1:0] fmt;
     input [2:0] region;
     input [1:0] bit_index;
@@ -167,52 +164,59 @@ module kb_dm_llr #(
   // metric 3*d+b is bit b of dimension d, and the format places it
   reg [DIMS*3*V_W-1:0] llr_all;
   reg [DIMS*3-1:0] llr_all_up;
+
+  generate
+    for (k = 0; k < DIMS * 3; k = k + 1) begin : g_metric
+      localparam integer BIT_INDEX = k % 3;
+      reg [7:0] pair;
+      reg signed [3:0] slope;
+      reg signed [3:0] offset;
+
+      always @(*) begin
+        pair = coef(llr_s3_format, llr_s3_region[(k/3)*3+:3], BIT_INDEX[1:0]);
+        slope = pair[3:0];
+        offset = pair[7:4];
+        llr_all[k*V_W+:V_W] = slope * $signed(llr_s3_u[(k/3)*U_W+:U_W]) +
+            offset * $signed({1'b0, llr_s3_gain, 9'd0});
+        // Sign of a metric that rounds to zero. A part exactly on a boundary
+        // belongs to the upper region, whose metric has the sign of the slope.
+        llr_all_up[k] = ~llr_all[k*V_W+V_W-1] & ((|llr_all[k*V_W+:LLR_SHIFT]) | ~slope[3]);
+      end
+    end
+  endgenerate
+
+  // each format takes its bits in the order of the word
   reg [LANES*12*V_W-1:0] llr_metric;
   reg [LANES*12-1:0] llr_up;
   reg [LANES*12-1:0] llr_used;
-  reg [7:0] pair;
-  reg signed [3:0] slope;
-  reg signed [3:0] offset;
-  integer lane;
-  integer pos;
-  /* verilator lint_off UNUSEDSIGNAL */
-  integer bit_index;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(*) begin
-    for (n = 0; n < DIMS * 3; n = n + 1) begin
-      bit_index = n % 3;
-      pair = coef(llr_s3_format, llr_s3_region[(n/3)*3+:3], bit_index[1:0]);
-      slope = pair[3:0];
-      offset = pair[7:4];
-      llr_all[n*V_W+:V_W] = slope * $signed(llr_s3_u[(n/3)*U_W+:U_W]) +
-          offset * $signed({1'b0, llr_s3_gain, 9'd0});
-      // Sign of a metric that rounds to zero. A part exactly on a boundary
-      // belongs to the upper region, whose metric has the sign of the slope.
-      llr_all_up[n] = ~llr_all[n*V_W+V_W-1] & ((|llr_all[n*V_W+:LLR_SHIFT]) | ~slope[3]);
+  generate
+    for (k = 0; k < LANES * 12; k = k + 1) begin : g_place
+      localparam integer QPSK_PICK = (k / 12) * 12 + (k % 4) * 3;
+      localparam integer QAM16_PICK = (k / 12) * 12 + ((k % 12) / 2) % 4 * 3 + k % 2;
+      localparam integer QAM64_PICK = k;
+
+      always @(*) begin
+        case (llr_s3_format)
+          FMT_QPSK: begin
+            llr_metric[k*V_W+:V_W] = llr_all[QPSK_PICK*V_W+:V_W];
+            llr_up[k] = llr_all_up[QPSK_PICK];
+            llr_used[k] = k % 12 < 4;
+          end
+          FMT_QAM16: begin
+            llr_metric[k*V_W+:V_W] = llr_all[QAM16_PICK*V_W+:V_W];
+            llr_up[k] = llr_all_up[QAM16_PICK];
+            llr_used[k] = k % 12 < 8;
+          end
+          default: begin
+            llr_metric[k*V_W+:V_W] = llr_all[QAM64_PICK*V_W+:V_W];
+            llr_up[k] = llr_all_up[QAM64_PICK];
+            llr_used[k] = 1'b1;
+          end
+        endcase
+      end
     end
-    for (n = 0; n < LANES * 12; n = n + 1) begin
-      lane = n / 12;
-      pos  = n % 12;
-      case (llr_s3_format)
-        FMT_QPSK: begin
-          llr_metric[n*V_W+:V_W] = llr_all[(lane*12+(pos%4)*3)*V_W+:V_W];
-          llr_up[n] = llr_all_up[lane*12+(pos%4)*3];
-          llr_used[n] = pos < 4;
-        end
-        FMT_QAM16: begin
-          llr_metric[n*V_W+:V_W] = llr_all[(lane*12+(pos/2)%4*3+pos%2)*V_W+:V_W];
-          llr_up[n] = llr_all_up[lane*12+(pos/2)%4*3+pos%2];
-          llr_used[n] = pos < 8;
-        end
-        default: begin
-          llr_metric[n*V_W+:V_W] = llr_all[(lane*12+pos)*V_W+:V_W];
-          llr_up[n] = llr_all_up[lane*12+pos];
-          llr_used[n] = 1'b1;
-        end
-      endcase
-    end
-  end
+  endgenerate
 
   generate
     for (k = 0; k < LANES * 12; k = k + 1) begin : g_llr
