@@ -261,6 +261,13 @@ held the first 12S leave as a word. A word of input brings at most 12S new
 LLRs and fewer than 12S are held, so at most one word leaves per clock and
 the holding register is one word wide.
 
+A payload symbol moves down by the number of pilot and training symbols in
+the lanes below it. These counts come from a prefix tree that saturates at
+S/16 + 1, and a move of more than S/16 lanes is never made. Pilots at least
+16 symbols apart and training in whole words keep every move within that
+bound. The new LLRs are placed after the held ones in units of four LLRs,
+by a shifter with one level per bit of the fill.
+
 The first word of a superframe (``cpr_sof``) is training and brings no LLRs.
 On that word the packer flushes what it holds from the previous superframe
 as a word padded with zero LLRs. The first word of each superframe's payload
