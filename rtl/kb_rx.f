@@ -44,6 +44,8 @@ rtl/units/ea/kb_ea_pmd.v
 rtl/units/ea/kb_ea_err.v
 rtl/units/ea/kb_ea_etx.v
 rtl/units/ea/kb_ea_grad.v
+rtl/units/ea/kb_ea_pow_sq.v
+rtl/units/ea/kb_ea_pow_tree.v
 rtl/units/ea/kb_ea_pow.v
 rtl/units/ea/kb_ea_sing.v
 rtl/units/ea/kb_ea_xdly.v

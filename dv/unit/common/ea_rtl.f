@@ -19,6 +19,8 @@ rtl/units/ea/kb_ea_cons.v
 rtl/units/ea/kb_ea_center.v
 rtl/units/ea/kb_ea_pmd.v
 rtl/units/ea/kb_ea_sing.v
+rtl/units/ea/kb_ea_pow_sq.v
+rtl/units/ea/kb_ea_pow_tree.v
 rtl/units/ea/kb_ea_pow.v
 rtl/units/ea/kb_ea.v
 dv/checkers/kb_ea_checker.sv

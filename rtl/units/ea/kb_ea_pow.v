@@ -69,82 +69,40 @@ module kb_ea_pow (
   end
 
   // |e|^2 per symbol with 2*POW_FRAC fraction bits
-  reg [2*NUM_SYM*SQ_W-1:0] ea_pow_sq_s1;
-  reg [  NUM_SYM*SQ_W-1:0] ea_pow_mag_s2;
+  wire [NUM_SYM*SQ_W-1:0] ea_pow_mag_s2;
 
   genvar j;
   generate
     for (j = 0; j < NUM_SYM; j = j + 1) begin : g_sym
-      wire signed [POW_W-1:0] e_re;
-      wire signed [POW_W-1:0] e_im;
-      wire [SQ_W-1:0] sq_re;
-      wire [SQ_W-1:0] sq_im;
-      // saturation of this copy is of no interest, the error itself is checked upstream
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire sat_re;
-      wire sat_im;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      kb_round_sat #(
-          .IN_W (ERR_W),
-          .OUT_W(POW_W),
-          .SHIFT(ERR_FRAC - POW_FRAC)
-      ) u_round_re (
-          .din (ea_pow_lanes[2*ERR_W*j+:ERR_W]),
-          .dout(e_re),
-          .sat (sat_re)
+      kb_ea_pow_sq #(
+          .ERR_W(ERR_W),
+          .ERR_FRAC(ERR_FRAC),
+          .POW_W(POW_W),
+          .POW_FRAC(POW_FRAC)
+      ) u_sq (
+          .clk(clk),
+          .in_err(ea_pow_lanes[2*ERR_W*j+:2*ERR_W]),
+          .out_mag(ea_pow_mag_s2[SQ_W*j+:SQ_W])
       );
-
-      kb_round_sat #(
-          .IN_W (ERR_W),
-          .OUT_W(POW_W),
-          .SHIFT(ERR_FRAC - POW_FRAC)
-      ) u_round_im (
-          .din (ea_pow_lanes[2*ERR_W*j+ERR_W+:ERR_W]),
-          .dout(e_im),
-          .sat (sat_im)
-      );
-
-      assign sq_re = e_re * e_re;
-      assign sq_im = e_im * e_im;
-
-      always @(posedge clk) begin
-        ea_pow_sq_s1[SQ_W*(2*j)+:SQ_W] <= sq_re;
-        ea_pow_sq_s1[SQ_W*(2*j+1)+:SQ_W] <= sq_im;
-        ea_pow_mag_s2[SQ_W*j+:SQ_W] <= ea_pow_sq_s1[SQ_W*(2*j)+:SQ_W] + ea_pow_sq_s1[SQ_W*(2*j+1)+:SQ_W];
-      end
     end
   endgenerate
 
-  // adder tree, one level per clock
-  wire [TREE_W*NUM_SYM-1:0] ea_pow_tree[0:LEVELS];
+  // the sum of the block, of which only the mean is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TREE_W-1:0] ea_pow_total;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  genvar lvl;
-  generate
-    for (j = 0; j < NUM_SYM; j = j + 1) begin : g_leaf
-      assign ea_pow_tree[0][TREE_W*j+:TREE_W] = {{LEVELS{1'b0}}, ea_pow_mag_s2[SQ_W*j+:SQ_W]};
-    end
-
-    for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin : g_level
-      localparam integer COUNT = NUM_SYM >> (lvl + 1);
-      reg [TREE_W*COUNT-1:0] sum_q;
-
-      for (j = 0; j < COUNT; j = j + 1) begin : g_node
-        always @(posedge clk) begin
-          sum_q[TREE_W*j+:TREE_W] <= ea_pow_tree[lvl][TREE_W*(2*j)+:TREE_W] +
-              ea_pow_tree[lvl][TREE_W*(2*j+1)+:TREE_W];
-        end
-      end
-
-      assign ea_pow_tree[lvl+1][TREE_W*COUNT-1:0] = sum_q;
-      if (COUNT < NUM_SYM) begin : g_pad
-        assign ea_pow_tree[lvl+1][TREE_W*NUM_SYM-1:TREE_W*COUNT] = {(TREE_W * (NUM_SYM - COUNT)) {1'b0}};
-      end
-    end
-  endgenerate
+  kb_ea_pow_tree #(
+      .SYMS_PER_CLK(SYMS_PER_CLK),
+      .IN_W(SQ_W)
+  ) u_tree (
+      .clk(clk),
+      .in_mag(ea_pow_mag_s2),
+      .out_sum(ea_pow_total)
+  );
 
   // block mean and first-order smoothing over 2^SMOOTH blocks
-  wire [MEAN_W-1:0] ea_pow_mean = ea_pow_tree[LEVELS][TREE_W-1:LEVELS];
+  wire [MEAN_W-1:0] ea_pow_mean = ea_pow_total[TREE_W-1:LEVELS];
   reg [ACC_W-1:0] ea_pow_acc;
   wire [MEAN_W-1:0] ea_pow_level = ea_pow_acc[ACC_W-1:SMOOTH];
 
