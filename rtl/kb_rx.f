@@ -50,6 +50,8 @@ rtl/units/ea/kb_ea_pow.v
 rtl/units/ea/kb_ea_sing.v
 rtl/units/ea/kb_ea_xdly.v
 rtl/units/fs/kb_fs.v
+rtl/units/fs/kb_fs_corr_lane.v
+rtl/units/fs/kb_fs_corr_chunk.v
 rtl/units/fs/kb_fs_corr.v
 rtl/units/fs/kb_fs_frame.v
 rtl/units/fs/kb_fs_inv.v

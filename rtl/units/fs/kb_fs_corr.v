@@ -29,11 +29,6 @@ module kb_fs_corr #(
 
   localparam integer D_W = 10;
   localparam integer D_SHIFT = 2 * SYM_FRAC - 6;
-  localparam integer GROUP = 8;
-  localparam integer NGROUP = CORR_LEN / GROUP;
-  localparam integer GSUM_W = D_W + 3;
-  localparam integer SUM_W = GSUM_W + 2;
-  localparam integer CM_W = SUM_W - 2;
   localparam integer PWR_W = 2 * SYM_W;
   localparam integer PSUM_W = PWR_W + LOG2_S + 1;
   localparam integer PNORM_W = 10;
@@ -41,36 +36,6 @@ module kb_fs_corr #(
   localparam integer THR_W = 8 + PNORM_W;
   localparam integer NPOW1 = S / 4;
   localparam integer NPOW2 = S / 16;
-
-  // training symbol quadrant, 0 to 3 counter-clockwise from 45 degrees
-  function [1:0] train_quadrant;
-    input [3:0] tap;
-    input integer n;
-    reg [14:0] lfsr;
-    reg bit_i;
-    reg bit_q;
-    integer k;
-    begin
-      lfsr  = 15'h7fff;
-      bit_i = 1'b0;
-      bit_q = 1'b0;
-      for (k = 0; k <= 2 * n + 1; k = k + 1) begin
-        if (k == 2 * n) bit_i = lfsr[14];
-        if (k == 2 * n + 1) bit_q = lfsr[14];
-        lfsr = {lfsr[13:0], lfsr[14] ^ lfsr[tap]};
-      end
-      train_quadrant = bit_q ? (bit_i ? 2'd2 : 2'd3) : (bit_i ? 2'd1 : 2'd0);
-    end
-  endfunction
-
-  // differential training t(m) t*(m-1) as a power of j
-  function [1:0] diff_code;
-    input [3:0] tap;
-    input integer m;
-    begin
-      diff_code = train_quadrant(tap, m) - train_quadrant(tap, m - 1);
-    end
-  endfunction
 
   genvar i;
   integer k;
@@ -93,54 +58,29 @@ module kb_fs_corr #(
 
   // differential products and symbol power
   wire [S*2*D_W-1:0] corr_d_s2;
-  reg  [S*PWR_W-1:0] corr_pwr_s2;
+  wire [S*PWR_W-1:0] corr_pwr_s2;
 
   generate
     for (i = 0; i < S; i = i + 1) begin : g_diff
-      wire signed [SYM_W-1:0] cur_re = in_data[2*SYM_W*i+:SYM_W];
-      wire signed [SYM_W-1:0] cur_im = in_data[2*SYM_W*i+SYM_W+:SYM_W];
-      wire signed [SYM_W-1:0] old_re;
-      wire signed [SYM_W-1:0] old_im;
-      wire [D_W-1:0] d_re;
-      wire [D_W-1:0] d_im;
-      reg signed [2*SYM_W-1:0] sq_re_s1;
-      reg signed [2*SYM_W-1:0] sq_im_s1;
-      // the saturation flag is not needed for detection
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire d_sat;
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire [2*SYM_W-1:0] old;
 
       if (i == 0) begin : g_first
-        assign old_re = corr_last_re;
-        assign old_im = corr_last_im;
+        assign old = {corr_last_im, corr_last_re};
       end else begin : g_rest
-        assign old_re = in_data[2*SYM_W*(i-1)+:SYM_W];
-        assign old_im = in_data[2*SYM_W*(i-1)+SYM_W+:SYM_W];
+        assign old = in_data[2*SYM_W*(i-1)+:2*SYM_W];
       end
 
-      kb_cmul #(
-          .A_W  (SYM_W),
-          .B_W  (SYM_W + 1),
-          .P_W  (D_W),
-          .SHIFT(D_SHIFT)
-      ) u_diff (
-          .clk (clk),
-          .a_re(cur_re),
-          .a_im(cur_im),
-          .b_re({old_re[SYM_W-1], old_re}),
-          .b_im(-{old_im[SYM_W-1], old_im}),
-          .p_re(d_re),
-          .p_im(d_im),
-          .sat (d_sat)
+      kb_fs_corr_lane #(
+          .SYM_W  (SYM_W),
+          .D_W    (D_W),
+          .D_SHIFT(D_SHIFT)
+      ) u_lane (
+          .clk(clk),
+          .in_cur(in_data[2*SYM_W*i+:2*SYM_W]),
+          .in_old(old),
+          .out_diff(corr_d_s2[2*D_W*i+:2*D_W]),
+          .out_pwr(corr_pwr_s2[PWR_W*i+:PWR_W])
       );
-
-      assign corr_d_s2[2*D_W*i+:2*D_W] = {d_im, d_re};
-
-      always @(posedge clk) begin
-        sq_re_s1 <= cur_re * cur_re;
-        sq_im_s1 <= cur_im * cur_im;
-        corr_pwr_s2[PWR_W*i+:PWR_W] <= sq_re_s1 + sq_im_s1;
-      end
     end
   endgenerate
 
@@ -175,7 +115,10 @@ module kb_fs_corr #(
     end
   end
 
-  wire [ 2*S*2*D_W-1:0] corr_window = {corr_d_s2, corr_d_prev};
+  // the first element and those past the reach of the last position are not correlated
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*S*2*D_W-1:0] corr_window = {corr_d_s2, corr_d_prev};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // word count of each result
   reg  [TAG_WORD_W-1:0] corr_word_s3;
@@ -196,158 +139,33 @@ module kb_fs_corr #(
     corr_word_s9 <= corr_word_s8;
   end
 
-  // differential training codes, two bits per product
-  function [2*CORR_LEN-1:0] diff_codes;
-    input [3:0] tap;
-    integer m;
-    begin
-      diff_codes = {2 * CORR_LEN{1'b0}};
-      for (m = 1; m <= CORR_LEN; m = m + 1) diff_codes[2*(m-1)+:2] = diff_code(tap, m);
-    end
-  endfunction
-
-  localparam [2*CORR_LEN-1:0] CODES_X = diff_codes(13);
-  localparam [2*CORR_LEN-1:0] CODES_Y = diff_codes(3);
   localparam integer NSUM = 2 * S;
-  localparam integer GROUP_ROW_W = NGROUP * 4 * GSUM_W;
   localparam integer NCHUNK = 8;
+  localparam integer POSITIONS = NSUM / NCHUNK;
+  localparam integer CHUNK_ELEMS = POSITIONS / 2 + CORR_LEN - 1;
 
-  // group sums per position and training, real and imaginary groups apart
-  wire [NSUM*GROUP_ROW_W-1:0] corr_group;
-  reg  [NSUM*GROUP_ROW_W-1:0] corr_group_s3;
+  // Position p correlates from window element p/2 + 1, so every block of positions takes its own
+  // slice of the window and the blocks are the same module.
+  wire [4*S*METRIC_W-1:0] corr_metric_s7;
   genvar gn;
 
-  // eight blocks of positions keep each loop short for the elaboration tools
   generate
     for (gn = 0; gn < NCHUNK; gn = gn + 1) begin : g_chunk
-      reg [(NSUM/NCHUNK)*GROUP_ROW_W-1:0] rows;
-      reg signed [GSUM_W-1:0] tree_a_re[0:GROUP-1];
-      reg signed [GSUM_W-1:0] tree_a_im[0:GROUP-1];
-      reg signed [GSUM_W-1:0] tree_b_re[0:GROUP-1];
-      reg signed [GSUM_W-1:0] tree_b_im[0:GROUP-1];
-      reg signed [GSUM_W-1:0] ext_re;
-      reg signed [GSUM_W-1:0] ext_im;
-      reg [1:0] code;
-      integer pos;
-      integer row;
-      integer gt;
-      integer m;
-      integer half;
-
-      always @* begin
-        for (row = 0; row < NSUM / NCHUNK; row = row + 1) begin
-          pos = gn * (NSUM / NCHUNK) + row;
-          for (gt = 0; gt < NGROUP; gt = gt + 1) begin
-            for (m = 0; m < GROUP; m = m + 1) begin
-              code = (pos % 2 == 0) ? CODES_X[2*(gt*GROUP+m)+:2] : CODES_Y[2*(gt*GROUP+m)+:2];
-              ext_re = {
-                {(GSUM_W - D_W) {corr_window[2*D_W*(pos/2+gt*GROUP+m+1)+D_W-1]}},
-                corr_window[2*D_W*(pos/2+gt*GROUP+m+1)+:D_W]
-              };
-              ext_im = {
-                {(GSUM_W - D_W) {corr_window[2*D_W*(pos/2+gt*GROUP+m+1)+2*D_W-1]}},
-                corr_window[2*D_W*(pos/2+gt*GROUP+m+1)+D_W+:D_W]
-              };
-              tree_a_re[m] = (code == 2'd0) ? ext_re : (code == 2'd2) ? -ext_re : {GSUM_W{1'b0}};
-              tree_a_im[m] = (code == 2'd0) ? ext_im : (code == 2'd2) ? -ext_im : {GSUM_W{1'b0}};
-              tree_b_re[m] = (code == 2'd1) ? ext_re : (code == 2'd3) ? -ext_re : {GSUM_W{1'b0}};
-              tree_b_im[m] = (code == 2'd1) ? ext_im : (code == 2'd3) ? -ext_im : {GSUM_W{1'b0}};
-            end
-            // balanced adder trees
-            for (half = GROUP / 2; half >= 1; half = half / 2) begin
-              for (m = 0; m < half; m = m + 1) begin
-                tree_a_re[m] = tree_a_re[2*m] + tree_a_re[2*m+1];
-                tree_a_im[m] = tree_a_im[2*m] + tree_a_im[2*m+1];
-                tree_b_re[m] = tree_b_re[2*m] + tree_b_re[2*m+1];
-                tree_b_im[m] = tree_b_im[2*m] + tree_b_im[2*m+1];
-              end
-            end
-            rows[GROUP_ROW_W*row+4*GSUM_W*gt+:4*GSUM_W] = {
-              tree_b_im[0], tree_b_re[0], tree_a_im[0], tree_a_re[0]
-            };
-          end
-        end
-      end
-
-      assign corr_group[(NSUM/NCHUNK)*GROUP_ROW_W*gn+:(NSUM/NCHUNK)*GROUP_ROW_W] = rows;
+      kb_fs_corr_chunk #(
+          .POSITIONS(POSITIONS),
+          .CORR_LEN (CORR_LEN),
+          .D_W      (D_W),
+          .METRIC_W (METRIC_W)
+      ) u_chunk (
+          .clk(clk),
+          .in_window(corr_window[2*D_W*(gn*POSITIONS/2+1)+:2*D_W*CHUNK_ELEMS]),
+          .out_metric(corr_metric_s7[2*POSITIONS*METRIC_W*gn+:2*POSITIONS*METRIC_W])
+      );
     end
   endgenerate
 
-  integer n;
-  integer t;
   integer m;
   integer half;
-
-  always @(posedge clk) corr_group_s3 <= corr_group;
-
-  // totals, then the plain and conjugate hypotheses
-  reg [NSUM*4*(SUM_W+1)-1:0] corr_hyp;
-  // the three lowest bits of each sum are below the metric resolution
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [NSUM*4*(SUM_W+1)-1:0] corr_hyp_s4;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [SUM_W-1:0] a_re;
-  reg signed [SUM_W-1:0] a_im;
-  reg signed [SUM_W-1:0] b_re;
-  reg signed [SUM_W-1:0] b_im;
-  reg signed [GSUM_W-1:0] part;
-
-  always @* begin
-    for (n = 0; n < NSUM; n = n + 1) begin
-      a_re = {SUM_W{1'b0}};
-      a_im = {SUM_W{1'b0}};
-      b_re = {SUM_W{1'b0}};
-      b_im = {SUM_W{1'b0}};
-      for (t = 0; t < NGROUP; t = t + 1) begin
-        part = corr_group_s3[GROUP_ROW_W*n+4*GSUM_W*t+:GSUM_W];
-        a_re = a_re + {{(SUM_W - GSUM_W) {part[GSUM_W-1]}}, part};
-        part = corr_group_s3[GROUP_ROW_W*n+4*GSUM_W*t+GSUM_W+:GSUM_W];
-        a_im = a_im + {{(SUM_W - GSUM_W) {part[GSUM_W-1]}}, part};
-        part = corr_group_s3[GROUP_ROW_W*n+4*GSUM_W*t+2*GSUM_W+:GSUM_W];
-        b_re = b_re + {{(SUM_W - GSUM_W) {part[GSUM_W-1]}}, part};
-        part = corr_group_s3[GROUP_ROW_W*n+4*GSUM_W*t+3*GSUM_W+:GSUM_W];
-        b_im = b_im + {{(SUM_W - GSUM_W) {part[GSUM_W-1]}}, part};
-      end
-      corr_hyp[4*(SUM_W+1)*n+:4*(SUM_W+1)] = {
-        {a_im[SUM_W-1], a_im} + {b_re[SUM_W-1], b_re},
-        {a_re[SUM_W-1], a_re} - {b_im[SUM_W-1], b_im},
-        {a_im[SUM_W-1], a_im} - {b_re[SUM_W-1], b_re},
-        {a_re[SUM_W-1], a_re} + {b_im[SUM_W-1], b_im}
-      };
-    end
-  end
-
-  always @(posedge clk) corr_hyp_s4 <= corr_hyp;
-
-  // scaled by 1/8 so that an ideal peak is 256, then squared. The sums
-  // stay below 2^15, so dropping three bits needs no saturation.
-  reg [NSUM*4*CM_W-1:0] corr_scaled;
-  reg [NSUM*4*CM_W-1:0] corr_c_s5;
-  reg [NSUM*4*2*CM_W-1:0] corr_sq;
-  reg [NSUM*4*2*CM_W-1:0] corr_sq_s6;
-  reg [4*S*METRIC_W-1:0] corr_metric_s7;
-  reg signed [CM_W-1:0] comp;
-
-  always @* begin
-    for (n = 0; n < 4 * NSUM; n = n + 1) begin
-      corr_scaled[CM_W*n+:CM_W] = corr_hyp_s4[(SUM_W+1)*n+3+:CM_W];
-    end
-  end
-
-  always @* begin
-    for (n = 0; n < 4 * NSUM; n = n + 1) begin
-      comp = corr_c_s5[CM_W*n+:CM_W];
-      corr_sq[2*CM_W*n+:2*CM_W] = comp * comp;
-    end
-  end
-
-  always @(posedge clk) begin
-    corr_c_s5  <= corr_scaled;
-    corr_sq_s6 <= corr_sq;
-    for (n = 0; n < 2 * NSUM; n = n + 1) begin
-      corr_metric_s7[METRIC_W*n+:METRIC_W] <= corr_sq_s6[4*CM_W*n+:2*CM_W] + corr_sq_s6[4*CM_W*n+2*CM_W+:2*CM_W];
-    end
-  end
 
   // window power over the two words, summed in three steps
   reg [PSUM_W-1:0] corr_pow1_s3[0:NPOW1-1];
