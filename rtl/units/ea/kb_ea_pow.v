@@ -68,8 +68,8 @@ module kb_ea_pow (
     end
   end
 
-  // |e|^2 per symbol with 2*POW_FRAC fraction bits
-  wire [NUM_SYM*SQ_W-1:0] ea_pow_mag_s2;
+  // squares per symbol with 2*POW_FRAC fraction bits
+  wire [2*NUM_SYM*SQ_W-1:0] ea_pow_sq_s1;
 
   genvar j;
   generate
@@ -82,7 +82,7 @@ module kb_ea_pow (
       ) u_sq (
           .clk(clk),
           .in_err(ea_pow_lanes[2*ERR_W*j+:2*ERR_W]),
-          .out_mag(ea_pow_mag_s2[SQ_W*j+:SQ_W])
+          .out_sq(ea_pow_sq_s1[2*SQ_W*j+:2*SQ_W])
       );
     end
   endgenerate
@@ -97,7 +97,7 @@ module kb_ea_pow (
       .IN_W(SQ_W)
   ) u_tree (
       .clk(clk),
-      .in_mag(ea_pow_mag_s2),
+      .in_sq(ea_pow_sq_s1),
       .out_sum(ea_pow_total)
   );
 

@@ -6,7 +6,7 @@ module kb_ea_pow_sq #(
 ) (
     input wire clk,
     input wire [2*ERR_W-1:0] in_err,
-    output reg [2*POW_W-1:0] out_mag
+    output reg [4*POW_W-1:0] out_sq
 );
 
   localparam integer SQ_W = 2 * POW_W;
@@ -59,14 +59,10 @@ module kb_ea_pow_sq #(
   wire [POW_W-1:0] ea_pow_abs_re = ea_pow_re[POW_W-1] ? -ea_pow_re : ea_pow_re;
   wire [POW_W-1:0] ea_pow_abs_im = ea_pow_im[POW_W-1] ? -ea_pow_im : ea_pow_im;
 
-  // squares, then |e|^2
-  reg [SQ_W-1:0] ea_pow_sq_re_s1;
-  reg [SQ_W-1:0] ea_pow_sq_im_s1;
-
+  // squares, real part in the low word
   always @(posedge clk) begin
-    ea_pow_sq_re_s1 <= square(ea_pow_abs_re);
-    ea_pow_sq_im_s1 <= square(ea_pow_abs_im);
-    out_mag <= ea_pow_sq_re_s1 + ea_pow_sq_im_s1;
+    out_sq[SQ_W-1:0] <= square(ea_pow_abs_re);
+    out_sq[2*SQ_W-1:SQ_W] <= square(ea_pow_abs_im);
   end
 
 endmodule

@@ -1,6 +1,6 @@
 module kb_ea_pow_tree (
     clk,
-    in_mag,
+    in_sq,
     out_sum
 );
 
@@ -14,17 +14,22 @@ module kb_ea_pow_tree (
   localparam integer TREE_W = IN_W + LEVELS;
 
   input wire clk;
-  input wire [NUM_SYM*IN_W-1:0] in_mag;
+  input wire [2*NUM_SYM*IN_W-1:0] in_sq;
   output wire [TREE_W-1:0] out_sum;
 
-  // one level per clock
+  // |e|^2 per symbol, then one level per clock
+  reg [NUM_SYM*IN_W-1:0] ea_pow_mag_s2;
   wire [TREE_W*NUM_SYM-1:0] ea_pow_tree[0:LEVELS];
 
   genvar j;
   genvar lvl;
   generate
     for (j = 0; j < NUM_SYM; j = j + 1) begin : g_leaf
-      assign ea_pow_tree[0][TREE_W*j+:TREE_W] = {{LEVELS{1'b0}}, in_mag[IN_W*j+:IN_W]};
+      always @(posedge clk) begin
+        ea_pow_mag_s2[IN_W*j+:IN_W] <= in_sq[IN_W*(2*j)+:IN_W] + in_sq[IN_W*(2*j+1)+:IN_W];
+      end
+
+      assign ea_pow_tree[0][TREE_W*j+:TREE_W] = {{LEVELS{1'b0}}, ea_pow_mag_s2[IN_W*j+:IN_W]};
     end
 
     for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin : g_level
