@@ -13,7 +13,7 @@ memory
 # the sum of each symbol and the tree levels keep their names inside the tree instance
 [match kb_ea_pow]
 gold-match ea_pow_mag_s2 u_tree.ea_pow_mag_s2
-gold-match /g_level\[(\d+)\]\.sum_q/ /u_tree\.g_level\[\1\]\.sum_q/
+gold-match /g_level\[(\d+)\]\.sum_q/ u_tree.g_level[\1].sum_q
 # the lane bus only renames the inputs, and a partition per bit costs minutes
 gold-nomatch ea_pow_lanes
 
