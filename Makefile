@@ -113,7 +113,7 @@ formal:
 	@bash dv/formal/run.sh $(BUILD)/formal
 
 # refactored modules against their versions before the refactor, outside CI because the set takes longer than CI allows
-EQUIV_MODULES ?= kb_dm_snr kb_cpr_derotate kb_cpr_slip_buf kb_cpr_anchor kb_ea_coef kb_ea_pow
+EQUIV_MODULES ?= kb_dm_snr kb_cpr_derotate kb_cpr_slip_buf kb_cpr_anchor kb_ea_coef kb_ea_pow kb_fs_corr
 EQUIV_LANES ?= 32
 equiv:
 	@fail=0; for lanes in $(EQUIV_LANES); do for module in $(EQUIV_MODULES); do \
