@@ -49,6 +49,10 @@ Structure
      - det W against the norm over eight bins
    * - ``kb_ea_pow``
      - Smoothed error power and ``ea_conv``
+   * - ``kb_ea_pow_sq``
+     - Rounding and squares of the error of one symbol, instantiated 2S times
+   * - ``kb_ea_pow_tree``
+     - \|e\|^2 of every symbol and the sum over the block
 
 Ports
 -----
@@ -718,6 +722,15 @@ two measures:
 
 - the level P, smoothed by P <- P + (p - P) 2^-6,
 - the window sum W, the sum of p over 512 consecutive blocks.
+
+Each symbol is rounded and squared in its own ``kb_ea_pow_sq``. The
+magnitude of each component is squared by adding every cross product of two
+bits once at twice its weight, which needs half the partial products of a
+multiplier. ``kb_ea_pow_tree`` adds the two squares of each symbol and then
+sums the 2S symbols in a binary tree with a register after every level, so
+p is ready ``LOG2_S`` + 3 clocks after the error. Because the squares are
+separate instances, the flow can map them one at a time
+(``SYNTH_HIERARCHICAL`` = 1).
 
 A seed, or the end of a core reset, sets P to 1.0 and starts a new series of
 windows. The floor F of the format is the mean CMA error power of the

@@ -121,6 +121,14 @@ the largest metric in the word is passed to the tracker together with the
 hit map of all start lanes and hypotheses. Ties go to the lower hypothesis
 and then the lower lane.
 
+The product and the power of each lane are formed in ``kb_fs_corr_lane``.
+The 2S pairs of start lane and training are scored in eight blocks of
+``kb_fs_corr_chunk``, each of which takes the slice of the two-word window
+that its start lanes reach and carries its pairs from the group sums to the
+metric. The power sum, the threshold and the choice of the strongest hit
+stay in ``kb_fs_corr``. The blocks are separate instances, so the flow can
+map one at a time (``SYNTH_HIERARCHICAL`` = 1).
+
 The X training starts with a run of equal symbols, and its correlation has
 sidelobes up to 0.70 of the peak inside the training. Picking the strongest
 hit of each word, and letting a stronger hit replace an unconfirmed
