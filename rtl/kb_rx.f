@@ -44,10 +44,14 @@ rtl/units/ea/kb_ea_pmd.v
 rtl/units/ea/kb_ea_err.v
 rtl/units/ea/kb_ea_etx.v
 rtl/units/ea/kb_ea_grad.v
+rtl/units/ea/kb_ea_pow_sq.v
+rtl/units/ea/kb_ea_pow_tree.v
 rtl/units/ea/kb_ea_pow.v
 rtl/units/ea/kb_ea_sing.v
 rtl/units/ea/kb_ea_xdly.v
 rtl/units/fs/kb_fs.v
+rtl/units/fs/kb_fs_corr_lane.v
+rtl/units/fs/kb_fs_corr_chunk.v
 rtl/units/fs/kb_fs_corr.v
 rtl/units/fs/kb_fs_frame.v
 rtl/units/fs/kb_fs_inv.v
