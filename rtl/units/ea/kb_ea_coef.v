@@ -267,32 +267,32 @@ module kb_ea_coef (
     end
   endgenerate
 
-  integer r;
+  // a process per word, because one loop over the 4,096 words of the large build stalls the
+  // process passes of yosys
+  generate
+    for (word = 0; word < NUM_WORDS; word = word + 1) begin : g_store
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ea_coef_w[word] <= ea_coef_seed[WST_W*word+:WST_W];
+          ea_coef_v[word] <= {WST_W{1'b0}};
+        end else begin
+          if (seed) begin
+            ea_coef_w[word] <= ea_coef_seed[WST_W*word+:WST_W];
+          end else if (reseed && word >= 2 * SET_WORDS) begin
+            ea_coef_w[word] <= ea_coef_mirror[word];
+          end else if (ea_coef_update || ea_coef_apply) begin
+            ea_coef_w[word] <= ea_coef_w_next[word];
+          end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (r = 0; r < NUM_WORDS; r = r + 1) begin
-        ea_coef_w[r] <= ea_coef_seed[WST_W*r+:WST_W];
-        ea_coef_v[r] <= {WST_W{1'b0}};
-      end
-    end else begin
-      for (r = 0; r < NUM_WORDS; r = r + 1) begin
-        if (seed) begin
-          ea_coef_w[r] <= ea_coef_seed[WST_W*r+:WST_W];
-        end else if (reseed && r >= 2 * SET_WORDS) begin
-          ea_coef_w[r] <= ea_coef_mirror[r];
-        end else if (ea_coef_update || ea_coef_apply) begin
-          ea_coef_w[r] <= ea_coef_w_next[r];
-        end
-
-        if (seed || !ea_coef_rate_on || (reseed && r >= 2 * SET_WORDS)) begin
-          ea_coef_v[r] <= {WST_W{1'b0}};
-        end else if (ea_coef_update || ea_coef_apply) begin
-          ea_coef_v[r] <= ea_coef_v_next[r];
+          if (seed || !ea_coef_rate_on || (reseed && word >= 2 * SET_WORDS)) begin
+            ea_coef_v[word] <= {WST_W{1'b0}};
+          end else if (ea_coef_update || ea_coef_apply) begin
+            ea_coef_v[word] <= ea_coef_v_next[word];
+          end
         end
       end
     end
-  end
+  endgenerate
 
   // one set for the constraint pass, V read 4 bits finer than W
   generate
