@@ -228,45 +228,47 @@ module kb_ea_cons (
   wire [2:0] ea_cons_out_set = ea_cons_tag_set[3*(FFT_LATENCY-1)+:3];
 
   // taps out of the inverse, shifted by whole symbols and cut to the span
-  reg [VEC_W-1:0] ea_cons_taps;
-  reg [VEC_W-1:0] ea_cons_diff;
-  reg [NFFT-1:0] ea_cons_diff_sat;
-  integer n;
-  integer from;
-  integer position;
-  reg [CW-1:0] keep_re;
-  reg [CW-1:0] keep_im;
-  reg [CW:0] diff_re;
-  reg [CW:0] diff_im;
+  wire [VEC_W-1:0] ea_cons_taps;
+  wire [VEC_W-1:0] ea_cons_diff;
+  wire [NFFT-1:0] ea_cons_diff_sat;
+  wire signed [31:0] ea_cons_low32 = {{26{span_low[SPAN_W-1]}}, span_low};
+  wire signed [31:0] ea_cons_high32 = {{26{span_high[SPAN_W-1]}}, span_high};
 
-  always @(*) begin
-    for (n = 0; n < NFFT; n = n + 1) begin
-      ea_cons_taps[2*CW*n+:2*CW] = swap(ea_cons_out_data[2*CW*n+:2*CW]);
-    end
+  genvar bin;
+  generate
+    for (bin = 0; bin < NFFT; bin = bin + 1) begin : g_bin
+      localparam integer POSITION = (bin < NFFT / 2) ? bin : bin - NFFT;
+      localparam integer LATER = (bin + 2) % NFFT;
+      localparam integer EARLIER = (bin + NFFT - 2) % NFFT;
 
-    for (n = 0; n < NFFT; n = n + 1) begin
-      position = (n < NFFT / 2) ? n : n - NFFT;
-      from = (ea_cons_shift == 2'b01) ? n + 2 : (ea_cons_shift == 2'b11) ? n - 2 : n;
-      from = (from + NFFT) % NFFT;
-      if (position >= $signed(
-              {{26{span_low[SPAN_W-1]}}, span_low}
-          ) && position <= $signed(
-              {{26{span_high[SPAN_W-1]}}, span_high}
-          )) begin
-        keep_re = ea_cons_taps[2*CW*from+:CW];
-        keep_im = ea_cons_taps[2*CW*from+CW+:CW];
-      end else begin
-        keep_re = {CW{1'b0}};
-        keep_im = {CW{1'b0}};
-      end
-      diff_re = {keep_re[CW-1], keep_re} - {ea_cons_taps[2*CW*n+CW-1], ea_cons_taps[2*CW*n+:CW]};
-      diff_im = {keep_im[CW-1], keep_im} -
-          {ea_cons_taps[2*CW*n+2*CW-1], ea_cons_taps[2*CW*n+CW+:CW]};
-      ea_cons_diff[2*CW*n+:2*CW] = {settle(clip(diff_im)), settle(clip(diff_re))};
-      ea_cons_diff_sat[n] = (clip(diff_re) != diff_re[CW-1:0]) ||
-          (clip(diff_im) != diff_im[CW-1:0]);
+      wire [2*CW-1:0] moved;
+      wire in_span;
+      wire [CW-1:0] keep_re;
+      wire [CW-1:0] keep_im;
+      wire [CW:0] diff_re;
+      wire [CW:0] diff_im;
+      wire [CW-1:0] clipped_re;
+      wire [CW-1:0] clipped_im;
+
+      assign ea_cons_taps[2*CW*bin+:2*CW] = swap(ea_cons_out_data[2*CW*bin+:2*CW]);
+
+      assign moved = (ea_cons_shift == 2'b01) ? ea_cons_taps[2*CW*LATER+:2*CW] :
+          (ea_cons_shift == 2'b11) ? ea_cons_taps[2*CW*EARLIER+:2*CW] :
+          ea_cons_taps[2*CW*bin+:2*CW];
+      assign in_span = (POSITION >= ea_cons_low32) && (POSITION <= ea_cons_high32);
+      assign keep_re = in_span ? moved[CW-1:0] : {CW{1'b0}};
+      assign keep_im = in_span ? moved[2*CW-1:CW] : {CW{1'b0}};
+      assign diff_re = {keep_re[CW-1], keep_re} -
+          {ea_cons_taps[2*CW*bin+CW-1], ea_cons_taps[2*CW*bin+:CW]};
+      assign diff_im = {keep_im[CW-1], keep_im} -
+          {ea_cons_taps[2*CW*bin+2*CW-1], ea_cons_taps[2*CW*bin+CW+:CW]};
+      assign clipped_re = clip(diff_re);
+      assign clipped_im = clip(diff_im);
+      assign ea_cons_diff[2*CW*bin+:2*CW] = {settle(clipped_im), settle(clipped_re)};
+      assign ea_cons_diff_sat[bin] = (clipped_re != diff_re[CW-1:0]) ||
+          (clipped_im != diff_im[CW-1:0]);
     end
-  end
+  endgenerate
 
   // engine input, the read sets first and the differences one transform later
   wire ea_cons_back = ea_cons_out_valid & ea_cons_out_inverse;
