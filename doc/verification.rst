@@ -4805,7 +4805,7 @@ table was not run at six jobs.
    "M13", "control", "``kb_fs.v`` 214", "``fs_sync``", "Killed by ``fs_sync``, 65 s"
    "M14", "control", "``kb_fs.v`` 65", "``fs_sync``", "Killed by ``fs_sync``, 62 s"
    "M15", "control", "``kb_fs_corr.v`` 167", "``fs_sync``", "Killed by ``fs_sync``, 39 s"
-   "M16", "data", "``kb_cpr_score.v`` 185", "``cpr_bps``", "Survives, equivalent, 394 s"
+   "M16", "data", "``kb_cpr_score.v`` 168", "``cpr_bps``", "Survives, equivalent, 394 s"
    "M17", "data", "``kb_fs_frame.v`` 99", "``fs_sync``", "Killed by ``fs_sync``, 36 s"
    "M18", "data", "``kb_ea_pow.v`` 114", "``ea_pow``, ``ea_ctl``, ``ea_cma``", "Killed by ``ea_pow``, 64 s"
    "M19", "data", "``kb_fr_est.v`` 235", "``fr_acq``", "Survives, waived, 63 s"

@@ -65,27 +65,6 @@ module kb_cpr_score #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // distance to the nearest level, clipped
-  function [DIST_W-1:0] distance;
-    input [ROT_W-1:0] value;
-    input is_known;
-    input [1:0] fmt;
-    reg [MAG_W-1:0] mag;
-    reg [MAG_W-1:0] level;
-    reg [MAG_W-1:0] gap;
-    begin
-      mag = value[ROT_W-1] ? (~value + 1'b1) : value;
-      if (is_known || fmt == FMT_QPSK) level = LEVEL_QPSK;
-      else if (fmt == FMT_QAM16) level = (mag <= EDGE_16) ? LEVEL_16_IN : LEVEL_16_OUT;
-      else if (mag <= EDGE_64_2) level = LEVEL_64_1;
-      else if (mag <= EDGE_64_4) level = LEVEL_64_3;
-      else if (mag <= EDGE_64_6) level = LEVEL_64_5;
-      else level = LEVEL_64_7;
-      gap = (mag >= level) ? (mag - level) : (level - mag);
-      distance = (gap > DIST_MAX) ? DIST_MAX[DIST_W-1:0] : gap[DIST_W-1:0];
-    end
-  endfunction
-
   // products shared by each pair of angles
   reg [PAIRS*PROD_W-1:0] score_s2_ac;
   reg [PAIRS*PROD_W-1:0] score_s2_bs;
@@ -165,9 +144,13 @@ module kb_cpr_score #(
   wire [CELLS*SCORE_W-1:0] score_square;
 
   genvar h;
+  genvar part;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire qpsk_levels = score_s3_known[lane] | (score_s3_format == FMT_QPSK);
+      wire qam16_levels = score_s3_format == FMT_QAM16;
+
       for (h = 0; h < 32; h = h + 1) begin : g_slot
         localparam integer CELL = lane * 32 + h;
 
@@ -210,13 +193,33 @@ module kb_cpr_score #(
         assign score_cand_re[CELL*ROT_W+:ROT_W] = round_cand(cand_re);
         assign score_cand_im[CELL*ROT_W+:ROT_W] = round_cand(cand_im);
 
-        // clipped distances, then the squared distance
-        assign score_dre[CELL*DIST_W+:DIST_W] = distance(
-            score_s3_re[CELL*ROT_W+:ROT_W], score_s3_known[lane], score_s3_format
-        );
-        assign score_dim[CELL*DIST_W+:DIST_W] = distance(
-            score_s3_im[CELL*ROT_W+:ROT_W], score_s3_known[lane], score_s3_format
-        );
+        // distance to the nearest level, clipped
+        for (part = 0; part < 2; part = part + 1) begin : g_part
+          wire [ ROT_W-1:0] value;
+          wire [ MAG_W-1:0] mag;
+          wire [ MAG_W-1:0] level;
+          wire [ MAG_W-1:0] gap;
+          wire [DIST_W-1:0] clipped;
+
+          if (part == 0) begin : g_re
+            assign value = score_s3_re[CELL*ROT_W+:ROT_W];
+            assign score_dre[CELL*DIST_W+:DIST_W] = clipped;
+          end else begin : g_im
+            assign value = score_s3_im[CELL*ROT_W+:ROT_W];
+            assign score_dim[CELL*DIST_W+:DIST_W] = clipped;
+          end
+
+          assign mag = value[ROT_W-1] ? (~value + 1'b1) : value;
+          assign level = qpsk_levels ? LEVEL_QPSK :
+              qam16_levels ? ((mag <= EDGE_16) ? LEVEL_16_IN : LEVEL_16_OUT) :
+              (mag <= EDGE_64_2) ? LEVEL_64_1 :
+              (mag <= EDGE_64_4) ? LEVEL_64_3 :
+              (mag <= EDGE_64_6) ? LEVEL_64_5 : LEVEL_64_7;
+          assign gap = (mag >= level) ? (mag - level) : (level - mag);
+          assign clipped = (gap > DIST_MAX) ? DIST_MAX[DIST_W-1:0] : gap[DIST_W-1:0];
+        end
+
+        // squared distance
         assign sq_re = score_s4_dre[CELL*DIST_W+:DIST_W] * score_s4_dre[CELL*DIST_W+:DIST_W];
         assign sq_im = score_s4_dim[CELL*DIST_W+:DIST_W] * score_s4_dim[CELL*DIST_W+:DIST_W];
         assign score_square[CELL*SCORE_W+:SCORE_W] = {1'b0, sq_re} + {1'b0, sq_im};
