@@ -1323,6 +1323,14 @@ settings are fixed while the frame is locked. Every other stage in the
 table is shared with the main data path, which the other units and the
 reference model depend on, or holds an operation that fills its clock.
 
+The put-back path was synthesized at the large build as one lane of
+``kb_cpr_derotate``, which holds ``kb_cpr_dd`` with its phasor and product
+(``make synth SYNTH_UNITS=kb_cpr_derotate:LANES=1``). At the slow corner
+every register of the phasor, the slicer and the product has at least
+1,279 ps of setup slack. The worst path of the run (639.5 ps) ends in the
+search derotation product and starts at the ``coef`` port with its full
+input delay.
+
 The budget leaves 18 clocks for the decision return at the small build
 (46 less 15 and 13) and 10 at the large build (46 less 19 and 17). The
 phase search alone, from its input register to the decision, takes 20
