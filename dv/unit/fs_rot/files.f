@@ -1,0 +1,2 @@
+rtl/units/fs/kb_fs_rot.v
+dv/unit/fs_rot/tb_fs_rot.sv
