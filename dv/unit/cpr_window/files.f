@@ -1,0 +1,2 @@
+rtl/units/cpr/kb_cpr_window.v
+dv/unit/cpr_window/tb_cpr_window.sv

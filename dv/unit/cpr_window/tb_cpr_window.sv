@@ -1,0 +1,291 @@
+module cpr_window_case #(
+    parameter int LANES = 32,
+    parameter int LOG2_LANES = 5,
+    parameter int LATENCY = 6,
+    parameter int SEED = 1
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors,
+    output int   checks
+);
+
+  localparam int SLOTS = 32;
+  localparam int SCORE_W = 11;
+  localparam int SUM_W = 16;
+  localparam int WIN_W = 6;
+  localparam int CELLS = LANES * SLOTS;
+  localparam int SCORE_MAX = 1922;
+  localparam int WIN_MIN = 4;
+  localparam int WIN_MAX = 32;
+  localparam int SEGMENT = LATENCY + 8;
+  localparam int LAG_MAX = 16;
+
+  logic rst_n;
+  logic advance;
+  logic [CELLS*SCORE_W-1:0] score;
+  logic [WIN_W-1:0] win;
+  logic [CELLS*SUM_W-1:0] window;
+
+  kb_cpr_window #(
+      .LANES(LANES),
+      .LOG2_LANES(LOG2_LANES),
+      .SCORE_W(SCORE_W),
+      .SUM_W(SUM_W),
+      .WIN_W(WIN_W)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .advance(advance),
+      .score(score),
+      .win(win),
+      .window(window)
+  );
+
+  // scores and window of every word taken since the last reset
+  int scores[$][CELLS];
+  int wins[$];
+  int advances;
+  int win_checked[WIN_MAX+1];
+  int lag;
+  int lag_checks[LAG_MAX+1];
+  int lag_errors[LAG_MAX+1];
+
+  function automatic int score_at(longint position, int slot);
+    longint word_index = position / LANES;
+    int lane = int'(position % LANES);
+    return scores[word_index][lane*SLOTS+slot];
+  endfunction
+
+  // sum over n - L to n + R, modulo 2^16
+  function automatic int window_sum(int word_index, int lane, int slot, int width);
+    int left = width / 2;
+    int right = width - left - 1;
+    longint centre = longint'(word_index) * LANES + lane;
+    int sum = 0;
+    for (longint m = centre - left; m <= centre + right; m++) sum += score_at(m, slot);
+    return sum % 65536;
+  endfunction
+
+  function automatic int window_at(int lane, int slot);
+    return int'(window[(lane*SLOTS+slot)*SUM_W+:SUM_W]);
+  endfunction
+
+  // a word is compared once its window lies in words taken since reset and
+  // the window length held from the word before it until it left
+  function automatic bit comparable(int word_index, int lag_value);
+    if (word_index < 2 || word_index + 1 >= advances) return 0;
+    for (int j = word_index - 2; j < word_index + lag_value + 2 && j < wins.size(); j++)
+      if (wins[j] != wins[word_index]) return 0;
+    return 1;
+  endfunction
+
+  // the lag is found on a few lanes of the first words, then every cell is
+  // compared at that lag
+  task automatic find_lag();
+    int lanes[4];
+    lanes = '{0, 1, LANES / 2, LANES - 1};
+    for (int k = 1; k <= LAG_MAX; k++) begin
+      int word_index = advances - k;
+      if (!comparable(word_index, k)) continue;
+      lag_checks[k]++;
+      foreach (lanes[n])
+        for (int slot = 0; slot < SLOTS; slot += 7)
+          if (window_at(lanes[n], slot) != window_sum(word_index, lanes[n], slot, wins[word_index]))
+            lag_errors[k]++;
+    end
+  endtask
+
+  task automatic check_window();
+    int word_index = advances - lag;
+    int width;
+    int wrong = 0;
+    if (!comparable(word_index, lag)) return;
+    width = wins[word_index];
+    checks++;
+    win_checked[width]++;
+    for (int lane = 0; lane < LANES; lane++)
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        int want = window_sum(word_index, lane, slot, width);
+        int seen = window_at(lane, slot);
+        if (seen != want) begin
+          wrong++;
+          if (errors + wrong <= 5)
+            $display("mismatch LANES=%0d word %0d W %0d lane %0d slot %0d: seen %0d, expected %0d",
+                     LANES, word_index, width, lane, slot, seen, want);
+        end
+      end
+    if (wrong > 0) errors++;
+  endtask
+
+  function automatic void fill_scores(int kind, output int cells[CELLS]);
+    for (int c = 0; c < CELLS; c++)
+      case (kind)
+        0: cells[c] = SCORE_MAX;
+        1: cells[c] = 0;
+        2: cells[c] = $urandom_range(1) ? SCORE_MAX - $urandom_range(15) : $urandom_range(15);
+        default: cells[c] = $urandom_range(SCORE_MAX);
+      endcase
+  endfunction
+
+  // one clock, with or without a word
+  task automatic step(bit take, int width);
+    int cells[CELLS];
+    advance = take;
+    if (take) begin
+      win = WIN_W'(width);
+      fill_scores($urandom_range(19) < 17 ? 3 : $urandom_range(2), cells);
+      for (int c = 0; c < CELLS; c++) score[c*SCORE_W+:SCORE_W] = SCORE_W'(cells[c]);
+      scores.push_back(cells);
+      wins.push_back(width);
+    end else begin
+      for (int c = 0; c < CELLS; c++) score[c*SCORE_W+:SCORE_W] = SCORE_W'($urandom);
+    end
+    @(posedge clk);
+    if (take) advances++;
+    #1;
+    if (lag == 0) find_lag();
+    else check_window();
+  endtask
+
+  // a segment of words at one window length, with pauses
+  task automatic segment(int width, int words);
+    int sent = 0;
+    while (sent < words) begin
+      bit take = $urandom_range(3) != 0;
+      step(take, width);
+      if (take) sent++;
+    end
+  endtask
+
+  task automatic restart();
+    rst_n = 1'b0;
+    advance = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    scores.delete();
+    wins.delete();
+    advances = 0;
+  endtask
+
+  task automatic settle_lag();
+    lag = 0;
+    for (int k = 1; k <= LAG_MAX; k++)
+      if (lag == 0 && lag_checks[k] > 0 && lag_errors[k] == 0) lag = k;
+    if (lag != LATENCY) begin
+      errors++;
+      $display("LANES=%0d: window of a word found %0d words later, expected %0d", LANES, lag,
+               LATENCY);
+      for (int k = 1; k <= LAG_MAX; k++)
+        if (lag_checks[k] > 0)
+          $display("  lag %0d: %0d of %0d sampled words wrong", k, lag_errors[k], lag_checks[k]);
+    end
+  endtask
+
+  initial begin
+    int order[$];
+    int seed_value;
+    seed_value = $urandom(SEED);
+    done = 0;
+    errors = 0;
+    checks = 0;
+    lag = 0;
+    rst_n = 1'b0;
+    advance = 1'b0;
+    win = WIN_W'(WIN_MAX);
+    score = '0;
+    foreach (win_checked[w]) win_checked[w] = 0;
+    foreach (lag_checks[k]) begin
+      lag_checks[k] = 0;
+      lag_errors[k] = 0;
+    end
+    restart();
+
+    // lag at the longest window
+    segment(WIN_MAX, LAG_MAX + 8);
+    settle_lag();
+    if (lag == 0) lag = LATENCY;
+
+    // every window length upwards, then shuffled, with a reset in mid-traffic
+    for (int width = WIN_MIN; width <= WIN_MAX; width++) segment(width, SEGMENT);
+    for (int width = WIN_MIN; width <= WIN_MAX; width++) order.push_back(width);
+    order.shuffle();
+    foreach (order[k]) begin
+      segment(order[k], SEGMENT);
+      if (k == WIN_MAX / 2) begin
+        segment(order[k], 3);
+        restart();
+      end
+    end
+
+    // the shortest and longest back to back
+    segment(WIN_MIN, SEGMENT);
+    segment(WIN_MAX, SEGMENT);
+    segment(WIN_MIN, SEGMENT);
+
+    for (int width = WIN_MIN; width <= WIN_MAX; width++)
+      if (win_checked[width] == 0) begin
+        errors++;
+        $display("LANES=%0d: window length %0d never checked", LANES, width);
+      end
+    done = 1;
+  end
+
+endmodule
+
+module tb_cpr_window;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic large_done;
+  logic small_done;
+  int large_errors;
+  int small_errors;
+  int large_checks;
+  int small_checks;
+
+  // the prefix over the lanes holds one register stage more at 128 lanes
+  cpr_window_case #(
+      .LANES(128),
+      .LOG2_LANES(7),
+      .LATENCY(7),
+      .SEED(21)
+  ) u_large (
+      .clk(clk),
+      .done(large_done),
+      .errors(large_errors),
+      .checks(large_checks)
+  );
+
+  cpr_window_case #(
+      .LANES(32),
+      .LOG2_LANES(5),
+      .LATENCY(6),
+      .SEED(22)
+  ) u_small (
+      .clk(clk),
+      .done(small_done),
+      .errors(small_errors),
+      .checks(small_checks)
+  );
+
+  initial begin
+    wait (large_done && small_done);
+    if (large_errors == 0 && small_errors == 0 && large_checks > 0 && small_checks > 0)
+      $display("PASS cpr_window: %0d clocks compared at 128 lanes, %0d at 32 lanes", large_checks,
+               small_checks);
+    else
+      $display("FAIL cpr_window: %0d of %0d clocks wrong at 128 lanes, %0d of %0d at 32 lanes",
+               large_errors, large_checks, small_errors, small_checks);
+    $finish;
+  end
+
+  initial begin
+    #10000000;
+    $display("FAIL cpr_window: time limit");
+    $finish;
+  end
+
+endmodule
