@@ -82,7 +82,7 @@ module cpr_window_case #(
 
   // the lag is found on a few lanes of the first words, then every cell is
   // compared at that lag
-  task automatic find_lag();
+  function automatic void find_lag();
     int lanes[4];
     lanes = '{0, 1, LANES / 2, LANES - 1};
     for (int k = 1; k <= LAG_MAX; k++) begin
@@ -94,9 +94,9 @@ module cpr_window_case #(
           if (window_at(lanes[n], slot) != window_sum(word_index, lanes[n], slot, wins[word_index]))
             lag_errors[k]++;
     end
-  endtask
+  endfunction
 
-  task automatic check_window();
+  function automatic void check_window();
     int word_index = advances - lag;
     int width;
     int wrong = 0;
@@ -116,7 +116,7 @@ module cpr_window_case #(
         end
       end
     if (wrong > 0) errors++;
-  endtask
+  endfunction
 
   function automatic void fill_scores(int kind, output int cells[CELLS]);
     for (int c = 0; c < CELLS; c++)
@@ -128,48 +128,79 @@ module cpr_window_case #(
       endcase
   endfunction
 
-  // one clock, with or without a word
-  task automatic step(bit take, int width);
-    int cells[CELLS];
-    advance = take;
-    if (take) begin
-      win = WIN_W'(width);
-      fill_scores($urandom_range(19) < 17 ? 3 : $urandom_range(2), cells);
-      for (int c = 0; c < CELLS; c++) score[c*SCORE_W+:SCORE_W] = SCORE_W'(cells[c]);
-      scores.push_back(cells);
-      wins.push_back(width);
-    end else begin
-      for (int c = 0; c < CELLS; c++) score[c*SCORE_W+:SCORE_W] = SCORE_W'($urandom);
-    end
-    @(posedge clk);
-    if (take) advances++;
-    #1;
-    if (lag == 0) find_lag();
-    else check_window();
-  endtask
+  typedef struct {
+    bit reset;
+    bit take;
+    int width;
+  } step_t;
+
+  // every clock of the run, planned ahead
+  step_t plan[$];
+
+  function automatic void plan_clock(bit reset, bit take, int width);
+    step_t step;
+    step.reset = reset;
+    step.take = take;
+    step.width = width;
+    plan.push_back(step);
+  endfunction
 
   // a segment of words at one window length, with pauses
-  task automatic segment(int width, int words);
+  function automatic void plan_segment(int width, int words);
     int sent = 0;
     while (sent < words) begin
       bit take = $urandom_range(3) != 0;
-      step(take, width);
+      plan_clock(1'b0, take, width);
       if (take) sent++;
     end
-  endtask
+  endfunction
 
-  task automatic restart();
-    rst_n = 1'b0;
-    advance = 1'b0;
-    repeat (3) @(posedge clk);
-    #1;
-    rst_n = 1'b1;
-    scores.delete();
-    wins.delete();
-    advances = 0;
-  endtask
+  function automatic void plan_run();
+    int order[$];
+    repeat (3) plan_clock(1'b1, 1'b0, WIN_MAX);
 
-  task automatic settle_lag();
+    // lag at the longest window
+    plan_segment(WIN_MAX, LAG_MAX + 8);
+
+    // every window length upwards, then shuffled, with a reset in mid-traffic
+    for (int width = WIN_MIN; width <= WIN_MAX; width++) plan_segment(width, SEGMENT);
+    for (int width = WIN_MIN; width <= WIN_MAX; width++) order.push_back(width);
+    order.shuffle();
+    foreach (order[k]) begin
+      plan_segment(order[k], SEGMENT);
+      if (k == WIN_MAX / 2) begin
+        plan_segment(order[k], 3);
+        repeat (3) plan_clock(1'b1, 1'b0, order[k]);
+      end
+    end
+
+    // the shortest and longest back to back
+    plan_segment(WIN_MIN, SEGMENT);
+    plan_segment(WIN_MAX, SEGMENT);
+    plan_segment(WIN_MIN, SEGMENT);
+  endfunction
+
+  function automatic void apply(step_t step);
+    int cells[CELLS];
+    rst_n = !step.reset;
+    advance = step.take;
+    if (step.reset) begin
+      scores.delete();
+      wins.delete();
+      advances = 0;
+    end
+    if (step.take) begin
+      win = WIN_W'(step.width);
+      fill_scores($urandom_range(19) < 17 ? 3 : $urandom_range(2), cells);
+      for (int c = 0; c < CELLS; c++) score[c*SCORE_W+:SCORE_W] = SCORE_W'(cells[c]);
+      scores.push_back(cells);
+      wins.push_back(step.width);
+    end else begin
+      for (int c = 0; c < CELLS; c++) score[c*SCORE_W+:SCORE_W] = SCORE_W'($urandom);
+    end
+  endfunction
+
+  function automatic void settle_lag();
     lag = 0;
     for (int k = 1; k <= LAG_MAX; k++)
       if (lag == 0 && lag_checks[k] > 0 && lag_errors[k] == 0) lag = k;
@@ -181,18 +212,26 @@ module cpr_window_case #(
         if (lag_checks[k] > 0)
           $display("  lag %0d: %0d of %0d sampled words wrong", k, lag_errors[k], lag_checks[k]);
     end
-  endtask
+    if (lag == 0) lag = LATENCY;
+  endfunction
+
+  function automatic void report();
+    for (int width = WIN_MIN; width <= WIN_MAX; width++)
+      if (win_checked[width] == 0) begin
+        errors++;
+        $display("LANES=%0d: window length %0d never checked", LANES, width);
+      end
+  endfunction
 
   initial begin
-    int order[$];
     int seed_value;
+    step_t step;
     seed_value = $urandom(SEED);
     done = 0;
     errors = 0;
     checks = 0;
     lag = 0;
-    rst_n = 1'b0;
-    advance = 1'b0;
+    advances = 0;
     win = WIN_W'(WIN_MAX);
     score = '0;
     foreach (win_checked[w]) win_checked[w] = 0;
@@ -200,35 +239,21 @@ module cpr_window_case #(
       lag_checks[k] = 0;
       lag_errors[k] = 0;
     end
-    restart();
+    plan_run();
 
-    // lag at the longest window
-    segment(WIN_MAX, LAG_MAX + 8);
-    settle_lag();
-    if (lag == 0) lag = LATENCY;
-
-    // every window length upwards, then shuffled, with a reset in mid-traffic
-    for (int width = WIN_MIN; width <= WIN_MAX; width++) segment(width, SEGMENT);
-    for (int width = WIN_MIN; width <= WIN_MAX; width++) order.push_back(width);
-    order.shuffle();
-    foreach (order[k]) begin
-      segment(order[k], SEGMENT);
-      if (k == WIN_MAX / 2) begin
-        segment(order[k], 3);
-        restart();
-      end
+    // the lag is settled once the first segment has passed
+    while (plan.size() > 0) begin
+      step = plan.pop_front();
+      apply(step);
+      @(posedge clk);
+      #1;
+      if (step.take && !step.reset) advances++;
+      if (lag == 0 && advances == LAG_MAX + 8) settle_lag();
+      if (lag == 0) find_lag();
+      else if (!step.reset) check_window();
     end
 
-    // the shortest and longest back to back
-    segment(WIN_MIN, SEGMENT);
-    segment(WIN_MAX, SEGMENT);
-    segment(WIN_MIN, SEGMENT);
-
-    for (int width = WIN_MIN; width <= WIN_MAX; width++)
-      if (win_checked[width] == 0) begin
-        errors++;
-        $display("LANES=%0d: window length %0d never checked", LANES, width);
-      end
+    report();
     done = 1;
   end
 
