@@ -4679,6 +4679,31 @@ there (``ea_phase`` on ``ea_cma``, and ``cpr_slip`` on ``cpr_bps`` with
 ``+cases=5``), and starts once that test has run. A model is built once for
 each run of the suite.
 
+Three modules that the large build holds at 128 lanes are also tested on
+their own, because the unit tests of their units run at the small build.
+Each test instantiates the module with the parameters of both builds,
+compares every output against a model in the testbench written from the
+unit chapter, and reports one verdict for both. The stimulus of each run is
+planned ahead by functions and replayed by one timed loop, which keeps the
+C++ of the testbench small.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Module
+     - Build and run with coverage, load average near 18
+   * - ``fs_rot``
+     - ``kb_fs_rot``, every delay from 0 to 2S (frame synchronizer chapter)
+     - 26 s
+   * - ``dm_pack_large``
+     - ``kb_dm_pack``, every fill level of every format (demapper chapter)
+     - 30 s
+   * - ``cpr_window``
+     - ``kb_cpr_window``, every window length from 4 to 32 (carrier phase
+       recovery chapter)
+     - 61 s
+
 Mutants
 ^^^^^^^
 

@@ -352,10 +352,29 @@ boundary. The largest step seen was 1/32 turn, one test angle at B = 8.
        streams
      - Pass. Exactly one ``cpr_slip_x`` pulse, one ``cpr_slip_y`` pulse, and
        one clock with both, each corrected from the symbol after the jump.
+   * - ``cpr_window``
+     - ``kb_cpr_window`` alone at 128 and at 32 lanes against window sums
+       formed in the testbench. Random scores up to 1,922 with some words of
+       all 1,922 and all 0, every window length W from 4 to 32 held for 14
+       words, upwards and then shuffled, so every lane meets every clamped
+       reach into the word before and the word after. Pauses in ``advance``
+       and a reset in mid-traffic. Every lane and slot of the window output is
+       compared on every clock with the sum from ``n - L`` to ``n + R``
+       modulo 2^16.
+     - Pass, 561 clocks at 128 lanes and 552 at 32 lanes, every window
+       length compared. The window of a word is on ``window`` 7 words after
+       it at 128 lanes and 6 at 32 lanes, and holds through the pauses.
 
-Two bound checkers run in both tests. ``kb_cpr_lock_checker`` rebuilds the
-16-symbol lock blocks from the measured angles and checks that ``cpr_lock``
-changes only at the end of a block and follows the bound.
+``cpr_window`` expects the window of a word to leave as many words after
+it as the lane prefix, next-word and window-edge stages hold in the
+decision return table of the adaptation chapter (7 at 128 lanes, 6 at 32
+lanes). It takes ``score`` and ``window`` lane by lane, 32 slots to a lane,
+which is how ``kb_cpr_winner`` reads the window.
+
+Two bound checkers run in ``cpr_bps`` and ``cpr_slip``.
+``kb_cpr_lock_checker`` rebuilds the 16-symbol lock blocks from the
+measured angles and checks that ``cpr_lock`` changes only at the end of a
+block and follows the bound.
 ``kb_cpr_slip_checker`` checks, among others, that every word entering the
 slip buffer carries the count of valid words since reset.
 

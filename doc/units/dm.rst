@@ -347,3 +347,22 @@ Verification
        50.6. The design with ``dm_snr = P`` and no rule for zeros fails
        with 934 zero payload LLRs, 9.69 and 8.64 dB, and 66.4 against 74.5
        and 50.6 against 58.6, and the checker fires.
+   * - ``dm_pack_large``
+     - ``kb_dm_pack`` alone at 128 and at 32 lanes against a packer model in
+       the testbench. Payload masks range from every lane down to S/16 pilot
+       lanes and are steered until every fill level of every format has been
+       reached. Superframes whose payload is shorter than one word or ends
+       exactly on a word, the enable low for one to six clocks inside the
+       payload and rising inside a superframe, and a reset in mid-traffic.
+       Every word and ``llr_sof`` are compared, and every word must leave
+       the same number of clocks after the input word that completes it.
+       Words that are in flight when the enable falls or the reset comes may
+       be lost.
+     - Pass, 2,064 words at 128 lanes and 281 at 32 lanes, each 3 clocks
+       after its input word. All 384, 192 and 128 fill levels of QPSK,
+       16QAM and 64QAM are reached at 128 lanes, and all 96, 48 and 32 at
+       32 lanes.
+
+The packer test takes the LLRs of lane l from slots 12l to 12l + 4m - 1 of
+``in_llr``, in the order of the interface chapter, and drives the other
+slots of the lane with zero, as ``kb_dm_llr`` delivers them.

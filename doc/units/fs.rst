@@ -370,3 +370,23 @@ a low enable is not covered by this test.
 The test runs at the small build. A copy with S = 128 was run once by hand
 and passed the seven cases the suite had then (0 to 6), but it is not part
 of the suite.
+
+The lane rotator is also tested alone by ``fs_rot``, at 128 lanes with
+``SHIFT_W`` = 9 and at 32 lanes with ``SHIFT_W`` = 7, the parameters that
+``kb_fs`` and ``kb_fs_inv`` give it in the two builds. Every delay from 0 to
+2S, which covers both the forward delay D and the return delay 2S - D, is
+held for five consecutive words in two shuffled orders, with random symbols
+and idle clocks between words. On the clock after each word, output lane i
+must hold the symbol D places before lane i of that word in the stream of
+valid words. A word is compared from the third word of its delay on, so
+the delay may be taken a clock ahead of the data. The rotator has no reset,
+and the first two words of the run are not compared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``fs_rot``
+     - Pass, 1,551 words at 128 lanes and 399 at 32 lanes, every delay
+       compared

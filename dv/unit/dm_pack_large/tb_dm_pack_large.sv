@@ -90,6 +90,7 @@ module dm_pack_case #(
 
   function automatic void model_clock();
     int units;
+    int fill;
     if (!rst_n || !enable) begin
       if (running || hold.size() > 0) dropped++;
       lose_in_flight();
@@ -112,10 +113,13 @@ module dm_pack_case #(
       if (in_payload[lane])
         for (int k = 0; k < 4 * units; k++) hold.push_back(in_llr[(12*lane+k)*LLR_W+:LLR_W]);
     if (hold.size() >= WORD_LLRS) emit(WORD_LLRS);
-    fill_seen[in_format][hold.size()/4]++;
+    fill = hold.size() / 4;
+    fill_seen[in_format][fill]++;
   endfunction
 
   function automatic void check_output();
+    logic signed [LLR_W-1:0] seen_llr;
+    logic signed [LLR_W-1:0] want_llr;
     if (llr_sof && !llr_valid) begin
       errors++;
       $display("LANES=%0d clock %0d: llr_sof without llr_valid", LANES, clock);
@@ -129,15 +133,18 @@ module dm_pack_case #(
         errors++;
         if (errors <= 5) begin
           $display("LANES=%0d clock %0d: unexpected word, sof %0d", LANES, clock, llr_sof);
-          if (expected.size() > 0)
-            for (int k = 0; k < WORD_LLRS; k++)
-              if (expected[0].data[k*LLR_W+:LLR_W] !== llr_data[k*LLR_W+:LLR_W]) begin
-                $display("  expected word of clock %0d, sof %0d: LLR %0d seen %0d, expected %0d",
-                         expected[0].clock, expected[0].sof, k,
-                         $signed(llr_data[k*LLR_W+:LLR_W]),
-                         $signed(expected[0].data[k*LLR_W+:LLR_W]));
+          if (expected.size() > 0) begin
+            $display("  next expected word is of clock %0d, sof %0d", expected[0].clock,
+                     expected[0].sof);
+            for (int k = 0; k < WORD_LLRS; k++) begin
+              seen_llr = llr_data[k*LLR_W+:LLR_W];
+              want_llr = expected[0].data[k*LLR_W+:LLR_W];
+              if (seen_llr !== want_llr) begin
+                $display("  LLR %0d seen %0d, expected %0d", k, seen_llr, want_llr);
                 break;
               end
+            end
+          end
         end
       end else begin
         word_t word = expected.pop_front();
