@@ -361,7 +361,7 @@ boundary. The largest step seen was 1/32 turn, one test angle at B = 8.
        and a reset in mid-traffic. Every lane and slot of the window output is
        compared on every clock with the sum from ``n - L`` to ``n + R``
        modulo 2^16.
-     - Pass, 561 clocks at 128 lanes and 552 at 32 lanes, every window
+     - Pass, 571 clocks at 128 lanes and 586 at 32 lanes, every window
        length compared. The window of a word is on ``window`` 7 words after
        it at 128 lanes and 6 at 32 lanes, and holds through the pauses.
 
