@@ -4683,9 +4683,10 @@ Three modules that the large build holds at 128 lanes are also tested on
 their own, because the unit tests of their units run at the small build.
 Each test instantiates the module with the parameters of both builds,
 compares every output against a model in the testbench written from the
-unit chapter, and reports one verdict for both. The stimulus of each run is
-planned ahead by functions and replayed by one timed loop, which keeps the
-C++ of the testbench small.
+unit chapter, and reports one verdict for both. The packer and window tests
+plan their stimulus in functions and replay it from one timed loop.
+Verilator copies a timed task into the C++ at every call, and with timed
+tasks the packer test took six minutes to build.
 
 .. list-table::
    :header-rows: 1

@@ -361,11 +361,12 @@ boundary. The largest step seen was 1/32 turn, one test angle at B = 8.
        and a reset in mid-traffic. Every lane and slot of the window output is
        compared on every clock with the sum from ``n - L`` to ``n + R``
        modulo 2^16.
-     - Pass, 571 clocks at 128 lanes and 586 at 32 lanes, every window
-       length compared. The window of a word is on ``window`` 7 words after
-       it at 128 lanes and 6 at 32 lanes, and holds through the pauses.
+     - Pass (``make unit T=cpr_window``), 571 clocks at 128 lanes and 586
+       at 32 lanes, every window length compared. The window of a word is on
+       ``window`` 7 advances after it at 128 lanes and 6 at 32 lanes, and
+       holds through the pauses.
 
-``cpr_window`` expects the window of a word to leave as many words after
+``cpr_window`` expects the window of a word to leave as many advances after
 it as the lane prefix, next-word and window-edge stages hold in the
 decision return table of the adaptation chapter (7 at 128 lanes, 6 at 32
 lanes). It takes ``score`` and ``window`` lane by lane, 32 slots to a lane,

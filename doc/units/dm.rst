@@ -358,7 +358,8 @@ Verification
        the same number of clocks after the input word that completes it.
        Words that are in flight when the enable falls or the reset comes may
        be lost.
-     - Pass, 2,064 words at 128 lanes and 281 at 32 lanes, each 3 clocks
+     - Pass (``make unit T=dm_pack_large``), 2,064 words at 128 lanes and
+       281 at 32 lanes, each 3 clocks
        after its input word. All 384, 192 and 128 fill levels of QPSK,
        16QAM and 64QAM are reached at 128 lanes, and all 96, 48 and 32 at
        32 lanes.

@@ -388,5 +388,5 @@ and the first two words of the run are not compared.
    * - Test
      - Result
    * - ``fs_rot``
-     - Pass, 1,551 words at 128 lanes and 399 at 32 lanes, every delay
-       compared
+     - Pass (``make unit T=fs_rot``), 1,551 words at 128 lanes and 399 at
+       32 lanes, every delay compared
