@@ -350,19 +350,20 @@ Verification
    * - ``dm_pack_large``
      - ``kb_dm_pack`` alone at 128 and at 32 lanes against a packer model in
        the testbench. Payload masks range from every lane down to S/16 pilot
-       lanes and are steered until every fill level of every format has been
-       reached. Superframes whose payload is shorter than one word or ends
-       exactly on a word, the enable low for one to six clocks inside the
-       payload and rising inside a superframe, and a reset in mid-traffic.
+       lanes. Sixty random superframes are steered towards fill levels not
+       yet reached, and then, for each level still missing, a superframe
+       whose payload ends on that level is added. Superframes whose payload is shorter than one
+       word or ends exactly on a word, the enable low for one to six clocks
+       inside the payload and rising inside a superframe, and a reset in
+       mid-traffic during which a start and payload words are offered.
        Every word and ``llr_sof`` are compared, and every word must leave
        the same number of clocks after the input word that completes it.
        Words that are in flight when the enable falls or the reset comes may
        be lost.
-     - Pass (``make unit T=dm_pack_large``), 2,064 words at 128 lanes and
-       281 at 32 lanes, each 3 clocks
-       after its input word. All 384, 192 and 128 fill levels of QPSK,
-       16QAM and 64QAM are reached at 128 lanes, and all 96, 48 and 32 at
-       32 lanes.
+     - Pass (``make unit T=dm_pack_large``), 936 words at 128 lanes and
+       808 at 32 lanes, each 3 clocks after its input word. Every fill level
+       is reached, 384, 192 and 128 for QPSK, 16QAM and 64QAM at 128 lanes
+       and 96, 48 and 32 at 32 lanes.
 
 The packer test takes the LLRs of lane l from slots 12l to 12l + 4m - 1 of
 ``in_llr``, in the order of the interface chapter, and drives the other

@@ -12,7 +12,7 @@ module dm_pack_case #(
   localparam int WORD_LLRS = 12 * LANES;
   localparam int UNITS = 3 * LANES;
   localparam int PILOTS_MAX = LANES / 16;
-  localparam int WORDS_MAX = 6000;
+  localparam int RANDOM_SUPERFRAMES = 60;
   localparam int LATENCY_MAX = 16;
   // the fills just above an empty word need about 48 words of the sparsest payload at 32 lanes
   localparam int PAYLOAD_MAX = (LANES / 4 > 16) ? LANES / 4 + 8 : 56;
@@ -200,6 +200,34 @@ module dm_pack_case #(
     return mask;
   endfunction
 
+  function automatic logic [LANES-1:0] counted_mask(int pilots);
+    logic [LANES-1:0] mask = '1;
+    while ($countones(~mask) < pilots) mask[$urandom_range(LANES-1)] = 1'b0;
+    return mask;
+  endfunction
+
+  // a superframe whose payload ends on the first fill level not yet reached:
+  // n words with P pilots in all end on n*S*m - P*m units, modulo a word
+  function automatic bit plan_directed();
+    int units;
+    for (int f = 0; f < 3; f++) begin
+      units = bits_per_dim(2'(f));
+      for (int level = 0; level < UNITS; level += units)
+        if (fill_seen[f][level] == 0)
+          for (int words = 1; words <= 4 * UNITS; words++)
+            for (int pilots = 0; pilots <= words * PILOTS_MAX; pilots++)
+              if ((words * LANES * units - pilots * units - level) % UNITS == 0) begin
+                plan_word(1'b1, 2'(f), TRAINING);
+                plan_word(1'b0, 2'(f), TRAINING);
+                for (int k = 0; k < words; k++)
+                  plan_word(1'b0, 2'(f), COUNTED, pilots / words + ((k < pilots % words) ? 1 : 0));
+                superframes++;
+                return 1;
+              end
+    end
+    return 0;
+  endfunction
+
   function automatic bit covered();
     for (int f = 0; f < 3; f++)
       for (int u = 0; u < UNITS; u += bits_per_dim(2'(f)))
@@ -214,12 +242,14 @@ module dm_pack_case #(
     bit sof;
     logic [1:0] format;
     int payload;
+    int pilots;
   } step_t;
 
   localparam int TRAINING = 0;
   localparam int STEERED = 1;
   localparam int FULL = 2;
   localparam int NOISE = 3;
+  localparam int COUNTED = 4;
 
   // the clocks still to run, and the enable and reset they hold
   step_t plan[$];
@@ -227,7 +257,8 @@ module dm_pack_case #(
   bit plan_reset;
   int superframes;
 
-  function automatic void plan_clock(bit valid, bit sof, logic [1:0] format, int payload);
+  function automatic void plan_clock(bit valid, bit sof, logic [1:0] format, int payload,
+                                     int pilots = 0);
     step_t step;
     step.reset = plan_reset;
     step.enable = plan_enable;
@@ -235,6 +266,7 @@ module dm_pack_case #(
     step.sof = sof;
     step.format = format;
     step.payload = payload;
+    step.pilots = pilots;
     plan.push_back(step);
   endfunction
 
@@ -243,8 +275,8 @@ module dm_pack_case #(
   endfunction
 
   // a word, sometimes followed by idle clocks
-  function automatic void plan_word(bit sof, logic [1:0] format, int payload);
-    plan_clock(1'b1, sof, format, payload);
+  function automatic void plan_word(bit sof, logic [1:0] format, int payload, int pilots = 0);
+    plan_clock(1'b1, sof, format, payload, pilots);
     if ($urandom_range(4) == 0) plan_idle($urandom_range(2, 1));
   endfunction
 
@@ -267,10 +299,15 @@ module dm_pack_case #(
         plan_idle(4);
         break;
       end
+      // words offered in reset, a start among them, must not start the packer
       if (k == cut && event_kind == 2) begin
         plan_reset = 1'b1;
-        plan_idle(3);
+        plan_clock(1'b1, 1'b1, format, TRAINING);
+        plan_clock(1'b1, 1'b0, format, FULL);
+        plan_clock(1'b1, 1'b0, format, FULL);
+        plan_idle(1);
         plan_reset = 1'b0;
+        for (int word = 0; word < 4; word++) plan_word(1'b0, format, FULL);
         plan_idle(4);
         break;
       end
@@ -322,6 +359,7 @@ module dm_pack_case #(
     case (step.payload)
       TRAINING: in_payload = '0;
       STEERED: in_payload = payload_mask(step.format);
+      COUNTED: in_payload = counted_mask(step.pilots);
       FULL: in_payload = '1;
       default: in_payload = LANES'($urandom);
     endcase
@@ -374,8 +412,8 @@ module dm_pack_case #(
     plan_start();
     ending = 0;
 
-    // random superframes until every fill level of every format was reached,
-    // then the start that ends the last one
+    // random superframes, then one for each fill level not yet reached, then
+    // the start that ends the last one
     while (plan.size() > 0) begin
       apply(plan.pop_front());
       clock++;
@@ -384,8 +422,8 @@ module dm_pack_case #(
       #1;
       check_output();
       if (plan.size() == 0 && !ending) begin
-        if ((!covered() || superframes < 20) && words_in < WORDS_MAX) plan_random();
-        else begin
+        if (superframes < RANDOM_SUPERFRAMES) plan_random();
+        else if (!plan_directed()) begin
           plan_word(1'b1, 2'd0, TRAINING);
           plan_idle(LATENCY_MAX + 2);
           ending = 1;
