@@ -360,8 +360,8 @@ Verification
        the same number of clocks after the input word that completes it.
        Words that are in flight when the enable falls or the reset comes may
        be lost.
-     - Pass (``make unit T=dm_pack_large``), 936 words at 128 lanes and
-       808 at 32 lanes, each 3 clocks after its input word. Every fill level
+     - Pass (``make unit T=dm_pack_large``), 1,033 words at 128 lanes and
+       410 at 32 lanes, each 3 clocks after its input word. Every fill level
        is reached, 384, 192 and 128 for QPSK, 16QAM and 64QAM at 128 lanes
        and 96, 48 and 32 at 32 lanes.
 

@@ -14,8 +14,7 @@ module dm_pack_case #(
   localparam int PILOTS_MAX = LANES / 16;
   localparam int RANDOM_SUPERFRAMES = 60;
   localparam int LATENCY_MAX = 16;
-  // the fills just above an empty word need about 48 words of the sparsest payload at 32 lanes
-  localparam int PAYLOAD_MAX = (LANES / 4 > 16) ? LANES / 4 + 8 : 56;
+  localparam int PAYLOAD_MAX = LANES / 4 + 8;
 
   logic rst_n;
   logic enable;
@@ -89,7 +88,7 @@ module dm_pack_case #(
   endfunction
 
   function automatic void model_clock();
-    int units;
+    int per_symbol;
     int fill;
     if (!rst_n || !enable) begin
       if (running || hold.size() > 0) dropped++;
@@ -108,10 +107,11 @@ module dm_pack_case #(
       return;
     end
     if (!running) return;
-    units = bits_per_dim(in_format);
+    per_symbol = bits_per_dim(in_format);
     for (int lane = 0; lane < LANES; lane++)
       if (in_payload[lane])
-        for (int k = 0; k < 4 * units; k++) hold.push_back(in_llr[(12*lane+k)*LLR_W+:LLR_W]);
+        for (int k = 0; k < 4 * per_symbol; k++)
+          hold.push_back(in_llr[(12*lane+k)*LLR_W+:LLR_W]);
     if (hold.size() >= WORD_LLRS) emit(WORD_LLRS);
     fill = hold.size() / 4;
     fill_seen[in_format][fill]++;
@@ -152,7 +152,7 @@ module dm_pack_case #(
         if (latency < 0) latency = clock - word.clock;
         else if (clock - word.clock != latency) begin
           errors++;
-          $display("LANES=%0d clock %0d: word of clock %0d after %0d clocks, earlier ones after %0d",
+          $display("LANES=%0d clock %0d: word of clock %0d after %0d clocks, earlier after %0d",
                    LANES, clock, word.clock, clock - word.clock, latency);
         end
       end
@@ -186,13 +186,13 @@ module dm_pack_case #(
 
   // a payload word with up to LANES/16 pilots, steered to fill levels not yet seen
   function automatic logic [LANES-1:0] payload_mask(logic [1:0] format);
-    int units = bits_per_dim(format);
+    int per_symbol = bits_per_dim(format);
     int fill = hold.size() / 4;
     int choices[$];
     int pilots;
     logic [LANES-1:0] mask = '1;
     for (int p = 0; p <= PILOTS_MAX; p++)
-      if (fill_seen[format][(fill+(LANES-p)*units)%UNITS] == 0) choices.push_back(p);
+      if (fill_seen[format][(fill+(LANES-p)*per_symbol)%UNITS] == 0) choices.push_back(p);
     if (choices.size() > 0 && $urandom_range(3) != 0)
       pilots = choices[$urandom_range(choices.size() - 1)];
     else pilots = $urandom_range(PILOTS_MAX);
@@ -209,14 +209,14 @@ module dm_pack_case #(
   // a superframe whose payload ends on the first fill level not yet reached:
   // n words with P pilots in all end on n*S*m - P*m units, modulo a word
   function automatic bit plan_directed();
-    int units;
+    int per_symbol;
     for (int f = 0; f < 3; f++) begin
-      units = bits_per_dim(2'(f));
-      for (int level = 0; level < UNITS; level += units)
+      per_symbol = bits_per_dim(2'(f));
+      for (int level = 0; level < UNITS; level += per_symbol)
         if (fill_seen[f][level] == 0)
           for (int words = 1; words <= 4 * UNITS; words++)
             for (int pilots = 0; pilots <= words * PILOTS_MAX; pilots++)
-              if ((words * LANES * units - pilots * units - level) % UNITS == 0) begin
+              if ((words * LANES * per_symbol - pilots * per_symbol - level) % UNITS == 0) begin
                 plan_word(1'b1, 2'(f), TRAINING);
                 plan_word(1'b0, 2'(f), TRAINING);
                 for (int k = 0; k < words; k++)
@@ -384,8 +384,9 @@ module dm_pack_case #(
           if (fill_seen[f][u] == 0) $display("  fill of %0d LLRs never reached", 4 * u);
       end
     end
-    $display("LANES=%0d: %0d words in, %0d out, latency %0d, %0d flushes (%0d with llr_sof), %0d exact ends, %0d drops",
-             LANES, words_in, checks, latency, flushes, flush_firsts, exact_ends, dropped);
+    $display("LANES=%0d: %0d words in, %0d out, latency %0d", LANES, words_in, checks, latency);
+    $display("LANES=%0d: %0d flushes (%0d with llr_sof), %0d exact ends, %0d drops", LANES,
+             flushes, flush_firsts, exact_ends, dropped);
     if (flushes == 0 || flush_firsts == 0 || exact_ends == 0 || dropped == 0) errors++;
   endfunction
 
