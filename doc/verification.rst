@@ -4693,17 +4693,17 @@ tasks the packer test took six minutes to build.
 
    * - Test
      - Module
-     - Build and run with coverage, load average near 18
+     - Build and run with coverage, load average near 8
    * - ``fs_rot``
      - ``kb_fs_rot``, every delay from 0 to 2S (frame synchronizer chapter)
-     - 26 s
+     - 9 s
    * - ``dm_pack_large``
      - ``kb_dm_pack``, every fill level of every format (demapper chapter)
-     - 30 s
+     - 13 s
    * - ``cpr_window``
      - ``kb_cpr_window``, every window length from 4 to 32 (carrier phase
        recovery chapter)
-     - 61 s
+     - 20 s
 
 Mutants
 ^^^^^^^
