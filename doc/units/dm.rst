@@ -368,3 +368,10 @@ Verification
 The packer test takes the LLRs of lane l from slots 12l to 12l + 4m - 1 of
 ``in_llr``, in the order of the interface chapter, and drives the other
 slots of the lane with zero, as ``kb_dm_llr`` delivers them.
+
+The packer relies on the frame for the sparsest payload word. A copy of the
+test with up to S/16 + 1 pilot lanes in a payload word fails at both lane
+counts, because ``kb_dm_pack`` leaves out payload LLRs of such a word
+(payload on lanes 0 and 7 of a 32-lane word gives the LLRs of lane 0 only).
+A pilot spacing of at least 16 keeps every payload word within S/16 pilot
+lanes, and training words have no payload lane.
