@@ -371,9 +371,9 @@ it as the lane prefix, next-word and window-edge stages hold in the
 decision return table of the adaptation chapter (7 at 128 lanes, 6 at 32
 lanes). It takes ``score`` and ``window`` lane by lane, 32 slots to a lane,
 which is how ``kb_cpr_winner`` reads the window. The sums hold only for the
-register range of W. A copy of the test that starts at W = 1 fails there,
-because the register file refuses a BPS_WIN below 4 and the module does not
-handle it.
+register range of W. A copy of the test that starts at W = 1 fails at
+W = 1, which the module never sees, because the register file refuses a
+BPS_WIN below 4.
 
 Two bound checkers run in ``cpr_bps`` and ``cpr_slip``.
 ``kb_cpr_lock_checker`` rebuilds the 16-symbol lock blocks from the
