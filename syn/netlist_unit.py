@@ -9,7 +9,7 @@ from reset_x import cell_models
 HEADER = re.compile(r"^\s*module\s+(\w+)\s*(#\s*\((.*?)\))?\s*\((.*?)\)\s*;", re.M | re.S)
 PARAMETER = re.compile(r"parameter\s+(?:integer\s+|real\s+|\[[^\]]*\]\s*)?(\w+)\s*=\s*([^,]+?)\s*(?:,|$)",
                        re.S)
-PORT = re.compile(r"\b(input|output|inout)\s+(?:wire\s+|reg\s+)?(?:signed\s+)?(?:\[[^\]]*\]\s*)?(\w+)")
+PORT = re.compile(r"\b(input|output|inout)\s+(?:wire\s+|reg\s+)?(?:signed\s+)?(?:\[([^\]]*)\]\s*)?(\w+)")
 
 
 def file_list(path, seen=None):
@@ -39,7 +39,36 @@ def strip_comments(text):
     return re.sub(r"//[^\n]*", "", text)
 
 
-def shim(top, rtl_text, layout_params):
+def width(range_text, values):
+    if not range_text:
+        return 1
+    bounds = range_text.split(":")
+    if len(bounds) != 2 or not all(re.fullmatch(r"[\w\s+\-*/%()]+", bound) for bound in bounds):
+        sys.exit(f"cannot read the port range [{range_text}]")
+    try:
+        msb, lsb = (eval(re.sub(r"/", "//", bound), {"__builtins__": {}}, dict(values)) for bound in bounds)
+    except Exception:
+        sys.exit(f"cannot evaluate the port range [{range_text}]")
+    return abs(msb - lsb) + 1
+
+
+def slice_ports(ports, parameters, layout_params, name):
+    # a port whose width doubles with the slice count is cut per copy, one that keeps its width is shared
+    values = {}
+    for parameter, default in parameters:
+        values[parameter] = int(layout_params.get(parameter, default))
+    doubled = dict(values, **{name: 2 * values[name]})
+    cuts = {}
+    for direction, range_text, port in ports:
+        single, double = width(range_text, values), width(range_text, doubled)
+        if double == 2 * single:
+            cuts[port] = single
+        elif double != single or direction != "input":
+            sys.exit(f"port {port} is neither cut per {name} nor a shared input")
+    return values[name], cuts
+
+
+def shim(top, rtl_text, layout_params, slice_name=None):
     header = None
     for found in HEADER.finditer(strip_comments(rtl_text)):
         if found.group(1) == top:
@@ -49,7 +78,8 @@ def shim(top, rtl_text, layout_params):
     parameter_text = header.group(3) or ""
     port_text = header.group(4)
     parameters = PARAMETER.findall(parameter_text)
-    ports = [name for _, name in PORT.findall(port_text)]
+    port_fields = PORT.findall(port_text)
+    ports = [name for _, _, name in port_fields]
     if not ports:
         sys.exit(f"no ports parsed in the header of {top}")
     unknown = set(layout_params) - {name for name, _ in parameters}
@@ -65,10 +95,30 @@ def shim(top, rtl_text, layout_params):
     lines = [f"module {top}"]
     if parameters:
         lines.append(f"#({parameter_text})")
-    lines += [f"({port_text});", "  generate"]
+    lines += [f"({port_text});"]
+    if slice_name:
+        lines.append("  genvar copy;")
+    lines.append("  generate")
     lines.append(f"    if ({match or '1'}) begin : g_layout")
     lines.append(f"      {top}_layout u_layout (\n{connections}\n      );")
     lines.append(f"      initial $display(\"netlist in %m\");")
+
+    # A wider instance of a block whose lanes are independent is built from copies of
+    # the layout's slice, so that the unit test runs the routed netlist at its own size.
+    if slice_name:
+        if slice_name not in layout_params:
+            sys.exit(f"the layout of {top} does not set {slice_name}")
+        count, cuts = slice_ports(port_fields, parameters, layout_params, slice_name)
+        others = " && ".join(f"({name} == ({layout_params.get(name, default)}))"
+                             for name, default in parameters if name != slice_name)
+        condition = f"{slice_name} % {count} == 0" + (f" && {others}" if others else "")
+        sliced = ",\n".join(f"            .{name}({name}[copy*{cuts[name]}+:{cuts[name]}])" if name in cuts
+                            else f"            .{name}({name})" for name in ports)
+        lines.append(f"    end else if ({condition}) begin : g_slice")
+        lines.append(f"      for (copy = 0; copy < {slice_name} / {count}; copy = copy + 1) begin : g_copy")
+        lines.append(f"        {top}_layout u_layout (\n{sliced}\n        );")
+        lines.append("      end")
+        lines.append(f"      initial $display(\"netlist in %m, %0d copies\", {slice_name} / {count});")
     lines.append("    end else begin : g_rtl")
     if parameters:
         lines.append(f"      {top}_rtl #(\n{overrides}\n      ) u_rtl (\n{connections}\n      );")
@@ -87,9 +137,15 @@ def rename(text, old, new):
 
 def main():
     if len(sys.argv) < 5:
-        sys.exit("usage: netlist_unit.py NETLIST TOP TEST WORK_DIR [NAME=VALUE...]")
+        sys.exit("usage: netlist_unit.py NETLIST TOP TEST WORK_DIR [--slice=NAME] [NAME=VALUE...]")
     netlist, top, test, work = Path(sys.argv[1]), sys.argv[2], sys.argv[3], Path(sys.argv[4])
-    layout_params = dict(item.split("=", 1) for item in sys.argv[5:])
+    slice_name = None
+    layout_params = {}
+    for item in sys.argv[5:]:
+        if item.startswith("--slice="):
+            slice_name = item[len("--slice="):]
+        else:
+            layout_params.update([item.split("=", 1)])
     if not netlist.exists():
         sys.exit(f"{netlist} is missing")
     models = cell_models()
@@ -113,7 +169,7 @@ def main():
     rtl_text = Path(defining[0]).read_text()
     (work / f"{top}_rtl.v").write_text(rename(rtl_text, top, f"{top}_rtl"))
     (work / f"{top}_layout.v").write_text(rename(netlist.read_text(), top, f"{top}_layout"))
-    (work / f"{top}_shim.v").write_text(shim(top, rtl_text, layout_params))
+    (work / f"{top}_shim.v").write_text(shim(top, rtl_text, layout_params, slice_name))
     standins = [str(work / f"{top}_{kind}.v") for kind in ("rtl", "layout", "shim")]
     sources = [path for source in sources for path in (standins if source == defining[0] else [source])]
 
