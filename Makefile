@@ -134,7 +134,7 @@ SYN_TIMEOUT ?= 30m
 SYN_RUNS = $(abspath $(BUILD))/syn/runs
 PNR_BLOCKS ?= kb_ctl kb_cordic
 # the unit test that each routed block runs in Icarus, where one drives it
-PNR_TESTS ?= kb_cordic:cordic kb_ram_1r1w:ram kb_fft:fft kb_dm_llr:dm_llr
+PNR_TESTS ?= kb_ctl:regmap kb_cordic:cordic kb_ram_1r1w:ram kb_fft:fft kb_dm_llr:dm_llr
 # blocks whose lanes are independent, with the parameter that counts them; a wider
 # instance in the unit test is built from copies of the routed slice
 PNR_SLICES ?= kb_dm_llr:LANES
