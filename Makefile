@@ -135,9 +135,9 @@ SYN_RUNS = $(abspath $(BUILD))/syn/runs
 PNR_BLOCKS ?= kb_ctl kb_cordic
 # the unit test that each routed block runs in Icarus, where one drives it
 PNR_TESTS ?= kb_ctl:regmap kb_cordic:cordic kb_ram_1r1w:ram kb_fft:fft kb_dm_llr:dm_llr
-# blocks whose lanes are independent, with the parameter that counts them; a wider
-# instance in the unit test is built from copies of the routed slice
-PNR_SLICES ?= kb_dm_llr:LANES
+# blocks whose lanes are independent, with the parameter that counts them and the number of
+# copies of the routed slice that a wider instance in the unit test runs on its lowest lanes
+PNR_SLICES ?= kb_dm_llr:LANES:4
 
 # Each unit of the large build is synthesized and timed on its own, because the
 # whole receiver does not fit one run. A unit past the memory or time limit is
@@ -178,7 +178,7 @@ pnr:
 	  if [ -n "$$test" ]; then \
 	    top_params=$$($$flow -s PARAMS="$$params" print-VERILOG_TOP_PARAMS | \
 	      sed -n 's/^VERILOG_TOP_PARAMS: //p' | awk '{for (i = 1; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1)}'); \
-	    slice=$$(echo " $(PNR_SLICES) " | sed -n "s/.* $$design:\([A-Z0-9_]*\) .*/--slice=\1/p"); \
+	    slice=$$(echo " $(PNR_SLICES) " | sed -n "s/.* $$design:\([A-Z0-9_]*:[0-9]*\) .*/--slice=\1/p"); \
 	    $(PYTHON) syn/netlist_unit.py $$netlist $$design $$test $(BUILD)/netlist_unit/$$nickname \
 	      $$slice $$top_params || status=1; \
 	  fi; \

@@ -68,7 +68,7 @@ def slice_ports(ports, parameters, layout_params, name):
     return values[name], cuts
 
 
-def shim(top, rtl_text, layout_params, slice_name=None):
+def shim(top, rtl_text, layout_params, slice_name=None, copies=1):
     header = None
     for found in HEADER.finditer(strip_comments(rtl_text)):
         if found.group(1) == top:
@@ -103,22 +103,31 @@ def shim(top, rtl_text, layout_params, slice_name=None):
     lines.append(f"      {top}_layout u_layout (\n{connections}\n      );")
     lines.append(f"      initial $display(\"netlist in %m\");")
 
-    # A wider instance of a block whose lanes are independent is built from copies of
-    # the layout's slice, so that the unit test runs the routed netlist at its own size.
+    # A wider instance of a block whose lanes are independent takes copies of the
+    # layout's slice on its lowest lanes and the RTL on the rest. Icarus cannot hold
+    # a netlist copy on every lane of a large block, so the copy count is limited.
     if slice_name:
         if slice_name not in layout_params:
             sys.exit(f"the layout of {top} does not set {slice_name}")
         count, cuts = slice_ports(port_fields, parameters, layout_params, slice_name)
         others = " && ".join(f"({name} == ({layout_params.get(name, default)}))"
                              for name, default in parameters if name != slice_name)
-        condition = f"{slice_name} % {count} == 0" + (f" && {others}" if others else "")
+        condition = f"{slice_name} % {count} == 0 && {slice_name} / {count} >= {copies}"
+        condition += f" && {others}" if others else ""
         sliced = ",\n".join(f"            .{name}({name}[copy*{cuts[name]}+:{cuts[name]}])" if name in cuts
                             else f"            .{name}({name})" for name in ports)
+        rest = ",\n".join(f"            .{name}({name}[{slice_name}/{count}*{cuts[name]}-1:{copies * cuts[name]}])"
+                          if name in cuts else f"            .{name}({name})" for name in ports)
+        rest_overrides = ",\n".join(f"            .{name}({slice_name} - {copies * count})" if name == slice_name
+                                    else f"            .{name}({name})" for name, _ in parameters)
         lines.append(f"    end else if ({condition}) begin : g_slice")
-        lines.append(f"      for (copy = 0; copy < {slice_name} / {count}; copy = copy + 1) begin : g_copy")
+        lines.append(f"      for (copy = 0; copy < {copies}; copy = copy + 1) begin : g_copy")
         lines.append(f"        {top}_layout u_layout (\n{sliced}\n        );")
         lines.append("      end")
-        lines.append(f"      initial $display(\"netlist in %m, %0d copies\", {slice_name} / {count});")
+        lines.append(f"      if ({slice_name} / {count} > {copies}) begin : g_rest")
+        lines.append(f"        {top}_rtl #(\n{rest_overrides}\n        ) u_rtl (\n{rest}\n        );")
+        lines.append("      end")
+        lines.append(f"      initial $display(\"netlist in %m, {copies} of %0d slices\", {slice_name} / {count});")
     lines.append("    end else begin : g_rtl")
     if parameters:
         lines.append(f"      {top}_rtl #(\n{overrides}\n      ) u_rtl (\n{connections}\n      );")
@@ -137,13 +146,16 @@ def rename(text, old, new):
 
 def main():
     if len(sys.argv) < 5:
-        sys.exit("usage: netlist_unit.py NETLIST TOP TEST WORK_DIR [--slice=NAME] [NAME=VALUE...]")
+        sys.exit("usage: netlist_unit.py NETLIST TOP TEST WORK_DIR [--slice=NAME:COPIES] [NAME=VALUE...]")
     netlist, top, test, work = Path(sys.argv[1]), sys.argv[2], sys.argv[3], Path(sys.argv[4])
-    slice_name = None
+    slice_name, copies = None, 1
     layout_params = {}
     for item in sys.argv[5:]:
         if item.startswith("--slice="):
-            slice_name = item[len("--slice="):]
+            found = re.fullmatch(r"--slice=(\w+):(\d+)", item)
+            if not found:
+                sys.exit(f"cannot parse {item}, expected --slice=NAME:COPIES")
+            slice_name, copies = found.group(1), int(found.group(2))
         else:
             layout_params.update([item.split("=", 1)])
     if not netlist.exists():
@@ -169,7 +181,7 @@ def main():
     rtl_text = Path(defining[0]).read_text()
     (work / f"{top}_rtl.v").write_text(rename(rtl_text, top, f"{top}_rtl"))
     (work / f"{top}_layout.v").write_text(rename(netlist.read_text(), top, f"{top}_layout"))
-    (work / f"{top}_shim.v").write_text(shim(top, rtl_text, layout_params, slice_name))
+    (work / f"{top}_shim.v").write_text(shim(top, rtl_text, layout_params, slice_name, copies))
     standins = [str(work / f"{top}_{kind}.v") for kind in ("rtl", "layout", "shim")]
     sources = [path for source in sources for path in (standins if source == defining[0] else [source])]
 
