@@ -138,13 +138,23 @@ Features not built yet
   output known. The routed ``kb_fft`` and ``kb_ram_1r1w`` pass their unit
   tests in Icarus through ``make pnr``, and the routed ``kb_cmul`` passes its
   unit test by hand. Of ``kb_cordic`` only the synthesized netlist has run
-  its unit test (passed), because the routed netlist was not made again.
-  ``kb_dm_llr`` has 95,650 cells at 4 of its 32 lanes and has synthesis only,
-  because its small build is far past what one layout run can route. The
-  ``ctl`` unit test reads signals inside ``kb_ctl``, so no netlist of
-  ``kb_ctl`` can run it, and ``kb_ctl`` has no routed layout. The layout of
-  ``kb_fr_fine`` stopped out of memory in its detailed route, under a limit
-  of 5 GB, and has no routed figures.
+  its unit test (passed), because the detailed route that was to make the
+  netlist again was stopped when the machine ran short of memory.
+- ``kb_ctl`` (30,288 nets) and ``kb_fr_fine`` (30,568 nets) pass global
+  route but have no routed layout. Their detailed routes need 10 to 11 GB,
+  past the 8 GB of one layout run on the shared machine. ``kb_fr_fine``
+  stopped out of memory at 90 % of the first iteration (7.8 GB resident),
+  and both runs of ``kb_ctl`` were stopped in the first iteration when the
+  machine ran short of memory. Their netlists after global route leave
+  reset from X with every output known, and that of ``kb_ctl`` passes the
+  ``regmap`` unit test. The ``ctl`` unit test reads signals inside
+  ``kb_ctl``, so no netlist can run it. ``kb_fr_fine`` has no unit test of
+  its own.
+- ``kb_dm_llr`` has synthesis only. One lane (25,997 cells) stands for the
+  block as its replicated slice, and its synthesized netlist passes the
+  ``dm_llr`` unit test on four of the 32 lanes. Its layout was not run,
+  because it needs as much router memory as ``kb_ctl``. The 32-lane block
+  (about 830,000 cells) has neither a layout nor a synthesis figure.
 
 Weaknesses
 ----------

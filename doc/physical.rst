@@ -204,17 +204,50 @@ or 1. Any output with an X or Z bit fails the check. The read data of
 no reset clears.
 
 ``syn/netlist_unit.py`` then runs the unit test that ``PNR_TESTS`` names
-for the block (``cordic`` for ``kb_cordic``, ``fft`` for ``kb_fft`` and
-``ram`` for ``kb_ram_1r1w``) in Icarus, with the routed netlist in place of the RTL.
+for the block in Icarus, with the routed netlist in place of the RTL.
 The netlist has no parameters, so the script puts a module of the RTL name
 in front of it, with the RTL ports and parameters. An instance whose
 parameters equal those of the layout runs the netlist, and any other
 instance runs the RTL under a new name. Checkers are left out, because they
 are bound to signals inside the module. The test passes when its own
 verdict and check script pass and at least one instance ran the netlist.
-A unit testbench that reads signals inside the block, such as that of
-``ctl``, or that Icarus 13 cannot compile, such as that of ``cmul``, cannot
-run this way and is not listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Unit test
+     - Instance on the netlist
+   * - ``kb_ctl``
+     - ``regmap``
+     - the only instance, read and written through APB
+   * - ``kb_cordic``
+     - ``cordic``
+     - the rotation instance
+   * - ``kb_fft``
+     - ``fft``
+     - the 8-point engine
+   * - ``kb_ram_1r1w``
+     - ``ram``
+     - the 128 x 64 array
+   * - ``kb_dm_llr``
+     - ``dm_llr``
+     - four lanes of the 32-lane instance
+
+The ``ctl`` test reads signals inside ``kb_ctl``, so the netlist runs the
+``regmap`` test instead, which checks the reset value and write mask of
+every shadowed register against the C header through the ports alone.
+The ``cmul`` testbench does not compile in Icarus 13 and is not listed.
+
+A block whose lanes are independent can be routed as a slice of one lane.
+``PNR_SLICES`` names such a block with its lane parameter and a copy count
+(``kb_dm_llr:LANES:4``). An instance of the unit test with more lanes then
+takes that many copies of the routed slice on its lowest lanes and the RTL
+on the remaining lanes. A port is cut per copy when its width doubles with
+the lane parameter, and passed whole to every copy when its width does not
+change. Any other port fails the script. The copies are limited because
+Icarus 13 ran out of memory at 6 GB while compiling 32 copies of the
+26,000-cell slice of ``kb_dm_llr``.
 
 Small build layouts
 -------------------
@@ -228,8 +261,11 @@ figures use the parasitics extracted from the detailed route. The first
 detailed routes of ``kb_ctl`` and ``kb_cordic`` were started on a heavily
 loaded machine and stopped in their first iteration, with 906 to 1,955
 violations still open. ``kb_cordic``, ``kb_cmul``, the 8-point ``kb_fft``
-and ``kb_ram_1r1w`` with one register file macro were routed on the current
-tree and meet every check of ``make pnr``. ``kb_ctl`` has no routed layout.
+and ``kb_ram_1r1w`` with one register file macro were routed and meet every
+check of ``make pnr``. ``kb_ctl`` and ``kb_fr_fine`` pass global route,
+but each has about 30,000 nets, and their detailed routes need more memory
+than the 8 GB that one layout run may take on the shared machine (Router
+memory).
 
 .. list-table::
    :header-rows: 1
@@ -290,6 +326,17 @@ tree and meet every check of ``make pnr``. ``kb_ctl`` has no routed layout.
      - yes
      - 0
    * - ``kb_dm_llr``
+     - LANES = 1
+     - 25,997
+     - 2,939
+     - synthesis
+     - not run
+     - not run
+     - not run
+     - not run
+     - no
+     - not run
+   * - ``kb_dm_llr``
      - LANES = 4
      - 95,650
      - 10,834
@@ -346,24 +393,13 @@ tree and meet every check of ``make pnr``. ``kb_ctl`` has no routed layout.
      - not run
    * - ``kb_ctl``
      - S = 32
-     - 16,401
-     - 2,534
-     - floorplan
-     - 560.2
-     - 65.5
-     - 1,230.2
-     - 24.3
-     - no
-     - not run
-   * - ``kb_ctl``
-     - S = 32
-     - 16,401
-     - 2,534
+     - 26,758
+     - 3,968
      - global route
-     - 1,110.0
-     - 0.6
-     - 1,446.0
-     - 19.9
+     - 378.7
+     - not reported
+     - not reported
+     - 19.6
      - not finished
      - not finished
    * - ``kb_fr_fine``
@@ -390,30 +426,43 @@ tree and meet every check of ``make pnr``. ``kb_ctl`` has no routed layout.
      - not run
 
 Every path of these units meets 2,604 ps at the slow corner with at least
-452 ps to spare. At floorplan the worst path in ``kb_cmul`` runs from the
-``a_re`` port through the partial products into the product register. In ``kb_cordic``
-it is a pair of micro-rotations within one stage. In ``kb_ctl`` it is the
-reset synchronizer output ``core_rst_n``, which drives 744 flops and the
-output port. Straight after synthesis, before the flow buffers that net,
-``kb_ctl`` shows -1,725 ps setup and -2,130 ps recovery on it. Its worst
-data path (``u_seq.step_timer_q``) has 1,050 ps of slack. In ``kb_fft`` the
-worst path runs from ``in_data`` through the first butterfly stage into its
-saturation flag. After clock tree synthesis the hold margin of both routed
-blocks is small at the slow corner (0.6 ps in ``kb_ctl`` and 1.0 ps in
-``kb_cordic``). On the extracted layout of ``kb_cordic`` it is 44.2 ps.
+378 ps to spare. At floorplan the worst path in ``kb_cmul`` runs from the
+``a_re`` port through the partial products into the product register. In
+``kb_cordic`` it is a pair of micro-rotations within one stage. In
+``kb_fft`` the worst path runs from ``in_data`` through the first butterfly
+stage into its saturation flag. After clock tree synthesis the hold margin
+of ``kb_cordic`` is small at the slow corner (1.0 ps), and on its extracted
+layout it is 44.2 ps.
+
+``kb_ctl`` was placed by ``make pnr PNR_BLOCKS=kb_ctl`` with 30,346
+instances and 30,288 nets at 44 % utilization (4,319 um^2) and passed
+global route without overflow. Its worst setup path at global route starts
+at the ``tr_tone`` port, with the port's input delay, and ends in the
+quotient register of the blind scan (``u_seq.u_scan.fit_div_q``). The
+worst hold path is a reset synchronizer output into a crossing register at
+the fast corner. The detailed route was stopped twice in its first
+iteration, both times when the machine as a whole ran short of memory
+(Router memory). The netlist
+after global route was written from the flow's database with
+``write_verilog`` and run by hand with ``syn/reset_x.py`` and
+``syn/netlist_unit.py``. It leaves reset from X with all 57 outputs known
+and passes the ``regmap`` unit test (23 registers, 348 header names). A
+copy of that netlist with ``prdata[3]`` driven from ``prdata[2]`` fails the
+same test with 12 errors.
 
 The ``kb_fr_fine`` run (``make pnr PNR_BLOCKS=kb_fr_fine``) placed 30,067
-instances at 42 % utilization (3,489 um^2) and passed global route. Its
-detailed route ran under a virtual memory limit of 5 GB, because the machine
-is shared, and stopped out of memory after 17 minutes in its first
-iteration, at a resident peak of 4.7 GB. The block therefore has no routed
-layout, no extracted timing and no Icarus run of its netlist. Its global
-route figures are those of the flow's own report, which gives the worst
-setup slack at the slow corner only. The worst setup path starts at the
-``neg_x`` port and ends in ``err_im``, the sign turn of the inverted
+instances and 30,568 nets at 42 % utilization (3,489 um^2) and passed
+global route. Its detailed route stopped out of memory twice in its first
+iteration. Under a limit of 5 GB it stopped after 17 minutes at a resident
+peak of 4.7 GB. Under 8 GB it reached 90 % of the iteration in 9 minutes,
+at 7.3 GB with 3,182 violations open, and stopped at a resident peak of
+7.8 GB. The block therefore has no routed layout and no extracted timing.
+Its global route figures are those of the flow's own report, which gives
+the worst setup slack at the slow corner only. The worst setup path starts
+at the ``neg_x`` port and ends in ``err_im``, the sign turn of the inverted
 polarization into the pilot error sum, as at the large build. No unit test
-drives ``kb_fr_fine`` alone, so its netlist has no test to pass beyond the
-Icarus run.
+drives ``kb_fr_fine`` alone. The netlist after global route, written as for
+``kb_ctl``, leaves reset from X with all 3 outputs known.
 
 The routed ``kb_cordic`` was made by ``make pnr PNR_BLOCKS=kb_cordic
 SYN_CORES=4`` and gives this layout report:
@@ -577,12 +626,64 @@ with 19,984 rotations and a largest error of 1.189 LSB (0.332 LSB rms), in
 6 minutes. The routed netlist has not been made again, so the test has not
 run on it.
 
-``kb_dm_llr`` cannot be routed at the small build. At 4 lanes
+``kb_dm_llr`` cannot be routed whole at the small build. At 4 lanes
 (``make pnr PNR_BLOCKS=kb_dm_llr:LANES=4``) synthesis gives 95,650 cells,
 among them 7,492 majority and 16,017 XNOR cells of the two multipliers of
-each of the 16 dimensions (the level scale and the gain). Scaled by the
-lane count, the 32 lanes of the small build come to about 765,000 cells,
-and a single lane to about 24,000. The run was stopped in its floorplan.
+each of the 16 dimensions (the level scale and the gain). That run was
+stopped in its floorplan. Every lane of the block works on its own symbols
+with the shared format, gain and level scale, so one lane
+(``kb_dm_llr:LANES=1``) stands for the block as its replicated slice. It
+synthesizes to 25,997 cells and 2,939 um^2, and the 32 lanes of the small
+build therefore come to about 830,000 cells. The synthesized slice
+(``1_2_yosys.v``) leaves reset from X with its output known and passes the
+``dm_llr`` unit test with ``syn/netlist_unit.py`` as ``make pnr`` calls it,
+on four of the 32 lanes beside the RTL on the rest, in 13 minutes at a
+resident peak of 1.0 GB. The slice has no layout (Router memory), and the
+32-lane block has neither a layout nor a synthesis figure.
+
+Router memory
+~~~~~~~~~~~~~
+
+The detailed router's memory grows with the net count. The routed blocks
+took 2.8 GB for the 7,720 nets of ``kb_cmul``, 5.2 GB for the 16,053 nets
+of the 8-point ``kb_fft`` and 5.4 GB for the 14,929 nets of ``kb_cordic``,
+0.32 to 0.36 MB per net. ``kb_ctl`` and ``kb_fr_fine`` each have about
+30,000 nets and so need 10 to 11 GB, past the 8 GB that one layout run may
+take on the shared machine. The one-lane slice of ``kb_dm_llr`` has nearly
+as many cells as ``kb_ctl`` (25,997 against 26,758 at synthesis). A fixed
+``malloc`` threshold (``MALLOC_MMAP_THRESHOLD_``) did not lower the growth.
+Both runs of ``kb_ctl`` held 3.5 GB at 10 % of the first iteration.
+
+The detailed routes of this round ended as below. Where the machine as a
+whole ran short of memory, its guard stopped the largest process, which
+was the router.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Nets
+     - End
+     - Resident peak
+   * - ``kb_ctl``
+     - 30,288
+     - stopped by the machine's guard at 20 % of the first iteration
+     - 7.2 GB
+   * - ``kb_ctl``, with ``MALLOC_MMAP_THRESHOLD_`` set
+     - 30,288
+     - stopped by the machine's guard at 10 % of the first iteration
+     - 5.5 GB
+   * - ``kb_fr_fine``
+     - 30,568
+     - out of memory at the 8 GB limit, at 90 % of the first iteration
+     - 7.8 GB
+   * - ``kb_cordic``
+     - 14,929
+     - stopped by the machine's guard in the third iteration
+     - 4.8 GB
+
+These blocks need a layout run of about 12 GB, which the shared machine
+does not give one run.
 
 Large build synthesis
 ---------------------
@@ -1769,12 +1870,12 @@ Blocks not run
      - Not run. The first three each contain 512-point transforms, and the
        64-point transform alone did not finish. ``kb_ic``, ``kb_tr`` and
        ``kb_fs``, which are smaller, reached the memory limit.
-   * - Layout of ``kb_ctl``
-     - Not routed. Its first detailed route stopped in the first iteration
-       on a loaded machine, and it has not been run again on the current
-       tree.
+   * - Layouts of ``kb_ctl``, ``kb_fr_fine`` and the one-lane slice of
+       ``kb_dm_llr``
+     - Not routed. The detailed route of a block of 30,000 nets needs more
+       than the 8 GB of one layout run (Router memory).
    * - Layouts of ``kb_ic``, ``kb_tr``, ``kb_cd``, ``kb_eq``, ``kb_ea``,
        ``kb_fs``, ``kb_fr``, ``kb_cpr`` and ``kb_dm``
      - Not run yet. Their layouts at the small build, and the Icarus run of
        the routed netlist from X, are still to be done. Of ``kb_fr`` only
-       ``kb_fr_fine`` was started, and it stopped in the detailed route.
+       ``kb_fr_fine`` was started, and of ``kb_dm`` only ``kb_dm_llr``.

@@ -102,16 +102,21 @@ The whole receiver is far past 40,000 cells. Layouts therefore run block by
 block at the small build, and `make synth` takes the large build through
 synthesis one unit at a time. Arrays over 4,096 bits are mapped by
 `kb_ram_1r1w` to the ASAP7 register file macros, whose simulation models are
-listed in `rtl/macros.f`. These blocks have a routed layout at the small
-build: `kb_cordic`, `kb_cmul`, an 8-point `kb_fft` (butterfly stages and a
-twiddle stage) and `kb_ram_1r1w` holding one 128 x 64 register file macro.
-`kb_ctl`, `kb_fr_fine` and a 16-point `kb_fft` reached floorplan or global
-route only. `kb_dm_llr` has synthesis only, at 4 lanes,
-because it is far past what one layout run can route. Every other unit has
-synthesis only, one unit at a time at the large build (`make synth`). The
-whole receiver has neither a layout nor a synthesis at either build. It is
-far past 40,000 cells, its synthesis at the large build exceeds the memory
-of one run, and at the small build it has not been run. The results, and
+listed in `rtl/macros.f`.
+
+These blocks have a routed layout at the small build: `kb_cordic`, `kb_cmul`,
+an 8-point `kb_fft` (butterfly stages and a twiddle stage) and `kb_ram_1r1w`
+holding one 128 x 64 register file macro. `kb_ctl` and `kb_fr_fine` reached
+global route only. Each has about 30,000 nets, and their detailed routes ran
+out of the 8 GB that one layout run may take on the shared build machine.
+`kb_dm_llr` has synthesis only, of one lane (25,997 cells) and of 4 lanes.
+Its 32 lanes at the small build come to about 830,000 cells, far past what
+one layout run can route, and have neither a layout nor a synthesis figure.
+A 16-point `kb_fft` reached floorplan. Every other unit has synthesis only,
+one unit at a time at the large build (`make synth`). The whole receiver has
+neither a layout nor a synthesis at either build. It is far past 40,000
+cells, its synthesis at the large build exceeds the memory of one run, and
+at the small build it has not been run. The results, and
 the runs that have not finished, are in `doc/physical.rst`.
 
 A unit test or top-level test listed in `dv/known_failures.txt` still runs
