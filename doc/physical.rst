@@ -462,7 +462,13 @@ the worst setup slack at the slow corner only. The worst setup path starts
 at the ``neg_x`` port and ends in ``err_im``, the sign turn of the inverted
 polarization into the pilot error sum, as at the large build. No unit test
 drives ``kb_fr_fine`` alone. The netlist after global route, written as for
-``kb_ctl``, leaves reset from X with all 3 outputs known.
+``kb_ctl``, leaves reset from X with all 3 outputs known. The ``fr_acq``
+test drives ``kb_fr_fine`` inside ``kb_fr``, and was run by hand with that
+netlist in place of ``kb_fr_fine`` through ``syn/netlist_unit.py``. In 40
+minutes 58 of its 96 trials ran, none of them failing, and the run was then
+stopped at its time limit, so the test gave no verdict. ``make pnr`` does
+not run this test, because the whole of it would take over an hour in
+Icarus.
 
 The routed ``kb_cordic`` was made by ``make pnr PNR_BLOCKS=kb_cordic
 SYN_CORES=4`` and gives this layout report:
