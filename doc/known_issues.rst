@@ -150,11 +150,12 @@ Features not built yet
   ``regmap`` unit test. The ``ctl`` unit test reads signals inside
   ``kb_ctl``, so no netlist can run it. ``kb_fr_fine`` has no unit test of
   its own.
-- ``kb_dm_llr`` has synthesis only. One lane (25,997 cells) stands for the
-  block as its replicated slice, and its synthesized netlist passes the
-  ``dm_llr`` unit test on four of the 32 lanes. Its layout was not run,
-  because it needs as much router memory as ``kb_ctl``. The 32-lane block
-  (about 830,000 cells) has neither a layout nor a synthesis figure.
+- ``kb_dm_llr`` has no routed layout. One lane (25,997 cells) stands for
+  the block as its replicated slice. It passes global route (25,078 nets),
+  and its synthesized netlist passes the ``dm_llr`` unit test on four of
+  the 32 lanes. Its detailed route was not run, because at 25,078 nets it
+  needs 8 to 9 GB. The 32-lane block (about 830,000 cells) has neither a
+  layout nor a synthesis figure.
 
 Weaknesses
 ----------

@@ -262,10 +262,10 @@ detailed routes of ``kb_ctl`` and ``kb_cordic`` were started on a heavily
 loaded machine and stopped in their first iteration, with 906 to 1,955
 violations still open. ``kb_cordic``, ``kb_cmul``, the 8-point ``kb_fft``
 and ``kb_ram_1r1w`` with one register file macro were routed and meet every
-check of ``make pnr``. ``kb_ctl`` and ``kb_fr_fine`` pass global route,
-but each has about 30,000 nets, and their detailed routes need more memory
-than the 8 GB that one layout run may take on the shared machine (Router
-memory).
+check of ``make pnr``. ``kb_ctl``, ``kb_fr_fine`` and the one-lane slice of
+``kb_dm_llr`` pass global route, but each has 25,000 to 31,000 nets, and
+their detailed routes need more memory than the 8 GB that one layout run
+may take on the shared machine (Router memory).
 
 .. list-table::
    :header-rows: 1
@@ -329,12 +329,12 @@ memory).
      - LANES = 1
      - 25,997
      - 2,939
-     - synthesis
+     - global route
+     - 87.1
+     - 47.0
+     - not reported
+     - not reported
      - not run
-     - not run
-     - not run
-     - not run
-     - no
      - not run
    * - ``kb_dm_llr``
      - LANES = 4
@@ -644,8 +644,17 @@ build therefore come to about 830,000 cells. The synthesized slice
 (``1_2_yosys.v``) leaves reset from X with its output known and passes the
 ``dm_llr`` unit test with ``syn/netlist_unit.py`` as ``make pnr`` calls it,
 on four of the 32 lanes beside the RTL on the rest, in 13 minutes at a
-resident peak of 1.0 GB. The slice has no layout (Router memory), and the
-32-lane block has neither a layout nor a synthesis figure.
+resident peak of 1.0 GB.
+
+The slice was taken through global route by the flow's ``grt`` target with
+the settings that ``make pnr PNR_BLOCKS=kb_dm_llr:LANES=1`` passes. It
+placed 24,913 cells with 25,078 nets at 40 % utilization (2,913 um^2), and
+global route met timing without overflow. The worst setup path starts at
+the ``in_format`` port, with the port's input delay, and ends in the level
+register ``llr_s2_t`` through the level scale multiplier, with 87.1 ps to
+spare. The worst hold path runs from the same port into ``llr_s2_format``
+at the slow corner. Its detailed route was not run (Router memory), and
+the 32-lane block has neither a layout nor a synthesis figure.
 
 Router memory
 ~~~~~~~~~~~~~
@@ -655,8 +664,8 @@ took 2.8 GB for the 7,720 nets of ``kb_cmul``, 5.2 GB for the 16,053 nets
 of the 8-point ``kb_fft`` and 5.4 GB for the 14,929 nets of ``kb_cordic``,
 0.32 to 0.36 MB per net. ``kb_ctl`` and ``kb_fr_fine`` each have about
 30,000 nets and so need 10 to 11 GB, past the 8 GB that one layout run may
-take on the shared machine. The one-lane slice of ``kb_dm_llr`` has nearly
-as many cells as ``kb_ctl`` (25,997 against 26,758 at synthesis). A fixed
+take on the shared machine. The one-lane slice of ``kb_dm_llr`` has 25,078
+nets and so needs 8 to 9 GB. A fixed
 ``malloc`` threshold (``MALLOC_MMAP_THRESHOLD_``) did not lower the growth.
 Both runs of ``kb_ctl`` held 3.5 GB at 10 % of the first iteration.
 
@@ -1878,8 +1887,8 @@ Blocks not run
        ``kb_fs``, which are smaller, reached the memory limit.
    * - Layouts of ``kb_ctl``, ``kb_fr_fine`` and the one-lane slice of
        ``kb_dm_llr``
-     - Not routed. The detailed route of a block of 30,000 nets needs more
-       than the 8 GB of one layout run (Router memory).
+     - Not routed. The detailed route of a block of 25,000 to 31,000 nets
+       needs more than the 8 GB of one layout run (Router memory).
    * - Layouts of ``kb_ic``, ``kb_tr``, ``kb_cd``, ``kb_eq``, ``kb_ea``,
        ``kb_fs``, ``kb_fr``, ``kb_cpr`` and ``kb_dm``
      - Not run yet. Their layouts at the small build, and the Icarus run of

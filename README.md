@@ -106,12 +106,13 @@ listed in `rtl/macros.f`.
 
 These blocks have a routed layout at the small build: `kb_cordic`, `kb_cmul`,
 an 8-point `kb_fft` (butterfly stages and a twiddle stage) and `kb_ram_1r1w`
-holding one 128 x 64 register file macro. `kb_ctl` and `kb_fr_fine` reached
-global route only. Each has about 30,000 nets, and their detailed routes ran
-out of the 8 GB that one layout run may take on the shared build machine.
-`kb_dm_llr` has synthesis only, of one lane (25,997 cells) and of 4 lanes.
-Its 32 lanes at the small build come to about 830,000 cells, far past what
-one layout run can route, and have neither a layout nor a synthesis figure.
+holding one 128 x 64 register file macro. `kb_ctl`, `kb_fr_fine` and one
+lane of `kb_dm_llr` reached global route only. Each has 25,000 to 31,000
+nets, and their detailed routes need more than the 8 GB that one layout run
+may take on the shared build machine. The one lane stands for `kb_dm_llr`,
+whose lanes are independent. Its 32 lanes at the small build come to about
+830,000 cells, far past what one layout run can route, and have neither a
+layout nor a synthesis figure.
 A 16-point `kb_fft` reached floorplan. Every other unit has synthesis only,
 one unit at a time at the large build (`make synth`). The whole receiver has
 neither a layout nor a synthesis at either build. It is far past 40,000
