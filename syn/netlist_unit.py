@@ -39,16 +39,23 @@ def strip_comments(text):
     return re.sub(r"//[^\n]*", "", text)
 
 
+def evaluate(text, values):
+    # integer expressions of parameters only, as in the port ranges of the RTL
+    if not re.fullmatch(r"[\w\s+\-*/%()]+", text):
+        sys.exit(f"cannot read the expression {text}")
+    try:
+        return int(eval(text.replace("/", "//"), {"__builtins__": {}}, dict(values)))
+    except Exception:
+        sys.exit(f"cannot evaluate the expression {text}")
+
+
 def width(range_text, values):
     if not range_text:
         return 1
     bounds = range_text.split(":")
-    if len(bounds) != 2 or not all(re.fullmatch(r"[\w\s+\-*/%()]+", bound) for bound in bounds):
+    if len(bounds) != 2:
         sys.exit(f"cannot read the port range [{range_text}]")
-    try:
-        msb, lsb = (eval(re.sub(r"/", "//", bound), {"__builtins__": {}}, dict(values)) for bound in bounds)
-    except Exception:
-        sys.exit(f"cannot evaluate the port range [{range_text}]")
+    msb, lsb = (evaluate(bound, values) for bound in bounds)
     return abs(msb - lsb) + 1
 
 
@@ -56,7 +63,7 @@ def slice_ports(ports, parameters, layout_params, name):
     # a port whose width doubles with the slice count is cut per copy, one that keeps its width is shared
     values = {}
     for parameter, default in parameters:
-        values[parameter] = int(layout_params.get(parameter, default))
+        values[parameter] = evaluate(layout_params.get(parameter, default), values)
     doubled = dict(values, **{name: 2 * values[name]})
     cuts = {}
     for direction, range_text, port in ports:
