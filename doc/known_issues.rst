@@ -152,8 +152,8 @@ Features not built yet
   its own.
 - ``kb_dm_llr`` has no routed layout. One lane (25,997 cells) stands for
   the block as its replicated slice. It passes global route (25,078 nets),
-  and its synthesized netlist passes the ``dm_llr`` unit test on four of
-  the 32 lanes. Its detailed route was not run, because at 25,078 nets it
+  and its netlists after synthesis and after global route pass the
+  ``dm_llr`` unit test on four of the 32 lanes. Its detailed route was not run, because at 25,078 nets it
   needs 8 to 9 GB. The 32-lane block (about 830,000 cells) has neither a
   layout nor a synthesis figure.
 

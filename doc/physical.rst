@@ -653,8 +653,11 @@ global route met timing without overflow. The worst setup path starts at
 the ``in_format`` port, with the port's input delay, and ends in the level
 register ``llr_s2_t`` through the level scale multiplier, with 87.1 ps to
 spare. The worst hold path runs from the same port into ``llr_s2_format``
-at the slow corner. Its detailed route was not run (Router memory), and
-the 32-lane block has neither a layout nor a synthesis figure.
+at the slow corner. The netlist after global route, written as for
+``kb_ctl``, leaves reset from X with its output known and passes the
+``dm_llr`` unit test on four lanes, as the synthesized slice did, in 6
+minutes. Its detailed route was not run (Router memory), and the 32-lane
+block has neither a layout nor a synthesis figure.
 
 Router memory
 ~~~~~~~~~~~~~

@@ -186,7 +186,7 @@ unless stated.
 | Layout of `kb_cmul` (16 x 16 bits), extracted | every net routed, no router DRC or antenna violation, setup and hold +452.4 and +111.1 ps (slow), +1,208.9 and +58.4 ps (fast), routed netlist leaves reset from X with every output known and passes the `cmul` unit test in Icarus (run by hand) | `make pnr PNR_BLOCKS=kb_cmul` |
 | Layout of `kb_fr_fine`, small build | global route met, setup +696.2 ps (slow), hold +47.4 ps (slow) and +32.2 ps (fast), netlist after global route leaves reset from X with every output known, detailed route out of memory at the 8 GB limit of a layout run (missed) | `make pnr PNR_BLOCKS=kb_fr_fine`, then `syn/reset_x.py` by hand on the netlist after global route |
 | Layout of `kb_ctl`, small build | global route met, setup +378.7 ps (slow), hold +19.6 ps (fast), netlist after global route leaves reset from X with every output known and passes the `regmap` unit test in Icarus, detailed route stopped twice when the machine ran short of memory (missed) | `make pnr PNR_BLOCKS=kb_ctl`, then `syn/reset_x.py` and `syn/netlist_unit.py` by hand on the netlist after global route |
-| One lane of `kb_dm_llr`, small build, synthesized | 25,997 cells, netlist leaves reset from X with its output known and passes the `dm_llr` unit test in Icarus on four of the 32 lanes, no layout | `make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk DESIGN=kb_dm_llr PARAMS=LANES=1 synth`, then `syn/reset_x.py` and `syn/netlist_unit.py` by hand |
+| One lane of `kb_dm_llr`, small build | global route met, 25,078 nets, setup +87.1 ps (slow), hold +47.0 ps, netlists after synthesis and after global route leave reset from X with the output known and pass the `dm_llr` unit test in Icarus on four of the 32 lanes, detailed route not run (missed) | the flow's `grt` target with the settings of `make pnr PNR_BLOCKS=kb_dm_llr:LANES=1`, then `syn/reset_x.py` and `syn/netlist_unit.py` by hand |
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine`, the pipelined `kb_dm_snr` (+949 ps), `kb_ea_sing` (+537 ps), `kb_ea_pmd` (+756 ps), `kb_ctl_seq` (+326 ps), `kb_tr_loop` (+473 ps), the first 256-point butterfly (+1,220 ps), `kb_fr_nco` (+772 ps) and `kb_ea_dd` with its address counters copied per group of macros (+559 ps, -7,195 ps before) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
 | Cold-start acquisition at 9 dB, reset values | tracking after 218,720 symbols, BER 3.2e-3 against a bound of 6.0e-3, MON_SNR 8.77 dB, LLR scale 0.1 % from the decoder model | `make -C dv/tb run` (`acq_qpsk`) |
 | Acquisition target, 16 trials not used for tuning, reset values (reciprocal table and TR_ACQ gains) | 16 of 16 acquire, worst 356,000 and median 265,920 symbols, BER 2.4e-3 to 3.9e-3 against 6.0e-3, timing step 1,743 to 3,619 clocks against its budget of 7,488 (closed-loop model on the same trials: 16 of 16, worst 316,224, median 267,072). With 20 trials, as `long` runs it, 20 of 20, worst 356,000 and median 268,064 | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, the same with `EXTRA=+trials=20`, `make -C dv/model run CASES=acq_target` |
