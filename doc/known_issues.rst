@@ -135,11 +135,9 @@ Features not built yet
 - ``make pnr`` on every block but ``kb_cordic``, ``kb_cmul``, the 8-point
   ``kb_fft`` and ``kb_ram_1r1w`` with one register file macro, which are
   routed. Their routed netlists leave reset from X with every control
-  output known. The routed ``kb_fft`` and ``kb_ram_1r1w`` pass their unit
-  tests in Icarus through ``make pnr``, and the routed ``kb_cmul`` passes its
-  unit test by hand. Of ``kb_cordic`` only the synthesized netlist has run
-  its unit test (passed), because the detailed route that was to make the
-  netlist again was stopped when the machine ran short of memory.
+  output known. The routed ``kb_cordic``, ``kb_fft`` and ``kb_ram_1r1w``
+  pass their unit tests in Icarus through ``make pnr``, and the routed
+  ``kb_cmul`` passes its unit test by hand.
 - ``kb_ctl`` (30,288 nets) and ``kb_fr_fine`` (30,568 nets) pass global
   route but have no routed layout. Their detailed routes need 10 to 11 GB,
   past the 8 GB of one layout run on the shared machine. ``kb_fr_fine``

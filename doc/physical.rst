@@ -470,8 +470,9 @@ stopped at its time limit, so the test gave no verdict. ``make pnr`` does
 not run this test, because the whole of it would take over an hour in
 Icarus.
 
-The routed ``kb_cordic`` was made by ``make pnr PNR_BLOCKS=kb_cordic
-SYN_CORES=4`` and gives this layout report:
+The routed ``kb_cordic`` was made by ``make pnr PNR_BLOCKS=kb_cordic``
+with ``SYN_CORES`` = 2, which passes, and gives this layout report. An
+earlier run with ``SYN_CORES`` = 4 gave the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -494,8 +495,10 @@ SYN_CORES=4`` and gives this layout report:
      - 1,529.4 ps and 30.5 ps
    * - Routed netlist from X through reset in Icarus
      - 4 of 4 outputs known
-   * - Wall time and peak memory
-     - 41 minutes, 5.4 GB (detailed route)
+   * - ``cordic`` unit test on the routed netlist in Icarus
+     - pass, 19,984 rotations, largest error 1.189 LSB (0.332 LSB rms)
+   * - Detailed route time and peak memory
+     - 15 minutes, 4.8 GB (5.4 GB with four threads)
 
 Its worst setup path runs from the last micro-rotation register
 (``g_iter[17].g_reg.x_q``) into the gain product ``cordic_mul_x``, and its
@@ -623,14 +626,10 @@ and the twiddle pass registers follow within 1 ps. The ``fft`` unit test
 drives an 8-point forward engine beside its 64 and 128-point engines, and
 the routed netlist stands in for that engine alone.
 
-The ``cordic`` unit test was run in Icarus on the synthesized netlist of
-``kb_cordic`` (``1_2_yosys.v`` of ``make -f $FLOW_HOME/Makefile
-DESIGN_CONFIG=syn/config.mk DESIGN=kb_cordic synth``), with
-``syn/netlist_unit.py`` as ``make pnr`` calls it. The netlist stood in for
-the rotation instance and the RTL for the vectoring instance. It passed
-with 19,984 rotations and a largest error of 1.189 LSB (0.332 LSB rms), in
-6 minutes. The routed netlist has not been made again, so the test has not
-run on it.
+The ``cordic`` unit test drives a rotation and a vectoring instance, and
+the routed netlist stands in for the rotation instance. Its figures equal
+those of the RTL and of the synthesized netlist, which passed the same test
+earlier.
 
 ``kb_dm_llr`` cannot be routed whole at the small build. At 4 lanes
 (``make pnr PNR_BLOCKS=kb_dm_llr:LANES=4``) synthesis gives 95,650 cells,
@@ -664,8 +663,9 @@ Router memory
 
 The detailed router's memory grows with the net count. The routed blocks
 took 2.8 GB for the 7,720 nets of ``kb_cmul``, 5.2 GB for the 16,053 nets
-of the 8-point ``kb_fft`` and 5.4 GB for the 14,929 nets of ``kb_cordic``,
-0.32 to 0.36 MB per net. ``kb_ctl`` and ``kb_fr_fine`` each have about
+of the 8-point ``kb_fft`` and 4.8 GB for the 14,929 nets of ``kb_cordic``
+with two threads each, 0.32 to 0.36 MB per net. ``kb_cordic`` took 5.4 GB
+with four threads. ``kb_ctl`` and ``kb_fr_fine`` each have about
 30,000 nets and so need 10 to 11 GB, past the 8 GB that one layout run may
 take on the shared machine. The one-lane slice of ``kb_dm_llr`` has 25,078
 nets and so needs 8 to 9 GB. A fixed
@@ -698,6 +698,14 @@ was the router.
    * - ``kb_cordic``
      - 14,929
      - stopped by the machine's guard in the third iteration
+     - 4.8 GB
+   * - ``kb_cordic``
+     - 14,929
+     - stopped by the machine's guard in the second iteration
+     - 4.6 GB
+   * - ``kb_cordic``
+     - 14,929
+     - routed, 0 violations after five iterations, in 15 minutes
      - 4.8 GB
 
 These blocks need a layout run of about 12 GB, which the shared machine

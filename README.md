@@ -180,7 +180,7 @@ unless stated.
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
 | Structural checks of the large build, one unit at a time within 10 GB | 7 of 10 units pass (`kb_cd`, `kb_ctl`, `kb_eq`, `kb_fr`, `kb_fs`, `kb_ic`, `kb_tr`) and so does the connection run of the top, made by hand. `kb_cpr`, `kb_ea` and `kb_dm` stop at the memory limit (fails) | `make elab-large ELAB_JOBS=1` |
 | Large build, cold start in DP-QPSK at 20 dB: 1 T DGD, 1 GHz and 10 ppm without dispersion and at 5,000 ps/nm, and rung e (random SOP, 2 T DGD, 5,000 ps/nm, 20 ppm, 2 GHz) | tracking after 9,383, 8,444 and 9,248 clocks (1,201,024, 1,080,832 and 1,183,744 symbols), no bit error in 184,512 bits each and no pilot error, every unit comparison passes, MON_CD 5,000 ps/nm | `make -C dv/tb large` (`large_qpsk`, `large_qpsk_cd`, `large_ladder_e`) |
-| Layout of `kb_cordic`, small build, extracted | every net routed, no router DRC or antenna violation, setup and hold +862.9 and +44.2 ps (slow), +1,529.4 and +30.5 ps (fast), routed netlist leaves reset from X with every output known, synthesized netlist passes the `cordic` unit test in Icarus (the routed one was not run) | `make pnr PNR_BLOCKS=kb_cordic` |
+| Layout of `kb_cordic`, small build, extracted | every net routed, no router DRC or antenna violation, setup and hold +862.9 and +44.2 ps (slow), +1,529.4 and +30.5 ps (fast), routed netlist leaves reset from X with every output known and passes the `cordic` unit test in Icarus | `make pnr PNR_BLOCKS=kb_cordic` |
 | Layout of `kb_ram_1r1w` with one 128 x 64 register file macro, extracted | every net routed, no router DRC or antenna violation, setup and hold +1,500.7 and +58.8 ps (slow), +1,548.4 and +65.8 ps (fast), routed netlist passes the `ram` unit test in Icarus | `make pnr PNR_BLOCKS=kb_ram_1r1w:AW=7,DW=64 CORE_UTILIZATION=15` |
 | Layout of `kb_fft` at 8 points, extracted | every net routed, no router DRC or antenna violation, setup and hold +841.3 and +40.7 ps (slow), +1,391.3 and +23.1 ps (fast), routed netlist leaves reset from X with every output known and passes the `fft` unit test in Icarus | `make pnr PNR_BLOCKS=kb_fft NPTS=8` |
 | Layout of `kb_cmul` (16 x 16 bits), extracted | every net routed, no router DRC or antenna violation, setup and hold +452.4 and +111.1 ps (slow), +1,208.9 and +58.4 ps (fast), routed netlist leaves reset from X with every output known and passes the `cmul` unit test in Icarus (run by hand) | `make pnr PNR_BLOCKS=kb_cmul` |
