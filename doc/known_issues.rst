@@ -139,8 +139,9 @@ Features not built yet
   pass their unit tests in Icarus through ``make pnr``, and the routed
   ``kb_cmul`` passes its unit test by hand.
 - ``kb_ctl`` (30,288 nets) and ``kb_fr_fine`` (30,568 nets) pass global
-  route but have no routed layout. Their detailed routes need 10 to 11 GB,
-  past the 8 GB of one layout run on the shared machine. ``kb_fr_fine``
+  route but have no routed layout. By the memory per net of the routed
+  blocks, their detailed routes need 10 to 11 GB, past the 8 GB of one
+  layout run on the shared machine. ``kb_fr_fine``
   stopped out of memory at 90 % of the first iteration (7.8 GB resident),
   and both runs of ``kb_ctl`` were stopped in the first iteration when the
   machine ran short of memory. Their netlists after global route leave

@@ -666,9 +666,9 @@ took 2.8 GB for the 7,720 nets of ``kb_cmul``, 5.2 GB for the 16,053 nets
 of the 8-point ``kb_fft`` and 4.8 GB for the 14,929 nets of ``kb_cordic``
 with two threads each, 0.32 to 0.36 MB per net. ``kb_cordic`` took 5.4 GB
 with four threads. ``kb_ctl`` and ``kb_fr_fine`` each have about
-30,000 nets and so need 10 to 11 GB, past the 8 GB that one layout run may
+30,000 nets and so are expected to need 10 to 11 GB, past the 8 GB that one layout run may
 take on the shared machine. The one-lane slice of ``kb_dm_llr`` has 25,078
-nets and so needs 8 to 9 GB. A fixed
+nets and so is expected to need 8 to 9 GB. A fixed
 ``malloc`` threshold (``MALLOC_MMAP_THRESHOLD_``) did not lower the growth.
 Both runs of ``kb_ctl`` held 3.5 GB at 10 % of the first iteration.
 
