@@ -27,7 +27,7 @@ endif
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(DESIGN)
-export DESIGN_NICKNAME = $(DESIGN)_$(BLOCK_SIZE)
+export DESIGN_NICKNAME = $(DESIGN)_$(BLOCK_SIZE)$(if $(strip $(BLACK_BOX_MODULES)),_own)
 export WORK_HOME ?= $(REPO)/build/syn
 
 export VERILOG_FILES = $(shell grep -v '^\s*\#' $(REPO)/rtl/kb_rx.f | grep '\.v$$' | sed 's|^|$(REPO)/|')
@@ -39,6 +39,12 @@ export SYNTH_ARGS = -noabc
 # the large build unrolls loops of 4,096 lanes and more, past the frontend's default of 4,000
 export SYNTH_SLANG_ARGS = --unroll-limit 100000
 export ADDER_MAP_FILE =
+
+# own logic of a block, with the modules of BLACK_BOX_MODULES emptied
+export BLACK_BOX_MODULES ?=
+ifneq ($(strip $(BLACK_BOX_MODULES)),)
+  export SYNTH_CANONICALIZE_TCL = $(REPO)/syn/black_box.tcl
+endif
 
 # both corners, slow one for setup and fast one for hold
 export CORNER = WC

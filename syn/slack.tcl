@@ -122,6 +122,31 @@ if {[llength [all_outputs]] > 0} {
     }
   }
 }
+# Paths into a module of BLACK_BOX_MODULES end at its box input registers. The
+# latest arrival there is printed, to be added to the port to register time of
+# the module from its own run.
+if {[info exists ::env(BLACK_BOX_MODULES)] && [string trim $::env(BLACK_BOX_MODULES)] ne ""} {
+  set found 0
+  foreach path_end [find_timing_paths -path_delay max -corner WC -group_path_count 100000 \
+      -endpoint_path_count 1 -sort_by_slack] {
+    set pins [[$path_end path] pins]
+    set end [get_full_name [lindex $pins 0]]
+    if {[string match "*box_in_*" $end] && !($pre_place && [is_reset_launch $path_end])} {
+      set start [lindex $pins end]
+      if {[llength $pins] > 1 && [regexp {^p?clk$} [get_full_name $start]]} {
+        set start [lindex $pins end-1]
+      }
+      puts [format "box input arrival WC max %.1f %s %s" \
+        [expr {[$path_end data_arrival_time] * 1e12}] [get_full_name $start] $end]
+      set found 1
+      break
+    }
+  }
+  if {!$found} {
+    puts "no path ends at a box input"
+    set failed 1
+  }
+}
 if {[info exists ::env(SLACK_PREFIXES)]} {
   set ends [find_timing_paths -path_delay max -corner WC -group_path_count 100000 \
     -endpoint_path_count 1 -sort_by_slack]

@@ -36,22 +36,27 @@ def failure_reason(code, seconds, log_text, peak):
     return f"flow failed with exit code {code}{detail}"
 
 
-def read_stat(reports, design):
+def read_stat(reports, design, own):
     path = reports / "synth_stat.txt"
     if not path.exists():
         raise MissingSection(f"{path} is missing")
     text = path.read_text()
 
-    # top module block
-    block = re.search(rf"^=== {re.escape(design)} ===$(.*?)(?=^=== |\Z)", text, re.M | re.S)
+    # top module block, or with kept hierarchy the total over it, except for
+    # an own logic run, whose submodules are boxes
+    name = design
+    if not own and re.search(r"^=== design hierarchy ===$", text, re.M):
+        name = "design hierarchy"
+    block = re.search(rf"^=== {re.escape(name)} ===$(.*?)(?=^=== |\Z)", text, re.M | re.S)
     if not block:
-        raise MissingSection(f"no statistics block for {design} in {path.name}")
+        raise MissingSection(f"no statistics block for {name} in {path.name}")
     cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", block.group(1), re.M)
     if not cells:
-        raise MissingSection(f"no cell count for {design} in {path.name}")
-    area = re.search(rf"Chip area for (?:top )?module '\\{re.escape(design)}': ([0-9.]+)", text)
+        raise MissingSection(f"no cell count for {name} in {path.name}")
+    area = re.search(rf"Chip area for {'top ' if name != design else ''}module '\\{re.escape(design)}': ([0-9.]+)",
+                     block.group(1))
     if not area:
-        raise MissingSection(f"no chip area for {design} in {path.name}")
+        raise MissingSection(f"no chip area for {name} in {path.name}")
     return int(cells.group(1)), float(area.group(1))
 
 
@@ -82,6 +87,12 @@ def read_slack(runs, nickname):
     slacks["input"] = float(edge.group(1)) if edge else None
     edge = re.search(r"^output arrival WC max (-?[0-9.]+)$", text, re.M)
     slacks["output"] = float(edge.group(1)) if edge else None
+
+    # latest arrival at the inputs of the emptied modules of an own logic run
+    box = re.search(r"^box input arrival WC max (-?[0-9.]+) (\S+) (\S+)$", text, re.M)
+    if nickname.endswith("_own") and not box:
+        raise MissingSection(f"no black box input arrival in {runs / (nickname + '.slack.log')}")
+    slacks["box"] = (float(box.group(1)), box.group(2), box.group(3)) if box else None
     return slacks
 
 
@@ -194,7 +205,7 @@ def main():
                 rows.append((nickname,) + ("-",) * 9 + (str(seconds), peak, "not finished, " + reason, "-"))
                 problems += 1
                 continue
-            cells, area = read_stat(reports, design)
+            cells, area = read_stat(reports, design, nickname.endswith("_own"))
             slacks = read_slack(runs, nickname)
         except MissingSection as missing:
             rows.append((nickname,) + ("-",) * 11 + (f"report incomplete, {missing}", "-"))
@@ -209,7 +220,11 @@ def main():
                     + tuple(f"{slacks[key]:.1f}" for key in CHECKS)
                     + optional
                     + (str(seconds), peak_memory(logs, runs, nickname),
-                       "negative slack" if negative else "met", " to ".join(slacks["path"])))
+                       ("negative slack" if negative else "met")
+                       + ("" if slacks["box"] is None
+                          else f", box input arrival {slacks['box'][0]:.1f} from {slacks['box'][1]}"
+                          f" to {slacks['box'][2]}"),
+                       " to ".join(slacks["path"])))
 
     widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header))]
     lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip()
