@@ -123,22 +123,32 @@ if {[llength [all_outputs]] > 0} {
   }
 }
 # Paths into a module of BLACK_BOX_MODULES end at its box input registers. The
-# latest arrival there is printed, to be added to the port to register time of
-# the module from its own run.
+# latest arrival there is printed, over all paths and over the paths launched
+# at a register, to be added to the port to register time of the module from
+# its own run. A path from an input port carries the full input delay.
 if {[info exists ::env(BLACK_BOX_MODULES)] && [string trim $::env(BLACK_BOX_MODULES)] ne ""} {
   set found 0
   foreach path_end [find_timing_paths -path_delay max -corner WC -group_path_count 100000 \
       -endpoint_path_count 1 -sort_by_slack] {
     set pins [[$path_end path] pins]
     set end [get_full_name [lindex $pins 0]]
-    if {[string match "*box_in_*" $end] && !($pre_place && [is_reset_launch $path_end])} {
-      set start [lindex $pins end]
-      if {[llength $pins] > 1 && [regexp {^p?clk$} [get_full_name $start]]} {
-        set start [lindex $pins end-1]
-      }
-      puts [format "box input arrival WC max %.1f %s %s" \
-        [expr {[$path_end data_arrival_time] * 1e12}] [get_full_name $start] $end]
+    if {![string match "*box_in_*" $end] || ($pre_place && [is_reset_launch $path_end])} {
+      continue
+    }
+    set start [lindex $pins end]
+    set from_port [expr {[llength $pins] == 1 || ![regexp {^p?clk$} [get_full_name $start]]}]
+    if {!$from_port} {
+      set start [lindex $pins end-1]
+    }
+    set arrival [expr {[$path_end data_arrival_time] * 1e12}]
+    if {$found == 0} {
+      puts [format "box input arrival WC max %.1f %s %s" $arrival [get_full_name $start] $end]
       set found 1
+    }
+    if {!$from_port} {
+      puts [format "box input arrival from a register WC max %.1f %s %s" $arrival \
+        [get_full_name $start] $end]
+      set found 2
       break
     }
   }

@@ -93,6 +93,8 @@ def read_slack(runs, nickname):
     if nickname.endswith("_own") and not box:
         raise MissingSection(f"no black box input arrival in {runs / (nickname + '.slack.log')}")
     slacks["box"] = (float(box.group(1)), box.group(2), box.group(3)) if box else None
+    box = re.search(r"^box input arrival from a register WC max (-?[0-9.]+) (\S+) (\S+)$", text, re.M)
+    slacks["box_register"] = (float(box.group(1)), box.group(2), box.group(3)) if box else None
     return slacks
 
 
@@ -223,7 +225,10 @@ def main():
                        ("negative slack" if negative else "met")
                        + ("" if slacks["box"] is None
                           else f", box input arrival {slacks['box'][0]:.1f} from {slacks['box'][1]}"
-                          f" to {slacks['box'][2]}"),
+                          f" to {slacks['box'][2]}")
+                       + ("" if slacks["box_register"] is None or slacks["box_register"] == slacks["box"]
+                          else f", from a register {slacks['box_register'][0]:.1f} from"
+                          f" {slacks['box_register'][1]} to {slacks['box_register'][2]}"),
                        " to ".join(slacks["path"])))
 
     widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header))]
