@@ -31,6 +31,7 @@ foreach module $boxes {
   set inputs {}
   set outputs {}
   set out_width 0
+  set in_width 0
   set clock 0
   foreach {all width direction port} [regexp -all -inline -line \
       {^\s*wire (?:width (\d+) )?(?:upto )?(?:signed )?(input|output|inout) \d+ \\(\S+)$} $ports] {
@@ -49,6 +50,7 @@ foreach module $boxes {
       } else {
         append declarations "  reg \[[expr {$width - 1}]:0\] box_in_$port;\n"
         lappend inputs $port
+        incr in_width $width
       }
     }
   }
@@ -61,13 +63,14 @@ foreach module $boxes {
   # every output bit takes one input register and the parity of all of them
   set flat "{[join [lmap port $inputs {string cat box_in_$port}] {, }]}"
   append text "module \\$module ([join $names {, }]);\n$declarations"
-  append text "  wire \[[expr {$out_width - 1}]:0\] box_spread = {$out_width {$flat}};\n"
+  set copies [expr {($out_width + $in_width - 1) / $in_width}]
+  append text "  wire \[[expr {$copies * $in_width - 1}]:0\] box_spread = {$copies {$flat}};\n"
   append text "  wire box_parity = ^$flat;\n"
   append text "  always @(posedge clk) begin\n"
   foreach port $inputs {
     append text "    box_in_$port <= $port;\n"
   }
-  append text "    {[join $outputs {, }]} <= box_spread ^ {$out_width {box_parity}};\n"
+  append text "    {[join $outputs {, }]} <= box_spread\[[expr {$out_width - 1}]:0\] ^ {$out_width {box_parity}};\n"
   append text "  end\nendmodule\n"
 }
 
