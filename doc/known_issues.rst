@@ -102,7 +102,7 @@ Missed targets
    * - Timing loop within 32 clocks at the large build
      - The small build measures 30 clocks (``tr_delay``, ``make -C dv/tb run``). The large build sums to 35 clocks from the unit latencies. The phase margin at the largest gain is 37 degrees there, against 44 degrees at the small build.
    * - 384 MHz at the large build
-     - Not shown. ``make synth`` met 2,604 ps on ``kb_ctl``, ``kb_ic_dc``, ``kb_ic_sum``, ``kb_fr_fine``, the pipelined ``kb_dm_snr`` (+949 ps, -3,049 ps before), ``kb_ea_sing``, ``kb_ea_pmd``, ``kb_ctl_seq`` with ``kb_ctl_scan``, ``kb_tr_loop``, the first butterfly of the 256-point error transform, ``kb_fr_nco`` (+772 ps), ``kb_ea_dd`` (+559 ps, -7,195 ps before its address counters were copied per group of macros), and on the submodules ``kb_fs_track``, ``kb_fs_frame``, ``kb_ic_lagrange``, ``kb_cpr_winner``, ``kb_cpr_unwrap`` (+368 ps), ``kb_ea_err``, ``kb_cd_coef``, ``kb_cpr_angles``, ``kb_cpr_dd``, ``kb_cpr_turn`` and the three ``kb_cmul`` sizes of ``kb_fr_est``, ``kb_eq_bfly`` and ``kb_cd_mult``. ``kb_dm``, ``kb_ic``, ``kb_tr``, ``kb_fs``, ``kb_fr``, ``kb_fs_corr``, ``kb_cpr_window``, ``kb_ea_pow``, ``kb_ic_deskew``, ``kb_tr_detector`` and ``kb_tr_farrow`` reached a memory limit, ``kb_dm_llr`` was killed when the machine ran short of memory, and ``kb_fs_rot``, ``kb_fs_inv`` and ``kb_dm_pack`` the time limit. The own logic of ``kb_fr_est`` synthesizes since its wide shift became a lane multiplexer, but the stock flow cannot time a unit with black-boxed submodules. ``kb_cd``, ``kb_eq``, ``kb_ea``, ``kb_cpr`` and the 512-point transform were not run as units. The physical design chapter lists what was not run and a proposed fix for each unfinished structure.
+     - Not shown. ``make synth`` met 2,604 ps on ``kb_ctl``, ``kb_ic_dc``, ``kb_ic_sum``, ``kb_fr_fine``, the pipelined ``kb_dm_snr`` (+949 ps, -3,049 ps before), ``kb_ea_sing``, ``kb_ea_pmd``, ``kb_ctl_seq`` with ``kb_ctl_scan``, ``kb_tr_loop``, the first butterfly of the 256-point error transform, ``kb_fr_nco`` (+772 ps), ``kb_ea_dd`` (+559 ps, -7,195 ps before its address counters were copied per group of macros), and on the submodules ``kb_fs_track``, ``kb_fs_frame``, ``kb_ic_lagrange``, ``kb_cpr_winner``, ``kb_cpr_unwrap`` (+368 ps), ``kb_ea_err``, ``kb_cd_coef``, ``kb_cpr_angles``, ``kb_cpr_dd``, ``kb_cpr_turn``, ``kb_fr_phasor``, ``kb_fr_recip``, ``kb_fs_lfsr`` and the five ``kb_cmul`` sizes of ``kb_fr_est``, ``kb_eq_bfly``, ``kb_cd_mult``, the lane derotators and the transform twiddles. With its products replaced by registered boxes (``BLACK_BOX_MODULES``), the own logic of ``kb_fr_est`` meets 2,604 ps (+867 ps), and its partner path meets across the product boundary with 533 ps when launched from the ``fr_z`` registers of ``kb_fr``, as does the own logic of the 512-point twiddle stage after the second butterfly. ``kb_dm``, ``kb_ic``, ``kb_tr``, ``kb_fs``, ``kb_fr``, ``kb_fs_corr``, ``kb_cpr_window``, ``kb_ea_pow``, ``kb_ic_deskew`` (also with the hierarchy kept), ``kb_tr_detector`` and ``kb_tr_farrow`` reached a memory limit, ``kb_dm_llr`` was killed when the machine ran short of memory, and ``kb_fs_rot``, ``kb_fs_inv`` and ``kb_dm_pack`` the time limit. ``kb_cd``, ``kb_eq``, ``kb_ea``, ``kb_cpr`` and the 512-point transform were not run as units. The 512-point butterfly stages, ``kb_cd_block``, ``kb_eq_fold``, the own logic of ``kb_eq_ifft``, and the own logic of ``kb_fr``, ``kb_tr``, ``kb_ic``, ``kb_cd`` and ``kb_eq`` were queued for the shared synthesis slots and did not start this round, and neither did the second attempts on ``kb_tr_detector`` and ``kb_tr_farrow`` with more memory. The physical design chapter lists what was not run and a proposed fix for each unfinished structure.
    * - Unit tests within 90 seconds of build and run
      - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` reuse the compiled models of ``ea_cma`` and ``cpr_bps``. ``make unit-tests JOBS=4`` took 1,325 s on a loaded machine.
    * - Every cover point of the test plan hit

@@ -151,7 +151,10 @@ An entry of ``PNR_BLOCKS`` takes settings in the same form, for example
 ``kb_ram_1r1w:AW=7,DW=64``. A block without settings gets
 ``SYMS_PER_CLK`` = 32, or the sizes that ``syn/config.mk`` gives it.
 
-A module without settings gets ``SYMS_PER_CLK`` = ``SYNTH_SYMS``. Every
+A module without settings gets ``SYMS_PER_CLK`` = ``SYNTH_SYMS``. With
+``BLACK_BOX_MODULES`` set to a list of module names, every clocked instance
+of those modules is replaced by a registered box, so that the entry times
+only its own logic (Own logic with black boxes). Every
 synthesis and every timing run is held under a virtual memory limit of
 ``SYN_MEMORY_KB`` (8,000,000 kB) and is stopped after ``SYN_TIMEOUT`` (30
 minutes), because the machine is shared with other builds. The peak memory
@@ -921,6 +924,7 @@ two at a time under a memory limit of 5.5 GB each::
    make synth SYNTH_UNITS="kb_cpr_winner:SUM_W=16 kb_cpr_unwrap:LANES=128,LOG2_LANES=7,POS_W=16,ANGLE_W=6" SYN_MEMORY_KB=5500000
    make synth SYNTH_UNITS="kb_ea_err:ERR_W=16,ERR_FRAC=11 kb_cd_coef" SYN_MEMORY_KB=5500000
    make synth SYNTH_UNITS="kb_cpr_angles:ANGLE_W=6,BPS_C_W=9,OUT_C_W=12,PH_W=16 kb_cpr_dd:SYM_W=12,PH_W=16 kb_cpr_turn:SYM_W=12" SYN_MEMORY_KB=5500000
+   make synth SYNTH_UNITS="kb_fr_phasor kb_cmul:A_W=12,B_W=14,P_W=12,SHIFT=12 kb_fr_recip kb_fs_lfsr:TAP=13,NBITS=256,NPAIRS=8 kb_cmul:A_W=16,B_W=16,P_W=16,SHIFT=15" SYN_MEMORY_KB=5500000 SYN_TIMEOUT=40m
 
 Every run uses the speed script. Input is the worst slack of a path from an
 input port, Output the latest arrival at an output port, and Peak the
@@ -1098,6 +1102,66 @@ equals the data figure.
      - 20
      - 0.3
      - ``value`` port to ``turned`` port
+   * - ``kb_fr_phasor``
+     - 3,726
+     - 444.3
+     - 1,203.5
+     - 75.0
+     - 1,527.6
+     - 37.2
+     - 1,203.5
+     - 98.0
+     - 29
+     - 0.3
+     - ``phase`` port to ``phasor_step_s1``
+   * - ``kb_cmul:A_W=12,B_W=14,P_W=12,SHIFT=12``
+     - 5,171
+     - 624.0
+     - 764.0
+     - 110.8
+     - 1,314.7
+     - 54.8
+     - 764.0
+     - 98.0
+     - 31
+     - 0.3
+     - ``a_im`` port to ``cmul_s1_ir``
+   * - ``kb_fr_recip``
+     - 395
+     - 53.9
+     - 1,443.9
+     - 79.6
+     - 1,645.3
+     - 37.3
+     - 1,443.9
+     - 103.7
+     - 13
+     - 0.3
+     - ``start`` port to ``recip``
+   * - ``kb_fs_lfsr:TAP=13,NBITS=256,NPAIRS=8``
+     - 516
+     - 63.0
+     - 525.0
+     - 277.6
+     - 793.7
+     - 269.4
+     - 525.0
+     - 1,297.8
+     - 15
+     - 0.3
+     - ``state`` port to ``state_after`` port
+   * - ``kb_cmul:A_W=16,B_W=16,P_W=16,SHIFT=15``
+     - 7,799
+     - 945.3
+     - 593.8
+     - 139.8
+     - 1,238.9
+     - 66.9
+     - 593.8
+     - 98.0
+     - 42
+     - 0.3
+     - ``a_re`` port to ``cmul_s1_ri``
 
 
 The three ``kb_cmul`` runs are the replicated complex products of the large
@@ -1112,6 +1176,17 @@ the last micro-rotation of its ``kb_cordic``, and ``kb_cpr_dd``, whose worst
 path runs between two micro-rotation registers. ``kb_cpr_angles`` and
 ``kb_cpr_turn`` have no register, and their worst paths run from port to
 port with the input delay and the output delay both counted.
+
+``kb_fr_phasor`` and the ``kb_cmul`` of 12 by 14 bits with a shift of 12
+make up the lane derotator of ``kb_fr``, which is not a module of its own.
+Each of the 128 lanes holds one phasor and two such products, and the sign
+turn of the phasor for an inverted polarization lies between them in
+``kb_fr``. The ``kb_cmul`` of 16 by 16 bits with a shift of 15 is the general
+product of ``kb_fft_twiddle`` at every transform size. Its factors are
+constants there, so the run with the factors on ports is pessimistic.
+``kb_fs_lfsr`` has no register, as in ``kb_fs_frame``, whose run already
+times it between the frame state registers. ``kb_fr_recip`` is the serial
+divider that forms the reciprocal of the lag.
 
 Registered boundaries
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1132,7 +1207,16 @@ slack.
    * - ``kb_cmul``, every size above
      - not registered, the partial products follow the ports
      - registered
-     - 1,026.5, 1,252.1 and 1,286.6
+     - 1,026.5, 1,252.1 and 1,286.6, then 1,058.8 (derotator) and 1,229.0
+       (twiddle)
+   * - ``kb_fr_phasor``
+     - not registered
+     - registered (98.0 ps)
+     - 619.3
+   * - ``kb_fr_recip``
+     - not registered
+     - registered (103.7 ps)
+     - 378.9
    * - ``kb_ic_lagrange``
      - not registered
      - registered (125.8 ps)
@@ -1165,9 +1249,10 @@ slack.
      - not registered
      - registered
      - 436.4
-   * - ``kb_cpr_angles``, ``kb_cpr_turn``
+   * - ``kb_cpr_angles``, ``kb_cpr_turn``, ``kb_fs_lfsr``
      - not registered
-     - not registered, 343.7 ps and 330.6 ps of logic from port to port
+     - not registered, 343.7 ps, 330.6 ps and 516.6 ps of logic from port
+       to port
      - none
 
 No input boundary of these submodules is registered, so a path from the
@@ -1178,7 +1263,8 @@ plus the port to register time above stays within 2,604 ps, as for the DD
 error path. For ``kb_fr_est`` the
 lane multiplexer and the sign turn of the partner must therefore arrive at
 the ``kb_cmul`` inputs within 2,604 - 1,026.5 = 1,577.5 ps less the setup
-time, and that arrival has not been measured.
+time. The own logic run of ``kb_fr_est`` measures that arrival (Own logic
+with black boxes).
 
 Own logic with black boxes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1186,8 +1272,7 @@ Own logic with black boxes
 The stock flow black-boxes a module named in ``SYNTH_BLACKBOXES``. Yosys
 then keeps every black-box instance with its parameter list, and the
 Verilog reader of OpenSTA stops on that list (``STA-0171``, syntax error)
-while the flow loads the netlist. No unit of the large build was therefore
-timed with its submodules as black boxes. The attempt was::
+while the flow loads the netlist. The attempt was::
 
    make synth SYNTH_UNITS=kb_fr_est SYNTH_BLACKBOXES=kb_cmul ABC_AREA=1 SYN_MEMORY_KB=5500000
 
@@ -1197,6 +1282,102 @@ multiplexer, the lane and group sums, the accumulator and the angle
 black-box products, in 593 s at a peak of 3.2 GB, and stopped in the flow's
 netlist read. The same command with the speed script was stopped by hand
 after 17 minutes in technology mapping.
+
+``make synth`` therefore takes its own list, ``BLACK_BOX_MODULES``, and
+leaves ``SYNTH_BLACKBOXES`` empty. ``syn/black_box.tcl`` runs in the
+canonicalize step of synthesis. It replaces each elaborated instance of a
+listed module that has a ``clk`` port by a box with the same ports, which
+registers every input bit and drives every output bit from a register. The
+box is kept as a level of hierarchy, so the netlist names it without
+parameters and OpenSTA reads it. A path into a box ends at a box input
+register (``box_in_`` and the port name), and a path out of it starts at a
+register, as at a registered boundary. A listed module without a ``clk``
+port is kept whole and synthesized with its parent. The entry's results go
+under the name of the module with the suffix ``_own``, and its cells and
+area are those of the module alone, without the boxes.
+
+``syn/slack.tcl`` prints the latest arrival at a box input register, at the
+slow corner, with its start and end. A path across the boundary meets the
+clock when that arrival plus the port to register time of the boxed module
+from its own run stays within 2,604 ps, as for the DD error path. Because
+the box registers count as endpoints and start points, the setup slacks of
+an own logic run include the paths into and out of the boxes with no logic
+inside them.
+
+The own logic runs below were made by these commands, each under a limit
+of 5.5 GB::
+
+   make synth SYNTH_UNITS=kb_fr_est BLACK_BOX_MODULES=kb_cmul ABC_AREA=1 SYN_MEMORY_KB=5500000 SYN_TIMEOUT=40m
+   make synth SYNTH_UNITS="kb_fft_twiddle:NPTS=512,W=16,TW_W=16,STAGE=1 kb_eq_ifft kb_cd_mult" BLACK_BOX_MODULES="kb_cmul kb_fft" SYN_MEMORY_KB=5500000 SYN_TIMEOUT=40m
+
+The ``kb_fr_est`` run uses the area script and the others the speed
+script. The columns are those of the bottom-up runs, and Box in is the
+latest arrival at a box input register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth`` entry
+     - Cells
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Input
+     - Output
+     - Box in
+     - Time (s)
+     - Peak
+     - Worst path
+   * - ``kb_fr_est``, area
+     - 277,214
+     - 31,104.0
+     - 867.2
+     - 67.2
+     - 1,370.4
+     - 30.8
+     - 867.2
+     - 92.9
+     - 1,728.1
+     - 408
+     - 3.2
+     - ``in_y`` port to the ``b_im`` box input of ``g_lane[13].u_prod_y``
+   * - ``kb_fft_twiddle:NPTS=512,W=16,TW_W=16,STAGE=1``
+     - 8,616
+     - 3,097.5
+     - 1,359.8
+     - 73.8
+     - 1,613.8
+     - 36.7
+     - 1,418.3
+     - 463.0
+     - 781.2
+     - 174
+     - 0.6
+     - ``sat`` box output of ``g_point[145].u_cmul`` to ``out_sat`` port
+
+In ``kb_fr_est`` the latest arrival at a product input is 1,728.1 ps. That
+path starts at the ``in_y`` port with its 781.2 ps of input delay, takes the
+partner from the current word through the nine levels of the lane
+multiplexer and the clear of a lane without partner, and ends after the
+negation of the partner's imaginary part at ``b_im`` of ``g_lane[13].u_prod_y``.
+Added to the 1,026.5 ps from port to register of that ``kb_cmul``, it comes
+to 2,754.6 ps, 150.6 ps past the clock, with the port's input delay
+counted. In ``kb_fr`` the ``in_x`` and ``in_y`` ports of ``kb_fr_est`` are
+driven straight from the registers ``fr_z_x`` and ``fr_z_y``. With the
+clock-to-output delay of a registered port (98.0 ps) in place of the input
+delay, the path comes to 1,728.1 - 781.2 + 98.0 + 1,026.5 = 2,071.4 ps and
+meets the clock with 532.6 ps to spare. The cell count is close to that of
+the earlier black-box synthesis (277,326 cells), and every path inside the
+own logic, among them the group sums, meets the clock with at least
+867.2 ps.
+
+In the twiddle stage every product takes its input straight from the
+``in_data`` port, so the box inputs arrive with the input delay alone, and
+the stage adds no logic ahead of its products. Its worst path is the
+saturation flag, an or over the flags of the 380 products and the trivial
+twiddles, into the ``out_sat`` port.
 
 A run that keeps the hierarchy instead (``SYNTH_HIERARCHICAL=1``), so that
 the products are mapped once and timed together with the multiplexer, was
@@ -1208,14 +1389,24 @@ the coarse synthesis, before technology mapping::
 Runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-These entries ran this round under a limit of 5.5 GB, by these commands::
+These entries ran this round under a limit of 5.5 GB, by these commands and
+by the second command of Own logic with black boxes::
 
    make synth SYNTH_UNITS="kb_ic_deskew kb_tr_farrow" SYN_MEMORY_KB=5500000 SYN_TIMEOUT=20m
    make synth SYNTH_UNITS="kb_tr_detector kb_dm_llr:LANES=128 kb_fs_rot:LANES=128,ELEM_W=24,SHIFT_W=9" SYN_MEMORY_KB=5500000 SYN_TIMEOUT=20m
    make synth SYNTH_UNITS="kb_dm_pack:LANES=128,LLR_W=8 kb_fs_inv:SYMS_PER_CLK=128,DELAY_W=9" SYN_MEMORY_KB=5500000
+   make synth SYNTH_UNITS=kb_ic_deskew SYNTH_HIERARCHICAL=1 SYN_MEMORY_KB=5500000 SYN_TIMEOUT=20m
 
 The time limit ends a run before ``time`` can record the peak of the
 mapper, so no peak is given for those runs.
+
+The second attempt on ``kb_ic_deskew`` keeps the hierarchy, so that the
+flow could map each Lagrange interpolator on its own. It stopped in the same
+step and at the same peak as the flat run. The slang frontend elaborates
+every instance as a module of its own (``kb_cmul$kb_fft_twiddle.g_point[5].g_multiply.u_cmul``
+in the twiddle run, for example), so no module is mapped once for all its
+instances, and the generic technology mapping holds every module in memory
+at once.
 
 .. list-table::
    :header-rows: 1
@@ -1228,6 +1419,27 @@ mapper, so no peak is given for those runs.
      - 410
      - 4.9
      - Memory limit reached in the generic technology mapping
+   * - ``kb_ic_deskew``, ``SYNTH_HIERARCHICAL=1``
+     - 218
+     - 4.9
+     - Memory limit reached in the generic technology mapping, as in the
+       flat run
+   * - ``kb_cd_mult``, own logic with ``kb_cmul`` as boxes
+     - 403
+     - 1.0
+     - Synthesized to 314 cells and 34.2 um^2 around its 1,024 boxes, but
+       not timed. The first timing update ran for 15 minutes without a
+       result and was stopped by hand. The module has 81,925 port bits,
+       more than the earlier ``kb_ea_sing``, whose first timing update also
+       stalled with 65,536
+   * - ``kb_eq_ifft``, own logic with ``kb_fft`` as a box
+     - 16
+     - 0.4
+     - Stopped in elaboration. The box of the 256-point ``kb_fft`` repeated
+       its 8,202 input bits once per output bit, a vector of 67,207,188
+       bits, past the frontend's limit of 16,777,216. ``syn/black_box.tcl``
+       now repeats them only as often as the outputs need, and the run was
+       queued again without getting a synthesis slot
    * - ``kb_tr_detector``
      - 199
      - 5.0
@@ -1265,7 +1477,9 @@ Coverage of the large build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The table lists, per unit, what has a timed figure at the large build in
-this chapter and what was not run this round.
+this chapter and what was not run this round. An entry marked "no synthesis
+slot" was queued for the machine's shared synthesis slots and had not
+started when the round ended.
 
 .. list-table::
    :header-rows: 1
@@ -1280,39 +1494,45 @@ this chapter and what was not run this round.
      -
    * - ``kb_ic``
      - ``kb_ic_dc``, ``kb_ic_sum`` (256 inputs), ``kb_ic_lagrange``
-     - ``kb_ic_deskew``, ``kb_ic_pol``, whole unit
-     - own logic
+     - ``kb_ic_deskew`` (flat and with the hierarchy kept), ``kb_ic_pol``,
+       whole unit
+     - own logic (no synthesis slot)
    * - ``kb_tr``
      - ``kb_tr_loop``, ``kb_ic_sum`` (the tone sums)
      - ``kb_tr_detector``, ``kb_tr_farrow``, whole unit
-     - own logic
+     - own logic, and the second attempts on ``kb_tr_detector`` and
+       ``kb_tr_farrow`` (no synthesis slot)
    * - ``kb_cd``
      - ``kb_cd_coef``, ``kb_cmul`` of ``kb_cd_mult``
-     -
-     - ``kb_cd_block``, ``kb_cd_mult`` own logic, the
-       512-point transforms, whole unit
+     - ``kb_cd_mult`` own logic
+     - ``kb_cd_block``, own logic (no synthesis slot), whole unit
    * - ``kb_fft`` (512 points)
+     - the twiddle stage after the second butterfly (own logic and its
+       ``kb_cmul``), whose 380 products are the most of the four twiddle
+       stages
      -
-     -
-     - every butterfly and twiddle stage at 512 points (the first butterfly
-       at 256 points is timed)
+     - the butterfly stages at 512 points (no synthesis slot; the first
+       butterfly at 256 points is timed)
    * - ``kb_eq``
      - ``kb_cmul`` of ``kb_eq_bfly``
-     -
-     - ``kb_eq_fold``, ``kb_eq_ifft``, whole unit
+     - ``kb_eq_ifft`` own logic
+     - ``kb_eq_fold``, own logic (no synthesis slot), whole unit
    * - ``kb_ea``
      - ``kb_ea_sing``, ``kb_ea_pmd``, ``kb_ea_dd``, ``kb_ea_err``
      - ``kb_ea_pow``
      - ``kb_ea_grad``, ``kb_ea_coef``, ``kb_ea_center``, ``kb_ea_cons``,
        ``kb_ea_etx``, ``kb_ea_xdly``, whole unit
    * - ``kb_fs``
-     - ``kb_fs_track``, ``kb_fs_frame``
+     - ``kb_fs_track``, ``kb_fs_frame``, ``kb_fs_lfsr``
      - ``kb_fs_corr``, ``kb_fs_rot``, ``kb_fs_inv``, whole unit
-     - ``kb_fs_lfsr``, own logic
+     - own logic
    * - ``kb_fr``
-     - ``kb_fr_fine``, ``kb_fr_nco``, ``kb_cmul`` of ``kb_fr_est``
-     - ``kb_fr_est`` own logic (no timing), whole unit
-     - ``kb_fr_phasor``, ``kb_fr_recip``, lane derotators
+     - ``kb_fr_fine``, ``kb_fr_nco``, ``kb_fr_phasor``, ``kb_fr_recip``,
+       ``kb_cmul`` of ``kb_fr_est`` and of the lane derotators,
+       ``kb_fr_est`` own logic with its products as boxes
+     - whole unit
+     - own logic, which holds the sign turn of the derotators (no synthesis
+       slot)
    * - ``kb_cpr``
      - ``kb_cpr_winner``, ``kb_cpr_unwrap``, ``kb_cpr_angles``,
        ``kb_cpr_dd``, ``kb_cpr_turn``
@@ -1769,6 +1989,13 @@ Blocks not run
      - Not run. The first three each contain 512-point transforms, and the
        64-point transform alone did not finish. ``kb_ic``, ``kb_tr`` and
        ``kb_fs``, which are smaller, reached the memory limit.
+   * - Own logic of ``kb_fr``, ``kb_tr``, ``kb_ic``, ``kb_cd`` and ``kb_eq``,
+       ``kb_cd_block``, ``kb_eq_fold``, the second butterfly stage at 512
+       points, the own logic of ``kb_eq_ifft`` after its fix, and
+       ``kb_tr_detector`` and ``kb_tr_farrow`` under 10.5 GB
+     - Queued for the two synthesis slots that the machine shares between
+       builds, and not started when the round ended. The commands are
+       listed below.
    * - Layout of ``kb_ctl``
      - Not routed. Its first detailed route stopped in the first iteration
        on a loaded machine, and it has not been run again on the current
@@ -1778,3 +2005,16 @@ Blocks not run
      - Not run yet. Their layouts at the small build, and the Icarus run of
        the routed netlist from X, are still to be done. Of ``kb_fr`` only
        ``kb_fr_fine`` was started, and it stopped in the detailed route.
+
+The runs that did not start are these::
+
+   make synth SYNTH_UNITS="kb_fr kb_tr kb_ic kb_cd kb_eq" BLACK_BOX_MODULES="kb_cmul kb_fr_est kb_fr_fine kb_fr_nco kb_fr_phasor kb_fr_recip kb_tr_detector kb_tr_farrow kb_tr_loop kb_ic_dc kb_ic_deskew kb_ic_pol kb_cd_block kb_cd_coef kb_cd_mult kb_fft kb_eq_bfly kb_eq_fold kb_eq_ifft" SYN_MEMORY_KB=5500000 SYN_TIMEOUT=40m
+   make synth SYNTH_UNITS="kb_cd_block kb_eq_fold" SYN_MEMORY_KB=5500000 SYN_TIMEOUT=40m
+   make synth SYNTH_UNITS="kb_fft_butterfly:NPTS=512,W=16,STAGE=1" ABC_AREA=1 SYN_MEMORY_KB=5500000 SYN_TIMEOUT=40m
+   make synth SYNTH_UNITS=kb_eq_ifft BLACK_BOX_MODULES=kb_fft SYN_MEMORY_KB=5500000 SYN_TIMEOUT=30m
+   make synth SYNTH_UNITS="kb_tr_detector kb_tr_farrow" SYN_MEMORY_KB=10500000 SYN_TIMEOUT=30m
+
+The second butterfly stage of 512 points is chosen because it has the
+full width and the folded -j of the odd stages. The own logic run of
+``kb_fr`` times the sign turn of the phasor between ``kb_fr_phasor`` and the
+derotator products, which no run above covers.
