@@ -4830,10 +4830,10 @@ table was not run at six jobs.
    "M12", "control", "``kb_bundle_cdc.v`` 97", "``cdc``, ``ctl``", "Killed by ``cdc``, 22 s"
    "M13", "control", "``kb_fs.v`` 214", "``fs_sync``", "Killed by ``fs_sync``, 65 s"
    "M14", "control", "``kb_fs.v`` 65", "``fs_sync``", "Killed by ``fs_sync``, 62 s"
-   "M15", "control", "``kb_fs_corr.v`` 167", "``fs_sync``", "Killed by ``fs_sync``, 39 s"
+   "M15", "control", "``kb_fs_corr.v`` 107", "``fs_sync``", "Killed by ``fs_sync``, 39 s"
    "M16", "data", "``kb_cpr_score.v`` 168", "``cpr_bps``", "Survives, equivalent, 394 s"
    "M17", "data", "``kb_fs_frame.v`` 99", "``fs_sync``", "Killed by ``fs_sync``, 36 s"
-   "M18", "data", "``kb_ea_pow.v`` 114", "``ea_pow``, ``ea_ctl``, ``ea_cma``", "Killed by ``ea_pow``, 64 s"
+   "M18", "data", "``kb_ea_pow_tree.v`` 29", "``ea_pow``, ``ea_ctl``, ``ea_cma``", "Killed by ``ea_pow``, 64 s"
    "M19", "data", "``kb_fr_est.v`` 235", "``fr_acq``", "Survives, waived, 63 s"
    "M20", "data", "``kb_add_tree.v`` 49", "``dm_pack``", "Killed by ``dm_pack``, 44 s"
    "M21", "data", "``kb_cpr_unwrap.v`` 250", "``cpr_bps``", "Killed by ``cpr_bps``, 419 s"
@@ -4845,7 +4845,7 @@ table was not run at six jobs.
    "M27", "data", "``kb_ea_etx.v`` 84", "``ea_ctl``, ``ea_cma``", "Killed by ``ea_ctl``, 466 s"
    "M28", "data", "``kb_pulse_cdc.v`` 30", "``cdc``, ``ctl``", "Killed by ``cdc``, 19 s"
    "M29", "data", "``kb_fr_recip.v`` 43", "``fr_acq``", "Killed by ``fr_acq``, 56 s"
-   "M30", "data", "``kb_fs_corr.v`` 157", "``fs_sync``", "Killed by ``fs_sync``, 50 s"
+   "M30", "data", "``kb_fs_corr.v`` 97", "``fs_sync``", "Killed by ``fs_sync``, 50 s"
    "M31", "control", "``kb_cd_coef.v`` 92", "``cd_coef``", "Killed by ``cd_coef``, 24 s"
    "M32", "control", "``kb_cd_mult.v`` 46", "``cdeq_path``", "Killed by ``cdeq_path``, 269 s"
    "M33", "data", "``kb_cd_coef.v`` 153", "``cd_coef``", "Killed by ``cd_coef``, 25 s"
@@ -4866,9 +4866,9 @@ table was not run at six jobs.
    "M48", "data", "``kb_ic_pol.v`` 308", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 92 s"
    "M49", "data", "``kb_ic_dc.v`` 73", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 88 s"
    "M50", "control", "``kb_dm_pack.v`` 289", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
-   "M51", "data", "``kb_dm_llr.v`` 89", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
+   "M51", "data", "``kb_dm_llr.v`` 85", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
    "M52", "control", "``kb_ea_cons.v`` 190", "``ea_cons``", "Killed by ``ea_cons``, 84 s"
-   "M53", "data", "``kb_ea_pow.v`` 210", "``ea_pow``", "Survives, equivalent, 71 s"
+   "M53", "data", "``kb_ea_pow.v`` 168", "``ea_pow``", "Survives, equivalent, 71 s"
 
 Four rows of the second draw needed a new check. M37, M45 and M52 survived
 their first run. M39 only adds the outputs outside ``KEEP_FIRST`` and
