@@ -1329,7 +1329,10 @@ The put-back path was synthesized at the large build as one lane of
 every register of the phasor, the slicer and the product has at least
 1,279 ps of setup slack. The worst path of the run (639.5 ps) ends in the
 search derotation product and starts at the ``coef`` port with its full
-input delay.
+input delay. One lane of ``kb_cpr_score``, run with the area script
+(``make synth SYNTH_UNITS=kb_cpr_score:LANES=1 ABC_AREA=1``), has 791.7 ps
+of setup slack, on the path from the ``sym`` port into the test-angle
+products.
 
 The budget leaves 18 clocks for the decision return at the small build
 (46 less 15 and 13) and 10 at the large build (46 less 19 and 17). The
