@@ -1329,7 +1329,9 @@ The put-back path was synthesized at the large build as one lane of
 every register of the phasor, the slicer and the product has at least
 1,279 ps of setup slack. The worst path of the run (639.5 ps) ends in the
 search derotation product and starts at the ``coef`` port with its full
-input delay. One lane of ``kb_cpr_score``, run with the area script
+input delay. ``kb_cpr_dd`` run alone (``make synth
+SYNTH_UNITS=kb_cpr_dd:SYM_W=12,PH_W=16``) has its worst path from the
+phasor register into the product, with 1,237.2 ps of setup slack. One lane of ``kb_cpr_score``, run with the area script
 (``make synth SYNTH_UNITS=kb_cpr_score:LANES=1 ABC_AREA=1``), has 791.7 ps
 of setup slack, on the path from the ``sym`` port into the test-angle
 products.
