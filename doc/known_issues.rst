@@ -453,6 +453,11 @@ Weaknesses
   first clock after NU changes to 0, so a proof against the former version
   would now have to allow that difference. ``kb_cpr_score`` and
   ``kb_ea_center`` were proved equivalent after their rewrites.
+- The window ends of the rewritten ``kb_cpr_window`` have no completed
+  equivalence proof against the former wide shifts. Every other partition
+  of the module was proved, and the window ends matched the former version
+  in a Verilator comparison at 32 and 128 lanes (see the verification
+  chapter, refactor equivalence). ``make equiv`` therefore fails for it.
 - The acquisition step budgets are set at the 95th percentile of the
   model's step lengths, because the 99th percentiles of the tuning trials
   sum to 15,967 clocks at the default superframe, above the 15,625 of the

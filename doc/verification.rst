@@ -5080,12 +5080,13 @@ The generate loops nearly doubled the Verilator time of the large build
 Refactor equivalence
 --------------------
 
-Five modules were rewritten without a change of function: the folds of
+Seven modules were rewritten without a change of function: the folds of
 ``kb_dm_snr`` (pilot counts and error sum on ``kb_add_tree``),
 ``kb_cpr_derotate`` and ``kb_cpr_slip_buf`` (quarter-turn rotation in
 ``kb_cpr_turn``) and ``kb_cpr_anchor`` (one field each for the place of a
-known symbol and the slip settings), and the generate rewrite of
-``kb_ea_coef``. ``make equiv`` proves each against its version before the
+known symbol and the slip settings), the generate rewrite of
+``kb_ea_coef``, and the lane multiplexers that replace the wide shifts of
+``kb_fs_rot`` and ``kb_cpr_window``. ``make equiv`` proves each against its version before the
 rewrite. ``dv/equiv/folds.txt`` names the commit of each rewrite, and
 ``dv/equiv/run.sh <module> <lanes>`` takes the module from the parent of
 that commit with ``git show``, places it in a copy of the current RTL and
@@ -5106,6 +5107,18 @@ any state of its matched points. A partition goes to SAT induction of depth
 passing module is equivalent for every input sequence, without a depth
 bound. The nets of a new shared module repeat the names of the code it
 replaced, so those names are hidden in the new version.
+
+``kb_fs_rot`` and ``kb_cpr_window`` are set up differently, because the
+former shifts take a 32-bit amount and every output bit of them would be a
+partition holding the whole shifter. In the former version the amounts are
+first cut to the bits that can be set (``wreduce`` on the multiply and the
+shift). Each output register is proved as one partition, and in
+``kb_cpr_window`` only the ports, the registers and the two clamped amounts
+are matched, because matching every named net gave about 276,000
+partitions at 32 lanes. Every register is then a match point, so each
+partition is combinational and a proof of depth 1 is complete. bitwuzla
+goes first in ``kb_cpr_window``, because the SAT step ran past its minute
+on one level of the lane prefix.
 
 .. list-table::
    :header-rows: 1
@@ -5131,6 +5144,15 @@ replaced, so those names are hidden in the new version.
        runs out of 6 GB within two minutes, and the Yosys frontend was still
        in ``proc`` after 15 minutes.
      - Not run, because 32 lanes do not elaborate
+   * - ``kb_fs_rot``
+     - Equivalent, 2,308 partitions in 554 s
+     - Not run
+   * - ``kb_cpr_window``
+     - Not decided. The registers of the lane prefix, the running total,
+       the three held words and the two clamped amounts were proved (8 of 12
+       partitions), but bitwuzla had not decided either window end after 16
+       minutes, and the run was stopped.
+     - Not run
 
 ``kb_cpr_derotate`` and ``kb_cpr_slip_buf`` at 32 lanes ran from a clean
 clone, the other runs in the working tree. The host load was near 30, except
@@ -5147,6 +5169,11 @@ either: ``equiv_simple`` and ``equiv_induct`` did not finish in 15 minutes,
 and a bounded miter from an all-zero state ran out of 6 GB at its second
 step. A one-step miter failed, which proves nothing, because the registers
 that do not merge take free values.
+
+The ``kb_fs_rot`` and ``kb_cpr_window`` runs were made in the working tree,
+with one and two jobs and a memory limit of 4.5 GB. Both rewrites also
+matched their former versions bit for bit in a Verilator comparison on
+random words, delays and window settings at 32 and 128 lanes.
 
 The ``kb_dm_snr`` results were taken before its noise estimate gained the
 restart on a rise of ``seq_dm_en``. That change alters the function of the

@@ -3,6 +3,9 @@ read_slang --std 1364-2005 -Igold/rtl/include -GLANES=@LANES@ --top kb_fs_rot go
 prep -top kb_fs_rot
 flatten
 memory
+# narrows the shift amount of the former version from 32 bits to the bits that can be set
+wreduce t:$mul t:$shr
+opt_clean
 
 [gate]
 read_slang --std 1364-2005 -Igate/rtl/include -GLANES=@LANES@ --top kb_fs_rot gate/rtl/units/fs/kb_fs_rot.v
@@ -10,19 +13,22 @@ prep -top kb_fs_rot
 flatten
 memory
 
-# Most partitions are plain logic between matched registers, so the fast solver goes first. It
-# gives up on a wide product after a minute and leaves it to the word-level solver.
+# Each output bit would otherwise be a partition of its own holding the whole shift of the former
+# version, so the output register is proved as one partition.
+[partition *]
+merge out_data out_data
+
+# Every register is a match point, so each partition is combinational and one step decides it.
 [strategy sat]
 use sat
-depth 5
-timeout 60
+depth 1
+timeout 300
 
 [strategy sby]
 use sby
-depth 5
+depth 1
 engine smtbmc bitwuzla
 
-# a partition whose unmatched registers hold no k-inductive invariant goes to property directed reachability
 [strategy pdr]
 use sby
 engine abc pdr
