@@ -49,7 +49,7 @@ merge win_left_q win_left_q
 merge win_sum_q win_sum_q
 
 # Every register is a match point, so each partition is combinational and one step decides it. The
-# bit-level solver ran past a minute on one level of the lane prefix, so only the word-level solver is used.
+# bit-level solver ran past a minute on one level of the lane prefix, so it is left out and bitwuzla goes first.
 [strategy sby]
 use sby
 depth 1
