@@ -5150,8 +5150,8 @@ on one level of the lane prefix.
    * - ``kb_cpr_window``
      - Not decided. The registers of the lane prefix, the running total,
        the three held words and the two clamped amounts were proved (8 of 12
-       partitions), but bitwuzla had not decided either window end after 16
-       minutes, and the run was stopped.
+       partitions), but bitwuzla had not decided either window end after 20
+       minutes, and the run was stopped at 1,861 s.
      - Not run
 
 ``kb_cpr_derotate`` and ``kb_cpr_slip_buf`` at 32 lanes ran from a clean
