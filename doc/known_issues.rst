@@ -112,7 +112,7 @@ Missed targets
    * - ``make ci`` within half an hour with coverage, proofs and mutants
      - Met by the last run with 10 s to spare, so not reliably. ``.ci/run`` on a clean clone took 1,790 s (29 minutes 50 seconds) with nothing else on the host, of which the mutants took the last 7 minutes (verification chapter, Run times). Earlier runs took 2,216 s, and 2,263 s on a host shared with other simulations. Coverage adds about a third to the CPU time of the top-level build and doubles that of its simulations.
    * - Structural checks of the large build
-     - ``make elab-large`` fails. ``kb_cd``, ``kb_ctl``, ``kb_eq``, ``kb_fr``, ``kb_fs``, ``kb_ic`` and ``kb_tr`` pass. ``kb_cpr`` and ``kb_ea`` abort in ``proc_dlatch`` and ``kb_dm`` runs out of memory in the slang frontend, each under the 10 GB limit of the run, at a peak resident set of 8.2, 7.1 and 7.5 GB. The connection run of the top passes when made by hand. The loop run needs every unit's skeleton and was not made. Times and memory are in the verification chapter (structural checks).
+     - ``make elab-large`` fails. ``kb_cd``, ``kb_ctl``, ``kb_eq``, ``kb_fr``, ``kb_fs``, ``kb_ic`` and ``kb_tr`` pass. ``kb_cpr`` and ``kb_ea`` abort in ``proc_dlatch`` under the 10 GB limit of the run, at a peak resident set of 8.2 and 7.1 GB. After the rewrites of this round ``kb_dm`` passes alone (1.68 GB) and ``kb_ea`` still aborts (8.3 GB). ``kb_cpr`` whole was not run again. The connection run of the top passes when made by hand. The loop run needs every unit's skeleton and was not made. Times and memory are in the verification chapter (structural checks).
 
 Features not built yet
 ----------------------

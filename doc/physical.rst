@@ -1513,11 +1513,210 @@ the coarse synthesis, before technology mapping::
 
    make synth SYNTH_UNITS=kb_fr_est SYNTH_HIERARCHICAL=1 ABC_AREA=1 SYN_MEMORY_KB=5500000
 
+Rewritten modules
+~~~~~~~~~~~~~~~~~
+
+The structures that stopped the earlier runs of ``kb_fs_rot``,
+``kb_cpr_window``, ``kb_dm_pack``, ``kb_ea_pow`` and ``kb_fs_corr`` were
+rewritten with the same latency and the same outputs, as the table of
+proposed fixes below gives. ``kb_dm_llr``, ``kb_ea_coef``, ``kb_ea_cons``
+and ``kb_cpr_score`` were rewritten as well, so that their elaboration at
+the large build grows with the lane count and not faster. The unit tests
+of every changed module pass, and so do the stand-alone tests
+``fs_rot``, ``dm_pack_large`` and ``cpr_window`` at 128 lanes. The proofs
+against the former versions (``make equiv``) are listed in the verification
+chapter.
+
+The runs below were made on the rewritten modules and on submodules not run
+before, by these commands, each under a limit of 5.5 GB unless given::
+
+   make synth SYNTH_UNITS="kb_fs_rot:LANES=128,ELEM_W=24,SHIFT_W=9" SYN_MEMORY_KB=5500000 SYN_TIMEOUT=30m
+   make synth SYNTH_UNITS=kb_ea_pow SYNTH_HIERARCHICAL=1 SYN_MEMORY_KB=10500000 SYN_TIMEOUT=40m
+   make synth SYNTH_UNITS="kb_fs_corr_chunk:POSITIONS=32,CORR_LEN=32,D_W=10,METRIC_W=27 kb_fs_corr_lane:SYM_W=12,D_W=10,D_SHIFT=12" SYN_MEMORY_KB=5500000
+   make synth SYNTH_UNITS="kb_cpr_derotate:LANES=1" SYN_MEMORY_KB=5500000
+   make synth SYNTH_UNITS="kb_cpr_score:LANES=1 kb_cmul:A_W=16,B_W=9,P_W=24,SHIFT=0" ABC_AREA=1 SYN_MEMORY_KB=5500000
+   make synth SYNTH_UNITS="kb_cpr_dd:SYM_W=12,PH_W=16 kb_ea_center" SYN_MEMORY_KB=5500000
+
+The columns are those of the bottom-up runs. ``kb_ea_pow`` keeps its
+hierarchy, and its cells and area are the totals over the hierarchy, of
+which the adder tree holds 37,184 cells (6,431.2 um^2) and each of the 256
+squarers about 1,390 cells. That run was made before the sum of the two
+squares of each symbol moved from the squarer into the tree, which leaves
+the worst path, through the rounding and the squarer, as it was.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth`` entry
+     - Cells
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Input
+     - Output
+     - Time (s)
+     - Peak
+     - Worst path
+   * - ``kb_fs_rot:LANES=128,ELEM_W=24,SHIFT_W=9``
+     - 117,724
+     - 14,469.6
+     - 1,047.6
+     - 96.2
+     - 1,448.1
+     - 47.4
+     - 1,047.6
+     - 103.1
+     - 333
+     - 0.6
+     - ``in_delay`` port to ``out_data``
+   * - ``kb_ea_pow``, hierarchy kept
+     - 393,891
+     - 50,944.6
+     - 848.5
+     - 67.2
+     - 1,360.3
+     - 30.8
+     - 848.5
+     - 89.1
+     - 1,751
+     - 1.9
+     - ``in_x`` port to ``ea_pow_sq_im_s1`` of the first squarer
+   * - ``kb_fs_corr_chunk:POSITIONS=32,CORR_LEN=32,D_W=10,METRIC_W=27``
+     - 226,287
+     - 29,476.0
+     - 519.8
+     - 73.8
+     - 1,204.2
+     - 36.7
+     - 519.8
+     - 98.0
+     - 786
+     - 1.5
+     - ``in_window`` port to ``corr_group_s3``
+   * - ``kb_fs_corr_lane:SYM_W=12,D_W=10,D_SHIFT=12``
+     - 6,828
+     - 816.7
+     - 667.4
+     - 102.4
+     - 1,270.1
+     - 50.3
+     - 667.4
+     - 98.0
+     - 31
+     - 0.3
+     - ``in_old`` port to the partial product register of its ``kb_cmul``
+   * - ``kb_cpr_derotate:LANES=1``
+     - 13,185
+     - 1,601.7
+     - 639.5
+     - 67.2
+     - 1,253.3
+     - 30.8
+     - 639.5
+     - 98.0
+     - 74
+     - 0.3
+     - ``coef`` port to the partial product register of the lane's
+       ``kb_cmul``
+   * - ``kb_cpr_score:LANES=1``, area
+     - 88,964
+     - 9,647.2
+     - 791.7
+     - 97.8
+     - 1,319.0
+     - 48.2
+     - 791.7
+     - 100.4
+     - 84
+     - 1.5
+     - ``sym`` port to ``score_s2_ac``
+   * - ``kb_cmul:A_W=16,B_W=9,P_W=24,SHIFT=0``, area
+     - 7,570
+     - 851.6
+     - 1,035.0
+     - 105.9
+     - 1,440.5
+     - 51.9
+     - 1,035.0
+     - 98.0
+     - 15
+     - 0.3
+     - ``a_im`` port to ``cmul_s1_ii``
+   * - ``kb_cpr_dd:SYM_W=12,PH_W=16``
+     - 8,674
+     - 1,047.8
+     - 1,237.2
+     - 67.2
+     - 1,546.5
+     - 30.8
+     - 1,238.8
+     - 98.0
+     - 38
+     - 0.3
+     - ``out_re`` of its ``kb_fr_phasor`` to the partial product register
+       of the put-back ``kb_cmul``
+   * - ``kb_ea_center``
+     - 130,536
+     - 15,358.6
+     - 14.0
+     - 67.2
+     - 957.4
+     - 30.8
+     - 14.0
+     - 788.9
+     - 469
+     - 0.6
+     - ``taps_near`` port to ``ea_center_tap_energy``
+
+``kb_cpr_dd`` now puts the carrier phase back on its decisions with a
+phasor and one complex product, and this row replaces the bottom-up row,
+which was measured with the CORDIC. The path from the phasor into the
+product meets the clock with 1,237.2 ps. One lane of ``kb_cpr_derotate``
+holds a ``kb_cpr_dd``, and there its phasor, product and slicer registers
+have at least 1,279.3, 1,317.2 and 1,494.4 ps. The ``kb_cmul`` at 16 by 9
+bits is the product of one lane of ``kb_ea_grad``, without the negation of
+``x_im`` ahead of it and the or of the 2,048 saturation flags after it.
+
+The worst path of ``kb_ea_center`` meets the clock by 14.0 ps only with
+the full input delay of its ``taps_near`` port counted. In ``kb_ea`` that
+port is driven from a register of ``kb_ea_cons``, which leaves
+781.2 - 98.0 = 683.2 ps more. The one-lane runs of ``kb_cpr_score`` and
+``kb_cpr_derotate`` do not hold the buffer trees by which the test angles
+and the phase reach all 128 lanes, so those nets are untimed at full
+fan-out. The same holds for the format and gain of ``kb_dm_llr``.
+
+These runs of the round did not finish:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth`` entry
+     - Time (s)
+     - Peak
+     - Result
+   * - ``kb_fs_corr:SYMS_PER_CLK=128,LANE_W=7``, hierarchy kept, 10.5 GB
+     - 222
+     - 9.8
+     - Memory limit reached in the generic technology mapping, which holds
+       every module of the hierarchy at once
+   * - ``kb_cpr_score:LANES=8``, speed script
+     - 1,800
+     -
+     - Time limit of 30 minutes reached in the cell mapper
+   * - ``kb_fs_inv:SYMS_PER_CLK=128,DELAY_W=9``
+     - about 630
+     -
+     - Stopped by hand in the cell mapper at the end of the round
+
 Runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-These entries ran this round under a limit of 5.5 GB, by these commands and
-by the second command of Own logic with black boxes::
+These entries ran under a limit of 5.5 GB, by these commands and by the
+second command of Own logic with black boxes. The ``kb_fs_rot``,
+``kb_fs_inv``, ``kb_dm_llr`` and ``kb_dm_pack`` rows were made before the
+rewrites above::
 
    make synth SYNTH_UNITS="kb_ic_deskew kb_tr_farrow" SYN_MEMORY_KB=5500000 SYN_TIMEOUT=20m
    make synth SYNTH_UNITS="kb_tr_detector kb_dm_llr:LANES=128 kb_fs_rot:LANES=128,ELEM_W=24,SHIFT_W=9" SYN_MEMORY_KB=5500000 SYN_TIMEOUT=20m
@@ -1593,11 +1792,11 @@ at once.
      -
      - Time limit of 30 minutes reached in the cell mapper
 
-``kb_fs_rot`` and ``kb_dm_pack`` hold the same structure that stopped
-``kb_fr_est``, a shift of a whole delay line by a 32-bit amount that is a
-lane count times the element width (``rot_buffer >> rot_amount`` over 27,648
+Before their rewrite, ``kb_fs_rot`` and ``kb_dm_pack`` held the same
+structure that stopped ``kb_fr_est``, a shift of a whole delay line by a
+32-bit amount that is a lane count times the element width (``rot_buffer >> rot_amount`` over 27,648
 bits, and ``pack_wide << (pack_fill * UNIT_W)`` over 24,576 bits).
-``kb_dm_pack`` also ranks its payload lanes in a chain of 128 adders
+``kb_dm_pack`` also ranked its payload lanes in a chain of 128 adders
 (``pack_rank``) within one clock.
 
 Coverage of the large build
@@ -2033,7 +2232,7 @@ pick, so the new multipliers have more slack than that.
 Unfinished runs
 ---------------
 
-The runs that did not finish contain the structures below. ``kb_cpr_window``,
+The runs that did not finish contained the structures below. ``kb_cpr_window``,
 ``kb_fr`` and ``kb_fs_corr`` stopped in the generic technology mapping of
 Yosys, and ``kb_ea_pow`` in the cell mapper, so the limit is set by the
 size of the flat netlist of one module. A fix listed here keeps the latency
@@ -2052,23 +2251,29 @@ of its module.
        4 bits. The lane prefix adds another 28,672 adders of 16 bits, seven
        levels over all 4,096 lane and angle cells. Technology mapping of the
        shifts reached the memory limit.
-     - Select each 512-bit word of ``win_rsel`` and ``win_lsel`` with a
-       16-way multiplexer on the 4-bit amount, in place of the two wide
-       shifts. The prefix can then be left as it is.
+     - Fixed. Each end of the window is picked by four levels of 512-bit
+       word multiplexers on its 4-bit amount, and the lane loops are
+       generate loops. The module at 128 lanes now elaborates without a
+       latch in 237 s at 2.46 GB, but has not been synthesized.
    * - ``kb_ea``
      - ``kb_ea_pow`` squares 512 error components of 12 bits in one flat
        module before its adder tree. The mapper holds the whole netlist at
        once and ran out of memory.
-     - Move the per-symbol rounding and squaring into its own module, so
-       that the flow can map one instance at a time with
-       ``SYNTH_HIERARCHICAL``. Computing the squares with a dedicated squarer
-       halves the partial products.
+     - Fixed. The rounding and squaring of each symbol are in
+       ``kb_ea_pow_sq``, whose squarer adds each cross product once at
+       double weight, and the tree is in ``kb_ea_pow_tree``. The module
+       meets the clock with its hierarchy kept (Rewritten modules).
    * - ``kb_fs``
      - ``kb_fs_corr`` at 128 lanes holds 1,794 multipliers and 26,496 adders
        in one flat module, among them the group sums and the squares of the
        256 correlator positions. ``kb_fs`` contains two instances.
-     - Put one block of positions (``g_chunk``) in a module of its own and
-       synthesize with ``SYNTH_HIERARCHICAL``, as for ``kb_ea_pow``.
+     - Done. Each block of positions is a ``kb_fs_corr_chunk`` and each
+       lane a ``kb_fs_corr_lane``, and both meet the clock alone. The whole
+       module with its hierarchy kept still reached the memory limit at
+       10.5 GB, because the generic technology mapping of Yosys holds every
+       module at once. Squaring the 1,024 metrics and 512 powers with the
+       squarer of ``kb_ea_pow``, or synthesizing the chunk as a block of its
+       own, is the next step.
    * - ``kb_fr``
      - ``kb_fr_est`` shifted its 20,352-bit delay line by a 32-bit amount
        (``est_shifted``), of which only the lowest 6,784 bits are used.
@@ -2076,18 +2281,20 @@ of its module.
        multiplexers, one per bit of a registered 9-bit element offset, and
        only the elements that the remaining steps can still reach are kept
        at each level. The unit keeps its latency, and ``fr_acq`` passes.
-       The own logic now synthesizes (Own logic with black boxes) but is
-       not yet timed.
+       The own logic meets the clock (Own logic with black boxes).
    * - ``kb_fs``
      - ``kb_fs_rot`` (two instances in ``kb_fs_inv``) shifts its 27,648-bit
        buffer by a 32-bit amount (``rot_amount``).
-     - Select the source element of every lane with the same lane
-       multiplexers as ``kb_fr_est``.
+     - Fixed. A log shifter in element units, one level per bit of the
+       start position, keeps at each level only the elements that the
+       remaining levels can reach. The module meets the clock at 128 lanes
+       (Rewritten modules).
    * - ``kb_dm``
      - ``kb_dm_pack`` shifts 24,576 bits by ``pack_fill * UNIT_W`` and ranks
        its payload lanes in a chain of 128 adders in one clock.
-     - Shift in units with lane multiplexers on ``pack_fill``, and form the
-       ranks with a prefix tree.
+     - Fixed in the RTL. The ranks come from a prefix tree that saturates
+       at S/16 + 1, and the new units are shifted with one level per bit of
+       ``pack_fill``. Not yet synthesized at 128 lanes.
    * - ``kb_fr``
      - ``fr_nco_x_pipe`` and ``fr_nco_y_pipe`` were inferred as memories
        over 4,096 bits and refused by the flow.

@@ -4655,6 +4655,21 @@ resident set of the Yosys process.
      - 345 s
      - 7.5 GB
 
+The units were run again one at a time after the rewrites of
+``kb_dm_llr``, ``kb_ea_coef``, ``kb_ea_cons``, ``kb_cpr_score`` and
+``kb_cpr_window``, with the Yosys line of ``syn/elab.sh`` under an
+address-space limit of 11 GB. ``kb_dm`` now passes in 47 s at 1.68 GB,
+because the frontend's memory for ``kb_dm_llr`` grows with the lane count
+instead of about threefold per doubling. ``kb_ea`` still aborts in
+``proc_dlatch``, in 160 s at 8.3 GB. It passes in 150 s at 6.0 GB with
+``kb_fft`` as a black box. ``kb_cpr_window`` alone passes in 185 s at
+1.8 GB, and ``kb_cpr`` with the window as a black box passes in 357 s at
+8.45 GB (before the ``kb_cpr_score`` rewrite), but ``kb_cpr`` whole was not
+run again. ``proc_dlatch`` grows with the whole flattened unit rather than
+with one block. Checking ``kb_fft`` and ``kb_cpr_window`` alone and their
+parents with them as black boxes is the change proposed for the script,
+and has not been made.
+
 The aborts of ``kb_cpr`` and ``kb_ea`` end with exit status 134 and no
 message, because the script discards the standard error of each run. Both
 come at a resident set within 2 GB of the limit, so a failed allocation is
@@ -5179,6 +5194,37 @@ on one level of the lane prefix.
        partitions), but bitwuzla had not decided either window end after 20
        minutes, and the run was stopped at 1,861 s.
      - Not run
+   * - ``kb_ea_pow``
+     - Equivalent, 332 partitions in 78 s
+     - Not run
+   * - ``kb_fs_corr``
+     - Not run. Its 702 partitions at 32 lanes include 128 metric
+       partitions of about 80 s each with bitwuzla, about 85 minutes in all
+       at two jobs, past the 15 minute timeout.
+     - Not run
+   * - ``kb_dm_pack``
+     - Not run, because no synthesis slot of the shared machine came free
+     - Not run
+   * - ``kb_dm_llr``
+     - Not run, because no synthesis slot of the shared machine came free
+     - Not run
+
+``kb_ea_pow``, ``kb_fs_corr``, ``kb_dm_pack`` and ``kb_dm_llr`` were
+rewritten in the same round as ``kb_fs_rot`` and ``kb_cpr_window``.
+``kb_ea_pow`` moved the squaring of each symbol and its adder tree into
+``kb_ea_pow_sq`` and ``kb_ea_pow_tree``, and ``kb_fs_corr`` moved the
+product and power of each lane into ``kb_fs_corr_lane`` and each block of
+positions into ``kb_fs_corr_chunk``. ``kb_dm_pack`` ranks its payload lanes
+with a prefix tree and shifts the new units with one level per bit of its
+fill, and ``kb_dm_llr`` gives each dimension and metric a process of its
+own. ``kb_ea_coef`` was rewritten again, with one process per word,
+together with ``kb_ea_cons`` and ``kb_cpr_score``. These three have no
+proof of their own, and the ``kb_ea_coef`` row above compares the version
+before the first rewrite with the present one. The former and the new
+``kb_dm_pack`` matched on 9,893 words at 128 lanes and 10,131 at 32 lanes
+of random traffic in a Verilator comparison, which is not committed. Every
+rewritten module passes the unit tests of its unit, and the tree that
+holds them all passes ``make ci``.
 
 ``kb_cpr_derotate`` and ``kb_cpr_slip_buf`` at 32 lanes ran from a clean
 clone, the other runs in the working tree. The host load was near 30, except
