@@ -1536,6 +1536,8 @@ before, by these commands, each under a limit of 5.5 GB unless given::
    make synth SYNTH_UNITS="kb_cpr_derotate:LANES=1" SYN_MEMORY_KB=5500000
    make synth SYNTH_UNITS="kb_cpr_score:LANES=1 kb_cmul:A_W=16,B_W=9,P_W=24,SHIFT=0" ABC_AREA=1 SYN_MEMORY_KB=5500000
    make synth SYNTH_UNITS="kb_cpr_dd:SYM_W=12,PH_W=16 kb_ea_center" SYN_MEMORY_KB=5500000
+   make synth SYNTH_UNITS="kb_dm_pack:LANES=128,LLR_W=8 kb_dm_llr:LANES=1,SYM_W=12,LLR_W=8,GAIN_W=16,KINV_W=14" SYN_MEMORY_KB=5000000 SYN_TIMEOUT=20m
+   make synth SYNTH_UNITS="kb_cd_block kb_eq_fold" SYN_MEMORY_KB=5000000 SYN_TIMEOUT=25m
 
 The columns are those of the bottom-up runs. ``kb_ea_pow`` keeps its
 hierarchy, and its cells and area are the totals over the hierarchy, of
@@ -1669,6 +1671,42 @@ the worst path, through the rounding and the squarer, as it was.
      - 469
      - 0.6
      - ``taps_near`` port to ``ea_center_tap_energy``
+   * - ``kb_dm_pack:LANES=128,LLR_W=8``
+     - 517,530
+     - 70,559.4
+     - 336.9
+     - 67.2
+     - 1,110.2
+     - 30.8
+     - 336.9
+     - 99.2
+     - 1,059
+     - 1.9
+     - ``in_payload`` port to ``pack_dense_64``
+   * - ``kb_dm_llr:LANES=1,SYM_W=12,LLR_W=8,GAIN_W=16,KINV_W=14``
+     - 26,280
+     - 2,974.9
+     - 245.8
+     - 81.3
+     - 1,071.4
+     - 39.8
+     - 245.8
+     - 98.0
+     - 99
+     - 0.4
+     - ``gain`` port to ``llr_s3_u``
+   * - ``kb_cd_block``
+     - 60,080
+     - 8,393.4
+     - 916.7
+     - 81.7
+     - 983.0
+     - 37.5
+     - 916.7
+     - 906.1
+     - 32
+     - 0.5
+     - ``tr_valid`` port to ``blk_valid``
 
 ``kb_cpr_dd`` now puts the carrier phase back on its decisions with a
 phasor and one complex product, and this row replaces the bottom-up row,
@@ -1678,6 +1716,17 @@ holds a ``kb_cpr_dd``, and there its phasor, product and slicer registers
 have at least 1,279.3, 1,317.2 and 1,494.4 ps. The ``kb_cmul`` at 16 by 9
 bits is the product of one lane of ``kb_ea_grad``, without the negation of
 ``x_im`` ahead of it and the or of the 2,048 saturation flags after it.
+
+``kb_dm_pack`` now meets the clock at 128 lanes. Its worst path starts at
+the ``in_payload`` port with the full input delay, takes the saturating
+prefix of the pilot and training lanes and the pick of each payload symbol,
+and ends in the first-stage register of the compacted LLRs. The netlist
+names that register ``pack_dense_64``, because the 64QAM layout is the same
+bits as ``pack_p1_llr``. One lane of
+``kb_dm_llr`` stands for the 128 lanes, which share no logic but the format
+and gain registers and their fan-out. Its worst path runs from the ``gain``
+port, with the full input delay, through the product of the gain into the
+scaled distance.
 
 The worst path of ``kb_ea_center`` meets the clock by 14.0 ps only with
 the full input delay of its ``taps_near`` port counted. In ``kb_ea`` that
@@ -1803,9 +1852,9 @@ Coverage of the large build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The table lists, per unit, what has a timed figure at the large build in
-this chapter and what was not run this round. An entry marked "no synthesis
-slot" was queued for the machine's shared synthesis slots and had not
-started when the round ended.
+this chapter and what was not run. An entry marked "no synthesis slot" was
+queued for the machine's shared synthesis slots and had not started when
+the round ended.
 
 .. list-table::
    :header-rows: 1
@@ -1813,7 +1862,7 @@ started when the round ended.
    * - Unit
      - Timed
      - Not finished
-     - Not run this round
+     - Not run
    * - ``kb_ctl``
      - whole unit, ``kb_ctl_seq``, ``kb_ctl_scan``
      -
@@ -1826,12 +1875,11 @@ started when the round ended.
    * - ``kb_tr``
      - ``kb_tr_loop``, ``kb_ic_sum`` (the tone sums)
      - ``kb_tr_detector``, ``kb_tr_farrow``, whole unit
-     - own logic, and the second attempts on ``kb_tr_detector`` and
-       ``kb_tr_farrow`` (no synthesis slot)
+     - TR_OWN
    * - ``kb_cd``
-     - ``kb_cd_coef``, ``kb_cmul`` of ``kb_cd_mult``
-     - ``kb_cd_mult`` own logic
-     - ``kb_cd_block``, own logic (no synthesis slot), whole unit
+     - ``kb_cd_coef``, ``kb_cd_block``, ``kb_cmul`` of ``kb_cd_mult``
+     - ``kb_cd_mult`` own logic (timing stalled)
+     - own logic (no synthesis slot), whole unit
    * - ``kb_fft`` (512 points)
      - the twiddle stage after the second butterfly (own logic and its
        ``kb_cmul``), whose 380 products are the most of the four twiddle
@@ -1840,17 +1888,21 @@ started when the round ended.
      - the butterfly stages at 512 points (no synthesis slot; the first
        butterfly at 256 points is timed)
    * - ``kb_eq``
-     - ``kb_cmul`` of ``kb_eq_bfly``
-     - ``kb_eq_ifft`` own logic
-     - ``kb_eq_fold``, own logic (no synthesis slot), whole unit
+     - EQ_TIMED
+     - EQ_UNFINISHED
+     - EQ_NOTRUN
    * - ``kb_ea``
-     - ``kb_ea_sing``, ``kb_ea_pmd``, ``kb_ea_dd``, ``kb_ea_err``
-     - ``kb_ea_pow``
-     - ``kb_ea_grad``, ``kb_ea_coef``, ``kb_ea_center``, ``kb_ea_cons``,
-       ``kb_ea_etx``, ``kb_ea_xdly``, whole unit
+     - ``kb_ea_sing``, ``kb_ea_pmd``, ``kb_ea_dd``, ``kb_ea_err``,
+       ``kb_ea_pow`` (hierarchy kept), ``kb_ea_center``, the ``kb_cmul`` of
+       one ``kb_ea_grad`` lane
+     - ``kb_ea_grad`` and ``kb_ea_xdly`` (stopped by hand to free a slot)
+     - ``kb_ea_coef``, ``kb_ea_cons``, ``kb_ea_etx`` (no synthesis slot),
+       own logic, whole unit
    * - ``kb_fs``
-     - ``kb_fs_track``, ``kb_fs_frame``, ``kb_fs_lfsr``
-     - ``kb_fs_corr``, ``kb_fs_rot``, ``kb_fs_inv``, whole unit
+     - ``kb_fs_track``, ``kb_fs_frame``, ``kb_fs_lfsr``, ``kb_fs_rot``,
+       ``kb_fs_corr_chunk``, ``kb_fs_corr_lane``
+     - ``kb_fs_corr`` (hierarchy kept, 10.5 GB), ``kb_fs_inv`` (stopped by
+       hand), whole unit
      - own logic
    * - ``kb_fr``
      - ``kb_fr_fine``, ``kb_fr_nco``, ``kb_fr_phasor``, ``kb_fr_recip``,
@@ -1861,17 +1913,19 @@ started when the round ended.
        slot)
    * - ``kb_cpr``
      - ``kb_cpr_winner``, ``kb_cpr_unwrap``, ``kb_cpr_angles``,
-       ``kb_cpr_dd``, ``kb_cpr_turn``
-     - ``kb_cpr_window``
-     - ``kb_cpr_score``, ``kb_cpr_derotate``, ``kb_cpr_anchor``,
-       ``kb_cpr_slip_buf``, whole unit
+       ``kb_cpr_dd``, ``kb_cpr_turn``, one lane of ``kb_cpr_derotate`` and
+       of ``kb_cpr_score``
+     - ``kb_cpr_score`` at 8 lanes (time limit), ``kb_cpr_window`` (before
+       its rewrite)
+     - ``kb_cpr_window`` after its rewrite, ``kb_cpr_anchor``,
+       ``kb_cpr_slip_buf`` (no synthesis slot), whole unit
    * - ``kb_dm``
-     - ``kb_dm_snr``
-     - ``kb_dm_llr``, ``kb_dm_pack``, whole unit
-     -
+     - DM_TIMED
+     - DM_UNFINISHED
+     - DM_NOTRUN
 
-No run of this round has a negative slack, and no register stage was added,
-so no loop latency changed.
+No run has a negative slack, and no register stage was added, so no loop
+latency changed.
 
 Earlier runs
 ~~~~~~~~~~~~
