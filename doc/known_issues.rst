@@ -138,17 +138,17 @@ Features not built yet
   output known. The routed ``kb_cordic``, ``kb_fft`` and ``kb_ram_1r1w``
   pass their unit tests in Icarus through ``make pnr``, and the routed
   ``kb_cmul`` passes its unit test by hand.
-- ``kb_ctl`` (30,288 nets) and ``kb_fr_fine`` (30,568 nets) pass global
-  route but have no routed layout. By the memory per net of the routed
-  blocks, their detailed routes need 10 to 11 GB, past the 8 GB of one
-  layout run on the shared machine. ``kb_fr_fine``
-  stopped out of memory at 90 % of the first iteration (7.8 GB resident),
-  and both runs of ``kb_ctl`` were stopped in the first iteration when the
-  machine ran short of memory. Their netlists after global route leave
-  reset from X with every output known, and that of ``kb_ctl`` passes the
-  ``regmap`` unit test. The ``ctl`` unit test reads signals inside
-  ``kb_ctl``, so no netlist can run it. ``kb_fr_fine`` has no unit test of
-  its own.
+- ``kb_fr_fine`` (30,568 nets) passes global route but has no routed
+  layout. By the memory per net of the routed blocks, its detailed route
+  needs 10 to 11 GB, past the 8 GB of one layout run on the shared machine,
+  and it stopped out of memory at 90 % of the first iteration (7.8 GB
+  resident). ``kb_ctl``, of the same size, was routed under 12.5 GB at a
+  peak of 9.5 GB, and ``kb_fr_fine`` was not run again at that limit. Its
+  netlist after global route leaves reset from X with every output known.
+  ``kb_fr_fine`` has no unit test of its own.
+- The ``ctl`` unit test reads signals inside ``kb_ctl``, so the routed
+  ``kb_ctl`` runs the ``regmap`` test instead, which reaches the block
+  through its ports only.
 - ``kb_dm_llr`` has no routed layout. One lane (25,997 cells) stands for
   the block as its replicated slice. It passes global route (25,078 nets),
   and its netlists after synthesis and after global route pass the

@@ -263,12 +263,13 @@ propagated clocks and parasitics estimated from placement, and the routed
 figures use the parasitics extracted from the detailed route. The first
 detailed routes of ``kb_ctl`` and ``kb_cordic`` were started on a heavily
 loaded machine and stopped in their first iteration, with 906 to 1,955
-violations still open. ``kb_cordic``, ``kb_cmul``, the 8-point ``kb_fft``
-and ``kb_ram_1r1w`` with one register file macro were routed and meet every
-check of ``make pnr``. ``kb_ctl``, ``kb_fr_fine`` and the one-lane slice of
+violations still open. ``kb_cordic``, ``kb_cmul``, the 8-point ``kb_fft``,
+``kb_ram_1r1w`` with one register file macro and ``kb_ctl`` were routed and
+meet every check of ``make pnr``. ``kb_fr_fine`` and the one-lane slice of
 ``kb_dm_llr`` pass global route, but each has 25,000 to 31,000 nets, and
 their detailed routes need more memory than the 8 GB that one layout run
-may take on the shared machine (Router memory).
+may take on the shared machine (Router memory). ``kb_ctl``, of the same
+size, was routed under a limit of 12.5 GB.
 
 .. list-table::
    :header-rows: 1
@@ -405,6 +406,17 @@ may take on the shared machine (Router memory).
      - 19.6
      - not finished
      - not finished
+   * - ``kb_ctl``
+     - S = 32
+     - 26,758
+     - 3,968
+     - routed, extracted
+     - 414.6
+     - 54.4
+     - 1,190.3
+     - 17.6
+     - yes
+     - 0
    * - ``kb_fr_fine``
      - S = 32
      - 27,438
@@ -443,9 +455,17 @@ global route without overflow. Its worst setup path at global route starts
 at the ``tr_tone`` port, with the port's input delay, and ends in the
 quotient register of the blind scan (``u_seq.u_scan.fit_div_q``). The
 worst hold path is a reset synchronizer output into a crossing register at
-the fast corner. The detailed route was stopped twice in its first
-iteration, both times when the machine as a whole ran short of memory
-(Router memory). The netlist
+the fast corner. The first two detailed routes were stopped in their
+first iteration, both times when the machine as a whole ran short of memory
+(Router memory). The third, ``make pnr PNR_BLOCKS=kb_ctl SYN_CORES=2``
+under an address-space limit of 12.5 GB, routed all 30,285 nets with 0 DRC
+and 0 antenna violations in 34 minutes at a resident peak of 9.5 GB. The
+extracted layout meets setup with 414.6 ps and hold with 54.4 ps at the
+slow corner, and 1,190.3 ps and 17.6 ps at the fast corner, at 44 %
+utilization and 4,319 um^2. Its routed netlist leaves reset from X with
+all 57 outputs known and passes the ``regmap`` unit test in Icarus, both
+run by ``make pnr``. The figures that follow are from the netlist after
+global route of the earlier runs. The netlist
 after global route was written from the flow's database with
 ``write_verilog`` and run by hand with ``syn/reset_x.py`` and
 ``syn/netlist_unit.py``. It leaves reset from X with all 57 outputs known
@@ -710,9 +730,15 @@ was the router.
      - 14,929
      - routed, 0 violations after five iterations, in 15 minutes
      - 4.8 GB
+   * - ``kb_ctl``, 12.5 GB limit
+     - 30,285
+     - routed, 0 violations after four iterations (6,399 after the
+       first), in 34 minutes
+     - 9.5 GB
 
-These blocks need a layout run of about 12 GB, which the shared machine
-does not give one run.
+``kb_ctl`` confirms the estimate. ``kb_fr_fine`` and the slice of
+``kb_dm_llr`` need a layout run of about 10 to 12 GB as well, and were not
+run again at that limit.
 
 Large build synthesis
 ---------------------

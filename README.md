@@ -104,12 +104,13 @@ synthesis one unit at a time. Arrays over 4,096 bits are mapped by
 `kb_ram_1r1w` to the ASAP7 register file macros, whose simulation models are
 listed in `rtl/macros.f`.
 
-These blocks have a routed layout at the small build: `kb_cordic`, `kb_cmul`,
-an 8-point `kb_fft` (butterfly stages and a twiddle stage) and `kb_ram_1r1w`
-holding one 128 x 64 register file macro. `kb_ctl`, `kb_fr_fine` and one
+These blocks have a routed layout at the small build: `kb_ctl`, `kb_cordic`,
+`kb_cmul`, an 8-point `kb_fft` (butterfly stages and a twiddle stage) and
+`kb_ram_1r1w` holding one 128 x 64 register file macro. `kb_fr_fine` and one
 lane of `kb_dm_llr` reached global route only. Each has 25,000 to 31,000
 nets, and their detailed routes need more than the 8 GB that one layout run
-may take on the shared build machine. The one lane stands for `kb_dm_llr`,
+may take on the shared build machine. `kb_ctl`, of the same size, was routed
+under 12.5 GB. The one lane stands for `kb_dm_llr`,
 whose lanes are independent. Its 32 lanes at the small build come to about
 830,000 cells, far past what one layout run can route, and have neither a
 layout nor a synthesis figure.
@@ -185,7 +186,7 @@ unless stated.
 | Layout of `kb_fft` at 8 points, extracted | every net routed, no router DRC or antenna violation, setup and hold +841.3 and +40.7 ps (slow), +1,391.3 and +23.1 ps (fast), routed netlist leaves reset from X with every output known and passes the `fft` unit test in Icarus | `make pnr PNR_BLOCKS=kb_fft NPTS=8` |
 | Layout of `kb_cmul` (16 x 16 bits), extracted | every net routed, no router DRC or antenna violation, setup and hold +452.4 and +111.1 ps (slow), +1,208.9 and +58.4 ps (fast), routed netlist leaves reset from X with every output known and passes the `cmul` unit test in Icarus (run by hand) | `make pnr PNR_BLOCKS=kb_cmul` |
 | Layout of `kb_fr_fine`, small build | global route met, setup +696.2 ps (slow), hold +47.4 ps (slow) and +32.2 ps (fast), netlist after global route leaves reset from X with every output known, detailed route out of memory at the 8 GB limit of a layout run (missed) | `make pnr PNR_BLOCKS=kb_fr_fine`, then `syn/reset_x.py` by hand on the netlist after global route |
-| Layout of `kb_ctl`, small build | global route met, setup +378.7 ps (slow), hold +19.6 ps (fast), netlist after global route leaves reset from X with every output known and passes the `regmap` unit test in Icarus, detailed route stopped twice when the machine ran short of memory (missed) | `make pnr PNR_BLOCKS=kb_ctl`, then `syn/reset_x.py` and `syn/netlist_unit.py` by hand on the netlist after global route |
+| Layout of `kb_ctl`, small build, extracted | every net routed, no router DRC or antenna violation, setup and hold +414.6 and +54.4 ps (slow), +1,190.3 and +17.6 ps (fast), routed netlist leaves reset from X with every output known and passes the `regmap` unit test in Icarus (the `ctl` test reads signals inside the block) | `make pnr PNR_BLOCKS=kb_ctl` under a 12.5 GB limit |
 | One lane of `kb_dm_llr`, small build | global route met, 25,078 nets, setup +87.1 ps (slow), hold +47.0 ps, netlists after synthesis and after global route leave reset from X with the output known and pass the `dm_llr` unit test in Icarus on four of the 32 lanes, detailed route not run (missed) | the flow's `grt` target with the settings of `make pnr PNR_BLOCKS=kb_dm_llr:LANES=1`, then `syn/reset_x.py` and `syn/netlist_unit.py` by hand |
 | Large-build synthesis, slow corner, before placement | `kb_ctl`, `kb_ic_dc`, `kb_ic_sum`, `kb_fr_fine`, the pipelined `kb_dm_snr` (+949 ps), `kb_ea_sing` (+537 ps), `kb_ea_pmd` (+756 ps), `kb_ctl_seq` (+326 ps), `kb_tr_loop` (+473 ps), the first 256-point butterfly (+1,220 ps), `kb_fr_nco` (+772 ps) and `kb_ea_dd` with its address counters copied per group of macros (+559 ps, -7,195 ps before) meet 2,604 ps, the other units did not finish within 8 GB | `make synth` |
 | Cold-start acquisition at 9 dB, reset values | tracking after 218,720 symbols, BER 3.2e-3 against a bound of 6.0e-3, MON_SNR 8.77 dB, LLR scale 0.1 % from the decoder model | `make -C dv/tb run` (`acq_qpsk`) |
