@@ -1564,6 +1564,7 @@ before, by these commands, each under a limit of 5.5 GB unless given::
    make synth SYNTH_UNITS="kb_cpr_dd:SYM_W=12,PH_W=16 kb_ea_center" SYN_MEMORY_KB=5500000
    make synth SYNTH_UNITS="kb_dm_pack:LANES=128,LLR_W=8 kb_dm_llr:LANES=1,SYM_W=12,LLR_W=8,GAIN_W=16,KINV_W=14" SYN_MEMORY_KB=5000000 SYN_TIMEOUT=20m
    make synth SYNTH_UNITS="kb_cd_block kb_eq_fold" SYN_MEMORY_KB=5000000 SYN_TIMEOUT=25m
+   make synth SYNTH_UNITS=kb_tr BLACK_BOX_MODULES="kb_tr_detector kb_tr_farrow kb_tr_loop kb_cmul" SYN_MEMORY_KB=5000000 SYN_TIMEOUT=25m
 
 The columns are those of the bottom-up runs. ``kb_ea_pow`` keeps its
 hierarchy, and its cells and area are the totals over the hierarchy, of
@@ -1784,6 +1785,19 @@ These runs of the round did not finish:
      - about 630
      -
      - Stopped by hand in the cell mapper at the end of the round
+   * - ``kb_eq_fold``
+     - 1,500
+     -
+     - Time limit of 25 minutes reached in synthesis
+   * - ``kb_tr``, boxes ``kb_tr_detector``, ``kb_tr_farrow``,
+       ``kb_tr_loop`` and ``kb_cmul``
+     - 200
+     - 0.8
+     - Synthesized, not timed. The own logic of ``kb_tr`` is a single
+       ``OR3x1`` cell, and the rest of its 144,206 cells are the box
+       registers. The first timing update had not ended after 8 minutes
+       and was stopped at the end of the round. The module has 57,461 port
+       bits.
 
 Runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1901,7 +1915,9 @@ the round ended.
    * - ``kb_tr``
      - ``kb_tr_loop``, ``kb_ic_sum`` (the tone sums)
      - ``kb_tr_detector``, ``kb_tr_farrow``, whole unit
-     - TR_OWN
+     - own logic (synthesized to one gate besides its boxes, not timed),
+       and the second attempts on ``kb_tr_detector`` and ``kb_tr_farrow``
+       at 10.5 GB (no synthesis slot)
    * - ``kb_cd``
      - ``kb_cd_coef``, ``kb_cd_block``, ``kb_cmul`` of ``kb_cd_mult``
      - ``kb_cd_mult`` own logic (timing stalled)
@@ -1914,9 +1930,9 @@ the round ended.
      - the butterfly stages at 512 points (no synthesis slot; the first
        butterfly at 256 points is timed)
    * - ``kb_eq``
-     - EQ_TIMED
-     - EQ_UNFINISHED
-     - EQ_NOTRUN
+     - ``kb_cmul`` of ``kb_eq_bfly``
+     - ``kb_eq_ifft`` own logic, ``kb_eq_fold`` (time limit)
+     - own logic (no synthesis slot), whole unit
    * - ``kb_ea``
      - ``kb_ea_sing``, ``kb_ea_pmd``, ``kb_ea_dd``, ``kb_ea_err``,
        ``kb_ea_pow`` (hierarchy kept), ``kb_ea_center``, the ``kb_cmul`` of
@@ -1946,9 +1962,9 @@ the round ended.
      - ``kb_cpr_window`` after its rewrite, ``kb_cpr_anchor``,
        ``kb_cpr_slip_buf`` (no synthesis slot), whole unit
    * - ``kb_dm``
-     - DM_TIMED
-     - DM_UNFINISHED
-     - DM_NOTRUN
+     - ``kb_dm_snr``, ``kb_dm_pack`` (128 lanes), one lane of ``kb_dm_llr``
+     - ``kb_dm_llr`` at 128 lanes (before its rewrite)
+     - own logic, whole unit
 
 No run has a negative slack, and no register stage was added, so no loop
 latency changed.
@@ -2407,10 +2423,10 @@ Blocks not run
        ``kb_dm_llr``
      - Not routed. The detailed route of a block of 25,000 to 31,000 nets
        needs more than the 8 GB of one layout run (Router memory).
-   * - Own logic of ``kb_fr``, ``kb_tr``, ``kb_ic``, ``kb_cd`` and ``kb_eq``,
-       ``kb_cd_block``, ``kb_eq_fold``, the second butterfly stage at 512
-       points, the own logic of ``kb_eq_ifft`` after its fix, and
-       ``kb_tr_detector`` and ``kb_tr_farrow`` under 10.5 GB
+   * - Own logic of ``kb_fr``, ``kb_ic``, ``kb_cd`` and ``kb_eq``, the
+       second butterfly stage at 512 points, the own logic of ``kb_eq_ifft``
+       after its fix, and ``kb_tr_detector`` and ``kb_tr_farrow`` under
+       10.5 GB
      - Queued for the two synthesis slots that the machine shares between
        builds, and not started when the round ended. The commands are
        listed below.
@@ -2420,7 +2436,8 @@ Blocks not run
        the routed netlist from X, are still to be done. Of ``kb_fr`` only
        ``kb_fr_fine`` was started, and of ``kb_dm`` only ``kb_dm_llr``.
 
-The runs that did not start are these::
+The runs that did not start are these. ``kb_cd_block``, ``kb_eq_fold``
+and the own logic of ``kb_tr`` were run later, in Rewritten modules::
 
    make synth SYNTH_UNITS="kb_fr kb_tr kb_ic kb_cd kb_eq" BLACK_BOX_MODULES="kb_cmul kb_fr_est kb_fr_fine kb_fr_nco kb_fr_phasor kb_fr_recip kb_tr_detector kb_tr_farrow kb_tr_loop kb_ic_dc kb_ic_deskew kb_ic_pol kb_cd_block kb_cd_coef kb_cd_mult kb_fft kb_eq_bfly kb_eq_fold kb_eq_ifft" SYN_MEMORY_KB=5500000 SYN_TIMEOUT=40m
    make synth SYNTH_UNITS="kb_cd_block kb_eq_fold" SYN_MEMORY_KB=5500000 SYN_TIMEOUT=40m
