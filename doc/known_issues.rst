@@ -102,7 +102,7 @@ Missed targets
    * - Timing loop within 32 clocks at the large build
      - The small build measures 30 clocks (``tr_delay``, ``make -C dv/tb run``). The large build sums to 35 clocks from the unit latencies. The phase margin at the largest gain is 37 degrees there, against 44 degrees at the small build.
    * - 384 MHz at the large build
-     - Not shown. ``make synth`` met 2,604 ps on ``kb_ctl``, ``kb_ic_dc``, ``kb_ic_sum``, ``kb_fr_fine``, the pipelined ``kb_dm_snr`` (+949 ps, -3,049 ps before), ``kb_ea_sing``, ``kb_ea_pmd``, ``kb_ctl_seq`` with ``kb_ctl_scan``, ``kb_tr_loop``, the first butterfly of the 256-point error transform, ``kb_fr_nco`` (+772 ps), ``kb_ea_dd`` (+559 ps, -7,195 ps before its address counters were copied per group of macros), and on the submodules ``kb_fs_track``, ``kb_fs_frame``, ``kb_ic_lagrange``, ``kb_cpr_winner``, ``kb_cpr_unwrap`` (+368 ps), ``kb_ea_err``, ``kb_cd_coef``, ``kb_cpr_angles``, ``kb_cpr_dd``, ``kb_cpr_turn``, ``kb_fr_phasor``, ``kb_fr_recip``, ``kb_fs_lfsr`` and the five ``kb_cmul`` sizes of ``kb_fr_est``, ``kb_eq_bfly``, ``kb_cd_mult``, the lane derotators and the transform twiddles. With its products replaced by registered boxes (``BLACK_BOX_MODULES``), the own logic of ``kb_fr_est`` meets 2,604 ps (+867 ps), and its partner path meets across the product boundary with 533 ps when launched from the ``fr_z`` registers of ``kb_fr``, as does the own logic of the 512-point twiddle stage after the second butterfly. ``kb_dm``, ``kb_ic``, ``kb_tr``, ``kb_fs``, ``kb_fr``, ``kb_fs_corr``, ``kb_cpr_window``, ``kb_ea_pow``, ``kb_ic_deskew`` (also with the hierarchy kept), ``kb_tr_detector`` and ``kb_tr_farrow`` reached a memory limit, ``kb_dm_llr`` was killed when the machine ran short of memory, and ``kb_fs_rot``, ``kb_fs_inv`` and ``kb_dm_pack`` the time limit. ``kb_cd``, ``kb_eq``, ``kb_ea``, ``kb_cpr`` and the 512-point transform were not run as units. The 512-point butterfly stages, ``kb_cd_block``, ``kb_eq_fold``, the own logic of ``kb_eq_ifft``, and the own logic of ``kb_fr``, ``kb_tr``, ``kb_ic``, ``kb_cd`` and ``kb_eq`` were queued for the shared synthesis slots and did not start this round, and neither did the second attempts on ``kb_tr_detector`` and ``kb_tr_farrow`` with more memory. The physical design chapter lists what was not run and a proposed fix for each unfinished structure.
+     - Not shown for every unit. Every run of ``make synth`` that finished meets 2,604 ps at both corners, with no negative slack found: ``kb_ctl`` whole, and by submodules ``kb_ic_dc``, ``kb_ic_sum``, ``kb_ic_lagrange``, ``kb_tr_loop``, ``kb_cd_coef``, ``kb_cd_block``, the first 256-point butterfly and the own logic of a 512-point twiddle stage, ``kb_ea_sing``, ``kb_ea_pmd``, ``kb_ea_dd``, ``kb_ea_err``, ``kb_ea_pow`` with its hierarchy kept, ``kb_ea_center`` (+14 ps with the port's full input delay), ``kb_fs_track``, ``kb_fs_frame``, ``kb_fs_lfsr``, the rewritten ``kb_fs_rot`` (+1,048 ps), ``kb_fs_corr_chunk`` and ``kb_fs_corr_lane``, ``kb_fr_fine``, ``kb_fr_nco``, ``kb_fr_phasor``, ``kb_fr_recip``, the own logic of ``kb_fr_est`` with its products as registered boxes, ``kb_cpr_winner``, ``kb_cpr_unwrap``, ``kb_cpr_angles``, ``kb_cpr_dd`` with its phasor put-back (+1,237 ps), ``kb_cpr_turn``, one lane of ``kb_cpr_derotate`` and of ``kb_cpr_score``, ``kb_dm_snr``, the rewritten ``kb_dm_pack`` at 128 lanes (+337 ps), one lane of ``kb_dm_llr`` and the five ``kb_cmul`` sizes. After two attempts these have no figure: ``kb_ic_deskew`` (memory limit flat and with the hierarchy kept), ``kb_fs_corr`` whole (8 GB flat, 10.5 GB with the hierarchy kept), ``kb_tr_detector`` and ``kb_tr_farrow`` (memory limit at 8 and 5.5 GB, the 10.5 GB run got no synthesis slot), ``kb_cpr_score`` at 8 lanes and ``kb_eq_fold`` (time limit), and the own logic of ``kb_cd_mult`` and ``kb_tr`` (synthesized, first timing update stalled on 57,000 to 82,000 port bits). Not run: every unit whole but ``kb_ctl``, the own logic of the other units, the 512-point butterfly stages, ``kb_fs_inv`` and ``kb_cpr_window`` after their rewrites, ``kb_ea_coef``, ``kb_ea_cons``, ``kb_ea_etx``, ``kb_ea_xdly``, ``kb_ea_grad`` whole, ``kb_cpr_anchor`` and ``kb_cpr_slip_buf`` at 128 lanes. No run at 18 GB was made. The physical design chapter lists every run, the coverage per unit and the proposed fix of each unfinished structure.
    * - Unit tests within 90 seconds of build and run
      - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` reuse the compiled models of ``ea_cma`` and ``cpr_bps``. ``make unit-tests JOBS=4`` took 1,325 s on a loaded machine.
    * - Every cover point of the test plan hit
@@ -468,6 +468,22 @@ Weaknesses
   of the module was proved, and the window ends matched the former version
   in a Verilator comparison at 32 and 128 lanes (see the verification
   chapter, refactor equivalence). ``make equiv`` therefore fails for it.
+- ``kb_fs_corr``, ``kb_dm_pack`` and ``kb_dm_llr`` were rewritten without a
+  proof against their former versions (``make equiv`` was not run for them),
+  and ``kb_ea_coef``, ``kb_ea_cons`` and ``kb_cpr_score`` have no proof row.
+  They rest on their unit tests, the new 128-lane tests and the top-level
+  tests.
+- Of 23 one-line faults planted by hand in copies of the rewritten
+  ``kb_fs_rot``, ``kb_dm_pack`` and ``kb_cpr_window``, two survived both the
+  new and the former unit tests: one in the reset branch of the packer's
+  third-stage flags and one in the zero extension of the window's score
+  input. Neither has been examined for equivalence.
+- With the lane multiplexers the Verilator models of these modules grew
+  5 to 12 times (the ``cpr_window`` test from 20 to 160 s on a loaded
+  machine), so the unit and top-level builds take longer.
+- The one-lane synthesis runs of ``kb_cpr_score``, ``kb_cpr_derotate`` and
+  ``kb_dm_llr`` leave out the buffer trees that carry the test angles, the
+  phase, the format and the gain to all 128 lanes.
 - The acquisition step budgets are set at the 95th percentile of the
   model's step lengths, because the 99th percentiles of the tuning trials
   sum to 15,967 clocks at the default superframe, above the 15,625 of the
