@@ -108,9 +108,9 @@ Missed targets
    * - Every cover point of the test plan hit
      - Missed. ``make test`` hits 88 of the 96 functional bins (``make coverage``). Four more (16QAM, pilot spacings 16, 48 and 24) are hit by ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48`` and ``pilot_straddle`` of ``make -C dv/tb corners``, which CI does not run because each takes nearly a minute. The two singular bins wait for ``sop_singular`` to reach tracking. The 64QAM bin is for ``ladder_a_64qam`` of the same list, which now passes and has not been run with coverage. The last is the diagnostic bin of a loss with no named cause, which stays empty.
    * - CI within ten minutes for lint, elab and test
-     - Missed. Lint, elab and the unit and top-level tests ended 23 minutes into the last ``.ci/run`` (verification chapter, Run times). ``make elab`` took 433 s with one unit at a time after the slice loops of ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center`` became generate loops (``kb_ea`` 797 s down to 101 s). The same change nearly doubled Verilator's lint of the large build (759 s), which is now the slowest static step.
+     - Missed. Lint, elab and the unit and top-level tests ended 25 minutes into the last ``.ci/run`` (verification chapter, Run times), 23 minutes in the run before it. ``make elab`` took 433 s with one unit at a time after the slice loops of ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center`` became generate loops (``kb_ea`` 797 s down to 101 s). The same change nearly doubled Verilator's lint of the large build (759 s), which is now the slowest static step.
    * - ``make ci`` within half an hour with coverage, proofs and mutants
-     - Met by the last run with 10 s to spare, so not reliably. ``.ci/run`` on a clean clone took 1,790 s (29 minutes 50 seconds) with nothing else on the host, of which the mutants took the last 7 minutes (verification chapter, Run times). Earlier runs took 2,216 s, and 2,263 s on a host shared with other simulations. Coverage adds about a third to the CPU time of the top-level build and doubles that of its simulations.
+     - Missed. ``.ci/run`` on a clean clone of the present tree took 1,957 s (32 minutes 37 seconds) with nothing else on the host, of which the mutants took the last 8 minutes (verification chapter, Run times). The run before the lane-multiplexer rewrites and the three 128-lane unit tests took 1,790 s, and earlier runs 2,216 s, and 2,263 s on a host shared with other simulations. Coverage adds about a third to the CPU time of the top-level build and doubles that of its simulations.
    * - Structural checks of the large build
      - ``make elab-large`` fails. ``kb_cd``, ``kb_ctl``, ``kb_eq``, ``kb_fr``, ``kb_fs``, ``kb_ic`` and ``kb_tr`` pass. ``kb_cpr`` and ``kb_ea`` abort in ``proc_dlatch`` under the 10 GB limit of the run, at a peak resident set of 8.2 and 7.1 GB. After the rewrites of this round ``kb_dm`` passes alone (1.68 GB) and ``kb_ea`` still aborts (8.3 GB). ``kb_cpr`` whole was not run again. The connection run of the top passes when made by hand. The loop run needs every unit's skeleton and was not made. Times and memory are in the verification chapter (structural checks).
 

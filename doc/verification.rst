@@ -5012,7 +5012,7 @@ Run times
 ^^^^^^^^^
 
 The whole ``make ci``, run through ``.ci/run`` on a clean clone with an
-empty HOME on the 8-core host, took 1,790 s (30 minutes), with nothing
+empty HOME on the 8-core host, took 1,957 s (33 minutes), with nothing
 else running. The stages ended at these times from the start:
 
 .. list-table::
@@ -5023,33 +5023,38 @@ else running. The stages ended at these times from the start:
      - Ended after
      - Result
    * - ``make lint`` and ``make elab``, beside the unit tests
-     - 772 s
-     - Pass. Lint took 149 s (small build) and 627 s (large build), and the
-       longest unit of ``make elab`` was ``kb_cpr`` at 135 s
+     - 830 s
+     - Pass. Lint took 126 s (small build) and 700 s (large build), and the
+       longest unit of ``make elab`` was ``kb_cpr`` at 123 s
    * - Unit tests, six jobs
-     - 951 s
+     - 983 s
      - All pass but ``ctl_scan``, a known failure
    * - ``make formal``, beside the top-level tests
-     - 1,172 s
-     - 13 of 13 proofs pass in 221 s
+     - 1,173 s
+     - 13 of 13 proofs pass in 190 s
    * - Top-level build and default tests, four at a time, with coverage
-     - 1,374 s
-     - All pass but ``dd_loop``, a known failure
+     - 1,494 s
+     - All pass but ``dd_loop``, a known failure. With the unit tests,
+       91 pass
    * - ``make coverage``
-     - 1,376 s
+     - 1,496 s
      - Pass, every unit at or above 90 %, 88 of 96 bins hit
    * - ``make mutants``, six jobs
-     - 1,790 s
+     - 1,957 s
      - 53 rows, 48 killed, 5 survivors each proved equivalent or waived
 
-The run before it, on a host shared with the fixed-point and tracking
+The run before the lane-multiplexer rewrites and the three 128-lane unit
+tests took 1,790 s, with the stages ending at 772, 951, 1,172, 1,374,
+1,376 and 1,790 s.
+
+The run before that one, on a host shared with the fixed-point and tracking
 sweeps, took 2,263 s and failed at its start on a mutant row whose line had
 moved and in coverage on one branch of the sign trial that its tests no
 longer reached. The row was moved and the ``ctl`` test was given the trial
 in which neither sign finds the tone.
 
-Lint, elab and test therefore took 23 minutes against the ten minutes
-aimed at, and the whole sequence 30 minutes against half an hour. The
+Lint, elab and test therefore took 25 minutes against the ten minutes
+aimed at, and the whole sequence 33 minutes against half an hour. The
 stages below were measured one at a time in one working copy at a load
 average of 7 to 16 on 8 cores, before that run, so they are upper bounds.
 
