@@ -470,21 +470,17 @@ module tb_dm_pack_large;
       .checks(small_checks)
   );
 
-  initial begin
-    wait (large_done && small_done);
-    if (large_errors == 0 && small_errors == 0 && large_checks > 0 && small_checks > 0)
-      $display("PASS dm_pack_large: %0d words at 128 lanes, %0d at 32 lanes", large_checks,
-               small_checks);
-    else
-      $display("FAIL dm_pack_large: %0d errors in %0d words at 128 lanes, %0d in %0d at 32 lanes",
-               large_errors, large_checks, small_errors, small_checks);
-    $finish;
-  end
-
-  initial begin
-    #100000000;
-    $display("FAIL dm_pack_large: time limit");
-    $finish;
-  end
+  build_pair_verdict #(
+      .NAME ("dm_pack_large"),
+      .ITEMS("words"),
+      .LIMIT(100000000)
+  ) u_verdict (
+      .large_done(large_done),
+      .small_done(small_done),
+      .large_errors(large_errors),
+      .small_errors(small_errors),
+      .large_checks(large_checks),
+      .small_checks(small_checks)
+  );
 
 endmodule

@@ -171,21 +171,17 @@ module tb_fs_rot;
       .checks(small_checks)
   );
 
-  initial begin
-    wait (large_done && small_done);
-    if (large_errors == 0 && small_errors == 0 && large_checks > 0 && small_checks > 0)
-      $display("PASS fs_rot: %0d words at 128 lanes, %0d at 32 lanes", large_checks,
-               small_checks);
-    else
-      $display("FAIL fs_rot: %0d of %0d words wrong at 128 lanes, %0d of %0d at 32 lanes",
-               large_errors, large_checks, small_errors, small_checks);
-    $finish;
-  end
-
-  initial begin
-    #10000000;
-    $display("FAIL fs_rot: time limit");
-    $finish;
-  end
+  build_pair_verdict #(
+      .NAME ("fs_rot"),
+      .ITEMS("words"),
+      .LIMIT(10000000)
+  ) u_verdict (
+      .large_done(large_done),
+      .small_done(small_done),
+      .large_errors(large_errors),
+      .small_errors(small_errors),
+      .large_checks(large_checks),
+      .small_checks(small_checks)
+  );
 
 endmodule
