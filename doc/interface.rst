@@ -101,6 +101,11 @@ that is an input underrun: the word is lost, the ``UNDERRUN`` cause is
 raised, LLR output stops and acquisition restarts. Words presented while the
 core is in reset or while ``CTRL.ENABLE`` is low are discarded.
 
+Both polarizations may be spectrally inverted at the front end. One
+polarization inverted alone is supported only when it was inverted at the
+transmitter, ahead of the carrier offset. One inverted alone at the receiver
+front end is not supported.
+
 Sampling-clock control word
 ---------------------------
 
@@ -786,7 +791,7 @@ R_s = S x 384 MHz (12.288 GBd and 49.152 GBd).
      - 0x210
      - 31:0
      - 0
-     - Carrier frequency offset removed by frequency recovery, positive for a signal that turns counter-clockwise before derotation
+     - Carrier frequency offset removed by frequency recovery: the carrier offset of the line signal, positive for a signal that turns counter-clockwise, with the same sign behind a spectrally inverted front end
    * - MON_SNR
      - 0x214
      - 15:0
@@ -840,10 +845,12 @@ R_s = S x 384 MHz (12.288 GBd and 49.152 GBd).
 
 The next table gives the unit, range, update rate and accuracy of each
 monitor. The update rate is that of the value in the core, which the
-snapshot then samples. The accuracy holds in tracking, on the small build,
-with the impairments of the monitor tests (``make -C dv/tb corners``), and
-is what those tests check. The counters count events of the clock in which
-they occur, and are exact.
+snapshot then samples. The counters count events of the clock in which
+they occur, and are exact. The accuracy of the estimated monitors holds in
+tracking, on the small build, in DP-QPSK, with a static random SOP, no laser
+linewidth, ADC lanes at 24 LSB rms and the reset values except FINE_KI = 6,
+on the links of the second table.
+
 
 .. list-table::
    :header-rows: 1
@@ -857,7 +864,7 @@ they occur, and are exact.
      - ps/nm, signed
      - -CD_MAX - 8F to +CD_MAX + 8F during a scan, otherwise -CD_MAX to +CD_MAX
      - At each dispersion trial or scan candidate, then held
-     - Exactly the value applied. After a blind scan, within C/16 (128 ps/nm at the small build, 8 ps/nm at the large build) of the channel dispersion
+     - Exactly the value applied. After a blind scan at CD_SETTLE = 64, within C/16 (128 ps/nm at the small build, 8 ps/nm at the large build) of the channel dispersion. At the reset CD_SETTLE of 8 the scatter of the result is larger by the square root of 8
    * - MON_TONE
      - as ``tr_tone``
      - 0 to 65535
@@ -868,7 +875,9 @@ they occur, and are exact.
      - -2^23 to 2^23 - 1
      - Every timing loop update
      - Mean of 256 consecutive updates (4,096 clocks) within 1 ppm of the
-       sampling-clock offset
+       word that brings the sampling rate back to twice the symbol rate,
+       which is negative for an ADC clock that runs fast, from an Es/N0 of
+       15 dB
    * - MON_FARROW
      - 2^-14 sample, signed
      - -16384 to 16384
@@ -883,7 +892,7 @@ they occur, and are exact.
      - 2^-16 of the symbol power
      - 0 to 65535
      - Every second clock, averaged over 256 pilots, or over the pilots since tracking began where fewer
-     - 10 log10(65536 / MON_SNR) within 1 dB of the Es/N0 of the link, from 8 dB to 20 dB in DP-QPSK
+     - 10 log10(65536 / MON_SNR) is the Es/N0 at the demapper input, so it includes the receiver's own loss. It lies within 1 dB of the Es/N0 of the link from 8 dB to 20 dB on the links of the second table, and further below the link where larger impairments raise that loss
    * - MON_DGD
      - T/256
      - 0 to 65535
@@ -909,6 +918,58 @@ they occur, and are exact.
      - counter
      - Every clock
      - Exact
+
+.. list-table:: Links on which the monitor accuracy holds
+   :header-rows: 1
+
+   * - Monitor
+     - Es/N0
+     - Dispersion
+     - DGD
+     - Carrier offset
+     - Clock offset
+   * - MON_CD after a blind scan
+     - 15 dB
+     - -12,000 to +12,000 ps/nm, upright or inverted front end
+     - 1 T
+     - +0.5 GHz
+     - 0
+   * - MON_SYNTH
+     - 15 dB
+     - 2,000 ps/nm
+     - 1 T
+     - +0.5 GHz
+     - -50 to +50 ppm
+   * - MON_FO
+     - 15 dB
+     - 2,000 ps/nm
+     - 1 T
+     - -2.5 to +2.5 GHz, and +1.25 GHz behind an inverted front end
+     - 0
+   * - MON_SNR
+     - 8 to 20 dB
+     - 2,000 ps/nm
+     - 1 T
+     - +0.5 GHz
+     - 0
+   * - MON_DGD, span 16
+     - 15 dB
+     - 2,000 ps/nm
+     - 0, 1 T and 2 T
+     - +0.5 GHz
+     - 0
+   * - MON_DGD, spans 8, 16 and 32
+     - 30 dB
+     - 5,000 ps/nm
+     - A quarter of the span
+     - 0
+     - 0
+   * - MON_PILOT_ERR, MON_PILOT_CNT
+     - 8 to 10 dB
+     - 2,000 ps/nm
+     - 1 T
+     - +0.5 GHz
+     - 0
 
 MON_FO is ``floor(f x 3000 / 2^(25 - log2 S))`` for the frequency word f of
 frequency recovery, which already holds the coarse estimate, so one unit of
@@ -1357,8 +1418,8 @@ is correct.
 When the core leaves reset the register side sends the committed set again
 without a write from software (COMMIT_BUSY is set meanwhile) and the core
 promotes it at once, since the frame is not locked. The sequencer waits in
-state 1 until then. A commit written during the core reset is accepted and
-sent when the core leaves reset.
+state 1 until then. The re-sent set raises no COMMIT cause. A commit written
+during the core reset is accepted and sent when the core leaves reset.
 
 A register-side reset alone:
 

@@ -63,9 +63,11 @@ Frequency word and estimate units
 rate R (12.288 GBd on the small build, 49.152 GBd on the large build) the
 offset in hertz is ``fr_freq * R / 2^32``. A positive word is a received
 field that turns as ``exp(+j 2 pi f t)``. When the frame synchronizer
-conjugated both polarizations (spectral inversion), the word carries the
-negated offset of the line signal. When it conjugated one polarization
-only, the word carries the offset of the plain polarization.
+conjugated both polarizations behind a spectrally inverted front end, the
+conjugation undoes the inversion, so the word carries the carrier offset of
+the line signal with its own sign, the negation of the offset seen at the
+ADC. When it conjugated one polarization only, the word carries the offset
+of the plain polarization.
 
 .. list-table::
    :header-rows: 1
