@@ -98,8 +98,11 @@ Each lane carries 2S samples per word. Sample j of lane ``adc_xi`` is
 every clock once ``adc_valid`` has first been seen high after the core leaves
 reset and acquisition has been enabled. A clock without ``adc_valid`` after
 that is an input underrun: the word is lost, the ``UNDERRUN`` cause is
-raised, LLR output stops and acquisition restarts. Words presented while the
-core is in reset or while ``CTRL.ENABLE`` is low are discarded.
+raised, LLR output stops and acquisition restarts. With ``adc_valid`` low in
+clock n, the sequencer leaves tracking at the end of clock n + 1, the last
+``llr_valid`` can come in clock n + 3, and no word follows until tracking is
+entered again. Words presented while the core is in reset or while
+``CTRL.ENABLE`` is low are discarded.
 
 Both polarizations may be spectrally inverted at the front end. One
 polarization inverted alone is supported only when it was inverted at the
