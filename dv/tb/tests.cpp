@@ -2025,6 +2025,10 @@ static int underrun(int argc, char** argv, const Options& opt) {
   b.sim.run_clk(512);
   const uint64_t last_old = b.sim.last_llr_cycle();
   b.sim.note("last llr word " + std::to_string(int64_t(last_old) - int64_t(drop_cycle)) + " clocks after the drop");
+  // adc_valid is low in clock drop_cycle + 1, and the last word may come three clocks after it
+  if (int64_t(last_old) > int64_t(drop_cycle) + 4)
+    b.sim.error("llr word " + std::to_string(int64_t(last_old) - int64_t(drop_cycle) - 1) +
+                " clocks after the clock without adc_valid, limit 3");
   uint32_t st = b.status();
   if ((st >> STATUS_TRACKING) & 1) b.sim.error("still tracking 512 clocks after the underrun");
   b.sim.write(REG_IRQ_STATUS, 1u << CAUSE_UNDERRUN);
