@@ -10,6 +10,10 @@ localparam integer NHALF = 2 * S;
 localparam integer LOG2_NHALF = LOG2_S + 1;
 localparam integer LLR_PER_WORD = 12 * S;
 
+// The synthesizer word moves the sampling phase by 2S x 2^-32 sample per clock, so the outer
+// timing loop shifts both of its paths by log2(S / 32) more to keep one loop at every build.
+localparam integer TR_SYN_SHIFT = LOG2_S - 5;
+
 // widest dispersion in ps/nm that the overlap keeps at the largest span
 localparam integer CD_MAX_PSNM = (S == 32) ? 12000 : 5000;
 

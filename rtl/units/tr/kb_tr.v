@@ -117,6 +117,7 @@ module kb_tr (
   );
 
   kb_tr_loop #(
+      .SYMS_PER_CLK(SYMS_PER_CLK),
       .DET_W(DET_W),
       .ERR_W(ERR_W),
       .MU_WIDTH(FARROW_MU_W),

@@ -1,4 +1,5 @@
 module kb_tr_loop #(
+    parameter integer SYMS_PER_CLK = 32,
     parameter integer DET_W = 33,
     parameter integer ERR_W = 16,
     parameter integer MU_WIDTH = 16,
@@ -30,6 +31,8 @@ module kb_tr_loop #(
     output reg                           synth_valid
 );
 
+  `include "kb_build.vh"
+
   localparam integer MAG_W = DET_W;
   localparam integer AVG_SHIFT = 4;
   localparam integer TONE_SHIFT = 4;
@@ -39,11 +42,11 @@ module kb_tr_loop #(
   localparam integer TAU_FRAC = 21;
   localparam integer TAU_W = TAU_FRAC + 2;
   localparam integer SUM_W = TAU_W + 2;
-  localparam integer WI_FRAC = 16;
+  localparam integer WI_FRAC = 16 + TR_SYN_SHIFT;
   localparam integer WI_W = SYNTH_WIDTH + WI_FRAC;
   localparam integer WI_STEP_W = TAU_W + WI_FRAC;
-  localparam integer SYN_P_SHIFT = 2;
-  localparam integer SYN_I_SHIFT = 12;
+  localparam integer SYN_P_SHIFT = 2 + TR_SYN_SHIFT;
+  localparam integer SYN_I_SHIFT = 12 + TR_SYN_SHIFT;
   localparam integer LPF_SHIFT = 8;
   localparam integer LPF_W = ERR_W + LPF_SHIFT + 1;
   localparam integer LOCK_CNT_W = 10;
@@ -208,8 +211,8 @@ module kb_tr_loop #(
   reg signed [WI_W-1:0] loop_wi;
   reg [4:0] loop_syn_kp_last;
   reg loop_syn_kp_seen;
-  wire [4:0] loop_syn_p_shamt = loop_syn_kp + SYN_P_SHIFT[4:0];
-  wire [4:0] loop_last_p_shamt = loop_syn_kp_last + SYN_P_SHIFT[4:0];
+  wire [5:0] loop_syn_p_shamt = {1'b0, loop_syn_kp} + SYN_P_SHIFT[5:0];
+  wire [5:0] loop_last_p_shamt = {1'b0, loop_syn_kp_last} + SYN_P_SHIFT[5:0];
   wire [5:0] loop_syn_i_shamt = {1'b0, loop_syn_ki} + SYN_I_SHIFT[5:0];
   wire signed [WI_STEP_W-1:0] loop_wi_base = {loop_tau, {WI_FRAC{1'b0}}};
   wire signed [WI_STEP_W-1:0] loop_wi_step = loop_wi_base >>> loop_syn_i_shamt;
