@@ -78,6 +78,19 @@ entry says otherwise.
        the sequencer back in CMA, so no penalty is found. The closed-loop
        model behaves the same way, and the interface chapter recommends DD
        for DP-16QAM.
+   * - ``tr_pull_large``
+     - The timing loop of the large build on the plant model of
+       ``tr_loop_large`` at plus and minus 25 ppm, which is the phase ramp
+       in samples per clock of the 100 ppm that ``tr_loop`` pulls in at the
+       small build (``make unit T=tr_pull_large``). The loop does not pull
+       in. The word ends at +219,639 and -220,747 against -107,374 and
+       +107,374, with the delay near its limit, and the lock rule is met
+       for about 1,100 of the last 4,000 clocks while the word is astray.
+       ``tr_loop_large`` pulls in plus and minus 20 ppm. The large build's
+       loop is 35 clocks against 30 (timing recovery chapter, Pull-in).
+       An offset of -100 ppm at the large build did not pull in within
+       96,000 clocks either, before or after the outer loop was scaled by
+       the build.
    * - ``tracking_16qam``
      - DP-16QAM over 4 million symbols with the rotation and the phase
        noise, judged on an effective SNR (``make -C dv/tb long``). It was
@@ -204,6 +217,12 @@ Weaknesses
   the offset, and the check fails at +100 ppm on missed lock (timing
   recovery chapter, Pull-in). These runs used the default gains throughout,
   without the acquisition gains.
+- At the large build the tone sums four times as many bins, and
+  ``tr_tone`` saturates at 65535 on a clean link (``tr_loop_large``, and
+  the closed-loop model with ``--syms 128`` on ``large_tr_acq``). The
+  error normalization uses the unclipped average and
+  is not affected, but TONE_MIN, the dispersion sign trial and the blind
+  scan see a clipped tone at the large build.
 - The timing lock on noise alone is held off by a thin margin: the
   coherent ratio ends between -0.069 and 0.054 against the entry threshold
   of 1/16 (``timing_lock`` in ``make -C dv/tb model``).

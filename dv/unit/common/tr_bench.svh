@@ -1,4 +1,4 @@
-  localparam int S = 32;
+  // S comes from the including testbench
   localparam int N = 4 * S;
   localparam int SPC = 2 * S;
   localparam int SAMP_BUS = 2 * 12 * SPC;
@@ -6,9 +6,9 @@
   localparam int MAXS = 8;
   localparam int MAXB = 64;
   localparam int MAXNB = 64;
-  // clocks from the farrow delay register to cd_x: farrow 5 plus the kb_cd latency of 15,
-  // and 8 more for the conditioner ahead of the farrow
-  localparam int FARROW_DELAY = 20;
+  // clocks from the farrow delay register to cd_x: farrow 5 plus the kb_cd latency of 15
+  // (19 at the large build), and 8 more for the conditioner ahead of the farrow
+  localparam int FARROW_DELAY = S == 128 ? 24 : 20;
   localparam int CLOCK_DELAY = FARROW_DELAY + 8;
   localparam int HIST = 64;
   localparam int RUN_CLOCKS = 24000;
@@ -16,6 +16,9 @@
   localparam int OFF_CLOCKS = 200;
   localparam real LAG = 64.0;
   localparam logic [15:0] TONE_MIN = 16'd256;
+  // the outer loop shifts by log2(S / 32) more, and w_i carries as many more fraction bits
+  localparam int SYN_SHIFT = S == 128 ? 2 : 0;
+  localparam int WI_FRAC = 16 + SYN_SHIFT;
 
   // loop gains, the register defaults unless a test changes them
   logic [4:0] tr_kp = 5'd2;
@@ -146,11 +149,11 @@
       tau_expected = clamp(t + (longint'(u_dut.tr_det_err) >>> kp), -(64'sd1 <<< 21), 64'sd1 <<< 21);
       move = 0;
       if (acq_en && kp_seen && kp_last != syn_kp_now) begin
-        move = ((t >>> (kp_last + 2)) - (t >>> (syn_kp_now + 2))) * 65536;
+        move = ((t >>> (kp_last + 2 + SYN_SHIFT)) - (t >>> (syn_kp_now + 2 + SYN_SHIFT))) <<< WI_FRAC;
         switches++;
       end
-      wi_expected = clamp(longint'(u_dut.u_loop.loop_wi) + ((t * 65536) >>> (syn_ki_now + 12)) + move,
-                          -(64'sd1 <<< 39), (64'sd1 <<< 39) - 1);
+      wi_expected = clamp(longint'(u_dut.u_loop.loop_wi) + ((t <<< WI_FRAC) >>> (syn_ki_now + 12 + SYN_SHIFT)) + move,
+                          -(64'sd1 <<< (23 + WI_FRAC)), (64'sd1 <<< (23 + WI_FRAC)) - 1);
       step_due = 1;
       kp_last  = syn_kp_now;
       kp_seen  = 1;

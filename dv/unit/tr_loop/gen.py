@@ -6,7 +6,8 @@ N = 4 * S
 BLOCKS = 64
 ROLLOFF = 0.1
 # sampling-clock offset in ppm, dgd in samples (T/2 is one sample), gain set (0 defaults, 1 all
-# tracking shifts 2, 2 defaults without the acquisition gains) and clocks added to the plant delay
+# tracking shifts 2, 2 defaults without the acquisition gains, 3 every tracking and acquisition
+# shift at its minimum) and clocks added to the plant delay
 SCENARIOS = [(20, 0.0, 0, 0), (20, 1.0, 0, 0), (20, 3.0, 0, 0), (100, 0.0, 0, 0), (100, 1.0, 0, 0),
              (-100, 3.0, 0, 0), (20, 1.0, 1, 2), (-100, 1.0, 2, 0)]
 
@@ -44,20 +45,21 @@ def waveform(rng, nsym, dgd, sop):
     return x / p, y / p
 
 
-def main(out):
+def main(out, syms=S, scenarios=SCENARIOS):
     rng = np.random.default_rng(8)
+    points = 4 * syms
     with open(f"{out}/scenarios.txt", "w") as f:
-        f.write(f"{len(SCENARIOS)} {BLOCKS}\n")
-        for ppm, dgd, gains, extra in SCENARIOS:
+        f.write(f"{len(scenarios)} {BLOCKS}\n")
+        for ppm, dgd, gains, extra in scenarios:
             f.write(f"{ppm} {dgd} {gains} {extra}\n")
     with open(f"{out}/spectra.txt", "w") as f:
-        for ppm, dgd, _, _ in SCENARIOS:
-            x, y = waveform(rng, 32 * (BLOCKS + 2), dgd, random_sop(rng))
+        for ppm, dgd, _, _ in scenarios:
+            x, y = waveform(rng, syms * (BLOCKS + 2), dgd, random_sop(rng))
             for b in range(BLOCKS):
-                start = 64 * b
+                start = 2 * syms * b
                 for sig in (x, y):
-                    # the scale of kb_cd at the default forward scaling
-                    spec = np.fft.fft(np.round(sig[start:start + N] * 512) * 2) / 8
+                    # the scale of kb_cd at the default forward scaling, bins at power 2 for unit input
+                    spec = np.fft.fft(np.round(sig[start:start + points] * 512) * 2) / np.sqrt(points / 2)
                     f.write(" ".join(f"{v.real:.2f} {v.imag:.2f}" for v in spec) + "\n")
 
 

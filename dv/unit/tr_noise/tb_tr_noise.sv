@@ -1,5 +1,6 @@
 `timescale 1ns / 1ps
 module tb_tr_noise;
+  localparam int S = 32;
   `include "tr_bench.svh"
 
   real scen_snr[MAXS];
