@@ -33,6 +33,7 @@ struct Options {
   double linewidth = -1;
   int dd_delay = 0;
   int skip = 0;
+  int syms = 32;
   std::vector<double> sweep;
   bool stages = false;
   Variants variants;
@@ -41,6 +42,7 @@ struct Options {
 struct Run {
   std::string name;
   uint64_t seed;
+  int syms;
   double fo_hz;
   LoopResult result;
   bool tracked;
@@ -58,6 +60,7 @@ void usage() {
       "loop_model [--cases DIR] [--seeds 1,2,..] [--trials N] [--clocks N] [--frames N] [--trace N]\n"
       "           [--fo-scale F] [--esn0 DB] [--field NAME=V] [--double] [--verbose] [--quiet]\n"
       "           [--dd-delay N] [--static] [--sop-rate R] [--linewidth L] [--skip N] [--sweep DB,DB,..] [--stages]\n"
+      "           [--syms 32|128]\n"
       "           [variant options] CASE...\n"
       "variants: --seed-bins B --seed-centred --kurtosis-gate G --gate-hold --acq-tr-kp K --acq-tr-ki K\n"
       "          --acq-tr-lock --acq-syn-kp K --acq-syn-ki K --acq-mu M --lock-run N --lock-error E\n"
@@ -100,7 +103,7 @@ std::vector<uint64_t> parse_list(const std::string& text) {
 }
 
 Run run_one(const Options& opt, const std::string& name, uint64_t seed, int trial) {
-  LoopSetup setup = load_loop_case(opt.cases + "/" + name + ".case", 32, seed);
+  LoopSetup setup = load_loop_case(opt.cases + "/" + name + ".case", opt.syms, seed);
   setup.variants = opt.variants;
   setup.double_equalizer = opt.exact;
   if (opt.dd_delay) setup.dd_delay = opt.dd_delay;
@@ -123,17 +126,18 @@ Run run_one(const Options& opt, const std::string& name, uint64_t seed, int tria
   if (opt.frames) setup.frames = opt.frames;
   setup.frames += opt.skip;
   const int64_t sf_symbols = setup.frame.sf_symbols();
-  const int64_t limit = opt.clocks ? opt.clocks : (setup.acq_symbols + int64_t(setup.frames + 3) * sf_symbols) / 32;
+  const int64_t limit = opt.clocks ? opt.clocks : (setup.acq_symbols + int64_t(setup.frames + 3) * sf_symbols) / opt.syms;
 
   Receiver receiver(setup, seed);
   Run run;
   run.name = name;
   run.seed = seed;
+  run.syms = setup.frame.syms;
   run.fo_hz = setup.channel.fo_hz;
   run.stages = opt.stages;
   run.result = receiver.run(limit, opt.verbose, opt.trace);
   const LoopResult& r = run.result;
-  run.tracked = r.track_clock >= 0 && r.track_clock * 32 <= setup.acq_symbols;
+  run.tracked = r.track_clock >= 0 && r.track_clock * run.syms <= setup.acq_symbols;
   run.ber = r.bits ? double(r.errors) / r.bits : 1.0;
   run.bound = theory_ber(setup.frame.format, setup.channel.esn0_db - setup.penalty_db);
   run.passed = run.tracked && r.frames >= setup.frames && run.ber <= run.bound && r.final_state == SEQ_TRACK;
@@ -164,7 +168,7 @@ void print_run(const Run& run, bool quiet) {
   std::printf("%s seed %llu fo %+.3f GHz: %s, tracking %s, %lld frames, ber %.2e +- %.1e (bound %.2e), restarts %d "
               "(timeouts %d, losses %d, centre faults %d), re-seeds %d, shifts %d, fallbacks %d, refused %d\n",
               run.name.c_str(), (unsigned long long)run.seed, run.fo_hz * 1e-9, run.passed ? "PASS" : "FAIL",
-              r.track_clock >= 0 ? (std::to_string(r.track_clock * 32) + " symbols").c_str() : "not reached",
+              r.track_clock >= 0 ? (std::to_string(r.track_clock * run.syms) + " symbols").c_str() : "not reached",
               (long long)r.frames, run.ber, half, run.bound, r.restarts, r.timeouts, r.losses, r.faults, r.reseeds,
               r.shifts, r.fallbacks, r.refusals);
   std::string steps;
@@ -295,7 +299,7 @@ bool sweep_case(Options opt, const std::string& name) {
   std::vector<std::vector<int64_t>> seed_errors(seeds, std::vector<int64_t>(points, 0));
   std::vector<std::vector<int64_t>> seed_bits(seeds, std::vector<int64_t>(points, 0));
   bool ok = true;
-  const int format = load_loop_case(opt.cases + "/" + name + ".case", 32, 1).frame.format;
+  const int format = load_loop_case(opt.cases + "/" + name + ".case", opt.syms, 1).frame.format;
   for (size_t p = 0; p < points; p++) {
     opt.esn0_db = opt.sweep[p];
     opt.esn0_set = true;
@@ -378,6 +382,7 @@ int main(int argc, char** argv) {
     else if (a == "--linewidth") opt.linewidth = std::atof(next().c_str());
     else if (a == "--dd-delay") opt.dd_delay = std::atoi(next().c_str());
     else if (a == "--skip") opt.skip = std::atoi(next().c_str());
+    else if (a == "--syms") opt.syms = std::atoi(next().c_str());
     else if (a == "--sweep") opt.sweep = parse_values(next());
     else if (a == "--stages") opt.stages = true;
     else if (a == "--seed-bins") opt.variants.seed_bins = std::atoi(next().c_str());
@@ -454,7 +459,7 @@ int main(int argc, char** argv) {
     for (const Run& r : runs) {
       passed += r.passed;
       tracked += r.tracked;
-      times.push_back(r.tracked ? r.result.track_clock * 32 : INT64_MAX);
+      times.push_back(r.tracked ? r.result.track_clock * r.syms : INT64_MAX);
       if (!r.result.cma_ends.empty()) {
         const EqualizerStats& s = r.result.cma_ends.front();
         cma_power += std::min(s.out[0].power, s.out[1].power);

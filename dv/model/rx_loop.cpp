@@ -16,15 +16,16 @@ namespace {
 
 const double kPi = 3.141592653589793;
 
-// loop delays of the small build, in clocks
+// loop delays of the small build, in clocks, but for the timing loop and cd_ready, which follow the build
 const int kTimingDelay = 30;
+const int kTimingDelayLarge = 35;
 const int kBlindDelay = 32;
 const int kDdDelay = 67;
 const int kDecisionReturn = 39;
 const int kSynthLag = 64;
 const int kSynthPeriod = 16;
-// change of the dispersion value to cd_ready, N + L_c + 5 clocks at S = 32
-const int kCdReady = 158;
+// change of the dispersion value to cd_ready, at most N + 30 clocks with a generation to drain
+const int kCdReady = 30;
 const int kSeedHold = 63;
 const int kPassClocks = 2 * 13 + 12 + 1;
 const int kEntryBlocks = 2048;
@@ -269,6 +270,9 @@ Receiver::Receiver(const LoopSetup& setup, uint64_t seed)
       phase_(syms_),
       demapper_(syms_) {
   for (auto& lane : lane_data_) lane.assign(2 * syms_, 0);
+  timing_delay_ = syms_ == 128 ? kTimingDelayLarge : kTimingDelay;
+  // the synthesizer word moves the phase by 2S x 2^-32 sample per clock, so the outer loop shifts by log2(S / 32) more
+  synth_shift_ = syms_ == 128 ? 2 : 0;
   timing_.set_normalization(front::TimingLoop::Normalization(setup_.variants.tr_norm));
   // the back-end model has its decisions two clocks after the equalizer word
   if (setup_.dd_delay < kDdDelay - kDecisionReturn + 2 || setup_.dd_delay > 96)
@@ -674,7 +678,7 @@ void Receiver::clock_front() {
     cd_neg_ = negative;
     cd_psnm_ = psnm;
     cd_ready_ = false;
-    cd_ready_at_ = clock_ + kCdReady;
+    cd_ready_at_ = clock_ + points_ + kCdReady;
   }
   if (!cd_ready_ && clock_ >= cd_ready_at_) {
     dispersion_.set_coefficients(cd_psnm_, cd_neg_);
@@ -742,21 +746,25 @@ void Receiver::clock_front() {
     }
   }
   timing_errors_.push_back(error);
-  if (timing_errors_.size() > 4 * kTimingDelay)
-    timing_errors_.erase(timing_errors_.begin(), timing_errors_.end() - kTimingDelay);
+  if (timing_errors_.size() > size_t(4 * timing_delay_))
+    timing_errors_.erase(timing_errors_.begin(), timing_errors_.end() - timing_delay_);
   const int64_t t = timing_.integrator();
-  if (tr_en && timing_errors_.size() >= size_t(kTimingDelay)) {
-    timing_.step(tc, timing_errors_[timing_errors_.size() - kTimingDelay]);
-    const int64_t wi_max = (int64_t(1) << 39) - 1;
+  if (tr_en && timing_errors_.size() >= size_t(timing_delay_)) {
+    timing_.step(tc, timing_errors_[timing_errors_.size() - timing_delay_]);
+    const int wi_frac = 16 + synth_shift_;
+    const int p_shift = 2 + synth_shift_;
+    const int i_shift = 12 + synth_shift_;
+    const int64_t wi_max = (int64_t(1) << (23 + wi_frac)) - 1;
     const int64_t word_max = (int64_t(1) << 23) - 1;
 
     // the proportional term lost or gained at the gain shift goes into the integrator, so the word has no step
     if ((acq_fields || setup_.variants.acq_syn_kp >= 0) && synth_kp_ >= 0 && unsigned(synth_kp_) != tc.syn_kp)
-      synth_wi_ += ((t >> (synth_kp_ + 2)) - (t >> (tc.syn_kp + 2))) * 65536;
+      synth_wi_ += ((t >> (synth_kp_ + p_shift)) - (t >> (tc.syn_kp + p_shift))) * (int64_t(1) << wi_frac);
     synth_kp_ = int(tc.syn_kp);
 
-    synth_wi_ = std::min(std::max(synth_wi_ + ((t * 65536) >> (tc.syn_ki + 12)), -wi_max - 1), wi_max);
-    const int64_t w = std::min(std::max((t >> (tc.syn_kp + 2)) + (synth_wi_ >> 16), -word_max - 1), word_max);
+    synth_wi_ = std::min(std::max(synth_wi_ + ((t << wi_frac) >> (tc.syn_ki + i_shift)), -wi_max - 1), wi_max);
+    const int64_t w =
+        std::min(std::max((t >> (tc.syn_kp + p_shift)) + (synth_wi_ >> wi_frac), -word_max - 1), word_max);
     if (++synth_period_ == kSynthPeriod) {
       synth_period_ = 0;
       synth_word_ = w;

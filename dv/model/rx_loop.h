@@ -217,7 +217,7 @@ class Receiver {
     front::Cvec spectrum[2];
   };
   struct Origin {
-    int64_t index[2][64];
+    int64_t index[2][128];
     int stream[2];
     bool conj[2];
   };
@@ -269,6 +269,8 @@ class Receiver {
   int synth_period_ = 0;
   // proportional shift of the synthesizer loop on the last clock, -1 while disabled
   int synth_kp_ = -1;
+  int synth_shift_ = 0;
+  int timing_delay_ = 0;
   std::vector<int64_t> timing_errors_;
   double timing_gain_sum_ = 0;
   int timing_gain_blocks_ = 0;
@@ -349,7 +351,7 @@ class Receiver {
 
   // output statistics over the last words
   std::deque<std::vector<double>> word_stats_;
-  double input_band_[256];
+  double input_band_[512];
   std::deque<std::vector<front::Cint>> recent_out_[2];
   std::deque<int64_t> recent_clock_;
 

@@ -13,7 +13,6 @@ using namespace kb::front;
 
 namespace {
 
-const int kSyms = 32;
 const int kSynthLag = 64;
 const int kSynthPeriod = 16;
 const unsigned kForwardScale = 0x0AA;
@@ -46,9 +45,11 @@ struct Outcome {
   double gain = 0;
 };
 
-// loop delay, gains and normalization of the runs, the small build as built unless changed
+// build, loop delay, gains and normalization of the runs, the small build as built unless changed
 struct Settings {
-  int delay = 30;
+  int syms = 32;
+  // 0 for the delay of the build as built
+  int delay = 0;
   TimingLoop::Config config;
   TimingLoop::Normalization normalization = TimingLoop::Normalization::table;
   double sco_ppm = 0;
@@ -57,17 +58,18 @@ struct Settings {
 
 int64_t clamp(int64_t value, int64_t low, int64_t high) { return std::min(std::max(value, low), high); }
 
-// outer loop of kb_tr_loop on the integrator of the inner loop
+// outer loop of kb_tr_loop on the integrator of the inner loop, shifted by log2(S / 32) more
 struct SynthLoop {
   int64_t wi = 0;
   int64_t word = 0;
   int period = 0;
 
-  void block(const TimingLoop::Config& config, int64_t t) {
-    const int64_t wi_max = (int64_t(1) << 39) - 1;
+  void block(const TimingLoop::Config& config, int shift, int64_t t) {
+    const int wi_frac = 16 + shift;
+    const int64_t wi_max = (int64_t(1) << (23 + wi_frac)) - 1;
     const int64_t word_max = (int64_t(1) << 23) - 1;
-    wi = clamp(wi + ((t * 65536) >> (config.syn_ki + 12)), -wi_max - 1, wi_max);
-    const int64_t w = clamp((t >> (config.syn_kp + 2)) + (wi >> 16), -word_max - 1, word_max);
+    wi = clamp(wi + ((t << wi_frac) >> (config.syn_ki + 12 + shift)), -wi_max - 1, wi_max);
+    const int64_t w = clamp((t >> (config.syn_kp + 2 + shift)) + (wi >> wi_frac), -word_max - 1, word_max);
     if (++period == kSynthPeriod) {
       period = 0;
       word = w;
@@ -77,10 +79,13 @@ struct SynthLoop {
 
 // cold start with the timing loop enabled once the conditioner and the tone average have settled
 Outcome run(const Settings& settings, const Scenario& scenario, uint64_t seed, int blocks) {
+  const int syms = settings.syms;
+  const int shift = syms == 128 ? 2 : 0;
+  const int delay = settings.delay ? settings.delay : syms == 128 ? 35 : 30;
   FrameConfig frame;
-  frame.syms = kSyms;
+  frame.syms = syms;
   ChannelConfig channel;
-  channel.baud = kSyms * 384e6;
+  channel.baud = syms * 384e6;
   channel.seed = seed;
   channel.esn0_db = scenario.signal ? scenario.esn0_db : -40;
   channel.cd_psnm = scenario.cd_psnm;
@@ -90,11 +95,11 @@ Outcome run(const Settings& settings, const Scenario& scenario, uint64_t seed, i
   Transmitter tx(frame, seed);
   Channel ch(channel, tx);
 
-  Conditioner conditioner(kSyms);
-  Interpolator farrow(kSyms);
-  Dispersion dispersion(kSyms);
+  Conditioner conditioner(syms);
+  Interpolator farrow(syms);
+  Dispersion dispersion(syms);
   dispersion.set_coefficients(std::lround(scenario.cd_psnm), false);
-  TimingLoop loop(kSyms);
+  TimingLoop loop(syms);
   loop.set_normalization(settings.normalization);
   TimingLoop::Config config = settings.config;
   SynthLoop synth;
@@ -102,7 +107,7 @@ Outcome run(const Settings& settings, const Scenario& scenario, uint64_t seed, i
   std::vector<int64_t> errors;
   double synth_lag = 0;
   std::vector<int8_t> lane_data[4];
-  for (auto& l : lane_data) l.resize(2 * kSyms);
+  for (auto& l : lane_data) l.resize(2 * syms);
   int8_t* lanes[4] = {lane_data[0].data(), lane_data[1].data(), lane_data[2].data(), lane_data[3].data()};
   const double target = -channel.sco_ppm / (1 + channel.sco_ppm * 1e-6) * kWordPerPpm;
 
@@ -116,8 +121,8 @@ Outcome run(const Settings& settings, const Scenario& scenario, uint64_t seed, i
   for (int clock = 0; clock < kSettleBlocks + blocks; clock++) {
     config.enable = clock >= kSettleBlocks;
     synth_lag += (1 - std::exp(-1.0 / kSynthLag)) * (double(synth.word) - synth_lag);
-    drift = ch.time() / 2 - 2.0 * kSyms * clock;
-    ch.adc_word(kSyms, synth_lag, lanes);
+    drift = ch.time() / 2 - 2.0 * syms * clock;
+    ch.adc_word(syms, synth_lag, lanes);
 
     Cvec x, y, ix, iy, sx, sy, cx, cy;
     conditioner.word(ic, lanes, x, y);
@@ -132,9 +137,9 @@ Outcome run(const Settings& settings, const Scenario& scenario, uint64_t seed, i
     loop.qualify(config.enable, kToneMin, loop.lock_input(error));
     errors.push_back(error);
     const int64_t t = loop.integrator();
-    if (config.enable && errors.size() >= size_t(settings.delay)) {
-      loop.step(config, errors[errors.size() - settings.delay]);
-      synth.block(config, t);
+    if (config.enable && errors.size() >= size_t(delay)) {
+      loop.step(config, errors[errors.size() - delay]);
+      synth.block(config, shift, t);
     } else {
       loop.disable();
       synth = SynthLoop();
@@ -184,6 +189,7 @@ int main(int argc, char** argv) {
     else if (option == "--norm" && value == "table") settings.normalization = TimingLoop::Normalization::table;
     else if (option == "--norm" && value == "exact") settings.normalization = TimingLoop::Normalization::exact;
     else if (option == "--delay") settings.delay = std::atoi(value.c_str());
+    else if (option == "--syms") settings.syms = std::atoi(value.c_str());
     else if (option == "--kp") settings.config.kp = unsigned(std::atoi(value.c_str()));
     else if (option == "--syn-kp") settings.config.syn_kp = unsigned(std::atoi(value.c_str()));
     else if (option == "--syn-ki") settings.config.syn_ki = unsigned(std::atoi(value.c_str()));
@@ -192,7 +198,7 @@ int main(int argc, char** argv) {
       settings.sco_set = true;
     } else {
       std::printf("timing_lock [TRIALS [BLOCKS]] [--norm lead|table|exact] [--delay N] [--kp K] [--syn-kp K] "
-                  "[--syn-ki K] [--sco PPM]\n");
+                  "[--syn-ki K] [--sco PPM] [--syms 32|128]\n");
       return 2;
     }
   }
