@@ -246,7 +246,11 @@ checked on the staging registers when COMMIT is written:
    * - NU = 0, or TRACK_RDE = 1, or MU_DD >= 8 and NU >= MU_DD + 7 (BUILD.SYMS = 32) or MU_DD + 8 (BUILD.SYMS = 128)
      - With DD tracking and the rate term on, a DD step of at most 2^-8 and a rate term at most 1/128 of it (1/256 at the large build), because the DD loop is longer
 
-Each field is a shift, so the rules compare exponents. The ranges of TR_KP
+Each field is a shift, so the rules compare exponents. The timing gains
+give the same loop in samples per clock at both builds. The large build's
+``synth_word`` moves the sampling phase four times as far per LSB, so the
+timing unit applies SYN_KP, SYN_KI and their acquisition fields two bits
+lower there (timing recovery chapter, Loop filters). The ranges of TR_KP
 and SYN_KP end where the rules end: with SYN_KI at most 24, the second rule
 allows SYN_KP up to 13, and the first rule then allows TR_KP up to 17. The
 same holds for SYN_KP_ACQ and TR_KP_ACQ. A

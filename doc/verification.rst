@@ -260,14 +260,15 @@ does. A run of 500,000 symbols takes about one second of CPU time.
    * - Part
      - Model
    * - Timing loop
-     - 30 clocks from a block to the delay register, synthesizer word every
-       16 clocks
+     - 30 clocks from a block to the delay register (35 with ``--syms
+       128``), synthesizer word every 16 clocks, applied to the channel
+       without the 8 clocks of the conditioner
    * - Equalizer loop
      - 32 clocks in CMA and RDE, 67 in DD with the decision return of 39.
        ``--dd-delay`` sets the DD loop from 30 to 96 clocks by changing
        the decision return alone
    * - Dispersion coefficients
-     - ``cd_ready`` 158 clocks after a change of the value or sign
+     - ``cd_ready`` N + 30 clocks after a change of the value or sign
    * - Span constraint
      - Whole pass applied at its first clock, one pass every 39 clocks at
        the reset CONS_PERIOD
@@ -278,6 +279,11 @@ does. A run of 500,000 symbols takes about one second of CPU time.
    * - Frequency recovery, phase search
      - The back-end models, with no loop delay in the fine frequency loop
        and no slip buffer
+
+``--syms 128`` runs the large build. Its front end, timing loop and
+sequencer are those of the large build, while the equalizer, DD and decision
+delays stay those of the small build, so only the steps up to the timing
+lock stand for the large build.
 
 ``--double`` replaces the butterfly and the adaptation by the same
 algorithms in double precision, without rounding, saturation or the dead

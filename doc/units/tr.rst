@@ -204,12 +204,18 @@ needs no damping, so the default ``cfg_tr_ki`` of 24 leaves the path below
 one LSB of the delay. ``tr_farrow_sat`` pulses when either sum reaches the
 limit.
 
-The outer loop is a PI filter on the delay. ``w_i`` has 40 bits with 16
-fraction bits and saturates at its range:
+The outer loop is a PI filter on the delay. One LSB of the word moves the
+sampling phase by 2S x 2^-32 sample per clock, four times as much at the
+large build as at the small build. Both paths into the word are therefore
+shifted by ``b = log2(S / 32)`` more bits (``TR_SYN_SHIFT`` of the build
+include, 0 at the small build and 2 at the large build), which gives both
+builds the same loop in samples per clock for every register setting.
+``w_i`` has 40 + b bits with 16 + b fraction bits, so its resolution in
+samples per clock is also the same, and saturates at its range:
 
-``w_i += (t << 16) >>> (cfg_syn_ki + 12)``
+``w_i += (t << (16 + b)) >>> (cfg_syn_ki + 12 + b)``
 
-``w = sat24( (t >>> (cfg_syn_kp + 2)) + (w_i >>> 16) )``
+``w = sat24( (t >>> (cfg_syn_kp + 2 + b)) + (w_i >>> (16 + b)) )``
 
 ``w`` is copied to ``synth_word`` every 16 clocks with a ``synth_valid``
 pulse. A positive word raises the sampling rate, which shortens the signal
@@ -239,7 +245,7 @@ takes it from its own enable and lock.
 changes with the shift, so on the first block whose ``cfg_syn_kp`` differs
 from that of the block before, and while ``cfg_tr_acq_en`` is set,
 
-``w_i += ((t >>> (kp_old + 2)) - (t >>> (kp_new + 2))) << 16``
+``w_i += ((t >>> (kp_old + 2 + b)) - (t >>> (kp_new + 2 + b))) << (16 + b)``
 
 and ``w`` keeps the old proportional term until that block, so
 ``synth_word`` has no step. A commit that changes ``SYN_KP`` while
@@ -428,22 +434,26 @@ With ``e`` linear in the timing phase, the inner loop is an integrator with
 gain ``K_i = 2 pi g 2^(-7 - cfg_tr_kp)`` per clock and delay ``D``. The
 outer loop sees the delay through the inner loop, then the synthesizer lag
 (time constant 64 clocks), then the clock phase, which moves by
-``2^-26 w`` samples per clock. Its proportional crossover is
-``2^(-7 - cfg_syn_kp)`` rad per clock and its natural frequency is
-``2^((-17 - cfg_syn_ki) / 2)``, so the damping is
+``2S 2^-32 w`` samples per clock. The shift ``b`` of Loop filters cancels
+the factor S / 32, so at both builds the proportional crossover is
+``2^(-7 - cfg_syn_kp)`` rad per clock and the natural frequency
+``2^((-17 - cfg_syn_ki) / 2)``, and the damping is
 ``2^(0.5 + cfg_syn_ki / 2 - cfg_syn_kp)``. The margins below come from the
-open-loop responses of this linear model with the delays above, the
-8-block window and the 16-clock hold of the synthesizer word. The outer
-loop is broken at the synthesizer word with the inner loop closed.
+open-loop responses of this linear model with the delays above (30 clocks
+at the small build, 35 at the large build), the 8-block window, the 8
+clocks of the conditioner between the sampling clock and the interpolator
+and the 16-clock hold of the synthesizer word. The outer loop is broken at
+the synthesizer word with the inner loop closed. Each margin is given for
+the small build and then the large build.
 
 .. list-table::
    :header-rows: 1
 
-   * - Setting (TR_KP, TR_KI, SYN_KP, SYN_KI)
+   * - Setting (TR_KP or TR_KP_ACQ, TR_KI, SYN_KP, SYN_KI)
      - g
      - Inner crossover (rad/clock)
-     - Inner phase margin at 30 and 35 clocks
-     - Inner gain margin at 30 and 35 clocks
+     - Inner phase margin
+     - Inner gain margin
      - Outer crossover (rad/clock)
      - Outer phase margin
    * - Defaults (2, 24, 2, 2)
@@ -452,51 +462,76 @@ loop is broken at the synthesizer word with the inner loop closed.
      - 68 and 65 degrees
      - 12.4 and 11.2 dB
      - 0.0021
-     - 45 degrees
+     - 45 and 45 degrees
    * - Defaults (2, 24, 2, 2)
      - 1
      - 0.0123
      - 67 and 63 degrees
      - 11.8 and 10.6 dB
      - 0.0021
-     - 46 degrees
-   * - Largest gains (2, 2, 2, 2)
+     - 46 and 46 degrees
+   * - Largest (2, 2, 2, 2)
      - 0.94
      - 0.0115
      - 69 and 66 degrees
      - 12.6 and 11.4 dB
      - 0.0021
-     - 45 degrees
-   * - Largest gains (2, 2, 2, 2)
+     - 45 and 45 degrees
+   * - Largest (2, 2, 2, 2)
      - 1
      - 0.0123
      - 68 and 64 degrees
      - 12.1 and 10.8 dB
      - 0.0021
-     - 46 degrees
-   * - Acquisition (1, 24, 1, 4)
+     - 46 and 46 degrees
+   * - Acquisition defaults (1, 24, 1, 4)
      - 0.94
      - 0.0230
      - 47 and 40 degrees
      - 6.4 and 5.1 dB
      - 0.0038
-     - 62 degrees
-   * - Acquisition (1, 24, 1, 4)
+     - 62 and 62 degrees
+   * - Acquisition defaults (1, 24, 1, 4)
      - 1
      - 0.0245
      - 44 and 37 degrees
      - 5.8 and 4.6 dB
      - 0.0038
-     - 62 degrees
+     - 62 and 62 degrees
+   * - Largest acquisition (1, 2, 1, 1)
+     - 0.94
+     - 0.0230
+     - 47 and 41 degrees
+     - 6.5 and 5.2 dB
+     - 0.0039
+     - 49 and 49 degrees
+   * - Largest acquisition (1, 2, 1, 1)
+     - 1
+     - 0.0245
+     - 44 and 37 degrees
+     - 5.9 and 4.7 dB
+     - 0.0039
+     - 49 and 49 degrees
 
-The figures come from ``python3 dv/py/tr_margins.py`` (``--gains`` and
-``--delays`` for other points), which includes the proportional path of
-``TR_KI``. A shift of 1 doubles ``K_i``, and the inner loop at that shift
+The largest gains are the smallest shifts that the register rules allow,
+for TR_GAIN and for TR_ACQ with ``TR_KI`` at 2. Without the shift ``b`` the
+outer loop of the large build would have four times the gain of the small
+build. Its crossover would be 0.0070 rad per clock with 17 to 18 degrees
+of margin at the defaults, 0.0135 rad per clock with 2 to 4 degrees at the
+acquisition defaults, and the largest acquisition gains would be unstable
+(``python3 dv/py/tr_margins.py --syms 128 --unscaled``).
+
+The figures come from ``python3 dv/py/tr_margins.py`` (``--gains``,
+``--syms`` and ``--delays`` for other points), which includes the
+proportional path of ``TR_KI``. A shift of 1 doubles ``K_i``, and the inner loop at that shift
 is stable up to g = 1.95 at 30 clocks and 1.69 at 35 clocks. Because g
 stays at or below 1, the acquisition gains keep the 37 degrees that the
 large build has at ``TR_KP`` = 2 and g = 2 with the leading one alone.
 Outer margins fall with g at low SNR. At g = 0.6, 0.45 and 0.3 the outer
-margin is 40, 35 and 26 degrees at the defaults and at the largest gains, and 57, 52 and 45 degrees with the acquisition gains.
+margin is 39, 34 and 26 degrees at the defaults and at the largest gains,
+56, 52 and 44 degrees with the acquisition defaults, and 43, 38 and 30
+degrees at the largest acquisition gains, at both builds to within
+0.5 degree.
 
 The 16-clock update of ``synth_word`` costs about one degree of outer
 margin, and the window of the tone matrix leaves the outer margins
@@ -565,8 +600,9 @@ Synthesizer word
 
 The proportional path of the outer loop carries the jitter of ``t`` into
 ``synth_word``. At the default ``SYN_KP`` a delay of 0.01 sample moves the
-word by 1,311 LSB, which is 0.31 ppm, so single words spread by the amounts
-in the table below. The synthesizer lag filters most of this spread, and the
+word by 1,311 LSB (0.31 ppm) at the small build and by 328 LSB (0.08 ppm)
+at the large build, so single words of the small build spread by the
+amounts in the table below. The synthesizer lag filters most of this spread, and the
 integral path, which holds the clock offset, is far quieter. The accuracy of
 ``synth_word`` and MON_SYNTH is therefore stated for the mean of 256
 consecutive updates (4,096 clocks), which must lie within 1 ppm of the clock
@@ -609,15 +645,30 @@ Pull-in
 -------
 
 While the synthesizer has not yet caught up, the inner loop follows a clock
-offset without slipping up to ``g 2^(-7 - cfg_tr_kp) / 64``, which is
-30 ppm at the default ``TR_KP`` and 61 ppm at ``TR_KP_ACQ`` = 1 with g = 1,
-and less where noise lowers g. Beyond that the interpolator slips cycles, but the mean
+offset without slipping up to ``g 2^(-7 - cfg_tr_kp) / (2S)``, which is
+30 ppm at the default ``TR_KP`` and 61 ppm at ``TR_KP_ACQ`` = 1 with g = 1
+at the small build, a quarter of that at the large build, and less where
+noise lowers g. Beyond that the interpolator slips cycles, but the mean
 pull of the slipping loop drives the delay towards the correct limit and the
 outer integrator then moves the synthesizer. The pull-in range stated for the
-testbench synthesizer model is plus or minus 100 ppm, the largest offset that
-the ``tr_loop`` unit test (``make unit T=tr_loop``) acquires. Larger offsets
-have not been simulated in the project. The synthesizer word itself spans
-plus or minus 1953 ppm.
+testbench synthesizer model is plus or minus 100 ppm at the small build, the
+largest offset that the ``tr_loop`` unit test (``make unit T=tr_loop``)
+acquires, and plus or minus 20 ppm at the large build (``make unit
+T=tr_loop_large``). Larger offsets at the small build have not been
+simulated in the project. The synthesizer word itself spans plus or minus
+1953 ppm at both builds.
+
+An offset in ppm moves the phase four times as fast in samples per clock at
+the large build, so 25 ppm there gives the phase ramp of 100 ppm at the
+small build. The large build does not pull in at 25 ppm (``make unit
+T=tr_pull_large``, a known failure). The word ends at +219,639 for an
+offset of 25 ppm (a word of -107,374), and likewise with the other sign.
+The likely cause is the loop delay, which is 5 clocks longer than at the
+small build. At 25 ppm the interpolator slips a sample about every 156
+clocks, and the 38.5 clocks of loop delay and window are then a quarter of
+the slip period (89 degrees), where the mean pull of the slipping loop
+vanishes. The same delay is 77 degrees of the slip period at 100 ppm at the
+small build and 71 degrees at 20 ppm at the large build.
 
 The error is normalized by ``A``. The window over the tone matrix keeps
 most of the noise out of ``A``, which would otherwise lower the detector
@@ -676,6 +727,12 @@ Verification
    * - ``tr_loop``
      - Closed loop at the default gains: the testbench turns stored spectra by the timing phase that a 64-clock synthesizer lag, the clock offset and the interpolator delay produce, with the loop delays above. Clock offsets of 20 ppm at DGD 0, T/2 and 1.5 T, 100 ppm at DGD 0 and T/2 and -100 ppm at 1.5 T, each with its own SOP and after a reset in mid-traffic, and 20 ppm at DGD T/2 with all four shifts at 2 and the plant delay 2 clocks longer, which is the 32-clock budget, all with the acquisition gains at their reset values, and -100 ppm at DGD T/2 without them. On every block the delay ``t`` and the outer integrator ``w_i`` must equal the model arithmetic of Loop filters and Acquisition gains, computed by the testbench from the error, the gains and the state before the block, and each scenario with the acquisition gains must switch gains exactly once. Over the last 4,000 of 24,000 clocks the word must be within 1 % of the offset, the mean absolute delay below 0.05 sample, and ``tr_lock`` high throughout. A silent input at the end must take ``tr_tone`` below ``cfg_tone_min`` and drop ``tr_lock`` within 200 clocks. In the 200 clocks before ``seq_tr_en`` rises in each scenario, ``synth_word`` and ``tr_farrow_mu`` must be zero and ``synth_valid``, ``tr_lock`` and ``tr_farrow_sat`` low
      - Passes, integrators exact on every block. With the acquisition gains, lock after 1,488 to 1,518 clocks at 20 ppm and 8,972 to 9,261 clocks at 100 ppm, with a mean absolute delay of 0.001 sample or less. At the largest gains and the budget delay, lock after 1,525 clocks, a mean absolute delay of 0.0003 sample and the word within 1 LSB of the offset. Without the acquisition gains at -100 ppm, lock after 12,808 clocks. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 81 clocks after the input falls silent
+   * - ``tr_loop_large``
+     - The closed loop of ``tr_loop`` at the large build, with the plant delays of the large build and the word moving the plant's phase by 2S x 2^-32 sample per LSB per clock. No offset at DGD 0, 20 ppm at DGD T/2 and -20 ppm at DGD 1.5 T at the reset gains, 20 ppm at DGD T/2 with every tracking shift at 2, and the same with every acquisition shift at 1, each after a reset in mid-traffic. The checks of ``tr_loop`` apply
+     - Passes, integrators exact on every block. Lock after 1,481 clocks without offset, 5,491 and 6,245 clocks at +20 and -20 ppm, 5,571 clocks at the largest tracking gains and 2,429 clocks at the largest acquisition gains, mean absolute delay 0.0002 sample or less, word within 1 LSB of the offset. The delay reaches its limit during pull-in at 20 ppm, which is beyond the 15 ppm that the inner loop follows at the acquisition gains. Tone and lock are lost 122 clocks after the input falls silent
+   * - ``tr_pull_large``
+     - As ``tr_loop_large`` at 25 ppm at DGD 0 and -25 ppm at DGD 1.5 T, the reset gains
+     - Fails (Pull-in above). The word ends at +219,639 and -220,747 with the delay near its limit
    * - ``tr_noise``
      - The closed loop of ``tr_loop`` with white noise added to the stored spectra after the timing turn: 20 ppm at DGD 2 T and an Es/N0 of 9 dB, 5 ppm at DGD T/2 and 14 dB, and -20 ppm at DGD T/2 and 7.3 dB, with the acquisition gains. The checks of ``tr_loop`` apply, and no delay limit or saturation pulse may occur in the last 4,000 clocks. At the end the noise of the last scenario alone, scaled to unit power, runs for 24,000 clocks with the loop on, and ``tr_lock`` must stay low
      - Passes, integrators exact on every block. Lock after 1,443 to 1,686 clocks, mean absolute delay below 0.011 sample, word within 57 LSB of the offset. On noise alone ``tr_tone`` reads 1,823 and ``tr_lock`` stays low
@@ -689,15 +746,14 @@ Verification
      - All four shifts at 2, 20 dB, 50 ppm, with the sequencer held in its CMA step. From timing lock on, for 32,768 clocks, ``tr_lock`` must stay high with no delay limit or saturation pulse and ``seq_tr_en`` high, the mean absolute delay must stay below 0.05 sample, and the mean of the last 256 words of ``synth_word`` must end within 1 ppm of the offset
      - Passes. With the acquisition gains until lock, lock 3,376 clocks after the enable, mean absolute delay 0.0323 sample, peak 0.72 sample, mean word 0.03 ppm from the offset, against 5,248 clocks, 0.0137 sample and a peak of 0.053 sample with the leading one at the TR_GAIN shifts throughout. Where in the window the peak falls was not traced
 
-The ``tr_loop`` test replaces the interpolator, block former, transform and
+The ``tr_loop`` tests replace the interpolator, block former, transform and
 dispersion multiply by a model that turns stored spectra, so the detector,
 the loop filters and the synthesizer word run closed loop but the data path
 of the interpolator is checked only by ``tr_farrow``. The stored spectra
-repeat every 64 blocks and, in ``tr_loop``, carry no noise. The noise of
-``tr_noise`` repeats every 61 blocks. The checker ``kb_tr_chk`` is bound
-to ``kb_tr`` in ``tr_loop`` and ``tr_noise``. The noise of ``tr_noise``
-repeats every 61 blocks, so its coherent mean over 4096 blocks falls more
-slowly than that of fresh noise, which makes the noise-alone check harder
-to pass, not easier. It asserts the interpolator latency, the delay
-range, a zero word with no lock while the loop is off, and that the word
-changes only with its strobe.
+repeat every 64 blocks and, in ``tr_loop`` and the two large-build tests,
+carry no noise. The noise of ``tr_noise`` repeats every 61 blocks, so its
+coherent mean over 4096 blocks falls more slowly than that of fresh noise,
+which makes the noise-alone check harder to pass, not easier. The checker
+``kb_tr_chk`` is bound to ``kb_tr`` in all four tests. It asserts the
+interpolator latency, the delay range, a zero word with no lock while the
+loop is off, and that the word changes only with its strobe.
