@@ -1,5 +1,7 @@
 module kb_cpr_slip_checker #(
-    parameter int WORD_W = 11
+    parameter int WORD_W = 11,
+    parameter int COUNT_W = 6,
+    parameter int BOUND = 23
 ) (
     input logic clk,
     input logic rst_n,
@@ -9,12 +11,23 @@ module kb_cpr_slip_checker #(
     input logic passed_x,
     input logic push_x,
     input logic full_x,
+    input logic [COUNT_W-1:0] count_x,
     input logic hit_y,
     input logic passed_y,
     input logic push_y,
-    input logic full_y
+    input logic full_y,
+    input logic [COUNT_W-1:0] count_y
 );
 
+`ifdef FORMAL
+  // the queue bound in the form that yosys reads
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (count_x <= BOUND);
+      assert (count_y <= BOUND);
+    end
+  end
+`else
   correction_in_time_x :
   assert property (@(posedge clk) disable iff (!rst_n) hit_x |-> !passed_x);
 
@@ -27,6 +40,13 @@ module kb_cpr_slip_checker #(
   queue_has_room_y :
   assert property (@(posedge clk) disable iff (!rst_n) push_y |-> !full_y);
 
+  queue_within_bound_x :
+  assert property (@(posedge clk) disable iff (!rst_n) count_x <= BOUND);
+
+  queue_within_bound_y :
+  assert property (@(posedge clk) disable iff (!rst_n) count_y <= BOUND);
+`endif
+
   // positions count valid words from reset
   logic [WORD_W-1:0] word_count;
 
@@ -35,8 +55,10 @@ module kb_cpr_slip_checker #(
     else if (in_valid) word_count <= word_count + 1'b1;
   end
 
+`ifndef FORMAL
   word_position :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_word == word_count);
+`endif
 
 endmodule
 
@@ -106,8 +128,11 @@ module kb_cpr_lock_checker #(
 
 endmodule
 
+`ifndef FORMAL
 bind kb_cpr_slip_buf kb_cpr_slip_checker #(
-    .WORD_W(POS_W - LOG2_LANES)
+    .WORD_W(POS_W - LOG2_LANES),
+    .COUNT_W(FIFO_AW + 1),
+    .BOUND(QUEUE_BOUND)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -117,10 +142,12 @@ bind kb_cpr_slip_buf kb_cpr_slip_checker #(
     .passed_x(g_pol[0].passed),
     .push_x(g_pol[0].push),
     .full_x(g_pol[0].fifo_is_full),
+    .count_x(g_pol[0].fifo_count),
     .hit_y(g_pol[1].hit),
     .passed_y(g_pol[1].passed),
     .push_y(g_pol[1].push),
-    .full_y(g_pol[1].fifo_is_full)
+    .full_y(g_pol[1].fifo_is_full),
+    .count_y(g_pol[1].fifo_count)
 );
 
 bind kb_cpr_anchor kb_cpr_lock_checker #(
@@ -136,3 +163,4 @@ bind kb_cpr_anchor kb_cpr_lock_checker #(
     .anchored(anchored),
     .locked(locked)
 );
+`endif

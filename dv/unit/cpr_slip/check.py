@@ -51,6 +51,17 @@ def main():
                 errors += 1
             if "last_pilot" in m and not start > int(m["last_pilot"]):
                 errors += 1
+    # random carrier phase: more events in flight than the slip buffer holds
+    # words, every output word still equal to the model with its unbounded queue
+    m = np.load(out / "case5" / "model.npz")
+    summary = (out / "case5" / "summary.txt").read_text().split()
+    span = 72 * 32
+    for pol in "xy":
+        starts = np.sort(m[f"events_{pol}"][:, 0])
+        crowd = max(np.searchsorted(starts, s + span) - i for i, s in enumerate(starts)) if len(starts) else 0
+        print(f"case5 {pol}: {len(starts)} events, at most {crowd} within 72 words, output errors {summary[6]}")
+        if crowd <= 8 or int(summary[6]) != 0:
+            errors += 1
     print("PASS" if errors == 0 else "FAIL")
     return 1 if errors else 0
 

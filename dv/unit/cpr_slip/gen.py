@@ -13,7 +13,7 @@ SF_WORDS = 64
 TRAIN_WORDS = 2
 
 
-def make(rng, words, esn0, pilot_k, jump_at=None, jump=0.0, pols=(0,), same=False):
+def make(rng, words, esn0, pilot_k, jump_at=None, jump=0.0, pols=(0,), same=False, scramble=None):
     tag, sof = framing(words, LANES, sf_words=SF_WORDS, train_words=TRAIN_WORDS, pilot_k=pilot_k)
     tx_x, ref_x = symbols(rng, FMT_QPSK, tag)
     tx_y, ref_y = symbols(rng, FMT_QPSK, tag)
@@ -22,6 +22,10 @@ def make(rng, words, esn0, pilot_k, jump_at=None, jump=0.0, pols=(0,), same=Fals
     if jump_at is not None:
         for pol in pols:
             theta[pol][jump_at:] += jump
+    if scramble is not None:
+        first, last = scramble
+        for pol in (0, 1):
+            theta[pol][first:last] = rng.uniform(-np.pi, np.pi, last - first)
     sigma = np.sqrt(10 ** (-esn0 / 10) / 2)
     noise_x = sigma * (rng.normal(size=n) + 1j * rng.normal(size=n))
     noise_y = sigma * (rng.normal(size=n) + 1j * rng.normal(size=n))
@@ -45,7 +49,8 @@ def write(out, index, d, res, extra):
     words = d["tag"].shape[0]
     zeros = np.zeros((words, LANES), dtype=np.int64)
     window = int(extra.get("window", 16))
-    (cdir / "cfg.txt").write_text(f"{words} {FMT_QPSK} 16 {window} 4 4096 1\n")
+    slip_m = int(extra.get("slip_m", 4))
+    (cdir / "cfg.txt").write_text(f"{words} {FMT_QPSK} 16 {window} {slip_m} 4096 1\n")
     (cdir / "x.hex").write_text("\n".join(pack_complex(d["xr"], d["xi"], 12)) + "\n")
     (cdir / "y.hex").write_text("\n".join(pack_complex(d["yr"], d["yi"], 12)) + "\n")
     (cdir / "tag.hex").write_text("\n".join(pack(d["tag"], 2)) + "\n")
@@ -128,6 +133,13 @@ def main():
             d["ref_x"], d["ref_y"] = d["ref_y"], d["ref_x"]
         res = run(cfg, d["xr"], d["xi"], d["yr"], d["yi"], d["tag"], d["ref_x"], d["ref_y"])
         write(out, index, d, res, dict(jump_at=jump_at, angle=angle, slip_pol=1 if index == 3 else 2))
+
+    # a stretch of random carrier phase with a pilot every 16 symbols, where
+    # nearly every decision of the anchor is an event
+    first, last = 40 * LANES, 160 * LANES
+    d = make(np.random.default_rng(901), 200, 12.0, 16, scramble=(first, last))
+    res = run(cfg, d["xr"], d["xi"], d["yr"], d["yi"], d["tag"], d["ref_x"], d["ref_y"])
+    write(out, 5, d, res, dict(scramble_first=first, scramble_last=last, window=16))
 
 
 if __name__ == "__main__":

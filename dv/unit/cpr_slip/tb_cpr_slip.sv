@@ -1,6 +1,6 @@
 module tb_cpr_slip;
   cpr_bench #(
       .S(32),
-      .CASES(5)
+      .CASES(6)
   ) bench ();
 endmodule

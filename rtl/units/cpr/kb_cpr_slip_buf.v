@@ -3,7 +3,8 @@ module kb_cpr_slip_buf #(
     parameter integer LOG2_LANES = 5,
     parameter integer SYM_W = 12,
     parameter integer POS_W = 16,
-    parameter integer SIDE_W = 6
+    parameter integer SIDE_W = 6,
+    parameter integer REACH = 2048
 ) (
     input wire clk,
     input wire rst_n,
@@ -33,11 +34,16 @@ module kb_cpr_slip_buf #(
   localparam integer SYMS_W = LANES * 2 * SYM_W;
 
   // long enough for eight pilot intervals of 256 symbols and the detection pipeline
-  localparam integer DELAY = 2048 / LANES + 8;
+  localparam integer DELAY = REACH / LANES + 8;
   localparam integer AW = (DELAY <= 32) ? 5 : (DELAY <= 64) ? 6 : (DELAY <= 128) ? 7 : 8;
   localparam integer DW = 2 * SYMS_W + LANES * SIDE_W + WORD_W + 3;
-  localparam integer FIFO_DEPTH = 8;
-  localparam integer FIFO_AW = 3;
+
+  // An entry waits at most DELAY - 5 clocks, from its event to the exit of the
+  // word that holds the newest known symbol behind it, and the anchor declares
+  // at most one event in three clocks per polarization.
+  localparam integer QUEUE_BOUND = (DELAY - 5 + 2) / 3;
+  localparam integer FIFO_AW = $clog2(QUEUE_BOUND + 1);
+  localparam integer FIFO_DEPTH = 1 << FIFO_AW;
 
   // delay line
   reg [AW-1:0] slip_wr_addr;
@@ -100,7 +106,10 @@ module kb_cpr_slip_buf #(
       reg [1:0] applied;
 
       wire fifo_any = fifo_count != {(FIFO_AW + 1) {1'b0}};
+      // read only by the bound checker
+      /* verilator lint_off UNUSEDSIGNAL */
       wire fifo_is_full = fifo_count[FIFO_AW];
+      /* verilator lint_on UNUSEDSIGNAL */
       wire [WORD_W-1:0] head_word = fifo_start[fifo_rd][POS_W-1:LOG2_LANES];
       wire [LOG2_LANES-1:0] head_lane = fifo_start[fifo_rd][LOG2_LANES-1:0];
       wire [WORD_W-1:0] ahead = head_word - slip_rd_word;
@@ -108,8 +117,6 @@ module kb_cpr_slip_buf #(
       wire passed = ahead[WORD_W-1];
       wire hit = slip_rd_valid & fifo_any & (same_word | passed);
       wire pop = hit;
-      wire [FIFO_AW-1:0] last = fifo_wr - 1'b1;
-      wire write = push & ~(fifo_is_full & ~pop);
 
       genvar i;
       for (i = 0; i < LANES; i = i + 1) begin : g_lane
@@ -122,13 +129,10 @@ module kb_cpr_slip_buf #(
         end
       end
 
-      // a full queue folds the new turn into its newest entry
       always @(posedge clk) begin
-        if (write) begin
+        if (push) begin
           fifo_start[fifo_wr] <= start;
           fifo_turn[fifo_wr]  <= turn;
-        end else if (push) begin
-          fifo_turn[last] <= fifo_turn[last] + turn;
         end
       end
 
@@ -148,12 +152,12 @@ module kb_cpr_slip_buf #(
             fifo_rd <= fifo_rd + 1'b1;
             applied <= applied + fifo_turn[fifo_rd];
           end
-          if (write) begin
+          if (push) begin
             fifo_wr <= fifo_wr + 1'b1;
           end
-          if (write && !pop) begin
+          if (push && !pop) begin
             fifo_count <= fifo_count + 1'b1;
-          end else if (!write && pop) begin
+          end else if (!push && pop) begin
             fifo_count <= fifo_count - 1'b1;
           end
         end
