@@ -4217,7 +4217,8 @@ Formal proofs
 ``dv/formal/jobs.txt``, four at a time, on the blocks that simulation covers
 least easily: the APB completer of the register file, the two crossing
 blocks, the acquisition sequencer, the RAM wrapper mapped to macros, the
-parallel NCO and the phase unwrap. A proof that ends in anything but a pass
+parallel NCO, the phase unwrap and the slip queue of the carrier phase
+recovery. A proof that ends in anything but a pass
 fails the target, and so does a timeout or an undecided result. The one
 exception is a counterexample of a proof listed in
 ``dv/known_failures.txt``, which is reported and described in the known
@@ -4232,7 +4233,9 @@ states the assumptions on the inputs. The concurrent form is bound from
 outside the RTL to every instance of the module in the unit tests listed
 under Bound checkers, which pass with it.
 
-Every checker sees only the ports of its module. The two-clock proofs use
+Every checker sees only the ports of its module, except
+``kb_cpr_slip_checker``, which reads the queue state of ``kb_cpr_slip_buf``
+and is connected to it by hierarchical names in the proof harness. The two-clock proofs use
 ``multiclock on`` with both clocks as free inputs, so every order of edges is
 covered, and each reset asserts at any time and is released on its own
 clock. The other proofs have one clock, and their resets assert at any
@@ -4326,11 +4329,19 @@ clock.
      - 8 clocks
      - Pass
      - 47 s
+   * - The slip queue of each polarization holds at most Q entries and never receives an event while full (carrier phase recovery chapter, Slip queue)
+     - ``kb_cpr_anchor`` and ``kb_cpr_slip_buf``, LANES = 16, reach 64, 128 and 256 symbols
+     - abc bmc3
+     - 26, 29 and 37 clocks
+     - Pass
+     - 30, 51 and 42 s
 
 The run times are from one ``make formal``, which took 269 s in all with
 four proofs at a time and the longest first, on a machine shared with other
 builds (load average about 30 on 8 cores), so they are upper bounds. The
-proofs are meant to take about five minutes on four cores in CI.
+proofs are meant to take about five minutes on four cores in CI. The slip
+queue tasks were run on their own with ``sby``, six at a time, and are not
+in that figure.
 
 Harness assumptions
 ^^^^^^^^^^^^^^^^^^^
@@ -4378,6 +4389,13 @@ Harness assumptions
 - Unwrap. One angle count per task (8, 9 and 32), and only the slots that
   count uses. The front end holds real words from its first valid one until
   reset. The enable is sampled with the words (see the known issues).
+- Slip queue. The assumptions and the shortened reach are given in the
+  carrier phase recovery chapter (Slip queue). The reset is asserted only in
+  the first clock, because a later reset returns the design to its reset
+  state with an arbitrary buffer, which the first one already covers. A
+  counterexample of this harness ends in an error of the witness conversion
+  (``yosys-witness``) instead of a failure, which fails ``make formal`` all
+  the same.
 
 Bound checkers
 ^^^^^^^^^^^^^^
@@ -4411,6 +4429,9 @@ Bound checkers
      - ``fr_nco``
    * - ``kb_cpr_unwrap_chk``
      - ``kb_cpr_unwrap``
+     - ``cpr_bps``, ``cpr_slip``
+   * - ``kb_cpr_slip_checker``
+     - ``kb_cpr_slip_buf``
      - ``cpr_bps``, ``cpr_slip``
 
 All six tests pass with the checkers bound (``make unit T=<name>``). In

@@ -256,14 +256,113 @@ that holds the step.
 The symbols before anchoring pass through a slip buffer of
 ``D = 2048/S + 8`` words in ``kb_ram_1r1w``. This covers eight pilot
 intervals of 256 symbols and the detection pipeline. Each event enters a
-queue of eight entries per polarization with its start position and k. At
-the buffer output the head entry is applied to the word that holds its start
-position, from that lane on, and to every later word. At most one entry is
-applied per word, so an entry whose start falls in a word that already
-applied one takes effect from the next word. A full queue adds a new k to
-its newest entry. Bound assertions in ``kb_cpr_slip_checker`` check that no
-entry reaches the output after its start has left the buffer and that the
-queue never has to fold entries.
+queue of its polarization with its start position and k. At the buffer
+output the head entry is applied to the word that holds its start position,
+from that lane on, and to every later word. At most one entry is applied per
+word, so an entry whose start falls in a word that already applied one takes
+effect from the next word.
+
+Slip queue
+----------
+
+The queue of each polarization never holds more than
+``Q = ceil((D - 5) / 3)`` entries, and it is built with the next power of
+two above Q, so it is never full when an event arrives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - D (clocks)
+     - Q
+     - Queue entries
+   * - Small (S = 32)
+     - 72
+     - 23
+     - 32
+   * - Large (S = 128)
+     - 24
+     - 7
+     - 8
+
+The bound holds for every phase-search output, every value of the known
+symbols, every pattern of ``fr_valid`` and every register setting, because
+it rests only on the timing of the anchor and the buffer:
+
+#. An event clears the count of known symbols, and the known symbols of the
+   two words in flight are dropped. The next window therefore takes known
+   symbols only from words that enter the buffer at least three clocks after
+   the newest word of the last window, so two events of one polarization are
+   at least three clocks apart.
+#. An entry starts at or before the newest known symbol of its window, and
+   each entry starts after the newest known symbol of the entry before it.
+   The entry is written five clocks after that newest word entered the
+   buffer.
+#. The newest word leaves the buffer D clocks after it entered. The newest
+   words of successive entries are different words, so the rule of one entry
+   per word still applies every entry no later than the clock on which its
+   newest word leaves.
+
+An entry therefore waits at most D - 5 clocks, and entries arrive at least
+three clocks apart. Pauses in ``fr_valid`` do not change this, because the
+buffer advances on every clock. Q can be reached, for example with M = 1
+and a known symbol in every word when every decision is an event. With M = 4 and K = 16 at
+the small build, a stretch of random carrier phase in ``cpr_slip`` keeps up
+to 17 events within 72 words.
+
+Bound assertions in ``kb_cpr_slip_checker`` check in the unit tests that no
+entry reaches the output after its start has left the buffer, that the
+queue has room for every event and that it holds at most Q entries.
+
+The SymbiYosys proof ``cpr_slip`` (``make formal``) checks the last two on
+``kb_cpr_anchor`` driving ``kb_cpr_slip_buf`` at 16 lanes. Every input is
+free from the first clock after reset, except for what the framing and the
+unwrap guarantee: a known symbol at least every 256 symbols, known positions
+that count valid words, and unwrap steps less than 256 symbols before their
+known symbol. ``seq_cpr_en`` and the M of every word are free. The symbol
+parts are 1 bit wide, which still lets every decision be an event. The
+vectoring CORDIC of the anchor is replaced by free outputs because it feeds
+only the lock and the error count, and one anchor drives the events of both
+polarizations. To keep the buffer small, the proof shortens the reach of
+2048 symbols, which sets D. A cover task of each size shows that the queue
+reaches Q.
+
+.. list-table:: Slip queue proofs, ``make formal``
+   :header-rows: 1
+
+   * - Task
+     - Reach (symbols)
+     - D
+     - Q
+     - Bounded check (abc bmc3)
+     - Q reached (cover)
+   * - ``cpr_slip_r64``
+     - 64
+     - 12
+     - 3
+     - Pass to 26 clocks
+     - At clock 14
+   * - ``cpr_slip_r128``
+     - 128
+     - 16
+     - 4
+     - Pass to 29 clocks
+     - At clock 17
+   * - ``cpr_slip_r256``
+     - 256
+     - 24 (as at the large build)
+     - 7
+     - Pass to 37 clocks
+     - At clock 26
+
+The checks are bounded. They reach 1.5 to 2.2 buffer lengths after reset,
+and beyond that the bound rests on the argument above. Each further clock takes several
+times as long as the one before (step 30 of the 128-symbol task alone took
+more than three minutes), and ``abc pdr`` on the same harness gave no
+result within ten minutes. A copy of the anchor
+that keeps its count of known symbols across an event fails
+``cpr_slip_r128`` at clock 16. The proof does not cover the full reach of
+the builds, the correction at the buffer output or ``correction_in_time``.
 
 Lock and phase error
 --------------------
@@ -355,6 +454,12 @@ boundary. The largest step seen was 1/32 turn, one test angle at B = 8.
        streams
      - Pass. Exactly one ``cpr_slip_x`` pulse, one ``cpr_slip_y`` pulse, and
        one clock with both, each corrected from the symbol after the jump.
+   * - ``cpr_slip``, random carrier phase
+     - 120 words of uniformly random carrier phase on both polarizations
+       with K = 16 and M = 4, where nearly every decision is an event
+     - Pass. 28 events on X and 27 on Y, up to 17 within 72 words, every
+       output word equal to the model, whose queue has no limit, and no
+       bound assertion fired.
    * - ``cpr_window``
      - ``kb_cpr_window`` alone at 128 and at 32 lanes against window sums
        formed in the testbench. Random scores up to 1,922 with some words of

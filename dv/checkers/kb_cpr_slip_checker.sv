@@ -20,9 +20,11 @@ module kb_cpr_slip_checker #(
 );
 
 `ifdef FORMAL
-  // the queue bound in the form that yosys reads
+  // the queue properties in the form that yosys reads
   always @(posedge clk) begin
     if (rst_n) begin
+      assert (!(push_x && full_x));
+      assert (!(push_y && full_y));
       assert (count_x <= BOUND);
       assert (count_y <= BOUND);
     end
