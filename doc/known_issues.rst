@@ -419,11 +419,12 @@ Weaknesses
   not checked. At the top level ``seq_cpr_en`` stays low for a whole restart,
   far longer than a stall. The proof samples the enable with the words.
 - Two entries of one slip queue can start in the same word when the pilot
-  spacing is three words or more and the second correction starts at an
-  unwrap step after the newest known symbol of the first. The second entry
-  then takes effect from the next word, as the carrier phase recovery
-  chapter states, and ``correction_in_time_x`` or ``correction_in_time_y``
-  of ``kb_cpr_slip_checker`` would fire, because it treats any entry applied
+  spacing is three words or more (K of 96 or more at the small build) and
+  the second correction starts at an unwrap step after the newest known
+  symbol of the first. The second entry then takes effect from the next
+  word, as the carrier phase recovery chapter states, and
+  ``correction_in_time_x`` or ``correction_in_time_y`` of
+  ``kb_cpr_slip_checker`` would fire, because it treats any entry applied
   after its start word as late. No test or proof drives that input, and the
   correction check is not part of the ``cpr_slip`` proof.
 - The slip queue bound takes the framing's known symbol at least every 256
@@ -432,9 +433,10 @@ Weaknesses
   range (1,024 words at the small build) while ``seq_cpr_en`` stays high, an
   unwrap step from before the gap would look ahead of the buffer output and
   hold its entry. No test drives such a gap.
-- ``make equiv`` fails for ``kb_cpr_slip_buf``, because the slip queue was
-  made deeper after the refactor that its row in ``dv/equiv/folds.txt``
-  proves, so the module no longer matches its version before that refactor.
+- ``make equiv`` was not run after the slip queue was made deeper. It
+  cannot pass for ``kb_cpr_slip_buf``, because its row in
+  ``dv/equiv/folds.txt`` compares the module with its version before an
+  earlier refactor, which had the queue of eight entries.
 - ``kb_pulse_cdc`` drops an event raised between the release of the
   crossing reset (second source edge after both resets are released) and
   the link of its inner crossing coming up (fifth edge). The common blocks

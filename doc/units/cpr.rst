@@ -296,8 +296,8 @@ it rests only on the timing of the anchor and the buffer:
    at least three clocks apart.
 #. An entry starts at or before the newest known symbol of its window, and
    each entry starts after the newest known symbol of the entry before it.
-   The entry is written five clocks after that newest word entered the
-   buffer.
+   The entry is written at least five clocks after that newest word entered
+   the buffer.
 #. The newest word leaves the buffer D clocks after it entered. The newest
    words of successive entries are different words, so the rule of one entry
    per word still applies every entry no later than the clock on which its
