@@ -227,8 +227,10 @@
 #define KB_F_MU_DD_LSB 24
 #define KB_F_EQ_SHIFT_W 5
 #define KB_F_MU_RST 7
-#define KB_F_NU_RST 0
-#define KB_F_MU_DD_RST 10
+#define KB_F_MU_DD_RST 8
+/* rate term on at reset to follow SOP rotation, at the smallest NU of the DD rule of each build */
+#define KB_F_NU_RST_S32 15
+#define KB_F_NU_RST_S128 16
 #define KB_F_EQ_SHIFT_MIN 7
 #define KB_F_EQ_SHIFT_MAX 24
 /* NU also takes 0, which turns the rate term off */
@@ -381,7 +383,8 @@
 #define KB_REG_TR_GAIN_MASK 0x1F1F1F1Fu
 #define KB_REG_TR_ACQ_RESET 0x04010101u
 #define KB_REG_TR_ACQ_MASK 0x1F1F011Fu
-#define KB_REG_EQ_RESET 0x0A000710u
+#define KB_REG_EQ_RESET_S32 0x080F0710u
+#define KB_REG_EQ_RESET_S128 0x08100710u
 #define KB_REG_EQ_MASK 0x1F1F1F3Fu
 #define KB_REG_EQ_CONS_RESET 0x80000410u
 #define KB_REG_EQ_CONS_MASK 0xFFFFFFFFu

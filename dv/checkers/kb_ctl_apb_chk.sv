@@ -1,4 +1,5 @@
 module kb_ctl_apb_chk #(
+    parameter int SYMS = 32,
     parameter int CD_MAX = 12000,
     parameter int CFG_W = 768,
     parameter bit WATCH_ALL = 1'b1
@@ -69,7 +70,7 @@ module kb_ctl_apb_chk #(
       5'd5: word_reset = REG_IC_SKEW_FRAC_RESET;
       5'd6: word_reset = REG_IC_GAIN_RESET;
       5'd7: word_reset = REG_TR_GAIN_RESET;
-      5'd8: word_reset = REG_EQ_RESET;
+      5'd8: word_reset = (SYMS > 32) ? REG_EQ_RESET_S128 : REG_EQ_RESET_S32;
       5'd9: word_reset = REG_EQ_CONS_RESET;
       5'd10: word_reset = REG_FR_RESET;
       5'd11: word_reset = REG_CPR_RESET;
@@ -229,6 +230,7 @@ endmodule
 
 `ifndef FORMAL
 bind kb_ctl_regs kb_ctl_apb_chk #(
+    .SYMS(SYMS_PER_CLK),
     .CD_MAX(CD_MAX_PSNM),
     .CFG_W(CFG_W)
 ) u_ctl_apb_chk (

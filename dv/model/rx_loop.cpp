@@ -37,7 +37,7 @@ const std::pair<const char*, int64_t> kFields[] = {
     {"SF_WORDS", 128},    {"TRAIN_WORDS", 4},   {"FS_MISS", 3},      {"FS_HITS", 2},        {"FS_THRESH", 128},
     {"SKEW_INT_XI", 0},   {"SKEW_INT_XQ", 0},   {"SKEW_INT_YI", 0},  {"SKEW_INT_YQ", 0},    {"DC_SHIFT", 10},
     {"AGC_SHIFT", 10},    {"GS_SHIFT", 10},     {"TR_KP", 2},        {"TR_KI", 24},         {"SYN_KP", 2},
-    {"SYN_KI", 2},        {"EQ_TAPS", 16},      {"MU", 7},           {"NU", 0},             {"MU_DD", 10},
+    {"SYN_KI", 2},        {"EQ_TAPS", 16},      {"MU", 7},           {"MU_DD", 8},
     {"CONS_PERIOD", 16},  {"SING_COUNT", 4},    {"CMA_CONV", 32768}, {"FINE_KP", 4},        {"FINE_KI", 8},
     {"COARSE_AVG", 1},    {"LONG_LAG", 16},     {"ANGLES", 16},      {"BPS_WIN", 32},       {"SLIP_M", 4},
     {"PHERR_BOUND", 8192}, {"PHERR_COUNT", 16}, {"TONE_MIN", 256},   {"CD_SETTLE", 8},      {"SWITCH_SETTLE", 4},
@@ -280,6 +280,7 @@ Receiver::Receiver(const LoopSetup& setup, uint64_t seed)
 
   // the programmed values and the case's fields, as the harness writes them
   for (const auto& f : kFields) setup_.fields.emplace(f.first, f.second);
+  setup_.fields.emplace("NU", syms_ > 32 ? 16 : 15);
   setup_.fields["FORMAT"] = setup.frame.format;
   setup_.fields["SF_WORDS"] = setup.frame.sf_words;
   setup_.fields["TRAIN_WORDS"] = setup.frame.train_words;

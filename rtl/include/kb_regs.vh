@@ -187,8 +187,10 @@ localparam integer F_NU_LSB = 16;
 localparam integer F_MU_DD_LSB = 24;
 localparam integer F_EQ_SHIFT_W = 5;
 localparam integer F_MU_RST = 7;
-localparam integer F_NU_RST = 0;
-localparam integer F_MU_DD_RST = 10;
+localparam integer F_MU_DD_RST = 8;
+// rate term on at reset to follow SOP rotation, at the smallest NU of the DD rule of each build
+localparam integer F_NU_RST_S32 = 15;
+localparam integer F_NU_RST_S128 = 16;
 localparam integer F_EQ_SHIFT_MIN = 7;
 localparam integer F_EQ_SHIFT_MAX = 24;
 // NU also takes 0, which turns the rate term off
@@ -347,8 +349,10 @@ localparam [31:0] REG_TR_ACQ_RESET = (F_TR_KP_ACQ_RST << F_TR_KP_ACQ_LSB) |
     (F_TR_ACQ_EN_RST << F_TR_ACQ_EN_LSB) | (F_SYN_KP_ACQ_RST << F_SYN_KP_ACQ_LSB) |
     (F_SYN_KI_ACQ_RST << F_SYN_KI_ACQ_LSB);
 localparam [31:0] REG_TR_ACQ_MASK = 32'h1F1F_011F;
-localparam [31:0] REG_EQ_RESET = (F_EQ_TAPS_RST << F_EQ_TAPS_LSB) | (F_MU_RST << F_MU_LSB) |
-    (F_NU_RST << F_NU_LSB) | (F_MU_DD_RST << F_MU_DD_LSB);
+localparam [31:0] REG_EQ_RESET_S32 = (F_EQ_TAPS_RST << F_EQ_TAPS_LSB) | (F_MU_RST << F_MU_LSB) |
+    (F_NU_RST_S32 << F_NU_LSB) | (F_MU_DD_RST << F_MU_DD_LSB);
+localparam [31:0] REG_EQ_RESET_S128 = (F_EQ_TAPS_RST << F_EQ_TAPS_LSB) | (F_MU_RST << F_MU_LSB) |
+    (F_NU_RST_S128 << F_NU_LSB) | (F_MU_DD_RST << F_MU_DD_LSB);
 localparam [31:0] REG_EQ_MASK = 32'h1F1F_1F3F;
 localparam [31:0] REG_EQ_CONS_RESET = (F_CONS_PERIOD_RST << F_CONS_PERIOD_LSB) |
     (F_SING_COUNT_RST << F_SING_COUNT_LSB) | (F_CMA_CONV_RST << F_CMA_CONV_LSB);

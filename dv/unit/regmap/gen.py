@@ -17,6 +17,8 @@ shadowed = [
 ]
 reset_name = {"TIMEOUT0": "TIMEOUT", "TIMEOUT1": "TIMEOUT", "TIMEOUT2": "TIMEOUT",
               "FFT_SCALE0": "FFT_SCALE0", "FFT_SCALE1": "FFT_SCALE1"}
+# the testbench holds the small build, so EQ takes the reset of that build
+reset_macro = {"EQ": "KB_REG_EQ_RESET_S32"}
 mask_name = {"TIMEOUT0": "TIMEOUT", "TIMEOUT1": "TIMEOUT", "TIMEOUT2": "TIMEOUT",
              "FFT_SCALE0": "FFT_SCALE", "FFT_SCALE1": "FFT_SCALE"}
 
@@ -27,8 +29,9 @@ for name in names:
 for reg in shadowed:
     r = reset_name.get(reg, reg)
     m = mask_name.get(reg, reg)
+    reset = reset_macro.get(reg, f"KB_REG_{r}_RESET")
     lines.append(f'  fprintf(regs, "%x %x %x\\n", (unsigned)KB_REG_{reg}, '
-                 f'(unsigned)KB_REG_{r}_RESET, (unsigned)KB_REG_{m}_MASK);')
+                 f'(unsigned){reset}, (unsigned)KB_REG_{m}_MASK);')
 lines += ["  fclose(macros);", "  fclose(regs);", "  return 0;", "}"]
 source = out / "regmap_dump.c"
 source.write_text("\n".join(lines) + "\n")

@@ -141,6 +141,9 @@ module kb_ctl #(
   localparam integer W_EQ_ADAPT = 22;
   localparam integer W_TR_ACQ = 23;
 
+  // NU resets one step higher at the large build, whose DD loop is longer
+  localparam [31:0] EQ_RESET = (SYMS_PER_CLK > 32) ? REG_EQ_RESET_S128 : REG_EQ_RESET_S32;
+
   localparam [CFG_W-1:0] CFG_MASK = {
     REG_TR_ACQ_MASK,
     REG_EQ_ADAPT_MASK,
@@ -184,7 +187,7 @@ module kb_ctl #(
     REG_CPR_RESET,
     REG_FR_RESET,
     REG_EQ_CONS_RESET,
-    REG_EQ_RESET,
+    EQ_RESET,
     REG_TR_GAIN_RESET,
     REG_IC_GAIN_RESET,
     REG_IC_SKEW_FRAC_RESET,
