@@ -13,7 +13,7 @@ SRC := $(MODEL)/loop_main.cpp $(MODEL)/rx_loop.cpp $(MODEL)/rx_front.cpp $(MODEL
 	$(MODEL)/kb_model.cpp $(MODEL)/stage_snr.cpp $(TB)/channel.cpp $(TB)/decoder.cpp
 HDR := $(MODEL)/rx_loop.h $(MODEL)/stage_snr.h $(MODEL)/rx_front.h $(MODEL)/rx_back.h $(MODEL)/kb_model.h $(TB)/channel.h $(TB)/decoder.h
 
-.PHONY: all run sop clean
+.PHONY: all run sop agc clean
 
 all: run
 
@@ -40,6 +40,17 @@ $(SOP_BIN): $(MODEL)/sop_check.cpp $(MODEL)/kb_model.cpp $(TB)/channel.cpp $(TB)
 sop: $(SOP_BIN)
 	$(SOP_BIN) 1e6 500e3 1
 	$(SOP_BIN) 1e6 0 2
+
+AGC_BIN := $(BUILD)/agc_gear
+
+$(AGC_BIN): $(MODEL)/agc_gear.cpp $(MODEL)/rx_front.cpp $(MODEL)/rx_front.h
+	@mkdir -p $(BUILD)
+	$(CXX) -O2 -std=c++17 -Wall -I$(MODEL) -I$(TB) -o $@ $(MODEL)/agc_gear.cpp $(MODEL)/rx_front.cpp
+
+# conditioner power after the agc gear at both builds, with the gear and without it
+agc: $(AGC_BIN)
+	$(AGC_BIN) 256 8
+	$(AGC_BIN) 0 8
 
 clean:
 	rm -rf $(BUILD)

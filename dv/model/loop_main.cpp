@@ -31,6 +31,10 @@ struct Options {
   bool still = false;
   double sop_rate = -1;
   double linewidth = -1;
+  double adc_rms = 0;
+  double cd_psnm = 0;
+  bool cd_set = false;
+  bool invert = false;
   int dd_delay = 0;
   int skip = 0;
   std::vector<double> sweep;
@@ -62,7 +66,7 @@ void usage() {
       "variants: --seed-bins B --seed-centred --kurtosis-gate G --gate-hold --acq-tr-kp K --acq-tr-ki K\n"
       "          --acq-tr-lock --acq-syn-kp K --acq-syn-ki K --acq-mu M --lock-run N --lock-error E\n"
       "          --fall-log2 F --window W --fallback --fallback-limit N --cma-gate G[,G16,G64]\n"
-      "          --tr-norm lead|table|exact\n");
+      "          --tr-norm lead|table|exact --agc-gear N --adc-rms R --cd PSNM --invert\n");
 }
 
 std::vector<double> parse_values(const std::string& text) {
@@ -109,6 +113,10 @@ Run run_one(const Options& opt, const std::string& name, uint64_t seed, int tria
     setup.channel.linewidth = 0;
   }
   if (opt.sop_rate >= 0) setup.channel.sop_rate = opt.sop_rate;
+  if (opt.adc_rms > 0) setup.channel.adc_rms = opt.adc_rms;
+  if (opt.invert) setup.channel.invert = true;
+  // the programmed value follows the channel, as the harness writes it
+  if (opt.cd_set) setup.channel.cd_psnm = opt.cd_psnm;
   if (opt.linewidth >= 0) setup.channel.linewidth = opt.linewidth;
 
   // the acquisition target draws its offset per trial as the harness does
@@ -175,6 +183,9 @@ void print_run(const Run& run, bool quiet) {
   std::printf("  step ends in clocks:%s, synthesizer within 2 ppm at %lld\n", steps.c_str(),
               (long long)r.pull_in_clock);
   std::printf("  timing detector gain in 256-block means, largest %.3f, last %.3f\n", r.tr_gain_peak, r.tr_gain_last);
+  for (const TrialTone& t : r.trials)
+    std::printf("  %s trial to %lld: tone %.0f against %.0f, conditioner power %.4f %.4f\n",
+                t.negative ? "negative" : "programmed", (long long)t.clock, t.tone, t.floor, t.power[0], t.power[1]);
   if (run.stages) print_stages(r.stages);
   if (quiet) return;
   std::printf("  flags tr %d ea %d fs %d fr %d cpr %d, cd_neg %d, swap %d, conj %d %d, synth %d (offset %.0f), "
@@ -395,6 +406,10 @@ int main(int argc, char** argv) {
     else if (a == "--fall-log2") opt.variants.fall_log2 = std::atoi(next().c_str());
     else if (a == "--window") opt.variants.window = std::atoi(next().c_str());
     else if (a == "--fallback") opt.variants.fallback = true;
+    else if (a == "--agc-gear") opt.variants.agc_gear = std::atoi(next().c_str());
+    else if (a == "--adc-rms") opt.adc_rms = std::atof(next().c_str());
+    else if (a == "--cd") opt.cd_psnm = std::atof(next().c_str()), opt.cd_set = true;
+    else if (a == "--invert") opt.invert = true;
     else if (a == "--fallback-limit") opt.variants.fallback_limit = std::atoi(next().c_str());
     else if (a == "--cma-gate") {
       const std::vector<double> bounds = parse_values(next());

@@ -153,11 +153,15 @@ void BlockFft::reference(const Dvec& in, unsigned scale, Dvec& out) const {
   }
 }
 
-Conditioner::Conditioner(int syms) : syms_(syms), log2_samples_(log2_int(2 * syms)) { reset(); }
+Conditioner::Conditioner(int syms)
+    : syms_(syms), log2_samples_(log2_int(2 * syms)), agc_delay_(syms == 32 ? 10 : 11) {
+  reset();
+}
 
 void Conditioner::reset() {
   const int dc_delay = syms_ == 32 ? 5 : 6;
-  const int agc_delay = syms_ == 32 ? 10 : 11;
+  const int agc_delay = agc_delay_;
+  words_ = 0;
   for (int lane = 0; lane < 4; lane++) {
     history_[lane].assign(2 * syms_, 0);
     dc_[lane] = 0;
@@ -215,8 +219,11 @@ void Conditioner::polarization(const Config& config, int pol, const std::vector<
   const int64_t error_power = saturate((unit - power) >> log2_samples_, 22);
   const int64_t error_balance = saturate(balance >> log2_samples_, 22);
   const int64_t error_cross = saturate(cross >> log2_samples_, 22);
+  // agc gear, which never slows a loop programmed faster
+  const unsigned gear_shift = words_ < std::min(kGearFastWords, gear_words_) ? kGearFastShift : kGearSlowShift;
+  const unsigned agc_shift = words_ < gear_words_ ? std::min(gear_shift, config.agc_shift) : config.agc_shift;
   Polarization step;
-  step.gain = ((state.gain >> kGainExtension) * error_power) >> (19 - kGainExtension + config.agc_shift);
+  step.gain = ((state.gain >> kGainExtension) * error_power) >> (19 - kGainExtension + agc_shift);
   step.q_gain = ((state.q_gain >> kGainExtension) * error_balance) >> (18 - kGainExtension + config.gs_shift);
   step.ortho = (error_cross << kGainExtension) >> (2 + config.gs_shift);
 
@@ -252,6 +259,7 @@ void Conditioner::word(const Config& config, const int8_t* const lanes[4], Cvec&
   }
   polarization(config, 0, v[0], v[1], x);
   polarization(config, 1, v[2], v[3], y);
+  words_++;
 }
 
 Interpolator::Interpolator(int syms) : samples_(2 * syms) { reset(); }

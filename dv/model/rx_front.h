@@ -50,10 +50,22 @@ class Conditioner {
     unsigned gs_shift = 10;
   };
 
+  // the agc runs at shift 4, then at shift 6, for the words of its gear after a reset, then at AGC_SHIFT
+  static const int kGearWords = 256;
+  static const int kGearFastWords = 192;
+  static const unsigned kGearFastShift = 4;
+  static const unsigned kGearSlowShift = 6;
+
   explicit Conditioner(int syms);
   void reset();
   // lanes xi, xq, yi, yq of 2S samples each, outputs x and y of 2S samples
   void word(const Config& config, const int8_t* const lanes[4], Cvec& x, Cvec& y);
+  // high from the word after the last geared agc update, as ic_ready
+  bool ready() const { return gear_words_ == 0 || words_ >= gear_words_ + agc_delay_ - 1; }
+  // a gear of another length for the closed-loop trials, 0 for none
+  void set_gear(int words) { gear_words_ = words; }
+  // agc gain of a polarization as a number
+  double gain(int pol) const { return double(pol_[pol].gain) / double(int64_t(1) << (16 + kGainExtension)); }
 
  private:
   // the loop states carry this many bits below their 18-bit multiplier words
@@ -71,6 +83,9 @@ class Conditioner {
 
   int syms_;
   int log2_samples_;
+  int agc_delay_;
+  int gear_words_ = kGearWords;
+  int64_t words_ = 0;
   std::vector<int64_t> history_[4];
   int64_t dc_[4] = {0, 0, 0, 0};
   Polarization pol_[2];

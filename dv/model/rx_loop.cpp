@@ -269,6 +269,7 @@ Receiver::Receiver(const LoopSetup& setup, uint64_t seed)
       phase_(syms_),
       demapper_(syms_) {
   for (auto& lane : lane_data_) lane.assign(2 * syms_, 0);
+  if (setup_.variants.agc_gear >= 0) conditioner_.set_gear(setup_.variants.agc_gear);
   timing_.set_normalization(front::TimingLoop::Normalization(setup_.variants.tr_norm));
   // the back-end model has its decisions two clocks after the equalizer word
   if (setup_.dd_delay < kDdDelay - kDecisionReturn + 2 || setup_.dd_delay > 96)
@@ -339,6 +340,7 @@ void Receiver::enter(int state) {
   settle_ = 0;
   tone_sum_ = 0;
   tone_min_sum_ = 0;
+  trial_power_[0] = trial_power_[1] = 0;
   if (state == SEQ_CMA) {
     result_.cma_starts.push_back(measure());
     seed_equalizer();
@@ -393,15 +395,25 @@ void Receiver::sequencer() {
   switch (state_) {
     case SEQ_CD_POS:
     case SEQ_CD_NEG: {
+      // the trials count only clocks with the coefficients in place and the conditioner out of its agc gear
       const int64_t settle = 64 * field("CD_SETTLE");
-      settle_ = cd_ready_ ? settle_ + 1 : 0;
-      if (!cd_ready_) tone_sum_ = tone_min_sum_ = 0;
+      const bool ready = cd_ready_ && conditioner_.ready();
+      settle_ = ready ? settle_ + 1 : 0;
+      if (!ready) tone_sum_ = tone_min_sum_ = trial_power_[0] = trial_power_[1] = 0;
       if (settle_ > settle / 2 && settle_ <= settle) {
         tone_sum_ += double(tone);
         tone_min_sum_ += double(tone_min);
+        for (int p = 0; p < 2; p++) trial_power_[p] += ic_power_[p];
       }
       if (settle_ > settle) {
         const bool reached = tone_sum_ >= tone_min_sum_;
+        const double clocks = double(settle - settle / 2);
+        result_.trials.push_back(TrialTone{clock_, state_ == SEQ_CD_NEG, tone_sum_, tone_min_sum_,
+                                           {trial_power_[0] / clocks, trial_power_[1] / clocks}});
+        if (verbose_)
+          std::printf("clk %lld: %s trial tone %.0f (floor %.0f), conditioner power %.4f %.4f\n", (long long)clock_,
+                      state_ == SEQ_CD_NEG ? "negative" : "programmed", tone_sum_ / clocks, tone_min_sum_ / clocks,
+                      trial_power_[0] / clocks, trial_power_[1] / clocks);
         if (state_ == SEQ_CD_POS) {
           pos_tone_ = tone_sum_ + std::floor(tone_sum_ / 8);
           pos_reached_ = reached;
@@ -665,6 +677,11 @@ void Receiver::clock_front() {
   ic.gs_shift = unsigned(field("GS_SHIFT"));
   Cvec x, y, ix, iy, sx, sy, cx, cy;
   conditioner_.word(ic, lanes, x, y);
+  for (int p = 0; p < 2; p++) {
+    double power = 0;
+    for (const Cint& v : p ? y : x) power += double(v.re * v.re + v.im * v.im);
+    ic_power_[p] = power / (double(2 * syms_) * 512.0 * 512.0);
+  }
   farrow_.word(timing_.farrow_mu(), x, y, ix, iy, nullptr);
 
   // the bank in use follows the sequencer's value after the coefficient delay

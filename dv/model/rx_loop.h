@@ -65,6 +65,8 @@ struct Variants {
   int fallback_limit = 2;
   // CMA quality gate on the normalized fourth moment of each output, per format, 0 leaves the format ungated
   double cma_gate[3] = {0, 0, 0};
+  // words of the conditioner's agc gear, -1 keeps the design's and 0 runs without a gear
+  int agc_gear = -1;
 };
 
 // 2x2 butterfly and its adaptation in double precision, in the LSB units of the integer unit models but
@@ -152,8 +154,18 @@ struct StepEnd {
   int next;
 };
 
+// one dispersion trial: its sign, tone sum and tone floor, and the conditioner output power over its tone window
+struct TrialTone {
+  int64_t clock;
+  bool negative;
+  double tone;
+  double floor;
+  double power[2];
+};
+
 struct LoopResult {
   std::vector<StepEnd> steps;
+  std::vector<TrialTone> trials;
   int64_t track_clock = -1;
   // first clock of the timing step with the synthesizer word within 2 ppm of the clock offset
   int64_t pull_in_clock = -1;
@@ -342,6 +354,8 @@ class Receiver {
   int64_t settle_ = 0;
   double tone_sum_ = 0;
   double tone_min_sum_ = 0;
+  double trial_power_[2] = {0, 0};
+  double ic_power_[2] = {0, 0};
   double pos_tone_ = 0;
   bool pos_reached_ = false;
   bool chosen_neg_ = false;
