@@ -101,6 +101,7 @@ module kb_rx #(
   // unit status and events
   wire ic_underrun;
   wire ic_sat;
+  wire ic_ready;
   wire cd_ready;
   wire cd_sat;
   wire [15:0] tr_tone;
@@ -176,6 +177,9 @@ module kb_rx #(
   wire [SYM_BUS_W-1:0] fs_dd_x;
   wire [SYM_BUS_W-1:0] fs_dd_y;
 
+  // the dispersion trials and the scan wait for the conditioner to leave its agc gear
+  wire ctl_cd_ready = cd_ready & ic_ready;
+
   kb_ctl #(
       .SYMS_PER_CLK(SYMS_PER_CLK)
   ) u_ctl (
@@ -249,7 +253,7 @@ module kb_rx #(
       .seq_dm_en(seq_dm_en),
       .ic_underrun(ic_underrun),
       .ic_sat(ic_sat),
-      .cd_ready(cd_ready),
+      .cd_ready(ctl_cd_ready),
       .cd_sat(cd_sat),
       .tr_tone(tr_tone),
       .tr_lock(tr_lock),
@@ -298,7 +302,8 @@ module kb_rx #(
       .ic_x(ic_x),
       .ic_y(ic_y),
       .ic_underrun(ic_underrun),
-      .ic_sat(ic_sat)
+      .ic_sat(ic_sat),
+      .ic_ready(ic_ready)
   );
 
   kb_tr #(

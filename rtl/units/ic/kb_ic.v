@@ -16,7 +16,8 @@ module kb_ic (
     ic_x,
     ic_y,
     ic_underrun,
-    ic_sat
+    ic_sat,
+    ic_ready
 );
 
   parameter integer SYMS_PER_CLK = 32;
@@ -46,6 +47,7 @@ module kb_ic (
   output wire [SAMP_BUS_W-1:0] ic_y;
   output reg ic_underrun;
   output reg ic_sat;
+  output wire ic_ready;
 
   localparam integer LANES = 4;
   localparam integer DSK_W = 13;
@@ -130,6 +132,8 @@ module kb_ic (
   // agc and gram-schmidt per polarization
   wire ic_pol_sat_x;
   wire ic_pol_sat_y;
+  wire ic_pol_ready_x;
+  wire ic_pol_ready_y;
 
   kb_ic_pol #(
       .SYMS_PER_CLK(SYMS_PER_CLK),
@@ -145,7 +149,8 @@ module kb_ic (
       .agc_shift(cfg_agc_shift),
       .gs_shift(cfg_gs_shift),
       .out_data(ic_x),
-      .sat(ic_pol_sat_x)
+      .sat(ic_pol_sat_x),
+      .ready(ic_pol_ready_x)
   );
 
   kb_ic_pol #(
@@ -162,8 +167,11 @@ module kb_ic (
       .agc_shift(cfg_agc_shift),
       .gs_shift(cfg_gs_shift),
       .out_data(ic_y),
-      .sat(ic_pol_sat_y)
+      .sat(ic_pol_sat_y),
+      .ready(ic_pol_ready_y)
   );
+
+  assign ic_ready = ic_pol_ready_x & ic_pol_ready_y;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -12,11 +12,13 @@ module kb_ic_pol #(
     input  wire [                       3:0] agc_shift,
     input  wire [                       3:0] gs_shift,
     output wire [2*OUT_W*2*SYMS_PER_CLK-1:0] out_data,
-    output reg                               sat
+    output reg                               sat,
+    output wire                              ready
 );
 
   `include "kb_build.vh"
   `include "kb_widths.vh"
+  `include "kb_regs.vh"
 
   localparam integer IN_FRAC = 4;
   localparam integer GAIN_W = 18;
@@ -273,7 +275,42 @@ module kb_ic_pol #(
     pol_u2_cor  <= pol_u1_cor;
   end
 
-  wire [31:0] pol_gain_shamt = GAIN_SHAMT + {28'd0, agc_shift};
+  // acquisition gear
+  // The first GEAR_WORDS agc updates after a reset or a rise of run use shift 4, then shift 6,
+  // because the dispersion trials that follow compare tones that go with the square of the
+  // output power. A programmed shift below the gear's is kept.
+  localparam integer GEAR_WORDS = 256;
+  localparam integer GEAR_FAST_WORDS = 192;
+  localparam integer GEAR_W = 8;
+  localparam integer GEAR_LAST = GEAR_WORDS - 1;
+  localparam integer GEAR_FAST_LAST = GEAR_FAST_WORDS - 1;
+  localparam [3:0] GEAR_FAST_SHIFT = F_IC_SHIFT_MIN[3:0];
+  localparam [3:0] GEAR_SLOW_SHIFT = F_IC_SHIFT_MIN[3:0] + 4'd2;
+  reg [GEAR_W-1:0] pol_gear_count;
+  reg pol_gear;
+  reg pol_gear_fast;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pol_gear_count <= {GEAR_W{1'b0}};
+      pol_gear <= 1'b1;
+      pol_gear_fast <= 1'b1;
+    end else if (!run) begin
+      pol_gear_count <= {GEAR_W{1'b0}};
+      pol_gear <= 1'b1;
+      pol_gear_fast <= 1'b1;
+    end else if (pol_prod_valid && pol_gear) begin
+      pol_gear_count <= pol_gear_count + 1'b1;
+      pol_gear <= (pol_gear_count != GEAR_LAST[GEAR_W-1:0]);
+      pol_gear_fast <= pol_gear_fast && (pol_gear_count != GEAR_FAST_LAST[GEAR_W-1:0]);
+    end
+  end
+
+  assign ready = !pol_gear;
+
+  wire [3:0] pol_gear_shift = pol_gear_fast ? GEAR_FAST_SHIFT : GEAR_SLOW_SHIFT;
+  wire [3:0] pol_agc_shift = (pol_gear && (pol_gear_shift < agc_shift)) ? pol_gear_shift : agc_shift;
+  wire [31:0] pol_gain_shamt = GAIN_SHAMT + {28'd0, pol_agc_shift};
   wire [31:0] pol_gq_shamt = GQ_SHAMT + {28'd0, gs_shift};
   wire [31:0] pol_k_shamt = K_SHAMT + {28'd0, gs_shift};
   wire signed [UPD_W-1:0] pol_step_gain = pol_u2_gain >>> pol_gain_shamt;
