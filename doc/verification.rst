@@ -2864,6 +2864,13 @@ therefore allow 2,000,000 symbols to tracking, the 15,625 clocks that the
 ``large_ladder_e`` is rung e of the bring-up ladder on the large build at
 20 dB: random SOP, a DGD of 2 T (a quarter of the reset span of 16 taps),
 5,000 ps/nm, 20 ppm and 2 GHz, with the same checks and limit.
+``large_reset`` is a cold start of the large build with every field at
+its reset value: DP-QPSK at 30 dB, random SOP, no dispersion, DGD, carrier
+or clock offset, and ADC lanes at 36 LSB rms. It uses the ladder checks
+without ``+compare``, the same limit, and allows no bit error.
+``large_tr_gain_max`` runs ``tr_gain_max`` on the large build, with all
+four shifts of TR_GAIN at 2, the largest gains that the loop rules allow
+at either build. Its wait for timing lock is the same limit.
 
 The large model is verilated without ``--build``, because Verilator stays
 resident during its own build and joins the generated C++ into four files
