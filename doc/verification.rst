@@ -4439,6 +4439,11 @@ therefore not part of ``make formal`` and is run by hand with ``sby -f
 ctl_cfg.sby path`` in ``dv/formal``. The use of the crossings in
 ``kb_ctl`` rests on the ``ctl`` test.
 
+The top-level builds of ``make -C dv/tb`` bind ``kb_cpr_slip_checker`` and
+``kb_cpr_lock_checker`` as well, so every top-level test runs the slip
+queue, the slip-buffer position and the lock-block assertions of the phase
+search.
+
 The ``ram`` test uses a 2,560-bit array, which stays in flops, so the macro
 mapping is exercised by the slip buffer of ``cpr_bps`` (one row of 28
 macros) and by the proof (two rows).

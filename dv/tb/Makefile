@@ -31,6 +31,9 @@ COMPARE_SRC := $(wildcard $(TB)/compare_front.cpp $(MODEL)/rx_front.cpp $(TB)/co
 PROBE_SV := $(wildcard $(ROOT)/dv/checkers/kb_rx_probe_front.sv $(ROOT)/dv/checkers/kb_rx_probe_back.sv \
 	$(ROOT)/dv/checkers/kb_ea_probe.sv $(ROOT)/dv/checkers/kb_ea_pow_probe.sv)
 
+# invariants of the slip buffer and of the lock blocks of the phase search
+CHECK_SV := $(ROOT)/dv/checkers/kb_cpr_slip_checker.sv
+
 # line, branch and functional coverage of the same runs, read by make coverage
 COVERAGE ?= 1
 ifeq ($(COVERAGE),1)
@@ -215,7 +218,7 @@ build: $(GEN)/kb_params.h
 	@rm -f $(BIN)
 	@cd $(ROOT) && $(VERILATOR) --cc --exe --build -j $(JOBS) --assert \
 		--x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-		-Irtl/include $(COV_FLAGS) $(RTL_SRC) $(PROBE_SV) $(COV_SV) --top-module kb_rx -GSYMS_PER_CLK=$(SYMS) \
+		-Irtl/include $(COV_FLAGS) $(RTL_SRC) $(PROBE_SV) $(CHECK_SV) $(COV_SV) --top-module kb_rx -GSYMS_PER_CLK=$(SYMS) \
 		-Mdir $(OBJ) -o kb_rx_tb -CFLAGS "$(CXXFLAGS_TB)" -MAKEFLAGS "$(VL_OPT)" $(TB_SRC) \
 		>$(BUILD)/build.log 2>&1 \
 		|| echo "kb_rx build failed, see $(BUILD)/build.log"
@@ -230,7 +233,7 @@ build-large: $(GEN)/kb_params.h
 	@command -v $(LARGE_CXX) >/dev/null || { echo "kb_rx large build needs $(LARGE_CXX), which is not on PATH"; exit 1; }
 	@cd $(ROOT) && $(VERILATOR) --cc --exe --assert \
 		--x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-		-Irtl/include $(COV_FLAGS) $(RTL_SRC) $(PROBE_SV) $(COV_SV) --top-module kb_rx -GSYMS_PER_CLK=$(SYMS) \
+		-Irtl/include $(COV_FLAGS) $(RTL_SRC) $(PROBE_SV) $(CHECK_SV) $(COV_SV) --top-module kb_rx -GSYMS_PER_CLK=$(SYMS) \
 		-Mdir $(OBJ) -o kb_rx_tb -CFLAGS "$(CXXFLAGS_TB)" $(TB_SRC) \
 		>$(BUILD)/build.log 2>&1 \
 		|| { echo "kb_rx large verilation failed, see $(BUILD)/build.log"; exit 1; }
