@@ -52,6 +52,18 @@ entry says otherwise.
        closed-loop model reaches tracking after 272,576 symbols with a BER of
        1.7e-2 (8.9e-4 at MU_DD = 7) against 1.9e-4, so DD does not follow the
        1 Mrad/s rotation at 12 dB.
+   * - ``sop_qpsk_reset``, ``sop_qpsk_reset_seeds``
+     - DP-QPSK under 1 Mrad/s SOP rotation at the reset setting, which the
+       interface chapter gives for DP-QPSK (``make -C dv/tb run`` and
+       ``corners``). At seeds 1 to 4 the chain reaches tracking after
+       214,464 to 253,056 symbols with MU = 7, MU_DD = 10 and NU = 0, and
+       leaves it 410 to 2,018 clocks later, after 3 to 14 superframes, with
+       the LOSS and SLIP causes set and the sequencer back in CMA (STATUS
+       0x00104254 or 0x00100254). The BER up to the loss is 1.2e-2 to
+       4.9e-2 against a bound of 1.94e-4. No checker assertion fired. The
+       closed-loop model (``make -C dv/model run CASES=sop_qpsk_reset
+       SEEDS=1,2,3,4``) also loses tracking in every run, so DD at the reset
+       step without the rate term does not follow the rotation at 12 dB.
    * - ``cd_scan``
      - Blind scan at 12,000, -12,000, 0, 4,400 and -7,300 ps/nm
        (``make -C dv/tb corners``). Every value reaches tracking and decodes

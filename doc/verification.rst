@@ -2568,6 +2568,19 @@ reach the swap, inversion and span bins of the functional coverage.
        (``sop_track``)
      - Held locks, no LOSS cause, no superframe above 10 % bit errors (no
        uncorrected slip), DR-9
+   * - ``sop_qpsk_reset``, ``sop_qpsk_reset_seeds``
+     - The link of ``sop_singular`` (12 dB, 2,000 ps/nm, 1 T DGD, 0.5 GHz,
+       1 Mrad/s about a random axis, no linewidth) with every field at its
+       reset value, and a case that sets a field fails (``sop_hold``).
+       STATUS is polled every 128 clocks for 64 superframes after tracking
+       is seen, and tracking and every lock flag must stay high, with no
+       LOSS cause, MON_ACQ unchanged (no return to CMA), no superframe
+       missing or above 10 % bit errors, a BER within 1 dB of QPSK theory
+       (1.94e-4) and the tracking status checks of ``acq_qpsk``.
+       ``sop_qpsk_reset`` runs seed 1 in the default list, and
+       ``sop_qpsk_reset_seeds`` seeds 1 to 4, one cold start each
+     - SOP rotation through the singular point at the DP-QPSK setting of
+       the interface chapter
    * - ``pilot_straddle``
      - Pilot spacing 24 in a 96-word superframe, so pilots fall on every
        lane and across overlap-save block boundaries (``ladder``)

@@ -3330,6 +3330,93 @@ static int loss_by_commit(int argc, char** argv, const Options& opt, bool center
 static int timing_loss(int argc, char** argv, const Options& opt) { return loss_by_commit(argc, argv, opt, false); }
 static int center_loss(int argc, char** argv, const Options& opt) { return loss_by_commit(argc, argv, opt, true); }
 
+// DP-QPSK under SOP rotation at the reset setting, one cold start per seed
+
+static void note_eq_setting(Bench& b, const std::string& phase) {
+  const uint32_t eq = b.sim.read(REG_EQ);
+  const uint32_t mask = (1u << F_EQ_SHIFT_W) - 1;
+  b.sim.note(phase + ": EQ " + hex(eq) + ", MU " + std::to_string((eq >> F_MU_LSB) & mask) + ", MU_DD " +
+             std::to_string((eq >> F_MU_DD_LSB) & mask) + ", NU " + std::to_string((eq >> F_NU_LSB) & mask));
+}
+
+static bool sop_hold_run(int argc, char** argv, const Options& opt, const std::string& phase) {
+  const Setup s = case_for(opt);
+  Bench b(argc, argv, opt, s);
+  if (!s.fields.empty()) {
+    b.sim.error(phase + ": the case sets " + s.fields.begin()->first + ", but this test runs at the reset values");
+    return b.sim.finish(phase) == 0;
+  }
+  b.sim.set_watchdog((s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
+  try {
+    if (!bring_up(b, phase.c_str(), nullptr)) return b.sim.finish(phase) == 0;
+    note_eq_setting(b, phase);
+    b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+    b.dec.clear_stats();
+
+    // poll until the superframes are decoded, and stop at the first drop
+    const std::string p = phase + ": ";
+    const uint64_t entry = b.sim.clk_cycles();
+    const int64_t budget = int64_t(s.frames + 3) * s.frame.sf_symbols() / KB_SYMS;
+    bool held = true;
+    while (b.dec.frames.size() < size_t(s.frames)) {
+      if (int64_t(b.sim.clk_cycles() - entry) > budget) {
+        b.sim.error(p + "fewer than " + std::to_string(s.frames) + " decoded superframes");
+        held = false;
+        break;
+      }
+      b.sim.run_clk(128);
+      const uint32_t st = b.status();
+      bool all = (st >> STATUS_TRACKING) & 1;
+      for (int bit : kLockFlags) all = all && ((st >> bit) & 1);
+      if (!all) {
+        b.sim.error(p + "tracking or a lock flag dropped " + std::to_string(b.sim.clk_cycles() - entry) +
+                    " clocks after tracking was seen, after " + std::to_string(b.dec.frames.size()) +
+                    " superframes, STATUS " + hex(st) + ", IRQ_STATUS " + hex(b.sim.read(REG_IRQ_STATUS)));
+        held = false;
+        break;
+      }
+    }
+    const uint32_t irq = b.sim.read(REG_IRQ_STATUS);
+    if ((irq >> CAUSE_LOSS) & 1) b.sim.error(p + "LOSS cause raised after tracking was entered");
+    const uint32_t acq = b.sim.read(REG_MON_ACQ);
+    if (acq >> 16) b.sim.error(p + "MON_ACQ counts " + std::to_string(acq >> 16) + " restarts after tracking was entered");
+    if ((acq & 0xffff) != 0) b.sim.error(p + "MON_ACQ counts a new entry into tracking");
+    b.sim.note(p + "IRQ_STATUS " + hex(irq) + ", MON_ACQ " + hex(acq));
+
+    frames_consecutive(b, phase.c_str());
+    for (auto& f : b.dec.frames)
+      if (double(f.errors) / f.bits > 0.1)
+        b.sim.error(p + "superframe " + std::to_string(f.index) + " has " + std::to_string(f.errors) +
+                    " bit errors, an uncorrected slip");
+    b.check_stream(phase.c_str(), true);
+    if (b.dec.bits) {
+      const double effective = theory_esn0_db(s.frame.format, std::max(b.dec.ber(), 1e-9));
+      char text[160];
+      std::snprintf(text, sizeof text, "%seffective Es/N0 %.2f dB from the bit errors, %.2f dB below the link", p.c_str(),
+                    effective, s.channel.esn0_db - effective);
+      b.sim.note(text);
+    }
+    if (held) check_tracking_status(b, phase.c_str());
+    print_monitors(b);
+  } catch (const Watchdog&) {
+    b.sim.error(phase + ": watchdog");
+  }
+  return b.sim.finish(phase) == 0;
+}
+
+static int sop_hold(int argc, char** argv, const Options& opt, int runs) {
+  int failures = 0;
+  for (int run = 0; run < runs; run++) {
+    Options o = opt;
+    o.seed = opt.seed + run;
+    const std::string phase = "seed " + std::to_string(o.seed);
+    failures += !sop_hold_run(argc, argv, o, phase);
+  }
+  std::printf("%d of %d runs failed\n", failures, runs);
+  std::printf("%s %s\n", failures ? "FAIL" : "PASS", opt.test.c_str());
+  return failures ? 1 : 0;
+}
+
 static std::map<std::string, TestFn> make_table() {
   std::map<std::string, TestFn> table = {
       {"apb_reset", apb_reset},       {"apb_rw", apb_rw},         {"apb_commit", apb_commit},
@@ -3361,6 +3448,9 @@ static std::map<std::string, TestFn> make_table() {
             return reset_traffic(argc, argv, o, kind, tracking);
           };
     }
+
+  table["sop_hold"] = [](int argc, char** argv, const Options& o) { return sop_hold(argc, argv, o, 1); };
+  table["sop_hold_seeds"] = [](int argc, char** argv, const Options& o) { return sop_hold(argc, argv, o, 4); };
   return table;
 }
 
