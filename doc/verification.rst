@@ -2574,6 +2574,19 @@ reach the swap, inversion and span bins of the functional coverage.
        (``sop_track``)
      - Held locks, no LOSS cause, no superframe above 10 % bit errors (no
        uncorrected slip), DR-9
+   * - ``sop_qpsk_reset``, ``sop_qpsk_reset_seeds``
+     - The link of ``sop_singular`` (12 dB, 2,000 ps/nm, 1 T DGD, 0.5 GHz,
+       1 Mrad/s about a random axis, no linewidth) with every field at its
+       reset value, and a case that sets a field fails (``sop_hold``).
+       STATUS is polled every 128 clocks for 64 superframes after tracking
+       is seen, and tracking and every lock flag must stay high, with no
+       LOSS cause, MON_ACQ unchanged (no return to CMA), no superframe
+       missing or above 10 % bit errors, a BER within 1 dB of QPSK theory
+       (1.94e-4) and the tracking status checks of ``acq_qpsk``.
+       ``sop_qpsk_reset`` runs seed 1 in the default list, and
+       ``sop_qpsk_reset_seeds`` seeds 1 to 4, one cold start each
+     - SOP rotation through the singular point at the DP-QPSK setting of
+       the interface chapter
    * - ``pilot_straddle``
      - Pilot spacing 24 in a 96-word superframe, so pilots fall on every
        lane and across overlap-save block boundaries (``ladder``)
@@ -2870,6 +2883,13 @@ therefore allow 2,000,000 symbols to tracking, the 15,625 clocks that the
 ``large_ladder_e`` is rung e of the bring-up ladder on the large build at
 20 dB: random SOP, a DGD of 2 T (a quarter of the reset span of 16 taps),
 5,000 ps/nm, 20 ppm and 2 GHz, with the same checks and limit.
+``large_reset`` is a cold start of the large build with every field at
+its reset value: DP-QPSK at 30 dB, random SOP, no dispersion, DGD, carrier
+or clock offset, and ADC lanes at 36 LSB rms. It uses the ladder checks
+without ``+compare``, the same limit, and allows no bit error.
+``large_tr_gain_max`` runs ``tr_gain_max`` on the large build, with all
+four shifts of TR_GAIN at 2, the largest gains that the loop rules allow
+at either build. Its wait for timing lock is the same limit.
 
 The large model is verilated without ``--build``, because Verilator stays
 resident during its own build and joins the generated C++ into four files
@@ -4458,6 +4478,11 @@ faults in ``kb_ctl_cfg``, ``kb_ctl_regs`` and ``kb_bundle_cdc``. It is
 therefore not part of ``make formal`` and is run by hand with ``sby -f
 ctl_cfg.sby path`` in ``dv/formal``. The use of the crossings in
 ``kb_ctl`` rests on the ``ctl`` test.
+
+The top-level builds of ``make -C dv/tb`` bind ``kb_cpr_slip_checker`` and
+``kb_cpr_lock_checker`` as well, so every top-level test runs the slip
+queue, the slip-buffer position and the lock-block assertions of the phase
+search.
 
 The ``ram`` test uses a 2,560-bit array, which stays in flops, so the macro
 mapping is exercised by the slip buffer of ``cpr_bps`` (one row of 28
