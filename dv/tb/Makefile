@@ -62,7 +62,8 @@ TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_
 	angles_8:ladder:angles_8 angles_32:ladder:angles_32 span_odd:ladder:span_odd \
 	phase_timeout:phase_timeout:phase_timeout timing_loss:timing_loss:timing_loss center_loss:center_loss:center_loss \
 	swap_invert:acq_qpsk:swap_invert span_8:span_dgd:span_8 span_32:span_dgd:span_32 \
-	sop_rotation:sop_rotation:track_16qam_dd
+	sop_rotation:sop_rotation:track_16qam_dd \
+	cd_sign:cd_sign:cd_sign cd_sign_invert:cd_sign:cd_sign_invert
 CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladder:ladder_e \
 	ladder_f:ladder:ladder_f ladder_a_16qam:ladder:ladder_a_16qam ladder_a_64qam:ladder:ladder_a_64qam \
 	ladder_c_16qam:ladder:ladder_c_16qam ladder_c_64qam:ladder:ladder_c_64qam \
@@ -78,7 +79,9 @@ CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladde
 	mon_synth:mon_synth:mon_synth span_16:span_dgd:span_16 \
 	stab_dd_rate:ea_stable:stab_dd_rate stab_rde:ea_stable:stab_rde settle_a:ladder:settle_a \
 	ladder_k16:ladder:ladder_k16 ladder_k48:ladder:ladder_k48 slip_last_pilot:slip_last_pilot:slip_last_pilot \
-	slip_last_pilot_k256:slip_last_pilot:slip_last_pilot_k256
+	slip_last_pilot_k256:slip_last_pilot:slip_last_pilot_k256 \
+	cd_sign_sweep:cd_sign:cd_sign_sweep cd_sign_target:cd_sign:cd_sign_target \
+	cd_sign_target_invert:cd_sign:cd_sign_target_invert cd_scan_acc:cd_scan_acc:cd_scan_acc
 LONG_TESTS := ladder_g:ladder:ladder_g ladder_g_16qam:ladder:ladder_g_16qam ladder_g_64qam:ladder:ladder_g_64qam \
 	acq_target:acq_target:acq_target acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256 \
 	tracking_16qam:tracking:track_16qam

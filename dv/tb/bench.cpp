@@ -74,7 +74,16 @@ Setup load_case(const std::string& path, int syms, uint64_t seed) {
       std::string v;
       ls >> v;
       s.plusargs.push_back(v);
-    } else if (key == "sweep") {
+    } else if (key == "adc_levels") {
+      double v;
+      while (ls >> v) s.adc_levels.push_back(v);
+      if (s.adc_levels.empty()) throw std::runtime_error("adc_levels without values in " + path);
+      ls.clear();
+    } else if (key == "fo_draw_hz") ls >> s.fo_draw_hz;
+    else if (key == "sco_draw_sign") ls >> s.sco_draw_sign;
+    else if (key == "cd_draw_psnm") ls >> s.cd_draw_psnm;
+    else if (key == "draws") ls >> s.draws;
+    else if (key == "sweep") {
       ls >> s.sweep;
       double v;
       while (ls >> v) s.sweep_values.push_back(v);

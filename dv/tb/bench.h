@@ -36,6 +36,13 @@ struct Setup {
   std::string sweep;
   std::vector<double> sweep_values;
   std::vector<std::string> plusargs;
+
+  // per-run draws of the dispersion tests
+  std::vector<double> adc_levels;
+  double fo_draw_hz = 0;
+  bool sco_draw_sign = false;
+  double cd_draw_psnm = 0;
+  int draws = 0;
 };
 
 Setup load_case(const std::string& path, int syms, uint64_t seed);

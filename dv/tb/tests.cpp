@@ -1917,6 +1917,198 @@ static int mon_sweep(int argc, char** argv, const Options& opt) {
   return failures ? 1 : 0;
 }
 
+// dispersion sign trial and blind-scan accuracy at the end of the dispersion step
+
+// below about this dispersion an inverted front end may keep the programmed sign (known issues)
+static const double kInvertSignFloorPsnm = 1000;
+
+struct CdStep {
+  bool ended = false;
+  bool negative_trial = false;
+  int state = -1;
+  uint32_t status = 0;
+  uint32_t irq = 0;
+  int32_t mon_cd = 0;
+  uint32_t restarts = 0;
+  uint64_t clocks = 0;
+};
+
+// cold start and poll STATUS until the sequencer has left the dispersion step
+static CdStep run_cd_step(Bench& b, uint64_t budget_clocks) {
+  CdStep step;
+  b.power_on();
+  b.sim.write(REG_IRQ_ENABLE, (1u << NUM_CAUSES) - 1);
+  if (!b.program()) return step;
+  b.enable();
+  const uint64_t start = b.sim.clk_cycles();
+  bool entered = false;
+  while (b.sim.clk_cycles() - start < budget_clocks) {
+    b.sim.run_clk(64);
+    const uint32_t st = b.status();
+    const int seq = (st >> STATUS_SEQ_LSB) & ((1 << STATUS_SEQ_W) - 1);
+    if (seq == SEQ_CD_POS || seq == SEQ_CD_NEG) entered = true;
+    if (seq == SEQ_CD_NEG) step.negative_trial = true;
+    if (entered && seq > SEQ_CD_NEG) {
+      step.ended = true;
+      step.state = seq;
+      break;
+    }
+  }
+  step.clocks = b.sim.clk_cycles() - start;
+  if (!step.ended) return step;
+
+  // every read after the exit sees the chosen value, and the cause may still be crossing
+  b.sim.run_clk(64);
+  step.status = b.sim.read(REG_STATUS);
+  step.mon_cd = int32_t(b.sim.read(REG_MON_CD));
+  step.restarts = b.sim.read(REG_MON_ACQ) >> MON_ACQ_RESTART_LSB;
+  b.sim.run_clk(64);
+  step.irq = b.sim.read(REG_IRQ_STATUS);
+  return step;
+}
+
+static std::string step_text(const CdStep& step) {
+  char text[160];
+  std::snprintf(text, sizeof text, "state %d after %llu clocks, CD_NEG %u, CD_NEG cause %u, MON_CD %d", step.state,
+                (unsigned long long)step.clocks, (step.status >> STATUS_CD_NEG) & 1, (step.irq >> CAUSE_CD_NEG) & 1,
+                step.mon_cd);
+  return text;
+}
+
+// the link's offsets drawn per run where the case asks for it
+static void draw_offsets(Setup& s, uint64_t seed) {
+  std::mt19937_64 rng(seed);
+  std::uniform_real_distribution<double> u(-1, 1);
+  if (s.fo_draw_hz > 0) s.channel.fo_hz = s.fo_draw_hz * u(rng);
+  if (s.sco_draw_sign && (rng() & 1)) s.channel.sco_ppm = -s.channel.sco_ppm;
+}
+
+// The programmed sign compensates an upright link exactly and the negative one an inverted link,
+// and only below the floor may an inverted link keep the programmed sign.
+static int cd_sign(int argc, char** argv, const Options& opt) {
+  const Setup base = case_for(opt);
+  if (base.sweep != "cd_psnm") throw std::runtime_error("cd_sign needs a sweep of cd_psnm");
+  const std::vector<double> levels = base.adc_levels.empty() ? std::vector<double>{base.channel.adc_rms} : base.adc_levels;
+  const int settle = base.fields.count("CD_SETTLE") ? int(base.fields.at("CD_SETTLE")) : int(F_CD_SETTLE_RST);
+  const uint64_t budget = 8 * (200 + 64 * uint64_t(settle)) + 2048;
+  int failures = 0;
+  int runs = 0;
+  std::vector<std::string> summary;
+  for (double level : levels)
+    for (double cd : base.sweep_values) {
+      Setup s = base;
+      Options o = opt;
+      o.seed = opt.seed + 1000 * runs++;
+      s.channel.seed = o.seed;
+      s.channel.adc_rms = level;
+      s.channel.cd_psnm = cd;
+      draw_offsets(s, o.seed);
+      char label[160];
+      std::snprintf(label, sizeof label, "%s %g LSB rms, %+.0f ps/nm, fo %+.3f GHz, %+.0f ppm",
+                    s.channel.invert ? "inverted" : "upright", level, cd, s.channel.fo_hz * 1e-9, s.channel.sco_ppm);
+      const std::string p = std::string(label) + ": ";
+      Bench b(argc, argv, o, s);
+      b.sim.set_watchdog(budget + 20000);
+      const long programmed = std::lround(cd);
+      const bool either = s.channel.invert && std::fabs(cd) < kInvertSignFloorPsnm && programmed != 0;
+      const bool expect_neg = s.channel.invert && !either && programmed != 0;
+      std::string verdict;
+      try {
+        const CdStep step = run_cd_step(b, budget);
+        if (!step.ended) {
+          b.sim.error(p + "dispersion step not ended within " + std::to_string(budget) + " clocks");
+          verdict = "step not ended";
+        } else {
+          const bool neg = (step.status >> STATUS_CD_NEG) & 1;
+          const bool cause = (step.irq >> CAUSE_CD_NEG) & 1;
+          verdict = step_text(step) + (either ? ", either sign allowed" : expect_neg ? ", expected negative sign" :
+                                                                                     ", expected programmed sign");
+          if (!either && neg != expect_neg) b.sim.error(p + "STATUS.CD_NEG " + std::to_string(neg));
+          if (cause != neg) b.sim.error(p + "CD_NEG cause " + std::to_string(cause) + " against STATUS.CD_NEG");
+          if (step.mon_cd != (neg ? -programmed : programmed))
+            b.sim.error(p + "MON_CD " + std::to_string(step.mon_cd) + " against STATUS.CD_NEG " + std::to_string(neg));
+          if (!step.negative_trial && programmed != 0) b.sim.error(p + "no poll saw the negative trial");
+          if (step.restarts || ((step.irq >> CAUSE_TIMEOUT) & 1))
+            b.sim.error(p + "the sequence restarted during the step, MON_ACQ restarts " + std::to_string(step.restarts));
+        }
+      } catch (const Watchdog&) {
+        verdict = "watchdog";
+        b.sim.error(p + "watchdog");
+      }
+      const bool ok = b.sim.finish(label) == 0;
+      failures += !ok;
+      summary.push_back(std::string(label) + ": " + (ok ? "pass" : "FAIL") + ", " + verdict);
+    }
+  for (const std::string& line : summary) std::printf("point %s\n", line.c_str());
+  std::printf("%d of %d runs failed\n", failures, runs);
+  std::printf("%s %s\n", failures ? "FAIL" : "PASS", opt.test.c_str());
+  return failures ? 1 : 0;
+}
+
+// MON_CD at the end of a blind scan against the channel, over dispersion values drawn from the seed
+static int cd_scan_acc(int argc, char** argv, const Options& opt) {
+  const Setup base = case_for(opt);
+  if (!base.cd_unknown || base.draws <= 0 || base.cd_draw_psnm <= 0)
+    throw std::runtime_error("cd_scan_acc needs cd_unknown, draws and cd_draw_psnm");
+  const int settle = base.fields.count("CD_SETTLE") ? int(base.fields.at("CD_SETTLE")) : int(F_CD_SETTLE_RST);
+
+  // candidates and cd_ready delay of the build, from the scan durations of the interface chapter
+  const uint64_t candidates = KB_SYMS == 32 ? 30 : 98;
+  const uint64_t ready = KB_SYMS == 32 ? 158 : 542;
+  const uint64_t budget = candidates * (ready + 64 * uint64_t(settle) + 1) + 4096;
+  std::mt19937_64 draw(opt.seed);
+  std::uniform_real_distribution<double> u(-1, 1);
+  int failures = 0;
+  double worst = 0;
+  std::vector<std::string> summary;
+  for (int t = 0; t < base.draws; t++) {
+    Setup s = base;
+    Options o = opt;
+    o.seed = opt.seed + 1000 * t;
+    s.channel.seed = o.seed;
+    s.channel.cd_psnm = std::round(base.cd_draw_psnm * u(draw));
+    draw_offsets(s, o.seed);
+    const double expected = (s.channel.invert ? -1 : 1) * s.channel.cd_psnm;
+    char label[96];
+    std::snprintf(label, sizeof label, "draw %d, %+.0f ps/nm", t, s.channel.cd_psnm);
+    const std::string p = std::string(label) + ": ";
+    Bench b(argc, argv, o, s);
+    b.sim.set_watchdog(budget + 20000);
+    std::string verdict;
+    try {
+      const CdStep step = run_cd_step(b, budget);
+      if (!step.ended) {
+        b.sim.error(p + "scan not ended within " + std::to_string(budget) + " clocks");
+        verdict = "scan not ended";
+      } else {
+        const double error = step.mon_cd - expected;
+        worst = std::max(worst, std::fabs(error));
+        char text[120];
+        std::snprintf(text, sizeof text, ", channel %.0f, error %+.0f, limit %.0f ps/nm", expected, error,
+                      kCdScanAccuracy);
+        verdict = step_text(step) + text;
+        if (step.state != SEQ_TIMING) b.sim.error(p + "the scan did not go on to timing");
+        if (step.negative_trial) b.sim.error(p + "state 3 seen in scan mode");
+        if ((step.status >> STATUS_CD_NEG) & 1) b.sim.error(p + "STATUS.CD_NEG set after a blind scan");
+        if ((step.irq >> CAUSE_CD_NEG) & 1) b.sim.error(p + "CD_NEG cause raised in scan mode");
+        if (step.restarts || ((step.irq >> CAUSE_TIMEOUT) & 1))
+          b.sim.error(p + "the scan failed and restarted, MON_ACQ restarts " + std::to_string(step.restarts));
+        if (std::fabs(error) > kCdScanAccuracy) b.sim.error(p + "MON_CD outside the scan accuracy");
+      }
+    } catch (const Watchdog&) {
+      verdict = "watchdog";
+      b.sim.error(p + "watchdog");
+    }
+    const bool ok = b.sim.finish(label) == 0;
+    failures += !ok;
+    summary.push_back(std::string(label) + ": " + (ok ? "pass" : "FAIL") + ", " + verdict);
+  }
+  for (const std::string& line : summary) std::printf("point %s\n", line.c_str());
+  std::printf("%d of %d scans failed, largest error %.0f ps/nm\n", failures, base.draws, worst);
+  std::printf("%s %s\n", failures ? "FAIL" : "PASS", opt.test.c_str());
+  return failures ? 1 : 0;
+}
+
 static int reset_core(int argc, char** argv, const Options& opt) {
   Setup s = case_for(opt);
   Bench b(argc, argv, opt, s);
@@ -3344,6 +3536,7 @@ static std::map<std::string, TestFn> make_table() {
       {"mon_fo", mon_sweep},          {"mon_snr", mon_sweep},     {"mon_ber", mon_sweep},
       {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},     {"mon_synth", mon_sweep},
       {"mon_cd", mon_sweep},
+      {"cd_sign", cd_sign},           {"cd_scan_acc", cd_scan_acc},
       {"span_dgd", span_dgd},         {"tracking_sweep", tracking_sweep}, {"slip_run", slip_run},
       {"sop_rotation", sop_rotation}, {"snr_floor", snr_floor},
       {"tr_delay", tr_delay},         {"tr_gain_max", tr_gain_max},
