@@ -78,6 +78,23 @@ entry says otherwise.
        the sequencer back in CMA, so no penalty is found. The closed-loop
        model behaves the same way, and the interface chapter recommends DD
        for DP-16QAM.
+   * - ``cd_sign``, ``cd_sign_sweep``, ``cd_sign_target``
+     - The sign trial takes the negative sign on an upright front end with
+       CD_PSNM equal to the line dispersion, raising CD_NEG and showing
+       minus CD_PSNM in MON_CD (verification chapter, Dispersion step).
+       ``cd_sign`` (``make -C dv/tb run``) fails at 1 and 12 LSB rms at
+       +-1,600 and +-2,000 ps/nm, ``cd_sign_sweep``
+       (``make -C dv/tb corners``) also at 16 LSB rms at +-1,600 and
+       +1,700 ps/nm, and ``cd_sign_target`` (``make -C dv/tb corners``, 9 dB
+       link) at 1, 12 and 16 LSB rms. 36 and 100 LSB rms keep the
+       programmed sign throughout, as does 12 LSB rms at -2,300 ps/nm.
+   * - ``cd_sign_invert``, ``cd_sign_target_invert``
+     - Behind a front end that inverts both polarizations, at 36 LSB rms,
+       the sign trial keeps the programmed sign at 1,500 and 2,500 ps/nm,
+       above the 1,000 ps/nm below which that is allowed, so the residual
+       is twice the line dispersion. ``cd_sign_invert``
+       (``make -C dv/tb run``) fails 3 of 4 runs at 20 dB and
+       ``cd_sign_target_invert`` (``make -C dv/tb corners``) 4 of 4 at 9 dB.
    * - ``tracking_16qam``
      - DP-16QAM over 4 million symbols with the rotation and the phase
        noise, judged on an effective SNR (``make -C dv/tb long``). It was

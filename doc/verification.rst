@@ -2386,6 +2386,11 @@ penalty, 1.0 dB unless stated.
        no LLR word while re-acquiring, then tracking with the tracking
        status and BER bound
      - Tap-centre fault in tracking
+   * - ``cd_sign``, ``cd_sign_invert``
+     - Cold starts that end with the dispersion step (see Dispersion step
+       below)
+     - As below
+     - Sign trial, input levels
 
 Every test that reaches tracking also checks the status and monitors
 against the channel: every lock flag set, CD_NEG equal to the inversion of
@@ -2690,6 +2695,104 @@ giving the verdict and the figures.
      - As ``cd_scan`` behind an inverted front end, channel at +12,000,
        -12,000, 0, -4,400 and +7,300 ps/nm
      - MON_CD within C/16 of the negated channel value
+
+Dispersion step
+^^^^^^^^^^^^^^^
+
+These tests make one cold start per link, each with its own seed, and stop
+once STATUS.SEQ, polled every 64 clocks, shows a state after the dispersion
+step. STATUS and MON_CD are read 64 clocks later and IRQ_STATUS 64 clocks
+after that, so that a cause still crossing is seen. The log ends with one
+``point`` line per run.
+
+The sign trial tests (``cd_sign``) program CD_PSNM equal to the line
+dispersion and keep every other field at its reset value. On an upright
+front end the programmed sign compensates the line exactly, so its tone is
+the largest that the link gives and the rule of the interface chapter
+(Acquisition sequence) keeps it. Behind a front end that inverts both
+polarizations (XQ and YQ negated) the negative sign compensates the line.
+The programmed sign may then be kept only below about 1,000 ps/nm (known
+issues), so from 1,500 ps/nm on the negative sign is required. Every run
+must also show the negative trial in STATUS.SEQ, end the step with the CD_NEG
+cause equal to STATUS.CD_NEG and MON_CD equal to CD_PSNM with the chosen
+sign, and have no restart in MON_ACQ and no TIMEOUT cause.
+
+The scan test (``cd_scan_acc``) sets CD.SCAN with CD_PSNM at 3,000 ps/nm,
+which the scan must ignore, CD_SETTLE at 64 and TO_CD at 128. The scan must
+go on to the timing step without a restart, never show state 3, leave
+CD_NEG and its cause clear, and end with MON_CD within C/16 (128 ps/nm at
+the small build) of the channel dispersion, the accuracy that the interface
+chapter gives for MON_CD after a blind scan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - List
+     - Links
+   * - ``cd_sign``
+     - ``run``
+     - Upright front end, DP-QPSK at 20 dB, random SOP, no DGD or offsets,
+       ADC lanes at 1, 12, 16, 36 and 100 LSB rms, each at +-1,600 and
+       +-2,000 ps/nm (20 runs)
+   * - ``cd_sign_invert``
+     - ``run``
+     - Inverted front end at 36 LSB rms, otherwise as ``cd_sign``, at
+       +-1,500 and +-2,500 ps/nm
+   * - ``cd_sign_sweep``
+     - corners
+     - As ``cd_sign`` at +-1,600 to +-2,000 ps/nm in steps of 100 ps/nm and
+       at +-2,300 ps/nm (60 runs)
+   * - ``cd_sign_target``
+     - corners
+     - The levels and values of ``cd_sign`` on the acquisition target link:
+       9 dB, 2 T DGD, random SOP, a clock offset of 50 ppm of random sign
+       and a carrier offset drawn within +-2.5 GHz for each run
+   * - ``cd_sign_target_invert``
+     - corners
+     - ``cd_sign_invert`` on the acquisition target link
+   * - ``cd_scan_acc``
+     - corners
+     - Blind scan on DP-QPSK at 20 dB, random SOP, no DGD or offsets, 36 LSB
+       rms, with ten dispersion values drawn uniformly within +-9,000 ps/nm
+       from the seed
+
+A sign trial run takes about 1,400 clocks and a scan about 127,500 clocks.
+On the shared machine ``cd_sign`` took 83 s, ``cd_sign_sweep`` 565 s and a
+scan 262 s, so the scan test is not in the default list.
+
+The results below are from the binary of ``make -C dv/tb build`` at seed 1
+on the small build, run with the arguments that ``make -C dv/tb run-list``
+gives. Every run that failed was judged on STATUS.CD_NEG, and the
+CD_NEG cause and MON_CD always agreed with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Failed
+     - Runs that failed
+   * - ``cd_sign``
+     - 8 of 20
+     - Every run at 1 and 12 LSB rms took the negative sign (MON_CD at
+       minus CD_PSNM). At 1 LSB rms the step took 5,308 clocks against
+       1,379 at the other levels
+   * - ``cd_sign_invert``
+     - 3 of 4
+     - +1,500, -1,500 and +2,500 ps/nm kept the programmed sign
+   * - ``cd_sign_sweep``
+     - 26 of 60
+     - Every run at 1 LSB rms, every run at 12 LSB rms but -2,300 ps/nm,
+       and +-1,600 and +1,700 ps/nm at 16 LSB rms took the negative sign
+   * - ``cd_sign_target``
+     - 11 of 20
+     - Every run at 1 and 12 LSB rms and three of four at 16 LSB rms took
+       the negative sign
+   * - ``cd_sign_target_invert``
+     - 4 of 4
+     - Every run kept the programmed sign
 
 Tracking target on the design
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
