@@ -1134,7 +1134,9 @@ When a commit lowers the TO of the running step so that TO x 64 is at most
 the time already spent, the step times out in the next clock.
 A timeout raises the TIMEOUT cause and restarts the sequence, in state 5 or
 in state 2 as described below (Return to CMA). When a step completes in the clock in which its timeout expires,
-it completes and no timeout is raised. Entering tracking raises the LOCK cause, and LLR words are
+it completes and no timeout is raised. The end of the first dispersion trial
+does not complete the dispersion step, so a first trial that ends in the
+clock in which the step expires times out. Entering tracking raises the LOCK cause, and LLR words are
 sent only in tracking.
 
 The reset timeouts only detect a hung step. The time budget of each step

@@ -952,7 +952,8 @@ module tb_ctl #(
       restart = 1;
       mev_timeout = 1;
       scan_failures++;
-    end else if (done) begin
+    end else if (done && !(timeout && ms == ST_CD_POS && !m_scan_mode)) begin
+      // the first sign trial ends half the step, so it cannot complete it
       case (ms)
         ST_CD_POS: nxt = m_scan_mode ? ST_TIMING : ST_CD_NEG;
         ST_CD_NEG: nxt = decided ? ST_TIMING : ST_CD_POS;
