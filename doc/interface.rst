@@ -554,13 +554,13 @@ as 2^-value, so a larger value is a smaller gain.
      -
      - NU
      - 20:16
-     - 0
+     - 15 (BUILD.SYMS = 32), 16 (BUILD.SYMS = 128)
      - 0 (rate term off), or 7 to 24
    * -
      -
      - MU_DD
      - 28:24
-     - 10
+     - 8
      - 7 to 24
    * - EQ_CONS
      - 0x124
@@ -920,51 +920,6 @@ pre-FEC bit error ratio of the pilots. The three slip counters count every
 slip, so a clock with a slip on both polarizations adds 2 to MON_SLIPS and
 1 to each of MON_SLIPS_X and MON_SLIPS_Y.
 
-Recommended tracking settings
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-The reset values suit DP-QPSK. DP-16QAM and DP-64QAM need larger steps to
-settle within the acquisition, and DP-16QAM needs the rate term to follow
-SOP rotation at 1 Mrad/s. The fields below are programmed with FORMAT and
-every other field is left at its reset value.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Format
-     - TRACK_RDE
-     - MU
-     - MU_DD
-     - NU
-   * - DP-QPSK
-     - 0
-     - 7
-     - 10
-     - 0
-   * - DP-16QAM, small build
-     - 0
-     - 7
-     - 8
-     - 15
-   * - DP-16QAM, large build
-     - 0
-     - 7
-     - 8
-     - 16
-   * - DP-64QAM
-     - 0
-     - 8
-     - 8
-     - 0
-
-The DP-16QAM setting of the small build is the one at which the tracking
-target is judged (verification chapter). The large build cannot take NU =
-15 at MU_DD = 8 (loop rules above), and its setting has not been measured
-under rotation. RDE tracking is not recommended for DP-16QAM, because no
-setting was found that holds tracking on both a rotating and a static link.
-The DP-64QAM setting is the one that the QAM ladder cases program, and
-those cases do not yet pass (known issues).
-
 Configuration commit
 --------------------
 
@@ -1224,39 +1179,71 @@ then. STATUS.CD_NEG stays 0 and the CD_NEG cause is not raised in scan mode.
 Recommended settings
 --------------------
 
-For DP-16QAM and DP-64QAM the host programs the fields below before the
-commit that starts acquisition. The runs behind the 64QAM rows are given in
-the verification chapter (SNR loss of DP-64QAM at 30 dB).
+The reset values are the DP-QPSK setting. For DP-16QAM and DP-64QAM the
+host programs the fields below with FORMAT, before the commit that starts
+acquisition.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 26 10 50
+   :widths: 12 9 7 7 12 10 9 10 24
 
    * - Format
-     - Field
-     - Value
-     - Reason
-   * - 16QAM, 64QAM
-     - EQ.MU, EQ.MU_DD
-     - 8, 8
-     - At the reset steps the equalizer has not settled for these formats
-       when tracking starts
-   * - 64QAM
-     - CPR.ANGLES
+     - TRACK_RDE
+     - MU
+     - MU_DD
+     - NU
+     - CMA_CONV
+     - ANGLES
+     - SWITCH_SETTLE
+     - Measured by
+   * - DP-QPSK
+     - 0
+     - 7
+     - 8
+     - 15 (16 at the large build)
+     - 32768
+     - 16
+     - 4
+     - ``sop_singular`` and the reset-value tests
+   * - DP-16QAM
+     - 0
+     - 7
+     - 8
+     - 15 (16 at the large build)
+     - 40960
+     - 16
+     - 4
+     - Tracking target (verification chapter)
+   * - DP-64QAM
+     - 0
+     - 8
+     - 8
+     - 0
+     - 32768
      - 32
-     - With 16 angles the search leaves a phase error of up to 2.8
-       degrees, which takes a third of the margin of the outer points
-   * - 64QAM
-     - SETTLE.SWITCH_SETTLE
      - 32
-     - 2,048 clocks of DD in the switch step, so that the LLR output
-       starts on a settled equalizer
+     - ``ladder_a_64qam``, ``ladder_c_64qam`` (verification chapter, SNR
+       loss of DP-64QAM at 30 dB)
 
-SWITCH_SETTLE = 32 lengthens every acquisition by 1,792 clocks (57,344
-symbols at the small build). The step budgets of the control chapter then
-sum to 15,744 clocks at the default superframe, more than the 15,625 clocks
-of the acquisition target, so the target is claimed at the reset
+NU is the smallest value that the DD rule allows at MU_DD = 8 (loop rules
+above). With the rate term DD follows SOP rotation at 1 Mrad/s, and the
+same gains serve DP-QPSK and DP-16QAM. The large build has not been
+measured under rotation in either format. The runs behind the table also
+program FINE_KI = 6, as the top-level cases do (known issues).
+
+DP-64QAM needs the larger CMA step, because at MU = 7 the equalizer has not
+settled for this format when tracking starts. With 16 angles the phase
+search leaves a phase error of up to 2.8 degrees, which takes a third of
+the margin of the outer points. SWITCH_SETTLE = 32 gives 2,048 clocks of DD
+in the switch step, so that the LLR output starts on a settled equalizer.
+It lengthens every acquisition by 1,792 clocks (57,344 symbols at the small
+build), and the step budgets of the control chapter then sum to 15,744
+clocks at the default superframe, more than the 15,625 clocks of the
+acquisition target. The target is therefore claimed at the reset
 SWITCH_SETTLE only.
+
+RDE tracking is not recommended for DP-16QAM, because no setting was found
+that holds tracking on both a rotating and a static link.
 
 Interrupt
 ---------

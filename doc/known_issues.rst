@@ -44,14 +44,6 @@ entry says otherwise.
    * - ``dd_loop``
      - The DD loop measures 67 clocks against the budget of 46 (see missed
        targets).
-   * - ``sop_singular``
-     - SOP rotation through the singular point at 12 dB
-       (``make -C dv/tb corners``). The chain reaches tracking after 227,328
-       symbols, then drops tracking and its lock flags during the rotation,
-       with a BER of 3.4e-2 over the seven superframes decoded. The
-       closed-loop model reaches tracking after 272,576 symbols with a BER of
-       1.7e-2 (8.9e-4 at MU_DD = 7) against 1.9e-4, so DD does not follow the
-       1 Mrad/s rotation at 12 dB.
    * - ``cd_scan``
      - Blind scan at 12,000, -12,000, 0, 4,400 and -7,300 ps/nm
        (``make -C dv/tb corners``). Every value reaches tracking and decodes
@@ -96,7 +88,7 @@ Missed targets
    * - Acquisition within 500,000 symbols at the small build, on trials not used for tuning
      - Missed in 1 of the 20 trials of ``acq_k256`` (7.33 dB, K = 256), where the fine frequency loop locks on an alias about 97 MHz from the offset and the chain stays in the phase step until the target has passed (``make -C dv/tb run-list LIST=acq_k256:acq_trials:acq_k256 EXTRA=+trials=20``). The same trial passes in the model and on the design from another random initial state, and 40 more trials of ``acq_k256`` from two other initial states all pass (verification chapter, Timing acquisition gains). With the reciprocal table and the acquisition gains of TR_ACQ the design passes the 20 trials of ``acq_target`` at 9 dB (worst 356,000 and median 268,064 symbols, timing step at most 4,021 clocks) and the 20 of ``acq_k16``, and the model passes all 896 trials that it was run on. The design ran only the trials of seed 1, on a build without coverage. Before the table and those gains, the model missed in 5 of 640 trials of ``acq_target_mu7`` at the default superframe (seeds 401 to 440) and in 3 of 320 at SF_WORDS = 256, each in the timing step. Seeds 401 to 440 of ``acq_target_mu7`` were not run again with them.
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
-     - Met on the design at the small build in DD tracking at the recommended MU_DD = 8 and NU = 15, missed in RDE, and not shown at the large build. ``make -C dv/tb tracking`` (seed 1, verification chapter, Tracking target on the design), finds the static link at 14.474 +- 0.016 dB and the rotating one at 14.809 +- 0.015 dB, a penalty of 0.335 +- 0.023 dB at 95 %, with every point tracking (0.329 +- 0.024 dB with the DD loop of 77 clocks before the decision return was shortened). Its slip run at 14.81 dB decoded 4,001,792 symbols with no quarter turn of the decisions against the sent symbols and MON_SLIPS at 0. The run had no slip at all, so MON_SLIPS was compared with seen slips only on six injected steps. In the model (``make -C dv/model run CASES=track_16qam_dd`` with ``--sweep``, verification chapter) DD at the recommended MU_DD = 8 and NU = 15 of the small build (interface chapter) needs 0.36 +- 0.06 dB more than the static link at the same gains, in fixed point at 77 clocks with seeds 1 to 8. Against the static link at the reset gains it needs 0.68 +- 0.04 dB, because the strong rate term costs 0.33 dB on the static link. It is the only setting of the small build that meets the target, its loop kept a phase margin of only 4.2 degrees at 77 clocks and keeps 5.9 degrees at the present 67 clocks (adaptation chapter, Loop analysis), and the large build's rule refuses it, so the large build has no tested tracking setting. RDE with the rate term holds tracking under the rotation and loses it on the static link at the same gains (MU = 8, NU = 15, every seed up to 15.4 dB), and without it loses tracking under the rotation, so no RDE setting meets the target.
+     - Met on the design at the small build in DD tracking at the recommended MU_DD = 8 and NU = 15, missed in RDE, and not shown at the large build. ``make -C dv/tb tracking`` (seed 1, verification chapter, Tracking target on the design), finds the static link at 14.474 +- 0.016 dB and the rotating one at 14.809 +- 0.015 dB, a penalty of 0.335 +- 0.023 dB at 95 %, with every point tracking (0.329 +- 0.024 dB with the DD loop of 77 clocks before the decision return was shortened). Its slip run at 14.81 dB decoded 4,001,792 symbols with no quarter turn of the decisions against the sent symbols and MON_SLIPS at 0. The run had no slip at all, so MON_SLIPS was compared with seen slips only on six injected steps. In the model (``make -C dv/model run CASES=track_16qam_dd`` with ``--sweep``, verification chapter) DD at the recommended MU_DD = 8 and NU = 15 of the small build (interface chapter) needs 0.36 +- 0.06 dB more than the static link at the same gains, in fixed point at 77 clocks with seeds 1 to 8. Against the static link at MU_DD = 10 without the rate term it needs 0.68 +- 0.04 dB, because the strong rate term costs 0.33 dB on the static link. It is also the reset of the small build. It is the only setting of the small build that meets the target, its loop kept a phase margin of only 4.2 degrees at 77 clocks and keeps 5.9 degrees at the present 67 clocks (adaptation chapter, Loop analysis), and the large build's rule refuses it, so the large build has no tested tracking setting. RDE with the rate term holds tracking under the rotation and loses it on the static link at the same gains (MU = 8, NU = 15, every seed up to 15.4 dB), and without it loses tracking under the rotation, so no RDE setting meets the target.
    * - DD equalizer loop within 46 clocks
      - Missed. Measured at 67 clocks at the small build by ``dd_loop`` (``make -C dv/tb run``): a decision return of 39 clocks from the back end (frame synchronizer 10, frequency recovery 9, phase search 20), the equalizer 15, and 13 clocks in the adaptation unit. The large build is not measured, and its stage counts give 76 clocks (return 40, equalizer 19, adaptation 17). The budget leaves 18 clocks for the return at the small build and 10 at the large build, fewer than the phase search itself takes (adaptation chapter, Decision return). A one-clock gradient does not fit the clock period. In the closed-loop model the delay acts through the strongest rate term that it leaves stable: at MU_DD = 7 a 77-clock loop loses tracking at 1 Mrad/s with NU = 17, while at MU_DD = 8 and NU = 15 it tracks with 0.36 +- 0.06 dB against the static link at the same gains (see tracking). With the rate term off, DD at its largest step is stable at this delay (``gain_max``), and a register rule keeps the rate term where the root search finds it stable.
    * - Timing loop within 32 clocks at the large build
@@ -106,7 +98,7 @@ Missed targets
    * - Unit tests within 90 seconds of build and run
      - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` reuse the compiled models of ``ea_cma`` and ``cpr_bps``. ``make unit-tests JOBS=4`` took 1,325 s on a loaded machine.
    * - Every cover point of the test plan hit
-     - Missed. ``make test`` hits 88 of the 96 functional bins (``make coverage``). Four more (16QAM, pilot spacings 16, 48 and 24) are hit by ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48`` and ``pilot_straddle`` of ``make -C dv/tb corners``, which CI does not run because each takes nearly a minute. The two singular bins wait for ``sop_singular`` to reach tracking. The 64QAM bin is for ``ladder_a_64qam`` of the same list, which now passes and has not been run with coverage. The last is the diagnostic bin of a loss with no named cause, which stays empty.
+     - Missed. ``make test`` hits 88 of the 96 functional bins (``make coverage``). Four more (16QAM, pilot spacings 16, 48 and 24) are hit by ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48`` and ``pilot_straddle`` of ``make -C dv/tb corners``, which CI does not run because each takes nearly a minute. No test hits the two singular bins, because ``sop_singular`` holds tracking at the reset gains without raising the SINGULAR cause. The 64QAM bin is for ``ladder_a_64qam`` of the same list, which now passes and has not been run with coverage. The last is the diagnostic bin of a loss with no named cause, which stays empty.
    * - CI within ten minutes for lint, elab and test
      - Missed. Lint, elab and the unit and top-level tests ended 25 minutes into the last ``.ci/run`` (verification chapter, Run times), 23 minutes in the run before it. ``make elab`` took 433 s with one unit at a time after the slice loops of ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center`` became generate loops (``kb_ea`` 797 s down to 101 s). The same change nearly doubled Verilator's lint of the large build (759 s), which is now the slowest static step.
    * - ``make ci`` within half an hour with coverage, proofs and mutants
@@ -130,8 +122,7 @@ Features not built yet
   (verification chapter, Return to CMA and the CMA gate). At MU = 10 and
   SYN_KI = 3 the same bound refuses solutions that would track and passes
   6 of 64 trials of ``acq_target`` against 16 without it, so a fixed bound
-  does not suit every MU. Bounds for 16QAM and 64QAM are not set. For these formats the host must program
-  MU = MU_DD = 8, because the reset steps settle too slowly for them.
+  does not suit every MU. Bounds for 16QAM and 64QAM are not set.
 - ``make pnr`` on every block but ``kb_cordic``, ``kb_cmul``, the 8-point
   ``kb_fft`` and ``kb_ram_1r1w`` with one register file macro, which are
   routed. Their routed netlists leave reset from X with every control
@@ -324,6 +315,20 @@ Weaknesses
 - The frame tracker counts a training hit only where it is the peak of its
   word. In a diagnostic run with the equalizer at 2 to 3 dB it dropped frame
   lock once where the model held it.
+- The EQ reset has the rate term on at the smallest NU of the DD rule
+  (MU_DD = 8, NU = 15 at the small build and 16 at the large build), so the
+  small build's DD loop keeps a phase margin of at least 5.9 degrees over
+  the range of lambda at reset (adaptation chapter, Loop analysis). NU = 16
+  would keep 13.0 degrees and holds ``sop_singular`` in the model with a
+  loss of 0.58 dB against 0.41 dB.
+- The rate term of the reset costs 0.13 dB on the static DP-QPSK link in the
+  closed-loop model (``awgn_qpsk``, verification chapter, DP-QPSK under
+  rotation at the reset gains). The figures of the design at reset values
+  in the README and the verification chapter (fixed-point accuracy, the
+  acquisition target, ``acq_k16``, ``acq_k256``, the monitors and the
+  corner cases) were measured at MU_DD = 10 without the rate term and were
+  not run again at the present reset. The large build has run no closed
+  loop at its reset NU = 16.
 - The closed-loop model is optimistic in DD tracking at 9 dB. Its BER is
   0.9e-3 below the design's on ``acq_qpsk`` and 1.2e-3 below on
   ``ladder_g``, outside the binomial intervals, while the entry into

@@ -1082,8 +1082,8 @@ the same receiver on the two links. Every sweep has the points 13.9 to
 The penalty is the rotating crossing less the static one, and its interval
 comes from the paired seeds (Student t).
 
-At the reset gains, MU_DD = 10 with NU = 0 in DD and MU = 7 with NU = 0 in
-RDE, neither mode holds tracking under the rotation. DD enters tracking and
+Without the rate term, at MU_DD = 10 in DD and MU = 7 in RDE, neither mode
+holds tracking under the rotation. DD enters tracking and
 loses it on pilot phase errors (within 15 clocks where the run was traced),
 at loop delays of 32 and 77 clocks and at MU_DD = 7, 8 and 10 alike
 (15.4 dB, seeds 1 and 2). RDE loses it in the same way. The same link
@@ -1105,7 +1105,7 @@ ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9
 --field MU_DD=<M> --field NU=<N>"``, with and without ``--static`` and
 with and without ``--double``, and the same on ``track_16qam_rde`` with
 ``--field MU=<M>``. The cases carry the gains of the first row, so the
-runs at the reset gains name them (``--field MU_DD=10 --field NU=0``).
+runs without the rate term name them (``--field MU_DD=10 --field NU=0``).
 ``--double`` runs the butterfly and the adaptation, with its rate term, in
 double precision.
 
@@ -1117,7 +1117,7 @@ double precision.
      - Static at the same gains, dB
      - Rotating, dB
      - Penalty at the same gains, dB
-     - Penalty against the static link at the reset gains, dB
+     - Penalty against the static link at MU_DD = 10 without the rate term, dB
    * - DD, MU_DD = 8, NU = 15
      - Fixed point
      - 14.580 +- 0.028
@@ -1142,13 +1142,13 @@ double precision.
      - Tracking lost at every point
      - Not found
      - Not found
-   * - DD, MU_DD = 10, NU = 0 (reset)
+   * - DD, MU_DD = 10, NU = 0
      - Fixed point
      - 14.250 +- 0.040
      - Tracking lost
      - Not found
      -
-   * - DD, MU_DD = 10, NU = 0 (reset)
+   * - DD, MU_DD = 10, NU = 0
      - Double
      - 14.249 +- 0.039
      - Tracking lost
@@ -1166,7 +1166,7 @@ double precision.
      - 15.059 +- 0.036
      - Not found
      - 0.60 against 14.455 +- 0.028
-   * - RDE, MU = 7, NU = 0 (reset)
+   * - RDE, MU = 7, NU = 0
      - Fixed point
      - 14.524 +- 0.023
      - Tracking lost
@@ -1183,11 +1183,11 @@ the strongest rate term that the search allows there, crossed at about 16.6
 dB under the rotation (beyond the points) against 14.380 +- 0.035 dB static,
 and MU_DD = 10 with NU = 17 lost tracking at every point. The strong rate
 term also costs 0.33 +- 0.05 dB on the static link in fixed point and 0.23
-+- 0.05 dB in double precision, against the reset gains. Against the static
-link at the reset gains the penalty is therefore 0.68 +- 0.04 dB, which
-would miss the target if the reference were the receiver at its reset gains.
-The interface chapter recommends this setting for DP-16QAM at the small
-build, and the tracking cases carry it.
++- 0.05 dB in double precision, against MU_DD = 10 without the rate term,
+and against that static link the penalty is 0.68 +- 0.04 dB. This setting
+is the reset of the small build and the DP-16QAM setting of the interface
+chapter, so the static link at the reset gains and at the same gains are
+one. The tracking cases carry it.
 
 RDE follows the rotation with the rate term but then loses tracking on the
 static link at the same gains, and without the rate term it loses tracking
@@ -1309,6 +1309,122 @@ word, so a delay below 77 clocks takes the same decisions earlier. A
 shorter error path built from a short phase-search window would decide
 from fewer symbols, so these runs bound what the delay alone can give.
 The design's runs of the target are in Tracking target on the design.
+
+DP-QPSK under rotation at the reset gains
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link of ``sop_singular`` (DP-QPSK at 12 dB, 2,000 ps/nm, 1 T of DGD,
+0.5 GHz, random SOP turning at 1 Mrad/s about a random axis, no linewidth)
+was run at FINE_KI = 8 and for 24 superframes, with
+``make -C dv/model run CASES=sop_singular SEEDS=1-8 ARGS="--quiet --frames
+24 --field FINE_KI=8 --field MU_DD=<M> --field NU=<N>"``, with and without
+``--double``. The BER is over the decoded superframes of all seeds, and the
+loss is the Es/N0 at which theory gives that BER, less 12 dB. The bound of
+the case is 1 dB (1.9e-4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - MU_DD, NU
+     - Model
+     - Runs that hold tracking
+     - BER
+     - Loss, dB
+   * - 10, 0
+     - Fixed point, seeds 1 to 4
+     - 0 of 4, tracking lost after 400 to 1,950 clocks and the sequence
+       restarted
+     - 1.2e-2 to 4.7e-2
+     - Not found
+   * - 10, 0
+     - Double, seeds 1 to 4
+     - 0 of 4
+     - 1.2e-2 to 5.4e-2
+     - Not found
+   * - 8, 15
+     - Fixed point
+     - 8 of 8
+     - 7.4e-5
+     - 0.41
+   * - 8, 15
+     - Double
+     - 8 of 8
+     - 7.1e-5
+     - 0.39
+   * - 8, 16
+     - Fixed point
+     - 8 of 8
+     - 9.8e-5
+     - 0.58
+   * - 8, 16
+     - Double
+     - 8 of 8
+     - 9.4e-5
+     - 0.56
+   * - 9, 16
+     - Fixed point
+     - 8 of 8
+     - 1.0e-4
+     - 0.59
+   * - 8, 17
+     - Fixed point
+     - 8 of 8
+     - 5.7e-4
+     - 1.75
+   * - 9, 17
+     - Fixed point
+     - 8 of 8
+     - 7.5e-4
+     - 1.97
+
+Without the rate term DD does not follow the rotation. The reset gains,
+MU_DD = 8 with NU = 15 at the small build, keep the loss at 0.41 dB, and
+NU = 16, the reset of the large build, at 0.58 dB. The small build resets
+to NU = 15 because it holds the link with the wider BER margin and is the
+setting of the tracking target, although NU = 16 leaves the DD loop a wider
+phase margin (adaptation chapter, Loop analysis). The case itself, with
+FINE_KI = 6 and 8 superframes, passes at seeds 1 to 8 at the reset gains
+(BER 4.9e-5 to 1.3e-4).
+
+On the design at the small build, ``sop_singular`` passes at seed 1
+(``make -C dv/tb run-list LIST=sop_singular:sop_track:sop_singular``). It
+tracks after 240,192 symbols, decodes its 8 superframes with a BER of
+7.3e-5 and holds every lock, with IRQ_STATUS at 0 after the rotating run.
+The same link at FINE_KI = 8 for 24 superframes, run from a copy of the
+case without its FINE_KI line, tracks after 248,768 symbols with a BER of
+8.7e-5 (0.51 dB from theory) and no pilot error in 11,976.
+
+The rate term is on in every mode, so the reset gains also change
+acquisition and the static link. On the same model:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - MU_DD = 10, NU = 0
+     - Reset gains (MU_DD = 8, NU = 15)
+   * - ``acq_target``, 16 trials of seed 1
+     - 16 of 16, median 267,072, worst 316,224 symbols
+     - 16 of 16, median 271,168, worst 299,840 symbols
+   * - ``acq_k16``, 20 trials of seed 1
+     - Not run
+     - 20 of 20, median 266,912, worst 328,352 symbols, BER at most
+       1.43e-2 against 1.91e-2
+   * - ``acq_qpsk``, seeds 1 to 4
+     - 4 of 4, BER 2.9e-3 to 3.4e-3 (bound 6.0e-3)
+     - 4 of 4, BER 3.4e-3 to 3.9e-3
+   * - ``awgn_qpsk``, BER 1e-2 crossing, seeds 1 to 8, fixed point
+     - 7.586 +- 0.010 dB
+     - 7.720 +- 0.009 dB
+   * - ``awgn_qpsk``, the same in double precision
+     - 7.582 +- 0.010 dB
+     - 7.710 +- 0.009 dB
+
+The ``awgn_qpsk`` rows are ``make -C dv/model run CASES=awgn_qpsk
+SEEDS=1-8 ARGS="--quiet --skip 16 --frames 16 --sweep 7.4,7.6,7.8,8.0"``,
+as ``make -C dv/tb awgn`` runs the model. The rate term costs 0.13 dB on the
+static link, and fixed point stays within 0.01 dB of double precision. At
+NU = 16 the crossings are 7.636 and 7.629 dB.
 
 Timing acquisition gains
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -3823,8 +3939,9 @@ tests of ``make unit-tests JOBS=3``, then ``make coverage``. ``make test``
 hits 88 of the 96 bins. ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48``
 and ``pilot_straddle`` of the corner list ran with coverage on the same
 build and hit four more, which the report names with them. They take 46 to
-49 s each and stay out of ``make test``. The two singular bins wait for
-``sop_singular`` to reach tracking. The 64QAM bin is for
+49 s each and stay out of ``make test``. No test hits the two singular
+bins, because ``sop_singular`` holds tracking at the reset gains without
+raising the SINGULAR cause. The 64QAM bin is for
 ``ladder_a_64qam``, which passes since its case programs the recommended
 64QAM settings and has not been run with coverage. The last is the diagnostic bin of a loss with no named
 cause, which must stay empty.
@@ -3859,7 +3976,7 @@ cause, which must stay empty.
      -
    * - ``cg_cause.cp_singular.raised``
      - 0
-     - ``sop_singular`` (corners), which does not reach tracking today
+     - None. ``sop_singular`` (corners) holds tracking without a re-seed
    * - ``cg_cause.cp_slip.raised``
      - 16
      -
@@ -4066,7 +4183,7 @@ cause, which must stay empty.
      -
    * - ``cg_track_loss.cp_cause.singular``
      - 0
-     - ``sop_singular`` (corners), which does not reach tracking today
+     - None. ``sop_singular`` (corners) holds tracking without a re-seed
    * - ``cg_track_loss.cp_cause.timing``
      - 1
      -
@@ -5341,7 +5458,9 @@ learned to name the step of a timeout that returns to CMA. The model checks
        ANGLES = 32 and SWITCH_SETTLE = 32 in their cases (``make -C dv/tb
        run-list``, below).
    * - ``sop_singular``
-     - Fails as described in the known issues.
+     - Failed at MU_DD = 10 without the rate term, the reset of that round.
+       Passes at the present reset (DP-QPSK under rotation at the reset
+       gains).
    * - ``fo_edge``, ``mon_snr``, ``mon_ber``
      - Failed on the pilot Es/N0 estimate and the LLR scale. Pass since the
        demapper takes out the equalizer gain.

@@ -181,15 +181,15 @@ Register fields
      - CMA radius and RDE rings
    * - ``EQ.MU``
      - 7 to 24
-     - 10
+     - 7
      - Step size 2^-MU
    * - ``EQ.MU_DD``
      - 7 to 24
-     - 10
+     - 8
      - Step size 2^-MU_DD in DD mode after the entry step (DD entry step)
    * - ``EQ.NU``
      - 0, or MU + 6 to 24
-     - 0
+     - 15 (small build), 16 (large build)
      - Rate gain 2^-NU, 0 for plain LMS
    * - ``EQ.TAPS``
      - 8 to 32
@@ -926,8 +926,9 @@ DD entry step
 For the first 2,048 blocks of DD the step shift is MU_DD - 2, but not
 below 8. A MU_DD of 8 or less is used as it is. The blocks are counted on
 ``cd_valid`` from the first clock of DD mode, and the count restarts
-whenever the mode leaves DD. At the reset MU_DD = 10 the entry step is
-2^-8, and the step falls to 2^-10 after 2,048 blocks. The CMA step size,
+whenever the mode leaves DD. At MU_DD = 10 the entry step is 2^-8, and the
+step falls to 2^-10 after 2,048 blocks. At the reset MU_DD = 8 the entry
+step equals the DD step. The CMA step size,
 the convergence flag and the sequencer are not changed.
 
 At MU = MU_DD = 10 the CMA solution at 9 dB is short of the channel SNR
@@ -1464,6 +1465,16 @@ The margins are those of the open loop lambda z^-D (mu (z - 1) + nu) /
      - 5.0 dB
      - 12.4 degrees
 
+The DD rows are also the reset gains, which have the rate term on at the
+smallest NU that the DD rule allows, because DD without it does not follow
+SOP rotation at 1 Mrad/s (verification chapter, DP-QPSK under rotation at
+the reset gains). The same reset in CMA and RDE, MU = 7 with NU = 15 at
+the small build and 16 at the large build, keeps a phase margin of 41.9
+and 38.8 degrees and a gain margin of 7.4 and 5.7 dB at lambda = 2.5, and
+at least 21.7 and 31.7 degrees over lambda from 0.1 to 2.5. At the small
+build NU = 16 would give the DD loop 29.1 degrees and 6.3 dB (at least 13.0
+degrees), and it holds the rotating DP-QPSK link 0.17 dB less well.
+
 At the 77 clocks of the earlier decision return the small build's DD
 setting kept a phase margin of 4.2 degrees and a gain margin of 1.6 dB. It
 was kept because it was the only one there with a rate gain of 2^-15, which
@@ -1534,10 +1545,10 @@ no closed loop.
 Coefficient noise
 -----------------
 
-The noise that the gradient leaves in W was checked at the reset step sizes
-on a 30 dB link. The unit test ``ea_noise`` runs the DD test of ``ea_dd``
-on its channel with AWGN at Es/N0 = 30 dB, 1,000 blocks of CMA at MU = 7 and
-3,000 blocks of DD at the reset MU_DD = 10 with the 32-tap span. The first
+The noise that the gradient leaves in W was checked at MU_DD = 10 without
+the rate term on a 30 dB link. The unit test ``ea_noise`` runs the DD test
+of ``ea_dd`` on its channel with AWGN at Es/N0 = 30 dB, 1,000 blocks of CMA
+at MU = 7 and 3,000 blocks of DD at MU_DD = 10 with the 32-tap span. The first
 2,048 DD blocks run at the entry step (DD entry step), so the last 952 run
 at 2^-10. Its ``gen.py`` runs the floating-point loop on the same blocks.
 
@@ -1563,7 +1574,11 @@ Without the entry step DD at 2^-10 and 2^-12 has not finished converging
 after 3,000 blocks, so these runs no longer bound the misadjustment. An
 earlier run of the same test with 2,000 blocks of each mode and no entry
 step gave 28.36 dB at MU_DD = 10 and 28.26 dB at MU_DD = 12 in the model,
-so the misadjustment at the reset steps is below 0.1 dB. The RTL is
+so the misadjustment at MU_DD = 10 is below 0.1 dB. At the reset MU_DD =
+8 with the rate term it was not measured in this test. In the closed-loop
+model the reset gains cross BER 1e-2 in DP-QPSK 0.13 dB later than MU_DD =
+10 without the rate term (verification chapter, DP-QPSK under rotation at
+the reset gains). The RTL is
 0.23 dB better than the floating-point loop, which applies the constraint
 exactly, so the widths of W and the gradient and the rounding of the
 update add no noise of their own. The test passes when the RTL decision
@@ -1580,7 +1595,7 @@ reaches 27.04 dB.
 
 At the top level the equalizer is far from settled when the sequencer
 enters tracking, because the convergence flag ends the CMA step long before
-CMA at MU = 10 has converged, and DD at the reset MU_DD continues
+CMA at MU = 10 has converged, and DD at MU_DD = 10 continues
 slowly. On the 30 dB link of ``track_rde`` the pilot SNR estimate
 (``MON_SNR``) reads 19.1 dB after 4 superframes of tracking at MU = 10
 and SYN_KI = 3, and ``settle_a``, the same link in DD tracked for 96 superframes,

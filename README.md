@@ -166,6 +166,7 @@ unless stated.
 | Cold start on the 14 dB link, then a core reset and a register reset | tracking, no bit error | `make -C dv/tb run` (`reset_core`, `reset_reg`) |
 | Injected slips on X, on Y and on both in one clock | counted exactly, corrected from the next pilot | `make -C dv/tb corners` (`mon_slips`) |
 | Rung (a) with RDE tracking, and at the largest DD step | tracking, no bit error | `make -C dv/tb run` (`track_rde`, `gain_max`) |
+| DP-QPSK at 12 dB, SOP turning at 1 Mrad/s through the singular point, 2,000 ps/nm, 1 T DGD, 0.5 GHz, reset values | design: tracking after 240,192 symbols, BER 7.3e-5 over 8 superframes against a bound of 1.9e-4 (theory 3.4e-5), every lock held. Closed-loop model, seeds 1 to 8 at FINE_KI = 8 over 24 superframes: 8 of 8 hold tracking, BER 7.4e-5 (fixed point) and 7.1e-5 (double precision); 0 of 4 at the former MU_DD = 10 without the rate term | `make -C dv/tb corners` (`sop_singular`), `make -C dv/model run CASES=sop_singular SEEDS=1-8 ARGS="--quiet --frames 24 --field FINE_KI=8"` |
 | Pilots on lanes other than 0 (K = 16 and 48), and a slip two symbols after the last pilot at K = 32 and 256 | pass | `make -C dv/tb corners` (`ladder_k16`, `ladder_k48`, `slip_last_pilot`, `slip_last_pilot_k256`) |
 | CMA then RDE, and CMA then DD with the rate term, at their largest gains | stable, pilot SNR 25.4 and 25.0 dB | `make -C dv/tb corners` (`stab_rde`, `stab_dd_rate`) |
 | Equalizer and phase recovery output SNR on the clean 30 dB link, in tracking | 27.1 and 26.6 dB (X), 27.7 and 27.1 dB (Y) | `make -C dv/tb run-list LIST=snr_floor:snr_floor:snr_a` |
@@ -174,7 +175,7 @@ unless stated.
 | Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
 | DD equalizer loop delay, small build | 67 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
 | Fixed-point accuracy, Es/N0 at BER 1e-2 of the design less that of the closed-loop model in double precision (equalizer and adaptation), same links, cold start at each of four points, 8 seeds (12 in 64QAM), 95 % intervals | -0.006 +- 0.015 dB (QPSK), -0.009 +- 0.012 dB (16QAM), -0.007 +- 0.044 dB (64QAM), target 0.2 dB. The model needs 0.25, 0.36 and 0.83 dB more than theory, and +0.10, -0.10 and +0.15 dB more than the NumPy receiver of the design's algorithms | `make -C dv/tb awgn` |
-| DP-16QAM tracking penalty in the closed-loop model, 1 Mrad/s and 500 kHz, against the static link at the same gains, seeds 1 to 8, 77 clocks | DD at the recommended MU_DD = 8 and NU = 15: 0.36 +- 0.06 dB in fixed point, 0.35 +- 0.06 dB in double precision (target 0.5 dB, met in the model; 0.68 dB against the static link at the reset gains); RDE: no setting holds tracking on both links (missed) | `make -C dv/model run CASES=track_16qam_dd SEEDS=1-8 ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9 --field MU_DD=8 --field NU=15"`, with and without `--static` |
+| DP-16QAM tracking penalty in the closed-loop model, 1 Mrad/s and 500 kHz, against the static link at the same gains, seeds 1 to 8, 77 clocks | DD at the recommended MU_DD = 8 and NU = 15: 0.36 +- 0.06 dB in fixed point, 0.35 +- 0.06 dB in double precision (target 0.5 dB, met in the model; 0.68 dB against the static link at MU_DD = 10 without the rate term); RDE: no setting holds tracking on both links (missed) | `make -C dv/model run CASES=track_16qam_dd SEEDS=1-8 ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9 --field MU_DD=8 --field NU=15"`, with and without `--static` |
 | SOP rotation and phase noise of the channel emulator at 1 Mrad/s and 500 kHz, Jones matrix of every sample against the drawing rule | 1.000000 Mrad/s about the drawn axis, every sample within 7e-16 of the rule and turned by 2.03451e-5 rad from the one before, linewidth 500.0 and 500.9 kHz (seeds 1 and 2) | `make -C dv/tb run` (`sop_rotation`) |
 | DP-16QAM tracking penalty on the design, 1 Mrad/s and 500 kHz, against the same link static at the same gains, 12.9 to 15.9 dB, 64 superframes a point after 16 of settling | DD at the recommended MU_DD = 8 and NU = 15: static 14.474 +- 0.016 dB, rotating 14.809 +- 0.015 dB, penalty 0.335 +- 0.023 dB at 95 % (target 0.5 dB, met), every point tracking, no uncorrected slip. RDE (MU = 8, NU = 15): rotating 15.350 +- 0.018 dB, but the static link loses tracking at every point, so no penalty (fails) | `make -C dv/tb tracking` (`tracking_16qam_dd`, `tracking_16qam_rde`) |
 | Slips at the rotating crossing in DD at the recommended gains, 1 Mrad/s and 500 kHz, counted from the sent symbols | 4,001,792 symbols (977 superframes) at 14.81 dB, BER 9.6e-3: no quarter turn of the decisions against the sent symbols and no uncorrected slip, MON_SLIPS 0, every lock held. Six injected steps on the `mon_slips` link: eight turned stretches of 17 and 18 symbols, each ended within the slip buffer and counted by MON_SLIPS_X or MON_SLIPS_Y | `make -C dv/tb tracking` (`slips_16qam`) |
