@@ -190,7 +190,7 @@ unless stated.
 | Layout of `kb_ctl`, small build, extracted | every net routed, no router DRC or antenna violation, setup and hold +414.6 and +54.4 ps (slow), +1,190.3 and +17.6 ps (fast), routed netlist leaves reset from X with every output known and passes the `regmap` unit test in Icarus (the `ctl` test reads signals inside the block) | `make pnr PNR_BLOCKS=kb_ctl` under a 12.5 GB limit |
 | One lane of `kb_dm_llr`, small build | global route met, 25,078 nets, setup +87.1 ps (slow), hold +47.0 ps, netlists after synthesis and after global route leave reset from X with the output known and pass the `dm_llr` unit test in Icarus on four of the 32 lanes, detailed route not run (missed) | the flow's `grt` target with the settings of `make pnr PNR_BLOCKS=kb_dm_llr:LANES=1`, then `syn/reset_x.py` and `syn/netlist_unit.py` by hand |
 | Large-build synthesis, slow corner, before placement | `kb_ctl` whole and every submodule run that finished meet 2,604 ps, among them the rewritten `kb_fs_rot` (+1,048 ps) and `kb_dm_pack` at 128 lanes (+337 ps), `kb_ea_pow` with its hierarchy kept (+849 ps), `kb_cpr_dd` (+1,237 ps) and `kb_ea_center` (+14 ps with the full input delay of its port). `kb_ic_deskew`, `kb_fs_corr`, `kb_tr_detector`, `kb_tr_farrow` and `kb_eq_fold` did not finish, and the other units have no whole-unit figure (missed) | `make synth` |
-| Cold-start acquisition at 9 dB, reset values | tracking after 218,720 symbols, BER 3.2e-3 against a bound of 6.0e-3, MON_SNR 8.77 dB, LLR scale 0.1 % from the decoder model | `make -C dv/tb run` (`acq_qpsk`) |
+| Cold-start acquisition at 9 dB, reset values | tracking after 235,872 symbols, BER 4.1e-3 against a bound of 6.0e-3, MON_SNR 8.17 dB, LLR scale 1.5 % above the decoder model (at MU_DD = 10 without the rate term: 218,720 symbols, BER 3.2e-3, MON_SNR 8.77 dB) | `make -C dv/tb run` (`acq_qpsk`) |
 | Acquisition target, 16 trials not used for tuning, reset values (reciprocal table and TR_ACQ gains) | 16 of 16 acquire, worst 356,000 and median 265,920 symbols, BER 2.4e-3 to 3.9e-3 against 6.0e-3, timing step 1,743 to 3,619 clocks against its budget of 7,488 (closed-loop model on the same trials: 16 of 16, worst 316,224, median 267,072). With 20 trials, as `long` runs it, 20 of 20, worst 356,000 and median 268,064 | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, the same with `EXTRA=+trials=20`, `make -C dv/model run CASES=acq_target` |
 | Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values (reciprocal table and TR_ACQ gains) | K = 16: 20 of 20, worst 287,392 and median 259,488 symbols, BER 1.1e-2 to 1.5e-2 against 1.9e-2. K = 256: 19 of 20 (fails), worst 291,680 and median 274,496 symbols of the passing trials, BER 1.1e-2 to 1.89e-2 against 1.91e-2. Its trial 6 locks the frequency loop about 97 MHz from the offset and does not leave the phase step | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20` |
 | Closed-loop model against the design, rungs (a) to (f), `acq_qpsk`, `ladder_g` | step lengths within 152 clocks, tracking within 5,248 symbols, no bit error on (a) to (f), BER 0.9e-3 and 1.2e-3 lower than the design at 9 dB | `make -C dv/model run`, `make -C dv/tb run-list` |
