@@ -6,6 +6,7 @@ module kb_ic_chk (
     input logic armed,
     input logic ic_valid,
     input logic ic_underrun,
+    input logic ic_ready,
     input logic [17:0] gain_x,
     input logic [17:0] gain_y
 );
@@ -38,6 +39,13 @@ module kb_ic_chk (
   a_underrun_seen :
   assert property (@(posedge clk) disable iff (!rst_n || !settled) run && armed && !adc_valid |=> ic_underrun);
 
+  // the gear runs once per start of the unit
+  a_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ic_ready && run |=> ic_ready || !run);
+
+  a_ready_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |=> !ic_ready);
+
   a_gain_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n || !settled) gain_x != 0 && gain_y != 0);
 
@@ -51,6 +59,7 @@ bind kb_ic kb_ic_chk u_ic_chk (
     .armed(ic_armed),
     .ic_valid(ic_valid),
     .ic_underrun(ic_underrun),
+    .ic_ready(ic_ready),
     .gain_x(u_pol_x.pol_gain),
     .gain_y(u_pol_y.pol_gain)
 );
