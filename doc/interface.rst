@@ -1045,6 +1045,14 @@ configuration. The sequencer states, read in STATUS.SEQ, are:
      - Tracking
      - A loss of lock
 
+In this section ``cd_ready`` is the flag that the sequencer sees. It is high
+when the dispersion coefficients for the value in use are in place and the
+input conditioner has left its AGC gear (input conditioner chapter, AGC
+gear). After CTRL.ENABLE is set or a core reset ends, the gear ends 270
+clocks (small build) or 271 clocks (large build) after the first ADC word
+taken in state 2, so no trial and no scan candidate counts a clock before
+then. The gear does not run again on a restart to state 2.
+
 Each dispersion trial ends in the first clock in which ``cd_ready`` is high
 and has been high for the CD_SETTLE x 64 clocks before it. Its tone T is the
 sum of ``tr_tone`` over the last CD_SETTLE x 32 of those clocks, and it
@@ -1215,7 +1223,10 @@ to its end:
      - 1.18 ms
 
 The shortest duration at CD_SETTLE = 8 is measured at both builds by
-``make unit T=ctl_scan``.
+``make unit T=ctl_scan``. A scan that starts after CTRL.ENABLE is set or a
+core reset ends waits for the AGC gear in its first candidate, which adds
+about 112 to 124 clocks at the small build and nothing at the large build,
+where ``kb_cd`` takes longer than the gear.
 
 The scan result stays in use until the sequence restarts in state 2 or ENABLE is
 cleared, and a commit that changes CD_PSNM after a scan has no effect until

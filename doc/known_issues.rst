@@ -247,6 +247,19 @@ Weaknesses
   the programmed sign and relies on the frame synchronizer's conjugate
   hypothesis. ``check_tracking_status`` expects CD_NEG whenever the front end
   is inverted and the dispersion is nonzero. No case reaches this today.
+- With the AGC gear the sign trials still do not always separate the signs
+  below about 2,000 ps/nm, because the tone of one trial window scatters by
+  about 15 % at zero dispersion. In the closed-loop model on the
+  acquisition target link (16 trials of seed 1 per point, ``make -C dv/model
+  run CASES=acq_target`` with ``--cd``, ``--adc-rms`` and ``--invert`` in
+  ``ARGS``), 2 of 16 trials behind an inverted front end at 1,500 ps/nm and
+  36 LSB rms kept the programmed sign at 20 dB, and 2 of 96 upright trials
+  at 9 dB from 1,600 to 2,000 ps/nm at 12 and 16 LSB rms took the negative
+  sign. At 128 LSB rms, where the ADC clips, the ratio of the two tones at
+  zero dispersion reached 1.46. The design has not been run on these links.
+- The Gram-Schmidt and DC loops of the input conditioner have no
+  acquisition gear, so with I/Q imbalance or a DC offset the output power
+  can still move during the sign trials. This was not measured.
 - The BER check of the 14 dB link (case ``traffic``) fails on one bit
   error, because its windows of 61,504 to 92,256 bits are shorter than the
   251,937 bits over which one error stays within the bound of 3.97e-6

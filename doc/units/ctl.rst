@@ -377,8 +377,8 @@ of every attempt.
      - Budget (clocks)
      - At SF_WORDS = 128
    * - Dispersion, both trials
-     - 1,344
-     - 1,344
+     - 1,472
+     - 1,472
    * - Timing
      - 7,488
      - 7,488
@@ -398,14 +398,21 @@ of every attempt.
      - 256
      - 256
    * - Sum
-     - 13,440 + 4 x SF_WORDS
-     - 13,952
+     - 13,568 + 4 x SF_WORDS
+     - 14,080
 
-At the default superframe the budgets leave 1,673 clocks (10.7 %) of the
+The dispersion step takes the same time in every trial, because the
+sequencer sees ``cd_ready`` only after the input conditioner has left its AGC
+gear (input conditioner chapter, AGC gear), which ends after the
+coefficients are first in place. It lasts 1,447 clocks in each of the 16
+trials of ``make -C dv/model run CASES=acq_target``, and its budget is that
+length rounded up. The tuning trials were not run again for it.
+
+At the default superframe the budgets leave 1,545 clocks (9.9 %) of the
 target. A margin of at least 1,000 clocks is kept, because the timing step
 has a tail that the 95th percentile leaves out. The target is therefore
 claimed for SF_WORDS up to 256, the largest multiple of 64 that keeps the
-margin (14,464 clocks, 1,161 clocks below the target). The budgets hold for
+margin (14,592 clocks, 1,033 clocks below the target). The budgets hold for
 FS_HITS = 2 and COARSE_AVG = 1. A larger COARSE_AVG lengthens the frequency
 step by whole superframes, and the blind scan does not fit the target at
 all (Duration).

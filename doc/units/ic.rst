@@ -77,6 +77,10 @@ Ports
      - out
      - 1
      - One-clock pulse when any rounding stage of the unit saturated
+   * - ``ic_ready``
+     - out
+     - 1
+     - Both AGC loops have left their acquisition gear (see AGC gear)
 
 Input capture and underrun
 --------------------------
@@ -196,6 +200,54 @@ any power error below 100 %, and the floor of the shift turns the AGC into a
 ratchet that only lowers the gain, which left the output power near 0.75 and
 could not raise it for lane levels below about 20 LSB rms.
 
+AGC gear
+^^^^^^^^
+
+The first 256 AGC updates after a reset or a rise of ``run`` use a faster
+shift than ``cfg_agc_shift``: 4 for updates 0 to 191 and 6 for updates 192
+to 255. A programmed shift below the gear's shift is used instead, so the
+gear never slows the loop. From update 256 on the loop runs at
+``cfg_agc_shift``. The Gram-Schmidt and DC loops have no gear.
+
+``ic_ready`` rises in the clock after the 256th update of both
+polarizations and stays high until ``run`` falls or ``rst_n`` is asserted.
+With no word missing it is first high 270 clocks (small build) or 271 clocks
+(large build) after the clock in which the first word was taken. A missing
+word delays it by one clock.
+
+The gear exists for the dispersion sign trials and the blind scan, which
+compare tones that go with the square of the output power. At the reset
+shift of 10 the gain converges with a time constant of about 2,000 clocks
+from its reset value, so two trials that started before the gain had
+settled differed by more than their margin of an eighth at most ADC levels. The top
+level therefore passes the sequencer ``cd_ready`` only while ``ic_ready`` is
+high. Shift 4 alone takes a lane at 0.5 LSB rms to its gain within 192
+updates. The last 64 updates at shift 6 lower the noise that shift 4 leaves
+on the gain. On Gaussian lanes from 0.5 to 128 LSB rms the conditioner model
+(``make -C dv/model agc``, eight seeds per level) gives these powers, as the
+square of the gain against its settled mean, with the tone windows of
+CD_SETTLE = 8:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Where the gear ends
+     - Over the first trial's tone window
+     - Change of the product of the X and Y powers to the second window
+   * - Small
+     - within 5.9 %
+     - within 4.4 %
+     - at most 2.5 %
+   * - Large
+     - within 2.4 %
+     - within 1.7 %
+     - at most 1.0 %
+
+Without the gear the same model gives errors up to 280 % where the gear
+would end and a change of up to 267 % between the windows at the small
+build.
+
 At convergence the mean output power is one, the I and Q powers are equal
 and uncorrelated, and I keeps its direction. The specified correction range
 is 10 degrees of I/Q phase error and 3 dB of I/Q gain error, which is what
@@ -278,10 +330,14 @@ Verification
    * - ``ic_limits``
      - Every accumulator driven to each of its limits and held there, from lanes of known sign patterns with zero skew. With Q equal to I (X) or to minus I (Y) at shift 4, ``k`` must read +1 and -1 within 0.01 once the Gram-Schmidt loops are frozen at shift 15. With a Q lane 18 dB below I (X) or above it (Y), ``q`` must read 4 and 0.25 within 1 % at unit output power. Two samples of one ADC step must give the saturated output of the largest gain, and a step from them to full scale must show the output of a gain of 16 LSB for at least two words and never less. At DC shift 0 the DC estimate read back from the outputs must follow the DC removal equations word by word within 3 ADC steps, reach both ends of its range and never pass them
      - Passes, ``k`` 1.000 and -1.000, ``q`` 4.000 and 0.250, the smallest gain held 9 words, and 77 and 73 words at the upper and lower DC limits, all 224 readable words within the bound
+   * - ``ic_gear``
+     - Two starts from reset at the reset shifts, with Gaussian lanes at 0.5 LSB rms on X and 12 on Y, then 36 on X and 128 on Y. ``ic_ready`` must be low before each start, rise between output words 256 and 272 and stay high to the end of the run. The gain where ``ic_ready`` rises must give a power within 1/16 of the power of the mean gain from 1,024 words later to the end of the run
+     - Passes, ``ic_ready`` with output word 262 in both runs, power 0.969, 1.002, 0.987 and 0.998. With the gear's shift replaced by ``cfg_agc_shift`` it fails with 0.146, 0.444, 1.726 and 3.333
    * - ``ic_ctrl``
      - Words before ``run`` and during reset discarded, no underrun before the first word, one underrun pulse per missing clock and a matching output gap, run dropped with words in flight, reset in mid-traffic with a word on the first clock after it, loop states back at their reset values
      - Passes
 
 The checker ``kb_ic_chk`` is bound to ``kb_ic`` in these tests. It asserts
 that every output word was taken while running, that underrun pulses follow
-exactly the missing words, and that the AGC gains never reach zero.
+exactly the missing words, that the AGC gains never reach zero, and that
+``ic_ready`` falls only with ``run``.
