@@ -51,8 +51,8 @@ def main():
                 errors += 1
             if "last_pilot" in m and not start > int(m["last_pilot"]):
                 errors += 1
-    # random carrier phase: more events in flight than the slip buffer holds
-    # words, every output word still equal to the model with its unbounded queue
+    # random carrier phase: more than eight events within one buffer length,
+    # and every output word equal to the model, whose queue has no limit
     m = np.load(out / "case5" / "model.npz")
     summary = (out / "case5" / "summary.txt").read_text().split()
     span = 72 * 32

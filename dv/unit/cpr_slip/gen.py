@@ -49,8 +49,7 @@ def write(out, index, d, res, extra):
     words = d["tag"].shape[0]
     zeros = np.zeros((words, LANES), dtype=np.int64)
     window = int(extra.get("window", 16))
-    slip_m = int(extra.get("slip_m", 4))
-    (cdir / "cfg.txt").write_text(f"{words} {FMT_QPSK} 16 {window} {slip_m} 4096 1\n")
+    (cdir / "cfg.txt").write_text(f"{words} {FMT_QPSK} 16 {window} 4 4096 1\n")
     (cdir / "x.hex").write_text("\n".join(pack_complex(d["xr"], d["xi"], 12)) + "\n")
     (cdir / "y.hex").write_text("\n".join(pack_complex(d["yr"], d["yi"], 12)) + "\n")
     (cdir / "tag.hex").write_text("\n".join(pack(d["tag"], 2)) + "\n")
