@@ -1166,9 +1166,7 @@ It drives a series of candidates onto the dispersion unit in place of
 CD_PSNM, with the sign fixed to positive, and sums ``tr_tone`` for each
 one over the second half of the settle time of the sign trials. The coarse pass covers the whole range of the build in steps of C
 ps/nm. The fine pass then measures 17 candidates in steps of F ps/nm around
-the best coarse candidate, moved towards the peak by up to two fine steps,
-and the peak is found by a fit to the fine sums less the smallest coarse
-sum.
+the best coarse candidate, and the peak is found by a fit to the fine sums.
 
 .. list-table::
    :header-rows: 1
@@ -1191,8 +1189,8 @@ sum.
 
 Coarse candidate k is ``k x C`` for k from ``-ceil(CD_MAX/C)`` to
 ``ceil(CD_MAX/C)``, limited to plus or minus CD_MAX, measured in that order.
-Fine candidate j is ``c + j x F`` for j from -8 to 8, where c is the fine
-centre given below. Near a range end the fine candidates run past CD_MAX by
+Fine candidate j is ``c + j x F`` for j from -8 to 8, where c is the best
+coarse candidate. Near a range end the fine candidates run past CD_MAX by
 up to 8F, and MON_CD shows them as they are.
 
 Counting from the first clock of a candidate, the clocks in which
@@ -1203,33 +1201,23 @@ is the clock in which the count reaches 64 x CD_SETTLE, and the next
 candidate is presented in the clock after it, so candidate i takes
 ``R_i + 64 x CD_SETTLE + 1`` clocks, where R_i is the number of clocks from
 its first clock to the first clock of ``cd_ready`` high (0 when the value
-did not change). Six further clocks lie between the last coarse sample and
+did not change). Four further clocks lie between the last coarse sample and
 the first fine candidate.
 
-Each coarse sum, and each fine sum less the floor (0 when the sum is below
-the floor), is converted to ``L = 256 p + m + floor(11 m (256 - m) / 2^13)
-+ floor((A |v| + B floor(v^2 / 2^12)) / 2^16)``, where p is the position of
+Each sum is converted to ``L = 256 p + m + floor(11 m (256 - m) / 2^13) +
+floor((A |v| + B floor(v^2 / 2^12)) / 2^16)``, where p is the position of
 its leading one, m the 8 bits below it (bits below bit 0 read as 0, and a
-zero value gives 0) and v the candidate value. The floor is the smallest
-sum of the coarse pass. A is 945 and B is 39 at the small build, and A is
-3,601 and B is 869 at the large build. The best candidate of a pass is the
-first one with the largest L, and the best tone is the ``tr_tone`` value in
-the sample clock of the best fine candidate.
-
-The fine centre c is the best coarse candidate b when b is the first or
-last coarse candidate or a neighbour of one. Otherwise, with L_b the L of b,
-L- and L+ those of the coarse candidates before and after it,
-``d = L+ - L-`` and ``k = 2 L_b - L- - L+``, c is b when ``4 |d| <= k``,
-b + F x s when ``4 |d| <= 3k``, and b + 2F x s otherwise, where s is +1
-when L+ is at least L- and -1 when it is smaller.
-
-With ``S1 = sum of j x L_j`` and ``S2 = sum of (j^2 - 24) x L_j`` over the
-fine candidates, ``q = floor(19 x |S1| x F / (2 x -S2))``. When S2 is
-negative and q is at most 5F, the result is c + q when S1 is positive or
+zero sum gives 0) and v the candidate value. A is 841 and B is 34 at the
+small build, and A is 3,205 and B is 774 at the large build.
+The best candidate of a pass is the first one with the largest L, and the
+best tone is the ``tr_tone`` value in the sample clock of the best fine
+candidate. With ``S1 = sum of j x L_j`` and ``S2 = sum of (j^2 - 24) x L_j``
+over the fine candidates, ``q = floor(19 x |S1| x F / (2 x -S2))``. When S2
+is negative and q is at most 5F, the result is c + q when S1 is positive or
 zero and c - q when it is negative. Otherwise the result is the best fine
 candidate. The result is limited to plus or minus CD_MAX. The step ends in
 the clock log2(F) + 12 clocks after the last fine sample, so a scan lasts
-the sum over its candidates plus ``log2(F) + 18`` clocks. When the best tone reaches TONE_MIN, the result
+the sum over its candidates plus ``log2(F) + 16`` clocks. When the best tone reaches TONE_MIN, the result
 becomes the dispersion in use and the sequence goes on to timing. Otherwise
 the scan has failed and is handled as a timeout of the step. The TIMEOUT
 cause is raised and the sequence restarts.
@@ -1250,13 +1238,13 @@ to its end:
      - Time at 384 MHz and CD_SETTLE = 64
    * - Small
      - 30
-     - 19,797 to 20,157
-     - 127,317 to 127,677
+     - 19,795 to 20,155
+     - 127,315 to 127,675
      - 332 us
    * - Large
      - 98
-     - 102,237 to 103,413
-     - 453,469 to 454,645
+     - 102,235 to 103,411
+     - 453,467 to 454,643
      - 1.18 ms
 
 The shortest duration at CD_SETTLE = 8 is measured at both builds by
