@@ -409,9 +409,8 @@ module scan_bench #(
     scan_run = 0;
     if (scans != scans_before + 1) fail("scan not completed against the model");
     error = int'(scan_best_psnm) - truth;
-    $display("S = %0d: roll-off %.2f, noise %.3f, CD_SETTLE %0d, floor %.2f, loss %.2f, filter %.2f, %0d ps/nm found for %0d ps/nm%s, error %0d, fine centre %0d",
-             S, beta, noise_level, settle, floor_level, loss_scale, filter_edge, scan_best_psnm, truth, front, error,
-             center);
+    $display("S = %0d: roll-off %.2f, noise %.3f, CD_SETTLE %0d, floor %.2f, loss %.2f, filter_filter %.2f, %0d ps/nm found for %0d ps/nm%s, error %0d, fine centre %0d",
+             S, beta, noise_level, settle, floor_level, loss_scale, filter_edge, scan_best_psnm, truth, front, error, center);
     if (error < 0) error = -error;
     if (noise_level == 0.0) begin
       bound = ACCURACY;
