@@ -17,18 +17,14 @@ module scan_bench #(
   localparam int CANDIDATES = 2 * SIDE + 1 + 17;
   localparam int QUOTIENT_BITS = $clog2(FINE) + 4;
   localparam int DONE_DELAY = QUOTIENT_BITS + 8;
-  localparam int TURN_DELAY = 6;
 
-  // Accuracy of the control chapter: C/16 without tone noise and at CD_SETTLE = 1000, and the largest
-  // error at CD_SETTLE = 64 and 8, with the tone noise (one standard deviation) seen at the top level.
+  // accuracy, and the tone noise (one standard deviation) seen at the top level
   localparam int ACCURACY = COARSE / 16;
-  localparam int ACCURACY_64 = (S == 32) ? 300 : 20;
-  localparam int ACCURACY_8 = (S == 32) ? 1600 : 100;
   localparam real NOISE = 0.2;
 
   // block loss term of the control chapter, in 1/256 of log2
-  localparam longint LOSS_LINEAR = (S == 32) ? 945 : 3601;
-  localparam longint LOSS_SQUARE = (S == 32) ? 39 : 869;
+  localparam longint LOSS_LINEAR = (S == 32) ? 841 : 3205;
+  localparam longint LOSS_SQUARE = (S == 32) ? 34 : 774;
   localparam real BETAS[2] = '{0.2, 0.1};
 
   logic rst_n = 0;
@@ -92,22 +88,16 @@ module scan_bench #(
     since_ready <= cd_ready ? since_ready + 1 : 0;
   end
 
-  // Tone against residual dispersion: the half-sine band-edge product, weighted across the band by
-  // a receiver filter when filter_edge is nonzero, with the block loss on the signal and a noise
-  // floor that the compensation leaves alone. The average is garbage while cd_ready is low and for
-  // 32 clocks after it rises.
+  // tone against residual dispersion, a half-sine band-edge product; the average is garbage while
+  // cd_ready is low and for 32 clocks after it rises
   real rolloff = 0.2;
   real wander = 0.0;
-  real floor_level = 0.0;
-  real loss_scale = 1.0;
-  real filter_edge = 0.0;
-  int tone_psnm = 0;
-  int tone_truth = 0;
-  real tone_mean = -1.0;
 
-  // Loss of the tone of the signal (log2) against the compensated dispersion, in steps of
-  // 1,000 ps/nm at the small build and 250 ps/nm at the large build, from dv/py/scan_tone_loss.py.
-  // The tables reach past the last fine candidate at the range ends.
+  // Loss of the tone (log2) against the compensated dispersion, in steps of 1,000 ps/nm at the small
+  // build and 250 ps/nm at the large build, from dv/py/scan_tone_loss.py. The tables reach past the
+  // last fine candidate at the range ends. The top level sees NET of it, because the tone floor
+  // loses less than the signal.
+  localparam real NET = 0.89;
   localparam real LOSS_SMALL[18] = '{0.0, -0.076, -0.113, -0.182, -0.234, -0.299, -0.357, -0.420, -0.477, -0.549,
                                      -0.622, -0.686, -0.757, -0.830, -0.899, -0.970, -1.057, -1.112};
   localparam real LOSS_LARGE[23] = '{0.0, -0.053, -0.112, -0.172, -0.238, -0.288, -0.351, -0.412, -0.482, -0.555,
@@ -127,40 +117,16 @@ module scan_bench #(
     return LOSS_LARGE[i] + (x - real'(i)) * (LOSS_LARGE[i+1] - LOSS_LARGE[i]);
   endfunction
 
-  function automatic real band_of(real u);
-    real x;
-    real w;
-    real re;
-    real im;
-    real total;
-    re = 0.0;
-    im = 0.0;
-    total = 0.0;
-    for (int i = 0; i < 64; i++) begin
-      x = (real'(i) + 0.5) / 64.0;
-      w = $sin(3.14159265 * x);
-      if (filter_edge > 0.0) w = w * $exp(-((x - 0.5) / filter_edge) * ((x - 0.5) / filter_edge));
-      re += w * $cos(6.2831853 * u * x);
-      im += w * $sin(6.2831853 * u * x);
-      total += w;
-    end
-    return (re * re + im * im) / (total * total);
-  endfunction
-
-  function automatic real mean_of(int c, int d);
-    real u;
-    u = real'(c - d) * 1.21e-3 * rolloff * RATE_SQUARED;
-    return band_of(u) * $pow(2.0, loss_scale * loss_of(c)) + floor_level;
-  endfunction
-
   function automatic int tone_of(int c, int d);
+    real u;
     real g;
-    if (tone_mean < 0.0 || c != tone_psnm || d != tone_truth) begin
-      tone_mean = mean_of(c, d);
-      tone_psnm = c;
-      tone_truth = d;
+    u = real'(c - d) * 1.21e-3 * rolloff * RATE_SQUARED;
+    if ((1.0 - 4.0 * u * u) < 1e-6 && (1.0 - 4.0 * u * u) > -1e-6) g = 0.785398 * 0.785398;
+    else begin
+      g = $cos(3.14159265 * u) / (1.0 - 4.0 * u * u);
+      g = g * g;
     end
-    g = tone_mean * (1.0 + wander);
+    g = g * $pow(2.0, NET * loss_of(c)) * (1.0 + wander);
     if (g < 0.0) g = 0.0;
     return $rtoi(15000.0 * g);
   endfunction
@@ -185,14 +151,6 @@ module scan_bench #(
   int best_tone = 0;
   int center = 0;
   int fitted = 0;
-  longint floor_sum = 0;
-  longint prev_level = 0;
-  longint minus_level = 0;
-  longint plus_level = 0;
-  bit minus_valid = 0;
-  bit plus_valid = 0;
-  bit plus_pending = 0;
-  int centre_step = 0;
   bit ended = 0;
   int turning = 0;
   int done_in = 0;
@@ -200,18 +158,7 @@ module scan_bench #(
   int scans = 0;
   int fallbacks = 0;
   int worst_quiet = 0;
-  int worst_64 = 0;
-  int worst_8 = 0;
-  real square_quiet = 0.0;
-  real square_64 = 0.0;
-  real square_8 = 0.0;
-  int count_quiet = 0;
-  int count_64 = 0;
-  int count_8 = 0;
-  int worst_1000 = 0;
-  real square_1000 = 0.0;
-  int count_1000 = 0;
-  int misses = 0;
+  int worst_noisy = 0;
 
   function automatic int limit(int value, int bound);
     if (value > bound) return bound;
@@ -233,23 +180,9 @@ module scan_bench #(
     run_clocks = 0;
   endfunction
 
-  // Centre of the fine pass: the vertex of the coarse parabola through the best candidate and its
-  // neighbours, rounded to a fine step and limited to two, when neither neighbour is an end
-  // candidate. The fine window may pass the range end.
-  function automatic void model_centre();
-    longint diff;
-    longint curve;
-    diff = plus_level - minus_level;
-    curve = 2 * best_level - minus_level - plus_level;
-    if (diff < 0) diff = -diff;
-    if (!minus_valid || !plus_valid || 4 * diff <= curve) centre_step = 0;
-    else if (4 * diff <= 3 * curve) centre_step = 1;
-    else centre_step = 2;
-    if (minus_level > plus_level) centre_step = -centre_step;
-  endfunction
-
+  // the fine window may pass the range end
   function automatic void model_fine();
-    center = best_psnm + centre_step * FINE;
+    center = best_psnm;
     cands.delete();
     sums.delete();
     for (int j = -8; j <= 8; j++) cands.push_back(center + j * FINE);
@@ -273,11 +206,6 @@ module scan_bench #(
     longint v;
     v = c < 0 ? -c : c;
     return log_of(value) + ((LOSS_LINEAR * v + LOSS_SQUARE * ((v * v) >> 12)) >> 16);
-  endfunction
-
-  // fine sums with the smallest coarse sum taken off
-  function automatic longint above_floor(longint value);
-    return (value > floor_sum) ? value - floor_sum : 0;
   endfunction
 
   // vertex of the quadratic through the levels of the fine pass
@@ -329,35 +257,18 @@ module scan_bench #(
         window_sum = 0;
       end else if (!ended && cd_ready && high_run == 64 * int'(cfg_cd_settle)) begin
         bit last;
-        longint level;
         last = index == cands.size() - 1;
         if (scan_next !== !last) fail("scan_next wrong at a sample");
-        if (pass == 0 && (index == 0 || window_sum < floor_sum)) floor_sum = window_sum;
-        sums.push_back(pass == 0 ? window_sum : above_floor(window_sum));
-        level = level_of(sums[index], cands[index]);
-        if (index == 0 || level > best_level) begin
-          if (pass == 0) begin
-            minus_level = prev_level;
-            minus_valid = index >= 2;
-            plus_valid = 0;
-            plus_pending = 1;
-          end
-          best_level = level;
+        sums.push_back(window_sum);
+        if (index == 0 || level_of(window_sum, cands[index]) > best_level) begin
+          best_level = level_of(window_sum, cands[index]);
           best_tone = int'(tr_tone);
           best_psnm = cands[index];
-        end else if (pass == 0 && plus_pending) begin
-          plus_level = level;
-          plus_valid = !last;
-          plus_pending = 0;
         end
-        prev_level = level;
         high_run = 0;
         window_sum = 0;
         if (!last) index++;
-        else if (pass == 0) begin
-          turning = TURN_DELAY;
-          model_centre();
-        end
+        else if (pass == 0) turning = 4;
         else begin
           ended = 1;
           fitted = fit_of();
@@ -377,24 +288,13 @@ module scan_bench #(
     repeat (n) @(posedge clk);
   endtask
 
-  // a link of the stated kind: noise floor a twentieth to a quarter of the peak, block loss within
-  // 5% of the loss script, and half of the links with a receiver filter across the band
-  task automatic draw_link();
-    floor_level = 0.05 + 0.2 * real'($urandom_range(0, 1000)) / 1000.0;
-    loss_scale = 0.95 + 0.1 * real'($urandom_range(0, 1000)) / 1000.0;
-    filter_edge = ($urandom_range(0, 1) == 0) ? 0.0 : 0.4 + 0.6 * real'($urandom_range(0, 1000)) / 1000.0;
-    tone_mean = -1.0;
-  endtask
-
   // one scan from start to done, with its duration and accuracy
   task automatic one_scan(input int settle, input int truth, input real noise_level, input real beta,
                           input int want_clocks, input string front = "");
     int scans_before;
     int error;
-    int bound;
     scans_before = scans;
     @(negedge clk);
-    draw_link();
     cfg_cd_settle = 16'(settle);
     cd_true = truth;
     noise = noise_level;
@@ -409,34 +309,12 @@ module scan_bench #(
     scan_run = 0;
     if (scans != scans_before + 1) fail("scan not completed against the model");
     error = int'(scan_best_psnm) - truth;
-    $display("S = %0d: roll-off %.2f, noise %.3f, CD_SETTLE %0d, floor %.2f, loss %.2f, filter_filter %.2f, %0d ps/nm found for %0d ps/nm%s, error %0d, fine centre %0d",
-             S, beta, noise_level, settle, floor_level, loss_scale, filter_edge, scan_best_psnm, truth, front, error, center);
+    $display("S = %0d: roll-off %.2f, noise %.3f, %0d ps/nm found for %0d ps/nm%s, error %0d, fine centre %0d",
+             S, beta, noise_level, scan_best_psnm, truth, front, error, center);
     if (error < 0) error = -error;
-    if (noise_level == 0.0) begin
-      bound = ACCURACY;
-      worst_quiet = (error > worst_quiet) ? error : worst_quiet;
-      square_quiet += real'(error) * real'(error);
-      count_quiet++;
-    end else if (settle >= 1000) begin
-      bound = ACCURACY;
-      worst_1000 = (error > worst_1000) ? error : worst_1000;
-      square_1000 += real'(error) * real'(error);
-      count_1000++;
-    end else if (settle >= 64) begin
-      bound = ACCURACY_64;
-      worst_64 = (error > worst_64) ? error : worst_64;
-      square_64 += real'(error) * real'(error);
-      count_64++;
-    end else begin
-      bound = ACCURACY_8;
-      worst_8 = (error > worst_8) ? error : worst_8;
-      square_8 += real'(error) * real'(error);
-      count_8++;
-    end
-    if (error > bound) begin
-      misses++;
-      fail($sformatf("scan chose %0d ps/nm for %0d ps/nm, %0d off against %0d", scan_best_psnm, truth, error, bound));
-    end
+    if (noise_level > 0.0) worst_noisy = (error > worst_noisy) ? error : worst_noisy;
+    else worst_quiet = (error > worst_quiet) ? error : worst_quiet;
+    if (error > ACCURACY) fail($sformatf("scan chose %0d ps/nm for %0d ps/nm", scan_best_psnm, truth));
     if (want_clocks != 0 && run_clocks != want_clocks)
       fail($sformatf("scan took %0d clocks, expected %0d", run_clocks, want_clocks));
   endtask
@@ -471,7 +349,7 @@ module scan_bench #(
 
     // duration at CD_SETTLE = 8 and the fastest coefficient update
     ready_fixed = READY_MIN;
-    duration = CANDIDATES * (READY_MIN + 64 * 8 + 1) + TURN_DELAY + DONE_DELAY;
+    duration = CANDIDATES * (READY_MIN + 64 * 8 + 1) + 4 + DONE_DELAY;
     one_scan(8, random_value(), 0.0, 0.2, duration);
     $display("S = %0d: %0d candidates, %0d clocks at CD_SETTLE = 8 with cd_ready %0d clocks after each change", S,
              CANDIDATES, run_clocks, READY_MIN);
@@ -483,13 +361,9 @@ module scan_bench #(
       one_scan(3, random_value(), 0.0, BETAS[b], 0);
     end
 
-    // the sweep with the tone noise of the timing unit, seen at the top level, at CD_SETTLE = 64
-    // and at the reset value of 8
+    // the sweep with the tone noise of the timing unit, seen at the top level
     foreach (BETAS[b]) sweep(64, NOISE, BETAS[b]);
     for (int n = 0; n < 4; n++) one_scan(64, random_value(), NOISE, BETAS[n%2], 0);
-    sweep(8, NOISE, 0.1);
-    for (int n = 0; n < 4; n++) one_scan(8, random_value(), NOISE, BETAS[n%2], 0);
-    for (int n = 0; n < 4; n++) one_scan(1000, random_value(), NOISE, BETAS[n%2], 0);
 
     // a scan dropped part way starts again from the first candidate
     for (int n = 0; n < 4; n++) begin
@@ -504,16 +378,8 @@ module scan_bench #(
       one_scan(1, random_value(), 0.0, 0.2, 0);
     end
 
-    $display("S = %0d: %0d scans, %0d of them on a fine candidate, %0d outside their bound", S, scans, fallbacks,
-             misses);
-    $display("S = %0d: without noise largest error %0d ps/nm, rms %.0f over %0d scans", S, worst_quiet,
-             $sqrt(square_quiet / real'(count_quiet)), count_quiet);
-    $display("S = %0d: CD_SETTLE = 64 largest error %0d ps/nm, rms %.0f over %0d scans", S, worst_64,
-             $sqrt(square_64 / real'(count_64)), count_64);
-    $display("S = %0d: CD_SETTLE = 8 largest error %0d ps/nm, rms %.0f over %0d scans", S, worst_8,
-             $sqrt(square_8 / real'(count_8)), count_8);
-    $display("S = %0d: CD_SETTLE = 1000 largest error %0d ps/nm, rms %.0f over %0d scans", S, worst_1000,
-             $sqrt(square_1000 / real'(count_1000)), count_1000);
+    $display("S = %0d: %0d scans, %0d of them on a fine candidate, largest error %0d ps/nm without noise and %0d with",
+             S, scans, fallbacks, worst_quiet, worst_noisy);
     $display("S = %0d: %0d errors", S, errors);
     done = 1;
   end

@@ -35,20 +35,7 @@ module kb_ctl_scan #(
   localparam integer COARSE_LAST = 2 * COARSE_SIDE;
   localparam integer FINE_LAST = 2 * FINE_SIDE;
   localparam integer COARSE_FIRST = -(COARSE_SIDE << LOG2_COARSE);
-
-  // centre of the fine pass against the best coarse candidate, and its first candidate
-  localparam signed [PSNM_W-1:0] SHIFT_ONE = 1 << LOG2_FINE;
-  localparam signed [PSNM_W-1:0] SHIFT_TWO = 2 << LOG2_FINE;
-  localparam integer NONE_FIRST = -(FINE_SIDE << LOG2_FINE);
-  localparam integer UP_ONE_FIRST = -((FINE_SIDE - 1) << LOG2_FINE);
-  localparam integer UP_TWO_FIRST = -((FINE_SIDE - 2) << LOG2_FINE);
-  localparam integer DOWN_ONE_FIRST = -((FINE_SIDE + 1) << LOG2_FINE);
-  localparam integer DOWN_TWO_FIRST = -((FINE_SIDE + 2) << LOG2_FINE);
-  localparam signed [PSNM_W-1:0] FIRST_NONE = NONE_FIRST[PSNM_W-1:0];
-  localparam signed [PSNM_W-1:0] FIRST_UP_ONE = UP_ONE_FIRST[PSNM_W-1:0];
-  localparam signed [PSNM_W-1:0] FIRST_UP_TWO = UP_TWO_FIRST[PSNM_W-1:0];
-  localparam signed [PSNM_W-1:0] FIRST_DOWN_ONE = DOWN_ONE_FIRST[PSNM_W-1:0];
-  localparam signed [PSNM_W-1:0] FIRST_DOWN_TWO = DOWN_TWO_FIRST[PSNM_W-1:0];
+  localparam integer FINE_OFFSET = FINE_SIDE << LOG2_FINE;
 
   // tone sum over the second half of the settle time
   localparam integer SUM_W = 16 + SETTLE_W - 1;
@@ -60,13 +47,13 @@ module kb_ctl_scan #(
   localparam integer TOP_INDEX = SUM_W - 1;
   localparam [LEAD_W-1:0] TOP_BIT = TOP_INDEX[LEAD_W-1:0];
 
-  // Compensating D ps/nm smears the ends of each transform block and lowers the tone of the signal
-  // whatever the residual, a little faster than linearly in D. The loss is added back to the log as
+  // Compensating D ps/nm smears the ends of each transform block and lowers the tone whatever the
+  // residual, a little faster than linearly in D. The loss is added back to the log as
   // (A D + B D^2 / 2^12) / 2^16, because on the flat top of the curve it pulls the peak towards
-  // zero by up to 1,000 ps/nm at roll-off 0.1. The noise floor of the tone does not lose, so the
-  // fine sums have the smallest coarse sum taken off first and the term is the block loss itself.
-  localparam [12:0] LOSS_LINEAR = (S == 32) ? 13'd945 : 13'd3601;
-  localparam [9:0] LOSS_SQUARE = (S == 32) ? 10'd39 : 10'd869;
+  // zero by up to 1,000 ps/nm at roll-off 0.1. The tone floor loses less than the signal, so the
+  // term is 0.89 of the block loss alone, the net slope measured on the top-level scan link.
+  localparam [12:0] LOSS_LINEAR = (S == 32) ? 13'd841 : 13'd3205;
+  localparam [9:0] LOSS_SQUARE = (S == 32) ? 10'd34 : 10'd774;
   localparam integer ABS_W = 15;
   localparam integer SQUARE_W = 2 * ABS_W - 12;
   localparam integer LOSS_ACC_W = 28;
@@ -97,7 +84,7 @@ module kb_ctl_scan #(
   reg [CAND_W-1:0] cand_q;
   reg [COUNT_W-1:0] count_q;
   reg fine_q;
-  reg [4:0] wait_q;
+  reg [2:0] wait_q;
   reg turn_q;
   reg ended_q;
   reg [SETTLE_W-1:0] settle_q;
@@ -106,7 +93,6 @@ module kb_ctl_scan #(
 
   reg [2:0] fit_valid_q;
   reg [2:0] fit_first_q;
-  reg [2:0] fit_last_q;
   reg [SUM_W-1:0] fit_sum_q;
   reg [15:0] fit_tone_q;
   reg signed [PSNM_W-1:0] fit_psnm_q;
@@ -121,8 +107,6 @@ module kb_ctl_scan #(
   reg [LOG_W-1:0] top_log_q;
   reg signed [PSNM_W-1:0] top_psnm_q;
   reg [15:0] top_tone_q;
-  reg signed [PSNM_W-1:0] center_offset_q;
-  reg signed [PSNM_W-1:0] center_first_q;
 
   wire summing;
   wire sample;
@@ -132,9 +116,6 @@ module kb_ctl_scan #(
   wire signed [31:0] next_wide;
   wire [CAND_W-1:0] first_cand;
   wire signed [PSNM_W-1:0] first_psnm;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [31:0] fine_center;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [CAND_W-1:0] fine_first;
 
   // candidates are worked in 32 bits and kept in 19, the adders trim to the kept width
@@ -167,20 +148,17 @@ module kb_ctl_scan #(
 
   // tone summed from half the settle time, sampled at its end
   assign summing = cd_ready && (settle_q[SETTLE_W-1:TIMEOUT_UNIT_LOG2-1] >= {1'b0, cfg_cd_settle});
-  assign sample = scan_run && !ended_q && !turn_q && (wait_q == 5'd0) && cd_ready &&
+  assign sample = scan_run && !ended_q && !turn_q && (wait_q == 3'd0) && cd_ready &&
       (settle_q[SETTLE_W-1:TIMEOUT_UNIT_LOG2] == cfg_cd_settle);
   assign last = fine_q ? ({{(32 - COUNT_W) {1'b0}}, count_q} == FINE_LAST) :
       ({{(32 - COUNT_W) {1'b0}}, count_q} == COARSE_LAST);
   assign scan_next = (sample && !last) || turn_q;
 
-  // The fine pass waits for the log of the last coarse sum and the centring step worked from it,
+  // The fine pass waits for the log of the last coarse sum, and is centred on the registered best
   // so that the compare and the centring are not one path. At a range end it runs past the range
   // by up to the half window, so that the fit sees both sides of the peak.
   assign top_wide = {{(32 - PSNM_W) {top_psnm_q[PSNM_W-1]}}, top_psnm_q};
-  assign fine_center = top_wide + {{(32 - PSNM_W) {center_offset_q[PSNM_W-1]}}, center_offset_q};
-  assign fine_first = narrow(
-      top_wide + {{(32 - PSNM_W) {center_first_q[PSNM_W-1]}}, center_first_q}
-  );
+  assign fine_first = narrow(top_wide - FINE_OFFSET);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,35 +166,35 @@ module kb_ctl_scan #(
       scan_psnm <= first_psnm;
       count_q <= {COUNT_W{1'b0}};
       fine_q <= 1'b0;
-      wait_q <= 5'd0;
+      wait_q <= 3'd0;
       turn_q <= 1'b0;
       ended_q <= 1'b0;
       center_q <= {PSNM_W{1'b0}};
     end else begin
-      wait_q <= {wait_q[3:0], 1'b0};
+      wait_q <= {wait_q[1:0], 1'b0};
 
       if (!scan_run) begin
         cand_q <= first_cand;
         scan_psnm <= first_psnm;
         count_q <= {COUNT_W{1'b0}};
         fine_q <= 1'b0;
-        wait_q <= 5'd0;
+        wait_q <= 3'd0;
         turn_q <= 1'b0;
         ended_q <= 1'b0;
       end else if (turn_q) begin
         cand_q <= fine_first;
         scan_psnm <= fine_first[PSNM_W-1:0];
-        center_q <= fine_center[PSNM_W-1:0];
+        center_q <= top_psnm_q;
         count_q <= {COUNT_W{1'b0}};
         fine_q <= 1'b1;
         turn_q <= 1'b0;
-      end else if (wait_q[4]) begin
+      end else if (wait_q[2]) begin
         turn_q <= 1'b1;
       end else if (sample) begin
         if (last && fine_q) begin
           ended_q <= 1'b1;
         end else if (last) begin
-          wait_q <= 5'd1;
+          wait_q <= 3'd1;
         end else begin
           cand_q <= narrow(next_wide);
           scan_psnm <= fine_q ? next_wide[PSNM_W-1:0] : clamp(next_wide);
@@ -239,18 +217,6 @@ module kb_ctl_scan #(
       if (summing) begin
         sum_q <= sum_q + {{(SUM_W - 16) {1'b0}}, tr_tone};
       end
-    end
-  end
-
-  // smallest coarse sum, the noise floor of the tone, taken off every fine sum
-  reg  [SUM_W-1:0] floor_q;
-  wire [  SUM_W:0] sum_above = {1'b0, sum_q} - {1'b0, floor_q};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      floor_q <= {SUM_W{1'b0}};
-    end else if (fit_valid_q[0] && !fine_q && (fit_first_q[0] || fit_sum_q < floor_q)) begin
-      floor_q <= fit_sum_q;
     end
   end
 
@@ -318,7 +284,6 @@ module kb_ctl_scan #(
     if (!rst_n) begin
       fit_valid_q <= 3'd0;
       fit_first_q <= 3'd0;
-      fit_last_q <= 3'd0;
       fit_sum_q <= {SUM_W{1'b0}};
       fit_tone_q <= 16'd0;
       fit_psnm_q <= {PSNM_W{1'b0}};
@@ -333,9 +298,8 @@ module kb_ctl_scan #(
     end else begin
       fit_valid_q <= {fit_valid_q[1:0], sample};
       fit_first_q <= {fit_first_q[1:0], count_q == {COUNT_W{1'b0}}};
-      fit_last_q  <= {fit_last_q[1:0], last};
       if (sample) begin
-        fit_sum_q   <= !fine_q ? sum_q : sum_above[SUM_W] ? {SUM_W{1'b0}} : sum_above[SUM_W-1:0];
+        fit_sum_q   <= sum_q;
         fit_tone_q  <= tr_tone;
         fit_psnm_q  <= scan_psnm;
         fit_index_q <= count_q[4:0];
@@ -351,92 +315,15 @@ module kb_ctl_scan #(
   end
 
   // candidate of each pass with the largest log, the first of equal ones
-  wire top_take = fit_valid_q[2] && (fit_first_q[2] || fit_log_q > top_log_q);
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       top_log_q  <= {LOG_W{1'b0}};
       top_psnm_q <= {PSNM_W{1'b0}};
       top_tone_q <= 16'd0;
-    end else if (top_take) begin
+    end else if (fit_valid_q[2] && (fit_first_q[2] || fit_log_q > top_log_q)) begin
       top_log_q  <= fit_log_q;
       top_psnm_q <= fit_psnm_q;
       top_tone_q <= fit_tone_q;
-    end
-  end
-
-  // Logs of the coarse neighbours of the best candidate. The range limits the end candidates, so
-  // they are closer than C to their neighbours and are not used.
-  reg [LOG_W-1:0] prev_log_q;
-  reg prev_first_q;
-  reg [LOG_W-1:0] minus_log_q;
-  reg [LOG_W-1:0] plus_log_q;
-  reg minus_valid_q;
-  reg plus_valid_q;
-  reg plus_pending_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prev_log_q <= {LOG_W{1'b0}};
-      prev_first_q <= 1'b0;
-      minus_log_q <= {LOG_W{1'b0}};
-      plus_log_q <= {LOG_W{1'b0}};
-      minus_valid_q <= 1'b0;
-      plus_valid_q <= 1'b0;
-      plus_pending_q <= 1'b0;
-    end else if (fit_valid_q[2] && !fine_q) begin
-      prev_log_q   <= fit_log_q;
-      prev_first_q <= fit_first_q[2];
-      if (top_take) begin
-        minus_log_q <= prev_log_q;
-        minus_valid_q <= !fit_first_q[2] && !prev_first_q;
-        plus_valid_q <= 1'b0;
-        plus_pending_q <= 1'b1;
-      end else if (plus_pending_q) begin
-        plus_log_q <= fit_log_q;
-        plus_valid_q <= !fit_last_q[2];
-        plus_pending_q <= 1'b0;
-      end
-    end
-  end
-
-  // The fine pass is centred on the vertex of the coarse parabola through the best candidate and its
-  // neighbours, rounded to a fine step and limited to two. The fit is least biased with the peak near
-  // the middle of its window, because the log of the tone is not a parabola out to its edges.
-  reg [LOG_W-1:0] center_diff_q;
-  reg center_negative_q;
-  reg [LOG_W+1:0] center_curve_q;
-  reg center_known_q;
-
-  wire [LOG_W+1:0] center_curve = {1'b0, top_log_q, 1'b0} - {2'b00, minus_log_q} - {2'b00, plus_log_q};
-  wire [LOG_W+3:0] center_four = {2'b00, center_diff_q, 2'b00};
-  wire [LOG_W+3:0] center_three = {2'b00, center_curve_q} + {1'b0, center_curve_q, 1'b0};
-  wire center_none = !center_known_q || (center_four <= {2'b00, center_curve_q});
-  wire center_one = center_four <= center_three;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      center_diff_q <= {LOG_W{1'b0}};
-      center_negative_q <= 1'b0;
-      center_curve_q <= {(LOG_W + 2) {1'b0}};
-      center_known_q <= 1'b0;
-      center_offset_q <= {PSNM_W{1'b0}};
-      center_first_q <= FIRST_NONE;
-    end else begin
-      center_negative_q <= minus_log_q > plus_log_q;
-      center_diff_q <= (minus_log_q > plus_log_q) ? minus_log_q - plus_log_q : plus_log_q - minus_log_q;
-      center_curve_q <= center_curve;
-      center_known_q <= minus_valid_q && plus_valid_q;
-      if (center_none) begin
-        center_offset_q <= {PSNM_W{1'b0}};
-        center_first_q  <= FIRST_NONE;
-      end else if (center_one) begin
-        center_offset_q <= center_negative_q ? -SHIFT_ONE : SHIFT_ONE;
-        center_first_q  <= center_negative_q ? FIRST_DOWN_ONE : FIRST_UP_ONE;
-      end else begin
-        center_offset_q <= center_negative_q ? -SHIFT_TWO : SHIFT_TWO;
-        center_first_q  <= center_negative_q ? FIRST_DOWN_TWO : FIRST_UP_TWO;
-      end
     end
   end
 
