@@ -102,20 +102,77 @@ Constraints
    * - Fast corner
      - BC, ASAP7 FF libraries
 
-Setup and hold are both checked at both corners. The only timing exception
-is the asynchronous clock group between ``clk`` and ``pclk``, because the
-two domains meet only in the synchronizers and handshake crossings of the
-common library. The reset ports are not excluded. ``rst_n`` and ``presetn``
-carry the same port delays as the data ports of their domain, so recovery
-and removal are checked at every flop that they reach. Before placement the
-reset nets are not yet buffered, so ``syn/slack.tcl`` turns the recovery and
-removal checks off before placement and judges the netlist on its data pins
-only. For the same reason it leaves out, before placement, the paths
-launched at ``rst_n``, ``presetn`` or a reset synchronizer output
-(``rst_n_out`` of ``kb_rst_sync``). Such a path reaches its whole domain
-through one net of a thousand loads or more, which the flow buffers only
-during placement. The worst setup slack with these paths included is printed
-beside the data figure as the raw slack.
+Setup and hold are both checked at both corners. The reset ports are not
+excluded. ``rst_n`` and ``presetn`` carry the same port delays as the data
+ports of their domain, so recovery and removal are checked at every flop
+that they reach. Before placement the reset nets are not yet buffered, so
+``syn/slack.tcl`` turns the recovery and removal checks off before placement
+and judges the netlist on its data pins only. For the same reason it leaves
+out, before placement, the paths launched at ``rst_n``, ``presetn`` or a
+reset synchronizer output (``rst_n_out`` of ``kb_rst_sync``). Such a path
+reaches its whole domain through one net of a thousand loads or more, which
+the flow buffers only during placement. The worst setup slack with these
+paths included is printed beside the data figure as the raw slack.
+
+Clock crossings
+~~~~~~~~~~~~~~~
+
+``clk`` and ``pclk`` are asynchronous and meet only inside the crossing
+wrappers of ``kb_ctl`` (common blocks chapter). Every path that starts on
+one clock and ends at a register of a wrapper on the other clock is a
+crossing path. Its delay is bounded to one period of the capturing clock,
+measured from the launching register's clock pin without clock latency
+(``set_max_delay -ignore_clock_latency``), and its hold check is removed
+(``set_false_path -hold``). These are the only timing exceptions.
+
+The bound is what the bundle crossing relies on. The destination loads its
+data register on the second destination edge after the request toggle has
+been captured, so data that arrives within one destination period of its
+launch is settled at least one period before it is loaded. Each synchronizer input, the crossing
+resets included, gets a full period of its clock to settle in the same way.
+OpenSTA lets ``set_clock_groups`` override every other exception, so no
+clock group is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper in ``kb_ctl``
+     - Bounded into ``clk`` (2,604 ps)
+     - Bounded into ``pclk`` (10,000 ps)
+   * - ``u_cfg_cdc`` (``kb_bundle_cdc``, 768 bits)
+     - Committed set into the shadow data register, request, crossing reset
+     - Acknowledgment, crossing reset
+   * - ``u_snap_cdc`` (``kb_bundle_cdc``, 480 bits)
+     - Acknowledgment, crossing reset
+     - Monitor snapshot into the register side, request, crossing reset
+   * - ``u_event_cdc`` (``kb_pulse_cdc``)
+     - Acknowledgment, crossing reset
+     - Cause events, request, crossing reset
+   * - ``u_ctrl_cdc`` (``kb_pulse_cdc``)
+     - RESTART and MON_CLEAR, request, crossing reset
+     - Acknowledgment, crossing reset
+   * - ``u_enable_sync`` (``kb_bit_sync``)
+     - CTRL.ENABLE
+     -
+   * - ``u_loaded_sync`` (``kb_bit_sync``)
+     -
+     - Loaded flag of the shadow set
+   * - ``u_core_rst_pclk`` (``kb_rst_sync``)
+     -
+     - ``rst_n`` into the register side
+
+The exceptions are written per wrapper from its instance name, and match
+the flat netlist as well as one with the hierarchy kept. In a block that
+has ``pclk`` (``kb_ctl`` and ``kb_rx``), a wrapper that has no register on
+its capturing clock stops the run with an error in the SDC, so a renamed or
+missing crossing cannot leave its paths without a bound.
+
+``syn/slack.tcl`` prints, at each corner, the worst bound slack and the
+number of bounded endpoints of every wrapper and capturing clock. It fails
+when a bound is missed, when any path between the two clocks lacks a bound
+or ends outside a wrapper, and when any such path still has a hold check.
+A block without ``pclk`` prints that it has no crossings. The synthesis and
+layout reports fail when this section is missing from the timing log.
 
 Running the flow
 ----------------
@@ -161,11 +218,13 @@ minutes), because the machine is shared with other builds. The peak memory
 is the largest resident set of any process of the synthesis, as measured by
 ``time``. ``syn/synth_report.py`` then reads each run's statistics and slack
 report. A run that stopped is listed as not finished, with the reason and
-the peak memory, and a run whose report lacks the cell count, the area or
-one of the four slacks is listed as incomplete. A timing run that reached
-the time limit is listed as incomplete for that reason. In both
-cases, and when any slack is negative, the target fails. The table is also
-written to ``build/syn/runs/summary.txt``.
+the peak memory, and a run whose report lacks the cell count, the area,
+one of the four slacks or the crossing section is listed as incomplete. A
+timing run that reached the time limit is listed as incomplete for that
+reason. The worst crossing bound slack at each corner has a column of its
+own. In both cases, when any slack is negative and when a crossing path has
+no bound, the target fails. The table is also written to
+``build/syn/runs/summary.txt``.
 
 The frontend's loop unrolling limit is raised to 100,000 in
 ``syn/config.mk``, because the large build unrolls loops over 4,096 lane and
@@ -189,12 +248,14 @@ DRC violation.
 
 After each layout, ``make pnr`` runs the layout report
 (``syn/synth_report.py --layout``). It reads the router log and its DRC
-report, the antenna check and the design area from the flow, and the slacks
-and net count from ``syn/slack.tcl``, and writes
+report, the antenna check and the design area from the flow, the slacks,
+net count and crossing bounds from ``syn/slack.tcl``, and the wall time
+and peak resident memory of the detailed route and of all flow steps
+together from the flow's step logs, and writes
 ``build/syn/runs/layout.txt``. A missing section, a line it cannot parse, or
 a DRC count that differs between the router log and its report fails the
-target, as do an unrouted net, a DRC or antenna violation and a negative
-slack.
+target, as do an unrouted net, a DRC or antenna violation, a negative slack
+and a crossing path without a bound.
 
 ``syn/reset_x.py`` builds a testbench around the routed netlist
 (``6_final.v``) and runs it in Icarus with the ASAP7 cell models
@@ -1063,7 +1124,7 @@ not fit the die perimeter. A second attempt at 12 % utilization
 (``CORE_UTILIZATION=12``) was stopped after 31 minutes in global placement.
 
 Bottom-up runs
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^
 
 A unit that does not fit one run is timed by its distinct submodules, each at
 the parameters that the unit gives it at the large build. A slice that is

@@ -28,10 +28,53 @@ foreach port [all_outputs] {
   }
 }
 
+# The two clocks meet only inside the crossing wrappers of kb_ctl. A path
+# from one clock into a register of a wrapper on the other clock is bounded to
+# one period of the capturing clock, clock latency left out, and its hold
+# check is cut. The bound keeps handshake data settled before the request has
+# passed its two synchronizer flops, and gives every synchronizer input, the
+# crossing resets included, a full period to settle. No clock group is set,
+# because it would override these exceptions. A wrapper that is missing, flat
+# or with hierarchy kept, stops the run rather than leave its paths unbounded.
+proc bound_crossing {instance clock period} {
+  set cells {}
+  foreach pattern [list "$instance.*" "*.$instance.*" "$instance/*" "*/$instance/*"] {
+    foreach cell [get_cells -quiet -hierarchical $pattern] {
+      dict set cells [get_full_name $cell] 1
+    }
+  }
+  set registers {}
+  foreach cell [all_registers -cells -clock $clock] {
+    if {[dict exists $cells [get_full_name $cell]]} {
+      lappend registers $cell
+    }
+  }
+  if {[llength $registers] == 0} {
+    error "constraint.sdc: crossing $instance has no register on $clock"
+  }
+  set source [expr {$clock eq "clk" ? "pclk" : "clk"}]
+  set_max_delay $period -ignore_clock_latency -from [get_clocks $source] -to $registers
+  set_false_path -hold -from [get_clocks $source] -to $registers
+}
+
 if {[llength [get_ports -quiet pclk]] > 0} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
-  # the two domains meet only in the synchronizers and handshake crossings of the common library
-  set_clock_groups -asynchronous -group {clk} -group {pclk}
+
+  # committed set into the shadow registers, then its acknowledgment back
+  bound_crossing u_cfg_cdc clk $clk_period
+  bound_crossing u_cfg_cdc pclk $pclk_period
+  # monitor snapshot and cause events into the register file
+  bound_crossing u_snap_cdc pclk $pclk_period
+  bound_crossing u_snap_cdc clk $clk_period
+  bound_crossing u_event_cdc pclk $pclk_period
+  bound_crossing u_event_cdc clk $clk_period
+  # restart and monitor clear pulses into the core
+  bound_crossing u_ctrl_cdc clk $clk_period
+  bound_crossing u_ctrl_cdc pclk $pclk_period
+  # enable level, loaded flag and the core reset seen by the register side
+  bound_crossing u_enable_sync clk $clk_period
+  bound_crossing u_loaded_sync pclk $pclk_period
+  bound_crossing u_core_rst_pclk pclk $pclk_period
 }
 
 # port delays, 30 percent maximum and 5 percent minimum of the period

@@ -90,6 +90,73 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Crossings between clk and pclk. Every path between the two clocks must
+# carry the bound of its crossing and no hold check. The worst bound slack of
+# each crossing wrapper and capturing clock is printed per corner, and any
+# other path between the clocks fails the run.
+if {[llength [get_clocks -quiet pclk]] == 0} {
+  puts "crossings none"
+} else {
+  foreach corner $::env(CORNERS) {
+    foreach {from to} {clk pclk pclk clk} {
+      set worst {}
+      set unbounded 0
+      foreach path_end [find_timing_paths -path_delay max -corner $corner \
+          -from [get_clocks $from] -to [get_clocks $to] -group_path_count 100000 \
+          -endpoint_path_count 1 -sort_by_slack] {
+        if {$pre_place && [is_reset_launch $path_end]} {
+          continue
+        }
+        set pins [[$path_end path] pins]
+        set end [get_full_name [lindex $pins 0]]
+        set start [lindex $pins end]
+        foreach pin [lreverse $pins] {
+          if {[get_property $pin is_register_clock]} {
+            set start $pin
+            break
+          }
+        }
+        if {![$path_end is_path_delay]} {
+          if {$unbounded == 0} {
+            puts "crossing unbounded $from $to $corner $end"
+          }
+          incr unbounded
+          continue
+        }
+        set instance outside
+        regexp {(?:^|[./])(u_[a-z_]+_(?:cdc|sync)|u_core_rst_pclk)[./]} $end -> instance
+        set slack [expr {[$path_end slack] * 1e12}]
+        if {![dict exists $worst $instance]} {
+          dict set worst $instance [list $slack 0 [get_full_name $start] $end]
+        }
+        dict set worst $instance [lreplace [dict get $worst $instance] 1 1 \
+          [expr {[lindex [dict get $worst $instance] 1] + 1}]]
+      }
+      dict for {instance item} $worst {
+        lassign $item slack count start end
+        puts [format "crossing %s %s %s %.1f %d %s %s" $instance $to $corner $slack $count $start $end]
+        if {$slack < 0 || $instance eq "outside"} {
+          set failed 1
+        }
+      }
+      if {[dict size $worst] == 0} {
+        puts "crossing missing $from $to $corner"
+        set failed 1
+      }
+      if {$unbounded > 0} {
+        puts "crossing unbounded count $from $to $corner $unbounded"
+        set failed 1
+      }
+      set held [find_timing_paths -path_delay min -corner $corner -from [get_clocks $from] \
+        -to [get_clocks $to] -group_path_count 1 -endpoint_path_count 1]
+      if {[llength $held] > 0} {
+        puts "crossing hold $from $to $corner [get_full_name [lindex [[lindex $held 0] path] pins] 0]]"
+        set failed 1
+      }
+    }
+  }
+}
+
 # start and end of the worst path, and the worst endpoint under each prefix of SLACK_PREFIXES
 if {[info exists worst_data_to]} {
   puts [format "worst path %s %s" [get_full_name $worst_data_from] [get_full_name $worst_data_to]]

@@ -60,6 +60,37 @@ def read_stat(reports, design, own):
     return int(cells.group(1)), float(area.group(1))
 
 
+# bound slacks of the clk and pclk crossings, or none where the block has no pclk
+def read_crossings(text, name):
+    rows = []
+    faults = []
+    none = False
+    for line in text.splitlines():
+        if not line.startswith("crossing"):
+            continue
+        found = re.match(r"crossing (\S+) (clk|pclk) (WC|BC) (-?[0-9.]+) (\d+) (\S+) (\S+)$", line)
+        if found:
+            rows.append(found.groups()[:3] + (float(found.group(4)), int(found.group(5))) + found.groups()[5:])
+        elif line == "crossings none":
+            none = True
+        elif re.match(r"crossing (unbounded|unbounded count|hold|missing) (clk|pclk) (clk|pclk) (WC|BC)( \S+)?$", line):
+            faults.append(line[len("crossing "):])
+        else:
+            raise MissingSection(f"cannot parse '{line}' in {name}")
+    if none == bool(rows or faults):
+        raise MissingSection(f"no crossing section in {name}")
+    return rows, faults
+
+
+def crossing_summary(rows, faults):
+    if faults:
+        return "crossing " + ", ".join(faults)
+    if not rows:
+        return None
+    worst = min(rows, key=lambda row: row[3])
+    return f"worst crossing {worst[0]} into {worst[1]} at {worst[2]} {worst[3]:.1f}"
+
+
 def read_slack(runs, nickname):
     path = runs / f"{nickname}.slack.log"
     if not path.exists():
@@ -95,6 +126,7 @@ def read_slack(runs, nickname):
     slacks["box"] = (float(box.group(1)), box.group(2), box.group(3)) if box else None
     box = re.search(r"^box input arrival from a register WC max (-?[0-9.]+) (\S+) (\S+)$", text, re.M)
     slacks["box_register"] = (float(box.group(1)), box.group(2), box.group(3)) if box else None
+    slacks["crossings"] = read_crossings(text, f"{nickname}.slack.log")
     return slacks
 
 
@@ -114,6 +146,15 @@ def last_match(pattern, text, name):
     if not found:
         raise MissingSection(f"no {name}")
     return found[-1]
+
+
+# wall time in seconds and peak resident memory in GB of one flow step
+def step_usage(text, name):
+    found = re.findall(r"Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB", text)
+    if not found:
+        raise MissingSection(f"no elapsed time in {name}")
+    hours, minutes, seconds, peak = found[-1]
+    return int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds), int(peak) / 1e6
 
 
 def layout(work, nickname):
@@ -149,14 +190,28 @@ def layout(work, nickname):
     area, utilization = last_match(r"^Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization\.$", route,
                                    "design area")
 
+    route_seconds, route_peak = step_usage(route, route_log.name)
+    logs = sorted(route_log.parent.glob("[1-6]_*.log"))
+    usage = [step_usage(log.read_text(errors="replace"), log.name) for log in logs
+             if "Elapsed time" in log.read_text(errors="replace")]
+    flow_seconds = sum(seconds for seconds, _ in usage)
+    flow_peak = max(peak for _, peak in usage)
+
     rows = [("nets routed", f"{routed} of {nets}"),
             ("router DRC violations", str(violations)),
             ("antenna violations", f"{antenna_nets} nets, {antenna_pins} pins"),
             ("design area um2", area),
-            ("utilization %", utilization)]
+            ("utilization %", utilization),
+            ("detailed route", f"{route_seconds / 60:.0f} min, peak {route_peak:.1f} GB"),
+            ("flow steps", f"{flow_seconds / 60:.0f} min in all, peak {flow_peak:.1f} GB")]
     rows += [(f"{check} slack {corner} ps", f"{slacks[(corner, check)]:.1f}") for corner, check in CHECKS]
+    crossing_rows, crossing_faults = read_crossings(slack, slack_log.name)
+    rows += [(f"crossing {instance} into {clock} {corner} ps", f"{value:.1f} over {count} endpoints, {end}")
+             for instance, clock, corner, value, count, _, end in crossing_rows]
+    rows += [("crossing fault", fault) for fault in crossing_faults]
     ok = (routed == nets and violations == 0 and antenna_nets == 0 and antenna_pins == 0
-          and all(value >= 0 for value in slacks.values()))
+          and all(value >= 0 for value in slacks.values()) and not crossing_faults
+          and all(row[3] >= 0 and row[0] != "outside" for row in crossing_rows))
     return rows, ok
 
 
@@ -185,7 +240,8 @@ def main():
     work = Path(sys.argv[1])
     runs = work / "runs"
     header = ("run", "cells", "area um2", "setup WC", "hold WC", "setup BC", "hold BC",
-              "raw setup WC", "input WC", "output WC", "seconds", "peak GB", "result", "worst path")
+              "raw setup WC", "input WC", "output WC", "crossing WC", "crossing BC", "seconds", "peak GB",
+              "result", "worst path")
     rows = []
     problems = 0
 
@@ -204,25 +260,32 @@ def main():
                 # the time limit kills the mapper before time(1) can reap it, so its peak is unknown
                 peak = "-" if code == 124 else peak_memory(logs, runs, nickname)
                 reason = failure_reason(code, seconds, log_text, peak)
-                rows.append((nickname,) + ("-",) * 9 + (str(seconds), peak, "not finished, " + reason, "-"))
+                rows.append((nickname,) + ("-",) * 11 + (str(seconds), peak, "not finished, " + reason, "-"))
                 problems += 1
                 continue
             cells, area = read_stat(reports, design, nickname.endswith("_own"))
             slacks = read_slack(runs, nickname)
         except MissingSection as missing:
-            rows.append((nickname,) + ("-",) * 11 + (f"report incomplete, {missing}", "-"))
+            rows.append((nickname,) + ("-",) * 13 + (f"report incomplete, {missing}", "-"))
             problems += 1
             continue
 
-        negative = any(slacks[key] < 0 for key in CHECKS)
-        problems += negative
+        crossing_rows, crossing_faults = slacks["crossings"]
+        negative = (any(slacks[key] < 0 for key in CHECKS)
+                    or any(row[3] < 0 for row in crossing_rows))
+        unbounded = bool(crossing_faults) or any(row[0] == "outside" for row in crossing_rows)
+        problems += negative or unbounded
         optional = tuple("-" if slacks[key] is None else f"{slacks[key]:.1f}"
                          for key in ("raw", "input", "output"))
+        optional += tuple(min((f"{row[3]:.1f}" for row in crossing_rows if row[2] == corner), key=float,
+                              default="-") for corner in ("WC", "BC"))
+        summary = crossing_summary(crossing_rows, crossing_faults)
         rows.append((nickname, str(cells), f"{area:.1f}")
                     + tuple(f"{slacks[key]:.1f}" for key in CHECKS)
                     + optional
                     + (str(seconds), peak_memory(logs, runs, nickname),
-                       ("negative slack" if negative else "met")
+                       ("negative slack" if negative else "crossing not bounded" if unbounded else "met")
+                       + ("" if summary is None else f", {summary}")
                        + ("" if slacks["box"] is None
                           else f", box input arrival {slacks['box'][0]:.1f} from {slacks['box'][1]}"
                           f" to {slacks['box'][2]}")
