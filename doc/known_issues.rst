@@ -44,32 +44,34 @@ entry says otherwise.
    * - ``dd_loop``
      - The DD loop measures 67 clocks against the budget of 46 (see missed
        targets).
-   * - ``sop_singular``
-     - SOP rotation through the singular point at 12 dB
-       (``make -C dv/tb corners``). The chain reaches tracking after 227,328
-       symbols, then drops tracking and its lock flags during the rotation,
-       with a BER of 3.4e-2 over the seven superframes decoded. The
-       closed-loop model reaches tracking after 272,576 symbols with a BER of
-       1.7e-2 (8.9e-4 at MU_DD = 7) against 1.9e-4, so DD does not follow the
-       1 Mrad/s rotation at 12 dB.
+   * - ``sop_qpsk_reset``, ``sop_qpsk_reset_seeds``
+     - DP-QPSK under 1 Mrad/s SOP rotation at the reset setting, which the
+       interface chapter gives for DP-QPSK (``make -C dv/tb run`` and
+       ``corners``). At seeds 1 to 4 the chain reaches tracking after
+       214,464 to 253,056 symbols with MU = 7, MU_DD = 10 and NU = 0, and
+       leaves it 410 to 2,018 clocks later, after 3 to 14 superframes, with
+       the LOSS and SLIP causes set and the sequencer back in CMA (STATUS
+       0x00104254 or 0x00100254). The BER up to the loss is 1.2e-2 to
+       4.9e-2 against a bound of 1.94e-4. No checker assertion fired. The
+       closed-loop model (``make -C dv/model run CASES=sop_qpsk_reset
+       SEEDS=1,2,3,4``) also loses tracking in every run, so DD at the reset
+       step without the rate term does not follow the rotation at 12 dB.
    * - ``cd_scan``
      - Blind scan at 12,000, -12,000, 0, 4,400 and -7,300 ps/nm
-       (``make -C dv/tb corners``). Every value reaches tracking and decodes
-       without bit error. At seed 1 four values land within 128 ps/nm (0 to
-       53 ps/nm off), and -12,000 ps/nm reads -11,847, 153 ps/nm inside the
-       range. At seed 2 four land within 50 ps/nm, and 12,000 ps/nm reads
-       11,866, 134 ps/nm inside the range. ``cd_scan_invert`` passes at
-       both seeds (0 to 116 ps/nm off). These are the best figures after
-       two changes of the loss term.
-   * - ``ctl_scan``
-     - The scan unit test sweeps both range ends, 0 and points between at
-       both signs at each build, with 20 % tone noise at CD_SETTLE = 64
-       (``make unit T=ctl_scan``). Every result matches the bit-exact model.
-       With noise at roll-off 0.1 the results scatter by 0.10F (small) and
-       0.12F (large), so C/16 = 0.25F is missed by a few scans in a
-       hundred. Seed 1 misses once at the large build (13 ps/nm against
-       8 ps/nm), seed 2 once at each build (134 and 11 ps/nm), and seeds 3
-       and 4 pass.
+       (``make -C dv/tb corners``) at CD_SETTLE = 64, checked against C/16,
+       which the scan is specified to reach only at CD_SETTLE = 1000
+       (control chapter, Accuracy). It has not been run on the present fit.
+       On the previous fit -12,000 ps/nm read -11,847 at seed 1 and
+       12,000 ps/nm read 11,866 at seed 2.
+   * - ``ctl``
+     - Fails in its random mix (``make unit T=ctl``, 267 errors at seeds 1
+       and 2). A commit there sets CD_SETTLE = 1 and TO_CD = 1, and the
+       first sign trial ends in the clock in which the dispersion step
+       expires. ``kb_ctl_seq`` times the step out in that clock, while the
+       interface chapter (Acquisition sequence) and the model of the test
+       let a step that completes in that clock complete. The test met that
+       clock only after the blind scan became two clocks longer, which
+       moved the accesses of the random mix against the sequencer.
    * - ``tracking_16qam_rde``
      - RDE tracking of DP-16QAM at the best gains found (MU = 8, NU = 15),
        ``make -C dv/tb tracking``. The rotating link crosses BER 1e-2 at
@@ -78,6 +80,36 @@ entry says otherwise.
        the sequencer back in CMA, so no penalty is found. The closed-loop
        model behaves the same way, and the interface chapter recommends DD
        for DP-16QAM.
+   * - ``tr_pull_large``
+     - The timing loop of the large build on the plant model of
+       ``tr_loop_large`` at plus and minus 25 ppm, which is the phase ramp
+       in samples per clock of the 100 ppm that ``tr_loop`` pulls in at the
+       small build (``make unit T=tr_pull_large``). The loop does not pull
+       in. The word ends at +219,639 and -220,747 against -107,374 and
+       +107,374, with the delay near its limit, and the lock rule is met
+       for about 1,100 of the last 4,000 clocks while the word is astray.
+       ``tr_loop_large`` pulls in plus and minus 20 ppm. The large build's
+       loop is 35 clocks against 30 (timing recovery chapter, Pull-in).
+       An offset of -100 ppm at the large build did not pull in within
+       96,000 clocks either, before or after the outer loop was scaled by
+       the build.
+   * - ``cd_sign``, ``cd_sign_sweep``, ``cd_sign_target``
+     - The sign trial takes the negative sign on an upright front end with
+       CD_PSNM equal to the line dispersion, raising CD_NEG and showing
+       minus CD_PSNM in MON_CD (verification chapter, Dispersion step).
+       ``cd_sign`` (``make -C dv/tb run``) fails at 1 and 12 LSB rms at
+       +-1,600 and +-2,000 ps/nm, ``cd_sign_sweep``
+       (``make -C dv/tb corners``) also at 16 LSB rms at +-1,600 and
+       +1,700 ps/nm, and ``cd_sign_target`` (``make -C dv/tb corners``, 9 dB
+       link) at 1, 12 and 16 LSB rms. 36 and 100 LSB rms keep the
+       programmed sign throughout, as does 12 LSB rms at -2,300 ps/nm.
+   * - ``cd_sign_invert``, ``cd_sign_target_invert``
+     - Behind a front end that inverts both polarizations, at 36 LSB rms,
+       the sign trial keeps the programmed sign at 1,500 and 2,500 ps/nm,
+       above the 1,000 ps/nm below which that is allowed, so the residual
+       is twice the line dispersion. ``cd_sign_invert``
+       (``make -C dv/tb run``) fails 3 of 4 runs at 20 dB and
+       ``cd_sign_target_invert`` (``make -C dv/tb corners``) 4 of 4 at 9 dB.
    * - ``tracking_16qam``
      - DP-16QAM over 4 million symbols with the rotation and the phase
        noise, judged on an effective SNR (``make -C dv/tb long``). It was
@@ -96,7 +128,7 @@ Missed targets
    * - Acquisition within 500,000 symbols at the small build, on trials not used for tuning
      - Missed in 1 of the 20 trials of ``acq_k256`` (7.33 dB, K = 256), where the fine frequency loop locks on an alias about 97 MHz from the offset and the chain stays in the phase step until the target has passed (``make -C dv/tb run-list LIST=acq_k256:acq_trials:acq_k256 EXTRA=+trials=20``). The same trial passes in the model and on the design from another random initial state, and 40 more trials of ``acq_k256`` from two other initial states all pass (verification chapter, Timing acquisition gains). With the reciprocal table and the acquisition gains of TR_ACQ the design passes the 20 trials of ``acq_target`` at 9 dB (worst 356,000 and median 268,064 symbols, timing step at most 4,021 clocks) and the 20 of ``acq_k16``, and the model passes all 896 trials that it was run on. The design ran only the trials of seed 1, on a build without coverage. Before the table and those gains, the model missed in 5 of 640 trials of ``acq_target_mu7`` at the default superframe (seeds 401 to 440) and in 3 of 320 at SF_WORDS = 256, each in the timing step. Seeds 401 to 440 of ``acq_target_mu7`` were not run again with them.
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
-     - Met on the design at the small build in DD tracking at the recommended MU_DD = 8 and NU = 15, missed in RDE, and not shown at the large build. ``make -C dv/tb tracking`` (seed 1, verification chapter, Tracking target on the design), finds the static link at 14.474 +- 0.016 dB and the rotating one at 14.809 +- 0.015 dB, a penalty of 0.335 +- 0.023 dB at 95 %, with every point tracking (0.329 +- 0.024 dB with the DD loop of 77 clocks before the decision return was shortened). Its slip run at 14.81 dB decoded 4,001,792 symbols with no quarter turn of the decisions against the sent symbols and MON_SLIPS at 0. The run had no slip at all, so MON_SLIPS was compared with seen slips only on six injected steps. In the model (``make -C dv/model run CASES=track_16qam_dd`` with ``--sweep``, verification chapter) DD at the recommended MU_DD = 8 and NU = 15 of the small build (interface chapter) needs 0.36 +- 0.06 dB more than the static link at the same gains, in fixed point at 77 clocks with seeds 1 to 8. Against the static link at the reset gains it needs 0.68 +- 0.04 dB, because the strong rate term costs 0.33 dB on the static link. It is the only setting of the small build that meets the target, its loop kept a phase margin of only 4.2 degrees at 77 clocks and keeps 5.9 degrees at the present 67 clocks (adaptation chapter, Loop analysis), and the large build's rule refuses it, so the large build has no tested tracking setting. RDE with the rate term holds tracking under the rotation and loses it on the static link at the same gains (MU = 8, NU = 15, every seed up to 15.4 dB), and without it loses tracking under the rotation, so no RDE setting meets the target.
+     - Met on the design at the small build in DD tracking at the recommended MU_DD = 8 and NU = 15, missed in RDE, and not shown at the large build. ``make -C dv/tb tracking`` (seed 1, verification chapter, Tracking target on the design), finds the static link at 14.474 +- 0.016 dB and the rotating one at 14.809 +- 0.015 dB, a penalty of 0.335 +- 0.023 dB at 95 %, with every point tracking (0.329 +- 0.024 dB with the DD loop of 77 clocks before the decision return was shortened). Its slip run at 14.81 dB decoded 4,001,792 symbols with no quarter turn of the decisions against the sent symbols and MON_SLIPS at 0. The run had no slip at all, so MON_SLIPS was compared with seen slips only on six injected steps. In the model (``make -C dv/model run CASES=track_16qam_dd`` with ``--sweep``, verification chapter) DD at the recommended MU_DD = 8 and NU = 15 of the small build (interface chapter) needs 0.36 +- 0.06 dB more than the static link at the same gains, in fixed point at 77 clocks with seeds 1 to 8. Against the static link at MU_DD = 10 without the rate term it needs 0.68 +- 0.04 dB, because the strong rate term costs 0.33 dB on the static link. It is also the reset of the small build. It is the only setting of the small build that meets the target, its loop kept a phase margin of only 4.2 degrees at 77 clocks and keeps 5.9 degrees at the present 67 clocks (adaptation chapter, Loop analysis), and the large build's rule refuses it, so the large build has no tested tracking setting. RDE with the rate term holds tracking under the rotation and loses it on the static link at the same gains (MU = 8, NU = 15, every seed up to 15.4 dB), and without it loses tracking under the rotation, so no RDE setting meets the target.
    * - DD equalizer loop within 46 clocks
      - Missed. Measured at 67 clocks at the small build by ``dd_loop`` (``make -C dv/tb run``): a decision return of 39 clocks from the back end (frame synchronizer 10, frequency recovery 9, phase search 20), the equalizer 15, and 13 clocks in the adaptation unit. The large build is not measured, and its stage counts give 76 clocks (return 40, equalizer 19, adaptation 17). The budget leaves 18 clocks for the return at the small build and 10 at the large build, fewer than the phase search itself takes (adaptation chapter, Decision return). A one-clock gradient does not fit the clock period. In the closed-loop model the delay acts through the strongest rate term that it leaves stable: at MU_DD = 7 a 77-clock loop loses tracking at 1 Mrad/s with NU = 17, while at MU_DD = 8 and NU = 15 it tracks with 0.36 +- 0.06 dB against the static link at the same gains (see tracking). With the rate term off, DD at its largest step is stable at this delay (``gain_max``), and a register rule keeps the rate term where the root search finds it stable.
    * - Timing loop within 32 clocks at the large build
@@ -106,7 +138,7 @@ Missed targets
    * - Unit tests within 90 seconds of build and run
      - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` reuse the compiled models of ``ea_cma`` and ``cpr_bps``. ``make unit-tests JOBS=4`` took 1,325 s on a loaded machine.
    * - Every cover point of the test plan hit
-     - Missed. ``make test`` hits 88 of the 96 functional bins (``make coverage``). Four more (16QAM, pilot spacings 16, 48 and 24) are hit by ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48`` and ``pilot_straddle`` of ``make -C dv/tb corners``, which CI does not run because each takes nearly a minute. The two singular bins wait for ``sop_singular`` to reach tracking. The 64QAM bin is for ``ladder_a_64qam`` of the same list, which now passes and has not been run with coverage. The last is the diagnostic bin of a loss with no named cause, which stays empty.
+     - Missed. ``make test`` hits 88 of the 96 functional bins (``make coverage``). Four more (16QAM, pilot spacings 16, 48 and 24) are hit by ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48`` and ``pilot_straddle`` of ``make -C dv/tb corners``, which CI does not run because each takes nearly a minute. No test hits the two singular bins, because ``sop_singular`` holds tracking at the reset gains without raising the SINGULAR cause. The 64QAM bin is for ``ladder_a_64qam`` of the same list, which now passes and has not been run with coverage. The last is the diagnostic bin of a loss with no named cause, which stays empty.
    * - CI within ten minutes for lint, elab and test
      - Missed. Lint, elab and the unit and top-level tests ended 25 minutes into the last ``.ci/run`` (verification chapter, Run times), 23 minutes in the run before it. ``make elab`` took 433 s with one unit at a time after the slice loops of ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center`` became generate loops (``kb_ea`` 797 s down to 101 s). The same change nearly doubled Verilator's lint of the large build (759 s), which is now the slowest static step.
    * - ``make ci`` within half an hour with coverage, proofs and mutants
@@ -130,8 +162,7 @@ Features not built yet
   (verification chapter, Return to CMA and the CMA gate). At MU = 10 and
   SYN_KI = 3 the same bound refuses solutions that would track and passes
   6 of 64 trials of ``acq_target`` against 16 without it, so a fixed bound
-  does not suit every MU. Bounds for 16QAM and 64QAM are not set. For these formats the host must program
-  MU = MU_DD = 8, because the reset steps settle too slowly for them.
+  does not suit every MU. Bounds for 16QAM and 64QAM are not set.
 - ``make pnr`` on every block but ``kb_cordic``, ``kb_cmul``, the 8-point
   ``kb_fft`` and ``kb_ram_1r1w`` with one register file macro, which are
   routed. Their routed netlists leave reset from X with every control
@@ -204,6 +235,12 @@ Weaknesses
   the offset, and the check fails at +100 ppm on missed lock (timing
   recovery chapter, Pull-in). These runs used the default gains throughout,
   without the acquisition gains.
+- At the large build the tone sums four times as many bins, and
+  ``tr_tone`` saturates at 65535 on a clean link (``tr_loop_large``, and
+  the closed-loop model with ``--syms 128`` on ``large_tr_acq``). The
+  error normalization uses the unclipped average and
+  is not affected, but TONE_MIN, the dispersion sign trial and the blind
+  scan see a clipped tone at the large build.
 - The timing lock on noise alone is held off by a thin margin: the
   coherent ratio ends between -0.069 and 0.054 against the entry threshold
   of 1/16 (``timing_lock`` in ``make -C dv/tb model``).
@@ -247,6 +284,19 @@ Weaknesses
   the programmed sign and relies on the frame synchronizer's conjugate
   hypothesis. ``check_tracking_status`` expects CD_NEG whenever the front end
   is inverted and the dispersion is nonzero. No case reaches this today.
+- With the AGC gear the sign trials still do not always separate the signs
+  below about 2,000 ps/nm, because the tone of one trial window scatters by
+  about 15 % at zero dispersion. In the closed-loop model on the
+  acquisition target link (16 trials of seed 1 per point, ``make -C dv/model
+  run CASES=acq_target`` with ``--cd``, ``--adc-rms`` and ``--invert`` in
+  ``ARGS``), 2 of 16 trials behind an inverted front end at 1,500 ps/nm and
+  36 LSB rms kept the programmed sign at 20 dB, and 2 of 96 upright trials
+  at 9 dB from 1,600 to 2,000 ps/nm at 12 and 16 LSB rms took the negative
+  sign. At 128 LSB rms, where the ADC clips, the ratio of the two tones at
+  zero dispersion reached 1.46. The design has not been run on these links.
+- The Gram-Schmidt and DC loops of the input conditioner have no
+  acquisition gear, so with I/Q imbalance or a DC offset the output power
+  can still move during the sign trials. This was not measured.
 - The BER check of the 14 dB link (case ``traffic``) fails on one bit
   error, because its windows of 61,504 to 92,256 bits are shorter than the
   251,937 bits over which one error stays within the bound of 3.97e-6
@@ -278,13 +328,16 @@ Weaknesses
   clocks of ``cd_ready``. This does not hold at CD_SETTLE = 1.
 - ``kb_ea_pmd`` (MON_DGD) holds a copy of the 4,096 span taps and divides
   with a restoring divider one bit a clock.
-- The scan's loss term is 0.89 of the block loss of the loss script, a
-  scale fitted to the logged fine-pass tones of ``cd_scan`` and
-  ``cd_scan_invert`` at 15 dB on the small build (0.81 to 0.99 over the
-  eight points away from zero). The tone floor that sets it changes with the SNR, the large build
-  uses the same scale without a measurement, and the top-level runs that
-  confirm it use the same link and seeds. A change of 0.06 in the scale
-  moves a result at the range end by about 70 ps/nm.
+- The blind scan misses C/16 at CD_SETTLE = 64 and at the reset value of
+  8. The scatter of the tone sums sets its accuracy, 300 and 1,600 ps/nm
+  at the small build and 20 and 100 ps/nm at the large build (control
+  chapter, Accuracy). C/16 is reached at CD_SETTLE = 1000 in the scan
+  model only, where no simulation of the design has run.
+- The scan takes the smallest coarse sum as the floor of the tone. A
+  coarse sum measured below the settled floor, for example while the input
+  gain still settles, leaves part of the floor in the fine sums, and the
+  loss term then moves the result away from zero by up to about 150 ps/nm
+  at the range end of the small build at 15 dB.
 - The free content that ``ea_dgd`` adds to the tap sets (random from
   0.45 R_s to R_s, 29 % of the energy at span 32 and the same energy per tap
   at the shorter spans) is a model of what the top level showed, not a
@@ -324,6 +377,20 @@ Weaknesses
 - The frame tracker counts a training hit only where it is the peak of its
   word. In a diagnostic run with the equalizer at 2 to 3 dB it dropped frame
   lock once where the model held it.
+- The EQ reset has the rate term on at the smallest NU of the DD rule
+  (MU_DD = 8, NU = 15 at the small build and 16 at the large build), so the
+  small build's DD loop keeps a phase margin of at least 5.9 degrees over
+  the range of lambda at reset (adaptation chapter, Loop analysis). NU = 16
+  would keep 13.0 degrees and holds ``sop_singular`` in the model with a
+  loss of 0.58 dB against 0.41 dB.
+- The rate term of the reset costs 0.13 dB on the static DP-QPSK link in the
+  closed-loop model (``awgn_qpsk``, verification chapter, DP-QPSK under
+  rotation at the reset gains). The figures of the design at reset values
+  in the README and the verification chapter (fixed-point accuracy, the
+  acquisition target, ``acq_k16``, ``acq_k256``, the monitors and the
+  corner cases) were measured at MU_DD = 10 without the rate term and were
+  not run again at the present reset. The large build has run no closed
+  loop at its reset NU = 16.
 - The closed-loop model is optimistic in DD tracking at 9 dB. Its BER is
   0.9e-3 below the design's on ``acq_qpsk`` and 1.2e-3 below on
   ``ladder_g``, outside the binomial intervals, while the entry into
@@ -367,12 +434,6 @@ Weaknesses
   ``kb_ea_sing`` and the coherence compare of the timing lock rule are timed
   at the large build before placement only, with ideal clocks and no wire
   load (``make synth``). None of these modules has a layout.
-- ``ctl_scan`` fails when it is built with coverage. The scan at
-  3,439 ps/nm (roll-off 0.1, noise 0.2) lands 140 ps/nm off against a bound
-  of 128, and 94 ps/nm off without coverage, because the instrumented model
-  draws its random initial state in another order. The test therefore runs
-  without coverage (``dv/unit/coverage_off.txt``). Its margin at that point
-  depends on the initial state.
 - The loss causes in the coverage report are inferred by the checker from
   the conditions seen in the last four clocks of tracking, not read from the
   sequencer. A loss with two conditions in those clocks is counted once,
@@ -418,6 +479,25 @@ Weaknesses
   the carry. Whether ``kb_cpr`` can pass such a short pulse to the unwrap was
   not checked. At the top level ``seq_cpr_en`` stays low for a whole restart,
   far longer than a stall. The proof samples the enable with the words.
+- Two entries of one slip queue can start in the same word when the pilot
+  spacing is three words or more (K of 96 or more at the small build) and
+  the second correction starts at an unwrap step after the newest known
+  symbol of the first. The second entry then takes effect from the next
+  word, as the carrier phase recovery chapter states, and
+  ``correction_in_time_x`` or ``correction_in_time_y`` of
+  ``kb_cpr_slip_checker`` would fire, because it treats any entry applied
+  after its start word as late. No test or proof drives that input, and the
+  correction check is not part of the ``cpr_slip`` proof.
+- The slip queue bound takes the framing's known symbol at least every 256
+  symbols as given (carrier phase recovery chapter, Slip queue). If the
+  frame synchronizer passed no known symbol for more than half the position
+  range (1,024 words at the small build) while ``seq_cpr_en`` stays high, an
+  unwrap step from before the gap would look ahead of the buffer output and
+  hold its entry. No test drives such a gap.
+- ``make equiv`` was not run after the slip queue was made deeper. It
+  cannot pass for ``kb_cpr_slip_buf``, because its row in
+  ``dv/equiv/folds.txt`` compares the module with its version before an
+  earlier refactor, which had the queue of eight entries.
 - ``kb_pulse_cdc`` drops an event raised between the release of the
   crossing reset (second source edge after both resets are released) and
   the link of its inner crossing coming up (fifth edge). The common blocks

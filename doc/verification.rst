@@ -260,14 +260,15 @@ does. A run of 500,000 symbols takes about one second of CPU time.
    * - Part
      - Model
    * - Timing loop
-     - 30 clocks from a block to the delay register, synthesizer word every
-       16 clocks
+     - 30 clocks from a block to the delay register (35 with ``--syms
+       128``), synthesizer word every 16 clocks, applied to the channel
+       without the 8 clocks of the conditioner
    * - Equalizer loop
      - 32 clocks in CMA and RDE, 67 in DD with the decision return of 39.
        ``--dd-delay`` sets the DD loop from 30 to 96 clocks by changing
        the decision return alone
    * - Dispersion coefficients
-     - ``cd_ready`` 158 clocks after a change of the value or sign
+     - ``cd_ready`` N + 30 clocks after a change of the value or sign
    * - Span constraint
      - Whole pass applied at its first clock, one pass every 39 clocks at
        the reset CONS_PERIOD
@@ -278,6 +279,11 @@ does. A run of 500,000 symbols takes about one second of CPU time.
    * - Frequency recovery, phase search
      - The back-end models, with no loop delay in the fine frequency loop
        and no slip buffer
+
+``--syms 128`` runs the large build. Its front end, timing loop and
+sequencer are those of the large build, while the equalizer, DD and decision
+delays stay those of the small build, so only the steps up to the timing
+lock stand for the large build.
 
 ``--double`` replaces the butterfly and the adaptation by the same
 algorithms in double precision, without rounding, saturation or the dead
@@ -1082,8 +1088,8 @@ the same receiver on the two links. Every sweep has the points 13.9 to
 The penalty is the rotating crossing less the static one, and its interval
 comes from the paired seeds (Student t).
 
-At the reset gains, MU_DD = 10 with NU = 0 in DD and MU = 7 with NU = 0 in
-RDE, neither mode holds tracking under the rotation. DD enters tracking and
+Without the rate term, at MU_DD = 10 in DD and MU = 7 in RDE, neither mode
+holds tracking under the rotation. DD enters tracking and
 loses it on pilot phase errors (within 15 clocks where the run was traced),
 at loop delays of 32 and 77 clocks and at MU_DD = 7, 8 and 10 alike
 (15.4 dB, seeds 1 and 2). RDE loses it in the same way. The same link
@@ -1105,7 +1111,7 @@ ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9
 --field MU_DD=<M> --field NU=<N>"``, with and without ``--static`` and
 with and without ``--double``, and the same on ``track_16qam_rde`` with
 ``--field MU=<M>``. The cases carry the gains of the first row, so the
-runs at the reset gains name them (``--field MU_DD=10 --field NU=0``).
+runs without the rate term name them (``--field MU_DD=10 --field NU=0``).
 ``--double`` runs the butterfly and the adaptation, with its rate term, in
 double precision.
 
@@ -1117,7 +1123,7 @@ double precision.
      - Static at the same gains, dB
      - Rotating, dB
      - Penalty at the same gains, dB
-     - Penalty against the static link at the reset gains, dB
+     - Penalty against the static link at MU_DD = 10 without the rate term, dB
    * - DD, MU_DD = 8, NU = 15
      - Fixed point
      - 14.580 +- 0.028
@@ -1142,13 +1148,13 @@ double precision.
      - Tracking lost at every point
      - Not found
      - Not found
-   * - DD, MU_DD = 10, NU = 0 (reset)
+   * - DD, MU_DD = 10, NU = 0
      - Fixed point
      - 14.250 +- 0.040
      - Tracking lost
      - Not found
      -
-   * - DD, MU_DD = 10, NU = 0 (reset)
+   * - DD, MU_DD = 10, NU = 0
      - Double
      - 14.249 +- 0.039
      - Tracking lost
@@ -1166,7 +1172,7 @@ double precision.
      - 15.059 +- 0.036
      - Not found
      - 0.60 against 14.455 +- 0.028
-   * - RDE, MU = 7, NU = 0 (reset)
+   * - RDE, MU = 7, NU = 0
      - Fixed point
      - 14.524 +- 0.023
      - Tracking lost
@@ -1183,11 +1189,11 @@ the strongest rate term that the search allows there, crossed at about 16.6
 dB under the rotation (beyond the points) against 14.380 +- 0.035 dB static,
 and MU_DD = 10 with NU = 17 lost tracking at every point. The strong rate
 term also costs 0.33 +- 0.05 dB on the static link in fixed point and 0.23
-+- 0.05 dB in double precision, against the reset gains. Against the static
-link at the reset gains the penalty is therefore 0.68 +- 0.04 dB, which
-would miss the target if the reference were the receiver at its reset gains.
-The interface chapter recommends this setting for DP-16QAM at the small
-build, and the tracking cases carry it.
++- 0.05 dB in double precision, against MU_DD = 10 without the rate term,
+and against that static link the penalty is 0.68 +- 0.04 dB. This setting
+is the reset of the small build and the DP-16QAM setting of the interface
+chapter, so the static link at the reset gains and at the same gains are
+one. The tracking cases carry it.
 
 RDE follows the rotation with the rate term but then loses tracking on the
 static link at the same gains, and without the rate term it loses tracking
@@ -1309,6 +1315,122 @@ word, so a delay below 77 clocks takes the same decisions earlier. A
 shorter error path built from a short phase-search window would decide
 from fewer symbols, so these runs bound what the delay alone can give.
 The design's runs of the target are in Tracking target on the design.
+
+DP-QPSK under rotation at the reset gains
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link of ``sop_singular`` (DP-QPSK at 12 dB, 2,000 ps/nm, 1 T of DGD,
+0.5 GHz, random SOP turning at 1 Mrad/s about a random axis, no linewidth)
+was run at FINE_KI = 8 and for 24 superframes, with
+``make -C dv/model run CASES=sop_singular SEEDS=1-8 ARGS="--quiet --frames
+24 --field FINE_KI=8 --field MU_DD=<M> --field NU=<N>"``, with and without
+``--double``. The BER is over the decoded superframes of all seeds, and the
+loss is the Es/N0 at which theory gives that BER, less 12 dB. The bound of
+the case is 1 dB (1.9e-4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - MU_DD, NU
+     - Model
+     - Runs that hold tracking
+     - BER
+     - Loss, dB
+   * - 10, 0
+     - Fixed point, seeds 1 to 4
+     - 0 of 4, tracking lost after 400 to 1,950 clocks and the sequence
+       restarted
+     - 1.2e-2 to 4.7e-2
+     - Not found
+   * - 10, 0
+     - Double, seeds 1 to 4
+     - 0 of 4
+     - 1.2e-2 to 5.4e-2
+     - Not found
+   * - 8, 15
+     - Fixed point
+     - 8 of 8
+     - 7.4e-5
+     - 0.41
+   * - 8, 15
+     - Double
+     - 8 of 8
+     - 7.1e-5
+     - 0.39
+   * - 8, 16
+     - Fixed point
+     - 8 of 8
+     - 9.8e-5
+     - 0.58
+   * - 8, 16
+     - Double
+     - 8 of 8
+     - 9.4e-5
+     - 0.56
+   * - 9, 16
+     - Fixed point
+     - 8 of 8
+     - 1.0e-4
+     - 0.59
+   * - 8, 17
+     - Fixed point
+     - 8 of 8
+     - 5.7e-4
+     - 1.75
+   * - 9, 17
+     - Fixed point
+     - 8 of 8
+     - 7.5e-4
+     - 1.97
+
+Without the rate term DD does not follow the rotation. The reset gains,
+MU_DD = 8 with NU = 15 at the small build, keep the loss at 0.41 dB, and
+NU = 16, the reset of the large build, at 0.58 dB. The small build resets
+to NU = 15 because it holds the link with the wider BER margin and is the
+setting of the tracking target, although NU = 16 leaves the DD loop a wider
+phase margin (adaptation chapter, Loop analysis). The case itself, with
+FINE_KI = 6 and 8 superframes, passes at seeds 1 to 8 at the reset gains
+(BER 4.9e-5 to 1.3e-4).
+
+On the design at the small build, ``sop_singular`` passes at seed 1
+(``make -C dv/tb run-list LIST=sop_singular:sop_track:sop_singular``). It
+tracks after 240,192 symbols, decodes its 8 superframes with a BER of
+7.3e-5 and holds every lock, with IRQ_STATUS at 0 after the rotating run.
+The same link at FINE_KI = 8 for 24 superframes, run from a copy of the
+case without its FINE_KI line, tracks after 248,768 symbols with a BER of
+8.7e-5 (0.51 dB from theory) and no pilot error in 11,976.
+
+The rate term is on in every mode, so the reset gains also change
+acquisition and the static link. On the same model:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - MU_DD = 10, NU = 0
+     - Reset gains (MU_DD = 8, NU = 15)
+   * - ``acq_target``, 16 trials of seed 1
+     - 16 of 16, median 267,072, worst 316,224 symbols
+     - 16 of 16, median 271,168, worst 299,840 symbols
+   * - ``acq_k16``, 20 trials of seed 1
+     - Not run
+     - 20 of 20, median 266,912, worst 328,352 symbols, BER at most
+       1.43e-2 against 1.91e-2
+   * - ``acq_qpsk``, seeds 1 to 4
+     - 4 of 4, BER 2.9e-3 to 3.4e-3 (bound 6.0e-3)
+     - 4 of 4, BER 3.4e-3 to 3.9e-3
+   * - ``awgn_qpsk``, BER 1e-2 crossing, seeds 1 to 8, fixed point
+     - 7.586 +- 0.010 dB
+     - 7.720 +- 0.009 dB
+   * - ``awgn_qpsk``, the same in double precision
+     - 7.582 +- 0.010 dB
+     - 7.710 +- 0.009 dB
+
+The ``awgn_qpsk`` rows are ``make -C dv/model run CASES=awgn_qpsk
+SEEDS=1-8 ARGS="--quiet --skip 16 --frames 16 --sweep 7.4,7.6,7.8,8.0"``,
+as ``make -C dv/tb awgn`` runs the model. The rate term costs 0.13 dB on the
+static link, and fixed point stays within 0.01 dB of double precision. At
+NU = 16 the crossings are 7.636 and 7.629 dB.
 
 Timing acquisition gains
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2386,6 +2508,11 @@ penalty, 1.0 dB unless stated.
        no LLR word while re-acquiring, then tracking with the tracking
        status and BER bound
      - Tap-centre fault in tracking
+   * - ``cd_sign``, ``cd_sign_invert``
+     - Cold starts that end with the dispersion step (see Dispersion step
+       below)
+     - As below
+     - Sign trial, input levels
 
 Every test that reaches tracking also checks the status and monitors
 against the channel: every lock flag set, CD_NEG equal to the inversion of
@@ -2568,6 +2695,19 @@ reach the swap, inversion and span bins of the functional coverage.
        (``sop_track``)
      - Held locks, no LOSS cause, no superframe above 10 % bit errors (no
        uncorrected slip), DR-9
+   * - ``sop_qpsk_reset``, ``sop_qpsk_reset_seeds``
+     - The link of ``sop_singular`` (12 dB, 2,000 ps/nm, 1 T DGD, 0.5 GHz,
+       1 Mrad/s about a random axis, no linewidth) with every field at its
+       reset value, and a case that sets a field fails (``sop_hold``).
+       STATUS is polled every 128 clocks for 64 superframes after tracking
+       is seen, and tracking and every lock flag must stay high, with no
+       LOSS cause, MON_ACQ unchanged (no return to CMA), no superframe
+       missing or above 10 % bit errors, a BER within 1 dB of QPSK theory
+       (1.94e-4) and the tracking status checks of ``acq_qpsk``.
+       ``sop_qpsk_reset`` runs seed 1 in the default list, and
+       ``sop_qpsk_reset_seeds`` seeds 1 to 4, one cold start each
+     - SOP rotation through the singular point at the DP-QPSK setting of
+       the interface chapter
    * - ``pilot_straddle``
      - Pilot spacing 24 in a 96-word superframe, so pilots fall on every
        lane and across overlap-save block boundaries (``ladder``)
@@ -2690,6 +2830,104 @@ giving the verdict and the figures.
      - As ``cd_scan`` behind an inverted front end, channel at +12,000,
        -12,000, 0, -4,400 and +7,300 ps/nm
      - MON_CD within C/16 of the negated channel value
+
+Dispersion step
+^^^^^^^^^^^^^^^
+
+These tests make one cold start per link, each with its own seed, and stop
+once STATUS.SEQ, polled every 64 clocks, shows a state after the dispersion
+step. STATUS and MON_CD are read 64 clocks later and IRQ_STATUS 64 clocks
+after that, so that a cause still crossing is seen. The log ends with one
+``point`` line per run.
+
+The sign trial tests (``cd_sign``) program CD_PSNM equal to the line
+dispersion and keep every other field at its reset value. On an upright
+front end the programmed sign compensates the line exactly, so its tone is
+the largest that the link gives and the rule of the interface chapter
+(Acquisition sequence) keeps it. Behind a front end that inverts both
+polarizations (XQ and YQ negated) the negative sign compensates the line.
+The programmed sign may then be kept only below about 1,000 ps/nm (known
+issues), so from 1,500 ps/nm on the negative sign is required. Every run
+must also show the negative trial in STATUS.SEQ, end the step with the CD_NEG
+cause equal to STATUS.CD_NEG and MON_CD equal to CD_PSNM with the chosen
+sign, and have no restart in MON_ACQ and no TIMEOUT cause.
+
+The scan test (``cd_scan_acc``) sets CD.SCAN with CD_PSNM at 3,000 ps/nm,
+which the scan must ignore, CD_SETTLE at 64 and TO_CD at 128. The scan must
+go on to the timing step without a restart, never show state 3, leave
+CD_NEG and its cause clear, and end with MON_CD within C/16 (128 ps/nm at
+the small build) of the channel dispersion, the accuracy that the interface
+chapter gives for MON_CD after a blind scan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - List
+     - Links
+   * - ``cd_sign``
+     - ``run``
+     - Upright front end, DP-QPSK at 20 dB, random SOP, no DGD or offsets,
+       ADC lanes at 1, 12, 16, 36 and 100 LSB rms, each at +-1,600 and
+       +-2,000 ps/nm (20 runs)
+   * - ``cd_sign_invert``
+     - ``run``
+     - Inverted front end at 36 LSB rms, otherwise as ``cd_sign``, at
+       +-1,500 and +-2,500 ps/nm
+   * - ``cd_sign_sweep``
+     - corners
+     - As ``cd_sign`` at +-1,600 to +-2,000 ps/nm in steps of 100 ps/nm and
+       at +-2,300 ps/nm (60 runs)
+   * - ``cd_sign_target``
+     - corners
+     - The levels and values of ``cd_sign`` on the acquisition target link:
+       9 dB, 2 T DGD, random SOP, a clock offset of 50 ppm of random sign
+       and a carrier offset drawn within +-2.5 GHz for each run
+   * - ``cd_sign_target_invert``
+     - corners
+     - ``cd_sign_invert`` on the acquisition target link
+   * - ``cd_scan_acc``
+     - corners
+     - Blind scan on DP-QPSK at 20 dB, random SOP, no DGD or offsets, 36 LSB
+       rms, with ten dispersion values drawn uniformly within +-9,000 ps/nm
+       from the seed
+
+A sign trial run takes about 1,400 clocks and a scan about 127,500 clocks.
+On the shared machine ``cd_sign`` took 83 s, ``cd_sign_sweep`` 565 s and a
+scan 262 s, so the scan test is not in the default list.
+
+The results below are from the binary of ``make -C dv/tb build`` at seed 1
+on the small build, run with the arguments that ``make -C dv/tb run-list``
+gives. Every run that failed was judged on STATUS.CD_NEG, and the
+CD_NEG cause and MON_CD always agreed with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Failed
+     - Runs that failed
+   * - ``cd_sign``
+     - 8 of 20
+     - Every run at 1 and 12 LSB rms took the negative sign (MON_CD at
+       minus CD_PSNM). At 1 LSB rms the step took 5,308 clocks against
+       1,379 at the other levels
+   * - ``cd_sign_invert``
+     - 3 of 4
+     - +1,500, -1,500 and +2,500 ps/nm kept the programmed sign
+   * - ``cd_sign_sweep``
+     - 26 of 60
+     - Every run at 1 LSB rms, every run at 12 LSB rms but -2,300 ps/nm,
+       and +-1,600 and +1,700 ps/nm at 16 LSB rms took the negative sign
+   * - ``cd_sign_target``
+     - 11 of 20
+     - Every run at 1 and 12 LSB rms and three of four at 16 LSB rms took
+       the negative sign
+   * - ``cd_sign_target_invert``
+     - 4 of 4
+     - Every run kept the programmed sign
 
 Tracking target on the design
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2864,6 +3102,13 @@ therefore allow 2,000,000 symbols to tracking, the 15,625 clocks that the
 ``large_ladder_e`` is rung e of the bring-up ladder on the large build at
 20 dB: random SOP, a DGD of 2 T (a quarter of the reset span of 16 taps),
 5,000 ps/nm, 20 ppm and 2 GHz, with the same checks and limit.
+``large_reset`` is a cold start of the large build with every field at
+its reset value: DP-QPSK at 30 dB, random SOP, no dispersion, DGD, carrier
+or clock offset, and ADC lanes at 36 LSB rms. It uses the ladder checks
+without ``+compare``, the same limit, and allows no bit error.
+``large_tr_gain_max`` runs ``tr_gain_max`` on the large build, with all
+four shifts of TR_GAIN at 2, the largest gains that the loop rules allow
+at either build. Its wait for timing lock is the same limit.
 
 The large model is verilated without ``--build``, because Verilator stays
 resident during its own build and joins the generated C++ into four files
@@ -3823,8 +4068,9 @@ tests of ``make unit-tests JOBS=3``, then ``make coverage``. ``make test``
 hits 88 of the 96 bins. ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48``
 and ``pilot_straddle`` of the corner list ran with coverage on the same
 build and hit four more, which the report names with them. They take 46 to
-49 s each and stay out of ``make test``. The two singular bins wait for
-``sop_singular`` to reach tracking. The 64QAM bin is for
+49 s each and stay out of ``make test``. No test hits the two singular
+bins, because ``sop_singular`` holds tracking at the reset gains without
+raising the SINGULAR cause. The 64QAM bin is for
 ``ladder_a_64qam``, which passes since its case programs the recommended
 64QAM settings and has not been run with coverage. The last is the diagnostic bin of a loss with no named
 cause, which must stay empty.
@@ -3859,7 +4105,7 @@ cause, which must stay empty.
      -
    * - ``cg_cause.cp_singular.raised``
      - 0
-     - ``sop_singular`` (corners), which does not reach tracking today
+     - None. ``sop_singular`` (corners) holds tracking without a re-seed
    * - ``cg_cause.cp_slip.raised``
      - 16
      -
@@ -4066,7 +4312,7 @@ cause, which must stay empty.
      -
    * - ``cg_track_loss.cp_cause.singular``
      - 0
-     - ``sop_singular`` (corners), which does not reach tracking today
+     - None. ``sop_singular`` (corners) holds tracking without a re-seed
    * - ``cg_track_loss.cp_cause.timing``
      - 1
      -
@@ -4217,7 +4463,8 @@ Formal proofs
 ``dv/formal/jobs.txt``, four at a time, on the blocks that simulation covers
 least easily: the APB completer of the register file, the two crossing
 blocks, the acquisition sequencer, the RAM wrapper mapped to macros, the
-parallel NCO and the phase unwrap. A proof that ends in anything but a pass
+parallel NCO, the phase unwrap and the slip queue of the carrier phase
+recovery. A proof that ends in anything but a pass
 fails the target, and so does a timeout or an undecided result. The one
 exception is a counterexample of a proof listed in
 ``dv/known_failures.txt``, which is reported and described in the known
@@ -4232,7 +4479,9 @@ states the assumptions on the inputs. The concurrent form is bound from
 outside the RTL to every instance of the module in the unit tests listed
 under Bound checkers, which pass with it.
 
-Every checker sees only the ports of its module. The two-clock proofs use
+Every checker sees only the ports of its module, except
+``kb_cpr_slip_checker``, which reads the queue state of ``kb_cpr_slip_buf``
+and is connected to it by hierarchical names in the proof harness. The two-clock proofs use
 ``multiclock on`` with both clocks as free inputs, so every order of edges is
 covered, and each reset asserts at any time and is released on its own
 clock. The other proofs have one clock, and their resets assert at any
@@ -4326,11 +4575,19 @@ clock.
      - 8 clocks
      - Pass
      - 47 s
+   * - The slip queue of each polarization holds at most Q entries and never receives an event while full (carrier phase recovery chapter, Slip queue)
+     - ``kb_cpr_anchor`` and ``kb_cpr_slip_buf``, LANES = 16, reach 64, 128 and 256 symbols
+     - abc bmc3
+     - 26, 29 and 37 clocks
+     - Pass
+     - 30, 51 and 42 s
 
 The run times are from one ``make formal``, which took 269 s in all with
 four proofs at a time and the longest first, on a machine shared with other
 builds (load average about 30 on 8 cores), so they are upper bounds. The
-proofs are meant to take about five minutes on four cores in CI.
+proofs are meant to take about five minutes on four cores in CI. The slip
+queue tasks were run on their own with ``sby``, six at a time, and are not
+in that figure.
 
 Harness assumptions
 ^^^^^^^^^^^^^^^^^^^
@@ -4378,6 +4635,13 @@ Harness assumptions
 - Unwrap. One angle count per task (8, 9 and 32), and only the slots that
   count uses. The front end holds real words from its first valid one until
   reset. The enable is sampled with the words (see the known issues).
+- Slip queue. The assumptions and the shortened reach are given in the
+  carrier phase recovery chapter (Slip queue). The reset is asserted only in
+  the first clock, because a later reset returns the design to its reset
+  state with an arbitrary buffer, which the first one already covers. A
+  counterexample of this harness ends in an error of the witness conversion
+  (``yosys-witness``) instead of a failure, which fails ``make formal`` all
+  the same.
 
 Bound checkers
 ^^^^^^^^^^^^^^
@@ -4412,6 +4676,9 @@ Bound checkers
    * - ``kb_cpr_unwrap_chk``
      - ``kb_cpr_unwrap``
      - ``cpr_bps``, ``cpr_slip``
+   * - ``kb_cpr_slip_checker``
+     - ``kb_cpr_slip_buf``
+     - ``cpr_bps``, ``cpr_slip``
 
 All six tests pass with the checkers bound (``make unit T=<name>``). In
 ``ctl`` the crossing checkers run on all four crossings of ``kb_ctl`` with
@@ -4431,6 +4698,11 @@ faults in ``kb_ctl_cfg``, ``kb_ctl_regs`` and ``kb_bundle_cdc``. It is
 therefore not part of ``make formal`` and is run by hand with ``sby -f
 ctl_cfg.sby path`` in ``dv/formal``. The use of the crossings in
 ``kb_ctl`` rests on the ``ctl`` test.
+
+The top-level builds of ``make -C dv/tb`` bind ``kb_cpr_slip_checker`` and
+``kb_cpr_lock_checker`` as well, so every top-level test runs the slip
+queue, the slip-buffer position and the lock-block assertions of the phase
+search.
 
 The ``ram`` test uses a 2,560-bit array, which stays in flops, so the macro
 mapping is exercised by the slip buffer of ``cpr_bps`` (one row of 28
@@ -5341,7 +5613,9 @@ learned to name the step of a timeout that returns to CMA. The model checks
        ANGLES = 32 and SWITCH_SETTLE = 32 in their cases (``make -C dv/tb
        run-list``, below).
    * - ``sop_singular``
-     - Fails as described in the known issues.
+     - Failed at MU_DD = 10 without the rate term, the reset of that round.
+       Passes at the present reset (DP-QPSK under rotation at the reset
+       gains).
    * - ``fo_edge``, ``mon_snr``, ``mon_ber``
      - Failed on the pilot Es/N0 estimate and the LLR scale. Pass since the
        demapper takes out the equalizer gain.

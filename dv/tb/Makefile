@@ -31,6 +31,9 @@ COMPARE_SRC := $(wildcard $(TB)/compare_front.cpp $(MODEL)/rx_front.cpp $(TB)/co
 PROBE_SV := $(wildcard $(ROOT)/dv/checkers/kb_rx_probe_front.sv $(ROOT)/dv/checkers/kb_rx_probe_back.sv \
 	$(ROOT)/dv/checkers/kb_ea_probe.sv $(ROOT)/dv/checkers/kb_ea_pow_probe.sv)
 
+# invariants of the slip buffer and of the lock blocks of the phase search
+CHECK_SV := $(ROOT)/dv/checkers/kb_cpr_slip_checker.sv
+
 # line, branch and functional coverage of the same runs, read by make coverage
 COVERAGE ?= 1
 ifeq ($(COVERAGE),1)
@@ -62,7 +65,8 @@ TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_
 	angles_8:ladder:angles_8 angles_32:ladder:angles_32 span_odd:ladder:span_odd \
 	phase_timeout:phase_timeout:phase_timeout timing_loss:timing_loss:timing_loss center_loss:center_loss:center_loss \
 	swap_invert:acq_qpsk:swap_invert span_8:span_dgd:span_8 span_32:span_dgd:span_32 \
-	sop_rotation:sop_rotation:track_16qam_dd
+	sop_rotation:sop_rotation:track_16qam_dd sop_qpsk_reset:sop_hold:sop_qpsk_reset \
+	cd_sign:cd_sign:cd_sign cd_sign_invert:cd_sign:cd_sign_invert
 CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladder:ladder_e \
 	ladder_f:ladder:ladder_f ladder_a_16qam:ladder:ladder_a_16qam ladder_a_64qam:ladder:ladder_a_64qam \
 	ladder_c_16qam:ladder:ladder_c_16qam ladder_c_64qam:ladder:ladder_c_64qam \
@@ -78,14 +82,17 @@ CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladde
 	mon_synth:mon_synth:mon_synth span_16:span_dgd:span_16 \
 	stab_dd_rate:ea_stable:stab_dd_rate stab_rde:ea_stable:stab_rde settle_a:ladder:settle_a \
 	ladder_k16:ladder:ladder_k16 ladder_k48:ladder:ladder_k48 slip_last_pilot:slip_last_pilot:slip_last_pilot \
-	slip_last_pilot_k256:slip_last_pilot:slip_last_pilot_k256
+	slip_last_pilot_k256:slip_last_pilot:slip_last_pilot_k256 sop_qpsk_reset_seeds:sop_hold_seeds:sop_qpsk_reset \
+	cd_sign_sweep:cd_sign:cd_sign_sweep cd_sign_target:cd_sign:cd_sign_target \
+	cd_sign_target_invert:cd_sign:cd_sign_target_invert cd_scan_acc:cd_scan_acc:cd_scan_acc
 LONG_TESTS := ladder_g:ladder:ladder_g ladder_g_16qam:ladder:ladder_g_16qam ladder_g_64qam:ladder:ladder_g_64qam \
 	acq_target:acq_target:acq_target acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256 \
 	tracking_16qam:tracking:track_16qam
 # tracking target: both sweeps and the slip run, each a single long simulation
 TRACK_TESTS := tracking_16qam_dd:tracking_sweep:track_16qam_dd tracking_16qam_rde:tracking_sweep:track_16qam_rde \
 	slips_16qam:slip_run:track_16qam_slips
-LARGE_TESTS := large_qpsk:ladder:large_qpsk large_qpsk_cd:ladder:large_qpsk_cd large_ladder_e:ladder:large_ladder_e
+LARGE_TESTS := large_qpsk:ladder:large_qpsk large_qpsk_cd:ladder:large_qpsk_cd large_ladder_e:ladder:large_ladder_e \
+	large_reset:ladder:large_reset large_tr_gain_max:tr_gain_max:large_tr_gain_max
 
 LONG_ARGS ?= +trials=20
 # superframes counted at each point of the tracking sweeps, after 16 of settling
@@ -214,7 +221,7 @@ build: $(GEN)/kb_params.h
 	@rm -f $(BIN)
 	@cd $(ROOT) && $(VERILATOR) --cc --exe --build -j $(JOBS) --assert \
 		--x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-		-Irtl/include $(COV_FLAGS) $(RTL_SRC) $(PROBE_SV) $(COV_SV) --top-module kb_rx -GSYMS_PER_CLK=$(SYMS) \
+		-Irtl/include $(COV_FLAGS) $(RTL_SRC) $(PROBE_SV) $(CHECK_SV) $(COV_SV) --top-module kb_rx -GSYMS_PER_CLK=$(SYMS) \
 		-Mdir $(OBJ) -o kb_rx_tb -CFLAGS "$(CXXFLAGS_TB)" -MAKEFLAGS "$(VL_OPT)" $(TB_SRC) \
 		>$(BUILD)/build.log 2>&1 \
 		|| echo "kb_rx build failed, see $(BUILD)/build.log"
@@ -229,7 +236,7 @@ build-large: $(GEN)/kb_params.h
 	@command -v $(LARGE_CXX) >/dev/null || { echo "kb_rx large build needs $(LARGE_CXX), which is not on PATH"; exit 1; }
 	@cd $(ROOT) && $(VERILATOR) --cc --exe --assert \
 		--x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-		-Irtl/include $(COV_FLAGS) $(RTL_SRC) $(PROBE_SV) $(COV_SV) --top-module kb_rx -GSYMS_PER_CLK=$(SYMS) \
+		-Irtl/include $(COV_FLAGS) $(RTL_SRC) $(PROBE_SV) $(CHECK_SV) $(COV_SV) --top-module kb_rx -GSYMS_PER_CLK=$(SYMS) \
 		-Mdir $(OBJ) -o kb_rx_tb -CFLAGS "$(CXXFLAGS_TB)" $(TB_SRC) \
 		>$(BUILD)/build.log 2>&1 \
 		|| { echo "kb_rx large verilation failed, see $(BUILD)/build.log"; exit 1; }
