@@ -67,7 +67,7 @@ Ports
      - in
      - 1
      - register
-     - APB clock, asynchronous to ``clk``
+     - APB clock, at most 333 MHz, asynchronous to ``clk``
    * - ``presetn``
      - in
      - 1

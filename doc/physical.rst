@@ -92,11 +92,11 @@ Constraints
    * - ``clk``
      - 2,604 ps (384 MHz)
    * - ``pclk``
-     - 10,000 ps (100 MHz), asynchronous to ``clk``
+     - 3,000 ps (333 MHz), asynchronous to ``clk``
    * - Input and output delay on core ports
      - 781.2 ps maximum, 130.2 ps minimum, relative to ``clk``
    * - Input and output delay on APB ports and ``irq``
-     - 3,000 ps maximum, 500 ps minimum, relative to ``pclk``
+     - 900 ps maximum, 150 ps minimum, relative to ``pclk``
    * - Slow corner
      - WC, ASAP7 SS libraries
    * - Fast corner
@@ -138,7 +138,7 @@ clock group is set.
 
    * - Wrapper in ``kb_ctl``
      - Bounded into ``clk`` (2,604 ps)
-     - Bounded into ``pclk`` (10,000 ps)
+     - Bounded into ``pclk`` (3,000 ps)
    * - ``u_cfg_cdc`` (``kb_bundle_cdc``, 768 bits)
      - Committed set into the shadow data register, request, crossing reset
      - Acknowledgment, crossing reset

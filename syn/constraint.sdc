@@ -1,5 +1,5 @@
 set clk_period 2604
-set pclk_period 10000
+set pclk_period 3000
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
