@@ -182,6 +182,16 @@ Features not built yet
 - The ``ctl`` unit test reads signals inside ``kb_ctl``, so the routed
   ``kb_ctl`` runs the ``regmap`` test instead, which reaches the block
   through its ports only.
+- ``kb_ctl`` has no routed layout under the present constraints, which
+  bound every crossing path and time ``pclk`` at 333 MHz. Its routed layout
+  (``make pnr PNR_BLOCKS=kb_ctl`` under 12.5 GB) was made with the former
+  constraints, whose clock group left every path between ``clk`` and
+  ``pclk`` untimed and which timed ``pclk`` at 100 MHz. With the present
+  constraints the block passed global route (physical design chapter, Small
+  build layouts) with every crossing bound met and setup met at both
+  corners, but with a hold slack of -0.5 ps at the slow corner into
+  ``u_mon.fo_low_q[11]`` under estimated parasitics, and its detailed route
+  was stopped before the first iteration.
 - ``kb_dm_llr`` has no routed layout. One lane (25,997 cells) stands for
   the block as its replicated slice. It passes global route (25,078 nets),
   and its netlists after synthesis and after global route pass the
@@ -191,6 +201,16 @@ Features not built yet
 
 Weaknesses
 ----------
+
+- The APB completer of ``kb_ctl`` forms ``pslverr`` and ``prdata``
+  combinationally from ``paddr`` and ``pwdata`` in the access phase. That
+  path limits ``pclk`` to 333 MHz (interface chapter, physical design
+  chapter, Constraints), with 46.6 ps to spare at global route at the slow
+  corner. At 500 MHz the synthesized block misses setup by 194.9 ps
+  (``make synth SYNTH_UNITS=kb_ctl:SYMS_PER_CLK=32`` with the SDC at a
+  ``pclk`` period of 2,000 ps). The top-level tests ``apb_commit_fast`` and
+  ``apb_irq_fast`` run ``pclk`` at 1,999 ps, above the stated rate, which
+  the simulation does not check.
 
 - The fixed-point accuracy target is met against the closed-loop model with
   ``--double``, which holds only the butterfly and the adaptation in double

@@ -102,6 +102,18 @@ Constraints
    * - Fast corner
      - BC, ASAP7 FF libraries
 
+The ``pclk`` period is set by the combinational paths of ``kb_ctl`` from
+its APB inputs to its outputs. The longest runs from ``paddr`` through the
+address decode and the field range checks to ``pslverr``, and the read
+multiplexer into ``prdata`` has 199 ps more slack. Each port delay takes
+30 % of the period, and the path took 995 ps after synthesis and 1,153 ps at
+global route. At 2,000 ps (500 MHz) the synthesized block misses setup by
+194.9 ps at the slow corner, and at 2,500 ps it meets by only 5.1 ps before
+any wire is placed (``make synth SYNTH_UNITS=kb_ctl:SYMS_PER_CLK=32`` with
+``SDC_FILE`` pointing at a copy of the SDC with that period). The SDC
+therefore times ``pclk`` at 3,000 ps, the rate that the interface chapter
+states.
+
 Setup and hold are both checked at both corners. The reset ports are not
 excluded. ``rst_n`` and ``presetn`` carry the same port delays as the data
 ports of their domain, so recovery and removal are checked at every flop
@@ -166,6 +178,10 @@ the flat netlist as well as one with the hierarchy kept. In a block that
 has ``pclk`` (``kb_ctl`` and ``kb_rx``), a wrapper that has no register on
 its capturing clock stops the run with an error in the SDC, so a renamed or
 missing crossing cannot leave its paths without a bound.
+
+The four handshake crossings share one crossing reset (``presetn`` and the
+core reset), so Yosys merges their crossing reset synchronizers into one
+pair per clock, and those endpoints are counted under ``u_ctrl_cdc``.
 
 ``syn/slack.tcl`` prints, at each corner, the worst bound slack and the
 number of bounded endpoints of every wrapper and capturing clock. It fails
@@ -324,13 +340,15 @@ propagated clocks and parasitics estimated from placement, and the routed
 figures use the parasitics extracted from the detailed route. The first
 detailed routes of ``kb_ctl`` and ``kb_cordic`` were started on a heavily
 loaded machine and stopped in their first iteration, with 906 to 1,955
-violations still open. ``kb_cordic``, ``kb_cmul``, the 8-point ``kb_fft``,
-``kb_ram_1r1w`` with one register file macro and ``kb_ctl`` were routed and
-meet every check of ``make pnr``. ``kb_fr_fine`` and the one-lane slice of
-``kb_dm_llr`` pass global route, but each has 25,000 to 31,000 nets, and
-their detailed routes need more memory than the 8 GB that one layout run
-may take on the shared machine (Router memory). ``kb_ctl``, of the same
-size, was routed under a limit of 12.5 GB.
+violations still open. ``kb_cordic``, ``kb_cmul``, the 8-point ``kb_fft``
+and ``kb_ram_1r1w`` with one register file macro were routed and meet every
+check of ``make pnr``. ``kb_ctl`` was routed under a limit of 12.5 GB and
+met every check under the former constraints, which set one asynchronous
+clock group between ``clk`` and ``pclk`` and timed ``pclk`` at 100 MHz.
+Under the present constraints it has reached global route. ``kb_fr_fine``
+and the one-lane slice of ``kb_dm_llr`` pass global route, but each has
+25,000 to 31,000 nets, and their detailed routes need more memory than the
+8 GB that one layout run may take on the shared machine (Router memory).
 
 .. list-table::
    :header-rows: 1
@@ -460,7 +478,7 @@ size, was routed under a limit of 12.5 GB.
      - S = 32
      - 26,758
      - 3,968
-     - global route
+     - global route, former constraints
      - 378.7
      - not reported
      - not reported
@@ -471,13 +489,24 @@ size, was routed under a limit of 12.5 GB.
      - S = 32
      - 26,758
      - 3,968
-     - routed, extracted
+     - routed, extracted, former constraints
      - 414.6
      - 54.4
      - 1,190.3
      - 17.6
      - yes
      - 0
+   * - ``kb_ctl``
+     - S = 32
+     - 28,272
+     - 4,149
+     - global route
+     - 46.6
+     - -0.5
+     - 643.7
+     - 1.5
+     - stopped
+     - not run
    * - ``kb_fr_fine``
      - S = 32
      - 27,438
@@ -510,9 +539,25 @@ stage into its saturation flag. After clock tree synthesis the hold margin
 of ``kb_cordic`` is small at the slow corner (1.0 ps), and on its extracted
 layout it is 44.2 ps.
 
-``kb_ctl`` was placed by ``make pnr PNR_BLOCKS=kb_ctl`` with 30,346
-instances and 30,288 nets at 44 % utilization (4,319 um^2) and passed
-global route without overflow. Its worst setup path at global route starts
+Under the present constraints (crossing bounds, ``pclk`` at 3,000 ps),
+``make pnr PNR_BLOCKS=kb_ctl SYN_CORES=2`` placed 33,450 instances with
+31,881 nets at 44 % utilization (4,515 um^2) and passed global route
+without overflow, in 12 minutes from the start of synthesis at a resident
+peak of 1.2 GB. The ``kb_ctl`` of that run differed from the present one only
+in the fit of the blind scan (``kb_ctl_scan``). Its detailed route was
+stopped in pin access, before the first iteration, so it has no routed
+figures. At global route every crossing bound is met, with at least
+1,595.5 ps (slow) and 1,645.3 ps (fast), both on the crossing reset from
+``presetn`` into ``clk``, and 2,433.6 ps on the data bits of
+``u_cfg_cdc``. The worst setup path runs from ``paddr[3]`` through the
+field range checks to ``pslverr`` with 46.6 ps to spare at the slow corner,
+so it takes 1,153 ps between the two port delays of 900 ps. The worst hold
+slack is -0.5 ps at the slow corner, into ``u_mon.fo_low_q[11]`` of the
+monitors, with estimated parasitics after the hold repair of global route.
+
+In its routed layout under the former constraints, ``kb_ctl`` was placed
+with 30,346 instances and 30,288 nets at 44 % utilization (4,319 um^2) and
+passed global route without overflow. Its worst setup path at global route starts
 at the ``tr_tone`` port, with the port's input delay, and ends in the
 quotient register of the blind scan (``u_seq.u_scan.fit_div_q``). The
 worst hold path is a reset synchronizer output into a crossing register at
@@ -2054,14 +2099,15 @@ row is the later run.
    * - ``kb_ctl``
      - S = 128
      - speed
-     - 19,096
-     - 2,992.5
-     - 767.6
+     - 26,955
+     - 3,985.4
+     - 271.9
      - 67.2
-     - 1,319.3
+     - 755.7
      - 30.8
-     - 44
-     - Met. The raw setup slack is -3,082.8 on ``core_rst_n``
+     - 57
+     - Met. The raw setup slack is -6,066.1 on ``core_rst_n``. The crossing
+       bounds are met with at least 2,448.2 ps (slow) and 2,535.7 ps (fast)
    * - ``kb_dm``
      - S = 128
      - speed
@@ -2297,10 +2343,11 @@ The worst data path of each run that met timing is listed below.
      - Logic between
      - Setup WC
    * - ``kb_ctl``
-     - ``cpr_slip_y`` input port
-     - ``u_mon.slips_q``
-     - Slip count add and saturation, 18 gates
-     - 767.6
+     - ``paddr[2]`` input port
+     - ``pslverr`` output port
+     - Address decode and field range checks of the APB completer, 7
+       buffers and 14 gates
+     - 271.9
    * - ``kb_ic_dc``
      - ``shift`` input port
      - ``dc_acc``
@@ -2324,13 +2371,16 @@ The worst data path of each run that met timing is listed below.
        and-or gates
      - 949.4
 
-In ``kb_ctl`` the raw setup slack is -3,082.8 ps, on the path from the
-reset synchronizer ``u_core_rst`` through one inverter driving 1,035 loads
-to the ``core_rst_n`` port. The flow buffers that net during placement,
-which is why the data figure leaves it out. The slacks of the paths that
-start at a port include its 781.2 ps of input delay.
+In ``kb_ctl`` the raw setup slack is -6,066.1 ps, on the path from the
+reset synchronizer ``u_core_rst`` through one unbuffered net of the whole
+core domain to the ``core_rst_n`` port. The flow buffers that net during
+placement, which is why the data figure leaves it out. The slacks of the
+paths that start at a port include its input delay (781.2 ps on ``clk``,
+900 ps on ``pclk``). The worst ``clk`` path of ``kb_ctl`` has 412.1 ps,
+into the tone sum of the sequencer (``u_seq.tone_sum_q``).
 
-``kb_ctl`` was run after the latest change to ``kb_ctl_regs``. The runs of
+``kb_ctl`` was run on the present tree, with the crossing bounds and
+``pclk`` at 3,000 ps. The runs of
 ``kb_ic`` and ``kb_ic_pol`` predate the change of ``kb_ic_pol`` that keeps
 more fraction bits in the conditioner loop registers.
 
@@ -2480,10 +2530,12 @@ Blocks not run
      - Not run. The first three each contain 512-point transforms, and the
        64-point transform alone did not finish. ``kb_ic``, ``kb_tr`` and
        ``kb_fs``, which are smaller, reached the memory limit.
-   * - Layouts of ``kb_ctl``, ``kb_fr_fine`` and the one-lane slice of
-       ``kb_dm_llr``
+   * - Layouts of ``kb_fr_fine`` and the one-lane slice of ``kb_dm_llr``
      - Not routed. The detailed route of a block of 25,000 to 31,000 nets
        needs more than the 8 GB of one layout run (Router memory).
+   * - Layout of ``kb_ctl`` under the present constraints
+     - Not routed. The run reached global route and its detailed route was
+       stopped in pin access (Small build layouts).
    * - Own logic of ``kb_fr``, ``kb_ic``, ``kb_cd`` and ``kb_eq``, the
        second butterfly stage at 512 points, the own logic of ``kb_eq_ifft``
        after its fix, and ``kb_tr_detector`` and ``kb_tr_farrow`` under
