@@ -64,6 +64,15 @@ entry says otherwise.
        closed-loop model (``make -C dv/model run CASES=sop_qpsk_reset
        SEEDS=1,2,3,4``) also loses tracking in every run, so DD at the reset
        step without the rate term does not follow the rotation at 12 dB.
+   * - ``track_loss``
+     - Fails on the bound slip checker of the phase search
+       (``make -C dv/tb run``). In its last phase SF_WORDS is committed
+       one word long and PHERR_BOUND at 65,535, so the chain stays in
+       tracking on mistagged pilots until the frame lock falls. In that
+       time ``queue_has_room_x`` and ``queue_has_room_y`` fail 17 times
+       from clock 19,273 (seed 1), so the slip queue folds entries, which
+       the carrier phase recovery chapter says never happens. Every phase
+       of the test still raises LOSS and reaches tracking again.
    * - ``cd_scan``
      - Blind scan at 12,000, -12,000, 0, 4,400 and -7,300 ps/nm
        (``make -C dv/tb corners``). Every value reaches tracking and decodes
