@@ -98,8 +98,16 @@ Each lane carries 2S samples per word. Sample j of lane ``adc_xi`` is
 every clock once ``adc_valid`` has first been seen high after the core leaves
 reset and acquisition has been enabled. A clock without ``adc_valid`` after
 that is an input underrun: the word is lost, the ``UNDERRUN`` cause is
-raised, LLR output stops and acquisition restarts. Words presented while the
-core is in reset or while ``CTRL.ENABLE`` is low are discarded.
+raised, LLR output stops and acquisition restarts. With ``adc_valid`` low in
+clock n, the sequencer leaves tracking at the end of clock n + 1, the last
+``llr_valid`` can come in clock n + 3, and no word follows until tracking is
+entered again. Words presented while the core is in reset or while
+``CTRL.ENABLE`` is low are discarded.
+
+Both polarizations may be spectrally inverted at the front end. One
+polarization inverted alone is supported only when it was inverted at the
+transmitter, ahead of the carrier offset. One inverted alone at the receiver
+front end is not supported.
 
 Sampling-clock control word
 ---------------------------
@@ -246,7 +254,11 @@ checked on the staging registers when COMMIT is written:
    * - NU = 0, or TRACK_RDE = 1, or MU_DD >= 8 and NU >= MU_DD + 7 (BUILD.SYMS = 32) or MU_DD + 8 (BUILD.SYMS = 128)
      - With DD tracking and the rate term on, a DD step of at most 2^-8 and a rate term at most 1/128 of it (1/256 at the large build), because the DD loop is longer
 
-Each field is a shift, so the rules compare exponents. The ranges of TR_KP
+Each field is a shift, so the rules compare exponents. The timing gains
+give the same loop in samples per clock at both builds. The large build's
+``synth_word`` moves the sampling phase four times as far per LSB, so the
+timing unit applies SYN_KP, SYN_KI and their acquisition fields two bits
+lower there (timing recovery chapter, Loop filters). The ranges of TR_KP
 and SYN_KP end where the rules end: with SYN_KI at most 24, the second rule
 allows SYN_KP up to 13, and the first rule then allows TR_KP up to 17. The
 same holds for SYN_KP_ACQ and TR_KP_ACQ. A
@@ -554,13 +566,13 @@ as 2^-value, so a larger value is a smaller gain.
      -
      - NU
      - 20:16
-     - 0
+     - 15 (BUILD.SYMS = 32), 16 (BUILD.SYMS = 128)
      - 0 (rate term off), or 7 to 24
    * -
      -
      - MU_DD
      - 28:24
-     - 10
+     - 8
      - 7 to 24
    * - EQ_CONS
      - 0x124
@@ -786,7 +798,7 @@ R_s = S x 384 MHz (12.288 GBd and 49.152 GBd).
      - 0x210
      - 31:0
      - 0
-     - Carrier frequency offset removed by frequency recovery, positive for a signal that turns counter-clockwise before derotation
+     - Carrier frequency offset removed by frequency recovery: the carrier offset of the line signal, positive for a signal that turns counter-clockwise, with the same sign behind a spectrally inverted front end
    * - MON_SNR
      - 0x214
      - 15:0
@@ -840,10 +852,12 @@ R_s = S x 384 MHz (12.288 GBd and 49.152 GBd).
 
 The next table gives the unit, range, update rate and accuracy of each
 monitor. The update rate is that of the value in the core, which the
-snapshot then samples. The accuracy holds in tracking, on the small build,
-with the impairments of the monitor tests (``make -C dv/tb corners``), and
-is what those tests check. The counters count events of the clock in which
-they occur, and are exact.
+snapshot then samples. The counters count events of the clock in which
+they occur, and are exact. The accuracy of the estimated monitors holds in
+tracking, on the small build, in DP-QPSK, with a static random SOP, no laser
+linewidth, ADC lanes at 24 LSB rms and the reset values except FINE_KI = 6,
+on the links of the second table.
+
 
 .. list-table::
    :header-rows: 1
@@ -857,7 +871,7 @@ they occur, and are exact.
      - ps/nm, signed
      - -CD_MAX - 8F to +CD_MAX + 8F during a scan, otherwise -CD_MAX to +CD_MAX
      - At each dispersion trial or scan candidate, then held
-     - Exactly the value applied. After a blind scan, within C/16 (128 ps/nm at the small build, 8 ps/nm at the large build) of the channel dispersion
+     - Exactly the value applied. After a blind scan at CD_SETTLE = 64, within C/16 (128 ps/nm at the small build, 8 ps/nm at the large build) of the channel dispersion. At the reset CD_SETTLE of 8 the scatter of the result is larger by the square root of 8
    * - MON_TONE
      - as ``tr_tone``
      - 0 to 65535
@@ -868,7 +882,9 @@ they occur, and are exact.
      - -2^23 to 2^23 - 1
      - Every timing loop update
      - Mean of 256 consecutive updates (4,096 clocks) within 1 ppm of the
-       sampling-clock offset
+       word that brings the sampling rate back to twice the symbol rate,
+       which is negative for an ADC clock that runs fast, from an Es/N0 of
+       15 dB
    * - MON_FARROW
      - 2^-14 sample, signed
      - -16384 to 16384
@@ -883,7 +899,7 @@ they occur, and are exact.
      - 2^-16 of the symbol power
      - 0 to 65535
      - Every second clock, averaged over 256 pilots, or over the pilots since tracking began where fewer
-     - 10 log10(65536 / MON_SNR) within 1 dB of the Es/N0 of the link, from 8 dB to 20 dB in DP-QPSK
+     - 10 log10(65536 / MON_SNR) is the Es/N0 at the demapper input, so it includes the receiver's own loss. It lies within 1 dB of the Es/N0 of the link from 8 dB to 20 dB on the links of the second table, and further below the link where larger impairments raise that loss
    * - MON_DGD
      - T/256
      - 0 to 65535
@@ -910,6 +926,58 @@ they occur, and are exact.
      - Every clock
      - Exact
 
+.. list-table:: Links on which the monitor accuracy holds
+   :header-rows: 1
+
+   * - Monitor
+     - Es/N0
+     - Dispersion
+     - DGD
+     - Carrier offset
+     - Clock offset
+   * - MON_CD after a blind scan
+     - 15 dB
+     - -12,000 to +12,000 ps/nm, upright or inverted front end
+     - 1 T
+     - +0.5 GHz
+     - 0
+   * - MON_SYNTH
+     - 15 dB
+     - 2,000 ps/nm
+     - 1 T
+     - +0.5 GHz
+     - -50 to +50 ppm
+   * - MON_FO
+     - 15 dB
+     - 2,000 ps/nm
+     - 1 T
+     - -2.5 to +2.5 GHz, and +1.25 GHz behind an inverted front end
+     - 0
+   * - MON_SNR
+     - 8 to 20 dB
+     - 2,000 ps/nm
+     - 1 T
+     - +0.5 GHz
+     - 0
+   * - MON_DGD, span 16
+     - 15 dB
+     - 2,000 ps/nm
+     - 0, 1 T and 2 T
+     - +0.5 GHz
+     - 0
+   * - MON_DGD, spans 8, 16 and 32
+     - 30 dB
+     - 5,000 ps/nm
+     - A quarter of the span
+     - 0
+     - 0
+   * - MON_PILOT_ERR, MON_PILOT_CNT
+     - 8 to 10 dB
+     - 2,000 ps/nm
+     - 1 T
+     - +0.5 GHz
+     - 0
+
 MON_FO is ``floor(f x 3000 / 2^(25 - log2 S))`` for the frequency word f of
 frequency recovery, which already holds the coarse estimate, so one unit of
 f is R_s / 2^32 and the result has a resolution of 1 kHz.
@@ -919,51 +987,6 @@ stop together when either would pass all ones, so their ratio remains the
 pre-FEC bit error ratio of the pilots. The three slip counters count every
 slip, so a clock with a slip on both polarizations adds 2 to MON_SLIPS and
 1 to each of MON_SLIPS_X and MON_SLIPS_Y.
-
-Recommended tracking settings
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-The reset values suit DP-QPSK. DP-16QAM and DP-64QAM need larger steps to
-settle within the acquisition, and DP-16QAM needs the rate term to follow
-SOP rotation at 1 Mrad/s. The fields below are programmed with FORMAT and
-every other field is left at its reset value.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Format
-     - TRACK_RDE
-     - MU
-     - MU_DD
-     - NU
-   * - DP-QPSK
-     - 0
-     - 7
-     - 10
-     - 0
-   * - DP-16QAM, small build
-     - 0
-     - 7
-     - 8
-     - 15
-   * - DP-16QAM, large build
-     - 0
-     - 7
-     - 8
-     - 16
-   * - DP-64QAM
-     - 0
-     - 8
-     - 8
-     - 0
-
-The DP-16QAM setting of the small build is the one at which the tracking
-target is judged (verification chapter). The large build cannot take NU =
-15 at MU_DD = 8 (loop rules above), and its setting has not been measured
-under rotation. RDE tracking is not recommended for DP-16QAM, because no
-setting was found that holds tracking on both a rotating and a static link.
-The DP-64QAM setting is the one that the QAM ladder cases program, and
-those cases do not yet pass (known issues).
 
 Configuration commit
 --------------------
@@ -1045,6 +1068,14 @@ configuration. The sequencer states, read in STATUS.SEQ, are:
      - Tracking
      - A loss of lock
 
+In this section ``cd_ready`` is the flag that the sequencer sees. It is high
+when the dispersion coefficients for the value in use are in place and the
+input conditioner has left its AGC gear (input conditioner chapter, AGC
+gear). After CTRL.ENABLE is set or a core reset ends, the gear ends 270
+clocks (small build) or 271 clocks (large build) after the first ADC word
+taken in state 2, so no trial and no scan candidate counts a clock before
+then. The gear does not run again on a restart to state 2.
+
 Each dispersion trial ends in the first clock in which ``cd_ready`` is high
 and has been high for the CD_SETTLE x 64 clocks before it. Its tone T is the
 sum of ``tr_tone`` over the last CD_SETTLE x 32 of those clocks, and it
@@ -1066,7 +1097,9 @@ When a commit lowers the TO of the running step so that TO x 64 is at most
 the time already spent, the step times out in the next clock.
 A timeout raises the TIMEOUT cause and restarts the sequence, in state 5 or
 in state 2 as described below (Return to CMA). When a step completes in the clock in which its timeout expires,
-it completes and no timeout is raised. Entering tracking raises the LOCK cause, and LLR words are
+it completes and no timeout is raised. The end of the first dispersion trial
+does not complete the dispersion step, so a first trial that ends in the
+clock in which the step expires times out. Entering tracking raises the LOCK cause, and LLR words are
 sent only in tracking.
 
 The reset timeouts only detect a hung step. The time budget of each step
@@ -1133,7 +1166,9 @@ It drives a series of candidates onto the dispersion unit in place of
 CD_PSNM, with the sign fixed to positive, and sums ``tr_tone`` for each
 one over the second half of the settle time of the sign trials. The coarse pass covers the whole range of the build in steps of C
 ps/nm. The fine pass then measures 17 candidates in steps of F ps/nm around
-the best coarse candidate, and the peak is found by a fit to the fine sums.
+the best coarse candidate, moved towards the peak by up to two fine steps,
+and the peak is found by a fit to the fine sums less the smallest coarse
+sum.
 
 .. list-table::
    :header-rows: 1
@@ -1156,8 +1191,8 @@ the best coarse candidate, and the peak is found by a fit to the fine sums.
 
 Coarse candidate k is ``k x C`` for k from ``-ceil(CD_MAX/C)`` to
 ``ceil(CD_MAX/C)``, limited to plus or minus CD_MAX, measured in that order.
-Fine candidate j is ``c + j x F`` for j from -8 to 8, where c is the best
-coarse candidate. Near a range end the fine candidates run past CD_MAX by
+Fine candidate j is ``c + j x F`` for j from -8 to 8, where c is the fine
+centre given below. Near a range end the fine candidates run past CD_MAX by
 up to 8F, and MON_CD shows them as they are.
 
 Counting from the first clock of a candidate, the clocks in which
@@ -1168,23 +1203,33 @@ is the clock in which the count reaches 64 x CD_SETTLE, and the next
 candidate is presented in the clock after it, so candidate i takes
 ``R_i + 64 x CD_SETTLE + 1`` clocks, where R_i is the number of clocks from
 its first clock to the first clock of ``cd_ready`` high (0 when the value
-did not change). Four further clocks lie between the last coarse sample and
+did not change). Six further clocks lie between the last coarse sample and
 the first fine candidate.
 
-Each sum is converted to ``L = 256 p + m + floor(11 m (256 - m) / 2^13) +
-floor((A |v| + B floor(v^2 / 2^12)) / 2^16)``, where p is the position of
+Each coarse sum, and each fine sum less the floor (0 when the sum is below
+the floor), is converted to ``L = 256 p + m + floor(11 m (256 - m) / 2^13)
++ floor((A |v| + B floor(v^2 / 2^12)) / 2^16)``, where p is the position of
 its leading one, m the 8 bits below it (bits below bit 0 read as 0, and a
-zero sum gives 0) and v the candidate value. A is 841 and B is 34 at the
-small build, and A is 3,205 and B is 774 at the large build.
-The best candidate of a pass is the first one with the largest L, and the
-best tone is the ``tr_tone`` value in the sample clock of the best fine
-candidate. With ``S1 = sum of j x L_j`` and ``S2 = sum of (j^2 - 24) x L_j``
-over the fine candidates, ``q = floor(19 x |S1| x F / (2 x -S2))``. When S2
-is negative and q is at most 5F, the result is c + q when S1 is positive or
+zero value gives 0) and v the candidate value. The floor is the smallest
+sum of the coarse pass. A is 945 and B is 39 at the small build, and A is
+3,601 and B is 869 at the large build. The best candidate of a pass is the
+first one with the largest L, and the best tone is the ``tr_tone`` value in
+the sample clock of the best fine candidate.
+
+The fine centre c is the best coarse candidate b when b is the first or
+last coarse candidate or a neighbour of one. Otherwise, with L_b the L of b,
+L- and L+ those of the coarse candidates before and after it,
+``d = L+ - L-`` and ``k = 2 L_b - L- - L+``, c is b when ``4 |d| <= k``,
+b + F x s when ``4 |d| <= 3k``, and b + 2F x s otherwise, where s is +1
+when L+ is at least L- and -1 when it is smaller.
+
+With ``S1 = sum of j x L_j`` and ``S2 = sum of (j^2 - 24) x L_j`` over the
+fine candidates, ``q = floor(19 x |S1| x F / (2 x -S2))``. When S2 is
+negative and q is at most 5F, the result is c + q when S1 is positive or
 zero and c - q when it is negative. Otherwise the result is the best fine
 candidate. The result is limited to plus or minus CD_MAX. The step ends in
 the clock log2(F) + 12 clocks after the last fine sample, so a scan lasts
-the sum over its candidates plus ``log2(F) + 16`` clocks. When the best tone reaches TONE_MIN, the result
+the sum over its candidates plus ``log2(F) + 18`` clocks. When the best tone reaches TONE_MIN, the result
 becomes the dispersion in use and the sequence goes on to timing. Otherwise
 the scan has failed and is handled as a timeout of the step. The TIMEOUT
 cause is raised and the sequence restarts.
@@ -1205,17 +1250,20 @@ to its end:
      - Time at 384 MHz and CD_SETTLE = 64
    * - Small
      - 30
-     - 19,795 to 20,155
-     - 127,315 to 127,675
+     - 19,797 to 20,157
+     - 127,317 to 127,677
      - 332 us
    * - Large
      - 98
-     - 102,235 to 103,411
-     - 453,467 to 454,643
+     - 102,237 to 103,413
+     - 453,469 to 454,645
      - 1.18 ms
 
 The shortest duration at CD_SETTLE = 8 is measured at both builds by
-``make unit T=ctl_scan``.
+``make unit T=ctl_scan``. A scan that starts after CTRL.ENABLE is set or a
+core reset ends waits for the AGC gear in its first candidate, which adds
+about 112 to 124 clocks at the small build and nothing at the large build,
+where ``kb_cd`` takes longer than the gear.
 
 The scan result stays in use until the sequence restarts in state 2 or ENABLE is
 cleared, and a commit that changes CD_PSNM after a scan has no effect until
@@ -1224,39 +1272,71 @@ then. STATUS.CD_NEG stays 0 and the CD_NEG cause is not raised in scan mode.
 Recommended settings
 --------------------
 
-For DP-16QAM and DP-64QAM the host programs the fields below before the
-commit that starts acquisition. The runs behind the 64QAM rows are given in
-the verification chapter (SNR loss of DP-64QAM at 30 dB).
+The reset values are the DP-QPSK setting. For DP-16QAM and DP-64QAM the
+host programs the fields below with FORMAT, before the commit that starts
+acquisition.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 26 10 50
+   :widths: 12 9 7 7 12 10 9 10 24
 
    * - Format
-     - Field
-     - Value
-     - Reason
-   * - 16QAM, 64QAM
-     - EQ.MU, EQ.MU_DD
-     - 8, 8
-     - At the reset steps the equalizer has not settled for these formats
-       when tracking starts
-   * - 64QAM
-     - CPR.ANGLES
+     - TRACK_RDE
+     - MU
+     - MU_DD
+     - NU
+     - CMA_CONV
+     - ANGLES
+     - SWITCH_SETTLE
+     - Measured by
+   * - DP-QPSK
+     - 0
+     - 7
+     - 8
+     - 15 (16 at the large build)
+     - 32768
+     - 16
+     - 4
+     - ``sop_singular`` and the reset-value tests
+   * - DP-16QAM
+     - 0
+     - 7
+     - 8
+     - 15 (16 at the large build)
+     - 40960
+     - 16
+     - 4
+     - Tracking target (verification chapter)
+   * - DP-64QAM
+     - 0
+     - 8
+     - 8
+     - 0
+     - 32768
      - 32
-     - With 16 angles the search leaves a phase error of up to 2.8
-       degrees, which takes a third of the margin of the outer points
-   * - 64QAM
-     - SETTLE.SWITCH_SETTLE
      - 32
-     - 2,048 clocks of DD in the switch step, so that the LLR output
-       starts on a settled equalizer
+     - ``ladder_a_64qam``, ``ladder_c_64qam`` (verification chapter, SNR
+       loss of DP-64QAM at 30 dB)
 
-SWITCH_SETTLE = 32 lengthens every acquisition by 1,792 clocks (57,344
-symbols at the small build). The step budgets of the control chapter then
-sum to 15,744 clocks at the default superframe, more than the 15,625 clocks
-of the acquisition target, so the target is claimed at the reset
+NU is the smallest value that the DD rule allows at MU_DD = 8 (loop rules
+above). With the rate term DD follows SOP rotation at 1 Mrad/s, and the
+same gains serve DP-QPSK and DP-16QAM. The large build has not been
+measured under rotation in either format. The runs behind the table also
+program FINE_KI = 6, as the top-level cases do (known issues).
+
+DP-64QAM needs the larger CMA step, because at MU = 7 the equalizer has not
+settled for this format when tracking starts. With 16 angles the phase
+search leaves a phase error of up to 2.8 degrees, which takes a third of
+the margin of the outer points. SWITCH_SETTLE = 32 gives 2,048 clocks of DD
+in the switch step, so that the LLR output starts on a settled equalizer.
+It lengthens every acquisition by 1,792 clocks (57,344 symbols at the small
+build), and the step budgets of the control chapter then sum to 15,744
+clocks at the default superframe, more than the 15,625 clocks of the
+acquisition target. The target is therefore claimed at the reset
 SWITCH_SETTLE only.
+
+RDE tracking is not recommended for DP-16QAM, because no setting was found
+that holds tracking on both a rotating and a static link.
 
 Interrupt
 ---------
@@ -1357,8 +1437,8 @@ is correct.
 When the core leaves reset the register side sends the committed set again
 without a write from software (COMMIT_BUSY is set meanwhile) and the core
 promotes it at once, since the frame is not locked. The sequencer waits in
-state 1 until then. A commit written during the core reset is accepted and
-sent when the core leaves reset.
+state 1 until then. The re-sent set raises no COMMIT cause. A commit written
+during the core reset is accepted and sent when the core leaves reset.
 
 A register-side reset alone:
 

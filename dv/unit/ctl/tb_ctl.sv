@@ -351,8 +351,8 @@ module tb_ctl #(
     add(R_TR_GAIN, 24, 5, 2, 24, 2);
     add(R_EQ, 0, 6, 8, 32, 16);
     add(R_EQ, 8, 5, 7, 24, 7);
-    add(R_EQ, 16, 5, 7, 24, 0, 0, 1);
-    add(R_EQ, 24, 5, 7, 24, 10);
+    add(R_EQ, 16, 5, 7, 24, (S > 32) ? 16 : 15, 0, 1);
+    add(R_EQ, 24, 5, 7, 24, 8);
     add(R_EQ_CONS, 0, 8, 1, 255, 16);
     add(R_EQ_CONS, 8, 8, 1, 255, 4);
     add(R_EQ_CONS, 16, 16, 0, 65535, 32768);
@@ -952,7 +952,8 @@ module tb_ctl #(
       restart = 1;
       mev_timeout = 1;
       scan_failures++;
-    end else if (done) begin
+    end else if (done && !(timeout && ms == ST_CD_POS && !m_scan_mode)) begin
+      // the first sign trial ends half the step, so it cannot complete it
       case (ms)
         ST_CD_POS: nxt = m_scan_mode ? ST_TIMING : ST_CD_NEG;
         ST_CD_NEG: nxt = decided ? ST_TIMING : ST_CD_POS;
