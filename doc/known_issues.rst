@@ -44,27 +44,6 @@ entry says otherwise.
    * - ``dd_loop``
      - The DD loop measures 67 clocks against the budget of 46 (see missed
        targets).
-   * - ``sop_qpsk_reset``, ``sop_qpsk_reset_seeds``
-     - DP-QPSK under 1 Mrad/s SOP rotation at the reset setting, which the
-       interface chapter gives for DP-QPSK (``make -C dv/tb run`` and
-       ``corners``). At seeds 1 to 4 the chain reaches tracking after
-       214,464 to 253,056 symbols with MU = 7, MU_DD = 10 and NU = 0, and
-       leaves it 410 to 2,018 clocks later, after 3 to 14 superframes, with
-       the LOSS and SLIP causes set and the sequencer back in CMA (STATUS
-       0x00104254 or 0x00100254). The BER up to the loss is 1.2e-2 to
-       4.9e-2 against a bound of 1.94e-4. No checker assertion fired. The
-       closed-loop model (``make -C dv/model run CASES=sop_qpsk_reset
-       SEEDS=1,2,3,4``) also loses tracking in every run, so DD at the reset
-       step without the rate term does not follow the rotation at 12 dB.
-   * - ``track_loss``
-     - Fails on the bound slip checker of the phase search
-       (``make -C dv/tb run``). In its last phase SF_WORDS is committed
-       one word long and PHERR_BOUND at 65,535, so the chain stays in
-       tracking on mistagged pilots until the frame lock falls. In that
-       time ``queue_has_room_x`` and ``queue_has_room_y`` fail 17 times
-       from clock 19,273 (seed 1), so the slip queue folds entries, which
-       the carrier phase recovery chapter says never happens. Every phase
-       of the test still raises LOSS and reaches tracking again.
    * - ``cd_scan``
      - Blind scan at 12,000, -12,000, 0, 4,400 and -7,300 ps/nm
        (``make -C dv/tb corners``) at CD_SETTLE = 64, checked against C/16,

@@ -2743,6 +2743,14 @@ reach the swap, inversion and span bins of the functional coverage.
        case of the design review.
      - DR-14
 
+At the reset setting (MU = 7, MU_DD = 8, NU = 15) every seed of
+``sop_qpsk_reset_seeds`` holds tracking for the 64 superframes, with no
+LOSS cause and no restart, and a BER of 6.3e-5 to 8.7e-5 (0.33 to 0.51 dB
+below the link by QPSK theory), after 235,904 to 287,392 symbols to
+tracking (``make -C dv/tb run-list``, small build). At the former
+MU_DD = 10 and NU = 0 every seed left tracking 410 to 2,018 clocks after
+entering it and went back to CMA.
+
 Monitor accuracy
 ^^^^^^^^^^^^^^^^
 
