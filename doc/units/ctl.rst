@@ -637,6 +637,18 @@ and 4 pass. A longer sum narrows the scatter as the square root of
 CD_SETTLE. The noise model at the large build is the one measured at the
 small build.
 
+The loss term of the fit is 0.89 of the block loss of the signal, a scale
+fitted to the fine-pass tones of the top-level testbench at 15 dB and 24 LSB
+rms, where it stands for the part of the tone that the compensation does not
+lower. That part changes with the Es/N0 and the ADC level, so on other links
+the fit is biased, and the 17-point fit around a coarse candidate up to C/2
+from the peak adds to the bias. The interface chapter therefore states the
+accuracy only on the links of the monitor table. A fit that took the
+smallest coarse sum off every fine sum as the floor did better on a tone
+model with a constant floor, but moved the top-level results at the range
+ends further from the channel (up to 430 ps/nm), because ``tr_tone`` is a
+magnitude whose floor shrinks as the signal grows. It was withdrawn.
+
 Top-level results
 ^^^^^^^^^^^^^^^^^
 
