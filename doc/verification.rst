@@ -2760,7 +2760,9 @@ chapter gives for MON_CD after a blind scan.
 
 A sign trial run takes about 1,400 clocks and a scan about 127,500 clocks.
 On the shared machine ``cd_sign`` took 83 s, ``cd_sign_sweep`` 565 s and a
-scan 262 s, so the scan test is not in the default list.
+scan 262 s, so the scan test is not in the default list. ``EXTRA=+draw=N``
+runs draw N of ``cd_scan_acc`` alone, with the value that it takes in the
+full run, so that the draws can be split over several simulations.
 
 The results below are from the binary of ``make -C dv/tb build`` at seed 1
 on the small build, run with the arguments that ``make -C dv/tb run-list``

@@ -2058,15 +2058,23 @@ static int cd_scan_acc(int argc, char** argv, const Options& opt) {
   const uint64_t budget = candidates * (ready + 64 * uint64_t(settle) + 1) + 4096;
   std::mt19937_64 draw(opt.seed);
   std::uniform_real_distribution<double> u(-1, 1);
+  std::vector<double> values;
+  for (int t = 0; t < base.draws; t++) values.push_back(std::round(base.cd_draw_psnm * u(draw)));
+
+  // +draw=N runs draw N alone, so that the draws can be split over several simulations
+  const std::string only = plusarg_value(argc, argv, "draw");
+  const int first = only.empty() ? 0 : std::atoi(only.c_str());
+  const int last = only.empty() ? base.draws - 1 : first;
+  if (first < 0 || last >= base.draws) throw std::runtime_error("no draw " + only);
   int failures = 0;
   double worst = 0;
   std::vector<std::string> summary;
-  for (int t = 0; t < base.draws; t++) {
+  for (int t = first; t <= last; t++) {
     Setup s = base;
     Options o = opt;
     o.seed = opt.seed + 1000 * t;
     s.channel.seed = o.seed;
-    s.channel.cd_psnm = std::round(base.cd_draw_psnm * u(draw));
+    s.channel.cd_psnm = values[t];
     draw_offsets(s, o.seed);
     const double expected = (s.channel.invert ? -1 : 1) * s.channel.cd_psnm;
     char label[96];
@@ -2104,7 +2112,7 @@ static int cd_scan_acc(int argc, char** argv, const Options& opt) {
     summary.push_back(std::string(label) + ": " + (ok ? "pass" : "FAIL") + ", " + verdict);
   }
   for (const std::string& line : summary) std::printf("point %s\n", line.c_str());
-  std::printf("%d of %d scans failed, largest error %.0f ps/nm\n", failures, base.draws, worst);
+  std::printf("%d of %d scans failed, largest error %.0f ps/nm\n", failures, last - first + 1, worst);
   std::printf("%s %s\n", failures ? "FAIL" : "PASS", opt.test.c_str());
   return failures ? 1 : 0;
 }
