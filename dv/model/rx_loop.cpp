@@ -16,15 +16,16 @@ namespace {
 
 const double kPi = 3.141592653589793;
 
-// loop delays of the small build, in clocks
+// loop delays of the small build, in clocks, but for the timing loop and cd_ready, which follow the build
 const int kTimingDelay = 30;
+const int kTimingDelayLarge = 35;
 const int kBlindDelay = 32;
 const int kDdDelay = 67;
 const int kDecisionReturn = 39;
 const int kSynthLag = 64;
 const int kSynthPeriod = 16;
-// change of the dispersion value to cd_ready, N + L_c + 5 clocks at S = 32
-const int kCdReady = 158;
+// change of the dispersion value to cd_ready, at most N + 30 clocks with a generation to drain
+const int kCdReady = 30;
 const int kSeedHold = 63;
 const int kPassClocks = 2 * 13 + 12 + 1;
 const int kEntryBlocks = 2048;
@@ -37,7 +38,7 @@ const std::pair<const char*, int64_t> kFields[] = {
     {"SF_WORDS", 128},    {"TRAIN_WORDS", 4},   {"FS_MISS", 3},      {"FS_HITS", 2},        {"FS_THRESH", 128},
     {"SKEW_INT_XI", 0},   {"SKEW_INT_XQ", 0},   {"SKEW_INT_YI", 0},  {"SKEW_INT_YQ", 0},    {"DC_SHIFT", 10},
     {"AGC_SHIFT", 10},    {"GS_SHIFT", 10},     {"TR_KP", 2},        {"TR_KI", 24},         {"SYN_KP", 2},
-    {"SYN_KI", 2},        {"EQ_TAPS", 16},      {"MU", 7},           {"NU", 0},             {"MU_DD", 10},
+    {"SYN_KI", 2},        {"EQ_TAPS", 16},      {"MU", 7},           {"MU_DD", 8},
     {"CONS_PERIOD", 16},  {"SING_COUNT", 4},    {"CMA_CONV", 32768}, {"FINE_KP", 4},        {"FINE_KI", 8},
     {"COARSE_AVG", 1},    {"LONG_LAG", 16},     {"ANGLES", 16},      {"BPS_WIN", 32},       {"SLIP_M", 4},
     {"PHERR_BOUND", 8192}, {"PHERR_COUNT", 16}, {"TONE_MIN", 256},   {"CD_SETTLE", 8},      {"SWITCH_SETTLE", 4},
@@ -269,6 +270,10 @@ Receiver::Receiver(const LoopSetup& setup, uint64_t seed)
       phase_(syms_),
       demapper_(syms_) {
   for (auto& lane : lane_data_) lane.assign(2 * syms_, 0);
+  timing_delay_ = syms_ == 128 ? kTimingDelayLarge : kTimingDelay;
+  // the synthesizer word moves the phase by 2S x 2^-32 sample per clock, so the outer loop shifts by log2(S / 32) more
+  synth_shift_ = syms_ == 128 ? 2 : 0;
+  if (setup_.variants.agc_gear >= 0) conditioner_.set_gear(setup_.variants.agc_gear);
   timing_.set_normalization(front::TimingLoop::Normalization(setup_.variants.tr_norm));
   // the back-end model has its decisions two clocks after the equalizer word
   if (setup_.dd_delay < kDdDelay - kDecisionReturn + 2 || setup_.dd_delay > 96)
@@ -280,6 +285,7 @@ Receiver::Receiver(const LoopSetup& setup, uint64_t seed)
 
   // the programmed values and the case's fields, as the harness writes them
   for (const auto& f : kFields) setup_.fields.emplace(f.first, f.second);
+  setup_.fields.emplace("NU", syms_ > 32 ? 16 : 15);
   setup_.fields["FORMAT"] = setup.frame.format;
   setup_.fields["SF_WORDS"] = setup.frame.sf_words;
   setup_.fields["TRAIN_WORDS"] = setup.frame.train_words;
@@ -339,6 +345,7 @@ void Receiver::enter(int state) {
   settle_ = 0;
   tone_sum_ = 0;
   tone_min_sum_ = 0;
+  trial_power_[0] = trial_power_[1] = 0;
   if (state == SEQ_CMA) {
     result_.cma_starts.push_back(measure());
     seed_equalizer();
@@ -393,15 +400,25 @@ void Receiver::sequencer() {
   switch (state_) {
     case SEQ_CD_POS:
     case SEQ_CD_NEG: {
+      // the trials count only clocks with the coefficients in place and the conditioner out of its agc gear
       const int64_t settle = 64 * field("CD_SETTLE");
-      settle_ = cd_ready_ ? settle_ + 1 : 0;
-      if (!cd_ready_) tone_sum_ = tone_min_sum_ = 0;
+      const bool ready = cd_ready_ && conditioner_.ready();
+      settle_ = ready ? settle_ + 1 : 0;
+      if (!ready) tone_sum_ = tone_min_sum_ = trial_power_[0] = trial_power_[1] = 0;
       if (settle_ > settle / 2 && settle_ <= settle) {
         tone_sum_ += double(tone);
         tone_min_sum_ += double(tone_min);
+        for (int p = 0; p < 2; p++) trial_power_[p] += ic_power_[p];
       }
       if (settle_ > settle) {
         const bool reached = tone_sum_ >= tone_min_sum_;
+        const double clocks = double(settle - settle / 2);
+        result_.trials.push_back(TrialTone{clock_, state_ == SEQ_CD_NEG, tone_sum_, tone_min_sum_,
+                                           {trial_power_[0] / clocks, trial_power_[1] / clocks}});
+        if (verbose_)
+          std::printf("clk %lld: %s trial tone %.0f (floor %.0f), conditioner power %.4f %.4f\n", (long long)clock_,
+                      state_ == SEQ_CD_NEG ? "negative" : "programmed", tone_sum_ / clocks, tone_min_sum_ / clocks,
+                      trial_power_[0] / clocks, trial_power_[1] / clocks);
         if (state_ == SEQ_CD_POS) {
           pos_tone_ = tone_sum_ + std::floor(tone_sum_ / 8);
           pos_reached_ = reached;
@@ -665,6 +682,11 @@ void Receiver::clock_front() {
   ic.gs_shift = unsigned(field("GS_SHIFT"));
   Cvec x, y, ix, iy, sx, sy, cx, cy;
   conditioner_.word(ic, lanes, x, y);
+  for (int p = 0; p < 2; p++) {
+    double power = 0;
+    for (const Cint& v : p ? y : x) power += double(v.re * v.re + v.im * v.im);
+    ic_power_[p] = power / (double(2 * syms_) * 512.0 * 512.0);
+  }
   farrow_.word(timing_.farrow_mu(), x, y, ix, iy, nullptr);
 
   // the bank in use follows the sequencer's value after the coefficient delay
@@ -674,7 +696,7 @@ void Receiver::clock_front() {
     cd_neg_ = negative;
     cd_psnm_ = psnm;
     cd_ready_ = false;
-    cd_ready_at_ = clock_ + kCdReady;
+    cd_ready_at_ = clock_ + points_ + kCdReady;
   }
   if (!cd_ready_ && clock_ >= cd_ready_at_) {
     dispersion_.set_coefficients(cd_psnm_, cd_neg_);
@@ -742,21 +764,25 @@ void Receiver::clock_front() {
     }
   }
   timing_errors_.push_back(error);
-  if (timing_errors_.size() > 4 * kTimingDelay)
-    timing_errors_.erase(timing_errors_.begin(), timing_errors_.end() - kTimingDelay);
+  if (timing_errors_.size() > size_t(4 * timing_delay_))
+    timing_errors_.erase(timing_errors_.begin(), timing_errors_.end() - timing_delay_);
   const int64_t t = timing_.integrator();
-  if (tr_en && timing_errors_.size() >= size_t(kTimingDelay)) {
-    timing_.step(tc, timing_errors_[timing_errors_.size() - kTimingDelay]);
-    const int64_t wi_max = (int64_t(1) << 39) - 1;
+  if (tr_en && timing_errors_.size() >= size_t(timing_delay_)) {
+    timing_.step(tc, timing_errors_[timing_errors_.size() - timing_delay_]);
+    const int wi_frac = 16 + synth_shift_;
+    const int p_shift = 2 + synth_shift_;
+    const int i_shift = 12 + synth_shift_;
+    const int64_t wi_max = (int64_t(1) << (23 + wi_frac)) - 1;
     const int64_t word_max = (int64_t(1) << 23) - 1;
 
     // the proportional term lost or gained at the gain shift goes into the integrator, so the word has no step
     if ((acq_fields || setup_.variants.acq_syn_kp >= 0) && synth_kp_ >= 0 && unsigned(synth_kp_) != tc.syn_kp)
-      synth_wi_ += ((t >> (synth_kp_ + 2)) - (t >> (tc.syn_kp + 2))) * 65536;
+      synth_wi_ += ((t >> (synth_kp_ + p_shift)) - (t >> (tc.syn_kp + p_shift))) * (int64_t(1) << wi_frac);
     synth_kp_ = int(tc.syn_kp);
 
-    synth_wi_ = std::min(std::max(synth_wi_ + ((t * 65536) >> (tc.syn_ki + 12)), -wi_max - 1), wi_max);
-    const int64_t w = std::min(std::max((t >> (tc.syn_kp + 2)) + (synth_wi_ >> 16), -word_max - 1), word_max);
+    synth_wi_ = std::min(std::max(synth_wi_ + ((t << wi_frac) >> (tc.syn_ki + i_shift)), -wi_max - 1), wi_max);
+    const int64_t w =
+        std::min(std::max((t >> (tc.syn_kp + p_shift)) + (synth_wi_ >> wi_frac), -word_max - 1), word_max);
     if (++synth_period_ == kSynthPeriod) {
       synth_period_ = 0;
       synth_word_ = w;

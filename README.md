@@ -145,6 +145,8 @@ unless stated.
 | Span constraint pass against the model | taps outside the span at most 2.7e-4, inside within 3.9e-4 | `make unit T=ea_cons` |
 | Equalizer update loop delay, CMA and RDE | 32 clocks (budget 40) | `make unit T=ea_ctl` |
 | Timing acquisition with a plant model, 20 and plus or minus 100 ppm | lock in 1,250 to 9,000 clocks, mean delay below 0.002 sample | `make unit T=tr_loop` |
+| Timing acquisition with a plant model, large build, 0 and plus or minus 20 ppm at the reset gains, 20 ppm at the largest tracking and acquisition gains | lock in 1,481 to 6,245 clocks, mean absolute delay at most 0.0002 sample, word within 1 LSB of the offset. Plus and minus 25 ppm do not pull in (fails) | `make unit T=tr_loop_large`, `make unit T=tr_pull_large` |
+| Timing step of the large build in the closed-loop model, 30 dB, no offset, 8 seeds | 8 of 8 track, timing step 1,296 clocks median and 1,307 worst, at the reset gains and at the largest gains | `make -C dv/model run CASES=large_tr_acq SEEDS=1-8 ARGS="--syms 128 --quiet"`, the same with `--field TR_KI=2 --field SYN_KI=2 --field SYN_KI_ACQ=1` |
 | Timing acquisition with noisy spectra, 9 and 7.3 dB | lock in 1,490 to 1,800 clocks | `make unit T=tr_noise` |
 | Coarse-to-fine frequency hand-over, 66 QPSK and 20 16QAM trials up to the coarse range edge | no alias lock | `make unit T=fr_acq` |
 | NCO lane phases over 3,000 clocks of random frequency words | bit-exact | `make unit T=fr_nco` |
@@ -166,6 +168,7 @@ unless stated.
 | Cold start on the 14 dB link, then a core reset and a register reset | tracking, no bit error | `make -C dv/tb run` (`reset_core`, `reset_reg`) |
 | Injected slips on X, on Y and on both in one clock | counted exactly, corrected from the next pilot | `make -C dv/tb corners` (`mon_slips`) |
 | Rung (a) with RDE tracking, and at the largest DD step | tracking, no bit error | `make -C dv/tb run` (`track_rde`, `gain_max`) |
+| DP-QPSK at 12 dB, SOP turning at 1 Mrad/s through the singular point, 2,000 ps/nm, 1 T DGD, 0.5 GHz, reset values | design: tracking after 240,192 symbols, BER 7.3e-5 over 8 superframes against a bound of 1.9e-4 (theory 3.4e-5), every lock held. Closed-loop model, seeds 1 to 8 at FINE_KI = 8 over 24 superframes: 8 of 8 hold tracking, BER 7.4e-5 (fixed point) and 7.1e-5 (double precision); 0 of 4 at the former MU_DD = 10 without the rate term | `make -C dv/tb corners` (`sop_singular`), `make -C dv/model run CASES=sop_singular SEEDS=1-8 ARGS="--quiet --frames 24 --field FINE_KI=8"` |
 | Pilots on lanes other than 0 (K = 16 and 48), and a slip two symbols after the last pilot at K = 32 and 256 | pass | `make -C dv/tb corners` (`ladder_k16`, `ladder_k48`, `slip_last_pilot`, `slip_last_pilot_k256`) |
 | CMA then RDE, and CMA then DD with the rate term, at their largest gains | stable, pilot SNR 25.4 and 25.0 dB | `make -C dv/tb corners` (`stab_rde`, `stab_dd_rate`) |
 | Equalizer and phase recovery output SNR on the clean 30 dB link, in tracking | 27.1 and 26.6 dB (X), 27.7 and 27.1 dB (Y) | `make -C dv/tb run-list LIST=snr_floor:snr_floor:snr_a` |
@@ -174,7 +177,7 @@ unless stated.
 | Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
 | DD equalizer loop delay, small build | 67 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
 | Fixed-point accuracy, Es/N0 at BER 1e-2 of the design less that of the closed-loop model in double precision (equalizer and adaptation), same links, cold start at each of four points, 8 seeds (12 in 64QAM), 95 % intervals | -0.006 +- 0.015 dB (QPSK), -0.009 +- 0.012 dB (16QAM), -0.007 +- 0.044 dB (64QAM), target 0.2 dB. The model needs 0.25, 0.36 and 0.83 dB more than theory, and +0.10, -0.10 and +0.15 dB more than the NumPy receiver of the design's algorithms | `make -C dv/tb awgn` |
-| DP-16QAM tracking penalty in the closed-loop model, 1 Mrad/s and 500 kHz, against the static link at the same gains, seeds 1 to 8, 77 clocks | DD at the recommended MU_DD = 8 and NU = 15: 0.36 +- 0.06 dB in fixed point, 0.35 +- 0.06 dB in double precision (target 0.5 dB, met in the model; 0.68 dB against the static link at the reset gains); RDE: no setting holds tracking on both links (missed) | `make -C dv/model run CASES=track_16qam_dd SEEDS=1-8 ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9 --field MU_DD=8 --field NU=15"`, with and without `--static` |
+| DP-16QAM tracking penalty in the closed-loop model, 1 Mrad/s and 500 kHz, against the static link at the same gains, seeds 1 to 8, 77 clocks | DD at the recommended MU_DD = 8 and NU = 15: 0.36 +- 0.06 dB in fixed point, 0.35 +- 0.06 dB in double precision (target 0.5 dB, met in the model; 0.68 dB against the static link at MU_DD = 10 without the rate term); RDE: no setting holds tracking on both links (missed) | `make -C dv/model run CASES=track_16qam_dd SEEDS=1-8 ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9 --field MU_DD=8 --field NU=15"`, with and without `--static` |
 | SOP rotation and phase noise of the channel emulator at 1 Mrad/s and 500 kHz, Jones matrix of every sample against the drawing rule | 1.000000 Mrad/s about the drawn axis, every sample within 7e-16 of the rule and turned by 2.03451e-5 rad from the one before, linewidth 500.0 and 500.9 kHz (seeds 1 and 2) | `make -C dv/tb run` (`sop_rotation`) |
 | DP-16QAM tracking penalty on the design, 1 Mrad/s and 500 kHz, against the same link static at the same gains, 12.9 to 15.9 dB, 64 superframes a point after 16 of settling | DD at the recommended MU_DD = 8 and NU = 15: static 14.474 +- 0.016 dB, rotating 14.809 +- 0.015 dB, penalty 0.335 +- 0.023 dB at 95 % (target 0.5 dB, met), every point tracking, no uncorrected slip. RDE (MU = 8, NU = 15): rotating 15.350 +- 0.018 dB, but the static link loses tracking at every point, so no penalty (fails) | `make -C dv/tb tracking` (`tracking_16qam_dd`, `tracking_16qam_rde`) |
 | Slips at the rotating crossing in DD at the recommended gains, 1 Mrad/s and 500 kHz, counted from the sent symbols | 4,001,792 symbols (977 superframes) at 14.81 dB, BER 9.6e-3: no quarter turn of the decisions against the sent symbols and no uncorrected slip, MON_SLIPS 0, every lock held. Six injected steps on the `mon_slips` link: eight turned stretches of 17 and 18 symbols, each ended within the slip buffer and counted by MON_SLIPS_X or MON_SLIPS_Y | `make -C dv/tb tracking` (`slips_16qam`) |
@@ -189,7 +192,7 @@ unless stated.
 | Layout of `kb_ctl`, small build, extracted | every net routed, no router DRC or antenna violation, setup and hold +414.6 and +54.4 ps (slow), +1,190.3 and +17.6 ps (fast), routed netlist leaves reset from X with every output known and passes the `regmap` unit test in Icarus (the `ctl` test reads signals inside the block) | `make pnr PNR_BLOCKS=kb_ctl` under a 12.5 GB limit |
 | One lane of `kb_dm_llr`, small build | global route met, 25,078 nets, setup +87.1 ps (slow), hold +47.0 ps, netlists after synthesis and after global route leave reset from X with the output known and pass the `dm_llr` unit test in Icarus on four of the 32 lanes, detailed route not run (missed) | the flow's `grt` target with the settings of `make pnr PNR_BLOCKS=kb_dm_llr:LANES=1`, then `syn/reset_x.py` and `syn/netlist_unit.py` by hand |
 | Large-build synthesis, slow corner, before placement | `kb_ctl` whole and every submodule run that finished meet 2,604 ps, among them the rewritten `kb_fs_rot` (+1,048 ps) and `kb_dm_pack` at 128 lanes (+337 ps), `kb_ea_pow` with its hierarchy kept (+849 ps), `kb_cpr_dd` (+1,237 ps) and `kb_ea_center` (+14 ps with the full input delay of its port). `kb_ic_deskew`, `kb_fs_corr`, `kb_tr_detector`, `kb_tr_farrow` and `kb_eq_fold` did not finish, and the other units have no whole-unit figure (missed) | `make synth` |
-| Cold-start acquisition at 9 dB, reset values | tracking after 218,720 symbols, BER 3.2e-3 against a bound of 6.0e-3, MON_SNR 8.77 dB, LLR scale 0.1 % from the decoder model | `make -C dv/tb run` (`acq_qpsk`) |
+| Cold-start acquisition at 9 dB, reset values | tracking after 235,872 symbols, BER 4.1e-3 against a bound of 6.0e-3, MON_SNR 8.17 dB, LLR scale 1.5 % above the decoder model (at MU_DD = 10 without the rate term: 218,720 symbols, BER 3.2e-3, MON_SNR 8.77 dB) | `make -C dv/tb run` (`acq_qpsk`) |
 | Acquisition target, 16 trials not used for tuning, reset values (reciprocal table and TR_ACQ gains) | 16 of 16 acquire, worst 356,000 and median 265,920 symbols, BER 2.4e-3 to 3.9e-3 against 6.0e-3, timing step 1,743 to 3,619 clocks against its budget of 7,488 (closed-loop model on the same trials: 16 of 16, worst 316,224, median 267,072). With 20 trials, as `long` runs it, 20 of 20, worst 356,000 and median 268,064 | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, the same with `EXTRA=+trials=20`, `make -C dv/model run CASES=acq_target` |
 | Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values (reciprocal table and TR_ACQ gains) | K = 16: 20 of 20, worst 287,392 and median 259,488 symbols, BER 1.1e-2 to 1.5e-2 against 1.9e-2. K = 256: 19 of 20 (fails), worst 291,680 and median 274,496 symbols of the passing trials, BER 1.1e-2 to 1.89e-2 against 1.91e-2. Its trial 6 locks the frequency loop about 97 MHz from the offset and does not leave the phase step | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20` |
 | Closed-loop model against the design, rungs (a) to (f), `acq_qpsk`, `ladder_g` | step lengths within 152 clocks, tracking within 5,248 symbols, no bit error on (a) to (f), BER 0.9e-3 and 1.2e-3 lower than the design at 9 dB | `make -C dv/model run`, `make -C dv/tb run-list` |
