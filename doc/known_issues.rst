@@ -94,22 +94,31 @@ entry says otherwise.
        96,000 clocks either, before or after the outer loop was scaled by
        the build.
    * - ``cd_sign``, ``cd_sign_sweep``, ``cd_sign_target``
-     - The sign trial takes the negative sign on an upright front end with
-       CD_PSNM equal to the line dispersion, raising CD_NEG and showing
-       minus CD_PSNM in MON_CD (verification chapter, Dispersion step).
-       ``cd_sign`` (``make -C dv/tb run``) fails at 1 and 12 LSB rms at
-       +-1,600 and +-2,000 ps/nm, ``cd_sign_sweep``
-       (``make -C dv/tb corners``) also at 16 LSB rms at +-1,600 and
-       +1,700 ps/nm, and ``cd_sign_target`` (``make -C dv/tb corners``, 9 dB
-       link) at 1, 12 and 16 LSB rms. 36 and 100 LSB rms keep the
-       programmed sign throughout, as does 12 LSB rms at -2,300 ps/nm.
-   * - ``cd_sign_invert``, ``cd_sign_target_invert``
-     - Behind a front end that inverts both polarizations, at 36 LSB rms,
-       the sign trial keeps the programmed sign at 1,500 and 2,500 ps/nm,
-       above the 1,000 ps/nm below which that is allowed, so the residual
-       is twice the line dispersion. ``cd_sign_invert``
-       (``make -C dv/tb run``) fails 3 of 4 runs at 20 dB and
-       ``cd_sign_target_invert`` (``make -C dv/tb corners``) 4 of 4 at 9 dB.
+     - The sign trial takes the negative sign on an upright front end at
+       100 LSB rms with CD_PSNM equal to the line dispersion, raising CD_NEG
+       and showing minus CD_PSNM in MON_CD (verification chapter, Dispersion
+       step). ``cd_sign`` (``make -C dv/tb run``) fails at all four values,
+       ``cd_sign_sweep`` (``make -C dv/tb corners``) at 8 of its 12 values
+       from 1,600 to 2,300 ps/nm, and ``cd_sign_target``
+       (``make -C dv/tb corners``, 9 dB link) at -2,000 ps/nm. Every run at
+       1 to 36 LSB rms keeps the programmed sign. The input conditioner
+       chapter covers levels up to about 128 LSB rms.
+   * - ``cd_sign_target_invert``
+     - On the 9 dB acquisition target link behind a front end that inverts
+       both polarizations, at 36 LSB rms, the sign trial keeps the
+       programmed sign at -1,500 and +2,500 ps/nm, above the 1,000 ps/nm
+       below which that is allowed, so the residual is twice the line
+       dispersion (``make -C dv/tb corners``). The same values at 20 dB
+       (``cd_sign_invert``) take the negative sign.
+   * - ``cd_scan_acc``
+     - Ten blind scans at CD_SETTLE = 64 on the link of the monitor table
+       of the interface chapter, with the dispersion drawn within
+       +-9,000 ps/nm (``make -C dv/tb corners``). Three end 155 to 199 ps/nm
+       off in tracking against the C/16 (128 ps/nm) that the interface
+       chapter gives for MON_CD after a scan at CD_SETTLE = 64, with an RMS
+       error of 117 ps/nm. The control chapter (Accuracy) gives 300 ps/nm
+       at CD_SETTLE = 64 and C/16 only at CD_SETTLE = 1000, so the two
+       chapters disagree. The test checks the interface chapter.
    * - ``tracking_16qam``
      - DP-16QAM over 4 million symbols with the rotation and the phase
        noise, judged on an effective SNR (``make -C dv/tb long``). It was
@@ -293,7 +302,8 @@ Weaknesses
   36 LSB rms kept the programmed sign at 20 dB, and 2 of 96 upright trials
   at 9 dB from 1,600 to 2,000 ps/nm at 12 and 16 LSB rms took the negative
   sign. At 128 LSB rms, where the ADC clips, the ratio of the two tones at
-  zero dispersion reached 1.46. The design has not been run on these links.
+  zero dispersion reached 1.46. On the design the ``cd_sign`` tests show
+  the failures listed above.
 - The Gram-Schmidt and DC loops of the input conditioner have no
   acquisition gear, so with I/Q imbalance or a DC offset the output power
   can still move during the sign trials. This was not measured.

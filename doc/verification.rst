@@ -2852,12 +2852,13 @@ must also show the negative trial in STATUS.SEQ, end the step with the CD_NEG
 cause equal to STATUS.CD_NEG and MON_CD equal to CD_PSNM with the chosen
 sign, and have no restart in MON_ACQ and no TIMEOUT cause.
 
-The scan test (``cd_scan_acc``) sets CD.SCAN with CD_PSNM at 3,000 ps/nm,
-which the scan must ignore, CD_SETTLE at 64 and TO_CD at 128. The scan must
-go on to the timing step without a restart, never show state 3, leave
-CD_NEG and its cause clear, and end with MON_CD within C/16 (128 ps/nm at
-the small build) of the channel dispersion, the accuracy that the interface
-chapter gives for MON_CD after a blind scan.
+The scan test (``cd_scan_acc``) runs on the link on which the interface
+chapter states the accuracy of MON_CD after a blind scan (Monitors), with
+CD.SCAN set, CD_SETTLE at 64 and FINE_KI at 6. The scan must go on to the
+timing step without a restart, never show state 3, and leave CD_NEG and its
+cause clear. The chain must then reach tracking within 500,000 symbols,
+where MON_CD must still hold the scan result and lie within C/16 (128 ps/nm
+at the small build) of the channel dispersion.
 
 .. list-table::
    :header-rows: 1
@@ -2889,20 +2890,22 @@ chapter gives for MON_CD after a blind scan.
      - ``cd_sign_invert`` on the acquisition target link
    * - ``cd_scan_acc``
      - corners
-     - Blind scan on DP-QPSK at 20 dB, random SOP, no DGD or offsets, 36 LSB
-       rms, with ten dispersion values drawn uniformly within +-9,000 ps/nm
-       from the seed
+     - Blind scan on DP-QPSK at 15 dB, static random SOP, 1 T DGD, +0.5 GHz
+       carrier offset, no clock offset, ADC lanes at 24 LSB rms, with ten
+       dispersion values drawn uniformly within +-9,000 ps/nm from the seed
 
-A sign trial run takes about 1,400 clocks and a scan about 127,500 clocks.
-On the shared machine ``cd_sign`` took 83 s, ``cd_sign_sweep`` 565 s and a
-scan 262 s, so the scan test is not in the default list. ``EXTRA=+draw=N``
-runs draw N of ``cd_scan_acc`` alone, with the value that it takes in the
-full run, so that the draws can be split over several simulations.
+A sign trial run takes about 1,500 clocks and a scan about 127,500 clocks,
+followed by about 6,500 clocks to tracking. On the shared machine
+``cd_sign`` took 84 s, ``cd_sign_sweep`` 362 s and one draw of
+``cd_scan_acc`` about 165 s, so the scan test is not in the default list.
+``EXTRA=+draw=N`` runs draw N of ``cd_scan_acc`` alone, with the value that
+it takes in the full run, so that the draws can be split over several
+simulations.
 
-The results below are from the binary of ``make -C dv/tb build`` at seed 1
-on the small build, run with the arguments that ``make -C dv/tb run-list``
-gives. Every run that failed was judged on STATUS.CD_NEG, and the
-CD_NEG cause and MON_CD always agreed with it.
+The results below are from ``make -C dv/tb run-list`` at seed 1 on the
+small build, and for ``cd_scan_acc`` from the same binary with one
+simulation per draw (``+draw``). The CD_NEG cause and MON_CD agreed with
+STATUS.CD_NEG in every run.
 
 .. list-table::
    :header-rows: 1
@@ -2912,24 +2915,29 @@ CD_NEG cause and MON_CD always agreed with it.
      - Failed
      - Runs that failed
    * - ``cd_sign``
-     - 8 of 20
-     - Every run at 1 and 12 LSB rms took the negative sign (MON_CD at
-       minus CD_PSNM). At 1 LSB rms the step took 5,308 clocks against
-       1,379 at the other levels
+     - 4 of 20
+     - Every run at 100 LSB rms took the negative sign (MON_CD at minus
+       CD_PSNM)
    * - ``cd_sign_invert``
-     - 3 of 4
-     - +1,500, -1,500 and +2,500 ps/nm kept the programmed sign
+     - 0 of 4
+     -
    * - ``cd_sign_sweep``
-     - 26 of 60
-     - Every run at 1 LSB rms, every run at 12 LSB rms but -2,300 ps/nm,
-       and +-1,600 and +1,700 ps/nm at 16 LSB rms took the negative sign
+     - 8 of 60
+     - At 100 LSB rms +-1,600, +-1,700, +-1,800, +1,900 and +2,000 ps/nm
+       took the negative sign, and -1,900, -2,000 and +-2,300 ps/nm kept
+       the programmed sign. Every run at 36 LSB rms and below kept it
    * - ``cd_sign_target``
-     - 11 of 20
-     - Every run at 1 and 12 LSB rms and three of four at 16 LSB rms took
-       the negative sign
+     - 1 of 20
+     - 100 LSB rms at -2,000 ps/nm took the negative sign
    * - ``cd_sign_target_invert``
-     - 4 of 4
-     - Every run kept the programmed sign
+     - 2 of 4
+     - -1,500 and +2,500 ps/nm kept the programmed sign
+   * - ``cd_scan_acc``
+     - 3 of 10
+     - MON_CD in tracking was 166, 155 and 199 ps/nm off at -6,545, -8,622
+       and +1,257 ps/nm. The ten errors were -8, +166, +76, +155, +37,
+       -110, +60, +119, -199 and -96 ps/nm (RMS 117 ps/nm), each the value
+       that MON_CD held at the end of the scan
 
 Tracking target on the design
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -2045,7 +2045,7 @@ static int cd_sign(int argc, char** argv, const Options& opt) {
   return failures ? 1 : 0;
 }
 
-// MON_CD at the end of a blind scan against the channel, over dispersion values drawn from the seed
+// MON_CD after a blind scan against the channel, over dispersion values drawn from the seed
 static int cd_scan_acc(int argc, char** argv, const Options& opt) {
   const Setup base = case_for(opt);
   if (!base.cd_unknown || base.draws <= 0 || base.cd_draw_psnm <= 0)
@@ -2081,7 +2081,7 @@ static int cd_scan_acc(int argc, char** argv, const Options& opt) {
     std::snprintf(label, sizeof label, "draw %d, %+.0f ps/nm", t, s.channel.cd_psnm);
     const std::string p = std::string(label) + ": ";
     Bench b(argc, argv, o, s);
-    b.sim.set_watchdog(budget + 20000);
+    b.sim.set_watchdog(budget + s.acq_symbols / KB_SYMS + 20000);
     std::string verdict;
     try {
       const CdStep step = run_cd_step(b, budget);
@@ -2089,19 +2089,34 @@ static int cd_scan_acc(int argc, char** argv, const Options& opt) {
         b.sim.error(p + "scan not ended within " + std::to_string(budget) + " clocks");
         verdict = "scan not ended";
       } else {
-        const double error = step.mon_cd - expected;
-        worst = std::max(worst, std::fabs(error));
-        char text[120];
-        std::snprintf(text, sizeof text, ", channel %.0f, error %+.0f, limit %.0f ps/nm", expected, error,
-                      kCdScanAccuracy);
-        verdict = step_text(step) + text;
+        verdict = step_text(step);
         if (step.state != SEQ_TIMING) b.sim.error(p + "the scan did not go on to timing");
         if (step.negative_trial) b.sim.error(p + "state 3 seen in scan mode");
         if ((step.status >> STATUS_CD_NEG) & 1) b.sim.error(p + "STATUS.CD_NEG set after a blind scan");
         if ((step.irq >> CAUSE_CD_NEG) & 1) b.sim.error(p + "CD_NEG cause raised in scan mode");
         if (step.restarts || ((step.irq >> CAUSE_TIMEOUT) & 1))
           b.sim.error(p + "the scan failed and restarted, MON_ACQ restarts " + std::to_string(step.restarts));
-        if (std::fabs(error) > kCdScanAccuracy) b.sim.error(p + "MON_CD outside the scan accuracy");
+
+        // the accuracy holds in tracking, where the scan result stays in use
+        int64_t taken = 0;
+        if (!b.wait_tracking(s.acq_symbols, &taken)) {
+          b.sim.error(p + "no tracking within " + std::to_string(s.acq_symbols) +
+                      " symbols after the scan, so MON_CD is not judged");
+          verdict += ", not acquired";
+        } else {
+          const int32_t tracked = int32_t(b.sim.read(REG_MON_CD));
+          const uint32_t restarts = b.sim.read(REG_MON_ACQ) >> MON_ACQ_RESTART_LSB;
+          const double error = tracked - expected;
+          worst = std::max(worst, std::fabs(error));
+          char text[160];
+          std::snprintf(text, sizeof text,
+                        ", tracking after %lld symbols with MON_CD %d, channel %.0f, error %+.0f, limit %.0f ps/nm",
+                        (long long)taken, tracked, expected, error, kCdScanAccuracy);
+          verdict += text;
+          if (tracked != step.mon_cd && restarts == 0)
+            b.sim.error(p + "MON_CD changed between the end of the scan and tracking");
+          if (std::fabs(error) > kCdScanAccuracy) b.sim.error(p + "MON_CD outside the scan accuracy");
+        }
       }
     } catch (const Watchdog&) {
       verdict = "watchdog";
