@@ -3217,7 +3217,7 @@ mutant table.
      - Mutant
      - Result
    * - ``ic``
-     - M11 (``kb_ic.v`` line 67)
+     - M11 (``kb_ic.v`` line 69)
      - Named by ``ic`` at clock 306 (a word one clock early, then every word), no other unit beyond the unmutated run
    * - ``ea``
      - M27 (``kb_ea_etx.v`` line 84)
@@ -4841,7 +4841,7 @@ table was not run at six jobs.
    "M08", "control", "``kb_ctl_seq.v`` 131", "``ctl``, ``regmap``", "Killed by ``ctl``, 92 s"
    "M09", "control", "``kb_ctl_regs.v`` 417", "``ctl``, ``regmap``", "Killed by ``ctl``, 104 s"
    "M10", "control", "``kb_ctl_regs.v`` 294", "``ctl``, ``regmap``", "Killed by ``ctl``, 212 s"
-   "M11", "control", "``kb_ic.v`` 67", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 72 s"
+   "M11", "control", "``kb_ic.v`` 69", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 72 s"
    "M12", "control", "``kb_bundle_cdc.v`` 97", "``cdc``, ``ctl``", "Killed by ``cdc``, 22 s"
    "M13", "control", "``kb_fs.v`` 214", "``fs_sync``", "Killed by ``fs_sync``, 65 s"
    "M14", "control", "``kb_fs.v`` 65", "``fs_sync``", "Killed by ``fs_sync``, 62 s"
@@ -4877,8 +4877,8 @@ table was not run at six jobs.
    "M44", "control", "``kb_tr_loop.v`` 244", "``tr_loop``", "Killed by ``tr_loop``, 106 s"
    "M45", "data", "``kb_tr_loop.v`` 142", "``tr_loop``", "Killed by ``tr_loop``, 117 s"
    "M46", "data", "``kb_tr_farrow.v`` 149", "``tr_farrow``", "Killed by ``tr_farrow``, 81 s"
-   "M47", "control", "``kb_ic.v`` 69", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 94 s"
-   "M48", "data", "``kb_ic_pol.v`` 308", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 92 s"
+   "M47", "control", "``kb_ic.v`` 71", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 94 s"
+   "M48", "data", "``kb_ic_pol.v`` 345", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 92 s"
    "M49", "data", "``kb_ic_dc.v`` 73", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 88 s"
    "M50", "control", "``kb_dm_pack.v`` 289", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
    "M51", "data", "``kb_dm_llr.v`` 85", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
