@@ -1048,8 +1048,8 @@ configuration. The sequencer states, read in STATUS.SEQ, are:
 In this section ``cd_ready`` is the flag that the sequencer sees. It is high
 when the dispersion coefficients for the value in use are in place and the
 input conditioner has left its AGC gear (input conditioner chapter, AGC
-gear). After CTRL.ENABLE is set or a core reset ends, the gear ends 270
-clocks (small build) or 271 clocks (large build) after the first ADC word
+gear). After CTRL.ENABLE is set or a core reset ends, the gear ends 271
+clocks (small build) or 272 clocks (large build) after the first ADC word
 taken in state 2, so no trial and no scan candidate counts a clock before
 then. The gear does not run again on a restart to state 2.
 
@@ -1225,7 +1225,7 @@ to its end:
 The shortest duration at CD_SETTLE = 8 is measured at both builds by
 ``make unit T=ctl_scan``. A scan that starts after CTRL.ENABLE is set or a
 core reset ends waits for the AGC gear in its first candidate, which adds
-about 112 to 124 clocks at the small build and nothing at the large build,
+about 113 to 125 clocks at the small build and nothing at the large build,
 where ``kb_cd`` takes longer than the gear.
 
 The scan result stays in use until the sequence restarts in state 2 or ENABLE is

@@ -4878,7 +4878,7 @@ table was not run at six jobs.
    "M45", "data", "``kb_tr_loop.v`` 142", "``tr_loop``", "Killed by ``tr_loop``, 117 s"
    "M46", "data", "``kb_tr_farrow.v`` 149", "``tr_farrow``", "Killed by ``tr_farrow``, 81 s"
    "M47", "control", "``kb_ic.v`` 71", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 94 s"
-   "M48", "data", "``kb_ic_pol.v`` 345", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 92 s"
+   "M48", "data", "``kb_ic_pol.v`` 360", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 92 s"
    "M49", "data", "``kb_ic_dc.v`` 73", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 88 s"
    "M50", "control", "``kb_dm_pack.v`` 289", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
    "M51", "data", "``kb_dm_llr.v`` 85", "``dm_pack``", "Killed by ``dm_pack``, 57 s"

@@ -404,7 +404,7 @@ of every attempt.
 The dispersion step takes the same time in every trial, because the
 sequencer sees ``cd_ready`` only after the input conditioner has left its AGC
 gear (input conditioner chapter, AGC gear), which ends after the
-coefficients are first in place. It lasts 1,447 clocks in each of the 16
+coefficients are first in place. It lasts 1,448 clocks in each of the 16
 trials of ``make -C dv/model run CASES=acq_target``, and its budget is that
 length rounded up. The tuning trials were not run again for it.
 

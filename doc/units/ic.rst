@@ -203,15 +203,16 @@ could not raise it for lane levels below about 20 LSB rms.
 AGC gear
 ^^^^^^^^
 
-The first 256 AGC updates after a reset or a rise of ``run`` use a faster
-shift than ``cfg_agc_shift``: 4 for updates 0 to 191 and 6 for updates 192
-to 255. A programmed shift below the gear's shift is used instead, so the
-gear never slows the loop. From update 256 on the loop runs at
-``cfg_agc_shift``. The Gram-Schmidt and DC loops have no gear.
+The first word taken after a reset or a rise of ``run`` makes no AGC
+update, because its deskew history is not specified. The next 256 AGC
+updates use a faster shift than ``cfg_agc_shift``: 4 for updates 0 to 191
+and 6 for updates 192 to 255. A programmed shift below the gear's shift is
+used instead, so the gear never slows the loop. From update 256 on the loop
+runs at ``cfg_agc_shift``. The Gram-Schmidt and DC loops have no gear.
 
 ``ic_ready`` rises in the clock after the 256th update of both
 polarizations and stays high until ``run`` falls or ``rst_n`` is asserted.
-With no word missing it is first high 270 clocks (small build) or 271 clocks
+With no word missing it is first high 271 clocks (small build) or 272 clocks
 (large build) after the clock in which the first word was taken. A missing
 word delays it by one clock.
 
@@ -236,12 +237,12 @@ CD_SETTLE = 8:
      - Over the first trial's tone window
      - Change of the product of the X and Y powers to the second window
    * - Small
-     - within 5.9 %
-     - within 4.4 %
-     - at most 2.5 %
+     - within 5.8 %
+     - within 4.2 %
+     - at most 2.7 %
    * - Large
-     - within 2.4 %
-     - within 1.7 %
+     - within 2.2 %
+     - within 1.5 %
      - at most 1.0 %
 
 Without the gear the same model gives errors up to 280 % where the gear
@@ -332,7 +333,7 @@ Verification
      - Passes, ``k`` 1.000 and -1.000, ``q`` 4.000 and 0.250, the smallest gain held 9 words, and 77 and 73 words at the upper and lower DC limits, all 224 readable words within the bound
    * - ``ic_gear``
      - Two starts from reset at the reset shifts, with Gaussian lanes at 0.5 LSB rms on X and 12 on Y, then 36 on X and 128 on Y. ``ic_ready`` must be low before each start, rise between output words 256 and 272 and stay high to the end of the run. The gain where ``ic_ready`` rises must give a power within 1/16 of the power of the mean gain from 1,024 words later to the end of the run
-     - Passes, ``ic_ready`` with output word 262 in both runs, power 0.969, 1.002, 0.987 and 0.998. With the gear's shift replaced by ``cfg_agc_shift`` it fails with 0.146, 0.444, 1.726 and 3.333
+     - Passes, ``ic_ready`` with output word 263 in both runs, power 0.969, 1.004, 0.983 and 0.998. With the gear's shift replaced by ``cfg_agc_shift`` it fails with 0.146, 0.444, 1.724 and 3.326
    * - ``ic_ctrl``
      - Words before ``run`` and during reset discarded, no underrun before the first word, one underrun pulse per missing clock and a matching output gap, run dropped with words in flight, reset in mid-traffic with a word on the first clock after it, loop states back at their reset values
      - Passes

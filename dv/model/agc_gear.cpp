@@ -34,7 +34,7 @@ Outcome run(int syms, double rms, int gear, uint64_t seed) {
   std::mt19937_64 rng(seed);
   std::normal_distribution<double> normal(0, rms);
   const int samples = 2 * syms;
-  const int ready_word = (gear ? gear : Conditioner::kGearWords) + (syms == 32 ? 10 : 11) - 1;
+  const int ready_word = (gear ? gear : Conditioner::kGearWords) + (syms == 32 ? 10 : 11);
   const int words = kSettledStart + kSettledWords;
   std::vector<int8_t> lanes[4];
   for (auto& lane : lanes) lane.resize(samples);

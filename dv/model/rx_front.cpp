@@ -219,11 +219,14 @@ void Conditioner::polarization(const Config& config, int pol, const std::vector<
   const int64_t error_power = saturate((unit - power) >> log2_samples_, 22);
   const int64_t error_balance = saturate(balance >> log2_samples_, 22);
   const int64_t error_cross = saturate(cross >> log2_samples_, 22);
-  // agc gear, which never slows a loop programmed faster
-  const unsigned gear_shift = words_ < std::min(kGearFastWords, gear_words_) ? kGearFastShift : kGearSlowShift;
-  const unsigned agc_shift = words_ < gear_words_ ? std::min(gear_shift, config.agc_shift) : config.agc_shift;
+  // agc gear, which never slows a loop programmed faster, and no agc update from the first word, whose
+  // deskew history is not specified
+  const int64_t update = words_ - 1;
+  const unsigned gear_shift = update < std::min(kGearFastWords, gear_words_) ? kGearFastShift : kGearSlowShift;
+  const unsigned agc_shift = update < gear_words_ ? std::min(gear_shift, config.agc_shift) : config.agc_shift;
   Polarization step;
   step.gain = ((state.gain >> kGainExtension) * error_power) >> (19 - kGainExtension + agc_shift);
+  if (words_ == 0) step.gain = 0;
   step.q_gain = ((state.q_gain >> kGainExtension) * error_balance) >> (18 - kGainExtension + config.gs_shift);
   step.ortho = (error_cross << kGainExtension) >> (2 + config.gs_shift);
 

@@ -50,7 +50,7 @@ class Conditioner {
     unsigned gs_shift = 10;
   };
 
-  // the agc runs at shift 4, then at shift 6, for the words of its gear after a reset, then at AGC_SHIFT
+  // the agc runs at shift 4, then at shift 6, for the updates of its gear after a reset, then at AGC_SHIFT
   static const int kGearWords = 256;
   static const int kGearFastWords = 192;
   static const unsigned kGearFastShift = 4;
@@ -61,7 +61,7 @@ class Conditioner {
   // lanes xi, xq, yi, yq of 2S samples each, outputs x and y of 2S samples
   void word(const Config& config, const int8_t* const lanes[4], Cvec& x, Cvec& y);
   // high from the word after the last geared agc update, as ic_ready
-  bool ready() const { return gear_words_ == 0 || words_ >= gear_words_ + agc_delay_ - 1; }
+  bool ready() const { return gear_words_ == 0 || words_ >= gear_words_ + agc_delay_; }
   // a gear of another length for the closed-loop trials, 0 for none
   void set_gear(int words) { gear_words_ = words; }
   // agc gain of a polarization as a number

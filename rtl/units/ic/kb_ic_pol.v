@@ -276,7 +276,7 @@ module kb_ic_pol #(
   end
 
   // acquisition gear
-  // The first GEAR_WORDS agc updates after a reset or a rise of run use shift 4, then shift 6,
+  // The first GEAR_WORDS agc updates after a start use shift 4, then shift 6,
   // because the dispersion trials that follow compare tones that go with the square of the
   // output power. A programmed shift below the gear's is kept.
   localparam integer GEAR_WORDS = 256;
@@ -289,6 +289,21 @@ module kb_ic_pol #(
   reg [GEAR_W-1:0] pol_gear_count;
   reg pol_gear;
   reg pol_gear_fast;
+  reg pol_started;
+
+  // The first word after a start carries a deskew history that is not specified, and the gear
+  // would magnify its power error, so that word makes no agc update.
+  wire pol_agc_valid = pol_prod_valid && pol_started;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pol_started <= 1'b0;
+    end else if (!run) begin
+      pol_started <= 1'b0;
+    end else if (pol_prod_valid) begin
+      pol_started <= 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -299,7 +314,7 @@ module kb_ic_pol #(
       pol_gear_count <= {GEAR_W{1'b0}};
       pol_gear <= 1'b1;
       pol_gear_fast <= 1'b1;
-    end else if (pol_prod_valid && pol_gear) begin
+    end else if (pol_agc_valid && pol_gear) begin
       pol_gear_count <= pol_gear_count + 1'b1;
       pol_gear <= (pol_gear_count != GEAR_LAST[GEAR_W-1:0]);
       pol_gear_fast <= pol_gear_fast && (pol_gear_count != GEAR_FAST_LAST[GEAR_W-1:0]);
@@ -347,7 +362,9 @@ module kb_ic_pol #(
       pol_gq_acc <= GQ_ACC_RST;
       pol_k_acc <= {GS_ACC_W{1'b0}};
     end else if (pol_prod_valid) begin
-      if (pol_next_gain > GAIN_MAX_W) begin
+      if (!pol_started) begin
+        pol_gain_acc <= pol_gain_acc;
+      end else if (pol_next_gain > GAIN_MAX_W) begin
         pol_gain_acc <= GAIN_ACC_MAX;
       end else if (pol_next_gain < GAIN_MIN_W) begin
         pol_gain_acc <= GAIN_ACC_MIN;
