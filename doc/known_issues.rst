@@ -256,7 +256,12 @@ Weaknesses
   36 LSB rms kept the programmed sign at 20 dB, and 2 of 96 upright trials
   at 9 dB from 1,600 to 2,000 ps/nm at 12 and 16 LSB rms took the negative
   sign. At 128 LSB rms, where the ADC clips, the ratio of the two tones at
-  zero dispersion reached 1.46. The design has not been run on these links.
+  zero dispersion reached 1.47. The design has not been run on these links.
+- With the AGC gear, ``make -C dv/model run CASES=acq_target`` acquires
+  within the target in 16 of 16 trials (median 262,976 and worst 353,088
+  symbols) but fails trial 2001 on its BER of 6.02e-3 against the bound of
+  6.00e-3 over two frames. The design has not run ``acq_target`` with the
+  gear.
 - The Gram-Schmidt and DC loops of the input conditioner have no
   acquisition gear, so with I/Q imbalance or a DC offset the output power
   can still move during the sign trials. This was not measured.

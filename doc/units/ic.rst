@@ -237,16 +237,16 @@ CD_SETTLE = 8:
      - Over the first trial's tone window
      - Change of the product of the X and Y powers to the second window
    * - Small
-     - within 5.8 %
-     - within 4.2 %
+     - within 6.2 %
+     - within 4.7 %
      - at most 2.7 %
    * - Large
-     - within 2.2 %
-     - within 1.5 %
-     - at most 1.0 %
+     - within 1.6 %
+     - within 1.2 %
+     - at most 0.7 %
 
-Without the gear the same model gives errors up to 280 % where the gear
-would end and a change of up to 267 % between the windows at the small
+Without the gear the same model gives errors up to 286 % where the gear
+would end and a change of up to 269 % between the windows at the small
 build.
 
 At convergence the mean output power is one, the I and Q powers are equal

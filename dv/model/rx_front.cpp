@@ -170,6 +170,8 @@ void Conditioner::reset() {
   for (int pol = 0; pol < 2; pol++) {
     pol_[pol] = Polarization();
     pol_updates_[pol].assign(agc_delay - 1, Polarization{0, 0, 0});
+    gain_shifts_[pol].assign(agc_delay - 1, 0);
+    gain_before_[pol] = pol_[pol].gain;
   }
 }
 
@@ -224,18 +226,24 @@ void Conditioner::polarization(const Config& config, int pol, const std::vector<
   const int64_t update = words_ - 1;
   const unsigned gear_shift = update < std::min(kGearFastWords, gear_words_) ? kGearFastShift : kGearSlowShift;
   const unsigned agc_shift = update < gear_words_ ? std::min(gear_shift, config.agc_shift) : config.agc_shift;
+  // the agc entry keeps its error and shift, because the design scales the error by the gain of the
+  // clock before the update, which at one word a clock is the gain before the previous update
   Polarization step;
-  step.gain = ((state.gain >> kGainExtension) * error_power) >> (19 - kGainExtension + agc_shift);
-  if (words_ == 0) step.gain = 0;
+  step.gain = words_ == 0 ? 0 : error_power;
   step.q_gain = ((state.q_gain >> kGainExtension) * error_balance) >> (18 - kGainExtension + config.gs_shift);
   step.ortho = (error_cross << kGainExtension) >> (2 + config.gs_shift);
 
   // the i/q loops close one word sooner than the agc
   pol_updates_[pol].push_back(step);
-  const Polarization gain_step = pol_updates_[pol].front();
+  gain_shifts_[pol].push_back(agc_shift);
+  const int64_t gain_error = pol_updates_[pol].front().gain;
+  const unsigned gain_shift = gain_shifts_[pol].front();
   const Polarization iq_step = pol_updates_[pol][1];
   pol_updates_[pol].erase(pol_updates_[pol].begin());
-  state.gain = std::min<int64_t>(std::max<int64_t>(state.gain + gain_step.gain, int64_t(16) << kGainExtension),
+  gain_shifts_[pol].erase(gain_shifts_[pol].begin());
+  const int64_t gain_step = ((gain_before_[pol] >> kGainExtension) * gain_error) >> (19 - kGainExtension + gain_shift);
+  gain_before_[pol] = state.gain;
+  state.gain = std::min<int64_t>(std::max<int64_t>(state.gain + gain_step, int64_t(16) << kGainExtension),
                                  (int64_t(1) << (18 + kGainExtension)) - 1);
   const int64_t lsb = int64_t(1) << kGainExtension;
   state.q_gain = std::min<int64_t>(std::max<int64_t>(state.q_gain + iq_step.q_gain, 8192 * lsb), 131072 * lsb - 1);

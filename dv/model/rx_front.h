@@ -91,6 +91,8 @@ class Conditioner {
   Polarization pol_[2];
   std::vector<int64_t> dc_updates_[4];
   std::vector<Polarization> pol_updates_[2];
+  std::vector<unsigned> gain_shifts_[2];
+  int64_t gain_before_[2] = {0, 0};
 };
 
 // farrow interpolator of the timing unit
