@@ -103,12 +103,22 @@ entry says otherwise.
    * - ``cd_scan_acc``
      - Ten blind scans at CD_SETTLE = 64 on the link of the monitor table
        of the interface chapter, with the dispersion drawn within
-       +-9,000 ps/nm (``make -C dv/tb corners``). Three end 155 to 199 ps/nm
-       off in tracking against the C/16 (128 ps/nm) that the interface
-       chapter gives for MON_CD after a scan at CD_SETTLE = 64, with an RMS
-       error of 117 ps/nm. The control chapter (Accuracy) gives 300 ps/nm
-       at CD_SETTLE = 64 and C/16 only at CD_SETTLE = 1000, so the two
-       chapters disagree. The test checks the interface chapter.
+       +-9,000 ps/nm, each checked against C/16 (128 ps/nm), which is missed
+       (see missed targets) (``make -C dv/tb corners``). On the fit that was
+       withdrawn three of ten ended 155 to 199 ps/nm off. The present fit ran
+       the test only on its first link (20 dB, 36 LSB rms, no DGD or
+       offsets), where two of ten ended 138 and 188 ps/nm off. It has not
+       run on the present link with the present fit.
+   * - ``underrun``
+     - After an input underrun in tracking on the ``traffic`` link (14 dB,
+       1,000 ps/nm, 5 ppm, 24 LSB rms) the chain acquires again with no bit
+       error, but the dispersion step takes the negative sign at seeds 1
+       and 2 of 4 (STATUS.CD_NEG 1 on an upright front end), where the
+       design before the AGC gear kept the programmed sign at seeds 1 to 3
+       (``make -C dv/tb run``). The restart runs the gear again before the
+       trials, as at a cold start, whose trials choose the right sign on the
+       same link. The cause was not found. This test passed before and
+       fails now.
    * - ``tracking_16qam``
      - DP-16QAM over 4 million symbols with the rotation and the phase
        noise, judged on an effective SNR (``make -C dv/tb long``). It was

@@ -165,14 +165,18 @@ unless stated.
 | Blind dispersion scan against its model, sweep of the range at both signs, seeds 1 to 4 | bit-exact, within 42 and 2 ps/nm without noise, 134 and 13 ps/nm with 20 % tone noise (small, large); C/16 missed by 1 (small) and 2 (large) of 136 noisy scans | `make unit T=ctl_scan SEED=1` to `SEED=4` |
 | Back-end model against theory at BER 1e-2 | 0.19 dB (QPSK), 0.19 dB (16QAM), 0.30 dB (64QAM) | `make -C dv/tb model` (`back_check`) |
 | Register file, resets, loop-gain refusals, commit and interrupt at the top level | pass | `make -C dv/tb run` (`apb_*`, `reg_*`, `reset_ports`, `reset_dr5`) |
-| Proofs of the APB completer, both crossings, the sequencer, the mapped RAM, the NCO and the unwrap | 13 of 13 pass | `make formal` |
+| Proofs of the APB completer, both crossings, the sequencer, the mapped RAM, the NCO, the unwrap and the slip queue bound (bounded at 26 to 37 clocks with the slip buffer shortened to 64 to 256 symbols) | 19 of 19 pass | `make formal` |
 | Conditioner AGC and I/Q loops at the reset shifts | output power 1.000, I/Q ratio 0.998 | `make unit T=ic_agc` |
+| AGC acquisition gear, X and Y lanes at 0.5, 12, 36 and 128 LSB rms | output power 0.969, 1.004, 0.983 and 0.998 of the settled power where `ic_ready` rises, 262 words after the start | `make unit T=ic_gear` |
+| Slip queue with random carrier phase, K = 16 and M = 4 | every output word equals the model, up to 17 entries waiting (bound 23 at the small build) | `make unit T=cpr_slip` |
 | Rungs (a) and (b) at 30 dB, DD tracking, with every unit comparison | tracking, every superframe decoded with no bit error and no pilot error | `make -C dv/tb run` (`ladder_a`, `ladder_b`) |
 | Rungs (c) to (f): random SOP and DGD, 20 ppm, 2 GHz, skew and I/Q imbalance | tracking in 201,600 to 214,464 symbols, no bit error, every unit comparison passes | `make -C dv/tb corners` (`ladder_c` to `ladder_f`) |
 | Cold start on the 14 dB link, then a core reset and a register reset | tracking, no bit error | `make -C dv/tb run` (`reset_core`, `reset_reg`) |
 | Injected slips on X, on Y and on both in one clock | counted exactly, corrected from the next pilot | `make -C dv/tb corners` (`mon_slips`) |
 | Rung (a) with RDE tracking, and at the largest DD step | tracking, no bit error | `make -C dv/tb run` (`track_rde`, `gain_max`) |
 | DP-QPSK at 12 dB, SOP turning at 1 Mrad/s through the singular point, 2,000 ps/nm, 1 T DGD, 0.5 GHz, reset values | design: tracking after 240,192 symbols, BER 7.3e-5 over 8 superframes against a bound of 1.9e-4 (theory 3.4e-5), every lock held. Closed-loop model, seeds 1 to 8 at FINE_KI = 8 over 24 superframes: 8 of 8 hold tracking, BER 7.4e-5 (fixed point) and 7.1e-5 (double precision); 0 of 4 at the former MU_DD = 10 without the rate term | `make -C dv/tb corners` (`sop_singular`), `make -C dv/model run CASES=sop_singular SEEDS=1-8 ARGS="--quiet --frames 24 --field FINE_KI=8"` |
+| DP-QPSK at 12 dB, SOP turning at 1 Mrad/s about a random axis, 2,000 ps/nm, 1 T DGD, 0.5 GHz, reset values with no field override, 64 superframes held, seeds 1 to 4 | tracking held with no LOSS cause and no return to CMA, BER 6.3e-5 to 8.7e-5 against 1.94e-4, no checker assertion (at MU_DD = 10 without the rate term: tracking lost 410 to 2,018 clocks after it was entered at every seed) | `make -C dv/tb run` (`sop_qpsk_reset`), `make -C dv/tb corners` (`sop_qpsk_reset_seeds`) |
+| Dispersion sign trial from cold start, reset values, 20 dB, upright front end at 1 to 100 LSB rms and +-1,600 and +-2,000 ps/nm, inverted front end at 36 LSB rms and +-1,500 and +-2,500 ps/nm | programmed sign kept from 1 to 36 LSB rms and negative sign taken behind the inverted front end (before the AGC gear 8 of 20 upright and 3 of 4 inverted runs took the wrong sign). At 100 LSB rms the negative sign is still taken in 4 of 4 runs (fails) | `make -C dv/tb run` (`cd_sign`, `cd_sign_invert`) |
 | Pilots on lanes other than 0 (K = 16 and 48), and a slip two symbols after the last pilot at K = 32 and 256 | pass | `make -C dv/tb corners` (`ladder_k16`, `ladder_k48`, `slip_last_pilot`, `slip_last_pilot_k256`) |
 | CMA then RDE, and CMA then DD with the rate term, at their largest gains | stable, pilot SNR 25.4 and 25.0 dB | `make -C dv/tb corners` (`stab_rde`, `stab_dd_rate`) |
 | Equalizer and phase recovery output SNR on the clean 30 dB link, in tracking | 27.1 and 26.6 dB (X), 27.7 and 27.1 dB (Y) | `make -C dv/tb run-list LIST=snr_floor:snr_floor:snr_a` |
@@ -180,7 +184,7 @@ unless stated.
 | Timing loop at its largest gains, 20 dB, 50 ppm | lock held, mean delay 0.032 sample | `make -C dv/tb run` (`tr_gain_max`) |
 | Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
 | DD equalizer loop delay, small build | 67 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
-| Fixed-point accuracy, Es/N0 at BER 1e-2 of the design less that of the closed-loop model in double precision (equalizer and adaptation), same links, cold start at each of four points, 8 seeds (12 in 64QAM), 95 % intervals | -0.006 +- 0.015 dB (QPSK), -0.009 +- 0.012 dB (16QAM), -0.007 +- 0.044 dB (64QAM), target 0.2 dB. The model needs 0.25, 0.36 and 0.83 dB more than theory, and +0.10, -0.10 and +0.15 dB more than the NumPy receiver of the design's algorithms | `make -C dv/tb awgn` |
+| Fixed-point accuracy, Es/N0 at BER 1e-2 of the design less that of the closed-loop model in double precision (equalizer and adaptation), same links, cold start at each of four points, 8 seeds (12 in 64QAM), 95 % intervals | -0.006 +- 0.015 dB (QPSK), -0.009 +- 0.012 dB (16QAM), -0.007 +- 0.044 dB (64QAM), target 0.2 dB. The model needs 0.25, 0.36 and 0.83 dB more than theory, and +0.10, -0.10 and +0.15 dB more than the NumPy receiver of the design's algorithms Measured at MU_DD = 10 without the rate term and before the AGC gear, and not run again on the design. At the present QPSK reset the model crosses 0.13 dB later in fixed point and in double precision alike (7.720 and 7.710 dB) | `make -C dv/tb awgn` |
 | DP-16QAM tracking penalty in the closed-loop model, 1 Mrad/s and 500 kHz, against the static link at the same gains, seeds 1 to 8, 77 clocks | DD at the recommended MU_DD = 8 and NU = 15: 0.36 +- 0.06 dB in fixed point, 0.35 +- 0.06 dB in double precision (target 0.5 dB, met in the model; 0.68 dB against the static link at MU_DD = 10 without the rate term); RDE: no setting holds tracking on both links (missed) | `make -C dv/model run CASES=track_16qam_dd SEEDS=1-8 ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9 --field MU_DD=8 --field NU=15"`, with and without `--static` |
 | SOP rotation and phase noise of the channel emulator at 1 Mrad/s and 500 kHz, Jones matrix of every sample against the drawing rule | 1.000000 Mrad/s about the drawn axis, every sample within 7e-16 of the rule and turned by 2.03451e-5 rad from the one before, linewidth 500.0 and 500.9 kHz (seeds 1 and 2) | `make -C dv/tb run` (`sop_rotation`) |
 | DP-16QAM tracking penalty on the design, 1 Mrad/s and 500 kHz, against the same link static at the same gains, 12.9 to 15.9 dB, 64 superframes a point after 16 of settling | DD at the recommended MU_DD = 8 and NU = 15: static 14.474 +- 0.016 dB, rotating 14.809 +- 0.015 dB, penalty 0.335 +- 0.023 dB at 95 % (target 0.5 dB, met), every point tracking, no uncorrected slip. RDE (MU = 8, NU = 15): rotating 15.350 +- 0.018 dB, but the static link loses tracking at every point, so no penalty (fails) | `make -C dv/tb tracking` (`tracking_16qam_dd`, `tracking_16qam_rde`) |
@@ -199,8 +203,8 @@ unless stated.
 | One lane of `kb_dm_llr`, small build | global route met, 25,078 nets, setup +87.1 ps (slow), hold +47.0 ps, netlists after synthesis and after global route leave reset from X with the output known and pass the `dm_llr` unit test in Icarus on four of the 32 lanes, detailed route not run (missed) | the flow's `grt` target with the settings of `make pnr PNR_BLOCKS=kb_dm_llr:LANES=1`, then `syn/reset_x.py` and `syn/netlist_unit.py` by hand |
 | Large-build synthesis, slow corner, before placement | `kb_ctl` whole (with `pclk` at 3,000 ps and every crossing bound met) and every submodule run that finished meet 2,604 ps, among them the rewritten `kb_fs_rot` (+1,048 ps) and `kb_dm_pack` at 128 lanes (+337 ps), `kb_ea_pow` with its hierarchy kept (+849 ps), `kb_cpr_dd` (+1,237 ps) and `kb_ea_center` (+14 ps with the full input delay of its port). `kb_ic_deskew`, `kb_fs_corr`, `kb_tr_detector`, `kb_tr_farrow` and `kb_eq_fold` did not finish, and the other units have no whole-unit figure (missed) | `make synth` |
 | Cold-start acquisition at 9 dB, reset values | tracking after 235,872 symbols, BER 4.1e-3 against a bound of 6.0e-3, MON_SNR 8.17 dB, LLR scale 1.5 % above the decoder model (at MU_DD = 10 without the rate term: 218,720 symbols, BER 3.2e-3, MON_SNR 8.77 dB) | `make -C dv/tb run` (`acq_qpsk`) |
-| Acquisition target, 16 trials not used for tuning, reset values (reciprocal table and TR_ACQ gains) | 16 of 16 acquire, worst 356,000 and median 265,920 symbols, BER 2.4e-3 to 3.9e-3 against 6.0e-3, timing step 1,743 to 3,619 clocks against its budget of 7,488 (closed-loop model on the same trials: 16 of 16, worst 316,224, median 267,072). With 20 trials, as `long` runs it, 20 of 20, worst 356,000 and median 268,064 | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target`, the same with `EXTRA=+trials=20`, `make -C dv/model run CASES=acq_target` |
-| Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values (reciprocal table and TR_ACQ gains) | K = 16: 20 of 20, worst 287,392 and median 259,488 symbols, BER 1.1e-2 to 1.5e-2 against 1.9e-2. K = 256: 19 of 20 (fails), worst 291,680 and median 274,496 symbols of the passing trials, BER 1.1e-2 to 1.89e-2 against 1.91e-2. Its trial 6 locks the frequency loop about 97 MHz from the offset and does not leave the phase step | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20` |
+| Acquisition target, 16 trials not used for tuning, reset values (reciprocal table, TR_ACQ gains, AGC gear, MU_DD = 8 and NU = 15) | 16 of 16 acquire, worst 338,848 and median 280,928 symbols, BER 2.7e-3 to 4.5e-3 against 6.0e-3, dispersion step ending 1,616 clocks after ENABLE, timing step 1,743 to 4,155 clocks against its budget of 7,488. Before the AGC gear and the EQ reset change: worst 356,000 and median 265,920 symbols, and 20 of 20 with the 20 trials that `long` runs | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target` |
+| Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values before the AGC gear and the EQ reset change (reciprocal table and TR_ACQ gains), not run again since | K = 16: 20 of 20, worst 287,392 and median 259,488 symbols, BER 1.1e-2 to 1.5e-2 against 1.9e-2. K = 256: 19 of 20 (fails), worst 291,680 and median 274,496 symbols of the passing trials, BER 1.1e-2 to 1.89e-2 against 1.91e-2. Its trial 6 locks the frequency loop about 97 MHz from the offset and does not leave the phase step | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20` |
 | Closed-loop model against the design, rungs (a) to (f), `acq_qpsk`, `ladder_g` | step lengths within 152 clocks, tracking within 5,248 symbols, no bit error on (a) to (f), BER 0.9e-3 and 1.2e-3 lower than the design at 9 dB | `make -C dv/model run`, `make -C dv/tb run-list` |
 | Acquisition target in the closed-loop model, 64 trials not used for tuning, before the reciprocal table and TR_ACQ gains | 64 pass with MU = 7 and SYN_KI = 2 (worst 447,296 symbols), 16 at MU = 10 and SYN_KI = 3 | `make -C dv/model run CASES=acq_target SEEDS="1 201-203"` |
 | Acquisition step lengths in the closed-loop model, 256 tuning trials, reset values before the reciprocal table and TR_ACQ gains, 95th percentile | dispersion 1,341, timing 7,449, CMA 4,096, frame 256, frequency 324, phase 16, switch 256 clocks, giving step budgets that sum to 13,952 of the 15,625 clocks at SF_WORDS = 128 | `make -C dv/model run CASES=acq_target_mu7 SEEDS=301-316` |
