@@ -110,15 +110,19 @@ entry says otherwise.
        offsets), where two of ten ended 138 and 188 ps/nm off. It has not
        run on the present link with the present fit.
    * - ``underrun``
-     - After an input underrun in tracking on the ``traffic`` link (14 dB,
-       1,000 ps/nm, 5 ppm, 24 LSB rms) the chain acquires again with no bit
-       error, but the dispersion step takes the negative sign at seeds 1
-       and 2 of 4 (STATUS.CD_NEG 1 on an upright front end), where the
-       design before the AGC gear kept the programmed sign at seeds 1 to 3
-       (``make -C dv/tb run``). The restart runs the gear again before the
-       trials, as at a cold start, whose trials choose the right sign on the
-       same link. The cause was not found. This test passed before and
-       fails now.
+     - On the ``traffic`` link (14 dB, 1,000 ps/nm, 0.5 T DGD, 0.5 GHz,
+       5 ppm, 24 LSB rms) the dispersion step takes the negative sign on an
+       upright front end, and the test finds STATUS.CD_NEG set after the
+       chain acquires again following the underrun, at seeds 1 and 2 of 4
+       (``make -C dv/tb run``). At seed 1 the cold start before the
+       underrun took the negative sign as well (STATUS in the timing step),
+       which the test does not check. The design before the AGC gear kept
+       the programmed sign on this link at seeds 1 to 3. A restart keeps
+       ``run`` of the conditioner high, so the gear does not run again and
+       the trials after the underrun see a settled AGC. The cause was not
+       found. The chain decodes without bit error either way, because the
+       equalizer takes the 2,000 ps/nm residual. This test passed before
+       and fails now.
    * - ``tracking_16qam``
      - DP-16QAM over 4 million symbols with the rotation and the phase
        noise, judged on an effective SNR (``make -C dv/tb long``). It was
