@@ -178,33 +178,23 @@ Features not built yet
   SYN_KI = 3 the same bound refuses solutions that would track and passes
   6 of 64 trials of ``acq_target`` against 16 without it, so a fixed bound
   does not suit every MU. Bounds for 16QAM and 64QAM are not set.
-- ``make pnr`` on every block but ``kb_cordic``, ``kb_cmul``, the 8-point
-  ``kb_fft`` and ``kb_ram_1r1w`` with one register file macro, which are
-  routed. Their routed netlists leave reset from X with every control
-  output known. The routed ``kb_cordic``, ``kb_fft`` and ``kb_ram_1r1w``
-  pass their unit tests in Icarus through ``make pnr``, and the routed
-  ``kb_cmul`` passes its unit test by hand.
+- ``make pnr`` on every block but ``kb_ctl``, ``kb_cordic``, ``kb_cmul``,
+  the 8-point ``kb_fft`` and ``kb_ram_1r1w`` with one register file macro,
+  which are routed. Their routed netlists leave reset from X with every
+  control output known. The routed ``kb_ctl``, ``kb_cordic``, ``kb_fft``
+  and ``kb_ram_1r1w`` pass their unit tests in Icarus through ``make pnr``,
+  and the routed ``kb_cmul`` passes its unit test by hand.
 - ``kb_fr_fine`` (30,568 nets) passes global route but has no routed
   layout. By the memory per net of the routed blocks, its detailed route
   needs 10 to 11 GB, past the 8 GB of one layout run on the shared machine,
   and it stopped out of memory at 90 % of the first iteration (7.8 GB
-  resident). ``kb_ctl``, of the same size, was routed under 12.5 GB at a
+  resident). ``kb_ctl``, of the same size, was routed under 13 GB at a
   peak of 9.5 GB, and ``kb_fr_fine`` was not run again at that limit. Its
   netlist after global route leaves reset from X with every output known.
   ``kb_fr_fine`` has no unit test of its own.
 - The ``ctl`` unit test reads signals inside ``kb_ctl``, so the routed
   ``kb_ctl`` runs the ``regmap`` test instead, which reaches the block
   through its ports only.
-- ``kb_ctl`` has no routed layout under the present constraints, which
-  bound every crossing path and time ``pclk`` at 333 MHz. Its routed layout
-  (``make pnr PNR_BLOCKS=kb_ctl`` under 12.5 GB) was made with the former
-  constraints, whose clock group left every path between ``clk`` and
-  ``pclk`` untimed and which timed ``pclk`` at 100 MHz. With the present
-  constraints the block passed global route (physical design chapter, Small
-  build layouts) with every crossing bound met and setup met at both
-  corners, but with a hold slack of -0.5 ps at the slow corner into
-  ``u_mon.fo_low_q[11]`` under estimated parasitics, and its detailed route
-  was stopped before the first iteration.
 - ``kb_dm_llr`` has no routed layout. One lane (25,997 cells) stands for
   the block as its replicated slice. It passes global route (25,078 nets),
   and its netlists after synthesis and after global route pass the

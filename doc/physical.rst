@@ -342,10 +342,8 @@ detailed routes of ``kb_ctl`` and ``kb_cordic`` were started on a heavily
 loaded machine and stopped in their first iteration, with 906 to 1,955
 violations still open. ``kb_cordic``, ``kb_cmul``, the 8-point ``kb_fft``
 and ``kb_ram_1r1w`` with one register file macro were routed and meet every
-check of ``make pnr``. ``kb_ctl`` was routed under a limit of 12.5 GB and
-met every check under the former constraints, which set one asynchronous
-clock group between ``clk`` and ``pclk`` and timed ``pclk`` at 100 MHz.
-Under the present constraints it has reached global route. ``kb_fr_fine``
+check of ``make pnr``, and so was ``kb_ctl``, under a limit of 13 GB.
+``kb_fr_fine``
 and the one-lane slice of ``kb_dm_llr`` pass global route, but each has
 25,000 to 31,000 nets, and their detailed routes need more memory than the
 8 GB that one layout run may take on the shared machine (Router memory).
@@ -539,39 +537,20 @@ stage into its saturation flag. After clock tree synthesis the hold margin
 of ``kb_cordic`` is small at the slow corner (1.0 ps), and on its extracted
 layout it is 44.2 ps.
 
-Under the present constraints (crossing bounds, ``pclk`` at 3,000 ps),
-``make pnr PNR_BLOCKS=kb_ctl SYN_CORES=2`` placed 33,450 instances with
-31,881 nets at 44 % utilization (4,515 um^2) and passed global route
-without overflow, in 12 minutes from the start of synthesis at a resident
-peak of 1.2 GB. The ``kb_ctl`` of that run differed from the present one only
-in the fit of the blind scan (``kb_ctl_scan``). Its detailed route was
-stopped in pin access, before the first iteration, so it has no routed
-figures. At global route every crossing bound is met, with at least
-1,595.5 ps (slow) and 1,645.3 ps (fast), both on the crossing reset from
-``presetn`` into ``clk``, and 2,433.6 ps on the data bits of
-``u_cfg_cdc``. The worst setup path runs from ``paddr[3]`` through the
-field range checks to ``pslverr`` with 46.6 ps to spare at the slow corner,
-so it takes 1,153 ps between the two port delays of 900 ps. The worst hold
-slack is -0.5 ps at the slow corner, into ``u_mon.fo_low_q[11]`` of the
-monitors, with estimated parasitics after the hold repair of global route.
-
-In its routed layout under the former constraints, ``kb_ctl`` was placed
-with 30,346 instances and 30,288 nets at 44 % utilization (4,319 um^2) and
-passed global route without overflow. Its worst setup path at global route starts
-at the ``tr_tone`` port, with the port's input delay, and ends in the
-quotient register of the blind scan (``u_seq.u_scan.fit_div_q``). The
-worst hold path is a reset synchronizer output into a crossing register at
-the fast corner. The first two detailed routes were stopped in their
-first iteration, both times when the machine as a whole ran short of memory
-(Router memory). The third, ``make pnr PNR_BLOCKS=kb_ctl SYN_CORES=2``
-under an address-space limit of 12.5 GB, routed all 30,285 nets with 0 DRC
-and 0 antenna violations in 34 minutes at a resident peak of 9.5 GB. The
-extracted layout meets setup with 414.6 ps and hold with 54.4 ps at the
-slow corner, and 1,190.3 ps and 17.6 ps at the fast corner, at 44 %
-utilization and 4,319 um^2. Its routed netlist leaves reset from X with
-all 57 outputs known and passes the ``regmap`` unit test in Icarus, both
+``make pnr PNR_BLOCKS=kb_ctl SYN_CORES=2``, under an address-space limit of
+13 GB, routed ``kb_ctl`` with every crossing path bounded and ``pclk`` at
+3,000 ps. All 30,307 nets were routed with 0 DRC and 0 antenna violations,
+at 44 % utilization and 4,323 um^2. The detailed route took 38 minutes and
+the whole flow 58 minutes, at a resident peak of 9.5 GB. The extracted
+layout meets setup with 20.0 ps and hold with 46.0 ps at the slow corner,
+and 615.9 ps and 13.7 ps at the fast corner. The worst setup path runs from
+``paddr[3]`` through the field range checks to ``pslverr``, between the two
+port delays of 900 ps. Every crossing bound is met, with at least 1,591.9 ps
+(slow) and 1,637.9 ps (fast), both on the crossing reset of ``u_ctrl_cdc``
+into ``clk``. Its routed netlist leaves reset from X with all 57 outputs
+known and passes the ``regmap`` unit test in Icarus, both
 run by ``make pnr``. The figures that follow are from the netlist after
-global route of the earlier runs. The netlist
+global route of an earlier run under the former constraints. The netlist
 after global route was written from the flow's database with
 ``write_verilog`` and run by hand with ``syn/reset_x.py`` and
 ``syn/netlist_unit.py``. It leaves reset from X with all 57 outputs known
@@ -2533,9 +2512,6 @@ Blocks not run
    * - Layouts of ``kb_fr_fine`` and the one-lane slice of ``kb_dm_llr``
      - Not routed. The detailed route of a block of 25,000 to 31,000 nets
        needs more than the 8 GB of one layout run (Router memory).
-   * - Layout of ``kb_ctl`` under the present constraints
-     - Not routed. The run reached global route and its detailed route was
-       stopped in pin access (Small build layouts).
    * - Own logic of ``kb_fr``, ``kb_ic``, ``kb_cd`` and ``kb_eq``, the
        second butterfly stage at 512 points, the own logic of ``kb_eq_ifft``
        after its fix, and ``kb_tr_detector`` and ``kb_tr_farrow`` under
