@@ -237,7 +237,7 @@ Weaknesses
   without the acquisition gains.
 - At the large build the tone sums four times as many bins, and
   ``tr_tone`` saturates at 65535 on a clean link (``tr_loop_large``, and
-  the closed-loop model with ``--syms 128`` on ``large_tr_acq``). The
+  the closed-loop model with ``--syms 128`` on ``large_reset``). The
   error normalization uses the unclipped average and
   is not affected, but TONE_MIN, the dispersion sign trial and the blind
   scan see a clipped tone at the large build.
