@@ -110,6 +110,28 @@ entry says otherwise.
        is twice the line dispersion. ``cd_sign_invert``
        (``make -C dv/tb run``) fails 3 of 4 runs at 20 dB and
        ``cd_sign_target_invert`` (``make -C dv/tb corners``) 4 of 4 at 9 dB.
+   * - ``large_tr_gain_max``
+     - The link of ``tr_gain_max`` (20 dB, 50 ppm, every TR_GAIN shift at 2)
+       on the large build (``make -C dv/tb large``). There is no timing lock
+       within 2,000,000 symbols (15,625 clocks). 50 ppm at the large build
+       is the phase ramp of 200 ppm at the small build, past the 20 ppm
+       that the large build pulls in (``tr_pull_large`` above). The
+       closed-loop model with ``--syms 128`` on the same case drives the
+       word away from the offset in 4 of 4 seeds, to 79 to 85 ppm from it,
+       and so does the model without the build shift of the outer loop (2
+       seeds).
+       ``tr_gain_max`` itself, run on the large binary, also ends without
+       timing lock, after its 500,000 symbols (3,906 clocks at the large
+       build).
+   * - ``large_ladder_e``
+     - Rung e on the large build (``make -C dv/tb large``). It tracks after
+       1,509,760 symbols with no bit error in 184,512 bits, no pilot error
+       and every unit comparison passing, but the pilot Es/N0 estimate reads
+       17.95 dB against the check's lower bound of 18.0 dB (channel 20 dB
+       less 2 dB). The equalizer output reads 18.0 to 18.1 dB from its
+       moments. The run before passed on a tree without the build shift of
+       the outer timing loop and without the other changes of the same
+       integration. Which change moved the estimate was not traced.
    * - ``tracking_16qam``
      - DP-16QAM over 4 million symbols with the rotation and the phase
        noise, judged on an effective SNR (``make -C dv/tb long``). It was
@@ -132,7 +154,7 @@ Missed targets
    * - DD equalizer loop within 46 clocks
      - Missed. Measured at 67 clocks at the small build by ``dd_loop`` (``make -C dv/tb run``): a decision return of 39 clocks from the back end (frame synchronizer 10, frequency recovery 9, phase search 20), the equalizer 15, and 13 clocks in the adaptation unit. The large build is not measured, and its stage counts give 76 clocks (return 40, equalizer 19, adaptation 17). The budget leaves 18 clocks for the return at the small build and 10 at the large build, fewer than the phase search itself takes (adaptation chapter, Decision return). A one-clock gradient does not fit the clock period. In the closed-loop model the delay acts through the strongest rate term that it leaves stable: at MU_DD = 7 a 77-clock loop loses tracking at 1 Mrad/s with NU = 17, while at MU_DD = 8 and NU = 15 it tracks with 0.36 +- 0.06 dB against the static link at the same gains (see tracking). With the rate term off, DD at its largest step is stable at this delay (``gain_max``), and a register rule keeps the rate term where the root search finds it stable.
    * - Timing loop within 32 clocks at the large build
-     - The small build measures 30 clocks (``tr_delay``, ``make -C dv/tb run``). The large build sums to 35 clocks from the unit latencies. The phase margin at the largest gain is 37 degrees there, against 44 degrees at the small build.
+     - The small build measures 30 clocks (``tr_delay``, ``make -C dv/tb run``) and the large build 35 clocks (``tr_delay`` on the binary of ``make -C dv/tb large``). The phase margin at the largest gain is 37 degrees there, against 44 degrees at the small build.
    * - 384 MHz at the large build
      - Not shown for every unit. Every run of ``make synth`` that finished meets 2,604 ps at both corners, with no negative slack found: ``kb_ctl`` whole, and by submodules ``kb_ic_dc``, ``kb_ic_sum``, ``kb_ic_lagrange``, ``kb_tr_loop``, ``kb_cd_coef``, ``kb_cd_block``, the first 256-point butterfly and the own logic of a 512-point twiddle stage, ``kb_ea_sing``, ``kb_ea_pmd``, ``kb_ea_dd``, ``kb_ea_err``, ``kb_ea_pow`` with its hierarchy kept, ``kb_ea_center`` (+14 ps with the port's full input delay), ``kb_fs_track``, ``kb_fs_frame``, ``kb_fs_lfsr``, the rewritten ``kb_fs_rot`` (+1,048 ps), ``kb_fs_corr_chunk`` and ``kb_fs_corr_lane``, ``kb_fr_fine``, ``kb_fr_nco``, ``kb_fr_phasor``, ``kb_fr_recip``, the own logic of ``kb_fr_est`` with its products as registered boxes, ``kb_cpr_winner``, ``kb_cpr_unwrap``, ``kb_cpr_angles``, ``kb_cpr_dd`` with its phasor put-back (+1,237 ps), ``kb_cpr_turn``, one lane of ``kb_cpr_derotate`` and of ``kb_cpr_score``, ``kb_dm_snr``, the rewritten ``kb_dm_pack`` at 128 lanes (+337 ps), one lane of ``kb_dm_llr`` and the five ``kb_cmul`` sizes. After two attempts these have no figure: ``kb_ic_deskew`` (memory limit flat and with the hierarchy kept), ``kb_fs_corr`` whole (8 GB flat, 10.5 GB with the hierarchy kept), ``kb_tr_detector`` and ``kb_tr_farrow`` (memory limit at 8 and 5.5 GB, the 10.5 GB run got no synthesis slot), ``kb_cpr_score`` at 8 lanes and ``kb_eq_fold`` (time limit), and the own logic of ``kb_cd_mult`` and ``kb_tr`` (synthesized, first timing update stalled on 57,000 to 82,000 port bits). Not run: every unit whole but ``kb_ctl``, the own logic of the other units, the 512-point butterfly stages, ``kb_fs_inv`` and ``kb_cpr_window`` after their rewrites, ``kb_ea_coef``, ``kb_ea_cons``, ``kb_ea_etx``, ``kb_ea_xdly``, ``kb_ea_grad`` whole, ``kb_cpr_anchor`` and ``kb_cpr_slip_buf`` at 128 lanes. No run at 18 GB was made. The physical design chapter lists every run, the coverage per unit and the proposed fix of each unfinished structure.
    * - Unit tests within 90 seconds of build and run
@@ -236,8 +258,10 @@ Weaknesses
   recovery chapter, Pull-in). These runs used the default gains throughout,
   without the acquisition gains.
 - At the large build the tone sums four times as many bins, and
-  ``tr_tone`` saturates at 65535 on a clean link (``tr_loop_large``, and
-  the closed-loop model with ``--syms 128`` on ``large_reset``). The
+  ``tr_tone`` saturates at 65535 on a clean link (``tr_loop_large``, the
+  closed-loop model with ``--syms 128`` on ``large_reset``, and MON_TONE
+  in ``large_reset``). The front-end comparison of ``make -C dv/tb large``
+  reports a mean unclipped tone of 81,440 to 221,099 while the loop runs. The
   error normalization uses the unclipped average and
   is not affected, but TONE_MIN, the dispersion sign trial and the blind
   scan see a clipped tone at the large build.

@@ -412,11 +412,12 @@ transforms are deeper, and its margins below are computed at its own
 35 clocks. The 8-block window of the tone matrix is not part of these
 figures. It adds a group delay of 3.5 clocks, which the margins below
 include. The figures in the table are summed from the unit latencies.
-The top-level test ``tr_delay`` measures the small build: two runs of
+The top-level test ``tr_delay`` measures the loop: two runs of
 ``traffic.case`` differ in one ADC word, negated 600 clocks after the loop
 starts, and the loop delay is the time from the first interpolator input
 that differs to the first delay register that differs. It measures
-30 clocks, the sum in the table. The large build has not been measured.
+30 clocks at the small build and 35 clocks at the large build, the sums in
+the table.
 
 With the largest inner gain (a shift of 1 in ``TR_KP_ACQ`` at g = 1) the
 inner crossover is 0.0245 rad per clock, so the phase margin is about
@@ -740,11 +741,11 @@ Verification
      - The lock rule on the closed-loop front-end model (Lock above): every run that tracks is locked over its last 8,192 blocks to within 1 %, no run that has gone astray or carries no signal locks, and every 4,096-block mean of the synthesizer word of a tracking run is within 1 ppm of the offset
      - Passes, figures in the Lock and Synthesizer word sections
    * - ``tr_delay`` (top level, ``traffic.case``)
-     - Timing loop delay from a negated ADC word in one of two otherwise identical runs, which must equal the 30 clocks of the latency table
-     - Passes, 30 clocks
+     - Timing loop delay from a negated ADC word in one of two otherwise identical runs, which must equal the 30 or 35 clocks of the latency table
+     - Passes, 30 clocks at the small build and 35 clocks at the large build
    * - ``tr_gain_max`` (top level, ``tr_gain_max.case``)
      - All four shifts at 2, 20 dB, 50 ppm, with the sequencer held in its CMA step. From timing lock on, for 32,768 clocks, ``tr_lock`` must stay high with no delay limit or saturation pulse and ``seq_tr_en`` high, the mean absolute delay must stay below 0.05 sample, and the mean of the last 256 words of ``synth_word`` must end within 1 ppm of the offset
-     - Passes. With the acquisition gains until lock, lock 3,376 clocks after the enable, mean absolute delay 0.0323 sample, peak 0.72 sample, mean word 0.03 ppm from the offset, against 5,248 clocks, 0.0137 sample and a peak of 0.053 sample with the leading one at the TR_GAIN shifts throughout. Where in the window the peak falls was not traced
+     - Passes. With the acquisition gains until lock, lock 3,376 clocks after the enable, mean absolute delay 0.0323 sample, peak 0.72 sample, mean word 0.03 ppm from the offset, against 5,248 clocks, 0.0137 sample and a peak of 0.053 sample with the leading one at the TR_GAIN shifts throughout. At the large build, as ``large_tr_gain_max`` with 2,000,000 symbols to lock, it fails without timing lock, because 50 ppm is past the large build's pull-in range (Pull-in above) Where in the window the peak falls was not traced
 
 The ``tr_loop`` tests replace the interpolator, block former, transform and
 dispersion multiply by a model that turns stored spectra, so the detector,
