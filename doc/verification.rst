@@ -5301,37 +5301,34 @@ The times are those of one ``dv/mutants/prove.sh all`` run (323 s and
 Run times
 ^^^^^^^^^
 
-The whole ``make ci``, run through ``.ci/run`` on a clean clone with an
-empty HOME on the 8-core host, took 1,957 s (33 minutes), with nothing
-else running. The stages ended at these times from the start:
+The whole ``make ci``, run through ``.ci/run`` on a clean clone of the
+present tree with an empty HOME on the 8-core host, took 1,980 s
+(33 minutes), with a layout run finishing on the same host in its first
+minutes. The stage end times were not recorded in this run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 50 50
 
    * - Stage
-     - Ended after
      - Result
    * - ``make lint`` and ``make elab``, beside the unit tests
-     - 830 s
-     - Pass. Lint took 126 s (small build) and 700 s (large build), and the
-       longest unit of ``make elab`` was ``kb_cpr`` at 123 s
+     - Pass. Lint took 170 s (small build) and 682 s (large build), and the
+       longest unit of ``make elab`` was ``kb_cpr`` at 115 s
    * - Unit tests, six jobs
-     - 983 s
-     - All pass but ``ctl_scan``, a known failure
+     - All pass but ``ctl_scan`` and ``tr_pull_large``, known failures
    * - ``make formal``, beside the top-level tests
-     - 1,173 s
-     - 13 of 13 proofs pass in 190 s
+     - 19 of 19 proofs pass in 181 s
    * - Top-level build and default tests, four at a time, with coverage
-     - 1,494 s
-     - All pass but ``dd_loop``, a known failure. With the unit tests,
-       91 pass
+     - All pass but ``dd_loop``, ``underrun`` and ``cd_sign``, known
+       failures. With the unit tests and the model checks, 94 pass
    * - ``make coverage``
-     - 1,496 s
      - Pass, every unit at or above 90 %, 88 of 96 bins hit
    * - ``make mutants``, six jobs
-     - 1,957 s
      - 53 rows, 48 killed, 5 survivors each proved equivalent or waived
+
+The run before this round's changes took 1,957 s, with the stages ending
+at 830, 983, 1,173, 1,494, 1,496 and 1,957 s.
 
 The run before the lane-multiplexer rewrites and the three 128-lane unit
 tests took 1,790 s, with the stages ending at 772, 951, 1,172, 1,374,
