@@ -177,7 +177,7 @@ Missed targets
    * - Every cover point of the test plan hit
      - Missed. ``make test`` hits 88 of the 96 functional bins (``make coverage``). Four more (16QAM, pilot spacings 16, 48 and 24) are hit by ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48`` and ``pilot_straddle`` of ``make -C dv/tb corners``, which CI does not run because each takes nearly a minute. No test hits the two singular bins, because ``sop_singular`` holds tracking at the reset gains without raising the SINGULAR cause. The 64QAM bin is for ``ladder_a_64qam`` of the same list, which now passes and has not been run with coverage. The last is the diagnostic bin of a loss with no named cause, which stays empty.
    * - CI within ten minutes for lint, elab and test
-     - Missed. Lint, elab and the unit and top-level tests ended 25 minutes into the last ``.ci/run`` (verification chapter, Run times), 23 minutes in the run before it. ``make elab`` took 433 s with one unit at a time after the slice loops of ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center`` became generate loops (``kb_ea`` 797 s down to 101 s). The same change nearly doubled Verilator's lint of the large build (759 s), which is now the slowest static step.
+     - Missed. Lint, elab and the unit and top-level tests ended 25 minutes into the ``.ci/run`` before this round's changes (verification chapter, Run times), 23 minutes in the run before it. ``make elab`` took 433 s with one unit at a time after the slice loops of ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center`` became generate loops (``kb_ea`` 797 s down to 101 s). The same change nearly doubled Verilator's lint of the large build (759 s), which is now the slowest static step.
    * - ``make ci`` within half an hour with coverage, proofs and mutants
      - Missed. ``.ci/run`` on a clean clone of the present tree took 1,980 s (33 minutes) (verification chapter, Run times). The run before this round's changes took 1,957 s, of which the mutants took the last 8 minutes. The run before the lane-multiplexer rewrites and the three 128-lane unit tests took 1,790 s, and earlier runs 2,216 s, and 2,263 s on a host shared with other simulations. Coverage adds about a third to the CPU time of the top-level build and doubles that of its simulations.
    * - Structural checks of the large build
