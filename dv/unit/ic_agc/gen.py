@@ -1,5 +1,10 @@
 import sys
+from pathlib import Path
+
 import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
+from adc_words import write_adc_words  # noqa: E402
 
 S = 32
 SPC = 2 * S
@@ -18,12 +23,7 @@ def main(out):
         v = rng.standard_normal(n) * RMS[lane // 2]
         lanes.append(np.clip(np.round(v), -128, 127).astype(int))
     with open(f"{out}/adc.hex", "w") as f:
-        for w in range(WORDS):
-            for lane in range(4):
-                word = 0
-                for j in range(SPC):
-                    word |= (int(lanes[lane][w * SPC + j]) & 0xFF) << (8 * j)
-                f.write(f"{word:0{SPC * 2}x}\n")
+        write_adc_words(f, lanes, WORDS, SPC)
     with open(f"{out}/cfg.txt", "w") as f:
         f.write(f"{WORDS} 0000 00000000 {SHIFTS[0]} {SHIFTS[1]} {SHIFTS[2]}\n")
 

@@ -1,5 +1,10 @@
 import sys
+from pathlib import Path
+
 import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
+from adc_words import write_adc_words  # noqa: E402
 
 S = 32
 SPC = 2 * S
@@ -43,12 +48,7 @@ def main(out):
         v = np.clip(np.round(RMS * np.sqrt(2) * v + DC[lane]), -128, 127).astype(int)
         lanes.append(v)
     with open(f"{out}/adc.hex", "w") as f:
-        for w in range(WORDS):
-            for lane in range(4):
-                word = 0
-                for j in range(SPC):
-                    word |= (int(lanes[lane][w * SPC + j]) & 0xFF) << (8 * j)
-                f.write(f"{word:0{SPC * 2}x}\n")
+        write_adc_words(f, lanes, WORDS, SPC)
     skew_int = sum(di << (4 * lane) for lane, (di, _) in enumerate(SKEW))
     skew_frac = sum(fr << (8 * lane) for lane, (_, fr) in enumerate(SKEW))
     with open(f"{out}/cfg.txt", "w") as f:

@@ -1,5 +1,10 @@
 import sys
+from pathlib import Path
+
 import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
+from adc_words import write_adc_words  # noqa: E402
 
 S = 32
 SPC = 2 * S
@@ -54,12 +59,7 @@ def main(out):
                     acc = sum(coef[i] * lanes[lane, n - di - i] for i in range(4))
                     expect[lane, n] = round_sat(acc, 10, 13)
     with open(f"{out}/adc.hex", "w") as f:
-        for w in range(nwords):
-            for lane in range(4):
-                word = 0
-                for j in range(SPC):
-                    word |= (int(lanes[lane, w * SPC + j]) & 0xFF) << (8 * j)
-                f.write(f"{word:0{SPC * 2}x}\n")
+        write_adc_words(f, lanes, nwords, SPC)
     with open(f"{out}/cfg.hex", "w") as f:
         for case in cfg:
             skew_int = sum(di << (4 * lane) for lane, (di, _) in enumerate(case))

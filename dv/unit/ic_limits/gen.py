@@ -1,5 +1,10 @@
 import sys
+from pathlib import Path
+
 import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
+from adc_words import write_adc_words  # noqa: E402
 
 S = 32
 SPC = 2 * S
@@ -88,12 +93,7 @@ def main(out):
     lanes, shifts = stimulus()
     words = len(shifts)
     with open(f"{out}/adc.hex", "w") as f:
-        for w in range(words):
-            for lane in range(4):
-                word = 0
-                for j in range(SPC):
-                    word |= (int(lanes[lane][w * SPC + j]) & 0xFF) << (8 * j)
-                f.write(f"{word:0{SPC * 2}x}\n")
+        write_adc_words(f, lanes, words, SPC)
     with open(f"{out}/shift.hex", "w") as f:
         for dc, agc, gs in shifts:
             f.write(f"{gs:x}{agc:x}{dc:x}\n")
