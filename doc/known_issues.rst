@@ -70,19 +70,6 @@ entry says otherwise.
        the sequencer back in CMA, so no penalty is found. The closed-loop
        model behaves the same way, and the interface chapter recommends DD
        for DP-16QAM.
-   * - ``tr_pull_large``
-     - The timing loop of the large build on the plant model of
-       ``tr_loop_large`` at plus and minus 25 ppm, which is the phase ramp
-       in samples per clock of the 100 ppm that ``tr_loop`` pulls in at the
-       small build (``make unit T=tr_pull_large``). The loop does not pull
-       in. The word ends at +219,639 and -220,747 against -107,374 and
-       +107,374, with the delay near its limit, and the lock rule is met
-       for about 1,100 of the last 4,000 clocks while the word is astray.
-       ``tr_loop_large`` pulls in plus and minus 20 ppm. The large build's
-       loop is 35 clocks against 30 (timing recovery chapter, Pull-in).
-       An offset of -100 ppm at the large build did not pull in within
-       96,000 clocks either, before or after the outer loop was scaled by
-       the build.
    * - ``cd_sign``, ``cd_sign_sweep``, ``cd_sign_target``
      - The sign trial takes the negative sign on an upright front end at
        100 LSB rms with CD_PSNM equal to the line dispersion, raising CD_NEG
@@ -127,12 +114,15 @@ entry says otherwise.
      - The link of ``tr_gain_max`` (20 dB, 50 ppm, every TR_GAIN shift at 2)
        on the large build (``make -C dv/tb large``). There is no timing lock
        within 2,000,000 symbols (15,625 clocks). 50 ppm at the large build
-       is the phase ramp of 200 ppm at the small build, past the 20 ppm
-       that the large build pulls in (``tr_pull_large`` above). The
-       closed-loop model with ``--syms 128`` on the same case drives the
-       word away from the offset in 4 of 4 seeds, to 79 to 85 ppm from it,
-       and so does the model without the build shift of the outer loop (2
-       seeds).
+       is the phase ramp of 200 ppm at the small build, past the 25 ppm
+       that the large build pulls in (timing recovery chapter, Pull-in).
+       The closed-loop model with ``--syms 128`` on the same case
+       (``make -C dv/model run CASES=large_tr_gain_max SEEDS=1-4
+       ARGS="--syms 128"``) drives the word away from the offset in 4 of
+       4 seeds, to 87 to 88 ppm from it. The design run was made with an
+       8-block tone window at the large build, with which the model ends
+       79 to 85 ppm away, as it also does without the build shift of the
+       outer loop (2 seeds).
        ``tr_gain_max`` itself, run on the large binary, also ends without
        timing lock, after its 500,000 symbols (3,906 clocks at the large
        build).
@@ -169,7 +159,7 @@ Missed targets
    * - DD equalizer loop within 46 clocks
      - Missed. Measured at 67 clocks at the small build by ``dd_loop`` (``make -C dv/tb run``): a decision return of 39 clocks from the back end (frame synchronizer 10, frequency recovery 9, phase search 20), the equalizer 15, and 13 clocks in the adaptation unit. The large build is not measured, and its stage counts give 76 clocks (return 40, equalizer 19, adaptation 17). The budget leaves 18 clocks for the return at the small build and 10 at the large build, fewer than the phase search itself takes (adaptation chapter, Decision return). A one-clock gradient does not fit the clock period. In the closed-loop model the delay acts through the strongest rate term that it leaves stable: at MU_DD = 7 a 77-clock loop loses tracking at 1 Mrad/s with NU = 17, while at MU_DD = 8 and NU = 15 it tracks with 0.36 +- 0.06 dB against the static link at the same gains (see tracking). With the rate term off, DD at its largest step is stable at this delay (``gain_max``), and a register rule keeps the rate term where the root search finds it stable.
    * - Timing loop within 32 clocks at the large build
-     - The small build measures 30 clocks (``tr_delay``, ``make -C dv/tb run``) and the large build 35 clocks (``tr_delay`` on the binary of ``make -C dv/tb large``). The phase margin at the largest gain is 37 degrees there, against 44 degrees at the small build.
+     - The small build measures 30 clocks (``tr_delay``, ``make -C dv/tb run``) and the large build 35 clocks (``tr_delay`` on the binary of ``make -C dv/tb large``). The phase margin at the largest gain is 41 degrees there, against 44 degrees at the small build.
    * - 384 MHz at the large build
      - Not shown for every unit. Every run of ``make synth`` that finished meets 2,604 ps at both corners, with no negative slack found: ``kb_ctl`` whole, and by submodules ``kb_ic_dc``, ``kb_ic_sum``, ``kb_ic_lagrange``, ``kb_tr_loop``, ``kb_cd_coef``, ``kb_cd_block``, the first 256-point butterfly and the own logic of a 512-point twiddle stage, ``kb_ea_sing``, ``kb_ea_pmd``, ``kb_ea_dd``, ``kb_ea_err``, ``kb_ea_pow`` with its hierarchy kept, ``kb_ea_center`` (+14 ps with the port's full input delay), ``kb_fs_track``, ``kb_fs_frame``, ``kb_fs_lfsr``, the rewritten ``kb_fs_rot`` (+1,048 ps), ``kb_fs_corr_chunk`` and ``kb_fs_corr_lane``, ``kb_fr_fine``, ``kb_fr_nco``, ``kb_fr_phasor``, ``kb_fr_recip``, the own logic of ``kb_fr_est`` with its products as registered boxes, ``kb_cpr_winner``, ``kb_cpr_unwrap``, ``kb_cpr_angles``, ``kb_cpr_dd`` with its phasor put-back (+1,237 ps), ``kb_cpr_turn``, one lane of ``kb_cpr_derotate`` and of ``kb_cpr_score``, ``kb_dm_snr``, the rewritten ``kb_dm_pack`` at 128 lanes (+337 ps), one lane of ``kb_dm_llr`` and the five ``kb_cmul`` sizes. After two attempts these have no figure: ``kb_ic_deskew`` (memory limit flat and with the hierarchy kept), ``kb_fs_corr`` whole (8 GB flat, 10.5 GB with the hierarchy kept), ``kb_tr_detector`` and ``kb_tr_farrow`` (memory limit at 8 and 5.5 GB, the 10.5 GB run got no synthesis slot), ``kb_cpr_score`` at 8 lanes and ``kb_eq_fold`` (time limit), and the own logic of ``kb_cd_mult`` and ``kb_tr`` (synthesized, first timing update stalled on 57,000 to 82,000 port bits). Not run: every unit whole but ``kb_ctl``, the own logic of the other units, the 512-point butterfly stages, ``kb_fs_inv`` and ``kb_cpr_window`` after their rewrites, ``kb_ea_coef``, ``kb_ea_cons``, ``kb_ea_etx``, ``kb_ea_xdly``, ``kb_ea_grad`` whole, ``kb_cpr_anchor`` and ``kb_cpr_slip_buf`` at 128 lanes. No run at 18 GB was made. The physical design chapter lists every run, the coverage per unit and the proposed fix of each unfinished structure.
    * - Unit tests within 90 seconds of build and run
@@ -282,6 +272,17 @@ Weaknesses
   the offset, and the check fails at +100 ppm on missed lock (timing
   recovery chapter, Pull-in). These runs used the default gains throughout,
   without the acquisition gains.
+- The pull-in ranges of the timing recovery chapter have little margin on
+  the noise-free plant, and the large build has less than the small build
+  because its loop is 2 clocks longer with the window included. In the
+  noisy front-end model the large build does not reach its range in every
+  run either (timing recovery chapter, Pull-in).
+- The ``tr_loop_large`` testbench with its offset raised to plus and minus
+  26 ppm at the largest acquisition gains drives the word away from the
+  offset, and ``tr_lock`` is high for 3,674 and 2,394 of the last
+  4,000 clocks. The cause was not traced.
+- The 2-block tone window of the large build lowers g at low SNR below that
+  of the small build (timing recovery chapter, Pull-in).
 - At the large build the tone sums four times as many bins, and
   ``tr_tone`` saturates at 65535 on a clean link (``tr_loop_large``, the
   closed-loop model with ``--syms 128`` on ``large_reset``, and MON_TONE

@@ -1664,7 +1664,7 @@ acquisition gains, which include its false-lock check, are given below.
 
 The reciprocal table of the timing recovery chapter (Tone and error)
 keeps g at or below 1, so TR_KP = 1 has at most the inner gain that
-TR_KP = 2 has at g = 2, and keeps the 37 degrees of the large build. It was
+TR_KP = 2 has at g = 2, and keeps the 41 degrees of the large build. It was
 run in the model (``--tr-norm table``) at the reset gains and with
 TR_KP = 1, SYN_KP = 1 and SYN_KI = 4 in the timing step, and the leading
 one was run again at the reset gains on the same trials. The acquisition

@@ -122,14 +122,20 @@ or minus 2.5 GHz moves it (13 bins at the small build). The products use
 three-stage adder tree (four at the large build).
 
 Each of the eight components of the tone matrix is then averaged over the
-current and the seven previous blocks. A running sum on 21 bits adds the
-newest term and subtracts the one that leaves an 8-deep window, and the mean
-is the sum shifted right by 3 (``M_ab = floor(sum / 8)``). The window
-advances on valid blocks only. The window and the sums are cleared by
-``rst_n`` only, so after a reset the first seven blocks average against
-zeros. The tone is coherent from block to block while noise is not, so the
-average lowers the noise power in ``M_ab`` by about a factor of 8 and keeps
-most of the noise products out of the determinant
+``W`` blocks that bring the last 512 new samples, the current block and
+``W - 1`` before it. ``W`` is 8 at the small build and 2 at the large build
+(``2^TR_WINDOW_SHIFT`` of the build include). A running sum on
+``18 + log2(W)`` bits adds the newest term and subtracts the one that leaves
+the window, and the mean is the sum shifted right by ``log2(W)``
+(``M_ab = floor(sum / W)``). The window advances on valid blocks only. The
+window and the sums are cleared by ``rst_n`` only, so after a reset the
+first ``W - 1`` blocks average against zeros. The tone is coherent from
+block to block while noise is not, so the average lowers the noise power in
+``M_ab`` by about a factor of ``W`` and keeps most of the noise products out
+of the determinant. A block of the large build sums four times as many
+bins, so both builds reach the same noise power in ``M_ab``, and the
+shorter window keeps 3 clocks of group delay out of the longer loop of the
+large build (Pull-in below). The determinant is
 
 ``det = rs(M_xx M_yy, 4, 32) - rs(M_xy M_yx, 4, 32)``
 
@@ -409,9 +415,10 @@ the outer loop sees.
 The budget of the timing loop is 32 clocks. The small build is within it
 with 2 clocks to spare. The large build exceeds it by 3 clocks because its
 transforms are deeper, and its margins below are computed at its own
-35 clocks. The 8-block window of the tone matrix is not part of these
-figures. It adds a group delay of 3.5 clocks, which the margins below
-include. The figures in the table are summed from the unit latencies.
+35 clocks. The window of the tone matrix is not part of these figures. It
+adds a group delay of ``(W - 1) / 2`` clocks, 3.5 clocks at the small build
+and 0.5 clock at the large build, which the margins below include. The
+figures in the table are summed from the unit latencies.
 The top-level test ``tr_delay`` measures the loop: two runs of
 ``traffic.case`` differ in one ADC word, negated 600 clocks after the loop
 starts, and the loop delay is the time from the first interpolator input
@@ -421,8 +428,9 @@ the table.
 
 With the largest inner gain (a shift of 1 in ``TR_KP_ACQ`` at g = 1) the
 inner crossover is 0.0245 rad per clock, so the phase margin is about
-90 degrees less 0.0245 (D + 3.5) rad, which is 44 degrees at 30 clocks,
-41 degrees at the 32-clock budget and 37 degrees at 35 clocks. The
+90 degrees less 0.0245 (D + (W - 1) / 2) rad. This is 44 degrees at
+30 clocks and 41 degrees at the 32-clock budget with the 8-block window, and
+40 degrees at the 35 clocks and 2-block window of the large build. The
 ``tr_loop`` test runs one scenario with every shift at 2 and the plant
 delay lengthened by 2 clocks to the budget, and the loop settles there. At the top level,
 ``tr_gain_max`` holds lock with every shift at 2 and the delay as built
@@ -441,7 +449,7 @@ the factor S / 32, so at both builds the proportional crossover is
 ``2^((-17 - cfg_syn_ki) / 2)``, and the damping is
 ``2^(0.5 + cfg_syn_ki / 2 - cfg_syn_kp)``. The margins below come from the
 open-loop responses of this linear model with the delays above (30 clocks
-at the small build, 35 at the large build), the 8-block window, the 8
+at the small build, 35 at the large build), the window of each build, the 8
 clocks of the conditioner between the sampling clock and the interpolator
 and the 16-clock hold of the synthesizer word. The outer loop is broken at
 the synthesizer word with the inner loop closed. Each margin is given for
@@ -460,74 +468,76 @@ the small build and then the large build.
    * - Defaults (2, 24, 2, 2)
      - 0.94
      - 0.0115
-     - 68 and 65 degrees
-     - 12.4 and 11.2 dB
+     - 68 and 67 degrees
+     - 12.4 and 11.8 dB
      - 0.0021
      - 45 and 45 degrees
    * - Defaults (2, 24, 2, 2)
      - 1
      - 0.0123
-     - 67 and 63 degrees
-     - 11.8 and 10.6 dB
+     - 67 and 65 degrees
+     - 11.8 and 11.3 dB
      - 0.0021
      - 46 and 46 degrees
    * - Largest (2, 2, 2, 2)
      - 0.94
      - 0.0115
-     - 69 and 66 degrees
-     - 12.6 and 11.4 dB
+     - 69 and 68 degrees
+     - 12.6 and 12.1 dB
      - 0.0021
      - 45 and 45 degrees
    * - Largest (2, 2, 2, 2)
      - 1
      - 0.0123
-     - 68 and 64 degrees
-     - 12.1 and 10.8 dB
+     - 68 and 66 degrees
+     - 12.1 and 11.5 dB
      - 0.0021
      - 46 and 46 degrees
    * - Acquisition defaults (1, 24, 1, 4)
      - 0.94
      - 0.0230
-     - 47 and 40 degrees
-     - 6.4 and 5.1 dB
+     - 47 and 44 degrees
+     - 6.4 and 5.8 dB
      - 0.0038
      - 62 and 62 degrees
    * - Acquisition defaults (1, 24, 1, 4)
      - 1
      - 0.0245
-     - 44 and 37 degrees
-     - 5.8 and 4.6 dB
+     - 44 and 41 degrees
+     - 5.8 and 5.2 dB
      - 0.0038
      - 62 and 62 degrees
    * - Largest acquisition (1, 2, 1, 1)
      - 0.94
      - 0.0230
-     - 47 and 41 degrees
-     - 6.5 and 5.2 dB
+     - 47 and 45 degrees
+     - 6.5 and 5.9 dB
      - 0.0039
      - 49 and 49 degrees
    * - Largest acquisition (1, 2, 1, 1)
      - 1
      - 0.0245
-     - 44 and 37 degrees
-     - 5.9 and 4.7 dB
+     - 44 and 41 degrees
+     - 5.9 and 5.4 dB
      - 0.0039
      - 49 and 49 degrees
 
 The largest gains are the smallest shifts that the register rules allow,
 for TR_GAIN and for TR_ACQ with ``TR_KI`` at 2. Without the shift ``b`` the
 outer loop of the large build would have four times the gain of the small
-build. Its crossover would be 0.0070 rad per clock with 17 to 18 degrees
-of margin at the defaults, 0.0135 rad per clock with 2 to 4 degrees at the
-acquisition defaults, and the largest acquisition gains would be unstable
-(``python3 dv/py/tr_margins.py --syms 128 --unscaled``).
+build. Its crossover would be 0.0070 rad per clock with 18 to 19 degrees
+of margin at the defaults and 0.0132 rad per clock with 4 to 6 degrees at
+the acquisition defaults, and the largest acquisition gains would be
+unstable at g = 0.94 (``python3 dv/py/tr_margins.py --syms 128
+--unscaled``).
 
 The figures come from ``python3 dv/py/tr_margins.py`` (``--gains``,
 ``--syms`` and ``--delays`` for other points), which includes the
 proportional path of ``TR_KI``. A shift of 1 doubles ``K_i``, and the inner loop at that shift
-is stable up to g = 1.95 at 30 clocks and 1.69 at 35 clocks. Because g
-stays at or below 1, the acquisition gains keep the 37 degrees that the
-large build has at ``TR_KP`` = 2 and g = 2 with the leading one alone.
+is stable up to g = 1.95 at the small build and 1.83 at the large build.
+Because g stays at or below 1, the acquisition gains keep the 41 degrees
+that the large build has at ``TR_KP`` = 2 and g = 2 with the leading one
+alone.
 Outer margins fall with g at low SNR. At g = 0.6, 0.45 and 0.3 the outer
 margin is 39, 34 and 26 degrees at the defaults and at the largest gains,
 56, 52 and 44 degrees with the acquisition defaults, and 43, 38 and 30
@@ -654,26 +664,44 @@ pull of the slipping loop drives the delay towards the correct limit and the
 outer integrator then moves the synthesizer. The pull-in range stated for the
 testbench synthesizer model is plus or minus 100 ppm at the small build, the
 largest offset that the ``tr_loop`` unit test (``make unit T=tr_loop``)
-acquires, and plus or minus 20 ppm at the large build (``make unit
-T=tr_loop_large``). Larger offsets at the small build have not been
-simulated in the project. The synthesizer word itself spans plus or minus
+acquires, and plus or minus 25 ppm at the large build (``make unit
+T=tr_pull_large``). An offset in ppm moves the phase four times as fast in
+samples per clock at the large build, so both are the same phase ramp of
+0.0064 sample per clock. The synthesizer word itself spans plus or minus
 1953 ppm at both builds.
 
-An offset in ppm moves the phase four times as fast in samples per clock at
-the large build, so 25 ppm there gives the phase ramp of 100 ppm at the
-small build. The large build does not pull in at 25 ppm (``make unit
-T=tr_pull_large``, a known failure). The word ends at +219,639 for an
-offset of 25 ppm (a word of -107,374), and likewise with the other sign.
-The likely cause is the loop delay, which is 5 clocks longer than at the
-small build. At 25 ppm the interpolator slips a sample about every 156
-clocks, and the 38.5 clocks of loop delay and window are then a quarter of
-the slip period (89 degrees), where the mean pull of the slipping loop
-vanishes. The same delay is 77 degrees of the slip period at 100 ppm at the
-small build and 71 degrees at 20 ppm at the large build.
+The mean pull keeps its sign only while the loop delay and the group delay
+of the tone window stay below about a quarter of the slip period. Beyond
+that it drives the delay to the wrong limit, and the word runs away from the
+offset until the delay is about three quarters of the slip period. At
+0.0064 sample per clock the interpolator slips a sample about every
+156 clocks. The small build has 33.5 clocks of loop delay and window
+there (77 degrees of the slip period) and the large build 35.5 clocks
+(82 degrees). An 8-block window would give the large build 38.5 clocks
+(89 degrees). Its word would then run away at 25 ppm, to +219,639 and
+-220,747 against targets of -107,374 and +107,374, and the range would end
+at 22 ppm. The margin is small at both builds. With the offsets of their
+scenarios raised, the testbenches of ``tr_loop`` and ``tr_loop_large``
+fail at +108 ppm at the small build and at +26 ppm at the large build, at
+each of the four gain settings of the tests.
 
 The error is normalized by ``A``. The window over the tone matrix keeps
 most of the noise out of ``A``, which would otherwise lower the detector
-gain at low SNR. In the closed-loop model of the lock
+gain at low SNR. The 2-block window of the large build lets more noise into
+``A`` than 8 blocks would. In ``timing_lock 4 32768 --syms 128`` g is 0.53
+to 0.54 at 9 dB and 0.38 to 0.40 at 7 dB, against 0.84 to 0.85 and 0.75 to
+0.78 with 8 blocks and 0.60 to 0.66 and 0.42 to 0.52 at the small build.
+Every run at 7, 9, 12 and 14 dB tracks and locks. Lock at 20 ppm takes a
+median of 13,265 blocks at 9 dB and 16,786 at 7 dB, against 9,304 and
+9,901 with 8 blocks. The two scenarios at 12,000 ps/nm lie outside the
+dispersion range of the large build, and its 30 dB scenario tracks in 1 of
+4 runs, against 4 of 4 with 8 blocks. At 25 ppm with the acquisition gains
+held throughout (``timing_lock 4 32768 --syms 128 --kp 1 --syn-kp 1
+--syn-ki 4 --sco 25``, and ``--sco -25``), 20 of the 32 runs within that
+range track, against 13 with 8 blocks. No run that ends more than 2 ppm off
+the offset locks, where 12 do with 8 blocks.
+
+In the closed-loop model of the lock
 figures above, every run settles and locks, including 7 dB with 20 ppm,
 9 dB with 50 ppm at 12,000 ps/nm, and 30 dB at 12,000 ps/nm, the edge of
 the small build's dispersion range.
@@ -730,10 +758,10 @@ Verification
      - Passes, integrators exact on every block. With the acquisition gains, lock after 1,488 to 1,518 clocks at 20 ppm and 8,972 to 9,261 clocks at 100 ppm, with a mean absolute delay of 0.001 sample or less. At the largest gains and the budget delay, lock after 1,525 clocks, a mean absolute delay of 0.0003 sample and the word within 1 LSB of the offset. Without the acquisition gains at -100 ppm, lock after 12,808 clocks. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 81 clocks after the input falls silent
    * - ``tr_loop_large``
      - The closed loop of ``tr_loop`` at the large build, with the plant delays of the large build and the word moving the plant's phase by 2S x 2^-32 sample per LSB per clock. No offset at DGD 0, 20 ppm at DGD T/2 and -20 ppm at DGD 1.5 T at the reset gains, 20 ppm at DGD T/2 with every tracking shift at 2, and the same with every acquisition shift at 1, each after a reset in mid-traffic. The checks of ``tr_loop`` apply
-     - Passes, integrators exact on every block. Lock after 1,481 clocks without offset, 5,491 and 6,245 clocks at +20 and -20 ppm, 5,571 clocks at the largest tracking gains and 2,429 clocks at the largest acquisition gains, mean absolute delay 0.0002 sample or less, word within 1 LSB of the offset. The delay reaches its limit during pull-in at 20 ppm, which is beyond the 15 ppm that the inner loop follows at the acquisition gains. Tone and lock are lost 122 clocks after the input falls silent
+     - Passes, integrators exact on every block. Lock after 1,477 clocks without offset, 5,286 and 5,269 clocks at +20 and -20 ppm, 5,427 clocks at the largest tracking gains and 2,269 clocks at the largest acquisition gains, mean absolute delay 0.0003 sample or less, word within 1 LSB of the offset. The delay reaches its limit during pull-in at 20 ppm, which is beyond the 15 ppm that the inner loop follows at the acquisition gains. Tone and lock are lost 119 clocks after the input falls silent
    * - ``tr_pull_large``
      - As ``tr_loop_large`` at 25 ppm at DGD 0 and -25 ppm at DGD 1.5 T, the reset gains
-     - Fails (Pull-in above). The word ends at +219,639 and -220,747 with the delay near its limit
+     - Passes, integrators exact on every block. Lock after 11,329 and 10,463 clocks, mean absolute delay 0.0008 and 0.0004 sample, word within 8 LSB of the offset. The delay reaches its limit during pull-in. Tone and lock are lost 123 clocks after the input falls silent
    * - ``tr_noise``
      - The closed loop of ``tr_loop`` with white noise added to the stored spectra after the timing turn: 20 ppm at DGD 2 T and an Es/N0 of 9 dB, 5 ppm at DGD T/2 and 14 dB, and -20 ppm at DGD T/2 and 7.3 dB, with the acquisition gains. The checks of ``tr_loop`` apply, and no delay limit or saturation pulse may occur in the last 4,000 clocks. At the end the noise of the last scenario alone, scaled to unit power, runs for 24,000 clocks with the loop on, and ``tr_lock`` must stay low
      - Passes, integrators exact on every block. Lock after 1,443 to 1,686 clocks, mean absolute delay below 0.011 sample, word within 57 LSB of the offset. On noise alone ``tr_tone`` reads 1,823 and ``tr_lock`` stays low
@@ -745,7 +773,7 @@ Verification
      - Passes, 30 clocks at the small build and 35 clocks at the large build
    * - ``tr_gain_max`` (top level, ``tr_gain_max.case``)
      - All four shifts at 2, 20 dB, 50 ppm, with the sequencer held in its CMA step. From timing lock on, for 32,768 clocks, ``tr_lock`` must stay high with no delay limit or saturation pulse and ``seq_tr_en`` high, the mean absolute delay must stay below 0.05 sample, and the mean of the last 256 words of ``synth_word`` must end within 1 ppm of the offset
-     - Passes. With the acquisition gains until lock, lock 3,376 clocks after the enable, mean absolute delay 0.0323 sample, peak 0.72 sample, mean word 0.03 ppm from the offset, against 5,248 clocks, 0.0137 sample and a peak of 0.053 sample with the leading one at the TR_GAIN shifts throughout. At the large build, as ``large_tr_gain_max`` with 2,000,000 symbols to lock, it fails without timing lock, because 50 ppm is past the large build's pull-in range (Pull-in above) Where in the window the peak falls was not traced
+     - Passes. With the acquisition gains until lock, lock 3,376 clocks after the enable, mean absolute delay 0.0323 sample, peak 0.72 sample, mean word 0.03 ppm from the offset, against 5,248 clocks, 0.0137 sample and a peak of 0.053 sample with the leading one at the TR_GAIN shifts throughout. Where in the 32,768 clocks the peak falls was not traced. At the large build, as ``large_tr_gain_max`` with 2,000,000 symbols to lock, it ends without timing lock, because 50 ppm is past the 25 ppm that the large build pulls in (Pull-in above). That run was last made with an 8-block window at the large build
 
 The ``tr_loop`` tests replace the interpolator, block former, transform and
 dispersion multiply by a model that turns stored spectra, so the detector,

@@ -314,7 +314,10 @@ void Interpolator::word(int64_t farrow_mu, const Cvec& x, const Cvec& y, Cvec& o
   for (auto& h : history_) std::copy(h.begin() + samples_, h.end(), h.begin());
 }
 
-TimingLoop::TimingLoop(int syms) : bins_(4 * syms) {}
+TimingLoop::TimingLoop(int syms)
+    : bins_(4 * syms), tone_blocks_(kToneSamples / (2 * syms)), tone_shift_(0), window_(tone_blocks_) {
+  while ((1 << tone_shift_) < tone_blocks_) tone_shift_++;
+}
 
 void TimingLoop::reset() {
   acc_ = 0;
@@ -368,7 +371,7 @@ void TimingLoop::determinant(Detector& result) {
 int64_t TimingLoop::error(const Cvec& x, const Cvec& y) {
   const Detector block = detect(x, y);
 
-  // running sum of the last kToneBlocks tone matrices, floored to their mean
+  // running sum of the last tone_blocks_ tone matrices, floored to their mean
   Detector d;
   for (int pair = 0; pair < 4; pair++) {
     Cint& sum = window_sum_[pair];
@@ -376,9 +379,9 @@ int64_t TimingLoop::error(const Cvec& x, const Cvec& y) {
     sum.re += block.tone[pair].re - oldest.re;
     sum.im += block.tone[pair].im - oldest.im;
     oldest = block.tone[pair];
-    d.tone[pair] = Cint{sum.re >> kToneShift, sum.im >> kToneShift};
+    d.tone[pair] = Cint{sum.re >> tone_shift_, sum.im >> tone_shift_};
   }
-  window_next_ = (window_next_ + 1) % kToneBlocks;
+  window_next_ = (window_next_ + 1) % tone_blocks_;
   determinant(d);
   acc_ += d.magnitude - (acc_ >> 4);
   for (int i = kNormDelay; i > 0; i--) averages_[i] = averages_[i - 1];

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <complex>
 #include <cstdint>
 #include <vector>
@@ -174,17 +175,19 @@ class TimingLoop {
   // the error of a block is normalized by the tone average of four blocks earlier
   static const int kNormDelay = 4;
   static const int kCoherentShift = 12;
-  // the tone matrix is averaged over this many blocks before the determinant
-  static const int kToneBlocks = 8;
-  static const int kToneShift = 3;
+  // the tone matrix is averaged over the blocks that bring 512 new samples, 8 at the small build and
+  // 2 at the large build
+  static const int kToneSamples = 512;
 
   int64_t normalize(int64_t imag, int64_t average);
 
   int bins_;
+  int tone_blocks_;
+  int tone_shift_;
   Normalization normalization_ = Normalization::table;
   double gain_ = 0;
   int64_t acc_ = 0;
-  Cint window_[kToneBlocks][4];
+  std::vector<std::array<Cint, 4>> window_;
   Cint window_sum_[4];
   int window_next_ = 0;
   int64_t averages_[kNormDelay + 1] = {0, 0, 0, 0, 0};

@@ -17,7 +17,9 @@ BUILDS = {32: 30, 128: 35}
 
 def loops(omega, gain, tr_kp, tr_ki, syn_kp, syn_ki, delay, syms=32, scaled=True):
     z = np.exp(1j * omega)
-    window = sum(z ** -k for k in range(8)) / 8
+    # the tone window spans 512 new samples, 8 blocks at the small build and 2 at the large build
+    blocks = 256 // syms
+    window = sum(z ** -k for k in range(blocks)) / blocks
     hold = sum(z ** -k for k in range(16)) / 16
     lag = 1 - np.exp(-1 / 64)
     integrator = 1 / (1 - z ** -1)

@@ -14,6 +14,10 @@ localparam integer LLR_PER_WORD = 12 * S;
 // timing loop shifts both of its paths by log2(S / 32) more to keep one loop at every build.
 localparam integer TR_SYN_SHIFT = LOG2_S - 5;
 
+// The tone window of the timing detector spans 512 new samples at every build. The large build
+// averages 2 blocks, not 8, to keep 3 clocks of group delay out of its longer loop.
+localparam integer TR_WINDOW_SHIFT = 8 - LOG2_S;
+
 // widest dispersion in ps/nm that the overlap keeps at the largest span
 localparam integer CD_MAX_PSNM = (S == 32) ? 12000 : 5000;
 

@@ -29,8 +29,8 @@ module kb_tr_detector #(
   localparam integer DPROD_W = DET_W - 1;
   localparam integer DPROD_SHIFT = 4;
   localparam integer LEVELS = (NHALF >= 256) ? 4 : (NHALF >= 64) ? 3 : (NHALF >= 16) ? 2 : 1;
-  localparam integer WINDOW = 8;
-  localparam integer WINDOW_SHIFT = 3;
+  localparam integer WINDOW_SHIFT = TR_WINDOW_SHIFT;
+  localparam integer WINDOW = 1 << WINDOW_SHIFT;
   localparam integer WSUM_W = TONE_W + WINDOW_SHIFT;
   localparam integer LATENCY = 2 + LEVELS + 1 + 2 + 1;
 
@@ -129,7 +129,7 @@ module kb_tr_detector #(
     end
   endgenerate
 
-  // tone matrix averaged over the last 8 blocks
+  // tone matrix averaged over a window of blocks
   // The running sums are reset with the window because a sum that starts apart from its
   // window keeps the difference forever.
   wire det_tone_valid = det_valid_pipe[LEVELS+1];

@@ -147,8 +147,8 @@ unless stated.
 | Span constraint pass against the model | taps outside the span at most 2.7e-4, inside within 3.9e-4 | `make unit T=ea_cons` |
 | Equalizer update loop delay, CMA and RDE | 32 clocks (budget 40) | `make unit T=ea_ctl` |
 | Timing acquisition with a plant model, 20 and plus or minus 100 ppm | lock in 1,250 to 9,000 clocks, mean delay below 0.002 sample | `make unit T=tr_loop` |
-| Timing acquisition with a plant model, large build, 0 and plus or minus 20 ppm at the reset gains, 20 ppm at the largest tracking and acquisition gains | lock in 1,481 to 6,245 clocks, mean absolute delay at most 0.0002 sample, word within 1 LSB of the offset. Plus and minus 25 ppm do not pull in (fails) | `make unit T=tr_loop_large`, `make unit T=tr_pull_large` |
-| Timing step of the large build in the closed-loop model, 30 dB, no offset, 8 seeds | 8 of 8 track, timing step 1,297 clocks median and 1,309 worst, at the reset gains and at the largest gains | `make -C dv/model run CASES=large_reset SEEDS=1-8 ARGS="--syms 128 --quiet"`, the same with `--field TR_KI=2 --field SYN_KI=2 --field SYN_KI_ACQ=1` |
+| Timing acquisition with a plant model, large build, 0 and plus or minus 20 ppm at the reset gains, 20 ppm at the largest tracking and acquisition gains, and plus or minus 25 ppm at the reset gains | lock in 1,477 to 5,427 clocks up to 20 ppm and 10,463 to 11,329 clocks at 25 ppm, mean absolute delay at most 0.0008 sample, word within 8 LSB of the offset | `make unit T=tr_loop_large`, `make unit T=tr_pull_large` |
+| Timing step of the large build in the closed-loop model, 30 dB, no offset, 8 seeds | 8 of 8 track, timing step 1,308 clocks median and 1,325 worst, at the reset gains and at the largest gains | `make -C dv/model run CASES=large_reset SEEDS=1-8 ARGS="--syms 128 --quiet"`, the same with `--field TR_KI=2 --field SYN_KI=2 --field SYN_KI_ACQ=1` |
 | Timing acquisition with noisy spectra, 9 and 7.3 dB | lock in 1,490 to 1,800 clocks | `make unit T=tr_noise` |
 | Coarse-to-fine frequency hand-over, 66 QPSK and 20 16QAM trials up to the coarse range edge | no alias lock | `make unit T=fr_acq` |
 | NCO lane phases over 3,000 clocks of random frequency words | bit-exact | `make unit T=fr_nco` |
