@@ -20,4 +20,17 @@ localparam integer CD_MAX_PSNM = (S == 32) ? 12000 : 5000;
 // phase per bin squared and ps/nm, in 2^-40 turn, at 1550 nm and 192 MHz bins
 localparam integer CD_PHASE_W = 40;
 localparam integer CD_BETA = 162411;
+
+// phase slope of the timing tone, summed by the dispersion sign trial
+localparam integer SLOPE_W = 32;
+localparam integer SLOPE_SUM_W = 48;
+localparam integer SLOPE_NORM_W = 18;
+localparam integer SLOPE_SKIP = 64;
+localparam integer SLOPE_GUARD = 8;
+
+// Below this dispersion the sign trial compares tone phase slopes, at and above it the tone
+// magnitudes. The margin of 0.2 rad is held as its cos and sin in unsigned Q0.16.
+localparam integer SIGN_SLOPE_MAX_PSNM = 4000;
+localparam integer SIGN_SLOPE_COS = 64230;
+localparam integer SIGN_SLOPE_SIN = 13020;
 /* verilator lint_on UNUSEDPARAM */

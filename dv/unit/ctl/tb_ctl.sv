@@ -1,13 +1,22 @@
 module tb_ctl #(
     parameter int S = 32,
     parameter int LOG2_S = 5,
-    parameter int CD_MAX = 12000
+    parameter int CD_MAX = 12000,
+    parameter int SLOPE_LIMIT = 4000
 );
 
   localparam int FINE = (S == 32) ? 256 : 16;
   localparam int NREG = 24;
   localparam int NCAUSE = 11;
   localparam int UNIT = 64;
+
+  // phase slope rule of the sign trial
+  localparam int SKIP = 64;
+  localparam int GUARD = 8;
+  localparam longint SLOPE_SUM_MAX = 64'sd140737488355327;
+  localparam longint SLOPE_SUM_MIN = -64'sd140737488355328;
+  localparam longint SLOPE_COS = 64230;
+  localparam longint SLOPE_SIN = 13020;
 
   // sequencer states
   localparam int ST_IDLE = 0;
@@ -150,6 +159,8 @@ module tb_ctl #(
   logic cd_ready = 0;
   logic cd_sat = 0;
   logic [15:0] tr_tone = '0;
+  logic signed [31:0] tr_slope_re = '0;
+  logic signed [31:0] tr_slope_im = '0;
   logic tr_lock = 0;
   logic tr_farrow_sat = 0;
   logic signed [15:0] tr_farrow_mu = '0;
@@ -250,6 +261,8 @@ module tb_ctl #(
       .cd_ready(cd_ready),
       .cd_sat(cd_sat),
       .tr_tone(tr_tone),
+      .tr_slope_re(tr_slope_re),
+      .tr_slope_im(tr_slope_im),
       .tr_lock(tr_lock),
       .tr_farrow_sat(tr_farrow_sat),
       .tr_farrow_mu(tr_farrow_mu),
@@ -743,6 +756,12 @@ module tb_ctl #(
   longint m_tone_floor = 0;
   longint m_tone_margin = 0;
   bit m_pos_found = 0;
+  longint m_slope_re = 0;
+  longint m_slope_im = 0;
+  longint m_pos_re = 0;
+  longint m_pos_mag = 0;
+  int slope_saturations = 0;
+  int slope_decisions = 0;
   bit m_cd_neg = 0;
   bit m_seed = 0;
   int m_pherr_cnt = 0;
@@ -783,6 +802,39 @@ module tb_ctl #(
       ST_SWITCH: return field_get(R_TO3, 0, e_active);
       default: return -1;
     endcase
+  endfunction
+
+  function automatic longint slope_add(longint sum, longint value);
+    longint total;
+    total = sum + value;
+    if (total > SLOPE_SUM_MAX) return SLOPE_SUM_MAX;
+    if (total < SLOPE_SUM_MIN) return SLOPE_SUM_MIN;
+    return total;
+  endfunction
+
+  // both sums shifted right by the smallest amount that brings them into 18-bit signed range,
+  // then the imaginary part folded to the upper half plane
+  function automatic void slope_scale(input longint re, input longint im, output longint re_scaled,
+                                      output longint magnitude);
+    int shift;
+    shift = 0;
+    while ((re >>> shift) >= 131072 || (re >>> shift) < -131072 || (im >>> shift) >= 131072 ||
+           (im >>> shift) < -131072)
+      shift++;
+    re_scaled = re >>> shift;
+    magnitude = (im >>> shift) < 0 ? -(im >>> shift) : (im >>> shift);
+  endfunction
+
+  // the negative vector turned by plus the margin, in Q0.16 and rounded toward minus infinity
+  function automatic bit slope_neg_wins(longint re, longint im);
+    longint re_scaled;
+    longint magnitude;
+    longint re_turned;
+    longint im_turned;
+    slope_scale(re, im, re_scaled, magnitude);
+    re_turned = (re_scaled * SLOPE_COS - magnitude * SLOPE_SIN) >>> 16;
+    im_turned = (re_scaled * SLOPE_SIN + magnitude * SLOPE_COS) >>> 16;
+    return im_turned >= 0 && re_turned * m_pos_mag - im_turned * m_pos_re > 0;
   endfunction
 
   function automatic bit model_cd_neg();
@@ -880,6 +932,8 @@ module tb_ctl #(
     bit decided;
     bit neg_better;
     bit tone_found;
+    bit slope_rule;
+    int cd;
     int settle_target;
     int tone_min;
     int pilot_gap;
@@ -902,8 +956,10 @@ module tb_ctl #(
     settle_target = (in_cd ? field_get(R_SETTLE, 0, e_active) : field_get(R_SETTLE, 16, e_active)) * UNIT;
     settle_done = (msc == settle_target) && (!in_cd || cd_ready);
     tone_found = m_tone_sum >= m_tone_floor;
-    neg_better = field_get(R_CD, 0, e_active) != 0 && tone_found &&
-        (!m_pos_found || m_tone_sum > m_tone_margin);
+    cd = int'(18'(field_get(R_CD, 0, e_active)));
+    slope_rule = cd > -SLOPE_LIMIT && cd < SLOPE_LIMIT;
+    neg_better = cd != 0 && tone_found &&
+        (!m_pos_found || (slope_rule ? slope_neg_wins(m_slope_re, m_slope_im) : m_tone_sum > m_tone_margin));
     decided = ms == ST_CD_NEG && settle_done && (m_pos_found || tone_found);
     timeout = running && !tracking && mt >= step_timeout(ms) * UNIT;
 
@@ -978,6 +1034,7 @@ module tb_ctl #(
     mev_timeout = en && e_loaded && mev_timeout;
     mev_underrun = en && e_loaded && running && ic_underrun;
     mev_cd_neg = ms == ST_CD_NEG && nxt == ST_TIMING && neg_better;
+    if (decided && slope_rule && m_pos_found && tone_found) slope_decisions++;
     mev_restart = en && e_loaded && restart;
     mev_center = en && e_loaded && running && ea_center_fault;
     if (running && ea_center_fault) m_center_fault = 1;
@@ -1000,13 +1057,32 @@ module tb_ctl #(
     if (ms == ST_CD_POS && settle_done) begin
       m_tone_margin = m_tone_sum + m_tone_sum / 8;
       m_pos_found = tone_found;
+      slope_scale(m_slope_re, m_slope_im, m_pos_re, m_pos_mag);
+    end
+    // the slope sums stop GUARD clocks before the end of the trial
+    if (in_cd && settle_done && !m_scan_mode) begin
+      checks++;
+      if (dut.u_seq.slope_sum_re_q !== 48'(m_slope_re) || dut.u_seq.slope_sum_im_q !== 48'(m_slope_im))
+        fail($sformatf("slope sums %0d %0d against %0d %0d in state %0d", dut.u_seq.slope_sum_re_q,
+                       dut.u_seq.slope_sum_im_q, m_slope_re, m_slope_im, ms));
+      if (m_slope_re == SLOPE_SUM_MAX || m_slope_re == SLOPE_SUM_MIN || m_slope_im == SLOPE_SUM_MAX ||
+          m_slope_im == SLOPE_SUM_MIN)
+        slope_saturations++;
     end
     if (nxt != ms || restart || (in_cd && !cd_ready)) begin
       m_tone_sum = 0;
       m_tone_floor = 0;
-    end else if (in_cd && cd_ready && !settle_done && msc >= settle_target / 2) begin
-      m_tone_sum += longint'(tr_tone);
-      m_tone_floor += longint'(tone_min);
+      m_slope_re = 0;
+      m_slope_im = 0;
+    end else if (in_cd && cd_ready) begin
+      if (!settle_done && msc >= settle_target / 2) begin
+        m_tone_sum += longint'(tr_tone);
+        m_tone_floor += longint'(tone_min);
+      end
+      if (msc >= SKIP && msc < settle_target - GUARD) begin
+        m_slope_re = slope_add(m_slope_re, longint'(tr_slope_re));
+        m_slope_im = slope_add(m_slope_im, longint'(tr_slope_im));
+      end
     end
     if (nxt != ms || restart || (in_cd && !cd_ready)) msc = 0;
     else if (!settle_done) msc++;
@@ -1091,6 +1167,10 @@ module tb_ctl #(
       m_tone_floor = 0;
       m_tone_margin = 0;
       m_pos_found = 0;
+      m_slope_re = 0;
+      m_slope_im = 0;
+      m_pos_re = 0;
+      m_pos_mag = 0;
       {mev_lock, mev_loss, mev_timeout, mev_underrun, mev_cd_neg, mev_restart, mev_center} = '0;
       m_scan_mode = 0;
       m_center_fault = 0;
@@ -1179,6 +1259,48 @@ module tb_ctl #(
   bit train_force = 0;
   int dgd_value = 0;
 
+  // tone phase slope seen under each sign, and a replacement value in chosen clocks of a trial
+  real slope_pos_angle = 0.0;
+  real slope_neg_angle = 0.0;
+  real slope_magnitude = 1.0e5;
+  real slope_noise = 1.0e5;
+  bit slope_raw = 0;
+  int raw_pos_re = 0;
+  int raw_pos_im = 0;
+  int raw_neg_re = 0;
+  int raw_neg_im = 0;
+  int spike_state = -1;
+  int spike_first = 0;
+  int spike_last = 0;
+  int spike_re = 0;
+  int spike_im = 0;
+
+  function automatic real uniform_noise();
+    return (real'($urandom_range(0, 2000000)) - 1.0e6) * 1.0e-6;
+  endfunction
+
+  task automatic drive_slope();
+    real angle;
+    int re;
+    int im;
+    int before_end;
+    angle = seq_cd_neg ? slope_neg_angle : slope_pos_angle;
+    re = $rtoi(slope_magnitude * $cos(angle) + slope_noise * uniform_noise());
+    im = $rtoi(slope_magnitude * $sin(angle) + slope_noise * uniform_noise());
+    if (slope_raw) begin
+      re = seq_cd_neg ? raw_neg_re : raw_pos_re;
+      im = seq_cd_neg ? raw_neg_im : raw_pos_im;
+    end
+    // counted back from the clock that ends the trial
+    before_end = field_get(R_SETTLE, 0, e_active) * UNIT - msc;
+    if (ms == spike_state && before_end >= spike_first && before_end <= spike_last) begin
+      re = spike_re;
+      im = spike_im;
+    end
+    tr_slope_re <= re;
+    tr_slope_im <= im;
+  endtask
+
   always @(negedge clk) begin
     if (units_auto) begin
       cd_quiet = (seq_cd_neg != last_cd_neg || seq_run != last_run || seq_cd_psnm != last_psnm) ? 0 : cd_quiet + 1;
@@ -1189,6 +1311,7 @@ module tb_ctl #(
       if (scan_tone) tr_tone <= tone_model(int'(seq_cd_psnm) - cd_true);
       else tr_tone <= 16'(seq_cd_neg ? tone_neg_value + (swing_high ? tone_swing : -tone_swing) : tone_pos_value);
       swing_high = !swing_high;
+      drive_slope();
       tr_count = seq_tr_en ? tr_count + 1 : 0;
       // a seed clears the convergence flag, as in the adaptation unit
       ea_count = (seq_ea_mode != 0 && !seq_ea_seed) ? ea_count + 1 : 0;
@@ -1202,7 +1325,8 @@ module tb_ctl #(
       cpr_lock <= cpr_count > lock_delay;
     end
     train_count = (train_count + 1) % train_period;
-    fs_train_word <= train_force || (fs_lock && train_count == 0);
+    // a training word in the very cycle a set reaches the shadow
+    fs_train_word <= train_force || (fs_lock && train_count == 0) || (force_train_on_arrival && dut.core_shadow_valid);
     cpr_slip_x <= pulse_rate != 0 && $urandom_range(0, pulse_rate) == 0;
     cpr_slip_y <= pulse_rate != 0 && $urandom_range(0, pulse_rate) == 0;
     ic_sat <= pulse_rate != 0 && $urandom_range(0, 4 * pulse_rate) == 0;
@@ -1218,13 +1342,6 @@ module tb_ctl #(
     ic_underrun <= underrun_rate != 0 && $urandom_range(0, underrun_rate) == 0;
     dm_pilot_bits <= pilot_traffic ? 8'($urandom_range(0, 128)) : 8'd0;
     dm_pilot_errs <= pilot_traffic ? 8'($urandom_range(0, 6)) : 8'd0;
-  end
-
-  // a training word in the very cycle a set reaches the shadow
-  always @(negedge clk) begin
-    if (force_train_on_arrival && dut.core_shadow_valid) begin
-      fs_train_word <= 1;
-    end
   end
 
   task automatic clocks(input int n);
@@ -1516,14 +1633,14 @@ module tb_ctl #(
   endtask
 
   // restart from tracking with the given tones and check the sign the trial keeps
-  task automatic sign_trial(input int pos, input int neg, input bit want_neg);
+  task automatic sign_trial(input int pos, input int neg, input bit want_neg, input int limit = 20000);
     logic [31:0] v;
     tone_pos_value = pos;
     tone_neg_value = neg;
     wr(A_IRQ_STATUS, 32'h3FF);
     wr(A_CTRL, 32'h3, 4'h1);
     wait_state(ST_CD_POS, 200);
-    wait_state(ST_TRACK, 20000);
+    wait_state(ST_TRACK, limit);
     clocks(100);
     if (seq_cd_neg !== want_neg) fail($sformatf("sign trial at tones %0d and %0d kept cd_neg %b", pos, neg, seq_cd_neg));
     read_cause_and_clear(v);
@@ -1538,6 +1655,8 @@ module tb_ctl #(
     logic [31:0] cd_saved;
     int hits_before;
     fast_set(set);
+    // at the slope limit, where the tones decide
+    set[R_CD] = 32'(SLOPE_LIMIT);
     program_set(set);
     commit();
     wait_not_busy();
@@ -1665,6 +1784,154 @@ module tb_ctl #(
     clocks(100);
     check_irq_status();
     wr(A_IRQ_STATUS, 32'h3FF);
+  endtask
+
+  // sign trials decided on the tone phase slopes, and at the slope limit on the tones
+  logic [31:0] slope_set[NREG];
+  int slope_trials = 0;
+
+  task automatic slope_trial(input int cd, input real pos_angle, input real neg_angle, input bit want_neg);
+    if (int'(18'(slope_set[R_CD])) != cd) begin
+      slope_set[R_CD] = 32'(cd) & 32'h0003_FFFF;
+      program_set(slope_set);
+      commit();
+      wait_not_busy();
+    end
+    slope_pos_angle = pos_angle;
+    slope_neg_angle = neg_angle;
+    sign_trial(tone_pos_value, tone_neg_value, want_neg, 200000);
+    sign_trials--;
+    slope_trials++;
+  endtask
+
+  task automatic test_slope_sign();
+    localparam real MARGIN = 0.2;
+    int below;
+    int slope_decisions_before;
+    int saturations_before;
+    below = SLOPE_LIMIT - 1;
+    fast_set(slope_set);
+    slope_set[R_CD] = 32'(below);
+    slope_set[R_SETTLE] = {16'd1, 16'd4};
+    slope_set[R_TO0] = {16'd4, 16'd64};
+    program_set(slope_set);
+    commit();
+    wait_not_busy();
+    units_auto = 1;
+    slope_decisions_before = slope_decisions;
+    saturations_before = slope_saturations;
+
+    // the right sign near angle 0 in noise of 30 %, against tones that favour the wrong one
+    tone_pos_value = 300;
+    tone_neg_value = 400;
+    slope_magnitude = 1.0e6;
+    slope_noise = 3.0e5;
+    wr(A_CTRL, 32'h3, 4'h1);
+    wait_state(ST_CD_POS, 200);
+    wait_state(ST_TRACK, 20000);
+    slope_trial(below, 0.0, 0.6, 0);
+    slope_trial(-2000, 0.0, -0.6, 0);
+    tone_neg_value = 300;
+    slope_trial(-2000, 0.6, 0.0, 1);
+    slope_trial(below, -0.6, 0.05, 1);
+
+    // just under and just over the margin, at both ends of the angle range
+    slope_noise = 0.0;
+    slope_trial(below, 0.5 + MARGIN - 0.002, 0.5, 0);
+    slope_trial(below, 0.5 + MARGIN + 0.002, 0.5, 1);
+    slope_trial(below, MARGIN - 0.002, 0.0, 0);
+    slope_trial(below, MARGIN + 0.002, 0.0, 1);
+    slope_trial(below, 3.0, 3.0 - MARGIN - 0.002, 1);
+    slope_trial(below, 3.0, 3.0 - MARGIN + 0.002, 0);
+    slope_trial(below, 0.1, 3.1, 0);
+
+    // at the limit the tones decide, one below it the slopes
+    tone_neg_value = 400;
+    slope_noise = 3.0e5;
+    slope_trial(SLOPE_LIMIT, 0.0, 0.6, 1);
+    slope_trial(-SLOPE_LIMIT, 0.0, 0.6, 1);
+    slope_trial(below, 0.0, 0.6, 0);
+    slope_trial(-below, 0.0, 0.6, 0);
+    tone_neg_value = 300;
+    slope_trial(SLOPE_LIMIT, 0.6, 0.0, 0);
+    slope_trial(-SLOPE_LIMIT, 0.6, 0.0, 0);
+    slope_trial(-below, 0.6, 0.0, 1);
+
+    // TONE_MIN of 200 as in the tone rule
+    tone_pos_value = 100;
+    tone_neg_value = 300;
+    slope_trial(below, 0.0, 0.6, 1);
+    tone_pos_value = 300;
+    tone_neg_value = 100;
+    slope_trial(below, 0.6, 0.0, 0);
+    tone_pos_value = 100;
+    tone_neg_value = 100;
+    wr(A_CTRL, 32'h3, 4'h1);
+    wait_state(ST_CD_POS, 200);
+    wait_state(ST_CD_NEG, 20000);
+    wait_state(ST_CD_POS, 20000);
+    tone_pos_value = 300;
+    tone_neg_value = 300;
+    wait_state(ST_TRACK, 20000);
+
+    // values in the guard clocks are not summed, the last clock before them is
+    slope_magnitude = 1000.0;
+    slope_noise = 0.0;
+    spike_state = ST_CD_NEG;
+    spike_first = 0;
+    spike_last = GUARD;
+    spike_re = -32'sh8000_0000;
+    spike_im = 0;
+    slope_trial(below, 0.6, 0.0, 1);
+    spike_state = ST_CD_POS;
+    spike_re = 32'sh7FFF_FFFF;
+    slope_trial(below, 0.6, 0.0, 1);
+    spike_state = ST_CD_NEG;
+    spike_first = GUARD + 1;
+    spike_last = GUARD + 1;
+    spike_re = -32'sh8000_0000;
+    slope_trial(below, 0.6, 0.0, 0);
+    spike_state = ST_CD_POS;
+    spike_re = 32'sh7FFF_FFFF;
+    slope_trial(below, 0.6, 0.0, 0);
+    spike_state = -1;
+
+    // full-scale slopes into saturated sums, with |im| at its largest
+    slope_set[R_SETTLE] = {16'd1, 16'd1026};
+    slope_set[R_TO0] = {16'd4, 16'd2200};
+    program_set(slope_set);
+    commit();
+    wait_not_busy();
+    slope_raw = 1;
+    raw_pos_re = -32'sh8000_0000;
+    raw_pos_im = 32'sh7FFF_FFFF;
+    raw_neg_re = 32'sh7FFF_FFFF;
+    raw_neg_im = -32'sh8000_0000;
+    slope_trial(below, 0.0, 0.0, 1);
+    raw_pos_re = 32'sh7FFF_FFFF;
+    slope_trial(below, 0.0, 0.0, 0);
+    slope_raw = 0;
+    if (slope_saturations - saturations_before < 4) fail("the slope sums did not saturate");
+
+    if (slope_decisions - slope_decisions_before < 20) fail("too few sign decisions on the slopes");
+
+    // at CD_SETTLE = 1 the slope window is empty and the programmed sign stays
+    slope_set[R_SETTLE] = {16'd1, 16'd1};
+    slope_set[R_TO0] = {16'd4, 16'd64};
+    program_set(slope_set);
+    commit();
+    wait_not_busy();
+    slope_magnitude = 1.0e6;
+    slope_trial(below, 0.6, 0.0, 0);
+    slope_magnitude = 1.0e5;
+    slope_noise = 1.0e5;
+    slope_pos_angle = 0.0;
+    slope_neg_angle = 0.0;
+    tone_pos_value = 300;
+    tone_neg_value = 100;
+    wr(A_CTRL, 32'h0, 4'h1);
+    wait_state(ST_IDLE, 100);
+    wr(A_IRQ_STATUS, 32'h7FF);
   endtask
 
   // returns to CMA while timing holds, and the restart after two of them
@@ -2306,6 +2573,7 @@ module tb_ctl #(
     test_w1c();
     test_rules();
     test_sequencer();
+    test_slope_sign();
     test_center_pherr();
     test_fallback();
     test_scan();
@@ -2339,6 +2607,7 @@ module tb_ctl #(
 
     if (resets_in_transfer < 4) fail("too few resets met a transfer in flight");
     if (sign_trials != 14) fail($sformatf("%0d directed sign trials instead of 14", sign_trials));
+    if (slope_trials != 54) fail($sformatf("%0d slope sign trials instead of 54", slope_trials));
     if (clear_delays_checked < 4) fail($sformatf("only %0d MON_CLEAR delays timed", clear_delays_checked));
     foreach (release_accesses[i]) if (release_accesses[i] == 0) fail($sformatf("no access of kind %0d at a reset release", i));
     if (errors == 0)

@@ -96,6 +96,8 @@ module tb_regmap;
       .cd_ready(1'b0),
       .cd_sat(1'b0),
       .tr_tone(16'd0),
+      .tr_slope_re(32'sd0),
+      .tr_slope_im(32'sd0),
       .tr_lock(1'b0),
       .tr_farrow_sat(1'b0),
       .tr_farrow_mu(16'd0),

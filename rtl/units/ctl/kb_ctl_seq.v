@@ -26,17 +26,19 @@ module kb_ctl_seq #(
     input wire        [ 8:0] cfg_pilot_k,
     input wire        [ 6:0] cfg_train_words,
 
-    input wire        cd_ready,
-    input wire [15:0] tr_tone,
-    input wire        tr_lock,
-    input wire        ea_conv,
-    input wire        ea_singular,
-    input wire        ea_center_fault,
-    input wire        fs_lock,
-    input wire        fr_lock,
-    input wire        cpr_lock,
-    input wire [ 4:0] cpr_pherr_num,
-    input wire        ic_underrun,
+    input wire               cd_ready,
+    input wire        [15:0] tr_tone,
+    input wire signed [31:0] tr_slope_re,
+    input wire signed [31:0] tr_slope_im,
+    input wire               tr_lock,
+    input wire               ea_conv,
+    input wire               ea_singular,
+    input wire               ea_center_fault,
+    input wire               fs_lock,
+    input wire               fr_lock,
+    input wire               cpr_lock,
+    input wire        [ 4:0] cpr_pherr_num,
+    input wire               ic_underrun,
 
     output wire        [ 3:0] seq_state,
     output wire               seq_run,
@@ -74,6 +76,20 @@ module kb_ctl_seq #(
   localparam [TIMER_W-1:0] SEED_WAIT = 8;
   localparam integer TONE_SUM_W = 16 + TIMER_W - 1;
   localparam [1:0] FALLBACK_MAX = 2'd2;
+  localparam integer SLOPE_SHIFT_W = 5;
+  localparam integer SLOPE_COEF_W = 17;
+  localparam integer SLOPE_FRAC = 16;
+  localparam integer SLOPE_MAG_W = SLOPE_NORM_W + 1;
+  localparam integer SLOPE_PROD_W = SLOPE_NORM_W + SLOPE_COEF_W;
+  localparam integer SLOPE_ROT_W = SLOPE_NORM_W + 1;
+  localparam integer SLOPE_CROSS_W = SLOPE_ROT_W + SLOPE_MAG_W;
+  localparam signed [SLOPE_SUM_W-1:0] SLOPE_SUM_MAX = {1'b0, {(SLOPE_SUM_W - 1) {1'b1}}};
+  localparam signed [SLOPE_SUM_W-1:0] SLOPE_SUM_MIN = {1'b1, {(SLOPE_SUM_W - 1) {1'b0}}};
+  localparam signed [SLOPE_COEF_W-1:0] SLOPE_COS = SIGN_SLOPE_COS[SLOPE_COEF_W-1:0];
+  localparam signed [SLOPE_COEF_W-1:0] SLOPE_SIN = SIGN_SLOPE_SIN[SLOPE_COEF_W-1:0];
+  localparam signed [17:0] SLOPE_PSNM_LIMIT = SIGN_SLOPE_MAX_PSNM[17:0];
+  localparam [TIMER_W-1:0] SLOPE_SKIP_CLOCKS = SLOPE_SKIP[TIMER_W-1:0];
+  localparam [TIMER_W-1:0] SLOPE_GUARD_CLOCKS = SLOPE_GUARD[TIMER_W-1:0];
 
   reg [3:0] state_q;
   reg [3:0] state_next;
@@ -93,6 +109,31 @@ module kb_ctl_seq #(
   reg center_fault_q;
   reg cma_armed_q;
   reg [1:0] fallback_cnt_q;
+  reg signed [SLOPE_W-1:0] slope_re_q;
+  reg signed [SLOPE_W-1:0] slope_im_q;
+  reg slope_add_q;
+  reg signed [SLOPE_SUM_W-1:0] slope_sum_re_q;
+  reg signed [SLOPE_SUM_W-1:0] slope_sum_im_q;
+  reg signed [SLOPE_SUM_W-1:0] slope_re_s1_q;
+  reg signed [SLOPE_SUM_W-1:0] slope_im_s1_q;
+  reg [SLOPE_SHIFT_W-1:0] slope_shift_s1_q;
+  reg signed [SLOPE_NORM_W-1:0] slope_re_s2_q;
+  reg signed [SLOPE_NORM_W-1:0] slope_im_s2_q;
+  reg signed [SLOPE_NORM_W-1:0] slope_re_s3_q;
+  reg signed [SLOPE_MAG_W-1:0] slope_mag_s3_q;
+  reg slope_im_neg_s3_q;
+  reg signed [SLOPE_PROD_W-1:0] rot_re_cos_s3_q;
+  reg signed [SLOPE_PROD_W-1:0] rot_im_sin_s3_q;
+  reg signed [SLOPE_PROD_W-1:0] rot_re_sin_s3_q;
+  reg signed [SLOPE_PROD_W-1:0] rot_im_cos_s3_q;
+  reg signed [SLOPE_ROT_W-1:0] rot_re_s4_q;
+  reg signed [SLOPE_ROT_W-1:0] rot_im_s4_q;
+  reg signed [SLOPE_CROSS_W-1:0] cross_re_s5_q;
+  reg signed [SLOPE_CROSS_W-1:0] cross_im_s5_q;
+  reg rot_up_s5_q;
+  reg slope_neg_s6_q;
+  reg signed [SLOPE_NORM_W-1:0] pos_re_q;
+  reg signed [SLOPE_MAG_W-1:0] pos_mag_q;
 
   wire running;
   wire in_cd;
@@ -101,8 +142,12 @@ module kb_ctl_seq #(
   wire step_expired;
   wire [15:0] settle_target;
   wire settle_done;
+  wire sums_clear;
   wire tone_window;
   wire tone_found;
+  wire [TIMER_W-1:0] slope_end;
+  wire slope_window;
+  wire slope_rule;
   wire neg_better;
   wire cd_decided;
   wire [GAP_W-1:0] pilot_words;
@@ -163,10 +208,18 @@ module kb_ctl_seq #(
   assign tone_window = in_cd && cd_ready && !settle_done &&
       (settle_q[TIMER_W-1:TIMEOUT_UNIT_LOG2-1] >= {1'b0, cfg_cd_settle});
   assign tone_found = (tone_sum_q >= tone_floor_q);
+  assign sums_clear = (state_next != state_q) || restart || (in_cd && !cd_ready);
 
-  // the negative sign must beat the programmed one by an eighth, and never wins at zero dispersion
+  // The slope window ends SLOPE_GUARD clocks before settle_done, so that the angle comparison
+  // has left its pipeline when the trial ends. At CD_SETTLE = 1 it is empty.
+  assign slope_end = {cfg_cd_settle, {TIMEOUT_UNIT_LOG2{1'b0}}} - SLOPE_GUARD_CLOCKS;
+  assign slope_window = in_cd && cd_ready && (settle_q >= SLOPE_SKIP_CLOCKS) && (settle_q < slope_end);
+
+  // below the slope limit the phase slopes decide, at and above it the tone must beat the
+  // programmed one by an eighth, and the negative sign never wins at zero dispersion
+  assign slope_rule = (cfg_cd_psnm > -SLOPE_PSNM_LIMIT) && (cfg_cd_psnm < SLOPE_PSNM_LIMIT);
   assign neg_better = (cfg_cd_psnm != 18'sd0) && tone_found &&
-      (!pos_found_q || ({1'b0, tone_sum_q} > tone_margin_q));
+      (!pos_found_q || (slope_rule ? slope_neg_s6_q : ({1'b0, tone_sum_q} > tone_margin_q)));
   assign cd_decided = (state_q == SEQ_CD_NEG) && settle_done && (pos_found_q || tone_found);
 
   // tracking loss detectors
@@ -299,7 +352,7 @@ module kb_ctl_seq #(
         step_timer_q <= step_timer_q + 1'b1;
       end
 
-      if (state_next != state_q || restart || (in_cd && !cd_ready)) begin
+      if (sums_clear) begin
         settle_q <= {TIMER_W{1'b0}};
         tone_sum_q <= {TONE_SUM_W{1'b0}};
         tone_floor_q <= {TONE_SUM_W{1'b0}};
@@ -341,6 +394,138 @@ module kb_ctl_seq #(
         center_fault_q <= 1'b1;
       end else if ((state_q == SEQ_SWITCH) && (state_next == SEQ_TRACK)) begin
         center_fault_q <= 1'b0;
+      end
+    end
+  end
+
+  // phase slope sums of the sign trial
+  function automatic signed [SLOPE_SUM_W-1:0] slope_add;
+    input signed [SLOPE_SUM_W-1:0] sum;
+    input signed [SLOPE_W-1:0] value;
+    reg signed [SLOPE_SUM_W:0] total;
+    begin
+      total = {sum[SLOPE_SUM_W-1], sum} + {{(SLOPE_SUM_W + 1 - SLOPE_W) {value[SLOPE_W-1]}}, value};
+      if (total[SLOPE_SUM_W] != total[SLOPE_SUM_W-1]) begin
+        slope_add = total[SLOPE_SUM_W] ? SLOPE_SUM_MIN : SLOPE_SUM_MAX;
+      end else begin
+        slope_add = total[SLOPE_SUM_W-1:0];
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slope_re_q <= {SLOPE_W{1'b0}};
+      slope_im_q <= {SLOPE_W{1'b0}};
+      slope_add_q <= 1'b0;
+      slope_sum_re_q <= {SLOPE_SUM_W{1'b0}};
+      slope_sum_im_q <= {SLOPE_SUM_W{1'b0}};
+    end else begin
+      slope_re_q  <= tr_slope_re;
+      slope_im_q  <= tr_slope_im;
+      slope_add_q <= slope_window && !sums_clear;
+      if (sums_clear) begin
+        slope_sum_re_q <= {SLOPE_SUM_W{1'b0}};
+        slope_sum_im_q <= {SLOPE_SUM_W{1'b0}};
+      end else if (slope_add_q) begin
+        slope_sum_re_q <= slope_add(slope_sum_re_q, slope_re_q);
+        slope_sum_im_q <= slope_add(slope_sum_im_q, slope_im_q);
+      end
+    end
+  end
+
+  // smallest shift that brings both sums into SLOPE_NORM_W signed bits
+  reg [SLOPE_SHIFT_W-1:0] slope_shift;
+  wire [SLOPE_SUM_W-2:0] slope_bits;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SLOPE_SUM_W-1:0] slope_re_scaled;
+  wire signed [SLOPE_SUM_W-1:0] slope_im_scaled;
+  integer shift_value;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer bit_index;
+
+  assign slope_bits = (slope_sum_re_q[SLOPE_SUM_W-2:0] ^ {(SLOPE_SUM_W - 1) {slope_sum_re_q[SLOPE_SUM_W-1]}}) |
+      (slope_sum_im_q[SLOPE_SUM_W-2:0] ^ {(SLOPE_SUM_W - 1) {slope_sum_im_q[SLOPE_SUM_W-1]}});
+
+  always @(*) begin
+    slope_shift = {SLOPE_SHIFT_W{1'b0}};
+    shift_value = 0;
+    for (bit_index = SLOPE_NORM_W - 1; bit_index < SLOPE_SUM_W - 1; bit_index = bit_index + 1) begin
+      if (slope_bits[bit_index]) begin
+        shift_value = bit_index - (SLOPE_NORM_W - 2);
+        slope_shift = shift_value[SLOPE_SHIFT_W-1:0];
+      end
+    end
+  end
+
+  assign slope_re_scaled = slope_re_s1_q >>> slope_shift_s1_q;
+  assign slope_im_scaled = slope_im_s1_q >>> slope_shift_s1_q;
+
+  // The negative vector is folded to the upper half plane and turned by plus the margin. The
+  // products are formed with the signed imaginary part, whose sign then picks add or subtract.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [ SLOPE_PROD_W:0] rot_re_sum;
+  wire signed [ SLOPE_PROD_W:0] rot_im_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [SLOPE_CROSS_W:0] slope_cross;
+
+  assign rot_re_sum = slope_im_neg_s3_q ? rot_re_cos_s3_q + rot_im_sin_s3_q : rot_re_cos_s3_q - rot_im_sin_s3_q;
+  assign rot_im_sum = slope_im_neg_s3_q ? rot_re_sin_s3_q - rot_im_cos_s3_q : rot_re_sin_s3_q + rot_im_cos_s3_q;
+  assign slope_cross = cross_re_s5_q - cross_im_s5_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slope_re_s1_q <= {SLOPE_SUM_W{1'b0}};
+      slope_im_s1_q <= {SLOPE_SUM_W{1'b0}};
+      slope_shift_s1_q <= {SLOPE_SHIFT_W{1'b0}};
+      slope_re_s2_q <= {SLOPE_NORM_W{1'b0}};
+      slope_im_s2_q <= {SLOPE_NORM_W{1'b0}};
+      slope_re_s3_q <= {SLOPE_NORM_W{1'b0}};
+      slope_mag_s3_q <= {SLOPE_MAG_W{1'b0}};
+      slope_im_neg_s3_q <= 1'b0;
+      rot_re_cos_s3_q <= {SLOPE_PROD_W{1'b0}};
+      rot_im_sin_s3_q <= {SLOPE_PROD_W{1'b0}};
+      rot_re_sin_s3_q <= {SLOPE_PROD_W{1'b0}};
+      rot_im_cos_s3_q <= {SLOPE_PROD_W{1'b0}};
+      rot_re_s4_q <= {SLOPE_ROT_W{1'b0}};
+      rot_im_s4_q <= {SLOPE_ROT_W{1'b0}};
+      cross_re_s5_q <= {SLOPE_CROSS_W{1'b0}};
+      cross_im_s5_q <= {SLOPE_CROSS_W{1'b0}};
+      rot_up_s5_q <= 1'b0;
+      slope_neg_s6_q <= 1'b0;
+      pos_re_q <= {SLOPE_NORM_W{1'b0}};
+      pos_mag_q <= {SLOPE_MAG_W{1'b0}};
+    end else begin
+      slope_re_s1_q <= slope_sum_re_q;
+      slope_im_s1_q <= slope_sum_im_q;
+      slope_shift_s1_q <= slope_shift;
+
+      slope_re_s2_q <= slope_re_scaled[SLOPE_NORM_W-1:0];
+      slope_im_s2_q <= slope_im_scaled[SLOPE_NORM_W-1:0];
+
+      slope_re_s3_q <= slope_re_s2_q;
+      slope_mag_s3_q <= slope_im_s2_q[SLOPE_NORM_W-1] ? -{slope_im_s2_q[SLOPE_NORM_W-1], slope_im_s2_q} :
+          {slope_im_s2_q[SLOPE_NORM_W-1], slope_im_s2_q};
+      slope_im_neg_s3_q <= slope_im_s2_q[SLOPE_NORM_W-1];
+      rot_re_cos_s3_q <= slope_re_s2_q * SLOPE_COS;
+      rot_im_sin_s3_q <= slope_im_s2_q * SLOPE_SIN;
+      rot_re_sin_s3_q <= slope_re_s2_q * SLOPE_SIN;
+      rot_im_cos_s3_q <= slope_im_s2_q * SLOPE_COS;
+
+      rot_re_s4_q <= rot_re_sum[SLOPE_FRAC+SLOPE_ROT_W-1:SLOPE_FRAC];
+      rot_im_s4_q <= rot_im_sum[SLOPE_FRAC+SLOPE_ROT_W-1:SLOPE_FRAC];
+
+      cross_re_s5_q <= rot_re_s4_q * pos_mag_q;
+      cross_im_s5_q <= rot_im_s4_q * pos_re_q;
+      rot_up_s5_q <= !rot_im_s4_q[SLOPE_ROT_W-1];
+
+      // The cross product orders the two angles only while the turned vector stays in the upper
+      // half plane. Past it, the negative angle plus the margin exceeds every programmed angle.
+      slope_neg_s6_q <= rot_up_s5_q && (slope_cross > 0);
+
+      if (state_q == SEQ_CD_POS && settle_done) begin
+        pos_re_q  <= slope_re_s3_q;
+        pos_mag_q <= slope_mag_s3_q;
       end
     end
   end
