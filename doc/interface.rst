@@ -1083,12 +1083,28 @@ reaches TONE_MIN when T is at least the sum of TONE_MIN over the same
 clocks. The switch step waits SWITCH_SETTLE x 64 clocks from its first
 clock.
 
-The negative sign is used when its tone T_neg reaches TONE_MIN and either
-the tone T_pos of the programmed sign does not or
-``T_neg > T_pos + floor(T_pos / 8)``. In every other case, and always when
-CD_PSNM is 0, the programmed sign is used. The CD_NEG cause is raised when
-the negative sign is used. When neither tone reaches TONE_MIN the two trials
-repeat. The trials run again after every restart to state 2.
+Each trial also sums ``tr_slope_re`` and ``tr_slope_im``, the phase slope
+of the timing tone, over the clocks that lie at least 64 clocks after the
+first of the CD_SETTLE x 64 clocks and at least 9 clocks before the clock in
+which the trial ends. The angle of a trial's slope is taken with
+the imaginary sum folded to its magnitude, so it lies between 0 and pi.
+
+The negative sign is used when its tone T_neg reaches TONE_MIN and the tone
+T_pos of the programmed sign does not. When both reach TONE_MIN, the rule
+depends on CD_PSNM:
+
+- Below 4,000 ps/nm in magnitude (SIGN_SLOPE_MAX_PSNM, at both builds), the
+  negative sign is used when the slope angle of the programmed sign exceeds
+  that of the negative sign by more than 0.2 rad. The integer form of this
+  comparison is given in the control chapter (Sign trial).
+- At and above 4,000 ps/nm, the negative sign is used when
+  ``T_neg > T_pos + floor(T_pos / 8)``.
+
+In every other case, and always when CD_PSNM is 0, the programmed sign is
+used. At CD_SETTLE = 1 the slope window is empty, so below the limit the
+programmed sign is kept whenever both tones reach TONE_MIN. The CD_NEG cause
+is raised when the negative sign is used. When neither tone reaches TONE_MIN
+the two trials repeat. The trials run again after every restart to state 2.
 
 Every step from dispersion to switch has its own timeout, and the two
 dispersion trials count as one step. A step that has not completed in the TO x 64 clocks from

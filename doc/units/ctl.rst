@@ -247,32 +247,18 @@ expires when the timer is at or above the field, so a lowered timeout is not
 missed. The two dispersion trials share one timer. A second 22-bit counter measures the
 settle times. In a dispersion trial it counts clocks with ``cd_ready`` high
 and restarts when ``cd_ready`` is low, and in the switch step it counts
-every clock. Beside it, two 37-bit sums add ``tr_tone`` and TONE_MIN in
-every clock of the second half of a trial's settle time and restart with the
-settle counter. The first trial stores its tone sum plus one eighth of it and
-whether the sum reached the TONE_MIN sum, and the second compares its own
-sums with these. Summing TONE_MIN avoids a multiplier for the threshold.
-
-A sign that works is kept. The negative sign replaces the programmed one
-only when its tone sum is more than one eighth larger, or when the
-programmed sign alone misses TONE_MIN, and never when CD_PSNM is 0, because
-the negative of 0 is the same dispersion. At the small build and small
-dispersion both signs lead to tracking. With the roll-off of 0.1, the wrong
-sign at 1,000 ps/nm leaves a residual of 2,000 ps/nm, which the equalizer
-absorbs, and lowers the tone by only about a tenth. One sample of
-``tr_tone`` varies by more than that at 14 dB, so a trial that compared
-single samples took the negative sign on upright links, and every restart
-was a new chance to do so. The trials still run after every restart,
-because a restart can follow a change of fiber or front end.
+every clock. The sums of the sign trial (below) restart with it.
 
 The units must follow these rules for the sequencer to work:
 
 - ``cd_ready`` is low from the clock after a change of ``seq_cd_neg`` or
-  ``seq_cd_psnm`` until the coefficients for the new value are in use, and
-  the tone has settled within CD_SETTLE x 32 clocks of ``cd_ready`` rising,
-  where the tone sum of a trial starts.
-- ``tr_tone`` is valid while ``seq_tr_en`` is low, because the dispersion
-  trials and the scan run before the timing loop.
+  ``seq_cd_psnm`` until the coefficients for the new value are in use. The
+  tone has settled within CD_SETTLE x 32 clocks of ``cd_ready`` rising,
+  where the tone sums of a trial start, and the slope within SLOPE_SKIP
+  clocks, where the slope sums start.
+- ``tr_tone``, ``tr_slope_re`` and ``tr_slope_im`` are valid while
+  ``seq_tr_en`` is low, because the dispersion trials and the scan run
+  before the timing loop.
 - ``ea_singular``, ``ea_center_fault``, ``cpr_slip_x``, ``cpr_slip_y`` and
   ``ic_underrun`` are single-clock pulses, at most one each per clock.
 
@@ -294,6 +280,129 @@ the scan candidate during a scan, and the scan result after a scan.
 ``scan_mode_q`` holds CD.SCAN from the first clock of the step, so a commit
 in the middle of the step cannot change its mode. The mux is decoded from
 registers only.
+
+Sign trial
+^^^^^^^^^^
+
+The two dispersion trials run the programmed sign and then its negative, and
+the second trial decides which one is kept. Below SIGN_SLOPE_MAX_PSNM the
+decision is taken on the phase slope of the timing tone, and at and above it
+on the tone magnitude. The phase slope is the angle of the vector
+(``tr_slope_re``, ``tr_slope_im``) that the timing recovery unit forms from
+the tone matrices of neighbouring bin pairs (timing recovery chapter). It is
+near 0 at the right sign and grows with the residual dispersion, and it
+depends little on the sampling phase, the clock offset, DGD, SOP, the
+carrier offset, the AGC gain and ADC clipping. The tone magnitude does not separate the
+signs at small dispersion, where the two tones differ by less than their
+scatter over one trial, and ADC clipping biases it.
+
+Each trial forms four sums, all cleared when the settle counter restarts.
+The settle count C runs from 0 at the first clock with ``cd_ready`` high to
+64 x CD_SETTLE at ``settle_done``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - Width
+     - Adds in clocks with
+   * - ``tr_tone``, TONE_MIN
+     - 37 bits unsigned
+     - 32 x CD_SETTLE <= C < 64 x CD_SETTLE
+   * - ``tr_slope_re``, ``tr_slope_im``
+     - SLOPE_SUM_W (48) bits signed, saturating at -2^47 and 2^47 - 1
+     - SLOPE_SKIP <= C < 64 x CD_SETTLE - SLOPE_GUARD, with SLOPE_SKIP = 64 and SLOPE_GUARD = 8
+
+The slope inputs are registered before the add. The slope window ends
+SLOPE_GUARD clocks early, because the comparison below is a pipeline that
+must have finished when the negative trial ends. At CD_SETTLE = 1 the
+window is empty, both vectors are 0 and the programmed sign is kept, so the
+slope rule needs CD_SETTLE of 2 or more. Full-scale inputs can saturate the
+slope sums only at CD_SETTLE above 1,025. Summing TONE_MIN avoids a
+multiplier for the threshold.
+
+Each pair of slope sums (R, I) is reduced to SLOPE_NORM_W (18) bits. Both
+are shifted right arithmetically by the smallest s for which R >> s and
+I >> s lie in -2^17 to 2^17 - 1, giving r = R >> s and i = abs(I >> s), so
+the vector is folded to the upper half plane and its angle lies in 0 to pi.
+The first trial stores (r_p, i_p), its tone sum plus one eighth of it and
+whether its tone sum reached the TONE_MIN sum. In the second trial the
+negative vector is turned by plus the margin of 0.2 rad, with the
+constants SIGN_SLOPE_COS = 64,230 and SIGN_SLOPE_SIN = 13,020 (unsigned
+Q0.16) and shifts that round toward minus infinity:
+
+.. code-block:: text
+
+   x = (r_n * SIGN_SLOPE_COS - i_n * SIGN_SLOPE_SIN) >> 16
+   y = (r_n * SIGN_SLOPE_SIN + i_n * SIGN_SLOPE_COS) >> 16
+   slope_neg = (y >= 0) and (x * i_p - y * r_p > 0)
+
+``slope_neg`` is the integer form of the rule that the programmed angle
+exceeds the negative angle by more than the margin. The cross product orders two angles only
+while both lie in the upper half plane, and the turned vector leaves it only
+when the negative angle is within the margin of pi, where no programmed
+angle can exceed it.
+
+.. list-table:: Sign kept after the second trial
+   :header-rows: 1
+
+   * - Case
+     - Sign
+   * - CD_PSNM = 0
+     - Programmed, because the negative of 0 is the same dispersion
+   * - Neither tone sum reaches the TONE_MIN sum
+     - None, both trials run again
+   * - Only the programmed tone reaches TONE_MIN
+     - Programmed
+   * - Only the negative tone reaches TONE_MIN
+     - Negative
+   * - Both reach TONE_MIN, abs(CD_PSNM) < SIGN_SLOPE_MAX_PSNM
+     - Negative when ``slope_neg``
+   * - Both reach TONE_MIN, abs(CD_PSNM) >= SIGN_SLOPE_MAX_PSNM
+     - Negative when the negative tone sum exceeds the programmed one by more than one eighth
+
+SIGN_SLOPE_MAX_PSNM is 4,000 ps/nm at both builds. The trials still run
+after every restart, because a restart can follow a change of fiber or front
+end.
+
+The comparison runs in every clock on the sums as they stand, so it needs
+no start or valid flag.
+
+.. list-table:: Slope pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Contents
+     - Width
+   * - Input
+     - ``tr_slope_re``, ``tr_slope_im`` registered
+     - SLOPE_W (32) signed
+   * - Sum
+     - Saturating sums
+     - 48 signed
+   * - 1
+     - Sums and the shift s from the highest bit of ``R ^ sign(R) | I ^ sign(I)``
+     - 48 signed, 5
+   * - 2
+     - r and I >> s
+     - 18 signed
+   * - 3
+     - abs(I >> s), and the four products with the constants
+     - 19 signed, 35 signed
+   * - 4
+     - x and y, where the sign of I >> s picks the add or subtract
+     - 19 signed
+   * - 5
+     - x * i_p, y * r_p and y >= 0
+     - 38 signed
+   * - 6
+     - ``slope_neg``
+     - 1
+
+The last summed sample is taken in the clock with C = 64 x CD_SETTLE - 9,
+reaches ``slope_neg`` eight clocks later and is used at ``settle_done`` one
+clock after that. The first trial stores (r_p, i_p) from stage 3 at its own
+``settle_done``.
 
 Return to CMA
 ^^^^^^^^^^^^^
@@ -825,7 +934,7 @@ Verification
    * - Test
      - Checks
    * - ``ctl``
-     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, each loop rule one step past its edge and at it (with ENABLE unchanged by a refused write, and the DD rule also at MU_DD = 7), commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, a negative tone at the margin of one eighth and one above it, a negative tone that alone reaches TONE_MIN, neither tone reaching it, which starts the trials again, zero dispersion with a larger negative tone, a negative tone that swings by 400 around its mean on alternate clocks, judged on the mean, every loss, pilot errors counted per pilot, tap-centre faults in tracking and during acquisition, loss of timing lock, timeouts, restarts meeting timeouts (the RESTART write swept across the clock on which the timing step expires), returns to CMA after pilot errors, frame timeouts and a tap-centre fault with the timing lock held, the restart after two returns, a frame timeout with the tone below TONE_MIN, underruns, RDE tracking, and the CMA step ending only on a flag seen low from its eighth clock, which the returns exercise with the flag of the previous solution still high in the first clock of the step), blind scans against a tone model at both range ends, zero and random values, a failed scan and a stalled candidate, the monitors (MON_FO at both ends of its range, and the delay of MON_CLEAR from the write to the clearing edge when the crossing is quiet), resets of each domain alone in mid-traffic and during transfers after one and two commits, APB writes that start with the release of ``presetn``, have their access phase in the first cycle after it, span it, or see ``presetn`` assert in their access phase, a read in the first ``pclk`` cycle after a core reset and after both resets, and a commit during a core reset without wait states. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
+     - Every access type and ``pslverr`` case, every field at and beyond its range ends, ``pstrb``, each loop rule one step past its edge and at it (with ENABLE unchanged by a refused write, and the DD rule also at MU_DD = 7), commits unlocked and locked, a training word in the arrival clock, a second commit in flight, staging writes during a promotion, W1C meeting events, the sequencer against a clock-by-clock model with the unit locks from the testbench (both dispersion signs, a negative tone at the margin of one eighth and one above it, a negative tone that alone reaches TONE_MIN, neither tone reaching it, which starts the trials again, zero dispersion with a larger negative tone, a negative tone that swings by 400 around its mean on alternate clocks, judged on the mean, all at CD_PSNM = SIGN_SLOPE_MAX_PSNM where the tones decide, and below it the right sign near angle 0 in 30 % noise against tones that favour the other sign, each sign just under and just over the slope margin at angles near 0, 0.5 and 3 rad, a programmed angle below the margin against a negative angle near pi, both signs of CD_PSNM at SIGN_SLOPE_MAX_PSNM and one below it, the TONE_MIN cases, full-scale slopes into saturated sums with the imaginary part at -2^47, a slope replaced in the SLOPE_GUARD clocks at the end of either trial and in the clock before them, the empty slope window at CD_SETTLE = 1, and the slope sums against the model at the end of every trial, every loss, pilot errors counted per pilot, tap-centre faults in tracking and during acquisition, loss of timing lock, timeouts, restarts meeting timeouts (the RESTART write swept across the clock on which the timing step expires), returns to CMA after pilot errors, frame timeouts and a tap-centre fault with the timing lock held, the restart after two returns, a frame timeout with the tone below TONE_MIN, underruns, RDE tracking, and the CMA step ending only on a flag seen low from its eighth clock, which the returns exercise with the flag of the previous solution still high in the first clock of the step), blind scans against a tone model at both range ends, zero and random values, a failed scan and a stalled candidate, the monitors (MON_FO at both ends of its range, and the delay of MON_CLEAR from the write to the clearing edge when the crossing is quiet), resets of each domain alone in mid-traffic and during transfers after one and two commits, APB writes that start with the release of ``presetn``, have their access phase in the first cycle after it, span it, or see ``presetn`` assert in their access phase, a read in the first ``pclk`` cycle after a core reset and after both resets, and a commit during a core reset without wait states. It runs with ``pclk`` at 100 MHz against ``clk`` at 384 MHz and then with ``pclk`` at 250 MHz against ``clk`` at 150 MHz.
    * - ``ctl_large``
      - The ``ctl`` testbench on the large build (BUILD, the CD range of plus or minus 5,000 ps/nm, the scan grid with a tone model scaled to 49.152 GBd, MON_FO scaling).
    * - ``ctl_scan``
