@@ -92,7 +92,8 @@ LONG_TESTS := ladder_g:ladder:ladder_g ladder_g_16qam:ladder:ladder_g_16qam ladd
 TRACK_TESTS := tracking_16qam_dd:tracking_sweep:track_16qam_dd tracking_16qam_rde:tracking_sweep:track_16qam_rde \
 	slips_16qam:slip_run:track_16qam_slips
 LARGE_TESTS := large_qpsk:ladder:large_qpsk large_qpsk_cd:ladder:large_qpsk_cd large_ladder_e:ladder:large_ladder_e \
-	large_reset:ladder:large_reset large_tr_gain_max:tr_gain_max:large_tr_gain_max
+	large_reset:ladder:large_reset large_tr_gain_max:tr_gain_max:large_tr_gain_max \
+	large_tr_stable:ladder:large_tr_stable
 
 LONG_ARGS ?= +trials=20
 # superframes counted at each point of the tracking sweeps, after 16 of settling
