@@ -82,7 +82,12 @@ entry says otherwise.
        loop is 35 clocks against 30 (timing recovery chapter, Pull-in).
        An offset of -100 ppm at the large build did not pull in within
        96,000 clocks either, before or after the outer loop was scaled by
-       the build.
+       the build. With noise the stated 20 ppm is not always pulled in. In
+       the closed-loop model at the reset gains on the link of
+       ``large_ladder_e`` (20 dB, 5,000 ps/nm, 2 T DGD, 20 ppm), 8 of 24
+       seeds stay in the timing step and drive the word 55 to 59 ppm away
+       from the offset (``make -C dv/model run CASES=large_ladder_e
+       SEEDS=1-24 ARGS="--syms 128"``).
    * - ``cd_sign``, ``cd_sign_sweep``, ``cd_sign_target``
      - The sign trial takes the negative sign on an upright front end at
        100 LSB rms with CD_PSNM equal to the line dispersion, raising CD_NEG
@@ -143,8 +148,22 @@ entry says otherwise.
        17.95 dB against the check's lower bound of 18.0 dB (channel 20 dB
        less 2 dB). The equalizer output reads 18.0 to 18.1 dB from its
        moments. The run before passed on a tree without the build shift of
-       the outer timing loop and without the other changes of the same
-       integration. Which change moved the estimate was not traced.
+       the outer timing loop and with the rate term off at reset. In the
+       closed-loop model the rate term of the reset (NU = 16) lowers the
+       estimate. At the end of the case's three superframes it reads
+       18.11 to 19.49 dB (mean 18.83 dB) over the 16 of 24 seeds that
+       track, and 18.87 to 19.85 dB (mean 19.35 dB) with NU = 0, which is
+       0.53 +- 0.21 dB higher seed by seed at 95 % (``make -C dv/model run
+       CASES=large_ladder_e SEEDS=1-24 ARGS="--syms 128"``, and the same
+       with ``--field NU=0``). The difference is 0.53 +- 0.15 dB after 24
+       superframes (``--frames 24``) and 0.50 +- 0.18 dB with the 76-clock
+       DD loop of the large build's stage counts (``--dd-delay 76``). At the
+       small build's reset (``--syms 32``, NU = 15, seeds 1 to 16) the rate
+       term costs 0.18 +- 0.13 dB on the same link. MU_DD = 10, the former reset, gives the same estimate as
+       MU_DD = 8 over these superframes, because both use a DD entry step of
+       2^-8. The model's mean lies 0.9 dB above the design's reading, and
+       its equalizer and DD delays are those of the small build, so it does
+       not show whether the design passes with the rate term off.
    * - ``tracking_16qam``
      - DP-16QAM over 4 million symbols with the rotation and the phase
        noise, judged on an effective SNR (``make -C dv/tb long``). It was
