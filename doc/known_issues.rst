@@ -11,7 +11,10 @@ Failing tests
 -------------
 
 Figures are from seed 1 at the small build, on the final tree unless the
-entry says otherwise.
+entry says otherwise. The corner list without the three sign tests was
+last run on the tree that has the AGC gear and the EQ reset of MU = 7, MU_DD = 8
+and NU = 15 but not the change of the sign trial, called the tree before
+the sign trial change below.
 
 .. list-table::
    :header-rows: 1
@@ -47,12 +50,12 @@ entry says otherwise.
    * - ``cd_scan``
      - Blind scan at 12,000, -12,000, 0, 4,400 and -7,300 ps/nm
        (``make -C dv/tb corners``). Every value reaches tracking and decodes
-       without bit error. At seed 1 four values land within 128 ps/nm (0 to
-       53 ps/nm off), and -12,000 ps/nm reads -11,847, 153 ps/nm inside the
-       range. At seed 2 four land within 50 ps/nm, and 12,000 ps/nm reads
-       11,866, 134 ps/nm inside the range. ``cd_scan_invert`` passes at
-       both seeds (0 to 116 ps/nm off). These are the best figures after
-       two changes of the loss term.
+       without bit error. On the tree before the sign trial change four
+       values land within 61 ps/nm, and -12,000 ps/nm reads -11,857,
+       143 ps/nm inside the range. ``cd_scan_invert`` passes on the same tree (0 to
+       96 ps/nm off). On the tree before the AGC gear seed 1 read 153 ps/nm
+       off at -12,000 ps/nm and seed 2 134 ps/nm off at 12,000 ps/nm, and
+       seed 2 was not run again.
    * - ``ctl_scan``
      - The scan unit test sweeps both range ends, 0 and points between at
        both signs at each build, with 20 % tone noise at CD_SETTLE = 64
@@ -104,11 +107,38 @@ entry says otherwise.
      - Ten blind scans at CD_SETTLE = 64 on the link of the monitor table
        of the interface chapter, with the dispersion drawn within
        +-9,000 ps/nm, each checked against C/16 (128 ps/nm), which is missed
-       (see missed targets) (``make -C dv/tb corners``). On the fit that was
-       withdrawn three of ten ended 155 to 199 ps/nm off. The present fit ran
-       the test only on its first link (20 dB, 36 LSB rms, no DGD or
-       offsets), where two of ten ended 138 and 188 ps/nm off. It has not
-       run on the present link with the present fit.
+       (see missed targets) (``make -C dv/tb corners``). On the tree before
+       the sign trial change, with the present fit and link, one draw in
+       ten fails: -6,590 ps/nm reads -6,760, 170 ps/nm off. The ten errors are -170, -11, +122, +19, -37, +1,
+       +121, -50, -84 and -44 ps/nm (RMS 85 ps/nm). Every draw goes on to
+       timing without a restart and tracks after 180,128 to 214,464
+       symbols with MON_CD unchanged from the end of the scan.
+   * - ``mon_synth``
+     - MON_SYNTH at -50, -20, 0, +20 and +50 ppm on its 15 dB link
+       (``make -C dv/tb corners``, tree before the sign trial change). The
+       mean of 64 reads of MON_SYNTH is within 0.03 ppm of the word for the
+       clock offset at every point.
+       The test fails at -50 ppm in the tracking status check, 586 clocks
+       after tracking was reached (227,328 symbols), where the mean of the
+       last 256 ``synth_word`` updates reads 224,060 against 214,759, which
+       is 2.17 ppm off. The timing recovery chapter (Synthesizer word)
+       requires that mean to lie within 1 ppm in tracking, so the
+       sequencer enters tracking while the outer loop is still settling.
+       At +50 ppm the same mean is 0.69 ppm off. The test passed on the
+       tree before the AGC gear and the EQ reset change, which reach
+       tracking sooner.
+   * - ``reset_reg_acq``
+     - Register reset in acquisition on the ``traffic`` link (14 dB,
+       1,000 ps/nm, upright front end), ``make -C dv/tb corners``, on the
+       tree before the sign trial change. The
+       dispersion step of the cold start takes the negative sign (STATUS
+       shows CD_NEG in the timing step, before the reset), so the test finds
+       STATUS.CD_NEG set in tracking. The chain tracks after 175,872
+       symbols and decodes 61,504 bits after the reset with no error,
+       because the equalizer takes the 2,000 ps/nm residual. This is the
+       failure of ``underrun`` on the same link, and the sign trial below
+       about 2,000 ps/nm (see weaknesses). The test passed before the AGC
+       gear.
    * - ``underrun``
      - On the ``traffic`` link (14 dB, 1,000 ps/nm, 0.5 T DGD, 0.5 GHz,
        5 ppm, 24 LSB rms) the dispersion step takes the negative sign on an
@@ -165,7 +195,7 @@ Missed targets
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
      - Met on the design at the small build in DD tracking at the recommended MU_DD = 8 and NU = 15, missed in RDE, and not shown at the large build. ``make -C dv/tb tracking`` (seed 1, verification chapter, Tracking target on the design), finds the static link at 14.474 +- 0.016 dB and the rotating one at 14.809 +- 0.015 dB, a penalty of 0.335 +- 0.023 dB at 95 %, with every point tracking (0.329 +- 0.024 dB with the DD loop of 77 clocks before the decision return was shortened). Its slip run at 14.81 dB decoded 4,001,792 symbols with no quarter turn of the decisions against the sent symbols and MON_SLIPS at 0. The run had no slip at all, so MON_SLIPS was compared with seen slips only on six injected steps. In the model (``make -C dv/model run CASES=track_16qam_dd`` with ``--sweep``, verification chapter) DD at the recommended MU_DD = 8 and NU = 15 of the small build (interface chapter) needs 0.36 +- 0.06 dB more than the static link at the same gains, in fixed point at 77 clocks with seeds 1 to 8. Against the static link at MU_DD = 10 without the rate term it needs 0.68 +- 0.04 dB, because the strong rate term costs 0.33 dB on the static link. It is also the reset of the small build. It is the only setting of the small build that meets the target, its loop kept a phase margin of only 4.2 degrees at 77 clocks and keeps 5.9 degrees at the present 67 clocks (adaptation chapter, Loop analysis), and the large build's rule refuses it, so the large build has no tested tracking setting. RDE with the rate term holds tracking under the rotation and loses it on the static link at the same gains (MU = 8, NU = 15, every seed up to 15.4 dB), and without it loses tracking under the rotation, so no RDE setting meets the target.
    * - MON_CD within C/16 of the channel dispersion after a blind scan at CD_SETTLE = 64
-     - Missed. On the links of the interface chapter's monitor table ``cd_scan`` and ``cd_scan_invert`` (``make -C dv/tb corners``, seeds 1 and 2) land within 153 ps/nm of the channel against 128 ps/nm, and the scan unit test misses 8 ps/nm at the large build with 13 ps/nm. On links with another tone floor the fit is biased further, because its loss term was fitted to the testbench's tones at 15 dB (control chapter, Accuracy), and no accuracy is stated for them. After the loss term was changed twice in earlier rounds, a fit with a floor taken off the fine sums was tried in this round and moved the top-level results further off (up to 430 ps/nm), so it was withdrawn. ``cd_scan_acc`` (``make -C dv/tb corners``) checks C/16 on ten random values.
+     - Missed. On the links of the interface chapter's monitor table ``cd_scan`` and ``cd_scan_invert`` (``make -C dv/tb corners``) land within 143 ps/nm of the channel against 128 ps/nm at seed 1 on the tree before the sign trial change (153 ps/nm at seed 1 and 134 ps/nm at seed 2 before the AGC gear), and the scan unit test misses 8 ps/nm at the large build with 13 ps/nm. On links with another tone floor the fit is biased further, because its loss term was fitted to the testbench's tones at 15 dB (control chapter, Accuracy), and no accuracy is stated for them. After the loss term was changed twice in earlier rounds, a fit with a floor taken off the fine sums was tried in this round and moved the top-level results further off (up to 430 ps/nm), so it was withdrawn. ``cd_scan_acc`` (``make -C dv/tb corners``) checks C/16 on ten random values and misses it once, by 170 ps/nm, on the same tree.
    * - DD equalizer loop within 46 clocks
      - Missed. Measured at 67 clocks at the small build by ``dd_loop`` (``make -C dv/tb run``): a decision return of 39 clocks from the back end (frame synchronizer 10, frequency recovery 9, phase search 20), the equalizer 15, and 13 clocks in the adaptation unit. The large build is not measured, and its stage counts give 76 clocks (return 40, equalizer 19, adaptation 17). The budget leaves 18 clocks for the return at the small build and 10 at the large build, fewer than the phase search itself takes (adaptation chapter, Decision return). A one-clock gradient does not fit the clock period. In the closed-loop model the delay acts through the strongest rate term that it leaves stable: at MU_DD = 7 a 77-clock loop loses tracking at 1 Mrad/s with NU = 17, while at MU_DD = 8 and NU = 15 it tracks with 0.36 +- 0.06 dB against the static link at the same gains (see tracking). With the rate term off, DD at its largest step is stable at this delay (``gain_max``), and a register rule keeps the rate term where the root search finds it stable.
    * - Timing loop within 32 clocks at the large build
@@ -343,7 +373,8 @@ Weaknesses
   at 9 dB from 1,600 to 2,000 ps/nm at 12 and 16 LSB rms took the negative
   sign. At 128 LSB rms, where the ADC clips, the ratio of the two tones at
   zero dispersion reached 1.47. On the design the ``cd_sign`` tests show
-  the failures listed above.
+  the failures listed above, and so do ``underrun`` and ``reset_reg_acq``
+  on the upright 1,000 ps/nm ``traffic`` link.
 - With the AGC gear, ``make -C dv/model run CASES=acq_target`` acquires
   within the target in 16 of 16 trials (median 262,976 and worst 353,088
   symbols) but fails trial 2001 on its BER of 6.02e-3 against the bound of
@@ -378,6 +409,11 @@ Weaknesses
   covers most of the 2,048 blocks of the DD entry step. The W register is
   located in 0.425 of the blocks at the reset values and 0.444 with MU = 10
   and SYN_KI = 3, so the test also reports a stage that was not located.
+- ``cd_scan`` and ``cd_scan_invert`` took 974 and 954 s with three
+  simulations at a time on the shared host, past the 900 s watchdog
+  (``TEST_TIMEOUT``) that ``make -C dv/tb corners`` gives each test, so on
+  a loaded host that target fails them on the watchdog whatever the design
+  does. They were run with ``TEST_TIMEOUT=1800``.
 - The sign trials and the scan sum the tone over the second half of the
   settle time, so the units must settle the tone within 32 x CD_SETTLE
   clocks of ``cd_ready``. This does not hold at CD_SETTLE = 1.

@@ -2745,11 +2745,154 @@ reach the swap, inversion and span bins of the functional coverage.
 
 At the reset setting (MU = 7, MU_DD = 8, NU = 15) every seed of
 ``sop_qpsk_reset_seeds`` holds tracking for the 64 superframes, with no
-LOSS cause and no restart, and a BER of 6.3e-5 to 8.7e-5 (0.33 to 0.51 dB
-below the link by QPSK theory), after 235,904 to 287,392 symbols to
-tracking (``make -C dv/tb run-list``, small build). At the former
-MU_DD = 10 and NU = 0 every seed left tracking 410 to 2,018 clocks after
-entering it and went back to CMA.
+LOSS cause and no restart, and a BER of 7.0e-5 to 7.5e-5 (0.39 to 0.43 dB
+below the link by QPSK theory), after 235,904 to 283,104 symbols to
+tracking (``make -C dv/tb run-list``, small build, tree before the sign
+trial change below). At the former MU_DD = 10 and NU = 0 every seed left
+tracking 410 to 2,018 clocks after entering it and went back to CMA.
+
+Corner list at the present reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The corner list was run at seed 1 on the small build with coverage, on the
+tree that has the AGC gear and the EQ reset of MU = 7, MU_DD = 8 and
+NU = 15 but not the change of the dispersion sign trial (the tree before
+the sign trial change). ``cd_sign_sweep``, ``cd_sign_target`` and
+``cd_sign_target_invert`` were left out. Each test ran from the binary of
+``make -C dv/tb build`` through ``make -C dv/tb run-list`` with
+``TEST_TIMEOUT=1800``, three simulations at a time, and each draw of
+``cd_scan_acc`` ran as its own simulation with ``+draw``. The whole list
+took 30 minutes at a load average of 8 to 13 on the shared host. The wall
+time of each test is in the last column.
+
+.. list-table:: Corner list, seed 1, tree before the sign trial change
+   :header-rows: 1
+   :widths: 24 8 54 14
+
+   * - Test
+     - Result
+     - Figures
+     - Wall time (s)
+   * - ``ladder_c``, ``ladder_d``, ``ladder_e``, ``ladder_f``
+     - Pass
+     - Tracking after 205,856 to 205,888 symbols, no bit error, every unit
+       comparison passes, MON_DGD 1.988 to 1.996 T
+     - 26, 25, 18, 28
+   * - ``ladder_a_16qam``, ``ladder_c_16qam``
+     - Pass
+     - Tracking after 214,464 and 240,192 symbols, no bit error in 123,008
+       bits each
+     - 30, 20
+   * - ``ladder_a_64qam``, ``ladder_c_64qam``
+     - Pass
+     - Tracking after 261,632 and 295,936 symbols, no bit error in 184,512
+       bits each, pilot Es/N0 28.0 and 27.6 dB
+     - 19, 19
+   * - ``reset_core_acq``, ``reset_core_track``, ``reset_reg_track``, ``reset_both_acq``, ``reset_both_track``
+     - Pass
+     - Re-acquisition, no bit error
+     - 20, 27, 19, 21, 34
+   * - ``reset_reg_acq``
+     - Fail
+     - STATUS.CD_NEG set in tracking on the upright 1,000 ps/nm link. The
+       cold start took the negative sign before the reset (known issues).
+       Tracking after 175,872 symbols and no bit error in 61,504 bits after
+       the reset
+     - 17
+   * - ``restart``, ``format_change``
+     - Pass
+     - No bit error before or after the restarts. Two bit errors in
+       123,008 over the format change
+     - 41, 25
+   * - ``swap_xy``, ``invert_both``, ``invert_y``, ``invert_nocd``, ``pilot_straddle``
+     - Pass
+     - Tracking after 218,752 to 235,904 symbols, BER 4.9e-5 to 1.3e-4
+       against 1.94e-4
+     - 19, 20, 27, 25, 22
+   * - ``fo_edge``, ``fo_edge_pos``
+     - Pass
+     - Tracking after 253,056 and 261,632 symbols, BER 1.2e-3 and 1.4e-3
+       against 2.4e-3
+     - 26, 25
+   * - ``sop_singular``
+     - Pass
+     - Tracking after 257,344 symbols, BER 8.1e-5 over 8 superframes
+       against 1.94e-4
+     - 25
+   * - ``sop_qpsk_reset_seeds``
+     - Pass
+     - Seeds 1 to 4 as above
+     - 143
+   * - ``mon_fo``, ``mon_fo_invert``
+     - Pass
+     - MON_FO within 0.63 MHz from -2.5 to +2.5 GHz, 0.22 MHz behind the
+       inverted front end
+     - 69, 21
+   * - ``mon_snr``
+     - Pass
+     - 0.33, 0.37, 0.52, 0.64 and 0.74 dB below the link at 8, 11, 14, 17
+       and 20 dB
+     - 95
+   * - ``mon_ber``
+     - Pass
+     - 8.40e-3 against a payload ratio of 7.89e-3 at 8 dB, and 8.76e-3
+       against 7.64e-3 after CTRL.MON_CLEAR
+     - 29
+   * - ``mon_dgd``, ``span_16``
+     - Pass
+     - 0.008, 1.000 and 1.984 T at 0, 1 and 2 T, and 1.996 T at a quarter
+       of span 16
+     - 63, 23
+   * - ``mon_slips``
+     - Pass
+     - MON_SLIPS 7, MON_SLIPS_X 5 and MON_SLIPS_Y 2, as injected
+     - 13
+   * - ``mon_cd``, ``mon_cd_invert``
+     - Pass
+     - Exact, with CD_NEG behind the inverted front end
+     - 73, 21
+   * - ``mon_synth``
+     - Fail
+     - MON_SYNTH within 0.03 ppm at every point. At -50 ppm the mean of
+       the last 256 ``synth_word`` updates is 2.17 ppm off 586 clocks after
+       tracking was reached (known issues)
+     - 120
+   * - ``cd_scan``
+     - Fail
+     - Errors of -8, +143, +12, +35 and -61 ps/nm at 12,000, -12,000, 0,
+       4,400 and -7,300 ps/nm, the second beyond C/16
+     - 974
+   * - ``cd_scan_invert``
+     - Pass
+     - Errors of 0, 0, 86, 37 and 96 ps/nm in magnitude
+     - 954
+   * - ``cd_scan_acc``
+     - Fail
+     - 1 of 10 draws beyond C/16 (see Dispersion step)
+     - 145 to 261 a draw, 2,093 in all
+   * - ``stab_rde``, ``stab_dd_rate``
+     - Pass
+     - Pilot SNR 25.9 and 25.2 dB, no bit error over 24 and 25
+       superframes
+     - 22, 20
+   * - ``settle_a``
+     - Pass
+     - No bit error over 97 superframes
+     - 34
+   * - ``ladder_k16``, ``ladder_k48``
+     - Pass
+     - No bit error, every unit comparison passes
+     - 15, 15
+   * - ``slip_last_pilot``, ``slip_last_pilot_k256``
+     - Pass
+     - 30 and 254 bit errors in the slipped superframe, one for each
+       payload symbol after the step, and every later superframe within
+       the bound
+     - 13, 14
+
+``cd_scan`` and ``cd_scan_invert`` ran longer than the 900 s watchdog that
+``make -C dv/tb corners`` gives each test by default, so on a host loaded
+as this one they fail that target on the watchdog (known issues).
 
 Monitor accuracy
 ^^^^^^^^^^^^^^^^
@@ -2941,11 +3084,15 @@ STATUS.CD_NEG in every run.
      - 2 of 4
      - -1,500 and +2,500 ps/nm kept the programmed sign
    * - ``cd_scan_acc``
-     - 3 of 10
-     - MON_CD in tracking was 166, 155 and 199 ps/nm off at -6,545, -8,622
-       and +1,257 ps/nm. The ten errors were -8, +166, +76, +155, +37,
-       -110, +60, +119, -199 and -96 ps/nm (RMS 117 ps/nm), each the value
-       that MON_CD held at the end of the scan
+     - 1 of 10
+     - On the tree before the sign trial change (Corner list at the present
+       reset), MON_CD in tracking was 170 ps/nm off at -6,590 ps/nm. The
+       ten errors were -170, -11, +122, +19, -37, +1, +121, -50, -84 and
+       -44 ps/nm (RMS 85 ps/nm) at -6,590, -6,545, -878, -8,622, -2,684,
+       +7,404, -526, -7,660, +1,257 and +2,434 ps/nm, each the value that
+       MON_CD held at the end of the scan. Every draw tracked after 180,128
+       to 214,464 symbols. On the withdrawn fit 3 of 10 failed (RMS
+       117 ps/nm)
 
 Tracking target on the design
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -5545,6 +5692,10 @@ module, so ``make equiv`` can no longer pass for it. It was not rerun.
 
 Status
 ------
+
+The corner list without the three sign tests was last run on the tree
+before the sign trial change (Corner runs). The table below is from the earlier trees that this
+section describes.
 
 The lists below were run on the small build with seed 1: the default list
 of ``make -C dv/tb run``, and the corner list of ``make -C dv/tb corners``

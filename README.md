@@ -130,7 +130,10 @@ and is reported, but does not fail `make test`. Each is explained in
 ## Measured results
 
 Each figure names the target that measured it. All are at the small build
-unless stated.
+unless stated. The figures of the corner list are from seed 1 on the
+tree that has the AGC gear and the EQ reset of MU = 7, MU_DD = 8 and
+NU = 15, before the change of the dispersion sign trial, where the row
+names no other tree.
 
 | Figure | Result | Measured by |
 |---|---|---|
@@ -168,15 +171,15 @@ unless stated.
 | AGC acquisition gear, X and Y lanes at 0.5, 12, 36 and 128 LSB rms | output power 0.969, 1.004, 0.983 and 0.998 of the settled power where `ic_ready` rises, 262 words after the start | `make unit T=ic_gear` |
 | Slip queue with random carrier phase, K = 16 and M = 4 | every output word equals the model, up to 17 entries waiting (bound 23 at the small build) | `make unit T=cpr_slip` |
 | Rungs (a) and (b) at 30 dB, DD tracking, with every unit comparison | tracking, every superframe decoded with no bit error and no pilot error | `make -C dv/tb run` (`ladder_a`, `ladder_b`) |
-| Rungs (c) to (f): random SOP and DGD, 20 ppm, 2 GHz, skew and I/Q imbalance | tracking in 201,600 to 214,464 symbols, no bit error, every unit comparison passes | `make -C dv/tb corners` (`ladder_c` to `ladder_f`) |
+| Rungs (c) to (f): random SOP and DGD, 20 ppm, 2 GHz, skew and I/Q imbalance | tracking in 205,856 to 205,888 symbols, no bit error, every unit comparison passes | `make -C dv/tb corners` (`ladder_c` to `ladder_f`) |
 | Cold start on the 14 dB link, then a core reset and a register reset | tracking, no bit error | `make -C dv/tb run` (`reset_core`, `reset_reg`) |
 | Injected slips on X, on Y and on both in one clock | counted exactly, corrected from the next pilot | `make -C dv/tb corners` (`mon_slips`) |
 | Rung (a) with RDE tracking, and at the largest DD step | tracking, no bit error | `make -C dv/tb run` (`track_rde`, `gain_max`) |
-| DP-QPSK at 12 dB, SOP turning at 1 Mrad/s through the singular point, 2,000 ps/nm, 1 T DGD, 0.5 GHz, reset values | design: tracking after 240,192 symbols, BER 7.3e-5 over 8 superframes against a bound of 1.9e-4 (theory 3.4e-5), every lock held. Closed-loop model, seeds 1 to 8 at FINE_KI = 8 over 24 superframes: 8 of 8 hold tracking, BER 7.4e-5 (fixed point) and 7.1e-5 (double precision); 0 of 4 at the former MU_DD = 10 without the rate term | `make -C dv/tb corners` (`sop_singular`), `make -C dv/model run CASES=sop_singular SEEDS=1-8 ARGS="--quiet --frames 24 --field FINE_KI=8"` |
-| DP-QPSK at 12 dB, SOP turning at 1 Mrad/s about a random axis, 2,000 ps/nm, 1 T DGD, 0.5 GHz, reset values with no field override, 64 superframes held, seeds 1 to 4 | tracking held with no LOSS cause and no return to CMA, BER 6.3e-5 to 8.7e-5 against 1.94e-4, no checker assertion (at MU_DD = 10 without the rate term: tracking lost 410 to 2,018 clocks after it was entered at every seed) | `make -C dv/tb run` (`sop_qpsk_reset`), `make -C dv/tb corners` (`sop_qpsk_reset_seeds`) |
+| DP-QPSK at 12 dB, SOP turning at 1 Mrad/s through the singular point, 2,000 ps/nm, 1 T DGD, 0.5 GHz, reset values | design: tracking after 257,344 symbols, BER 8.1e-5 over 8 superframes against a bound of 1.9e-4 (theory 3.4e-5), every lock held. Closed-loop model, seeds 1 to 8 at FINE_KI = 8 over 24 superframes: 8 of 8 hold tracking, BER 7.4e-5 (fixed point) and 7.1e-5 (double precision); 0 of 4 at the former MU_DD = 10 without the rate term | `make -C dv/tb corners` (`sop_singular`), `make -C dv/model run CASES=sop_singular SEEDS=1-8 ARGS="--quiet --frames 24 --field FINE_KI=8"` |
+| DP-QPSK at 12 dB, SOP turning at 1 Mrad/s about a random axis, 2,000 ps/nm, 1 T DGD, 0.5 GHz, reset values with no field override, 64 superframes held, seeds 1 to 4 | tracking held with no LOSS cause and no return to CMA, tracking after 235,904 to 283,104 symbols, BER 7.0e-5 to 7.5e-5 against 1.94e-4, no checker assertion (at MU_DD = 10 without the rate term: tracking lost 410 to 2,018 clocks after it was entered at every seed) | `make -C dv/tb run` (`sop_qpsk_reset`), `make -C dv/tb corners` (`sop_qpsk_reset_seeds`) |
 | Dispersion sign trial from cold start, reset values, 20 dB, upright front end at 1 to 100 LSB rms and +-1,600 and +-2,000 ps/nm, inverted front end at 36 LSB rms and +-1,500 and +-2,500 ps/nm | programmed sign kept from 1 to 36 LSB rms and negative sign taken behind the inverted front end (before the AGC gear 8 of 20 upright and 3 of 4 inverted runs took the wrong sign). At 100 LSB rms the negative sign is still taken in 4 of 4 runs (fails) | `make -C dv/tb run` (`cd_sign`, `cd_sign_invert`) |
 | Pilots on lanes other than 0 (K = 16 and 48), and a slip two symbols after the last pilot at K = 32 and 256 | pass | `make -C dv/tb corners` (`ladder_k16`, `ladder_k48`, `slip_last_pilot`, `slip_last_pilot_k256`) |
-| CMA then RDE, and CMA then DD with the rate term, at their largest gains | stable, pilot SNR 25.4 and 25.0 dB | `make -C dv/tb corners` (`stab_rde`, `stab_dd_rate`) |
+| CMA then RDE, and CMA then DD with the rate term, at their largest gains | stable, pilot SNR 25.9 and 25.2 dB | `make -C dv/tb corners` (`stab_rde`, `stab_dd_rate`) |
 | Equalizer and phase recovery output SNR on the clean 30 dB link, in tracking | 27.1 and 26.6 dB (X), 27.7 and 27.1 dB (Y) | `make -C dv/tb run-list LIST=snr_floor:snr_floor:snr_a` |
 | Timing loop delay | 30 clocks at the small build (budget 32), 35 clocks at the large build (budget missed) | `make -C dv/tb run` (`tr_delay`), and `make -C dv/tb run-list SYMS=128 BUILD=$PWD/build/tb/large LIST=tr_delay:tr_delay:traffic` after `make -C dv/tb large` |
 | Timing loop at its largest gains, 20 dB, 50 ppm | lock held, mean delay 0.032 sample | `make -C dv/tb run` (`tr_gain_max`) |
@@ -208,10 +211,10 @@ unless stated.
 | Acquisition step lengths in the closed-loop model, 256 tuning trials, reset values before the reciprocal table and TR_ACQ gains, 95th percentile | dispersion 1,341, timing 7,449, CMA 4,096, frame 256, frequency 324, phase 16, switch 256 clocks, giving step budgets that sum to 13,952 of the 15,625 clocks at SF_WORDS = 128 | `make -C dv/model run CASES=acq_target_mu7 SEEDS=301-316` |
 | Acquisition target in the closed-loop model, 640 trials not used for tuning, and 320 at SF_WORDS = 256, before the reciprocal table and TR_ACQ gains | 635 of 640 pass, median 344,896 and worst passing 484,160 symbols, and 317 of 320 at SF_WORDS = 256 (median 353,088, worst passing 492,352), every failure in the timing step (missed) | `make -C dv/model run CASES=acq_target_mu7 SEEDS=401-420` and `SEEDS=421-440`, `make -C dv/model run CASES=acq_target_sf256 SEEDS=401-420` |
 | Acquisition target on the design with MU = 7 and SYN_KI = 2 from the case file, 16 seeds, before the reciprocal table and TR_ACQ gains | 16 of 16 acquire, worst 424,640 and median 360,288 symbols, BER 3.1e-3 to 4.1e-3 against 6.0e-3 | `make -C dv/tb run-list LIST=acq_target_mu7:acq_target:acq_target_mu7` |
-| Resets of each domain during acquisition and in tracking, CTRL.RESTART, a format change by commit | re-acquisition, no bit error, MON_CD with the programmed sign | `make -C dv/tb corners` (`reset_*_acq`, `reset_*_track`, `restart`, `format_change`) |
+| Resets of each domain during acquisition and in tracking, CTRL.RESTART, a format change by commit | re-acquisition and no bit error in every run. `reset_reg_acq` fails, because the dispersion step of its cold start takes the negative sign on the upright 1,000 ps/nm link and STATUS.CD_NEG is set in tracking | `make -C dv/tb corners` (`reset_*_acq`, `reset_*_track`, `restart`, `format_change`) |
 | Swapped, inverted and swapped-and-inverted polarizations, 12 dB, and a pilot across the block boundary | tracking, BER within bound | `make -C dv/tb corners` (`swap_xy`, `invert_y`, `invert_both`, `invert_nocd`, `swap_invert`, `pilot_straddle`) |
 | DP-16QAM rungs (a) and (c) at MU = MU_DD = 8 | tracking, every unit comparison passes | `make -C dv/tb corners` (`ladder_a_16qam`, `ladder_c_16qam`) |
-| DP-64QAM rungs (a) and (c) at 30 dB with the recommended 64QAM settings (MU = MU_DD = 8, ANGLES = 32, SWITCH_SETTLE = 32) | tracking after 253,056 and 291,648 symbols, no bit error in 184,512 bits each, pilot Es/N0 27.1 to 28.0 dB, every unit comparison passes | `make -C dv/tb run-list` (`ladder_a_64qam`, `ladder_c_64qam` of the corner list) |
+| DP-64QAM rungs (a) and (c) at 30 dB with the recommended 64QAM settings (MU = MU_DD = 8, ANGLES = 32, SWITCH_SETTLE = 32) | tracking after 261,632 and 295,936 symbols, no bit error in 184,512 bits each, pilot Es/N0 28.0 and 27.6 dB, every unit comparison passes | `make -C dv/tb run-list` (`ladder_a_64qam`, `ladder_c_64qam` of the corner list) |
 | Rung (a) with DD tracking and the rate term at the largest gains the register rules allow (MU = 7, MU_DD = 7, NU = 17) | tracking, no bit error, every unit comparison passes | `make -C dv/tb run` (`rate_max`) |
 
 The large-build timing loop sums to 35 clocks from the unit latencies, and
@@ -226,14 +229,14 @@ tracking. The sweeps that contain points where it does not are listed in
 
 | Monitor | Accuracy required | Measured | Test |
 |---|---|---|---|
-| MON_FO | 10 MHz | 0.53 MHz at -2.5 GHz, 0.08 MHz at +1.25 GHz, 0.06 MHz at +1.25 GHz behind an inverted front end | `mon_fo`, `mon_fo_invert` |
-| MON_SNR | 1 dB | 0.25, 0.24, 0.53, 0.38 and 0.62 dB below the link at 8, 11, 14, 17 and 20 dB | `mon_snr` |
-| MON_PILOT_ERR / MON_PILOT_CNT | binomial bound of the true pilot error rate | 8.26e-3 against a payload ratio of 7.37e-3 at 8 dB, and 7.49e-3 against 7.10e-3 after CTRL.MON_CLEAR | `mon_ber` |
-| MON_DGD | T/8 | 0.004 T at 0, 1.000 T at 1 T and 1.969 T at 2 T (span 16, 15 dB); a quarter of spans 8, 16 and 32 at 0.996, 1.988 and 3.977 T; every point from 0 to a quarter of the three spans within 0.078 T | `mon_dgd`, `span_8`, `span_16`, `span_32` |
+| MON_FO | 10 MHz | at most 0.63 MHz from -2.5 to +2.5 GHz (0.18 MHz at -2.5 GHz, 0.58 MHz at +2.5 GHz), 0.22 MHz at +1.25 GHz behind an inverted front end | `mon_fo`, `mon_fo_invert` |
+| MON_SNR | 1 dB | 0.33, 0.37, 0.52, 0.64 and 0.74 dB below the link at 8, 11, 14, 17 and 20 dB | `mon_snr` |
+| MON_PILOT_ERR / MON_PILOT_CNT | binomial bound of the true pilot error rate | 8.40e-3 against a payload ratio of 7.89e-3 at 8 dB, and 8.76e-3 against 7.64e-3 after CTRL.MON_CLEAR | `mon_ber` |
+| MON_DGD | T/8 | 0.008 T at 0, 1.000 T at 1 T and 1.984 T at 2 T (span 16, 15 dB); a quarter of spans 8, 16 and 32 at 0.996, 1.996 and 3.977 T (spans 8 and 32 by `make -C dv/tb run` before the AGC gear); every point from 0 to a quarter of the three spans within 0.078 T | `mon_dgd`, `span_8`, `span_16`, `span_32` |
 | MON_SLIPS | exact | exact for slips on X, on Y and on both in one clock | `mon_slips` |
 | MON_CD, programmed | exact, with the sign | exact at -12,000 ps/nm, and +5,000 with CD_NEG behind an inverted front end | `mon_cd`, `mon_cd_invert` |
-| MON_CD, blind scan | 128 ps/nm (C/16) | seeds 1 and 2: 0 to 116 ps/nm at both range ends, 0, 4,400 and 7,300 ps/nm at both signs and behind both front ends, except 153 ps/nm at -12,000 (seed 1) and 134 ps/nm at 12,000 (seed 2), both missed; no bit error at any point | `cd_scan`, `cd_scan_invert` |
-| MON_SYNTH, mean of 64 reads | 1 ppm | within 0.11 ppm at -50, 0, +20 and +50 ppm | `mon_synth` |
+| MON_CD, blind scan | 128 ps/nm (C/16) | 0 to 96 ps/nm at both range ends, 0, 4,400 and 7,300 ps/nm at both signs and behind both front ends, except 143 ps/nm at -12,000 (missed). Ten values drawn within +-9,000 ps/nm on the 24 LSB rms link: RMS 85 ps/nm, 9 of 10 within, 170 ps/nm at -6,590 (missed). No bit error at any point | `cd_scan`, `cd_scan_invert`, `cd_scan_acc` |
+| MON_SYNTH, mean of 64 reads | 1 ppm | within 0.03 ppm at -50, -20, 0, +20 and +50 ppm. The test fails at -50 ppm on the mean of the last 256 `synth_word` updates, 2.17 ppm off 586 clocks after tracking was reached | `mon_synth` |
 
 The acquisition target is met on the 20 trials of `acq_target` with the
 reciprocal table and the acquisition gains of the timing loop. At 7.33 dB
