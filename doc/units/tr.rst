@@ -616,8 +616,12 @@ at the large build, so single words of the small build spread by the
 amounts in the table below. The synthesizer lag filters most of this spread, and the
 integral path, which holds the clock offset, is far quieter. The accuracy of
 ``synth_word`` and MON_SYNTH is therefore stated for the mean of 256
-consecutive updates (4,096 clocks), which must lie within 1 ppm of the clock
-offset in tracking. A single word must not be compared with the offset. The
+consecutive updates (4,096 clocks) taken in tracking, which must lie within
+1 ppm of the clock offset. A window that reaches back into acquisition can
+be further off, because the outer loop may still be settling when the
+timing step ends. Until 256 updates have been taken in tracking, the mean
+of those taken so far is used, and at least 16 are needed. A single word
+must not be compared with the offset. The
 closed-loop model of the Lock section gives these figures over the last
 8,192 blocks of its tracking runs (``make -C dv/tb model``, check
 ``timing_lock``, which fails when any 4,096-block mean is more than 1 ppm

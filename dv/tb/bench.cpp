@@ -228,6 +228,7 @@ bool Bench::wait_tracking(int64_t budget_symbols, int64_t* symbols_taken) {
       last_not_tracking = polled;
     } else {
       if (symbols_taken) *symbols_taken = int64_t(sim.clk_cycles() - start) * KB_SYMS;
+      tracking_update = sim.synth_updates();
       return true;
     }
   }

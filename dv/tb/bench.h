@@ -73,6 +73,8 @@ class Bench {
   // clock of every change of STATUS.SEQ that status() has seen, with the new state
   std::vector<std::pair<uint64_t, int>> seq_changes;
   uint64_t enable_cycle = 0;
+  // synthesizer update count when wait_tracking last saw tracking
+  uint64_t tracking_update = 0;
   // clock before the last status read that showed no tracking
   uint64_t last_not_tracking = 0;
   int64_t trace = 0;

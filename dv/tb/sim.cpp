@@ -1,5 +1,6 @@
 #include "sim.h"
 
+#include <algorithm>
 #include <cerrno>
 #include <cmath>
 #include <cstdio>
@@ -193,11 +194,13 @@ void Sim::clk_sample() {
   }
 }
 
-double Sim::synth_mean() const {
-  if (synth_history_.empty()) return synth_word_;
+double Sim::synth_mean(uint64_t since) const {
+  const uint64_t fresh = synth_updates_ - std::min(since, synth_updates_);
+  const size_t words = size_t(std::min<uint64_t>(synth_history_.size(), fresh));
+  if (words == 0) return synth_word_;
   double sum = 0;
-  for (int32_t word : synth_history_) sum += word;
-  return sum / synth_history_.size();
+  for (size_t i = 1; i <= words; i++) sum += synth_history_[(synth_updates_ - i) % kSynthMeanWords];
+  return sum / words;
 }
 
 // true when value is one of the last words the timing loop delivered

@@ -71,8 +71,8 @@ class Sim {
   uint64_t adc_words() const { return adc_words_; }
   int32_t synth_word() const { return synth_word_; }
   uint64_t synth_updates() const { return synth_updates_; }
-  // mean of the last 256 words (4096 clocks), or of fewer until 256 have come
-  double synth_mean() const;
+  // mean of the last 256 words (4096 clocks), or of those delivered after update number since
+  double synth_mean(uint64_t since = 0) const;
   bool synth_recent(int32_t value, size_t words) const;
   bool core_in_reset() const { return !core_rst_n_; }
 

@@ -399,12 +399,14 @@ static void check_tracking_status(Bench& b, const char* phase) {
   if (!b.setup.cd_unknown && mon_cd != (cd_neg ? -cd : cd)) b.sim.error(p + "MON_CD " + std::to_string(mon_cd));
 
   // the synthesizer must take out the whole clock offset
-  // The proportional path passes the timing jitter into every word, so the mean of the last 256
-  // words is checked against the offset, and MON_SYNTH must be one of the recent words.
+  // The proportional path passes the timing jitter into every word, so the mean of up to 256 words
+  // taken in tracking is checked against the offset, and MON_SYNTH must be one of the recent words.
+  // Words from before tracking are left out, and at least 16 are awaited.
   const double ppm = std::ldexp(1.0, 32) * 1e-6;
   const double expected = -c.sco_ppm / (1 + c.sco_ppm * 1e-6) * ppm;
+  while (b.sim.synth_updates() - std::min(b.tracking_update, b.sim.synth_updates()) < 16) b.sim.run_clk(16);
   const int32_t word = b.sim.synth_word();
-  const double mean = b.sim.synth_mean();
+  const double mean = b.sim.synth_mean(b.tracking_update);
   const int32_t mon_synth = int32_t(b.sim.read(REG_MON_SYNTH));
   b.sim.note(p + "synth_word " + std::to_string(word) + ", mean " + std::to_string(std::lround(mean)) +
              ", expected " + std::to_string(std::lround(expected)));
