@@ -1403,7 +1403,9 @@ All fields of a register read come from the same snapshot, and so do all
 registers read between two snapshots. The interrupt causes take their own
 path, so a cause can be seen in IRQ_STATUS before the snapshot that shows
 the same event in STATUS or a monitor (MON_ACQ counts a restart about one
-snapshot after LOSS or UNDERRUN is set).
+snapshot after LOSS or UNDERRUN is set). MON_ACQ also counts an entry into
+tracking one core clock after the sequencer enters it, so one snapshot can
+show STATUS.TRACKING with the entry not yet counted.
 
 Resets
 ------

@@ -325,6 +325,13 @@ static int apb_irq(int argc, char** argv, const Options& opt) {
 
 // traffic
 
+// MON_ACQ may count the entry one snapshot after STATUS shows tracking (interface chapter, Snapshot)
+static bool mon_acq_entered(Bench& b) {
+  if (b.sim.read(REG_MON_ACQ) & 0xffff) return true;
+  b.sim.run_clk(16);
+  return (b.sim.read(REG_MON_ACQ) & 0xffff) != 0;
+}
+
 static bool bring_up(Bench& b, const char* phase, int64_t* acq) {
   b.power_on();
   b.sim.write(REG_IRQ_ENABLE, (1u << NUM_CAUSES) - 1);
@@ -339,7 +346,7 @@ static bool bring_up(Bench& b, const char* phase, int64_t* acq) {
   if (acq) *acq = taken;
 
   // pilot counts from here on belong to tracking only
-  if ((b.sim.read(REG_MON_ACQ) & 0xffff) == 0) b.sim.error(std::string(phase) + ": MON_ACQ counts no entry into tracking");
+  if (!mon_acq_entered(b)) b.sim.error(std::string(phase) + ": MON_ACQ counts no entry into tracking");
   b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_MON_CLEAR));
 
   // status polling runs every 128 clocks behind a snapshot of a few cycles
@@ -1370,6 +1377,8 @@ static int acq_target(int argc, char** argv, const Options& opt) {
     } catch (const Watchdog&) {
       ok = false;
     }
+    // a check that logs an error without a return value fails the trial too
+    ok = ok && !b.sim.failed();
     const std::string reached = tracked ? std::to_string(taken) + " symbols to tracking" : "no tracking";
     std::printf("trial %d seed %llu fo %+.3f GHz: %s, %s\n", t, (unsigned long long)o.seed, s.channel.fo_hz * 1e-9,
                 ok ? "acquired" : tracked ? "FAILED after tracking" : "FAILED", reached.c_str());
@@ -1656,7 +1665,7 @@ static bool scan_bring_up(Bench& b, const std::string& phase, double channel_psn
     return false;
   }
   b.sim.note(phase + ": tracking after " + std::to_string(spent + taken) + " symbols");
-  if ((b.sim.read(REG_MON_ACQ) & 0xffff) == 0) b.sim.error(phase + ": MON_ACQ counts no entry into tracking");
+  if (!mon_acq_entered(b)) b.sim.error(phase + ": MON_ACQ counts no entry into tracking");
 
   // a later loss of lock starts a new scan, and MON_CD then follows its candidates
   *scan_cd = int32_t(b.sim.read(REG_MON_CD));
@@ -1762,7 +1771,7 @@ static bool trial_bring_up(Bench& b, const std::string& phase) {
   }
   b.sim.note(phase + ": tracking after " + std::to_string(int64_t(b.sim.clk_cycles() - start) * KB_SYMS) +
              " symbols");
-  if ((b.sim.read(REG_MON_ACQ) & 0xffff) == 0) b.sim.error(phase + ": MON_ACQ counts no entry into tracking");
+  if (!mon_acq_entered(b)) b.sim.error(phase + ": MON_ACQ counts no entry into tracking");
   return true;
 }
 
@@ -2419,6 +2428,7 @@ static int acq_trials(int argc, char** argv, const Options& opt) {
     } catch (const Watchdog&) {
       ok = false;
     }
+    ok = ok && !b.sim.failed();
     std::printf("trial %d seed %llu fo %.3f GHz: %s, %lld symbols\n", t, (unsigned long long)o.seed,
                 s.channel.fo_hz * 1e-9, ok ? "acquired" : "FAILED", (long long)taken);
     failures += !ok;
