@@ -34,12 +34,20 @@ struct Options {
   double adc_rms = 0;
   double cd_psnm = 0;
   bool cd_set = false;
+  // each seed runs once per level and value, as the harness runs adc_levels and a sweep of cd_psnm
+  std::vector<double> adc_levels;
+  std::vector<double> cd_values;
   bool invert = false;
   int dd_delay = 0;
   int skip = 0;
   int syms = 32;
   std::vector<double> sweep;
   bool stages = false;
+  int sign_stop = 0;
+  int64_t restart_at = 0;
+  double dgd = -1;
+  double sco = -1e9;
+  bool fixed_sop = false;
   Variants variants;
 };
 
@@ -54,6 +62,11 @@ struct Run {
   bool stages;
   double ber;
   double bound;
+  // the negative sign is wrong behind an upright front end, and the programmed one behind an inverting front end
+  // from 1,000 ps/nm on
+  bool upright;
+  bool sign_free;
+  std::string point;
   // errors and bits of the superframes after the skipped ones
   int64_t counted_errors;
   int64_t counted_bits;
@@ -64,12 +77,13 @@ void usage() {
       "loop_model [--cases DIR] [--seeds 1,2,..] [--trials N] [--clocks N] [--frames N] [--trace N]\n"
       "           [--fo-scale F] [--esn0 DB] [--field NAME=V] [--double] [--verbose] [--quiet]\n"
       "           [--dd-delay N] [--static] [--sop-rate R] [--linewidth L] [--skip N] [--sweep DB,DB,..] [--stages]\n"
-      "           [--syms 32|128]\n"
+      "           [--syms 32|128] [--sign-stop N] [--restart-at CLOCK] [--dgd T] [--sco PPM] [--fixed-sop]\n"
       "           [variant options] CASE...\n"
       "variants: --seed-bins B --seed-centred --kurtosis-gate G --gate-hold --acq-tr-kp K --acq-tr-ki K\n"
       "          --acq-tr-lock --acq-syn-kp K --acq-syn-ki K --acq-mu M --lock-run N --lock-error E\n"
       "          --fall-log2 F --window W --fallback --fallback-limit N --cma-gate G[,G16,G64]\n"
-      "          --tr-norm lead|table|exact --agc-gear N --adc-rms R --cd PSNM --invert\n");
+      "          --tr-norm lead|table|exact --agc-gear N --adc-rms R --cd PSNM --invert\n"
+      "          --sign-hold 1|2 --sign-trials N --sign-skip N --sign-norm --sign-margin N --sign-band B\n");
 }
 
 std::vector<double> parse_values(const std::string& text) {
@@ -121,12 +135,23 @@ Run run_one(const Options& opt, const std::string& name, uint64_t seed, int tria
   // the programmed value follows the channel, as the harness writes it
   if (opt.cd_set) setup.channel.cd_psnm = opt.cd_psnm;
   if (opt.linewidth >= 0) setup.channel.linewidth = opt.linewidth;
+  if (opt.dgd >= 0) setup.channel.dgd_symbols = opt.dgd;
+  if (opt.sco > -1e9) setup.channel.sco_ppm = opt.sco;
+  if (opt.fixed_sop) setup.channel.random_sop = false;
+  setup.sign_stop = opt.sign_stop;
+  setup.restart_at = opt.restart_at;
 
   // the acquisition target draws its offset per trial as the harness does
   if (trial >= 0) {
     std::mt19937_64 rng(seed);
     std::uniform_real_distribution<double> u(-1, 1);
     setup.channel.fo_hz = trial == 0 ? 2.5e9 : trial == 1 ? -2.5e9 : 2.5e9 * u(rng);
+  }
+  if (setup.fo_draw_hz > 0 || setup.sco_draw_sign) {
+    std::mt19937_64 rng(seed);
+    std::uniform_real_distribution<double> u(-1, 1);
+    if (setup.fo_draw_hz > 0) setup.channel.fo_hz = setup.fo_draw_hz * u(rng);
+    if (setup.sco_draw_sign && (rng() & 1)) setup.channel.sco_ppm = -setup.channel.sco_ppm;
   }
   setup.channel.fo_hz *= opt.fo_scale;
   if (opt.esn0_set) setup.channel.esn0_db = opt.esn0_db;
@@ -143,6 +168,12 @@ Run run_one(const Options& opt, const std::string& name, uint64_t seed, int tria
   run.syms = setup.frame.syms;
   run.fo_hz = setup.channel.fo_hz;
   run.stages = opt.stages;
+  run.upright = !setup.channel.invert;
+  char point[80];
+  std::snprintf(point, sizeof point, ", %.0f ps/nm, %g LSB rms, %+.0f ppm", setup.channel.cd_psnm, setup.channel.adc_rms,
+                setup.channel.sco_ppm);
+  if (opt.cd_set || opt.adc_rms > 0 || setup.sco_draw_sign) run.point = point;
+  run.sign_free = setup.channel.invert && std::fabs(setup.channel.cd_psnm) < 1000;
   run.result = receiver.run(limit, opt.verbose, opt.trace);
   const LoopResult& r = run.result;
   run.tracked = r.track_clock >= 0 && r.track_clock * run.syms <= setup.acq_symbols;
@@ -173,9 +204,10 @@ void print_run(const Run& run, bool quiet) {
   const LoopResult& r = run.result;
   // 95 % interval of the bit error ratio, normal approximation
   const double half = r.bits ? 1.96 * std::sqrt(std::max(run.ber, 1.0 / r.bits) / r.bits) : 0;
-  std::printf("%s seed %llu fo %+.3f GHz: %s, tracking %s, %lld frames, ber %.2e +- %.1e (bound %.2e), restarts %d "
+  std::printf("%s seed %llu fo %+.3f GHz%s: %s, tracking %s, %lld frames, ber %.2e +- %.1e (bound %.2e), restarts %d "
               "(timeouts %d, losses %d, centre faults %d), re-seeds %d, shifts %d, fallbacks %d, refused %d\n",
-              run.name.c_str(), (unsigned long long)run.seed, run.fo_hz * 1e-9, run.passed ? "PASS" : "FAIL",
+              run.name.c_str(), (unsigned long long)run.seed, run.fo_hz * 1e-9, run.point.c_str(),
+              run.passed ? "PASS" : "FAIL",
               r.track_clock >= 0 ? (std::to_string(r.track_clock * run.syms) + " symbols").c_str() : "not reached",
               (long long)r.frames, run.ber, half, run.bound, r.restarts, r.timeouts, r.losses, r.faults, r.reseeds,
               r.shifts, r.fallbacks, r.refusals);
@@ -188,8 +220,15 @@ void print_run(const Run& run, bool quiet) {
               (long long)r.pull_in_clock);
   std::printf("  timing detector gain in 256-block means, largest %.3f, last %.3f\n", r.tr_gain_peak, r.tr_gain_last);
   for (const TrialTone& t : r.trials)
-    std::printf("  %s trial to %lld: tone %.0f against %.0f, conditioner power %.4f %.4f\n",
-                t.negative ? "negative" : "programmed", (long long)t.clock, t.tone, t.floor, t.power[0], t.power[1]);
+    std::printf("  %s trial to %lld: tone %.0f against %.0f (double %.0f), conditioner power %.4f %.4f, gain %.5f %.5f "
+                "(%+.2f %+.2f %% over the window), q gain %.4f %.4f, orthogonality %+.4f %+.4f, dc moved %.3f LSB\n",
+                t.negative ? "negative" : "programmed", (long long)t.clock, t.tone, t.floor, t.exact, t.power[0],
+                t.power[1], t.gain[0], t.gain[1], 100 * t.gain_change[0], 100 * t.gain_change[1], t.q_gain[0],
+                t.q_gain[1], t.ortho[0], t.ortho[1], t.dc_change);
+  for (const SignDecision& d : r.signs)
+    std::printf("  sign at %lld: %s, tone ratio %.4f (double %.4f), power ratio %.4f%s\n", (long long)d.clock,
+                d.negative ? "negative" : "programmed", d.ratio, d.exact_ratio, d.power_ratio,
+                d.exact_negative != d.negative ? ", double decides the other way" : "");
   if (run.stages) print_stages(r.stages);
   if (quiet) return;
   std::printf("  flags tr %d ea %d fs %d fr %d cpr %d, cd_neg %d, swap %d, conj %d %d, synth %d (offset %.0f), "
@@ -217,6 +256,42 @@ void print_run(const Run& run, bool quiet) {
               s.out[0].power, s.out[1].power, s.out[0].cma_cost, s.out[1].cma_cost, s.out[0].kurtosis,
               s.out[1].kurtosis, s.det_mean, s.det_low, s.signal_band[0], s.signal_band[1], s.row_band[0][0],
               s.row_band[0][1], s.row_band[1][0], s.row_band[1][1], shares(s).c_str(), s.dgd);
+}
+
+// sign decisions over the runs, the first of each run apart from those after a restart
+void sign_summary(const std::string& name, const std::vector<Run>& runs) {
+  for (int later = 0; later < 2; later++) {
+    int count = 0, negative = 0, exact_negative = 0, wrong = 0, exact_wrong = 0;
+    double sum[3] = {0, 0, 0}, square[3] = {0, 0, 0};
+    for (const Run& run : runs) {
+      const std::vector<SignDecision>& signs = run.result.signs;
+      for (size_t i = later; i < (later ? signs.size() : std::min<size_t>(1, signs.size())); i++) {
+        const SignDecision& d = signs[i];
+        const double values[3] = {d.ratio, d.exact_ratio, d.power_ratio};
+        for (int v = 0; v < 3; v++) {
+          sum[v] += values[v];
+          square[v] += values[v] * values[v];
+        }
+        count++;
+        negative += d.negative;
+        exact_negative += d.exact_negative;
+        if (!run.sign_free) {
+          wrong += d.negative == run.upright;
+          exact_wrong += d.exact_negative == run.upright;
+        }
+      }
+    }
+    if (!count) continue;
+    double mean[3], deviation[3];
+    for (int v = 0; v < 3; v++) {
+      mean[v] = sum[v] / count;
+      deviation[v] = count > 1 ? std::sqrt(std::max(0.0, (square[v] - count * mean[v] * mean[v]) / (count - 1))) : 0;
+    }
+    std::printf("%s sign %s: %d decisions, %d negative, %d wrong (double %d negative, %d wrong), tone ratio %.4f sd "
+                "%.4f, double %.4f sd %.4f, power ratio %.4f sd %.4f\n",
+                name.c_str(), later ? "after restarts" : "at cold start", count, negative, wrong, exact_negative,
+                exact_wrong, mean[0], deviation[0], mean[1], deviation[1], mean[2], deviation[2]);
+  }
 }
 
 // clocks spent in each step before the first entry into tracking, the two dispersion trials as one step
@@ -396,6 +471,17 @@ int main(int argc, char** argv) {
     else if (a == "--syms") opt.syms = std::atoi(next().c_str());
     else if (a == "--sweep") opt.sweep = parse_values(next());
     else if (a == "--stages") opt.stages = true;
+    else if (a == "--sign-stop") opt.sign_stop = std::atoi(next().c_str());
+    else if (a == "--restart-at") opt.restart_at = std::atoll(next().c_str());
+    else if (a == "--dgd") opt.dgd = std::atof(next().c_str());
+    else if (a == "--fixed-sop") opt.fixed_sop = true;
+    else if (a == "--sco") opt.sco = std::atof(next().c_str());
+    else if (a == "--sign-hold") opt.variants.sign_hold = std::atoi(next().c_str());
+    else if (a == "--sign-trials") opt.variants.sign_trials = std::max(2, std::atoi(next().c_str()));
+    else if (a == "--sign-band") opt.variants.sign_band = std::atoi(next().c_str());
+    else if (a == "--sign-skip") opt.variants.sign_skip = std::atoi(next().c_str());
+    else if (a == "--sign-norm") opt.variants.sign_norm = true;
+    else if (a == "--sign-margin") opt.variants.sign_margin = std::atoi(next().c_str());
     else if (a == "--seed-bins") opt.variants.seed_bins = std::atoi(next().c_str());
     else if (a == "--seed-centred") opt.variants.seed_centred = true;
     else if (a == "--kurtosis-gate") opt.variants.kurtosis_gate = std::atof(next().c_str());
@@ -412,8 +498,8 @@ int main(int argc, char** argv) {
     else if (a == "--window") opt.variants.window = std::atoi(next().c_str());
     else if (a == "--fallback") opt.variants.fallback = true;
     else if (a == "--agc-gear") opt.variants.agc_gear = std::atoi(next().c_str());
-    else if (a == "--adc-rms") opt.adc_rms = std::atof(next().c_str());
-    else if (a == "--cd") opt.cd_psnm = std::atof(next().c_str()), opt.cd_set = true;
+    else if (a == "--adc-rms") opt.adc_levels = parse_values(next());
+    else if (a == "--cd") opt.cd_values = parse_values(next());
     else if (a == "--invert") opt.invert = true;
     else if (a == "--fallback-limit") opt.variants.fallback_limit = std::atoi(next().c_str());
     else if (a == "--cma-gate") {
@@ -460,9 +546,18 @@ int main(int argc, char** argv) {
           std::fflush(stdout);
         }
       } else {
-        runs.push_back(run_one(opt, name, seed, -1));
-        print_run(runs.back(), opt.quiet);
-        std::fflush(stdout);
+        const std::vector<double> levels = opt.adc_levels.empty() ? std::vector<double>{0} : opt.adc_levels;
+        const size_t values = std::max<size_t>(1, opt.cd_values.size());
+        for (double level : levels)
+          for (size_t v = 0; v < values; v++) {
+            Options point = opt;
+            point.adc_rms = level;
+            point.cd_set = !opt.cd_values.empty();
+            if (point.cd_set) point.cd_psnm = opt.cd_values[v];
+            runs.push_back(run_one(point, name, seed, -1));
+            print_run(runs.back(), opt.quiet);
+            std::fflush(stdout);
+          }
       }
     }
 
@@ -497,6 +592,7 @@ int main(int argc, char** argv) {
                   clocks(percentile(v, 0.99)).c_str(), clocks(v.back()).c_str());
     }
 
+    sign_summary(name, runs);
     std::printf("%s: %d of %zu runs pass, %d reach tracking within the budget, median %s, worst %s symbols, "
                 "mean lower output power at the first CMA end %.3f\n",
                 name.c_str(), passed, runs.size(), tracked, text(times[times.size() / 2]).c_str(),

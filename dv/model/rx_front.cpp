@@ -243,8 +243,10 @@ void Conditioner::polarization(const Config& config, int pol, const std::vector<
   gain_shifts_[pol].erase(gain_shifts_[pol].begin());
   const int64_t gain_step = ((gain_before_[pol] >> kGainExtension) * gain_error) >> (19 - kGainExtension + gain_shift);
   gain_before_[pol] = state.gain;
-  state.gain = std::min<int64_t>(std::max<int64_t>(state.gain + gain_step, int64_t(16) << kGainExtension),
-                                 (int64_t(1) << (18 + kGainExtension)) - 1);
+  if (!hold_gain_)
+    state.gain = std::min<int64_t>(std::max<int64_t>(state.gain + gain_step, int64_t(16) << kGainExtension),
+                                   (int64_t(1) << (18 + kGainExtension)) - 1);
+  if (hold_loops_) return;
   const int64_t lsb = int64_t(1) << kGainExtension;
   state.q_gain = std::min<int64_t>(std::max<int64_t>(state.q_gain + iq_step.q_gain, 8192 * lsb), 131072 * lsb - 1);
   state.ortho = std::min<int64_t>(std::max<int64_t>(state.ortho + iq_step.ortho, -32768 * lsb), 32768 * lsb);
@@ -265,7 +267,7 @@ void Conditioner::word(const Config& config, const int8_t* const lanes[4], Cvec&
       sum += v[lane][n];
     }
     dc_updates_[lane].push_back((sum * 65536) >> (log2_samples_ + config.dc_shift));
-    dc_[lane] = saturate(dc_[lane] + dc_updates_[lane].front(), 29);
+    if (!hold_loops_) dc_[lane] = saturate(dc_[lane] + dc_updates_[lane].front(), 29);
     dc_updates_[lane].erase(dc_updates_[lane].begin());
   }
   polarization(config, 0, v[0], v[1], x);
@@ -341,7 +343,8 @@ TimingLoop::Detector TimingLoop::detect(const Cvec& x, const Cvec& y) const {
     const Cvec& a = *spectra[pair >> 1];
     const Cvec& b = *spectra[pair & 1];
     Cint sum;
-    for (int k = 0; k < bins_ / 2; k++) {
+    const int high = band_high_ < 0 ? bins_ / 2 : band_high_;
+    for (int k = band_low_; k < high; k++) {
       const Cint conj{b[k + bins_ / 2].re, -b[k + bins_ / 2].im};
       const Cint p = cmul(a[k], conj, 12, 24);
       sum.re += p.re;

@@ -66,6 +66,15 @@ class Conditioner {
   void set_gear(int words) { gear_words_ = words; }
   // agc gain of a polarization as a number
   double gain(int pol) const { return double(pol_[pol].gain) / double(int64_t(1) << (16 + kGainExtension)); }
+  // q gain and orthogonality term of a polarization, and the dc of a lane, as numbers
+  double q_gain(int pol) const { return double(pol_[pol].q_gain) / double(int64_t(1) << (15 + kGainExtension)); }
+  double ortho(int pol) const { return double(pol_[pol].ortho) / double(int64_t(1) << (15 + kGainExtension)); }
+  double dc(int lane) const { return double(dc_[lane]) / 65536.0; }
+  // freeze the agc gain, and the dc and gram-schmidt loops, for the sign trial variants
+  void hold(bool gain, bool loops) {
+    hold_gain_ = gain;
+    hold_loops_ = loops;
+  }
 
  private:
   // the loop states carry this many bits below their 18-bit multiplier words
@@ -85,6 +94,8 @@ class Conditioner {
   int log2_samples_;
   int agc_delay_;
   int gear_words_ = kGearWords;
+  bool hold_gain_ = false;
+  bool hold_loops_ = false;
   int64_t words_ = 0;
   std::vector<int64_t> history_[4];
   int64_t dc_[4] = {0, 0, 0, 0};
@@ -139,6 +150,11 @@ class TimingLoop {
   explicit TimingLoop(int syms);
   void reset();
   void set_normalization(Normalization normalization) { normalization_ = normalization; }
+  // tone pairs from bin low up to but not including bin high, the whole half block by default
+  void set_band(int low, int high) {
+    band_low_ = low;
+    band_high_ = high;
+  }
   // table entry for the four bits below the leading one of the tone average, floor(2^12 / (17 + index))
   static int64_t reciprocal(int64_t index) { return 4096 / (17 + index); }
   Detector detect(const Cvec& x, const Cvec& y) const;
@@ -181,6 +197,8 @@ class TimingLoop {
   int64_t normalize(int64_t imag, int64_t average);
 
   int bins_;
+  int band_low_ = 0;
+  int band_high_ = -1;
   Normalization normalization_ = Normalization::table;
   double gain_ = 0;
   int64_t acc_ = 0;

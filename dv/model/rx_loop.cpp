@@ -228,6 +228,8 @@ LoopSetup load_loop_case(const std::string& path, int syms, uint64_t seed) {
     else if (key == "iq_gain_db") ls >> c.iq_gain_db[0] >> c.iq_gain_db[1];
     else if (key == "iq_phase_deg") ls >> c.iq_phase_deg[0] >> c.iq_phase_deg[1];
     else if (key == "cd_unknown") ls >> s.cd_unknown;
+    else if (key == "fo_draw_hz") ls >> s.fo_draw_hz;
+    else if (key == "sco_draw_sign") ls >> s.sco_draw_sign;
     else if (key == "skew_int") ls >> c.skew_int[0] >> c.skew_int[1] >> c.skew_int[2] >> c.skew_int[3];
     else if (key == "skew_frac") ls >> c.skew_frac[0] >> c.skew_frac[1] >> c.skew_frac[2] >> c.skew_frac[3];
     else if (key == "sf_words") ls >> s.frame.sf_words;
@@ -240,7 +242,7 @@ LoopSetup load_loop_case(const std::string& path, int syms, uint64_t seed) {
       int64_t value;
       ls >> text >> value;
       s.fields[text] = value;
-    } else if (key == "plusarg" || key == "max_errors" || key == "change_format" || key == "sweep") {
+    } else if (key == "plusarg" || key == "adc_levels" || key == "max_errors" || key == "change_format" || key == "sweep") {
       // harness options with no meaning to the model
       std::getline(ls, text);
     } else {
@@ -262,6 +264,7 @@ Receiver::Receiver(const LoopSetup& setup, uint64_t seed)
       farrow_(syms_),
       dispersion_(syms_),
       timing_(syms_),
+      band_tone_(syms_),
       butterfly_(syms_),
       adaptation_(syms_),
       exact_(syms_),
@@ -275,6 +278,10 @@ Receiver::Receiver(const LoopSetup& setup, uint64_t seed)
   synth_shift_ = syms_ == 128 ? 2 : 0;
   if (setup_.variants.agc_gear >= 0) conditioner_.set_gear(setup_.variants.agc_gear);
   timing_.set_normalization(front::TimingLoop::Normalization(setup_.variants.tr_norm));
+  if (setup_.variants.sign_band) {
+    const int bins = setup_.variants.sign_band;
+    band_tone_.set_band(points_ / 4 - bins, points_ / 4 + bins);
+  }
   // the back-end model has its decisions two clocks after the equalizer word
   if (setup_.dd_delay < kDdDelay - kDecisionReturn + 2 || setup_.dd_delay > 96)
     throw std::runtime_error("dd delay out of the model's range of 30 to 96 clocks");
@@ -343,9 +350,7 @@ void Receiver::enter(int state) {
   state_ = state;
   step_start_ = clock_;
   settle_ = 0;
-  tone_sum_ = 0;
-  tone_min_sum_ = 0;
-  trial_power_[0] = trial_power_[1] = 0;
+  clear_window();
   if (state == SEQ_CMA) {
     result_.cma_starts.push_back(measure());
     seed_equalizer();
@@ -358,10 +363,27 @@ void Receiver::enter(int state) {
   sing_count_ = 0;
 }
 
+void Receiver::clear_window() {
+  tone_sum_ = 0;
+  tone_min_sum_ = 0;
+  trial_power_[0] = trial_power_[1] = 0;
+  exact_sum_ = 0;
+  for (int p = 0; p < 2; p++) trial_gain_[p] = trial_q_gain_[p] = trial_ortho_[p] = 0;
+}
+
+void Receiver::clear_rounds() {
+  sign_round_ = 0;
+  for (int sign = 0; sign < 2; sign++) {
+    round_tone_[sign] = round_floor_[sign] = round_exact_[sign] = round_power_[sign] = 0;
+    round_count_[sign] = 0;
+  }
+}
+
 void Receiver::restart(bool loss) {
   result_.restarts++;
   if (loss) result_.losses++;
   failures_ = 0;
+  clear_rounds();
   enter(SEQ_CD_POS);
 }
 
@@ -383,8 +405,9 @@ void Receiver::sequencer() {
   const int64_t timer = clock_ - step_start_;
   const bool tr_lock = setup_.variants.lock_run || setup_.variants.lock_error ? lock_variant_ : timing_.lock();
   const bool fs_lock = fs_en_ && frame_sync_.locked();
-  const int64_t tone = timing_.tone();
   const int64_t tone_min = field("TONE_MIN");
+  const bool band = setup_.variants.sign_band && (state_ == SEQ_CD_POS || state_ == SEQ_CD_NEG);
+  const int64_t tone = band ? band_tone_.tone() : timing_.tone();
 
   if (center_fault_) {
     center_fault_ = false;
@@ -401,40 +424,86 @@ void Receiver::sequencer() {
     case SEQ_CD_POS:
     case SEQ_CD_NEG: {
       // the trials count only clocks with the coefficients in place and the conditioner out of its agc gear
+      const Variants& v = setup_.variants;
       const int64_t settle = 64 * field("CD_SETTLE");
+      const int64_t skip = v.sign_skip >= 0 ? std::min<int64_t>(v.sign_skip, settle - 1) : settle / 2;
       const bool ready = cd_ready_ && conditioner_.ready();
       settle_ = ready ? settle_ + 1 : 0;
-      if (!ready) tone_sum_ = tone_min_sum_ = trial_power_[0] = trial_power_[1] = 0;
-      if (settle_ > settle / 2 && settle_ <= settle) {
+      if (!ready) clear_window();
+      if (settle_ == skip + 1) {
+        for (int p = 0; p < 2; p++) window_gain_[p] = conditioner_.gain(p);
+        for (int l = 0; l < 4; l++) window_dc_[l] = conditioner_.dc(l);
+      }
+      if (settle_ > skip && settle_ <= settle) {
         tone_sum_ += double(tone);
         tone_min_sum_ += double(tone_min);
         for (int p = 0; p < 2; p++) trial_power_[p] += ic_power_[p];
+        exact_sum_ += exact_tone_;
+        for (int p = 0; p < 2; p++) {
+          trial_gain_[p] += conditioner_.gain(p);
+          trial_q_gain_[p] += conditioner_.q_gain(p);
+          trial_ortho_[p] += conditioner_.ortho(p);
+        }
       }
       if (settle_ > settle) {
-        const bool reached = tone_sum_ >= tone_min_sum_;
-        const double clocks = double(settle - settle / 2);
-        result_.trials.push_back(TrialTone{clock_, state_ == SEQ_CD_NEG, tone_sum_, tone_min_sum_,
-                                           {trial_power_[0] / clocks, trial_power_[1] / clocks}});
+        const double clocks = double(settle - skip);
+        TrialTone trial{clock_, state_ == SEQ_CD_NEG, tone_sum_, tone_min_sum_,
+                        {trial_power_[0] / clocks, trial_power_[1] / clocks}, exact_sum_};
+        double dc_change = 0;
+        for (int l = 0; l < 4; l++) dc_change = std::max(dc_change, std::fabs(conditioner_.dc(l) - window_dc_[l]));
+        trial.dc_change = dc_change;
+        for (int p = 0; p < 2; p++) {
+          trial.gain[p] = trial_gain_[p] / clocks;
+          trial.gain_change[p] = conditioner_.gain(p) / window_gain_[p] - 1;
+          trial.q_gain[p] = trial_q_gain_[p] / clocks;
+          trial.ortho[p] = trial_ortho_[p] / clocks;
+        }
+        result_.trials.push_back(trial);
         if (verbose_)
           std::printf("clk %lld: %s trial tone %.0f (floor %.0f), conditioner power %.4f %.4f\n", (long long)clock_,
                       state_ == SEQ_CD_NEG ? "negative" : "programmed", tone_sum_ / clocks, tone_min_sum_ / clocks,
                       trial_power_[0] / clocks, trial_power_[1] / clocks);
-        if (state_ == SEQ_CD_POS) {
-          pos_tone_ = tone_sum_ + std::floor(tone_sum_ / 8);
-          pos_reached_ = reached;
-          // the two trials share one timer
+        const int sign = state_ == SEQ_CD_NEG;
+        round_tone_[sign] += tone_sum_;
+        round_floor_[sign] += tone_min_sum_;
+        round_exact_[sign] += exact_sum_;
+        round_power_[sign] += (trial_power_[0] + trial_power_[1]) / clocks;
+        round_count_[sign]++;
+
+        // the signs alternate from the programmed one, which the first and the last trial share at an odd count
+        if (++sign_round_ < v.sign_trials) {
           const int64_t start = step_start_;
-          enter(SEQ_CD_NEG);
+          enter(sign_round_ & 1 ? SEQ_CD_NEG : SEQ_CD_POS);
           step_start_ = start;
           return;
         }
-        const bool negative = field("CD_PSNM") != 0 && reached && (!pos_reached_ || tone_sum_ > pos_tone_);
-        if (!reached && !pos_reached_) {
+
+        // sums compared as means per trial, each count being 1 in the design
+        const double pos_mean = round_tone_[0] * round_count_[1];
+        const double neg_mean = round_tone_[1] * round_count_[0];
+        pos_tone_ = pos_mean + std::floor(pos_mean / double(1 << v.sign_margin));
+        pos_reached_ = round_tone_[0] >= round_floor_[0];
+        const bool neg_reached = round_tone_[1] >= round_floor_[1];
+        const double pos_power = round_power_[0] * round_count_[1];
+        const double neg_power = round_power_[1] * round_count_[0];
+        const bool larger = v.sign_norm ? neg_mean * pos_power * pos_power > pos_tone_ * neg_power * neg_power
+                                        : neg_mean > pos_tone_;
+        const bool negative = field("CD_PSNM") != 0 && neg_reached && (!pos_reached_ || larger);
+        SignDecision decision;
+        decision.clock = clock_;
+        decision.negative = negative;
+        decision.ratio = pos_mean > 0 ? neg_mean / pos_mean : 0;
+        decision.exact_ratio = round_exact_[0] > 0 ? round_exact_[1] * round_count_[0] / (round_exact_[0] * round_count_[1]) : 0;
+        decision.power_ratio = pos_power > 0 ? neg_power / pos_power : 0;
+        decision.exact_negative = field("CD_PSNM") != 0 && decision.exact_ratio > 1 + std::ldexp(1.0, -v.sign_margin);
+        clear_rounds();
+        if (!neg_reached && !pos_reached_) {
           const int64_t start = step_start_;
           enter(SEQ_CD_POS);
           step_start_ = start;
           return;
         }
+        result_.signs.push_back(decision);
         chosen_neg_ = negative;
         done = true;
         next = SEQ_TIMING;
@@ -667,6 +736,34 @@ void Receiver::constraint_pass() {
   }
 }
 
+// tone of the dispersion output with the multiply, the tone matrix and its determinant in double precision,
+// in the units of tr_tone
+
+void Receiver::exact_tone(unsigned scale) {
+  std::vector<std::complex<double>> spectra[2];
+  dispersion_.reference(scale, spectra[0], spectra[1]);
+  const front::Dvec& coefficients = dispersion_.exact_coefficients();
+  for (int p = 0; p < 2; p++)
+    for (int k = 0; k < points_; k++) spectra[p][k] *= coefficients[k] / 16384.0;
+  std::complex<double>* window = exact_window_[exact_next_];
+  for (int pair = 0; pair < 4; pair++) {
+    const auto& a = spectra[pair >> 1];
+    const auto& b = spectra[pair & 1];
+    std::complex<double> sum = 0;
+    for (int k = 0; k < points_ / 2; k++) sum += a[k] * std::conj(b[k + points_ / 2]) / 4096.0;
+    window[pair] = sum;
+  }
+  exact_next_ = (exact_next_ + 1) % 8;
+  std::complex<double> tone[4];
+  for (int pair = 0; pair < 4; pair++) {
+    for (const auto& block : exact_window_) tone[pair] += block[pair];
+    tone[pair] /= 8.0;
+  }
+  const double magnitude = std::abs(tone[0] * tone[3] - tone[1] * tone[2]) / 16;
+  exact_acc_ += magnitude - exact_acc_ / 16;
+  exact_tone_ = exact_acc_ / 256;
+}
+
 // front end: ADC, conditioner, interpolator, dispersion, timing loop and synthesizer
 
 void Receiver::clock_front() {
@@ -681,6 +778,11 @@ void Receiver::clock_front() {
   ic.agc_shift = unsigned(field("AGC_SHIFT"));
   ic.gs_shift = unsigned(field("GS_SHIFT"));
   Cvec x, y, ix, iy, sx, sy, cx, cy;
+  const bool trial = state_ == SEQ_CD_POS || state_ == SEQ_CD_NEG;
+  if (setup_.variants.sign_hold) {
+    const bool hold = trial && conditioner_.ready();
+    conditioner_.hold(hold, hold && setup_.variants.sign_hold > 1);
+  }
   conditioner_.word(ic, lanes, x, y);
   for (int p = 0; p < 2; p++) {
     double power = 0;
@@ -705,6 +807,8 @@ void Receiver::clock_front() {
   if (!dispersion_.word(unsigned(field("FFT_FWD")), ix, iy, sx, sy, nullptr)) return;
   dispersion_.multiply(sx, cx, nullptr);
   dispersion_.multiply(sy, cy, nullptr);
+  if (trial) exact_tone(unsigned(field("FFT_FWD")));
+  if (setup_.variants.sign_band) band_tone_.error(cx, cy);
 
   // timing loop, the error of a block reaching the delay register one loop delay later
   const bool tr_en = state_ >= SEQ_TIMING;
@@ -1344,6 +1448,11 @@ LoopResult Receiver::run(int64_t clock_limit, bool verbose, int64_t trace) {
     dm_en_ = state_ == SEQ_TRACK;
     clock_front();
     sequencer();
+    if (setup_.restart_at && clock_ == setup_.restart_at) {
+      if (verbose_) std::printf("clk %lld: forced restart\n", (long long)clock_);
+      restart(false);
+    }
+    if (setup_.sign_stop && int(result_.signs.size()) >= setup_.sign_stop) break;
     if (state_ == SEQ_TIMING && result_.pull_in_clock < 0) {
       const double target = -setup_.channel.sco_ppm / (1 + setup_.channel.sco_ppm * 1e-6) * 4294.967296;
       if (std::fabs(synth_word_ - target) < 2 * 4294.967296) result_.pull_in_clock = clock_;
@@ -1361,7 +1470,9 @@ LoopResult Receiver::run(int64_t clock_limit, bool verbose, int64_t trace) {
       std::printf("clk %lld in %s:\n", (long long)clock_, seq_name(state_));
       report("trace", measure());
     }
-    if (result_.track_clock >= 0 && state_ == SEQ_TRACK && int64_t(decoder_.frames.size()) >= setup_.frames) break;
+    if (result_.track_clock >= 0 && state_ == SEQ_TRACK && int64_t(decoder_.frames.size()) >= setup_.frames &&
+        clock_ >= setup_.restart_at)
+      break;
   }
 
   stages_.close();

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <complex>
 #include <cstdint>
 #include <deque>
 #include <map>
@@ -67,6 +68,19 @@ struct Variants {
   double cma_gate[3] = {0, 0, 0};
   // words of the conditioner's agc gear, -1 keeps the design's and 0 runs without a gear
   int agc_gear = -1;
+  // conditioner held through the dispersion step while ic_ready is high, 1 for the agc gain, 2 for the dc and
+  // gram-schmidt loops as well
+  int sign_hold = 0;
+  // trials of the dispersion step, alternating from the programmed sign, with the tone means of each sign compared
+  int sign_trials = 2;
+  // trial tone from the tone pairs within this many bins of the band edge at a quarter of the block, 0 for all
+  int sign_band = 0;
+  // clocks of cd_ready before the tone sum starts, -1 for half the settle time
+  int sign_skip = -1;
+  // tone sums compared after division by the square of the conditioner power over their windows
+  bool sign_norm = false;
+  // margin of the negative sign as a right shift of the programmed sum, 3 for an eighth
+  int sign_margin = 3;
 };
 
 // 2x2 butterfly and its adaptation in double precision, in the LSB units of the integer unit models but
@@ -107,10 +121,17 @@ struct LoopSetup {
   int64_t acq_symbols = 500000;
   double penalty_db = 1.0;
   bool cd_unknown = false;
+  // offset drawn per run within this bound, and the clock offset's sign drawn per run, as the harness does
+  double fo_draw_hz = 0;
+  bool sco_draw_sign = false;
   // equalizer and adaptation in double precision, the rest of the chain bit-exact
   bool double_equalizer = false;
   // clocks from an equalizer word to the DD update that it yields
   int dd_delay = 67;
+  // end the run after this many sign decisions, 0 to run on
+  int sign_stop = 0;
+  // restart the sequencer from the dispersion trials at this clock, as an underrun does, 0 for none
+  int64_t restart_at = 0;
   Variants variants;
 };
 
@@ -161,11 +182,31 @@ struct TrialTone {
   double tone;
   double floor;
   double power[2];
+  // tone of the same blocks with the multiply, tone matrix and determinant in double precision
+  double exact;
+  // conditioner state over the window, means per polarization, and its change from the first clock to the last
+  double gain[2];
+  double gain_change[2];
+  double q_gain[2];
+  double ortho[2];
+  double dc_change;
+};
+
+// one decision of the dispersion step from the tone sums of each sign over all its rounds
+struct SignDecision {
+  int64_t clock;
+  bool negative;
+  bool exact_negative;
+  // negative against programmed sum, in the sequencer's arithmetic and in double precision
+  double ratio;
+  double exact_ratio;
+  double power_ratio;
 };
 
 struct LoopResult {
   std::vector<StepEnd> steps;
   std::vector<TrialTone> trials;
+  std::vector<SignDecision> signs;
   int64_t track_clock = -1;
   // first clock of the timing step with the synthesizer word within 2 ppm of the clock offset
   int64_t pull_in_clock = -1;
@@ -248,6 +289,9 @@ class Receiver {
   void sequencer();
   void enter(int state);
   void restart(bool loss);
+  void clear_window();
+  void clear_rounds();
+  void exact_tone(unsigned scale);
   void fail(bool loss, bool keep_timing);
   void seed_equalizer();
   EqualizerStats measure(bool full = true);
@@ -265,6 +309,7 @@ class Receiver {
   front::Interpolator farrow_;
   front::Dispersion dispersion_;
   front::TimingLoop timing_;
+  front::TimingLoop band_tone_;
   front::Butterfly butterfly_;
   front::Adaptation adaptation_;
   DoubleEqualizer exact_;
@@ -358,6 +403,25 @@ class Receiver {
   double tone_min_sum_ = 0;
   double trial_power_[2] = {0, 0};
   double ic_power_[2] = {0, 0};
+  // window sums of the trial diagnostics: exact tone, gain, q gain, orthogonality, and the state at the window start
+  double exact_sum_ = 0;
+  double exact_tone_ = 0;
+  double trial_gain_[2] = {0, 0};
+  double trial_q_gain_[2] = {0, 0};
+  double trial_ortho_[2] = {0, 0};
+  double window_gain_[2] = {0, 0};
+  double window_dc_[4] = {0, 0, 0, 0};
+  // double-precision tone path: window of tone matrices and the magnitude average
+  std::complex<double> exact_window_[8][4];
+  int exact_next_ = 0;
+  double exact_acc_ = 0;
+  // sums of each sign over the rounds of the dispersion step, programmed first
+  int sign_round_ = 0;
+  double round_tone_[2] = {0, 0};
+  double round_floor_[2] = {0, 0};
+  double round_exact_[2] = {0, 0};
+  double round_power_[2] = {0, 0};
+  int round_count_[2] = {0, 0};
   double pos_tone_ = 0;
   bool pos_reached_ = false;
   bool chosen_neg_ = false;
