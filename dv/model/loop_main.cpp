@@ -83,7 +83,8 @@ void usage() {
       "          --acq-tr-lock --acq-syn-kp K --acq-syn-ki K --acq-mu M --lock-run N --lock-error E\n"
       "          --fall-log2 F --window W --fallback --fallback-limit N --cma-gate G[,G16,G64]\n"
       "          --tr-norm lead|table|exact --agc-gear N --adc-rms R --cd PSNM --invert\n"
-      "          --sign-hold 1|2 --sign-trials N --sign-skip N --sign-norm --sign-margin N --sign-band B\n");
+      "          --sign-hold 1|2 --sign-trials N --sign-skip N --sign-norm --sign-margin N --sign-band B\n"
+      "          --sign-slope RAD --sign-slope-limit PSNM --sign-fixed SHIFT\n");
 }
 
 std::vector<double> parse_values(const std::string& text) {
@@ -221,10 +222,13 @@ void print_run(const Run& run, bool quiet) {
   std::printf("  timing detector gain in 256-block means, largest %.3f, last %.3f\n", r.tr_gain_peak, r.tr_gain_last);
   for (const TrialTone& t : r.trials)
     std::printf("  %s trial to %lld: tone %.0f against %.0f (double %.0f), conditioner power %.4f %.4f, gain %.5f %.5f "
-                "(%+.2f %+.2f %% over the window), q gain %.4f %.4f, orthogonality %+.4f %+.4f, dc moved %.3f LSB\n",
+                "(%+.2f %+.2f %% over the window), q gain %.4f %.4f, orthogonality %+.4f %+.4f, dc moved %.3f LSB, "
+                "slope %+.4f rad at %.3g, trace slope %+.4f rad at %.3g, fixed %+.4f rad at %.3g%s\n",
                 t.negative ? "negative" : "programmed", (long long)t.clock, t.tone, t.floor, t.exact, t.power[0],
                 t.power[1], t.gain[0], t.gain[1], 100 * t.gain_change[0], 100 * t.gain_change[1], t.q_gain[0],
-                t.q_gain[1], t.ortho[0], t.ortho[1], t.dc_change);
+                t.q_gain[1], t.ortho[0], t.ortho[1], t.dc_change, std::arg(t.slope), std::abs(t.slope),
+                std::arg(t.trace), std::abs(t.trace), std::arg(t.fixed), std::abs(t.fixed),
+                t.saturated ? " saturated" : "");
   for (const SignDecision& d : r.signs)
     std::printf("  sign at %lld: %s, tone ratio %.4f (double %.4f), power ratio %.4f%s\n", (long long)d.clock,
                 d.negative ? "negative" : "programmed", d.ratio, d.exact_ratio, d.power_ratio,
@@ -479,6 +483,12 @@ int main(int argc, char** argv) {
     else if (a == "--sign-hold") opt.variants.sign_hold = std::atoi(next().c_str());
     else if (a == "--sign-trials") opt.variants.sign_trials = std::max(2, std::atoi(next().c_str()));
     else if (a == "--sign-band") opt.variants.sign_band = std::atoi(next().c_str());
+    else if (a == "--sign-slope") opt.variants.sign_slope = std::atof(next().c_str());
+    else if (a == "--sign-slope-limit") opt.variants.sign_slope_limit = std::atoll(next().c_str());
+    else if (a == "--sign-fixed") {
+      opt.variants.sign_fixed = true;
+      opt.variants.sign_det_shift = std::atoi(next().c_str());
+    }
     else if (a == "--sign-skip") opt.variants.sign_skip = std::atoi(next().c_str());
     else if (a == "--sign-norm") opt.variants.sign_norm = true;
     else if (a == "--sign-margin") opt.variants.sign_margin = std::atoi(next().c_str());

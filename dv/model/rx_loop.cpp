@@ -368,6 +368,9 @@ void Receiver::clear_window() {
   tone_min_sum_ = 0;
   trial_power_[0] = trial_power_[1] = 0;
   exact_sum_ = 0;
+  slope_sum_ = 0;
+  trace_sum_ = 0;
+  fixed_sum_ = 0;
   for (int p = 0; p < 2; p++) trial_gain_[p] = trial_q_gain_[p] = trial_ortho_[p] = 0;
 }
 
@@ -376,6 +379,7 @@ void Receiver::clear_rounds() {
   for (int sign = 0; sign < 2; sign++) {
     round_tone_[sign] = round_floor_[sign] = round_exact_[sign] = round_power_[sign] = 0;
     round_count_[sign] = 0;
+    round_slope_[sign] = 0;
   }
 }
 
@@ -439,6 +443,13 @@ void Receiver::sequencer() {
         tone_min_sum_ += double(tone_min);
         for (int p = 0; p < 2; p++) trial_power_[p] += ic_power_[p];
         exact_sum_ += exact_tone_;
+        if (fixed_fresh_) fixed_sum_ += std::complex<double>(double(fixed_slope_.re), double(fixed_slope_.im));
+        fixed_fresh_ = false;
+        if (bin_fresh_) {
+          slope_sum_ += bin_slope_;
+          trace_sum_ += bin_trace_;
+        }
+        bin_fresh_ = false;
         for (int p = 0; p < 2; p++) {
           trial_gain_[p] += conditioner_.gain(p);
           trial_q_gain_[p] += conditioner_.q_gain(p);
@@ -449,6 +460,11 @@ void Receiver::sequencer() {
         const double clocks = double(settle - skip);
         TrialTone trial{clock_, state_ == SEQ_CD_NEG, tone_sum_, tone_min_sum_,
                         {trial_power_[0] / clocks, trial_power_[1] / clocks}, exact_sum_};
+        trial.slope = slope_sum_;
+        trial.trace = trace_sum_;
+        trial.fixed = fixed_sum_;
+        trial.saturated = fixed_saturated_;
+        fixed_saturated_ = false;
         double dc_change = 0;
         for (int l = 0; l < 4; l++) dc_change = std::max(dc_change, std::fabs(conditioner_.dc(l) - window_dc_[l]));
         trial.dc_change = dc_change;
@@ -468,6 +484,7 @@ void Receiver::sequencer() {
         round_floor_[sign] += tone_min_sum_;
         round_exact_[sign] += exact_sum_;
         round_power_[sign] += (trial_power_[0] + trial_power_[1]) / clocks;
+        round_slope_[sign] += v.sign_fixed ? fixed_sum_ : slope_sum_;
         round_count_[sign]++;
 
         // the signs alternate from the programmed one, which the first and the last trial share at an odd count
@@ -486,8 +503,12 @@ void Receiver::sequencer() {
         const bool neg_reached = round_tone_[1] >= round_floor_[1];
         const double pos_power = round_power_[0] * round_count_[1];
         const double neg_power = round_power_[1] * round_count_[0];
-        const bool larger = v.sign_norm ? neg_mean * pos_power * pos_power > pos_tone_ * neg_power * neg_power
-                                        : neg_mean > pos_tone_;
+        // below the limit the sign with the flatter tone phase across the band wins by the margin in radians
+        const bool by_slope = v.sign_slope > 0 && std::llabs(field("CD_PSNM")) < v.sign_slope_limit;
+        const bool flatter = std::fabs(std::arg(round_slope_[1])) + v.sign_slope < std::fabs(std::arg(round_slope_[0]));
+        const bool larger = by_slope       ? flatter
+                            : v.sign_norm ? neg_mean * pos_power * pos_power > pos_tone_ * neg_power * neg_power
+                                          : neg_mean > pos_tone_;
         const bool negative = field("CD_PSNM") != 0 && neg_reached && (!pos_reached_ || larger);
         SignDecision decision;
         decision.clock = clock_;
@@ -754,6 +775,33 @@ void Receiver::exact_tone(unsigned scale) {
     window[pair] = sum;
   }
   exact_next_ = (exact_next_ + 1) % 8;
+
+  // per-bin tone matrices over 8 blocks, their determinants, and the product of neighbouring determinants,
+  // whose angle follows the residual dispersion
+  if (bin_tone_.empty()) bin_tone_.assign(4 * points_ / 2, 0);
+  for (int pair = 0; pair < 4; pair++) {
+    const auto& a = spectra[pair >> 1];
+    const auto& b = spectra[pair & 1];
+    for (int k = 0; k < points_ / 2; k++) bin_tone_[pair * points_ / 2 + k] += a[k] * std::conj(b[k + points_ / 2]);
+  }
+  if (++bin_blocks_ == 8) {
+    const int half = points_ / 2;
+    std::complex<double> last = 0, slope = 0, trace = 0;
+    for (int k = 0; k < half; k++) {
+      const std::complex<double> det =
+          (bin_tone_[k] * bin_tone_[3 * half + k] - bin_tone_[half + k] * bin_tone_[2 * half + k]) * 1e-12;
+      if (k) slope += det * std::conj(last);
+      last = det;
+      if (k)
+        for (int pair = 0; pair < 4; pair++)
+          trace += bin_tone_[pair * half + k] * std::conj(bin_tone_[pair * half + k - 1]) * 1e-6;
+    }
+    bin_slope_ = slope;
+    bin_trace_ = trace;
+    bin_fresh_ = true;
+    bin_blocks_ = 0;
+    std::fill(bin_tone_.begin(), bin_tone_.end(), 0);
+  }
   std::complex<double> tone[4];
   for (int pair = 0; pair < 4; pair++) {
     for (const auto& block : exact_window_) tone[pair] += block[pair];
@@ -762,6 +810,50 @@ void Receiver::exact_tone(unsigned scale) {
   const double magnitude = std::abs(tone[0] * tone[3] - tone[1] * tone[2]) / 16;
   exact_acc_ += magnitude - exact_acc_ / 16;
   exact_tone_ = exact_acc_ / 256;
+}
+
+// the neighbouring determinant products of the dispersion output in integers: per-bin tone products as the
+// timing detector forms them, 8-block sums of 27 bits, determinants rounded to 28 bits and their neighbour
+// products rounded to 32 bits
+
+void Receiver::fixed_slope(const Cvec& x, const Cvec& y) {
+  const int half = points_ / 2;
+  if (fixed_bins_.empty()) fixed_bins_.assign(4 * half, Cint());
+  const Cvec* spectra[2] = {&x, &y};
+  for (int pair = 0; pair < 4; pair++) {
+    const Cvec& a = *spectra[pair >> 1];
+    const Cvec& b = *spectra[pair & 1];
+    for (int k = 0; k < half; k++) {
+      const Cint conj{b[k + half].re, -b[k + half].im};
+      const Cint p = front::cmul(a[k], conj, 12, 24);
+      Cint& sum = fixed_bins_[pair * half + k];
+      sum.re = front::saturate(sum.re + p.re, 27, &fixed_saturated_);
+      sum.im = front::saturate(sum.im + p.im, 27, &fixed_saturated_);
+    }
+  }
+  if (++fixed_blocks_ < 8) return;
+  fixed_blocks_ = 0;
+  Cint last;
+  int64_t re = 0, im = 0;
+  const int det_shift = setup_.variants.sign_det_shift;
+  for (int k = 0; k < half; k++) {
+    const Cint& t0 = fixed_bins_[k];
+    const Cint& t1 = fixed_bins_[half + k];
+    const Cint& t2 = fixed_bins_[2 * half + k];
+    const Cint& t3 = fixed_bins_[3 * half + k];
+    const int64_t main_re = t0.re * t3.re - t0.im * t3.im, main_im = t0.re * t3.im + t0.im * t3.re;
+    const int64_t cross_re = t1.re * t2.re - t1.im * t2.im, cross_im = t1.re * t2.im + t1.im * t2.re;
+    const Cint det{front::round_sat(main_re - cross_re, det_shift, 28, &fixed_saturated_),
+                   front::round_sat(main_im - cross_im, det_shift, 28, &fixed_saturated_)};
+    if (k) {
+      re += front::round_sat(det.re * last.re + det.im * last.im, 24, 32, &fixed_saturated_);
+      im += front::round_sat(det.im * last.re - det.re * last.im, 24, 32, &fixed_saturated_);
+    }
+    last = det;
+  }
+  for (Cint& v : fixed_bins_) v = Cint();
+  fixed_slope_ = Cint{re, im};
+  fixed_fresh_ = true;
 }
 
 // front end: ADC, conditioner, interpolator, dispersion, timing loop and synthesizer
@@ -808,6 +900,7 @@ void Receiver::clock_front() {
   dispersion_.multiply(sx, cx, nullptr);
   dispersion_.multiply(sy, cy, nullptr);
   if (trial) exact_tone(unsigned(field("FFT_FWD")));
+  if (trial && setup_.variants.sign_fixed) fixed_slope(cx, cy);
   if (setup_.variants.sign_band) band_tone_.error(cx, cy);
 
   // timing loop, the error of a block reaching the delay register one loop delay later

@@ -81,6 +81,14 @@ struct Variants {
   bool sign_norm = false;
   // margin of the negative sign as a right shift of the programmed sum, 3 for an eighth
   int sign_margin = 3;
+  // sign decided by the angle of the products of neighbouring per-bin tone determinants, the negative sign
+  // needing an angle this many radians smaller, 0 for the tone sums
+  double sign_slope = 0;
+  // CD_PSNM magnitude from which the tone sums decide again
+  int64_t sign_slope_limit = 4000;
+  // determinant products in integers as the design would form them, with the determinant rounded by this shift
+  bool sign_fixed = false;
+  int sign_det_shift = 4;
 };
 
 // 2x2 butterfly and its adaptation in double precision, in the LSB units of the integer unit models but
@@ -190,6 +198,13 @@ struct TrialTone {
   double q_gain[2];
   double ortho[2];
   double dc_change;
+  // sum over the window of the products of neighbouring per-bin tone determinants
+  std::complex<double> slope;
+  // the same with the trace of the product of neighbouring tone matrices in place of the determinants
+  std::complex<double> trace;
+  // the determinant products in integers, and whether a word of them saturated
+  std::complex<double> fixed;
+  bool saturated;
 };
 
 // one decision of the dispersion step from the tone sums of each sign over all its rounds
@@ -292,6 +307,7 @@ class Receiver {
   void clear_window();
   void clear_rounds();
   void exact_tone(unsigned scale);
+  void fixed_slope(const front::Cvec& x, const front::Cvec& y);
   void fail(bool loss, bool keep_timing);
   void seed_equalizer();
   EqualizerStats measure(bool full = true);
@@ -415,6 +431,19 @@ class Receiver {
   std::complex<double> exact_window_[8][4];
   int exact_next_ = 0;
   double exact_acc_ = 0;
+  std::vector<std::complex<double>> bin_tone_;
+  int bin_blocks_ = 0;
+  std::complex<double> bin_slope_;
+  bool bin_fresh_ = false;
+  std::complex<double> slope_sum_;
+  std::complex<double> bin_trace_;
+  std::complex<double> trace_sum_;
+  std::vector<front::Cint> fixed_bins_;
+  int fixed_blocks_ = 0;
+  front::Cint fixed_slope_;
+  bool fixed_fresh_ = false;
+  bool fixed_saturated_ = false;
+  std::complex<double> fixed_sum_;
   // sums of each sign over the rounds of the dispersion step, programmed first
   int sign_round_ = 0;
   double round_tone_[2] = {0, 0};
@@ -422,6 +451,7 @@ class Receiver {
   double round_exact_[2] = {0, 0};
   double round_power_[2] = {0, 0};
   int round_count_[2] = {0, 0};
+  std::complex<double> round_slope_[2];
   double pos_tone_ = 0;
   bool pos_reached_ = false;
   bool chosen_neg_ = false;
