@@ -2306,6 +2306,304 @@ search output of the 16QAM rungs from 27.08 to 27.76 dB (a) and from 26.68
 to 27.51 dB (c) over seeds 1 to 8, which decode without error either way,
 so the 16QAM cases keep ANGLES and SWITCH_SETTLE at their reset values.
 
+Dispersion sign trial in the model
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The model reports every trial of the dispersion step with its sums of
+``tr_tone`` and TONE_MIN, a tone of the same blocks with the multiply, the
+tone matrix and its determinant in double precision, and the conditioner
+power, AGC gain, q gain, orthogonality and DC movement over the window. Each
+decision is given with the ratio of the negative to the programmed tone sum,
+and each case ends with the number of decisions, negative signs and wrong
+signs and the mean and standard deviation of the ratios. A sign is wrong
+when it is negative behind an upright front end, or programmed behind an
+inverted one at 1,000 ps/nm or more. ``--sign-stop 1`` ends a run at its
+first decision, about 0.2 s of CPU time, and ``--restart-at`` restarts the
+sequencer at a given clock as an underrun does. ``--cd`` and ``--adc-rms``
+take lists, and every seed runs each pair. The runs below were made with
+``make -C dv/model run CASES=... SEEDS=... ARGS="--sign-stop 1 ..."``. They
+stop before tracking, so the target reports them as failed, and the figures
+come from the sign lines of the logs.
+
+At zero dispersion both trials use the same coefficients, so the ratio
+shows the scatter between the two windows alone. The power ratio between
+the windows has a standard deviation of 0.1 % to 0.6 % in every row.
+
+.. list-table:: Ratio of the negative to the programmed tone at 0 ps/nm, 64 seeds
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Link
+     - ``ARGS`` besides ``--sign-stop 1 --cd 0``
+     - Mean, SD
+   * - ``traffic`` (14 dB, 0.5 T, 5 ppm, 24 LSB rms)
+     -
+     - 1.012, 0.096
+   * - ``traffic``, double-precision tone
+     -
+     - 1.015, 0.096
+   * - ``traffic`` without clock offset
+     - ``--sco 0``
+     - 1.003, 0.093
+   * - The same at 60 dB
+     - ``--sco 0 --esn0 60``
+     - 0.996, 0.061
+   * - The same without DGD and with a fixed SOP
+     - ``--sco 0 --esn0 60 --dgd 0 --fixed-sop``
+     - 0.999, 0.053
+   * - ``traffic``, AGC gain held
+     - ``--sign-hold 1``
+     - 1.012, 0.096
+   * - ``traffic``, AGC, DC and Gram-Schmidt loops held
+     - ``--sign-hold 2``
+     - 1.012, 0.095
+   * - ``traffic`` at CD_SETTLE = 16 and 32
+     - ``--field CD_SETTLE=16`` (32)
+     - 0.998, 0.071 and 0.992, 0.059
+   * - ``cd_sign`` at 128 LSB rms
+     - ``--adc-rms 128``
+     - 0.995, 0.094
+   * - ``cd_sign_target`` at 36 LSB rms (9 dB)
+     - ``--adc-rms 36``
+     - 1.011, 0.138
+   * - The same at 20 dB and 60 dB
+     - ``--adc-rms 36 --esn0 20`` (60)
+     - 0.990, 0.087 and 0.989, 0.078
+
+The scatter is that of the tone estimate itself, from the data and the
+noise, and holding the conditioner's loops does not lower it. The wrong
+sign lowers the tone by only about a tenth at 1,000 ps/nm and the right
+sign raises it by about a quarter at 1,500 ps/nm on the target link, so
+the margin of an eighth cannot separate them at this scatter. The tone
+also follows the sampling phase by about 20 %, and the phase drifts with
+the clock offset while the timing loop is off. At 100 and 128 LSB rms the
+clipping distortion adds a tone over the whole band that is 1.5 to 1.8
+times larger with the wrong sign at 1,600 to 2,300 ps/nm, and at 0.5 LSB
+rms the quantization distortion saturates ``tr_tone``.
+
+Residual dispersion turns the phase of the tone of each bin pair linearly
+across the band edge, while the sampling phase, clock and carrier offset,
+DGD, SOP, gain and clipping do not. ``--sign-slope`` uses this. Over every
+8 blocks the 2x2 tone matrix of each bin pair (k, k + N/2) is summed, its
+determinant formed, and the products of each determinant with the
+conjugate of its neighbour's are added over the window. The angle of the
+sum is near 0 with the right sign and about 0.2 rad per 1,000 ps/nm of
+residual at the small build (0.9 rad at the large build). The negative sign
+is taken when its angle is smaller by the margin. From 4,000 ps/nm (2,000
+ps/nm at the large build, where the wrong sign's angle wraps near 3,450
+ps/nm) the tone sums decide as before. ``--sign-fixed 6`` forms the sums
+in integers from the detector's 24-bit products, with 27-bit block sums,
+determinants rounded by 6 bits into 28 bits and neighbour products into
+32 bits. Its angles are within 0.001 rad of double precision, with a
+determinant word saturating at 128 LSB rms and no effect on the angle.
+
+.. list-table:: Link classes (``SEEDS`` and ``ARGS`` besides ``--sign-stop 1``)
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Class
+     - Case
+     - Seeds and arguments
+   * - a
+     - ``traffic``
+     - ``1-64`` (1,000 ps/nm, cold start)
+   * - a restart
+     - ``traffic``
+     - ``1-32``, ``--sign-stop 2 --restart-at 9000`` (in tracking)
+   * - b
+     - ``cd_sign``
+     - ``1-16``, ``--adc-rms 100,128 --cd 1600,-1600,2000,-2000``
+   * - b sweep
+     - ``cd_sign``
+     - ``1-8``, ``--adc-rms 100`` at +-1,700, 1,800, 1,900 and 2,300 ps/nm
+   * - b low
+     - ``cd_sign``
+     - ``1-8``, ``--adc-rms 0.5,1,12,36 --cd 1600,-1600,2000,-2000``
+   * - b small
+     - ``cd_sign``
+     - ``1-8``, ``--adc-rms 0.5,1,100,128`` at +-100, 300 and 600 ps/nm
+   * - b target
+     - ``cd_sign_target``
+     - ``1-16``, ``--adc-rms 100 --cd 1600,-1600,2000,-2000``
+   * - b target small
+     - ``cd_sign_target``
+     - ``1-16``, ``--adc-rms 36`` at +-200, 500 and 1,000 ps/nm
+   * - b target tiny
+     - ``cd_sign_target``
+     - ``1-8``, ``--adc-rms 0.5,100,128`` at +-100, 300 and 600 ps/nm
+   * - b target large
+     - ``cd_sign_target``
+     - ``1-8``, ``--adc-rms 36,100`` at +-3,000, 3,900, 4,000, 5,000,
+       8,000 and 12,000 ps/nm
+   * - c
+     - ``cd_sign_target_invert``
+     - ``1-16``, ``--cd 1500,-1500,2500,-2500``
+   * - c floor
+     - ``cd_sign_target_invert``
+     - ``1-16``, ``--cd 1000,-1000,1200,-1200``
+   * - c large
+     - ``cd_sign_target_invert``
+     - as b target large
+   * - c 20 dB
+     - ``cd_sign_invert``
+     - ``1-16``, ``--adc-rms 36,100 --cd 1500,-1500,2500,-2500``
+
+.. list-table:: Wrong signs per class, small build, integer tone path
+   :header-rows: 1
+   :widths: 16 12 12 12 12 12 12 12
+
+   * - Class
+     - Reset rule
+     - ``--sign-hold 1``
+     - ``--sign-hold 2``
+     - ``--sign-trials 3``
+     - CD_SETTLE 16
+     - ``--sign-band 4``
+     - Slope
+   * - a
+     - 4 of 64
+     - 4 of 64
+     - 4 of 64
+     - 2 of 64
+     - 0 of 64
+     - 2 of 64
+     - 0 of 64
+   * - a restart
+     - 1 of 32, 1 of 32
+     - 1 of 32, 1 of 32
+     - 1 of 32, 1 of 32
+     - 0 of 32, 2 of 32
+     - 0 of 32, 0 of 32
+     - 0 of 32, 1 of 32
+     - 0 of 32, 0 of 32
+   * - b
+     - 94 of 128
+     - 94 of 128
+     - 95 of 128
+     - 94 of 128
+     - 94 of 128
+     - 0 of 128
+     - 0 of 128
+   * - b sweep
+     - 45 of 64
+     - 45 of 64
+     - 45 of 64
+     - 46 of 64
+     - 44 of 64
+     - 0 of 64
+     - 0 of 64
+   * - b low
+     - 3 of 128
+     - 2 of 128
+     - 3 of 128
+     - 2 of 128
+     - 2 of 128
+     - 0 of 128
+     - 0 of 128
+   * - b small
+     - 54 of 192
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - 2 of 192
+   * - b target
+     - 11 of 64
+     - 12 of 64
+     - 11 of 64
+     - 13 of 64
+     - 7 of 64
+     - 8 of 64
+     - 0 of 64
+   * - b target small
+     - 13 of 96
+     - 13 of 96
+     - 13 of 96
+     - 14 of 96
+     - 8 of 96
+     - 20 of 96
+     - 0 of 96
+   * - b target tiny
+     - 22 of 144
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - 3 of 144
+   * - b target large
+     - 0 of 192
+     - 0 of 192
+     - 0 of 192
+     - 0 of 192
+     - 0 of 192
+     - 19 of 192
+     - 0 of 192
+   * - c
+     - 18 of 64
+     - 17 of 64
+     - 17 of 64
+     - 17 of 64
+     - 11 of 64
+     - 35 of 64
+     - 0 of 64
+   * - c floor
+     - 39 of 64
+     - 39 of 64
+     - 39 of 64
+     - 37 of 64
+     - 36 of 64
+     - 51 of 64
+     - 2 of 64
+   * - c large
+     - 0 of 192
+     - 0 of 192
+     - 0 of 192
+     - 0 of 192
+     - 1 of 192
+     - 97 of 192
+     - 0 of 192
+   * - c 20 dB
+     - 36 of 128
+     - 36 of 128
+     - 36 of 128
+     - 36 of 128
+     - 34 of 128
+     - 16 of 128
+     - 0 of 128
+   * - Step (clocks)
+     - 1,448
+     - 1,448
+     - 1,448
+     - 2,119
+     - 2,472
+     - 1,448
+     - 1,448
+
+The slope column is ``--sign-slope 0.25 --sign-skip 64 --sign-fixed 6``,
+which starts the sums 64 clocks after ``cd_ready`` and so sums 448 clocks in
+the same step length. ``--sign-band 4`` forms the trial tone from the pairs
+within 4 bins of N/4 only. It removes the clipping error, but the band edge
+moves by 13 bins at a carrier offset of 2.5 GHz, so the target link gets
+worse. The double-precision tone gives the same counts as the integer one
+under the reset rule. With the slope rule the two programmed signs of c
+floor are both at 1,000 ps/nm, where either sign is allowed. The wrong
+signs of b small and b target tiny are all at 0.5 LSB rms, where the
+three-level quantization holds a spectrally inverted part that favours the
+negative compensation. The reset rule is wrong in 54 of 192 runs of b
+small and 22 of 144 of b target tiny. With a margin of 0.3 rad the slope
+rule is wrong in 1 and 2 of them, and c floor keeps the programmed sign in
+6 of 64 runs (5 of 16 at +1,000 ps/nm).
+
+On the large build (``--syms 128``, seeds 1 to 4, 36 and 100 LSB rms) the
+slope and the reset rule take no wrong sign on ``cd_sign_target`` and
+``cd_sign_target_invert`` at +-500, 1,000, 1,500, 2,500 and 4,000 ps/nm.
+In full runs with the slope rule ``traffic`` passes at seeds 1 to 8 (median
+226,112 symbols), and ``acq_target`` at 2,000 ps/nm (seed 1, 16 trials)
+passes with a median of 275,264 and a worst of 320,320 symbols, as without
+it. No rule was changed in the design.
+
 Top-level tests
 ---------------
 

@@ -504,7 +504,8 @@ void Receiver::sequencer() {
         const double pos_power = round_power_[0] * round_count_[1];
         const double neg_power = round_power_[1] * round_count_[0];
         // below the limit the sign with the flatter tone phase across the band wins by the margin in radians
-        const bool by_slope = v.sign_slope > 0 && std::llabs(field("CD_PSNM")) < v.sign_slope_limit;
+        const int64_t limit = v.sign_slope_limit ? v.sign_slope_limit : syms_ > 32 ? 2000 : 4000;
+        const bool by_slope = v.sign_slope > 0 && std::llabs(field("CD_PSNM")) < limit;
         const bool flatter = std::fabs(std::arg(round_slope_[1])) + v.sign_slope < std::fabs(std::arg(round_slope_[0]));
         const bool larger = by_slope       ? flatter
                             : v.sign_norm ? neg_mean * pos_power * pos_power > pos_tone_ * neg_power * neg_power

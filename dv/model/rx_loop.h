@@ -84,11 +84,12 @@ struct Variants {
   // sign decided by the angle of the products of neighbouring per-bin tone determinants, the negative sign
   // needing an angle this many radians smaller, 0 for the tone sums
   double sign_slope = 0;
-  // CD_PSNM magnitude from which the tone sums decide again
-  int64_t sign_slope_limit = 4000;
+  // CD_PSNM magnitude from which the tone sums decide again, 0 for 4,000 ps/nm at the small build and
+  // 2,000 at the large one, where the angle of the wrong sign wraps near 3,450 ps/nm
+  int64_t sign_slope_limit = 0;
   // determinant products in integers as the design would form them, with the determinant rounded by this shift
   bool sign_fixed = false;
-  int sign_det_shift = 4;
+  int sign_det_shift = 6;
 };
 
 // 2x2 butterfly and its adaptation in double precision, in the LSB units of the integer unit models but
