@@ -380,6 +380,7 @@ void Receiver::clear_rounds() {
     round_tone_[sign] = round_floor_[sign] = round_exact_[sign] = round_power_[sign] = 0;
     round_count_[sign] = 0;
     round_slope_[sign] = 0;
+    round_exact_slope_[sign] = 0;
   }
 }
 
@@ -485,6 +486,7 @@ void Receiver::sequencer() {
         round_exact_[sign] += exact_sum_;
         round_power_[sign] += (trial_power_[0] + trial_power_[1]) / clocks;
         round_slope_[sign] += v.sign_fixed ? fixed_sum_ : slope_sum_;
+        round_exact_slope_[sign] += slope_sum_;
         round_count_[sign]++;
 
         // the signs alternate from the programmed one, which the first and the last trial share at an odd count
@@ -517,7 +519,10 @@ void Receiver::sequencer() {
         decision.ratio = pos_mean > 0 ? neg_mean / pos_mean : 0;
         decision.exact_ratio = round_exact_[0] > 0 ? round_exact_[1] * round_count_[0] / (round_exact_[0] * round_count_[1]) : 0;
         decision.power_ratio = pos_power > 0 ? neg_power / pos_power : 0;
-        decision.exact_negative = field("CD_PSNM") != 0 && decision.exact_ratio > 1 + std::ldexp(1.0, -v.sign_margin);
+        const bool exact_flatter =
+            std::fabs(std::arg(round_exact_slope_[1])) + v.sign_slope < std::fabs(std::arg(round_exact_slope_[0]));
+        decision.exact_negative =
+            field("CD_PSNM") != 0 && (by_slope ? exact_flatter : decision.exact_ratio > 1 + std::ldexp(1.0, -v.sign_margin));
         clear_rounds();
         if (!neg_reached && !pos_reached_) {
           const int64_t start = step_start_;

@@ -212,6 +212,7 @@ struct TrialTone {
 struct SignDecision {
   int64_t clock;
   bool negative;
+  // the same rule on the double-precision tone sums or slope
   bool exact_negative;
   // negative against programmed sum, in the sequencer's arithmetic and in double precision
   double ratio;
@@ -453,6 +454,7 @@ class Receiver {
   double round_power_[2] = {0, 0};
   int round_count_[2] = {0, 0};
   std::complex<double> round_slope_[2];
+  std::complex<double> round_exact_slope_[2];
   double pos_tone_ = 0;
   bool pos_reached_ = false;
   bool chosen_neg_ = false;
