@@ -228,6 +228,8 @@ LoopSetup load_loop_case(const std::string& path, int syms, uint64_t seed) {
     else if (key == "iq_gain_db") ls >> c.iq_gain_db[0] >> c.iq_gain_db[1];
     else if (key == "iq_phase_deg") ls >> c.iq_phase_deg[0] >> c.iq_phase_deg[1];
     else if (key == "cd_unknown") ls >> s.cd_unknown;
+    else if (key == "fo_draw_hz") ls >> s.fo_draw_hz;
+    else if (key == "sco_draw_sign") ls >> s.sco_draw_sign;
     else if (key == "skew_int") ls >> c.skew_int[0] >> c.skew_int[1] >> c.skew_int[2] >> c.skew_int[3];
     else if (key == "skew_frac") ls >> c.skew_frac[0] >> c.skew_frac[1] >> c.skew_frac[2] >> c.skew_frac[3];
     else if (key == "sf_words") ls >> s.frame.sf_words;
@@ -240,7 +242,7 @@ LoopSetup load_loop_case(const std::string& path, int syms, uint64_t seed) {
       int64_t value;
       ls >> text >> value;
       s.fields[text] = value;
-    } else if (key == "plusarg" || key == "max_errors" || key == "change_format" || key == "sweep") {
+    } else if (key == "plusarg" || key == "adc_levels" || key == "max_errors" || key == "change_format" || key == "sweep") {
       // harness options with no meaning to the model
       std::getline(ls, text);
     } else {
@@ -262,6 +264,7 @@ Receiver::Receiver(const LoopSetup& setup, uint64_t seed)
       farrow_(syms_),
       dispersion_(syms_),
       timing_(syms_),
+      band_tone_(syms_),
       butterfly_(syms_),
       adaptation_(syms_),
       exact_(syms_),
@@ -275,6 +278,10 @@ Receiver::Receiver(const LoopSetup& setup, uint64_t seed)
   synth_shift_ = syms_ == 128 ? 2 : 0;
   if (setup_.variants.agc_gear >= 0) conditioner_.set_gear(setup_.variants.agc_gear);
   timing_.set_normalization(front::TimingLoop::Normalization(setup_.variants.tr_norm));
+  if (setup_.variants.sign_band) {
+    const int bins = setup_.variants.sign_band;
+    band_tone_.set_band(points_ / 4 - bins, points_ / 4 + bins);
+  }
   // the back-end model has its decisions two clocks after the equalizer word
   if (setup_.dd_delay < kDdDelay - kDecisionReturn + 2 || setup_.dd_delay > 96)
     throw std::runtime_error("dd delay out of the model's range of 30 to 96 clocks");
@@ -343,9 +350,7 @@ void Receiver::enter(int state) {
   state_ = state;
   step_start_ = clock_;
   settle_ = 0;
-  tone_sum_ = 0;
-  tone_min_sum_ = 0;
-  trial_power_[0] = trial_power_[1] = 0;
+  clear_window();
   if (state == SEQ_CMA) {
     result_.cma_starts.push_back(measure());
     seed_equalizer();
@@ -358,10 +363,32 @@ void Receiver::enter(int state) {
   sing_count_ = 0;
 }
 
+void Receiver::clear_window() {
+  tone_sum_ = 0;
+  tone_min_sum_ = 0;
+  trial_power_[0] = trial_power_[1] = 0;
+  exact_sum_ = 0;
+  slope_sum_ = 0;
+  trace_sum_ = 0;
+  fixed_sum_ = 0;
+  for (int p = 0; p < 2; p++) trial_gain_[p] = trial_q_gain_[p] = trial_ortho_[p] = 0;
+}
+
+void Receiver::clear_rounds() {
+  sign_round_ = 0;
+  for (int sign = 0; sign < 2; sign++) {
+    round_tone_[sign] = round_floor_[sign] = round_exact_[sign] = round_power_[sign] = 0;
+    round_count_[sign] = 0;
+    round_slope_[sign] = 0;
+    round_exact_slope_[sign] = 0;
+  }
+}
+
 void Receiver::restart(bool loss) {
   result_.restarts++;
   if (loss) result_.losses++;
   failures_ = 0;
+  clear_rounds();
   enter(SEQ_CD_POS);
 }
 
@@ -383,8 +410,9 @@ void Receiver::sequencer() {
   const int64_t timer = clock_ - step_start_;
   const bool tr_lock = setup_.variants.lock_run || setup_.variants.lock_error ? lock_variant_ : timing_.lock();
   const bool fs_lock = fs_en_ && frame_sync_.locked();
-  const int64_t tone = timing_.tone();
   const int64_t tone_min = field("TONE_MIN");
+  const bool band = setup_.variants.sign_band && (state_ == SEQ_CD_POS || state_ == SEQ_CD_NEG);
+  const int64_t tone = band ? band_tone_.tone() : timing_.tone();
 
   if (center_fault_) {
     center_fault_ = false;
@@ -401,40 +429,108 @@ void Receiver::sequencer() {
     case SEQ_CD_POS:
     case SEQ_CD_NEG: {
       // the trials count only clocks with the coefficients in place and the conditioner out of its agc gear
+      const Variants& v = setup_.variants;
       const int64_t settle = 64 * field("CD_SETTLE");
+      const int64_t skip = v.sign_skip >= 0 ? std::min<int64_t>(v.sign_skip, settle - 1) : settle / 2;
       const bool ready = cd_ready_ && conditioner_.ready();
       settle_ = ready ? settle_ + 1 : 0;
-      if (!ready) tone_sum_ = tone_min_sum_ = trial_power_[0] = trial_power_[1] = 0;
-      if (settle_ > settle / 2 && settle_ <= settle) {
+      if (!ready) clear_window();
+      if (settle_ == skip + 1) {
+        for (int p = 0; p < 2; p++) window_gain_[p] = conditioner_.gain(p);
+        for (int l = 0; l < 4; l++) window_dc_[l] = conditioner_.dc(l);
+      }
+      if (settle_ > skip && settle_ <= settle) {
         tone_sum_ += double(tone);
         tone_min_sum_ += double(tone_min);
         for (int p = 0; p < 2; p++) trial_power_[p] += ic_power_[p];
+        exact_sum_ += exact_tone_;
+        if (fixed_fresh_) fixed_sum_ += std::complex<double>(double(fixed_slope_.re), double(fixed_slope_.im));
+        fixed_fresh_ = false;
+        if (bin_fresh_) {
+          slope_sum_ += bin_slope_;
+          trace_sum_ += bin_trace_;
+        }
+        bin_fresh_ = false;
+        for (int p = 0; p < 2; p++) {
+          trial_gain_[p] += conditioner_.gain(p);
+          trial_q_gain_[p] += conditioner_.q_gain(p);
+          trial_ortho_[p] += conditioner_.ortho(p);
+        }
       }
       if (settle_ > settle) {
-        const bool reached = tone_sum_ >= tone_min_sum_;
-        const double clocks = double(settle - settle / 2);
-        result_.trials.push_back(TrialTone{clock_, state_ == SEQ_CD_NEG, tone_sum_, tone_min_sum_,
-                                           {trial_power_[0] / clocks, trial_power_[1] / clocks}});
+        const double clocks = double(settle - skip);
+        TrialTone trial{clock_, state_ == SEQ_CD_NEG, tone_sum_, tone_min_sum_,
+                        {trial_power_[0] / clocks, trial_power_[1] / clocks}, exact_sum_};
+        trial.slope = slope_sum_;
+        trial.trace = trace_sum_;
+        trial.fixed = fixed_sum_;
+        trial.saturated = fixed_saturated_;
+        fixed_saturated_ = false;
+        double dc_change = 0;
+        for (int l = 0; l < 4; l++) dc_change = std::max(dc_change, std::fabs(conditioner_.dc(l) - window_dc_[l]));
+        trial.dc_change = dc_change;
+        for (int p = 0; p < 2; p++) {
+          trial.gain[p] = trial_gain_[p] / clocks;
+          trial.gain_change[p] = conditioner_.gain(p) / window_gain_[p] - 1;
+          trial.q_gain[p] = trial_q_gain_[p] / clocks;
+          trial.ortho[p] = trial_ortho_[p] / clocks;
+        }
+        result_.trials.push_back(trial);
         if (verbose_)
           std::printf("clk %lld: %s trial tone %.0f (floor %.0f), conditioner power %.4f %.4f\n", (long long)clock_,
                       state_ == SEQ_CD_NEG ? "negative" : "programmed", tone_sum_ / clocks, tone_min_sum_ / clocks,
                       trial_power_[0] / clocks, trial_power_[1] / clocks);
-        if (state_ == SEQ_CD_POS) {
-          pos_tone_ = tone_sum_ + std::floor(tone_sum_ / 8);
-          pos_reached_ = reached;
-          // the two trials share one timer
+        const int sign = state_ == SEQ_CD_NEG;
+        round_tone_[sign] += tone_sum_;
+        round_floor_[sign] += tone_min_sum_;
+        round_exact_[sign] += exact_sum_;
+        round_power_[sign] += (trial_power_[0] + trial_power_[1]) / clocks;
+        round_slope_[sign] += v.sign_fixed ? fixed_sum_ : slope_sum_;
+        round_exact_slope_[sign] += slope_sum_;
+        round_count_[sign]++;
+
+        // the signs alternate from the programmed one, which the first and the last trial share at an odd count
+        if (++sign_round_ < v.sign_trials) {
           const int64_t start = step_start_;
-          enter(SEQ_CD_NEG);
+          enter(sign_round_ & 1 ? SEQ_CD_NEG : SEQ_CD_POS);
           step_start_ = start;
           return;
         }
-        const bool negative = field("CD_PSNM") != 0 && reached && (!pos_reached_ || tone_sum_ > pos_tone_);
-        if (!reached && !pos_reached_) {
+
+        // sums compared as means per trial, each count being 1 in the design
+        const double pos_mean = round_tone_[0] * round_count_[1];
+        const double neg_mean = round_tone_[1] * round_count_[0];
+        pos_tone_ = pos_mean + std::floor(pos_mean / double(1 << v.sign_margin));
+        pos_reached_ = round_tone_[0] >= round_floor_[0];
+        const bool neg_reached = round_tone_[1] >= round_floor_[1];
+        const double pos_power = round_power_[0] * round_count_[1];
+        const double neg_power = round_power_[1] * round_count_[0];
+        // below the limit the sign with the flatter tone phase across the band wins by the margin in radians
+        const int64_t limit = v.sign_slope_limit ? v.sign_slope_limit : syms_ > 32 ? 2000 : 4000;
+        const bool by_slope = v.sign_slope > 0 && std::llabs(field("CD_PSNM")) < limit;
+        const bool flatter = std::fabs(std::arg(round_slope_[1])) + v.sign_slope < std::fabs(std::arg(round_slope_[0]));
+        const bool larger = by_slope       ? flatter
+                            : v.sign_norm ? neg_mean * pos_power * pos_power > pos_tone_ * neg_power * neg_power
+                                          : neg_mean > pos_tone_;
+        const bool negative = field("CD_PSNM") != 0 && neg_reached && (!pos_reached_ || larger);
+        SignDecision decision;
+        decision.clock = clock_;
+        decision.negative = negative;
+        decision.ratio = pos_mean > 0 ? neg_mean / pos_mean : 0;
+        decision.exact_ratio = round_exact_[0] > 0 ? round_exact_[1] * round_count_[0] / (round_exact_[0] * round_count_[1]) : 0;
+        decision.power_ratio = pos_power > 0 ? neg_power / pos_power : 0;
+        const bool exact_flatter =
+            std::fabs(std::arg(round_exact_slope_[1])) + v.sign_slope < std::fabs(std::arg(round_exact_slope_[0]));
+        decision.exact_negative =
+            field("CD_PSNM") != 0 && (by_slope ? exact_flatter : decision.exact_ratio > 1 + std::ldexp(1.0, -v.sign_margin));
+        clear_rounds();
+        if (!neg_reached && !pos_reached_) {
           const int64_t start = step_start_;
           enter(SEQ_CD_POS);
           step_start_ = start;
           return;
         }
+        result_.signs.push_back(decision);
         chosen_neg_ = negative;
         done = true;
         next = SEQ_TIMING;
@@ -667,6 +763,105 @@ void Receiver::constraint_pass() {
   }
 }
 
+// tone of the dispersion output with the multiply, the tone matrix and its determinant in double precision,
+// in the units of tr_tone
+
+void Receiver::exact_tone(unsigned scale) {
+  std::vector<std::complex<double>> spectra[2];
+  dispersion_.reference(scale, spectra[0], spectra[1]);
+  const front::Dvec& coefficients = dispersion_.exact_coefficients();
+  for (int p = 0; p < 2; p++)
+    for (int k = 0; k < points_; k++) spectra[p][k] *= coefficients[k] / 16384.0;
+  std::complex<double>* window = exact_window_[exact_next_];
+  for (int pair = 0; pair < 4; pair++) {
+    const auto& a = spectra[pair >> 1];
+    const auto& b = spectra[pair & 1];
+    std::complex<double> sum = 0;
+    for (int k = 0; k < points_ / 2; k++) sum += a[k] * std::conj(b[k + points_ / 2]) / 4096.0;
+    window[pair] = sum;
+  }
+  exact_next_ = (exact_next_ + 1) % 8;
+
+  // per-bin tone matrices over 8 blocks, their determinants, and the product of neighbouring determinants,
+  // whose angle follows the residual dispersion
+  if (bin_tone_.empty()) bin_tone_.assign(4 * points_ / 2, 0);
+  for (int pair = 0; pair < 4; pair++) {
+    const auto& a = spectra[pair >> 1];
+    const auto& b = spectra[pair & 1];
+    for (int k = 0; k < points_ / 2; k++) bin_tone_[pair * points_ / 2 + k] += a[k] * std::conj(b[k + points_ / 2]);
+  }
+  if (++bin_blocks_ == 8) {
+    const int half = points_ / 2;
+    std::complex<double> last = 0, slope = 0, trace = 0;
+    for (int k = 0; k < half; k++) {
+      const std::complex<double> det =
+          (bin_tone_[k] * bin_tone_[3 * half + k] - bin_tone_[half + k] * bin_tone_[2 * half + k]) * 1e-12;
+      if (k) slope += det * std::conj(last);
+      last = det;
+      if (k)
+        for (int pair = 0; pair < 4; pair++)
+          trace += bin_tone_[pair * half + k] * std::conj(bin_tone_[pair * half + k - 1]) * 1e-6;
+    }
+    bin_slope_ = slope;
+    bin_trace_ = trace;
+    bin_fresh_ = true;
+    bin_blocks_ = 0;
+    std::fill(bin_tone_.begin(), bin_tone_.end(), 0);
+  }
+  std::complex<double> tone[4];
+  for (int pair = 0; pair < 4; pair++) {
+    for (const auto& block : exact_window_) tone[pair] += block[pair];
+    tone[pair] /= 8.0;
+  }
+  const double magnitude = std::abs(tone[0] * tone[3] - tone[1] * tone[2]) / 16;
+  exact_acc_ += magnitude - exact_acc_ / 16;
+  exact_tone_ = exact_acc_ / 256;
+}
+
+// the neighbouring determinant products of the dispersion output in integers: per-bin tone products as the
+// timing detector forms them, 8-block sums of 27 bits, determinants rounded to 28 bits and their neighbour
+// products rounded to 32 bits
+
+void Receiver::fixed_slope(const Cvec& x, const Cvec& y) {
+  const int half = points_ / 2;
+  if (fixed_bins_.empty()) fixed_bins_.assign(4 * half, Cint());
+  const Cvec* spectra[2] = {&x, &y};
+  for (int pair = 0; pair < 4; pair++) {
+    const Cvec& a = *spectra[pair >> 1];
+    const Cvec& b = *spectra[pair & 1];
+    for (int k = 0; k < half; k++) {
+      const Cint conj{b[k + half].re, -b[k + half].im};
+      const Cint p = front::cmul(a[k], conj, 12, 24);
+      Cint& sum = fixed_bins_[pair * half + k];
+      sum.re = front::saturate(sum.re + p.re, 27, &fixed_saturated_);
+      sum.im = front::saturate(sum.im + p.im, 27, &fixed_saturated_);
+    }
+  }
+  if (++fixed_blocks_ < 8) return;
+  fixed_blocks_ = 0;
+  Cint last;
+  int64_t re = 0, im = 0;
+  const int det_shift = setup_.variants.sign_det_shift;
+  for (int k = 0; k < half; k++) {
+    const Cint& t0 = fixed_bins_[k];
+    const Cint& t1 = fixed_bins_[half + k];
+    const Cint& t2 = fixed_bins_[2 * half + k];
+    const Cint& t3 = fixed_bins_[3 * half + k];
+    const int64_t main_re = t0.re * t3.re - t0.im * t3.im, main_im = t0.re * t3.im + t0.im * t3.re;
+    const int64_t cross_re = t1.re * t2.re - t1.im * t2.im, cross_im = t1.re * t2.im + t1.im * t2.re;
+    const Cint det{front::round_sat(main_re - cross_re, det_shift, 28, &fixed_saturated_),
+                   front::round_sat(main_im - cross_im, det_shift, 28, &fixed_saturated_)};
+    if (k) {
+      re += front::round_sat(det.re * last.re + det.im * last.im, 24, 32, &fixed_saturated_);
+      im += front::round_sat(det.im * last.re - det.re * last.im, 24, 32, &fixed_saturated_);
+    }
+    last = det;
+  }
+  for (Cint& v : fixed_bins_) v = Cint();
+  fixed_slope_ = Cint{re, im};
+  fixed_fresh_ = true;
+}
+
 // front end: ADC, conditioner, interpolator, dispersion, timing loop and synthesizer
 
 void Receiver::clock_front() {
@@ -681,6 +876,11 @@ void Receiver::clock_front() {
   ic.agc_shift = unsigned(field("AGC_SHIFT"));
   ic.gs_shift = unsigned(field("GS_SHIFT"));
   Cvec x, y, ix, iy, sx, sy, cx, cy;
+  const bool trial = state_ == SEQ_CD_POS || state_ == SEQ_CD_NEG;
+  if (setup_.variants.sign_hold) {
+    const bool hold = trial && conditioner_.ready();
+    conditioner_.hold(hold, hold && setup_.variants.sign_hold > 1);
+  }
   conditioner_.word(ic, lanes, x, y);
   for (int p = 0; p < 2; p++) {
     double power = 0;
@@ -705,6 +905,9 @@ void Receiver::clock_front() {
   if (!dispersion_.word(unsigned(field("FFT_FWD")), ix, iy, sx, sy, nullptr)) return;
   dispersion_.multiply(sx, cx, nullptr);
   dispersion_.multiply(sy, cy, nullptr);
+  if (trial) exact_tone(unsigned(field("FFT_FWD")));
+  if (trial && setup_.variants.sign_fixed) fixed_slope(cx, cy);
+  if (setup_.variants.sign_band) band_tone_.error(cx, cy);
 
   // timing loop, the error of a block reaching the delay register one loop delay later
   const bool tr_en = state_ >= SEQ_TIMING;
@@ -1344,6 +1547,11 @@ LoopResult Receiver::run(int64_t clock_limit, bool verbose, int64_t trace) {
     dm_en_ = state_ == SEQ_TRACK;
     clock_front();
     sequencer();
+    if (setup_.restart_at && clock_ == setup_.restart_at) {
+      if (verbose_) std::printf("clk %lld: forced restart\n", (long long)clock_);
+      restart(false);
+    }
+    if (setup_.sign_stop && int(result_.signs.size()) >= setup_.sign_stop) break;
     if (state_ == SEQ_TIMING && result_.pull_in_clock < 0) {
       const double target = -setup_.channel.sco_ppm / (1 + setup_.channel.sco_ppm * 1e-6) * 4294.967296;
       if (std::fabs(synth_word_ - target) < 2 * 4294.967296) result_.pull_in_clock = clock_;
@@ -1361,7 +1569,9 @@ LoopResult Receiver::run(int64_t clock_limit, bool verbose, int64_t trace) {
       std::printf("clk %lld in %s:\n", (long long)clock_, seq_name(state_));
       report("trace", measure());
     }
-    if (result_.track_clock >= 0 && state_ == SEQ_TRACK && int64_t(decoder_.frames.size()) >= setup_.frames) break;
+    if (result_.track_clock >= 0 && state_ == SEQ_TRACK && int64_t(decoder_.frames.size()) >= setup_.frames &&
+        clock_ >= setup_.restart_at)
+      break;
   }
 
   stages_.close();
