@@ -92,14 +92,30 @@ entry says otherwise.
        from 1,600 to 2,300 ps/nm, and ``cd_sign_target``
        (``make -C dv/tb corners``, 9 dB link) at -2,000 ps/nm. Every run at
        1 to 36 LSB rms keeps the programmed sign. The input conditioner
-       chapter covers levels up to about 128 LSB rms.
+       chapter covers levels up to about 128 LSB rms. The cause is the ADC
+       clipping, not the AGC. Its distortion is cyclostationary across the
+       whole band, dominates ``tr_tone`` and gives the larger tone at the
+       wrong sign. In the closed-loop model at 100 LSB rms and plus or
+       minus 1,600 and 2,000 ps/nm (seeds 1 to 16, ``make -C dv/model run
+       CASES=cd_sign SEEDS=1-16 ARGS="--sign-stop 1 --adc-rms 100 --cd
+       1600,-1600,2000,-2000"``) 45 of 64 decisions take the negative sign,
+       with a mean ratio of the negative to the programmed tone sum of 1.52
+       (0.71 at 36 LSB rms, none wrong). The conditioner power changes by
+       0.3 % (one standard deviation) between the two windows.
    * - ``cd_sign_target_invert``
      - On the 9 dB acquisition target link behind a front end that inverts
        both polarizations, at 36 LSB rms, the sign trial keeps the
        programmed sign at -1,500 and +2,500 ps/nm, above the 1,000 ps/nm
        below which that is allowed, so the residual is twice the line
        dispersion (``make -C dv/tb corners``). The same values at 20 dB
-       (``cd_sign_invert``) take the negative sign.
+       (``cd_sign_invert``) take the negative sign. In the closed-loop
+       model (``make -C dv/model run CASES=cd_sign_target_invert
+       SEEDS=1-16 ARGS="--sign-stop 1 --cd 1500,-1500,2500,-2500"``) 18 of
+       64 decisions keep the programmed sign. The tone sum of the right
+       sign averages only 1.26 times that of the wrong one (standard
+       deviation 0.20) against the margin of 1.125, and the ratio scatters
+       by 0.15 at 0 ps/nm, so longer windows alone do not separate the
+       signs on this link.
    * - ``cd_scan_acc``
      - Ten blind scans at CD_SETTLE = 64 on the link of the monitor table
        of the interface chapter, with the dispersion drawn within
@@ -117,12 +133,23 @@ entry says otherwise.
        (``make -C dv/tb run``). At seed 1 the cold start before the
        underrun took the negative sign as well (STATUS in the timing step),
        which the test does not check. The design before the AGC gear kept
-       the programmed sign on this link at seeds 1 to 3. A restart keeps
-       ``run`` of the conditioner high, so the gear does not run again and
-       the trials after the underrun see a settled AGC. The cause was not
-       found. The chain decodes without bit error either way, because the
-       equalizer takes the 2,000 ps/nm residual. This test passed before
-       and fails now.
+       the programmed sign on this link at seeds 1 to 3. The cause is the
+       scatter of the tone sums of the two trial windows, not the AGC.
+       With a checker bound from outside the RTL that prints the sums (not
+       part of the project), the ratio of the negative to the programmed
+       sum was 1.44 at the cold start and 1.13 after the underrun at
+       seed 1, and 0.84 and 1.15 at seed 2, against the margin of 1.125.
+       The AGC gains moved by at most 0.3 % between the two windows. The
+       gear changed only which noise the trials see. The chain decodes
+       without bit error either way, because the equalizer takes the
+       2,000 ps/nm residual. This test passed before and fails now.
+   * - ``ctl_sign``
+     - ``kb_ctl_seq`` at its reset fields on a tone model of the ``traffic``
+       link at 1,000 ps/nm (``make unit T=ctl_sign``) takes the negative
+       sign in 42 of 1,000 decisions, where it must take none. The ratio
+       of the two window sums averages 0.923 with a standard deviation of
+       0.105. A reset CD_SETTLE of 16 would give 9 of 1,000 in the same
+       test.
    * - ``large_tr_gain_max``
      - The link of ``tr_gain_max`` (20 dB, 50 ppm, every TR_GAIN shift at 2)
        on the large build (``make -C dv/tb large``). There is no timing lock
@@ -333,17 +360,30 @@ Weaknesses
   the programmed sign and relies on the frame synchronizer's conjugate
   hypothesis. ``check_tracking_status`` expects CD_NEG whenever the front end
   is inverted and the dispersion is nonzero. No case reaches this today.
-- With the AGC gear the sign trials still do not always separate the signs
-  below about 2,000 ps/nm, because the tone of one trial window scatters by
-  about 15 % at zero dispersion. In the closed-loop model on the
-  acquisition target link (16 trials of seed 1 per point, ``make -C dv/model
-  run CASES=acq_target`` with ``--cd``, ``--adc-rms`` and ``--invert`` in
-  ``ARGS``), 2 of 16 trials behind an inverted front end at 1,500 ps/nm and
-  36 LSB rms kept the programmed sign at 20 dB, and 2 of 96 upright trials
-  at 9 dB from 1,600 to 2,000 ps/nm at 12 and 16 LSB rms took the negative
-  sign. At 128 LSB rms, where the ADC clips, the ratio of the two tones at
-  zero dispersion reached 1.47. On the design the ``cd_sign`` tests show
-  the failures listed above.
+- The sign trials do not always separate the signs below about
+  2,000 ps/nm, because the ratio of the tone sums of two trial windows
+  scatters by about 10 % at zero dispersion on the 14 dB ``traffic`` link.
+  The scatter comes from the tone estimator itself, from the data pattern
+  and the noise, and not from the loops of the input conditioner. In the
+  closed-loop model (``make -C dv/model run CASES=traffic SEEDS=1-64
+  ARGS="--sign-stop 1 --cd 0"`` with the options below) the standard
+  deviation of the ratio is 0.096, 0.095 with the AGC, DC and Gram-Schmidt
+  loops held through the trials (``--sign-hold 2``), 0.093 without a clock
+  offset (``--sco 0``) and 0.058 at an Es/N0 of 60 dB (``--esn0 60``). The
+  design shows the same scatter. In a ``cd_sign`` run (``make -C dv/tb run-list``) on a
+  copy of the ``traffic`` case with 16 points at 0 ps/nm, not kept in the
+  project, the ratio lay between 0.86 and 1.24. At 1,000 ps/nm the model
+  takes the negative sign in 10 of 200 decisions (``SEEDS=1-200`` and
+  ``--cd 1000``, ratio 0.923, standard deviation 0.107). With
+  ``--field CD_SETTLE=16`` and ``32`` it takes it in none (standard
+  deviation 0.076 and 0.055), and the ``underrun`` test
+  with CD_SETTLE = 16 added to a copy of its case kept the programmed sign
+  in all six decisions of seeds 1 to 3. A reset CD_SETTLE of 16 adds 1,024
+  clocks to every acquisition and would leave 521 clocks of the target
+  beside the step budgets of the control chapter, and 32 would overrun
+  it. A rule on the phase slope of the tone across the band edge is
+  available in the closed-loop model (``--sign-slope``) and is not built
+  in the design.
 - With the AGC gear, ``make -C dv/model run CASES=acq_target`` acquires
   within the target in 16 of 16 trials (median 262,976 and worst 353,088
   symbols) but fails trial 2001 on its BER of 6.02e-3 against the bound of
@@ -351,7 +391,8 @@ Weaknesses
   acquisition target).
 - The Gram-Schmidt and DC loops of the input conditioner have no
   acquisition gear, so with I/Q imbalance or a DC offset the output power
-  can still move during the sign trials. This was not measured.
+  can still move during the sign trials. This was not measured on a link
+  with imbalance or offset.
 - The BER check of the 14 dB link (case ``traffic``) fails on one bit
   error, because its windows of 61,504 to 92,256 bits are shorter than the
   251,937 bits over which one error stays within the bound of 3.97e-6
@@ -366,13 +407,6 @@ Weaknesses
   run of seed 3 (``+compare``) found no mismatch. At these window lengths
   the count that the bound allows with 99 % confidence is 2 errors, which
   is the case's ``max_errors``. Seed 1 passes with either set.
-- After the underrun of seed 2 (``underrun`` with ``+seed=2``) the sign
-  trial of the re-acquisition took the negative sign on the upright
-  1,000 ps/nm link. The chain tracked with no bit error, but STATUS.CD_NEG
-  and MON_CD were wrong. The same seed kept the programmed sign with
-  MU = 10 and SYN_KI = 3, but the two runs differ from the cold start on, so
-  their trials see different noise. Whether the negative tone sum was an
-  eighth larger or the programmed one missed TONE_MIN was not found.
 - ``dd_loop`` locates the W step with the shift of MU_DD alone, but its
   3,000-clock window starts 134 to 268 clocks after the switch to DD and so
   covers most of the 2,048 blocks of the DD entry step. The W register is
