@@ -160,13 +160,6 @@ the sign trial change below.
        gear changed only which noise the trials see. The chain decodes
        without bit error either way, because the equalizer takes the
        2,000 ps/nm residual. This test passed before and fails now.
-   * - ``ctl_sign``
-     - ``kb_ctl_seq`` at its reset fields on a tone model of the ``traffic``
-       link at 1,000 ps/nm (``make unit T=ctl_sign``) takes the negative
-       sign in 42 of 1,000 decisions, where it must take none. The ratio
-       of the two window sums averages 0.923 with a standard deviation of
-       0.105. A reset CD_SETTLE of 16 would give 9 of 1,000 in the same
-       test.
    * - ``large_tr_gain_max``
      - The link of ``tr_gain_max`` (20 dB, 50 ppm, every TR_GAIN shift at 2)
        on the large build (``make -C dv/tb large``). There is no timing lock

@@ -940,7 +940,7 @@ Verification
    * - ``ctl_scan``
      - ``kb_ctl_scan`` at both builds against a clock-by-clock model of the candidate grid, the sample rule, the tone sums, the logarithm and the fit, with a dispersion-unit model that drops ``cd_ready`` for 146 to 158 (small) or 530 to 542 (large) clocks after each change and a tone that is garbage while not ready and for 32 clocks after. The tone model contains the block loss of ``dv/py/scan_tone_loss.py``. The result and ``scan_best_tone`` must match the model exactly. A sweep of both range ends, zero and points between at both signs, and random dispersion, at roll-off 0.1 and 0.2, without noise and with 20% low-pass tone noise at CD_SETTLE = 64, scans dropped part way, and the scan duration at CD_SETTLE = 8. Every result must lie within C/16 of the channel value.
    * - ``ctl_sign``
-     - ``kb_ctl_seq`` with every field at its reset value and CD_PSNM = 1,000 ps/nm runs 1,000 sign decisions, each followed by CTRL.RESTART, on a tone model of the ``traffic`` link. The tone of the programmed sign averages 15,000 and the wrong sign's 0.916 of it, with a first-order low-pass noise of 16 blocks and 0.235 standard deviation per sample, which gives the scatter of the closed-loop model between two trial windows. ``cd_ready`` falls for 158 clocks after every change. The negative sign must never be taken
+     - ``kb_ctl_seq`` with every field at its reset value and CD_PSNM = 1,000 ps/nm runs 1,000 sign decisions, each followed by CTRL.RESTART, on a tone and slope model of the ``traffic`` link. The tone of the programmed sign averages 15,000 and the wrong sign's 0.916 of it, with a first-order low-pass noise of 16 blocks and 0.235 standard deviation per sample, which gives the scatter of the closed-loop model between two trial windows (0.107). The slope changes every 8 clocks, at -0.031 rad for the programmed sign and 0.448 rad for the negative one, with complex noise of 0.22 of its magnitude per part, which gives the 0.03 rad scatter over a window of the closed-loop model on that link. ``cd_ready`` falls for 158 clocks after every change. The negative sign must never be taken. The tone rule alone took it 42 times
    * - ``regmap``
      - Every localparam of the register include file, and the sequencer states, equalizer modes, formats and cause bits of the enumeration include file, against the C header, and the reset value and implemented bits of every shadowed register read over APB against the C header.
 
@@ -1073,8 +1073,8 @@ below 0.107. The step lasted 7,640 clocks, tracking was reached after
 390,304 symbols, and the first three superframes carried a BER of 2.2e-4.
 
 The four tests pass (``make unit T=ctl``, ``make unit T=ctl_large``,
-``make unit T=ctl_scan`` and ``make unit T=regmap``). ``ctl_sign`` fails
-(``make unit T=ctl_sign``, known issues). The ``ctl`` testbench models the register file,
+``make unit T=ctl_scan`` and ``make unit T=regmap``), and so does ``ctl_sign``
+(``make unit T=ctl_sign``, no negative sign in 1,000 decisions). The ``ctl`` testbench models the register file,
 the promotion rule and the sequencer from the interface chapter. It takes
 the arrival of a set at the shadow and the crossing link from the design,
 because the crossing is verified on its own, and for the same reason it

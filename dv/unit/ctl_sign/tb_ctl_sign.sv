@@ -16,11 +16,21 @@ module tb_ctl_sign;
   localparam real NOISE_POLE = 15.0 / 16.0;
   localparam real NOISE_SD = 0.235;
 
+  // Phase slope of the same link in the model: -0.031 rad at the programmed sign and 0.448 rad at the
+  // negative one, each scattering by 0.03 rad over a trial window. One value comes every 8 blocks, so a
+  // complex noise of 0.22 of the magnitude per part gives that scatter over the 55 values of a window.
+  localparam real SLOPE_MAG = 1048576.0;
+  localparam real SLOPE_POS = -0.031;
+  localparam real SLOPE_NEG = 0.448;
+  localparam real SLOPE_NOISE = 0.22;
+
   reg clk = 0;
   reg rst_n = 0;
   reg restart_req = 0;
   reg cd_ready = 0;
   reg [15:0] tr_tone = 0;
+  reg signed [31:0] tr_slope_re = 0;
+  reg signed [31:0] tr_slope_im = 0;
 
   wire [3:0] seq_state;
   wire seq_cd_neg;
@@ -55,6 +65,8 @@ module tb_ctl_sign;
       .cfg_train_words(7'(F_TRAIN_WORDS_RST)),
       .cd_ready(cd_ready),
       .tr_tone(tr_tone),
+      .tr_slope_re(tr_slope_re),
+      .tr_slope_im(tr_slope_im),
       .tr_lock(1'b0),
       .ea_conv(1'b0),
       .ea_singular(1'b0),
@@ -99,6 +111,8 @@ module tb_ctl_sign;
   int not_ready = READY_DELAY;
   real mean = TONE_MEAN;
   real noise = 0.0;
+  real slope_angle = SLOPE_POS;
+  int slope_phase = 0;
 
   always @(posedge clk) begin
     real tone;
@@ -107,11 +121,20 @@ module tb_ctl_sign;
     if (seq_cd_neg != last_neg || seq_cd_psnm != last_psnm) not_ready = READY_DELAY;
     else if (not_ready > 0) not_ready--;
     cd_ready <= (not_ready == 0);
-    if (not_ready == 1) mean = seq_cd_neg ? TONE_MEAN * NEG_RATIO : TONE_MEAN;
+    if (not_ready == 1) begin
+      mean = seq_cd_neg ? TONE_MEAN * NEG_RATIO : TONE_MEAN;
+      slope_angle = seq_cd_neg ? SLOPE_NEG : SLOPE_POS;
+    end
 
     noise = NOISE_POLE * noise + $sqrt(1.0 - NOISE_POLE * NOISE_POLE) * NOISE_SD * gauss();
     tone  = mean * (1.0 + noise);
     tr_tone <= (tone < 0.0) ? 16'd0 : (tone > 65535.0) ? 16'hFFFF : 16'($rtoi(tone));
+
+    slope_phase = (slope_phase + 1) % 8;
+    if (slope_phase == 0) begin
+      tr_slope_re <= 32'($rtoi(SLOPE_MAG * ($cos(slope_angle) + SLOPE_NOISE * gauss())));
+      tr_slope_im <= 32'($rtoi(SLOPE_MAG * ($sin(slope_angle) + SLOPE_NOISE * gauss())));
+    end
   end
 
   // window sums as the sequencer forms them, for the ratio statistics
