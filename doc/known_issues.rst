@@ -112,11 +112,15 @@ entry says otherwise.
    * - ``underrun``
      - On the ``traffic`` link (14 dB, 1,000 ps/nm, 0.5 T DGD, 0.5 GHz,
        5 ppm, 24 LSB rms) the dispersion step takes the negative sign on an
-       upright front end, and the test finds STATUS.CD_NEG set after the
-       chain acquires again following the underrun, at seeds 1 and 2 of 4
-       (``make -C dv/tb run``). At seed 1 the cold start before the
-       underrun took the negative sign as well (STATUS in the timing step),
-       which the test does not check. The design before the AGC gear kept
+       upright front end (``make -C dv/tb run``). The test checks the sign
+       after the cold start and after the re-acquisition that follows the
+       underrun. At seed 1 the cold start takes the negative sign
+       (STATUS.CD_NEG set, the CD_NEG cause raised, MON_CD at -1,000 ps/nm),
+       and at seed 2 the re-acquisition does. Before the test checked its
+       cold start, seed 1 failed after the re-acquisition as well. The
+       status reads that the check adds move the underrun by a few clocks,
+       so the re-acquisition of seed 1 now sees other noise and keeps the
+       programmed sign. The design before the AGC gear kept
        the programmed sign on this link at seeds 1 to 3. A restart keeps
        ``run`` of the conditioner high, so the gear does not run again and
        the trials after the underrun see a settled AGC. The cause was not

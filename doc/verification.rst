@@ -2425,9 +2425,10 @@ penalty, 1.0 dB unless stated.
      - Register reset, DR-5
    * - ``underrun``
      - ``adc_valid`` low for one clock in tracking
-     - UNDERRUN and LOSS causes, ``irq``, one more restart in MON_ACQ,
-       tracking left within 512 clocks, no LLR word until tracking again,
-       re-acquisition
+     - Programmed sign in use after the cold start (STATUS.CD_NEG, the
+       CD_NEG cause and MON_CD), UNDERRUN and LOSS causes, ``irq``, one
+       more restart in MON_ACQ, tracking left within 512 clocks, no LLR
+       word until tracking again, re-acquisition
      - Underrun
    * - ``track_observe``
      - DP-QPSK at 12 dB for eight superframes, monitors read and logged

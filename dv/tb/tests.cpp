@@ -1975,6 +1975,52 @@ static std::string step_text(const CdStep& step) {
   return text;
 }
 
+enum class SignRule { programmed, negative, either };
+
+// The programmed sign compensates an upright link exactly and the negative one an inverted link,
+// and only below the floor may an inverted link keep the programmed sign.
+static SignRule sign_rule(const ChannelConfig& c) {
+  const long programmed = std::lround(c.cd_psnm);
+  if (!c.invert || programmed == 0) return SignRule::programmed;
+  return std::fabs(c.cd_psnm) < kInvertSignFloorPsnm ? SignRule::either : SignRule::negative;
+}
+
+static const char* rule_text(SignRule rule) {
+  return rule == SignRule::either ? "either sign allowed" : rule == SignRule::negative ? "expected negative sign" :
+                                                                                      "expected programmed sign";
+}
+
+// sign in use in tracking, with the CD_NEG cause raised since IRQ_STATUS was last cleared
+static bool check_sign_in_use(Bench& b, const std::string& label, const std::string& phase, std::string* text) {
+  const uint32_t st = b.sim.read(REG_STATUS);
+  const uint32_t irq = b.sim.read(REG_IRQ_STATUS);
+  const int32_t mon_cd = int32_t(b.sim.read(REG_MON_CD));
+  const long programmed = std::lround(b.setup.channel.cd_psnm);
+  const SignRule rule = sign_rule(b.setup.channel);
+  const bool neg = (st >> STATUS_CD_NEG) & 1;
+  const bool cause = (irq >> CAUSE_CD_NEG) & 1;
+  char line[160];
+  std::snprintf(line, sizeof line, "%s CD_NEG %d, CD_NEG cause %d, MON_CD %d", phase.c_str(), neg, cause, mon_cd);
+  if (!text->empty()) *text += "; ";
+  *text += line;
+
+  const std::string p = (label.empty() ? "" : label + ", ") + phase + ": ";
+  bool ok = true;
+  if (rule != SignRule::either && neg != (rule == SignRule::negative)) {
+    b.sim.error(p + "STATUS.CD_NEG " + std::to_string(neg) + ", " + rule_text(rule));
+    ok = false;
+  }
+  if (cause != neg) {
+    b.sim.error(p + "CD_NEG cause " + std::to_string(cause) + " against STATUS.CD_NEG");
+    ok = false;
+  }
+  if (mon_cd != (neg ? -programmed : programmed)) {
+    b.sim.error(p + "MON_CD " + std::to_string(mon_cd) + " against STATUS.CD_NEG " + std::to_string(neg));
+    ok = false;
+  }
+  return ok;
+}
+
 // the link's offsets drawn per run where the case asks for it
 static void draw_offsets(Setup& s, uint64_t seed) {
   std::mt19937_64 rng(seed);
@@ -1983,8 +2029,6 @@ static void draw_offsets(Setup& s, uint64_t seed) {
   if (s.sco_draw_sign && (rng() & 1)) s.channel.sco_ppm = -s.channel.sco_ppm;
 }
 
-// The programmed sign compensates an upright link exactly and the negative one an inverted link,
-// and only below the floor may an inverted link keep the programmed sign.
 static int cd_sign(int argc, char** argv, const Options& opt) {
   const Setup base = case_for(opt);
   if (base.sweep != "cd_psnm") throw std::runtime_error("cd_sign needs a sweep of cd_psnm");
@@ -2010,8 +2054,9 @@ static int cd_sign(int argc, char** argv, const Options& opt) {
       Bench b(argc, argv, o, s);
       b.sim.set_watchdog(budget + 20000);
       const long programmed = std::lround(cd);
-      const bool either = s.channel.invert && std::fabs(cd) < kInvertSignFloorPsnm && programmed != 0;
-      const bool expect_neg = s.channel.invert && !either && programmed != 0;
+      const SignRule rule = sign_rule(s.channel);
+      const bool either = rule == SignRule::either;
+      const bool expect_neg = rule == SignRule::negative;
       std::string verdict;
       try {
         const CdStep step = run_cd_step(b, budget);
@@ -2021,8 +2066,7 @@ static int cd_sign(int argc, char** argv, const Options& opt) {
         } else {
           const bool neg = (step.status >> STATUS_CD_NEG) & 1;
           const bool cause = (step.irq >> CAUSE_CD_NEG) & 1;
-          verdict = step_text(step) + (either ? ", either sign allowed" : expect_neg ? ", expected negative sign" :
-                                                                                     ", expected programmed sign");
+          verdict = step_text(step) + ", " + rule_text(rule);
           if (!either && neg != expect_neg) b.sim.error(p + "STATUS.CD_NEG " + std::to_string(neg));
           if (cause != neg) b.sim.error(p + "CD_NEG cause " + std::to_string(cause) + " against STATUS.CD_NEG");
           if (step.mon_cd != (neg ? -programmed : programmed))
@@ -2216,6 +2260,9 @@ static int underrun(int argc, char** argv, const Options& opt) {
   Bench b(argc, argv, opt, s);
   b.sim.set_watchdog(2 * (s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
   if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+  std::string sign;
+  check_sign_in_use(b, "", "cold start", &sign);
+  b.sim.note(sign);
   if (!measure(b, "before underrun", s.frames, true)) return b.sim.finish(opt.test);
   b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
   if (!irq_within(b, false, 4)) b.sim.error("irq high after clearing every cause");
