@@ -127,6 +127,16 @@ entry says otherwise.
        found. The chain decodes without bit error either way, because the
        equalizer takes the 2,000 ps/nm residual. This test passed before
        and fails now.
+   * - ``cd_sign_restart``
+     - On the ``traffic`` link of ``underrun``, each seed makes a cold start,
+       three CTRL.RESTART writes from tracking and a core reset from
+       tracking, and every acquisition must keep the programmed sign
+       (``make -C dv/tb run``). 2 of the 15 acquisitions of seeds 1 to 3
+       take the negative sign (STATUS.CD_NEG set, the CD_NEG cause raised,
+       MON_CD at -1,000 ps/nm): the cold start of seed 1 and the second
+       restart of seed 2. Seed 3 passes. The failures come after a restart
+       with a settled AGC as well as after the gear, so the gear alone does
+       not explain them. The chain tracks either way.
    * - ``large_tr_gain_max``
      - The link of ``tr_gain_max`` (20 dB, 50 ppm, every TR_GAIN shift at 2)
        on the large build (``make -C dv/tb large``). There is no timing lock

@@ -2514,6 +2514,12 @@ penalty, 1.0 dB unless stated.
        below)
      - As below
      - Sign trial, input levels
+   * - ``cd_sign_restart``
+     - Cold start on the 14 dB link, CTRL.RESTART from tracking three
+       times and then a core reset from tracking, at three seeds (see
+       Dispersion step below)
+     - As below
+     - Sign trial after a restart and a core reset
 
 Every test that reaches tracking also checks the status and monitors
 against the channel: every lock flag set, CD_NEG equal to the inversion of
@@ -2861,6 +2867,22 @@ must also show the negative trial in STATUS.SEQ, end the step with the CD_NEG
 cause equal to STATUS.CD_NEG and MON_CD equal to CD_PSNM with the chosen
 sign, and have no restart in MON_ACQ and no TIMEOUT cause.
 
+The restart test (``cd_sign_restart``) runs on the 14 dB link of the
+reset and underrun tests (``traffic``: 1,000 ps/nm, 0.5 T DGD, 0.5 GHz,
+5 ppm, ADC lanes at 24 LSB rms, upright front end). Each seed makes a cold
+start, writes CTRL.RESTART from tracking three times, and then holds
+``rst_n`` alone for 16 clocks in tracking. The trials run again after
+every restart to state 2, and only a core reset runs the AGC gear again,
+so the restarts measure the trials on a settled conditioner and the core
+reset on a new gear. IRQ_STATUS is cleared before each restart. Each
+restart must leave tracking within 2,048 clocks, show state 2 or 3 in a
+poll, and reach tracking again within 500,000 symbols. In tracking after
+every acquisition STATUS.CD_NEG and the CD_NEG cause must be clear and
+MON_CD must read CD_PSNM. Seeds ``SEED`` to ``SEED + 2`` run in one
+simulation (``EXTRA=+trials=N`` runs more), and the log ends with one
+``point`` line per seed. ``underrun`` makes the same check after its cold
+start.
+
 The scan test (``cd_scan_acc``) runs on the link on which the interface
 chapter states the accuracy of MON_CD after a blind scan (Monitors), with
 CD.SCAN set, CD_SETTLE at 64 and FINE_KI at 6. The scan must go on to the
@@ -2885,6 +2907,9 @@ at the small build) of the channel dispersion.
      - ``run``
      - Inverted front end at 36 LSB rms, otherwise as ``cd_sign``, at
        +-1,500 and +-2,500 ps/nm
+   * - ``cd_sign_restart``
+     - ``run``
+     - The ``traffic`` link, five acquisitions per seed, seeds 1 to 3
    * - ``cd_sign_sweep``
      - corners
      - As ``cd_sign`` at +-1,600 to +-2,000 ps/nm in steps of 100 ps/nm and
@@ -2907,6 +2932,8 @@ A sign trial run takes about 1,500 clocks and a scan about 127,500 clocks,
 followed by about 6,500 clocks to tracking. On the shared machine
 ``cd_sign`` took 84 s, ``cd_sign_sweep`` 362 s and one draw of
 ``cd_scan_acc`` about 165 s, so the scan test is not in the default list.
+``cd_sign_restart`` makes about 36,000 clocks per seed and took 192 s at a
+load average of 11.
 ``EXTRA=+draw=N`` runs draw N of ``cd_scan_acc`` alone, with the value that
 it takes in the full run, so that the draws can be split over several
 simulations.
@@ -2930,6 +2957,11 @@ STATUS.CD_NEG in every run.
    * - ``cd_sign_invert``
      - 0 of 4
      -
+   * - ``cd_sign_restart``
+     - 2 of 3 seeds
+     - The cold start of seed 1 and the second restart of seed 2 took the
+       negative sign (MON_CD at -1,000 ps/nm). The other 13 of the 15
+       acquisitions kept the programmed sign, among them every core reset
    * - ``cd_sign_sweep``
      - 8 of 60
      - At 100 LSB rms +-1,600, +-1,700, +-1,800, +1,900 and +2,000 ps/nm

@@ -66,7 +66,7 @@ TESTS := apb_reset:apb_reset: apb_rw:apb_rw: apb_commit:apb_commit: apb_irq:apb_
 	phase_timeout:phase_timeout:phase_timeout timing_loss:timing_loss:timing_loss center_loss:center_loss:center_loss \
 	swap_invert:acq_qpsk:swap_invert span_8:span_dgd:span_8 span_32:span_dgd:span_32 \
 	sop_rotation:sop_rotation:track_16qam_dd sop_qpsk_reset:sop_hold:sop_qpsk_reset \
-	cd_sign:cd_sign:cd_sign cd_sign_invert:cd_sign:cd_sign_invert
+	cd_sign:cd_sign:cd_sign cd_sign_invert:cd_sign:cd_sign_invert cd_sign_restart:cd_sign_restart:traffic
 CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladder:ladder_e \
 	ladder_f:ladder:ladder_f ladder_a_16qam:ladder:ladder_a_16qam ladder_a_64qam:ladder:ladder_a_64qam \
 	ladder_c_16qam:ladder:ladder_c_16qam ladder_c_64qam:ladder:ladder_c_64qam \

@@ -2089,6 +2089,87 @@ static int cd_sign(int argc, char** argv, const Options& opt) {
   return failures ? 1 : 0;
 }
 
+static const int kSignRestartSeeds = 3;
+static const int kSignRestarts = 3;
+
+// A restart keeps the settled AGC, and only a core reset runs the gear again, so both are tried.
+static int cd_sign_restart(int argc, char** argv, const Options& opt) {
+  const int seeds = std::max(opt.trials, kSignRestartSeeds);
+  int failures = 0;
+  std::vector<std::string> summary;
+  for (int t = 0; t < seeds; t++) {
+    Options o = opt;
+    o.seed = opt.seed + t;
+    Setup s = load_case(opt.case_file, KB_SYMS, o.seed);
+    Bench b(argc, argv, o, s);
+    const int64_t acq_clocks = (s.acq_symbols + 8 * s.frame.sf_symbols()) / KB_SYMS;
+    b.sim.set_watchdog((kSignRestarts + 2) * acq_clocks + 20000);
+    const std::string label = "seed " + std::to_string(o.seed);
+    std::string signs;
+    int wrong = 0;
+    int acquisitions = 0;
+    try {
+      if (bring_up(b, (label + ", cold start").c_str(), nullptr)) {
+        acquisitions++;
+        wrong += !check_sign_in_use(b, label, "cold start", &signs);
+        for (int r = 1; r <= kSignRestarts + 1; r++) {
+          const bool core = r > kSignRestarts;
+          const std::string step = core ? "core reset" : "restart " + std::to_string(r);
+          const std::string phase = label + ", " + step;
+          b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+          const size_t changes = b.seq_changes.size();
+          if (core) {
+            b.sim.run_clk(37);
+            b.sim.step();
+            b.sim.core_reset(true);
+            b.sim.run_clk(16);
+            b.sim.core_reset(false);
+          } else {
+            b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_RESTART));
+          }
+          // after a core reset the register side shows the last snapshot until a new one arrives
+          bool left = false;
+          for (int i = 0; i < 16 && !left; i++) {
+            b.sim.run_clk(128);
+            left = !((b.status() >> STATUS_TRACKING) & 1);
+          }
+          if (!left) {
+            b.sim.error(phase + ": STATUS.TRACKING still set 2,048 clocks later");
+            break;
+          }
+          b.dec.forget_alignment();
+          int64_t taken = 0;
+          if (!b.wait_tracking(s.acq_symbols, &taken)) {
+            b.sim.error(phase + ": no tracking within " + std::to_string(s.acq_symbols) + " symbols");
+            break;
+          }
+          acquisitions++;
+          b.sim.note(phase + ": tracking after " + std::to_string(taken) + " symbols");
+
+          // the dispersion step lasts far longer than the 128-clock poll of wait_tracking
+          bool trials = false;
+          for (size_t i = changes; i < b.seq_changes.size(); i++)
+            trials |= b.seq_changes[i].second == SEQ_CD_POS || b.seq_changes[i].second == SEQ_CD_NEG;
+          if (!trials) b.sim.error(phase + ": no poll saw the dispersion step");
+          wrong += !check_sign_in_use(b, label, step, &signs);
+        }
+      }
+    } catch (const Watchdog&) {
+      b.sim.error(label + ": watchdog");
+    }
+    const bool ok = b.sim.finish(label) == 0;
+    failures += !ok;
+    char head[96];
+    std::snprintf(head, sizeof head, "%s: %s, %d of %d acquisitions with the wrong sign", label.c_str(),
+                  ok ? "pass" : "FAIL", wrong, acquisitions);
+    summary.push_back(std::string(head) + (signs.empty() ? "" : "; " + signs));
+  }
+  for (const std::string& line : summary) std::printf("point %s\n", line.c_str());
+  std::printf("%d of %d seeds failed\n", failures, seeds);
+  std::printf("%s %s\n", failures ? "FAIL" : "PASS", opt.test.c_str());
+  return failures ? 1 : 0;
+}
+
 // MON_CD after a blind scan against the channel, over dispersion values drawn from the seed
 static int cd_scan_acc(int argc, char** argv, const Options& opt) {
   const Setup base = case_for(opt);
@@ -3697,7 +3778,7 @@ static std::map<std::string, TestFn> make_table() {
       {"mon_fo", mon_sweep},          {"mon_snr", mon_sweep},     {"mon_ber", mon_sweep},
       {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},     {"mon_synth", mon_sweep},
       {"mon_cd", mon_sweep},
-      {"cd_sign", cd_sign},           {"cd_scan_acc", cd_scan_acc},
+      {"cd_sign", cd_sign},           {"cd_sign_restart", cd_sign_restart}, {"cd_scan_acc", cd_scan_acc},
       {"span_dgd", span_dgd},         {"tracking_sweep", tracking_sweep}, {"slip_run", slip_run},
       {"sop_rotation", sop_rotation}, {"snr_floor", snr_floor},
       {"tr_delay", tr_delay},         {"tr_gain_max", tr_gain_max},
