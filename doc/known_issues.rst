@@ -83,16 +83,18 @@ entry says otherwise.
        An offset of -100 ppm at the large build did not pull in within
        96,000 clocks either, before or after the outer loop was scaled by
        the build.
-   * - ``cd_sign``, ``cd_sign_sweep``, ``cd_sign_target``
+   * - ``cd_sign``, ``cd_sign_sweep``, ``cd_sign_target``, ``cd_sign_levels``
      - The sign trial takes the negative sign on an upright front end at
        100 LSB rms with CD_PSNM equal to the line dispersion, raising CD_NEG
        and showing minus CD_PSNM in MON_CD (verification chapter, Dispersion
        step). ``cd_sign`` (``make -C dv/tb run``) fails at all four values,
        ``cd_sign_sweep`` (``make -C dv/tb corners``) at 8 of its 12 values
        from 1,600 to 2,300 ps/nm, and ``cd_sign_target``
-       (``make -C dv/tb corners``, 9 dB link) at -2,000 ps/nm. Every run at
-       1 to 36 LSB rms keeps the programmed sign. The input conditioner
-       chapter covers levels up to about 128 LSB rms.
+       (``make -C dv/tb corners``, 9 dB link) at -2,000 ps/nm. Every run
+       of these tests at 0.5 to 36 LSB rms keeps the programmed sign. The
+       input conditioner chapter covers levels up to about 128 LSB rms, and
+       at 128 LSB rms ``cd_sign_levels`` (``make -C dv/tb corners``) takes
+       the negative sign at all four values as well.
    * - ``cd_sign_target_invert``
      - On the 9 dB acquisition target link behind a front end that inverts
        both polarizations, at 36 LSB rms, the sign trial keeps the
@@ -100,6 +102,12 @@ entry says otherwise.
        below which that is allowed, so the residual is twice the line
        dispersion (``make -C dv/tb corners``). The same values at 20 dB
        (``cd_sign_invert``) take the negative sign.
+   * - ``cd_sign_invert_edge``
+     - Behind a front end that inverts both polarizations, at 20 dB and
+       36 LSB rms, the sign trial keeps the programmed sign at -1,000 and
+       +1,100 ps/nm, where the negative sign is required from 1,000 ps/nm
+       on (``make -C dv/tb corners``). The other eight values from
+       +-1,000 to +-1,400 ps/nm take the negative sign.
    * - ``cd_scan_acc``
      - Ten blind scans at CD_SETTLE = 64 on the link of the monitor table
        of the interface chapter, with the dispersion drawn within

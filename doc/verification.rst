@@ -2862,7 +2862,7 @@ the largest that the link gives and the rule of the interface chapter
 (Acquisition sequence) keeps it. Behind a front end that inverts both
 polarizations (XQ and YQ negated) the negative sign compensates the line.
 The programmed sign may then be kept only below about 1,000 ps/nm (known
-issues), so from 1,500 ps/nm on the negative sign is required. Every run
+issues), and the tests require the negative sign from 1,000 ps/nm on. Every run
 must also show the negative trial in STATUS.SEQ, end the step with the CD_NEG
 cause equal to STATUS.CD_NEG and MON_CD equal to CD_PSNM with the chosen
 sign, and have no restart in MON_ACQ and no TIMEOUT cause.
@@ -2910,6 +2910,13 @@ at the small build) of the channel dispersion.
    * - ``cd_sign_restart``
      - ``run``
      - The ``traffic`` link, five acquisitions per seed, seeds 1 to 3
+   * - ``cd_sign_levels``
+     - corners
+     - As ``cd_sign`` at 0.5, 2, 4 and 128 LSB rms (16 runs)
+   * - ``cd_sign_invert_edge``
+     - corners
+     - As ``cd_sign_invert`` at +-1,000 to +-1,400 ps/nm in steps of
+       100 ps/nm (10 runs)
    * - ``cd_sign_sweep``
      - corners
      - As ``cd_sign`` at +-1,600 to +-2,000 ps/nm in steps of 100 ps/nm and
@@ -2973,6 +2980,13 @@ STATUS.CD_NEG in every run.
    * - ``cd_sign_target_invert``
      - 2 of 4
      - -1,500 and +2,500 ps/nm kept the programmed sign
+   * - ``cd_sign_levels``
+     - 4 of 16
+     - Every run at 128 LSB rms took the negative sign. Every run at 0.5, 2
+       and 4 LSB rms kept the programmed sign
+   * - ``cd_sign_invert_edge``
+     - 2 of 10
+     - -1,000 and +1,100 ps/nm kept the programmed sign
    * - ``cd_scan_acc``
      - 3 of 10
      - MON_CD in tracking was 166, 155 and 199 ps/nm off at -6,545, -8,622
