@@ -11,8 +11,8 @@ Failing tests
 -------------
 
 Figures are from seed 1 at the small build, on the final tree unless the
-entry says otherwise. The corner list without the three sign tests was
-last run on the tree that has the AGC gear and the EQ reset of MU = 7, MU_DD = 8
+entry says otherwise. The corner list without the three sign tests and the
+fixed-point sweep were last run on the tree that has the AGC gear and the EQ reset of MU = 7, MU_DD = 8
 and NU = 15 but not the change of the sign trial, called the tree before
 the sign trial change below.
 
@@ -73,6 +73,29 @@ the sign trial change below.
        the sequencer back in CMA, so no penalty is found. The closed-loop
        model behaves the same way, and the interface chapter recommends DD
        for DP-16QAM.
+   * - ``awgn_64qam``
+     - The fixed-point sweep in DP-64QAM (``make -C dv/tb awgn-rerun``,
+       points 20.35 to 20.95 dB, seeds 1 to 12, tree before the sign trial
+       change). The design crosses BER 1e-2 at 21.265 +- 0.192 dB and the
+       double-precision model at 20.945 +- 0.038 dB, so the design needs
+       +0.320 +- 0.196 dB more (paired seeds +0.375 +- 0.157 dB) against
+       the 0.2 dB of the target. The design and fixed-point crossings lie
+       beyond the highest point and are extrapolated, and the design points
+       have intervals of 0.084 to 0.097 dB against the sweep's 0.05 dB. The
+       fixed-point model is worse than the design (21.503 +- 0.419 dB) and
+       scatters from 1.76e-2 to 2.56e-2 between seeds at 20.35 dB, which
+       points to the fixed-point widths of the equalizer and adaptation
+       at the reset gains (MU = 7, MU_DD = 8, NU = 15), which double
+       precision does not show. At MU_DD = 10 without the rate term the
+       design was -0.007 +- 0.044 dB from the model and passed. This test
+       passed before and fails now.
+   * - ``awgn_qpsk``
+     - The fixed-point sweep in DP-QPSK, same run. The design crosses at
+       7.742 +- 0.022 dB and the double-precision model at 7.708 +- 0.019 dB,
+       +0.033 +- 0.029 dB, so the target is met. The format fails because
+       the design point at 8.0 dB has a 95 % interval of 0.053 dB, above
+       the 0.05 dB that the sweep allows. 16 superframes of 8 seeds no
+       longer give that precision at the present reset.
    * - ``tr_pull_large``
      - The timing loop of the large build on the plant model of
        ``tr_loop_large`` at plus and minus 25 ppm, which is the phase ramp
@@ -190,6 +213,8 @@ Missed targets
 
    * - Target
      - Status
+   * - Fixed-point accuracy, at most 0.2 dB more Es/N0 than the double-precision model at BER 1e-2
+     - Missed in DP-64QAM at the reset gains, by +0.320 +- 0.196 dB with the crossing of the design extrapolated beyond 20.95 dB (``awgn_64qam`` above, ``make -C dv/tb awgn-rerun`` on the tree before the sign trial change). Met in DP-QPSK (+0.033 +- 0.029 dB) and DP-16QAM (+0.028 +- 0.027 dB) in the same run.
    * - Acquisition within 500,000 symbols at the small build, on trials not used for tuning
      - Missed in 1 of the 20 trials of ``acq_k256`` (7.33 dB, K = 256), where the fine frequency loop locks on an alias about 97 MHz from the offset and the chain stays in the phase step until the target has passed (``make -C dv/tb run-list LIST=acq_k256:acq_trials:acq_k256 EXTRA=+trials=20``). The same trial passes in the model and on the design from another random initial state, and 40 more trials of ``acq_k256`` from two other initial states all pass (verification chapter, Timing acquisition gains). With the reciprocal table and the acquisition gains of TR_ACQ the design passes the 20 trials of ``acq_target`` at 9 dB (worst 356,000 and median 268,064 symbols, timing step at most 4,021 clocks) and the 20 of ``acq_k16``, and the model passes all 896 trials that it was run on. The design ran only the trials of seed 1, on a build without coverage. Before the table and those gains, the model missed in 5 of 640 trials of ``acq_target_mu7`` at the default superframe (seeds 401 to 440) and in 3 of 320 at SF_WORDS = 256, each in the timing step. Seeds 401 to 440 of ``acq_target_mu7`` were not run again with them.
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
@@ -267,13 +292,14 @@ Weaknesses
   ``apb_irq_fast`` run ``pclk`` at 1,999 ps, above the stated rate, which
   the simulation does not check.
 
-- The fixed-point accuracy target is met against the closed-loop model with
-  ``--double``, which holds only the butterfly and the adaptation in double
+- The fixed-point accuracy target is measured against the closed-loop model
+  with ``--double``, which holds only the butterfly and the adaptation in double
   precision (``make -C dv/tb awgn``, verification chapter). The dispersion
   multiply, the back end and the demapper keep their fixed-point widths in
   both modes of the model, so their share of the design's loss is seen only
-  against theory and the NumPy receiver. The model needs 0.25, 0.35 and
-  0.84 dB more than theory in QPSK, 16QAM and 64QAM, where the NumPy
+  against theory and the NumPy receiver. At the present reset the model in
+  double precision needs 0.38, 0.50 and 1.21 dB more than theory in QPSK,
+  16QAM and 64QAM (tree before the sign trial change), where the NumPy
   receiver of the design's algorithms needs 0.15, 0.45 and 0.68 dB.
 - The return to CMA of ``kb_ctl_seq`` is checked by ``ctl`` against a
   clock-by-clock model that was written together with the RTL change, and

@@ -977,7 +977,13 @@ spread of its superframe counts and of its seed counts. Each point counts
 16 superframes from each of 8 seeds (12 in 64QAM), which is 1.97, 3.94 and
 8.86 million bits.
 
-.. list-table:: Es/N0 at BER 1e-2, dB, with 95 % intervals
+The sweep was last run on the tree before the sign trial change, at the
+reset of MU = 7, MU_DD = 8 and NU = 15 (``make -C dv/tb awgn-rerun
+AWGN_JOBS=3`` on the binary with coverage of the corner list, seeds as
+above). It took 1,129 s: 8 minutes for the model sweeps and the NumPy
+receiver, and 11 minutes for the 112 runs of the design, three at a time.
+
+.. list-table:: Es/N0 at BER 1e-2, dB, with 95 % intervals, tree before the sign trial change
    :header-rows: 1
 
    * - Format
@@ -989,30 +995,32 @@ spread of its superframe counts and of its seed counts. Each point counts
      - NumPy receiver
    * - QPSK
      - 7.4 to 8.0
-     - 7.577 +- 0.011
-     - 7.586 +- 0.010
-     - 7.582 +- 0.010
+     - 7.742 +- 0.022
+     - 7.730 +- 0.017
+     - 7.708 +- 0.019
      - 7.333
      - 7.487 +- 0.053
    * - 16QAM
      - 14.05 to 14.65
-     - 14.250 +- 0.009
-     - 14.256 +- 0.009
-     - 14.259 +- 0.008
+     - 14.428 +- 0.021
+     - 14.464 +- 0.021
+     - 14.400 +- 0.016
      - 13.903
      - 14.356 +- 0.039
    * - 64QAM
      - 20.35 to 20.95
-     - 20.558 +- 0.037
-     - 20.560 +- 0.019
-     - 20.566 +- 0.023
+     - 21.265 +- 0.192, beyond the points
+     - 21.503 +- 0.419, beyond the points
+     - 20.945 +- 0.038
      - 19.735
      - 20.413 +- 0.036
 
 The NumPy column is theory plus the receiver's penalty at its one point
 (7.6, 14.25 and 20.55 dB, where it measures 9.22e-3, 1.07e-2 and 9.20e-3).
+The NumPy receiver keeps its own gains, so it did not change with the
+reset.
 
-.. list-table:: Differences at BER 1e-2, dB
+.. list-table:: Differences at BER 1e-2, dB, tree before the sign trial change
    :header-rows: 1
 
    * - Format
@@ -1020,54 +1028,61 @@ The NumPy column is theory plus the receiver's penalty at its one point
      - Design less model, fixed point
      - Fixed point less double
      - Model, double, less theory
-     - Model, double, less NumPy
+     - Result of ``awgn_sweep.py``
    * - QPSK
-     - -0.006 +- 0.015 (paired -0.005 +- 0.009)
-     - -0.009 +- 0.015
-     - +0.004 +- 0.014
-     - +0.249 +- 0.010
-     - +0.095 +- 0.054
+     - +0.033 +- 0.029 (paired +0.029 +- 0.013)
+     - +0.011 +- 0.028
+     - +0.022 +- 0.025
+     - +0.375 +- 0.019
+     - Fail. The target is met, but the design point at 8.0 dB has a
+       95 % interval of 0.053 dB, above the 0.05 dB that the sweep allows
    * - 16QAM
-     - -0.009 +- 0.012 (paired -0.009 +- 0.004)
-     - -0.005 +- 0.013
-     - -0.004 +- 0.013
-     - +0.357 +- 0.008
-     - -0.096 +- 0.040
+     - +0.028 +- 0.027 (paired +0.027 +- 0.026)
+     - -0.036 +- 0.030
+     - +0.064 +- 0.026
+     - +0.498 +- 0.016
+     - Pass
    * - 64QAM
-     - -0.007 +- 0.044 (paired -0.017 +- 0.027)
-     - -0.002 +- 0.042
-     - -0.005 +- 0.030
-     - +0.830 +- 0.023
-     - +0.153 +- 0.043
+     - +0.320 +- 0.196 (paired +0.375 +- 0.157)
+     - -0.237 +- 0.461
+     - +0.557 +- 0.421
+     - +1.210 +- 0.038
+     - Fail. The design needs more than 0.2 dB over the double-precision
+       model (target missed), and the design and fixed-point crossings lie
+       beyond the highest point, so both are extrapolated
 
 The interval of a difference combines the two intervals as if they were
 independent. Because both sides see the same bits and noise, a tighter
 interval comes from the crossing of each seed alone and a Student t over the
-paired seeds, given in parentheses. The design meets the target in every
-format, and the upper end of every interval lies below 0.04 dB. The
-design's points have intervals of 0.018 to 0.023 dB (QPSK), 0.016 to
-0.019 dB (16QAM) and 0.029 to 0.040 dB (64QAM). Every run of the design
-and of the model reached tracking and held it, and every design run passed
-its checks of the status and monitors.
+paired seeds, given in parentheses.
+
+Every run of the design and of the model reached tracking and held it, and
+every design run passed its checks of the status and monitors. The design
+points have intervals of 0.037 to 0.053 dB (QPSK), 0.038 to 0.042 dB
+(16QAM) and 0.084 to 0.097 dB (64QAM), about twice those of the earlier
+run. In
+64QAM the fixed-point model scatters most, from 1.76e-2 to 2.56e-2 between
+seeds at 20.35 dB, and gives 1.43e-2 and 1.42e-2 at 20.75 and 20.95 dB.
+Against the earlier run at MU_DD = 10 without the rate term, the
+double-precision model crosses 0.13, 0.14 and 0.38 dB later and the design
+0.17, 0.18 and about 0.71 dB later. The loss of the reset gains therefore
+falls mostly on 64QAM and is larger in fixed point than in double
+precision.
+
+At MU_DD = 10 without the rate term and before the AGC gear, the design
+crossed at 7.577 +- 0.011, 14.250 +- 0.009 and 20.558 +- 0.037 dB, with
+design less double-precision differences of -0.006 +- 0.015,
+-0.009 +- 0.012 and -0.007 +- 0.044 dB, and every format passed.
 
 Note that ``--double`` covers only the butterfly and the adaptation, so the
 dispersion multiply, the back end and the demapper have the same word widths
 in both modes of the model. The comparison with the double-precision model
 therefore covers the word widths of the equalizer and the adaptation, and
 the widths of the other units are compared only against theory and the
-NumPy receiver. Against theory the model needs
-0.25, 0.36 and 0.83 dB more. The NumPy receiver is closer to theory in QPSK
-and 64QAM and further in 16QAM, by 0.10 to 0.16 dB. These gaps have not been
-broken down by unit.
-
-The figures above are from ``make -C dv/tb awgn-rerun`` on the final design,
-whose DD loop is 67 clocks, with two runs at a time on a host shared with
-``.ci/run``. On the design with the 77-clock DD loop the same target gave
-design less double-precision differences of -0.006 +- 0.015, +0.002 +-
-0.013 and -0.032 +- 0.027 dB. There it took 18 minutes on the shared
-8-core host: 11 for the model sweeps and the NumPy receiver, which run one
-at a time, and 7 for the 112 runs of the design. The build takes about 17
-minutes more.
+NumPy receiver. Against theory the double-precision model now needs 0.38,
+0.50 and 1.21 dB more, and the NumPy receiver is closer to theory by 0.22,
+0.05 and 0.53 dB. These gaps have not been broken down by unit. The build
+takes about 17 minutes more than the sweep.
 
 The previous sweep of the model, with five points, seeds 1 to 4 and 150
 superframes, gave double-precision crossings of 7.690, 14.446 and
@@ -5693,8 +5708,9 @@ module, so ``make equiv`` can no longer pass for it. It was not rerun.
 Status
 ------
 
-The corner list without the three sign tests was last run on the tree
-before the sign trial change (Corner runs). The table below is from the earlier trees that this
+The corner list without the three sign tests and the fixed-point sweep
+were last run on the tree before the sign trial change (Corner runs,
+Fixed-point accuracy). The table below is from the earlier trees that this
 section describes.
 
 The lists below were run on the small build with seed 1: the default list
