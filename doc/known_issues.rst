@@ -11,8 +11,9 @@ Failing tests
 -------------
 
 Figures are from seed 1 at the small build, on the final tree unless the
-entry says otherwise. The corner list without the three sign tests and the
-fixed-point sweep were last run on the tree that has the AGC gear and the EQ reset of MU = 7, MU_DD = 8
+entry says otherwise. The corner list without the three sign tests, the
+fixed-point sweep and the acquisition runs of the long list were last run
+on the tree that has the AGC gear and the EQ reset of MU = 7, MU_DD = 8
 and NU = 15 but not the change of the sign trial, called the tree before
 the sign trial change below.
 
@@ -35,15 +36,6 @@ the sign trial change below.
        ``ladder_g_16qam`` does not reach tracking within 500,000 symbols, and
        ``ladder_g_64qam`` reaches it after 287,360 symbols and drops it
        within 150 clocks.
-   * - ``acq_k256``
-     - Cold start at 7.33 dB with K = 256, 20 trials (``make -C dv/tb long``).
-       19 of 20 reach tracking within 500,000 symbols. In trial 6 the fine
-       frequency loop locks on an alias about 97 MHz from the offset, twice
-       the pilot rate, and the sequencer stays in the phase step until the
-       target has passed, because the phase timeout is a hang detector of
-       65,536 clocks. The same trial passes in the model and on the design
-       from another random initial state, so the coarse estimate that the
-       initial state shifts sits at the edge of what the fine loop recovers.
    * - ``dd_loop``
      - The DD loop measures 67 clocks against the budget of 46 (see missed
        targets).
@@ -215,8 +207,6 @@ Missed targets
      - Status
    * - Fixed-point accuracy, at most 0.2 dB more Es/N0 than the double-precision model at BER 1e-2
      - Missed in DP-64QAM at the reset gains, by +0.320 +- 0.196 dB with the crossing of the design extrapolated beyond 20.95 dB (``awgn_64qam`` above, ``make -C dv/tb awgn-rerun`` on the tree before the sign trial change). Met in DP-QPSK (+0.033 +- 0.029 dB) and DP-16QAM (+0.028 +- 0.027 dB) in the same run.
-   * - Acquisition within 500,000 symbols at the small build, on trials not used for tuning
-     - Missed in 1 of the 20 trials of ``acq_k256`` (7.33 dB, K = 256), where the fine frequency loop locks on an alias about 97 MHz from the offset and the chain stays in the phase step until the target has passed (``make -C dv/tb run-list LIST=acq_k256:acq_trials:acq_k256 EXTRA=+trials=20``). The same trial passes in the model and on the design from another random initial state, and 40 more trials of ``acq_k256`` from two other initial states all pass (verification chapter, Timing acquisition gains). With the reciprocal table and the acquisition gains of TR_ACQ the design passes the 20 trials of ``acq_target`` at 9 dB (worst 356,000 and median 268,064 symbols, timing step at most 4,021 clocks) and the 20 of ``acq_k16``, and the model passes all 896 trials that it was run on. The design ran only the trials of seed 1, on a build without coverage. Before the table and those gains, the model missed in 5 of 640 trials of ``acq_target_mu7`` at the default superframe (seeds 401 to 440) and in 3 of 320 at SF_WORDS = 256, each in the timing step. Seeds 401 to 440 of ``acq_target_mu7`` were not run again with them.
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
      - Met on the design at the small build in DD tracking at the recommended MU_DD = 8 and NU = 15, missed in RDE, and not shown at the large build. ``make -C dv/tb tracking`` (seed 1, verification chapter, Tracking target on the design), finds the static link at 14.474 +- 0.016 dB and the rotating one at 14.809 +- 0.015 dB, a penalty of 0.335 +- 0.023 dB at 95 %, with every point tracking (0.329 +- 0.024 dB with the DD loop of 77 clocks before the decision return was shortened). Its slip run at 14.81 dB decoded 4,001,792 symbols with no quarter turn of the decisions against the sent symbols and MON_SLIPS at 0. The run had no slip at all, so MON_SLIPS was compared with seen slips only on six injected steps. In the model (``make -C dv/model run CASES=track_16qam_dd`` with ``--sweep``, verification chapter) DD at the recommended MU_DD = 8 and NU = 15 of the small build (interface chapter) needs 0.36 +- 0.06 dB more than the static link at the same gains, in fixed point at 77 clocks with seeds 1 to 8. Against the static link at MU_DD = 10 without the rate term it needs 0.68 +- 0.04 dB, because the strong rate term costs 0.33 dB on the static link. It is also the reset of the small build. It is the only setting of the small build that meets the target, its loop kept a phase margin of only 4.2 degrees at 77 clocks and keeps 5.9 degrees at the present 67 clocks (adaptation chapter, Loop analysis), and the large build's rule refuses it, so the large build has no tested tracking setting. RDE with the rate term holds tracking under the rotation and loses it on the static link at the same gains (MU = 8, NU = 15, every seed up to 15.4 dB), and without it loses tracking under the rotation, so no RDE setting meets the target.
    * - MON_CD within C/16 of the channel dispersion after a blind scan at CD_SETTLE = 64
@@ -401,6 +391,36 @@ Weaknesses
   zero dispersion reached 1.47. On the design the ``cd_sign`` tests show
   the failures listed above, and so do ``underrun`` and ``reset_reg_acq``
   on the upright 1,000 ps/nm ``traffic`` link.
+- The fine frequency loop can lock on an alias at twice R_s / K when the
+  coarse estimate lies at the edge of the hand-over rule (frequency
+  recovery chapter). Before the AGC gear, trial 6 of ``acq_k256`` (7.33 dB,
+  K = 256, channel seed 6001) locked about 97 MHz from the offset and stayed
+  in the phase step until the 500,000 symbols were spent, because the reset
+  TO_PHASE of 65,536 clocks is a hang detector. It passed from two other
+  random initial states, so one alias lock was seen in 60 trials. On the
+  tree before the sign trial change all 20 trials of ``acq_k256``, of
+  ``acq_k16`` and of ``acq_target`` acquire (``make -C dv/tb run-list``
+  with ``EXTRA=+trials=20``, verification chapter, Timing acquisition
+  gains). Before the reciprocal table and the TR_ACQ gains the model missed
+  in 5 of 640 trials of ``acq_target_mu7`` (seeds 401 to 440) and in 3 of
+  320 at SF_WORDS = 256, each in the timing step, and those seeds were not
+  run again.
+- The trial loops of ``acq_trials`` (``acq_k16``, ``acq_k256``) and
+  ``acq_target`` judge a trial by the return values of the bring-up and
+  measurement steps and never call the simulator's finish, so an error
+  logged by a check that returns nothing, such as the MON_ACQ check of the
+  bring-up, shows as an ``ERROR`` line but fails neither the trial nor the
+  test. ``run-list`` looks only for ``FAIL`` and ``%Error`` lines.
+- In trial 4 of ``acq_k16`` (channel seed 4001, -1.239 GHz, tree before the
+  sign trial change) STATUS showed tracking at clock 8,216 and MON_ACQ,
+  read at clock 8,224, still counted no entry into tracking. The interface
+  chapter gives MON_ACQ[15:0] as the entries into tracking, updated every
+  clock and exact, and takes all registers read between two snapshots from
+  the same snapshot, so a read after one that shows tracking is expected to
+  count the entry. Either the count lags the sequencer state by more than
+  a snapshot, or the chapter should state that lag. The test passed,
+  because of the trial loop above. No other trial of the three runs
+  logged it.
 - With the AGC gear, ``make -C dv/model run CASES=acq_target`` acquires
   within the target in 16 of 16 trials (median 262,976 and worst 353,088
   symbols) but fails trial 2001 on its BER of 6.02e-3 against the bound of
@@ -499,11 +519,13 @@ Weaknesses
   loss of 0.58 dB against 0.41 dB.
 - The rate term of the reset costs 0.13 dB on the static DP-QPSK link in the
   closed-loop model (``awgn_qpsk``, verification chapter, DP-QPSK under
-  rotation at the reset gains). The figures of the design at reset values
-  in the README and the verification chapter (fixed-point accuracy, the
+  rotation at the reset gains). On the design the fixed-point sweep, the
   acquisition target, ``acq_k16``, ``acq_k256``, the monitors and the
-  corner cases) were measured at MU_DD = 10 without the rate term and were
-  not run again at the present reset. The large build has run no closed
+  corner list less its three sign tests were run again at the present
+  reset, at seed 1 on the tree before the sign trial change, and the README
+  and the verification chapter give those figures. The design crosses BER
+  1e-2 0.17, 0.18 and about 0.71 dB later than at MU_DD = 10 without the
+  rate term in QPSK, 16QAM and 64QAM. The large build has run no closed
   loop at its reset NU = 16.
 - The closed-loop model is optimistic in DD tracking at 9 dB. Its BER is
   0.9e-3 below the design's on ``acq_qpsk`` and 1.2e-3 below on

@@ -2016,6 +2016,159 @@ The whole of ``acq_k256`` was also run from two other initial states
 both, with a BER of at most 1.48e-2. One alias lock was therefore seen in
 60 trials.
 
+The three acquisition runs were made again with the AGC gear and the EQ
+reset of MU = 7, MU_DD = 8 and NU = 15, on the tree before the sign trial
+change, at seed 1, with 20 trials each as ``long`` gives them
+(``make -C dv/tb run-list LIST="acq_target:acq_target:acq_target
+acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256"
+EXTRA=+trials=20``, three at a time on the binary with coverage of the
+corner list).
+
+.. list-table:: Acquisition runs, seed 1, tree before the sign trial change
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Symbols to tracking, worst and median
+     - BER and bound
+     - Wall time (s)
+   * - ``acq_target``
+     - 20 of 20
+     - 364,576 and 278,784
+     - 2.7e-3 to 4.5e-3 against 6.0e-3
+     - 443
+   * - ``acq_k16``
+     - 20 of 20
+     - 308,832 and 274,496
+     - 1.20e-2 to 1.55e-2 against 1.91e-2
+     - 393
+   * - ``acq_k256``
+     - 20 of 20
+     - 321,696 and 287,392
+     - 1.18e-2 to 1.43e-2 against 1.91e-2
+     - 495
+
+No trial of ``acq_target`` shows a restart in its step sequence. The
+dispersion step ends 1,616 clocks after ENABLE in every trial and the timing
+step lasts 1,743 to 5,496 clocks against its budget of 7,488. Its first 16
+trials give the figures that the same test gave on the tree with the AGC
+gear before this run (worst 338,848 and median 280,928 symbols), so the
+trials repeat exactly. Trial 6 of ``acq_k256``, which locked on an alias
+before the AGC gear, tracks after 300,256 symbols. In trial 4 of
+``acq_k16`` the testbench logged that MON_ACQ counted no entry into
+tracking, read eight clocks after the STATUS read that showed tracking.
+The trial loop of ``acq_trials`` does not turn such an error into a failed
+trial, so the test passes (known issues).
+
+.. list-table:: ``acq_target`` trials, seed 1, tree before the sign trial change
+   :header-rows: 1
+
+   * - Trial
+     - Offset (GHz)
+     - Symbols to tracking
+     - BER
+     - Timing step (clocks)
+   * - 0
+     - +2.500
+     - 270,208
+     - 3.97e-3
+     - 2,413
+   * - 1
+     - -2.500
+     - 287,360
+     - 3.58e-3
+     - 2,815
+   * - 2
+     - -2.167
+     - 270,208
+     - 3.67e-3
+     - 1,743
+   * - 3
+     - -0.482
+     - 325,984
+     - 3.38e-3
+     - 4,155
+   * - 4
+     - -1.239
+     - 278,784
+     - 3.35e-3
+     - 2,681
+   * - 5
+     - +1.141
+     - 240,192
+     - 3.06e-3
+     - 1,877
+   * - 6
+     - -0.439
+     - 287,360
+     - 4.36e-3
+     - 2,547
+   * - 7
+     - +2.386
+     - 257,344
+     - 3.90e-3
+     - 2,011
+   * - 8
+     - +1.440
+     - 265,920
+     - 3.94e-3
+     - 2,145
+   * - 9
+     - -1.526
+     - 283,072
+     - 3.45e-3
+     - 2,681
+   * - 10
+     - +0.474
+     - 265,920
+     - 3.19e-3
+     - 2,145
+   * - 11
+     - +2.363
+     - 338,848
+     - 3.87e-3
+     - 4,021
+   * - 12
+     - -0.655
+     - 287,360
+     - 3.87e-3
+     - 2,011
+   * - 13
+     - -1.130
+     - 278,784
+     - 4.45e-3
+     - 2,547
+   * - 14
+     - -0.303
+     - 283,072
+     - 2.73e-3
+     - 2,279
+   * - 15
+     - -1.392
+     - 287,360
+     - 4.10e-3
+     - 2,949
+   * - 16
+     - +2.259
+     - 265,920
+     - 3.58e-3
+     - 2,279
+   * - 17
+     - +1.089
+     - 270,208
+     - 2.99e-3
+     - 1,877
+   * - 18
+     - -0.896
+     - 364,576
+     - 3.61e-3
+     - 5,496
+   * - 19
+     - +2.161
+     - 278,784
+     - 3.28e-3
+     - 3,083
+
 Return to CMA and the CMA gate
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -5708,9 +5861,10 @@ module, so ``make equiv`` can no longer pass for it. It was not rerun.
 Status
 ------
 
-The corner list without the three sign tests and the fixed-point sweep
-were last run on the tree before the sign trial change (Corner runs,
-Fixed-point accuracy). The table below is from the earlier trees that this
+The corner list without the three sign tests, the fixed-point sweep and
+the acquisition runs of the long list were last run on the tree before the
+sign trial change (Corner runs, Fixed-point accuracy, Timing acquisition
+gains). The table below is from the earlier trees that this
 section describes.
 
 The lists below were run on the small build with seed 1: the default list

@@ -130,8 +130,9 @@ and is reported, but does not fail `make test`. Each is explained in
 ## Measured results
 
 Each figure names the target that measured it. All are at the small build
-unless stated. The figures of the corner list and the fixed-point
-accuracy sweep are from seed 1 on the tree that has the AGC gear and the EQ reset of MU = 7, MU_DD = 8 and
+unless stated. The figures of the corner list, the fixed-point
+accuracy sweep and the acquisition runs of the long list are from seed 1 on
+the tree that has the AGC gear and the EQ reset of MU = 7, MU_DD = 8 and
 NU = 15, before the change of the dispersion sign trial, where the row
 names no other tree.
 
@@ -204,8 +205,8 @@ names no other tree.
 | One lane of `kb_dm_llr`, small build | global route met, 25,078 nets, setup +87.1 ps (slow), hold +47.0 ps, netlists after synthesis and after global route leave reset from X with the output known and pass the `dm_llr` unit test in Icarus on four of the 32 lanes, detailed route not run (missed) | the flow's `grt` target with the settings of `make pnr PNR_BLOCKS=kb_dm_llr:LANES=1`, then `syn/reset_x.py` and `syn/netlist_unit.py` by hand |
 | Large-build synthesis, slow corner, before placement | `kb_ctl` whole (with `pclk` at 3,000 ps and every crossing bound met) and every submodule run that finished meet 2,604 ps, among them the rewritten `kb_fs_rot` (+1,048 ps) and `kb_dm_pack` at 128 lanes (+337 ps), `kb_ea_pow` with its hierarchy kept (+849 ps), `kb_cpr_dd` (+1,237 ps) and `kb_ea_center` (+14 ps with the full input delay of its port). `kb_ic_deskew`, `kb_fs_corr`, `kb_tr_detector`, `kb_tr_farrow` and `kb_eq_fold` did not finish, and the other units have no whole-unit figure (missed) | `make synth` |
 | Cold-start acquisition at 9 dB, reset values | tracking after 235,872 symbols, BER 4.1e-3 against a bound of 6.0e-3, MON_SNR 8.17 dB, LLR scale 1.5 % above the decoder model (at MU_DD = 10 without the rate term: 218,720 symbols, BER 3.2e-3, MON_SNR 8.77 dB) | `make -C dv/tb run` (`acq_qpsk`) |
-| Acquisition target, 16 trials not used for tuning, reset values (reciprocal table, TR_ACQ gains, AGC gear, MU_DD = 8 and NU = 15) | 16 of 16 acquire, worst 338,848 and median 280,928 symbols, BER 2.7e-3 to 4.5e-3 against 6.0e-3, dispersion step ending 1,616 clocks after ENABLE, timing step 1,743 to 4,155 clocks against its budget of 7,488. Before the AGC gear and the EQ reset change: worst 356,000 and median 265,920 symbols, and 20 of 20 with the 20 trials that `long` runs | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target` |
-| Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values before the AGC gear and the EQ reset change (reciprocal table and TR_ACQ gains), not run again since | K = 16: 20 of 20, worst 287,392 and median 259,488 symbols, BER 1.1e-2 to 1.5e-2 against 1.9e-2. K = 256: 19 of 20 (fails), worst 291,680 and median 274,496 symbols of the passing trials, BER 1.1e-2 to 1.89e-2 against 1.91e-2. Its trial 6 locks the frequency loop about 97 MHz from the offset and does not leave the phase step | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20` |
+| Acquisition target, 20 trials not used for tuning, reset values (reciprocal table, TR_ACQ gains, AGC gear, MU_DD = 8 and NU = 15) | 20 of 20 acquire, worst 364,576 and median 278,784 symbols, BER 2.7e-3 to 4.5e-3 against 6.0e-3, dispersion step ending 1,616 clocks after ENABLE, timing step 1,743 to 5,496 clocks against its budget of 7,488. The first 16 trials repeat the earlier run of 16 (worst 338,848, median 280,928). Before the AGC gear and the EQ reset change: worst 356,000 and median 268,064 symbols over 20 | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target EXTRA=+trials=20` |
+| Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values | K = 16: 20 of 20, worst 308,832 and median 274,496 symbols, BER 1.20e-2 to 1.55e-2 against 1.91e-2. K = 256: 20 of 20, worst 321,696 and median 287,392 symbols, BER 1.18e-2 to 1.43e-2 against 1.91e-2. Before the AGC gear and the EQ reset change trial 6 of K = 256 locked the frequency loop on an alias about 97 MHz from the offset and did not acquire | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20` |
 | Closed-loop model against the design, rungs (a) to (f), `acq_qpsk`, `ladder_g` | step lengths within 152 clocks, tracking within 5,248 symbols, no bit error on (a) to (f), BER 0.9e-3 and 1.2e-3 lower than the design at 9 dB | `make -C dv/model run`, `make -C dv/tb run-list` |
 | Acquisition target in the closed-loop model, 64 trials not used for tuning, before the reciprocal table and TR_ACQ gains | 64 pass with MU = 7 and SYN_KI = 2 (worst 447,296 symbols), 16 at MU = 10 and SYN_KI = 3 | `make -C dv/model run CASES=acq_target SEEDS="1 201-203"` |
 | Acquisition step lengths in the closed-loop model, 256 tuning trials, reset values before the reciprocal table and TR_ACQ gains, 95th percentile | dispersion 1,341, timing 7,449, CMA 4,096, frame 256, frequency 324, phase 16, switch 256 clocks, giving step budgets that sum to 13,952 of the 15,625 clocks at SF_WORDS = 128 | `make -C dv/model run CASES=acq_target_mu7 SEEDS=301-316` |
@@ -238,10 +239,10 @@ tracking. The sweeps that contain points where it does not are listed in
 | MON_CD, blind scan | 128 ps/nm (C/16) | 0 to 96 ps/nm at both range ends, 0, 4,400 and 7,300 ps/nm at both signs and behind both front ends, except 143 ps/nm at -12,000 (missed). Ten values drawn within +-9,000 ps/nm on the 24 LSB rms link: RMS 85 ps/nm, 9 of 10 within, 170 ps/nm at -6,590 (missed). No bit error at any point | `cd_scan`, `cd_scan_invert`, `cd_scan_acc` |
 | MON_SYNTH, mean of 64 reads | 1 ppm | within 0.03 ppm at -50, -20, 0, +20 and +50 ppm. The test fails at -50 ppm on the mean of the last 256 `synth_word` updates, 2.17 ppm off 586 clocks after tracking was reached | `mon_synth` |
 
-The acquisition target is met on the 20 trials of `acq_target` with the
-reciprocal table and the acquisition gains of the timing loop. At 7.33 dB
-with K = 256, one trial of 20 locks the frequency loop on an alias and does
-not acquire.
+The acquisition target is met on the 20 trials of `acq_target` and on the
+20 trials each of `acq_k16` and `acq_k256` at 7.33 dB. Before the AGC gear
+one trial of `acq_k256` locked the frequency loop on an alias and did not
+acquire.
 The fixed-point accuracy target is met in DP-QPSK and DP-16QAM and missed
 in DP-64QAM at the reset gains. The tracking
 target is met on the design in DD tracking at the recommended gains, and
