@@ -220,7 +220,7 @@ Missed targets
    * - Unit tests within 90 seconds of build and run
      - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` reuse the compiled models of ``ea_cma`` and ``cpr_bps``. ``make unit-tests JOBS=4`` took 1,325 s on a loaded machine.
    * - Every cover point of the test plan hit
-     - Missed. ``make test`` hits 88 of the 96 functional bins (``make coverage``). Four more (16QAM, pilot spacings 16, 48 and 24) are hit by ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48`` and ``pilot_straddle`` of ``make -C dv/tb corners``, which CI does not run because each takes nearly a minute. No test hits the two singular bins, because ``sop_singular`` holds tracking at the reset gains without raising the SINGULAR cause. The 64QAM bin is for ``ladder_a_64qam`` of the same list, which now passes and has not been run with coverage. The last is the diagnostic bin of a loss with no named cause, which stays empty.
+     - Missed. ``make test`` hits 88 of the 96 functional bins (``make coverage``). Four more (16QAM, pilot spacings 16, 48 and 24) are hit by ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48`` and ``pilot_straddle`` of ``make -C dv/tb corners``, which CI does not run because each takes nearly a minute. No test hits the two singular bins, because ``sop_singular`` holds tracking at the reset gains without raising the SINGULAR cause. The 64QAM bin is hit by ``ladder_a_64qam`` of the same list, run with coverage on the tree before the sign trial change. The last is the diagnostic bin of a loss with no named cause, which stays empty.
    * - CI within ten minutes for lint, elab and test
      - Missed. Lint, elab and the unit and top-level tests ended 25 minutes into the ``.ci/run`` before this round's changes (verification chapter, Run times), 23 minutes in the run before it. ``make elab`` took 433 s with one unit at a time after the slice loops of ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center`` became generate loops (``kb_ea`` 797 s down to 101 s). The same change nearly doubled Verilator's lint of the large build (759 s), which is now the slowest static step.
    * - ``make ci`` within half an hour with coverage, proofs and mutants

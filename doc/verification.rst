@@ -4405,7 +4405,8 @@ build and hit four more, which the report names with them. They take 46 to
 bins, because ``sop_singular`` holds tracking at the reset gains without
 raising the SINGULAR cause. The 64QAM bin is for
 ``ladder_a_64qam``, which passes since its case programs the recommended
-64QAM settings and has not been run with coverage. The last is the diagnostic bin of a loss with no named
+64QAM settings and hit the bin in the corner list with coverage on the
+tree before the sign trial change. The last is the diagnostic bin of a loss with no named
 cause, which must stay empty.
 
 .. list-table:: Functional bins, ``make coverage``
