@@ -12,8 +12,8 @@ Failing tests
 
 Figures are from seed 1 at the small build, on the final tree unless the
 entry says otherwise. The corner list without the three sign tests, the
-fixed-point sweep and the acquisition runs of the long list were last run
-on the tree that has the AGC gear and the EQ reset of MU = 7, MU_DD = 8
+fixed-point sweep, the acquisition runs of the long list and the tracking
+target were last run on the tree that has the AGC gear and the EQ reset of MU = 7, MU_DD = 8
 and NU = 15 but not the change of the sign trial, called the tree before
 the sign trial change below.
 
@@ -59,8 +59,9 @@ the sign trial change below.
        and 4 pass.
    * - ``tracking_16qam_rde``
      - RDE tracking of DP-16QAM at the best gains found (MU = 8, NU = 15),
-       ``make -C dv/tb tracking``. The rotating link crosses BER 1e-2 at
-       15.350 +- 0.018 dB and loses tracking at 12.9 and 13.4 dB, and the
+       ``make -C dv/tb tracking``. On the tree before the sign trial change
+       the rotating link crosses BER 1e-2 at 15.347 +- 0.015 dB and loses
+       tracking at 12.9 and 13.4 dB, and the
        static link loses tracking at every point from 12.9 to 15.9 dB, with
        the sequencer back in CMA, so no penalty is found. The closed-loop
        model behaves the same way, and the interface chapter recommends DD
@@ -208,7 +209,7 @@ Missed targets
    * - Fixed-point accuracy, at most 0.2 dB more Es/N0 than the double-precision model at BER 1e-2
      - Missed in DP-64QAM at the reset gains, by +0.320 +- 0.196 dB with the crossing of the design extrapolated beyond 20.95 dB (``awgn_64qam`` above, ``make -C dv/tb awgn-rerun`` on the tree before the sign trial change). Met in DP-QPSK (+0.033 +- 0.029 dB) and DP-16QAM (+0.028 +- 0.027 dB) in the same run.
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
-     - Met on the design at the small build in DD tracking at the recommended MU_DD = 8 and NU = 15, missed in RDE, and not shown at the large build. ``make -C dv/tb tracking`` (seed 1, verification chapter, Tracking target on the design), finds the static link at 14.474 +- 0.016 dB and the rotating one at 14.809 +- 0.015 dB, a penalty of 0.335 +- 0.023 dB at 95 %, with every point tracking (0.329 +- 0.024 dB with the DD loop of 77 clocks before the decision return was shortened). Its slip run at 14.81 dB decoded 4,001,792 symbols with no quarter turn of the decisions against the sent symbols and MON_SLIPS at 0. The run had no slip at all, so MON_SLIPS was compared with seen slips only on six injected steps. In the model (``make -C dv/model run CASES=track_16qam_dd`` with ``--sweep``, verification chapter) DD at the recommended MU_DD = 8 and NU = 15 of the small build (interface chapter) needs 0.36 +- 0.06 dB more than the static link at the same gains, in fixed point at 77 clocks with seeds 1 to 8. Against the static link at MU_DD = 10 without the rate term it needs 0.68 +- 0.04 dB, because the strong rate term costs 0.33 dB on the static link. It is also the reset of the small build. It is the only setting of the small build that meets the target, its loop kept a phase margin of only 4.2 degrees at 77 clocks and keeps 5.9 degrees at the present 67 clocks (adaptation chapter, Loop analysis), and the large build's rule refuses it, so the large build has no tested tracking setting. RDE with the rate term holds tracking under the rotation and loses it on the static link at the same gains (MU = 8, NU = 15, every seed up to 15.4 dB), and without it loses tracking under the rotation, so no RDE setting meets the target.
+     - Met on the design at the small build in DD tracking at the recommended MU_DD = 8 and NU = 15, missed in RDE, and not shown at the large build. ``make -C dv/tb tracking`` (seed 1, verification chapter, Tracking target on the design) finds, on the tree before the sign trial change, the static link at 14.484 +- 0.016 dB and the rotating one at 14.778 +- 0.017 dB, a penalty of 0.294 +- 0.023 dB at 95 %, with every point tracking (0.335 +- 0.023 dB before the AGC gear, and 0.329 +- 0.024 dB with the DD loop of 77 clocks before the decision return was shortened). Its slip run at 14.81 dB decoded 4,001,792 symbols with no quarter turn of the decisions against the sent symbols, and MON_SLIPS counted one slip corrected before it reached the output. No slip was seen on the LLR bus, so MON_SLIPS was compared with seen slips only on six injected steps. In the model (``make -C dv/model run CASES=track_16qam_dd`` with ``--sweep``, verification chapter) DD at the recommended MU_DD = 8 and NU = 15 of the small build (interface chapter) needs 0.36 +- 0.06 dB more than the static link at the same gains, in fixed point at 77 clocks with seeds 1 to 8. Against the static link at MU_DD = 10 without the rate term it needs 0.68 +- 0.04 dB, because the strong rate term costs 0.33 dB on the static link. It is also the reset of the small build. It is the only setting of the small build that meets the target, its loop kept a phase margin of only 4.2 degrees at 77 clocks and keeps 5.9 degrees at the present 67 clocks (adaptation chapter, Loop analysis), and the large build's rule refuses it, so the large build has no tested tracking setting. RDE with the rate term holds tracking under the rotation and loses it on the static link at the same gains (MU = 8, NU = 15, every seed up to 15.4 dB), and without it loses tracking under the rotation, so no RDE setting meets the target.
    * - MON_CD within C/16 of the channel dispersion after a blind scan at CD_SETTLE = 64
      - Missed. On the links of the interface chapter's monitor table ``cd_scan`` and ``cd_scan_invert`` (``make -C dv/tb corners``) land within 143 ps/nm of the channel against 128 ps/nm at seed 1 on the tree before the sign trial change (153 ps/nm at seed 1 and 134 ps/nm at seed 2 before the AGC gear), and the scan unit test misses 8 ps/nm at the large build with 13 ps/nm. On links with another tone floor the fit is biased further, because its loss term was fitted to the testbench's tones at 15 dB (control chapter, Accuracy), and no accuracy is stated for them. After the loss term was changed twice in earlier rounds, a fit with a floor taken off the fine sums was tried in this round and moved the top-level results further off (up to 430 ps/nm), so it was withdrawn. ``cd_scan_acc`` (``make -C dv/tb corners``) checks C/16 on ten random values and misses it once, by 170 ps/nm, on the same tree.
    * - DD equalizer loop within 46 clocks

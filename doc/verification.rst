@@ -3334,10 +3334,12 @@ pilots. The counting saw eight stretches of 17 and 18 symbols, each ended
 by a count within 1,000 clocks, and MON_SLIPS_X and MON_SLIPS_Y read 4 and
 4, as injected.
 
-The results below are from one run of the three tests on the final design
-(seed 1, small build without coverage, DD loop of 67 clocks), with the slip
-run repeated once the design's crossings were known, as the case now sets
-it.
+The results below are from the three tests at seed 1 on the tree before
+the sign trial change, with the AGC gear and the EQ reset of MU = 7,
+MU_DD = 8 and NU = 15 (``make -C dv/tb run-list`` with the list, the
+``EXTRA=+frames=64`` and the ``TEST_TIMEOUT=14400`` of ``make -C dv/tb
+tracking``, on the binary with coverage of the corner list, three at a
+time).
 
 .. list-table::
    :header-rows: 1
@@ -3348,22 +3350,37 @@ it.
      - Rotating, dB
      - Penalty, dB
      - Result
+     - Wall time (s)
    * - ``tracking_16qam_dd``
      - DD, MU_DD = 8, NU = 15
-     - 14.474 +- 0.016
-     - 14.809 +- 0.015
-     - 0.335 +- 0.023
+     - 14.484 +- 0.016
+     - 14.778 +- 0.017
+     - 0.294 +- 0.023
      - Pass. All 14 runs held tracking, the widest point used is
-       +- 0.042 dB, no uncorrected slip
+       +- 0.038 dB, no uncorrected slip
+     - 816
    * - ``tracking_16qam_rde``
      - RDE, MU = 8, NU = 15
      - Not found. The static link loses tracking at every point, in the
-       settling or the count, with the sequencer back in CMA
-     - 15.350 +- 0.018, with 12.9 and 13.4 dB losing tracking
+       settling, with the sequencer back in CMA
+     - 15.347 +- 0.015, with 12.9 and 13.4 dB losing tracking
      - Not found
      - Fail
+     - 603
+   * - ``slips_16qam``
+     - DD, MU_DD = 8, NU = 15, 14.81 dB
+     -
+     -
+     -
+     - Pass. No uncorrected slip, one slip corrected unseen
+     - 482
 
-The static and rotating curves of DD have slopes of -0.304 and -0.264
+On the final design before the AGC gear (DD loop of 67 clocks, build
+without coverage) the same sweep gave 14.474 +- 0.016 and 14.809 +-
+0.015 dB, a penalty of 0.335 +- 0.023 dB, and RDE crossed at 15.350 +-
+0.018 dB under rotation.
+
+The static and rotating curves of DD have slopes of -0.303 and -0.257
 decades per dB at their crossings. The same sweep on the design before its
 decision return was shortened, with a DD loop of 77 clocks, gave 14.518 +-
 0.018 and 14.847 +- 0.016 dB, a penalty of 0.329 +- 0.024 dB. The model
@@ -3374,12 +3391,15 @@ set, the DD sweep (24 superframes a point, no settling) at the reset gains
 0.019 and 14.436 +- 0.014 dB on the static link, and the rotating link did
 not reach or hold tracking at any point, as in the model.
 
-``slips_16qam`` ran at 14.81 dB, the static crossing plus the penalty, in
-DD at the recommended gains. It reached tracking after 244,480 symbols and
-then decoded 977 superframes (4,001,792 symbols, 30,044,704 bits) with a
-BER of 9.6e-3. No decision stretch was turned against the sent symbols, so
-no slip was seen and none was left uncorrected, MON_SLIPS stayed at 0, and
-every lock was held. Runs at 14.85 dB on the same design and on the design
+``slips_16qam`` ran at 14.81 dB, the static crossing plus the penalty of
+the earlier run, in DD at the recommended gains. On the tree before the
+sign trial change it reached tracking after 253,056 symbols and then
+decoded 977 superframes (4,001,792 symbols, 30,044,704 bits) with a BER of
+9.6e-3. No decision stretch was turned against the sent symbols, so no
+slip was seen and none was left uncorrected, and every lock was held.
+MON_SLIPS read 1 (MON_SLIPS_X 1), a slip corrected before its first
+symbol left the slip buffer. On the design before the AGC gear the run
+reached tracking after 244,480 symbols and MON_SLIPS stayed at 0. Runs at 14.85 dB on the same design and on the design
 with the 77-clock loop, and at 14.93 dB, the model's crossing, on the
 latter, gave the same. With no slip in the run, the comparison of
 MON_SLIPS with the slips seen rests on the injected steps above.
@@ -5862,10 +5882,10 @@ module, so ``make equiv`` can no longer pass for it. It was not rerun.
 Status
 ------
 
-The corner list without the three sign tests, the fixed-point sweep and
-the acquisition runs of the long list were last run on the tree before the
-sign trial change (Corner runs, Fixed-point accuracy, Timing acquisition
-gains). The table below is from the earlier trees that this
+The corner list without the three sign tests, the fixed-point sweep, the
+acquisition runs of the long list and the tracking target were last run on
+the tree before the sign trial change (Corner runs, Fixed-point accuracy,
+Timing acquisition gains, Tracking target on the design). The table below is from the earlier trees that this
 section describes.
 
 The lists below were run on the small build with seed 1: the default list

@@ -131,8 +131,8 @@ and is reported, but does not fail `make test`. Each is explained in
 
 Each figure names the target that measured it. All are at the small build
 unless stated. The figures of the corner list, the fixed-point
-accuracy sweep and the acquisition runs of the long list are from seed 1 on
-the tree that has the AGC gear and the EQ reset of MU = 7, MU_DD = 8 and
+accuracy sweep, the acquisition runs of the long list and the tracking
+target are from seed 1 on the tree that has the AGC gear and the EQ reset of MU = 7, MU_DD = 8 and
 NU = 15, before the change of the dispersion sign trial, where the row
 names no other tree.
 
@@ -189,8 +189,8 @@ names no other tree.
 | Fixed-point accuracy, Es/N0 at BER 1e-2 of the design less that of the closed-loop model in double precision (equalizer and adaptation), same links, cold start at each of four points, 8 seeds (12 in 64QAM), 95 % intervals, reset values | +0.033 +- 0.029 dB (QPSK), +0.028 +- 0.027 dB (16QAM), +0.320 +- 0.196 dB (64QAM), target 0.2 dB: met in QPSK and 16QAM, missed in 64QAM (fails), where the design crosses at 21.265 dB, beyond the highest point of 20.95 dB. QPSK also fails the sweep's 0.05 dB limit on a point's interval (0.053 dB). The double-precision model crosses at 7.708, 14.400 and 20.945 dB, 0.38, 0.50 and 1.21 dB above theory. At MU_DD = 10 without the rate term, before the AGC gear, the differences were -0.006, -0.009 and -0.007 dB | `make -C dv/tb awgn-rerun` |
 | DP-16QAM tracking penalty in the closed-loop model, 1 Mrad/s and 500 kHz, against the static link at the same gains, seeds 1 to 8, 77 clocks | DD at the recommended MU_DD = 8 and NU = 15: 0.36 +- 0.06 dB in fixed point, 0.35 +- 0.06 dB in double precision (target 0.5 dB, met in the model; 0.68 dB against the static link at MU_DD = 10 without the rate term); RDE: no setting holds tracking on both links (missed) | `make -C dv/model run CASES=track_16qam_dd SEEDS=1-8 ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9 --field MU_DD=8 --field NU=15"`, with and without `--static` |
 | SOP rotation and phase noise of the channel emulator at 1 Mrad/s and 500 kHz, Jones matrix of every sample against the drawing rule | 1.000000 Mrad/s about the drawn axis, every sample within 7e-16 of the rule and turned by 2.03451e-5 rad from the one before, linewidth 500.0 and 500.9 kHz (seeds 1 and 2) | `make -C dv/tb run` (`sop_rotation`) |
-| DP-16QAM tracking penalty on the design, 1 Mrad/s and 500 kHz, against the same link static at the same gains, 12.9 to 15.9 dB, 64 superframes a point after 16 of settling | DD at the recommended MU_DD = 8 and NU = 15: static 14.474 +- 0.016 dB, rotating 14.809 +- 0.015 dB, penalty 0.335 +- 0.023 dB at 95 % (target 0.5 dB, met), every point tracking, no uncorrected slip. RDE (MU = 8, NU = 15): rotating 15.350 +- 0.018 dB, but the static link loses tracking at every point, so no penalty (fails) | `make -C dv/tb tracking` (`tracking_16qam_dd`, `tracking_16qam_rde`) |
-| Slips at the rotating crossing in DD at the recommended gains, 1 Mrad/s and 500 kHz, counted from the sent symbols | 4,001,792 symbols (977 superframes) at 14.81 dB, BER 9.6e-3: no quarter turn of the decisions against the sent symbols and no uncorrected slip, MON_SLIPS 0, every lock held. Six injected steps on the `mon_slips` link: eight turned stretches of 17 and 18 symbols, each ended within the slip buffer and counted by MON_SLIPS_X or MON_SLIPS_Y | `make -C dv/tb tracking` (`slips_16qam`) |
+| DP-16QAM tracking penalty on the design, 1 Mrad/s and 500 kHz, against the same link static at the same gains, 12.9 to 15.9 dB, 64 superframes a point after 16 of settling | DD at the recommended MU_DD = 8 and NU = 15: static 14.484 +- 0.016 dB, rotating 14.778 +- 0.017 dB, penalty 0.294 +- 0.023 dB at 95 % (target 0.5 dB, met), every point tracking, no uncorrected slip. RDE (MU = 8, NU = 15): rotating 15.347 +- 0.015 dB, but the static link loses tracking at every point, so no penalty (fails). Seed 1 on the tree before the sign trial change (before the AGC gear: penalty 0.335 +- 0.023 dB) | `make -C dv/tb tracking` (`tracking_16qam_dd`, `tracking_16qam_rde`) |
+| Slips at the rotating crossing in DD at the recommended gains, 1 Mrad/s and 500 kHz, counted from the sent symbols | 4,001,792 symbols (977 superframes) at 14.81 dB, BER 9.6e-3: no quarter turn of the decisions against the sent symbols and no uncorrected slip, every lock held, MON_SLIPS 1 for a slip corrected before it reached the output (seed 1, tree before the sign trial change). Six injected steps on the `mon_slips` link: eight turned stretches of 17 and 18 symbols, each ended within the slip buffer and counted by MON_SLIPS_X or MON_SLIPS_Y | `make -C dv/tb tracking` (`slips_16qam`) |
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
 | Structural checks of the large build, one unit at a time within 10 GB | 7 of 10 units pass (`kb_cd`, `kb_ctl`, `kb_eq`, `kb_fr`, `kb_fs`, `kb_ic`, `kb_tr`) and so does the connection run of the top, made by hand. `kb_cpr`, `kb_ea` and `kb_dm` stop at the memory limit (fails) | `make elab-large ELAB_JOBS=1` |
 | Large build, cold start in DP-QPSK at 20 dB: 1 T DGD, 1 GHz and 10 ppm without dispersion and at 5,000 ps/nm, rung e (random SOP, 2 T DGD, 5,000 ps/nm, 20 ppm, 2 GHz), and at 30 dB with every field at reset (random SOP, no other impairment) | tracking after 8,578, 8,578, 11,795 and 6,835 clocks (1,097,984, 1,097,984, 1,509,760 and 874,880 symbols), timing step 2,144, 2,010, 5,093 and 1,341 clocks, no bit error in 184,512 bits each and no pilot error, every unit comparison of the first three passes, MON_CD 5,000 ps/nm. Rung e fails its pilot Es/N0 check (17.95 dB against 18.0 dB) | `make -C dv/tb large` (`large_qpsk`, `large_qpsk_cd`, `large_ladder_e`, `large_reset`) |
