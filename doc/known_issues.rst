@@ -13,9 +13,9 @@ Failing tests
 Figures are from seed 1 at the small build, on the final tree unless the
 entry says otherwise. The corner list without the three sign tests, the
 fixed-point sweep, the acquisition runs of the long list and the tracking
-target were last run on the tree that has the AGC gear and the EQ reset of MU = 7, MU_DD = 8
-and NU = 15 but not the change of the sign trial, called the tree before
-the sign trial change below.
+target were last run on the tree that has the AGC gear and the EQ reset of
+MU = 7, MU_DD = 8 and NU = 15 but not the change of the sign trial, called
+the tree before the sign trial change below.
 
 .. list-table::
    :header-rows: 1
@@ -44,8 +44,8 @@ the sign trial change below.
        (``make -C dv/tb corners``). Every value reaches tracking and decodes
        without bit error. On the tree before the sign trial change four
        values land within 61 ps/nm, and -12,000 ps/nm reads -11,857,
-       143 ps/nm inside the range. ``cd_scan_invert`` passes on the same tree (0 to
-       96 ps/nm off). On the tree before the AGC gear seed 1 read 153 ps/nm
+       143 ps/nm inside the range. ``cd_scan_invert`` passes on the same
+       tree (0 to 96 ps/nm off). On the tree before the AGC gear seed 1 read 153 ps/nm
        off at -12,000 ps/nm and seed 2 134 ps/nm off at 12,000 ps/nm, and
        seed 2 was not run again.
    * - ``ctl_scan``
@@ -76,10 +76,10 @@ the sign trial change below.
        beyond the highest point and are extrapolated, and the design points
        have intervals of 0.084 to 0.097 dB against the sweep's 0.05 dB. The
        fixed-point model is worse than the design (21.503 +- 0.419 dB) and
-       scatters from 1.76e-2 to 2.56e-2 between seeds at 20.35 dB, which
-       points to the fixed-point widths of the equalizer and adaptation
-       at the reset gains (MU = 7, MU_DD = 8, NU = 15), which double
-       precision does not show. At MU_DD = 10 without the rate term the
+       scatters from 1.76e-2 to 2.56e-2 between seeds at 20.35 dB. The loss
+       therefore points to the fixed-point widths of the equalizer and
+       adaptation at the reset gains (MU = 7, MU_DD = 8, NU = 15), which
+       the double-precision model does not have. At MU_DD = 10 without the rate term the
        design was -0.007 +- 0.044 dB from the model and passed. This test
        passed before and fails now.
    * - ``awgn_qpsk``
@@ -125,16 +125,16 @@ the sign trial change below.
        +-9,000 ps/nm, each checked against C/16 (128 ps/nm), which is missed
        (see missed targets) (``make -C dv/tb corners``). On the tree before
        the sign trial change, with the present fit and link, one draw in
-       ten fails: -6,590 ps/nm reads -6,760, 170 ps/nm off. The ten errors are -170, -11, +122, +19, -37, +1,
-       +121, -50, -84 and -44 ps/nm (RMS 85 ps/nm). Every draw goes on to
+       ten fails: -6,590 ps/nm reads -6,760, 170 ps/nm off. The ten errors
+       are -170, -11, +122, +19, -37, +1, +121, -50, -84 and -44 ps/nm
+       (RMS 85 ps/nm). Every draw goes on to
        timing without a restart and tracks after 180,128 to 214,464
        symbols with MON_CD unchanged from the end of the scan.
    * - ``mon_synth``
      - MON_SYNTH at -50, -20, 0, +20 and +50 ppm on its 15 dB link
        (``make -C dv/tb corners``, tree before the sign trial change). The
        mean of 64 reads of MON_SYNTH is within 0.03 ppm of the word for the
-       clock offset at every point.
-       The test fails at -50 ppm in the tracking status check, 586 clocks
+       clock offset at every point. The test fails at -50 ppm in the tracking status check, 586 clocks
        after tracking was reached (227,328 symbols), where the mean of the
        last 256 ``synth_word`` updates reads 224,060 against 214,759, which
        is 2.17 ppm off. The timing recovery chapter (Synthesizer word)
@@ -146,15 +146,15 @@ the sign trial change below.
    * - ``reset_reg_acq``
      - Register reset in acquisition on the ``traffic`` link (14 dB,
        1,000 ps/nm, upright front end), ``make -C dv/tb corners``, on the
-       tree before the sign trial change. The
-       dispersion step of the cold start takes the negative sign (STATUS
-       shows CD_NEG in the timing step, before the reset), so the test finds
-       STATUS.CD_NEG set in tracking. The chain tracks after 175,872
-       symbols and decodes 61,504 bits after the reset with no error,
-       because the equalizer takes the 2,000 ps/nm residual. This is the
-       failure of ``underrun`` on the same link, and the sign trial below
-       about 2,000 ps/nm (see weaknesses). The test passed before the AGC
-       gear.
+       tree before the sign trial change. The dispersion step of the cold
+       start takes the negative sign (STATUS shows CD_NEG in the timing
+       step, before the reset), so the test finds STATUS.CD_NEG set in
+       tracking, where the programmed sign is expected. The chain tracks
+       after 175,872 symbols and decodes 61,504 bits after the reset with
+       no error, because the equalizer takes the 2,000 ps/nm residual. It
+       is the failure that ``underrun`` shows on the same link, from the
+       sign trial below about 2,000 ps/nm (see weaknesses). The test
+       passed before the AGC gear.
    * - ``underrun``
      - On the ``traffic`` link (14 dB, 1,000 ps/nm, 0.5 T DGD, 0.5 GHz,
        5 ppm, 24 LSB rms) the dispersion step takes the negative sign on an
@@ -284,8 +284,8 @@ Weaknesses
   the simulation does not check.
 
 - The fixed-point accuracy target is measured against the closed-loop model
-  with ``--double``, which holds only the butterfly and the adaptation in double
-  precision (``make -C dv/tb awgn``, verification chapter). The dispersion
+  with ``--double``, which holds only the butterfly and the adaptation in
+  double precision (``make -C dv/tb awgn``, verification chapter). The dispersion
   multiply, the back end and the demapper keep their fixed-point widths in
   both modes of the model, so their share of the design's loss is seen only
   against theory and the NumPy receiver. At the present reset the model in

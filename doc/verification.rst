@@ -1017,8 +1017,7 @@ receiver, and 11 minutes for the 112 runs of the design, three at a time.
 
 The NumPy column is theory plus the receiver's penalty at its one point
 (7.6, 14.25 and 20.55 dB, where it measures 9.22e-3, 1.07e-2 and 9.20e-3).
-The NumPy receiver keeps its own gains, so it did not change with the
-reset.
+The NumPy receiver gave the same figures as in the earlier run.
 
 .. list-table:: Differences at BER 1e-2, dB, tree before the sign trial change
    :header-rows: 1
