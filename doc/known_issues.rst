@@ -81,7 +81,11 @@ the tree before the sign trial change below.
        adaptation at the reset gains (MU = 7, MU_DD = 8, NU = 15), which
        the double-precision model does not have. At MU_DD = 10 without the rate term the
        design was -0.007 +- 0.044 dB from the model and passed. This test
-       passed before and fails now.
+       passed before and fails now. The same target for 64QAM alone at
+       20.95 to 21.55 dB brackets the design crossing at
+       21.216 +- 0.046 dB against 20.963 +- 0.051 dB for the model, a
+       difference of +0.253 +- 0.068 dB (paired seeds +0.265 +- 0.085 dB),
+       with the fixed-point model still beyond the points (about 21.66 dB).
    * - ``awgn_qpsk``
      - The fixed-point sweep in DP-QPSK, same run. The design crosses at
        7.742 +- 0.022 dB and the double-precision model at 7.708 +- 0.019 dB,
@@ -207,7 +211,7 @@ Missed targets
    * - Target
      - Status
    * - Fixed-point accuracy, at most 0.2 dB more Es/N0 than the double-precision model at BER 1e-2
-     - Missed in DP-64QAM at the reset gains, by +0.320 +- 0.196 dB with the crossing of the design extrapolated beyond 20.95 dB (``awgn_64qam`` above, ``make -C dv/tb awgn-rerun`` on the tree before the sign trial change). Met in DP-QPSK (+0.033 +- 0.029 dB) and DP-16QAM (+0.028 +- 0.027 dB) in the same run.
+     - Missed in DP-64QAM at the reset gains, by +0.253 +- 0.068 dB on points from 20.95 to 21.55 dB, and by +0.320 +- 0.196 dB with the crossing of the design extrapolated from the Makefile's points of 20.35 to 20.95 dB (``awgn_64qam`` above, ``make -C dv/tb awgn-rerun`` on the tree before the sign trial change). Met in DP-QPSK (+0.033 +- 0.029 dB) and DP-16QAM (+0.028 +- 0.027 dB) in the same run.
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
      - Met on the design at the small build in DD tracking at the recommended MU_DD = 8 and NU = 15, missed in RDE, and not shown at the large build. ``make -C dv/tb tracking`` (seed 1, verification chapter, Tracking target on the design) finds, on the tree before the sign trial change, the static link at 14.484 +- 0.016 dB and the rotating one at 14.778 +- 0.017 dB, a penalty of 0.294 +- 0.023 dB at 95 %, with every point tracking (0.335 +- 0.023 dB before the AGC gear, and 0.329 +- 0.024 dB with the DD loop of 77 clocks before the decision return was shortened). Its slip run at 14.81 dB decoded 4,001,792 symbols with no quarter turn of the decisions against the sent symbols, and MON_SLIPS counted one slip corrected before it reached the output. No slip was seen on the LLR bus, so MON_SLIPS was compared with seen slips only on six injected steps. In the model (``make -C dv/model run CASES=track_16qam_dd`` with ``--sweep``, verification chapter) DD at the recommended MU_DD = 8 and NU = 15 of the small build (interface chapter) needs 0.36 +- 0.06 dB more than the static link at the same gains, in fixed point at 77 clocks with seeds 1 to 8. Against the static link at MU_DD = 10 without the rate term it needs 0.68 +- 0.04 dB, because the strong rate term costs 0.33 dB on the static link. It is also the reset of the small build. It is the only setting of the small build that meets the target, its loop kept a phase margin of only 4.2 degrees at 77 clocks and keeps 5.9 degrees at the present 67 clocks (adaptation chapter, Loop analysis), and the large build's rule refuses it, so the large build has no tested tracking setting. RDE with the rate term holds tracking under the rotation and loses it on the static link at the same gains (MU = 8, NU = 15, every seed up to 15.4 dB), and without it loses tracking under the rotation, so no RDE setting meets the target.
    * - MON_CD within C/16 of the channel dispersion after a blind scan at CD_SETTLE = 64

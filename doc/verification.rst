@@ -1068,6 +1068,18 @@ double-precision model crosses 0.13, 0.14 and 0.38 dB later and the design
 falls mostly on 64QAM and is larger in fixed point than in double
 precision.
 
+Because the 64QAM crossings fell beyond the points, the same target was
+run for 64QAM alone at 20.95, 21.15, 21.35 and 21.55 dB on the same binary
+(``make -C dv/tb awgn-rerun AWGN_JOBS=3 AWGN_FORMATS=64qam
+AWGN_POINTS_64qam="20.95 21.15 21.35 21.55"``, 780 s). There the design
+crosses at 21.216 +- 0.046 dB and the double-precision model at
+20.963 +- 0.051 dB, so the design needs +0.253 +- 0.068 dB more (paired
+seeds +0.265 +- 0.085 dB) and misses the target. The fixed-point model
+reaches 1.04e-2 at 21.55 dB and crosses beyond the points, at about
+21.66 dB. The format fails on the target, on the fixed-point crossing and
+on design points with intervals of 0.074 to 0.113 dB. The NumPy receiver
+measures 6.33e-3 at 21.15 dB, a penalty of 0.710 +- 0.039 dB.
+
 At MU_DD = 10 without the rate term and before the AGC gear, the design
 crossed at 7.577 +- 0.011, 14.250 +- 0.009 and 20.558 +- 0.037 dB, with
 design less double-precision differences of -0.006 +- 0.015,

@@ -186,7 +186,7 @@ names no other tree.
 | Timing loop at its largest gains, 20 dB, 50 ppm | lock held, mean delay 0.032 sample | `make -C dv/tb run` (`tr_gain_max`) |
 | Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
 | DD equalizer loop delay, small build | 67 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
-| Fixed-point accuracy, Es/N0 at BER 1e-2 of the design less that of the closed-loop model in double precision (equalizer and adaptation), same links, cold start at each of four points, 8 seeds (12 in 64QAM), 95 % intervals, reset values | +0.033 +- 0.029 dB (QPSK), +0.028 +- 0.027 dB (16QAM), +0.320 +- 0.196 dB (64QAM), target 0.2 dB: met in QPSK and 16QAM, missed in 64QAM (fails), where the design crosses at 21.265 dB, beyond the highest point of 20.95 dB. QPSK also fails the sweep's 0.05 dB limit on a point's interval (0.053 dB). The double-precision model crosses at 7.708, 14.400 and 20.945 dB, 0.38, 0.50 and 1.21 dB above theory. At MU_DD = 10 without the rate term, before the AGC gear, the differences were -0.006, -0.009 and -0.007 dB | `make -C dv/tb awgn-rerun` |
+| Fixed-point accuracy, Es/N0 at BER 1e-2 of the design less that of the closed-loop model in double precision (equalizer and adaptation), same links, cold start at each of four points, 8 seeds (12 in 64QAM), 95 % intervals, reset values | +0.033 +- 0.029 dB (QPSK), +0.028 +- 0.027 dB (16QAM), +0.320 +- 0.196 dB (64QAM), target 0.2 dB: met in QPSK and 16QAM, missed in 64QAM (fails), where the design crosses at 21.265 dB, beyond the highest point of 20.95 dB. The same target for 64QAM alone at 20.95 to 21.55 dB gives +0.253 +- 0.068 dB (design 21.216 dB, model 20.963 dB). QPSK also fails the sweep's 0.05 dB limit on a point's interval (0.053 dB). The double-precision model crosses at 7.708, 14.400 and 20.945 dB, 0.38, 0.50 and 1.21 dB above theory. At MU_DD = 10 without the rate term, before the AGC gear, the differences were -0.006, -0.009 and -0.007 dB | `make -C dv/tb awgn-rerun`, and with `AWGN_FORMATS=64qam AWGN_POINTS_64qam="20.95 21.15 21.35 21.55"` |
 | DP-16QAM tracking penalty in the closed-loop model, 1 Mrad/s and 500 kHz, against the static link at the same gains, seeds 1 to 8, 77 clocks | DD at the recommended MU_DD = 8 and NU = 15: 0.36 +- 0.06 dB in fixed point, 0.35 +- 0.06 dB in double precision (target 0.5 dB, met in the model; 0.68 dB against the static link at MU_DD = 10 without the rate term); RDE: no setting holds tracking on both links (missed) | `make -C dv/model run CASES=track_16qam_dd SEEDS=1-8 ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9 --field MU_DD=8 --field NU=15"`, with and without `--static` |
 | SOP rotation and phase noise of the channel emulator at 1 Mrad/s and 500 kHz, Jones matrix of every sample against the drawing rule | 1.000000 Mrad/s about the drawn axis, every sample within 7e-16 of the rule and turned by 2.03451e-5 rad from the one before, linewidth 500.0 and 500.9 kHz (seeds 1 and 2) | `make -C dv/tb run` (`sop_rotation`) |
 | DP-16QAM tracking penalty on the design, 1 Mrad/s and 500 kHz, against the same link static at the same gains, 12.9 to 15.9 dB, 64 superframes a point after 16 of settling | DD at the recommended MU_DD = 8 and NU = 15: static 14.484 +- 0.016 dB, rotating 14.778 +- 0.017 dB, penalty 0.294 +- 0.023 dB at 95 % (target 0.5 dB, met), every point tracking, no uncorrected slip. RDE (MU = 8, NU = 15): rotating 15.347 +- 0.015 dB, but the static link loses tracking at every point, so no penalty (fails). Seed 1 on the tree before the sign trial change (before the AGC gear: penalty 0.335 +- 0.023 dB) | `make -C dv/tb tracking` (`tracking_16qam_dd`, `tracking_16qam_rde`) |
