@@ -144,7 +144,10 @@ the tree before the sign trial change below.
        is 2.17 ppm off. The timing recovery chapter (Synthesizer word)
        requires that mean to lie within 1 ppm in tracking, so the
        sequencer enters tracking while the outer loop is still settling.
-       At +50 ppm the same mean is 0.69 ppm off. The test passed on the
+       At +50 ppm the same mean is 0.69 ppm off. At seed 2 (the binary
+       run alone with ``+seed=2 +verilator+seed+2``) the test passes, with
+       the mean 0.85 ppm off at -50 ppm and 0.60 ppm at +20 ppm, so the
+       margin is small at both seeds. The test passed on the
        tree before the AGC gear and the EQ reset change, which reach
        tracking sooner.
    * - ``reset_reg_acq``
@@ -425,7 +428,9 @@ Weaknesses
   count the entry. Either the count lags the sequencer state by more than
   a snapshot, or the chapter should state that lag. The test passed,
   because of the trial loop above. No other trial of the three runs
-  logged it.
+  logged it. The trial repeats alone in 11 s with ``+test=acq_trials
+  +case=dv/tests/cases/acq_k16.case +seed=4001 +trials=1`` and the other
+  arguments of ``run-list``, with the same reads at the same clocks.
 - With the AGC gear, ``make -C dv/model run CASES=acq_target`` acquires
   within the target in 16 of 16 trials (median 262,976 and worst 353,088
   symbols) but fails trial 2001 on its BER of 6.02e-3 against the bound of
