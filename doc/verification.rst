@@ -3069,6 +3069,12 @@ time of each test is in the last column.
        the bound
      - 13, 14
 
+At seed 2 (``SEED=2``, same binary, two at a time) ``cd_scan`` fails again,
+with errors of -174, 0, +36, +42 and +98 ps/nm at the same five values,
+and ``cd_scan_invert`` passes with errors of 0, 0, 3, 85 and 1 ps/nm in
+magnitude. They
+took 724 and 759 s.
+
 ``cd_scan`` and ``cd_scan_invert`` ran longer than the 900 s watchdog that
 ``make -C dv/tb corners`` gives each test by default, so on a host loaded
 as this one they fail that target on the watchdog (known issues).
