@@ -11,10 +11,11 @@ Failing tests
 -------------
 
 Figures are from seed 1 at the small build, on the final tree unless the
-entry says otherwise. The corner list without the three sign tests was
-last run on the tree that has the AGC gear and the EQ reset of MU = 7, MU_DD = 8
-and NU = 15 but not the change of the sign trial, called the tree before
-the sign trial change below.
+entry says otherwise. The corner list without the three sign tests, the
+fixed-point sweep, the acquisition runs of the long list and the tracking
+target were last run on the tree that has the AGC gear and the EQ reset of
+MU = 7, MU_DD = 8 and NU = 15 but not the change of the sign trial, called
+the tree before the sign trial change below.
 
 .. list-table::
    :header-rows: 1
@@ -35,15 +36,6 @@ the sign trial change below.
        ``ladder_g_16qam`` does not reach tracking within 500,000 symbols, and
        ``ladder_g_64qam`` reaches it after 287,360 symbols and drops it
        within 150 clocks.
-   * - ``acq_k256``
-     - Cold start at 7.33 dB with K = 256, 20 trials (``make -C dv/tb long``).
-       19 of 20 reach tracking within 500,000 symbols. In trial 6 the fine
-       frequency loop locks on an alias about 97 MHz from the offset, twice
-       the pilot rate, and the sequencer stays in the phase step until the
-       target has passed, because the phase timeout is a hang detector of
-       65,536 clocks. The same trial passes in the model and on the design
-       from another random initial state, so the coarse estimate that the
-       initial state shifts sits at the edge of what the fine loop recovers.
    * - ``dd_loop``
      - The DD loop measures 67 clocks against the budget of 46 (see missed
        targets).
@@ -52,10 +44,11 @@ the sign trial change below.
        (``make -C dv/tb corners``). Every value reaches tracking and decodes
        without bit error. On the tree before the sign trial change four
        values land within 61 ps/nm, and -12,000 ps/nm reads -11,857,
-       143 ps/nm inside the range. ``cd_scan_invert`` passes on the same tree (0 to
+       143 ps/nm inside the range. At seed 2 four values land within
+       98 ps/nm, and 12,000 ps/nm reads 11,826, 174 ps/nm inside the range.
+       ``cd_scan_invert`` passes on the same tree at both seeds (0 to
        96 ps/nm off). On the tree before the AGC gear seed 1 read 153 ps/nm
-       off at -12,000 ps/nm and seed 2 134 ps/nm off at 12,000 ps/nm, and
-       seed 2 was not run again.
+       off at -12,000 ps/nm and seed 2 134 ps/nm off at 12,000 ps/nm.
    * - ``ctl_scan``
      - The scan unit test sweeps both range ends, 0 and points between at
        both signs at each build, with 20 % tone noise at CD_SETTLE = 64
@@ -67,12 +60,40 @@ the sign trial change below.
        and 4 pass.
    * - ``tracking_16qam_rde``
      - RDE tracking of DP-16QAM at the best gains found (MU = 8, NU = 15),
-       ``make -C dv/tb tracking``. The rotating link crosses BER 1e-2 at
-       15.350 +- 0.018 dB and loses tracking at 12.9 and 13.4 dB, and the
+       ``make -C dv/tb tracking``. On the tree before the sign trial change
+       the rotating link crosses BER 1e-2 at 15.347 +- 0.015 dB and loses
+       tracking at 12.9 and 13.4 dB, and the
        static link loses tracking at every point from 12.9 to 15.9 dB, with
        the sequencer back in CMA, so no penalty is found. The closed-loop
        model behaves the same way, and the interface chapter recommends DD
        for DP-16QAM.
+   * - ``awgn_64qam``
+     - The fixed-point sweep in DP-64QAM (``make -C dv/tb awgn-rerun``,
+       points 20.35 to 20.95 dB, seeds 1 to 12, tree before the sign trial
+       change). The design crosses BER 1e-2 at 21.265 +- 0.192 dB and the
+       double-precision model at 20.945 +- 0.038 dB, so the design needs
+       +0.320 +- 0.196 dB more (paired seeds +0.375 +- 0.157 dB) against
+       the 0.2 dB of the target. The design and fixed-point crossings lie
+       beyond the highest point and are extrapolated, and the design points
+       have intervals of 0.084 to 0.097 dB against the sweep's 0.05 dB. The
+       fixed-point model is worse than the design (21.503 +- 0.419 dB) and
+       scatters from 1.76e-2 to 2.56e-2 between seeds at 20.35 dB. The loss
+       therefore points to the fixed-point widths of the equalizer and
+       adaptation at the reset gains (MU = 7, MU_DD = 8, NU = 15), which
+       the double-precision model does not have. At MU_DD = 10 without the rate term the
+       design was -0.007 +- 0.044 dB from the model and passed. This test
+       passed before and fails now. The same target for 64QAM alone at
+       20.95 to 21.55 dB brackets the design crossing at
+       21.216 +- 0.046 dB against 20.963 +- 0.051 dB for the model, a
+       difference of +0.253 +- 0.068 dB (paired seeds +0.265 +- 0.085 dB),
+       with the fixed-point model still beyond the points (about 21.66 dB).
+   * - ``awgn_qpsk``
+     - The fixed-point sweep in DP-QPSK, same run. The design crosses at
+       7.742 +- 0.022 dB and the double-precision model at 7.708 +- 0.019 dB,
+       +0.033 +- 0.029 dB, so the target is met. The format fails because
+       the design point at 8.0 dB has a 95 % interval of 0.053 dB, above
+       the 0.05 dB that the sweep allows. 16 superframes of 8 seeds no
+       longer give that precision at the present reset.
    * - ``cd_sign``, ``cd_sign_sweep``, ``cd_sign_target``, ``cd_sign_levels``
      - The sign trial takes the negative sign on an upright front end at
        100 LSB rms with CD_PSNM equal to the line dispersion, raising CD_NEG
@@ -104,36 +125,39 @@ the sign trial change below.
        +-9,000 ps/nm, each checked against C/16 (128 ps/nm), which is missed
        (see missed targets) (``make -C dv/tb corners``). On the tree before
        the sign trial change, with the present fit and link, one draw in
-       ten fails: -6,590 ps/nm reads -6,760, 170 ps/nm off. The ten errors are -170, -11, +122, +19, -37, +1,
-       +121, -50, -84 and -44 ps/nm (RMS 85 ps/nm). Every draw goes on to
+       ten fails: -6,590 ps/nm reads -6,760, 170 ps/nm off. The ten errors
+       are -170, -11, +122, +19, -37, +1, +121, -50, -84 and -44 ps/nm
+       (RMS 85 ps/nm). Every draw goes on to
        timing without a restart and tracks after 180,128 to 214,464
        symbols with MON_CD unchanged from the end of the scan.
    * - ``mon_synth``
      - MON_SYNTH at -50, -20, 0, +20 and +50 ppm on its 15 dB link
        (``make -C dv/tb corners``, tree before the sign trial change). The
        mean of 64 reads of MON_SYNTH is within 0.03 ppm of the word for the
-       clock offset at every point.
-       The test fails at -50 ppm in the tracking status check, 586 clocks
+       clock offset at every point. The test fails at -50 ppm in the tracking status check, 586 clocks
        after tracking was reached (227,328 symbols), where the mean of the
        last 256 ``synth_word`` updates reads 224,060 against 214,759, which
        is 2.17 ppm off. The timing recovery chapter (Synthesizer word)
        requires that mean to lie within 1 ppm in tracking, so the
        sequencer enters tracking while the outer loop is still settling.
-       At +50 ppm the same mean is 0.69 ppm off. The test passed on the
+       At +50 ppm the same mean is 0.69 ppm off. At seed 2 (the binary
+       run alone with ``+seed=2 +verilator+seed+2``) the test passes, with
+       the mean 0.85 ppm off at -50 ppm and 0.60 ppm at +20 ppm, so the
+       margin is small at both seeds. The test passed on the
        tree before the AGC gear and the EQ reset change, which reach
        tracking sooner.
    * - ``reset_reg_acq``
      - Register reset in acquisition on the ``traffic`` link (14 dB,
        1,000 ps/nm, upright front end), ``make -C dv/tb corners``, on the
-       tree before the sign trial change. The
-       dispersion step of the cold start takes the negative sign (STATUS
-       shows CD_NEG in the timing step, before the reset), so the test finds
-       STATUS.CD_NEG set in tracking. The chain tracks after 175,872
-       symbols and decodes 61,504 bits after the reset with no error,
-       because the equalizer takes the 2,000 ps/nm residual. This is the
-       failure of ``underrun`` on the same link, and the sign trial below
-       about 2,000 ps/nm (see weaknesses). The test passed before the AGC
-       gear.
+       tree before the sign trial change. The dispersion step of the cold
+       start takes the negative sign (STATUS shows CD_NEG in the timing
+       step, before the reset), so the test finds STATUS.CD_NEG set in
+       tracking, where the programmed sign is expected. The chain tracks
+       after 175,872 symbols and decodes 61,504 bits after the reset with
+       no error, because the equalizer takes the 2,000 ps/nm residual. It
+       is the failure that ``underrun`` shows on the same link, from the
+       sign trial below about 2,000 ps/nm (see weaknesses). The test
+       passed before the AGC gear.
    * - ``underrun``
      - On the ``traffic`` link (14 dB, 1,000 ps/nm, 0.5 T DGD, 0.5 GHz,
        5 ppm, 24 LSB rms) the dispersion step takes the negative sign on an
@@ -216,12 +240,12 @@ Missed targets
 
    * - Target
      - Status
-   * - Acquisition within 500,000 symbols at the small build, on trials not used for tuning
-     - Missed in 1 of the 20 trials of ``acq_k256`` (7.33 dB, K = 256), where the fine frequency loop locks on an alias about 97 MHz from the offset and the chain stays in the phase step until the target has passed (``make -C dv/tb run-list LIST=acq_k256:acq_trials:acq_k256 EXTRA=+trials=20``). The same trial passes in the model and on the design from another random initial state, and 40 more trials of ``acq_k256`` from two other initial states all pass (verification chapter, Timing acquisition gains). With the reciprocal table and the acquisition gains of TR_ACQ the design passes the 20 trials of ``acq_target`` at 9 dB (worst 356,000 and median 268,064 symbols, timing step at most 4,021 clocks) and the 20 of ``acq_k16``, and the model passes all 896 trials that it was run on. The design ran only the trials of seed 1, on a build without coverage. Before the table and those gains, the model missed in 5 of 640 trials of ``acq_target_mu7`` at the default superframe (seeds 401 to 440) and in 3 of 320 at SF_WORDS = 256, each in the timing step. Seeds 401 to 440 of ``acq_target_mu7`` were not run again with them.
+   * - Fixed-point accuracy, at most 0.2 dB more Es/N0 than the double-precision model at BER 1e-2
+     - Missed in DP-64QAM at the reset gains, by +0.253 +- 0.068 dB on points from 20.95 to 21.55 dB, and by +0.320 +- 0.196 dB with the crossing of the design extrapolated from the Makefile's points of 20.35 to 20.95 dB (``awgn_64qam`` above, ``make -C dv/tb awgn-rerun`` on the tree before the sign trial change). Met in DP-QPSK (+0.033 +- 0.029 dB) and DP-16QAM (+0.028 +- 0.027 dB) in the same run.
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
-     - Met on the design at the small build in DD tracking at the recommended MU_DD = 8 and NU = 15, missed in RDE, and not shown at the large build. ``make -C dv/tb tracking`` (seed 1, verification chapter, Tracking target on the design), finds the static link at 14.474 +- 0.016 dB and the rotating one at 14.809 +- 0.015 dB, a penalty of 0.335 +- 0.023 dB at 95 %, with every point tracking (0.329 +- 0.024 dB with the DD loop of 77 clocks before the decision return was shortened). Its slip run at 14.81 dB decoded 4,001,792 symbols with no quarter turn of the decisions against the sent symbols and MON_SLIPS at 0. The run had no slip at all, so MON_SLIPS was compared with seen slips only on six injected steps. In the model (``make -C dv/model run CASES=track_16qam_dd`` with ``--sweep``, verification chapter) DD at the recommended MU_DD = 8 and NU = 15 of the small build (interface chapter) needs 0.36 +- 0.06 dB more than the static link at the same gains, in fixed point at 77 clocks with seeds 1 to 8. Against the static link at MU_DD = 10 without the rate term it needs 0.68 +- 0.04 dB, because the strong rate term costs 0.33 dB on the static link. It is also the reset of the small build. It is the only setting of the small build that meets the target, its loop kept a phase margin of only 4.2 degrees at 77 clocks and keeps 5.9 degrees at the present 67 clocks (adaptation chapter, Loop analysis), and the large build's rule refuses it, so the large build has no tested tracking setting. RDE with the rate term holds tracking under the rotation and loses it on the static link at the same gains (MU = 8, NU = 15, every seed up to 15.4 dB), and without it loses tracking under the rotation, so no RDE setting meets the target.
+     - Met on the design at the small build in DD tracking at the recommended MU_DD = 8 and NU = 15, missed in RDE, and not shown at the large build. ``make -C dv/tb tracking`` (seed 1, verification chapter, Tracking target on the design) finds, on the tree before the sign trial change, the static link at 14.484 +- 0.016 dB and the rotating one at 14.778 +- 0.017 dB, a penalty of 0.294 +- 0.023 dB at 95 %, with every point tracking (0.335 +- 0.023 dB before the AGC gear, and 0.329 +- 0.024 dB with the DD loop of 77 clocks before the decision return was shortened). Its slip run at 14.81 dB decoded 4,001,792 symbols with no quarter turn of the decisions against the sent symbols, and MON_SLIPS counted one slip corrected before it reached the output. No slip was seen on the LLR bus, so MON_SLIPS was compared with seen slips only on six injected steps. In the model (``make -C dv/model run CASES=track_16qam_dd`` with ``--sweep``, verification chapter) DD at the recommended MU_DD = 8 and NU = 15 of the small build (interface chapter) needs 0.36 +- 0.06 dB more than the static link at the same gains, in fixed point at 77 clocks with seeds 1 to 8. Against the static link at MU_DD = 10 without the rate term it needs 0.68 +- 0.04 dB, because the strong rate term costs 0.33 dB on the static link. It is also the reset of the small build. It is the only setting of the small build that meets the target, its loop kept a phase margin of only 4.2 degrees at 77 clocks and keeps 5.9 degrees at the present 67 clocks (adaptation chapter, Loop analysis), and the large build's rule refuses it, so the large build has no tested tracking setting. RDE with the rate term holds tracking under the rotation and loses it on the static link at the same gains (MU = 8, NU = 15, every seed up to 15.4 dB), and without it loses tracking under the rotation, so no RDE setting meets the target.
    * - MON_CD within C/16 of the channel dispersion after a blind scan at CD_SETTLE = 64
-     - Missed. On the links of the interface chapter's monitor table ``cd_scan`` and ``cd_scan_invert`` (``make -C dv/tb corners``) land within 143 ps/nm of the channel against 128 ps/nm at seed 1 on the tree before the sign trial change (153 ps/nm at seed 1 and 134 ps/nm at seed 2 before the AGC gear), and the scan unit test misses 8 ps/nm at the large build with 13 ps/nm. On links with another tone floor the fit is biased further, because its loss term was fitted to the testbench's tones at 15 dB (control chapter, Accuracy), and no accuracy is stated for them. After the loss term was changed twice in earlier rounds, a fit with a floor taken off the fine sums was tried in this round and moved the top-level results further off (up to 430 ps/nm), so it was withdrawn. ``cd_scan_acc`` (``make -C dv/tb corners``) checks C/16 on ten random values and misses it once, by 170 ps/nm, on the same tree.
+     - Missed. On the links of the interface chapter's monitor table ``cd_scan`` and ``cd_scan_invert`` (``make -C dv/tb corners``) land within 143 ps/nm (seed 1) and 174 ps/nm (seed 2) of the channel against 128 ps/nm on the tree before the sign trial change (153 and 134 ps/nm before the AGC gear), and the scan unit test misses 8 ps/nm at the large build with 13 ps/nm. On links with another tone floor the fit is biased further, because its loss term was fitted to the testbench's tones at 15 dB (control chapter, Accuracy), and no accuracy is stated for them. After the loss term was changed twice in earlier rounds, a fit with a floor taken off the fine sums was tried in this round and moved the top-level results further off (up to 430 ps/nm), so it was withdrawn. ``cd_scan_acc`` (``make -C dv/tb corners``) checks C/16 on ten random values and misses it once, by 170 ps/nm, on the same tree.
    * - DD equalizer loop within 46 clocks
      - Missed. Measured at 67 clocks at the small build by ``dd_loop`` (``make -C dv/tb run``): a decision return of 39 clocks from the back end (frame synchronizer 10, frequency recovery 9, phase search 20), the equalizer 15, and 13 clocks in the adaptation unit. The large build is not measured, and its stage counts give 76 clocks (return 40, equalizer 19, adaptation 17). The budget leaves 18 clocks for the return at the small build and 10 at the large build, fewer than the phase search itself takes (adaptation chapter, Decision return). A one-clock gradient does not fit the clock period. In the closed-loop model the delay acts through the strongest rate term that it leaves stable: at MU_DD = 7 a 77-clock loop loses tracking at 1 Mrad/s with NU = 17, while at MU_DD = 8 and NU = 15 it tracks with 0.36 +- 0.06 dB against the static link at the same gains (see tracking). With the rate term off, DD at its largest step is stable at this delay (``gain_max``), and a register rule keeps the rate term where the root search finds it stable.
    * - Timing loop within 32 clocks at the large build
@@ -231,7 +255,7 @@ Missed targets
    * - Unit tests within 90 seconds of build and run
      - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` reuse the compiled models of ``ea_cma`` and ``cpr_bps``. ``make unit-tests JOBS=4`` took 1,325 s on a loaded machine.
    * - Every cover point of the test plan hit
-     - Missed. ``make test`` hits 88 of the 96 functional bins (``make coverage``). Four more (16QAM, pilot spacings 16, 48 and 24) are hit by ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48`` and ``pilot_straddle`` of ``make -C dv/tb corners``, which CI does not run because each takes nearly a minute. No test hits the two singular bins, because ``sop_singular`` holds tracking at the reset gains without raising the SINGULAR cause. The 64QAM bin is for ``ladder_a_64qam`` of the same list, which now passes and has not been run with coverage. The last is the diagnostic bin of a loss with no named cause, which stays empty.
+     - Missed. ``make test`` hits 88 of the 96 functional bins (``make coverage``). Four more (16QAM, pilot spacings 16, 48 and 24) are hit by ``ladder_a_16qam``, ``ladder_k16``, ``ladder_k48`` and ``pilot_straddle`` of ``make -C dv/tb corners``, which CI does not run because each takes nearly a minute. No test hits the two singular bins, because ``sop_singular`` holds tracking at the reset gains without raising the SINGULAR cause. The 64QAM bin is hit by ``ladder_a_64qam`` of the same list, run with coverage on the tree before the sign trial change. The last is the diagnostic bin of a loss with no named cause, which stays empty.
    * - CI within ten minutes for lint, elab and test
      - Missed. Lint, elab and the unit and top-level tests ended 25 minutes into the ``.ci/run`` before this round's changes (verification chapter, Run times), 23 minutes in the run before it. ``make elab`` took 433 s with one unit at a time after the slice loops of ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center`` became generate loops (``kb_ea`` 797 s down to 101 s). The same change nearly doubled Verilator's lint of the large build (759 s), which is now the slowest static step.
    * - ``make ci`` within half an hour with coverage, proofs and mutants
@@ -293,13 +317,14 @@ Weaknesses
   ``apb_irq_fast`` run ``pclk`` at 1,999 ps, above the stated rate, which
   the simulation does not check.
 
-- The fixed-point accuracy target is met against the closed-loop model with
-  ``--double``, which holds only the butterfly and the adaptation in double
-  precision (``make -C dv/tb awgn``, verification chapter). The dispersion
+- The fixed-point accuracy target is measured against the closed-loop model
+  with ``--double``, which holds only the butterfly and the adaptation in
+  double precision (``make -C dv/tb awgn``, verification chapter). The dispersion
   multiply, the back end and the demapper keep their fixed-point widths in
   both modes of the model, so their share of the design's loss is seen only
-  against theory and the NumPy receiver. The model needs 0.25, 0.35 and
-  0.84 dB more than theory in QPSK, 16QAM and 64QAM, where the NumPy
+  against theory and the NumPy receiver. At the present reset the model in
+  double precision needs 0.38, 0.50 and 1.21 dB more than theory in QPSK,
+  16QAM and 64QAM (tree before the sign trial change), where the NumPy
   receiver of the design's algorithms needs 0.15, 0.45 and 0.68 dB.
 - The return to CMA of ``kb_ctl_seq`` is checked by ``ctl`` against a
   clock-by-clock model that was written together with the RTL change, and
@@ -424,6 +449,20 @@ Weaknesses
   it. A rule on the phase slope of the tone across the band edge is
   available in the closed-loop model (``--sign-slope``) and is not built
   in the design.
+- The fine frequency loop can lock on an alias at twice R_s / K when the
+  coarse estimate lies at the edge of the hand-over rule (frequency
+  recovery chapter). Before the AGC gear, trial 6 of ``acq_k256`` (7.33 dB,
+  K = 256, channel seed 6001) locked about 97 MHz from the offset and stayed
+  in the phase step until the 500,000 symbols were spent, because the reset
+  TO_PHASE of 65,536 clocks is a hang detector. It passed from two other
+  random initial states, so one alias lock was seen in 60 trials. On the
+  tree before the sign trial change all 20 trials of ``acq_k256``, of
+  ``acq_k16`` and of ``acq_target`` acquire (``make -C dv/tb run-list``
+  with ``EXTRA=+trials=20``, verification chapter, Timing acquisition
+  gains). Before the reciprocal table and the TR_ACQ gains the model missed
+  in 5 of 640 trials of ``acq_target_mu7`` (seeds 401 to 440) and in 3 of
+  320 at SF_WORDS = 256, each in the timing step, and those seeds were not
+  run again.
 - With the AGC gear, ``make -C dv/model run CASES=acq_target`` acquires
   within the target in 16 of 16 trials (median 262,976 and worst 353,088
   symbols) but fails trial 2001 on its BER of 6.02e-3 against the bound of
@@ -516,11 +555,13 @@ Weaknesses
   loss of 0.58 dB against 0.41 dB.
 - The rate term of the reset costs 0.13 dB on the static DP-QPSK link in the
   closed-loop model (``awgn_qpsk``, verification chapter, DP-QPSK under
-  rotation at the reset gains). The figures of the design at reset values
-  in the README and the verification chapter (fixed-point accuracy, the
+  rotation at the reset gains). On the design the fixed-point sweep, the
   acquisition target, ``acq_k16``, ``acq_k256``, the monitors and the
-  corner cases) were measured at MU_DD = 10 without the rate term and were
-  not run again at the present reset. The large build has run no closed
+  corner list less its three sign tests were run again at the present
+  reset, at seed 1 on the tree before the sign trial change, and the README
+  and the verification chapter give those figures. The design crosses BER
+  1e-2 0.17, 0.18 and about 0.71 dB later than at MU_DD = 10 without the
+  rate term in QPSK, 16QAM and 64QAM. The large build has run no closed
   loop at its reset NU = 16.
 - The closed-loop model is optimistic in DD tracking at 9 dB. Its BER is
   0.9e-3 below the design's on ``acq_qpsk`` and 1.2e-3 below on

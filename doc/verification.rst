@@ -977,7 +977,13 @@ spread of its superframe counts and of its seed counts. Each point counts
 16 superframes from each of 8 seeds (12 in 64QAM), which is 1.97, 3.94 and
 8.86 million bits.
 
-.. list-table:: Es/N0 at BER 1e-2, dB, with 95 % intervals
+The sweep was last run on the tree before the sign trial change, at the
+reset of MU = 7, MU_DD = 8 and NU = 15 (``make -C dv/tb awgn-rerun
+AWGN_JOBS=3`` on the binary with coverage of the corner list, seeds as
+above). It took 1,129 s: 8 minutes for the model sweeps and the NumPy
+receiver, and 11 minutes for the 112 runs of the design, three at a time.
+
+.. list-table:: Es/N0 at BER 1e-2, dB, with 95 % intervals, tree before the sign trial change
    :header-rows: 1
 
    * - Format
@@ -989,30 +995,31 @@ spread of its superframe counts and of its seed counts. Each point counts
      - NumPy receiver
    * - QPSK
      - 7.4 to 8.0
-     - 7.577 +- 0.011
-     - 7.586 +- 0.010
-     - 7.582 +- 0.010
+     - 7.742 +- 0.022
+     - 7.730 +- 0.017
+     - 7.708 +- 0.019
      - 7.333
      - 7.487 +- 0.053
    * - 16QAM
      - 14.05 to 14.65
-     - 14.250 +- 0.009
-     - 14.256 +- 0.009
-     - 14.259 +- 0.008
+     - 14.428 +- 0.021
+     - 14.464 +- 0.021
+     - 14.400 +- 0.016
      - 13.903
      - 14.356 +- 0.039
    * - 64QAM
      - 20.35 to 20.95
-     - 20.558 +- 0.037
-     - 20.560 +- 0.019
-     - 20.566 +- 0.023
+     - 21.265 +- 0.192, beyond the points
+     - 21.503 +- 0.419, beyond the points
+     - 20.945 +- 0.038
      - 19.735
      - 20.413 +- 0.036
 
 The NumPy column is theory plus the receiver's penalty at its one point
 (7.6, 14.25 and 20.55 dB, where it measures 9.22e-3, 1.07e-2 and 9.20e-3).
+The NumPy receiver gave the same figures as in the earlier run.
 
-.. list-table:: Differences at BER 1e-2, dB
+.. list-table:: Differences at BER 1e-2, dB, tree before the sign trial change
    :header-rows: 1
 
    * - Format
@@ -1020,54 +1027,73 @@ The NumPy column is theory plus the receiver's penalty at its one point
      - Design less model, fixed point
      - Fixed point less double
      - Model, double, less theory
-     - Model, double, less NumPy
+     - Result of ``awgn_sweep.py``
    * - QPSK
-     - -0.006 +- 0.015 (paired -0.005 +- 0.009)
-     - -0.009 +- 0.015
-     - +0.004 +- 0.014
-     - +0.249 +- 0.010
-     - +0.095 +- 0.054
+     - +0.033 +- 0.029 (paired +0.029 +- 0.013)
+     - +0.011 +- 0.028
+     - +0.022 +- 0.025
+     - +0.375 +- 0.019
+     - Fail. The target is met, but the design point at 8.0 dB has a
+       95 % interval of 0.053 dB, above the 0.05 dB that the sweep allows
    * - 16QAM
-     - -0.009 +- 0.012 (paired -0.009 +- 0.004)
-     - -0.005 +- 0.013
-     - -0.004 +- 0.013
-     - +0.357 +- 0.008
-     - -0.096 +- 0.040
+     - +0.028 +- 0.027 (paired +0.027 +- 0.026)
+     - -0.036 +- 0.030
+     - +0.064 +- 0.026
+     - +0.498 +- 0.016
+     - Pass
    * - 64QAM
-     - -0.007 +- 0.044 (paired -0.017 +- 0.027)
-     - -0.002 +- 0.042
-     - -0.005 +- 0.030
-     - +0.830 +- 0.023
-     - +0.153 +- 0.043
+     - +0.320 +- 0.196 (paired +0.375 +- 0.157)
+     - -0.237 +- 0.461
+     - +0.557 +- 0.421
+     - +1.210 +- 0.038
+     - Fail. The design needs more than 0.2 dB over the double-precision
+       model (target missed), and the design and fixed-point crossings lie
+       beyond the highest point, so both are extrapolated
 
 The interval of a difference combines the two intervals as if they were
 independent. Because both sides see the same bits and noise, a tighter
 interval comes from the crossing of each seed alone and a Student t over the
-paired seeds, given in parentheses. The design meets the target in every
-format, and the upper end of every interval lies below 0.04 dB. The
-design's points have intervals of 0.018 to 0.023 dB (QPSK), 0.016 to
-0.019 dB (16QAM) and 0.029 to 0.040 dB (64QAM). Every run of the design
-and of the model reached tracking and held it, and every design run passed
-its checks of the status and monitors.
+paired seeds, given in parentheses.
+
+Every run of the design and of the model reached tracking and held it, and
+every design run passed its checks of the status and monitors. The design
+points have intervals of 0.037 to 0.053 dB (QPSK), 0.038 to 0.042 dB
+(16QAM) and 0.084 to 0.097 dB (64QAM), about twice those of the earlier
+run. In
+64QAM the fixed-point model scatters most, from 1.76e-2 to 2.56e-2 between
+seeds at 20.35 dB, and gives 1.43e-2 and 1.42e-2 at 20.75 and 20.95 dB.
+Against the earlier run at MU_DD = 10 without the rate term, the
+double-precision model crosses 0.13, 0.14 and 0.38 dB later and the design
+0.17, 0.18 and about 0.71 dB later. The loss of the reset gains therefore
+falls mostly on 64QAM and is larger in fixed point than in double
+precision.
+
+Because the 64QAM crossings fell beyond the points, the same target was
+run for 64QAM alone at 20.95, 21.15, 21.35 and 21.55 dB on the same binary
+(``make -C dv/tb awgn-rerun AWGN_JOBS=3 AWGN_FORMATS=64qam
+AWGN_POINTS_64qam="20.95 21.15 21.35 21.55"``, 780 s). There the design
+crosses at 21.216 +- 0.046 dB and the double-precision model at
+20.963 +- 0.051 dB, so the design needs +0.253 +- 0.068 dB more (paired
+seeds +0.265 +- 0.085 dB) and misses the target. The fixed-point model
+reaches 1.04e-2 at 21.55 dB and crosses beyond the points, at about
+21.66 dB. The format fails on the target, on the fixed-point crossing and
+on design points with intervals of 0.074 to 0.113 dB. The NumPy receiver
+measures 6.33e-3 at 21.15 dB, a penalty of 0.710 +- 0.039 dB.
+
+At MU_DD = 10 without the rate term and before the AGC gear, the design
+crossed at 7.577 +- 0.011, 14.250 +- 0.009 and 20.558 +- 0.037 dB, with
+design less double-precision differences of -0.006 +- 0.015,
+-0.009 +- 0.012 and -0.007 +- 0.044 dB, and every format passed.
 
 Note that ``--double`` covers only the butterfly and the adaptation, so the
 dispersion multiply, the back end and the demapper have the same word widths
 in both modes of the model. The comparison with the double-precision model
 therefore covers the word widths of the equalizer and the adaptation, and
 the widths of the other units are compared only against theory and the
-NumPy receiver. Against theory the model needs
-0.25, 0.36 and 0.83 dB more. The NumPy receiver is closer to theory in QPSK
-and 64QAM and further in 16QAM, by 0.10 to 0.16 dB. These gaps have not been
-broken down by unit.
-
-The figures above are from ``make -C dv/tb awgn-rerun`` on the final design,
-whose DD loop is 67 clocks, with two runs at a time on a host shared with
-``.ci/run``. On the design with the 77-clock DD loop the same target gave
-design less double-precision differences of -0.006 +- 0.015, +0.002 +-
-0.013 and -0.032 +- 0.027 dB. There it took 18 minutes on the shared
-8-core host: 11 for the model sweeps and the NumPy receiver, which run one
-at a time, and 7 for the 112 runs of the design. The build takes about 17
-minutes more.
+NumPy receiver. Against theory the double-precision model now needs 0.38,
+0.50 and 1.21 dB more, and the NumPy receiver is closer to theory by 0.22,
+0.05 and 0.53 dB. These gaps have not been broken down by unit. The build
+takes about 17 minutes more than the sweep.
 
 The previous sweep of the model, with five points, seeds 1 to 4 and 150
 superframes, gave double-precision crossings of 7.690, 14.446 and
@@ -2000,6 +2026,159 @@ The whole of ``acq_k256`` was also run from two other initial states
 ``+verilator+seed+3``, the binary run alone), and every trial passed in
 both, with a BER of at most 1.48e-2. One alias lock was therefore seen in
 60 trials.
+
+The three acquisition runs were made again with the AGC gear and the EQ
+reset of MU = 7, MU_DD = 8 and NU = 15, on the tree before the sign trial
+change, at seed 1, with 20 trials each as ``long`` gives them
+(``make -C dv/tb run-list LIST="acq_target:acq_target:acq_target
+acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256"
+EXTRA=+trials=20``, three at a time on the binary with coverage of the
+corner list).
+
+.. list-table:: Acquisition runs, seed 1, tree before the sign trial change
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Symbols to tracking, worst and median
+     - BER and bound
+     - Wall time (s)
+   * - ``acq_target``
+     - 20 of 20
+     - 364,576 and 278,784
+     - 2.7e-3 to 4.5e-3 against 6.0e-3
+     - 443
+   * - ``acq_k16``
+     - 20 of 20
+     - 308,832 and 274,496
+     - 1.20e-2 to 1.55e-2 against 1.91e-2
+     - 393
+   * - ``acq_k256``
+     - 20 of 20
+     - 321,696 and 287,392
+     - 1.18e-2 to 1.43e-2 against 1.91e-2
+     - 495
+
+No trial of ``acq_target`` shows a restart in its step sequence. The
+dispersion step ends 1,616 clocks after ENABLE in every trial and the timing
+step lasts 1,743 to 5,496 clocks against its budget of 7,488. Its first 16
+trials give the figures that the same test gave on the tree with the AGC
+gear before this run (worst 338,848 and median 280,928 symbols), so the
+trials repeat exactly. Trial 6 of ``acq_k256``, which locked on an alias
+before the AGC gear, tracks after 300,256 symbols. In trial 4 of
+``acq_k16`` the testbench logged that MON_ACQ counted no entry into
+tracking, read eight clocks after the STATUS read that showed tracking.
+The trial loop of ``acq_trials`` does not turn such an error into a failed
+trial, so the test passes (known issues).
+
+.. list-table:: ``acq_target`` trials, seed 1, tree before the sign trial change
+   :header-rows: 1
+
+   * - Trial
+     - Offset (GHz)
+     - Symbols to tracking
+     - BER
+     - Timing step (clocks)
+   * - 0
+     - +2.500
+     - 270,208
+     - 3.97e-3
+     - 2,413
+   * - 1
+     - -2.500
+     - 287,360
+     - 3.58e-3
+     - 2,815
+   * - 2
+     - -2.167
+     - 270,208
+     - 3.67e-3
+     - 1,743
+   * - 3
+     - -0.482
+     - 325,984
+     - 3.38e-3
+     - 4,155
+   * - 4
+     - -1.239
+     - 278,784
+     - 3.35e-3
+     - 2,681
+   * - 5
+     - +1.141
+     - 240,192
+     - 3.06e-3
+     - 1,877
+   * - 6
+     - -0.439
+     - 287,360
+     - 4.36e-3
+     - 2,547
+   * - 7
+     - +2.386
+     - 257,344
+     - 3.90e-3
+     - 2,011
+   * - 8
+     - +1.440
+     - 265,920
+     - 3.94e-3
+     - 2,145
+   * - 9
+     - -1.526
+     - 283,072
+     - 3.45e-3
+     - 2,681
+   * - 10
+     - +0.474
+     - 265,920
+     - 3.19e-3
+     - 2,145
+   * - 11
+     - +2.363
+     - 338,848
+     - 3.87e-3
+     - 4,021
+   * - 12
+     - -0.655
+     - 287,360
+     - 3.87e-3
+     - 2,011
+   * - 13
+     - -1.130
+     - 278,784
+     - 4.45e-3
+     - 2,547
+   * - 14
+     - -0.303
+     - 283,072
+     - 2.73e-3
+     - 2,279
+   * - 15
+     - -1.392
+     - 287,360
+     - 4.10e-3
+     - 2,949
+   * - 16
+     - +2.259
+     - 265,920
+     - 3.58e-3
+     - 2,279
+   * - 17
+     - +1.089
+     - 270,208
+     - 2.99e-3
+     - 1,877
+   * - 18
+     - -0.896
+     - 364,576
+     - 3.61e-3
+     - 5,496
+   * - 19
+     - +2.161
+     - 278,784
+     - 3.28e-3
+     - 3,083
 
 Return to CMA and the CMA gate
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -3195,6 +3374,12 @@ time of each test is in the last column.
        the bound
      - 13, 14
 
+At seed 2 (``SEED=2``, same binary, two at a time) ``cd_scan`` fails again,
+with errors of -174, 0, +36, +42 and +98 ps/nm at the same five values,
+and ``cd_scan_invert`` passes with errors of 0, 0, 3, 85 and 1 ps/nm in
+magnitude. They
+took 724 and 759 s.
+
 ``cd_scan`` and ``cd_scan_invert`` ran longer than the 900 s watchdog that
 ``make -C dv/tb corners`` gives each test by default, so on a host loaded
 as this one they fail that target on the watchdog (known issues).
@@ -3511,10 +3696,12 @@ pilots. The counting saw eight stretches of 17 and 18 symbols, each ended
 by a count within 1,000 clocks, and MON_SLIPS_X and MON_SLIPS_Y read 4 and
 4, as injected.
 
-The results below are from one run of the three tests on the final design
-(seed 1, small build without coverage, DD loop of 67 clocks), with the slip
-run repeated once the design's crossings were known, as the case now sets
-it.
+The results below are from the three tests at seed 1 on the tree before
+the sign trial change, with the AGC gear and the EQ reset of MU = 7,
+MU_DD = 8 and NU = 15 (``make -C dv/tb run-list`` with the list, the
+``EXTRA=+frames=64`` and the ``TEST_TIMEOUT=14400`` of ``make -C dv/tb
+tracking``, on the binary with coverage of the corner list, three at a
+time).
 
 .. list-table::
    :header-rows: 1
@@ -3525,22 +3712,37 @@ it.
      - Rotating, dB
      - Penalty, dB
      - Result
+     - Wall time (s)
    * - ``tracking_16qam_dd``
      - DD, MU_DD = 8, NU = 15
-     - 14.474 +- 0.016
-     - 14.809 +- 0.015
-     - 0.335 +- 0.023
+     - 14.484 +- 0.016
+     - 14.778 +- 0.017
+     - 0.294 +- 0.023
      - Pass. All 14 runs held tracking, the widest point used is
-       +- 0.042 dB, no uncorrected slip
+       +- 0.038 dB, no uncorrected slip
+     - 816
    * - ``tracking_16qam_rde``
      - RDE, MU = 8, NU = 15
      - Not found. The static link loses tracking at every point, in the
-       settling or the count, with the sequencer back in CMA
-     - 15.350 +- 0.018, with 12.9 and 13.4 dB losing tracking
+       settling, with the sequencer back in CMA
+     - 15.347 +- 0.015, with 12.9 and 13.4 dB losing tracking
      - Not found
      - Fail
+     - 603
+   * - ``slips_16qam``
+     - DD, MU_DD = 8, NU = 15, 14.81 dB
+     -
+     -
+     -
+     - Pass. No uncorrected slip, one slip corrected unseen
+     - 482
 
-The static and rotating curves of DD have slopes of -0.304 and -0.264
+On the final design before the AGC gear (DD loop of 67 clocks, build
+without coverage) the same sweep gave 14.474 +- 0.016 and 14.809 +-
+0.015 dB, a penalty of 0.335 +- 0.023 dB, and RDE crossed at 15.350 +-
+0.018 dB under rotation.
+
+The static and rotating curves of DD have slopes of -0.303 and -0.257
 decades per dB at their crossings. The same sweep on the design before its
 decision return was shortened, with a DD loop of 77 clocks, gave 14.518 +-
 0.018 and 14.847 +- 0.016 dB, a penalty of 0.329 +- 0.024 dB. The model
@@ -3551,12 +3753,15 @@ set, the DD sweep (24 superframes a point, no settling) at the reset gains
 0.019 and 14.436 +- 0.014 dB on the static link, and the rotating link did
 not reach or hold tracking at any point, as in the model.
 
-``slips_16qam`` ran at 14.81 dB, the static crossing plus the penalty, in
-DD at the recommended gains. It reached tracking after 244,480 symbols and
-then decoded 977 superframes (4,001,792 symbols, 30,044,704 bits) with a
-BER of 9.6e-3. No decision stretch was turned against the sent symbols, so
-no slip was seen and none was left uncorrected, MON_SLIPS stayed at 0, and
-every lock was held. Runs at 14.85 dB on the same design and on the design
+``slips_16qam`` ran at 14.81 dB, the static crossing plus the penalty of
+the earlier run, in DD at the recommended gains. On the tree before the
+sign trial change it reached tracking after 253,056 symbols and then
+decoded 977 superframes (4,001,792 symbols, 30,044,704 bits) with a BER of
+9.6e-3. No decision stretch was turned against the sent symbols, so no
+slip was seen and none was left uncorrected, and every lock was held.
+MON_SLIPS read 1 (MON_SLIPS_X 1), a slip corrected before its first
+symbol left the slip buffer. On the design before the AGC gear the run
+reached tracking after 244,480 symbols and MON_SLIPS stayed at 0. Runs at 14.85 dB on the same design and on the design
 with the 77-clock loop, and at 14.93 dB, the model's crossing, on the
 latter, gave the same. With no slip in the run, the comparison of
 MON_SLIPS with the slips seen rests on the injected steps above.
@@ -4601,7 +4806,8 @@ build and hit four more, which the report names with them. They take 46 to
 bins, because ``sop_singular`` holds tracking at the reset gains without
 raising the SINGULAR cause. The 64QAM bin is for
 ``ladder_a_64qam``, which passes since its case programs the recommended
-64QAM settings and has not been run with coverage. The last is the diagnostic bin of a loss with no named
+64QAM settings and hit the bin in the corner list with coverage on the
+tree before the sign trial change. The last is the diagnostic bin of a loss with no named
 cause, which must stay empty.
 
 .. list-table:: Functional bins, ``make coverage``
@@ -6057,8 +6263,10 @@ module, so ``make equiv`` can no longer pass for it. It was not rerun.
 Status
 ------
 
-The corner list without the three sign tests was last run on the tree
-before the sign trial change (Corner runs). The table below is from the earlier trees that this
+The corner list without the three sign tests, the fixed-point sweep, the
+acquisition runs of the long list and the tracking target were last run on
+the tree before the sign trial change (Corner runs, Fixed-point accuracy,
+Timing acquisition gains, Tracking target on the design). The table below is from the earlier trees that this
 section describes.
 
 The lists below were run on the small build with seed 1: the default list

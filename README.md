@@ -130,8 +130,9 @@ and is reported, but does not fail `make test`. Each is explained in
 ## Measured results
 
 Each figure names the target that measured it. All are at the small build
-unless stated. The figures of the corner list are from seed 1 on the
-tree that has the AGC gear and the EQ reset of MU = 7, MU_DD = 8 and
+unless stated. The figures of the corner list, the fixed-point
+accuracy sweep, the acquisition runs of the long list and the tracking
+target are from seed 1 on the tree that has the AGC gear and the EQ reset of MU = 7, MU_DD = 8 and
 NU = 15, before the change of the dispersion sign trial, where the row
 names no other tree.
 
@@ -185,11 +186,11 @@ names no other tree.
 | Timing loop at its largest gains, 20 dB, 50 ppm | lock held, mean delay 0.032 sample | `make -C dv/tb run` (`tr_gain_max`) |
 | Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
 | DD equalizer loop delay, small build | 67 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
-| Fixed-point accuracy, Es/N0 at BER 1e-2 of the design less that of the closed-loop model in double precision (equalizer and adaptation), same links, cold start at each of four points, 8 seeds (12 in 64QAM), 95 % intervals | -0.006 +- 0.015 dB (QPSK), -0.009 +- 0.012 dB (16QAM), -0.007 +- 0.044 dB (64QAM), target 0.2 dB. The model needs 0.25, 0.36 and 0.83 dB more than theory, and +0.10, -0.10 and +0.15 dB more than the NumPy receiver of the design's algorithms Measured at MU_DD = 10 without the rate term and before the AGC gear, and not run again on the design. At the present QPSK reset the model crosses 0.13 dB later in fixed point and in double precision alike (7.720 and 7.710 dB) | `make -C dv/tb awgn` |
+| Fixed-point accuracy, Es/N0 at BER 1e-2 of the design less that of the closed-loop model in double precision (equalizer and adaptation), same links, cold start at each of four points, 8 seeds (12 in 64QAM), 95 % intervals, reset values | +0.033 +- 0.029 dB (QPSK), +0.028 +- 0.027 dB (16QAM), +0.320 +- 0.196 dB (64QAM), target 0.2 dB: met in QPSK and 16QAM, missed in 64QAM (fails), where the design crosses at 21.265 dB, beyond the highest point of 20.95 dB. The same target for 64QAM alone at 20.95 to 21.55 dB gives +0.253 +- 0.068 dB (design 21.216 dB, model 20.963 dB). QPSK also fails the sweep's 0.05 dB limit on a point's interval (0.053 dB). The double-precision model crosses at 7.708, 14.400 and 20.945 dB, 0.38, 0.50 and 1.21 dB above theory. At MU_DD = 10 without the rate term, before the AGC gear, the differences were -0.006, -0.009 and -0.007 dB | `make -C dv/tb awgn-rerun`, and with `AWGN_FORMATS=64qam AWGN_POINTS_64qam="20.95 21.15 21.35 21.55"` |
 | DP-16QAM tracking penalty in the closed-loop model, 1 Mrad/s and 500 kHz, against the static link at the same gains, seeds 1 to 8, 77 clocks | DD at the recommended MU_DD = 8 and NU = 15: 0.36 +- 0.06 dB in fixed point, 0.35 +- 0.06 dB in double precision (target 0.5 dB, met in the model; 0.68 dB against the static link at MU_DD = 10 without the rate term); RDE: no setting holds tracking on both links (missed) | `make -C dv/model run CASES=track_16qam_dd SEEDS=1-8 ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9 --field MU_DD=8 --field NU=15"`, with and without `--static` |
 | SOP rotation and phase noise of the channel emulator at 1 Mrad/s and 500 kHz, Jones matrix of every sample against the drawing rule | 1.000000 Mrad/s about the drawn axis, every sample within 7e-16 of the rule and turned by 2.03451e-5 rad from the one before, linewidth 500.0 and 500.9 kHz (seeds 1 and 2) | `make -C dv/tb run` (`sop_rotation`) |
-| DP-16QAM tracking penalty on the design, 1 Mrad/s and 500 kHz, against the same link static at the same gains, 12.9 to 15.9 dB, 64 superframes a point after 16 of settling | DD at the recommended MU_DD = 8 and NU = 15: static 14.474 +- 0.016 dB, rotating 14.809 +- 0.015 dB, penalty 0.335 +- 0.023 dB at 95 % (target 0.5 dB, met), every point tracking, no uncorrected slip. RDE (MU = 8, NU = 15): rotating 15.350 +- 0.018 dB, but the static link loses tracking at every point, so no penalty (fails) | `make -C dv/tb tracking` (`tracking_16qam_dd`, `tracking_16qam_rde`) |
-| Slips at the rotating crossing in DD at the recommended gains, 1 Mrad/s and 500 kHz, counted from the sent symbols | 4,001,792 symbols (977 superframes) at 14.81 dB, BER 9.6e-3: no quarter turn of the decisions against the sent symbols and no uncorrected slip, MON_SLIPS 0, every lock held. Six injected steps on the `mon_slips` link: eight turned stretches of 17 and 18 symbols, each ended within the slip buffer and counted by MON_SLIPS_X or MON_SLIPS_Y | `make -C dv/tb tracking` (`slips_16qam`) |
+| DP-16QAM tracking penalty on the design, 1 Mrad/s and 500 kHz, against the same link static at the same gains, 12.9 to 15.9 dB, 64 superframes a point after 16 of settling | DD at the recommended MU_DD = 8 and NU = 15: static 14.484 +- 0.016 dB, rotating 14.778 +- 0.017 dB, penalty 0.294 +- 0.023 dB at 95 % (target 0.5 dB, met), every point tracking, no uncorrected slip. RDE (MU = 8, NU = 15): rotating 15.347 +- 0.015 dB, but the static link loses tracking at every point, so no penalty (fails). Seed 1 on the tree before the sign trial change (before the AGC gear: penalty 0.335 +- 0.023 dB) | `make -C dv/tb tracking` (`tracking_16qam_dd`, `tracking_16qam_rde`) |
+| Slips at the rotating crossing in DD at the recommended gains, 1 Mrad/s and 500 kHz, counted from the sent symbols | 4,001,792 symbols (977 superframes) at 14.81 dB, BER 9.6e-3: no quarter turn of the decisions against the sent symbols and no uncorrected slip, every lock held, MON_SLIPS 1 for a slip corrected before it reached the output (seed 1, tree before the sign trial change). Six injected steps on the `mon_slips` link: eight turned stretches of 17 and 18 symbols, each ended within the slip buffer and counted by MON_SLIPS_X or MON_SLIPS_Y | `make -C dv/tb tracking` (`slips_16qam`) |
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
 | Structural checks of the large build, one unit at a time within 10 GB | 7 of 10 units pass (`kb_cd`, `kb_ctl`, `kb_eq`, `kb_fr`, `kb_fs`, `kb_ic`, `kb_tr`) and so does the connection run of the top, made by hand. `kb_cpr`, `kb_ea` and `kb_dm` stop at the memory limit (fails) | `make elab-large ELAB_JOBS=1` |
 | Large build, cold start in DP-QPSK at 20 dB: 1 T DGD, 1 GHz and 10 ppm without dispersion and at 5,000 ps/nm, rung e (random SOP, 2 T DGD, 5,000 ps/nm, 20 ppm, 2 GHz), and at 30 dB with every field at reset (random SOP, no other impairment) | tracking after 8,578, 8,578, 11,795 and 6,835 clocks (1,097,984, 1,097,984, 1,509,760 and 874,880 symbols), timing step 2,144, 2,010, 5,093 and 1,341 clocks, no bit error in 184,512 bits each and no pilot error, every unit comparison of the first three passes, MON_CD 5,000 ps/nm. Rung e fails its pilot Es/N0 check (17.95 dB against 18.0 dB) | `make -C dv/tb large` (`large_qpsk`, `large_qpsk_cd`, `large_ladder_e`, `large_reset`) |
@@ -204,8 +205,8 @@ names no other tree.
 | One lane of `kb_dm_llr`, small build | global route met, 25,078 nets, setup +87.1 ps (slow), hold +47.0 ps, netlists after synthesis and after global route leave reset from X with the output known and pass the `dm_llr` unit test in Icarus on four of the 32 lanes, detailed route not run (missed) | the flow's `grt` target with the settings of `make pnr PNR_BLOCKS=kb_dm_llr:LANES=1`, then `syn/reset_x.py` and `syn/netlist_unit.py` by hand |
 | Large-build synthesis, slow corner, before placement | `kb_ctl` whole (with `pclk` at 3,000 ps and every crossing bound met) and every submodule run that finished meet 2,604 ps, among them the rewritten `kb_fs_rot` (+1,048 ps) and `kb_dm_pack` at 128 lanes (+337 ps), `kb_ea_pow` with its hierarchy kept (+849 ps), `kb_cpr_dd` (+1,237 ps) and `kb_ea_center` (+14 ps with the full input delay of its port). `kb_ic_deskew`, `kb_fs_corr`, `kb_tr_detector`, `kb_tr_farrow` and `kb_eq_fold` did not finish, and the other units have no whole-unit figure (missed) | `make synth` |
 | Cold-start acquisition at 9 dB, reset values | tracking after 235,872 symbols, BER 4.1e-3 against a bound of 6.0e-3, MON_SNR 8.17 dB, LLR scale 1.5 % above the decoder model (at MU_DD = 10 without the rate term: 218,720 symbols, BER 3.2e-3, MON_SNR 8.77 dB) | `make -C dv/tb run` (`acq_qpsk`) |
-| Acquisition target, 16 trials not used for tuning, reset values (reciprocal table, TR_ACQ gains, AGC gear, MU_DD = 8 and NU = 15) | 16 of 16 acquire, worst 338,848 and median 280,928 symbols, BER 2.7e-3 to 4.5e-3 against 6.0e-3, dispersion step ending 1,616 clocks after ENABLE, timing step 1,743 to 4,155 clocks against its budget of 7,488. Before the AGC gear and the EQ reset change: worst 356,000 and median 265,920 symbols, and 20 of 20 with the 20 trials that `long` runs | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target` |
-| Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values before the AGC gear and the EQ reset change (reciprocal table and TR_ACQ gains), not run again since | K = 16: 20 of 20, worst 287,392 and median 259,488 symbols, BER 1.1e-2 to 1.5e-2 against 1.9e-2. K = 256: 19 of 20 (fails), worst 291,680 and median 274,496 symbols of the passing trials, BER 1.1e-2 to 1.89e-2 against 1.91e-2. Its trial 6 locks the frequency loop about 97 MHz from the offset and does not leave the phase step | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20` |
+| Acquisition target, 20 trials not used for tuning, reset values (reciprocal table, TR_ACQ gains, AGC gear, MU_DD = 8 and NU = 15) | 20 of 20 acquire, worst 364,576 and median 278,784 symbols, BER 2.7e-3 to 4.5e-3 against 6.0e-3, dispersion step ending 1,616 clocks after ENABLE, timing step 1,743 to 5,496 clocks against its budget of 7,488. The first 16 trials repeat the earlier run of 16 (worst 338,848, median 280,928). Before the AGC gear and the EQ reset change: worst 356,000 and median 268,064 symbols over 20 | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target EXTRA=+trials=20` |
+| Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values | K = 16: 20 of 20, worst 308,832 and median 274,496 symbols, BER 1.20e-2 to 1.55e-2 against 1.91e-2. K = 256: 20 of 20, worst 321,696 and median 287,392 symbols, BER 1.18e-2 to 1.43e-2 against 1.91e-2. Before the AGC gear and the EQ reset change trial 6 of K = 256 locked the frequency loop on an alias about 97 MHz from the offset and did not acquire | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20` |
 | Closed-loop model against the design, rungs (a) to (f), `acq_qpsk`, `ladder_g` | step lengths within 152 clocks, tracking within 5,248 symbols, no bit error on (a) to (f), BER 0.9e-3 and 1.2e-3 lower than the design at 9 dB | `make -C dv/model run`, `make -C dv/tb run-list` |
 | Acquisition target in the closed-loop model, 64 trials not used for tuning, before the reciprocal table and TR_ACQ gains | 64 pass with MU = 7 and SYN_KI = 2 (worst 447,296 symbols), 16 at MU = 10 and SYN_KI = 3 | `make -C dv/model run CASES=acq_target SEEDS="1 201-203"` |
 | Acquisition step lengths in the closed-loop model, 256 tuning trials, reset values before the reciprocal table and TR_ACQ gains, 95th percentile | dispersion 1,341, timing 7,449, CMA 4,096, frame 256, frequency 324, phase 16, switch 256 clocks, giving step budgets that sum to 13,952 of the 15,625 clocks at SF_WORDS = 128 | `make -C dv/model run CASES=acq_target_mu7 SEEDS=301-316` |
@@ -235,14 +236,15 @@ tracking. The sweeps that contain points where it does not are listed in
 | MON_DGD | T/8 | 0.008 T at 0, 1.000 T at 1 T and 1.984 T at 2 T (span 16, 15 dB); a quarter of spans 8, 16 and 32 at 0.996, 1.996 and 3.977 T (spans 8 and 32 by `make -C dv/tb run` before the AGC gear); every point from 0 to a quarter of the three spans within 0.078 T | `mon_dgd`, `span_8`, `span_16`, `span_32` |
 | MON_SLIPS | exact | exact for slips on X, on Y and on both in one clock | `mon_slips` |
 | MON_CD, programmed | exact, with the sign | exact at -12,000 ps/nm, and +5,000 with CD_NEG behind an inverted front end | `mon_cd`, `mon_cd_invert` |
-| MON_CD, blind scan | 128 ps/nm (C/16) | 0 to 96 ps/nm at both range ends, 0, 4,400 and 7,300 ps/nm at both signs and behind both front ends, except 143 ps/nm at -12,000 (missed). Ten values drawn within +-9,000 ps/nm on the 24 LSB rms link: RMS 85 ps/nm, 9 of 10 within, 170 ps/nm at -6,590 (missed). No bit error at any point | `cd_scan`, `cd_scan_invert`, `cd_scan_acc` |
+| MON_CD, blind scan | 128 ps/nm (C/16) | 0 to 98 ps/nm at both range ends, 0, 4,400 and 7,300 ps/nm at both signs and behind both front ends at seeds 1 and 2, except 143 ps/nm at -12,000 (seed 1) and 174 ps/nm at 12,000 (seed 2), both missed. Ten values drawn at seed 1 within +-9,000 ps/nm on the 24 LSB rms link: RMS 85 ps/nm, 9 of 10 within, 170 ps/nm at -6,590 (missed). No bit error at any point | `cd_scan`, `cd_scan_invert`, `cd_scan_acc` |
 | MON_SYNTH, mean of 64 reads | 1 ppm | within 0.03 ppm at -50, -20, 0, +20 and +50 ppm. The test fails at -50 ppm on the mean of the last 256 `synth_word` updates, 2.17 ppm off 586 clocks after tracking was reached | `mon_synth` |
 
-The acquisition target is met on the 20 trials of `acq_target` with the
-reciprocal table and the acquisition gains of the timing loop. At 7.33 dB
-with K = 256, one trial of 20 locks the frequency loop on an alias and does
-not acquire.
-The fixed-point accuracy target is met in all three formats. The tracking
+The acquisition target is met on the 20 trials of `acq_target` and on the
+20 trials each of `acq_k16` and `acq_k256` at 7.33 dB. Before the AGC gear
+one trial of `acq_k256` locked the frequency loop on an alias and did not
+acquire.
+The fixed-point accuracy target is met in DP-QPSK and DP-16QAM and missed
+in DP-64QAM at the reset gains. The tracking
 target is met on the design in DD tracking at the recommended gains, and
 RDE tracking of DP-16QAM does not hold the static link. See
 `doc/known_issues.rst`.
