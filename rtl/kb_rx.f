@@ -27,6 +27,7 @@ rtl/units/tr/kb_tr.v
 rtl/units/tr/kb_tr_detector.v
 rtl/units/tr/kb_tr_farrow.v
 rtl/units/tr/kb_tr_loop.v
+rtl/units/tr/kb_tr_slope.v
 rtl/units/cd/kb_cd.v
 rtl/units/cd/kb_cd_block.v
 rtl/units/cd/kb_cd_coef.v

@@ -105,6 +105,8 @@ module kb_rx #(
   wire cd_ready;
   wire cd_sat;
   wire [15:0] tr_tone;
+  wire signed [SLOPE_W-1:0] tr_slope_re;
+  wire signed [SLOPE_W-1:0] tr_slope_im;
   wire tr_lock;
   wire tr_farrow_sat;
   wire signed [FARROW_MU_W-1:0] tr_farrow_mu;
@@ -256,6 +258,8 @@ module kb_rx #(
       .cd_ready(ctl_cd_ready),
       .cd_sat(cd_sat),
       .tr_tone(tr_tone),
+      .tr_slope_re(tr_slope_re),
+      .tr_slope_im(tr_slope_im),
       .tr_lock(tr_lock),
       .tr_farrow_sat(tr_farrow_sat),
       .tr_farrow_mu(tr_farrow_mu),
@@ -331,6 +335,8 @@ module kb_rx #(
       .cd_x(cd_x),
       .cd_y(cd_y),
       .tr_tone(tr_tone),
+      .tr_slope_re(tr_slope_re),
+      .tr_slope_im(tr_slope_im),
       .tr_lock(tr_lock),
       .tr_farrow_mu(tr_farrow_mu),
       .tr_farrow_sat(tr_farrow_sat),

@@ -6,6 +6,7 @@ rtl/units/ic/kb_ic_lagrange.v
 rtl/units/tr/kb_tr_farrow.v
 rtl/units/tr/kb_tr_detector.v
 rtl/units/tr/kb_tr_loop.v
+rtl/units/tr/kb_tr_slope.v
 rtl/units/tr/kb_tr.v
 dv/checkers/kb_tr_chk.sv
 dv/unit/tr_noise/tb_tr_noise.sv

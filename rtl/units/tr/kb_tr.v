@@ -21,6 +21,8 @@ module kb_tr (
     cd_x,
     cd_y,
     tr_tone,
+    tr_slope_re,
+    tr_slope_im,
     tr_lock,
     tr_farrow_mu,
     tr_farrow_sat,
@@ -60,6 +62,8 @@ module kb_tr (
   input wire [SPEC_BUS_W-1:0] cd_x;
   input wire [SPEC_BUS_W-1:0] cd_y;
   output wire [TONE_W-1:0] tr_tone;
+  output wire signed [SLOPE_W-1:0] tr_slope_re;
+  output wire signed [SLOPE_W-1:0] tr_slope_im;
   output wire tr_lock;
   output signed [FARROW_MU_W-1:0] tr_farrow_mu;
   output wire tr_farrow_sat;
@@ -68,6 +72,7 @@ module kb_tr (
 
   localparam integer DET_W = 33;
   localparam integer ERR_W = 16;
+  localparam integer TONE_PROD_W = 24;
 
   wire tr_interp_sat;
   wire tr_det_valid;
@@ -78,6 +83,13 @@ module kb_tr (
   wire [7:0] tr_norm_recip;
   wire tr_det_sat;
   wire tr_loop_sat;
+  wire tr_tone_valid;
+  wire [4*NHALF*TONE_PROD_W-1:0] tr_tone_re;
+  wire [4*NHALF*TONE_PROD_W-1:0] tr_tone_im;
+  // a saturated slope sum changes only the sign trial, so it is not added to the flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tr_slope_sat;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   kb_tr_farrow #(
       .SYMS_PER_CLK(SYMS_PER_CLK),
@@ -100,7 +112,8 @@ module kb_tr (
       .SYMS_PER_CLK(SYMS_PER_CLK),
       .BIN_W(FFT_W),
       .DET_W(DET_W),
-      .ERR_W(ERR_W)
+      .ERR_W(ERR_W),
+      .PROD_W(TONE_PROD_W)
   ) u_detector (
       .clk(clk),
       .rst_n(rst_n),
@@ -113,7 +126,25 @@ module kb_tr (
       .det_re(tr_det_re),
       .det_im(tr_det_im),
       .det_err(tr_det_err),
-      .sat(tr_det_sat)
+      .sat(tr_det_sat),
+      .tone_valid(tr_tone_valid),
+      .tone_re(tr_tone_re),
+      .tone_im(tr_tone_im)
+  );
+
+  kb_tr_slope #(
+      .SYMS_PER_CLK(SYMS_PER_CLK),
+      .PROD_W(TONE_PROD_W),
+      .OUT_W(SLOPE_W)
+  ) u_slope (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tone_valid(tr_tone_valid),
+      .tone_re(tr_tone_re),
+      .tone_im(tr_tone_im),
+      .slope_re(tr_slope_re),
+      .slope_im(tr_slope_im),
+      .sat(tr_slope_sat)
   );
 
   kb_tr_loop #(

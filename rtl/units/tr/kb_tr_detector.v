@@ -2,25 +2,28 @@ module kb_tr_detector #(
     parameter integer SYMS_PER_CLK = 32,
     parameter integer BIN_W = 16,
     parameter integer DET_W = 33,
-    parameter integer ERR_W = 16
+    parameter integer ERR_W = 16,
+    parameter integer PROD_W = 24
 ) (
-    input  wire                                    clk,
-    input  wire                                    rst_n,
-    input  wire                                    in_valid,
-    input  wire       [2*BIN_W*4*SYMS_PER_CLK-1:0] in_x,
-    input  wire       [2*BIN_W*4*SYMS_PER_CLK-1:0] in_y,
-    input  wire       [                       5:0] norm_shift,
-    input  wire       [                       7:0] norm_recip,
-    output wire                                    det_valid,
-    output reg signed [                 DET_W-1:0] det_re,
-    output reg signed [                 DET_W-1:0] det_im,
-    output reg signed [                 ERR_W-1:0] det_err,
-    output reg                                     sat
+    input  wire                                     clk,
+    input  wire                                     rst_n,
+    input  wire                                     in_valid,
+    input  wire       [ 2*BIN_W*4*SYMS_PER_CLK-1:0] in_x,
+    input  wire       [ 2*BIN_W*4*SYMS_PER_CLK-1:0] in_y,
+    input  wire       [                        5:0] norm_shift,
+    input  wire       [                        7:0] norm_recip,
+    output wire                                     det_valid,
+    output reg signed [                  DET_W-1:0] det_re,
+    output reg signed [                  DET_W-1:0] det_im,
+    output reg signed [                  ERR_W-1:0] det_err,
+    output reg                                      sat,
+    output wire                                     tone_valid,
+    output wire       [4*2*SYMS_PER_CLK*PROD_W-1:0] tone_re,
+    output wire       [4*2*SYMS_PER_CLK*PROD_W-1:0] tone_im
 );
 
   `include "kb_build.vh"
 
-  localparam integer PROD_W = 24;
   // kb_cd bins carry 10 fraction bits at 2^-3 of the DFT. A shift of 12 keeps the tone sums of
   // unit-power input inside 18 bits.
   localparam integer PROD_SHIFT = 12;
@@ -281,6 +284,11 @@ module kb_tr_detector #(
   end
 
   assign det_valid = det_valid_pipe[LATENCY-1];
+
+  // per-bin tone terms for the phase slope
+  assign tone_valid = det_valid_pipe[1];
+  assign tone_re = det_prod_re;
+  assign tone_im = det_prod_im;
 
   // saturation anywhere in the block, reported with the result
   reg [LEVELS+2:0] det_sat_pipe;
