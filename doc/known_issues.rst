@@ -70,16 +70,18 @@ entry says otherwise.
        the sequencer back in CMA, so no penalty is found. The closed-loop
        model behaves the same way, and the interface chapter recommends DD
        for DP-16QAM.
-   * - ``cd_sign``, ``cd_sign_sweep``, ``cd_sign_target``
+   * - ``cd_sign``, ``cd_sign_sweep``, ``cd_sign_target``, ``cd_sign_levels``
      - The sign trial takes the negative sign on an upright front end at
        100 LSB rms with CD_PSNM equal to the line dispersion, raising CD_NEG
        and showing minus CD_PSNM in MON_CD (verification chapter, Dispersion
        step). ``cd_sign`` (``make -C dv/tb run``) fails at all four values,
        ``cd_sign_sweep`` (``make -C dv/tb corners``) at 8 of its 12 values
        from 1,600 to 2,300 ps/nm, and ``cd_sign_target``
-       (``make -C dv/tb corners``, 9 dB link) at -2,000 ps/nm. Every run at
-       1 to 36 LSB rms keeps the programmed sign. The input conditioner
-       chapter covers levels up to about 128 LSB rms.
+       (``make -C dv/tb corners``, 9 dB link) at -2,000 ps/nm. Every run
+       of these tests at 0.5 to 36 LSB rms keeps the programmed sign. The
+       input conditioner chapter covers levels up to about 128 LSB rms, and
+       at 128 LSB rms ``cd_sign_levels`` (``make -C dv/tb corners``) takes
+       the negative sign at all four values as well.
    * - ``cd_sign_target_invert``
      - On the 9 dB acquisition target link behind a front end that inverts
        both polarizations, at 36 LSB rms, the sign trial keeps the
@@ -87,6 +89,12 @@ entry says otherwise.
        below which that is allowed, so the residual is twice the line
        dispersion (``make -C dv/tb corners``). The same values at 20 dB
        (``cd_sign_invert``) take the negative sign.
+   * - ``cd_sign_invert_edge``
+     - Behind a front end that inverts both polarizations, at 20 dB and
+       36 LSB rms, the sign trial keeps the programmed sign at -1,000 and
+       +1,100 ps/nm, where the negative sign is required from 1,000 ps/nm
+       on (``make -C dv/tb corners``). The other eight values from
+       +-1,000 to +-1,400 ps/nm take the negative sign.
    * - ``cd_scan_acc``
      - Ten blind scans at CD_SETTLE = 64 on the link of the monitor table
        of the interface chapter, with the dispersion drawn within
@@ -99,17 +107,31 @@ entry says otherwise.
    * - ``underrun``
      - On the ``traffic`` link (14 dB, 1,000 ps/nm, 0.5 T DGD, 0.5 GHz,
        5 ppm, 24 LSB rms) the dispersion step takes the negative sign on an
-       upright front end, and the test finds STATUS.CD_NEG set after the
-       chain acquires again following the underrun, at seeds 1 and 2 of 4
-       (``make -C dv/tb run``). At seed 1 the cold start before the
-       underrun took the negative sign as well (STATUS in the timing step),
-       which the test does not check. The design before the AGC gear kept
+       upright front end (``make -C dv/tb run``). The test checks the sign
+       after the cold start and after the re-acquisition that follows the
+       underrun. At seed 1 the cold start takes the negative sign
+       (STATUS.CD_NEG set, the CD_NEG cause raised, MON_CD at -1,000 ps/nm),
+       and at seed 2 the re-acquisition does. Before the test checked its
+       cold start, seed 1 failed after the re-acquisition as well. The
+       status reads that the check adds move the underrun by a few clocks,
+       so the re-acquisition of seed 1 now sees other noise and keeps the
+       programmed sign. The design before the AGC gear kept
        the programmed sign on this link at seeds 1 to 3. A restart keeps
        ``run`` of the conditioner high, so the gear does not run again and
        the trials after the underrun see a settled AGC. The cause was not
        found. The chain decodes without bit error either way, because the
        equalizer takes the 2,000 ps/nm residual. This test passed before
        and fails now.
+   * - ``cd_sign_restart``
+     - On the ``traffic`` link of ``underrun``, each seed makes a cold start,
+       three CTRL.RESTART writes from tracking and a core reset from
+       tracking, and every acquisition must keep the programmed sign
+       (``make -C dv/tb run``). 2 of the 15 acquisitions of seeds 1 to 3
+       take the negative sign (STATUS.CD_NEG set, the CD_NEG cause raised,
+       MON_CD at -1,000 ps/nm): the cold start of seed 1 and the second
+       restart of seed 2. Seed 3 passes. The failures come after a restart
+       with a settled AGC as well as after the gear, so the gear alone does
+       not explain them. The chain tracks either way.
    * - ``large_tr_gain_max``
      - The link of ``tr_gain_max`` (20 dB, 50 ppm, every TR_GAIN shift at 2)
        on the large build (``make -C dv/tb large``). There is no timing lock

@@ -2723,9 +2723,10 @@ penalty, 1.0 dB unless stated.
      - Register reset, DR-5
    * - ``underrun``
      - ``adc_valid`` low for one clock in tracking
-     - UNDERRUN and LOSS causes, ``irq``, one more restart in MON_ACQ,
-       tracking left within 512 clocks, no LLR word until tracking again,
-       re-acquisition
+     - Programmed sign in use after the cold start (STATUS.CD_NEG, the
+       CD_NEG cause and MON_CD), UNDERRUN and LOSS causes, ``irq``, one
+       more restart in MON_ACQ, tracking left within 512 clocks, no LLR
+       word until tracking again, re-acquisition
      - Underrun
    * - ``track_observe``
      - DP-QPSK at 12 dB for eight superframes, monitors read and logged
@@ -2811,6 +2812,12 @@ penalty, 1.0 dB unless stated.
        below)
      - As below
      - Sign trial, input levels
+   * - ``cd_sign_restart``
+     - Cold start on the 14 dB link, CTRL.RESTART from tracking three
+       times and then a core reset from tracking, at three seeds (see
+       Dispersion step below)
+     - As below
+     - Sign trial after a restart and a core reset
 
 Every test that reaches tracking also checks the status and monitors
 against the channel: every lock flag set, CD_NEG equal to the inversion of
@@ -3153,10 +3160,26 @@ the largest that the link gives and the rule of the interface chapter
 (Acquisition sequence) keeps it. Behind a front end that inverts both
 polarizations (XQ and YQ negated) the negative sign compensates the line.
 The programmed sign may then be kept only below about 1,000 ps/nm (known
-issues), so from 1,500 ps/nm on the negative sign is required. Every run
+issues), and the tests require the negative sign from 1,000 ps/nm on. Every run
 must also show the negative trial in STATUS.SEQ, end the step with the CD_NEG
 cause equal to STATUS.CD_NEG and MON_CD equal to CD_PSNM with the chosen
 sign, and have no restart in MON_ACQ and no TIMEOUT cause.
+
+The restart test (``cd_sign_restart``) runs on the 14 dB link of the
+reset and underrun tests (``traffic``: 1,000 ps/nm, 0.5 T DGD, 0.5 GHz,
+5 ppm, ADC lanes at 24 LSB rms, upright front end). Each seed makes a cold
+start, writes CTRL.RESTART from tracking three times, and then holds
+``rst_n`` alone for 16 clocks in tracking. The trials run again after
+every restart to state 2, and only a core reset runs the AGC gear again,
+so the restarts measure the trials on a settled conditioner and the core
+reset on a new gear. IRQ_STATUS is cleared before each restart. Each
+restart must leave tracking within 2,048 clocks, show state 2 or 3 in a
+poll, and reach tracking again within 500,000 symbols. In tracking after
+every acquisition STATUS.CD_NEG and the CD_NEG cause must be clear and
+MON_CD must read CD_PSNM. Seeds ``SEED`` to ``SEED + 2`` run in one
+simulation (``EXTRA=+trials=N`` runs more), and the log ends with one
+``point`` line per seed. ``underrun`` makes the same check after its cold
+start.
 
 The scan test (``cd_scan_acc``) runs on the link on which the interface
 chapter states the accuracy of MON_CD after a blind scan (Monitors), with
@@ -3182,6 +3205,16 @@ at the small build) of the channel dispersion.
      - ``run``
      - Inverted front end at 36 LSB rms, otherwise as ``cd_sign``, at
        +-1,500 and +-2,500 ps/nm
+   * - ``cd_sign_restart``
+     - ``run``
+     - The ``traffic`` link, five acquisitions per seed, seeds 1 to 3
+   * - ``cd_sign_levels``
+     - corners
+     - As ``cd_sign`` at 0.5, 2, 4 and 128 LSB rms (16 runs)
+   * - ``cd_sign_invert_edge``
+     - corners
+     - As ``cd_sign_invert`` at +-1,000 to +-1,400 ps/nm in steps of
+       100 ps/nm (10 runs)
    * - ``cd_sign_sweep``
      - corners
      - As ``cd_sign`` at +-1,600 to +-2,000 ps/nm in steps of 100 ps/nm and
@@ -3204,6 +3237,8 @@ A sign trial run takes about 1,500 clocks and a scan about 127,500 clocks,
 followed by about 6,500 clocks to tracking. On the shared machine
 ``cd_sign`` took 84 s, ``cd_sign_sweep`` 362 s and one draw of
 ``cd_scan_acc`` about 165 s, so the scan test is not in the default list.
+``cd_sign_restart`` makes about 36,000 clocks per seed and took 192 s at a
+load average of 11.
 ``EXTRA=+draw=N`` runs draw N of ``cd_scan_acc`` alone, with the value that
 it takes in the full run, so that the draws can be split over several
 simulations.
@@ -3227,6 +3262,11 @@ STATUS.CD_NEG in every run.
    * - ``cd_sign_invert``
      - 0 of 4
      -
+   * - ``cd_sign_restart``
+     - 2 of 3 seeds
+     - The cold start of seed 1 and the second restart of seed 2 took the
+       negative sign (MON_CD at -1,000 ps/nm). The other 13 of the 15
+       acquisitions kept the programmed sign, among them every core reset
    * - ``cd_sign_sweep``
      - 8 of 60
      - At 100 LSB rms +-1,600, +-1,700, +-1,800, +1,900 and +2,000 ps/nm
@@ -3238,6 +3278,13 @@ STATUS.CD_NEG in every run.
    * - ``cd_sign_target_invert``
      - 2 of 4
      - -1,500 and +2,500 ps/nm kept the programmed sign
+   * - ``cd_sign_levels``
+     - 4 of 16
+     - Every run at 128 LSB rms took the negative sign. Every run at 0.5, 2
+       and 4 LSB rms kept the programmed sign
+   * - ``cd_sign_invert_edge``
+     - 2 of 10
+     - -1,000 and +1,100 ps/nm kept the programmed sign
    * - ``cd_scan_acc``
      - 3 of 10
      - MON_CD in tracking was 166, 155 and 199 ps/nm off at -6,545, -8,622

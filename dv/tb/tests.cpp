@@ -1975,6 +1975,52 @@ static std::string step_text(const CdStep& step) {
   return text;
 }
 
+enum class SignRule { programmed, negative, either };
+
+// The programmed sign compensates an upright link exactly and the negative one an inverted link,
+// and only below the floor may an inverted link keep the programmed sign.
+static SignRule sign_rule(const ChannelConfig& c) {
+  const long programmed = std::lround(c.cd_psnm);
+  if (!c.invert || programmed == 0) return SignRule::programmed;
+  return std::fabs(c.cd_psnm) < kInvertSignFloorPsnm ? SignRule::either : SignRule::negative;
+}
+
+static const char* rule_text(SignRule rule) {
+  return rule == SignRule::either ? "either sign allowed" : rule == SignRule::negative ? "expected negative sign" :
+                                                                                      "expected programmed sign";
+}
+
+// sign in use in tracking, with the CD_NEG cause raised since IRQ_STATUS was last cleared
+static bool check_sign_in_use(Bench& b, const std::string& label, const std::string& phase, std::string* text) {
+  const uint32_t st = b.sim.read(REG_STATUS);
+  const uint32_t irq = b.sim.read(REG_IRQ_STATUS);
+  const int32_t mon_cd = int32_t(b.sim.read(REG_MON_CD));
+  const long programmed = std::lround(b.setup.channel.cd_psnm);
+  const SignRule rule = sign_rule(b.setup.channel);
+  const bool neg = (st >> STATUS_CD_NEG) & 1;
+  const bool cause = (irq >> CAUSE_CD_NEG) & 1;
+  char line[160];
+  std::snprintf(line, sizeof line, "%s CD_NEG %d, CD_NEG cause %d, MON_CD %d", phase.c_str(), neg, cause, mon_cd);
+  if (!text->empty()) *text += "; ";
+  *text += line;
+
+  const std::string p = (label.empty() ? "" : label + ", ") + phase + ": ";
+  bool ok = true;
+  if (rule != SignRule::either && neg != (rule == SignRule::negative)) {
+    b.sim.error(p + "STATUS.CD_NEG " + std::to_string(neg) + ", " + rule_text(rule));
+    ok = false;
+  }
+  if (cause != neg) {
+    b.sim.error(p + "CD_NEG cause " + std::to_string(cause) + " against STATUS.CD_NEG");
+    ok = false;
+  }
+  if (mon_cd != (neg ? -programmed : programmed)) {
+    b.sim.error(p + "MON_CD " + std::to_string(mon_cd) + " against STATUS.CD_NEG " + std::to_string(neg));
+    ok = false;
+  }
+  return ok;
+}
+
 // the link's offsets drawn per run where the case asks for it
 static void draw_offsets(Setup& s, uint64_t seed) {
   std::mt19937_64 rng(seed);
@@ -1983,8 +2029,6 @@ static void draw_offsets(Setup& s, uint64_t seed) {
   if (s.sco_draw_sign && (rng() & 1)) s.channel.sco_ppm = -s.channel.sco_ppm;
 }
 
-// The programmed sign compensates an upright link exactly and the negative one an inverted link,
-// and only below the floor may an inverted link keep the programmed sign.
 static int cd_sign(int argc, char** argv, const Options& opt) {
   const Setup base = case_for(opt);
   if (base.sweep != "cd_psnm") throw std::runtime_error("cd_sign needs a sweep of cd_psnm");
@@ -2010,8 +2054,9 @@ static int cd_sign(int argc, char** argv, const Options& opt) {
       Bench b(argc, argv, o, s);
       b.sim.set_watchdog(budget + 20000);
       const long programmed = std::lround(cd);
-      const bool either = s.channel.invert && std::fabs(cd) < kInvertSignFloorPsnm && programmed != 0;
-      const bool expect_neg = s.channel.invert && !either && programmed != 0;
+      const SignRule rule = sign_rule(s.channel);
+      const bool either = rule == SignRule::either;
+      const bool expect_neg = rule == SignRule::negative;
       std::string verdict;
       try {
         const CdStep step = run_cd_step(b, budget);
@@ -2021,8 +2066,7 @@ static int cd_sign(int argc, char** argv, const Options& opt) {
         } else {
           const bool neg = (step.status >> STATUS_CD_NEG) & 1;
           const bool cause = (step.irq >> CAUSE_CD_NEG) & 1;
-          verdict = step_text(step) + (either ? ", either sign allowed" : expect_neg ? ", expected negative sign" :
-                                                                                     ", expected programmed sign");
+          verdict = step_text(step) + ", " + rule_text(rule);
           if (!either && neg != expect_neg) b.sim.error(p + "STATUS.CD_NEG " + std::to_string(neg));
           if (cause != neg) b.sim.error(p + "CD_NEG cause " + std::to_string(cause) + " against STATUS.CD_NEG");
           if (step.mon_cd != (neg ? -programmed : programmed))
@@ -2041,6 +2085,87 @@ static int cd_sign(int argc, char** argv, const Options& opt) {
     }
   for (const std::string& line : summary) std::printf("point %s\n", line.c_str());
   std::printf("%d of %d runs failed\n", failures, runs);
+  std::printf("%s %s\n", failures ? "FAIL" : "PASS", opt.test.c_str());
+  return failures ? 1 : 0;
+}
+
+static const int kSignRestartSeeds = 3;
+static const int kSignRestarts = 3;
+
+// A restart keeps the settled AGC, and only a core reset runs the gear again, so both are tried.
+static int cd_sign_restart(int argc, char** argv, const Options& opt) {
+  const int seeds = std::max(opt.trials, kSignRestartSeeds);
+  int failures = 0;
+  std::vector<std::string> summary;
+  for (int t = 0; t < seeds; t++) {
+    Options o = opt;
+    o.seed = opt.seed + t;
+    Setup s = load_case(opt.case_file, KB_SYMS, o.seed);
+    Bench b(argc, argv, o, s);
+    const int64_t acq_clocks = (s.acq_symbols + 8 * s.frame.sf_symbols()) / KB_SYMS;
+    b.sim.set_watchdog((kSignRestarts + 2) * acq_clocks + 20000);
+    const std::string label = "seed " + std::to_string(o.seed);
+    std::string signs;
+    int wrong = 0;
+    int acquisitions = 0;
+    try {
+      if (bring_up(b, (label + ", cold start").c_str(), nullptr)) {
+        acquisitions++;
+        wrong += !check_sign_in_use(b, label, "cold start", &signs);
+        for (int r = 1; r <= kSignRestarts + 1; r++) {
+          const bool core = r > kSignRestarts;
+          const std::string step = core ? "core reset" : "restart " + std::to_string(r);
+          const std::string phase = label + ", " + step;
+          b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
+          const size_t changes = b.seq_changes.size();
+          if (core) {
+            b.sim.run_clk(37);
+            b.sim.step();
+            b.sim.core_reset(true);
+            b.sim.run_clk(16);
+            b.sim.core_reset(false);
+          } else {
+            b.sim.write(REG_CTRL, (1u << CTRL_ENABLE) | (1u << CTRL_RESTART));
+          }
+          // after a core reset the register side shows the last snapshot until a new one arrives
+          bool left = false;
+          for (int i = 0; i < 16 && !left; i++) {
+            b.sim.run_clk(128);
+            left = !((b.status() >> STATUS_TRACKING) & 1);
+          }
+          if (!left) {
+            b.sim.error(phase + ": STATUS.TRACKING still set 2,048 clocks later");
+            break;
+          }
+          b.dec.forget_alignment();
+          int64_t taken = 0;
+          if (!b.wait_tracking(s.acq_symbols, &taken)) {
+            b.sim.error(phase + ": no tracking within " + std::to_string(s.acq_symbols) + " symbols");
+            break;
+          }
+          acquisitions++;
+          b.sim.note(phase + ": tracking after " + std::to_string(taken) + " symbols");
+
+          // the dispersion step lasts far longer than the 128-clock poll of wait_tracking
+          bool trials = false;
+          for (size_t i = changes; i < b.seq_changes.size(); i++)
+            trials |= b.seq_changes[i].second == SEQ_CD_POS || b.seq_changes[i].second == SEQ_CD_NEG;
+          if (!trials) b.sim.error(phase + ": no poll saw the dispersion step");
+          wrong += !check_sign_in_use(b, label, step, &signs);
+        }
+      }
+    } catch (const Watchdog&) {
+      b.sim.error(label + ": watchdog");
+    }
+    const bool ok = b.sim.finish(label) == 0;
+    failures += !ok;
+    char head[96];
+    std::snprintf(head, sizeof head, "%s: %s, %d of %d acquisitions with the wrong sign", label.c_str(),
+                  ok ? "pass" : "FAIL", wrong, acquisitions);
+    summary.push_back(std::string(head) + (signs.empty() ? "" : "; " + signs));
+  }
+  for (const std::string& line : summary) std::printf("point %s\n", line.c_str());
+  std::printf("%d of %d seeds failed\n", failures, seeds);
   std::printf("%s %s\n", failures ? "FAIL" : "PASS", opt.test.c_str());
   return failures ? 1 : 0;
 }
@@ -2216,6 +2341,9 @@ static int underrun(int argc, char** argv, const Options& opt) {
   Bench b(argc, argv, opt, s);
   b.sim.set_watchdog(2 * (s.acq_symbols + int64_t(s.frames + 6) * s.frame.sf_symbols()) / KB_SYMS + 20000);
   if (!bring_up(b, "cold start", nullptr)) return b.sim.finish(opt.test);
+  std::string sign;
+  check_sign_in_use(b, "", "cold start", &sign);
+  b.sim.note(sign);
   if (!measure(b, "before underrun", s.frames, true)) return b.sim.finish(opt.test);
   b.sim.write(REG_IRQ_STATUS, (1u << NUM_CAUSES) - 1);
   if (!irq_within(b, false, 4)) b.sim.error("irq high after clearing every cause");
@@ -3650,7 +3778,7 @@ static std::map<std::string, TestFn> make_table() {
       {"mon_fo", mon_sweep},          {"mon_snr", mon_sweep},     {"mon_ber", mon_sweep},
       {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},     {"mon_synth", mon_sweep},
       {"mon_cd", mon_sweep},
-      {"cd_sign", cd_sign},           {"cd_scan_acc", cd_scan_acc},
+      {"cd_sign", cd_sign},           {"cd_sign_restart", cd_sign_restart}, {"cd_scan_acc", cd_scan_acc},
       {"span_dgd", span_dgd},         {"tracking_sweep", tracking_sweep}, {"slip_run", slip_run},
       {"sop_rotation", sop_rotation}, {"snr_floor", snr_floor},
       {"tr_delay", tr_delay},         {"tr_gain_max", tr_gain_max},
