@@ -84,7 +84,7 @@ void usage() {
       "          --fall-log2 F --window W --fallback --fallback-limit N --cma-gate G[,G16,G64]\n"
       "          --tr-norm lead|table|exact --agc-gear N --adc-rms R --cd PSNM --invert\n"
       "          --sign-hold 1|2 --sign-trials N --sign-skip N --sign-norm --sign-margin N --sign-band B\n"
-      "          --sign-slope RAD --sign-slope-limit PSNM --sign-fixed SHIFT\n");
+      "          --sign-slope RAD --sign-slope-limit PSNM --sign-fixed SHIFT --sign-double\n");
 }
 
 std::vector<double> parse_values(const std::string& text) {
@@ -489,6 +489,7 @@ int main(int argc, char** argv) {
       opt.variants.sign_fixed = true;
       opt.variants.sign_det_shift = std::atoi(next().c_str());
     }
+    else if (a == "--sign-double") opt.variants.sign_fixed = false;
     else if (a == "--sign-skip") opt.variants.sign_skip = std::atoi(next().c_str());
     else if (a == "--sign-norm") opt.variants.sign_norm = true;
     else if (a == "--sign-margin") opt.variants.sign_margin = std::atoi(next().c_str());

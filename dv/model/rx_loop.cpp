@@ -26,6 +26,14 @@ const int kSynthLag = 64;
 const int kSynthPeriod = 16;
 // change of the dispersion value to cd_ready, at most N + 30 clocks with a generation to drain
 const int kCdReady = 30;
+// slope window and sum widths of the sequencer
+const int kSlopeSkip = 64;
+const int kSlopeGuard = 8;
+const int kSlopeSumBits = 48;
+const int kSlopeNormBits = 18;
+
+bool slope_negative(const int64_t programmed[2], const int64_t negative[2], double margin);
+
 const int kSeedHold = 63;
 const int kPassClocks = 2 * 13 + 12 + 1;
 const int kEntryBlocks = 2048;
@@ -371,6 +379,7 @@ void Receiver::clear_window() {
   slope_sum_ = 0;
   trace_sum_ = 0;
   fixed_sum_ = 0;
+  fixed_window_re_ = fixed_window_im_ = 0;
   for (int p = 0; p < 2; p++) trial_gain_[p] = trial_q_gain_[p] = trial_ortho_[p] = 0;
 }
 
@@ -380,6 +389,7 @@ void Receiver::clear_rounds() {
     round_tone_[sign] = round_floor_[sign] = round_exact_[sign] = round_power_[sign] = 0;
     round_count_[sign] = 0;
     round_slope_[sign] = 0;
+    round_fixed_[sign][0] = round_fixed_[sign][1] = 0;
   }
 }
 
@@ -438,6 +448,12 @@ void Receiver::sequencer() {
         for (int p = 0; p < 2; p++) window_gain_[p] = conditioner_.gain(p);
         for (int l = 0; l < 4; l++) window_dc_[l] = conditioner_.dc(l);
       }
+      // the sequencer adds the held slope in every clock from SLOPE_SKIP after cd_ready to SLOPE_GUARD before
+      // the end of the trial, into 48-bit sums
+      if (ready && settle_ - 1 >= kSlopeSkip && settle_ - 1 < settle - kSlopeGuard) {
+        fixed_window_re_ = front::saturate(fixed_window_re_ + fixed_slope_.re, kSlopeSumBits);
+        fixed_window_im_ = front::saturate(fixed_window_im_ + fixed_slope_.im, kSlopeSumBits);
+      }
       if (settle_ > skip && settle_ <= settle) {
         tone_sum_ += double(tone);
         tone_min_sum_ += double(tone_min);
@@ -485,6 +501,8 @@ void Receiver::sequencer() {
         round_exact_[sign] += exact_sum_;
         round_power_[sign] += (trial_power_[0] + trial_power_[1]) / clocks;
         round_slope_[sign] += v.sign_fixed ? fixed_sum_ : slope_sum_;
+        round_fixed_[sign][0] = front::saturate(round_fixed_[sign][0] + fixed_window_re_, kSlopeSumBits);
+        round_fixed_[sign][1] = front::saturate(round_fixed_[sign][1] + fixed_window_im_, kSlopeSumBits);
         round_count_[sign]++;
 
         // the signs alternate from the programmed one, which the first and the last trial share at an odd count
@@ -506,7 +524,9 @@ void Receiver::sequencer() {
         // below the limit the sign with the flatter tone phase across the band wins by the margin in radians
         const int64_t limit = v.sign_slope_limit ? v.sign_slope_limit : syms_ > 32 ? 2000 : 4000;
         const bool by_slope = v.sign_slope > 0 && std::llabs(field("CD_PSNM")) < limit;
-        const bool flatter = std::fabs(std::arg(round_slope_[1])) + v.sign_slope < std::fabs(std::arg(round_slope_[0]));
+        const bool flatter =
+            v.sign_fixed ? slope_negative(round_fixed_[0], round_fixed_[1], v.sign_slope)
+                         : std::fabs(std::arg(round_slope_[1])) + v.sign_slope < std::fabs(std::arg(round_slope_[0]));
         const bool larger = by_slope       ? flatter
                             : v.sign_norm ? neg_mean * pos_power * pos_power > pos_tone_ * neg_power * neg_power
                                           : neg_mean > pos_tone_;
@@ -817,6 +837,36 @@ void Receiver::exact_tone(unsigned scale) {
 // timing detector forms them, 8-block sums of 27 bits, determinants rounded to 28 bits and their neighbour
 // products rounded to 32 bits
 
+// the sequencer's comparison of the window sums: each vector shifted down on its own into 18 bits, both
+// folded to the upper half plane, the negative one turned by the margin in Q0.16, then a cross product
+
+namespace {
+
+void slope_normalize(const int64_t sum[2], int64_t out[2]) {
+  int shift = 0;
+  for (int bit = kSlopeNormBits - 1; bit < kSlopeSumBits - 1; bit++) {
+    const int64_t sign = sum[0] < 0 ? 1 : 0;
+    const int64_t sign_im = sum[1] < 0 ? 1 : 0;
+    if (((sum[0] >> bit) & 1) != sign || ((sum[1] >> bit) & 1) != sign_im) shift = bit - (kSlopeNormBits - 2);
+  }
+  out[0] = sum[0] >> shift;
+  out[1] = sum[1] >> shift;
+}
+
+bool slope_negative(const int64_t programmed[2], const int64_t negative[2], double margin) {
+  const int64_t cos_q = std::llround(std::cos(margin) * 65536.0);
+  const int64_t sin_q = std::llround(std::sin(margin) * 65536.0);
+  int64_t pos[2], neg[2];
+  slope_normalize(programmed, pos);
+  slope_normalize(negative, neg);
+  const int64_t neg_mag = std::llabs(neg[1]);
+  const int64_t turned_re = (neg[0] * cos_q - neg_mag * sin_q) >> 16;
+  const int64_t turned_im = (neg[0] * sin_q + neg_mag * cos_q) >> 16;
+  return turned_im >= 0 && turned_re * std::llabs(pos[1]) - turned_im * pos[0] > 0;
+}
+
+}  // namespace
+
 void Receiver::fixed_slope(const Cvec& x, const Cvec& y) {
   const int half = points_ / 2;
   if (fixed_bins_.empty()) fixed_bins_.assign(4 * half, Cint());
@@ -853,7 +903,7 @@ void Receiver::fixed_slope(const Cvec& x, const Cvec& y) {
     last = det;
   }
   for (Cint& v : fixed_bins_) v = Cint();
-  fixed_slope_ = Cint{re, im};
+  fixed_slope_ = Cint{front::saturate(re, 32, &fixed_saturated_), front::saturate(im, 32, &fixed_saturated_)};
   fixed_fresh_ = true;
 }
 
@@ -901,7 +951,8 @@ void Receiver::clock_front() {
   dispersion_.multiply(sx, cx, nullptr);
   dispersion_.multiply(sy, cy, nullptr);
   if (trial) exact_tone(unsigned(field("FFT_FWD")));
-  if (trial && setup_.variants.sign_fixed) fixed_slope(cx, cy);
+  // the slope runs in every block, as kb_tr_slope does
+  if (setup_.variants.sign_fixed) fixed_slope(cx, cy);
   if (setup_.variants.sign_band) band_tone_.error(cx, cy);
 
   // timing loop, the error of a block reaching the delay register one loop delay later

@@ -83,12 +83,13 @@ struct Variants {
   int sign_margin = 3;
   // sign decided by the angle of the products of neighbouring per-bin tone determinants, the negative sign
   // needing an angle this many radians smaller, 0 for the tone sums
-  double sign_slope = 0;
+  double sign_slope = 0.2;
   // CD_PSNM magnitude from which the tone sums decide again, 0 for 4,000 ps/nm at the small build and
   // 2,000 at the large one, where the angle of the wrong sign wraps near 3,450 ps/nm
   int64_t sign_slope_limit = 0;
-  // determinant products in integers as the design would form them, with the determinant rounded by this shift
-  bool sign_fixed = false;
+  // determinant products in integers as the design forms them, with the determinant rounded by this shift, and
+  // the sign decided on their window sums as the sequencer does it; false for double precision
+  bool sign_fixed = true;
   int sign_det_shift = 6;
 };
 
@@ -445,6 +446,9 @@ class Receiver {
   bool fixed_fresh_ = false;
   bool fixed_saturated_ = false;
   std::complex<double> fixed_sum_;
+  int64_t fixed_window_re_ = 0;
+  int64_t fixed_window_im_ = 0;
+  int64_t round_fixed_[2][2] = {{0, 0}, {0, 0}};
   // sums of each sign over the rounds of the dispersion step, programmed first
   int sign_round_ = 0;
   double round_tone_[2] = {0, 0};
