@@ -2397,6 +2397,15 @@ determinants rounded by 6 bits into 28 bits and neighbour products into
 32 bits. Its angles are within 0.001 rad of double precision, with a
 determinant word saturating at 128 LSB rms and no effect on the angle.
 
+The model now decides by this integer slope by default, as the design
+does. ``kb_tr_slope`` forms it in every block, and the sequencer part adds
+the held value in every clock from 64 clocks after ``cd_ready`` to 8
+clocks before the end of each trial into 48-bit sums, then compares the
+two trials with the integer rule of the control chapter (Sign trial) at a
+margin of 0.2 rad. ``--sign-slope 0`` returns to the tone sums and
+``--sign-double`` to the double-precision slope. The tables below were
+measured with the switches they name, before this default.
+
 .. list-table:: Link classes (``SEEDS`` and ``ARGS`` besides ``--sign-stop 1``)
    :header-rows: 1
    :widths: 12 30 58

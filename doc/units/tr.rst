@@ -28,6 +28,9 @@ returns to its centre.
    * - ``rtl/units/tr/kb_tr_loop.v``
      - ``kb_tr_loop``
      - Tone average, both loop filters, synthesizer word, lock
+   * - ``rtl/units/tr/kb_tr_slope.v``
+     - ``kb_tr_slope``
+     - Tone phase slope for the dispersion sign trial
 
 The unit also uses ``kb_ic_lagrange`` and ``kb_ic_sum`` from the input
 conditioner and ``kb_cmul`` and ``kb_round_sat`` from the common blocks.
@@ -74,6 +77,10 @@ Ports
      - out
      - 16
      - Averaged tone magnitude, scaling below
+   * - ``tr_slope_re``, ``tr_slope_im``
+     - out
+     - 32 each
+     - Tone phase slope, signed, scaling below
    * - ``tr_lock``
      - out
      - 1
@@ -194,6 +201,55 @@ comparison the model also offers the leading one alone (``--tr-norm lead``,
 ``e = sat16(Im(det) >>> max(L - 14, 0))``, where ``g`` lies between 1 and 2
 on a clean link) and a division in double precision (``--tr-norm exact``),
 which the table follows to within 6.25 % and never exceeds.
+
+Phase slope
+-----------
+
+Residual dispersion turns the timing tone of each bin pair in phase by an
+amount that grows linearly across the band edge. Sampling phase, clock
+offset, DGD, SOP, carrier offset, gain and clipping turn every bin pair
+alike. The angle between the tone determinants of neighbouring bin pairs
+therefore measures the residual dispersion, and the sign trial of the
+sequencer compares it between the two signs (control chapter, Sign trial).
+
+``kb_tr_slope`` takes the per-bin products ``a(k) conj(b(k + N/2))`` of the
+detector (24 bits, pairs xx, xy, yx and yy) on the clock after ``kb_cmul``
+leaves them, two clocks after ``cd_valid``. Per bin pair ``k`` of the
+``N/2`` pairs it sums each product over 8 valid blocks and then forms
+
+``T_ab(k) = sat27(sum over 8 blocks of p_ab(k))``, saturated on every add
+
+``D(k) = rs(T_xx T_yy - T_xy T_yx, 6, 28)``
+
+``P(k) = rs(D(k) conj(D(k - 1)), 24, 32)`` for ``k = 1 .. N/2 - 1``
+
+``tr_slope = sat32(sum over k of P(k))``
+
+where ``rs(v, s, w)`` adds half an LSB, shifts right by ``s`` and saturates
+to ``w`` bits, as ``kb_round_sat`` does. The real and imaginary parts of
+``P(k)`` are rounded separately. The 8-block sums are cleared after every
+eighth valid block, which also loads a held copy of them, and the count of
+valid blocks runs from reset without regard to ``seq_tr_en``. The 6-bit
+shift of the determinant keeps it from saturating at 128 LSB rms input.
+At unit input power a dump reads about 10^3 to 10^4, and the value grows
+with the eighth power of the level.
+
+The determinants are taken one eighth of the bin pairs a clock, 8 at the
+small build and 32 at the large build, so the 8 clocks between two dumps
+hold them all. The held copy moves down by one group a clock, so the
+multipliers always read its first group. Each group passes registered
+products, the rounded determinant, registered neighbour products, their
+rounded values, a partial sum and the running sum. The last determinant of
+a group is held for the first pair of the next one. ``tr_slope_re`` and
+``tr_slope_im`` change 16 clocks after the ``cd_valid`` of the last block
+of a dump (14 clocks after its products reach ``kb_tr_slope``), hold until
+the next dump and reset to zero.
+
+The unit holds two copies of ``4 x N/2`` complex 27-bit sums in flip-flops
+(27,648 bits at the small build and 110,592 at the large build), and
+``8 x N/16`` 27 x 27 and ``4 x N/16`` 28 x 28 multipliers. The synthesis and
+timing of ``kb_tr_slope`` have not been run. The last stage of the large
+build adds four partial sums to the running sum in one clock.
 
 Loop filters
 ------------
@@ -753,6 +809,9 @@ Verification
    * - ``tr_det``
      - Detector open loop: determinant and error bit-exact against the integer model for 54 cases of 16 blocks in one stream, with the shift and reciprocal of each block taken from a tone average of its own determinant magnitude scaled by a factor drawn per case between 2^-6 and 2^4 (random QPSK, roll-off 0.1, DGD 0, T/2 and 1.5 T, random SOP each, 16 timing phases, and +2.5 GHz carrier offset at T/2 and 1.5 T). The checks below skip the first 7 blocks of each case, whose window still holds the previous case. On the RTL output the mean determinant angle must lie within 0.08 turn of the timing phase, the error sign must oppose the phase between 0.1 and 0.4 sample, the tone magnitude at every DGD and offset must lie within a factor 1.5 of the value without DGD, and the tone level at DGD 0 must lie between 12,000 and 18,000. The stimulus has the scale of ``kb_cd`` at the default forward scaling. All 16 table entries, the unshifted range below 2^14 and both error limits must occur
      - Passes, 864 blocks bit-exact, magnitudes 0.88 to 1.09 of the value without DGD, tone level 16,500, every entry used, 403 unshifted blocks, 204 and 196 blocks at the upper and lower limits
+   * - ``tr_slope``
+     - ``kb_tr_detector`` and ``kb_tr_slope`` open loop at the small build. Every update of the slope must equal an integer reference in Python that forms the products, sums, determinants and neighbour products as Phase slope gives them, which is the integer path of the closed-loop model. The stimulus is 8 cases of 6 dumps of DP-QPSK with roll-off 0.1 and a random SOP each: 0 and plus and minus 2,000 ps/nm residual dispersion at DGD 0 and T and 1.2 to 2 times unit power, then 1,000 ps/nm at half and 0 ps/nm at four times unit power. An idle clock follows every seventh block and a 20-clock gap falls inside one dump. Every update must come within 16 clocks of the ``cd_valid`` of the last block of its dump, and the outputs must be zero after reset. Over the 6 dumps of each case the angle of the summed slope must be within 0.1 rad at 0 ps/nm and above 0.25 rad, with the sign of the residual, at plus and minus 2,000 ps/nm
+     - Passes, 48 updates bit-exact, latency 16 clocks, no saturation. Angles +0.035 and +0.033 rad at 0 ps/nm, +0.403 and +0.327 rad at +2,000 ps/nm, -0.389 and -0.378 rad at -2,000 ps/nm, and -0.054 rad at four times unit power. Not run at the large build
    * - ``tr_loop``
      - Closed loop at the default gains: the testbench turns stored spectra by the timing phase that a 64-clock synthesizer lag, the clock offset and the interpolator delay produce, with the loop delays above. Clock offsets of 20 ppm at DGD 0, T/2 and 1.5 T, 100 ppm at DGD 0 and T/2 and -100 ppm at 1.5 T, each with its own SOP and after a reset in mid-traffic, and 20 ppm at DGD T/2 with all four shifts at 2 and the plant delay 2 clocks longer, which is the 32-clock budget, all with the acquisition gains at their reset values, and -100 ppm at DGD T/2 without them. On every block the delay ``t`` and the outer integrator ``w_i`` must equal the model arithmetic of Loop filters and Acquisition gains, computed by the testbench from the error, the gains and the state before the block, and each scenario with the acquisition gains must switch gains exactly once. Over the last 4,000 of 24,000 clocks the word must be within 1 % of the offset, the mean absolute delay below 0.05 sample, and ``tr_lock`` high throughout. A silent input at the end must take ``tr_tone`` below ``cfg_tone_min`` and drop ``tr_lock`` within 200 clocks. In the 200 clocks before ``seq_tr_en`` rises in each scenario, ``synth_word`` and ``tr_farrow_mu`` must be zero and ``synth_valid``, ``tr_lock`` and ``tr_farrow_sat`` low
      - Passes, integrators exact on every block. With the acquisition gains, lock after 1,488 to 1,518 clocks at 20 ppm and 8,972 to 9,261 clocks at 100 ppm, with a mean absolute delay of 0.001 sample or less. At the largest gains and the budget delay, lock after 1,525 clocks, a mean absolute delay of 0.0003 sample and the word within 1 LSB of the offset. Without the acquisition gains at -100 ppm, lock after 12,808 clocks. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 81 clocks after the input falls silent
