@@ -809,9 +809,9 @@ Verification
    * - ``tr_det``
      - Detector open loop: determinant and error bit-exact against the integer model for 54 cases of 16 blocks in one stream, with the shift and reciprocal of each block taken from a tone average of its own determinant magnitude scaled by a factor drawn per case between 2^-6 and 2^4 (random QPSK, roll-off 0.1, DGD 0, T/2 and 1.5 T, random SOP each, 16 timing phases, and +2.5 GHz carrier offset at T/2 and 1.5 T). The checks below skip the first 7 blocks of each case, whose window still holds the previous case. On the RTL output the mean determinant angle must lie within 0.08 turn of the timing phase, the error sign must oppose the phase between 0.1 and 0.4 sample, the tone magnitude at every DGD and offset must lie within a factor 1.5 of the value without DGD, and the tone level at DGD 0 must lie between 12,000 and 18,000. The stimulus has the scale of ``kb_cd`` at the default forward scaling. All 16 table entries, the unshifted range below 2^14 and both error limits must occur
      - Passes, 864 blocks bit-exact, magnitudes 0.88 to 1.09 of the value without DGD, tone level 16,500, every entry used, 403 unshifted blocks, 204 and 196 blocks at the upper and lower limits
-   * - ``tr_slope``
-     - ``kb_tr_detector`` and ``kb_tr_slope`` open loop at the small build. Every update of the slope must equal an integer reference in Python that forms the products, sums, determinants and neighbour products as Phase slope gives them, which is the integer path of the closed-loop model. The stimulus is 8 cases of 6 dumps of DP-QPSK with roll-off 0.1 and a random SOP each: 0 and plus and minus 2,000 ps/nm residual dispersion at DGD 0 and T and 1.2 to 2 times unit power, then 1,000 ps/nm at half and 0 ps/nm at four times unit power. An idle clock follows every seventh block and a 20-clock gap falls inside one dump. Every update must come within 16 clocks of the ``cd_valid`` of the last block of its dump, and the outputs must be zero after reset. Over the 6 dumps of each case the angle of the summed slope must be within 0.1 rad at 0 ps/nm and above 0.25 rad, with the sign of the residual, at plus and minus 2,000 ps/nm
-     - Passes, 48 updates bit-exact, latency 16 clocks, no saturation. Angles +0.035 and +0.033 rad at 0 ps/nm, +0.403 and +0.327 rad at +2,000 ps/nm, -0.389 and -0.378 rad at -2,000 ps/nm, and -0.054 rad at four times unit power. Not run at the large build
+   * - ``tr_slope``, ``tr_slope_large``
+     - ``kb_tr_detector`` and ``kb_tr_slope`` open loop at the small and the large build. Every update of the slope must equal an integer reference in Python that forms the products, sums, determinants and neighbour products as Phase slope gives them, which is the integer path of the closed-loop model. The stimulus is 8 cases of 6 dumps of DP-QPSK with roll-off 0.1 and a random SOP each: 0 and plus and minus 2,000 ps/nm residual dispersion at DGD 0 and T and 1.2 to 2 times unit power, then 1,000 ps/nm at half and 0 ps/nm at four times unit power. An idle clock follows every seventh block and a 20-clock gap falls inside one dump. Every update must come within 16 clocks of the ``cd_valid`` of the last block of its dump, and the outputs must be zero after reset. Over the 6 dumps of each case the angle of the summed slope must be within 0.1 rad at 0 ps/nm and above 0.25 rad, with the sign of the residual, at plus and minus 2,000 ps/nm
+     - Both pass, 48 updates bit-exact, latency 16 clocks. Small build: no saturation, angles +0.035 and +0.033 rad at 0 ps/nm, +0.403 and +0.327 rad at +2,000 ps/nm, -0.389 and -0.378 rad at -2,000 ps/nm, and -0.054 rad at four times unit power. Large build: angles -0.009 and -0.002 rad at 0 ps/nm, +1.819 and +1.838 rad at +2,000 ps/nm, -1.843 and -1.821 rad at -2,000 ps/nm, and +0.015 rad at four times unit power, where one of the 6 dumps saturates and still matches the reference
    * - ``tr_loop``
      - Closed loop at the default gains: the testbench turns stored spectra by the timing phase that a 64-clock synthesizer lag, the clock offset and the interpolator delay produce, with the loop delays above. Clock offsets of 20 ppm at DGD 0, T/2 and 1.5 T, 100 ppm at DGD 0 and T/2 and -100 ppm at 1.5 T, each with its own SOP and after a reset in mid-traffic, and 20 ppm at DGD T/2 with all four shifts at 2 and the plant delay 2 clocks longer, which is the 32-clock budget, all with the acquisition gains at their reset values, and -100 ppm at DGD T/2 without them. On every block the delay ``t`` and the outer integrator ``w_i`` must equal the model arithmetic of Loop filters and Acquisition gains, computed by the testbench from the error, the gains and the state before the block, and each scenario with the acquisition gains must switch gains exactly once. Over the last 4,000 of 24,000 clocks the word must be within 1 % of the offset, the mean absolute delay below 0.05 sample, and ``tr_lock`` high throughout. A silent input at the end must take ``tr_tone`` below ``cfg_tone_min`` and drop ``tr_lock`` within 200 clocks. In the 200 clocks before ``seq_tr_en`` rises in each scenario, ``synth_word`` and ``tr_farrow_mu`` must be zero and ``synth_valid``, ``tr_lock`` and ``tr_farrow_sat`` low
      - Passes, integrators exact on every block. With the acquisition gains, lock after 1,488 to 1,518 clocks at 20 ppm and 8,972 to 9,261 clocks at 100 ppm, with a mean absolute delay of 0.001 sample or less. At the largest gains and the budget delay, lock after 1,525 clocks, a mean absolute delay of 0.0003 sample and the word within 1 LSB of the offset. Without the acquisition gains at -100 ppm, lock after 12,808 clocks. The delay reaches its limit during pull-in at 100 ppm only. Tone and lock are lost 81 clocks after the input falls silent

@@ -1,11 +1,17 @@
+import os
 import sys
 import numpy as np
 
-sys.path.insert(0, "dv/unit/tr_det")
-from gen import random_sop, rrc_spectrum, to_spectrum  # noqa: E402
+import importlib.util  # noqa: E402
 
-S = 32
-N = 4 * S
+_spec = importlib.util.spec_from_file_location(
+    "tr_det_gen", os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tr_det", "gen.py"))
+_tr_det = importlib.util.module_from_spec(_spec)
+_spec.loader.exec_module(_tr_det)
+random_sop = _tr_det.random_sop
+rrc_spectrum = _tr_det.rrc_spectrum
+
+N = 128
 HALF = N // 2
 GROUP_BLOCKS = 8
 DUMPS = 6
@@ -43,6 +49,14 @@ def waveform(rng, nsym, psnm, dgd, sop, level):
     return x * level / p, y * level / p
 
 
+def to_spectrum(block, points):
+    # bins at the scale of kb_cd at the default forward scaling, power 2 for unit input
+    spec = np.fft.fft(np.round(block * 512) * 2) / np.sqrt(points / 2)
+    re = np.clip(np.round(spec.real), -32768, 32767).astype(np.int64)
+    im = np.clip(np.round(spec.imag), -32768, 32767).astype(np.int64)
+    return re + 1j * im
+
+
 def slope(blocks):
     # 24-bit products, 27-bit sums of 8 blocks, determinant >> 6 into 28 bits,
     # neighbour products >> 24 into 32 bits, their sum saturated to 32 bits
@@ -67,7 +81,10 @@ def slope(blocks):
     return int(saturate(int(nr.sum()), 32)), int(saturate(int(ni.sum()), 32))
 
 
-def main(out):
+def main(out, syms=32):
+    global N, HALF
+    N = 4 * syms
+    HALF = N // 2
     rng = np.random.default_rng(27)
     cases = []
     for psnm in (0, 2000, -2000):
@@ -82,13 +99,13 @@ def main(out):
     nblocks = 0
     for psnm, dgd, level in cases:
         sop = random_sop(rng)
-        nsym = 32 * (GROUP_BLOCKS * DUMPS + 2)
+        nsym = syms * (GROUP_BLOCKS * DUMPS + 2)
         x, y = waveform(rng, nsym, psnm, dgd, sop, level)
         blocks = []
         for b in range(GROUP_BLOCKS * DUMPS):
-            start = 64 * (b + 1)
-            sx = to_spectrum(x[start:start + N])
-            sy = to_spectrum(y[start:start + N])
+            start = 2 * syms * (b + 1)
+            sx = to_spectrum(x[start:start + N], N)
+            sy = to_spectrum(y[start:start + N], N)
             blocks.append((sx, sy))
             words = []
             for s in (sx, sy):

@@ -1,6 +1,7 @@
 `timescale 1ns / 1ps
-module tb_tr_slope;
-  localparam int S = 32;
+module tb_tr_slope #(
+    parameter int S = 32
+);
   localparam int N = 4 * S;
   localparam int BUS = 2 * 16 * N;
   localparam int PROD_W = 24;
@@ -151,7 +152,12 @@ module tb_tr_slope;
         errors++;
         if (errors < 5)
           $display(
-              "dump %0d got %0d %0d expected %0d %0d", out_dump, slope_re, slope_im, exp_re[out_dump], exp_im[out_dump]
+              "dump %0d got %0d %0d expected %0d %0d",
+              out_dump,
+              slope_re,
+              slope_im,
+              exp_re[out_dump],
+              exp_im[out_dump]
           );
       end
       if (int'(clock_count - dump_clock[out_dump]) > worst_latency)

@@ -1,0 +1,7 @@
+rtl/common/kb_round_sat.v
+rtl/common/kb_cmul.v
+rtl/units/ic/kb_ic_sum.v
+rtl/units/tr/kb_tr_detector.v
+rtl/units/tr/kb_tr_slope.v
+dv/unit/tr_slope/tb_tr_slope.sv
+dv/unit/tr_slope_large/tb_tr_slope_large.sv
