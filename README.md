@@ -31,7 +31,9 @@ parameter `SYMS_PER_CLK`.
 - Fully parallel radix-2^2 FFT at one block per clock with a scale bit per
   stage, shared by dispersion compensation and the equalizer.
 - Dispersion compensation with CORDIC-generated coefficients and a sign trial
-  for spectrally inverted front ends.
+  for spectrally inverted front ends, decided on the phase slope of the
+  timing tone across the band below a dispersion limit and on the tone
+  magnitude above it.
 - Godard timing detector on a polarization-independent tone, Farrow
   interpolator and a second loop that drives the sampling-clock synthesizer.
 - 2x2 frequency-domain MIMO equalizer adapted by CMA, RDE or DD LMS with an
