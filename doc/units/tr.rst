@@ -845,3 +845,6 @@ which makes the noise-alone check harder to pass, not easier. The checker
 ``kb_tr_chk`` is bound to ``kb_tr`` in all four tests. It asserts the
 interpolator latency, the delay range, a zero word with no lock while the
 loop is off, and that the word changes only with its strobe.
+``kb_tr_slope_chk`` is bound to ``kb_tr_slope`` in ``tr_slope`` and
+``tr_slope_large``. It asserts that the slope outputs change only after the
+last group of a dump and are zero when the reset is released.
