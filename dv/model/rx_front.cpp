@@ -637,6 +637,7 @@ void Adaptation::update(const Config& config, const Cvec& error_x, const Cvec& e
   const int shift = int(std::max(config.mu, 6u)) - 6;
   const int rate_shift = int(std::max(config.nu, 6u)) - 6;
   const int64_t limit = int64_t(1) << 23;
+  const int64_t v_limit = limit << kVFrac;
   for (int a = 0; a < 2; a++)
     for (int b = 0; b < 2; b++)
       for (int k = 0; k < points_; k++) {
@@ -646,10 +647,12 @@ void Adaptation::update(const Config& config, const Cvec& error_x, const Cvec& e
         for (int c = 0; c < 2; c++) {
           const int64_t step = shift ? (parts[c] + (int64_t(1) << (shift - 1))) >> shift : parts[c];
           const int64_t old_v = config.nu ? v_[index + c] : 0;
-          w_[index + c] = std::min(std::max(w_[index + c] + step + old_v, -limit), limit - 1);
+          const int64_t v_step = (old_v + (int64_t(1) << (kVFrac - 1))) >> kVFrac;
+          w_[index + c] = std::min(std::max(w_[index + c] + step + v_step, -limit), limit - 1);
           if (config.nu) {
-            const int64_t rate = rate_shift ? (parts[c] + (int64_t(1) << (rate_shift - 1))) >> rate_shift : parts[c];
-            v_[index + c] = std::min(std::max(old_v + rate, -limit), limit - 1);
+            const int64_t fine = parts[c] * (int64_t(1) << kVFrac);
+            const int64_t rate = rate_shift ? (fine + (int64_t(1) << (rate_shift - 1))) >> rate_shift : fine;
+            v_[index + c] = std::min(std::max(old_v + rate, -v_limit), v_limit - 1);
           } else {
             v_[index + c] = 0;
           }
@@ -675,7 +678,7 @@ void Adaptation::read_taps(int set, const std::vector<int64_t>& store, Cvec& tap
   for (int k = 0; k < points_; k++) {
     const int64_t re = store[base + 2 * k];
     const int64_t im = store[base + 2 * k + 1];
-    spectrum[k] = set < 4 ? Cint{re >> 8, im >> 8} : Cint{saturate(re >> 4, 16, sat), saturate(im >> 4, 16, sat)};
+    spectrum[k] = set < 4 ? Cint{re >> 8, im >> 8} : Cint{saturate(re >> kVFrac, 16, sat), saturate(im >> kVFrac, 16, sat)};
   }
   inverse_taps(spectrum, taps, sat);
 }
@@ -702,7 +705,7 @@ void Adaptation::cut_difference(int set, const Cvec& taps, int span, int shift, 
   const unsigned used = scale & ((1u << log2_int(points_)) - 1);
   int halvings = 0;
   for (unsigned bits = used; bits; bits >>= 1) halvings += bits & 1;
-  const int left = (set < 4 ? 8 : 4) + halvings;
+  const int left = (set < 4 ? 8 : kVFrac) + halvings;
   Cvec spectrum;
   cons_forward_.run(delta, used, spectrum, sat);
   diff.resize(2 * points_);
@@ -715,7 +718,8 @@ void Adaptation::cut_difference(int set, const Cvec& taps, int span, int shift, 
 void Adaptation::add_difference(int set, const std::vector<int64_t>& diff, bool* sat) {
   std::vector<int64_t>& store = set < 4 ? w_ : v_;
   const int base = 2 * (set % 4) * points_;
-  for (int i = 0; i < 2 * points_; i++) store[base + i] = saturate(store[base + i] + diff[i], 24, sat);
+  const int width = set < 4 ? 24 : 24 + kVFrac;
+  for (int i = 0; i < 2 * points_; i++) store[base + i] = saturate(store[base + i] + diff[i], width, sat);
 }
 
 Adaptation::Moments Adaptation::moments(const Cvec taps[4], int span) {

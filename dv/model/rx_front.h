@@ -253,6 +253,9 @@ class Adaptation {
     int64_t second = 0;
   };
 
+  // fraction bits that v carries below the lsb of w
+  static constexpr int kVFrac = 4;
+
   explicit Adaptation(int syms);
   int points() const { return points_; }
   void seed();
