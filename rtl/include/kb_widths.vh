@@ -14,6 +14,8 @@ localparam integer SYM_FRAC = 9;
 localparam integer WST_W = 24;
 localparam integer WM_W = 16;
 localparam integer WM_FRAC = 13;
+// rate state v, held below the lsb of w
+localparam integer V_FRAC = 4;
 
 // phase and frequency
 localparam integer PH_W = 16;

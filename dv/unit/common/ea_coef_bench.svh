@@ -63,6 +63,6 @@
   task automatic dump(input string name);
     integer fd;
     fd = $fopen({dir, "/", name, ".hex"}, "w");
-    for (int i = 0; i < WORDS; i++) $fwrite(fd, "%06x %06x\n", u_coef.ea_coef_w[i], u_coef.ea_coef_v[i]);
+    for (int i = 0; i < WORDS; i++) $fwrite(fd, "%06x %07x\n", u_coef.ea_coef_w[i], u_coef.ea_coef_v[i]);
     $fclose(fd);
   endtask

@@ -7,10 +7,12 @@ import numpy as np
 
 N = 32
 FRAC = 21
+V_FRAC = 4
 BIAS = 2**7
-# eight LSBs of the 13-bit tap word, and the same for V read four bits finer
+# eight LSBs of the 13-bit tap word. V is read at the LSB of W (2^-21), where the dead zone of
+# 7 LSB in each part leaves up to 7 sqrt(2) on a complex tap, and one more LSB of rounding
 TAP_TOL = 2.0**-10
-V_TOL = 2.0**-14
+V_TOL = 11 * 2.0**-21
 
 
 def load(path):
@@ -22,11 +24,12 @@ def load(path):
             w.append(int(a, 16))
             v.append(int(b, 16))
 
-    def spec(words, bias):
-        x = np.array([(x - (1 << 24) if x & 0x800000 else x) - bias for x in words], float) / 2**FRAC
+    def spec(words, bias, width, frac):
+        top = 1 << (width - 1)
+        x = np.array([(x - 2 * top if x & top else x) - bias for x in words], float) / 2**frac
         return (x[0::2] + 1j * x[1::2]).reshape(4, N)
 
-    return spec(w, BIAS), spec(v, 0)
+    return spec(w, BIAS, 24, FRAC), spec(v, 0, 24 + V_FRAC, FRAC + V_FRAC)
 
 
 def step(out):

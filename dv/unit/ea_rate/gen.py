@@ -18,10 +18,14 @@ PLAN = [
     (20, 24, 24, "mixed"),
     (30, 7, 7, "full"),
     (30, 7, 7, "-full"),
+    (1, 24, 0, "slow"),
+    (120, 24, 15, "slow"),
 ]
 
 
-def block(rng, kind):
+def block(rng, kind, slow):
+    if kind == "slow":
+        return slow
     if kind == "full":
         return np.full(WORDS, (1 << (GRAD_W - 1)) - 1)
     if kind == "-full":
@@ -41,6 +45,8 @@ def main():
     out = Path(sys.argv[1])
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(SEED)
+    # a slow rate, one fixed gradient per word below the 512 that NU 15 needs for one w lsb
+    slow = rng.integers(16, 256, WORDS) * rng.choice([-1, 1], WORDS)
     ctl = []
     grads = []
     for clocks, mu, nu, kind in PLAN:
@@ -48,7 +54,7 @@ def main():
         grads.append(np.zeros(WORDS, dtype=np.int64))
         for _ in range(clocks):
             ctl.append(1 | mu << 1 | nu << 6)
-            grads.append(block(rng, kind))
+            grads.append(block(rng, kind, slow))
     mask = (1 << GRAD_W) - 1
     lines = []
     for g in grads:

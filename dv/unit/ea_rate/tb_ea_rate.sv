@@ -60,7 +60,7 @@ module tb_ea_rate;
   string dir;
 
   task automatic dump();
-    for (int i = 0; i < WORDS; i++) $fwrite(fd, "%06x %06x\n", u_coef.ea_coef_w[i], u_coef.ea_coef_v[i]);
+    for (int i = 0; i < WORDS; i++) $fwrite(fd, "%06x %07x\n", u_coef.ea_coef_w[i], u_coef.ea_coef_v[i]);
   endtask
 
   // the state is written after every clock, from the end of the seed hold on

@@ -34,12 +34,13 @@ module kb_ea_coef (
   localparam integer GRAD_BUS_W = NUM_WORDS * GRAD_W;
   localparam integer W_BUS_W = NUM_WORDS * WM_W;
   localparam integer SUM_W = WST_W + 3;
+  localparam integer VST_W = WST_W + V_FRAC;
+  localparam integer VSUM_W = VST_W + 3;
   localparam integer CW = FFT_W;
   localparam integer SET_WORDS = NFFT * 2;
   localparam integer VEC_W = SET_WORDS * CW;
   localparam integer SHIFT_W = 5;
   localparam integer DIFF_W = CW + 24;
-  localparam integer V_LOW = 4;
   localparam integer SEED_SHIFT = WST_W - WM_W;
   localparam real PI = 3.141592653589793;
   localparam integer HOLD_W = 6;
@@ -49,6 +50,8 @@ module kb_ea_coef (
   localparam [WST_W-1:0] BIAS = {{(WST_W - 1) {1'b0}}, 1'b1} << (WST_W - WM_W - 1);
   localparam [WST_W-1:0] WST_MAX = {1'b0, {(WST_W - 1) {1'b1}}};
   localparam [WST_W-1:0] WST_MIN = {1'b1, {(WST_W - 1) {1'b0}}};
+  localparam [VST_W-1:0] VST_MAX = {1'b0, {(VST_W - 1) {1'b1}}};
+  localparam [VST_W-1:0] VST_MIN = {1'b1, {(VST_W - 1) {1'b0}}};
 
   input wire clk;
   input wire rst_n;
@@ -83,6 +86,19 @@ module kb_ea_coef (
     end
   endfunction
 
+  function [VST_W-1:0] clip_v;
+    input [VSUM_W-1:0] value;
+    begin
+      if (!value[VSUM_W-1] && (|value[VSUM_W-2:VST_W-1])) begin
+        clip_v = VST_MAX;
+      end else if (value[VSUM_W-1] && !(&value[VSUM_W-2:VST_W-1])) begin
+        clip_v = VST_MIN;
+      end else begin
+        clip_v = value[VST_W-1:0];
+      end
+    end
+  endfunction
+
   // a difference beyond the store range only needs to saturate the sum
   function [SUM_W-1:0] clamp;
     input [DIFF_W-1:0] value;
@@ -93,6 +109,19 @@ module kb_ea_coef (
         clamp = {2'b11, {(SUM_W - 2) {1'b0}}};
       end else begin
         clamp = value[SUM_W-1:0];
+      end
+    end
+  endfunction
+
+  function [VSUM_W-1:0] clamp_v;
+    input [DIFF_W-1:0] value;
+    begin
+      if (!value[DIFF_W-1] && (|value[DIFF_W-2:VSUM_W-2])) begin
+        clamp_v = {2'b00, {(VSUM_W - 2) {1'b1}}};
+      end else if (value[DIFF_W-1] && !(&value[DIFF_W-2:VSUM_W-2])) begin
+        clamp_v = {2'b11, {(VSUM_W - 2) {1'b0}}};
+      end else begin
+        clamp_v = value[VSUM_W-1:0];
       end
     end
   endfunction
@@ -108,15 +137,17 @@ module kb_ea_coef (
     end
   endfunction
 
+  // v is read at the lsb of w, because a coarser read leaves a rate outside the span that stays
+  // under the dead zone of the pass
   function [CW-1:0] vwindow;
-    input [WST_W-1:0] value;
+    input [VST_W-1:0] value;
     begin
-      if (value[WST_W-1] && !(&value[WST_W-2:CW+V_LOW-1])) begin
+      if (value[VST_W-1] && !(&value[VST_W-2:CW+V_FRAC-1])) begin
         vwindow = {1'b1, {(CW - 1) {1'b0}}};
-      end else if (!value[WST_W-1] && (|value[WST_W-2:CW+V_LOW-1])) begin
+      end else if (!value[VST_W-1] && (|value[VST_W-2:CW+V_FRAC-1])) begin
         vwindow = {1'b0, {(CW - 1) {1'b1}}};
       end else begin
-        vwindow = value[CW+V_LOW-1:V_LOW];
+        vwindow = value[CW+V_FRAC-1:V_FRAC];
       end
     end
   endfunction
@@ -188,13 +219,13 @@ module kb_ea_coef (
 
   // register files, one word per real or imaginary part in the order of the taps bus
   reg [WST_W-1:0] ea_coef_w[0:NUM_WORDS-1];
-  reg [WST_W-1:0] ea_coef_v[0:NUM_WORDS-1];
+  reg [VST_W-1:0] ea_coef_v[0:NUM_WORDS-1];
   wire [WST_W-1:0] ea_coef_w_next[0:NUM_WORDS-1];
-  wire [WST_W-1:0] ea_coef_v_next[0:NUM_WORDS-1];
+  wire [VST_W-1:0] ea_coef_v_next[0:NUM_WORDS-1];
   wire [NUM_WORDS-1:0] ea_coef_clip_w;
   wire [NUM_WORDS-1:0] ea_coef_clip_v;
 
-  // W += mu*G + V and V += nu*G, rounded half up
+  // W += mu*G + V and V += nu*G, rounded half up, V with V_FRAC more fraction bits
   genvar word;
 
   generate
@@ -202,49 +233,57 @@ module kb_ea_coef (
       localparam integer SET = word / SET_WORDS;
       localparam integer PART = word % SET_WORDS;
 
-      wire signed [DIFF_W-1:0] diff;
-      wire signed [ SUM_W-1:0] clamped;
-      wire signed [ SUM_W-1:0] w_diff;
-      wire signed [ SUM_W-1:0] v_diff;
-      wire signed [  GRAD_W:0] g_mu;
-      wire signed [  GRAD_W:0] g_nu;
-      wire signed [ SUM_W-1:0] w_wide;
-      wire signed [ SUM_W-1:0] v_wide;
-      wire signed [ SUM_W-1:0] mu_grad;
-      wire signed [ SUM_W-1:0] nu_grad;
-      wire signed [ SUM_W-1:0] mu_step;
-      wire signed [ SUM_W-1:0] nu_step;
-      wire signed [ SUM_W-1:0] w_step;
-      wire signed [ SUM_W-1:0] v_step;
-      wire signed [ SUM_W-1:0] w_sum;
-      wire signed [ SUM_W-1:0] v_sum;
+      wire signed [     DIFF_W-1:0] diff;
+      wire signed [      SUM_W-1:0] clamped;
+      wire signed [     VSUM_W-1:0] clamped_v;
+      wire signed [      SUM_W-1:0] w_diff;
+      wire signed [     VSUM_W-1:0] v_diff;
+      wire signed [       GRAD_W:0] g_mu;
+      wire signed [GRAD_W+V_FRAC:0] g_nu;
+      wire signed [      SUM_W-1:0] w_wide;
+      wire signed [     VSUM_W-1:0] v_wide;
+      wire signed [      SUM_W-1:0] v_whole;
+      wire        [            1:0] carries;
+      wire signed [      SUM_W-1:0] mu_grad;
+      wire signed [     VSUM_W-1:0] nu_grad;
+      wire signed [      SUM_W-1:0] mu_step;
+      wire signed [     VSUM_W-1:0] nu_step;
+      wire signed [      SUM_W-1:0] w_step;
+      wire signed [     VSUM_W-1:0] v_step;
+      wire signed [      SUM_W-1:0] w_sum;
+      wire signed [     VSUM_W-1:0] v_sum;
 
       assign diff = $signed(
           {{(DIFF_W - CW) {apply_data[CW*PART+CW-1]}}, apply_data[CW*PART+:CW]}
       ) <<< apply_shift;
       assign clamped = clamp(diff);
+      assign clamped_v = clamp_v(diff);
       assign w_diff = (ea_coef_apply && apply_set == {1'b0, SET[1:0]}) ? clamped : {SUM_W{1'b0}};
-      assign v_diff = (ea_coef_apply && apply_set == {1'b1, SET[1:0]}) ? clamped : {SUM_W{1'b0}};
+      assign v_diff = (ea_coef_apply && apply_set == {1'b1, SET[1:0]}) ? clamped_v : {VSUM_W{1'b0}};
 
       // one extra bit below the shifted gradient gives the rounding carry
       assign g_mu = $signed({grad[GRAD_W*word+:GRAD_W], 1'b0}) >>> ea_coef_shift_mu;
-      assign g_nu = $signed({grad[GRAD_W*word+:GRAD_W], 1'b0}) >>> ea_coef_shift_nu;
+      assign g_nu = $signed({grad[GRAD_W*word+:GRAD_W], {V_FRAC{1'b0}}, 1'b0}) >>> ea_coef_shift_nu;
       assign mu_grad = {{(SUM_W - GRAD_W) {g_mu[GRAD_W]}}, g_mu[GRAD_W:1]};
-      assign nu_grad = {{(SUM_W - GRAD_W) {g_nu[GRAD_W]}}, g_nu[GRAD_W:1]};
+      assign nu_grad = {{(VSUM_W - GRAD_W - V_FRAC) {g_nu[GRAD_W+V_FRAC]}}, g_nu[GRAD_W+V_FRAC:1]};
       assign w_wide = {{3{ea_coef_w[word][WST_W-1]}}, ea_coef_w[word]};
       // V still holds its last value on the clock the rate term turns off
-      assign v_wide = ea_coef_rate_on ? {{3{ea_coef_v[word][WST_W-1]}}, ea_coef_v[word]} : {SUM_W{1'b0}};
-      assign mu_step = mu_grad + v_wide + {{(SUM_W - 1) {1'b0}}, g_mu[0]};
-      assign nu_step = nu_grad + {{(SUM_W - 1) {1'b0}}, g_nu[0]};
+      assign v_wide = ea_coef_rate_on ? {{3{ea_coef_v[word][VST_W-1]}}, ea_coef_v[word]} : {VSUM_W{1'b0}};
+
+      // W takes V rounded to its own lsb, the rounding bit folded into the carries
+      assign v_whole = v_wide[VSUM_W-1:V_FRAC];
+      assign carries = {1'b0, g_mu[0]} + {1'b0, v_wide[V_FRAC-1]};
+      assign mu_step = mu_grad + v_whole + {{(SUM_W - 2) {1'b0}}, carries};
+      assign nu_step = nu_grad + {{(VSUM_W - 1) {1'b0}}, g_nu[0]};
       assign w_step = ea_coef_update ? mu_step : {SUM_W{1'b0}};
-      assign v_step = ea_coef_update ? nu_step : {SUM_W{1'b0}};
+      assign v_step = ea_coef_update ? nu_step : {VSUM_W{1'b0}};
 
       assign w_sum = w_wide + w_step + w_diff;
       assign v_sum = v_wide + v_step + v_diff;
       assign ea_coef_w_next[word] = clip(w_sum);
-      assign ea_coef_v_next[word] = clip(v_sum);
+      assign ea_coef_v_next[word] = clip_v(v_sum);
       assign ea_coef_clip_w[word] = (ea_coef_w_next[word] != w_sum[WST_W-1:0]);
-      assign ea_coef_clip_v[word] = (ea_coef_v_next[word] != v_sum[WST_W-1:0]);
+      assign ea_coef_clip_v[word] = (ea_coef_v_next[word] != v_sum[VST_W-1:0]);
     end
   endgenerate
 
@@ -274,7 +313,7 @@ module kb_ea_coef (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ea_coef_w[word] <= ea_coef_seed[WST_W*word+:WST_W];
-          ea_coef_v[word] <= {WST_W{1'b0}};
+          ea_coef_v[word] <= {VST_W{1'b0}};
         end else begin
           if (seed) begin
             ea_coef_w[word] <= ea_coef_seed[WST_W*word+:WST_W];
@@ -285,7 +324,7 @@ module kb_ea_coef (
           end
 
           if (seed || !ea_coef_rate_on || (reseed && word >= 2 * SET_WORDS)) begin
-            ea_coef_v[word] <= {WST_W{1'b0}};
+            ea_coef_v[word] <= {VST_W{1'b0}};
           end else if (ea_coef_update || ea_coef_apply) begin
             ea_coef_v[word] <= ea_coef_v_next[word];
           end
@@ -294,7 +333,7 @@ module kb_ea_coef (
     end
   endgenerate
 
-  // one set for the constraint pass, V read 4 bits finer than W
+  // one set for the constraint pass
   generate
     for (word = 0; word < SET_WORDS; word = word + 1) begin : g_read
       wire [4*CW-1:0] w_sets = {
@@ -303,14 +342,14 @@ module kb_ea_coef (
         ea_coef_w[SET_WORDS+word][WST_W-1-:CW],
         ea_coef_w[word][WST_W-1-:CW]
       };
-      wire [4*WST_W-1:0] v_sets = {
+      wire [4*VST_W-1:0] v_sets = {
         ea_coef_v[3*SET_WORDS+word],
         ea_coef_v[2*SET_WORDS+word],
         ea_coef_v[SET_WORDS+word],
         ea_coef_v[word]
       };
       wire [CW-1:0] w_word = w_sets[CW*read_set[1:0]+:CW];
-      wire [WST_W-1:0] v_word = v_sets[WST_W*read_set[1:0]+:WST_W];
+      wire [VST_W-1:0] v_word = v_sets[VST_W*read_set[1:0]+:VST_W];
 
       assign read_data[CW*word+:CW] = read_set[2] ? vwindow(v_word) : w_word;
     end

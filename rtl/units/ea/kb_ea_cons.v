@@ -46,7 +46,7 @@ module kb_ea_cons (
   localparam signed [FFT_W-1:0] SETTLE_HIGH = SETTLE[FFT_W-1:0];
   localparam signed [FFT_W-1:0] SETTLE_LOW = -SETTLE_HIGH;
   localparam integer W_GAIN = WST_W - (WM_W - WM_FRAC) - WM_FRAC;
-  localparam integer V_GAIN = W_GAIN - 4;
+  localparam integer V_GAIN = V_FRAC;
   localparam [LOG2_NFFT-1:0] ALL_HALVE = {LOG2_NFFT{1'b1}};
   localparam integer LAST_STEP_I = PASS_LEN - 1;
   localparam [STEP_W-1:0] LAST_STEP = LAST_STEP_I[STEP_W-1:0];
