@@ -349,31 +349,73 @@ model with this width.
 Coefficient update
 ------------------
 
-W and V hold one 24-bit word (WST_W) per real or imaginary part of every
-set and bin, with 21 fraction bits. On every gradient block, unless the
+W holds one 24-bit word (WST_W) per real or imaginary part of every set
+and bin, with 21 fraction bits. V holds one 28-bit word per part, with
+V_FRAC = 4 more fraction bits (25). On every gradient block, unless the
 mode is hold or a seed hold is running,
 
-   W <- sat(W + round(G 2^-MU) + V)
+   W <- sat(W + round(G 2^-MU) + round(V))
 
    V <- sat(V + round(G 2^-NU))
 
-where both use the old V. Each real or imaginary part is computed in
-integers of the stored LSB (2^-21) as follows, and nothing else rounds or
+where both use the old V and round(V) is V rounded to the LSB of W. Each
+real or imaginary part is computed in integers of its own stored LSB
+(2^-21 for W, 2^-25 for V) as follows, and nothing else rounds or
 saturates on the way.
 
 #. G is the 24-bit gradient part with 15 fraction bits (Error transform and
    gradient). The shifts are ``m = MU - 6`` and ``r = NU - 6``, for the MU
    of the mode (MU, MU_DD or the entry step) and NU.
 #. The steps are rounded half up, ``g_mu = floor((G + 2^(m-1)) / 2^m)``
-   and ``g_nu = floor((G + 2^(r-1)) / 2^r)``, with an arithmetic shift and
-   the rounding bit (the bit of G below the shift) entering the adder as a
+   and ``g_nu = floor((16 G + 2^(r-1)) / 2^r)``, with an arithmetic shift
+   and the rounding bit (the bit below the shift) entering the adder as a
    carry. A tie therefore rounds towards plus infinity for either sign. The
-   steps are not saturated, because they fit in 24 bits.
-#. The new W is ``W + g_mu + V`` and the new V is ``V + g_nu``, each summed
-   in 27 bits with the old V and saturated once to 24 bits, to
-   [-2^23, 2^23 - 1]. A constraint difference that lands on the same
-   clock (Span constraint) is added into the same sum before that one
-   saturation.
+   steps are not saturated, because they fit in 24 and 28 bits.
+#. The new W is ``W + g_mu + floor((V + 8) / 16)``, summed in 27 bits and
+   saturated once to 24 bits, to [-2^23, 2^23 - 1]. The rounding bit of V
+   (its bit 3) enters the adder as a second carry. The new V is
+   ``V + g_nu``, summed in 31 bits and saturated once to 28 bits, to
+   [-2^27, 2^27 - 1]. A constraint difference that lands on the same clock
+   (Span constraint) is added into the same sum before that one saturation.
+
+V carries fraction bits below W because the rate term moves V by only a
+few W LSB per block at the reset NU (15 at the small build). With V at the
+LSB of W, the closed-loop model in fixed point has a BER 35 % above double
+precision on ``awgn_64qam``. With V_FRAC = 4 it is within 2 % (about
+0.03 dB), and V_FRAC = 8 gives no further gain. The
+constraint pass must read V at the LSB of W as well (Span constraint). A
+read two bits coarser leaves a rate outside the span under the dead zone of
+the pass and a BER 6 % above double precision.
+
+.. list-table:: BER of the closed-loop model on ``awgn_64qam``, seeds 1 to 8
+   :header-rows: 1
+
+   * - Model
+     - 20.55 dB
+     - 20.95 dB
+   * - Double precision
+     - 1.263e-2
+     - 9.83e-3
+   * - Fixed point, V at the LSB of W
+     - 1.705e-2
+     - 1.392e-2
+   * - Fixed point, V_FRAC = 4
+     - 1.264e-2
+     - 1.001e-2
+   * - Fixed point, V_FRAC = 8
+     - 1.258e-2
+     - 1.004e-2
+   * - Fixed point, V_FRAC = 4, V read two bits coarser
+     - 1.344e-2
+     - 1.076e-2
+
+The rows are ``make -C dv/model run CASES=awgn_64qam SEEDS=1-8 ARGS="--skip
+16 --frames 16 --sweep 20.55,20.95"``, with ``--double`` for the first. The
+row at the LSB of W is the model before V_FRAC was added, and the last two
+rows change the model's V_FRAC or its read of V and nothing else. At one
+point each, fixed point and double precision also agree on ``awgn_16qam``
+(1.110e-2 and 1.105e-2 at 14.25 dB) and ``awgn_qpsk`` (1.092e-2 and
+1.087e-2 at 7.6 dB).
 
 The shifts and the rate-term flag are registered from the fields, so an
 update uses the fields of the clock before it. The rate term is on while
@@ -433,16 +475,16 @@ One N-point ``kb_fft`` inside ``kb_ea`` serves the whole pass.
    read and taken to the time domain. The inverse is the forward engine with
    the real and imaginary parts swapped at both ports, and every stage
    halves, so the taps have the 13 fraction bits of ``ea_w``. W is read as
-   its top 16 bits. V is read 4 bits finer (bits 19 to 4, saturated).
+   its top 16 bits. V is read at the LSB of W (bits 19 to 4, saturated).
 #. Tap n, taken from -N/2 to N/2 - 1, is kept when it lies in
    [-floor(L/2), L - 1 - floor(L/2)] for the span L. The difference d(n)
    between the kept (and shifted, see below) tap and the original tap goes
    back through the same engine with the halvings of FFT_SCALE1.CONS. A
    real or imaginary part of d(n) of at most 7 LSB (2^-13 each) is set to
    0 first.
-#. The resulting spectrum is shifted left by 8 + h bits for W and 4 + h
-   bits for V, where h is the number of halvings, and added to the live set
-   on one clock per set.
+#. The resulting spectrum is shifted left by 8 + h bits for W and
+   V_FRAC + h bits for V, where h is the number of halvings, and added to
+   the live set on one clock per set.
 
 The transforms round, so a tap that is 0 in W leaves the inverse as a few
 LSB of rounding, and the forward transform of a difference adds its own.
@@ -460,7 +502,9 @@ also dropped in hold and during the hold after a seed.
 
 With the reset scaling, a pass leaves every tap outside the span below
 2^-10 and changes no tap inside it by more than 2^-10. The V taps are held
-to 2^-14.
+to 11 LSB of W (11 2^-21), which is the dead zone of 7 LSB in each part of
+a complex tap and one LSB of rounding. A part of V above 2^-6 (2^15 LSB of
+W) saturates the read.
 
 Tap centring
 ------------
@@ -1713,9 +1757,9 @@ Memories
      - 24,576 bits
      - 98,304 bits
    * - V
-     - Flops, 8N words of 24 bits
-     - 24,576 bits
-     - 98,304 bits
+     - Flops, 8N words of 28 bits
+     - 28,672 bits
+     - 114,688 bits
    * - Input-spectrum delay
      - ``kb_ram_1r1w``, 128 words of 4N x 8 bits
      - 128 x 4,096 bits
@@ -1839,22 +1883,30 @@ stores in the test's ``check.py``.
      - ``kb_ea_coef`` alone at S = 8, 400 gradient blocks at MU = 7 with
        NU = 17, 13, 0 and 7, at MU = 9 and at MU = NU = 24, with gradients
        whose dropped bits are exactly one half at every shift, and blocks
-       of full-scale gradients of either sign. W and V are compared on every
-       clock with the arithmetic of Coefficient update
-     - Pass, no word differs. The design that added the old V to W on the
-       first clock after NU changed to 0 failed with 244 word mismatches
+       of full-scale gradients of either sign. Then 120 blocks of a slow
+       rate at MU = 24 and NU = 15, one fixed gradient per word of 16 to
+       255 (below one W LSB per update). W and V are compared on every
+       clock with the arithmetic of Coefficient update, and V after the
+       slow rate must match the exact sum of G 2^-9 to within 2^-5 W LSB
+       per update
+     - Pass, no word differs, and V is within 3.75 W LSB of an exact rate
+       of up to 59.8 W LSB (bound 3.75). The design that added the old V to
+       W on the first clock after NU changed to 0 failed with 244 word
+       mismatches, and the design with V at the LSB of W held V at 0 and
+       missed the rate by 59.8 W LSB
    * - ``ea_cons``
      - A pass on a W and V with taps across the whole block at span 16,
        a pass at span 8 with a gradient block landing between the reads
        and the differences, a seed in the middle of a pass and one during
        the reads, and 19 back-to-back passes while the span changes to 12
-       and 20. Taps outside the span below 2^-10 (V 2^-14), taps inside
+       and 20. Taps outside the span below 2^-10 (V 11 2^-21), taps inside
        within 2^-10 of the numpy projection plus the kept update, W and V
        exactly at the seed after a restart, no saturation. Each of the two
        single passes must add a difference to each of the eight sets once
        and hand four W tap sets to ``kb_ea_center``, and nothing may be
        added or handed on before the first pass
-     - Pass, largest tap outside 8.8e-4, largest error inside 1.7e-4. The
+     - Pass, largest tap outside 8.8e-4 (V 4.5e-6), largest error inside
+       1.7e-4. The
        margin outside is small, because the dead zone leaves up to 7 LSB
        (8.5e-4)
    * - ``ea_center``
