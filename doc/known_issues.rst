@@ -94,31 +94,6 @@ the tree before the sign trial change below.
        the design point at 8.0 dB has a 95 % interval of 0.053 dB, above
        the 0.05 dB that the sweep allows. 16 superframes of 8 seeds no
        longer give that precision at the present reset.
-   * - ``cd_sign``, ``cd_sign_sweep``, ``cd_sign_target``, ``cd_sign_levels``
-     - The sign trial takes the negative sign on an upright front end at
-       100 LSB rms with CD_PSNM equal to the line dispersion, raising CD_NEG
-       and showing minus CD_PSNM in MON_CD (verification chapter, Dispersion
-       step). ``cd_sign`` (``make -C dv/tb run``) fails at all four values,
-       ``cd_sign_sweep`` (``make -C dv/tb corners``) at 8 of its 12 values
-       from 1,600 to 2,300 ps/nm, and ``cd_sign_target``
-       (``make -C dv/tb corners``, 9 dB link) at -2,000 ps/nm. Every run
-       of these tests at 0.5 to 36 LSB rms keeps the programmed sign. The
-       input conditioner chapter covers levels up to about 128 LSB rms, and
-       at 128 LSB rms ``cd_sign_levels`` (``make -C dv/tb corners``) takes
-       the negative sign at all four values as well.
-   * - ``cd_sign_target_invert``
-     - On the 9 dB acquisition target link behind a front end that inverts
-       both polarizations, at 36 LSB rms, the sign trial keeps the
-       programmed sign at -1,500 and +2,500 ps/nm, above the 1,000 ps/nm
-       below which that is allowed, so the residual is twice the line
-       dispersion (``make -C dv/tb corners``). The same values at 20 dB
-       (``cd_sign_invert``) take the negative sign.
-   * - ``cd_sign_invert_edge``
-     - Behind a front end that inverts both polarizations, at 20 dB and
-       36 LSB rms, the sign trial keeps the programmed sign at -1,000 and
-       +1,100 ps/nm, where the negative sign is required from 1,000 ps/nm
-       on (``make -C dv/tb corners``). The other eight values from
-       +-1,000 to +-1,400 ps/nm take the negative sign.
    * - ``cd_scan_acc``
      - Ten blind scans at CD_SETTLE = 64 on the link of the monitor table
        of the interface chapter, with the dispersion drawn within
@@ -146,46 +121,6 @@ the tree before the sign trial change below.
        margin is small at both seeds. The test passed on the
        tree before the AGC gear and the EQ reset change, which reach
        tracking sooner.
-   * - ``reset_reg_acq``
-     - Register reset in acquisition on the ``traffic`` link (14 dB,
-       1,000 ps/nm, upright front end), ``make -C dv/tb corners``, on the
-       tree before the sign trial change. The dispersion step of the cold
-       start takes the negative sign (STATUS shows CD_NEG in the timing
-       step, before the reset), so the test finds STATUS.CD_NEG set in
-       tracking, where the programmed sign is expected. The chain tracks
-       after 175,872 symbols and decodes 61,504 bits after the reset with
-       no error, because the equalizer takes the 2,000 ps/nm residual. It
-       is the failure that ``underrun`` shows on the same link, from the
-       sign trial below about 2,000 ps/nm (see weaknesses). The test
-       passed before the AGC gear.
-   * - ``underrun``
-     - On the ``traffic`` link (14 dB, 1,000 ps/nm, 0.5 T DGD, 0.5 GHz,
-       5 ppm, 24 LSB rms) the dispersion step takes the negative sign on an
-       upright front end (``make -C dv/tb run``). The test checks the sign
-       after the cold start and after the re-acquisition that follows the
-       underrun. At seed 1 the cold start takes the negative sign
-       (STATUS.CD_NEG set, the CD_NEG cause raised, MON_CD at -1,000 ps/nm),
-       and at seed 2 the re-acquisition does. Before the test checked its
-       cold start, seed 1 failed after the re-acquisition as well. The
-       status reads that the check adds move the underrun by a few clocks,
-       so the re-acquisition of seed 1 now sees other noise and keeps the
-       programmed sign. The design before the AGC gear kept
-       the programmed sign on this link at seeds 1 to 3. A restart keeps
-       ``run`` of the conditioner high, so the gear does not run again and
-       the trials after the underrun see a settled AGC. The cause was not
-       found. The chain decodes without bit error either way, because the
-       equalizer takes the 2,000 ps/nm residual. This test passed before
-       and fails now.
-   * - ``cd_sign_restart``
-     - On the ``traffic`` link of ``underrun``, each seed makes a cold start,
-       three CTRL.RESTART writes from tracking and a core reset from
-       tracking, and every acquisition must keep the programmed sign
-       (``make -C dv/tb run``). 2 of the 15 acquisitions of seeds 1 to 3
-       take the negative sign (STATUS.CD_NEG set, the CD_NEG cause raised,
-       MON_CD at -1,000 ps/nm): the cold start of seed 1 and the second
-       restart of seed 2. Seed 3 passes. The failures come after a restart
-       with a settled AGC as well as after the gear, so the gear alone does
-       not explain them. The chain tracks either way.
    * - ``large_tr_gain_max``
      - The link of ``tr_gain_max`` (20 dB, 50 ppm, every TR_GAIN shift at 2)
        on the large build (``make -C dv/tb large``). There is no timing lock
@@ -419,36 +354,34 @@ Weaknesses
   chapter, Loop analysis). DD at MU_DD = 7 without the rate term is still
   allowed at the large build, where the root search finds it beyond its
   limit for lambda above 2.3.
-- The dispersion sign trial keeps the programmed sign unless the negative
-  tone is more than an eighth larger, so an inverted front end at small
-  dispersion (below about 1,000 ps/nm at roll-off 0.1, small build) keeps
-  the programmed sign and relies on the frame synchronizer's conjugate
-  hypothesis. ``check_tracking_status`` expects CD_NEG whenever the front end
-  is inverted and the dispersion is nonzero. No case reaches this today.
-- The sign trials do not always separate the signs below about
-  2,000 ps/nm, because the ratio of the tone sums of two trial windows
-  scatters by about 10 % at zero dispersion on the 14 dB ``traffic`` link.
-  The scatter comes from the tone estimator itself, from the data pattern
-  and the noise, and not from the loops of the input conditioner. In the
-  closed-loop model (``make -C dv/model run CASES=traffic SEEDS=1-64
-  ARGS="--sign-stop 1 --cd 0"`` with the options below) the standard
-  deviation of the ratio is 0.096, 0.095 with the AGC, DC and Gram-Schmidt
-  loops held through the trials (``--sign-hold 2``), 0.093 without a clock
-  offset (``--sco 0``) and 0.058 at an Es/N0 of 60 dB (``--esn0 60``). The
-  design shows the same scatter. In a ``cd_sign`` run (``make -C dv/tb run-list``) on a
-  copy of the ``traffic`` case with 16 points at 0 ps/nm, not kept in the
-  project, the ratio lay between 0.86 and 1.24. At 1,000 ps/nm the model
-  takes the negative sign in 10 of 200 decisions (``SEEDS=1-200`` and
-  ``--cd 1000``, ratio 0.923, standard deviation 0.107). With
-  ``--field CD_SETTLE=16`` and ``32`` it takes it in none (standard
-  deviation 0.076 and 0.055), and the ``underrun`` test
-  with CD_SETTLE = 16 added to a copy of its case kept the programmed sign
-  in all six decisions of seeds 1 to 3. A reset CD_SETTLE of 16 adds 1,024
-  clocks to every acquisition and would leave 521 clocks of the target
-  beside the step budgets of the control chapter, and 32 would overrun
-  it. A rule on the phase slope of the tone across the band edge is
-  available in the closed-loop model (``--sign-slope``) and is not built
-  in the design.
+- Below SIGN_SLOPE_MAX_PSNM the sign trial compares the phase slopes of
+  the two trials with a margin of 0.2 rad. In the closed-loop model
+  (``make -C dv/model run`` with ``--sign-stop 1`` and the ``--cd``,
+  ``--adc-rms`` and ``--invert`` options of the verification chapter,
+  Dispersion sign trial in the model) two classes still go wrong. On an
+  upright front end at 0.5 LSB rms and 100 to 600 ps/nm the negative sign
+  is taken in 2 of 192 runs on the 20 dB link and 3 of 144 on the 9 dB
+  target link. At that level the ADC is nearly a three-level quantizer
+  whose distortion favours the negative sign, and the tone rule does worse
+  there (53 and 18 wrong). Behind an inverted front end at 1,000 ps/nm,
+  2 of 32 runs keep the programmed sign, and at 1,200 ps/nm none do. A
+  margin of 0.25 rad would take 3 of 96 and 3 of 96 wrong at 0.5 LSB rms
+  against 3 and 9 at 0.2 rad, and was not taken because ``kb_ctl`` had been
+  laid out with 0.2 rad.
+- The tone magnitudes of two trial windows differ by less than their
+  scatter below about 2,000 ps/nm (standard deviation 0.096 of the ratio
+  at zero dispersion on the 14 dB ``traffic`` link, from the data pattern
+  and the noise in the tone estimate), and ADC clipping at 100 to
+  128 LSB rms makes the wrong sign's tone 1.5 to 1.8 times the right one's.
+  This is why the slope decides below SIGN_SLOPE_MAX_PSNM. At and above it
+  the tone rule decided every run of the model right.
+- ``kb_tr_slope`` has not been synthesized or timed. It holds 27,648
+  flip-flop bits at the small build and 110,592 at the large build, and
+  at the large build its last stage adds four partial sums and the running
+  sum in one clock.
+- The model's slope window starts from the conditioner's ready and
+  ``cd_ready`` and its 8-block grouping is not aligned with the design's,
+  so the top-level tests compare sign decisions and not slope sums.
 - The fine frequency loop can lock on an alias at twice R_s / K when the
   coarse estimate lies at the edge of the hand-over rule (frequency
   recovery chapter). Before the AGC gear, trial 6 of ``acq_k256`` (7.33 dB,
