@@ -44,6 +44,18 @@ entry says otherwise.
    * - ``dd_loop``
      - The DD loop measures 67 clocks against the budget of 46 (see missed
        targets).
+   * - ``awgn_qpsk``, ``awgn_64qam``
+     - The fixed-point accuracy sweep (``make -C dv/tb awgn``) meets the
+       target in every format, at +0.022, -0.001 and -0.011 dB against the
+       double-precision model, and fails on its own rules. In QPSK the
+       design's point at 8.0 dB has a 95 % interval of 0.050 dB, just above
+       the 0.05 dB allowed. In 64QAM the points 20.35 to 20.95 dB were
+       chosen before the reset turned the rate term on, and the fixed-point
+       model now crosses at 20.965 dB, above them. With the points at 20.65
+       to 21.25 dB every crossing lies inside, but two design points have
+       intervals of 0.058 and 0.053 dB (verification chapter,
+       Fixed-point accuracy). More seeds or superframes per point would
+       narrow the intervals, and the 64QAM points need to move up.
    * - ``cd_scan``
      - Blind scan at 12,000, -12,000, 0, 4,400 and -7,300 ps/nm
        (``make -C dv/tb corners``). Every value reaches tracking and decodes
@@ -242,9 +254,15 @@ Weaknesses
   precision (``make -C dv/tb awgn``, verification chapter). The dispersion
   multiply, the back end and the demapper keep their fixed-point widths in
   both modes of the model, so their share of the design's loss is seen only
-  against theory and the NumPy receiver. The model needs 0.25, 0.35 and
-  0.84 dB more than theory in QPSK, 16QAM and 64QAM, where the NumPy
-  receiver of the design's algorithms needs 0.15, 0.45 and 0.68 dB.
+  against theory and the NumPy receiver. At the reset gains the model needs
+  0.38, 0.50 and 1.21 dB more than theory in QPSK, 16QAM and 64QAM, where
+  the NumPy receiver of the design's algorithms needs 0.15, 0.45 and
+  0.68 dB.
+- The constraint pass reads V at the LSB of W through a 16-bit window, so a
+  part of V above 2^-6 saturates the read (adaptation chapter, Span
+  constraint). The old read, 16 times coarser, saturated at 2^-2. No run
+  has shown V near that limit, and the read saturation does not reach
+  ``ea_sat``.
 - The return to CMA of ``kb_ctl_seq`` is checked by ``ctl`` against a
   clock-by-clock model that was written together with the RTL change, and
   by the ``ctl_seq`` proofs. No closed-loop trial of ``acq_target_mu7``,
@@ -438,10 +456,10 @@ Weaknesses
 - The rate term of the reset costs 0.13 dB on the static DP-QPSK link in the
   closed-loop model (``awgn_qpsk``, verification chapter, DP-QPSK under
   rotation at the reset gains). The figures of the design at reset values
-  in the README and the verification chapter (fixed-point accuracy, the
-  acquisition target, ``acq_k16``, ``acq_k256``, the monitors and the
-  corner cases) were measured at MU_DD = 10 without the rate term and were
-  not run again at the present reset. The large build has run no closed
+  in the README and the verification chapter (the acquisition target,
+  ``acq_k16``, ``acq_k256``, the monitors and the corner cases) were
+  measured at MU_DD = 10 without the rate term and were not run again at
+  the present reset. The large build has run no closed
   loop at its reset NU = 16.
 - The closed-loop model is optimistic in DD tracking at 9 dB. Its BER is
   0.9e-3 below the design's on ``acq_qpsk`` and 1.2e-3 below on

@@ -989,28 +989,36 @@ spread of its superframe counts and of its seed counts. Each point counts
      - NumPy receiver
    * - QPSK
      - 7.4 to 8.0
-     - 7.577 +- 0.011
-     - 7.586 +- 0.010
-     - 7.582 +- 0.010
+     - 7.730 +- 0.024
+     - 7.710 +- 0.015
+     - 7.708 +- 0.019
      - 7.333
      - 7.487 +- 0.053
    * - 16QAM
      - 14.05 to 14.65
-     - 14.250 +- 0.009
-     - 14.256 +- 0.009
-     - 14.259 +- 0.008
+     - 14.399 +- 0.015
+     - 14.401 +- 0.015
+     - 14.400 +- 0.016
      - 13.903
      - 14.356 +- 0.039
    * - 64QAM
      - 20.35 to 20.95
-     - 20.558 +- 0.037
-     - 20.560 +- 0.019
-     - 20.566 +- 0.023
+     - 20.934 +- 0.033
+     - 20.965 +- 0.042
+     - 20.945 +- 0.038
      - 19.735
      - 20.413 +- 0.036
+   * - 64QAM
+     - 20.65 to 21.25
+     - 20.968 +- 0.026
+     - 20.979 +- 0.030
+     - 20.968 +- 0.025
+     - 19.735
+     - 20.346 +- 0.038
 
-The NumPy column is theory plus the receiver's penalty at its one point
-(7.6, 14.25 and 20.55 dB, where it measures 9.22e-3, 1.07e-2 and 9.20e-3).
+The NumPy column is theory plus the receiver's penalty at its one point, the
+second point of each row (9.22e-3 at 7.6 dB, 1.07e-2 at 14.25 dB, 9.20e-3 at
+20.55 dB and 7.26e-3 at 20.85 dB).
 
 .. list-table:: Differences at BER 1e-2, dB
    :header-rows: 1
@@ -1022,33 +1030,48 @@ The NumPy column is theory plus the receiver's penalty at its one point
      - Model, double, less theory
      - Model, double, less NumPy
    * - QPSK
-     - -0.006 +- 0.015 (paired -0.005 +- 0.009)
-     - -0.009 +- 0.015
-     - +0.004 +- 0.014
-     - +0.249 +- 0.010
-     - +0.095 +- 0.054
+     - +0.022 +- 0.030 (paired +0.020 +- 0.014)
+     - +0.020 +- 0.028
+     - +0.002 +- 0.024
+     - +0.375 +- 0.019
+     - +0.221 +- 0.056
    * - 16QAM
-     - -0.009 +- 0.012 (paired -0.009 +- 0.004)
-     - -0.005 +- 0.013
-     - -0.004 +- 0.013
-     - +0.357 +- 0.008
-     - -0.096 +- 0.040
-   * - 64QAM
-     - -0.007 +- 0.044 (paired -0.017 +- 0.027)
-     - -0.002 +- 0.042
-     - -0.005 +- 0.030
-     - +0.830 +- 0.023
-     - +0.153 +- 0.043
+     - -0.001 +- 0.022 (paired -0.002 +- 0.013)
+     - -0.002 +- 0.021
+     - +0.001 +- 0.022
+     - +0.498 +- 0.016
+     - +0.045 +- 0.043
+   * - 64QAM, 20.35 to 20.95 dB
+     - -0.011 +- 0.050 (paired -0.013 +- 0.027)
+     - -0.030 +- 0.054
+     - +0.019 +- 0.057
+     - +1.210 +- 0.038
+     - +0.532 +- 0.052
+   * - 64QAM, 20.65 to 21.25 dB
+     - -0.000 +- 0.036 (paired -0.007 +- 0.033)
+     - -0.011 +- 0.039
+     - +0.011 +- 0.039
+     - +1.233 +- 0.025
+     - +0.621 +- 0.045
 
 The interval of a difference combines the two intervals as if they were
 independent. Because both sides see the same bits and noise, a tighter
 interval comes from the crossing of each seed alone and a Student t over the
-paired seeds, given in parentheses. The design meets the target in every
-format, and the upper end of every interval lies below 0.04 dB. The
-design's points have intervals of 0.018 to 0.023 dB (QPSK), 0.016 to
-0.019 dB (16QAM) and 0.029 to 0.040 dB (64QAM). Every run of the design
-and of the model reached tracking and held it, and every design run passed
-its checks of the status and monitors.
+paired seeds, given in parentheses. The design is within 0.2 dB of the
+double-precision model in every format, and the upper end of every interval
+lies below 0.06 dB. Every run of the design and of the model reached
+tracking and held it, and every design run passed its checks of the status
+and monitors.
+
+``make -C dv/tb awgn-rerun`` still fails in two formats, on the rules of the
+sweep and not on the target. In QPSK the design's point at 8.0 dB has an
+interval of 0.050 dB, just above the 0.05 dB allowed (the others are 0.044
+to 0.045 dB). In 64QAM the fixed-point model crosses at 20.965 dB, above the
+last point. With the points moved to 20.65 to 21.25 dB (``make -C dv/tb
+awgn-rerun AWGN_FORMATS=64qam AWGN_POINTS_64qam="20.65 20.85 21.05
+21.25"``) every crossing lies inside them, but two design points have
+intervals of 0.058 and 0.053 dB. The 16QAM design points have intervals of
+0.024 to 0.031 dB.
 
 Note that ``--double`` covers only the butterfly and the adaptation, so the
 dispersion multiply, the back end and the demapper have the same word widths
@@ -1060,14 +1083,16 @@ NumPy receiver. Against theory the model needs
 and 64QAM and further in 16QAM, by 0.10 to 0.16 dB. These gaps have not been
 broken down by unit.
 
-The figures above are from ``make -C dv/tb awgn-rerun`` on the final design,
-whose DD loop is 67 clocks, with two runs at a time on a host shared with
-``.ci/run``. On the design with the 77-clock DD loop the same target gave
-design less double-precision differences of -0.006 +- 0.015, +0.002 +-
-0.013 and -0.032 +- 0.027 dB. There it took 18 minutes on the shared
-8-core host: 11 for the model sweeps and the NumPy receiver, which run one
-at a time, and 7 for the 112 runs of the design. The build takes about 17
-minutes more.
+The figures above are from ``make -C dv/tb awgn-rerun`` on the design with
+the reset gains (MU_DD = 8, NU = 15) and V_FRAC = 4, three runs at a time on
+the shared 8-core host. On the design with the same reset and V at the LSB
+of W, the same target gave a design less double-precision difference of
++0.320 +- 0.196 dB in 64QAM, +0.033 dB in QPSK and +0.028 dB in 16QAM
+(adaptation chapter, Coefficient update). At MU_DD = 10 without the rate
+term and with a DD loop of 67 clocks, it gave -0.006 +- 0.015, -0.009 +-
+0.012 and -0.007 +- 0.044 dB, with crossings 0.15 to 0.38 dB lower than
+today's. With the 77-clock DD loop it gave -0.006 +- 0.015, +0.002 +-
+0.013 and -0.032 +- 0.027 dB.
 
 The previous sweep of the model, with five points, seeds 1 to 4 and 150
 superframes, gave double-precision crossings of 7.690, 14.446 and
