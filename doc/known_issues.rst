@@ -39,6 +39,18 @@ the tree before the sign trial change below.
    * - ``dd_loop``
      - The DD loop measures 67 clocks against the budget of 46 (see missed
        targets).
+   * - ``awgn_qpsk``, ``awgn_64qam``
+     - The fixed-point accuracy sweep (``make -C dv/tb awgn``) meets the
+       target in every format, at +0.022, -0.001 and -0.011 dB against the
+       double-precision model, and fails on its own rules. In QPSK the
+       design's point at 8.0 dB has a 95 % interval of 0.050 dB, just above
+       the 0.05 dB allowed. In 64QAM the points 20.35 to 20.95 dB were
+       chosen before the reset turned the rate term on, and the fixed-point
+       model now crosses at 20.965 dB, above them. With the points at 20.65
+       to 21.25 dB every crossing lies inside, but two design points have
+       intervals of 0.058 and 0.053 dB (verification chapter,
+       Fixed-point accuracy). More seeds or superframes per point would
+       narrow the intervals, and the 64QAM points need to move up.
    * - ``cd_scan``
      - Blind scan at 12,000, -12,000, 0, 4,400 and -7,300 ps/nm
        (``make -C dv/tb corners``). Every value reaches tracking and decodes
@@ -257,10 +269,15 @@ Weaknesses
   double precision (``make -C dv/tb awgn``, verification chapter). The dispersion
   multiply, the back end and the demapper keep their fixed-point widths in
   both modes of the model, so their share of the design's loss is seen only
-  against theory and the NumPy receiver. At the present reset the model in
-  double precision needs 0.38, 0.50 and 1.21 dB more than theory in QPSK,
-  16QAM and 64QAM (tree before the sign trial change), where the NumPy
-  receiver of the design's algorithms needs 0.15, 0.45 and 0.68 dB.
+  against theory and the NumPy receiver. At the reset gains the model needs
+  0.38, 0.50 and 1.21 dB more than theory in QPSK, 16QAM and 64QAM, where
+  the NumPy receiver of the design's algorithms needs 0.15, 0.45 and
+  0.68 dB.
+- The constraint pass reads V at the LSB of W through a 16-bit window, so a
+  part of V above 2^-6 saturates the read (adaptation chapter, Span
+  constraint). The old read, 16 times coarser, saturated at 2^-2. No run
+  has shown V near that limit, and the read saturation does not reach
+  ``ea_sat``.
 - The return to CMA of ``kb_ctl_seq`` is checked by ``ctl`` against a
   clock-by-clock model that was written together with the RTL change, and
   by the ``ctl_seq`` proofs. No closed-loop trial of ``acq_target_mu7``,

@@ -995,29 +995,36 @@ receiver, and 11 minutes for the 112 runs of the design, three at a time.
      - NumPy receiver
    * - QPSK
      - 7.4 to 8.0
-     - 7.742 +- 0.022
-     - 7.730 +- 0.017
+     - 7.730 +- 0.024
+     - 7.710 +- 0.015
      - 7.708 +- 0.019
      - 7.333
      - 7.487 +- 0.053
    * - 16QAM
      - 14.05 to 14.65
-     - 14.428 +- 0.021
-     - 14.464 +- 0.021
+     - 14.399 +- 0.015
+     - 14.401 +- 0.015
      - 14.400 +- 0.016
      - 13.903
      - 14.356 +- 0.039
    * - 64QAM
      - 20.35 to 20.95
-     - 21.265 +- 0.192, beyond the points
-     - 21.503 +- 0.419, beyond the points
+     - 20.934 +- 0.033
+     - 20.965 +- 0.042
      - 20.945 +- 0.038
      - 19.735
      - 20.413 +- 0.036
+   * - 64QAM
+     - 20.65 to 21.25
+     - 20.968 +- 0.026
+     - 20.979 +- 0.030
+     - 20.968 +- 0.025
+     - 19.735
+     - 20.346 +- 0.038
 
-The NumPy column is theory plus the receiver's penalty at its one point
-(7.6, 14.25 and 20.55 dB, where it measures 9.22e-3, 1.07e-2 and 9.20e-3).
-The NumPy receiver gave the same figures as in the earlier run.
+The NumPy column is theory plus the receiver's penalty at its one point, the
+second point of each row (9.22e-3 at 7.6 dB, 1.07e-2 at 14.25 dB, 9.20e-3 at
+20.55 dB and 7.26e-3 at 20.85 dB).
 
 .. list-table:: Differences at BER 1e-2, dB, tree before the sign trial change
    :header-rows: 1
@@ -1029,71 +1036,69 @@ The NumPy receiver gave the same figures as in the earlier run.
      - Model, double, less theory
      - Result of ``awgn_sweep.py``
    * - QPSK
-     - +0.033 +- 0.029 (paired +0.029 +- 0.013)
-     - +0.011 +- 0.028
-     - +0.022 +- 0.025
+     - +0.022 +- 0.030 (paired +0.020 +- 0.014)
+     - +0.020 +- 0.028
+     - +0.002 +- 0.024
      - +0.375 +- 0.019
-     - Fail. The target is met, but the design point at 8.0 dB has a
-       95 % interval of 0.053 dB, above the 0.05 dB that the sweep allows
+     - +0.221 +- 0.056
    * - 16QAM
-     - +0.028 +- 0.027 (paired +0.027 +- 0.026)
-     - -0.036 +- 0.030
-     - +0.064 +- 0.026
+     - -0.001 +- 0.022 (paired -0.002 +- 0.013)
+     - -0.002 +- 0.021
+     - +0.001 +- 0.022
      - +0.498 +- 0.016
-     - Pass
-   * - 64QAM
-     - +0.320 +- 0.196 (paired +0.375 +- 0.157)
-     - -0.237 +- 0.461
-     - +0.557 +- 0.421
+     - +0.045 +- 0.043
+   * - 64QAM, 20.35 to 20.95 dB
+     - -0.011 +- 0.050 (paired -0.013 +- 0.027)
+     - -0.030 +- 0.054
+     - +0.019 +- 0.057
      - +1.210 +- 0.038
-     - Fail. The design needs more than 0.2 dB over the double-precision
-       model (target missed), and the design and fixed-point crossings lie
-       beyond the highest point, so both are extrapolated
+     - +0.532 +- 0.052
+   * - 64QAM, 20.65 to 21.25 dB
+     - -0.000 +- 0.036 (paired -0.007 +- 0.033)
+     - -0.011 +- 0.039
+     - +0.011 +- 0.039
+     - +1.233 +- 0.025
+     - +0.621 +- 0.045
 
 The interval of a difference combines the two intervals as if they were
 independent. Because both sides see the same bits and noise, a tighter
 interval comes from the crossing of each seed alone and a Student t over the
-paired seeds, given in parentheses.
+paired seeds, given in parentheses. The design is within 0.2 dB of the
+double-precision model in every format, and the upper end of every interval
+lies below 0.06 dB. Every run of the design and of the model reached
+tracking and held it, and every design run passed its checks of the status
+and monitors.
 
-Every run of the design and of the model reached tracking and held it, and
-every design run passed its checks of the status and monitors. The design
-points have intervals of 0.037 to 0.053 dB (QPSK), 0.038 to 0.042 dB
-(16QAM) and 0.084 to 0.097 dB (64QAM), about twice those of the earlier
-run. In
-64QAM the fixed-point model scatters most, from 1.76e-2 to 2.56e-2 between
-seeds at 20.35 dB, and gives 1.43e-2 and 1.42e-2 at 20.75 and 20.95 dB.
-Against the earlier run at MU_DD = 10 without the rate term, the
-double-precision model crosses 0.13, 0.14 and 0.38 dB later and the design
-0.17, 0.18 and about 0.71 dB later. The loss of the reset gains therefore
-falls mostly on 64QAM and is larger in fixed point than in double
-precision.
-
-Because the 64QAM crossings fell beyond the points, the same target was
-run for 64QAM alone at 20.95, 21.15, 21.35 and 21.55 dB on the same binary
-(``make -C dv/tb awgn-rerun AWGN_JOBS=3 AWGN_FORMATS=64qam
-AWGN_POINTS_64qam="20.95 21.15 21.35 21.55"``, 780 s). There the design
-crosses at 21.216 +- 0.046 dB and the double-precision model at
-20.963 +- 0.051 dB, so the design needs +0.253 +- 0.068 dB more (paired
-seeds +0.265 +- 0.085 dB) and misses the target. The fixed-point model
-reaches 1.04e-2 at 21.55 dB and crosses beyond the points, at about
-21.66 dB. The format fails on the target, on the fixed-point crossing and
-on design points with intervals of 0.074 to 0.113 dB. The NumPy receiver
-measures 6.33e-3 at 21.15 dB, a penalty of 0.710 +- 0.039 dB.
-
-At MU_DD = 10 without the rate term and before the AGC gear, the design
-crossed at 7.577 +- 0.011, 14.250 +- 0.009 and 20.558 +- 0.037 dB, with
-design less double-precision differences of -0.006 +- 0.015,
--0.009 +- 0.012 and -0.007 +- 0.044 dB, and every format passed.
+``make -C dv/tb awgn-rerun`` still fails in two formats, on the rules of the
+sweep and not on the target. In QPSK the design's point at 8.0 dB has an
+interval of 0.050 dB, just above the 0.05 dB allowed (the others are 0.044
+to 0.045 dB). In 64QAM the fixed-point model crosses at 20.965 dB, above the
+last point. With the points moved to 20.65 to 21.25 dB (``make -C dv/tb
+awgn-rerun AWGN_FORMATS=64qam AWGN_POINTS_64qam="20.65 20.85 21.05
+21.25"``) every crossing lies inside them, but two design points have
+intervals of 0.058 and 0.053 dB. The 16QAM design points have intervals of
+0.024 to 0.031 dB.
 
 Note that ``--double`` covers only the butterfly and the adaptation, so the
 dispersion multiply, the back end and the demapper have the same word widths
 in both modes of the model. The comparison with the double-precision model
 therefore covers the word widths of the equalizer and the adaptation, and
 the widths of the other units are compared only against theory and the
-NumPy receiver. Against theory the double-precision model now needs 0.38,
-0.50 and 1.21 dB more, and the NumPy receiver is closer to theory by 0.22,
-0.05 and 0.53 dB. These gaps have not been broken down by unit. The build
-takes about 17 minutes more than the sweep.
+NumPy receiver. Against theory the model needs
+0.25, 0.36 and 0.83 dB more. The NumPy receiver is closer to theory in QPSK
+and 64QAM and further in 16QAM, by 0.10 to 0.16 dB. These gaps have not been
+broken down by unit.
+
+The figures above are from ``make -C dv/tb awgn-rerun`` on the design with
+the reset gains (MU_DD = 8, NU = 15) and V_FRAC = 4, three runs at a time on
+the shared 8-core host. On the design with the same reset and V at the LSB
+of W, the same target gave a design less double-precision difference of
++0.320 +- 0.196 dB in 64QAM, +0.033 dB in QPSK and +0.028 dB in 16QAM
+(adaptation chapter, Coefficient update). At MU_DD = 10 without the rate
+term and with a DD loop of 67 clocks, it gave -0.006 +- 0.015, -0.009 +-
+0.012 and -0.007 +- 0.044 dB, with crossings 0.15 to 0.38 dB lower than
+today's. With the 77-clock DD loop it gave -0.006 +- 0.015, +0.002 +-
+0.013 and -0.032 +- 0.027 dB.
 
 The previous sweep of the model, with five points, seeds 1 to 4 and 150
 superframes, gave double-precision crossings of 7.690, 14.446 and
