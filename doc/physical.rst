@@ -505,6 +505,17 @@ and the one-lane slice of ``kb_dm_llr`` pass global route, but each has
      - 1.5
      - stopped
      - not run
+   * - ``kb_ctl``
+     - S = 32
+     - 37,934
+     - 5,373
+     - routed, extracted
+     - 26.7
+     - 39.7
+     - 647.4
+     - 14.2
+     - yes
+     - 0
    * - ``kb_fr_fine``
      - S = 32
      - 27,438
@@ -538,15 +549,19 @@ of ``kb_cordic`` is small at the slow corner (1.0 ps), and on its extracted
 layout it is 44.2 ps.
 
 ``make pnr PNR_BLOCKS=kb_ctl SYN_CORES=2``, under an address-space limit of
-13 GB, routed ``kb_ctl`` with every crossing path bounded and ``pclk`` at
-3,000 ps. All 30,307 nets were routed with 0 DRC and 0 antenna violations,
-at 44 % utilization and 4,323 um^2. The detailed route took 38 minutes and
-the whole flow 58 minutes, at a resident peak of 9.5 GB. The extracted
-layout meets setup with 20.0 ps and hold with 46.0 ps at the slow corner,
-and 615.9 ps and 13.7 ps at the fast corner. The worst setup path runs from
-``paddr[3]`` through the field range checks to ``pslverr``, between the two
-port delays of 900 ps. Every crossing bound is met, with at least 1,591.9 ps
-(slow) and 1,637.9 ps (fast), both on the crossing reset of ``u_ctrl_cdc``
+13 GB, routed ``kb_ctl`` with the phase slope pipeline of the sign trial,
+every crossing path bounded and ``pclk`` at 3,000 ps. Synthesis gave 37,934
+cells and 5,373 um^2. All 42,664 nets were routed with 0 DRC and 0 antenna
+violations, at 44 % utilization and 5,830 um^2. The detailed route took 59
+minutes at a resident peak of 12.5 GB. A first attempt was killed by the
+machine's out-of-memory handler at 10.4 GB, halfway through the first
+routing iteration, and the run was resumed from global route. The extracted
+layout meets setup with 26.7 ps and hold with 39.7 ps at the slow corner,
+and 647.4 ps and 14.2 ps at the fast corner. The worst setup path runs from
+``paddr[2]`` through the field range checks to ``pslverr``, between the two
+port delays of 900 ps. The worst path in the ``clk`` domain had 313.6 ps to
+spare at global route. Every crossing bound is met, with at least 1,605.9 ps
+(slow) and 1,646.3 ps (fast), both on the crossing reset of ``u_ctrl_cdc``
 into ``clk``. Its routed netlist leaves reset from X with all 57 outputs
 known and passes the ``regmap`` unit test in Icarus, both
 run by ``make pnr``. The figures that follow are from the netlist after

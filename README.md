@@ -196,7 +196,7 @@ unless stated.
 | Layout of `kb_fft` at 8 points, extracted | every net routed, no router DRC or antenna violation, setup and hold +841.3 and +40.7 ps (slow), +1,391.3 and +23.1 ps (fast), routed netlist leaves reset from X with every output known and passes the `fft` unit test in Icarus | `make pnr PNR_BLOCKS=kb_fft NPTS=8` |
 | Layout of `kb_cmul` (16 x 16 bits), extracted | every net routed, no router DRC or antenna violation, setup and hold +452.4 and +111.1 ps (slow), +1,208.9 and +58.4 ps (fast), routed netlist leaves reset from X with every output known and passes the `cmul` unit test in Icarus (run by hand) | `make pnr PNR_BLOCKS=kb_cmul` |
 | Layout of `kb_fr_fine`, small build | global route met, setup +696.2 ps (slow), hold +47.4 ps (slow) and +32.2 ps (fast), netlist after global route leaves reset from X with every output known, detailed route out of memory at the 8 GB limit of a layout run (missed) | `make pnr PNR_BLOCKS=kb_fr_fine`, then `syn/reset_x.py` by hand on the netlist after global route |
-| Layout of `kb_ctl`, small build, extracted, crossing paths bounded to one period of the capturing clock, `pclk` at 333 MHz | all 30,307 nets routed, no router DRC or antenna violation, setup and hold +20.0 and +46.0 ps (slow), +615.9 and +13.7 ps (fast), worst setup path from `paddr[3]` to `pslverr`, every crossing bound met by 1,591.9 ps or more, 4,323 um^2 at 44 %, detailed route 38 minutes at a 9.5 GB peak, routed netlist leaves reset from X with all 57 outputs known and passes the `regmap` unit test in Icarus (the `ctl` test reads signals inside the block) | `make pnr PNR_BLOCKS=kb_ctl SYN_CORES=2` under a 13 GB limit |
+| Layout of `kb_ctl`, small build, extracted, crossing paths bounded to one period of the capturing clock, `pclk` at 333 MHz | all 42,664 nets routed, no router DRC or antenna violation, setup and hold +26.7 and +39.7 ps (slow), +647.4 and +14.2 ps (fast), worst setup path from `paddr[2]` to `pslverr`, every crossing bound met by 1,605.9 ps or more, 5,830 um^2 at 44 %, detailed route 59 minutes at a 12.5 GB peak, routed netlist leaves reset from X with all 57 outputs known and passes the `regmap` unit test in Icarus (the `ctl` test reads signals inside the block) | `make pnr PNR_BLOCKS=kb_ctl SYN_CORES=2` under a 13 GB limit |
 | Highest `pclk` rate of `kb_ctl`, small build, slow corner | 333 MHz, set by the combinational path from `paddr` through the field range checks to `pslverr`, with 30 % of the period for each port delay. At 500 MHz that path misses by 194.9 ps after synthesis, and at 400 MHz it meets by 5.1 ps before any wire is placed, where placement adds about 110 ps. The fast APB tests run `pclk` at 1,999 ps, above this rate | `make synth SYNTH_UNITS=kb_ctl:SYMS_PER_CLK=32` with `SDC_FILE` set to a copy of the SDC at 2,000 and 2,500 ps |
 | One lane of `kb_dm_llr`, small build | global route met, 25,078 nets, setup +87.1 ps (slow), hold +47.0 ps, netlists after synthesis and after global route leave reset from X with the output known and pass the `dm_llr` unit test in Icarus on four of the 32 lanes, detailed route not run (missed) | the flow's `grt` target with the settings of `make pnr PNR_BLOCKS=kb_dm_llr:LANES=1`, then `syn/reset_x.py` and `syn/netlist_unit.py` by hand |
 | Large-build synthesis, slow corner, before placement | `kb_ctl` whole (with `pclk` at 3,000 ps and every crossing bound met) and every submodule run that finished meet 2,604 ps, among them the rewritten `kb_fs_rot` (+1,048 ps) and `kb_dm_pack` at 128 lanes (+337 ps), `kb_ea_pow` with its hierarchy kept (+849 ps), `kb_cpr_dd` (+1,237 ps) and `kb_ea_center` (+14 ps with the full input delay of its port). `kb_ic_deskew`, `kb_fs_corr`, `kb_tr_detector`, `kb_tr_farrow` and `kb_eq_fold` did not finish, and the other units have no whole-unit figure (missed) | `make synth` |
