@@ -1093,11 +1093,11 @@ The negative sign is used when its tone T_neg reaches TONE_MIN and the tone
 T_pos of the programmed sign does not. When both reach TONE_MIN, the rule
 depends on CD_PSNM:
 
-- Below 4,000 ps/nm in magnitude (SIGN_SLOPE_MAX_PSNM, at both builds), the
-  negative sign is used when the slope angle of the programmed sign exceeds
+- Below SIGN_SLOPE_MAX_PSNM in magnitude (4,000 ps/nm at the small build
+  and 2,000 ps/nm at the large build), the negative sign is used when the slope angle of the programmed sign exceeds
   that of the negative sign by more than 0.2 rad. The integer form of this
   comparison is given in the control chapter (Sign trial).
-- At and above 4,000 ps/nm, the negative sign is used when
+- At and above SIGN_SLOPE_MAX_PSNM, the negative sign is used when
   ``T_neg > T_pos + floor(T_pos / 8)``.
 
 In every other case, and always when CD_PSNM is 0, the programmed sign is

@@ -361,7 +361,8 @@ angle can exceed it.
    * - Both reach TONE_MIN, abs(CD_PSNM) >= SIGN_SLOPE_MAX_PSNM
      - Negative when the negative tone sum exceeds the programmed one by more than one eighth
 
-SIGN_SLOPE_MAX_PSNM is 4,000 ps/nm at both builds. The trials still run
+SIGN_SLOPE_MAX_PSNM is 4,000 ps/nm at the small build and 2,000 ps/nm at the
+large build. The trials still run
 after every restart, because a restart can follow a change of fiber or front
 end.
 

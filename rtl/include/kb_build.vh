@@ -30,7 +30,7 @@ localparam integer SLOPE_GUARD = 8;
 
 // Below this dispersion the sign trial compares tone phase slopes, at and above it the tone
 // magnitudes. The margin of 0.2 rad is held as its cos and sin in unsigned Q0.16.
-localparam integer SIGN_SLOPE_MAX_PSNM = 4000;
+localparam integer SIGN_SLOPE_MAX_PSNM = (S == 32) ? 4000 : 2000;
 localparam integer SIGN_SLOPE_COS = 64230;
 localparam integer SIGN_SLOPE_SIN = 13020;
 /* verilator lint_on UNUSEDPARAM */

@@ -1830,9 +1830,9 @@ module tb_ctl #(
     wait_state(ST_CD_POS, 200);
     wait_state(ST_TRACK, 20000);
     slope_trial(below, 0.0, 0.6, 0);
-    slope_trial(-2000, 0.0, -0.6, 0);
+    slope_trial(-SLOPE_LIMIT / 2, 0.0, -0.6, 0);
     tone_neg_value = 300;
-    slope_trial(-2000, 0.6, 0.0, 1);
+    slope_trial(-SLOPE_LIMIT / 2, 0.6, 0.0, 1);
     slope_trial(below, -0.6, 0.05, 1);
 
     // just under and just over the margin, at both ends of the angle range
