@@ -180,7 +180,7 @@ names no other tree.
 | Rung (a) with RDE tracking, and at the largest DD step | tracking, no bit error | `make -C dv/tb run` (`track_rde`, `gain_max`) |
 | DP-QPSK at 12 dB, SOP turning at 1 Mrad/s through the singular point, 2,000 ps/nm, 1 T DGD, 0.5 GHz, reset values | design: tracking after 257,344 symbols, BER 8.1e-5 over 8 superframes against a bound of 1.9e-4 (theory 3.4e-5), every lock held. Closed-loop model, seeds 1 to 8 at FINE_KI = 8 over 24 superframes: 8 of 8 hold tracking, BER 7.4e-5 (fixed point) and 7.1e-5 (double precision); 0 of 4 at the former MU_DD = 10 without the rate term | `make -C dv/tb corners` (`sop_singular`), `make -C dv/model run CASES=sop_singular SEEDS=1-8 ARGS="--quiet --frames 24 --field FINE_KI=8"` |
 | DP-QPSK at 12 dB, SOP turning at 1 Mrad/s about a random axis, 2,000 ps/nm, 1 T DGD, 0.5 GHz, reset values with no field override, 64 superframes held, seeds 1 to 4 | tracking held with no LOSS cause and no return to CMA, tracking after 235,904 to 283,104 symbols, BER 7.0e-5 to 7.5e-5 against 1.94e-4, no checker assertion (at MU_DD = 10 without the rate term: tracking lost 410 to 2,018 clocks after it was entered at every seed) | `make -C dv/tb run` (`sop_qpsk_reset`), `make -C dv/tb corners` (`sop_qpsk_reset_seeds`) |
-| Dispersion sign trial from cold start, reset values, 20 dB, upright front end at 1 to 100 LSB rms and +-1,600 and +-2,000 ps/nm, inverted front end at 36 LSB rms and +-1,500 and +-2,500 ps/nm | programmed sign kept from 1 to 36 LSB rms and negative sign taken behind the inverted front end (before the AGC gear 8 of 20 upright and 3 of 4 inverted runs took the wrong sign). At 100 LSB rms the negative sign is still taken in 4 of 4 runs (fails) | `make -C dv/tb run` (`cd_sign`, `cd_sign_invert`) |
+| Dispersion sign trial from cold start, reset values, upright front end at 0.5 to 128 LSB rms and 20 dB (+-1,600 to +-2,300 ps/nm) and on the 9 dB acquisition target link, inverted front end at 36 LSB rms from +-1,000 to +-2,500 ps/nm at 20 and 9 dB, and the 14 dB `traffic` link at 1,000 ps/nm through three restarts, a core reset and an underrun | programmed sign kept on every upright link and negative sign taken behind every inverted one: 20 of 20 (`cd_sign`), 60 of 60 (`cd_sign_sweep`), 20 of 20 (`cd_sign_target`), 16 of 16 (`cd_sign_levels`), 4 of 4 (`cd_sign_invert`, `cd_sign_target_invert`), 10 of 10 (`cd_sign_invert_edge`), 15 of 15 acquisitions at seeds 1 to 3 (`cd_sign_restart`), `underrun` at seeds 1 to 3. Under the tone rule 25 of these decisions took the wrong sign (seed 1, main before this change). Unit level: `kb_ctl_seq` on the link's tone and slope model takes no negative sign in 1,000 decisions (42 under the tone rule), and `kb_tr_slope` is bit-exact with its integer reference at both builds | `make -C dv/tb run-list` (tree before the rate-state width change), `make unit T=ctl_sign`, `make unit T=tr_slope`, `make unit T=tr_slope_large` |
 | Pilots on lanes other than 0 (K = 16 and 48), and a slip two symbols after the last pilot at K = 32 and 256 | pass | `make -C dv/tb corners` (`ladder_k16`, `ladder_k48`, `slip_last_pilot`, `slip_last_pilot_k256`) |
 | CMA then RDE, and CMA then DD with the rate term, at their largest gains | stable, pilot SNR 25.9 and 25.2 dB | `make -C dv/tb corners` (`stab_rde`, `stab_dd_rate`) |
 | Equalizer and phase recovery output SNR on the clean 30 dB link, in tracking | 27.1 and 26.6 dB (X), 27.7 and 27.1 dB (Y) | `make -C dv/tb run-list LIST=snr_floor:snr_floor:snr_a` |
@@ -214,7 +214,7 @@ names no other tree.
 | Acquisition step lengths in the closed-loop model, 256 tuning trials, reset values before the reciprocal table and TR_ACQ gains, 95th percentile | dispersion 1,341, timing 7,449, CMA 4,096, frame 256, frequency 324, phase 16, switch 256 clocks, giving step budgets that sum to 13,952 of the 15,625 clocks at SF_WORDS = 128 | `make -C dv/model run CASES=acq_target_mu7 SEEDS=301-316` |
 | Acquisition target in the closed-loop model, 640 trials not used for tuning, and 320 at SF_WORDS = 256, before the reciprocal table and TR_ACQ gains | 635 of 640 pass, median 344,896 and worst passing 484,160 symbols, and 317 of 320 at SF_WORDS = 256 (median 353,088, worst passing 492,352), every failure in the timing step (missed) | `make -C dv/model run CASES=acq_target_mu7 SEEDS=401-420` and `SEEDS=421-440`, `make -C dv/model run CASES=acq_target_sf256 SEEDS=401-420` |
 | Acquisition target on the design with MU = 7 and SYN_KI = 2 from the case file, 16 seeds, before the reciprocal table and TR_ACQ gains | 16 of 16 acquire, worst 424,640 and median 360,288 symbols, BER 3.1e-3 to 4.1e-3 against 6.0e-3 | `make -C dv/tb run-list LIST=acq_target_mu7:acq_target:acq_target_mu7` |
-| Resets of each domain during acquisition and in tracking, CTRL.RESTART, a format change by commit | re-acquisition and no bit error in every run. `reset_reg_acq` fails, because the dispersion step of its cold start takes the negative sign on the upright 1,000 ps/nm link and STATUS.CD_NEG is set in tracking | `make -C dv/tb corners` (`reset_*_acq`, `reset_*_track`, `restart`, `format_change`) |
+| Resets of each domain during acquisition and in tracking, CTRL.RESTART, a format change by commit | re-acquisition and no bit error in every run. `reset_reg_acq`, which failed under the tone rule of the sign trial, passes with the slope rule | `make -C dv/tb corners` (`reset_*_acq`, `reset_*_track`, `restart`, `format_change`) |
 | Swapped, inverted and swapped-and-inverted polarizations, 12 dB, and a pilot across the block boundary | tracking, BER within bound | `make -C dv/tb corners` (`swap_xy`, `invert_y`, `invert_both`, `invert_nocd`, `swap_invert`, `pilot_straddle`) |
 | DP-16QAM rungs (a) and (c) at MU = MU_DD = 8 | tracking, every unit comparison passes | `make -C dv/tb corners` (`ladder_a_16qam`, `ladder_c_16qam`) |
 | DP-64QAM rungs (a) and (c) at 30 dB with the recommended 64QAM settings (MU = MU_DD = 8, ANGLES = 32, SWITCH_SETTLE = 32) | tracking after 261,632 and 295,936 symbols, no bit error in 184,512 bits each, pilot Es/N0 28.0 and 27.6 dB, every unit comparison passes | `make -C dv/tb run-list` (`ladder_a_64qam`, `ladder_c_64qam` of the corner list) |
