@@ -5,8 +5,10 @@ The architecture was reviewed before any RTL was written, by reviewers who
 had only the requirements and the plan. Each finding below was worked as a
 concrete case and the plan carries its fix. A second reading of the plan
 added findings DR-11 to DR-15, and a reading of the acquisition and tracking
-decisions added DR-16 to DR-20. The last column names the test or run that
-covers the finding, or says that it has not been run.
+decisions added DR-16 to DR-20. The change of the dispersion sign trial to
+the phase slope was reviewed the same way from the interface, control and
+timing chapters and added DR-21 to DR-25. The last column names the test or
+run that covers the finding, or says that it has not been run.
 
 .. list-table::
    :header-rows: 1
@@ -39,11 +41,12 @@ covers the finding, or says that it has not been run.
        dispersion of the opposite sign. Programmed compensation doubles it
        and the timing tone disappears.
      - high
-     - The dispersion step tries the programmed value and its negative and
-       keeps the programmed sign unless the tone of the negative sign, summed
-       over the second half of the settle time, is more than an eighth larger.
-       The frame synchronizer's conjugate hypothesis
-       covers small dispersion.
+     - The dispersion step tries the programmed value and its negative. Below
+       SIGN_SLOPE_MAX_PSNM it keeps the sign whose tone phase slope is
+       smaller by a margin of 0.2 rad, and at and above it the sign whose
+       tone, summed over the second half of the settle time, is larger by
+       an eighth. The frame synchronizer's conjugate hypothesis covers small
+       dispersion.
      - Unit tests ``cd_coef`` and ``cdeq_path`` (sign trial, -12,000 ps/nm) and ``ctl`` (the sign rule, with tones at and above its margin and a noisy negative tone). Top-level ``invert_y``, ``swap_invert``, ``invert_both`` and ``invert_nocd`` (``make -C dv/tb corners``), which pass
    * - DR-4
      - Small build, 64 training symbols, K = 256, QPSK at Es/N0 7.3 dB. The
@@ -192,3 +195,47 @@ covers the finding, or says that it has not been run.
        clock allowance, and the specification states the longest superframe
        for which the target is claimed.
      - Partly met. The frame and frequency budgets of the control chapter count superframes plus a clock allowance, and the target is claimed up to SF_WORDS = 256. In the model 317 of 320 trials at SF_WORDS = 256 acquire (``make -C dv/model run CASES=acq_target_sf256``). The timeouts are still counted in units of 64 clocks, and ``acq_target`` at SF_WORDS = 256 has not been run on the design
+   * - DR-21
+     - Small build, upright front end, 1,000 ps/nm, 14 dB. The tones of the
+       two trials differ by about a tenth while one trial window scatters
+       by about a tenth, so the margin of an eighth takes the negative sign
+       in about 1 trial in 20. At 100 LSB rms the clipping makes the wrong
+       sign's tone 1.5 to 1.8 times the right one's.
+     - high
+     - Below SIGN_SLOPE_MAX_PSNM the trial compares the phase slopes of the
+       per-bin tone determinant, which residual dispersion turns and the
+       sampling phase, offsets, DGD, SOP, AGC gain and clipping do not.
+     - Unit tests ``ctl_sign`` (1,000 decisions on the link's tone and slope model, none negative), ``ctl`` and ``ctl_large`` (the rule at its margin and limit), ``tr_slope`` and ``tr_slope_large`` (``kb_tr_slope`` against its integer reference). Top-level ``cd_sign``, ``cd_sign_invert``, ``cd_sign_restart`` and ``underrun`` (``make -C dv/tb run``) and ``cd_sign_sweep``, ``cd_sign_target``, ``cd_sign_target_invert``, ``cd_sign_levels`` and ``cd_sign_invert_edge`` (``make -C dv/tb corners``), which pass
+   * - DR-22
+     - Line at +1,000 ps/nm, CD_PSNM = +1,000, upright. A commit of -1,000
+       in state 3 is promoted at once, both trials then compensate +1,000
+       and show slopes near 0 rad, and the negative sign is used with
+       CD_NEG low and a residual of 2,000 ps/nm.
+     - medium
+     - A change of the active CD_PSNM during the dispersion step restarts
+       the trials in state 2, with a row in the table of concurrent
+       requests.
+     - Not built, because it changes ``kb_ctl`` after its layout (known issues)
+   * - DR-23
+     - Large build, inverted front end, CD_PSNM = 100 ps/nm. The programmed
+       sign's angle is 0.19 rad, within the 0.2 rad margin, so it is kept
+       and the residual of 200 ps/nm spreads over about 4 T.
+     - medium
+     - A margin per build, about 0.05 rad at the large build, checked
+       against the large build's angle scatter.
+     - Not built and not measured (known issues)
+   * - DR-24
+     - CD_SETTLE = 509 at the reset TO_CD of 1,024. The two trials need
+       more than the shared step time, so the step times out and restarts
+       without end.
+     - low
+     - A register rule that refuses 2 x CD_SETTLE + 16 > TO_CD.
+     - Not built (known issues)
+   * - DR-25
+     - No signal, reset TONE_MIN of 256. The noise tone of about 1,800
+       passes TONE_MIN, the folded slope angles are spread over 0 to pi,
+       and the negative sign is taken in about 44 % of the trials.
+     - low
+     - A TONE_MIN above the noise reading in the recommended settings, or
+       a coherence test of the slope sum.
+     - Not built (known issues)

@@ -1087,7 +1087,10 @@ Each trial also sums ``tr_slope_re`` and ``tr_slope_im``, the phase slope
 of the timing tone, over the clocks that lie at least 64 clocks after the
 first of the CD_SETTLE x 64 clocks and at least 9 clocks before the clock in
 which the trial ends. The angle of a trial's slope is taken with
-the imaginary sum folded to its magnitude, so it lies between 0 and pi.
+the imaginary sum folded to its magnitude, so it lies between 0 and pi. The
+settle count and all four sums of a trial restart in the first clock of
+state 2 and of state 3, also after a restart in which ``cd_ready`` stays
+high.
 
 The negative sign is used when its tone T_neg reaches TONE_MIN and the tone
 T_pos of the programmed sign does not. When both reach TONE_MIN, the rule

@@ -974,16 +974,18 @@ independent, because each acquisition settles on its own taps and the
 64QAM counts spread between superframes by more than the binomial variance. The variance of each point
 is therefore the largest of the binomial one and those estimated from the
 spread of its superframe counts and of its seed counts. Each point counts
-16 superframes from each of 8 seeds (12 in 64QAM), which is 1.97, 3.94 and
-8.86 million bits.
+16 superframes from each of 8 seeds (12 in QPSK and 16 in 64QAM), which
+is 2.95, 3.94 and 11.81 million bits.
 
-The sweep was last run on the tree before the sign trial change, at the
-reset of MU = 7, MU_DD = 8 and NU = 15 (``make -C dv/tb awgn-rerun
-AWGN_JOBS=3`` on the binary with coverage of the corner list, seeds as
-above). It took 1,129 s: 8 minutes for the model sweeps and the NumPy
-receiver, and 11 minutes for the 112 runs of the design, three at a time.
+The sweep was last run at the reset of MU = 7, MU_DD = 8 and NU = 15 with
+V_FRAC = 4, on the tree before the sign trial change, which the ``awgn_*``
+cases do not reach because they carry no dispersion (``make -C dv/tb
+awgn-rerun AWGN_JOBS=3`` with the points and seeds above, on a build with
+coverage). It took about 24 minutes for the model sweeps, the NumPy
+receiver and the 144 runs of the design, three at a time, and every run
+passed its checks.
 
-.. list-table:: Es/N0 at BER 1e-2, dB, with 95 % intervals, tree before the sign trial change
+.. list-table:: Es/N0 at BER 1e-2, dB, with 95 % intervals
    :header-rows: 1
 
    * - Format
@@ -995,9 +997,9 @@ receiver, and 11 minutes for the 112 runs of the design, three at a time.
      - NumPy receiver
    * - QPSK
      - 7.4 to 8.0
-     - 7.730 +- 0.024
-     - 7.710 +- 0.015
-     - 7.708 +- 0.019
+     - 7.732 +- 0.021
+     - 7.723 +- 0.017
+     - 7.721 +- 0.018
      - 7.333
      - 7.487 +- 0.053
    * - 16QAM
@@ -1008,25 +1010,18 @@ receiver, and 11 minutes for the 112 runs of the design, three at a time.
      - 13.903
      - 14.356 +- 0.039
    * - 64QAM
-     - 20.35 to 20.95
-     - 20.934 +- 0.033
-     - 20.965 +- 0.042
-     - 20.945 +- 0.038
-     - 19.735
-     - 20.413 +- 0.036
-   * - 64QAM
      - 20.65 to 21.25
-     - 20.968 +- 0.026
-     - 20.979 +- 0.030
-     - 20.968 +- 0.025
+     - 20.974 +- 0.021
+     - 20.987 +- 0.024
+     - 20.979 +- 0.022
      - 19.735
      - 20.346 +- 0.038
 
 The NumPy column is theory plus the receiver's penalty at its one point, the
-second point of each row (9.22e-3 at 7.6 dB, 1.07e-2 at 14.25 dB, 9.20e-3 at
-20.55 dB and 7.26e-3 at 20.85 dB).
+second point of each row (9.22e-3 at 7.6 dB, 1.07e-2 at 14.25 dB and
+7.26e-3 at 20.85 dB).
 
-.. list-table:: Differences at BER 1e-2, dB, tree before the sign trial change
+.. list-table:: Differences at BER 1e-2, dB
    :header-rows: 1
 
    * - Format
@@ -1036,69 +1031,52 @@ second point of each row (9.22e-3 at 7.6 dB, 1.07e-2 at 14.25 dB, 9.20e-3 at
      - Model, double, less theory
      - Result of ``awgn_sweep.py``
    * - QPSK
-     - +0.022 +- 0.030 (paired +0.020 +- 0.014)
-     - +0.020 +- 0.028
-     - +0.002 +- 0.024
-     - +0.375 +- 0.019
-     - +0.221 +- 0.056
+     - +0.011 +- 0.028 (paired +0.010 +- 0.016)
+     - +0.009 +- 0.027
+     - +0.002 +- 0.025
+     - +0.388 +- 0.018
+     - Pass
    * - 16QAM
      - -0.001 +- 0.022 (paired -0.002 +- 0.013)
      - -0.002 +- 0.021
      - +0.001 +- 0.022
      - +0.498 +- 0.016
-     - +0.045 +- 0.043
-   * - 64QAM, 20.35 to 20.95 dB
-     - -0.011 +- 0.050 (paired -0.013 +- 0.027)
-     - -0.030 +- 0.054
-     - +0.019 +- 0.057
-     - +1.210 +- 0.038
-     - +0.532 +- 0.052
-   * - 64QAM, 20.65 to 21.25 dB
-     - -0.000 +- 0.036 (paired -0.007 +- 0.033)
-     - -0.011 +- 0.039
-     - +0.011 +- 0.039
-     - +1.233 +- 0.025
-     - +0.621 +- 0.045
+     - Pass
+   * - 64QAM
+     - -0.006 +- 0.031 (paired -0.011 +- 0.029)
+     - -0.014 +- 0.032
+     - +0.008 +- 0.033
+     - +1.244 +- 0.022
+     - Pass
 
 The interval of a difference combines the two intervals as if they were
 independent. Because both sides see the same bits and noise, a tighter
 interval comes from the crossing of each seed alone and a Student t over the
 paired seeds, given in parentheses. The design is within 0.2 dB of the
-double-precision model in every format, and the upper end of every interval
-lies below 0.06 dB. Every run of the design and of the model reached
-tracking and held it, and every design run passed its checks of the status
-and monitors.
+double-precision model in every format, every crossing lies inside its
+points, and every design point has an interval of 0.048 dB or less.
 
-``make -C dv/tb awgn-rerun`` still fails in two formats, on the rules of the
-sweep and not on the target. In QPSK the design's point at 8.0 dB has an
-interval of 0.050 dB, just above the 0.05 dB allowed (the others are 0.044
-to 0.045 dB). In 64QAM the fixed-point model crosses at 20.965 dB, above the
-last point. With the points moved to 20.65 to 21.25 dB (``make -C dv/tb
-awgn-rerun AWGN_FORMATS=64qam AWGN_POINTS_64qam="20.65 20.85 21.05
-21.25"``) every crossing lies inside them, but two design points have
-intervals of 0.058 and 0.053 dB. The 16QAM design points have intervals of
-0.024 to 0.031 dB.
+With V at the LSB of W, the same reset gave +0.320 +- 0.196 dB in 64QAM, with
+the design and fixed-point crossings beyond the points at 20.35 to 20.95 dB,
+because the rate term of NU = 15 moves V by a few LSB per update (adaptation
+chapter, Coefficient update). With V_FRAC = 4 and those points the fixed-point
+crossing still lay above 20.95 dB, and QPSK at 8 seeds had one design point
+interval of 0.050 dB, so the 64QAM points moved up by 0.3 dB and QPSK and
+64QAM took 12 and 16 seeds.
 
 Note that ``--double`` covers only the butterfly and the adaptation, so the
 dispersion multiply, the back end and the demapper have the same word widths
 in both modes of the model. The comparison with the double-precision model
 therefore covers the word widths of the equalizer and the adaptation, and
 the widths of the other units are compared only against theory and the
-NumPy receiver. Against theory the model needs
-0.25, 0.36 and 0.83 dB more. The NumPy receiver is closer to theory in QPSK
-and 64QAM and further in 16QAM, by 0.10 to 0.16 dB. These gaps have not been
-broken down by unit.
+NumPy receiver. Against theory the model in double precision needs 0.39,
+0.50 and 1.24 dB more, and the NumPy receiver 0.15, 0.45 and 0.61 dB. These
+gaps have not been broken down by unit.
 
-The figures above are from ``make -C dv/tb awgn-rerun`` on the design with
-the reset gains (MU_DD = 8, NU = 15) and V_FRAC = 4, three runs at a time on
-the shared 8-core host. On the design with the same reset and V at the LSB
-of W, the same target gave a design less double-precision difference of
-+0.320 +- 0.196 dB in 64QAM, +0.033 dB in QPSK and +0.028 dB in 16QAM
-(adaptation chapter, Coefficient update). At MU_DD = 10 without the rate
-term and with a DD loop of 67 clocks, it gave -0.006 +- 0.015, -0.009 +-
-0.012 and -0.007 +- 0.044 dB, with crossings 0.15 to 0.38 dB lower than
-today's. With the 77-clock DD loop it gave -0.006 +- 0.015, +0.002 +-
-0.013 and -0.032 +- 0.027 dB.
+At MU_DD = 10 without the rate term and with a DD loop of 67 clocks, the
+target gave -0.006 +- 0.015, -0.009 +- 0.012 and -0.007 +- 0.044 dB, with
+crossings 0.15 to 0.38 dB lower than today's. With the 77-clock DD loop it
+gave -0.006 +- 0.015, +0.002 +- 0.013 and -0.032 +- 0.027 dB.
 
 The previous sweep of the model, with five points, seeds 1 to 4 and 150
 superframes, gave double-precision crossings of 7.690, 14.446 and
@@ -2574,8 +2552,8 @@ conjugate of its neighbour's are added over the window. The angle of the
 sum is near 0 with the right sign and about 0.2 rad per 1,000 ps/nm of
 residual at the small build (0.9 rad at the large build). The negative sign
 is taken when its angle is smaller by the margin. From 4,000 ps/nm (2,000
-ps/nm at the large build, where the wrong sign's angle wraps near 3,450
-ps/nm) the tone sums decide as before. ``--sign-fixed 6`` forms the sums
+ps/nm at the large build, where the wrong sign's folded angle falls back
+toward the margin near 3,200 ps/nm) the tone sums decide as before. ``--sign-fixed 6`` forms the sums
 in integers from the detector's 24-bit products, with 27-bit block sums,
 determinants rounded by 6 bits into 28 bits and neighbour products into
 32 bits. Its angles are within 0.001 rad of double precision, with a

@@ -362,8 +362,9 @@ angle can exceed it.
      - Negative when the negative tone sum exceeds the programmed one by more than one eighth
 
 SIGN_SLOPE_MAX_PSNM is 4,000 ps/nm at the small build and 2,000 ps/nm at
-the large build, where the slope per bin is four times larger and the wrong
-sign's angle wraps near 3,450 ps/nm. The trials still run
+the large build, where the slope per bin is four times larger. There the
+wrong sign's angle passes pi near 1,650 ps/nm and its folded angle falls
+back to the margin near 3,200 ps/nm. The trials still run
 after every restart, because a restart can follow a change of fiber or front
 end.
 

@@ -104,12 +104,12 @@ TRACK_ARGS ?= +frames=64
 AWGN_FORMATS ?= qpsk 16qam 64qam
 AWGN_POINTS_qpsk ?= 7.4 7.6 7.8 8.0
 AWGN_POINTS_16qam ?= 14.05 14.25 14.45 14.65
-AWGN_POINTS_64qam ?= 20.35 20.55 20.75 20.95
+AWGN_POINTS_64qam ?= 20.65 20.85 21.05 21.25
 AWGN_SEEDS ?= 1 2 3 4 5 6 7 8
-AWGN_SEEDS_qpsk ?= $(AWGN_SEEDS)
+AWGN_SEEDS_qpsk ?= $(AWGN_SEEDS) 9 10 11 12
 AWGN_SEEDS_16qam ?= $(AWGN_SEEDS)
 # the 64QAM error counts spread more between superframes, so that format takes more seeds
-AWGN_SEEDS_64qam ?= $(AWGN_SEEDS) 9 10 11 12
+AWGN_SEEDS_64qam ?= $(AWGN_SEEDS) 9 10 11 12 13 14 15 16
 AWGN_SKIP ?= 16
 AWGN_FRAMES ?= 16
 AWGN_JOBS ?= 3

@@ -34,7 +34,8 @@ localparam integer SLOPE_GUARD = 8;
 
 // Below this dispersion the sign trial compares tone phase slopes, at and above it the tone
 // magnitudes. The slope per bin is four times larger at the large build, where the wrong sign's
-// angle wraps near 3,450 ps/nm. The margin of 0.2 rad is held as its cos and sin in unsigned Q0.16.
+// angle passes pi near 1,650 ps/nm and folds back to the margin near 3,200 ps/nm. The margin of
+// 0.2 rad is held as its cos and sin in unsigned Q0.16.
 localparam integer SIGN_SLOPE_MAX_PSNM = (S == 32) ? 4000 : 2000;
 localparam integer SIGN_SLOPE_COS = 64230;
 localparam integer SIGN_SLOPE_SIN = 13020;
