@@ -188,7 +188,7 @@ names no other tree.
 | Timing loop at its largest gains, 20 dB, 50 ppm | lock held, mean delay 0.032 sample | `make -C dv/tb run` (`tr_gain_max`) |
 | Fine frequency loop delay, and the loop at its largest gains | 16 clocks (budget 20), stable | `make -C dv/tb run` (`fr_loop_delay`, `fr_gain_max`) |
 | DD equalizer loop delay, small build | 67 clocks (budget 46, missed) | `make -C dv/tb run` (`dd_loop`) |
-| Fixed-point accuracy, Es/N0 at BER 1e-2 of the design less that of the closed-loop model in double precision (equalizer and adaptation), same links, cold start at each of four points, 8 seeds (12 in 64QAM), 95 % intervals, reset gains (MU_DD = 8, NU = 15) | +0.022 +- 0.030 dB (QPSK), -0.001 +- 0.022 dB (16QAM), -0.011 +- 0.050 dB (64QAM), target 0.2 dB. With the 64QAM points moved to 20.65 to 21.25 dB, -0.000 +- 0.036 dB. The sweep still fails in QPSK and 64QAM on its own rules, a design point interval above 0.05 dB and a crossing outside the points. The model needs 0.38, 0.50 and 1.21 dB more than theory. Before V was given 4 more fraction bits, the same reset gave +0.320 +- 0.196 dB in 64QAM | `make -C dv/tb awgn`, and `make -C dv/tb awgn-rerun AWGN_FORMATS=64qam AWGN_POINTS_64qam="20.65 20.85 21.05 21.25"` |
+| Fixed-point accuracy, Es/N0 at BER 1e-2 of the design less that of the closed-loop model in double precision (equalizer and adaptation), same links, cold start at each of four points, 12 seeds in QPSK, 8 in 16QAM and 16 in 64QAM, 95 % intervals, reset gains (MU_DD = 8, NU = 15) | +0.011 +- 0.028 dB (QPSK), -0.001 +- 0.022 dB (16QAM), -0.006 +- 0.031 dB (64QAM), target 0.2 dB, met in every format. The model in double precision needs 0.39, 0.50 and 1.24 dB more than theory. Before the rate state V was given 4 more fraction bits, the same reset gave +0.320 +- 0.196 dB in 64QAM | `make -C dv/tb awgn` |
 | DP-16QAM tracking penalty in the closed-loop model, 1 Mrad/s and 500 kHz, against the static link at the same gains, seeds 1 to 8, 77 clocks | DD at the recommended MU_DD = 8 and NU = 15: 0.36 +- 0.06 dB in fixed point, 0.35 +- 0.06 dB in double precision (target 0.5 dB, met in the model; 0.68 dB against the static link at MU_DD = 10 without the rate term); RDE: no setting holds tracking on both links (missed) | `make -C dv/model run CASES=track_16qam_dd SEEDS=1-8 ARGS="--quiet --skip 16 --frames 24 --sweep 13.9,14.4,14.9,15.4,15.9 --field MU_DD=8 --field NU=15"`, with and without `--static` |
 | SOP rotation and phase noise of the channel emulator at 1 Mrad/s and 500 kHz, Jones matrix of every sample against the drawing rule | 1.000000 Mrad/s about the drawn axis, every sample within 7e-16 of the rule and turned by 2.03451e-5 rad from the one before, linewidth 500.0 and 500.9 kHz (seeds 1 and 2) | `make -C dv/tb run` (`sop_rotation`) |
 | DP-16QAM tracking penalty on the design, 1 Mrad/s and 500 kHz, against the same link static at the same gains, 12.9 to 15.9 dB, 64 superframes a point after 16 of settling | DD at the recommended MU_DD = 8 and NU = 15: static 14.484 +- 0.016 dB, rotating 14.778 +- 0.017 dB, penalty 0.294 +- 0.023 dB at 95 % (target 0.5 dB, met), every point tracking, no uncorrected slip. RDE (MU = 8, NU = 15): rotating 15.347 +- 0.015 dB, but the static link loses tracking at every point, so no penalty (fails). Seed 1 on the tree before the sign trial change (before the AGC gear: penalty 0.335 +- 0.023 dB) | `make -C dv/tb tracking` (`tracking_16qam_dd`, `tracking_16qam_rde`) |
@@ -245,8 +245,7 @@ The acquisition target is met on the 20 trials of `acq_target` and on the
 20 trials each of `acq_k16` and `acq_k256` at 7.33 dB. Before the AGC gear
 one trial of `acq_k256` locked the frequency loop on an alias and did not
 acquire.
-The fixed-point accuracy target is met in all three formats, although the
-sweep that measures it fails two of its own statistical rules. The tracking
+The fixed-point accuracy target is met in all three formats. The tracking
 target is met on the design in DD tracking at the recommended gains, and
 RDE tracking of DP-16QAM does not hold the static link. See
 `doc/known_issues.rst`.
