@@ -3838,20 +3838,21 @@ largest gains, on an offset that the large build pulls in. Every shift of
 TR_GAIN is at 2 and every shift of TR_ACQ at 1, the smallest values that
 the loop rules allow. The channel is that of ``tr_gain_max`` (20 dB,
 1,000 ps/nm, 0.5 T DGD, 0.5 GHz) with random SOP and a clock offset of
-10 ppm, half the stated pull-in range of the large build, as the 50 ppm of
-``tr_gain_max`` is half that of the small build. It uses the ladder
-checks with ``+compare`` over 16 superframes of tracking, so the
-interpolator delay and ``tr_lock`` are compared with the front-end model
-on every clock from the cold start, STATUS.TR_LOCK must hold through
-tracking, and the mean of the last 256 words of ``synth_word`` must lie
-within 1 ppm of the offset. A restart of the acquisition within the limit
+12.5 ppm. That is half the stated pull-in range of the large build and
+the phase ramp of the 50 ppm of ``tr_gain_max`` at the small build. It
+uses the ladder checks with ``+compare`` over 16 superframes of tracking,
+so the interpolator delay and ``tr_lock`` are compared with the front-end
+model on every clock from the cold start, STATUS.TR_LOCK must hold
+through tracking, and the mean of the last 256 words of ``synth_word``
+must lie within 1 ppm of the offset. A restart of the acquisition within the limit
 does not fail the checks.
 
 In the closed-loop model (``make -C dv/model run CASES=large_tr_stable
 SEEDS=1-8 ARGS="--syms 128"``) all 8 seeds pass without a restart. Timing
-lock comes 3,981 to 5,179 clocks after the enable, tracking 8,378 to
+lock comes 4,134 to 4,284 clocks after the enable, tracking 8,506 to
 9,530 clocks after it, no superframe has a bit error, and the last
-``synth_word`` of each run lies within 0.08 ppm of the offset.
+``synth_word`` of each run lies within 0.08 ppm of the offset. The test
+has not been run on the design.
 
 The large model is verilated without ``--build``, because Verilator stays
 resident during its own build and joins the generated C++ into four files
