@@ -203,28 +203,28 @@ the tree before the sign trial change below.
        timing lock, after its 500,000 symbols (3,906 clocks at the large
        build).
    * - ``large_ladder_e``
-     - Rung e on the large build (``make -C dv/tb large``). It tracks after
-       1,509,760 symbols with no bit error in 184,512 bits, no pilot error
-       and every unit comparison passing, but the pilot Es/N0 estimate reads
-       17.95 dB against the check's lower bound of 18.0 dB (channel 20 dB
-       less 2 dB). The equalizer output reads 18.0 to 18.1 dB from its
-       moments. The run before passed on a tree without the build shift of
-       the outer timing loop and with the rate term off at reset. In the
-       closed-loop model the rate term of the reset (NU = 16) lowers the
-       estimate. At the end of the case's three superframes it reads
-       18.11 to 19.49 dB (mean 18.83 dB) over the 16 of 24 seeds that
-       track, and 18.87 to 19.85 dB (mean 19.35 dB) with NU = 0, which is
-       0.53 +- 0.21 dB higher seed by seed at 95 % (``make -C dv/model run
+     - Rung e on the large build (``make -C dv/tb large``). On the tree
+       before the final integration it tracked after 1,509,760 symbols with
+       no bit error in 184,512 bits, no pilot error and every unit
+       comparison passing, but the pilot Es/N0 estimate read 17.95 dB
+       against the check's lower bound of 18.0 dB (channel 20 dB less
+       2 dB), and the equalizer output 18.0 to 18.1 dB from its moments.
+       The model traces it to the rate term of the EQ reset (NU = 16)
+       before the rate state V was widened by four fraction bits. The
+       closed-loop model reads the estimate
+       at the end of the case's three superframes (``make -C dv/model run
        CASES=large_ladder_e SEEDS=1-24 ARGS="--syms 128"``, and the same
-       with ``--field NU=0``). The difference is 0.53 +- 0.15 dB after 24
-       superframes (``--frames 24``) and 0.50 +- 0.18 dB with the 76-clock
-       DD loop of the large build's stage counts (``--dd-delay 76``). At the
-       small build's reset (``--syms 32``, NU = 15, seeds 1 to 16) the rate
-       term costs 0.18 +- 0.13 dB on the same link. MU_DD = 10, the former reset, gives the same estimate as
-       MU_DD = 8 over these superframes, because both use a DD entry step of
-       2^-8. The model's mean lies 0.9 dB above the design's reading, and
-       its equalizer and DD delays are those of the small build, so it does
-       not show whether the design passes with the rate term off.
+       with ``--field NU=0``). On that tree NU = 0 raised it by
+       0.53 +- 0.21 dB at 95 %, seed by seed over the 16 seeds that
+       tracked, from a mean of 18.83 dB. On the final tree, with four
+       fraction bits below the LSB of W in V in the model and the design,
+       it reads 18.99 to 19.79 dB (mean 19.35 dB) at all 24 seeds, and
+       NU = 0 adds only 0.02 +- 0.09 dB. MU_DD = 10, the former
+       reset, gives the same estimate as MU_DD = 8 over these superframes,
+       because both use a DD entry step of 2^-8. The model keeps the small
+       build's equalizer and DD delays and read 0.9 dB above the design on
+       the earlier tree. The design has not run the case on the final tree,
+       so it stays listed.
    * - ``tracking_16qam``
      - DP-16QAM over 4 million symbols with the rotation and the phase
        noise, judged on an effective SNR (``make -C dv/tb long``). It was
