@@ -3886,27 +3886,43 @@ minutes longer than the figure above. The three tests then ran on that
 binary with ``make -C dv/tb rerun-large TEST_JOBS=3``, the test half of
 ``large``, in 12.5 minutes together at 0.2 GB each.
 
-.. list-table:: Large-build runs, seed 1, ``make -C dv/tb large``
+.. list-table:: Large-build runs, seed 1, ``make -C dv/tb large``, on the tree before the final integration
    :header-rows: 1
 
    * - Test
      - Tracking after
-     - Tracking result
+     - Timing step
+     - Result
    * - ``large_qpsk``
-     - 9,383 clocks (1,201,024 symbols)
-     - No bit error in 184,512 bits, no pilot error in 7,632, every unit
-       comparison passes, MON_DGD 0.996 T
+     - 8,578 clocks (1,097,984 symbols)
+     - 2,144 clocks
+     - No bit error in 184,512 bits, no pilot error, every unit comparison
+       passes
    * - ``large_qpsk_cd``
-     - 8,444 clocks (1,080,832 symbols)
-     - No bit error in 184,512 bits, no pilot error in 7,824, every unit
-       comparison passes, MON_CD 5,000 ps/nm
+     - 8,578 clocks (1,097,984 symbols)
+     - 2,010 clocks
+     - No bit error in 184,512 bits, no pilot error, every unit comparison
+       passes, MON_CD 5,000 ps/nm
    * - ``large_ladder_e``
-     - 9,248 clocks (1,183,744 symbols)
-     - No bit error in 184,512 bits, no pilot error in 7,824, every unit
-       comparison passes, MON_CD 5,000 ps/nm, MON_DGD 1.988 T
+     - 11,795 clocks (1,509,760 symbols)
+     - 5,093 clocks
+     - No bit error in 184,512 bits, no pilot error, every unit comparison
+       passes, pilot Es/N0 estimate 17.95 dB against 18.0 dB (fails)
+   * - ``large_reset``
+     - 6,835 clocks (874,880 symbols)
+     - 1,341 clocks
+     - No bit error in 184,512 bits
+   * - ``large_tr_gain_max``
+     - No timing lock within 15,625 clocks
+     -
+     - Fails, 50 ppm being past the pull-in range of the large build
+   * - ``large_tr_stable``
+     - Not run
+     -
+     -
 
-The first two match the clocks of an earlier run of the same cases on a
-binary compiled by hand.
+The final tree, with the two-block tone window of the large build and the
+four fraction bits of the rate state, has not been run at the large build.
 
 Internal properties
 -------------------
