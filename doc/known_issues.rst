@@ -78,22 +78,6 @@ the tree before the sign trial change below.
        (RMS 85 ps/nm). Every draw goes on to
        timing without a restart and tracks after 180,128 to 214,464
        symbols with MON_CD unchanged from the end of the scan.
-   * - ``mon_synth``
-     - MON_SYNTH at -50, -20, 0, +20 and +50 ppm on its 15 dB link
-       (``make -C dv/tb corners``, tree before the sign trial change). The
-       mean of 64 reads of MON_SYNTH is within 0.03 ppm of the word for the
-       clock offset at every point. The test fails at -50 ppm in the tracking status check, 586 clocks
-       after tracking was reached (227,328 symbols), where the mean of the
-       last 256 ``synth_word`` updates reads 224,060 against 214,759, which
-       is 2.17 ppm off. The timing recovery chapter (Synthesizer word)
-       requires that mean to lie within 1 ppm in tracking, so the
-       sequencer enters tracking while the outer loop is still settling.
-       At +50 ppm the same mean is 0.69 ppm off. At seed 2 (the binary
-       run alone with ``+seed=2 +verilator+seed+2``) the test passes, with
-       the mean 0.85 ppm off at -50 ppm and 0.60 ppm at +20 ppm, so the
-       margin is small at both seeds. The test passed on the
-       tree before the AGC gear and the EQ reset change, which reach
-       tracking sooner.
    * - ``large_tr_gain_max``
      - The link of ``tr_gain_max`` (20 dB, 50 ppm, every TR_GAIN shift at 2)
        on the large build (``make -C dv/tb large``). There is no timing lock

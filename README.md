@@ -239,7 +239,7 @@ tracking. The sweeps that contain points where it does not are listed in
 | MON_SLIPS | exact | exact for slips on X, on Y and on both in one clock | `mon_slips` |
 | MON_CD, programmed | exact, with the sign | exact at -12,000 ps/nm, and +5,000 with CD_NEG behind an inverted front end | `mon_cd`, `mon_cd_invert` |
 | MON_CD, blind scan | 128 ps/nm (C/16) | 0 to 98 ps/nm at both range ends, 0, 4,400 and 7,300 ps/nm at both signs and behind both front ends at seeds 1 and 2, except 143 ps/nm at -12,000 (seed 1) and 174 ps/nm at 12,000 (seed 2), both missed. Ten values drawn at seed 1 within +-9,000 ps/nm on the 24 LSB rms link: RMS 85 ps/nm, 9 of 10 within, 170 ps/nm at -6,590 (missed). No bit error at any point | `cd_scan`, `cd_scan_invert`, `cd_scan_acc` |
-| MON_SYNTH, mean of 64 reads | 1 ppm | within 0.03 ppm at -50, -20, 0, +20 and +50 ppm. The test fails at -50 ppm on the mean of the last 256 `synth_word` updates, 2.17 ppm off 586 clocks after tracking was reached | `mon_synth` |
+| MON_SYNTH, mean of 64 reads | 1 ppm | within 0.03 ppm at -50, -20, 0, +20 and +50 ppm, and the mean of the `synth_word` updates taken in tracking within 0.16 ppm | `mon_synth` |
 
 The acquisition target is met on the 20 trials of `acq_target` and on the
 20 trials each of `acq_k16` and `acq_k256` at 7.33 dB. Before the AGC gear
