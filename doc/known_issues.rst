@@ -87,36 +87,14 @@ the tree before the sign trial change below.
        The closed-loop model with ``--syms 128`` on the same case
        (``make -C dv/model run CASES=large_tr_gain_max SEEDS=1-4
        ARGS="--syms 128"``) drives the word away from the offset in 4 of
-       4 seeds, to 87 to 88 ppm from it. The design run was made with an
-       8-block tone window at the large build, with which the model ends
-       79 to 85 ppm away, as it also does without the build shift of the
-       outer loop (2 seeds).
+       4 seeds, to 87 to 88 ppm from it. The design fails the same way on
+       the final tree with the 2-block tone window, and did so before with
+       the 8-block window. The stability of the large build's loop at its
+       largest gains is shown by ``large_tr_stable`` inside the pull-in
+       range.
        ``tr_gain_max`` itself, run on the large binary, also ends without
        timing lock, after its 500,000 symbols (3,906 clocks at the large
        build).
-   * - ``large_ladder_e``
-     - Rung e on the large build (``make -C dv/tb large``). On the tree
-       before the final integration it tracked after 1,509,760 symbols with
-       no bit error in 184,512 bits, no pilot error and every unit
-       comparison passing, but the pilot Es/N0 estimate read 17.95 dB
-       against the check's lower bound of 18.0 dB (channel 20 dB less
-       2 dB), and the equalizer output 18.0 to 18.1 dB from its moments.
-       The model traces it to the rate term of the EQ reset (NU = 16)
-       before the rate state V was widened by four fraction bits. The
-       closed-loop model reads the estimate
-       at the end of the case's three superframes (``make -C dv/model run
-       CASES=large_ladder_e SEEDS=1-24 ARGS="--syms 128"``, and the same
-       with ``--field NU=0``). On that tree NU = 0 raised it by
-       0.53 +- 0.21 dB at 95 %, seed by seed over the 16 seeds that
-       tracked, from a mean of 18.83 dB. On the final tree, with four
-       fraction bits below the LSB of W in V in the model and the design,
-       it reads 18.99 to 19.79 dB (mean 19.35 dB) at all 24 seeds, and
-       NU = 0 adds only 0.02 +- 0.09 dB. MU_DD = 10, the former
-       reset, gives the same estimate as MU_DD = 8 over these superframes,
-       because both use a DD entry step of 2^-8. The model keeps the small
-       build's equalizer and DD delays and read 0.9 dB above the design on
-       the earlier tree. The design has not run the case on the final tree,
-       so it stays listed.
    * - ``tracking_16qam``
      - DP-16QAM over 4 million symbols with the rotation and the phase
        noise, judged on an effective SNR (``make -C dv/tb long``). It was

@@ -3837,8 +3837,8 @@ In the closed-loop model (``make -C dv/model run CASES=large_tr_stable
 SEEDS=1-8 ARGS="--syms 128"``) all 8 seeds pass without a restart. Timing
 lock comes 4,134 to 4,284 clocks after the enable, tracking 8,506 to
 9,530 clocks after it, no superframe has a bit error, and the last
-``synth_word`` of each run lies within 0.08 ppm of the offset. The test
-has not been run on the design.
+``synth_word`` of each run lies within 0.08 ppm of the offset. On the
+design it passes at seed 1 (table below).
 
 The large model is verilated without ``--build``, because Verilator stays
 resident during its own build and joins the generated C++ into four files
@@ -3872,43 +3872,40 @@ minutes longer than the figure above. The three tests then ran on that
 binary with ``make -C dv/tb rerun-large TEST_JOBS=3``, the test half of
 ``large``, in 12.5 minutes together at 0.2 GB each.
 
-.. list-table:: Large-build runs, seed 1, ``make -C dv/tb large``, on the tree before the final integration
+.. list-table:: Large-build runs, seed 1, ``make -C dv/tb large``
    :header-rows: 1
 
    * - Test
      - Tracking after
-     - Timing step
      - Result
    * - ``large_qpsk``
-     - 8,578 clocks (1,097,984 symbols)
-     - 2,144 clocks
+     - 8,444 clocks (1,080,832 symbols)
      - No bit error in 184,512 bits, no pilot error, every unit comparison
-       passes
+       passes, pilot Es/N0 estimate 19.63 dB
    * - ``large_qpsk_cd``
      - 8,578 clocks (1,097,984 symbols)
-     - 2,010 clocks
      - No bit error in 184,512 bits, no pilot error, every unit comparison
-       passes, MON_CD 5,000 ps/nm
+       passes, MON_CD 5,000 ps/nm, estimate 19.28 dB
    * - ``large_ladder_e``
-     - 11,795 clocks (1,509,760 symbols)
-     - 5,093 clocks
+     - 13,537 clocks (1,732,736 symbols)
      - No bit error in 184,512 bits, no pilot error, every unit comparison
-       passes, pilot Es/N0 estimate 17.95 dB against 18.0 dB (fails)
+       passes, estimate 19.54 dB against the bound of 18.0 dB
    * - ``large_reset``
      - 6,835 clocks (874,880 symbols)
-     - 1,341 clocks
-     - No bit error in 184,512 bits
+     - No bit error in 184,512 bits, estimate 25.45 dB
    * - ``large_tr_gain_max``
      - No timing lock within 15,625 clocks
-     -
      - Fails, 50 ppm being past the pull-in range of the large build
    * - ``large_tr_stable``
-     - Not run
-     -
-     -
+     - 9,115 clocks (1,166,720 symbols)
+     - Lock held over 16 superframes, no bit error in 984,064 bits, every
+       unit comparison passes, estimate 19.58 dB
 
-The final tree, with the two-block tone window of the large build and the
-four fraction bits of the rate state, has not been run at the large build.
+These runs were made on the final RTL, with the two-block tone window of
+the large build, the slope rule of the sign trial and the four fraction
+bits of the rate state. Before those changes rung e tracked after 11,795
+clocks with an estimate of 17.95 dB, which failed its bound. The timing
+step of each run was not recorded.
 
 Internal properties
 -------------------

@@ -195,8 +195,8 @@ names no other tree.
 | Slips at the rotating crossing in DD at the recommended gains, 1 Mrad/s and 500 kHz, counted from the sent symbols | 4,001,792 symbols (977 superframes) at 14.81 dB, BER 9.6e-3: no quarter turn of the decisions against the sent symbols and no uncorrected slip, every lock held, MON_SLIPS 1 for a slip corrected before it reached the output (seed 1, tree before the sign trial change). Six injected steps on the `mon_slips` link: eight turned stretches of 17 and 18 symbols, each ended within the slip buffer and counted by MON_SLIPS_X or MON_SLIPS_Y | `make -C dv/tb tracking` (`slips_16qam`) |
 | Timing lock rule on the closed-loop front-end model, 8 seeds each | locks at 7, 9 and 14 dB and at 12,000 ps/nm with 50 ppm, never on noise | `make -C dv/tb model` (`timing_lock`) |
 | Structural checks of the large build, one unit at a time within 10 GB | 7 of 10 units pass (`kb_cd`, `kb_ctl`, `kb_eq`, `kb_fr`, `kb_fs`, `kb_ic`, `kb_tr`) and so does the connection run of the top, made by hand. `kb_cpr`, `kb_ea` and `kb_dm` stop at the memory limit (fails) | `make elab-large ELAB_JOBS=1` |
-| Large build, cold start in DP-QPSK at 20 dB: 1 T DGD, 1 GHz and 10 ppm without dispersion and at 5,000 ps/nm, rung e (random SOP, 2 T DGD, 5,000 ps/nm, 20 ppm, 2 GHz), and at 30 dB with every field at reset (random SOP, no other impairment) | tracking after 8,578, 8,578, 11,795 and 6,835 clocks (1,097,984, 1,097,984, 1,509,760 and 874,880 symbols), timing step 2,144, 2,010, 5,093 and 1,341 clocks, no bit error in 184,512 bits each and no pilot error, every unit comparison of the first three passes, MON_CD 5,000 ps/nm. Rung e fails its pilot Es/N0 check (17.95 dB against 18.0 dB). All four ran on the tree before the final integration and not on the final tree | `make -C dv/tb large` (`large_qpsk`, `large_qpsk_cd`, `large_ladder_e`, `large_reset`) |
-| Large build, timing loop at its largest gains on the `tr_gain_max` link (20 dB, 50 ppm) | no timing lock within 2,000,000 symbols, 50 ppm being past the large build's pull-in range (fails), on the tree before the final integration | `make -C dv/tb large` (`large_tr_gain_max`) |
+| Large build, cold start in DP-QPSK at 20 dB: 1 T DGD, 1 GHz and 10 ppm without dispersion and at 5,000 ps/nm, rung e (random SOP, 2 T DGD, 5,000 ps/nm, 20 ppm, 2 GHz), and at 30 dB with every field at reset (random SOP, no other impairment) | tracking after 8,444, 8,578, 13,537 and 6,835 clocks (1,080,832, 1,097,984, 1,732,736 and 874,880 symbols), no bit error in 184,512 bits each and no pilot error, every unit comparison of the first three passes, MON_CD 5,000 ps/nm, pilot Es/N0 estimate of rung e 19.54 dB (bound 18.0 dB) | `make -C dv/tb large` (`large_qpsk`, `large_qpsk_cd`, `large_ladder_e`, `large_reset`) |
+| Large build, timing loop at its largest gains: every TR_GAIN shift at 2 and every TR_ACQ shift at 1, 20 dB, random SOP, at 12.5 ppm inside the pull-in range and at 50 ppm past it | 12.5 ppm: tracking after 9,115 clocks (1,166,720 symbols), lock held over 16 superframes, no bit error in 984,064 bits, every unit comparison passes. 50 ppm: no timing lock within 2,000,000 symbols (fails) | `make -C dv/tb large` (`large_tr_stable`, `large_tr_gain_max`) |
 | Layout of `kb_cordic`, small build, extracted | every net routed, no router DRC or antenna violation, setup and hold +862.9 and +44.2 ps (slow), +1,529.4 and +30.5 ps (fast), routed netlist leaves reset from X with every output known and passes the `cordic` unit test in Icarus | `make pnr PNR_BLOCKS=kb_cordic` |
 | Layout of `kb_ram_1r1w` with one 128 x 64 register file macro, extracted | every net routed, no router DRC or antenna violation, setup and hold +1,500.7 and +58.8 ps (slow), +1,548.4 and +65.8 ps (fast), routed netlist passes the `ram` unit test in Icarus | `make pnr PNR_BLOCKS=kb_ram_1r1w:AW=7,DW=64 CORE_UTILIZATION=15` |
 | Layout of `kb_fft` at 8 points, extracted | every net routed, no router DRC or antenna violation, setup and hold +841.3 and +40.7 ps (slow), +1,391.3 and +23.1 ps (fast), routed netlist leaves reset from X with every output known and passes the `fft` unit test in Icarus | `make pnr PNR_BLOCKS=kb_fft NPTS=8` |
