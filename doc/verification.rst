@@ -6028,9 +6028,9 @@ Run times
 ^^^^^^^^^
 
 The whole ``make ci``, run through ``.ci/run`` on a clean clone of the
-present tree with an empty HOME on the 8-core host, took 1,980 s
-(33 minutes), with a layout run finishing on the same host in its first
-minutes. The stage end times were not recorded in this run.
+present tree with an empty HOME on the 8-core host, took 2,322 s
+(39 minutes), beside one large-build simulation. The stage end times were
+not recorded in this run.
 
 .. list-table::
    :header-rows: 1
@@ -6039,19 +6039,26 @@ minutes. The stage end times were not recorded in this run.
    * - Stage
      - Result
    * - ``make lint`` and ``make elab``, beside the unit tests
-     - Pass. Lint took 170 s (small build) and 682 s (large build), and the
-       longest unit of ``make elab`` was ``kb_cpr`` at 115 s
+     - Pass. Lint took 173 s (small build) and 811 s (large build), and the
+       longest unit of ``make elab`` was ``kb_cpr`` at 123 s
    * - Unit tests, six jobs
-     - All pass but ``ctl_scan`` and ``tr_pull_large``, known failures
+     - All pass but ``ctl_scan``, a known failure
    * - ``make formal``, beside the top-level tests
-     - 19 of 19 proofs pass in 181 s
+     - 19 of 19 proofs pass in 175 s
    * - Top-level build and default tests, four at a time, with coverage
-     - All pass but ``dd_loop``, ``underrun`` and ``cd_sign``, known
-       failures. With the unit tests and the model checks, 94 pass
+     - All pass but ``dd_loop``, a known failure. With the unit tests and
+       the model checks, 101 pass
    * - ``make coverage``
      - Pass, every unit at or above 90 %, 88 of 96 bins hit
    * - ``make mutants``, six jobs
      - 53 rows, 48 killed, 5 survivors each proved equivalent or waived
+
+The run before it, on the same tree less the moved coverage reasons, took
+3,143 s on a host loaded by a large-build compile, and failed in coverage on
+five reasons whose lines the slope sums and the rate state had moved and on
+the output saturation of ``kb_tr_slope``. Every other stage passed.
+
+The run of the previous round took 1,980 s.
 
 The run before this round's changes took 1,957 s, with the stages ending
 at 830, 983, 1,173, 1,494, 1,496 and 1,957 s.
