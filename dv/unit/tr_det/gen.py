@@ -58,6 +58,15 @@ def to_spectrum(block):
     return np.clip(np.round(spec.real), -32768, 32767).astype(np.int64) + 1j * np.clip(np.round(spec.imag), -32768, 32767).astype(np.int64)
 
 
+def spectrum_word(spec):
+    # one hex word per block, bin 0 in the low 32 bits, real part below imaginary
+    v = 0
+    for k in range(len(spec)):
+        v |= (int(spec[k].real) & 0xFFFF) << (32 * k)
+        v |= (int(spec[k].imag) & 0xFFFF) << (32 * k + 16)
+    return f"{v:0{len(spec) * 8}x}"
+
+
 def round_sat(v, shift, width):
     v = np.asarray(v, dtype=object)
     r = (v + (1 << (shift - 1))) >> shift if shift else v
@@ -138,14 +147,7 @@ def main(out):
             start = 64 * (b + 1)
             sx = to_spectrum(x[start:start + N])
             sy = to_spectrum(y[start:start + N])
-            words = []
-            for s in (sx, sy):
-                v = 0
-                for k in range(N):
-                    v |= (int(s[k].real) & 0xFFFF) << (32 * k)
-                    v |= (int(s[k].imag) & 0xFFFF) << (32 * k + 16)
-                words.append(f"{v:0{N * 8}x}")
-            stim.write(" ".join(words) + "\n")
+            stim.write(f"{spectrum_word(sx)} {spectrum_word(sy)}\n")
             det_re, det_im = detector(sx, sy, history)
             average = int(magnitude(det_re, det_im) * scale)
             shift, recip, frac = normalization(average)

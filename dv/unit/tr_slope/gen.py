@@ -10,6 +10,7 @@ _tr_det = importlib.util.module_from_spec(_spec)
 _spec.loader.exec_module(_tr_det)
 random_sop = _tr_det.random_sop
 rrc_spectrum = _tr_det.rrc_spectrum
+spectrum_word = _tr_det.spectrum_word
 
 N = 128
 HALF = N // 2
@@ -107,14 +108,7 @@ def main(out, syms=32):
             sx = to_spectrum(x[start:start + N], N)
             sy = to_spectrum(y[start:start + N], N)
             blocks.append((sx, sy))
-            words = []
-            for s in (sx, sy):
-                v = 0
-                for k in range(N):
-                    v |= (int(s[k].real) & 0xFFFF) << (32 * k)
-                    v |= (int(s[k].imag) & 0xFFFF) << (32 * k + 16)
-                words.append(f"{v:0{N * 8}x}")
-            stim.write(" ".join(words) + "\n")
+            stim.write(f"{spectrum_word(sx)} {spectrum_word(sy)}\n")
             nblocks += 1
         for d in range(DUMPS):
             re, im = slope(blocks[GROUP_BLOCKS * d:GROUP_BLOCKS * (d + 1)])
