@@ -2001,21 +2001,12 @@ static const char* rule_text(SignRule rule) {
                                                                                       "expected programmed sign";
 }
 
-// sign in use in tracking, with the CD_NEG cause raised since IRQ_STATUS was last cleared
-static bool check_sign_in_use(Bench& b, const std::string& label, const std::string& phase, std::string* text) {
-  const uint32_t st = b.sim.read(REG_STATUS);
-  const uint32_t irq = b.sim.read(REG_IRQ_STATUS);
-  const int32_t mon_cd = int32_t(b.sim.read(REG_MON_CD));
+// STATUS.CD_NEG against the rule, and the CD_NEG cause and MON_CD against STATUS.CD_NEG
+static bool check_sign(Bench& b, const std::string& p, uint32_t status, uint32_t irq, int32_t mon_cd) {
   const long programmed = std::lround(b.setup.channel.cd_psnm);
   const SignRule rule = sign_rule(b.setup.channel);
-  const bool neg = (st >> STATUS_CD_NEG) & 1;
+  const bool neg = (status >> STATUS_CD_NEG) & 1;
   const bool cause = (irq >> CAUSE_CD_NEG) & 1;
-  char line[160];
-  std::snprintf(line, sizeof line, "%s CD_NEG %d, CD_NEG cause %d, MON_CD %d", phase.c_str(), neg, cause, mon_cd);
-  if (!text->empty()) *text += "; ";
-  *text += line;
-
-  const std::string p = (label.empty() ? "" : label + ", ") + phase + ": ";
   bool ok = true;
   if (rule != SignRule::either && neg != (rule == SignRule::negative)) {
     b.sim.error(p + "STATUS.CD_NEG " + std::to_string(neg) + ", " + rule_text(rule));
@@ -2030,6 +2021,19 @@ static bool check_sign_in_use(Bench& b, const std::string& label, const std::str
     ok = false;
   }
   return ok;
+}
+
+// sign in use in tracking, with the CD_NEG cause raised since IRQ_STATUS was last cleared
+static bool check_sign_in_use(Bench& b, const std::string& label, const std::string& phase, std::string* text) {
+  const uint32_t st = b.sim.read(REG_STATUS);
+  const uint32_t irq = b.sim.read(REG_IRQ_STATUS);
+  const int32_t mon_cd = int32_t(b.sim.read(REG_MON_CD));
+  char line[160];
+  std::snprintf(line, sizeof line, "%s CD_NEG %d, CD_NEG cause %d, MON_CD %d", phase.c_str(),
+                int((st >> STATUS_CD_NEG) & 1), int((irq >> CAUSE_CD_NEG) & 1), mon_cd);
+  if (!text->empty()) *text += "; ";
+  *text += line;
+  return check_sign(b, (label.empty() ? "" : label + ", ") + phase + ": ", st, irq, mon_cd);
 }
 
 // the link's offsets drawn per run where the case asks for it
@@ -2066,8 +2070,6 @@ static int cd_sign(int argc, char** argv, const Options& opt) {
       b.sim.set_watchdog(budget + 20000);
       const long programmed = std::lround(cd);
       const SignRule rule = sign_rule(s.channel);
-      const bool either = rule == SignRule::either;
-      const bool expect_neg = rule == SignRule::negative;
       std::string verdict;
       try {
         const CdStep step = run_cd_step(b, budget);
@@ -2075,13 +2077,8 @@ static int cd_sign(int argc, char** argv, const Options& opt) {
           b.sim.error(p + "dispersion step not ended within " + std::to_string(budget) + " clocks");
           verdict = "step not ended";
         } else {
-          const bool neg = (step.status >> STATUS_CD_NEG) & 1;
-          const bool cause = (step.irq >> CAUSE_CD_NEG) & 1;
           verdict = step_text(step) + ", " + rule_text(rule);
-          if (!either && neg != expect_neg) b.sim.error(p + "STATUS.CD_NEG " + std::to_string(neg));
-          if (cause != neg) b.sim.error(p + "CD_NEG cause " + std::to_string(cause) + " against STATUS.CD_NEG");
-          if (step.mon_cd != (neg ? -programmed : programmed))
-            b.sim.error(p + "MON_CD " + std::to_string(step.mon_cd) + " against STATUS.CD_NEG " + std::to_string(neg));
+          check_sign(b, p, step.status, step.irq, step.mon_cd);
           if (!step.negative_trial && programmed != 0) b.sim.error(p + "no poll saw the negative trial");
           if (step.restarts || ((step.irq >> CAUSE_TIMEOUT) & 1))
             b.sim.error(p + "the sequence restarted during the step, MON_ACQ restarts " + std::to_string(step.restarts));
