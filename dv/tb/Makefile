@@ -85,7 +85,8 @@ CORNER_TESTS := ladder_c:ladder:ladder_c ladder_d:ladder:ladder_d ladder_e:ladde
 	slip_last_pilot_k256:slip_last_pilot:slip_last_pilot_k256 sop_qpsk_reset_seeds:sop_hold_seeds:sop_qpsk_reset \
 	cd_sign_sweep:cd_sign:cd_sign_sweep cd_sign_target:cd_sign:cd_sign_target \
 	cd_sign_target_invert:cd_sign:cd_sign_target_invert cd_scan_acc:cd_scan_acc:cd_scan_acc \
-	cd_sign_levels:cd_sign:cd_sign_levels cd_sign_invert_edge:cd_sign:cd_sign_invert_edge
+	cd_sign_levels:cd_sign:cd_sign_levels cd_sign_invert_edge:cd_sign:cd_sign_invert_edge \
+	mon_cd_scan:mon_cd_scan:mon_cd_scan
 LONG_TESTS := ladder_g:ladder:ladder_g ladder_g_16qam:ladder:ladder_g_16qam ladder_g_64qam:ladder:ladder_g_64qam \
 	acq_target:acq_target:acq_target acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256 \
 	tracking_16qam:tracking:track_16qam

@@ -41,6 +41,9 @@ static const double kDgdAccuracySymbols = 0.125;
 // accuracy of the blind scan, half of 256 ps/nm at the small build and 16 at the large
 static const double kCdScanAccuracy = KB_SYMS == 32 ? 128 : 8;
 
+// MON_CD after a blind scan, as the monitor table states it for the small build
+static const double kMonCdScanAccuracy = 200;
+
 static Setup case_for(const Options& opt) { return load_case(opt.case_file, KB_SYMS, opt.seed); }
 
 static void expect_read(Bench& b, uint32_t addr, uint32_t expected, const char* what) {
@@ -2178,21 +2181,35 @@ static int cd_sign_restart(int argc, char** argv, const Options& opt) {
   return failures ? 1 : 0;
 }
 
+// what a blind-scan accuracy test adds to the checks of the scan step
+struct ScanTest {
+  double limit;
+  bool draw_front_end;
+  // the monitor statement also needs the frames of tracking decoded and MON_CD held through them
+  bool monitor;
+};
+
 // MON_CD after a blind scan against the channel, over dispersion values drawn from the seed
-static int cd_scan_acc(int argc, char** argv, const Options& opt) {
+static int scan_accuracy(int argc, char** argv, const Options& opt, const ScanTest& test) {
   const Setup base = case_for(opt);
   if (!base.cd_unknown || base.draws <= 0 || base.cd_draw_psnm <= 0)
-    throw std::runtime_error("cd_scan_acc needs cd_unknown, draws and cd_draw_psnm");
+    throw std::runtime_error(opt.test + " needs cd_unknown, draws and cd_draw_psnm");
   const int settle = base.fields.count("CD_SETTLE") ? int(base.fields.at("CD_SETTLE")) : int(F_CD_SETTLE_RST);
 
   // candidates and cd_ready delay of the build, from the scan durations of the interface chapter
   const uint64_t candidates = KB_SYMS == 32 ? 30 : 98;
   const uint64_t ready = KB_SYMS == 32 ? 158 : 542;
   const uint64_t budget = candidates * (ready + 64 * uint64_t(settle) + 1) + 4096;
+
+  // the front end is drawn after the value, so that a test without it keeps the values of its seed
   std::mt19937_64 draw(opt.seed);
   std::uniform_real_distribution<double> u(-1, 1);
   std::vector<double> values;
-  for (int t = 0; t < base.draws; t++) values.push_back(std::round(base.cd_draw_psnm * u(draw)));
+  std::vector<bool> inverted;
+  for (int t = 0; t < base.draws; t++) {
+    values.push_back(std::round(base.cd_draw_psnm * u(draw)));
+    inverted.push_back(test.draw_front_end ? bool(draw() & 1) : base.channel.invert);
+  }
 
   // +draw=N runs draw N alone, so that the draws can be split over several simulations
   const std::string only = plusarg_value(argc, argv, "draw");
@@ -2201,6 +2218,8 @@ static int cd_scan_acc(int argc, char** argv, const Options& opt) {
   if (first < 0 || last >= base.draws) throw std::runtime_error("no draw " + only);
   int failures = 0;
   double worst = 0;
+  double worst_by_front[2] = {0, 0};
+  int judged_by_front[2] = {0, 0};
   std::vector<std::string> summary;
   for (int t = first; t <= last; t++) {
     Setup s = base;
@@ -2208,13 +2227,20 @@ static int cd_scan_acc(int argc, char** argv, const Options& opt) {
     o.seed = opt.seed + 1000 * t;
     s.channel.seed = o.seed;
     s.channel.cd_psnm = values[t];
+    s.channel.invert = inverted[t];
     draw_offsets(s, o.seed);
     const double expected = (s.channel.invert ? -1 : 1) * s.channel.cd_psnm;
-    char label[96];
-    std::snprintf(label, sizeof label, "draw %d, %+.0f ps/nm", t, s.channel.cd_psnm);
+    char label[128];
+    if (test.draw_front_end)
+      std::snprintf(label, sizeof label, "seed %llu draw %d, %s, line %+.0f ps/nm, ADC %+.0f ps/nm",
+                    (unsigned long long)opt.seed, t, s.channel.invert ? "inverted" : "upright", s.channel.cd_psnm,
+                    expected);
+    else
+      std::snprintf(label, sizeof label, "draw %d, %+.0f ps/nm", t, s.channel.cd_psnm);
     const std::string p = std::string(label) + ": ";
     Bench b(argc, argv, o, s);
-    b.sim.set_watchdog(budget + s.acq_symbols / KB_SYMS + 20000);
+    const int64_t frame_clocks = test.monitor ? int64_t(s.frames + 6) * s.frame.sf_symbols() / KB_SYMS : 0;
+    b.sim.set_watchdog(budget + s.acq_symbols / KB_SYMS + frame_clocks + 20000);
     std::string verdict;
     try {
       const CdStep step = run_cd_step(b, budget);
@@ -2231,6 +2257,7 @@ static int cd_scan_acc(int argc, char** argv, const Options& opt) {
           b.sim.error(p + "the scan failed and restarted, MON_ACQ restarts " + std::to_string(step.restarts));
 
         // the accuracy holds in tracking, where the scan result stays in use
+        const size_t changes = b.seq_changes.size();
         int64_t taken = 0;
         if (!b.wait_tracking(s.acq_symbols, &taken)) {
           b.sim.error(p + "no tracking within " + std::to_string(s.acq_symbols) +
@@ -2241,14 +2268,41 @@ static int cd_scan_acc(int argc, char** argv, const Options& opt) {
           const uint32_t restarts = b.sim.read(REG_MON_ACQ) >> MON_ACQ_RESTART_LSB;
           const double error = tracked - expected;
           worst = std::max(worst, std::fabs(error));
-          char text[160];
+          worst_by_front[s.channel.invert] = std::max(worst_by_front[s.channel.invert], std::fabs(error));
+          judged_by_front[s.channel.invert]++;
+          char text[200];
           std::snprintf(text, sizeof text,
-                        ", tracking after %lld symbols with MON_CD %d, channel %.0f, error %+.0f, limit %.0f ps/nm",
-                        (long long)taken, tracked, expected, error, kCdScanAccuracy);
+                        ", tracking after %lld symbols (%llu clocks from enable) with MON_CD %d, channel %.0f, "
+                        "error %+.0f, limit %.0f ps/nm",
+                        (long long)taken, (unsigned long long)(b.sim.clk_cycles() - b.enable_cycle), tracked,
+                        expected, error, test.limit);
           verdict += text;
-          if (tracked != step.mon_cd && restarts == 0)
-            b.sim.error(p + "MON_CD changed between the end of the scan and tracking");
-          if (std::fabs(error) > kCdScanAccuracy) b.sim.error(p + "MON_CD outside the scan accuracy");
+          if (!test.monitor) {
+            if (tracked != step.mon_cd && restarts == 0)
+              b.sim.error(p + "MON_CD changed between the end of the scan and tracking");
+          } else {
+            // a restart to state 2 runs a new scan, whose result is not the one judged here
+            bool rescanned = false;
+            for (size_t i = changes; i < b.seq_changes.size(); i++)
+              rescanned |= b.seq_changes[i].second == SEQ_CD_POS || b.seq_changes[i].second == SEQ_CD_NEG;
+            if (rescanned) b.sim.error(p + "a new scan ran before tracking, MON_ACQ restarts " + std::to_string(restarts));
+            if (tracked != step.mon_cd) b.sim.error(p + "MON_CD changed between the end of the scan and tracking");
+
+            const bool measured = measure_locked(b, label, s.frames, true);
+            const uint32_t st = b.sim.read(REG_STATUS);
+            const uint32_t irq = b.sim.read(REG_IRQ_STATUS);
+            const int32_t held = int32_t(b.sim.read(REG_MON_CD));
+            if ((st >> STATUS_CD_NEG) & 1) b.sim.error(p + "STATUS.CD_NEG set in tracking after a blind scan");
+            if ((irq >> CAUSE_CD_NEG) & 1) b.sim.error(p + "CD_NEG cause raised in tracking after a blind scan");
+            if (held != step.mon_cd) b.sim.error(p + "MON_CD changed in tracking, now " + std::to_string(held));
+            std::snprintf(text, sizeof text, ", ber %.3e over %lld bits in %zu frames (bound %.3e), %s",
+                          b.dec.ber(), (long long)b.dec.bits, b.dec.frames.size(),
+                          theory_ber(s.frame.format, s.channel.esn0_db - s.penalty_db),
+                          measured ? "frames decoded" : "stream or BER check failed");
+            verdict += text;
+          }
+          verdict += std::fabs(error) > test.limit ? ", outside accuracy" : ", within accuracy";
+          if (std::fabs(error) > test.limit) b.sim.error(p + "MON_CD outside the scan accuracy");
         }
       }
     } catch (const Watchdog&) {
@@ -2261,8 +2315,19 @@ static int cd_scan_acc(int argc, char** argv, const Options& opt) {
   }
   for (const std::string& line : summary) std::printf("point %s\n", line.c_str());
   std::printf("%d of %d scans failed, largest error %.0f ps/nm\n", failures, last - first + 1, worst);
+  if (test.draw_front_end)
+    std::printf("largest error upright %.0f ps/nm over %d draws, inverted %.0f ps/nm over %d draws\n",
+                worst_by_front[0], judged_by_front[0], worst_by_front[1], judged_by_front[1]);
   std::printf("%s %s\n", failures ? "FAIL" : "PASS", opt.test.c_str());
   return failures ? 1 : 0;
+}
+
+static int cd_scan_acc(int argc, char** argv, const Options& opt) {
+  return scan_accuracy(argc, argv, opt, {kCdScanAccuracy, false, false});
+}
+
+static int mon_cd_scan(int argc, char** argv, const Options& opt) {
+  return scan_accuracy(argc, argv, opt, {kMonCdScanAccuracy, true, true});
 }
 
 static int reset_core(int argc, char** argv, const Options& opt) {
@@ -3788,6 +3853,7 @@ static std::map<std::string, TestFn> make_table() {
       {"mon_dgd", mon_sweep},         {"cd_scan", mon_sweep},     {"mon_synth", mon_sweep},
       {"mon_cd", mon_sweep},
       {"cd_sign", cd_sign},           {"cd_sign_restart", cd_sign_restart}, {"cd_scan_acc", cd_scan_acc},
+      {"mon_cd_scan", mon_cd_scan},
       {"span_dgd", span_dgd},         {"tracking_sweep", tracking_sweep}, {"slip_run", slip_run},
       {"sop_rotation", sop_rotation}, {"snr_floor", snr_floor},
       {"tr_delay", tr_delay},         {"tr_gain_max", tr_gain_max},
