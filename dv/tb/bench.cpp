@@ -45,6 +45,7 @@ Setup load_case(const std::string& path, int syms, uint64_t seed) {
     else if (key == "dgd_symbols") ls >> c.dgd_symbols;
     else if (key == "fo_hz") ls >> c.fo_hz;
     else if (key == "sco_ppm") ls >> c.sco_ppm;
+    else if (key == "sample_phase") ls >> c.sample_phase;
     else if (key == "esn0_db") ls >> c.esn0_db;
     else if (key == "sop_rate") ls >> c.sop_rate;
     else if (key == "linewidth") ls >> c.linewidth;
@@ -81,6 +82,7 @@ Setup load_case(const std::string& path, int syms, uint64_t seed) {
       ls.clear();
     } else if (key == "fo_draw_hz") ls >> s.fo_draw_hz;
     else if (key == "sco_draw_sign") ls >> s.sco_draw_sign;
+    else if (key == "sample_phase_draw") ls >> s.sample_phase_draw;
     else if (key == "cd_draw_psnm") ls >> s.cd_draw_psnm;
     else if (key == "draws") ls >> s.draws;
     else if (key == "sweep") {
@@ -94,6 +96,8 @@ Setup load_case(const std::string& path, int syms, uint64_t seed) {
     }
     if (ls.fail()) throw std::runtime_error("bad value for " + key + " in " + path);
   }
+  if (s.channel.sample_phase < 0 || s.channel.sample_phase > 1)
+    throw std::runtime_error("sample_phase outside 0 to 1 in " + path);
   return s;
 }
 

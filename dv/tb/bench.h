@@ -41,6 +41,7 @@ struct Setup {
   std::vector<double> adc_levels;
   double fo_draw_hz = 0;
   bool sco_draw_sign = false;
+  bool sample_phase_draw = false;
   double cd_draw_psnm = 0;
   int draws = 0;
 };

@@ -152,7 +152,7 @@ Channel::Channel(const ChannelConfig& ch, Transmitter& tx) : ch_(ch), tx_(tx), r
       interp_[ph * 2 * interp_half_ + i] = s * w;
     }
   }
-  t_adc_ = 2 * nfft_;
+  t_adc_ = 2 * nfft_ + ch_.sample_phase * kSps;
 }
 
 void Channel::produce_block() {

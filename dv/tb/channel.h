@@ -22,6 +22,7 @@ struct ChannelConfig {
   double fo_hz = 0;
   double esn0_db = 60;
   double sco_ppm = 0;  // ADC clock above twice the symbol rate
+  double sample_phase = 0;  // first ADC sample late by this part of a symbol
   int skew_int[4] = {0, 0, 0, 0};      // lane delay in ADC samples, xi xq yi yq
   double skew_frac[4] = {0, 0, 0, 0};  // extra lane delay, ADC samples
   double adc_rms = 24;                 // per lane, LSB

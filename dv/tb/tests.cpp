@@ -2045,6 +2045,9 @@ static void draw_offsets(Setup& s, uint64_t seed) {
   std::uniform_real_distribution<double> u(-1, 1);
   if (s.fo_draw_hz > 0) s.channel.fo_hz = s.fo_draw_hz * u(rng);
   if (s.sco_draw_sign && (rng() & 1)) s.channel.sco_ppm = -s.channel.sco_ppm;
+
+  // draw the sampling phase last to keep the earlier draws of every seed
+  if (s.sample_phase_draw) s.channel.sample_phase = std::uniform_real_distribution<double>(0, 1)(rng);
 }
 
 static int cd_sign(int argc, char** argv, const Options& opt) {
