@@ -2235,9 +2235,9 @@ static int scan_accuracy(int argc, char** argv, const Options& opt, const ScanTe
     const double expected = (s.channel.invert ? -1 : 1) * s.channel.cd_psnm;
     char label[128];
     if (test.draw_front_end)
-      std::snprintf(label, sizeof label, "seed %llu draw %d, %s, line %+.0f ps/nm, ADC %+.0f ps/nm",
+      std::snprintf(label, sizeof label, "seed %llu draw %d, %s, line %+.0f ps/nm, ADC %+.0f ps/nm, phase %.3f T",
                     (unsigned long long)opt.seed, t, s.channel.invert ? "inverted" : "upright", s.channel.cd_psnm,
-                    expected);
+                    expected, s.channel.sample_phase);
     else
       std::snprintf(label, sizeof label, "draw %d, %+.0f ps/nm", t, s.channel.cd_psnm);
     const std::string p = std::string(label) + ": ";
