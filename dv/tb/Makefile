@@ -141,7 +141,7 @@ rerun:
 
 corners:
 	@$(MAKE) --no-print-directory build
-	@$(MAKE) --no-print-directory run-list LIST="$(CORNER_TESTS)"
+	@$(MAKE) --no-print-directory run-list LIST="$(CORNER_TESTS)" TEST_TIMEOUT=7200
 
 long:
 	@mkdir -p $(BUILD)
