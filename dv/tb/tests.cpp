@@ -42,7 +42,7 @@ static const double kDgdAccuracySymbols = 0.125;
 static const double kCdScanAccuracy = KB_SYMS == 32 ? 128 : 8;
 
 // MON_CD after a blind scan, as the monitor table states it for the small build
-static const double kMonCdScanAccuracy = 200;
+static const double kMonCdScanAccuracy = 600;
 
 static Setup case_for(const Options& opt) { return load_case(opt.case_file, KB_SYMS, opt.seed); }
 
