@@ -78,6 +78,16 @@ the tree before the sign trial change below.
        (RMS 85 ps/nm). Every draw goes on to
        timing without a restart and tracks after 180,128 to 214,464
        symbols with MON_CD unchanged from the end of the scan.
+   * - ``mon_cd_scan``
+     - Blind scans on the link of the monitor table with the dispersion,
+       front end and sampling phase drawn (``make -C dv/tb corners``, one
+       simulation per draw with ``+draw``). Every draw of seeds 1 to 4 lies
+       within 600 ps/nm of the dispersion at the ADC and reaches tracking.
+       Seed 4 fails on draw 12 (+5,506 ps/nm at the ADC behind the inverted
+       front end, phase 0.483 T, MON_CD 124 ps/nm off): its three
+       superframes after tracking carry one bit error in 46,128 bits,
+       where the BER bound of the link less 1 dB allows none. The cause has
+       not been looked into. Seeds 1 to 3 pass.
    * - ``large_tr_gain_max``
      - The link of ``tr_gain_max`` (20 dB, 50 ppm, every TR_GAIN shift at 2)
        on the large build (``make -C dv/tb large``). There is no timing lock
@@ -113,7 +123,7 @@ Missed targets
    * - Tracking at 1 Mrad/s SOP rotation and 500 kHz linewidth, DP-16QAM penalty at most 0.5 dB, no uncorrected slip in 4 million symbols
      - Met on the design at the small build in DD tracking at the recommended MU_DD = 8 and NU = 15, missed in RDE, and not shown at the large build. ``make -C dv/tb tracking`` (seed 1, verification chapter, Tracking target on the design) finds, on the tree before the sign trial change, the static link at 14.484 +- 0.016 dB and the rotating one at 14.778 +- 0.017 dB, a penalty of 0.294 +- 0.023 dB at 95 %, with every point tracking (0.335 +- 0.023 dB before the AGC gear, and 0.329 +- 0.024 dB with the DD loop of 77 clocks before the decision return was shortened). Its slip run at 14.81 dB decoded 4,001,792 symbols with no quarter turn of the decisions against the sent symbols, and MON_SLIPS counted one slip corrected before it reached the output. No slip was seen on the LLR bus, so MON_SLIPS was compared with seen slips only on six injected steps. In the model (``make -C dv/model run CASES=track_16qam_dd`` with ``--sweep``, verification chapter) DD at the recommended MU_DD = 8 and NU = 15 of the small build (interface chapter) needs 0.36 +- 0.06 dB more than the static link at the same gains, in fixed point at 77 clocks with seeds 1 to 8. Against the static link at MU_DD = 10 without the rate term it needs 0.68 +- 0.04 dB, because the strong rate term costs 0.33 dB on the static link. It is also the reset of the small build. It is the only setting of the small build that meets the target, its loop kept a phase margin of only 4.2 degrees at 77 clocks and keeps 5.9 degrees at the present 67 clocks (adaptation chapter, Loop analysis), and the large build's rule refuses it, so the large build has no tested tracking setting. RDE with the rate term holds tracking under the rotation and loses it on the static link at the same gains (MU = 8, NU = 15, every seed up to 15.4 dB), and without it loses tracking under the rotation, so no RDE setting meets the target.
    * - MON_CD within C/16 of the channel dispersion after a blind scan at CD_SETTLE = 64
-     - Missed. On the links of the interface chapter's monitor table ``cd_scan`` and ``cd_scan_invert`` (``make -C dv/tb corners``) land within 143 ps/nm (seed 1) and 174 ps/nm (seed 2) of the channel against 128 ps/nm on the tree before the sign trial change (153 and 134 ps/nm before the AGC gear), and the scan unit test misses 8 ps/nm at the large build with 13 ps/nm. The interface chapter therefore states 200 ps/nm for those links, which the largest error seen (174 ps/nm) meets. On links with another tone floor the fit is biased further, because its loss term was fitted to the testbench's tones at 15 dB (control chapter, Accuracy), and no accuracy is stated for them. After the loss term was changed twice in earlier rounds, a fit with a floor taken off the fine sums was tried in this round and moved the top-level results further off (up to 430 ps/nm), so it was withdrawn. ``cd_scan_acc`` (``make -C dv/tb corners``) checks C/16 on ten random values and misses it once, by 170 ps/nm, on the same tree.
+     - Missed. The scan's result depends on the sampling phase of the ADC against the symbols (weaknesses below). ``mon_cd_scan`` (``make -C dv/tb corners``) draws the dispersion within +-12,000 ps/nm, the front end and the sampling phase on the link of the interface chapter's monitor table, and at seeds 1 to 4 lands within 497 ps/nm of the dispersion at the ADC, 29 of 80 draws beyond C/16. At a single phase ``cd_scan``, ``cd_scan_invert`` and ``cd_scan_acc`` land within 174 ps/nm, and the scan unit test misses 8 ps/nm at the large build with 13 ps/nm. The interface chapter therefore states 600 ps/nm for those links. On links with another tone floor the fit is biased further, because its loss term was fitted to the testbench's tones at 15 dB and one sampling phase (control chapter, Accuracy), and no accuracy is stated for them or for the large build.
    * - DD equalizer loop within 46 clocks
      - Missed. Measured at 67 clocks at the small build by ``dd_loop`` (``make -C dv/tb run``): a decision return of 39 clocks from the back end (frame synchronizer 10, frequency recovery 9, phase search 20), the equalizer 15, and 13 clocks in the adaptation unit. The large build is not measured, and its stage counts give 76 clocks (return 40, equalizer 19, adaptation 17). The budget leaves 18 clocks for the return at the small build and 10 at the large build, fewer than the phase search itself takes (adaptation chapter, Decision return). A one-clock gradient does not fit the clock period. In the closed-loop model the delay acts through the strongest rate term that it leaves stable: at MU_DD = 7 a 77-clock loop loses tracking at 1 Mrad/s with NU = 17, while at MU_DD = 8 and NU = 15 it tracks with 0.36 +- 0.06 dB against the static link at the same gains (see tracking). With the rate term off, DD at its largest step is stable at this delay (``gain_max``), and a register rule keeps the rate term where the root search finds it stable.
    * - Timing loop within 32 clocks at the large build
@@ -387,23 +397,31 @@ Weaknesses
   covers most of the 2,048 blocks of the DD entry step. The W register is
   located in 0.425 of the blocks at the reset values and 0.444 with MU = 10
   and SYN_KI = 3, so the test also reports a stage that was not located.
-- ``cd_scan`` and ``cd_scan_invert`` took 974 and 954 s with three
-  simulations at a time on the shared host, past the 900 s watchdog
-  (``TEST_TIMEOUT``) that ``make -C dv/tb corners`` gives each test, so on
-  a loaded host that target fails them on the watchdog whatever the design
-  does. They were run with ``TEST_TIMEOUT=1800``.
 - The sign trials and the scan sum the tone over the second half of the
   settle time, so the units must settle the tone within 32 x CD_SETTLE
   clocks of ``cd_ready``. This does not hold at CD_SETTLE = 1.
 - ``kb_ea_pmd`` (MON_DGD) holds a copy of the 4,096 span taps and divides
   with a restoring divider one bit a clock.
+- The scan measures the timing tone while the Farrow delay and the
+  synthesizer word are held, so at whatever sampling phase the ADC clock
+  has, and on a link without clock offset that phase stays put through the
+  scan. The block loss of the tone moves with that phase (control chapter,
+  Block loss), and so does the result, by up to about 390 ps/nm at the
+  small build in ``dv/py/scan_tone_loss.py --floor`` and up to 497 ps/nm
+  off the channel in ``mon_cd_scan``. This is the main part of the scan's
+  error at the small build, and the stated accuracy carries it. Averaging
+  the tone over the sampling phase during each candidate, for example with
+  a fixed offset of the synthesizer word through the dispersion step, would
+  take it out. This is neither modelled nor built. The sign trial also
+  measures the tone while the timing loop is held, and whether its
+  decisions move with the sampling phase has not been measured.
 - The scan's loss term is 0.89 of the block loss of the loss script, a
   scale fitted to the logged fine-pass tones of ``cd_scan`` and
   ``cd_scan_invert`` at 15 dB on the small build (0.81 to 0.99 over the
-  eight points away from zero). The tone floor that sets it changes with the SNR, the large build
-  uses the same scale without a measurement, and the top-level runs that
-  confirm it use the same link and seeds. A change of 0.06 in the scale
-  moves a result at the range end by about 70 ps/nm.
+  eight points away from zero), all at one sampling phase. The tone floor
+  that sets it changes with the SNR, and the large build uses the same
+  scale without a measurement. A change of 0.06 in the scale moves a
+  result at the range end by about 70 ps/nm.
 - The free content that ``ea_dgd`` adds to the tap sets (random from
   0.45 R_s to R_s, 29 % of the energy at span 32 and the same energy per tap
   at the shorter spans) is a model of what the top level showed, not a

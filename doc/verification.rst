@@ -3375,9 +3375,8 @@ and ``cd_scan_invert`` passes with errors of 0, 0, 3, 85 and 1 ps/nm in
 magnitude. They
 took 724 and 759 s.
 
-``cd_scan`` and ``cd_scan_invert`` ran longer than the 900 s watchdog that
-``make -C dv/tb corners`` gives each test by default, so on a host loaded
-as this one they fail that target on the watchdog (known issues).
+``cd_scan`` and ``cd_scan_invert`` ran longer than the 900 s default
+watchdog, so ``make -C dv/tb corners`` gives each test of its list 7,200 s.
 
 Monitor accuracy
 ^^^^^^^^^^^^^^^^
@@ -3512,6 +3511,19 @@ cause clear. The chain must then reach tracking within 500,000 symbols,
 where MON_CD must still hold the scan result and lie within C/16 (128 ps/nm
 at the small build) of the channel dispersion.
 
+The monitor scan test (``mon_cd_scan``) checks the MON_CD row of the
+interface chapter on the same link. Each seed makes 20 draws, and each
+draw takes the line dispersion uniformly within +-12,000 ps/nm, an upright
+or inverted front end with equal chance, and an ADC sampling phase
+uniformly within one symbol (case key ``sample_phase_draw``). The phase is
+drawn because the scan runs while the timing loop is held, so it measures
+the tone at whatever phase the ADC clock has. The checks are those of
+``cd_scan_acc``, no second scan may run before tracking, and the three
+superframes after tracking must decode within the BER bound of the link
+less 1 dB with MON_CD, STATUS.CD_NEG and the CD_NEG cause unchanged.
+MON_CD must lie within the interface chapter's figure of the dispersion at
+the ADC. No draw of either test was used to fit the scan's loss term.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 12 66
@@ -3555,20 +3567,25 @@ at the small build) of the channel dispersion.
      - Blind scan on DP-QPSK at 15 dB, static random SOP, 1 T DGD, +0.5 GHz
        carrier offset, no clock offset, ADC lanes at 24 LSB rms, with ten
        dispersion values drawn uniformly within +-9,000 ps/nm from the seed
+   * - ``mon_cd_scan``
+     - corners
+     - The link of ``cd_scan_acc`` with 20 draws of dispersion within
+       +-12,000 ps/nm, front end and sampling phase
 
 A sign trial run takes about 1,500 clocks and a scan about 127,500 clocks,
 followed by about 6,500 clocks to tracking. On the shared machine
 ``cd_sign`` took 84 s, ``cd_sign_sweep`` 362 s and one draw of
-``cd_scan_acc`` about 165 s, so the scan test is not in the default list.
+``cd_scan_acc`` about 165 s, so the scan tests are not in the default list.
+A draw of ``mon_cd_scan`` took 68 to 158 s with six simulations at a time.
 ``cd_sign_restart`` makes about 36,000 clocks per seed and took 192 s at a
 load average of 11.
-``EXTRA=+draw=N`` runs draw N of ``cd_scan_acc`` alone, with the value that
-it takes in the full run, so that the draws can be split over several
-simulations.
+``EXTRA=+draw=N`` runs draw N of ``cd_scan_acc`` or ``mon_cd_scan`` alone,
+with the values that it takes in the full run, so that the draws can be
+split over several simulations.
 
 The results below are from ``make -C dv/tb run-list`` at seed 1 on the
-small build, and for ``cd_scan_acc`` from the same binary with one
-simulation per draw (``+draw``). The CD_NEG cause and MON_CD agreed with
+small build, and for ``cd_scan_acc`` and ``mon_cd_scan`` from the same
+kind of binary with one simulation per draw (``+draw``). The CD_NEG cause and MON_CD agreed with
 STATUS.CD_NEG in every run.
 
 .. list-table::
@@ -3618,6 +3635,13 @@ STATUS.CD_NEG in every run.
        MON_CD held at the end of the scan. Every draw tracked after 180,128
        to 214,464 symbols. On the withdrawn fit 3 of 10 failed (RMS
        117 ps/nm)
+   * - ``mon_cd_scan``
+     - 1 of 80
+     - Seeds 1 to 4, one simulation per draw, on the final tree. Every
+       draw lies within 600 ps/nm of the dispersion at the ADC (largest
+       497 ps/nm, RMS 164 ps/nm, 16 of 80 beyond 200 ps/nm, control
+       chapter, Top-level results). Seed 4 draw 12 decoded one bit error in
+       46,128 bits, above its BER bound (known issues)
 
 Tracking target on the design
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

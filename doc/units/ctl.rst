@@ -657,6 +657,21 @@ the small build. The floor, and with it the net slope, changes with the
 SNR, and the large build uses the same scale without a measurement of its
 own.
 
+The loss of the measured tone also depends on the sampling phase of the ADC
+against the symbols, with a period of one symbol. Part of the tone of a
+compensated block does not turn with the sampling phase, so it adds to the
+tone at some phases and takes from it at others, and the more so the larger
+the compensated dispersion. The scan runs while the Farrow delay and the
+synthesizer word are held, so the phase is that of the ADC clock, and
+without a clock offset it stays the same through the whole scan. The scale
+above was fitted on tones taken at a single phase.
+``dv/py/scan_tone_loss.py --floor`` models the tone of the monitor link at
+four phases (six link seeds each). At the small build the vertex of the fit
+moves by up to +372 ps/nm at T/4 and -388 ps/nm at 3T/4, against -121 to
+-9 ps/nm at phases 0 and T/2. At the large build, whose tone curve is 256
+times as sharp, it stays within 7 ps/nm at every phase. The scan does not
+remove this dependence.
+
 Implementation
 ^^^^^^^^^^^^^^
 
@@ -750,16 +765,18 @@ CD_SETTLE. The noise model at the large build is the one measured at the
 small build.
 
 The loss term of the fit is 0.89 of the block loss of the signal, a scale
-fitted to the fine-pass tones of the top-level testbench at 15 dB and 24 LSB
-rms, where it stands for the part of the tone that the compensation does not
-lower. That part changes with the Es/N0 and the ADC level, so on other links
-the fit is biased, and the 17-point fit around a coarse candidate up to C/2
-from the peak adds to the bias. The interface chapter therefore states the
-accuracy only on the links of the monitor table. A fit that took the
-smallest coarse sum off every fine sum as the floor did better on a tone
-model with a constant floor, but moved the top-level results at the range
-ends further from the channel (up to 430 ps/nm), because ``tr_tone`` is a
-magnitude whose floor shrinks as the signal grows. It was withdrawn.
+fitted to the fine-pass tones of the top-level testbench at 15 dB, 24 LSB
+rms and one sampling phase, where it stands for the part of the tone that
+the compensation does not lower. That part changes with the Es/N0, the ADC
+level and the sampling phase (Block loss), so the fit is biased on other
+links and at other phases, and the 17-point fit around a coarse candidate
+up to C/2 from the peak adds to the bias. A fit that took the smallest
+coarse sum off every fine sum as the floor moved the top-level results at
+the range ends further from the channel (up to 430 ps/nm), because
+``tr_tone`` is a magnitude whose floor shrinks as the signal grows. The
+interface chapter states the accuracy only on the links of its monitor
+table, as ``mon_cd_scan`` measures it over random dispersion, front end
+and sampling phase (Top-level results).
 
 Top-level results
 ^^^^^^^^^^^^^^^^^
@@ -849,6 +866,39 @@ scale of the loss term. ``cd_scan`` read 11,866 ps/nm at 12,000 (134 off),
 million symbols and decoded without bit error. The two misses lie 134
 and 153 ps/nm inside a range end. The other six range-end results are
 within 27 ps/nm, five of them on the limit.
+
+``mon_cd_scan`` measures the accuracy that the interface chapter states,
+on the same link with the line dispersion drawn within +-12,000 ps/nm, the
+front end drawn and the ADC sampling phase drawn within one symbol. None of
+its draws was used to fit the loss term. The table gives the 80 draws of
+seeds 1 to 4 on the small build, one simulation per draw
+(``make -C dv/tb run-list LIST="mon_cd_scan:mon_cd_scan:mon_cd_scan" SEED=N EXTRA=+draw=M``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Front end
+     - Draws
+     - Largest error (ps/nm)
+     - RMS error (ps/nm)
+     - Beyond 200 ps/nm
+   * - Upright
+     - 39
+     - 416
+     - 155
+     - 7
+   * - Inverted
+     - 41
+     - 497
+     - 172
+     - 9
+
+The eight largest errors (312 to 497 ps/nm) lie at 1,635 to 4,222 ps/nm in
+magnitude at the ADC, where the model puts the largest phase bias. The same draws at a
+single phase (the channel's former fixed start) landed within 192 ps/nm,
+RMS 75 ps/nm. Every draw reached tracking 167,264 to 223,040 symbols after
+the scan with MON_CD held, and one draw of seed 4 failed the BER check
+(known issues).
 
 Monitors
 --------

@@ -238,7 +238,7 @@ tracking. The sweeps that contain points where it does not are listed in
 | MON_DGD | T/8 | 0.008 T at 0, 1.000 T at 1 T and 1.984 T at 2 T (span 16, 15 dB); a quarter of spans 8, 16 and 32 at 0.996, 1.996 and 3.977 T (spans 8 and 32 by `make -C dv/tb run` before the AGC gear); every point from 0 to a quarter of the three spans within 0.078 T | `mon_dgd`, `span_8`, `span_16`, `span_32` |
 | MON_SLIPS | exact | exact for slips on X, on Y and on both in one clock | `mon_slips` |
 | MON_CD, programmed | exact, with the sign | exact at -12,000 ps/nm, and +5,000 with CD_NEG behind an inverted front end | `mon_cd`, `mon_cd_invert` |
-| MON_CD, blind scan | 128 ps/nm (C/16) | 0 to 98 ps/nm at both range ends, 0, 4,400 and 7,300 ps/nm at both signs and behind both front ends at seeds 1 and 2, except 143 ps/nm at -12,000 (seed 1) and 174 ps/nm at 12,000 (seed 2), both missed. Ten values drawn at seed 1 within +-9,000 ps/nm on the 24 LSB rms link: RMS 85 ps/nm, 9 of 10 within, 170 ps/nm at -6,590 (missed). No bit error at any point | `cd_scan`, `cd_scan_invert`, `cd_scan_acc` |
+| MON_CD, blind scan | 128 ps/nm (C/16) | At one ADC sampling phase: 0 to 98 ps/nm at both range ends, 0, 4,400 and 7,300 ps/nm at both signs and behind both front ends at seeds 1 and 2, except 143 ps/nm at -12,000 (seed 1) and 174 ps/nm at 12,000 (seed 2), both missed; ten values drawn within +-9,000 ps/nm: RMS 85 ps/nm, 170 ps/nm at -6,590 (missed). With dispersion within +-12,000 ps/nm, front end and sampling phase drawn, 80 draws: RMS 164 ps/nm, largest 497 ps/nm, 29 beyond C/16 (missed), all within the 600 ps/nm that the interface chapter states. One bit error in one draw, none at the other points | `cd_scan`, `cd_scan_invert`, `cd_scan_acc`, `mon_cd_scan` |
 | MON_SYNTH, mean of 64 reads | 1 ppm | within 0.03 ppm at -50, -20, 0, +20 and +50 ppm, and the mean of the `synth_word` updates taken in tracking within 0.16 ppm | `mon_synth` |
 
 The acquisition target is met on the 20 trials of `acq_target` and on the
