@@ -871,7 +871,7 @@ on the links of the second table.
      - ps/nm, signed
      - -CD_MAX - 8F to +CD_MAX + 8F during a scan, otherwise -CD_MAX to +CD_MAX
      - At each dispersion trial or scan candidate, then held
-     - Exactly the value applied. After a blind scan at CD_SETTLE = 64 on the links of the second table at the small build, within 600 ps/nm of the channel dispersion as seen at the ADC, which is the negated line dispersion behind a spectrally inverted front end. This holds at every sampling phase of the ADC against the symbols, which the scan does not control and which moves the result by several hundred ps/nm. The fit assumes the tone loss of those links, so on a link with another tone floor (another Es/N0 or ADC level) the result can be biased further, and no accuracy is stated for it. No accuracy is stated at the large build. At the reset CD_SETTLE of 8 the scatter of the result is larger by the square root of 8
+     - Exactly the value applied. After a blind scan at CD_SETTLE = 64 on the links of the second table at the small build, within 600 ps/nm of the channel dispersion as seen at the ADC, which is the negated line dispersion behind a spectrally inverted front end. The figure is measured over random sampling phases of the ADC against the symbols, which the scan does not control and which move the result by several hundred ps/nm. The fit assumes the tone loss of those links, so on a link with another tone floor (another Es/N0 or ADC level) the result can be biased further, and no accuracy is stated for it. No accuracy is stated at the large build. At the reset CD_SETTLE of 8 the scatter of the result is larger by the square root of 8
    * - MON_TONE
      - as ``tr_tone``
      - 0 to 65535

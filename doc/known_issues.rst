@@ -411,8 +411,9 @@ Weaknesses
   off the channel in ``mon_cd_scan``. This is the main part of the scan's
   error at the small build, and the stated accuracy carries it. Averaging
   the tone over the sampling phase during each candidate, for example with
-  a fixed offset of the synthesizer word through the dispersion step, would
-  take it out. This is neither modelled nor built. The sign trial also
+  a fixed offset of the synthesizer word through the dispersion step, is
+  expected to take it out, because the term turns once per symbol of
+  phase. This is neither modelled nor built. The sign trial also
   measures the tone while the timing loop is held, and whether its
   decisions move with the sampling phase has not been measured.
 - The scan's loss term is 0.89 of the block loss of the loss script, a
