@@ -137,7 +137,7 @@ Missed targets
    * - CI within ten minutes for lint, elab and test
      - Missed. Lint, elab and the unit and top-level tests ended 25 minutes into the ``.ci/run`` before this round's changes (verification chapter, Run times), 23 minutes in the run before it. ``make elab`` took 433 s with one unit at a time after the slice loops of ``kb_cpr_score``, ``kb_ea_coef`` and ``kb_ea_center`` became generate loops (``kb_ea`` 797 s down to 101 s). The same change nearly doubled Verilator's lint of the large build (759 s), which is now the slowest static step.
    * - ``make ci`` within half an hour with coverage, proofs and mutants
-     - Missed. ``.ci/run`` on a clean clone of the present tree took 2,218 s (37 minutes) (verification chapter, Run times). The run of the previous round took 1,980 s and the one before it 1,957 s, of which the mutants took the last 8 minutes. The run before the lane-multiplexer rewrites and the three 128-lane unit tests took 1,790 s, and earlier runs 2,216 s, and 2,263 s on a host shared with other simulations. Coverage adds about a third to the CPU time of the top-level build and doubles that of its simulations.
+     - Missed. ``.ci/run`` on a clean clone of the present tree took 2,597 s (43 minutes) (verification chapter, Run times). The run of the previous round took 2,218 s, the one before it 1,980 s and the one before that 1,957 s, of which the mutants took the last 8 minutes. The run before the lane-multiplexer rewrites and the three 128-lane unit tests took 1,790 s, and earlier runs 2,216 s, and 2,263 s on a host shared with other simulations. Coverage adds about a third to the CPU time of the top-level build and doubles that of its simulations.
    * - Structural checks of the large build
      - ``make elab-large`` fails. ``kb_cd``, ``kb_ctl``, ``kb_eq``, ``kb_fr``, ``kb_fs``, ``kb_ic`` and ``kb_tr`` pass. ``kb_cpr`` and ``kb_ea`` abort in ``proc_dlatch`` under the 10 GB limit of the run, at a peak resident set of 8.2 and 7.1 GB. After the rewrites of this round ``kb_dm`` passes alone (1.68 GB) and ``kb_ea`` still aborts (8.3 GB). ``kb_cpr`` whole was not run again. The connection run of the top passes when made by hand. The loop run needs every unit's skeleton and was not made. Times and memory are in the verification chapter (structural checks).
 

@@ -6052,8 +6052,8 @@ Run times
 ^^^^^^^^^
 
 The whole ``make ci``, run through ``.ci/run`` on a clean clone of the
-present tree with an empty HOME on the 8-core host, took 2,218 s
-(37 minutes). The stage end times were not recorded in this run.
+present tree with an empty HOME on the 8-core host, took 2,597 s
+(43 minutes). The stage end times were not recorded in this run.
 
 .. list-table::
    :header-rows: 1
@@ -6062,12 +6062,12 @@ present tree with an empty HOME on the 8-core host, took 2,218 s
    * - Stage
      - Result
    * - ``make lint`` and ``make elab``, beside the unit tests
-     - Pass. Lint took 128 s (small build) and 706 s (large build), and the
-       longest unit of ``make elab`` was ``kb_cpr`` at 126 s
+     - Pass. Lint took 180 s (small build) and 906 s (large build), and the
+       longest unit of ``make elab`` was ``kb_cpr`` at 152 s
    * - Unit tests, six jobs
      - All pass but ``ctl_scan``, a known failure
    * - ``make formal``, beside the top-level tests
-     - 19 of 19 proofs pass in 185 s
+     - Pass in 206 s
    * - Top-level build and default tests, four at a time, with coverage
      - All pass but ``dd_loop``, a known failure. With the unit tests and
        the model checks, 101 pass
@@ -6075,13 +6075,6 @@ present tree with an empty HOME on the 8-core host, took 2,218 s
      - Pass, every unit at or above 90 %, 88 of 96 bins hit
    * - ``make mutants``, six jobs
      - 53 rows, 48 killed, 5 survivors each proved equivalent or waived
-
-A run on the same RTL before two testbench and generator refactors passed
-in 2,322 s beside one large-build simulation. The run before that, without
-the moved coverage reasons, took 3,143 s on a host loaded by a large-build
-compile, and failed in coverage on five reasons whose lines the slope sums
-and the rate state had moved and on the output saturation of
-``kb_tr_slope``. Every other stage passed.
 
 The run of the previous round took 1,980 s.
 
