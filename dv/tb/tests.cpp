@@ -2026,6 +2026,13 @@ static bool check_sign(Bench& b, const std::string& p, uint32_t status, uint32_t
   return ok;
 }
 
+// a poll since seq_changes[since] that showed a trial or a scan candidate
+static bool saw_dispersion_step(const Bench& b, size_t since) {
+  for (size_t i = since; i < b.seq_changes.size(); i++)
+    if (b.seq_changes[i].second == SEQ_CD_POS || b.seq_changes[i].second == SEQ_CD_NEG) return true;
+  return false;
+}
+
 // sign in use in tracking, with the CD_NEG cause raised since IRQ_STATUS was last cleared
 static bool check_sign_in_use(Bench& b, const std::string& label, const std::string& phase, std::string* text) {
   const uint32_t st = b.sim.read(REG_STATUS);
@@ -2161,10 +2168,7 @@ static int cd_sign_restart(int argc, char** argv, const Options& opt) {
           b.sim.note(phase + ": tracking after " + std::to_string(taken) + " symbols");
 
           // the dispersion step lasts far longer than the 128-clock poll of wait_tracking
-          bool trials = false;
-          for (size_t i = changes; i < b.seq_changes.size(); i++)
-            trials |= b.seq_changes[i].second == SEQ_CD_POS || b.seq_changes[i].second == SEQ_CD_NEG;
-          if (!trials) b.sim.error(phase + ": no poll saw the dispersion step");
+          if (!saw_dispersion_step(b, changes)) b.sim.error(phase + ": no poll saw the dispersion step");
           wrong += !check_sign_in_use(b, label, step, &signs);
         }
       }
@@ -2285,10 +2289,8 @@ static int scan_accuracy(int argc, char** argv, const Options& opt, const ScanTe
               b.sim.error(p + "MON_CD changed between the end of the scan and tracking");
           } else {
             // a restart to state 2 runs a new scan, whose result is not the one judged here
-            bool rescanned = false;
-            for (size_t i = changes; i < b.seq_changes.size(); i++)
-              rescanned |= b.seq_changes[i].second == SEQ_CD_POS || b.seq_changes[i].second == SEQ_CD_NEG;
-            if (rescanned) b.sim.error(p + "a new scan ran before tracking, MON_ACQ restarts " + std::to_string(restarts));
+            if (saw_dispersion_step(b, changes))
+              b.sim.error(p + "a new scan ran before tracking, MON_ACQ restarts " + std::to_string(restarts));
             if (tracked != step.mon_cd) b.sim.error(p + "MON_CD changed between the end of the scan and tracking");
 
             const bool measured = measure_locked(b, label, s.frames, true);
