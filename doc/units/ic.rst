@@ -25,12 +25,18 @@ and none of them divides.
    * - ``rtl/units/ic/kb_ic_lagrange.v``
      - ``kb_ic_lagrange``
      - Cubic Lagrange weights from a fractional delay, also used by the timing interpolator
+   * - ``rtl/units/ic/kb_ic_fir4.v``
+     - ``kb_ic_fir4``
+     - Four weighted taps of one sample, rounded and saturated, also used by the timing interpolator
    * - ``rtl/units/ic/kb_ic_dc.v``
      - ``kb_ic_dc``
      - DC removal loop of one lane
    * - ``rtl/units/ic/kb_ic_pol.v``
      - ``kb_ic_pol``
      - AGC and Gram-Schmidt loops of one polarization
+   * - ``rtl/units/ic/kb_ic_pol_sample.v``
+     - ``kb_ic_pol_sample``
+     - AGC gain, Gram-Schmidt correction and power terms of one sample
    * - ``rtl/units/ic/kb_ic_sum.v``
      - ``kb_ic_sum``
      - Pipelined adder tree, four inputs per stage, also used by the timing detector

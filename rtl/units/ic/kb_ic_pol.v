@@ -35,12 +35,8 @@ module kb_ic_pol #(
   localparam integer ERR_W = 22;
   localparam integer POW_FRAC = 2 * SAMP_FRAC;
   localparam integer LEVELS = (SPC >= 256) ? 4 : (SPC >= 64) ? 3 : (SPC >= 16) ? 2 : 1;
-  localparam integer AGC_PROD_W = DC_W + GAIN_W + 1;
-  localparam integer GS_PROD_W = AGC_W + GS_W;
   localparam integer AGC_SHIFT = IN_FRAC + GAIN_FRAC - AGC_FRAC;
   localparam integer OUT_SHIFT = AGC_FRAC + GS_FRAC - SAMP_FRAC;
-  localparam signed [AGC_PROD_W-1:0] AGC_HALF = {{(AGC_PROD_W - 1) {1'b0}}, 1'b1} <<< (AGC_SHIFT - 1);
-  localparam signed [GS_PROD_W:0] OUT_HALF = {{GS_PROD_W{1'b0}}, 1'b1} <<< (OUT_SHIFT - 1);
 
   localparam [GAIN_W-1:0] GAIN_RST = 18'd2048;
   localparam [GAIN_W-1:0] GAIN_MIN = 18'd16;
@@ -63,126 +59,41 @@ module kb_ic_pol #(
   wire signed [GS_W-1:0] pol_gq = pol_gq_acc[GS_ACC_W-1:GAIN_EXT];
   wire signed [GS_W-1:0] pol_k = pol_k_acc[GS_ACC_W-1:GAIN_EXT];
 
-  reg [SPC-1:0] pol_s1_sat;
-  reg [SPC-1:0] pol_s3_sat;
-  reg [AGC_W*SPC-1:0] pol_s1_i;
-  reg [AGC_W*SPC-1:0] pol_s1_q;
-  reg [AGC_W*SPC-1:0] pol_s2_i;
-  reg [GS_PROD_W*SPC-1:0] pol_s2_gq;
-  reg [GS_PROD_W*SPC-1:0] pol_s2_k;
-  reg [SAMP_W*SPC-1:0] pol_s3_i;
-  reg [SAMP_W*SPC-1:0] pol_s3_q;
-  reg [SQ_W*SPC-1:0] pol_s4_ii;
-  reg [SQ_W*SPC-1:0] pol_s4_qq;
-  reg [SQ_W*SPC-1:0] pol_s4_iq;
-
   wire signed [GAIN_W:0] pol_gain_signed = {1'b0, pol_gain};
+  wire [SPC-1:0] pol_s1_sat;
+  wire [SPC-1:0] pol_s3_sat;
+  wire [SQ_W*SPC-1:0] pol_s4_ii;
+  wire [SQ_W*SPC-1:0] pol_s4_qq;
+  wire [SQ_W*SPC-1:0] pol_s4_iq;
 
+  // agc, gram-schmidt and power terms per sample
   genvar sample;
   generate
     for (sample = 0; sample < SPC; sample = sample + 1) begin : g_sample
-      // agc gain, with the rounding half added in the multiplier
-      wire signed [DC_W-1:0] pol_in_i = in_i[sample*DC_W+:DC_W];
-      wire signed [DC_W-1:0] pol_in_q = in_q[sample*DC_W+:DC_W];
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [AGC_PROD_W-1:0] pol_prod_i = pol_in_i * pol_gain_signed + AGC_HALF;
-      wire signed [AGC_PROD_W-1:0] pol_prod_q = pol_in_q * pol_gain_signed + AGC_HALF;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [AGC_W-1:0] pol_agc_i;
-      wire [AGC_W-1:0] pol_agc_q;
-      wire pol_agc_sat_i;
-      wire pol_agc_sat_q;
-
-      kb_round_sat #(
-          .IN_W (AGC_PROD_W - AGC_SHIFT),
-          .OUT_W(AGC_W),
-          .SHIFT(0)
-      ) u_agc_i (
-          .din (pol_prod_i[AGC_PROD_W-1:AGC_SHIFT]),
-          .dout(pol_agc_i),
-          .sat (pol_agc_sat_i)
-      );
-
-      kb_round_sat #(
-          .IN_W (AGC_PROD_W - AGC_SHIFT),
-          .OUT_W(AGC_W),
-          .SHIFT(0)
-      ) u_agc_q (
-          .din (pol_prod_q[AGC_PROD_W-1:AGC_SHIFT]),
-          .dout(pol_agc_q),
-          .sat (pol_agc_sat_q)
-      );
-
-      always @(posedge clk) begin
-        pol_s1_i[sample*AGC_W+:AGC_W] <= pol_agc_i;
-        pol_s1_q[sample*AGC_W+:AGC_W] <= pol_agc_q;
-        pol_s1_sat[sample] <= pol_agc_sat_i | pol_agc_sat_q;
-      end
-
-      // gram-schmidt products
-      wire signed [AGC_W-1:0] pol_a_i = pol_s1_i[sample*AGC_W+:AGC_W];
-      wire signed [AGC_W-1:0] pol_a_q = pol_s1_q[sample*AGC_W+:AGC_W];
-      wire signed [GS_PROD_W-1:0] pol_gq_prod = pol_a_q * pol_gq;
-      wire signed [GS_PROD_W-1:0] pol_k_prod = pol_a_i * pol_k;
-
-      always @(posedge clk) begin
-        pol_s2_i[sample*AGC_W+:AGC_W] <= pol_a_i;
-        pol_s2_gq[sample*GS_PROD_W+:GS_PROD_W] <= pol_gq_prod;
-        pol_s2_k[sample*GS_PROD_W+:GS_PROD_W] <= pol_k_prod;
-      end
-
-      // outputs at SAMP_FRAC
-      wire signed [GS_PROD_W-1:0] pol_gq_term = pol_s2_gq[sample*GS_PROD_W+:GS_PROD_W];
-      wire signed [GS_PROD_W-1:0] pol_k_term = pol_s2_k[sample*GS_PROD_W+:GS_PROD_W];
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [GS_PROD_W:0] pol_q_sum = pol_gq_term - pol_k_term + OUT_HALF;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [SAMP_W-1:0] pol_out_i;
-      wire [SAMP_W-1:0] pol_out_q;
-      wire pol_out_sat_i;
-      wire pol_out_sat_q;
-
-      kb_round_sat #(
-          .IN_W (AGC_W),
+      kb_ic_pol_sample #(
+          .DC_W(DC_W),
+          .GAIN_W(GAIN_W),
+          .AGC_W(AGC_W),
+          .AGC_SHIFT(AGC_SHIFT),
+          .GS_W(GS_W),
           .OUT_W(SAMP_W),
-          .SHIFT(AGC_FRAC - SAMP_FRAC)
-      ) u_out_i (
-          .din (pol_s2_i[sample*AGC_W+:AGC_W]),
-          .dout(pol_out_i),
-          .sat (pol_out_sat_i)
+          .I_SHIFT(AGC_FRAC - SAMP_FRAC),
+          .Q_SHIFT(OUT_SHIFT)
+      ) u_sample (
+          .clk(clk),
+          .in_i(in_i[sample*DC_W+:DC_W]),
+          .in_q(in_q[sample*DC_W+:DC_W]),
+          .gain(pol_gain_signed),
+          .gq(pol_gq),
+          .k(pol_k),
+          .out_i(out_data[2*SAMP_W*sample+:SAMP_W]),
+          .out_q(out_data[2*SAMP_W*sample+SAMP_W+:SAMP_W]),
+          .sq_ii(pol_s4_ii[sample*SQ_W+:SQ_W]),
+          .sq_qq(pol_s4_qq[sample*SQ_W+:SQ_W]),
+          .sq_iq(pol_s4_iq[sample*SQ_W+:SQ_W]),
+          .agc_sat(pol_s1_sat[sample]),
+          .out_sat(pol_s3_sat[sample])
       );
-
-      kb_round_sat #(
-          .IN_W (GS_PROD_W + 1 - OUT_SHIFT),
-          .OUT_W(SAMP_W),
-          .SHIFT(0)
-      ) u_out_q (
-          .din (pol_q_sum[GS_PROD_W:OUT_SHIFT]),
-          .dout(pol_out_q),
-          .sat (pol_out_sat_q)
-      );
-
-      always @(posedge clk) begin
-        pol_s3_i[sample*SAMP_W+:SAMP_W] <= pol_out_i;
-        pol_s3_q[sample*SAMP_W+:SAMP_W] <= pol_out_q;
-        pol_s3_sat[sample] <= pol_out_sat_i | pol_out_sat_q;
-      end
-
-      assign out_data[2*SAMP_W*sample+:SAMP_W] = pol_s3_i[sample*SAMP_W+:SAMP_W];
-      assign out_data[2*SAMP_W*sample+SAMP_W+:SAMP_W] = pol_s3_q[sample*SAMP_W+:SAMP_W];
-
-      // power and correlation terms
-      wire signed [SAMP_W-1:0] pol_o_i = pol_s3_i[sample*SAMP_W+:SAMP_W];
-      wire signed [SAMP_W-1:0] pol_o_q = pol_s3_q[sample*SAMP_W+:SAMP_W];
-      wire signed [  SQ_W-1:0] pol_sq_ii = pol_o_i * pol_o_i;
-      wire signed [  SQ_W-1:0] pol_sq_qq = pol_o_q * pol_o_q;
-      wire signed [  SQ_W-1:0] pol_sq_iq = pol_o_i * pol_o_q;
-
-      always @(posedge clk) begin
-        pol_s4_ii[sample*SQ_W+:SQ_W] <= pol_sq_ii;
-        pol_s4_qq[sample*SQ_W+:SQ_W] <= pol_sq_qq;
-        pol_s4_iq[sample*SQ_W+:SQ_W] <= pol_sq_iq;
-      end
     end
   endgenerate
 
