@@ -31,8 +31,14 @@ returns to its centre.
    * - ``rtl/units/tr/kb_tr_slope.v``
      - ``kb_tr_slope``
      - Tone phase slope for the dispersion sign trial
+   * - ``rtl/units/tr/kb_tr_slope_bank.v``
+     - ``kb_tr_slope_bank``
+     - 8-block sums and held copy of one tone pair
+   * - ``rtl/units/tr/kb_tr_slope_lane.v``
+     - ``kb_tr_slope_lane``
+     - Determinant and neighbour product of one bin of a group
 
-The unit also uses ``kb_ic_lagrange`` and ``kb_ic_sum`` from the input
+The unit also uses ``kb_ic_lagrange``, ``kb_ic_fir4`` and ``kb_ic_sum`` from the input
 conditioner and ``kb_cmul`` and ``kb_round_sat`` from the common blocks.
 
 Ports

@@ -20,10 +20,7 @@ module kb_tr_farrow #(
   localparam integer MU_FRAC = MU_WIDTH - 2;
   localparam integer COEF_FRAC = 14;
   localparam integer LATENCY = 5;
-  localparam integer PROD_W = SAMP_WIDTH + 16;
-  localparam integer ACC_W = PROD_W + 3;
   localparam integer ROUND_SHIFT = COEF_FRAC;
-  localparam signed [ACC_W-1:0] HALF = {{(ACC_W - 1) {1'b0}}, 1'b1} <<< (ROUND_SHIFT - 1);
   // x and y, re and im, of every sample
   localparam integer COMP = 4 * SPC;
   localparam integer WORD_W = COMP * SAMP_WIDTH;
@@ -101,11 +98,13 @@ module kb_tr_farrow #(
   end
 
   // taps, products and sums per component
-  reg  [ 4*SPC-1:0] frw_s5_sat;
+  wire [ 4*SPC-1:0] frw_s5_sat;
   wire [WORD_W-1:0] frw_out_word;
 
+  localparam integer GROUP = (SPC >= 16) ? SPC / 16 : 1;
   genvar plane;
   genvar node;
+  genvar group;
   generate
     for (plane = 0; plane < 4; plane = plane + 1) begin : g_plane
       wire [2*SPC*SAMP_WIDTH-1:0] frw_window = {
@@ -113,63 +112,36 @@ module kb_tr_farrow #(
         frw_s2_prev[plane*SPC*SAMP_WIDTH+:SPC*SAMP_WIDTH]
       };
 
-      for (sample = 0; sample < SPC; sample = sample + 1) begin : g_sample
-        reg [4*SAMP_WIDTH-1:0] frw_s3_taps;
-        reg [4*PROD_W-1:0] frw_s4_prod;
+      reg [4*SAMP_WIDTH*SPC-1:0] frw_s3_taps;
 
+      for (sample = 0; sample < SPC; sample = sample + 1) begin : g_sample
         // node i sits at a delay of frw_int - 1 + i samples
         for (node = 0; node < 4; node = node + 1) begin : g_node
           localparam integer INDEX_BASE = SPC + sample + 1 - node;
           wire [31:0] frw_index = INDEX_BASE - {30'd0, frw_s2_int};
           always @(posedge clk) begin
-            frw_s3_taps[node*SAMP_WIDTH+:SAMP_WIDTH] <= frw_window[frw_index*SAMP_WIDTH+:SAMP_WIDTH];
+            frw_s3_taps[(4*sample+node)*SAMP_WIDTH+:SAMP_WIDTH] <= frw_window[frw_index*SAMP_WIDTH+:SAMP_WIDTH];
           end
         end
+      end
 
-        wire signed [SAMP_WIDTH-1:0] frw_tap_0 = frw_s3_taps[0*SAMP_WIDTH+:SAMP_WIDTH];
-        wire signed [SAMP_WIDTH-1:0] frw_tap_1 = frw_s3_taps[1*SAMP_WIDTH+:SAMP_WIDTH];
-        wire signed [SAMP_WIDTH-1:0] frw_tap_2 = frw_s3_taps[2*SAMP_WIDTH+:SAMP_WIDTH];
-        wire signed [SAMP_WIDTH-1:0] frw_tap_3 = frw_s3_taps[3*SAMP_WIDTH+:SAMP_WIDTH];
-
-        always @(posedge clk) begin
-          frw_s4_prod[0*PROD_W+:PROD_W] <= frw_tap_0 * frw_coef_0;
-          frw_s4_prod[1*PROD_W+:PROD_W] <= frw_tap_1 * frw_coef_1;
-          frw_s4_prod[2*PROD_W+:PROD_W] <= frw_tap_2 * frw_coef_2;
-          frw_s4_prod[3*PROD_W+:PROD_W] <= frw_tap_3 * frw_coef_3;
-        end
-
-        wire signed [PROD_W-1:0] frw_prod_0 = frw_s4_prod[0*PROD_W+:PROD_W];
-        wire signed [PROD_W-1:0] frw_prod_1 = frw_s4_prod[1*PROD_W+:PROD_W];
-        wire signed [PROD_W-1:0] frw_prod_2 = frw_s4_prod[2*PROD_W+:PROD_W];
-        wire signed [PROD_W-1:0] frw_prod_3 = frw_s4_prod[3*PROD_W+:PROD_W];
-        // rounding half is folded into the sum to keep one carry chain in the stage
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire signed [ACC_W-1:0] frw_sum = {{3{frw_prod_0[PROD_W-1]}}, frw_prod_0}
-              + {{3{frw_prod_1[PROD_W-1]}}, frw_prod_1}
-              + {{3{frw_prod_2[PROD_W-1]}}, frw_prod_2}
-              + {{3{frw_prod_3[PROD_W-1]}}, frw_prod_3}
-              + HALF;
-        /* verilator lint_on UNUSEDSIGNAL */
-        wire signed [ACC_W-ROUND_SHIFT-1:0] frw_sum_top = frw_sum[ACC_W-1:ROUND_SHIFT];
-        wire [SAMP_WIDTH-1:0] frw_round;
-        wire frw_round_sat;
-
-        kb_round_sat #(
-            .IN_W (ACC_W - ROUND_SHIFT),
+      // products, sums and rounding, in 16 groups of samples
+      for (group = 0; group < SPC / GROUP; group = group + 1) begin : g_group
+        kb_ic_fir4 #(
+            .COUNT(GROUP),
+            .TAP_W(SAMP_WIDTH),
             .OUT_W(SAMP_WIDTH),
-            .SHIFT(0)
-        ) u_round (
-            .din (frw_sum_top),
-            .dout(frw_round),
-            .sat (frw_round_sat)
+            .ROUND_SHIFT(ROUND_SHIFT)
+        ) u_fir (
+            .clk(clk),
+            .taps(frw_s3_taps[group*GROUP*4*SAMP_WIDTH+:GROUP*4*SAMP_WIDTH]),
+            .coef_0(frw_coef_0),
+            .coef_1(frw_coef_1),
+            .coef_2(frw_coef_2),
+            .coef_3(frw_coef_3),
+            .out_data(frw_out_word[(plane*SPC+group*GROUP)*SAMP_WIDTH+:GROUP*SAMP_WIDTH]),
+            .sat(frw_s5_sat[plane*SPC+group*GROUP+:GROUP])
         );
-
-        reg [SAMP_WIDTH-1:0] frw_s5_out;
-        always @(posedge clk) begin
-          frw_s5_out <= frw_round;
-          frw_s5_sat[plane*SPC+sample] <= frw_round_sat;
-        end
-        assign frw_out_word[(plane*SPC+sample)*SAMP_WIDTH+:SAMP_WIDTH] = frw_s5_out;
       end
     end
   endgenerate

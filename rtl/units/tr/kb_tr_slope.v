@@ -18,13 +18,9 @@ module kb_tr_slope #(
   localparam integer BLOCKS = 8;
   localparam [2:0] LAST_BLOCK = 3'd7;
   localparam integer BIN_SUM_W = 27;
-  localparam integer MAT_PROD_W = 2 * BIN_SUM_W;
-  localparam integer MAT_DIFF_W = MAT_PROD_W + 2;
   localparam integer DET_W = 28;
   // The determinant is rounded by 6 bits so that it does not saturate at 128 LSB rms input.
   localparam integer DET_SHIFT = 6;
-  localparam integer NB_PROD_W = 2 * DET_W;
-  localparam integer NB_SUM_W = NB_PROD_W + 1;
   localparam integer NB_SHIFT = 24;
   localparam integer GROUP = NHALF / BLOCKS;
   // first reduction of the group, the rest is added with the running sum
@@ -34,22 +30,6 @@ module kb_tr_slope #(
   localparam integer ACC_W = OUT_W + LOG2_NHALF + 1;
   localparam signed [ACC_W-1:0] OUT_MAX = {{(ACC_W - OUT_W + 1) {1'b0}}, {(OUT_W - 1) {1'b1}}};
   localparam signed [ACC_W-1:0] OUT_MIN = {{(ACC_W - OUT_W + 1) {1'b1}}, {(OUT_W - 1) {1'b0}}};
-
-  // saturating 8-block sum of one tone term
-  function automatic [BIN_SUM_W:0] bin_add;
-    input [BIN_SUM_W-1:0] sum;
-    input [PROD_W-1:0] value;
-    reg signed [BIN_SUM_W:0] total;
-    begin
-      total = $signed({sum[BIN_SUM_W-1], sum}) +
-          $signed({{(BIN_SUM_W + 1 - PROD_W) {value[PROD_W-1]}}, value});
-      if (total[BIN_SUM_W] != total[BIN_SUM_W-1]) begin
-        bin_add = {1'b1, total[BIN_SUM_W], {(BIN_SUM_W - 1) {~total[BIN_SUM_W]}}};
-      end else begin
-        bin_add = {1'b0, total[BIN_SUM_W-1:0]};
-      end
-    end
-  endfunction
 
   // block count
   reg [2:0] slope_block_q;
@@ -80,62 +60,31 @@ module kb_tr_slope #(
     end
   end
 
-  // 8-block sums and the held copy
-  // The held copy moves down by one group a clock, so the multipliers always read its first group.
-  wire [4*NHALF*BIN_SUM_W-1:0] held_re;
-  wire [4*NHALF*BIN_SUM_W-1:0] held_im;
-  wire [4*NHALF*2-1:0] bin_sat;
+  // 8-block sums and the held copy of each pair
+  wire [4*GROUP*BIN_SUM_W-1:0] held_re;
+  wire [4*GROUP*BIN_SUM_W-1:0] held_im;
+  wire [3:0] bin_sat;
 
   genvar pair;
-  genvar bin;
   generate
     for (pair = 0; pair < 4; pair = pair + 1) begin : g_pair
-      for (bin = 0; bin < NHALF; bin = bin + 1) begin : g_bin
-        localparam integer INDEX = pair * NHALF + bin;
-        reg  [BIN_SUM_W-1:0] acc_re_q;
-        reg  [BIN_SUM_W-1:0] acc_im_q;
-        reg  [BIN_SUM_W-1:0] held_re_q;
-        reg  [BIN_SUM_W-1:0] held_im_q;
-        wire [  BIN_SUM_W:0] next_re = bin_add(acc_re_q, tone_re[INDEX*PROD_W+:PROD_W]);
-        wire [  BIN_SUM_W:0] next_im = bin_add(acc_im_q, tone_im[INDEX*PROD_W+:PROD_W]);
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            acc_re_q <= {BIN_SUM_W{1'b0}};
-            acc_im_q <= {BIN_SUM_W{1'b0}};
-          end else if (slope_dump) begin
-            acc_re_q <= {BIN_SUM_W{1'b0}};
-            acc_im_q <= {BIN_SUM_W{1'b0}};
-          end else if (tone_valid) begin
-            acc_re_q <= next_re[BIN_SUM_W-1:0];
-            acc_im_q <= next_im[BIN_SUM_W-1:0];
-          end
-        end
-
-        if (bin + GROUP < NHALF) begin : g_shift
-          always @(posedge clk) begin
-            if (slope_dump) begin
-              held_re_q <= next_re[BIN_SUM_W-1:0];
-              held_im_q <= next_im[BIN_SUM_W-1:0];
-            end else if (slope_run_q) begin
-              held_re_q <= held_re[(INDEX+GROUP)*BIN_SUM_W+:BIN_SUM_W];
-              held_im_q <= held_im[(INDEX+GROUP)*BIN_SUM_W+:BIN_SUM_W];
-            end
-          end
-        end else begin : g_last
-          always @(posedge clk) begin
-            if (slope_dump) begin
-              held_re_q <= next_re[BIN_SUM_W-1:0];
-              held_im_q <= next_im[BIN_SUM_W-1:0];
-            end
-          end
-        end
-
-        assign held_re[INDEX*BIN_SUM_W+:BIN_SUM_W] = held_re_q;
-        assign held_im[INDEX*BIN_SUM_W+:BIN_SUM_W] = held_im_q;
-        assign bin_sat[2*INDEX] = tone_valid & next_re[BIN_SUM_W];
-        assign bin_sat[2*INDEX+1] = tone_valid & next_im[BIN_SUM_W];
-      end
+      kb_tr_slope_bank #(
+          .COUNT (NHALF),
+          .GROUP (GROUP),
+          .PROD_W(PROD_W),
+          .SUM_W (BIN_SUM_W)
+      ) u_bank (
+          .clk(clk),
+          .rst_n(rst_n),
+          .tone_valid(tone_valid),
+          .dump(slope_dump),
+          .shift(slope_run_q),
+          .tone_re(tone_re[pair*NHALF*PROD_W+:NHALF*PROD_W]),
+          .tone_im(tone_im[pair*NHALF*PROD_W+:NHALF*PROD_W]),
+          .held_re(held_re[pair*GROUP*BIN_SUM_W+:GROUP*BIN_SUM_W]),
+          .held_im(held_im[pair*GROUP*BIN_SUM_W+:GROUP*BIN_SUM_W]),
+          .sat(bin_sat[pair])
+      );
     end
   endgenerate
 
@@ -159,164 +108,65 @@ module kb_tr_slope #(
     end
   end
 
-  // determinants of the group
+  // determinants of the group and their neighbour products
+  // Each lane registers its lower neighbour from the value that the neighbour's own register
+  // takes. The first lane takes the last determinant of the group before.
+  // the last lane's next value and the other lanes' registers are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [GROUP*DET_W-1:0] det_next_re;
+  wire [GROUP*DET_W-1:0] det_next_im;
   wire [GROUP*DET_W-1:0] det_re;
   wire [GROUP*DET_W-1:0] det_im;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [GROUP*2-1:0] det_sat;
-  reg signed [DET_W-1:0] det_last_re_q;
-  reg signed [DET_W-1:0] det_last_im_q;
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < GROUP; lane = lane + 1) begin : g_det
-      wire signed [ BIN_SUM_W-1:0] xx_re = held_re[(0*NHALF+lane)*BIN_SUM_W+:BIN_SUM_W];
-      wire signed [ BIN_SUM_W-1:0] xx_im = held_im[(0*NHALF+lane)*BIN_SUM_W+:BIN_SUM_W];
-      wire signed [ BIN_SUM_W-1:0] xy_re = held_re[(1*NHALF+lane)*BIN_SUM_W+:BIN_SUM_W];
-      wire signed [ BIN_SUM_W-1:0] xy_im = held_im[(1*NHALF+lane)*BIN_SUM_W+:BIN_SUM_W];
-      wire signed [ BIN_SUM_W-1:0] yx_re = held_re[(2*NHALF+lane)*BIN_SUM_W+:BIN_SUM_W];
-      wire signed [ BIN_SUM_W-1:0] yx_im = held_im[(2*NHALF+lane)*BIN_SUM_W+:BIN_SUM_W];
-      wire signed [ BIN_SUM_W-1:0] yy_re = held_re[(3*NHALF+lane)*BIN_SUM_W+:BIN_SUM_W];
-      wire signed [ BIN_SUM_W-1:0] yy_im = held_im[(3*NHALF+lane)*BIN_SUM_W+:BIN_SUM_W];
-
-      // main and cross products
-      reg signed  [MAT_PROD_W-1:0] main_rr_q;
-      reg signed  [MAT_PROD_W-1:0] main_ii_q;
-      reg signed  [MAT_PROD_W-1:0] main_ri_q;
-      reg signed  [MAT_PROD_W-1:0] main_ir_q;
-      reg signed  [MAT_PROD_W-1:0] cross_rr_q;
-      reg signed  [MAT_PROD_W-1:0] cross_ii_q;
-      reg signed  [MAT_PROD_W-1:0] cross_ri_q;
-      reg signed  [MAT_PROD_W-1:0] cross_ir_q;
-
-      always @(posedge clk) begin
-        main_rr_q  <= xx_re * yy_re;
-        main_ii_q  <= xx_im * yy_im;
-        main_ri_q  <= xx_re * yy_im;
-        main_ir_q  <= xx_im * yy_re;
-        cross_rr_q <= xy_re * yx_re;
-        cross_ii_q <= xy_im * yx_im;
-        cross_ri_q <= xy_re * yx_im;
-        cross_ir_q <= xy_im * yx_re;
-      end
-
-      wire signed [MAT_DIFF_W-1:0] diff_re = {{2{main_rr_q[MAT_PROD_W-1]}}, main_rr_q} - {{2{main_ii_q[MAT_PROD_W-1]}}, main_ii_q} - {{2{cross_rr_q[MAT_PROD_W-1]}}, cross_rr_q} + {{2{cross_ii_q[MAT_PROD_W-1]}}, cross_ii_q};
-      wire signed [MAT_DIFF_W-1:0] diff_im = {{2{main_ri_q[MAT_PROD_W-1]}}, main_ri_q} + {{2{main_ir_q[MAT_PROD_W-1]}}, main_ir_q} - {{2{cross_ri_q[MAT_PROD_W-1]}}, cross_ri_q} - {{2{cross_ir_q[MAT_PROD_W-1]}}, cross_ir_q};
-      wire [DET_W-1:0] round_re;
-      wire [DET_W-1:0] round_im;
-      reg [DET_W-1:0] det_re_q;
-      reg [DET_W-1:0] det_im_q;
-
-      kb_round_sat #(
-          .IN_W (MAT_DIFF_W),
-          .OUT_W(DET_W),
-          .SHIFT(DET_SHIFT)
-      ) u_det_re (
-          .din (diff_re),
-          .dout(round_re),
-          .sat (det_sat[2*lane])
-      );
-
-      kb_round_sat #(
-          .IN_W (MAT_DIFF_W),
-          .OUT_W(DET_W),
-          .SHIFT(DET_SHIFT)
-      ) u_det_im (
-          .din (diff_im),
-          .dout(round_im),
-          .sat (det_sat[2*lane+1])
-      );
-
-      always @(posedge clk) begin
-        det_re_q <= round_re;
-        det_im_q <= round_im;
-      end
-
-      assign det_re[lane*DET_W+:DET_W] = det_re_q;
-      assign det_im[lane*DET_W+:DET_W] = det_im_q;
-    end
-  endgenerate
-
-  // the last determinant of a group is the neighbour of the first of the next
-  always @(posedge clk) begin
-    det_last_re_q <= det_re[(GROUP-1)*DET_W+:DET_W];
-    det_last_im_q <= det_im[(GROUP-1)*DET_W+:DET_W];
-  end
-
-  // neighbour products det(k) conj(det(k - 1))
   wire [GROUP*OUT_W-1:0] nb_re;
   wire [GROUP*OUT_W-1:0] nb_im;
   wire [GROUP*2-1:0] nb_sat;
 
+  genvar lane;
   generate
-    for (lane = 0; lane < GROUP; lane = lane + 1) begin : g_nb
-      wire signed [DET_W-1:0] this_re = det_re[lane*DET_W+:DET_W];
-      wire signed [DET_W-1:0] this_im = det_im[lane*DET_W+:DET_W];
-      wire signed [DET_W-1:0] prev_re;
-      wire signed [DET_W-1:0] prev_im;
+    for (lane = 0; lane < GROUP; lane = lane + 1) begin : g_lane
+      wire [DET_W-1:0] prev_next_re;
+      wire [DET_W-1:0] prev_next_im;
       // bin 0 has no lower neighbour
       wire first = (lane == 0) && (stage_group_q[1] == 3'd0);
 
       if (lane == 0) begin : g_first
-        assign prev_re = det_last_re_q;
-        assign prev_im = det_last_im_q;
+        assign prev_next_re = det_re[(GROUP-1)*DET_W+:DET_W];
+        assign prev_next_im = det_im[(GROUP-1)*DET_W+:DET_W];
       end else begin : g_inner
-        assign prev_re = det_re[(lane-1)*DET_W+:DET_W];
-        assign prev_im = det_im[(lane-1)*DET_W+:DET_W];
+        assign prev_next_re = det_next_re[(lane-1)*DET_W+:DET_W];
+        assign prev_next_im = det_next_im[(lane-1)*DET_W+:DET_W];
       end
 
-      reg signed [NB_PROD_W-1:0] rr_q;
-      reg signed [NB_PROD_W-1:0] ii_q;
-      reg signed [NB_PROD_W-1:0] ir_q;
-      reg signed [NB_PROD_W-1:0] ri_q;
-
-      always @(posedge clk) begin
-        if (first) begin
-          rr_q <= {NB_PROD_W{1'b0}};
-          ii_q <= {NB_PROD_W{1'b0}};
-          ir_q <= {NB_PROD_W{1'b0}};
-          ri_q <= {NB_PROD_W{1'b0}};
-        end else begin
-          rr_q <= this_re * prev_re;
-          ii_q <= this_im * prev_im;
-          ir_q <= this_im * prev_re;
-          ri_q <= this_re * prev_im;
-        end
-      end
-
-      wire signed [NB_SUM_W-1:0] sum_re = {rr_q[NB_PROD_W-1], rr_q} + {ii_q[NB_PROD_W-1], ii_q};
-      wire signed [NB_SUM_W-1:0] sum_im = {ir_q[NB_PROD_W-1], ir_q} - {ri_q[NB_PROD_W-1], ri_q};
-      wire [OUT_W-1:0] round_re;
-      wire [OUT_W-1:0] round_im;
-      reg [OUT_W-1:0] nb_re_q;
-      reg [OUT_W-1:0] nb_im_q;
-
-      kb_round_sat #(
-          .IN_W (NB_SUM_W),
+      kb_tr_slope_lane #(
+          .SUM_W(BIN_SUM_W),
+          .DET_W(DET_W),
+          .DET_SHIFT(DET_SHIFT),
           .OUT_W(OUT_W),
-          .SHIFT(NB_SHIFT)
-      ) u_nb_re (
-          .din (sum_re),
-          .dout(round_re),
-          .sat (nb_sat[2*lane])
+          .NB_SHIFT(NB_SHIFT)
+      ) u_lane (
+          .clk(clk),
+          .xx_re(held_re[(0*GROUP+lane)*BIN_SUM_W+:BIN_SUM_W]),
+          .xx_im(held_im[(0*GROUP+lane)*BIN_SUM_W+:BIN_SUM_W]),
+          .xy_re(held_re[(1*GROUP+lane)*BIN_SUM_W+:BIN_SUM_W]),
+          .xy_im(held_im[(1*GROUP+lane)*BIN_SUM_W+:BIN_SUM_W]),
+          .yx_re(held_re[(2*GROUP+lane)*BIN_SUM_W+:BIN_SUM_W]),
+          .yx_im(held_im[(2*GROUP+lane)*BIN_SUM_W+:BIN_SUM_W]),
+          .yy_re(held_re[(3*GROUP+lane)*BIN_SUM_W+:BIN_SUM_W]),
+          .yy_im(held_im[(3*GROUP+lane)*BIN_SUM_W+:BIN_SUM_W]),
+          .prev_next_re(prev_next_re),
+          .prev_next_im(prev_next_im),
+          .first(first),
+          .det_next_re(det_next_re[lane*DET_W+:DET_W]),
+          .det_next_im(det_next_im[lane*DET_W+:DET_W]),
+          .det_re(det_re[lane*DET_W+:DET_W]),
+          .det_im(det_im[lane*DET_W+:DET_W]),
+          .nb_re(nb_re[lane*OUT_W+:OUT_W]),
+          .nb_im(nb_im[lane*OUT_W+:OUT_W]),
+          .det_sat(det_sat[2*lane+:2]),
+          .nb_sat(nb_sat[2*lane+:2])
       );
-
-      kb_round_sat #(
-          .IN_W (NB_SUM_W),
-          .OUT_W(OUT_W),
-          .SHIFT(NB_SHIFT)
-      ) u_nb_im (
-          .din (sum_im),
-          .dout(round_im),
-          .sat (nb_sat[2*lane+1])
-      );
-
-      always @(posedge clk) begin
-        nb_re_q <= round_re;
-        nb_im_q <= round_im;
-      end
-
-      assign nb_re[lane*OUT_W+:OUT_W] = nb_re_q;
-      assign nb_im[lane*OUT_W+:OUT_W] = nb_im_q;
     end
   endgenerate
 
