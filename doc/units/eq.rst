@@ -16,13 +16,16 @@ reads the output symbols.
      - Contents
    * - ``rtl/units/eq/kb_eq.v``
      - ``kb_eq``
-     - Unit top, saturation flag
+     - Unit top, valid pipeline of the butterfly and the fold, saturation flags
+   * - ``rtl/units/eq/kb_eq_pair.v``
+     - ``kb_eq_pair``
+     - Bins k and k + N/2 and their fold onto bin k, N/2 instances
    * - ``rtl/units/eq/kb_eq_bfly.v``
      - ``kb_eq_bfly``
-     - 4N ``kb_cmul`` instances, one per bin and coefficient set
+     - Four ``kb_cmul`` instances, the butterfly products of one bin
    * - ``rtl/units/eq/kb_eq_fold.v``
      - ``kb_eq_fold``
-     - Butterfly sums, spectral fold, rounding to the transform width
+     - Butterfly sums, spectral fold, rounding to the transform width, one output bin
    * - ``rtl/units/eq/kb_eq_ifft.v``
      - ``kb_eq_ifft``
      - Inverse transform, output pruning and rounding, one per polarization

@@ -18,12 +18,11 @@ module kb_eq (
   `include "kb_widths.vh"
   `include "kb_regs.vh"
 
-  localparam integer PROD_W = FFT_W + 5;
   localparam integer SPEC_BUS_W = NFFT * 2 * FFT_W;
-  localparam integer PROD_BUS_W = NFFT * 2 * PROD_W;
   localparam integer HALF_BUS_W = NHALF * 2 * FFT_W;
   localparam integer SYM_BUS_W = S * 2 * SYM_W;
   localparam integer W_BUS_W = 4 * NFFT * 2 * WM_W;
+  localparam integer TAP_W = 2 * WM_W;
 
   input wire clk;
   input wire rst_n;
@@ -37,16 +36,16 @@ module kb_eq (
   output wire [SYM_BUS_W-1:0] eq_y;
   output reg eq_sat;
 
-  wire eq_bf_valid;
-  wire [PROD_BUS_W-1:0] eq_prod_xx;
-  wire [PROD_BUS_W-1:0] eq_prod_xy;
-  wire [PROD_BUS_W-1:0] eq_prod_yx;
-  wire [PROD_BUS_W-1:0] eq_prod_yy;
-  wire eq_bf_sat;
-  wire eq_fold_valid;
+  reg eq_bf_valid_s1;
+  reg eq_bf_valid_s2;
+  reg eq_bf_sat;
+  reg eq_fold_valid_s1;
+  reg eq_fold_valid;
+  reg eq_fold_sat;
+  wire [NHALF-1:0] eq_pair_bf_sat;
+  wire [NHALF-1:0] eq_pair_fold_sat;
   wire [HALF_BUS_W-1:0] eq_fold_x;
   wire [HALF_BUS_W-1:0] eq_fold_y;
-  wire eq_fold_sat;
   wire eq_inv_sat_x;
   wire eq_inv_sat_y;
 
@@ -56,38 +55,54 @@ module kb_eq (
   wire [F_FFT_SCALE_W-1:0] eq_inv_scale = cfg_fft_inv;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  kb_eq_bfly #(
-      .SYMS_PER_CLK(SYMS_PER_CLK)
-  ) u_bfly (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(cd_valid),
-      .in_x(cd_x),
-      .in_y(cd_y),
-      .taps(ea_w),
-      .out_valid(eq_bf_valid),
-      .prod_xx(eq_prod_xx),
-      .prod_xy(eq_prod_xy),
-      .prod_yx(eq_prod_yx),
-      .prod_yy(eq_prod_yy),
-      .out_sat(eq_bf_sat)
-  );
+  // butterfly products, then the fold onto N/2 bins
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_bf_valid_s1 <= 1'b0;
+      eq_bf_valid_s2 <= 1'b0;
+      eq_bf_sat <= 1'b0;
+      eq_fold_valid_s1 <= 1'b0;
+      eq_fold_valid <= 1'b0;
+      eq_fold_sat <= 1'b0;
+    end else begin
+      eq_bf_valid_s1 <= cd_valid;
+      eq_bf_valid_s2 <= eq_bf_valid_s1;
+      eq_bf_sat <= eq_bf_valid_s2 & (|eq_pair_bf_sat);
+      eq_fold_valid_s1 <= eq_bf_valid_s2;
+      eq_fold_valid <= eq_fold_valid_s1;
+      eq_fold_sat <= eq_fold_valid_s1 & (|eq_pair_fold_sat);
+    end
+  end
 
-  kb_eq_fold #(
-      .SYMS_PER_CLK(SYMS_PER_CLK)
-  ) u_fold (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(eq_bf_valid),
-      .prod_xx(eq_prod_xx),
-      .prod_xy(eq_prod_xy),
-      .prod_yx(eq_prod_yx),
-      .prod_yy(eq_prod_yy),
-      .out_valid(eq_fold_valid),
-      .fold_x(eq_fold_x),
-      .fold_y(eq_fold_y),
-      .out_sat(eq_fold_sat)
-  );
+  // bins b and b + N/2 fold onto bin b
+  genvar b;
+  generate
+    for (b = 0; b < NHALF; b = b + 1) begin : g_pair
+      kb_eq_pair u_pair (
+          .clk     (clk),
+          .low_x   (cd_x[2*FFT_W*b+:2*FFT_W]),
+          .low_y   (cd_y[2*FFT_W*b+:2*FFT_W]),
+          .high_x  (cd_x[2*FFT_W*(b+NHALF)+:2*FFT_W]),
+          .high_y  (cd_y[2*FFT_W*(b+NHALF)+:2*FFT_W]),
+          .low_w   ({
+            ea_w[(3*NFFT+b)*TAP_W+:TAP_W],
+            ea_w[(2*NFFT+b)*TAP_W+:TAP_W],
+            ea_w[(1*NFFT+b)*TAP_W+:TAP_W],
+            ea_w[b*TAP_W+:TAP_W]
+          }),
+          .high_w  ({
+            ea_w[(3*NFFT+b+NHALF)*TAP_W+:TAP_W],
+            ea_w[(2*NFFT+b+NHALF)*TAP_W+:TAP_W],
+            ea_w[(1*NFFT+b+NHALF)*TAP_W+:TAP_W],
+            ea_w[(b+NHALF)*TAP_W+:TAP_W]
+          }),
+          .fold_x  (eq_fold_x[2*FFT_W*b+:2*FFT_W]),
+          .fold_y  (eq_fold_y[2*FFT_W*b+:2*FFT_W]),
+          .bfly_sat(eq_pair_bf_sat[b]),
+          .fold_sat(eq_pair_fold_sat[b])
+      );
+    end
+  endgenerate
 
   kb_eq_ifft #(
       .SYMS_PER_CLK(SYMS_PER_CLK)
