@@ -18,6 +18,23 @@ last stage is a single radix-2 stage without twiddles. The flow graph
 leaves the bins in bit-reversed order, and the output port takes them back
 to natural order by wiring.
 
+The RTL keeps that flow graph in two levels. ``kb_fft_core`` is the plain
+chain of ``kb_fft_butterfly`` and ``kb_fft_twiddle`` stages with its bins in
+natural order. ``kb_fft`` holds the port exchange of the inverse and the
+valid pipeline, and above 8 points it splits the chain after its first stage
+pair. Points k, k + N/4, k + N/2 and k + 3N/4 of the first two stages form
+a 4-point transform (``kb_fft_core`` at 4 points), the twiddle stage after
+them is the first of the chain, and the four quarters of its output each go
+through a ``kb_fft_core`` of N/4 points. Bin m of quarter q is bin
+4m + r of the block, where r is q with its two bits exchanged. A delay line
+of the first stages' saturation flag and of the upper ``scale`` bits keeps
+both in step with the quarters, so the outputs, ``sat`` and the latency are
+those of the single chain. The split needs ``KEEP_FIRST`` and
+``KEEP_COUNT`` to be multiples of 4, because each quarter then keeps a
+quarter of the range, and an engine with any other range is built as one
+chain. The split lets synthesis take a 512-point engine as 128 identical
+4-point kernels, one twiddle stage and four identical 128-point chains.
+
 Ports and parameters
 --------------------
 

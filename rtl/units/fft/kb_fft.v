@@ -22,109 +22,131 @@ module kb_fft #(
   localparam integer TWIDDLES = (LOG2_NPTS - 1) / 2;
   localparam integer LATENCY = LOG2_NPTS + 2 * TWIDDLES;
 
-  function integer bit_reverse;
-    input integer value;
-    integer k;
-    begin
-      bit_reverse = 0;
-      for (k = 0; k < LOG2_NPTS; k = k + 1) begin
-        bit_reverse = bit_reverse | (((value >> k) & 1) << (LOG2_NPTS - 1 - k));
-      end
-    end
-  endfunction
-
-  // Saturation of the last stage is reported for the kept outputs only. The adders of the other
-  // outputs then drive nothing and synthesis removes them.
-  function [NPTS-1:0] keep_mask;
-    input integer first;
-    input integer count;
-    integer k;
-    begin
-      keep_mask = {NPTS{1'b0}};
-      for (k = 0; k < NPTS; k = k + 1) begin
-        if (bit_reverse(k) >= first && bit_reverse(k) < first + count) keep_mask[k] = 1'b1;
-      end
-    end
-  endfunction
-
-  localparam [NPTS-1:0] LAST_MASK = keep_mask(KEEP_FIRST, KEEP_COUNT);
+  // Past 8 points the transform is its first radix-2^2 stage pair, built as 4-point transforms,
+  // the twiddle stage after it and four transforms of a quarter of the size. This equals the
+  // in-place stage chain, provided the kept range of the last stage is the same in each quarter.
+  localparam integer QUARTER = NPTS / 4;
+  localparam SPLIT = (LOG2_NPTS >= 4) && (KEEP_FIRST % 4 == 0) && (KEEP_COUNT % 4 == 0);
 
   // the inverse swaps re and im at both ports, which equals conjugation without a negate
   wire [NPTS*2*W-1:0] fft_in_data;
-  wire [NPTS*2*W-1:0] fft_stage_data[0:LOG2_NPTS];
-  wire fft_stage_sat[0:LOG2_NPTS];
+  wire [NPTS*2*W-1:0] fft_out_data;
+  wire fft_sat;
 
   genvar k;
+  genvar q;
   generate
     for (k = 0; k < NPTS; k = k + 1) begin : g_port
-      localparam integer BIN = bit_reverse(k);
       if (INVERSE != 0) begin : g_swap
         assign fft_in_data[2*W*k+:2*W] = {in_data[2*W*k+:W], in_data[2*W*k+W+:W]};
-        assign out_data[2*W*k+:2*W] = {
-          fft_stage_data[LOG2_NPTS][2*W*BIN+:W], fft_stage_data[LOG2_NPTS][2*W*BIN+W+:W]
-        };
+        assign out_data[2*W*k+:2*W] = {fft_out_data[2*W*k+:W], fft_out_data[2*W*k+W+:W]};
       end else begin : g_keep
         assign fft_in_data[2*W*k+:2*W] = in_data[2*W*k+:2*W];
-        assign out_data[2*W*k+:2*W] = fft_stage_data[LOG2_NPTS][2*W*BIN+:2*W];
+        assign out_data[2*W*k+:2*W] = fft_out_data[2*W*k+:2*W];
       end
     end
-  endgenerate
 
-  assign fft_stage_data[0] = fft_in_data;
-  assign fft_stage_sat[0]  = 1'b0;
+    if (SPLIT) begin : g_split
+      localparam integer QUARTER_LOG2 = LOG2_NPTS - 2;
+      localparam integer QUARTER_LATENCY = QUARTER_LOG2 + 2 * ((QUARTER_LOG2 - 1) / 2);
+      // two butterfly stages and the twiddle stage
+      localparam integer HEAD_LATENCY = 4;
+      localparam integer TAIL_SCALE_W = LOG2_NPTS - 2;
 
-  genvar s;
-  generate
-    for (s = 0; s < LOG2_NPTS; s = s + 1) begin : g_stage
-      // the scale bit meets its block at the stage input
-      localparam integer DELAY = s + 2 * (s / 2);
-      wire stage_scale;
-      wire [NPTS*2*W-1:0] butterfly_data;
-      wire butterfly_sat;
+      wire [QUARTER-1:0] kernel_sat;
+      wire [NPTS*2*W-1:0] head_data;
+      wire [NPTS*2*W-1:0] twiddle_data;
+      wire twiddle_sat;
+      wire [3:0] quarter_sat;
+      reg [TAIL_SCALE_W*HEAD_LATENCY-1:0] fft_scale_pipe;
+      reg [QUARTER_LATENCY-1:0] fft_head_sat_pipe;
 
-      if (DELAY == 0) begin : g_scale_now
-        assign stage_scale = scale[s];
-      end else begin : g_scale_delay
-        reg [DELAY-1:0] scale_pipe;
-        if (DELAY == 1) begin : g_one
-          always @(posedge clk) scale_pipe <= scale[s];
-        end else begin : g_many
-          always @(posedge clk) scale_pipe <= {scale_pipe[DELAY-2:0], scale[s]};
-        end
-        assign stage_scale = scale_pipe[DELAY-1];
+      // first stage pair on points k, k + N/4, k + N/2 and k + 3N/4
+      for (k = 0; k < QUARTER; k = k + 1) begin : g_kernel
+        wire [4*2*W-1:0] kernel_out;
+
+        kb_fft_core #(
+            .NPTS(4),
+            .W   (W)
+        ) u_kernel (
+            .clk     (clk),
+            .scale   (scale[1:0]),
+            .in_data ({
+              fft_in_data[2*W*(k+3*QUARTER)+:2*W],
+              fft_in_data[2*W*(k+2*QUARTER)+:2*W],
+              fft_in_data[2*W*(k+QUARTER)+:2*W],
+              fft_in_data[2*W*k+:2*W]
+            }),
+            .out_data(kernel_out),
+            .sat     (kernel_sat[k])
+        );
+
+        // bin b of the kernel goes back to point k + bit_reverse(b) N/4
+        assign head_data[2*W*k+:2*W] = kernel_out[0+:2*W];
+        assign head_data[2*W*(k+2*QUARTER)+:2*W] = kernel_out[2*W+:2*W];
+        assign head_data[2*W*(k+QUARTER)+:2*W] = kernel_out[4*W+:2*W];
+        assign head_data[2*W*(k+3*QUARTER)+:2*W] = kernel_out[6*W+:2*W];
       end
 
-      kb_fft_butterfly #(
-          .NPTS    (NPTS),
-          .W       (W),
-          .STAGE   (s),
-          .SAT_MASK((s == LOG2_NPTS - 1) ? LAST_MASK : {NPTS{1'b1}})
-      ) u_butterfly (
+      kb_fft_twiddle #(
+          .NPTS (NPTS),
+          .W    (W),
+          .TW_W (TW_W),
+          .STAGE(1)
+      ) u_twiddle (
           .clk     (clk),
-          .scale   (stage_scale),
-          .in_sat  (fft_stage_sat[s]),
-          .in_data (fft_stage_data[s]),
-          .out_sat (butterfly_sat),
-          .out_data(butterfly_data)
+          .in_sat  (|kernel_sat),
+          .in_data (head_data),
+          .out_sat (twiddle_sat),
+          .out_data(twiddle_data)
       );
 
-      if ((s % 2 == 1) && (s <= LOG2_NPTS - 2)) begin : g_twiddle
-        kb_fft_twiddle #(
-            .NPTS (NPTS),
-            .W    (W),
-            .TW_W (TW_W),
-            .STAGE(s)
-        ) u_twiddle (
-            .clk     (clk),
-            .in_sat  (butterfly_sat),
-            .in_data (butterfly_data),
-            .out_sat (fft_stage_sat[s+1]),
-            .out_data(fft_stage_data[s+1])
-        );
-      end else begin : g_direct
-        assign fft_stage_sat[s+1]  = butterfly_sat;
-        assign fft_stage_data[s+1] = butterfly_data;
+      // remaining scale bits to the quarters, and the flag of the first stages to the output
+      always @(posedge clk) begin
+        fft_scale_pipe <= {
+          fft_scale_pipe[TAIL_SCALE_W*(HEAD_LATENCY-1)-1:0], scale[LOG2_NPTS-1:2]
+        };
+        fft_head_sat_pipe <= {fft_head_sat_pipe[QUARTER_LATENCY-2:0], twiddle_sat};
       end
+
+      for (q = 0; q < 4; q = q + 1) begin : g_quarter
+        // bin m of quarter q is bin 4m + r of the block, r being q with its two bits swapped
+        localparam integer RESIDUE = ((q & 1) << 1) | (q >> 1);
+        wire [QUARTER*2*W-1:0] quarter_out;
+
+        kb_fft_core #(
+            .NPTS      (QUARTER),
+            .W         (W),
+            .KEEP_FIRST(KEEP_FIRST / 4),
+            .KEEP_COUNT(KEEP_COUNT / 4)
+        ) u_quarter (
+            .clk     (clk),
+            .scale   (fft_scale_pipe[TAIL_SCALE_W*(HEAD_LATENCY-1)+:TAIL_SCALE_W]),
+            .in_data (twiddle_data[2*W*QUARTER*q+:2*W*QUARTER]),
+            .out_data(quarter_out),
+            .sat     (quarter_sat[q])
+        );
+
+        for (k = 0; k < QUARTER; k = k + 1) begin : g_bin
+          assign fft_out_data[2*W*(4*k+RESIDUE)+:2*W] = quarter_out[2*W*k+:2*W];
+        end
+      end
+
+      assign fft_sat = fft_head_sat_pipe[QUARTER_LATENCY-1] | (|quarter_sat);
+
+    end else begin : g_chain
+      kb_fft_core #(
+          .NPTS      (NPTS),
+          .W         (W),
+          .KEEP_FIRST(KEEP_FIRST),
+          .KEEP_COUNT(KEEP_COUNT)
+      ) u_core (
+          .clk     (clk),
+          .scale   (scale),
+          .in_data (fft_in_data),
+          .out_data(fft_out_data),
+          .sat     (fft_sat)
+      );
     end
   endgenerate
 
@@ -140,6 +162,6 @@ module kb_fft #(
   end
 
   assign out_valid = fft_valid[LATENCY-1];
-  assign sat = out_valid & fft_stage_sat[LOG2_NPTS];
+  assign sat = out_valid & fft_sat;
 
 endmodule

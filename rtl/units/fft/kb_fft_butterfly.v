@@ -1,8 +1,9 @@
 module kb_fft_butterfly #(
-    parameter integer            NPTS     = 64,
-    parameter integer            W        = 16,
-    parameter integer            STAGE    = 0,
-    parameter         [NPTS-1:0] SAT_MASK = {NPTS{1'b1}}
+    parameter integer NPTS       = 64,
+    parameter integer W          = 16,
+    parameter integer STAGE      = 0,
+    parameter integer KEEP_FIRST = 0,
+    parameter integer KEEP_COUNT = NPTS
 ) (
     input  wire                clk,
     input  wire                scale,
@@ -17,6 +18,34 @@ module kb_fft_butterfly #(
   localparam integer PAIRS = NPTS / 2;
   localparam [W-1:0] MAX_VALUE = {1'b0, {(W - 1) {1'b1}}};
   localparam [W-1:0] MIN_VALUE = {1'b1, {(W - 1) {1'b0}}};
+  localparam integer LOG2_NPTS = $clog2(NPTS);
+
+  function integer bit_reverse;
+    input integer value;
+    integer k;
+    begin
+      bit_reverse = 0;
+      for (k = 0; k < LOG2_NPTS; k = k + 1) begin
+        bit_reverse = bit_reverse | (((value >> k) & 1) << (LOG2_NPTS - 1 - k));
+      end
+    end
+  endfunction
+
+  // Saturation of the last stage is reported for the kept outputs only, point k holding bin
+  // bit_reverse(k). The adders of the other outputs then drive nothing and synthesis removes them.
+  function [NPTS-1:0] keep_mask;
+    input integer first;
+    input integer count;
+    integer k;
+    begin
+      keep_mask = {NPTS{1'b0}};
+      for (k = 0; k < NPTS; k = k + 1) begin
+        if (bit_reverse(k) >= first && bit_reverse(k) < first + count) keep_mask[k] = 1'b1;
+      end
+    end
+  endfunction
+
+  localparam [NPTS-1:0] SAT_MASK = keep_mask(KEEP_FIRST, KEEP_COUNT);
 
   // halve with round half to even, or saturate, and flag the saturation in the top bit
   // A halved 65535 rounds up to 32768, the one halved value that does not fit, so it saturates.
