@@ -3,8 +3,11 @@ rtl/common/kb_round_sat.v
 rtl/common/kb_cmul.v
 rtl/units/fft/kb_fft_butterfly.v
 rtl/units/fft/kb_fft_twiddle.v
+rtl/units/fft/kb_fft_core.v
 rtl/units/fft/kb_fft.v
+rtl/units/ea/kb_ea_coef_bin.v
 rtl/units/ea/kb_ea_coef.v
 rtl/units/ea/kb_ea_cons.v
+rtl/units/ea/kb_ea_center_tap.v
 rtl/units/ea/kb_ea_center.v
 dv/unit/ea_center/tb_ea_center.sv

@@ -21,11 +21,13 @@ module tb_ea_split;
   genvar g;
   generate
     for (g = 2 * SET_WORDS; g < NUM_WORDS; g = g + 1) begin : g_force
+      // the bin stores W as the xor of its value and its seed
       initial begin
         @(posedge force_on);
-        force u_ea.u_coef.ea_coef_w[g] = force_value[g];
+        force u_ea.u_coef.g_bin[(g%SET_WORDS)/2].u_bin.ea_coef_w_seed_xor[2*(g/SET_WORDS)+g%2] =
+            force_value[g] ^ u_ea.u_coef.ea_coef_seed[WST_W*g+:WST_W];
         @(negedge force_on);
-        release u_ea.u_coef.ea_coef_w[g];
+        release u_ea.u_coef.g_bin[(g%SET_WORDS)/2].u_bin.ea_coef_w_seed_xor[2*(g/SET_WORDS)+g%2];
       end
     end
   endgenerate

@@ -23,7 +23,6 @@ module kb_ea_center (
   localparam integer GROUPS = 4;
   localparam integer GROUP = NEAR / GROUPS;
   localparam integer EN_W = 24;
-  localparam integer EN_DROP = 2 * CW + 1 - EN_W;
   localparam integer E_W = 32;
   localparam integer M1_W = 36;
   localparam integer SPAN_W = 6;
@@ -49,8 +48,7 @@ module kb_ea_center (
   wire signed [SPAN_W-1:0] ea_center_high = span_high;
 
   // tap energy inside the span, energy below 2^-17 is dropped
-  reg [EN_W-1:0] ea_center_tap_energy[0:NEAR-1];
-  wire [EN_W-1:0] ea_center_tap_next[0:NEAR-1];
+  wire [EN_W-1:0] ea_center_tap_energy[0:NEAR-1];
   reg ea_center_valid1;
   reg ea_center_last1;
   wire signed [31:0] ea_center_low32 = {{(32 - SPAN_W) {ea_center_low[SPAN_W-1]}}, ea_center_low};
@@ -62,24 +60,16 @@ module kb_ea_center (
 
   generate
     for (t = 0; t < NEAR; t = t + 1) begin : g_tap
-      wire signed [CW-1:0] tap_re = taps_near[2*CW*t+:CW];
-      wire signed [CW-1:0] tap_im = taps_near[2*CW*t+CW+:CW];
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [2*CW:0] power = tap_re * tap_re + tap_im * tap_im;
-      /* verilator lint_on UNUSEDSIGNAL */
       wire in_span = t - NEAR / 2 >= ea_center_low32 && t - NEAR / 2 <= ea_center_high32;
 
-      assign ea_center_tap_next[t] = in_span ? power[2*CW:EN_DROP] : {EN_W{1'b0}};
+      kb_ea_center_tap u_tap (
+          .clk(clk),
+          .tap(taps_near[2*CW*t+:2*CW]),
+          .in_span(in_span),
+          .energy(ea_center_tap_energy[t])
+      );
     end
   endgenerate
-
-  integer r;
-
-  always @(posedge clk) begin
-    for (r = 0; r < NEAR; r = r + 1) begin
-      ea_center_tap_energy[r] <= ea_center_tap_next[r];
-    end
-  end
 
   // moments of each group of taps
   reg [E_W-1:0] ea_center_group_e[0:GROUPS-1];

@@ -79,20 +79,27 @@ module kb_ea_sing (
 
   // det W and half the squared norm, with 12 fraction bits
   // bits below the kept fraction are dropped
+  wire [8*WM_W-1:0] ea_sing_taps = {yy_im, yy_re, yx_im, yx_re, xy_im, xy_re, xx_im, xx_re};
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [PROD_W:0] ea_sing_det_re;
-  reg signed [PROD_W:0] ea_sing_det_im;
-  reg [PROD_W+1:0] ea_sing_norm;
+  wire signed [PROD_W:0] ea_sing_det_re;
+  wire signed [PROD_W:0] ea_sing_det_im;
+  wire [PROD_W+1:0] ea_sing_norm;
   /* verilator lint_on UNUSEDSIGNAL */
   reg ea_sing_valid2;
   reg ea_sing_last2;
 
-  always @(posedge clk) begin
-    ea_sing_det_re <= xx_re * yy_re - xx_im * yy_im - xy_re * yx_re + xy_im * yx_im;
-    ea_sing_det_im <= xx_re * yy_im + xx_im * yy_re - xy_re * yx_im - xy_im * yx_re;
-    ea_sing_norm <= (xx_re * xx_re + xx_im * xx_im + xy_re * xy_re + xy_im * xy_im +
-                     yx_re * yx_re + yx_im * yx_im + yy_re * yy_re + yy_im * yy_im) >>> 1;
-  end
+  kb_ea_sing_det u_det (
+      .clk(clk),
+      .taps(ea_sing_taps),
+      .det_re(ea_sing_det_re),
+      .det_im(ea_sing_det_im)
+  );
+
+  kb_ea_sing_norm u_norm (
+      .clk (clk),
+      .taps(ea_sing_taps),
+      .norm(ea_sing_norm)
+  );
 
   wire signed [DET_W-1:0] ea_sing_det_re_k = ea_sing_det_re[PROD_W:DROP];
   wire signed [DET_W-1:0] ea_sing_det_im_k = ea_sing_det_im[PROD_W:DROP];

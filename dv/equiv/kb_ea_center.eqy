@@ -1,0 +1,23 @@
+[gold]
+read_slang --std 1364-2005 -Igold/rtl/include -GSYMS_PER_CLK=@LANES@ --top kb_ea_center gold/rtl/units/ea/kb_ea_center.v
+prep -top kb_ea_center
+flatten
+memory
+
+[gate]
+read_slang --std 1364-2005 -Igate/rtl/include -GSYMS_PER_CLK=@LANES@ --top kb_ea_center gate/rtl/units/ea/kb_ea_center_tap.v gate/rtl/units/ea/kb_ea_center.v
+prep -top kb_ea_center
+flatten
+memory
+
+# Each partition goes to k-induction of depth 5 with bitwuzla, then to property directed reachability.
+# The sat strategy is left out. Its undefined initial state and defined formal values cannot both hold
+# once the former version has a register in the partition, so it passes such a partition unchecked.
+[strategy sby]
+use sby
+depth 5
+engine smtbmc bitwuzla
+
+[strategy pdr]
+use sby
+engine abc pdr
