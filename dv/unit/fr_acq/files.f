@@ -4,6 +4,7 @@ rtl/common/kb_cmul.v
 rtl/common/kb_cordic.v
 rtl/units/fr/kb_fr_nco.v
 rtl/units/fr/kb_fr_phasor.v
+rtl/units/fr/kb_fr_derotate.v
 rtl/units/fr/kb_fr_recip.v
 rtl/units/fr/kb_fr_est.v
 rtl/units/fr/kb_fr_fine.v

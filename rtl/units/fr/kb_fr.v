@@ -153,53 +153,20 @@ module kb_fr #(
       wire [PH_W-1:0] phase = fr_lane_phase[NCO_W*i+NCO_W-PH_W+:PH_W];
       wire [2*SYM_W-1:0] x_now = fr_x_pipe[(DATA_LAT-1)*WORD_W+2*SYM_W*i+:2*SYM_W];
       wire [2*SYM_W-1:0] y_now = fr_y_pipe[(DATA_LAT-1)*WORD_W+2*SYM_W*i+:2*SYM_W];
-      wire signed [PHASOR_W-1:0] rot_re;
-      wire signed [PHASOR_W-1:0] rot_im;
-      // unit-power symbols and a unit phasor stay inside the output range
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire sat_x;
-      wire sat_y;
-      /* verilator lint_on UNUSEDSIGNAL */
 
-      kb_fr_phasor #(
-          .PHASOR_W(PHASOR_W)
-      ) u_phasor (
-          .clk(clk),
+      kb_fr_derotate #(
+          .SYM_W(SYM_W),
+          .PHASOR_W(PHASOR_W),
+          .PHASOR_FRAC(PHASOR_FRAC)
+      ) u_derotate (
+          .clk  (clk),
           .phase(phase),
-          .out_re(rot_re),
-          .out_im(rot_im)
-      );
-
-      kb_cmul #(
-          .A_W  (SYM_W),
-          .B_W  (PHASOR_W),
-          .P_W  (SYM_W),
-          .SHIFT(PHASOR_FRAC)
-      ) u_rot_x (
-          .clk (clk),
-          .a_re(x_now[0+:SYM_W]),
-          .a_im(x_now[SYM_W+:SYM_W]),
-          .b_re(rot_re),
-          .b_im(fr_neg_x ? -rot_im : rot_im),
-          .p_re(fr_rot_x[2*SYM_W*i+:SYM_W]),
-          .p_im(fr_rot_x[2*SYM_W*i+SYM_W+:SYM_W]),
-          .sat (sat_x)
-      );
-
-      kb_cmul #(
-          .A_W  (SYM_W),
-          .B_W  (PHASOR_W),
-          .P_W  (SYM_W),
-          .SHIFT(PHASOR_FRAC)
-      ) u_rot_y (
-          .clk (clk),
-          .a_re(y_now[0+:SYM_W]),
-          .a_im(y_now[SYM_W+:SYM_W]),
-          .b_re(rot_re),
-          .b_im(fr_neg_y ? -rot_im : rot_im),
-          .p_re(fr_rot_y[2*SYM_W*i+:SYM_W]),
-          .p_im(fr_rot_y[2*SYM_W*i+SYM_W+:SYM_W]),
-          .sat (sat_y)
+          .neg_x(fr_neg_x),
+          .neg_y(fr_neg_y),
+          .in_x (x_now),
+          .in_y (y_now),
+          .out_x(fr_rot_x[2*SYM_W*i+:2*SYM_W]),
+          .out_y(fr_rot_y[2*SYM_W*i+:2*SYM_W])
       );
 
       always @(posedge clk) begin

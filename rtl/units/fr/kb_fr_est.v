@@ -26,7 +26,8 @@ module kb_fr_est #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NBUF = 128 / S + 2;
-  localparam integer ELEM_W = 4 * Z_W + 1;
+  localparam integer ELEM_W = 4 * Z_W + 3;
+  localparam integer TRAIN_BIT = 4 * Z_W + 2;
   localparam integer WORD_W = S * ELEM_W;
   localparam integer P_W = 18;
   localparam integer P_SHIFT = 5;
@@ -39,7 +40,9 @@ module kb_fr_est #(
   integer k;
   genvar i;
 
-  // delay line of known-symbol products, X and Y and the training flag per lane
+  // Delay line of known-symbol products, X and Y and the training flag per
+  // lane. The imaginary parts are stored negated and one bit wider, which
+  // keeps the conjugate off the path from the partner select into the products.
   localparam integer LINE_N = NBUF * S;
   localparam integer LINE_W = LINE_N * ELEM_W;
   localparam integer AMT_W = 9;
@@ -47,12 +50,22 @@ module kb_fr_est #(
   localparam [AMT_W-1:0] HIST_N = HIST_LANES[AMT_W-1:0];
 
   reg [WORD_W-1:0] est_word;
+  reg [Z_W-1:0] im_x;
+  reg [Z_W-1:0] im_y;
   reg [(NBUF-1)*WORD_W-1:0] est_hist;
   wire [LINE_W-1:0] est_line = {est_word, est_hist};
 
   always @* begin
     for (k = 0; k < S; k = k + 1) begin
-      est_word[ELEM_W*k+:ELEM_W] = {in_train[k], in_y[2*Z_W*k+:2*Z_W], in_x[2*Z_W*k+:2*Z_W]};
+      im_x = in_x[2*Z_W*k+Z_W+:Z_W];
+      im_y = in_y[2*Z_W*k+Z_W+:Z_W];
+      est_word[ELEM_W*k+:ELEM_W] = {
+        in_train[k],
+        -{im_y[Z_W-1], im_y},
+        in_y[2*Z_W*k+:Z_W],
+        -{im_x[Z_W-1], im_x},
+        in_x[2*Z_W*k+:Z_W]
+      };
     end
   end
 
@@ -103,7 +116,7 @@ module kb_fr_est #(
     est_hist_next = est_line[NBUF*WORD_W-1:WORD_W];
     if (in_sof) begin
       for (element = 0; element < (NBUF - 2) * S; element = element + 1) begin
-        est_hist_next[ELEM_W*element+4*Z_W] = 1'b0;
+        est_hist_next[ELEM_W*element+TRAIN_BIT] = 1'b0;
       end
     end
   end
@@ -120,7 +133,7 @@ module kb_fr_est #(
 
   always @(posedge clk) begin
     for (k = 0; k < S; k = k + 1) begin
-      est_use_s1[k] <= in_train[k] & est_shifted[ELEM_W*k+4*Z_W] & ~(in_sof & est_from_hist[k]);
+      est_use_s1[k] <= in_train[k] & est_shifted[ELEM_W*k+TRAIN_BIT] & ~(in_sof & est_from_hist[k]);
     end
     est_use_s2 <= est_use_s1;
   end
@@ -144,7 +157,7 @@ module kb_fr_est #(
           .a_re(in_x[2*Z_W*i+:Z_W]),
           .a_im(in_x[2*Z_W*i+Z_W+:Z_W]),
           .b_re({old[Z_W-1], old[0+:Z_W]}),
-          .b_im(-{old[2*Z_W-1], old[Z_W+:Z_W]}),
+          .b_im(old[Z_W+:Z_W+1]),
           .p_re(est_prod_x[2*P_W*i+:P_W]),
           .p_im(est_prod_x[2*P_W*i+P_W+:P_W]),
           .sat (sat_x)
@@ -159,8 +172,8 @@ module kb_fr_est #(
           .clk (clk),
           .a_re(in_y[2*Z_W*i+:Z_W]),
           .a_im(in_y[2*Z_W*i+Z_W+:Z_W]),
-          .b_re({old[3*Z_W-1], old[2*Z_W+:Z_W]}),
-          .b_im(-{old[4*Z_W-1], old[3*Z_W+:Z_W]}),
+          .b_re({old[3*Z_W], old[2*Z_W+1+:Z_W]}),
+          .b_im(old[3*Z_W+1+:Z_W+1]),
           .p_re(est_prod_y[2*P_W*i+:P_W]),
           .p_im(est_prod_y[2*P_W*i+P_W+:P_W]),
           .sat (sat_y)

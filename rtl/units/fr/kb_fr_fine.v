@@ -103,13 +103,18 @@ module kb_fr_fine #(
   wire [SLOT_W-1:0] fine_last_slot = fine_count_s2 - {{(SLOT_W - 1) {1'b0}}, 1'b1};
   reg [MAX_PILOTS*2*Z_W-1:0] fine_prev_x;
   reg [MAX_PILOTS*2*Z_W-1:0] fine_prev_y;
+  // the last slot has no later pilot to pair with
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [(MAX_PILOTS+1)*2*Z_W-1:0] fine_chain_x = {fine_gather_x_s2, fine_last_x};
+  wire [(MAX_PILOTS+1)*2*Z_W-1:0] fine_chain_y = {fine_gather_y_s2, fine_last_y};
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [MAX_PILOTS-1:0] fine_pair;
   reg [MAX_PILOTS-1:0] fine_pair_s3;
   reg [MAX_PILOTS-1:0] fine_pair_s4;
 
   always @* begin
-    fine_prev_x = {fine_gather_x_s2[0+:(MAX_PILOTS-1)*2*Z_W], fine_last_x};
-    fine_prev_y = {fine_gather_y_s2[0+:(MAX_PILOTS-1)*2*Z_W], fine_last_y};
+    fine_prev_x = fine_chain_x[0+:MAX_PILOTS*2*Z_W];
+    fine_prev_y = fine_chain_y[0+:MAX_PILOTS*2*Z_W];
     for (m = 0; m < MAX_PILOTS; m = m + 1) begin
       fine_pair[m] = fine_valid_s2 && (m[SLOT_W-1:0] < fine_count_s2) && (m != 0 || fine_last_ok);
     end
