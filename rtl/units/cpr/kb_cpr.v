@@ -114,21 +114,12 @@ module kb_cpr #(
   genvar k;
   generate
     for (k = 1; k <= FRONT; k = k + 1) begin : g_front
-      reg [S*LANE_W-1:0] lane_q;
-      reg [WORD_INFO_W-1:0] word_q;
-      wire [S*LANE_W-1:0] lane_d;
+      reg  [WORD_INFO_W-1:0] word_q;
       wire [WORD_INFO_W-1:0] word_d;
       if (k == 1) begin : g_first
-        assign lane_d = cpr_lane_in;
         assign word_d = cpr_word_in;
       end else begin : g_later
-        assign lane_d = g_front[k-1].lane_q;
         assign word_d = g_front[k-1].word_q;
-      end
-      always @(posedge clk) begin
-        if (cpr_advance) begin
-          lane_q <= lane_d;
-        end
       end
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -140,12 +131,32 @@ module kb_cpr #(
     end
   endgenerate
 
+  // the search reads the symbols and tags of the first stage alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [S*LANE_W-1:0] cpr_first_lanes;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [S*LANE_W-1:0] cpr_slot_lanes;
+
+  generate
+    for (i = 0; i < S; i = i + 1) begin : g_lane_delay
+      kb_cpr_delay #(
+          .WIDTH (LANE_W),
+          .STAGES(FRONT)
+      ) u_delay (
+          .clk(clk),
+          .advance(cpr_advance),
+          .din(cpr_lane_in[i*LANE_W+:LANE_W]),
+          .first(cpr_first_lanes[i*LANE_W+:LANE_W]),
+          .last(cpr_slot_lanes[i*LANE_W+:LANE_W])
+      );
+    end
+  endgenerate
+
   // each stage uses a few of the per-word fields
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WORD_INFO_W-1:0] cpr_first_word = g_front[1].word_q;
   wire [WORD_INFO_W-1:0] cpr_window_word = g_front[WINDOW_STAGE].word_q;
   wire [WORD_INFO_W-1:0] cpr_select_word = g_front[WIN_SELECT_STAGE].word_q;
-  wire [S*LANE_W-1:0] cpr_first_lanes = g_front[1].lane_q;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [S-1:0] cpr_first_known;
 
@@ -209,8 +220,6 @@ module kb_cpr #(
   genvar p;
   generate
     for (p = 0; p < 2; p = p + 1) begin : g_pol
-      wire [S*32*SCORE_W-1:0] score;
-      wire [S*32*SUM_W-1:0] window;
       wire [S*5-1:0] slot;
 
       wire [SYMS_W-1:0] sym;
@@ -218,49 +227,28 @@ module kb_cpr #(
         assign sym[i*2*SYM_W+:2*SYM_W] = cpr_first_lanes[i*LANE_W+p*2*SYM_W+:2*SYM_W];
       end
 
-      kb_cpr_score #(
-          .LANES  (S),
-          .SYM_W  (SYM_W),
+      kb_cpr_search #(
+          .LANES(S),
+          .LOG2_LANES(LOG2_S),
+          .SYM_W(SYM_W),
           .BPS_C_W(BPS_C_W),
-          .ROT_W  (ROT_W),
-          .SCORE_W(SCORE_W)
-      ) u_score (
+          .ROT_W(ROT_W),
+          .SCORE_W(SCORE_W),
+          .SUM_W(SUM_W),
+          .WIN_W(WIN_W)
+      ) u_search (
           .clk(clk),
+          .rst_n(rst_n),
           .advance(cpr_advance),
           .sym(sym),
           .known(cpr_first_known),
           .format(cpr_first_word[FORMAT_LSB+:2]),
           .bps_cos(cpr_bps_cos),
           .bps_sin(cpr_bps_sin),
-          .score(score)
-      );
-
-      kb_cpr_window #(
-          .LANES(S),
-          .LOG2_LANES(LOG2_S),
-          .SCORE_W(SCORE_W),
-          .SUM_W(SUM_W),
-          .WIN_W(WIN_W)
-      ) u_window (
-          .clk(clk),
-          .rst_n(rst_n),
-          .advance(cpr_advance),
-          .score(score),
           .win(cpr_select_word[WINDOW_LSB+:WIN_W]),
-          .window(window)
+          .active(cpr_active),
+          .slot(slot)
       );
-
-      for (i = 0; i < S; i = i + 1) begin : g_winner
-        kb_cpr_winner #(
-            .SUM_W(SUM_W)
-        ) u_winner (
-            .clk(clk),
-            .advance(cpr_advance),
-            .window(window[i*32*SUM_W+:32*SUM_W]),
-            .active(cpr_active),
-            .slot(slot[i*5+:5])
-        );
-      end
 
       if (p == 0) begin : g_x
         assign cpr_slot_x = slot;
@@ -272,7 +260,6 @@ module kb_cpr #(
 
   // unwrap and output coefficients
   wire [WORD_INFO_W-1:0] cpr_slot_word = g_front[SLOT_STAGE].word_q;
-  wire [S*LANE_W-1:0] cpr_slot_lanes = g_front[SLOT_STAGE].lane_q;
   wire [32*OUT_C_W-1:0] cpr_out_cos;
   wire [32*OUT_C_W-1:0] cpr_out_sin;
   wire [32*PH_W-1:0] cpr_out_phase;
@@ -372,32 +359,42 @@ module kb_cpr #(
   // winning coefficients and the phase to put back
   reg [S*LANE_W-1:0] cpr_u_lanes;
   reg [WORD_INFO_W-1:0] cpr_u_info;
-  reg [S*2*OUT_C_W-1:0] cpr_u_coef_x;
-  reg [S*2*OUT_C_W-1:0] cpr_u_coef_y;
-  reg [S*PH_W-1:0] cpr_u_phase_x;
-  reg [S*PH_W-1:0] cpr_u_phase_y;
+  wire [S*2*OUT_C_W-1:0] cpr_u_coef_x;
+  wire [S*2*OUT_C_W-1:0] cpr_u_coef_y;
+  wire [S*PH_W-1:0] cpr_u_phase_x;
+  wire [S*PH_W-1:0] cpr_u_phase_y;
+  wire [S*PH_W-1:0] cpr_slot_nco_x;
+  wire [S*PH_W-1:0] cpr_slot_nco_y;
 
   generate
-    for (i = 0; i < S; i = i + 1) begin : g_coef
-      wire [4:0] hx = cpr_slot_x[i*5+:5];
-      wire [4:0] hy = cpr_slot_y[i*5+:5];
+    for (i = 0; i < S; i = i + 1) begin : g_nco
       /* verilator lint_off UNUSEDSIGNAL */
       wire [LANE_W-1:0] lane = cpr_slot_lanes[i*LANE_W+:LANE_W];
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [PH_W-1:0] nco_x = lane[4*SYM_W+6+:PH_W];
-      wire [PH_W-1:0] nco_y = lane[4*SYM_W+6+PH_W+:PH_W];
-      wire [OUT_C_W-1:0] sin_x = cpr_out_sin[hx*OUT_C_W+:OUT_C_W];
-      wire [OUT_C_W-1:0] sin_y = cpr_out_sin[hy*OUT_C_W+:OUT_C_W];
-      always @(posedge clk) begin
-        if (cpr_advance) begin
-          cpr_u_coef_x[i*2*OUT_C_W+:2*OUT_C_W] <= {-sin_x, cpr_out_cos[hx*OUT_C_W+:OUT_C_W]};
-          cpr_u_coef_y[i*2*OUT_C_W+:2*OUT_C_W] <= {-sin_y, cpr_out_cos[hy*OUT_C_W+:OUT_C_W]};
-          cpr_u_phase_x[i*PH_W+:PH_W] <= cpr_out_phase[hx*PH_W+:PH_W] + nco_x;
-          cpr_u_phase_y[i*PH_W+:PH_W] <= cpr_out_phase[hy*PH_W+:PH_W] + nco_y;
-        end
-      end
+      assign cpr_slot_nco_x[i*PH_W+:PH_W] = lane[4*SYM_W+6+:PH_W];
+      assign cpr_slot_nco_y[i*PH_W+:PH_W] = lane[4*SYM_W+6+PH_W+:PH_W];
     end
   endgenerate
+
+  kb_cpr_coef #(
+      .LANES  (S),
+      .OUT_C_W(OUT_C_W),
+      .PH_W   (PH_W)
+  ) u_coef (
+      .clk(clk),
+      .advance(cpr_advance),
+      .out_cos(cpr_out_cos),
+      .out_sin(cpr_out_sin),
+      .out_phase(cpr_out_phase),
+      .slot_x(cpr_slot_x),
+      .slot_y(cpr_slot_y),
+      .nco_x(cpr_slot_nco_x),
+      .nco_y(cpr_slot_nco_y),
+      .coef_x(cpr_u_coef_x),
+      .coef_y(cpr_u_coef_y),
+      .phase_x(cpr_u_phase_x),
+      .phase_y(cpr_u_phase_y)
+  );
 
   always @(posedge clk) begin
     if (cpr_advance) begin

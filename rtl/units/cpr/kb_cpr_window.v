@@ -13,88 +13,7 @@ module kb_cpr_window #(
     output wire [LANES*32*SUM_W-1:0] window
 );
 
-  localparam integer CELLS = LANES * 32;
-  localparam integer LEFT_SPAN = 17;
-  localparam integer RIGHT_SPAN = 15;
-  localparam integer EXT = LANES + LEFT_SPAN + RIGHT_SPAN;
   localparam integer SHIFT_BITS = 4;
-
-  // prefix sums over lanes, per slot, modulo 2^SUM_W
-  wire [CELLS*SUM_W-1:0] win_level_in;
-  genvar m;
-  generate
-    for (m = 0; m < CELLS; m = m + 1) begin : g_cell
-      assign win_level_in[m*SUM_W+:SUM_W] = {{(SUM_W - SCORE_W) {1'b0}}, score[m*SCORE_W+:SCORE_W]};
-    end
-  endgenerate
-
-  genvar k;
-  generate
-    for (k = 0; k < LOG2_LANES; k = k + 1) begin : g_level
-      wire [CELLS*SUM_W-1:0] prior;
-      wire [CELLS*SUM_W-1:0] bus;
-      wire [CELLS*SUM_W-1:0] sum;
-      genvar j;
-      if (k == 0) begin : g_first
-        assign prior = win_level_in;
-      end else begin : g_later
-        assign prior = g_level[k-1].bus;
-      end
-
-      for (j = 0; j < CELLS; j = j + 1) begin : g_cell
-        if (j >= (32 << k)) begin : g_add
-          assign sum[j*SUM_W+:SUM_W] = prior[j*SUM_W+:SUM_W] + prior[(j-(32<<k))*SUM_W+:SUM_W];
-        end else begin : g_pass
-          assign sum[j*SUM_W+:SUM_W] = prior[j*SUM_W+:SUM_W];
-        end
-      end
-
-      // a register after every third level and after the last
-      if ((k % 3 == 2) || (k == LOG2_LANES - 1)) begin : g_reg
-        reg [CELLS*SUM_W-1:0] sum_q;
-        always @(posedge clk) begin
-          if (advance) begin
-            sum_q <= sum;
-          end
-        end
-        assign bus = sum_q;
-      end else begin : g_comb
-        assign bus = sum;
-      end
-    end
-  endgenerate
-
-  wire [CELLS*SUM_W-1:0] win_prefix = g_level[LOG2_LANES-1].bus;
-
-  // running total carried between words
-  reg [32*SUM_W-1:0] win_carry;
-  reg [CELLS*SUM_W-1:0] win_next;
-  reg [CELLS*SUM_W-1:0] win_cur;
-  reg [LEFT_SPAN*32*SUM_W-1:0] win_prev;
-  wire [CELLS*SUM_W-1:0] win_cum;
-  genvar n;
-
-  generate
-    for (n = 0; n < CELLS; n = n + 1) begin : g_cum
-      assign win_cum[n*SUM_W+:SUM_W] = win_carry[(n%32)*SUM_W+:SUM_W] + win_prefix[n*SUM_W+:SUM_W];
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      win_carry <= {(32 * SUM_W) {1'b0}};
-    end else if (advance) begin
-      win_carry <= win_cum[(LANES-1)*32*SUM_W+:32*SUM_W];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (advance) begin
-      win_next <= win_cum;
-      win_cur  <= win_next;
-      win_prev <= win_cur[(LANES-LEFT_SPAN)*32*SUM_W+:LEFT_SPAN*32*SUM_W];
-    end
-  end
 
   // window edges: right end n+R and the entry before the left end n-L-1
   wire [WIN_W-1:0] win_clamped = (win < 6'd4) ? 6'd4 : (win > 6'd32) ? 6'd32 : win;
@@ -110,71 +29,35 @@ module kb_cpr_window #(
   wire [SHIFT_BITS-1:0] win_right_amount = win_right_full[SHIFT_BITS-1:0];
   wire [SHIFT_BITS-1:0] win_left_amount = win_left_full[SHIFT_BITS-1:0];
 
-  wire [EXT*32*SUM_W-1:0] win_ext = {win_next[RIGHT_SPAN*32*SUM_W-1:0], win_cur, win_prev};
-
-  // Both ends are selected in words of 32 slots by four multiplexer levels,
-  // one per amount bit, largest first. The right end starts LEFT_SPAN words
-  // up, and a level keeps only the words that the smaller steps can still
-  // bring down to a lane.
-  localparam integer SLOT_W = 32 * SUM_W;
-  localparam integer SPAN_N = LANES + (1 << SHIFT_BITS) - 1;
-
-  wire [SPAN_N*SLOT_W-1:0] win_right_base = win_ext[LEFT_SPAN*SLOT_W+:SPAN_N*SLOT_W];
-  wire [SPAN_N*SLOT_W-1:0] win_left_base = win_ext[SPAN_N*SLOT_W-1:0];
-
-  genvar side;
-  genvar level;
-  genvar word;
+  // one prefix and window per slot, cell n = 32 * lane + slot
+  genvar slot;
+  genvar lane;
   generate
-    for (side = 0; side < 2; side = side + 1) begin : g_side
-      wire [SHIFT_BITS-1:0] amount = (side == 0) ? win_right_amount : win_left_amount;
+    for (slot = 0; slot < 32; slot = slot + 1) begin : g_slot
+      wire [LANES*SCORE_W-1:0] slot_score;
+      wire [  LANES*SUM_W-1:0] slot_window;
 
-      for (level = 0; level < SHIFT_BITS; level = level + 1) begin : g_mux
-        localparam integer STEP = SHIFT_BITS - 1 - level;
-        localparam integer DIST = 1 << STEP;
-        localparam integer IN_N = LANES + 2 * DIST - 1;
-        localparam integer OUT_N = LANES + DIST - 1;
-
-        wire [IN_N*SLOT_W-1:0] prior;
-        wire [OUT_N*SLOT_W-1:0] sel;
-
-        if (level == 0) begin : g_first
-          assign prior = (side == 0) ? win_right_base : win_left_base;
-        end else begin : g_later
-          assign prior = g_mux[level-1].sel;
-        end
-
-        for (word = 0; word < OUT_N; word = word + 1) begin : g_word
-          assign sel[word*SLOT_W+:SLOT_W] = amount[STEP] ?
-              prior[(word+DIST)*SLOT_W+:SLOT_W] : prior[word*SLOT_W+:SLOT_W];
-        end
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        assign slot_score[lane*SCORE_W+:SCORE_W]   = score[(lane*32+slot)*SCORE_W+:SCORE_W];
+        assign window[(lane*32+slot)*SUM_W+:SUM_W] = slot_window[lane*SUM_W+:SUM_W];
       end
+
+      kb_cpr_window_slot #(
+          .LANES(LANES),
+          .LOG2_LANES(LOG2_LANES),
+          .SCORE_W(SCORE_W),
+          .SUM_W(SUM_W),
+          .SHIFT_BITS(SHIFT_BITS)
+      ) u_slot (
+          .clk(clk),
+          .rst_n(rst_n),
+          .advance(advance),
+          .score(slot_score),
+          .right_amount(win_right_amount),
+          .left_amount(win_left_amount),
+          .window(slot_window)
+      );
     end
   endgenerate
-
-  wire [CELLS*SUM_W-1:0] win_rsel = g_side[0].g_mux[SHIFT_BITS-1].sel;
-  wire [CELLS*SUM_W-1:0] win_lsel = g_side[1].g_mux[SHIFT_BITS-1].sel;
-
-  // window sum per symbol and slot
-  reg [CELLS*SUM_W-1:0] win_right_q;
-  reg [CELLS*SUM_W-1:0] win_left_q;
-  wire [CELLS*SUM_W-1:0] win_sum;
-  reg [CELLS*SUM_W-1:0] win_sum_q;
-
-  generate
-    for (n = 0; n < CELLS; n = n + 1) begin : g_sum
-      assign win_sum[n*SUM_W+:SUM_W] = win_right_q[n*SUM_W+:SUM_W] - win_left_q[n*SUM_W+:SUM_W];
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (advance) begin
-      win_right_q <= win_rsel;
-      win_left_q  <= win_lsel;
-      win_sum_q   <= win_sum;
-    end
-  end
-
-  assign window = win_sum_q;
 
 endmodule

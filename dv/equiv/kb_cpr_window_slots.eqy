@@ -1,0 +1,23 @@
+[gold]
+read_slang --std 1364-2005 -Igold/rtl/include -GLANES=@LANES@ -GLOG2_LANES=@LOG2_LANES@ --top kb_cpr_window gold/rtl/units/cpr/kb_cpr_window.v
+prep -top kb_cpr_window
+flatten
+memory
+
+[gate]
+read_slang --std 1364-2005 -Igate/rtl/include -GLANES=@LANES@ -GLOG2_LANES=@LOG2_LANES@ --top kb_cpr_window gate/rtl/units/cpr/kb_cpr_window_slot.v gate/rtl/units/cpr/kb_cpr_window.v
+prep -top kb_cpr_window
+flatten
+memory
+
+# Each partition goes to k-induction of depth 5 with bitwuzla, then to property directed reachability.
+# The sat strategy is left out. Its undefined initial state and defined formal values cannot both hold
+# once the former version has a register in the partition, so it passes such a partition unchecked.
+[strategy sby]
+use sby
+depth 5
+engine smtbmc bitwuzla
+
+[strategy pdr]
+use sby
+engine abc pdr
