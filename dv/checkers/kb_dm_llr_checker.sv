@@ -7,7 +7,7 @@ module kb_dm_llr_checker #(
     input logic [LLRS*LLR_W-1:0] llr
 );
 
-  // kb_dm_llr has no reset, so the check starts after its first clock
+  // kb_dm_llr_lane has no reset, so the check starts after its first clock
   logic started = 1'b0;
 
   always_ff @(posedge clk) started <= 1'b1;
@@ -22,8 +22,8 @@ module kb_dm_llr_checker #(
 
 endmodule
 
-bind kb_dm_llr kb_dm_llr_checker #(
-    .LLRS (LANES * 12),
+bind kb_dm_llr_lane kb_dm_llr_checker #(
+    .LLRS (12),
     .LLR_W(LLR_W)
 ) u_checker (
     .clk(clk),

@@ -12,7 +12,7 @@ module kb_dm_pack #(
     input wire [LANES*12*LLR_W-1:0] in_llr,
     output reg llr_valid,
     output reg llr_sof,
-    output reg [LANES*12*LLR_W-1:0] llr_data
+    output wire [LANES*12*LLR_W-1:0] llr_data
 );
 
   `include "kb_enums.vh"
@@ -60,9 +60,8 @@ module kb_dm_pack #(
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         base = (lane / (2 * half)) * 2 * half + half - 1;
         if (lane % (2 * half) >= half) begin
-          pack_drop_tree[level][lane*DROP_W+:DROP_W] = drop_sum(
-              pack_drop_tree[level-1][base*DROP_W+:DROP_W], pack_drop_tree[level-1][lane*DROP_W+:DROP_W]
-          );
+          pack_drop_tree[level][lane*DROP_W+:DROP_W] =
+              drop_sum(pack_drop_tree[level-1][base*DROP_W+:DROP_W], pack_drop_tree[level-1][lane*DROP_W+:DROP_W]);
         end else begin
           pack_drop_tree[level][lane*DROP_W+:DROP_W] = pack_drop_tree[level-1][lane*DROP_W+:DROP_W];
         end
@@ -135,8 +134,7 @@ module kb_dm_pack #(
 
   always @(*) begin
     for (i = 0; i < UNITS; i = i + 1) begin
-      pack_dense_qpsk[i*UNIT_W+:UNIT_W] = (i < LANES) ? pack_p1_llr[(i%LANES)*SYM_LLR_W+:UNIT_W] :
-          {UNIT_W{1'b0}};
+      pack_dense_qpsk[i*UNIT_W+:UNIT_W] = (i < LANES) ? pack_p1_llr[(i%LANES)*SYM_LLR_W+:UNIT_W] : {UNIT_W{1'b0}};
       pack_dense_16[i*UNIT_W+:UNIT_W] = (i < 2 * LANES) ?
           pack_p1_llr[((i/2)%LANES)*SYM_LLR_W+(i%2)*UNIT_W+:UNIT_W] : {UNIT_W{1'b0}};
       pack_dense_64[i*UNIT_W+:UNIT_W] = pack_p1_llr[(i/3)*SYM_LLR_W+(i%3)*UNIT_W+:UNIT_W];
@@ -194,57 +192,11 @@ module kb_dm_pack #(
     end
   end
 
-  // Place the new units after those already held, one bit of the fill per
-  // level. Level k holds units up to UNITS + 2^k - 2, and the rest are zero.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*WORD_W-1:0] pack_step[0:COUNT_W];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [2*WORD_W-1:0] pack_shifted = pack_step[COUNT_W];
-
-  assign pack_step[0][WORD_W-1:0] = pack_p2_dense;
-
-  genvar step;
-  genvar unit;
-  generate
-    for (unit = UNITS; unit < 2 * UNITS; unit = unit + 1) begin : g_shift_top
-      assign pack_step[0][unit*UNIT_W+:UNIT_W] = {UNIT_W{1'b0}};
-    end
-    for (step = 0; step < COUNT_W; step = step + 1) begin : g_shift_level
-      localparam integer STEP = 1 << step;
-      localparam integer REACH_IN = (UNITS + STEP - 1 < 2 * UNITS) ? UNITS + STEP - 1 : 2 * UNITS;
-      localparam integer REACH_OUT = (UNITS + 2 * STEP - 1 < 2 * UNITS) ? UNITS + 2 * STEP - 1 : 2 * UNITS;
-      for (unit = 0; unit < 2 * UNITS; unit = unit + 1) begin : g_shift_unit
-        if (unit < REACH_OUT) begin : g_mux
-          wire [UNIT_W-1:0] stay;
-          wire [UNIT_W-1:0] moved;
-          if (unit < REACH_IN) begin : g_stay
-            assign stay = pack_step[step][unit*UNIT_W+:UNIT_W];
-          end else begin : g_stay_zero
-            assign stay = {UNIT_W{1'b0}};
-          end
-          if (unit >= STEP && unit - STEP < REACH_IN) begin : g_moved
-            assign moved = pack_step[step][(unit-STEP)*UNIT_W+:UNIT_W];
-          end else begin : g_moved_zero
-            assign moved = {UNIT_W{1'b0}};
-          end
-          assign pack_step[step+1][unit*UNIT_W+:UNIT_W] = pack_fill[step] ? moved : stay;
-        end else begin : g_zero
-          assign pack_step[step+1][unit*UNIT_W+:UNIT_W] = {UNIT_W{1'b0}};
-        end
-      end
-    end
-  endgenerate
-
-  reg [2*WORD_W-1:0] pack_p3_shifted;
   reg pack_p3_flush;
   reg pack_p3_add;
   reg pack_p3_emit;
   reg pack_p3_start;
   reg pack_p3_clear;
-
-  always @(posedge clk) begin
-    pack_p3_shifted <= pack_shifted;
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,27 +214,37 @@ module kb_dm_pack #(
     end
   end
 
-  // merge, emit and keep the rest, which is zero above its fill level
-  reg [WORD_W-1:0] pack_hold;
-  reg pack_first;
-  wire [WORD_W-1:0] pack_merged = pack_hold | pack_p3_shifted[WORD_W-1:0];
+  // shift and merge, one LLR of every unit per slice
+  genvar slice;
+  genvar unit;
+  generate
+    for (slice = 0; slice < 4; slice = slice + 1) begin : g_slice
+      wire [UNITS*LLR_W-1:0] dense;
+      wire [UNITS*LLR_W-1:0] data;
 
-  always @(posedge clk) begin
-    if (pack_p3_clear || pack_p3_flush) begin
-      for (i = 0; i < UNITS; i = i + 1) begin
-        pack_hold[i*UNIT_W+:UNIT_W] <= {UNIT_W{1'b0}};
+      for (unit = 0; unit < UNITS; unit = unit + 1) begin : g_unit
+        assign dense[unit*LLR_W+:LLR_W] = pack_p2_dense[unit*UNIT_W+slice*LLR_W+:LLR_W];
+        assign llr_data[unit*UNIT_W+slice*LLR_W+:LLR_W] = data[unit*LLR_W+:LLR_W];
       end
-    end else if (pack_p3_emit) begin
-      pack_hold <= pack_p3_shifted[2*WORD_W-1:WORD_W];
-    end else if (pack_p3_add) begin
-      pack_hold <= pack_merged;
+
+      kb_dm_pack_merge #(
+          .UNITS  (UNITS),
+          .UNIT_W (LLR_W),
+          .COUNT_W(COUNT_W)
+      ) u_merge (
+          .clk  (clk),
+          .fill (pack_fill),
+          .dense(dense),
+          .clear(pack_p3_clear),
+          .flush(pack_p3_flush),
+          .emit (pack_p3_emit),
+          .add  (pack_p3_add),
+          .data (data)
+      );
     end
-    if (pack_p3_flush) begin
-      llr_data <= pack_hold;
-    end else if (pack_p3_emit) begin
-      llr_data <= pack_merged;
-    end
-  end
+  endgenerate
+
+  reg pack_first;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
