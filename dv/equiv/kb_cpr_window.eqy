@@ -8,7 +8,7 @@ wreduce t:$mul t:$shr
 opt_clean
 
 [gate]
-read_slang --std 1364-2005 -Igate/rtl/include -GLANES=@LANES@ -GLOG2_LANES=@LOG2_LANES@ --top kb_cpr_window gate/rtl/units/cpr/kb_cpr_window.v
+read_slang --std 1364-2005 -Igate/rtl/include -GLANES=@LANES@ -GLOG2_LANES=@LOG2_LANES@ --top kb_cpr_window gate/rtl/units/cpr/kb_cpr_window_slot.v gate/rtl/units/cpr/kb_cpr_window.v
 prep -top kb_cpr_window
 flatten
 memory

@@ -5,24 +5,19 @@ flatten
 memory
 
 [gate]
-read_slang --std 1364-2005 -Igate/rtl/include -GLANES=@LANES@ --top kb_dm_pack gate/rtl/units/dm/kb_dm_pack.v
+read_slang --std 1364-2005 -Igate/rtl/include -GLANES=@LANES@ --top kb_dm_pack gate/rtl/units/dm/kb_dm_pack_merge.v gate/rtl/units/dm/kb_dm_pack.v
 prep -top kb_dm_pack
 flatten
 memory
 
-# Most partitions are plain logic between matched registers, so the fast solver goes first. It
-# gives up on a wide product after a minute and leaves it to the word-level solver.
-[strategy sat]
-use sat
-depth 5
-timeout 60
-
+# Each partition goes to k-induction of depth 5 with bitwuzla, then to property directed reachability.
+# The sat strategy is left out. Its undefined initial state and defined formal values cannot both hold
+# once the former version has a register in the partition, so it passes such a partition unchecked.
 [strategy sby]
 use sby
 depth 5
 engine smtbmc bitwuzla
 
-# a partition whose unmatched registers hold no k-inductive invariant goes to property directed reachability
 [strategy pdr]
 use sby
 engine abc pdr

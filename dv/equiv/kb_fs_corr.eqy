@@ -34,16 +34,12 @@ join corr_pow_tree
 join lane_cand
 
 # The metric of a position is reached through four pipeline registers of its block that have no
-# match by name. The fast solver never finishes such a partition, so the word-level solver goes first.
+# match by name. The sat strategy is left out because it passes a partition with a former register
+# unchecked.
 [strategy sby]
 use sby
 depth 5
 engine smtbmc bitwuzla
-
-[strategy sat]
-use sat
-depth 5
-timeout 60
 
 # a partition whose unmatched registers hold no k-inductive invariant goes to property directed reachability
 [strategy pdr]

@@ -18,12 +18,8 @@ memory
 [partition *]
 merge out_data out_data
 
-# Every register is a match point, so each partition is combinational and one step decides it.
-[strategy sat]
-use sat
-depth 1
-timeout 300
-
+# Every register is a match point, so each partition is combinational and one step decides it. The
+# sat strategy is left out because it passes a partition with a former register unchecked.
 [strategy sby]
 use sby
 depth 1

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # proves one refactored module equivalent to its version before the refactor
-# usage: run.sh <module> <lanes> [out]
+# usage: run.sh <proof> <lanes> [out], where the proof is a row of folds.txt and names its .eqy file
 set -u
 module=$1
 lanes=$2
@@ -22,10 +22,13 @@ cp -r rtl "$out/gate/rtl"
 cp -r rtl "$out/gold/rtl"
 mkdir -p "$out/box"
 cp dv/equiv/*.v "$out/box/"
-if ! git show "$commit^:$file" >"$out/gold/$file"; then
-  echo "equiv $module $lanes: FAIL, $file not found before $commit"
-  exit 1
-fi
+# a row may name several files, separated by commas, that the refactor changed together
+for one in ${file//,/ }; do
+  if ! git show "$commit^:$one" >"$out/gold/$one"; then
+    echo "equiv $module $lanes: FAIL, $one not found before $commit"
+    exit 1
+  fi
+done
 sed "s/@LANES@/$lanes/g; s/@LOG2_LANES@/$log2/g" "dv/equiv/$module.eqy" >"$out/$module.eqy"
 
 start=$SECONDS
