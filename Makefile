@@ -113,7 +113,9 @@ formal:
 	@bash dv/formal/run.sh $(BUILD)/formal
 
 # refactored modules against their versions before the refactor, outside CI because the set takes longer than CI allows
-EQUIV_MODULES ?= kb_dm_snr kb_cpr_derotate kb_cpr_slip_buf kb_cpr_anchor kb_ea_coef kb_fs_rot kb_cpr_window kb_dm_pack kb_dm_llr kb_ea_pow kb_fs_corr
+EQUIV_MODULES ?= kb_dm_snr kb_cpr_derotate kb_cpr_slip_buf kb_cpr_anchor kb_ea_coef kb_fs_rot kb_cpr_window kb_dm_pack kb_dm_llr kb_ea_pow kb_fs_corr \
+	kb_dm_llr_lanes kb_cpr_score kb_cpr_window_slots kb_cpr kb_ic_deskew kb_ic_pol kb_tr_farrow kb_tr_slope kb_fr kb_fr_fine \
+	kb_ea_center kb_ea_coef_bins kb_ea_sing
 EQUIV_LANES ?= 32
 equiv:
 	@fail=0; for lanes in $(EQUIV_LANES); do for module in $(EQUIV_MODULES); do \
@@ -123,65 +125,155 @@ clean:
 	rm -rf $(BUILD)
 
 # layout flow, FLOW_HOME points at the OpenROAD flow
-SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+# the flow's own makefile runs serially, because its steps write more files than their rules name
+SYN_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(abspath $(BUILD))/syn NUM_CORES=$(SYN_CORES)
 SYN_CORES ?= 2
 SYN_SLACK = run RUN_SCRIPT=$(CURDIR)/syn/slack.tcl
-SYNTH_UNITS ?= kb_ctl kb_dm kb_ic kb_tr kb_fs kb_fr kb_cd kb_eq kb_cpr kb_ea
+SYN_RUNS = $(abspath $(BUILD))/syn/runs
+SYN_MODELS = $(abspath $(BUILD))/syn/models
+
+# make synth: the entries of syn/synth_large.txt, or SYNTH_UNITS with the boxes of BLACK_BOX_MODULES
+SYNTH_TABLE ?= syn/synth_large.txt
 SYNTH_SYMS ?= 128
 SYN_MEMORY_KB ?= 8000000
 SYN_TIMEOUT ?= 30m
-SYN_RUNS = $(abspath $(BUILD))/syn/runs
-PNR_BLOCKS ?= kb_ctl kb_cordic
-# the unit test that each routed block runs in Icarus, where one drives it
+SYN_JOBS ?= 2
+
+# make pnr: the blocks of syn/layout_small.txt, or PNR_BLOCKS with BLACK_BOX_MODULES
+LAYOUT_TABLE ?= syn/layout_small.txt
+PNR_MEMORY_KB ?= 8000000
+PNR_JOBS ?= 2
+# the unit test that each routed block of PNR_BLOCKS runs in Icarus, where one drives it
 PNR_TESTS ?= kb_ctl:regmap kb_cordic:cordic kb_ram_1r1w:ram kb_fft:fft kb_dm_llr:dm_llr
 # blocks whose lanes are independent, with the parameter that counts them and the number of
 # copies of the routed slice that a wider instance in the unit test runs on its lowest lanes
 PNR_SLICES ?= kb_dm_llr:LANES:4
 
-# Each unit of the large build is synthesized and timed on its own, because the
-# whole receiver does not fit one run. A unit past the memory or time limit is
+# One rule per entry goes into a generated makefile. An entry waits for every
+# entry of the modules that it boxes, because it reads their timing models, and
+# writes a model of its own when another entry boxes it. A failed entry is
+# recorded and the others go on, and the report judges the whole set.
+# Arguments: target, command that prints rows "entry boxes settings test"
+# (lists joined by commas, "-" for none), size setting of the flow, and
+# whether to clear the models of an earlier run.
+define SYN_PLAN
+	$(if $(4),rm -rf $(SYN_MODELS)/$(1);) mkdir -p $(SYN_RUNS) $(SYN_MODELS)/$(1); \
+	$(2) | while read -r entry boxes settings test; do \
+	  design=$${entry%%:*}; params=$$(echo "$${entry#$$design}" | sed 's/^://; s/,/ /g'); \
+	  nickname=$$($(SYN_FLOW) DESIGN=$$design $(3) -s PARAMS="$$params" $$(echo "$$settings" | sed 's/^-$$//; s/,/ /g') \
+	    BLACK_BOX_MODULES="$$(echo "$$boxes" | sed 's/^-$$//; s/,/ /g')" print-DESIGN_NICKNAME | sed -n 's/^DESIGN_NICKNAME: //p'); \
+	  echo "$$design|$${nickname:-?}|$$boxes|$$params|$$settings|$$test"; \
+	done >$(SYN_RUNS)/$(1).rows; \
+	awk -F'|' -v target=$(1) -v runs=$(SYN_RUNS) -v table=$(if $(4),1,0) -v make='$$(MAKE) --no-print-directory -f $(CURDIR)/Makefile' ' \
+	  { design[NR] = $$1; nickname[NR] = $$2; boxes[NR] = $$3; params[NR] = $$4; settings[NR] = $$5; test[NR] = $$6; \
+	    count = split($$3, list, ","); for (i = 1; i <= count; i++) boxed[list[i]] = 1 } \
+	  $$2 == "?" { print "no result name for " $$1 > "/dev/stderr"; failed = 1 } \
+	  END { if (failed) exit 1; printf ".PHONY: all"; for (row = 1; row <= NR; row++) printf " %s/%s.%s", runs, nickname[row], target; \
+	    printf "\nall:"; for (row = 1; row <= NR; row++) printf " %s/%s.%s", runs, nickname[row], target; print ""; \
+	    for (row = 1; row <= NR; row++) { \
+	      printf "%s/%s.%s:", runs, nickname[row], target; count = split(boxes[row], list, ","); \
+	      for (other = 1; other <= NR; other++) for (i = 1; i <= count; i++) \
+	        if (design[other] == list[i] && other != row) printf " %s/%s.%s", runs, nickname[other], target; \
+	      printf "\n\t+@%s %s-entry DESIGN_ENTRY=%s ENTRY_NICKNAME=%s ENTRY_PARAMS=\"%s\" ENTRY_BOXES=\"%s\"", \
+	        make, target, design[row], nickname[row], params[row], boxes[row] == "-" ? "" : boxes[row]; \
+	      printf " ENTRY_SETTINGS=\"%s\" ENTRY_TEST=%s ENTRY_MODEL=%s ENTRY_TABLE=%s\n", settings[row] == "-" ? "" : settings[row], \
+	        test[row], design[row] in boxed ? 1 : 0, table } }' \
+	  $(SYN_RUNS)/$(1).rows >$(SYN_RUNS)/$(1).mk
+endef
+
+# rows of ad hoc entries: SYNTH_UNITS or PNR_BLOCKS, each boxing BLACK_BOX_MODULES except itself,
+# and a block of the layout table with the flow settings of its line
+ADHOC_ROW = '$(1) $(or $(subst $(space),$(comma),$(strip $(filter-out $(firstword $(subst :, ,$(1))),$(BLACK_BOX_MODULES)))),-) $(or $(3),-) $(or $(2),-)'
+space := $(subst ,, )
+comma := ,
+SYNTH_ROWS = $(if $(SYNTH_UNITS),printf '%s\n' $(foreach unit,$(SYNTH_UNITS),$(call ADHOC_ROW,$(unit))),grep -v '^\s*\#' $(SYNTH_TABLE) | \
+	awk 'NF { boxes = $$2; for (i = 3; i <= NF; i++) boxes = boxes "," $$i; print $$1, boxes == "" ? "-" : boxes, "-", "-" }')
+
+# Every entry of the large build is synthesized and timed in a run of its own,
+# children first, SYN_JOBS at a time. A run past the memory or time limit is
 # stopped, and the report lists it as not finished.
 synth:
-	@mkdir -p $(SYN_RUNS)
-	@runs=""; for unit in $(SYNTH_UNITS); do \
-	  design=$${unit%%:*}; params=$$(echo "$${unit#$$design}" | sed 's/^://; s/,/ /g'); \
-	  flow="$(SYN_FLOW) DESIGN=$$design SYMS=$(SYNTH_SYMS)"; \
-	  nickname=$$($$flow -s PARAMS="$$params" print-DESIGN_NICKNAME | sed -n 's/^DESIGN_NICKNAME: //p'); \
-	  run=$(SYN_RUNS)/$$nickname; runs="$$runs $$design=$$nickname"; \
-	  $$flow PARAMS="$$params" clean_synth >/dev/null; rm -f $$run.*; \
-	  echo "synth $$nickname"; start=$$(date +%s); \
-	  ( ulimit -v $(SYN_MEMORY_KB); /usr/bin/time -o $$run.peak -f %M \
-	    timeout $(SYN_TIMEOUT) $$flow PARAMS="$$params" synth ) >$$run.synth.log 2>&1; \
-	  echo "$$? $$(( $$(date +%s) - start ))" >$$run.status; \
-	  ( ulimit -v $(SYN_MEMORY_KB); timeout $(SYN_TIMEOUT) \
-	    $$flow PARAMS="$$params" STAGE=1_synth $(SYN_SLACK) ) >$$run.slack.log 2>&1; \
-	  echo "$$?" >$$run.slack.status; \
-	done; \
-	$(PYTHON) syn/synth_report.py $(abspath $(BUILD))/syn $$runs
+	@$(call SYN_PLAN,synth,$(SYNTH_ROWS),SYMS=$(SYNTH_SYMS),$(if $(SYNTH_UNITS),,1))
+	@$(MAKE) --no-print-directory -f $(SYN_RUNS)/synth.mk -j$(SYN_JOBS) all
+	@$(PYTHON) syn/synth_report.py $(if $(SYNTH_UNITS),,--top kb_rx) $(abspath $(BUILD))/syn \
+	  $$(awk -F'|' '{print $$1 "=" $$2}' $(SYN_RUNS)/synth.rows)
 
-# each block to detailed route at the small build, then the layout report and the routed
-# netlist in Icarus, from X through reset and through its unit test; an entry takes parameters
-# as in SYNTH_UNITS
+# the models in reach of an entry: those of the modules that it boxes
+ENTRY_BOX_LIST = $(subst $(comma), ,$(ENTRY_BOXES))
+ENTRY_MODELS = $(foreach params,$(wildcard $(SYN_MODELS)/$(1)/*.params),$(if $(filter \
+	$(firstword $(file <$(params))),$(ENTRY_BOX_LIST)),$(basename $(notdir $(params)))))
+ENTRY_MODEL_CELL = $(if $(filter 1,$(ENTRY_MODEL)),$(ENTRY_NICKNAME:_own=))
+# with a table every listed box needs a model, so an entry without one stops before synthesis
+ENTRY_UNMODELLED = $(if $(filter 1,$(ENTRY_TABLE)),$(filter-out $(foreach params,$(wildcard \
+	$(SYN_MODELS)/$(1)/*.params),$(firstword $(file <$(params)))),$(ENTRY_BOX_LIST)))
+ENTRY_FLOW = $(SYN_FLOW) DESIGN=$(DESIGN_ENTRY) PARAMS="$(ENTRY_PARAMS)" BLACK_BOX_MODULES="$(ENTRY_BOX_LIST)" \
+	BOX_MODELS="$(call ENTRY_MODELS,$(1))" MODEL_DIR=$(SYN_MODELS)/$(1) MODEL_CELL=$(ENTRY_MODEL_CELL)
+
+# A model becomes visible to the parents with its parameters, once its files
+# are all written. The parameters are those that the entry sets.
+define ENTRY_PUBLISH
+	cell=$(ENTRY_MODEL_CELL); models=$(SYN_MODELS)/$(1); \
+	if [ -n "$$cell" ] && [ -s $$models/$$cell.lef ] && [ -s $$models/$${cell}_WC.lib ] && [ -s $$models/$${cell}_BC.lib ]; then \
+	  echo "$(DESIGN_ENTRY) $$($(call ENTRY_FLOW,$(1)) $(2) -s print-VERILOG_TOP_PARAMS | \
+	    sed -n 's/^VERILOG_TOP_PARAMS: //p')" >$$models/$$cell.params; \
+	fi
+endef
+
+synth-entry:
+	@run=$(SYN_RUNS)/$(ENTRY_NICKNAME); \
+	$(call ENTRY_FLOW,synth) SYMS=$(SYNTH_SYMS) clean_synth >/dev/null; rm -f $$run.* $(ENTRY_RESULTS)/boxes.txt; \
+	echo "synth $(ENTRY_NICKNAME)"; start=$$(date +%s); \
+	$(if $(call ENTRY_UNMODELLED,synth),echo "ERROR: no model of $(call ENTRY_UNMODELLED,synth)" >$$run.synth.log; false, \
+	( ulimit -v $(SYN_MEMORY_KB); /usr/bin/time -o $$run.peak -f %M \
+	  timeout $(SYN_TIMEOUT) $(call ENTRY_FLOW,synth) SYMS=$(SYNTH_SYMS) synth ) >$$run.synth.log 2>&1); \
+	echo "$$? $$(( $$(date +%s) - start ))" >$$run.status; \
+	( ulimit -v $(SYN_MEMORY_KB); timeout $(SYN_TIMEOUT) \
+	  $(call ENTRY_FLOW,synth) SYMS=$(SYNTH_SYMS) STAGE=1_synth $(SYN_SLACK) ) >$$run.slack.log 2>&1; \
+	echo "$$?" >$$run.slack.status; \
+	$(call ENTRY_PUBLISH,synth,SYMS=$(SYNTH_SYMS))
+	@touch $(SYN_RUNS)/$(ENTRY_NICKNAME).synth
+
+# Every block of the small build goes to detailed route in a run of its own,
+# children first, PNR_JOBS at a time, each under PNR_MEMORY_KB or the figure
+# that its flow settings give. The routed netlist then leaves reset from X in
+# Icarus and runs its unit test, and the layout report judges every block.
+PNR_ROWS = $(if $(PNR_BLOCKS),printf '%s\n' $(foreach block,$(PNR_BLOCKS),$(call ADHOC_ROW,$(block),$(patsubst \
+	$(firstword $(subst :, ,$(block))):%,%,$(filter $(firstword $(subst :, ,$(block))):%,$(PNR_TESTS))),$(filter-out -,$(shell \
+	awk '$$2 == "$(block)" { print $$5; exit }' $(LAYOUT_TABLE))))),grep -v '^\s*\#' $(LAYOUT_TABLE) | \
+	awk 'NF { print $$2, $$3, $$5, $$4 }')
+
 pnr:
-	@mkdir -p $(SYN_RUNS)
-	@status=0; nicknames=""; for block in $(PNR_BLOCKS); do \
-	  design=$${block%%:*}; params=$$(echo "$${block#$$design}" | sed 's/^://; s/,/ /g'); \
-	  flow="$(SYN_FLOW) DESIGN=$$design SYMS=32"; \
-	  nickname=$$($$flow -s PARAMS="$$params" print-DESIGN_NICKNAME | sed -n 's/^DESIGN_NICKNAME: //p'); \
-	  nicknames="$$nicknames $$nickname"; \
-	  $$flow PARAMS="$$params" || { status=1; continue; }; \
-	  $$flow PARAMS="$$params" $(SYN_SLACK) >$(SYN_RUNS)/$$nickname.pnr.log 2>&1; \
-	  netlist=$(abspath $(BUILD))/syn/results/asap7/$$nickname/base/6_final.v; \
-	  $(PYTHON) syn/reset_x.py $$netlist $$design $(BUILD)/reset_x/$$nickname || status=1; \
-	  test=$$(echo " $(PNR_TESTS) " | sed -n "s/.* $$design:\([a-z0-9_]*\) .*/\1/p"); \
-	  if [ -n "$$test" ]; then \
-	    top_params=$$($$flow -s PARAMS="$$params" print-VERILOG_TOP_PARAMS | \
-	      sed -n 's/^VERILOG_TOP_PARAMS: //p' | awk '{for (i = 1; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1)}'); \
-	    slice=$$(echo " $(PNR_SLICES) " | sed -n "s/.* $$design:\([A-Z0-9_]*:[0-9]*\) .*/--slice=\1/p"); \
-	    $(PYTHON) syn/netlist_unit.py $$netlist $$design $$test $(BUILD)/netlist_unit/$$nickname \
-	      $$slice $$top_params || status=1; \
-	  fi; \
-	done; \
-	$(PYTHON) syn/synth_report.py --layout $(abspath $(BUILD))/syn $$nicknames || status=1; \
-	exit $$status
+	@$(call SYN_PLAN,pnr,$(PNR_ROWS),SYMS=32,$(if $(PNR_BLOCKS),,1))
+	@$(MAKE) --no-print-directory -f $(SYN_RUNS)/pnr.mk -j$(PNR_JOBS) all
+	@$(PYTHON) syn/synth_report.py --layout $(abspath $(BUILD))/syn $(if $(PNR_BLOCKS),,--table $(LAYOUT_TABLE))
+
+ENTRY_SETTING_LIST = $(subst $(comma), ,$(ENTRY_SETTINGS))
+ENTRY_MEMORY_KB = $(or $(patsubst PNR_MEMORY_KB=%,%,$(filter PNR_MEMORY_KB=%,$(ENTRY_SETTING_LIST))),$(PNR_MEMORY_KB))
+ENTRY_SLICE = $(patsubst $(DESIGN_ENTRY):%,--slice=%,$(filter $(DESIGN_ENTRY):%,$(PNR_SLICES)))
+ENTRY_RESULTS = $(abspath $(BUILD))/syn/results/asap7/$(ENTRY_NICKNAME)/base
+
+pnr-entry:
+	@run=$(SYN_RUNS)/$(ENTRY_NICKNAME); rm -f $$run.pnr.* $$run.checks $$run.modules $(ENTRY_RESULTS)/boxes.txt; \
+	echo "pnr $(ENTRY_NICKNAME)"; \
+	$(if $(call ENTRY_UNMODELLED,pnr),echo "ERROR: no model of $(call ENTRY_UNMODELLED,pnr)" >$$run.pnr.flow.log; false, \
+	( ulimit -v $(ENTRY_MEMORY_KB); $(call ENTRY_FLOW,pnr) SYMS=32 $(ENTRY_SETTING_LIST) ) >$$run.pnr.flow.log 2>&1); \
+	echo "flow $$?" >$$run.checks; \
+	( ulimit -v $(ENTRY_MEMORY_KB); $(call ENTRY_FLOW,pnr) SYMS=32 $(ENTRY_SETTING_LIST) $(SYN_SLACK) ) >$$run.pnr.log 2>&1; \
+	awk '/^attribute .blackbox/ { box = 1 } /^module / { if (!box) { sub(/^module \\/, ""); sub(/\$$.*/, ""); print } box = 0 }' \
+	  $(ENTRY_RESULTS)/1_1_yosys_canonicalize.rtlil | sort -u >$$run.modules; \
+	netlists="$(foreach cell,$(call ENTRY_MODELS,pnr),$(SYN_MODELS)/pnr/$(cell).v)"; \
+	BOX_NETLISTS="$$netlists" $(PYTHON) syn/reset_x.py $(ENTRY_RESULTS)/6_final.v $(DESIGN_ENTRY) \
+	  $(BUILD)/reset_x/$(ENTRY_NICKNAME) >$$run.reset_x.log 2>&1; \
+	echo "reset_x $$?" >>$$run.checks; \
+	if [ "$(ENTRY_TEST)" != - ]; then \
+	  top_params=$$($(call ENTRY_FLOW,pnr) SYMS=32 -s print-VERILOG_TOP_PARAMS | \
+	    sed -n 's/^VERILOG_TOP_PARAMS: //p' | awk '{for (i = 1; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1)}'); \
+	  BOX_NETLISTS="$$netlists" $(PYTHON) syn/netlist_unit.py $(ENTRY_RESULTS)/6_final.v $(DESIGN_ENTRY) $(ENTRY_TEST) \
+	    $(BUILD)/netlist_unit/$(ENTRY_NICKNAME) $(ENTRY_SLICE) $$top_params >$$run.netlist_unit.log 2>&1; \
+	  echo "netlist_unit $$?" >>$$run.checks; \
+	fi; \
+	$(call ENTRY_PUBLISH,pnr,SYMS=32); \
+	cell=$(ENTRY_MODEL_CELL); if [ -n "$$cell" ] && [ -f $(SYN_MODELS)/pnr/$$cell.params ]; then \
+	  sed 's/^module $(DESIGN_ENTRY)\b/module '$$cell'/' $(ENTRY_RESULTS)/6_final.v >$(SYN_MODELS)/pnr/$$cell.v; fi
+	@touch $(SYN_RUNS)/$(ENTRY_NICKNAME).pnr

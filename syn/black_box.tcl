@@ -1,87 +1,103 @@
-# Each clocked module of BLACK_BOX_MODULES is replaced by a box with its ports,
-# a register on every input bit and a register on every output bit, all on clk.
-# Paths into the box then end at a register and paths out of it start at one,
-# as at a registered boundary. The box stays in the hierarchy, so that its
-# registers keep their names. The stock black box would keep the parameter
-# list of every instance, which the Verilog reader of OpenSTA does not take.
-set listing [tee -q -s result.string ls]
-set boxes {}
-foreach name $::env(BLACK_BOX_MODULES) {
-  foreach line [split $listing "\n"] {
-    set module [string trim $line]
-    if {$module eq $name || [string first "$name\$" $module] == 0} {
-      lappend boxes $module
+# Every instance of a module in BLACK_BOX_MODULES arrives from the frontend as
+# an empty cell with its parameters. It is retyped to the timing model cell
+# of the entry whose parameters it carries, so that STA times the paths
+# through it from the model. A model is found in MODEL_DIR under the names of
+# BOX_MODELS, with its module and parameters in a file of its own.
+set models {}
+foreach cell $::env(BOX_MODELS) {
+  set file [open $::env(MODEL_DIR)/$cell.params]
+  set words [string trim [read $file]]
+  close $file
+  dict set models $cell [list [lindex $words 0] [lrange $words 1 end]]
+}
+
+# instances as name and parameter list, grouped by module and parameter set
+proc box_instances {module} {
+  set text [tee -q -s result.string dump t:$module]
+  set groups {}
+  foreach block [regexp -all -inline -line "^  cell \\\\$module \[^\\n\]*\\n(?:    \[^\\n\]*\\n)*  end$" $text] {
+    set parameters {}
+    foreach {all name value} [regexp -all -inline -line {^    parameter \\(\S+) (\S+)$} $block] {
+      lappend parameters $name $value
     }
+    dict lappend groups [lsort -stride 2 -index 0 $parameters] [lindex [split $block] 4]
   }
-}
-if {[llength $boxes] == 0} {
-  error "no module of $::env(BLACK_BOX_MODULES) to black-box"
+  return $groups
 }
 
-set text ""
-set clocked {}
-foreach module $boxes {
-  yosys cd $module
-  set ports [tee -q -s result.string dump x:*]
-  yosys cd ..
-
-  # ports as direction, width and name
-  set names {}
-  set declarations ""
-  set inputs {}
-  set outputs {}
-  set out_width 0
-  set in_width 0
-  set clock 0
-  foreach {all width direction port} [regexp -all -inline -line \
-      {^\s*wire (?:width (\d+) )?(?:upto )?(?:signed )?(input|output|inout) \d+ \\(\S+)$} $ports] {
-    if {$width eq ""} {
-      set width 1
-    }
-    lappend names $port
-    if {$direction eq "output"} {
-      append declarations "  output reg \[[expr {$width - 1}]:0\] $port;\n"
-      lappend outputs $port
-      incr out_width $width
-    } else {
-      append declarations "  input wire \[[expr {$width - 1}]:0\] $port;\n"
-      if {$port eq "clk"} {
-        set clock 1
-      } else {
-        append declarations "  reg \[[expr {$width - 1}]:0\] box_in_$port;\n"
-        lappend inputs $port
-        incr in_width $width
+# a listed module that the entry does not contain is passed over
+set report ""
+foreach module $::env(BLACK_BOX_MODULES) {
+  set groups [box_instances $module]
+  dict for {parameters names} $groups {
+    set found {}
+    dict for {cell item} $models {
+      lassign $item model_module model_parameters
+      if {$model_module ne $module} {
+        continue
+      }
+      set same 1
+      foreach {name value} $model_parameters {
+        if {[dict exists $parameters $name] && [dict get $parameters $name] != $value} {
+          set same 0
+        }
+      }
+      if {$same} {
+        lappend found $cell
       }
     }
-  }
-  if {!$clock || [llength $inputs] == 0 || $out_width == 0} {
-    puts "kept $module, which has no clock"
-    continue
-  }
-  lappend clocked $module
+    if {[llength $found] != 1} {
+      error "black_box.tcl: [expr {[llength $found] ? {several entries} : {no entry}}] of $module\
+        for [lindex $names 0] with $parameters [join $found { }]"
+    }
+    set cell [lindex $found 0]
 
-  # every output bit takes one input register and the parity of all of them
-  set flat "{[join [lmap port $inputs {string cat box_in_$port}] {, }]}"
-  append text "module \\$module ([join $names {, }]);\n$declarations"
-  set copies [expr {($out_width + $in_width - 1) / $in_width}]
-  append text "  wire \[[expr {$copies * $in_width - 1}]:0\] box_spread = {$copies {$flat}};\n"
-  append text "  wire box_parity = ^$flat;\n"
-  append text "  always @(posedge clk) begin\n"
-  foreach port $inputs {
-    append text "    box_in_$port <= $port;\n"
+    # the group is selected by its integer parameters, and must be selected whole
+    set selection "t:$module"
+    set unset {}
+    foreach {name value} $parameters {
+      if {[string is integer -strict $value]} {
+        append selection " r:$name=$value %i"
+      }
+      lappend unset -unset $name
+    }
+    set count [tee -q -s result.string select -count {*}$selection]
+    if {![regexp {^(\d+) } [string trim $count] -> count] || $count != [llength $names]} {
+      error "black_box.tcl: the parameters of $module do not pick out [lindex $names 0] alone"
+    }
+    chtype -set $cell {*}$selection
+    setparam {*}$unset t:$cell
+    append report "$module $cell [llength $names]\n"
+    puts "black box $module as $cell, [llength $names] instances"
   }
-  append text "    {[join $outputs {, }]} <= box_spread\[[expr {$out_width - 1}]:0\] ^ {$out_width {box_parity}};\n"
-  append text "  end\nendmodule\n"
 }
 
-set path $::env(RESULTS_DIR)/black_box.v
-set file [open $path w]
-puts -nonewline $file $text
+if {$report eq ""} {
+  error "black_box.tcl: no instance of $::env(BLACK_BOX_MODULES) to box"
+}
+
+# Ports must match the model by name and width. A connection to a port that
+# the model lacks stops hierarchy, and a width that differs is resized with a
+# warning, which fails here. Every model input must be connected.
+set log [tee -q -s result.string hierarchy -check]
+set resized [regexp -all -inline -line {Resizing cell port .*$} $log]
+if {[llength $resized] > 0} {
+  error "black_box.tcl: port widths differ from the model: [lindex $resized 0]"
+}
+foreach line [split [string trim $report] "\n"] {
+  set cell [lindex $line 1]
+  set inputs [regexp -all -inline -line {^\s*wire (?:width \d+ )?input \d+ \\(\S+)$} \
+    [tee -q -s result.string dump $cell/x:*]]
+  set text [tee -q -s result.string dump t:$cell]
+  foreach {all port} $inputs {
+    set connected [regexp -all -line "^    connect \\\\$port " $text]
+    set instances [regexp -all -line "^  cell \\\\$cell " $text]
+    if {$connected != $instances} {
+      error "black_box.tcl: input $port of $cell is open on [expr {$instances - $connected}] instances"
+    }
+  }
+}
+
+set file [open $::env(RESULTS_DIR)/boxes.txt w]
+puts -nonewline $file $report
 close $file
-read_verilog -overwrite $path
-foreach module $clocked {
-  puts "black box $module"
-  yosys cd $module
-  setattr -mod -set keep_hierarchy 1
-  yosys cd ..
-}

@@ -40,24 +40,34 @@ export SYNTH_ARGS = -noabc
 export SYNTH_SLANG_ARGS = --unroll-limit 100000
 export ADDER_MAP_FILE =
 
-# own logic of a block, with the modules of BLACK_BOX_MODULES emptied
+# Modules of BLACK_BOX_MODULES are left unelaborated and kept as cells of the
+# timing models named in BOX_MODELS, which their own entries wrote to MODEL_DIR
 export BLACK_BOX_MODULES ?=
+export BOX_MODELS ?=
+export MODEL_DIR ?= $(WORK_HOME)/models
 ifneq ($(strip $(BLACK_BOX_MODULES)),)
   export SYNTH_CANONICALIZE_TCL = $(REPO)/syn/black_box.tcl
+  SYNTH_SLANG_ARGS += $(foreach module,$(BLACK_BOX_MODULES),--blackboxed-module $(module))
 endif
 
 # both corners, slow one for setup and fast one for hold
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) $(BOX_MODELS:%=$(MODEL_DIR)/%_BC.lib)
 export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
+# a box is laid out in its own block, so its cell stays empty in the parent's GDS
+export GDS_ALLOW_EMPTY = $(subst $(space),|,$(strip fake.* $(BOX_MODELS)))
 
-# register file macros behind kb_ram_1r1w
+# register file macros behind kb_ram_1r1w, and the slow corner of each box for synthesis
 MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
-export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+MACRO_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) \
+  $(BOX_MODELS:%=$(MODEL_DIR)/%.lef)
+export ADDITIONAL_LIBS = $(MACRO_LIBS) $(BOX_MODELS:%=$(MODEL_DIR)/%_WC.lib)
+
+# power grid with boxes
+export PDN_TCL = $(REPO)/syn/pdn.tcl
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55

@@ -36,6 +36,20 @@ foreach port [all_outputs] {
 # crossing resets included, a full period to settle. No clock group is set,
 # because it would override these exceptions. A wrapper that is missing, flat
 # or with hierarchy kept, stops the run rather than leave its paths unbounded.
+# A box with a pin on each clock holds the wrappers, and its own run bounds them
+proc boxed_crossings {} {
+  set boxes {}
+  foreach cell [expr {[info exists ::env(BOX_MODELS)] ? $::env(BOX_MODELS) : {}}] {
+    foreach instance [get_cells -quiet -hierarchical -filter "ref_name == $cell"] {
+      set name [get_full_name $instance]
+      if {[llength [get_pins -quiet $name/clk]] > 0 && [llength [get_pins -quiet $name/pclk]] > 0} {
+        lappend boxes $name
+      }
+    }
+  }
+  return $boxes
+}
+
 proc bound_crossing {instance clock period} {
   set cells {}
   foreach pattern [list "$instance.*" "*.$instance.*" "$instance/*" "*/$instance/*"] {
@@ -48,6 +62,9 @@ proc bound_crossing {instance clock period} {
     if {[dict exists $cells [get_full_name $cell]]} {
       lappend registers $cell
     }
+  }
+  if {[llength $registers] == 0 && [boxed_crossings] ne ""} {
+    return
   }
   if {[llength $registers] == 0} {
     error "constraint.sdc: crossing $instance has no register on $clock"

@@ -86,7 +86,12 @@ def cell_models():
     if not flow:
         sys.exit("FLOW_HOME is not set")
     cells = Path(flow) / "platforms" / "asap7" / "verilog" / "stdcell"
-    return sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
+    # routed netlists of the boxed blocks, each under its model cell name
+    boxes = [Path(path) for path in os.environ.get("BOX_NETLISTS", "").split()]
+    missing = [str(path) for path in boxes if not path.exists()]
+    if missing:
+        sys.exit(f"box netlist missing: {missing[0]}")
+    return sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"] + boxes
 
 
 def main():

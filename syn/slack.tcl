@@ -32,7 +32,12 @@ proc is_reset_launch {path_end} {
     return 1
   }
   if {[regexp {^p?clk$} $launch] && [llength $pins] > 1} {
-    set launch [get_full_name [lindex $pins end-1]]
+    set pins [lrange $pins 0 end-1]
+    set launch [get_full_name [lindex $pins end]]
+  }
+  # a reset output of a box, launched at its clock pin
+  if {[regexp {/p?clk$} $launch] && [llength $pins] > 1} {
+    return [regexp {/[a-z_]*rst_n[a-z_]*$} [get_full_name [lindex $pins end-1]]]
   }
   return [regexp {rst_n_out} $launch]
 }
@@ -94,6 +99,17 @@ foreach corner $::env(CORNERS) {
 # carry the bound of its crossing and no hold check. The worst bound slack of
 # each crossing wrapper and capturing clock is printed per corner, and any
 # other path between the clocks fails the run.
+# A box with pins on both clocks holds its crossings, which its own run bounds.
+# Any path between the clocks outside it must still carry a bound.
+set boxed_crossings {}
+foreach cell [expr {[info exists ::env(BOX_MODELS)] ? $::env(BOX_MODELS) : {}}] {
+  foreach instance [get_cells -quiet -hierarchical -filter "ref_name == $cell"] {
+    set name [get_full_name $instance]
+    if {[llength [get_pins -quiet $name/clk]] > 0 && [llength [get_pins -quiet $name/pclk]] > 0} {
+      lappend boxed_crossings $name
+    }
+  }
+}
 if {[llength [get_clocks -quiet pclk]] == 0} {
   puts "crossings none"
 } else {
@@ -139,7 +155,9 @@ if {[llength [get_clocks -quiet pclk]] == 0} {
           set failed 1
         }
       }
-      if {[dict size $worst] == 0} {
+      if {[dict size $worst] == 0 && [llength $boxed_crossings] > 0} {
+        puts "crossings boxed $from $to $corner [join $boxed_crossings ,]"
+      } elseif {[dict size $worst] == 0} {
         puts "crossing missing $from $to $corner"
         set failed 1
       }
@@ -160,69 +178,6 @@ if {[llength [get_clocks -quiet pclk]] == 0} {
 # start and end of the worst path, and the worst endpoint under each prefix of SLACK_PREFIXES
 if {[info exists worst_data_to]} {
   puts [format "worst path %s %s" [get_full_name $worst_data_from] [get_full_name $worst_data_to]]
-}
-# the two sides of an unregistered boundary: the worst path from an input port and the latest
-# arrival at an output port, so that a path across two runs can be summed
-set input_slack ""
-foreach port [all_inputs] {
-  # an unused port reports its input delay as a negative slack
-  set net [get_nets -quiet [get_full_name $port]]
-  if {$net eq "" || [llength [get_pins -quiet -of_objects $net]] == 0} {
-    continue
-  }
-  if {![regexp {^(p?clk|rst_n|presetn)$} [get_full_name $port]]} {
-    set slack [get_property $port slack_max]
-    if {$slack ne "" && ($input_slack eq "" || $slack < $input_slack)} {
-      set input_slack $slack
-    }
-  }
-}
-if {$input_slack ne ""} {
-  puts [format "input slack WC max %.1f" $input_slack]
-}
-if {[llength [all_outputs]] > 0} {
-  foreach path_end [find_timing_paths -path_delay max -corner WC -to [all_outputs] \
-      -group_path_count 100 -endpoint_path_count 1 -sort_by_slack] {
-    if {!($pre_place && [is_reset_launch $path_end])} {
-      puts [format "output arrival WC max %.1f" [expr {[$path_end data_arrival_time] * 1e12}]]
-      break
-    }
-  }
-}
-# Paths into a module of BLACK_BOX_MODULES end at its box input registers. The
-# latest arrival there is printed, over all paths and over the paths launched
-# at a register, to be added to the port to register time of the module from
-# its own run. A path from an input port carries the full input delay.
-if {[info exists ::env(BLACK_BOX_MODULES)] && [string trim $::env(BLACK_BOX_MODULES)] ne ""} {
-  set found 0
-  foreach path_end [find_timing_paths -path_delay max -corner WC -group_path_count 100000 \
-      -endpoint_path_count 1 -sort_by_slack] {
-    set pins [[$path_end path] pins]
-    set end [get_full_name [lindex $pins 0]]
-    if {![string match "*box_in_*" $end] || ($pre_place && [is_reset_launch $path_end])} {
-      continue
-    }
-    set start [lindex $pins end]
-    set from_port [expr {[llength $pins] == 1 || ![regexp {^p?clk$} [get_full_name $start]]}]
-    if {!$from_port} {
-      set start [lindex $pins end-1]
-    }
-    set arrival [expr {[$path_end data_arrival_time] * 1e12}]
-    if {$found == 0} {
-      puts [format "box input arrival WC max %.1f %s %s" $arrival [get_full_name $start] $end]
-      set found 1
-    }
-    if {!$from_port} {
-      puts [format "box input arrival from a register WC max %.1f %s %s" $arrival \
-        [get_full_name $start] $end]
-      set found 2
-      break
-    }
-  }
-  if {!$found} {
-    puts "no path ends at a box input"
-    set failed 1
-  }
 }
 if {[info exists ::env(SLACK_PREFIXES)]} {
   set ends [find_timing_paths -path_delay max -corner WC -group_path_count 100000 \
@@ -259,6 +214,29 @@ if {[info exists worst_data_to]} {
   puts "worst data path"
   report_checks -path_delay max -corner WC -fields {fanout} \
     -from $worst_data_from -to $worst_data_to
+}
+
+# Timing model and abstract of the block for the entries that box it, one
+# library per corner, all under the cell name MODEL_CELL. Clock source
+# latency is zeroed because the model would carry it into the parent.
+if {[info exists ::env(MODEL_CELL)] && $::env(MODEL_CELL) ne ""} {
+  set cell $::env(MODEL_CELL)
+  set base $::env(MODEL_DIR)/$cell
+  set_clock_latency -source 0 [all_clocks]
+  foreach corner $::env(CORNERS) {
+    write_timing_model -scene $corner -library_name ${cell}_$corner -cell_name $cell ${base}_$corner.lib
+  }
+  # a routed block blocks its used layers whole, as the flow's own abstracts do
+  write_abstract_lef {*}[expr {[string match "6_*" $stage] ? "-bloat_occupied_layers" : ""}] $base.lef.part
+  set file [open $base.lef.part]
+  set text [read $file]
+  close $file
+  regsub -all -line "^(MACRO|  FOREIGN|END) [current_design]\\M" $text "\\1 $cell" text
+  set file [open $base.lef w]
+  puts -nonewline $file $text
+  close $file
+  file delete $base.lef.part
+  puts "model $cell"
 }
 
 # parasitics and routed nets of a finished layout

@@ -71,7 +71,7 @@ def read_crossings(text, name):
         found = re.match(r"crossing (\S+) (clk|pclk) (WC|BC) (-?[0-9.]+) (\d+) (\S+) (\S+)$", line)
         if found:
             rows.append(found.groups()[:3] + (float(found.group(4)), int(found.group(5))) + found.groups()[5:])
-        elif line == "crossings none":
+        elif line == "crossings none" or re.match(r"crossings boxed (clk|pclk) (clk|pclk) (WC|BC) \S+$", line):
             none = True
         elif re.match(r"crossing (unbounded|unbounded count|hold|missing) (clk|pclk) (clk|pclk) (WC|BC)( \S+)?$", line):
             faults.append(line[len("crossing "):])
@@ -113,21 +113,25 @@ def read_slack(runs, nickname):
         raise MissingSection(f"no worst path in {runs / (nickname + '.slack.log')}")
     slacks["path"] = path.groups()
 
-    # the two sides of an unregistered boundary, where the block has data ports
-    edge = re.search(r"^input slack WC max (-?[0-9.]+)$", text, re.M)
-    slacks["input"] = float(edge.group(1)) if edge else None
-    edge = re.search(r"^output arrival WC max (-?[0-9.]+)$", text, re.M)
-    slacks["output"] = float(edge.group(1)) if edge else None
 
-    # latest arrival at the inputs of the emptied modules of an own logic run
-    box = re.search(r"^box input arrival WC max (-?[0-9.]+) (\S+) (\S+)$", text, re.M)
-    if nickname.endswith("_own") and not box:
-        raise MissingSection(f"no black box input arrival in {runs / (nickname + '.slack.log')}")
-    slacks["box"] = (float(box.group(1)), box.group(2), box.group(3)) if box else None
-    box = re.search(r"^box input arrival from a register WC max (-?[0-9.]+) (\S+) (\S+)$", text, re.M)
-    slacks["box_register"] = (float(box.group(1)), box.group(2), box.group(3)) if box else None
     slacks["crossings"] = read_crossings(text, f"{nickname}.slack.log")
     return slacks
+
+
+# modules held as cells of their entries' timing models, as module, model cell and instance count
+def read_boxes(work, nickname):
+    path = work / "results" / "asap7" / nickname / "base" / "boxes.txt"
+    if not path.exists():
+        raise MissingSection(f"{path.name} of {nickname} is missing")
+    boxes = []
+    for line in path.read_text().splitlines():
+        found = re.match(r"(\w+) (\w+) (\d+)$", line)
+        if not found:
+            raise MissingSection(f"cannot parse '{line}' in {path.name} of {nickname}")
+        boxes.append((found.group(1), found.group(2), int(found.group(3))))
+    if not boxes:
+        raise MissingSection(f"no box in {path.name} of {nickname}")
+    return boxes
 
 
 def peak_memory(logs, runs, nickname):
@@ -215,18 +219,94 @@ def layout(work, nickname):
     return rows, ok
 
 
-def layout_main(work, nicknames):
+# checks of the routed netlist that make pnr records per block, as name and exit code
+def read_checks(runs, nickname, test):
+    path = runs / f"{nickname}.checks"
+    if not path.exists():
+        raise MissingSection(f"{path.name} is missing")
+    codes = {}
+    for line in path.read_text().splitlines():
+        found = re.match(r"(flow|reset_x|netlist_unit) (\d+)$", line)
+        if not found:
+            raise MissingSection(f"cannot parse '{line}' in {path.name}")
+        codes[found.group(1)] = int(found.group(2))
+    needed = ["reset_x"] + (["netlist_unit"] if test != "-" else [])
+    missing = [name for name in needed if name not in codes]
+    if missing:
+        raise MissingSection(f"no {missing[0]} result in {path.name}")
+    rows = [("reset from X", "pass" if codes["reset_x"] == 0 else "fail")]
+    rows.append(("unit test on the netlist",
+                 "none" if test == "-" else f"{test} {'pass' if codes['netlist_unit'] == 0 else 'fail'}"))
+    return rows, all(code == 0 for name, code in codes.items() if name != "flow")
+
+
+# Every unit instance of kb_rx needs a block of its own unit, and every module
+# of the design a block that synthesized it rather than held it as a box.
+def coverage(work, table, nicknames):
+    faults = []
+    units = set()
+    for number, line in enumerate(Path(table).read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = line.split()
+        if len(fields) != 5:
+            faults.append(f"cannot parse line {number} of {table}")
+            continue
+        units.add(fields[0])
+    top = Path("rtl/top/kb_rx.v").read_text()
+    instances = re.findall(r"^\s*(kb_\w+)\s*(?:#\s*\((?:[^;]*?)\))?\s*(u_\w+)\s*\(", top, re.M | re.S)
+    if not instances:
+        faults.append("no unit instance found in kb_rx")
+    faults += [f"no block of {module} for {instance}" for module, instance in instances if module not in units]
+
+    # the macro models are replaced by the flow, and kb_rx holds only the connections of its units
+    replaced = re.compile(r"^(fakeregfile_\w+|kb_ram_1r1w_model|kb_rx)$")
+    modules = {Path(line.strip()).stem for line in Path("rtl/kb_rx.f").read_text().splitlines()
+               if line.strip().endswith(".v")}
+    synthesized = set()
+    for nickname in nicknames:
+        path = work / "runs" / f"{nickname}.modules"
+        if not path.exists():
+            faults.append(f"{path.name} is missing")
+            continue
+        synthesized |= set(path.read_text().split())
+    faults += [f"{module} is synthesized in no block" for module in sorted(modules - synthesized)
+               if not replaced.match(module)]
+    return faults
+
+
+def layout_main(arguments):
+    work = Path(arguments[0])
+    table = None
+    if arguments[1:2] == ["--table"]:
+        table = arguments[2]
+    rows_file = work / "runs" / "pnr.rows"
+    if not rows_file.exists():
+        sys.exit(f"{rows_file} is missing")
+    blocks = [line.split("|") for line in rows_file.read_text().splitlines()]
     problems = 0
     text = ""
-    for nickname in nicknames:
+    for fields in blocks:
+        if len(fields) != 6:
+            text += f"cannot parse '{'|'.join(fields)}' in {rows_file.name}\n"
+            problems += 1
+            continue
+        nickname, test = fields[1], fields[5]
         try:
             rows, ok = layout(work, nickname)
+            checks, passed = read_checks(work / "runs", nickname, test)
+            rows += checks
+            ok = ok and passed
         except MissingSection as missing:
             rows, ok = [("report incomplete", str(missing))], False
         problems += not ok
         width = max(len(name) for name, _ in rows)
         text += f"{nickname}: {'met' if ok else 'not met'}\n"
         text += "".join(f"  {name.ljust(width)}  {value}\n" for name, value in rows)
+    if table:
+        faults = coverage(work, table, [fields[1] for fields in blocks if len(fields) == 6])
+        text += "".join(f"coverage: {fault}\n" for fault in faults)
+        problems += len(faults)
     print(text, end="")
     (work / "runs" / "layout.txt").write_text(text)
     sys.exit(1 if problems else 0)
@@ -234,18 +314,22 @@ def layout_main(work, nicknames):
 
 def main():
     if len(sys.argv) >= 3 and sys.argv[1] == "--layout":
-        layout_main(Path(sys.argv[2]), sys.argv[3:])
-    if len(sys.argv) < 3:
-        sys.exit("usage: synth_report.py WORK_HOME DESIGN=NICKNAME... | --layout WORK_HOME NICKNAME...")
-    work = Path(sys.argv[1])
+        layout_main(sys.argv[2:])
+    arguments = sys.argv[1:]
+    top = None
+    if arguments[:1] == ["--top"]:
+        top, arguments = arguments[1], arguments[2:]
+    if len(arguments) < 2:
+        sys.exit("usage: synth_report.py [--top DESIGN] WORK_HOME DESIGN=NICKNAME... | --layout WORK_HOME [--table TABLE]")
+    work = Path(arguments[0])
     runs = work / "runs"
     header = ("run", "cells", "area um2", "setup WC", "hold WC", "setup BC", "hold BC",
-              "raw setup WC", "input WC", "output WC", "crossing WC", "crossing BC", "seconds", "peak GB",
+              "raw setup WC", "crossing WC", "crossing BC", "seconds", "peak GB",
               "result", "worst path")
     rows = []
     problems = 0
 
-    for run in sys.argv[2:]:
+    for run in arguments[1:]:
         design, nickname = run.split("=")
         reports = work / "reports" / "asap7" / nickname / "base"
         logs = work / "logs" / "asap7" / nickname / "base"
@@ -260,13 +344,14 @@ def main():
                 # the time limit kills the mapper before time(1) can reap it, so its peak is unknown
                 peak = "-" if code == 124 else peak_memory(logs, runs, nickname)
                 reason = failure_reason(code, seconds, log_text, peak)
-                rows.append((nickname,) + ("-",) * 11 + (str(seconds), peak, "not finished, " + reason, "-"))
+                rows.append((nickname,) + ("-",) * 9 + (str(seconds), peak, "not finished, " + reason, "-"))
                 problems += 1
                 continue
             cells, area = read_stat(reports, design, nickname.endswith("_own"))
             slacks = read_slack(runs, nickname)
+            boxes = read_boxes(work, nickname) if nickname.endswith("_own") else []
         except MissingSection as missing:
-            rows.append((nickname,) + ("-",) * 13 + (f"report incomplete, {missing}", "-"))
+            rows.append((nickname,) + ("-",) * 11 + (f"report incomplete, {missing}", "-"))
             problems += 1
             continue
 
@@ -276,7 +361,7 @@ def main():
         unbounded = bool(crossing_faults) or any(row[0] == "outside" for row in crossing_rows)
         problems += negative or unbounded
         optional = tuple("-" if slacks[key] is None else f"{slacks[key]:.1f}"
-                         for key in ("raw", "input", "output"))
+                         for key in ("raw",))
         optional += tuple(min((f"{row[3]:.1f}" for row in crossing_rows if row[2] == corner), key=float,
                               default="-") for corner in ("WC", "BC"))
         summary = crossing_summary(crossing_rows, crossing_faults)
@@ -286,17 +371,24 @@ def main():
                     + (str(seconds), peak_memory(logs, runs, nickname),
                        ("negative slack" if negative else "crossing not bounded" if unbounded else "met")
                        + ("" if summary is None else f", {summary}")
-                       + ("" if slacks["box"] is None
-                          else f", box input arrival {slacks['box'][0]:.1f} from {slacks['box'][1]}"
-                          f" to {slacks['box'][2]}")
-                       + ("" if slacks["box_register"] is None or slacks["box_register"] == slacks["box"]
-                          else f", from a register {slacks['box_register'][0]:.1f} from"
-                          f" {slacks['box_register'][1]} to {slacks['box_register'][2]}"),
+                       + "".join(f", {count} x {cell}" for _, cell, count in boxes),
                        " to ".join(slacks["path"])))
 
     widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header))]
     lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip()
              for row in [header] + rows]
+    if top and top not in [run.split("=")[0] for run in arguments[1:]]:
+        lines.append(f"no entry of {top}")
+        problems += 1
+
+    # with the table, every module that an entry lists must have been boxed in it
+    if top:
+        for fields in (line.split("|") for line in (runs / "synth.rows").read_text().splitlines()):
+            path = work / "results" / "asap7" / fields[1] / "base" / "boxes.txt"
+            listed = set(fields[2].split(",")) - {"-"}
+            found = {line.split()[0] for line in path.read_text().splitlines()} if path.exists() else set()
+            lines += [f"{fields[1]}: {module} is not boxed" for module in sorted(listed - found)]
+            problems += len(listed - found)
     table = "\n".join(lines) + "\n"
     print(table, end="")
     (runs / "summary.txt").write_text(table)
