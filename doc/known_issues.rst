@@ -129,7 +129,7 @@ Missed targets
    * - Timing loop within 32 clocks at the large build
      - The small build measures 30 clocks (``tr_delay``, ``make -C dv/tb run``) and the large build 35 clocks (``tr_delay`` on the binary of ``make -C dv/tb large``). The phase margin at the largest gain is 41 degrees there, against 44 degrees at the small build.
    * - 384 MHz at the large build
-     - Not shown for every unit. Every run of ``make synth`` that finished meets 2,604 ps at both corners, with no negative slack found: ``kb_ctl`` whole, and by submodules ``kb_ic_dc``, ``kb_ic_sum``, ``kb_ic_lagrange``, ``kb_tr_loop``, ``kb_cd_coef``, ``kb_cd_block``, the first 256-point butterfly and the own logic of a 512-point twiddle stage, ``kb_ea_sing``, ``kb_ea_pmd``, ``kb_ea_dd``, ``kb_ea_err``, ``kb_ea_pow`` with its hierarchy kept, ``kb_ea_center`` (+14 ps with the port's full input delay), ``kb_fs_track``, ``kb_fs_frame``, ``kb_fs_lfsr``, the rewritten ``kb_fs_rot`` (+1,048 ps), ``kb_fs_corr_chunk`` and ``kb_fs_corr_lane``, ``kb_fr_fine``, ``kb_fr_nco``, ``kb_fr_phasor``, ``kb_fr_recip``, the own logic of ``kb_fr_est`` with its products as registered boxes, ``kb_cpr_winner``, ``kb_cpr_unwrap``, ``kb_cpr_angles``, ``kb_cpr_dd`` with its phasor put-back (+1,237 ps), ``kb_cpr_turn``, one lane of ``kb_cpr_derotate`` and of ``kb_cpr_score``, ``kb_dm_snr``, the rewritten ``kb_dm_pack`` at 128 lanes (+337 ps), one lane of ``kb_dm_llr`` and the five ``kb_cmul`` sizes. After two attempts these have no figure: ``kb_ic_deskew`` (memory limit flat and with the hierarchy kept), ``kb_fs_corr`` whole (8 GB flat, 10.5 GB with the hierarchy kept), ``kb_tr_detector`` and ``kb_tr_farrow`` (memory limit at 8 and 5.5 GB, the 10.5 GB run got no synthesis slot), ``kb_cpr_score`` at 8 lanes and ``kb_eq_fold`` (time limit), and the own logic of ``kb_cd_mult`` and ``kb_tr`` (synthesized, first timing update stalled on 57,000 to 82,000 port bits). Not run: every unit whole but ``kb_ctl``, the own logic of the other units, the 512-point butterfly stages, ``kb_fs_inv`` and ``kb_cpr_window`` after their rewrites, ``kb_ea_coef``, ``kb_ea_cons``, ``kb_ea_etx``, ``kb_ea_xdly``, ``kb_ea_grad`` whole, ``kb_cpr_anchor`` and ``kb_cpr_slip_buf`` at 128 lanes. No run at 18 GB was made. The physical design chapter lists every run, the coverage per unit and the proposed fix of each unfinished structure.
+     - Not shown, and ``make synth`` fails. Its one table run on the present RTL (``make synth SYN_JOBS=5``, made beside a ``.ci/run`` on a machine loaded at about twice its cores) finished 52 of its 82 entries with every slack met. ``kb_ic_pol`` (own logic) and ``kb_tr_slope_bank`` have a negative slack. ``kb_ea_center``, ``kb_fs_corr_chunk`` and the own logic of ``kb_fr_est`` stopped at the 30-minute limit of a synthesis, which they met alone in earlier runs (1,053, 1,515 and 1,338 s). The timing runs of ``kb_ea_xdly``, ``kb_ea_coef``, ``kb_ea_grad``, ``kb_tr_slope``, ``kb_cpr_coef`` and ``kb_dm_pack_merge`` stopped at the time limit. ``kb_ic_deskew``, ``kb_tr_farrow``, ``kb_tr_detector`` and the three ``kb_fft`` transforms failed in synthesis, and every parent of a failed entry, up to ``kb_rx``, stopped for lack of its boxes' models. The causes of the synthesis failures were not examined.
    * - Unit tests within 90 seconds of build and run
      - Missed by several adaptation and phase-search tests, whose build is dominated by Verilator's C++ compile of the transform engines. ``ea_phase`` and ``cpr_slip`` reuse the compiled models of ``ea_cma`` and ``cpr_bps``. ``make unit-tests JOBS=4`` took 1,325 s on a loaded machine.
    * - Every cover point of the test plan hit
@@ -158,12 +158,20 @@ Features not built yet
   SYN_KI = 3 the same bound refuses solutions that would track and passes
   6 of 64 trials of ``acq_target`` against 16 without it, so a fixed bound
   does not suit every MU. Bounds for 16QAM and 64QAM are not set.
-- ``make pnr`` on every block but ``kb_ctl``, ``kb_cordic``, ``kb_cmul``,
-  the 8-point ``kb_fft`` and ``kb_ram_1r1w`` with one register file macro,
-  which are routed. Their routed netlists leave reset from X with every
-  control output known. The routed ``kb_ctl``, ``kb_cordic``, ``kb_fft``
-  and ``kb_ram_1r1w`` pass their unit tests in Icarus through ``make pnr``,
-  and the routed ``kb_cmul`` passes its unit test by hand.
+- ``make pnr`` fails. Of the blocks of ``syn/layout_small.txt``, only
+  ``kb_ctl``, ``kb_cordic``, the 16 x 16-bit ``kb_cmul`` and ``kb_ram_1r1w``
+  with one register file macro (earlier runs on the present RTL, not run
+  again after the flow's tables and power grid), and ``kb_ea_err``,
+  ``kb_ea_center_tap``, ``kb_ea_pow_sq``, the 16 x 9-bit ``kb_cmul``,
+  ``kb_tr_loop``, ``kb_ic_dc`` and ``kb_cpr_winner`` are routed, each with
+  every net routed, no DRC or antenna violation and every slack met. The
+  ``ea_pow`` test on the ``kb_ea_pow_sq`` netlist did not end within its
+  hour, and ``kb_cpr_winner`` fails the reset check on its data output,
+  which has no reset. No block with a box has been routed, the own-logic
+  blocks of ``kb_ea`` still hold boxes that hold boxes, which the power
+  grid script stops, and several blocks are past what one layout run can
+  route. The figures below for ``kb_fr_fine`` and ``kb_dm_llr`` predate
+  their splits.
 - ``kb_fr_fine`` (30,568 nets) passes global route but has no routed
   layout. By the memory per net of the routed blocks, its detailed route
   needs 10 to 11 GB, past the 8 GB of one layout run on the shared machine,
@@ -636,6 +644,17 @@ Weaknesses
   first clock after NU changes to 0, so a proof against the former version
   would now have to allow that difference. ``kb_cpr_score`` and
   ``kb_ea_center`` were proved equivalent after their rewrites.
+- Every ``Equivalent`` result of the refactor equivalence table was taken
+  with the ``sat`` strategy of eqy first, which passes a partition that holds
+  a register of the former version without checking it (see the
+  verification chapter, refactor equivalence). The configurations no longer
+  use it, and those rows have not been run again.
+- Of the equivalence proofs for the large-build splits, only ``kb_fr_fine``,
+  ``kb_ea_sing`` and ``kb_ea_center`` have passed. ``kb_ic_deskew`` finds 14
+  bits of ``dsk_s1_taps`` that differ from the former version, which is not
+  yet explained. ``kb_dm_llr_lanes`` was not decided in 15 minutes,
+  ``kb_tr_farrow`` ran out of memory at 3 GB, and the other nine have no
+  result (see the verification chapter, refactor equivalence).
 - The window ends of the rewritten ``kb_cpr_window`` have no completed
   equivalence proof against the former wide shifts. Every other partition
   of the module was proved, and the window ends matched the former version

@@ -179,6 +179,13 @@ has ``pclk`` (``kb_ctl`` and ``kb_rx``), a wrapper that has no register on
 its capturing clock stops the run with an error in the SDC, so a renamed or
 missing crossing cannot leave its paths without a bound.
 
+In the ``kb_rx`` entry, ``kb_ctl`` is a box, and every wrapper lies inside
+its timing model. The bounds are then checked by the ``kb_ctl`` entry. A
+box with a pin on each clock lets the SDC pass over the wrappers that it
+holds, and ``syn/slack.tcl`` names the box in place of the crossing
+figures. A path between the two clocks outside such a box still fails the
+run.
+
 The four handshake crossings share one crossing reset (``presetn`` and the
 core reset), so Yosys merges their crossing reset synchronizers into one
 pair per clock, and those endpoints are counted under ``u_ctrl_cdc``.
@@ -202,44 +209,150 @@ scripts.
    * - Target
      - Action
    * - ``make synth``
-     - Synthesizes each entry of ``SYNTH_UNITS`` (every unit of ``kb_rx`` by
-       default) at ``SYNTH_SYMS`` symbols per clock (128 by default), times
-       it at both corners with data pins only, and prints one line per run
+     - Synthesizes every entry of ``syn/synth_large.txt`` at the large build,
+       children before their parents, times each at both corners with data
+       pins only, and prints one line per entry
    * - ``make pnr``
-     - Takes each block in ``PNR_BLOCKS`` (``kb_ctl`` and ``kb_cordic`` by
-       default) through detailed route at the small build, times it at both
-       corners on the extracted layout, runs the routed netlist from X
-       through reset and through its unit test in Icarus, and prints the
-       layout report
+     - Takes every block of ``syn/layout_small.txt`` through detailed route,
+       times it at both corners on the extracted layout, runs the routed
+       netlist from X through reset and through its unit test in Icarus, and
+       prints the layout report
 
 Each flow run uses ``SYN_CORES`` threads (2 by default).
 
-An entry of ``SYNTH_UNITS`` is a module name, which may be followed by a
-colon and parameter settings separated by commas. A submodule is run at full
-size this way, for example::
+Entry tables
+~~~~~~~~~~~~
 
-   make synth SYNTH_UNITS="kb_ea_pow kb_cpr_window:LANES=128,LOG2_LANES=7"
+The whole receiver is far past 40,000 cells at either build, so neither
+target runs it in one piece. Each line of ``syn/synth_large.txt`` names an
+entry and the modules that it holds as boxes, for example::
 
-An entry of ``PNR_BLOCKS`` takes settings in the same form, for example
-``kb_ram_1r1w:AW=7,DW=64``. A block without settings gets
-``SYMS_PER_CLK`` = 32, or the sizes that ``syn/config.mk`` gives it.
+   kb_rx kb_ic kb_tr kb_cd kb_eq kb_ea kb_fs kb_fr kb_cpr kb_dm kb_ctl
+   kb_fs_corr:SYMS_PER_CLK=128,CORR_LEN=32,TAG_WORD_W=12,LANE_W=7,METRIC_W=27 kb_fs_corr_chunk kb_fs_corr_lane
 
-A module without settings gets ``SYMS_PER_CLK`` = ``SYNTH_SYMS``. With
-``BLACK_BOX_MODULES`` set to a list of module names, every clocked instance
-of those modules is replaced by a registered box, so that the entry times
-only its own logic (Own logic with black boxes). Every
-synthesis and every timing run is held under a virtual memory limit of
-``SYN_MEMORY_KB`` (8,000,000 kB) and is stopped after ``SYN_TIMEOUT`` (30
-minutes), because the machine is shared with other builds. The peak memory
-is the largest resident set of any process of the synthesis, as measured by
-``time``. ``syn/synth_report.py`` then reads each run's statistics and slack
-report. A run that stopped is listed as not finished, with the reason and
-the peak memory, and a run whose report lacks the cell count, the area,
-one of the four slacks or the crossing section is listed as incomplete. A
-timing run that reached the time limit is listed as incomplete for that
-reason. The worst crossing bound slack at each corner has a column of its
-own. In both cases, when any slack is negative and when a crossing path has
-no bound, the target fails. The table is also written to
+An entry is a module name, which may be followed by a colon and parameter
+settings separated by commas. A module without settings gets
+``SYMS_PER_CLK`` = ``SYNTH_SYMS`` (128), or the sizes that
+``syn/config.mk`` gives it. Every boxed module must have an entry of its
+own, so the large build is synthesized bottom up, one level of hierarchy at
+a time, up to ``kb_rx``, which holds every unit as a box.
+
+Each line of ``syn/layout_small.txt`` has five columns, with ``-`` for an
+empty one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Contents
+   * - Unit
+     - The unit of ``kb_rx`` that the block belongs to (``kb_ic`` to
+       ``kb_ctl``)
+   * - Block
+     - An entry as above, at the small build (``SYMS_PER_CLK`` = 32) or at
+       a reduced size
+   * - Boxes
+     - Modules held as boxes, separated by commas
+   * - Unit test
+     - The test in ``dv/unit`` that runs on the routed netlist
+   * - Flow settings
+     - Flow variables of the block, separated by commas, for example
+       ``CORE_UTILIZATION=30``. ``PNR_MEMORY_KB`` sets the memory limit
+       of its layout run.
+
+Every unit is laid out this way at the small build, unit by unit, and a
+unit past what one layout run can route is split into blocks of its
+submodules or taken at a reduced size.
+
+Boxes and timing models
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A boxed module is left unelaborated by the frontend, and every instance of
+it is kept as a cell of the Liberty timing model that its own entry wrote.
+The entry of a module that another entry boxes writes, after its timing
+run, one model per corner with ``write_timing_model`` and an abstract with
+``write_abstract_lef``, under a cell name made of the module name and its
+sizes (``kb_cmul_A_W16_B_W16_P_W16_SHIFT15``). ``make synth`` writes the
+models at the synthesized stage, and ``make pnr`` at the extracted layout.
+The parent reads the model of each corner, so a path from the parent's
+logic through the child's input logic to the child's first register is
+timed by STA in the parent run, as is every path out of the child and every
+path through it.
+
+``syn/black_box.tcl`` picks for each instance the model whose parameter
+settings it carries. It fails the run when no model or more than one
+matches, when a port differs in width from the model, when a model input
+is left open, and when the entry contains none of the modules that it
+boxes. With the table, the report also fails an entry that does not
+contain every module it lists. The check tells two parameter sets of one module apart
+only by the settings that their entries name and by the ports, so two
+entries of one module must differ in a named setting, and a setting that
+an entry leaves at its default is not compared. The models are kept in
+``build/syn/models``. A run of either table clears the models of its
+target before it starts.
+
+The mechanism was checked on the 16-point twiddle stage with ``kb_cmul``
+boxed. Its worst path runs from the ``in_data`` port through the model to
+the first product register of ``g_point[10].g_multiply.u_cmul``, with
+593.8 ps of slack at the slow corner, the figure that the ``kb_cmul`` run
+gives for its own input. A copy of ``kb_cmul`` with three more products
+ahead of its first register, made for this check and synthesized with the
+area script, gives -893.9 ps in its own run and the same -893.9 ps in the
+parent, which then fails. These runs were made by hand with the flow's
+``synth`` and ``run`` targets and the settings that ``make synth`` passes.
+In a layout a box is a macro with the abstract of its routed block. The
+power grid is ``syn/pdn.tcl``, the platform's grid of M1 and M2 rails and
+M5 and M6 stripes with two changes. A block that another block holds as a
+box stops at M5 and brings its power out on its M5 stripes, and the
+parent's M6 stripes drop onto them over the box. The register file macros
+keep their M4 pins and the platform's M4 to M5 connection. A block with a
+box inside therefore cannot itself be a box, and ``syn/pdn.tcl`` stops such
+a run. A block of a 16 by 8 bit ``kb_ram_1r1w`` holding its
+``kb_ram_1r1w_model`` as a box was routed this way with no violation and
+leaves reset from X with its output known.
+
+Running and limits
+~~~~~~~~~~~~~~~~~~
+
+Both targets write a makefile into ``build/syn/runs`` with one rule per
+entry, in which an entry depends on every entry of the modules that it
+boxes, and run it with ``SYN_JOBS`` or ``PNR_JOBS`` entries at a time (2
+for both). Every synthesis and every timing run is held under a virtual
+memory limit of ``SYN_MEMORY_KB`` (8,000,000 kB) and is stopped after
+``SYN_TIMEOUT`` (30 minutes), because the machine is shared with other
+builds. A layout run is held under ``PNR_MEMORY_KB`` (8,000,000 kB) or the
+figure in its flow settings (13,000,000 kB for ``kb_ctl``). An entry that
+fails is recorded and the others go on. A table entry whose box has no
+model stops before synthesis with that reason, and an ad hoc entry fails
+in ``syn/black_box.tcl``.
+
+Ad hoc entries run the same way. ``SYNTH_UNITS`` and ``PNR_BLOCKS`` take
+entries in place of the tables, and ``BLACK_BOX_MODULES`` the modules that
+every one of them boxes, except its own module. The boxes take the models
+of this run and those left in ``build/syn/models`` by earlier runs, for
+example::
+
+   make synth SYNTH_UNITS="kb_cmul:A_W=16,B_W=16,P_W=16,SHIFT=15 kb_fft_twiddle:NPTS=16" BLACK_BOX_MODULES=kb_cmul
+   make pnr PNR_BLOCKS=kb_ram_1r1w:AW=7,DW=64 CORE_UTILIZATION=15
+
+``PNR_TESTS`` names the unit test of an ad hoc block (``kb_ctl:regmap``),
+and an ad hoc block that is also a line of the layout table takes the flow
+settings of that line, its memory limit included.
+The results of an entry go under the name of the module and its sizes,
+with the suffix ``_own`` when it holds boxes.
+
+``syn/synth_report.py`` then reads each run's statistics and slack report.
+The peak memory is the largest resident set of any process of the
+synthesis, as measured by ``time``. A run that stopped is listed as not
+finished, with the reason and the peak memory, and a run whose report lacks
+the cell count, the area, one of the four slacks, the crossing section or
+the list of its boxes is listed as incomplete. A timing run that reached
+the time limit is listed as incomplete for that reason. An entry with boxes
+counts each box as one cell with the area of its model, and its line ends
+with the model and instance count of every box. The worst crossing bound slack
+at each corner has a column of its own. The target fails when an entry did
+not finish, when any slack is negative, when a crossing path has no bound,
+and when the table has no entry of ``kb_rx``. The table is also written to
 ``build/syn/runs/summary.txt``.
 
 The frontend's loop unrolling limit is raised to 100,000 in
@@ -253,25 +366,32 @@ One block can be run by hand, for example::
 ``syn/slack.tcl`` runs through the flow's ``run`` target and takes the stage
 to report in ``STAGE`` (``6_final`` by default). It prints the worst setup
 and hold slack at each corner, the start and end of the worst path and the
-worst endpoints. For the bottom-up timing of the large build it also prints
-the worst slack of the paths that start at an input port and the latest
-arrival at an output port. With ``SLACK_PREFIXES`` set to a list
+worst endpoints. With ``SLACK_PREFIXES`` set to a list
 of instance name prefixes it prints the worst endpoint under each prefix. On
 a finished layout it states whether the parasitics were extracted and counts
 the nets with two or more pins that have no routed wire. It fails when any
 slack is negative, when a net is left unrouted, or when the router left a
 DRC violation.
 
-After each layout, ``make pnr`` runs the layout report
-(``syn/synth_report.py --layout``). It reads the router log and its DRC
-report, the antenna check and the design area from the flow, the slacks,
-net count and crossing bounds from ``syn/slack.tcl``, and the wall time
-and peak resident memory of the detailed route and of all flow steps
-together from the flow's step logs, and writes
-``build/syn/runs/layout.txt``. A missing section, a line it cannot parse, or
-a DRC count that differs between the router log and its report fails the
-target, as do an unrouted net, a DRC or antenna violation, a negative slack
-and a crossing path without a bound.
+After the layouts, ``make pnr`` runs the layout report
+(``syn/synth_report.py --layout``). For each block it reads the router log
+and its DRC report, the antenna check and the design area from the flow,
+the slacks, net count and crossing bounds from ``syn/slack.tcl``, the wall
+time and peak resident memory of the detailed route and of all flow steps
+together from the flow's step logs, and the results of the two Icarus runs
+below, and writes ``build/syn/runs/layout.txt``. A missing section, a line
+it cannot parse, or a DRC count that differs between the router log and its
+report fails the target, as do an unrouted net, a DRC or antenna violation,
+a negative slack, a crossing path without a bound and a failed Icarus run.
+
+With the table, the report also checks coverage. It fails when a line of
+the table does not have five columns, when a unit instance of ``kb_rx``
+(``u_ic`` to ``u_ctl``) has no block of its unit, and when a module of
+``rtl/kb_rx.f`` is synthesized in no block, a box not counting. The
+register file models and ``kb_ram_1r1w_model`` are left out, because the
+flow replaces them, and so is ``kb_rx``, which holds no register and no
+logic, only the connections between its units. Its unit-to-unit paths are
+timed at the large build by the ``kb_rx`` entry of ``make synth``.
 
 ``syn/reset_x.py`` builds a testbench around the routed netlist
 (``6_final.v``) and runs it in Icarus with the ASAP7 cell models
@@ -283,8 +403,11 @@ or 1. Any output with an X or Z bit fails the check. The read data of
 ``kb_ram_1r1w`` is left out, because it returns the array contents, which
 no reset clears.
 
-``syn/netlist_unit.py`` then runs the unit test that ``PNR_TESTS`` names
-for the block in Icarus, with the routed netlist in place of the RTL.
+A box runs in both Icarus runs as the routed netlist of its own block,
+renamed to its model cell.
+
+``syn/netlist_unit.py`` then runs the unit test of the block in Icarus,
+with the routed netlist in place of the RTL.
 The netlist has no parameters, so the script puts a module of the RTL name
 in front of it, with the RTL ports and parameters. An instance whose
 parameters equal those of the layout runs the netlist, and any other
@@ -347,6 +470,23 @@ check of ``make pnr``, and so was ``kb_ctl``, under a limit of 13 GB.
 and the one-lane slice of ``kb_dm_llr`` pass global route, but each has
 25,000 to 31,000 nets, and their detailed routes need more memory than the
 8 GB that one layout run may take on the shared machine (Router memory).
+
+The blocks of ``kb_fs`` and ``kb_fr`` in ``syn/layout_small.txt`` lay out
+every module of the two units once, and every box of a block is a block of
+its own without boxes at the same parameters. ``kb_fs`` does not elaborate
+below 32 symbols per clock, because the correlator window of two words
+must hold 32 training products. Its block therefore holds the own logic of
+``kb_fs``, ``kb_fs_inv`` and both ``kb_fs_corr`` at 32 symbols per clock,
+with the correlator lanes and position blocks, the rotations, the frame
+and the trackers as boxes. ``kb_fr`` runs at 16 symbols per clock, where its
+data delay holds half the flops and ``kb_fr_fine`` has one pilot slot. Its
+block holds the own logic of ``kb_fr``, ``kb_fr_est``, ``kb_fr_fine`` and
+``kb_fr_derotate``, with the products, the phasors, the oscillator and the
+CORDIC of ``kb_fr_est`` as boxes. The delay line and partner select of
+``kb_fr_est`` keep 128 symbols of history at any lane count, so both own
+logic blocks are expected to be past the 20,000 cells that one layout can
+route, and so is ``kb_fs_corr_chunk`` at its eight positions. None of them
+has been run.
 
 .. list-table::
    :header-rows: 1
@@ -781,6 +921,178 @@ at the slow corner. The netlist after global route, written as for
 minutes. Its detailed route was not run (Router memory), and the 32-lane
 block has neither a layout nor a synthesis figure.
 
+Equalizer adaptation blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The blocks of ``kb_ea`` are the rows of ``syn/layout_small.txt``. The
+modules sized by the lane count are laid out at 8 symbols per clock, the
+smallest build that ``kb_build.vh`` defines, with their products, bins,
+squarers, taps and transforms as boxes. The boxed modules are laid out
+alone. The blocks below were routed by these commands, each under a limit
+of 3 GB, the last on the model-box flow and the others before it::
+
+   make pnr PNR_BLOCKS=kb_ea_pow_sq:ERR_W=16,ERR_FRAC=11,POW_W=12,POW_FRAC=8 PNR_TESTS=kb_ea_pow_sq:ea_pow SYN_CORES=2
+   make pnr PNR_BLOCKS=kb_ea_err:ERR_W=16,ERR_FRAC=11 SYN_CORES=2
+   make pnr PNR_BLOCKS=kb_ea_center_tap SYN_CORES=2
+   make pnr PNR_BLOCKS=kb_cmul:A_W=16,B_W=9,P_W=24,SHIFT=0 SYN_CORES=2
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Flow time (s)
+     - Peak (GB)
+     - Netlist checks
+   * - ``kb_ea_pow_sq:ERR_W=16,ERR_FRAC=11,POW_W=12,POW_FRAC=8``
+     - 1,238
+     - 150
+     - 628.0
+     - 89.2
+     - 1,293.2
+     - 109.2
+     - 399
+     - 1.3
+     - reset from X passes, the ``ea_pow`` unit test on the netlist stopped
+       at the one-hour limit of ``syn/netlist_unit.py`` (fails)
+   * - ``kb_ea_err:ERR_W=16,ERR_FRAC=11``
+     - 4,690
+     - 588
+     - 624.0
+     - 19.8
+     - 1,279.6
+     - 33.6
+     - 936
+     - 2.0
+     - reset from X passes
+   * - ``kb_ea_center_tap``
+     - 4,062
+     - 476
+     - 376.2
+     - 136.0
+     - 1,161.5
+     - 129.3
+     - 952
+     - 1.9
+     - reset from X passes
+   * - ``kb_cmul:A_W=16,B_W=9,P_W=24,SHIFT=0``
+     - 4,214
+     - 534
+     - 774.2
+     - 56.3
+     - 1,338.8
+     - 49.4
+     - 677
+     - 1.9
+     - reset from X passes, no unit test on the netlist
+
+Every net of the four blocks is routed, with no router DRC and no antenna
+violation, and the slacks are taken on the extracted parasitics. In the
+``ea_pow`` test the 64 squarers of the 32-symbol instance all run the
+netlist in Icarus, and the test did not end within the hour.
+
+The other blocks of the unit have no layout. The layout of
+``kb_ea_coef_bin`` (18,398 cells at synthesis) was queued and had not
+started when the round ended. The rest
+were not queued, because the machine was fully booked. ``kb_ea_pmd`` (59,197
+cells) is past what one layout run can route and has no split yet. A block
+with boxes needs the models of its boxed blocks. Those of ``kb_ea_etx`` and
+``kb_ea_cons`` at 8 symbols per clock are the 16-point and 32-point
+transforms (``kb_fft:NPTS=16,W=16,INVERSE=0`` and
+``kb_fft:NPTS=32,W=16,INVERSE=0``).
+
+The blocks of ``kb_cpr`` and ``kb_dm`` in ``syn/layout_small.txt`` lay out
+every module of the two units once, at the small build or at one lane. The
+own-logic blocks of ``kb_cpr`` and ``kb_dm`` hold the leaf modules (score
+pairs and cells, window slots, winners, coefficient pick, delay lines,
+products, decision taps, unwraps, anchor CORDICs and slip buffer, and the
+noise estimate, LLR lanes and merge slices) as boxes, so the search, score,
+window, derotator, anchor, LLR and packer wrappers are laid out inside them.
+Every boxed module has a block of its own, with no boxes, at the sizes that
+its instances have. ``kb_cpr_score:LANES=1`` and ``kb_cpr_anchor`` hold one
+box each, and are boxed by no other block. ``kb_dm_llr:LANES=1`` runs the
+``dm_llr`` unit test on four slices of its routed lane, as before. No block
+of the two units had started its layout when the round ended, because the
+machine's queue ran the large-build synthesis first. The 32-lane
+``kb_cpr_coef`` (its 128-lane entry has 648,058 cells) is not expected to
+route within the memory of one layout run.
+
+Input conditioner and timing recovery blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The blocks of ``kb_ic`` and ``kb_tr`` are the rows of ``syn/layout_small.txt``.
+A block that holds the arithmetic of every sample or bin is laid out with
+that arithmetic as boxes and at fewer symbols per clock, and each boxed
+module has a row at the sizes of its instances there. ``kb_ic`` is laid out
+at 8 symbols per clock with its deskew, DC and polarization modules as
+boxes. ``kb_tr`` and ``kb_tr_slope`` need 16 symbols per clock, because the
+running slope sum has no partial sum below that. At that size
+``kb_tr_farrow`` holds 12,288 flip-flops of input words and taps, and every
+lane of ``kb_tr_slope`` is a full-width ``kb_tr_slope_lane``, which
+synthesizes to 59,588 cells. The rows of ``kb_tr`` and ``kb_tr_slope`` at 16
+symbols therefore have no box rows to draw on, and ``kb_tr_farrow``, the
+detector and the slope parts are laid out on their own at 4 and 8 symbols
+per clock, 8 bins and 14-bit block sums.
+
+The routed blocks below were run by
+``make pnr PNR_BLOCKS=kb_tr_loop PNR_TESTS=kb_tr_loop:tr_loop`` and
+``make pnr PNR_BLOCKS=kb_ic_dc PNR_TESTS=kb_ic_dc:ic_cond``, with
+``SYN_CORES=2``. Both meet every check of the layout report and leave
+reset from X with every output known.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Nets
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Detailed route
+     - All steps
+   * - ``kb_tr_loop``, S = 32
+     - 7,599
+     - 889 (41 %)
+     - 213.2
+     - 17.3
+     - 1,098.8
+     - 37.9
+     - 21 min, 2.8 GB
+     - 29 min
+   * - ``kb_ic_dc``, S = 32
+     - 12,554
+     - 1,791 (45 %)
+     - 615.8
+     - 31.2
+     - 1,289.7
+     - 26.2
+     - 28 min, 4.3 GB
+     - 39 min
+
+Neither block has a unit test that runs on its netlist, and the table gives
+none. ``tr_loop`` does not compile in Icarus 13, and ``tr_noise`` reads
+the loop's internal integrator. Every ``ic`` test drives ``kb_ic``, whose
+deskew history is X in Icarus until the first valid word. That X reaches
+the DC accumulator, and ``ic_cond`` on the ``kb_ic_dc`` netlist failed on
+X output words. Both runs therefore ended in a failed ``make pnr``.
+
+Note that ``syn/reset_x.py`` checks every output, data outputs included. The
+deskew history of ``kb_ic_deskew``, the input words of ``kb_tr_farrow`` and
+the held copy of ``kb_tr_slope_bank`` load only with valid data, so those
+blocks are expected to fail the check on their data outputs with the
+inputs held at zero.
+
+The other blocks of the table have not been run. Their runs were queued
+with the former registered boxes and cancelled when the model boxes
+replaced them.
+
 Router memory
 ~~~~~~~~~~~~~
 
@@ -860,6 +1172,52 @@ optimized, so the later runs use the area script to finish in the time
 left. The area script maps once and then sizes gates, without the speed
 script's five rounds of delay-driven restructuring, so its setup slack can
 be lower than the speed script would give.
+
+Table runs
+~~~~~~~~~~
+
+The rows of ``kb_ctl`` and ``kb_rx`` were run through the table by
+``make synth SYN_MEMORY_KB=3000000 SYN_JOBS=1``, the limits being what the
+shared machine could grant at the time. No unit entry was in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Cells
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Time (s)
+     - Peak
+     - Result
+   * - ``kb_ctl``
+     - 38,470
+     - 5,418.7
+     - 219.3
+     - 67.2
+     - 737.8
+     - 30.8
+     - 204
+     - 0.4
+     - Met. Worst path from ``paddr[3]`` to ``pslverr``, crossing bounds
+       met by 2,448.2 ps (slow) and 2,535.7 ps (fast), model written
+   * - ``kb_rx``, every unit boxed
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - Not run. Stopped before synthesis, because ``kb_ic`` to ``kb_dm``
+       have no entry and so no model
+
+The raw setup slack of ``kb_ctl`` with the reset launches included is
+-8,814.6 ps at the slow corner.
 
 Current runs
 ~~~~~~~~~~~~
@@ -1162,6 +1520,231 @@ stopped at pin placement at 40 % utilization, because its 20,492 ports do
 not fit the die perimeter. A second attempt at 12 % utilization
 (``CORE_UTILIZATION=12``) was stopped after 31 minutes in global placement.
 
+Phase search and demapper entries
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The rows of ``kb_cpr`` and ``kb_dm`` in ``syn/synth_large.txt`` cover every
+instance of the two units at the large build. Where a flat module did not fit
+one run, its replicated body is a module of its own, which the parent entry
+holds as a box and which has an entry of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+     - Instances at the large build
+   * - ``kb_cpr_search``
+     - Scores, window sums and winners of one polarization
+     - 2 in ``kb_cpr``
+   * - ``kb_cpr_score_lane``
+     - The 32 slot scores of one symbol, built from the diagonal and axis
+       slots, 15 ``kb_cpr_score_pair`` (the four products of one test angle
+       and its two slots) and 32 ``kb_cpr_score_cell`` (rounding, distance
+       and square of one slot)
+     - 128 in each ``kb_cpr_score``
+   * - ``kb_cpr_window_slot``
+     - Prefix and window sums of one slot over every lane
+     - 32 in each ``kb_cpr_window``
+   * - ``kb_cpr_coef``
+     - Pick of the winning cosine, sine and phase for every lane
+     - 1 in ``kb_cpr``
+   * - ``kb_cpr_delay``
+     - Front delay line of one lane, 87 bits held while ``fr_valid`` is low
+     - 128 in ``kb_cpr``
+   * - ``kb_dm_llr_lane``
+     - LLRs of one symbol, with its own format and gain registers
+     - 128 in ``kb_dm_llr``
+   * - ``kb_dm_pack_merge``
+     - Shift by the fill level, held word and output word for one LLR of
+       every unit
+     - 4 in ``kb_dm_pack``
+
+Every port, register and value of the parents is unchanged, clock for
+clock. The unit tests ``cpr_bps``, ``cpr_slip``, ``cpr_window``, ``dm_llr``
+and ``dm_pack`` pass on the split of the search lanes, window slots, LLR
+lanes and coefficient pick. The split packer matched the packer before the
+split in a random simulation of 32 lanes over 20,000 clocks (9,686 output
+words). The unit tests of the split packer and of the delay lines were
+queued and had not run when the round ended.
+
+The runs below were made by these commands, on a machine whose eight cores
+were all busy::
+
+   make synth SYNTH_UNITS="kb_cpr_winner:SUM_W=16 kb_cpr_dd:SYM_W=12,PH_W=16 kb_cmul:A_W=12,B_W=12,P_W=12,SHIFT=10 kb_cpr_unwrap:LANES=128,LOG2_LANES=7,POS_W=16,ANGLE_W=6" SYN_MEMORY_KB=3800000
+   make synth SYNTH_UNITS="kb_cpr_score_lane:SYM_W=12,BPS_C_W=9,ROT_W=10,SCORE_W=11 kb_cpr_window_slot:LANES=128,LOG2_LANES=7,SCORE_W=11,SUM_W=16,SHIFT_BITS=4" SYN_MEMORY_KB=4800000
+   make synth SYNTH_UNITS="kb_cpr_search:LANES=128,LOG2_LANES=7,SYM_W=12,BPS_C_W=9,ROT_W=10,SCORE_W=11,SUM_W=16,WIN_W=6" BLACK_BOX_MODULES="kb_cpr_score_lane kb_cpr_window_slot kb_cpr_winner" SYN_MEMORY_KB=5800000
+   make synth SYNTH_UNITS="kb_cpr_coef:LANES=128,OUT_C_W=12,PH_W=16 kb_cordic:W=14,PW=16,VECTORING=1" SYN_MEMORY_KB=4800000
+   make synth SYNTH_UNITS=kb_dm BLACK_BOX_MODULES="kb_dm_llr_lane kb_dm_pack" SYN_MEMORY_KB=4800000
+   make synth SYNTH_UNITS="kb_dm_llr_lane:SYM_W=12,LLR_W=8,GAIN_W=16,KINV_W=14 kb_dm_pack:LANES=128,LLR_W=8" SYN_MEMORY_KB=3800000
+
+They were made before the timing models (Boxes and timing models), so
+the ``kb_cpr_search`` and ``kb_dm`` runs hold registered boxes, and a path
+across a box boundary there is timed by neither side. Time is the wall time
+of synthesis and Peak its resident peak in GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth`` entry
+     - Cells
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Time (s)
+     - Peak
+     - Worst path
+   * - ``kb_cpr_search`` (128 lanes), boxes of the lanes, slots and winners
+     - 29
+     - 2.7
+     - 1,542.7
+     - 73.8
+     - 1,693.9
+     - 36.7
+     - 1,540
+     - 2.4
+     - ``win`` port to the amount box input of a slot, 1,013.3 ps arrival
+   * - ``kb_cpr_score_lane``
+     - 68,639
+     - 7,962.0
+     - 606.0
+     - 97.7
+     - 1,235.4
+     - 48.5
+     - 413
+     - 0.5
+     - ``sym`` port through the rounding into a pair product register
+   * - ``kb_cpr_window_slot`` (128 lanes)
+     - 146,054
+     - 19,990.1
+     - 714.4
+     - 99.0
+     - 1,292.0
+     - 48.5
+     - 536
+     - 0.8
+     - ``score`` port through three prefix levels into their register
+   * - ``kb_cpr_winner:SUM_W=16``
+     - 4,459
+     - 483.0
+     - 962.5
+     - 101.9
+     - 1,407.2
+     - 49.6
+     - 42
+     - 0.3
+     - ``active`` port into a first-level register
+   * - ``kb_cpr_coef`` (128 lanes)
+     - 648,058
+     - 63,678.7
+     - 842.2
+     - 96.2
+     - 1,351.4
+     - 47.4
+     - 1,449
+     - 2.1
+     - ``slot_x`` port through the 32-way pick into ``coef_x``
+   * - ``kb_cpr_unwrap`` (128 lanes)
+     - 24,583
+     - 2,818.4
+     - 367.7
+     - 79.1
+     - 1,126.2
+     - 36.9
+     - 207
+     - 0.6
+     - ``angles`` port to ``quadrant``
+   * - ``kb_cpr_dd:SYM_W=12,PH_W=16``
+     - 8,674
+     - 1,047.8
+     - 1,237.2
+     - 67.2
+     - 1,546.5
+     - 30.8
+     - 69
+     - 0.3
+     - phasor output into the put-back product
+   * - ``kb_cmul:A_W=12,B_W=12,P_W=12,SHIFT=10``
+     - 4,558
+     - 546.9
+     - 560.3
+     - 137.8
+     - 1,225.1
+     - 65.9
+     - 55
+     - 0.3
+     - ``b_im`` port into a partial product register
+   * - ``kb_cordic:W=14,PW=16,VECTORING=1``
+     - 11,583
+     - 1,419.5
+     - 1,152.0
+     - 67.2
+     - 1,632.8
+     - 30.8
+     - 102
+     - 0.3
+     - between two micro-rotation registers
+   * - ``kb_dm``, boxes ``kb_dm_llr_lane`` and ``kb_dm_pack``
+     - 78,405
+     - 11,407.9
+     - 1,050.7
+     - 66.9
+     - 1,676.8
+     - 28.3
+     - 1,025
+     - 0.9
+     - inside ``kb_dm_snr``, a pilot square into ``snr_s2_sq_im``
+   * - ``kb_dm_llr_lane``
+     - 26,280
+     - 2,974.9
+     - 245.8
+     - 81.3
+     - 1,071.4
+     - 39.8
+     - 206
+     - 0.4
+     - ``gain`` port through the gain product into ``llr_s3_u``
+
+Every run above meets setup and hold at both corners. In the ``kb_dm`` run
+the latest arrival at a box input from a register is 211.6 ps, at the format
+input of an LLR lane. In the ``kb_cpr_search`` run it is the window length
+from the port, 1,013.3 ps with the port's input delay. The lanes of
+``kb_cpr_score_lane`` and ``kb_dm_llr_lane`` take the test angles, format and
+gain straight from ports, so the buffer trees that carry them to every lane
+are timed in the parent runs only up to the box input registers.
+
+Two entries did not finish before their split, and the split entries had not
+run when the round ended:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth`` entry
+     - Time (s)
+     - Peak
+     - Result
+   * - ``kb_cpr``, boxes ``kb_cpr_search``, ``kb_cpr_coef``, ``kb_cmul``,
+       ``kb_cpr_dd`` and ``kb_cordic``
+     - 1,800
+     - 5.3
+     - Not finished. Time limit reached in technology mapping of the own
+       logic, which still held the front delay lines (167,040 flops) and the
+       unwrap. The lines are now ``kb_cpr_delay`` boxes and the unwrap a box
+   * - ``kb_dm_pack:LANES=128,LLR_W=8``, whole
+     - 1,800
+     -
+     - Not finished. Time limit reached in synthesis (the earlier run on a
+       lighter load took 1,059 s). The shift and merge are now four
+       ``kb_dm_pack_merge`` boxes
+
+The rows of both units were queued as two table runs with the timing
+models, and had not started when the round ended::
+
+   make synth BUILD=build/tab_cpr SYNTH_TABLE=<the kb_cpr, kb_cmul and kb_cordic rows> SYN_JOBS=1 SYN_MEMORY_KB=5800000
+   make synth BUILD=build/tab_dm SYNTH_TABLE=<the kb_dm rows> SYN_JOBS=1 SYN_MEMORY_KB=6800000
+
 Bottom-up runs
 ^^^^^^^^^^^^^^^
 
@@ -1431,10 +2014,9 @@ path runs between two micro-rotation registers. ``kb_cpr_angles`` and
 port with the input delay and the output delay both counted.
 
 ``kb_fr_phasor`` and the ``kb_cmul`` of 12 by 14 bits with a shift of 12
-make up the lane derotator of ``kb_fr``, which is not a module of its own.
-Each of the 128 lanes holds one phasor and two such products, and the sign
-turn of the phasor for an inverted polarization lies between them in
-``kb_fr``. The ``kb_cmul`` of 16 by 16 bits with a shift of 15 is the general
+make up the lane derotator ``kb_fr_derotate``. Each of the 128 lanes of
+``kb_fr`` holds one phasor and two such products, with the sign turn of the
+phasor for an inverted polarization between them. The ``kb_cmul`` of 16 by 16 bits with a shift of 15 is the general
 product of ``kb_fft_twiddle`` at every transform size. Its factors are
 constants there, so the run with the factors on ports is pessimistic.
 ``kb_fs_lfsr`` has no register, as in ``kb_fs_frame``, whose run already
@@ -1514,10 +2096,10 @@ is every path through ``kb_cpr_angles`` or ``kb_cpr_turn``. It
 meets the clock when the latest arrival at the boundary in the parent run
 plus the port to register time above stays within 2,604 ps, as for the DD
 error path. For ``kb_fr_est`` the
-lane multiplexer and the sign turn of the partner must therefore arrive at
-the ``kb_cmul`` inputs within 2,604 - 1,026.5 = 1,577.5 ps less the setup
-time. The own logic run of ``kb_fr_est`` measures that arrival (Own logic
-with black boxes).
+lane multiplexer must therefore deliver the partner at the ``kb_cmul``
+inputs within 2,604 - 1,026.5 = 1,577.5 ps less the setup time. The own
+logic run of ``kb_fr_est`` measures that arrival (Own logic with black
+boxes).
 
 Own logic with black boxes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1537,25 +2119,17 @@ netlist read. The same command with the speed script was stopped by hand
 after 17 minutes in technology mapping.
 
 ``make synth`` therefore takes its own list, ``BLACK_BOX_MODULES``, and
-leaves ``SYNTH_BLACKBOXES`` empty. ``syn/black_box.tcl`` runs in the
-canonicalize step of synthesis. It replaces each elaborated instance of a
-listed module that has a ``clk`` port by a box with the same ports, which
-registers every input bit and drives every output bit from a register. The
-box is kept as a level of hierarchy, so the netlist names it without
-parameters and OpenSTA reads it. A path into a box ends at a box input
-register (``box_in_`` and the port name), and a path out of it starts at a
-register, as at a registered boundary. A listed module without a ``clk``
-port is kept whole and synthesized with its parent. The entry's results go
-under the name of the module with the suffix ``_own``, and its cells and
-area are those of the module alone, without the boxes.
-
-``syn/slack.tcl`` prints the latest arrival at a box input register, at the
-slow corner, with its start and end. A path across the boundary meets the
-clock when that arrival plus the port to register time of the boxed module
-from its own run stays within 2,604 ps, as for the DD error path. Because
-the box registers count as endpoints and start points, the setup slacks of
-an own logic run include the paths into and out of the boxes with no logic
-inside them.
+leaves ``SYNTH_BLACKBOXES`` empty. The runs of this section were made
+before the timing models (Boxes and timing models), when
+``syn/black_box.tcl`` replaced each clocked instance of a listed module by a
+registered box with the same ports. A path into such a box ended at a box
+input register, and a path out of it started at one, so the paths across
+the boundary were timed by neither run. Box in below is the latest arrival
+at a box input register, and a path across the boundary meets the clock
+when that arrival plus the port to register time of the boxed module from
+its own run stays within 2,604 ps. Because the box registers counted as
+endpoints and start points, the setup slacks of these runs include the
+paths into and out of the boxes with no logic inside them.
 
 The own logic runs below were made by these commands, each under a limit
 of 5.5 GB::
@@ -1988,6 +2562,483 @@ bits, and ``pack_wide << (pack_fill * UNIT_W)`` over 24,576 bits).
 ``kb_dm_pack`` also ranked its payload lanes in a chain of 128 adders
 (``pack_rank``) within one clock.
 
+Frame synchronizer and frequency recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The entries of ``kb_fs`` and ``kb_fr`` in ``syn/synth_large.txt`` cover
+every instance of the two units at the large build. An instance is either
+inside an entry or a box of its parent with an entry of its own, at the
+parameters that the parent gives it. ``kb_fs_track``, ``kb_fs_frame``,
+``kb_fs_lfsr`` and the two ``kb_fs_rot`` of the output rotation are inside
+``kb_fs``, and ``kb_fr_recip`` is inside ``kb_fr``. The runs were made on
+the current tree by these commands, each under a limit of 6.8 GB or less::
+
+   make synth SYNTH_UNITS=kb_fs BLACK_BOX_MODULES="kb_fs_corr kb_fs_inv" SYN_MEMORY_KB=6800000 SYN_TIMEOUT=30m
+   make synth SYNTH_UNITS="kb_fs_corr:SYMS_PER_CLK=128,CORR_LEN=32,TAG_WORD_W=12,LANE_W=7,METRIC_W=27" BLACK_BOX_MODULES="kb_fs_corr_chunk kb_fs_corr_lane" SYN_MEMORY_KB=5000000 SYN_TIMEOUT=30m
+   make synth SYNTH_UNITS="kb_fs_corr_chunk:POSITIONS=32,CORR_LEN=32,D_W=10,METRIC_W=27 kb_fs_corr_lane:SYM_W=12,D_W=10,D_SHIFT=12" SYN_MEMORY_KB=3800000 SYN_TIMEOUT=30m
+   make synth SYNTH_UNITS="kb_fs_inv:SYMS_PER_CLK=128,DELAY_W=9" BLACK_BOX_MODULES=kb_fs_rot SYN_MEMORY_KB=3994304 SYN_TIMEOUT=30m
+   make synth SYNTH_UNITS="kb_fs_rot:LANES=128,ELEM_W=24,SHIFT_W=9" SYN_MEMORY_KB=3994304 SYN_TIMEOUT=30m
+   make synth SYNTH_UNITS=kb_fr BLACK_BOX_MODULES="kb_fr_est kb_fr_fine kb_fr_nco kb_fr_derotate" SYN_MEMORY_KB=5000000 SYN_TIMEOUT=30m
+   make synth SYNTH_UNITS="kb_fr_est:SYMS_PER_CLK=128,Z_W=13,ANGLE_W=24" BLACK_BOX_MODULES=kb_cmul SYN_MEMORY_KB=5042880 SYN_TIMEOUT=30m
+   make synth SYNTH_UNITS="kb_fr_phasor kb_cmul:A_W=12,B_W=14,P_W=12,SHIFT=12 kb_cmul:A_W=13,B_W=14,P_W=18,SHIFT=5 kb_fr_nco" SYN_MEMORY_KB=3800000 SYN_TIMEOUT=30m
+   make synth SYNTH_UNITS="kb_fr_fine:SYMS_PER_CLK=128,Z_W=13,ERR_W=24" SYN_MEMORY_KB=6800000 SYN_TIMEOUT=30m
+   make synth SYNTH_UNITS="kb_fr_derotate:SYM_W=12,PHASOR_W=14,PHASOR_FRAC=12" SYN_MEMORY_KB=3800000 SYN_TIMEOUT=30m
+
+These runs were made with the registered boxes of Own logic with black
+boxes, before the timing models. Every run uses the speed script and meets
+2,604 ps at both corners. The columns are those of the bottom-up runs, and
+Box in is the latest arrival at a box input register on a path from a
+register of the entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth`` entry
+     - Cells
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Input
+     - Output
+     - Box in
+     - Time (s)
+     - Peak
+     - Worst path
+   * - ``kb_fs``, boxes ``kb_fs_corr`` and ``kb_fs_inv``
+     - 324,279
+     - 45,823.5
+     - 548.8
+     - 67.2
+     - 1,218.0
+     - 30.8
+     - 548.8
+     - 269.9
+     - 734.8
+     - 1,377
+     - 1.3
+     - ``cfg_train_words`` port to ``out_ref_x`` of ``u_frame``
+   * - ``kb_fs_corr``, large build parameters, boxes ``kb_fs_corr_chunk`` and ``kb_fs_corr_lane``
+     - 197,391
+     - 30,352.7
+     - 748.8
+     - 67.2
+     - 1,304.5
+     - 30.8
+     - 748.8
+     - 98.0
+     - 103.3
+     - 1,077
+     - 1.5
+     - ``cfg_fs_thresh`` port to ``corr_thr_s7``
+   * - ``kb_fs_corr_chunk:POSITIONS=32,CORR_LEN=32,D_W=10,METRIC_W=27``
+     - 226,287
+     - 29,476.0
+     - 519.8
+     - 73.8
+     - 1,204.2
+     - 36.7
+     - 519.8
+     - 98.0
+     -
+     - 1,515
+     - 1.4
+     - ``in_window`` port to ``corr_group_s3``
+   * - ``kb_fs_corr_lane:SYM_W=12,D_W=10,D_SHIFT=12``
+     - 6,828
+     - 816.7
+     - 667.4
+     - 102.4
+     - 1,270.1
+     - 50.3
+     - 667.4
+     - 98.0
+     -
+     - 74
+     - 0.3
+     - ``in_old`` port to the partial product register of its ``kb_cmul``
+   * - ``kb_fs_inv:SYMS_PER_CLK=128,DELAY_W=9``, box ``kb_fs_rot``
+     - 25,583
+     - 2,485.5
+     - 1,421.9
+     - 73.8
+     - 1,630.8
+     - 36.7
+     - 1,421.9
+     - 98.0
+     - 99.3
+     - 155
+     - 0.5
+     - ``cpr_dd_x`` port to the ``in_data`` box input of ``u_rot_x``
+   * - ``kb_fs_rot:LANES=128,ELEM_W=24,SHIFT_W=9``
+     - 117,724
+     - 14,469.6
+     - 1,047.6
+     - 96.2
+     - 1,448.1
+     - 47.4
+     - 1,047.6
+     - 103.1
+     -
+     - 560
+     - 0.6
+     - ``in_delay`` port to ``out_data``
+   * - ``kb_fr``, boxes ``kb_fr_est``, ``kb_fr_fine``, ``kb_fr_nco`` and ``kb_fr_derotate``
+     - 157,159
+     - 37,097.2
+     - 1,255.8
+     - 67.2
+     - 1,663.1
+     - 30.8
+     - 1,484.8
+     - 136.5
+     - 549.7
+     - 619
+     - 1.0
+     - ``recip`` of ``u_recip`` to ``fr_long_step``
+   * - ``kb_fr_est:SYMS_PER_CLK=128,Z_W=13,ANGLE_W=24``, box ``kb_cmul``
+     - 270,409
+     - 31,272.5
+     - 503.1
+     - 67.2
+     - 1,190.5
+     - 30.8
+     - 503.1
+     - 102.7
+     -
+     - 1,338
+     - 1.2
+     - ``neg_y`` port to ``est_word_im_s4``
+   * - ``kb_cmul:A_W=13,B_W=14,P_W=18,SHIFT=5``
+     - 6,028
+     - 725.1
+     - 796.3
+     - 104.5
+     - 1,327.9
+     - 51.9
+     - 796.3
+     - 98.0
+     -
+     - 54
+     - 0.3
+     - ``b_re`` port to ``cmul_s1_ir``
+   * - ``kb_fr_fine:SYMS_PER_CLK=128,Z_W=13,ERR_W=24``
+     - 100,736
+     - 12,265.4
+     - 344.6
+     - 67.2
+     - 1,125.3
+     - 30.8
+     - 344.6
+     - 123.7
+     -
+     - 656
+     - 0.5
+     - ``neg_y`` port to ``err_im``
+   * - ``kb_fr_nco``
+     - 40,510
+     - 6,395.6
+     - 772.2
+     - 75.0
+     - 1,322.7
+     - 37.2
+     - 772.2
+     - 268.8
+     -
+     - 195
+     - 0.4
+     - ``freq`` port to ``nco_low_s1``
+   * - ``kb_fr_derotate:SYM_W=12,PHASOR_W=14,PHASOR_FRAC=12``
+     - 14,456
+     - 1,722.8
+     - 429.0
+     - 75.0
+     - 1,153.9
+     - 37.2
+     - 429.0
+     - 98.0
+     -
+     - 136
+     - 0.3
+     - ``neg_x`` port to the partial product register of ``u_rot_x``
+
+A path across a box boundary meets the clock when its Box in arrival plus
+the port to register time of the boxed module stays within 2,604 ps. That
+time is 2,604 ps less the input delay and the input slack of the module's
+own run, which bounds every port of the module. The sums are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Boundary
+     - Box in
+     - Port to register
+     - Sum
+   * - ``kb_fs`` into ``kb_fs_corr``
+     - 734.8
+     - 1,074.0
+     - 1,808.8
+   * - ``kb_fs`` into ``kb_fs_inv``, then into ``kb_fs_rot``
+     - 734.8
+     - 400.9 and 775.2
+     - 1,910.9
+   * - ``kb_fs_inv`` into ``kb_fs_rot``
+     - 99.3
+     - 775.2
+     - 874.5
+   * - ``kb_fs_corr`` into ``kb_fs_corr_chunk``
+     - 103.3
+     - 1,303.0
+     - 1,406.3
+   * - ``kb_fs_corr`` into ``kb_fs_corr_lane``
+     - 103.3
+     - 1,155.4
+     - 1,258.7
+   * - ``kb_fr`` into ``kb_fr_derotate``
+     - 549.7
+     - 1,393.8
+     - 1,943.5
+   * - ``kb_fr`` into ``kb_fr_fine``
+     - 549.7
+     - 1,478.2
+     - 2,027.9
+   * - ``kb_fr`` into ``kb_fr_est``
+     - 549.7
+     - 1,319.7
+     - 1,869.4
+   * - ``kb_fr`` into ``kb_fr_nco``
+     - 549.7
+     - 1,050.6
+     - 1,600.3
+
+A box input driven from a port of the entry passes no logic of the entry,
+so the boxed module's own run times that path with the full input delay.
+These are the data inputs of the ``kb_fs_corr_lane`` boxes and the
+threshold of the two ``kb_fs_corr`` boxes. The latest arrival at a box
+input from a port of ``kb_fr``, 913.0 ps from ``seq_fr_en`` to the clear of
+``kb_fr_est``, comes to at most 2,064.5 ps with the 1,151.5 ps that
+``kb_fr_est`` allows from any port.
+
+``kb_fs_inv`` as a whole, with its two ``kb_fs_rot``, reached the time
+limit of 30 minutes in technology mapping (1,801 s, ``make synth
+SYNTH_UNITS="kb_fs_inv:SYMS_PER_CLK=128,DELAY_W=9" SYN_MEMORY_KB=5042880``),
+so its rotations are boxes and ``kb_fs_rot`` has an entry of its own. The
+runs of ``kb_fr_phasor`` and of the 12 by 14 bit ``kb_cmul`` in the command
+of ``kb_fr_nco`` repeat their rows of Bottom-up runs. Both modules are
+inside ``kb_fr_derotate``.
+
+In ``kb_fr_est`` the imaginary parts enter the delay line negated and one
+bit wider, and the partner reaches the products without a negation after
+the lane multiplexer. Before that change the same command met the clock of
+the entry by 671.3 ps, but the latest box input arrival from a register was
+1,629.6 ps, from the partner offset ``est_amount`` through the nine
+multiplexer levels and the negation into ``b_im`` of ``g_lane[1].u_prod_x``.
+With the 1,026.5 ps of ``kb_cmul`` that path came to 2,656.1 ps, 52.1 ps
+past the clock. After it, the entry meets its own clock by 503.1 ps, and
+its run prints no Box in figure from a register, because the worst path
+into every box input of the products starts at the ``in_x`` port. That
+arrival is 1,656.8 ps with the full input delay. In ``kb_fr`` the port is
+driven from the register ``fr_z_x``, which brings the path to
+1,656.8 - 781.2 + 98.0 + 1,026.5 = 2,000.1 ps. The register path from
+``est_amount`` is timed through the ``kb_cmul`` model by the table run
+below.
+
+Input conditioner and timing recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``kb_ic`` and ``kb_tr`` are synthesized as the entries of
+``syn/synth_large.txt``. Each unit runs as its own logic with its children
+as boxes. The arithmetic that a child repeats for every sample, bin or lane
+is a module of its own, which the child holds as boxes and which is run
+once at the parameters of its instances:
+
+- ``kb_ic_fir4``, the four weighted taps of a group of samples of
+  ``kb_ic_deskew`` and of ``kb_tr_farrow``, one sixteenth of the lane in
+  each instance
+- ``kb_ic_pol_sample``, the AGC gain, Gram-Schmidt correction and power
+  terms of one sample of ``kb_ic_pol``
+- ``kb_tr_slope_bank``, the 8-block sums and held copy of one tone pair
+- ``kb_tr_slope_lane``, the determinant and neighbour product of one bin of
+  a group
+
+The detector holds its complex products and its tone sums as boxes, and
+``kb_ic_pol`` its power sums. Every register stays on its clock, so the
+ports and the latency of each module are unchanged, and the ``ic`` and
+``tr`` unit tests pass.
+
+The runs below were made one entry at a time before the tables were run by
+``make synth``, with ``SYN_MEMORY_KB`` at 3,900,000 (6,800,000 for the
+detector and ``kb_ic_pol``). ``kb_ic_pol`` and the detector were run with
+the former boxes of ``syn/black_box.tcl``, which registered every port bit
+of the child, so their figures are of the own logic between registers. The
+commands were::
+
+   make synth SYNTH_UNITS="kb_ic_dc:SYMS_PER_CLK=128,DSK_W=13,DC_W=14 kb_ic_sum:COUNT=256,IN_W=24,OUT_W=32 kb_cmul:A_W=16,B_W=17,P_W=24,SHIFT=12 kb_cmul:A_W=18,B_W=18,P_W=32,SHIFT=4 kb_tr_loop:SYMS_PER_CLK=128,DET_W=33,ERR_W=16,MU_WIDTH=16,SYNTH_WIDTH=24"
+   make synth SYNTH_UNITS="kb_ic_fir4:TAP_W=8,OUT_W=13,ROUND_SHIFT=10 kb_ic_fir4:TAP_W=12,OUT_W=12,ROUND_SHIFT=14 kb_ic_pol_sample:DC_W=14,GAIN_W=18,AGC_W=16,AGC_SHIFT=8,GS_W=18,OUT_W=12,I_SHIFT=3,Q_SHIFT=18 kb_tr_slope_lane:SUM_W=27,DET_W=28,DET_SHIFT=6,OUT_W=32,NB_SHIFT=24"
+   make synth SYNTH_UNITS="kb_tr_slope_lane:SUM_W=27,DET_W=28,DET_SHIFT=6,OUT_W=32,NB_SHIFT=24" SYN_CORES=1
+   make synth SYNTH_UNITS="kb_ic_fir4:COUNT=16,TAP_W=8,OUT_W=13,ROUND_SHIFT=10 kb_ic_fir4:COUNT=16,TAP_W=12,OUT_W=12,ROUND_SHIFT=14" SYN_CORES=1
+   make synth SYNTH_UNITS="kb_ic_pol:SYMS_PER_CLK=128,DC_W=14,OUT_W=12" BLACK_BOX_MODULES="kb_ic_pol_sample kb_ic_sum"
+   make synth SYNTH_UNITS="kb_tr_detector:SYMS_PER_CLK=128,BIN_W=16,DET_W=33,ERR_W=16,PROD_W=24" BLACK_BOX_MODULES="kb_cmul kb_ic_sum"
+
+The columns are those of the bottom-up runs, without the input and output
+columns. The second command also ran ``kb_ic_fir4`` at one sample, before
+it took a group, and those two rows are left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth`` entry
+     - Cells
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Time (s)
+     - Peak
+     - Worst path
+   * - ``kb_ic_dc``
+     - 37,456
+     - 6,113.9
+     - 572.3
+     - 67.2
+     - 1,228.4
+     - 30.8
+     - 204
+     - 0.4
+     - ``shift`` port to ``dc_acc``
+   * - ``kb_ic_sum``, 256 inputs of 24 bits
+     - 34,335
+     - 4,860.1
+     - 551.1
+     - 112.8
+     - 1,222.7
+     - 55.1
+     - 222
+     - 0.4
+     - ``din`` port to a first-level sum
+   * - ``kb_cmul``, 16 x 17 bits, shift 12
+     - 8,087
+     - 984.9
+     - 420.2
+     - 107.8
+     - 1,155.3
+     - 53.1
+     - 76
+     - 0.3
+     - ``a_re`` port to ``cmul_s1_rr``
+   * - ``kb_cmul``, 18 x 18 bits, shift 4
+     - 9,426
+     - 1,147.9
+     - 534.9
+     - 161.2
+     - 1,211.0
+     - 79.4
+     - 101
+     - 0.3
+     - ``b_re`` port to ``cmul_s1_ir``
+   * - ``kb_tr_loop``
+     - 6,993
+     - 832.5
+     - 317.7
+     - 79.4
+     - 1,104.1
+     - 37.3
+     - 79
+     - 0.3
+     - ``cfg_acq_en`` port to ``farrow_mu``
+   * - ``kb_ic_fir4``, 16 samples of 8-bit taps
+     - 57,740
+     - 7,054.7
+     - 506.8
+     - 132.9
+     - 1,185.3
+     - 64.6
+     - 358
+     - 0.4
+     - ``taps`` port to ``fir_prod_1``
+   * - ``kb_ic_fir4``, 16 samples of 12-bit taps
+     - 84,712
+     - 10,414.9
+     - 415.0
+     - 131.7
+     - 1,151.7
+     - 64.1
+     - 578
+     - 0.5
+     - ``taps`` port to ``fir_prod_2``
+   * - ``kb_ic_pol_sample``
+     - 10,273
+     - 1,234.3
+     - 500.0
+     - 75.0
+     - 1,191.6
+     - 37.2
+     - 113
+     - 0.3
+     - ``gain`` port to the AGC register ``pol_s1_i``
+   * - ``kb_tr_slope_lane``, first version
+     - 58,001
+     - 7,105.9
+     - -132.2
+     - 115.5
+     - 890.4
+     - 55.7
+     - 470
+     - 0.4
+     - ``prev_re`` port to ``rr_q`` (missed)
+   * - ``kb_tr_slope_lane``
+     - 59,588
+     - 7,265.0
+     - 89.7
+     - 102.2
+     - 997.4
+     - 46.6
+     - 536
+     - 0.4
+     - ``cross_ir_q`` to the ``det_next_im`` port
+   * - ``kb_ic_pol``, registered boxes
+     - 7,904
+     - 952.5
+     - 334.6
+     - 67.2
+     - 1,117.2
+     - 30.8
+     - 451
+     - 0.8
+     - ``gs_shift`` port to ``pol_k_acc``
+
+The first version of ``kb_tr_slope_lane`` took the lower neighbour's
+determinant at a port, so the 28 x 28 product started with the full input
+delay and missed by 132.2 ps. Its saturation flags also reached the output
+1,926.1 ps after the clock, past the output delay. Each lane now registers
+its lower neighbour from the value that the neighbour's own register takes
+(the first lane from the last determinant of the group before), and adds
+the rounding half in the same sum as the products. The values are the same
+on every clock. The lane then meets the clock by 89.7 ps, on the
+determinant that leaves for the next lane's register with the output delay
+counted, and its held inputs reach the products with 149.1 ps to spare.
+
+The worst path of ``kb_ic_pol`` runs from the ``gs_shift`` port, with its
+input delay, through the shift of the correlation step into the loop state
+``pol_k_acc``. The latest arrival at a box input was 1,038.1 ps, from
+``pol_k_acc`` into the ``k`` input of the first sample.
+
+``kb_tr_detector`` with the former boxes synthesized in 1,481 s, to 21,287
+cells (2,595.8 um^2) of its own logic beside 1,026 product boxes and 8 sum
+boxes, but its timing did not finish. The first timing update did not
+return within the 30 minutes of the run, nor within the 25 minutes of a
+second run that only loaded the design and asked for the worst slack. Most
+of that synthesis time went to mapping the boxes one module at a time.
+
+The whole table of the two units, children first, was queued with the
+model boxes by
+``make synth SYNTH_TABLE=<the kb_ic, kb_tr and kb_cmul lines> SYN_JOBS=2
+SYN_MEMORY_KB=6800000`` and had not started when the round ended. The
+entries of ``kb_ic``, ``kb_tr``, ``kb_ic_deskew``, ``kb_tr_farrow``,
+``kb_tr_slope`` and ``kb_tr_slope_bank`` have no figure yet.
+
 Coverage of the large build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2008,16 +3059,18 @@ the round ended.
      -
      -
    * - ``kb_ic``
-     - ``kb_ic_dc``, ``kb_ic_sum`` (256 inputs), ``kb_ic_lagrange``
-     - ``kb_ic_deskew`` (flat and with the hierarchy kept), ``kb_ic_pol``,
-       whole unit
-     - own logic (no synthesis slot)
+     - ``kb_ic_dc``, ``kb_ic_sum`` (256 inputs), ``kb_ic_fir4`` (16
+       samples), ``kb_ic_pol_sample``, ``kb_ic_pol`` own logic (registered
+       boxes)
+     -
+     - ``kb_ic_deskew`` own logic, own logic of the unit (queued)
    * - ``kb_tr``
-     - ``kb_tr_loop``, ``kb_ic_sum`` (the tone sums)
-     - ``kb_tr_detector``, ``kb_tr_farrow``, whole unit
-     - own logic (synthesized to one gate besides its boxes, not timed),
-       and the second attempts on ``kb_tr_detector`` and ``kb_tr_farrow``
-       at 10.5 GB (no synthesis slot)
+     - ``kb_tr_loop``, both ``kb_cmul`` of the detector, ``kb_ic_sum`` (the
+       tone sums), ``kb_ic_fir4`` (16 samples of 12 bits),
+       ``kb_tr_slope_lane``
+     - ``kb_tr_detector`` own logic (registered boxes, timing stalled)
+     - ``kb_tr_farrow`` and ``kb_tr_slope`` own logic,
+       ``kb_tr_slope_bank``, own logic of the unit (queued)
    * - ``kb_cd``
      - ``kb_cd_coef``, ``kb_cd_block``, ``kb_cmul`` of ``kb_cd_mult``
      - ``kb_cd_mult`` own logic (timing stalled)
@@ -2035,39 +3088,270 @@ the round ended.
      - own logic (no synthesis slot), whole unit
    * - ``kb_ea``
      - ``kb_ea_sing``, ``kb_ea_pmd``, ``kb_ea_dd``, ``kb_ea_err``,
-       ``kb_ea_pow`` (hierarchy kept), ``kb_ea_center``, the ``kb_cmul`` of
-       one ``kb_ea_grad`` lane
-     - ``kb_ea_grad`` and ``kb_ea_xdly`` (stopped by hand to free a slot)
-     - ``kb_ea_coef``, ``kb_ea_cons``, ``kb_ea_etx`` (no synthesis slot),
-       own logic, whole unit
+       ``kb_ea_center``, ``kb_ea_coef_bin``, ``kb_ea_pow_sq``, the
+       ``kb_cmul`` of one ``kb_ea_grad`` lane (Equalizer adaptation)
+     - ``kb_ea_xdly`` (timing at the time limit)
+     - own logic, ``kb_ea_coef``, ``kb_ea_grad``, ``kb_ea_cons``,
+       ``kb_ea_etx`` and ``kb_ea_pow`` with their boxes (no synthesis slot)
    * - ``kb_fs``
-     - ``kb_fs_track``, ``kb_fs_frame``, ``kb_fs_lfsr``, ``kb_fs_rot``,
-       ``kb_fs_corr_chunk``, ``kb_fs_corr_lane``
-     - ``kb_fs_corr`` (hierarchy kept, 10.5 GB), ``kb_fs_inv`` (stopped by
-       hand), whole unit
-     - own logic
+     - own logic with ``kb_fs_track``, ``kb_fs_frame``, ``kb_fs_lfsr`` and
+       two ``kb_fs_rot``, ``kb_fs_corr`` own logic, ``kb_fs_corr_chunk``,
+       ``kb_fs_corr_lane``, ``kb_fs_inv`` own logic,
+       ``kb_fs_rot``
+     - ``kb_fs_inv`` whole (time limit), whole unit
+     -
    * - ``kb_fr``
-     - ``kb_fr_fine``, ``kb_fr_nco``, ``kb_fr_phasor``, ``kb_fr_recip``,
-       ``kb_cmul`` of ``kb_fr_est`` and of the lane derotators,
-       ``kb_fr_est`` own logic with its products as boxes
+     - own logic with ``kb_fr_recip``, ``kb_fr_est`` own logic,
+       ``kb_fr_fine``, ``kb_fr_nco``, ``kb_fr_derotate``, ``kb_cmul`` of
+       ``kb_fr_est``
      - whole unit
-     - own logic, which holds the sign turn of the derotators (no synthesis
-       slot)
+     -
    * - ``kb_cpr``
-     - ``kb_cpr_winner``, ``kb_cpr_unwrap``, ``kb_cpr_angles``,
-       ``kb_cpr_dd``, ``kb_cpr_turn``, one lane of ``kb_cpr_derotate`` and
-       of ``kb_cpr_score``
-     - ``kb_cpr_score`` at 8 lanes (time limit), ``kb_cpr_window`` (before
-       its rewrite)
-     - ``kb_cpr_window`` after its rewrite, ``kb_cpr_anchor``,
-       ``kb_cpr_slip_buf`` (no synthesis slot), whole unit
+     - ``kb_cpr_search`` with its lanes, slots and winners as boxes,
+       ``kb_cpr_score_lane``, ``kb_cpr_window_slot``, ``kb_cpr_winner``,
+       ``kb_cpr_coef``, ``kb_cpr_unwrap``, ``kb_cpr_dd``, the ``kb_cmul``
+       of the derotator and the ``kb_cordic`` of the anchor
+     - own logic with the front delay lines inside (time limit)
+     - own logic with its present boxes, which holds ``kb_cpr_anchor``,
+       ``kb_cpr_slip_buf``, ``kb_cpr_angles``, ``kb_cpr_turn`` and the rest
+       of ``kb_cpr_derotate``, and ``kb_cpr_delay`` (no synthesis slot)
    * - ``kb_dm``
-     - ``kb_dm_snr``, ``kb_dm_pack`` (128 lanes), one lane of ``kb_dm_llr``
-     - ``kb_dm_llr`` at 128 lanes (before its rewrite)
-     - own logic, whole unit
+     - own logic with ``kb_dm_snr``, its lanes and packer as boxes,
+       ``kb_dm_llr_lane``, and ``kb_dm_pack`` whole at 128 lanes in the
+       earlier round (Rewritten modules)
+     - ``kb_dm_pack`` whole at 128 lanes in this round (time limit)
+     - ``kb_dm_pack`` with its merge slices as boxes, ``kb_dm_pack_merge``
+       (no synthesis slot)
 
 No run has a negative slack, and no register stage was added, so no loop
 latency changed.
+
+Equalizer adaptation
+~~~~~~~~~~~~~~~~~~~~
+
+``kb_ea`` is taken through the large build as the entries of
+``syn/synth_large.txt``. The unit itself is timed as its own logic with
+every submodule boxed, and each submodule is an entry at the parameters
+that ``kb_ea`` gives it. ``kb_ea_grad``, ``kb_ea_coef``, ``kb_ea_pow``,
+``kb_ea_etx`` and ``kb_ea_cons`` box their products, bins, squarers and
+transforms in turn. ``kb_ea_center``, ``kb_ea_sing``, ``kb_ea_pmd``,
+``kb_ea_dd``, ``kb_ea_xdly`` and ``kb_ea_err`` are synthesized whole.
+
+Three modules were split so that the large build and the small-build
+layouts can hold them. None of the splits moves a register across a clock
+or changes a value at a port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - New submodule
+     - Reason
+   * - ``kb_ea_coef``
+     - ``kb_ea_coef_bin``, the four sets of W and V of one bin with their
+       update, the mirror of a reseed and the clip flag
+     - The 4,096 tap words of the large build, each with its own shifts,
+       adds and clips, formed one flat module of several million cells
+   * - ``kb_ea_center``
+     - ``kb_ea_center_tap``, the energy of one tap and its register
+     - The 64 squares of the 32 taps take about 129,000 cells
+   * - ``kb_ea_sing``
+     - ``kb_ea_sing_det`` and ``kb_ea_sing_norm``, the determinant and
+       the half squared norm of the selected bin with their registers
+     - The 16 products of the second stage take most of the 43,000 cells
+
+The bins share one module with no parameter that differs between them. The
+seed of a bin comes in on a port, and each word is stored as the xor of its
+value and its seed, so that the register resets to zero and the word to its
+seed. The clip flag of each bin is registered inside the bin, and
+``kb_ea_coef`` drives ``sat`` from the or of those registers. The first run
+of the bin, with the flag left unregistered, missed setup by 497.4 ps on the
+path from the ``shift_nu`` port through the update to the flag port, where
+both port delays applied. The unit tests of the changed modules (``ea_rate``,
+``ea_split``, ``ea_cons``, ``ea_center``, ``ea_sing``) pass.
+
+The entries below were run by these commands, under a limit of 6.8 GB and
+30 minutes each::
+
+   make synth SYNTH_UNITS="kb_ea_dd:SYMS_PER_CLK=128,ERR_W=16,ERR_FRAC=11,AW=7,RETURN=40 kb_ea_err:ERR_W=16,ERR_FRAC=11 kb_ea_pow_sq:ERR_W=16,ERR_FRAC=11,POW_W=12,POW_FRAC=8 kb_cmul:A_W=16,B_W=9,P_W=24,SHIFT=0 kb_ea_sing kb_ea_pmd kb_ea_xdly:SYMS_PER_CLK=128,XD_W=8,XD_SHIFT=6,AW=7 kb_ea_center" SYN_MEMORY_KB=6800000
+   make synth SYNTH_UNITS="kb_ea_coef_bin:GRAD_W=24" SYN_MEMORY_KB=3000000
+
+The columns are those of the bottom-up runs. Every figure was taken on the
+current tree, and every entry in the table meets 2,604 ps at both corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth`` entry
+     - Cells
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Input
+     - Output
+     - Time (s)
+     - Peak
+     - Worst path
+   * - ``kb_ea_dd:SYMS_PER_CLK=128,ERR_W=16,ERR_FRAC=11,AW=7,RETURN=40``
+     - 37,263
+     - 30,966.3
+     - 559.0
+     - 65.0
+     - 812.5
+     - 5.8
+     - 559.0
+     - 1,263.8
+     - 126
+     - 0.4
+     - ``dd_x`` port to ``out_x``
+   * - ``kb_ea_err:ERR_W=16,ERR_FRAC=11``
+     - 4,690
+     - 578.8
+     - 662.1
+     - 73.8
+     - 1,272.4
+     - 36.7
+     - 662.1
+     - 98.0
+     - 43
+     - 0.3
+     - ``sym`` port to ``ea_err_sq_im_s1``
+   * - ``kb_ea_pow_sq:ERR_W=16,ERR_FRAC=11,POW_W=12,POW_FRAC=8``
+     - 1,238
+     - 144.7
+     - 778.8
+     - 156.9
+     - 1,321.7
+     - 143.1
+     - 778.8
+     - 98.0
+     - 21
+     - 0.3
+     - ``in_err`` port to ``out_sq``
+   * - ``kb_cmul:A_W=16,B_W=9,P_W=24,SHIFT=0``
+     - 4,214
+     - 520.1
+     - 879.0
+     - 111.3
+     - 1,371.2
+     - 54.5
+     - 879.0
+     - 98.0
+     - 40
+     - 0.3
+     - ``b_im`` port to ``cmul_s1_ri``
+   * - ``kb_ea_sing``
+     - 43,320
+     - 5,110.3
+     - 368.1
+     - 67.2
+     - 1,413.5
+     - 30.8
+     - 966.1
+     - 89.1
+     - 315
+     - 0.4
+     - tap register ``xy_re`` to ``u_det.det_im``
+   * - ``kb_ea_pmd``
+     - 59,197
+     - 7,804.3
+     - 756.3
+     - 70.1
+     - 1,638.8
+     - 31.1
+     - 1,436.4
+     - 103.7
+     - 269
+     - 0.4
+     - ``ea_pmd_count`` to ``ea_pmd_root``
+   * - ``kb_ea_center``
+     - 128,949
+     - 14,985.9
+     - 51.4
+     - 67.2
+     - 981.1
+     - 30.8
+     - 51.4
+     - 787.4
+     - 1,053
+     - 0.6
+     - ``taps_near`` port to ``g_tap[16].u_tap.energy``
+   * - ``kb_ea_coef_bin:GRAD_W=24``
+     - 18,398
+     - 2,073.5
+     - 132.3
+     - 79.2
+     - 994.1
+     - 37.2
+     - 132.3
+     - 875.5
+     - 134
+     - 0.3
+     - ``shift_mu`` port to ``ea_coef_w_seed_xor``
+
+``kb_ea_center`` meets the clock by 51.4 ps on the path from its
+``taps_near`` port, with the full input delay, through the square of one tap.
+In ``kb_ea`` that port is driven from a register of ``kb_ea_cons``.
+``kb_ea_xdly`` synthesized to 65,767 cells and 77,552.2 um^2, of which 256
+``fakeregfile_128x64`` macros take 70,400 um^2, in 737 s at a peak of
+1.3 GB. Its timing run reached the limit of 30 minutes without a figure.
+Timing time grows with the ports and macros of an entry far faster than
+with its cells. ``kb_ea_sing`` and ``kb_ea_pmd``, with about 1,000 ports,
+were timed in 21 s, and ``kb_ea_dd``, with 20,492 ports and 97 macros, in
+231 s. ``kb_ea_xdly`` has 49,163 ports and 256 macros.
+
+A timing run of the ``kb_ea_xdly`` netlist was repeated by hand in
+OpenROAD with one thread. With only the clock defined, the first timing
+update took 7.7 s, and the slack of one port took 12 ms, so the loop of
+``syn/slack.tcl`` over the input ports would take about 400 s for its
+32,778 inputs. With ``syn/constraint.sdc``, which adds the input and output
+delays of every port, the first timing update had not ended after 15
+minutes. The time of that update grows about as the square of the port
+count, so an entry with many ports does not finish its timing within the
+limit, whatever its cell count. A fix belongs in the SDC or in the slack
+script, and none has been made.
+
+The entries below had not run when the round ended. Their ports make it
+likely that their timing stops at the limit as ``kb_ea_xdly`` did, until
+the port delays are timed faster. The leaf entries above hold no box, so
+their figures stand under the timing models that boxes now use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth`` entry
+     - Boxes
+     - Ports
+   * - ``kb_ea``
+     - every submodule
+     - about 111,000
+   * - ``kb_ea_coef:SYMS_PER_CLK=128,GRAD_W=24,GRAD_ALIGN=6,GEN_W=4,SEED_HOLD=63``
+     - ``kb_ea_coef_bin``
+     - about 197,000
+   * - ``kb_ea_grad:SYMS_PER_CLK=128,ERR_W=16,XD_W=8,GRAD_W=24``
+     - ``kb_cmul``
+     - about 131,000
+   * - ``kb_ea_cons:SYMS_PER_CLK=128,GEN_W=4``
+     - ``kb_fft``
+     - about 34,000
+   * - ``kb_ea_etx:SYMS_PER_CLK=128,ERR_W=16,TAG_AW=7``
+     - ``kb_fft``
+     - about 24,600
+   * - ``kb_ea_pow:SYMS_PER_CLK=128,ERR_W=16,ERR_FRAC=11``
+     - ``kb_ea_pow_sq``
+     - about 8,200
+
+The kb_ea rows of ``syn/synth_large.txt`` were queued as one table run,
+children first, with ``SYNTH_TABLE`` set to a file of those rows alone and
+``SYN_JOBS=1``. Without models of the two transforms, ``kb_ea_etx`` and
+``kb_ea_cons`` stop before synthesis in such a run, and ``kb_ea`` with them.
+
+The two transforms are boxed at the parameters that ``kb_ea`` gives them
+(``kb_fft:NPTS=256,W=16,INVERSE=0`` twice in ``kb_ea_etx`` and
+``kb_fft:NPTS=512,W=16,INVERSE=0`` in ``kb_ea_cons``), and their own entries
+are those of the transform engine.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -2527,7 +3811,7 @@ Blocks not run
    * - Layouts of ``kb_fr_fine`` and the one-lane slice of ``kb_dm_llr``
      - Not routed. The detailed route of a block of 25,000 to 31,000 nets
        needs more than the 8 GB of one layout run (Router memory).
-   * - Own logic of ``kb_fr``, ``kb_ic``, ``kb_cd`` and ``kb_eq``, the
+   * - Own logic of ``kb_ic``, ``kb_cd`` and ``kb_eq``, the
        second butterfly stage at 512 points, the own logic of ``kb_eq_ifft``
        after its fix, and ``kb_tr_detector`` and ``kb_tr_farrow`` under
        10.5 GB
@@ -2535,10 +3819,15 @@ Blocks not run
        builds, and not started when the round ended. The commands are
        listed below.
    * - Layouts of ``kb_ic``, ``kb_tr``, ``kb_cd``, ``kb_eq``, ``kb_ea``,
-       ``kb_fs``, ``kb_fr``, ``kb_cpr`` and ``kb_dm``
+       ``kb_cpr`` and ``kb_dm``
      - Not run yet. Their layouts at the small build, and the Icarus run of
-       the routed netlist from X, are still to be done. Of ``kb_fr`` only
-       ``kb_fr_fine`` was started, and of ``kb_dm`` only ``kb_dm_llr``.
+       the routed netlist from X, are still to be done. Of ``kb_dm`` only
+       ``kb_dm_llr`` was started.
+   * - Layouts of the ``kb_fs`` and ``kb_fr`` blocks of
+       ``syn/layout_small.txt``
+     - Queued on the shared machine and not started when the round ended.
+       A block with boxes needs the layouts of its children first (Boxes
+       and timing models).
 
 The runs that did not start are these. ``kb_cd_block``, ``kb_eq_fold``
 and the own logic of ``kb_tr`` were run later, in Rewritten modules::
@@ -2550,6 +3839,5 @@ and the own logic of ``kb_tr`` were run later, in Rewritten modules::
    make synth SYNTH_UNITS="kb_tr_detector kb_tr_farrow" SYN_MEMORY_KB=10500000 SYN_TIMEOUT=30m
 
 The second butterfly stage of 512 points is chosen because it has the
-full width and the folded -j of the odd stages. The own logic run of
-``kb_fr`` times the sign turn of the phasor between ``kb_fr_phasor`` and the
-derotator products, which no run above covers.
+full width and the folded -j of the odd stages. The own logic of ``kb_fr``
+was run later (Frame synchronizer and frequency recovery).

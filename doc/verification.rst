@@ -5916,9 +5916,9 @@ table was not run at six jobs.
    "M43", "control", "``kb_tr_loop.v`` 246", "``tr_loop``", "Killed by ``tr_loop``, 120 s"
    "M44", "control", "``kb_tr_loop.v`` 244", "``tr_loop``", "Killed by ``tr_loop``, 106 s"
    "M45", "data", "``kb_tr_loop.v`` 142", "``tr_loop``", "Killed by ``tr_loop``, 117 s"
-   "M46", "data", "``kb_tr_farrow.v`` 149", "``tr_farrow``", "Killed by ``tr_farrow``, 81 s"
+   "M46", "data", "``kb_ic_fir4.v`` 46", "``tr_farrow``", "Killed by ``tr_farrow``, 81 s"
    "M47", "control", "``kb_ic.v`` 71", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 94 s"
-   "M48", "data", "``kb_ic_pol.v`` 360", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 92 s"
+   "M48", "data", "``kb_ic_pol.v`` 271", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 92 s"
    "M49", "data", "``kb_ic_dc.v`` 73", "``ic_cond``, ``ic_ctrl``", "Killed by ``ic_cond``, 88 s"
    "M50", "control", "``kb_dm_pack.v`` 289", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
    "M51", "data", "``kb_dm_llr.v`` 85", "``dm_pack``", "Killed by ``dm_pack``, 57 s"
@@ -6186,10 +6186,16 @@ compared. The frontend cannot make a black box of ``kb_cordic``, whose
 constants are real, so both versions of ``kb_cpr_anchor`` read a port-only
 copy of it from ``dv/equiv``. eqy matches registers and nets by name, cuts the
 design into partitions between matched points and proves each partition for
-any state of its matched points. A partition goes to SAT induction of depth
-5 first, then to k-induction of depth 5 with bitwuzla, then to PDR, so a
-passing module is equivalent for every input sequence, without a depth
-bound. The nets of a new shared module repeat the names of the code it
+any state of its matched points. A partition goes to k-induction of depth 5
+with bitwuzla and then to PDR, so a passing module is equivalent for every
+input sequence, without a depth bound. The ``sat`` strategy of eqy is not
+used. Under Yosys 0.69 it asks for an undefined initial state and for
+defined formal values at once, which cannot both hold when the former
+version has a register in the partition, so such a partition passes with
+nothing checked. A former register loaded with the input XOR 5 against a
+new one loaded with the input XOR 6 passes that strategy and fails
+bitwuzla. The results in the table below were taken with ``sat`` as the
+first strategy of most rows, so they must be taken again. The nets of a new shared module repeat the names of the code it
 replaced, so those names are hidden in the new version.
 
 ``kb_fs_rot`` and ``kb_cpr_window`` are set up differently, because the
@@ -6200,9 +6206,7 @@ shift). Each output register is proved as one partition, and in
 ``kb_cpr_window`` only the ports, the registers and the two clamped amounts
 are matched, because matching every named net gave about 276,000
 partitions at 32 lanes. Every register is then a match point, so each
-partition is combinational and a proof of depth 1 is complete. bitwuzla
-goes first in ``kb_cpr_window``, because the SAT step ran past its minute
-on one level of the lane prefix.
+partition is combinational and a proof of depth 1 is complete.
 
 .. list-table::
    :header-rows: 1
@@ -6293,6 +6297,68 @@ random words, delays and window settings at 32 and 128 lanes.
 The ``kb_dm_snr`` results were taken before its noise estimate gained the
 restart on a rise of ``seq_dm_en``. That change alters the function of the
 module, so ``make equiv`` can no longer pass for it. It was not rerun.
+
+The splits made for the large-build synthesis have rows of their own. Each
+row names the commit of its split, and a row may list several files where
+the split changed the ports of submodules too (``kb_eq``, ``kb_fft``).
+``kb_dm_llr`` and ``kb_cpr_window`` already had rows for an earlier rewrite,
+so the proofs of their splits are ``kb_dm_llr_lanes`` and
+``kb_cpr_window_slots``. ``kb_cpr`` keeps every submodule as a black box, and
+the search instances that moved into ``kb_cpr_search`` are matched to their
+former names. In ``kb_eq`` the products of bins k and k + NFFT/2 are matched
+into their pair, with the upper half of that map written for 32 lanes.
+``kb_fft`` is proved at 16 points, the smallest transform with the new first
+stage pair and quarter transforms. These rows pass only on a tree that holds
+the splits.
+
+The results below were taken with ``bash dv/equiv/run.sh <proof> 32`` in a
+checkout of the commit named, under a 3 GB limit instead of the 6 GB of
+``make equiv``. A proof that stopped at that limit or at the 15 minute
+timeout is not a pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Proof
+     - Commit
+     - 32 lanes
+   * - ``kb_fr_fine``
+     - ``6cedc19``
+     - Equivalent, 521 partitions in 294 s
+   * - ``kb_ea_sing``
+     - ``0cb08f8``
+     - Equivalent, 149 partitions in 82 s
+   * - ``kb_ea_center``
+     - ``0cb08f8``
+     - Equivalent, 1,454 partitions in 888 s
+   * - ``kb_dm_llr_lanes``
+     - ``ddd2046``
+     - Not decided. Each of the 384 output partitions holds the lane's
+       unmatched pipeline, and the first ones had run 8 minutes without a
+       result when the timeout stopped the run. With fault M51 placed in
+       the new version the same proof reports every decided partition as
+       not equivalent, so the configuration does check the new logic.
+   * - ``kb_tr_farrow``
+     - ``f2556e8``
+     - Not run to a result. eqy ran out of the 3 GB limit while cutting the
+       design into partitions.
+   * - ``kb_ic_deskew``
+     - ``f2556e8``
+     - Fails, not finished. 14 of the 256 bit partitions of ``dsk_s1_taps``
+       differ at the first step (the former version holds 0x80 in bits
+       1095 to 1088 with a zero window and ``dsk_index`` = 0, the new one
+       0x00), and the partitions of the outputs had not been reached. Whether
+       the taps differ or only sit in another order under the same name is
+       open.
+   * - ``kb_cpr``
+     - ``ddd2046``
+     - Not run to a result. The first run stopped on an aliased clock of
+       ``kb_cpr_coef``, and the corrected configuration did not get a slot.
+   * - ``kb_ic_pol``, ``kb_tr_slope``, ``kb_fr``, ``kb_ea_coef_bins``,
+       ``kb_cpr_score``, ``kb_cpr_window_slots``, ``kb_eq``, ``kb_fft``
+     -
+     - Not run. The shared machine had no slot free for them in time.
 
 Status
 ------

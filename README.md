@@ -97,33 +97,35 @@ missing tool) and calls it. The targets are:
 | `make -C dv/tb awgn` | The fixed-point accuracy sweep of the design, the closed-loop model and the NumPy receiver, outside CI and also run at the end of `long` |
 | `make -C dv/tb tracking` | The tracking target: the DD and RDE sweeps and the 4-million-symbol slip run, outside CI |
 | `make -C dv/model run CASES="..." SEEDS=...` | Closed-loop model of the whole receiver on the named cases, without the design, outside CI (`ARGS` passes model options) |
-| `make synth` | Each unit of the large build through synthesis and timing, outside CI |
-| `make pnr` | Layout of each block in `PNR_BLOCKS` at the small build, one config and SDC in `syn/`, outside CI |
+| `make synth` | Every entry of `syn/synth_large.txt` at the large build through synthesis and timing, children first, outside CI |
+| `make pnr` | Every block of `syn/layout_small.txt` at the small build through detailed route, the routed netlist from X and through its unit test in Icarus, one config and SDC in `syn/`, outside CI |
 
-The whole receiver is far past 40,000 cells. Layouts therefore run block by
-block at the small build, and `make synth` takes the large build through
-synthesis one unit at a time. Arrays over 4,096 bits are mapped by
+The whole receiver is far past 40,000 cells, so neither target runs it in
+one piece. `make synth` takes the large build bottom up. Each entry of
+`syn/synth_large.txt` holds the modules that it names as boxes, and each box
+is the Liberty timing model written by the box's own entry, so the paths
+across a box are timed in the parent. The top entry is `kb_rx` with every
+unit boxed. `make pnr` lays out every unit at the small build, unit by unit,
+as the blocks of `syn/layout_small.txt`. A unit too large for one layout run
+is split into blocks of its submodules, held as boxes in the same way, or
+taken at a reduced size. Both targets fail when a run misses, when a boxed
+module has no matching entry, when the synthesis table has no `kb_rx` entry,
+and when a unit instance or a module of the design has no layout block. The
+physical design chapter (Running the flow) gives the rules. Arrays over 4,096 bits are mapped by
 `kb_ram_1r1w` to the ASAP7 register file macros, whose simulation models are
 listed in `rtl/macros.f`.
 
-These blocks have a routed layout at the small build: `kb_cordic`,
-`kb_cmul`, an 8-point `kb_fft` (butterfly stages and a twiddle stage) and
-`kb_ram_1r1w` holding one 128 x 64 register file macro, and `kb_ctl`, routed
-under 13 GB with every crossing path bounded to one period of its capturing
-clock and `pclk` at 333 MHz.
-`kb_fr_fine` and one lane of `kb_dm_llr` reached global route only. Each has
-25,000 to 31,000 nets, and their detailed routes need more than the 8 GB
-that one layout run may take on the shared build machine. The one lane
-stands for `kb_dm_llr`,
-whose lanes are independent. Its 32 lanes at the small build come to about
-830,000 cells, far past what one layout run can route, and have neither a
-layout nor a synthesis figure.
-A 16-point `kb_fft` reached floorplan. Every other unit has synthesis only,
-one unit at a time at the large build (`make synth`). The whole receiver has
-neither a layout nor a synthesis at either build. It is far past 40,000
-cells, its synthesis at the large build exceeds the memory of one run, and
-at the small build it has not been run. The results, and
-the runs that have not finished, are in `doc/physical.rst`.
+Neither target passes yet. At the small build `kb_ctl`, `kb_cordic`, the
+16 x 16-bit `kb_cmul` and `kb_ram_1r1w` with one register file macro are
+routed from earlier runs on the present RTL, and `kb_ea_err`,
+`kb_ea_center_tap`, `kb_ea_pow_sq`, the 16 x 9-bit `kb_cmul`, `kb_tr_loop`,
+`kb_ic_dc` and `kb_cpr_winner` were routed on the present tree. The other
+blocks of the layout table have not been routed, some are known to be past
+what one layout run can route, and no block with a box has been routed. At
+the large build most entries meet 2,604 ps at both corners, but some
+entries stop at the time limit of a run, so their parents and `kb_rx` have
+no figure. The physical design chapter lists every run, and the known
+issues list the misses.
 
 A unit test or top-level test listed in `dv/known_failures.txt` still runs
 and is reported, but does not fail `make test`. Each is explained in
@@ -199,13 +201,10 @@ names no other tree.
 | Large build, timing loop at its largest gains: every TR_GAIN shift at 2 and every TR_ACQ shift at 1, 20 dB, random SOP, at 12.5 ppm inside the pull-in range and at 50 ppm past it | 12.5 ppm: tracking after 9,115 clocks (1,166,720 symbols), lock held over 16 superframes, no bit error in 984,064 bits, every unit comparison passes. 50 ppm: no timing lock within 2,000,000 symbols (fails) | `make -C dv/tb large` (`large_tr_stable`, `large_tr_gain_max`) |
 | Layout of `kb_cordic`, small build, extracted | every net routed, no router DRC or antenna violation, setup and hold +862.9 and +44.2 ps (slow), +1,529.4 and +30.5 ps (fast), routed netlist leaves reset from X with every output known and passes the `cordic` unit test in Icarus | `make pnr PNR_BLOCKS=kb_cordic` |
 | Layout of `kb_ram_1r1w` with one 128 x 64 register file macro, extracted | every net routed, no router DRC or antenna violation, setup and hold +1,500.7 and +58.8 ps (slow), +1,548.4 and +65.8 ps (fast), routed netlist passes the `ram` unit test in Icarus | `make pnr PNR_BLOCKS=kb_ram_1r1w:AW=7,DW=64 CORE_UTILIZATION=15` |
-| Layout of `kb_fft` at 8 points, extracted | every net routed, no router DRC or antenna violation, setup and hold +841.3 and +40.7 ps (slow), +1,391.3 and +23.1 ps (fast), routed netlist leaves reset from X with every output known and passes the `fft` unit test in Icarus | `make pnr PNR_BLOCKS=kb_fft NPTS=8` |
 | Layout of `kb_cmul` (16 x 16 bits), extracted | every net routed, no router DRC or antenna violation, setup and hold +452.4 and +111.1 ps (slow), +1,208.9 and +58.4 ps (fast), routed netlist leaves reset from X with every output known and passes the `cmul` unit test in Icarus (run by hand) | `make pnr PNR_BLOCKS=kb_cmul` |
-| Layout of `kb_fr_fine`, small build | global route met, setup +696.2 ps (slow), hold +47.4 ps (slow) and +32.2 ps (fast), netlist after global route leaves reset from X with every output known, detailed route out of memory at the 8 GB limit of a layout run (missed) | `make pnr PNR_BLOCKS=kb_fr_fine`, then `syn/reset_x.py` by hand on the netlist after global route |
 | Layout of `kb_ctl`, small build, extracted, crossing paths bounded to one period of the capturing clock, `pclk` at 333 MHz | all 42,664 nets routed, no router DRC or antenna violation, setup and hold +26.7 and +39.7 ps (slow), +647.4 and +14.2 ps (fast), worst setup path from `paddr[2]` to `pslverr`, every crossing bound met by 1,605.9 ps or more, 5,830 um^2 at 44 %, detailed route 59 minutes at a 12.5 GB peak, routed netlist leaves reset from X with all 57 outputs known and passes the `regmap` unit test in Icarus (the `ctl` test reads signals inside the block) | `make pnr PNR_BLOCKS=kb_ctl SYN_CORES=2` under a 13 GB limit |
 | Highest `pclk` rate of `kb_ctl`, small build, slow corner | 333 MHz, set by the combinational path from `paddr` through the field range checks to `pslverr`, with 30 % of the period for each port delay. At 500 MHz that path misses by 194.9 ps after synthesis, and at 400 MHz it meets by 5.1 ps before any wire is placed, where placement adds about 110 ps. The fast APB tests run `pclk` at 1,999 ps, above this rate | `make synth SYNTH_UNITS=kb_ctl:SYMS_PER_CLK=32` with `SDC_FILE` set to a copy of the SDC at 2,000 and 2,500 ps |
-| One lane of `kb_dm_llr`, small build | global route met, 25,078 nets, setup +87.1 ps (slow), hold +47.0 ps, netlists after synthesis and after global route leave reset from X with the output known and pass the `dm_llr` unit test in Icarus on four of the 32 lanes, detailed route not run (missed) | the flow's `grt` target with the settings of `make pnr PNR_BLOCKS=kb_dm_llr:LANES=1`, then `syn/reset_x.py` and `syn/netlist_unit.py` by hand |
-| Large-build synthesis, slow corner, before placement | `kb_ctl` whole (with `pclk` at 3,000 ps and every crossing bound met) and every submodule run that finished meet 2,604 ps, among them the rewritten `kb_fs_rot` (+1,048 ps) and `kb_dm_pack` at 128 lanes (+337 ps), `kb_ea_pow` with its hierarchy kept (+849 ps), `kb_cpr_dd` (+1,237 ps) and `kb_ea_center` (+14 ps with the full input delay of its port). `kb_ic_deskew`, `kb_fs_corr`, `kb_tr_detector`, `kb_tr_farrow` and `kb_eq_fold` did not finish, and the other units have no whole-unit figure (missed) | `make synth` |
+| Large-build synthesis, slow corner, before placement, bottom up through timing models | 52 of 82 entries finished with every slack met, `kb_ic_pol` and `kb_tr_slope_bank` negative, the rest stopped at the time limit or in synthesis, so `kb_rx` has no figure (fails) | `make synth SYN_JOBS=5` |
 | Cold-start acquisition at 9 dB, reset values | tracking after 235,872 symbols, BER 4.1e-3 against a bound of 6.0e-3, MON_SNR 8.17 dB, LLR scale 1.5 % above the decoder model (at MU_DD = 10 without the rate term: 218,720 symbols, BER 3.2e-3, MON_SNR 8.77 dB) | `make -C dv/tb run` (`acq_qpsk`) |
 | Acquisition target, 20 trials not used for tuning, reset values (reciprocal table, TR_ACQ gains, AGC gear, MU_DD = 8 and NU = 15) | 20 of 20 acquire, worst 364,576 and median 278,784 symbols, BER 2.7e-3 to 4.5e-3 against 6.0e-3, dispersion step ending 1,616 clocks after ENABLE, timing step 1,743 to 5,496 clocks against its budget of 7,488. The first 16 trials repeat the earlier run of 16 (worst 338,848, median 280,928). Before the AGC gear and the EQ reset change: worst 356,000 and median 268,064 symbols over 20 | `make -C dv/tb run-list LIST=acq_target:acq_target:acq_target EXTRA=+trials=20` |
 | Acquisition at 7.33 dB (theory BER 1e-2), K = 16 and 256, 20 trials each, reset values | K = 16: 20 of 20, worst 308,832 and median 274,496 symbols, BER 1.20e-2 to 1.55e-2 against 1.91e-2. K = 256: 20 of 20, worst 321,696 and median 287,392 symbols, BER 1.18e-2 to 1.43e-2 against 1.91e-2. Before the AGC gear and the EQ reset change trial 6 of K = 256 locked the frequency loop on an alias about 97 MHz from the offset and did not acquire | `make -C dv/tb run-list LIST="acq_k16:acq_trials:acq_k16 acq_k256:acq_trials:acq_k256" EXTRA=+trials=20` |
